@@ -1,0 +1,460 @@
+Bludenz-HN architecture
+=======================
+
+The slice orders every request to a line in a request buffer, looks the line up
+in a pipelined snoop filter and hands it to one of 64 transaction trackers,
+which drive snoops, memory accesses and responses until the transaction is
+complete. Only requests are ever buffered. Snoops, responses and data are
+consumed on arrival because the space they need was reserved before they were
+asked for. The ports, messages and registers are defined in the interface
+specification, and this document describes how the slice implements them.
+
+Block diagram
+-------------
+
+::
+
+            mesh in (REQ, RSP, DAT)                    mesh out (SNP, RSP, DAT)
+                    |                                           ^
+            +-------v---------+                        +--------+--------+
+            | bz_mesh_ingress |                        |  bz_mesh_egress |
+            +--+-----+-----+--+                        +--^-----^-----^--+
+           REQ |  RSP|  DAT+--> bz_data_buf            SNP|  RSP|  DAT|
+               |     |                                    |     |     |
+               |  +--v--------------+                     |     |     |
+               |  | bz_resp_collect |                     |     |     |
+               |  +--+--------------+                     |     |     |
+   AXI slave   |     | acks, credits                      |     |     |
+   ------+  +--v-----v------+  drain  +-----------+       |     |     |
+   bz_io_+->| bz_req_buffer |<--------+ bz_ctrl   |<- APB |     |     |
+   port     +------+--------+         +-----------+       |     |     |
+                   | dispatch                             |     |     |
+            +------v--------+  lookup  +------------+     |     |     |
+            |  bz_tracker   |<-------->| bz_sf_pipe |     |     |     |
+            +--+----+----+--+          +-----+------+     |     |     |
+               |    |    |                   | victims    |     |     |
+               |    |    |             +-----v------+     |     |     |
+               |    |    +------------>| bz_recall  |     |     |     |
+               |    |   wake-ups, jobs +-----+------+     |     |     |
+               |    |                        | jobs       |     |     |
+               |  +-v------------------------v--+         |     |     |
+               |  |         bz_snoop_gen         +---------+     |     |
+               |  +------------------------------+               |     |
+               +---- Comp, SendData, Credit ---------------------+     |
+               |                                                       |
+         +-----v--------+     +-------------+  bz_atomic               |
+ AXI <---+ bz_mem_port  |<--->| bz_data_buf +------------------------->+
+ master  +------+-------+     +-------------+                          |
+                +------------ R pass-through (fills) ----------------->+
+
+Inbound data goes from the ingress to the data buffer. The atomic unit
+(bz_atomic) works on lines in the data buffer, and every RAM sits behind a
+bz_ram_* wrapper.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 20 12
+
+   * - module
+     - job
+     - storage
+     - status
+   * - bz_home
+     - top level, wiring only
+     - none
+     - in progress
+   * - bz_mesh_ingress
+     - inbound REQ, RSP and DAT flits, link credits, opcode, slice and
+       alignment decode
+     - flit FIFOs (8, 8, 4)
+     - in progress
+   * - bz_mesh_egress
+     - outbound SNP, RSP and DAT flits, credit counters, arbitration, one
+       snoop per cycle
+     - output registers
+     - in progress
+   * - bz_req_buffer
+     - 96 live requests, request credits, line compare, wait chains, dispatch
+       queue
+     - payload in a 1R1W RAM, lines and links in flip-flops
+     - in progress
+   * - bz_sf_pipe
+     - filter lookup and update, SECDED, 16-way compare, pseudo-LRU,
+       same-set bypass, transaction table, init walk, scrub
+     - 1RW macros per bank
+     - in progress
+   * - bz_recall
+     - eight victims, back-invalidation, dirty data to memory
+     - flip-flops
+     - in progress
+   * - bz_tracker
+     - 64 transaction state machines, wait causes and wake-ups
+     - flip-flops
+     - in progress
+   * - bz_snoop_gen
+     - pointer and group expansion into single snoops
+     - job FIFO
+     - in progress
+   * - bz_resp_collect
+     - snoop responses, ack counts, completion acks, credit returns,
+       crossing write-backs
+     - flip-flops
+     - in progress
+   * - bz_data_buf
+     - 32 lines, byte-valid masks, strobe merge, read-outs to mesh and AXI
+     - one 64 x 256 1RW macro
+     - in progress
+   * - bz_mem_port
+     - AXI4 master, same-line order, out-of-order returns, R pass-through
+     - 16-entry pending-write table
+     - in progress
+   * - bz_io_port
+     - AXI4 slave, per-ID write order, snooping reads, per-ID read order
+     - 8 I/O entries
+     - in progress
+   * - bz_atomic
+     - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
+       bits
+     - flip-flops
+     - in progress
+   * - bz_ctrl
+     - APB registers, drain walk, ECC log, scrub control, event counters,
+       interrupt
+     - flip-flops
+     - in progress
+   * - bz_ram_*
+     - RAM wrappers with simulation models and macro mapping
+     - macros
+     - in progress
+
+A unit past about 600 lines of logic is split into more modules under its own
+prefix.
+
+Request buffer
+--------------
+
+A request holds its buffer entry from acceptance until its transaction is
+complete, and a live entry holds its line. The line addresses of all 96 entries
+are kept in flip-flops and the rest of the payload in a 1R1W RAM. In the cycle
+a request is accepted its line is compared with every live entry and with the
+eight recall entries, 104 compares in all.
+
+* If a live entry has the same line, the request is appended behind the tail of
+  that line's wait chain, a linked list in arrival order.
+* Otherwise, if a recall entry holds the line, the request becomes the head of
+  a new chain and is marked blocked on that recall entry.
+* Otherwise the line is stable and the request heads a new chain.
+
+A chain head that is not blocked enters the dispatch queue, a FIFO. A free
+tracker takes the queue head, one per cycle. When a transaction completes, its
+entry frees and the next request of its chain becomes the head and enters the
+dispatch queue at once. When a recall entry finishes, the head blocked on it
+enters the queue. A request's place in its chain is fixed at acceptance, so no
+request ever joins a chain at dispatch and none can be overtaken by a younger
+request for its line.
+
+These are the Eager Wake-up rules of the reference thesis on software coherence
+schemes (Buffering Strategy section). A request is buffered only while an older
+request or a recall holds its line, it is resumed as soon as the line is
+stable, and a resumed request is never buffered again.
+
+The head of a line's chain, once it has a tracker, is the only agent of change
+for that line. Live requests, recall entries and the filter together cover
+every line that any agent holds in every cycle.
+
+Shared request credits are granted round robin among agents whose last request
+had more set. Drain requests take pool entries ahead of new grants, at most
+four at a time. A pool entry
+returns to the pool when its request completes, and agents that go idle return
+unused shared credits, so no idle agent can sit on pool entries.
+
+Filter pipeline
+---------------
+
+Each set is one macro row holding the 16 entries and the 15 pseudo-LRU bits,
+815 bits at full size, built from three 256 x 256 and one 256 x 64 macro per
+bank. Way w occupies row bits [50w+49:50w] and the tree bits sit above the
+last way. There are 16 banks selected by set bits [3:0] at full size and one bank
+at layout size. Every access reads the whole row and writes it back whole,
+because the macros have no write mask. The check-bit share of the request's
+tag is computed before F0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - stage
+     - work
+   * - F0
+     - bank address to the macro
+   * - F1
+     - row out of the macro, bank select, raw 16-way tag compare and the 16
+       syndromes side by side, bypass from an older same-set access in F4
+   * - F2
+     - if every syndrome is zero, the action from the hit entry is decided and
+       sent (memory read, snoop job or response), can-allocate check
+   * - F3
+     - victim choice, new entry, pseudo-LRU update, encode of the new row,
+       bypass of the newest row of the set
+   * - F4
+     - row written to the bank
+
+A nonzero syndrome cancels the access at F2 before it sends anything. The
+corrected row is written back, the error is logged and the access runs again.
+A read and a write to one bank in the same cycle conflict and the write wins,
+so the read replays.
+
+Same-set bypass
+~~~~~~~~~~~~~~~
+
+Every access must work on the newest row of its set. An access in F1 with an
+older access to the same set in F4 takes that access's new row instead of the
+macro row, because the macro was read before the write. At F3 an access takes
+its row from an older access of the same set in F4 or from the write that such
+an access has just made. Together these cover accesses one to four cycles
+apart, and the pipeline model checks every spacing.
+
+Busy ways and allocation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A way is busy from the cycle an access hits it in F1 until its tracker or
+recall entry releases it. Victim choice at F3 excludes ways held by trackers
+and recall entries and ways hit by younger accesses of the same set in F1 and
+F2. A miss sends its memory read at F2 only if a way is certain to be
+available. The check counts the invalid ways and free recall entries that older
+accesses in F3 and F4 will claim, and, when no invalid way is left, counts each
+younger same-set access in F0 or F1 as taking one candidate way. If no way
+remains, the tracker waits for a way before reading memory, so it never holds
+fill data without a way to record it.
+
+A valid victim's tag and sharers move to a free recall entry in the cycle its
+way is rewritten, so a way is never tracked by two owners. A lookup also
+compares its line with the eight recall entries and with the victims chosen by
+older accesses in F3 and F4. On a match the tracker waits for that recall entry
+and looks up again, which closes the window in which a request passed the line
+compare at acceptance before its line became a victim.
+
+Initialization and scrub
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After reset a walk writes every row as Invalid with zero check bits, all banks
+in parallel, in 256 cycles. The mesh ingress gives no link credit and the I/O
+port keeps its ready signals low until it has finished. The scrub and the drain
+walk use idle pipeline slots, which the filter reports one cycle ahead.
+
+Trackers
+--------
+
+A tracker is allocated at dispatch and keeps its request's buffer index, set
+and way, snoop counts, data-buffer line, wait cause and state. It reads the
+line address and payload from the request buffer rather than copying them. The
+dispatch queue head's payload is read ahead, so a tracker that frees is reused
+in the next cycle, and a tracker frees in the cycle its last completion message
+arrives.
+
+A tracker that cannot proceed records one wait cause and is woken only by the
+matching event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - wait cause
+     - woken by
+   * - a way in set S
+     - a tracker or recall entry releasing a way in S
+   * - any recall entry
+     - any recall entry finishing
+   * - its own line's recall
+     - that recall entry finishing
+
+A wake-up that arrives while the failed attempt is still in F1 to F4 is kept,
+so none is lost. Way waiters are served oldest first within one set. A miss
+waits for a way only when its own set has no way for it, so a waiter in one set
+never holds up a miss in another. Recall-entry waiters are served oldest first.
+Whenever a waiter is served or changes its cause, the next-oldest waiter of the
+same kind is woken, so a waiter that moves from a way to a recall entry never
+strands the one behind it. Every such wait is inside the home and never returns
+a request to the buffer.
+
+Snoops and responses
+--------------------
+
+The snoop generator takes jobs from trackers and recall entries (line, snoop
+type, pointers or group vector, requester to exclude, forward target) and emits
+one snoop per cycle. The response collector matches snoop responses and
+completion acks to trackers and recall entries by their HID, counts acks, and
+passes credit returns to the request buffer. A response that no unit expects is
+dropped and logged.
+
+Forwarding races are resolved at the agent by the write-back buffer rule of the
+interface specification. Because a tracker holds its line until the
+requester's completion ack, no snoop overtakes the data it refers to, which
+removes the cases of the reference thesis on software coherence schemes
+(Non-FIFO Order In Message Passing section) in which a forward reaches a site
+before its fill.
+
+Data paths
+----------
+
+Read data from memory for a plain fill streams from the AXI R channel to the
+data egress through a small skid buffer, passed through in the same cycle when
+the skid buffer is empty. The one-port data buffer could not take both a write
+and a read of every fill at 0.45 lines per cycle. All other data goes through
+the data buffer: write-back data, dirty copies from snoops, I/O write and read
+data, atomics and fills that must wait for acks. A tracker or recall entry
+reserves a data-buffer line before it sends the message that will bring data
+in, so inbound data is always accepted. The buffer keeps a byte-valid mask per
+line and merges a beat under strobes by reading the half-line, muxing and
+writing it back. Eight lines are set aside for I/O writes and at least one
+line is always kept for the recall engine.
+
+Memory port
+-----------
+
+The port issues two-beat INCR bursts with the HID as ID, so returns are routed
+by ID in any order. It keeps the address of every write until its B response
+in a table of 16 entries, and a write waits while the table is full. A read or
+write of a line with a write still pending waits for that response. A tracker
+may release its line as soon as its write has been accepted into the table.
+
+I/O port
+--------
+
+The I/O port owns request-buffer entries 64 to 71 and eight data-buffer lines.
+Write lines are allocated in AW order. A write enters the request buffer only
+when all its data is in its line and the previous write of its ID has acquired
+its line (holds a tracker and has passed F2). It commits only after that
+previous write has committed, so writes of one ID overlap their snoops and
+memory work. Entering any earlier would let two IDs writing the same two lines
+in opposite orders each hold a line that the other waits for, and would let a
+write hold a line while its data could not arrive. Reads enter the buffer on
+acceptance and are returned in order per ARID from a small reorder queue.
+
+Atomics and drain
+-----------------
+
+An atomic's tracker sends SendData and recalls every copy, reads memory unless
+dirty data came back, and performs the operation in bz_atomic over two cycles.
+It then writes the line to memory and returns the old value. The drain engine
+in bz_ctrl walks the filter in idle slots and enters internal drain requests
+into the shared pool, at most four at a time, so a drain recall follows its
+line's order like any request. The filter lookup rejects copy requests from
+masked agents from the start of the drain.
+
+Deadlock freedom
+----------------
+
+The argument follows the message-class rules of the reference thesis on
+software coherence schemes (Protocol Correctness section).
+
+* Inbound responses and data never wait on a buffer, because their space was
+  reserved before they were asked for.
+* Agents answer snoops without waiting on their own requests.
+* Requests wait only for trackers and lines, and trackers finish using only
+  snoops, responses, data and memory.
+* Resources are taken in one order: buffer entry, tracker, way or recall entry,
+  data-buffer line. No tracker holds a data-buffer line while it waits for a way
+  or a recall entry, and the can-allocate check keeps a miss from reading
+  memory before its way is certain.
+* The recall engine always has a data-buffer line it can take.
+* An I/O write takes its buffer entry only after its predecessor of the same
+  ID holds its line and only with its data in hand, so per-ID order adds no
+  cycle to the wait graph.
+
+The legal-configuration sets of the same thesis become the invariants that the
+checkers and the reference model assert: one writer or many readers per line,
+a filter covering every line held, and every accepted request completing
+exactly once with no write lost.
+
+Budgets
+-------
+
+Latency
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - work
+   * - 0
+     - request flit valid at ``s_req``, taken by the ingress register
+   * - 1
+     - line compare, buffer write, dispatch-queue bypass
+   * - 2
+     - tracker allocation, F0
+   * - 3
+     - F1
+   * - 4
+     - F2, command to the memory port or snoop generator
+   * - 5
+     - same-line check in the memory port, or snoop expansion into the output
+       register
+   * - 6
+     - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
+
+The unloaded path ends one cycle inside the 7-cycle limit. F1 holds the macro
+clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
+(about 0.45 ns). SECDED correction (about 1.1 ns) is off this path, because F2
+acts only on a row whose syndromes are all zero.
+
+Throughput
+~~~~~~~~~~
+
+At 0.45 lines per cycle, 64 trackers allow 142 cycles per read miss. The
+estimate is 4 cycles from tracker allocation to AR, 100 in memory, 1 to the
+first data flit, one more beat, 10 to the agent, 10 for the completion ack and
+1 to free, about 127 cycles. The R channel and the data egress run at 0.9
+flits per cycle in that test, so the skid buffer passes through when empty and
+trackers free in the cycle of the completion ack.
+
+Flip-flops
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - unit
+     - estimate
+   * - request buffer (line addresses 3,500)
+     - 5,000
+   * - trackers
+     - 4,500
+   * - filter pipeline
+     - 3,000
+   * - data buffer (byte masks 2,048)
+     - 2,700
+   * - flit and AXI skid buffers
+     - 5,000
+   * - memory port
+     - 1,200
+   * - I/O port
+     - 1,500
+   * - recall
+     - 1,000
+   * - snoops
+     - 1,000
+   * - atomics
+     - 500
+   * - control
+     - 1,500
+   * - total
+     - about 27,000
+
+The limit is 30,000 flip-flops outside the macros, and ``make synth`` reports
+the real figure.
+
+Protocol models
+---------------
+
+Two Murphi models run under rumur with ``make model``. The message model
+(bz_msg) has three agents, one line, write-backs and recalls, and treats any
+message that a state does not expect as an error. The pipeline model (bz_pipe)
+has the filter stages F0 to F4 with exactly the bypasses and stalls above. Both
+check ownership, data, order and deadlock.

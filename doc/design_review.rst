@@ -1,0 +1,198 @@
+Bludenz-HN design review
+========================
+
+The plan of the slice was reviewed before design work by working concrete cases
+through it: operations meeting on the same state, full queues, errors and
+resets in mid-operation, and recomputed budgets. Every fault found is listed
+with its failing case and the change that removed it. DR-1 to DR-12 come from
+the first pass over the plan and DR-13 to DR-18 from a second pass over the
+fixed plan. Top-level tests are named drNN_short_name and target tests
+tgt_name. The unit tests are ``sf_unit`` (filter pipeline) and ``rb_unit``
+(request buffer), the formal run is ``rb_formal``, and ``make model`` runs the
+message model (bz_msg) and the pipeline model (bz_pipe).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 28 16 10
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - DR-1
+     - A ReadShared picks as victim line V, held modified by agent A, in the
+       cycle that a ReadUnique for V passes the line compare. The ReadUnique
+       misses, reads stale memory and is granted while A still holds V
+       modified.
+     - data corruption
+     - A lookup compares its line with the recall entries and with victims
+       chosen by older accesses in F3 and F4, and on a match waits for that
+       recall and looks up again.
+     - bz_pipe, dr01_victim_in_flight
+     - not yet run
+   * - DR-2
+     - A tracker frees with a waiter on its line while an older request for
+       another line heads the tracker queue. The waiter's line has no holder
+       and the waiter is never dispatched. A request chained on a recall is
+       likewise never dispatched.
+     - hang
+     - A live request holds its line until it completes. Chains link live
+       requests of one line in arrival order, and heads enter a FIFO dispatch
+       queue when their line is stable or their recall ends.
+     - rb_formal, dr02_all_trackers_same_line, dr02_recall_chain
+     - not yet run
+   * - DR-3
+     - With all trackers busy, a request reaching dispatch finds its line held
+       and is appended behind a younger request for the same line.
+     - wrong order
+     - A request's place in its chain is fixed at acceptance and never
+       changes at dispatch.
+     - rb_formal, rb_unit, dr02_all_trackers_same_line
+     - not yet run
+   * - DR-4
+     - Every recall entry is busy with victims of other sets and a miss in a
+       full set waits for a recall entry that only wakes its own set. A
+       wake-up can also arrive during a failed attempt, and newer misses can
+       take a freed way ahead of the waiter.
+     - hang, starvation
+     - One recorded wait cause per tracker, woken by its matching event.
+       Wake-ups during a failed attempt are kept, and waiters are served
+       oldest first.
+     - dr04_wait_way, dr04_wait_recall_any, dr04_wait_recall_line, tracker
+       checker assertion
+     - not yet run
+   * - DR-5
+     - Two back-to-back misses in a set with one invalid way both install in
+       that way. One entry is lost while its line is held, and a later
+       ReadUnique makes two writers.
+     - data corruption
+     - F3 takes the newest row of the set, victim choice excludes ways hit by
+       younger accesses, and a miss reads memory only when a way is certain.
+     - bz_pipe, sf_unit, dr05_few_sets_random
+     - not yet run
+   * - DR-6
+     - A forward (ReadOnce, I/O read or ReadShared) meets the owner's delayed
+       WriteBack. The filter keeps the owner, its WriteBack later gets a
+       SendData it cannot answer, or the dirty data never reaches memory.
+     - hang, lost write
+     - A snoop answered from the write-back buffer says so. The dirty data
+       goes home except on a forward for unique, the home removes the agent,
+       and the WriteBack completes without data.
+     - bz_msg, dr06_fwd_meets_writeback
+     - not yet run
+   * - DR-7
+     - The drain recall of a line overtakes a masked agent's own fill of it,
+       so the agent installs an uncovered copy. Or a masked agent reads a
+       line behind the walk and DONE sets while it holds the line.
+     - data corruption, hang
+     - Drain requests go through line order, copy requests from masked agents
+       get an error response from the start of the drain, and DONE waits until
+       nothing live names a masked agent.
+     - dr07_drain_under_traffic
+     - not built yet
+   * - DR-8
+     - The slice alone is reset while a memory read is outstanding, and the
+       next read on that ID receives the old data. Agents still count their
+       credits as used, and an access right after reset reads an
+       unwritten filter row.
+     - data corruption, hang
+     - rst_n resets the whole coherence domain, and no inbound credit or AXI
+       ready is given before the init walk has ended.
+     - dr08_reset_in_traffic, dr08_first_access, ready assertions
+     - not yet run
+   * - DR-9
+     - F1 needed about 2.2 ns and F2 about 2.0 ns against a 1.876 ns clock.
+       Splitting both put the AXI read at cycle 8, over the latency limit.
+     - missed target
+     - Raw compare beside the syndromes in F1, action only on a clean row in
+       F2, correction by write-back and replay, victim choice and encode in
+       F3.
+     - tgt_latency, make synth timing of the filter stages
+     - not yet run
+   * - DR-10
+     - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
+       allowed at 0.45 lines per cycle, less than the queueing on the R and
+       data egress path at 0.9 utilisation.
+     - missed target
+     - R pass-through when the skid buffer is empty, trackers free in the
+       cycle of the completion ack, dispatch payload read ahead.
+     - tgt_throughput, and a run with jittered memory returns
+     - not yet run
+   * - DR-11
+     - A pending-write table for 72 writers and the byte-valid masks overran
+       their shares of the flip-flop budget.
+     - missed target
+     - Pending-write table of 16 entries with a wait when full, budget
+       restated.
+     - make synth flip-flop count by unit
+     - not yet run
+   * - DR-12
+     - Two I/O IDs write the same two lines in opposite orders. If each write
+       enters the request buffer on arrival, each ID holds a line that the
+       other waits for.
+     - hang
+     - A line write enters the request buffer only after the previous write
+       of its ID holds its line.
+     - dr12_io_crossed_writes
+     - not built yet
+   * - DR-13
+     - An agent's write-back buffer answers a forward and keeps answering.
+       A later group broadcast reaches it after the line has moved on and
+       returns the stale data, which the home writes to memory.
+     - data corruption
+     - The first snoop answered from the buffer surrenders the data, and
+       every later snoop is answered as no copy until the WriteBack completes.
+     - bz_msg, dr13_wbb_surrender
+     - not yet run
+   * - DR-14
+     - Two accesses to one set three cycles apart. The younger reads the
+       macro before the older writes it, compares its line against the stale
+       row and acts on an entry that has just become a victim.
+     - data corruption
+     - An access in F1 takes the new row of an older same-set access in F4
+       instead of the macro row, so spacings of one to four cycles all see the
+       newest row.
+     - bz_pipe (spacings 1 to 4), sf_unit, dr05_few_sets_random
+     - not yet run
+   * - DR-15
+     - Eight I/O writes hold their lines and trackers while their data has not
+       arrived, and the data buffer is full of lines reserved behind those
+       lines, so the W channel can never drain.
+     - hang
+     - Eight data-buffer lines are set aside for I/O writes in AW order, and a
+       write enters the request buffer only with all its data in its line.
+     - dr15_io_write_data_late
+     - not built yet
+   * - DR-16
+     - The oldest way waiter is woken, finds the way gone and changes its wait
+       to a recall entry. The next waiter, which could use a later way, is
+       never woken. A global oldest-first rule also holds a miss whose own set
+       has a way behind a waiter of another set.
+     - hang
+     - Oldest first among way waiters of one set only. The next-oldest waiter
+       is woken whenever a waiter is served or changes cause, and a miss waits
+       for a way only when its own set has none.
+     - dr16_wait_cause_change, bz_pipe
+     - not yet run
+   * - DR-17
+     - Shared credits return to their agent on completion. Six idle agents
+       each keep four, the pool is empty, every other agent is limited to its
+       reserved credit, and a drain can never enter a request.
+     - hang, missed target
+     - Entries return to the pool on completion, idle agents return unused
+       credits with CreditReturn, and drain requests take pool entries ahead
+       of new grants.
+     - rb_unit, dr17_idle_credit_return
+     - not yet run
+   * - DR-18
+     - A miss at F2 sees one candidate way in a set with no invalid way and
+       reads memory. A younger same-set access then hits that way, so at F3
+       the miss has fill data and a data-buffer line but no way.
+     - hang
+     - With no invalid way left, each younger same-set access in F0 or F1
+       counts as taking one candidate way, and the miss waits before reading
+       memory if none remains.
+     - bz_pipe, sf_unit, dr18_can_allocate
+     - not yet run

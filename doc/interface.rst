@@ -1,0 +1,2114 @@
+Bludenz-HN interface specification
+==================================
+
+Bludenz-HN is one home-node slice of a 64-agent coherent mesh. Sixteen slices
+share the physical address space by an address hash, and each slice is the home
+of the lines that hash to it. The slice keeps an inclusive sparse snoop filter
+of the lines that the agents cache, orders every request to a line, reads and
+writes memory through one AXI4 master, serves non-caching I/O masters through
+one AXI4 slave and is configured over APB. Each agent is a core with a private
+cache of 64-byte lines running MESI.
+
+This document defines everything that can be seen at the ports and registers.
+A reference model and the tests are written from it alone. Where the RTL and
+this document disagree, this document decides which one is fixed.
+
+Sizes
+-----
+
+The slice is built at two sizes from one parameter set. The full size is used
+in simulation and by ``make synth``. The layout size is selected by the define
+``BZ_SIZE_LAYOUT`` and is used by ``make pnr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - parameter
+     - full size
+     - layout size
+   * - filter sets x ways
+     - 4096 x 16
+     - 256 x 16
+   * - filter banks
+     - 16
+     - 1
+   * - tag bits, entry bits
+     - 24, 50
+     - 28, 54
+   * - transaction trackers
+     - 64
+     - 16
+   * - recall entries
+     - 8
+     - 8
+   * - request buffer entries
+     - 96
+     - 96
+   * - data buffer lines
+     - 32
+     - 32
+   * - home ID (HID) and AXI master ID bits
+     - 7
+     - 5
+
+A home ID names the unit that owns a transaction inside the slice. Trackers
+have HIDs 0 to 63 and recall entries 64 to 71 at full size. At layout size
+trackers have HIDs 0 to 15 and recall entries 16 to 23. Mesh flits always
+carry the HID in a 7-bit field, zero-extended at layout size.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. The slice has one clock domain and one
+reset. The target clock is 533 MHz (1.876 ns).
+
+Clock, reset and strap
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock, rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, reset of the whole coherence domain
+   * - ``slice_id``
+     - in
+     - 4
+     - slice number strap, held constant from reset
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any unmasked interrupt status bit is set
+
+Mesh channels
+~~~~~~~~~~~~~
+
+Each channel carries one flit per cycle at most. A flit is transferred in every
+cycle that its valid is high. The credit signal goes the other way and returns
+one credit in every cycle that it is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``s_req_valid``
+     - in
+     - 1
+     - request flit valid, agent to home
+   * - ``s_req_flit``
+     - in
+     - 66
+     - request flit
+   * - ``s_req_credit``
+     - out
+     - 1
+     - request link credit returned to the mesh
+   * - ``s_rsp_valid``
+     - in
+     - 1
+     - response flit valid, agent to home
+   * - ``s_rsp_flit``
+     - in
+     - 30
+     - response flit
+   * - ``s_rsp_credit``
+     - out
+     - 1
+     - response link credit returned to the mesh
+   * - ``s_dat_valid``
+     - in
+     - 1
+     - data flit valid, agent to home
+   * - ``s_dat_flit``
+     - in
+     - 280
+     - data flit
+   * - ``s_dat_credit``
+     - out
+     - 1
+     - data link credit returned to the mesh
+   * - ``m_snp_valid``
+     - out
+     - 1
+     - snoop flit valid, home to agent
+   * - ``m_snp_flit``
+     - out
+     - 66
+     - snoop flit
+   * - ``m_snp_credit``
+     - in
+     - 1
+     - snoop link credit from the mesh
+   * - ``m_rsp_valid``
+     - out
+     - 1
+     - response flit valid, home to agent
+   * - ``m_rsp_flit``
+     - out
+     - 30
+     - response flit
+   * - ``m_rsp_credit``
+     - in
+     - 1
+     - response link credit from the mesh
+   * - ``m_dat_valid``
+     - out
+     - 1
+     - data flit valid, home to agent
+   * - ``m_dat_flit``
+     - out
+     - 280
+     - data flit
+   * - ``m_dat_credit``
+     - in
+     - 1
+     - data link credit from the mesh
+
+AXI4 master
+~~~~~~~~~~~
+
+The master is the memory port. Its ID is the HID of the tracker or recall
+entry that issues the access, so the ID width is 7 bits at full size and 5 bits
+at layout size (``N`` below). Addresses are 46 bits and data 256 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``m_axi_awid``
+     - out
+     - N
+     - write ID, the HID of the writer
+   * - ``m_axi_awaddr``
+     - out
+     - 46
+     - line address followed by six zero bits
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - always 1 (two beats)
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1, 1
+     - write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - write data, beat 0 holds bytes 0 to 31 of the line
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - byte strobes, all ones except for an I/O partial write
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - high on beat 1
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1, 1
+     - write data handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - N, 2
+     - write response ID and status
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1, 1
+     - write response handshake
+   * - ``m_axi_arid``
+     - out
+     - N
+     - read ID, the HID of the reader
+   * - ``m_axi_araddr``
+     - out
+     - 46
+     - line address followed by six zero bits
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - always 1, 5 and INCR
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1, 1
+     - read address handshake
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - N, 256, 2, 1
+     - read data beat
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1, 1
+     - read data handshake
+
+AXI4 slave
+~~~~~~~~~~
+
+The slave is the I/O port for non-caching masters. Its ID is 4 bits wide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``s_axi_awid``, ``s_axi_awaddr``
+     - in
+     - 4, 46
+     - write ID and byte address
+   * - ``s_axi_awlen``, ``s_axi_awsize``, ``s_axi_awburst``
+     - in
+     - 8, 3, 2
+     - burst length, beat size and type
+   * - ``s_axi_awvalid``, ``s_axi_awready``
+     - in, out
+     - 1, 1
+     - write address handshake
+   * - ``s_axi_wdata``, ``s_axi_wstrb``, ``s_axi_wlast``
+     - in
+     - 256, 32, 1
+     - write data beat
+   * - ``s_axi_wvalid``, ``s_axi_wready``
+     - in, out
+     - 1, 1
+     - write data handshake
+   * - ``s_axi_bid``, ``s_axi_bresp``
+     - out
+     - 4, 2
+     - write response, OKAY or SLVERR
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - out, in
+     - 1, 1
+     - write response handshake
+   * - ``s_axi_arid``, ``s_axi_araddr``
+     - in
+     - 4, 46
+     - read ID and byte address
+   * - ``s_axi_arlen``, ``s_axi_arsize``, ``s_axi_arburst``
+     - in
+     - 8, 3, 2
+     - burst length, beat size and type
+   * - ``s_axi_arvalid``, ``s_axi_arready``
+     - in, out
+     - 1, 1
+     - read address handshake
+   * - ``s_axi_rid``, ``s_axi_rdata``, ``s_axi_rresp``, ``s_axi_rlast``
+     - out
+     - 4, 256, 2, 1
+     - read data beat
+   * - ``s_axi_rvalid``, ``s_axi_rready``
+     - out, in
+     - 1, 1
+     - read data handshake
+
+APB
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1, 1, 1
+     - APB control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - high in the access phase of every transfer once reset has ended
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - high for an address that maps no register
+
+Every APB transfer completes in its first access phase, without wait states.
+
+Mesh link
+---------
+
+The mesh has four channel types: request (REQ, agent to home), snoop (SNP, home
+to agent), response (RSP, both ways) and data (DAT, both ways). There is no
+ordering between channels, and the mesh can also deliver the flits of one
+channel in a different order from the one in which they were sent. Neither side
+relies on any delivery order.
+
+Every channel is flow-controlled by link credits. A sender keeps a credit
+counter per channel, which is zero after reset. A credit pulse adds one to the
+counter, and each flit sent takes one. A flit is sent only when the counter is
+above zero, and a flit received without a credit is a violation of the link
+rules whose effect is undefined.
+
+.. list-table:: Link credits
+   :header-rows: 1
+   :widths: 30 70
+
+   * - direction
+     - rule
+   * - inbound REQ, RSP, DAT
+     - The home buffers 8 REQ, 8 RSP and 4 DAT flits. After the filter
+       initialization has ended it gives these credits by one pulse per cycle
+       on each channel, and then returns one credit for each flit it consumes.
+   * - outbound SNP, RSP, DAT
+     - The home counters start at zero. The mesh gives credits by pulses and
+       never has more than 15 credits outstanding on one channel.
+
+Inbound responses and data are consumed without waiting for any request, so an
+inbound RSP or DAT credit always returns within a bounded number of cycles.
+
+Flit formats
+------------
+
+Fields are listed from bit 0. A bit not named in a table is reserved, is sent as
+zero and is ignored on receipt. A field that an opcode does not use is also sent
+as zero.
+
+Request flit (REQ, 66 bits)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - bits
+     - field
+     - meaning
+   * - [3:0]
+     - op
+     - request opcode
+   * - [9:4]
+     - src
+     - requesting agent, 0 to 63
+   * - [13:10]
+     - txn
+     - the agent's own transaction number, returned in every message to it
+   * - [59:14]
+     - addr
+     - physical address, 46 bits. The line address LA is bits [59:20] and the
+       byte offset in the line is bits [19:14]
+   * - [60]
+     - shared
+     - 1 if the request uses a shared request credit, 0 if it uses the
+       reserved one
+   * - [61]
+     - more
+     - 1 if the agent has further requests waiting for a credit
+   * - [64:62]
+     - aop
+     - atomic operation (Atomic only)
+   * - [65]
+     - asize
+     - atomic operand size, 0 for 32 bits and 1 for 64 bits (Atomic only)
+
+The byte offset is used only by Atomic. It is ignored by every other request.
+
+.. list-table:: Request opcodes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - op
+     - name
+     - meaning
+   * - 0
+     - ReadShared
+     - read for a shared copy, an exclusive copy may be granted
+   * - 1
+     - ReadUnique
+     - read for a unique copy
+   * - 2
+     - Upgrade
+     - the requester holds a shared copy and asks for ownership without data
+   * - 3
+     - ReadOnce
+     - read of a copy that is not kept (no allocation at the agent)
+   * - 4
+     - WriteBack
+     - write back a modified line, the requester keeps no copy
+   * - 5
+     - Evict
+     - clean eviction of an exclusive or shared line
+   * - 6
+     - Atomic
+     - atomic operation performed at the home
+   * - 7 to 15
+     - unknown
+     - completed with an error response
+
+Opcodes 8 to 11 are used inside the slice for I/O reads, I/O full writes, I/O
+partial writes and drain requests. Received from the mesh they are unknown.
+
+.. list-table:: Atomic operations (aop)
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - aop
+     - name
+     - new value stored
+   * - 0
+     - ADD
+     - old + operand, modulo 2 to the power of the size
+   * - 1
+     - SMIN
+     - signed minimum of old and operand
+   * - 2
+     - SMAX
+     - signed maximum of old and operand
+   * - 3
+     - UMIN
+     - unsigned minimum of old and operand
+   * - 4
+     - UMAX
+     - unsigned maximum of old and operand
+   * - 5
+     - SWAP
+     - operand
+   * - 6
+     - CAS
+     - operand if old equals the compare value, otherwise old
+   * - 7
+     - unknown
+     - completed with an error response
+
+Snoop flit (SNP, 66 bits)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - bits
+     - field
+     - meaning
+   * - [2:0]
+     - op
+     - snoop opcode
+   * - [8:3]
+     - tgt
+     - snooped agent
+   * - [15:9]
+     - hid
+     - HID of the tracker or recall entry that sent the snoop
+   * - [55:16]
+     - la
+     - line address
+   * - [61:56]
+     - fwd_tgt
+     - requester to which a forward sends its data (forwards only)
+   * - [65:62]
+     - fwd_txn
+     - requester's txn, copied into the forwarded data (forwards only)
+
+.. list-table:: Snoop opcodes
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - op
+     - name
+     - meaning
+   * - 0
+     - SnpFwdShared
+     - send a shared copy to the requester and keep a shared copy
+   * - 1
+     - SnpFwdUnique
+     - send the line and ownership to the requester and invalidate
+   * - 2
+     - SnpFwdOnce
+     - send a copy to the requester and keep the current state
+   * - 3
+     - SnpInv
+     - invalidate, dirty data to the home
+   * - 4
+     - SnpCopy
+     - send a copy to the home and keep the current state
+   * - 5
+     - SnpRecall
+     - invalidate, dirty data to the home (the agent treats it as SnpInv)
+   * - 6, 7
+     - reserved
+     - never sent
+
+Response flit (RSP, 30 bits)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - bits
+     - field
+     - meaning
+   * - [2:0]
+     - op
+     - response opcode
+   * - [8:3]
+     - node
+     - the agent at the far end, the source of an inbound and the
+       destination of an outbound response
+   * - [15:9]
+     - hid
+     - HID of the transaction
+   * - [19:16]
+     - txn
+     - requester's txn
+   * - [20]
+     - err
+     - the request completed with an error and had no effect
+   * - [21]
+     - rcred
+     - the agent's reserved request credit is returned
+   * - [22]
+     - grant
+     - one shared request credit is granted
+   * - [23]
+     - kept
+     - the snooped agent still holds a copy
+   * - [24]
+     - data_home
+     - the snooped agent sends a SnpData line to the home
+   * - [25]
+     - fwded
+     - the snooped agent sent CompData to the requester
+   * - [26]
+     - wbb
+     - the snoop was answered from the agent's write-back buffer
+   * - [29:27]
+     - count
+     - number of shared credits returned, 1 to 4
+
+.. list-table:: Response opcodes and their fields
+   :header-rows: 1
+   :widths: 8 16 14 62
+
+   * - op
+     - name
+     - direction
+     - fields used
+   * - 0
+     - SnpResp
+     - agent to home
+     - node, hid (of the snoop), kept, data_home, fwded, wbb
+   * - 1
+     - CompAck
+     - agent to home
+     - node, hid (of the transaction)
+   * - 2
+     - CreditReturn
+     - agent to home
+     - node, count
+   * - 3
+     - reserved
+     -
+     -
+   * - 4
+     - Comp
+     - home to agent
+     - node, hid, txn, err, rcred
+   * - 5
+     - SendData
+     - home to agent
+     - node, hid, txn
+   * - 6
+     - Credit
+     - home to agent
+     - node, rcred, grant
+   * - 7
+     - reserved
+     -
+     -
+
+The hid of a Comp that owes no CompAck has no meaning, and agents ignore it.
+
+Data flit (DAT, 280 bits)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - bits
+     - field
+     - meaning
+   * - [1:0]
+     - op
+     - data opcode
+   * - [7:2]
+     - node
+     - the agent at the far end, the source of data to the home and the
+       destination of CompData
+   * - [14:8]
+     - hid
+     - HID of the transaction or snoop
+   * - [18:15]
+     - txn
+     - requester's txn (CompData only)
+   * - [19]
+     - beat
+     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+   * - [20]
+     - last
+     - 1 on beat 1 of a line and on a single-beat flit
+   * - [22:21]
+     - state
+     - granted state (CompData only)
+   * - [23]
+     - err
+     - the data came from a failed memory read (CompData only)
+   * - [279:24]
+     - data
+     - 32 bytes, byte 0 in bits [31:24]
+
+.. list-table:: Data opcodes
+   :header-rows: 1
+   :widths: 8 16 20 56
+
+   * - op
+     - name
+     - direction
+     - use
+   * - 0
+     - CompData
+     - home or owner to requester
+     - line data for a read, or the old value of an atomic
+   * - 1
+     - SnpData
+     - agent to home
+     - line data answering a snoop
+   * - 2
+     - WbData
+     - agent to home
+     - line data answering SendData for a WriteBack
+   * - 3
+     - AtomicData
+     - agent to home
+     - one beat with the atomic operand and compare value
+
+A line takes two flits, beat 0 and beat 1, which may arrive in either order.
+AtomicData and the atomic result are single flits with beat 0 and last 1.
+CompData sent by an owner to a requester passes through the mesh and never
+reaches the home.
+
+.. list-table:: Granted states (CompData state)
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - state
+     - name
+     - agent state after the fill
+   * - 0
+     - Copy
+     - no allocation (ReadOnce and atomic results)
+   * - 1
+     - S
+     - shared
+   * - 2
+     - E
+     - exclusive clean
+   * - 3
+     - M
+     - modified, only from an owner answering SnpFwdUnique
+
+Addresses
+---------
+
+A physical address PA has 46 bits and a line 64 bytes, so the line address is
+LA = PA[45:6], 40 bits. The slice of a line is the XOR of the ten 4-bit groups
+of LA::
+
+   slice(LA) = LA[3:0] ^ LA[7:4] ^ LA[11:8] ^ ... ^ LA[39:36]
+
+A request whose slice is not the ``slice_id`` strap is a wrong-slice error.
+Inside the slice a line is named by SLA = LA[39:4], and LA[3:0] is rebuilt from
+the strap and the XOR of the nine groups of SLA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - size
+     - set index
+     - bank
+     - tag
+     - tag bits
+   * - full
+     - LA[15:4]
+     - LA[7:4]
+     - LA[39:16]
+     - 24
+   * - layout
+     - LA[11:4]
+     - (one bank)
+     - LA[39:12]
+     - 28
+
+The AXI master always addresses a whole line as ``{LA, 6'b0}``.
+
+Request credits
+---------------
+
+Requests are flow-controlled end to end so that every request that reaches the
+home has a buffer entry and none is ever retried. The request buffer has 96
+entries. Entries 0 to 63 are reserved, one per agent (entry i for agent i),
+entries 64 to 71 belong to the I/O port and entries 72 to 95 form a shared pool
+of 24.
+
+Every agent holds its reserved credit from the end of reset without any message.
+A request sent on the reserved credit has shared = 0 and occupies the agent's
+reserved entry. A request sent on a shared credit has shared = 1 and occupies a
+pool entry. A request holds its entry until its transaction is complete.
+
+The home grants shared credits one at a time, each with a Credit response with
+grant = 1. Grants go round robin among the agents whose most recent request had
+more = 1. A grant is made only while the pool has a free entry that is not
+already granted and only to an agent that holds fewer than four shared credits.
+An agent holds a shared credit from its grant until the request that used it
+completes, or until the agent returns it unused. A shared credit is used once.
+When its request completes, the entry returns to the pool and not to the agent.
+An agent that has unused shared credits and no request waiting returns them
+with a CreditReturn response (count = number returned). An agent never returns
+more shared credits than it holds unused.
+
+The reserved credit returns to its agent when the reserved-entry request
+completes. It is carried with rcred = 1 in the home's Comp when that Comp ends
+the transaction with no CompAck owed. Otherwise it is carried by a Credit
+response with rcred = 1, sent after the CompAck arrives or, for a WriteBack
+with data, after the data has been accepted by the memory port. A Credit
+response may carry rcred = 1 and grant = 1 together. A request that completes
+on a shared credit never returns anything with rcred.
+
+Snoop filter
+------------
+
+The filter holds one entry for every line that any agent may hold. It has 4096
+sets of 16 ways at full size. An entry holds a tag, a 2-bit state and a 17-bit
+sharer field. The filter is inclusive, so a line evicted from the filter is
+first recalled from every agent that holds it.
+
+.. list-table:: Filter states
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - state
+     - name
+     - sharer field
+   * - 0
+     - Invalid
+     - unused, zero
+   * - 1
+     - Unique
+     - [5:0] owner, which holds the line in E or M (the home cannot tell which)
+   * - 2
+     - SharedPtr
+     - [5:0] first pointer, always valid, [11:6] second pointer, [12] second
+       pointer valid
+   * - 3
+     - SharedCoarse
+     - [15:0] group vector, bit g set when any of agents 4g to 4g+3 may hold a
+       shared copy
+
+Group g is agents 4g to 4g+3. It is also the cluster named by bit g of the
+drain mask. Bits of the sharer field that a state does not use are zero.
+
+Sharer updates
+~~~~~~~~~~~~~~
+
+The state after each transaction is written by the filter lookup of that
+transaction, so it holds while the transaction is still running. Adding a
+sharer R works as follows:
+
+* Unique O becomes SharedPtr {O, R}.
+* SharedPtr with one pointer P (P not R) becomes SharedPtr {P, R}.
+* SharedPtr {P, Q} with R not among them becomes SharedCoarse with the groups of
+  P, Q and R marked. A third sharer always converts the entry.
+* SharedCoarse gets the group of R marked.
+* A sharer already listed leaves the entry unchanged.
+
+An agent is removed only where the entry names it precisely. Unique naming the
+agent becomes Invalid. SharedPtr with the agent as its only pointer becomes
+Invalid. SharedPtr {P, A} becomes SharedPtr {P}, held in the first pointer. The
+order of two pointers is not visible at the ports. A SharedCoarse entry and an
+entry that does not name the agent stay unchanged. Removals are made for Evict,
+for a WriteBack that finds the agent no longer owner, and for a snoop answered
+from a write-back buffer.
+
+Snoop expansion
+~~~~~~~~~~~~~~~
+
+An invalidation of a SharedPtr entry snoops every pointer except the requester.
+An invalidation of a SharedCoarse entry snoops every agent of every marked
+group except the requester, including agents that hold no copy. Every snoop is
+answered by exactly one SnpResp, and the home counts one ack per snoop sent.
+The snoops of one transaction may be sent in any order, at most one per cycle,
+and never more than one snoop per line is outstanding toward one agent.
+
+Replacement
+~~~~~~~~~~~
+
+A lookup that must allocate an entry chooses its way among the ways of the set
+that no transaction or recall is using. It takes an Invalid way if there is
+one, then a single-holder way (Unique, or SharedPtr with one pointer), then any
+way. Within each class the tree pseudo-LRU order decides. The tree has 15 node
+bits. Node 0 is the root and node n has children 2n+1 and 2n+2. The leaves,
+left to right, are ways 0 to 15. The search starts at the root and at each node
+goes to child 2n+1+b, where b is the node bit, unless that subtree holds no
+eligible way, in which case it goes to the other child. A lookup that hits or
+allocates a way sets every node bit on the way's path to point away from it.
+Every request lookup that hits an entry or allocates one updates the tree,
+WriteBack and Evict included. The removal made for a snoop answered from a
+write-back buffer and scrub accesses leave the tree unchanged. All node bits
+are zero after initialization. Because busy ways are excluded, the chosen way
+depends on timing. A reference model predicts it exactly only when no way of
+the set is busy, and otherwise checks that the chosen way was eligible.
+
+A valid victim is handed to one of the eight recall entries. The recall entry
+sends SnpRecall to every holder named by the victim entry (for a coarse entry,
+every agent of every marked group), writes returned dirty data to memory and
+finishes when every SnpResp has arrived and the write has been accepted. A
+request for the victim line that arrives in the meantime waits until the recall
+has finished and then runs as if the line had never been cached.
+
+Accesses to one set are applied one at a time in the order of their lookups,
+whatever their spacing in the pipeline, so every lookup sees the effect of
+every earlier one. A lookup that misses reads memory only once a way is
+certain to be available for it, counting the ways that other accesses of the
+same set in the pipeline may take.
+
+Error-correcting code
+~~~~~~~~~~~~~~~~~~~~~
+
+Every entry is protected by a single-error-correcting, double-error-detecting
+code. The data word d has 43 bits at full size and 47 bits at layout size::
+
+   d = {tag, state, sharers}   sharers d[16:0], state d[18:17], tag above
+
+The code is an extended Hamming code. Number the Hamming positions from 1 to 49
+at full size (1 to 53 at layout size). The check bits c0 to c5 sit at positions
+1, 2, 4, 8, 16 and 32. The data bits fill the other positions in ascending
+order, d[0] at position 3, d[1] at 5, d[2] at 6, d[3] at 7, d[4] at 9 and so on,
+d[42] at 49 (d[46] at 53 at layout size). Check bit ci is the XOR of the data
+bits whose position has bit i set. Check bit c6 is the XOR of all data bits and
+c0 to c5, so the whole word has even parity. The stored entry is
+``{c6, c5, c4, c3, c2, c1, c0, d}``, 50 bits at full size and 54 bits at layout
+size. An all-zero entry is a valid Invalid entry.
+
+On a read the syndrome s has bit i equal to ci XOR the check bit recomputed
+from the stored data, and p is the XOR of all stored bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - syndrome
+     - outcome
+   * - s = 0, p = 0
+     - no error
+   * - p = 1, s names a position of the word or is zero
+     - single-bit error at position s (s = 0 means c6), corrected
+   * - p = 1, s beyond the last position
+     - double-bit error
+   * - s not 0, p = 0
+     - double-bit error
+
+A single-bit error is corrected, the corrected row is written back and the
+access runs again. It is counted and logged, and it changes nothing else that
+the ports can see except latency. A double-bit error is logged with its set and
+way and raises the fatal interrupt. The entry is rewritten as Invalid with
+correct check bits and the access continues as if it had missed, so the
+coherence of that line is lost and software is told.
+
+A background scrub, enabled in ``SCRUB_CTRL``, reads one set at a time in
+idle pipeline slots, in set order, corrects and logs as above, and writes back
+only rows that had an error.
+
+Transactions
+------------
+
+A transaction starts when its request is taken from the head of its line's wait
+chain and ends when its last message has arrived. The table gives the home
+action for each request and the filter state at its lookup. R is the requester
+and O the owner named by a Unique entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 44 24
+
+   * - request
+     - state at lookup
+     - home action
+     - filter after
+   * - ReadShared
+     - Invalid
+     - memory read, CompData E
+     - Unique R
+   * - ReadShared
+     - SharedPtr or SharedCoarse
+     - memory read, CompData S
+     - R added
+   * - ReadShared
+     - Unique O, O not R
+     - SnpFwdShared to O, which sends CompData S to R
+     - SharedPtr {O, R}
+   * - ReadShared
+     - Unique R
+     - memory read, CompData E
+     - Unique R
+   * - ReadUnique
+     - Invalid or Unique R
+     - memory read, CompData E
+     - Unique R
+   * - ReadUnique
+     - SharedPtr or SharedCoarse
+     - SnpInv to every other holder, memory read, CompData E after every ack
+     - Unique R
+   * - ReadUnique
+     - Unique O, O not R
+     - SnpFwdUnique to O, which sends CompData E or M to R and invalidates
+     - Unique R
+   * - Upgrade
+     - SharedPtr naming R
+     - SnpInv to the other pointer if any, Comp after every ack
+     - Unique R
+   * - Upgrade
+     - any other
+     - handled as ReadUnique, with CompData
+     - Unique R
+   * - ReadOnce
+     - Unique O, O not R
+     - SnpFwdOnce to O, which sends CompData Copy to R and keeps its state
+     - unchanged
+   * - ReadOnce
+     - any other
+     - memory read, CompData Copy
+     - unchanged
+   * - WriteBack
+     - Unique R
+     - SendData, then WbData from R is written to memory
+     - Invalid
+   * - WriteBack
+     - any other
+     - Comp, no data
+     - R removed where precise
+   * - Evict
+     - any
+     - Comp
+     - R removed where precise
+   * - Atomic
+     - any
+     - SendData, SnpRecall to every holder, memory read unless dirty data
+       came back, operation, memory write, CompData Copy with the old value
+     - Invalid
+   * - I/O read
+     - Unique O
+     - SnpCopy to O, which keeps its state, data from O to the I/O master
+       (memory read if O had no copy)
+     - unchanged
+   * - I/O read
+     - any other
+     - memory read
+     - unchanged
+   * - I/O full write
+     - any
+     - SnpInv to every holder, memory write of the I/O data
+     - Invalid
+   * - I/O partial write
+     - Unique O
+     - SnpInv to O, merge of the I/O bytes into the returned dirty line, full
+       memory write (strobed write if O returned no data)
+     - Invalid
+   * - I/O partial write
+     - any other
+     - SnpInv to every holder, strobed memory write
+     - Invalid
+   * - drain
+     - names an agent of the drain mask
+     - SnpRecall to every masked holder, dirty data to memory
+     - masked agents removed
+   * - victim recall
+     - (the evicted entry)
+     - SnpRecall to every holder, dirty data to memory
+     - (way reused)
+
+"Every other holder" excludes R. SnpRecall is sent only by recall entries,
+atomics and drain requests, and every other invalidation is SnpInv. "R added"
+follows the sharer updates above. When an invalidation goes to a Unique owner
+that answers with dirty data, the home writes that data to memory, merged with
+the I/O bytes for an I/O partial write. For an I/O full write, which replaces
+every byte, the returned data is discarded. For a drain request the masked
+agents are removed from a Unique or SharedPtr entry, and the masked groups are
+cleared from a SharedCoarse entry, whose every agent was snooped. An entry left
+with no holder becomes Invalid.
+
+Message sequences
+~~~~~~~~~~~~~~~~~
+
+The sequences below give every message in the order of its causes. Messages in
+one step may be sent and arrive in any order.
+
+Read from memory (ReadShared, ReadUnique, ReadOnce, Upgrade handled as
+ReadUnique):
+
+1. R sends the request.
+2. The home sends SnpInv to each other holder where the table says so and
+   issues an AXI read.
+3. Each snooped agent sends SnpResp, and SnpData if it held the line modified.
+4. The home sends CompData, two beats with R's txn and the tracker's HID. After
+   invalidations, CompData is sent only after every SnpResp has arrived.
+5. R sends CompAck after both beats have arrived.
+6. For a reserved-credit request the home sends Credit with rcred = 1.
+
+Forward (ReadShared, ReadUnique or ReadOnce to a line Unique at O):
+
+1. R sends the request.
+2. The home sends SnpFwdShared, SnpFwdUnique or SnpFwdOnce to O with fwd_tgt = R
+   and fwd_txn = R's txn.
+3. O sends CompData to R with the snoop's HID and fwd_txn, and SnpResp with
+   fwded = 1 to the home. After SnpFwdShared from M, or after any snoop
+   answered from the write-back buffer except SnpFwdUnique, O also sends
+   SnpData to the home, which writes it to memory.
+4. If O answers fwded = 0, the home reads memory and sends CompData itself,
+   with state S for ReadShared, E for ReadUnique and Copy for ReadOnce.
+5. R sends CompAck to the home after both beats have arrived.
+6. The transaction ends when the SnpResp, the CompAck and any SnpData write have
+   arrived and been accepted. A reserved-credit request then gets Credit with
+   rcred = 1.
+
+Upgrade on a SharedPtr entry naming R:
+
+1. The home sends SnpInv to the other pointer, if any.
+2. After every SnpResp the home sends Comp with rcred = 0.
+3. R sends CompAck, and a reserved-credit request then gets Credit with
+   rcred = 1.
+
+WriteBack from the owner:
+
+1. R sends WriteBack and keeps the data in its write-back buffer.
+2. The home sends SendData.
+3. R sends WbData, two beats with the HID of SendData, and frees its
+   write-back buffer.
+4. The home writes the line to memory. Once the memory port has accepted the
+   write, a reserved-credit request gets Credit with rcred = 1.
+
+WriteBack that finds R no longer owner, Evict, and every request completed with
+an error: the home sends Comp, with rcred = 1 for a reserved-credit request.
+No CompAck follows.
+
+Atomic:
+
+1. R sends Atomic with aop, asize and the byte offset.
+2. The home sends SendData to R and SnpRecall to every holder, R included if
+   it holds the line.
+3. R sends AtomicData. Holders send SnpResp, and SnpData if modified.
+4. Unless a holder returned dirty data, the home reads memory. Whether a read is
+   issued when dirty data came back is free.
+5. The home performs the operation and writes the whole line to memory, also
+   when a compare-swap fails.
+6. The home sends one CompData flit, state Copy, beat 0, last 1, with the old
+   value zero-extended in bits [63:0] of the data field (bytes 0 to 7 of the
+   beat).
+7. R sends CompAck, and a reserved-credit request then gets Credit with
+   rcred = 1.
+
+Agent obligations
+-----------------
+
+The home relies on these rules. The testbench agents follow them, and a
+reference model may check them.
+
+* An agent answers every snoop without waiting for any of its own outstanding
+  requests, including requests for the same line.
+* An agent has at most one outstanding request per line and at most 16
+  outstanding requests in all, each with its own txn.
+* An agent sends a request only when it holds a credit for it.
+* An agent sends WriteBack only for a line in M and Evict only for a line in E
+  or S, and holds no copy after sending either. A line in S may also be dropped
+  silently.
+* An agent sends Upgrade only while it holds the line in S and never drops that
+  copy silently while the Upgrade is outstanding. It accepts CompData in place
+  of Comp for its Upgrade.
+* An agent sends CompAck for every CompData after both beats (one for an atomic
+  result) have arrived, and for the Comp of an Upgrade. No other Comp is
+  acknowledged.
+
+Snoop responses
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 9 7 10 8 42
+
+   * - snoop
+     - held
+     - after
+     - kept
+     - data_home
+     - fwded
+     - data sent
+   * - SnpFwdShared
+     - E
+     - S
+     - 1
+     - 0
+     - 1
+     - CompData S to requester
+   * - SnpFwdShared
+     - M
+     - S
+     - 1
+     - 1
+     - 1
+     - CompData S to requester, SnpData to home
+   * - SnpFwdUnique
+     - E
+     - I
+     - 0
+     - 0
+     - 1
+     - CompData E to requester
+   * - SnpFwdUnique
+     - M
+     - I
+     - 0
+     - 0
+     - 1
+     - CompData M to requester
+   * - SnpFwdOnce
+     - E or M
+     - same
+     - 1
+     - 0
+     - 1
+     - CompData Copy to requester
+   * - SnpInv, SnpRecall
+     - S or E
+     - I
+     - 0
+     - 0
+     - 0
+     - none
+   * - SnpInv, SnpRecall
+     - M
+     - I
+     - 0
+     - 1
+     - 0
+     - SnpData to home
+   * - SnpCopy
+     - E or M
+     - same
+     - 1
+     - 1
+     - 0
+     - SnpData to home
+   * - any
+     - no copy
+     - I
+     - 0
+     - 0
+     - 0
+     - none
+
+wbb is 0 in every row above. "No copy" covers a line that is invalid, a line
+whose Evict is in flight and a write-back buffer that has already been
+surrendered. Forwards and SnpCopy go only to the owner named by a Unique entry,
+so they never reach an agent that holds the line in S. After the Comp of an
+Upgrade the agent holds the line in E.
+
+Write-back buffer
+~~~~~~~~~~~~~~~~~
+
+After sending WriteBack an agent keeps the line's data in a write-back buffer
+until the WriteBack receives Comp or SendData. The first snoop for that line
+that meets the buffer is answered from it with wbb = 1, kept = 0, and the data
+is surrendered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 56
+
+   * - snoop meeting the buffer
+     - data_home
+     - fwded
+     - data sent
+   * - SnpFwdShared
+     - 1
+     - 1
+     - CompData S to requester, SnpData to home
+   * - SnpFwdOnce
+     - 1
+     - 1
+     - CompData Copy to requester, SnpData to home
+   * - SnpFwdUnique
+     - 0
+     - 1
+     - CompData M to requester, ownership passes with it
+   * - SnpInv, SnpRecall, SnpCopy
+     - 1
+     - 0
+     - SnpData to home
+
+Every later snoop before the WriteBack completes is answered as no copy. The
+home writes every SnpData to memory except the answer to SnpCopy with wbb = 0,
+whose owner keeps its modified line. After a wbb = 1 answer the home removes
+the agent from the filter where precise, so the WriteBack always finds the
+agent no longer owner and completes with Comp and no data. SendData for a
+surrendered buffer never happens, and an agent that receives one reports a
+protocol error.
+
+The home sends no snoop for a line to an agent before that agent has
+acknowledged the data or Comp that made it a holder, because the transaction
+holds the line until its CompAck. A snoop therefore never overtakes the fill it
+refers to, and an agent never has to hold a snoop back.
+
+I/O port
+--------
+
+The AXI4 slave serves non-caching masters. Every access is coherent with the
+agents' caches. A burst must be INCR, have a beat size of at most 32 bytes and
+stay inside one 64-byte line. Narrow and unaligned transfers follow the AXI4
+rules. A FIXED or WRAP burst, a larger beat size, a burst that crosses a line or
+an address of another slice is answered with SLVERR and has no effect. Such a
+read returns all its beats with SLVERR and zero data.
+
+The port owns request-buffer entries 64 to 71, shared by reads and writes, and
+eight data-buffer lines set aside for writes.
+
+Writes
+~~~~~~
+
+1. An AW is accepted when a set-aside data-buffer line is free. The lines are
+   allocated in AW order across all IDs.
+2. W beats are accepted only for an accepted AW and go to its line in AW order,
+   under their strobes.
+3. A write enters the request buffer only when all its data is in its line,
+   an I/O request-buffer entry is free and the previous write of the same AWID
+   has acquired its line (holds a tracker and has passed its filter lookup).
+4. A write is full when its strobes cover all 64 bytes and partial otherwise.
+   It runs as an I/O full or partial write transaction.
+5. A write commits when its data has been accepted by the memory port. It
+   commits only after the previous write of its AWID has committed. It then
+   releases its line, its set-aside data-buffer line and its request-buffer
+   entry, and its B response is sent with OKAY.
+
+A write with an error still has its W beats accepted, which are discarded. Its
+SLVERR response is sent in order after the responses of the earlier writes of
+its AWID.
+
+A write is visible to every later access at the home from its commit. Writes
+with one AWID become visible in AW order. A write's memory error (BRESP from
+the master port) is logged and does not change its OKAY response.
+
+Reads
+~~~~~
+
+An AR is accepted when an I/O request-buffer entry is free, and the read enters
+the request buffer at once. It runs as an I/O read transaction. Read data is
+returned in AR order per ARID, and reads of different IDs return in any order.
+The beats of one burst are sent together, never interleaved with another burst.
+A read whose memory read failed returns SLVERR on every beat.
+
+Atomics
+-------
+
+An atomic operates on the 32-bit or 64-bit little-endian value at the byte
+offset of its address, which must be a multiple of the operand size. A
+misaligned atomic or aop 7 completes with Comp, err = 1 and no effect, and no
+SendData is sent. AtomicData carries the operand in bits [63:0] of its data
+field and the compare value in bits [127:64]. For a 32-bit operation only bits
+[31:0] and [95:64] are used. The result is the old value, zero-extended to 64
+bits. After an atomic the line is Invalid in the filter and in every agent.
+
+Memory port
+-----------
+
+The AXI4 master reads and writes whole lines as two-beat INCR bursts of 32
+bytes. Each tracker and recall entry uses its own HID as ID and has at most one
+read and one write outstanding, so read data can return in any order between
+IDs. At most 16 writes are outstanding at once. A read or write of a line is
+not issued while a write of the same line is outstanding (AW issued, B not yet
+received), so same-line read-after-write and write-after-write hold. RREADY and
+BREADY can be held low, and the memory must accept that back-pressure.
+
+An RRESP other than OKAY marks the data. A read for an agent then returns
+CompData with err = 1 on the failing beat and every later beat of the line,
+and the filter is updated as usual. An atomic whose read
+fails returns its CompData with err = 1 and leaves memory unchanged. A BRESP
+other than OKAY is logged and the transaction completes normally.
+
+Drain
+-----
+
+Drain removes every copy held by the agents of a set of clusters before the
+cluster is powered down. Software writes the cluster mask to ``DRAIN_MASK`` and
+sets ``DRAIN_CTRL.START``. The drain engine then walks every filter set in idle
+pipeline slots and, for every entry that names an agent of the mask, enters a
+drain request for that line into the request buffer. Drain requests use pool
+entries, at most four at a time. A drain request takes a free pool entry ahead
+of any new shared-credit grant, so a drain always progresses while agents keep
+at least 20 pool entries. A drain request runs through its line's wait chain
+like any request.
+
+From the START write, a ReadShared, ReadUnique or Upgrade from a masked agent
+completes with Comp, err = 1 and no effect if its filter lookup is later than
+the START write. A copy request accepted at ``s_req`` after the START write
+always gets the error. One accepted earlier gets either outcome, and if it is
+served, its line is recalled by the walk. WriteBack, Evict, ReadOnce and
+Atomic from masked agents are served normally.
+
+``DRAIN_STATUS.DONE`` sets when the walk has finished and no live request,
+tracker or recall entry names a masked agent. The drain stays active, with its
+error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored while
+a drain is active or before initialization has ended, and ``DRAIN_MASK`` cannot
+be written while a drain is active.
+
+Ordering
+--------
+
+Wherever two requests can meet on one line or one resource the outcome is
+given below, or the order is stated to be free. "Home order" is the order in
+which requests of one line enter the request buffer. Every result is the one
+that executing the transactions one at a time in home order would give.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - meeting
+     - outcome
+   * - two requests for one line
+     - Served one at a time in home order. The second starts only after the
+       first has completed, including its CompAck. Mesh requests enter in the
+       order they were valid at ``s_req``.
+   * - mesh, I/O and drain requests for one line
+     - Served in home order. The order between ports is free and is not
+       visible before a response.
+   * - requests for different lines, also from one agent
+     - Order free.
+   * - a request for a line being recalled
+     - Waits until the recall has finished, then runs as if the line were
+       Invalid.
+   * - I/O writes with one AWID
+     - Visible in AW order. Different AWIDs are free.
+   * - I/O reads with one ARID
+     - Data returned in AR order. Different ARIDs are free.
+   * - an I/O read and an I/O write to one line
+     - Free, unless the read's AR is accepted after the write's B response,
+       in which case the read sees the write.
+   * - a forward meeting the owner's WriteBack
+     - The owner answers from its write-back buffer (wbb = 1). For
+       SnpFwdShared and SnpFwdOnce the requester gets the data and the home
+       writes it to memory. For SnpFwdUnique the requester gets it in M. The
+       WriteBack then completes with Comp and no data.
+   * - a forward meeting the owner's Evict
+     - The owner answers fwded = 0, and the home reads memory and sends
+       CompData to the requester. The Evict completes with Comp.
+   * - an invalidation or recall meeting a WriteBack
+     - Answered from the write-back buffer with SnpData to the home. The
+       WriteBack completes with Comp and no data.
+   * - a second snoop meeting a surrendered write-back buffer
+     - Answered as no copy.
+   * - an invalidation meeting the holder's own Upgrade
+     - The holder answers at once and invalidates. Its Upgrade then runs as
+       ReadUnique and receives CompData.
+   * - a snoop meeting data in flight to the same agent
+     - Cannot happen. A line is held until the CompAck of the transaction
+       that made the agent a holder.
+   * - two waiters for a filter way of one set
+     - Served oldest first.
+   * - waiters for filter ways of different sets
+     - Free. A waiter never blocks a miss whose own set has a way for it.
+   * - two waiters for a free recall entry
+     - Served oldest first.
+   * - shared credit requests from several agents
+     - Round robin.
+   * - memory writes and reads of one line
+     - Same-line read-after-write and write-after-write at the AXI master.
+       Different lines are free.
+
+Every accepted request completes exactly once, and no write is lost. A
+request never waits longer than the completion of the requests ahead of it in
+its line's chain plus bounded waits for a tracker, a filter way, a recall entry
+and memory.
+
+Reset and initialization
+------------------------
+
+``rst_n`` is the reset of the whole coherence domain. It is also ARESETn of both
+AXI interfaces and the reset of the mesh links, and the agents, the mesh and
+the memory are reset with it. No transaction survives it on either side. The
+slice has one clock domain, so there is no reset of part of the slice.
+
+While ``rst_n`` is low every valid and ready output, every credit output,
+``s_apb_pready`` and ``irq`` are low. A reset in mid-traffic discards every
+request, snoop, response, data flit, credit and buffered line inside the slice.
+Agents restart with their reserved credit only, and the registers return to
+their reset values.
+
+After ``rst_n`` rises, the filter initialization writes every row as Invalid
+with valid check bits and the pseudo-LRU bits as zero, all banks in parallel,
+in 256 cycles. Until it has ended:
+
+* no inbound mesh credit is given, so no mesh flit can be sent to the slice,
+* ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` stay low,
+* drain and scrub cannot start,
+* APB reads and writes work, and ``CONFIG.INIT_DONE`` reads 0.
+
+The first access after initialization sees an empty filter. A ReadShared to any
+line then reads memory and gets CompData E.
+
+Errors
+------
+
+No error may hang a transaction or lose a credit. Every error is counted by the
+event counters where an event exists. A request with more than one error takes
+the first cause in the order of the table. A request sent without a credit, a
+CreditReturn above the unused shared credits and a flit sent without a link
+credit break the agent and link rules. Their effect is undefined, and the
+testbench asserts that they never happen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 10 20
+
+   * - case
+     - response
+     - cause
+     - interrupt status
+   * - request with an unknown opcode or aop 7
+     - Comp, err = 1, rcred as usual, no state change
+     - 1
+     - REQ_ERR
+   * - request for another slice
+     - Comp, err = 1, rcred as usual, no state change
+     - 2
+     - REQ_ERR
+   * - misaligned atomic
+     - Comp, err = 1, rcred as usual, no state change
+     - 3
+     - REQ_ERR
+   * - copy request from a drained agent
+     - Comp, err = 1, rcred as usual, no state change
+     - 4
+     - REQ_ERR
+   * - unexpected response (inbound Comp, SendData, Credit or reserved
+       opcode, SnpResp or CompAck for a HID not waiting for it)
+     - flit dropped
+     - 5
+     - PROTO_ERR
+   * - unexpected data (inbound CompData, or a HID not waiting for data)
+     - flit dropped
+     - 6
+     - PROTO_ERR
+   * - I/O burst that is not INCR, too wide, crosses a line or is for another
+       slice
+     - SLVERR, no effect
+     - 7
+     - IO_ERR
+   * - AXI master read error
+     - CompData err = 1, or SLVERR on the I/O read
+     - 8
+     - MEM_ERR
+   * - AXI master write error
+     - logged only
+     - 9
+     - MEM_ERR
+   * - filter single-bit error
+     - corrected, no visible effect
+     - (ECC log)
+     - ECC_SBE
+   * - filter double-bit error
+     - entry treated as Invalid
+     - (ECC log)
+     - ECC_DBE
+
+Registers
+---------
+
+The registers are 32 bits wide at word-aligned addresses. Reserved bits read
+as zero and ignore writes. A read of an address that maps no register returns
+zero with PSLVERR, and a write there has no effect and also gets PSLVERR.
+Writes to read-only registers are ignored without an error.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 12 20 10 58
+
+   * - offset
+     - name
+     - access
+     - description
+   * - 0x000
+     - ID
+     - RO
+     - block identifier and version, 0x425A0100
+   * - 0x004
+     - CONFIG
+     - RO
+     - strap, sizes and initialization status
+   * - 0x010
+     - DRAIN_MASK
+     - RW
+     - clusters to drain
+   * - 0x014
+     - DRAIN_CTRL
+     - WO
+     - start and stop a drain
+   * - 0x018
+     - DRAIN_STATUS
+     - RO
+     - drain progress
+   * - 0x020
+     - ECC_COUNT
+     - RO, write clears
+     - filter error counts
+   * - 0x024
+     - ECC_LAST
+     - RO, write clears
+     - last filter error
+   * - 0x028
+     - ECC_INJ
+     - RW
+     - check-bit error injection
+   * - 0x030
+     - PERR_LOG
+     - RO, write clears
+     - first request, protocol, I/O or memory error
+   * - 0x034
+     - PERR_ADDR_LO
+     - RO
+     - LA[31:0] of the logged error
+   * - 0x038
+     - PERR_ADDR_HI
+     - RO
+     - LA[39:32] of the logged error
+   * - 0x040
+     - INT_STATUS
+     - W1C
+     - interrupt status
+   * - 0x044
+     - INT_MASK
+     - RW
+     - interrupt mask
+   * - 0x050
+     - SCRUB_CTRL
+     - RW
+     - background scrub
+   * - 0x054
+     - SCRUB_STATUS
+     - RO
+     - scrub progress
+   * - 0x100 + 0x10 n
+     - EVSEL n
+     - RW
+     - event select of counter n, n = 0 to 7
+   * - 0x104 + 0x10 n
+     - CNT_LO n
+     - RW
+     - counter n bits [31:0]
+   * - 0x108 + 0x10 n
+     - CNT_HI n
+     - RW
+     - counter n bits [47:32]
+
+ID (0x000)
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [7:0]
+     - MINOR
+     - 0x00
+     - minor version
+   * - [15:8]
+     - MAJOR
+     - 0x01
+     - major version
+   * - [31:16]
+     - BLOCK
+     - 0x425A
+     - block identifier
+
+CONFIG (0x004)
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [3:0]
+     - SLICE
+     - strap
+     - value of ``slice_id``
+   * - [11:8]
+     - SET_BITS
+     - 12 or 8
+     - log2 of the number of filter sets
+   * - [15:12]
+     - TRK_BITS
+     - 6 or 4
+     - log2 of the number of trackers
+   * - [16]
+     - LAYOUT
+     - 0 or 1
+     - 1 in the layout-size build
+   * - [31]
+     - INIT_DONE
+     - 0
+     - filter initialization has ended
+
+DRAIN_MASK (0x010)
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [15:0]
+     - MASK
+     - 0
+     - bit g selects cluster g (agents 4g to 4g+3). Writes are ignored while
+       a drain is active.
+
+DRAIN_CTRL (0x014)
+~~~~~~~~~~~~~~~~~~
+
+Reads return zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [0]
+     - START
+     - 0
+     - write 1 to start a drain of the clusters in DRAIN_MASK. Ignored while a
+       drain is active, before initialization has ended or with a zero mask.
+   * - [1]
+     - STOP
+     - 0
+     - write 1 to end the drain and its error responses. Ignored unless
+       DRAIN_STATUS.DONE is 1.
+
+DRAIN_STATUS (0x018)
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [0]
+     - ACTIVE
+     - 0
+     - a drain has started and has not been stopped
+   * - [1]
+     - WALK
+     - 0
+     - the filter walk is running
+   * - [2]
+     - DONE
+     - 0
+     - the walk has finished and nothing live names a masked agent. Cleared by
+       START and STOP.
+   * - [27:16]
+     - WALK_SET
+     - 0
+     - next set the walk visits
+
+ECC_COUNT (0x020)
+~~~~~~~~~~~~~~~~~
+
+A write of any value clears both counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [15:0]
+     - SINGLE
+     - 0
+     - corrected single-bit errors, saturating
+   * - [31:16]
+     - DOUBLE
+     - 0
+     - double-bit errors, saturating
+
+ECC_LAST (0x024)
+~~~~~~~~~~~~~~~~
+
+The register records the most recent filter error. A double-bit record is not
+overwritten by a single-bit error. A write of any value clears it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [11:0]
+     - SET
+     - 0
+     - set of the error
+   * - [19:16]
+     - WAY
+     - 0
+     - way of the error
+   * - [24]
+     - DOUBLE
+     - 0
+     - the error was a double-bit error
+   * - [31]
+     - VALID
+     - 0
+     - an error has been recorded
+
+ECC_INJ (0x028)
+~~~~~~~~~~~~~~~
+
+Writing ARM = 1 arms an injection. The mask is then XORed into check bits c0 to
+c6 of the entry that the next lookup hits or allocates, as that entry is
+written. ARM clears when the injection has been made. A lookup that hits or
+allocates no entry, and scrub writes, leave the injection armed. The error is
+detected at the next read of that set. A mask with one bit set makes a
+single-bit error and a mask with two bits set a double-bit error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [6:0]
+     - MASK
+     - 0
+     - check bits to flip, bit i flips ci
+   * - [31]
+     - ARM
+     - 0
+     - injection armed
+
+PERR_LOG (0x030)
+~~~~~~~~~~~~~~~~
+
+The register captures the first error, by the cause codes of the error table,
+while VALID is 0. Later errors set OVERFLOW. A write of any value clears the
+register and both address registers. The address registers hold the line
+address of a request or I/O error and of a memory error, and zero otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - bits
+     - field
+     - reset
+     - description
+   * - [3:0]
+     - CAUSE
+     - 0
+     - cause code
+   * - [9:4]
+     - AGENT
+     - 0
+     - agent of the flit (request, response or data errors)
+   * - [22:16]
+     - HID
+     - 0
+     - HID of a response, data or memory error
+   * - [30]
+     - OVERFLOW
+     - 0
+     - a further error arrived while VALID was 1
+   * - [31]
+     - VALID
+     - 0
+     - an error has been captured
+
+INT_STATUS (0x040) and INT_MASK (0x044)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A status bit sets on its event whatever the mask and clears when 1 is written
+to it. A mask bit of 1 keeps its status bit from raising ``irq``. ``irq`` is
+high while any status bit with a zero mask bit is set, from the cycle after the
+status bit sets. INT_MASK resets to 0x00000001, so only corrected errors are
+masked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - bit
+     - name
+     - event
+   * - 0
+     - ECC_SBE
+     - filter single-bit error corrected
+   * - 1
+     - ECC_DBE
+     - filter double-bit error, fatal
+   * - 2
+     - REQ_ERR
+     - request completed with an error response
+   * - 3
+     - PROTO_ERR
+     - response or data flit dropped
+   * - 4
+     - MEM_ERR
+     - AXI master read or write error
+   * - 5
+     - IO_ERR
+     - SLVERR returned on the I/O port for a bad burst
+   * - 6
+     - DRAIN_DONE
+     - DRAIN_STATUS.DONE has set
+   * - 7
+     - CNT_WRAP
+     - an event counter wrapped to zero
+
+SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 10 56
+
+   * - register, bits
+     - field
+     - reset
+     - description
+   * - SCRUB_CTRL [0]
+     - ENABLE
+     - 0
+     - scrub runs. Ignored before initialization has ended.
+   * - SCRUB_CTRL [31:16]
+     - INTERVAL
+     - 0
+     - at least this many cycles between two scrub reads, 0 for every idle slot
+   * - SCRUB_STATUS [11:0]
+     - SET
+     - 0
+     - next set to scrub
+   * - SCRUB_STATUS [31:16]
+     - PASSES
+     - 0
+     - completed passes over all sets, saturating
+
+Event counters (0x100 to 0x178)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eight 48-bit counters each add the number of occurrences of their selected
+event in every cycle. A counter wraps from 2^48 - 1 to zero and sets
+INT_STATUS.CNT_WRAP. A write to CNT_LO or CNT_HI sets those bits of the counter.
+A read of CNT_LO also copies bits [47:32] into a holding register, which the
+next read of CNT_HI of the same counter returns, so reading LO and then HI gives
+one consistent value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 10 56
+
+   * - register, bits
+     - field
+     - reset
+     - description
+   * - EVSEL [7:0]
+     - EVENT
+     - 0
+     - event code, 0 stops the counter
+   * - CNT_LO [31:0]
+     - COUNT
+     - 0
+     - counter bits [31:0]
+   * - CNT_HI [15:0]
+     - COUNT
+     - 0
+     - counter bits [47:32]
+
+.. list-table:: Events
+   :header-rows: 1
+   :widths: 10 90
+
+   * - code
+     - event
+   * - 0x00
+     - none
+   * - 0x01
+     - clock cycle
+   * - 0x02
+     - mesh request accepted (every opcode, errors included)
+   * - 0x03
+     - ReadShared accepted
+   * - 0x04
+     - ReadUnique accepted
+   * - 0x05
+     - Upgrade accepted
+   * - 0x06
+     - ReadOnce accepted
+   * - 0x07
+     - WriteBack accepted
+   * - 0x08
+     - Evict accepted
+   * - 0x09
+     - Atomic accepted
+   * - 0x0A
+     - I/O read accepted (AR handshake)
+   * - 0x0B
+     - I/O write accepted (AW handshake)
+   * - 0x0C
+     - request appended to a wait chain behind a live request
+   * - 0x0D
+     - tracker allocated
+   * - 0x0E
+     - cycle with every tracker busy
+   * - 0x0F
+     - filter lookup hit
+   * - 0x10
+     - filter lookup miss
+   * - 0x11
+     - victim handed to a recall entry
+   * - 0x12
+     - snoop sent
+   * - 0x13
+     - forward snoop sent
+   * - 0x14
+     - snoop response with wbb = 1
+   * - 0x15
+     - SharedPtr entry converted to SharedCoarse
+   * - 0x16
+     - AXI master read burst (AR handshake)
+   * - 0x17
+     - AXI master write burst (AW handshake)
+   * - 0x18
+     - CompData line sent by the home (last beat)
+   * - 0x19
+     - tracker starts waiting for a filter way
+   * - 0x1A
+     - tracker starts waiting for a recall entry or for its line's recall
+   * - 0x1B
+     - shared credit granted
+   * - 0x1C
+     - request completed with an error response
+   * - 0x1D
+     - protocol error
+   * - 0x1E
+     - filter single-bit error
+   * - 0x1F
+     - filter double-bit error
+   * - 0x20
+     - drain request entered
+   * - 0x21
+     - cycle with an outbound flit held for lack of a link credit
+
+Codes not listed count nothing.
+
+Performance targets
+-------------------
+
+Every target is measured by a test of ``make test``, except the flip-flop count,
+which ``make synth`` reports. All run at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - target
+     - limit
+     - measurement conditions
+   * - unloaded latency
+     - at most 7 cycles
+     - No other traffic, initialization ended, all link credits available and
+       ``m_axi_arready`` high. Counted from the cycle the request flit is
+       valid at ``s_req`` (cycle 0) to the first cycle ``m_axi_arvalid`` is
+       high for a miss, or ``m_snp_valid`` is high with the forward for a line
+       Unique at another agent.
+   * - throughput
+     - at least 0.45 lines per cycle
+     - 64 agents read distinct missing lines over 20,000 cycles. The mesh model
+       has a fixed latency of 10 cycles each way, and the memory model a fixed
+       read latency of 100 cycles from the AR handshake to the first R beat.
+       Lines delivered are CompData lines whose last beat reached an agent
+       inside the window, which starts at the first request.
+   * - fairness
+     - no overtaking
+     - All 64 agents send ReadUnique to one line. Every request completes in
+       the order its flit was valid at ``s_req``, each after the CompAck of
+       the one before it, and the test prints the longest wait from request
+       to CompData.
+   * - filter entry
+     - 50 bits
+     - Entry width at full size, 43 data bits and 7 check bits, checked by
+       ``sf_unit``.
+   * - flip-flops
+     - under 30,000
+     - Flip-flops outside the RAM macros at full size, reported by
+       ``make synth``.

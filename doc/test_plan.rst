@@ -1,0 +1,376 @@
+Bludenz-HN test plan
+====================
+
+The slice is verified at the top level by a module-based SystemVerilog
+testbench and, for its hardest units, by unit testbenches, a formal run and two
+protocol models. Every test is self-checking, runs on a fixed seed from
+``make test``, starts from random initial state (``--x-assign unique``,
+``--x-initial unique``, ``+verilator+rand+reset+2``) and runs with every bound
+checker assertion enabled. A test that cannot run, crashes or times out fails.
+
+Tests marked planned are not yet written. They are part of this plan and join
+``make test`` when written. A test that fails stays in the suite and is listed
+as a known issue.
+
+Testbench
+---------
+
+The top-level testbench holds 64 MESI agent models, a mesh model, an
+out-of-order AXI4 memory, an AXI4 I/O master and an APB driver around
+``bz_home``. The agents issue every request type, evict, drop shared lines
+silently, keep write-back buffers and answer snoops after a random delay. The
+mesh model applies link credits and reorders flits within and across channels.
+The memory returns reads out of order with configurable latency and
+back-pressure.
+
+A transaction-level reference model, written from the interface specification,
+predicts the filter state after every lookup and every snoop owed, including
+the snoops of a coarse broadcast. The scoreboard checks that every read returns
+the last value written in the home's order of its line, that every accepted
+request completes exactly once and that no write is lost. Expected values come
+from the reference model and the memory model, never from the design.
+
+Checkers bound to the RTL assert the invariants: one writer or many readers per
+line, a filter entry, live request or recall entry covering every line held,
+and exactly-once completion. They also assert the handshake rules of every
+port, the link credit limits and that no port accepts a transfer before
+initialization has ended.
+
+Unit, formal and model runs
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 20 10
+
+   * - run
+     - scope
+     - cover points
+     - status
+   * - ``sf_unit``
+     - filter pipeline against a behavioural filter model: back-to-back
+       accesses to one set at spacings 1 to 4, hit, miss, allocation with
+       busy ways, victim hand-off, can-allocate check, single and double
+       ECC errors and replay, bank conflicts, init walk
+     - every spacing x hit or miss, every victim class, every syndrome class
+     - planned
+   * - ``rb_unit``
+     - request buffer: line compare against live entries and recall entries,
+       wait chains, dispatch queue, reserved and shared credits, grant round
+       robin, CreditReturn, 4-per-agent limit
+     - chain length 1 to 8, blocked head released by recall, pool empty,
+       agent at 4 credits
+     - planned
+   * - ``mp_unit``
+     - memory port: same-line read-after-write and write-after-write,
+       pending-write table full, out-of-order returns, R pass-through and
+       back-pressure
+     - table full, same-line wait, pass-through with skid empty and full
+     - planned
+   * - ``rb_formal``
+     - bounded proof at small size that per-line service is in arrival order
+       and that every request reaches dispatch after a bounded number of
+       completions (depth stated in the run)
+     - not applicable
+     - planned
+   * - ``make model`` (bz_msg)
+     - message model with three agents, one line, write-backs and recalls,
+       checking ownership, data, order and deadlock
+     - every forwarding race, write-back buffer surrender
+     - planned
+   * - ``make model`` (bz_pipe)
+     - filter pipeline model cycle by cycle with its stages, bypasses and
+       stalls
+     - spacings 1 to 4, every wait cause
+     - planned
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 20 10
+
+   * - test
+     - feature
+     - cover points
+     - status
+   * - ``basic_read``
+     - ReadShared, ReadUnique and ReadOnce from memory on Invalid, SharedPtr
+       and SharedCoarse lines, granted states and CompAck
+     - request x filter state at lookup
+     - planned
+   * - ``basic_writeback``
+     - WriteBack with SendData and WbData, Evict, removal where precise
+     - WriteBack on Unique R and on other states, Evict on every state
+     - planned
+   * - ``basic_upgrade``
+     - Upgrade on SharedPtr naming the requester with and without a second
+       pointer, Upgrade handled as ReadUnique
+     - Upgrade x filter state
+     - planned
+   * - ``fwd_owner``
+     - SnpFwdShared, SnpFwdUnique and SnpFwdOnce from E and M owners, data
+       copy to home, fwded = 0 answered by a memory read
+     - forward x owner state x fwded
+     - planned
+   * - ``sharers_coarse``
+     - third sharer conversion, group marking, invalidation of a coarse entry
+       with one ack per snoop
+     - groups marked 1 to 16
+     - planned
+   * - ``credits``
+     - reserved credit return in Comp and Credit, shared grants, round robin,
+       4-per-agent limit, CreditReturn and more flag
+     - each credit path, pool empty
+     - planned
+   * - ``recall_victim``
+     - victim choice classes, recall of Unique, SharedPtr and SharedCoarse
+       victims, dirty drain to memory, request waiting on a recall
+     - victim class x victim state
+     - planned
+   * - ``atomic_ops``
+     - every atomic operation on 32 and 64 bits, compare-swap hit and miss,
+       atomic on a line held by other agents and by the requester
+     - aop x size x line state
+     - planned
+   * - ``io_read``
+     - I/O reads on Invalid, shared and owned lines, per-ID return order,
+       narrow and unaligned bursts
+     - line state x burst shape
+     - planned
+   * - ``io_write``
+     - I/O full and partial writes, per-ID commit order, set-aside data lines,
+       B order
+     - full or partial x line state, 8 writes outstanding
+     - planned
+   * - ``drain_basic``
+     - drain of one and of several clusters, DONE, STOP, error responses to
+       masked copy requests
+     - mask width, entry forms named
+     - planned
+   * - ``reg_access``
+     - reset values, read-only and write-clear behaviour, W1C interrupt status,
+       masks and irq, PSLVERR on unmapped addresses
+     - every register and field
+     - planned
+   * - ``reg_counters``
+     - every event code on the eight counters, 48-bit wrap, LO then HI read
+     - every event code
+     - planned
+   * - ``scrub``
+     - scrub pass over all sets, interval, correction of injected errors
+     - single and double error found by scrub
+     - planned
+   * - ``rnd_mix``
+     - random mix of every request type from 64 agents on a small line set,
+       with mesh and memory back-pressure
+     - request x state cross, chains of 2 or more, every snoop type
+     - planned
+   * - ``rnd_io_mix``
+     - random I/O traffic mixed with agent traffic on shared lines
+     - I/O x agent on one line
+     - planned
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 20 10
+
+   * - test
+     - corner case
+     - cover points
+     - status
+   * - ``dr06_fwd_meets_writeback``
+     - a forward meeting a write-back in flight, for SnpFwdShared,
+       SnpFwdUnique, SnpFwdOnce, SnpCopy and SnpInv
+     - snoop type x wbb
+     - planned
+   * - ``dr04_wait_way``
+     - a victim needed while every way of the set is busy
+     - 16 busy ways, wake-up during a failed attempt
+     - planned
+   * - ``cc_group_broadcast``
+     - a coarse invalidation whose groups cover the requester and agents
+       without copies
+     - requester inside a marked group, empty agents snooped
+     - planned
+   * - ``cc_upgrade_lost_copy``
+     - an Upgrade whose copy a request ahead of it has invalidated, answered
+       with CompData
+     - Upgrade behind ReadUnique, behind I/O write
+     - planned
+   * - ``cc_io_partial_modified``
+     - an I/O partial write to a line modified at an agent, merged under
+       strobes
+     - owner in M, owner in E, owner with a write-back in flight
+     - planned
+
+Design review cases
+-------------------
+
+Each finding of the design review has a covering test, named in the design
+review table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 20 10
+
+   * - test
+     - case
+     - cover points
+     - status
+   * - ``dr01_victim_in_flight``
+     - a line chosen as victim while a request for it passes the line compare
+     - recall match at lookup
+     - planned
+   * - ``dr02_all_trackers_same_line``
+     - all trackers busy with arrivals for one line
+     - chain of 64, dispatch queue full
+     - planned
+   * - ``dr02_recall_chain``
+     - requests chained on a line under recall are dispatched in order
+     - head blocked on recall
+     - planned
+   * - ``dr04_wait_recall_any``, ``dr04_wait_recall_line``
+     - waits for any recall entry and for a line's own recall
+     - every wait cause
+     - planned
+   * - ``dr05_few_sets_random``
+     - random traffic concentrated on a few sets
+     - same-set accesses at spacings 1 to 4
+     - planned
+   * - ``dr07_drain_under_traffic``
+     - drain while the masked cluster still issues reads, write-backs and
+       evicts
+     - copy request before and after START
+     - planned
+   * - ``dr12_io_crossed_writes``
+     - two I/O IDs write the same two lines in opposite orders
+     - both orders
+     - planned
+   * - ``dr13_wbb_surrender``
+     - a second snoop meets a surrendered write-back buffer
+     - later snoop from a coarse broadcast
+     - planned
+   * - ``dr15_io_write_data_late``
+     - I/O write data arrives late while the data buffer is loaded
+     - 8 set-aside lines in use
+     - planned
+   * - ``dr16_wait_cause_change``
+     - a woken way waiter changes its cause to a recall entry
+     - next-oldest woken
+     - planned
+   * - ``dr17_idle_credit_return``
+     - idle agents return shared credits, pool refills
+     - pool empty then refilled
+     - planned
+   * - ``dr18_can_allocate``
+     - a miss with one candidate way and a younger same-set hit
+     - younger access in F0, in F1
+     - planned
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 20 10
+
+   * - test
+     - case
+     - cover points
+     - status
+   * - ``dr08_reset_in_traffic``
+     - rst_n asserted with requests, snoops, memory reads and I/O bursts in
+       flight, then normal traffic with fresh data
+     - reset during every channel's transfer
+     - planned
+   * - ``dr08_first_access``
+     - a mesh flit and an I/O access offered in the first cycle after reset
+       ends and in the first cycle after initialization ends, the first sees
+       no credit or ready, the second an empty filter
+     - first cycle after reset, first cycle after init
+     - planned
+   * - ``rst_apb``
+     - register reset values after a reset in mid-traffic, drain and scrub
+       ignored before initialization
+     - START during init
+     - planned
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 20 10
+
+   * - test
+     - case
+     - cover points
+     - status
+   * - ``err_request``
+     - unknown opcode, aop 7, wrong slice and misaligned atomic, each with
+       Comp err = 1, no state change, log and interrupt
+     - every cause x reserved or shared credit
+     - planned
+   * - ``err_protocol``
+     - unexpected response and data flits dropped, logged and raising
+       PROTO_ERR, with traffic continuing
+     - every cause
+     - planned
+   * - ``err_io``
+     - FIXED and WRAP bursts, wide beats, line-crossing bursts and wrong-slice
+       I/O accesses answered with SLVERR
+     - read and write x each cause
+     - planned
+   * - ``err_mem``
+     - AXI read errors on fills, I/O reads and atomics, and AXI write errors
+     - each error path
+     - planned
+   * - ``err_ecc``
+     - single and double errors injected through ECC_INJ, correction, counts,
+       last-error log and fatal interrupt
+     - every check bit, double error
+     - planned
+
+Targets
+-------
+
+The target tests measure the limits of the interface specification under the
+conditions it states, and print the measured value beside the limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 20 10
+
+   * - test or run
+     - target
+     - cover points
+     - status
+   * - ``tgt_latency``
+     - at most 7 cycles from request flit to AXI read address, and to
+       forwarded snoop for an owned line
+     - miss, forward
+     - planned
+   * - ``tgt_throughput``
+     - at least 0.45 lines per cycle over 20,000 cycles with 64 agents and the
+       100-cycle memory
+     - not applicable
+     - planned
+   * - ``tgt_throughput_jitter``
+     - the same run with jittered memory returns, reported beside it
+     - not applicable
+     - planned
+   * - ``tgt_fairness``
+     - 64 agents ReadUnique one line, served in acceptance order, longest wait
+       printed
+     - not applicable
+     - planned
+   * - ``make synth``
+     - under 30,000 flip-flops outside macros and 50-bit filter entries, with
+       the timing of the filter stages
+     - not applicable
+     - planned
