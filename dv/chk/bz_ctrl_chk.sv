@@ -1,0 +1,185 @@
+`include "bz_defs.vh"
+
+module bz_ctrl_chk #(
+    parameter int COUNTERS = 8,
+    parameter int COUNT_W  = 48,
+    parameter int INT_N    = 8,
+    parameter int ECC_CNT_W = 16
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_apb_psel,
+    input logic                        s_apb_penable,
+    input logic                        s_apb_pwrite,
+    input logic [  `BZ_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [                31:0] s_apb_pwdata,
+    input logic [                31:0] s_apb_prdata,
+    input logic                        s_apb_pready,
+    input logic                        s_apb_pslverr,
+    input logic                        irq,
+    input logic [           INT_N-1:0] int_status,
+    input logic [           INT_N-1:0] int_mask,
+    input logic [           INT_N-1:0] int_set,
+    input logic [COUNTERS*COUNT_W-1:0] count_flat,
+    input logic [        COUNTERS-1:0] cnt_wrap,
+    input logic                        perr_valid,
+    input logic [                 3:0] perr_cause,
+    input logic [       ECC_CNT_W-1:0] ecc_single,
+    input logic [       ECC_CNT_W-1:0] ecc_double
+);
+
+  localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_ECC_COUNT = 'h020;
+  localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_PERR_LOG = 'h030;
+  localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_INT_STATUS = 'h040;
+  localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_CNT_LO = 'h104;
+  localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_CNT_HI = 'h108;
+  localparam int CNT_STRIDE = 'h10;
+  localparam int MAX_STEP = 3;
+
+  logic live_q;
+  logic access;
+  logic write;
+  logic [`BZ_APB_ADDR_W-1:0] word;
+  logic [INT_N-1:0] clear_vec;
+  logic perr_clear;
+  logic ecc_clear;
+
+  // previous-cycle copies, used instead of $past
+  logic setup_q;
+  logic [`BZ_APB_ADDR_W-1:0] paddr_q;
+  logic pwrite_q;
+  logic [31:0] pwdata_q;
+  logic [INT_N-1:0] int_status_q;
+  logic [INT_N-1:0] int_set_q;
+  logic [INT_N-1:0] clear_q;
+  logic perr_valid_q;
+  logic perr_clear_q;
+  logic [3:0] perr_cause_q;
+  logic ecc_clear_q;
+  logic [ECC_CNT_W-1:0] ecc_single_q;
+  logic [ECC_CNT_W-1:0] ecc_double_q;
+
+  assign access     = s_apb_psel && s_apb_penable;
+  assign write      = access && s_apb_pwrite;
+  assign word       = {s_apb_paddr[`BZ_APB_ADDR_W-1:2], 2'b00};
+  assign clear_vec  = (write && word == ADDR_INT_STATUS) ? s_apb_pwdata[INT_N-1:0] : '0;
+  assign perr_clear = write && word == ADDR_PERR_LOG;
+  assign ecc_clear  = write && word == ADDR_ECC_COUNT;
+
+  always_ff @(posedge clk) begin
+    live_q       <= rst_n;
+    setup_q      <= s_apb_psel && !s_apb_penable;
+    paddr_q      <= s_apb_paddr;
+    pwrite_q     <= s_apb_pwrite;
+    pwdata_q     <= s_apb_pwdata;
+    int_status_q <= int_status;
+    int_set_q    <= int_set;
+    clear_q      <= clear_vec;
+    perr_valid_q <= perr_valid;
+    perr_clear_q <= perr_clear;
+    perr_cause_q <= perr_cause;
+    ecc_clear_q  <= ecc_clear;
+    ecc_single_q <= ecc_single;
+    ecc_double_q <= ecc_double;
+  end
+
+  // apb protocol, no wait states
+  a_penable_psel :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+  a_setup_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) access |-> setup_q);
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+      access |-> s_apb_paddr == paddr_q && s_apb_pwrite == pwrite_q &&
+      (!s_apb_pwrite || s_apb_pwdata == pwdata_q));
+  a_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> s_apb_pready);
+  a_slverr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access && s_apb_pready);
+  a_rdata_known :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !s_apb_pwrite |-> !$isunknown(
+      s_apb_prdata
+  ) && !$isunknown(
+      s_apb_pslverr
+  ));
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !s_apb_pready && !s_apb_pslverr && !irq);
+
+  // interrupt status bits set only on events and clear only by a one written
+  a_int_set :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) (int_set_q & ~int_status) == '0);
+  a_int_no_spurious_set :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+      (int_status & ~int_status_q & ~int_set_q) == '0);
+  a_int_w1c :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+      (int_status_q & ~int_status & ~(clear_q & ~int_set_q)) == '0);
+  a_int_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+      (clear_q & ~int_set_q & int_status) == '0);
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q) irq == |(int_status & ~int_mask));
+
+  // logs clear only by a write
+  a_perr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+      perr_valid_q && !perr_clear_q |-> perr_valid && perr_cause == perr_cause_q);
+  a_ecc_count_up :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+      !ecc_clear_q |-> ecc_single >= ecc_single_q && ecc_double >= ecc_double_q);
+
+  // counters move up by at most one step, or wrap, unless written
+  for (genvar n = 0; n < COUNTERS; n++) begin : g_cnt
+    logic [COUNT_W-1:0] value;
+    logic [COUNT_W-1:0] value_q;
+    logic cnt_written;
+    logic written_q;
+    logic wrap_q;
+
+    assign value = count_flat[n*COUNT_W+:COUNT_W];
+    assign cnt_written = write && (word == ADDR_CNT_LO + n * CNT_STRIDE ||
+                                   word == ADDR_CNT_HI + n * CNT_STRIDE);
+
+    always_ff @(posedge clk) begin
+      value_q   <= value;
+      written_q <= cnt_written;
+      wrap_q    <= cnt_wrap[n];
+    end
+
+    a_cnt_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+        !written_q && !wrap_q |-> value >= value_q && value - value_q <= MAX_STEP);
+    a_cnt_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+        !written_q && wrap_q |-> value < MAX_STEP);
+    a_cnt_wrap_source :
+    assert property (@(posedge clk) disable iff (!rst_n) cnt_wrap[n] |-> &value[COUNT_W-1:2]);
+  end
+
+endmodule
+
+bind bz_ctrl bz_ctrl_chk u_bz_ctrl_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_paddr  (s_apb_paddr),
+    .s_apb_pwdata (s_apb_pwdata),
+    .s_apb_prdata (s_apb_prdata),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq          (irq),
+    .int_status   (int_status_reg),
+    .int_mask     (int_mask_reg),
+    .int_set      (int_set),
+    .count_flat   (count_flat),
+    .cnt_wrap     (cnt_wrap),
+    .perr_valid   (perr_valid_reg),
+    .perr_cause   (perr_cause_reg),
+    .ecc_single   (ecc_single_reg),
+    .ecc_double   (ecc_double_reg)
+);

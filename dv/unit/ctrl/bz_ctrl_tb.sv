@@ -1,0 +1,1435 @@
+`include "bz_defs.vh"
+
+module bz_ctrl_tb;
+
+  // sizes from the register descriptions
+  localparam int EVENT_N = 34;
+  localparam int COUNTERS = 8;
+  localparam int SET_W = `BZ_SET_BITS;
+  localparam int WAY_W = `BZ_WAY_W;
+  localparam int HID_W = `BZ_HID_W;
+  localparam int MHID_W = `BZ_MHID_W;
+  localparam int LA_W = `BZ_LA_W;
+  localparam int AGENT_W = `BZ_AGENT_W;
+  localparam logic [47:0] CNT_MAX = 48'hFFFF_FFFF_FFFF;
+  localparam logic [15:0] SAT16 = 16'hFFFF;
+`ifdef BZ_SIZE_LAYOUT
+  localparam logic [31:0] CONFIG_SIZES = {15'd0, 1'b1, 4'd4, 4'd8, 8'd0};
+`else
+  localparam logic [31:0] CONFIG_SIZES = {15'd0, 1'b0, 4'd6, 4'd12, 8'd0};
+`endif
+
+  // register offsets
+  localparam logic [11:0] A_ID = 'h000;
+  localparam logic [11:0] A_CONFIG = 'h004;
+  localparam logic [11:0] A_DRAIN_MASK = 'h010;
+  localparam logic [11:0] A_DRAIN_CTRL = 'h014;
+  localparam logic [11:0] A_DRAIN_STATUS = 'h018;
+  localparam logic [11:0] A_ECC_COUNT = 'h020;
+  localparam logic [11:0] A_ECC_LAST = 'h024;
+  localparam logic [11:0] A_ECC_INJ = 'h028;
+  localparam logic [11:0] A_PERR_LOG = 'h030;
+  localparam logic [11:0] A_PERR_LO = 'h034;
+  localparam logic [11:0] A_PERR_HI = 'h038;
+  localparam logic [11:0] A_INT_STATUS = 'h040;
+  localparam logic [11:0] A_INT_MASK = 'h044;
+  localparam logic [11:0] A_SCRUB_CTRL = 'h050;
+  localparam logic [11:0] A_SCRUB_STATUS = 'h054;
+
+  // event codes
+  localparam int EV_CYCLE = 'h01;
+  localparam int EV_PROTO = 'h1D;
+  localparam int EV_ECC_SINGLE = 'h1E;
+  localparam int EV_ECC_DOUBLE = 'h1F;
+
+  // interrupt bits
+  localparam int I_SBE = 0;
+  localparam int I_DBE = 1;
+  localparam int I_REQ = 2;
+  localparam int I_PROTO = 3;
+  localparam int I_MEM = 4;
+  localparam int I_IO = 5;
+  localparam int I_DRAIN = 6;
+  localparam int I_WRAP = 7;
+
+  // the model takes read data at the end of the setup phase and counts an
+  // event two cycles after its pulse
+
+  function automatic logic [11:0] a_evsel(int n);
+    return 12'h100 + 12'(n * 16);
+  endfunction
+  function automatic logic [11:0] a_lo(int n);
+    return 12'h104 + 12'(n * 16);
+  endfunction
+  function automatic logic [11:0] a_hi(int n);
+    return 12'h108 + 12'(n * 16);
+  endfunction
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [3:0] slice_id = '0;
+  logic init_done = 1'b0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  logic drain_active;
+  logic drain_start;
+  logic [15:0] drain_mask;
+  logic drain_walk = 1'b0;
+  logic [SET_W-1:0] drain_walk_set = '0;
+  logic drain_done = 1'b0;
+  logic ecc_valid = 1'b0;
+  logic ecc_double = 1'b0;
+  logic [SET_W-1:0] ecc_set = '0;
+  logic [WAY_W-1:0] ecc_way = '0;
+  logic inj_valid;
+  logic [6:0] inj_mask;
+  logic inj_done = 1'b0;
+  logic scrub_enable;
+  logic [15:0] scrub_interval;
+  logic [SET_W-1:0] scrub_set = '0;
+  logic scrub_pass = 1'b0;
+  logic req_err_valid = 1'b0;
+  logic [1:0] req_err_code = '0;
+  logic [AGENT_W-1:0] req_err_agent = '0;
+  logic [LA_W-1:0] req_err_la = '0;
+  logic drn_err_valid = 1'b0;
+  logic [AGENT_W-1:0] drn_err_agent = '0;
+  logic [LA_W-1:0] drn_err_la = '0;
+  logic rsp_err_valid = 1'b0;
+  logic [AGENT_W-1:0] rsp_err_agent = '0;
+  logic [MHID_W-1:0] rsp_err_hid = '0;
+  logic dat_err_valid = 1'b0;
+  logic [AGENT_W-1:0] dat_err_agent = '0;
+  logic [MHID_W-1:0] dat_err_hid = '0;
+  logic io_err_valid = 1'b0;
+  logic [LA_W-1:0] io_err_la = '0;
+  logic mrd_err_valid = 1'b0;
+  logic [HID_W-1:0] mrd_err_hid = '0;
+  logic [LA_W-1:0] mrd_err_la = '0;
+  logic mwr_err_valid = 1'b0;
+  logic [HID_W-1:0] mwr_err_hid = '0;
+  logic [LA_W-1:0] mwr_err_la = '0;
+  logic [EVENT_N-1:0] evt = '0;
+
+  always #5 clk = ~clk;
+
+  bz_ctrl #(
+      .EVENT_N(EVENT_N)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slice_id      (slice_id),
+      .init_done     (init_done),
+      .s_apb_psel    (psel),
+      .s_apb_penable (penable),
+      .s_apb_pwrite  (pwrite),
+      .s_apb_paddr   (paddr),
+      .s_apb_pwdata  (pwdata),
+      .s_apb_prdata  (prdata),
+      .s_apb_pready  (pready),
+      .s_apb_pslverr (pslverr),
+      .irq           (irq),
+      .drain_active  (drain_active),
+      .drain_start   (drain_start),
+      .drain_mask    (drain_mask),
+      .drain_walk    (drain_walk),
+      .drain_walk_set(drain_walk_set),
+      .drain_done    (drain_done),
+      .ecc_valid     (ecc_valid),
+      .ecc_double    (ecc_double),
+      .ecc_set       (ecc_set),
+      .ecc_way       (ecc_way),
+      .inj_valid     (inj_valid),
+      .inj_mask      (inj_mask),
+      .inj_done      (inj_done),
+      .scrub_enable  (scrub_enable),
+      .scrub_interval(scrub_interval),
+      .scrub_set     (scrub_set),
+      .scrub_pass    (scrub_pass),
+      .req_err_valid (req_err_valid),
+      .req_err_code  (req_err_code),
+      .req_err_agent (req_err_agent),
+      .req_err_la    (req_err_la),
+      .drn_err_valid (drn_err_valid),
+      .drn_err_agent (drn_err_agent),
+      .drn_err_la    (drn_err_la),
+      .rsp_err_valid (rsp_err_valid),
+      .rsp_err_agent (rsp_err_agent),
+      .rsp_err_hid   (rsp_err_hid),
+      .dat_err_valid (dat_err_valid),
+      .dat_err_agent (dat_err_agent),
+      .dat_err_hid   (dat_err_hid),
+      .io_err_valid  (io_err_valid),
+      .io_err_la     (io_err_la),
+      .mrd_err_valid (mrd_err_valid),
+      .mrd_err_hid   (mrd_err_hid),
+      .mrd_err_la    (mrd_err_la),
+      .mwr_err_valid (mwr_err_valid),
+      .mwr_err_hid   (mwr_err_hid),
+      .mwr_err_la    (mwr_err_la),
+      .evt           (evt)
+  );
+
+  int errors = 0;
+  string test_name;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, msg);
+  endfunction
+
+  function automatic void expect_eq(string what, logic [63:0] got, logic [63:0] exp);
+    if (got !== exp) fail($sformatf("%s: got %h, expected %h", what, got, exp));
+  endfunction
+
+  // register model
+
+  logic [15:0] m_drain_mask;
+  bit m_active;
+  bit m_done;
+  bit m_start;
+  logic [15:0] m_ecc_single;
+  logic [15:0] m_ecc_double;
+  logic [11:0] m_last_set;
+  logic [3:0] m_last_way;
+  bit m_last_double;
+  bit m_last_valid;
+  logic [6:0] m_inj_mask;
+  bit m_inj_arm;
+  logic [3:0] m_perr_cause;
+  logic [5:0] m_perr_agent;
+  logic [6:0] m_perr_hid;
+  logic [39:0] m_perr_la;
+  bit m_perr_ovf;
+  bit m_perr_valid;
+  logic [7:0] m_int_status;
+  logic [7:0] m_int_mask;
+  bit m_irq;
+  bit m_scrub_en;
+  logic [15:0] m_scrub_interval;
+  logic [15:0] m_passes;
+  logic [7:0] m_evsel[COUNTERS];
+  logic [47:0] m_cnt[COUNTERS];
+  logic [15:0] m_hold[COUNTERS];
+  bit m_hold_v[COUNTERS];
+  int m_inc[COUNTERS];
+  int m_occ_d[EVENT_N];
+  bit m_ready;
+  bit m_err;
+  bit m_rd;
+  logic [31:0] m_rdata;
+  bit m_in_reset;
+  bit m_started = 1'b0;
+
+  function automatic bit is_counter(logic [11:0] w, output int n, output int slot);
+    n = (int'(w) - 'h100) / 16;
+    slot = (int'(w) % 16) / 4;
+    return w >= 12'h100 && w < 12'h180 && slot != 3;
+  endfunction
+
+  // value a read of word address a returns, from the model state
+  function automatic logic [31:0] m_read(logic [11:0] a, output bit hit);
+    logic [11:0] w;
+    logic [31:0] d;
+    int n;
+    int slot;
+    w   = {a[11:2], 2'b00};
+    d   = '0;
+    hit = 1'b1;
+    case (w)
+      A_ID: d = 32'h425A_0100;
+      A_CONFIG: d = CONFIG_SIZES | {init_done, 27'd0, slice_id};
+      A_DRAIN_MASK: d = {16'd0, m_drain_mask};
+      A_DRAIN_CTRL: d = '0;
+      A_DRAIN_STATUS: d = {4'd0, 12'(drain_walk_set), 13'd0, m_done, drain_walk, m_active};
+      A_ECC_COUNT: d = {m_ecc_double, m_ecc_single};
+      A_ECC_LAST: d = {m_last_valid, 6'd0, m_last_double, 4'd0, m_last_way, 4'd0, m_last_set};
+      A_ECC_INJ: d = {m_inj_arm, 24'd0, m_inj_mask};
+      A_PERR_LOG:
+      d = {m_perr_valid, m_perr_ovf, 7'd0, m_perr_hid, 6'd0, m_perr_agent, m_perr_cause};
+      A_PERR_LO: d = m_perr_la[31:0];
+      A_PERR_HI: d = {24'd0, m_perr_la[39:32]};
+      A_INT_STATUS: d = {24'd0, m_int_status};
+      A_INT_MASK: d = {24'd0, m_int_mask};
+      A_SCRUB_CTRL: d = {m_scrub_interval, 15'd0, m_scrub_en};
+      A_SCRUB_STATUS: d = {m_passes, 4'd0, 12'(scrub_set)};
+      default: begin
+        hit = is_counter(w, n, slot);
+        if (hit) begin
+          case (slot)
+            0: d = {24'd0, m_evsel[n]};
+            1: d = m_cnt[n][31:0];
+            default: d = {16'd0, m_hold_v[n] ? m_hold[n] : m_cnt[n][47:32]};
+          endcase
+        end
+      end
+    endcase
+    return d;
+  endfunction
+
+  task automatic m_reset();
+    m_drain_mask = '0;
+    m_active = 0;
+    m_done = 0;
+    m_start = 0;
+    m_ecc_single = '0;
+    m_ecc_double = '0;
+    m_last_set = '0;
+    m_last_way = '0;
+    m_last_double = 0;
+    m_last_valid = 0;
+    m_inj_mask = '0;
+    m_inj_arm = 0;
+    m_perr_cause = '0;
+    m_perr_agent = '0;
+    m_perr_hid = '0;
+    m_perr_la = '0;
+    m_perr_ovf = 0;
+    m_perr_valid = 0;
+    m_int_status = '0;
+    m_int_mask = 8'h01;
+    m_irq = 0;
+    m_scrub_en = 0;
+    m_scrub_interval = '0;
+    m_passes = '0;
+    for (int n = 0; n < COUNTERS; n++) begin
+      m_evsel[n] = '0;
+      m_cnt[n] = '0;
+      m_hold[n] = '0;
+      m_hold_v[n] = 0;
+      m_inc[n] = 0;
+    end
+    for (int e = 0; e < EVENT_N; e++) m_occ_d[e] = 0;
+    m_ready = 0;
+    m_err = 0;
+    m_rd = 0;
+    m_rdata = '0;
+    m_in_reset = 1;
+  endtask
+
+  task automatic m_step();
+    bit setup;
+    bit wr;
+    logic [11:0] w;
+    bit hit;
+    logic [31:0] d;
+    int n;
+    int slot;
+    int occ[EVENT_N];
+    bit sbe;
+    bit dbe;
+    bit src_v[10];
+    int src_n;
+    int first;
+    logic [5:0] src_agent[10];
+    logic [6:0] src_hid[10];
+    logic [39:0] src_la[10];
+    bit start;
+    bit stop;
+    bit done_set;
+    bit wrap_any;
+    logic [7:0] set_v;
+    logic [48:0] sum;
+
+    setup = psel && !penable;
+    wr = psel && penable && pwrite && m_ready;
+    w = {paddr[11:2], 2'b00};
+    sbe = ecc_valid && !ecc_double;
+    dbe = ecc_valid && ecc_double;
+
+    // reads, from the state before this edge
+    if (setup) begin
+      d = m_read(paddr, hit);
+      m_rdata = pwrite ? 32'd0 : d;
+      m_err = !hit;
+      m_rd = !pwrite;
+      if (!pwrite && is_counter(w, n, slot)) begin
+        if (slot == 1) begin
+          m_hold[n]   = m_cnt[n][47:32];
+          m_hold_v[n] = 1;
+        end else if (slot == 2) begin
+          m_hold_v[n] = 0;
+        end
+      end
+    end
+    m_ready  = setup;
+
+    // counters
+    wrap_any = 0;
+    for (int c = 0; c < COUNTERS; c++) begin
+      sum = {1'b0, m_cnt[c]} + 49'(m_inc[c]);
+      if (sum > {1'b0, CNT_MAX}) wrap_any = 1;
+      m_cnt[c] = sum[47:0];
+      m_inc[c] = (int'(m_evsel[c]) < EVENT_N) ? m_occ_d[m_evsel[c]] : 0;
+    end
+    for (int e = 0; e < EVENT_N; e++) occ[e] = evt[e];
+    occ[0] = 0;
+    occ[EV_CYCLE] = 1;
+    occ[EV_PROTO] = int'(rsp_err_valid) + int'(dat_err_valid);
+    occ[EV_ECC_SINGLE] = sbe;
+    occ[EV_ECC_DOUBLE] = dbe;
+    for (int e = 0; e < EVENT_N; e++) m_occ_d[e] = occ[e];
+    if (wr && is_counter(w, n, slot)) begin
+      case (slot)
+        0: m_evsel[n] = pwdata[7:0];
+        1: begin
+          m_cnt[n][31:0] = pwdata;
+          m_hold_v[n] = 0;
+        end
+        default: begin
+          m_cnt[n][47:32] = pwdata[15:0];
+          m_hold_v[n] = 0;
+        end
+      endcase
+    end
+
+    // drain
+    start = wr && w == A_DRAIN_CTRL && pwdata[0] && !m_active && init_done && m_drain_mask != 0;
+    stop = wr && w == A_DRAIN_CTRL && pwdata[1] && m_done;
+    done_set = m_active && !m_done && !m_start && drain_done;
+    if (wr && w == A_DRAIN_MASK && !m_active) m_drain_mask = pwdata[15:0];
+    m_start = start;
+    if (start) begin
+      m_active = 1;
+      m_done   = 0;
+    end else if (stop) begin
+      m_active = 0;
+      m_done   = 0;
+    end else if (done_set) begin
+      m_done = 1;
+    end
+
+    // filter errors
+    if (wr && w == A_ECC_COUNT) begin
+      m_ecc_single = '0;
+      m_ecc_double = '0;
+    end
+    if (sbe && m_ecc_single != SAT16) m_ecc_single++;
+    if (dbe && m_ecc_double != SAT16) m_ecc_double++;
+    if (wr && w == A_ECC_LAST) begin
+      m_last_set = '0;
+      m_last_way = '0;
+      m_last_double = 0;
+      m_last_valid = 0;
+    end
+    if (ecc_valid && (ecc_double || !(m_last_valid && m_last_double))) begin
+      m_last_set = 12'(ecc_set);
+      m_last_way = ecc_way;
+      m_last_double = ecc_double;
+      m_last_valid = 1;
+    end
+    if (wr && w == A_ECC_INJ) begin
+      m_inj_mask = pwdata[6:0];
+      m_inj_arm  = pwdata[31];
+    end else if (inj_done) begin
+      m_inj_arm = 0;
+    end
+
+    // error log, sources by cause code
+    for (int k = 0; k < 10; k++) begin
+      src_v[k] = 0;
+      src_agent[k] = '0;
+      src_hid[k] = '0;
+      src_la[k] = '0;
+    end
+    if (req_err_valid && req_err_code != 0) begin
+      src_v[req_err_code] = 1;
+      src_agent[req_err_code] = req_err_agent;
+      src_la[req_err_code] = req_err_la;
+    end
+    src_v[4] = drn_err_valid;
+    src_agent[4] = drn_err_agent;
+    src_la[4] = drn_err_la;
+    src_v[5] = rsp_err_valid;
+    src_agent[5] = rsp_err_agent;
+    src_hid[5] = rsp_err_hid;
+    src_v[6] = dat_err_valid;
+    src_agent[6] = dat_err_agent;
+    src_hid[6] = dat_err_hid;
+    src_v[7] = io_err_valid;
+    src_la[7] = io_err_la;
+    src_v[8] = mrd_err_valid;
+    src_hid[8] = 7'(mrd_err_hid);
+    src_la[8] = mrd_err_la;
+    src_v[9] = mwr_err_valid;
+    src_hid[9] = 7'(mwr_err_hid);
+    src_la[9] = mwr_err_la;
+    src_n = 0;
+    first = 0;
+    for (int k = 9; k >= 1; k--) begin
+      if (src_v[k]) begin
+        src_n++;
+        first = k;
+      end
+    end
+    if (wr && w == A_PERR_LOG) begin
+      m_perr_cause = '0;
+      m_perr_agent = '0;
+      m_perr_hid = '0;
+      m_perr_la = '0;
+      m_perr_ovf = 0;
+      m_perr_valid = 0;
+    end
+    if (src_n > 0) begin
+      if (!m_perr_valid) begin
+        m_perr_cause = 4'(first);
+        m_perr_agent = src_agent[first];
+        m_perr_hid = src_hid[first];
+        m_perr_la = src_la[first];
+        m_perr_ovf = src_n > 1;
+        m_perr_valid = 1;
+      end else begin
+        m_perr_ovf = 1;
+      end
+    end
+
+    // interrupts
+    set_v = '0;
+    set_v[I_SBE] = sbe;
+    set_v[I_DBE] = dbe;
+    set_v[I_REQ] = src_v[1] || src_v[2] || src_v[3] || src_v[4];
+    set_v[I_PROTO] = src_v[5] || src_v[6];
+    set_v[I_MEM] = src_v[8] || src_v[9];
+    set_v[I_IO] = src_v[7];
+    set_v[I_DRAIN] = done_set;
+    set_v[I_WRAP] = wrap_any;
+    if (wr && w == A_INT_STATUS) m_int_status = m_int_status & ~pwdata[7:0];
+    m_int_status = m_int_status | set_v;
+    if (wr && w == A_INT_MASK) m_int_mask = pwdata[7:0];
+    m_irq = |(m_int_status & ~m_int_mask);
+
+    // scrub
+    if (wr && w == A_SCRUB_CTRL) begin
+      m_scrub_en = pwdata[0] && init_done;
+      m_scrub_interval = pwdata[31:16];
+    end
+    if (scrub_pass && m_passes != SAT16) m_passes++;
+    m_in_reset = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_reset();
+      m_started = 1;
+    end else if (m_started) begin
+      m_step();
+    end
+  end
+
+  // outputs against the model, between edges
+  always @(negedge clk) begin
+    if (m_started) begin
+      if (m_ready) begin
+        if (pready !== 1'b1) fail("PREADY low in the access phase");
+        expect_eq("PSLVERR", pslverr, m_err);
+        if (m_rd) expect_eq("PRDATA", prdata, m_rdata);
+      end
+      if (m_in_reset && (pready !== 1'b0 || irq !== 1'b0)) fail("PREADY or irq high in reset");
+      expect_eq("irq", irq, m_irq);
+      expect_eq("drain_active", drain_active, m_active);
+      expect_eq("drain_start", drain_start, m_start);
+      expect_eq("drain_mask", drain_mask, m_drain_mask);
+      expect_eq("inj_valid", inj_valid, m_inj_arm);
+      expect_eq("inj_mask", inj_mask, m_inj_mask);
+      expect_eq("scrub_enable", scrub_enable, m_scrub_en);
+      expect_eq("scrub_interval", scrub_interval, m_scrub_interval);
+    end
+  end
+
+  // drivers, every input changes just after a falling edge
+
+  task automatic cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic apb(bit write, logic [11:0] a, logic [31:0] wd, output logic [31:0] rd,
+                     output bit err);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = a;
+    pwdata = wd;
+    @(negedge clk);
+    penable = 1'b1;
+    rd = prdata;
+    err = pslverr;
+    if (pready !== 1'b1) fail($sformatf("no PREADY at %h", a));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(logic [11:0] a, logic [31:0] wd, bit exp_err = 0);
+    logic [31:0] rd;
+    bit err;
+    apb(1, a, wd, rd, err);
+    if (err !== exp_err) fail($sformatf("write %h: PSLVERR %0d, expected %0d", a, err, exp_err));
+  endtask
+
+  task automatic rd(logic [11:0] a, output logic [31:0] data);
+    bit err;
+    apb(0, a, 32'd0, data, err);
+  endtask
+
+  task automatic rd_expect(logic [11:0] a, logic [31:0] exp, bit exp_err = 0);
+    logic [31:0] data;
+    bit err;
+    apb(0, a, 32'd0, data, err);
+    if (err !== exp_err) fail($sformatf("read %h: PSLVERR %0d, expected %0d", a, err, exp_err));
+    if (data !== exp) fail($sformatf("read %h: %h, expected %h", a, data, exp));
+  endtask
+
+  task automatic clear_inputs();
+    ecc_valid = 0;
+    ecc_double = 0;
+    inj_done = 0;
+    scrub_pass = 0;
+    drain_done = 0;
+    req_err_valid = 0;
+    drn_err_valid = 0;
+    rsp_err_valid = 0;
+    dat_err_valid = 0;
+    io_err_valid = 0;
+    mrd_err_valid = 0;
+    mwr_err_valid = 0;
+    evt = '0;
+  endtask
+
+  task automatic do_reset(int n = 4);
+    psel = 0;
+    penable = 0;
+    clear_inputs();
+    rst_n = 0;
+    cycles(n);
+    rst_n = 1;
+  endtask
+
+  task automatic ecc_pulse(bit dbl, int set, int way);
+    ecc_valid = 1;
+    ecc_double = dbl;
+    ecc_set = SET_W'(set);
+    ecc_way = WAY_W'(way);
+    cycles(1);
+    ecc_valid  = 0;
+    ecc_double = 0;
+  endtask
+
+  // mapped word addresses
+  function automatic bit mapped(logic [11:0] a);
+    int n;
+    int slot;
+    logic [11:0] w;
+    w = {a[11:2], 2'b00};
+    case (w)
+      A_ID, A_CONFIG, A_DRAIN_MASK, A_DRAIN_CTRL, A_DRAIN_STATUS, A_ECC_COUNT, A_ECC_LAST,
+      A_ECC_INJ, A_PERR_LOG, A_PERR_LO, A_PERR_HI, A_INT_STATUS, A_INT_MASK, A_SCRUB_CTRL,
+      A_SCRUB_STATUS:
+      return 1;
+      default: return is_counter(w, n, slot);
+    endcase
+  endfunction
+
+  // reset values from the register descriptions
+  function automatic logic [31:0] reset_value(logic [11:0] a);
+    case ({
+      a[11:2], 2'b00
+    })
+      A_ID: return 32'h425A_0100;
+      A_CONFIG: return CONFIG_SIZES | {init_done, 27'd0, slice_id};
+      A_INT_MASK: return 32'h0000_0001;
+      A_SCRUB_STATUS: return {16'd0, 4'd0, 12'(scrub_set)};
+      A_DRAIN_STATUS: return {4'd0, 12'(drain_walk_set), 14'd0, drain_walk, 1'b0};
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  task automatic check_reset_values();
+    for (int i = 0; i < 1024; i++) begin
+      logic [11:0] a;
+      a = 12'(i * 4);
+      if (mapped(a)) rd_expect(a, reset_value(a), 0);
+    end
+    expect_eq("drain_active after reset", drain_active, 0);
+    expect_eq("inj_valid after reset", inj_valid, 0);
+    expect_eq("scrub_enable after reset", scrub_enable, 0);
+    expect_eq("irq after reset", irq, 0);
+  endtask
+
+  // tests
+
+  task automatic t_reset_values();
+    slice_id  = 4'($urandom);
+    init_done = 0;
+    do_reset();
+    for (int i = 0; i < 1024; i++) begin
+      logic [11:0] a;
+      a = 12'(i * 4);
+      rd_expect(a, mapped(a) ? reset_value(a) : 32'd0, !mapped(a));
+    end
+    init_done = 1;
+    cycles(1);
+    rd_expect(A_CONFIG, CONFIG_SIZES | {1'b1, 27'd0, slice_id});
+    expect_eq("drain_mask", drain_mask, 0);
+    expect_eq("inj_mask", inj_mask, 0);
+    expect_eq("scrub_interval", scrub_interval, 0);
+  endtask
+
+  task automatic t_access_rw();
+    logic [31:0] pat[8];
+    pat[0] = '1;
+    pat[1] = '0;
+    pat[2] = 32'hA5A5_A5A5;
+    pat[3] = 32'h5A5A_5A5A;
+    for (int i = 4; i < 8; i++) pat[i] = $urandom;
+    init_done = 1;
+    do_reset();
+    foreach (pat[i]) begin
+      wr(A_DRAIN_MASK, pat[i]);
+      rd_expect(A_DRAIN_MASK, pat[i] & 32'h0000_FFFF);
+      wr(A_ECC_INJ, pat[i]);
+      rd_expect(A_ECC_INJ, pat[i] & 32'h8000_007F);
+      wr(A_INT_MASK, pat[i]);
+      rd_expect(A_INT_MASK, pat[i] & 32'h0000_00FF);
+      wr(A_SCRUB_CTRL, pat[i]);
+      rd_expect(A_SCRUB_CTRL, pat[i] & 32'hFFFF_0001);
+      for (int n = 0; n < COUNTERS; n++) begin
+        wr(a_evsel(n), pat[i]);
+        rd_expect(a_evsel(n), pat[i] & 32'h0000_00FF);
+      end
+    end
+    for (int n = 0; n < COUNTERS; n++) wr(a_evsel(n), 0);
+    cycles(3);
+    foreach (pat[i]) begin
+      for (int n = 0; n < COUNTERS; n++) begin
+        wr(a_lo(n), pat[i]);
+        wr(a_hi(n), ~pat[i]);
+      end
+      for (int n = 0; n < COUNTERS; n++) begin
+        rd_expect(a_hi(n), ~pat[i] & 32'h0000_FFFF);
+        rd_expect(a_lo(n), pat[i]);
+        rd_expect(a_hi(n), ~pat[i] & 32'h0000_FFFF);
+      end
+    end
+
+    // read-only registers ignore writes without an error
+    wr(A_ID, '1);
+    wr(A_CONFIG, '1);
+    wr(A_DRAIN_STATUS, '1);
+    wr(A_PERR_LO, '1);
+    wr(A_PERR_HI, '1);
+    wr(A_SCRUB_STATUS, '1);
+    rd_expect(A_ID, 32'h425A_0100);
+    rd_expect(A_CONFIG, CONFIG_SIZES | {1'b1, 27'd0, slice_id});
+    rd_expect(A_DRAIN_STATUS, 0);
+    rd_expect(A_PERR_LO, 0);
+    rd_expect(A_PERR_HI, 0);
+    rd_expect(A_SCRUB_STATUS, {16'd0, 4'd0, 12'(scrub_set)});
+
+    // drain control is write-only
+    wr(A_DRAIN_CTRL, 32'h2);
+    rd_expect(A_DRAIN_CTRL, 0);
+
+    // write-clear registers stay zero
+    wr(A_ECC_COUNT, '1);
+    wr(A_ECC_LAST, '1);
+    wr(A_PERR_LOG, '1);
+    wr(A_INT_STATUS, '1);
+    rd_expect(A_ECC_COUNT, 0);
+    rd_expect(A_ECC_LAST, 0);
+    rd_expect(A_PERR_LOG, 0);
+    rd_expect(A_INT_STATUS, 0);
+
+    // scrub enable is refused before initialization has ended
+    init_done = 0;
+    wr(A_SCRUB_CTRL, 32'h0040_0001);
+    rd_expect(A_SCRUB_CTRL, 32'h0040_0000);
+    expect_eq("scrub_enable", scrub_enable, 0);
+    init_done = 1;
+    wr(A_SCRUB_CTRL, 32'h0040_0001);
+    rd_expect(A_SCRUB_CTRL, 32'h0040_0001);
+    expect_eq("scrub_enable", scrub_enable, 1);
+    expect_eq("scrub_interval", scrub_interval, 16'h0040);
+  endtask
+
+  task automatic t_unmapped();
+    init_done = 0;
+    slice_id  = 4'($urandom);
+    do_reset();
+    for (int i = 0; i < 1024; i++) begin
+      logic [11:0] a;
+      a = 12'(i * 4) | 12'($urandom_range(0, 3));
+      if (!mapped(a)) begin
+        wr(a, $urandom, 1);
+        rd_expect(a, 0, 1);
+      end
+    end
+    check_reset_values();
+
+    // byte lanes of the address are ignored
+    wr(A_INT_MASK | 12'h3, 32'h0000_00F0);
+    rd_expect(A_INT_MASK | 12'h1, 32'h0000_00F0);
+    rd_expect(A_ID | 12'h2, 32'h425A_0100);
+  endtask
+
+  task automatic t_int_irq();
+    logic [31:0] d;
+    init_done = 1;
+    do_reset();
+    expect_eq("irq idle", irq, 0);
+
+    // single-bit error is masked at reset
+    ecc_pulse(0, 3, 1);
+    expect_eq("irq masked sbe", irq, 0);
+    rd_expect(A_INT_STATUS, 32'h01);
+    ecc_pulse(1, 3, 1);
+    expect_eq("irq dbe", irq, 1);
+    rd_expect(A_INT_STATUS, 32'h03);
+
+    // w1c clears only the bits written with one
+    wr(A_INT_STATUS, 32'h01);
+    rd_expect(A_INT_STATUS, 32'h02);
+    wr(A_INT_STATUS, 32'hFFFF_FFFD);
+    rd_expect(A_INT_STATUS, 32'h02);
+    expect_eq("irq still", irq, 1);
+    wr(A_INT_STATUS, 32'h02);
+    rd_expect(A_INT_STATUS, 32'h00);
+    expect_eq("irq clear", irq, 0);
+
+    // each source sets its own bit
+    req_err_valid = 1;
+    req_err_code  = 2'd1;
+    cycles(1);
+    req_err_valid = 0;
+    drn_err_valid = 1;
+    cycles(1);
+    drn_err_valid = 0;
+    rd_expect(A_INT_STATUS, 1 << I_REQ);
+    wr(A_INT_STATUS, '1);
+    dat_err_valid = 1;
+    cycles(1);
+    dat_err_valid = 0;
+    rd_expect(A_INT_STATUS, 1 << I_PROTO);
+    wr(A_INT_STATUS, '1);
+    mwr_err_valid = 1;
+    cycles(1);
+    mwr_err_valid = 0;
+    rd_expect(A_INT_STATUS, 1 << I_MEM);
+    wr(A_INT_STATUS, '1);
+    io_err_valid = 1;
+    cycles(1);
+    io_err_valid = 0;
+    rd_expect(A_INT_STATUS, 1 << I_IO);
+    wr(A_INT_STATUS, '1);
+
+    // a set in the cycle of its clear is kept
+    fork
+      wr(A_INT_STATUS, 32'h10);
+      begin
+        cycles(1);
+        mrd_err_valid = 1;
+        cycles(1);
+        mrd_err_valid = 0;
+      end
+    join
+    rd_expect(A_INT_STATUS, 32'h10);
+
+    // masking
+    wr(A_INT_MASK, 32'hFF);
+    expect_eq("irq all masked", irq, 0);
+    wr(A_INT_MASK, 32'hEF);
+    expect_eq("irq unmasked", irq, 1);
+    wr(A_INT_STATUS, 32'h10);
+    expect_eq("irq after clear", irq, 0);
+    wr(A_INT_MASK, 32'h00);
+    ecc_pulse(0, 1, 1);
+    expect_eq("irq sbe unmasked", irq, 1);
+    wr(A_INT_STATUS, '1);
+
+    // irq rises in the cycle after the event
+    wr(A_INT_MASK, 32'h01);
+    rsp_err_valid = 1;
+    expect_eq("irq before event edge", irq, 0);
+    cycles(1);
+    rsp_err_valid = 0;
+    expect_eq("irq after event edge", irq, 1);
+    rd(A_INT_STATUS, d);
+    expect_eq("proto status", d, 1 << I_PROTO);
+  endtask
+
+  task automatic t_ecc_log();
+    int set_max;
+    set_max   = (1 << SET_W) - 1;
+    init_done = 1;
+    do_reset();
+    wr(a_evsel(0), EV_ECC_SINGLE);
+    wr(a_evsel(1), EV_ECC_DOUBLE);
+    ecc_pulse(0, 5, 3);
+    rd_expect(A_ECC_COUNT, 32'h0000_0001);
+    rd_expect(A_ECC_LAST, 32'h8003_0005);
+    ecc_pulse(1, 7, 9);
+    rd_expect(A_ECC_COUNT, 32'h0001_0001);
+    rd_expect(A_ECC_LAST, 32'h8109_0007);
+
+    // a single-bit error does not replace a double-bit record
+    ecc_pulse(0, 11, 2);
+    rd_expect(A_ECC_LAST, 32'h8109_0007);
+    ecc_pulse(1, set_max, 15);
+    rd_expect(A_ECC_LAST, 32'h810F_0000 | set_max);
+    rd_expect(A_ECC_COUNT, 32'h0002_0002);
+
+    // clearing
+    wr(A_ECC_LAST, 0);
+    rd_expect(A_ECC_LAST, 0);
+    ecc_pulse(0, 1, 1);
+    rd_expect(A_ECC_LAST, 32'h8001_0001);
+    wr(A_ECC_COUNT, 32'h1234);
+    rd_expect(A_ECC_COUNT, 0);
+
+    // an error in the cycle of the clearing write is counted after it
+    fork
+      wr(A_ECC_COUNT, 0);
+      begin
+        cycles(1);
+        ecc_pulse(1, 2, 2);
+      end
+    join
+    rd_expect(A_ECC_COUNT, 32'h0001_0000);
+
+    // saturation
+    wr(A_ECC_COUNT, 0);
+    ecc_valid  = 1;
+    ecc_double = 0;
+    cycles(65540);
+    ecc_double = 1;
+    cycles(65537);
+    ecc_valid  = 0;
+    ecc_double = 0;
+    rd_expect(A_ECC_COUNT, 32'hFFFF_FFFF);
+    cycles(3);
+    rd_expect(a_lo(0), 65540 + 3);
+    rd_expect(a_lo(1), 65537 + 3);
+    rd_expect(A_INT_STATUS, 32'h03);
+  endtask
+
+  task automatic t_perr_log();
+    logic [39:0] la;
+    logic [ 5:0] ag;
+    logic [ 6:0] hid;
+    logic [31:0] exp_log;
+    init_done = 1;
+    do_reset();
+    for (int cause = 1; cause <= 9; cause++) begin
+      la  = {$urandom, $urandom};
+      ag  = 6'($urandom);
+      hid = 7'($urandom);
+      if (cause >= 8) hid = 7'(HID_W'(hid));
+      wr(A_PERR_LOG, 0);
+      case (cause)
+        1, 2, 3: begin
+          req_err_valid = 1;
+          req_err_code = 2'(cause);
+          req_err_agent = ag;
+          req_err_la = la;
+        end
+        4: begin
+          drn_err_valid = 1;
+          drn_err_agent = ag;
+          drn_err_la = la;
+        end
+        5: begin
+          rsp_err_valid = 1;
+          rsp_err_agent = ag;
+          rsp_err_hid   = hid;
+        end
+        6: begin
+          dat_err_valid = 1;
+          dat_err_agent = ag;
+          dat_err_hid   = hid;
+        end
+        7: begin
+          io_err_valid = 1;
+          io_err_la = la;
+        end
+        8: begin
+          mrd_err_valid = 1;
+          mrd_err_hid = HID_W'(hid);
+          mrd_err_la = la;
+        end
+        default: begin
+          mwr_err_valid = 1;
+          mwr_err_hid = HID_W'(hid);
+          mwr_err_la = la;
+        end
+      endcase
+      cycles(1);
+      clear_inputs();
+      exp_log = 32'h8000_0000 | cause;
+      if (cause <= 6) exp_log |= {22'd0, ag, 4'd0};
+      if (cause >= 5 && cause != 7) exp_log |= {9'd0, hid, 16'd0};
+      if (cause == 5 || cause == 6) la = '0;
+      rd_expect(A_PERR_LOG, exp_log);
+      rd_expect(A_PERR_LO, la[31:0]);
+      rd_expect(A_PERR_HI, {24'd0, la[39:32]});
+    end
+    rd_expect(A_INT_STATUS, (1 << I_REQ) | (1 << I_PROTO) | (1 << I_MEM) | (1 << I_IO));
+
+    // first error kept, later ones overflow
+    wr(A_PERR_LOG, 0);
+    rd_expect(A_PERR_LOG, 0);
+    rd_expect(A_PERR_LO, 0);
+    rd_expect(A_PERR_HI, 0);
+    rsp_err_valid = 1;
+    rsp_err_agent = 6'h2A;
+    rsp_err_hid   = 7'h11;
+    cycles(1);
+    clear_inputs();
+    rd_expect(A_PERR_LOG, 32'h8011_02A5);
+    mrd_err_valid = 1;
+    mrd_err_la = 40'hAB_CDEF_0123;
+    cycles(1);
+    clear_inputs();
+    rd_expect(A_PERR_LOG, 32'hC011_02A5);
+    rd_expect(A_PERR_LO, 0);
+
+    // several at once: the lowest cause is taken and the rest overflow
+    wr(A_PERR_LOG, 0);
+    mwr_err_valid = 1;
+    io_err_valid = 1;
+    io_err_la = 40'h12_3456_789A;
+    dat_err_valid = 1;
+    dat_err_agent = 6'h07;
+    dat_err_hid = 7'h33;
+    cycles(1);
+    clear_inputs();
+    rd_expect(A_PERR_LOG, 32'hC033_0076);
+    rd_expect(A_PERR_LO, 0);
+    wr(A_PERR_LOG, 0);
+    io_err_valid  = 1;
+    mwr_err_valid = 1;
+    mwr_err_hid   = HID_W'(5);
+    cycles(1);
+    clear_inputs();
+    rd_expect(A_PERR_LOG, 32'hC000_0007);
+    rd_expect(A_PERR_LO, 32'h3456_789A);
+    rd_expect(A_PERR_HI, 32'h12);
+
+    // protocol errors on both channels in one cycle count twice
+    wr(a_evsel(2), EV_PROTO);
+    for (int i = 0; i < 3; i++) begin
+      rsp_err_valid = 1;
+      dat_err_valid = 1;
+      cycles(1);
+    end
+    dat_err_valid = 0;
+    cycles(2);
+    rsp_err_valid = 0;
+    cycles(3);
+    rd_expect(a_lo(2), 8);
+  endtask
+
+  task automatic t_counters();
+    int exp[COUNTERS];
+    logic [31:0] lo;
+    logic [31:0] hi;
+    init_done = 1;
+    do_reset();
+
+    // each counter on its own event
+    for (int n = 0; n < COUNTERS; n++) begin
+      wr(a_evsel(n), 2 + n * 3);
+      exp[n] = 0;
+    end
+    for (int i = 0; i < 500; i++) begin
+      evt = {$urandom, $urandom};
+      for (int n = 0; n < COUNTERS; n++) exp[n] += evt[2+n*3];
+      cycles(1);
+    end
+    evt = '0;
+    cycles(3);
+    for (int n = 0; n < COUNTERS; n++) begin
+      rd_expect(a_lo(n), exp[n]);
+      rd_expect(a_hi(n), 0);
+    end
+
+    // code zero and codes past the list count nothing
+    wr(a_evsel(0), 0);
+    wr(a_evsel(1), 'h22);
+    wr(a_evsel(2), 'h80);
+    wr(a_evsel(3), 'hFF);
+    for (int n = 0; n < 4; n++) wr(a_lo(n), 0);
+    evt = '1;
+    cycles(50);
+    evt = '0;
+    cycles(3);
+    for (int n = 0; n < 4; n++) rd_expect(a_lo(n), 0);
+
+    // 48-bit wrap on the cycle event
+    wr(a_evsel(4), 0);
+    cycles(3);
+    wr(a_lo(4), 32'hFFFF_FFF0);
+    wr(a_hi(4), 32'h0000_FFFF);
+    wr(A_INT_STATUS, '1);
+    wr(a_evsel(4), EV_CYCLE);
+    cycles(30);
+    wr(a_evsel(4), 0);
+    cycles(3);
+    rd(a_lo(4), lo);
+    rd(a_hi(4), hi);
+    if (hi != 0 || lo > 32 || lo < 8) fail($sformatf("wrap value %h_%h", hi[15:0], lo));
+    rd_expect(A_INT_STATUS, 1 << I_WRAP);
+    expect_eq("irq wrap", irq, 1);
+    wr(A_INT_STATUS, '1);
+
+    // a low read holds the high bits for the next high read
+    wr(a_lo(5), 32'hFFFF_FFE0);
+    wr(a_hi(5), 32'h0000_1234);
+    wr(a_evsel(5), EV_CYCLE);
+    rd(a_lo(5), lo);
+    cycles(60);
+    rd_expect(a_hi(5), 32'h1234);
+    rd_expect(a_hi(5), 32'h1235);
+    wr(a_evsel(5), 0);
+
+    // carry across the split of the counter, with two events in a cycle
+    wr(a_evsel(6), EV_PROTO);
+    cycles(3);
+    wr(a_lo(6), 32'h00FF_FFFF);
+    wr(a_hi(6), 0);
+    rsp_err_valid = 1;
+    dat_err_valid = 1;
+    cycles(1);
+    clear_inputs();
+    cycles(3);
+    rd_expect(a_lo(6), 32'h0100_0001);
+    wr(a_lo(6), 32'hFFFF_FFFE);
+    wr(a_hi(6), 32'hFFFF);
+    rsp_err_valid = 1;
+    dat_err_valid = 1;
+    cycles(1);
+    clear_inputs();
+    cycles(3);
+    rd_expect(a_lo(6), 0);
+    rd_expect(a_hi(6), 0);
+    wr(a_lo(6), 32'hFFFF_FFFF);
+    rsp_err_valid = 1;
+    dat_err_valid = 1;
+    cycles(1);
+    clear_inputs();
+    cycles(3);
+    rd_expect(a_lo(6), 32'h0000_0001);
+    rd_expect(a_hi(6), 32'h0000_0001);
+
+    // cycle counting across the 24 and 32 bit boundaries, read while running
+    wr(a_lo(7), 32'h00FF_FF00);
+    wr(a_evsel(7), EV_CYCLE);
+    repeat (40) rd(a_lo(7), lo);
+    wr(a_lo(7), 32'hFFFF_FF00);
+    repeat (40) begin
+      rd(a_lo(7), lo);
+      rd(a_hi(7), hi);
+    end
+  endtask
+
+  task automatic t_drain();
+    init_done = 0;
+    do_reset();
+    wr(A_DRAIN_MASK, 32'h0005);
+    wr(A_DRAIN_CTRL, 32'h1);
+    rd_expect(A_DRAIN_STATUS, 0);
+    init_done = 1;
+    wr(A_DRAIN_MASK, 32'h0000);
+    wr(A_DRAIN_CTRL, 32'h1);
+    rd_expect(A_DRAIN_STATUS, 0);
+
+    wr(A_DRAIN_MASK, 32'hFFFF_0003);
+    wr(A_DRAIN_CTRL, 32'h1);
+    expect_eq("drain_start pulse", drain_start, 1);
+    cycles(1);
+    expect_eq("drain_start one cycle", drain_start, 0);
+    rd_expect(A_DRAIN_STATUS, 32'h1);
+    expect_eq("drain_active", drain_active, 1);
+    expect_eq("drain_mask", drain_mask, 16'h0003);
+    wr(A_DRAIN_MASK, 32'hFFFF);
+    rd_expect(A_DRAIN_MASK, 32'h0003);
+    wr(A_DRAIN_CTRL, 32'h1);
+    expect_eq("no second start", drain_start, 0);
+    wr(A_DRAIN_CTRL, 32'h2);
+    rd_expect(A_DRAIN_STATUS, 32'h1);
+
+    drain_walk = 1;
+    drain_walk_set = SET_W'('h123);
+    cycles(1);
+    rd_expect(A_DRAIN_STATUS, 32'h3 | (32'(SET_W'('h123)) << 16));
+    drain_walk = 0;
+    drain_done = 1;
+    cycles(1);
+    drain_done = 0;
+    rd_expect(A_DRAIN_STATUS, 32'h5 | (32'(SET_W'('h123)) << 16));
+    rd_expect(A_INT_STATUS, 1 << I_DRAIN);
+    expect_eq("irq drain done", irq, 1);
+    wr(A_INT_STATUS, 1 << I_DRAIN);
+
+    wr(A_DRAIN_CTRL, 32'h2);
+    rd_expect(A_DRAIN_STATUS, 32'(SET_W'('h123)) << 16);
+    expect_eq("drain_active after stop", drain_active, 0);
+    wr(A_DRAIN_MASK, 32'h8000);
+    rd_expect(A_DRAIN_MASK, 32'h8000);
+
+    // a done seen with the start pulse belongs to the previous drain
+    wr(A_DRAIN_CTRL, 32'h1);
+    expect_eq("restart", drain_start, 1);
+    drain_done = 1;
+    cycles(1);
+    drain_done = 0;
+    cycles(2);
+    rd_expect(A_DRAIN_STATUS, 32'h1 | (32'(SET_W'('h123)) << 16));
+
+    // a done level left high is taken once the start pulse has gone
+    drain_done = 1;
+    wr(A_DRAIN_CTRL, 32'h2);
+    expect_eq("stopped", drain_active, 0);
+    wr(A_DRAIN_CTRL, 32'h1);
+    expect_eq("restart", drain_start, 1);
+    cycles(2);
+    rd_expect(A_DRAIN_STATUS, 32'h5 | (32'(SET_W'('h123)) << 16));
+    drain_done = 0;
+    wr(A_DRAIN_CTRL, 32'h2);
+    rd_expect(A_DRAIN_STATUS, 32'(SET_W'('h123)) << 16);
+  endtask
+
+  task automatic t_inj_scrub();
+    init_done = 1;
+    do_reset();
+    wr(A_ECC_INJ, 32'h8000_0041);
+    expect_eq("inj_valid", inj_valid, 1);
+    expect_eq("inj_mask", inj_mask, 7'h41);
+    cycles(5);
+    rd_expect(A_ECC_INJ, 32'h8000_0041);
+    inj_done = 1;
+    cycles(1);
+    inj_done = 0;
+    rd_expect(A_ECC_INJ, 32'h0000_0041);
+    expect_eq("inj_valid after done", inj_valid, 0);
+
+    // a new arm in the cycle of an injection stays armed
+    wr(A_ECC_INJ, 32'h8000_0003);
+    fork
+      wr(A_ECC_INJ, 32'h8000_0006);
+      begin
+        cycles(1);
+        inj_done = 1;
+        cycles(1);
+        inj_done = 0;
+      end
+    join
+    rd_expect(A_ECC_INJ, 32'h8000_0006);
+    wr(A_ECC_INJ, 32'h0000_0006);
+    expect_eq("disarmed", inj_valid, 0);
+
+    // scrub
+    init_done = 0;
+    wr(A_SCRUB_CTRL, 32'h0020_0001);
+    rd_expect(A_SCRUB_CTRL, 32'h0020_0000);
+    init_done = 1;
+    wr(A_SCRUB_CTRL, 32'h0020_0001);
+    rd_expect(A_SCRUB_CTRL, 32'h0020_0001);
+    scrub_set = SET_W'('h0AB);
+    for (int i = 0; i < 3; i++) begin
+      scrub_pass = 1;
+      cycles(1);
+      scrub_pass = 0;
+      cycles(1);
+    end
+    rd_expect(A_SCRUB_STATUS, 32'h0003_0000 | 32'(SET_W'('h0AB)));
+    scrub_pass = 1;
+    cycles(65540);
+    scrub_pass = 0;
+    rd_expect(A_SCRUB_STATUS, 32'hFFFF_0000 | 32'(SET_W'('h0AB)));
+    wr(A_SCRUB_CTRL, 32'h0);
+    expect_eq("scrub off", scrub_enable, 0);
+  endtask
+
+  task automatic t_first_access();
+    init_done = 0;
+    do_reset();
+    wr(A_INT_MASK, 32'h0000_000F);
+    rd_expect(A_INT_MASK, 32'h0000_000F);
+    do_reset();
+    rd_expect(A_ID, 32'h425A_0100);
+    do_reset();
+    rd_expect(A_INT_MASK, 32'h0000_0001);
+    do_reset();
+    wr(12'hFFC, 0, 1);
+    do_reset();
+    rd_expect(a_lo(0), 0);
+    rd_expect(a_hi(0), 0);
+  endtask
+
+  // random traffic on every input and on the bus
+  logic [11:0] reg_list[$];
+
+  function automatic logic [11:0] pick_addr();
+    if ($urandom_range(0, 9) < 8) return reg_list[$urandom_range(0, reg_list.size()-1)];
+    return 12'($urandom);
+  endfunction
+
+  function automatic logic [31:0] pick_data(logic [11:0] a);
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return '1;
+      1: return 32'hFFFF_FFF0 | $urandom_range(0, 15);
+      2: return $urandom_range(0, 3);
+      3: return $urandom_range(0, EVENT_N + 2);
+      default: return $urandom;
+    endcase
+  endfunction
+
+  task automatic random_bus(int ops);
+    logic [31:0] d;
+    bit err;
+    logic [11:0] a;
+    for (int i = 0; i < ops; i++) begin
+      a = pick_addr();
+      apb($urandom_range(0, 1), a, pick_data(a), d, err);
+      if ($urandom_range(0, 3) == 0) cycles($urandom_range(1, 4));
+    end
+  endtask
+
+  task automatic random_inputs(int n);
+    for (int i = 0; i < n; i++) begin
+      ecc_valid = $urandom_range(0, 15) == 0;
+      ecc_double = $urandom_range(0, 1);
+      ecc_set = SET_W'($urandom);
+      ecc_way = WAY_W'($urandom);
+      inj_done = $urandom_range(0, 15) == 0;
+      scrub_pass = $urandom_range(0, 15) == 0;
+      scrub_set = SET_W'($urandom);
+      drain_done = $urandom_range(0, 31) == 0;
+      drain_walk = $urandom_range(0, 1);
+      drain_walk_set = SET_W'($urandom);
+      req_err_valid = $urandom_range(0, 31) == 0;
+      req_err_code = 2'($urandom_range(1, 3));
+      req_err_agent = 6'($urandom);
+      req_err_la = {$urandom, $urandom};
+      drn_err_valid = $urandom_range(0, 31) == 0;
+      drn_err_agent = 6'($urandom);
+      drn_err_la = {$urandom, $urandom};
+      rsp_err_valid = $urandom_range(0, 31) == 0;
+      rsp_err_agent = 6'($urandom);
+      rsp_err_hid = 7'($urandom);
+      dat_err_valid = $urandom_range(0, 31) == 0;
+      dat_err_agent = 6'($urandom);
+      dat_err_hid = 7'($urandom);
+      io_err_valid = $urandom_range(0, 31) == 0;
+      io_err_la = {$urandom, $urandom};
+      mrd_err_valid = $urandom_range(0, 31) == 0;
+      mrd_err_hid = HID_W'($urandom);
+      mrd_err_la = {$urandom, $urandom};
+      mwr_err_valid = $urandom_range(0, 31) == 0;
+      mwr_err_hid = HID_W'($urandom);
+      mwr_err_la = {$urandom, $urandom};
+      evt = {$urandom, $urandom};
+      if ($urandom_range(0, 499) == 0) init_done = 1;
+      cycles(1);
+    end
+    clear_inputs();
+  endtask
+
+  task automatic t_reset_mid();
+    init_done = 1;
+    slice_id  = 4'($urandom);
+    do_reset();
+    for (int round = 0; round < 6; round++) begin
+      fork
+        random_bus(1000);
+        random_inputs(1000000);
+        cycles($urandom_range(20, 400));
+      join_any
+      disable fork;
+      // reset lands in the middle of a transfer and of the input traffic
+      do_reset($urandom_range(1, 5));
+      check_reset_values();
+    end
+  endtask
+
+  task automatic t_random();
+    init_done = 0;
+    slice_id  = 4'($urandom);
+    do_reset();
+    fork
+      random_bus(12000);
+      random_inputs(1000000);
+    join_any
+    disable fork;
+    clear_inputs();
+    cycles(4);
+    for (int i = 0; i < 1024; i++) begin
+      logic [31:0] d;
+      bit err;
+      apb(0, 12'(i * 4), 0, d, err);
+    end
+  endtask
+
+  initial begin
+    reg_list = '{
+        A_ID,
+        A_CONFIG,
+        A_DRAIN_MASK,
+        A_DRAIN_CTRL,
+        A_DRAIN_STATUS,
+        A_ECC_COUNT,
+        A_ECC_LAST,
+        A_ECC_INJ,
+        A_PERR_LOG,
+        A_PERR_LO,
+        A_PERR_HI,
+        A_INT_STATUS,
+        A_INT_MASK,
+        A_SCRUB_CTRL,
+        A_SCRUB_STATUS
+    };
+    for (int n = 0; n < COUNTERS; n++) begin
+      reg_list.push_back(a_evsel(n));
+      reg_list.push_back(a_lo(n));
+      reg_list.push_back(a_hi(n));
+      reg_list.push_back(a_lo(n));
+      reg_list.push_back(a_hi(n));
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
+    cycles(2);
+    case (test_name)
+      "reset_values": t_reset_values();
+      "access_rw": t_access_rw();
+      "unmapped": t_unmapped();
+      "int_irq": t_int_irq();
+      "ecc_log": t_ecc_log();
+      "perr_log": t_perr_log();
+      "counters": t_counters();
+      "drain": t_drain();
+      "inj_scrub": t_inj_scrub();
+      "first_access": t_first_access();
+      "reset_mid": t_reset_mid();
+      "random": t_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    cycles(4);
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL %s (time-out)", test_name);
+    $fatal(1, "time-out");
+  end
+
+endmodule

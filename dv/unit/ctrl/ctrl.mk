@@ -1,0 +1,47 @@
+BUILD ?= build
+RTL_DIR ?= rtl
+VERILATOR ?= verilator
+JOBS ?= 2
+
+CTRL_DIR := $(BUILD)/ctrl
+CTRL_RTL := $(RTL_DIR)/bz_ctrl.v $(RTL_DIR)/bz_ctrl_counter.v
+CTRL_DV := dv/chk/bz_ctrl_chk.sv dv/unit/ctrl/bz_ctrl_tb.sv
+CTRL_DEPS := $(CTRL_RTL) $(CTRL_DV) $(RTL_DIR)/include/bz_defs.vh
+CTRL_TESTS := reset_values access_rw unmapped int_irq ecc_log perr_log counters drain inj_scrub \
+  first_access reset_mid random
+CTRL_LAYOUT_TESTS := reset_values ecc_log drain random
+CTRL_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style -I$(RTL_DIR)/include -j $(JOBS) --top-module bz_ctrl_tb
+CTRL_RUN := +verilator+rand+reset+2 +verilator+seed+11
+
+.PHONY: test-ctrl lint-ctrl
+
+$(CTRL_DIR)/obj/Vbz_ctrl_tb: $(CTRL_DEPS)
+	mkdir -p $(CTRL_DIR)
+	$(VERILATOR) $(CTRL_VFLAGS) --Mdir $(CTRL_DIR)/obj $(CTRL_RTL) $(CTRL_DV) > $(CTRL_DIR)/build.log 2>&1 \
+	  || { tail -40 $(CTRL_DIR)/build.log; exit 1; }
+
+$(CTRL_DIR)/obj_layout/Vbz_ctrl_tb: $(CTRL_DEPS)
+	mkdir -p $(CTRL_DIR)
+	$(VERILATOR) $(CTRL_VFLAGS) -DBZ_SIZE_LAYOUT --Mdir $(CTRL_DIR)/obj_layout $(CTRL_RTL) $(CTRL_DV) \
+	  > $(CTRL_DIR)/build_layout.log 2>&1 || { tail -40 $(CTRL_DIR)/build_layout.log; exit 1; }
+
+# full-size tests, then a subset at layout size
+test-ctrl: $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb
+	@pass=0; fail=0; \
+	for run in $(addprefix obj:,$(CTRL_TESTS)) $(addprefix obj_layout:,$(CTRL_LAYOUT_TESTS)); do \
+	  obj=$${run%%:*}; t=$${run#*:}; \
+	  name=$$t; test $$obj = obj || name=layout_$$t; \
+	  if timeout 600 $(CTRL_DIR)/$$obj/Vbz_ctrl_tb +test=$$t $(CTRL_RUN) > $(CTRL_DIR)/$$name.log 2>&1 \
+	       && grep -q "^PASS $$t" $(CTRL_DIR)/$$name.log; then \
+	    echo "PASS $$name"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL $$name (see $(CTRL_DIR)/$$name.log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+lint-ctrl:
+	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR)/include --top-module bz_ctrl $(CTRL_RTL)
+	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR)/include -DBZ_SIZE_LAYOUT --top-module bz_ctrl $(CTRL_RTL)

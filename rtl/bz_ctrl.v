@@ -1,0 +1,657 @@
+`include "bz_defs.vh"
+
+module bz_ctrl #(
+    parameter EVENT_N = 34
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [`BZ_SLICE_W-1:0] slice_id,
+    input wire                   init_done,
+
+    // apb
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // bits [1:0] are ignored
+    input  wire [`BZ_APB_ADDR_W-1:0] s_apb_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [              31:0] s_apb_pwdata,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
+    output wire                      irq,
+
+    // drain
+    output wire                    drain_active,
+    output wire                    drain_start,
+    output wire [  `BZ_GROUPS-1:0] drain_mask,
+    input  wire                    drain_walk,
+    input  wire [`BZ_SET_BITS-1:0] drain_walk_set,
+    input  wire                    drain_done,
+
+    // filter errors, injection and scrub
+    input  wire                    ecc_valid,
+    input  wire                    ecc_double,
+    input  wire [`BZ_SET_BITS-1:0] ecc_set,
+    input  wire [   `BZ_WAY_W-1:0] ecc_way,
+    output wire                    inj_valid,
+    output wire [   `BZ_ECC_W-1:0] inj_mask,
+    input  wire                    inj_done,
+    output wire                    scrub_enable,
+    output wire [            15:0] scrub_interval,
+    input  wire [`BZ_SET_BITS-1:0] scrub_set,
+    input  wire                    scrub_pass,
+
+    // error log sources, one per cause group
+    input wire                   req_err_valid,
+    input wire [  `BZ_ERR_W-1:0] req_err_code,
+    input wire [`BZ_AGENT_W-1:0] req_err_agent,
+    input wire [   `BZ_LA_W-1:0] req_err_la,
+    input wire                   drn_err_valid,
+    input wire [`BZ_AGENT_W-1:0] drn_err_agent,
+    input wire [   `BZ_LA_W-1:0] drn_err_la,
+    input wire                   rsp_err_valid,
+    input wire [`BZ_AGENT_W-1:0] rsp_err_agent,
+    input wire [ `BZ_MHID_W-1:0] rsp_err_hid,
+    input wire                   dat_err_valid,
+    input wire [`BZ_AGENT_W-1:0] dat_err_agent,
+    input wire [ `BZ_MHID_W-1:0] dat_err_hid,
+    input wire                   io_err_valid,
+    input wire [   `BZ_LA_W-1:0] io_err_la,
+    input wire                   mrd_err_valid,
+    input wire [  `BZ_HID_W-1:0] mrd_err_hid,
+    input wire [   `BZ_LA_W-1:0] mrd_err_la,
+    input wire                   mwr_err_valid,
+    input wire [  `BZ_HID_W-1:0] mwr_err_hid,
+    input wire [   `BZ_LA_W-1:0] mwr_err_la,
+
+    // event pulses, bit n is event code n
+    input wire [EVENT_N-1:0] evt
+);
+
+  // register map
+  localparam ADDR_W = `BZ_APB_ADDR_W;
+  localparam [ADDR_W-1:0] ADDR_ID = 'h000;
+  localparam [ADDR_W-1:0] ADDR_CONFIG = 'h004;
+  localparam [ADDR_W-1:0] ADDR_DRAIN_MASK = 'h010;
+  localparam [ADDR_W-1:0] ADDR_DRAIN_CTRL = 'h014;
+  localparam [ADDR_W-1:0] ADDR_DRAIN_STATUS = 'h018;
+  localparam [ADDR_W-1:0] ADDR_ECC_COUNT = 'h020;
+  localparam [ADDR_W-1:0] ADDR_ECC_LAST = 'h024;
+  localparam [ADDR_W-1:0] ADDR_ECC_INJ = 'h028;
+  localparam [ADDR_W-1:0] ADDR_PERR_LOG = 'h030;
+  localparam [ADDR_W-1:0] ADDR_PERR_ADDR_LO = 'h034;
+  localparam [ADDR_W-1:0] ADDR_PERR_ADDR_HI = 'h038;
+  localparam [ADDR_W-1:0] ADDR_INT_STATUS = 'h040;
+  localparam [ADDR_W-1:0] ADDR_INT_MASK = 'h044;
+  localparam [ADDR_W-1:0] ADDR_SCRUB_CTRL = 'h050;
+  localparam [ADDR_W-1:0] ADDR_SCRUB_STATUS = 'h054;
+  localparam [ADDR_W-1:0] ADDR_CNT_BASE = 'h100;
+  localparam [ADDR_W-1:0] ADDR_CNT_END = 'h180;
+  localparam CNT_STRIDE_LSB = 4;
+  localparam SLOT_LSB = 2;
+  localparam SLOT_W = 2;
+  localparam [SLOT_W-1:0] SLOT_EVSEL = 2'd0;
+  localparam [SLOT_W-1:0] SLOT_LO = 2'd1;
+  localparam [SLOT_W-1:0] SLOT_HI = 2'd2;
+
+  // fields
+  localparam DATA_W = 32;
+  localparam [DATA_W-1:0] ID_VALUE = 32'h425A_0100;
+  localparam CFG_SLICE_LSB = 0;
+  localparam CFG_SET_LSB = 8;
+  localparam CFG_TRK_LSB = 12;
+  localparam CFG_LAYOUT_BIT = 16;
+  localparam CFG_INIT_BIT = 31;
+  localparam CFG_SIZE_W = 4;
+  localparam [CFG_SIZE_W-1:0] CFG_SET_BITS = `BZ_SET_BITS;
+  localparam [CFG_SIZE_W-1:0] CFG_TRK_BITS = `BZ_TRK_BITS;
+`ifdef BZ_SIZE_LAYOUT
+  localparam CFG_LAYOUT = 1'b1;
+`else
+  localparam CFG_LAYOUT = 1'b0;
+`endif
+  localparam DCTRL_START_BIT = 0;
+  localparam DCTRL_STOP_BIT = 1;
+  localparam DSTAT_ACTIVE_BIT = 0;
+  localparam DSTAT_WALK_BIT = 1;
+  localparam DSTAT_DONE_BIT = 2;
+  localparam DSTAT_SET_LSB = 16;
+  localparam ECC_CNT_W = 16;
+  localparam ECC_DOUBLE_LSB = 16;
+  localparam LAST_WAY_LSB = 16;
+  localparam LAST_DOUBLE_BIT = 24;
+  localparam LAST_VALID_BIT = 31;
+  localparam INJ_ARM_BIT = 31;
+  localparam CAUSE_W = 4;
+  localparam PLOG_AGENT_LSB = 4;
+  localparam PLOG_HID_LSB = 16;
+  localparam PLOG_OVERFLOW_BIT = 30;
+  localparam PLOG_VALID_BIT = 31;
+  localparam LA_LO_W = 32;
+  localparam INT_N = 8;
+  localparam SCRUB_ENABLE_BIT = 0;
+  localparam SCRUB_INTERVAL_LSB = 16;
+  localparam SCRUB_W = 16;
+  localparam PASSES_LSB = 16;
+
+  // cause codes
+  localparam [CAUSE_W-1:0] CAUSE_NONE = 4'd0;
+  localparam [CAUSE_W-1:0] CAUSE_OPCODE = 4'd1;
+  localparam [CAUSE_W-1:0] CAUSE_SLICE = 4'd2;
+  localparam [CAUSE_W-1:0] CAUSE_ALIGN = 4'd3;
+  localparam [CAUSE_W-1:0] CAUSE_DRAINED = 4'd4;
+  localparam [CAUSE_W-1:0] CAUSE_RSP = 4'd5;
+  localparam [CAUSE_W-1:0] CAUSE_DAT = 4'd6;
+  localparam [CAUSE_W-1:0] CAUSE_IO = 4'd7;
+  localparam [CAUSE_W-1:0] CAUSE_MEM_READ = 4'd8;
+  localparam [CAUSE_W-1:0] CAUSE_MEM_WRITE = 4'd9;
+
+  // interrupt bits
+  localparam INT_ECC_SBE = 0;
+  localparam INT_ECC_DBE = 1;
+  localparam INT_REQ_ERR = 2;
+  localparam INT_PROTO_ERR = 3;
+  localparam INT_MEM_ERR = 4;
+  localparam INT_IO_ERR = 5;
+  localparam INT_DRAIN_DONE = 6;
+  localparam INT_CNT_WRAP = 7;
+  localparam [INT_N-1:0] INT_MASK_RESET = 8'h01;
+
+  // counters and the events made here
+  localparam COUNTERS = 8;
+  localparam CNT_IDX_W = 3;
+  localparam OCC_W = 2;
+  localparam SEL_W = 8;
+  localparam COUNT_W = 48;
+  localparam HI_W = COUNT_W - DATA_W;
+  localparam EV_NONE = 'h00;
+  localparam EV_CYCLE = 'h01;
+  localparam EV_PROTO_ERR = 'h1D;
+  localparam EV_ECC_SINGLE = 'h1E;
+  localparam EV_ECC_DOUBLE = 'h1F;
+  localparam ERR_SRC_N = 7;
+
+  // apb phase and read data
+  reg                         ready_reg;
+  reg                         slverr_reg;
+  reg  [          DATA_W-1:0] prdata_reg;
+
+  // drain
+  reg  [      `BZ_GROUPS-1:0] drain_mask_reg;
+  reg                         drain_active_reg;
+  reg                         drain_done_reg;
+  reg                         drain_start_reg;
+
+  // filter errors
+  reg  [       ECC_CNT_W-1:0] ecc_single_reg;
+  reg  [       ECC_CNT_W-1:0] ecc_double_reg;
+  reg  [    `BZ_SET_BITS-1:0] last_set_reg;
+  reg  [       `BZ_WAY_W-1:0] last_way_reg;
+  reg                         last_double_reg;
+  reg                         last_valid_reg;
+  reg  [       `BZ_ECC_W-1:0] inj_mask_reg;
+  reg                         inj_arm_reg;
+
+  // error log
+  reg  [         CAUSE_W-1:0] perr_cause_reg;
+  reg  [     `BZ_AGENT_W-1:0] perr_agent_reg;
+  reg  [      `BZ_MHID_W-1:0] perr_hid_reg;
+  reg  [        `BZ_LA_W-1:0] perr_la_reg;
+  reg                         perr_overflow_reg;
+  reg                         perr_valid_reg;
+
+  // interrupts
+  reg  [           INT_N-1:0] int_status_reg;
+  reg  [           INT_N-1:0] int_mask_reg;
+  reg                         irq_reg;
+
+  // scrub
+  reg                         scrub_enable_reg;
+  reg  [         SCRUB_W-1:0] scrub_interval_reg;
+  reg  [         SCRUB_W-1:0] scrub_passes_reg;
+
+  // event occurrences, registered at the input
+  reg  [   EVENT_N*OCC_W-1:0] occ_reg;
+  reg  [   EVENT_N*OCC_W-1:0] occ_next;
+
+  wire [          ADDR_W-1:0] addr;
+  wire                        setup;
+  wire                        access;
+  wire                        write;
+  wire                        read_setup;
+  reg                         addr_hit;
+  reg  [          DATA_W-1:0] read_data;
+  wire                        cnt_space;
+  wire [       CNT_IDX_W-1:0] cnt_idx;
+  wire [          SLOT_W-1:0] cnt_slot;
+
+  wire                        wr_drain_mask;
+  wire                        wr_drain_ctrl;
+  wire                        wr_ecc_count;
+  wire                        wr_ecc_last;
+  wire                        wr_ecc_inj;
+  wire                        wr_perr_log;
+  wire                        wr_int_status;
+  wire                        wr_int_mask;
+  wire                        wr_scrub_ctrl;
+  wire [        COUNTERS-1:0] cnt_sel_write;
+  wire [        COUNTERS-1:0] cnt_lo_write;
+  wire [        COUNTERS-1:0] cnt_hi_write;
+  wire [        COUNTERS-1:0] cnt_lo_read;
+  wire [        COUNTERS-1:0] cnt_hi_read;
+  wire [        COUNTERS-1:0] cnt_sel_hot;
+  wire [        COUNTERS-1:0] cnt_wrap;
+  wire [  COUNTERS*SEL_W-1:0] evsel_flat;
+  wire [COUNTERS*COUNT_W-1:0] count_flat;
+  wire [   COUNTERS*HI_W-1:0] hi_data_flat;
+
+  wire                        start_take;
+  wire                        stop_take;
+  wire                        done_set;
+  wire                        ecc_single_hit;
+  wire                        ecc_double_hit;
+  wire [       ECC_CNT_W-1:0] ecc_single_base;
+  wire [       ECC_CNT_W-1:0] ecc_double_base;
+  wire                        last_keep_double;
+  wire                        last_update;
+
+  wire                        req_err_hit;
+  wire [       ERR_SRC_N-1:0] err_src;
+  wire                        err_any;
+  wire                        err_multi;
+  reg  [         CAUSE_W-1:0] err_cause;
+  reg  [     `BZ_AGENT_W-1:0] err_agent;
+  reg  [      `BZ_MHID_W-1:0] err_hid;
+  reg  [        `BZ_LA_W-1:0] err_la;
+  wire                        perr_held;
+
+  wire [           INT_N-1:0] int_set;
+  wire [           INT_N-1:0] int_clear;
+  wire [           INT_N-1:0] int_status_next;
+  wire [           INT_N-1:0] int_mask_next;
+
+  // apb phases, every transfer completes in its first access phase
+  assign addr        = {s_apb_paddr[ADDR_W-1:SLOT_LSB], {SLOT_LSB{1'b0}}};
+  assign setup       = s_apb_psel && !s_apb_penable;
+  assign access      = s_apb_psel && s_apb_penable && ready_reg;
+  assign write       = access && s_apb_pwrite;
+  assign read_setup  = setup && !s_apb_pwrite;
+
+  // counter block decode
+  assign cnt_space   = (addr >= ADDR_CNT_BASE) && (addr < ADDR_CNT_END);
+  assign cnt_idx     = addr[CNT_STRIDE_LSB+:CNT_IDX_W];
+  assign cnt_slot    = addr[SLOT_LSB+:SLOT_W];
+  assign cnt_sel_hot = cnt_space ? ({{(COUNTERS - 1) {1'b0}}, 1'b1} << cnt_idx) : {COUNTERS{1'b0}};
+
+  // read data and decode
+  always @* begin
+    addr_hit  = 1'b1;
+    read_data = {DATA_W{1'b0}};
+    case (addr)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_CONFIG: begin
+        read_data[CFG_SLICE_LSB+:`BZ_SLICE_W] = slice_id;
+        read_data[CFG_SET_LSB+:CFG_SIZE_W] = CFG_SET_BITS;
+        read_data[CFG_TRK_LSB+:CFG_SIZE_W] = CFG_TRK_BITS;
+        read_data[CFG_LAYOUT_BIT] = CFG_LAYOUT;
+        read_data[CFG_INIT_BIT] = init_done;
+      end
+      ADDR_DRAIN_MASK: read_data[`BZ_GROUPS-1:0] = drain_mask_reg;
+      ADDR_DRAIN_CTRL: read_data = {DATA_W{1'b0}};
+      ADDR_DRAIN_STATUS: begin
+        read_data[DSTAT_ACTIVE_BIT] = drain_active_reg;
+        read_data[DSTAT_WALK_BIT] = drain_walk;
+        read_data[DSTAT_DONE_BIT] = drain_done_reg;
+        read_data[DSTAT_SET_LSB+:`BZ_SET_BITS] = drain_walk_set;
+      end
+      ADDR_ECC_COUNT: begin
+        read_data[ECC_CNT_W-1:0] = ecc_single_reg;
+        read_data[ECC_DOUBLE_LSB+:ECC_CNT_W] = ecc_double_reg;
+      end
+      ADDR_ECC_LAST: begin
+        read_data[`BZ_SET_BITS-1:0] = last_set_reg;
+        read_data[LAST_WAY_LSB+:`BZ_WAY_W] = last_way_reg;
+        read_data[LAST_DOUBLE_BIT] = last_double_reg;
+        read_data[LAST_VALID_BIT] = last_valid_reg;
+      end
+      ADDR_ECC_INJ: begin
+        read_data[`BZ_ECC_W-1:0] = inj_mask_reg;
+        read_data[INJ_ARM_BIT]   = inj_arm_reg;
+      end
+      ADDR_PERR_LOG: begin
+        read_data[CAUSE_W-1:0] = perr_cause_reg;
+        read_data[PLOG_AGENT_LSB+:`BZ_AGENT_W] = perr_agent_reg;
+        read_data[PLOG_HID_LSB+:`BZ_MHID_W] = perr_hid_reg;
+        read_data[PLOG_OVERFLOW_BIT] = perr_overflow_reg;
+        read_data[PLOG_VALID_BIT] = perr_valid_reg;
+      end
+      ADDR_PERR_ADDR_LO: read_data = perr_la_reg[LA_LO_W-1:0];
+      ADDR_PERR_ADDR_HI: read_data[`BZ_LA_W-LA_LO_W-1:0] = perr_la_reg[`BZ_LA_W-1:LA_LO_W];
+      ADDR_INT_STATUS: read_data[INT_N-1:0] = int_status_reg;
+      ADDR_INT_MASK: read_data[INT_N-1:0] = int_mask_reg;
+      ADDR_SCRUB_CTRL: begin
+        read_data[SCRUB_ENABLE_BIT] = scrub_enable_reg;
+        read_data[SCRUB_INTERVAL_LSB+:SCRUB_W] = scrub_interval_reg;
+      end
+      ADDR_SCRUB_STATUS: begin
+        read_data[`BZ_SET_BITS-1:0] = scrub_set;
+        read_data[PASSES_LSB+:SCRUB_W] = scrub_passes_reg;
+      end
+      default: begin
+        addr_hit = 1'b0;
+        if (cnt_space) begin
+          case (cnt_slot)
+            SLOT_EVSEL: begin
+              addr_hit = 1'b1;
+              read_data[SEL_W-1:0] = evsel_flat[cnt_idx*SEL_W+:SEL_W];
+            end
+            SLOT_LO: begin
+              addr_hit  = 1'b1;
+              read_data = count_flat[cnt_idx*COUNT_W+:DATA_W];
+            end
+            SLOT_HI: begin
+              addr_hit = 1'b1;
+              read_data[HI_W-1:0] = hi_data_flat[cnt_idx*HI_W+:HI_W];
+            end
+            default: addr_hit = 1'b0;
+          endcase
+        end
+      end
+    endcase
+  end
+
+  // read data, error and ready are registered in the setup phase, so a read
+  // returns the registers as they were one cycle before the transfer completes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg  <= 1'b0;
+      slverr_reg <= 1'b0;
+      prdata_reg <= {DATA_W{1'b0}};
+    end else begin
+      ready_reg  <= setup;
+      slverr_reg <= setup && !addr_hit;
+      if (setup) prdata_reg <= s_apb_pwrite ? {DATA_W{1'b0}} : read_data;
+    end
+  end
+
+  // write strobes
+  assign wr_drain_mask = write && (addr == ADDR_DRAIN_MASK);
+  assign wr_drain_ctrl = write && (addr == ADDR_DRAIN_CTRL);
+  assign wr_ecc_count = write && (addr == ADDR_ECC_COUNT);
+  assign wr_ecc_last = write && (addr == ADDR_ECC_LAST);
+  assign wr_ecc_inj = write && (addr == ADDR_ECC_INJ);
+  assign wr_perr_log = write && (addr == ADDR_PERR_LOG);
+  assign wr_int_status = write && (addr == ADDR_INT_STATUS);
+  assign wr_int_mask = write && (addr == ADDR_INT_MASK);
+  assign wr_scrub_ctrl = write && (addr == ADDR_SCRUB_CTRL);
+  assign cnt_sel_write = (write && cnt_slot == SLOT_EVSEL) ? cnt_sel_hot : {COUNTERS{1'b0}};
+  assign cnt_lo_write = (write && cnt_slot == SLOT_LO) ? cnt_sel_hot : {COUNTERS{1'b0}};
+  assign cnt_hi_write = (write && cnt_slot == SLOT_HI) ? cnt_sel_hot : {COUNTERS{1'b0}};
+  assign cnt_lo_read = (read_setup && cnt_slot == SLOT_LO) ? cnt_sel_hot : {COUNTERS{1'b0}};
+  assign cnt_hi_read = (read_setup && cnt_slot == SLOT_HI) ? cnt_sel_hot : {COUNTERS{1'b0}};
+
+  // drain control
+  assign start_take = wr_drain_ctrl && s_apb_pwdata[DCTRL_START_BIT] && !drain_active_reg &&
+      init_done && (|drain_mask_reg);
+  assign stop_take = wr_drain_ctrl && s_apb_pwdata[DCTRL_STOP_BIT] && drain_done_reg;
+
+  // a done left over from the previous drain is ignored while the start pulse is out
+  assign done_set = drain_active_reg && !drain_done_reg && !drain_start_reg && drain_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_mask_reg   <= {`BZ_GROUPS{1'b0}};
+      drain_active_reg <= 1'b0;
+      drain_done_reg   <= 1'b0;
+      drain_start_reg  <= 1'b0;
+    end else begin
+      if (wr_drain_mask && !drain_active_reg) drain_mask_reg <= s_apb_pwdata[`BZ_GROUPS-1:0];
+      drain_start_reg <= start_take;
+      if (start_take) begin
+        drain_active_reg <= 1'b1;
+        drain_done_reg   <= 1'b0;
+      end else if (stop_take) begin
+        drain_active_reg <= 1'b0;
+        drain_done_reg   <= 1'b0;
+      end else if (done_set) begin
+        drain_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // filter error counts and last record, an error in the cycle of a clearing
+  // write is kept
+  assign ecc_single_hit   = ecc_valid && !ecc_double;
+  assign ecc_double_hit   = ecc_valid && ecc_double;
+  assign ecc_single_base  = wr_ecc_count ? {ECC_CNT_W{1'b0}} : ecc_single_reg;
+  assign ecc_double_base  = wr_ecc_count ? {ECC_CNT_W{1'b0}} : ecc_double_reg;
+  assign last_keep_double = last_valid_reg && last_double_reg && !wr_ecc_last;
+  assign last_update      = ecc_valid && (ecc_double || !last_keep_double);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_single_reg  <= {ECC_CNT_W{1'b0}};
+      ecc_double_reg  <= {ECC_CNT_W{1'b0}};
+      last_set_reg    <= {`BZ_SET_BITS{1'b0}};
+      last_way_reg    <= {`BZ_WAY_W{1'b0}};
+      last_double_reg <= 1'b0;
+      last_valid_reg  <= 1'b0;
+      inj_mask_reg    <= {`BZ_ECC_W{1'b0}};
+      inj_arm_reg     <= 1'b0;
+    end else begin
+      ecc_single_reg <= ecc_single_base +
+          {{(ECC_CNT_W - 1) {1'b0}}, ecc_single_hit && !(&ecc_single_base)};
+      ecc_double_reg <= ecc_double_base +
+          {{(ECC_CNT_W - 1) {1'b0}}, ecc_double_hit && !(&ecc_double_base)};
+      if (last_update) begin
+        last_set_reg    <= ecc_set;
+        last_way_reg    <= ecc_way;
+        last_double_reg <= ecc_double;
+        last_valid_reg  <= 1'b1;
+      end else if (wr_ecc_last) begin
+        last_set_reg    <= {`BZ_SET_BITS{1'b0}};
+        last_way_reg    <= {`BZ_WAY_W{1'b0}};
+        last_double_reg <= 1'b0;
+        last_valid_reg  <= 1'b0;
+      end
+
+      // a new arm written in the cycle of an injection stays armed
+      if (wr_ecc_inj) begin
+        inj_mask_reg <= s_apb_pwdata[`BZ_ECC_W-1:0];
+        inj_arm_reg  <= s_apb_pwdata[INJ_ARM_BIT];
+      end else if (inj_done) begin
+        inj_arm_reg <= 1'b0;
+      end
+    end
+  end
+
+  // error log sources in cause order, the lowest cause is captured
+  assign req_err_hit = req_err_valid && (req_err_code != `BZ_ERR_NONE);
+  assign err_src = {
+    mwr_err_valid,
+    mrd_err_valid,
+    io_err_valid,
+    dat_err_valid,
+    rsp_err_valid,
+    drn_err_valid,
+    req_err_hit
+  };
+  assign err_any = |err_src;
+  assign err_multi = |(err_src & (err_src -{{(ERR_SRC_N - 1) {1'b0}}, 1'b1}));
+
+  always @* begin
+    err_cause = CAUSE_NONE;
+    err_agent = {`BZ_AGENT_W{1'b0}};
+    err_hid   = {`BZ_MHID_W{1'b0}};
+    err_la    = {`BZ_LA_W{1'b0}};
+    if (req_err_hit) begin
+      case (req_err_code)
+        `BZ_ERR_OPCODE: err_cause = CAUSE_OPCODE;
+        `BZ_ERR_SLICE: err_cause = CAUSE_SLICE;
+        default: err_cause = CAUSE_ALIGN;
+      endcase
+      err_agent = req_err_agent;
+      err_la    = req_err_la;
+    end else if (drn_err_valid) begin
+      err_cause = CAUSE_DRAINED;
+      err_agent = drn_err_agent;
+      err_la    = drn_err_la;
+    end else if (rsp_err_valid) begin
+      err_cause = CAUSE_RSP;
+      err_agent = rsp_err_agent;
+      err_hid   = rsp_err_hid;
+    end else if (dat_err_valid) begin
+      err_cause = CAUSE_DAT;
+      err_agent = dat_err_agent;
+      err_hid   = dat_err_hid;
+    end else if (io_err_valid) begin
+      err_cause = CAUSE_IO;
+      err_la    = io_err_la;
+    end else if (mrd_err_valid) begin
+      err_cause = CAUSE_MEM_READ;
+      err_hid   = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, mrd_err_hid};
+      err_la    = mrd_err_la;
+    end else if (mwr_err_valid) begin
+      err_cause = CAUSE_MEM_WRITE;
+      err_hid   = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, mwr_err_hid};
+      err_la    = mwr_err_la;
+    end
+  end
+
+  assign perr_held = perr_valid_reg && !wr_perr_log;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      perr_cause_reg    <= CAUSE_NONE;
+      perr_agent_reg    <= {`BZ_AGENT_W{1'b0}};
+      perr_hid_reg      <= {`BZ_MHID_W{1'b0}};
+      perr_la_reg       <= {`BZ_LA_W{1'b0}};
+      perr_overflow_reg <= 1'b0;
+      perr_valid_reg    <= 1'b0;
+    end else if (err_any && !perr_held) begin
+      perr_cause_reg    <= err_cause;
+      perr_agent_reg    <= err_agent;
+      perr_hid_reg      <= err_hid;
+      perr_la_reg       <= err_la;
+      perr_overflow_reg <= err_multi;
+      perr_valid_reg    <= 1'b1;
+    end else if (err_any) begin
+      perr_overflow_reg <= 1'b1;
+    end else if (wr_perr_log) begin
+      perr_cause_reg    <= CAUSE_NONE;
+      perr_agent_reg    <= {`BZ_AGENT_W{1'b0}};
+      perr_hid_reg      <= {`BZ_MHID_W{1'b0}};
+      perr_la_reg       <= {`BZ_LA_W{1'b0}};
+      perr_overflow_reg <= 1'b0;
+      perr_valid_reg    <= 1'b0;
+    end
+  end
+
+  // interrupt status, a set in the cycle of its clear wins
+  assign int_set[INT_ECC_SBE] = ecc_single_hit;
+  assign int_set[INT_ECC_DBE] = ecc_double_hit;
+  assign int_set[INT_REQ_ERR] = req_err_hit || drn_err_valid;
+  assign int_set[INT_PROTO_ERR] = rsp_err_valid || dat_err_valid;
+  assign int_set[INT_MEM_ERR] = mrd_err_valid || mwr_err_valid;
+  assign int_set[INT_IO_ERR] = io_err_valid;
+  assign int_set[INT_DRAIN_DONE] = done_set;
+  assign int_set[INT_CNT_WRAP] = |cnt_wrap;
+  assign int_clear = wr_int_status ? s_apb_pwdata[INT_N-1:0] : {INT_N{1'b0}};
+  assign int_status_next = (int_status_reg & ~int_clear) | int_set;
+  assign int_mask_next = wr_int_mask ? s_apb_pwdata[INT_N-1:0] : int_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      int_status_reg <= {INT_N{1'b0}};
+      int_mask_reg   <= INT_MASK_RESET;
+      irq_reg        <= 1'b0;
+    end else begin
+      int_status_reg <= int_status_next;
+      int_mask_reg   <= int_mask_next;
+      irq_reg        <= |(int_status_next & ~int_mask_next);
+    end
+  end
+
+  // scrub control, enable is refused until initialization has ended
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_enable_reg   <= 1'b0;
+      scrub_interval_reg <= {SCRUB_W{1'b0}};
+      scrub_passes_reg   <= {SCRUB_W{1'b0}};
+    end else begin
+      if (wr_scrub_ctrl) begin
+        scrub_enable_reg   <= s_apb_pwdata[SCRUB_ENABLE_BIT] && init_done;
+        scrub_interval_reg <= s_apb_pwdata[SCRUB_INTERVAL_LSB+:SCRUB_W];
+      end
+      if (scrub_pass && !(&scrub_passes_reg)) begin
+        scrub_passes_reg <= scrub_passes_reg + {{(SCRUB_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // event occurrences, the cycle, protocol and filter error events are made here
+  integer e;
+  always @* begin
+    occ_next = {(EVENT_N * OCC_W) {1'b0}};
+    for (e = 0; e < EVENT_N; e = e + 1) begin
+      occ_next[e*OCC_W] = evt[e];
+    end
+    occ_next[EV_NONE*OCC_W+:OCC_W] = {OCC_W{1'b0}};
+    occ_next[EV_CYCLE*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, 1'b1};
+    occ_next[EV_PROTO_ERR*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, rsp_err_valid} +
+        {{(OCC_W - 1) {1'b0}}, dat_err_valid};
+    occ_next[EV_ECC_SINGLE*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, ecc_single_hit};
+    occ_next[EV_ECC_DOUBLE*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, ecc_double_hit};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      occ_reg <= {(EVENT_N * OCC_W) {1'b0}};
+    end else begin
+      occ_reg <= occ_next;
+    end
+  end
+
+  // event counters
+  genvar c;
+  generate
+    for (c = 0; c < COUNTERS; c = c + 1) begin : g_cnt
+      bz_ctrl_counter #(
+          .EVENT_N(EVENT_N),
+          .OCC_W  (OCC_W),
+          .SEL_W  (SEL_W),
+          .COUNT_W(COUNT_W),
+          .DATA_W (DATA_W)
+      ) u_counter (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .occ      (occ_reg),
+          .sel_write(cnt_sel_write[c]),
+          .lo_write (cnt_lo_write[c]),
+          .hi_write (cnt_hi_write[c]),
+          .wdata    (s_apb_pwdata),
+          .lo_read  (cnt_lo_read[c]),
+          .hi_read  (cnt_hi_read[c]),
+          .evsel    (evsel_flat[c*SEL_W+:SEL_W]),
+          .count    (count_flat[c*COUNT_W+:COUNT_W]),
+          .hi_data  (hi_data_flat[c*HI_W+:HI_W]),
+          .wrap     (cnt_wrap[c])
+      );
+    end
+  endgenerate
+
+  assign s_apb_prdata   = prdata_reg;
+  assign s_apb_pready   = ready_reg;
+  assign s_apb_pslverr  = slverr_reg;
+  assign irq            = irq_reg;
+  assign drain_active   = drain_active_reg;
+  assign drain_start    = drain_start_reg;
+  assign drain_mask     = drain_mask_reg;
+  assign inj_valid      = inj_arm_reg;
+  assign inj_mask       = inj_mask_reg;
+  assign scrub_enable   = scrub_enable_reg;
+  assign scrub_interval = scrub_interval_reg;
+
+endmodule
