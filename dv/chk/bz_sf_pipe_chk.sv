@@ -1,0 +1,210 @@
+`include "bz_defs.vh"
+
+module bz_sf_pipe_chk (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              init_done,
+    input logic                              lk_valid,
+    input logic                              lk_ready,
+    input logic [            `BZ_SFOP_W-1:0] lk_op,
+    input logic [             `BZ_HID_W-1:0] lk_hid,
+    input logic [             `BZ_SLA_W-1:0] lk_sla,
+    input logic [              `BZ_OP_W-1:0] lk_req_op,
+    input logic [           `BZ_AGENT_W-1:0] lk_agent,
+    input logic [            `BZ_KIND_W-1:0] lk_kind,
+    input logic                              lk_waiter,
+    input logic                              f1_valid,
+    input logic [             `BZ_HID_W-1:0] f1_hid,
+    input logic                              rel_valid,
+    input logic [             `BZ_HID_W-1:0] rel_hid,
+    input logic [             `BZ_HID_W-1:0] f2_hid,
+    input logic [             `BZ_HID_W-1:0] f3_hid_reg,
+    input logic                              f2_valid,
+    input logic [            `BZ_SFST_W-1:0] f2_status,
+    input logic                              f2_alloc,
+    input logic [             `BZ_ACT_W-1:0] f2_act,
+    input logic [             `BZ_RCL_N-1:0] rcl_free,
+    input logic [             `BZ_RCL_N-1:0] rcl_valid,
+    input logic                              vic_valid,
+    input logic [          `BZ_RCL_BITS-1:0] vic_idx,
+    input logic [              `BZ_ST_W-1:0] vic_state,
+    input logic                              bank_conflict,
+    input logic                              f2_valid_reg,
+    input logic                              any_err,
+    input logic [           `BZ_SF_WAYS-1:0] f2_hit_reg,
+    input logic                              f3_valid_reg,
+    input logic                              f3_alloc_reg,
+    input logic                              f3_hit_reg,
+    input logic                              way3_found,
+    input logic [             `BZ_WAY_W-1:0] way3,
+    input logic                              victim_valid,
+    input logic [           `BZ_SF_WAYS-1:0] younger_hit,
+    input logic [             `BZ_RCL_N-1:0] rcl_open,
+    input logic [             `BZ_TRK_N-1:0] held_valid,
+    input logic [`BZ_TRK_N*`BZ_SET_BITS-1:0] held_set,
+    input logic [   `BZ_TRK_N*`BZ_WAY_W-1:0] held_way
+);
+
+  localparam int TRK_N = `BZ_TRK_N;
+  localparam int SET_BITS = `BZ_SET_BITS;
+  localparam int WAY_W = `BZ_WAY_W;
+  localparam int ROWS = 1 << (`BZ_SET_BITS - `BZ_BANK_BITS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // failures are counted so that a testbench can tell which test broke a rule
+  int unsigned fail_count = 0;
+
+  function automatic void chk_fail(string name);
+    fail_count++;
+    $error("%s failed", name);
+  endfunction
+
+  // lookup handshake
+  a_lk_stable :
+  assert property (lk_valid && !lk_ready |=> lk_valid && $stable(
+      {lk_op, lk_hid, lk_sla, lk_req_op, lk_agent, lk_kind, lk_waiter}
+  ))
+  else chk_fail("a_lk_stable");
+  a_lk_known :
+  assert property (lk_valid |-> !$isunknown({lk_op, lk_hid, lk_sla, lk_req_op, lk_agent, lk_kind}))
+  else chk_fail("a_lk_known");
+  a_lk_init :
+  assert property (!init_done |-> !lk_ready)
+  else chk_fail("a_lk_init");
+  a_lk_bank :
+  assert property (lk_valid && lk_ready |-> !bank_conflict)
+  else chk_fail("a_lk_bank");
+  a_f1_from_lk :
+  assert property (f1_valid |-> $past(lk_valid && lk_ready))
+  else chk_fail("a_f1_from_lk");
+
+  // init walk
+  int unsigned init_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_cycles <= 0;
+    else if (!init_done) init_cycles <= init_cycles + 1;
+  end
+  a_init_stays :
+  assert property (init_done |=> init_done)
+  else chk_fail("a_init_stays");
+  a_init_len :
+  assert property ($rose(init_done) |-> init_cycles == ROWS)
+  else chk_fail("a_init_len");
+  a_init_quiet :
+  assert property (!init_done |-> !f1_valid && !f2_valid && !vic_valid)
+  else chk_fail("a_init_quiet");
+
+  // F2 outcome
+  a_status_known :
+  assert property (f2_valid |-> f2_status inside {`BZ_SFST_OK, `BZ_SFST_WAIT_WAY,
+      `BZ_SFST_WAIT_RCL_ANY, `BZ_SFST_WAIT_RCL_LINE, `BZ_SFST_RETRY})
+  else chk_fail("a_status_known");
+  a_alloc_ok :
+  assert property (f2_alloc |-> f2_valid && f2_status == `BZ_SFST_OK)
+  else chk_fail("a_alloc_ok");
+  a_alloc_act :
+  assert property (f2_alloc |-> f2_act != `BZ_ACT_ERR)
+  else chk_fail("a_alloc_act");
+  a_hit_onehot :
+  assert property (f2_valid_reg && !any_err |-> $onehot0(f2_hit_reg))
+  else chk_fail("a_hit_onehot");
+  a_retry_on_err :
+  assert property (f2_valid_reg && any_err |-> f2_status == `BZ_SFST_RETRY)
+  else chk_fail("a_retry_on_err");
+
+  // F3 allocation
+  a_alloc_found :
+  assert property (f3_valid_reg && f3_alloc_reg |-> way3_found)
+  else chk_fail("a_alloc_found");
+  a_alloc_rcl :
+  assert property (f3_valid_reg && f3_alloc_reg && victim_valid |-> |rcl_open)
+  else chk_fail("a_alloc_rcl");
+  a_victim_not_hit :
+  assert property (f3_valid_reg && f3_alloc_reg && !f3_hit_reg |-> !younger_hit[way3])
+  else chk_fail("a_victim_not_hit");
+
+  // victim hand-off
+  a_vic_free :
+  assert property (vic_valid |-> rcl_free[vic_idx] && !rcl_valid[vic_idx])
+  else chk_fail("a_vic_free");
+  a_vic_state :
+  assert property (vic_valid |-> vic_state != `BZ_ST_INV)
+  else chk_fail("a_vic_state");
+
+  // no way held by two trackers
+  function automatic bit held_twice();
+    bit seen[int];
+    for (int t = 0; t < TRK_N; t++) begin
+      if (held_valid[t]) begin
+        int key = int'(held_set[t*SET_BITS+:SET_BITS]) * 16 + int'(held_way[t*WAY_W+:WAY_W]);
+        if (seen.exists(key)) return 1'b1;
+        seen[key] = 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_held_once :
+      assert (!held_twice())
+      else chk_fail("a_held_once");
+    end
+  end
+
+  // a tracker releases only when it has no lookup in F1 to F3
+  a_rel_quiet :
+  assert property (rel_valid && !rel_hid[`BZ_TRK_BITS] |->
+      !(f1_valid && f1_hid == rel_hid) && !(f2_valid && f2_hid == rel_hid)
+      && !(f3_valid_reg && f3_hid_reg == rel_hid))
+  else chk_fail("a_rel_quiet");
+
+endmodule
+
+bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_done    (init_done),
+    .lk_valid     (lk_valid),
+    .lk_ready     (lk_ready),
+    .lk_op        (lk_op),
+    .lk_hid       (lk_hid),
+    .lk_sla       (lk_sla),
+    .lk_req_op    (lk_req_op),
+    .lk_agent     (lk_agent),
+    .lk_kind      (lk_kind),
+    .lk_waiter    (lk_waiter),
+    .f1_valid     (f1_valid),
+    .f1_hid       (f1_hid),
+    .rel_valid    (rel_valid),
+    .rel_hid      (rel_hid),
+    .f2_hid       (f2_hid),
+    .f3_hid_reg   (f3_hid_reg),
+    .f2_valid     (f2_valid),
+    .f2_status    (f2_status),
+    .f2_alloc     (f2_alloc),
+    .f2_act       (f2_act),
+    .rcl_free     (rcl_free),
+    .rcl_valid    (rcl_valid),
+    .vic_valid    (vic_valid),
+    .vic_idx      (vic_idx),
+    .vic_state    (vic_state),
+    .bank_conflict(bank_conflict),
+    .f2_valid_reg (f2_valid_reg),
+    .any_err      (any_err),
+    .f2_hit_reg   (f2_hit_reg),
+    .f3_valid_reg (f3_valid_reg),
+    .f3_alloc_reg (f3_alloc_reg),
+    .f3_hit_reg   (f3_hit_reg),
+    .way3_found   (way3_found),
+    .way3         (way3),
+    .victim_valid (victim_valid),
+    .younger_hit  (younger_hit),
+    .rcl_open     (rcl_open),
+    .held_valid   (held_valid),
+    .held_set     (held_set),
+    .held_way     (held_way)
+);

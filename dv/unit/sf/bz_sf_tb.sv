@@ -1,0 +1,1448 @@
+`include "bz_defs.vh"
+
+// the model works in int and compares with the narrow encodings of the design
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module bz_sf_tb;
+
+  localparam int SET_BITS = `BZ_SET_BITS;
+  localparam int BANK_BITS = `BZ_BANK_BITS;
+  localparam int SETS = 1 << SET_BITS;
+  localparam int WAYS = `BZ_SF_WAYS;
+  localparam int TAG_W = `BZ_TAG_W;
+  localparam int SLA_W = `BZ_SLA_W;
+  localparam int HID_W = `BZ_HID_W;
+  localparam int TRK_N = `BZ_TRK_N;
+  localparam int RCL_N = `BZ_RCL_N;
+  localparam int ENT_W = `BZ_ENT_W;
+  localparam int DATA_W = `BZ_ENT_DATA_W;
+  localparam int ROW_W = `BZ_ROW_W;
+  localparam int SHR_W = `BZ_SHR_W;
+  localparam int ST_INV = 0;
+  localparam int ST_UNIQUE = 1;
+  localparam int ST_PTR = 2;
+  localparam int ST_COARSE = 3;
+
+  // clock, reset and time
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int cyc = 0;
+  int n_sets = SETS;
+  bit trace = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // device under test
+  logic                       init_done;
+  logic                       lk_valid = 1'b0;
+  logic                       lk_ready;
+  logic [   `BZ_SFOP_W-1:0]   lk_op = '0;
+  logic [        HID_W-1:0]   lk_hid = '0;
+  logic [        SLA_W-1:0]   lk_sla = '0;
+  logic [     `BZ_OP_W-1:0]   lk_req_op = '0;
+  logic [  `BZ_AGENT_W-1:0]   lk_agent = '0;
+  logic [   `BZ_KIND_W-1:0]   lk_kind = '0;
+  logic                       lk_waiter = 1'b0;
+  logic                       f1_valid;
+  logic [        HID_W-1:0]   f1_hid;
+  logic [     SET_BITS-1:0]   f1_set;
+  logic                       f1_way_block = 1'b0;
+  logic                       f1_rcl_block = 1'b0;
+  logic                       f2_valid;
+  logic [        HID_W-1:0]   f2_hid;
+  logic [   `BZ_SFST_W-1:0]   f2_status;
+  logic [ `BZ_RCL_BITS-1:0]   f2_rcl_idx;
+  logic [    `BZ_ACT_W-1:0]   f2_act;
+  logic [  `BZ_GRANT_W-1:0]   f2_grant;
+  logic [     `BZ_ST_W-1:0]   f2_state;
+  logic [  `BZ_AGENT_W-1:0]   f2_owner;
+  logic [  `BZ_AGENT_W-1:0]   f2_ptr1;
+  logic                       f2_ptr1_v;
+  logic [   `BZ_GROUPS-1:0]   f2_vec;
+  logic [ `BZ_SNPCNT_W-1:0]   f2_snp_cnt;
+  logic [     SET_BITS-1:0]   f2_set;
+  logic [    `BZ_WAY_W-1:0]   f2_way;
+  logic                       f2_alloc;
+  logic                       rel_valid = 1'b0;
+  logic [        HID_W-1:0]   rel_hid = '0;
+  logic [        RCL_N-1:0]   rcl_free;
+  logic [        RCL_N-1:0]   rcl_valid;
+  logic [RCL_N*SLA_W-1:0]     rcl_sla;
+  logic                       vic_valid;
+  logic [ `BZ_RCL_BITS-1:0]   vic_idx;
+  logic [        SLA_W-1:0]   vic_sla;
+  logic [     `BZ_ST_W-1:0]   vic_state;
+  logic [        SHR_W-1:0]   vic_shr;
+  logic                       ecc_valid;
+  logic                       ecc_double;
+  logic [     SET_BITS-1:0]   ecc_set;
+  logic [    `BZ_WAY_W-1:0]   ecc_way;
+  logic                       inj_valid = 1'b0;
+  logic [    `BZ_ECC_W-1:0]   inj_mask = '0;
+  logic                       idle_slot;
+
+  bz_sf_pipe dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (init_done),
+      .lk_valid    (lk_valid),
+      .lk_ready    (lk_ready),
+      .lk_op       (lk_op),
+      .lk_hid      (lk_hid),
+      .lk_sla      (lk_sla),
+      .lk_req_op   (lk_req_op),
+      .lk_agent    (lk_agent),
+      .lk_kind     (lk_kind),
+      .lk_waiter   (lk_waiter),
+      .f1_valid    (f1_valid),
+      .f1_hid      (f1_hid),
+      .f1_set      (f1_set),
+      .f1_way_block(f1_way_block),
+      .f1_rcl_block(f1_rcl_block),
+      .f2_valid    (f2_valid),
+      .f2_hid      (f2_hid),
+      .f2_status   (f2_status),
+      .f2_rcl_idx  (f2_rcl_idx),
+      .f2_act      (f2_act),
+      .f2_grant    (f2_grant),
+      .f2_state    (f2_state),
+      .f2_owner    (f2_owner),
+      .f2_ptr1     (f2_ptr1),
+      .f2_ptr1_v   (f2_ptr1_v),
+      .f2_vec      (f2_vec),
+      .f2_snp_cnt  (f2_snp_cnt),
+      .f2_set      (f2_set),
+      .f2_way      (f2_way),
+      .f2_alloc    (f2_alloc),
+      .rel_valid   (rel_valid),
+      .rel_hid     (rel_hid),
+      .rcl_free    (rcl_free),
+      .rcl_valid   (rcl_valid),
+      .rcl_sla     (rcl_sla),
+      .vic_valid   (vic_valid),
+      .vic_idx     (vic_idx),
+      .vic_sla     (vic_sla),
+      .vic_state   (vic_state),
+      .vic_shr     (vic_shr),
+      .ecc_valid   (ecc_valid),
+      .ecc_double  (ecc_double),
+      .ecc_set     (ecc_set),
+      .ecc_way     (ecc_way),
+      .inj_valid   (inj_valid),
+      .inj_mask    (inj_mask),
+      .idle_slot   (idle_slot)
+  );
+
+  // error bookkeeping
+  int errors = 0;
+  int test_errors = 0;
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void fail(string msg);
+    if (test_errors < 8) $display("  error at cycle %0d: %s", cyc, msg);
+    test_errors++;
+  endfunction
+
+  // reference model: filter contents
+  int          m_state [SETS][WAYS];
+  logic [TAG_W-1:0] m_tag [SETS][WAYS];
+  logic [SHR_W-1:0] m_shr [SETS][WAYS];
+  logic [14:0] m_plru  [SETS];
+  bit          m_touched[SETS];
+
+  // reference model: ways held by trackers
+  bit          m_hold_v  [TRK_N];
+  int          m_hold_set[TRK_N];
+  int          m_hold_way[TRK_N];
+
+  // recall entries, played by the testbench
+  bit          r_busy  [RCL_N];
+  logic [SLA_W-1:0] r_sla [RCL_N];
+  int          r_timer [RCL_N];
+  int          rcl_min_time = 4;
+  int          rcl_max_time = 30;
+
+  // the model updates them at the rising edge, the design sees them from the falling edge
+  always @(negedge clk) begin
+    for (int r = 0; r < RCL_N; r++) begin
+      rcl_free[r] = !r_busy[r];
+      rcl_valid[r] = r_busy[r];
+      rcl_sla[r*SLA_W+:SLA_W] = r_sla[r];
+    end
+  end
+
+  // ecc errors the testbench has made
+  bit          e_pending;
+  int          e_set;
+  int          e_way;
+  bit          e_double;
+  int          ecc_pulses;
+  bit          ecc_last_double;
+  int          ecc_last_set;
+  int          ecc_last_way;
+  bit          m_inj_armed;
+  int          m_inj_bits;
+
+  // pipeline records
+  typedef struct {
+    bit valid;
+    int hid;
+    logic [SLA_W-1:0] sla;
+    int set;
+    logic [TAG_W-1:0] tag;
+    int op;
+    int req_op;
+    int agent;
+    int kind;
+    bit waiter;
+    bit way_block;
+    bit rcl_block;
+    bit rcl_match;
+    int rcl_idx;
+    int status;
+    bit ok;
+    bit err;
+    bit hit;
+    int hit_way;
+    bit alloc_need;
+    bit keep;
+    bit touch;
+    bit write;
+    int new_state;
+    logic [SHR_W-1:0] new_shr;
+    bit vic;
+    logic [SLA_W-1:0] vic_sla;
+    int vic_state;
+    logic [SHR_W-1:0] vic_shr;
+    int way;
+    logic [WAYS-1:0] busy;
+    logic [WAYS-1:0] busy2;
+  } rec_t;
+
+  rec_t r1, r2, r3, r4;
+  rec_t empty_rec;
+
+  // row as F2 sees it: the set before the F3 step of the previous cycle
+  int          b_time = -10;
+  int          b_set;
+  int          b_state[WAYS];
+  logic [TAG_W-1:0] b_tag[WAYS];
+
+  // victim handed off in the previous cycle
+  bit          lv_valid;
+  logic [SLA_W-1:0] lv_sla;
+  int          lv_idx;
+
+  // transaction table, written from the specification
+  typedef struct {
+    int act;
+    int grant;
+    int cnt;
+    int state;
+    logic [SHR_W-1:0] shr;
+  } dec_t;
+
+  function automatic int grp(int a);
+    return a / 4;
+  endfunction
+
+  function automatic int popc16(logic [15:0] v);
+    int n = 0;
+    for (int i = 0; i < 16; i++) n += v[i];
+    return n;
+  endfunction
+
+  function automatic logic [SHR_W-1:0] shr_ptr(int p0, int p1, bit v1);
+    logic [SHR_W-1:0] s = '0;
+    s[5:0] = p0[5:0];
+    if (v1) begin
+      s[11:6] = p1[5:0];
+      s[12] = 1'b1;
+    end
+    return s;
+  endfunction
+
+  function automatic logic [SHR_W-1:0] shr_vec(logic [15:0] v);
+    logic [SHR_W-1:0] s = '0;
+    s[15:0] = v;
+    return s;
+  endfunction
+
+  function automatic dec_t decide(int op, int req_op, int kind, int r, bit hit, int st,
+                                  logic [SHR_W-1:0] shr);
+    dec_t d;
+    int p0 = shr[5:0];
+    int p1 = shr[11:6];
+    bit v1 = shr[12];
+    logic [15:0] vec = shr[15:0];
+    bit agent_req = (kind == `BZ_KIND_AGENT);
+    int all_cnt = 0;
+    int oth_cnt = 0;
+    int add_st;
+    logic [SHR_W-1:0] add_shr;
+    int rem_st;
+    logic [SHR_W-1:0] rem_shr;
+    if (!hit) begin
+      st  = ST_INV;
+      shr = '0;
+    end
+    // snoop counts
+    case (st)
+      ST_UNIQUE: begin
+        all_cnt = 1;
+        oth_cnt = (agent_req && p0 == r) ? 0 : 1;
+      end
+      ST_PTR: begin
+        all_cnt = v1 ? 2 : 1;
+        oth_cnt = all_cnt;
+        if (agent_req && p0 == r) oth_cnt--;
+        if (agent_req && v1 && p1 == r) oth_cnt--;
+      end
+      ST_COARSE: begin
+        all_cnt = 4 * popc16(vec);
+        oth_cnt = all_cnt - ((agent_req && vec[grp(r)]) ? 1 : 0);
+      end
+      default: ;
+    endcase
+    // requester added
+    add_st  = st;
+    add_shr = shr;
+    if (st == ST_UNIQUE && p0 != r) begin
+      add_st  = ST_PTR;
+      add_shr = shr_ptr(p0, r, 1);
+    end else if (st == ST_PTR && !(p0 == r || (v1 && p1 == r))) begin
+      if (!v1) add_shr = shr_ptr(p0, r, 1);
+      else begin
+        logic [15:0] nv = '0;
+        nv[grp(p0)] = 1'b1;
+        nv[grp(p1)] = 1'b1;
+        nv[grp(r)]  = 1'b1;
+        add_st  = ST_COARSE;
+        add_shr = shr_vec(nv);
+      end
+    end else if (st == ST_COARSE) begin
+      logic [15:0] nv = vec;
+      nv[grp(r)] = 1'b1;
+      add_shr = shr_vec(nv);
+    end
+    // requester removed where precise
+    rem_st  = st;
+    rem_shr = shr;
+    if (st == ST_UNIQUE && p0 == r) begin
+      rem_st  = ST_INV;
+      rem_shr = '0;
+    end else if (st == ST_PTR && p0 == r) begin
+      if (v1) rem_shr = shr_ptr(p1, 0, 0);
+      else begin
+        rem_st  = ST_INV;
+        rem_shr = '0;
+      end
+    end else if (st == ST_PTR && v1 && p1 == r) begin
+      rem_shr = shr_ptr(p0, 0, 0);
+    end
+    d.act   = `BZ_ACT_ERR;
+    d.grant = `BZ_GRANT_COPY;
+    d.cnt   = 0;
+    d.state = st;
+    d.shr   = shr;
+    if (op == `BZ_SFOP_REMOVE) begin
+      d.act   = `BZ_ACT_NONE;
+      d.state = rem_st;
+      d.shr   = rem_shr;
+      return d;
+    end
+    case (req_op)
+      `BZ_OP_RD_SHARED: begin
+        if (st == ST_UNIQUE && p0 != r) begin
+          d.act = `BZ_ACT_FWD; d.grant = `BZ_GRANT_S; d.cnt = 1;
+          d.state = add_st; d.shr = add_shr;
+        end else if (st == ST_PTR || st == ST_COARSE) begin
+          d.act = `BZ_ACT_RD; d.grant = `BZ_GRANT_S;
+          d.state = add_st; d.shr = add_shr;
+        end else begin
+          d.act = `BZ_ACT_RD; d.grant = `BZ_GRANT_E;
+          d.state = ST_UNIQUE; d.shr = shr_ptr(r, 0, 0);
+        end
+      end
+      `BZ_OP_RD_UNIQUE, `BZ_OP_UPGRADE: begin
+        d.grant = `BZ_GRANT_E;
+        d.state = ST_UNIQUE;
+        d.shr   = shr_ptr(r, 0, 0);
+        if (st == ST_UNIQUE && p0 != r) begin
+          d.act = `BZ_ACT_FWD; d.cnt = 1;
+        end else if (req_op == `BZ_OP_UPGRADE && st == ST_PTR && (p0 == r || (v1 && p1 == r))) begin
+          d.act = `BZ_ACT_INV_COMP; d.cnt = oth_cnt;
+        end else if (st == ST_PTR || st == ST_COARSE) begin
+          d.act = `BZ_ACT_INV_RD; d.cnt = oth_cnt;
+        end else begin
+          d.act = `BZ_ACT_RD;
+        end
+      end
+      `BZ_OP_RD_ONCE: begin
+        if (st == ST_UNIQUE && p0 != r) begin
+          d.act = `BZ_ACT_FWD; d.cnt = 1;
+        end else d.act = `BZ_ACT_RD;
+      end
+      `BZ_OP_WRITEBACK: begin
+        if (st == ST_UNIQUE && p0 == r) begin
+          d.act = `BZ_ACT_SEND_DATA; d.state = ST_INV; d.shr = '0;
+        end else begin
+          d.act = `BZ_ACT_COMP; d.state = rem_st; d.shr = rem_shr;
+        end
+      end
+      `BZ_OP_EVICT: begin
+        d.act = `BZ_ACT_COMP; d.state = rem_st; d.shr = rem_shr;
+      end
+      `BZ_OP_ATOMIC: begin
+        d.act = `BZ_ACT_RECALL_RD; d.cnt = all_cnt; d.state = ST_INV; d.shr = '0;
+      end
+      `BZ_OP_IO_READ: begin
+        if (st == ST_UNIQUE) begin
+          d.act = `BZ_ACT_COPY; d.cnt = 1;
+        end else d.act = `BZ_ACT_RD;
+      end
+      `BZ_OP_IO_WRITE, `BZ_OP_IO_WRITE_PART: begin
+        d.act = `BZ_ACT_INV_WR; d.cnt = all_cnt; d.state = ST_INV; d.shr = '0;
+      end
+      default: d.act = `BZ_ACT_ERR;
+    endcase
+    return d;
+  endfunction
+
+  // tree pseudo-LRU: node n has children 2n+1 and 2n+2, bit 1 goes right
+  function automatic int plru_pick(logic [14:0] tree, logic [WAYS-1:0] mask);
+    int lo = 0;
+    int hi = WAYS;
+    int node = 0;
+    while (hi - lo > 1) begin
+      int mid = (lo + hi) / 2;
+      bit left_any = 0;
+      bit right_any = 0;
+      bit go_right;
+      for (int w = lo; w < mid; w++) left_any |= mask[w];
+      for (int w = mid; w < hi; w++) right_any |= mask[w];
+      go_right = tree[node];
+      if (go_right && !right_any) go_right = 0;
+      if (!go_right && !left_any) go_right = 1;
+      if (go_right) begin
+        lo = mid;
+        node = 2 * node + 2;
+      end else begin
+        hi = mid;
+        node = 2 * node + 1;
+      end
+    end
+    return lo;
+  endfunction
+
+  function automatic logic [14:0] plru_touch(logic [14:0] tree, int way);
+    int lo = 0;
+    int hi = WAYS;
+    int node = 0;
+    while (hi - lo > 1) begin
+      int mid = (lo + hi) / 2;
+      if (way >= mid) begin
+        tree[node] = 1'b0;
+        lo = mid;
+        node = 2 * node + 2;
+      end else begin
+        tree[node] = 1'b1;
+        hi = mid;
+        node = 2 * node + 1;
+      end
+    end
+    return tree;
+  endfunction
+
+  function automatic int model_find(int set, logic [TAG_W-1:0] tag);
+    for (int w = 0; w < WAYS; w++) begin
+      if (m_state[set][w] != ST_INV && m_tag[set][w] == tag) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [WAYS-1:0] model_busy(int set);
+    logic [WAYS-1:0] b = '0;
+    for (int t = 0; t < TRK_N; t++) begin
+      if (m_hold_v[t] && m_hold_set[t] == set) b[m_hold_way[t]] = 1'b1;
+    end
+    return b;
+  endfunction
+
+  // extended Hamming code of the specification, written independently
+  function automatic logic [6:0] spec_check(logic [DATA_W-1:0] d);
+    logic [6:0] c = '0;
+    int k = 0;
+    int pos = 1;
+    while (k < DATA_W) begin
+      if ((pos & (pos - 1)) != 0) begin
+        for (int i = 0; i < 6; i++) if (pos[i]) c[i] ^= d[k];
+        k++;
+      end
+      pos++;
+    end
+    c[6] = ^{d, c[5:0]};
+    return c;
+  endfunction
+
+  // ram access for checks and error injection
+  function automatic logic [ROW_W-1:0] ram_row(int set);
+`ifdef BZ_SIZE_LAYOUT
+    return dut.u_bank.g_one.u_ram.peek_row(set);
+`else
+    int a = set >> BANK_BITS;
+    case (set % 16)
+      0: return dut.u_bank.g_multi.g_bank[0].u_ram.peek_row(a);
+      1: return dut.u_bank.g_multi.g_bank[1].u_ram.peek_row(a);
+      2: return dut.u_bank.g_multi.g_bank[2].u_ram.peek_row(a);
+      3: return dut.u_bank.g_multi.g_bank[3].u_ram.peek_row(a);
+      4: return dut.u_bank.g_multi.g_bank[4].u_ram.peek_row(a);
+      5: return dut.u_bank.g_multi.g_bank[5].u_ram.peek_row(a);
+      6: return dut.u_bank.g_multi.g_bank[6].u_ram.peek_row(a);
+      7: return dut.u_bank.g_multi.g_bank[7].u_ram.peek_row(a);
+      8: return dut.u_bank.g_multi.g_bank[8].u_ram.peek_row(a);
+      9: return dut.u_bank.g_multi.g_bank[9].u_ram.peek_row(a);
+      10: return dut.u_bank.g_multi.g_bank[10].u_ram.peek_row(a);
+      11: return dut.u_bank.g_multi.g_bank[11].u_ram.peek_row(a);
+      12: return dut.u_bank.g_multi.g_bank[12].u_ram.peek_row(a);
+      13: return dut.u_bank.g_multi.g_bank[13].u_ram.peek_row(a);
+      14: return dut.u_bank.g_multi.g_bank[14].u_ram.peek_row(a);
+      default: return dut.u_bank.g_multi.g_bank[15].u_ram.peek_row(a);
+    endcase
+`endif
+  endfunction
+
+  task automatic ram_flip(int set, int index);
+`ifdef BZ_SIZE_LAYOUT
+    dut.u_bank.g_one.u_ram.flip_bit(set, index);
+`else
+    int a = set >> BANK_BITS;
+    case (set % 16)
+      0: dut.u_bank.g_multi.g_bank[0].u_ram.flip_bit(a, index);
+      1: dut.u_bank.g_multi.g_bank[1].u_ram.flip_bit(a, index);
+      2: dut.u_bank.g_multi.g_bank[2].u_ram.flip_bit(a, index);
+      3: dut.u_bank.g_multi.g_bank[3].u_ram.flip_bit(a, index);
+      4: dut.u_bank.g_multi.g_bank[4].u_ram.flip_bit(a, index);
+      5: dut.u_bank.g_multi.g_bank[5].u_ram.flip_bit(a, index);
+      6: dut.u_bank.g_multi.g_bank[6].u_ram.flip_bit(a, index);
+      7: dut.u_bank.g_multi.g_bank[7].u_ram.flip_bit(a, index);
+      8: dut.u_bank.g_multi.g_bank[8].u_ram.flip_bit(a, index);
+      9: dut.u_bank.g_multi.g_bank[9].u_ram.flip_bit(a, index);
+      10: dut.u_bank.g_multi.g_bank[10].u_ram.flip_bit(a, index);
+      11: dut.u_bank.g_multi.g_bank[11].u_ram.flip_bit(a, index);
+      12: dut.u_bank.g_multi.g_bank[12].u_ram.flip_bit(a, index);
+      13: dut.u_bank.g_multi.g_bank[13].u_ram.flip_bit(a, index);
+      14: dut.u_bank.g_multi.g_bank[14].u_ram.flip_bit(a, index);
+      default: dut.u_bank.g_multi.g_bank[15].u_ram.flip_bit(a, index);
+    endcase
+`endif
+  endtask
+
+  // the whole ram against the model, with every check word
+  task automatic check_ram();
+    for (int s = 0; s < n_sets; s++) begin
+      logic [ROW_W-1:0] row = ram_row(s);
+      for (int w = 0; w < WAYS; w++) begin
+        logic [ENT_W-1:0] e = row[w*ENT_W+:ENT_W];
+        int st = e[SHR_W+:2];
+        if (e[ENT_W-1:DATA_W] != spec_check(e[DATA_W-1:0]))
+          fail($sformatf("set %0d way %0d check bits %h, expected %h", s, w, e[ENT_W-1:DATA_W],
+                         spec_check(e[DATA_W-1:0])));
+        if (st != m_state[s][w]) fail($sformatf("set %0d way %0d state %0d, model %0d", s, w, st,
+                                                m_state[s][w]));
+        else if (st != ST_INV && (e[SHR_W+2+:TAG_W] != m_tag[s][w] || e[SHR_W-1:0] != m_shr[s][w]))
+          fail($sformatf("set %0d way %0d entry differs from the model", s, w));
+      end
+      if (row[ROW_W-1-:15] != m_plru[s])
+        fail($sformatf("set %0d tree %h, model %h", s, row[ROW_W-1-:15], m_plru[s]));
+    end
+  endtask
+
+  // lookup jobs
+  typedef struct {
+    int hid;
+    logic [SLA_W-1:0] sla;
+    int op;
+    int req_op;
+    int agent;
+    int kind;
+    bit waiter;
+    int hold;
+    int not_before;
+    int gap;
+  } job_t;
+
+  job_t q[$];
+  bit drv_busy = 0;
+  job_t drv_job;
+  int next_issue = 0;
+  bit auto_retry = 0;
+  int retry_max = 12;
+  int block_pct = 0;
+  int issued = 0;
+  int completed = 0;
+  int status_count[8];
+
+  // tracker state seen by the testbench
+  bit t_active[TRK_N];
+  job_t t_job[TRK_N];
+  int t_status[TRK_N];
+  int t_act[TRK_N];
+  bit t_alloc[TRK_N];
+  int t_rcl_idx[TRK_N];
+  int t_rel_at[TRK_N];
+  int t_vic_state[TRK_N];
+  bit t_vic[TRK_N];
+  int t_way[TRK_N];
+
+  function automatic logic [SLA_W-1:0] make_sla(int set, int tag);
+    logic [SLA_W-1:0] s;
+    s[SET_BITS-1:0] = set[SET_BITS-1:0];
+    s[SLA_W-1:SET_BITS] = TAG_W'(tag);
+    return s;
+  endfunction
+
+  task automatic lookup(int hid, logic [SLA_W-1:0] sla, int req_op, int agent, int hold = -1,
+                        int gap = 1, int op = `BZ_SFOP_LOOKUP, int kind = `BZ_KIND_AGENT);
+    job_t j;
+    j.hid = hid;
+    j.sla = sla;
+    j.op = op;
+    j.req_op = req_op;
+    j.agent = agent;
+    j.kind = kind;
+    j.waiter = 0;
+    j.hold = hold;
+    j.not_before = 0;
+    j.gap = gap;
+    t_active[hid] = 1;
+    t_job[hid] = j;
+    t_status[hid] = -1;
+    q.push_back(j);
+  endtask
+
+  task automatic free_way(int hid);
+    t_rel_at[hid] = cyc + 1;
+  endtask
+
+  // driver: lookups, releases and recall entries change at the falling edge
+  always @(negedge clk) begin
+    if (!drv_busy) begin
+      for (int i = 0; i < q.size(); i++) begin
+        if (q[i].not_before <= cyc + 1 && cyc + 1 >= next_issue) begin
+          drv_job = q[i];
+          q.delete(i);
+          drv_busy = 1;
+          break;
+        end
+      end
+    end
+    lk_valid  = drv_busy;
+    lk_op     = drv_job.op[`BZ_SFOP_W-1:0];
+    lk_hid    = drv_job.hid[HID_W-1:0];
+    lk_sla    = drv_job.sla;
+    lk_req_op = drv_job.req_op[`BZ_OP_W-1:0];
+    lk_agent  = drv_job.agent[5:0];
+    lk_kind   = drv_job.kind[1:0];
+    lk_waiter = drv_job.waiter;
+    f1_way_block = ($urandom % 100) < block_pct;
+    f1_rcl_block = ($urandom % 100) < block_pct;
+    rel_valid = 1'b0;
+    for (int t = 0; t < TRK_N; t++) begin
+      if (t_rel_at[t] >= 0 && t_rel_at[t] <= cyc + 1) begin
+        rel_valid = 1'b1;
+        rel_hid = t[HID_W-1:0];
+        t_rel_at[t] = -1;
+        break;
+      end
+    end
+  end
+
+  // the model follows the pipeline at the rising edge
+  always @(posedge clk) begin
+    if (rst_n) model_step();
+  end
+
+  task automatic f2_step();
+    rec_t a = r2;
+    logic [WAYS-1:0] busy;
+    logic [WAYS-1:0] valid_view = '0;
+    int inv_free = 0;
+    int any_free = 0;
+    int c_same;
+    int y;
+    int rcl_open = 0;
+    int claims;
+    bit inv_certain;
+    bit line_match;
+    int line_idx = 0;
+    dec_t d;
+    int old_st;
+    logic [SHR_W-1:0] old_shr;
+    if (!a.valid) return;
+    // the row F2 decides on
+    for (int w = 0; w < WAYS; w++) begin
+      int st = m_state[a.set][w];
+      logic [TAG_W-1:0] tg = m_tag[a.set][w];
+      if (b_time == cyc - 1 && b_set == a.set) begin
+        st = b_state[w];
+        tg = b_tag[w];
+      end
+      valid_view[w] = (st != ST_INV);
+      if (st != ST_INV && tg == a.tag) begin
+        a.hit = 1;
+        a.hit_way = w;
+      end
+    end
+    old_st  = a.hit ? m_state[a.set][a.hit_way] : ST_INV;
+    old_shr = a.hit ? m_shr[a.set][a.hit_way] : '0;
+    // a line taken as a victim meanwhile waits for its recall, its old entry is not compared
+    d = decide(a.op, a.req_op, a.kind, a.agent, a.hit, old_st, old_shr);
+    a.keep = (d.state != ST_INV) && d.act != `BZ_ACT_ERR;
+    a.write = (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
+    a.touch = (a.op != `BZ_SFOP_REMOVE) && (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
+    a.alloc_need = !a.hit && a.keep;
+    a.new_state = d.state;
+    a.new_shr = d.shr;
+    // recall lines
+    line_match = a.rcl_match;
+    line_idx = a.rcl_idx;
+    if (!line_match && r4.valid && r4.vic && r4.vic_sla == a.sla) begin
+      line_match = 1;
+      line_idx = vic_idx;
+    end
+    if (!line_match && lv_valid && lv_sla == a.sla) begin
+      line_match = 1;
+      line_idx = lv_idx;
+    end
+    // can-allocate: holds read at F1, plus those made since by older accesses of the set
+    busy = a.busy;
+    if (r3.valid && r3.ok && r3.hit && r3.keep && r3.set == a.set) busy[r3.hit_way] = 1'b1;
+    if (r4.valid && r4.ok && r4.alloc_need && r4.set == a.set) busy[r4.way] = 1'b1;
+    a.busy2 = busy;
+    for (int w = 0; w < WAYS; w++) begin
+      if (!busy[w]) begin
+        any_free++;
+        if (!valid_view[w]) inv_free++;
+      end
+    end
+    c_same = (r3.valid && r3.ok && r3.alloc_need && r3.set == a.set) ? 1 : 0;
+    y = (r1.valid && r1.set == a.set) ? 1 : 0;
+    for (int r = 0; r < RCL_N; r++) rcl_open += r_busy[r] ? 0 : 1;
+    claims = ((r3.valid && r3.ok && r3.alloc_need) ? 1 : 0) + ((r4.valid && r4.vic) ? 1 : 0);
+    inv_certain = inv_free > c_same;
+    a.err = e_pending && a.set == e_set;
+    if (a.err) a.status = `BZ_SFST_RETRY;
+    else if (line_match) a.status = `BZ_SFST_WAIT_RCL_LINE;
+    else if (a.alloc_need && ((!a.waiter && a.way_block) || (!inv_certain && any_free <= c_same + y)))
+      a.status = `BZ_SFST_WAIT_WAY;
+    else if (a.alloc_need && !inv_certain && (rcl_open <= claims || (!a.waiter && a.rcl_block)))
+      a.status = `BZ_SFST_WAIT_RCL_ANY;
+    else a.status = `BZ_SFST_OK;
+    a.ok = (a.status == `BZ_SFST_OK);
+    // compare
+    if (!f2_valid) fail("f2_valid missing");
+    else begin
+      if (f2_hid != a.hid[HID_W-1:0]) fail($sformatf("f2_hid %0d, expected %0d", f2_hid, a.hid));
+      if (f2_status != a.status[2:0])
+        fail($sformatf("hid %0d set %0d status %0d, expected %0d", a.hid, a.set, f2_status,
+                       a.status));
+      else if (a.status == `BZ_SFST_WAIT_RCL_LINE && f2_rcl_idx != line_idx[2:0])
+        fail($sformatf("rcl index %0d, expected %0d", f2_rcl_idx, line_idx));
+      else if (a.ok) begin
+        if (f2_act != d.act[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f2_act,
+                                                 d.act));
+        if (f2_grant != d.grant[1:0]) fail($sformatf("grant %0d, expected %0d", f2_grant, d.grant));
+        if (f2_snp_cnt != d.cnt[6:0]) fail($sformatf("snoop count %0d, expected %0d", f2_snp_cnt,
+                                                     d.cnt));
+        if (f2_state != old_st[1:0]) fail($sformatf("old state %0d, expected %0d", f2_state,
+                                                    old_st));
+        if ({f2_ptr1_v, f2_ptr1, f2_owner} != old_shr[12:0] || f2_vec != old_shr[15:0])
+          fail("old sharers differ");
+        if (f2_set != a.set[SET_BITS-1:0]) fail("f2_set differs");
+        if (f2_alloc != a.keep) fail($sformatf("f2_alloc %0d, expected %0d", f2_alloc, a.keep));
+        if (a.hit && f2_way != a.hit_way[3:0]) fail("f2_way differs from the hit way");
+      end
+    end
+    if (trace) $display("  [%0d] F2 hid %0d sla %h set %0d op %0d/%0d ag %0d hit %0d/%0d st %0d dut %0d keep %0d rclm %0d lv %0d/%h r4vic %0d/%h",
+                        cyc, a.hid, a.sla, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
+                        a.status, f2_status, a.keep, a.rcl_match, lv_valid, lv_sla, r4.vic, r4.vic_sla);
+    status_count[a.status]++;
+    t_status[a.hid] = a.status;
+    t_act[a.hid] = d.act;
+    t_alloc[a.hid] = a.ok && a.keep;
+    t_rcl_idx[a.hid] = line_idx;
+    t_vic[a.hid] = 0;
+    t_way[a.hid] = a.hit ? a.hit_way : -1;
+    r2 = a;
+  endtask
+
+  task automatic f3_step();
+    rec_t b = r3;
+    int way;
+    if (!b.valid) return;
+    if (b.err) begin
+      b_time = cyc;
+      b_set = b.set;
+      for (int w = 0; w < WAYS; w++) begin
+        b_state[w] = m_state[b.set][w];
+        b_tag[w] = m_tag[b.set][w];
+      end
+      if (e_pending && e_set == b.set) begin
+        if (e_double) begin
+          m_state[b.set][e_way] = ST_INV;
+          m_shr[b.set][e_way] = '0;
+        end
+        e_pending = 0;
+      end
+      r3 = b;
+      return;
+    end
+    if (!(b.ok && b.write)) return;
+    b_time = cyc;
+    b_set = b.set;
+    for (int w = 0; w < WAYS; w++) begin
+      b_state[w] = m_state[b.set][w];
+      b_tag[w] = m_tag[b.set][w];
+    end
+    if (b.alloc_need) begin
+      logic [WAYS-1:0] elig = ~b.busy2;
+      logic [WAYS-1:0] m_inv = '0;
+      logic [WAYS-1:0] m_single = '0;
+      if (r2.valid && r2.set == b.set && r2.hit) elig[r2.hit_way] = 1'b0;
+      if (r4.valid && r4.ok && r4.alloc_need && r4.set == b.set) elig[r4.way] = 1'b0;
+      for (int w = 0; w < WAYS; w++) begin
+        m_inv[w] = elig[w] && m_state[b.set][w] == ST_INV;
+        m_single[w] = elig[w] && (m_state[b.set][w] == ST_UNIQUE
+                                  || (m_state[b.set][w] == ST_PTR && !m_shr[b.set][w][12]));
+      end
+      if (elig == '0) begin
+        fail("allocation with no eligible way");
+        return;
+      end
+      if (m_inv != '0) way = plru_pick(m_plru[b.set], m_inv);
+      else if (m_single != '0) way = plru_pick(m_plru[b.set], m_single);
+      else way = plru_pick(m_plru[b.set], elig);
+      if (!(dut.f3_valid_reg && dut.f3_alloc_reg)) fail("allocation missing at F3");
+      else if (dut.way3 != way[3:0])
+        fail($sformatf("set %0d victim way %0d, expected %0d", b.set, dut.way3, way));
+      if (trace) $display("  [%0d] F3 hid %0d set %0d way %0d dut %0d elig %h", cyc, b.hid, b.set, way, dut.way3, elig);
+      if (m_state[b.set][way] != ST_INV) begin
+        b.vic = 1;
+        b.vic_sla = make_sla(b.set, int'(m_tag[b.set][way]));
+        b.vic_state = m_state[b.set][way];
+        b.vic_shr = m_shr[b.set][way];
+        t_vic[b.hid] = 1;
+        t_vic_state[b.hid] = b.vic_state;
+      end
+      m_hold_v[b.hid] = 1;
+      m_hold_set[b.hid] = b.set;
+      m_hold_way[b.hid] = way;
+      t_way[b.hid] = way;
+    end else begin
+      way = model_find(b.set, b.tag);
+      if (way < 0) begin
+        fail("hit line lost before F3");
+        return;
+      end
+    end
+    b.way = way;
+    m_state[b.set][way] = b.new_state;
+    m_tag[b.set][way] = b.tag;
+    m_shr[b.set][way] = b.new_shr;
+    m_touched[b.set] = 1;
+    if (b.touch) m_plru[b.set] = plru_touch(m_plru[b.set], way);
+    if (b.touch && m_inj_armed) begin
+      m_inj_armed = 0;
+      e_pending = 1;
+      e_set = b.set;
+      e_way = way;
+      e_double = (m_inj_bits != 1);
+    end
+    r3 = b;
+  endtask
+
+  task automatic f4_step();
+    rec_t c = r4;
+    lv_valid = 0;
+    if (vic_valid !== (c.valid && c.vic)) begin
+      fail($sformatf("vic_valid %0d, expected %0d", vic_valid, c.valid && c.vic));
+    end
+    if (vic_valid) begin
+      if (c.valid && c.vic && (vic_sla != c.vic_sla || vic_state != c.vic_state[1:0]
+                               || vic_shr != c.vic_shr))
+        fail("victim hand-off differs from the model");
+      if (r_busy[vic_idx]) fail($sformatf("victim to busy recall entry %0d", vic_idx));
+      r_busy[vic_idx] = 1;
+      r_sla[vic_idx] = vic_sla;
+      r_timer[vic_idx] = rcl_min_time + ($urandom % (rcl_max_time - rcl_min_time + 1));
+      lv_valid = 1;
+      lv_sla = vic_sla;
+      lv_idx = vic_idx;
+    end
+  endtask
+
+  task automatic model_step();
+    // F1 samples
+    if (r1.valid) begin
+      r1.busy = model_busy(r1.set);
+      r1.way_block = f1_way_block;
+      r1.rcl_block = f1_rcl_block;
+      r1.rcl_match = 0;
+      for (int r = RCL_N - 1; r >= 0; r--) begin
+        if (r_busy[r] && r_sla[r] == r1.sla) begin
+          r1.rcl_match = 1;
+          r1.rcl_idx = r;
+        end
+      end
+      if (f1_valid !== 1'b1 || f1_hid != r1.hid[HID_W-1:0] || f1_set != r1.set[SET_BITS-1:0])
+        fail("f1 outputs differ");
+    end
+    if (ecc_valid) begin
+      ecc_pulses++;
+      ecc_last_double = ecc_double;
+      ecc_last_set = ecc_set;
+      ecc_last_way = ecc_way;
+    end
+    f2_step();
+    f3_step();
+    if (rel_valid) m_hold_v[rel_hid] = 0;
+    if (r2.valid && r2.ok && r2.hit) begin
+      if (r2.keep) begin
+        m_hold_v[r2.hid] = 1;
+        m_hold_set[r2.hid] = r2.set;
+        m_hold_way[r2.hid] = r2.hit_way;
+      end else m_hold_v[r2.hid] = 0;
+    end
+    f4_step();
+    // recall entries finish
+    for (int r = 0; r < RCL_N; r++) begin
+      if (r_busy[r] && !(lv_valid && lv_idx == r)) begin
+        if (r_timer[r] <= 0) r_busy[r] = 0;
+        else r_timer[r]--;
+      end
+    end
+    // tracker outcomes
+    if (r2.valid) job_outcome(r2);
+    // shift
+    r4 = r3;
+    r3 = r2;
+    r2 = r1;
+    r1 = empty_rec;
+    if (lk_valid && lk_ready) begin
+      r1.valid = 1;
+      r1.hid = drv_job.hid;
+      r1.sla = drv_job.sla;
+      r1.set = drv_job.sla[SET_BITS-1:0];
+      r1.tag = drv_job.sla[SLA_W-1:SET_BITS];
+      r1.op = drv_job.op;
+      r1.req_op = drv_job.req_op;
+      r1.agent = drv_job.agent;
+      r1.kind = drv_job.kind;
+      r1.waiter = drv_job.waiter;
+      drv_busy = 0;
+      issued++;
+      if (q.size() > 0) next_issue = cyc + 1 + q[0].gap;
+      else next_issue = cyc + 2;
+    end
+    if (!init_done && lk_ready) fail("lk_ready before init_done");
+  endtask
+
+  task automatic job_outcome(rec_t a);
+    job_t j = t_job[a.hid];
+    if (a.ok) begin
+      completed++;
+      if (a.keep && j.hold >= 0) t_rel_at[a.hid] = cyc + 3 + j.hold;
+      if (!a.keep) t_active[a.hid] = 0;
+    end else if (auto_retry) begin
+      j.waiter = (a.status != `BZ_SFST_RETRY);
+      j.not_before = cyc + 1 + ($urandom % retry_max);
+      j.gap = 1;
+      t_job[a.hid] = j;
+      q.push_back(j);
+    end else begin
+      t_active[a.hid] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rel_valid) t_active[rel_hid] <= 1'b0;
+  end
+
+  // test control
+  task automatic model_clear();
+    for (int s = 0; s < n_sets; s++) begin
+      m_plru[s] = '0;
+      m_touched[s] = 0;
+      for (int w = 0; w < WAYS; w++) begin
+        m_state[s][w] = ST_INV;
+        m_tag[s][w] = '0;
+        m_shr[s][w] = '0;
+      end
+    end
+    for (int t = 0; t < TRK_N; t++) begin
+      m_hold_v[t] = 0;
+      t_active[t] = 0;
+      t_rel_at[t] = -1;
+    end
+    for (int r = 0; r < RCL_N; r++) begin
+      r_busy[r] = 0;
+      r_sla[r] = '0;
+      r_timer[r] = 0;
+    end
+    r1 = empty_rec;
+    r2 = empty_rec;
+    r3 = empty_rec;
+    r4 = empty_rec;
+    q.delete();
+    drv_busy = 0;
+    e_pending = 0;
+    m_inj_armed = 0;
+    ecc_pulses = 0;
+    lv_valid = 0;
+    b_time = -10;
+    auto_retry = 0;
+    block_pct = 0;
+    for (int i = 0; i < 8; i++) status_count[i] = 0;
+  endtask
+
+  int unsigned chk_base;
+
+  task automatic start(string name);
+    int n;
+    test_errors = 0;
+    chk_base = dut.u_bz_sf_pipe_chk.fail_count;
+    model_clear();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    n = 0;
+    while (!init_done) begin
+      @(negedge clk);
+      n++;
+      if (lk_ready && !init_done) fail("lk_ready during the init walk");
+      if (n > 1000) begin
+        fail("init walk never ends");
+        break;
+      end
+    end
+    if (n != 256) fail($sformatf("init walk took %0d cycles", n));
+  endtask
+
+  task automatic drain(int limit = 20000);
+    int n = 0;
+    while ((q.size() > 0 || drv_busy || r1.valid || r2.valid || r3.valid || r4.valid) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    repeat (6) @(negedge clk);
+    if (n >= limit) fail("lookups never drained");
+  endtask
+
+  task automatic finish(string name);
+    drain();
+    check_ram();
+    if (dut.u_bz_sf_pipe_chk.fail_count != chk_base)
+      fail($sformatf("%0d assertion failures", dut.u_bz_sf_pipe_chk.fail_count - chk_base));
+    if (test_errors == 0) begin
+      $display("PASS %s", name);
+      passed++;
+    end else begin
+      $display("FAIL %s (%0d errors)", name, test_errors);
+      failed++;
+    end
+  endtask
+
+  function automatic void expect_eq(string what, int got, int want);
+    if (got != want) fail($sformatf("%s is %0d, expected %0d", what, got, want));
+  endfunction
+
+  // release every held way
+  task automatic release_all();
+    for (int t = 0; t < TRK_N; t++) begin
+      if (m_hold_v[t]) free_way(t);
+    end
+    repeat (TRK_N + 4) @(negedge clk);
+  endtask
+
+  // fill one set with 16 unique lines, agents a0.., holds released
+  task automatic fill_set(int set, int tag0, int agent0);
+    for (int w = 0; w < WAYS; w++) begin
+      lookup(w, make_sla(set, tag0 + w), `BZ_OP_RD_SHARED, agent0 + w, 2, 3);
+    end
+    drain();
+    release_all();
+  endtask
+
+  // tests
+  task automatic test_init();
+    start("init");
+    // a lookup held during the walk is taken only afterwards
+    lookup(0, make_sla(5, 7), `BZ_OP_RD_SHARED, 1, 0);
+    drain();
+    expect_eq("status", t_status[0], `BZ_SFST_OK);
+    expect_eq("act", t_act[0], `BZ_ACT_RD);
+    finish("init");
+  endtask
+
+  task automatic test_hit_miss();
+    logic [SLA_W-1:0] l = make_sla(33, 1234);
+    start("hit_miss_alloc");
+    lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
+    drain();
+    expect_eq("miss act", t_act[0], `BZ_ACT_RD);
+    expect_eq("miss alloc", t_alloc[0], 1);
+    lookup(1, l, `BZ_OP_RD_ONCE, 2, 0, 8);
+    drain();
+    expect_eq("hit act", t_act[1], `BZ_ACT_FWD);
+    lookup(2, make_sla(33, 99), `BZ_OP_RD_ONCE, 3, 0, 8);
+    drain();
+    expect_eq("miss without allocation", t_alloc[2], 0);
+    lookup(3, l, `BZ_OP_WRITEBACK, 1, 0, 8);
+    drain();
+    expect_eq("write-back act", t_act[3], `BZ_ACT_SEND_DATA);
+    lookup(4, l, `BZ_OP_RD_SHARED, 5, 0, 8);
+    drain();
+    expect_eq("miss after write-back", t_act[4], `BZ_ACT_RD);
+    finish("hit_miss_alloc");
+  endtask
+
+  task automatic test_pointer_coarse();
+    logic [SLA_W-1:0] l = make_sla(100, 77);
+    start("pointer_coarse");
+    lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
+    drain();
+    lookup(1, l, `BZ_OP_RD_SHARED, 9, 0, 8);
+    drain();
+    expect_eq("forward", t_act[1], `BZ_ACT_FWD);
+    lookup(2, l, `BZ_OP_RD_SHARED, 9, 0, 8);
+    drain();
+    expect_eq("listed sharer", t_act[2], `BZ_ACT_RD);
+    lookup(3, l, `BZ_OP_RD_SHARED, 20, 0, 8);
+    drain();
+    expect_eq("third sharer state", m_state[100][0], ST_COARSE);
+    lookup(4, l, `BZ_OP_UPGRADE, 9, 0, 8);
+    drain();
+    expect_eq("upgrade on coarse", t_act[4], `BZ_ACT_INV_RD);
+    lookup(5, l, `BZ_OP_RD_SHARED, 30, 0, 8);
+    drain();
+    lookup(6, l, `BZ_OP_UPGRADE, 30, 0, 8);
+    drain();
+    expect_eq("upgrade on pointers", t_act[6], `BZ_ACT_INV_COMP);
+    finish("pointer_coarse");
+  endtask
+
+  task automatic test_removal();
+    logic [SLA_W-1:0] l = make_sla(200, 5);
+    start("removal_precise");
+    lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
+    lookup(1, l, `BZ_OP_RD_SHARED, 2, 0, 8);
+    drain();
+    lookup(2, l, `BZ_OP_EVICT, 1, 0, 8);
+    drain();
+    expect_eq("pointer removed", m_state[200][0], ST_PTR);
+    lookup(3, l, `BZ_OP_RD_SHARED, 7, 0, 8);
+    lookup(4, l, `BZ_OP_RD_SHARED, 8, 0, 8);
+    drain();
+    expect_eq("coarse", m_state[200][0], ST_COARSE);
+    lookup(5, l, `BZ_OP_EVICT, 7, 0, 8);
+    lookup(6, l, 0, 8, 0, 8, `BZ_SFOP_REMOVE);
+    drain();
+    expect_eq("coarse kept", m_state[200][0], ST_COARSE);
+    expect_eq("remove act", t_act[6], `BZ_ACT_NONE);
+    lookup(7, make_sla(201, 5), `BZ_OP_RD_UNIQUE, 3, 0, 8);
+    drain();
+    lookup(8, make_sla(201, 5), 0, 4, 0, 8, `BZ_SFOP_REMOVE);
+    drain();
+    expect_eq("other agent not removed", m_state[201][0], ST_UNIQUE);
+    lookup(9, make_sla(201, 5), 0, 3, 0, 8, `BZ_SFOP_REMOVE);
+    drain();
+    expect_eq("owner removed", m_state[201][0], ST_INV);
+    finish("removal_precise");
+  endtask
+
+  task automatic test_plru();
+    int order[16] = '{0, 8, 4, 12, 2, 10, 6, 14, 1, 9, 5, 13, 3, 11, 7, 15};
+    start("plru_order");
+    for (int w = 0; w < WAYS; w++) begin
+      lookup(w, make_sla(300, 40 + w), `BZ_OP_RD_SHARED, w, 0, 8);
+      drain();
+      expect_eq($sformatf("way of allocation %0d", w), t_way[w], order[w]);
+    end
+    release_all();
+    // touch ways 3 and 11, then the next victim follows the tree
+    lookup(20, make_sla(300, 40 + 3), `BZ_OP_RD_ONCE, 50, 0, 8);
+    lookup(21, make_sla(300, 40 + 11), `BZ_OP_RD_ONCE, 50, 0, 8);
+    drain();
+    lookup(22, make_sla(300, 999), `BZ_OP_RD_SHARED, 50, 0, 8);
+    drain();
+    finish("plru_order");
+  endtask
+
+  task automatic test_victim_pref();
+    start("victim_preference");
+    fill_set(400, 100, 0);
+    // evict two lines: an invalid way comes first
+    lookup(20, make_sla(400, 103), `BZ_OP_EVICT, 3, 0, 8);
+    drain();
+    lookup(21, make_sla(400, 500), `BZ_OP_RD_SHARED, 40, 0, 8);
+    drain();
+    expect_eq("invalid way taken", t_vic[21], 0);
+    release_all();
+    // make ways of agents 0..7 two-pointer; single holders come next
+    for (int w = 0; w < 8; w++) begin
+      if (w != 3) lookup(w, make_sla(400, 100 + w), `BZ_OP_RD_SHARED, 60, 0, 4);
+    end
+    drain();
+    release_all();
+    lookup(22, make_sla(400, 501), `BZ_OP_RD_SHARED, 41, 0, 8);
+    drain();
+    expect_eq("victim class single", t_vic[22] && t_vic_state[22] == ST_UNIQUE, 1);
+    release_all();
+    // all lines shared by two: any way
+    for (int w = 0; w < WAYS; w++) begin
+      if (m_state[400][w] == ST_UNIQUE) lookup(30 + w, make_sla(400, int'(m_tag[400][w])),
+                                               `BZ_OP_RD_SHARED, 62, 0, 4);
+    end
+    drain();
+    release_all();
+    lookup(23, make_sla(400, 502), `BZ_OP_RD_SHARED, 42, 0, 8);
+    drain();
+    expect_eq("victim class any", t_vic[23] && t_vic_state[23] == ST_PTR, 1);
+    finish("victim_preference");
+  endtask
+
+  // two misses at a given spacing in a set with one invalid way
+  task automatic test_spacing();
+    start("same_set_spacing");
+    for (int d = 1; d <= 4; d++) begin
+      int set = 500 + d;
+      fill_set(set, 10, 0);
+      lookup(20, make_sla(set, 15), `BZ_OP_EVICT, 5, 0, 8);
+      drain();
+      repeat (40) @(negedge clk);
+      lookup(21, make_sla(set, 700), `BZ_OP_RD_SHARED, 40, 0, 4);
+      lookup(22, make_sla(set, 701), `BZ_OP_RD_UNIQUE, 41, 0, d);
+      lookup(23, make_sla(set, 10), `BZ_OP_RD_ONCE, 42, 0, 1);
+      drain();
+      expect_eq($sformatf("spacing %0d first", d), t_status[21], `BZ_SFST_OK);
+      if (t_status[22] == `BZ_SFST_OK && t_way[21] == t_way[22]) fail("two misses in one way");
+      release_all();
+      repeat (40) @(negedge clk);
+      lookup(24, make_sla(set, 700), `BZ_OP_RD_ONCE, 50, 0, 8);
+      lookup(25, make_sla(set, 701), `BZ_OP_RD_ONCE, 50, 0, 8);
+      drain();
+      expect_eq($sformatf("spacing %0d first line kept", d), t_act[24], `BZ_ACT_FWD);
+      if (t_status[22] == `BZ_SFST_OK) expect_eq($sformatf("spacing %0d second line kept", d),
+                                                   t_act[25], `BZ_ACT_FWD);
+      release_all();
+    end
+    finish("same_set_spacing");
+  endtask
+
+  // a lookup of the line that an older miss makes its victim
+  task automatic test_rcl_line();
+    start("victim_line_lookup");
+    for (int d = 1; d <= 5; d++) begin
+      int set = 600 + d;
+      int v;
+      fill_set(set, 10, 0);
+      repeat (40) @(negedge clk);
+      v = plru_pick(m_plru[set], 16'hffff);
+      lookup(20, make_sla(set, 900), `BZ_OP_RD_SHARED, 40, 0, 4);
+      lookup(21, make_sla(set, int'(m_tag[set][v])), `BZ_OP_RD_SHARED, 41, 0, d);
+      drain();
+      if (d == 1) expect_eq("spacing 1 excludes the hit way", t_status[21], `BZ_SFST_OK);
+      else begin
+        expect_eq($sformatf("spacing %0d status", d), t_status[21], `BZ_SFST_WAIT_RCL_LINE);
+      end
+      release_all();
+      repeat (40) @(negedge clk);
+    end
+    finish("victim_line_lookup");
+  endtask
+
+  task automatic test_wait_way();
+    start("wait_way_all_busy");
+    for (int w = 0; w < WAYS; w++) lookup(w, make_sla(700, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+    drain();
+    lookup(20, make_sla(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    drain();
+    expect_eq("all busy", t_status[20], `BZ_SFST_WAIT_WAY);
+    free_way(5);
+    repeat (4) @(negedge clk);
+    lookup(20, make_sla(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    drain();
+    expect_eq("after a release", t_status[20], `BZ_SFST_OK);
+    release_all();
+    finish("wait_way_all_busy");
+  endtask
+
+  task automatic test_can_alloc();
+    start("can_allocate_younger_hit");
+    for (int w = 0; w < WAYS; w++) lookup(w, make_sla(800, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+    drain();
+    free_way(7);
+    repeat (4) @(negedge clk);
+    lookup(20, make_sla(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    lookup(21, make_sla(800, 17), `BZ_OP_RD_ONCE, 31, 0, 1);
+    drain();
+    expect_eq("miss with a younger hit", t_status[20], `BZ_SFST_WAIT_WAY);
+    expect_eq("younger hit", t_status[21], `BZ_SFST_OK);
+    free_way(21);
+    repeat (4) @(negedge clk);
+    lookup(20, make_sla(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    drain();
+    expect_eq("miss alone", t_status[20], `BZ_SFST_OK);
+    release_all();
+    finish("can_allocate_younger_hit");
+  endtask
+
+  task automatic test_ecc(bit dbl);
+    string name = dbl ? "ecc_double" : "ecc_single";
+    int set = 900;
+    int w;
+    start(name);
+    lookup(0, make_sla(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
+    drain();
+    w = model_find(set, TAG_W'(44));
+    ram_flip(set, w * ENT_W + 7);
+    if (dbl) ram_flip(set, w * ENT_W + 20);
+    e_pending = 1;
+    e_set = set;
+    e_way = w;
+    e_double = dbl;
+    lookup(1, make_sla(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
+    drain();
+    expect_eq("status", t_status[1], `BZ_SFST_RETRY);
+    expect_eq("log pulses", ecc_pulses, 1);
+    expect_eq("log double", ecc_last_double, dbl);
+    expect_eq("log set", ecc_last_set, set % SETS);
+    expect_eq("log way", ecc_last_way, w);
+    lookup(1, make_sla(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
+    drain();
+    expect_eq("replay", t_status[1], `BZ_SFST_OK);
+    expect_eq("replay act", t_act[1], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
+    finish(name);
+  endtask
+
+  task automatic test_inject();
+    start("ecc_injection");
+    @(negedge clk);
+    inj_valid = 1'b1;
+    inj_mask = 7'b0000100;
+    @(negedge clk);
+    inj_valid = 1'b0;
+    m_inj_armed = 1;
+    m_inj_bits = 1;
+    lookup(0, make_sla(950, 3), `BZ_OP_RD_SHARED, 3, 0, 8);
+    drain();
+    lookup(1, make_sla(950, 4), `BZ_OP_RD_SHARED, 4, 0, 8);
+    drain();
+    expect_eq("status after injection", t_status[1], `BZ_SFST_RETRY);
+    expect_eq("log pulses", ecc_pulses, 1);
+    lookup(1, make_sla(950, 4), `BZ_OP_RD_SHARED, 4, 0, 8);
+    drain();
+    expect_eq("replay", t_status[1], `BZ_SFST_OK);
+    finish("ecc_injection");
+  endtask
+
+  // random lookups against the model
+  task automatic test_random(string name, int seed, int n_sets, int n_tags, int cycles, int blocks,
+                            int hold_max, bit one_bank = 0);
+    int sets[8];
+    int end_cyc;
+    bit line_busy[logic [SLA_W-1:0]];
+    start(name);
+    void'($urandom(seed));
+    issued = 0;
+    auto_retry = 1;
+    block_pct = blocks;
+    for (int i = 0; i < n_sets; i++) sets[i] = one_bank ? (5 + 16 * i) % SETS : (i * 37 + 3) % SETS;
+    end_cyc = cyc + cycles;
+    while (cyc < end_cyc) begin
+      @(negedge clk);
+      if (q.size() < 4 && ($urandom % 2) == 0) begin
+        int hid = $urandom % TRK_N;
+        if (!t_active[hid] && t_rel_at[hid] < 0) begin
+          logic [SLA_W-1:0] l = make_sla(sets[$urandom % n_sets], 1 + $urandom % n_tags);
+          bit taken = 0;
+          for (int t = 0; t < TRK_N; t++) if (t_active[t] && t_job[t].sla == l) taken = 1;
+          if (!taken) begin
+            int k = $urandom % 100;
+            int rop;
+            int op = `BZ_SFOP_LOOKUP;
+            int kind = `BZ_KIND_AGENT;
+            if (k < 30) rop = `BZ_OP_RD_SHARED;
+            else if (k < 45) rop = `BZ_OP_RD_UNIQUE;
+            else if (k < 52) rop = `BZ_OP_UPGRADE;
+            else if (k < 62) rop = `BZ_OP_RD_ONCE;
+            else if (k < 70) rop = `BZ_OP_WRITEBACK;
+            else if (k < 80) rop = `BZ_OP_EVICT;
+            else if (k < 84) rop = `BZ_OP_ATOMIC;
+            else if (k < 88) begin
+              rop = `BZ_OP_IO_READ;
+              kind = `BZ_KIND_IO;
+            end else if (k < 91) begin
+              rop = (k == 89) ? `BZ_OP_IO_WRITE_PART : `BZ_OP_IO_WRITE;
+              kind = `BZ_KIND_IO;
+            end else if (k < 97) begin
+              rop = 0;
+              op = `BZ_SFOP_REMOVE;
+            end else rop = 12 + $urandom % 4;
+            lookup(hid, l, rop, $urandom % 64, $urandom % hold_max,
+                   1 + ($urandom % 3 == 0 ? $urandom % 5 : 0),
+                   op, kind);
+          end
+        end
+      end
+    end
+    auto_retry = 0;
+    block_pct = 0;
+    drain();
+    release_all();
+    $display("  %s: %0d lookups, ok %0d, wait way %0d, wait recall %0d, wait line %0d", name, issued,
+             status_count[`BZ_SFST_OK], status_count[`BZ_SFST_WAIT_WAY],
+             status_count[`BZ_SFST_WAIT_RCL_ANY], status_count[`BZ_SFST_WAIT_RCL_LINE]);
+    finish(name);
+  endtask
+
+  task automatic directed_tests();
+    test_init();
+    test_hit_miss();
+    test_pointer_coarse();
+    test_removal();
+    test_plru();
+    test_victim_pref();
+    test_spacing();
+    test_rcl_line();
+    test_wait_way();
+    test_can_alloc();
+    test_ecc(0);
+    test_ecc(1);
+    test_inject();
+  endtask
+
+  initial begin
+    static int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    empty_rec = '{default: 0};
+    for (int t = 0; t < TRK_N; t++) t_rel_at[t] = -1;
+    if (!$test$plusargs("random_only")) directed_tests();
+    test_random("random_few_sets", 11, 2, 40, 20000, 0, 40);
+    test_random("random_blocks", 12, 4, 30, 20000, 10, 40);
+    test_random("random_many_sets", 13, 8, 200, 20000, 0, 40);
+    test_random("random_full_set", 14, 1, 24, 20000, 5, 300);
+    test_random("random_one_bank", 15, 4, 30, 20000, 5, 60, 1);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "unit tests failed");
+    $finish;
+  end
+
+endmodule

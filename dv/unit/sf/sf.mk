@@ -1,0 +1,33 @@
+# filter pipeline unit tests
+SF_BUILD := $(BUILD)/sf
+SF_RTL := rtl/bz_ram_1rw.v $(wildcard rtl/bz_sf_*.v)
+SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/unit/sf/bz_sf_tb.sv
+SF_SEED ?= 1
+
+.PHONY: test-sf
+
+test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
+	$(SF_BUILD)/obj/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
+	  +verilator+error+limit+100000 \
+	  | tee $(SF_BUILD)/test-sf.log
+
+$(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
+	mkdir -p $(SF_BUILD)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O1 \
+	  -j $(JOBS) $(RTL_INC) --top-module bz_sf_tb --Mdir $(SF_BUILD)/obj -o Vbz_sf_tb \
+	  $(SF_RTL) $(SF_TB)
+
+# random tests at layout size (not part of test-sf); the directed tests use full-size
+# trackers and sets and are compiled but not run, hence -Wno-SELRANGE
+.PHONY: test-sf-layout
+
+test-sf-layout: $(SF_BUILD)/obj_layout/Vbz_sf_tb
+	$(SF_BUILD)/obj_layout/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
+	  +verilator+error+limit+100000 +random_only \
+	  | tee $(SF_BUILD)/test-sf-layout.log
+
+$(SF_BUILD)/obj_layout/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
+	mkdir -p $(SF_BUILD)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O1 \
+	  -j $(JOBS) $(RTL_INC) +define+BZ_SIZE_LAYOUT -Wno-SELRANGE --top-module bz_sf_tb \
+	  --Mdir $(SF_BUILD)/obj_layout -o Vbz_sf_tb $(SF_RTL) $(SF_TB)

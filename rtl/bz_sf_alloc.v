@@ -1,0 +1,63 @@
+`include "bz_defs.vh"
+
+module bz_sf_alloc (
+    input  wire [`BZ_SF_WAYS-1:0] valid,
+    input  wire [`BZ_SF_WAYS-1:0] busy,
+    input  wire                   older_same_set,
+    input  wire                   younger_same_set,
+    input  wire [  `BZ_RCL_N-1:0] rcl_free,
+    input  wire                   older_claim_f3,
+    input  wire                   older_claim_f4,
+    output wire                   invalid_certain,
+    output wire                   way_certain,
+    output wire                   rcl_certain
+);
+
+  localparam WAYS = `BZ_SF_WAYS;
+  localparam RCL_N = `BZ_RCL_N;
+  localparam CNT_W = `BZ_WAY_W + 1;
+  localparam RCL_CNT_W = `BZ_RCL_BITS + 1;
+
+  function [CNT_W-1:0] count_ways;
+    input [WAYS-1:0] mask;
+    integer i;
+    begin
+      count_ways = {CNT_W{1'b0}};
+      for (i = 0; i < WAYS; i = i + 1) begin
+        count_ways = count_ways + {{(CNT_W - 1) {1'b0}}, mask[i]};
+      end
+    end
+  endfunction
+
+  function [RCL_CNT_W-1:0] count_rcl;
+    input [RCL_N-1:0] mask;
+    integer i;
+    begin
+      count_rcl = {RCL_CNT_W{1'b0}};
+      for (i = 0; i < RCL_N; i = i + 1) begin
+        count_rcl = count_rcl + {{(RCL_CNT_W - 1) {1'b0}}, mask[i]};
+      end
+    end
+  endfunction
+
+  // claims by older accesses and younger same-set hits
+  wire [CNT_W-1:0] invalid_free;
+  wire [CNT_W-1:0] any_free;
+  wire [CNT_W-1:0] older_ways;
+  wire [CNT_W-1:0] taken_ways;
+  wire [RCL_CNT_W-1:0] rcl_count;
+  wire [RCL_CNT_W-1:0] rcl_claims;
+
+  assign invalid_free = count_ways(~valid & ~busy);
+  assign any_free = count_ways(~busy);
+  assign older_ways = {{(CNT_W - 1) {1'b0}}, older_same_set};
+  assign taken_ways = older_ways + {{(CNT_W - 1) {1'b0}}, younger_same_set};
+  assign rcl_count = count_rcl(rcl_free);
+  assign rcl_claims      = {{(RCL_CNT_W - 1) {1'b0}}, older_claim_f3}
+                         + {{(RCL_CNT_W - 1) {1'b0}}, older_claim_f4};
+
+  assign invalid_certain = (invalid_free > older_ways);
+  assign way_certain = (any_free > taken_ways);
+  assign rcl_certain = (rcl_count > rcl_claims);
+
+endmodule

@@ -1,0 +1,47 @@
+`include "bz_defs.vh"
+
+module bz_sf_compare (
+    input  wire [`BZ_SF_WAYS*`BZ_ENT_W-1:0] entries,
+    input  wire [            `BZ_TAG_W-1:0] tag,
+    input  wire [            `BZ_SLA_W-1:0] sla,
+    input  wire [            `BZ_RCL_N-1:0] rcl_valid,
+    input  wire [  `BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
+    output wire [          `BZ_SF_WAYS-1:0] hit,
+    output wire [`BZ_SF_WAYS*`BZ_ECC_W-1:0] syndrome,
+    output wire [            `BZ_RCL_N-1:0] rcl_match
+);
+
+  localparam WAYS = `BZ_SF_WAYS;
+  localparam ENT_W = `BZ_ENT_W;
+  localparam ECC_W = `BZ_ECC_W;
+  localparam TAG_W = `BZ_TAG_W;
+  localparam SLA_W = `BZ_SLA_W;
+  localparam RCL_N = `BZ_RCL_N;
+  localparam TAG_LSB = `BZ_SHR_W + `BZ_ST_W;
+  localparam ST_LSB = `BZ_SHR_W;
+
+  // raw tag compare beside the syndromes
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_way
+      wire [ENT_W-1:0] entry;
+
+      assign entry  = entries[w*ENT_W+:ENT_W];
+      assign hit[w] = (entry[ST_LSB+:`BZ_ST_W] != `BZ_ST_INV) && (entry[TAG_LSB+:TAG_W] == tag);
+
+      bz_sf_ecc_dec u_dec (
+          .entry   (entry),
+          .syndrome(syndrome[w*ECC_W+:ECC_W])
+      );
+    end
+  endgenerate
+
+  // lines under recall
+  genvar r;
+  generate
+    for (r = 0; r < RCL_N; r = r + 1) begin : g_rcl
+      assign rcl_match[r] = rcl_valid[r] && (rcl_sla[r*SLA_W+:SLA_W] == sla);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,257 @@
+`include "bz_defs.vh"
+
+module bz_sf_decide (
+    input  wire [  `BZ_SFOP_W-1:0] op,
+    input  wire [    `BZ_OP_W-1:0] req_op,
+    input  wire [  `BZ_KIND_W-1:0] kind,
+    input  wire [ `BZ_AGENT_W-1:0] agent,
+    input  wire                    hit,
+    input  wire [    `BZ_ST_W-1:0] state,
+    input  wire [   `BZ_SHR_W-1:0] shr,
+    output reg  [   `BZ_ACT_W-1:0] act,
+    output reg  [ `BZ_GRANT_W-1:0] grant,
+    output reg  [`BZ_SNPCNT_W-1:0] snp_cnt,
+    output reg  [    `BZ_ST_W-1:0] new_state,
+    output reg  [   `BZ_SHR_W-1:0] new_shr,
+    output wire                    keep,
+    output wire                    touch,
+    output wire                    write
+);
+
+  localparam AGENT_W = `BZ_AGENT_W;
+  localparam GROUP_W = `BZ_GROUP_W;
+  localparam GROUPS = `BZ_GROUPS;
+  localparam SHR_W = `BZ_SHR_W;
+  localparam CNT_W = `BZ_SNPCNT_W;
+  localparam GROUP_SHIFT = AGENT_W - GROUP_W;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+
+  localparam ST_BITS = `BZ_ST_W;
+
+  // old entry fields
+  wire               is_unique;
+  wire               is_ptr;
+  wire               is_coarse;
+  wire               is_shared;
+  wire [AGENT_W-1:0] owner;
+  wire [AGENT_W-1:0] ptr1;
+  wire               ptr1_v;
+  wire [ GROUPS-1:0] vec;
+  wire [GROUP_W-1:0] group_r;
+  wire [ GROUPS-1:0] group_r_bit;
+  wire               owner_is_r;
+  wire               ptr0_is_r;
+  wire               ptr1_is_r;
+  wire               ptr_names_r;
+  wire               excl_r;
+
+  assign is_unique   = hit && (state == `BZ_ST_UNIQUE);
+  assign is_ptr      = hit && (state == `BZ_ST_PTR);
+  assign is_coarse   = hit && (state == `BZ_ST_COARSE);
+  assign is_shared   = is_ptr || is_coarse;
+  assign owner       = shr[`BZ_SHR_PTR0];
+  assign ptr1        = shr[`BZ_SHR_PTR1];
+  assign ptr1_v      = shr[`BZ_SHR_PTR1_V];
+  assign vec         = shr[`BZ_SHR_VEC];
+  assign group_r     = agent[AGENT_W-1:GROUP_SHIFT];
+  assign group_r_bit = {{(GROUPS - 1) {1'b0}}, 1'b1} << group_r;
+  assign owner_is_r  = (owner == agent);
+  assign ptr0_is_r   = owner_is_r;
+  assign ptr1_is_r   = ptr1_v && (ptr1 == agent);
+  assign ptr_names_r = ptr0_is_r || ptr1_is_r;
+  assign excl_r      = (kind == `BZ_KIND_AGENT);
+
+  // snoop counts
+  reg [CNT_W-1:0] vec_count;
+  reg [CNT_W-1:0] count_all;
+  reg [CNT_W-1:0] count_others;
+  integer g;
+
+  always @* begin
+    vec_count = {CNT_W{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      vec_count = vec_count + {{(CNT_W - 1) {1'b0}}, vec[g]};
+    end
+  end
+
+  always @* begin
+    count_all    = {CNT_W{1'b0}};
+    count_others = {CNT_W{1'b0}};
+    if (is_unique) begin
+      count_all    = CNT_ONE;
+      count_others = (excl_r && owner_is_r) ? {CNT_W{1'b0}} : CNT_ONE;
+    end else if (is_ptr) begin
+      count_all = ptr1_v ? (CNT_ONE + CNT_ONE) : CNT_ONE;
+      count_others = count_all - ((excl_r && ptr0_is_r) ? CNT_ONE : {CNT_W{1'b0}})
+                     - ((excl_r && ptr1_is_r) ? CNT_ONE : {CNT_W{1'b0}});
+    end else if (is_coarse) begin
+      count_all    = vec_count << 2;
+      count_others = count_all - ((excl_r && |(vec & group_r_bit)) ? CNT_ONE : {CNT_W{1'b0}});
+    end
+  end
+
+  // sharer field with R added
+  reg [ST_BITS-1:0] add_state;
+  reg [  SHR_W-1:0] add_shr;
+
+  always @* begin
+    add_state = state;
+    add_shr   = shr;
+    if (is_unique) begin
+      if (!owner_is_r) begin
+        add_state = `BZ_ST_PTR;
+        add_shr   = {{(SHR_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, agent, owner};
+      end
+    end else if (is_ptr) begin
+      if (!ptr_names_r) begin
+        if (!ptr1_v) begin
+          add_shr = {{(SHR_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, agent, owner};
+        end else begin
+          add_state = `BZ_ST_COARSE;
+          add_shr = {
+            1'b0,
+            group_r_bit | ({{(GROUPS - 1) {1'b0}}, 1'b1} << owner[AGENT_W-1:GROUP_SHIFT])
+                           | ({{(GROUPS - 1) {1'b0}}, 1'b1} << ptr1[AGENT_W-1:GROUP_SHIFT])
+          };
+        end
+      end
+    end else if (is_coarse) begin
+      add_shr = {1'b0, vec | group_r_bit};
+    end
+  end
+
+  // sharer field with R removed where precise
+  reg [ST_BITS-1:0] rem_state;
+  reg [  SHR_W-1:0] rem_shr;
+
+  always @* begin
+    rem_state = hit ? state : `BZ_ST_INV;
+    rem_shr   = hit ? shr : {SHR_W{1'b0}};
+    if (is_unique && owner_is_r) begin
+      rem_state = `BZ_ST_INV;
+      rem_shr   = {SHR_W{1'b0}};
+    end else if (is_ptr && ptr0_is_r) begin
+      if (ptr1_v) begin
+        rem_shr = {{(SHR_W - AGENT_W) {1'b0}}, ptr1};
+      end else begin
+        rem_state = `BZ_ST_INV;
+        rem_shr   = {SHR_W{1'b0}};
+      end
+    end else if (is_ptr && ptr1_is_r) begin
+      rem_shr = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+    end
+  end
+
+  // transaction table
+  wire [  SHR_W-1:0] unique_r_shr;
+  wire [ST_BITS-1:0] old_state;
+  wire [  SHR_W-1:0] old_shr;
+
+  assign unique_r_shr = {{(SHR_W - AGENT_W) {1'b0}}, agent};
+  assign old_state    = hit ? state : `BZ_ST_INV;
+  assign old_shr      = hit ? shr : {SHR_W{1'b0}};
+
+  always @* begin
+    act       = `BZ_ACT_ERR;
+    grant     = `BZ_GRANT_COPY;
+    snp_cnt   = {CNT_W{1'b0}};
+    new_state = old_state;
+    new_shr   = old_shr;
+    if (op == `BZ_SFOP_REMOVE) begin
+      act       = `BZ_ACT_NONE;
+      new_state = rem_state;
+      new_shr   = rem_shr;
+    end else begin
+      case (req_op)
+        `BZ_OP_RD_SHARED: begin
+          if (is_unique && !owner_is_r) begin
+            act       = `BZ_ACT_FWD;
+            grant     = `BZ_GRANT_S;
+            snp_cnt   = CNT_ONE;
+            new_state = add_state;
+            new_shr   = add_shr;
+          end else if (is_shared) begin
+            act       = `BZ_ACT_RD;
+            grant     = `BZ_GRANT_S;
+            new_state = add_state;
+            new_shr   = add_shr;
+          end else begin
+            act       = `BZ_ACT_RD;
+            grant     = `BZ_GRANT_E;
+            new_state = `BZ_ST_UNIQUE;
+            new_shr   = unique_r_shr;
+          end
+        end
+        `BZ_OP_RD_UNIQUE, `BZ_OP_UPGRADE: begin
+          grant     = `BZ_GRANT_E;
+          new_state = `BZ_ST_UNIQUE;
+          new_shr   = unique_r_shr;
+          if (is_unique && !owner_is_r) begin
+            act     = `BZ_ACT_FWD;
+            snp_cnt = CNT_ONE;
+          end else if ((req_op == `BZ_OP_UPGRADE) && is_ptr && ptr_names_r) begin
+            act     = `BZ_ACT_INV_COMP;
+            snp_cnt = count_others;
+          end else if (is_shared) begin
+            act     = `BZ_ACT_INV_RD;
+            snp_cnt = count_others;
+          end else begin
+            act = `BZ_ACT_RD;
+          end
+        end
+        `BZ_OP_RD_ONCE: begin
+          if (is_unique && !owner_is_r) begin
+            act     = `BZ_ACT_FWD;
+            snp_cnt = CNT_ONE;
+          end else begin
+            act = `BZ_ACT_RD;
+          end
+        end
+        `BZ_OP_WRITEBACK: begin
+          if (is_unique && owner_is_r) begin
+            act       = `BZ_ACT_SEND_DATA;
+            new_state = `BZ_ST_INV;
+            new_shr   = {SHR_W{1'b0}};
+          end else begin
+            act       = `BZ_ACT_COMP;
+            new_state = rem_state;
+            new_shr   = rem_shr;
+          end
+        end
+        `BZ_OP_EVICT: begin
+          act       = `BZ_ACT_COMP;
+          new_state = rem_state;
+          new_shr   = rem_shr;
+        end
+        `BZ_OP_ATOMIC: begin
+          act       = `BZ_ACT_RECALL_RD;
+          snp_cnt   = count_all;
+          new_state = `BZ_ST_INV;
+          new_shr   = {SHR_W{1'b0}};
+        end
+        `BZ_OP_IO_READ: begin
+          if (is_unique) begin
+            act     = `BZ_ACT_COPY;
+            snp_cnt = CNT_ONE;
+          end else begin
+            act = `BZ_ACT_RD;
+          end
+        end
+        `BZ_OP_IO_WRITE, `BZ_OP_IO_WRITE_PART: begin
+          act       = `BZ_ACT_INV_WR;
+          snp_cnt   = count_all;
+          new_state = `BZ_ST_INV;
+          new_shr   = {SHR_W{1'b0}};
+        end
+        default: begin
+          act = `BZ_ACT_ERR;
+        end
+      endcase
+    end
+  end
+
+  assign keep  = (new_state != `BZ_ST_INV) && (act != `BZ_ACT_ERR);
+  assign touch = (op != `BZ_SFOP_REMOVE) && (act != `BZ_ACT_ERR) && (hit || keep);
+  assign write = (act != `BZ_ACT_ERR) && (hit || keep);
+
+endmodule

@@ -1,0 +1,682 @@
+`include "bz_defs.vh"
+
+module bz_sf_pipe (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    output wire                           init_done,
+    input  wire                           lk_valid,
+    output wire                           lk_ready,
+    input  wire [         `BZ_SFOP_W-1:0] lk_op,
+    input  wire [          `BZ_HID_W-1:0] lk_hid,
+    input  wire [          `BZ_SLA_W-1:0] lk_sla,
+    input  wire [           `BZ_OP_W-1:0] lk_req_op,
+    input  wire [        `BZ_AGENT_W-1:0] lk_agent,
+    input  wire [         `BZ_KIND_W-1:0] lk_kind,
+    input  wire                           lk_waiter,
+    output wire                           f1_valid,
+    output wire [          `BZ_HID_W-1:0] f1_hid,
+    output wire [       `BZ_SET_BITS-1:0] f1_set,
+    input  wire                           f1_way_block,
+    input  wire                           f1_rcl_block,
+    output wire                           f2_valid,
+    output wire [          `BZ_HID_W-1:0] f2_hid,
+    output reg  [         `BZ_SFST_W-1:0] f2_status,
+    output reg  [       `BZ_RCL_BITS-1:0] f2_rcl_idx,
+    output wire [          `BZ_ACT_W-1:0] f2_act,
+    output wire [        `BZ_GRANT_W-1:0] f2_grant,
+    output wire [           `BZ_ST_W-1:0] f2_state,
+    output wire [        `BZ_AGENT_W-1:0] f2_owner,
+    output wire [        `BZ_AGENT_W-1:0] f2_ptr1,
+    output wire                           f2_ptr1_v,
+    output wire [         `BZ_GROUPS-1:0] f2_vec,
+    output wire [       `BZ_SNPCNT_W-1:0] f2_snp_cnt,
+    output wire [       `BZ_SET_BITS-1:0] f2_set,
+    output wire [          `BZ_WAY_W-1:0] f2_way,
+    output wire                           f2_alloc,
+    input  wire                           rel_valid,
+    input  wire [          `BZ_HID_W-1:0] rel_hid,
+    input  wire [          `BZ_RCL_N-1:0] rcl_free,
+    input  wire [          `BZ_RCL_N-1:0] rcl_valid,
+    input  wire [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
+    output wire                           vic_valid,
+    output wire [       `BZ_RCL_BITS-1:0] vic_idx,
+    output wire [          `BZ_SLA_W-1:0] vic_sla,
+    output wire [           `BZ_ST_W-1:0] vic_state,
+    output wire [          `BZ_SHR_W-1:0] vic_shr,
+    output wire                           ecc_valid,
+    output wire                           ecc_double,
+    output wire [       `BZ_SET_BITS-1:0] ecc_set,
+    output wire [          `BZ_WAY_W-1:0] ecc_way,
+    input  wire                           inj_valid,
+    input  wire [          `BZ_ECC_W-1:0] inj_mask,
+    output wire                           idle_slot
+);
+
+  localparam SET_BITS = `BZ_SET_BITS;
+  localparam BANK_BITS = `BZ_BANK_BITS;
+  localparam ROW_AW = SET_BITS - BANK_BITS;
+  localparam SLA_W = `BZ_SLA_W;
+  localparam TAG_W = `BZ_TAG_W;
+  localparam HID_W = `BZ_HID_W;
+  localparam WAYS = `BZ_SF_WAYS;
+  localparam WAY_W = `BZ_WAY_W;
+  localparam ENT_W = `BZ_ENT_W;
+  localparam DATA_W = `BZ_ENT_DATA_W;
+  localparam ECC_W = `BZ_ECC_W;
+  localparam ROW_W = `BZ_ROW_W;
+  localparam ST_W = `BZ_ST_W;
+  localparam SHR_W = `BZ_SHR_W;
+  localparam RCL_N = `BZ_RCL_N;
+  localparam RCL_BITS = `BZ_RCL_BITS;
+  localparam ST_LSB = SHR_W;
+  localparam [ROW_AW-1:0] INIT_LAST = {ROW_AW{1'b1}};
+
+  // init walk
+  reg [ROW_AW-1:0] init_row_reg;
+  reg              init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_row_reg  <= {ROW_AW{1'b0}};
+      init_done_reg <= 1'b0;
+    end else if (!init_done_reg) begin
+      init_row_reg  <= init_row_reg + {{(ROW_AW - 1) {1'b0}}, 1'b1};
+      init_done_reg <= (init_row_reg == INIT_LAST);
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // F4 write registers, needed early for the bank conflict and the bypasses
+  reg                 f4_wr_reg;
+  reg                 f4_fix_reg;
+  reg  [SET_BITS-1:0] f4_set_reg;
+  reg  [   ROW_W-1:0] f4_row_reg;
+
+  // F0: bank address; a read of the bank that F4 writes waits
+  wire [SET_BITS-1:0] lk_set;
+  wire [   TAG_W-1:0] lk_tag;
+  wire                bank_conflict;
+  wire                lk_fire;
+  wire [   ECC_W-1:0] lk_tag_check;
+
+  assign lk_set = lk_sla[SET_BITS-1:0];
+  assign lk_tag = lk_sla[SLA_W-1:SET_BITS];
+
+  generate
+    if (BANK_BITS == 0) begin : g_conflict_one
+      assign bank_conflict = f4_wr_reg;
+    end else begin : g_conflict_multi
+      assign bank_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == lk_set[BANK_BITS-1:0]);
+    end
+  endgenerate
+
+  assign lk_ready = init_done_reg && !bank_conflict;
+  assign lk_fire  = lk_valid && lk_ready;
+
+  bz_sf_ecc_enc #(
+      .DATA_W(DATA_W)
+  ) u_tag_enc (
+      .data ({lk_tag, {(DATA_W - TAG_W) {1'b0}}}),
+      .check(lk_tag_check)
+  );
+
+  // F1 registers
+  reg                   f1_valid_reg;
+  reg [      HID_W-1:0] f1_hid_reg;
+  reg [      SLA_W-1:0] f1_sla_reg;
+  reg [ `BZ_SFOP_W-1:0] f1_op_reg;
+  reg [   `BZ_OP_W-1:0] f1_req_op_reg;
+  reg [`BZ_AGENT_W-1:0] f1_agent_reg;
+  reg [ `BZ_KIND_W-1:0] f1_kind_reg;
+  reg                   f1_waiter_reg;
+  reg [      ECC_W-1:0] f1_tag_check_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= lk_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_fire) begin
+      f1_hid_reg       <= lk_hid;
+      f1_sla_reg       <= lk_sla;
+      f1_op_reg        <= lk_op;
+      f1_req_op_reg    <= lk_req_op;
+      f1_agent_reg     <= lk_agent;
+      f1_kind_reg      <= lk_kind;
+      f1_waiter_reg    <= lk_waiter;
+      f1_tag_check_reg <= lk_tag_check;
+    end
+  end
+
+  assign f1_valid = f1_valid_reg;
+  assign f1_hid   = f1_hid_reg;
+  assign f1_set   = f1_sla_reg[SET_BITS-1:0];
+
+  // banks
+  wire [ROW_W-1:0] bank_row;
+
+  bz_sf_bank u_bank (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rd_en (lk_fire),
+      .rd_set(lk_set),
+      .wr_en (f4_wr_reg),
+      .wr_all(!init_done_reg),
+      .wr_set(init_done_reg ? f4_set_reg : {init_row_reg, {BANK_BITS{1'b0}}}),
+      .wr_row(init_done_reg ? f4_row_reg : {ROW_W{1'b0}}),
+      .rd_row(bank_row)
+  );
+
+  // F1: row out, bypass from an older same-set write in F4, compare and syndromes
+  wire [     ROW_W-1:0] f1_row;
+  wire [      WAYS-1:0] f1_hit;
+  wire [WAYS*ECC_W-1:0] f1_syndrome;
+  wire [     RCL_N-1:0] f1_rcl_match;
+
+  assign f1_row = (f4_wr_reg && (f4_set_reg == f1_set)) ? f4_row_reg : bank_row;
+
+  // busy ways of the set, read at F1 and completed at F2 and F3 from the newer holds
+  wire [WAYS-1:0] f1_busy;
+
+  bz_sf_compare u_compare (
+      .entries  (f1_row[WAYS*ENT_W-1:0]),
+      .tag      (f1_sla_reg[SLA_W-1:SET_BITS]),
+      .sla      (f1_sla_reg),
+      .rcl_valid(rcl_valid),
+      .rcl_sla  (rcl_sla),
+      .hit      (f1_hit),
+      .syndrome (f1_syndrome),
+      .rcl_match(f1_rcl_match)
+  );
+
+  // F2 registers
+  reg                   f2_valid_reg;
+  reg [      HID_W-1:0] f2_hid_reg;
+  reg [      SLA_W-1:0] f2_sla_reg;
+  reg [ `BZ_SFOP_W-1:0] f2_op_reg;
+  reg [   `BZ_OP_W-1:0] f2_req_op_reg;
+  reg [`BZ_AGENT_W-1:0] f2_agent_reg;
+  reg [ `BZ_KIND_W-1:0] f2_kind_reg;
+  reg                   f2_waiter_reg;
+  reg [      ECC_W-1:0] f2_tag_check_reg;
+  reg [      ROW_W-1:0] f2_row_reg;
+  reg [ WAYS*ECC_W-1:0] f2_syndrome_reg;
+  reg [       WAYS-1:0] f2_hit_reg;
+  reg [      RCL_N-1:0] f2_rcl_match_reg;
+  reg                   f2_way_block_reg;
+  reg                   f2_rcl_block_reg;
+  reg [       WAYS-1:0] f2_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f2_valid_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_valid_reg) begin
+      f2_hid_reg       <= f1_hid_reg;
+      f2_sla_reg       <= f1_sla_reg;
+      f2_op_reg        <= f1_op_reg;
+      f2_req_op_reg    <= f1_req_op_reg;
+      f2_agent_reg     <= f1_agent_reg;
+      f2_kind_reg      <= f1_kind_reg;
+      f2_waiter_reg    <= f1_waiter_reg;
+      f2_tag_check_reg <= f1_tag_check_reg;
+      f2_row_reg       <= f1_row;
+      f2_syndrome_reg  <= f1_syndrome;
+      f2_hit_reg       <= f1_hit;
+      f2_rcl_match_reg <= f1_rcl_match;
+      f2_way_block_reg <= f1_way_block;
+      f2_rcl_block_reg <= f1_rcl_block;
+      f2_busy_reg      <= f1_busy;
+    end
+  end
+
+  // F3 and F4 registers used by F2
+  reg                 f3_valid_reg;
+  reg                 f3_fix_reg;
+  reg                 f3_alloc_reg;
+  reg                 f3_held_reg;
+  reg  [   WAY_W-1:0] f3_hit_way_reg;
+  reg  [SET_BITS-1:0] f3_set_reg;
+  reg                 f4_alloc_reg;
+  reg  [   WAY_W-1:0] f4_way_reg;
+  reg                 f4_vic_valid_reg;
+  reg  [RCL_BITS-1:0] f4_vic_idx_reg;
+  reg  [   SLA_W-1:0] f4_vic_sla_reg;
+  reg                 f5_vic_valid_reg;
+  reg  [RCL_BITS-1:0] f5_vic_idx_reg;
+  reg  [   SLA_W-1:0] f5_vic_sla_reg;
+
+  // F2: errors
+  wire [SET_BITS-1:0] set2;
+  wire [    WAYS-1:0] err_way;
+  wire [    WAYS-1:0] double_way;
+  wire [   ROW_W-1:0] fixed_row;
+  wire                any_err;
+
+  assign set2 = f2_sla_reg[SET_BITS-1:0];
+
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_fix
+      /* verilator lint_off UNUSEDSIGNAL */
+      // every error is corrected or cleared alike, only doubles are told apart
+      wire single_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign err_way[w] = |f2_syndrome_reg[w*ECC_W+:ECC_W];
+
+      bz_sf_ecc_fix u_fix (
+          .data      (f2_row_reg[w*ENT_W+:DATA_W]),
+          .syndrome  (f2_syndrome_reg[w*ECC_W+:ECC_W]),
+          .fixed     (fixed_row[w*ENT_W+:ENT_W]),
+          .single_err(single_unused),
+          .double_err(double_way[w])
+      );
+    end
+  endgenerate
+
+  assign fixed_row[ROW_W-1:WAYS*ENT_W] = f2_row_reg[ROW_W-1:WAYS*ENT_W];
+  assign any_err = |err_way;
+
+  // F2: hit entry
+  reg     [WAY_W-1:0] hit_way;
+  wire                hit_any;
+  integer             hit_index;
+
+  always @* begin
+    hit_way = {WAY_W{1'b0}};
+    for (hit_index = WAYS - 1; hit_index >= 0; hit_index = hit_index - 1) begin
+      if (f2_hit_reg[hit_index]) begin
+        hit_way = hit_index[WAY_W-1:0];
+      end
+    end
+  end
+
+  assign hit_any = |f2_hit_reg;
+
+  wire [ST_W+SHR_W-1:0] hit_entry;
+  wire [ST_W-1:0] old_state;
+  wire [SHR_W-1:0] old_shr;
+
+  assign hit_entry = f2_row_reg[hit_way*ENT_W+:ST_W+SHR_W];
+  assign old_state = hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV;
+  assign old_shr   = hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}};
+
+  // F2: transaction table
+  wire [ST_W-1:0] new_state;
+  wire [SHR_W-1:0] new_shr;
+  wire keep;
+  wire touch;
+  wire write;
+
+  bz_sf_decide u_decide (
+      .op       (f2_op_reg),
+      .req_op   (f2_req_op_reg),
+      .kind     (f2_kind_reg),
+      .agent    (f2_agent_reg),
+      .hit      (hit_any),
+      .state    (old_state),
+      .shr      (old_shr),
+      .act      (f2_act),
+      .grant    (f2_grant),
+      .snp_cnt  (f2_snp_cnt),
+      .new_state(new_state),
+      .new_shr  (new_shr),
+      .keep     (keep),
+      .touch    (touch),
+      .write    (write)
+  );
+
+  // F2: lines under recall, including victims not yet in the recall entries
+  wire                   vic4_match;
+  wire                   vic5_match;
+  wire                   line_match;
+  reg     [RCL_BITS-1:0] rcl_match_idx;
+  integer                match_index;
+
+  assign vic4_match = f4_vic_valid_reg && (f4_vic_sla_reg == f2_sla_reg);
+  assign vic5_match = f5_vic_valid_reg && (f5_vic_sla_reg == f2_sla_reg);
+  assign line_match = (|f2_rcl_match_reg) || vic4_match || vic5_match;
+
+  always @* begin
+    rcl_match_idx = {RCL_BITS{1'b0}};
+    for (match_index = RCL_N - 1; match_index >= 0; match_index = match_index - 1) begin
+      if (f2_rcl_match_reg[match_index]) begin
+        rcl_match_idx = match_index[RCL_BITS-1:0];
+      end
+    end
+  end
+
+  // F2: can-allocate check; a release in the last cycle still counts as busy
+  wire [WAYS-1:0] busy2;
+  wire [WAYS-1:0] f3_hold_bit;
+  wire [WAYS-1:0] f4_hold_bit;
+  wire [WAYS-1:0] valid2;
+  wire            alloc_need;
+  wire            invalid_certain;
+  wire            way_certain;
+  wire            rcl_certain;
+
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_valid2
+      assign valid2[w] = (f2_row_reg[w*ENT_W+ST_LSB+:ST_W] != `BZ_ST_INV);
+    end
+  endgenerate
+
+  assign alloc_need = !hit_any && keep;
+  assign f3_hold_bit = {{(WAYS - 1) {1'b0}}, f3_valid_reg && f3_held_reg} << f3_hit_way_reg;
+  assign f4_hold_bit = {{(WAYS - 1) {1'b0}}, f4_alloc_reg} << f4_way_reg;
+  assign busy2       = f2_busy_reg | ((f3_set_reg == set2) ? f3_hold_bit : {WAYS{1'b0}})
+                     | ((f4_set_reg == set2) ? f4_hold_bit : {WAYS{1'b0}});
+
+  bz_sf_alloc u_alloc (
+      .valid           (valid2),
+      .busy            (busy2),
+      .older_same_set  (f3_valid_reg && f3_alloc_reg && (f3_set_reg == set2)),
+      .younger_same_set(f1_valid_reg && (f1_set == set2)),
+      .rcl_free        (rcl_free),
+      .older_claim_f3  (f3_valid_reg && f3_alloc_reg),
+      .older_claim_f4  (f4_vic_valid_reg),
+      .invalid_certain (invalid_certain),
+      .way_certain     (way_certain),
+      .rcl_certain     (rcl_certain)
+  );
+
+  // F2: outcome
+  wire block_way;
+  wire block_rcl;
+  wire ok2;
+
+  assign block_way = !f2_waiter_reg && f2_way_block_reg;
+  assign block_rcl = !f2_waiter_reg && f2_rcl_block_reg;
+
+  always @* begin
+    f2_rcl_idx = rcl_match_idx;
+    if (any_err) begin
+      f2_status = `BZ_SFST_RETRY;
+    end else if (line_match) begin
+      f2_status = `BZ_SFST_WAIT_RCL_LINE;
+      if (!(|f2_rcl_match_reg)) begin
+        f2_rcl_idx = vic4_match ? f4_vic_idx_reg : f5_vic_idx_reg;
+      end
+    end else if (alloc_need && (block_way || (!invalid_certain && !way_certain))) begin
+      f2_status = `BZ_SFST_WAIT_WAY;
+    end else if (alloc_need && !invalid_certain && (!rcl_certain || block_rcl)) begin
+      f2_status = `BZ_SFST_WAIT_RCL_ANY;
+    end else begin
+      f2_status = `BZ_SFST_OK;
+    end
+  end
+
+  assign ok2       = f2_valid_reg && (f2_status == `BZ_SFST_OK);
+
+  assign f2_valid  = f2_valid_reg;
+  assign f2_hid    = f2_hid_reg;
+  assign f2_state  = old_state;
+  assign f2_owner  = old_shr[`BZ_SHR_PTR0];
+  assign f2_ptr1   = old_shr[`BZ_SHR_PTR1];
+  assign f2_ptr1_v = old_shr[`BZ_SHR_PTR1_V];
+  assign f2_vec    = old_shr[`BZ_SHR_VEC];
+  assign f2_set    = set2;
+  assign f2_way    = hit_way;
+  assign f2_alloc  = ok2 && keep;
+
+  // F2: error log, once per error (younger reads of the same row are repeats)
+  wire                   ecc_repeat;
+  reg     [   WAY_W-1:0] err_way_idx;
+  integer                err_index;
+  reg                    ecc_valid_reg;
+  reg                    ecc_double_reg;
+  reg     [SET_BITS-1:0] ecc_set_reg;
+  reg     [   WAY_W-1:0] ecc_way_reg;
+
+  assign ecc_repeat = (f3_valid_reg && f3_fix_reg && (f3_set_reg == set2))
+                    || (f4_wr_reg && f4_fix_reg && (f4_set_reg == set2));
+
+  always @* begin
+    err_way_idx = {WAY_W{1'b0}};
+    for (err_index = WAYS - 1; err_index >= 0; err_index = err_index - 1) begin
+      if (double_way[err_index] || (err_way[err_index] && !(|double_way))) begin
+        err_way_idx = err_index[WAY_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_valid_reg <= 1'b0;
+    end else begin
+      ecc_valid_reg <= f2_valid_reg && any_err && !ecc_repeat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_valid_reg && any_err) begin
+      ecc_double_reg <= |(double_way & err_way);
+      ecc_set_reg    <= set2;
+      ecc_way_reg    <= err_way_idx;
+    end
+  end
+
+  assign ecc_valid  = ecc_valid_reg;
+  assign ecc_double = ecc_double_reg;
+  assign ecc_set    = ecc_set_reg;
+  assign ecc_way    = ecc_way_reg;
+
+  // F3 registers
+  reg             f3_write_reg;
+  reg             f3_hit_reg;
+  reg             f3_touch_reg;
+  reg [ WAYS-1:0] f3_busy_reg;
+  reg [HID_W-1:0] f3_hid_reg;
+  reg [TAG_W-1:0] f3_tag_reg;
+  reg [ECC_W-1:0] f3_tag_check_reg;
+  reg [ ST_W-1:0] f3_new_state_reg;
+  reg [SHR_W-1:0] f3_new_shr_reg;
+  reg [ROW_W-1:0] f3_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f3_valid_reg <= 1'b0;
+      f3_fix_reg   <= 1'b0;
+      f3_write_reg <= 1'b0;
+      f3_alloc_reg <= 1'b0;
+      f3_held_reg  <= 1'b0;
+      f3_touch_reg <= 1'b0;
+    end else begin
+      f3_valid_reg <= f2_valid_reg;
+      f3_fix_reg   <= f2_valid_reg && any_err;
+      f3_write_reg <= ok2 && write;
+      f3_alloc_reg <= ok2 && alloc_need;
+      f3_held_reg  <= ok2 && hit_any && keep;
+      f3_touch_reg <= ok2 && touch;
+    end
+  end
+
+  // the newest row of the set goes on with the access
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      f3_hid_reg       <= f2_hid_reg;
+      f3_set_reg       <= set2;
+      f3_tag_reg       <= f2_sla_reg[SLA_W-1:SET_BITS];
+      f3_tag_check_reg <= f2_tag_check_reg;
+      f3_hit_reg       <= hit_any;
+      f3_hit_way_reg   <= hit_way;
+      f3_new_state_reg <= new_state;
+      f3_new_shr_reg   <= new_shr;
+      f3_busy_reg      <= busy2;
+      if (f4_wr_reg && (f4_set_reg == set2)) begin
+        f3_row_reg <= f4_row_reg;
+      end else if (any_err) begin
+        f3_row_reg <= fixed_row;
+      end else begin
+        f3_row_reg <= f2_row_reg;
+      end
+    end
+  end
+
+  // hold table
+  wire [             WAY_W-1:0] way3;
+  wire                          way3_found;
+  wire [         `BZ_TRK_N-1:0] held_valid;
+  wire [`BZ_TRK_N*SET_BITS-1:0] held_set;
+  wire [   `BZ_TRK_N*WAY_W-1:0] held_way;
+
+  bz_sf_hold u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hit_valid  (ok2 && hit_any),
+      .hit_keep   (keep),
+      .hit_hid    (f2_hid_reg),
+      .hit_set    (set2),
+      .hit_way    (hit_way),
+      .alloc_valid(f3_valid_reg && f3_alloc_reg && way3_found),
+      .alloc_hid  (f3_hid_reg),
+      .alloc_set  (f3_set_reg),
+      .alloc_way  (way3),
+      .rel_valid  (rel_valid),
+      .rel_hid    (rel_hid),
+      .query_set  (f1_set),
+      .query_busy (f1_busy),
+      .held_valid (held_valid),
+      .held_set   (held_set),
+      .held_way   (held_way)
+  );
+
+  // F3: victim, new entry, pseudo-LRU update, encode
+  wire [ROW_W-1:0] row3;
+  wire [ WAYS-1:0] younger_hit;
+  wire [ WAYS-1:0] busy3;
+  wire [ROW_W-1:0] new_row;
+  wire             victim_valid;
+  wire [TAG_W-1:0] victim_tag;
+  wire [ ST_W-1:0] victim_state;
+  wire [SHR_W-1:0] victim_shr;
+  reg              inj_armed_reg;
+  reg  [ECC_W-1:0] inj_mask_reg;
+  wire             inj_apply;
+
+  assign row3        = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
+  assign younger_hit = (f2_valid_reg && (set2 == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
+  assign busy3       = f3_busy_reg | ((f4_set_reg == f3_set_reg) ? f4_hold_bit : {WAYS{1'b0}});
+  assign inj_apply   = inj_armed_reg && f3_valid_reg && f3_touch_reg;
+
+  bz_sf_update u_update (
+      .row_in      (row3),
+      .fix         (f3_fix_reg),
+      .hit         (f3_hit_reg),
+      .hit_way     (f3_hit_way_reg),
+      .alloc       (f3_alloc_reg),
+      .touch       (f3_touch_reg),
+      .tag         (f3_tag_reg),
+      .tag_check   (f3_tag_check_reg),
+      .new_state   (f3_new_state_reg),
+      .new_shr     (f3_new_shr_reg),
+      .inj_mask    (inj_apply ? inj_mask_reg : {ECC_W{1'b0}}),
+      .busy        (busy3 | younger_hit),
+      .row_out     (new_row),
+      .way         (way3),
+      .way_found   (way3_found),
+      .victim_valid(victim_valid),
+      .victim_tag  (victim_tag),
+      .victim_state(victim_state),
+      .victim_shr  (victim_shr)
+  );
+
+  // check-bit injection for the next entry hit or allocated
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_armed_reg <= 1'b0;
+    end else if (inj_valid) begin
+      inj_armed_reg <= 1'b1;
+    end else if (inj_apply) begin
+      inj_armed_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inj_valid) begin
+      inj_mask_reg <= inj_mask;
+    end
+  end
+
+  // F3: free recall entry for a valid victim
+  wire    [   RCL_N-1:0] rcl_open;
+  reg     [RCL_BITS-1:0] rcl_pick;
+  integer                pick_index;
+
+  assign rcl_open = rcl_free & ~({{(RCL_N - 1) {1'b0}}, f4_vic_valid_reg} << f4_vic_idx_reg);
+
+  always @* begin
+    rcl_pick = {RCL_BITS{1'b0}};
+    for (pick_index = RCL_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (rcl_open[pick_index]) begin
+        rcl_pick = pick_index[RCL_BITS-1:0];
+      end
+    end
+  end
+
+  // F4 registers
+  reg [ ST_W-1:0] f4_vic_state_reg;
+  reg [SHR_W-1:0] f4_vic_shr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f4_wr_reg        <= 1'b0;
+      f4_fix_reg       <= 1'b0;
+      f4_vic_valid_reg <= 1'b0;
+      f4_alloc_reg     <= 1'b0;
+      f5_vic_valid_reg <= 1'b0;
+    end else begin
+      f4_wr_reg        <= f3_valid_reg && (f3_fix_reg || f3_write_reg);
+      f4_fix_reg       <= f3_valid_reg && f3_fix_reg;
+      f4_vic_valid_reg <= f3_valid_reg && f3_alloc_reg && victim_valid;
+      f4_alloc_reg     <= f3_valid_reg && f3_alloc_reg;
+      f5_vic_valid_reg <= f4_vic_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f3_valid_reg) begin
+      f4_set_reg       <= f3_set_reg;
+      f4_row_reg       <= new_row;
+      f4_way_reg       <= way3;
+      f4_vic_idx_reg   <= rcl_pick;
+      f4_vic_sla_reg   <= {victim_tag, f3_set_reg};
+      f4_vic_state_reg <= victim_state;
+      f4_vic_shr_reg   <= victim_shr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f4_vic_valid_reg) begin
+      f5_vic_idx_reg <= f4_vic_idx_reg;
+      f5_vic_sla_reg <= f4_vic_sla_reg;
+    end
+  end
+
+  // F4: write and victim hand-off
+  assign vic_valid = f4_vic_valid_reg;
+  assign vic_idx   = f4_vic_idx_reg;
+  assign vic_sla   = f4_vic_sla_reg;
+  assign vic_state = f4_vic_state_reg;
+  assign vic_shr   = f4_vic_shr_reg;
+
+  assign idle_slot = init_done_reg && !lk_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // hold table contents are read by the bound checker only
+  wire unused_held = |{held_valid, held_set, held_way};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

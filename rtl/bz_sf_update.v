@@ -1,0 +1,126 @@
+`include "bz_defs.vh"
+
+module bz_sf_update (
+    input  wire [  `BZ_ROW_W-1:0] row_in,
+    input  wire                   fix,
+    input  wire                   hit,
+    input  wire [  `BZ_WAY_W-1:0] hit_way,
+    input  wire                   alloc,
+    input  wire                   touch,
+    input  wire [  `BZ_TAG_W-1:0] tag,
+    input  wire [  `BZ_ECC_W-1:0] tag_check,
+    input  wire [   `BZ_ST_W-1:0] new_state,
+    input  wire [  `BZ_SHR_W-1:0] new_shr,
+    input  wire [  `BZ_ECC_W-1:0] inj_mask,
+    input  wire [`BZ_SF_WAYS-1:0] busy,
+    output wire [  `BZ_ROW_W-1:0] row_out,
+    output wire [  `BZ_WAY_W-1:0] way,
+    output wire                   way_found,
+    output wire                   victim_valid,
+    output wire [  `BZ_TAG_W-1:0] victim_tag,
+    output wire [   `BZ_ST_W-1:0] victim_state,
+    output wire [  `BZ_SHR_W-1:0] victim_shr
+);
+
+  localparam WAYS = `BZ_SF_WAYS;
+  localparam WAY_W = `BZ_WAY_W;
+  localparam PLRU_W = `BZ_PLRU_W;
+  localparam ENT_W = `BZ_ENT_W;
+  localparam DATA_W = `BZ_ENT_DATA_W;
+  localparam TAG_W = `BZ_TAG_W;
+  localparam ST_W = `BZ_ST_W;
+  localparam SHR_W = `BZ_SHR_W;
+  localparam ECC_W = `BZ_ECC_W;
+  localparam ST_LSB = SHR_W;
+  localparam TAG_LSB = SHR_W + ST_W;
+  localparam ROW_BITS = WAYS * ENT_W;
+  localparam PLRU_LSB = WAYS * ENT_W;
+
+  function [PLRU_W-1:0] plru_touch;
+    input [PLRU_W-1:0] bits;
+    input [WAY_W-1:0] touched;
+    integer node;
+    integer level;
+    reg right;
+    begin
+      plru_touch = bits;
+      node = 0;
+      for (level = 0; level < WAY_W; level = level + 1) begin
+        right = touched[WAY_W-1-level];
+        plru_touch[node] = !right;
+        node = 2 * node + 1 + (right ? 1 : 0);
+      end
+    end
+  endfunction
+
+  // way classes of the newest row
+  wire [  WAYS-1:0] valid;
+  wire [  WAYS-1:0] single;
+  wire [PLRU_W-1:0] tree;
+
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_class
+      wire [ST_W-1:0] state;
+      wire            ptr1_v;
+
+      assign state     = row_in[w*ENT_W+ST_LSB+:ST_W];
+      assign ptr1_v    = row_in[w*ENT_W+`BZ_SHR_PTR1_V];
+      assign valid[w]  = (state != `BZ_ST_INV);
+      assign single[w] = (state == `BZ_ST_UNIQUE) || ((state == `BZ_ST_PTR) && !ptr1_v);
+    end
+  endgenerate
+
+  assign tree = row_in[PLRU_LSB+:PLRU_W];
+
+  // victim among the eligible ways
+  wire [WAY_W-1:0] victim_way;
+
+  bz_sf_victim u_victim (
+      .valid   (valid),
+      .single  (single),
+      .eligible(~busy),
+      .tree    (tree),
+      .found   (way_found),
+      .way     (victim_way)
+  );
+
+  assign way = hit ? hit_way : victim_way;
+
+  wire [DATA_W-1:0] victim_entry;
+
+  assign victim_entry = row_in[victim_way*ENT_W+:DATA_W];
+  assign victim_valid = alloc && !hit && valid[victim_way];
+  assign victim_tag   = victim_entry[TAG_LSB+:TAG_W];
+  assign victim_state = victim_entry[ST_LSB+:ST_W];
+  assign victim_shr   = victim_entry[SHR_W-1:0];
+
+  // new entry, with the tag's share of the check bits computed before F0
+  wire [ECC_W-1:0] rest_check;
+  wire [ENT_W-1:0] new_entry;
+
+  bz_sf_ecc_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data ({{TAG_W{1'b0}}, new_state, new_shr}),
+      .check(rest_check)
+  );
+
+  assign new_entry = {tag_check ^ rest_check ^ inj_mask, tag, new_state, new_shr};
+
+  // new row
+  wire write_entry;
+  wire [ROW_BITS-1:0] row_entries;
+
+  assign write_entry = !fix && (hit || alloc);
+
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_row
+      assign row_entries[w*ENT_W+:ENT_W] = (write_entry && (way == w)) ? new_entry
+                                                                         : row_in[w*ENT_W+:ENT_W];
+    end
+  endgenerate
+
+  assign row_out = {(!fix && touch) ? plru_touch(tree, way) : tree, row_entries};
+
+endmodule
