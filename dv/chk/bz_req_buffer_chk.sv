@@ -1,0 +1,361 @@
+`include "bz_defs.vh"
+
+module bz_req_buffer_chk (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           init_done,
+    input logic                           in_valid,
+    input logic                           in_ready,
+    input logic [          `BZ_REQ_W-1:0] in_flit,
+    input logic                           io_valid,
+    input logic                           io_ready,
+    input logic                           drn_valid,
+    input logic                           drn_ready,
+    input logic [          `BZ_RCL_N-1:0] rcl_valid,
+    input logic [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
+    input logic                           rcl_done_valid,
+    input logic [       `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic                           dsp_valid,
+    input logic                           dsp_ready,
+    input logic [           `BZ_RB_W-1:0] dsp_idx,
+    input logic [          `BZ_SLA_W-1:0] dsp_sla,
+    input logic [           `BZ_PL_W-1:0] dsp_payload,
+    input logic                           free_valid,
+    input logic [           `BZ_RB_W-1:0] free_idx,
+    input logic                           free_credit,
+    input logic                           crd_ret_valid,
+    input logic [        `BZ_AGENT_W-1:0] crd_ret_agent,
+    input logic [                    2:0] crd_ret_count,
+    input logic                           crd_valid,
+    input logic                           crd_ready,
+    input logic [          `BZ_RSP_W-1:0] crd_flit,
+    input logic                           acc_valid,
+    input logic [           `BZ_RB_W-1:0] acc_idx,
+    input logic [          `BZ_SLA_W-1:0] acc_sla,
+    input logic [           `BZ_PL_W-1:0] acc_payload,
+    input logic                           queue_full,
+    input logic [           `BZ_RB_N-1:0] live,
+    input logic                           acc_chained,
+    input logic                           acc_blocked,
+    input logic                           crd_load,
+    input logic [        `BZ_AGENT_W-1:0] crd_winner,
+    input logic                           crd_win_grant
+);
+
+  localparam int N = `BZ_RB_N;
+  localparam int A = `BZ_AGENTS;
+
+  // shadow of the entries
+  logic [N-1:0] s_live;
+  logic [N-1:0] s_disp;
+  logic [N-1:0] s_blk;
+  logic [`BZ_RCL_BITS-1:0] s_blk_idx[N];
+  logic [`BZ_SLA_W-1:0] s_line[N];
+  logic [`BZ_PL_W-1:0] s_pl[N];
+  logic [N-1:0] s_older[N];
+  logic [N-1:0] s_ready;
+  logic [N-1:0] s_ready_q;
+  int unsigned s_wait[N];
+  int unsigned s_done[N];
+
+  // shadow of the credits
+  logic [A-1:0] s_res;
+  logic [A-1:0] s_more;
+  logic [A-1:0] s_rcred;
+  int s_granted[A];
+  int s_in_use[A];
+  int s_pool;
+  logic [N-1:0] s_owner_agent;
+  logic [`BZ_AGENT_W-1:0] s_owner[N];
+
+  logic dsp_fire;
+  logic crd_fire;
+  logic req_fire;
+  logic drn_fire;
+  logic req_shared;
+  logic [`BZ_AGENT_W-1:0] req_src;
+  logic [`BZ_AGENT_W-1:0] crd_node;
+  logic [N-1:0] older_line;
+  logic [N-1:0] acc_older;
+  logic acc_rcl_hit;
+  logic [`BZ_RCL_BITS-1:0] acc_rcl_idx;
+
+  assign dsp_fire   = dsp_valid && dsp_ready;
+  assign crd_fire   = crd_valid && crd_ready;
+  assign req_fire   = in_valid && in_ready;
+  assign drn_fire   = drn_valid && drn_ready;
+  assign req_shared = in_flit[`BZ_REQ_SHARED];
+  assign req_src    = in_flit[`BZ_REQ_SRC];
+  assign crd_node   = crd_flit[`BZ_RSP_NODE];
+
+  // older live entries of the dispatched line
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      older_line[i] = s_live[i] && s_older[i][dsp_idx] && (s_line[i] == s_line[dsp_idx]);
+    end
+  end
+
+  // entries that stay live and share the accepted line
+  always_comb begin
+    acc_rcl_hit = 1'b0;
+    acc_rcl_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      acc_older[i] = s_live[i] && !(free_valid && free_idx == i) && (s_line[i] == acc_sla);
+    end
+    for (int r = 0; r < `BZ_RCL_N; r++) begin
+      if (rcl_valid[r] && !(rcl_done_valid && rcl_done_idx == r) &&
+          rcl_sla[r*`BZ_SLA_W+:`BZ_SLA_W] == acc_sla) begin
+        acc_rcl_hit = 1'b1;
+        acc_rcl_idx = r[`BZ_RCL_BITS-1:0];
+      end
+    end
+  end
+
+  // dispatch-ready: no older live entry of the line and no recall holding it
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      logic blocked_by_older;
+      blocked_by_older = 1'b0;
+      for (int i = 0; i < N; i++) begin
+        if (s_live[i] && s_older[i][j] && s_line[i] == s_line[j]) blocked_by_older = 1'b1;
+      end
+      s_ready[j] = s_live[j] && !s_disp[j] && !s_blk[j] && !blocked_by_older;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_live <= '0;
+      s_disp <= '0;
+      s_blk <= '0;
+      s_ready_q <= '0;
+      for (int j = 0; j < N; j++) begin
+        s_wait[j] <= 0;
+        s_done[j] <= 0;
+      end
+    end else begin
+      s_ready_q <= s_ready;
+      for (int j = 0; j < N; j++) begin
+        if (!s_ready[j]) s_wait[j] <= 0;
+        else if (dsp_fire && dsp_idx != j) s_wait[j] <= s_wait[j] + 1;
+        if (free_valid && free_idx != j && s_live[j] && !s_disp[j] && s_line[free_idx] == s_line[j])
+          s_done[j] <= s_done[j] + 1;
+      end
+      if (free_valid) begin
+        s_live[free_idx] <= 1'b0;
+        s_disp[free_idx] <= 1'b0;
+      end
+      if (dsp_fire) s_disp[dsp_idx] <= 1'b1;
+      if (rcl_done_valid) begin
+        for (int j = 0; j < N; j++) begin
+          if (s_blk[j] && s_blk_idx[j] == rcl_done_idx) s_blk[j] <= 1'b0;
+        end
+      end
+      if (acc_valid) begin
+        s_live[acc_idx] <= 1'b1;
+        s_disp[acc_idx] <= 1'b0;
+        s_line[acc_idx] <= acc_sla;
+        s_pl[acc_idx] <= acc_payload;
+        s_blk[acc_idx] <= !(|acc_older) && acc_rcl_hit;
+        s_blk_idx[acc_idx] <= acc_rcl_idx;
+        s_wait[acc_idx] <= 0;
+        s_done[acc_idx] <= 0;
+        for (int i = 0; i < N; i++)
+        s_older[i][acc_idx] <= s_live[i] && !(free_valid && free_idx == i);
+        s_older[acc_idx] <= '0;
+      end
+    end
+  end
+
+  // credit shadow
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_res   <= '1;
+      s_more  <= '0;
+      s_rcred <= '0;
+      s_pool  <= `BZ_RB_SH_N;
+      for (int a = 0; a < A; a++) begin
+        s_granted[a] <= 0;
+        s_in_use[a]  <= 0;
+      end
+    end else begin
+      automatic int pool = s_pool;
+      automatic int granted[A] = s_granted;
+      automatic int in_use[A] = s_in_use;
+      if (crd_load && crd_win_grant) begin
+        pool--;
+        granted[crd_winner]++;
+      end
+      if (drn_fire) pool--;
+      if (crd_ret_valid) begin
+        pool += int'(crd_ret_count);
+        granted[crd_ret_agent] -= int'(crd_ret_count);
+      end
+      if (req_fire) begin
+        s_more[req_src] <= in_flit[`BZ_REQ_MORE];
+        if (req_shared) begin
+          granted[req_src]--;
+          in_use[req_src]++;
+        end else begin
+          s_res[req_src] <= 1'b0;
+        end
+      end
+      if (free_valid && free_idx >= `BZ_RB_SH_BASE) begin
+        pool++;
+        if (s_owner_agent[free_idx]) in_use[s_owner[free_idx]]--;
+      end
+      if (free_valid && free_idx < A) begin
+        if (free_credit) s_rcred[free_idx] <= 1'b1;
+        else s_res[free_idx] <= 1'b1;
+      end
+      if (crd_fire && crd_flit[`BZ_RSP_RCRED]) begin
+        s_rcred[crd_node] <= 1'b0;
+        s_res[crd_node]   <= 1'b1;
+      end
+      s_pool <= pool;
+      s_granted <= granted;
+      s_in_use <= in_use;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_valid) begin
+      s_owner_agent[acc_idx] <= req_fire && req_shared;
+      s_owner[acc_idx] <= req_src;
+    end
+  end
+
+  // per-line order: a request is dispatched only after every older request of its line completed
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_fire |-> !(|older_line));
+
+  // one tracker per line at a time
+  a_dispatch_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_valid |-> s_live[dsp_idx] && !s_disp[dsp_idx] && !s_blk[dsp_idx] &&
+      dsp_sla == s_line[dsp_idx] && dsp_payload == s_pl[dsp_idx]);
+
+  // bounded dispatch: a request waits for at most N-1 completions of its line, then at most
+  // N-1 other dispatches, and a request free to go is presented within two cycles
+  generate
+    for (genvar j = 0; j < N; j++) begin : g_bound
+      a_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) s_wait[j] < N);
+      a_done_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) s_done[j] < N);
+      a_ready_dispatches :
+      assert property (@(posedge clk) disable iff (!rst_n) s_ready_q[j] && s_ready[j] |-> dsp_valid);
+    end
+  endgenerate
+
+  // line compare at acceptance
+  a_live_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) live == s_live);
+  a_chained :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc_chained == (|acc_older));
+  a_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid |-> acc_blocked == (!(|acc_older) && acc_rcl_hit));
+
+  a_free_dispatched :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> s_live[free_idx] && s_disp[free_idx]);
+  a_accept_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !s_live[acc_idx]);
+  a_accept_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {req_fire, io_valid && io_ready, drn_fire}
+  ));
+  a_free_not_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid && free_valid |-> acc_idx != free_idx);
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_full);
+  a_in_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> in_ready);
+  a_no_accept_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !acc_valid);
+
+  // handshakes
+  a_dsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_valid && !dsp_ready |=> dsp_valid && $stable(
+      dsp_idx
+  ) && $stable(
+      dsp_sla
+  ) && $stable(
+      dsp_payload
+  ));
+  a_crd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_valid && !crd_ready |=> crd_valid && $stable(
+      crd_flit
+  ));
+  a_crd_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_valid |-> crd_flit[`BZ_RSP_OP] == `BZ_RSP_CREDIT &&
+      (crd_flit[`BZ_RSP_RCRED] || crd_flit[`BZ_RSP_GRANT]));
+
+  // credits
+  a_req_reserved_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire && !req_shared |-> s_res[req_src]);
+  a_req_shared_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire && req_shared |-> s_granted[req_src] > 0);
+  a_return_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_ret_valid |-> crd_ret_count != 0 && s_granted[crd_ret_agent] >= int'(crd_ret_count));
+  a_grant_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_load && crd_win_grant |-> s_more[crd_winner] && s_pool > int'(drn_fire) &&
+      s_granted[crd_winner] + s_in_use[crd_winner] < `BZ_SH_MAX_PER_AGENT);
+  a_rcred_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_fire && crd_flit[`BZ_RSP_RCRED] |-> s_rcred[crd_node] && !s_res[crd_node]);
+  a_free_credit_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid && free_credit |-> free_idx < A);
+  a_pool_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pool >= 0 && s_pool <= `BZ_RB_SH_N);
+  a_drain_room :
+  assert property (@(posedge clk) disable iff (!rst_n) drn_fire |-> s_pool > 0);
+
+endmodule
+
+bind bz_req_buffer bz_req_buffer_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_flit       (in_flit),
+    .io_valid      (io_valid),
+    .io_ready      (io_ready),
+    .drn_valid     (drn_valid),
+    .drn_ready     (drn_ready),
+    .rcl_valid     (rcl_valid),
+    .rcl_sla       (rcl_sla),
+    .rcl_done_valid(rcl_done_valid),
+    .rcl_done_idx  (rcl_done_idx),
+    .dsp_valid     (dsp_valid),
+    .dsp_ready     (dsp_ready),
+    .dsp_idx       (dsp_idx),
+    .dsp_sla       (dsp_sla),
+    .dsp_payload   (dsp_payload),
+    .free_valid    (free_valid),
+    .free_idx      (free_idx),
+    .free_credit   (free_credit),
+    .crd_ret_valid (crd_ret_valid),
+    .crd_ret_agent (crd_ret_agent),
+    .crd_ret_count (crd_ret_count),
+    .crd_valid     (crd_valid),
+    .crd_ready     (crd_ready),
+    .crd_flit      (crd_flit),
+    .acc_valid     (acc_valid),
+    .acc_idx       (acc_idx),
+    .acc_sla       (acc_sla),
+    .acc_payload   (acc_payload),
+    .queue_full    (queue_full),
+    .live          (live),
+    .acc_chained   (acc_chained),
+    .acc_blocked   (acc_blocked),
+    .crd_load      (u_credit.load),
+    .crd_winner    (u_credit.winner),
+    .crd_win_grant (u_credit.win_grant)
+);

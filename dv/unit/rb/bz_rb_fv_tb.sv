@@ -1,0 +1,59 @@
+// drives the small-size proof wrapper with random traffic so that its properties and
+// strengthening invariants also run in simulation
+module bz_rb_fv_tb;
+
+  logic clk = 1'b0;
+  logic acc_req = 1'b0;
+  logic [1:0] acc_pick = '0;
+  logic acc_line = 1'b0;
+  logic [1:0] rcl_start = '0;
+  logic [1:0] rcl_start_line = '0;
+  logic rcl_done_req = 1'b0;
+  logic rcl_done_pick = 1'b0;
+  logic free_req = 1'b0;
+  logic [1:0] free_pick = '0;
+  logic dsp_ready = 1'b0;
+  int cycles;
+  int dispatched;
+
+  always #5 clk = ~clk;
+
+  bz_rb_order_fv u_fv (
+      .clk           (clk),
+      .acc_req       (acc_req),
+      .acc_pick      (acc_pick),
+      .acc_line      (acc_line),
+      .rcl_start     (rcl_start),
+      .rcl_start_line(rcl_start_line),
+      .rcl_done_req  (rcl_done_req),
+      .rcl_done_pick (rcl_done_pick),
+      .free_req      (free_req),
+      .free_pick     (free_pick),
+      .dsp_ready     (dsp_ready)
+  );
+
+  initial begin
+    cycles = 0;
+    dispatched = 0;
+    repeat (500000) begin
+      @(negedge clk);
+      acc_req <= 1'($urandom_range(0, 1));
+      acc_pick <= 2'($urandom);
+      acc_line <= 1'($urandom);
+      rcl_start <= ($urandom_range(0, 9) == 0) ? 2'($urandom) : 2'b00;
+      rcl_start_line <= 2'($urandom);
+      rcl_done_req <= ($urandom_range(0, 5) == 0);
+      rcl_done_pick <= 1'($urandom);
+      free_req <= ($urandom_range(0, 2) == 0);
+      free_pick <= 2'($urandom);
+      dsp_ready <= ($urandom_range(0, 2) != 0);
+      cycles++;
+      if (u_fv.dsp_valid && u_fv.dsp_ready) dispatched++;
+    end
+    $display("  order_wrapper: %0d cycles, %0d dispatched", cycles, dispatched);
+    if (dispatched > cycles / 50) $display("PASS order_wrapper");
+    else $display("FAIL order_wrapper (too little traffic)");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,869 @@
+`include "bz_defs.vh"
+
+module bz_rb_tb;
+
+  localparam int A = `BZ_AGENTS;
+  localparam int N = `BZ_RB_N;
+  localparam int TRK_MAX = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic init_done = 1'b0;
+  logic in_valid = 1'b0;
+  logic in_ready;
+  logic [`BZ_REQ_W-1:0] in_flit = '0;
+  logic [`BZ_ERR_W-1:0] in_err = '0;
+  logic io_valid = 1'b0;
+  logic io_ready;
+  logic [`BZ_SLA_W-1:0] io_sla = '0;
+  logic [`BZ_PL_W-1:0] io_payload = '0;
+  logic drn_valid = 1'b0;
+  logic drn_ready;
+  logic [`BZ_SLA_W-1:0] drn_sla = '0;
+  logic [`BZ_PL_W-1:0] drn_payload = '0;
+  logic [`BZ_RCL_N-1:0] rcl_valid = '0;
+  logic [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla = '0;
+  logic rcl_done_valid = 1'b0;
+  logic [`BZ_RCL_BITS-1:0] rcl_done_idx = '0;
+  logic dsp_valid;
+  logic dsp_ready = 1'b0;
+  logic [`BZ_RB_W-1:0] dsp_idx;
+  logic [`BZ_SLA_W-1:0] dsp_sla;
+  logic [`BZ_PL_W-1:0] dsp_payload;
+  logic free_valid = 1'b0;
+  logic [`BZ_RB_W-1:0] free_idx = '0;
+  logic free_credit = 1'b0;
+  logic crd_ret_valid = 1'b0;
+  logic [`BZ_AGENT_W-1:0] crd_ret_agent = '0;
+  logic [2:0] crd_ret_count = '0;
+  logic crd_valid;
+  logic crd_ready = 1'b0;
+  logic [`BZ_RSP_W-1:0] crd_flit;
+  logic [`BZ_RB_N*`BZ_SLA_W-1:0] line_flat;
+
+  always #5 clk = ~clk;
+
+  bz_req_buffer u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .in_valid      (in_valid),
+      .in_ready      (in_ready),
+      .in_flit       (in_flit),
+      .in_err        (in_err),
+      .io_valid      (io_valid),
+      .io_ready      (io_ready),
+      .io_sla        (io_sla),
+      .io_payload    (io_payload),
+      .drn_valid     (drn_valid),
+      .drn_ready     (drn_ready),
+      .drn_sla       (drn_sla),
+      .drn_payload   (drn_payload),
+      .rcl_valid     (rcl_valid),
+      .rcl_sla       (rcl_sla),
+      .rcl_done_valid(rcl_done_valid),
+      .rcl_done_idx  (rcl_done_idx),
+      .dsp_valid     (dsp_valid),
+      .dsp_ready     (dsp_ready),
+      .dsp_idx       (dsp_idx),
+      .dsp_sla       (dsp_sla),
+      .dsp_payload   (dsp_payload),
+      .free_valid    (free_valid),
+      .free_idx      (free_idx),
+      .free_credit   (free_credit),
+      .crd_ret_valid (crd_ret_valid),
+      .crd_ret_agent (crd_ret_agent),
+      .crd_ret_count (crd_ret_count),
+      .crd_valid     (crd_valid),
+      .crd_ready     (crd_ready),
+      .crd_flit      (crd_flit),
+      .line_flat     (line_flat)
+  );
+
+  // stimulus items and reference model records
+  typedef struct {
+    logic [`BZ_SLA_W-1:0] sla;
+    logic [`BZ_OP_W-1:0]  op;
+    logic [5:0]           off;
+    logic [`BZ_ERR_W-1:0] err;
+    int                   more;
+  } item_t;
+
+  typedef struct {
+    longint               seq;
+    logic [`BZ_SLA_W-1:0] sla;
+    logic [`BZ_PL_W-1:0]  pl;
+    int                   kind;
+    int                   agent;
+    bit                   shared;
+    bit                   blocked;
+    int                   blk;
+    bit                   disp;
+    int                   idx;
+    int                   ready_cnt;
+    longint               t_acc;
+  } rec_t;
+
+  // knobs
+  int n_trk;
+  int lat_min;
+  int lat_max;
+  int dsp_stall;
+  int crd_stall;
+  int send_pct;
+  int fc_pct;
+  bit io_on;
+  bit drn_on;
+  bit rcl_rand;
+  bit hold_return;
+  bit stim_on;
+  bit init_go;
+  int rcl_on_send;
+  int n_lines;
+  logic [`BZ_SLA_W-1:0] line_base;
+
+  // agent state
+  bit res[A];
+  int granted[A];
+  int in_use[A];
+  item_t pend[A][$];
+  int txn_ctr[A];
+  int grants_rx[A];
+  int rcred_rx[A];
+  int rcred_owed[A];
+  int send_ptr;
+
+  // recall state driven by tests
+  bit rcl_v[`BZ_RCL_N];
+  logic [`BZ_SLA_W-1:0] rcl_line[`BZ_RCL_N];
+  int rcl_done_req;
+  int rcl_left[`BZ_RCL_N];
+
+  // trackers
+  bit trk_busy[TRK_MAX];
+  int trk_idx[TRK_MAX];
+  int trk_left[TRK_MAX];
+
+  // model
+  rec_t recs[$];
+  longint seq_ctr;
+  longint cyc;
+  int errors;
+  int n_acc;
+  int n_disp;
+  int n_free;
+  int n_chained;
+  int n_blocked;
+  int n_grants;
+  int n_rcred;
+  int n_io;
+  int n_drn;
+  int io_tag;
+  int drn_tag;
+  int drn_out;
+  int order_log[$];
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("  error at cycle %0d: %s", cyc, msg);
+  endfunction
+
+  function automatic void reset_model();
+    for (int a = 0; a < A; a++) begin
+      res[a] = 1'b1;
+      granted[a] = 0;
+      in_use[a] = 0;
+      pend[a].delete();
+      txn_ctr[a] = 0;
+      rcred_owed[a] = 0;
+    end
+    for (int t = 0; t < TRK_MAX; t++) trk_busy[t] = 1'b0;
+    for (int r = 0; r < `BZ_RCL_N; r++) begin
+      rcl_v[r] = 1'b0;
+      rcl_left[r] = 0;
+    end
+    rcl_done_req = -1;
+    rcl_on_send  = -1;
+    recs.delete();
+    drn_out = 0;
+  endfunction
+
+  function automatic int older_live(int k);
+    for (int i = 0; i < recs.size(); i++) begin
+      if (i != k && recs[i].sla == recs[k].sla && recs[i].seq < recs[k].seq) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int find_rec_pl(logic [`BZ_PL_W-1:0] pl);
+    for (int i = 0; i < recs.size(); i++) begin
+      if (recs[i].pl == pl && !recs[i].disp) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_rec_idx(int idx);
+    for (int i = 0; i < recs.size(); i++) begin
+      if (recs[i].disp && recs[i].idx == idx) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pool_used();
+    int used = 0;
+    for (int i = 0; i < recs.size(); i++)
+    if (recs[i].kind != `BZ_KIND_IO && (recs[i].shared || recs[i].kind == `BZ_KIND_DRAIN)) used++;
+    for (int a = 0; a < A; a++) used += granted[a];
+    return used;
+  endfunction
+
+  // arrival of an accepted request
+  function automatic void arrive(logic [`BZ_SLA_W-1:0] sla, logic [`BZ_PL_W-1:0] pl, int kind,
+                                 int agent, bit shared);
+    rec_t r;
+    bit   chained = 1'b0;
+    r.seq = seq_ctr++;
+    r.sla = sla;
+    r.pl = pl;
+    r.kind = kind;
+    r.agent = agent;
+    r.shared = shared;
+    r.disp = 1'b0;
+    r.idx = -1;
+    r.ready_cnt = 0;
+    r.t_acc = cyc;
+    r.blocked = 1'b0;
+    r.blk = -1;
+    foreach (recs[i]) if (recs[i].sla == sla) chained = 1'b1;
+    if (!chained) begin
+      for (int q = 0; q < `BZ_RCL_N; q++) begin
+        if (rcl_valid[q] && !(rcl_done_valid && rcl_done_idx == q) &&
+            rcl_sla[q*`BZ_SLA_W+:`BZ_SLA_W] == sla) begin
+          r.blocked = 1'b1;
+          r.blk = q;
+        end
+      end
+    end
+    recs.push_back(r);
+    n_acc++;
+    if (chained) n_chained++;
+    if (r.blocked) n_blocked++;
+    if (kind == `BZ_KIND_IO) n_io++;
+    if (kind == `BZ_KIND_DRAIN) n_drn++;
+  endfunction
+
+  function automatic logic [`BZ_SLA_W-1:0] pick_line();
+    return line_base + `BZ_SLA_W'($urandom_range(0, n_lines - 1));
+  endfunction
+
+  // reference model and drivers, one step per clock edge
+  always @(posedge clk) begin
+    cyc++;
+    if (!rst_n) begin
+      init_done <= 1'b0;
+      in_valid <= 1'b0;
+      io_valid <= 1'b0;
+      drn_valid <= 1'b0;
+      free_valid <= 1'b0;
+      crd_ret_valid <= 1'b0;
+      rcl_done_valid <= 1'b0;
+      rcl_valid <= '0;
+      dsp_ready <= 1'b0;
+      crd_ready <= 1'b0;
+    end else begin
+      int k;
+      init_done <= init_go;
+      // dispatch owed for two cycles
+      foreach (recs[i]) begin
+        if (recs[i].ready_cnt >= 2 && !dsp_valid)
+          fail($sformatf("request seq %0d ready but nothing dispatched", recs[i].seq));
+      end
+
+      // frees, then arrivals, then recall completions
+      if (free_valid) begin
+        k = find_rec_idx(int'(free_idx));
+        if (k < 0) fail($sformatf("free of unknown entry %0d", free_idx));
+        else begin
+          if (recs[k].kind == `BZ_KIND_AGENT) begin
+            if (recs[k].shared) in_use[recs[k].agent]--;
+            else if (free_credit) rcred_owed[recs[k].agent]++;
+            else res[recs[k].agent] = 1'b1;
+          end
+          if (recs[k].kind == `BZ_KIND_DRAIN) drn_out--;
+          recs.delete(k);
+          n_free++;
+        end
+      end
+      if (in_valid) begin
+        automatic logic [`BZ_PL_W-1:0] pl = '0;
+        automatic logic [`BZ_LA_W-1:0] la = in_flit[`BZ_REQ_LA];
+        if (!in_ready) fail("mesh request not accepted");
+        pl[`BZ_PL_OP] = in_flit[`BZ_REQ_OP];
+        pl[`BZ_PL_SRC] = in_flit[`BZ_REQ_SRC];
+        pl[`BZ_PL_TXN] = in_flit[`BZ_REQ_TXN];
+        pl[`BZ_PL_OFF] = in_flit[`BZ_REQ_OFF];
+        pl[`BZ_PL_SHARED] = in_flit[`BZ_REQ_SHARED];
+        pl[`BZ_PL_AOP] = in_flit[`BZ_REQ_AOP];
+        pl[`BZ_PL_ASIZE] = in_flit[`BZ_REQ_ASIZE];
+        pl[`BZ_PL_ERR] = in_err;
+        pl[`BZ_PL_KIND] = `BZ_KIND_AGENT;
+        arrive(la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W], pl, `BZ_KIND_AGENT, int'(in_flit[`BZ_REQ_SRC]),
+               in_flit[`BZ_REQ_SHARED]);
+      end
+      if (io_valid && io_ready) begin
+        arrive(io_sla, io_payload, `BZ_KIND_IO, -1, 1'b0);
+        io_valid <= 1'b0;
+      end
+      if (drn_valid && drn_ready) begin
+        arrive(drn_sla, drn_payload, `BZ_KIND_DRAIN, -1, 1'b0);
+        drn_valid <= 1'b0;
+      end
+      if (rcl_done_valid) begin
+        foreach (recs[i])
+        if (recs[i].blocked && recs[i].blk == int'(rcl_done_idx)) recs[i].blocked = 1'b0;
+      end
+
+      // dispatch check
+      if (dsp_valid && dsp_ready) begin
+        k = find_rec_pl(dsp_payload);
+        if (k < 0) fail($sformatf("dispatch of unknown payload %h idx %0d", dsp_payload, dsp_idx));
+        else begin
+          if (recs[k].sla != dsp_sla) fail("dispatch line mismatch");
+          if (recs[k].blocked) fail("dispatch of a request blocked on a recall");
+          if (older_live(k))
+            fail($sformatf("dispatch of seq %0d ahead of an older request of its line", recs[k].seq
+                 ));
+          if (find_rec_idx(int'(dsp_idx)) >= 0) fail("dispatch into an entry in use");
+          if (recs[k].kind == `BZ_KIND_AGENT && !recs[k].shared && int'(dsp_idx) != recs[k].agent)
+            fail("reserved request not in its agent entry");
+          if ((recs[k].shared || recs[k].kind == `BZ_KIND_DRAIN) &&
+              (dsp_idx < `BZ_RB_SH_BASE || dsp_idx >= `BZ_RB_SH_BASE + `BZ_RB_SH_N))
+            fail("shared request outside the pool");
+          if (recs[k].kind == `BZ_KIND_IO && (dsp_idx < `BZ_RB_IO_BASE || dsp_idx >= `BZ_RB_SH_BASE))
+            fail("i/o request outside the i/o entries");
+          recs[k].disp = 1'b1;
+          recs[k].idx  = int'(dsp_idx);
+          n_disp++;
+          order_log.push_back(int'(recs[k].seq));
+          begin
+            automatic bit placed = 1'b0;
+            for (int t = 0; t < TRK_MAX && !placed; t++) begin
+              if (!trk_busy[t]) begin
+                trk_busy[t] = 1'b1;
+                trk_idx[t] = int'(dsp_idx);
+                trk_left[t] = $urandom_range(lat_min, lat_max);
+                placed = 1'b1;
+              end
+            end
+            if (!placed) fail("dispatch with no tracker model left");
+          end
+        end
+      end
+
+      // credit flits
+      if (crd_valid && crd_ready) begin
+        automatic int a = int'(crd_flit[`BZ_RSP_NODE]);
+        if (crd_flit[`BZ_RSP_OP] != `BZ_RSP_CREDIT) fail("credit flit opcode");
+        if (crd_flit[`BZ_RSP_GRANT]) begin
+          if (granted[a] + in_use[a] >= `BZ_SH_MAX_PER_AGENT)
+            fail($sformatf("agent %0d granted past its limit", a));
+          granted[a]++;
+          grants_rx[a]++;
+          n_grants++;
+          if (pool_used() > `BZ_RB_SH_N) fail("pool over-granted");
+        end
+        if (crd_flit[`BZ_RSP_RCRED]) begin
+          if (rcred_owed[a] == 0 || res[a])
+            fail($sformatf("reserved credit to agent %0d not owed", a));
+          else begin
+            rcred_owed[a]--;
+            res[a] = 1'b1;
+            rcred_rx[a]++;
+            n_rcred++;
+          end
+        end
+      end
+
+      // ready counts for the dispatch-owed check
+      foreach (recs[i]) begin
+        if (!recs[i].disp && !recs[i].blocked && !older_live(i)) recs[i].ready_cnt++;
+        else recs[i].ready_cnt = 0;
+      end
+
+      // trackers
+      free_valid  <= 1'b0;
+      free_credit <= 1'b0;
+      begin
+        automatic bit freed = 1'b0;
+        for (int t = 0; t < TRK_MAX; t++) begin
+          if (trk_busy[t]) begin
+            if (trk_left[t] > 0) trk_left[t]--;
+            else if (!freed) begin
+              freed = 1'b1;
+              trk_busy[t] = 1'b0;
+              free_valid <= 1'b1;
+              free_idx <= `BZ_RB_W'(trk_idx[t]);
+              free_credit <= (trk_idx[t] < A) && ($urandom_range(0, 99) < fc_pct);
+            end
+          end
+        end
+      end
+      begin
+        automatic int idle = 0;
+        for (int t = 0; t < n_trk; t++) if (!trk_busy[t]) idle++;
+        dsp_ready <= (idle > 0) && ($urandom_range(0, 99) >= dsp_stall);
+      end
+      crd_ready <= ($urandom_range(0, 99) >= crd_stall);
+
+      // recalls
+      rcl_done_valid <= 1'b0;
+      if (rcl_done_req >= 0) begin
+        rcl_done_valid <= 1'b1;
+        rcl_done_idx   <= `BZ_RCL_BITS'(rcl_done_req);
+        rcl_v[rcl_done_req] = 1'b0;
+        rcl_done_req = -1;
+      end else if (rcl_rand) begin
+        automatic bit done = 1'b0;
+        for (int q = 0; q < `BZ_RCL_N; q++) begin
+          if (rcl_v[q]) begin
+            if (rcl_left[q] > 0) rcl_left[q]--;
+            else if (!done) begin
+              done = 1'b1;
+              rcl_done_valid <= 1'b1;
+              rcl_done_idx   <= `BZ_RCL_BITS'(q);
+              rcl_v[q] = 1'b0;
+            end
+          end else if (stim_on && $urandom_range(0, 99) < 3) begin
+            automatic logic [`BZ_SLA_W-1:0] l = pick_line();
+            automatic bit dup = 1'b0;
+            for (int p = 0; p < `BZ_RCL_N; p++) if (rcl_v[p] && rcl_line[p] == l) dup = 1'b1;
+            if (!dup) begin
+              rcl_v[q] = 1'b1;
+              rcl_line[q] = l;
+              rcl_left[q] = $urandom_range(1, 40);
+            end
+          end
+        end
+      end
+      for (int q = 0; q < `BZ_RCL_N; q++) begin
+        rcl_valid[q] <= rcl_v[q];
+        rcl_sla[q*`BZ_SLA_W+:`BZ_SLA_W] <= rcl_line[q];
+      end
+
+      // credit returns from idle agents
+      crd_ret_valid <= 1'b0;
+      if (!hold_return) begin
+        automatic bit sent = 1'b0;
+        for (int a = 0; a < A && !sent; a++) begin
+          if (pend[a].size() == 0 && granted[a] > 0) begin
+            sent = 1'b1;
+            crd_ret_valid <= 1'b1;
+            crd_ret_agent <= `BZ_AGENT_W'(a);
+            crd_ret_count <= 3'(granted[a]);
+            granted[a] = 0;
+          end
+        end
+      end
+
+      // agent requests, one per cycle
+      in_valid <= 1'b0;
+      if (init_go && $urandom_range(0, 99) < send_pct) begin
+        automatic bit sent = 1'b0;
+        for (int s = 0; s < A && !sent; s++) begin
+          automatic int a = (send_ptr + s) % A;
+          if (pend[a].size() > 0 && (res[a] || granted[a] > 0)) begin
+            automatic item_t it = pend[a].pop_front();
+            automatic logic [`BZ_REQ_W-1:0] f = '0;
+            automatic bit sh = !res[a];
+            sent = 1'b1;
+            send_ptr = (a + 1) % A;
+            if (sh) begin
+              granted[a]--;
+              in_use[a]++;
+            end else begin
+              res[a] = 1'b0;
+            end
+            f[`BZ_REQ_OP] = it.op;
+            f[`BZ_REQ_SRC] = `BZ_AGENT_W'(a);
+            f[`BZ_REQ_TXN] = `BZ_TXN_W'(txn_ctr[a]);
+            txn_ctr[a] = (txn_ctr[a] + 1) % 16;
+            f[`BZ_REQ_LA] = {it.sla, 4'h0};
+            f[`BZ_REQ_OFF] = it.off;
+            f[`BZ_REQ_SHARED] = sh;
+            f[`BZ_REQ_MORE] = (it.more >= 0) ? it.more[0] : (pend[a].size() > 0);
+            f[`BZ_REQ_AOP] = `BZ_AOP_W'($urandom_range(0, 6));
+            f[`BZ_REQ_ASIZE] = 1'($urandom_range(0, 1));
+            in_valid <= 1'b1;
+            in_flit  <= f;
+            in_err   <= it.err;
+            if (rcl_on_send >= 0) begin
+              rcl_done_valid <= 1'b1;
+              rcl_done_idx   <= `BZ_RCL_BITS'(rcl_on_send);
+              rcl_v[rcl_on_send] = 1'b0;
+              rcl_on_send = -1;
+            end
+          end
+        end
+      end
+
+      // i/o and drain requests
+      if (stim_on && io_on && !(io_valid && !io_ready) && !io_valid && $urandom_range(
+              0, 99
+          ) < 10) begin
+        automatic logic [`BZ_PL_W-1:0] p = '0;
+        p[`BZ_PL_OP] = `BZ_OP_IO_READ;
+        p[`BZ_PL_SRC] = `BZ_AGENT_W'(io_tag);
+        p[`BZ_PL_KIND] = `BZ_KIND_IO;
+        io_tag = (io_tag + 1) % 64;
+        io_valid <= 1'b1;
+        io_sla <= pick_line();
+        io_payload <= p;
+      end
+      if (stim_on && drn_on && !drn_valid && drn_out < 4 && $urandom_range(0, 99) < 5) begin
+        automatic logic [`BZ_PL_W-1:0] p = '0;
+        p[`BZ_PL_OP] = `BZ_OP_DRAIN;
+        p[`BZ_PL_SRC] = `BZ_AGENT_W'(drn_tag);
+        p[`BZ_PL_KIND] = `BZ_KIND_DRAIN;
+        drn_tag = (drn_tag + 1) % 64;
+        drn_out++;
+        drn_valid <= 1'b1;
+        drn_sla <= pick_line();
+        drn_payload <= p;
+      end
+    end
+  end
+
+  // test helpers
+  task automatic push_req(int a, logic [`BZ_SLA_W-1:0] sla, int more = -1);
+    item_t it;
+    it.sla  = sla;
+    it.op   = `BZ_OP_W'($urandom_range(0, 6));
+    it.off  = 6'($urandom_range(0, 63));
+    it.err  = ($urandom_range(0, 9) == 0) ? `BZ_ERR_SLICE : `BZ_ERR_NONE;
+    it.more = more;
+    pend[a].push_back(it);
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset(int init_cycles);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    init_go = 1'b0;
+    reset_model();
+    cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycles(init_cycles);
+    @(negedge clk);
+    init_go = 1'b1;
+  endtask
+
+  task automatic defaults();
+    n_trk = 8;
+    lat_min = 1;
+    lat_max = 20;
+    dsp_stall = 0;
+    crd_stall = 0;
+    send_pct = 100;
+    fc_pct = 50;
+    io_on = 1'b0;
+    drn_on = 1'b0;
+    rcl_rand = 1'b0;
+    hold_return = 1'b0;
+    stim_on = 1'b1;
+    n_lines = 4;
+    line_base = 36'h0_1234_5600;
+  endtask
+
+  function automatic int pending_total();
+    int n = recs.size();
+    for (int a = 0; a < A; a++) n += pend[a].size();
+    return n;
+  endfunction
+
+  // let everything finish, then check that nothing is left
+  task automatic drain_all(int limit);
+    int waited = 0;
+    stim_on = 1'b0;
+    n_trk = (n_trk == 0) ? 8 : n_trk;
+    dsp_stall = 0;
+    while ((pending_total() > 0 || drn_valid || io_valid || (rcl_v.or() != 0)) && waited < limit) begin
+      if (!rcl_rand) begin
+        for (int q = 0; q < `BZ_RCL_N; q++) if (rcl_v[q] && rcl_done_req < 0) rcl_done_req = q;
+      end
+      cycles(1);
+      waited++;
+    end
+    cycles(30);
+    if (pending_total() > 0) fail($sformatf("%0d requests never completed", pending_total()));
+    for (int a = 0; a < A; a++) begin
+      if (!res[a] && rcred_owed[a] == 0) fail($sformatf("agent %0d lost its reserved credit", a));
+      if (rcred_owed[a] != 0) fail($sformatf("agent %0d never got its reserved credit back", a));
+    end
+  endtask
+
+  // tests
+  task automatic t_first_access();
+    defaults();
+    do_reset(20);
+    // request in the first cycle of init_done
+    push_req(3, 36'h0_0000_0042);
+    cycles(2);
+    @(negedge clk);
+    if (!dsp_valid) fail("first request not presented one cycle after acceptance");
+    else if (dsp_idx != 3 || dsp_sla != 36'h0_0000_0042)
+      fail("first request presented with wrong entry or line");
+    cycles(5);
+    // unloaded latency with an idle buffer
+    push_req(9, 36'h0_0000_0077);
+    @(posedge clk);
+    while (!in_valid) @(posedge clk);
+    @(negedge clk);
+    if (!dsp_valid || dsp_idx != 9)
+      fail("unloaded request not at dispatch in the cycle after acceptance");
+    drain_all(2000);
+  endtask
+
+  task automatic t_credit_reserved();
+    defaults();
+    fc_pct = 100;
+    do_reset(5);
+    for (int a = 0; a < A; a++) push_req(a, 36'h0_0010_0000 + a, 0);
+    cycles(200);
+    for (int a = 0; a < A; a++)
+      if (rcred_rx[a] != 1)
+        fail($sformatf("agent %0d got %0d reserved credit flits", a, rcred_rx[a]));
+    fc_pct = 0;
+    for (int a = 0; a < A; a++) push_req(a, 36'h0_0020_0000 + a, 0);
+    cycles(200);
+    for (int a = 0; a < A; a++)
+      if (rcred_rx[a] != 1)
+        fail($sformatf("agent %0d got a credit flit although its Comp carried it", a));
+    for (int a = 0; a < A; a++)
+      if (grants_rx[a] != 0) fail($sformatf("agent %0d granted without asking", a));
+    drain_all(2000);
+  endtask
+
+  task automatic t_credit_shared();
+    int total;
+    defaults();
+    hold_return = 1'b1;
+    do_reset(5);
+    // ten agents each want six lines while no tracker is free
+    n_trk = 0;
+    for (int a = 0; a < 10; a++)
+      for (int j = 0; j < 6; j++) push_req(a, 36'h0_0030_0000 + a * 16 + j);
+    cycles(200);
+    total = 0;
+    for (int a = 0; a < 10; a++) begin
+      total += grants_rx[a];
+      if (grants_rx[a] > `BZ_SH_MAX_PER_AGENT)
+        fail($sformatf("agent %0d holds %0d shared credits", a, grants_rx[a]));
+      if (grants_rx[a] < 2 || grants_rx[a] > 3)
+        fail($sformatf("agent %0d got %0d grants, round robin expects 2 or 3", a, grants_rx[a]));
+    end
+    if (total != `BZ_RB_SH_N)
+      fail($sformatf("pool granted %0d credits, expected %0d", total, `BZ_RB_SH_N));
+    for (int a = 10; a < A; a++) if (grants_rx[a] != 0) fail("grant to an agent that did not ask");
+    // completions return entries to the pool, not to the agent
+    n_trk = 16;
+    hold_return = 1'b0;
+    cycles(600);
+    if (pending_total() != 0) fail("shared requests did not complete");
+    for (int a = 0; a < A; a++)
+      if (granted[a] != 0) fail($sformatf("idle agent %0d kept %0d credits", a, granted[a]));
+    // an agent holding four unused credits gets no fifth, and its return refills the pool
+    for (int a = 0; a < A; a++) grants_rx[a] = 0;
+    hold_return = 1'b1;
+    n_trk = 0;
+    push_req(20, 36'h0_0040_0000, 1);
+    cycles(60);
+    if (grants_rx[20] != `BZ_SH_MAX_PER_AGENT)
+      fail($sformatf("agent 20 got %0d grants, expected 4", grants_rx[20]));
+    for (int a = 30; a < 40; a++)
+      for (int j = 0; j < 4; j++) push_req(a, 36'h0_0050_0000 + a * 16 + j);
+    cycles(200);
+    total = 0;
+    for (int a = 30; a < 40; a++) total += grants_rx[a];
+    if (total != `BZ_RB_SH_N - 4)
+      fail($sformatf("pool exhaustion: %0d grants with 4 held elsewhere, expected 20", total));
+    hold_return = 1'b0;
+    cycles(100);
+    total = 0;
+    for (int a = 30; a < 40; a++) total += grants_rx[a];
+    if (total != `BZ_RB_SH_N)
+      fail($sformatf("credit return did not refill the pool (%0d grants)", total));
+    drain_all(3000);
+  endtask
+
+  task automatic t_chain_one_line();
+    defaults();
+    n_trk = 4;
+    do_reset(5);
+    for (int a = 0; a < 40; a++) push_req((a * 7) % A, 36'h0_0000_0abc);
+    cycles(50);
+    drain_all(5000);
+    for (int i = 1; i < order_log.size(); i++)
+      if (order_log[i] < order_log[i-1]) fail("one-line chain left arrival order");
+    if (order_log.size() != 40) fail($sformatf("%0d of 40 dispatched", order_log.size()));
+  endtask
+
+  task automatic t_trackers_busy();
+    defaults();
+    do_reset(5);
+    n_trk = 0;
+    // V then X on line L, with other lines in between, while no tracker is free
+    push_req(1, 36'h0_0000_0100);
+    cycles(2);
+    push_req(2, 36'h0_0000_0200);
+    push_req(3, 36'h0_0000_0100);
+    push_req(4, 36'h0_0000_0300);
+    cycles(20);
+    if (n_disp != 0) fail("dispatch with no tracker free");
+    // one tracker: V goes, Z arrives on L while X waits
+    n_trk   = 1;
+    lat_min = 30;
+    lat_max = 30;
+    cycles(5);
+    push_req(5, 36'h0_0000_0100);
+    cycles(10);
+    for (int a = 6; a < 30; a++) push_req(a, (a % 3 == 0) ? 36'h0_0000_0100 : 36'h0_0000_0400 + a);
+    cycles(100);
+    lat_min = 1;
+    lat_max = 10;
+    n_trk   = 2;
+    drain_all(10000);
+  endtask
+
+  task automatic t_recall_block();
+    defaults();
+    do_reset(5);
+    rcl_v[3] = 1'b1;
+    rcl_line[3] = 36'h0_0000_0555;
+    cycles(2);
+    push_req(10, 36'h0_0000_0555);
+    push_req(11, 36'h0_0000_0555);
+    push_req(12, 36'h0_0000_0666);
+    cycles(40);
+    if (n_disp != 1)
+      fail($sformatf("%0d dispatched while the line is recalled, expected 1", n_disp));
+    rcl_done_req = 3;
+    cycles(40);
+    if (n_disp != 3) fail($sformatf("%0d dispatched after the recall ended, expected 3", n_disp));
+    // a request in the cycle the recall finishes is not blocked
+    rcl_v[5] = 1'b1;
+    rcl_line[5] = 36'h0_0000_0777;
+    cycles(5);
+    rcl_on_send = 5;
+    push_req(13, 36'h0_0000_0777);
+    cycles(40);
+    if (n_disp != 4) fail("request arriving as its recall finished was lost");
+    drain_all(2000);
+  endtask
+
+  task automatic t_interleaved();
+    defaults();
+    n_trk = 6;
+    do_reset(5);
+    for (int j = 0; j < 6; j++)
+      for (int a = 0; a < 24; a++) push_req(a, 36'h0_0000_0f00 + ((a + j) % 5));
+    drain_all(20000);
+    if (n_disp != 144) fail($sformatf("%0d of 144 dispatched", n_disp));
+  endtask
+
+  task automatic t_reset_mid();
+    defaults();
+    n_lines = 6;
+    io_on = 1'b1;
+    rcl_rand = 1'b1;
+    do_reset(5);
+    for (int a = 0; a < A; a++) for (int j = 0; j < 3; j++) push_req(a, pick_line());
+    cycles(157);
+    do_reset(40);
+    // access in the first cycle after init
+    push_req(0, 36'h0_0000_0999);
+    cycles(2);
+    @(negedge clk);
+    if (!dsp_valid || dsp_idx != 0) fail("no dispatch right after reset and init");
+    for (int a = 0; a < A; a++) for (int j = 0; j < 2; j++) push_req(a, pick_line());
+    drain_all(20000);
+  endtask
+
+  task automatic t_random(int seed_cycles);
+    defaults();
+    n_trk = 12;
+    lat_min = 0;
+    lat_max = 60;
+    dsp_stall = 20;
+    crd_stall = 30;
+    send_pct = 70;
+    n_lines = 10;
+    io_on = 1'b1;
+    drn_on = 1'b1;
+    rcl_rand = 1'b1;
+    do_reset(5);
+    for (int c = 0; c < seed_cycles; c += 50) begin
+      for (int a = 0; a < A; a++) begin
+        if (pend[a].size() < 3 && $urandom_range(0, 99) < 30) begin
+          int n = $urandom_range(1, 5);
+          for (int j = 0; j < n; j++)
+          push_req(a, ($urandom_range(0, 3) == 0) ? 36'h0_0abc_0000 + $urandom_range(0, 4095
+                   ) : pick_line());
+        end
+      end
+      if ($urandom_range(0, 9) == 0) n_trk = $urandom_range(0, 20);
+      cycles(50);
+    end
+    drain_all(50000);
+  endtask
+
+  string test;
+  initial begin
+    errors = 0;
+    cyc = 0;
+    seq_ctr = 0;
+    send_ptr = 0;
+    io_tag = 0;
+    drn_tag = 0;
+    n_acc = 0;
+    n_disp = 0;
+    n_free = 0;
+    n_chained = 0;
+    n_blocked = 0;
+    n_grants = 0;
+    n_rcred = 0;
+    n_io = 0;
+    n_drn = 0;
+    for (int a = 0; a < A; a++) begin
+      grants_rx[a] = 0;
+      rcred_rx[a]  = 0;
+    end
+    init_go = 1'b0;
+    defaults();
+    reset_model();
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    case (test)
+      "first_access": t_first_access();
+      "credit_reserved": t_credit_reserved();
+      "credit_shared": t_credit_shared();
+      "chain_one_line": t_chain_one_line();
+      "trackers_busy": t_trackers_busy();
+      "recall_block": t_recall_block();
+      "interleaved": t_interleaved();
+      "reset_mid": t_reset_mid();
+      "random": t_random(20000);
+      default: fail({"unknown test ", test});
+    endcase
+    $display(
+        "  %s: %0d accepted (%0d chained, %0d behind a recall, %0d i/o, %0d drain), %0d dispatched, %0d freed",
+        test, n_acc, n_chained, n_blocked, n_io, n_drn, n_disp, n_free);
+    $display("  %0d grants, %0d reserved credit flits, %0d cycles", n_grants, n_rcred, cyc);
+    if (errors == 0) $display("PASS %s", test);
+    else $display("FAIL %s (%0d errors)", test, errors);
+    $finish;
+  end
+
+endmodule

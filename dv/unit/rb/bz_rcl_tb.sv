@@ -1,0 +1,430 @@
+`include "bz_defs.vh"
+
+module bz_rcl_tb;
+
+  localparam int RN = `BZ_RCL_N;
+  localparam int RW = `BZ_RCL_BITS;
+  localparam int DBN = `BZ_DB_N;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [`BZ_SLICE_W-1:0] slice_id = 4'h5;
+  logic vic_valid = 1'b0;
+  logic [RW-1:0] vic_idx = '0;
+  logic [`BZ_SLA_W-1:0] vic_sla = '0;
+  logic [`BZ_ST_W-1:0] vic_state = '0;
+  logic [`BZ_SHR_W-1:0] vic_shr = '0;
+  logic [RN-1:0] rcl_free;
+  logic [RN-1:0] rcl_valid;
+  logic [RN*`BZ_SLA_W-1:0] rcl_sla;
+  logic rcl_done_valid;
+  logic [RW-1:0] rcl_done_idx;
+  logic rj_valid;
+  logic rj_ready = 1'b0;
+  logic [`BZ_HID_W-1:0] rj_hid;
+  logic [`BZ_LA_W-1:0] rj_la;
+  logic [`BZ_SNPOP_W-1:0] rj_op;
+  logic rj_coarse;
+  logic [`BZ_AGENT_W-1:0] rj_ptr0;
+  logic rj_ptr0_v;
+  logic [`BZ_AGENT_W-1:0] rj_ptr1;
+  logic rj_ptr1_v;
+  logic [`BZ_GROUPS-1:0] rj_vec;
+  logic [`BZ_AGENT_W-1:0] rj_excl;
+  logic rj_excl_v;
+  logic rcl_rsp_valid = 1'b0;
+  logic [RW-1:0] rcl_rsp_idx = '0;
+  logic [`BZ_RSP_W-1:0] rcl_rsp_flit = '0;
+  logic [RN-1:0] rcl_expect;
+  logic rdb_valid;
+  logic rdb_ready = 1'b0;
+  logic [`BZ_HID_W-1:0] rdb_hid;
+  logic [`BZ_DB_W-1:0] rdb_line = '0;
+  logic dat_evt_valid = 1'b0;
+  logic [`BZ_HID_W-1:0] dat_evt_hid = '0;
+  logic dat_evt_last = 1'b0;
+  logic rrel_valid;
+  logic [`BZ_DB_W-1:0] rrel_line;
+  logic rwr_valid;
+  logic rwr_ready = 1'b0;
+  logic [`BZ_HID_W-1:0] rwr_hid;
+  logic [`BZ_SLA_W-1:0] rwr_sla;
+  logic [`BZ_DB_W-1:0] rwr_line;
+  logic rwr_release;
+  logic wr_acc_valid = 1'b0;
+  logic [`BZ_HID_W-1:0] wr_acc_hid = '0;
+
+  always #5 clk = ~clk;
+
+  bz_recall u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slice_id      (slice_id),
+      .vic_valid     (vic_valid),
+      .vic_idx       (vic_idx),
+      .vic_sla       (vic_sla),
+      .vic_state     (vic_state),
+      .vic_shr       (vic_shr),
+      .rcl_free      (rcl_free),
+      .rcl_valid     (rcl_valid),
+      .rcl_sla       (rcl_sla),
+      .rcl_done_valid(rcl_done_valid),
+      .rcl_done_idx  (rcl_done_idx),
+      .rj_valid      (rj_valid),
+      .rj_ready      (rj_ready),
+      .rj_hid        (rj_hid),
+      .rj_la         (rj_la),
+      .rj_op         (rj_op),
+      .rj_coarse     (rj_coarse),
+      .rj_ptr0       (rj_ptr0),
+      .rj_ptr0_v     (rj_ptr0_v),
+      .rj_ptr1       (rj_ptr1),
+      .rj_ptr1_v     (rj_ptr1_v),
+      .rj_vec        (rj_vec),
+      .rj_excl       (rj_excl),
+      .rj_excl_v     (rj_excl_v),
+      .rcl_rsp_valid (rcl_rsp_valid),
+      .rcl_rsp_idx   (rcl_rsp_idx),
+      .rcl_rsp_flit  (rcl_rsp_flit),
+      .rcl_expect    (rcl_expect),
+      .rdb_valid     (rdb_valid),
+      .rdb_ready     (rdb_ready),
+      .rdb_hid       (rdb_hid),
+      .rdb_line      (rdb_line),
+      .dat_evt_valid (dat_evt_valid),
+      .dat_evt_hid   (dat_evt_hid),
+      .dat_evt_op    (`BZ_DAT_SNP_DATA),
+      .dat_evt_node  ('0),
+      .dat_evt_last  (dat_evt_last),
+      .dat_evt_data0 ('0),
+      .rrel_valid    (rrel_valid),
+      .rrel_line     (rrel_line),
+      .rwr_valid     (rwr_valid),
+      .rwr_ready     (rwr_ready),
+      .rwr_hid       (rwr_hid),
+      .rwr_sla       (rwr_sla),
+      .rwr_line      (rwr_line),
+      .rwr_release   (rwr_release),
+      .wr_acc_valid  (wr_acc_valid),
+      .wr_acc_hid    (wr_acc_hid),
+      .wr_done_valid (1'b0),
+      .wr_done_hid   ('0),
+      .wr_done_err   (1'b0)
+  );
+
+  // model of one victim
+  typedef struct {
+    bit                   busy;
+    logic [`BZ_SLA_W-1:0] sla;
+    logic [`BZ_ST_W-1:0]  st;
+    logic [`BZ_SHR_W-1:0] shr;
+    bit                   dirty;
+    int                   owed;
+    bit                   job;
+    int                   rsp_sent;
+    int                   line;
+    bit                   writes;
+    bit                   released;
+    longint               t_start;
+  } vic_t;
+
+  // pending events of the agents, data buffer and memory port
+  typedef struct {
+    longint t;
+    int     kind;
+    int     idx;
+    bit     data_home;
+    bit     last;
+  } evt_t;
+
+  localparam int EV_RSP = 0;
+  localparam int EV_DAT = 1;
+  localparam int EV_ACC = 2;
+
+  vic_t v[RN];
+  evt_t evq[$];
+  bit line_used[DBN];
+  longint cyc;
+  int errors;
+  int n_vic;
+  int n_done;
+  int n_dirty;
+  int n_writes;
+  int n_rel;
+  int n_snoops;
+  int rdy_pct;
+  int vic_pct;
+  int max_lat;
+  bit stim_on;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) $display("  error at cycle %0d: %s", cyc, msg);
+  endfunction
+
+  function automatic logic [`BZ_HID_W-1:0] hid_of(int idx);
+    return {1'b1, {(`BZ_HID_W - 1 - RW) {1'b0}}, RW'(idx)};
+  endfunction
+
+  function automatic int owed_of(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHR_W-1:0] shr);
+    int n = 0;
+    if (st == `BZ_ST_UNIQUE) n = 1;
+    else if (st == `BZ_ST_PTR) n = 1 + int'(shr[`BZ_SHR_PTR1_V]);
+    else if (st == `BZ_ST_COARSE) for (int g = 0; g < `BZ_GROUPS; g++) n += shr[g] ? 4 : 0;
+    return n;
+  endfunction
+
+  function automatic int free_line();
+    int c[$];
+    for (int l = 0; l < DBN; l++) if (!line_used[l]) c.push_back(l);
+    if (c.size() == 0) return -1;
+    return c[$urandom_range(0, c.size()-1)];
+  endfunction
+
+  always @(posedge clk) begin
+    cyc++;
+    if (!rst_n) begin
+      vic_valid <= 1'b0;
+      rj_ready <= 1'b0;
+      rdb_ready <= 1'b0;
+      rwr_ready <= 1'b0;
+      rcl_rsp_valid <= 1'b0;
+      dat_evt_valid <= 1'b0;
+      wr_acc_valid <= 1'b0;
+    end else begin
+      // observe the cycle that ends
+      if (vic_valid) begin
+        v[vic_idx].busy = 1'b1;
+        v[vic_idx].sla = vic_sla;
+        v[vic_idx].st = vic_state;
+        v[vic_idx].shr = vic_shr;
+        v[vic_idx].owed = owed_of(vic_state, vic_shr);
+        v[vic_idx].dirty = (vic_state == `BZ_ST_UNIQUE) && ($urandom_range(0, 1) == 1);
+        v[vic_idx].job = 1'b0;
+        v[vic_idx].rsp_sent = 0;
+        v[vic_idx].line = -1;
+        v[vic_idx].writes = 1'b0;
+        v[vic_idx].released = 1'b0;
+        v[vic_idx].t_start = cyc;
+        n_vic++;
+        if (v[vic_idx].dirty) n_dirty++;
+      end
+      if (rdb_valid && rdb_ready) begin
+        automatic int i = int'(rdb_hid[RW-1:0]);
+        if (!v[i].busy || v[i].line >= 0) fail("line reserved for an idle entry or twice");
+        if (v[i].st != `BZ_ST_UNIQUE)
+          fail("line reserved for a victim that cannot hold dirty data");
+        v[i].line = int'(rdb_line);
+        line_used[rdb_line] = 1'b1;
+      end
+      if (rj_valid && rj_ready) begin
+        automatic int i = int'(rj_hid[RW-1:0]);
+        automatic int n = 0;
+        if (!v[i].busy || v[i].job) fail("snoop job for an idle entry or twice");
+        if (v[i].st == `BZ_ST_UNIQUE && v[i].line < 0)
+          fail("job sent before a data-buffer line was held");
+        if (rj_la[`BZ_LA_W-1:4] != v[i].sla) fail("job line address");
+        if (rj_coarse) for (int g = 0; g < `BZ_GROUPS; g++) n += rj_vec[g] ? 4 : 0;
+        else n = int'(rj_ptr0_v) + int'(rj_ptr1_v);
+        if (n != v[i].owed) fail($sformatf("job owes %0d snoops, model %0d", n, v[i].owed));
+        if (rj_op != `BZ_SNP_RECALL || rj_excl_v) fail("job is not a recall of every holder");
+        v[i].job = 1'b1;
+        n_snoops += n;
+        // the agents answer each snoop, the owner of a dirty line also sends both data beats
+        for (int s = 0; s < n; s++) begin
+          automatic evt_t e;
+          e.t = cyc + $urandom_range(2, 30);
+          e.kind = EV_RSP;
+          e.idx = i;
+          e.data_home = v[i].dirty;
+          e.last = 1'b0;
+          evq.push_back(e);
+          if (v[i].dirty) begin
+            e.kind = EV_DAT;
+            e.t = cyc + $urandom_range(2, 30);
+            e.last = 1'b0;
+            evq.push_back(e);
+            e.t = e.t + $urandom_range(1, 3);
+            e.last = 1'b1;
+            evq.push_back(e);
+          end
+        end
+      end
+      if (rwr_valid && rwr_ready) begin
+        automatic int   i = int'(rwr_hid[RW-1:0]);
+        automatic evt_t e;
+        if (!v[i].dirty || v[i].writes) fail("write of a clean victim or twice");
+        if (rwr_sla != v[i].sla || int'(rwr_line) != v[i].line || !rwr_release)
+          fail("write address, line or release");
+        v[i].writes = 1'b1;
+        line_used[rwr_line] = 1'b0;
+        n_writes++;
+        e.t = cyc + $urandom_range(0, 6);
+        e.kind = EV_ACC;
+        e.idx = i;
+        e.data_home = 1'b0;
+        e.last = 1'b0;
+        evq.push_back(e);
+      end
+      if (rrel_valid) begin
+        automatic int owner = -1;
+        for (int i = 0; i < RN; i++) if (v[i].busy && v[i].line == int'(rrel_line)) owner = i;
+        if (owner < 0) fail("release of a line no entry holds");
+        else begin
+          if (v[owner].dirty) fail("dirty data dropped");
+          v[owner].released = 1'b1;
+          line_used[rrel_line] = 1'b0;
+          n_rel++;
+        end
+      end
+      if (rcl_done_valid) begin
+        automatic int i = int'(rcl_done_idx);
+        if (!v[i].busy) fail("done for an idle entry");
+        if (v[i].rsp_sent != v[i].owed)
+          fail($sformatf("done after %0d of %0d acks", v[i].rsp_sent, v[i].owed));
+        if (v[i].dirty && !v[i].writes) fail("done before the dirty data was written");
+        if (!v[i].dirty && v[i].line >= 0 && !v[i].released) fail("done with its line still held");
+        if (cyc - v[i].t_start > max_lat) max_lat = int'(cyc - v[i].t_start);
+        for (int k = 0; k < evq.size(); k++)
+        if (evq[k].idx == i) fail("done with events outstanding");
+        v[i].busy = 1'b0;
+        n_done++;
+      end
+
+      // drive the next cycle
+      rcl_rsp_valid <= 1'b0;
+      dat_evt_valid <= 1'b0;
+      wr_acc_valid  <= 1'b0;
+      begin
+        automatic bit rsp_used = 1'b0;
+        automatic bit dat_used = 1'b0;
+        automatic bit acc_used = 1'b0;
+        for (int k = 0; k < evq.size(); k++) begin
+          if (evq[k].t <= cyc) begin
+            if (evq[k].kind == EV_RSP && !rsp_used) begin
+              automatic logic [`BZ_RSP_W-1:0] f = '0;
+              f[`BZ_RSP_OP] = `BZ_RSP_SNP_RESP;
+              f[`BZ_RSP_HID] = `BZ_MHID_W'(hid_of(evq[k].idx));
+              f[`BZ_RSP_DATA_HOME] = evq[k].data_home;
+              rcl_rsp_valid <= 1'b1;
+              rcl_rsp_idx   <= RW'(evq[k].idx);
+              rcl_rsp_flit  <= f;
+              v[evq[k].idx].rsp_sent++;
+              rsp_used = 1'b1;
+              evq.delete(k);
+              k--;
+            end else if (evq[k].kind == EV_DAT && !dat_used && (evq[k].last == 1'b0 || !has_first(
+                    evq[k].idx
+                ))) begin
+              dat_evt_valid <= 1'b1;
+              dat_evt_hid   <= hid_of(evq[k].idx);
+              dat_evt_last  <= evq[k].last;
+              dat_used = 1'b1;
+              evq.delete(k);
+              k--;
+            end else if (evq[k].kind == EV_ACC && !acc_used) begin
+              wr_acc_valid <= 1'b1;
+              wr_acc_hid   <= hid_of(evq[k].idx);
+              acc_used = 1'b1;
+              evq.delete(k);
+              k--;
+            end
+          end
+        end
+      end
+      rj_ready  <= ($urandom_range(0, 99) < rdy_pct);
+      rwr_ready <= ($urandom_range(0, 99) < rdy_pct);
+      begin
+        automatic int l = free_line();
+        rdb_ready <= (l >= 0) && ($urandom_range(0, 99) < rdy_pct);
+        if (l >= 0) rdb_line <= `BZ_DB_W'(l);
+      end
+      vic_valid <= 1'b0;
+      if (stim_on && $urandom_range(0, 99) < vic_pct) begin
+        automatic int c[$];
+        for (int i = 0; i < RN; i++)
+        if (rcl_free[i] && !v[i].busy && !(vic_valid && vic_idx == i)) c.push_back(i);
+        if (c.size() > 0) begin
+          automatic int i = c[$urandom_range(0, c.size()-1)];
+          automatic int kind = $urandom_range(0, 2);
+          automatic logic [`BZ_SHR_W-1:0] shr = `BZ_SHR_W'($urandom);
+          vic_valid <= 1'b1;
+          vic_idx   <= RW'(i);
+          vic_sla   <= {$urandom, 4'($urandom)};
+          if (kind == 0) begin
+            vic_state <= `BZ_ST_UNIQUE;
+          end else if (kind == 1) begin
+            vic_state <= `BZ_ST_PTR;
+          end else begin
+            vic_state <= `BZ_ST_COARSE;
+            if ($urandom_range(0, 3) == 0) shr[`BZ_SHR_VEC] = '1;
+          end
+          vic_shr <= shr;
+        end
+      end
+    end
+  end
+
+  // the second data beat of a line never overtakes the first
+  function automatic bit has_first(int idx);
+    foreach (evq[k]) if (evq[k].kind == EV_DAT && evq[k].idx == idx && !evq[k].last) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic run(int n, int rdy, int vic);
+    rdy_pct = rdy;
+    vic_pct = vic;
+    stim_on = 1'b1;
+    repeat (n) @(posedge clk);
+    stim_on = 1'b0;
+    rdy_pct = 100;
+    repeat (400) @(posedge clk);
+  endtask
+
+  string test;
+  initial begin
+    cyc = 0;
+    errors = 0;
+    n_vic = 0;
+    n_done = 0;
+    n_dirty = 0;
+    n_writes = 0;
+    n_rel = 0;
+    n_snoops = 0;
+    max_lat = 0;
+    stim_on = 1'b0;
+    rdy_pct = 100;
+    vic_pct = 0;
+    for (int i = 0; i < RN; i++) v[i].busy = 1'b0;
+    for (int l = 0; l < DBN; l++) line_used[l] = 1'b0;
+    if (!$value$plusargs("test=%s", test)) test = "rcl_random";
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    case (test)
+      "rcl_unloaded": run(2000, 100, 2);
+      "rcl_random": run(30000, 60, 30);
+      "rcl_stall": begin
+        // data-buffer lines nearly all taken by others
+        for (int l = 1; l < DBN; l++) line_used[l] = 1'b1;
+        run(10000, 30, 50);
+        for (int l = 1; l < DBN; l++) line_used[l] = 1'b0;
+        repeat (400) @(posedge clk);
+      end
+      default: fail({"unknown test ", test});
+    endcase
+    for (int i = 0; i < RN; i++)
+    if (v[i].busy) fail($sformatf("recall entry %0d never finished", i));
+    for (int l = 0; l < DBN; l++)
+    if (line_used[l]) fail($sformatf("data-buffer line %0d leaked", l));
+    if (n_done != n_vic) fail($sformatf("%0d victims, %0d done", n_vic, n_done));
+    if (n_writes != n_dirty) fail($sformatf("%0d dirty victims, %0d writes", n_dirty, n_writes));
+    $display(
+        "  %s: %0d victims (%0d dirty), %0d snoops, %0d writes, %0d releases, longest recall %0d cycles",
+        test, n_vic, n_dirty, n_snoops, n_writes, n_rel, max_lat);
+    if (errors == 0 && n_vic > 0) $display("PASS %s", test);
+    else $display("FAIL %s (%0d errors)", test, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+RB_DIR := $(BUILD)/rb
+RB_RAM := rtl/bz_ram_1r1w.v
+RB_RTL := rtl/bz_req_buffer.v rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v rtl/bz_rb_credit.v $(RB_RAM)
+RB_TESTS := first_access credit_reserved credit_shared chain_one_line trackers_busy recall_block \
+  interleaved reset_mid random
+RB_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb
+RB_SBY := $(wildcard formal/rb/*.sby)
+RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall
+RB_RCL_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
+RB_FV_VFLAGS := --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
+  --Mdir $(RB_DIR)/fv_obj --top-module bz_rb_fv_tb
+
+.PHONY: test-rb formal-rb lint-rb elab-rb
+
+$(RB_DIR)/obj/Vbz_rb_tb: $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/unit/rb/bz_rb_tb.sv
+	mkdir -p $(RB_DIR)
+	$(VERILATOR) $(RB_VFLAGS) $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/unit/rb/bz_rb_tb.sv > $(RB_DIR)/build.log 2>&1 \
+	  || { tail -40 $(RB_DIR)/build.log; exit 1; }
+
+$(RB_DIR)/fv_obj/Vbz_rb_fv_tb: rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v formal/rb/bz_rb_order_fv.sv dv/unit/rb/bz_rb_fv_tb.sv
+	mkdir -p $(RB_DIR)
+	$(VERILATOR) $(RB_FV_VFLAGS) $^ > $(RB_DIR)/fv_build.log 2>&1 || { tail -40 $(RB_DIR)/fv_build.log; exit 1; }
+
+$(RB_DIR)/rcl_obj/Vbz_rcl_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/unit/rb/bz_rcl_tb.sv
+	mkdir -p $(RB_DIR)
+	$(VERILATOR) $(RB_RCL_VFLAGS) $^ > $(RB_DIR)/rcl_build.log 2>&1 || { tail -40 $(RB_DIR)/rcl_build.log; exit 1; }
+
+test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb
+	@pass=0; fail=0; \
+	for t in $(RB_TESTS) $(RB_RCL_TESTS); do \
+	  case $$t in rcl_*) bin=$(RB_DIR)/rcl_obj/Vbz_rcl_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
+	  if timeout 600 $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 \
+	       > $(RB_DIR)/$$t.log 2>&1 && grep -q "^PASS $$t" $(RB_DIR)/$$t.log; then \
+	    echo "PASS $$t"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL $$t (see $(RB_DIR)/$$t.log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	if timeout 600 $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 > $(RB_DIR)/order_wrapper.log 2>&1 \
+	     && grep -q "^PASS order_wrapper" $(RB_DIR)/order_wrapper.log; then \
+	  echo "PASS order_wrapper"; pass=$$((pass + 1)); \
+	else \
+	  echo "FAIL order_wrapper (see $(RB_DIR)/order_wrapper.log)"; fail=$$((fail + 1)); \
+	fi; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+lint-rb:
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_req_buffer $(RB_RTL)
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) -DBZ_SIZE_LAYOUT --top-module bz_req_buffer $(RB_RTL)
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_recall rtl/bz_recall.v
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) -DBZ_SIZE_LAYOUT --top-module bz_recall rtl/bz_recall.v
+
+formal-rb:
+	@test -n "$(RB_SBY)" || { echo "FAIL formal-rb: no proof files"; exit 1; }
+	@pass=0; fail=0; \
+	for f in $(RB_SBY); do \
+	  n=$$(basename $$f .sby); \
+	  if (cd formal/rb && timeout 1800 sby -f -d $(abspath $(RB_DIR))/$$n $$n.sby > $(abspath $(RB_DIR))/$$n.log 2>&1) \
+	       && grep -q "DONE (PASS" $(RB_DIR)/$$n.log; then \
+	    echo "PASS $$n"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL $$n (see $(RB_DIR)/$$n.log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+elab-rb:
+	mkdir -p $(RB_DIR)
+	for top in bz_req_buffer bz_recall; do \
+	  for size in "" -DBZ_SIZE_LAYOUT; do \
+	    $(YOSYS) -q -l $(RB_DIR)/elab_$$top$$size.log -p "read_slang $(RTL_INC) $$size $(RB_RTL) rtl/bz_recall.v --top $$top; \
+	      hierarchy -top $$top; proc; check -assert; \
+	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
+	  done; \
+	done
+	@echo "elab-rb: bz_req_buffer and bz_recall clean at both sizes"

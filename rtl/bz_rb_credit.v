@@ -1,0 +1,199 @@
+`include "bz_defs.vh"
+
+module bz_rb_credit #(
+    parameter AGENTS  = `BZ_AGENTS,
+    parameter AGENT_W = `BZ_AGENT_W,
+    parameter IDX_W   = `BZ_RB_W,
+    parameter SH_BASE = `BZ_RB_SH_BASE,
+    parameter SH_N    = `BZ_RB_SH_N,
+    parameter SH_W    = $clog2(`BZ_RB_SH_N),
+    parameter MAX_HELD = `BZ_SH_MAX_PER_AGENT,
+    parameter COUNT_W = 3
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 req_take,
+    input  wire [  AGENT_W-1:0] req_agent,
+    input  wire                 req_shared,
+    input  wire                 req_more,
+    input  wire [     SH_W-1:0] req_slot,
+    input  wire                 drn_take,
+    input  wire [     SH_W-1:0] drn_slot,
+    input  wire                 free_valid,
+    input  wire [    IDX_W-1:0] free_idx,
+    input  wire                 free_credit,
+    input  wire                 crd_ret_valid,
+    input  wire [  AGENT_W-1:0] crd_ret_agent,
+    input  wire [  COUNT_W-1:0] crd_ret_count,
+    output wire                 pool_open,
+    output wire                 crd_valid,
+    input  wire                 crd_ready,
+    output wire [`BZ_RSP_W-1:0] crd_flit
+);
+
+  localparam CNT_W = 3;
+  localparam POOL_W = $clog2(SH_N + 1);
+  localparam [POOL_W-1:0] POOL_FULL = SH_N;
+  localparam [CNT_W-1:0] HELD_LIMIT = MAX_HELD;
+  localparam [IDX_W-1:0] SH_FIRST = SH_BASE;
+  localparam [IDX_W:0] SH_END = SH_BASE + SH_N;
+
+  reg  [      AGENTS-1:0] more_reg;
+  reg  [      AGENTS-1:0] rcred_reg;
+  reg  [AGENTS*CNT_W-1:0] held_reg;
+  reg  [AGENTS*CNT_W-1:0] held_next;
+  reg  [      POOL_W-1:0] pool_reg;
+  reg  [SH_N*AGENT_W-1:0] owner_reg;
+  reg  [        SH_N-1:0] owner_drain_reg;
+  reg  [     AGENT_W-1:0] rr_ptr_reg;
+  reg                     out_valid_reg;
+  reg  [   `BZ_RSP_W-1:0] out_flit_reg;
+
+  wire [      AGENTS-1:0] eligible;
+  wire [      AGENTS-1:0] want;
+  wire [      AGENTS-1:0] want_high;
+  wire [     AGENT_W-1:0] winner;
+  wire                    grant_ok;
+  wire                    load;
+  wire                    win_grant;
+  wire                    win_rcred;
+  wire                    pool_free;
+  wire [        SH_W-1:0] free_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the low bits of an in-range offset are used
+  wire [       IDX_W-1:0] free_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    free_by_agent;
+  wire [     AGENT_W-1:0] free_owner;
+  wire                    free_reserved;
+  wire [      AGENTS-1:0] grant_hot;
+  wire [      AGENTS-1:0] done_hot;
+  wire [      AGENTS-1:0] ret_hot;
+  wire [      AGENTS-1:0] rcred_set;
+  wire [      AGENTS-1:0] rcred_clr;
+  wire [      AGENTS-1:0] more_hot;
+  wire [        SH_N-1:0] slot_req_hot;
+  wire [        SH_N-1:0] slot_drn_hot;
+  reg  [   `BZ_RSP_W-1:0] flit_next;
+
+  function automatic [AGENT_W-1:0] first_agent;
+    input [AGENTS-1:0] vec;
+    integer k;
+    reg found;
+    begin
+      first_agent = {AGENT_W{1'b0}};
+      found = 1'b0;
+      for (k = 0; k < AGENTS; k = k + 1) begin
+        if (vec[k] && !found) begin
+          first_agent = k[AGENT_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // agents that may take a shared grant
+  genvar a;
+  generate
+    for (a = 0; a < AGENTS; a = a + 1) begin : g_elig
+      assign eligible[a] = more_reg[a] && (held_reg[a*CNT_W+:CNT_W] < HELD_LIMIT);
+    end
+  endgenerate
+
+  // a drain request takes its pool entry first
+  assign grant_ok  = (pool_reg > {{(POOL_W - 1) {1'b0}}, drn_take});
+  assign pool_open = (pool_reg != {POOL_W{1'b0}});
+
+  // round robin over reserved returns and grants, merged per agent
+  assign want      = rcred_reg | (grant_ok ? eligible : {AGENTS{1'b0}});
+  assign want_high = want & ~(({{(AGENTS - 1) {1'b0}}, 1'b1} << rr_ptr_reg) - 1'b1);
+  assign winner    = (|want_high) ? first_agent(want_high) : first_agent(want);
+  assign load      = (!out_valid_reg || crd_ready) && (|want);
+  assign win_grant = grant_ok && eligible[winner];
+  assign win_rcred = rcred_reg[winner];
+
+  always @* begin
+    flit_next = {`BZ_RSP_W{1'b0}};
+    flit_next[`BZ_RSP_OP] = `BZ_RSP_CREDIT;
+    flit_next[`BZ_RSP_NODE] = winner;
+    flit_next[`BZ_RSP_RCRED] = win_rcred;
+    flit_next[`BZ_RSP_GRANT] = win_grant;
+  end
+
+  // completion of a pool entry
+  assign pool_free = free_valid && ({1'b0, free_idx} < SH_END) && (free_idx >= SH_FIRST);
+  assign free_offset = free_idx - SH_FIRST;
+  assign free_slot = free_offset[SH_W-1:0];
+  assign free_owner = owner_reg[free_slot*AGENT_W+:AGENT_W];
+  assign free_by_agent = pool_free && !owner_drain_reg[free_slot];
+  assign free_reserved = free_valid && free_credit && ({1'b0, free_idx} < AGENTS);
+
+  assign grant_hot = (load && win_grant) ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << winner) : {AGENTS{1'b0}};
+  assign done_hot = free_by_agent ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << free_owner) : {AGENTS{1'b0}};
+  assign ret_hot = crd_ret_valid ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << crd_ret_agent) :
+      {AGENTS{1'b0}};
+  assign more_hot = req_take ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << req_agent) : {AGENTS{1'b0}};
+  assign rcred_set = free_reserved ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << free_idx[AGENT_W-1:0]) :
+      {AGENTS{1'b0}};
+  assign rcred_clr = (load && win_rcred) ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << winner) :
+      {AGENTS{1'b0}};
+  assign slot_req_hot = (req_take && req_shared) ? ({{(SH_N - 1) {1'b0}}, 1'b1} << req_slot) :
+      {SH_N{1'b0}};
+  assign slot_drn_hot = drn_take ? ({{(SH_N - 1) {1'b0}}, 1'b1} << drn_slot) : {SH_N{1'b0}};
+
+  // shared credits held per agent, granted and unused or in use
+  // a request that uses a granted credit leaves the count unchanged
+  integer k;
+  always @* begin
+    held_next = held_reg;
+    for (k = 0; k < AGENTS; k = k + 1) begin
+      held_next[k*CNT_W+:CNT_W] = held_reg[k*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, grant_hot[k]} -
+          {{(CNT_W - 1) {1'b0}}, done_hot[k]} - (ret_hot[k] ? crd_ret_count : {CNT_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      more_reg      <= {AGENTS{1'b0}};
+      rcred_reg     <= {AGENTS{1'b0}};
+      held_reg      <= {(AGENTS * CNT_W) {1'b0}};
+      pool_reg      <= POOL_FULL;
+      rr_ptr_reg    <= {AGENT_W{1'b0}};
+      out_valid_reg <= 1'b0;
+    end else begin
+      more_reg <= (more_reg & ~more_hot) | (req_more ? more_hot : {AGENTS{1'b0}});
+      rcred_reg <= (rcred_reg & ~rcred_clr) | rcred_set;
+      held_reg <= held_next;
+      pool_reg    <= pool_reg - {{(POOL_W - 1) {1'b0}}, load && win_grant} -
+          {{(POOL_W - 1) {1'b0}}, drn_take} + {{(POOL_W - 1) {1'b0}}, pool_free} +
+          (crd_ret_valid ? {{(POOL_W - COUNT_W) {1'b0}}, crd_ret_count} : {POOL_W{1'b0}});
+      if (load) begin
+        rr_ptr_reg    <= winner + 1'b1;
+        out_valid_reg <= 1'b1;
+      end else if (crd_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) out_flit_reg <= flit_next;
+  end
+
+  // owner of each pool entry
+  integer s;
+  always @(posedge clk) begin
+    for (s = 0; s < SH_N; s = s + 1) begin
+      if (slot_req_hot[s]) begin
+        owner_reg[s*AGENT_W+:AGENT_W] <= req_agent;
+        owner_drain_reg[s] <= 1'b0;
+      end else if (slot_drn_hot[s]) begin
+        owner_drain_reg[s] <= 1'b1;
+      end
+    end
+  end
+
+  assign crd_valid = out_valid_reg;
+  assign crd_flit  = out_flit_reg;
+
+endmodule

@@ -1,0 +1,400 @@
+`include "bz_defs.vh"
+
+module bz_recall (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [        `BZ_SLICE_W-1:0] slice_id,
+    input  wire                           vic_valid,
+    input  wire [       `BZ_RCL_BITS-1:0] vic_idx,
+    input  wire [          `BZ_SLA_W-1:0] vic_sla,
+    input  wire [           `BZ_ST_W-1:0] vic_state,
+    input  wire [          `BZ_SHR_W-1:0] vic_shr,
+    output wire [          `BZ_RCL_N-1:0] rcl_free,
+    output wire [          `BZ_RCL_N-1:0] rcl_valid,
+    output wire [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
+    output wire                           rcl_done_valid,
+    output wire [       `BZ_RCL_BITS-1:0] rcl_done_idx,
+    output wire                           rj_valid,
+    input  wire                           rj_ready,
+    output wire [          `BZ_HID_W-1:0] rj_hid,
+    output wire [           `BZ_LA_W-1:0] rj_la,
+    output wire [        `BZ_SNPOP_W-1:0] rj_op,
+    output wire                           rj_coarse,
+    output wire [        `BZ_AGENT_W-1:0] rj_ptr0,
+    output wire                           rj_ptr0_v,
+    output wire [        `BZ_AGENT_W-1:0] rj_ptr1,
+    output wire                           rj_ptr1_v,
+    output wire [         `BZ_GROUPS-1:0] rj_vec,
+    output wire [        `BZ_AGENT_W-1:0] rj_excl,
+    output wire                           rj_excl_v,
+    input  wire                           rcl_rsp_valid,
+    // only data_home of a snoop response matters here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [       `BZ_RCL_BITS-1:0] rcl_rsp_idx,
+    input  wire [          `BZ_RSP_W-1:0] rcl_rsp_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [          `BZ_RCL_N-1:0] rcl_expect,
+    output wire                           rdb_valid,
+    input  wire                           rdb_ready,
+    output wire [          `BZ_HID_W-1:0] rdb_hid,
+    input  wire [           `BZ_DB_W-1:0] rdb_line,
+    input  wire                           dat_evt_valid,
+    input  wire [          `BZ_HID_W-1:0] dat_evt_hid,
+    // a recall entry needs only the last-beat event of its own data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [        `BZ_DATOP_W-1:0] dat_evt_op,
+    input  wire [        `BZ_AGENT_W-1:0] dat_evt_node,
+    input  wire                           dat_evt_last,
+    input  wire [       `BZ_DATA_W/2-1:0] dat_evt_data0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                           rrel_valid,
+    output wire [           `BZ_DB_W-1:0] rrel_line,
+    output wire                           rwr_valid,
+    input  wire                           rwr_ready,
+    output wire [          `BZ_HID_W-1:0] rwr_hid,
+    output wire [          `BZ_SLA_W-1:0] rwr_sla,
+    output wire [           `BZ_DB_W-1:0] rwr_line,
+    output wire                           rwr_release,
+    input  wire                           wr_acc_valid,
+    input  wire [          `BZ_HID_W-1:0] wr_acc_hid,
+    // the entry finishes once its write is accepted, so the write response is not awaited
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                           wr_done_valid,
+    input  wire [          `BZ_HID_W-1:0] wr_done_hid,
+    input  wire                           wr_done_err
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam RN = `BZ_RCL_N;
+  localparam RW = `BZ_RCL_BITS;
+  localparam SW = `BZ_SLA_W;
+  localparam CW = `BZ_SNPCNT_W;
+  localparam DW = `BZ_DB_W;
+  localparam STW = 4;
+  localparam GROUP_BITS = $clog2(`BZ_GROUPS + 1);
+
+  // entry states
+  localparam [STW-1:0] S_IDLE = 4'd0;
+  localparam [STW-1:0] S_LINE = 4'd1;
+  localparam [STW-1:0] S_LINE_REQ = 4'd2;
+  localparam [STW-1:0] S_JOB = 4'd3;
+  localparam [STW-1:0] S_ACK = 4'd4;
+  localparam [STW-1:0] S_WRITE = 4'd5;
+  localparam [STW-1:0] S_ACCEPT = 4'd6;
+  localparam [STW-1:0] S_RELEASE = 4'd7;
+  localparam [STW-1:0] S_DONE = 4'd8;
+
+  reg  [      RN*STW-1:0] state_reg;
+  reg  [       RN*SW-1:0] sla_reg;
+  reg  [ RN*`BZ_ST_W-1:0] vstate_reg;
+  reg  [RN*`BZ_SHR_W-1:0] shr_reg;
+  reg  [       RN*CW-1:0] acks_reg;
+  reg  [       RN*DW-1:0] line_reg;
+  reg  [          RN-1:0] has_line_reg;
+  reg  [          RN-1:0] data_exp_reg;
+  reg  [          RN-1:0] data_got_reg;
+
+  reg  [          RW-1:0] rdb_ptr_reg;
+  reg  [          RW-1:0] job_ptr_reg;
+  reg  [          RW-1:0] wr_ptr_reg;
+  reg  [          RW-1:0] rel_ptr_reg;
+  reg  [          RW-1:0] done_ptr_reg;
+
+  reg                     rdb_valid_reg;
+  reg  [          RW-1:0] rdb_idx_reg;
+  reg                     rj_valid_reg;
+  reg  [          RW-1:0] rj_idx_reg;
+  reg  [    `BZ_LA_W-1:0] rj_la_reg;
+  reg  [    `BZ_ST_W-1:0] rj_state_reg;
+  // the top sharer bit is not used by any form
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [   `BZ_SHR_W-1:0] rj_shr_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                     rwr_valid_reg;
+  reg  [          RW-1:0] rwr_idx_reg;
+  reg                     rrel_valid_reg;
+  reg  [          DW-1:0] rrel_line_reg;
+  reg                     done_valid_reg;
+  reg  [          RW-1:0] done_idx_reg;
+
+  wire [          RN-1:0] want_line;
+  wire [          RN-1:0] want_job;
+  wire [          RN-1:0] want_write;
+  wire [          RN-1:0] want_release;
+  wire [          RN-1:0] want_done;
+  wire [          RN-1:0] vic_hot;
+  wire [          RN-1:0] rsp_hot;
+  wire [          RN-1:0] dat_hot;
+  wire [          RN-1:0] acc_hot;
+
+  wire                    rdb_load;
+  wire                    job_load;
+  wire                    wr_load;
+  wire                    rel_load;
+  wire                    done_load;
+  wire                    rdb_take;
+  wire [          RW-1:0] rdb_pick;
+  wire [          RW-1:0] job_pick;
+  wire [          RW-1:0] wr_pick;
+  wire [          RW-1:0] rel_pick;
+  wire [          RW-1:0] done_pick;
+  wire [          SW-1:0] job_sla;
+  wire [ `BZ_SLICE_W-1:0] job_low;
+
+  wire [  GROUP_BITS-1:0] vic_groups;
+  wire [          CW-1:0] vic_snoops;
+
+  function automatic [RW-1:0] rr_pick;
+    input [RN-1:0] req;
+    input [RW-1:0] ptr;
+    integer k;
+    reg found;
+    reg [RW-1:0] cand;
+    begin
+      rr_pick = {RW{1'b0}};
+      found   = 1'b0;
+      for (k = 0; k < RN; k = k + 1) begin
+        cand = ptr + k[RW-1:0];
+        if (!found && req[cand]) begin
+          rr_pick = cand;
+          found   = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [`BZ_HID_W-1:0] entry_hid;
+    input [RW-1:0] idx;
+    begin
+      entry_hid = {1'b1, {(`BZ_HID_W - 1 - RW) {1'b0}}, idx};
+    end
+  endfunction
+
+  function automatic [`BZ_SLICE_W-1:0] fold_line;
+    input [SW-1:0] sla;
+    input [`BZ_SLICE_W-1:0] slice;
+    integer k;
+    begin
+      fold_line = slice;
+      for (k = 0; k < SW / `BZ_SLICE_W; k = k + 1) begin
+        fold_line = fold_line ^ sla[k*`BZ_SLICE_W+:`BZ_SLICE_W];
+      end
+    end
+  endfunction
+
+  function automatic [GROUP_BITS-1:0] count_groups;
+    input [`BZ_GROUPS-1:0] vec;
+    integer k;
+    begin
+      count_groups = {GROUP_BITS{1'b0}};
+      for (k = 0; k < `BZ_GROUPS; k = k + 1) begin
+        count_groups = count_groups + {{(GROUP_BITS - 1) {1'b0}}, vec[k]};
+      end
+    end
+  endfunction
+
+  // snoops owed by a new victim, one per pointer or four per marked group
+  assign vic_groups = count_groups(vic_shr[`BZ_SHR_VEC]);
+  assign vic_snoops = (vic_state == `BZ_ST_UNIQUE) ? {{(CW - 1) {1'b0}}, 1'b1} :
+      (vic_state == `BZ_ST_PTR) ? ({{(CW - 1) {1'b0}}, 1'b1} + {{(CW - 1) {1'b0}}, vic_shr[`BZ_SHR_PTR1_V]}) :
+      (vic_state == `BZ_ST_COARSE) ? ({{(CW - GROUP_BITS) {1'b0}}, vic_groups} << 2) : {CW{1'b0}};
+
+  // per-entry requests and events
+  genvar e;
+  generate
+    for (e = 0; e < RN; e = e + 1) begin : g_entry
+      localparam [RW-1:0] IDX = e;
+      wire [STW-1:0] st = state_reg[e*STW+:STW];
+      wire [`BZ_HID_W-1:0] hid = entry_hid(IDX);
+      assign want_line[e]    = (st == S_LINE);
+      assign want_job[e]     = (st == S_JOB);
+      assign want_write[e]   = (st == S_WRITE);
+      assign want_release[e] = (st == S_RELEASE);
+      assign want_done[e]    = (st == S_DONE);
+      assign vic_hot[e]      = vic_valid && (vic_idx == IDX);
+      assign rsp_hot[e]      = rcl_rsp_valid && (rcl_rsp_idx == IDX);
+      assign dat_hot[e]      = dat_evt_valid && dat_evt_last && (dat_evt_hid == hid);
+      assign acc_hot[e]      = wr_acc_valid && (wr_acc_hid == hid);
+      assign rcl_valid[e]    = (st != S_IDLE);
+      assign rcl_free[e]     = (st == S_IDLE);
+      assign rcl_expect[e]   = (st == S_ACK) && (acks_reg[e*CW+:CW] != {CW{1'b0}});
+    end
+  endgenerate
+
+  // one grant per cycle for each shared port, round robin
+  assign rdb_pick  = rr_pick(want_line, rdb_ptr_reg);
+  assign job_pick  = rr_pick(want_job, job_ptr_reg);
+  assign wr_pick   = rr_pick(want_write, wr_ptr_reg);
+  assign rel_pick  = rr_pick(want_release, rel_ptr_reg);
+  assign done_pick = rr_pick(want_done, done_ptr_reg);
+
+  assign rdb_take  = rdb_valid_reg && rdb_ready;
+  assign rdb_load  = (!rdb_valid_reg || rdb_ready) && (|want_line);
+  assign job_load  = (!rj_valid_reg || rj_ready) && (|want_job);
+  assign wr_load   = (!rwr_valid_reg || rwr_ready) && (|want_write);
+  assign rel_load  = |want_release;
+  assign done_load = |want_done;
+
+  // snoop job line address, LA[3:0] rebuilt from the slice number
+  assign job_sla   = sla_reg[job_pick*SW+:SW];
+  assign job_low   = fold_line(job_sla, slice_id);
+
+  // entry state machines
+  integer k;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= {(RN * STW) {1'b0}};
+    end else begin
+      for (k = 0; k < RN; k = k + 1) begin
+        case (state_reg[k*STW+:STW])
+          // only a unique owner can hold dirty data, so only its victim reserves a data-buffer line
+          S_IDLE: begin
+            if (vic_hot[k]) begin
+              if (vic_snoops == {CW{1'b0}}) state_reg[k*STW+:STW] <= S_DONE;
+              else if (vic_state == `BZ_ST_UNIQUE) state_reg[k*STW+:STW] <= S_LINE;
+              else state_reg[k*STW+:STW] <= S_JOB;
+            end
+          end
+          S_LINE: begin
+            if (rdb_load && rdb_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_LINE_REQ;
+          end
+          S_LINE_REQ: begin
+            if (rdb_take && rdb_idx_reg == k[RW-1:0]) state_reg[k*STW+:STW] <= S_JOB;
+          end
+          S_JOB: begin
+            if (job_load && job_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_ACK;
+          end
+          S_ACK: begin
+            if (acks_reg[k*CW+:CW] == {CW{1'b0}} && (!data_exp_reg[k] || data_got_reg[k])) begin
+              if (data_got_reg[k]) state_reg[k*STW+:STW] <= S_WRITE;
+              else if (has_line_reg[k]) state_reg[k*STW+:STW] <= S_RELEASE;
+              else state_reg[k*STW+:STW] <= S_DONE;
+            end
+          end
+          S_WRITE: begin
+            if (wr_load && wr_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_ACCEPT;
+          end
+          S_ACCEPT: begin
+            if (acc_hot[k]) state_reg[k*STW+:STW] <= S_DONE;
+          end
+          S_RELEASE: begin
+            if (rel_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_DONE;
+          end
+          S_DONE: begin
+            if (done_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_IDLE;
+          end
+          default: state_reg[k*STW+:STW] <= S_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // victim capture, ack count and data arrival
+  integer m;
+  always @(posedge clk) begin
+    for (m = 0; m < RN; m = m + 1) begin
+      if (vic_hot[m] && state_reg[m*STW+:STW] == S_IDLE) begin
+        sla_reg[m*SW+:SW]                <= vic_sla;
+        vstate_reg[m*`BZ_ST_W+:`BZ_ST_W] <= vic_state;
+        shr_reg[m*`BZ_SHR_W+:`BZ_SHR_W]  <= vic_shr;
+        acks_reg[m*CW+:CW]               <= vic_snoops;
+        has_line_reg[m]                  <= 1'b0;
+        data_exp_reg[m]                  <= 1'b0;
+        data_got_reg[m]                  <= 1'b0;
+      end else begin
+        if (rsp_hot[m]) begin
+          acks_reg[m*CW+:CW] <= acks_reg[m*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
+          if (rcl_rsp_flit[`BZ_RSP_DATA_HOME]) data_exp_reg[m] <= 1'b1;
+        end
+        if (dat_hot[m]) data_got_reg[m] <= 1'b1;
+        if (rdb_take && rdb_idx_reg == m[RW-1:0]) begin
+          has_line_reg[m]    <= 1'b1;
+          line_reg[m*DW+:DW] <= rdb_line;
+        end
+      end
+    end
+  end
+
+  // port registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdb_valid_reg  <= 1'b0;
+      rj_valid_reg   <= 1'b0;
+      rwr_valid_reg  <= 1'b0;
+      rrel_valid_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
+      rdb_ptr_reg    <= {RW{1'b0}};
+      job_ptr_reg    <= {RW{1'b0}};
+      wr_ptr_reg     <= {RW{1'b0}};
+      rel_ptr_reg    <= {RW{1'b0}};
+      done_ptr_reg   <= {RW{1'b0}};
+    end else begin
+      if (rdb_load) begin
+        rdb_valid_reg <= 1'b1;
+        rdb_ptr_reg   <= rdb_pick + 1'b1;
+      end else if (rdb_ready) begin
+        rdb_valid_reg <= 1'b0;
+      end
+      if (job_load) begin
+        rj_valid_reg <= 1'b1;
+        job_ptr_reg  <= job_pick + 1'b1;
+      end else if (rj_ready) begin
+        rj_valid_reg <= 1'b0;
+      end
+      if (wr_load) begin
+        rwr_valid_reg <= 1'b1;
+        wr_ptr_reg    <= wr_pick + 1'b1;
+      end else if (rwr_ready) begin
+        rwr_valid_reg <= 1'b0;
+      end
+      rrel_valid_reg <= rel_load;
+      if (rel_load) rel_ptr_reg <= rel_pick + 1'b1;
+      done_valid_reg <= done_load;
+      if (done_load) done_ptr_reg <= done_pick + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdb_load) rdb_idx_reg <= rdb_pick;
+    if (job_load) begin
+      rj_idx_reg   <= job_pick;
+      rj_la_reg    <= {job_sla, job_low};
+      rj_state_reg <= vstate_reg[job_pick*`BZ_ST_W+:`BZ_ST_W];
+      rj_shr_reg   <= shr_reg[job_pick*`BZ_SHR_W+:`BZ_SHR_W];
+    end
+    if (wr_load) rwr_idx_reg <= wr_pick;
+    if (rel_load) rrel_line_reg <= line_reg[rel_pick*DW+:DW];
+    if (done_load) done_idx_reg <= done_pick;
+  end
+
+  // outputs
+  assign rcl_sla        = sla_reg;
+  assign rcl_done_valid = done_valid_reg;
+  assign rcl_done_idx   = done_idx_reg;
+
+  assign rdb_valid      = rdb_valid_reg;
+  assign rdb_hid        = entry_hid(rdb_idx_reg);
+
+  assign rj_valid       = rj_valid_reg;
+  assign rj_hid         = entry_hid(rj_idx_reg);
+  assign rj_la          = rj_la_reg;
+  assign rj_op          = `BZ_SNP_RECALL;
+  assign rj_coarse      = (rj_state_reg == `BZ_ST_COARSE);
+  assign rj_ptr0        = rj_shr_reg[`BZ_SHR_PTR0];
+  assign rj_ptr0_v      = (rj_state_reg == `BZ_ST_UNIQUE) || (rj_state_reg == `BZ_ST_PTR);
+  assign rj_ptr1        = rj_shr_reg[`BZ_SHR_PTR1];
+  assign rj_ptr1_v      = (rj_state_reg == `BZ_ST_PTR) && rj_shr_reg[`BZ_SHR_PTR1_V];
+  assign rj_vec         = rj_shr_reg[`BZ_SHR_VEC];
+  assign rj_excl        = {`BZ_AGENT_W{1'b0}};
+  assign rj_excl_v      = 1'b0;
+
+  assign rwr_valid      = rwr_valid_reg;
+  assign rwr_hid        = entry_hid(rwr_idx_reg);
+  assign rwr_sla        = sla_reg[rwr_idx_reg*SW+:SW];
+  assign rwr_line       = line_reg[rwr_idx_reg*DW+:DW];
+  assign rwr_release    = 1'b1;
+
+  assign rrel_valid     = rrel_valid_reg;
+  assign rrel_line      = rrel_line_reg;
+
+endmodule

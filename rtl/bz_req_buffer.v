@@ -1,0 +1,248 @@
+`include "bz_defs.vh"
+
+module bz_req_buffer #(
+    parameter COUNT_W = 3
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           init_done,
+    input  wire                           in_valid,
+    output wire                           in_ready,
+    input  wire [          `BZ_REQ_W-1:0] in_flit,
+    input  wire [          `BZ_ERR_W-1:0] in_err,
+    input  wire                           io_valid,
+    output wire                           io_ready,
+    input  wire [          `BZ_SLA_W-1:0] io_sla,
+    input  wire [           `BZ_PL_W-1:0] io_payload,
+    input  wire                           drn_valid,
+    output wire                           drn_ready,
+    input  wire [          `BZ_SLA_W-1:0] drn_sla,
+    input  wire [           `BZ_PL_W-1:0] drn_payload,
+    input  wire [          `BZ_RCL_N-1:0] rcl_valid,
+    input  wire [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
+    input  wire                           rcl_done_valid,
+    input  wire [       `BZ_RCL_BITS-1:0] rcl_done_idx,
+    output wire                           dsp_valid,
+    input  wire                           dsp_ready,
+    output wire [           `BZ_RB_W-1:0] dsp_idx,
+    output wire [          `BZ_SLA_W-1:0] dsp_sla,
+    output wire [           `BZ_PL_W-1:0] dsp_payload,
+    input  wire                           free_valid,
+    input  wire [           `BZ_RB_W-1:0] free_idx,
+    input  wire                           free_credit,
+    input  wire                           crd_ret_valid,
+    input  wire [        `BZ_AGENT_W-1:0] crd_ret_agent,
+    input  wire [            COUNT_W-1:0] crd_ret_count,
+    output wire                           crd_valid,
+    input  wire                           crd_ready,
+    output wire [          `BZ_RSP_W-1:0] crd_flit,
+    output wire [ `BZ_RB_N*`BZ_SLA_W-1:0] line_flat
+);
+
+  localparam SH_W = $clog2(`BZ_RB_SH_N);
+  localparam IO_W = $clog2(`BZ_RB_IO_N);
+  localparam [`BZ_RB_W-1:0] IO_BASE = `BZ_RB_IO_BASE;
+  localparam [`BZ_RB_W-1:0] SH_BASE = `BZ_RB_SH_BASE;
+
+  // reserved-entry state, chain outcome and queue level are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   `BZ_RB_N-1:0] live;
+  wire                   acc_chained;
+  wire                   acc_blocked;
+  wire                   queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [`BZ_RB_SH_N-1:0] pool_idle;
+  wire [`BZ_RB_IO_N-1:0] io_idle;
+  wire [       SH_W-1:0] pool_slot;
+  wire [       IO_W-1:0] io_slot;
+  wire                   pool_open;
+
+  wire                   req_take;
+  wire                   io_take;
+  wire                   drn_take;
+  wire                   req_shared;
+  wire [`BZ_AGENT_W-1:0] req_agent;
+  // LA[3:0] follows from the slice number
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   `BZ_LA_W-1:0] req_la;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [   `BZ_PL_W-1:0] req_payload;
+
+  wire                   acc_valid;
+  wire [   `BZ_RB_W-1:0] acc_idx;
+  wire [  `BZ_SLA_W-1:0] acc_sla;
+  wire [   `BZ_PL_W-1:0] acc_payload;
+  wire                   acc_elig;
+
+  wire                   suc_valid;
+  wire [   `BZ_RB_W-1:0] suc_idx;
+  wire                   rel_valid;
+  wire [   `BZ_RB_W-1:0] rel_idx;
+
+  wire                   rd_en;
+  wire [   `BZ_RB_W-1:0] rd_addr;
+  wire [   `BZ_PL_W-1:0] rd_data;
+
+  function automatic [SH_W-1:0] first_pool;
+    input [`BZ_RB_SH_N-1:0] vec;
+    integer k;
+    reg found;
+    begin
+      first_pool = {SH_W{1'b0}};
+      found = 1'b0;
+      for (k = 0; k < `BZ_RB_SH_N; k = k + 1) begin
+        if (vec[k] && !found) begin
+          first_pool = k[SH_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [IO_W-1:0] first_io;
+    input [`BZ_RB_IO_N-1:0] vec;
+    integer k;
+    reg found;
+    begin
+      first_io = {IO_W{1'b0}};
+      found = 1'b0;
+      for (k = 0; k < `BZ_RB_IO_N; k = k + 1) begin
+        if (vec[k] && !found) begin
+          first_io = k[IO_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // free entries
+  assign pool_idle  = ~live[`BZ_RB_SH_BASE+:`BZ_RB_SH_N];
+  assign io_idle    = ~live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N];
+  assign pool_slot  = first_pool(pool_idle);
+  assign io_slot    = first_io(io_idle);
+
+  // source select, mesh first
+  // every mesh request arrives with a credit and the dispatch queue holds every entry,
+  // so the mesh input is never held back once the filter is initialized
+  assign in_ready   = init_done;
+  assign io_ready   = init_done && !in_valid && (|io_idle);
+  assign drn_ready  = init_done && !in_valid && !io_valid && pool_open;
+  assign req_take   = in_valid && in_ready;
+  assign io_take    = io_valid && io_ready;
+  assign drn_take   = drn_valid && drn_ready;
+
+  assign req_shared = in_flit[`BZ_REQ_SHARED];
+  assign req_agent  = in_flit[`BZ_REQ_SRC];
+  assign req_la     = in_flit[`BZ_REQ_LA];
+
+  always @* begin
+    req_payload                = {`BZ_PL_W{1'b0}};
+    req_payload[`BZ_PL_OP]     = in_flit[`BZ_REQ_OP];
+    req_payload[`BZ_PL_SRC]    = req_agent;
+    req_payload[`BZ_PL_TXN]    = in_flit[`BZ_REQ_TXN];
+    req_payload[`BZ_PL_OFF]    = in_flit[`BZ_REQ_OFF];
+    req_payload[`BZ_PL_SHARED] = req_shared;
+    req_payload[`BZ_PL_AOP]    = in_flit[`BZ_REQ_AOP];
+    req_payload[`BZ_PL_ASIZE]  = in_flit[`BZ_REQ_ASIZE];
+    req_payload[`BZ_PL_ERR]    = in_err;
+    req_payload[`BZ_PL_KIND]   = `BZ_KIND_AGENT;
+  end
+
+  assign acc_valid = req_take || io_take || drn_take;
+  assign acc_idx = req_take ? (req_shared ? (SH_BASE + {{(`BZ_RB_W - SH_W) {1'b0}}, pool_slot}) :
+                                            {{(`BZ_RB_W - `BZ_AGENT_W) {1'b0}}, req_agent}) :
+      io_take ? (IO_BASE + {{(`BZ_RB_W - IO_W) {1'b0}}, io_slot}) :
+      (SH_BASE + {{(`BZ_RB_W - SH_W) {1'b0}}, pool_slot});
+  assign acc_sla = req_take ? req_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W] : io_take ? io_sla : drn_sla;
+  assign acc_payload = req_take ? req_payload : io_take ? io_payload : drn_payload;
+
+  // line compare and wait chains
+  bz_rb_chain u_chain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .acc_valid     (acc_valid),
+      .acc_idx       (acc_idx),
+      .acc_sla       (acc_sla),
+      .rcl_valid     (rcl_valid),
+      .rcl_sla       (rcl_sla),
+      .rcl_done_valid(rcl_done_valid),
+      .rcl_done_idx  (rcl_done_idx),
+      .free_valid    (free_valid),
+      .free_idx      (free_idx),
+      .live          (live),
+      .line_flat     (line_flat),
+      .acc_elig      (acc_elig),
+      .acc_chained   (acc_chained),
+      .acc_blocked   (acc_blocked),
+      .suc_valid     (suc_valid),
+      .suc_idx       (suc_idx),
+      .rel_valid     (rel_valid),
+      .rel_idx       (rel_idx)
+  );
+
+  // payload store
+  bz_ram_1r1w #(
+      .WIDTH (`BZ_PL_W),
+      .DEPTH (`BZ_RB_N),
+      .ADDR_W(`BZ_RB_W)
+  ) u_payload (
+      .clk    (clk),
+      .wr_en  (acc_valid),
+      .wr_addr(acc_idx),
+      .wr_data(acc_payload),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // dispatch queue
+  bz_rb_dispatch u_dispatch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .suc_valid  (suc_valid),
+      .suc_idx    (suc_idx),
+      .rel_valid  (rel_valid),
+      .rel_idx    (rel_idx),
+      .acc_elig   (acc_elig),
+      .acc_idx    (acc_idx),
+      .acc_sla    (acc_sla),
+      .acc_payload(acc_payload),
+      .line_flat  (line_flat),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .rd_data    (rd_data),
+      .dsp_valid  (dsp_valid),
+      .dsp_ready  (dsp_ready),
+      .dsp_idx    (dsp_idx),
+      .dsp_sla    (dsp_sla),
+      .dsp_payload(dsp_payload),
+      .queue_full (queue_full)
+  );
+
+  // request credits and shared grants
+  bz_rb_credit #(
+      .COUNT_W(COUNT_W)
+  ) u_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_take     (req_take),
+      .req_agent    (req_agent),
+      .req_shared   (req_shared),
+      .req_more     (in_flit[`BZ_REQ_MORE]),
+      .req_slot     (pool_slot),
+      .drn_take     (drn_take),
+      .drn_slot     (pool_slot),
+      .free_valid   (free_valid),
+      .free_idx     (free_idx),
+      .free_credit  (free_credit),
+      .crd_ret_valid(crd_ret_valid),
+      .crd_ret_agent(crd_ret_agent),
+      .crd_ret_count(crd_ret_count),
+      .pool_open    (pool_open),
+      .crd_valid    (crd_valid),
+      .crd_ready    (crd_ready),
+      .crd_flit     (crd_flit)
+  );
+
+endmodule
