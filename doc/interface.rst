@@ -801,7 +801,7 @@ pool entry. A request holds its entry until its transaction is complete.
 
 The home grants shared credits one at a time, each with a Credit response with
 grant = 1. Grants go round robin among the agents whose most recent request had
-more = 1. A grant is made only while the pool has a free entry that is not
+more = 1 and that have not sent a CreditReturn since that request. A grant is made only while the pool has a free entry that is not
 already granted and only to an agent that holds fewer than four shared credits.
 An agent holds a shared credit from its grant until the request that used it
 completes, or until the agent returns it unused. A shared credit is used once.
