@@ -1,0 +1,420 @@
+Protocol models
+===============
+
+Two Murphi models are checked exhaustively by rumur. The message model
+(``model/bz_msg.m``) follows one line through the home and its agents with
+every message order the mesh allows. The pipeline model (``model/bz_pipe.m``)
+follows the filter pipeline cycle by cycle with its trackers and recall
+entries. A message that arrives in a state that does not expect it is an
+error, as is a failed invariant or assertion, a deadlock (a state whose every
+transition leads back to itself), a failed liveness property and a cover point
+that is never reached.
+
+Message model
+-------------
+
+The model holds three agents, one line and the home. Agents 0 and 1 form
+group 0 and agent 2 forms group 1, so a group snoop of a coarse entry reaches
+agents that hold nothing.
+
+An agent has a cache state (I, S, E or M), at most one read (ReadShared,
+ReadUnique or ReadOnce from I, Upgrade from S) and at most one WriteBack (from
+M) or Evict (from S or E) outstanding, and a write-back buffer. It may store in
+E or M, drop an S line silently and answer any snoop at any time. Snoop answers
+follow the agent rules of the specification, including the write-back buffer
+rule in which the first snoop answer surrenders the data. The chain holds six
+entries, more than the requests that can be live at once.
+
+The home accepts requests in any order into the line's chain. Only the chain
+head gets the tracker, and its lookup writes the filter entry at once. The
+entry has the invalid, unique, pointer and coarse forms with the conversion to
+coarse on a third sharer and removal only where the entry is precise. A recall
+(victim back-invalidation) can start whenever the line has an entry and no
+tracker holds it. It removes the entry, sends SnpRecall to every agent the
+entry names, writes dirty data to memory, and holds the chain until every
+answer is in. Memory reads and writes take effect at once. The home answers
+from memory only after every snoop answer and any dirty data have arrived.
+
+Every channel is an unordered pool with one slot per agent and message kind,
+so any message in flight may be delivered next, within a channel and across
+channels. The model asserts that a slot is empty when a message is put in it.
+
+Data values are reduced to two: the last write and an older value. A store
+makes the storing agent's copy the last write and marks every other copy, the
+memory and every data message in flight as older. The check that every read
+returns the last write is therefore exact and needs no store counter.
+
+Message properties
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - property
+     - meaning
+   * - one writer or many readers
+     - An agent in E or M excludes every other valid copy.
+   * - every held line is covered
+     - An agent with a valid copy or a full write-back buffer is named by the
+       entry, has a snoop of the live tracker or recall outstanding, or is
+       the requester whose write-back data the tracker waits for.
+   * - every copy holds the last write
+     - Valid copies and full write-back buffers hold the last write. Every
+       data message is checked when it is sent, and CompData in S, E or M
+       again when it is received. A ReadOnce copy is checked only when sent,
+       because its owner may store again while it is in flight.
+   * - memory is current when no dirty copy exists
+     - Without a line in M, a full write-back buffer or dirty data in flight,
+       memory holds the last write.
+   * - exactly once
+     - A request is in exactly one place (in flight or in the chain) until it
+       is answered, it is answered once, and its tracker completes only after
+       answering it.
+   * - legal configurations
+     - See below.
+   * - every request can complete
+     - Liveness. From every reachable state a state can be reached with no
+       request outstanding, nothing in flight and an idle home.
+
+The errors include a snoop response, snoop data, write data or CompAck that
+the home does not expect, CompData with no read outstanding or with a state
+the read cannot be granted, SendData for a surrendered write-back buffer, a
+WriteBack completed while its buffer still holds the data, a forward that
+reaches an S copy and an Upgrade completion without an S copy.
+
+Legal configurations
+~~~~~~~~~~~~~~~~~~~~
+
+The legal-configuration sets of the reference thesis on software coherence
+schemes (section Protocol Semantics Model) are restated for this protocol.
+They hold whenever the home is quiet, that is no tracker or recall is active
+and no snoop, response or data message is in flight. Requests may still be
+in flight or chained, as the request-in-progress members of the thesis sets
+allow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - entry
+     - agents named by the entry
+     - other agents
+   * - invalid
+     - none
+     - I, write-back buffer not full
+   * - unique at O
+     - O in E or M with nothing outstanding, or O in I with its WriteBack
+       outstanding and the buffer full, or O in I with its Evict outstanding
+     - I, write-back buffer not full
+   * - pointers or coarse
+     - S, or I after a silent drop or with an Evict outstanding, write-back
+       buffer not full
+     - I, write-back buffer not full
+
+What the message model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Atomics, I/O reads and writes (and with them SnpCopy), request and link
+credits, drain, error responses, ECC, more than one line and memory latency
+are left out. CompData is one message rather than two beats. Agents use
+Upgrade rather than ReadUnique from S. Agent 1 issues no ReadOnce, because it
+mirrors agent 0 and the run would otherwise pass five minutes.
+
+With three agents a snoop never reaches a write-back buffer that has already
+been surrendered, because a coarse entry naming that agent's group needs
+three other sharers. The run ``bz_msg_4agent`` reaches that case. It is the
+same file with ``NAGENT`` set to 4 (groups {0, 1} and {2, 3}), in which only
+agent 0 writes, agent 1 issues ReadShared, ReadUnique and ReadOnce, and agents
+2 and 3 issue ReadShared.
+
+Pipeline model
+--------------
+
+The model runs the filter pipeline of one bank one cycle per step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work in the model
+   * - F0
+     - Bank read, which is lost when F4 writes in the same cycle. The access
+       then stays in F0 and reads again in the next cycle.
+   * - F1
+     - Row out. An older access of the same set in F4 replaces the macro row
+       with its new row. Tag compare, and a hit makes the way busy.
+   * - F2
+     - Compare with the recall entries (as registered at the start of the
+       cycle) and with the victims of older accesses in F3 and F4. Then hit,
+       allocation with the memory read sent, no action (Evict miss) or wait.
+   * - F3
+     - On the newest row of the set (the new row of an older access in F4,
+       else the row written in the previous cycle, else its own row), the hit
+       update or the victim choice, new entry and pseudo-LRU update.
+   * - F4
+     - Row written (every access writes), a valid victim moved to a free
+       recall entry, and the outcome passed to the tracker.
+
+Accesses to one set can therefore be 1 to 4 cycles apart in every
+combination. A tracker holds its way from the F1 hit or the F3 allocation
+until it releases it, at any later step. A recall entry finishes at any
+later step. The can-allocate check at F2 counts the ways of the F1 row that
+no tracker holds. It takes off one way (invalid if the older access found an
+invalid way at its own F2, otherwise valid with a recall entry) for each older
+allocating access of the set in F3, one recall entry for an older victim in
+F4, and, when no invalid way is left, one way for each younger access of the
+set in F0 or F1. Victim choice at F3 excludes ways held by trackers and ways
+hit by younger accesses of the set in F1 and F2, and takes an invalid way,
+then a valid way, each in pseudo-LRU order.
+
+A failed attempt records one wait cause: the recall of its own line, a way in
+its set, or a recall entry. A tracker that finishes in a set, an Evict that
+finishes, or a recall entry that finishes wakes the matching waiters, and an
+access still in F0 to F4 keeps every such event, so a failed attempt that saw
+its wake-up goes straight back to ready. A tracker takes a request for any
+line that no other tracker holds, including a line under recall.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - run
+     - sets x ways
+     - lines
+     - trackers
+     - recall entries
+     - purpose
+   * - bz_pipe
+     - 1 x 2
+     - 3
+     - 3
+     - 1
+     - same-set spacings, bypasses, victims, way waits
+   * - bz_pipe_2set
+     - 2 x 1
+     - 4 (2 per set)
+     - 2
+     - 1
+     - recall entries shared by two sets, recall-entry waits
+
+In the one-set run a second recall entry is never used, because a fourth line
+would be needed, so it adds no state. Trackers are a scalarset, so states
+that differ only in tracker numbering are merged.
+
+Pipeline properties
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - property
+     - meaning
+   * - no tag twice in a set
+     - No two valid ways of a set hold one line, in the bank and in the row
+       being written.
+   * - every held line is in the filter
+     - A line that an agent holds (from the memory read or hit at F2 until its
+       recall finishes or its last holder evicts it) is in the newest row of
+       its set, in a recall entry, the victim of the access in F4, or the line
+       of an allocating access in F3.
+   * - a held way belongs to one tracker
+     - A way held by a tracker holds the tracker's line in the newest row, and
+       no two trackers hold one way.
+   * - a miss that read memory gets a way
+     - Assertion at F3. Further assertions check that a hit way still holds
+       its line at F3, that an allocated line is not already in the row, and
+       that a victim always finds a free recall entry at F4.
+   * - a waiting tracker has a wake-up source
+     - A way waiter has a tracker holding or using its set or an active
+       recall entry of its set, a recall-entry waiter has an active recall
+       entry, and a line waiter has its line in a recall entry.
+   * - every tracker can finish
+     - Liveness. From every reachable state a state with idle trackers and an
+       empty pipeline can be reached.
+
+Cover points show that the F1 bypass, both F3 bypasses, the lost F0 read,
+valid victims, each wait cause, a wake-up kept during a failed attempt and a
+wait forced by younger accesses are all reached. The recall-entry wait is
+reached only in ``bz_pipe_2set``, because one set runs out of ways first, and
+its cover point is waived in the one-set run.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Oldest-first service of waiters is not modelled. Ready trackers enter F0 in
+any order, which includes the oldest-first order, so the safety results hold
+for it, but starvation is not checked. Victim choice does not prefer
+single-holder entries, because holders are not modelled. ECC, the replay after
+a corrected error, the init walk, the scrub, several banks, the request
+buffer and the messages of the transactions are left out. A tracker stands
+for a transaction that holds its way for any number of cycles. In
+``bz_pipe_2set`` a set has one way, so the victim order is trivial there, and
+``bz_pipe`` covers it.
+
+Running the models
+------------------
+
+``make model`` generates, compiles and runs each model in ``build/model``.
+The verifier exits non-zero on any error, so ``make model`` fails.
+
+.. code-block:: sh
+
+   rumur --threads 2 --pack-state off model/bz_msg.m -o build/model/bz_msg.c
+   cc -O2 -mcx16 -o build/model/bz_msg build/model/bz_msg.c -lpthread
+   ./build/model/bz_msg
+
+The other runs follow the same three steps. ``bz_msg_4agent`` is generated
+from ``model/bz_msg.m`` by setting ``NAGENT`` to 4, and ``bz_pipe_2set`` from
+``model/bz_pipe.m`` by setting ``NSET`` to 2, ``NWAY`` to 1, ``NLINE`` to 4 and
+``NTRK`` to 2, both with sed into ``build/model``.
+
+Results
+~~~~~~~
+
+Measured on this machine with ``make model`` and two verifier threads, while
+other jobs shared the machine. The whole target, including generation and
+compilation, took 436 s. Run times vary with the load. With ReadOnce
+from agent 1 as well, ``bz_msg`` explored 4,250,795 states in 305 s, which is
+why it was removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - run
+     - states
+     - rules fired
+     - run time
+     - result
+   * - bz_msg
+     - 3,305,073
+     - 10,971,127
+     - 176 s
+     - no error
+   * - bz_msg_4agent
+     - 2,121,794
+     - 8,763,991
+     - 161 s
+     - no error
+   * - bz_pipe
+     - 1,220,907
+     - 3,057,366
+     - 45 s
+     - no error
+   * - bz_pipe_2set
+     - 320,923
+     - 675,072
+     - 7 s
+     - no error
+
+Modelling decisions
+-------------------
+
+The models rest on the following points. The interface specification already
+states the agent rules in 1 to 4 and the removal in 5, and the others belong
+with it too.
+
+#. An agent has at most one outstanding request per line, so it sends no
+   request for a line while its own WriteBack or Evict of that line waits for
+   Comp or SendData. Without this rule a read can overtake the agent's own
+   WriteBack (see the counterexample below).
+#. An agent keeps its S copy while its Upgrade is outstanding and loses it
+   only to a snoop. It sends Upgrade only from S and ReadShared, ReadUnique
+   and ReadOnce only from I. An Upgrade completion without data that reaches
+   an agent without an S copy is a protocol error.
+#. A clean E line is given up with Evict. WriteBack is sent only for M lines.
+#. A forward snoop is sent only to the unique owner, so an agent in S never
+   receives one.
+#. On a snoop answer with wbb=1 the tracker removes the answering agent from
+   the entry where it is precise. After a SnpFwdShared the entry is the
+   requester's pointer, after a SnpFwdOnce it is invalid, and after a
+   SnpFwdUnique it stays unique at the requester.
+#. After a SnpFwdShared answered without data the entry stays at the two
+   pointers (owner and requester), and the owner's Evict removes its pointer
+   later.
+#. The home answers from memory only after every snoop answer of the
+   transaction and any dirty data it announced have arrived.
+#. A recall starts only on a line that no tracker holds. It removes the entry
+   when it starts, and requests for the line wait until every SnpRecall is
+   answered and the dirty data is written.
+#. A lookup of a read whose requester is the unique owner cannot occur under
+   decision 1, and the model asserts so. The refetch rows of the transaction
+   table are kept as a safe answer.
+#. Every filter access writes its row at F4, so a bank read in the same cycle
+   is lost and repeated in the next cycle.
+#. A recall entry is written in the cycle of the F4 write. The F2 compare uses
+   the recall entries as registered at the start of its cycle, together with
+   the victims of the older accesses in F3 and F4.
+#. A way is busy from the F1 hit (or the F3 allocation) until its tracker
+   releases it. A tracker is released no earlier than the cycle after its
+   access leaves F4, so two accesses for one line are never in the pipeline
+   together.
+#. The can-allocate count at F2 is the one given above for the pipeline
+   model. An allocating access records at F2 whether it found an invalid way,
+   and younger checks count its claim from that record.
+#. The wait cause is chosen at F2 in this order: the own line's recall (line
+   match), a way (no candidate way left), a recall entry (a way is left but no
+   free recall entry).
+#. An access records wake-up events from F0 until it leaves F4. A failed
+   attempt that saw the event of its cause returns to ready at F4 without
+   waiting.
+
+Counterexamples and directed tests
+----------------------------------
+
+The run of the message model with ``REQ_DURING_WB`` set to true, which lets
+an agent break decision 1, fails after 3,208 states on the assertion that a
+read finds its own requester as the unique owner. With that assertion taken
+out it fails after 6,468 states on the assertion that memory is stale when
+read. In the trace an agent reads the line (E) and stores (M), then sends
+WriteBack and ReadShared for the same line. The home accepts the ReadShared
+first, finds the line unique at that agent, refetches from memory and grants
+E with the old value while the new value is still in the agent's write-back
+buffer. The directed test ``read_behind_writeback`` makes
+an agent write a line, write it back and want it again at once, with the mesh
+model holding the WriteBack flit back. It checks that the agent model sends no
+request for the line before its WriteBack is answered and that the read
+returns the written value.
+
+Each fix of the pipeline and of the forwarding rules was removed from a copy
+of a model in turn. Every such copy fails, so the models do check these
+fixes, and each failure names the top-level directed test that must cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 38 30
+
+   * - removed from the model
+     - first failure
+     - directed test
+   * - F1 takes the row of an older same-set access in F4
+     - every held line is in the filter
+     - dr05_few_sets_random, and sf_unit at spacing 3
+   * - F3 takes the row written in the previous cycle
+     - every held line is in the filter
+     - dr05_few_sets_random, and sf_unit at spacing 2
+   * - younger accesses in F0 and F1 counted at F2
+     - a miss that read memory found no way
+     - dr18_can_allocate
+   * - wake-up kept during a failed attempt
+     - a waiting tracker has a wake-up source
+     - dr04_wait_way with the way released while the failed attempt is in F3
+   * - both the F3 exclusion of ways hit in F1 and the F2 compare with victims in F3 and F4
+     - hit way lost before F3
+     - dr01_victim_in_flight
+   * - removal of the agent from the entry on a wbb answer
+     - legal configuration, unique
+     - dr06_fwd_meets_writeback (ReadOnce forward)
+   * - SnpData to home on SnpFwdShared from M
+     - memory is current when no dirty copy exists
+     - ReadShared forward of a modified line, then a ReadUnique from a third
+       agent that is served from memory
+   * - tracker held until CompAck
+     - unexpected CompAck
+     - forwarded read with a delayed CompAck and a second request queued
+
+Removing either of the two mechanisms in the fifth row alone leaves every check
+passing, because each of them closes the window on its own. Both are kept.
