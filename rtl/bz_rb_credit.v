@@ -17,6 +17,7 @@ module bz_rb_credit #(
     input  wire                 req_shared,
     input  wire                 req_more,
     input  wire [     SH_W-1:0] req_slot,
+    input  wire                 drn_valid,
     input  wire                 drn_take,
     input  wire [     SH_W-1:0] drn_slot,
     input  wire                 free_valid,
@@ -43,6 +44,8 @@ module bz_rb_credit #(
   reg  [AGENTS*CNT_W-1:0] held_reg;
   reg  [AGENTS*CNT_W-1:0] held_next;
   reg  [      POOL_W-1:0] pool_reg;
+  wire [      POOL_W-1:0] pool_base;
+  wire [      POOL_W-1:0] pool_less;
   reg  [SH_N*AGENT_W-1:0] owner_reg;
   reg  [        SH_N-1:0] owner_drain_reg;
   reg  [     AGENT_W-1:0] rr_ptr_reg;
@@ -51,8 +54,12 @@ module bz_rb_credit #(
 
   wire [      AGENTS-1:0] eligible;
   wire [      AGENTS-1:0] want;
+  wire [      AGENTS-1:0] high_mask;
   wire [      AGENTS-1:0] want_high;
-  wire [     AGENT_W-1:0] winner;
+  wire [      AGENTS-1:0] pick_high;
+  wire [      AGENTS-1:0] pick_low;
+  wire [      AGENTS-1:0] pick;
+  reg  [     AGENT_W-1:0] winner;
   wire                    grant_ok;
   wire                    load;
   wire                    win_grant;
@@ -76,19 +83,13 @@ module bz_rb_credit #(
   wire [        SH_N-1:0] slot_drn_hot;
   reg  [   `BZ_RSP_W-1:0] flit_next;
 
-  function automatic [AGENT_W-1:0] first_agent;
+  // bit k is set when any bit below k is set, in log2(AGENTS) OR stages
+  function automatic [AGENTS-1:0] below_any;
     input [AGENTS-1:0] vec;
-    integer k;
-    reg found;
+    integer step;
     begin
-      first_agent = {AGENT_W{1'b0}};
-      found = 1'b0;
-      for (k = 0; k < AGENTS; k = k + 1) begin
-        if (vec[k] && !found) begin
-          first_agent = k[AGENT_W-1:0];
-          found = 1'b1;
-        end
-      end
+      below_any = vec << 1;
+      for (step = 1; step < AGENTS; step = step * 2) below_any = below_any | (below_any << step);
     end
   endfunction
 
@@ -100,17 +101,34 @@ module bz_rb_credit #(
     end
   endgenerate
 
-  // a drain request takes its pool entry first
-  assign grant_ok  = (pool_reg > {{(POOL_W - 1) {1'b0}}, drn_take});
+  // a waiting drain request keeps the last pool entry from being granted, whether or not it is
+  // taken in this cycle, so the grant does not wait for the source select
+  assign grant_ok  = (pool_reg > {{(POOL_W - 1) {1'b0}}, drn_valid});
   assign pool_open = (pool_reg != {POOL_W{1'b0}});
 
-  // round robin over reserved returns and grants, merged per agent
+  // round robin over reserved returns and grants, merged per agent, with a one-hot pick
+  generate
+    for (a = 0; a < AGENTS; a = a + 1) begin : g_mask
+      assign high_mask[a] = (a >= rr_ptr_reg);
+    end
+  endgenerate
+
   assign want      = rcred_reg | (grant_ok ? eligible : {AGENTS{1'b0}});
-  assign want_high = want & ~(({{(AGENTS - 1) {1'b0}}, 1'b1} << rr_ptr_reg) - 1'b1);
-  assign winner    = (|want_high) ? first_agent(want_high) : first_agent(want);
+  assign want_high = want & high_mask;
+  assign pick_high = want_high & ~below_any(want_high);
+  assign pick_low  = want & ~below_any(want);
+  assign pick      = (|want_high) ? pick_high : pick_low;
   assign load      = (!out_valid_reg || crd_ready) && (|want);
-  assign win_grant = grant_ok && eligible[winner];
-  assign win_rcred = rcred_reg[winner];
+  assign win_grant = grant_ok && (|(pick & eligible));
+  assign win_rcred = |(pick & rcred_reg);
+
+  integer w;
+  always @* begin
+    winner = {AGENT_W{1'b0}};
+    for (w = 0; w < AGENTS; w = w + 1) begin
+      if (pick[w]) winner = winner | w[AGENT_W-1:0];
+    end
+  end
 
   always @* begin
     flit_next = {`BZ_RSP_W{1'b0}};
@@ -128,18 +146,23 @@ module bz_rb_credit #(
   assign free_by_agent = pool_free && !owner_drain_reg[free_slot];
   assign free_reserved = free_valid && free_credit && ({1'b0, free_idx} < AGENTS);
 
-  assign grant_hot = (load && win_grant) ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << winner) : {AGENTS{1'b0}};
+  assign grant_hot = (load && grant_ok) ? (pick & eligible) : {AGENTS{1'b0}};
   assign done_hot = free_by_agent ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << free_owner) : {AGENTS{1'b0}};
   assign ret_hot = crd_ret_valid ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << crd_ret_agent) :
       {AGENTS{1'b0}};
   assign more_hot = req_take ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << req_agent) : {AGENTS{1'b0}};
   assign rcred_set = free_reserved ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << free_idx[AGENT_W-1:0]) :
       {AGENTS{1'b0}};
-  assign rcred_clr = (load && win_rcred) ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << winner) :
-      {AGENTS{1'b0}};
+  assign rcred_clr = load ? (pick & rcred_reg) : {AGENTS{1'b0}};
   assign slot_req_hot = (req_take && req_shared) ? ({{(SH_N - 1) {1'b0}}, 1'b1} << req_slot) :
       {SH_N{1'b0}};
   assign slot_drn_hot = drn_take ? ({{(SH_N - 1) {1'b0}}, 1'b1} << drn_slot) : {SH_N{1'b0}};
+
+  // pool and held counts are summed without the grant, which is decided late in the cycle
+  assign pool_base = pool_reg - {{(POOL_W - 1) {1'b0}}, drn_take} +
+      {{(POOL_W - 1) {1'b0}}, pool_free} +
+      (crd_ret_valid ? {{(POOL_W - COUNT_W) {1'b0}}, crd_ret_count} : {POOL_W{1'b0}});
+  assign pool_less = pool_base - 1'b1;
 
   // shared credits held per agent, granted and unused or in use
   // a request that uses a granted credit leaves the count unchanged
@@ -147,8 +170,9 @@ module bz_rb_credit #(
   always @* begin
     held_next = held_reg;
     for (k = 0; k < AGENTS; k = k + 1) begin
-      held_next[k*CNT_W+:CNT_W] = held_reg[k*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, grant_hot[k]} -
-          {{(CNT_W - 1) {1'b0}}, done_hot[k]} - (ret_hot[k] ? crd_ret_count : {CNT_W{1'b0}});
+      held_next[k*CNT_W+:CNT_W] = held_reg[k*CNT_W+:CNT_W] - {{(CNT_W - 1) {1'b0}}, done_hot[k]} -
+          (ret_hot[k] ? crd_ret_count : {CNT_W{1'b0}});
+      if (grant_hot[k]) held_next[k*CNT_W+:CNT_W] = held_next[k*CNT_W+:CNT_W] + 1'b1;
     end
   end
 
@@ -161,12 +185,12 @@ module bz_rb_credit #(
       rr_ptr_reg    <= {AGENT_W{1'b0}};
       out_valid_reg <= 1'b0;
     end else begin
-      more_reg <= (more_reg & ~more_hot) | (req_more ? more_hot : {AGENTS{1'b0}});
+      // a returning agent has nothing waiting and gets no grant until a request sets more again,
+      // and a request in the same cycle wins because it may have been sent after the return
+      more_reg  <= (more_reg & ~more_hot & ~ret_hot) | (req_more ? more_hot : {AGENTS{1'b0}});
       rcred_reg <= (rcred_reg & ~rcred_clr) | rcred_set;
-      held_reg <= held_next;
-      pool_reg    <= pool_reg - {{(POOL_W - 1) {1'b0}}, load && win_grant} -
-          {{(POOL_W - 1) {1'b0}}, drn_take} + {{(POOL_W - 1) {1'b0}}, pool_free} +
-          (crd_ret_valid ? {{(POOL_W - COUNT_W) {1'b0}}, crd_ret_count} : {POOL_W{1'b0}});
+      held_reg  <= held_next;
+      pool_reg  <= (load && win_grant) ? pool_less : pool_base;
       if (load) begin
         rr_ptr_reg    <= winner + 1'b1;
         out_valid_reg <= 1'b1;

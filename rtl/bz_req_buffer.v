@@ -43,6 +43,9 @@ module bz_req_buffer #(
   localparam IO_W = $clog2(`BZ_RB_IO_N);
   localparam [`BZ_RB_W-1:0] IO_BASE = `BZ_RB_IO_BASE;
   localparam [`BZ_RB_W-1:0] SH_BASE = `BZ_RB_SH_BASE;
+  localparam [1:0] SRC_MESH = 2'd0;
+  localparam [1:0] SRC_IO = 2'd1;
+  localparam [1:0] SRC_DRAIN = 2'd2;
 
   // reserved-entry state, chain outcome and queue level are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -57,6 +60,14 @@ module bz_req_buffer #(
   wire [       SH_W-1:0] pool_slot;
   wire [       IO_W-1:0] io_slot;
   wire                   pool_open;
+
+  wire                   mesh_want;
+  wire                   io_want;
+  wire                   drn_want;
+  reg                    mesh_win;
+  reg                    io_win;
+  reg                    drn_win;
+  reg  [            1:0] last_src_reg;
 
   wire                   req_take;
   wire                   io_take;
@@ -117,20 +128,60 @@ module bz_req_buffer #(
   endfunction
 
   // free entries
-  assign pool_idle  = ~live[`BZ_RB_SH_BASE+:`BZ_RB_SH_N];
-  assign io_idle    = ~live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N];
-  assign pool_slot  = first_pool(pool_idle);
-  assign io_slot    = first_io(io_idle);
+  assign pool_idle = ~live[`BZ_RB_SH_BASE+:`BZ_RB_SH_N];
+  assign io_idle   = ~live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N];
+  assign pool_slot = first_pool(pool_idle);
+  assign io_slot   = first_io(io_idle);
 
-  // source select, mesh first
-  // every mesh request arrives with a credit and the dispatch queue holds every entry,
-  // so the mesh input is never held back once the filter is initialized
-  assign in_ready   = init_done;
-  assign io_ready   = init_done && !in_valid && (|io_idle);
-  assign drn_ready  = init_done && !in_valid && !io_valid && pool_open;
-  assign req_take   = in_valid && in_ready;
-  assign io_take    = io_valid && io_ready;
-  assign drn_take   = drn_valid && drn_ready;
+  // source select, round robin over mesh, i/o and drain
+  // The source taken last goes to the back, and a source that stays valid with room waits at most
+  // two cycles. Every mesh request arrives with a credit and the dispatch queue holds every entry,
+  // so the mesh input is held back only in a cycle where another source is taken.
+  assign mesh_want = init_done && in_valid;
+  assign io_want   = init_done && io_valid && (|io_idle);
+  assign drn_want  = init_done && drn_valid && pool_open;
+
+  always @* begin
+    mesh_win = 1'b0;
+    io_win   = 1'b0;
+    drn_win  = 1'b0;
+    case (last_src_reg)
+      SRC_MESH: begin
+        io_win   = io_want;
+        drn_win  = drn_want && !io_want;
+        mesh_win = mesh_want && !io_want && !drn_want;
+      end
+      SRC_IO: begin
+        drn_win  = drn_want;
+        mesh_win = mesh_want && !drn_want;
+        io_win   = io_want && !drn_want && !mesh_want;
+      end
+      default: begin
+        mesh_win = mesh_want;
+        io_win   = io_want && !mesh_want;
+        drn_win  = drn_want && !mesh_want && !io_want;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_src_reg <= SRC_DRAIN;
+    end else if (mesh_win) begin
+      last_src_reg <= SRC_MESH;
+    end else if (io_win) begin
+      last_src_reg <= SRC_IO;
+    end else if (drn_win) begin
+      last_src_reg <= SRC_DRAIN;
+    end
+  end
+
+  assign in_ready   = init_done && !io_win && !drn_win;
+  assign io_ready   = init_done && (|io_idle) && !mesh_win && !drn_win;
+  assign drn_ready  = init_done && pool_open && !mesh_win && !io_win;
+  assign req_take   = mesh_win;
+  assign io_take    = io_win;
+  assign drn_take   = drn_win;
 
   assign req_shared = in_flit[`BZ_REQ_SHARED];
   assign req_agent  = in_flit[`BZ_REQ_SRC];
@@ -231,6 +282,7 @@ module bz_req_buffer #(
       .req_shared   (req_shared),
       .req_more     (in_flit[`BZ_REQ_MORE]),
       .req_slot     (pool_slot),
+      .drn_valid    (drn_valid),
       .drn_take     (drn_take),
       .drn_slot     (pool_slot),
       .free_valid   (free_valid),

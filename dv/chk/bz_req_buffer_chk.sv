@@ -39,7 +39,8 @@ module bz_req_buffer_chk (
     input logic                           acc_blocked,
     input logic                           crd_load,
     input logic [        `BZ_AGENT_W-1:0] crd_winner,
-    input logic                           crd_win_grant
+    input logic                           crd_win_grant,
+    input logic                           pool_open
 );
 
   localparam int N = `BZ_RB_N;
@@ -80,6 +81,15 @@ module bz_req_buffer_chk (
   logic acc_rcl_hit;
   logic [`BZ_RCL_BITS-1:0] acc_rcl_idx;
 
+  // sources that are valid and have room, and how long each has waited
+  logic mesh_want;
+  logic io_want;
+  logic drn_want;
+  logic io_fire;
+  int unsigned mesh_wait;
+  int unsigned io_wait;
+  int unsigned drn_wait;
+
   assign dsp_fire   = dsp_valid && dsp_ready;
   assign crd_fire   = crd_valid && crd_ready;
   assign req_fire   = in_valid && in_ready;
@@ -87,6 +97,22 @@ module bz_req_buffer_chk (
   assign req_shared = in_flit[`BZ_REQ_SHARED];
   assign req_src    = in_flit[`BZ_REQ_SRC];
   assign crd_node   = crd_flit[`BZ_RSP_NODE];
+  assign io_fire    = io_valid && io_ready;
+  assign mesh_want  = init_done && in_valid;
+  assign io_want    = init_done && io_valid && !(&live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N]);
+  assign drn_want   = init_done && drn_valid && pool_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mesh_wait <= 0;
+      io_wait   <= 0;
+      drn_wait  <= 0;
+    end else begin
+      mesh_wait <= (mesh_want && !req_fire) ? mesh_wait + 1 : 0;
+      io_wait   <= (io_want && !io_fire) ? io_wait + 1 : 0;
+      drn_wait  <= (drn_want && !drn_fire) ? drn_wait + 1 : 0;
+    end
+  end
 
   // older live entries of the dispatched line
   always_comb begin
@@ -191,6 +217,7 @@ module bz_req_buffer_chk (
         pool += int'(crd_ret_count);
         granted[crd_ret_agent] -= int'(crd_ret_count);
       end
+      if (crd_ret_valid) s_more[crd_ret_agent] <= 1'b0;
       if (req_fire) begin
         s_more[req_src] <= in_flit[`BZ_REQ_MORE];
         if (req_shared) begin
@@ -262,15 +289,24 @@ module bz_req_buffer_chk (
   a_accept_idle :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !s_live[acc_idx]);
   a_accept_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {req_fire, io_valid && io_ready, drn_fire}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req_fire, io_fire, drn_fire}));
   a_free_not_accept :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid && free_valid |-> acc_idx != free_idx);
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_full);
   a_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && !io_fire && !drn_fire |-> in_ready);
+  a_accept_any :
+  assert property (@(posedge clk) disable iff (!rst_n) mesh_want || io_want || drn_want |-> acc_valid);
+
+  // fair acceptance: a source that stays valid with room is taken within three cycles
+  a_mesh_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) mesh_want && mesh_wait >= 2 |-> req_fire);
+  a_io_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) io_want && io_wait >= 2 |-> io_fire);
+  a_drain_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) drn_want && drn_wait >= 2 |-> drn_fire);
   a_no_accept_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !acc_valid);
 
@@ -304,7 +340,7 @@ module bz_req_buffer_chk (
       crd_ret_valid |-> crd_ret_count != 0 && s_granted[crd_ret_agent] >= int'(crd_ret_count));
   a_grant_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_load && crd_win_grant |-> s_more[crd_winner] && s_pool > int'(drn_fire) &&
+      crd_load && crd_win_grant |-> s_more[crd_winner] && s_pool > int'(drn_valid) &&
       s_granted[crd_winner] + s_in_use[crd_winner] < `BZ_SH_MAX_PER_AGENT);
   a_rcred_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -357,5 +393,6 @@ bind bz_req_buffer bz_req_buffer_chk u_chk (
     .acc_blocked   (acc_blocked),
     .crd_load      (u_credit.load),
     .crd_winner    (u_credit.winner),
-    .crd_win_grant (u_credit.win_grant)
+    .crd_win_grant (u_credit.win_grant),
+    .pool_open     (u_credit.pool_open)
 );

@@ -114,6 +114,8 @@ module bz_rb_tb;
   int fc_pct;
   bit io_on;
   bit drn_on;
+  int io_pct;
+  int drn_pct;
   bit rcl_rand;
   bit hold_return;
   bit stim_on;
@@ -163,6 +165,12 @@ module bz_rb_tb;
   int drn_out;
   int order_log[$];
 
+  // source arbiter model: the source taken last goes to the back of mesh, i/o, drain
+  int arb_last;
+  int arb_wait[3];
+  int arb_wait_max[3];
+  int arb_taken[3];
+
   function automatic void fail(string msg);
     errors++;
     if (errors < 20) $display("  error at cycle %0d: %s", cyc, msg);
@@ -185,7 +193,54 @@ module bz_rb_tb;
     rcl_done_req = -1;
     rcl_on_send  = -1;
     recs.delete();
-    drn_out = 0;
+    drn_out  = 0;
+    arb_last = 2;
+    for (int c = 0; c < 3; c++) arb_wait[c] = 0;
+  endfunction
+
+  // pool entries neither granted nor in use, as the home sees them in this cycle
+  function automatic int pool_room();
+    int room = `BZ_RB_SH_N - pool_used();
+    if (in_valid && in_flit[`BZ_REQ_SHARED]) room--;
+    if (crd_ret_valid) room -= int'(crd_ret_count);
+    if (crd_valid && crd_flit[`BZ_RSP_GRANT]) room--;
+    return room;
+  endfunction
+
+  // predict the accepted source from the valid inputs and compare
+  function automatic void check_arbiter();
+    bit want[3];
+    bit took[3];
+    int io_live = 0;
+    int pred = -1;
+    foreach (recs[i]) if (recs[i].kind == `BZ_KIND_IO) io_live++;
+    want[0] = init_done && in_valid;
+    want[1] = init_done && io_valid && (io_live < `BZ_RB_IO_N);
+    want[2] = init_done && drn_valid && (pool_room() > 0);
+    took[0] = in_valid && in_ready;
+    took[1] = io_valid && io_ready;
+    took[2] = drn_valid && drn_ready;
+    for (int s = 1; s <= 3 && pred < 0; s++) if (want[(arb_last+s)%3]) pred = (arb_last + s) % 3;
+    for (int c = 0; c < 3; c++) begin
+      if (took[c] != (pred == c))
+        fail($sformatf(
+             "source %0d %s, model expects source %0d (wants %0d%0d%0d, last %0d)",
+             c,
+             took[c] ? "taken" : "not taken",
+             pred,
+             want[0],
+             want[1],
+             want[2],
+             arb_last
+             ));
+      if (took[c]) arb_last = c;
+      if (want[c] && !took[c]) arb_wait[c]++;
+      else arb_wait[c] = 0;
+      if (arb_wait[c] > arb_wait_max[c]) arb_wait_max[c] = arb_wait[c];
+      if (took[c]) arb_taken[c]++;
+    end
+    if (in_ready != (init_done && !took[1] && !took[2]))
+      fail("in_ready low with no other source taken");
   endfunction
 
   function automatic int older_live(int k);
@@ -272,6 +327,7 @@ module bz_rb_tb;
       crd_ready <= 1'b0;
     end else begin
       int k;
+      check_arbiter();
       init_done <= init_go;
       // dispatch owed for two cycles
       foreach (recs[i]) begin
@@ -294,10 +350,9 @@ module bz_rb_tb;
           n_free++;
         end
       end
-      if (in_valid) begin
+      if (in_valid && in_ready) begin
         automatic logic [`BZ_PL_W-1:0] pl = '0;
         automatic logic [`BZ_LA_W-1:0] la = in_flit[`BZ_REQ_LA];
-        if (!in_ready) fail("mesh request not accepted");
         pl[`BZ_PL_OP] = in_flit[`BZ_REQ_OP];
         pl[`BZ_PL_SRC] = in_flit[`BZ_REQ_SRC];
         pl[`BZ_PL_TXN] = in_flit[`BZ_REQ_TXN];
@@ -465,9 +520,9 @@ module bz_rb_tb;
         end
       end
 
-      // agent requests, one per cycle
-      in_valid <= 1'b0;
-      if (init_go && $urandom_range(0, 99) < send_pct) begin
+      // agent requests, one per cycle, held while not ready
+      if (!in_valid || in_ready) in_valid <= 1'b0;
+      if ((!in_valid || in_ready) && init_go && $urandom_range(0, 99) < send_pct) begin
         automatic bit sent = 1'b0;
         for (int s = 0; s < A && !sent; s++) begin
           automatic int a = (send_ptr + s) % A;
@@ -507,9 +562,7 @@ module bz_rb_tb;
       end
 
       // i/o and drain requests
-      if (stim_on && io_on && !(io_valid && !io_ready) && !io_valid && $urandom_range(
-              0, 99
-          ) < 10) begin
+      if (stim_on && io_on && (!io_valid || io_ready) && $urandom_range(0, 99) < io_pct) begin
         automatic logic [`BZ_PL_W-1:0] p = '0;
         p[`BZ_PL_OP] = `BZ_OP_IO_READ;
         p[`BZ_PL_SRC] = `BZ_AGENT_W'(io_tag);
@@ -519,7 +572,9 @@ module bz_rb_tb;
         io_sla <= pick_line();
         io_payload <= p;
       end
-      if (stim_on && drn_on && !drn_valid && drn_out < 4 && $urandom_range(0, 99) < 5) begin
+      if (stim_on && drn_on && (!drn_valid || drn_ready) && drn_out < 4 && $urandom_range(
+              0, 99
+          ) < drn_pct) begin
         automatic logic [`BZ_PL_W-1:0] p = '0;
         p[`BZ_PL_OP] = `BZ_OP_DRAIN;
         p[`BZ_PL_SRC] = `BZ_AGENT_W'(drn_tag);
@@ -571,6 +626,8 @@ module bz_rb_tb;
     fc_pct = 50;
     io_on = 1'b0;
     drn_on = 1'b0;
+    io_pct = 10;
+    drn_pct = 5;
     rcl_rand = 1'b0;
     hold_return = 1'b0;
     stim_on = 1'b1;
@@ -649,6 +706,7 @@ module bz_rb_tb;
 
   task automatic t_credit_shared();
     int total;
+    int extra;
     defaults();
     hold_return = 1'b1;
     do_reset(5);
@@ -696,6 +754,20 @@ module bz_rb_tb;
     for (int a = 30; a < 40; a++) total += grants_rx[a];
     if (total != `BZ_RB_SH_N)
       fail($sformatf("credit return did not refill the pool (%0d grants)", total));
+    // the return clears the wish for more, so agent 20 is not granted again
+    extra = grants_rx[20] - `BZ_SH_MAX_PER_AGENT;
+    if (extra != 0) fail($sformatf("agent 20 granted %0d more credits after its return", extra));
+    // until a new request with more = 1
+    n_trk = 16;
+    cycles(600);
+    if (pending_total() != 0) fail("requests did not complete before the second round");
+    hold_return = 1'b1;
+    push_req(20, 36'h0_0040_0010, 1);
+    cycles(60);
+    extra = grants_rx[20] - `BZ_SH_MAX_PER_AGENT;
+    if (extra != `BZ_SH_MAX_PER_AGENT)
+      fail($sformatf("agent 20 got %0d grants after a new request, expected 4", extra));
+    hold_return = 1'b0;
     drain_all(3000);
   endtask
 
@@ -792,6 +864,47 @@ module bz_rb_tb;
     drain_all(20000);
   endtask
 
+  task automatic t_fair();
+    int quiet = 0;
+    int window = 90;
+    defaults();
+    n_trk   = 24;
+    lat_min = 1;
+    lat_max = 6;
+    n_lines = 16;
+    io_on   = 1'b1;
+    drn_on  = 1'b1;
+    io_pct  = 100;
+    drn_pct = 100;
+    stim_on = 1'b0;
+    do_reset(5);
+    // one reserved request per agent keeps the mesh input valid through the window
+    for (int a = 0; a < A; a++) push_req(a, 36'h0_0060_0000 + a, 0);
+    cycles(3);
+    @(negedge clk);
+    for (int c = 0; c < 3; c++) begin
+      arb_wait_max[c] = 0;
+      arb_taken[c] = 0;
+    end
+    stim_on = 1'b1;
+    for (int t = 0; t < window; t++) begin
+      @(negedge clk);
+      if (!in_valid) quiet++;
+    end
+    stim_on = 1'b0;
+    if (quiet != 0) fail($sformatf("mesh input idle in %0d cycles of the window", quiet));
+    $display("  window %0d cycles: mesh %0d, i/o %0d, drain %0d taken, longest waits %0d %0d %0d",
+             window, arb_taken[0], arb_taken[1], arb_taken[2], arb_wait_max[0], arb_wait_max[1],
+             arb_wait_max[2]);
+    for (int c = 0; c < 3; c++)
+      if (arb_wait_max[c] > 2)
+        fail($sformatf("source %0d waited %0d cycles, the bound is 2", c, arb_wait_max[c]));
+    if (arb_taken[1] < window / 3 - 1) fail("i/o requests took less than a third of the window");
+    if (arb_taken[2] < 10) fail("too few drain requests to show fairness");
+    if (arb_taken[0] < window / 3 - 1) fail("mesh requests took less than a third of the window");
+    drain_all(3000);
+  endtask
+
   task automatic t_random(int seed_cycles);
     defaults();
     n_trk = 12;
@@ -837,6 +950,10 @@ module bz_rb_tb;
     n_rcred = 0;
     n_io = 0;
     n_drn = 0;
+    for (int c = 0; c < 3; c++) begin
+      arb_wait_max[c] = 0;
+      arb_taken[c] = 0;
+    end
     for (int a = 0; a < A; a++) begin
       grants_rx[a] = 0;
       rcred_rx[a]  = 0;
@@ -854,6 +971,7 @@ module bz_rb_tb;
       "recall_block": t_recall_block();
       "interleaved": t_interleaved();
       "reset_mid": t_reset_mid();
+      "fair": t_fair();
       "random": t_random(20000);
       default: fail({"unknown test ", test});
     endcase
