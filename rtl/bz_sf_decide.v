@@ -5,6 +5,7 @@ module bz_sf_decide (
     input  wire [    `BZ_OP_W-1:0] req_op,
     input  wire [  `BZ_KIND_W-1:0] kind,
     input  wire [ `BZ_AGENT_W-1:0] agent,
+    input  wire                    drained,
     input  wire                    hit,
     input  wire [    `BZ_ST_W-1:0] state,
     input  wire [   `BZ_SHR_W-1:0] shr,
@@ -161,6 +162,8 @@ module bz_sf_decide (
       act       = `BZ_ACT_NONE;
       new_state = rem_state;
       new_shr   = rem_shr;
+    end else if (drained) begin
+      act = `BZ_ACT_ERR;
     end else begin
       case (req_op)
         `BZ_OP_RD_SHARED: begin

@@ -49,6 +49,13 @@ module bz_sf_pipe (
     output wire [          `BZ_WAY_W-1:0] ecc_way,
     input  wire                           inj_valid,
     input  wire [          `BZ_ECC_W-1:0] inj_mask,
+    output wire                           inj_done,
+    input  wire                           scrub_enable,
+    input  wire [                   15:0] scrub_interval,
+    output wire [       `BZ_SET_BITS-1:0] scrub_set,
+    output wire                           scrub_pass,
+    input  wire                           drain_active,
+    input  wire [         `BZ_GROUPS-1:0] drain_mask,
     output wire                           idle_slot
 );
 
@@ -69,6 +76,10 @@ module bz_sf_pipe (
   localparam RCL_N = `BZ_RCL_N;
   localparam RCL_BITS = `BZ_RCL_BITS;
   localparam ST_LSB = SHR_W;
+  localparam AGENT_W = `BZ_AGENT_W;
+  localparam GROUP_W = `BZ_GROUP_W;
+  localparam GAP_W = 16;
+  localparam [SET_BITS-1:0] SET_LAST = {SET_BITS{1'b1}};
   localparam [ROW_AW-1:0] INIT_LAST = {ROW_AW{1'b1}};
 
   // init walk
@@ -97,22 +108,47 @@ module bz_sf_pipe (
   wire [SET_BITS-1:0] lk_set;
   wire [   TAG_W-1:0] lk_tag;
   wire                bank_conflict;
+  wire                scrub_conflict;
   wire                lk_fire;
+  wire                scrub_fire;
   wire [   ECC_W-1:0] lk_tag_check;
+  reg  [SET_BITS-1:0] scrub_set_reg;
+  reg  [   GAP_W-1:0] scrub_gap_reg;
 
   assign lk_set = lk_sla[SET_BITS-1:0];
   assign lk_tag = lk_sla[SLA_W-1:SET_BITS];
 
   generate
     if (BANK_BITS == 0) begin : g_conflict_one
-      assign bank_conflict = f4_wr_reg;
+      assign bank_conflict  = f4_wr_reg;
+      assign scrub_conflict = f4_wr_reg;
     end else begin : g_conflict_multi
       assign bank_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == lk_set[BANK_BITS-1:0]);
+      assign scrub_conflict = f4_wr_reg
+                            && (f4_set_reg[BANK_BITS-1:0] == scrub_set_reg[BANK_BITS-1:0]);
     end
   endgenerate
 
   assign lk_ready = init_done_reg && !bank_conflict;
-  assign lk_fire  = lk_valid && lk_ready;
+  assign lk_fire = lk_valid && lk_ready;
+
+  // F0: scrub read in a slot with no lookup
+  assign scrub_fire = scrub_enable && init_done_reg && !lk_valid && (scrub_gap_reg == {GAP_W{1'b0}})
+                    && !scrub_conflict;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_set_reg <= {SET_BITS{1'b0}};
+      scrub_gap_reg <= {GAP_W{1'b0}};
+    end else if (scrub_fire) begin
+      scrub_set_reg <= scrub_set_reg + {{(SET_BITS - 1) {1'b0}}, 1'b1};
+      scrub_gap_reg <= scrub_interval;
+    end else if (scrub_gap_reg != {GAP_W{1'b0}}) begin
+      scrub_gap_reg <= scrub_gap_reg - {{(GAP_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  assign scrub_set = scrub_set_reg;
 
   bz_sf_ecc_enc #(
       .DATA_W(DATA_W)
@@ -131,12 +167,15 @@ module bz_sf_pipe (
   reg [ `BZ_KIND_W-1:0] f1_kind_reg;
   reg                   f1_waiter_reg;
   reg [      ECC_W-1:0] f1_tag_check_reg;
+  reg                   f1_scrub_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       f1_valid_reg <= 1'b0;
+      f1_scrub_reg <= 1'b0;
     end else begin
-      f1_valid_reg <= lk_fire;
+      f1_valid_reg <= lk_fire || scrub_fire;
+      f1_scrub_reg <= scrub_fire;
     end
   end
 
@@ -150,10 +189,12 @@ module bz_sf_pipe (
       f1_kind_reg      <= lk_kind;
       f1_waiter_reg    <= lk_waiter;
       f1_tag_check_reg <= lk_tag_check;
+    end else if (scrub_fire) begin
+      f1_sla_reg <= {{TAG_W{1'b0}}, scrub_set_reg};
     end
   end
 
-  assign f1_valid = f1_valid_reg;
+  assign f1_valid = f1_valid_reg && !f1_scrub_reg;
   assign f1_hid   = f1_hid_reg;
   assign f1_set   = f1_sla_reg[SET_BITS-1:0];
 
@@ -163,8 +204,8 @@ module bz_sf_pipe (
   bz_sf_bank u_bank (
       .clk   (clk),
       .rst_n (rst_n),
-      .rd_en (lk_fire),
-      .rd_set(lk_set),
+      .rd_en (lk_fire || scrub_fire),
+      .rd_set(lk_valid ? lk_set : scrub_set_reg),
       .wr_en (f4_wr_reg),
       .wr_all(!init_done_reg),
       .wr_set(init_done_reg ? f4_set_reg : {init_row_reg, {BANK_BITS{1'b0}}}),
@@ -182,6 +223,15 @@ module bz_sf_pipe (
 
   // busy ways of the set, read at F1 and completed at F2 and F3 from the newer holds
   wire [WAYS-1:0] f1_busy;
+
+  // F1: copy request of a drained agent
+  wire f1_copy_op;
+  wire f1_drained;
+
+  assign f1_copy_op = (f1_op_reg == `BZ_SFOP_LOOKUP)
+                    && ((f1_req_op_reg == `BZ_OP_RD_SHARED) || (f1_req_op_reg == `BZ_OP_RD_UNIQUE)
+                        || (f1_req_op_reg == `BZ_OP_UPGRADE));
+  assign f1_drained = drain_active && f1_copy_op && drain_mask[f1_agent_reg[AGENT_W-1-:GROUP_W]];
 
   bz_sf_compare u_compare (
       .entries  (f1_row[WAYS*ENT_W-1:0]),
@@ -211,12 +261,16 @@ module bz_sf_pipe (
   reg                   f2_way_block_reg;
   reg                   f2_rcl_block_reg;
   reg [       WAYS-1:0] f2_busy_reg;
+  reg                   f2_scrub_reg;
+  reg                   f2_drained_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       f2_valid_reg <= 1'b0;
+      f2_scrub_reg <= 1'b0;
     end else begin
       f2_valid_reg <= f1_valid_reg;
+      f2_scrub_reg <= f1_valid_reg && f1_scrub_reg;
     end
   end
 
@@ -232,11 +286,12 @@ module bz_sf_pipe (
       f2_tag_check_reg <= f1_tag_check_reg;
       f2_row_reg       <= f1_row;
       f2_syndrome_reg  <= f1_syndrome;
-      f2_hit_reg       <= f1_hit;
+      f2_hit_reg       <= f1_scrub_reg ? {WAYS{1'b0}} : f1_hit;
       f2_rcl_match_reg <= f1_rcl_match;
       f2_way_block_reg <= f1_way_block;
       f2_rcl_block_reg <= f1_rcl_block;
       f2_busy_reg      <= f1_busy;
+      f2_drained_reg   <= f1_drained;
     end
   end
 
@@ -324,6 +379,7 @@ module bz_sf_pipe (
       .req_op   (f2_req_op_reg),
       .kind     (f2_kind_reg),
       .agent    (f2_agent_reg),
+      .drained  (f2_drained_reg),
       .hit      (hit_any),
       .state    (old_state),
       .shr      (old_shr),
@@ -383,7 +439,7 @@ module bz_sf_pipe (
       .valid           (valid2),
       .busy            (busy2),
       .older_same_set  (f3_valid_reg && f3_alloc_reg && (f3_set_reg == set2)),
-      .younger_same_set(f1_valid_reg && (f1_set == set2)),
+      .younger_same_set(f1_valid_reg && !f1_scrub_reg && (f1_set == set2)),
       .rcl_free        (rcl_free),
       .older_claim_f3  (f3_valid_reg && f3_alloc_reg),
       .older_claim_f4  (f4_vic_valid_reg),
@@ -418,9 +474,9 @@ module bz_sf_pipe (
     end
   end
 
-  assign ok2       = f2_valid_reg && (f2_status == `BZ_SFST_OK);
+  assign ok2       = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
 
-  assign f2_valid  = f2_valid_reg;
+  assign f2_valid  = f2_valid_reg && !f2_scrub_reg;
   assign f2_hid    = f2_hid_reg;
   assign f2_state  = old_state;
   assign f2_owner  = old_shr[`BZ_SHR_PTR0];
@@ -484,10 +540,12 @@ module bz_sf_pipe (
   reg [ ST_W-1:0] f3_new_state_reg;
   reg [SHR_W-1:0] f3_new_shr_reg;
   reg [ROW_W-1:0] f3_row_reg;
+  reg             f3_scrub_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       f3_valid_reg <= 1'b0;
+      f3_scrub_reg <= 1'b0;
       f3_fix_reg   <= 1'b0;
       f3_write_reg <= 1'b0;
       f3_alloc_reg <= 1'b0;
@@ -495,6 +553,7 @@ module bz_sf_pipe (
       f3_touch_reg <= 1'b0;
     end else begin
       f3_valid_reg <= f2_valid_reg;
+      f3_scrub_reg <= f2_valid_reg && f2_scrub_reg;
       f3_fix_reg   <= f2_valid_reg && any_err;
       f3_write_reg <= ok2 && write;
       f3_alloc_reg <= ok2 && alloc_need;
@@ -562,14 +621,12 @@ module bz_sf_pipe (
   wire [TAG_W-1:0] victim_tag;
   wire [ ST_W-1:0] victim_state;
   wire [SHR_W-1:0] victim_shr;
-  reg              inj_armed_reg;
-  reg  [ECC_W-1:0] inj_mask_reg;
   wire             inj_apply;
 
   assign row3        = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
   assign younger_hit = (f2_valid_reg && (set2 == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
   assign busy3       = f3_busy_reg | ((f4_set_reg == f3_set_reg) ? f4_hold_bit : {WAYS{1'b0}});
-  assign inj_apply   = inj_armed_reg && f3_valid_reg && f3_touch_reg;
+  assign inj_apply   = inj_valid && f3_valid_reg && f3_touch_reg;
 
   bz_sf_update u_update (
       .row_in      (row3),
@@ -582,7 +639,7 @@ module bz_sf_pipe (
       .tag_check   (f3_tag_check_reg),
       .new_state   (f3_new_state_reg),
       .new_shr     (f3_new_shr_reg),
-      .inj_mask    (inj_apply ? inj_mask_reg : {ECC_W{1'b0}}),
+      .inj_mask    (inj_apply ? inj_mask : {ECC_W{1'b0}}),
       .busy        (busy3 | younger_hit),
       .row_out     (new_row),
       .way         (way3),
@@ -593,22 +650,11 @@ module bz_sf_pipe (
       .victim_shr  (victim_shr)
   );
 
-  // check-bit injection for the next entry hit or allocated
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inj_armed_reg <= 1'b0;
-    end else if (inj_valid) begin
-      inj_armed_reg <= 1'b1;
-    end else if (inj_apply) begin
-      inj_armed_reg <= 1'b0;
-    end
-  end
+  // the control block drops the armed level in the cycle after inj_done, so one entry gets the mask
+  assign inj_done   = inj_apply;
 
-  always @(posedge clk) begin
-    if (inj_valid) begin
-      inj_mask_reg <= inj_mask;
-    end
-  end
+  // scrub pass ends with the last set at F3
+  assign scrub_pass = f3_valid_reg && f3_scrub_reg && (f3_set_reg == SET_LAST);
 
   // F3: free recall entry for a valid victim
   wire    [   RCL_N-1:0] rcl_open;
@@ -672,7 +718,7 @@ module bz_sf_pipe (
   assign vic_state = f4_vic_state_reg;
   assign vic_shr   = f4_vic_shr_reg;
 
-  assign idle_slot = init_done_reg && !lk_valid;
+  assign idle_slot = init_done_reg && !lk_valid && !scrub_fire;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // hold table contents are read by the bound checker only

@@ -42,7 +42,16 @@ module bz_sf_pipe_chk (
     input logic [             `BZ_RCL_N-1:0] rcl_open,
     input logic [             `BZ_TRK_N-1:0] held_valid,
     input logic [`BZ_TRK_N*`BZ_SET_BITS-1:0] held_set,
-    input logic [   `BZ_TRK_N*`BZ_WAY_W-1:0] held_way
+    input logic [   `BZ_TRK_N*`BZ_WAY_W-1:0] held_way,
+    input logic                              f3_scrub_reg,
+    input logic                              f3_write_reg,
+    input logic                              f3_touch_reg,
+    input logic                              scrub_fire,
+    input logic                              scrub_enable,
+    input logic [                      15:0] scrub_interval,
+    input logic                              inj_valid,
+    input logic                              inj_done,
+    input logic                              f2_drained_reg
 );
 
   localparam int TRK_N = `BZ_TRK_N;
@@ -159,52 +168,98 @@ module bz_sf_pipe_chk (
   a_rel_quiet :
   assert property (rel_valid && !rel_hid[`BZ_TRK_BITS] |->
       !(f1_valid && f1_hid == rel_hid) && !(f2_valid && f2_hid == rel_hid)
-      && !(f3_valid_reg && f3_hid_reg == rel_hid))
+      && !(f3_valid_reg && !f3_scrub_reg && f3_hid_reg == rel_hid))
   else chk_fail("a_rel_quiet");
+
+  // scrub reads take idle slots only, spaced by the interval, and change nothing but errors
+  int unsigned scrub_since;
+  int unsigned scrub_gap;
+  bit          scrub_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_seen  <= 1'b0;
+      scrub_since <= 0;
+      scrub_gap   <= 0;
+    end else if (scrub_fire) begin
+      scrub_seen  <= 1'b1;
+      scrub_since <= 1;
+      scrub_gap   <= 32'(scrub_interval);
+    end else if (scrub_since < 32'h0002_0000) begin
+      scrub_since <= scrub_since + 1;
+    end
+  end
+  a_scrub_slot :
+  assert property (scrub_fire |-> init_done && scrub_enable && !lk_valid)
+  else chk_fail("a_scrub_slot");
+  a_scrub_gap :
+  assert property (scrub_fire && scrub_seen |-> scrub_since > scrub_gap)
+  else chk_fail("a_scrub_gap");
+  a_scrub_no_effect :
+  assert property (f3_valid_reg && f3_scrub_reg |-> !f3_write_reg && !f3_alloc_reg && !f3_touch_reg)
+  else chk_fail("a_scrub_no_effect");
+
+  // injection
+  a_inj_armed :
+  assert property (inj_done |-> inj_valid && f3_valid_reg && !f3_scrub_reg)
+  else chk_fail("a_inj_armed");
+
+  // drained copy requests
+  a_drained_err :
+  assert property (f2_valid && f2_drained_reg |-> f2_act == `BZ_ACT_ERR && !f2_alloc)
+  else chk_fail("a_drained_err");
 
 endmodule
 
 bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .init_done    (init_done),
-    .lk_valid     (lk_valid),
-    .lk_ready     (lk_ready),
-    .lk_op        (lk_op),
-    .lk_hid       (lk_hid),
-    .lk_sla       (lk_sla),
-    .lk_req_op    (lk_req_op),
-    .lk_agent     (lk_agent),
-    .lk_kind      (lk_kind),
-    .lk_waiter    (lk_waiter),
-    .f1_valid     (f1_valid),
-    .f1_hid       (f1_hid),
-    .rel_valid    (rel_valid),
-    .rel_hid      (rel_hid),
-    .f2_hid       (f2_hid),
-    .f3_hid_reg   (f3_hid_reg),
-    .f2_valid     (f2_valid),
-    .f2_status    (f2_status),
-    .f2_alloc     (f2_alloc),
-    .f2_act       (f2_act),
-    .rcl_free     (rcl_free),
-    .rcl_valid    (rcl_valid),
-    .vic_valid    (vic_valid),
-    .vic_idx      (vic_idx),
-    .vic_state    (vic_state),
-    .bank_conflict(bank_conflict),
-    .f2_valid_reg (f2_valid_reg),
-    .any_err      (any_err),
-    .f2_hit_reg   (f2_hit_reg),
-    .f3_valid_reg (f3_valid_reg),
-    .f3_alloc_reg (f3_alloc_reg),
-    .f3_hit_reg   (f3_hit_reg),
-    .way3_found   (way3_found),
-    .way3         (way3),
-    .victim_valid (victim_valid),
-    .younger_hit  (younger_hit),
-    .rcl_open     (rcl_open),
-    .held_valid   (held_valid),
-    .held_set     (held_set),
-    .held_way     (held_way)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .lk_valid      (lk_valid),
+    .lk_ready      (lk_ready),
+    .lk_op         (lk_op),
+    .lk_hid        (lk_hid),
+    .lk_sla        (lk_sla),
+    .lk_req_op     (lk_req_op),
+    .lk_agent      (lk_agent),
+    .lk_kind       (lk_kind),
+    .lk_waiter     (lk_waiter),
+    .f1_valid      (f1_valid),
+    .f1_hid        (f1_hid),
+    .rel_valid     (rel_valid),
+    .rel_hid       (rel_hid),
+    .f2_hid        (f2_hid),
+    .f3_hid_reg    (f3_hid_reg),
+    .f2_valid      (f2_valid),
+    .f2_status     (f2_status),
+    .f2_alloc      (f2_alloc),
+    .f2_act        (f2_act),
+    .rcl_free      (rcl_free),
+    .rcl_valid     (rcl_valid),
+    .vic_valid     (vic_valid),
+    .vic_idx       (vic_idx),
+    .vic_state     (vic_state),
+    .bank_conflict (bank_conflict),
+    .f2_valid_reg  (f2_valid_reg),
+    .any_err       (any_err),
+    .f2_hit_reg    (f2_hit_reg),
+    .f3_valid_reg  (f3_valid_reg),
+    .f3_alloc_reg  (f3_alloc_reg),
+    .f3_hit_reg    (f3_hit_reg),
+    .way3_found    (way3_found),
+    .way3          (way3),
+    .victim_valid  (victim_valid),
+    .younger_hit   (younger_hit),
+    .rcl_open      (rcl_open),
+    .held_valid    (held_valid),
+    .held_set      (held_set),
+    .held_way      (held_way),
+    .f3_scrub_reg  (f3_scrub_reg),
+    .f3_write_reg  (f3_write_reg),
+    .f3_touch_reg  (f3_touch_reg),
+    .scrub_fire    (scrub_fire),
+    .scrub_enable  (scrub_enable),
+    .scrub_interval(scrub_interval),
+    .inj_valid     (inj_valid),
+    .inj_done      (inj_done),
+    .f2_drained_reg(f2_drained_reg)
 );

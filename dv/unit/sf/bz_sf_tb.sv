@@ -81,58 +81,72 @@ module bz_sf_tb;
   logic [    `BZ_WAY_W-1:0]   ecc_way;
   logic                       inj_valid = 1'b0;
   logic [    `BZ_ECC_W-1:0]   inj_mask = '0;
+  logic                       inj_done;
+  logic                       scrub_enable = 1'b0;
+  logic [             15:0]   scrub_interval = '0;
+  logic [     SET_BITS-1:0]   scrub_set;
+  logic                       scrub_pass;
+  logic                       drain_active = 1'b0;
+  logic [   `BZ_GROUPS-1:0]   drain_mask = '0;
   logic                       idle_slot;
 
   bz_sf_pipe dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (init_done),
-      .lk_valid    (lk_valid),
-      .lk_ready    (lk_ready),
-      .lk_op       (lk_op),
-      .lk_hid      (lk_hid),
-      .lk_sla      (lk_sla),
-      .lk_req_op   (lk_req_op),
-      .lk_agent    (lk_agent),
-      .lk_kind     (lk_kind),
-      .lk_waiter   (lk_waiter),
-      .f1_valid    (f1_valid),
-      .f1_hid      (f1_hid),
-      .f1_set      (f1_set),
-      .f1_way_block(f1_way_block),
-      .f1_rcl_block(f1_rcl_block),
-      .f2_valid    (f2_valid),
-      .f2_hid      (f2_hid),
-      .f2_status   (f2_status),
-      .f2_rcl_idx  (f2_rcl_idx),
-      .f2_act      (f2_act),
-      .f2_grant    (f2_grant),
-      .f2_state    (f2_state),
-      .f2_owner    (f2_owner),
-      .f2_ptr1     (f2_ptr1),
-      .f2_ptr1_v   (f2_ptr1_v),
-      .f2_vec      (f2_vec),
-      .f2_snp_cnt  (f2_snp_cnt),
-      .f2_set      (f2_set),
-      .f2_way      (f2_way),
-      .f2_alloc    (f2_alloc),
-      .rel_valid   (rel_valid),
-      .rel_hid     (rel_hid),
-      .rcl_free    (rcl_free),
-      .rcl_valid   (rcl_valid),
-      .rcl_sla     (rcl_sla),
-      .vic_valid   (vic_valid),
-      .vic_idx     (vic_idx),
-      .vic_sla     (vic_sla),
-      .vic_state   (vic_state),
-      .vic_shr     (vic_shr),
-      .ecc_valid   (ecc_valid),
-      .ecc_double  (ecc_double),
-      .ecc_set     (ecc_set),
-      .ecc_way     (ecc_way),
-      .inj_valid   (inj_valid),
-      .inj_mask    (inj_mask),
-      .idle_slot   (idle_slot)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .lk_valid      (lk_valid),
+      .lk_ready      (lk_ready),
+      .lk_op         (lk_op),
+      .lk_hid        (lk_hid),
+      .lk_sla        (lk_sla),
+      .lk_req_op     (lk_req_op),
+      .lk_agent      (lk_agent),
+      .lk_kind       (lk_kind),
+      .lk_waiter     (lk_waiter),
+      .f1_valid      (f1_valid),
+      .f1_hid        (f1_hid),
+      .f1_set        (f1_set),
+      .f1_way_block  (f1_way_block),
+      .f1_rcl_block  (f1_rcl_block),
+      .f2_valid      (f2_valid),
+      .f2_hid        (f2_hid),
+      .f2_status     (f2_status),
+      .f2_rcl_idx    (f2_rcl_idx),
+      .f2_act        (f2_act),
+      .f2_grant      (f2_grant),
+      .f2_state      (f2_state),
+      .f2_owner      (f2_owner),
+      .f2_ptr1       (f2_ptr1),
+      .f2_ptr1_v     (f2_ptr1_v),
+      .f2_vec        (f2_vec),
+      .f2_snp_cnt    (f2_snp_cnt),
+      .f2_set        (f2_set),
+      .f2_way        (f2_way),
+      .f2_alloc      (f2_alloc),
+      .rel_valid     (rel_valid),
+      .rel_hid       (rel_hid),
+      .rcl_free      (rcl_free),
+      .rcl_valid     (rcl_valid),
+      .rcl_sla       (rcl_sla),
+      .vic_valid     (vic_valid),
+      .vic_idx       (vic_idx),
+      .vic_sla       (vic_sla),
+      .vic_state     (vic_state),
+      .vic_shr       (vic_shr),
+      .ecc_valid     (ecc_valid),
+      .ecc_double    (ecc_double),
+      .ecc_set       (ecc_set),
+      .ecc_way       (ecc_way),
+      .inj_valid     (inj_valid),
+      .inj_mask      (inj_mask),
+      .inj_done      (inj_done),
+      .scrub_enable  (scrub_enable),
+      .scrub_interval(scrub_interval),
+      .scrub_set     (scrub_set),
+      .scrub_pass    (scrub_pass),
+      .drain_active  (drain_active),
+      .drain_mask    (drain_mask),
+      .idle_slot     (idle_slot)
   );
 
   // error bookkeeping
@@ -179,12 +193,75 @@ module bz_sf_tb;
   int          e_set;
   int          e_way;
   bit          e_double;
+  int          e_fix_cyc = -10;
+  int          scrub_fixes;
+  int          drained_errs;
+  int          e_fix_set;
   int          ecc_pulses;
   bit          ecc_last_double;
   int          ecc_last_set;
   int          ecc_last_way;
-  bit          m_inj_armed;
-  int          m_inj_bits;
+  bit          m_inj_done;
+  int          inj_pulses;
+
+  // injection arm kept as the control block keeps it: set by a register write, dropped after inj_done
+  bit          inj_wr = 0;
+  logic [`BZ_ECC_W-1:0] inj_wr_mask = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) inj_valid <= 1'b0;
+    else if (inj_wr) begin
+      inj_valid <= 1'b1;
+      inj_mask  <= inj_wr_mask;
+    end else if (inj_done) inj_valid <= 1'b0;
+  end
+
+  task automatic arm_inject(logic [`BZ_ECC_W-1:0] mask);
+    @(negedge clk);
+    inj_wr = 1;
+    inj_wr_mask = mask;
+    @(negedge clk);
+    inj_wr = 0;
+  endtask
+
+  // scrub progress seen at the ports
+  int          sc_reads;
+  int          sc_passes;
+  int          sc_last;
+  int          sc_min_gap;
+  int          sc_max_gap;
+  int          sc_prev_set;
+  int          sc_gap;
+  int          sc_wrap_cyc;
+  int          sc_wrap_reads;
+
+  always @(posedge clk) begin
+    if (!rst_n) sc_prev_set <= 0;
+    else begin
+      if (scrub_set != sc_prev_set[SET_BITS-1:0]) begin
+        sc_gap = cyc - sc_last;
+        if (scrub_set != SET_BITS'(sc_prev_set + 1))
+          fail($sformatf("scrub set %0d after %0d", scrub_set, sc_prev_set));
+        if (!init_done) fail("scrub before init_done");
+        if (sc_reads > 0) begin
+          if (sc_gap < sc_min_gap) sc_min_gap = sc_gap;
+          if (sc_gap > sc_max_gap) sc_max_gap = sc_gap;
+        end
+        sc_reads++;
+        sc_last = cyc;
+        if (scrub_set == 0) begin
+          sc_wrap_cyc = cyc;
+          if (sc_wrap_reads == 0) sc_wrap_reads = sc_reads;
+        end
+      end
+      // the pass ends when the read of the last set reaches F3
+      if (scrub_pass) begin
+        sc_passes++;
+        if (cyc - sc_wrap_cyc != 2) fail("scrub pass pulse not two cycles after the wrap");
+      end
+      sc_prev_set <= scrub_set;
+    end
+  end
 
   // pipeline records
   typedef struct {
@@ -198,6 +275,7 @@ module bz_sf_tb;
     int agent;
     int kind;
     bit waiter;
+    bit drained;
     bit way_block;
     bit rcl_block;
     bit rcl_match;
@@ -272,7 +350,7 @@ module bz_sf_tb;
   endfunction
 
   function automatic dec_t decide(int op, int req_op, int kind, int r, bit hit, int st,
-                                  logic [SHR_W-1:0] shr);
+                                  logic [SHR_W-1:0] shr, bit drained = 0);
     dec_t d;
     int p0 = shr[5:0];
     int p1 = shr[11:6];
@@ -354,6 +432,8 @@ module bz_sf_tb;
       d.shr   = rem_shr;
       return d;
     end
+    // copy request of a drained agent: error, no change
+    if (drained) return d;
     case (req_op)
       `BZ_OP_RD_SHARED: begin
         if (st == ST_UNIQUE && p0 != r) begin
@@ -700,7 +780,7 @@ module bz_sf_tb;
     old_st  = a.hit ? m_state[a.set][a.hit_way] : ST_INV;
     old_shr = a.hit ? m_shr[a.set][a.hit_way] : '0;
     // a line taken as a victim meanwhile waits for its recall, its old entry is not compared
-    d = decide(a.op, a.req_op, a.kind, a.agent, a.hit, old_st, old_shr);
+    d = decide(a.op, a.req_op, a.kind, a.agent, a.hit, old_st, old_shr, a.drained);
     a.keep = (d.state != ST_INV) && d.act != `BZ_ACT_ERR;
     a.write = (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
     a.touch = (a.op != `BZ_SFOP_REMOVE) && (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
@@ -734,7 +814,8 @@ module bz_sf_tb;
     for (int r = 0; r < RCL_N; r++) rcl_open += r_busy[r] ? 0 : 1;
     claims = ((r3.valid && r3.ok && r3.alloc_need) ? 1 : 0) + ((r4.valid && r4.vic) ? 1 : 0);
     inv_certain = inv_free > c_same;
-    a.err = e_pending && a.set == e_set;
+    // the access two behind the fixing one read its row before the write-back and missed the bypass
+    a.err = (e_pending && a.set == e_set) || (e_fix_cyc == cyc - 1 && a.set == e_fix_set);
     if (a.err) a.status = `BZ_SFST_RETRY;
     else if (line_match) a.status = `BZ_SFST_WAIT_RCL_LINE;
     else if (a.alloc_need && ((!a.waiter && a.way_block) || (!inv_certain && any_free <= c_same + y)))
@@ -771,6 +852,7 @@ module bz_sf_tb;
                         cyc, a.hid, a.sla, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
                         a.status, f2_status, a.keep, a.rcl_match, lv_valid, lv_sla, r4.vic, r4.vic_sla);
     status_count[a.status]++;
+    if (a.ok && a.drained) drained_errs++;
     t_status[a.hid] = a.status;
     t_act[a.hid] = d.act;
     t_alloc[a.hid] = a.ok && a.keep;
@@ -797,6 +879,8 @@ module bz_sf_tb;
           m_shr[b.set][e_way] = '0;
         end
         e_pending = 0;
+        e_fix_cyc = cyc;
+        e_fix_set = b.set;
       end
       r3 = b;
       return;
@@ -855,14 +939,33 @@ module bz_sf_tb;
     m_shr[b.set][way] = b.new_shr;
     m_touched[b.set] = 1;
     if (b.touch) m_plru[b.set] = plru_touch(m_plru[b.set], way);
-    if (b.touch && m_inj_armed) begin
-      m_inj_armed = 0;
+    if (b.touch && inj_valid) begin
+      m_inj_done = 1;
       e_pending = 1;
       e_set = b.set;
       e_way = way;
-      e_double = (m_inj_bits != 1);
+      e_double = ($countones(inj_mask) != 1);
     end
     r3 = b;
+  endtask
+
+  task automatic scrub_fix();
+    b_time = cyc;
+    b_set = e_set;
+    for (int w = 0; w < WAYS; w++) begin
+      b_state[w] = m_state[e_set][w];
+      b_tag[w] = m_tag[e_set][w];
+    end
+    if (ecc_double != e_double || ecc_way != e_way[`BZ_WAY_W-1:0])
+      fail("scrub error log differs from the planted error");
+    if (e_double) begin
+      m_state[e_set][e_way] = ST_INV;
+      m_shr[e_set][e_way] = '0;
+    end
+    e_pending = 0;
+    e_fix_cyc = cyc;
+    e_fix_set = e_set;
+    scrub_fixes++;
   endtask
 
   task automatic f4_step();
@@ -892,6 +995,9 @@ module bz_sf_tb;
       r1.way_block = f1_way_block;
       r1.rcl_block = f1_rcl_block;
       r1.rcl_match = 0;
+      r1.drained = drain_active && drain_mask[grp(r1.agent)] && r1.op == `BZ_SFOP_LOOKUP
+                   && (r1.req_op == `BZ_OP_RD_SHARED || r1.req_op == `BZ_OP_RD_UNIQUE
+                       || r1.req_op == `BZ_OP_UPGRADE);
       for (int r = RCL_N - 1; r >= 0; r--) begin
         if (r_busy[r] && r_sla[r] == r1.sla) begin
           r1.rcl_match = 1;
@@ -902,13 +1008,21 @@ module bz_sf_tb;
         fail("f1 outputs differ");
     end
     if (ecc_valid) begin
+      if (trace) $display("  [%0d] error log set %0d way %0d double %0d", cyc, ecc_set, ecc_way,
+                          ecc_double);
       ecc_pulses++;
       ecc_last_double = ecc_double;
       ecc_last_set = ecc_set;
       ecc_last_way = ecc_way;
     end
+    m_inj_done = 0;
     f2_step();
     f3_step();
+    if (inj_done !== m_inj_done)
+      fail($sformatf("inj_done %0d, expected %0d", inj_done, m_inj_done));
+    if (inj_done) inj_pulses++;
+    // a scrub read that found the pending error fixes it like a lookup at F3
+    if (ecc_valid && e_pending && ecc_set == e_set[SET_BITS-1:0]) scrub_fix();
     if (rel_valid) m_hold_v[rel_hid] = 0;
     if (r2.valid && r2.ok && r2.hit) begin
       if (r2.keep) begin
@@ -1000,8 +1114,20 @@ module bz_sf_tb;
     q.delete();
     drv_busy = 0;
     e_pending = 0;
-    m_inj_armed = 0;
+    inj_pulses = 0;
     ecc_pulses = 0;
+    sc_reads = 0;
+    sc_passes = 0;
+    scrub_fixes = 0;
+    drained_errs = 0;
+    sc_wrap_cyc = -10;
+    sc_wrap_reads = 0;
+    sc_min_gap = 1 << 30;
+    sc_max_gap = 0;
+    scrub_enable = 0;
+    scrub_interval = 0;
+    drain_active = 0;
+    drain_mask = '0;
     lv_valid = 0;
     b_time = -10;
     auto_retry = 0;
@@ -1330,42 +1456,247 @@ module bz_sf_tb;
     finish(name);
   endtask
 
-  task automatic test_inject();
-    start("ecc_injection");
-    @(negedge clk);
-    inj_valid = 1'b1;
-    inj_mask = 7'b0000100;
-    @(negedge clk);
-    inj_valid = 1'b0;
-    m_inj_armed = 1;
-    m_inj_bits = 1;
-    lookup(0, make_sla(950, 3), `BZ_OP_RD_SHARED, 3, 0, 8);
+  // injection armed as by the control block; lookups that take no entry leave it armed
+  task automatic test_inject(bit dbl);
+    string name = dbl ? "injection_double" : "injection_single";
+    int set = 950;
+    int w;
+    start(name);
+    arm_inject(dbl ? 7'b0010010 : 7'b0000100);
+    lookup(0, make_sla(set, 3), `BZ_OP_RD_ONCE, 3, 0, 8);
     drain();
-    lookup(1, make_sla(950, 4), `BZ_OP_RD_SHARED, 4, 0, 8);
+    expect_eq("pulses after a miss without entry", inj_pulses, 0);
+    expect_eq("armed after a miss without entry", inj_valid, 1);
+    lookup(1, make_sla(set, 4), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
-    expect_eq("status after injection", t_status[1], `BZ_SFST_RETRY);
+    expect_eq("pulses after an allocation", inj_pulses, 1);
+    expect_eq("armed after an allocation", inj_valid, 0);
+    w = model_find(set, TAG_W'(4));
+    lookup(2, make_sla(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
+    drain();
+    expect_eq("next lookup of the set", t_status[2], `BZ_SFST_RETRY);
     expect_eq("log pulses", ecc_pulses, 1);
-    lookup(1, make_sla(950, 4), `BZ_OP_RD_SHARED, 4, 0, 8);
+    expect_eq("log double", ecc_last_double, dbl);
+    expect_eq("log set", ecc_last_set, set % SETS);
+    expect_eq("log way", ecc_last_way, w);
+    lookup(2, make_sla(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
+    lookup(3, make_sla(set, 4), `BZ_OP_RD_SHARED, 6, 0, 8);
     drain();
-    expect_eq("replay", t_status[1], `BZ_SFST_OK);
-    finish("ecc_injection");
+    expect_eq("replay", t_status[2], `BZ_SFST_OK);
+    expect_eq("injected line", t_act[3], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
+    expect_eq("pulses at the end", inj_pulses, 1);
+    finish(name);
+  endtask
+
+  // a scrub correction is no injection target, the next lookup is
+  task automatic test_inject_scrub();
+    int set = 960;
+    start("injection_not_scrub");
+    ram_flip(set, 3 * ENT_W + 11);
+    e_pending = 1;
+    e_set = set;
+    e_way = 3;
+    e_double = 0;
+    arm_inject(7'b0000001);
+    scrub_enable = 1;
+    while (sc_passes == 0 && cyc < 20000) @(negedge clk);
+    scrub_enable = 0;
+    expect_eq("scrub pass", sc_passes, 1);
+    expect_eq("scrub log", ecc_pulses, 1);
+    expect_eq("pending error fixed", e_pending, 0);
+    expect_eq("pulses after scrub", inj_pulses, 0);
+    expect_eq("armed after scrub", inj_valid, 1);
+    lookup(0, make_sla(set, 8), `BZ_OP_RD_UNIQUE, 8, 0, 8);
+    drain();
+    expect_eq("pulses after lookup", inj_pulses, 1);
+    lookup(1, make_sla(set, 8), `BZ_OP_RD_SHARED, 9, 0, 8);
+    drain();
+    expect_eq("error seen", t_status[1], `BZ_SFST_RETRY);
+    expect_eq("log pulses", ecc_pulses, 2);
+    finish("injection_not_scrub");
+  endtask
+
+  // a scrub finds an error planted in the ram, corrects or clears it and logs it
+  task automatic test_scrub_fix(bit dbl);
+    string name = dbl ? "scrub_double" : "scrub_single";
+    int set = 1200;
+    int w;
+    start(name);
+    lookup(0, make_sla(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
+    lookup(1, make_sla(set, 45), `BZ_OP_RD_UNIQUE, 7, 0, 8);
+    drain();
+    w = model_find(set, TAG_W'(44));
+    ram_flip(set, w * ENT_W + 7);
+    if (dbl) ram_flip(set, w * ENT_W + 20);
+    e_pending = 1;
+    e_set = set;
+    e_way = w;
+    e_double = dbl;
+    scrub_interval = 0;
+    scrub_enable = 1;
+    while (sc_passes == 0 && cyc < 30000) @(negedge clk);
+    scrub_enable = 0;
+    repeat (8) @(negedge clk);
+    expect_eq("log pulses", ecc_pulses, 1);
+    expect_eq("log double", ecc_last_double, dbl);
+    expect_eq("log set", ecc_last_set, set % SETS);
+    expect_eq("log way", ecc_last_way, w);
+    expect_eq("fixed", e_pending, 0);
+    lookup(2, make_sla(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
+    lookup(3, make_sla(set, 45), `BZ_OP_RD_SHARED, 4, 0, 8);
+    drain();
+    expect_eq("line after scrub", t_act[2], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
+    expect_eq("other line", t_act[3], `BZ_ACT_FWD);
+    finish(name);
+  endtask
+
+  // enabled during the init walk, one read per interval, one pass pulse per SETS reads
+  task automatic test_scrub_pass();
+    int iv = 1;
+    int reads0;
+    int set0;
+    start("scrub_pass");
+    scrub_interval = iv;
+    scrub_enable = 1;
+    while (sc_passes == 0 && cyc < 40000) @(negedge clk);
+    expect_eq("reads in the first pass", sc_wrap_reads, SETS);
+    expect_eq("smallest spacing", sc_min_gap, iv + 1);
+    expect_eq("largest spacing", sc_max_gap, iv + 1);
+    // a longer interval
+    scrub_interval = 5;
+    repeat (2 * (iv + 1)) @(negedge clk);
+    sc_min_gap = 1 << 30;
+    sc_max_gap = 0;
+    reads0 = sc_reads;
+    repeat (300) @(negedge clk);
+    expect_eq("spacing 5 smallest", sc_min_gap, 6);
+    expect_eq("spacing 5 largest", sc_max_gap, 6);
+    expect_eq("reads at spacing 5", sc_reads - reads0, 50);
+    // disabled: the set stays
+    scrub_enable = 0;
+    repeat (8) @(negedge clk);
+    set0 = scrub_set;
+    reads0 = sc_reads;
+    repeat (100) @(negedge clk);
+    expect_eq("reads while disabled", sc_reads - reads0, 0);
+    expect_eq("set while disabled", scrub_set, set0);
+    expect_eq("passes", sc_passes, 1);
+    expect_eq("log pulses", ecc_pulses, 0);
+    finish("scrub_pass");
+  endtask
+
+  // copy requests of drained agents fail, write-backs and evicts are served
+  task automatic test_drain();
+    logic [SLA_W-1:0] l1 = make_sla(1300, 5);
+    logic [SLA_W-1:0] l2 = make_sla(1301, 6);
+    start("drain_copy_error");
+    lookup(0, l1, `BZ_OP_RD_UNIQUE, 9, 0, 8);
+    lookup(1, l2, `BZ_OP_RD_UNIQUE, 20, 0, 8);
+    drain();
+    @(negedge clk);
+    drain_mask = 16'h0004;
+    drain_active = 1;
+    lookup(2, l2, `BZ_OP_RD_SHARED, 10, 0, 8);
+    lookup(3, make_sla(1302, 7), `BZ_OP_RD_UNIQUE, 8, 0, 8);
+    lookup(4, l2, `BZ_OP_UPGRADE, 11, 0, 8);
+    lookup(5, l1, `BZ_OP_RD_SHARED, 20, 0, 8);
+    drain();
+    expect_eq("read shared", t_act[2], `BZ_ACT_ERR);
+    expect_eq("read unique", t_act[3], `BZ_ACT_ERR);
+    expect_eq("read unique alloc", t_alloc[3], 0);
+    expect_eq("upgrade", t_act[4], `BZ_ACT_ERR);
+    expect_eq("unmasked agent", t_act[5], `BZ_ACT_FWD);
+    lookup(6, l1, `BZ_OP_WRITEBACK, 9, 0, 8);
+    lookup(7, l2, `BZ_OP_RD_ONCE, 10, 0, 8);
+    lookup(8, l1, `BZ_OP_EVICT, 20, 0, 8);
+    drain();
+    expect_eq("write-back", t_act[6], `BZ_ACT_COMP);
+    expect_eq("read once", t_act[7], `BZ_ACT_FWD);
+    expect_eq("evict", t_act[8], `BZ_ACT_COMP);
+    expect_eq("line removed", model_find(1300, TAG_W'(5)), -1);
+    expect_eq("untouched line", m_state[1301][model_find(1301, TAG_W'(6))], ST_UNIQUE);
+    @(negedge clk);
+    drain_active = 0;
+    lookup(9, l2, `BZ_OP_RD_SHARED, 10, 0, 8);
+    drain();
+    expect_eq("after the drain", t_act[9], `BZ_ACT_FWD);
+    finish("drain_copy_error");
+  endtask
+
+  // a miss with one candidate way and a younger hit of that way's line at spacing d:
+  // at spacing 1 the miss counts the hit and waits, later the hit waits for the recall
+  task automatic test_f0_hit();
+    start("miss_with_younger_f0_hit");
+    for (int d = 1; d <= 4; d++) begin
+      int set = 820 + d;
+      for (int w = 0; w < WAYS; w++) lookup(w, make_sla(set, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+      drain();
+      free_way(7);
+      repeat (4) @(negedge clk);
+      lookup(20, make_sla(set, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+      lookup(21, make_sla(set, 17), `BZ_OP_RD_ONCE, 31, 0, d);
+      drain();
+      if (d == 1) begin
+        expect_eq("spacing 1 miss", t_status[20], `BZ_SFST_WAIT_WAY);
+        expect_eq("spacing 1 hit", t_status[21], `BZ_SFST_OK);
+      end else begin
+        expect_eq($sformatf("spacing %0d miss", d), t_status[20], `BZ_SFST_OK);
+        expect_eq($sformatf("spacing %0d miss victim", d), t_vic[20], 1);
+        expect_eq($sformatf("spacing %0d hit", d), t_status[21], `BZ_SFST_WAIT_RCL_LINE);
+      end
+      release_all();
+      repeat (40) @(negedge clk);
+    end
+    finish("miss_with_younger_f0_hit");
   endtask
 
   // random lookups against the model
+  string only = "";
+  int run_seed = 1;
+
   task automatic test_random(string name, int seed, int n_sets, int n_tags, int cycles, int blocks,
-                            int hold_max, bit one_bank = 0);
+                            int hold_max, bit one_bank = 0, bit scrub = 0);
     int sets[8];
     int end_cyc;
     bit line_busy[logic [SLA_W-1:0]];
+    if (only != "" && only != name) return;
     start(name);
-    void'($urandom(seed));
+    void'($urandom(seed + run_seed - 1));
     issued = 0;
     auto_retry = 1;
     block_pct = blocks;
     for (int i = 0; i < n_sets; i++) sets[i] = one_bank ? (5 + 16 * i) % SETS : (i * 37 + 3) % SETS;
     end_cyc = cyc + cycles;
+    if (scrub) begin
+      // errors in two sets without traffic, then scrub at the highest rate
+      ram_flip(SETS - 5, 3 * ENT_W + 9);
+      ram_flip(SETS - 6, 9 * ENT_W + 44);
+      scrub_enable = 1;
+    end
     while (cyc < end_cyc) begin
       @(negedge clk);
+      if (scrub) begin
+        int s = sets[$urandom % n_sets];
+        bit quiet = !e_pending && !(drv_busy && drv_job.sla[SET_BITS-1:0] == s)
+                       && !(r1.valid && r1.set == s) && !(r2.valid && r2.set == s)
+                       && !(r3.valid && r3.set == s) && !(r4.valid && r4.set == s);
+        int ahead = (s - int'(scrub_set) + SETS) % SETS;
+        // a single-bit error in a traffic set now and then, found by a lookup or the scrub,
+        // often just before the scrub reaches the set
+        if (quiet && (($urandom % 400) == 0 || (ahead < 3 && ($urandom % 2) == 0))) begin
+          int w = $urandom % WAYS;
+          ram_flip(s, w * ENT_W + $urandom % ENT_W);
+          e_pending = 1;
+          e_set = s;
+          e_way = w;
+          e_double = 0;
+          if (trace) $display("  [%0d] error planted in set %0d way %0d", cyc, s, w);
+        end
+        if (($urandom % 2000) == 0) begin
+          drain_active = !drain_active;
+          drain_mask = 16'($urandom);
+        end
+      end
       if (q.size() < 4 && ($urandom % 2) == 0) begin
         int hid = $urandom % TRK_N;
         if (!t_active[hid] && t_rel_at[hid] < 0) begin
@@ -1403,8 +1734,19 @@ module bz_sf_tb;
     end
     auto_retry = 0;
     block_pct = 0;
+    drain_active = 0;
     drain();
     release_all();
+    if (scrub) begin
+      int p = sc_passes;
+      while (sc_passes < p + 1 && cyc < end_cyc + 4 * SETS) @(negedge clk);
+      scrub_enable = 0;
+      drain();
+      if (sc_passes == p) fail("no scrub pass after the traffic");
+      if (e_pending) fail("planted error never found");
+      $display("  %s: %0d scrub reads, %0d passes, %0d error logs, %0d found by the scrub, %0d drained",
+               name, sc_reads, sc_passes, ecc_pulses, scrub_fixes, drained_errs);
+    end
     $display("  %s: %0d lookups, ok %0d, wait way %0d, wait recall %0d, wait line %0d", name, issued,
              status_count[`BZ_SFST_OK], status_count[`BZ_SFST_WAIT_WAY],
              status_count[`BZ_SFST_WAIT_RCL_ANY], status_count[`BZ_SFST_WAIT_RCL_LINE]);
@@ -1424,22 +1766,32 @@ module bz_sf_tb;
     test_can_alloc();
     test_ecc(0);
     test_ecc(1);
-    test_inject();
+    test_inject(0);
+    test_inject(1);
+    test_inject_scrub();
+    test_scrub_fix(0);
+    test_scrub_fix(1);
+    test_scrub_pass();
+    test_drain();
+    test_f0_hit();
   endtask
 
   initial begin
     static int seed = 1;
     void'($value$plusargs("seed=%d", seed));
+    run_seed = seed;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     empty_rec = '{default: 0};
     for (int t = 0; t < TRK_N; t++) t_rel_at[t] = -1;
-    if (!$test$plusargs("random_only")) directed_tests();
+    void'($value$plusargs("test=%s", only));
+    if (!$test$plusargs("random_only") && only == "") directed_tests();
     test_random("random_few_sets", 11, 2, 40, 20000, 0, 40);
     test_random("random_blocks", 12, 4, 30, 20000, 10, 40);
     test_random("random_many_sets", 13, 8, 200, 20000, 0, 40);
     test_random("random_full_set", 14, 1, 24, 20000, 5, 300);
     test_random("random_one_bank", 15, 4, 30, 20000, 5, 60, 1);
+    test_random("random_scrub_drain", 16, 4, 30, 20000, 5, 40, 0, 1);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit tests failed");
     $finish;

@@ -3,6 +3,8 @@ SF_BUILD := $(BUILD)/sf
 SF_RTL := rtl/bz_ram_1rw.v $(wildcard rtl/bz_sf_*.v)
 SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/unit/sf/bz_sf_tb.sv
 SF_SEED ?= 1
+# the testbench model makes one large C++ file: split it and compile without optimization
+SF_VFLAGS := --output-split 5000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: test-sf
 
@@ -14,7 +16,7 @@ test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
 $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
 	mkdir -p $(SF_BUILD)
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O1 \
-	  -j $(JOBS) $(RTL_INC) --top-module bz_sf_tb --Mdir $(SF_BUILD)/obj -o Vbz_sf_tb \
+	  $(SF_VFLAGS) -j $(JOBS) $(RTL_INC) --top-module bz_sf_tb --Mdir $(SF_BUILD)/obj -o Vbz_sf_tb \
 	  $(SF_RTL) $(SF_TB)
 
 # random tests at layout size (not part of test-sf); the directed tests use full-size
@@ -29,5 +31,5 @@ test-sf-layout: $(SF_BUILD)/obj_layout/Vbz_sf_tb
 $(SF_BUILD)/obj_layout/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
 	mkdir -p $(SF_BUILD)
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O1 \
-	  -j $(JOBS) $(RTL_INC) +define+BZ_SIZE_LAYOUT -Wno-SELRANGE --top-module bz_sf_tb \
+	  $(SF_VFLAGS) -j $(JOBS) $(RTL_INC) +define+BZ_SIZE_LAYOUT -Wno-SELRANGE --top-module bz_sf_tb \
 	  --Mdir $(SF_BUILD)/obj_layout -o Vbz_sf_tb $(SF_RTL) $(SF_TB)
