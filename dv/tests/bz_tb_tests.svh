@@ -1,0 +1,679 @@
+// helpers
+function automatic result_t last_result(int a);
+  result_t none;
+  none.op = CMD_WAIT;
+  none.la = '0;
+  none.txn = -1;
+  none.grant = '0;
+  none.value = '0;
+  none.data = 0;
+  none.err = 0;
+  none.sent = 0;
+  none.done = 0;
+  if (result_q[a].size() == 0) begin
+    tb_error($sformatf("agent %0d has no completed request", a));
+    return none;
+  end
+  return result_q[a][result_q[a].size()-1];
+endfunction
+
+function automatic void expect_state(int a, logic [39:0] la, int st, string what);
+  if (state_of(a, la) != st)
+    tb_error($sformatf("%s: agent %0d holds %h in state %0d, expected %0d", what, a, la,
+                       state_of(a, la), st));
+endfunction
+
+function automatic void expect_states(int agents[$], logic [39:0] la, int st, string what);
+  foreach (agents[i]) expect_state(agents[i], la, st, what);
+endfunction
+
+function automatic void expect_grant(int a, logic [1:0] grant, string what);
+  result_t r;
+  r = last_result(a);
+  if (!r.data || r.grant != grant || r.err)
+    tb_error($sformatf("%s: agent %0d got data %0d grant %0d err %0d, expected grant %0d", what, a,
+                       r.data, r.grant, r.err, grant));
+endfunction
+
+function automatic void expect_value(int a, logic [511:0] value, string what);
+  result_t r;
+  r = last_result(a);
+  if (r.value != value)
+    tb_error($sformatf("%s: agent %0d read %h, expected %h", what, a, r.value[63:0], value[63:0]));
+endfunction
+
+function automatic void expect_values(int agents[$], logic [511:0] value, string what);
+  foreach (agents[i]) expect_value(agents[i], value, what);
+endfunction
+
+function automatic void expect_no_data(int a, bit err, string what);
+  result_t r;
+  r = last_result(a);
+  if (r.data || r.err != err)
+    tb_error($sformatf("%s: agent %0d got data %0d err %0d, expected no data and err %0d", what, a,
+                       r.data, r.err, err));
+endfunction
+
+function automatic void expect_memory(logic [39:0] la, logic [511:0] value, string what);
+  if (mem_line(la) != value)
+    tb_error($sformatf("%s: memory holds %h for %h, expected %h", what, mem_line(la)
+                       [63:0], la, value[63:0]));
+endfunction
+
+task automatic op(int a, cmd_op_e cmd, logic [39:0] la, int arg = 0);
+  push(a, cmd, la, arg);
+  wait_idle();
+endtask
+
+task automatic random_traffic(int lines, int ops, int bp, bit few_sets, longint base);
+  footprint.delete();
+  for (int i = 0; i < lines; i++) begin
+    if (few_sets) footprint.push_back(line_in_set(32'h155 + 32'h100 * (i % 2), i / 2 + int'(base)));
+    else footprint.push_back(line_of_slice(base + longint'(i)));
+  end
+  mesh_bp_pct     = bp;
+  mem_bp_pct      = bp;
+  snoop_delay_max = 20;
+  mem_lat_min     = 20;
+  mem_lat_max     = 90;
+  for (int a = 0; a < N; a++) begin
+    mode[a]     = MODE_RANDOM;
+    ops_left[a] = ops;
+  end
+endtask
+
+// flows
+task automatic test_rs_flows();
+  logic [39:0] la;
+  la = line_of_slice(16);
+  wait_home_ready();
+  op(0, CMD_RD_SHARED, la);
+  expect_grant(0, `BZ_GRANT_E, "ReadShared on invalid");
+  op(1, CMD_RD_SHARED, la);
+  expect_grant(1, `BZ_GRANT_S, "ReadShared on unique");
+  expect_state(0, la, ST_S, "ReadShared on unique");
+  op(2, CMD_RD_SHARED, la);
+  expect_grant(2, `BZ_GRANT_S, "ReadShared on pointer form");
+  op(7, CMD_RD_SHARED, la);
+  expect_grant(7, `BZ_GRANT_S, "ReadShared on coarse form");
+  expect_states('{0, 1, 2, 7}, la, ST_S, "ReadShared flows");
+endtask
+
+task automatic test_ru_flows();
+  logic [39:0] la;
+  wait_home_ready();
+  la = line_of_slice(32);
+  op(0, CMD_RD_UNIQUE, la);
+  expect_grant(0, `BZ_GRANT_E, "ReadUnique on invalid");
+  op(1, CMD_RD_UNIQUE, la);
+  expect_grant(1, `BZ_GRANT_E, "ReadUnique on clean unique");
+  expect_state(0, la, ST_I, "ReadUnique on clean unique");
+  op(1, CMD_STORE, la);
+  op(2, CMD_RD_UNIQUE, la);
+  expect_grant(2, `BZ_GRANT_M, "ReadUnique on modified unique");
+  expect_value(2, last_value[la], "ReadUnique on modified unique");
+  expect_state(1, la, ST_I, "ReadUnique on modified unique");
+
+  la = line_of_slice(33);
+  op(0, CMD_RD_SHARED, la);
+  op(1, CMD_RD_SHARED, la);
+  op(2, CMD_RD_UNIQUE, la);
+  expect_grant(2, `BZ_GRANT_E, "ReadUnique on pointer form");
+  expect_state(0, la, ST_I, "ReadUnique on pointer form");
+  expect_state(1, la, ST_I, "ReadUnique on pointer form");
+
+  la = line_of_slice(34);
+  op(0, CMD_RD_SHARED, la);
+  op(5, CMD_RD_SHARED, la);
+  op(9, CMD_RD_SHARED, la);
+  op(13, CMD_RD_UNIQUE, la);
+  expect_grant(13, `BZ_GRANT_E, "ReadUnique on coarse form");
+  expect_states('{0, 5, 9}, la, ST_I, "ReadUnique on coarse form");
+
+  la = line_of_slice(35);
+  op(0, CMD_RD_SHARED, la);
+  op(4, CMD_RD_SHARED, la);
+  op(8, CMD_RD_SHARED, la);
+  op(4, CMD_RD_UNIQUE, la);
+  expect_grant(4, `BZ_GRANT_E, "ReadUnique on coarse form by a sharer");
+  expect_states('{0, 8}, la, ST_I, "ReadUnique on coarse form by a sharer");
+endtask
+
+task automatic test_wb_evict_flows();
+  logic [39:0] la;
+  wait_home_ready();
+  la = line_of_slice(48);
+  op(0, CMD_RD_UNIQUE, la);
+  op(0, CMD_STORE, la);
+  op(0, CMD_WRITEBACK, la);
+  if (!last_result(0).data) tb_error("WriteBack of a unique line completed without SendData");
+  expect_memory(la, last_value[la], "WriteBack on unique");
+  op(1, CMD_RD_SHARED, la);
+  expect_grant(1, `BZ_GRANT_E, "ReadShared after WriteBack");
+  expect_value(1, last_value[la], "ReadShared after WriteBack");
+
+  la = line_of_slice(49);
+  op(0, CMD_RD_SHARED, la);
+  op(0, CMD_EVICT, la);
+  expect_no_data(0, 0, "Evict on unique");
+  op(1, CMD_RD_SHARED, la);
+  expect_grant(1, `BZ_GRANT_E, "ReadShared after Evict on unique");
+
+  la = line_of_slice(50);
+  op(0, CMD_RD_SHARED, la);
+  op(1, CMD_RD_SHARED, la);
+  op(0, CMD_EVICT, la);
+  expect_no_data(0, 0, "Evict on pointer form");
+  op(1, CMD_EVICT, la);
+  op(2, CMD_RD_SHARED, la);
+  expect_grant(2, `BZ_GRANT_E, "ReadShared after both pointers evicted");
+
+  la = line_of_slice(51);
+  op(0, CMD_RD_SHARED, la);
+  op(5, CMD_RD_SHARED, la);
+  op(9, CMD_RD_SHARED, la);
+  op(0, CMD_EVICT, la);
+  expect_no_data(0, 0, "Evict on coarse form");
+  op(13, CMD_RD_SHARED, la);
+  expect_grant(13, `BZ_GRANT_S, "ReadShared after Evict on coarse form");
+
+  la = line_of_slice(52);
+  mesh_fixed = 1;
+  op(0, CMD_RD_SHARED, la);
+  op(1, CMD_RD_SHARED, la);
+  push(2, CMD_RD_UNIQUE, la);
+  push(0, CMD_WAIT, la, 3);
+  push(0, CMD_EVICT, la);
+  wait_idle();
+  expect_no_data(0, 0, "Evict meeting an invalidation");
+  expect_grant(2, `BZ_GRANT_E, "ReadUnique meeting an Evict");
+  op(3, CMD_RD_SHARED, la);
+  expect_grant(3, `BZ_GRANT_S, "ReadShared of a line kept unique by a stale Evict");
+  expect_state(2, la, ST_S, "ReadShared of a line kept unique by a stale Evict");
+  mesh_fixed = 0;
+
+  la = line_of_slice(53);
+  op(0, CMD_RD_SHARED, la);
+  op(1, CMD_RD_SHARED, la);
+  op(0, CMD_EVICT, la);
+  op(2, CMD_RD_UNIQUE, la);
+  expect_grant(2, `BZ_GRANT_E, "ReadUnique after one pointer evicted");
+  expect_state(1, la, ST_I, "ReadUnique after one pointer evicted");
+endtask
+
+task automatic test_fwd_copy_home();
+  logic [39:0] la;
+  wait_home_ready();
+  la = line_of_slice(64);
+  op(0, CMD_RD_UNIQUE, la);
+  op(0, CMD_STORE, la);
+  op(1, CMD_RD_SHARED, la);
+  expect_grant(1, `BZ_GRANT_S, "ReadShared of a modified line");
+  expect_value(1, last_value[la], "ReadShared of a modified line");
+  expect_state(0, la, ST_S, "ReadShared of a modified line");
+  expect_memory(la, last_value[la], "copy to home");
+  op(2, CMD_RD_SHARED, la);
+  expect_grant(2, `BZ_GRANT_S, "ReadShared after the copy");
+  expect_value(2, last_value[la], "ReadShared after the copy");
+endtask
+
+// forward meets a write-back in flight
+task automatic test_wb_crossing(cmd_op_e cmd);
+  logic [39:0] la;
+  logic [511:0] value;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(80 + longint'(cmd));
+  op(0, CMD_RD_UNIQUE, la);
+  op(0, CMD_STORE, la);
+  value = last_value[la];
+  push(4, cmd, la);
+  push(0, CMD_WAIT, la, 3);
+  push(0, CMD_WRITEBACK, la);
+  wait_idle();
+  expect_no_data(0, 0, "WriteBack crossed by a forward");
+  expect_value(4, value, "forward from the write-back buffer");
+  case (cmd)
+    CMD_RD_SHARED: begin
+      expect_grant(4, `BZ_GRANT_S, "ReadShared crossing a WriteBack");
+      expect_memory(la, value, "ReadShared crossing a WriteBack");
+      op(8, CMD_RD_SHARED, la);
+      expect_grant(8, `BZ_GRANT_S, "ReadShared after the crossing");
+    end
+    CMD_RD_UNIQUE: begin
+      expect_grant(4, `BZ_GRANT_M, "ReadUnique crossing a WriteBack");
+      expect_state(4, la, ST_M, "ReadUnique crossing a WriteBack");
+    end
+    default: begin
+      expect_grant(4, `BZ_GRANT_COPY, "ReadOnce crossing a WriteBack");
+      expect_memory(la, value, "ReadOnce crossing a WriteBack");
+      op(8, CMD_RD_SHARED, la);
+      expect_grant(8, `BZ_GRANT_E, "ReadShared after the crossing");
+    end
+  endcase
+  expect_state(0, la, ST_I, "WriteBack crossed by a forward");
+endtask
+
+task automatic test_fwd_clean_evict();
+  logic [39:0] la;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(96);
+  op(0, CMD_RD_SHARED, la);
+  push(4, CMD_RD_SHARED, la);
+  push(0, CMD_WAIT, la, 3);
+  push(0, CMD_EVICT, la);
+  wait_idle();
+  expect_grant(4, `BZ_GRANT_S, "ReadShared forward meeting an Evict");
+  expect_value(4, mem_line(la), "ReadShared forward meeting an Evict");
+  op(8, CMD_RD_UNIQUE, la);
+  expect_grant(8, `BZ_GRANT_E, "ReadUnique after the crossing");
+  expect_state(4, la, ST_I, "ReadUnique after the crossing");
+
+  la = line_of_slice(97);
+  op(0, CMD_RD_SHARED, la);
+  push(4, CMD_RD_UNIQUE, la);
+  push(0, CMD_WAIT, la, 3);
+  push(0, CMD_EVICT, la);
+  wait_idle();
+  expect_grant(4, `BZ_GRANT_E, "ReadUnique forward meeting an Evict");
+  expect_value(4, mem_line(la), "ReadUnique forward meeting an Evict");
+endtask
+
+task automatic test_group_bcast();
+  logic [39:0] la;
+  wait_home_ready();
+  la = line_of_slice(112);
+  op(1, CMD_RD_SHARED, la);
+  op(6, CMD_RD_SHARED, la);
+  op(11, CMD_RD_SHARED, la);
+  op(5, CMD_RD_UNIQUE, la);
+  expect_grant(5, `BZ_GRANT_E, "group broadcast covering the requester");
+  for (int a = 0; a < 16; a++)
+  if (a != 5) expect_state(a, la, ST_I, "group broadcast covering the requester");
+
+  la = line_of_slice(113);
+  op(2, CMD_RD_SHARED, la);
+  op(7, CMD_RD_SHARED, la);
+  op(12, CMD_RD_SHARED, la);
+  op(7, CMD_RD_UNIQUE, la);
+  expect_grant(7, `BZ_GRANT_E, "group broadcast from a sharer");
+  expect_states('{2, 12}, la, ST_I, "group broadcast from a sharer");
+endtask
+
+task automatic test_upgrade();
+  logic [39:0] la;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(128);
+  op(0, CMD_RD_SHARED, la);
+  op(1, CMD_RD_SHARED, la);
+  op(1, CMD_UPGRADE, la);
+  expect_no_data(1, 0, "Upgrade on pointer form");
+  expect_state(1, la, ST_E, "Upgrade on pointer form");
+  expect_state(0, la, ST_I, "Upgrade on pointer form");
+
+  la = line_of_slice(129);
+  op(0, CMD_RD_SHARED, la);
+  op(4, CMD_RD_SHARED, la);
+  op(8, CMD_RD_SHARED, la);
+  op(4, CMD_UPGRADE, la);
+  expect_grant(4, `BZ_GRANT_E, "Upgrade on coarse form");
+  expect_states('{0, 8}, la, ST_I, "Upgrade on coarse form");
+endtask
+
+task automatic test_upgrade_invalidated();
+  logic [39:0] la;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(144);
+  op(0, CMD_RD_SHARED, la);
+  op(1, CMD_RD_SHARED, la);
+  push(0, CMD_RD_UNIQUE, la);
+  push(1, CMD_WAIT, la, 3);
+  push(1, CMD_UPGRADE, la);
+  wait_idle();
+  expect_grant(0, `BZ_GRANT_E, "ReadUnique ahead of an Upgrade");
+  expect_grant(1, `BZ_GRANT_E, "Upgrade whose copy was invalidated");
+  expect_state(0, la, ST_I, "Upgrade whose copy was invalidated");
+  expect_state(1, la, ST_E, "Upgrade whose copy was invalidated");
+endtask
+
+task automatic test_wbb_surrender();
+  logic [39:0] la;
+  logic [511:0] value;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(160);
+  op(0, CMD_RD_UNIQUE, la);
+  op(0, CMD_STORE, la);
+  value = last_value[la];
+  push(4, CMD_RD_SHARED, la);
+  push(1, CMD_WAIT, la, 2);
+  push(1, CMD_RD_UNIQUE, la);
+  push(8, CMD_WAIT, la, 4);
+  push(8, CMD_RD_SHARED, la);
+  push(12, CMD_WAIT, la, 6);
+  push(12, CMD_RD_SHARED, la);
+  push(16, CMD_WAIT, la, 8);
+  push(16, CMD_RD_UNIQUE, la);
+  push(0, CMD_WAIT, la, 10);
+  push(0, CMD_WRITEBACK, la);
+  wait_idle();
+  expect_no_data(0, 0, "surrendered WriteBack");
+  expect_values('{4, 1, 8, 12, 16}, value, "chain behind a surrendered WBB");
+  expect_grant(16, `BZ_GRANT_E, "last ReadUnique of the chain");
+  expect_states('{0, 1, 4, 8, 12}, la, ST_I, "chain behind a surrendered WBB");
+  expect_memory(la, value, "surrendered WriteBack");
+endtask
+
+task automatic test_random(int lines, int ops, int bp, bit few_sets);
+  random_traffic(lines, ops, bp, few_sets, 4096);
+  wait_home_ready();
+  wait_idle(300000);
+endtask
+
+task automatic test_reset_mid_traffic();
+  check_reset_outputs = 1;
+  random_traffic(24, 400, 10, 0, 8192);
+  wait_home_ready();
+  repeat (2000) @(posedge clk);
+  if (all_idle()) tb_error("traffic ended before the reset");
+  for (int a = 0; a < N; a++) ops_left[a] = 0;
+  reset_domain(3);
+  if (home_ready) tb_error("home ready right after reset");
+  random_traffic(24, 10, 10, 0, 12288);
+  wait_home_ready();
+  wait_idle(300000);
+endtask
+
+task automatic test_reset_first_cycle();
+  logic [39:0] la;
+  longint credit_cycle;
+  la = line_of_slice(176);
+  check_reset_outputs = 1;
+  wait_home_ready();
+  op(0, CMD_RD_UNIQUE, la);
+  op(0, CMD_STORE, la);
+  accept_cycle.delete();
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  push(0, CMD_RD_SHARED, line_of_slice(177));
+  push(1, CMD_RD_UNIQUE, line_of_slice(178));
+  rst_n <= 1'b1;
+  wait_home_ready();
+  credit_cycle = first_credit_cycle;
+  wait_idle();
+  expect_grant(0, `BZ_GRANT_E, "ReadShared in the first cycle after reset");
+  expect_grant(1, `BZ_GRANT_E, "ReadUnique in the first cycle after reset");
+  if (accept_cycle.size() == 0) tb_error("no request seen after reset");
+  else begin
+    longint first;
+    first = -1;
+    foreach (accept_cycle[key]) if (first < 0 || accept_cycle[key] < first) first = accept_cycle[key];
+    $display("first credit at cycle %0d, first request at the home port at cycle %0d",
+             credit_cycle, first);
+    if (first != credit_cycle + 1) tb_error("request did not use the first credited cycle");
+  end
+  op(2, CMD_RD_SHARED, la);
+  expect_grant(2, `BZ_GRANT_E, "line held before reset reads as invalid");
+endtask
+
+task automatic test_err_opcode();
+  logic [39:0] la;
+  errors_expected = 1;
+  wait_home_ready();
+  la = line_of_slice(192);
+  for (int code = 7; code < 16; code += 4) begin
+    op(0, CMD_RAW, la, code);
+    expect_no_data(0, 1, $sformatf("unknown opcode %0d", code));
+  end
+  op(0, CMD_RD_SHARED, la);
+  expect_grant(0, `BZ_GRANT_E, "ReadShared after unknown opcodes");
+endtask
+
+task automatic test_err_slice();
+  logic [39:0] bad;
+  errors_expected = 1;
+  wait_home_ready();
+  bad = line_other_slice(5);
+  op(0, CMD_RD_SHARED, bad);
+  expect_no_data(0, 1, "ReadShared to another slice");
+  op(1, CMD_RD_UNIQUE, bad);
+  expect_no_data(1, 1, "ReadUnique to another slice");
+  op(2, CMD_RD_ONCE, bad);
+  expect_no_data(2, 1, "ReadOnce to another slice");
+  op(0, CMD_RD_SHARED, line_of_slice(5));
+  expect_grant(0, `BZ_GRANT_E, "ReadShared after wrong-slice requests");
+endtask
+
+task automatic test_axi_read_error();
+  logic [39:0] la;
+  result_t r;
+  errors_expected = 1;
+  wait_home_ready();
+  la = line_of_slice(208);
+  err_line[la] = 1;
+  op(0, CMD_RD_SHARED, la);
+  r = last_result(0);
+  if (!r.data || !r.err) tb_error("memory read error not marked in CompData");
+  op(0, CMD_EVICT, la);
+  op(1, CMD_RD_ONCE, la);
+  r = last_result(1);
+  if (!r.data || !r.err) tb_error("memory read error not marked in ReadOnce CompData");
+  op(2, CMD_RD_SHARED, line_of_slice(209));
+  expect_grant(2, `BZ_GRANT_E, "ReadShared after a read error");
+endtask
+
+task automatic test_all_trackers_same_line();
+  logic [39:0] common;
+  longint accepted[$];
+  longint done[$];
+  mesh_fixed  = 1;
+  mem_fixed   = 1;
+  mem_latency = 400;
+  common = line_of_slice(224);
+  wait_home_ready();
+  accept_cycle.delete();
+  for (int a = 0; a < N; a++) begin
+    push(a, CMD_RD_SHARED, line_of_slice(1024 + longint'(a)));
+    push(a, CMD_RD_UNIQUE, common);
+  end
+  wait_idle(200000);
+  for (int a = 0; a < N; a++) begin
+    result_t r;
+    r = last_result(a);
+    if (r.la != common || !r.data) tb_error($sformatf("agent %0d did not finish its ReadUnique", a));
+  end
+endtask
+
+task automatic test_latency();
+  longint req_at;
+  logic [39:0] la;
+  int miss;
+  int fwd;
+  mesh_fixed = 1;
+  mem_fixed  = 1;
+  wait_home_ready();
+  repeat (50) @(posedge clk);
+  la = line_of_slice(240);
+  watch_la = la;
+  watch_clear();
+  op(0, CMD_RD_SHARED, la);
+  miss = watch_ar < 0 || watch_req < 0 ? -1 : int'(watch_ar - watch_req);
+  watch_clear();
+  op(1, CMD_RD_SHARED, la);
+  fwd = watch_snp < 0 || watch_req < 0 ? -1 : int'(watch_snp - watch_req);
+  $display("latency: miss %0d cycles to AR valid, forward %0d cycles to snoop valid (limit 7)",
+           miss, fwd);
+  if (miss > 7 || miss < 0) tb_error($sformatf("miss latency %0d", miss));
+  if (fwd > 7 || fwd < 0) tb_error($sformatf("forward latency %0d", fwd));
+endtask
+
+task automatic test_throughput(bit jitter);
+  int start;
+  int lines;
+  real rate;
+  mesh_fixed = 1;
+  mem_fixed  = !jitter;
+  mem_latency = 100;
+  mem_lat_min = 60;
+  mem_lat_max = 140;
+  max_outstanding = 5;
+  stream_base = 64'h10000;
+  wait_home_ready();
+  for (int a = 0; a < N; a++) begin
+    mode[a]     = MODE_STREAM;
+    ops_left[a] = 1000000;
+  end
+  start = lines_delivered;
+  repeat (20000) @(posedge clk);
+  lines = lines_delivered - start;
+  for (int a = 0; a < N; a++) ops_left[a] = 1;
+  rate = real'(lines) / 20000.0;
+  $display("throughput: %0d lines in 20000 cycles, %0.3f lines per cycle%s", lines, rate,
+           jitter ? " (memory latency 60 to 140)" : " (limit 0.45)");
+  if (!jitter && rate < 0.45) tb_error($sformatf("throughput %0.3f below 0.45", rate));
+  wait_idle(100000);
+endtask
+
+task automatic test_fairness();
+  logic [39:0] la;
+  int order[$];
+  longint max_wait;
+  int worst;
+  mesh_fixed = 1;
+  mem_fixed  = 1;
+  la = line_of_slice(256);
+  wait_home_ready();
+  accept_cycle.delete();
+  for (int a = 0; a < N; a++) push(a, CMD_RD_UNIQUE, la);
+  wait_idle(200000);
+  for (int a = 0; a < N; a++) order.push_back(a);
+  order.sort() with (accept_cycle[{6'(item), 4'(last_result(item).txn)}]);
+  max_wait = 0;
+  worst = 0;
+  for (int i = 0; i < N; i++) begin
+    result_t r;
+    longint acc;
+    longint wait_time;
+    r = last_result(order[i]);
+    acc = accept_cycle[{6'(order[i]), 4'(r.txn)}];
+    wait_time = r.done - acc;
+    if (wait_time > max_wait) begin
+      max_wait = wait_time;
+      worst = order[i];
+    end
+    if (i > 0 && r.done < last_result(order[i-1]).done)
+      tb_error($sformatf("agent %0d accepted at %0d got its data before agent %0d accepted earlier",
+                         order[i], acc, order[i-1]));
+  end
+  $display("fairness: maximum wait %0d cycles (agent %0d, served %0d requests ahead)", max_wait,
+           worst, N - 1);
+endtask
+
+task automatic test_io_smoke();
+  logic [39:0] la;
+  logic [511:0] data;
+  logic [511:0] back;
+  logic [1:0] resp;
+  bit ok;
+  wait_home_ready();
+  la = line_of_slice(272);
+  data = {16{32'hc0de_0000 + la[31:0]}};
+  u_io.write_line(4'd3, la, data, '1, resp, ok);
+  if (ok && resp != `BZ_AXI_RESP_OKAY) tb_error("I/O write response not OKAY");
+  if (ok) u_io.read_line(4'd3, la, back, resp, ok);
+  if (ok && back != data) tb_error("I/O read did not return the I/O write");
+  if (ok) expect_memory(la, data, "I/O write");
+endtask
+
+task automatic test_io_first_cycle();
+  logic [511:0] back;
+  logic [1:0] resp;
+  bit ok;
+  wait_home_ready();
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b1;
+  u_io.read_line(4'd1, line_of_slice(288), back, resp, ok);
+  if (ok && back != mem_line(line_of_slice(288))) tb_error("I/O read after reset returned wrong data");
+endtask
+
+task automatic test_apb_smoke();
+  logic [31:0] data;
+  bit err;
+  bit ok;
+  wait_home_ready();
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b1;
+  u_apb.read(12'h004, data, err, ok);
+  if (ok && (err || data[31] || data[3:0] != slice_id))
+    tb_error($sformatf("CONFIG reads %h with error %0d during initialization", data, err));
+  wait_home_ready();
+  u_apb.read(12'h000, data, err, ok);
+  if (ok && (err || data != 32'h425A_0100))
+    tb_error($sformatf("ID reads %h with error %0d", data, err));
+  u_apb.read(12'h004, data, err, ok);
+  if (ok && (err || !data[31] || data[3:0] != slice_id || data[11:8] != `BZ_SET_BITS ||
+             data[15:12] != `BZ_TRK_BITS))
+    tb_error($sformatf("CONFIG reads %h with error %0d after initialization", data, err));
+  u_apb.read(12'h00c, data, err, ok);
+  if (ok && (!err || data != 0)) tb_error("unmapped APB address answered without PSLVERR");
+endtask
+
+// latency probes
+logic [39:0] watch_la;
+longint watch_req;
+longint watch_ar;
+longint watch_snp;
+
+function automatic void watch_clear();
+  watch_req = -1;
+  watch_ar  = -1;
+  watch_snp = -1;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && s_req_valid && s_req_flit[`BZ_REQ_LA] == watch_la && watch_req < 0)
+    watch_req = cycle;
+  if (rst_n && m_axi_arvalid && m_axi_araddr[`BZ_PA_W-1:`BZ_OFF_W] == watch_la && watch_ar < 0)
+    watch_ar = cycle;
+  if (rst_n && m_snp_valid && m_snp_flit[`BZ_SNP_LA] == watch_la && watch_snp < 0)
+    watch_snp = cycle;
+end
+
+task automatic run_test(string name);
+  case (name)
+    "rs_flows": test_rs_flows();
+    "ru_flows": test_ru_flows();
+    "wb_evict_flows": test_wb_evict_flows();
+    "fwd_copy_home": test_fwd_copy_home();
+    "dr06_wb_crossing_rs": test_wb_crossing(CMD_RD_SHARED);
+    "dr06_wb_crossing_ru": test_wb_crossing(CMD_RD_UNIQUE);
+    "dr06_wb_crossing_ro": test_wb_crossing(CMD_RD_ONCE);
+    "fwd_clean_evict": test_fwd_clean_evict();
+    "group_bcast_ru": test_group_bcast();
+    "upgrade_flows": test_upgrade();
+    "upgrade_invalidated": test_upgrade_invalidated();
+    "dr13_wbb_surrender": test_wbb_surrender();
+    "rand_small": test_random(16, 48, 20, 0);
+    "rand_large": test_random(1024, 60, 10, 0);
+    "dr05_rand_few_sets": test_random(48, 48, 10, 1);
+    "dr08_reset_mid_traffic": test_reset_mid_traffic();
+    "dr08_reset_first_cycle": test_reset_first_cycle();
+    "dr08_io_first_cycle": test_io_first_cycle();
+    "err_opcode": test_err_opcode();
+    "err_slice": test_err_slice();
+    "err_axi_read": test_axi_read_error();
+    "dr02_all_trackers_same_line": test_all_trackers_same_line();
+    "tgt_latency": test_latency();
+    "tgt_throughput": test_throughput(0);
+    "tgt_throughput_jitter": test_throughput(1);
+    "tgt_fairness": test_fairness();
+    "io_smoke": test_io_smoke();
+    "apb_smoke": test_apb_smoke();
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+endtask

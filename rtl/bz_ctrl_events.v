@@ -1,0 +1,102 @@
+`include "bz_defs.vh"
+
+module bz_ctrl_events #(
+    parameter EVENT_N = 34
+) (
+    // request acceptance
+    input wire                    req_fire,
+    input wire [   `BZ_OP_W-1:0] req_op,
+    input wire                    dsp_fire,
+    input wire                    trackers_full,
+
+    // filter
+    input wire                    f2_valid,
+    input wire [ `BZ_SFST_W-1:0] f2_status,
+    input wire [   `BZ_ST_W-1:0] f2_state,
+    input wire                    vic_valid,
+
+    // mesh outbound
+    input wire                    m_snp_valid,
+    input wire [`BZ_SNP_W-1:0]   m_snp_flit,
+    input wire                    m_rsp_valid,
+    input wire [`BZ_RSP_W-1:0]   m_rsp_flit,
+    input wire                    m_dat_valid,
+    input wire [`BZ_DAT_W-1:0]   m_dat_flit,
+
+    // mesh inbound responses
+    input wire                    rsp_fire,
+    input wire [`BZ_RSP_W-1:0]   rsp_flit,
+
+    // memory
+    input wire                    ar_fire,
+    input wire                    aw_fire,
+
+    output wire [EVENT_N-1:0]     evt
+);
+
+  localparam EV_REQ = 2;
+  localparam EV_RD_SHARED = 3;
+  localparam EV_RD_UNIQUE = 4;
+  localparam EV_UPGRADE = 5;
+  localparam EV_RD_ONCE = 6;
+  localparam EV_WRITEBACK = 7;
+  localparam EV_EVICT = 8;
+  localparam EV_ATOMIC = 9;
+  localparam EV_TRK_ALLOC = 13;
+  localparam EV_TRK_FULL = 14;
+  localparam EV_HIT = 15;
+  localparam EV_MISS = 16;
+  localparam EV_VICTIM = 17;
+  localparam EV_SNOOP = 18;
+  localparam EV_FORWARD = 19;
+  localparam EV_WBB = 20;
+  localparam EV_AXI_RD = 22;
+  localparam EV_AXI_WR = 23;
+  localparam EV_COMP_DATA = 24;
+  localparam EV_WAIT_WAY = 25;
+  localparam EV_WAIT_RCL = 26;
+  localparam EV_GRANT = 27;
+  localparam EV_ERR_RSP = 28;
+
+  wire [`BZ_SNPOP_W-1:0] snp_op = m_snp_flit[`BZ_SNP_OP];
+  wire [`BZ_RSPOP_W-1:0] out_rsp_op = m_rsp_flit[`BZ_RSP_OP];
+  wire [`BZ_RSPOP_W-1:0] in_rsp_op = rsp_flit[`BZ_RSP_OP];
+  wire f2_done = f2_valid && (f2_status == `BZ_SFST_OK);
+  wire forward = (snp_op == `BZ_SNP_FWD_SHARED) || (snp_op == `BZ_SNP_FWD_UNIQUE) ||
+      (snp_op == `BZ_SNP_FWD_ONCE);
+
+  // codes 0x00, 0x01 and 0x1d to 0x1f are counted inside bz_ctrl
+  // the remaining codes have no source in this build and stay low
+  reg [EVENT_N-1:0] evt_comb;
+  always @* begin
+    evt_comb = {EVENT_N{1'b0}};
+    evt_comb[EV_REQ] = req_fire;
+    evt_comb[EV_RD_SHARED] = req_fire && (req_op == `BZ_OP_RD_SHARED);
+    evt_comb[EV_RD_UNIQUE] = req_fire && (req_op == `BZ_OP_RD_UNIQUE);
+    evt_comb[EV_UPGRADE] = req_fire && (req_op == `BZ_OP_UPGRADE);
+    evt_comb[EV_RD_ONCE] = req_fire && (req_op == `BZ_OP_RD_ONCE);
+    evt_comb[EV_WRITEBACK] = req_fire && (req_op == `BZ_OP_WRITEBACK);
+    evt_comb[EV_EVICT] = req_fire && (req_op == `BZ_OP_EVICT);
+    evt_comb[EV_ATOMIC] = req_fire && (req_op == `BZ_OP_ATOMIC);
+    evt_comb[EV_TRK_ALLOC] = dsp_fire;
+    evt_comb[EV_TRK_FULL] = trackers_full;
+    evt_comb[EV_HIT] = f2_done && (f2_state != `BZ_ST_INV);
+    evt_comb[EV_MISS] = f2_done && (f2_state == `BZ_ST_INV);
+    evt_comb[EV_VICTIM] = vic_valid;
+    evt_comb[EV_SNOOP] = m_snp_valid;
+    evt_comb[EV_FORWARD] = m_snp_valid && forward;
+    evt_comb[EV_WBB] = rsp_fire && (in_rsp_op == `BZ_RSP_SNP_RESP) && rsp_flit[`BZ_RSP_WBB];
+    evt_comb[EV_AXI_RD] = ar_fire;
+    evt_comb[EV_AXI_WR] = aw_fire;
+    evt_comb[EV_COMP_DATA] = m_dat_valid && (m_dat_flit[`BZ_DAT_OP] == `BZ_DAT_COMP_DATA) &&
+        m_dat_flit[`BZ_DAT_LAST];
+    evt_comb[EV_WAIT_WAY] = f2_valid && (f2_status == `BZ_SFST_WAIT_WAY);
+    evt_comb[EV_WAIT_RCL] = f2_valid && ((f2_status == `BZ_SFST_WAIT_RCL_ANY) ||
+        (f2_status == `BZ_SFST_WAIT_RCL_LINE));
+    evt_comb[EV_GRANT] = m_rsp_valid && (out_rsp_op == `BZ_RSP_CREDIT) && m_rsp_flit[`BZ_RSP_GRANT];
+    evt_comb[EV_ERR_RSP] = m_rsp_valid && (out_rsp_op == `BZ_RSP_COMP) && m_rsp_flit[`BZ_RSP_ERR];
+  end
+
+  assign evt = evt_comb;
+
+endmodule

@@ -1,0 +1,35 @@
+rtl/bz_ctrl.v
+rtl/bz_ctrl_counter.v
+rtl/bz_ctrl_events.v
+rtl/bz_data_buf.v
+rtl/bz_fifo.v
+rtl/bz_home.v
+rtl/bz_mem_port.v
+rtl/bz_mesh_egress.v
+rtl/bz_mesh_ingress.v
+rtl/bz_mp_write.v
+rtl/bz_ram_1r1w.v
+rtl/bz_ram_1rw.v
+rtl/bz_ram_asap7_1rw.v
+rtl/bz_rb_chain.v
+rtl/bz_rb_credit.v
+rtl/bz_rb_dispatch.v
+rtl/bz_recall.v
+rtl/bz_req_buffer.v
+rtl/bz_resp_collect.v
+rtl/bz_sf_alloc.v
+rtl/bz_sf_bank.v
+rtl/bz_sf_compare.v
+rtl/bz_sf_decide.v
+rtl/bz_sf_ecc_dec.v
+rtl/bz_sf_ecc_enc.v
+rtl/bz_sf_ecc_fix.v
+rtl/bz_sf_hold.v
+rtl/bz_sf_pipe.v
+rtl/bz_sf_update.v
+rtl/bz_sf_victim.v
+rtl/bz_snoop_gen.v
+rtl/bz_tracker.v
+rtl/bz_trk_entry.v
+rtl/bz_trk_issue.v
+rtl/bz_trk_rr.v

@@ -1,0 +1,2 @@
++define+BZ_SIZE_LAYOUT
+-f rtl/bz_home.f
