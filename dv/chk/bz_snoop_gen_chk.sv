@@ -1,0 +1,84 @@
+`include "bz_defs.vh"
+
+module bz_snoop_gen_chk (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   job_valid,
+    input logic                   job_ready,
+    input logic [  `BZ_HID_W-1:0] job_hid,
+    input logic [   `BZ_LA_W-1:0] job_la,
+    input logic [`BZ_SNPOP_W-1:0] job_op,
+    input logic                   rj_valid,
+    input logic                   rj_ready,
+    input logic [  `BZ_HID_W-1:0] rj_hid,
+    input logic [   `BZ_LA_W-1:0] rj_la,
+    input logic                   snp_valid,
+    input logic                   snp_ready,
+    input logic [  `BZ_SNP_W-1:0] snp_flit,
+    input logic [            2:0] count_reg,
+    input logic [ `BZ_AGENTS-1:0] excluded,
+    input logic [ `BZ_AGENTS-1:0] sent_reg
+);
+
+  localparam int DEPTH = 4;
+
+  // snoops hold until taken
+  a_snp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_valid && !snp_ready |=> snp_valid && $stable(
+      snp_flit
+  ));
+
+  // job streams hold until taken
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job_hid
+  ) && $stable(
+      job_la
+  ) && $stable(
+      job_op
+  ));
+  a_rj_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rj_valid && !rj_ready |=> rj_valid && $stable(
+      rj_hid
+  ) && $stable(
+      rj_la
+  ));
+
+  // one job enters per cycle and the fifo never overflows
+  a_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(job_valid && job_ready && rj_valid && rj_ready));
+  a_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 3'(DEPTH));
+
+  // the requester is never snooped and no agent is snooped twice for one job
+  a_not_excluded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_valid |-> !excluded[snp_flit[`BZ_SNP_TGT]]);
+  a_not_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_valid |-> !sent_reg[snp_flit[`BZ_SNP_TGT]]);
+
+endmodule
+
+bind bz_snoop_gen bz_snoop_gen_chk u_bz_snoop_gen_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .job_valid(job_valid),
+    .job_ready(job_ready),
+    .job_hid  (job_hid),
+    .job_la   (job_la),
+    .job_op   (job_op),
+    .rj_valid (rj_valid),
+    .rj_ready (rj_ready),
+    .rj_hid   (rj_hid),
+    .rj_la    (rj_la),
+    .snp_valid(snp_valid),
+    .snp_ready(snp_ready),
+    .snp_flit (snp_flit),
+    .count_reg(count_reg),
+    .excluded (excluded),
+    .sent_reg (sent_reg)
+);
