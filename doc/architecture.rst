@@ -65,70 +65,70 @@ Units
    * - bz_home
      - top level, wiring only
      - none
-     - in progress
+     - built
    * - bz_mesh_ingress
      - inbound REQ, RSP and DAT flits, link credits, opcode, slice and
        alignment decode
      - flit FIFOs (8, 8, 4)
-     - in progress
+     - built
    * - bz_mesh_egress
      - outbound SNP, RSP and DAT flits, credit counters, arbitration, one
        snoop per cycle
      - output registers
-     - in progress
+     - built
    * - bz_req_buffer
      - 96 live requests, request credits, line compare, wait chains, dispatch
        queue
      - payload in a 1R1W RAM, lines and links in flip-flops
-     - in progress
+     - built
    * - bz_sf_pipe
      - filter lookup and update, SECDED, 16-way compare, pseudo-LRU,
        same-set bypass, transaction table, init walk, scrub
      - 1RW macros per bank
-     - in progress
+     - built
    * - bz_recall
      - eight victims, back-invalidation, dirty data to memory
      - flip-flops
-     - in progress
+     - built
    * - bz_tracker
      - 64 transaction state machines, wait causes and wake-ups
      - flip-flops
-     - in progress
+     - built
    * - bz_snoop_gen
      - pointer and group expansion into single snoops
      - job FIFO
-     - in progress
+     - built
    * - bz_resp_collect
      - snoop responses, ack counts, completion acks, credit returns,
        crossing write-backs
      - flip-flops
-     - in progress
+     - built
    * - bz_data_buf
      - 32 lines, byte-valid masks, strobe merge, read-outs to mesh and AXI
      - one 64 x 256 1RW macro
-     - in progress
+     - built
    * - bz_mem_port
      - AXI4 master, same-line order, out-of-order returns, R pass-through
      - 16-entry pending-write table
-     - in progress
+     - built
    * - bz_io_port
      - AXI4 slave, per-ID write order, snooping reads, per-ID read order
      - 8 I/O entries
-     - in progress
+     - not built
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
      - flip-flops
-     - in progress
+     - not built
    * - bz_ctrl
      - APB registers, drain walk, ECC log, scrub control, event counters,
        interrupt
      - flip-flops
-     - in progress
+     - built, drain walk not built
    * - bz_ram_*
      - RAM wrappers with simulation models and macro mapping
      - macros
-     - in progress
+     - built
 
 A unit past about 600 lines of logic is split into more modules under its own
 prefix.
@@ -177,10 +177,10 @@ Filter pipeline
 Each set is one macro row holding the 16 entries and the 15 pseudo-LRU bits,
 815 bits at full size, built from three 256 x 256 and one 256 x 64 macro per
 bank. Way w occupies row bits [50w+49:50w] and the tree bits sit above the
-last way. There are 16 banks selected by set bits [3:0] at full size and one bank
-at layout size. Every access reads the whole row and writes it back whole,
-because the macros have no write mask. The check-bit share of the request's
-tag is computed before F0.
+last way. There are 16 banks selected by set bits [3:0] at full size and one
+bank at layout size. Every access reads the whole row, and every write writes
+the whole row, because the macros have no write mask. The check-bit share of
+the request's tag is computed before F0.
 
 .. list-table::
    :header-rows: 1
@@ -189,23 +189,31 @@ tag is computed before F0.
    * - stage
      - work
    * - F0
-     - bank address to the macro
+     - bank address to the macro, lost when F4 writes the same bank
    * - F1
      - row out of the macro, bank select, raw 16-way tag compare and the 16
-       syndromes side by side, bypass from an older same-set access in F4
+       syndromes side by side, bypass from an older same-set access in F4,
+       compare with the registered recall entries, a hit makes its way busy
    * - F2
-     - if every syndrome is zero, the action from the hit entry is decided and
-       sent (memory read, snoop job or response), can-allocate check
+     - line compare with recall entries and victims, can-allocate count, wait
+       cause, and if every syndrome is zero the action from the hit entry is
+       decided and sent (memory read, snoop job or response)
    * - F3
      - victim choice, new entry, pseudo-LRU update, encode of the new row,
        bypass of the newest row of the set
    * - F4
-     - row written to the bank
+     - row written to the bank, valid victim written into a free recall
+       entry, outcome passed to the tracker
 
 A nonzero syndrome cancels the access at F2 before it sends anything. The
 corrected row is written back, the error is logged and the access runs again.
-A read and a write to one bank in the same cycle conflict and the write wins,
-so the read replays.
+
+An access writes its row at F4 whenever it hits, allocates or corrects an
+error. A miss that takes no way leaves the row alone. The pipeline model writes
+on every access, so it also covers the cycles in which the hardware does not
+write. A read and a write to one bank in the same cycle conflict and the write
+wins. The lookup port then drops ``lk_ready``, the F0 read is lost and the
+tracker offers the access again in the next cycle.
 
 Same-set bypass
 ~~~~~~~~~~~~~~~
@@ -220,30 +228,57 @@ apart, and the pipeline model checks every spacing.
 Busy ways and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A way is busy from the cycle an access hits it in F1 until its tracker or
-recall entry releases it. Victim choice at F3 excludes ways held by trackers
-and recall entries and ways hit by younger accesses of the same set in F1 and
-F2. A miss sends its memory read at F2 only if a way is certain to be
-available. The check counts the invalid ways and free recall entries that older
-accesses in F3 and F4 will claim, and, when no invalid way is left, counts each
-younger same-set access in F0 or F1 as taking one candidate way. If no way
-remains, the tracker waits for a way before reading memory, so it never holds
-fill data without a way to record it.
+A way is busy from its F1 hit, or from its F3 allocation, until its tracker
+releases it. A tracker frees no earlier than the cycle after its access has
+left F4, so two accesses for one line are never in the pipeline together.
+Victim choice at F3 excludes busy ways and the way hit by a younger access of
+the same set in F2.
 
-A valid victim's tag and sharers move to a free recall entry in the cycle its
-way is rewritten, so a way is never tracked by two owners. A lookup also
-compares its line with the eight recall entries and with the victims chosen by
-older accesses in F3 and F4. On a match the tracker waits for that recall entry
-and looks up again, which closes the window in which a request passed the line
-compare at acceptance before its line became a victim.
+A miss sends its memory read at F2 only if a way is certain to be available.
+The count starts from the ways of the F1 row that no tracker holds and from
+the free recall entries, and takes off the claims of other accesses:
+
+* an older allocating access of the set in F3 takes one invalid way if it
+  found one at its own F2, and otherwise one valid way and one recall entry
+  (an older allocation of another set in F3 can take a recall entry too),
+* an older access in F4 with a valid victim takes one recall entry,
+* when no invalid way is left, each younger access of the set in F1 takes one
+  way.
+
+A younger access still in F0 cannot take the way counted for the miss. If it
+hits the way that becomes the victim, its own F2 compare finds its line among
+the victims and it waits for that recall. The hardware is more cautious,
+whatever the older access found: an older allocation of the set in F3 counts
+against both the invalid and the candidate ways, and an older allocation of
+any set in F3 counts against the recall entries. This can only make a miss
+wait where the rule above would let it go. A miss that has sent its read
+therefore always gets a way at F3 and never holds fill data without one.
+
+A valid victim's tag and sharers are written into a free recall entry in the
+F4 cycle, as its way is rewritten, so a way is never tracked by two owners.
+The F2 compare uses the recall entries as registered at the start of its
+cycle together with the victims of older accesses in F3 and F4. The registered
+entries are compared at F1, and the victim written in the F1 cycle and the
+victim in F4 are compared at F2. The victim of an older access in F3 cannot be
+the line of the access in F2, because the victim choice excludes the way it
+hit.
+On a match the tracker waits for that recall entry and looks up again, which
+closes the window in which a request passed the line compare at acceptance
+before its line became a victim.
+
+A failed attempt records one wait cause, chosen at F2 in this order: the
+recall of its own line, a way in its set (no candidate way left), a recall
+entry (a way left but no free recall entry).
 
 Initialization and scrub
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 After reset a walk writes every row as Invalid with zero check bits, all banks
 in parallel, in 256 cycles. The mesh ingress gives no link credit and the I/O
-port keeps its ready signals low until it has finished. The scrub and the drain
-walk use idle pipeline slots, which the filter reports one cycle ahead.
+port keeps its ready signals low until it has finished. A scrub read takes only
+an F0 slot with no lookup offered, at the spacing set in ``SCRUB_CTRL``, and
+the drain walk will use the idle slots that the filter reports one cycle
+ahead.
 
 Trackers
 --------
@@ -271,14 +306,15 @@ matching event.
    * - its own line's recall
      - that recall entry finishing
 
-A wake-up that arrives while the failed attempt is still in F1 to F4 is kept,
-so none is lost. Way waiters are served oldest first within one set. A miss
-waits for a way only when its own set has no way for it, so a waiter in one set
-never holds up a miss in another. Recall-entry waiters are served oldest first.
-Whenever a waiter is served or changes its cause, the next-oldest waiter of the
-same kind is woken, so a waiter that moves from a way to a recall entry never
-strands the one behind it. Every such wait is inside the home and never returns
-a request to the buffer.
+Wake-up events are recorded from the cycle an attempt enters F0 until it
+leaves F4, and a failed attempt that saw the event of its cause retries at
+once instead of waiting, so no wake-up is lost. Way waiters are served oldest
+first within one set. A miss waits for a way only when its own set has no way
+for it, so a waiter in one set never holds up a miss in another. Recall-entry
+waiters are served oldest first. Whenever a waiter is served or changes its
+cause, the next-oldest waiter of the same kind is woken, so a waiter that
+moves from a way to a recall entry never strands the one behind it. Every such
+wait is inside the home and never returns a request to the buffer.
 
 Snoops and responses
 --------------------
@@ -453,8 +489,11 @@ the real figure.
 Protocol models
 ---------------
 
-Two Murphi models run under rumur with ``make model``. The message model
-(bz_msg) has three agents, one line, write-backs and recalls, and treats any
-message that a state does not expect as an error. The pipeline model (bz_pipe)
-has the filter stages F0 to F4 with exactly the bypasses and stalls above. Both
-check ownership, data, order and deadlock.
+Two Murphi models run under rumur with ``make model``, in four runs. The
+message model (bz_msg, and bz_msg_4agent with four agents) follows one line
+through the home and its agents with write-backs and recalls, and treats any
+message that a state does not expect as an error. The pipeline model (bz_pipe,
+and bz_pipe_2set with two sets sharing the recall entries) runs the filter
+stages F0 to F4 cycle by cycle with the bypasses, claims, wait causes and
+wake-ups above. Both check ownership, data, order, deadlock and that every
+request can complete. The Protocol models document describes them.

@@ -6,14 +6,18 @@ through it: operations meeting on the same state, full queues, errors and
 resets in mid-operation, and recomputed budgets. Every fault found is listed
 with its failing case and the change that removed it. DR-1 to DR-12 come from
 the first pass over the plan and DR-13 to DR-18 from a second pass over the
-fixed plan. Top-level tests are named drNN_short_name and target tests
-tgt_name. The unit tests are ``sf_unit`` (filter pipeline) and ``rb_unit``
-(request buffer), the formal run is ``rb_formal``, and ``make model`` runs the
-message model (bz_msg) and the pipeline model (bz_pipe).
+fixed plan. Top-level tests run under ``make test-top`` and are named
+drNN_short_name and tgt_name. The filter pipeline unit tests run under
+``make test-sf`` and the request buffer unit tests under ``make test-rb``.
+``make formal-rb`` proves per-line arrival order and bounded dispatch of the
+request buffer by k-induction of depth 3 at 4 entries, 2 lines and 2 recall
+entries. ``make model`` runs the message model (bz_msg, bz_msg_4agent) and the
+pipeline model (bz_pipe, bz_pipe_2set). The status column says what has been
+run and with what result.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 10 28 16 10
+   :widths: 6 26 9 24 17 18
 
    * - id
      - failing case
@@ -30,8 +34,10 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - A lookup compares its line with the recall entries and with victims
        chosen by older accesses in F3 and F4, and on a match waits for that
        recall and looks up again.
-     - bz_pipe, dr01_victim_in_flight
-     - not yet run
+     - bz_pipe, test-sf (lookup of a line being victimized),
+       dr01_victim_in_flight
+     - bz_pipe and test-sf pass. dr01_victim_in_flight added, result in the
+       README known-issues list if failing.
    * - DR-2
      - A tracker frees with a waiter on its line while an older request for
        another line heads the tracker queue. The waiter's line has no holder
@@ -41,16 +47,17 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - A live request holds its line until it completes. Chains link live
        requests of one line in arrival order, and heads enter a FIFO dispatch
        queue when their line is stable or their recall ends.
-     - rb_formal, dr02_all_trackers_same_line, dr02_recall_chain
-     - not yet run
+     - formal-rb, test-rb, dr02_all_trackers_same_line, dr02_recall_chain
+     - formal-rb, test-rb and dr02_all_trackers_same_line pass.
+       dr02_recall_chain not yet written.
    * - DR-3
      - With all trackers busy, a request reaching dispatch finds its line held
        and is appended behind a younger request for the same line.
      - wrong order
      - A request's place in its chain is fixed at acceptance and never
        changes at dispatch.
-     - rb_formal, rb_unit, dr02_all_trackers_same_line
-     - not yet run
+     - formal-rb, test-rb, dr02_all_trackers_same_line
+     - formal-rb, test-rb and dr02_all_trackers_same_line pass.
    * - DR-4
      - Every recall entry is busy with victims of other sets and a miss in a
        full set waits for a recall entry that only wakes its own set. A
@@ -60,9 +67,11 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - One recorded wait cause per tracker, woken by its matching event.
        Wake-ups during a failed attempt are kept, and waiters are served
        oldest first.
-     - dr04_wait_way, dr04_wait_recall_any, dr04_wait_recall_line, tracker
-       checker assertion
-     - not yet run
+     - bz_pipe, bz_pipe_2set, dr04_all_ways_busy, dr04_recall_entries_busy,
+       tgt_fairness_recall
+     - bz_pipe and bz_pipe_2set pass, oldest-first service not modelled.
+       dr04_all_ways_busy, dr04_recall_entries_busy and tgt_fairness_recall
+       added, result in the README known-issues list if failing.
    * - DR-5
      - Two back-to-back misses in a set with one invalid way both install in
        that way. One entry is lost while its line is held, and a later
@@ -70,8 +79,8 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - data corruption
      - F3 takes the newest row of the set, victim choice excludes ways hit by
        younger accesses, and a miss reads memory only when a way is certain.
-     - bz_pipe, sf_unit, dr05_few_sets_random
-     - not yet run
+     - bz_pipe, test-sf, dr05_rand_few_sets
+     - bz_pipe, test-sf and dr05_rand_few_sets pass.
    * - DR-6
      - A forward (ReadOnce, I/O read or ReadShared) meets the owner's delayed
        WriteBack. The filter keeps the owner, its WriteBack later gets a
@@ -80,8 +89,9 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - A snoop answered from the write-back buffer says so. The dirty data
        goes home except on a forward for unique, the home removes the agent,
        and the WriteBack completes without data.
-     - bz_msg, dr06_fwd_meets_writeback
-     - not yet run
+     - bz_msg, bz_msg_4agent, dr06_wb_crossing_rs, dr06_wb_crossing_ru,
+       dr06_wb_crossing_ro
+     - Model runs and the three top-level tests pass.
    * - DR-7
      - The drain recall of a line overtakes a masked agent's own fill of it,
        so the agent installs an uncovered copy. Or a masked agent reads a
@@ -90,8 +100,9 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - Drain requests go through line order, copy requests from masked agents
        get an error response from the start of the drain, and DONE waits until
        nothing live names a masked agent.
-     - dr07_drain_under_traffic
-     - not built yet
+     - drain_copy_error, dr07_drain_under_traffic
+     - Partly built. The copy-request error while draining is built and
+       drain_copy_error passes. The drain walk and DONE are not built yet.
    * - DR-8
      - The slice alone is reset while a memory read is outstanding, and the
        next read on that ID receives the old data. Agents still count their
@@ -100,8 +111,9 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - data corruption, hang
      - rst_n resets the whole coherence domain, and no inbound credit or AXI
        ready is given before the init walk has ended.
-     - dr08_reset_in_traffic, dr08_first_access, ready assertions
-     - not yet run
+     - dr08_reset_mid_traffic, dr08_reset_first_cycle, ready assertions
+     - dr08_reset_mid_traffic and dr08_reset_first_cycle pass. The I/O ready
+       part waits for the I/O port, not built yet.
    * - DR-9
      - F1 needed about 2.2 ns and F2 about 2.0 ns against a 1.876 ns clock.
        Splitting both put the AXI read at cycle 8, over the latency limit.
@@ -110,7 +122,8 @@ message model (bz_msg) and the pipeline model (bz_pipe).
        F2, correction by write-back and replay, victim choice and encode in
        F3.
      - tgt_latency, make synth timing of the filter stages
-     - not yet run
+     - tgt_latency passes with 6 cycles to AR and to the forwarded snoop
+       (limit 7). Timing pending make synth, not yet run.
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
        allowed at 0.45 lines per cycle, less than the queueing on the R and
@@ -118,8 +131,9 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - missed target
      - R pass-through when the skid buffer is empty, trackers free in the
        cycle of the completion ack, dispatch payload read ahead.
-     - tgt_throughput, and a run with jittered memory returns
-     - not yet run
+     - tgt_throughput, tgt_throughput_jitter
+     - tgt_throughput passes with 0.482 lines per cycle (limit 0.45).
+       tgt_throughput_jitter reports 0.463.
    * - DR-11
      - A pending-write table for 72 writers and the byte-valid masks overran
        their shares of the flip-flop budget.
@@ -127,7 +141,7 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit
-     - not yet run
+     - Pending make synth, not yet run.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
        enters the request buffer on arrival, each ID holds a line that the
@@ -136,7 +150,7 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - A line write enters the request buffer only after the previous write
        of its ID holds its line.
      - dr12_io_crossed_writes
-     - not built yet
+     - I/O port not built yet.
    * - DR-13
      - An agent's write-back buffer answers a forward and keeps answering.
        A later group broadcast reaches it after the line has moved on and
@@ -144,8 +158,8 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - data corruption
      - The first snoop answered from the buffer surrenders the data, and
        every later snoop is answered as no copy until the WriteBack completes.
-     - bz_msg, dr13_wbb_surrender
-     - not yet run
+     - bz_msg, bz_msg_4agent, dr13_wbb_surrender
+     - Model runs and dr13_wbb_surrender pass.
    * - DR-14
      - Two accesses to one set three cycles apart. The younger reads the
        macro before the older writes it, compares its line against the stale
@@ -154,8 +168,8 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - An access in F1 takes the new row of an older same-set access in F4
        instead of the macro row, so spacings of one to four cycles all see the
        newest row.
-     - bz_pipe (spacings 1 to 4), sf_unit, dr05_few_sets_random
-     - not yet run
+     - bz_pipe (spacings 1 to 4)
+     - bz_pipe passes.
    * - DR-15
      - Eight I/O writes hold their lines and trackers while their data has not
        arrived, and the data buffer is full of lines reserved behind those
@@ -164,7 +178,7 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - Eight data-buffer lines are set aside for I/O writes in AW order, and a
        write enters the request buffer only with all its data in its line.
      - dr15_io_write_data_late
-     - not built yet
+     - I/O port not built yet.
    * - DR-16
      - The oldest way waiter is woken, finds the way gone and changes its wait
        to a recall entry. The next waiter, which could use a later way, is
@@ -174,8 +188,11 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - Oldest first among way waiters of one set only. The next-oldest waiter
        is woken whenever a waiter is served or changes cause, and a miss waits
        for a way only when its own set has none.
-     - dr16_wait_cause_change, bz_pipe
-     - not yet run
+     - bz_pipe, dr16_wait_cause_change, tgt_fairness_recall
+     - bz_pipe passes for kept wake-ups only. Oldest-first service and the
+       change of cause are not modelled. tgt_fairness_recall added, result in
+       the README known-issues list if failing. dr16_wait_cause_change not
+       yet written.
    * - DR-17
      - Shared credits return to their agent on completion. Six idle agents
        each keep four, the pool is empty, every other agent is limited to its
@@ -184,15 +201,18 @@ message model (bz_msg) and the pipeline model (bz_pipe).
      - Entries return to the pool on completion, idle agents return unused
        credits with CreditReturn, and drain requests take pool entries ahead
        of new grants.
-     - rb_unit, dr17_idle_credit_return
-     - not yet run
+     - test-rb (credit_shared, fair), dr17_idle_credit_return
+     - credit_shared and fair pass under test-rb. dr17_idle_credit_return not
+       yet written.
    * - DR-18
      - A miss at F2 sees one candidate way in a set with no invalid way and
        reads memory. A younger same-set access then hits that way, so at F3
        the miss has fill data and a data-buffer line but no way.
      - hang
-     - With no invalid way left, each younger same-set access in F0 or F1
-       counts as taking one candidate way, and the miss waits before reading
-       memory if none remains.
-     - bz_pipe, sf_unit, dr18_can_allocate
-     - not yet run
+     - With no invalid way left, each younger same-set access in F1 counts
+       as taking one candidate way, and the miss waits before reading memory
+       if none remains. A younger access in F0 that hits the victim finds it
+       at its own F2 compare and waits for the recall.
+     - bz_pipe, test-sf (miss with a younger hit at spacings 1 to 4),
+       dr18_can_allocate
+     - bz_pipe and test-sf pass. dr18_can_allocate not yet written.

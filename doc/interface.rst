@@ -689,7 +689,8 @@ Data flit (DAT, 280 bits)
      - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
    * - [20]
      - last
-     - 1 on beat 1 of a line and on a single-beat flit
+     - 1 on the beat with the highest index of the message, beat 1 of a line
+       and beat 0 of a single-beat flit
    * - [22:21]
      - state
      - granted state (CompData only)
@@ -726,7 +727,9 @@ Data flit (DAT, 280 bits)
      - one beat with the atomic operand and compare value
 
 A line takes two flits, beat 0 and beat 1, which may arrive in either order.
-AtomicData and the atomic result are single flits with beat 0 and last 1.
+The flit with last = 1 is therefore not always the one that arrives last, and
+the home never relies on the arrival order of beats. AtomicData and the atomic
+result are single flits with beat 0 and last 1.
 CompData sent by an owner to a requester passes through the mesh and never
 reaches the home.
 
@@ -799,10 +802,19 @@ A request sent on the reserved credit has shared = 0 and occupies the agent's
 reserved entry. A request sent on a shared credit has shared = 1 and occupies a
 pool entry. A request holds its entry until its transaction is complete.
 
+Requests enter the buffer from three sources, the mesh, the I/O port and the
+drain engine, at most one request per cycle. The sources are taken round robin,
+with the mesh first after reset. A source that keeps a request waiting and has
+a free entry for it is taken within three cycles.
+
 The home grants shared credits one at a time, each with a Credit response with
 grant = 1. Grants go round robin among the agents whose most recent request had
-more = 1 and that have not sent a CreditReturn since that request. A grant is made only while the pool has a free entry that is not
-already granted and only to an agent that holds fewer than four shared credits.
+more = 1 and that have not sent a CreditReturn since that request. When a
+request and a CreditReturn of one agent are taken in the same cycle, the
+request's more bit decides. A grant is made only while the pool has a free
+entry that is not already granted and only to an agent that holds fewer than
+four shared credits. While a drain request waits for a pool entry, the last
+free entry is kept for it and no grant takes it.
 An agent holds a shared credit from its grant until the request that used it
 completes, or until the agent returns it unused. A shared credit is used once.
 When its request completes, the entry returns to the pool and not to the agent.
@@ -902,12 +914,14 @@ are zero after initialization. Because busy ways are excluded, the chosen way
 depends on timing. A reference model predicts it exactly only when no way of
 the set is busy, and otherwise checks that the chosen way was eligible.
 
-A valid victim is handed to one of the eight recall entries. The recall entry
-sends SnpRecall to every holder named by the victim entry (for a coarse entry,
-every agent of every marked group), writes returned dirty data to memory and
-finishes when every SnpResp has arrived and the write has been accepted. A
-request for the victim line that arrives in the meantime waits until the recall
-has finished and then runs as if the line had never been cached.
+A valid victim is handed to one of the eight recall entries. A recall starts
+only on a line that no transaction holds, because busy ways are never chosen,
+and the victim's entry leaves the filter when the recall starts. The recall
+entry sends SnpRecall to every holder named by the victim entry (for a coarse
+entry, every agent of every marked group), writes returned dirty data to memory
+and finishes when every SnpResp has arrived and the write has been accepted by
+the memory port. A request for the victim line waits until the recall has
+finished and then runs as if the line had never been cached.
 
 Accesses to one set are applied one at a time in the order of their lookups,
 whatever their spacing in the pipeline, so every lookup sees the effect of
@@ -958,9 +972,9 @@ way and raises the fatal interrupt. The entry is rewritten as Invalid with
 correct check bits and the access continues as if it had missed, so the
 coherence of that line is lost and software is told.
 
-A background scrub, enabled in ``SCRUB_CTRL``, reads one set at a time in
-idle pipeline slots, in set order, corrects and logs as above, and writes back
-only rows that had an error.
+A background scrub, enabled in ``SCRUB_CTRL``, reads one set at a time in set
+order, corrects and logs as above, and writes back only rows that had an
+error. A scrub read takes only a pipeline slot for which no lookup is offered.
 
 Transactions
 ------------
@@ -1080,6 +1094,16 @@ agents are removed from a Unique or SharedPtr entry, and the masked groups are
 cleared from a SharedCoarse entry, whose every agent was snooped. An entry left
 with no holder becomes Invalid.
 
+A transaction that answers from memory sends its CompData only after every
+SnpResp it is owed has arrived, together with every SnpData line that a
+SnpResp announced with data_home = 1.
+
+The rows for a read that finds its own requester as Unique R are never reached
+while agents keep the rule of one outstanding request per line. An agent sends
+a read only from I, and an agent in I stays named as Unique owner only while
+its own WriteBack or Evict of the line is outstanding. The rows remain as a
+safe answer.
+
 Message sequences
 ~~~~~~~~~~~~~~~~~
 
@@ -1093,8 +1117,7 @@ ReadUnique):
 2. The home sends SnpInv to each other holder where the table says so and
    issues an AXI read.
 3. Each snooped agent sends SnpResp, and SnpData if it held the line modified.
-4. The home sends CompData, two beats with R's txn and the tracker's HID. After
-   invalidations, CompData is sent only after every SnpResp has arrived.
+4. The home sends CompData, two beats with R's txn and the tracker's HID.
 5. R sends CompAck after both beats have arrived.
 6. For a reserved-credit request the home sends Credit with rcred = 1.
 
@@ -1159,7 +1182,9 @@ reference model may check them.
 * An agent answers every snoop without waiting for any of its own outstanding
   requests, including requests for the same line.
 * An agent has at most one outstanding request per line and at most 16
-  outstanding requests in all, each with its own txn.
+  outstanding requests in all, each with its own txn. A WriteBack or Evict is
+  outstanding until its Comp or SendData arrives, and no request for the line
+  is sent before then.
 * An agent sends a request only when it holds a credit for it.
 * An agent sends WriteBack only for a line in M and Evict only for a line in E
   or S, and holds no copy after sending either. A line in S may also be dropped
@@ -1296,6 +1321,21 @@ agent no longer owner and completes with Comp and no data. SendData for a
 surrendered buffer never happens, and an agent that receives one reports a
 protocol error.
 
+For a forward answered with wbb = 1 the removal leaves these entries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - forward
+     - filter after the answer
+   * - SnpFwdShared
+     - SharedPtr {R}, the requester's pointer alone
+   * - SnpFwdOnce
+     - Invalid
+   * - SnpFwdUnique
+     - Unique R, unchanged
+
 The home sends no snoop for a line to an agent before that agent has
 acknowledged the data or Comp that made it a holder, because the transaction
 holds the line until its CompAck. A snoop therefore never overtakes the fill it
@@ -1342,9 +1382,10 @@ the master port) is logged and does not change its OKAY response.
 Reads
 ~~~~~
 
-An AR is accepted when an I/O request-buffer entry is free, and the read enters
-the request buffer at once. It runs as an I/O read transaction. Read data is
-returned in AR order per ARID, and reads of different IDs return in any order.
+An AR is accepted when an I/O request-buffer entry is free, and the read is
+offered to the request buffer at once. It runs as an I/O read transaction.
+Read data is returned in AR order per ARID, and reads of different IDs return
+in any order.
 The beats of one burst are sent together, never interleaved with another burst.
 A read whose memory read failed returns SLVERR on every beat.
 
@@ -1363,12 +1404,13 @@ Memory port
 -----------
 
 The AXI4 master reads and writes whole lines as two-beat INCR bursts of 32
-bytes. Each tracker and recall entry uses its own HID as ID and has at most one
-read and one write outstanding, so read data can return in any order between
-IDs. At most 16 writes are outstanding at once. A read or write of a line is
-not issued while a write of the same line is outstanding (AW issued, B not yet
-received), so same-line read-after-write and write-after-write hold. RREADY and
-BREADY can be held low, and the memory must accept that back-pressure.
+bytes. Each tracker and recall entry uses its own HID as ID, and at most one
+read and one write are outstanding per ID, so read data can return in any
+order between IDs. At most 16 writes are outstanding at once. A read or write
+of a line is not issued while a write of the same line is outstanding (AW
+issued, B not yet received), so same-line read-after-write and write-after-write
+hold. RREADY and BREADY can be held low, and the memory must accept that
+back-pressure.
 
 An RRESP other than OKAY marks the data. A read for an agent then returns
 CompData with err = 1 on the failing beat and every later beat of the line,
@@ -1421,8 +1463,9 @@ that executing the transactions one at a time in home order would give.
        first has completed, including its CompAck. Mesh requests enter in the
        order they were valid at ``s_req``.
    * - mesh, I/O and drain requests for one line
-     - Served in home order. The order between ports is free and is not
-       visible before a response.
+     - Served in home order. The order between ports is free within the
+       round-robin acceptance of the request buffer and is not visible before
+       a response.
    * - requests for different lines, also from one agent
      - Order free.
    * - a request for a line being recalled
@@ -1442,7 +1485,9 @@ that executing the transactions one at a time in home order would give.
        WriteBack then completes with Comp and no data.
    * - a forward meeting the owner's Evict
      - The owner answers fwded = 0, and the home reads memory and sends
-       CompData to the requester. The Evict completes with Comp.
+       CompData to the requester. The entry stays as the lookup wrote it, so
+       after SnpFwdShared it is SharedPtr {O, R}. The Evict, which runs after
+       the forward, then removes O and completes with Comp.
    * - an invalidation or recall meeting a WriteBack
      - Answered from the write-back buffer with SnpData to the home. The
        WriteBack completes with Comp and no data.
@@ -1479,20 +1524,31 @@ AXI interfaces and the reset of the mesh links, and the agents, the mesh and
 the memory are reset with it. No transaction survives it on either side. The
 slice has one clock domain, so there is no reset of part of the slice.
 
-While ``rst_n`` is low every valid and ready output, every credit output,
-``s_apb_pready`` and ``irq`` are low. A reset in mid-traffic discards every
-request, snoop, response, data flit, credit and buffered line inside the slice.
-Agents restart with their reserved credit only, and the registers return to
-their reset values.
+The reset is synchronous. From the first rising edge of ``clk`` at which
+``rst_n`` is sampled low, and for as long as it stays low, every valid and
+ready output, every credit output, ``s_apb_pready`` and ``irq`` are low. A
+reset in mid-traffic discards every request, snoop, response, data flit,
+credit and buffered line inside the slice. Agents restart with their reserved
+credit only, and the registers return to their reset values.
 
-After ``rst_n`` rises, the filter initialization writes every row as Invalid
+Number the rising edges from the first one at which ``rst_n`` is sampled high,
+which is edge 0. The filter initialization then writes every row as Invalid
 with valid check bits and the pseudo-LRU bits as zero, all banks in parallel,
 in 256 cycles. Until it has ended:
 
-* no inbound mesh credit is given, so no mesh flit can be sent to the slice,
+* the inbound credit outputs stay low, so no mesh flit can be sent to the
+  slice,
 * ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` stay low,
 * drain and scrub cannot start,
 * APB reads and writes work, and ``CONFIG.INIT_DONE`` reads 0.
+
+At the ports the initialization ends with the first inbound credit pulse.
+``s_req_credit``, ``s_rsp_credit`` and ``s_dat_credit`` go high together in the
+cycle that starts at edge 257, giving the buffer credits of the link credit
+table one per cycle. The mesh can send its first flit in the cycle that starts
+at edge 258, which is the earliest cycle in which the slice accepts anything on
+the mesh. ``CONFIG.INIT_DONE`` reads 1 no later than the first credit pulse,
+and the ``s_axi`` ready signals rise no earlier than it.
 
 The first access after initialization sees an empty filter. A ReadShared to any
 line then reads memory and gets CompData E.
@@ -1953,7 +2009,8 @@ SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
    * - SCRUB_CTRL [31:16]
      - INTERVAL
      - 0
-     - at least this many cycles between two scrub reads, 0 for every idle slot
+     - two scrub reads start at least INTERVAL + 1 cycles apart, so 0 lets
+       the scrub take every idle slot
    * - SCRUB_STATUS [11:0]
      - SET
      - 0
@@ -2049,7 +2106,7 @@ one consistent value.
    * - 0x17
      - AXI master write burst (AW handshake)
    * - 0x18
-     - CompData line sent by the home (last beat)
+     - CompData line sent by the home (counted on the flit with last = 1)
    * - 0x19
      - tracker starts waiting for a filter way
    * - 0x1A

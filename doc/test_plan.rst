@@ -9,8 +9,10 @@ protocol models. Every test is self-checking, runs on a fixed seed from
 checker assertion enabled. A test that cannot run, crashes or times out fails.
 
 Tests marked planned are not yet written. They are part of this plan and join
-``make test`` when written. A test that fails stays in the suite and is listed
-as a known issue.
+``make test`` when written. Tests marked in the suite are written and run by
+their make target, and a test that fails stays in the suite and is listed as
+a known issue. The protocol models and the proof run outside ``make test``,
+under ``make model`` and ``make formal-rb``.
 
 Testbench
 ---------
@@ -47,42 +49,49 @@ Unit, formal and model runs
      - scope
      - cover points
      - status
-   * - ``sf_unit``
+   * - ``make test-sf``
      - filter pipeline against a behavioural filter model: back-to-back
        accesses to one set at spacings 1 to 4, hit, miss, allocation with
        busy ways, victim hand-off, can-allocate check, single and double
        ECC errors and replay, bank conflicts, init walk
      - every spacing x hit or miss, every victim class, every syndrome class
-     - planned
-   * - ``rb_unit``
-     - request buffer: line compare against live entries and recall entries,
-       wait chains, dispatch queue, reserved and shared credits, grant round
-       robin, CreditReturn, 4-per-agent limit
+     - in the suite, 26 tests
+   * - ``make test-rb``
+     - request buffer and recall engine: line compare against live entries
+       and recall entries, wait chains, dispatch queue, reserved and shared
+       credits, grant round robin, CreditReturn, 4-per-agent limit,
+       round-robin acceptance of mesh, I/O and drain requests
      - chain length 1 to 8, blocked head released by recall, pool empty,
        agent at 4 credits
-     - planned
-   * - ``mp_unit``
+     - in the suite
+   * - ``make test-mp``
      - memory port: same-line read-after-write and write-after-write,
        pending-write table full, out-of-order returns, R pass-through and
        back-pressure
      - table full, same-line wait, pass-through with skid empty and full
-     - planned
-   * - ``rb_formal``
-     - bounded proof at small size that per-line service is in arrival order
-       and that every request reaches dispatch after a bounded number of
-       completions (depth stated in the run)
+     - in the suite
+   * - ``make test-ctrl``
+     - control block: register access, interrupts, error and ECC logs,
+       counters, drain registers, injection and scrub control, at both sizes
+     - every register, reset in mid-traffic
+     - in the suite
+   * - ``make formal-rb``
+     - proof by k-induction of depth 3 at 4 entries, 2 lines and 2 recall
+       entries that per-line service is in arrival order and that every
+       request reaches dispatch after a bounded number of completions
      - not applicable
-     - planned
-   * - ``make model`` (bz_msg)
-     - message model with three agents, one line, write-backs and recalls,
-       checking ownership, data, order and deadlock
-     - every forwarding race, write-back buffer surrender
-     - planned
-   * - ``make model`` (bz_pipe)
-     - filter pipeline model cycle by cycle with its stages, bypasses and
-       stalls
+     - in the suite
+   * - ``make model`` (bz_msg, bz_msg_4agent)
+     - message model with three and with four agents, one line, write-backs
+       and recalls, checking ownership, data, order and deadlock
+     - every forwarding race, write-back buffer surrender, snoop meeting a
+       surrendered buffer
+     - in the suite
+   * - ``make model`` (bz_pipe, bz_pipe_2set)
+     - filter pipeline model cycle by cycle with its stages, bypasses, claims,
+       wait causes and kept wake-ups, oldest-first service not modelled
      - spacings 1 to 4, every wait cause
-     - planned
+     - in the suite
 
 Features
 --------
@@ -95,25 +104,29 @@ Features
      - feature
      - cover points
      - status
-   * - ``basic_read``
-     - ReadShared, ReadUnique and ReadOnce from memory on Invalid, SharedPtr
-       and SharedCoarse lines, granted states and CompAck
+   * - ``rs_flows``, ``ru_flows``
+     - ReadShared and ReadUnique on Invalid, Unique, SharedPtr and
+       SharedCoarse lines, granted states and CompAck
      - request x filter state at lookup
+     - in the suite
+   * - ``basic_read_once``
+     - ReadOnce from memory on Invalid, SharedPtr and SharedCoarse lines
+     - filter state at lookup
      - planned
-   * - ``basic_writeback``
+   * - ``wb_evict_flows``
      - WriteBack with SendData and WbData, Evict, removal where precise
      - WriteBack on Unique R and on other states, Evict on every state
-     - planned
-   * - ``basic_upgrade``
+     - in the suite
+   * - ``upgrade_flows``
      - Upgrade on SharedPtr naming the requester with and without a second
        pointer, Upgrade handled as ReadUnique
      - Upgrade x filter state
-     - planned
-   * - ``fwd_owner``
-     - SnpFwdShared, SnpFwdUnique and SnpFwdOnce from E and M owners, data
-       copy to home, fwded = 0 answered by a memory read
+     - in the suite
+   * - ``fwd_copy_home``, ``fwd_clean_evict``
+     - forwards from E and M owners, data copy to home after SnpFwdShared
+       from M, fwded = 0 answered by a memory read
      - forward x owner state x fwded
-     - planned
+     - in the suite
    * - ``sharers_coarse``
      - third sharer conversion, group marking, invalidation of a coarse entry
        with one ack per snoop
@@ -126,7 +139,7 @@ Features
      - planned
    * - ``recall_victim``
      - victim choice classes, recall of Unique, SharedPtr and SharedCoarse
-       victims, dirty drain to memory, request waiting on a recall
+       victims, dirty data to memory, request waiting on a recall
      - victim class x victim state
      - planned
    * - ``atomic_ops``
@@ -134,6 +147,10 @@ Features
        atomic on a line held by other agents and by the requester
      - aop x size x line state
      - planned
+   * - ``io_smoke``
+     - one I/O read and one I/O write
+     - not applicable
+     - in the suite
    * - ``io_read``
      - I/O reads on Invalid, shared and owned lines, per-ID return order,
        narrow and unaligned bursts
@@ -149,6 +166,15 @@ Features
        masked copy requests
      - mask width, entry forms named
      - planned
+   * - ``apb_smoke``
+     - register reads and writes through the top level
+     - not applicable
+     - in the suite
+   * - ``ctrl_regs``
+     - ID, CONFIG and INT_MASK after reset, and two event counters checked
+       against the requests the agents sent
+     - ReadShared and request events
+     - in the suite
    * - ``reg_access``
      - reset values, read-only and write-clear behaviour, W1C interrupt status,
        masks and irq, PSLVERR on unmapped addresses
@@ -160,13 +186,13 @@ Features
      - planned
    * - ``scrub``
      - scrub pass over all sets, interval, correction of injected errors
-     - single and double error found by scrub
+     - single and double error found by scrub, INTERVAL 0 and above 0
      - planned
-   * - ``rnd_mix``
-     - random mix of every request type from 64 agents on a small line set,
-       with mesh and memory back-pressure
+   * - ``rand_small``, ``rand_large``, ``rand_long`` and reseeded runs
+     - random mix of agent requests on small and large line sets, with mesh
+       and memory back-pressure
      - request x state cross, chains of 2 or more, every snoop type
-     - planned
+     - in the suite
    * - ``rnd_io_mix``
      - random I/O traffic mixed with agent traffic on shared lines
      - I/O x agent on one line
@@ -183,25 +209,33 @@ Corner cases
      - corner case
      - cover points
      - status
-   * - ``dr06_fwd_meets_writeback``
-     - a forward meeting a write-back in flight, for SnpFwdShared,
-       SnpFwdUnique, SnpFwdOnce, SnpCopy and SnpInv
+   * - ``dr06_wb_crossing_rs``, ``dr06_wb_crossing_ru``,
+       ``dr06_wb_crossing_ro``
+     - SnpFwdShared, SnpFwdUnique and SnpFwdOnce meeting the owner's
+       write-back in flight, answered with wbb = 1
+     - forward type x wbb, filter entry after the answer
+     - in the suite
+   * - ``dr06_wb_crossing_inv``
+     - SnpCopy and SnpInv meeting a write-back in flight
      - snoop type x wbb
      - planned
-   * - ``dr04_wait_way``
-     - a victim needed while every way of the set is busy
-     - 16 busy ways, wake-up during a failed attempt
-     - planned
-   * - ``cc_group_broadcast``
+   * - ``read_behind_writeback``
+     - an agent writes a line, writes it back and wants it again at once
+       while the mesh holds the WriteBack flit back. No request for the line
+       is sent before the WriteBack is answered, and the read returns the
+       written value.
+     - WriteBack flit delayed
+     - in the suite
+   * - ``group_bcast_ru``
      - a coarse invalidation whose groups cover the requester and agents
        without copies
      - requester inside a marked group, empty agents snooped
-     - planned
-   * - ``cc_upgrade_lost_copy``
+     - in the suite
+   * - ``upgrade_invalidated``
      - an Upgrade whose copy a request ahead of it has invalidated, answered
        with CompData
-     - Upgrade behind ReadUnique, behind I/O write
-     - planned
+     - Upgrade behind ReadUnique
+     - in the suite
    * - ``cc_io_partial_modified``
      - an I/O partial write to a line modified at an agent, merged under
        strobes
@@ -224,24 +258,37 @@ review table.
      - status
    * - ``dr01_victim_in_flight``
      - a line chosen as victim while a request for it passes the line compare
-     - recall match at lookup
-     - planned
+     - recall match at lookup, request 1, 3 and 12 cycles behind
+     - in the suite
    * - ``dr02_all_trackers_same_line``
      - all trackers busy with arrivals for one line
      - chain of 64, dispatch queue full
-     - planned
+     - in the suite
    * - ``dr02_recall_chain``
      - requests chained on a line under recall are dispatched in order
      - head blocked on recall
      - planned
-   * - ``dr04_wait_recall_any``, ``dr04_wait_recall_line``
-     - waits for any recall entry and for a line's own recall
-     - every wait cause
+   * - ``dr04_all_ways_busy``
+     - a victim needed while every way of the set is busy
+     - 16 busy ways, wake-up during a failed attempt
+     - in the suite
+   * - ``dr04_recall_entries_busy``
+     - a miss that waits for any recall entry while all eight are busy
+     - every recall entry busy
+     - in the suite
+   * - ``dr04_wait_recall_line``
+     - a request that waits for its own line's recall
+     - line match at F2
      - planned
-   * - ``dr05_few_sets_random``
+   * - ``dr05_rand_few_sets``
      - random traffic concentrated on a few sets
      - same-set accesses at spacings 1 to 4
-     - planned
+     - in the suite
+   * - ``drain_copy_error``
+     - a copy request from a masked agent after START gets Comp err = 1,
+       while WriteBack and Evict are served
+     - copy request after START
+     - in the suite
    * - ``dr07_drain_under_traffic``
      - drain while the masked cluster still issues reads, write-backs and
        evicts
@@ -254,7 +301,7 @@ review table.
    * - ``dr13_wbb_surrender``
      - a second snoop meets a surrendered write-back buffer
      - later snoop from a coarse broadcast
-     - planned
+     - in the suite
    * - ``dr15_io_write_data_late``
      - I/O write data arrives late while the data buffer is loaded
      - 8 set-aside lines in use
@@ -283,21 +330,25 @@ Reset
      - case
      - cover points
      - status
-   * - ``dr08_reset_in_traffic``
-     - rst_n asserted with requests, snoops, memory reads and I/O bursts in
-       flight, then normal traffic with fresh data
+   * - ``dr08_reset_mid_traffic``
+     - rst_n asserted with requests, snoops and memory reads in flight, then
+       normal traffic with fresh data
      - reset during every channel's transfer
-     - planned
-   * - ``dr08_first_access``
-     - a mesh flit and an I/O access offered in the first cycle after reset
-       ends and in the first cycle after initialization ends, the first sees
-       no credit or ready, the second an empty filter
-     - first cycle after reset, first cycle after init
-     - planned
+     - in the suite
+   * - ``dr08_reset_first_cycle``
+     - mesh requests waiting through reset, sent on the first inbound credit,
+       and a line held before reset that reads as Invalid
+     - first credited cycle after initialization
+     - in the suite
+   * - ``dr08_io_first_cycle``
+     - an I/O access offered from the first cycle after reset sees no ready
+       until initialization has ended
+     - first cycle after reset, first cycle after initialization
+     - in the suite
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic, drain and scrub
        ignored before initialization
-     - START during init
+     - START during initialization
      - planned
 
 Errors
@@ -311,9 +362,14 @@ Errors
      - case
      - cover points
      - status
+   * - ``err_opcode``, ``err_slice``
+     - unknown opcodes and wrong-slice requests, each with Comp err = 1 and
+       no state change
+     - opcode and slice causes
+     - in the suite
    * - ``err_request``
-     - unknown opcode, aop 7, wrong slice and misaligned atomic, each with
-       Comp err = 1, no state change, log and interrupt
+     - aop 7 and misaligned atomics, logs and interrupt for every request
+       error
      - every cause x reserved or shared credit
      - planned
    * - ``err_protocol``
@@ -326,13 +382,22 @@ Errors
        I/O accesses answered with SLVERR
      - read and write x each cause
      - planned
+   * - ``err_axi_read``
+     - AXI read error on an agent fill, CompData err = 1
+     - read error on a fill
+     - in the suite
    * - ``err_mem``
-     - AXI read errors on fills, I/O reads and atomics, and AXI write errors
-     - each error path
+     - AXI read errors on I/O reads and atomics, and AXI write errors
+     - each remaining error path
      - planned
+   * - ``ecc_inject``
+     - single and double errors injected through ECC_INJ at the top level,
+       correction, counts and last-error log
+     - one single and one double error
+     - in the suite
    * - ``err_ecc``
-     - single and double errors injected through ECC_INJ, correction, counts,
-       last-error log and fatal interrupt
+     - every check bit injected, fatal interrupt and traffic after a double
+       error
      - every check bit, double error
      - planned
 
@@ -354,21 +419,26 @@ conditions it states, and print the measured value beside the limit.
      - at most 7 cycles from request flit to AXI read address, and to
        forwarded snoop for an owned line
      - miss, forward
-     - planned
+     - in the suite
    * - ``tgt_throughput``
      - at least 0.45 lines per cycle over 20,000 cycles with 64 agents and the
        100-cycle memory
      - not applicable
-     - planned
+     - in the suite
    * - ``tgt_throughput_jitter``
      - the same run with jittered memory returns, reported beside it
      - not applicable
-     - planned
+     - in the suite
    * - ``tgt_fairness``
      - 64 agents ReadUnique one line, served in acceptance order, longest wait
        printed
      - not applicable
-     - planned
+     - in the suite
+   * - ``tgt_fairness_recall``
+     - every agent sends ReadUnique to a line while it is under recall, and
+       the requests are served in acceptance order
+     - not applicable
+     - in the suite
    * - ``make synth``
      - under 30,000 flip-flops outside macros and 50-bit filter entries, with
        the timing of the filter stages
