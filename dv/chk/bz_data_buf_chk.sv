@@ -1,0 +1,209 @@
+`include "bz_defs.vh"
+
+module bz_data_buf_chk #(
+    parameter LINES = `BZ_DB_N,
+    parameter POOL  = `BZ_DB_N
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  tdb_valid,
+    input logic                  tdb_ready,
+    input logic [  `BZ_DB_W-1:0] tdb_line,
+    input logic                  rdb_valid,
+    input logic                  rdb_ready,
+    input logic [  `BZ_DB_W-1:0] rdb_line,
+    input logic                  dat_valid,
+    input logic                  dat_ready,
+    input logic [ `BZ_DAT_W-1:0] dat_flit,
+    input logic                  tro_valid,
+    input logic                  tro_ready,
+    input logic [  `BZ_DB_W-1:0] tro_line,
+    input logic [ `BZ_DAT_W-1:0] tro_hdr,
+    input logic                  rel_valid,
+    input logic [  `BZ_DB_W-1:0] rel_line,
+    input logic                  rrel_valid,
+    input logic [  `BZ_DB_W-1:0] rrel_line,
+    input logic                  m_dat_valid,
+    input logic                  m_dat_ready,
+    input logic [ `BZ_DAT_W-1:0] m_dat_flit,
+    input logic                  bw_valid,
+    input logic                  bw_ready,
+    input logic [  `BZ_DB_W-1:0] bw_line,
+    input logic                  bw_beat,
+    input logic [`BZ_DATA_W-1:0] bw_data,
+    input logic                  br_valid,
+    input logic                  br_ready,
+    input logic [  `BZ_DB_W-1:0] br_line,
+    input logic                  br_beat,
+    input logic                  br_release,
+    input logic                  br_rvalid,
+    input logic [    `BZ_DB_W:0] free_lines,
+    input logic [     LINES-1:0] free_reg,
+    input logic [     LINES-1:0] dat_match,
+    input logic                  out_in_ready,
+    input logic                  out_push,
+    input logic                  merge_reg,
+    input logic [           3:0] grant
+);
+
+  localparam int ACCEPT_BOUND = 8;
+
+  // input streams hold until taken
+  a_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_valid && !dat_ready |=> dat_valid && $stable(
+      dat_flit
+  ));
+  a_tro_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tro_valid && !tro_ready |=> tro_valid && $stable(
+      tro_line
+  ) && $stable(
+      tro_hdr
+  ));
+  a_bw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bw_valid && !bw_ready |=> bw_valid && $stable(
+      bw_line
+  ) && $stable(
+      bw_beat
+  ) && $stable(
+      bw_data
+  ));
+  a_br_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      br_valid && !br_ready |=> br_valid && $stable(
+      br_line
+  ) && $stable(
+      br_beat
+  ) && $stable(
+      br_release
+  ));
+  a_m_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dat_valid && !m_dat_ready |=> m_dat_valid && $stable(
+      m_dat_flit
+  ));
+
+  // inbound data and fills are taken within a bound, their space was reserved
+  int dat_wait;
+  int bw_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_wait <= 0;
+      bw_wait  <= 0;
+    end else begin
+      dat_wait <= (dat_valid && !dat_ready) ? dat_wait + 1 : 0;
+      bw_wait  <= (bw_valid && !bw_ready) ? bw_wait + 1 : 0;
+    end
+  end
+
+  a_dat_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_wait < ACCEPT_BOUND);
+  a_bw_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) bw_wait < ACCEPT_BOUND);
+
+  // memory port read data one cycle after its request
+  a_br_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) br_valid && br_ready |=> br_rvalid);
+  a_br_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> $past(br_valid && br_ready));
+
+  // reservations and releases name lines in the right state
+  a_tdb_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tdb_valid && tdb_ready |-> free_reg[tdb_line]);
+  a_rdb_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdb_valid && rdb_ready |-> free_reg[rdb_line]);
+  a_two_takes_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tdb_valid && tdb_ready && rdb_valid && rdb_ready |-> tdb_line != rdb_line);
+  a_recall_line_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) tdb_valid && tdb_ready |-> free_lines > 1);
+  a_rel_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !free_reg[rel_line]);
+  a_rrel_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rrel_valid |-> !free_reg[rrel_line]);
+  a_rel_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && rrel_valid |-> rel_line != rrel_line);
+  a_br_release_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      br_valid && br_ready && br_release |->
+          !(rel_valid && rel_line == br_line) && !(rrel_valid && rrel_line == br_line));
+  a_tro_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) tro_valid |-> !free_reg[tro_line]);
+  a_bw_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) bw_valid |-> !free_reg[bw_line]);
+  a_br_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) br_valid |-> !free_reg[br_line]);
+
+  // one line per home id
+  a_hid_one_line :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_valid |-> $onehot0(dat_match));
+
+  // free count matches the free vector
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_lines == ($countones(
+      free_reg[POOL-1:0]
+  )));
+
+  // one port operation per cycle, the merge write owns its cycle
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  a_merge_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_reg |-> grant == 4'd0);
+
+  // the read-out fifo always has the space reserved for it
+  a_out_space :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
+
+endmodule
+
+bind bz_data_buf bz_data_buf_chk #(
+    .LINES(LINES),
+    .POOL (POOL)
+) u_data_buf_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tdb_valid   (tdb_valid),
+    .tdb_ready   (tdb_ready),
+    .tdb_line    (tdb_line),
+    .rdb_valid   (rdb_valid),
+    .rdb_ready   (rdb_ready),
+    .rdb_line    (rdb_line),
+    .dat_valid   (dat_valid),
+    .dat_ready   (dat_ready),
+    .dat_flit    (dat_flit),
+    .tro_valid   (tro_valid),
+    .tro_ready   (tro_ready),
+    .tro_line    (tro_line),
+    .tro_hdr     (tro_hdr),
+    .rel_valid   (rel_valid),
+    .rel_line    (rel_line),
+    .rrel_valid  (rrel_valid),
+    .rrel_line   (rrel_line),
+    .m_dat_valid (m_dat_valid),
+    .m_dat_ready (m_dat_ready),
+    .m_dat_flit  (m_dat_flit),
+    .bw_valid    (bw_valid),
+    .bw_ready    (bw_ready),
+    .bw_line     (bw_line),
+    .bw_beat     (bw_beat),
+    .bw_data     (bw_data),
+    .br_valid    (br_valid),
+    .br_ready    (br_ready),
+    .br_line     (br_line),
+    .br_beat     (br_beat),
+    .br_release  (br_release),
+    .br_rvalid   (br_rvalid),
+    .free_lines  (free_lines),
+    .free_reg    (free_reg),
+    .dat_match   (dat_match),
+    .out_in_ready(out_in_ready),
+    .out_push    (rd_dest_reg == 2'd2),
+    .merge_reg   (merge_reg),
+    .grant       (grant)
+);

@@ -1,0 +1,272 @@
+`include "bz_defs.vh"
+
+module bz_mem_port_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [ `BZ_HID_W-1:0] m_axi_awid,
+    input logic [  `BZ_PA_W-1:0] m_axi_awaddr,
+    input logic [           7:0] m_axi_awlen,
+    input logic [           2:0] m_axi_awsize,
+    input logic [           1:0] m_axi_awburst,
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [`BZ_DATA_W-1:0] m_axi_wdata,
+    input logic [`BZ_STRB_W-1:0] m_axi_wstrb,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [ `BZ_HID_W-1:0] m_axi_bid,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+    input logic [ `BZ_HID_W-1:0] m_axi_arid,
+    input logic [  `BZ_PA_W-1:0] m_axi_araddr,
+    input logic [           7:0] m_axi_arlen,
+    input logic [           2:0] m_axi_arsize,
+    input logic [           1:0] m_axi_arburst,
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [ `BZ_HID_W-1:0] m_axi_rid,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+    input logic                  rd_valid,
+    input logic                  rd_ready,
+    input logic [ `BZ_HID_W-1:0] rd_hid,
+    input logic [ `BZ_SLA_W-1:0] rd_sla,
+    input logic                  rd_done_valid,
+    input logic [ `BZ_HID_W-1:0] rd_done_hid,
+    input logic                  twr_valid,
+    input logic                  twr_ready,
+    input logic [ `BZ_HID_W-1:0] twr_hid,
+    input logic [ `BZ_SLA_W-1:0] twr_sla,
+    input logic                  rwr_valid,
+    input logic                  rwr_ready,
+    input logic [ `BZ_HID_W-1:0] rwr_hid,
+    input logic [ `BZ_SLA_W-1:0] rwr_sla,
+    input logic                  str_valid,
+    input logic                  str_ready,
+    input logic [ `BZ_DAT_W-1:0] str_flit,
+    input logic                  bw_valid,
+    input logic                  bw_ready,
+    input logic [  `BZ_DB_W-1:0] bw_line,
+    input logic                  bw_beat,
+    input logic [`BZ_DATA_W-1:0] bw_data,
+    input logic                  br_valid,
+    input logic                  br_ready,
+    input logic [  `BZ_DB_W-1:0] br_line,
+    input logic                  br_beat,
+    input logic                  br_rvalid,
+    input logic                  sk_push,
+    input logic                  wf_in_ready,
+    input logic [          15:0] pw_valid,
+    input logic [          15:0] pw_b_match,
+    input logic [          15:0] pw_chk_match,
+    input logic                  rq_ready,
+    input logic                  wq_issue,
+    input logic [          15:0] pw_wq_match
+);
+
+  // axi channels hold until accepted
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ) && $stable(
+      m_axi_arsize
+  ) && $stable(
+      m_axi_arburst
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awsize
+  ) && $stable(
+      m_axi_awburst
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // line bursts only
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen == `BZ_AXI_LEN_LINE && m_axi_arsize == `BZ_AXI_SIZE_32B &&
+          m_axi_arburst == `BZ_AXI_BURST_INCR && m_axi_araddr[`BZ_OFF_W-1:0] == '0);
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awlen == `BZ_AXI_LEN_LINE && m_axi_awsize == `BZ_AXI_SIZE_32B &&
+          m_axi_awburst == `BZ_AXI_BURST_INCR && m_axi_awaddr[`BZ_OFF_W-1:0] == '0);
+
+  // one read per id in flight, and r only for ids in flight
+  localparam int IDS = 1 << `BZ_HID_W;
+  logic [IDS-1:0] rd_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy <= '0;
+    end else begin
+      if (rd_done_valid) begin
+        rd_busy[rd_done_hid] <= 1'b0;
+      end
+      if (rd_valid && rd_ready) begin
+        rd_busy[rd_hid] <= 1'b1;
+      end
+    end
+  end
+
+  a_rd_one_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !rd_busy[rd_hid]);
+  a_r_known_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> rd_busy[m_axi_rid]);
+
+  // input streams hold until taken
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_hid
+  ) && $stable(
+      rd_sla
+  ));
+  a_twr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      twr_valid && !twr_ready |=> twr_valid && $stable(
+      twr_hid
+  ) && $stable(
+      twr_sla
+  ));
+  a_rwr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwr_valid && !rwr_ready |=> rwr_valid && $stable(
+      rwr_hid
+  ) && $stable(
+      rwr_sla
+  ));
+
+  // output streams hold until taken
+  a_str_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_valid && !str_ready |=> str_valid && $stable(
+      str_flit
+  ));
+  a_bw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bw_valid && !bw_ready |=> bw_valid && $stable(
+      bw_line
+  ) && $stable(
+      bw_beat
+  ) && $stable(
+      bw_data
+  ));
+  a_br_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      br_valid && !br_ready |=> br_valid && $stable(
+      br_line
+  ) && $stable(
+      br_beat
+  ));
+
+  // fifos with reserved space never overflow
+  a_skid_space :
+  assert property (@(posedge clk) disable iff (!rst_n) sk_push |-> m_axi_rready);
+  a_w_space :
+  assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> wf_in_ready);
+
+  // pending-write table: one entry per line, every b finds exactly its entry
+  a_b_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> $onehot(pw_b_match));
+  a_b_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
+  a_table_line_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pw_chk_match
+  ) && $onehot0(
+      pw_wq_match
+  ));
+  a_issue_no_pending_line :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_issue |-> pw_wq_match == '0);
+  a_issue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_issue |-> pw_valid != '1);
+  a_read_no_pending_line :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_ready |-> pw_chk_match == '0);
+
+endmodule
+
+bind bz_mem_port bz_mem_port_chk u_mem_port_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .rd_valid     (rd_valid),
+    .rd_ready     (rd_ready),
+    .rd_hid       (rd_hid),
+    .rd_sla       (rd_sla),
+    .rd_done_valid(rd_done_valid),
+    .rd_done_hid  (rd_done_hid),
+    .twr_valid    (twr_valid),
+    .twr_ready    (twr_ready),
+    .twr_hid      (twr_hid),
+    .twr_sla      (twr_sla),
+    .rwr_valid    (rwr_valid),
+    .rwr_ready    (rwr_ready),
+    .rwr_hid      (rwr_hid),
+    .rwr_sla      (rwr_sla),
+    .str_valid    (str_valid),
+    .str_ready    (str_ready),
+    .str_flit     (str_flit),
+    .bw_valid     (bw_valid),
+    .bw_ready     (bw_ready),
+    .bw_line      (bw_line),
+    .bw_beat      (bw_beat),
+    .bw_data      (bw_data),
+    .br_valid     (br_valid),
+    .br_ready     (br_ready),
+    .br_line      (br_line),
+    .br_beat      (br_beat),
+    .br_rvalid    (br_rvalid),
+    .sk_push      (sk_push),
+    .wf_in_ready  (u_write.wf_in_ready),
+    .pw_valid     (u_write.pw_valid_reg),
+    .pw_b_match   (u_write.pw_b_match),
+    .pw_chk_match (u_write.pw_chk_match),
+    .rq_ready     (rq_ready),
+    .wq_issue     (u_write.issue),
+    .pw_wq_match  (u_write.pw_wq_match)
+);

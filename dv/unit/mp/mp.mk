@@ -1,0 +1,28 @@
+MP_DIR := $(BUILD)/mp
+MP_RTL := rtl/bz_fifo.v rtl/bz_mp_write.v rtl/bz_mem_port.v
+MP_SRC := $(MP_RTL) dv/chk/bz_mem_port_chk.sv dv/unit/mp/bz_mp_tb.sv
+MP_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(MP_DIR)/obj --top-module bz_mp_tb
+
+.PHONY: test-mp lint-mp
+
+$(MP_DIR)/obj/Vbz_mp_tb: $(MP_SRC) rtl/include/bz_defs.vh
+	mkdir -p $(MP_DIR)
+	$(VERILATOR) $(MP_VFLAGS) $(MP_SRC) > $(MP_DIR)/build.log 2>&1 || { tail -40 $(MP_DIR)/build.log; exit 1; }
+
+# the testbench prints one line per test and the totals; a run that ends early is a failure
+test-mp: $(MP_DIR)/obj/Vbz_mp_tb
+	@rc=0; \
+	timeout 600 $(MP_DIR)/obj/Vbz_mp_tb +verilator+rand+reset+2 +verilator+seed+7 > $(MP_DIR)/run.log 2>&1 || rc=$$?; \
+	grep -E "^(PASS|FAIL) |^ +throughput" $(MP_DIR)/run.log || true; \
+	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(MP_DIR)/run.log; then \
+	  echo "FAIL run ended early with status $$rc (see $(MP_DIR)/run.log)"; \
+	  echo "0 passed, 1 failed"; \
+	  exit 1; \
+	fi; \
+	grep -E "^[0-9]+ passed, [0-9]+ failed" $(MP_DIR)/run.log; \
+	test $$rc -eq 0 && grep -qE "^[0-9]+ passed, 0 failed" $(MP_DIR)/run.log
+
+lint-mp:
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_mem_port $(MP_RTL)
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) -DBZ_SIZE_LAYOUT --top-module bz_mem_port $(MP_RTL)
