@@ -10,7 +10,6 @@ rtl/bz_mesh_ingress.v
 rtl/bz_mp_write.v
 rtl/bz_ram_1r1w.v
 rtl/bz_ram_1rw.v
-rtl/bz_ram_asap7_1rw.v
 rtl/bz_rb_chain.v
 rtl/bz_rb_credit.v
 rtl/bz_rb_dispatch.v

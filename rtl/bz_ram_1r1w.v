@@ -12,6 +12,21 @@ module bz_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
+`ifdef BZ_ASAP7
+  bz_ram_asap7_1r1w #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_macro (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+`else
   reg [WIDTH-1:0] mem         [0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_reg;
 
@@ -50,6 +65,8 @@ module bz_ram_1r1w #(
     rd_data_reg = fill[WIDTH-1:0];
   end
   /* verilator lint_on UNUSEDSIGNAL */
+`endif
+
 `endif
 
 endmodule

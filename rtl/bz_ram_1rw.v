@@ -11,7 +11,21 @@ module bz_ram_1rw #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  reg [WIDTH-1:0] mem       [0:DEPTH-1];
+`ifdef BZ_ASAP7
+  bz_ram_asap7_1rw #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_macro (
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+`else
+  reg [WIDTH-1:0] mem      [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 
   assign rdata = rdata_reg;
@@ -63,6 +77,8 @@ module bz_ram_1rw #(
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+`endif
+
 `endif
 
 endmodule

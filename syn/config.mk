@@ -1,0 +1,33 @@
+export PLATFORM = asap7
+export DESIGN_NAME = bz_home
+export DESIGN_NICKNAME = bz_home
+
+BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BZ_RTL_ROOT ?= $(BZ_ROOT)
+BZ_SIZE ?= full
+
+# the macro tiling is synthesis only, so the shipped file list leaves it out
+export VERILOG_FILES = $(addprefix $(BZ_RTL_ROOT)/,$(sort $(shell grep -v '^[-+]' $(BZ_RTL_ROOT)/rtl/bz_home.f) rtl/bz_ram_asap7_1rw.v rtl/bz_ram_asap7_1r1w.v))
+export VERILOG_INCLUDE_DIRS = $(BZ_RTL_ROOT)/rtl/include
+export VERILOG_DEFINES = -DBZ_ASAP7 $(if $(filter layout,$(BZ_SIZE)),-DBZ_SIZE_LAYOUT)
+export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+BZ_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(BZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100

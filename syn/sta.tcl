@@ -1,0 +1,69 @@
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(BZ_${corner}_LIBS) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_verilog $::env(BZ_NETLIST)
+link_design bz_home
+read_sdc [file dirname [info script]]/constraints.sdc
+
+# The reset net is buffered at placement, so before placement only data paths are timed.
+set_false_path -from [get_ports rst_n]
+
+# flip-flops outside macros by unit and by instance below it
+set unit_flops [dict create]
+set block_flops [dict create]
+set macros 0
+foreach cell [get_cells -hierarchical *] {
+  set ref [get_property $cell ref_name]
+  if {[string match fake* $ref]} {
+    incr macros
+    continue
+  }
+  if {![string match DFF* $ref]} {
+    continue
+  }
+  set path [split [get_full_name $cell] /.]
+  set unit [lindex $path 0]
+  if {![string match u_* $unit]} {
+    set unit bz_home
+  }
+  dict incr unit_flops $unit
+  if {[llength $path] > 2} {
+    regsub -all {\[[0-9]+\]} [lindex $path 1] {[*]} block
+    dict incr block_flops "$unit/$block"
+  }
+}
+
+set report [open $::env(BZ_REPORT) w]
+set total 0
+puts $report "flip-flops by unit"
+foreach unit [lsort [dict keys $unit_flops]] {
+  set count [dict get $unit_flops $unit]
+  incr total $count
+  puts $report [format "  %-28s %7d" $unit $count]
+}
+puts $report [format "  %-28s %7d" total $total]
+puts $report "macros: $macros"
+puts $report "\nflip-flops by instance (over 200)"
+foreach block [lsort [dict keys $block_flops]] {
+  set count [dict get $block_flops $block]
+  if {$count > 200} {
+    puts $report [format "  %-48s %7d" $block $count]
+  }
+}
+close $report
+puts "flip-flops outside macros: $total, macros: $macros"
+
+# timing at the slow and fast corners
+set digits 1
+report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits $digits >> $::env(BZ_REPORT)
+report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_count 1 \
+  -digits $digits >> $::env(BZ_REPORT)
+foreach {corner delay} {WC max BC min} {
+  puts "$corner $delay"
+  report_checks -path_delay $delay -scenes $corner -format slack_only -digits $digits
+  report_tns -$delay -digits $digits
+}
