@@ -1,0 +1,78 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+JOBS ?= 2
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_INC := -Irtl/include
+RTL_F := rtl/bz_home.f
+LAYOUT_F := rtl/bz_home_layout.f
+VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module bz_home
+
+.PHONY: all ci lint lint-full lint-layout test elab model mutants mutants-draw synth pnr formal clean
+
+all: ci
+
+ci: lint test elab mutants
+
+# lint, both shipped sizes
+lint: lint-full lint-layout
+
+lint-full:
+	$(VL_LINT) -f $(RTL_F)
+	$(SLANG) -q $(RTL_INC) -f $(RTL_F) --top bz_home
+
+lint-layout:
+	$(VL_LINT) -f $(LAYOUT_F)
+	$(SLANG) -q $(RTL_INC) -f $(LAYOUT_F) --top bz_home
+
+# tests
+include dv/unit/sf/sf.mk
+include dv/unit/rb/rb.mk
+include dv/unit/mp/mp.mk
+include dv/unit/ctrl/ctrl.mk
+include dv/dv.mk
+include dv/mutant.mk
+
+test: test-sf test-rb test-mp test-ctrl test-top
+
+# elaboration checks
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -p "read_slang $(RTL_INC) -f $(RTL_F) --top bz_home; hierarchy -top bz_home; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab: no latch, loop, undriven or multiply driven net in bz_home"
+
+# protocol models (outside ci)
+model:
+	mkdir -p $(BUILD)/model
+	sed -e 's/^  NAGENT : 3;/  NAGENT : 4;/' model/bz_msg.m > $(BUILD)/model/bz_msg_4agent.m
+	sed -e 's/^  NSET : 1;/  NSET : 2;/' -e 's/^  NWAY : 2;/  NWAY : 1;/' -e 's/^  NLINE : 3;/  NLINE : 4;/' \
+	  -e 's/^  NTRK : 3;/  NTRK : 2;/' model/bz_pipe.m > $(BUILD)/model/bz_pipe_2set.m
+	for m in model/bz_msg.m $(BUILD)/model/bz_msg_4agent.m model/bz_pipe.m $(BUILD)/model/bz_pipe_2set.m; do \
+	  n=$$(basename $$m .m); \
+	  rumur --threads 2 --pack-state off $$m --output $(BUILD)/model/$$n.c; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$n | tee $(BUILD)/model/$$n.log; \
+	done
+
+# mutants: the table is drawn once (mutants-draw) and committed before any run
+mutants:
+	scripts/mutants.sh run
+
+mutants-draw:
+	scripts/mutants.sh draw
+
+formal: formal-rb
+
+# synthesis at full size and layout at the reduced size (outside ci)
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

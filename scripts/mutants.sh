@@ -1,0 +1,150 @@
+#!/usr/bin/env bash
+# draw: pick 30 rtl lines with shuf (fixed random source) and write dv/mutants.tsv
+# run:  apply each row of an enabled unit to a copy of the tree and run its test
+set -euo pipefail
+
+table=dv/mutants.tsv
+enabled=dv/mutants_enabled.txt
+work=$(realpath -m "${BUILD:-build}/mutants")
+count=30
+
+unit_of() {
+  case "$(basename "$1")" in
+    bz_sf_*|bz_ram_*) echo sf ;;
+    bz_req_buffer*|bz_rb_*) echo rb ;;
+    bz_mem_port*|bz_mp_*) echo mp ;;
+    bz_ctrl_events*) echo top ;;
+    bz_ctrl*) echo ctrl ;;
+    *) echo top ;;
+  esac
+}
+
+test_of() {
+  case "$1" in
+    sf) echo test-sf ;;
+    rb) echo test-rb ;;
+    mp) echo test-mp ;;
+    ctrl) echo test-ctrl ;;
+    *) echo test-top-mutant ;;
+  esac
+}
+
+# fixed operator list, tried in this order on each drawn line
+mutate() {
+  perl -e '
+    my $s = $ARGV[0];
+    my @ops = (
+      [q{==}, q{!=}], [q{!=}, q{==}], [q{&&}, q{||}], [q{||}, q{&&}],
+      [q{<=}, q{<}], [q{>=}, q{>}], [q{ < }, q{ <= }], [q{ > }, q{ >= }],
+      [q{+ 1}, q{- 1}], [q{- 1}, q{+ 1}], [q{1'"'"'b1}, q{1'"'"'b0}], [q{1'"'"'b0}, q{1'"'"'b1}],
+      [q{ & }, q{ | }], [q{ | }, q{ & }], [q{~}, q{}], [q{!}, q{}]);
+    for my $op (@ops) {
+      my ($from, $to) = @$op;
+      if ($from eq q{<=}) {
+        my $p = index($s, q{(});
+        next if $p < 0 || index($s, q{<=}) < $p;
+      }
+      my $i = index($s, $from);
+      next if $i >= 0 && $from =~ /1$/ && substr($s, $i + length($from)) =~ /^\s*\)\s*\{/;
+      if ($i >= 0) { substr($s, $i, length($from)) = $to; print $s; exit 0; }
+    }
+    exit 1;' "$1"
+}
+
+is_control() {
+  grep -Eq '\b(if|case)\b|\?|(valid|ready|state|grant|hold|busy|free|done|wait|credit|full|empty|head|tail)[a-z_]*\b' <<<"$1"
+}
+
+draw() {
+  if [[ -s $table ]]; then
+    echo "mutants: $table exists; later draws only add rows" >&2
+    exit 1
+  fi
+  mkdir -p "$work"
+  local cand=$work/candidates.tsv
+  : >"$cand"
+  # the macro tiling is synthesis only and bz_home is wiring only
+  for f in rtl/bz_*.v; do
+    case "$f" in rtl/bz_ram_asap7_*|rtl/bz_home.v) continue ;; esac
+    awk -v f="$f" '
+      /^[[:space:]]*\/\// { next }
+      /^[[:space:]]*(module|input|output|localparam|parameter|`|wire|reg|end|begin|else|default)/ { next }
+      /[=!<>&|~+-]/ { gsub(/\t/, " "); print f "\t" FNR "\t" $0 }' "$f" >>"$cand"
+  done
+  openssl enc -aes-256-ctr -pass pass:bludenz -nosalt </dev/zero 2>/dev/null | head -c 1048576 >"$work/seed" || true
+  printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
+  local n_ctl=0 n_dat=0 id=0
+  while IFS=$'\t' read -r f ln text; do
+    local new
+    new=$(mutate "$text") || continue
+    local cls=data
+    if is_control "$text"; then cls=control; fi
+    if [[ $cls == control && $n_ctl -ge $((count / 2)) ]]; then continue; fi
+    if [[ $cls == data && $n_dat -ge $((count / 2)) ]]; then continue; fi
+    [[ $cls == control ]] && n_ctl=$((n_ctl + 1)) || n_dat=$((n_dat + 1))
+    id=$((id + 1))
+    local u
+    u=$(unit_of "$f")
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$u" "$cls" "$f" "$ln" "$text" "$new" "$(test_of "$u")" >>"$table"
+    [[ $id -ge $count ]] && break
+  done < <(shuf --random-source="$work/seed" "$cand")
+  echo "mutants: drew $id rows into $table"
+}
+
+# one row: copy the tree, apply the row, run its test; prints one result line
+run_one() {
+  local row id unit cls f ln old new tst
+  row=$(awk -F'\t' -v id="$1" '$1 == id' "$table")
+  IFS=$'\t' read -r id unit cls f ln old new tst <<<"$row"
+  local dir=$work/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv Makefile scripts "$dir"/
+  # the drawn text is looked up again, nearest to its drawn line, because edits move lines
+  local at
+  at=$(OLD="$old" LN="$ln" perl -ne 's/\t/ /g; chomp; if ($_ eq $ENV{OLD}) { $d = abs($. - $ENV{LN}); if (!defined $b || $d < $b) { $b = $d; $at = $. } } END { print $at // "" }' "$f")
+  if [[ -z $at ]]; then
+    echo "$id ERROR line gone at $f:$ln"
+    return
+  fi
+  LN="$at" NEW="$new" perl -i -pe 'if ($. == $ENV{LN}) { $_ = $ENV{NEW} . "\n" }' "$dir/$f"
+  if make -C "$dir" "$tst" BUILD="$dir/build" JOBS=1 >"$dir/log" 2>&1; then
+    if grep -q "^$id\b" dv/mutants_waived.txt 2>/dev/null; then
+      echo "$id waived $unit $f:$ln"
+    else
+      echo "$id SURVIVED $unit $f:$ln ($tst)"
+    fi
+  elif grep -Eq '^(PASS|FAIL|XFAIL) ' "$dir/log"; then
+    echo "$id killed $unit $f:$ln ($tst)"
+  else
+    echo "$id ERROR no test ran, see $dir/log"
+  fi
+}
+
+run() {
+  [[ -s $table ]] || { echo "mutants: no table $table" >&2; exit 1; }
+  [[ -f $enabled ]] || { echo "mutants: no list $enabled" >&2; exit 1; }
+  mkdir -p "$work"
+  local ids
+  ids=$(awk -F'\t' 'NR == FNR { on[$1] = 1; next } FNR > 1 && on[$2] { print $1 }' "$enabled" "$table")
+  if [[ -z $ids ]]; then
+    echo "mutants: no unit enabled" >&2
+    exit 1
+  fi
+  export -f run_one
+  export table work
+  xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' <<<"$ids" | sort | tee "$work/results.txt"
+  local killed survived waived errors
+  killed=$(grep -c ' killed ' "$work/results.txt" || true)
+  survived=$(grep -c ' SURVIVED ' "$work/results.txt" || true)
+  waived=$(grep -c ' waived ' "$work/results.txt" || true)
+  errors=$(grep -c ' ERROR ' "$work/results.txt" || true)
+  echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors"
+  [[ $survived -eq 0 && $errors -eq 0 ]]
+}
+
+case "${1:-}" in
+  draw) draw ;;
+  run) run ;;
+  *) echo "usage: $0 draw|run" >&2; exit 2 ;;
+esac
