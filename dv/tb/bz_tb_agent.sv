@@ -499,6 +499,7 @@ package bz_tb_agent_pkg;
       line_txn[cmd.la]    = t;
       outstanding++;
       requests_sent++;
+      sent_count[txn_table[t].opcode]++;
 
       case (cmd.op)
         CMD_WRITEBACK: begin

@@ -57,6 +57,8 @@ package bz_tb_cfg_pkg;
   int         requests_sent = 0;
   int         error_completions = 0;
   bit         errors_expected = 0;
+  bit         model_off = 0;
+  int         sent_count [16];
 
   // agents
   agent_mode_e mode [AGENTS];
@@ -78,6 +80,7 @@ package bz_tb_cfg_pkg;
   int mesh_latency = 10;
   int mesh_delay_max = 12;
   int mesh_bp_pct = 0;
+  int req_delay_extra [AGENTS];
 
   // memory
   bit                mem_fixed = 0;
@@ -261,6 +264,7 @@ package bz_tb_cfg_pkg;
     mesh_latency = 10;
     mesh_delay_max = 12;
     mesh_bp_pct = 0;
+    foreach (req_delay_extra[a]) req_delay_extra[a] = 0;
     mem_fixed = 0;
     mem_latency = 100;
     mem_lat_min = 20;

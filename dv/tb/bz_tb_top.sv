@@ -364,9 +364,10 @@ module bz_tb_top;
       .pslverr(s_apb_pslverr)
   );
 
+  // tests outside the model hold it in reset
   bz_tb_refmodel u_refmodel (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n && !model_off),
       .slice_id     (slice_id),
       .s_req_valid  (s_req_valid),
       .s_req_flit   (s_req_flit),
@@ -591,7 +592,7 @@ module bz_tb_top;
 
   task automatic finish_test();
     finished = 1;
-    u_refmodel.check_quiescent();
+    if (!model_off) u_refmodel.check_quiescent();
     bz_tb_sb_pkg::sb_report();
     $display("[%0d] requests %0d, lines delivered %0d, error completions %0d, memory reads %0d, writes %0d",
              cycle, requests_sent, lines_delivered, error_completions, mem_reads, mem_writes);

@@ -623,6 +623,386 @@ task automatic test_apb_smoke();
   if (ok && (!err || data != 0)) tb_error("unmapped APB address answered without PSLVERR");
 endtask
 
+// recall and memory probes
+int     recall_snoops[logic [39:0]];
+longint first_ar[logic [39:0]];
+
+always @(posedge clk) begin
+  if (rst_n && m_snp_valid && m_snp_flit[`BZ_SNP_OP] == `BZ_SNP_RECALL)
+    recall_snoops[m_snp_flit[`BZ_SNP_LA]] = recall_snoops.exists(m_snp_flit[`BZ_SNP_LA]) ?
+        recall_snoops[m_snp_flit[`BZ_SNP_LA]] + 1 : 1;
+  if (rst_n && m_axi_arvalid && m_axi_arready &&
+      !first_ar.exists(m_axi_araddr[`BZ_PA_W-1:`BZ_OFF_W]))
+    first_ar[m_axi_araddr[`BZ_PA_W-1:`BZ_OFF_W]] = cycle;
+end
+
+function automatic int recalls_of(logic [39:0] la);
+  return recall_snoops.exists(la) ? recall_snoops[la] : 0;
+endfunction
+
+function automatic logic [11:0] set_of(logic [39:0] la);
+  return la[`BZ_SET_BITS+3:4];
+endfunction
+
+// fill a set with lines held by two agents each, so no way holds a single agent
+task automatic fill_set_shared(int unsigned set, int first_k, int count, int agent_base);
+  for (int k = first_k; k < first_k + count; k++) begin
+    push((agent_base + 2 * k) % N, CMD_RD_SHARED, line_in_set(set, k));
+    push((agent_base + 2 * k + 1) % N, CMD_RD_SHARED, line_in_set(set, k));
+  end
+  wait_idle(100000);
+endtask
+
+// requests of one line are served in acceptance order
+function automatic void check_fairness(logic [39:0] la, int agents[$], string what);
+  int order[$];
+  longint max_wait;
+  int worst;
+  order = agents;
+  order.sort() with (accept_cycle[{6'(item), 4'(last_result(item).txn)}]);
+  max_wait = 0;
+  worst = 0;
+  foreach (order[i]) begin
+    result_t r;
+    longint acc;
+    longint wait_time;
+    r = last_result(order[i]);
+    if (r.la != la || !r.data) tb_error($sformatf("%s: agent %0d did not finish its request", what, order[i]));
+    acc = accept_cycle[{6'(order[i]), 4'(r.txn)}];
+    wait_time = r.done - acc;
+    if (wait_time > max_wait) begin
+      max_wait = wait_time;
+      worst = order[i];
+    end
+    if (i > 0 && r.done < last_result(order[i-1]).done)
+      tb_error($sformatf("%s: agent %0d accepted at %0d got its data before agent %0d accepted earlier",
+                         what, order[i], acc, order[i-1]));
+  end
+  $display("%s: maximum wait %0d cycles (agent %0d, %0d requests)", what, max_wait, worst,
+           order.size());
+endfunction
+
+task automatic test_victim_in_flight();
+  int unsigned sets[3] = '{32'h301, 32'h302, 32'h303};
+  int gaps[3] = '{1, 3, 12};
+  mesh_fixed = 1;
+  wait_home_ready();
+  foreach (sets[i]) begin
+    logic [39:0] victim;
+    logic [39:0] missing;
+    logic [511:0] value;
+    victim  = line_in_set(sets[i], 0);
+    missing = line_in_set(sets[i], 16);
+    op(0, CMD_RD_UNIQUE, victim);
+    op(0, CMD_STORE, victim);
+    value = last_value[victim];
+    fill_set_shared(sets[i], 1, 15, 16);
+    push(1, CMD_RD_SHARED, missing);
+    push(2, CMD_WAIT, victim, gaps[i]);
+    push(2, CMD_RD_UNIQUE, victim);
+    wait_idle(100000);
+    expect_grant(1, `BZ_GRANT_E, "miss needing a victim");
+    expect_value(2, value, "ReadUnique of a victim line");
+    expect_state(0, victim, ST_I, "owner of a victim line");
+
+    // Requests of different lines may look up in either order, so the ReadUnique one cycle
+    // behind the miss can still find the line held and keep it from being the victim.
+    if (recalls_of(victim) > 0) begin
+      expect_grant(2, `BZ_GRANT_E, "ReadUnique of a line under recall");
+      expect_memory(victim, value, "recalled dirty line");
+    end else if (gaps[i] > 1) begin
+      tb_error($sformatf("set %h: line %h was not recalled", sets[i], victim));
+    end else begin
+      expect_grant(2, `BZ_GRANT_M, "ReadUnique looked up ahead of the miss");
+      $display("set %h: the ReadUnique looked up first, so another way was the victim", sets[i]);
+    end
+  end
+endtask
+
+task automatic test_all_ways_busy();
+  int unsigned set = 32'h320;
+  logic [39:0] late;
+  longint first_done;
+  int lost;
+  mesh_fixed  = 1;
+  mem_fixed   = 1;
+  mem_latency = 600;
+  late = line_in_set(set, 16);
+  wait_home_ready();
+  for (int a = 0; a < 16; a++) push(a, CMD_RD_SHARED, line_in_set(set, a));
+  push(16, CMD_WAIT, late, 60);
+  push(16, CMD_RD_SHARED, late);
+  wait_idle(100000);
+  first_done = -1;
+  lost = 0;
+  for (int a = 0; a < 16; a++) begin
+    result_t r;
+    r = last_result(a);
+    if (r.la != line_in_set(set, a) || !r.data || r.grant != `BZ_GRANT_E)
+      tb_error($sformatf("agent %0d did not get line %0d of the set in E", a, a));
+    if (first_done < 0 || r.done < first_done) first_done = r.done;
+    if (state_of(a, line_in_set(set, a)) == ST_I) begin
+      lost++;
+      if (recalls_of(line_in_set(set, a)) == 0)
+        tb_error($sformatf("agent %0d lost line %0d without a recall", a, a));
+    end
+  end
+  if (last_result(16).sent > first_done)
+    tb_error("seventeenth line sent after a way was already free");
+  expect_grant(16, `BZ_GRANT_E, "seventeenth line of a busy set");
+  expect_value(16, mem_line(late), "seventeenth line of a busy set");
+  if (lost != 1) tb_error($sformatf("%0d lines of the set recalled, expected 1", lost));
+  if (!first_ar.exists(late)) tb_error("seventeenth line never read from memory");
+  else if (first_ar[late] < first_done)
+    tb_error($sformatf("seventeenth line read at %0d, before any way was free (%0d)",
+                       first_ar[late], first_done));
+endtask
+
+task automatic test_recall_entries_busy();
+  logic [39:0] late[12];
+  int recalled;
+  wait_home_ready();
+  for (int s = 0; s < 12; s++) begin
+    for (int k = 0; k < 16; k++) push((s * 16 + k) % N, CMD_RD_SHARED, line_in_set(32'h340 + s, k));
+  end
+  wait_idle(100000);
+  snoop_delay_max = 400;
+  mesh_fixed = 1;
+  for (int s = 0; s < 12; s++) begin
+    late[s] = line_in_set(32'h340 + s, 16);
+    push((s * 5 + 3) % N, CMD_RD_SHARED, late[s]);
+  end
+  wait_idle(100000);
+  for (int s = 0; s < 12; s++) begin
+    result_t r;
+    r = last_result((s * 5 + 3) % N);
+    if (r.la != late[s] || !r.data || r.grant != `BZ_GRANT_E || r.value != mem_line(late[s]))
+      tb_error($sformatf("miss in set %h did not complete with the memory line in E", 32'h340 + s));
+  end
+  recalled = 0;
+  for (int s = 0; s < 12; s++)
+  for (int k = 0; k < 16; k++) if (recalls_of(line_in_set(32'h340 + s, k)) > 0) recalled++;
+  $display("recall entries: %0d lines recalled for 12 misses", recalled);
+  if (recalled != 12) tb_error($sformatf("%0d lines recalled, expected 12", recalled));
+endtask
+
+task automatic test_fairness_recall();
+  int unsigned set = 32'h360;
+  logic [39:0] victim;
+  int agents[$];
+  int waited;
+  longint gone;
+  longint first;
+  mesh_fixed = 1;
+  mem_fixed  = 1;
+  victim = line_in_set(set, 0);
+  wait_home_ready();
+  op(0, CMD_RD_UNIQUE, victim);
+  op(0, CMD_STORE, victim);
+  fill_set_shared(set, 1, 15, 0);
+  accept_cycle.delete();
+  push(40, CMD_RD_SHARED, line_in_set(set, 16));
+  for (int a = 1; a < N; a++) begin
+    push(a, CMD_WAIT, victim, 2);
+    push(a, CMD_RD_UNIQUE, victim);
+    agents.push_back(a);
+  end
+  // the owner asks again only once the recall has taken its copy
+  waited = 0;
+  while (state_of(0, victim) != ST_I && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  gone = cycle;
+  push(0, CMD_RD_UNIQUE, victim);
+  agents.push_back(0);
+  wait_idle(200000);
+  if (recalls_of(victim) == 0) tb_error("line was not under recall");
+  first = -1;
+  for (int a = 1; a < N; a++) begin
+    longint acc;
+    acc = accept_cycle[{6'(a), 4'(last_result(a).txn)}];
+    if (first < 0 || acc < first) first = acc;
+  end
+  if (first > gone)
+    tb_error($sformatf("first ReadUnique accepted at %0d, after the owner lost its copy at %0d", first, gone));
+  check_fairness(victim, agents, "fairness under recall");
+endtask
+
+task automatic test_read_behind_writeback();
+  logic [39:0] la;
+  logic [511:0] value;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(300);
+  op(0, CMD_RD_UNIQUE, la);
+  op(0, CMD_STORE, la);
+  value = last_value[la];
+  req_delay_extra[0] = 40;
+  push(0, CMD_WRITEBACK, la);
+  push(0, CMD_RD_SHARED, la);
+  push(4, CMD_WAIT, la, 3);
+  push(4, CMD_RD_SHARED, la);
+  wait_idle();
+  req_delay_extra[0] = 0;
+  if (result_q[0].size() < 2 || result_q[0][result_q[0].size()-2].op != CMD_WRITEBACK)
+    tb_error("WriteBack result missing");
+  else if (result_q[0][result_q[0].size()-2].data)
+    tb_error("WriteBack overtaken by a forward still sent its data");
+  if (result_q[0].size() >= 2 &&
+      result_q[0][result_q[0].size()-1].sent < result_q[0][result_q[0].size()-2].done)
+    tb_error("second request of the line sent before the WriteBack completed");
+  expect_grant(4, `BZ_GRANT_S, "ReadShared overtaking a WriteBack");
+  expect_value(4, value, "ReadShared overtaking a WriteBack");
+  expect_grant(0, `BZ_GRANT_S, "ReadShared after the own WriteBack");
+  expect_value(0, value, "ReadShared after the own WriteBack");
+  expect_memory(la, value, "WriteBack crossed by a forward");
+  expect_states('{0, 4}, la, ST_S, "read behind a WriteBack");
+endtask
+
+// apb helpers
+task automatic apb_rd(logic [11:0] addr, output logic [31:0] data);
+  bit err;
+  bit ok;
+  u_apb.read(addr, data, err, ok);
+  if (!ok || err) tb_error($sformatf("APB read of %h failed (error %0d)", addr, err));
+endtask
+
+task automatic apb_wr(logic [11:0] addr, logic [31:0] data);
+  bit err;
+  bit ok;
+  u_apb.write(addr, data, err, ok);
+  if (!ok || err) tb_error($sformatf("APB write of %h failed (error %0d)", addr, err));
+endtask
+
+task automatic expect_reg(logic [11:0] addr, logic [31:0] value, string what);
+  logic [31:0] data;
+  apb_rd(addr, data);
+  if (data != value) tb_error($sformatf("%s: register %h reads %h, expected %h", what, addr, data, value));
+endtask
+
+task automatic test_ctrl_regs();
+  logic [31:0] config_value;
+  logic [31:0] low;
+  logic [31:0] high;
+  longint count;
+  wait_home_ready();
+  config_value = {1'b1, 14'd0, 1'b0, 4'(`BZ_TRK_BITS), 4'(`BZ_SET_BITS), 4'd0, slice_id};
+`ifdef BZ_SIZE_LAYOUT
+  config_value[16] = 1'b1;
+`endif
+  expect_reg(12'h000, 32'h425A_0100, "ID");
+  expect_reg(12'h004, config_value, "CONFIG");
+  expect_reg(12'h044, 32'h0000_0001, "INT_MASK after reset");
+  expect_reg(12'h104, 32'h0, "counter 0 after reset");
+  apb_wr(12'h100, 32'h03);
+  apb_wr(12'h110, 32'h02);
+  foreach (sent_count[i]) sent_count[i] = 0;
+  random_traffic(32, 40, 10, 0, 20480);
+  wait_idle(300000);
+  apb_rd(12'h104, low);
+  apb_rd(12'h108, high);
+  count = longint'({high[15:0], low});
+  $display("ReadShared sent %0d, counted %0d", sent_count[`BZ_OP_RD_SHARED], count);
+  if (count != longint'(sent_count[`BZ_OP_RD_SHARED]))
+    tb_error($sformatf("ReadShared counter %0d, agents sent %0d", count, sent_count[`BZ_OP_RD_SHARED]));
+  apb_rd(12'h114, low);
+  apb_rd(12'h118, high);
+  count = longint'({high[15:0], low});
+  if (count != longint'(requests_sent))
+    tb_error($sformatf("request counter %0d, agents sent %0d", count, requests_sent));
+endtask
+
+task automatic test_ecc_inject();
+  logic [39:0] la;
+  logic [39:0] lb;
+  logic [31:0] data;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(320);
+  lb = line_of_slice(336);
+
+  // single-bit error, corrected
+  apb_wr(12'h028, 32'h8000_0001);
+  op(0, CMD_RD_SHARED, la);
+  expect_reg(12'h028, 32'h0000_0001, "ECC_INJ after the injection");
+  expect_reg(12'h020, 32'h0, "ECC_COUNT before the second lookup");
+  op(1, CMD_RD_SHARED, la);
+  expect_grant(1, `BZ_GRANT_S, "lookup of a corrected entry");
+  expect_value(1, mem_line(la), "lookup of a corrected entry");
+  expect_states('{0, 1}, la, ST_S, "lookup of a corrected entry");
+  expect_reg(12'h020, 32'h0000_0001, "ECC_COUNT after a single-bit error");
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, set_of(la)}, "ECC_LAST after a single-bit error");
+  expect_reg(12'h040, 32'h0000_0001, "INT_STATUS after a single-bit error");
+  if (irq) tb_error("irq raised by a masked single-bit error");
+  op(2, CMD_RD_UNIQUE, la);
+  expect_grant(2, `BZ_GRANT_E, "ReadUnique after a corrected error");
+  expect_states('{0, 1}, la, ST_I, "ReadUnique after a corrected error");
+
+  // double-bit error, the entry is lost and the owner's Evict finds nothing
+  apb_wr(12'h028, 32'h8000_0003);
+  op(3, CMD_RD_SHARED, lb);
+  op(3, CMD_EVICT, lb);
+  expect_no_data(3, 0, "Evict of a double-bit entry");
+  expect_reg(12'h020, 32'h0001_0001, "ECC_COUNT after a double-bit error");
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, set_of(lb)}, "ECC_LAST after a double-bit error");
+  apb_rd(12'h040, data);
+  if (data[1:0] != 2'b11) tb_error($sformatf("INT_STATUS %h after a double-bit error", data));
+  if (!irq) tb_error("irq low after an unmasked double-bit error");
+  op(4, CMD_RD_SHARED, lb);
+  expect_grant(4, `BZ_GRANT_E, "ReadShared after a double-bit error");
+  expect_value(4, mem_line(lb), "ReadShared after a double-bit error");
+  apb_wr(12'h040, 32'h0000_0003);
+  repeat (2) @(posedge clk);
+  if (irq) tb_error("irq still high after INT_STATUS was cleared");
+  apb_wr(12'h020, 32'h0);
+  expect_reg(12'h020, 32'h0, "ECC_COUNT after a clear");
+endtask
+
+task automatic test_drain_copy_error();
+  logic [39:0] dirty;
+  logic [39:0] clean;
+  logic [39:0] fresh;
+  logic [511:0] value;
+  logic [31:0] data;
+  // the reference model has no drain, so agent results and the scoreboard carry the checks
+  model_off = 1;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  repeat (4) @(posedge clk);
+  wait_home_ready();
+  dirty = line_of_slice(352);
+  clean = line_of_slice(353);
+  fresh = line_of_slice(354);
+  op(9, CMD_RD_UNIQUE, dirty);
+  op(9, CMD_STORE, dirty);
+  value = last_value[dirty];
+  op(9, CMD_RD_SHARED, clean);
+
+  apb_wr(12'h010, 32'h0000_0004);
+  expect_reg(12'h010, 32'h0000_0004, "DRAIN_MASK");
+  apb_wr(12'h014, 32'h0000_0001);
+  apb_rd(12'h018, data);
+  if (!data[0]) tb_error($sformatf("DRAIN_STATUS %h after START", data));
+
+  op(9, CMD_RD_SHARED, fresh);
+  expect_no_data(9, 1, "ReadShared from a drained agent");
+  expect_state(9, fresh, ST_I, "ReadShared from a drained agent");
+  op(9, CMD_WRITEBACK, dirty);
+  if (!last_result(9).data || last_result(9).err) tb_error("WriteBack from a drained agent not served");
+  expect_memory(dirty, value, "WriteBack from a drained agent");
+  op(9, CMD_EVICT, clean);
+  expect_no_data(9, 0, "Evict from a drained agent");
+  op(4, CMD_RD_SHARED, fresh);
+  expect_grant(4, `BZ_GRANT_E, "ReadShared outside the drain after a refused one");
+  expect_value(4, mem_line(fresh), "ReadShared outside the drain");
+  op(5, CMD_RD_SHARED, dirty);
+  expect_grant(5, `BZ_GRANT_E, "ReadShared of a written-back line");
+  expect_value(5, value, "ReadShared of a written-back line");
+  op(6, CMD_RD_SHARED, clean);
+  expect_grant(6, `BZ_GRANT_E, "ReadShared of an evicted line");
+endtask
+
 // latency probes
 logic [39:0] watch_la;
 longint watch_req;
@@ -674,6 +1054,18 @@ task automatic run_test(string name);
     "tgt_fairness": test_fairness();
     "io_smoke": test_io_smoke();
     "apb_smoke": test_apb_smoke();
+    "dr01_victim_in_flight": test_victim_in_flight();
+    "dr04_all_ways_busy": test_all_ways_busy();
+    "dr04_recall_entries_busy": test_recall_entries_busy();
+    "tgt_fairness_recall": test_fairness_recall();
+    "read_behind_writeback": test_read_behind_writeback();
+    "ctrl_regs": test_ctrl_regs();
+    "ecc_inject": test_ecc_inject();
+    "drain_copy_error": test_drain_copy_error();
+    "rand_small_101": test_random(16, 48, 20, 0);
+    "rand_large_102": test_random(1024, 60, 10, 0);
+    "dr05_rand_few_sets_103": test_random(48, 48, 10, 1);
+    "rand_long": test_random(256, 220, 10, 0);
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
