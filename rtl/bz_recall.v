@@ -40,7 +40,7 @@ module bz_recall (
     input  wire [           `BZ_DB_W-1:0] rdb_line,
     input  wire                           dat_evt_valid,
     input  wire [          `BZ_HID_W-1:0] dat_evt_hid,
-    // a recall entry needs only the last-beat event of its own data
+    // a recall entry only counts the data events of its own HID
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [        `BZ_DATOP_W-1:0] dat_evt_op,
     input  wire [        `BZ_AGENT_W-1:0] dat_evt_node,
@@ -71,6 +71,8 @@ module bz_recall (
   localparam CW = `BZ_SNPCNT_W;
   localparam DW = `BZ_DB_W;
   localparam STW = 4;
+  localparam BW = 2;
+  localparam [BW-1:0] LINE_BEATS = 2'd2;
   localparam GROUP_BITS = $clog2(`BZ_GROUPS + 1);
 
   // entry states
@@ -92,7 +94,7 @@ module bz_recall (
   reg  [       RN*DW-1:0] line_reg;
   reg  [          RN-1:0] has_line_reg;
   reg  [          RN-1:0] data_exp_reg;
-  reg  [          RN-1:0] data_got_reg;
+  reg  [       RN*BW-1:0] beats_reg;
 
   reg  [          RW-1:0] rdb_ptr_reg;
   reg  [          RW-1:0] job_ptr_reg;
@@ -126,6 +128,7 @@ module bz_recall (
   wire [          RN-1:0] rsp_hot;
   wire [          RN-1:0] dat_hot;
   wire [          RN-1:0] acc_hot;
+  wire [          RN-1:0] data_in;
 
   wire                    rdb_load;
   wire                    job_load;
@@ -213,8 +216,9 @@ module bz_recall (
       assign want_done[e]    = (st == S_DONE);
       assign vic_hot[e]      = vic_valid && (vic_idx == IDX);
       assign rsp_hot[e]      = rcl_rsp_valid && (rcl_rsp_idx == IDX);
-      assign dat_hot[e]      = dat_evt_valid && dat_evt_last && (dat_evt_hid == hid);
+      assign dat_hot[e]      = dat_evt_valid && (dat_evt_hid == hid);
       assign acc_hot[e]      = wr_acc_valid && (wr_acc_hid == hid);
+      assign data_in[e]      = (beats_reg[e*BW+:BW] == LINE_BEATS);
       assign rcl_valid[e]    = (st != S_IDLE);
       assign rcl_free[e]     = (st == S_IDLE);
       assign rcl_expect[e]   = (st == S_ACK) && (acks_reg[e*CW+:CW] != {CW{1'b0}});
@@ -265,8 +269,8 @@ module bz_recall (
             if (job_load && job_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_ACK;
           end
           S_ACK: begin
-            if (acks_reg[k*CW+:CW] == {CW{1'b0}} && (!data_exp_reg[k] || data_got_reg[k])) begin
-              if (data_got_reg[k]) state_reg[k*STW+:STW] <= S_WRITE;
+            if (acks_reg[k*CW+:CW] == {CW{1'b0}} && (!data_exp_reg[k] || data_in[k])) begin
+              if (data_in[k]) state_reg[k*STW+:STW] <= S_WRITE;
               else if (has_line_reg[k]) state_reg[k*STW+:STW] <= S_RELEASE;
               else state_reg[k*STW+:STW] <= S_DONE;
             end
@@ -289,7 +293,7 @@ module bz_recall (
     end
   end
 
-  // victim capture, ack count and data arrival
+  // victim capture, ack count and data beats
   integer m;
   always @(posedge clk) begin
     for (m = 0; m < RN; m = m + 1) begin
@@ -300,13 +304,14 @@ module bz_recall (
         acks_reg[m*CW+:CW]               <= vic_snoops;
         has_line_reg[m]                  <= 1'b0;
         data_exp_reg[m]                  <= 1'b0;
-        data_got_reg[m]                  <= 1'b0;
+        beats_reg[m*BW+:BW]              <= {BW{1'b0}};
       end else begin
         if (rsp_hot[m]) begin
           acks_reg[m*CW+:CW] <= acks_reg[m*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
           if (rcl_rsp_flit[`BZ_RSP_DATA_HOME]) data_exp_reg[m] <= 1'b1;
         end
-        if (dat_hot[m]) data_got_reg[m] <= 1'b1;
+        // the two beats of a line arrive in either order, so the write waits for both
+        if (dat_hot[m] && !data_in[m]) beats_reg[m*BW+:BW] <= beats_reg[m*BW+:BW] + 1'b1;
         if (rdb_take && rdb_idx_reg == m[RW-1:0]) begin
           has_line_reg[m]    <= 1'b1;
           line_reg[m*DW+:DW] <= rdb_line;

@@ -56,6 +56,8 @@ module bz_recall_chk (
   logic [RN-1:0] s_job_sent;
   logic [RN-1:0] s_line_held;
   logic [RN-1:0] s_data;
+  logic [RN-1:0] s_beat0;
+  logic [RN-1:0] s_beat1;
   logic [RN-1:0] s_accepted;
   logic [`BZ_DB_W-1:0] s_line[RN];
   logic [`BZ_SLA_W-1:0] s_sla[RN];
@@ -103,6 +105,8 @@ module bz_recall_chk (
         s_job_sent[vic_idx] <= 1'b0;
         s_line_held[vic_idx] <= 1'b0;
         s_data[vic_idx] <= 1'b0;
+        s_beat0[vic_idx] <= 1'b0;
+        s_beat1[vic_idx] <= 1'b0;
         s_accepted[vic_idx] <= 1'b0;
         s_sla[vic_idx] <= vic_sla;
         s_state[vic_idx] <= vic_state;
@@ -115,7 +119,12 @@ module bz_recall_chk (
         s_line[rdb_idx] <= rdb_line;
       end
       if (rcl_rsp_valid) s_acks[rcl_rsp_idx] <= s_acks[rcl_rsp_idx] + 1;
-      if (dat_evt_valid && dat_evt_last && is_recall(dat_evt_hid)) s_data[dat_idx] <= 1'b1;
+      // last marks beat 1 of a line whatever the arrival order
+      if (dat_evt_valid && is_recall(dat_evt_hid)) begin
+        if (dat_evt_last) s_beat1[dat_idx] <= 1'b1;
+        else s_beat0[dat_idx] <= 1'b1;
+        if (dat_evt_last ? s_beat0[dat_idx] : s_beat1[dat_idx]) s_data[dat_idx] <= 1'b1;
+      end
       if (rwr_valid && rwr_ready) begin
         if (rwr_release) s_line_held[rwr_idx] <= 1'b0;
       end
@@ -183,6 +192,11 @@ module bz_recall_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rcl_rsp_valid |-> rcl_expect[rcl_rsp_idx] && s_job_sent[rcl_rsp_idx] &&
       s_acks[rcl_rsp_idx] < s_owed[rcl_rsp_idx]);
+  a_beat_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_evt_valid && is_recall(
+      dat_evt_hid
+  ) |-> s_busy[dat_idx] && s_job_sent[dat_idx] && s_line_held[dat_idx] &&
+      !(dat_evt_last ? s_beat1[dat_idx] : s_beat0[dat_idx]));
   a_rdb_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdb_valid && !rdb_ready |=> rdb_valid && $stable(

@@ -126,6 +126,8 @@ module bz_rcl_tb;
     bit                   writes;
     bit                   released;
     longint               t_start;
+    longint               rsp_at;
+    longint               beat_at[2];
   } vic_t;
 
   // pending events of the agents, data buffer and memory port
@@ -141,6 +143,12 @@ module bz_rcl_tb;
   localparam int EV_DAT = 1;
   localparam int EV_ACC = 2;
 
+  // order of the answer to a dirty recall
+  localparam int ORD_FREE = 0;
+  localparam int ORD_BEAT1_FIRST = 1;
+  localparam int ORD_DATA_FIRST = 2;
+  localparam int ORD_DATA_AFTER = 3;
+
   vic_t v[RN];
   evt_t evq[$];
   bit line_used[DBN];
@@ -155,6 +163,12 @@ module bz_rcl_tb;
   int rdy_pct;
   int vic_pct;
   int max_lat;
+  int n_beat1_first;
+  int n_data_first;
+  int n_data_after;
+  int order;
+  int dirty_pct;
+  bit unique_only;
   bit stim_on;
 
   function automatic void fail(string msg);
@@ -199,13 +213,16 @@ module bz_rcl_tb;
         v[vic_idx].st = vic_state;
         v[vic_idx].shr = vic_shr;
         v[vic_idx].owed = owed_of(vic_state, vic_shr);
-        v[vic_idx].dirty = (vic_state == `BZ_ST_UNIQUE) && ($urandom_range(0, 1) == 1);
+        v[vic_idx].dirty = (vic_state == `BZ_ST_UNIQUE) && ($urandom_range(0, 99) < dirty_pct);
         v[vic_idx].job = 1'b0;
         v[vic_idx].rsp_sent = 0;
         v[vic_idx].line = -1;
         v[vic_idx].writes = 1'b0;
         v[vic_idx].released = 1'b0;
         v[vic_idx].t_start = cyc;
+        v[vic_idx].rsp_at = -1;
+        v[vic_idx].beat_at[0] = -1;
+        v[vic_idx].beat_at[1] = -1;
         n_vic++;
         if (v[vic_idx].dirty) n_dirty++;
       end
@@ -242,14 +259,36 @@ module bz_rcl_tb;
           if (v[i].dirty) begin
             e.kind = EV_DAT;
             e.t = cyc + $urandom_range(2, 30);
-            e.last = 1'b0;
+            e.last = 1'($urandom_range(0, 1));
             evq.push_back(e);
-            e.t = e.t + $urandom_range(1, 3);
-            e.last = 1'b1;
+            e.t = e.t + $urandom_range(0, 12);
+            e.last = !e.last;
             evq.push_back(e);
           end
         end
       end
+      // the write reads the data buffer, so both beats must be in before it is offered
+      if (rwr_valid) begin
+        automatic int i = int'(rwr_hid[RW-1:0]);
+        if (v[i].beat_at[0] < 0 || v[i].beat_at[1] < 0)
+          fail($sformatf(
+               "write of entry %0d offered with beat 0 %0s and beat 1 %0s",
+               i,
+               v[i].beat_at[0] < 0 ? "missing" : "in",
+               v[i].beat_at[1] < 0 ? "missing" : "in"
+               ));
+        if (v[i].rsp_sent != v[i].owed) fail("write offered before the snoop response");
+      end
+      if (dat_evt_valid) begin
+        automatic int i = int'(dat_evt_hid[RW-1:0]);
+        v[i].beat_at[dat_evt_last] = cyc;
+        if (v[i].beat_at[0] >= 0 && v[i].beat_at[1] >= 0) begin
+          if (v[i].beat_at[1] < v[i].beat_at[0]) n_beat1_first++;
+          if (v[i].rsp_at < 0) n_data_first++;
+          else n_data_after++;
+        end
+      end
+      if (rcl_rsp_valid) v[rcl_rsp_idx].rsp_at = cyc;
       if (rwr_valid && rwr_ready) begin
         automatic int   i = int'(rwr_hid[RW-1:0]);
         automatic evt_t e;
@@ -301,7 +340,7 @@ module bz_rcl_tb;
         automatic bit acc_used = 1'b0;
         for (int k = 0; k < evq.size(); k++) begin
           if (evq[k].t <= cyc) begin
-            if (evq[k].kind == EV_RSP && !rsp_used) begin
+            if (evq[k].kind == EV_RSP && !rsp_used && rsp_free(evq[k].idx)) begin
               automatic logic [`BZ_RSP_W-1:0] f = '0;
               f[`BZ_RSP_OP] = `BZ_RSP_SNP_RESP;
               f[`BZ_RSP_HID] = `BZ_MHID_W'(hid_of(evq[k].idx));
@@ -313,9 +352,9 @@ module bz_rcl_tb;
               rsp_used = 1'b1;
               evq.delete(k);
               k--;
-            end else if (evq[k].kind == EV_DAT && !dat_used && (evq[k].last == 1'b0 || !has_first(
-                    evq[k].idx
-                ))) begin
+            end else if (evq[k].kind == EV_DAT && !dat_used && beat_free(
+                    evq[k].idx, evq[k].last
+                )) begin
               dat_evt_valid <= 1'b1;
               dat_evt_hid   <= hid_of(evq[k].idx);
               dat_evt_last  <= evq[k].last;
@@ -346,7 +385,7 @@ module bz_rcl_tb;
         if (rcl_free[i] && !v[i].busy && !(vic_valid && vic_idx == i)) c.push_back(i);
         if (c.size() > 0) begin
           automatic int i = c[$urandom_range(0, c.size()-1)];
-          automatic int kind = $urandom_range(0, 2);
+          automatic int kind = unique_only ? 0 : $urandom_range(0, 2);
           automatic logic [`BZ_SHR_W-1:0] shr = `BZ_SHR_W'($urandom);
           vic_valid <= 1'b1;
           vic_idx   <= RW'(i);
@@ -365,10 +404,16 @@ module bz_rcl_tb;
     end
   end
 
-  // the second data beat of a line never overtakes the first
-  function automatic bit has_first(int idx);
-    foreach (evq[k]) if (evq[k].kind == EV_DAT && evq[k].idx == idx && !evq[k].last) return 1'b1;
-    return 1'b0;
+  // order gates, a message goes out at the earliest in the cycle after its predecessor
+  function automatic bit rsp_free(int idx);
+    if (order != ORD_DATA_FIRST || !v[idx].dirty) return 1'b1;
+    return v[idx].beat_at[0] >= 0 && v[idx].beat_at[1] >= 0;
+  endfunction
+
+  function automatic bit beat_free(int idx, bit last);
+    if (order == ORD_BEAT1_FIRST) return last || v[idx].beat_at[1] >= 0;
+    if (order == ORD_DATA_AFTER) return v[idx].rsp_sent == v[idx].owed && v[idx].rsp_at >= 0;
+    return 1'b1;
   endfunction
 
   task automatic run(int n, int rdy, int vic);
@@ -392,6 +437,12 @@ module bz_rcl_tb;
     n_rel = 0;
     n_snoops = 0;
     max_lat = 0;
+    n_beat1_first = 0;
+    n_data_first = 0;
+    n_data_after = 0;
+    order = ORD_FREE;
+    dirty_pct = 50;
+    unique_only = 1'b0;
     stim_on = 1'b0;
     rdy_pct = 100;
     vic_pct = 0;
@@ -411,6 +462,30 @@ module bz_rcl_tb;
         for (int l = 1; l < DBN; l++) line_used[l] = 1'b0;
         repeat (400) @(posedge clk);
       end
+      "rcl_beat_swap": begin
+        order = ORD_BEAT1_FIRST;
+        unique_only = 1'b1;
+        dirty_pct = 100;
+        run(5000, 70, 20);
+        if (n_beat1_first != n_dirty)
+          fail($sformatf("%0d of %0d lines had beat 1 first", n_beat1_first, n_dirty));
+      end
+      "rcl_data_first": begin
+        order = ORD_DATA_FIRST;
+        unique_only = 1'b1;
+        dirty_pct = 100;
+        run(5000, 70, 20);
+        if (n_data_first != n_dirty)
+          fail($sformatf("%0d of %0d lines ahead of the response", n_data_first, n_dirty));
+      end
+      "rcl_data_after": begin
+        order = ORD_DATA_AFTER;
+        unique_only = 1'b1;
+        dirty_pct = 100;
+        run(5000, 70, 20);
+        if (n_data_after != n_dirty)
+          fail($sformatf("%0d of %0d lines after the response", n_data_after, n_dirty));
+      end
       default: fail({"unknown test ", test});
     endcase
     for (int i = 0; i < RN; i++)
@@ -422,6 +497,8 @@ module bz_rcl_tb;
     $display(
         "  %s: %0d victims (%0d dirty), %0d snoops, %0d writes, %0d releases, longest recall %0d cycles",
         test, n_vic, n_dirty, n_snoops, n_writes, n_rel, max_lat);
+    $display("  %s: lines with beat 1 first %0d, data before the response %0d, after it %0d", test,
+             n_beat1_first, n_data_first, n_data_after);
     if (errors == 0 && n_vic > 0) $display("PASS %s", test);
     else $display("FAIL %s (%0d errors)", test, errors);
     $finish;

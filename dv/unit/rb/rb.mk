@@ -6,7 +6,7 @@ RB_TESTS := first_access credit_reserved credit_shared chain_one_line trackers_b
 RB_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb
 RB_SBY := $(wildcard formal/rb/*.sby)
-RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall
+RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall rcl_beat_swap rcl_data_first rcl_data_after
 RB_RCL_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
 RB_FV_VFLAGS := --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
