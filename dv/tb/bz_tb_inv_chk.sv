@@ -71,6 +71,9 @@ module bz_tb_inv_chk (
   import bz_tb_sb_pkg::*;
 
   localparam int INIT_CYCLES = 1 << 8;
+
+  // the first inbound credits are seen at edge 258, after the cycle that starts at edge 257
+  localparam int FIRST_CREDIT_EDGE = INIT_CYCLES + 2;
   localparam int AXI_IDS = `BZ_TRK_N + `BZ_RCL_N;
   localparam int WRITES_MAX = 16;
 
@@ -230,11 +233,16 @@ module bz_tb_inv_chk (
       reset_held = 0;
 
       // nothing enters before the filter initialization can have ended
-      if (init_cycles < INIT_CYCLES) begin
+      if (init_cycles < FIRST_CREDIT_EDGE) begin
         if (s_req_credit || s_rsp_credit || s_dat_credit)
-          fail($sformatf("mesh credit given %0d cycles after reset", init_cycles));
+          fail($sformatf("mesh credit given at edge %0d after reset", init_cycles));
         if (s_axi_awready || s_axi_wready || s_axi_arready)
-          fail($sformatf("AXI slave ready %0d cycles after reset", init_cycles));
+          fail($sformatf("AXI slave ready at edge %0d after reset", init_cycles));
+        init_cycles++;
+      end else if (init_cycles == FIRST_CREDIT_EDGE) begin
+        if (!(s_req_credit && s_rsp_credit && s_dat_credit))
+          fail($sformatf("inbound credits %b%b%b at edge %0d after reset, expected all three", s_req_credit,
+                         s_rsp_credit, s_dat_credit, init_cycles));
         init_cycles++;
       end
 

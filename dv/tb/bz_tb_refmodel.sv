@@ -16,6 +16,7 @@ class bz_tb_ref_model;
   localparam int POOL = `BZ_RB_SH_N;
   localparam int POOL_PER_AGENT = `BZ_SH_MAX_PER_AGENT;
   localparam int GRANT_WINDOW = 64;
+  localparam int TAKE_SKEW = 8;
 
   typedef logic [`BZ_LA_W-1:0] la_t;
   typedef logic [AGENTS-1:0] agents_t;
@@ -132,6 +133,7 @@ class bz_tb_ref_model;
   int          shared_unused[AGENTS];
   bit          more_flag[AGENTS];
   int          more_stale[AGENTS];
+  longint      more_cycle[AGENTS];
   int          rsp_link_credits;
 
   // memory traffic
@@ -841,6 +843,9 @@ class bz_tb_ref_model;
         model_error($sformatf("CompData for %s before every SnpResp (owed %h acked %h)", req_name(id),
                               reqs[id].snp_owed, reqs[id].snp_acked));
       if (!reqs[id].rd_seen) model_error($sformatf("CompData for %s without a memory read", req_name(id)));
+      if ((reqs[id].data_got & reqs[id].data_owed) != reqs[id].data_owed)
+        model_error($sformatf("CompData for %s before every announced SnpData line (owed %h got %h)", req_name(id),
+                              reqs[id].data_owed, reqs[id].data_got));
     end
     if (grant != reqs[id].grant)
       model_error($sformatf("CompData for %s with state %0d, expected %0d (filter %s)", req_name(id), grant,
@@ -918,6 +923,7 @@ class bz_tb_ref_model;
     end
     more_flag[agent]  = flit[`BZ_REQ_MORE];
     more_stale[agent] = 0;
+    more_cycle[agent] = cycle;
 
     id = int'(next_seq++);
     reqs[id] = '{default: '0};
@@ -1052,7 +1058,9 @@ class bz_tb_ref_model;
           count = shared_unused[node];
         end
         shared_unused[node] -= count;
-        more_flag[node]  = 0;
+
+        // the home may take a request and a later CreditReturn in one cycle, and then the request's more decides
+        if (!more_flag[node] || cycle - more_cycle[node] > longint'(TAKE_SKEW)) more_flag[node] = 0;
         more_stale[node] = 0;
       end
       default: stray($sformatf("response opcode %0d from agent %0d", op, node));
@@ -1240,6 +1248,7 @@ class bz_tb_ref_model;
       shared_unused[agent] = 0;
       more_flag[agent] = 0;
       more_stale[agent] = 0;
+      more_cycle[agent] = 0;
     end
     rsp_link_credits = 0;
     cycle = 0;
