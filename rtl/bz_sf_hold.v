@@ -57,16 +57,17 @@ module bz_sf_hold (
       assign alloc_here = alloc_valid && alloc_is_trk && (alloc_trk == t);
       assign rel_here   = rel_valid && rel_is_trk && (rel_trk == t);
 
-      // a hold made in the cycle of a release wins
+      // a release wins over a hold made in its cycle, because a tracker may finish while its
+      // last lookup is in F3 and that lookup must not hold the way again
       always @(posedge clk) begin
         if (!rst_n) begin
+          held_valid_reg[t] <= 1'b0;
+        end else if (rel_here) begin
           held_valid_reg[t] <= 1'b0;
         end else if (alloc_here) begin
           held_valid_reg[t] <= 1'b1;
         end else if (hit_here) begin
           held_valid_reg[t] <= hit_keep;
-        end else if (rel_here) begin
-          held_valid_reg[t] <= 1'b0;
         end
       end
 

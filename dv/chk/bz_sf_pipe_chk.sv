@@ -164,12 +164,29 @@ module bz_sf_pipe_chk (
     end
   end
 
-  // a tracker releases only when it has no lookup in F1 to F3
+  // a tracker releases only after its lookup has passed F2, and then holds no way
   a_rel_quiet :
   assert property (rel_valid && !rel_hid[`BZ_TRK_BITS] |->
-      !(f1_valid && f1_hid == rel_hid) && !(f2_valid && f2_hid == rel_hid)
-      && !(f3_valid_reg && !f3_scrub_reg && f3_hid_reg == rel_hid))
+      !(f1_valid && f1_hid == rel_hid) && !(f2_valid && f2_hid == rel_hid))
   else chk_fail("a_rel_quiet");
+
+  logic                    rel_last;
+  logic [`BZ_TRK_BITS-1:0] rel_last_trk;
+  always_ff @(posedge clk) begin
+    rel_last     <= rst_n && rel_valid && !rel_hid[`BZ_TRK_BITS];
+    rel_last_trk <= rel_hid[`BZ_TRK_BITS-1:0];
+  end
+  a_rel_clears :
+  assert property (rel_last |-> !held_valid[rel_last_trk])
+  else chk_fail("a_rel_clears");
+
+  // releases while the own lookup is in F3, counted for the testbenches
+  int unsigned rel_f3_count = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n && rel_valid && !rel_hid[`BZ_TRK_BITS] && f3_valid_reg && !f3_scrub_reg
+        && f3_hid_reg == rel_hid)
+      rel_f3_count <= rel_f3_count + 1;
+  end
 
   // scrub reads take idle slots only, spaced by the interval, and change nothing but errors
   int unsigned scrub_since;

@@ -655,6 +655,9 @@ module bz_sf_tb;
     int gap;
   } job_t;
 
+  // hold value of a job whose tracker releases while the lookup is in F3
+  localparam int REL_F3 = -2;
+
   job_t q[$];
   bit drv_busy = 0;
   job_t drv_job;
@@ -1023,7 +1026,6 @@ module bz_sf_tb;
     if (inj_done) inj_pulses++;
     // a scrub read that found the pending error fixes it like a lookup at F3
     if (ecc_valid && e_pending && ecc_set == e_set[SET_BITS-1:0]) scrub_fix();
-    if (rel_valid) m_hold_v[rel_hid] = 0;
     if (r2.valid && r2.ok && r2.hit) begin
       if (r2.keep) begin
         m_hold_v[r2.hid] = 1;
@@ -1031,6 +1033,8 @@ module bz_sf_tb;
         m_hold_way[r2.hid] = r2.hit_way;
       end else m_hold_v[r2.hid] = 0;
     end
+    // a release outlasts the holds of its cycle
+    if (rel_valid) m_hold_v[rel_hid] = 0;
     f4_step();
     // recall entries finish
     for (int r = 0; r < RCL_N; r++) begin
@@ -1069,7 +1073,8 @@ module bz_sf_tb;
     job_t j = t_job[a.hid];
     if (a.ok) begin
       completed++;
-      if (a.keep && j.hold >= 0) t_rel_at[a.hid] = cyc + 3 + j.hold;
+      if (a.keep && j.hold == REL_F3) t_rel_at[a.hid] = cyc + 2;
+      else if (a.keep && j.hold >= 0) t_rel_at[a.hid] = cyc + 3 + j.hold;
       if (!a.keep) t_active[a.hid] = 0;
     end else if (auto_retry) begin
       j.waiter = (a.status != `BZ_SFST_RETRY);
@@ -1650,6 +1655,37 @@ module bz_sf_tb;
     finish("miss_with_younger_f0_hit");
   endtask
 
+  // a tracker that finishes while its lookup is in F3 holds nothing afterwards
+  task automatic test_rel_f3();
+    logic [SLA_W-1:0] l = make_sla(900, 5);
+    int unsigned f3_base = dut.u_bz_sf_pipe_chk.rel_f3_count;
+    start("release_in_f3");
+    // removal after a forward, the entry keeps the requester
+    lookup(0, l, `BZ_OP_RD_UNIQUE, 3, 0, 8);
+    drain();
+    lookup(1, l, `BZ_OP_RD_SHARED, 4, -1, 8);
+    drain();
+    expect_eq("forward", t_act[1], `BZ_ACT_FWD);
+    lookup(1, l, 0, 3, REL_F3, 8, `BZ_SFOP_REMOVE);
+    drain();
+    expect_eq("removal", t_status[1], `BZ_SFST_OK);
+    expect_eq("entry kept", m_state[900][0] != ST_INV, 1);
+    expect_eq("hold after the removal", dut.u_hold.held_valid[1], 0);
+    // an allocation finished in F3 leaves its way free for a victim
+    lookup(2, make_sla(901, 5), `BZ_OP_RD_SHARED, 7, REL_F3, 8);
+    drain();
+    expect_eq("allocation", t_alloc[2], 1);
+    expect_eq("hold after the allocation", dut.u_hold.held_valid[2], 0);
+    for (int w = 0; w < WAYS; w++) lookup(4 + w, make_sla(901, 20 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+    drain();
+    for (int w = 0; w < WAYS; w++)
+      expect_eq($sformatf("status of fill %0d", w), t_status[4+w], `BZ_SFST_OK);
+    expect_eq("victims", t_vic[4+WAYS-1], 1);
+    expect_eq("releases in F3", int'(dut.u_bz_sf_pipe_chk.rel_f3_count - f3_base), 2);
+    release_all();
+    finish("release_in_f3");
+  endtask
+
   // random lookups against the model
   string only = "";
   int run_seed = 1;
@@ -1725,7 +1761,7 @@ module bz_sf_tb;
               rop = 0;
               op = `BZ_SFOP_REMOVE;
             end else rop = 12 + $urandom % 4;
-            lookup(hid, l, rop, $urandom % 64, $urandom % hold_max,
+            lookup(hid, l, rop, $urandom % 64, ($urandom % 8 == 0) ? REL_F3 : $urandom % hold_max,
                    1 + ($urandom % 3 == 0 ? $urandom % 5 : 0),
                    op, kind);
           end
@@ -1774,6 +1810,7 @@ module bz_sf_tb;
     test_scrub_pass();
     test_drain();
     test_f0_hit();
+    test_rel_f3();
   endtask
 
   initial begin
