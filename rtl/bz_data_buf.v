@@ -29,6 +29,8 @@ module bz_data_buf #(
     output wire                   dat_evt_last,
     output wire [          127:0] dat_evt_data0,
     output wire                   dat_err,
+    output wire [`BZ_AGENT_W-1:0] dat_err_node,
+    output wire [ `BZ_MHID_W-1:0] dat_err_hid,
 
     input  wire                 tro_valid,
     output wire                 tro_ready,
@@ -380,6 +382,8 @@ module bz_data_buf #(
   reg                    evt_last_reg;
   reg  [          127:0] evt_data0_reg;
   reg                    err_pulse_reg;
+  reg  [`BZ_AGENT_W-1:0] err_node_reg;
+  reg  [ `BZ_MHID_W-1:0] err_hid_reg;
   wire                   dat_taken = grant[REQ_DAT] || dat_event_only;
 
   always @(posedge clk) begin
@@ -392,6 +396,8 @@ module bz_data_buf #(
     end
   end
 
+  // Beats of a line arrive in either order, so dat_evt_last is the flit's
+  // last field only. Consumers count beats to see a message complete.
   always @(posedge clk) begin
     if (dat_taken) begin
       evt_hid_reg   <= owner_reg[dat_line];
@@ -399,6 +405,10 @@ module bz_data_buf #(
       evt_node_reg  <= dat_flit[`BZ_DAT_NODE];
       evt_last_reg  <= dat_flit[`BZ_DAT_LAST];
       evt_data0_reg <= dat_data[127:0];
+    end
+    if (dat_drop) begin
+      err_node_reg <= dat_flit[`BZ_DAT_NODE];
+      err_hid_reg  <= dat_mhid;
     end
   end
 
@@ -409,6 +419,8 @@ module bz_data_buf #(
   assign dat_evt_last  = evt_last_reg;
   assign dat_evt_data0 = evt_data0_reg;
   assign dat_err       = err_pulse_reg;
+  assign dat_err_node  = err_node_reg;
+  assign dat_err_hid   = err_hid_reg;
 
   // line state updates
   reg [  LINES-1:0] take_vec;

@@ -47,6 +47,7 @@ module bz_mem_port (
     output wire                   rd_done_valid,
     output wire [  `BZ_HID_W-1:0] rd_done_hid,
     output wire                   rd_done_err,
+    output wire [   `BZ_LA_W-1:0] rd_done_la,
 
     input  wire                 twr_valid,
     output wire                 twr_ready,
@@ -65,6 +66,7 @@ module bz_mem_port (
     output wire                 wr_done_valid,
     output wire [`BZ_HID_W-1:0] wr_done_hid,
     output wire                 wr_done_err,
+    output wire [ `BZ_LA_W-1:0] wr_done_la,
 
     output wire                 str_valid,
     input  wire                 str_ready,
@@ -92,6 +94,7 @@ module bz_mem_port (
   localparam SKID_DEPTH = 2;
   localparam SK_W = 2 + CTX_W + `BZ_HID_W + `BZ_DATA_W;
   localparam NIBBLES = `BZ_SLA_W / 4;
+  localparam PW_N = 16;
   localparam [`BZ_DATOP_W-1:0] OP_COMP_DATA = `BZ_DAT_COMP_DATA;
 
   function [`BZ_LA_W-1:0] line_address;
@@ -135,30 +138,70 @@ module bz_mem_port (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [`BZ_HID_W-1:0] rq_hid = rq_data[RQ_W-1-:`BZ_HID_W];
-  wire [ `BZ_LA_W-1:0] rq_la = rq_data[CTX_W+:`BZ_LA_W];
-  wire [    CTX_W-1:0] rq_ctx = rq_data[CTX_W-1:0];
+  wire [`BZ_LA_W-1:0] rq_la = rq_data[CTX_W+:`BZ_LA_W];
+  wire [CTX_W-1:0] rq_ctx = rq_data[CTX_W-1:0];
 
-  // same-line check against pending writes, then the address register
-  wire                 rq_blocked;
-  reg                  ar_valid_reg;
-  reg  [`BZ_HID_W-1:0] ar_id_reg;
-  reg  [ `BZ_LA_W-1:0] ar_la_reg;
-  wire                 ar_free = !ar_valid_reg || m_axi_arready;
+  // A read that meets a same-line pending write is parked until the writes
+  // it saw have finished. Reads to other lines pass it, a read to the parked
+  // line waits behind it to keep same-line order.
+  wire [PW_N-1:0] chk_match;
+  wire [PW_N-1:0] pw_clear;
+  reg park_valid_reg;
+  reg [`BZ_HID_W-1:0] park_hid_reg;
+  reg [`BZ_LA_W-1:0] park_la_reg;
+  reg [CTX_W-1:0] park_ctx_reg;
+  reg [PW_N-1:0] park_wait_reg;
+  reg ar_valid_reg;
+  reg [`BZ_HID_W-1:0] ar_id_reg;
+  reg [`BZ_LA_W-1:0] ar_la_reg;
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire park_go = park_valid_reg && (park_wait_reg == {PW_N{1'b0}}) && ar_free;
+  wire head_same = park_valid_reg && (park_la_reg == rq_la);
+  wire head_blocked = |chk_match;
+  wire head_go = rq_valid && !head_blocked && !head_same && ar_free && !park_go;
+  wire head_park = rq_valid && head_blocked && !head_same && (!park_valid_reg || park_go);
+  wire issue = park_go || head_go;
+  wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg : rq_hid;
+  wire [`BZ_LA_W-1:0] issue_la = park_go ? park_la_reg : rq_la;
+  wire [CTX_W-1:0] issue_ctx = park_go ? park_ctx_reg : rq_ctx;
 
-  assign rq_ready = rq_valid && !rq_blocked && ar_free;
+  assign rq_ready = head_go || head_park;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid_reg <= 1'b0;
+      park_wait_reg  <= {PW_N{1'b0}};
+    end else begin
+      if (head_park) begin
+        park_valid_reg <= 1'b1;
+        park_wait_reg  <= chk_match & ~pw_clear;
+      end else begin
+        park_valid_reg <= park_valid_reg && !park_go;
+        park_wait_reg  <= park_wait_reg & ~pw_clear;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_park) begin
+      park_hid_reg <= rq_hid;
+      park_la_reg  <= rq_la;
+      park_ctx_reg <= rq_ctx;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_valid_reg <= 1'b0;
     end else if (ar_free) begin
-      ar_valid_reg <= rq_ready;
+      ar_valid_reg <= issue;
     end
   end
 
   always @(posedge clk) begin
-    if (rq_ready) begin
-      ar_id_reg <= rq_hid;
-      ar_la_reg <= rq_la;
+    if (issue) begin
+      ar_id_reg <= issue_hid;
+      ar_la_reg <= issue_la;
     end
   end
 
@@ -174,10 +217,29 @@ module bz_mem_port (
   reg [CTX_N-1:0] rerr_reg;
 
   always @(posedge clk) begin
-    if (rq_ready) begin
-      ctx_mem[rq_hid] <= rq_ctx;
+    if (issue) begin
+      ctx_mem[issue_hid] <= issue_ctx;
     end
   end
+
+  // line per home id for the error log, kept in a small RAM
+  wire                 done_next;
+  wire [`BZ_HID_W-1:0] done_hid_next;
+  wire [`BZ_SLA_W-1:0] done_sla;
+
+  bz_ram_1r1w #(
+      .WIDTH (`BZ_SLA_W),
+      .DEPTH (CTX_N),
+      .ADDR_W(`BZ_HID_W)
+  ) u_la (
+      .clk    (clk),
+      .wr_en  (issue),
+      .wr_addr(issue_hid),
+      .wr_data(issue_la[`BZ_LA_W-1-:`BZ_SLA_W]),
+      .rd_en  (done_next),
+      .rd_addr(done_hid_next),
+      .rd_data(done_sla)
+  );
 
   // r beats: straight through when the skid buffer is empty, else queued
   wire             r_fire = m_axi_rvalid && m_axi_rready;
@@ -198,8 +260,8 @@ module bz_mem_port (
     if (!rst_n) begin
       rerr_reg <= {CTX_N{1'b0}};
     end else begin
-      if (rq_ready) begin
-        rerr_reg[rq_hid] <= 1'b0;
+      if (issue) begin
+        rerr_reg[issue_hid] <= 1'b0;
       end
       if (r_fire && r_resp_err) begin
         rerr_reg[m_axi_rid] <= 1'b1;
@@ -250,44 +312,93 @@ module bz_mem_port (
   wire [ `BZ_DATA_W-1:0] out_data = out_entry[`BZ_DATA_W-1:0];
   wire [ `BZ_MHID_W-1:0] out_mhid = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, out_hid};
 
-  assign out_ready = out_to_buf ? bw_ready : str_ready;
+  // Fills pass a register stage, which takes the context lookup and the
+  // buffer port arbitration apart. Streamed beats still go straight through.
+  reg                    fill_valid_reg;
+  reg  [   `BZ_DB_W-1:0] fill_line_reg;
+  reg                    fill_beat_reg;
+  reg  [ `BZ_DATA_W-1:0] fill_data_reg;
+  reg                    fill_err_reg;
+  reg  [  `BZ_HID_W-1:0] fill_hid_reg;
+  reg                    pend_reg;
+  reg  [  `BZ_HID_W-1:0] pend_hid_reg;
+  reg                    pend_err_reg;
+  wire                   fill_in_ready = !fill_valid_reg || (bw_valid && bw_ready);
+  wire                   fill_done = bw_valid && bw_ready && fill_beat_reg;
+  wire                   out_fire = out_valid && out_ready;
+
+  assign out_ready = out_to_buf ? fill_in_ready : str_ready;
   assign str_valid = out_valid && !out_to_buf;
-  assign bw_valid = out_valid && out_to_buf;
-  assign bw_line = out_line;
-  assign bw_beat = out_last;
-  assign bw_data = out_data;
-  assign bw_err = out_err;
   assign str_flit = {
     out_data, out_err, out_grant, out_last, out_last, out_txn, out_mhid, out_tgt, OP_COMP_DATA
   };
 
-  // read done after the last beat left
-  reg                  done_valid_reg;
-  reg  [`BZ_HID_W-1:0] done_hid_reg;
-  reg                  done_err_reg;
-  wire                 out_fire = out_valid && out_ready;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_valid_reg <= 1'b0;
-    end else begin
-      done_valid_reg <= out_fire && out_last;
+      fill_valid_reg <= 1'b0;
+    end else if (fill_in_ready) begin
+      fill_valid_reg <= out_valid && out_to_buf;
     end
   end
 
   always @(posedge clk) begin
-    if (out_fire && out_last) begin
-      done_hid_reg <= out_hid;
-      done_err_reg <= out_err;
+    if (fill_in_ready && out_valid && out_to_buf) begin
+      fill_line_reg <= out_line;
+      fill_beat_reg <= out_last;
+      fill_data_reg <= out_data;
+      fill_err_reg  <= out_err;
+      fill_hid_reg  <= out_hid;
+    end
+  end
+
+  // a last fill beat waits while an earlier fill done is still pending
+  assign bw_valid = fill_valid_reg && !(pend_reg && fill_beat_reg);
+  assign bw_line  = fill_line_reg;
+  assign bw_beat  = fill_beat_reg;
+  assign bw_data  = fill_data_reg;
+  assign bw_err   = fill_err_reg;
+
+  // Read done once the last beat was written or sent. A fill done that meets
+  // a streamed done is held until a cycle without one.
+  wire                 stream_done = out_fire && !out_to_buf && out_last;
+  wire                 fill_report = !stream_done && (pend_reg || fill_done);
+  reg                  done_valid_reg;
+  reg  [`BZ_HID_W-1:0] done_hid_reg;
+  reg                  done_err_reg;
+
+  assign done_next     = stream_done || fill_report;
+  assign done_hid_next = stream_done ? out_hid : (pend_reg ? pend_hid_reg : fill_hid_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+      pend_reg       <= 1'b0;
+    end else begin
+      done_valid_reg <= done_next;
+      pend_reg       <= (pend_reg || fill_done) && stream_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_done) begin
+      pend_hid_reg <= fill_hid_reg;
+      pend_err_reg <= fill_err_reg;
+    end
+    if (done_next) begin
+      done_hid_reg <= done_hid_next;
+      done_err_reg <= stream_done ? out_err : (pend_reg ? pend_err_reg : fill_err_reg);
     end
   end
 
   assign rd_done_valid = done_valid_reg;
   assign rd_done_hid   = done_hid_reg;
   assign rd_done_err   = done_err_reg;
+  assign rd_done_la    = line_address(done_sla, slice_id);
 
   // writes
-  bz_mp_write u_write (
+  bz_mp_write #(
+      .PW_N(PW_N)
+  ) u_write (
       .clk          (clk),
       .rst_n        (rst_n),
       .slice_id     (slice_id),
@@ -308,8 +419,10 @@ module bz_mem_port (
       .wr_done_valid(wr_done_valid),
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
+      .wr_done_la   (wr_done_la),
       .chk_sla      (rq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W]),
-      .chk_hit      (rq_blocked),
+      .chk_match    (chk_match),
+      .pw_clear     (pw_clear),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

@@ -1,6 +1,8 @@
 `include "bz_defs.vh"
 
-module bz_mp_write (
+module bz_mp_write #(
+    parameter PW_N = 16
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire [`BZ_SLICE_W-1:0] slice_id,
@@ -23,9 +25,11 @@ module bz_mp_write (
     output wire                 wr_done_valid,
     output wire [`BZ_HID_W-1:0] wr_done_hid,
     output wire                 wr_done_err,
+    output wire [ `BZ_LA_W-1:0] wr_done_la,
 
     input  wire [`BZ_SLA_W-1:0] chk_sla,
-    output wire                 chk_hit,
+    output wire [     PW_N-1:0] chk_match,
+    output wire [     PW_N-1:0] pw_clear,
 
     output wire [ `BZ_HID_W-1:0] m_axi_awid,
     output wire [  `BZ_PA_W-1:0] m_axi_awaddr,
@@ -54,8 +58,7 @@ module bz_mp_write (
     input  wire [`BZ_STRB_W-1:0] br_strb
 );
 
-  localparam PW_N = 16;
-  localparam PW_IDX_W = 4;
+  localparam PW_IDX_W = $clog2(PW_N);
   localparam WQ_W = `BZ_HID_W + `BZ_LA_W + `BZ_DB_W + 1;
   localparam WJ_W = `BZ_DB_W + 1;
   localparam WJ_DEPTH = 4;
@@ -160,7 +163,7 @@ module bz_mp_write (
     end
   end
 
-  assign chk_hit = |pw_chk_match;
+  assign chk_match = pw_chk_match;
 
   // responses are taken every cycle once reset is released
   reg live_reg;
@@ -179,12 +182,13 @@ module bz_mp_write (
   wire                 issue = wq_valid && pw_free_any && !(|pw_wq_match) && aw_free && wj_in_ready;
 
   assign wq_ready = issue;
+  assign pw_clear = b_fire ? pw_b_match : {PW_N{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pw_valid_reg <= {PW_N{1'b0}};
     end else begin
-      pw_valid_reg <= (pw_valid_reg & ~(b_fire ? pw_b_match : {PW_N{1'b0}})) |
+      pw_valid_reg <= (pw_valid_reg & ~pw_clear) |
                       (issue ? ({{(PW_N - 1) {1'b0}}, 1'b1} << pw_free_idx) : {PW_N{1'b0}});
     end
   end
@@ -219,11 +223,22 @@ module bz_mp_write (
   assign m_axi_awburst = `BZ_AXI_BURST_INCR;
 
   // accept and done pulses
-  reg                 acc_valid_reg;
-  reg [`BZ_HID_W-1:0] acc_hid_reg;
-  reg                 done_valid_reg;
-  reg [`BZ_HID_W-1:0] done_hid_reg;
-  reg                 done_err_reg;
+  reg                     acc_valid_reg;
+  reg     [`BZ_HID_W-1:0] acc_hid_reg;
+  reg                     done_valid_reg;
+  reg     [`BZ_HID_W-1:0] done_hid_reg;
+  reg                     done_err_reg;
+  reg     [`BZ_SLA_W-1:0] done_sla_reg;
+  reg     [`BZ_SLA_W-1:0] b_sla;
+  integer                 g;
+
+  // line of the finished write, from its table entry
+  always @* begin
+    b_sla = {`BZ_SLA_W{1'b0}};
+    for (g = 0; g < PW_N; g = g + 1) begin
+      b_sla = b_sla | (pw_b_match[g] ? pw_sla_reg[g] : {`BZ_SLA_W{1'b0}});
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -242,6 +257,7 @@ module bz_mp_write (
     if (b_fire) begin
       done_hid_reg <= m_axi_bid;
       done_err_reg <= (m_axi_bresp != `BZ_AXI_RESP_OKAY);
+      done_sla_reg <= b_sla;
     end
   end
 
@@ -250,6 +266,7 @@ module bz_mp_write (
   assign wr_done_valid = done_valid_reg;
   assign wr_done_hid   = done_hid_reg;
   assign wr_done_err   = done_err_reg;
+  assign wr_done_la    = line_address(done_sla_reg, slice_id);
   assign m_axi_bready  = live_reg;
 
   // data jobs, two buffer reads per line

@@ -4,46 +4,54 @@ module bz_data_buf_chk #(
     parameter LINES = `BZ_DB_N,
     parameter POOL  = `BZ_DB_N
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  tdb_valid,
-    input logic                  tdb_ready,
-    input logic [  `BZ_DB_W-1:0] tdb_line,
-    input logic                  rdb_valid,
-    input logic                  rdb_ready,
-    input logic [  `BZ_DB_W-1:0] rdb_line,
-    input logic                  dat_valid,
-    input logic                  dat_ready,
-    input logic [ `BZ_DAT_W-1:0] dat_flit,
-    input logic                  tro_valid,
-    input logic                  tro_ready,
-    input logic [  `BZ_DB_W-1:0] tro_line,
-    input logic [ `BZ_DAT_W-1:0] tro_hdr,
-    input logic                  rel_valid,
-    input logic [  `BZ_DB_W-1:0] rel_line,
-    input logic                  rrel_valid,
-    input logic [  `BZ_DB_W-1:0] rrel_line,
-    input logic                  m_dat_valid,
-    input logic                  m_dat_ready,
-    input logic [ `BZ_DAT_W-1:0] m_dat_flit,
-    input logic                  bw_valid,
-    input logic                  bw_ready,
-    input logic [  `BZ_DB_W-1:0] bw_line,
-    input logic                  bw_beat,
-    input logic [`BZ_DATA_W-1:0] bw_data,
-    input logic                  br_valid,
-    input logic                  br_ready,
-    input logic [  `BZ_DB_W-1:0] br_line,
-    input logic                  br_beat,
-    input logic                  br_release,
-    input logic                  br_rvalid,
-    input logic [    `BZ_DB_W:0] free_lines,
-    input logic [     LINES-1:0] free_reg,
-    input logic [     LINES-1:0] dat_match,
-    input logic                  out_in_ready,
-    input logic                  out_push,
-    input logic                  merge_reg,
-    input logic [           3:0] grant
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          tdb_valid,
+    input logic                          tdb_ready,
+    input logic [          `BZ_DB_W-1:0] tdb_line,
+    input logic                          rdb_valid,
+    input logic                          rdb_ready,
+    input logic [          `BZ_DB_W-1:0] rdb_line,
+    input logic                          dat_valid,
+    input logic                          dat_ready,
+    input logic [         `BZ_DAT_W-1:0] dat_flit,
+    input logic                          tro_valid,
+    input logic                          tro_ready,
+    input logic [          `BZ_DB_W-1:0] tro_line,
+    input logic [         `BZ_DAT_W-1:0] tro_hdr,
+    input logic                          rel_valid,
+    input logic [          `BZ_DB_W-1:0] rel_line,
+    input logic                          rrel_valid,
+    input logic [          `BZ_DB_W-1:0] rrel_line,
+    input logic                          m_dat_valid,
+    input logic                          m_dat_ready,
+    input logic [         `BZ_DAT_W-1:0] m_dat_flit,
+    input logic                          bw_valid,
+    input logic                          bw_ready,
+    input logic [          `BZ_DB_W-1:0] bw_line,
+    input logic                          bw_beat,
+    input logic [        `BZ_DATA_W-1:0] bw_data,
+    input logic                          br_valid,
+    input logic                          br_ready,
+    input logic [          `BZ_DB_W-1:0] br_line,
+    input logic                          br_beat,
+    input logic                          br_release,
+    input logic                          br_rvalid,
+    input logic [            `BZ_DB_W:0] free_lines,
+    input logic [             LINES-1:0] free_reg,
+    input logic [             LINES-1:0] dat_match,
+    input logic                          out_in_ready,
+    input logic                          out_push,
+    input logic                          merge_reg,
+    input logic [                   3:0] grant,
+    input logic [            `BZ_DB_W:0] ram_addr,
+    input logic                          ram_we,
+    input logic                          dat_evt_valid,
+    input logic                          dat_evt_last,
+    input logic [2*LINES*`BZ_STRB_W-1:0] mask_reg,
+    input logic                          dat_err,
+    input logic [       `BZ_AGENT_W-1:0] dat_err_node,
+    input logic [        `BZ_MHID_W-1:0] dat_err_hid
 );
 
   localparam int ACCEPT_BOUND = 8;
@@ -160,50 +168,90 @@ module bz_data_buf_chk #(
   a_out_space :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
 
+  // inbound beats land at their own beat index, whatever the arrival order
+  logic [`BZ_DB_W-1:0] dat_line_seen;
+  always_comb begin
+    dat_line_seen = '0;
+    for (int i = 0; i < LINES; i++) begin
+      if (dat_match[i]) dat_line_seen = i[`BZ_DB_W-1:0];
+    end
+  end
+
+  a_dat_beat_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant[0] && !merge_reg |-> ram_we && ram_addr == {dat_line_seen, dat_flit[`BZ_DAT_BEAT]});
+  a_dat_evt_last_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_valid && dat_ready && (|dat_match) |=> dat_evt_valid &&
+          dat_evt_last == $past(
+      dat_flit[`BZ_DAT_LAST]
+  ));
+  c_dat_beat1_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant[0] && dat_flit[`BZ_DAT_BEAT] &&
+          mask_reg[{dat_line_seen, 1'b0}*`BZ_STRB_W+:`BZ_STRB_W] == '0);
+
+  // a dropped flit reports its own node and hid
+  a_dat_err_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_valid && !(|dat_match) |=> dat_err && dat_err_node == $past(
+      dat_flit[`BZ_DAT_NODE]
+  ) && dat_err_hid == $past(
+      dat_flit[`BZ_DAT_HID]
+  ));
+
 endmodule
 
 bind bz_data_buf bz_data_buf_chk #(
     .LINES(LINES),
     .POOL (POOL)
 ) u_data_buf_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .tdb_valid   (tdb_valid),
-    .tdb_ready   (tdb_ready),
-    .tdb_line    (tdb_line),
-    .rdb_valid   (rdb_valid),
-    .rdb_ready   (rdb_ready),
-    .rdb_line    (rdb_line),
-    .dat_valid   (dat_valid),
-    .dat_ready   (dat_ready),
-    .dat_flit    (dat_flit),
-    .tro_valid   (tro_valid),
-    .tro_ready   (tro_ready),
-    .tro_line    (tro_line),
-    .tro_hdr     (tro_hdr),
-    .rel_valid   (rel_valid),
-    .rel_line    (rel_line),
-    .rrel_valid  (rrel_valid),
-    .rrel_line   (rrel_line),
-    .m_dat_valid (m_dat_valid),
-    .m_dat_ready (m_dat_ready),
-    .m_dat_flit  (m_dat_flit),
-    .bw_valid    (bw_valid),
-    .bw_ready    (bw_ready),
-    .bw_line     (bw_line),
-    .bw_beat     (bw_beat),
-    .bw_data     (bw_data),
-    .br_valid    (br_valid),
-    .br_ready    (br_ready),
-    .br_line     (br_line),
-    .br_beat     (br_beat),
-    .br_release  (br_release),
-    .br_rvalid   (br_rvalid),
-    .free_lines  (free_lines),
-    .free_reg    (free_reg),
-    .dat_match   (dat_match),
-    .out_in_ready(out_in_ready),
-    .out_push    (rd_dest_reg == 2'd2),
-    .merge_reg   (merge_reg),
-    .grant       (grant)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tdb_valid    (tdb_valid),
+    .tdb_ready    (tdb_ready),
+    .tdb_line     (tdb_line),
+    .rdb_valid    (rdb_valid),
+    .rdb_ready    (rdb_ready),
+    .rdb_line     (rdb_line),
+    .dat_valid    (dat_valid),
+    .dat_ready    (dat_ready),
+    .dat_flit     (dat_flit),
+    .tro_valid    (tro_valid),
+    .tro_ready    (tro_ready),
+    .tro_line     (tro_line),
+    .tro_hdr      (tro_hdr),
+    .rel_valid    (rel_valid),
+    .rel_line     (rel_line),
+    .rrel_valid   (rrel_valid),
+    .rrel_line    (rrel_line),
+    .m_dat_valid  (m_dat_valid),
+    .m_dat_ready  (m_dat_ready),
+    .m_dat_flit   (m_dat_flit),
+    .bw_valid     (bw_valid),
+    .bw_ready     (bw_ready),
+    .bw_line      (bw_line),
+    .bw_beat      (bw_beat),
+    .bw_data      (bw_data),
+    .br_valid     (br_valid),
+    .br_ready     (br_ready),
+    .br_line      (br_line),
+    .br_beat      (br_beat),
+    .br_release   (br_release),
+    .br_rvalid    (br_rvalid),
+    .free_lines   (free_lines),
+    .free_reg     (free_reg),
+    .dat_match    (dat_match),
+    .out_in_ready (out_in_ready),
+    .out_push     (rd_dest_reg == 2'd2),
+    .merge_reg    (merge_reg),
+    .grant        (grant),
+    .ram_addr     (ram_addr),
+    .ram_we       (ram_we),
+    .dat_evt_valid(dat_evt_valid),
+    .dat_evt_last (dat_evt_last),
+    .mask_reg     (mask_reg),
+    .dat_err      (dat_err),
+    .dat_err_node (dat_err_node),
+    .dat_err_hid  (dat_err_hid)
 );

@@ -61,6 +61,13 @@ module bz_mem_port_chk (
     input logic [          15:0] pw_b_match,
     input logic [          15:0] pw_chk_match,
     input logic                  rq_ready,
+    input logic                  head_go,
+    input logic                  head_park,
+    input logic                  park_go,
+    input logic                  park_valid,
+    input logic [  `BZ_LA_W-1:0] park_la,
+    input logic [  `BZ_LA_W-1:0] rq_la,
+    input logic [          15:0] park_wait,
     input logic                  wq_issue,
     input logic [          15:0] pw_wq_match
 );
@@ -202,7 +209,15 @@ module bz_mem_port_chk (
   a_issue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) wq_issue |-> pw_valid != '1);
   a_read_no_pending_line :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_ready |-> pw_chk_match == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) head_go |-> pw_chk_match == '0);
+  a_read_parked_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_go || head_park |-> !(park_valid && park_la == rq_la));
+  a_parked_read_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (park_wait & ~pw_valid) == '0 && (!park_go || park_wait == '0));
+  c_read_passes_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) head_go && park_valid);
 
 endmodule
 
@@ -267,6 +282,13 @@ bind bz_mem_port bz_mem_port_chk u_mem_port_chk (
     .pw_b_match   (u_write.pw_b_match),
     .pw_chk_match (u_write.pw_chk_match),
     .rq_ready     (rq_ready),
+    .head_go      (head_go),
+    .head_park    (head_park),
+    .park_go      (park_go),
+    .park_valid   (park_valid_reg),
+    .park_la      (park_la_reg),
+    .rq_la        (rq_la),
+    .park_wait    (park_wait_reg),
     .wq_issue     (u_write.issue),
     .pw_wq_match  (u_write.pw_wq_match)
 );

@@ -62,6 +62,7 @@ module bz_mp_tb;
   logic rd_done_valid;
   logic [`BZ_HID_W-1:0] rd_done_hid;
   logic rd_done_err;
+  logic [`BZ_LA_W-1:0] rd_done_la;
 
   logic twr_valid = 1'b0;
   logic twr_ready;
@@ -78,6 +79,7 @@ module bz_mp_tb;
   logic wr_acc_valid;
   logic [`BZ_HID_W-1:0] wr_acc_hid;
   logic wr_done_valid;
+  logic [`BZ_LA_W-1:0] wr_done_la;
   logic [`BZ_HID_W-1:0] wr_done_hid;
   logic wr_done_err;
 
@@ -145,6 +147,7 @@ module bz_mp_tb;
       .rd_done_valid(rd_done_valid),
       .rd_done_hid  (rd_done_hid),
       .rd_done_err  (rd_done_err),
+      .rd_done_la   (rd_done_la),
       .twr_valid    (twr_valid),
       .twr_ready    (twr_ready),
       .twr_hid      (twr_hid),
@@ -162,6 +165,7 @@ module bz_mp_tb;
       .wr_done_valid(wr_done_valid),
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
+      .wr_done_la   (wr_done_la),
       .str_valid    (str_valid),
       .str_ready    (str_ready),
       .str_flit     (str_flit),
@@ -181,7 +185,6 @@ module bz_mp_tb;
       .br_strb      (br_strb)
   );
 
-  // ------------------------------------------------------------------
   // error bookkeeping
   int errors = 0;
   bit debug = 1'b0;
@@ -192,7 +195,6 @@ module bz_mp_tb;
     if (errors < 20) $display("[%0d] ERROR: %s", cycle, msg);
   endfunction
 
-  // ------------------------------------------------------------------
   // address helpers written from the specification
   function automatic logic [3:0] slice_of(logic [`BZ_LA_W-1:0] la);
     logic [3:0] s = '0;
@@ -213,7 +215,6 @@ module bz_mp_tb;
     return v;
   endfunction
 
-  // ------------------------------------------------------------------
   // configuration of the models, percent of cycles ready or valid
   int ar_rate = 100;
   int r_rate = 100;
@@ -241,7 +242,6 @@ module bz_mp_tb;
     return lo + $urandom_range(hi - lo);
   endfunction
 
-  // ------------------------------------------------------------------
   // reference state: memory in the order writes were accepted
   line_t ref_mem[sla_t];
   line_t mem[sla_t];
@@ -255,7 +255,6 @@ module bz_mp_tb;
     return mem.exists(sla) ? mem[sla] : initial_line(sla);
   endfunction
 
-  // ------------------------------------------------------------------
   // request queues toward the dut
   typedef struct {
     int   hid;
@@ -330,7 +329,6 @@ module bz_mp_tb;
   int ar_count = 0;
   int rready_low = 0;
 
-  // ------------------------------------------------------------------
   // request drivers, change on the falling edge, sample on the rising edge
   always @(negedge clk) begin
     if (rd_q.size() > 0 && (rd_valid || chance(req_rate))) begin
@@ -397,7 +395,6 @@ module bz_mp_tb;
     if (rst_n && rwr_valid && rwr_ready) write_taken(rwr_q.pop_front());
   end
 
-  // ------------------------------------------------------------------
   // axi slave: out-of-order reads and writes, write visible at its b
   typedef struct {
     int    id;
@@ -586,7 +583,6 @@ module bz_mp_tb;
     end
   end
 
-  // ------------------------------------------------------------------
   // data buffer model: reads answer one cycle later, fills land in lines
   bit br_pending = 1'b0;
   int br_pending_line;
@@ -636,7 +632,6 @@ module bz_mp_tb;
     end
   end
 
-  // ------------------------------------------------------------------
   // egress sink and completion checks
   always @(posedge clk) begin
     if (rst_n && str_valid && str_ready) begin
@@ -673,6 +668,8 @@ module bz_mp_tb;
       end else begin
         if (rd_exp[h].beats != 2) fail($sformatf("read done before both beats, hid %0d", h));
         if (rd_done_err != (rd_exp[h].errm != 2'b00)) fail($sformatf("read done err, hid %0d", h));
+        if (rd_done_la[`BZ_LA_W-1-:`BZ_SLA_W] != rd_exp[h].sla || slice_of(rd_done_la) != slice_id)
+          fail($sformatf("read done line address %h, hid %0d", rd_done_la, h));
         if (rd_exp[h].to_buf) db_busy[rd_exp[h].line] = 1'b0;
         rd_exp[h].busy = 1'b0;
         rd_issued[h]   = 1'b0;
@@ -700,6 +697,8 @@ module bz_mp_tb;
         fail($sformatf("write done for hid %0d", h));
       end else begin
         if (wr_done_err != wr_exp[h].b_err) fail($sformatf("write done err, hid %0d", h));
+        if (wr_done_la[`BZ_LA_W-1-:`BZ_SLA_W] != wr_exp[h].sla || slice_of(wr_done_la) != slice_id)
+          fail($sformatf("write done line address %h, hid %0d", wr_done_la, h));
         if (wr_exp[h].release_line && db_reads[wr_exp[h].line] != -1)
           fail($sformatf("line %0d of hid %0d never released", wr_exp[h].line, h));
         db_busy[wr_exp[h].line] = 1'b0;
@@ -711,7 +710,6 @@ module bz_mp_tb;
     end
   end
 
-  // ------------------------------------------------------------------
   // requester helpers
   function automatic int free_db_line();
     int cand[$];
@@ -827,7 +825,6 @@ module bz_mp_tb;
     req_rate = pct;
   endfunction
 
-  // ------------------------------------------------------------------
   // tests
   int passed = 0;
   int failed = 0;
@@ -889,6 +886,27 @@ module bz_mp_tb;
     issue_read(7, rand_sla(0), 1'b0);
     wait_hid_read(6);
     if (!wr_exp[5].b_seen && wr_exp[5].busy) fail("read finished before the write response");
+    wait_idle(TIMEOUT);
+    b_lat_min = 5;
+    b_lat_max = 5;
+  endtask
+
+  task automatic t_pass();
+    sla_t s = rand_sla(0);
+    sla_t o = rand_sla(0);
+    while (o == s) o = rand_sla(0);
+    b_lat_min = 120;
+    b_lat_max = 120;
+    issue_write(5, s, 1'b1, 1'b0);
+    wait_acc(5);
+    issue_read(6, s, 1'b0);
+    issue_read(7, o, 1'b0);
+    issue_read(8, s, 1'b0);
+    wait_hid_read(7);
+    if (wr_exp[5].b_seen || !wr_exp[5].busy) fail("read to another line waited for the write");
+    if (!rd_issued[6] || !rd_issued[8]) fail("same-line read finished before the write response");
+    wait_hid_read(6);
+    if (rd_issued[7]) fail("read to another line still outstanding");
     wait_idle(TIMEOUT);
     b_lat_min = 5;
     b_lat_max = 5;
@@ -1043,20 +1061,6 @@ module bz_mp_tb;
     set_rates(100);
   endtask
 
-  typedef enum {
-    T_READ_BASIC,
-    T_LATENCY,
-    T_READ_TO_BUF,
-    T_WRITE_BASIC,
-    T_RAW,
-    T_WAW,
-    T_TABLE_FULL,
-    T_OUT_OF_ORDER,
-    T_THROUGHPUT,
-    T_ERRORS,
-    T_RANDOM
-  } test_t;
-
   initial begin
     int e;
     void'($urandom(32'd20261220));
@@ -1084,6 +1088,9 @@ module bz_mp_tb;
     e = errors;
     t_raw();
     report("raw: same-line read waits for the write response", e);
+    e = errors;
+    t_pass();
+    report("pass: a read to another line passes a held read", e);
     e = errors;
     t_waw();
     report("waw: same-line writes in acceptance order", e);
