@@ -131,7 +131,8 @@ agent 0 writes, agent 1 issues ReadShared, ReadUnique and ReadOnce, and agents
 Pipeline model
 --------------
 
-The model runs the filter pipeline of one bank one cycle per step.
+The model runs the filter pipeline of one bank one cycle per step, with the
+stages, bypasses and stalls of the hardware.
 
 .. list-table::
    :header-rows: 1
@@ -143,31 +144,45 @@ The model runs the filter pipeline of one bank one cycle per step.
      - Bank read, which is lost when F4 writes in the same cycle. The access
        then stays in F0 and reads again in the next cycle.
    * - F1
-     - Row out. An older access of the same set in F4 replaces the macro row
-       with its new row. Tag compare, and a hit makes the way busy.
+     - Row out. An older access of the same set that writes in F4 replaces the
+       macro row with its new row. Tag compare, compare with the recall
+       entries as registered at the start of the cycle, and the busy ways of
+       the set read from the hold table.
    * - F2
-     - Compare with the recall entries (as registered at the start of the
-       cycle) and with the victims of older accesses in F3 and F4. Then hit,
-       allocation with the memory read sent, no action (Evict miss) or wait.
+     - Line compare with the F1 recall match, the victim in F4 and the victim
+       written in the previous cycle. Then hit, allocation with the memory
+       read sent, no action (Evict miss) or wait. The row passed to F3 is
+       replaced by the new row of an older same-set write in F4.
    * - F3
-     - On the newest row of the set (the new row of an older access in F4,
-       else the row written in the previous cycle, else its own row), the hit
-       update or the victim choice, new entry and pseudo-LRU update.
+     - On the newest row of the set (the new row of an older same-set write in
+       F4, else the row passed from F2), the hit update or the victim choice,
+       new entry and pseudo-LRU update.
    * - F4
-     - Row written (every access writes), a valid victim moved to a free
-       recall entry, and the outcome passed to the tracker.
+     - Row written on a hit or an allocation only, a valid victim moved to a
+       free recall entry, and the outcome passed to the tracker.
 
 Accesses to one set can therefore be 1 to 4 cycles apart in every
-combination. A tracker holds its way from the F1 hit or the F3 allocation
-until it releases it, at any later step. A recall entry finishes at any
-later step. The can-allocate check at F2 counts the ways of the F1 row that
-no tracker holds. It takes off one way (invalid if the older access found an
-invalid way at its own F2, otherwise valid with a recall entry) for each older
-allocating access of the set in F3, one recall entry for an older victim in
-F4, and, when no invalid way is left, one way for each younger access of the
-set in F0 or F1. Victim choice at F3 excludes ways held by trackers and ways
-hit by younger accesses of the set in F1 and F2, and takes an invalid way,
-then a valid way, each in pseudo-LRU order.
+combination. The hold table holds a way from the F2 hit of a read (seen from
+F3 on) or from the F3 allocation (seen from F4 on) until the tracker releases
+it, at any later step. A recall entry finishes at any later step.
+
+The can-allocate count at F2 works on the F1 row and on the busy ways read at
+F1, to which it adds the hit way of a read in F3 and the way allocated by the
+access in F4, both of the same set. An older allocation of any set in F3 and a
+valid victim in F4 each take one free recall entry. The miss allocates when
+the free invalid ways outnumber the older allocations of the set in F3 (at
+most one). Otherwise it allocates when the free ways outnumber those
+allocations plus a younger access of the set in F1 and the free recall entries
+outnumber the claims on them. A younger access still in F0 is not counted. If
+it hits the way that becomes the victim, it finds its line at its own F2 as
+the victim in F4 or the victim just written, or at F1 in a recall entry, and
+waits for that recall.
+
+Victim choice at F3 excludes the busy ways carried from F2, the way allocated
+by the access in F4 and the way hit by a younger same-set access in F2. It
+takes an invalid way, then a valid way, each in pseudo-LRU order. The victim
+of an older access in F3 is never compared at F2, because it cannot be the
+line of the access in F2.
 
 A failed attempt records one wait cause: the recall of its own line, a way in
 its set, or a recall entry. A tracker that finishes in a set, an Evict that
@@ -190,18 +205,22 @@ line that no other tracker holds, including a line under recall.
      - 1 x 2
      - 3
      - 3
-     - 1
+     - 2
      - same-set spacings, bypasses, victims, way waits
    * - bz_pipe_2set
      - 2 x 1
      - 4 (2 per set)
      - 2
-     - 1
-     - recall entries shared by two sets, recall-entry waits
+     - 2
+     - recall entries shared by two sets
 
-In the one-set run a second recall entry is never used, because a fourth line
-would be needed, so it adds no state. Trackers are a scalarset, so states
-that differ only in tracker numbering are merged.
+Two recall entries are the fewest that the cautious count allows. With one
+entry, an older allocation in F3 that takes an invalid way still claims the
+entry, so a younger miss with a valid free way waits for a recall entry while
+none is active, and it is never woken. The run with one entry fails on the
+wake-up property after about 12,000 states. The design has eight entries,
+and the count claims at most two. Trackers are a scalarset, so states that
+differ only in tracker numbering are merged.
 
 Pipeline properties
 ~~~~~~~~~~~~~~~~~~~
@@ -235,24 +254,30 @@ Pipeline properties
      - Liveness. From every reachable state a state with idle trackers and an
        empty pipeline can be reached.
 
-Cover points show that the F1 bypass, both F3 bypasses, the lost F0 read,
-valid victims, each wait cause, a wake-up kept during a failed attempt and a
-wait forced by younger accesses are all reached. The recall-entry wait is
-reached only in ``bz_pipe_2set``, because one set runs out of ways first, and
-its cover point is waived in the one-set run.
+Cover points show that the F1 and F3 bypasses, the lost F0 read, valid
+victims, the three sources of a line match at F2, a younger F2 hit kept out
+of the victim choice, the way wait and the line wait, a wake-up kept during a
+failed attempt, and waits forced by a younger access in F1 and by an older
+allocation in F3 are all reached. The younger F2 hit cannot occur with one
+way, so its cover point is waived in ``bz_pipe_2set``. The recall-entry wait
+needs four lines and three trackers, so it is reached in neither run and its
+cover point is waived in both. A one-set run with four lines did not finish
+in 290 s (12.8 million states), so the recall-entry count is checked only for
+the absence of a wrong wait, not by reaching one.
 
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Oldest-first service of waiters is not modelled. Ready trackers enter F0 in
-any order, which includes the oldest-first order, so the safety results hold
-for it, but starvation is not checked. Victim choice does not prefer
-single-holder entries, because holders are not modelled. ECC, the replay after
-a corrected error, the init walk, the scrub, several banks, the request
-buffer and the messages of the transactions are left out. A tracker stands
-for a transaction that holds its way for any number of cycles. In
-``bz_pipe_2set`` a set has one way, so the victim order is trivial there, and
-``bz_pipe`` covers it.
+Oldest-first service of waiters is not modelled, and neither are the blocks
+that hold back new allocations while older waiters exist. Ready trackers enter
+F0 in any order, which includes the oldest-first order, so the safety results
+hold for it, but starvation is not checked. Victim choice
+does not prefer single-holder entries, because holders are not modelled. ECC,
+the replay after a corrected error, the init walk, the scrub, several banks
+(every F4 write conflicts with the F0 read), the request buffer and the
+messages of the transactions are left out. A tracker stands for a transaction
+that holds its way for any number of cycles. In ``bz_pipe_2set`` a set has one
+way, so the victim order is trivial there, and ``bz_pipe`` covers it.
 
 Running the models
 ------------------
@@ -275,8 +300,7 @@ Results
 ~~~~~~~
 
 Measured on this machine with ``make model`` and two verifier threads, while
-other jobs shared the machine. The whole target, including generation and
-compilation, took 436 s. Run times vary with the load. With ReadOnce
+other jobs shared the machine. Run times vary with the load. With ReadOnce
 from agent 1 as well, ``bz_msg`` explored 4,250,795 states in 305 s, which is
 why it was removed.
 
@@ -292,22 +316,22 @@ why it was removed.
    * - bz_msg
      - 3,305,073
      - 10,971,127
-     - 176 s
+     - 148 s
      - no error
    * - bz_msg_4agent
      - 2,121,794
      - 8,763,991
-     - 161 s
+     - 129 s
      - no error
    * - bz_pipe
-     - 1,220,907
-     - 3,057,366
-     - 45 s
+     - 999,378
+     - 2,385,852
+     - 42 s
      - no error
    * - bz_pipe_2set
-     - 320,923
-     - 675,072
-     - 7 s
+     - 563,617
+     - 1,351,488
+     - 22 s
      - no error
 
 Modelling decisions
@@ -343,18 +367,23 @@ with it too.
 #. A lookup of a read whose requester is the unique owner cannot occur under
    decision 1, and the model asserts so. The refetch rows of the transaction
    table are kept as a safe answer.
-#. Every filter access writes its row at F4, so a bank read in the same cycle
-   is lost and repeated in the next cycle.
-#. A recall entry is written in the cycle of the F4 write. The F2 compare uses
-   the recall entries as registered at the start of its cycle, together with
-   the victims of the older accesses in F3 and F4.
-#. A way is busy from the F1 hit (or the F3 allocation) until its tracker
-   releases it. A tracker is released no earlier than the cycle after its
-   access leaves F4, so two accesses for one line are never in the pipeline
-   together.
+#. A filter access writes its row at F4 only when it hits, allocates or
+   corrects an error. A bank read in the cycle of a write is lost and
+   repeated in the next cycle, and a miss that takes no way causes no loss.
+#. A recall entry is written in the cycle of the F4 write. The registered
+   recall entries are compared at F1, and the victim in F4 and the victim
+   written in the previous cycle at F2. The victim chosen at F3 is never the
+   line of the younger access in F2, because the way that access hit is
+   excluded from the choice.
+#. A way is busy from the F2 hit of a read (or the F3 allocation) until its
+   tracker releases it. A tracker is released no earlier than the cycle after
+   its access leaves F4, so two accesses for one line are never in the
+   pipeline together.
 #. The can-allocate count at F2 is the one given above for the pipeline
-   model. An allocating access records at F2 whether it found an invalid way,
-   and younger checks count its claim from that record.
+   model. It counts an older same-set allocation in F3 against both the
+   invalid and the candidate ways, and an older allocation of any set in F3
+   against the recall entries, whatever that allocation found. It counts a
+   younger same-set access in F1 and never one in F0.
 #. The wait cause is chosen at F2 in this order: the own line's recall (line
    match), a way (no candidate way left), a recall entry (a way is left but no
    free recall entry).
@@ -380,8 +409,9 @@ request for the line before its WriteBack is answered and that the read
 returns the written value.
 
 Each fix of the pipeline and of the forwarding rules was removed from a copy
-of a model in turn. Every such copy fails, so the models do check these
-fixes, and each failure names the top-level directed test that must cover it.
+of a model in turn. Every such copy fails except where noted, so the models
+do check these fixes, and each row names the top-level test that must cover
+it.
 
 .. list-table::
    :header-rows: 1
@@ -390,31 +420,42 @@ fixes, and each failure names the top-level directed test that must cover it.
    * - removed from the model
      - first failure
      - directed test
-   * - F1 takes the row of an older same-set access in F4
+   * - F1 takes the row of an older same-set write in F4
      - every held line is in the filter
-     - dr05_few_sets_random, and sf_unit at spacing 3
-   * - F3 takes the row written in the previous cycle
+     - dr05_rand_few_sets
+   * - F2 passes on the row of an older same-set write in F4
      - every held line is in the filter
-     - dr05_few_sets_random, and sf_unit at spacing 2
-   * - younger accesses in F0 and F1 counted at F2
+     - dr05_rand_few_sets
+   * - F3 takes the row of an older same-set write in F4
+     - every held line is in the filter
+     - dr05_rand_few_sets
+   * - younger access in F1 counted at F2
      - a miss that read memory found no way
-     - dr18_can_allocate
+     - dr04_all_ways_busy
+   * - older F3 allocation counted against invalid ways
+     - a miss that read memory found no way
+     - dr04_all_ways_busy
+   * - way allocated in F4 counted busy at F2
+     - a held way belongs to one tracker
+     - dr04_all_ways_busy
    * - wake-up kept during a failed attempt
      - a waiting tracker has a wake-up source
-     - dr04_wait_way with the way released while the failed attempt is in F3
-   * - both the F3 exclusion of ways hit in F1 and the F2 compare with victims in F3 and F4
+     - dr04_all_ways_busy, dr04_recall_entries_busy
+   * - F3 exclusion of the way hit by a younger access in F2
      - hit way lost before F3
+     - dr01_victim_in_flight
+   * - F2 compare with the victim in F4
+     - hit way lost before F3
+     - dr01_victim_in_flight
+   * - F2 compare with the victim just written
+     - none within 300 s (10.8 million states, not finished)
      - dr01_victim_in_flight
    * - removal of the agent from the entry on a wbb answer
      - legal configuration, unique
-     - dr06_fwd_meets_writeback (ReadOnce forward)
+     - dr06_wb_crossing_ro, dr13_wbb_surrender
    * - SnpData to home on SnpFwdShared from M
      - memory is current when no dirty copy exists
-     - ReadShared forward of a modified line, then a ReadUnique from a third
-       agent that is served from memory
+     - fwd_copy_home
    * - tracker held until CompAck
      - unexpected CompAck
-     - forwarded read with a delayed CompAck and a second request queued
-
-Removing either of the two mechanisms in the fifth row alone leaves every check
-passing, because each of them closes the window on its own. Both are kept.
+     - none in the suite

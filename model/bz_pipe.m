@@ -5,7 +5,7 @@ const
   NWAY : 2;
   NLINE : 3;
   NTRK : 3;
-  NRCL : 1;
+  NRCL : 2;
 
 type
   set_t : 0..NSET-1;
@@ -14,8 +14,8 @@ type
   trk_t : scalarset(NTRK);
   rcl_t : 0..NRCL-1;
   stage_t : 0..4;
-  nway_t : -NTRK-2..NWAY;
-  nrcl_t : -NTRK-2..NRCL;
+  nway_t : 0..NWAY;
+  nrcl_t : 0..NRCL;
 
   op_t : enum { OP_READ, OP_EVICT };
   tstate_t : enum { T_IDLE, T_READY, T_PIPE, T_WAIT, T_HOLD };
@@ -32,6 +32,8 @@ type
     lru : way_t;
   end;
 
+  ways_t : array [way_t] of boolean;
+
   access_r : record
     valid : boolean;
     trk : trk_t;
@@ -39,9 +41,11 @@ type
     op : op_t;
     row : row_r;
     hit : way_t;
+    busy : ways_t;
+    rclm : boolean;
     result : result_t;
     cause : cause_t;
-    needrcl : boolean;
+    write : boolean;
     way : way_t;
     vic : line_t;
     ev_set : boolean;
@@ -65,9 +69,8 @@ type
 var
   bank : array [set_t] of row_r;
   pipe : array [stage_t] of access_r;
-  wrote : boolean;
-  wset : set_t;
-  wrow : row_r;
+  -- victim written in the last cycle
+  wvic : line_t;
   trk : array [trk_t] of tracker_r;
   rcl : array [rcl_t] of recall_r;
 
@@ -104,17 +107,21 @@ begin
   return pipe[s].valid & set_of(pipe[s].line) = x;
 end;
 
--- a way held by a tracker, hit in F1 by an access now in F2..F4, or allocated
-function busy(x : set_t; w : way_t) : boolean;
+function writes_set(s : stage_t; x : set_t) : boolean;
 begin
-  return exists t : trk_t do
-    trk[t].st = T_HOLD & set_of(trk[t].line) = x & trk[t].way = w
-  endexists
-  | exists s : stage_t do
-    s >= 2 & pipe[s].valid & set_of(pipe[s].line) = x
-    & !isundefined(pipe[s].hit) & pipe[s].hit = w
-  endexists
-  | (pipe[4].valid & set_of(pipe[4].line) = x & pipe[4].result = R_ALLOC & pipe[4].way = w);
+  return same_set(s, x) & pipe[s].write;
+end;
+
+-- the access holds its hit way from F3 (a read hit keeps its entry)
+function holds_hit(s : stage_t; x : set_t; w : way_t) : boolean;
+begin
+  return same_set(s, x) & pipe[s].result = R_HIT & pipe[s].op = OP_READ & pipe[s].hit = w;
+end;
+
+-- the access holds its allocated way from F4
+function holds_alloc(x : set_t; w : way_t) : boolean;
+begin
+  return same_set(4, x) & pipe[4].result = R_ALLOC & pipe[4].way = w;
 end;
 
 function in_recall(l : line_t) : boolean;
@@ -182,9 +189,7 @@ begin
   for s : stage_t do
     access_clear(pipe[s]);
   endfor;
-  wrote := false;
-  undefine wset;
-  undefine wrow;
+  undefine wvic;
   for t : trk_t do
     tracker_idle(t);
   endfor;
@@ -252,25 +257,48 @@ procedure step();
     w : way_t;
     v : way_t;
     row : row_r;
+    hold : array [set_t] of ways_t;
+    busy2 : ways_t;
     ninv : nway_t;
-    nval : nway_t;
+    nany : nway_t;
     nrcl : nrcl_t;
+    older : 0..1;
+    younger : 0..1;
+    claims : 0..2;
+    invalid_certain : boolean;
+    way_certain : boolean;
+    rcl_certain : boolean;
     found : boolean;
     rcl_start : array [rcl_t] of recall_r;
-    from_f4 : boolean;
+    vic_now : line_t;
     t : trk_t;
   begin
     for s : stage_t do
       access_clear(nxt[s]);
     endfor;
-    conflict := pipe[4].valid;
+    conflict := pipe[4].valid & pipe[4].write;
     rcl_start := rcl;
+    undefine vic_now;
+
+    -- hold table as registered at the start of the cycle
+    for y : set_t do
+      for k : way_t do
+        hold[y][k] := holds_hit(3, y, k) | holds_hit(4, y, k) | holds_alloc(y, k);
+      endfor;
+    endfor;
+    for u : trk_t do
+      if trk[u].st = T_HOLD then
+        hold[set_of(trk[u].line)][trk[u].way] := true;
+      endif;
+    endfor;
 
     -- F4 write, victim to a recall entry, outcome to the tracker
     if pipe[4].valid then
       a := pipe[4];
       x := set_of(a.line);
-      bank[x] := a.row;
+      if a.write then
+        bank[x] := a.row;
+      endif;
       t := a.trk;
       if !isundefined(a.vic) then
         found := false;
@@ -283,6 +311,7 @@ procedure step();
         endfor;
         assert found "victim without a free recall entry";
         cover "victim moves to a recall entry" true;
+        vic_now := a.vic;
       endif;
       switch a.result
       case R_HIT:
@@ -302,8 +331,8 @@ procedure step();
       case R_WAIT:
         trk[t].cause := a.cause;
         cover "wait for a way" a.cause = W_WAY;
-        -- one set runs out of ways before recall entries
-        cover "wait for a recall entry" a.cause = W_RECALL | NSET = 1;
+        -- reached only with four lines and three trackers
+        cover "wait for a recall entry" a.cause = W_RECALL | NLINE < 4 | NTRK < 3;
         cover "wait for the own line's recall" a.cause = W_LINE;
         if (a.cause = W_WAY & a.ev_set) | (a.cause = W_RECALL & a.ev_rcl)
            | (a.cause = W_LINE & a.ev_line) then
@@ -315,11 +344,11 @@ procedure step();
       endswitch;
     endif;
 
-    -- F1 row out, bypass from an older access of the set in F4, tag compare
+    -- F1 row out, bypass from an older write of the set in F4, compares
     if pipe[1].valid then
       a := pipe[1];
       x := set_of(a.line);
-      if pipe[4].valid & set_of(pipe[4].line) = x then
+      if writes_set(4, x) then
         cover "F1 takes the row of an older access in F4" true;
         a.row := pipe[4].row;
       endif;
@@ -328,6 +357,8 @@ procedure step();
       else
         undefine a.hit;
       endif;
+      a.busy := hold[x];
+      a.rclm := exists r : rcl_t do rcl_start[r].act & rcl_start[r].line = a.line endexists;
       nxt[2] := a;
     endif;
 
@@ -335,14 +366,13 @@ procedure step();
     if pipe[3].valid then
       a := pipe[3];
       x := set_of(a.line);
-      if pipe[4].valid & set_of(pipe[4].line) = x then
+      if writes_set(4, x) then
         cover "F3 takes the row of an older access in F4" true;
         row := pipe[4].row;
-      elsif wrote & wset = x then
-        cover "F3 takes the row just written" true;
-        row := wrow;
-      else
+      elsif a.result = R_HIT | a.result = R_ALLOC then
         row := a.row;
+      else
+        undefine row;
       endif;
       switch a.result
       case R_HIT:
@@ -355,7 +385,10 @@ procedure step();
         endif;
       case R_ALLOC:
         assert !row_has(row, a.line) "allocating a line already present";
-        -- candidates: not busy, not hit by a younger access of the set in F1 or F2
+        -- with one way a younger hit leaves nothing to allocate
+        cover "a younger hit in F2 is kept out of the victim choice"
+          (same_set(2, x) & !isundefined(pipe[2].hit) & row.way[pipe[2].hit].valid) | NWAY = 1;
+        -- candidates: not busy at F2, not allocated by F4, not hit by a younger access in F2
         found := false;
         for pass : 0..1 do
           for k : way_t do
@@ -365,9 +398,8 @@ procedure step();
             else
               w := other_way(row.lru);
             endif;
-            if !found & !busy(x, w)
-               & !(pipe[2].valid & set_of(pipe[2].line) = x & !isundefined(pipe[2].hit) & pipe[2].hit = w)
-               & !(nxt[2].valid & set_of(nxt[2].line) = x & !isundefined(nxt[2].hit) & nxt[2].hit = w)
+            if !found & !a.busy[w] & !holds_alloc(x, w)
+               & !(same_set(2, x) & !isundefined(pipe[2].hit) & pipe[2].hit = w)
                & (pass = 1 | !row.way[w].valid) then
               found := true;
               v := w;
@@ -384,7 +416,14 @@ procedure step();
         row.lru := other_way(v);
       else
       endswitch;
-      a.row := row;
+      -- a miss that takes no way writes nothing
+      a.write := a.result = R_HIT | a.result = R_ALLOC;
+      if a.write then
+        a.row := row;
+      else
+        undefine a.row;
+      endif;
+      undefine a.busy;
       nxt[4] := a;
     endif;
 
@@ -392,11 +431,14 @@ procedure step();
     if pipe[2].valid then
       a := pipe[2];
       x := set_of(a.line);
-      -- recall entries as registered at the start of the cycle
-      from_f4 := (pipe[3].valid & !isundefined(nxt[4].vic) & nxt[4].vic = a.line)
-                 | (pipe[4].valid & !isundefined(pipe[4].vic) & pipe[4].vic = a.line);
-      if exists r : rcl_t do rcl_start[r].act & rcl_start[r].line = a.line endexists
-         | from_f4 then
+      if a.rclm
+         | (pipe[4].valid & !isundefined(pipe[4].vic) & pipe[4].vic = a.line)
+         | (!isundefined(wvic) & wvic = a.line) then
+        cover "F2 finds its line in a recall entry" a.rclm;
+        cover "F2 finds its line as the victim in F4"
+          pipe[4].valid & !isundefined(pipe[4].vic) & pipe[4].vic = a.line;
+        cover "F2 finds its line as the victim just written"
+          !a.rclm & !isundefined(wvic) & wvic = a.line;
         a.result := R_WAIT;
         a.cause := W_LINE;
         undefine a.hit;
@@ -408,14 +450,16 @@ procedure step();
       elsif a.op = OP_EVICT then
         a.result := R_NONE;
       else
-        -- can-allocate check on the F1 row
-        ninv := 0;
-        nval := 0;
+        -- can-allocate count on the F1 row
         for k : way_t do
-          if !busy(x, k) then
-            if a.row.way[k].valid then
-              nval := nval + 1;
-            else
+          busy2[k] := a.busy[k] | holds_hit(3, x, k) | holds_alloc(x, k);
+        endfor;
+        ninv := 0;
+        nany := 0;
+        for k : way_t do
+          if !busy2[k] then
+            nany := nany + 1;
+            if !a.row.way[k].valid then
               ninv := ninv + 1;
             endif;
           endif;
@@ -426,50 +470,54 @@ procedure step();
             nrcl := nrcl + 1;
           endif;
         endfor;
-        -- claims of older accesses in F3 and F4
+
+        -- claims of older allocations in F3 and F4 and of a younger access in F1
+        older := 0;
+        claims := 0;
+        younger := 0;
         if pipe[3].valid & pipe[3].result = R_ALLOC then
+          claims := claims + 1;
           if set_of(pipe[3].line) = x then
-            if pipe[3].needrcl then
-              nval := nval - 1;
-            else
-              ninv := ninv - 1;
-            endif;
-          endif;
-          if pipe[3].needrcl then
-            nrcl := nrcl - 1;
+            older := 1;
           endif;
         endif;
         if pipe[4].valid & !isundefined(pipe[4].vic) then
-          nrcl := nrcl - 1;
+          claims := claims + 1;
         endif;
-        if ninv > 0 then
-          a.result := R_ALLOC;
-          a.needrcl := false;
+        if same_set(1, x) then
+          younger := 1;
+        endif;
+        invalid_certain := ninv > older;
+        way_certain := nany > older + younger;
+        rcl_certain := nrcl > claims;
+
+        cover "a younger access in F1 forces a wait"
+          !invalid_certain & !way_certain & nany > older;
+        cover "an older allocation in F3 forces a wait"
+          !invalid_certain & older = 1 & ninv = 1;
+        if !invalid_certain & !way_certain then
+          a.result := R_WAIT;
+          a.cause := W_WAY;
+        elsif !invalid_certain & !rcl_certain then
+          a.result := R_WAIT;
+          a.cause := W_RECALL;
         else
-          -- younger accesses of the set in F0 and F1 may each take a way
-          if same_set(1, x) then
-            nval := nval - 1;
-          endif;
-          if same_set(0, x) then
-            nval := nval - 1;
-          endif;
-          cover "younger accesses of the set force a wait" nval <= 0 & a.row.way[0].valid;
-          if nval > 0 & nrcl > 0 then
-            a.result := R_ALLOC;
-            a.needrcl := true;
-          elsif nval > 0 then
-            a.result := R_WAIT;
-            a.cause := W_RECALL;
-          else
-            a.result := R_WAIT;
-            a.cause := W_WAY;
-          endif;
-        endif;
-        if a.result = R_ALLOC then
+          a.result := R_ALLOC;
+          a.busy := busy2;
           -- memory read sent
           held[a.line] := true;
         endif;
       endif;
+      if writes_set(4, x) then
+        a.row := pipe[4].row;
+      endif;
+      if a.result != R_ALLOC then
+        undefine a.busy;
+      endif;
+      if a.result = R_WAIT | a.result = R_NONE then
+        undefine a.row;
+      endif;
+      undefine a.rclm;
       nxt[3] := a;
     endif;
 
@@ -485,13 +533,10 @@ procedure step();
       endif;
     endif;
 
-    wrote := pipe[4].valid;
-    if wrote then
-      wset := set_of(pipe[4].line);
-      wrow := pipe[4].row;
+    if isundefined(vic_now) then
+      undefine wvic;
     else
-      undefine wset;
-      undefine wrow;
+      wvic := vic_now;
     endif;
     for s : stage_t do
       pipe[s] := nxt[s];
@@ -530,7 +575,7 @@ endruleset;
 
 function newest_row(x : set_t) : row_r;
 begin
-  if pipe[4].valid & set_of(pipe[4].line) = x then
+  if writes_set(4, x) then
     return pipe[4].row;
   endif;
   return bank[x];
@@ -554,7 +599,7 @@ invariant "no tag twice in a set"
     forall w : way_t do forall v : way_t do
       (w != v & bank[x].way[w].valid & bank[x].way[v].valid) -> bank[x].way[w].tag != bank[x].way[v].tag
     endforall endforall
-    & (pipe[4].valid & set_of(pipe[4].line) = x ->
+    & (writes_set(4, x) ->
       forall w : way_t do forall v : way_t do
         (w != v & pipe[4].row.way[w].valid & pipe[4].row.way[v].valid)
           -> pipe[4].row.way[w].tag != pipe[4].row.way[v].tag
