@@ -209,9 +209,8 @@ A nonzero syndrome cancels the access at F2 before it sends anything. The
 corrected row is written back, the error is logged and the access runs again.
 
 An access writes its row at F4 whenever it hits, allocates or corrects an
-error. A miss that takes no way leaves the row alone. The pipeline model writes
-on every access, so it also covers the cycles in which the hardware does not
-write. A read and a write to one bank in the same cycle conflict and the write
+error. A miss that takes no way leaves the row alone, and the pipeline model writes
+only where the hardware does. A read and a write to one bank in the same cycle conflict and the write
 wins. The lookup port then drops ``lk_ready``, the F0 read is lost and the
 tracker offers the access again in the next cycle.
 
