@@ -231,6 +231,9 @@ module bz_home (
   wire [              `BZ_LA_W-1:0] rd_done_la;
   wire [              `BZ_LA_W-1:0] wr_done_la;
   wire                              inj_done;
+  wire                              drn_err_valid;
+  wire [           `BZ_AGENT_W-1:0] drn_err_agent;
+  wire [              `BZ_LA_W-1:0] drn_err_la;
   wire                              scrub_enable;
   wire [                      15:0] scrub_interval;
   wire [          `BZ_SET_BITS-1:0] scrub_set;
@@ -571,7 +574,10 @@ module bz_home (
       .evt_wbb      (evt_wbb),
       .exp_snp      (exp_snp),
       .exp_snp_last (exp_snp_last),
-      .exp_ack      (exp_ack)
+      .exp_ack      (exp_ack),
+      .drn_err_valid(drn_err_valid),
+      .drn_err_agent(drn_err_agent),
+      .drn_err_la   (drn_err_la)
   );
 
   bz_snoop_gen u_snoop_gen (
@@ -632,7 +638,9 @@ module bz_home (
       .crd_ret_valid(crd_ret_valid),
       .crd_ret_agent(crd_ret_agent),
       .crd_ret_count(crd_ret_count),
-      .proto_err    (proto_err)
+      .proto_err    (proto_err),
+      .proto_err_node(proto_err_node),
+      .proto_err_hid (proto_err_hid)
   );
 
   bz_data_buf u_data_buf (
@@ -656,6 +664,8 @@ module bz_home (
       .dat_evt_last (dat_evt_last),
       .dat_evt_data0(dat_evt_data0),
       .dat_err      (dat_err),
+      .dat_err_node (dat_err_node),
+      .dat_err_hid  (dat_err_hid),
       .tro_valid    (tro_valid),
       .tro_ready    (tro_ready),
       .tro_line     (tro_line),
@@ -729,6 +739,7 @@ module bz_home (
       .rd_done_valid(rd_done_valid),
       .rd_done_hid  (rd_done_hid),
       .rd_done_err  (rd_done_err),
+      .rd_done_la   (rd_done_la),
       .twr_valid    (twr_valid),
       .twr_ready    (twr_ready),
       .twr_hid      (twr_hid),
@@ -746,6 +757,7 @@ module bz_home (
       .wr_done_valid(wr_done_valid),
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
+      .wr_done_la   (wr_done_la),
       .str_valid    (str_valid),
       .str_ready    (str_ready),
       .str_flit     (str_flit),
@@ -912,9 +924,9 @@ module bz_home (
       .req_err_code  (in_req_err),
       .req_err_agent (in_req_flit[`BZ_REQ_SRC]),
       .req_err_la    (in_req_flit[`BZ_REQ_LA]),
-      .drn_err_valid (1'b0),
-      .drn_err_agent ({`BZ_AGENT_W{1'b0}}),
-      .drn_err_la    ({`BZ_LA_W{1'b0}}),
+      .drn_err_valid (drn_err_valid),
+      .drn_err_agent (drn_err_agent),
+      .drn_err_la    (drn_err_la),
       .rsp_err_valid (proto_err),
       .rsp_err_agent (proto_err_node),
       .rsp_err_hid   (proto_err_hid),
@@ -931,14 +943,6 @@ module bz_home (
       .mwr_err_la    (wr_done_la),
       .evt           (ctrl_evt)
   );
-
-  // sources of the error details not wired yet
-  assign proto_err_node = {`BZ_AGENT_W{1'b0}};
-  assign proto_err_hid = {`BZ_MHID_W{1'b0}};
-  assign dat_err_node = {`BZ_AGENT_W{1'b0}};
-  assign dat_err_hid = {`BZ_MHID_W{1'b0}};
-  assign rd_done_la = {`BZ_LA_W{1'b0}};
-  assign wr_done_la = {`BZ_LA_W{1'b0}};
 
   // i/o port not built: the slave accepts nothing
   assign s_axi_awready = 1'b0;

@@ -31,7 +31,10 @@ module bz_resp_collect (
     output reg [`BZ_AGENT_W-1:0] crd_ret_agent,
     output reg [            2:0] crd_ret_count,
 
-    output reg proto_err
+    // dropped flits
+    output reg                   proto_err,
+    output reg [`BZ_AGENT_W-1:0] proto_err_node,
+    output reg [ `BZ_MHID_W-1:0] proto_err_hid
 );
 
   localparam TB = `BZ_TRK_BITS;
@@ -77,15 +80,17 @@ module bz_resp_collect (
 
   always @(posedge clk) begin
     if (rsp_valid) begin
-      evt_trk       <= trk;
-      evt_ack       <= is_comp_ack;
-      evt_fwded     <= rsp_flit[`BZ_RSP_FWDED];
-      evt_data_home <= rsp_flit[`BZ_RSP_DATA_HOME];
-      evt_wbb       <= rsp_flit[`BZ_RSP_WBB];
-      rcl_rsp_idx   <= rcl;
-      rcl_rsp_flit  <= rsp_flit;
-      crd_ret_agent <= rsp_flit[`BZ_RSP_NODE];
-      crd_ret_count <= count;
+      evt_trk        <= trk;
+      evt_ack        <= is_comp_ack;
+      evt_fwded      <= rsp_flit[`BZ_RSP_FWDED];
+      evt_data_home  <= rsp_flit[`BZ_RSP_DATA_HOME];
+      evt_wbb        <= rsp_flit[`BZ_RSP_WBB];
+      rcl_rsp_idx    <= rcl;
+      rcl_rsp_flit   <= rsp_flit;
+      crd_ret_agent  <= rsp_flit[`BZ_RSP_NODE];
+      crd_ret_count  <= count;
+      proto_err_node <= rsp_flit[`BZ_RSP_NODE];
+      proto_err_hid  <= hid;
     end
   end
 

@@ -148,7 +148,12 @@ module bz_tracker (
     input  wire                    evt_wbb,
     output wire [   `BZ_TRK_N-1:0] exp_snp,
     output wire [   `BZ_TRK_N-1:0] exp_snp_last,
-    output wire [   `BZ_TRK_N-1:0] exp_ack
+    output wire [   `BZ_TRK_N-1:0] exp_ack,
+
+    // requests answered with an error for a drained cluster
+    output reg                   drn_err_valid,
+    output reg [`BZ_AGENT_W-1:0] drn_err_agent,
+    output reg [   `BZ_LA_W-1:0] drn_err_la
 );
 
   localparam N = `BZ_TRK_N;
@@ -186,7 +191,9 @@ module bz_tracker (
   wire [            N-1:0] e_rd_err;
   wire [            N-1:0] e_rsp_sd;
   wire [            N-1:0] e_rsp_err;
+  wire [            N-1:0] e_rsp_final;
   wire [            N-1:0] e_rsp_rcred;
+  wire [            N-1:0] e_rb_done;
   wire [            N-1:0] e_free_credit;
   wire [            N-1:0] e_lk_rm;
   wire [            N-1:0] e_waiter;
@@ -480,6 +487,11 @@ module bz_tracker (
     end
   end
 
+  // a final Comp frees its request-buffer entry as it leaves, so the reserved credit it carries
+  // can never bring a new request into a live entry; a finish that would free a second entry
+  // in the same cycle waits
+  wire rsp_free = rsp_valid && rsp_ready && e_rsp_final[i_rsp];
+
   // per-tracker event selects
   wire [N-1:0] evt_vec = {{(N - 1) {1'b0}}, evt_valid} << evt_trk;
   wire         dat_mine = dat_evt_valid && !dat_evt_hid[`BZ_HID_W-1] &&
@@ -583,7 +595,9 @@ module bz_tracker (
           .rd_err        (e_rd_err[t]),
           .rsp_sd        (e_rsp_sd[t]),
           .rsp_err       (e_rsp_err[t]),
+          .rsp_final     (e_rsp_final[t]),
           .rsp_rcred     (e_rsp_rcred[t]),
+          .rb_done       (e_rb_done[t]),
           .free_credit   (e_free_credit[t]),
           .lk_rm         (e_lk_rm[t]),
           .waiter        (e_waiter[t]),
@@ -711,7 +725,7 @@ module bz_tracker (
   ) u_rr_fin (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req       (rq_fin & ~f3_vec_reg),
+      .req       (rq_fin & ~f3_vec_reg & (e_rb_done | {N{!rsp_free}})),
       .lock_valid(1'b0),
       .lock_idx  ({TB{1'b0}}),
       .advance   (1'b1),
@@ -839,24 +853,41 @@ module bz_tracker (
     tro_hdr_r[`BZ_DAT_ERR]   = e_rd_err[i_tro];
   end
 
-  assign tro_valid     = p_tro;
-  assign tro_line      = e_db_line[i_tro*`BZ_DB_W+:`BZ_DB_W];
-  assign tro_hdr       = tro_hdr_r;
+  assign tro_valid = p_tro;
+  assign tro_line = e_db_line[i_tro*`BZ_DB_W+:`BZ_DB_W];
+  assign tro_hdr = tro_hdr_r;
 
   // memory write of a data-buffer line
-  assign twr_valid     = p_twr;
-  assign twr_hid       = hid_of(i_twr);
-  assign twr_sla       = line_of(line_flat, e_rb_idx[i_twr*`BZ_RB_W+:`BZ_RB_W]);
-  assign twr_line      = e_db_line[i_twr*`BZ_DB_W+:`BZ_DB_W];
-  assign twr_release   = 1'b1;
+  assign twr_valid = p_twr;
+  assign twr_hid = hid_of(i_twr);
+  assign twr_sla = line_of(line_flat, e_rb_idx[i_twr*`BZ_RB_W+:`BZ_RB_W]);
+  assign twr_line = e_db_line[i_twr*`BZ_DB_W+:`BZ_DB_W];
+  assign twr_release = 1'b1;
 
-  // entry free, way release and line release at finish
-  assign free_valid    = p_fin;
-  assign free_idx      = e_rb_idx[i_fin*`BZ_RB_W+:`BZ_RB_W];
-  assign free_credit   = e_free_credit[i_fin];
-  assign rel_valid     = p_fin && e_way_v[i_fin];
-  assign rel_hid       = hid_of(i_fin);
+  // entry free at the final Comp or at finish, way release and line release at finish
+  wire [`BZ_RB_W-1:0] rsp_rb_idx = e_rb_idx[i_rsp*`BZ_RB_W+:`BZ_RB_W];
+  wire [`BZ_RB_W-1:0] fin_rb_idx = e_rb_idx[i_fin*`BZ_RB_W+:`BZ_RB_W];
+
+  assign free_valid = rsp_free || (p_fin && !e_rb_done[i_fin]);
+  assign free_idx = rsp_free ? rsp_rb_idx : fin_rb_idx;
+  assign free_credit = !rsp_free && e_free_credit[i_fin];
+  assign rel_valid = p_fin && e_way_v[i_fin];
+  assign rel_hid = hid_of(i_fin);
   assign tdb_rel_valid = p_fin && e_db_v[i_fin];
-  assign tdb_rel_line  = e_db_line[i_fin*`BZ_DB_W+:`BZ_DB_W];
+  assign tdb_rel_line = e_db_line[i_fin*`BZ_DB_W+:`BZ_DB_W];
+
+  // drained-cluster errors for the log
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drn_err_valid <= 1'b0;
+    end else begin
+      drn_err_valid <= f2_lookup && (f2_act == `BZ_ACT_ERR);
+    end
+  end
+
+  always @(posedge clk) begin
+    drn_err_agent <= e_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
+    drn_err_la    <= la_of(line_of(line_flat, e_rb_idx[f2_idx*`BZ_RB_W+:`BZ_RB_W]), slice_id);
+  end
 
 endmodule

@@ -104,7 +104,9 @@ module bz_trk_entry (
     output wire                    rd_err,
     output wire                    rsp_sd,
     output wire                    rsp_err,
+    output wire                    rsp_final,
     output wire                    rsp_rcred,
+    output wire                    rb_done,
     output wire                    free_credit,
     output wire                    lk_rm,
     output wire                    waiter,
@@ -146,6 +148,7 @@ module bz_trk_entry (
   reg                     rsp_final_reg;
   reg                     rsp_err_reg;
   reg                     crd_sent_reg;
+  reg                     rb_done_reg;
   reg                     tro_need_reg;
   reg  [             1:0] dat_cnt_reg;
   reg                     twr_need_reg;
@@ -232,6 +235,7 @@ module bz_trk_entry (
       rsp_final_reg <= 1'b0;
       rsp_err_reg   <= 1'b0;
       crd_sent_reg  <= 1'b0;
+      rb_done_reg   <= 1'b0;
       tro_need_reg  <= 1'b0;
       dat_cnt_reg   <= 2'd0;
       twr_need_reg  <= 1'b0;
@@ -344,6 +348,7 @@ module bz_trk_entry (
       if (gnt_rsp) begin
         rsp_need_reg <= 1'b0;
         crd_sent_reg <= rsp_final_reg && rsv_reg;
+        rb_done_reg  <= rsp_final_reg;
       end
       if (gnt_tro) begin
         tro_need_reg <= 1'b0;
@@ -419,7 +424,9 @@ module bz_trk_entry (
   assign rd_err = rd_err_reg;
   assign rsp_sd = rsp_sd_reg;
   assign rsp_err = rsp_err_reg;
+  assign rsp_final = rsp_final_reg;
   assign rsp_rcred = rsp_final_reg && rsv_reg;
+  assign rb_done = rb_done_reg;
   assign free_credit = rsv_reg && !crd_sent_reg;
   assign lk_rm = lk_rm_reg;
   assign waiter = member || lk_rm_reg;

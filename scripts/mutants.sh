@@ -99,7 +99,7 @@ run_one() {
   local dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r rtl dv Makefile scripts "$dir"/
+  cp -r rtl dv formal Makefile scripts "$dir"/
   # the drawn text is looked up again, nearest to its drawn line, because edits move lines
   local at
   at=$(OLD="$old" LN="$ln" perl -ne 's/\t/ /g; chomp; if ($_ eq $ENV{OLD}) { $d = abs($. - $ENV{LN}); if (!defined $b || $d < $b) { $b = $d; $at = $. } } END { print $at // "" }' "$f")

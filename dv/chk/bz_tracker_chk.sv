@@ -3,6 +3,10 @@
 module bz_tracker_chk (
     input logic                              clk,
     input logic                              rst_n,
+    input logic                              dsp_valid,
+    input logic                              dsp_ready,
+    input logic [              `BZ_RB_W-1:0] dsp_idx,
+    input logic [    `BZ_RB_N*`BZ_SLA_W-1:0] line_flat,
     input logic                              lk_valid,
     input logic                              lk_ready,
     input logic [            `BZ_SFOP_W-1:0] lk_op,
@@ -58,7 +62,10 @@ module bz_tracker_chk (
     input logic [ `BZ_TRK_N*`BZ_AGENT_W-1:0] e_src,
     input logic [`BZ_TRK_N*`BZ_SET_BITS-1:0] e_set,
     input logic [           `BZ_TRK_N*2-1:0] e_wcause,
-    input logic [`BZ_TRK_N*`BZ_TRK_BITS-1:0] e_wpos
+    input logic [`BZ_TRK_N*`BZ_TRK_BITS-1:0] e_wpos,
+    input logic                              drn_err_valid,
+    input logic [           `BZ_AGENT_W-1:0] drn_err_agent,
+    input logic [              `BZ_LA_W-1:0] drn_err_la
 );
 
   localparam int N = `BZ_TRK_N;
@@ -242,65 +249,161 @@ module bz_tracker_chk (
     end
   endgenerate
 
+  // request-buffer entries as seen at the dispatch and free ports
+  logic [  `BZ_RB_N-1:0] rb_live;
+  logic [  `BZ_RB_W-1:0] trk_rb   [N];
+  logic [         N-1:0] trk_err;
+  logic [        TB-1:0] next_trk;
+  logic [        TB-1:0] f2_idx;
+  logic                  f2_err;
+  logic [`BZ_MHID_W-1:0] rsp_hid;
+  logic [        TB-1:0] rsp_trk;
+  logic [  `BZ_RB_W-1:0] rsp_rb;
+  logic                  rsp_fire;
+
+  always_comb begin
+    next_trk = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (!e_vld[i]) next_trk = TB'(i);
+    end
+    f2_idx   = f2_hid[TB-1:0];
+    f2_err   = f2_trk && !e_lk_rm[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
+    rsp_hid  = rsp_flit[`BZ_RSP_HID];
+    rsp_trk  = rsp_hid[TB-1:0];
+    rsp_rb   = trk_rb[rsp_trk];
+    rsp_fire = rsp_valid && rsp_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rb_live <= '0;
+      trk_err <= '0;
+    end else begin
+      if (free_valid) begin
+        rb_live[free_idx] <= 1'b0;
+      end
+      if (dsp_valid && dsp_ready) begin
+        rb_live[dsp_idx]  <= 1'b1;
+        trk_rb[next_trk]  <= dsp_idx;
+        trk_err[next_trk] <= 1'b0;
+      end
+      if (f2_err) begin
+        trk_err[f2_idx] <= 1'b1;
+      end
+    end
+  end
+
+  a_free_live :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> rb_live[free_idx]);
+
+  // a returned reserved credit never finds its entry still in use
+  a_rcred_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fire && rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && rsp_flit[`BZ_RSP_RCRED] |->
+          !rb_live[rsp_rb] || (free_valid && free_idx == rsp_rb));
+
+  // a tracker reads its line only while the entry holds it
+  a_lk_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_valid && !lk_hid[`BZ_HID_W-1] && e_vld[lk_hid[TB-1:0]] |-> rb_live[trk_rb[lk_hid[TB-1:0]]]);
+  a_rd_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !rd_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[rd_hid[TB-1:0]]]);
+  a_job_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[job_hid[TB-1:0]]]);
+  a_twr_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      twr_valid && !twr_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[twr_hid[TB-1:0]]]);
+
+  // an error action ends in Comp err=1 with the usual reserved credit, and is reported
+  a_err_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fire && trk_err[rsp_trk] |->
+          rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && rsp_flit[`BZ_RSP_ERR] &&
+          rsp_flit[`BZ_RSP_RCRED] == (rsp_rb < `BZ_RB_IO_BASE));
+
+  logic [`BZ_AGENT_W-1:0] err_src;
+  logic [  `BZ_SLA_W-1:0] err_line;
+  logic                   err_seen;
+
+  always_ff @(posedge clk) begin
+    err_seen <= rst_n && f2_err;
+    err_src  <= e_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
+    err_line <= line_flat[trk_rb[f2_idx]*`BZ_SLA_W+:`BZ_SLA_W];
+  end
+
+  a_drn_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drn_err_valid == err_seen &&
+          (!err_seen || (drn_err_agent == err_src && drn_err_la[`BZ_LA_W-1-:`BZ_SLA_W] == err_line)));
+
 endmodule
 
 bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .lk_valid   (lk_valid),
-    .lk_ready   (lk_ready),
-    .lk_op      (lk_op),
-    .lk_hid     (lk_hid),
-    .lk_sla     (lk_sla),
-    .f2_valid   (f2_valid),
-    .f2_hid     (f2_hid),
-    .f2_status  (f2_status),
-    .f2_act     (f2_act),
-    .f2_state   (f2_state),
-    .f2_owner   (f2_owner),
-    .f2_ptr1    (f2_ptr1),
-    .f2_ptr1_v  (f2_ptr1_v),
-    .f2_vec     (f2_vec),
-    .f2_snp_cnt (f2_snp_cnt),
-    .rd_valid   (rd_valid),
-    .rd_ready   (rd_ready),
-    .rd_hid     (rd_hid),
-    .rd_sla     (rd_sla),
-    .rd_to_buf  (rd_to_buf),
-    .rd_line    (rd_line),
-    .twr_valid  (twr_valid),
-    .twr_ready  (twr_ready),
-    .twr_hid    (twr_hid),
-    .twr_line   (twr_line),
-    .job_valid  (job_valid),
-    .job_ready  (job_ready),
-    .job_hid    (job_hid),
-    .job_la     (job_la),
-    .job_op     (job_op),
-    .rsp_valid  (rsp_valid),
-    .rsp_ready  (rsp_ready),
-    .rsp_flit   (rsp_flit),
-    .tdb_valid  (tdb_valid),
-    .tdb_ready  (tdb_ready),
-    .tdb_hid    (tdb_hid),
-    .tro_valid  (tro_valid),
-    .tro_ready  (tro_ready),
-    .tro_line   (tro_line),
-    .tro_hdr    (tro_hdr),
-    .free_valid (free_valid),
-    .free_idx   (free_idx),
-    .free_credit(free_credit),
-    .evt_valid  (evt_valid),
-    .evt_trk    (evt_trk),
-    .evt_ack    (evt_ack),
-    .exp_snp    (exp_snp),
-    .exp_ack    (exp_ack),
-    .e_vld      (e_vld),
-    .e_way_v    (e_way_v),
-    .e_lk_rm    (e_lk_rm),
-    .rq_lk      (rq_lk),
-    .e_src      (e_src),
-    .e_set      (e_set),
-    .e_wcause   (e_wcause),
-    .e_wpos     (e_wpos)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dsp_valid    (dsp_valid),
+    .dsp_ready    (dsp_ready),
+    .dsp_idx      (dsp_idx),
+    .line_flat    (line_flat),
+    .lk_valid     (lk_valid),
+    .lk_ready     (lk_ready),
+    .lk_op        (lk_op),
+    .lk_hid       (lk_hid),
+    .lk_sla       (lk_sla),
+    .f2_valid     (f2_valid),
+    .f2_hid       (f2_hid),
+    .f2_status    (f2_status),
+    .f2_act       (f2_act),
+    .f2_state     (f2_state),
+    .f2_owner     (f2_owner),
+    .f2_ptr1      (f2_ptr1),
+    .f2_ptr1_v    (f2_ptr1_v),
+    .f2_vec       (f2_vec),
+    .f2_snp_cnt   (f2_snp_cnt),
+    .rd_valid     (rd_valid),
+    .rd_ready     (rd_ready),
+    .rd_hid       (rd_hid),
+    .rd_sla       (rd_sla),
+    .rd_to_buf    (rd_to_buf),
+    .rd_line      (rd_line),
+    .twr_valid    (twr_valid),
+    .twr_ready    (twr_ready),
+    .twr_hid      (twr_hid),
+    .twr_line     (twr_line),
+    .job_valid    (job_valid),
+    .job_ready    (job_ready),
+    .job_hid      (job_hid),
+    .job_la       (job_la),
+    .job_op       (job_op),
+    .rsp_valid    (rsp_valid),
+    .rsp_ready    (rsp_ready),
+    .rsp_flit     (rsp_flit),
+    .tdb_valid    (tdb_valid),
+    .tdb_ready    (tdb_ready),
+    .tdb_hid      (tdb_hid),
+    .tro_valid    (tro_valid),
+    .tro_ready    (tro_ready),
+    .tro_line     (tro_line),
+    .tro_hdr      (tro_hdr),
+    .free_valid   (free_valid),
+    .free_idx     (free_idx),
+    .free_credit  (free_credit),
+    .evt_valid    (evt_valid),
+    .evt_trk      (evt_trk),
+    .evt_ack      (evt_ack),
+    .exp_snp      (exp_snp),
+    .exp_ack      (exp_ack),
+    .e_vld        (e_vld),
+    .e_way_v      (e_way_v),
+    .e_lk_rm      (e_lk_rm),
+    .rq_lk        (rq_lk),
+    .e_src        (e_src),
+    .e_set        (e_set),
+    .e_wcause     (e_wcause),
+    .e_wpos       (e_wpos),
+    .drn_err_valid(drn_err_valid),
+    .drn_err_agent(drn_err_agent),
+    .drn_err_la   (drn_err_la)
 );
