@@ -36,8 +36,7 @@ run and with what result.
        recall and looks up again.
      - bz_pipe, test-sf (lookup of a line being victimized),
        dr01_victim_in_flight
-     - bz_pipe and test-sf pass. dr01_victim_in_flight added, result in the
-       README known-issues list if failing.
+     - bz_pipe, test-sf and dr01_victim_in_flight pass.
    * - DR-2
      - A tracker frees with a waiter on its line while an older request for
        another line heads the tracker queue. The waiter's line has no holder
@@ -71,7 +70,7 @@ run and with what result.
        tgt_fairness_recall
      - bz_pipe and bz_pipe_2set pass, oldest-first service not modelled.
        dr04_all_ways_busy, dr04_recall_entries_busy and tgt_fairness_recall
-       added, result in the README known-issues list if failing.
+       pass.
    * - DR-5
      - Two back-to-back misses in a set with one invalid way both install in
        that way. One entry is lost while its line is held, and a later
@@ -190,9 +189,8 @@ run and with what result.
        for a way only when its own set has none.
      - bz_pipe, dr16_wait_cause_change, tgt_fairness_recall
      - bz_pipe passes for kept wake-ups only. Oldest-first service and the
-       change of cause are not modelled. tgt_fairness_recall added, result in
-       the README known-issues list if failing. dr16_wait_cause_change not
-       yet written.
+       change of cause are not modelled. tgt_fairness_recall passes.
+       dr16_wait_cause_change not yet written.
    * - DR-17
      - Shared credits return to their agent on completion. Six idle agents
        each keep four, the pool is empty, every other agent is limited to its
