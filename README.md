@@ -122,7 +122,7 @@ of the units tested only at the top level were run once against the
 
 Each line gives the item and its reason.
 
-- Clock target missed: at the slow corner the worst setup slack is -2,275 ps against the 1,876 ps period (`make synth`, best figure -1,310 ps on an earlier netlist), and hold shows -1.5 ps at the fast corner before clock-tree synthesis. The longest paths run from the filter's F2 result through the tracker's 64-way selects, from the tracker's finish arbiter into the request buffer's dispatch queue, through the data buffer's free count, and from the lookup arbiter into the filter bank select. They must be fixed in the RTL, and the clock stays at its target.
+- Clock target missed: at the slow corner the worst setup slack is -2,275 ps against the 1,876 ps period (`make synth`, best figure -1,310 ps on an earlier netlist), and hold shows -1.5 ps at the fast corner before clock-tree synthesis. The longest paths run from the filter's F2 result through the tracker's 64-way selects, from the tracker's finish arbiter into the request buffer's dispatch queue, through the data buffer's free count, and from the lookup arbiter into the filter bank select. Paths that start and end inside the filter pipeline had 209 ps of slack on the earlier netlist. The failing paths must be fixed in the RTL, and the clock stays at its target.
 - Flip-flops outside macros: 29,451 at full size (`make synth`) before the last changes, which add about 450 by estimate, so the 30,000 limit is not confirmed for the landed RTL.
 - `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
