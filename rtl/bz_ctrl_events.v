@@ -4,34 +4,34 @@ module bz_ctrl_events #(
     parameter EVENT_N = 34
 ) (
     // request acceptance
-    input wire                    req_fire,
-    input wire [   `BZ_OP_W-1:0] req_op,
-    input wire                    dsp_fire,
-    input wire                    trackers_full,
+    input wire                req_fire,
+    input wire [`BZ_OP_W-1:0] req_op,
+    input wire                dsp_fire,
+    input wire                trackers_full,
 
     // filter
-    input wire                    f2_valid,
-    input wire [ `BZ_SFST_W-1:0] f2_status,
-    input wire [   `BZ_ST_W-1:0] f2_state,
-    input wire                    vic_valid,
+    input wire                  f2_valid,
+    input wire [`BZ_SFST_W-1:0] f2_status,
+    input wire [  `BZ_ST_W-1:0] f2_state,
+    input wire                  vic_valid,
 
     // mesh outbound
-    input wire                    m_snp_valid,
-    input wire [`BZ_SNP_W-1:0]   m_snp_flit,
-    input wire                    m_rsp_valid,
-    input wire [`BZ_RSP_W-1:0]   m_rsp_flit,
-    input wire                    m_dat_valid,
-    input wire [`BZ_DAT_W-1:0]   m_dat_flit,
+    input wire                 m_snp_valid,
+    input wire [`BZ_SNP_W-1:0] m_snp_flit,
+    input wire                 m_rsp_valid,
+    input wire [`BZ_RSP_W-1:0] m_rsp_flit,
+    input wire                 m_dat_valid,
+    input wire [`BZ_DAT_W-1:0] m_dat_flit,
 
     // mesh inbound responses
-    input wire                    rsp_fire,
-    input wire [`BZ_RSP_W-1:0]   rsp_flit,
+    input wire                 rsp_fire,
+    input wire [`BZ_RSP_W-1:0] rsp_flit,
 
     // memory
-    input wire                    ar_fire,
-    input wire                    aw_fire,
+    input wire ar_fire,
+    input wire aw_fire,
 
-    output wire [EVENT_N-1:0]     evt
+    output wire [EVENT_N-1:0] evt
 );
 
   localparam EV_REQ = 2;

@@ -1,344 +1,344 @@
 `include "bz_defs.vh"
 
 module bz_home (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire [       `BZ_SLICE_W-1:0] slice_id,
-    output wire                         irq,
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [`BZ_SLICE_W-1:0] slice_id,
+    output wire                   irq,
 
     // mesh inbound request channel
-    input  wire                         s_req_valid,
-    input  wire [         `BZ_REQ_W-1:0] s_req_flit,
-    output wire                         s_req_credit,
+    input  wire                 s_req_valid,
+    input  wire [`BZ_REQ_W-1:0] s_req_flit,
+    output wire                 s_req_credit,
     // mesh inbound response channel
-    input  wire                         s_rsp_valid,
-    input  wire [         `BZ_RSP_W-1:0] s_rsp_flit,
-    output wire                         s_rsp_credit,
+    input  wire                 s_rsp_valid,
+    input  wire [`BZ_RSP_W-1:0] s_rsp_flit,
+    output wire                 s_rsp_credit,
     // mesh inbound data channel
-    input  wire                         s_dat_valid,
-    input  wire [         `BZ_DAT_W-1:0] s_dat_flit,
-    output wire                         s_dat_credit,
+    input  wire                 s_dat_valid,
+    input  wire [`BZ_DAT_W-1:0] s_dat_flit,
+    output wire                 s_dat_credit,
     // mesh outbound snoop channel
-    output wire                         m_snp_valid,
-    output wire [         `BZ_SNP_W-1:0] m_snp_flit,
-    input  wire                         m_snp_credit,
+    output wire                 m_snp_valid,
+    output wire [`BZ_SNP_W-1:0] m_snp_flit,
+    input  wire                 m_snp_credit,
     // mesh outbound response channel
-    output wire                         m_rsp_valid,
-    output wire [         `BZ_RSP_W-1:0] m_rsp_flit,
-    input  wire                         m_rsp_credit,
+    output wire                 m_rsp_valid,
+    output wire [`BZ_RSP_W-1:0] m_rsp_flit,
+    input  wire                 m_rsp_credit,
     // mesh outbound data channel
-    output wire                         m_dat_valid,
-    output wire [         `BZ_DAT_W-1:0] m_dat_flit,
-    input  wire                         m_dat_credit,
+    output wire                 m_dat_valid,
+    output wire [`BZ_DAT_W-1:0] m_dat_flit,
+    input  wire                 m_dat_credit,
 
     // axi4 master toward memory (id = home id, trackers then recall entries)
-    output wire [        `BZ_HID_W-1:0] m_axi_awid,
-    output wire [         `BZ_PA_W-1:0] m_axi_awaddr,
-    output wire [                  7:0] m_axi_awlen,
-    output wire [                  2:0] m_axi_awsize,
-    output wire [                  1:0] m_axi_awburst,
-    output wire                         m_axi_awvalid,
-    input  wire                         m_axi_awready,
-    output wire [       `BZ_DATA_W-1:0] m_axi_wdata,
-    output wire [       `BZ_STRB_W-1:0] m_axi_wstrb,
-    output wire                         m_axi_wlast,
-    output wire                         m_axi_wvalid,
-    input  wire                         m_axi_wready,
-    input  wire [        `BZ_HID_W-1:0] m_axi_bid,
-    input  wire [                  1:0] m_axi_bresp,
-    input  wire                         m_axi_bvalid,
-    output wire                         m_axi_bready,
-    output wire [        `BZ_HID_W-1:0] m_axi_arid,
-    output wire [         `BZ_PA_W-1:0] m_axi_araddr,
-    output wire [                  7:0] m_axi_arlen,
-    output wire [                  2:0] m_axi_arsize,
-    output wire [                  1:0] m_axi_arburst,
-    output wire                         m_axi_arvalid,
-    input  wire                         m_axi_arready,
-    input  wire [        `BZ_HID_W-1:0] m_axi_rid,
-    input  wire [       `BZ_DATA_W-1:0] m_axi_rdata,
-    input  wire [                  1:0] m_axi_rresp,
-    input  wire                         m_axi_rlast,
-    input  wire                         m_axi_rvalid,
-    output wire                         m_axi_rready,
+    output wire [ `BZ_HID_W-1:0] m_axi_awid,
+    output wire [  `BZ_PA_W-1:0] m_axi_awaddr,
+    output wire [           7:0] m_axi_awlen,
+    output wire [           2:0] m_axi_awsize,
+    output wire [           1:0] m_axi_awburst,
+    output wire                  m_axi_awvalid,
+    input  wire                  m_axi_awready,
+    output wire [`BZ_DATA_W-1:0] m_axi_wdata,
+    output wire [`BZ_STRB_W-1:0] m_axi_wstrb,
+    output wire                  m_axi_wlast,
+    output wire                  m_axi_wvalid,
+    input  wire                  m_axi_wready,
+    input  wire [ `BZ_HID_W-1:0] m_axi_bid,
+    input  wire [           1:0] m_axi_bresp,
+    input  wire                  m_axi_bvalid,
+    output wire                  m_axi_bready,
+    output wire [ `BZ_HID_W-1:0] m_axi_arid,
+    output wire [  `BZ_PA_W-1:0] m_axi_araddr,
+    output wire [           7:0] m_axi_arlen,
+    output wire [           2:0] m_axi_arsize,
+    output wire [           1:0] m_axi_arburst,
+    output wire                  m_axi_arvalid,
+    input  wire                  m_axi_arready,
+    input  wire [ `BZ_HID_W-1:0] m_axi_rid,
+    input  wire [`BZ_DATA_W-1:0] m_axi_rdata,
+    input  wire [           1:0] m_axi_rresp,
+    input  wire                  m_axi_rlast,
+    input  wire                  m_axi_rvalid,
+    output wire                  m_axi_rready,
 
     // axi4 slave for non-caching i/o masters
-    input  wire [     `BZ_IOID_W-1:0] s_axi_awid,
-    input  wire [         `BZ_PA_W-1:0] s_axi_awaddr,
-    input  wire [                  7:0] s_axi_awlen,
-    input  wire [                  2:0] s_axi_awsize,
-    input  wire [                  1:0] s_axi_awburst,
-    input  wire                         s_axi_awvalid,
-    output wire                         s_axi_awready,
-    input  wire [       `BZ_DATA_W-1:0] s_axi_wdata,
-    input  wire [       `BZ_STRB_W-1:0] s_axi_wstrb,
-    input  wire                         s_axi_wlast,
-    input  wire                         s_axi_wvalid,
-    output wire                         s_axi_wready,
-    output wire [     `BZ_IOID_W-1:0] s_axi_bid,
-    output wire [                  1:0] s_axi_bresp,
-    output wire                         s_axi_bvalid,
-    input  wire                         s_axi_bready,
-    input  wire [     `BZ_IOID_W-1:0] s_axi_arid,
-    input  wire [         `BZ_PA_W-1:0] s_axi_araddr,
-    input  wire [                  7:0] s_axi_arlen,
-    input  wire [                  2:0] s_axi_arsize,
-    input  wire [                  1:0] s_axi_arburst,
-    input  wire                         s_axi_arvalid,
-    output wire                         s_axi_arready,
-    output wire [     `BZ_IOID_W-1:0] s_axi_rid,
-    output wire [       `BZ_DATA_W-1:0] s_axi_rdata,
-    output wire [                  1:0] s_axi_rresp,
-    output wire                         s_axi_rlast,
-    output wire                         s_axi_rvalid,
-    input  wire                         s_axi_rready,
+    input  wire [`BZ_IOID_W-1:0] s_axi_awid,
+    input  wire [  `BZ_PA_W-1:0] s_axi_awaddr,
+    input  wire [           7:0] s_axi_awlen,
+    input  wire [           2:0] s_axi_awsize,
+    input  wire [           1:0] s_axi_awburst,
+    input  wire                  s_axi_awvalid,
+    output wire                  s_axi_awready,
+    input  wire [`BZ_DATA_W-1:0] s_axi_wdata,
+    input  wire [`BZ_STRB_W-1:0] s_axi_wstrb,
+    input  wire                  s_axi_wlast,
+    input  wire                  s_axi_wvalid,
+    output wire                  s_axi_wready,
+    output wire [`BZ_IOID_W-1:0] s_axi_bid,
+    output wire [           1:0] s_axi_bresp,
+    output wire                  s_axi_bvalid,
+    input  wire                  s_axi_bready,
+    input  wire [`BZ_IOID_W-1:0] s_axi_arid,
+    input  wire [  `BZ_PA_W-1:0] s_axi_araddr,
+    input  wire [           7:0] s_axi_arlen,
+    input  wire [           2:0] s_axi_arsize,
+    input  wire [           1:0] s_axi_arburst,
+    input  wire                  s_axi_arvalid,
+    output wire                  s_axi_arready,
+    output wire [`BZ_IOID_W-1:0] s_axi_rid,
+    output wire [`BZ_DATA_W-1:0] s_axi_rdata,
+    output wire [           1:0] s_axi_rresp,
+    output wire                  s_axi_rlast,
+    output wire                  s_axi_rvalid,
+    input  wire                  s_axi_rready,
 
     // apb configuration port
-    input  wire                         s_apb_psel,
-    input  wire                         s_apb_penable,
-    input  wire                         s_apb_pwrite,
-    input  wire [   `BZ_APB_ADDR_W-1:0] s_apb_paddr,
-    input  wire [                 31:0] s_apb_pwdata,
-    output wire [                 31:0] s_apb_prdata,
-    output wire                         s_apb_pready,
-    output wire                         s_apb_pslverr
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`BZ_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [              31:0] s_apb_pwdata,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr
 );
 
   localparam EVENT_N = 34;
 
   // filter and init
-  wire                              init_done;
+  wire                           init_done;
 
   // ingress to request buffer, collector and data buffer
-  wire                              in_req_valid;
-  wire                              in_req_ready;
-  wire [             `BZ_REQ_W-1:0] in_req_flit;
-  wire [             `BZ_ERR_W-1:0] in_req_err;
-  wire                              in_rsp_valid;
-  wire                              in_rsp_ready;
-  wire [             `BZ_RSP_W-1:0] in_rsp_flit;
-  wire                              in_dat_valid;
-  wire                              in_dat_ready;
-  wire [             `BZ_DAT_W-1:0] in_dat_flit;
+  wire                           in_req_valid;
+  wire                           in_req_ready;
+  wire [          `BZ_REQ_W-1:0] in_req_flit;
+  wire [          `BZ_ERR_W-1:0] in_req_err;
+  wire                           in_rsp_valid;
+  wire                           in_rsp_ready;
+  wire [          `BZ_RSP_W-1:0] in_rsp_flit;
+  wire                           in_dat_valid;
+  wire                           in_dat_ready;
+  wire [          `BZ_DAT_W-1:0] in_dat_flit;
 
   // request buffer to trackers
-  wire                              dsp_valid;
-  wire                              dsp_ready;
-  wire [              `BZ_RB_W-1:0] dsp_idx;
-  wire [             `BZ_SLA_W-1:0] dsp_sla;
-  wire [              `BZ_PL_W-1:0] dsp_payload;
-  wire                              free_valid;
-  wire [              `BZ_RB_W-1:0] free_idx;
-  wire                              free_credit;
-  wire [  `BZ_RB_N*`BZ_SLA_W-1:0]   line_flat;
+  wire                           dsp_valid;
+  wire                           dsp_ready;
+  wire [           `BZ_RB_W-1:0] dsp_idx;
+  wire [          `BZ_SLA_W-1:0] dsp_sla;
+  wire [           `BZ_PL_W-1:0] dsp_payload;
+  wire                           free_valid;
+  wire [           `BZ_RB_W-1:0] free_idx;
+  wire                           free_credit;
+  wire [ `BZ_RB_N*`BZ_SLA_W-1:0] line_flat;
 
   // credits
-  wire                              crd_ret_valid;
-  wire [           `BZ_AGENT_W-1:0] crd_ret_agent;
-  wire [                       2:0] crd_ret_count;
-  wire                              crd_valid;
-  wire                              crd_ready;
-  wire [             `BZ_RSP_W-1:0] crd_flit;
+  wire                           crd_ret_valid;
+  wire [        `BZ_AGENT_W-1:0] crd_ret_agent;
+  wire [                    2:0] crd_ret_count;
+  wire                           crd_valid;
+  wire                           crd_ready;
+  wire [          `BZ_RSP_W-1:0] crd_flit;
 
   // filter lookups
-  wire                              lk_valid;
-  wire                              lk_ready;
-  wire [            `BZ_SFOP_W-1:0] lk_op;
-  wire [             `BZ_HID_W-1:0] lk_hid;
-  wire [             `BZ_SLA_W-1:0] lk_sla;
-  wire [              `BZ_OP_W-1:0] lk_req_op;
-  wire [           `BZ_AGENT_W-1:0] lk_agent;
-  wire [            `BZ_KIND_W-1:0] lk_kind;
-  wire                              lk_waiter;
-  wire                              f1_valid;
-  wire [             `BZ_HID_W-1:0] f1_hid;
-  wire [          `BZ_SET_BITS-1:0] f1_set;
-  wire                              f1_way_block;
-  wire                              f1_rcl_block;
-  wire                              f2_valid;
-  wire [             `BZ_HID_W-1:0] f2_hid;
-  wire [            `BZ_SFST_W-1:0] f2_status;
-  wire [          `BZ_RCL_BITS-1:0] f2_rcl_idx;
-  wire [             `BZ_ACT_W-1:0] f2_act;
-  wire [           `BZ_GRANT_W-1:0] f2_grant;
-  wire [              `BZ_ST_W-1:0] f2_state;
-  wire [           `BZ_AGENT_W-1:0] f2_owner;
-  wire [           `BZ_AGENT_W-1:0] f2_ptr1;
-  wire                              f2_ptr1_v;
-  wire [            `BZ_GROUPS-1:0] f2_vec;
-  wire [          `BZ_SNPCNT_W-1:0] f2_snp_cnt;
-  wire [          `BZ_SET_BITS-1:0] f2_set;
-  wire [             `BZ_WAY_W-1:0] f2_way;
-  wire                              f2_alloc;
-  wire                              rel_valid;
-  wire [             `BZ_HID_W-1:0] rel_hid;
+  wire                           lk_valid;
+  wire                           lk_ready;
+  wire [         `BZ_SFOP_W-1:0] lk_op;
+  wire [          `BZ_HID_W-1:0] lk_hid;
+  wire [          `BZ_SLA_W-1:0] lk_sla;
+  wire [           `BZ_OP_W-1:0] lk_req_op;
+  wire [        `BZ_AGENT_W-1:0] lk_agent;
+  wire [         `BZ_KIND_W-1:0] lk_kind;
+  wire                           lk_waiter;
+  wire                           f1_valid;
+  wire [          `BZ_HID_W-1:0] f1_hid;
+  wire [       `BZ_SET_BITS-1:0] f1_set;
+  wire                           f1_way_block;
+  wire                           f1_rcl_block;
+  wire                           f2_valid;
+  wire [          `BZ_HID_W-1:0] f2_hid;
+  wire [         `BZ_SFST_W-1:0] f2_status;
+  wire [       `BZ_RCL_BITS-1:0] f2_rcl_idx;
+  wire [          `BZ_ACT_W-1:0] f2_act;
+  wire [        `BZ_GRANT_W-1:0] f2_grant;
+  wire [           `BZ_ST_W-1:0] f2_state;
+  wire [        `BZ_AGENT_W-1:0] f2_owner;
+  wire [        `BZ_AGENT_W-1:0] f2_ptr1;
+  wire                           f2_ptr1_v;
+  wire [         `BZ_GROUPS-1:0] f2_vec;
+  wire [       `BZ_SNPCNT_W-1:0] f2_snp_cnt;
+  wire [       `BZ_SET_BITS-1:0] f2_set;
+  wire [          `BZ_WAY_W-1:0] f2_way;
+  wire                           f2_alloc;
+  wire                           rel_valid;
+  wire [          `BZ_HID_W-1:0] rel_hid;
 
   // recall entries
-  wire [             `BZ_RCL_N-1:0] rcl_free;
-  wire [             `BZ_RCL_N-1:0] rcl_valid;
-  wire [  `BZ_RCL_N*`BZ_SLA_W-1:0]  rcl_sla;
-  wire                              rcl_done_valid;
-  wire [          `BZ_RCL_BITS-1:0] rcl_done_idx;
-  wire                              vic_valid;
-  wire [          `BZ_RCL_BITS-1:0] vic_idx;
-  wire [             `BZ_SLA_W-1:0] vic_sla;
-  wire [              `BZ_ST_W-1:0] vic_state;
-  wire [             `BZ_SHR_W-1:0] vic_shr;
-  wire [             `BZ_RCL_N-1:0] rcl_expect;
-  wire                              rcl_rsp_valid;
-  wire [          `BZ_RCL_BITS-1:0] rcl_rsp_idx;
-  wire [             `BZ_RSP_W-1:0] rcl_rsp_flit;
-  wire                              rj_valid;
-  wire                              rj_ready;
-  wire [             `BZ_HID_W-1:0] rj_hid;
-  wire [              `BZ_LA_W-1:0] rj_la;
-  wire [           `BZ_SNPOP_W-1:0] rj_op;
-  wire                              rj_coarse;
-  wire [           `BZ_AGENT_W-1:0] rj_ptr0;
-  wire                              rj_ptr0_v;
-  wire [           `BZ_AGENT_W-1:0] rj_ptr1;
-  wire                              rj_ptr1_v;
-  wire [            `BZ_GROUPS-1:0] rj_vec;
-  wire [           `BZ_AGENT_W-1:0] rj_excl;
-  wire                              rj_excl_v;
-  wire                              rdb_valid;
-  wire                              rdb_ready;
-  wire [             `BZ_HID_W-1:0] rdb_hid;
-  wire [              `BZ_DB_W-1:0] rdb_line;
-  wire                              rrel_valid;
-  wire [              `BZ_DB_W-1:0] rrel_line;
-  wire                              rwr_valid;
-  wire                              rwr_ready;
-  wire [             `BZ_HID_W-1:0] rwr_hid;
-  wire [             `BZ_SLA_W-1:0] rwr_sla;
-  wire [              `BZ_DB_W-1:0] rwr_line;
-  wire                              rwr_release;
+  wire [          `BZ_RCL_N-1:0] rcl_free;
+  wire [          `BZ_RCL_N-1:0] rcl_valid;
+  wire [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla;
+  wire                           rcl_done_valid;
+  wire [       `BZ_RCL_BITS-1:0] rcl_done_idx;
+  wire                           vic_valid;
+  wire [       `BZ_RCL_BITS-1:0] vic_idx;
+  wire [          `BZ_SLA_W-1:0] vic_sla;
+  wire [           `BZ_ST_W-1:0] vic_state;
+  wire [          `BZ_SHR_W-1:0] vic_shr;
+  wire [          `BZ_RCL_N-1:0] rcl_expect;
+  wire                           rcl_rsp_valid;
+  wire [       `BZ_RCL_BITS-1:0] rcl_rsp_idx;
+  wire [          `BZ_RSP_W-1:0] rcl_rsp_flit;
+  wire                           rj_valid;
+  wire                           rj_ready;
+  wire [          `BZ_HID_W-1:0] rj_hid;
+  wire [           `BZ_LA_W-1:0] rj_la;
+  wire [        `BZ_SNPOP_W-1:0] rj_op;
+  wire                           rj_coarse;
+  wire [        `BZ_AGENT_W-1:0] rj_ptr0;
+  wire                           rj_ptr0_v;
+  wire [        `BZ_AGENT_W-1:0] rj_ptr1;
+  wire                           rj_ptr1_v;
+  wire [         `BZ_GROUPS-1:0] rj_vec;
+  wire [        `BZ_AGENT_W-1:0] rj_excl;
+  wire                           rj_excl_v;
+  wire                           rdb_valid;
+  wire                           rdb_ready;
+  wire [          `BZ_HID_W-1:0] rdb_hid;
+  wire [           `BZ_DB_W-1:0] rdb_line;
+  wire                           rrel_valid;
+  wire [           `BZ_DB_W-1:0] rrel_line;
+  wire                           rwr_valid;
+  wire                           rwr_ready;
+  wire [          `BZ_HID_W-1:0] rwr_hid;
+  wire [          `BZ_SLA_W-1:0] rwr_sla;
+  wire [           `BZ_DB_W-1:0] rwr_line;
+  wire                           rwr_release;
 
   // error and event reporting
-  wire                              ecc_valid;
-  wire                              ecc_double;
-  wire [          `BZ_SET_BITS-1:0] ecc_set;
-  wire [             `BZ_WAY_W-1:0] ecc_way;
-  wire                              inj_valid;
-  wire [             `BZ_ECC_W-1:0] inj_mask;
-  wire                              idle_slot;
-  wire                              proto_err;
-  wire [           `BZ_AGENT_W-1:0] proto_err_node;
-  wire [            `BZ_MHID_W-1:0] proto_err_hid;
-  wire                              dat_err;
-  wire [           `BZ_AGENT_W-1:0] dat_err_node;
-  wire [            `BZ_MHID_W-1:0] dat_err_hid;
-  wire [              `BZ_LA_W-1:0] rd_done_la;
-  wire [              `BZ_LA_W-1:0] wr_done_la;
-  wire                              inj_done;
-  wire                              drn_err_valid;
-  wire [           `BZ_AGENT_W-1:0] drn_err_agent;
-  wire [              `BZ_LA_W-1:0] drn_err_la;
-  wire                              scrub_enable;
-  wire [                      15:0] scrub_interval;
-  wire [          `BZ_SET_BITS-1:0] scrub_set;
-  wire                              scrub_pass;
-  wire                              drain_active;
-  wire                              drain_start;
-  wire [            `BZ_GROUPS-1:0] drain_mask;
-  wire [                 EVENT_N-1:0] ctrl_evt;
-  wire                              in_req_fire = in_req_valid && in_req_ready;
+  wire                           ecc_valid;
+  wire                           ecc_double;
+  wire [       `BZ_SET_BITS-1:0] ecc_set;
+  wire [          `BZ_WAY_W-1:0] ecc_way;
+  wire                           inj_valid;
+  wire [          `BZ_ECC_W-1:0] inj_mask;
+  wire                           idle_slot;
+  wire                           proto_err;
+  wire [        `BZ_AGENT_W-1:0] proto_err_node;
+  wire [         `BZ_MHID_W-1:0] proto_err_hid;
+  wire                           dat_err;
+  wire [        `BZ_AGENT_W-1:0] dat_err_node;
+  wire [         `BZ_MHID_W-1:0] dat_err_hid;
+  wire [           `BZ_LA_W-1:0] rd_done_la;
+  wire [           `BZ_LA_W-1:0] wr_done_la;
+  wire                           inj_done;
+  wire                           drn_err_valid;
+  wire [        `BZ_AGENT_W-1:0] drn_err_agent;
+  wire [           `BZ_LA_W-1:0] drn_err_la;
+  wire                           scrub_enable;
+  wire [                   15:0] scrub_interval;
+  wire [       `BZ_SET_BITS-1:0] scrub_set;
+  wire                           scrub_pass;
+  wire                           drain_active;
+  wire                           drain_start;
+  wire [         `BZ_GROUPS-1:0] drain_mask;
+  wire [            EVENT_N-1:0] ctrl_evt;
+  wire                           in_req_fire = in_req_valid && in_req_ready;
 
   // memory port
-  wire                              rd_valid;
-  wire                              rd_ready;
-  wire [             `BZ_HID_W-1:0] rd_hid;
-  wire [             `BZ_SLA_W-1:0] rd_sla;
-  wire                              rd_to_buf;
-  wire [              `BZ_DB_W-1:0] rd_line;
-  wire [           `BZ_AGENT_W-1:0] rd_tgt;
-  wire [             `BZ_TXN_W-1:0] rd_txn;
-  wire [           `BZ_GRANT_W-1:0] rd_grant;
-  wire                              rd_done_valid;
-  wire [             `BZ_HID_W-1:0] rd_done_hid;
-  wire                              rd_done_err;
-  wire                              twr_valid;
-  wire                              twr_ready;
-  wire [             `BZ_HID_W-1:0] twr_hid;
-  wire [             `BZ_SLA_W-1:0] twr_sla;
-  wire [              `BZ_DB_W-1:0] twr_line;
-  wire                              twr_release;
-  wire                              wr_acc_valid;
-  wire [             `BZ_HID_W-1:0] wr_acc_hid;
-  wire                              wr_done_valid;
-  wire [             `BZ_HID_W-1:0] wr_done_hid;
-  wire                              wr_done_err;
-  wire                              str_valid;
-  wire                              str_ready;
-  wire [             `BZ_DAT_W-1:0] str_flit;
+  wire                           rd_valid;
+  wire                           rd_ready;
+  wire [          `BZ_HID_W-1:0] rd_hid;
+  wire [          `BZ_SLA_W-1:0] rd_sla;
+  wire                           rd_to_buf;
+  wire [           `BZ_DB_W-1:0] rd_line;
+  wire [        `BZ_AGENT_W-1:0] rd_tgt;
+  wire [          `BZ_TXN_W-1:0] rd_txn;
+  wire [        `BZ_GRANT_W-1:0] rd_grant;
+  wire                           rd_done_valid;
+  wire [          `BZ_HID_W-1:0] rd_done_hid;
+  wire                           rd_done_err;
+  wire                           twr_valid;
+  wire                           twr_ready;
+  wire [          `BZ_HID_W-1:0] twr_hid;
+  wire [          `BZ_SLA_W-1:0] twr_sla;
+  wire [           `BZ_DB_W-1:0] twr_line;
+  wire                           twr_release;
+  wire                           wr_acc_valid;
+  wire [          `BZ_HID_W-1:0] wr_acc_hid;
+  wire                           wr_done_valid;
+  wire [          `BZ_HID_W-1:0] wr_done_hid;
+  wire                           wr_done_err;
+  wire                           str_valid;
+  wire                           str_ready;
+  wire [          `BZ_DAT_W-1:0] str_flit;
 
   // data buffer
-  wire                              tdb_valid;
-  wire                              tdb_ready;
-  wire [             `BZ_HID_W-1:0] tdb_hid;
-  wire [              `BZ_DB_W-1:0] tdb_line;
-  wire                              tdb_rel_valid;
-  wire [              `BZ_DB_W-1:0] tdb_rel_line;
-  wire                              tro_valid;
-  wire                              tro_ready;
-  wire [              `BZ_DB_W-1:0] tro_line;
-  wire [             `BZ_DAT_W-1:0] tro_hdr;
-  wire                              dat_evt_valid;
-  wire [             `BZ_HID_W-1:0] dat_evt_hid;
-  wire [           `BZ_DATOP_W-1:0] dat_evt_op;
-  wire [           `BZ_AGENT_W-1:0] dat_evt_node;
-  wire                              dat_evt_last;
-  wire [                     127:0] dat_evt_data0;
-  wire                              bdat_valid;
-  wire                              bdat_ready;
-  wire [             `BZ_DAT_W-1:0] bdat_flit;
-  wire                              bw_valid;
-  wire                              bw_ready;
-  wire [              `BZ_DB_W-1:0] bw_line;
-  wire                              bw_beat;
-  wire [            `BZ_DATA_W-1:0] bw_data;
-  wire                              bw_err;
-  wire                              br_valid;
-  wire                              br_ready;
-  wire [              `BZ_DB_W-1:0] br_line;
-  wire                              br_beat;
-  wire                              br_release;
-  wire                              br_rvalid;
-  wire [            `BZ_DATA_W-1:0] br_data;
-  wire [            `BZ_STRB_W-1:0] br_strb;
-  wire [                `BZ_DB_W:0] db_free_lines;
+  wire                           tdb_valid;
+  wire                           tdb_ready;
+  wire [          `BZ_HID_W-1:0] tdb_hid;
+  wire [           `BZ_DB_W-1:0] tdb_line;
+  wire                           tdb_rel_valid;
+  wire [           `BZ_DB_W-1:0] tdb_rel_line;
+  wire                           tro_valid;
+  wire                           tro_ready;
+  wire [           `BZ_DB_W-1:0] tro_line;
+  wire [          `BZ_DAT_W-1:0] tro_hdr;
+  wire                           dat_evt_valid;
+  wire [          `BZ_HID_W-1:0] dat_evt_hid;
+  wire [        `BZ_DATOP_W-1:0] dat_evt_op;
+  wire [        `BZ_AGENT_W-1:0] dat_evt_node;
+  wire                           dat_evt_last;
+  wire [                  127:0] dat_evt_data0;
+  wire                           bdat_valid;
+  wire                           bdat_ready;
+  wire [          `BZ_DAT_W-1:0] bdat_flit;
+  wire                           bw_valid;
+  wire                           bw_ready;
+  wire [           `BZ_DB_W-1:0] bw_line;
+  wire                           bw_beat;
+  wire [         `BZ_DATA_W-1:0] bw_data;
+  wire                           bw_err;
+  wire                           br_valid;
+  wire                           br_ready;
+  wire [           `BZ_DB_W-1:0] br_line;
+  wire                           br_beat;
+  wire                           br_release;
+  wire                           br_rvalid;
+  wire [         `BZ_DATA_W-1:0] br_data;
+  wire [         `BZ_STRB_W-1:0] br_strb;
+  wire [             `BZ_DB_W:0] db_free_lines;
 
   // tracker and collector
-  wire                              evt_valid;
-  wire [           `BZ_TRK_BITS-1:0] evt_trk;
-  wire                              evt_ack;
-  wire                              evt_fwded;
-  wire                              evt_data_home;
-  wire                              evt_wbb;
-  wire [              `BZ_TRK_N-1:0] exp_snp;
-  wire [              `BZ_TRK_N-1:0] exp_snp_last;
-  wire [              `BZ_TRK_N-1:0] exp_ack;
-  wire                              job_valid;
-  wire                              job_ready;
-  wire [             `BZ_HID_W-1:0] job_hid;
-  wire [              `BZ_LA_W-1:0] job_la;
-  wire [           `BZ_SNPOP_W-1:0] job_op;
-  wire                              job_coarse;
-  wire [           `BZ_AGENT_W-1:0] job_ptr0;
-  wire                              job_ptr0_v;
-  wire [           `BZ_AGENT_W-1:0] job_ptr1;
-  wire                              job_ptr1_v;
-  wire [            `BZ_GROUPS-1:0] job_vec;
-  wire [           `BZ_AGENT_W-1:0] job_excl;
-  wire                              job_excl_v;
-  wire [           `BZ_AGENT_W-1:0] job_fwd_tgt;
-  wire [             `BZ_TXN_W-1:0] job_fwd_txn;
-  wire                              trsp_valid;
-  wire                              trsp_ready;
-  wire [             `BZ_RSP_W-1:0] trsp_flit;
-  wire                              snp_valid;
-  wire                              snp_ready;
-  wire [             `BZ_SNP_W-1:0] snp_flit;
+  wire                           evt_valid;
+  wire [       `BZ_TRK_BITS-1:0] evt_trk;
+  wire                           evt_ack;
+  wire                           evt_fwded;
+  wire                           evt_data_home;
+  wire                           evt_wbb;
+  wire [          `BZ_TRK_N-1:0] exp_snp;
+  wire [          `BZ_TRK_N-1:0] exp_snp_last;
+  wire [          `BZ_TRK_N-1:0] exp_ack;
+  wire                           job_valid;
+  wire                           job_ready;
+  wire [          `BZ_HID_W-1:0] job_hid;
+  wire [           `BZ_LA_W-1:0] job_la;
+  wire [        `BZ_SNPOP_W-1:0] job_op;
+  wire                           job_coarse;
+  wire [        `BZ_AGENT_W-1:0] job_ptr0;
+  wire                           job_ptr0_v;
+  wire [        `BZ_AGENT_W-1:0] job_ptr1;
+  wire                           job_ptr1_v;
+  wire [         `BZ_GROUPS-1:0] job_vec;
+  wire [        `BZ_AGENT_W-1:0] job_excl;
+  wire                           job_excl_v;
+  wire [        `BZ_AGENT_W-1:0] job_fwd_tgt;
+  wire [          `BZ_TXN_W-1:0] job_fwd_txn;
+  wire                           trsp_valid;
+  wire                           trsp_ready;
+  wire [          `BZ_RSP_W-1:0] trsp_flit;
+  wire                           snp_valid;
+  wire                           snp_ready;
+  wire [          `BZ_SNP_W-1:0] snp_flit;
 
   bz_mesh_ingress u_ingress (
       .clk         (clk),
@@ -368,216 +368,216 @@ module bz_home (
 
   // i/o and drain requests have no source yet
   bz_req_buffer u_req_buffer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .in_valid     (in_req_valid),
-      .in_ready     (in_req_ready),
-      .in_flit      (in_req_flit),
-      .in_err       (in_req_err),
-      .io_valid     (1'b0),
-      .io_ready     (),
-      .io_sla       ({`BZ_SLA_W{1'b0}}),
-      .io_payload   ({`BZ_PL_W{1'b0}}),
-      .drn_valid    (1'b0),
-      .drn_ready    (),
-      .drn_sla      ({`BZ_SLA_W{1'b0}}),
-      .drn_payload  ({`BZ_PL_W{1'b0}}),
-      .rcl_valid    (rcl_valid),
-      .rcl_sla      (rcl_sla),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .in_valid      (in_req_valid),
+      .in_ready      (in_req_ready),
+      .in_flit       (in_req_flit),
+      .in_err        (in_req_err),
+      .io_valid      (1'b0),
+      .io_ready      (),
+      .io_sla        ({`BZ_SLA_W{1'b0}}),
+      .io_payload    ({`BZ_PL_W{1'b0}}),
+      .drn_valid     (1'b0),
+      .drn_ready     (),
+      .drn_sla       ({`BZ_SLA_W{1'b0}}),
+      .drn_payload   ({`BZ_PL_W{1'b0}}),
+      .rcl_valid     (rcl_valid),
+      .rcl_sla       (rcl_sla),
       .rcl_done_valid(rcl_done_valid),
-      .rcl_done_idx (rcl_done_idx),
-      .dsp_valid    (dsp_valid),
-      .dsp_ready    (dsp_ready),
-      .dsp_idx      (dsp_idx),
-      .dsp_sla      (dsp_sla),
-      .dsp_payload  (dsp_payload),
-      .free_valid   (free_valid),
-      .free_idx     (free_idx),
-      .free_credit  (free_credit),
-      .crd_ret_valid(crd_ret_valid),
-      .crd_ret_agent(crd_ret_agent),
-      .crd_ret_count(crd_ret_count),
-      .crd_valid    (crd_valid),
-      .crd_ready    (crd_ready),
-      .crd_flit     (crd_flit),
-      .line_flat    (line_flat)
+      .rcl_done_idx  (rcl_done_idx),
+      .dsp_valid     (dsp_valid),
+      .dsp_ready     (dsp_ready),
+      .dsp_idx       (dsp_idx),
+      .dsp_sla       (dsp_sla),
+      .dsp_payload   (dsp_payload),
+      .free_valid    (free_valid),
+      .free_idx      (free_idx),
+      .free_credit   (free_credit),
+      .crd_ret_valid (crd_ret_valid),
+      .crd_ret_agent (crd_ret_agent),
+      .crd_ret_count (crd_ret_count),
+      .crd_valid     (crd_valid),
+      .crd_ready     (crd_ready),
+      .crd_flit      (crd_flit),
+      .line_flat     (line_flat)
   );
 
   bz_sf_pipe u_sf_pipe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (init_done),
-      .lk_valid    (lk_valid),
-      .lk_ready    (lk_ready),
-      .lk_op       (lk_op),
-      .lk_hid      (lk_hid),
-      .lk_sla      (lk_sla),
-      .lk_req_op   (lk_req_op),
-      .lk_agent    (lk_agent),
-      .lk_kind     (lk_kind),
-      .lk_waiter   (lk_waiter),
-      .f1_valid    (f1_valid),
-      .f1_hid      (f1_hid),
-      .f1_set      (f1_set),
-      .f1_way_block(f1_way_block),
-      .f1_rcl_block(f1_rcl_block),
-      .f2_valid    (f2_valid),
-      .f2_hid      (f2_hid),
-      .f2_status   (f2_status),
-      .f2_rcl_idx  (f2_rcl_idx),
-      .f2_act      (f2_act),
-      .f2_grant    (f2_grant),
-      .f2_state    (f2_state),
-      .f2_owner    (f2_owner),
-      .f2_ptr1     (f2_ptr1),
-      .f2_ptr1_v   (f2_ptr1_v),
-      .f2_vec      (f2_vec),
-      .f2_snp_cnt  (f2_snp_cnt),
-      .f2_set      (f2_set),
-      .f2_way      (f2_way),
-      .f2_alloc    (f2_alloc),
-      .rel_valid   (rel_valid),
-      .rel_hid     (rel_hid),
-      .rcl_free    (rcl_free),
-      .rcl_valid   (rcl_valid),
-      .rcl_sla     (rcl_sla),
-      .vic_valid   (vic_valid),
-      .vic_idx     (vic_idx),
-      .vic_sla     (vic_sla),
-      .vic_state   (vic_state),
-      .vic_shr     (vic_shr),
-      .ecc_valid   (ecc_valid),
-      .ecc_double  (ecc_double),
-      .ecc_set     (ecc_set),
-      .ecc_way     (ecc_way),
-      .inj_valid   (inj_valid),
-      .inj_mask    (inj_mask),
-      .inj_done    (inj_done),
-      .scrub_enable(scrub_enable),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .lk_valid      (lk_valid),
+      .lk_ready      (lk_ready),
+      .lk_op         (lk_op),
+      .lk_hid        (lk_hid),
+      .lk_sla        (lk_sla),
+      .lk_req_op     (lk_req_op),
+      .lk_agent      (lk_agent),
+      .lk_kind       (lk_kind),
+      .lk_waiter     (lk_waiter),
+      .f1_valid      (f1_valid),
+      .f1_hid        (f1_hid),
+      .f1_set        (f1_set),
+      .f1_way_block  (f1_way_block),
+      .f1_rcl_block  (f1_rcl_block),
+      .f2_valid      (f2_valid),
+      .f2_hid        (f2_hid),
+      .f2_status     (f2_status),
+      .f2_rcl_idx    (f2_rcl_idx),
+      .f2_act        (f2_act),
+      .f2_grant      (f2_grant),
+      .f2_state      (f2_state),
+      .f2_owner      (f2_owner),
+      .f2_ptr1       (f2_ptr1),
+      .f2_ptr1_v     (f2_ptr1_v),
+      .f2_vec        (f2_vec),
+      .f2_snp_cnt    (f2_snp_cnt),
+      .f2_set        (f2_set),
+      .f2_way        (f2_way),
+      .f2_alloc      (f2_alloc),
+      .rel_valid     (rel_valid),
+      .rel_hid       (rel_hid),
+      .rcl_free      (rcl_free),
+      .rcl_valid     (rcl_valid),
+      .rcl_sla       (rcl_sla),
+      .vic_valid     (vic_valid),
+      .vic_idx       (vic_idx),
+      .vic_sla       (vic_sla),
+      .vic_state     (vic_state),
+      .vic_shr       (vic_shr),
+      .ecc_valid     (ecc_valid),
+      .ecc_double    (ecc_double),
+      .ecc_set       (ecc_set),
+      .ecc_way       (ecc_way),
+      .inj_valid     (inj_valid),
+      .inj_mask      (inj_mask),
+      .inj_done      (inj_done),
+      .scrub_enable  (scrub_enable),
       .scrub_interval(scrub_interval),
-      .scrub_set   (scrub_set),
-      .scrub_pass  (scrub_pass),
-      .drain_active(drain_active),
-      .drain_mask  (drain_mask),
-      .idle_slot   (idle_slot)
+      .scrub_set     (scrub_set),
+      .scrub_pass    (scrub_pass),
+      .drain_active  (drain_active),
+      .drain_mask    (drain_mask),
+      .idle_slot     (idle_slot)
   );
 
   bz_tracker u_tracker (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slice_id     (slice_id),
-      .dsp_valid    (dsp_valid),
-      .dsp_ready    (dsp_ready),
-      .dsp_idx      (dsp_idx),
-      .dsp_sla      (dsp_sla),
-      .dsp_payload  (dsp_payload),
-      .free_valid   (free_valid),
-      .free_idx     (free_idx),
-      .free_credit  (free_credit),
-      .line_flat    (line_flat),
-      .lk_valid     (lk_valid),
-      .lk_ready     (lk_ready),
-      .lk_op        (lk_op),
-      .lk_hid       (lk_hid),
-      .lk_sla       (lk_sla),
-      .lk_req_op    (lk_req_op),
-      .lk_agent     (lk_agent),
-      .lk_kind      (lk_kind),
-      .lk_waiter    (lk_waiter),
-      .f1_valid     (f1_valid),
-      .f1_hid       (f1_hid),
-      .f1_set       (f1_set),
-      .f1_way_block (f1_way_block),
-      .f1_rcl_block (f1_rcl_block),
-      .f2_valid     (f2_valid),
-      .f2_hid       (f2_hid),
-      .f2_status    (f2_status),
-      .f2_rcl_idx   (f2_rcl_idx),
-      .f2_act       (f2_act),
-      .f2_grant     (f2_grant),
-      .f2_state     (f2_state),
-      .f2_owner     (f2_owner),
-      .f2_ptr1      (f2_ptr1),
-      .f2_ptr1_v    (f2_ptr1_v),
-      .f2_vec       (f2_vec),
-      .f2_snp_cnt   (f2_snp_cnt),
-      .f2_set       (f2_set),
-      .f2_way       (f2_way),
-      .f2_alloc     (f2_alloc),
-      .rel_valid    (rel_valid),
-      .rel_hid      (rel_hid),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slice_id      (slice_id),
+      .dsp_valid     (dsp_valid),
+      .dsp_ready     (dsp_ready),
+      .dsp_idx       (dsp_idx),
+      .dsp_sla       (dsp_sla),
+      .dsp_payload   (dsp_payload),
+      .free_valid    (free_valid),
+      .free_idx      (free_idx),
+      .free_credit   (free_credit),
+      .line_flat     (line_flat),
+      .lk_valid      (lk_valid),
+      .lk_ready      (lk_ready),
+      .lk_op         (lk_op),
+      .lk_hid        (lk_hid),
+      .lk_sla        (lk_sla),
+      .lk_req_op     (lk_req_op),
+      .lk_agent      (lk_agent),
+      .lk_kind       (lk_kind),
+      .lk_waiter     (lk_waiter),
+      .f1_valid      (f1_valid),
+      .f1_hid        (f1_hid),
+      .f1_set        (f1_set),
+      .f1_way_block  (f1_way_block),
+      .f1_rcl_block  (f1_rcl_block),
+      .f2_valid      (f2_valid),
+      .f2_hid        (f2_hid),
+      .f2_status     (f2_status),
+      .f2_rcl_idx    (f2_rcl_idx),
+      .f2_act        (f2_act),
+      .f2_grant      (f2_grant),
+      .f2_state      (f2_state),
+      .f2_owner      (f2_owner),
+      .f2_ptr1       (f2_ptr1),
+      .f2_ptr1_v     (f2_ptr1_v),
+      .f2_vec        (f2_vec),
+      .f2_snp_cnt    (f2_snp_cnt),
+      .f2_set        (f2_set),
+      .f2_way        (f2_way),
+      .f2_alloc      (f2_alloc),
+      .rel_valid     (rel_valid),
+      .rel_hid       (rel_hid),
       .rcl_done_valid(rcl_done_valid),
-      .rcl_done_idx (rcl_done_idx),
-      .rd_valid     (rd_valid),
-      .rd_ready     (rd_ready),
-      .rd_hid       (rd_hid),
-      .rd_sla       (rd_sla),
-      .rd_to_buf    (rd_to_buf),
-      .rd_line      (rd_line),
-      .rd_tgt       (rd_tgt),
-      .rd_txn       (rd_txn),
-      .rd_grant     (rd_grant),
-      .rd_done_valid(rd_done_valid),
-      .rd_done_hid  (rd_done_hid),
-      .rd_done_err  (rd_done_err),
-      .twr_valid    (twr_valid),
-      .twr_ready    (twr_ready),
-      .twr_hid      (twr_hid),
-      .twr_sla      (twr_sla),
-      .twr_line     (twr_line),
-      .twr_release  (twr_release),
-      .wr_acc_valid (wr_acc_valid),
-      .wr_acc_hid   (wr_acc_hid),
-      .wr_done_valid(wr_done_valid),
-      .wr_done_hid  (wr_done_hid),
-      .wr_done_err  (wr_done_err),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job_hid      (job_hid),
-      .job_la       (job_la),
-      .job_op       (job_op),
-      .job_coarse   (job_coarse),
-      .job_ptr0     (job_ptr0),
-      .job_ptr0_v   (job_ptr0_v),
-      .job_ptr1     (job_ptr1),
-      .job_ptr1_v   (job_ptr1_v),
-      .job_vec      (job_vec),
-      .job_excl     (job_excl),
-      .job_excl_v   (job_excl_v),
-      .job_fwd_tgt  (job_fwd_tgt),
-      .job_fwd_txn  (job_fwd_txn),
-      .rsp_valid    (trsp_valid),
-      .rsp_ready    (trsp_ready),
-      .rsp_flit     (trsp_flit),
-      .tdb_valid    (tdb_valid),
-      .tdb_ready    (tdb_ready),
-      .tdb_hid      (tdb_hid),
-      .tdb_line     (tdb_line),
-      .tdb_rel_valid(tdb_rel_valid),
-      .tdb_rel_line (tdb_rel_line),
-      .tro_valid    (tro_valid),
-      .tro_ready    (tro_ready),
-      .tro_line     (tro_line),
-      .tro_hdr      (tro_hdr),
-      .dat_evt_valid(dat_evt_valid),
-      .dat_evt_hid  (dat_evt_hid),
-      .dat_evt_op   (dat_evt_op),
-      .dat_evt_node (dat_evt_node),
-      .dat_evt_last (dat_evt_last),
-      .dat_evt_data0(dat_evt_data0),
-      .evt_valid    (evt_valid),
-      .evt_trk      (evt_trk),
-      .evt_ack      (evt_ack),
-      .evt_fwded    (evt_fwded),
-      .evt_data_home(evt_data_home),
-      .evt_wbb      (evt_wbb),
-      .exp_snp      (exp_snp),
-      .exp_snp_last (exp_snp_last),
-      .exp_ack      (exp_ack),
-      .drn_err_valid(drn_err_valid),
-      .drn_err_agent(drn_err_agent),
-      .drn_err_la   (drn_err_la)
+      .rcl_done_idx  (rcl_done_idx),
+      .rd_valid      (rd_valid),
+      .rd_ready      (rd_ready),
+      .rd_hid        (rd_hid),
+      .rd_sla        (rd_sla),
+      .rd_to_buf     (rd_to_buf),
+      .rd_line       (rd_line),
+      .rd_tgt        (rd_tgt),
+      .rd_txn        (rd_txn),
+      .rd_grant      (rd_grant),
+      .rd_done_valid (rd_done_valid),
+      .rd_done_hid   (rd_done_hid),
+      .rd_done_err   (rd_done_err),
+      .twr_valid     (twr_valid),
+      .twr_ready     (twr_ready),
+      .twr_hid       (twr_hid),
+      .twr_sla       (twr_sla),
+      .twr_line      (twr_line),
+      .twr_release   (twr_release),
+      .wr_acc_valid  (wr_acc_valid),
+      .wr_acc_hid    (wr_acc_hid),
+      .wr_done_valid (wr_done_valid),
+      .wr_done_hid   (wr_done_hid),
+      .wr_done_err   (wr_done_err),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job_hid       (job_hid),
+      .job_la        (job_la),
+      .job_op        (job_op),
+      .job_coarse    (job_coarse),
+      .job_ptr0      (job_ptr0),
+      .job_ptr0_v    (job_ptr0_v),
+      .job_ptr1      (job_ptr1),
+      .job_ptr1_v    (job_ptr1_v),
+      .job_vec       (job_vec),
+      .job_excl      (job_excl),
+      .job_excl_v    (job_excl_v),
+      .job_fwd_tgt   (job_fwd_tgt),
+      .job_fwd_txn   (job_fwd_txn),
+      .rsp_valid     (trsp_valid),
+      .rsp_ready     (trsp_ready),
+      .rsp_flit      (trsp_flit),
+      .tdb_valid     (tdb_valid),
+      .tdb_ready     (tdb_ready),
+      .tdb_hid       (tdb_hid),
+      .tdb_line      (tdb_line),
+      .tdb_rel_valid (tdb_rel_valid),
+      .tdb_rel_line  (tdb_rel_line),
+      .tro_valid     (tro_valid),
+      .tro_ready     (tro_ready),
+      .tro_line      (tro_line),
+      .tro_hdr       (tro_hdr),
+      .dat_evt_valid (dat_evt_valid),
+      .dat_evt_hid   (dat_evt_hid),
+      .dat_evt_op    (dat_evt_op),
+      .dat_evt_node  (dat_evt_node),
+      .dat_evt_last  (dat_evt_last),
+      .dat_evt_data0 (dat_evt_data0),
+      .evt_valid     (evt_valid),
+      .evt_trk       (evt_trk),
+      .evt_ack       (evt_ack),
+      .evt_fwded     (evt_fwded),
+      .evt_data_home (evt_data_home),
+      .evt_wbb       (evt_wbb),
+      .exp_snp       (exp_snp),
+      .exp_snp_last  (exp_snp_last),
+      .exp_ack       (exp_ack),
+      .drn_err_valid (drn_err_valid),
+      .drn_err_agent (drn_err_agent),
+      .drn_err_la    (drn_err_la)
   );
 
   bz_snoop_gen u_snoop_gen (
@@ -617,28 +617,28 @@ module bz_home (
   );
 
   bz_resp_collect u_resp_collect (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rsp_valid    (in_rsp_valid),
-      .rsp_ready    (in_rsp_ready),
-      .rsp_flit     (in_rsp_flit),
-      .exp_snp      (exp_snp),
-      .exp_snp_last (exp_snp_last),
-      .exp_ack      (exp_ack),
-      .evt_valid    (evt_valid),
-      .evt_trk      (evt_trk),
-      .evt_ack      (evt_ack),
-      .evt_fwded    (evt_fwded),
-      .evt_data_home(evt_data_home),
-      .evt_wbb      (evt_wbb),
-      .rcl_expect   (rcl_expect),
-      .rcl_rsp_valid(rcl_rsp_valid),
-      .rcl_rsp_idx  (rcl_rsp_idx),
-      .rcl_rsp_flit (rcl_rsp_flit),
-      .crd_ret_valid(crd_ret_valid),
-      .crd_ret_agent(crd_ret_agent),
-      .crd_ret_count(crd_ret_count),
-      .proto_err    (proto_err),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rsp_valid     (in_rsp_valid),
+      .rsp_ready     (in_rsp_ready),
+      .rsp_flit      (in_rsp_flit),
+      .exp_snp       (exp_snp),
+      .exp_snp_last  (exp_snp_last),
+      .exp_ack       (exp_ack),
+      .evt_valid     (evt_valid),
+      .evt_trk       (evt_trk),
+      .evt_ack       (evt_ack),
+      .evt_fwded     (evt_fwded),
+      .evt_data_home (evt_data_home),
+      .evt_wbb       (evt_wbb),
+      .rcl_expect    (rcl_expect),
+      .rcl_rsp_valid (rcl_rsp_valid),
+      .rcl_rsp_idx   (rcl_rsp_idx),
+      .rcl_rsp_flit  (rcl_rsp_flit),
+      .crd_ret_valid (crd_ret_valid),
+      .crd_ret_agent (crd_ret_agent),
+      .crd_ret_count (crd_ret_count),
+      .proto_err     (proto_err),
       .proto_err_node(proto_err_node),
       .proto_err_hid (proto_err_hid)
   );
