@@ -1,7 +1,7 @@
 Bludenz-HN test plan
 ====================
 
-The slice is verified at the top level by a module-based SystemVerilog
+The slice is tested at the top level by a module-based SystemVerilog
 testbench and, for its hardest units, by unit testbenches, a formal run and two
 protocol models. Every test is self-checking, runs on a fixed seed from
 ``make test``, starts from random initial state (``--x-assign unique``,
