@@ -13,7 +13,7 @@ TOP_TIMEOUT ?= 300
 
 test-top-build: $(TOP_DIR)/obj/Vbz_tb_top
 
-$(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) dv/tests/bz_tb_tests.svh $(TOP_CHK) $(RTL_F) $(wildcard rtl/*.v rtl/include/*.vh)
+$(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tests/*.svh) $(TOP_CHK) $(RTL_F) $(wildcard rtl/*.v rtl/include/*.vh)
 	mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(TOP_VFLAGS) -f $(RTL_F) $(TOP_CHK) $(TOP_TB) > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }

@@ -1024,7 +1024,12 @@ always @(posedge clk) begin
     watch_snp = cycle;
 end
 
+`include "bz_tb_tests_io.svh"
+`include "bz_tb_tests_atomic.svh"
+`include "bz_tb_tests_drain.svh"
+
 task automatic run_test(string name);
+  bit found;
   case (name)
     "rs_flows": test_rs_flows();
     "ru_flows": test_ru_flows();
@@ -1066,6 +1071,12 @@ task automatic run_test(string name);
     "rand_large_102": test_random(1024, 60, 10, 0);
     "dr05_rand_few_sets_103": test_random(48, 48, 10, 1);
     "rand_long": test_random(256, 220, 10, 0);
-    default: tb_error($sformatf("unknown test %s", name));
+    default: begin
+      found = 0;
+      run_test_io(name, found);
+      if (!found) run_test_atomic(name, found);
+      if (!found) run_test_drain(name, found);
+      if (!found) tb_error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

@@ -221,6 +221,7 @@
 `define BZ_ACT_INV_WR 4'd8
 `define BZ_ACT_COPY 4'd9
 `define BZ_ACT_NONE 4'd10
+`define BZ_ACT_DRAIN 4'd11
 
 // axi
 `define BZ_IOID_W 4
@@ -237,6 +238,15 @@
 `define BZ_LINK_CRD_DAT 4
 `define BZ_LINK_CRD_W 4
 `define BZ_LINK_CRD_MAX 15
+
+// i/o port
+`define BZ_IO_SLOTS 8
+`define BZ_IO_SLOT_W 3
+`define BZ_DB_IO_BASE 24
+
+// atomic operand slots
+`define BZ_AT_SLOTS 4
+`define BZ_AT_SLOT_W 2
 
 // snoop count
 `define BZ_SNPCNT_W 7
