@@ -31,4 +31,7 @@ rtl/bz_snoop_gen.v
 rtl/bz_tracker.v
 rtl/bz_trk_entry.v
 rtl/bz_trk_issue.v
+rtl/bz_trk_line_rd.v
+rtl/bz_trk_lookable.v
+rtl/bz_trk_popcount.v
 rtl/bz_trk_rr.v

@@ -130,7 +130,10 @@ module bz_home (
   wire                           free_valid;
   wire [           `BZ_RB_W-1:0] free_idx;
   wire                           free_credit;
-  wire [ `BZ_RB_N*`BZ_SLA_W-1:0] line_flat;
+  // live entries for the drain engine, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           `BZ_RB_N-1:0] rb_live;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // credits
   wire                           crd_ret_valid;
@@ -401,7 +404,7 @@ module bz_home (
       .crd_valid     (crd_valid),
       .crd_ready     (crd_ready),
       .crd_flit      (crd_flit),
-      .line_flat     (line_flat)
+      .rb_live       (rb_live)
   );
 
   bz_sf_pipe u_sf_pipe (
@@ -475,7 +478,6 @@ module bz_home (
       .free_valid    (free_valid),
       .free_idx      (free_idx),
       .free_credit   (free_credit),
-      .line_flat     (line_flat),
       .lk_valid      (lk_valid),
       .lk_ready      (lk_ready),
       .lk_op         (lk_op),

@@ -6,26 +6,26 @@ module bz_rb_dispatch #(
     parameter LINE_W = `BZ_SLA_W,
     parameter PL_W   = `BZ_PL_W
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                suc_valid,
-    input  wire [   IDX_W-1:0] suc_idx,
-    input  wire                rel_valid,
-    input  wire [   IDX_W-1:0] rel_idx,
-    input  wire                acc_elig,
-    input  wire [   IDX_W-1:0] acc_idx,
-    input  wire [  LINE_W-1:0] acc_sla,
-    input  wire [    PL_W-1:0] acc_payload,
-    input  wire [N*LINE_W-1:0] line_flat,
-    output wire                rd_en,
-    output wire [   IDX_W-1:0] rd_addr,
-    input  wire [    PL_W-1:0] rd_data,
-    output wire                dsp_valid,
-    input  wire                dsp_ready,
-    output wire [   IDX_W-1:0] dsp_idx,
-    output wire [  LINE_W-1:0] dsp_sla,
-    output wire [    PL_W-1:0] dsp_payload,
-    output wire                queue_full
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              suc_valid,
+    input  wire [ IDX_W-1:0] suc_idx,
+    input  wire              rel_valid,
+    input  wire [ IDX_W-1:0] rel_idx,
+    input  wire              acc_elig,
+    input  wire [ IDX_W-1:0] acc_idx,
+    input  wire [LINE_W-1:0] acc_sla,
+    input  wire [  PL_W-1:0] acc_payload,
+    output wire              rd_en,
+    output wire [ IDX_W-1:0] rd_addr,
+    input  wire [  PL_W-1:0] rd_data,
+    input  wire [LINE_W-1:0] rd_line,
+    output wire              dsp_valid,
+    input  wire              dsp_ready,
+    output wire [ IDX_W-1:0] dsp_idx,
+    output wire [LINE_W-1:0] dsp_sla,
+    output wire [  PL_W-1:0] dsp_payload,
+    output wire              queue_full
 );
 
   localparam PTR_W = (N > 1) ? $clog2(N) : 1;
@@ -83,7 +83,7 @@ module bz_rb_dispatch #(
 
   assign front_idx   = slot_reg[rd_ptr_reg*IDX_W+:IDX_W];
 
-  // read ahead of the payload for the queue front
+  // read ahead of the payload and line for the queue front
   assign rd_en       = !queue_empty;
   assign rd_addr     = front_idx;
 
@@ -132,19 +132,19 @@ module bz_rb_dispatch #(
   always @(posedge clk) begin
     if (pop) begin
       head_idx_reg <= front_idx;
-      head_sla_reg <= line_flat[front_idx*LINE_W+:LINE_W];
     end else if (bypass) begin
       head_idx_reg <= acc_idx;
       head_sla_reg <= acc_sla;
       head_pl_reg  <= acc_payload;
     end else if (head_ram_reg) begin
-      head_pl_reg <= rd_data;
+      head_sla_reg <= rd_line;
+      head_pl_reg  <= rd_data;
     end
   end
 
   assign dsp_valid   = head_valid_reg;
   assign dsp_idx     = head_idx_reg;
-  assign dsp_sla     = head_sla_reg;
+  assign dsp_sla     = head_ram_reg ? rd_line : head_sla_reg;
   assign dsp_payload = head_ram_reg ? rd_data : head_pl_reg;
 
 endmodule

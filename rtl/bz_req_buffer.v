@@ -36,7 +36,7 @@ module bz_req_buffer #(
     output wire                           crd_valid,
     input  wire                           crd_ready,
     output wire [          `BZ_RSP_W-1:0] crd_flit,
-    output wire [ `BZ_RB_N*`BZ_SLA_W-1:0] line_flat
+    output wire [           `BZ_RB_N-1:0] rb_live
 );
 
   localparam SH_W = $clog2(`BZ_RB_SH_N);
@@ -47,53 +47,55 @@ module bz_req_buffer #(
   localparam [1:0] SRC_IO = 2'd1;
   localparam [1:0] SRC_DRAIN = 2'd2;
 
-  // reserved-entry state, chain outcome and queue level are read by the bound checker only
+  wire [          `BZ_RB_N-1:0] live;
+  // line addresses, chain outcome and queue level are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   `BZ_RB_N-1:0] live;
-  wire                   acc_chained;
-  wire                   acc_blocked;
-  wire                   queue_full;
+  wire [`BZ_RB_N*`BZ_SLA_W-1:0] line_flat;
+  wire                          acc_chained;
+  wire                          acc_blocked;
+  wire                          queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [`BZ_RB_SH_N-1:0] pool_idle;
-  wire [`BZ_RB_IO_N-1:0] io_idle;
-  wire [       SH_W-1:0] pool_slot;
-  wire [       IO_W-1:0] io_slot;
-  wire                   pool_open;
+  wire [       `BZ_RB_SH_N-1:0] pool_idle;
+  wire [       `BZ_RB_IO_N-1:0] io_idle;
+  wire [              SH_W-1:0] pool_slot;
+  wire [              IO_W-1:0] io_slot;
+  wire                          pool_open;
 
-  wire                   mesh_want;
-  wire                   io_want;
-  wire                   drn_want;
-  reg                    mesh_win;
-  reg                    io_win;
-  reg                    drn_win;
-  reg  [            1:0] last_src_reg;
+  wire                          mesh_want;
+  wire                          io_want;
+  wire                          drn_want;
+  reg                           mesh_win;
+  reg                           io_win;
+  reg                           drn_win;
+  reg  [                   1:0] last_src_reg;
 
-  wire                   req_take;
-  wire                   io_take;
-  wire                   drn_take;
-  wire                   req_shared;
-  wire [`BZ_AGENT_W-1:0] req_agent;
+  wire                          req_take;
+  wire                          io_take;
+  wire                          drn_take;
+  wire                          req_shared;
+  wire [       `BZ_AGENT_W-1:0] req_agent;
   // LA[3:0] follows from the slice number
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   `BZ_LA_W-1:0] req_la;
+  wire [          `BZ_LA_W-1:0] req_la;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [   `BZ_PL_W-1:0] req_payload;
+  reg  [          `BZ_PL_W-1:0] req_payload;
 
-  wire                   acc_valid;
-  wire [   `BZ_RB_W-1:0] acc_idx;
-  wire [  `BZ_SLA_W-1:0] acc_sla;
-  wire [   `BZ_PL_W-1:0] acc_payload;
-  wire                   acc_elig;
+  wire                          acc_valid;
+  wire [          `BZ_RB_W-1:0] acc_idx;
+  wire [         `BZ_SLA_W-1:0] acc_sla;
+  wire [          `BZ_PL_W-1:0] acc_payload;
+  wire                          acc_elig;
 
-  wire                   suc_valid;
-  wire [   `BZ_RB_W-1:0] suc_idx;
-  wire                   rel_valid;
-  wire [   `BZ_RB_W-1:0] rel_idx;
+  wire                          suc_valid;
+  wire [          `BZ_RB_W-1:0] suc_idx;
+  wire                          rel_valid;
+  wire [          `BZ_RB_W-1:0] rel_idx;
 
-  wire                   rd_en;
-  wire [   `BZ_RB_W-1:0] rd_addr;
-  wire [   `BZ_PL_W-1:0] rd_data;
+  wire                          rd_en;
+  wire [          `BZ_RB_W-1:0] rd_addr;
+  wire [          `BZ_PL_W-1:0] rd_data;
+  wire [         `BZ_SLA_W-1:0] rd_line;
 
   function automatic [SH_W-1:0] first_pool;
     input [`BZ_RB_SH_N-1:0] vec;
@@ -247,6 +249,22 @@ module bz_req_buffer #(
       .rd_data(rd_data)
   );
 
+  bz_ram_1r1w #(
+      .WIDTH (`BZ_SLA_W),
+      .DEPTH (`BZ_RB_N),
+      .ADDR_W(`BZ_RB_W)
+  ) u_line (
+      .clk    (clk),
+      .wr_en  (acc_valid),
+      .wr_addr(acc_idx),
+      .wr_data(acc_sla),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_line)
+  );
+
+  assign rb_live = live;
+
   // dispatch queue
   bz_rb_dispatch u_dispatch (
       .clk        (clk),
@@ -259,10 +277,10 @@ module bz_req_buffer #(
       .acc_idx    (acc_idx),
       .acc_sla    (acc_sla),
       .acc_payload(acc_payload),
-      .line_flat  (line_flat),
       .rd_en      (rd_en),
       .rd_addr    (rd_addr),
       .rd_data    (rd_data),
+      .rd_line    (rd_line),
       .dsp_valid  (dsp_valid),
       .dsp_ready  (dsp_ready),
       .dsp_idx    (dsp_idx),

@@ -15,10 +15,9 @@ module bz_tracker (
     input  wire [ `BZ_PL_W-1:0] dsp_payload,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output wire                          free_valid,
-    output wire [          `BZ_RB_W-1:0] free_idx,
-    output wire                          free_credit,
-    input  wire [`BZ_RB_N*`BZ_SLA_W-1:0] line_flat,
+    output wire                free_valid,
+    output wire [`BZ_RB_W-1:0] free_idx,
+    output wire                free_credit,
 
     // filter lookups
     output wire                   lk_valid,
@@ -156,9 +155,12 @@ module bz_tracker (
     output reg [   `BZ_LA_W-1:0] drn_err_la
 );
 
+
   localparam N = `BZ_TRK_N;
   localparam TB = `BZ_TRK_BITS;
   localparam SB = `BZ_SET_BITS;
+  localparam LA_W = `BZ_LA_W;
+  localparam [1:0] WC_NONE = 2'd0;
   localparam [1:0] WC_WAY = 2'd1;
   localparam [1:0] WC_RCL_ANY = 2'd2;
   localparam [1:0] WC_RCL_LINE = 2'd3;
@@ -173,7 +175,7 @@ module bz_tracker (
   wire [            N-1:0] rq_rsp;
   wire [            N-1:0] rq_tro;
   wire [            N-1:0] rq_twr;
-  wire [            N-1:0] rq_fin;
+  wire [            N-1:0] rq_book;
   wire [   N*`BZ_RB_W-1:0] e_rb_idx;
   wire [   N*`BZ_OP_W-1:0] e_op;
   wire [N*`BZ_AGENT_W-1:0] e_src;
@@ -191,17 +193,23 @@ module bz_tracker (
   wire [            N-1:0] e_rd_err;
   wire [            N-1:0] e_rsp_sd;
   wire [            N-1:0] e_rsp_err;
-  wire [            N-1:0] e_rsp_final;
   wire [            N-1:0] e_rsp_rcred;
+  wire [            N-1:0] e_rsp_need;
+  wire [            N-1:0] e_tdb_sent;
+  wire [            N-1:0] e_spec_rel;
   wire [            N-1:0] e_rb_done;
   wire [            N-1:0] e_free_credit;
   wire [            N-1:0] e_lk_rm;
   wire [            N-1:0] e_waiter;
   wire [          N*2-1:0] e_wcause;
   wire [         N*TB-1:0] e_wpos;
+  // per-entry block and count outputs are replaced by the group vectors below
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            N-1:0] e_rsp_final;
   wire [            N-1:0] e_blk_way;
   wire [            N-1:0] e_blk_rcl;
   wire [            N-1:0] e_cnt_way;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // port grants
   wire [            N-1:0] g_lk;
@@ -211,7 +219,7 @@ module bz_tracker (
   wire [            N-1:0] g_rsp;
   wire [            N-1:0] g_tro;
   wire [            N-1:0] g_twr;
-  wire [            N-1:0] g_fin;
+  wire [            N-1:0] g_book;
   wire [            N-1:0] g_lk_raw;
   wire [            N-1:0] g_tdb_raw;
   wire [            N-1:0] g_job_raw;
@@ -219,6 +227,7 @@ module bz_tracker (
   wire [            N-1:0] g_rsp_raw;
   wire [            N-1:0] g_tro_raw;
   wire [            N-1:0] g_twr_raw;
+  wire [            N-1:0] g_book_raw;
   wire [           TB-1:0] i_lk;
   wire [           TB-1:0] i_tdb;
   wire [           TB-1:0] i_job;
@@ -226,7 +235,7 @@ module bz_tracker (
   wire [           TB-1:0] i_rsp;
   wire [           TB-1:0] i_tro;
   wire [           TB-1:0] i_twr;
-  wire [           TB-1:0] i_fin;
+  wire [           TB-1:0] i_book;
   wire                     p_lk;
   wire                     p_tdb;
   wire                     p_job;
@@ -234,31 +243,7 @@ module bz_tracker (
   wire                     p_rsp;
   wire                     p_tro;
   wire                     p_twr;
-  wire                     p_fin;
-
-  // a shown request that was not taken is shown again next cycle
-  reg                      lock_lk_reg;
-  reg                      lock_tdb_reg;
-  reg                      lock_job_reg;
-  reg                      lock_rd_reg;
-  reg                      lock_rsp_reg;
-  reg                      lock_tro_reg;
-  reg                      lock_twr_reg;
-  reg  [           TB-1:0] lock_lk_idx_reg;
-  reg  [           TB-1:0] lock_tdb_idx_reg;
-  reg  [           TB-1:0] lock_job_idx_reg;
-  reg  [           TB-1:0] lock_rd_idx_reg;
-  reg  [           TB-1:0] lock_rsp_idx_reg;
-  reg  [           TB-1:0] lock_tro_idx_reg;
-  reg  [           TB-1:0] lock_twr_idx_reg;
-
-  function automatic [`BZ_SLA_W-1:0] line_of;
-    input [`BZ_RB_N*`BZ_SLA_W-1:0] lines;
-    input [`BZ_RB_W-1:0] idx;
-    begin
-      line_of = lines[idx*`BZ_SLA_W+:`BZ_SLA_W];
-    end
-  endfunction
+  wire                     p_book;
 
   function automatic [`BZ_LA_W-1:0] la_of;
     input [`BZ_SLA_W-1:0] sla;
@@ -271,17 +256,6 @@ module bz_tracker (
         low = low ^ sla[g*`BZ_SLICE_W+:`BZ_SLICE_W];
       end
       la_of = {sla, low};
-    end
-  endfunction
-
-  function automatic [TB-1:0] count_of;
-    input [N-1:0] bits;
-    integer k;
-    begin
-      count_of = {TB{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        count_of = count_of + {{(TB - 1) {1'b0}}, bits[k]};
-      end
     end
   endfunction
 
@@ -300,66 +274,245 @@ module bz_tracker (
     end
   endfunction
 
-  // allocation
-  wire    [ N-1:0] free_vec = ~e_vld;
-  reg     [TB-1:0] alloc_idx;
-  reg              alloc_found;
-  integer          a;
-
-  always @* begin
-    alloc_idx   = {TB{1'b0}};
-    alloc_found = 1'b0;
-    for (a = 0; a < N; a = a + 1) begin
-      if (free_vec[a] && !alloc_found) begin
-        alloc_idx   = a[TB-1:0];
-        alloc_found = 1'b1;
+  function automatic [TB-1:0] first_of;
+    input [N-1:0] vec;
+    integer k;
+    begin
+      first_of = {TB{1'b0}};
+      for (k = N - 1; k >= 0; k = k - 1) begin
+        if (vec[k]) first_of = k[TB-1:0];
       end
+    end
+  endfunction
+
+  // allocation, the free tracker is chosen a cycle ahead
+  reg  [TB-1:0] alloc_idx_reg;
+  reg           alloc_ok_reg;
+  wire          dsp_lookable;
+  wire          dsp_fire = dsp_valid && alloc_ok_reg;
+  wire [ N-1:0] alloc_vec = {{(N - 1) {1'b0}}, dsp_fire} << alloc_idx_reg;
+  wire [ N-1:0] idle_vec = ~e_vld & ~alloc_vec;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ok_reg <= 1'b0;
+    end else begin
+      alloc_ok_reg <= |idle_vec;
     end
   end
 
+  always @(posedge clk) begin
+    alloc_idx_reg <= first_of(idle_vec);
+  end
+
+  bz_trk_lookable u_lookable (
+      .payload(dsp_payload),
+      .ok     (dsp_lookable)
+  );
+
   wire [`BZ_OP_W-1:0] dsp_op = dsp_payload[`BZ_PL_OP];
-  wire                   dsp_supported = (dsp_op == `BZ_OP_RD_SHARED) || (dsp_op == `BZ_OP_RD_UNIQUE) ||
-                                         (dsp_op == `BZ_OP_UPGRADE) || (dsp_op == `BZ_OP_RD_ONCE) ||
-                                         (dsp_op == `BZ_OP_WRITEBACK) || (dsp_op == `BZ_OP_EVICT);
-  wire                   dsp_bad = (dsp_payload[`BZ_PL_ERR] != `BZ_ERR_NONE) ||
-                                   (dsp_payload[`BZ_PL_KIND] != `BZ_KIND_AGENT) || !dsp_supported;
-  wire dsp_fire = dsp_valid && dsp_ready;
-  wire dsp_lk = dsp_fire && !dsp_bad;
-  wire [N-1:0] alloc_vec = {{(N - 1) {1'b0}}, dsp_fire} << alloc_idx;
-  wire alloc_lk_fire = !p_lk && lk_ready;
 
-  assign dsp_ready = |free_vec;
+  assign dsp_ready = alloc_ok_reg;
 
-  // lookup issue, pending lookups first, then the new dispatch
-  wire [`BZ_AGENT_W-1:0] lk_e_owner = e_shr[i_lk*`BZ_SHR_W+:`BZ_AGENT_W];
+  // line addresses, one copy per reading port
+  wire                   line_wr = dsp_fire;
+  wire [       LA_W-1:0] line_wr_la = la_of(dsp_sla, slice_id);
 
-  assign lk_valid = p_lk || dsp_lk;
-  assign lk_hid = p_lk ? hid_of(i_lk) : hid_of(alloc_idx);
-  assign lk_op = (p_lk && e_lk_rm[i_lk]) ? `BZ_SFOP_REMOVE : `BZ_SFOP_LOOKUP;
-  assign lk_sla = p_lk ? line_of(line_flat, e_rb_idx[i_lk*`BZ_RB_W+:`BZ_RB_W]) : dsp_sla;
-  assign lk_req_op = p_lk ? e_op[i_lk*`BZ_OP_W+:`BZ_OP_W] : dsp_op;
-  assign lk_agent  = p_lk ? (e_lk_rm[i_lk] ? lk_e_owner : e_src[i_lk*`BZ_AGENT_W+:`BZ_AGENT_W]) :
-                     dsp_payload[`BZ_PL_SRC];
-  assign lk_kind = p_lk ? e_kind[i_lk*`BZ_KIND_W+:`BZ_KIND_W] : dsp_payload[`BZ_PL_KIND];
-  assign lk_waiter = p_lk && e_waiter[i_lk];
+  // lookup port: a pending lookup from the output register goes first, otherwise the dispatch
+  // head looks up straight from the request buffer for the tracker it is given
+  reg                    lk_valid_reg;
+  reg  [  `BZ_HID_W-1:0] lk_hid_reg;
+  reg  [ `BZ_SFOP_W-1:0] lk_op_reg;
+  reg  [   `BZ_OP_W-1:0] lk_req_op_reg;
+  reg  [`BZ_AGENT_W-1:0] lk_agent_reg;
+  reg  [ `BZ_KIND_W-1:0] lk_kind_reg;
+  reg                    lk_waiter_reg;
+  wire [  `BZ_SLA_W-1:0] lk_line;
+  wire                   dl_shown = !lk_valid_reg && dsp_fire && dsp_lookable;
+  wire                   dl_stay = dl_shown && !lk_ready;
+  wire                   lk_slot = lk_valid_reg ? lk_ready : !dl_stay;
+  wire                   lk_load = p_lk && lk_slot;
 
-  // f1 blocks for younger accesses
-  wire         f1_trk = !f1_hid[`BZ_HID_W-1];
-  wire [N-1:0] f1_self = {{(N - 1) {1'b0}}, f1_trk} << f1_hid[TB-1:0];
+  assign lk_valid  = lk_valid_reg || dl_shown;
+  assign lk_hid    = lk_valid_reg ? lk_hid_reg : hid_of(alloc_idx_reg);
+  assign lk_op     = lk_valid_reg ? lk_op_reg : `BZ_SFOP_LOOKUP;
+  assign lk_sla    = lk_valid_reg ? lk_line : dsp_sla;
+  assign lk_req_op = lk_valid_reg ? lk_req_op_reg : dsp_op;
+  assign lk_agent  = lk_valid_reg ? lk_agent_reg : dsp_payload[`BZ_PL_SRC];
+  assign lk_kind   = lk_valid_reg ? lk_kind_reg : dsp_payload[`BZ_PL_KIND];
+  assign lk_waiter = lk_valid_reg && lk_waiter_reg;
 
-  assign f1_way_block = f1_valid && |(e_blk_way & ~f1_self);
-  assign f1_rcl_block = f1_valid && |(e_blk_rcl & ~f1_self);
+  wire lk_fire = lk_valid && lk_ready;
+  wire [TB-1:0] lk_idx = lk_hid[TB-1:0];
+  wire [SB-1:0] lk_set = lk_sla[SB-1:0];
 
-  // f2 result
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_valid_reg <= 1'b0;
+    end else if (lk_load || dl_stay) begin
+      lk_valid_reg <= 1'b1;
+    end else if (lk_ready) begin
+      lk_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dl_stay) begin
+      lk_hid_reg    <= hid_of(alloc_idx_reg);
+      lk_op_reg     <= `BZ_SFOP_LOOKUP;
+      lk_req_op_reg <= dsp_op;
+      lk_agent_reg  <= dsp_payload[`BZ_PL_SRC];
+      lk_kind_reg   <= dsp_payload[`BZ_PL_KIND];
+      lk_waiter_reg <= 1'b0;
+    end else if (lk_load) begin
+      lk_hid_reg <= hid_of(i_lk);
+      lk_op_reg <= e_lk_rm[i_lk] ? `BZ_SFOP_REMOVE : `BZ_SFOP_LOOKUP;
+      lk_req_op_reg <= e_op[i_lk*`BZ_OP_W+:`BZ_OP_W];
+      lk_agent_reg  <= e_lk_rm[i_lk] ? e_shr[i_lk*`BZ_SHR_W+:`BZ_AGENT_W] :
+                                       e_src[i_lk*`BZ_AGENT_W+:`BZ_AGENT_W];
+      lk_kind_reg <= e_kind[i_lk*`BZ_KIND_W+:`BZ_KIND_W];
+      lk_waiter_reg <= e_waiter[i_lk];
+    end
+  end
+
+  bz_trk_line_rd #(
+      .LINE_W(`BZ_SLA_W)
+  ) u_line_lk (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_idx (alloc_idx_reg),
+      .wr_line(dsp_sla),
+      .rd_en  (lk_load),
+      .rd_idx (i_lk),
+      .ld_en  (dl_stay),
+      .ld_line(dsp_sla),
+      .line   (lk_line)
+  );
+
+  assign g_lk = g_lk_raw & {N{lk_load}};
+
+  // state of the waiter groups one cycle ahead: only the tracker in f2 changes its cause
+  wire [N-1:0] mem_way;
+  wire [N-1:0] mem_rcl;
+  wire [  1:0] f2_next_wc;
+
+  genvar t;
+  generate
+    for (t = 0; t < N; t = t + 1) begin : g_member
+      assign mem_way[t] = e_vld[t] && (e_wcause[t*2+:2] == WC_WAY);
+      assign mem_rcl[t] = e_vld[t] && (e_wcause[t*2+:2] == WC_RCL_ANY);
+    end
+  endgenerate
+
+  // f1 blocks for younger accesses, decided as the access enters f0
   wire [TB-1:0] f2_idx = f2_hid[TB-1:0];
   wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
   wire [N-1:0] f2_vec_sel = {{(N - 1) {1'b0}}, f2_trk} << f2_idx;
-  wire f2_e_lk_rm = e_lk_rm[f2_idx];
-  wire [`BZ_OP_W-1:0] f2_e_op = e_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
-  wire [SB-1:0] f2_e_set = e_set[f2_idx*SB+:SB];
-  wire [1:0] f2_e_wc = e_wcause[f2_idx*2+:2];
-  wire [TB-1:0] f2_e_wpos = e_wpos[f2_idx*TB+:TB];
-  wire f2_lookup = f2_trk && !f2_e_lk_rm && (f2_status == `BZ_SFST_OK);
+  wire [N-1:0] lk_self = {{(N - 1) {1'b0}}, !lk_hid[`BZ_HID_W-1]} << lk_idx;
+  wire [N-1:0] lk_set_hit;
+  reg [SB-1:0] f2s_set_reg;
+  reg f1_way_block_reg;
+  reg f1_rcl_block_reg;
+
+  generate
+    for (t = 0; t < N; t = t + 1) begin : g_lk_set
+      assign lk_set_hit[t] = e_set[t*SB+:SB] == lk_set;
+    end
+  endgenerate
+
+  wire f2_joins_way = f2_trk && (f2_next_wc == WC_WAY);
+  wire f2_joins_rcl = f2_trk && (f2_next_wc == WC_RCL_ANY);
+
+  always @(posedge clk) begin
+    if (lk_fire) begin
+      f1_way_block_reg <= |(mem_way & lk_set_hit & ~lk_self & ~f2_vec_sel) ||
+                          (f2_joins_way && (f2s_set_reg == lk_set));
+      f1_rcl_block_reg <= |(mem_rcl & ~lk_self & ~f2_vec_sel) || f2_joins_rcl;
+    end
+  end
+
+  assign f1_way_block = f1_way_block_reg;
+  assign f1_rcl_block = f1_rcl_block_reg;
+
+  // f1: the entry whose lookup returns next cycle is read out, and its group counts taken
+  wire [TB-1:0] f1_idx = f1_hid[TB-1:0];
+  wire f1_trk = f1_valid && !f1_hid[`BZ_HID_W-1];
+  wire [N-1:0] f1_self = {{(N - 1) {1'b0}}, f1_trk} << f1_idx;
+  wire [N-1:0] f1_set_hit;
+  wire [TB-1:0] f1_cnt_way;
+  wire [TB-1:0] f1_cnt_rcl;
+
+  generate
+    for (t = 0; t < N; t = t + 1) begin : g_f1_set
+      assign f1_set_hit[t] = e_set[t*SB+:SB] == f1_set;
+    end
+  endgenerate
+
+  bz_trk_popcount #(
+      .N(N),
+      .W(TB)
+  ) u_cnt_way (
+      .bits (mem_way & f1_set_hit & ~f1_self & ~f2_vec_sel),
+      .count(f1_cnt_way)
+  );
+
+  bz_trk_popcount #(
+      .N(N),
+      .W(TB)
+  ) u_cnt_rcl (
+      .bits (mem_rcl & ~f1_self & ~f2_vec_sel),
+      .count(f1_cnt_rcl)
+  );
+
+  wire f1_spec;
+  wire [N-1:0] spec_vec = {{(N - 1) {1'b0}}, f1_spec} << f1_idx;
+  reg [`BZ_OP_W-1:0] f2s_op_reg;
+  reg [1:0] f2s_wc_reg;
+  reg [TB-1:0] f2s_wpos_reg;
+  reg f2s_lk_rm_reg;
+  reg [`BZ_AGENT_W-1:0] f2s_src_reg;
+  reg [`BZ_TXN_W-1:0] f2s_txn_reg;
+  reg [TB-1:0] f2s_cnt_way_reg;
+  reg [TB-1:0] f2s_cnt_rcl_reg;
+  reg f2s_line_busy_reg;
+  wire [TB-1:0] f1_wpos = e_wpos[f1_idx*TB+:TB];
+  wire [1:0] f1_wc = e_wcause[f1_idx*2+:2];
+  wire [SB-1:0] f1_e_set = e_set[f1_idx*SB+:SB];
+  wire lv_valid;
+  wire [1:0] lv_cause;
+  wire [TB-1:0] lv_pos;
+  wire f1_lv_hit = lv_valid && ((f1_wc == WC_WAY) || (f1_wc == WC_RCL_ANY)) && (f1_wc == lv_cause) &&
+                   ((f1_wc == WC_RCL_ANY) || (f1_e_set == f2s_set_reg));
+
+  always @(posedge clk) begin
+    f2s_op_reg        <= e_op[f1_idx*`BZ_OP_W+:`BZ_OP_W];
+    f2s_set_reg       <= f1_e_set;
+    f2s_wc_reg        <= f1_wc;
+    f2s_wpos_reg      <= (f1_lv_hit && (f1_wpos > lv_pos)) ? f1_wpos - 1'b1 : f1_wpos;
+    f2s_lk_rm_reg     <= e_lk_rm[f1_idx];
+    f2s_src_reg       <= e_src[f1_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
+    f2s_txn_reg       <= e_txn[f1_idx*`BZ_TXN_W+:`BZ_TXN_W];
+    f2s_cnt_way_reg   <= f1_cnt_way + {{(TB - 1) {1'b0}}, f2_joins_way && (f2s_set_reg == f1_set)};
+    f2s_cnt_rcl_reg   <= f1_cnt_rcl + {{(TB - 1) {1'b0}}, f2_joins_rcl};
+    f2s_line_busy_reg <= e_db_v[f1_idx] || e_tdb_sent[f1_idx] || f1_spec;
+  end
+
+  wire [LA_W-1:0] f2_line;
+
+  bz_trk_line_rd u_line_f2 (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_idx (alloc_idx_reg),
+      .wr_line(line_wr_la),
+      .rd_en  (f1_trk),
+      .rd_idx (f1_idx),
+      .ld_en  (1'b0),
+      .ld_line({LA_W{1'b0}}),
+      .line   (f2_line)
+  );
+
+  // f2 result, from the filter and the registered entry read-out only
+  wire f2_lookup = f2_trk && !f2s_lk_rm_reg && (f2_status == `BZ_SFST_OK);
   wire [`BZ_SHR_W-1:0]      f2_shr = (f2_state == `BZ_ST_COARSE) ? {{(`BZ_SHR_W - `BZ_GROUPS) {1'b0}}, f2_vec} :
                                      {{(`BZ_SHR_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f2_ptr1_v, f2_ptr1, f2_owner};
 
@@ -375,18 +528,11 @@ module bz_tracker (
   wire d_rsp_err;
   wire d_dat;
   wire [`BZ_SNPCNT_W-1:0] d_acks;
-  wire w_tdb;
-  wire w_job;
-  wire w_rd;
-  wire f2_fire_tdb;
-  wire f2_fire_job;
-  wire f2_fire_rd;
 
   bz_trk_issue u_issue (
-      .f2_lookup  (f2_lookup),
       .f2_act     (f2_act),
       .f2_snp_cnt (f2_snp_cnt),
-      .req_op     (f2_e_op),
+      .req_op     (f2s_op_reg),
       .d_fwd      (d_fwd),
       .d_tdb      (d_tdb),
       .d_job      (d_job),
@@ -398,16 +544,7 @@ module bz_tracker (
       .d_rsp_final(d_rsp_final),
       .d_rsp_err  (d_rsp_err),
       .d_dat      (d_dat),
-      .d_acks     (d_acks),
-      .tdb_free   (!p_tdb && tdb_ready),
-      .job_free   (!p_job && job_ready),
-      .rd_free    (!p_rd && rd_ready),
-      .w_tdb      (w_tdb),
-      .w_job      (w_job),
-      .w_rd       (w_rd),
-      .fire_tdb   (f2_fire_tdb),
-      .fire_job   (f2_fire_job),
-      .fire_rd    (f2_fire_rd)
+      .d_acks     (d_acks)
   );
 
   // wait causes: leave, join position and wake-ups missed in flight
@@ -417,25 +554,29 @@ module bz_tracker (
       `BZ_SFST_WAIT_WAY:      f2_cause = WC_WAY;
       `BZ_SFST_WAIT_RCL_ANY:  f2_cause = WC_RCL_ANY;
       `BZ_SFST_WAIT_RCL_LINE: f2_cause = WC_RCL_LINE;
-      default:                f2_cause = 2'd0;
+      default:                f2_cause = WC_NONE;
     endcase
   end
 
-  wire f2_is_wait = f2_cause != 2'd0;
-  wire f2_e_member = (f2_e_wc == WC_WAY) || (f2_e_wc == WC_RCL_ANY);
-  wire          lv_valid = f2_trk && !f2_e_lk_rm && f2_e_member &&
-                           ((f2_status == `BZ_SFST_OK) || (f2_is_wait && (f2_cause != f2_e_wc)));
-  wire [TB-1:0] join_pos = (f2_cause == WC_WAY) ? count_of(
-      e_cnt_way & ~f2_vec_sel
-  ) : count_of(
-      e_blk_rcl & ~f2_vec_sel
-  );
-  wire [TB-1:0] eff_pos = (f2_cause == f2_e_wc) ? f2_e_wpos : join_pos;
+  wire f2_is_wait = f2_cause != WC_NONE;
+  wire f2_e_member = (f2s_wc_reg == WC_WAY) || (f2s_wc_reg == WC_RCL_ANY);
+
+  assign f2_next_wc = f2s_lk_rm_reg ? f2s_wc_reg :
+                      (f2_status == `BZ_SFST_OK) ? WC_NONE : f2_is_wait ? f2_cause : f2s_wc_reg;
+  assign lv_valid = f2_trk && !f2s_lk_rm_reg && f2_e_member &&
+                    ((f2_status == `BZ_SFST_OK) || (f2_is_wait && (f2_cause != f2s_wc_reg)));
+  assign lv_cause = f2s_wc_reg;
+  assign lv_pos = f2s_wpos_reg;
+
+  wire [TB-1:0] join_pos = (f2_cause == WC_WAY) ? f2s_cnt_way_reg : f2s_cnt_rcl_reg;
+  wire [TB-1:0] eff_pos = (f2_cause == f2s_wc_reg) ? f2s_wpos_reg : join_pos;
 
   // any tracker finishing in a set wakes that set, because a younger access counted as a way
   // claim may finish without ever holding a way
-  wire rel_now = p_fin;
-  wire [SB-1:0] rel_now_set = e_set[i_fin*SB+:SB];
+  reg fin_valid_reg;
+  reg [SB-1:0] fin_set_reg;
+  wire rel_now = fin_valid_reg;
+  wire [SB-1:0] rel_now_set = fin_set_reg;
   reg [HIST-1:0] hist_rel_reg;
   reg [HIST*SB-1:0] hist_rel_set_reg;
   reg [HIST-1:0] hist_rcl_reg;
@@ -446,11 +587,11 @@ module bz_tracker (
   integer h;
 
   always @* begin
-    seen_way      = rel_now && (rel_now_set == f2_e_set);
+    seen_way      = rel_now && (rel_now_set == f2s_set_reg);
     seen_rcl_any  = rcl_done_valid;
     seen_rcl_line = rcl_done_valid && (rcl_done_idx == f2_rcl_idx);
     for (h = 0; h < HIST; h = h + 1) begin
-      seen_way = seen_way || (hist_rel_reg[h] && (hist_rel_set_reg[h*SB+:SB] == f2_e_set));
+      seen_way = seen_way || (hist_rel_reg[h] && (hist_rel_set_reg[h*SB+:SB] == f2s_set_reg));
       seen_rcl_any = seen_rcl_any || hist_rcl_reg[h];
       seen_rcl_line = seen_rcl_line ||
                       (hist_rcl_reg[h] && (hist_rcl_idx_reg[h*`BZ_RCL_BITS+:`BZ_RCL_BITS] == f2_rcl_idx));
@@ -476,23 +617,49 @@ module bz_tracker (
     hist_rcl_idx_reg <= {hist_rcl_idx_reg[(HIST-1)*`BZ_RCL_BITS-1:0], rcl_done_idx};
   end
 
-  // a tracker whose lookup is in f3 waits a cycle before it releases its way
-  reg [N-1:0] f3_vec_reg;
+  // f2 commands go straight into a free output register when no older request waits for it
+  wire tdb_slot;
+  wire job_slot;
+  wire rd_slot;
+  wire rsp_slot;
+  wire tro_slot;
+  wire twr_slot;
+  reg tdb_valid_reg;
+  reg [TB-1:0] tdb_idx_reg;
+  wire tdb_take = tdb_valid_reg && tdb_ready;
+  wire line_now = f2_trk && tdb_take && (tdb_idx_reg == f2_idx);
+  wire f2_fire_tdb = f2_lookup && d_tdb && !f2s_line_busy_reg && tdb_slot && !p_tdb;
+  wire f2_fire_rd = f2_lookup && d_rd && (!d_rd_buf || line_now) && rd_slot && !p_rd;
+  wire f2_fire_job = f2_lookup && d_job && (!d_tdb || line_now) && job_slot && !p_job;
+
+  // while few trackers are busy, a read that may be forwarded reserves its data-buffer line at
+  // f1, so a forward with data home leaves straight from f2
+  wire [TB-1:0] busy_cnt;
+  reg light_reg;
+  wire [`BZ_OP_W-1:0] f1_op = e_op[f1_idx*`BZ_OP_W+:`BZ_OP_W];
+
+  bz_trk_popcount #(
+      .N(N),
+      .W(TB)
+  ) u_cnt_busy (
+      .bits (e_vld),
+      .count(busy_cnt)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f3_vec_reg <= {N{1'b0}};
+      light_reg <= 1'b0;
     end else begin
-      f3_vec_reg <= f2_vec_sel;
+      light_reg <= busy_cnt < (N / 4);
     end
   end
 
-  // a final Comp frees its request-buffer entry as it leaves, so the reserved credit it carries
-  // can never bring a new request into a live entry; a finish that would free a second entry
-  // in the same cycle waits
-  wire rsp_free = rsp_valid && rsp_ready && e_rsp_final[i_rsp];
+  assign f1_spec = f1_trk && light_reg && !e_lk_rm[f1_idx] && !e_db_v[f1_idx] && !e_tdb_sent[f1_idx] &&
+                   ((f1_op == `BZ_OP_RD_SHARED) || (f1_op == `BZ_OP_RD_ONCE)) &&
+                   tdb_slot && !p_tdb && !f2_fire_tdb;
 
   // per-tracker event selects
+  wire [N-1:0] tdb_done_vec = {{(N - 1) {1'b0}}, tdb_take} << tdb_idx_reg;
   wire [N-1:0] evt_vec = {{(N - 1) {1'b0}}, evt_valid} << evt_trk;
   wire         dat_mine = dat_evt_valid && !dat_evt_hid[`BZ_HID_W-1] &&
                           ((dat_evt_op == `BZ_DAT_SNP_DATA) || (dat_evt_op == `BZ_DAT_WB_DATA));
@@ -502,15 +669,14 @@ module bz_tracker (
   wire [N-1:0] wr_acc_vec = {{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<
                             wr_acc_hid[TB-1:0];
 
-  genvar t;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_trk
       bz_trk_entry u_entry (
           .clk           (clk),
           .rst_n         (rst_n),
           .alloc         (alloc_vec[t]),
-          .alloc_lk_fire (alloc_lk_fire),
-          .alloc_bad     (dsp_bad),
+          .alloc_lk_fire (dl_shown),
+          .alloc_bad     (!dsp_lookable),
           .alloc_rb_idx  (dsp_idx),
           .alloc_op      (dsp_op),
           .alloc_src     (dsp_payload[`BZ_PL_SRC]),
@@ -525,7 +691,9 @@ module bz_tracker (
           .gnt_rsp       (g_rsp[t]),
           .gnt_tro       (g_tro[t]),
           .gnt_twr       (g_twr[t]),
-          .gnt_fin       (g_fin[t]),
+          .gnt_book      (g_book[t]),
+          .gnt_spec      (spec_vec[t]),
+          .tdb_done      (tdb_done_vec[t]),
           .tdb_line      (tdb_line),
           .f2_sel        (f2_vec_sel[t]),
           .f2_status     (f2_status),
@@ -551,11 +719,11 @@ module bz_tracker (
           .f2_fire_rd    (f2_fire_rd),
           .f2_pos        (join_pos),
           .f2_wake       (f2_wake),
-          .f2_trk_set    (f2_e_set),
+          .f2_trk_set    (f2s_set_reg),
           .f1_set        (f1_set),
           .lv_valid      (lv_valid),
-          .lv_cause      (f2_e_wc),
-          .lv_pos        (f2_e_wpos),
+          .lv_cause      (lv_cause),
+          .lv_pos        (lv_pos),
           .rel_ev_valid  (rel_now),
           .rel_ev_set    (rel_now_set),
           .rcl_done_valid(rcl_done_valid),
@@ -576,7 +744,7 @@ module bz_tracker (
           .rq_rsp        (rq_rsp[t]),
           .rq_tro        (rq_tro[t]),
           .rq_twr        (rq_twr[t]),
-          .rq_fin        (rq_fin[t]),
+          .rq_book       (rq_book[t]),
           .vld           (e_vld[t]),
           .rb_idx        (e_rb_idx[t*`BZ_RB_W+:`BZ_RB_W]),
           .op            (e_op[t*`BZ_OP_W+:`BZ_OP_W]),
@@ -597,6 +765,9 @@ module bz_tracker (
           .rsp_err       (e_rsp_err[t]),
           .rsp_final     (e_rsp_final[t]),
           .rsp_rcred     (e_rsp_rcred[t]),
+          .rsp_need      (e_rsp_need[t]),
+          .tdb_sent      (e_tdb_sent[t]),
+          .spec_rel      (e_spec_rel[t]),
           .rb_done       (e_rb_done[t]),
           .free_credit   (e_free_credit[t]),
           .lk_rm         (e_lk_rm[t]),
@@ -613,193 +784,233 @@ module bz_tracker (
     end
   endgenerate
 
-  // port arbiters
+  // port arbiters, each ending in its output register
   bz_trk_rr #(
       .N(N),
       .W(TB)
   ) u_rr_lk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_lk),
-      .lock_valid(lock_lk_reg),
-      .lock_idx  (lock_lk_idx_reg),
-      .advance   (lk_ready),
-      .gnt       (g_lk_raw),
-      .gnt_idx   (i_lk),
-      .any       (p_lk)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_lk),
+      .advance(lk_load),
+      .gnt    (g_lk_raw),
+      .gnt_idx(i_lk),
+      .any    (p_lk)
   );
 
   bz_trk_rr #(
       .N(N),
       .W(TB)
   ) u_rr_tdb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_tdb),
-      .lock_valid(lock_tdb_reg),
-      .lock_idx  (lock_tdb_idx_reg),
-      .advance   (tdb_ready),
-      .gnt       (g_tdb_raw),
-      .gnt_idx   (i_tdb),
-      .any       (p_tdb)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_tdb),
+      .advance(tdb_slot),
+      .gnt    (g_tdb_raw),
+      .gnt_idx(i_tdb),
+      .any    (p_tdb)
   );
 
   bz_trk_rr #(
       .N(N),
       .W(TB)
   ) u_rr_job (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_job),
-      .lock_valid(lock_job_reg),
-      .lock_idx  (lock_job_idx_reg),
-      .advance   (job_ready),
-      .gnt       (g_job_raw),
-      .gnt_idx   (i_job),
-      .any       (p_job)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_job),
+      .advance(job_slot),
+      .gnt    (g_job_raw),
+      .gnt_idx(i_job),
+      .any    (p_job)
   );
 
   bz_trk_rr #(
       .N(N),
       .W(TB)
   ) u_rr_rd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_rd),
-      .lock_valid(lock_rd_reg),
-      .lock_idx  (lock_rd_idx_reg),
-      .advance   (rd_ready),
-      .gnt       (g_rd_raw),
-      .gnt_idx   (i_rd),
-      .any       (p_rd)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_rd),
+      .advance(rd_slot),
+      .gnt    (g_rd_raw),
+      .gnt_idx(i_rd),
+      .any    (p_rd)
   );
 
   bz_trk_rr #(
       .N(N),
       .W(TB)
   ) u_rr_rsp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_rsp),
-      .lock_valid(lock_rsp_reg),
-      .lock_idx  (lock_rsp_idx_reg),
-      .advance   (rsp_ready),
-      .gnt       (g_rsp_raw),
-      .gnt_idx   (i_rsp),
-      .any       (p_rsp)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_rsp),
+      .advance(rsp_slot),
+      .gnt    (g_rsp_raw),
+      .gnt_idx(i_rsp),
+      .any    (p_rsp)
   );
 
   bz_trk_rr #(
       .N(N),
       .W(TB)
   ) u_rr_tro (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_tro),
-      .lock_valid(lock_tro_reg),
-      .lock_idx  (lock_tro_idx_reg),
-      .advance   (tro_ready),
-      .gnt       (g_tro_raw),
-      .gnt_idx   (i_tro),
-      .any       (p_tro)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_tro),
+      .advance(tro_slot),
+      .gnt    (g_tro_raw),
+      .gnt_idx(i_tro),
+      .any    (p_tro)
   );
 
   bz_trk_rr #(
       .N(N),
       .W(TB)
   ) u_rr_twr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_twr),
-      .lock_valid(lock_twr_reg),
-      .lock_idx  (lock_twr_idx_reg),
-      .advance   (twr_ready),
-      .gnt       (g_twr_raw),
-      .gnt_idx   (i_twr),
-      .any       (p_twr)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_twr),
+      .advance(twr_slot),
+      .gnt    (g_twr_raw),
+      .gnt_idx(i_twr),
+      .any    (p_twr)
   );
 
   bz_trk_rr #(
       .N(N),
       .W(TB)
-  ) u_rr_fin (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rq_fin & ~f3_vec_reg & (e_rb_done | {N{!rsp_free}})),
-      .lock_valid(1'b0),
-      .lock_idx  ({TB{1'b0}}),
-      .advance   (1'b1),
-      .gnt       (g_fin),
-      .gnt_idx   (i_fin),
-      .any       (p_fin)
+  ) u_rr_book (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_book),
+      .advance(1'b1),
+      .gnt    (g_book_raw),
+      .gnt_idx(i_book),
+      .any    (p_book)
   );
 
-  assign g_lk  = g_lk_raw & {N{lk_ready}};
-  assign g_tdb = g_tdb_raw & {N{tdb_ready}};
-  assign g_job = g_job_raw & {N{job_ready}};
-  assign g_rd  = g_rd_raw & {N{rd_ready}};
-  assign g_rsp = g_rsp_raw & {N{rsp_ready}};
-  assign g_tro = g_tro_raw & {N{tro_ready}};
-  assign g_twr = g_twr_raw & {N{twr_ready}};
+  // data-buffer reservation
+  reg [TB-1:0] tdb_pick;
+  wire tdb_load = f2_fire_tdb || (p_tdb && tdb_slot) || f1_spec;
+
+  assign tdb_slot = !tdb_valid_reg || tdb_ready;
+  assign g_tdb = g_tdb_raw & {N{p_tdb && tdb_slot}};
+
+  always @* begin
+    tdb_pick = f2_fire_tdb ? f2_idx : p_tdb ? i_tdb : f1_idx;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lock_lk_reg  <= 1'b0;
-      lock_tdb_reg <= 1'b0;
-      lock_job_reg <= 1'b0;
-      lock_rd_reg  <= 1'b0;
-      lock_rsp_reg <= 1'b0;
-      lock_tro_reg <= 1'b0;
-      lock_twr_reg <= 1'b0;
-    end else begin
-      lock_lk_reg  <= lk_valid && !lk_ready;
-      lock_tdb_reg <= tdb_valid && !tdb_ready;
-      lock_job_reg <= job_valid && !job_ready;
-      lock_rd_reg  <= rd_valid && !rd_ready;
-      lock_rsp_reg <= rsp_valid && !rsp_ready;
-      lock_tro_reg <= tro_valid && !tro_ready;
-      lock_twr_reg <= twr_valid && !twr_ready;
+      tdb_valid_reg <= 1'b0;
+    end else if (tdb_slot) begin
+      tdb_valid_reg <= tdb_load;
     end
   end
 
   always @(posedge clk) begin
-    lock_lk_idx_reg  <= p_lk ? i_lk : alloc_idx;
-    lock_tdb_idx_reg <= p_tdb ? i_tdb : f2_idx;
-    lock_job_idx_reg <= p_job ? i_job : f2_idx;
-    lock_rd_idx_reg  <= p_rd ? i_rd : f2_idx;
-    lock_rsp_idx_reg <= i_rsp;
-    lock_tro_idx_reg <= i_tro;
-    lock_twr_idx_reg <= i_twr;
+    if (tdb_load) begin
+      tdb_idx_reg <= tdb_pick;
+    end
   end
 
-  // data-buffer reservation
-  assign tdb_valid = p_tdb || w_tdb;
-  assign tdb_hid   = p_tdb ? hid_of(i_tdb) : f2_hid;
+  assign tdb_valid = tdb_valid_reg;
+  assign tdb_hid   = hid_of(tdb_idx_reg);
 
-  // memory read, from a waiting tracker or straight from f2
-  wire [TB-1:0] rd_sel = p_rd ? i_rd : f2_idx;
+  // memory read
+  reg                    rd_valid_reg;
+  reg  [         TB-1:0] rd_idx_reg;
+  reg                    rd_to_buf_reg;
+  reg  [   `BZ_DB_W-1:0] rd_line_reg;
+  reg  [`BZ_AGENT_W-1:0] rd_tgt_reg;
+  reg  [  `BZ_TXN_W-1:0] rd_txn_reg;
+  reg  [`BZ_GRANT_W-1:0] rd_grant_reg;
+  wire [  `BZ_SLA_W-1:0] rd_la;
+  wire                   rd_arb = p_rd && rd_slot;
 
-  assign rd_valid = p_rd || w_rd;
-  assign rd_hid = hid_of(rd_sel);
-  assign rd_sla = line_of(line_flat, e_rb_idx[rd_sel*`BZ_RB_W+:`BZ_RB_W]);
-  assign rd_to_buf = p_rd ? e_rd_buf[i_rd] : d_rd_buf;
-  // a streamed read carries no line, so the field stays still while the read waits
-  assign rd_line = !rd_to_buf ? {`BZ_DB_W{1'b0}} : p_rd ? e_db_line[i_rd*`BZ_DB_W+:`BZ_DB_W] : tdb_line;
-  assign rd_tgt = e_src[rd_sel*`BZ_AGENT_W+:`BZ_AGENT_W];
-  assign rd_txn = e_txn[rd_sel*`BZ_TXN_W+:`BZ_TXN_W];
-  assign rd_grant = p_rd ? e_grant[i_rd*`BZ_GRANT_W+:`BZ_GRANT_W] : f2_grant;
+  assign rd_slot = !rd_valid_reg || rd_ready;
+  assign g_rd = g_rd_raw & {N{rd_arb}};
 
-  // snoop job, from a waiting tracker or straight from f2
-  wire [         TB-1:0] job_sel = p_job ? i_job : f2_idx;
-  wire                   job_fwd = p_job ? e_fwd[i_job] : d_fwd;
-  wire [   `BZ_ST_W-1:0] job_st = p_job ? e_state[i_job*`BZ_ST_W+:`BZ_ST_W] : f2_state;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= 1'b0;
+    end else if (rd_slot) begin
+      rd_valid_reg <= f2_fire_rd || rd_arb;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_fire_rd) begin
+      rd_idx_reg    <= f2_idx;
+      rd_to_buf_reg <= d_rd_buf;
+      rd_line_reg   <= d_rd_buf ? tdb_line : {`BZ_DB_W{1'b0}};
+      rd_tgt_reg    <= f2s_src_reg;
+      rd_txn_reg    <= f2s_txn_reg;
+      rd_grant_reg  <= f2_grant;
+    end else if (rd_arb) begin
+      rd_idx_reg    <= i_rd;
+      rd_to_buf_reg <= e_rd_buf[i_rd];
+      // a streamed read carries no line
+      rd_line_reg   <= e_rd_buf[i_rd] ? e_db_line[i_rd*`BZ_DB_W+:`BZ_DB_W] : {`BZ_DB_W{1'b0}};
+      rd_tgt_reg    <= e_src[i_rd*`BZ_AGENT_W+:`BZ_AGENT_W];
+      rd_txn_reg    <= e_txn[i_rd*`BZ_TXN_W+:`BZ_TXN_W];
+      rd_grant_reg  <= e_grant[i_rd*`BZ_GRANT_W+:`BZ_GRANT_W];
+    end
+  end
+
+  bz_trk_line_rd #(
+      .LINE_W(`BZ_SLA_W)
+  ) u_line_rd (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_idx (alloc_idx_reg),
+      .wr_line(dsp_sla),
+      .rd_en  (rd_arb && !f2_fire_rd),
+      .rd_idx (i_rd),
+      .ld_en  (f2_fire_rd),
+      .ld_line(f2_line[LA_W-1-:`BZ_SLA_W]),
+      .line   (rd_la)
+  );
+
+  assign rd_valid = rd_valid_reg;
+  assign rd_hid = hid_of(rd_idx_reg);
+  assign rd_sla = rd_la;
+  assign rd_to_buf = rd_to_buf_reg;
+  assign rd_line = rd_line_reg;
+  assign rd_tgt = rd_tgt_reg;
+  assign rd_txn = rd_txn_reg;
+  assign rd_grant = rd_grant_reg;
+
+  // snoop job
+  wire job_arb = p_job && job_slot && !f2_fire_job;
+  wire [TB-1:0] job_sel = f2_fire_job ? f2_idx : i_job;
+  wire job_fwd_n = f2_fire_job ? d_fwd : e_fwd[i_job];
+  wire [`BZ_ST_W-1:0] job_st_n = f2_fire_job ? f2_state : e_state[i_job*`BZ_ST_W+:`BZ_ST_W];
   // the top sharer bit is spare in both forms
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  `BZ_SHR_W-1:0] job_shr = p_job ? e_shr[i_job*`BZ_SHR_W+:`BZ_SHR_W] : f2_shr;
+  wire [`BZ_SHR_W-1:0] job_shr_n = f2_fire_job ? f2_shr : e_shr[i_job*`BZ_SHR_W+:`BZ_SHR_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   `BZ_OP_W-1:0] job_req_op = e_op[job_sel*`BZ_OP_W+:`BZ_OP_W];
-  wire [`BZ_AGENT_W-1:0] job_src = e_src[job_sel*`BZ_AGENT_W+:`BZ_AGENT_W];
-  reg  [`BZ_SNPOP_W-1:0] job_fwd_op;
+  wire [`BZ_OP_W-1:0] job_req_op = f2_fire_job ? f2s_op_reg : e_op[i_job*`BZ_OP_W+:`BZ_OP_W];
+  wire [`BZ_AGENT_W-1:0] job_src = f2_fire_job ? f2s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
+  wire [`BZ_TXN_W-1:0] job_txn = f2_fire_job ? f2s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
+  reg [`BZ_SNPOP_W-1:0] job_fwd_op;
+  reg job_valid_reg;
+  reg [TB-1:0] job_idx_reg;
+  reg [`BZ_SNPOP_W-1:0] job_op_reg;
+  reg job_coarse_reg;
+  reg [`BZ_AGENT_W-1:0] job_ptr0_reg;
+  reg job_ptr0_v_reg;
+  reg [`BZ_AGENT_W-1:0] job_ptr1_reg;
+  reg job_ptr1_v_reg;
+  reg [`BZ_GROUPS-1:0] job_vec_reg;
+  reg [`BZ_AGENT_W-1:0] job_excl_reg;
+  reg job_excl_v_reg;
+  reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
+  reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
+  wire job_coarse_n = !job_fwd_n && (job_st_n == `BZ_ST_COARSE);
+
+  assign job_slot = !job_valid_reg || job_ready;
+  assign g_job = g_job_raw & {N{job_arb}};
 
   always @* begin
     case (job_req_op)
@@ -809,72 +1020,221 @@ module bz_tracker (
     endcase
   end
 
-  assign job_valid   = p_job || w_job;
-  assign job_hid     = hid_of(job_sel);
-  assign job_la      = la_of(line_of(line_flat, e_rb_idx[job_sel*`BZ_RB_W+:`BZ_RB_W]), slice_id);
-  assign job_op      = job_fwd ? job_fwd_op : `BZ_SNP_INV;
-  assign job_coarse  = !job_fwd && (job_st == `BZ_ST_COARSE);
-  assign job_ptr0    = job_shr[`BZ_SHR_PTR0];
-  assign job_ptr0_v  = job_fwd || (job_st != `BZ_ST_COARSE);
-  assign job_ptr1    = job_shr[`BZ_SHR_PTR1];
-  assign job_ptr1_v  = !job_fwd && (job_st == `BZ_ST_PTR) && job_shr[`BZ_SHR_PTR1_V];
-  assign job_vec     = job_coarse ? job_shr[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}};
-  assign job_excl    = job_src;
-  assign job_excl_v  = !job_fwd;
-  assign job_fwd_tgt = job_fwd ? job_src : {`BZ_AGENT_W{1'b0}};
-  assign job_fwd_txn = job_fwd ? e_txn[job_sel*`BZ_TXN_W+:`BZ_TXN_W] : {`BZ_TXN_W{1'b0}};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid_reg <= 1'b0;
+    end else if (job_slot) begin
+      job_valid_reg <= f2_fire_job || job_arb;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_fire_job || job_arb) begin
+      job_idx_reg     <= job_sel;
+      job_op_reg      <= job_fwd_n ? job_fwd_op : `BZ_SNP_INV;
+      job_coarse_reg  <= job_coarse_n;
+      job_ptr0_reg    <= job_shr_n[`BZ_SHR_PTR0];
+      job_ptr0_v_reg  <= job_fwd_n || (job_st_n != `BZ_ST_COARSE);
+      job_ptr1_reg    <= job_shr_n[`BZ_SHR_PTR1];
+      job_ptr1_v_reg  <= !job_fwd_n && (job_st_n == `BZ_ST_PTR) && job_shr_n[`BZ_SHR_PTR1_V];
+      job_vec_reg     <= job_coarse_n ? job_shr_n[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}};
+      job_excl_reg    <= job_src;
+      job_excl_v_reg  <= !job_fwd_n;
+      job_fwd_tgt_reg <= job_fwd_n ? job_src : {`BZ_AGENT_W{1'b0}};
+      job_fwd_txn_reg <= job_fwd_n ? job_txn : {`BZ_TXN_W{1'b0}};
+    end
+  end
+
+  bz_trk_line_rd u_line_job (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_idx (alloc_idx_reg),
+      .wr_line(line_wr_la),
+      .rd_en  (job_arb),
+      .rd_idx (i_job),
+      .ld_en  (f2_fire_job),
+      .ld_line(f2_line),
+      .line   (job_la)
+  );
+
+  assign job_valid   = job_valid_reg;
+  assign job_hid     = hid_of(job_idx_reg);
+  assign job_op      = job_op_reg;
+  assign job_coarse  = job_coarse_reg;
+  assign job_ptr0    = job_ptr0_reg;
+  assign job_ptr0_v  = job_ptr0_v_reg;
+  assign job_ptr1    = job_ptr1_reg;
+  assign job_ptr1_v  = job_ptr1_v_reg;
+  assign job_vec     = job_vec_reg;
+  assign job_excl    = job_excl_reg;
+  assign job_excl_v  = job_excl_v_reg;
+  assign job_fwd_tgt = job_fwd_tgt_reg;
+  assign job_fwd_txn = job_fwd_txn_reg;
 
   // home responses
-  reg [`BZ_RSP_W-1:0] rsp_flit_r;
+  reg rsp_valid_reg;
+  reg [`BZ_RSP_W-1:0] rsp_flit_reg;
+  reg [`BZ_RSP_W-1:0] rsp_flit_next;
+  wire rsp_load = p_rsp && rsp_slot;
+
+  assign rsp_slot = !rsp_valid_reg || rsp_ready;
+  assign g_rsp = g_rsp_raw & {N{rsp_load}};
 
   always @* begin
-    rsp_flit_r                = {`BZ_RSP_W{1'b0}};
-    rsp_flit_r[`BZ_RSP_OP]    = e_rsp_sd[i_rsp] ? `BZ_RSP_SEND_DATA : `BZ_RSP_COMP;
-    rsp_flit_r[`BZ_RSP_NODE]  = e_src[i_rsp*`BZ_AGENT_W+:`BZ_AGENT_W];
-    rsp_flit_r[`BZ_RSP_HID]   = mhid_of(i_rsp);
-    rsp_flit_r[`BZ_RSP_TXN]   = e_txn[i_rsp*`BZ_TXN_W+:`BZ_TXN_W];
-    rsp_flit_r[`BZ_RSP_ERR]   = e_rsp_err[i_rsp];
-    rsp_flit_r[`BZ_RSP_RCRED] = e_rsp_rcred[i_rsp];
+    rsp_flit_next                = {`BZ_RSP_W{1'b0}};
+    rsp_flit_next[`BZ_RSP_OP]    = e_rsp_sd[i_rsp] ? `BZ_RSP_SEND_DATA : `BZ_RSP_COMP;
+    rsp_flit_next[`BZ_RSP_NODE]  = e_src[i_rsp*`BZ_AGENT_W+:`BZ_AGENT_W];
+    rsp_flit_next[`BZ_RSP_HID]   = mhid_of(i_rsp);
+    rsp_flit_next[`BZ_RSP_TXN]   = e_txn[i_rsp*`BZ_TXN_W+:`BZ_TXN_W];
+    rsp_flit_next[`BZ_RSP_ERR]   = e_rsp_err[i_rsp];
+    rsp_flit_next[`BZ_RSP_RCRED] = e_rsp_rcred[i_rsp];
   end
 
-  assign rsp_valid = p_rsp;
-  assign rsp_flit  = rsp_flit_r;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else if (rsp_slot) begin
+      rsp_valid_reg <= rsp_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_load) begin
+      rsp_flit_reg <= rsp_flit_next;
+    end
+  end
+
+  assign rsp_valid = rsp_valid_reg;
+  assign rsp_flit  = rsp_flit_reg;
 
   // data-buffer read-out as CompData
-  reg [`BZ_DAT_W-1:0] tro_hdr_r;
+  reg tro_valid_reg;
+  reg [`BZ_DB_W-1:0] tro_line_reg;
+  reg [`BZ_DAT_W-1:0] tro_hdr_reg;
+  reg [`BZ_DAT_W-1:0] tro_hdr_next;
+  wire tro_load = p_tro && tro_slot;
+
+  assign tro_slot = !tro_valid_reg || tro_ready;
+  assign g_tro = g_tro_raw & {N{tro_load}};
 
   always @* begin
-    tro_hdr_r                = {`BZ_DAT_W{1'b0}};
-    tro_hdr_r[`BZ_DAT_OP]    = `BZ_DAT_COMP_DATA;
-    tro_hdr_r[`BZ_DAT_NODE]  = e_src[i_tro*`BZ_AGENT_W+:`BZ_AGENT_W];
-    tro_hdr_r[`BZ_DAT_HID]   = mhid_of(i_tro);
-    tro_hdr_r[`BZ_DAT_TXN]   = e_txn[i_tro*`BZ_TXN_W+:`BZ_TXN_W];
-    tro_hdr_r[`BZ_DAT_STATE] = e_grant[i_tro*`BZ_GRANT_W+:`BZ_GRANT_W];
-    tro_hdr_r[`BZ_DAT_ERR]   = e_rd_err[i_tro];
+    tro_hdr_next                = {`BZ_DAT_W{1'b0}};
+    tro_hdr_next[`BZ_DAT_OP]    = `BZ_DAT_COMP_DATA;
+    tro_hdr_next[`BZ_DAT_NODE]  = e_src[i_tro*`BZ_AGENT_W+:`BZ_AGENT_W];
+    tro_hdr_next[`BZ_DAT_HID]   = mhid_of(i_tro);
+    tro_hdr_next[`BZ_DAT_TXN]   = e_txn[i_tro*`BZ_TXN_W+:`BZ_TXN_W];
+    tro_hdr_next[`BZ_DAT_STATE] = e_grant[i_tro*`BZ_GRANT_W+:`BZ_GRANT_W];
+    tro_hdr_next[`BZ_DAT_ERR]   = e_rd_err[i_tro];
   end
 
-  assign tro_valid = p_tro;
-  assign tro_line = e_db_line[i_tro*`BZ_DB_W+:`BZ_DB_W];
-  assign tro_hdr = tro_hdr_r;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tro_valid_reg <= 1'b0;
+    end else if (tro_slot) begin
+      tro_valid_reg <= tro_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tro_load) begin
+      tro_line_reg <= e_db_line[i_tro*`BZ_DB_W+:`BZ_DB_W];
+      tro_hdr_reg  <= tro_hdr_next;
+    end
+  end
+
+  assign tro_valid = tro_valid_reg;
+  assign tro_line  = tro_line_reg;
+  assign tro_hdr   = tro_hdr_reg;
 
   // memory write of a data-buffer line
-  assign twr_valid = p_twr;
-  assign twr_hid = hid_of(i_twr);
-  assign twr_sla = line_of(line_flat, e_rb_idx[i_twr*`BZ_RB_W+:`BZ_RB_W]);
-  assign twr_line = e_db_line[i_twr*`BZ_DB_W+:`BZ_DB_W];
+  reg twr_valid_reg;
+  reg [TB-1:0] twr_idx_reg;
+  reg [`BZ_DB_W-1:0] twr_line_reg;
+  wire [`BZ_SLA_W-1:0] twr_la;
+  wire twr_load = p_twr && twr_slot;
+
+  assign twr_slot = !twr_valid_reg || twr_ready;
+  assign g_twr = g_twr_raw & {N{twr_load}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      twr_valid_reg <= 1'b0;
+    end else if (twr_slot) begin
+      twr_valid_reg <= twr_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (twr_load) begin
+      twr_idx_reg  <= i_twr;
+      twr_line_reg <= e_db_line[i_twr*`BZ_DB_W+:`BZ_DB_W];
+    end
+  end
+
+  bz_trk_line_rd #(
+      .LINE_W(`BZ_SLA_W)
+  ) u_line_twr (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_idx (alloc_idx_reg),
+      .wr_line(dsp_sla),
+      .rd_en  (twr_load),
+      .rd_idx (i_twr),
+      .ld_en  (1'b0),
+      .ld_line({`BZ_SLA_W{1'b0}}),
+      .line   (twr_la)
+  );
+
+  assign twr_valid = twr_valid_reg;
+  assign twr_hid = hid_of(twr_idx_reg);
+  assign twr_sla = twr_la;
+  assign twr_line = twr_line_reg;
   assign twr_release = 1'b1;
 
-  // entry free at the final Comp or at finish, way release and line release at finish
-  wire [`BZ_RB_W-1:0] rsp_rb_idx = e_rb_idx[i_rsp*`BZ_RB_W+:`BZ_RB_W];
-  wire [`BZ_RB_W-1:0] fin_rb_idx = e_rb_idx[i_fin*`BZ_RB_W+:`BZ_RB_W];
+  // bookkeeping: entry free ahead of a final Comp, or finish with entry free, way release and
+  // line release
+  reg free_valid_reg;
+  reg [`BZ_RB_W-1:0] free_idx_reg;
+  reg free_credit_reg;
+  reg rel_valid_reg;
+  reg [TB-1:0] rel_idx_reg;
+  reg tdb_rel_valid_reg;
+  reg [`BZ_DB_W-1:0] tdb_rel_line_reg;
+  wire book_spec = e_spec_rel[i_book];
+  wire book_early = !book_spec && e_rsp_need[i_book];
+  wire book_fin = !book_spec && !e_rsp_need[i_book];
 
-  assign free_valid = rsp_free || (p_fin && !e_rb_done[i_fin]);
-  assign free_idx = rsp_free ? rsp_rb_idx : fin_rb_idx;
-  assign free_credit = !rsp_free && e_free_credit[i_fin];
-  assign rel_valid = p_fin && e_way_v[i_fin];
-  assign rel_hid = hid_of(i_fin);
-  assign tdb_rel_valid = p_fin && e_db_v[i_fin];
-  assign tdb_rel_line = e_db_line[i_fin*`BZ_DB_W+:`BZ_DB_W];
+  assign g_book = g_book_raw;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg    <= 1'b0;
+      rel_valid_reg     <= 1'b0;
+      tdb_rel_valid_reg <= 1'b0;
+      fin_valid_reg     <= 1'b0;
+    end else begin
+      free_valid_reg    <= p_book && (book_early || (book_fin && !e_rb_done[i_book]));
+      rel_valid_reg     <= p_book && book_fin && e_way_v[i_book];
+      tdb_rel_valid_reg <= p_book && !book_early && e_db_v[i_book];
+      fin_valid_reg     <= p_book && book_fin;
+    end
+  end
+
+  always @(posedge clk) begin
+    free_idx_reg     <= e_rb_idx[i_book*`BZ_RB_W+:`BZ_RB_W];
+    free_credit_reg  <= book_fin && e_free_credit[i_book];
+    rel_idx_reg      <= i_book;
+    tdb_rel_line_reg <= e_db_line[i_book*`BZ_DB_W+:`BZ_DB_W];
+    fin_set_reg      <= e_set[i_book*SB+:SB];
+  end
+
+  assign free_valid = free_valid_reg;
+  assign free_idx = free_idx_reg;
+  assign free_credit = free_credit_reg;
+  assign rel_valid = rel_valid_reg;
+  assign rel_hid = hid_of(rel_idx_reg);
+  assign tdb_rel_valid = tdb_rel_valid_reg;
+  assign tdb_rel_line = tdb_rel_line_reg;
 
   // drained-cluster errors for the log
   always @(posedge clk) begin
@@ -886,8 +1246,8 @@ module bz_tracker (
   end
 
   always @(posedge clk) begin
-    drn_err_agent <= e_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
-    drn_err_la    <= la_of(line_of(line_flat, e_rb_idx[f2_idx*`BZ_RB_W+:`BZ_RB_W]), slice_id);
+    drn_err_agent <= f2s_src_reg;
+    drn_err_la    <= f2_line;
   end
 
 endmodule

@@ -24,7 +24,9 @@ module bz_trk_entry (
     input wire                gnt_rsp,
     input wire                gnt_tro,
     input wire                gnt_twr,
-    input wire                gnt_fin,
+    input wire                gnt_book,
+    input wire                gnt_spec,
+    input wire                tdb_done,
     input wire [`BZ_DB_W-1:0] tdb_line,
 
     // lookup result at f2
@@ -83,7 +85,7 @@ module bz_trk_entry (
     output wire rq_rsp,
     output wire rq_tro,
     output wire rq_twr,
-    output wire rq_fin,
+    output wire rq_book,
 
     // state seen by the shared ports
     output wire                    vld,
@@ -106,6 +108,9 @@ module bz_trk_entry (
     output wire                    rsp_err,
     output wire                    rsp_final,
     output wire                    rsp_rcred,
+    output wire                    rsp_need,
+    output wire                    tdb_sent,
+    output wire                    spec_rel,
     output wire                    rb_done,
     output wire                    free_credit,
     output wire                    lk_rm,
@@ -138,6 +143,8 @@ module bz_trk_entry (
   reg                     fwd_reg;
   reg  [`BZ_SNPCNT_W-1:0] acks_reg;
   reg                     tdb_need_reg;
+  reg                     tdb_sent_reg;
+  reg                     spec_rel_reg;
   reg                     db_v_reg;
   reg                     job_need_reg;
   reg                     rd_need_reg;
@@ -180,6 +187,10 @@ module bz_trk_entry (
   wire                    snp_evt;
   wire                    ack_evt;
   wire                    alloc_agent;
+  wire                    gnt_fin;
+  wire                    gnt_free;
+  wire                    done;
+  wire                    f2_line_use;
 
   assign f2_ok = f2_status == `BZ_SFST_OK;
   assign f2_wait = (f2_status == `BZ_SFST_WAIT_WAY) || (f2_status == `BZ_SFST_WAIT_RCL_ANY) ||
@@ -211,6 +222,13 @@ module bz_trk_entry (
 
   assign alloc_agent = alloc_kind == `BZ_KIND_AGENT;
 
+  // the bookkeeping grant either frees the entry ahead of a final Comp or finishes the tracker
+  assign gnt_free = gnt_book && !spec_rel_reg && rsp_need_reg;
+  assign gnt_fin = gnt_book && !spec_rel_reg && !rsp_need_reg;
+
+  // a line reserved ahead of the lookup result is kept only if that result asks for one
+  assign f2_line_use = f2_sel && !lk_rm_reg && f2_ok && d_tdb;
+
   // control state
   always @(posedge clk) begin
     if (!rst_n || gnt_fin) begin
@@ -225,6 +243,8 @@ module bz_trk_entry (
       fwd_reg       <= 1'b0;
       acks_reg      <= {`BZ_SNPCNT_W{1'b0}};
       tdb_need_reg  <= 1'b0;
+      tdb_sent_reg  <= 1'b0;
+      spec_rel_reg  <= 1'b0;
       db_v_reg      <= 1'b0;
       job_need_reg  <= 1'b0;
       rd_need_reg   <= 1'b0;
@@ -266,14 +286,16 @@ module bz_trk_entry (
             lk_need_reg <= 1'b1;
           end
         end else if (f2_ok) begin
-          go_reg        <= 1'b1;
-          wc_reg        <= WC_NONE;
-          wpos_reg      <= {`BZ_TRK_BITS{1'b0}};
-          way_v_reg     <= f2_alloc;
-          fwd_reg       <= d_fwd;
-          acks_reg      <= f2_acks;
-          tdb_need_reg  <= d_tdb && !f2_fire_tdb;
-          db_v_reg      <= f2_fire_tdb;
+          go_reg       <= 1'b1;
+          wc_reg       <= WC_NONE;
+          wpos_reg     <= {`BZ_TRK_BITS{1'b0}};
+          way_v_reg    <= f2_alloc;
+          fwd_reg      <= d_fwd;
+          acks_reg     <= f2_acks;
+          tdb_need_reg <= d_tdb;
+          if (f2_fire_tdb) begin
+            tdb_sent_reg <= 1'b1;
+          end
           job_need_reg  <= d_job && !f2_fire_job;
           rd_need_reg   <= d_rd && !f2_fire_rd;
           rd_buf_reg    <= d_rd_buf;
@@ -334,9 +356,21 @@ module bz_trk_entry (
       end
 
       // port grants
-      if (gnt_tdb) begin
-        tdb_need_reg <= 1'b0;
+      if (gnt_tdb || gnt_spec) begin
+        tdb_sent_reg <= 1'b1;
+      end
+      if (tdb_done) begin
+        tdb_sent_reg <= 1'b0;
         db_v_reg     <= 1'b1;
+        if (tdb_need_reg || f2_line_use) begin
+          tdb_need_reg <= 1'b0;
+        end else begin
+          spec_rel_reg <= 1'b1;
+        end
+      end
+      if (gnt_book && spec_rel_reg) begin
+        spec_rel_reg <= 1'b0;
+        db_v_reg     <= 1'b0;
       end
       if (gnt_job) begin
         job_need_reg <= 1'b0;
@@ -348,7 +382,9 @@ module bz_trk_entry (
       if (gnt_rsp) begin
         rsp_need_reg <= 1'b0;
         crd_sent_reg <= rsp_final_reg && rsv_reg;
-        rb_done_reg  <= rsp_final_reg;
+      end
+      if (gnt_free) begin
+        rb_done_reg <= 1'b1;
       end
       if (gnt_tro) begin
         tro_need_reg <= 1'b0;
@@ -381,7 +417,7 @@ module bz_trk_entry (
     if (f2_sel && f2_wait) begin
       wrcl_reg <= f2_rcl_idx;
     end
-    if ((f2_sel && f2_fire_tdb) || gnt_tdb) begin
+    if (tdb_done) begin
       db_line_reg <= tdb_line;
     end
     if (rd_done_sel) begin
@@ -391,20 +427,23 @@ module bz_trk_entry (
 
   // port requests
   assign rq_lk = vld_reg && lk_need_reg;
-  assign rq_tdb = vld_reg && tdb_need_reg;
+  assign rq_tdb = vld_reg && tdb_need_reg && !tdb_sent_reg && !spec_rel_reg;
   assign rq_job = vld_reg && job_need_reg && !tdb_need_reg;
   assign rq_rd = vld_reg && rd_need_reg && !tdb_need_reg && !twr_need_reg && !wacc_pend_reg;
-  assign rq_rsp = vld_reg && rsp_need_reg && !tdb_need_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}});
+  assign rq_rsp = vld_reg && rsp_need_reg && !tdb_need_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) &&
+                  (!rsp_final_reg || rb_done_reg);
   assign rq_tro = vld_reg && tro_need_reg && db_v_reg && !tdb_need_reg && !rd_need_reg &&
                   !rd_pend_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}});
   assign rq_twr = vld_reg && twr_need_reg && db_v_reg && (dat_cnt_reg == DAT_FULL);
 
-  // the last ack or write acceptance frees the tracker in its own cycle
-  assign rq_fin = vld_reg && go_reg && !lk_need_reg && !lk_fly_reg && (wc_reg == WC_NONE) &&
-                  !tdb_need_reg && !job_need_reg && !rd_need_reg && !rd_pend_reg &&
-                  !rsp_need_reg && !tro_need_reg && !twr_need_reg &&
-                  (acks_reg == {`BZ_SNPCNT_W{1'b0}}) &&
-                  (!wacc_pend_reg || wr_acc_sel) && (!ack_need_reg || ack_evt);
+  // a final Comp leaves only after its entry has been freed, so the reserved credit it carries
+  // never finds the entry live
+  assign done = vld_reg && go_reg && !lk_need_reg && !lk_fly_reg && (wc_reg == WC_NONE) &&
+                !tdb_need_reg && !tdb_sent_reg && !spec_rel_reg && !job_need_reg && !rd_need_reg && !rd_pend_reg &&
+                !tro_need_reg && !twr_need_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) &&
+                !wacc_pend_reg && !ack_need_reg;
+  assign rq_book = (vld_reg && spec_rel_reg) ||
+                   (done && (!rsp_need_reg || (rsp_final_reg && !rb_done_reg)));
 
   assign vld = vld_reg;
   assign rb_idx = rb_idx_reg;
@@ -426,6 +465,9 @@ module bz_trk_entry (
   assign rsp_err = rsp_err_reg;
   assign rsp_final = rsp_final_reg;
   assign rsp_rcred = rsp_final_reg && rsv_reg;
+  assign rsp_need = rsp_need_reg;
+  assign tdb_sent = tdb_sent_reg;
+  assign spec_rel = spec_rel_reg;
   assign rb_done = rb_done_reg;
   assign free_credit = rsv_reg && !crd_sent_reg;
   assign lk_rm = lk_rm_reg;

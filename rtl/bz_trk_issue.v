@@ -1,7 +1,6 @@
 `include "bz_defs.vh"
 
 module bz_trk_issue (
-    input wire                    f2_lookup,
     input wire [   `BZ_ACT_W-1:0] f2_act,
     input wire [`BZ_SNPCNT_W-1:0] f2_snp_cnt,
     input wire [    `BZ_OP_W-1:0] req_op,
@@ -17,17 +16,7 @@ module bz_trk_issue (
     output wire                    d_rsp_final,
     output wire                    d_rsp_err,
     output wire                    d_dat,
-    output wire [`BZ_SNPCNT_W-1:0] d_acks,
-
-    input  wire tdb_free,
-    input  wire job_free,
-    input  wire rd_free,
-    output wire w_tdb,
-    output wire w_job,
-    output wire w_rd,
-    output wire fire_tdb,
-    output wire fire_job,
-    output wire fire_rd
+    output wire [`BZ_SNPCNT_W-1:0] d_acks
 );
 
   wire any_snoop;
@@ -65,13 +54,5 @@ module bz_trk_issue (
   assign d_dat = act_send_data;
   assign d_acks      = act_fwd ? {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1} :
                        (act_inv_rd || act_inv_comp) ? f2_snp_cnt : {`BZ_SNPCNT_W{1'b0}};
-
-  // same-cycle issue of the memory read, line reservation and snoop job
-  assign w_tdb = f2_lookup && d_tdb;
-  assign fire_tdb = w_tdb && tdb_free;
-  assign w_rd = f2_lookup && d_rd && (!d_rd_buf || fire_tdb);
-  assign fire_rd = w_rd && rd_free;
-  assign w_job = f2_lookup && d_job && (!d_tdb || fire_tdb);
-  assign fire_job = w_job && job_free;
 
 endmodule

@@ -1,5 +1,3 @@
-`include "bz_defs.vh"
-
 module bz_trk_rr #(
     parameter N = 64,
     parameter W = 6
@@ -7,8 +5,6 @@ module bz_trk_rr #(
     input  wire         clk,
     input  wire         rst_n,
     input  wire [N-1:0] req,
-    input  wire         lock_valid,
-    input  wire [W-1:0] lock_idx,
     input  wire         advance,
     output reg  [N-1:0] gnt,
     output reg  [W-1:0] gnt_idx,
@@ -25,17 +21,12 @@ module bz_trk_rr #(
 
   assign any = |req;
 
-  // a shown request that was not taken keeps the port
+  // requesters above the last grant first, then from the bottom
   always @* begin
     masked  = req & above_reg;
     gnt     = {N{1'b0}};
     gnt_idx = {W{1'b0}};
     found   = 1'b0;
-    if (lock_valid && req[lock_idx]) begin
-      gnt[lock_idx] = 1'b1;
-      gnt_idx       = lock_idx;
-      found         = 1'b1;
-    end
     for (i = 0; i < N; i = i + 1) begin
       if (masked[i] && !found) begin
         gnt[i]  = 1'b1;
@@ -52,7 +43,6 @@ module bz_trk_rr #(
     end
   end
 
-  // requesters above the last grant go first next time
   always @* begin
     run = 1'b0;
     for (j = 0; j < N; j = j + 1) begin

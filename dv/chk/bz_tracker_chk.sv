@@ -6,7 +6,8 @@ module bz_tracker_chk (
     input logic                              dsp_valid,
     input logic                              dsp_ready,
     input logic [              `BZ_RB_W-1:0] dsp_idx,
-    input logic [    `BZ_RB_N*`BZ_SLA_W-1:0] line_flat,
+    input logic [             `BZ_SLA_W-1:0] dsp_sla,
+    input logic [          `BZ_TRK_BITS-1:0] alloc_idx,
     input logic                              lk_valid,
     input logic                              lk_ready,
     input logic [            `BZ_SFOP_W-1:0] lk_op,
@@ -253,7 +254,7 @@ module bz_tracker_chk (
   logic [  `BZ_RB_N-1:0] rb_live;
   logic [  `BZ_RB_W-1:0] trk_rb   [N];
   logic [         N-1:0] trk_err;
-  logic [        TB-1:0] next_trk;
+  logic [ `BZ_SLA_W-1:0] trk_line [N];
   logic [        TB-1:0] f2_idx;
   logic                  f2_err;
   logic [`BZ_MHID_W-1:0] rsp_hid;
@@ -262,10 +263,6 @@ module bz_tracker_chk (
   logic                  rsp_fire;
 
   always_comb begin
-    next_trk = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (!e_vld[i]) next_trk = TB'(i);
-    end
     f2_idx   = f2_hid[TB-1:0];
     f2_err   = f2_trk && !e_lk_rm[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
     rsp_hid  = rsp_flit[`BZ_RSP_HID];
@@ -284,8 +281,9 @@ module bz_tracker_chk (
       end
       if (dsp_valid && dsp_ready) begin
         rb_live[dsp_idx]  <= 1'b1;
-        trk_rb[next_trk]  <= dsp_idx;
-        trk_err[next_trk] <= 1'b0;
+        trk_rb[alloc_idx]   <= dsp_idx;
+        trk_line[alloc_idx] <= dsp_sla;
+        trk_err[alloc_idx]  <= 1'b0;
       end
       if (f2_err) begin
         trk_err[f2_idx] <= 1'b1;
@@ -330,7 +328,7 @@ module bz_tracker_chk (
   always_ff @(posedge clk) begin
     err_seen <= rst_n && f2_err;
     err_src  <= e_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
-    err_line <= line_flat[trk_rb[f2_idx]*`BZ_SLA_W+:`BZ_SLA_W];
+    err_line <= trk_line[f2_idx];
   end
 
   a_drn_err :
@@ -346,7 +344,8 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .dsp_valid    (dsp_valid),
     .dsp_ready    (dsp_ready),
     .dsp_idx      (dsp_idx),
-    .line_flat    (line_flat),
+    .dsp_sla      (dsp_sla),
+    .alloc_idx    (alloc_idx_reg),
     .lk_valid     (lk_valid),
     .lk_ready     (lk_ready),
     .lk_op        (lk_op),

@@ -73,6 +73,12 @@ module bz_rb_order_fv #(
   wire dsp_sla;
   wire dsp_payload;
   wire queue_full;
+  reg rd_line_q;
+
+  // the line store, read one cycle after its address like the macro
+  always @(posedge clk) begin
+    if (rd_en) rd_line_q <= line_flat[rd_addr];
+  end
 
   bz_rb_chain #(
       .N     (N),
@@ -119,10 +125,10 @@ module bz_rb_order_fv #(
       .acc_idx    (acc_pick),
       .acc_sla    (acc_line),
       .acc_payload(1'b0),
-      .line_flat  (line_flat),
       .rd_en      (rd_en),
       .rd_addr    (rd_addr),
       .rd_data    (1'b0),
+      .rd_line    (rd_line_q),
       .dsp_valid  (dsp_valid),
       .dsp_ready  (dsp_ready),
       .dsp_idx    (dsp_idx),
@@ -236,7 +242,7 @@ module bz_rb_order_fv #(
   wire [IDX_W:0] q_count = u_dispatch.count_reg;
   wire q_head_v = u_dispatch.head_valid_reg;
   wire [IDX_W-1:0] q_head = u_dispatch.head_idx_reg;
-  wire q_head_sla = u_dispatch.head_sla_reg;
+  wire q_head_sla = dsp_sla;
 
   reg [N-1:0] younger_live;
   reg [N-1:0] in_queue;

@@ -39,7 +39,7 @@ module bz_rb_tb;
   logic crd_valid;
   logic crd_ready = 1'b0;
   logic [`BZ_RSP_W-1:0] crd_flit;
-  logic [`BZ_RB_N*`BZ_SLA_W-1:0] line_flat;
+  logic [`BZ_RB_N-1:0] rb_live;
 
   always #5 clk = ~clk;
 
@@ -77,7 +77,7 @@ module bz_rb_tb;
       .crd_valid     (crd_valid),
       .crd_ready     (crd_ready),
       .crd_flit      (crd_flit),
-      .line_flat     (line_flat)
+      .rb_live       (rb_live)
   );
 
   // stimulus items and reference model records
