@@ -183,8 +183,6 @@ module bz_tracker (
   wire [ N*`BZ_KIND_W-1:0] e_kind;
   wire [         N*SB-1:0] e_set;
   wire [N*`BZ_GRANT_W-1:0] e_grant;
-  wire [   N*`BZ_ST_W-1:0] e_state;
-  wire [  N*`BZ_SHR_W-1:0] e_shr;
   wire [   N*`BZ_DB_W-1:0] e_db_line;
   wire [            N-1:0] e_db_v;
   wire [            N-1:0] e_way_v;
@@ -328,18 +326,20 @@ module bz_tracker (
   reg  [ `BZ_KIND_W-1:0] lk_kind_reg;
   reg                    lk_waiter_reg;
   wire [  `BZ_SLA_W-1:0] lk_line;
+  wire [`BZ_AGENT_W-1:0] lk_owner;
   wire                   dl_shown = !lk_valid_reg && dsp_fire && dsp_lookable;
   wire                   dl_stay = dl_shown && !lk_ready;
   wire                   lk_slot = lk_valid_reg ? lk_ready : !dl_stay;
   wire                   lk_load = p_lk && lk_slot;
 
-  assign lk_valid  = lk_valid_reg || dl_shown;
-  assign lk_hid    = lk_valid_reg ? lk_hid_reg : hid_of(alloc_idx_reg);
-  assign lk_op     = lk_valid_reg ? lk_op_reg : `BZ_SFOP_LOOKUP;
-  assign lk_sla    = lk_valid_reg ? lk_line : dsp_sla;
+  assign lk_valid = lk_valid_reg || dl_shown;
+  assign lk_hid = lk_valid_reg ? lk_hid_reg : hid_of(alloc_idx_reg);
+  assign lk_op = lk_valid_reg ? lk_op_reg : `BZ_SFOP_LOOKUP;
+  assign lk_sla = lk_valid_reg ? lk_line : dsp_sla;
   assign lk_req_op = lk_valid_reg ? lk_req_op_reg : dsp_op;
-  assign lk_agent  = lk_valid_reg ? lk_agent_reg : dsp_payload[`BZ_PL_SRC];
-  assign lk_kind   = lk_valid_reg ? lk_kind_reg : dsp_payload[`BZ_PL_KIND];
+  assign lk_agent  = !lk_valid_reg ? dsp_payload[`BZ_PL_SRC] :
+                     (lk_op_reg == `BZ_SFOP_REMOVE) ? lk_owner : lk_agent_reg;
+  assign lk_kind = lk_valid_reg ? lk_kind_reg : dsp_payload[`BZ_PL_KIND];
   assign lk_waiter = lk_valid_reg && lk_waiter_reg;
 
   wire lk_fire = lk_valid && lk_ready;
@@ -368,8 +368,7 @@ module bz_tracker (
       lk_hid_reg <= hid_of(i_lk);
       lk_op_reg <= e_lk_rm[i_lk] ? `BZ_SFOP_REMOVE : `BZ_SFOP_LOOKUP;
       lk_req_op_reg <= e_op[i_lk*`BZ_OP_W+:`BZ_OP_W];
-      lk_agent_reg  <= e_lk_rm[i_lk] ? e_shr[i_lk*`BZ_SHR_W+:`BZ_AGENT_W] :
-                                       e_src[i_lk*`BZ_AGENT_W+:`BZ_AGENT_W];
+      lk_agent_reg <= e_src[i_lk*`BZ_AGENT_W+:`BZ_AGENT_W];
       lk_kind_reg <= e_kind[i_lk*`BZ_KIND_W+:`BZ_KIND_W];
       lk_waiter_reg <= e_waiter[i_lk];
     end
@@ -390,6 +389,7 @@ module bz_tracker (
   );
 
   assign g_lk = g_lk_raw & {N{lk_load}};
+
 
   // state of the waiter groups one cycle ahead: only the tracker in f2 changes its cause
   wire [N-1:0] mem_way;
@@ -513,8 +513,27 @@ module bz_tracker (
 
   // f2 result, from the filter and the registered entry read-out only
   wire f2_lookup = f2_trk && !f2s_lk_rm_reg && (f2_status == `BZ_SFST_OK);
+  // the top sharer bit is spare in both forms
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`BZ_SHR_W-1:0]      f2_shr = (f2_state == `BZ_ST_COARSE) ? {{(`BZ_SHR_W - `BZ_GROUPS) {1'b0}}, f2_vec} :
                                      {{(`BZ_SHR_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f2_ptr1_v, f2_ptr1, f2_owner};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a remove lookup names the owner that the filter returned at f2
+
+  bz_trk_line_rd #(
+      .LINE_W(`BZ_AGENT_W)
+  ) u_owner_lk (
+      .clk    (clk),
+      .wr_en  (f2_lookup),
+      .wr_idx (f2_idx),
+      .wr_line(f2_owner),
+      .rd_en  (lk_load),
+      .rd_idx (i_lk),
+      .ld_en  (1'b0),
+      .ld_line({`BZ_AGENT_W{1'b0}}),
+      .line   (lk_owner)
+  );
 
   wire d_fwd;
   wire d_tdb;
@@ -700,8 +719,6 @@ module bz_tracker (
           .f2_rcl_idx    (f2_rcl_idx),
           .f2_alloc      (f2_alloc),
           .f2_grant      (f2_grant),
-          .f2_state      (f2_state),
-          .f2_shr        (f2_shr),
           .f2_acks       (d_acks),
           .d_fwd         (d_fwd),
           .d_tdb         (d_tdb),
@@ -753,8 +770,6 @@ module bz_tracker (
           .kind          (e_kind[t*`BZ_KIND_W+:`BZ_KIND_W]),
           .set           (e_set[t*SB+:SB]),
           .grant         (e_grant[t*`BZ_GRANT_W+:`BZ_GRANT_W]),
-          .state         (e_state[t*`BZ_ST_W+:`BZ_ST_W]),
-          .shr           (e_shr[t*`BZ_SHR_W+:`BZ_SHR_W]),
           .db_line       (e_db_line[t*`BZ_DB_W+:`BZ_DB_W]),
           .db_v          (e_db_v[t]),
           .way_v         (e_way_v[t]),
@@ -981,44 +996,45 @@ module bz_tracker (
   assign rd_txn = rd_txn_reg;
   assign rd_grant = rd_grant_reg;
 
-  // snoop job
+  // snoop job, with the target fields kept per tracker in a register file written at f2
+  localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 3 + `BZ_GROUPS;
+
   wire job_arb = p_job && job_slot && !f2_fire_job;
   wire [TB-1:0] job_sel = f2_fire_job ? f2_idx : i_job;
   wire job_fwd_n = f2_fire_job ? d_fwd : e_fwd[i_job];
-  wire [`BZ_ST_W-1:0] job_st_n = f2_fire_job ? f2_state : e_state[i_job*`BZ_ST_W+:`BZ_ST_W];
-  // the top sharer bit is spare in both forms
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BZ_SHR_W-1:0] job_shr_n = f2_fire_job ? f2_shr : e_shr[i_job*`BZ_SHR_W+:`BZ_SHR_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`BZ_OP_W-1:0] job_req_op = f2_fire_job ? f2s_op_reg : e_op[i_job*`BZ_OP_W+:`BZ_OP_W];
   wire [`BZ_AGENT_W-1:0] job_src = f2_fire_job ? f2s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
   wire [`BZ_TXN_W-1:0] job_txn = f2_fire_job ? f2s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
   reg [`BZ_SNPOP_W-1:0] job_fwd_op;
   reg job_valid_reg;
   reg [TB-1:0] job_idx_reg;
-  reg [`BZ_SNPOP_W-1:0] job_op_reg;
-  reg job_coarse_reg;
-  reg [`BZ_AGENT_W-1:0] job_ptr0_reg;
-  reg job_ptr0_v_reg;
-  reg [`BZ_AGENT_W-1:0] job_ptr1_reg;
-  reg job_ptr1_v_reg;
-  reg [`BZ_GROUPS-1:0] job_vec_reg;
   reg [`BZ_AGENT_W-1:0] job_excl_reg;
   reg job_excl_v_reg;
   reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
   reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
-  wire job_coarse_n = !job_fwd_n && (job_st_n == `BZ_ST_COARSE);
+  wire f2_coarse = !d_fwd && (f2_state == `BZ_ST_COARSE);
+  wire [JF_W-1:0] f2_job_fields;
+  wire [JF_W-1:0] job_fields;
 
   assign job_slot = !job_valid_reg || job_ready;
   assign g_job = g_job_raw & {N{job_arb}};
 
   always @* begin
-    case (job_req_op)
+    case (f2s_op_reg)
       `BZ_OP_RD_SHARED: job_fwd_op = `BZ_SNP_FWD_SHARED;
       `BZ_OP_RD_ONCE:   job_fwd_op = `BZ_SNP_FWD_ONCE;
       default:          job_fwd_op = `BZ_SNP_FWD_UNIQUE;
     endcase
   end
+
+  assign f2_job_fields = {
+    d_fwd ? job_fwd_op : `BZ_SNP_INV,
+    f2_coarse,
+    f2_shr[`BZ_SHR_PTR0],
+    d_fwd || (f2_state != `BZ_ST_COARSE),
+    f2_shr[`BZ_SHR_PTR1],
+    !d_fwd && (f2_state == `BZ_ST_PTR) && f2_shr[`BZ_SHR_PTR1_V],
+    f2_coarse ? f2_shr[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}}
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1031,13 +1047,6 @@ module bz_tracker (
   always @(posedge clk) begin
     if (f2_fire_job || job_arb) begin
       job_idx_reg     <= job_sel;
-      job_op_reg      <= job_fwd_n ? job_fwd_op : `BZ_SNP_INV;
-      job_coarse_reg  <= job_coarse_n;
-      job_ptr0_reg    <= job_shr_n[`BZ_SHR_PTR0];
-      job_ptr0_v_reg  <= job_fwd_n || (job_st_n != `BZ_ST_COARSE);
-      job_ptr1_reg    <= job_shr_n[`BZ_SHR_PTR1];
-      job_ptr1_v_reg  <= !job_fwd_n && (job_st_n == `BZ_ST_PTR) && job_shr_n[`BZ_SHR_PTR1_V];
-      job_vec_reg     <= job_coarse_n ? job_shr_n[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}};
       job_excl_reg    <= job_src;
       job_excl_v_reg  <= !job_fwd_n;
       job_fwd_tgt_reg <= job_fwd_n ? job_src : {`BZ_AGENT_W{1'b0}};
@@ -1057,17 +1066,25 @@ module bz_tracker (
       .line   (job_la)
   );
 
-  assign job_valid   = job_valid_reg;
-  assign job_hid     = hid_of(job_idx_reg);
-  assign job_op      = job_op_reg;
-  assign job_coarse  = job_coarse_reg;
-  assign job_ptr0    = job_ptr0_reg;
-  assign job_ptr0_v  = job_ptr0_v_reg;
-  assign job_ptr1    = job_ptr1_reg;
-  assign job_ptr1_v  = job_ptr1_v_reg;
-  assign job_vec     = job_vec_reg;
-  assign job_excl    = job_excl_reg;
-  assign job_excl_v  = job_excl_v_reg;
+  bz_trk_line_rd #(
+      .LINE_W(JF_W)
+  ) u_job_fields (
+      .clk    (clk),
+      .wr_en  (f2_lookup && d_job),
+      .wr_idx (f2_idx),
+      .wr_line(f2_job_fields),
+      .rd_en  (job_arb),
+      .rd_idx (i_job),
+      .ld_en  (f2_fire_job),
+      .ld_line(f2_job_fields),
+      .line   (job_fields)
+  );
+
+  assign {job_op, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} = job_fields;
+  assign job_valid = job_valid_reg;
+  assign job_hid = hid_of(job_idx_reg);
+  assign job_excl = job_excl_reg;
+  assign job_excl_v = job_excl_v_reg;
   assign job_fwd_tgt = job_fwd_tgt_reg;
   assign job_fwd_txn = job_fwd_txn_reg;
 

@@ -35,8 +35,6 @@ module bz_trk_entry (
     input wire [`BZ_RCL_BITS-1:0] f2_rcl_idx,
     input wire                    f2_alloc,
     input wire [ `BZ_GRANT_W-1:0] f2_grant,
-    input wire [    `BZ_ST_W-1:0] f2_state,
-    input wire [   `BZ_SHR_W-1:0] f2_shr,
     input wire [`BZ_SNPCNT_W-1:0] f2_acks,
     input wire                    d_fwd,
     input wire                    d_tdb,
@@ -96,8 +94,6 @@ module bz_trk_entry (
     output wire [  `BZ_KIND_W-1:0] kind,
     output wire [`BZ_SET_BITS-1:0] set,
     output wire [ `BZ_GRANT_W-1:0] grant,
-    output wire [    `BZ_ST_W-1:0] state,
-    output wire [   `BZ_SHR_W-1:0] shr,
     output wire [    `BZ_DB_W-1:0] db_line,
     output wire                    db_v,
     output wire                    way_v,
@@ -171,8 +167,6 @@ module bz_trk_entry (
   reg                     rsv_reg;
   reg  [`BZ_SET_BITS-1:0] set_reg;
   reg  [ `BZ_GRANT_W-1:0] grant_reg;
-  reg  [    `BZ_ST_W-1:0] state_reg;
-  reg  [   `BZ_SHR_W-1:0] shr_reg;
   reg  [    `BZ_DB_W-1:0] db_line_reg;
   reg  [`BZ_RCL_BITS-1:0] wrcl_reg;
   reg                     rd_err_reg;
@@ -411,8 +405,6 @@ module bz_trk_entry (
     end
     if (f2_sel && !lk_rm_reg && f2_ok) begin
       grant_reg <= f2_grant;
-      state_reg <= f2_state;
-      shr_reg   <= f2_shr;
     end
     if (f2_sel && f2_wait) begin
       wrcl_reg <= f2_rcl_idx;
@@ -453,8 +445,6 @@ module bz_trk_entry (
   assign kind = kind_reg;
   assign set = set_reg;
   assign grant = grant_reg;
-  assign state = state_reg;
-  assign shr = shr_reg;
   assign db_line = db_line_reg;
   assign db_v = db_v_reg;
   assign way_v = way_v_reg;
