@@ -79,7 +79,7 @@ Units
    * - bz_req_buffer
      - 96 live requests, request credits, line compare, wait chains, dispatch
        queue
-     - payload in a 1R1W RAM, lines and links in flip-flops
+     - payload and a line copy in 1R1W RAMs, lines and links in flip-flops
      - built
    * - bz_sf_pipe
      - filter lookup and update, SECDED, 16-way compare, pseudo-LRU,
@@ -92,7 +92,7 @@ Units
      - built
    * - bz_tracker
      - 64 transaction state machines, wait causes and wake-ups
-     - flip-flops
+     - flip-flops, line addresses and snoop targets in 1R1W RAMs
      - built
    * - bz_snoop_gen
      - pointer and group expansion into single snoops
@@ -138,9 +138,9 @@ Request buffer
 
 A request holds its buffer entry from acceptance until its transaction is
 complete, and a live entry holds its line. The line addresses of all 96 entries
-are kept in flip-flops and the rest of the payload in a 1R1W RAM. In the cycle
-a request is accepted its line is compared with every live entry and with the
-eight recall entries, 104 compares in all.
+are kept in flip-flops for the compare, and the payload and a second copy of
+the line in 1R1W RAMs. In the cycle a request is accepted its line is compared
+with every live entry and with the eight recall entries, 104 compares in all.
 
 * If a live entry has the same line, the request is appended behind the tail of
   that line's wait chain, a linked list in arrival order.
@@ -148,11 +148,16 @@ eight recall entries, 104 compares in all.
   a new chain and is marked blocked on that recall entry.
 * Otherwise the line is stable and the request heads a new chain.
 
-A chain head that is not blocked enters the dispatch queue, a FIFO. A free
-tracker takes the queue head, one per cycle. When a transaction completes, its
-entry frees and the next request of its chain becomes the head and enters the
-dispatch queue at once. When a recall entry finishes, the head blocked on it
-enters the queue. A request's place in its chain is fixed at acceptance, so no
+A chain head that is not blocked enters the dispatch queue, a FIFO. The queue
+front's payload and line are read from the RAMs a cycle ahead into the head
+register, or a newly eligible request is written there directly when the queue
+is empty. A free tracker takes the head, one per cycle, and the head register
+drives the filter lookup of that request in the same cycle. The tracker's free
+arrives from a register, so the request buffer frees the entry, links the
+successor and pushes it into the dispatch queue in the cycle after the tracker
+decided. When a recall entry finishes, the head blocked on it enters the
+queue. The live-entry vector is sent out from its register for the drain
+engine. A request's place in its chain is fixed at acceptance, so no
 request ever joins a chain at dispatch and none can be overtaken by a younger
 request for its line.
 
@@ -283,11 +288,57 @@ Trackers
 --------
 
 A tracker is allocated at dispatch and keeps its request's buffer index, set
-and way, snoop counts, data-buffer line, wait cause and state. It reads the
-line address and payload from the request buffer rather than copying them. The
-dispatch queue head's payload is read ahead, so a tracker that frees is reused
-in the next cycle, and a tracker frees in the cycle its last completion message
-arrives.
+and way, snoop counts, data-buffer line, wait cause and state. The free tracker
+is chosen a cycle ahead, so the dispatch handshake uses a registered ready.
+The line address is written at allocation into 64-entry 1R1W register files,
+one for each port that sends it, and the snoop targets decided at F2 go into
+another. No 96-to-1 line select is left in the tracker.
+
+Every output of the tracker leaves a register. Each port (lookup, data-buffer
+line, memory read, memory write, snoop job, response, data read-out) has an
+output register loaded by its own 64-way round-robin arbiter whenever the
+register is empty or being taken. A port that carries the line address reads
+its register file with the arbiter's choice and shows the RAM output in the
+next cycle, keeping a copy while the receiver stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - stage
+     - tracker work
+   * - F0
+     - a pending lookup from the lookup register goes first, otherwise the
+       dispatch head looks up for the tracker it is given, and a head
+       lookup that meets a bank conflict is moved into the lookup register.
+       The blocks for younger accesses are decided here from the waiter
+       groups as they will stand at F1.
+   * - F1
+     - the entry named by the F1 home ID is read out (operation, set, wait
+       cause and position, remove flag, requester) together with its line,
+       and the way and recall-entry waiter counts of its group are taken.
+       Both counts allow for the one tracker whose result is in F2 in the
+       same cycle, because only that tracker can change its cause.
+   * - F2
+     - the result is applied to the entry, and a memory read, data-buffer
+       request or snoop job is loaded straight into its output register when
+       that register is free and no older request waits for it. Otherwise
+       the entry records the need and its arbiter serves it later.
+
+A single bookkeeping arbiter takes the trackers that have finished and those
+whose final Comp is ready. A finished tracker's entry free, way release,
+data-buffer line release and wake-up leave together from registers. A final
+Comp first frees its entry through the same arbiter and only then enters the
+response arbiter, so the reserved credit it carries never finds the entry
+live. A tracker finishes at the earliest in the cycle after its last
+completion message, and every finish waits for the registered state of its
+ack count and write acceptance.
+
+While fewer than a quarter of the trackers are busy, a ReadShared or ReadOnce
+reserves its data-buffer line at F1. A forward that needs the line then
+leaves F2 in the cycle the line is granted, and a line that the F2 result does
+not use is returned through the bookkeeping arbiter. Under load no line is
+reserved ahead, so reads that miss cost no data-buffer traffic.
 
 A tracker that cannot proceed records one wait cause and is woken only by the
 matching event.
@@ -305,8 +356,9 @@ matching event.
    * - its own line's recall
      - that recall entry finishing
 
-Wake-up events are recorded from the cycle an attempt enters F0 until it
-leaves F4, and a failed attempt that saw the event of its cause retries at
+Wake-up events are taken from the registered finish outputs, as the
+filter sees the releases, and are recorded from the cycle an attempt enters
+F0 until it leaves F4, and a failed attempt that saw the event of its cause retries at
 once instead of waiting, so no wake-up is lost. Way waiters are served oldest
 first within one set. A miss waits for a way only when its own set has no way
 for it, so a waiter in one set never holds up a miss in another. Recall-entry
@@ -420,20 +472,27 @@ Latency
    * - 0
      - request flit valid at ``s_req``, taken by the ingress register
    * - 1
-     - line compare, buffer write, dispatch-queue bypass
+     - line compare, buffer write, dispatch-queue bypass into the head
+       register
    * - 2
-     - tracker allocation, F0
+     - tracker allocation, F0 from the head register
    * - 3
-     - F1
+     - F1, entry read-out, data-buffer line reserved for a read that may be
+       forwarded
    * - 4
-     - F2, command to the memory port or snoop generator
+     - F2, command into the tracker's output register
    * - 5
+     - command at the memory port or snoop generator
+   * - 6
      - same-line check in the memory port, or snoop expansion into the output
        register
-   * - 6
+   * - 7
      - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
 
-The unloaded path ends one cycle inside the 7-cycle limit. F1 holds the macro
+The unloaded path takes the full 7-cycle limit, one cycle more than with
+unregistered tracker commands (``make test-top``, ``tgt_latency``: 7 cycles to
+AR valid and 7 cycles to the forwarded snoop). A ReadShared forwarded from its
+owner meets the limit only because its data-buffer line is reserved at F1. F1 holds the macro
 clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
 (about 0.45 ns). SECDED correction (about 1.1 ns) is off this path, because F2
 acts only on a row whose syndromes are all zero.
@@ -442,9 +501,9 @@ Throughput
 ~~~~~~~~~~
 
 At 0.45 lines per cycle, 64 trackers allow 142 cycles per read miss. The
-estimate is 4 cycles from tracker allocation to AR, 100 in memory, 1 to the
+estimate is 5 cycles from tracker allocation to AR, 100 in memory, 1 to the
 first data flit, one more beat, 10 to the agent, 10 for the completion ack and
-1 to free, about 127 cycles. The R channel and the data egress run at 0.9
+2 to free, about 129 cycles. The R channel and the data egress run at 0.9
 flits per cycle in that test, so the skid buffer passes through when empty and
 trackers free in the cycle of the completion ack.
 

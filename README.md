@@ -93,12 +93,12 @@ the OpenROAD flow are expected on the machine.
 
 | item | target | measured | make target |
 |---|---|---|---|
-| request flit to AXI read address, unloaded miss | at most 7 cycles | 6 cycles | `make test-top` (`tgt_latency`) |
-| request flit to forwarded snoop, owned line | at most 7 cycles | 6 cycles | `make test-top` (`tgt_latency`) |
-| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.482 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.463 | `make test-top` (`tgt_throughput_jitter`) |
-| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 2,828 cycles | `make test-top` (`tgt_fairness`) |
-| same, line under recall | no request overtaken | none overtaken, longest wait 2,889 cycles | `make test-top` (`tgt_fairness_recall`) |
+| request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
+| request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
+| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.471 | `make test-top` (`tgt_throughput`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.455 | `make test-top` (`tgt_throughput_jitter`) |
+| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,018 cycles | `make test-top` (`tgt_fairness`) |
+| same, line under recall | no request overtaken | none overtaken, longest wait 3,078 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | flip-flops outside macros, full size | under 30,000 | 29,451 (see note) | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -2,275 ps, -1,310 ps on an earlier netlist (see note) | `make synth` |
@@ -122,7 +122,7 @@ of the units tested only at the top level were run once against the
 
 Each line gives the item and its reason.
 
-- Clock target missed: at the slow corner the worst setup slack is -2,275 ps against the 1,876 ps period (`make synth`, best figure -1,310 ps on an earlier netlist), and hold shows -1.5 ps at the fast corner before clock-tree synthesis. The longest paths run from the filter's F2 result through the tracker's 64-way selects, from the tracker's finish arbiter into the request buffer's dispatch queue, through the data buffer's free count, and from the lookup arbiter into the filter bank select. Paths that start and end inside the filter pipeline had 209 ps of slack on the earlier netlist. The failing paths must be fixed in the RTL, and the clock stays at its target.
+- Clock target missed: at the slow corner the worst setup slack is -2,275 ps against the 1,876 ps period (`make synth`, best figure -1,310 ps on an earlier netlist), and hold shows -1.5 ps at the fast corner before clock-tree synthesis. The longest paths run from the filter's F2 result through the tracker's 64-way selects, from the tracker's finish arbiter into the request buffer's dispatch queue, through the data buffer's free count, and from the lookup arbiter into the filter bank select. Paths that start and end inside the filter pipeline had 209 ps of slack on the earlier netlist. The failing paths must be fixed in the RTL, and the clock stays at its target. The tracker and the request buffer now send every output from a register, which `make synth` has not measured yet.
 - Flip-flops outside macros: 29,451 at full size (`make synth`) before the last changes, which add about 450 by estimate, so the 30,000 limit is not confirmed for the landed RTL.
 - `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
