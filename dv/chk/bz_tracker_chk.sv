@@ -58,6 +58,7 @@ module bz_tracker_chk (
     input logic [             `BZ_TRK_N-1:0] exp_ack,
     input logic [             `BZ_TRK_N-1:0] e_vld,
     input logic [             `BZ_TRK_N-1:0] e_way_v,
+    input logic [             `BZ_TRK_N-1:0] e_db_v,
     input logic [             `BZ_TRK_N-1:0] e_lk_rm,
     input logic [             `BZ_TRK_N-1:0] rq_lk,
     input logic [ `BZ_TRK_N*`BZ_AGENT_W-1:0] e_src,
@@ -184,6 +185,11 @@ module bz_tracker_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       f2_trk && !e_lk_rm[f2_hid[TB-1:0]] && f2_status == `BZ_SFST_OK &&
           (f2_act == `BZ_ACT_INV_RD || f2_act == `BZ_ACT_INV_COMP) |-> f2_snp_cnt == inv_count);
+
+  // a tracker holds at most one data-buffer line, reserved ahead or on demand
+  a_tdb_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tdb_valid && tdb_ready |-> !e_db_v[tdb_hid[TB-1:0]]);
 
   // events reach only trackers that expect them
   a_evt_snp :
@@ -396,6 +402,7 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .exp_ack      (exp_ack),
     .e_vld        (e_vld),
     .e_way_v      (e_way_v),
+    .e_db_v       (e_db_v),
     .e_lk_rm      (e_lk_rm),
     .rq_lk        (rq_lk),
     .e_src        (e_src),
