@@ -12,7 +12,7 @@ RTL_F := rtl/bz_home.f
 LAYOUT_F := rtl/bz_home_layout.f
 VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module bz_home
 
-.PHONY: all ci lint lint-full lint-layout test elab model mutants mutants-draw synth pnr formal clean
+.PHONY: all ci lint lint-full lint-layout test elab model mutants mutants-draw synth synth-layout pnr formal clean
 
 all: ci
 
@@ -70,6 +70,9 @@ formal: formal-rb
 # synthesis at full size and layout at the reduced size (outside ci)
 synth:
 	$(MAKE) -C syn synth
+
+synth-layout:
+	$(MAKE) -C syn synth-layout
 
 pnr:
 	$(MAKE) -C syn pnr

@@ -8,17 +8,29 @@ CORES ?= 4
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(CORES) BZ_RTL_ROOT=$(BZ_RTL_ROOT)
 FULL ?= $(ROOT)/build/syn/full
 LAYOUT ?= $(ROOT)/build/syn/layout
+LAYOUT_SYN ?= $(ROOT)/build/syn/layout_synth
 
-.PHONY: synth pnr
+# flip-flops and cells by unit, then timing of the synthesized netlist at both corners
+define sta_netlist
+	BZ_NETLIST=$(1)/results/asap7/bz_home/base/1_2_yosys.v BZ_REPORT=$(1)/bz_timing.rpt \
+	  BZ_WC_LIBS="$$($(ORFS) -s --no-print-directory WORK_HOME=$(1) BZ_SIZE=$(2) print-WC_LIB_FILES | sed 's/^[^:]*: //')" \
+	  BZ_BC_LIBS="$$($(ORFS) -s --no-print-directory WORK_HOME=$(1) BZ_SIZE=$(2) print-BC_LIB_FILES | sed 's/^[^:]*: //')" \
+	  sta -no_init -no_splash -threads $(CORES) -exit sta.tcl | tee $(1)/bz_sta.log
+endef
 
-# full size: synthesis, then flip-flops by unit and timing of the netlist at both corners
+.PHONY: synth synth-layout pnr
+
+# full size
 synth:
 	$(ORFS) WORK_HOME=$(FULL) BZ_SIZE=full synth
-	BZ_NETLIST=$(FULL)/results/asap7/bz_home/base/1_2_yosys.v BZ_REPORT=$(FULL)/bz_timing.rpt \
-	  BZ_WC_LIBS="$$($(ORFS) -s --no-print-directory WORK_HOME=$(FULL) print-WC_LIB_FILES | sed 's/^[^:]*: //')" \
-	  BZ_BC_LIBS="$$($(ORFS) -s --no-print-directory WORK_HOME=$(FULL) print-BC_LIB_FILES | sed 's/^[^:]*: //')" \
-	  sta -no_init -no_splash -threads $(CORES) -exit sta.tcl | tee $(FULL)/bz_sta.log
+	$(call sta_netlist,$(FULL),full)
 	./report.sh $(FULL)
+
+# layout size, synthesis only, for the cell counts that plan the layout
+synth-layout:
+	$(ORFS) WORK_HOME=$(LAYOUT_SYN) BZ_SIZE=layout synth
+	$(call sta_netlist,$(LAYOUT_SYN),layout)
+	./report.sh $(LAYOUT_SYN)
 
 # layout size: the whole flow to a routed design
 pnr:

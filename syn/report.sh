@@ -3,19 +3,34 @@
 set -euo pipefail
 reports=$1/reports/asap7/bz_home/base
 stat=$reports/synth_stat.txt
-[[ -f $stat ]] || { echo "report: missing $stat" >&2; exit 1; }
+fail() {
+  echo "report: $*" >&2
+  exit 1
+}
+[[ -f $stat ]] || fail "missing $stat"
+hier=$(sed -n '/=== design hierarchy ===/,$p' "$stat")
+[[ -n $hier ]] || fail "no design hierarchy section in $stat"
 
 # synthesis totals, from the whole-design section of the statistics
-sed -n '/=== design hierarchy ===/,$p' "$stat" |
-  awk '$1 ~ /^[0-9]+$/ && $NF ~ /^DFF/ { ff += $1 }
-       $1 ~ /^[0-9]+$/ && $NF ~ /^fakeram/ { ram += $1 }
-       $1 ~ /^[0-9]+$/ && $NF == "cells" { cells = $1 }
-       END { print "cells:", cells + 0; print "flip-flops outside macros:", ff + 0; print "macros:", ram + 0 }'
-grep -m1 "Chip area for top module" "$stat"
+totals=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^DFF/ { ff += $1; seen_ff = 1 }
+              $1 ~ /^[0-9]+$/ && $NF ~ /^fakeram|^fakeregfile/ { ram += $1 }
+              $1 ~ /^[0-9]+$/ && $NF == "cells" { cells = $1 }
+              END { if (cells == "" || !seen_ff) exit 1
+                    print "cells:", cells; print "flip-flops outside macros:", ff; print "macros:", ram + 0 }' \
+  <<<"$hier") || fail "cell or flip-flop count missing in $stat"
+echo "$totals"
+area=$(grep -m1 "Chip area for top module" "$stat") || fail "chip area missing in $stat"
+echo "$area"
 
-# flip-flops by unit from the netlist timing run
-if [[ -f $1/bz_timing.rpt ]]; then
-  sed -n '/^flip-flops by unit/,/^macros/p' "$1/bz_timing.rpt"
+# flip-flops and cells by unit from the netlist timing run
+if [[ ${2:-} != layout ]]; then
+  timing=$1/bz_timing.rpt
+  [[ -f $timing ]] || fail "missing $timing"
+  for table in "flip-flops by unit" "cells by unit"; do
+    rows=$(sed -n "/^$table/,/^  total/p" "$timing")
+    grep -q '^  total' <<<"$rows" || fail "no table '$table' in $timing"
+    echo "$rows"
+  done
 fi
 
 # routed design
@@ -23,8 +38,9 @@ if [[ ${2:-} == layout ]]; then
   finish=$reports/6_finish.rpt
   drc=$reports/5_route_drc.rpt
   for file in "$finish" "$drc"; do
-    [[ -f $file ]] || { echo "report: missing $file" >&2; exit 1; }
+    [[ -f $file ]] || fail "missing $file"
   done
-  grep -E "^(tns|wns|worst slack)" "$finish"
+  slack=$(grep -E "^(tns|wns|worst slack)" "$finish") || fail "no slack lines in $finish"
+  echo "$slack"
   echo "router drc violations: $(grep -c "violation type" "$drc" || true)"
 fi

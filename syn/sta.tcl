@@ -13,21 +13,26 @@ set_false_path -from [get_ports rst_n]
 
 # flip-flops outside macros by unit and by instance below it
 set unit_flops [dict create]
+set unit_cells [dict create]
 set block_flops [dict create]
 set macros 0
 foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
   set ref [get_property $cell ref_name]
   if {[string match fake* $ref]} {
     incr macros
-    continue
-  }
-  if {![string match DFF* $ref]} {
     continue
   }
   set path [split [get_full_name $cell] /.]
   set unit [lindex $path 0]
   if {![string match u_* $unit]} {
     set unit bz_home
+  }
+  dict incr unit_cells $unit
+  if {![string match DFF* $ref]} {
+    continue
   }
   dict incr unit_flops $unit
   if {[llength $path] > 2} {
@@ -46,6 +51,14 @@ foreach unit [lsort [dict keys $unit_flops]] {
 }
 puts $report [format "  %-28s %7d" total $total]
 puts $report "macros: $macros"
+puts $report "\ncells by unit"
+set total 0
+foreach unit [lsort [dict keys $unit_cells]] {
+  set count [dict get $unit_cells $unit]
+  incr total $count
+  puts $report [format "  %-28s %7d" $unit $count]
+}
+puts $report [format "  %-28s %7d" total $total]
 puts $report "\nflip-flops by instance (over 200)"
 foreach block [lsort [dict keys $block_flops]] {
   set count [dict get $block_flops $block]
