@@ -340,6 +340,44 @@ leaves F2 in the cycle the line is granted, and a line that the F2 result does
 not use is returned through the bookkeeping arbiter. Under load no line is
 reserved ahead, so reads that miss cost no data-buffer traffic.
 
+Requests from the I/O port, atomics and drain requests run on the same
+trackers. Their steps after F2 are listed below. None of them sends a response
+to an agent except the atomic, and each ends through the bookkeeping arbiter,
+whose finish register also carries the hand-over or completion pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - request
+     - tracker steps
+   * - I/O read
+     - a pool data-buffer line, then a memory read into it, or SnpCopy to the
+       Unique owner followed by its SnpData, or a memory read when the owner
+       has no copy. At finish ``io_rdy`` hands the line and the read error to
+       the I/O port, and the line is not released. A copy surrendered from a
+       write-back buffer is also written to memory and its owner removed from
+       the filter first.
+   * - I/O full or partial write
+     - ``io_acq`` at F2, the write's set-aside line taken with ``tdb_fixed``,
+       SnpInv to every holder, so dirty data merges under the line's byte
+       mask. Once every SnpResp and announced SnpData has arrived and
+       ``io_cmt_ok`` is set for the slot, the line is written to memory
+       without release. ``io_cmt`` leaves at finish, after the write has been
+       accepted.
+   * - Atomic
+     - a pool line and an operand slot (``ats``), then SendData to R and
+       SnpRecall to every holder, R included. A memory read follows only when
+       no SnpData came back. ``aex`` starts the operation, the line is written
+       to memory after ``aex_done``, and ``ares`` asks for the CompData once
+       the write has been accepted. A failed memory read skips the operation
+       and the write, and the CompData carries err = 1. The tracker finishes at
+       the CompAck.
+   * - drain
+     - with ``BZ_ACT_DRAIN`` a pool line and SnpRecall to the masked holders
+       the filter returned, dirty data written to memory. ``BZ_ACT_NONE``
+       finishes at once. Either way ``drn_fin`` pulses at finish.
+
 A tracker that cannot proceed records one wait cause and is woken only by the
 matching event.
 

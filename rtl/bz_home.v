@@ -466,6 +466,39 @@ module bz_home (
       .idle_slot     (idle_slot)
   );
 
+  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine, whose other ends
+  // are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           tdb_fixed;
+  wire [           `BZ_DB_W-1:0] tdb_fixed_line;
+  wire                           io_acq_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                           io_cmt_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_cmt_slot;
+  wire                           io_rdy_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_rdy_slot;
+  wire [           `BZ_DB_W-1:0] io_rdy_line;
+  wire                           io_rdy_err;
+  wire                           ats_valid;
+  wire [          `BZ_HID_W-1:0] ats_hid;
+  wire                           aex_valid;
+  wire [          `BZ_HID_W-1:0] aex_hid;
+  wire [           `BZ_DB_W-1:0] aex_line;
+  wire [          `BZ_AOP_W-1:0] aex_aop;
+  wire                           aex_size;
+  wire [          `BZ_OFF_W-1:0] aex_off;
+  wire                           ares_valid;
+  wire [          `BZ_HID_W-1:0] ares_hid;
+  wire [                   23:0] ares_flit_hdr;
+  wire                           drn_fin_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok = {`BZ_IO_SLOTS{1'b0}};
+  wire                           ats_ready = 1'b0;
+  wire                           aex_ready = 1'b0;
+  wire                           aex_done_valid = 1'b0;
+  wire [          `BZ_HID_W-1:0] aex_done_hid = {`BZ_HID_W{1'b0}};
+  wire                           ares_ready = 1'b0;
+
   bz_tracker u_tracker (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -555,6 +588,8 @@ module bz_home (
       .tdb_valid     (tdb_valid),
       .tdb_ready     (tdb_ready),
       .tdb_hid       (tdb_hid),
+      .tdb_fixed     (tdb_fixed),
+      .tdb_fixed_line(tdb_fixed_line),
       .tdb_line      (tdb_line),
       .tdb_rel_valid (tdb_rel_valid),
       .tdb_rel_line  (tdb_rel_line),
@@ -579,6 +614,32 @@ module bz_home (
       .exp_ack       (exp_ack),
       .drn_err_valid (drn_err_valid),
       .drn_err_agent (drn_err_agent),
+      .io_acq_valid  (io_acq_valid),
+      .io_acq_slot   (io_acq_slot),
+      .io_cmt_valid  (io_cmt_valid),
+      .io_cmt_slot   (io_cmt_slot),
+      .io_rdy_valid  (io_rdy_valid),
+      .io_rdy_slot   (io_rdy_slot),
+      .io_rdy_line   (io_rdy_line),
+      .io_rdy_err    (io_rdy_err),
+      .io_cmt_ok     (io_cmt_ok),
+      .ats_valid     (ats_valid),
+      .ats_ready     (ats_ready),
+      .ats_hid       (ats_hid),
+      .aex_valid     (aex_valid),
+      .aex_ready     (aex_ready),
+      .aex_hid       (aex_hid),
+      .aex_line      (aex_line),
+      .aex_aop       (aex_aop),
+      .aex_size      (aex_size),
+      .aex_off       (aex_off),
+      .aex_done_valid(aex_done_valid),
+      .aex_done_hid  (aex_done_hid),
+      .ares_valid    (ares_valid),
+      .ares_ready    (ares_ready),
+      .ares_hid      (ares_hid),
+      .ares_flit_hdr (ares_flit_hdr),
+      .drn_fin_valid (drn_fin_valid),
       .drn_err_la    (drn_err_la)
   );
 

@@ -118,6 +118,8 @@ module bz_tracker (
     output wire                 tdb_valid,
     input  wire                 tdb_ready,
     output wire [`BZ_HID_W-1:0] tdb_hid,
+    output wire                 tdb_fixed,
+    output wire [ `BZ_DB_W-1:0] tdb_fixed_line,
     input  wire [ `BZ_DB_W-1:0] tdb_line,
 
     output wire                tdb_rel_valid,
@@ -149,6 +151,38 @@ module bz_tracker (
     output wire [   `BZ_TRK_N-1:0] exp_snp_last,
     output wire [   `BZ_TRK_N-1:0] exp_ack,
 
+    // i/o port
+    output wire                     io_acq_valid,
+    output wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
+    output wire                     io_cmt_valid,
+    output wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot,
+    output wire                     io_rdy_valid,
+    output wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
+    output wire [     `BZ_DB_W-1:0] io_rdy_line,
+    output wire                     io_rdy_err,
+    input  wire [ `BZ_IO_SLOTS-1:0] io_cmt_ok,
+
+    // atomic unit
+    output wire                 ats_valid,
+    input  wire                 ats_ready,
+    output wire [`BZ_HID_W-1:0] ats_hid,
+    output wire                 aex_valid,
+    input  wire                 aex_ready,
+    output wire [`BZ_HID_W-1:0] aex_hid,
+    output wire [ `BZ_DB_W-1:0] aex_line,
+    output wire [`BZ_AOP_W-1:0] aex_aop,
+    output wire                 aex_size,
+    output wire [`BZ_OFF_W-1:0] aex_off,
+    input  wire                 aex_done_valid,
+    input  wire [`BZ_HID_W-1:0] aex_done_hid,
+    output wire                 ares_valid,
+    input  wire                 ares_ready,
+    output wire [`BZ_HID_W-1:0] ares_hid,
+    output wire [         23:0] ares_flit_hdr,
+
+    // drain engine
+    output wire drn_fin_valid,
+
     // requests answered with an error for a drained cluster
     output reg                   drn_err_valid,
     output reg [`BZ_AGENT_W-1:0] drn_err_agent,
@@ -176,6 +210,14 @@ module bz_tracker (
   wire [            N-1:0] rq_tro;
   wire [            N-1:0] rq_twr;
   wire [            N-1:0] rq_book;
+  wire [            N-1:0] rq_ats;
+  wire [            N-1:0] rq_aex;
+  wire [            N-1:0] rq_ares;
+  wire [            N-1:0] e_fixed;
+  wire [            N-1:0] e_twr_keep;
+  wire [            N-1:0] e_io_rd;
+  wire [            N-1:0] e_io_wr;
+  wire [            N-1:0] e_drn;
   wire [   N*`BZ_RB_W-1:0] e_rb_idx;
   wire [   N*`BZ_OP_W-1:0] e_op;
   wire [N*`BZ_AGENT_W-1:0] e_src;
@@ -218,6 +260,18 @@ module bz_tracker (
   wire [            N-1:0] g_tro;
   wire [            N-1:0] g_twr;
   wire [            N-1:0] g_book;
+  wire [            N-1:0] g_ats;
+  wire [            N-1:0] g_aex;
+  wire [            N-1:0] g_ares;
+  wire [            N-1:0] g_ats_raw;
+  wire [            N-1:0] g_aex_raw;
+  wire [            N-1:0] g_ares_raw;
+  wire [           TB-1:0] i_ats;
+  wire [           TB-1:0] i_aex;
+  wire [           TB-1:0] i_ares;
+  wire                     p_ats;
+  wire                     p_aex;
+  wire                     p_ares;
   wire [            N-1:0] g_lk_raw;
   wire [            N-1:0] g_tdb_raw;
   wire [            N-1:0] g_job_raw;
@@ -472,6 +526,7 @@ module bz_tracker (
   reg f2s_lk_rm_reg;
   reg [`BZ_AGENT_W-1:0] f2s_src_reg;
   reg [`BZ_TXN_W-1:0] f2s_txn_reg;
+  reg [`BZ_KIND_W-1:0] f2s_kind_reg;
   reg [TB-1:0] f2s_cnt_way_reg;
   reg [TB-1:0] f2s_cnt_rcl_reg;
   reg f2s_line_busy_reg;
@@ -492,6 +547,7 @@ module bz_tracker (
     f2s_lk_rm_reg     <= e_lk_rm[f1_idx];
     f2s_src_reg       <= e_src[f1_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
     f2s_txn_reg       <= e_txn[f1_idx*`BZ_TXN_W+:`BZ_TXN_W];
+    f2s_kind_reg      <= e_kind[f1_idx*`BZ_KIND_W+:`BZ_KIND_W];
     f2s_cnt_way_reg   <= f1_cnt_way + {{(TB - 1) {1'b0}}, f2_joins_way && (f2s_set_reg == f1_set)};
     f2s_cnt_rcl_reg   <= f1_cnt_rcl + {{(TB - 1) {1'b0}}, f2_joins_rcl};
     f2s_line_busy_reg <= e_db_v[f1_idx] || e_tdb_sent[f1_idx] || f1_spec;
@@ -546,12 +602,20 @@ module bz_tracker (
   wire d_rsp_final;
   wire d_rsp_err;
   wire d_dat;
+  wire d_fixed;
+  wire [`BZ_SNPOP_W-1:0] d_snp_op;
+  wire d_excl;
+  wire d_tro;
+  wire d_io_wr;
+  wire d_copy;
+  wire d_atomic;
   wire [`BZ_SNPCNT_W-1:0] d_acks;
 
   bz_trk_issue u_issue (
       .f2_act     (f2_act),
       .f2_snp_cnt (f2_snp_cnt),
       .req_op     (f2s_op_reg),
+      .req_kind   (f2s_kind_reg),
       .d_fwd      (d_fwd),
       .d_tdb      (d_tdb),
       .d_job      (d_job),
@@ -563,6 +627,13 @@ module bz_tracker (
       .d_rsp_final(d_rsp_final),
       .d_rsp_err  (d_rsp_err),
       .d_dat      (d_dat),
+      .d_fixed    (d_fixed),
+      .d_snp_op   (d_snp_op),
+      .d_excl     (d_excl),
+      .d_tro      (d_tro),
+      .d_io_wr    (d_io_wr),
+      .d_copy     (d_copy),
+      .d_atomic   (d_atomic),
       .d_acks     (d_acks)
   );
 
@@ -685,9 +756,12 @@ module bz_tracker (
   wire [N-1:0] dat_vec = {{(N - 1) {1'b0}}, dat_mine} << dat_evt_hid[TB-1:0];
   wire [N-1:0] rd_done_vec = {{(N - 1) {1'b0}}, rd_done_valid && !rd_done_hid[`BZ_HID_W-1]} <<
                              rd_done_hid[TB-1:0];
-  wire [N-1:0] wr_acc_vec = {{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<
-                            wr_acc_hid[TB-1:0];
-
+  wire [N-1:0] wr_acc_vec = {{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<                            wr_acc_hid[TB-1:0];
+  wire [N-1:0] aex_done_vec = {{(N - 1) {1'b0}}, aex_done_valid && !aex_done_hid[`BZ_HID_W-1]} <<
+                              aex_done_hid[TB-1:0];
+  reg ats_valid_reg;
+  reg [TB-1:0] ats_idx_reg;
+  wire [N-1:0] ats_done_vec = {{(N - 1) {1'b0}}, ats_valid_reg && ats_ready} << ats_idx_reg;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_trk
       bz_trk_entry u_entry (
@@ -712,6 +786,11 @@ module bz_tracker (
           .gnt_twr       (g_twr[t]),
           .gnt_book      (g_book[t]),
           .gnt_spec      (spec_vec[t]),
+          .gnt_ats       (g_ats[t]),
+          .gnt_aex       (g_aex[t]),
+          .gnt_ares      (g_ares[t]),
+          .ats_done      (ats_done_vec[t]),
+          .aex_done      (aex_done_vec[t]),
           .tdb_done      (tdb_done_vec[t]),
           .tdb_line      (tdb_line),
           .f2_sel        (f2_vec_sel[t]),
@@ -731,6 +810,11 @@ module bz_tracker (
           .d_rsp_final   (d_rsp_final),
           .d_rsp_err     (d_rsp_err),
           .d_dat         (d_dat),
+          .d_fixed       (d_fixed),
+          .d_tro         (d_tro),
+          .d_io_wr       (d_io_wr),
+          .d_copy        (d_copy),
+          .d_atomic      (d_atomic),
           .f2_fire_tdb   (f2_fire_tdb),
           .f2_fire_job   (f2_fire_job),
           .f2_fire_rd    (f2_fire_rd),
@@ -754,6 +838,7 @@ module bz_tracker (
           .rd_done_sel   (rd_done_vec[t]),
           .rd_done_err   (rd_done_err),
           .wr_acc_sel    (wr_acc_vec[t]),
+          .io_cmt_ok     (io_cmt_ok),
           .rq_lk         (rq_lk[t]),
           .rq_tdb        (rq_tdb[t]),
           .rq_job        (rq_job[t]),
@@ -761,6 +846,9 @@ module bz_tracker (
           .rq_rsp        (rq_rsp[t]),
           .rq_tro        (rq_tro[t]),
           .rq_twr        (rq_twr[t]),
+          .rq_ats        (rq_ats[t]),
+          .rq_aex        (rq_aex[t]),
+          .rq_ares       (rq_ares[t]),
           .rq_book       (rq_book[t]),
           .vld           (e_vld[t]),
           .rb_idx        (e_rb_idx[t*`BZ_RB_W+:`BZ_RB_W]),
@@ -783,6 +871,11 @@ module bz_tracker (
           .rsp_need      (e_rsp_need[t]),
           .tdb_sent      (e_tdb_sent[t]),
           .spec_rel      (e_spec_rel[t]),
+          .fixed         (e_fixed[t]),
+          .twr_keep      (e_twr_keep[t]),
+          .io_rd         (e_io_rd[t]),
+          .io_wr         (e_io_wr[t]),
+          .drn           (e_drn[t]),
           .rb_done       (e_rb_done[t]),
           .free_credit   (e_free_credit[t]),
           .lk_rm         (e_lk_rm[t]),
@@ -922,16 +1015,26 @@ module bz_tracker (
       tdb_valid_reg <= tdb_load;
     end
   end
+  // an i/o write takes its set-aside line instead of a pool line
+  localparam [`BZ_DB_W-1:0] IO_BASE = `BZ_DB_IO_BASE;
+  reg tdb_fixed_reg;
+  reg [`BZ_IO_SLOT_W-1:0] tdb_slot_reg;
+  wire tdb_fixed_n = f2_fire_tdb ? d_fixed : p_tdb ? e_fixed[i_tdb] : 1'b0;
+  wire [`BZ_IO_SLOT_W-1:0] tdb_slot_n = f2_fire_tdb ? f2s_src_reg[`BZ_IO_SLOT_W-1:0] :
+                                        e_src[i_tdb*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
 
   always @(posedge clk) begin
     if (tdb_load) begin
-      tdb_idx_reg <= tdb_pick;
+      tdb_idx_reg   <= tdb_pick;
+      tdb_fixed_reg <= tdb_fixed_n;
+      tdb_slot_reg  <= tdb_slot_n;
     end
   end
 
   assign tdb_valid = tdb_valid_reg;
-  assign tdb_hid   = hid_of(tdb_idx_reg);
-
+  assign tdb_hid = hid_of(tdb_idx_reg);
+  assign tdb_fixed = tdb_fixed_reg;
+  assign tdb_fixed_line = IO_BASE + {{(`BZ_DB_W - `BZ_IO_SLOT_W) {1'b0}}, tdb_slot_reg};
   // memory read
   reg                    rd_valid_reg;
   reg  [         TB-1:0] rd_idx_reg;
@@ -997,18 +1100,16 @@ module bz_tracker (
   assign rd_grant = rd_grant_reg;
 
   // snoop job, with the target fields kept per tracker in a register file written at f2
-  localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 3 + `BZ_GROUPS;
+  localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 4 + `BZ_GROUPS;
 
   wire job_arb = p_job && job_slot && !f2_fire_job;
   wire [TB-1:0] job_sel = f2_fire_job ? f2_idx : i_job;
   wire job_fwd_n = f2_fire_job ? d_fwd : e_fwd[i_job];
   wire [`BZ_AGENT_W-1:0] job_src = f2_fire_job ? f2s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
   wire [`BZ_TXN_W-1:0] job_txn = f2_fire_job ? f2s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
-  reg [`BZ_SNPOP_W-1:0] job_fwd_op;
   reg job_valid_reg;
   reg [TB-1:0] job_idx_reg;
   reg [`BZ_AGENT_W-1:0] job_excl_reg;
-  reg job_excl_v_reg;
   reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
   reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
   wire f2_coarse = !d_fwd && (f2_state == `BZ_ST_COARSE);
@@ -1018,16 +1119,9 @@ module bz_tracker (
   assign job_slot = !job_valid_reg || job_ready;
   assign g_job = g_job_raw & {N{job_arb}};
 
-  always @* begin
-    case (f2s_op_reg)
-      `BZ_OP_RD_SHARED: job_fwd_op = `BZ_SNP_FWD_SHARED;
-      `BZ_OP_RD_ONCE:   job_fwd_op = `BZ_SNP_FWD_ONCE;
-      default:          job_fwd_op = `BZ_SNP_FWD_UNIQUE;
-    endcase
-  end
-
   assign f2_job_fields = {
-    d_fwd ? job_fwd_op : `BZ_SNP_INV,
+    d_snp_op,
+    d_excl,
     f2_coarse,
     f2_shr[`BZ_SHR_PTR0],
     d_fwd || (f2_state != `BZ_ST_COARSE),
@@ -1048,7 +1142,6 @@ module bz_tracker (
     if (f2_fire_job || job_arb) begin
       job_idx_reg     <= job_sel;
       job_excl_reg    <= job_src;
-      job_excl_v_reg  <= !job_fwd_n;
       job_fwd_tgt_reg <= job_fwd_n ? job_src : {`BZ_AGENT_W{1'b0}};
       job_fwd_txn_reg <= job_fwd_n ? job_txn : {`BZ_TXN_W{1'b0}};
     end
@@ -1079,12 +1172,11 @@ module bz_tracker (
       .ld_line(f2_job_fields),
       .line   (job_fields)
   );
-
-  assign {job_op, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} = job_fields;
+  assign {job_op, job_excl_v, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} =
+      job_fields;
   assign job_valid = job_valid_reg;
   assign job_hid = hid_of(job_idx_reg);
   assign job_excl = job_excl_reg;
-  assign job_excl_v = job_excl_v_reg;
   assign job_fwd_tgt = job_fwd_tgt_reg;
   assign job_fwd_txn = job_fwd_txn_reg;
 
@@ -1167,6 +1259,7 @@ module bz_tracker (
   reg twr_valid_reg;
   reg [TB-1:0] twr_idx_reg;
   reg [`BZ_DB_W-1:0] twr_line_reg;
+  reg twr_release_reg;
   wire [`BZ_SLA_W-1:0] twr_la;
   wire twr_load = p_twr && twr_slot;
 
@@ -1183,8 +1276,9 @@ module bz_tracker (
 
   always @(posedge clk) begin
     if (twr_load) begin
-      twr_idx_reg  <= i_twr;
+      twr_idx_reg <= i_twr;
       twr_line_reg <= e_db_line[i_twr*`BZ_DB_W+:`BZ_DB_W];
+      twr_release_reg <= !e_twr_keep[i_twr];
     end
   end
 
@@ -1206,7 +1300,7 @@ module bz_tracker (
   assign twr_hid = hid_of(twr_idx_reg);
   assign twr_sla = twr_la;
   assign twr_line = twr_line_reg;
-  assign twr_release = 1'b1;
+  assign twr_release = twr_release_reg;
 
   // bookkeeping: entry free ahead of a final Comp, or finish with entry free, way release and
   // line release
@@ -1217,6 +1311,11 @@ module bz_tracker (
   reg [TB-1:0] rel_idx_reg;
   reg tdb_rel_valid_reg;
   reg [`BZ_DB_W-1:0] tdb_rel_line_reg;
+  reg io_rdy_valid_reg;
+  reg io_rdy_err_reg;
+  reg io_cmt_valid_reg;
+  reg [`BZ_IO_SLOT_W-1:0] io_slot_reg;
+  reg drn_fin_valid_reg;
   wire book_spec = e_spec_rel[i_book];
   wire book_early = !book_spec && e_rsp_need[i_book];
   wire book_fin = !book_spec && !e_rsp_need[i_book];
@@ -1230,21 +1329,24 @@ module bz_tracker (
       tdb_rel_valid_reg <= 1'b0;
       fin_valid_reg     <= 1'b0;
     end else begin
-      free_valid_reg    <= p_book && (book_early || (book_fin && !e_rb_done[i_book]));
-      rel_valid_reg     <= p_book && book_fin && e_way_v[i_book];
-      tdb_rel_valid_reg <= p_book && !book_early && e_db_v[i_book];
-      fin_valid_reg     <= p_book && book_fin;
+      free_valid_reg <= p_book && (book_early || (book_fin && !e_rb_done[i_book]));
+      rel_valid_reg <= p_book && book_fin && e_way_v[i_book];
+      tdb_rel_valid_reg <= p_book && !book_early && e_db_v[i_book] && !(book_fin && e_io_rd[i_book]);
+      fin_valid_reg <= p_book && book_fin;
+      io_rdy_valid_reg <= p_book && book_fin && e_io_rd[i_book];
+      io_cmt_valid_reg <= p_book && book_fin && e_io_wr[i_book];
+      drn_fin_valid_reg <= p_book && book_fin && e_drn[i_book];
     end
   end
-
   always @(posedge clk) begin
     free_idx_reg     <= e_rb_idx[i_book*`BZ_RB_W+:`BZ_RB_W];
     free_credit_reg  <= book_fin && e_free_credit[i_book];
     rel_idx_reg      <= i_book;
     tdb_rel_line_reg <= e_db_line[i_book*`BZ_DB_W+:`BZ_DB_W];
     fin_set_reg      <= e_set[i_book*SB+:SB];
+    io_rdy_err_reg   <= e_rd_err[i_book];
+    io_slot_reg      <= e_src[i_book*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
   end
-
   assign free_valid = free_valid_reg;
   assign free_idx = free_idx_reg;
   assign free_credit = free_credit_reg;
@@ -1253,6 +1355,177 @@ module bz_tracker (
   assign tdb_rel_valid = tdb_rel_valid_reg;
   assign tdb_rel_line = tdb_rel_line_reg;
 
+  // an i/o read hands its line to the i/o port as it finishes, an i/o write has committed
+  assign io_rdy_valid = io_rdy_valid_reg;
+  assign io_rdy_slot = io_slot_reg;
+  assign io_rdy_line = tdb_rel_line_reg;
+  assign io_rdy_err = io_rdy_err_reg;
+  assign io_cmt_valid = io_cmt_valid_reg;
+  assign io_cmt_slot = io_slot_reg;
+  assign drn_fin_valid = drn_fin_valid_reg;
+
+  // an i/o write has its tracker and its lookup result
+  reg io_acq_valid_reg;
+  reg [`BZ_IO_SLOT_W-1:0] io_acq_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      io_acq_valid_reg <= 1'b0;
+    end else begin
+      io_acq_valid_reg <= f2_lookup && d_io_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    io_acq_slot_reg <= f2s_src_reg[`BZ_IO_SLOT_W-1:0];
+  end
+
+  assign io_acq_valid = io_acq_valid_reg;
+  assign io_acq_slot  = io_acq_slot_reg;
+
+  // atomic operand slot
+  wire ats_slot = !ats_valid_reg || ats_ready;
+  wire ats_load = p_ats && ats_slot;
+
+  bz_trk_rr #(
+      .N(N),
+      .W(TB)
+  ) u_rr_ats (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_ats),
+      .advance(ats_load),
+      .gnt    (g_ats_raw),
+      .gnt_idx(i_ats),
+      .any    (p_ats)
+  );
+
+  assign g_ats = g_ats_raw & {N{ats_load}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ats_valid_reg <= 1'b0;
+    end else if (ats_slot) begin
+      ats_valid_reg <= ats_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ats_load) begin
+      ats_idx_reg <= i_ats;
+    end
+  end
+
+  assign ats_valid = ats_valid_reg;
+  assign ats_hid   = hid_of(ats_idx_reg);
+
+  // atomic execute, with operation, size and offset kept per tracker from dispatch
+  localparam AF_W = `BZ_AOP_W + 1 + `BZ_OFF_W;
+  reg aex_valid_reg;
+  reg [TB-1:0] aex_idx_reg;
+  reg [`BZ_DB_W-1:0] aex_line_reg;
+  wire [AF_W-1:0] aex_fields;
+  wire aex_slot = !aex_valid_reg || aex_ready;
+  wire aex_load = p_aex && aex_slot;
+
+  bz_trk_rr #(
+      .N(N),
+      .W(TB)
+  ) u_rr_aex (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_aex),
+      .advance(aex_load),
+      .gnt    (g_aex_raw),
+      .gnt_idx(i_aex),
+      .any    (p_aex)
+  );
+
+  assign g_aex = g_aex_raw & {N{aex_load}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aex_valid_reg <= 1'b0;
+    end else if (aex_slot) begin
+      aex_valid_reg <= aex_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aex_load) begin
+      aex_idx_reg  <= i_aex;
+      aex_line_reg <= e_db_line[i_aex*`BZ_DB_W+:`BZ_DB_W];
+    end
+  end
+
+  bz_trk_line_rd #(
+      .LINE_W(AF_W)
+  ) u_aex_fields (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_idx (alloc_idx_reg),
+      .wr_line({dsp_payload[`BZ_PL_AOP], dsp_payload[`BZ_PL_ASIZE], dsp_payload[`BZ_PL_OFF]}),
+      .rd_en  (aex_load),
+      .rd_idx (i_aex),
+      .ld_en  (1'b0),
+      .ld_line({AF_W{1'b0}}),
+      .line   (aex_fields)
+  );
+
+  assign aex_valid = aex_valid_reg;
+  assign aex_hid = hid_of(aex_idx_reg);
+  assign aex_line = aex_line_reg;
+  assign {aex_aop, aex_size, aex_off} = aex_fields;
+
+  // atomic result, sent once the memory write has been accepted
+  reg ares_valid_reg;
+  reg [TB-1:0] ares_idx_reg;
+  reg [23:0] ares_hdr_reg;
+  reg [23:0] ares_hdr_next;
+  wire ares_slot = !ares_valid_reg || ares_ready;
+  wire ares_load = p_ares && ares_slot;
+
+  bz_trk_rr #(
+      .N(N),
+      .W(TB)
+  ) u_rr_ares (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_ares),
+      .advance(ares_load),
+      .gnt    (g_ares_raw),
+      .gnt_idx(i_ares),
+      .any    (p_ares)
+  );
+
+  assign g_ares = g_ares_raw & {N{ares_load}};
+
+  always @* begin
+    ares_hdr_next               = 24'd0;
+    ares_hdr_next[`BZ_DAT_NODE] = e_src[i_ares*`BZ_AGENT_W+:`BZ_AGENT_W];
+    ares_hdr_next[`BZ_DAT_HID]  = mhid_of(i_ares);
+    ares_hdr_next[`BZ_DAT_TXN]  = e_txn[i_ares*`BZ_TXN_W+:`BZ_TXN_W];
+    ares_hdr_next[`BZ_DAT_ERR]  = e_rd_err[i_ares];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ares_valid_reg <= 1'b0;
+    end else if (ares_slot) begin
+      ares_valid_reg <= ares_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ares_load) begin
+      ares_idx_reg <= i_ares;
+      ares_hdr_reg <= ares_hdr_next;
+    end
+  end
+
+  assign ares_valid    = ares_valid_reg;
+  assign ares_hid      = hid_of(ares_idx_reg);
+  assign ares_flit_hdr = ares_hdr_reg;
   // drained-cluster errors for the log
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -26,8 +26,13 @@ module bz_trk_entry (
     input wire                gnt_twr,
     input wire                gnt_book,
     input wire                gnt_spec,
+    input wire                gnt_ats,
+    input wire                gnt_aex,
+    input wire                gnt_ares,
     input wire                tdb_done,
     input wire [`BZ_DB_W-1:0] tdb_line,
+    input wire                ats_done,
+    input wire                aex_done,
 
     // lookup result at f2
     input wire                    f2_sel,
@@ -47,6 +52,11 @@ module bz_trk_entry (
     input wire                    d_rsp_final,
     input wire                    d_rsp_err,
     input wire                    d_dat,
+    input wire                    d_fixed,
+    input wire                    d_tro,
+    input wire                    d_io_wr,
+    input wire                    d_copy,
+    input wire                    d_atomic,
     input wire                    f2_fire_tdb,
     input wire                    f2_fire_job,
     input wire                    f2_fire_rd,
@@ -74,6 +84,7 @@ module bz_trk_entry (
     input wire rd_done_sel,
     input wire rd_done_err,
     input wire wr_acc_sel,
+    input wire [`BZ_IO_SLOTS-1:0] io_cmt_ok,
 
     // port requests
     output wire rq_lk,
@@ -83,6 +94,9 @@ module bz_trk_entry (
     output wire rq_rsp,
     output wire rq_tro,
     output wire rq_twr,
+    output wire rq_ats,
+    output wire rq_aex,
+    output wire rq_ares,
     output wire rq_book,
 
     // state seen by the shared ports
@@ -107,6 +121,11 @@ module bz_trk_entry (
     output wire                    rsp_need,
     output wire                    tdb_sent,
     output wire                    spec_rel,
+    output wire                    fixed,
+    output wire                    twr_keep,
+    output wire                    io_rd,
+    output wire                    io_wr,
+    output wire                    drn,
     output wire                    rb_done,
     output wire                    free_credit,
     output wire                    lk_rm,
@@ -157,6 +176,20 @@ module bz_trk_entry (
   reg                     twr_need_reg;
   reg                     wacc_pend_reg;
   reg                     ack_need_reg;
+  reg                     fixed_reg;
+  reg                     keep_reg;
+  reg                     dat_wait_reg;
+  reg                     copy_reg;
+  reg                     at_rd_reg;
+  reg                     ats_need_reg;
+  reg                     ats_sent_reg;
+  reg                     aex_need_reg;
+  reg                     aex_pend_reg;
+  reg                     ares_need_reg;
+  reg                     io_rd_reg;
+  reg                     io_wr_reg;
+  reg                     at_reg;
+  reg                     drn_reg;
 
   // data
   reg  [    `BZ_RB_W-1:0] rb_idx_reg;
@@ -185,6 +218,8 @@ module bz_trk_entry (
   wire                    gnt_free;
   wire                    done;
   wire                    f2_line_use;
+  wire                    io_ok;
+  wire                    data_in;
 
   assign f2_ok = f2_status == `BZ_SFST_OK;
   assign f2_wait = (f2_status == `BZ_SFST_WAIT_WAY) || (f2_status == `BZ_SFST_WAIT_RCL_ANY) ||
@@ -255,6 +290,20 @@ module bz_trk_entry (
       twr_need_reg  <= 1'b0;
       wacc_pend_reg <= 1'b0;
       ack_need_reg  <= 1'b0;
+      fixed_reg     <= 1'b0;
+      keep_reg      <= 1'b0;
+      dat_wait_reg  <= 1'b0;
+      copy_reg      <= 1'b0;
+      at_rd_reg     <= 1'b0;
+      ats_need_reg  <= 1'b0;
+      ats_sent_reg  <= 1'b0;
+      aex_need_reg  <= 1'b0;
+      aex_pend_reg  <= 1'b0;
+      ares_need_reg <= 1'b0;
+      io_rd_reg     <= 1'b0;
+      io_wr_reg     <= 1'b0;
+      at_reg        <= 1'b0;
+      drn_reg       <= 1'b0;
     end else if (alloc) begin
       vld_reg       <= 1'b1;
       go_reg        <= alloc_bad;
@@ -263,6 +312,10 @@ module bz_trk_entry (
       rsp_need_reg  <= alloc_bad && alloc_agent;
       rsp_final_reg <= 1'b1;
       rsp_err_reg   <= 1'b1;
+      io_rd_reg     <= (alloc_kind == `BZ_KIND_IO) && (alloc_op == `BZ_OP_IO_READ);
+      io_wr_reg     <= (alloc_kind == `BZ_KIND_IO) && (alloc_op != `BZ_OP_IO_READ);
+      at_reg        <= alloc_agent && (alloc_op == `BZ_OP_ATOMIC);
+      drn_reg       <= alloc_kind == `BZ_KIND_DRAIN;
     end else if (vld_reg) begin
       // lookup issue
       if (gnt_lk) begin
@@ -294,13 +347,21 @@ module bz_trk_entry (
           rd_need_reg   <= d_rd && !f2_fire_rd;
           rd_buf_reg    <= d_rd_buf;
           rd_pend_reg   <= f2_fire_rd;
-          tro_need_reg  <= d_rd_buf;
+          tro_need_reg  <= d_tro;
           ack_need_reg  <= d_ack;
           rsp_need_reg  <= d_rsp;
           rsp_sd_reg    <= d_rsp_sd;
           rsp_final_reg <= d_rsp_final;
           rsp_err_reg   <= d_rsp_err;
-          twr_need_reg  <= d_dat;
+          twr_need_reg  <= d_dat || d_io_wr;
+          dat_wait_reg  <= d_dat;
+          fixed_reg     <= d_fixed;
+          keep_reg      <= d_io_wr;
+          copy_reg      <= d_copy;
+          at_rd_reg     <= d_atomic;
+          ats_need_reg  <= d_atomic;
+          aex_need_reg  <= d_atomic;
+          ares_need_reg <= d_atomic;
         end else if (f2_wait) begin
           wc_reg      <= f2_cause;
           lk_need_reg <= f2_wake;
@@ -322,6 +383,24 @@ module bz_trk_entry (
       // snoop responses and acks
       if (snp_evt) begin
         acks_reg <= acks_reg - 1'b1;
+        if (evt_data_home) begin
+          dat_wait_reg <= 1'b1;
+          if (drn_reg) begin
+            twr_need_reg <= 1'b1;
+          end
+        end
+        // an owner with no copy leaves an i/o read to memory, and a copy surrendered from its
+        // write-back buffer is also written to memory and the owner removed from the filter
+        if (copy_reg) begin
+          if (!evt_data_home) begin
+            rd_need_reg <= 1'b1;
+          end else if (evt_wbb) begin
+            twr_need_reg <= 1'b1;
+            keep_reg     <= 1'b1;
+            lk_need_reg  <= 1'b1;
+            lk_rm_reg    <= 1'b1;
+          end
+        end
         if (fwd_reg) begin
           if (!evt_fwded) begin
             rd_need_reg <= 1'b1;
@@ -344,6 +423,35 @@ module bz_trk_entry (
       end
       if (rd_done_sel) begin
         rd_pend_reg <= 1'b0;
+        if (rd_done_err) begin
+          aex_need_reg <= 1'b0;
+        end
+      end
+
+      // atomics: memory read only when no dirty copy came back, then execute, write and answer
+      if (at_rd_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) && !tdb_need_reg) begin
+        at_rd_reg <= 1'b0;
+        if (!dat_wait_reg) begin
+          rd_need_reg <= 1'b1;
+        end
+      end
+      if (gnt_ats) begin
+        ats_sent_reg <= 1'b1;
+      end
+      if (ats_done) begin
+        ats_need_reg <= 1'b0;
+        ats_sent_reg <= 1'b0;
+      end
+      if (gnt_aex) begin
+        aex_need_reg <= 1'b0;
+        aex_pend_reg <= 1'b1;
+      end
+      if (aex_done) begin
+        aex_pend_reg <= 1'b0;
+        twr_need_reg <= 1'b1;
+      end
+      if (gnt_ares) begin
+        ares_need_reg <= 1'b0;
       end
       if (wr_acc_sel) begin
         wacc_pend_reg <= 1'b0;
@@ -386,8 +494,12 @@ module bz_trk_entry (
       if (gnt_twr) begin
         twr_need_reg  <= 1'b0;
         wacc_pend_reg <= 1'b1;
-        db_v_reg      <= 1'b0;
+        dat_wait_reg  <= 1'b0;
         dat_cnt_reg   <= 2'd0;
+        // an i/o read keeps its line for the hand-over, and a set-aside line is never released
+        if (!keep_reg || io_wr_reg) begin
+          db_v_reg <= 1'b0;
+        end
       end
     end
   end
@@ -412,7 +524,9 @@ module bz_trk_entry (
     if (tdb_done) begin
       db_line_reg <= tdb_line;
     end
-    if (rd_done_sel) begin
+    if (alloc) begin
+      rd_err_reg <= 1'b0;
+    end else if (rd_done_sel) begin
       rd_err_reg <= rd_done_err;
     end
   end
@@ -422,18 +536,28 @@ module bz_trk_entry (
   assign rq_tdb = vld_reg && tdb_need_reg && !tdb_sent_reg && !spec_rel_reg;
   assign rq_job = vld_reg && job_need_reg && !tdb_need_reg;
   assign rq_rd = vld_reg && rd_need_reg && !tdb_need_reg && !twr_need_reg && !wacc_pend_reg;
-  assign rq_rsp = vld_reg && rsp_need_reg && !tdb_need_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) &&
-                  (!rsp_final_reg || rb_done_reg);
+  assign rq_rsp = vld_reg && rsp_need_reg && !tdb_need_reg && !ats_need_reg &&
+                  ((acks_reg == {`BZ_SNPCNT_W{1'b0}}) || at_reg) && (!rsp_final_reg || rb_done_reg);
   assign rq_tro = vld_reg && tro_need_reg && db_v_reg && !tdb_need_reg && !rd_need_reg &&
                   !rd_pend_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}});
-  assign rq_twr = vld_reg && twr_need_reg && db_v_reg && (dat_cnt_reg == DAT_FULL);
+  assign io_ok = io_cmt_ok[src_reg[`BZ_IO_SLOT_W-1:0]];
+  assign data_in = !dat_wait_reg || (dat_cnt_reg == DAT_FULL);
+  assign rq_twr = vld_reg && twr_need_reg && db_v_reg && data_in &&
+                  (!io_wr_reg || ((acks_reg == {`BZ_SNPCNT_W{1'b0}}) && io_ok));
+  assign rq_ats = vld_reg && ats_need_reg && !ats_sent_reg;
+  assign rq_aex = vld_reg && aex_need_reg && !at_rd_reg && !ats_need_reg && db_v_reg &&
+                  !rd_need_reg && !rd_pend_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) && data_in;
+  assign rq_ares = vld_reg && ares_need_reg && !aex_need_reg && !aex_pend_reg && !at_rd_reg &&
+                   !rd_need_reg && !rd_pend_reg && !twr_need_reg && !wacc_pend_reg &&
+                   (acks_reg == {`BZ_SNPCNT_W{1'b0}});
 
   // a final Comp leaves only after its entry has been freed, so the reserved credit it carries
   // never finds the entry live
   assign done = vld_reg && go_reg && !lk_need_reg && !lk_fly_reg && (wc_reg == WC_NONE) &&
                 !tdb_need_reg && !tdb_sent_reg && !spec_rel_reg && !job_need_reg && !rd_need_reg && !rd_pend_reg &&
                 !tro_need_reg && !twr_need_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) &&
-                !wacc_pend_reg && !ack_need_reg;
+                !wacc_pend_reg && !ack_need_reg && !ats_need_reg && !aex_need_reg && !aex_pend_reg &&
+                !ares_need_reg && !at_rd_reg && data_in;
   assign rq_book = (vld_reg && spec_rel_reg) ||
                    (done && (!rsp_need_reg || (rsp_final_reg && !rb_done_reg)));
 
@@ -458,6 +582,11 @@ module bz_trk_entry (
   assign rsp_need = rsp_need_reg;
   assign tdb_sent = tdb_sent_reg;
   assign spec_rel = spec_rel_reg;
+  assign fixed = fixed_reg;
+  assign twr_keep = keep_reg;
+  assign io_rd = io_rd_reg;
+  assign io_wr = io_wr_reg;
+  assign drn = drn_reg;
   assign rb_done = rb_done_reg;
   assign free_credit = rsv_reg && !crd_sent_reg;
   assign lk_rm = lk_rm_reg;

@@ -4,18 +4,26 @@ module bz_trk_issue (
     input wire [   `BZ_ACT_W-1:0] f2_act,
     input wire [`BZ_SNPCNT_W-1:0] f2_snp_cnt,
     input wire [    `BZ_OP_W-1:0] req_op,
+    input wire [  `BZ_KIND_W-1:0] req_kind,
 
     output wire                    d_fwd,
     output wire                    d_tdb,
+    output wire                    d_fixed,
     output wire                    d_job,
+    output wire [ `BZ_SNPOP_W-1:0] d_snp_op,
+    output wire                    d_excl,
     output wire                    d_rd,
     output wire                    d_rd_buf,
+    output wire                    d_tro,
     output wire                    d_ack,
     output wire                    d_rsp,
     output wire                    d_rsp_sd,
     output wire                    d_rsp_final,
     output wire                    d_rsp_err,
     output wire                    d_dat,
+    output wire                    d_io_wr,
+    output wire                    d_copy,
+    output wire                    d_atomic,
     output wire [`BZ_SNPCNT_W-1:0] d_acks
 );
 
@@ -27,7 +35,14 @@ module bz_trk_issue (
   wire act_send_data;
   wire act_comp;
   wire act_none;
+  wire act_recall_rd;
+  wire act_inv_wr;
+  wire act_copy;
+  wire act_drain;
   wire fwd_unique;
+  wire agent;
+  wire no_reply;
+  reg [`BZ_SNPOP_W-1:0] fwd_op;
 
   assign any_snoop = f2_snp_cnt != {`BZ_SNPCNT_W{1'b0}};
   assign act_rd = f2_act == `BZ_ACT_RD;
@@ -37,22 +52,49 @@ module bz_trk_issue (
   assign act_send_data = f2_act == `BZ_ACT_SEND_DATA;
   assign act_comp = f2_act == `BZ_ACT_COMP;
   assign act_none = f2_act == `BZ_ACT_NONE;
+  assign act_recall_rd = f2_act == `BZ_ACT_RECALL_RD;
+  assign act_inv_wr = f2_act == `BZ_ACT_INV_WR;
+  assign act_copy = f2_act == `BZ_ACT_COPY;
+  assign act_drain = f2_act == `BZ_ACT_DRAIN;
   assign fwd_unique = (req_op == `BZ_OP_RD_UNIQUE) || (req_op == `BZ_OP_UPGRADE);
+  assign agent = req_kind == `BZ_KIND_AGENT;
+
+  // i/o and drain requests get no response and send no CompAck
+  assign no_reply = !agent || act_none || act_copy || act_inv_wr || act_drain;
+
+  always @* begin
+    case (req_op)
+      `BZ_OP_RD_SHARED: fwd_op = `BZ_SNP_FWD_SHARED;
+      `BZ_OP_RD_ONCE:   fwd_op = `BZ_SNP_FWD_ONCE;
+      default:          fwd_op = `BZ_SNP_FWD_UNIQUE;
+    endcase
+  end
 
   // a forward for unique never brings data home, every other forward may
   assign d_fwd = act_fwd;
-  assign d_job = act_fwd || ((act_inv_rd || act_inv_comp) && any_snoop);
-  assign d_rd_buf = act_inv_rd && any_snoop;
+  assign d_job = act_fwd || act_copy ||
+                 ((act_inv_rd || act_inv_comp || act_inv_wr || act_recall_rd || act_drain) && any_snoop);
+  assign d_snp_op = act_fwd ? fwd_op : act_copy ? `BZ_SNP_COPY :
+                    (act_recall_rd || act_drain) ? `BZ_SNP_RECALL : `BZ_SNP_INV;
+  assign d_excl = agent && !act_fwd && !act_recall_rd;
+  assign d_rd_buf = (act_inv_rd && any_snoop) || (act_rd && !agent) || act_copy || act_recall_rd;
   assign d_rd = act_rd || act_inv_rd;
-  assign d_tdb = (act_fwd && !fwd_unique) || d_rd_buf || act_send_data;
-  assign d_ack = act_rd || act_fwd || act_inv_rd || act_inv_comp;
-  assign d_rsp = !(act_rd || act_fwd || act_inv_rd || act_none);
-  assign d_rsp_sd = act_send_data;
-  assign d_rsp_final = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data || act_none);
-  assign d_rsp_err   = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data || act_comp ||
-                         act_none);
+  assign d_tro = act_inv_rd && any_snoop;
+  assign d_tdb = (act_fwd && !fwd_unique) || d_rd_buf || act_send_data || act_inv_wr || act_drain;
+  assign d_fixed = act_inv_wr;
+  assign d_ack = agent && (act_rd || act_fwd || act_inv_rd || act_inv_comp || act_recall_rd);
+  assign d_rsp = !no_reply && !(act_rd || act_fwd || act_inv_rd);
+  assign d_rsp_sd = act_send_data || act_recall_rd;
+  assign d_rsp_final = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||
+                         act_recall_rd || no_reply);
+  assign d_rsp_err = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||
+                       act_recall_rd || act_comp || no_reply);
   assign d_dat = act_send_data;
-  assign d_acks      = act_fwd ? {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1} :
-                       (act_inv_rd || act_inv_comp) ? f2_snp_cnt : {`BZ_SNPCNT_W{1'b0}};
+  assign d_io_wr = act_inv_wr;
+  assign d_copy = act_copy;
+  assign d_atomic = act_recall_rd;
+  assign d_acks = (act_fwd || act_copy) ? {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1} :
+                  (act_inv_rd || act_inv_comp || act_inv_wr || act_recall_rd || act_drain) ?
+                  f2_snp_cnt : {`BZ_SNPCNT_W{1'b0}};
 
 endmodule
