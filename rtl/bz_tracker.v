@@ -1328,6 +1328,9 @@ module bz_tracker (
       rel_valid_reg     <= 1'b0;
       tdb_rel_valid_reg <= 1'b0;
       fin_valid_reg     <= 1'b0;
+      io_rdy_valid_reg  <= 1'b0;
+      io_cmt_valid_reg  <= 1'b0;
+      drn_fin_valid_reg <= 1'b0;
     end else begin
       free_valid_reg <= p_book && (book_early || (book_fin && !e_rb_done[i_book]));
       rel_valid_reg <= p_book && book_fin && e_way_v[i_book];
