@@ -4,6 +4,11 @@ rtl/bz_ctrl_events.v
 rtl/bz_data_buf.v
 rtl/bz_fifo.v
 rtl/bz_home.v
+rtl/bz_io_port.v
+rtl/bz_io_port_beat.v
+rtl/bz_io_port_dec.v
+rtl/bz_io_port_rd.v
+rtl/bz_io_port_wr.v
 rtl/bz_mem_port.v
 rtl/bz_mesh_egress.v
 rtl/bz_mesh_ingress.v

@@ -1,0 +1,349 @@
+`include "bz_defs.vh"
+
+module bz_io_port (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   init_done,
+    input wire [`BZ_SLICE_W-1:0] slice_id,
+
+    // axi4 slave
+    input  wire [`BZ_IOID_W-1:0] s_axi_awid,
+    input  wire [  `BZ_PA_W-1:0] s_axi_awaddr,
+    input  wire [           7:0] s_axi_awlen,
+    input  wire [           2:0] s_axi_awsize,
+    input  wire [           1:0] s_axi_awburst,
+    input  wire                  s_axi_awvalid,
+    output wire                  s_axi_awready,
+    input  wire [`BZ_DATA_W-1:0] s_axi_wdata,
+    input  wire [`BZ_STRB_W-1:0] s_axi_wstrb,
+    // beats are counted from awlen
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                  s_axi_wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                  s_axi_wvalid,
+    output wire                  s_axi_wready,
+    output wire [`BZ_IOID_W-1:0] s_axi_bid,
+    output wire [           1:0] s_axi_bresp,
+    output wire                  s_axi_bvalid,
+    input  wire                  s_axi_bready,
+    input  wire [`BZ_IOID_W-1:0] s_axi_arid,
+    input  wire [  `BZ_PA_W-1:0] s_axi_araddr,
+    input  wire [           7:0] s_axi_arlen,
+    input  wire [           2:0] s_axi_arsize,
+    input  wire [           1:0] s_axi_arburst,
+    input  wire                  s_axi_arvalid,
+    output wire                  s_axi_arready,
+    output wire [`BZ_IOID_W-1:0] s_axi_rid,
+    output wire [`BZ_DATA_W-1:0] s_axi_rdata,
+    output wire [           1:0] s_axi_rresp,
+    output wire                  s_axi_rlast,
+    output wire                  s_axi_rvalid,
+    input  wire                  s_axi_rready,
+
+    // request buffer
+    output wire                 io_valid,
+    input  wire                 io_ready,
+    output wire [`BZ_SLA_W-1:0] io_sla,
+    output wire [ `BZ_PL_W-1:0] io_payload,
+
+    // tracker
+    input  wire                     io_acq_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
+    input  wire                     io_cmt_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot,
+    input  wire                     io_rdy_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
+    input  wire [     `BZ_DB_W-1:0] io_rdy_line,
+    input  wire                     io_rdy_err,
+    output wire [ `BZ_IO_SLOTS-1:0] io_cmt_ok,
+
+    // data buffer
+    output wire                  iow_valid,
+    input  wire                  iow_ready,
+    output wire [  `BZ_DB_W-1:0] iow_line,
+    output wire                  iow_beat,
+    output wire [`BZ_DATA_W-1:0] iow_data,
+    output wire [`BZ_STRB_W-1:0] iow_strb,
+    output wire                  ioclr_valid,
+    output wire [  `BZ_DB_W-1:0] ioclr_line,
+    output wire                  ior_valid,
+    input  wire                  ior_ready,
+    output wire [  `BZ_DB_W-1:0] ior_line,
+    output wire                  ior_beat,
+    input  wire                  ior_rvalid,
+    input  wire [`BZ_DATA_W-1:0] ior_data,
+    output wire                  iorel_valid,
+    output wire [  `BZ_DB_W-1:0] iorel_line,
+
+    // control block
+    output wire                io_err_valid,
+    output wire [`BZ_LA_W-1:0] io_err_la,
+    output wire                evt_io_read,
+    output wire                evt_io_write
+);
+
+  localparam SLOTS = `BZ_IO_SLOTS;
+  localparam SLOT_W = `BZ_IO_SLOT_W;
+  localparam USED_W = SLOT_W + 1;
+  localparam [USED_W-1:0] ENTRIES = `BZ_RB_IO_N;
+  localparam [USED_W-1:0] USED_ONE = 1;
+
+  wire [    SLOTS-1:0] wr_wait;
+  wire [    SLOTS-1:0] wr_full;
+  wire [    SLOTS-1:0] rd_pend;
+  wire [`BZ_SLA_W-1:0] wr_sla;
+  wire [`BZ_SLA_W-1:0] rd_sla;
+  wire                 aw_fire;
+  wire                 aw_err;
+  wire [ `BZ_LA_W-1:0] aw_la;
+  wire                 ar_fire;
+  wire                 ar_err;
+  wire [ `BZ_LA_W-1:0] ar_la;
+
+  reg  [   USED_W-1:0] used_reg;
+  reg                  turn_read_reg;
+  reg                  prefer_read_reg;
+  reg  [   SLOT_W-1:0] wr_ptr_reg;
+  reg  [   SLOT_W-1:0] rd_ptr_reg;
+  reg                  pick_reg;
+  reg                  pick_write_reg;
+  reg  [   SLOT_W-1:0] pick_slot_reg;
+  reg                  pick_full_reg;
+  reg                  offer_valid_reg;
+  reg  [`BZ_SLA_W-1:0] offer_sla_reg;
+  reg  [ `BZ_PL_W-1:0] offer_payload_reg;
+  reg                  err_valid_reg;
+  reg  [ `BZ_LA_W-1:0] err_la_reg;
+  reg                  evt_read_reg;
+  reg                  evt_write_reg;
+  reg  [          1:0] open_reg;
+  wire                 port_open = open_reg[1];
+
+  function automatic [SLOT_W-1:0] next_set;
+    input [SLOTS-1:0] vec;
+    input [SLOT_W-1:0] start;
+    integer n;
+    reg [SLOT_W-1:0] idx;
+    reg found;
+    begin
+      next_set = start;
+      found = 1'b0;
+      for (n = 0; n < SLOTS; n = n + 1) begin
+        idx = start + n[SLOT_W-1:0];
+        if (vec[idx] && !found) begin
+          next_set = idx;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // request-buffer entries in use, counted from reservation to io_rdy or io_cmt
+  wire ar_entry = ar_fire && !ar_err;
+  wire pick_free = !pick_reg && (!offer_valid_reg || io_ready);
+  wire wr_room = (used_reg + {{SLOT_W{1'b0}}, ar_fire}) < ENTRIES;
+  wire wr_can = (|wr_wait) && wr_room;
+  wire rd_can = |rd_pend;
+  wire pick_read = pick_free && rd_can && (!wr_can || prefer_read_reg);
+  wire pick_write = pick_free && wr_can && !pick_read;
+  wire [SLOT_W-1:0] wr_slot = next_set(wr_wait, wr_ptr_reg);
+  wire [SLOT_W-1:0] rd_slot = next_set(rd_pend, rd_ptr_reg);
+  wire [USED_W-1:0] used_next = used_reg + {{SLOT_W{1'b0}}, ar_entry} +
+      {{SLOT_W{1'b0}}, pick_write} - {{SLOT_W{1'b0}}, io_rdy_valid} -
+      {{SLOT_W{1'b0}}, io_cmt_valid};
+
+  // A waiting write keeps the last free entry from the reads until a read has had its turn,
+  // so neither side can starve the other.
+  wire reserve = (|wr_wait) && !turn_read_reg;
+  wire rb_room = (used_next + (reserve ? USED_ONE : {USED_W{1'b0}})) < ENTRIES;
+
+  bz_io_port_wr u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (port_open),
+      .slice_id     (slice_id),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .io_acq_valid (io_acq_valid),
+      .io_acq_slot  (io_acq_slot),
+      .io_cmt_valid (io_cmt_valid),
+      .io_cmt_slot  (io_cmt_slot),
+      .io_cmt_ok    (io_cmt_ok),
+      .iow_valid    (iow_valid),
+      .iow_ready    (iow_ready),
+      .iow_line     (iow_line),
+      .iow_beat     (iow_beat),
+      .iow_data     (iow_data),
+      .iow_strb     (iow_strb),
+      .ioclr_valid  (ioclr_valid),
+      .ioclr_line   (ioclr_line),
+      .wr_wait      (wr_wait),
+      .wr_full      (wr_full),
+      .ent_valid    (pick_write),
+      .ent_slot     (wr_slot),
+      .sla_rd_slot  (wr_slot),
+      .sla_rd_data  (wr_sla),
+      .aw_fire      (aw_fire),
+      .aw_err       (aw_err),
+      .aw_la        (aw_la)
+  );
+
+  bz_io_port_rd u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (port_open),
+      .slice_id     (slice_id),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .io_rdy_valid (io_rdy_valid),
+      .io_rdy_slot  (io_rdy_slot),
+      .io_rdy_line  (io_rdy_line),
+      .io_rdy_err   (io_rdy_err),
+      .ior_valid    (ior_valid),
+      .ior_ready    (ior_ready),
+      .ior_line     (ior_line),
+      .ior_beat     (ior_beat),
+      .ior_rvalid   (ior_rvalid),
+      .ior_data     (ior_data),
+      .iorel_valid  (iorel_valid),
+      .iorel_line   (iorel_line),
+      .rb_room      (rb_room),
+      .rd_pend      (rd_pend),
+      .ent_valid    (pick_read),
+      .ent_slot     (rd_slot),
+      .sla_rd_slot  (rd_slot),
+      .sla_rd_data  (rd_sla),
+      .ar_fire      (ar_fire),
+      .ar_err       (ar_err),
+      .ar_la        (ar_la)
+  );
+
+  // The slave readies open two cycles after init_done, one cycle after the first mesh credit
+  // pulse, so that nothing enters through the slave before the mesh can send.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 2'b00;
+    end else begin
+      open_reg <= {open_reg[0], init_done};
+    end
+  end
+
+  // entry choice, then the line address arrives from its table a cycle later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg        <= {USED_W{1'b0}};
+      turn_read_reg   <= 1'b0;
+      prefer_read_reg <= 1'b0;
+      wr_ptr_reg      <= {SLOT_W{1'b0}};
+      rd_ptr_reg      <= {SLOT_W{1'b0}};
+      pick_reg        <= 1'b0;
+      pick_write_reg  <= 1'b0;
+      pick_slot_reg   <= {SLOT_W{1'b0}};
+      pick_full_reg   <= 1'b0;
+    end else begin
+      used_reg <= used_next;
+      if (pick_write) begin
+        turn_read_reg <= 1'b1;
+      end else if (ar_entry) begin
+        turn_read_reg <= 1'b0;
+      end
+      pick_reg <= pick_read || pick_write;
+      if (pick_read) begin
+        prefer_read_reg <= 1'b0;
+        rd_ptr_reg      <= rd_slot + 1'b1;
+        pick_write_reg  <= 1'b0;
+        pick_slot_reg   <= rd_slot;
+        pick_full_reg   <= 1'b0;
+      end else if (pick_write) begin
+        prefer_read_reg <= 1'b1;
+        wr_ptr_reg      <= wr_slot + 1'b1;
+        pick_write_reg  <= 1'b1;
+        pick_slot_reg   <= wr_slot;
+        pick_full_reg   <= wr_full[wr_slot];
+      end
+    end
+  end
+
+  // offer register toward the request buffer
+  reg [`BZ_PL_W-1:0] payload;
+
+  always @* begin
+    payload = {`BZ_PL_W{1'b0}};
+    if (!pick_write_reg) begin
+      payload[`BZ_PL_OP] = `BZ_OP_IO_READ;
+    end else if (pick_full_reg) begin
+      payload[`BZ_PL_OP] = `BZ_OP_IO_WRITE;
+    end else begin
+      payload[`BZ_PL_OP] = `BZ_OP_IO_WRITE_PART;
+    end
+    payload[`BZ_PL_SRC]  = {{(6 - SLOT_W) {1'b0}}, pick_slot_reg};
+    payload[`BZ_PL_ERR]  = `BZ_ERR_NONE;
+    payload[`BZ_PL_KIND] = `BZ_KIND_IO;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg   <= 1'b0;
+      offer_sla_reg     <= {`BZ_SLA_W{1'b0}};
+      offer_payload_reg <= {`BZ_PL_W{1'b0}};
+    end else if (pick_reg) begin
+      offer_valid_reg   <= 1'b1;
+      offer_sla_reg     <= pick_write_reg ? wr_sla : rd_sla;
+      offer_payload_reg <= payload;
+    end else if (io_ready) begin
+      offer_valid_reg <= 1'b0;
+    end
+  end
+
+  // error log and events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_la_reg    <= {`BZ_LA_W{1'b0}};
+      evt_read_reg  <= 1'b0;
+      evt_write_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= (aw_fire && aw_err) || (ar_fire && ar_err);
+      if (aw_fire && aw_err) begin
+        err_la_reg <= aw_la;
+      end else if (ar_fire && ar_err) begin
+        err_la_reg <= ar_la;
+      end
+      evt_read_reg  <= ar_fire;
+      evt_write_reg <= aw_fire;
+    end
+  end
+
+  assign io_valid     = offer_valid_reg;
+  assign io_sla       = offer_sla_reg;
+  assign io_payload   = offer_payload_reg;
+  assign io_err_valid = err_valid_reg;
+  assign io_err_la    = err_la_reg;
+  assign evt_io_read  = evt_read_reg;
+  assign evt_io_write = evt_write_reg;
+
+endmodule

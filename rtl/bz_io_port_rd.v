@@ -1,0 +1,418 @@
+`include "bz_defs.vh"
+
+module bz_io_port_rd (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   init_done,
+    input wire [`BZ_SLICE_W-1:0] slice_id,
+
+    input  wire [`BZ_IOID_W-1:0] s_axi_arid,
+    input  wire [  `BZ_PA_W-1:0] s_axi_araddr,
+    input  wire [           7:0] s_axi_arlen,
+    input  wire [           2:0] s_axi_arsize,
+    input  wire [           1:0] s_axi_arburst,
+    input  wire                  s_axi_arvalid,
+    output wire                  s_axi_arready,
+    output wire [`BZ_IOID_W-1:0] s_axi_rid,
+    output wire [`BZ_DATA_W-1:0] s_axi_rdata,
+    output wire [           1:0] s_axi_rresp,
+    output wire                  s_axi_rlast,
+    output wire                  s_axi_rvalid,
+    input  wire                  s_axi_rready,
+
+    input wire                     io_rdy_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
+    input wire [     `BZ_DB_W-1:0] io_rdy_line,
+    input wire                     io_rdy_err,
+
+    output wire                  ior_valid,
+    input  wire                  ior_ready,
+    output wire [  `BZ_DB_W-1:0] ior_line,
+    output wire                  ior_beat,
+    input  wire                  ior_rvalid,
+    input  wire [`BZ_DATA_W-1:0] ior_data,
+    output wire                  iorel_valid,
+    output wire [  `BZ_DB_W-1:0] iorel_line,
+
+    // entry into the request buffer, room counted by the port
+    input  wire                     rb_room,
+    output wire [ `BZ_IO_SLOTS-1:0] rd_pend,
+    input  wire                     ent_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] ent_slot,
+    input  wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot,
+    output wire [    `BZ_SLA_W-1:0] sla_rd_data,
+
+    output wire                ar_fire,
+    output wire                ar_err,
+    output wire [`BZ_LA_W-1:0] ar_la
+);
+
+  localparam SLOTS = `BZ_IO_SLOTS;
+  localparam SLOT_W = `BZ_IO_SLOT_W;
+  localparam IDS = 1 << `BZ_IOID_W;
+  // burst row: offset, size, beats left, wrap mask
+  localparam BR_W = 6 + 3 + 8 + 6;
+
+  // read slots
+  reg     [     SLOTS-1:0] busy_reg;
+  reg     [     SLOTS-1:0] serr_reg;
+  reg     [     SLOTS-1:0] pend_reg;
+  reg     [     SLOTS-1:0] rdy_reg;
+  reg     [     SLOTS-1:0] merr_reg;
+  reg     [     SLOTS-1:0] has_pred_reg;
+  reg     [`BZ_IOID_W-1:0] id_reg        [0:SLOTS-1];
+  reg     [    SLOT_W-1:0] pred_reg      [0:SLOTS-1];
+  reg     [  `BZ_DB_W-1:0] line_reg      [0:SLOTS-1];
+
+  // last read of each id
+  reg     [       IDS-1:0] tail_v_reg;
+  reg     [    SLOT_W-1:0] tail_reg      [  0:IDS-1];
+
+  reg                      arready_reg;
+  reg     [    SLOT_W-1:0] start_ptr_reg;
+
+  // burst engine
+  reg                      fetch_reg;
+  reg                      eng_act_reg;
+  reg     [`BZ_IOID_W-1:0] eng_id_reg;
+  reg     [  `BZ_DB_W-1:0] eng_line_reg;
+  reg                      eng_serr_reg;
+  reg                      eng_merr_reg;
+  reg     [           5:0] eng_addr_reg;
+  reg     [           2:0] eng_size_reg;
+  reg     [           7:0] eng_left_reg;
+  reg     [           5:0] eng_mask_reg;
+
+  // beat in the data-buffer read and the r output
+  reg                      ior_valid_reg;
+  reg     [  `BZ_DB_W-1:0] ior_line_reg;
+  reg                      ior_beat_reg;
+  reg                      ior_last_reg;
+  reg     [`BZ_IOID_W-1:0] ior_id_reg;
+  reg                      fly_reg;
+  reg                      fly_last_reg;
+  reg     [`BZ_IOID_W-1:0] fly_id_reg;
+  reg     [  `BZ_DB_W-1:0] fly_line_reg;
+  reg                      rvalid_reg;
+  reg     [`BZ_IOID_W-1:0] rid_reg;
+  reg     [`BZ_DATA_W-1:0] rdata_reg;
+  reg     [           1:0] rresp_reg;
+  reg                      rlast_reg;
+  reg                      rel_valid_reg;
+  reg     [  `BZ_DB_W-1:0] rel_line_reg;
+
+  integer                  s;
+
+  function automatic [SLOT_W-1:0] first_set;
+    input [SLOTS-1:0] vec;
+    integer n;
+    reg found;
+    begin
+      first_set = {SLOT_W{1'b0}};
+      found = 1'b0;
+      for (n = 0; n < SLOTS; n = n + 1) begin
+        if (vec[n] && !found) begin
+          first_set = n[SLOT_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [SLOT_W-1:0] next_set;
+    input [SLOTS-1:0] vec;
+    input [SLOT_W-1:0] start;
+    integer n;
+    reg [SLOT_W-1:0] idx;
+    reg found;
+    begin
+      next_set = start;
+      found = 1'b0;
+      for (n = 0; n < SLOTS; n = n + 1) begin
+        idx = start + n[SLOT_W-1:0];
+        if (vec[idx] && !found) begin
+          next_set = idx;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [SLOTS-1:0] onehot;
+    input [SLOT_W-1:0] idx;
+    begin
+      onehot = {{(SLOTS - 1) {1'b0}}, 1'b1} << idx;
+    end
+  endfunction
+
+  // ar decode and slot choice
+  wire                 dec_err;
+  wire [ `BZ_LA_W-1:0] dec_la;
+  wire [`BZ_SLA_W-1:0] dec_sla;
+  wire [          5:0] dec_mask;
+
+  bz_io_port_dec u_ar_dec (
+      .addr     (s_axi_araddr),
+      .len      (s_axi_arlen),
+      .size     (s_axi_arsize),
+      .burst    (s_axi_arburst),
+      .slice_id (slice_id),
+      .err      (dec_err),
+      .la       (dec_la),
+      .sla      (dec_sla),
+      .wrap_mask(dec_mask)
+  );
+
+  wire              ar_take = s_axi_arvalid && arready_reg;
+  wire [SLOT_W-1:0] ar_slot = first_set(~busy_reg);
+  wire [SLOT_W-1:0] ar_tail = tail_reg[s_axi_arid];
+
+  assign ar_fire = ar_take;
+  assign ar_err  = dec_err;
+  assign ar_la   = dec_la;
+  assign rd_pend = pend_reg;
+
+  // burst start: a slot frees when its burst is taken by the engine
+  wire [ SLOTS-1:0] start_elig = busy_reg & (rdy_reg | serr_reg) & ~has_pred_reg;
+  wire              start = (|start_elig) && !eng_act_reg && !fetch_reg;
+  wire [SLOT_W-1:0] start_slot = next_set(start_elig, start_ptr_reg);
+  wire [ SLOTS-1:0] start_free = start ? onehot(start_slot) : {SLOTS{1'b0}};
+  wire              ar_pred = tail_v_reg[s_axi_arid] && !(start && (ar_tail == start_slot));
+  wire [  BR_W-1:0] br_rd_data;
+
+  bz_ram_1r1w #(
+      .WIDTH (BR_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_burst (
+      .clk    (clk),
+      .wr_en  (ar_take),
+      .wr_addr(ar_slot),
+      .wr_data({s_axi_araddr[5:0], s_axi_arsize, s_axi_arlen, dec_mask}),
+      .rd_en  (start),
+      .rd_addr(start_slot),
+      .rd_data(br_rd_data)
+  );
+
+  bz_ram_1r1w #(
+      .WIDTH (`BZ_SLA_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_sla (
+      .clk    (clk),
+      .wr_en  (ar_take),
+      .wr_addr(ar_slot),
+      .wr_data(dec_sla),
+      .rd_en  (ent_valid),
+      .rd_addr(sla_rd_slot),
+      .rd_data(sla_rd_data)
+  );
+
+  // slot table
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg     <= {SLOTS{1'b0}};
+      serr_reg     <= {SLOTS{1'b0}};
+      pend_reg     <= {SLOTS{1'b0}};
+      rdy_reg      <= {SLOTS{1'b0}};
+      merr_reg     <= {SLOTS{1'b0}};
+      has_pred_reg <= {SLOTS{1'b0}};
+      tail_v_reg   <= {IDS{1'b0}};
+    end else begin
+      if (ent_valid) begin
+        pend_reg[ent_slot] <= 1'b0;
+      end
+      if (io_rdy_valid) begin
+        rdy_reg[io_rdy_slot]  <= 1'b1;
+        merr_reg[io_rdy_slot] <= io_rdy_err;
+      end
+
+      if (start) begin
+        busy_reg[start_slot] <= 1'b0;
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          if (has_pred_reg[s] && (pred_reg[s] == start_slot)) begin
+            has_pred_reg[s] <= 1'b0;
+          end
+        end
+        if (tail_reg[id_reg[start_slot]] == start_slot) begin
+          tail_v_reg[id_reg[start_slot]] <= 1'b0;
+        end
+      end
+
+      if (ar_take) begin
+        busy_reg[ar_slot]      <= 1'b1;
+        serr_reg[ar_slot]      <= dec_err;
+        pend_reg[ar_slot]      <= !dec_err;
+        rdy_reg[ar_slot]       <= 1'b0;
+        merr_reg[ar_slot]      <= 1'b0;
+        has_pred_reg[ar_slot]  <= ar_pred;
+        tail_v_reg[s_axi_arid] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_take) begin
+      id_reg[ar_slot]      <= s_axi_arid;
+      pred_reg[ar_slot]    <= ar_tail;
+      tail_reg[s_axi_arid] <= ar_slot;
+    end
+    if (io_rdy_valid) begin
+      line_reg[io_rdy_slot] <= io_rdy_line;
+    end
+  end
+
+  wire [SLOTS-1:0] busy_after = (busy_reg | (ar_take ? onehot(
+      ar_slot
+  ) : {SLOTS{1'b0}})) & ~start_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready_reg   <= 1'b0;
+      start_ptr_reg <= {SLOT_W{1'b0}};
+    end else begin
+      arready_reg <= init_done && !(&busy_after) && rb_room;
+      if (start) begin
+        start_ptr_reg <= start_slot + 1'b1;
+      end
+    end
+  end
+
+  // beat issue
+  // One beat is in the read path at a time: a data-buffer read is started only when the r
+  // register is free now, so it is still free when the data returns two cycles later.
+  wire [5:0] eng_next;
+  wire       out_free = !rvalid_reg || s_axi_rready;
+  wire       path_free = !ior_valid_reg && !fly_reg && out_free;
+  wire       beat = eng_act_reg && path_free;
+  wire       beat_last = (eng_left_reg == 8'd0);
+  wire       beat_data = beat && !eng_serr_reg && !eng_merr_reg;
+  wire       beat_err = beat && (eng_serr_reg || eng_merr_reg);
+  wire       ior_take = ior_valid_reg && ior_ready;
+  wire       fly_back = fly_reg && ior_rvalid;
+
+  // read beats carry the whole half-line, so the lanes are not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  bz_io_port_beat u_r_beat (
+      .addr     (eng_addr_reg),
+      .size     (eng_size_reg),
+      .wrap_mask(eng_mask_reg),
+      .lanes    (),
+      .next     (eng_next)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_reg    <= 1'b0;
+      eng_act_reg  <= 1'b0;
+      eng_id_reg   <= {`BZ_IOID_W{1'b0}};
+      eng_line_reg <= {`BZ_DB_W{1'b0}};
+      eng_serr_reg <= 1'b0;
+      eng_merr_reg <= 1'b0;
+      eng_addr_reg <= 6'd0;
+      eng_size_reg <= 3'd0;
+      eng_left_reg <= 8'd0;
+      eng_mask_reg <= 6'd0;
+    end else begin
+      fetch_reg <= start;
+      if (start) begin
+        eng_id_reg   <= id_reg[start_slot];
+        eng_line_reg <= line_reg[start_slot];
+        eng_serr_reg <= serr_reg[start_slot];
+        eng_merr_reg <= merr_reg[start_slot];
+      end
+      if (fetch_reg) begin
+        eng_act_reg  <= 1'b1;
+        eng_addr_reg <= br_rd_data[BR_W-1-:6];
+        eng_size_reg <= br_rd_data[BR_W-7-:3];
+        eng_left_reg <= br_rd_data[BR_W-10-:8];
+        eng_mask_reg <= br_rd_data[5:0];
+      end else if (beat) begin
+        eng_act_reg  <= !beat_last;
+        eng_addr_reg <= eng_next;
+        eng_left_reg <= eng_left_reg - 8'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ior_valid_reg <= 1'b0;
+      ior_line_reg  <= {`BZ_DB_W{1'b0}};
+      ior_beat_reg  <= 1'b0;
+      ior_last_reg  <= 1'b0;
+      ior_id_reg    <= {`BZ_IOID_W{1'b0}};
+      fly_reg       <= 1'b0;
+      fly_last_reg  <= 1'b0;
+      fly_id_reg    <= {`BZ_IOID_W{1'b0}};
+      fly_line_reg  <= {`BZ_DB_W{1'b0}};
+      rvalid_reg    <= 1'b0;
+      rid_reg       <= {`BZ_IOID_W{1'b0}};
+      rresp_reg     <= `BZ_AXI_RESP_OKAY;
+      rlast_reg     <= 1'b0;
+      rel_valid_reg <= 1'b0;
+      rel_line_reg  <= {`BZ_DB_W{1'b0}};
+    end else begin
+      if (beat_data) begin
+        ior_valid_reg <= 1'b1;
+        ior_line_reg  <= eng_line_reg;
+        ior_beat_reg  <= eng_addr_reg[5];
+        ior_last_reg  <= beat_last;
+        ior_id_reg    <= eng_id_reg;
+      end else if (ior_take) begin
+        ior_valid_reg <= 1'b0;
+      end
+
+      fly_reg <= ior_take;
+      if (ior_take) begin
+        fly_last_reg <= ior_last_reg;
+        fly_id_reg   <= ior_id_reg;
+        fly_line_reg <= ior_line_reg;
+      end
+
+      if (fly_back) begin
+        rvalid_reg <= 1'b1;
+        rid_reg    <= fly_id_reg;
+        rresp_reg  <= `BZ_AXI_RESP_OKAY;
+        rlast_reg  <= fly_last_reg;
+      end else if (beat_err) begin
+        rvalid_reg <= 1'b1;
+        rid_reg    <= eng_id_reg;
+        rresp_reg  <= `BZ_AXI_RESP_SLVERR;
+        rlast_reg  <= beat_last;
+      end else if (s_axi_rready) begin
+        rvalid_reg <= 1'b0;
+      end
+
+      // the line goes back to the pool after its last read
+      rel_valid_reg <= (fly_back && fly_last_reg) || (beat_err && beat_last && eng_merr_reg);
+      if (fly_back) begin
+        rel_line_reg <= fly_line_reg;
+      end else begin
+        rel_line_reg <= eng_line_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fly_back) begin
+      rdata_reg <= ior_data;
+    end else if (beat_err) begin
+      rdata_reg <= {`BZ_DATA_W{1'b0}};
+    end
+  end
+
+  assign s_axi_arready = arready_reg;
+  assign s_axi_rvalid  = rvalid_reg;
+  assign s_axi_rid     = rid_reg;
+  assign s_axi_rdata   = rdata_reg;
+  assign s_axi_rresp   = rresp_reg;
+  assign s_axi_rlast   = rlast_reg;
+  assign ior_valid     = ior_valid_reg;
+  assign ior_line      = ior_line_reg;
+  assign ior_beat      = ior_beat_reg;
+  assign iorel_valid   = rel_valid_reg;
+  assign iorel_line    = rel_line_reg;
+
+endmodule

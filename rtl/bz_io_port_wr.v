@@ -1,0 +1,466 @@
+`include "bz_defs.vh"
+
+module bz_io_port_wr (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   init_done,
+    input wire [`BZ_SLICE_W-1:0] slice_id,
+
+    input  wire [`BZ_IOID_W-1:0] s_axi_awid,
+    input  wire [  `BZ_PA_W-1:0] s_axi_awaddr,
+    input  wire [           7:0] s_axi_awlen,
+    input  wire [           2:0] s_axi_awsize,
+    input  wire [           1:0] s_axi_awburst,
+    input  wire                  s_axi_awvalid,
+    output wire                  s_axi_awready,
+    input  wire [`BZ_DATA_W-1:0] s_axi_wdata,
+    input  wire [`BZ_STRB_W-1:0] s_axi_wstrb,
+    input  wire                  s_axi_wvalid,
+    output wire                  s_axi_wready,
+    output wire [`BZ_IOID_W-1:0] s_axi_bid,
+    output wire [           1:0] s_axi_bresp,
+    output wire                  s_axi_bvalid,
+    input  wire                  s_axi_bready,
+
+    input  wire                     io_acq_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
+    input  wire                     io_cmt_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot,
+    output wire [ `BZ_IO_SLOTS-1:0] io_cmt_ok,
+
+    output wire                  iow_valid,
+    input  wire                  iow_ready,
+    output wire [  `BZ_DB_W-1:0] iow_line,
+    output wire                  iow_beat,
+    output wire [`BZ_DATA_W-1:0] iow_data,
+    output wire [`BZ_STRB_W-1:0] iow_strb,
+    output wire                  ioclr_valid,
+    output wire [  `BZ_DB_W-1:0] ioclr_line,
+
+    // entry into the request buffer
+    output wire [ `BZ_IO_SLOTS-1:0] wr_wait,
+    output wire [ `BZ_IO_SLOTS-1:0] wr_full,
+    input  wire                     ent_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] ent_slot,
+    input  wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot,
+    output wire [    `BZ_SLA_W-1:0] sla_rd_data,
+
+    output wire                aw_fire,
+    output wire                aw_err,
+    output wire [`BZ_LA_W-1:0] aw_la
+);
+
+  localparam SLOTS = `BZ_IO_SLOTS;
+  localparam SLOT_W = `BZ_IO_SLOT_W;
+  localparam IDS = 1 << `BZ_IOID_W;
+  localparam COUNT_W = 7;
+  localparam [COUNT_W-1:0] LINE_BYTES = 64;
+  localparam [`BZ_DB_W-1:0] LINE_BASE = `BZ_DB_IO_BASE;
+  // w queue row: slot, offset, size, beats left, wrap mask, error
+  localparam WQ_W = SLOT_W + 6 + 3 + 8 + 6 + 1;
+  localparam WQ_CNT_W = SLOT_W + 1;
+
+  // write slots
+  reg     [     SLOTS-1:0] busy_reg;
+  reg     [     SLOTS-1:0] err_reg;
+  reg     [     SLOTS-1:0] wdone_reg;
+  reg     [     SLOTS-1:0] full_reg;
+  reg     [     SLOTS-1:0] acq_reg;
+  reg     [     SLOTS-1:0] ent_reg;
+  reg     [     SLOTS-1:0] cmt_reg;
+  reg     [     SLOTS-1:0] has_pred_reg;
+  reg     [`BZ_IOID_W-1:0] id_reg         [0:SLOTS-1];
+  reg     [    SLOT_W-1:0] pred_reg       [0:SLOTS-1];
+
+  // last write of each id
+  reg     [       IDS-1:0] tail_v_reg;
+  reg     [    SLOT_W-1:0] tail_reg       [  0:IDS-1];
+
+  reg                      awready_reg;
+  reg                      wready_reg;
+  reg                      bvalid_reg;
+  reg     [`BZ_IOID_W-1:0] bid_reg;
+  reg     [           1:0] bresp_reg;
+  reg     [    SLOT_W-1:0] b_ptr_reg;
+  reg     [     SLOTS-1:0] cmt_ok_reg;
+  reg                      clr_valid_reg;
+  reg     [  `BZ_DB_W-1:0] clr_line_reg;
+
+  // w beat engine
+  reg     [  WQ_CNT_W-1:0] wq_count_reg;
+  reg     [    SLOT_W-1:0] wq_wr_reg;
+  reg     [    SLOT_W-1:0] wq_rd_reg;
+  reg                      fetch_reg;
+  reg                      w_act_reg;
+  reg     [    SLOT_W-1:0] w_slot_reg;
+  reg     [           5:0] w_addr_reg;
+  reg     [           2:0] w_size_reg;
+  reg     [           7:0] w_left_reg;
+  reg     [           5:0] w_mask_reg;
+  reg                      w_err_reg;
+
+  reg                      iow_valid_reg;
+  reg     [    SLOT_W-1:0] iow_slot_reg;
+  reg     [  `BZ_DB_W-1:0] iow_line_reg;
+  reg                      iow_beat_reg;
+  reg                      iow_last_reg;
+  reg     [`BZ_DATA_W-1:0] iow_data_reg;
+  reg     [`BZ_STRB_W-1:0] iow_strb_reg;
+  reg     [   COUNT_W-1:0] byte_count_reg;
+
+  integer                  s;
+  integer                  k;
+
+  function automatic [SLOT_W-1:0] first_set;
+    input [SLOTS-1:0] vec;
+    integer n;
+    reg found;
+    begin
+      first_set = {SLOT_W{1'b0}};
+      found = 1'b0;
+      for (n = 0; n < SLOTS; n = n + 1) begin
+        if (vec[n] && !found) begin
+          first_set = n[SLOT_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [SLOT_W-1:0] next_set;
+    input [SLOTS-1:0] vec;
+    input [SLOT_W-1:0] start;
+    integer n;
+    reg [SLOT_W-1:0] idx;
+    reg found;
+    begin
+      next_set = start;
+      found = 1'b0;
+      for (n = 0; n < SLOTS; n = n + 1) begin
+        idx = start + n[SLOT_W-1:0];
+        if (vec[idx] && !found) begin
+          next_set = idx;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [SLOTS-1:0] onehot;
+    input [SLOT_W-1:0] idx;
+    begin
+      onehot = {{(SLOTS - 1) {1'b0}}, 1'b1} << idx;
+    end
+  endfunction
+
+  function automatic [COUNT_W-1:0] popcount;
+    input [`BZ_STRB_W-1:0] vec;
+    integer n;
+    begin
+      popcount = {COUNT_W{1'b0}};
+      for (n = 0; n < `BZ_STRB_W; n = n + 1) begin
+        popcount = popcount + {{(COUNT_W - 1) {1'b0}}, vec[n]};
+      end
+    end
+  endfunction
+
+  // aw decode and slot choice
+  wire                 dec_err;
+  wire [ `BZ_LA_W-1:0] dec_la;
+  wire [`BZ_SLA_W-1:0] dec_sla;
+  wire [          5:0] dec_mask;
+
+  bz_io_port_dec u_aw_dec (
+      .addr     (s_axi_awaddr),
+      .len      (s_axi_awlen),
+      .size     (s_axi_awsize),
+      .burst    (s_axi_awburst),
+      .slice_id (slice_id),
+      .err      (dec_err),
+      .la       (dec_la),
+      .sla      (dec_sla),
+      .wrap_mask(dec_mask)
+  );
+
+  wire              aw_take = s_axi_awvalid && awready_reg;
+  wire [SLOT_W-1:0] aw_slot = first_set(~busy_reg);
+  wire [SLOT_W-1:0] aw_tail = tail_reg[s_axi_awid];
+
+  assign aw_fire = aw_take;
+  assign aw_err  = dec_err;
+  assign aw_la   = dec_la;
+
+  // b response choice
+  wire [ SLOTS-1:0] b_elig;
+  wire              b_load;
+  wire [SLOT_W-1:0] b_slot;
+  wire [ SLOTS-1:0] b_free;
+
+  assign b_elig = busy_reg & cmt_reg & ~has_pred_reg;
+  assign b_load = (|b_elig) && (!bvalid_reg || s_axi_bready);
+  assign b_slot = next_set(b_elig, b_ptr_reg);
+  assign b_free = b_load ? onehot(b_slot) : {SLOTS{1'b0}};
+
+  wire aw_pred = tail_v_reg[s_axi_awid] && !(b_load && (aw_tail == b_slot));
+
+  // entry and commit conditions
+  reg [SLOTS-1:0] pred_acq;
+  reg [SLOTS-1:0] pred_cmt;
+
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      pred_acq[k] = !has_pred_reg[k] || acq_reg[pred_reg[k]];
+      pred_cmt[k] = !has_pred_reg[k] || cmt_reg[pred_reg[k]];
+    end
+  end
+
+  assign wr_wait = busy_reg & ~err_reg & wdone_reg & ~ent_reg & pred_acq;
+  assign wr_full = full_reg;
+
+  // w queue in aw order
+  wire              wq_empty = (wq_count_reg == {WQ_CNT_W{1'b0}});
+  wire              w_fire = s_axi_wvalid && wready_reg;
+  wire              w_end = w_fire && (w_left_reg == 8'd0);
+  wire              w_act_after = w_act_reg && !w_end;
+  wire              fetch = !wq_empty && !fetch_reg && !w_act_after;
+  wire [  WQ_W-1:0] wq_rd_data;
+  wire [SLOT_W-1:0] wq_slot = wq_rd_data[WQ_W-1-:SLOT_W];
+  wire [       5:0] wq_off = wq_rd_data[WQ_W-SLOT_W-1-:6];
+  wire [       2:0] wq_size = wq_rd_data[WQ_W-SLOT_W-7-:3];
+  wire [       7:0] wq_left = wq_rd_data[14:7];
+  wire [       5:0] wq_mask = wq_rd_data[6:1];
+  wire              wq_err = wq_rd_data[0];
+
+  bz_ram_1r1w #(
+      .WIDTH (WQ_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_wq (
+      .clk    (clk),
+      .wr_en  (aw_take),
+      .wr_addr(wq_wr_reg),
+      .wr_data({aw_slot, s_axi_awaddr[5:0], s_axi_awsize, s_axi_awlen, dec_mask, dec_err}),
+      .rd_en  (fetch),
+      .rd_addr(wq_rd_reg),
+      .rd_data(wq_rd_data)
+  );
+
+  bz_ram_1r1w #(
+      .WIDTH (`BZ_SLA_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_sla (
+      .clk    (clk),
+      .wr_en  (aw_take),
+      .wr_addr(aw_slot),
+      .wr_data(dec_sla),
+      .rd_en  (ent_valid),
+      .rd_addr(sla_rd_slot),
+      .rd_data(sla_rd_data)
+  );
+
+  // beat lanes and next address
+  wire [`BZ_STRB_W-1:0] w_lanes;
+  wire [           5:0] w_next;
+
+  bz_io_port_beat u_w_beat (
+      .addr     (w_addr_reg),
+      .size     (w_size_reg),
+      .wrap_mask(w_mask_reg),
+      .lanes    (w_lanes),
+      .next     (w_next)
+  );
+
+  wire               w_data = w_fire && !w_err_reg;
+  wire               iow_take = iow_valid_reg && iow_ready;
+  wire               iow_valid_after = (iow_valid_reg && !iow_ready) || w_data;
+  wire [COUNT_W-1:0] byte_sum = byte_count_reg + popcount(iow_strb_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq_count_reg <= {WQ_CNT_W{1'b0}};
+      wq_wr_reg    <= {SLOT_W{1'b0}};
+      wq_rd_reg    <= {SLOT_W{1'b0}};
+      fetch_reg    <= 1'b0;
+      w_act_reg    <= 1'b0;
+      w_slot_reg   <= {SLOT_W{1'b0}};
+      w_addr_reg   <= 6'd0;
+      w_size_reg   <= 3'd0;
+      w_left_reg   <= 8'd0;
+      w_mask_reg   <= 6'd0;
+      w_err_reg    <= 1'b0;
+      wready_reg   <= 1'b0;
+    end else begin
+      wq_count_reg <= wq_count_reg + {{(WQ_CNT_W - 1) {1'b0}}, aw_take} -
+          {{(WQ_CNT_W - 1) {1'b0}}, fetch};
+      if (aw_take) begin
+        wq_wr_reg <= wq_wr_reg + 1'b1;
+      end
+      if (fetch) begin
+        wq_rd_reg <= wq_rd_reg + 1'b1;
+      end
+      fetch_reg <= fetch;
+
+      if (fetch_reg) begin
+        w_act_reg  <= 1'b1;
+        w_slot_reg <= wq_slot;
+        w_addr_reg <= wq_off;
+        w_size_reg <= wq_size;
+        w_left_reg <= wq_left;
+        w_mask_reg <= wq_mask;
+        w_err_reg  <= wq_err;
+      end else if (w_fire) begin
+        w_act_reg  <= !w_end;
+        w_addr_reg <= w_next;
+        w_left_reg <= w_left_reg - 8'd1;
+      end
+
+      // a beat is taken only with the beat register free for the next cycle
+      wready_reg <= init_done && (w_act_after || fetch_reg) && !iow_valid_after;
+    end
+  end
+
+  // beat register toward the data buffer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iow_valid_reg  <= 1'b0;
+      byte_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      iow_valid_reg <= iow_valid_after;
+      if (iow_take) begin
+        byte_count_reg <= iow_last_reg ? {COUNT_W{1'b0}} : byte_sum;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_data) begin
+      iow_slot_reg <= w_slot_reg;
+      iow_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, w_slot_reg};
+      iow_beat_reg <= w_addr_reg[5];
+      iow_last_reg <= (w_left_reg == 8'd0);
+      iow_data_reg <= s_axi_wdata;
+      iow_strb_reg <= s_axi_wstrb & w_lanes;
+    end
+  end
+
+  // slot table
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg     <= {SLOTS{1'b0}};
+      err_reg      <= {SLOTS{1'b0}};
+      wdone_reg    <= {SLOTS{1'b0}};
+      full_reg     <= {SLOTS{1'b0}};
+      acq_reg      <= {SLOTS{1'b0}};
+      ent_reg      <= {SLOTS{1'b0}};
+      cmt_reg      <= {SLOTS{1'b0}};
+      has_pred_reg <= {SLOTS{1'b0}};
+      tail_v_reg   <= {IDS{1'b0}};
+    end else begin
+      // completion of the last beat
+      if (iow_take && iow_last_reg) begin
+        wdone_reg[iow_slot_reg] <= 1'b1;
+        full_reg[iow_slot_reg]  <= (byte_sum == LINE_BYTES);
+      end
+      if (w_end && w_err_reg) begin
+        wdone_reg[w_slot_reg] <= 1'b1;
+      end
+
+      if (io_acq_valid) begin
+        acq_reg[io_acq_slot] <= 1'b1;
+      end
+      if (ent_valid) begin
+        ent_reg[ent_slot] <= 1'b1;
+      end
+      if (io_cmt_valid) begin
+        cmt_reg[io_cmt_slot] <= 1'b1;
+      end
+
+      // an error write commits in its id's order once its beats are dropped
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (busy_reg[s] && err_reg[s] && wdone_reg[s] && pred_cmt[s]) begin
+          cmt_reg[s] <= 1'b1;
+        end
+      end
+
+      // a slot frees when its response is loaded
+      if (b_load) begin
+        busy_reg[b_slot] <= 1'b0;
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          if (has_pred_reg[s] && (pred_reg[s] == b_slot)) begin
+            has_pred_reg[s] <= 1'b0;
+          end
+        end
+        if (tail_reg[id_reg[b_slot]] == b_slot) begin
+          tail_v_reg[id_reg[b_slot]] <= 1'b0;
+        end
+      end
+
+      if (aw_take) begin
+        busy_reg[aw_slot]      <= 1'b1;
+        err_reg[aw_slot]       <= dec_err;
+        wdone_reg[aw_slot]     <= 1'b0;
+        full_reg[aw_slot]      <= 1'b0;
+        acq_reg[aw_slot]       <= dec_err;
+        ent_reg[aw_slot]       <= 1'b0;
+        cmt_reg[aw_slot]       <= 1'b0;
+        has_pred_reg[aw_slot]  <= aw_pred;
+        tail_v_reg[s_axi_awid] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_take) begin
+      id_reg[aw_slot]      <= s_axi_awid;
+      pred_reg[aw_slot]    <= aw_tail;
+      tail_reg[s_axi_awid] <= aw_slot;
+    end
+  end
+
+  // ready, response, clear and commit permission registers
+  wire [SLOTS-1:0] busy_after = (busy_reg | (aw_take ? onehot(aw_slot) : {SLOTS{1'b0}})) & ~b_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready_reg   <= 1'b0;
+      bvalid_reg    <= 1'b0;
+      bid_reg       <= {`BZ_IOID_W{1'b0}};
+      bresp_reg     <= `BZ_AXI_RESP_OKAY;
+      b_ptr_reg     <= {SLOT_W{1'b0}};
+      cmt_ok_reg    <= {SLOTS{1'b0}};
+      clr_valid_reg <= 1'b0;
+      clr_line_reg  <= {`BZ_DB_W{1'b0}};
+    end else begin
+      awready_reg <= init_done && !(&busy_after);
+      if (b_load) begin
+        bvalid_reg <= 1'b1;
+        bid_reg    <= id_reg[b_slot];
+        bresp_reg  <= err_reg[b_slot] ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY;
+        b_ptr_reg  <= b_slot + 1'b1;
+      end else if (s_axi_bready) begin
+        bvalid_reg <= 1'b0;
+      end
+      cmt_ok_reg    <= busy_reg & ~err_reg & pred_cmt;
+      clr_valid_reg <= aw_take && !dec_err;
+      if (aw_take) begin
+        clr_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, aw_slot};
+      end
+    end
+  end
+
+  assign s_axi_awready = awready_reg;
+  assign s_axi_wready  = wready_reg;
+  assign s_axi_bvalid  = bvalid_reg;
+  assign s_axi_bid     = bid_reg;
+  assign s_axi_bresp   = bresp_reg;
+  assign io_cmt_ok     = cmt_ok_reg;
+  assign ioclr_valid   = clr_valid_reg;
+  assign ioclr_line    = clr_line_reg;
+  assign iow_valid     = iow_valid_reg;
+  assign iow_line      = iow_line_reg;
+  assign iow_beat      = iow_beat_reg;
+  assign iow_data      = iow_data_reg;
+  assign iow_strb      = iow_strb_reg;
+
+endmodule
