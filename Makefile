@@ -34,10 +34,11 @@ include dv/unit/sf/sf.mk
 include dv/unit/rb/rb.mk
 include dv/unit/mp/mp.mk
 include dv/unit/ctrl/ctrl.mk
+include dv/unit/io/io.mk
 include dv/dv.mk
 include dv/mutant.mk
 
-test: test-sf test-rb test-mp test-ctrl test-top
+test: test-sf test-rb test-mp test-ctrl test-io test-top
 
 # elaboration checks
 elab:
