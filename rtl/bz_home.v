@@ -340,6 +340,28 @@ module bz_home (
   wire                           snp_ready;
   wire [          `BZ_SNP_W-1:0] snp_flit;
 
+  // i/o port
+  wire                           io_valid;
+  wire [          `BZ_SLA_W-1:0] io_sla;
+  wire [           `BZ_PL_W-1:0] io_payload;
+  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok;
+  wire                           iow_valid;
+  wire [           `BZ_DB_W-1:0] iow_line;
+  wire                           iow_beat;
+  wire [         `BZ_DATA_W-1:0] iow_data;
+  wire [         `BZ_STRB_W-1:0] iow_strb;
+  wire                           ioclr_valid;
+  wire [           `BZ_DB_W-1:0] ioclr_line;
+  wire                           ior_valid;
+  wire [           `BZ_DB_W-1:0] ior_line;
+  wire                           ior_beat;
+  wire                           iorel_valid;
+  wire [           `BZ_DB_W-1:0] iorel_line;
+  wire                           io_err_valid;
+  wire [           `BZ_LA_W-1:0] io_err_la;
+  wire                           evt_io_read;
+  wire                           evt_io_write;
+
   bz_mesh_ingress u_ingress (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -933,8 +955,8 @@ module bz_home (
       .dat_err_valid (dat_err),
       .dat_err_agent (dat_err_node),
       .dat_err_hid   (dat_err_hid),
-      .io_err_valid  (1'b0),
-      .io_err_la     ({`BZ_LA_W{1'b0}}),
+      .io_err_valid  (io_err_valid),
+      .io_err_la     (io_err_la),
       .mrd_err_valid (rd_done_valid && rd_done_err),
       .mrd_err_hid   (rd_done_hid),
       .mrd_err_la    (rd_done_la),
@@ -944,17 +966,75 @@ module bz_home (
       .evt           (ctrl_evt)
   );
 
-  // i/o port not built: the slave accepts nothing
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready = 1'b0;
-  assign s_axi_bid = {`BZ_IOID_W{1'b0}};
-  assign s_axi_bresp = `BZ_AXI_RESP_OKAY;
-  assign s_axi_bvalid = 1'b0;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid = {`BZ_IOID_W{1'b0}};
-  assign s_axi_rdata = {`BZ_DATA_W{1'b0}};
-  assign s_axi_rresp = `BZ_AXI_RESP_OKAY;
-  assign s_axi_rlast = 1'b0;
-  assign s_axi_rvalid = 1'b0;
+  // i/o port
+  // the tracker and data-buffer ends of the port are not built yet and are held idle
+  bz_io_port u_io_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .slice_id     (slice_id),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .io_valid     (io_valid),
+      .io_ready     (1'b0),
+      .io_sla       (io_sla),
+      .io_payload   (io_payload),
+      .io_acq_valid (1'b0),
+      .io_acq_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_cmt_valid (1'b0),
+      .io_cmt_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_rdy_valid (1'b0),
+      .io_rdy_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_rdy_line  ({`BZ_DB_W{1'b0}}),
+      .io_rdy_err   (1'b0),
+      .io_cmt_ok    (io_cmt_ok),
+      .iow_valid    (iow_valid),
+      .iow_ready    (1'b0),
+      .iow_line     (iow_line),
+      .iow_beat     (iow_beat),
+      .iow_data     (iow_data),
+      .iow_strb     (iow_strb),
+      .ioclr_valid  (ioclr_valid),
+      .ioclr_line   (ioclr_line),
+      .ior_valid    (ior_valid),
+      .ior_ready    (1'b0),
+      .ior_line     (ior_line),
+      .ior_beat     (ior_beat),
+      .ior_rvalid   (1'b0),
+      .ior_data     ({`BZ_DATA_W{1'b0}}),
+      .iorel_valid  (iorel_valid),
+      .iorel_line   (iorel_line),
+      .io_err_valid (io_err_valid),
+      .io_err_la    (io_err_la),
+      .evt_io_read  (evt_io_read),
+      .evt_io_write (evt_io_write)
+  );
 
 endmodule

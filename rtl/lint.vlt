@@ -1,7 +1,6 @@
 `verilator_config
 
-// the i/o port is not built, so its slave inputs have no load and the request buffer's i/o and drain inputs no source
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*s_axi_*"
+// the request buffer's i/o and drain inputs have no source yet
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bz_home.v" -match "*io_ready*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bz_home.v" -match "*drn_ready*"
 
@@ -14,3 +13,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*db_free_lines*"
 
 // the event decode looks at the opcode and flag fields of whole flits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_ctrl_events.v"
+
+// i/o port ends whose tracker and data-buffer units are not built yet, and i/o events without a decode input
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_sla*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_payload*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_cmt_ok*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*iow_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*ioclr_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*ior_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*iorel_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*evt_io_*"
