@@ -367,7 +367,12 @@ previous write has committed, so writes of one ID overlap their snoops and
 memory work. Entering any earlier would let two IDs writing the same two lines
 in opposite orders each hold a line that the other waits for, and would let a
 write hold a line while its data could not arrive. Reads enter the buffer on
-acceptance and are returned in order per ARID from a small reorder queue.
+acceptance. The tracker hands a read's pool line to the port, which returns the
+beats in order per ARID and then frees the line, so a read held by RREADY keeps
+only its own line. Per-ID order is kept by a predecessor pointer per slot and a
+last-slot table per ID, and line addresses and burst shapes sit in small
+register files. The port has one data register in each direction, so it moves
+a W beat every second cycle and an R data beat every third cycle.
 
 Atomics and drain
 -----------------

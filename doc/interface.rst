@@ -1345,22 +1345,39 @@ I/O port
 --------
 
 The AXI4 slave serves non-caching masters. Every access is coherent with the
-agents' caches. A burst must be INCR, have a beat size of at most 32 bytes and
-stay inside one 64-byte line. Narrow and unaligned transfers follow the AXI4
-rules. A FIXED or WRAP burst, a larger beat size, a burst that crosses a line or
-an address of another slice is answered with SLVERR and has no effect. Such a
-read returns all its beats with SLVERR and zero data.
+agents' caches. A burst is served when it stays inside one 64-byte line and has
+a beat size of at most 32 bytes. It must be INCR, or WRAP with its wrap region
+(beat size times beat count) inside the line, which holds for every legal WRAP
+of at most 64 bytes. A WRAP burst is served like an INCR burst in its wrapping
+address order. Narrow and unaligned transfers follow the AXI4 rules. Every
+other burst is answered with SLVERR and has no effect:
+
+* a FIXED burst or the reserved burst type,
+* a beat size above 32 bytes,
+* an INCR burst that crosses a line,
+* a WRAP burst that is not legal AXI4 (length other than 2, 4, 8 or 16 beats,
+  or an address not aligned to the beat size) or whose wrap region is larger
+  than a line,
+* an address whose line hashes to another slice (see Addresses).
+
+Such a write has its W beats accepted and dropped. Such a read returns all its
+beats with SLVERR and zero data. Both take their turn in the order of their ID
+like any other burst, and neither enters the request buffer.
 
 The port owns request-buffer entries 64 to 71, shared by reads and writes, and
-eight data-buffer lines set aside for writes.
+eight data-buffer lines set aside for writes. The slave ready signals rise at
+the earliest in the cycle after the first inbound credit pulse.
 
 Writes
 ~~~~~~
 
-1. An AW is accepted when a set-aside data-buffer line is free. The lines are
-   allocated in AW order across all IDs.
+1. An AW is accepted when one of the eight write slots is free. A slot is taken
+   in AW order across all IDs, also by a write with an error, and is held until
+   the write's B response is presented. Slot s names set-aside data-buffer line
+   24 + s.
 2. W beats are accepted only for an accepted AW and go to its line in AW order,
-   under their strobes.
+   each under its strobes and on the byte lanes of its address. The beat count
+   comes from AWLEN, and WLAST is not used.
 3. A write enters the request buffer only when all its data is in its line,
    an I/O request-buffer entry is free and the previous write of the same AWID
    has acquired its line (holds a tracker and has passed its filter lookup).
@@ -1371,9 +1388,10 @@ Writes
    releases its line, its set-aside data-buffer line and its request-buffer
    entry, and its B response is sent with OKAY.
 
-A write with an error still has its W beats accepted, which are discarded. Its
-SLVERR response is sent in order after the responses of the earlier writes of
-its AWID.
+A write with an error commits, without any effect, once its W beats have been
+accepted and the previous write of its AWID has committed. Its SLVERR response
+is therefore sent in order after the responses of the earlier writes of its
+AWID. B responses of different AWIDs are sent in any order.
 
 A write is visible to every later access at the home from its commit. Writes
 with one AWID become visible in AW order. A write's memory error (BRESP from
@@ -1382,12 +1400,22 @@ the master port) is logged and does not change its OKAY response.
 Reads
 ~~~~~
 
-An AR is accepted when an I/O request-buffer entry is free, and the read is
-offered to the request buffer at once. It runs as an I/O read transaction.
+An AR is accepted when one of the eight read slots is free and an I/O
+request-buffer entry is free, and the read is offered to the request buffer at
+once. It runs as an I/O read transaction. A read with an error takes a read slot
+but no request-buffer entry. A write that waits for an entry keeps the last free
+entry from new reads, except directly after another write has entered, so
+reads and writes take entries in turn.
+
 Read data is returned in AR order per ARID, and reads of different IDs return
-in any order.
-The beats of one burst are sent together, never interleaved with another burst.
-A read whose memory read failed returns SLVERR on every beat.
+in any order. The beats of one burst are sent together, never interleaved with
+another burst. Each beat carries the 32-byte half-line that holds its address,
+so the bytes of a narrow beat are on their own lanes. A read whose memory read
+failed returns SLVERR on every beat.
+
+The port holds back pressure on B and R inside its own slots. While BREADY or
+RREADY is low, the slice completes every transaction already entered, and new
+AW or AR handshakes stop once the write or read slots are full.
 
 Atomics
 -------
@@ -1596,8 +1624,8 @@ testbench asserts that they never happen.
      - flit dropped
      - 6
      - PROTO_ERR
-   * - I/O burst that is not INCR, too wide, crosses a line or is for another
-       slice
+   * - I/O burst that is FIXED, too wide, crosses a line, is an illegal or
+       too large WRAP, or is for another slice
      - SLVERR, no effect
      - 7
      - IO_ERR
