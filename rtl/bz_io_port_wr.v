@@ -376,8 +376,12 @@ module bz_io_port_wr (
         cmt_reg[io_cmt_slot] <= 1'b1;
       end
 
-      // an error write commits in its id's order once its beats are dropped
+      // An error write passes on its predecessor's acquire, so a later write of the id still
+      // waits for the last good write, and it commits in order once its beats are dropped.
       for (s = 0; s < SLOTS; s = s + 1) begin
+        if (busy_reg[s] && err_reg[s] && pred_acq[s]) begin
+          acq_reg[s] <= 1'b1;
+        end
         if (busy_reg[s] && err_reg[s] && wdone_reg[s] && pred_cmt[s]) begin
           cmt_reg[s] <= 1'b1;
         end
@@ -401,7 +405,7 @@ module bz_io_port_wr (
         err_reg[aw_slot]       <= dec_err;
         wdone_reg[aw_slot]     <= 1'b0;
         full_reg[aw_slot]      <= 1'b0;
-        acq_reg[aw_slot]       <= dec_err;
+        acq_reg[aw_slot]       <= 1'b0;
         ent_reg[aw_slot]       <= 1'b0;
         cmt_reg[aw_slot]       <= 1'b0;
         has_pred_reg[aw_slot]  <= aw_pred;
