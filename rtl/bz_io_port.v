@@ -114,6 +114,8 @@ module bz_io_port (
   reg  [ `BZ_PL_W-1:0] offer_payload_reg;
   reg                  err_valid_reg;
   reg  [ `BZ_LA_W-1:0] err_la_reg;
+  reg                  err_held_reg;
+  reg  [ `BZ_LA_W-1:0] err_held_la_reg;
   reg                  evt_read_reg;
   reg                  evt_write_reg;
   reg  [          1:0] open_reg;
@@ -320,17 +322,30 @@ module bz_io_port (
   end
 
   // error log and events
+  // An aw and an ar error in one cycle are logged in two cycles. A third error meeting a held
+  // one is dropped, because the log has already taken an error and only sets its overflow bit.
+  wire aw_bad = aw_fire && aw_err;
+  wire ar_bad = ar_fire && ar_err;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
       err_la_reg    <= {`BZ_LA_W{1'b0}};
+      err_held_reg  <= 1'b0;
+      err_held_la_reg <= {`BZ_LA_W{1'b0}};
       evt_read_reg  <= 1'b0;
       evt_write_reg <= 1'b0;
     end else begin
-      err_valid_reg <= (aw_fire && aw_err) || (ar_fire && ar_err);
-      if (aw_fire && aw_err) begin
+      err_valid_reg <= err_held_reg || aw_bad || ar_bad;
+      if (err_held_reg) begin
+        err_la_reg <= err_held_la_reg;
+        err_held_reg <= aw_bad || ar_bad;
+        err_held_la_reg <= aw_bad ? aw_la : ar_la;
+      end else if (aw_bad) begin
         err_la_reg <= aw_la;
-      end else if (ar_fire && ar_err) begin
+        err_held_reg <= ar_bad;
+        err_held_la_reg <= ar_la;
+      end else if (ar_bad) begin
         err_la_reg <= ar_la;
       end
       evt_read_reg  <= ar_fire;

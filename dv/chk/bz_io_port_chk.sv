@@ -42,7 +42,8 @@ module bz_io_port_chk (
     input logic                   iorel_valid,
     input logic [   `BZ_DB_W-1:0] iorel_line,
     input logic                   io_err_valid,
-    input logic [`BZ_IO_SLOT_W:0] used_reg
+    input logic [`BZ_IO_SLOT_W:0] used_reg,
+    input logic                   err_held_reg
 );
 
   localparam logic [`BZ_DB_W-1:0] IO_BASE = `BZ_DB_IO_BASE;
@@ -134,6 +135,8 @@ module bz_io_port_chk (
   cover property (@(posedge clk) disable iff (!rst_n) (s_axi_rvalid && !s_axi_rready) [* 100]);
   c_entries_full :
   cover property (@(posedge clk) disable iff (!rst_n) used_reg == `BZ_RB_IO_N);
+  c_two_errors_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) err_held_reg);
   c_slverr_beat :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_rvalid && s_axi_rready && s_axi_rresp == `BZ_AXI_RESP_SLVERR);
@@ -182,5 +185,6 @@ bind bz_io_port bz_io_port_chk u_io_port_chk (
     .iorel_valid  (iorel_valid),
     .iorel_line   (iorel_line),
     .io_err_valid (io_err_valid),
-    .used_reg     (used_reg)
+    .used_reg     (used_reg),
+    .err_held_reg (err_held_reg)
 );

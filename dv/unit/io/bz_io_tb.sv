@@ -389,7 +389,6 @@ module bz_io_tb;
   endtask
 
   // axi master: address and data channels, and the error log and event expectations
-  // One pulse per cycle with an error handshake is expected, the aw one first.
   int err_la_q[$];
 
   always @(posedge clk) begin
@@ -403,19 +402,17 @@ module bz_io_tb;
       automatic bit are = s_axi_arvalid && s_axi_arready && t_err[ar_q[0]];
 
       if (io_err_valid) begin
+        automatic int k = 0;
         err_seen++;
-        if (err_la_q.size() == 0) fail("io_err_valid without an erroneous burst");
-        else begin
-          if (int'(io_err_la[31:0]) != err_la_q[0]) fail("io_err_la is not the line of the burst");
-          void'(err_la_q.pop_front());
-        end
+        while (k < err_la_q.size() && err_la_q[k] != int'(io_err_la[31:0])) k++;
+        if (k == err_la_q.size()) fail("io_err_valid with no erroneous burst of that line");
+        else repeat (k + 1) void'(err_la_q.pop_front());
       end
       if (evt_io_write) evt_wr_seen++;
       if (evt_io_read) evt_rd_seen++;
-      if (awe || are) begin
-        err_expect++;
-        err_la_q.push_back(awe ? int'(t_addr[aw_q[0]][37:6]) : int'(t_addr[ar_q[0]][37:6]));
-      end
+      if (awe || are) err_expect++;
+      if (awe) err_la_q.push_back(int'(t_addr[aw_q[0]][37:6]));
+      if (are) err_la_q.push_back(int'(t_addr[ar_q[0]][37:6]));
 
       if (s_axi_awvalid && s_axi_awready) begin
         automatic int u = aw_q.pop_front();
