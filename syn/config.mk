@@ -31,3 +31,6 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+
+# units keep their boundaries, so the report counts cells by unit
+export SYNTH_KEEP_MODULES = bz_mesh_ingress bz_mesh_egress bz_req_buffer bz_resp_collect bz_snoop_gen bz_data_buf bz_mem_port bz_recall bz_sf_pipe bz_tracker bz_ctrl
