@@ -28,6 +28,8 @@ module bz_fifo #(
   reg  [  PTR_W-1:0] body_wr_reg;
   reg  [COUNT_W-1:0] body_count_reg;
   reg  [COUNT_W-1:0] count_reg;
+  reg                in_ready_reg;
+  reg  [COUNT_W-1:0] count_next;
 
   wire               push;
   wire               pop;
@@ -37,7 +39,7 @@ module bz_fifo #(
   wire               body_push;
   wire               bypass;
 
-  assign in_ready   = (count_reg != COUNT_FULL);
+  assign in_ready   = in_ready_reg;
   assign out_valid  = head_valid_reg;
   assign out_data   = head_data_reg;
   assign count      = count_reg;
@@ -88,10 +90,22 @@ module bz_fifo #(
     end
   end
 
+  // the ready is registered, from the count after this cycle
+  always @* begin
+    case ({
+      push, pop
+    })
+      2'b10:   count_next = count_reg + COUNT_ONE;
+      2'b01:   count_next = count_reg - COUNT_ONE;
+      default: count_next = count_reg;
+    endcase
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       body_count_reg <= {COUNT_W{1'b0}};
       count_reg      <= {COUNT_W{1'b0}};
+      in_ready_reg   <= 1'b0;
     end else begin
       case ({
         body_push, body_pop
@@ -100,13 +114,8 @@ module bz_fifo #(
         2'b01:   body_count_reg <= body_count_reg - COUNT_ONE;
         default: body_count_reg <= body_count_reg;
       endcase
-      case ({
-        push, pop
-      })
-        2'b10:   count_reg <= count_reg + COUNT_ONE;
-        2'b01:   count_reg <= count_reg - COUNT_ONE;
-        default: count_reg <= count_reg;
-      endcase
+      count_reg    <= count_next;
+      in_ready_reg <= (count_next != COUNT_FULL);
     end
   end
 

@@ -9,6 +9,7 @@ rtl/bz_mesh_egress.v
 rtl/bz_mesh_ingress.v
 rtl/bz_mp_write.v
 rtl/bz_ram_1r1w.v
+rtl/bz_ram_1r1w_be.v
 rtl/bz_ram_1rw.v
 rtl/bz_rb_chain.v
 rtl/bz_rb_credit.v

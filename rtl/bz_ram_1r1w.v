@@ -22,6 +22,7 @@ module bz_ram_1r1w #(
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
+      .wr_mask({WIDTH{1'b1}}),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data)
