@@ -777,6 +777,8 @@ module bz_home (
       .br_strb      (br_strb)
   );
 
+  // atomics not built yet
+  /* verilator lint_off PINCONNECTEMPTY */
   bz_mesh_egress u_egress (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -803,8 +805,12 @@ module bz_home (
       .str_flit    (str_flit),
       .bdat_valid  (bdat_valid),
       .bdat_ready  (bdat_ready),
-      .bdat_flit   (bdat_flit)
+      .bdat_flit   (bdat_flit),
+      .adat_valid  (1'b0),
+      .adat_ready  (),
+      .adat_flit   ({`BZ_DAT_W{1'b0}})
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   bz_recall u_recall (
       .clk           (clk),

@@ -28,16 +28,27 @@ module bz_mesh_egress (
     input  wire [`BZ_DAT_W-1:0] str_flit,
     input  wire                 bdat_valid,
     output wire                 bdat_ready,
-    input  wire [`BZ_DAT_W-1:0] bdat_flit
+    input  wire [`BZ_DAT_W-1:0] bdat_flit,
+    input  wire                 adat_valid,
+    output wire                 adat_ready,
+    input  wire [`BZ_DAT_W-1:0] adat_flit
 );
 
   localparam CRD_W = `BZ_LINK_CRD_W;
   localparam [CRD_W-1:0] CRD_ZERO = {CRD_W{1'b0}};
   localparam [CRD_W-1:0] CRD_ONE = {{(CRD_W - 1) {1'b0}}, 1'b1};
 
+  localparam DAT_N = 3;
+  localparam D_STR = 0;
+  localparam D_BUF = 1;
+  localparam D_ATOM = 2;
+
   reg  [    CRD_W-1:0] snp_crd_reg;
   reg  [    CRD_W-1:0] rsp_crd_reg;
   reg  [    CRD_W-1:0] dat_crd_reg;
+  wire [    CRD_W-1:0] snp_crd_next;
+  wire [    CRD_W-1:0] rsp_crd_next;
+  wire [    CRD_W-1:0] dat_crd_next;
 
   reg                  snp_out_valid_reg;
   reg  [`BZ_SNP_W-1:0] snp_out_flit_reg;
@@ -50,59 +61,105 @@ module bz_mesh_egress (
   wire                 rsp_send;
   wire                 dat_send;
 
-  // snoops
-  assign snp_ready = (snp_crd_reg != CRD_ZERO);
-  assign snp_send  = snp_valid && snp_ready;
+  // Every ready is a register set one cycle ahead. It goes to one source per
+  // channel and only when a link credit will be there.
+  reg                  snp_ready_reg;
+
+  assign snp_ready = snp_ready_reg;
+  assign snp_send  = snp_valid && snp_ready_reg;
 
   // responses, round robin between trackers and credit flits
-  reg  rsp_last_credit_reg;
-  wire rsp_pick_credit = crsp_valid && (!trsp_valid || !rsp_last_credit_reg);
-  wire rsp_has_credit = (rsp_crd_reg != CRD_ZERO);
+  reg  [1:0] rsp_choice_reg;
+  reg  [1:0] rsp_ready_reg;
+  reg        rsp_last_credit_reg;
+  wire [1:0] rsp_fire = {crsp_valid, trsp_valid} & rsp_ready_reg;
+  wire [1:0] rsp_waiting = {crsp_valid, trsp_valid} & ~rsp_fire;
+  reg  [1:0] rsp_choice_next;
 
-  assign trsp_ready = rsp_has_credit && !rsp_pick_credit;
-  assign crsp_ready = rsp_has_credit && rsp_pick_credit;
-  assign rsp_send   = rsp_has_credit && (trsp_valid || crsp_valid);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_last_credit_reg <= 1'b0;
-    end else if (rsp_send) begin
-      rsp_last_credit_reg <= rsp_pick_credit;
-    end
-  end
-
-  // data, round robin between the memory stream and buffer read-outs
-  // A message that has started keeps the channel until its last beat, so the
-  // two beats of a line leave back to back whenever the source has them.
-  reg  dat_locked_reg;
-  reg  dat_lock_buf_reg;
-  reg  dat_last_buf_reg;
-  reg  dat_pick_buf;
-  wire dat_has_credit = (dat_crd_reg != CRD_ZERO);
-  wire dat_out_last;
+  assign trsp_ready = rsp_ready_reg[0];
+  assign crsp_ready = rsp_ready_reg[1];
+  assign rsp_send   = rsp_fire != 2'b00;
 
   always @* begin
-    if (dat_locked_reg) begin
-      dat_pick_buf = dat_lock_buf_reg;
-    end else begin
-      dat_pick_buf = bdat_valid && (!str_valid || !dat_last_buf_reg);
-    end
+    case (rsp_waiting)
+      2'b01:   rsp_choice_next = 2'b01;
+      2'b10:   rsp_choice_next = 2'b10;
+      2'b11:   rsp_choice_next = rsp_last_credit_reg ? 2'b01 : 2'b10;
+      default: rsp_choice_next = rsp_choice_reg;
+    endcase
   end
-
-  assign str_ready    = dat_has_credit && !dat_pick_buf;
-  assign bdat_ready   = dat_has_credit && dat_pick_buf;
-  assign dat_send     = (str_valid && str_ready) || (bdat_valid && bdat_ready);
-  assign dat_out_last = dat_pick_buf ? bdat_flit[`BZ_DAT_LAST] : str_flit[`BZ_DAT_LAST];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dat_locked_reg   <= 1'b0;
-      dat_lock_buf_reg <= 1'b0;
-      dat_last_buf_reg <= 1'b0;
-    end else if (dat_send) begin
-      dat_locked_reg   <= !dat_out_last;
-      dat_lock_buf_reg <= dat_pick_buf;
-      dat_last_buf_reg <= dat_pick_buf;
+      rsp_choice_reg      <= 2'b01;
+      rsp_ready_reg       <= 2'b00;
+      rsp_last_credit_reg <= 1'b0;
+    end else begin
+      rsp_choice_reg <= rsp_choice_next;
+      rsp_ready_reg  <= rsp_choice_next & {2{rsp_crd_next != CRD_ZERO}};
+      if (rsp_send) begin
+        rsp_last_credit_reg <= rsp_fire[1];
+      end
+    end
+  end
+
+  // data, round robin among the memory stream, buffer read-outs and atomics
+  // A message that has started keeps the channel until its last beat, so the
+  // two beats of a line leave back to back whenever the source has them.
+  reg     [    DAT_N-1:0] dat_choice_reg;
+  reg     [    DAT_N-1:0] dat_ready_reg;
+  reg     [          1:0] dat_ptr_reg;
+  wire    [    DAT_N-1:0] dat_valid_in = {adat_valid, bdat_valid, str_valid};
+  wire    [    DAT_N-1:0] dat_fire = dat_valid_in & dat_ready_reg;
+  wire    [    DAT_N-1:0] dat_waiting = dat_valid_in & ~dat_fire;
+  reg     [    DAT_N-1:0] dat_choice_next;
+  reg     [`BZ_DAT_W-1:0] dat_pick_flit;
+  integer                 k;
+  reg     [          1:0] cand;
+
+  always @* begin
+    case (1'b1)
+      dat_fire[D_BUF]:  dat_pick_flit = bdat_flit;
+      dat_fire[D_ATOM]: dat_pick_flit = adat_flit;
+      default:          dat_pick_flit = str_flit;
+    endcase
+  end
+
+  assign str_ready  = dat_ready_reg[D_STR];
+  assign bdat_ready = dat_ready_reg[D_BUF];
+  assign adat_ready = dat_ready_reg[D_ATOM];
+  assign dat_send   = dat_fire != {DAT_N{1'b0}};
+
+  always @* begin
+    dat_choice_next = dat_choice_reg;
+    cand            = 2'd0;
+    if (dat_send && !dat_pick_flit[`BZ_DAT_LAST]) begin
+      dat_choice_next = dat_fire;
+    end else if (dat_waiting != {DAT_N{1'b0}}) begin
+      for (k = DAT_N - 1; k >= 0; k = k - 1) begin
+        cand = (dat_ptr_reg + k[1:0] >= DAT_N[1:0]) ? dat_ptr_reg + k[1:0] - DAT_N[1:0] :
+            dat_ptr_reg + k[1:0];
+        if (dat_waiting[cand]) begin
+          dat_choice_next = {{(DAT_N - 1) {1'b0}}, 1'b1} << cand;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_choice_reg <= {{(DAT_N - 1) {1'b0}}, 1'b1};
+      dat_ready_reg  <= {DAT_N{1'b0}};
+      dat_ptr_reg    <= 2'd0;
+    end else begin
+      dat_choice_reg <= dat_choice_next;
+      dat_ready_reg  <= dat_choice_next & {DAT_N{dat_crd_next != CRD_ZERO}};
+      case (1'b1)
+        dat_fire[D_STR]:  dat_ptr_reg <= 2'd1;
+        dat_fire[D_BUF]:  dat_ptr_reg <= 2'd2;
+        dat_fire[D_ATOM]: dat_ptr_reg <= 2'd0;
+        default:          dat_ptr_reg <= dat_ptr_reg;
+      endcase
     end
   end
 
@@ -124,10 +181,10 @@ module bz_mesh_egress (
       snp_out_flit_reg <= snp_flit;
     end
     if (rsp_send) begin
-      rsp_out_flit_reg <= rsp_pick_credit ? crsp_flit : trsp_flit;
+      rsp_out_flit_reg <= rsp_fire[1] ? crsp_flit : trsp_flit;
     end
     if (dat_send) begin
-      dat_out_flit_reg <= dat_pick_buf ? bdat_flit : str_flit;
+      dat_out_flit_reg <= dat_pick_flit;
     end
   end
 
@@ -154,15 +211,21 @@ module bz_mesh_egress (
     end
   endfunction
 
+  assign snp_crd_next = credit_next(snp_crd_reg, m_snp_credit, snp_send);
+  assign rsp_crd_next = credit_next(rsp_crd_reg, m_rsp_credit, rsp_send);
+  assign dat_crd_next = credit_next(dat_crd_reg, m_dat_credit, dat_send);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      snp_crd_reg <= CRD_ZERO;
-      rsp_crd_reg <= CRD_ZERO;
-      dat_crd_reg <= CRD_ZERO;
+      snp_crd_reg   <= CRD_ZERO;
+      rsp_crd_reg   <= CRD_ZERO;
+      dat_crd_reg   <= CRD_ZERO;
+      snp_ready_reg <= 1'b0;
     end else begin
-      snp_crd_reg <= credit_next(snp_crd_reg, m_snp_credit, snp_send);
-      rsp_crd_reg <= credit_next(rsp_crd_reg, m_rsp_credit, rsp_send);
-      dat_crd_reg <= credit_next(dat_crd_reg, m_dat_credit, dat_send);
+      snp_crd_reg   <= snp_crd_next;
+      rsp_crd_reg   <= rsp_crd_next;
+      dat_crd_reg   <= dat_crd_next;
+      snp_ready_reg <= (snp_crd_next != CRD_ZERO);
     end
   end
 

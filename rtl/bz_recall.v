@@ -87,6 +87,7 @@ module bz_recall (
   localparam [STW-1:0] S_DONE = 4'd8;
 
   reg  [      RN*STW-1:0] state_reg;
+  reg  [      RN*STW-1:0] state_next;
   reg  [       RN*SW-1:0] sla_reg;
   reg  [ RN*`BZ_ST_W-1:0] vstate_reg;
   reg  [RN*`BZ_SHR_W-1:0] shr_reg;
@@ -107,7 +108,11 @@ module bz_recall (
   reg                     rj_valid_reg;
   reg  [          RW-1:0] rj_idx_reg;
   reg  [    `BZ_LA_W-1:0] rj_la_reg;
-  reg  [    `BZ_ST_W-1:0] rj_state_reg;
+  reg                     rj_coarse_reg;
+  reg                     rj_ptr0_v_reg;
+  reg                     rj_ptr1_v_reg;
+  reg  [          SW-1:0] rwr_sla_reg;
+  reg  [          DW-1:0] rwr_line_reg;
   // the top sharer bit is not used by any form
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [   `BZ_SHR_W-1:0] rj_shr_reg;
@@ -219,9 +224,6 @@ module bz_recall (
       assign dat_hot[e]      = dat_evt_valid && (dat_evt_hid == hid);
       assign acc_hot[e]      = wr_acc_valid && (wr_acc_hid == hid);
       assign data_in[e]      = (beats_reg[e*BW+:BW] == LINE_BEATS);
-      assign rcl_valid[e]    = (st != S_IDLE);
-      assign rcl_free[e]     = (st == S_IDLE);
-      assign rcl_expect[e]   = (st == S_ACK) && (acks_reg[e*CW+:CW] != {CW{1'b0}});
     end
   endgenerate
 
@@ -242,53 +244,91 @@ module bz_recall (
   // snoop job line address, LA[3:0] rebuilt from the slice number
   assign job_sla   = sla_reg[job_pick*SW+:SW];
   assign job_low   = fold_line(job_sla, slice_id);
+  wire [`BZ_ST_W-1:0] job_state = vstate_reg[job_pick*`BZ_ST_W+:`BZ_ST_W];
+  wire [`BZ_SHR_W-1:0] job_shr = shr_reg[job_pick*`BZ_SHR_W+:`BZ_SHR_W];
 
   // entry state machines
   integer k;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= {(RN * STW) {1'b0}};
-    end else begin
+  always @* begin
+    state_next = state_reg;
+    begin
       for (k = 0; k < RN; k = k + 1) begin
         case (state_reg[k*STW+:STW])
           // only a unique owner can hold dirty data, so only its victim reserves a data-buffer line
           S_IDLE: begin
             if (vic_hot[k]) begin
-              if (vic_snoops == {CW{1'b0}}) state_reg[k*STW+:STW] <= S_DONE;
-              else if (vic_state == `BZ_ST_UNIQUE) state_reg[k*STW+:STW] <= S_LINE;
-              else state_reg[k*STW+:STW] <= S_JOB;
+              if (vic_snoops == {CW{1'b0}}) state_next[k*STW+:STW] = S_DONE;
+              else if (vic_state == `BZ_ST_UNIQUE) state_next[k*STW+:STW] = S_LINE;
+              else state_next[k*STW+:STW] = S_JOB;
             end
           end
           S_LINE: begin
-            if (rdb_load && rdb_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_LINE_REQ;
+            if (rdb_load && rdb_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_LINE_REQ;
           end
           S_LINE_REQ: begin
-            if (rdb_take && rdb_idx_reg == k[RW-1:0]) state_reg[k*STW+:STW] <= S_JOB;
+            if (rdb_take && rdb_idx_reg == k[RW-1:0]) state_next[k*STW+:STW] = S_JOB;
           end
           S_JOB: begin
-            if (job_load && job_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_ACK;
+            if (job_load && job_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_ACK;
           end
           S_ACK: begin
             if (acks_reg[k*CW+:CW] == {CW{1'b0}} && (!data_exp_reg[k] || data_in[k])) begin
-              if (data_in[k]) state_reg[k*STW+:STW] <= S_WRITE;
-              else if (has_line_reg[k]) state_reg[k*STW+:STW] <= S_RELEASE;
-              else state_reg[k*STW+:STW] <= S_DONE;
+              if (data_in[k]) state_next[k*STW+:STW] = S_WRITE;
+              else if (has_line_reg[k]) state_next[k*STW+:STW] = S_RELEASE;
+              else state_next[k*STW+:STW] = S_DONE;
             end
           end
           S_WRITE: begin
-            if (wr_load && wr_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_ACCEPT;
+            if (wr_load && wr_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_ACCEPT;
           end
           S_ACCEPT: begin
-            if (acc_hot[k]) state_reg[k*STW+:STW] <= S_DONE;
+            if (acc_hot[k]) state_next[k*STW+:STW] = S_DONE;
           end
           S_RELEASE: begin
-            if (rel_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_DONE;
+            if (rel_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_DONE;
           end
           S_DONE: begin
-            if (done_pick == k[RW-1:0]) state_reg[k*STW+:STW] <= S_IDLE;
+            if (done_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_IDLE;
           end
-          default: state_reg[k*STW+:STW] <= S_IDLE;
+          default: state_next[k*STW+:STW] = S_IDLE;
         endcase
+      end
+    end
+  end
+
+  // flags for other units are registered from the next state
+  reg [RN-1:0] rcl_free_reg;
+  reg [RN-1:0] rcl_valid_reg;
+  reg [RN-1:0] rcl_expect_reg;
+  reg [RN*CW-1:0] acks_next;
+  integer n;
+  integer q;
+
+  always @* begin
+    for (n = 0; n < RN; n = n + 1) begin
+      if (vic_hot[n] && state_reg[n*STW+:STW] == S_IDLE) begin
+        acks_next[n*CW+:CW] = vic_snoops;
+      end else if (rsp_hot[n]) begin
+        acks_next[n*CW+:CW] = acks_reg[n*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
+      end else begin
+        acks_next[n*CW+:CW] = acks_reg[n*CW+:CW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= {(RN * STW) {1'b0}};
+      rcl_free_reg   <= {RN{1'b1}};
+      rcl_valid_reg  <= {RN{1'b0}};
+      rcl_expect_reg <= {RN{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      for (q = 0; q < RN; q = q + 1) begin
+        rcl_free_reg[q] <= (state_next[q*STW+:STW] == S_IDLE);
+        rcl_valid_reg[q] <= (state_next[q*STW+:STW] != S_IDLE);
+        rcl_expect_reg[q] <= (state_next[q*STW+:STW] == S_ACK) &&
+            (acks_next[q*CW+:CW] != {CW{1'b0}});
       end
     end
   end
@@ -364,15 +404,24 @@ module bz_recall (
     if (job_load) begin
       rj_idx_reg   <= job_pick;
       rj_la_reg    <= {job_sla, job_low};
-      rj_state_reg <= vstate_reg[job_pick*`BZ_ST_W+:`BZ_ST_W];
-      rj_shr_reg   <= shr_reg[job_pick*`BZ_SHR_W+:`BZ_SHR_W];
+      rj_coarse_reg <= (job_state == `BZ_ST_COARSE);
+      rj_ptr0_v_reg <= (job_state == `BZ_ST_UNIQUE) || (job_state == `BZ_ST_PTR);
+      rj_ptr1_v_reg <= (job_state == `BZ_ST_PTR) && job_shr[`BZ_SHR_PTR1_V];
+      rj_shr_reg    <= job_shr;
     end
-    if (wr_load) rwr_idx_reg <= wr_pick;
+    if (wr_load) begin
+      rwr_idx_reg  <= wr_pick;
+      rwr_sla_reg  <= sla_reg[wr_pick*SW+:SW];
+      rwr_line_reg <= line_reg[wr_pick*DW+:DW];
+    end
     if (rel_load) rrel_line_reg <= line_reg[rel_pick*DW+:DW];
     if (done_load) done_idx_reg <= done_pick;
   end
 
   // outputs
+  assign rcl_free       = rcl_free_reg;
+  assign rcl_valid      = rcl_valid_reg;
+  assign rcl_expect     = rcl_expect_reg;
   assign rcl_sla        = sla_reg;
   assign rcl_done_valid = done_valid_reg;
   assign rcl_done_idx   = done_idx_reg;
@@ -384,19 +433,19 @@ module bz_recall (
   assign rj_hid         = entry_hid(rj_idx_reg);
   assign rj_la          = rj_la_reg;
   assign rj_op          = `BZ_SNP_RECALL;
-  assign rj_coarse      = (rj_state_reg == `BZ_ST_COARSE);
+  assign rj_coarse      = rj_coarse_reg;
   assign rj_ptr0        = rj_shr_reg[`BZ_SHR_PTR0];
-  assign rj_ptr0_v      = (rj_state_reg == `BZ_ST_UNIQUE) || (rj_state_reg == `BZ_ST_PTR);
+  assign rj_ptr0_v      = rj_ptr0_v_reg;
   assign rj_ptr1        = rj_shr_reg[`BZ_SHR_PTR1];
-  assign rj_ptr1_v      = (rj_state_reg == `BZ_ST_PTR) && rj_shr_reg[`BZ_SHR_PTR1_V];
+  assign rj_ptr1_v      = rj_ptr1_v_reg;
   assign rj_vec         = rj_shr_reg[`BZ_SHR_VEC];
   assign rj_excl        = {`BZ_AGENT_W{1'b0}};
   assign rj_excl_v      = 1'b0;
 
   assign rwr_valid      = rwr_valid_reg;
   assign rwr_hid        = entry_hid(rwr_idx_reg);
-  assign rwr_sla        = sla_reg[rwr_idx_reg*SW+:SW];
-  assign rwr_line       = line_reg[rwr_idx_reg*DW+:DW];
+  assign rwr_sla        = rwr_sla_reg;
+  assign rwr_line       = rwr_line_reg;
   assign rwr_release    = 1'b1;
 
   assign rrel_valid     = rrel_valid_reg;

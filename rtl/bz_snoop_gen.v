@@ -62,24 +62,27 @@ module bz_snoop_gen (
   localparam F_FWD_TXN = F_FWD_TGT + `BZ_AGENT_W;
   localparam JOB_W = F_FWD_TXN + `BZ_TXN_W;
 
-  reg  [JOB_W-1:0] fifo_mem                                           [0:DEPTH-1];
-  reg  [PTR_W-1:0] wr_ptr_reg;
-  reg  [PTR_W-1:0] rd_ptr_reg;
-  reg  [  PTR_W:0] count_reg;
-  reg              rj_first_reg;
-  reg  [    A-1:0] sent_reg;
+  reg  [    JOB_W-1:0] fifo_mem                                  [0:DEPTH-1];
+  reg  [    PTR_W-1:0] wr_ptr_reg;
+  reg  [    PTR_W-1:0] rd_ptr_reg;
+  reg  [      PTR_W:0] count_reg;
+  reg  [      PTR_W:0] count_next;
+  reg                  rj_first_reg;
+  reg  [        A-1:0] sent_reg;
+  reg                  job_ready_reg;
+  reg                  rj_ready_reg;
+  reg                  snp_valid_reg;
+  reg  [`BZ_SNP_W-1:0] snp_flit_reg;
 
-  wire             full = count_reg == DEPTH[PTR_W:0];
-  wire             empty = count_reg == {(PTR_W + 1) {1'b0}};
+  wire                 empty = count_reg == {(PTR_W + 1) {1'b0}};
 
-  // one job enters per cycle, tracker and recall alternate when both wait
-  wire             take_rj = rj_valid && (!job_valid || rj_first_reg);
-  wire             take_job = job_valid && !take_rj;
+  // readies are registered, one of the two per cycle
+  wire                 take_rj = rj_valid && rj_ready_reg;
+  wire                 take_job = job_valid && job_ready_reg;
+  wire                 take = take_rj || take_job;
 
-  assign job_ready = !full && !take_rj;
-  assign rj_ready  = !full && take_rj;
-
-  wire push = !full && (take_rj || take_job);
+  assign job_ready = job_ready_reg;
+  assign rj_ready  = rj_ready_reg;
 
   wire [JOB_W-1:0] job_rec = {
     job_fwd_txn,
@@ -113,13 +116,18 @@ module bz_snoop_gen (
     rj_hid
   };
 
-  // head job expanded into its target agents
-  wire [JOB_W-1:0] head = fifo_mem[rd_ptr_reg];
-  wire head_coarse = head[F_COARSE];
-  wire [`BZ_AGENT_W-1:0] head_ptr0 = head[F_PTR0+:`BZ_AGENT_W];
-  wire [`BZ_AGENT_W-1:0] head_ptr1 = head[F_PTR1+:`BZ_AGENT_W];
-  wire [`BZ_GROUPS-1:0] head_vec = head[F_VEC+:`BZ_GROUPS];
-  wire [`BZ_AGENT_W-1:0] head_excl = head[F_EXCL+:`BZ_AGENT_W];
+  // The head job, or with an empty queue the job taken in this cycle, is
+  // expanded into its target agents and the next snoop goes to the output
+  // register.
+  wire [JOB_W-1:0] in_rec = take_rj ? rj_rec : job_rec;
+  wire [JOB_W-1:0] src = empty ? in_rec : fifo_mem[rd_ptr_reg];
+  wire [A-1:0] src_sent = empty ? {A{1'b0}} : sent_reg;
+  wire src_valid = !empty || take;
+  wire src_coarse = src[F_COARSE];
+  wire [`BZ_AGENT_W-1:0] src_ptr0 = src[F_PTR0+:`BZ_AGENT_W];
+  wire [`BZ_AGENT_W-1:0] src_ptr1 = src[F_PTR1+:`BZ_AGENT_W];
+  wire [`BZ_GROUPS-1:0] src_vec = src[F_VEC+:`BZ_GROUPS];
+  wire [`BZ_AGENT_W-1:0] src_excl = src[F_EXCL+:`BZ_AGENT_W];
 
   reg [A-1:0] targets;
   reg [A-1:0] pick;
@@ -129,19 +137,19 @@ module bz_snoop_gen (
   integer i;
 
   wire [A-1:0] one = {{(A - 1) {1'b0}}, 1'b1};
-  wire [A-1:0] ptr_targets = ({A{head[F_PTR0_V]}} & (one << head_ptr0)) |
-                             ({A{head[F_PTR1_V]}} & (one << head_ptr1));
-  wire [A-1:0] excluded = {A{head[F_EXCL_V]}} & (one << head_excl);
+  wire [A-1:0] ptr_targets = ({A{src[F_PTR0_V]}} & (one << src_ptr0)) |
+                             ({A{src[F_PTR1_V]}} & (one << src_ptr1));
+  wire [A-1:0] excluded = {A{src[F_EXCL_V]}} & (one << src_excl);
   reg [A-1:0] group_targets;
 
   always @* begin
     for (g = 0; g < `BZ_GROUPS; g = g + 1) begin
-      group_targets[g*`BZ_GROUP_W+:`BZ_GROUP_W] = {`BZ_GROUP_W{head_vec[g]}};
+      group_targets[g*`BZ_GROUP_W+:`BZ_GROUP_W] = {`BZ_GROUP_W{src_vec[g]}};
     end
   end
 
   always @* begin
-    targets = (head_coarse ? group_targets : ptr_targets) & ~excluded & ~sent_reg;
+    targets = (src_coarse ? group_targets : ptr_targets) & ~excluded & ~src_sent;
   end
 
   always @* begin
@@ -157,41 +165,68 @@ module bz_snoop_gen (
     end
   end
 
-  wire head_last = (targets & ~pick) == {A{1'b0}};
-  wire snp_fire = snp_valid && snp_ready;
-  wire pop = !empty && (!found || (snp_fire && head_last));
+  wire src_last = (targets & ~pick) == {A{1'b0}};
+  wire out_free = !snp_valid_reg || snp_ready;
+  wire send = src_valid && found && out_free;
+  wire done = src_valid && (!found || (out_free && src_last));
+  wire pop = !empty && done;
+  wire push = take && !(empty && done);
 
-  assign snp_valid = !empty && found;
-
-  reg [ `BZ_SNP_W-1:0] flit;
+  reg [`BZ_SNP_W-1:0] flit;
   reg [`BZ_MHID_W-1:0] mesh_hid;
   always @* begin
     mesh_hid                = {`BZ_MHID_W{1'b0}};
-    mesh_hid[`BZ_HID_W-1:0] = head[F_HID+:`BZ_HID_W];
+    mesh_hid[`BZ_HID_W-1:0] = src[F_HID+:`BZ_HID_W];
     flit                    = {`BZ_SNP_W{1'b0}};
-    flit[`BZ_SNP_OP]        = head[F_OP+:`BZ_SNPOP_W];
+    flit[`BZ_SNP_OP]        = src[F_OP+:`BZ_SNPOP_W];
     flit[`BZ_SNP_TGT]       = pick_idx;
     flit[`BZ_SNP_HID]       = mesh_hid;
-    flit[`BZ_SNP_LA]        = head[F_LA+:`BZ_LA_W];
-    flit[`BZ_SNP_FWD_TGT]   = head[F_FWD_TGT+:`BZ_AGENT_W];
-    flit[`BZ_SNP_FWD_TXN]   = head[F_FWD_TXN+:`BZ_TXN_W];
+    flit[`BZ_SNP_LA]        = src[F_LA+:`BZ_LA_W];
+    flit[`BZ_SNP_FWD_TGT]   = src[F_FWD_TGT+:`BZ_AGENT_W];
+    flit[`BZ_SNP_FWD_TXN]   = src[F_FWD_TXN+:`BZ_TXN_W];
   end
 
-  assign snp_flit = flit;
+  assign snp_valid = snp_valid_reg;
+  assign snp_flit  = snp_flit_reg;
 
   always @(posedge clk) begin
-    if (push) begin
-      fifo_mem[wr_ptr_reg] <= take_rj ? rj_rec : job_rec;
+    if (send) begin
+      snp_flit_reg <= flit;
     end
   end
 
   always @(posedge clk) begin
+    if (push) begin
+      fifo_mem[wr_ptr_reg] <= in_rec;
+    end
+  end
+
+  // the next ready goes to a waiting requester, alternating when both wait
+  wire rj_wait = rj_valid && !take_rj;
+  wire job_wait = job_valid && !take_job;
+  wire give_rj = rj_wait && (!job_wait || rj_first_reg);
+  wire space_next = count_next != DEPTH[PTR_W:0];
+
+  always @* begin
+    case ({
+      push, pop
+    })
+      2'b10:   count_next = count_reg + 1'b1;
+      2'b01:   count_next = count_reg - 1'b1;
+      default: count_next = count_reg;
+    endcase
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_reg   <= {PTR_W{1'b0}};
-      rd_ptr_reg   <= {PTR_W{1'b0}};
-      count_reg    <= {(PTR_W + 1) {1'b0}};
-      rj_first_reg <= 1'b0;
-      sent_reg     <= {A{1'b0}};
+      wr_ptr_reg    <= {PTR_W{1'b0}};
+      rd_ptr_reg    <= {PTR_W{1'b0}};
+      count_reg     <= {(PTR_W + 1) {1'b0}};
+      rj_first_reg  <= 1'b0;
+      sent_reg      <= {A{1'b0}};
+      job_ready_reg <= 1'b0;
+      rj_ready_reg  <= 1'b0;
+      snp_valid_reg <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -199,18 +234,22 @@ module bz_snoop_gen (
       if (pop) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
-      if (push && !pop) begin
-        count_reg <= count_reg + 1'b1;
-      end else if (pop && !push) begin
-        count_reg <= count_reg - 1'b1;
+      count_reg     <= count_next;
+      job_ready_reg <= space_next && !give_rj;
+      rj_ready_reg  <= space_next && give_rj;
+      if (take_job && rj_valid) begin
+        rj_first_reg <= 1'b1;
+      end else if (take_rj) begin
+        rj_first_reg <= 1'b0;
       end
-      if (job_valid && rj_valid && push) begin
-        rj_first_reg <= !take_rj;
+      if (out_free) begin
+        snp_valid_reg <= send;
       end
-      if (pop) begin
+      // a job taken into an empty queue keeps the snoop it sent at once
+      if (pop || (empty && !push)) begin
         sent_reg <= {A{1'b0}};
-      end else if (snp_fire) begin
-        sent_reg <= sent_reg | pick;
+      end else if (send) begin
+        sent_reg <= src_sent | pick;
       end
     end
   end

@@ -24,6 +24,9 @@ module bz_mesh_egress_chk (
     input logic                 bdat_valid,
     input logic                 bdat_ready,
     input logic [`BZ_DAT_W-1:0] bdat_flit,
+    input logic                 adat_valid,
+    input logic                 adat_ready,
+    input logic [`BZ_DAT_W-1:0] adat_flit,
     input logic [          3:0] snp_crd_reg,
     input logic [          3:0] rsp_crd_reg,
     input logic [          3:0] dat_crd_reg
@@ -89,19 +92,35 @@ module bz_mesh_egress_chk (
       bdat_flit
   ));
 
-  // one grant per channel
+  a_adat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adat_valid && !adat_ready |=> adat_valid && $stable(
+      adat_flit
+  ));
+
+  // one grant per channel, and only with a link credit in hand
   a_rsp_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(trsp_ready && crsp_ready));
   a_dat_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(str_ready && bdat_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {str_ready, bdat_ready, adat_ready}
+  ));
+  a_snp_ready_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_ready |-> snp_crd_reg != '0);
+  a_rsp_ready_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trsp_ready || crsp_ready |-> rsp_crd_reg != '0);
+  a_dat_ready_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      str_ready || bdat_ready || adat_ready |-> dat_crd_reg != '0);
 
   // a started message keeps the data channel until its last beat
   a_dat_message_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_valid && str_ready && !str_flit[`BZ_DAT_LAST] |=> !bdat_ready);
+      str_valid && str_ready && !str_flit[`BZ_DAT_LAST] |=> !bdat_ready && !adat_ready);
   a_bdat_message_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bdat_valid && bdat_ready && !bdat_flit[`BZ_DAT_LAST] |=> !str_ready);
+      bdat_valid && bdat_ready && !bdat_flit[`BZ_DAT_LAST] |=> !str_ready && !adat_ready);
 
 endmodule
 
@@ -129,6 +148,9 @@ bind bz_mesh_egress bz_mesh_egress_chk u_mesh_egress_chk (
     .bdat_valid  (bdat_valid),
     .bdat_ready  (bdat_ready),
     .bdat_flit   (bdat_flit),
+    .adat_valid  (adat_valid),
+    .adat_ready  (adat_ready),
+    .adat_flit   (adat_flit),
     .snp_crd_reg (snp_crd_reg),
     .rsp_crd_reg (rsp_crd_reg),
     .dat_crd_reg (dat_crd_reg)

@@ -16,8 +16,10 @@ module bz_snoop_gen_chk (
     input logic                   snp_ready,
     input logic [  `BZ_SNP_W-1:0] snp_flit,
     input logic [            2:0] count_reg,
+    input logic                   send,
+    input logic [`BZ_AGENT_W-1:0] pick_idx,
     input logic [ `BZ_AGENTS-1:0] excluded,
-    input logic [ `BZ_AGENTS-1:0] sent_reg
+    input logic [ `BZ_AGENTS-1:0] src_sent
 );
 
   localparam int DEPTH = 4;
@@ -55,11 +57,14 @@ module bz_snoop_gen_chk (
 
   // the requester is never snooped and no agent is snooped twice for one job
   a_not_excluded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_valid |-> !excluded[snp_flit[`BZ_SNP_TGT]]);
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> !excluded[pick_idx]);
   a_not_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> !src_sent[pick_idx]);
+  a_snoop_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_valid |-> !sent_reg[snp_flit[`BZ_SNP_TGT]]);
+      send |=> snp_valid && snp_flit[`BZ_SNP_TGT] == $past(
+      pick_idx
+  ));
 
 endmodule
 
@@ -79,6 +84,8 @@ bind bz_snoop_gen bz_snoop_gen_chk u_bz_snoop_gen_chk (
     .snp_ready(snp_ready),
     .snp_flit (snp_flit),
     .count_reg(count_reg),
+    .send     (send),
+    .pick_idx (pick_idx),
     .excluded (excluded),
-    .sent_reg (sent_reg)
+    .src_sent (src_sent)
 );
