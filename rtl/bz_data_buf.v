@@ -9,6 +9,8 @@ module bz_data_buf #(
     input  wire                 tdb_valid,
     output wire                 tdb_ready,
     input  wire [`BZ_HID_W-1:0] tdb_hid,
+    input  wire                 tdb_fixed,
+    input  wire [ `BZ_DB_W-1:0] tdb_fixed_line,
     output wire [ `BZ_DB_W-1:0] tdb_line,
     input  wire                 rdb_valid,
     output wire                 rdb_ready,
@@ -64,91 +66,221 @@ module bz_data_buf #(
     output wire [`BZ_DATA_W-1:0] br_data,
     output wire [`BZ_STRB_W-1:0] br_strb,
 
+    input  wire                  iow_valid,
+    output wire                  iow_ready,
+    input  wire [  `BZ_DB_W-1:0] iow_line,
+    input  wire                  iow_beat,
+    input  wire [`BZ_DATA_W-1:0] iow_data,
+    input  wire [`BZ_STRB_W-1:0] iow_strb,
+    input  wire                  ioclr_valid,
+    input  wire [  `BZ_DB_W-1:0] ioclr_line,
+    input  wire                  ior_valid,
+    output wire                  ior_ready,
+    input  wire [  `BZ_DB_W-1:0] ior_line,
+    input  wire                  ior_beat,
+    output wire                  ior_rvalid,
+    output wire [`BZ_DATA_W-1:0] ior_data,
+    input  wire                  iorel_valid,
+    input  wire [  `BZ_DB_W-1:0] iorel_line,
+
+    input  wire                  atr_valid,
+    output wire                  atr_ready,
+    input  wire [  `BZ_DB_W-1:0] atr_line,
+    input  wire                  atr_beat,
+    output wire                  atr_rvalid,
+    output wire [`BZ_DATA_W-1:0] atr_data,
+    input  wire                  atw_valid,
+    output wire                  atw_ready,
+    input  wire [  `BZ_DB_W-1:0] atw_line,
+    input  wire                  atw_beat,
+    input  wire [`BZ_DATA_W-1:0] atw_data,
+    input  wire [`BZ_STRB_W-1:0] atw_strb,
+
     output wire [`BZ_DB_W:0] free_lines
 );
 
   localparam LINES = `BZ_DB_N;
   localparam POOL = LINES - IO_LINES;
+  localparam IO_N = (IO_LINES > 0) ? IO_LINES : 1;
+  localparam HALVES = 2 * LINES;
   localparam ADDR_W = `BZ_DB_W + 1;
-  localparam MASK_W = 2 * `BZ_STRB_W;
+  localparam STRB = `BZ_STRB_W;
   localparam HDR_W = `BZ_DAT_W - `BZ_DATA_W;
   localparam COUNT_W = `BZ_DB_W + 1;
-  localparam [COUNT_W-1:0] RECALL_KEEP = 1;
-  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] TRACKER_MIN = 3;
+  localparam [COUNT_W-1:0] RECALL_MIN = 1;
   localparam TJ_W = `BZ_DB_W + HDR_W;
-  localparam OUT_DEPTH = 3;
+  localparam OUT_DEPTH = 2;
   localparam OUT_COUNT_W = 2;
-  localparam [OUT_COUNT_W:0] OUT_DEPTH_CNT = OUT_DEPTH;
+  localparam [OUT_COUNT_W-1:0] OUT_DEPTH_CNT = OUT_DEPTH;
+  localparam [`BZ_DB_W-1:0] POOL_END = POOL[`BZ_DB_W-1:0];
+  localparam [LINES-1:0] POOL_LINES = {{IO_LINES{1'b0}}, {POOL{1'b1}}};
 
-  // port requesters, in rotating priority order
-  localparam REQ_N = 4;
-  localparam REQ_DAT = 0;
-  localparam REQ_FILL = 1;
-  localparam REQ_WRITE_OUT = 2;
-  localparam REQ_READ_OUT = 3;
+  // port requesters
+  localparam PORTS = 4;
+  localparam W_DAT = 0;
+  localparam W_FILL = 1;
+  localparam W_IOW = 2;
+  localparam W_ATW = 3;
+  localparam R_OUT = 0;
+  localparam R_MEM = 1;
+  localparam R_IO = 2;
+  localparam R_AT = 3;
 
-  // read result destinations
-  localparam [1:0] RD_NONE = 2'd0;
-  localparam [1:0] RD_MEM = 2'd1;
-  localparam [1:0] RD_MESH = 2'd2;
-  localparam [1:0] RD_MERGE = 2'd3;
+  function automatic is_io;
+    input [`BZ_DB_W-1:0] line;
+    begin
+      is_io = (IO_LINES > 0) && (line >= POOL_END);
+    end
+  endfunction
 
-  // line state
-  reg     [       LINES-1:0] free_reg;
-  reg     [   `BZ_HID_W-1:0] owner_reg      [0:LINES-1];
-  reg     [LINES*MASK_W-1:0] mask_reg;
-  reg     [       LINES-1:0] err_reg;
-  reg     [     COUNT_W-1:0] free_count_reg;
-  integer                    l;
-  integer                    m;
-  integer                    c;
-  integer                    t;
-  integer                    r;
-  integer                    q;
-  reg     [       LINES-1:0] closing_reg;
-  reg     [       LINES-1:0] readout_busy;
-  reg     [             1:0] readout_cnt_reg[0:LINES-1];
+  // a set-aside line's row in the byte masks
+  function automatic [`BZ_DB_W:0] io_row;
+    input [`BZ_DB_W-1:0] line;
+    input beat;
+    reg [`BZ_DB_W-1:0] index;
+    begin
+      index  = line - POOL_END;
+      io_row = {index, beat};
+    end
+  endfunction
 
-  // reservation: recall takes the lowest free line, trackers the highest
-  reg     [    `BZ_DB_W-1:0] low_free;
-  reg     [    `BZ_DB_W-1:0] high_free;
-
-  always @* begin
-    low_free  = {`BZ_DB_W{1'b0}};
-    high_free = {`BZ_DB_W{1'b0}};
-    for (l = LINES - 1; l >= 0; l = l - 1) begin
-      if (free_reg[l]) begin
-        low_free = l[`BZ_DB_W-1:0];
+  // round robin among four, the pointer names the first in line
+  function automatic [PORTS-1:0] rr_pick;
+    input [PORTS-1:0] req;
+    input [1:0] ptr;
+    integer k;
+    reg [1:0] cand;
+    begin
+      rr_pick = {PORTS{1'b0}};
+      for (k = PORTS - 1; k >= 0; k = k - 1) begin
+        cand = ptr + k[1:0];
+        if (req[cand]) begin
+          rr_pick = {{(PORTS - 1) {1'b0}}, 1'b1} << cand;
+        end
       end
     end
+  endfunction
+
+  // the index after a one-hot grant, where the next round starts
+  function automatic [1:0] after_hot;
+    input [PORTS-1:0] hot;
+    begin
+      case (1'b1)
+        hot[0]:  after_hot = 2'd1;
+        hot[1]:  after_hot = 2'd2;
+        hot[2]:  after_hot = 2'd3;
+        hot[3]:  after_hot = 2'd0;
+        default: after_hot = 2'd0;
+      endcase
+    end
+  endfunction
+
+  // line state
+  reg     [        LINES-1:0] free_reg;
+  reg     [        LINES-1:0] owned_reg;
+  reg     [    `BZ_HID_W-1:0] owner_reg      [0:LINES-1];
+  reg     [        LINES-1:0] err_reg;
+  reg     [        LINES-1:0] closing_reg;
+  reg     [              1:0] readout_cnt_reg[0:LINES-1];
+  reg     [       HALVES-1:0] half_valid_reg;
+  reg     [       HALVES-1:0] half_fill_reg;
+  reg     [2*IO_N*STRB - 1:0] io_mask_reg;
+  reg     [      COUNT_W-1:0] free_count_reg;
+  reg                         tdb_ready_reg;
+  reg                         rdb_ready_reg;
+  reg     [     `BZ_DB_W-1:0] tdb_line_reg;
+  reg     [     `BZ_DB_W-1:0] rdb_line_reg;
+  reg     [        LINES-1:0] readout_busy;
+  integer                     l;
+
+  always @* begin
     for (l = 0; l < LINES; l = l + 1) begin
-      if (free_reg[l]) begin
-        high_free = l[`BZ_DB_W-1:0];
+      readout_busy[l] = (readout_cnt_reg[l] != 2'd0);
+    end
+  end
+
+  // readies and lines for the next cycle come from registers
+  wire tdb_take = tdb_valid && tdb_ready_reg;
+  wire tdb_pool_take = tdb_take && !tdb_fixed;
+  wire rdb_take = rdb_valid && rdb_ready_reg;
+
+  assign tdb_ready  = tdb_ready_reg;
+  assign tdb_line   = tdb_line_reg;
+  assign rdb_ready  = rdb_ready_reg;
+  assign rdb_line   = rdb_line_reg;
+  assign free_lines = free_count_reg;
+
+  // port grants, registered one cycle ahead
+  reg  [PORTS-1:0] wr_grant_reg;
+  reg  [      1:0] wr_ptr_reg;
+  reg  [PORTS-1:0] rd_grant_reg;
+  reg  [      1:0] rd_ptr_reg;
+  wire [PORTS-1:0] wr_request;
+  wire [PORTS-1:0] rd_request;
+  wire [PORTS-1:0] wr_fire = wr_request & wr_grant_reg;
+  wire [PORTS-1:0] rd_fire = rd_request & rd_grant_reg;
+
+  assign dat_ready = wr_grant_reg[W_DAT];
+  assign bw_ready  = wr_grant_reg[W_FILL];
+  assign iow_ready = wr_grant_reg[W_IOW];
+  assign atw_ready = wr_grant_reg[W_ATW];
+  assign br_ready  = rd_grant_reg[R_MEM];
+  assign ior_ready = rd_grant_reg[R_IO];
+  assign atr_ready = rd_grant_reg[R_AT];
+
+  // A grant moves to a waiting requester, else stays where it is, so one
+  // requester streams at full rate.
+  function automatic [PORTS-1:0] grant_next;
+    input [PORTS-1:0] request;
+    input [PORTS-1:0] fire;
+    input [PORTS-1:0] grant;
+    input [1:0] ptr;
+    reg [PORTS-1:0] waiting;
+    begin
+      waiting = request & ~fire;
+      if (waiting != {PORTS{1'b0}}) begin
+        grant_next = rr_pick(waiting, ptr);
+      end else begin
+        grant_next = grant;
+      end
+    end
+  endfunction
+
+  wire [PORTS-1:0] wr_grant_next = grant_next(wr_request, wr_fire, wr_grant_reg, wr_ptr_reg);
+  wire [PORTS-1:0] rd_grant_next = grant_next(rd_request, rd_fire, rd_grant_reg, rd_ptr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_grant_reg <= {PORTS{1'b0}};
+      wr_ptr_reg   <= 2'd0;
+      rd_grant_reg <= {PORTS{1'b0}};
+      rd_ptr_reg   <= 2'd0;
+    end else begin
+      wr_grant_reg <= wr_grant_next;
+      rd_grant_reg <= rd_grant_next;
+      if (wr_fire != {PORTS{1'b0}}) begin
+        wr_ptr_reg <= after_hot(wr_fire);
+      end
+      if (rd_fire != {PORTS{1'b0}}) begin
+        rd_ptr_reg <= after_hot(rd_fire);
       end
     end
   end
 
-  wire rdb_take = rdb_valid && rdb_ready;
-  wire tdb_take = tdb_valid && tdb_ready;
-
-  assign rdb_ready = (free_count_reg != {COUNT_W{1'b0}});
-  assign rdb_line = low_free;
-  assign tdb_ready = rdb_take ? (free_count_reg > RECALL_KEEP + COUNT_ONE) : (free_count_reg > RECALL_KEEP);
-  assign tdb_line = high_free;
-  assign free_lines = free_count_reg;
-
   // inbound data lookup by home id
-  wire [`BZ_DATOP_W-1:0] dat_op = dat_flit[`BZ_DAT_OP];
-  wire [ `BZ_MHID_W-1:0] dat_mhid = dat_flit[`BZ_DAT_HID];
-  wire                   dat_beat = dat_flit[`BZ_DAT_BEAT];
-  wire [ `BZ_DATA_W-1:0] dat_data = dat_flit[`BZ_DAT_DATA];
-  reg  [      LINES-1:0] dat_match;
-  reg  [   `BZ_DB_W-1:0] dat_line;
+  wire    [`BZ_DATOP_W-1:0] dat_op = dat_flit[`BZ_DAT_OP];
+  wire    [ `BZ_MHID_W-1:0] dat_mhid = dat_flit[`BZ_DAT_HID];
+  wire                      dat_beat = dat_flit[`BZ_DAT_BEAT];
+  wire    [ `BZ_DATA_W-1:0] dat_data = dat_flit[`BZ_DAT_DATA];
+  reg     [      LINES-1:0] dat_match;
+  reg     [   `BZ_DB_W-1:0] dat_line;
+  integer                   m;
 
   always @* begin
     dat_line = {`BZ_DB_W{1'b0}};
     for (m = 0; m < LINES; m = m + 1) begin
-      dat_match[m] = !free_reg[m] && !closing_reg[m] &&
+      dat_match[m] = owned_reg[m] &&
           (dat_mhid == {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, owner_reg[m]});
       if (dat_match[m]) begin
         dat_line = m[`BZ_DB_W-1:0];
@@ -158,19 +290,16 @@ module bz_data_buf #(
 
   // Operand flits of atomics only raise the event, the line keeps the
   // memory or snoop data the operation will read.
-  wire                  dat_known = |dat_match;
-  wire                  dat_drop = dat_valid && !dat_known;
-  wire                  dat_event_only = dat_valid && dat_known && (dat_op == `BZ_DAT_ATOMIC_DATA);
-
-  // fills keep bytes already written, they are the newest
-  wire [`BZ_STRB_W-1:0] bw_keep = mask_reg[{bw_line, bw_beat}*`BZ_STRB_W+:`BZ_STRB_W];
-  wire                  bw_skip = bw_valid && (&bw_keep);
-  wire                  bw_merge = |bw_keep;
+  wire dat_fire = wr_fire[W_DAT];
+  wire dat_known = |dat_match;
+  wire dat_drop = dat_fire && !dat_known;
+  wire dat_taken = dat_fire && dat_known;
+  wire dat_write = dat_taken && (dat_op != `BZ_DAT_ATOMIC_DATA);
 
   // read-out jobs
-  wire                  tj_valid;
-  wire                  tj_ready;
-  wire [      TJ_W-1:0] tj_data;
+  wire tj_valid;
+  wire tj_ready;
+  wire [TJ_W-1:0] tj_data;
 
   // fill level unused
   /* verilator lint_off PINCONNECTEMPTY */
@@ -195,144 +324,120 @@ module bz_data_buf #(
   reg tj_beat_reg;
   reg out_pending_reg;
   wire [OUT_COUNT_W-1:0] out_count;
-  wire out_space = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, out_pending_reg}) < OUT_DEPTH_CNT;
+  wire out_space = (out_count + {{(OUT_COUNT_W - 1) {1'b0}}, out_pending_reg}) < OUT_DEPTH_CNT;
 
-  // port arbitration
-  reg merge_reg;
-  reg [REQ_N-1:0] grant;
-  reg [1:0] turn_reg;
-  wire [REQ_N-1:0] request;
-  integer k;
-  reg [1:0] slot;
+  assign wr_request[W_DAT]  = dat_valid;
+  assign wr_request[W_FILL] = bw_valid;
+  assign wr_request[W_IOW]  = iow_valid;
+  assign wr_request[W_ATW]  = atw_valid;
+  assign rd_request[R_OUT]  = tj_valid && out_space;
+  assign rd_request[R_MEM]  = br_valid;
+  assign rd_request[R_IO]   = ior_valid;
+  assign rd_request[R_AT]   = atr_valid;
 
-  assign request[REQ_DAT]       = dat_valid && dat_known && !dat_event_only;
-  assign request[REQ_FILL]      = bw_valid && !bw_skip;
-  assign request[REQ_WRITE_OUT] = br_valid;
-  assign request[REQ_READ_OUT]  = tj_valid && out_space;
+  assign tj_ready           = rd_fire[R_OUT] && tj_beat_reg;
 
+  // write port: byte enables keep what is already newer in the line
+  reg [`BZ_DB_W-1:0] wr_line;
+  reg wr_beat;
+  reg [`BZ_DATA_W-1:0] wr_data;
+  reg [STRB-1:0] wr_strb;
+  reg [STRB-1:0] wr_keep;
+  reg wr_en;
+  wire [STRB-1:0] wr_be = wr_strb & ~wr_keep;
+  wire [ADDR_W-1:0] wr_half = {wr_line, wr_beat};
+  wire wr_io = is_io(wr_line);
+  wire [`BZ_DB_W:0] wr_io_row = io_row(wr_line, wr_beat);
+  wire wr_io_clear = ioclr_valid && (ioclr_line == wr_line);
+  wire    [      STRB-1:0] wr_io_mask = (wr_io && !wr_io_clear) ?
+      io_mask_reg[wr_io_row*STRB+:STRB] : {STRB{1'b0}};
+  wire wr_half_valid = half_valid_reg[wr_half];
+  wire wr_half_fill = half_fill_reg[wr_half];
+
+  // Dirty data replaces bytes that came from memory, and memory data fills
+  // only bytes that nothing wrote before. I/O bytes survive both.
   always @* begin
-    grant = {REQ_N{1'b0}};
-    slot  = turn_reg;
-    for (k = 0; k < REQ_N; k = k + 1) begin
-      if (!merge_reg && (grant == {REQ_N{1'b0}}) && request[slot]) begin
-        grant[slot] = 1'b1;
-      end
-      slot = slot + 2'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      turn_reg <= 2'd0;
-    end else begin
-      case (1'b1)
-        grant[REQ_DAT]:       turn_reg <= REQ_FILL;
-        grant[REQ_FILL]:      turn_reg <= REQ_WRITE_OUT;
-        grant[REQ_WRITE_OUT]: turn_reg <= REQ_READ_OUT;
-        grant[REQ_READ_OUT]:  turn_reg <= REQ_DAT;
-        default:              turn_reg <= turn_reg;
-      endcase
-    end
-  end
-
-  assign dat_ready = dat_drop || dat_event_only || grant[REQ_DAT];
-  assign bw_ready  = bw_skip || (grant[REQ_FILL] && !bw_merge) || merge_reg;
-  assign br_ready  = grant[REQ_WRITE_OUT];
-  assign tj_ready  = grant[REQ_READ_OUT] && tj_beat_reg;
-
-  wire                     fill_merge = grant[REQ_FILL] && bw_merge;
-
-  // data macro, one port
-  reg     [    ADDR_W-1:0] ram_addr;
-  reg                      ram_we;
-  reg     [`BZ_DATA_W-1:0] ram_wr_data;
-  wire    [`BZ_DATA_W-1:0] ram_rd_data;
-  wire                     ram_en = merge_reg || (|grant);
-  reg     [`BZ_DATA_W-1:0] merged;
-  integer                  b;
-
-  always @* begin
-    for (b = 0; b < `BZ_STRB_W; b = b + 1) begin
-      merged[b*8+:8] = bw_keep[b] ? ram_rd_data[b*8+:8] : bw_data[b*8+:8];
-    end
-  end
-
-  always @* begin
-    ram_addr    = {tj_line, tj_beat_reg};
-    ram_we      = 1'b0;
-    ram_wr_data = dat_data;
+    wr_line = dat_line;
+    wr_beat = dat_beat;
+    wr_data = dat_data;
+    wr_strb = {STRB{1'b1}};
+    wr_en   = dat_write;
     case (1'b1)
-      merge_reg: begin
-        ram_addr    = {bw_line, bw_beat};
-        ram_we      = 1'b1;
-        ram_wr_data = merged;
+      wr_fire[W_FILL]: begin
+        wr_line = bw_line;
+        wr_beat = bw_beat;
+        wr_data = bw_data;
+        wr_en   = 1'b1;
       end
-      grant[REQ_DAT]: begin
-        ram_addr = {dat_line, dat_beat};
-        ram_we   = 1'b1;
+      wr_fire[W_IOW]: begin
+        wr_line = iow_line;
+        wr_beat = iow_beat;
+        wr_data = iow_data;
+        wr_strb = iow_strb;
+        wr_en   = 1'b1;
       end
-      grant[REQ_FILL]: begin
-        ram_addr    = {bw_line, bw_beat};
-        ram_we      = !bw_merge;
-        ram_wr_data = bw_data;
-      end
-      grant[REQ_WRITE_OUT]: begin
-        ram_addr = {br_line, br_beat};
+      wr_fire[W_ATW]: begin
+        wr_line = atw_line;
+        wr_beat = atw_beat;
+        wr_data = atw_data;
+        wr_strb = atw_strb;
+        wr_en   = 1'b1;
       end
       default: begin
       end
     endcase
   end
 
-  bz_ram_1rw #(
+  always @* begin
+    if (wr_fire[W_IOW] || wr_fire[W_ATW]) begin
+      wr_keep = {STRB{1'b0}};
+    end else if (wr_io) begin
+      wr_keep = wr_io_mask;
+    end else if (wr_fire[W_FILL]) begin
+      wr_keep = {STRB{wr_half_valid}};
+    end else begin
+      wr_keep = {STRB{wr_half_valid && !wr_half_fill}};
+    end
+  end
+
+  // read port
+  reg [ADDR_W-1:0] rd_addr;
+
+  always @* begin
+    case (1'b1)
+      rd_fire[R_MEM]: rd_addr = {br_line, br_beat};
+      rd_fire[R_IO]:  rd_addr = {ior_line, ior_beat};
+      rd_fire[R_AT]:  rd_addr = {atr_line, atr_beat};
+      default:        rd_addr = {tj_line, tj_beat_reg};
+    endcase
+  end
+
+  wire [`BZ_DATA_W-1:0] ram_rd_data;
+
+  bz_ram_1r1w_be #(
       .WIDTH (`BZ_DATA_W),
-      .DEPTH (2 * LINES),
+      .DEPTH (HALVES),
       .ADDR_W(ADDR_W)
   ) u_ram (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wr_data),
-      .rdata(ram_rd_data)
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_half),
+      .wr_data(wr_data),
+      .wr_be  (wr_be),
+      .rd_en  (rd_fire != {PORTS{1'b0}}),
+      .rd_addr(rd_addr),
+      .rd_data(ram_rd_data)
   );
 
-  // The merge write follows its read in the next cycle. The fill is taken
-  // only then, so its data and byte mask are still held at the port.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      merge_reg <= 1'b0;
-    end else begin
-      merge_reg <= fill_merge;
-    end
-  end
-
-
-  // read results
-  reg [           1:0] rd_dest_reg;
-  reg [`BZ_STRB_W-1:0] rd_strb_reg;
-  reg [     HDR_W-1:0] rd_hdr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_dest_reg     <= RD_NONE;
-      out_pending_reg <= 1'b0;
-      tj_beat_reg     <= 1'b0;
-    end else begin
-      case (1'b1)
-        grant[REQ_WRITE_OUT]: rd_dest_reg <= RD_MEM;
-        grant[REQ_READ_OUT]:  rd_dest_reg <= RD_MESH;
-        fill_merge:           rd_dest_reg <= RD_MERGE;
-        default:              rd_dest_reg <= RD_NONE;
-      endcase
-      out_pending_reg <= grant[REQ_READ_OUT];
-      if (grant[REQ_READ_OUT]) begin
-        tj_beat_reg <= !tj_beat_reg;
-      end
-    end
-  end
-
-  reg [HDR_W-1:0] out_hdr;
+  // read results, one cycle after the read
+  reg               br_rvalid_reg;
+  reg               ior_rvalid_reg;
+  reg               atr_rvalid_reg;
+  reg  [  STRB-1:0] br_strb_reg;
+  reg  [ HDR_W-1:0] out_hdr_reg;
+  reg  [ HDR_W-1:0] out_hdr;
+  wire              br_io = is_io(br_line);
+  wire [`BZ_DB_W:0] br_io_row = io_row(br_line, br_beat);
 
   always @* begin
     out_hdr               = tj_hdr;
@@ -342,17 +447,41 @@ module bz_data_buf #(
   end
 
   always @(posedge clk) begin
-    if (grant[REQ_WRITE_OUT]) begin
-      rd_strb_reg <= mask_reg[{br_line, br_beat}*`BZ_STRB_W+:`BZ_STRB_W];
-    end
-    if (grant[REQ_READ_OUT]) begin
-      rd_hdr_reg <= out_hdr;
+    if (!rst_n) begin
+      br_rvalid_reg   <= 1'b0;
+      ior_rvalid_reg  <= 1'b0;
+      atr_rvalid_reg  <= 1'b0;
+      out_pending_reg <= 1'b0;
+      tj_beat_reg     <= 1'b0;
+    end else begin
+      br_rvalid_reg   <= rd_fire[R_MEM];
+      ior_rvalid_reg  <= rd_fire[R_IO];
+      atr_rvalid_reg  <= rd_fire[R_AT];
+      out_pending_reg <= rd_fire[R_OUT];
+      if (rd_fire[R_OUT]) begin
+        tj_beat_reg <= !tj_beat_reg;
+      end
     end
   end
 
-  assign br_rvalid = (rd_dest_reg == RD_MEM);
-  assign br_data   = ram_rd_data;
-  assign br_strb   = rd_strb_reg;
+  // strobes of a set-aside line are its byte mask
+  always @(posedge clk) begin
+    if (rd_fire[R_MEM]) begin
+      br_strb_reg <= br_io ? io_mask_reg[br_io_row*STRB+:STRB] :
+          {STRB{half_valid_reg[{br_line, br_beat}]}};
+    end
+    if (rd_fire[R_OUT]) begin
+      out_hdr_reg <= out_hdr;
+    end
+  end
+
+  assign br_rvalid  = br_rvalid_reg;
+  assign br_data    = ram_rd_data;
+  assign br_strb    = br_strb_reg;
+  assign ior_rvalid = ior_rvalid_reg;
+  assign ior_data   = ram_rd_data;
+  assign atr_rvalid = atr_rvalid_reg;
+  assign atr_data   = ram_rd_data;
 
   // read-outs to the mesh, space is reserved before each read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -365,9 +494,9 @@ module bz_data_buf #(
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rd_dest_reg == RD_MESH),
+      .in_valid (out_pending_reg),
       .in_ready (out_in_ready),
-      .in_data  ({ram_rd_data, rd_hdr_reg}),
+      .in_data  ({ram_rd_data, out_hdr_reg}),
       .out_valid(m_dat_valid),
       .out_ready(m_dat_ready),
       .out_data (m_dat_flit),
@@ -375,16 +504,15 @@ module bz_data_buf #(
   );
 
   // events
-  reg                    evt_valid_reg;
-  reg  [  `BZ_HID_W-1:0] evt_hid_reg;
-  reg  [`BZ_DATOP_W-1:0] evt_op_reg;
-  reg  [`BZ_AGENT_W-1:0] evt_node_reg;
-  reg                    evt_last_reg;
-  reg  [          127:0] evt_data0_reg;
-  reg                    err_pulse_reg;
-  reg  [`BZ_AGENT_W-1:0] err_node_reg;
-  reg  [ `BZ_MHID_W-1:0] err_hid_reg;
-  wire                   dat_taken = grant[REQ_DAT] || dat_event_only;
+  reg                   evt_valid_reg;
+  reg [  `BZ_HID_W-1:0] evt_hid_reg;
+  reg [`BZ_DATOP_W-1:0] evt_op_reg;
+  reg [`BZ_AGENT_W-1:0] evt_node_reg;
+  reg                   evt_last_reg;
+  reg [          127:0] evt_data0_reg;
+  reg                   err_pulse_reg;
+  reg [`BZ_AGENT_W-1:0] err_node_reg;
+  reg [ `BZ_MHID_W-1:0] err_hid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -400,7 +528,7 @@ module bz_data_buf #(
   // last field only. Consumers count beats to see a message complete.
   always @(posedge clk) begin
     if (dat_taken) begin
-      evt_hid_reg   <= owner_reg[dat_line];
+      evt_hid_reg   <= dat_mhid[`BZ_HID_W-1:0];
       evt_op_reg    <= dat_op;
       evt_node_reg  <= dat_flit[`BZ_DAT_NODE];
       evt_last_reg  <= dat_flit[`BZ_DAT_LAST];
@@ -422,22 +550,41 @@ module bz_data_buf #(
   assign dat_err_node  = err_node_reg;
   assign dat_err_hid   = err_hid_reg;
 
-  // line state updates
-  reg [  LINES-1:0] take_vec;
-  reg [  LINES-1:0] release_vec;
-  reg [  LINES-1:0] free_next;
-  reg [  LINES-1:0] release_due;
-  reg [  LINES-1:0] closing_next;
-  reg [COUNT_W-1:0] free_count_next;
+  // line takes and releases
+  wire                   br_fire = rd_fire[R_MEM];
+  wire                   br_free = br_fire && br_release;
+  reg     [   LINES-1:0] take_vec;
+  reg     [   LINES-1:0] release_vec;
+  reg     [   LINES-1:0] disown_vec;
+  reg     [   LINES-1:0] free_next;
+  reg     [   LINES-1:0] release_due;
+  reg     [   LINES-1:0] closing_next;
+  reg     [ COUNT_W-1:0] free_count_next;
+  reg     [         2:0] due_count;
+  reg     [         1:0] take_count;
+  reg     [`BZ_DB_W-1:0] low_next;
+  reg     [`BZ_DB_W-1:0] high_next;
+  integer                c;
+
+  // a release counts now unless its line still has read-outs queued
+  function automatic [2:0] due_now;
+    input valid;
+    input [`BZ_DB_W-1:0] line;
+    input [LINES-1:0] busy;
+    begin
+      due_now = {2'b00, valid && !is_io(line) && !busy[line]};
+    end
+  endfunction
 
   always @* begin
     take_vec    = {LINES{1'b0}};
     release_vec = {LINES{1'b0}};
-    if (tdb_take) begin
-      take_vec[high_free] = 1'b1;
+    disown_vec  = {LINES{1'b0}};
+    if (tdb_pool_take) begin
+      take_vec[tdb_line_reg] = 1'b1;
     end
     if (rdb_take) begin
-      take_vec[low_free] = 1'b1;
+      take_vec[rdb_line_reg] = 1'b1;
     end
     if (rel_valid) begin
       release_vec[rel_line] = 1'b1;
@@ -445,32 +592,97 @@ module bz_data_buf #(
     if (rrel_valid) begin
       release_vec[rrel_line] = 1'b1;
     end
-    if (br_valid && br_ready && br_release) begin
+    if (br_free) begin
       release_vec[br_line] = 1'b1;
     end
+    if (iorel_valid) begin
+      release_vec[iorel_line] = 1'b1;
+    end
+    if (ioclr_valid) begin
+      disown_vec[ioclr_line] = 1'b1;
+    end
+    // a home id that takes a new line gives up any set-aside line it owned
+    if (tdb_take) begin
+      for (c = POOL; c < LINES; c = c + 1) begin
+        if (owner_reg[c] == tdb_hid) begin
+          disown_vec[c] = 1'b1;
+        end
+      end
+    end
+    disown_vec = disown_vec | release_vec;
+    release_vec = release_vec & POOL_LINES;
     release_due = (closing_reg | release_vec) & ~readout_busy;
     closing_next = (closing_reg | release_vec) & readout_busy;
     free_next = (free_reg & ~take_vec) | release_due;
-    free_count_next = {COUNT_W{1'b0}};
+
+    // at most one closing line finishes its read-outs per cycle
+    due_count = due_now(rel_valid, rel_line, readout_busy) +
+        due_now(rrel_valid, rrel_line, readout_busy) + due_now(br_free, br_line, readout_busy) +
+        due_now(iorel_valid, iorel_line, readout_busy) + {2'b00, |(closing_reg & ~readout_busy)};
+    take_count = {1'b0, tdb_pool_take} + {1'b0, rdb_take};
+    free_count_next = free_count_reg + {{(COUNT_W - 3) {1'b0}}, due_count} -
+        {{(COUNT_W - 2) {1'b0}}, take_count};
+
+    // recall takes the lowest free line, trackers the highest
+    low_next = {`BZ_DB_W{1'b0}};
+    high_next = {`BZ_DB_W{1'b0}};
+    for (c = POOL - 1; c >= 0; c = c - 1) begin
+      if (free_next[c]) begin
+        low_next = c[`BZ_DB_W-1:0];
+      end
+    end
     for (c = 0; c < POOL; c = c + 1) begin
-      free_count_next = free_count_next + {{(COUNT_W - 1) {1'b0}}, free_next[c]};
+      if (free_next[c]) begin
+        high_next = c[`BZ_DB_W-1:0];
+      end
+    end
+  end
+
+  // Trackers see a line only while three are free, so the recall engine
+  // keeps one even when it takes another in the same cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg       <= POOL_LINES;
+      free_count_reg <= POOL[COUNT_W-1:0];
+      closing_reg    <= {LINES{1'b0}};
+      tdb_ready_reg  <= 1'b0;
+      rdb_ready_reg  <= 1'b0;
+      tdb_line_reg   <= POOL_END - 1'b1;
+      rdb_line_reg   <= {`BZ_DB_W{1'b0}};
+    end else begin
+      free_reg       <= free_next & POOL_LINES;
+      free_count_reg <= free_count_next;
+      closing_reg    <= closing_next;
+      tdb_ready_reg  <= (free_count_next >= TRACKER_MIN);
+      rdb_ready_reg  <= (free_count_next >= RECALL_MIN);
+      tdb_line_reg   <= high_next;
+      rdb_line_reg   <= low_next;
+    end
+  end
+
+  // owners
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned_reg <= {LINES{1'b0}};
+    end else begin
+      owned_reg <= (owned_reg & ~disown_vec) | take_vec |
+          ((tdb_take && tdb_fixed) ? ({{(LINES - 1) {1'b0}}, 1'b1} << tdb_fixed_line) :
+                                     {LINES{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      free_reg       <= {{IO_LINES{1'b0}}, {POOL{1'b1}}};
-      free_count_reg <= POOL[COUNT_W-1:0];
-      closing_reg    <= {LINES{1'b0}};
-    end else begin
-      free_reg       <= free_next & {{IO_LINES{1'b0}}, {POOL{1'b1}}};
-      free_count_reg <= free_count_next;
-      closing_reg    <= closing_next;
+    if (tdb_take) begin
+      owner_reg[tdb_fixed?tdb_fixed_line : tdb_line_reg] <= tdb_hid;
+    end
+    if (rdb_take) begin
+      owner_reg[rdb_line_reg] <= rdb_hid;
     end
   end
 
   // A release waits for queued read-outs of its line, so a line that is
   // written to memory and read out to the mesh at once is never reused early.
+  integer r;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < LINES; r = r + 1) begin
@@ -490,36 +702,51 @@ module bz_data_buf #(
     end
   end
 
-  always @* begin
-    for (q = 0; q < LINES; q = q + 1) begin
-      readout_busy[q] = (readout_cnt_reg[q] != 2'd0);
-    end
-  end
-
+  // valid halves and fill errors start clear when a pool line is handed out
+  integer t;
   always @(posedge clk) begin
-    if (tdb_take) begin
-      owner_reg[high_free] <= tdb_hid;
-    end
-    if (rdb_take) begin
-      owner_reg[low_free] <= rdb_hid;
-    end
-  end
-
-  // byte masks and fill errors start clear when a line is handed out
-  always @(posedge clk) begin
-    for (t = 0; t < LINES; t = t + 1) begin
-      if (take_vec[t]) begin
-        mask_reg[t*MASK_W+:MASK_W] <= {MASK_W{1'b0}};
-        err_reg[t]                 <= 1'b0;
+    if (!rst_n) begin
+      half_valid_reg <= {HALVES{1'b0}};
+      half_fill_reg  <= {HALVES{1'b0}};
+      err_reg        <= {LINES{1'b0}};
+    end else begin
+      for (t = 0; t < LINES; t = t + 1) begin
+        if (take_vec[t]) begin
+          half_valid_reg[2*t+:2] <= 2'b00;
+          half_fill_reg[2*t+:2]  <= 2'b00;
+          err_reg[t]             <= 1'b0;
+        end
+      end
+      if (ioclr_valid) begin
+        err_reg[ioclr_line] <= 1'b0;
+      end
+      if (wr_en && !wr_io) begin
+        half_valid_reg[wr_half] <= 1'b1;
+        if (wr_fire[W_FILL]) begin
+          half_fill_reg[wr_half] <= !wr_half_valid || wr_half_fill;
+        end else if (wr_fire[W_DAT]) begin
+          half_fill_reg[wr_half] <= 1'b0;
+        end
+      end
+      if (wr_fire[W_FILL] && bw_err) begin
+        err_reg[bw_line] <= 1'b1;
       end
     end
-    if (grant[REQ_DAT]) begin
-      mask_reg[{dat_line, dat_beat}*`BZ_STRB_W+:`BZ_STRB_W] <= {`BZ_STRB_W{1'b1}};
-    end
-    if (bw_valid && bw_ready) begin
-      mask_reg[{bw_line, bw_beat}*`BZ_STRB_W+:`BZ_STRB_W] <= {`BZ_STRB_W{1'b1}};
-      if (bw_err) begin
-        err_reg[bw_line] <= 1'b1;
+  end
+
+  // byte masks of the set-aside lines
+  integer i;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      io_mask_reg <= {(2 * IO_N * STRB) {1'b0}};
+    end else begin
+      for (i = 0; i < IO_LINES; i = i + 1) begin
+        if (ioclr_valid && (ioclr_line == POOL_END + i[`BZ_DB_W-1:0])) begin
+          io_mask_reg[2*i*STRB+:2*STRB] <= {(2 * STRB) {1'b0}};
+        end
+      end
+      if (wr_en && wr_io) begin
+        io_mask_reg[wr_io_row*STRB+:STRB] <= wr_io_mask | wr_be;
       end
     end
   end
