@@ -89,12 +89,11 @@ module bz_mem_port (
 );
 
   localparam CTX_N = `BZ_TRK_N + `BZ_RCL_N;
-  localparam CTX_W = 1 + `BZ_DB_W + `BZ_AGENT_W + `BZ_TXN_W + `BZ_GRANT_W;
-  localparam RQ_W = `BZ_HID_W + `BZ_LA_W + CTX_W;
-  localparam SKID_DEPTH = 2;
-  localparam SK_W = 2 + CTX_W + `BZ_HID_W + `BZ_DATA_W;
+  localparam CTX_W = `BZ_DB_W + `BZ_AGENT_W + `BZ_TXN_W + `BZ_GRANT_W;
+  localparam RQ_W = `BZ_HID_W + `BZ_LA_W;
   localparam NIBBLES = `BZ_SLA_W / 4;
   localparam PW_N = 16;
+  localparam PW_IDX_W = 4;
   localparam [`BZ_DATOP_W-1:0] OP_COMP_DATA = `BZ_DAT_COMP_DATA;
 
   function [`BZ_LA_W-1:0] line_address;
@@ -111,13 +110,49 @@ module bz_mem_port (
     end
   endfunction
 
+  // read context and line per home id, written when the read is taken
+  wire                 rd_take = rd_valid && rd_ready;
+  wire [ `BZ_LA_W-1:0] rd_la = line_address(rd_sla, slice_id);
+  reg  [    CTX_N-1:0] to_buf_reg;
+  reg  [    CTX_N-1:0] rerr_reg;
+  wire                 ctx_rd_en;
+  wire [`BZ_HID_W-1:0] ctx_rd_addr;
+  wire [    CTX_W-1:0] ctx;
+  wire                 done_next;
+  wire [`BZ_HID_W-1:0] done_hid_next;
+
+  bz_ram_1r1w #(
+      .WIDTH (CTX_W),
+      .DEPTH (CTX_N),
+      .ADDR_W(`BZ_HID_W)
+  ) u_ctx (
+      .clk    (clk),
+      .wr_en  (rd_take),
+      .wr_addr(rd_hid),
+      .wr_data({rd_line, rd_tgt, rd_txn, rd_grant}),
+      .rd_en  (ctx_rd_en),
+      .rd_addr(ctx_rd_addr),
+      .rd_data(ctx)
+  );
+
+  bz_ram_1r1w #(
+      .WIDTH (`BZ_LA_W),
+      .DEPTH (CTX_N),
+      .ADDR_W(`BZ_HID_W)
+  ) u_la (
+      .clk    (clk),
+      .wr_en  (rd_take),
+      .wr_addr(rd_hid),
+      .wr_data(rd_la),
+      .rd_en  (done_next),
+      .rd_addr(done_hid_next),
+      .rd_data(rd_done_la)
+  );
+
   // read requests, registered at the end of the issue cycle
   wire rq_valid;
   wire rq_ready;
   wire [RQ_W-1:0] rq_data;
-  wire [RQ_W-1:0] rq_in_data = {
-    rd_hid, line_address(rd_sla, slice_id), rd_to_buf, rd_line, rd_tgt, rd_txn, rd_grant
-  };
 
   // fill level unused
   /* verilator lint_off PINCONNECTEMPTY */
@@ -129,7 +164,7 @@ module bz_mem_port (
       .rst_n    (rst_n),
       .in_valid (rd_valid),
       .in_ready (rd_ready),
-      .in_data  (rq_in_data),
+      .in_data  ({rd_hid, rd_la}),
       .out_valid(rq_valid),
       .out_ready(rq_ready),
       .out_data (rq_data),
@@ -138,55 +173,61 @@ module bz_mem_port (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [`BZ_HID_W-1:0] rq_hid = rq_data[RQ_W-1-:`BZ_HID_W];
-  wire [`BZ_LA_W-1:0] rq_la = rq_data[CTX_W+:`BZ_LA_W];
-  wire [CTX_W-1:0] rq_ctx = rq_data[CTX_W-1:0];
+  wire [`BZ_LA_W-1:0] rq_la = rq_data[`BZ_LA_W-1:0];
 
-  // A read that meets a same-line pending write is parked until the writes
-  // it saw have finished. Reads to other lines pass it, a read to the parked
-  // line waits behind it to keep same-line order.
+  // A read that meets a same-line pending write is parked on that write's
+  // table entry, one parked read per entry, and the queue moves on. It
+  // issues once the write's response has come back. A read of a line with a
+  // parked read waits behind it to keep same-line order.
   wire [PW_N-1:0] chk_match;
-  wire [PW_N-1:0] pw_clear;
-  reg park_valid_reg;
-  reg [`BZ_HID_W-1:0] park_hid_reg;
-  reg [`BZ_LA_W-1:0] park_la_reg;
-  reg [CTX_W-1:0] park_ctx_reg;
-  reg [PW_N-1:0] park_wait_reg;
+  wire [PW_N-1:0] pw_pending;
+  wire [PW_N*`BZ_SLA_W-1:0] pw_sla_flat;
+  reg [PW_N-1:0] park_reg;
+  reg [`BZ_HID_W-1:0] park_hid_reg[0:PW_N-1];
   reg ar_valid_reg;
   reg [`BZ_HID_W-1:0] ar_id_reg;
   reg [`BZ_LA_W-1:0] ar_la_reg;
+  wire [PW_N-1:0] park_ready = park_reg & ~pw_pending;
+  reg [PW_IDX_W-1:0] go_idx;
+  integer p;
+  integer h;
+
+  always @* begin
+    go_idx = {PW_IDX_W{1'b0}};
+    for (p = PW_N - 1; p >= 0; p = p - 1) begin
+      if (park_ready[p]) begin
+        go_idx = p[PW_IDX_W-1:0];
+      end
+    end
+  end
+
   wire ar_free = !ar_valid_reg || m_axi_arready;
-  wire park_go = park_valid_reg && (park_wait_reg == {PW_N{1'b0}}) && ar_free;
-  wire head_same = park_valid_reg && (park_la_reg == rq_la);
-  wire head_blocked = |chk_match;
-  wire head_go = rq_valid && !head_blocked && !head_same && ar_free && !park_go;
-  wire head_park = rq_valid && head_blocked && !head_same && (!park_valid_reg || park_go);
+  wire park_go = (park_ready != {PW_N{1'b0}}) && ar_free;
+  wire head_wait = |(chk_match & park_reg);
+  wire head_blocked = |(chk_match & pw_pending);
+  wire head_park = rq_valid && head_blocked && !head_wait;
+  wire head_go = rq_valid && !head_blocked && !head_wait && ar_free && !park_go;
   wire issue = park_go || head_go;
-  wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg : rq_hid;
-  wire [`BZ_LA_W-1:0] issue_la = park_go ? park_la_reg : rq_la;
-  wire [CTX_W-1:0] issue_ctx = park_go ? park_ctx_reg : rq_ctx;
+  wire [`BZ_SLA_W-1:0] go_sla = pw_sla_flat[go_idx*`BZ_SLA_W+:`BZ_SLA_W];
+  wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg[go_idx] : rq_hid;
+  wire [`BZ_LA_W-1:0] issue_la = park_go ? line_address(go_sla, slice_id) : rq_la;
 
   assign rq_ready = head_go || head_park;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      park_valid_reg <= 1'b0;
-      park_wait_reg  <= {PW_N{1'b0}};
+      park_reg <= {PW_N{1'b0}};
     end else begin
-      if (head_park) begin
-        park_valid_reg <= 1'b1;
-        park_wait_reg  <= chk_match & ~pw_clear;
-      end else begin
-        park_valid_reg <= park_valid_reg && !park_go;
-        park_wait_reg  <= park_wait_reg & ~pw_clear;
-      end
+      park_reg <= (park_reg & ~(park_go ? ({{(PW_N - 1) {1'b0}}, 1'b1} << go_idx) : {PW_N{1'b0}})) |
+          (head_park ? (chk_match & pw_pending) : {PW_N{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    if (head_park) begin
-      park_hid_reg <= rq_hid;
-      park_la_reg  <= rq_la;
-      park_ctx_reg <= rq_ctx;
+    for (h = 0; h < PW_N; h = h + 1) begin
+      if (head_park && chk_match[h]) begin
+        park_hid_reg[h] <= rq_hid;
+      end
     end
   end
 
@@ -212,188 +253,151 @@ module bz_mem_port (
   assign m_axi_arsize  = `BZ_AXI_SIZE_32B;
   assign m_axi_arburst = `BZ_AXI_BURST_INCR;
 
-  // read context per home id, written when the address is issued
-  reg [CTX_W-1:0] ctx_mem  [0:CTX_N-1];
-  reg [CTX_N-1:0] rerr_reg;
+  // R beats enter a skid buffer, so RREADY is a register. The head drives
+  // the egress or the data buffer, and the context of its home id is read
+  // from the RAM as the head is loaded.
+  wire                  r_fire = m_axi_rvalid && m_axi_rready;
+  wire                  r_err = (m_axi_rresp != `BZ_AXI_RESP_OKAY) || rerr_reg[m_axi_rid];
+  reg                   rready_reg;
+  reg                   head_str_reg;
+  reg                   head_buf_reg;
+  reg  [ `BZ_HID_W-1:0] head_id_reg;
+  reg  [`BZ_DATA_W-1:0] head_data_reg;
+  reg                   head_err_reg;
+  reg                   head_last_reg;
+  reg                   spare_valid_reg;
+  reg                   spare_buf_reg;
+  reg  [ `BZ_HID_W-1:0] spare_id_reg;
+  reg  [`BZ_DATA_W-1:0] spare_data_reg;
+  reg                   spare_err_reg;
+  reg                   spare_last_reg;
+  wire                  head_valid = head_str_reg || head_buf_reg;
+  wire                  head_pop = (head_str_reg && str_ready) || (head_buf_reg && bw_ready);
+  wire                  head_free = !head_valid || head_pop;
+  wire                  head_from_spare = head_free && spare_valid_reg;
+  wire                  head_from_r = head_free && !spare_valid_reg && r_fire;
+  wire                  spare_load = r_fire && !head_from_r;
+  wire                  spare_valid_next = (spare_valid_reg && !head_free) || spare_load;
+
+  assign m_axi_rready = rready_reg;
+  assign ctx_rd_en    = head_from_spare || head_from_r;
+  assign ctx_rd_addr  = head_from_spare ? spare_id_reg : m_axi_rid;
 
   always @(posedge clk) begin
-    if (issue) begin
-      ctx_mem[issue_hid] <= issue_ctx;
+    if (!rst_n) begin
+      rready_reg      <= 1'b0;
+      head_str_reg    <= 1'b0;
+      head_buf_reg    <= 1'b0;
+      spare_valid_reg <= 1'b0;
+    end else begin
+      rready_reg      <= !spare_valid_next;
+      spare_valid_reg <= spare_valid_next;
+      if (head_from_spare) begin
+        head_str_reg <= !spare_buf_reg;
+        head_buf_reg <= spare_buf_reg;
+      end else if (head_from_r) begin
+        head_str_reg <= !to_buf_reg[m_axi_rid];
+        head_buf_reg <= to_buf_reg[m_axi_rid];
+      end else if (head_free) begin
+        head_str_reg <= 1'b0;
+        head_buf_reg <= 1'b0;
+      end
     end
   end
 
-  // line per home id for the error log, kept in a small RAM
-  wire                 done_next;
-  wire [`BZ_HID_W-1:0] done_hid_next;
-  wire [`BZ_SLA_W-1:0] done_sla;
+  always @(posedge clk) begin
+    if (head_from_spare) begin
+      head_id_reg   <= spare_id_reg;
+      head_data_reg <= spare_data_reg;
+      head_err_reg  <= spare_err_reg;
+      head_last_reg <= spare_last_reg;
+    end else if (head_from_r) begin
+      head_id_reg   <= m_axi_rid;
+      head_data_reg <= m_axi_rdata;
+      head_err_reg  <= r_err;
+      head_last_reg <= m_axi_rlast;
+    end
+    if (spare_load) begin
+      spare_buf_reg  <= to_buf_reg[m_axi_rid];
+      spare_id_reg   <= m_axi_rid;
+      spare_data_reg <= m_axi_rdata;
+      spare_err_reg  <= r_err;
+      spare_last_reg <= m_axi_rlast;
+    end
+  end
 
-  bz_ram_1r1w #(
-      .WIDTH (`BZ_SLA_W),
-      .DEPTH (CTX_N),
-      .ADDR_W(`BZ_HID_W)
-  ) u_la (
-      .clk    (clk),
-      .wr_en  (issue),
-      .wr_addr(issue_hid),
-      .wr_data(issue_la[`BZ_LA_W-1-:`BZ_SLA_W]),
-      .rd_en  (done_next),
-      .rd_addr(done_hid_next),
-      .rd_data(done_sla)
-  );
-
-  // r beats: straight through when the skid buffer is empty, else queued
-  wire             r_fire = m_axi_rvalid && m_axi_rready;
-  wire [CTX_W-1:0] r_ctx = ctx_mem[m_axi_rid];
-  wire             r_resp_err = (m_axi_rresp != `BZ_AXI_RESP_OKAY);
-  wire             r_err = r_resp_err || rerr_reg[m_axi_rid];
-  wire [ SK_W-1:0] r_entry = {m_axi_rlast, r_err, r_ctx, m_axi_rid, m_axi_rdata};
-
-  wire             sk_valid;
-  wire [ SK_W-1:0] sk_data;
-  wire             sk_pop;
-  wire             sk_push;
-  wire             out_valid = sk_valid || m_axi_rvalid;
-  wire [ SK_W-1:0] out_entry = sk_valid ? sk_data : r_entry;
-  wire             out_ready;
-
+  // an error marks the failing beat and every later beat of the line
   always @(posedge clk) begin
     if (!rst_n) begin
       rerr_reg <= {CTX_N{1'b0}};
     end else begin
-      if (issue) begin
-        rerr_reg[issue_hid] <= 1'b0;
+      if (rd_take) begin
+        rerr_reg[rd_hid] <= 1'b0;
       end
-      if (r_fire && r_resp_err) begin
+      if (r_fire && (m_axi_rresp != `BZ_AXI_RESP_OKAY)) begin
         rerr_reg[m_axi_rid] <= 1'b1;
       end
     end
   end
 
-  // ready stays low while reset is applied
-  reg  live_reg;
-  wire sk_in_ready;
-
   always @(posedge clk) begin
-    live_reg <= rst_n;
+    if (rd_take) begin
+      to_buf_reg[rd_hid] <= rd_to_buf;
+    end
   end
 
-  assign m_axi_rready = sk_in_ready && live_reg;
+  // context fields
+  wire [   `BZ_DB_W-1:0] ctx_line = ctx[CTX_W-1-:`BZ_DB_W];
+  wire [`BZ_AGENT_W-1:0] ctx_tgt = ctx[`BZ_TXN_W+`BZ_GRANT_W+:`BZ_AGENT_W];
+  wire [  `BZ_TXN_W-1:0] ctx_txn = ctx[`BZ_GRANT_W+:`BZ_TXN_W];
+  wire [`BZ_GRANT_W-1:0] ctx_grant = ctx[`BZ_GRANT_W-1:0];
+  wire [ `BZ_MHID_W-1:0] head_mhid = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, head_id_reg};
 
-  assign sk_pop = sk_valid && out_ready;
-  assign sk_push = r_fire && (sk_valid || !out_ready);
-
-  // fill level unused
-  /* verilator lint_off PINCONNECTEMPTY */
-  bz_fifo #(
-      .WIDTH(SK_W),
-      .DEPTH(SKID_DEPTH)
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sk_push),
-      .in_ready (sk_in_ready),
-      .in_data  (r_entry),
-      .out_valid(sk_valid),
-      .out_ready(sk_pop),
-      .out_data (sk_data),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // beat fields
-  wire                   out_last = out_entry[SK_W-1];
-  wire                   out_err = out_entry[SK_W-2];
-  wire                   out_to_buf = out_entry[SK_W-3];
-  wire [   `BZ_DB_W-1:0] out_line = out_entry[SK_W-4-:`BZ_DB_W];
-  wire [`BZ_AGENT_W-1:0] out_tgt = out_entry[SK_W-4-`BZ_DB_W-:`BZ_AGENT_W];
-  wire [  `BZ_TXN_W-1:0] out_txn = out_entry[`BZ_GRANT_W+`BZ_HID_W+`BZ_DATA_W+:`BZ_TXN_W];
-  wire [`BZ_GRANT_W-1:0] out_grant = out_entry[`BZ_HID_W+`BZ_DATA_W+:`BZ_GRANT_W];
-  wire [  `BZ_HID_W-1:0] out_hid = out_entry[`BZ_DATA_W+:`BZ_HID_W];
-  wire [ `BZ_DATA_W-1:0] out_data = out_entry[`BZ_DATA_W-1:0];
-  wire [ `BZ_MHID_W-1:0] out_mhid = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, out_hid};
-
-  // Fills pass a register stage, which takes the context lookup and the
-  // buffer port arbitration apart. Streamed beats still go straight through.
-  reg                    fill_valid_reg;
-  reg  [   `BZ_DB_W-1:0] fill_line_reg;
-  reg                    fill_beat_reg;
-  reg  [ `BZ_DATA_W-1:0] fill_data_reg;
-  reg                    fill_err_reg;
-  reg  [  `BZ_HID_W-1:0] fill_hid_reg;
-  reg                    pend_reg;
-  reg  [  `BZ_HID_W-1:0] pend_hid_reg;
-  reg                    pend_err_reg;
-  wire                   fill_in_ready = !fill_valid_reg || (bw_valid && bw_ready);
-  wire                   fill_done = bw_valid && bw_ready && fill_beat_reg;
-  wire                   out_fire = out_valid && out_ready;
-
-  assign out_ready = out_to_buf ? fill_in_ready : str_ready;
-  assign str_valid = out_valid && !out_to_buf;
+  assign str_valid = head_str_reg;
   assign str_flit = {
-    out_data, out_err, out_grant, out_last, out_last, out_txn, out_mhid, out_tgt, OP_COMP_DATA
+    head_data_reg,
+    head_err_reg,
+    ctx_grant,
+    head_last_reg,
+    head_last_reg,
+    ctx_txn,
+    head_mhid,
+    ctx_tgt,
+    OP_COMP_DATA
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_valid_reg <= 1'b0;
-    end else if (fill_in_ready) begin
-      fill_valid_reg <= out_valid && out_to_buf;
-    end
-  end
+  assign bw_valid = head_buf_reg;
+  assign bw_line = ctx_line;
+  assign bw_beat = head_last_reg;
+  assign bw_data = head_data_reg;
+  assign bw_err = head_err_reg;
 
-  always @(posedge clk) begin
-    if (fill_in_ready && out_valid && out_to_buf) begin
-      fill_line_reg <= out_line;
-      fill_beat_reg <= out_last;
-      fill_data_reg <= out_data;
-      fill_err_reg  <= out_err;
-      fill_hid_reg  <= out_hid;
-    end
-  end
+  // read done once the last beat was written or sent
+  reg done_valid_reg;
+  reg [`BZ_HID_W-1:0] done_hid_reg;
+  reg done_err_reg;
 
-  // a last fill beat waits while an earlier fill done is still pending
-  assign bw_valid = fill_valid_reg && !(pend_reg && fill_beat_reg);
-  assign bw_line  = fill_line_reg;
-  assign bw_beat  = fill_beat_reg;
-  assign bw_data  = fill_data_reg;
-  assign bw_err   = fill_err_reg;
-
-  // Read done once the last beat was written or sent. A fill done that meets
-  // a streamed done is held until a cycle without one.
-  wire                 stream_done = out_fire && !out_to_buf && out_last;
-  wire                 fill_report = !stream_done && (pend_reg || fill_done);
-  reg                  done_valid_reg;
-  reg  [`BZ_HID_W-1:0] done_hid_reg;
-  reg                  done_err_reg;
-
-  assign done_next     = stream_done || fill_report;
-  assign done_hid_next = stream_done ? out_hid : (pend_reg ? pend_hid_reg : fill_hid_reg);
+  assign done_next     = head_pop && head_last_reg;
+  assign done_hid_next = head_id_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
-      pend_reg       <= 1'b0;
     end else begin
       done_valid_reg <= done_next;
-      pend_reg       <= (pend_reg || fill_done) && stream_done;
     end
   end
 
   always @(posedge clk) begin
-    if (fill_done) begin
-      pend_hid_reg <= fill_hid_reg;
-      pend_err_reg <= fill_err_reg;
-    end
     if (done_next) begin
-      done_hid_reg <= done_hid_next;
-      done_err_reg <= stream_done ? out_err : (pend_reg ? pend_err_reg : fill_err_reg);
+      done_hid_reg <= head_id_reg;
+      done_err_reg <= head_err_reg;
     end
   end
 
   assign rd_done_valid = done_valid_reg;
   assign rd_done_hid   = done_hid_reg;
   assign rd_done_err   = done_err_reg;
-  assign rd_done_la    = line_address(done_sla, slice_id);
 
   // writes
   bz_mp_write #(
@@ -422,7 +426,9 @@ module bz_mem_port (
       .wr_done_la   (wr_done_la),
       .chk_sla      (rq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W]),
       .chk_match    (chk_match),
-      .pw_clear     (pw_clear),
+      .pw_pending   (pw_pending),
+      .pw_hold      (park_reg),
+      .pw_sla_flat  (pw_sla_flat),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

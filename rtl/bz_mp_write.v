@@ -27,9 +27,11 @@ module bz_mp_write #(
     output wire                 wr_done_err,
     output wire [ `BZ_LA_W-1:0] wr_done_la,
 
-    input  wire [`BZ_SLA_W-1:0] chk_sla,
-    output wire [     PW_N-1:0] chk_match,
-    output wire [     PW_N-1:0] pw_clear,
+    input  wire [     `BZ_SLA_W-1:0] chk_sla,
+    output wire [          PW_N-1:0] chk_match,
+    output wire [          PW_N-1:0] pw_pending,
+    input  wire [          PW_N-1:0] pw_hold,
+    output wire [PW_N*`BZ_SLA_W-1:0] pw_sla_flat,
 
     output wire [ `BZ_HID_W-1:0] m_axi_awid,
     output wire [  `BZ_PA_W-1:0] m_axi_awaddr,
@@ -59,7 +61,6 @@ module bz_mp_write #(
 );
 
   localparam PW_IDX_W = $clog2(PW_N);
-  localparam WQ_W = `BZ_HID_W + `BZ_LA_W + `BZ_DB_W + 1;
   localparam WJ_W = `BZ_DB_W + 1;
   localparam WJ_DEPTH = 4;
   localparam WF_W = `BZ_DATA_W + `BZ_STRB_W + 1;
@@ -82,60 +83,79 @@ module bz_mp_write #(
     end
   endfunction
 
-  // tracker and recall writes, round robin
-  reg last_recall_reg;
-  wire wq_in_ready;
-  wire pick_recall = rwr_valid && (!twr_valid || !last_recall_reg);
-  wire wq_push = (twr_valid || rwr_valid) && wq_in_ready;
-  wire [WQ_W-1:0] wq_in_data = pick_recall ? {rwr_hid, line_address(
-      rwr_sla, slice_id
-  ), rwr_line, rwr_release} : {twr_hid, line_address(
-      twr_sla, slice_id
-  ), twr_line, twr_release};
+  // One holding register per requester. The ready is registered, so a
+  // requester can hand over a write every other cycle, the rate of the two
+  // W beats of a line.
+  reg                  t_valid_reg;
+  reg  [`BZ_HID_W-1:0] t_hid_reg;
+  reg  [ `BZ_LA_W-1:0] t_la_reg;
+  reg  [ `BZ_DB_W-1:0] t_line_reg;
+  reg                  t_release_reg;
+  reg                  r_valid_reg;
+  reg  [`BZ_HID_W-1:0] r_hid_reg;
+  reg  [ `BZ_LA_W-1:0] r_la_reg;
+  reg  [ `BZ_DB_W-1:0] r_line_reg;
+  reg                  r_release_reg;
+  reg                  twr_ready_reg;
+  reg                  rwr_ready_reg;
+  reg                  last_recall_reg;
+  wire                 t_take = twr_valid && twr_ready_reg;
+  wire                 r_take = rwr_valid && rwr_ready_reg;
+  wire                 pick_recall = r_valid_reg && (!t_valid_reg || !last_recall_reg);
+  wire                 wq_valid = t_valid_reg || r_valid_reg;
+  wire                 wq_ready;
+  wire                 t_issue = wq_ready && !pick_recall;
+  wire                 r_issue = wq_ready && pick_recall;
+  wire                 t_valid_next = (t_valid_reg && !t_issue) || t_take;
+  wire                 r_valid_next = (r_valid_reg && !r_issue) || r_take;
 
-  assign twr_ready = wq_in_ready && !pick_recall;
-  assign rwr_ready = wq_in_ready && pick_recall;
+  assign twr_ready = twr_ready_reg;
+  assign rwr_ready = rwr_ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      t_valid_reg     <= 1'b0;
+      r_valid_reg     <= 1'b0;
+      twr_ready_reg   <= 1'b0;
+      rwr_ready_reg   <= 1'b0;
       last_recall_reg <= 1'b0;
-    end else if (wq_push) begin
-      last_recall_reg <= pick_recall;
+    end else begin
+      t_valid_reg   <= t_valid_next;
+      r_valid_reg   <= r_valid_next;
+      twr_ready_reg <= !t_valid_next;
+      rwr_ready_reg <= !r_valid_next;
+      if (wq_ready) begin
+        last_recall_reg <= pick_recall;
+      end
     end
   end
 
-  wire            wq_valid;
-  wire            wq_ready;
-  wire [WQ_W-1:0] wq_data;
+  always @(posedge clk) begin
+    if (t_take) begin
+      t_hid_reg     <= twr_hid;
+      t_la_reg      <= line_address(twr_sla, slice_id);
+      t_line_reg    <= twr_line;
+      t_release_reg <= twr_release;
+    end
+    if (r_take) begin
+      r_hid_reg     <= rwr_hid;
+      r_la_reg      <= line_address(rwr_sla, slice_id);
+      r_line_reg    <= rwr_line;
+      r_release_reg <= rwr_release;
+    end
+  end
 
-  // fill level unused
-  /* verilator lint_off PINCONNECTEMPTY */
-  bz_fifo #(
-      .WIDTH(WQ_W),
-      .DEPTH(2)
-  ) u_wq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (twr_valid || rwr_valid),
-      .in_ready (wq_in_ready),
-      .in_data  (wq_in_data),
-      .out_valid(wq_valid),
-      .out_ready(wq_ready),
-      .out_data (wq_data),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  wire    [`BZ_HID_W-1:0] wq_hid = wq_data[WQ_W-1-:`BZ_HID_W];
-  wire    [ `BZ_LA_W-1:0] wq_la = wq_data[`BZ_LA_W+`BZ_DB_W:`BZ_DB_W+1];
+  wire    [`BZ_HID_W-1:0] wq_hid = pick_recall ? r_hid_reg : t_hid_reg;
+  wire    [ `BZ_LA_W-1:0] wq_la = pick_recall ? r_la_reg : t_la_reg;
   wire    [`BZ_SLA_W-1:0] wq_sla = wq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W];
-  wire    [ `BZ_DB_W-1:0] wq_line = wq_data[`BZ_DB_W:1];
-  wire                    wq_release = wq_data[0];
+  wire    [ `BZ_DB_W-1:0] wq_line = pick_recall ? r_line_reg : t_line_reg;
+  wire                    wq_release = pick_recall ? r_release_reg : t_release_reg;
 
   // pending-write table
   reg     [     PW_N-1:0] pw_valid_reg;
-  reg     [`BZ_SLA_W-1:0] pw_sla_reg                                    [0:PW_N-1];
-  reg     [`BZ_HID_W-1:0] pw_hid_reg                                    [0:PW_N-1];
+  wire    [     PW_N-1:0] pw_busy = pw_valid_reg | pw_hold;
+  reg     [`BZ_SLA_W-1:0] pw_sla_reg                                               [0:PW_N-1];
+  reg     [`BZ_HID_W-1:0] pw_hid_reg                                               [0:PW_N-1];
   reg     [     PW_N-1:0] pw_wq_match;
   reg     [     PW_N-1:0] pw_chk_match;
   reg     [     PW_N-1:0] pw_b_match;
@@ -146,8 +166,8 @@ module bz_mp_write #(
 
   always @* begin
     for (e = 0; e < PW_N; e = e + 1) begin
-      pw_wq_match[e]  = pw_valid_reg[e] && (pw_sla_reg[e] == wq_sla);
-      pw_chk_match[e] = pw_valid_reg[e] && (pw_sla_reg[e] == chk_sla);
+      pw_wq_match[e]  = pw_busy[e] && (pw_sla_reg[e] == wq_sla);
+      pw_chk_match[e] = pw_busy[e] && (pw_sla_reg[e] == chk_sla);
       pw_b_match[e]   = pw_valid_reg[e] && (pw_hid_reg[e] == m_axi_bid);
     end
   end
@@ -156,14 +176,24 @@ module bz_mp_write #(
     pw_free_idx = {PW_IDX_W{1'b0}};
     pw_free_any = 1'b0;
     for (f = PW_N - 1; f >= 0; f = f - 1) begin
-      if (!pw_valid_reg[f]) begin
+      if (!pw_busy[f]) begin
         pw_free_idx = f[PW_IDX_W-1:0];
         pw_free_any = 1'b1;
       end
     end
   end
 
-  assign chk_match = pw_chk_match;
+  // An entry with a parked read stays taken after its response, because
+  // the read issues with the entry's line.
+  genvar x;
+  generate
+    for (x = 0; x < PW_N; x = x + 1) begin : g_sla
+      assign pw_sla_flat[x*`BZ_SLA_W+:`BZ_SLA_W] = pw_sla_reg[x];
+    end
+  endgenerate
+
+  assign chk_match  = pw_chk_match;
+  assign pw_pending = pw_valid_reg;
 
   // responses are taken every cycle once reset is released
   reg live_reg;
@@ -182,7 +212,7 @@ module bz_mp_write #(
   wire                 issue = wq_valid && pw_free_any && !(|pw_wq_match) && aw_free && wj_in_ready;
 
   assign wq_ready = issue;
-  assign pw_clear = b_fire ? pw_b_match : {PW_N{1'b0}};
+  wire [PW_N-1:0] pw_clear = b_fire ? pw_b_match : {PW_N{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -228,7 +258,7 @@ module bz_mp_write #(
   reg                     done_valid_reg;
   reg     [`BZ_HID_W-1:0] done_hid_reg;
   reg                     done_err_reg;
-  reg     [`BZ_SLA_W-1:0] done_sla_reg;
+  reg     [ `BZ_LA_W-1:0] done_la_reg;
   reg     [`BZ_SLA_W-1:0] b_sla;
   integer                 g;
 
@@ -257,7 +287,7 @@ module bz_mp_write #(
     if (b_fire) begin
       done_hid_reg <= m_axi_bid;
       done_err_reg <= (m_axi_bresp != `BZ_AXI_RESP_OKAY);
-      done_sla_reg <= b_sla;
+      done_la_reg  <= line_address(b_sla, slice_id);
     end
   end
 
@@ -266,7 +296,7 @@ module bz_mp_write #(
   assign wr_done_valid = done_valid_reg;
   assign wr_done_hid   = done_hid_reg;
   assign wr_done_err   = done_err_reg;
-  assign wr_done_la    = line_address(done_sla_reg, slice_id);
+  assign wr_done_la    = done_la_reg;
   assign m_axi_bready  = live_reg;
 
   // data jobs, two buffer reads per line
@@ -292,30 +322,50 @@ module bz_mp_write #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  reg beat_reg;
+  // buffer reads leave a register, space in the data fifo is reserved first
+  reg br_valid_reg;
+  reg [`BZ_DB_W-1:0] br_line_reg;
+  reg br_beat_reg;
+  reg br_release_reg;
+  reg next_beat_reg;
   reg read_pending_reg;
   reg read_last_reg;
   wire [WF_COUNT_W-1:0] wf_count;
-  wire wf_space = ({1'b0, wf_count} + {{WF_COUNT_W{1'b0}}, read_pending_reg}) < WF_DEPTH_CNT;
   wire br_fire = br_valid && br_ready;
+  wire wf_pop = m_axi_wvalid && m_axi_wready;
+  wire [WF_COUNT_W:0] wf_reserved = {1'b0, wf_count} + {{WF_COUNT_W{1'b0}}, read_pending_reg} +
+      {{WF_COUNT_W{1'b0}}, br_valid_reg} - {{WF_COUNT_W{1'b0}}, wf_pop};
+  wire br_load = (!br_valid_reg || br_fire) && wj_valid && (wf_reserved < WF_DEPTH_CNT);
 
-  assign br_valid   = wj_valid && wf_space;
-  assign br_line    = wj_data[WJ_W-1:1];
-  assign br_beat    = beat_reg;
-  assign br_release = wj_data[0] && beat_reg;
-  assign wj_ready   = br_fire && beat_reg;
+  assign br_valid   = br_valid_reg;
+  assign br_line    = br_line_reg;
+  assign br_beat    = br_beat_reg;
+  assign br_release = br_release_reg;
+  assign wj_ready   = br_load && next_beat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat_reg         <= 1'b0;
+      br_valid_reg     <= 1'b0;
+      next_beat_reg    <= 1'b0;
       read_pending_reg <= 1'b0;
       read_last_reg    <= 1'b0;
     end else begin
-      if (br_fire) begin
-        beat_reg <= !beat_reg;
+      if (br_load) begin
+        br_valid_reg  <= 1'b1;
+        next_beat_reg <= !next_beat_reg;
+      end else if (br_fire) begin
+        br_valid_reg <= 1'b0;
       end
       read_pending_reg <= br_fire;
-      read_last_reg    <= br_fire && beat_reg;
+      read_last_reg    <= br_fire && br_beat_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (br_load) begin
+      br_line_reg    <= wj_data[WJ_W-1:1];
+      br_beat_reg    <= next_beat_reg;
+      br_release_reg <= wj_data[0] && next_beat_reg;
     end
   end
 

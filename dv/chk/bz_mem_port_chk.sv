@@ -55,19 +55,22 @@ module bz_mem_port_chk (
     input logic [  `BZ_DB_W-1:0] br_line,
     input logic                  br_beat,
     input logic                  br_rvalid,
-    input logic                  sk_push,
+    input logic                  spare_load,
+    input logic                  spare_valid,
     input logic                  wf_in_ready,
     input logic [          15:0] pw_valid,
+    input logic [          15:0] pw_hold,
     input logic [          15:0] pw_b_match,
     input logic [          15:0] pw_chk_match,
+    input logic                  rq_valid,
     input logic                  rq_ready,
     input logic                  head_go,
     input logic                  head_park,
+    input logic                  head_wait,
+    input logic                  ar_free,
     input logic                  park_go,
-    input logic                  park_valid,
-    input logic [  `BZ_LA_W-1:0] park_la,
-    input logic [  `BZ_LA_W-1:0] rq_la,
-    input logic [          15:0] park_wait,
+    input logic [          15:0] park,
+    input logic [          15:0] park_ready,
     input logic                  wq_issue,
     input logic [          15:0] pw_wq_match
 );
@@ -189,7 +192,7 @@ module bz_mem_port_chk (
 
   // fifos with reserved space never overflow
   a_skid_space :
-  assert property (@(posedge clk) disable iff (!rst_n) sk_push |-> m_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n) spare_load |-> !spare_valid);
   a_w_space :
   assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> wf_in_ready);
 
@@ -207,17 +210,24 @@ module bz_mem_port_chk (
   a_issue_no_pending_line :
   assert property (@(posedge clk) disable iff (!rst_n) wq_issue |-> pw_wq_match == '0);
   a_issue_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_issue |-> pw_valid != '1);
+  assert property (@(posedge clk) disable iff (!rst_n) wq_issue |-> (pw_valid | pw_hold) != '1);
   a_read_no_pending_line :
   assert property (@(posedge clk) disable iff (!rst_n) head_go |-> pw_chk_match == '0);
-  a_read_parked_line_order :
+
+  // a parked read sits on a taken entry, and only a same-line read ever waits behind it
+  a_park_on_taken_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) park == pw_hold);
+  a_park_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) head_park |-> $onehot(pw_chk_match & pw_valid));
+  a_head_waits_same_line_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_go || head_park |-> !(park_valid && park_la == rq_la));
-  a_parked_read_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (park_wait & ~pw_valid) == '0 && (!park_go || park_wait == '0));
+      rq_valid && !rq_ready |-> head_wait || !ar_free || park_go);
+  a_parked_read_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n) park_go |-> park_ready != '0);
   c_read_passes_parked :
-  cover property (@(posedge clk) disable iff (!rst_n) head_go && park_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) head_go && park != '0);
+  c_two_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(park));
 
 endmodule
 
@@ -276,19 +286,22 @@ bind bz_mem_port bz_mem_port_chk u_mem_port_chk (
     .br_line      (br_line),
     .br_beat      (br_beat),
     .br_rvalid    (br_rvalid),
-    .sk_push      (sk_push),
+    .spare_load   (spare_load),
+    .spare_valid  (spare_valid_reg),
     .wf_in_ready  (u_write.wf_in_ready),
     .pw_valid     (u_write.pw_valid_reg),
+    .pw_hold      (u_write.pw_hold),
     .pw_b_match   (u_write.pw_b_match),
     .pw_chk_match (u_write.pw_chk_match),
+    .rq_valid     (rq_valid),
     .rq_ready     (rq_ready),
     .head_go      (head_go),
+    .head_wait    (head_wait),
     .head_park    (head_park),
     .park_go      (park_go),
-    .park_valid   (park_valid_reg),
-    .park_la      (park_la_reg),
-    .rq_la        (rq_la),
-    .park_wait    (park_wait_reg),
+    .ar_free      (ar_free),
+    .park         (park_reg),
+    .park_ready   (park_ready),
     .wq_issue     (u_write.issue),
     .pw_wq_match  (u_write.pw_wq_match)
 );

@@ -320,7 +320,11 @@ module bz_mp_tb;
   int writes_acc = 0;
   int writes_done = 0;
   int str_beats = 0;
+  // beats that leave in the cycle after their R beat
   int pass_through_beats = 0;
+  bit prev_r_fire = 1'b0;
+  logic [`BZ_DATA_W-1:0] prev_r_data;
+  logic [`BZ_HID_W-1:0] prev_r_id;
   int r_beats = 0;
   longint first_str = -1;
   longint last_str = -1;
@@ -639,8 +643,7 @@ module bz_mp_tb;
       str_beats++;
       if (first_str < 0) first_str = cycle;
       last_str = cycle;
-      if (m_axi_rvalid && m_axi_rready && str_flit[`BZ_DAT_DATA] == m_axi_rdata &&
-          int'(m_axi_rid) == h)
+      if (prev_r_fire && str_flit[`BZ_DAT_DATA] == prev_r_data && int'(prev_r_id) == h)
         pass_through_beats++;
       if (h >= HIDS || !rd_exp[h].busy || rd_exp[h].to_buf) begin
         fail($sformatf("CompData for hid %0d that expects none", h));
@@ -659,6 +662,10 @@ module bz_mp_tb;
         rd_exp[h].beats++;
       end
     end
+
+    prev_r_fire = rst_n && m_axi_rvalid && m_axi_rready;
+    prev_r_data = m_axi_rdata;
+    prev_r_id   = m_axi_rid;
 
     if (rst_n && rd_done_valid) begin
       automatic int h = int'(rd_done_hid);
@@ -912,6 +919,31 @@ module bz_mp_tb;
     b_lat_max = 5;
   endtask
 
+  // two reads held by same-line writes must not hold a read of a third line
+  task automatic t_two_parked();
+    sla_t s1 = rand_sla(0);
+    sla_t s2 = rand_sla(0);
+    sla_t o = rand_sla(0);
+    while (s2 == s1) s2 = rand_sla(0);
+    while (o == s1 || o == s2) o = rand_sla(0);
+    b_lat_min = 150;
+    b_lat_max = 150;
+    issue_write(5, s1, 1'b1, 1'b0);
+    issue_write(recall_hid(1), s2, 1'b1, 1'b1);
+    wait_acc(5);
+    wait_acc(recall_hid(1));
+    issue_read(6, s1, 1'b0);
+    issue_read(7, s2, 1'b1);
+    issue_read(8, o, 1'b0);
+    wait_hid_read(8);
+    if (wr_exp[5].b_seen || !wr_exp[5].busy || wr_exp[recall_hid(1)].b_seen)
+      fail("read to a third line waited for a write response");
+    if (!rd_issued[6] || !rd_issued[7]) fail("same-line read finished before the write response");
+    wait_idle(TIMEOUT);
+    b_lat_min = 5;
+    b_lat_max = 5;
+  endtask
+
   task automatic t_waw();
     sla_t s = rand_sla(0);
     b_lat_min = 60;
@@ -982,10 +1014,11 @@ module bz_mp_tb;
       fail($sformatf("%0d data beats in %0d cycles", 2 * n, last_str - first_str + 1));
     if (pass_through_beats - pass_before != 2 * n)
       fail($sformatf(
-           "%0d of %0d beats passed straight through", pass_through_beats - pass_before, 2 * n));
+           "%0d of %0d beats left in the cycle after their R beat", pass_through_beats - pass_before,
+           2 * n));
     if (rready_low != low_before) fail("RREADY dropped with the egress always ready");
     $display(
-        "  throughput: %0d reads, AR span %0d, data span %0d cycles, %0d beats straight through",
+        "  throughput: %0d reads, AR span %0d, data span %0d cycles, %0d beats one cycle after R",
         n, last_ar - first_ar + 1, last_str - first_str + 1, pass_through_beats - pass_before);
     lat_min = 10;
     lat_max = 10;
@@ -1092,6 +1125,9 @@ module bz_mp_tb;
     t_pass();
     report("pass: a read to another line passes a held read", e);
     e = errors;
+    t_two_parked();
+    report("two_parked: a read passes two reads held by same-line writes", e);
+    e = errors;
     t_waw();
     report("waw: same-line writes in acceptance order", e);
     e = errors;
@@ -1102,7 +1138,7 @@ module bz_mp_tb;
     report("out_of_order: returns routed by id, interleaved bursts", e);
     e = errors;
     t_throughput();
-    report("throughput: back-to-back reads, straight-through R", e);
+    report("throughput: back-to-back reads, R beats to the egress one cycle later", e);
     e = errors;
     t_errors();
     report("errors: read and write error responses", e);
