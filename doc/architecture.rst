@@ -105,11 +105,11 @@ Units
      - built
    * - bz_data_buf
      - 32 lines, byte-valid masks, strobe merge, read-outs to mesh and AXI
-     - one 64 x 256 1RW macro
+     - 64 x 256 register-file array with byte enables
      - built
    * - bz_mem_port
      - AXI4 master, same-line order, out-of-order returns, R pass-through
-     - 16-entry pending-write table
+     - 16-entry pending-write table, read context per HID in register files
      - built
    * - bz_io_port
      - AXI4 slave, per-ID write order, snooping reads, per-ID read order
@@ -320,7 +320,9 @@ Snoops and responses
 
 The snoop generator takes jobs from trackers and recall entries (line, snoop
 type, pointers or group vector, requester to exclude, forward target) and emits
-one snoop per cycle. The response collector matches snoop responses and
+one snoop per cycle from an output register. A job taken into an empty queue
+is expanded in the cycle it is taken, so a job taken in cycle t is valid at
+``m_snp_valid`` in cycle t + 2. The response collector matches snoop responses and
 completion acks to trackers and recall entries by their HID, counts acks, and
 passes credit returns to the request buffer. A response that no unit expects is
 dropped and logged.
@@ -335,26 +337,108 @@ before its fill.
 Data paths
 ----------
 
-Read data from memory for a plain fill streams from the AXI R channel to the
-data egress through a small skid buffer, passed through in the same cycle when
-the skid buffer is empty. The one-port data buffer could not take both a write
-and a read of every fill at 0.45 lines per cycle. All other data goes through
-the data buffer: write-back data, dirty copies from snoops, I/O write and read
-data, atomics and fills that must wait for acks. A tracker or recall entry
-reserves a data-buffer line before it sends the message that will bring data
-in, so inbound data is always accepted. The buffer keeps a byte-valid mask per
-line and merges a beat under strobes by reading the half-line, muxing and
-writing it back. Eight lines are set aside for I/O writes and at least one
-line is always kept for the recall engine.
+Read data from memory for a plain fill goes from the AXI R channel through the
+memory port's two-entry skid buffer straight to the data egress, one cycle
+after the R beat. All other data goes through the data buffer: write-back
+data, dirty copies from snoops, I/O write and read data, atomics and fills that
+must wait for acks. A tracker or recall entry reserves a data-buffer line before
+it sends the message that will bring data in, so inbound data is always
+accepted.
+
+The data buffer holds 32 lines of two 32-byte halves in a register-file array
+with one read port, one write port and byte write enables. Lines 0 to 23 form
+the pool that trackers and recall entries reserve. Lines 24 to 31 are set aside
+for I/O writes and never enter the pool. Every cycle the buffer performs one
+write and one read. Each port is granted one cycle ahead, round robin among the
+requesters that wait, so every ready leaves a register. A requester that is the
+only one waiting keeps its grant and streams one transfer per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - port
+     - requesters
+   * - write
+     - inbound data (``dat``), memory fills (``bw``), I/O write beats
+       (``iow``), atomic results (``atw``)
+   * - read
+     - read-outs to the mesh (``tro``), memory write data (``br``), I/O reads
+       (``ior``), atomic operands (``atr``)
+
+A read returns its half-line in the cycle after the transfer. Read-outs to the
+mesh pass a two-entry output FIFO, and a read-out is read only when space for
+it is reserved.
+
+A pool line only ever receives whole beats, so each of its halves keeps two
+bits, valid and filled from memory. A set-aside line keeps a byte mask per half.
+The byte enables of a write keep what is newer in the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - write
+     - bytes written
+   * - SnpData or WbData
+     - a pool half unless it already holds inbound data, in a set-aside line
+       the bytes not yet valid
+   * - memory fill
+     - a pool half unless it is already valid, in a set-aside line the bytes
+       not yet valid
+   * - I/O write beat
+     - the bytes under its strobes, which become valid
+   * - atomic result
+     - the bytes under its strobes
+
+Dirty data therefore replaces bytes that came from memory, whichever arrives
+first, and I/O bytes survive both. A memory write takes its strobes from the
+byte mask of a set-aside line and from the valid bits of a pool line.
+
+The free count of the pool is a register updated by takes and releases. A
+recall entry takes the lowest free line while one is free, and a tracker takes
+the highest while three are free, so the recall engine finds a line even when
+both take one in the same cycle. A release waits until the queued read-outs of
+its line have been read. A tracker reserves a set-aside line with ``tdb_fixed``,
+which makes its HID the owner of the line so that a dirty copy for that HID
+lands there. The ownership ends with ``ioclr``, a release of the line, or a new
+reservation by the same HID. The ``tdb_line`` answer is the registered pool
+line in every case, and a tracker that reserved a set-aside line uses the line
+it named.
 
 Memory port
 -----------
 
 The port issues two-beat INCR bursts with the HID as ID, so returns are routed
-by ID in any order. It keeps the address of every write until its B response
-in a table of 16 entries, and a write waits while the table is full. A read or
-write of a line with a write still pending waits for that response. A tracker
-may release its line as soon as its write has been accepted into the table.
+by ID in any order. A read taken from a tracker or recall entry enters a
+two-entry queue, and its context (data-buffer line, target, txn and granted
+state) and line address are written into register-file RAMs indexed by HID. A
+read taken in cycle t is valid at ``m_axi_arvalid`` in cycle t + 2 unless a
+write holds it.
+
+The port keeps the line of every write until its B response in a table of 16
+entries, and a write waits while the table is full or while a write of its line
+is pending. A tracker may release its line as soon as its write has been
+accepted into the table. A read at the head of the queue whose line has a
+pending write is parked on that write's table entry, and the queue moves on.
+An entry holds at most one parked read and stays taken until the read has
+issued, so the read issues with the entry's line once the B response has
+arrived, ahead of new reads. Only a read of a line that already has a parked
+read waits in the queue, behind it, which keeps same-line order. Reads of other
+lines are never held by a waiting read.
+
+R beats enter a two-entry skid buffer, so RREADY is a register. The head drives
+either the data egress (a streamed fill) or the data buffer (a fill into a
+line) from registers, and the context of its HID comes out of the RAM as the
+head is loaded. The read is reported done after its last beat was sent or
+written.
+
+Each writer (the trackers and the recall engine) hands its write to a holding
+register of its own, with a registered ready, so each can pass one write every
+other cycle, the rate of the two W beats of a line. The two holding registers
+are served round robin. The write data is read from the data buffer two beats
+per line into a three-entry W FIFO whose space is reserved before each read,
+and ``m_axi_wstrb`` comes from the data buffer.
 
 I/O port
 --------

@@ -66,9 +66,11 @@ Unit, formal and model runs
      - in the suite
    * - ``make test-mp``
      - memory port: same-line read-after-write and write-after-write,
-       pending-write table full, out-of-order returns, R pass-through and
-       back-pressure
-     - table full, same-line wait, pass-through with skid empty and full
+       pending-write table full, out-of-order returns, R beats to the egress
+       one cycle after the R channel, back-pressure, reads of other lines
+       passing reads parked on same-line writes
+     - table full, same-line wait, two reads parked at once, skid empty and
+       full
      - in the suite
    * - ``make test-ctrl``
      - control block: register access, interrupts, error and ECC logs,
