@@ -110,9 +110,9 @@ module bz_data_buf #(
   localparam [COUNT_W-1:0] TRACKER_MIN = 3;
   localparam [COUNT_W-1:0] RECALL_MIN = 1;
   localparam TJ_W = `BZ_DB_W + HDR_W;
-  localparam OUT_DEPTH = 2;
+  localparam OUT_DEPTH = 3;
   localparam OUT_COUNT_W = 2;
-  localparam [OUT_COUNT_W-1:0] OUT_DEPTH_CNT = OUT_DEPTH;
+  localparam [OUT_COUNT_W:0] OUT_DEPTH_CNT = OUT_DEPTH;
   localparam [`BZ_DB_W-1:0] POOL_END = POOL[`BZ_DB_W-1:0];
   localparam [LINES-1:0] POOL_LINES = {{IO_LINES{1'b0}}, {POOL{1'b1}}};
 
@@ -324,7 +324,7 @@ module bz_data_buf #(
   reg tj_beat_reg;
   reg out_pending_reg;
   wire [OUT_COUNT_W-1:0] out_count;
-  wire out_space = (out_count + {{(OUT_COUNT_W - 1) {1'b0}}, out_pending_reg}) < OUT_DEPTH_CNT;
+  wire out_space = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, out_pending_reg}) < OUT_DEPTH_CNT;
 
   assign wr_request[W_DAT]  = dat_valid;
   assign wr_request[W_FILL] = bw_valid;
@@ -488,7 +488,7 @@ module bz_data_buf #(
   wire out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bz_fifo #(
+  bz_ram_fifo #(
       .WIDTH(`BZ_DAT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (

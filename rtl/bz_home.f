@@ -11,6 +11,7 @@ rtl/bz_mp_write.v
 rtl/bz_ram_1r1w.v
 rtl/bz_ram_1r1w_be.v
 rtl/bz_ram_1rw.v
+rtl/bz_ram_fifo.v
 rtl/bz_rb_chain.v
 rtl/bz_rb_credit.v
 rtl/bz_rb_dispatch.v

@@ -92,7 +92,7 @@ module bz_mesh_ingress (
   // inbound flit fifos
   wire [REQ_ENTRY_W-1:0] req_entry;
 
-  bz_fifo #(
+  bz_ram_fifo #(
       .WIDTH(REQ_ENTRY_W),
       .DEPTH(`BZ_LINK_CRD_REQ)
   ) u_req_fifo (
@@ -110,7 +110,7 @@ module bz_mesh_ingress (
   assign req_flit = req_entry[`BZ_REQ_W-1:0];
   assign req_err  = req_entry[REQ_ENTRY_W-1:`BZ_REQ_W];
 
-  bz_fifo #(
+  bz_ram_fifo #(
       .WIDTH(`BZ_RSP_W),
       .DEPTH(`BZ_LINK_CRD_RSP)
   ) u_rsp_fifo (
@@ -125,7 +125,7 @@ module bz_mesh_ingress (
       .count    (rsp_count)
   );
 
-  bz_fifo #(
+  bz_ram_fifo #(
       .WIDTH(`BZ_DAT_W),
       .DEPTH(`BZ_LINK_CRD_DAT)
   ) u_dat_fifo (

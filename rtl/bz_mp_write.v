@@ -376,7 +376,7 @@ module bz_mp_write #(
   wire            wf_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bz_fifo #(
+  bz_ram_fifo #(
       .WIDTH(WF_W),
       .DEPTH(WF_DEPTH)
   ) u_wf (
