@@ -33,11 +33,12 @@ lint-layout:
 include dv/unit/sf/sf.mk
 include dv/unit/rb/rb.mk
 include dv/unit/mp/mp.mk
+include dv/unit/db/db.mk
 include dv/unit/ctrl/ctrl.mk
 include dv/dv.mk
 include dv/mutant.mk
 
-test: test-sf test-rb test-mp test-ctrl test-top
+test: test-sf test-rb test-mp test-db test-ctrl test-top
 
 # elaboration checks
 elab:

@@ -69,7 +69,7 @@ Units
    * - bz_mesh_ingress
      - inbound REQ, RSP and DAT flits, link credits, opcode, slice and
        alignment decode
-     - flit FIFOs (8, 8, 4)
+     - flit FIFOs (8, 8, 4) in register files behind a head register
      - built
    * - bz_mesh_egress
      - outbound SNP, RSP and DAT flits, credit counters, arbitration, one
@@ -367,7 +367,7 @@ only one waiting keeps its grant and streams one transfer per cycle.
        (``ior``), atomic operands (``atr``)
 
 A read returns its half-line in the cycle after the transfer. Read-outs to the
-mesh pass a two-entry output FIFO, and a read-out is read only when space for
+mesh pass a three-entry output FIFO, and a read-out is read only when space for
 it is reserved.
 
 A pool line only ever receives whole beats, so each of its halves keeps two
@@ -439,6 +439,11 @@ other cycle, the rate of the two W beats of a line. The two holding registers
 are served round robin. The write data is read from the data buffer two beats
 per line into a three-entry W FIFO whose space is reserved before each read,
 and ``m_axi_wstrb`` comes from the data buffer.
+
+The flit FIFOs of the mesh ingress, the W FIFO and the read-out FIFO of the data
+buffer keep their head in a register and the entries behind it in a register
+file (bz_ram_fifo). An entry that arrives while the FIFO is empty goes straight
+to the head register, so these FIFOs add no cycle to an unloaded path.
 
 I/O port
 --------
@@ -547,8 +552,8 @@ Flip-flops
      - 4,500
    * - filter pipeline
      - 3,000
-   * - data buffer (byte masks 2,048)
-     - 2,700
+   * - data buffer (byte masks of the set-aside lines 512)
+     - 1,700
    * - flit and AXI skid buffers
      - 5,000
    * - memory port

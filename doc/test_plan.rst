@@ -72,6 +72,16 @@ Unit, formal and model runs
      - table full, same-line wait, two reads parked at once, skid empty and
        full
      - in the suite
+   * - ``make test-db``
+     - data buffer: pool reservations and the line kept for the recall
+       engine, release behind queued read-outs, strobed I/O beats, a dirty
+       copy merged under the byte mask, dirty data over memory data, operand
+       flits, dropped flits, atomic and I/O reads with their one-cycle return,
+       strobed atomic writes, write strobes from the byte mask, ownership of
+       set-aside lines, every writer and reader at once
+     - fill before and after a dirty copy, set-aside line reused after a
+       clear, egress stalled with a release pending
+     - in the suite
    * - ``make test-ctrl``
      - control block: register access, interrupts, error and ECC logs,
        counters, drain registers, injection and scrub control, at both sizes

@@ -218,7 +218,9 @@ module bz_mem_port_chk (
   a_park_on_taken_entry :
   assert property (@(posedge clk) disable iff (!rst_n) park == pw_hold);
   a_park_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) head_park |-> $onehot(pw_chk_match & pw_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) head_park |-> $onehot(
+      pw_chk_match & pw_valid
+  ));
   a_head_waits_same_line_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       rq_valid && !rq_ready |-> head_wait || !ar_free || park_go);

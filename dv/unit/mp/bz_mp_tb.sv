@@ -1014,8 +1014,10 @@ module bz_mp_tb;
       fail($sformatf("%0d data beats in %0d cycles", 2 * n, last_str - first_str + 1));
     if (pass_through_beats - pass_before != 2 * n)
       fail($sformatf(
-           "%0d of %0d beats left in the cycle after their R beat", pass_through_beats - pass_before,
-           2 * n));
+           "%0d of %0d beats left in the cycle after their R beat",
+           pass_through_beats - pass_before,
+           2 * n
+           ));
     if (rready_low != low_before) fail("RREADY dropped with the egress always ready");
     $display(
         "  throughput: %0d reads, AR span %0d, data span %0d cycles, %0d beats one cycle after R",

@@ -1,0 +1,750 @@
+`include "bz_defs.vh"
+
+module bz_db_tb;
+
+  localparam int LINES = `BZ_DB_N;
+  localparam int IO_BASE = `BZ_DB_IO_BASE;
+  localparam int IO_LINES = LINES - IO_BASE;
+  localparam int POOL = IO_BASE;
+  localparam int TIMEOUT = 2000;
+
+  typedef logic [`BZ_DATA_W-1:0] beat_t;
+  typedef logic [`BZ_STRB_W-1:0] strb_t;
+
+  // byte origins of the reference model, from the merge rules of the interface
+  typedef enum int {
+    B_NONE,
+    B_FILL,
+    B_DIRTY,
+    B_IO
+  } origin_t;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // dut ports
+  logic tdb_valid = 1'b0;
+  logic tdb_ready;
+  logic [`BZ_HID_W-1:0] tdb_hid = '0;
+  logic tdb_fixed = 1'b0;
+  logic [`BZ_DB_W-1:0] tdb_fixed_line = '0;
+  logic [`BZ_DB_W-1:0] tdb_line;
+  logic rdb_valid = 1'b0;
+  logic rdb_ready;
+  logic [`BZ_HID_W-1:0] rdb_hid = '0;
+  logic [`BZ_DB_W-1:0] rdb_line;
+  logic dat_valid = 1'b0;
+  logic dat_ready;
+  logic [`BZ_DAT_W-1:0] dat_flit = '0;
+  logic dat_evt_valid;
+  logic [`BZ_HID_W-1:0] dat_evt_hid;
+  logic [`BZ_DATOP_W-1:0] dat_evt_op;
+  logic [`BZ_AGENT_W-1:0] dat_evt_node;
+  logic dat_evt_last;
+  logic [127:0] dat_evt_data0;
+  logic dat_err;
+  logic [`BZ_AGENT_W-1:0] dat_err_node;
+  logic [`BZ_MHID_W-1:0] dat_err_hid;
+  logic tro_valid = 1'b0;
+  logic tro_ready;
+  logic [`BZ_DB_W-1:0] tro_line = '0;
+  logic [`BZ_DAT_W-1:0] tro_hdr = '0;
+  logic rel_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] rel_line = '0;
+  logic rrel_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] rrel_line = '0;
+  logic m_dat_valid;
+  logic m_dat_ready = 1'b1;
+  logic [`BZ_DAT_W-1:0] m_dat_flit;
+  logic bw_valid = 1'b0;
+  logic bw_ready;
+  logic [`BZ_DB_W-1:0] bw_line = '0;
+  logic bw_beat = 1'b0;
+  beat_t bw_data = '0;
+  logic bw_err = 1'b0;
+  logic br_valid = 1'b0;
+  logic br_ready;
+  logic [`BZ_DB_W-1:0] br_line = '0;
+  logic br_beat = 1'b0;
+  logic br_release = 1'b0;
+  logic br_rvalid;
+  beat_t br_data;
+  strb_t br_strb;
+  logic iow_valid = 1'b0;
+  logic iow_ready;
+  logic [`BZ_DB_W-1:0] iow_line = '0;
+  logic iow_beat = 1'b0;
+  beat_t iow_data = '0;
+  strb_t iow_strb = '0;
+  logic ioclr_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] ioclr_line = '0;
+  logic ior_valid = 1'b0;
+  logic ior_ready;
+  logic [`BZ_DB_W-1:0] ior_line = '0;
+  logic ior_beat = 1'b0;
+  logic ior_rvalid;
+  beat_t ior_data;
+  logic iorel_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] iorel_line = '0;
+  logic atr_valid = 1'b0;
+  logic atr_ready;
+  logic [`BZ_DB_W-1:0] atr_line = '0;
+  logic atr_beat = 1'b0;
+  logic atr_rvalid;
+  beat_t atr_data;
+  logic atw_valid = 1'b0;
+  logic atw_ready;
+  logic [`BZ_DB_W-1:0] atw_line = '0;
+  logic atw_beat = 1'b0;
+  beat_t atw_data = '0;
+  strb_t atw_strb = '0;
+  logic [`BZ_DB_W:0] free_lines;
+
+  bz_data_buf #(
+      .IO_LINES(IO_LINES)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tdb_valid     (tdb_valid),
+      .tdb_ready     (tdb_ready),
+      .tdb_hid       (tdb_hid),
+      .tdb_fixed     (tdb_fixed),
+      .tdb_fixed_line(tdb_fixed_line),
+      .tdb_line      (tdb_line),
+      .rdb_valid     (rdb_valid),
+      .rdb_ready     (rdb_ready),
+      .rdb_hid       (rdb_hid),
+      .rdb_line      (rdb_line),
+      .dat_valid     (dat_valid),
+      .dat_ready     (dat_ready),
+      .dat_flit      (dat_flit),
+      .dat_evt_valid (dat_evt_valid),
+      .dat_evt_hid   (dat_evt_hid),
+      .dat_evt_op    (dat_evt_op),
+      .dat_evt_node  (dat_evt_node),
+      .dat_evt_last  (dat_evt_last),
+      .dat_evt_data0 (dat_evt_data0),
+      .dat_err       (dat_err),
+      .dat_err_node  (dat_err_node),
+      .dat_err_hid   (dat_err_hid),
+      .tro_valid     (tro_valid),
+      .tro_ready     (tro_ready),
+      .tro_line      (tro_line),
+      .tro_hdr       (tro_hdr),
+      .rel_valid     (rel_valid),
+      .rel_line      (rel_line),
+      .rrel_valid    (rrel_valid),
+      .rrel_line     (rrel_line),
+      .m_dat_valid   (m_dat_valid),
+      .m_dat_ready   (m_dat_ready),
+      .m_dat_flit    (m_dat_flit),
+      .bw_valid      (bw_valid),
+      .bw_ready      (bw_ready),
+      .bw_line       (bw_line),
+      .bw_beat       (bw_beat),
+      .bw_data       (bw_data),
+      .bw_err        (bw_err),
+      .br_valid      (br_valid),
+      .br_ready      (br_ready),
+      .br_line       (br_line),
+      .br_beat       (br_beat),
+      .br_release    (br_release),
+      .br_rvalid     (br_rvalid),
+      .br_data       (br_data),
+      .br_strb       (br_strb),
+      .iow_valid     (iow_valid),
+      .iow_ready     (iow_ready),
+      .iow_line      (iow_line),
+      .iow_beat      (iow_beat),
+      .iow_data      (iow_data),
+      .iow_strb      (iow_strb),
+      .ioclr_valid   (ioclr_valid),
+      .ioclr_line    (ioclr_line),
+      .ior_valid     (ior_valid),
+      .ior_ready     (ior_ready),
+      .ior_line      (ior_line),
+      .ior_beat      (ior_beat),
+      .ior_rvalid    (ior_rvalid),
+      .ior_data      (ior_data),
+      .iorel_valid   (iorel_valid),
+      .iorel_line    (iorel_line),
+      .atr_valid     (atr_valid),
+      .atr_ready     (atr_ready),
+      .atr_line      (atr_line),
+      .atr_beat      (atr_beat),
+      .atr_rvalid    (atr_rvalid),
+      .atr_data      (atr_data),
+      .atw_valid     (atw_valid),
+      .atw_ready     (atw_ready),
+      .atw_line      (atw_line),
+      .atw_beat      (atw_beat),
+      .atw_data      (atw_data),
+      .atw_strb      (atw_strb),
+      .free_lines    (free_lines)
+  );
+
+  // error bookkeeping
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  // reference model of every line
+  logic [7:0] ref_byte[LINES][64];
+  origin_t ref_origin[LINES][64];
+  bit ref_free[LINES];
+  int ref_free_count;
+
+  function automatic beat_t rand_beat();
+    beat_t b;
+    for (int w = 0; w < `BZ_DATA_W / 32; w++) b[w*32+:32] = $urandom;
+    return b;
+  endfunction
+
+  function automatic void ref_clear(int l);
+    for (int b = 0; b < 64; b++) ref_origin[l][b] = B_NONE;
+  endfunction
+
+  // a write of class c replaces the bytes that the rules let it replace
+  function automatic void ref_write(int l, int beat, beat_t data, strb_t strb, origin_t c);
+    for (int b = 0; b < 32; b++) begin
+      automatic int i = beat * 32 + b;
+      automatic bit take;
+      case (c)
+        B_FILL:  take = ref_origin[l][i] == B_NONE;
+        B_DIRTY: take = ref_origin[l][i] == B_NONE || ref_origin[l][i] == B_FILL;
+        default: take = strb[b];
+      endcase
+      if (take) begin
+        ref_byte[l][i]   = data[b*8+:8];
+        ref_origin[l][i] = c;
+      end
+    end
+  endfunction
+
+  function automatic beat_t ref_beat(int l, int beat);
+    beat_t d;
+    for (int b = 0; b < 32; b++) d[b*8+:8] = ref_byte[l][beat*32+b];
+    return d;
+  endfunction
+
+  function automatic strb_t ref_strb(int l, int beat);
+    strb_t s;
+    for (int b = 0; b < 32; b++) s[b] = ref_origin[l][beat*32+b] != B_NONE;
+    return s;
+  endfunction
+
+  function automatic beat_t masked(beat_t d, strb_t s);
+    beat_t m;
+    for (int b = 0; b < 32; b++) m[b*8+:8] = s[b] ? d[b*8+:8] : 8'h00;
+    return m;
+  endfunction
+
+  // requester tasks: drive on the falling edge, the transfer is at the next
+  // rising edge whose ready was high at the falling edge before it
+  task automatic take_tracker(int hid, bit fixed, int fixed_line, output int line);
+    int n = 0;
+    @(negedge clk);
+    tdb_valid = 1'b1;
+    tdb_hid = hid[`BZ_HID_W-1:0];
+    tdb_fixed = fixed;
+    tdb_fixed_line = fixed_line[`BZ_DB_W-1:0];
+    while (!tdb_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= TIMEOUT) fail("tracker line never granted");
+    line = fixed ? fixed_line : int'(tdb_line);
+    if (!fixed) begin
+      if (!ref_free[line]) fail($sformatf("tracker got line %0d, which is not free", line));
+      if (line >= POOL) fail($sformatf("tracker got set-aside line %0d", line));
+      if (ref_free_count < 3) fail($sformatf("tracker took a line with %0d free", ref_free_count));
+      ref_free[line] = 1'b0;
+      ref_free_count--;
+      ref_clear(line);
+    end
+    @(posedge clk);
+    @(negedge clk);
+    tdb_valid = 1'b0;
+    tdb_fixed = 1'b0;
+  endtask
+
+  task automatic take_recall(int hid, output int line);
+    int n = 0;
+    int low = -1;
+    @(negedge clk);
+    rdb_valid = 1'b1;
+    rdb_hid   = hid[`BZ_HID_W-1:0];
+    while (!rdb_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= TIMEOUT) fail("recall line never granted");
+    line = int'(rdb_line);
+    for (int l = POOL - 1; l >= 0; l--) if (ref_free[l]) low = l;
+    if (line != low) fail($sformatf("recall got line %0d, the lowest free is %0d", line, low));
+    ref_free[line] = 1'b0;
+    ref_free_count--;
+    ref_clear(line);
+    @(posedge clk);
+    @(negedge clk);
+    rdb_valid = 1'b0;
+  endtask
+
+  task automatic release_line(int line, int how);
+    @(negedge clk);
+    case (how)
+      0: begin
+        rel_valid = 1'b1;
+        rel_line  = line[`BZ_DB_W-1:0];
+      end
+      1: begin
+        rrel_valid = 1'b1;
+        rrel_line  = line[`BZ_DB_W-1:0];
+      end
+      default: begin
+        iorel_valid = 1'b1;
+        iorel_line  = line[`BZ_DB_W-1:0];
+      end
+    endcase
+    @(posedge clk);
+    @(negedge clk);
+    rel_valid   = 1'b0;
+    rrel_valid  = 1'b0;
+    iorel_valid = 1'b0;
+    if (line < POOL) begin
+      ref_free[line] = 1'b1;
+      ref_free_count++;
+    end
+  endtask
+
+  task automatic send_dat(int hid, int beat, beat_t data, logic [1:0] op, bit known, int line);
+    int n = 0;
+    @(negedge clk);
+    dat_valid = 1'b1;
+    dat_flit = '0;
+    dat_flit[`BZ_DAT_OP] = op;
+    dat_flit[`BZ_DAT_NODE] = 6'(hid + 3);
+    dat_flit[`BZ_DAT_HID] = 7'(hid);
+    dat_flit[`BZ_DAT_BEAT] = beat[0];
+    dat_flit[`BZ_DAT_LAST] = beat[0];
+    dat_flit[`BZ_DAT_DATA] = data;
+    while (!dat_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= TIMEOUT) fail("inbound data never taken");
+    @(posedge clk);
+    if (known && op != `BZ_DAT_ATOMIC_DATA) ref_write(line, beat, data, '1, B_DIRTY);
+    @(negedge clk);
+    dat_valid = 1'b0;
+    if (known) begin
+      if (!dat_evt_valid || dat_evt_hid != hid[`BZ_HID_W-1:0] || dat_evt_op != op ||
+          dat_evt_last != beat[0] || dat_evt_data0 != data[127:0])
+        fail($sformatf("data event of hid %0d", hid));
+    end else if (!dat_err || dat_err_hid != 7'(hid)) begin
+      fail($sformatf("no drop report for hid %0d", hid));
+    end
+  endtask
+
+  task automatic send_fill(int line, int beat, beat_t data);
+    int n = 0;
+    @(negedge clk);
+    bw_valid = 1'b1;
+    bw_line  = line[`BZ_DB_W-1:0];
+    bw_beat  = beat[0];
+    bw_data  = data;
+    while (!bw_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= TIMEOUT) fail("fill never taken");
+    @(posedge clk);
+    ref_write(line, beat, data, '1, B_FILL);
+    @(negedge clk);
+    bw_valid = 1'b0;
+  endtask
+
+  task automatic send_iow(int line, int beat, beat_t data, strb_t strb);
+    int n = 0;
+    @(negedge clk);
+    iow_valid = 1'b1;
+    iow_line  = line[`BZ_DB_W-1:0];
+    iow_beat  = beat[0];
+    iow_data  = data;
+    iow_strb  = strb;
+    while (!iow_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= TIMEOUT) fail("I/O write beat never taken");
+    @(posedge clk);
+    ref_write(line, beat, data, strb, B_IO);
+    @(negedge clk);
+    iow_valid = 1'b0;
+  endtask
+
+  task automatic send_atw(int line, int beat, beat_t data, strb_t strb);
+    int n = 0;
+    @(negedge clk);
+    atw_valid = 1'b1;
+    atw_line  = line[`BZ_DB_W-1:0];
+    atw_beat  = beat[0];
+    atw_data  = data;
+    atw_strb  = strb;
+    while (!atw_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= TIMEOUT) fail("atomic write never taken");
+    @(posedge clk);
+    for (int b = 0; b < 32; b++) if (strb[b]) ref_byte[line][beat*32+b] = data[b*8+:8];
+    @(negedge clk);
+    atw_valid = 1'b0;
+  endtask
+
+  task automatic clear_io(int line);
+    @(negedge clk);
+    ioclr_valid = 1'b1;
+    ioclr_line  = line[`BZ_DB_W-1:0];
+    @(posedge clk);
+    ref_clear(line);
+    @(negedge clk);
+    ioclr_valid = 1'b0;
+  endtask
+
+  // the three reads: 0 memory write, 1 i/o, 2 atomic; data one cycle later
+  task automatic read_beat(int port, int line, int beat, bit release_it, string what);
+    int n = 0;
+    beat_t exp_data = ref_beat(line, beat);
+    strb_t exp_strb = ref_strb(line, beat);
+    @(negedge clk);
+    case (port)
+      0: begin
+        br_valid   = 1'b1;
+        br_line    = line[`BZ_DB_W-1:0];
+        br_beat    = beat[0];
+        br_release = release_it;
+      end
+      1: begin
+        ior_valid = 1'b1;
+        ior_line  = line[`BZ_DB_W-1:0];
+        ior_beat  = beat[0];
+      end
+      default: begin
+        atr_valid = 1'b1;
+        atr_line  = line[`BZ_DB_W-1:0];
+        atr_beat  = beat[0];
+      end
+    endcase
+    while (!(port == 0 ? br_ready : port == 1 ? ior_ready : atr_ready) && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= TIMEOUT) fail($sformatf("%s read never taken", what));
+    @(posedge clk);
+    @(negedge clk);
+    case (port)
+      0: br_valid = 1'b0;
+      1: ior_valid = 1'b0;
+      default: atr_valid = 1'b0;
+    endcase
+    case (port)
+      0: begin
+        if (!br_rvalid) fail($sformatf("%s: no write data one cycle after the read", what));
+        if (br_strb != exp_strb)
+          fail($sformatf(
+               "%s: line %0d beat %0d strobes %h, expected %h", what, line, beat, br_strb, exp_strb
+               ));
+        if (masked(br_data, exp_strb) != masked(exp_data, exp_strb))
+          fail($sformatf("%s: line %0d beat %0d write data", what, line, beat));
+      end
+      1: begin
+        if (!ior_rvalid) fail($sformatf("%s: no I/O data one cycle after the read", what));
+        if (masked(ior_data, exp_strb) != masked(exp_data, exp_strb))
+          fail($sformatf("%s: line %0d beat %0d I/O data", what, line, beat));
+      end
+      default: begin
+        if (!atr_rvalid) fail($sformatf("%s: no atomic data one cycle after the read", what));
+        if (masked(atr_data, exp_strb) != masked(exp_data, exp_strb))
+          fail($sformatf("%s: line %0d beat %0d atomic data", what, line, beat));
+      end
+    endcase
+    if (port == 0 && release_it && line < POOL) begin
+      ref_free[line] = 1'b1;
+      ref_free_count++;
+    end
+  endtask
+
+  // read-outs to the mesh, checked as they leave
+  int out_expect[$];
+  beat_t out_data_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_dat_valid && m_dat_ready) begin
+      if (out_data_q.size() == 0) begin
+        fail("read-out flit that no job asked for");
+      end else begin
+        automatic int beat = out_expect.pop_front();
+        automatic beat_t d = out_data_q.pop_front();
+        if (m_dat_flit[`BZ_DAT_BEAT] != beat[0] || m_dat_flit[`BZ_DAT_LAST] != beat[0])
+          fail("read-out beat fields");
+        if (m_dat_flit[`BZ_DAT_DATA] != d) fail("read-out data");
+        if (m_dat_flit[`BZ_DAT_HID] != 7'h2a) fail("read-out header");
+      end
+    end
+  end
+
+  task automatic read_out(int line);
+    int n = 0;
+    @(negedge clk);
+    tro_valid = 1'b1;
+    tro_line = line[`BZ_DB_W-1:0];
+    tro_hdr = '0;
+    tro_hdr[`BZ_DAT_HID] = 7'h2a;
+    while (!tro_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    @(posedge clk);
+    for (int b = 0; b < 2; b++) begin
+      out_expect.push_back(b);
+      out_data_q.push_back(ref_beat(line, b));
+    end
+    @(negedge clk);
+    tro_valid = 1'b0;
+  endtask
+
+  task automatic wait_out();
+    int n = 0;
+    while (out_data_q.size() != 0 && n < TIMEOUT) begin
+      @(posedge clk);
+      n++;
+    end
+    if (out_data_q.size() != 0) fail("read-outs never left");
+  endtask
+
+  task automatic check_count(string what);
+    @(negedge clk);
+    @(negedge clk);
+    if (int'(free_lines) != ref_free_count)
+      fail($sformatf("%s: %0d free lines, expected %0d", what, free_lines, ref_free_count));
+  endtask
+
+  // tests
+  int passed = 0;
+  int failed = 0;
+
+  task automatic report(string name, int err_before);
+    if (errors == err_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - err_before);
+    end
+  endtask
+
+  task automatic t_pool();
+    int lines[$];
+    int l;
+    check_count("after reset");
+    // trackers stop with two lines left, recall entries take the rest
+    for (int k = 0; k < POOL - 2; k++) begin
+      take_tracker(k, 1'b0, 0, l);
+      lines.push_back(l);
+    end
+    repeat (4) @(negedge clk);
+    if (tdb_ready) fail("tracker ready with two lines free");
+    for (int k = 0; k < 2; k++) begin
+      take_recall(`BZ_TRK_N + k, l);
+      lines.push_back(l);
+    end
+    check_count("pool empty");
+    if (rdb_ready) fail("recall ready with no line free");
+    foreach (lines[k]) release_line(lines[k], k % 2);
+    check_count("all released");
+  endtask
+
+  task automatic t_release_waits();
+    int l;
+    int x;
+    take_tracker(5, 1'b0, 0, l);
+    take_tracker(6, 1'b0, 0, x);
+    for (int b = 0; b < 2; b++) begin
+      send_fill(l, b, rand_beat());
+      send_fill(x, b, rand_beat());
+    end
+    // the egress stalls, so the second line's last beat stays unread
+    m_dat_ready = 1'b0;
+    read_out(x);
+    read_out(l);
+    repeat (6) @(negedge clk);
+    release_line(l, 0);
+    ref_free[l] = 1'b0;
+    ref_free_count--;
+    check_count("release behind a read-out");
+    m_dat_ready = 1'b1;
+    wait_out();
+    ref_free[l] = 1'b1;
+    ref_free_count++;
+    check_count("read-out done");
+    release_line(x, 1);
+    check_count("second line");
+  endtask
+
+  task automatic t_io_merge();
+    int io = IO_BASE + 3;
+    int l;
+    strb_t s0 = strb_t'($urandom) & 32'h0ff0_f00f;
+    strb_t s1 = strb_t'($urandom) | 32'h8000_0001;
+    // partial i/o write, then the dirty copy comes back and is merged under the mask
+    clear_io(io);
+    send_iow(io, 0, rand_beat(), s0);
+    send_iow(io, 1, rand_beat(), s1);
+    send_iow(io, 1, rand_beat(), 32'h0000_ff00);
+    read_beat(0, io, 0, 1'b0, "strobed write before the dirty copy");
+    take_tracker(9, 1'b1, io, l);
+    if (l != io) fail("fixed line not answered");
+    send_dat(9, 1, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, io);
+    send_dat(9, 0, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, io);
+    read_beat(0, io, 0, 1'b0, "merged beat 0");
+    read_beat(0, io, 1, 1'b0, "merged beat 1");
+    check_count("set-aside line kept");
+    // the line is used again after a clear, without a dirty copy
+    clear_io(io);
+    send_iow(io, 0, rand_beat(), 32'h0000_00f0);
+    read_beat(0, io, 0, 1'b0, "strobes of a reused line");
+    read_beat(0, io, 1, 1'b0, "empty half of a reused line");
+  endtask
+
+  task automatic t_fill_and_dirty();
+    int a;
+    int b;
+    // a fill before the dirty copy is replaced, one after it is dropped
+    take_tracker(11, 1'b0, 0, a);
+    send_fill(a, 0, rand_beat());
+    send_dat(11, 0, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, a);
+    send_dat(11, 1, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, a);
+    send_fill(a, 1, rand_beat());
+    read_beat(2, a, 0, 1'b0, "dirty over fill");
+    read_beat(2, a, 1, 1'b0, "fill after dirty");
+    // operand flits raise the event only, unknown home ids are dropped
+    send_dat(11, 0, rand_beat(), `BZ_DAT_ATOMIC_DATA, 1'b1, a);
+    send_dat(40, 0, rand_beat(), `BZ_DAT_WB_DATA, 1'b0, 0);
+    read_beat(2, a, 0, 1'b0, "line kept after operand");
+    // atomic result written under its strobes
+    send_atw(a, 1, rand_beat(), 32'h0000_00ff);
+    read_beat(2, a, 1, 1'b0, "atomic result");
+    read_beat(0, a, 0, 1'b0, "atomic line to memory, beat 0");
+    read_beat(0, a, 1, 1'b1, "atomic line to memory, beat 1");
+    check_count("released with the write");
+    // an i/o read of a pool line and its return to the pool
+    take_tracker(12, 1'b0, 0, b);
+    send_fill(b, 1, rand_beat());
+    send_fill(b, 0, rand_beat());
+    read_beat(1, b, 0, 1'b0, "i/o read beat 0");
+    read_beat(1, b, 1, 1'b0, "i/o read beat 1");
+    release_line(b, 2);
+    check_count("returned by the i/o port");
+  endtask
+
+  task automatic t_owner_moves();
+    int io = IO_BASE + 5;
+    int l;
+    int p;
+    // a home id that takes a pool line no longer owns its set-aside line
+    clear_io(io);
+    take_tracker(20, 1'b1, io, l);
+    take_tracker(20, 1'b0, 0, p);
+    send_dat(20, 0, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, p);
+    read_beat(0, io, 0, 1'b0, "set-aside line untouched");
+    read_beat(2, p, 0, 1'b0, "dirty copy in the pool line");
+    release_line(p, 0);
+  endtask
+
+  task automatic t_mixed();
+    int a;
+    int b;
+    int io = IO_BASE;
+    // the four writers and four readers at once
+    take_tracker(30, 1'b0, 0, a);
+    take_tracker(31, 1'b0, 0, b);
+    clear_io(io);
+    fork
+      begin
+        send_fill(a, 0, rand_beat());
+        send_fill(a, 1, rand_beat());
+      end
+      begin
+        send_dat(31, 1, rand_beat(), `BZ_DAT_WB_DATA, 1'b1, b);
+        send_dat(31, 0, rand_beat(), `BZ_DAT_WB_DATA, 1'b1, b);
+      end
+      begin
+        for (int k = 0; k < 4; k++) send_iow(io, k % 2, rand_beat(), strb_t'($urandom));
+      end
+    join
+    fork
+      read_out(a);
+      read_beat(0, b, 0, 1'b0, "mixed memory read");
+      read_beat(1, a, 1, 1'b0, "mixed i/o read");
+      read_beat(2, io, 0, 1'b0, "mixed atomic read");
+    join
+    wait_out();
+    release_line(a, 0);
+    release_line(b, 1);
+    check_count("after mixed traffic");
+  endtask
+
+  initial begin
+    int e;
+    void'($urandom(32'd20261221));
+    for (int l = 0; l < LINES; l++) begin
+      ref_free[l] = l < POOL;
+      ref_clear(l);
+    end
+    ref_free_count = POOL;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    e = errors;
+    t_pool();
+    report("pool: reservations, the recall line, releases and the free count", e);
+    e = errors;
+    t_release_waits();
+    report("release_waits: a release waits for queued read-outs", e);
+    e = errors;
+    t_io_merge();
+    report("io_merge: strobed I/O beats, dirty copy merged under the mask, strobes", e);
+    e = errors;
+    t_fill_and_dirty();
+    report("fill_and_dirty: dirty data over memory data, operands, atomic and I/O reads", e);
+    e = errors;
+    t_owner_moves();
+    report("owner_moves: a new reservation ends the set-aside ownership", e);
+    e = errors;
+    t_mixed();
+    report("mixed: every writer and reader at once", e);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "data buffer unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #(10_000_000);
+    $display("FAIL global time-out");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "time-out");
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+DB_DIR := $(BUILD)/db
+DB_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_ram_1r1w_be.v rtl/bz_data_buf.v
+DB_SRC := $(DB_RTL) dv/chk/bz_data_buf_chk.sv dv/unit/db/bz_db_tb.sv
+DB_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(DB_DIR)/obj --top-module bz_db_tb
+
+.PHONY: test-db
+
+$(DB_DIR)/obj/Vbz_db_tb: $(DB_SRC) rtl/include/bz_defs.vh
+	mkdir -p $(DB_DIR)
+	$(VERILATOR) $(DB_VFLAGS) $(DB_SRC) > $(DB_DIR)/build.log 2>&1 || { tail -40 $(DB_DIR)/build.log; exit 1; }
+
+# the testbench prints one line per test and the totals; a run that ends early is a failure
+test-db: $(DB_DIR)/obj/Vbz_db_tb
+	@rc=0; \
+	timeout 300 $(DB_DIR)/obj/Vbz_db_tb +verilator+rand+reset+2 +verilator+seed+11 > $(DB_DIR)/run.log 2>&1 || rc=$$?; \
+	grep -E "^(PASS|FAIL) " $(DB_DIR)/run.log || true; \
+	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(DB_DIR)/run.log; then \
+	  echo "FAIL run ended early with status $$rc (see $(DB_DIR)/run.log)"; \
+	  echo "0 passed, 1 failed"; \
+	  exit 1; \
+	fi; \
+	grep -E "^[0-9]+ passed, [0-9]+ failed" $(DB_DIR)/run.log; \
+	test $$rc -eq 0 && grep -qE "^[0-9]+ passed, 0 failed" $(DB_DIR)/run.log

@@ -64,7 +64,7 @@ response, but DONE never sets).
 | `rtl/` | RTL, `bz_home.f` (full size) and `bz_home_layout.f` (layout size) |
 | `rtl/include/bz_defs.vh` | widths, encodings and flit formats for both sizes |
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model and test list |
-| `dv/unit/` | unit testbenches of the filter, request buffer, memory port and control block |
+| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer and control block |
 | `dv/chk/` | bound assertion checkers |
 | `formal/rb/` | request-buffer ordering proof |
 | `model/` | Murphi models of the protocol and of the filter pipeline |
@@ -81,7 +81,7 @@ the OpenROAD flow are expected on the machine.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-ctrl`) and top-level tests (`test-top`) |
+| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`) and top-level tests (`test-top`) |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test |
 | `make formal` | request-buffer ordering proof (SymbiYosys) |
