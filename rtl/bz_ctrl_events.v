@@ -10,10 +10,11 @@ module bz_ctrl_events #(
     input wire                trackers_full,
 
     // filter
-    input wire                  f2_valid,
-    input wire [`BZ_SFST_W-1:0] f2_status,
-    input wire [  `BZ_ST_W-1:0] f2_state,
-    input wire                  vic_valid,
+    input wire hit_evt,
+    input wire miss_evt,
+    input wire wait_way_evt,
+    input wire wait_rcl_evt,
+    input wire vic_valid,
 
     // mesh outbound
     input wire                 m_snp_valid,
@@ -31,6 +32,14 @@ module bz_ctrl_events #(
     input wire ar_fire,
     input wire aw_fire,
 
+    // i/o port, wait chains, filter, drain and egress
+    input wire io_ar_fire,
+    input wire io_aw_fire,
+    input wire chain_append,
+    input wire coarse_evt,
+    input wire drain_evt,
+    input wire link_stall,
+
     output wire [EVENT_N-1:0] evt
 );
 
@@ -42,6 +51,9 @@ module bz_ctrl_events #(
   localparam EV_WRITEBACK = 7;
   localparam EV_EVICT = 8;
   localparam EV_ATOMIC = 9;
+  localparam EV_IO_READ = 10;
+  localparam EV_IO_WRITE = 11;
+  localparam EV_CHAIN = 12;
   localparam EV_TRK_ALLOC = 13;
   localparam EV_TRK_FULL = 14;
   localparam EV_HIT = 15;
@@ -50,6 +62,7 @@ module bz_ctrl_events #(
   localparam EV_SNOOP = 18;
   localparam EV_FORWARD = 19;
   localparam EV_WBB = 20;
+  localparam EV_COARSE = 21;
   localparam EV_AXI_RD = 22;
   localparam EV_AXI_WR = 23;
   localparam EV_COMP_DATA = 24;
@@ -57,16 +70,16 @@ module bz_ctrl_events #(
   localparam EV_WAIT_RCL = 26;
   localparam EV_GRANT = 27;
   localparam EV_ERR_RSP = 28;
+  localparam EV_DRAIN = 32;
+  localparam EV_LINK_STALL = 33;
 
   wire [`BZ_SNPOP_W-1:0] snp_op = m_snp_flit[`BZ_SNP_OP];
   wire [`BZ_RSPOP_W-1:0] out_rsp_op = m_rsp_flit[`BZ_RSP_OP];
   wire [`BZ_RSPOP_W-1:0] in_rsp_op = rsp_flit[`BZ_RSP_OP];
-  wire f2_done = f2_valid && (f2_status == `BZ_SFST_OK);
   wire forward = (snp_op == `BZ_SNP_FWD_SHARED) || (snp_op == `BZ_SNP_FWD_UNIQUE) ||
       (snp_op == `BZ_SNP_FWD_ONCE);
 
   // codes 0x00, 0x01 and 0x1d to 0x1f are counted inside bz_ctrl
-  // the remaining codes have no source in this build and stay low
   reg [EVENT_N-1:0] evt_comb;
   always @* begin
     evt_comb = {EVENT_N{1'b0}};
@@ -78,23 +91,28 @@ module bz_ctrl_events #(
     evt_comb[EV_WRITEBACK] = req_fire && (req_op == `BZ_OP_WRITEBACK);
     evt_comb[EV_EVICT] = req_fire && (req_op == `BZ_OP_EVICT);
     evt_comb[EV_ATOMIC] = req_fire && (req_op == `BZ_OP_ATOMIC);
+    evt_comb[EV_IO_READ] = io_ar_fire;
+    evt_comb[EV_IO_WRITE] = io_aw_fire;
+    evt_comb[EV_CHAIN] = chain_append;
     evt_comb[EV_TRK_ALLOC] = dsp_fire;
     evt_comb[EV_TRK_FULL] = trackers_full;
-    evt_comb[EV_HIT] = f2_done && (f2_state != `BZ_ST_INV);
-    evt_comb[EV_MISS] = f2_done && (f2_state == `BZ_ST_INV);
+    evt_comb[EV_HIT] = hit_evt;
+    evt_comb[EV_MISS] = miss_evt;
     evt_comb[EV_VICTIM] = vic_valid;
     evt_comb[EV_SNOOP] = m_snp_valid;
     evt_comb[EV_FORWARD] = m_snp_valid && forward;
     evt_comb[EV_WBB] = rsp_fire && (in_rsp_op == `BZ_RSP_SNP_RESP) && rsp_flit[`BZ_RSP_WBB];
+    evt_comb[EV_COARSE] = coarse_evt;
     evt_comb[EV_AXI_RD] = ar_fire;
     evt_comb[EV_AXI_WR] = aw_fire;
     evt_comb[EV_COMP_DATA] = m_dat_valid && (m_dat_flit[`BZ_DAT_OP] == `BZ_DAT_COMP_DATA) &&
         m_dat_flit[`BZ_DAT_LAST];
-    evt_comb[EV_WAIT_WAY] = f2_valid && (f2_status == `BZ_SFST_WAIT_WAY);
-    evt_comb[EV_WAIT_RCL] = f2_valid && ((f2_status == `BZ_SFST_WAIT_RCL_ANY) ||
-        (f2_status == `BZ_SFST_WAIT_RCL_LINE));
+    evt_comb[EV_WAIT_WAY] = wait_way_evt;
+    evt_comb[EV_WAIT_RCL] = wait_rcl_evt;
     evt_comb[EV_GRANT] = m_rsp_valid && (out_rsp_op == `BZ_RSP_CREDIT) && m_rsp_flit[`BZ_RSP_GRANT];
     evt_comb[EV_ERR_RSP] = m_rsp_valid && (out_rsp_op == `BZ_RSP_COMP) && m_rsp_flit[`BZ_RSP_ERR];
+    evt_comb[EV_DRAIN] = drain_evt;
+    evt_comb[EV_LINK_STALL] = link_stall;
   end
 
   assign evt = evt_comb;

@@ -2,6 +2,7 @@ rtl/bz_ctrl.v
 rtl/bz_ctrl_counter.v
 rtl/bz_ctrl_events.v
 rtl/bz_data_buf.v
+rtl/bz_drain.v
 rtl/bz_fifo.v
 rtl/bz_home.v
 rtl/bz_mem_port.v
@@ -27,6 +28,7 @@ rtl/bz_sf_hold.v
 rtl/bz_sf_pipe.v
 rtl/bz_sf_update.v
 rtl/bz_sf_victim.v
+rtl/bz_sf_walk.v
 rtl/bz_snoop_gen.v
 rtl/bz_tracker.v
 rtl/bz_trk_entry.v

@@ -221,7 +221,11 @@ module bz_home (
   wire [          `BZ_WAY_W-1:0] ecc_way;
   wire                           inj_valid;
   wire [          `BZ_ECC_W-1:0] inj_mask;
-  wire                           idle_slot;
+  wire                           coarse_evt;
+  wire                           hit_evt;
+  wire                           miss_evt;
+  wire                           wait_way_evt;
+  wire                           wait_rcl_evt;
   wire                           proto_err;
   wire [        `BZ_AGENT_W-1:0] proto_err_node;
   wire [         `BZ_MHID_W-1:0] proto_err_hid;
@@ -241,6 +245,21 @@ module bz_home (
   wire                           drain_active;
   wire                           drain_start;
   wire [         `BZ_GROUPS-1:0] drain_mask;
+  wire                           drain_walk;
+  wire                           drain_done;
+  wire                           drain_evt;
+  wire                           walk_start;
+  wire                           walk_end;
+  wire [       `BZ_SET_BITS-1:0] walk_set;
+  wire                           walk_hit_valid;
+  wire                           walk_hit_ready;
+  wire [          `BZ_SLA_W-1:0] walk_hit_sla;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // drain requests reach the request buffer once the tracker runs them
+  wire                           drn_valid;
+  wire [          `BZ_SLA_W-1:0] drn_sla;
+  wire [           `BZ_PL_W-1:0] drn_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            EVENT_N-1:0] ctrl_evt;
   wire                           in_req_fire = in_req_valid && in_req_ready;
 
@@ -460,7 +479,40 @@ module bz_home (
       .scrub_pass    (scrub_pass),
       .drain_active  (drain_active),
       .drain_mask    (drain_mask),
-      .idle_slot     (idle_slot)
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_set      (walk_set),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .coarse_evt    (coarse_evt),
+      .hit_evt       (hit_evt),
+      .miss_evt      (miss_evt),
+      .wait_way_evt  (wait_way_evt),
+      .wait_rcl_evt  (wait_rcl_evt)
+  );
+
+  // drain engine; rb_live and drn_fin_valid wait for the request buffer and tracker drain flow
+  bz_drain u_drain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .drain_active  (drain_active),
+      .drain_start   (drain_start),
+      .drain_walk    (drain_walk),
+      .drain_done    (drain_done),
+      .drain_evt     (drain_evt),
+      .rb_live       ({`BZ_RB_N{1'b0}}),
+      .rcl_valid     (rcl_valid),
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .drn_valid     (drn_valid),
+      .drn_ready     (1'b0),
+      .drn_sla       (drn_sla),
+      .drn_payload   (drn_payload),
+      .drn_fin_valid (1'b0)
   );
 
   bz_tracker u_tracker (
@@ -862,7 +914,7 @@ module bz_home (
       .rwr_release   (rwr_release)
   );
 
-  // control, interrupt and event counters
+  // control, interrupt and event counters; wait-chain appends and link stalls have no source yet
   bz_ctrl_events #(
       .EVENT_N(EVENT_N)
   ) u_ctrl_events (
@@ -870,9 +922,10 @@ module bz_home (
       .req_op       (in_req_flit[`BZ_REQ_OP]),
       .dsp_fire     (dsp_valid && dsp_ready),
       .trackers_full(init_done && !dsp_ready),
-      .f2_valid     (f2_valid),
-      .f2_status    (f2_status),
-      .f2_state     (f2_state),
+      .hit_evt      (hit_evt),
+      .miss_evt     (miss_evt),
+      .wait_way_evt (wait_way_evt),
+      .wait_rcl_evt (wait_rcl_evt),
       .vic_valid    (vic_valid),
       .m_snp_valid  (m_snp_valid),
       .m_snp_flit   (m_snp_flit),
@@ -884,6 +937,12 @@ module bz_home (
       .rsp_flit     (in_rsp_flit),
       .ar_fire      (m_axi_arvalid && m_axi_arready),
       .aw_fire      (m_axi_awvalid && m_axi_awready),
+      .io_ar_fire   (s_axi_arvalid && s_axi_arready),
+      .io_aw_fire   (s_axi_awvalid && s_axi_awready),
+      .chain_append (1'b0),
+      .coarse_evt   (coarse_evt),
+      .drain_evt    (drain_evt),
+      .link_stall   (1'b0),
       .evt          (ctrl_evt)
   );
 
@@ -906,9 +965,9 @@ module bz_home (
       .drain_active  (drain_active),
       .drain_start   (drain_start),
       .drain_mask    (drain_mask),
-      .drain_walk    (1'b0),
-      .drain_walk_set({`BZ_SET_BITS{1'b0}}),
-      .drain_done    (1'b0),
+      .drain_walk    (drain_walk),
+      .drain_walk_set(walk_set),
+      .drain_done    (drain_done),
       .ecc_valid     (ecc_valid),
       .ecc_double    (ecc_double),
       .ecc_set       (ecc_set),

@@ -6,6 +6,7 @@ module bz_sf_decide (
     input  wire [  `BZ_KIND_W-1:0] kind,
     input  wire [ `BZ_AGENT_W-1:0] agent,
     input  wire                    drained,
+    input  wire [  `BZ_GROUPS-1:0] mask,
     input  wire                    hit,
     input  wire [    `BZ_ST_W-1:0] state,
     input  wire [   `BZ_SHR_W-1:0] shr,
@@ -14,6 +15,8 @@ module bz_sf_decide (
     output reg  [`BZ_SNPCNT_W-1:0] snp_cnt,
     output reg  [    `BZ_ST_W-1:0] new_state,
     output reg  [   `BZ_SHR_W-1:0] new_shr,
+    output reg  [    `BZ_ST_W-1:0] out_state,
+    output reg  [   `BZ_SHR_W-1:0] out_shr,
     output wire                    keep,
     output wire                    touch,
     output wire                    write
@@ -143,6 +146,74 @@ module bz_sf_decide (
     end
   end
 
+  // masked holders and the entry without them
+  wire [ GROUPS-1:0] owner_bit;
+  wire [ GROUPS-1:0] ptr1_bit;
+  wire               owner_masked;
+  wire               ptr1_masked;
+  wire [ GROUPS-1:0] vec_masked;
+  wire [ GROUPS-1:0] vec_left;
+  reg                drain_hit;
+  reg  [ST_BITS-1:0] drain_state;
+  reg  [  SHR_W-1:0] drain_shr;
+  reg  [ST_BITS-1:0] left_state;
+  reg  [  SHR_W-1:0] left_shr;
+
+  assign owner_bit    = {{(GROUPS - 1) {1'b0}}, 1'b1} << owner[AGENT_W-1:GROUP_SHIFT];
+  assign ptr1_bit     = {{(GROUPS - 1) {1'b0}}, 1'b1} << ptr1[AGENT_W-1:GROUP_SHIFT];
+  assign owner_masked = |(owner_bit & mask);
+  assign ptr1_masked  = ptr1_v && (|(ptr1_bit & mask));
+  assign vec_masked   = vec & mask;
+  assign vec_left     = vec & ~mask;
+
+  always @* begin
+    drain_hit   = 1'b0;
+    drain_state = state;
+    drain_shr   = {SHR_W{1'b0}};
+    left_state  = `BZ_ST_INV;
+    left_shr    = {SHR_W{1'b0}};
+    if (is_unique) begin
+      drain_hit = owner_masked;
+      drain_shr = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+      if (!owner_masked) begin
+        left_state = state;
+        left_shr   = shr;
+      end
+    end else if (is_ptr) begin
+      drain_hit = owner_masked || ptr1_masked;
+      if (owner_masked && ptr1_masked) begin
+        drain_shr = {{(SHR_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, ptr1, owner};
+      end else if (owner_masked) begin
+        drain_shr = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+        if (ptr1_v) begin
+          left_state = `BZ_ST_PTR;
+          left_shr   = {{(SHR_W - AGENT_W) {1'b0}}, ptr1};
+        end
+      end else begin
+        drain_shr  = {{(SHR_W - AGENT_W) {1'b0}}, ptr1};
+        left_state = `BZ_ST_PTR;
+        left_shr   = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+      end
+    end else if (is_coarse) begin
+      drain_hit = |vec_masked;
+      drain_shr = {1'b0, vec_masked};
+      if (|vec_left) begin
+        left_state = `BZ_ST_COARSE;
+        left_shr   = {1'b0, vec_left};
+      end
+    end
+  end
+
+  // masked holder count
+  reg [CNT_W-1:0] masked_groups;
+
+  always @* begin
+    masked_groups = {CNT_W{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      masked_groups = masked_groups + {{(CNT_W - 1) {1'b0}}, vec_masked[g]};
+    end
+  end
+
   // transaction table
   wire [  SHR_W-1:0] unique_r_shr;
   wire [ST_BITS-1:0] old_state;
@@ -158,6 +229,8 @@ module bz_sf_decide (
     snp_cnt   = {CNT_W{1'b0}};
     new_state = old_state;
     new_shr   = old_shr;
+    out_state = old_state;
+    out_shr   = old_shr;
     if (op == `BZ_SFOP_REMOVE) begin
       act       = `BZ_ACT_NONE;
       new_state = rem_state;
@@ -245,6 +318,23 @@ module bz_sf_decide (
           snp_cnt   = count_all;
           new_state = `BZ_ST_INV;
           new_shr   = {SHR_W{1'b0}};
+        end
+        `BZ_OP_DRAIN: begin
+          act = `BZ_ACT_NONE;
+          if (drain_hit) begin
+            act       = `BZ_ACT_DRAIN;
+            new_state = left_state;
+            new_shr   = left_shr;
+            out_state = drain_state;
+            out_shr   = drain_shr;
+            if (is_unique) begin
+              snp_cnt = CNT_ONE;
+            end else if (is_ptr) begin
+              snp_cnt = (owner_masked && ptr1_masked) ? (CNT_ONE + CNT_ONE) : CNT_ONE;
+            end else begin
+              snp_cnt = masked_groups << 2;
+            end
+          end
         end
         default: begin
           act = `BZ_ACT_ERR;

@@ -56,7 +56,17 @@ module bz_sf_pipe (
     output wire                           scrub_pass,
     input  wire                           drain_active,
     input  wire [         `BZ_GROUPS-1:0] drain_mask,
-    output wire                           idle_slot
+    input  wire                           walk_start,
+    output wire                           walk_end,
+    output wire [       `BZ_SET_BITS-1:0] walk_set,
+    output wire                           walk_hit_valid,
+    input  wire                           walk_hit_ready,
+    output wire [          `BZ_SLA_W-1:0] walk_hit_sla,
+    output wire                           coarse_evt,
+    output wire                           hit_evt,
+    output wire                           miss_evt,
+    output wire                           wait_way_evt,
+    output wire                           wait_rcl_evt
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
@@ -78,7 +88,7 @@ module bz_sf_pipe (
   localparam ST_LSB = SHR_W;
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
-  localparam GAP_W = 16;
+  localparam GROUPS = `BZ_GROUPS;
   localparam [SET_BITS-1:0] SET_LAST = {SET_BITS{1'b1}};
   localparam [ROW_AW-1:0] INIT_LAST = {ROW_AW{1'b1}};
 
@@ -108,47 +118,74 @@ module bz_sf_pipe (
   wire [SET_BITS-1:0] lk_set;
   wire [   TAG_W-1:0] lk_tag;
   wire                bank_conflict;
-  wire                scrub_conflict;
+  wire                bg_conflict;
   wire                lk_fire;
-  wire                scrub_fire;
   wire [   ECC_W-1:0] lk_tag_check;
-  reg  [SET_BITS-1:0] scrub_set_reg;
-  reg  [   GAP_W-1:0] scrub_gap_reg;
+  wire                bg_fire;
+  wire                bg_walk;
+  wire [SET_BITS-1:0] bg_set;
+  wire [   WAY_W-1:0] bg_from;
+  wire                force_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker only
+  wire                scrub_fire;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign lk_set = lk_sla[SET_BITS-1:0];
   assign lk_tag = lk_sla[SLA_W-1:SET_BITS];
 
   generate
     if (BANK_BITS == 0) begin : g_conflict_one
-      assign bank_conflict  = f4_wr_reg;
-      assign scrub_conflict = f4_wr_reg;
+      assign bank_conflict = f4_wr_reg;
+      assign bg_conflict   = f4_wr_reg;
     end else begin : g_conflict_multi
       assign bank_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == lk_set[BANK_BITS-1:0]);
-      assign scrub_conflict = f4_wr_reg
-                            && (f4_set_reg[BANK_BITS-1:0] == scrub_set_reg[BANK_BITS-1:0]);
+      assign bg_conflict   = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == bg_set[BANK_BITS-1:0]);
     end
   endgenerate
 
-  assign lk_ready = init_done_reg && !bank_conflict;
-  assign lk_fire = lk_valid && lk_ready;
+  assign lk_ready = init_done_reg && !bank_conflict && !force_slot;
+  assign lk_fire  = lk_valid && lk_ready;
 
-  // F0: scrub read in a slot with no lookup
-  assign scrub_fire = scrub_enable && init_done_reg && !lk_valid && (scrub_gap_reg == {GAP_W{1'b0}})
-                    && !scrub_conflict;
+  // F0: scrub and drain walk reads in slots with no lookup, or in a forced slot
+  wire [      WAYS-1:0] walk_match;
+  wire [WAYS*TAG_W-1:0] walk_tags;
+  reg                   f2_walk_reg;
+  reg  [     WAY_W-1:0] f2_from_reg;
+  reg  [     ROW_W-1:0] f2_row_reg;
+  reg  [     SLA_W-1:0] f2_sla_reg;
+  reg                   f2_valid_reg;
+  wire                  any_err;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_set_reg <= {SET_BITS{1'b0}};
-      scrub_gap_reg <= {GAP_W{1'b0}};
-    end else if (scrub_fire) begin
-      scrub_set_reg <= scrub_set_reg + {{(SET_BITS - 1) {1'b0}}, 1'b1};
-      scrub_gap_reg <= scrub_interval;
-    end else if (scrub_gap_reg != {GAP_W{1'b0}}) begin
-      scrub_gap_reg <= scrub_gap_reg - {{(GAP_W - 1) {1'b0}}, 1'b1};
-    end
-  end
+  bz_sf_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done_reg),
+      .lk_valid      (lk_valid),
+      .bg_conflict   (bg_conflict),
+      .bg_fire       (bg_fire),
+      .bg_walk       (bg_walk),
+      .bg_set        (bg_set),
+      .bg_from       (bg_from),
+      .force_slot    (force_slot),
+      .scrub_enable  (scrub_enable),
+      .scrub_interval(scrub_interval),
+      .scrub_set     (scrub_set),
+      .res_valid     (f2_valid_reg && f2_walk_reg),
+      .res_set       (f2_sla_reg[SET_BITS-1:0]),
+      .res_from      (f2_from_reg),
+      .res_err       (any_err),
+      .res_match     (walk_match),
+      .res_tags      (walk_tags),
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_set      (walk_set),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla)
+  );
 
-  assign scrub_set = scrub_set_reg;
+  assign scrub_fire = bg_fire && !bg_walk;
 
   bz_sf_ecc_enc #(
       .DATA_W(DATA_W)
@@ -168,14 +205,19 @@ module bz_sf_pipe (
   reg                   f1_waiter_reg;
   reg [      ECC_W-1:0] f1_tag_check_reg;
   reg                   f1_scrub_reg;
+  reg                   f1_walk_reg;
+  reg [      WAY_W-1:0] f1_from_reg;
 
+  // background reads (scrub and drain walk) are marked as scrub from here on
   always @(posedge clk) begin
     if (!rst_n) begin
       f1_valid_reg <= 1'b0;
       f1_scrub_reg <= 1'b0;
+      f1_walk_reg  <= 1'b0;
     end else begin
-      f1_valid_reg <= lk_fire || scrub_fire;
-      f1_scrub_reg <= scrub_fire;
+      f1_valid_reg <= lk_fire || bg_fire;
+      f1_scrub_reg <= bg_fire;
+      f1_walk_reg  <= bg_fire && bg_walk;
     end
   end
 
@@ -189,8 +231,9 @@ module bz_sf_pipe (
       f1_kind_reg      <= lk_kind;
       f1_waiter_reg    <= lk_waiter;
       f1_tag_check_reg <= lk_tag_check;
-    end else if (scrub_fire) begin
-      f1_sla_reg <= {{TAG_W{1'b0}}, scrub_set_reg};
+    end else if (bg_fire) begin
+      f1_sla_reg  <= {{TAG_W{1'b0}}, bg_set};
+      f1_from_reg <= bg_from;
     end
   end
 
@@ -204,8 +247,8 @@ module bz_sf_pipe (
   bz_sf_bank u_bank (
       .clk   (clk),
       .rst_n (rst_n),
-      .rd_en (lk_fire || scrub_fire),
-      .rd_set(lk_valid ? lk_set : scrub_set_reg),
+      .rd_en (lk_fire || bg_fire),
+      .rd_set((lk_valid && !force_slot) ? lk_set : bg_set),
       .wr_en (f4_wr_reg),
       .wr_all(!init_done_reg),
       .wr_set(init_done_reg ? f4_set_reg : {init_row_reg, {BANK_BITS{1'b0}}}),
@@ -245,16 +288,13 @@ module bz_sf_pipe (
   );
 
   // F2 registers
-  reg                   f2_valid_reg;
   reg [      HID_W-1:0] f2_hid_reg;
-  reg [      SLA_W-1:0] f2_sla_reg;
   reg [ `BZ_SFOP_W-1:0] f2_op_reg;
   reg [   `BZ_OP_W-1:0] f2_req_op_reg;
   reg [`BZ_AGENT_W-1:0] f2_agent_reg;
   reg [ `BZ_KIND_W-1:0] f2_kind_reg;
   reg                   f2_waiter_reg;
   reg [      ECC_W-1:0] f2_tag_check_reg;
-  reg [      ROW_W-1:0] f2_row_reg;
   reg [ WAYS*ECC_W-1:0] f2_syndrome_reg;
   reg [       WAYS-1:0] f2_hit_reg;
   reg [      RCL_N-1:0] f2_rcl_match_reg;
@@ -268,9 +308,11 @@ module bz_sf_pipe (
     if (!rst_n) begin
       f2_valid_reg <= 1'b0;
       f2_scrub_reg <= 1'b0;
+      f2_walk_reg  <= 1'b0;
     end else begin
       f2_valid_reg <= f1_valid_reg;
       f2_scrub_reg <= f1_valid_reg && f1_scrub_reg;
+      f2_walk_reg  <= f1_valid_reg && f1_walk_reg;
     end
   end
 
@@ -292,6 +334,7 @@ module bz_sf_pipe (
       f2_rcl_block_reg <= f1_rcl_block;
       f2_busy_reg      <= f1_busy;
       f2_drained_reg   <= f1_drained;
+      f2_from_reg      <= f1_from_reg;
     end
   end
 
@@ -316,7 +359,6 @@ module bz_sf_pipe (
   wire [    WAYS-1:0] err_way;
   wire [    WAYS-1:0] double_way;
   wire [   ROW_W-1:0] fixed_row;
-  wire                any_err;
 
   assign set2 = f2_sla_reg[SET_BITS-1:0];
 
@@ -367,9 +409,29 @@ module bz_sf_pipe (
   assign old_state = hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV;
   assign old_shr   = hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}};
 
+  // F2: drain walk, entries that name a masked agent
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_walk
+      wire [ST_W-1:0] walk_state;
+      wire [`BZ_GROUPS-1:0] walk_shr;
+      wire [GROUPS-1:0] walk_groups;
+
+      assign walk_state = f2_row_reg[w*ENT_W+ST_LSB+:ST_W];
+      assign walk_shr = f2_row_reg[w*ENT_W+:GROUPS];
+      assign walk_groups = (walk_state == `BZ_ST_COARSE) ? walk_shr[`BZ_SHR_VEC]
+                         : (({{(GROUPS - 1) {1'b0}}, 1'b1} << walk_shr[AGENT_W-1-:GROUP_W])
+                         | ({{(GROUPS - 1) {1'b0}}, walk_shr[`BZ_SHR_PTR1_V] && (walk_state == `BZ_ST_PTR)}
+                            << walk_shr[2*AGENT_W-1-:GROUP_W]));
+      assign walk_match[w] = (walk_state != `BZ_ST_INV) && (|(walk_groups & drain_mask));
+      assign walk_tags[w*TAG_W+:TAG_W] = f2_row_reg[w*ENT_W+ST_LSB+ST_W+:TAG_W];
+    end
+  endgenerate
+
   // F2: transaction table
   wire [ST_W-1:0] new_state;
   wire [SHR_W-1:0] new_shr;
+  wire [ST_W-1:0] out_state;
+  wire [SHR_W-1:0] out_shr;
   wire keep;
   wire touch;
   wire write;
@@ -380,6 +442,7 @@ module bz_sf_pipe (
       .kind     (f2_kind_reg),
       .agent    (f2_agent_reg),
       .drained  (f2_drained_reg),
+      .mask     (drain_mask),
       .hit      (hit_any),
       .state    (old_state),
       .shr      (old_shr),
@@ -388,6 +451,8 @@ module bz_sf_pipe (
       .snp_cnt  (f2_snp_cnt),
       .new_state(new_state),
       .new_shr  (new_shr),
+      .out_state(out_state),
+      .out_shr  (out_shr),
       .keep     (keep),
       .touch    (touch),
       .write    (write)
@@ -478,11 +543,11 @@ module bz_sf_pipe (
 
   assign f2_valid  = f2_valid_reg && !f2_scrub_reg;
   assign f2_hid    = f2_hid_reg;
-  assign f2_state  = old_state;
-  assign f2_owner  = old_shr[`BZ_SHR_PTR0];
-  assign f2_ptr1   = old_shr[`BZ_SHR_PTR1];
-  assign f2_ptr1_v = old_shr[`BZ_SHR_PTR1_V];
-  assign f2_vec    = old_shr[`BZ_SHR_VEC];
+  assign f2_state  = out_state;
+  assign f2_owner  = out_shr[`BZ_SHR_PTR0];
+  assign f2_ptr1   = out_shr[`BZ_SHR_PTR1];
+  assign f2_ptr1_v = out_shr[`BZ_SHR_PTR1_V];
+  assign f2_vec    = out_shr[`BZ_SHR_VEC];
   assign f2_set    = set2;
   assign f2_way    = hit_way;
   assign f2_alloc  = ok2 && keep;
@@ -541,23 +606,42 @@ module bz_sf_pipe (
   reg [SHR_W-1:0] f3_new_shr_reg;
   reg [ROW_W-1:0] f3_row_reg;
   reg             f3_scrub_reg;
+  reg             f3_walk_reg;
+  reg             coarse_reg;
+  reg             hit_evt_reg;
+  reg             miss_evt_reg;
+  reg             wait_way_evt_reg;
+  reg             wait_rcl_evt_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f3_valid_reg <= 1'b0;
-      f3_scrub_reg <= 1'b0;
-      f3_fix_reg   <= 1'b0;
-      f3_write_reg <= 1'b0;
-      f3_alloc_reg <= 1'b0;
-      f3_held_reg  <= 1'b0;
-      f3_touch_reg <= 1'b0;
+      f3_valid_reg     <= 1'b0;
+      f3_scrub_reg     <= 1'b0;
+      f3_walk_reg      <= 1'b0;
+      coarse_reg       <= 1'b0;
+      hit_evt_reg      <= 1'b0;
+      miss_evt_reg     <= 1'b0;
+      wait_way_evt_reg <= 1'b0;
+      wait_rcl_evt_reg <= 1'b0;
+      f3_fix_reg       <= 1'b0;
+      f3_write_reg     <= 1'b0;
+      f3_alloc_reg     <= 1'b0;
+      f3_held_reg      <= 1'b0;
+      f3_touch_reg     <= 1'b0;
     end else begin
       f3_valid_reg <= f2_valid_reg;
       f3_scrub_reg <= f2_valid_reg && f2_scrub_reg;
-      f3_fix_reg   <= f2_valid_reg && any_err;
+      f3_walk_reg <= f2_valid_reg && f2_walk_reg;
+      coarse_reg <= ok2 && (old_state == `BZ_ST_PTR) && (new_state == `BZ_ST_COARSE);
+      hit_evt_reg <= ok2 && (out_state != `BZ_ST_INV);
+      miss_evt_reg <= ok2 && (out_state == `BZ_ST_INV);
+      wait_way_evt_reg <= f2_valid && (f2_status == `BZ_SFST_WAIT_WAY);
+      wait_rcl_evt_reg <= f2_valid && ((f2_status == `BZ_SFST_WAIT_RCL_ANY)
+                                       || (f2_status == `BZ_SFST_WAIT_RCL_LINE));
+      f3_fix_reg <= f2_valid_reg && any_err;
       f3_write_reg <= ok2 && write;
       f3_alloc_reg <= ok2 && alloc_need;
-      f3_held_reg  <= ok2 && hit_any && keep;
+      f3_held_reg <= ok2 && hit_any && keep;
       f3_touch_reg <= ok2 && touch;
     end
   end
@@ -651,10 +735,17 @@ module bz_sf_pipe (
   );
 
   // the control block drops the armed level in the cycle after inj_done, so one entry gets the mask
-  assign inj_done   = inj_apply;
+  assign inj_done = inj_apply;
 
   // scrub pass ends with the last set at F3
-  assign scrub_pass = f3_valid_reg && f3_scrub_reg && (f3_set_reg == SET_LAST);
+  assign scrub_pass = f3_valid_reg && f3_scrub_reg && !f3_walk_reg && (f3_set_reg == SET_LAST);
+  assign coarse_evt = coarse_reg;
+
+  // filter events leave registers, a cycle after F2
+  assign hit_evt = hit_evt_reg;
+  assign miss_evt = miss_evt_reg;
+  assign wait_way_evt = wait_way_evt_reg;
+  assign wait_rcl_evt = wait_rcl_evt_reg;
 
   // F3: free recall entry for a valid victim
   wire    [   RCL_N-1:0] rcl_open;
@@ -718,11 +809,9 @@ module bz_sf_pipe (
   assign vic_state = f4_vic_state_reg;
   assign vic_shr   = f4_vic_shr_reg;
 
-  assign idle_slot = init_done_reg && !lk_valid && !scrub_fire;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  // hold table contents are read by the bound checker only
-  wire unused_held = |{held_valid, held_set, held_way};
+  // hold table contents are read by the bound checker only, the top sharer bit is always zero
+  wire unused_held = |{held_valid, held_set, held_way, out_shr[SHR_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

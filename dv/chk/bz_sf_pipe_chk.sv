@@ -206,7 +206,7 @@ module bz_sf_pipe_chk (
     end
   end
   a_scrub_slot :
-  assert property (scrub_fire |-> init_done && scrub_enable && !lk_valid)
+  assert property (scrub_fire |-> init_done && scrub_enable && (!lk_valid || !lk_ready))
   else chk_fail("a_scrub_slot");
   a_scrub_gap :
   assert property (scrub_fire && scrub_seen |-> scrub_since > scrub_gap)

@@ -84,6 +84,48 @@ module bz_ctrl_tb;
   logic drain_walk = 1'b0;
   logic [SET_W-1:0] drain_walk_set = '0;
   logic drain_done = 1'b0;
+
+  // drain engine, connected to the control block in the drain_engine test only
+  bit use_engine = 0;
+  logic eng_walk;
+  logic eng_done;
+  logic eng_evt;
+  logic [95:0] rb_live = '0;
+  logic [7:0] rcl_valid = '0;
+  logic walk_start;
+  logic walk_end = 1'b0;
+  logic walk_hit_valid = 1'b0;
+  logic walk_hit_ready;
+  logic [35:0] walk_hit_sla = '0;
+  logic drn_valid;
+  logic drn_ready = 1'b0;
+  logic [35:0] drn_sla;
+  logic [28:0] drn_payload;
+  logic drn_fin_valid = 1'b0;
+  wire walk_to_ctrl = use_engine ? eng_walk : drain_walk;
+  wire done_to_ctrl = use_engine ? eng_done : drain_done;
+
+  bz_drain u_drain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .drain_active  (drain_active),
+      .drain_start   (drain_start),
+      .drain_walk    (eng_walk),
+      .drain_done    (eng_done),
+      .drain_evt     (eng_evt),
+      .rb_live       (rb_live),
+      .rcl_valid     (rcl_valid),
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .drn_valid     (drn_valid),
+      .drn_ready     (drn_ready),
+      .drn_sla       (drn_sla),
+      .drn_payload   (drn_payload),
+      .drn_fin_valid (drn_fin_valid)
+  );
   logic ecc_valid = 1'b0;
   logic ecc_double = 1'b0;
   logic [SET_W-1:0] ecc_set = '0;
@@ -139,9 +181,9 @@ module bz_ctrl_tb;
       .drain_active  (drain_active),
       .drain_start   (drain_start),
       .drain_mask    (drain_mask),
-      .drain_walk    (drain_walk),
+      .drain_walk    (walk_to_ctrl),
       .drain_walk_set(drain_walk_set),
-      .drain_done    (drain_done),
+      .drain_done    (done_to_ctrl),
       .ecc_valid     (ecc_valid),
       .ecc_double    (ecc_double),
       .ecc_set       (ecc_set),
@@ -248,7 +290,7 @@ module bz_ctrl_tb;
       A_CONFIG: d = CONFIG_SIZES | {init_done, 27'd0, slice_id};
       A_DRAIN_MASK: d = {16'd0, m_drain_mask};
       A_DRAIN_CTRL: d = '0;
-      A_DRAIN_STATUS: d = {4'd0, 12'(drain_walk_set), 13'd0, m_done, drain_walk, m_active};
+      A_DRAIN_STATUS: d = {4'd0, 12'(drain_walk_set), 13'd0, m_done, walk_to_ctrl, m_active};
       A_ECC_COUNT: d = {m_ecc_double, m_ecc_single};
       A_ECC_LAST: d = {m_last_valid, 6'd0, m_last_double, 4'd0, m_last_way, 4'd0, m_last_set};
       A_ECC_INJ: d = {m_inj_arm, 24'd0, m_inj_mask};
@@ -393,7 +435,7 @@ module bz_ctrl_tb;
     // drain
     start = wr && w == A_DRAIN_CTRL && pwdata[0] && !m_active && init_done && m_drain_mask != 0;
     stop = wr && w == A_DRAIN_CTRL && pwdata[1] && m_done;
-    done_set = m_active && !m_done && !m_start && drain_done;
+    done_set = m_active && !m_done && !m_start && done_to_ctrl;
     if (wr && w == A_DRAIN_MASK && !m_active) m_drain_mask = pwdata[15:0];
     m_start = start;
     if (start) begin
@@ -645,7 +687,7 @@ module bz_ctrl_tb;
       A_CONFIG: return CONFIG_SIZES | {init_done, 27'd0, slice_id};
       A_INT_MASK: return 32'h0000_0001;
       A_SCRUB_STATUS: return {16'd0, 4'd0, 12'(scrub_set)};
-      A_DRAIN_STATUS: return {4'd0, 12'(drain_walk_set), 14'd0, drain_walk, 1'b0};
+      A_DRAIN_STATUS: return {4'd0, 12'(drain_walk_set), 14'd0, walk_to_ctrl, 1'b0};
       default: return 32'h0;
     endcase
   endfunction
@@ -1204,6 +1246,149 @@ module bz_ctrl_tb;
     rd_expect(A_DRAIN_STATUS, 32'(SET_W'('h123)) << 16);
   endtask
 
+  // drain engine with the control block: the test plays the request buffer, the filter walk,
+  // the trackers and the recall entries
+  int cyc = 0;
+  int eng_live;
+  int eng_live_max;
+  int eng_entered;
+  int eng_walk_starts;
+  int eng_evts;
+  logic [35:0] eng_sla[$];
+  int eng_fin_at[$];
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (use_engine && rst_n) begin
+      if (walk_start) eng_walk_starts++;
+      if (eng_evt) eng_evts++;
+      if (walk_hit_valid && walk_hit_ready) begin
+        eng_live++;
+        if (eng_live > eng_live_max) eng_live_max = eng_live;
+      end
+      if (drn_valid && drn_ready) begin
+        eng_sla.push_back(drn_sla);
+        eng_entered++;
+        eng_fin_at.push_back(cyc + $urandom_range(2, 30));
+        if (drn_payload != {2'd2, 23'd0, 4'd11}) fail($sformatf("drain payload %h", drn_payload));
+      end
+      if (drn_fin_valid) eng_live--;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (use_engine) begin
+      drn_ready = $urandom_range(0, 2) != 0;
+      drn_fin_valid = 1'b0;
+      if (eng_fin_at.size() > 0 && eng_fin_at[0] <= cyc) begin
+        void'(eng_fin_at.pop_front());
+        drn_fin_valid = 1'b1;
+      end
+    end
+  end
+
+  task automatic t_drain_engine();
+    logic [31:0] d;
+    int n;
+    init_done = 1;
+    use_engine = 1;
+    do_reset();
+    eng_live = 0;
+    eng_live_max = 0;
+    eng_entered = 0;
+    eng_walk_starts = 0;
+    eng_evts = 0;
+    eng_sla.delete();
+    eng_fin_at.delete();
+    wr(A_INT_MASK, 32'h0);
+    wr(A_DRAIN_MASK, 32'h0004);
+
+    // requests live at START are waited for, a request accepted later is not
+    rb_live[3] = 1'b1;
+    rb_live[70] = 1'b1;
+    wr(A_DRAIN_CTRL, 32'h1);
+    cycles(2);
+    rb_live[10] = 1'b1;
+    cycles(20);
+    expect_eq("walk before the live requests end", eng_walk_starts, 0);
+    rd_expect(A_DRAIN_STATUS, 32'h1);
+    rb_live[3] = 1'b0;
+    cycles(10);
+    expect_eq("walk with one request left", eng_walk_starts, 0);
+    rb_live[70] = 1'b0;
+    n = 0;
+    while (eng_walk_starts == 0 && n < 10) begin
+      cycles(1);
+      n++;
+    end
+    expect_eq("walk started", eng_walk_starts, 1);
+    cycles(1);
+    rd(A_DRAIN_STATUS, d);
+    expect_eq("status walk", d[2:0], 3'b011);
+
+    // twelve hits, at most four drain requests live
+    for (int i = 0; i < 12; i++) begin
+      @(negedge clk);
+      walk_hit_valid = 1'b1;
+      walk_hit_sla = 36'(64'h1000 + i * 17);
+      n = 0;
+      do begin
+        @(posedge clk);
+        n++;
+      end while (!walk_hit_ready && n < 1000);
+      if (n >= 1000) begin
+        fail($sformatf("walk hit %0d never taken, engine state %0d", i, u_drain.state_reg));
+        break;
+      end
+      @(negedge clk);
+      walk_hit_valid = 1'b0;
+      cycles($urandom_range(0, 3));
+    end
+    rcl_valid = 8'h24;
+    @(negedge clk);
+    walk_end = 1'b1;
+    @(negedge clk);
+    walk_end = 1'b0;
+    rcl_valid[5] = 1'b0;
+    // a recall entry started after the walk is not waited for
+    rcl_valid[0] = 1'b1;
+    n = 0;
+    while ((eng_entered < 12 || eng_fin_at.size() > 0) && n < 2000) begin
+      cycles(1);
+      n++;
+    end
+    cycles(4);
+    rd(A_DRAIN_STATUS, d);
+    expect_eq("done while a recall entry is live", d[2], 0);
+    expect_eq("status walk after the walk", d[1], 0);
+    rcl_valid[2] = 1'b0;
+    cycles(3);
+    rd(A_DRAIN_STATUS, d);
+    expect_eq("done", d[2:0], 3'b101);
+    rd_expect(A_INT_STATUS, 1 << I_DRAIN);
+    expect_eq("irq", irq, 1);
+    expect_eq("requests entered", eng_entered, 12);
+    expect_eq("drain events", eng_evts, 12);
+    expect_eq("most live drain requests", eng_live_max, 4);
+    for (int i = 0; i < 12 && i < eng_sla.size(); i++)
+      expect_eq($sformatf("drain line %0d", i), int'(eng_sla[i]), 'h1000 + i * 17);
+
+    // the mask is read-only while active, STOP ends the drain
+    wr(A_DRAIN_MASK, 32'h0001);
+    rd_expect(A_DRAIN_MASK, 32'h0004);
+    wr(A_INT_STATUS, 1 << I_DRAIN);
+    expect_eq("irq cleared", irq, 0);
+    wr(A_DRAIN_CTRL, 32'h2);
+    cycles(2);
+    rd_expect(A_DRAIN_STATUS, 32'h0);
+    expect_eq("engine idle", eng_done, 0);
+    wr(A_DRAIN_MASK, 32'h0001);
+    rd_expect(A_DRAIN_MASK, 32'h0001);
+    rcl_valid = '0;
+    rb_live = '0;
+    use_engine = 0;
+  endtask
+
   task automatic t_inj_scrub();
     init_done = 1;
     do_reset();
@@ -1414,6 +1599,7 @@ module bz_ctrl_tb;
       "perr_log": t_perr_log();
       "counters": t_counters();
       "drain": t_drain();
+      "drain_engine": t_drain_engine();
       "inj_scrub": t_inj_scrub();
       "first_access": t_first_access();
       "reset_mid": t_reset_mid();

@@ -88,7 +88,13 @@ module bz_sf_tb;
   logic                       scrub_pass;
   logic                       drain_active = 1'b0;
   logic [   `BZ_GROUPS-1:0]   drain_mask = '0;
-  logic                       idle_slot;
+  logic                       walk_start = 1'b0;
+  logic                       walk_end;
+  logic [     SET_BITS-1:0]   walk_set;
+  logic                       walk_hit_valid;
+  logic                       walk_hit_ready = 1'b0;
+  logic [        SLA_W-1:0]   walk_hit_sla;
+  logic                       coarse_evt;
 
   bz_sf_pipe dut (
       .clk           (clk),
@@ -146,7 +152,17 @@ module bz_sf_tb;
       .scrub_pass    (scrub_pass),
       .drain_active  (drain_active),
       .drain_mask    (drain_mask),
-      .idle_slot     (idle_slot)
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_set      (walk_set),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .coarse_evt    (coarse_evt),
+      .hit_evt       (),
+      .miss_evt      (),
+      .wait_way_evt  (),
+      .wait_rcl_evt  ()
   );
 
   // error bookkeeping
@@ -321,6 +337,8 @@ module bz_sf_tb;
     int cnt;
     int state;
     logic [SHR_W-1:0] shr;
+    int ost;
+    logic [SHR_W-1:0] oshr;
   } dec_t;
 
   function automatic int grp(int a);
@@ -426,6 +444,8 @@ module bz_sf_tb;
     d.cnt   = 0;
     d.state = st;
     d.shr   = shr;
+    d.ost   = st;
+    d.oshr  = shr;
     if (op == `BZ_SFOP_REMOVE) begin
       d.act   = `BZ_ACT_NONE;
       d.state = rem_st;
@@ -486,6 +506,36 @@ module bz_sf_tb;
       end
       `BZ_OP_IO_WRITE, `BZ_OP_IO_WRITE_PART: begin
         d.act = `BZ_ACT_INV_WR; d.cnt = all_cnt; d.state = ST_INV; d.shr = '0;
+      end
+      // drain: snoop the masked holders, keep the others
+      `BZ_OP_DRAIN: begin
+        int held[$];
+        int left[$];
+        d.act = `BZ_ACT_NONE;
+        if (st == ST_UNIQUE || st == ST_PTR) begin
+          held.push_back(p0);
+          if (st == ST_PTR && v1) held.push_back(p1);
+          foreach (held[i]) if (!drain_mask[grp(held[i])]) left.push_back(held[i]);
+          if (left.size() != held.size()) begin
+            int snooped[$];
+            foreach (held[i]) if (drain_mask[grp(held[i])]) snooped.push_back(held[i]);
+            d.act = `BZ_ACT_DRAIN;
+            d.cnt = snooped.size();
+            d.oshr = shr_ptr(snooped[0], snooped.size() > 1 ? snooped[1] : 0, snooped.size() > 1);
+            if (left.size() == 0) begin
+              d.state = ST_INV; d.shr = '0;
+            end else begin
+              d.state = st; d.shr = shr_ptr(left[0], 0, 0);
+            end
+          end
+        end else if (st == ST_COARSE && (vec & drain_mask) != 0) begin
+          d.act = `BZ_ACT_DRAIN;
+          d.cnt = 4 * popc16(vec & drain_mask);
+          d.oshr = shr_vec(vec & drain_mask);
+          if ((vec & ~drain_mask) == 0) begin
+            d.state = ST_INV; d.shr = '0;
+          end else d.shr = shr_vec(vec & ~drain_mask);
+        end
       end
       default: d.act = `BZ_ACT_ERR;
     endcase
@@ -842,9 +892,9 @@ module bz_sf_tb;
         if (f2_grant != d.grant[1:0]) fail($sformatf("grant %0d, expected %0d", f2_grant, d.grant));
         if (f2_snp_cnt != d.cnt[6:0]) fail($sformatf("snoop count %0d, expected %0d", f2_snp_cnt,
                                                      d.cnt));
-        if (f2_state != old_st[1:0]) fail($sformatf("old state %0d, expected %0d", f2_state,
-                                                    old_st));
-        if ({f2_ptr1_v, f2_ptr1, f2_owner} != old_shr[12:0] || f2_vec != old_shr[15:0])
+        if (f2_state != d.ost[1:0]) fail($sformatf("old state %0d, expected %0d", f2_state,
+                                                   d.ost));
+        if ({f2_ptr1_v, f2_ptr1, f2_owner} != d.oshr[12:0] || f2_vec != d.oshr[15:0])
           fail("old sharers differ");
         if (f2_set != a.set[SET_BITS-1:0]) fail("f2_set differs");
         if (f2_alloc != a.keep) fail($sformatf("f2_alloc %0d, expected %0d", f2_alloc, a.keep));
@@ -1141,11 +1191,13 @@ module bz_sf_tb;
   endtask
 
   int unsigned chk_base;
+  int unsigned walk_chk_base;
 
   task automatic start(string name);
     int n;
     test_errors = 0;
     chk_base = dut.u_bz_sf_pipe_chk.fail_count;
+    walk_chk_base = dut.u_walk.u_bz_sf_walk_chk.fail_count;
     model_clear();
     @(negedge clk);
     rst_n = 1'b0;
@@ -1179,6 +1231,9 @@ module bz_sf_tb;
     check_ram();
     if (dut.u_bz_sf_pipe_chk.fail_count != chk_base)
       fail($sformatf("%0d assertion failures", dut.u_bz_sf_pipe_chk.fail_count - chk_base));
+    if (dut.u_walk.u_bz_sf_walk_chk.fail_count != walk_chk_base)
+      fail($sformatf("%0d walk assertion failures",
+                     dut.u_walk.u_bz_sf_walk_chk.fail_count - walk_chk_base));
     if (test_errors == 0) begin
       $display("PASS %s", name);
       passed++;
@@ -1628,6 +1683,209 @@ module bz_sf_tb;
     finish("drain_copy_error");
   endtask
 
+  // drain lookups: pointer, coarse and unique entries, and entries naming no masked agent
+  task automatic test_drain_decide();
+    logic [SLA_W-1:0] lu = make_sla(1400, 1);
+    logic [SLA_W-1:0] lp1 = make_sla(1401, 2);
+    logic [SLA_W-1:0] lp2 = make_sla(1402, 3);
+    logic [SLA_W-1:0] lpb = make_sla(1403, 4);
+    logic [SLA_W-1:0] lc = make_sla(1404, 5);
+    logic [SLA_W-1:0] lcm = make_sla(1405, 6);
+    logic [SLA_W-1:0] ln = make_sla(1406, 7);
+    logic [SLA_W-1:0] lmiss = make_sla(1407, 8);
+    start("drain_decide");
+    // agents 8 to 11 are cluster 2, the drained one
+    lookup(0, lu, `BZ_OP_RD_UNIQUE, 9, 0, 4);
+    lookup(1, lp1, `BZ_OP_RD_SHARED, 9, 0, 4);
+    lookup(2, lp1, `BZ_OP_RD_SHARED, 20, 0, 4);
+    lookup(3, lp2, `BZ_OP_RD_SHARED, 20, 0, 4);
+    lookup(4, lp2, `BZ_OP_RD_SHARED, 10, 0, 4);
+    lookup(5, lpb, `BZ_OP_RD_SHARED, 8, 0, 4);
+    lookup(6, lpb, `BZ_OP_RD_SHARED, 11, 0, 4);
+    lookup(7, lc, `BZ_OP_RD_SHARED, 8, 0, 4);
+    lookup(8, lc, `BZ_OP_RD_SHARED, 20, 0, 4);
+    lookup(9, lc, `BZ_OP_RD_SHARED, 40, 0, 4);
+    lookup(10, lcm, `BZ_OP_RD_SHARED, 8, 0, 4);
+    lookup(11, lcm, `BZ_OP_RD_SHARED, 9, 0, 4);
+    lookup(12, lcm, `BZ_OP_RD_SHARED, 10, 0, 4);
+    lookup(13, ln, `BZ_OP_RD_SHARED, 20, 0, 4);
+    lookup(14, ln, `BZ_OP_RD_SHARED, 21, 0, 4);
+    drain();
+    release_all();
+    expect_eq("coarse entry", m_state[1404][model_find(1404, TAG_W'(5))], ST_COARSE);
+    @(negedge clk);
+    drain_mask = 16'h0004;
+    drain_active = 1;
+    lookup(20, lu, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    lookup(21, lp1, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    lookup(22, lp2, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    lookup(23, lpb, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    lookup(24, lc, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    lookup(25, lcm, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    lookup(26, ln, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    lookup(27, lmiss, `BZ_OP_DRAIN, 0, 0, 4, `BZ_SFOP_LOOKUP, `BZ_KIND_DRAIN);
+    drain();
+    release_all();
+    // the model compares every field at F2, these name the expected outcome once more
+    expect_eq("unique act", t_act[20], `BZ_ACT_DRAIN);
+    expect_eq("unique removed", model_find(1400, TAG_W'(1)), -1);
+    expect_eq("first pointer act", t_act[21], `BZ_ACT_DRAIN);
+    expect_eq("first pointer left", m_shr[1401][model_find(1401, TAG_W'(2))][5:0], 20);
+    expect_eq("second pointer act", t_act[22], `BZ_ACT_DRAIN);
+    expect_eq("second pointer left", m_shr[1402][model_find(1402, TAG_W'(3))][12:0], 20);
+    expect_eq("both pointers act", t_act[23], `BZ_ACT_DRAIN);
+    expect_eq("both pointers removed", model_find(1403, TAG_W'(4)), -1);
+    expect_eq("coarse act", t_act[24], `BZ_ACT_DRAIN);
+    expect_eq("coarse left", m_shr[1404][model_find(1404, TAG_W'(5))][15:0], 16'h0420);
+    expect_eq("coarse of the mask only", t_act[25], `BZ_ACT_DRAIN);
+    expect_eq("coarse removed", model_find(1405, TAG_W'(6)), -1);
+    expect_eq("no masked agent", t_act[26], `BZ_ACT_NONE);
+    expect_eq("miss", t_act[27], `BZ_ACT_NONE);
+    expect_eq("miss without allocation", t_alloc[27], 0);
+    expect_eq("miss left invalid", model_find(1407, TAG_W'(8)), -1);
+    @(negedge clk);
+    drain_active = 0;
+    finish("drain_decide");
+  endtask
+
+  // drain walk: hits collected at the port, compared with the model's masked entries
+  logic [SLA_W-1:0] wk_hits[$];
+  int wk_ready_pct = 100;
+  int wk_reads;
+  int wk_last;
+  int wk_max_gap;
+  bit wk_watch;
+
+  always @(negedge clk) walk_hit_ready = ($urandom % 100) < wk_ready_pct;
+
+  // walk reads are seen entering F1, which the ports do not show
+  always @(posedge clk) begin
+    if (walk_hit_valid && walk_hit_ready) wk_hits.push_back(walk_hit_sla);
+    if (wk_watch && dut.f1_walk_reg) begin
+      if (wk_reads > 0 && cyc - wk_last > wk_max_gap) wk_max_gap = cyc - wk_last;
+      wk_reads++;
+      wk_last = cyc;
+    end
+  end
+
+  task automatic walk_run(int limit, output int cycles);
+    int n = 0;
+    wk_hits.delete();
+    wk_reads = 0;
+    wk_max_gap = 0;
+    wk_watch = 1;
+    @(negedge clk);
+    walk_start = 1;
+    @(negedge clk);
+    walk_start = 0;
+    while (!walk_end && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!walk_end) fail("walk never ended");
+    wk_watch = 0;
+    cycles = n;
+  endtask
+
+  function automatic void walk_compare();
+    logic [SLA_W-1:0] want[$];
+    for (int st = 0; st < n_sets; st++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        bit named = 0;
+        logic [SHR_W-1:0] sh = m_shr[st][w];
+        case (m_state[st][w])
+          ST_UNIQUE: named = drain_mask[grp(sh[5:0])];
+          ST_PTR: named = drain_mask[grp(sh[5:0])] || (sh[12] && drain_mask[grp(sh[11:6])]);
+          ST_COARSE: named = (sh[15:0] & drain_mask) != 0;
+          default: ;
+        endcase
+        if (named) want.push_back(make_sla(st, int'(m_tag[st][w])));
+      end
+    end
+    if (wk_hits.size() != want.size())
+      fail($sformatf("walk found %0d entries, expected %0d", wk_hits.size(), want.size()));
+    foreach (want[i]) begin
+      int k[$] = wk_hits.find_first_index(x) with (x == want[i]);
+      if (k.size() == 0) fail($sformatf("walk missed line %h", want[i]));
+    end
+  endfunction
+
+  task automatic test_walk(int ready_pct);
+    int cycles;
+    string name = $sformatf("drain_walk_ready_%0d", ready_pct);
+    start(name);
+    // masked holders in several sets, some sets with more than one, and unmasked ones
+    for (int i = 0; i < 24; i++) begin
+      int st = (i * 37) % SETS;
+      lookup(i, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, (i % 3 == 0) ? 20 : 8 + (i % 4), 0, 3);
+      lookup(32 + i, make_sla(st, 200 + i), `BZ_OP_RD_SHARED, 30 + (i % 8), 0, 3);
+    end
+    drain();
+    release_all();
+    for (int i = 0; i < 6; i++) begin
+      int st = (i * 37) % SETS;
+      lookup(i, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 44, 0, 3);
+      lookup(32 + i, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 50, 0, 3);
+    end
+    lookup(40, make_sla(SETS - 1, 7), `BZ_OP_RD_UNIQUE, 9, 0, 3);
+    drain();
+    release_all();
+    @(negedge clk);
+    drain_mask = 16'h0004;
+    wk_ready_pct = ready_pct;
+    walk_run(8 * SETS + 2000, cycles);
+    walk_compare();
+    wk_ready_pct = 100;
+    finish(name);
+  endtask
+
+  // a lookup offered in every cycle: the walk and the scrub still get a slot within the bound
+  task automatic test_walk_load(bit with_scrub);
+    int cycles;
+    int bound = with_scrub ? 40 : 20;
+    int sets_read;
+    string name = with_scrub ? "walk_and_scrub_under_load" : "walk_under_load";
+    start(name);
+    lookup(0, make_sla(3, 9), `BZ_OP_RD_UNIQUE, 9, 0, 3);
+    drain();
+    release_all();
+    @(negedge clk);
+    drain_mask = 16'h0004;
+    if (with_scrub) begin
+      scrub_interval = 0;
+      scrub_enable = 1;
+    end
+    // read-once misses allocate and write nothing, so no lookup waits for a bank
+    for (int i = 0; i < 3000; i++) begin
+      lookup(i % TRK_N, make_sla(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
+    end
+    sc_min_gap = 1 << 30;
+    sc_max_gap = 0;
+    fork
+      walk_run(40000, cycles);
+      begin
+        int n = 0;
+        int busy = 0;
+        while (q.size() > 0 && n < 40000) begin
+          @(negedge clk);
+          n++;
+          busy += lk_valid;
+        end
+        if (busy < n - 4) fail($sformatf("lookup offered in %0d of %0d cycles", busy, n));
+      end
+    join_any
+    disable fork;
+    if (wk_max_gap > bound) fail($sformatf("walk read gap %0d cycles, bound %0d", wk_max_gap, bound));
+    if (with_scrub && sc_max_gap > bound)
+      fail($sformatf("scrub read gap %0d cycles, bound %0d", sc_max_gap, bound));
+    if (wk_reads < 50) fail($sformatf("only %0d walk reads", wk_reads));
+    $display("  %s: walk reads %0d, largest gaps walk %0d scrub %0d", name, wk_reads, wk_max_gap,
+             with_scrub ? sc_max_gap : 0);
+    scrub_enable = 0;
+    q.delete();
+    finish(name);
+  endtask
+
   // a miss with one candidate way and a younger hit of that way's line at spacing d:
   // at spacing 1 the miss counts the hit and waits, later the hit waits for the recall
   task automatic test_f0_hit();
@@ -1809,6 +2067,11 @@ module bz_sf_tb;
     test_scrub_fix(1);
     test_scrub_pass();
     test_drain();
+    test_drain_decide();
+    test_walk(100);
+    test_walk(30);
+    test_walk_load(0);
+    test_walk_load(1);
     test_f0_hit();
     test_rel_f3();
   endtask

@@ -1,0 +1,61 @@
+`include "bz_defs.vh"
+
+module bz_sf_walk_chk (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 want,
+    input logic                 bg_fire,
+    input logic                 force_slot,
+    input logic                 walk_hit_valid,
+    input logic                 walk_hit_ready,
+    input logic [`BZ_SLA_W-1:0] walk_hit_sla,
+    input logic                 walk_start,
+    input logic                 walk_end,
+    input logic                 run_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  int unsigned fail_count = 0;
+
+  function automatic void chk_fail(string name);
+    fail_count++;
+    $error("%s failed", name);
+  endfunction
+
+  // hit register toward the drain engine
+  a_hit_stable :
+  assert property (walk_hit_valid && !walk_hit_ready |=> walk_hit_valid && $stable(walk_hit_sla))
+  else chk_fail("a_hit_stable");
+
+  // a due background read starts within 20 cycles
+  a_bg_bound :
+  assert property (want && !bg_fire [* 20] |-> 1'b0)
+  else chk_fail("a_bg_bound");
+
+  a_force_due :
+  assert property (force_slot |-> $past(want))
+  else chk_fail("a_force_due");
+
+  // one end pulse per walk
+  a_end_running :
+  assert property (walk_end |-> !run_reg && $past(run_reg))
+  else chk_fail("a_end_running");
+
+endmodule
+
+bind bz_sf_walk bz_sf_walk_chk u_bz_sf_walk_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .want          (want),
+    .bg_fire       (bg_fire),
+    .force_slot    (force_slot),
+    .walk_hit_valid(walk_hit_valid),
+    .walk_hit_ready(walk_hit_ready),
+    .walk_hit_sla  (walk_hit_sla),
+    .walk_start    (walk_start),
+    .walk_end      (walk_end),
+    .run_reg       (run_reg)
+);

@@ -1,0 +1,152 @@
+`include "bz_defs.vh"
+
+module bz_drain #(
+    parameter LIVE_MAX = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // control block
+    input  wire drain_active,
+    input  wire drain_start,
+    output wire drain_walk,
+    output wire drain_done,
+    output wire drain_evt,
+
+    // requests live at the start and recall entries live at the end of the walk
+    input wire [ `BZ_RB_N-1:0] rb_live,
+    input wire [`BZ_RCL_N-1:0] rcl_valid,
+
+    // filter walk
+    output wire                 walk_start,
+    input  wire                 walk_end,
+    input  wire                 walk_hit_valid,
+    output wire                 walk_hit_ready,
+    input  wire [`BZ_SLA_W-1:0] walk_hit_sla,
+
+    // drain requests
+    output wire                 drn_valid,
+    input  wire                 drn_ready,
+    output wire [`BZ_SLA_W-1:0] drn_sla,
+    output wire [ `BZ_PL_W-1:0] drn_payload,
+    input  wire                 drn_fin_valid
+);
+
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
+  localparam [STATE_W-1:0] ST_START = 3'd2;
+  localparam [STATE_W-1:0] ST_WALK = 3'd3;
+  localparam [STATE_W-1:0] ST_FINISH = 3'd4;
+  localparam [STATE_W-1:0] ST_DONE = 3'd5;
+  localparam COUNT_W = 3;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_MAX = LIVE_MAX;
+  localparam [`BZ_PL_W-1:0] DRAIN_PAYLOAD = {
+    `BZ_KIND_DRAIN, {(`BZ_PL_W - `BZ_KIND_W - `BZ_OP_W) {1'b0}}, `BZ_OP_DRAIN
+  };
+
+  reg  [  STATE_W-1:0] state_reg;
+  reg  [ `BZ_RB_N-1:0] wait_live_reg;
+  reg                  wait_any_reg;
+  reg  [`BZ_RCL_N-1:0] wait_rcl_reg;
+  reg                  start_reg;
+  reg  [  COUNT_W-1:0] count_reg;
+  reg                  drn_valid_reg;
+  reg  [`BZ_SLA_W-1:0] drn_sla_reg;
+  reg                  ready_reg;
+  reg                  evt_reg;
+
+  wire                 hit_take;
+  wire                 drn_take;
+  wire [  COUNT_W-1:0] count_next;
+  wire                 drn_valid_next;
+  wire [ `BZ_RB_N-1:0] wait_live_next;
+
+  assign hit_take = walk_hit_valid && ready_reg;
+  assign drn_take = drn_valid_reg && drn_ready;
+  assign count_next     = count_reg + (hit_take ? COUNT_ONE : {COUNT_W{1'b0}})
+                        - (drn_fin_valid ? COUNT_ONE : {COUNT_W{1'b0}});
+  assign drn_valid_next = hit_take || (drn_valid_reg && !drn_ready);
+  assign wait_live_next = wait_live_reg & rb_live;
+
+  // an entry refilled in the cycle it frees is waited for too, which only lengthens the wait
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= ST_IDLE;
+      wait_live_reg <= {`BZ_RB_N{1'b0}};
+      wait_any_reg  <= 1'b0;
+      wait_rcl_reg  <= {`BZ_RCL_N{1'b0}};
+      start_reg     <= 1'b0;
+    end else begin
+      start_reg <= 1'b0;
+      case (state_reg)
+        ST_IDLE: begin
+          if (drain_start) begin
+            state_reg     <= ST_WAIT;
+            wait_live_reg <= rb_live;
+            wait_any_reg  <= 1'b1;
+          end
+        end
+        ST_WAIT: begin
+          wait_live_reg <= wait_live_next;
+          wait_any_reg  <= |wait_live_next;
+          if (!wait_any_reg) begin
+            state_reg <= ST_START;
+            start_reg <= 1'b1;
+          end
+        end
+        ST_START: begin
+          state_reg <= ST_WALK;
+        end
+        ST_WALK: begin
+          if (walk_end) begin
+            state_reg    <= ST_FINISH;
+            wait_rcl_reg <= rcl_valid;
+          end
+        end
+        ST_FINISH: begin
+          wait_rcl_reg <= wait_rcl_reg & rcl_valid;
+          if ((count_reg == {COUNT_W{1'b0}}) && !drn_valid_reg && !(|wait_rcl_reg)) begin
+            state_reg <= ST_DONE;
+          end
+        end
+        default: ;
+      endcase
+      if (!drain_active) begin
+        state_reg <= ST_IDLE;
+      end
+    end
+  end
+
+  // drain requests, at most LIVE_MAX from the walk hit to the tracker finish
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg     <= {COUNT_W{1'b0}};
+      drn_valid_reg <= 1'b0;
+      ready_reg     <= 1'b0;
+      evt_reg       <= 1'b0;
+    end else begin
+      count_reg     <= count_next;
+      drn_valid_reg <= drn_valid_next;
+      ready_reg     <= (state_reg == ST_WALK) && !drn_valid_next && (count_next < COUNT_MAX);
+      evt_reg       <= drn_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hit_take) begin
+      drn_sla_reg <= walk_hit_sla;
+    end
+  end
+
+  assign walk_start     = start_reg;
+  assign walk_hit_ready = ready_reg;
+  assign drn_valid      = drn_valid_reg;
+  assign drn_sla        = drn_sla_reg;
+  assign drn_payload    = DRAIN_PAYLOAD;
+  assign drain_walk     = (state_reg == ST_START) || (state_reg == ST_WALK);
+  assign drain_done     = (state_reg == ST_DONE);
+  assign drain_evt      = evt_reg;
+
+endmodule

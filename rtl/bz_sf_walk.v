@@ -1,0 +1,240 @@
+`include "bz_defs.vh"
+
+module bz_sf_walk #(
+    parameter STARVE_LIMIT = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire init_done,
+    input wire lk_valid,
+
+    // background read slot
+    input  wire                    bg_conflict,
+    output wire                    bg_fire,
+    output wire                    bg_walk,
+    output wire [`BZ_SET_BITS-1:0] bg_set,
+    output wire [   `BZ_WAY_W-1:0] bg_from,
+    output wire                    force_slot,
+
+    // scrub
+    input  wire                    scrub_enable,
+    input  wire [            15:0] scrub_interval,
+    output wire [`BZ_SET_BITS-1:0] scrub_set,
+
+    // drain walk result at F2
+    input wire                             res_valid,
+    input wire [         `BZ_SET_BITS-1:0] res_set,
+    input wire [            `BZ_WAY_W-1:0] res_from,
+    input wire                             res_err,
+    input wire [          `BZ_SF_WAYS-1:0] res_match,
+    input wire [`BZ_SF_WAYS*`BZ_TAG_W-1:0] res_tags,
+
+    // drain engine
+    input  wire                    walk_start,
+    output wire                    walk_end,
+    output wire [`BZ_SET_BITS-1:0] walk_set,
+    output wire                    walk_hit_valid,
+    input  wire                    walk_hit_ready,
+    output wire [   `BZ_SLA_W-1:0] walk_hit_sla
+);
+
+  localparam SET_BITS = `BZ_SET_BITS;
+  localparam WAYS = `BZ_SF_WAYS;
+  localparam WAY_W = `BZ_WAY_W;
+  localparam TAG_W = `BZ_TAG_W;
+  localparam GAP_W = 16;
+  localparam STARVE_W = 5;
+  localparam [SET_BITS-1:0] SET_LAST = {SET_BITS{1'b1}};
+  localparam [WAY_W-1:0] WAY_LAST = {WAY_W{1'b1}};
+  localparam [SET_BITS-1:0] SET_ONE = 1;
+  localparam [WAY_W-1:0] WAY_ONE = 1;
+  localparam [STARVE_W-1:0] STARVE_MAX = STARVE_LIMIT - 1;
+
+  // scrub cursor and spacing
+  reg  [ SET_BITS-1:0] scrub_set_reg;
+  reg  [    GAP_W-1:0] scrub_gap_reg;
+
+  // walk issue cursor, expected result and hit register
+  reg                  run_reg;
+  reg  [ SET_BITS-1:0] issue_set_reg;
+  reg  [    WAY_W-1:0] issue_way_reg;
+  reg                  issue_all_reg;
+  reg  [ SET_BITS-1:0] expect_set_reg;
+  reg  [    WAY_W-1:0] expect_way_reg;
+  reg                  expect_done_reg;
+  reg                  end_reg;
+  reg                  hit_valid_reg;
+  reg  [`BZ_SLA_W-1:0] hit_sla_reg;
+
+  // slot arbitration
+  reg                  last_walk_reg;
+  reg  [ STARVE_W-1:0] starve_reg;
+  reg                  force_reg;
+
+  wire                 scrub_want;
+  wire                 walk_want;
+  wire                 want;
+  wire                 pick_walk;
+
+  assign scrub_want = scrub_enable && (scrub_gap_reg == {GAP_W{1'b0}});
+  assign walk_want  = run_reg && !issue_all_reg;
+  assign want       = init_done && (scrub_want || walk_want);
+  assign pick_walk  = walk_want && (!scrub_want || !last_walk_reg);
+
+  // a forced slot drops lk_ready for one cycle, so the read goes even when a lookup is offered
+  assign bg_fire    = want && (!lk_valid || force_reg) && !bg_conflict;
+  assign bg_walk    = pick_walk;
+  assign bg_set     = pick_walk ? issue_set_reg : scrub_set_reg;
+  assign bg_from    = pick_walk ? issue_way_reg : {WAY_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_walk_reg <= 1'b0;
+      starve_reg    <= {STARVE_W{1'b0}};
+      force_reg     <= 1'b0;
+    end else begin
+      if (bg_fire) last_walk_reg <= pick_walk;
+      if (bg_fire || !want) begin
+        starve_reg <= {STARVE_W{1'b0}};
+      end else if (starve_reg != STARVE_MAX) begin
+        starve_reg <= starve_reg + {{(STARVE_W - 1) {1'b0}}, 1'b1};
+      end
+      force_reg <= want && !bg_fire && (starve_reg == STARVE_MAX);
+    end
+  end
+
+  // scrub
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_set_reg <= {SET_BITS{1'b0}};
+      scrub_gap_reg <= {GAP_W{1'b0}};
+    end else if (bg_fire && !pick_walk) begin
+      scrub_set_reg <= scrub_set_reg + SET_ONE;
+      scrub_gap_reg <= scrub_interval;
+    end else if (scrub_gap_reg != {GAP_W{1'b0}}) begin
+      scrub_gap_reg <= scrub_gap_reg - {{(GAP_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // first masked entry at or after the start way
+  wire    [ WAYS-1:0] from_mask;
+  wire    [ WAYS-1:0] found_vec;
+  wire                found;
+  reg     [WAY_W-1:0] found_way;
+  integer             way_index;
+
+  assign from_mask = {WAYS{1'b1}} << res_from;
+  assign found_vec = res_match & from_mask;
+  assign found     = |found_vec;
+
+  always @* begin
+    found_way = {WAY_W{1'b0}};
+    for (way_index = WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
+      if (found_vec[way_index]) begin
+        found_way = way_index[WAY_W-1:0];
+      end
+    end
+  end
+
+  // results of reads issued before a redirect do not match the expected position and are dropped
+  wire                res_take;
+  wire                hit_free;
+  wire                hit_load;
+  wire                redirect;
+  reg  [SET_BITS-1:0] redirect_set;
+  reg  [   WAY_W-1:0] redirect_way;
+  reg  [SET_BITS-1:0] expect_set_next;
+  reg  [   WAY_W-1:0] expect_way_next;
+  reg                 expect_done_next;
+
+  assign res_take = res_valid && run_reg && !expect_done_reg && (res_set == expect_set_reg)
+                  && (res_from == expect_way_reg);
+  assign hit_free = !hit_valid_reg || walk_hit_ready;
+  assign hit_load = res_take && !res_err && found && hit_free;
+  assign redirect = res_take && (res_err || found) && !expect_done_next;
+
+  always @* begin
+    expect_set_next  = expect_set_reg;
+    expect_way_next  = expect_way_reg;
+    expect_done_next = expect_done_reg;
+    if (res_take && !res_err) begin
+      if (!found || (hit_free && (found_way == WAY_LAST))) begin
+        expect_set_next  = res_set + SET_ONE;
+        expect_way_next  = {WAY_W{1'b0}};
+        expect_done_next = (res_set == SET_LAST);
+      end else if (hit_free) begin
+        expect_way_next = found_way + WAY_ONE;
+      end else begin
+        expect_way_next = found_way;
+      end
+    end
+    redirect_set = expect_set_next;
+    redirect_way = expect_way_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg         <= 1'b0;
+      issue_set_reg   <= {SET_BITS{1'b0}};
+      issue_way_reg   <= {WAY_W{1'b0}};
+      issue_all_reg   <= 1'b0;
+      expect_set_reg  <= {SET_BITS{1'b0}};
+      expect_way_reg  <= {WAY_W{1'b0}};
+      expect_done_reg <= 1'b0;
+      end_reg         <= 1'b0;
+    end else begin
+      end_reg <= 1'b0;
+      if (walk_start && !run_reg) begin
+        run_reg         <= 1'b1;
+        issue_set_reg   <= {SET_BITS{1'b0}};
+        issue_way_reg   <= {WAY_W{1'b0}};
+        issue_all_reg   <= 1'b0;
+        expect_set_reg  <= {SET_BITS{1'b0}};
+        expect_way_reg  <= {WAY_W{1'b0}};
+        expect_done_reg <= 1'b0;
+      end else if (run_reg) begin
+        expect_set_reg  <= expect_set_next;
+        expect_way_reg  <= expect_way_next;
+        expect_done_reg <= expect_done_next;
+        if (redirect) begin
+          issue_set_reg <= redirect_set;
+          issue_way_reg <= redirect_way;
+          issue_all_reg <= 1'b0;
+        end else if (bg_fire && pick_walk) begin
+          issue_set_reg <= issue_set_reg + SET_ONE;
+          issue_way_reg <= {WAY_W{1'b0}};
+          issue_all_reg <= (issue_set_reg == SET_LAST);
+        end
+        if (expect_done_reg && !hit_valid_reg) begin
+          run_reg <= 1'b0;
+          end_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // hit register to the drain engine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_valid_reg <= 1'b0;
+    end else if (hit_load) begin
+      hit_valid_reg <= 1'b1;
+    end else if (walk_hit_ready) begin
+      hit_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hit_load) begin
+      hit_sla_reg <= {res_tags[found_way*TAG_W+:TAG_W], res_set};
+    end
+  end
+
+  assign force_slot     = force_reg;
+  assign scrub_set      = scrub_set_reg;
+  assign walk_end       = end_reg;
+  assign walk_set       = expect_set_reg;
+  assign walk_hit_valid = hit_valid_reg;
+  assign walk_hit_sla   = hit_sla_reg;
+
+endmodule
