@@ -1,3 +1,4 @@
+rtl/bz_atomic.v
 rtl/bz_ctrl.v
 rtl/bz_ctrl_counter.v
 rtl/bz_ctrl_events.v

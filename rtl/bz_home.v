@@ -492,6 +492,81 @@ module bz_home (
       .wait_rcl_evt  (wait_rcl_evt)
   );
 
+  // atomics; the tracker, data-buffer and egress sides are tied off until they exist
+  wire                  ats_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] ats_hid = {`BZ_HID_W{1'b0}};
+  wire                  aex_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] aex_hid = {`BZ_HID_W{1'b0}};
+  wire [  `BZ_DB_W-1:0] aex_line = {`BZ_DB_W{1'b0}};
+  wire [ `BZ_AOP_W-1:0] aex_aop = `BZ_AOP_ADD;
+  wire                  aex_size = 1'b0;
+  wire [ `BZ_OFF_W-1:0] aex_off = {`BZ_OFF_W{1'b0}};
+  wire                  atr_ready = 1'b0;
+  wire                  atr_rvalid = 1'b0;
+  wire [`BZ_DATA_W-1:0] atr_data = {`BZ_DATA_W{1'b0}};
+  wire                  atw_ready = 1'b0;
+  wire                  ares_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] ares_hid = {`BZ_HID_W{1'b0}};
+  wire [          23:0] ares_flit_hdr = 24'd0;
+  wire                  adat_ready = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  ats_ready;
+  wire                  aex_ready;
+  wire                  aex_done_valid;
+  wire [ `BZ_HID_W-1:0] aex_done_hid;
+  wire                  atr_valid;
+  wire [  `BZ_DB_W-1:0] atr_line;
+  wire                  atr_beat;
+  wire                  atw_valid;
+  wire [  `BZ_DB_W-1:0] atw_line;
+  wire                  atw_beat;
+  wire [`BZ_DATA_W-1:0] atw_data;
+  wire [`BZ_STRB_W-1:0] atw_strb;
+  wire                  ares_ready;
+  wire                  adat_valid;
+  wire [ `BZ_DAT_W-1:0] adat_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bz_atomic u_atomic (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ats_valid     (ats_valid),
+      .ats_ready     (ats_ready),
+      .ats_hid       (ats_hid),
+      .dat_evt_valid (dat_evt_valid),
+      .dat_evt_hid   (dat_evt_hid),
+      .dat_evt_op    (dat_evt_op),
+      .dat_evt_data0 (dat_evt_data0),
+      .aex_valid     (aex_valid),
+      .aex_ready     (aex_ready),
+      .aex_hid       (aex_hid),
+      .aex_line      (aex_line),
+      .aex_aop       (aex_aop),
+      .aex_size      (aex_size),
+      .aex_off       (aex_off),
+      .aex_done_valid(aex_done_valid),
+      .aex_done_hid  (aex_done_hid),
+      .atr_valid     (atr_valid),
+      .atr_ready     (atr_ready),
+      .atr_line      (atr_line),
+      .atr_beat      (atr_beat),
+      .atr_rvalid    (atr_rvalid),
+      .atr_data      (atr_data),
+      .atw_valid     (atw_valid),
+      .atw_ready     (atw_ready),
+      .atw_line      (atw_line),
+      .atw_beat      (atw_beat),
+      .atw_data      (atw_data),
+      .atw_strb      (atw_strb),
+      .ares_valid    (ares_valid),
+      .ares_ready    (ares_ready),
+      .ares_hid      (ares_hid),
+      .ares_flit_hdr (ares_flit_hdr),
+      .adat_valid    (adat_valid),
+      .adat_ready    (adat_ready),
+      .adat_flit     (adat_flit)
+  );
+
   // drain engine; rb_live and drn_fin_valid wait for the request buffer and tracker drain flow
   bz_drain u_drain (
       .clk           (clk),

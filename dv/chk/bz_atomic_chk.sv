@@ -1,0 +1,121 @@
+`include "bz_defs.vh"
+
+module bz_atomic_chk (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  ats_valid,
+    input logic                                  ats_ready,
+    input logic [                 `BZ_HID_W-1:0] ats_hid,
+    input logic                                  aex_valid,
+    input logic                                  aex_ready,
+    input logic [                 `BZ_HID_W-1:0] aex_hid,
+    input logic                                  ares_valid,
+    input logic                                  ares_ready,
+    input logic [                 `BZ_HID_W-1:0] ares_hid,
+    input logic                                  atr_valid,
+    input logic                                  atr_ready,
+    input logic                                  atr_rvalid,
+    input logic                                  atw_valid,
+    input logic                                  atw_ready,
+    input logic [                `BZ_DATA_W-1:0] atw_data,
+    input logic [                `BZ_STRB_W-1:0] atw_strb,
+    input logic                                  adat_valid,
+    input logic                                  adat_ready,
+    input logic [                 `BZ_DAT_W-1:0] adat_flit,
+    input logic [               `BZ_AT_SLOTS-1:0] slot_valid_reg,
+    input logic [`BZ_AT_SLOTS*`BZ_HID_W-1:0] slot_hid_reg
+);
+
+  localparam int SLOTS = `BZ_AT_SLOTS;
+  localparam int HID_W = `BZ_HID_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  int unsigned fail_count = 0;
+
+  function automatic void chk_fail(string name);
+    fail_count++;
+    $error("%s failed", name);
+  endfunction
+
+  function automatic bit has_slot(logic [HID_W-1:0] hid);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid_reg[s] && slot_hid_reg[s*HID_W+:HID_W] == hid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit slots_unique();
+    for (int a = 0; a < SLOTS; a++) begin
+      for (int b = a + 1; b < SLOTS; b++) begin
+        if (slot_valid_reg[a] && slot_valid_reg[b]
+            && slot_hid_reg[a*HID_W+:HID_W] == slot_hid_reg[b*HID_W+:HID_W])
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // one slot per hid, reserved before execute and result
+  a_slots_unique :
+  assert property (slots_unique())
+  else chk_fail("a_slots_unique");
+  a_ats_new :
+  assert property (ats_valid && ats_ready |-> !has_slot(ats_hid))
+  else chk_fail("a_ats_new");
+  a_aex_slot :
+  assert property (aex_valid && aex_ready |-> has_slot(aex_hid))
+  else chk_fail("a_aex_slot");
+  a_ares_slot :
+  assert property (ares_valid && ares_ready |-> has_slot(ares_hid))
+  else chk_fail("a_ares_slot");
+
+  // handshakes toward the data buffer and the egress
+  a_atr_stable :
+  assert property (atr_valid && !atr_ready |=> atr_valid)
+  else chk_fail("a_atr_stable");
+  a_atr_rvalid :
+  assert property (atr_rvalid |-> $past(atr_valid && atr_ready))
+  else chk_fail("a_atr_rvalid");
+  a_atw_stable :
+  assert property (atw_valid && !atw_ready |=> atw_valid && $stable(atw_data) && $stable(atw_strb))
+  else chk_fail("a_atw_stable");
+  a_atw_strobes :
+  assert property (atw_valid |-> $countones(atw_strb) == 4 || $countones(atw_strb) == 8)
+  else chk_fail("a_atw_strobes");
+  a_adat_stable :
+  assert property (adat_valid && !adat_ready |=> adat_valid && $stable(adat_flit))
+  else chk_fail("a_adat_stable");
+  a_adat_single :
+  assert property (adat_valid |-> adat_flit[`BZ_DAT_LAST] && !adat_flit[`BZ_DAT_BEAT])
+  else chk_fail("a_adat_single");
+
+endmodule
+
+bind bz_atomic bz_atomic_chk u_bz_atomic_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ats_valid     (ats_valid),
+    .ats_ready     (ats_ready),
+    .ats_hid       (ats_hid),
+    .aex_valid     (aex_valid),
+    .aex_ready     (aex_ready),
+    .aex_hid       (aex_hid),
+    .ares_valid    (ares_valid),
+    .ares_ready    (ares_ready),
+    .ares_hid      (ares_hid),
+    .atr_valid     (atr_valid),
+    .atr_ready     (atr_ready),
+    .atr_rvalid    (atr_rvalid),
+    .atw_valid     (atw_valid),
+    .atw_ready     (atw_ready),
+    .atw_data      (atw_data),
+    .atw_strb      (atw_strb),
+    .adat_valid    (adat_valid),
+    .adat_ready    (adat_ready),
+    .adat_flit     (adat_flit),
+    .slot_valid_reg(slot_valid_reg),
+    .slot_hid_reg  (slot_hid_reg)
+);

@@ -1,0 +1,426 @@
+`include "bz_defs.vh"
+
+module bz_atomic (
+    input wire clk,
+    input wire rst_n,
+
+    // operand slot reservation
+    input  wire                 ats_valid,
+    output wire                 ats_ready,
+    input  wire [`BZ_HID_W-1:0] ats_hid,
+
+    // atomic data from the data buffer
+    input wire                   dat_evt_valid,
+    input wire [  `BZ_HID_W-1:0] dat_evt_hid,
+    input wire [`BZ_DATOP_W-1:0] dat_evt_op,
+    input wire [          127:0] dat_evt_data0,
+
+    // execute
+    input  wire                 aex_valid,
+    output wire                 aex_ready,
+    input  wire [`BZ_HID_W-1:0] aex_hid,
+    input  wire [ `BZ_DB_W-1:0] aex_line,
+    input  wire [`BZ_AOP_W-1:0] aex_aop,
+    input  wire                 aex_size,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // bits [1:0] are zero for an aligned operand
+    input  wire [`BZ_OFF_W-1:0] aex_off,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                 aex_done_valid,
+    output wire [`BZ_HID_W-1:0] aex_done_hid,
+
+    // data buffer read and strobed write
+    output wire                  atr_valid,
+    input  wire                  atr_ready,
+    output wire [  `BZ_DB_W-1:0] atr_line,
+    output wire                  atr_beat,
+    input  wire                  atr_rvalid,
+    input  wire [`BZ_DATA_W-1:0] atr_data,
+    output wire                  atw_valid,
+    input  wire                  atw_ready,
+    output wire [  `BZ_DB_W-1:0] atw_line,
+    output wire                  atw_beat,
+    output wire [`BZ_DATA_W-1:0] atw_data,
+    output wire [`BZ_STRB_W-1:0] atw_strb,
+
+    // result flit
+    input  wire                 ares_valid,
+    output wire                 ares_ready,
+    input  wire [`BZ_HID_W-1:0] ares_hid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // op, beat, last and state are set here
+    input  wire [         23:0] ares_flit_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                 adat_valid,
+    input  wire                 adat_ready,
+    output wire [`BZ_DAT_W-1:0] adat_flit
+);
+
+  localparam SLOTS = `BZ_AT_SLOTS;
+  localparam SLOT_W = `BZ_AT_SLOT_W;
+  localparam HID_W = `BZ_HID_W;
+  localparam WORD_W = 64;
+  localparam HALF_W = 32;
+  localparam LANES = `BZ_DATA_W / WORD_W;
+  localparam DATA_LSB = 24;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_READ = 3'd1;
+  localparam [STATE_W-1:0] ST_DATA = 3'd2;
+  localparam [STATE_W-1:0] ST_LOW = 3'd3;
+  localparam [STATE_W-1:0] ST_HIGH = 3'd4;
+  localparam [STATE_W-1:0] ST_WRITE = 3'd5;
+
+  // operand slots: tags in flip-flops, operand and compare value in a register file
+  reg     [      SLOTS-1:0] slot_valid_reg;
+  reg     [      SLOTS-1:0] slot_data_reg;
+  reg     [SLOTS*HID_W-1:0] slot_hid_reg;
+  reg                       ats_ready_reg;
+
+  reg     [     SLOT_W-1:0] free_slot;
+  reg     [     SLOT_W-1:0] data_slot;
+  reg     [     SLOT_W-1:0] exec_slot;
+  reg     [     SLOT_W-1:0] res_slot;
+  reg                       data_hit;
+  integer                   slot_index;
+
+  wire                      ats_take;
+  wire                      data_take;
+  wire                      ares_take;
+  wire    [      SLOTS-1:0] slot_valid_next;
+
+  // slot of each hid
+  always @* begin
+    free_slot = {SLOT_W{1'b0}};
+    data_slot = {SLOT_W{1'b0}};
+    exec_slot = {SLOT_W{1'b0}};
+    res_slot  = {SLOT_W{1'b0}};
+    data_hit  = 1'b0;
+    for (slot_index = SLOTS - 1; slot_index >= 0; slot_index = slot_index - 1) begin
+      if (!slot_valid_reg[slot_index]) begin
+        free_slot = slot_index[SLOT_W-1:0];
+      end
+      if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == dat_evt_hid)) begin
+        data_slot = slot_index[SLOT_W-1:0];
+        data_hit  = 1'b1;
+      end
+      if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == aex_hid)) begin
+        exec_slot = slot_index[SLOT_W-1:0];
+      end
+      if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == ares_hid)) begin
+        res_slot = slot_index[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign ats_take = ats_valid && ats_ready_reg;
+  assign data_take = dat_evt_valid && (dat_evt_op == `BZ_DAT_ATOMIC_DATA) && data_hit;
+  assign slot_valid_next = (slot_valid_reg
+                         | ({{(SLOTS - 1) {1'b0}}, ats_take} << free_slot))
+                         & ~({{(SLOTS - 1) {1'b0}}, ares_take} << res_slot);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_reg <= {SLOTS{1'b0}};
+      slot_data_reg  <= {SLOTS{1'b0}};
+      ats_ready_reg  <= 1'b0;
+    end else begin
+      slot_valid_reg <= slot_valid_next;
+      ats_ready_reg  <= ~(&slot_valid_next);
+      if (ats_take) begin
+        slot_data_reg[free_slot] <= 1'b0;
+      end
+      if (data_take) begin
+        slot_data_reg[data_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ats_take) begin
+      slot_hid_reg[free_slot*HID_W+:HID_W] <= ats_hid;
+    end
+  end
+
+  // execute: one operation at a time, in the steps of the state register
+  reg  [   STATE_W-1:0] state_reg;
+  reg  [    SLOT_W-1:0] ex_slot_reg;
+  reg  [     HID_W-1:0] ex_hid_reg;
+  reg  [  `BZ_DB_W-1:0] ex_line_reg;
+  reg  [ `BZ_AOP_W-1:0] ex_aop_reg;
+  reg                   ex_size_reg;
+  reg  [ `BZ_OFF_W-1:2] ex_off_reg;
+  reg                   idle_reg;
+  reg                   atr_valid_reg;
+  reg                   atw_valid_reg;
+  reg                   done_reg;
+
+  // old value, operand and compare value, upper halves zero for 32 bits
+  reg  [    WORD_W-1:0] old_reg;
+  reg  [    WORD_W-1:0] operand_reg;
+  reg  [    WORD_W-1:0] compare_reg;
+
+  // low halves and compares, then the result
+  reg  [    HALF_W-1:0] sum_low_reg;
+  reg                   carry_reg;
+  reg                   below_low_reg;
+  reg                   below_high_reg;
+  reg                   equal_high_reg;
+  reg                   match_low_reg;
+  reg                   match_high_reg;
+  reg  [    WORD_W-1:0] new_reg;
+  reg  [`BZ_STRB_W-1:0] strb_reg;
+
+  wire                  aex_take;
+  wire                  atr_take;
+  wire                  atw_take;
+  wire [  2*WORD_W-1:0] slot_rd_data;
+
+  assign aex_take = aex_valid && idle_reg;
+  assign atr_take = atr_valid_reg && atr_ready;
+  assign atw_take = atw_valid_reg && atw_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= ST_IDLE;
+      idle_reg      <= 1'b0;
+      atr_valid_reg <= 1'b0;
+      atw_valid_reg <= 1'b0;
+      done_reg      <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      idle_reg <= ((state_reg == ST_IDLE) && !aex_take) || ((state_reg == ST_WRITE) && atw_take);
+      case (state_reg)
+        ST_IDLE: begin
+          if (aex_take) begin
+            state_reg <= ST_READ;
+          end
+        end
+        ST_READ: begin
+          // the read waits for the operand
+          if (atr_take) begin
+            atr_valid_reg <= 1'b0;
+            state_reg     <= ST_DATA;
+          end else begin
+            atr_valid_reg <= slot_data_reg[ex_slot_reg];
+          end
+        end
+        ST_DATA: begin
+          if (atr_rvalid) begin
+            state_reg <= ST_LOW;
+          end
+        end
+        ST_LOW: begin
+          state_reg <= ST_HIGH;
+        end
+        ST_HIGH: begin
+          state_reg     <= ST_WRITE;
+          atw_valid_reg <= 1'b1;
+        end
+        ST_WRITE: begin
+          if (atw_take) begin
+            atw_valid_reg <= 1'b0;
+            done_reg      <= 1'b1;
+            state_reg     <= ST_IDLE;
+          end
+        end
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aex_take) begin
+      ex_slot_reg <= exec_slot;
+      ex_hid_reg  <= aex_hid;
+      ex_line_reg <= aex_line;
+      ex_aop_reg  <= aex_aop;
+      ex_size_reg <= aex_size;
+      ex_off_reg  <= aex_off[`BZ_OFF_W-1:2];
+    end
+  end
+
+  bz_ram_1r1w #(
+      .WIDTH(2 * WORD_W),
+      .DEPTH(SLOTS)
+  ) u_operand (
+      .clk    (clk),
+      .wr_en  (data_take),
+      .wr_addr(data_slot),
+      .wr_data(dat_evt_data0),
+      .rd_en  (atr_take),
+      .rd_addr(ex_slot_reg),
+      .rd_data(slot_rd_data)
+  );
+
+  // lane select of the old value
+  wire [WORD_W-1:0] lane_word;
+  wire [HALF_W-1:0] lane_half;
+
+  assign lane_word = atr_data[ex_off_reg[4:3]*WORD_W+:WORD_W];
+  assign lane_half = atr_data[ex_off_reg[4:2]*HALF_W+:HALF_W];
+
+  always @(posedge clk) begin
+    if ((state_reg == ST_DATA) && atr_rvalid) begin
+      if (ex_size_reg) begin
+        old_reg     <= lane_word;
+        operand_reg <= slot_rd_data[WORD_W-1:0];
+        compare_reg <= slot_rd_data[2*WORD_W-1:WORD_W];
+      end else begin
+        old_reg     <= {{HALF_W{1'b0}}, lane_half};
+        operand_reg <= {{HALF_W{1'b0}}, slot_rd_data[HALF_W-1:0]};
+        compare_reg <= {{HALF_W{1'b0}}, slot_rd_data[WORD_W+:HALF_W]};
+      end
+    end
+  end
+
+  // low half add and the half-word compares
+  wire [HALF_W:0] sum_low;
+
+  assign sum_low = {1'b0, old_reg[HALF_W-1:0]} + {1'b0, operand_reg[HALF_W-1:0]};
+
+  always @(posedge clk) begin
+    if (state_reg == ST_LOW) begin
+      sum_low_reg    <= sum_low[HALF_W-1:0];
+      carry_reg      <= sum_low[HALF_W];
+      below_low_reg  <= old_reg[HALF_W-1:0] < operand_reg[HALF_W-1:0];
+      below_high_reg <= old_reg[WORD_W-1:HALF_W] < operand_reg[WORD_W-1:HALF_W];
+      equal_high_reg <= old_reg[WORD_W-1:HALF_W] == operand_reg[WORD_W-1:HALF_W];
+      match_low_reg  <= old_reg[HALF_W-1:0] == compare_reg[HALF_W-1:0];
+      match_high_reg <= old_reg[WORD_W-1:HALF_W] == compare_reg[WORD_W-1:HALF_W];
+    end
+  end
+
+  // high half add and the result; a signed compare differs from the unsigned one only
+  // when the signs differ
+  wire [HALF_W-1:0] sum_high;
+  wire              below;
+  wire              old_sign;
+  wire              operand_sign;
+  wire              below_signed;
+  wire              match;
+  reg  [WORD_W-1:0] result;
+
+  assign sum_high     = old_reg[WORD_W-1:HALF_W] + operand_reg[WORD_W-1:HALF_W]
+                      + {{(HALF_W - 1) {1'b0}}, carry_reg};
+  assign below = below_high_reg || (equal_high_reg && below_low_reg);
+  assign old_sign = ex_size_reg ? old_reg[WORD_W-1] : old_reg[HALF_W-1];
+  assign operand_sign = ex_size_reg ? operand_reg[WORD_W-1] : operand_reg[HALF_W-1];
+  assign below_signed = (old_sign != operand_sign) ? old_sign : below;
+  assign match = match_low_reg && match_high_reg;
+
+  always @* begin
+    case (ex_aop_reg)
+      `BZ_AOP_ADD:  result = {sum_high, sum_low_reg};
+      `BZ_AOP_SMIN: result = below_signed ? old_reg : operand_reg;
+      `BZ_AOP_SMAX: result = below_signed ? operand_reg : old_reg;
+      `BZ_AOP_UMIN: result = below ? old_reg : operand_reg;
+      `BZ_AOP_UMAX: result = below ? operand_reg : old_reg;
+      `BZ_AOP_SWAP: result = operand_reg;
+      `BZ_AOP_CAS:  result = match ? operand_reg : old_reg;
+      default:      result = old_reg;
+    endcase
+  end
+
+  // the new value goes to every lane and the strobes pick one
+  wire [`BZ_STRB_W-1:0] strb_word;
+  wire [`BZ_STRB_W-1:0] strb_half;
+
+  assign strb_word = {{(`BZ_STRB_W - 8) {1'b0}}, 8'hFF} << {ex_off_reg[4:3], 3'b000};
+  assign strb_half = {{(`BZ_STRB_W - 4) {1'b0}}, 4'hF} << {ex_off_reg[4:2], 2'b00};
+
+  always @(posedge clk) begin
+    if (state_reg == ST_HIGH) begin
+      new_reg  <= ex_size_reg ? result : {result[HALF_W-1:0], result[HALF_W-1:0]};
+      strb_reg <= ex_size_reg ? strb_word : strb_half;
+    end
+  end
+
+  // old value kept for the result flit
+  wire [WORD_W-1:0] old_rd_data;
+
+  bz_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(SLOTS)
+  ) u_old (
+      .clk    (clk),
+      .wr_en  (state_reg == ST_HIGH),
+      .wr_addr(ex_slot_reg),
+      .wr_data(old_reg),
+      .rd_en  (ares_take),
+      .rd_addr(res_slot),
+      .rd_data(old_rd_data)
+  );
+
+  // result flit: the old value is read in the cycle after the request and then registered
+  reg                   ares_ready_reg;
+  reg                   res_load_reg;
+  reg                   adat_valid_reg;
+  reg [`BZ_AGENT_W-1:0] adat_node_reg;
+  reg [ `BZ_MHID_W-1:0] adat_hid_reg;
+  reg [  `BZ_TXN_W-1:0] adat_txn_reg;
+  reg                   adat_err_reg;
+  reg [     WORD_W-1:0] adat_data_reg;
+
+  assign ares_take = ares_valid && ares_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ares_ready_reg <= 1'b0;
+      res_load_reg   <= 1'b0;
+      adat_valid_reg <= 1'b0;
+    end else begin
+      res_load_reg <= ares_take;
+      if (res_load_reg) begin
+        adat_valid_reg <= 1'b1;
+      end else if (adat_ready) begin
+        adat_valid_reg <= 1'b0;
+      end
+      ares_ready_reg <= !ares_take && !res_load_reg && (!adat_valid_reg || adat_ready);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ares_take) begin
+      adat_node_reg <= ares_flit_hdr[`BZ_DAT_NODE];
+      adat_hid_reg  <= ares_flit_hdr[`BZ_DAT_HID];
+      adat_txn_reg  <= ares_flit_hdr[`BZ_DAT_TXN];
+      adat_err_reg  <= ares_flit_hdr[`BZ_DAT_ERR];
+    end
+    if (res_load_reg) begin
+      adat_data_reg <= adat_err_reg ? {WORD_W{1'b0}} : old_rd_data;
+    end
+  end
+
+  reg [`BZ_DAT_W-1:0] flit;
+
+  always @* begin
+    flit                   = {`BZ_DAT_W{1'b0}};
+    flit[`BZ_DAT_OP]       = `BZ_DAT_COMP_DATA;
+    flit[`BZ_DAT_NODE]     = adat_node_reg;
+    flit[`BZ_DAT_HID]      = adat_hid_reg;
+    flit[`BZ_DAT_TXN]      = adat_txn_reg;
+    flit[`BZ_DAT_BEAT]     = 1'b0;
+    flit[`BZ_DAT_LAST]     = 1'b1;
+    flit[`BZ_DAT_STATE]    = `BZ_GRANT_COPY;
+    flit[`BZ_DAT_ERR]      = adat_err_reg;
+    flit[DATA_LSB+:WORD_W] = adat_data_reg;
+  end
+
+  assign ats_ready      = ats_ready_reg;
+  assign aex_ready      = idle_reg;
+  assign aex_done_valid = done_reg;
+  assign aex_done_hid   = ex_hid_reg;
+  assign atr_valid      = atr_valid_reg;
+  assign atr_line       = ex_line_reg;
+  assign atr_beat       = ex_off_reg[5];
+  assign atw_valid      = atw_valid_reg;
+  assign atw_line       = ex_line_reg;
+  assign atw_beat       = ex_off_reg[5];
+  assign atw_data       = {(LANES) {new_reg}};
+  assign atw_strb       = strb_reg;
+  assign ares_ready     = ares_ready_reg;
+  assign adat_valid     = adat_valid_reg;
+  assign adat_flit      = flit;
+
+endmodule
