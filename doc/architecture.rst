@@ -118,13 +118,16 @@ Units
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
+     - two 4-entry register files
+     - built, not connected to the tracker, data buffer and egress yet
+   * - bz_drain
+     - drain sequence, drain requests, done condition
      - flip-flops
-     - not built
+     - built, drain requests not connected to the request buffer yet
    * - bz_ctrl
-     - APB registers, drain walk, ECC log, scrub control, event counters,
-       interrupt
+     - APB registers, ECC log, scrub control, event counters, interrupt
      - flip-flops
-     - built, drain walk not built
+     - built
    * - bz_ram_*
      - RAM wrappers with simulation models and macro mapping
      - macros
@@ -274,10 +277,23 @@ Initialization and scrub
 
 After reset a walk writes every row as Invalid with zero check bits, all banks
 in parallel, in 256 cycles. The mesh ingress gives no link credit and the I/O
-port keeps its ready signals low until it has finished. A scrub read takes only
-an F0 slot with no lookup offered, at the spacing set in ``SCRUB_CTRL``, and
-the drain walk will use the idle slots that the filter reports one cycle
-ahead.
+port keeps its ready signals low until it has finished.
+
+The scrub and the drain walk share one background read slot in bz_sf_walk. A
+background read takes an F0 slot with no lookup offered. When a due read has
+waited 16 cycles, a registered force bit drops ``lk_ready`` for one cycle and
+the read takes that slot, so the lookup port's ready still comes from a
+flip-flop and the F0 bank conflict check. Scrub and walk reads alternate when
+both are due.
+
+The drain walk reads a set from a start way and reports at F2 the first way at
+or after it whose entry names a masked agent. Its tag goes to a hit register
+toward bz_drain, and the walk carries on from the next way of the same set.
+Reads are issued ahead for the following sets, one per slot. The walk keeps
+the position it expects next (set and start way), and a result at any other
+position is dropped, so the reads issued ahead of a hit, of a row with an ECC
+error or of a hit that finds the hit register full are simply issued again.
+Only one position per set and way is ever accepted, so no entry is skipped.
 
 Trackers
 --------
@@ -372,13 +388,22 @@ acceptance and are returned in order per ARID from a small reorder queue.
 Atomics and drain
 -----------------
 
-An atomic's tracker sends SendData and recalls every copy, reads memory unless
-dirty data came back, and performs the operation in bz_atomic over two cycles.
-It then writes the line to memory and returns the old value. The drain engine
-in bz_ctrl walks the filter in idle slots and enters internal drain requests
-into the shared pool, at most four at a time, so a drain recall follows its
-line's order like any request. The filter lookup rejects copy requests from
-masked agents from the start of the drain.
+An atomic's tracker reserves one of four operand slots in bz_atomic before it
+sends SendData, recalls every copy and reads memory unless dirty data came
+back. bz_atomic takes the AtomicData flit into the slot of its HID. It runs one
+operation at a time: it reads the half-line from the data buffer, selects the
+lane, adds the low halves and compares the halves in one cycle, adds the high
+halves and selects the result in the next, and writes the value back under a
+byte mask to every lane of the beat. The old value is kept in a second register
+file until the tracker asks for the CompData flit, after the memory write has
+been accepted. Operand, compare and old value sit in register files, so the
+unit has about 500 flip-flops.
+
+The drain engine (bz_drain) waits for the requests that were live at START,
+starts the filter walk and enters a drain request for every entry that the walk
+reports into the shared pool, at most four live at a time, so a drain recall
+follows its line's order like any request. The filter lookup rejects copy
+requests from masked agents from the start of the drain.
 
 Deadlock freedom
 ----------------

@@ -974,7 +974,15 @@ coherence of that line is lost and software is told.
 
 A background scrub, enabled in ``SCRUB_CTRL``, reads one set at a time in set
 order, corrects and logs as above, and writes back only rows that had an
-error. A scrub read takes only a pipeline slot for which no lookup is offered.
+error.
+
+Scrub reads and the reads of the drain walk are background reads. A background
+read takes a pipeline slot for which no lookup is offered. A background read
+that is due and has found no such slot for 16 cycles takes the next slot whose
+filter bank is not being written, and the lookup offered in that cycle is
+delayed by one cycle. A due background read therefore starts within 20 cycles
+even when a lookup is offered in every cycle. When a scrub read and a walk read
+are both due they take turns, so each starts within 40 cycles.
 
 Transactions
 ------------
@@ -1423,13 +1431,28 @@ Drain
 
 Drain removes every copy held by the agents of a set of clusters before the
 cluster is powered down. Software writes the cluster mask to ``DRAIN_MASK`` and
-sets ``DRAIN_CTRL.START``. The drain engine then walks every filter set in idle
-pipeline slots and, for every entry that names an agent of the mask, enters a
-drain request for that line into the request buffer. Drain requests use pool
-entries, at most four at a time. A drain request takes a free pool entry ahead
-of any new shared-credit grant, so a drain always progresses while agents keep
-at least 20 pool entries. A drain request runs through its line's wait chain
-like any request.
+sets ``DRAIN_CTRL.START``. The drain engine first waits until every request
+that was live in the request buffer in the cycle of the START write has
+completed, because such a request may still add a masked agent to the filter.
+A request-buffer entry that is refilled in the cycle it frees is waited for
+again. The engine then walks every filter set in set order (4,096 at full size,
+256 at layout size) with background reads and, for every entry that names an
+agent of the mask, enters a drain request for that line into the request
+buffer. An entry names a masked agent when a pointer is one of its agents or a
+coarse vector marks the group of a masked cluster. Drain requests use pool
+entries, and at most four are live at once, counted from the walk finding the
+entry until the drain request completes. A drain request takes a free pool
+entry ahead of any new shared-credit grant, so a drain always progresses while
+agents keep at least 20 pool entries. A drain request runs through its line's
+wait chain like any request.
+
+A drain request looks its line up like any request and updates the
+pseudo-LRU tree when it hits. If the entry names a masked agent, the home sends
+SnpRecall to every masked holder and removes them as the transaction table
+says. If the line is missing or its entry names no masked agent, the request
+completes at once with no effect. A drain request never allocates an entry.
+An entry can be found twice by the walk, for example when it changes while the
+walk passes its set, and the second drain request then has no effect.
 
 From the START write, a ReadShared, ReadUnique or Upgrade from a masked agent
 completes with Comp, err = 1 and no effect if its filter lookup is later than
@@ -1438,11 +1461,12 @@ always gets the error. One accepted earlier gets either outcome, and if it is
 served, its line is recalled by the walk. WriteBack, Evict, ReadOnce and
 Atomic from masked agents are served normally.
 
-``DRAIN_STATUS.DONE`` sets when the walk has finished and no live request,
-tracker or recall entry names a masked agent. The drain stays active, with its
-error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored while
-a drain is active or before initialization has ended, and ``DRAIN_MASK`` cannot
-be written while a drain is active.
+``DRAIN_STATUS.DONE`` sets when the walk has finished, every drain request has
+completed and every recall entry that was live when the walk finished has
+finished. ``INT_STATUS.DRAIN_DONE`` sets with it. The drain stays active, with
+its error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored
+while a drain is active or before initialization has ended, and ``DRAIN_MASK``
+cannot be written while a drain is active.
 
 Ordering
 --------
@@ -2010,7 +2034,9 @@ SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
      - INTERVAL
      - 0
      - two scrub reads start at least INTERVAL + 1 cycles apart, so 0 lets
-       the scrub take every idle slot
+       the scrub take every idle slot. A scrub read is due INTERVAL + 1
+       cycles after the previous one started, and the background-read bound
+       of the snoop filter applies from then.
    * - SCRUB_STATUS [11:0]
      - SET
      - 0

@@ -537,6 +537,13 @@ task automatic test_throughput(bit jitter);
   wait_idle(100000);
 endtask
 
+// the same with the scrub enabled at its reset interval
+task automatic test_throughput_scrub();
+  wait_home_ready();
+  apb_wr(12'h050, 32'h0000_0001);
+  test_throughput(0);
+endtask
+
 task automatic test_fairness();
   logic [39:0] la;
   int order[$];
@@ -1056,6 +1063,7 @@ task automatic run_test(string name);
     "tgt_latency": test_latency();
     "tgt_throughput": test_throughput(0);
     "tgt_throughput_jitter": test_throughput(1);
+    "tgt_throughput_scrub": test_throughput_scrub();
     "tgt_fairness": test_fairness();
     "io_smoke": test_io_smoke();
     "apb_smoke": test_apb_smoke();

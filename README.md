@@ -52,10 +52,11 @@ Verilog-2005 and the testbench is module-based SystemVerilog.
   drain registers and eight 48-bit event counters (register header
   `sw/bz_regs.h`).
 
-Not built yet: the AXI4 I/O port (its slave ports accept nothing), atomics
-(an Atomic request completes with an error response) and the drain walk (the
-drain registers exist and copy requests from a draining cluster get an error
-response, but DONE never sets).
+Not built yet: the AXI4 I/O port (its slave ports accept nothing) and the
+tracker flows of atomics and drain requests. The atomic unit (bz_atomic), the
+drain engine (bz_drain) and the filter walk are built, but an Atomic request
+still completes with an error response and drain requests do not yet reach the
+request buffer.
 
 ## Layout
 
@@ -97,9 +98,11 @@ the OpenROAD flow are expected on the machine.
 | request flit to forwarded snoop, owned line | at most 7 cycles | 6 cycles | `make test-top` (`tgt_latency`) |
 | 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.482 | `make test-top` (`tgt_throughput`) |
 | same, memory latency 60 to 140 cycles | reported only | 0.463 | `make test-top` (`tgt_throughput_jitter`) |
+| same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.482 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 2,828 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 2,889 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
+| background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | 17, 34 | `make test-sf` (`walk_under_load`, `walk_and_scrub_under_load`) |
 | flip-flops outside macros, full size | under 30,000 | 29,451 (see note) | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -2,275 ps, -1,310 ps on an earlier netlist (see note) | `make synth` |
 | hold, fast corner | no negative slack | -1.5 ps before clock-tree synthesis | `make synth` |
@@ -127,15 +130,14 @@ Each line gives the item and its reason.
 - `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - The AXI4 I/O port is not built. Its slave ports accept nothing, and `io_smoke` and `dr08_io_first_cycle` fail (listed in `dv/tests/known_issues.txt`).
-- Atomics are not built. An Atomic request completes with an error response.
-- The drain walk is not built. DRAIN_STATUS.DONE never sets, and the reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
-- Events 0x0A, 0x0B, 0x0C, 0x15, 0x20 and 0x21 have no source in this build and count nothing.
+- The atomic unit is not connected to the tracker, the data buffer and the egress yet. An Atomic request completes with an error response.
+- Drain requests are not entered into the request buffer yet, and the drain engine does not yet see the request buffer's live entries or the trackers' drain finishes. A drain whose walk finds a masked holder therefore stops at that entry and DRAIN_STATUS.DONE never sets. The reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
+- Events 0x0C (request appended to a wait chain) and 0x21 (outbound flit held for a link credit) have no source in this build and count nothing, because the request buffer and the mesh egress do not report them yet. Event 0x20 counts nothing until drain requests reach the request buffer.
 - Coverage and SymbiYosys targets other than the request-buffer proof are not in CI yet, because the I/O port, atomics and drain walk are not built.
 - Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 40 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
-- The background scrub takes idle lookup slots only, so under a continuous stream of lookups it makes no progress.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The memory port holds one read blocked by a same-line write aside. A second blocked read at the head of its queue still holds the reads behind it.
 - The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes.
