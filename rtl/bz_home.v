@@ -130,10 +130,7 @@ module bz_home (
   wire                           free_valid;
   wire [           `BZ_RB_W-1:0] free_idx;
   wire                           free_credit;
-  // live entries for the drain engine, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           `BZ_RB_N-1:0] rb_live;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // credits
   wire                           crd_ret_valid;
@@ -570,7 +567,7 @@ module bz_home (
       .adat_flit     (adat_flit)
   );
 
-  // drain engine; rb_live and drn_fin_valid wait for the request buffer and tracker drain flow
+  // drain engine; drn_fin_valid waits for the tracker drain flow
   bz_drain u_drain (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -579,7 +576,7 @@ module bz_home (
       .drain_walk    (drain_walk),
       .drain_done    (drain_done),
       .drain_evt     (drain_evt),
-      .rb_live       ({`BZ_RB_N{1'b0}}),
+      .rb_live       (rb_live),
       .rcl_valid     (rcl_valid),
       .walk_start    (walk_start),
       .walk_end      (walk_end),

@@ -131,7 +131,7 @@ Each line gives the item and its reason.
 - The gate-level test of the synthesized netlist has not been run.
 - The AXI4 I/O port is not built. Its slave ports accept nothing, and `io_smoke` and `dr08_io_first_cycle` fail (listed in `dv/tests/known_issues.txt`).
 - The atomic unit is not connected to the tracker, the data buffer and the egress yet. An Atomic request completes with an error response.
-- Drain requests are not entered into the request buffer yet, and the drain engine does not yet see the request buffer's live entries or the trackers' drain finishes. A drain whose walk finds a masked holder therefore stops at that entry and DRAIN_STATUS.DONE never sets. The reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
+- Drain requests are not entered into the request buffer yet, because the trackers do not run them yet. A drain whose walk finds a masked holder therefore stops at that entry and DRAIN_STATUS.DONE never sets. The reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
 - Events 0x0C (request appended to a wait chain) and 0x21 (outbound flit held for a link credit) have no source in this build and count nothing, because the request buffer and the mesh egress do not report them yet. Event 0x20 counts nothing until drain requests reach the request buffer.
 - Coverage and SymbiYosys targets other than the request-buffer proof are not in CI yet, because the I/O port, atomics and drain walk are not built.
 - Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks.
