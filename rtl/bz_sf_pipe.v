@@ -401,11 +401,20 @@ module bz_sf_pipe (
 
   assign hit_any = |f2_hit_reg;
 
-  wire [ST_W+SHR_W-1:0] hit_entry;
-  wire [ST_W-1:0] old_state;
-  wire [SHR_W-1:0] old_shr;
+  reg     [ST_W+SHR_W-1:0] hit_entry;
+  integer                  entry_index;
+  wire    [      ST_W-1:0] old_state;
+  wire    [     SHR_W-1:0] old_shr;
 
-  assign hit_entry = f2_row_reg[hit_way*ENT_W+:ST_W+SHR_W];
+  // one-hot select, a tag hits at most one valid way, so the decision does not wait for the encoder
+  always @* begin
+    hit_entry = {(ST_W + SHR_W) {1'b0}};
+    for (entry_index = 0; entry_index < WAYS; entry_index = entry_index + 1) begin
+      hit_entry = hit_entry
+                | (f2_row_reg[entry_index*ENT_W+:ST_W+SHR_W] & {(ST_W + SHR_W) {f2_hit_reg[entry_index]}});
+    end
+  end
+
   assign old_state = hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV;
   assign old_shr   = hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}};
 

@@ -77,7 +77,7 @@ module bz_sf_walk #(
   wire                 pick_walk;
 
   assign scrub_want = scrub_enable && (scrub_gap_reg == {GAP_W{1'b0}});
-  assign walk_want  = run_reg && !issue_all_reg;
+  assign walk_want  = run_reg && !issue_all_reg && !hit_valid_reg;
   assign want       = init_done && (scrub_want || walk_want);
   assign pick_walk  = walk_want && (!scrub_want || !last_walk_reg);
 
