@@ -982,7 +982,9 @@ that is due and has found no such slot for 16 cycles takes the next slot whose
 filter bank is not being written, and the lookup offered in that cycle is
 delayed by one cycle. A due background read therefore starts within 20 cycles
 even when a lookup is offered in every cycle. When a scrub read and a walk read
-are both due they take turns, so each starts within 40 cycles.
+are both due they take turns, so each starts within 40 cycles. A walk read is due
+from the start of the walk until its last set has been read, except while an
+entry it has found waits to be entered as a drain request.
 
 Transactions
 ------------
@@ -1453,6 +1455,15 @@ says. If the line is missing or its entry names no masked agent, the request
 completes at once with no effect. A drain request never allocates an entry.
 An entry can be found twice by the walk, for example when it changes while the
 walk passes its set, and the second drain request then has no effect.
+
+The walk reads each set once from its first way and once more from the next
+way after every entry it finds. A walk read is due as soon as the previous one
+has started, so the background-read bound gives the length of the walk. With
+the scrub disabled the walk ends at most 20 x (S + 3E) + 8 cycles after it
+starts, where S is the number of sets and E the number of entries found, not
+counting cycles in which a found entry waits to be entered as a drain request
+and three further reads for every row with an ECC error. With the scrub enabled
+the factor is 40 instead of 20.
 
 From the START write, a ReadShared, ReadUnique or Upgrade from a masked agent
 completes with Comp, err = 1 and no effect if its filter lookup is later than

@@ -53,9 +53,14 @@ Unit, formal and model runs
      - filter pipeline against a behavioural filter model: back-to-back
        accesses to one set at spacings 1 to 4, hit, miss, allocation with
        busy ways, victim hand-off, can-allocate check, single and double
-       ECC errors and replay, bank conflicts, init walk
-     - every spacing x hit or miss, every victim class, every syndrome class
-     - in the suite, 26 tests
+       ECC errors and replay, bank conflicts, init walk, drain lookups of
+       pointer, coarse and unique entries and of entries naming no masked
+       agent, drain walk compared with the model's masked entries with the
+       hit register full at random, scrub and walk slots with a lookup
+       offered in every cycle against the background-read bound
+     - every spacing x hit or miss, every victim class, every syndrome class,
+       every drain outcome
+     - in the suite, 33 tests
    * - ``make test-rb``
      - request buffer and recall engine: line compare against live entries
        and recall entries, wait chains, dispatch queue, reserved and shared
@@ -72,7 +77,11 @@ Unit, formal and model runs
      - in the suite
    * - ``make test-ctrl``
      - control block: register access, interrupts, error and ECC logs,
-       counters, drain registers, injection and scrub control, at both sizes
+       counters, drain registers, injection and scrub control, at both sizes,
+       and the drain engine with the test playing the request buffer, walk,
+       trackers and recall entries (wait for requests live at START, at most
+       four drain requests, DONE after the recall entries live at the end of
+       the walk, interrupt, STOP)
      - every register, reset in mid-traffic
      - in the suite
    * - ``make formal-rb``
@@ -427,6 +436,11 @@ conditions it states, and print the measured value beside the limit.
      - in the suite
    * - ``tgt_throughput_jitter``
      - the same run with jittered memory returns, reported beside it
+     - not applicable
+     - in the suite
+   * - ``tgt_throughput_scrub``
+     - at least 0.45 lines per cycle in the ``tgt_throughput`` run with the
+       scrub enabled at interval 0
      - not applicable
      - in the suite
    * - ``tgt_fairness``

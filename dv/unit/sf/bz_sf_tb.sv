@@ -1835,16 +1835,18 @@ module bz_sf_tb;
     wk_ready_pct = ready_pct;
     walk_run(8 * SETS + 2000, cycles);
     walk_compare();
+    if (ready_pct == 100 && cycles > 20 * (SETS + 3 * wk_hits.size()) + 8)
+      fail($sformatf("walk took %0d cycles", cycles));
     wk_ready_pct = 100;
     finish(name);
   endtask
 
   // a lookup offered in every cycle: the walk and the scrub still get a slot within the bound
-  task automatic test_walk_load(bit with_scrub);
+  task automatic test_bg_load(bit with_walk, bit with_scrub);
     int cycles;
-    int bound = with_scrub ? 40 : 20;
-    int sets_read;
-    string name = with_scrub ? "walk_and_scrub_under_load" : "walk_under_load";
+    int bound = (with_walk && with_scrub) ? 40 : 20;
+    string name = !with_walk ? "scrub_under_load"
+                : with_scrub ? "walk_and_scrub_under_load" : "walk_under_load";
     start(name);
     lookup(0, make_sla(3, 9), `BZ_OP_RD_UNIQUE, 9, 0, 3);
     drain();
@@ -1861,8 +1863,14 @@ module bz_sf_tb;
     end
     sc_min_gap = 1 << 30;
     sc_max_gap = 0;
+    sc_reads = 0;
     fork
-      walk_run(40000, cycles);
+      if (with_walk) walk_run(40000, cycles);
+      else begin
+        wk_reads = 0;
+        wk_max_gap = 0;
+        wait (0);
+      end
       begin
         int n = 0;
         int busy = 0;
@@ -1872,13 +1880,22 @@ module bz_sf_tb;
           busy += lk_valid;
         end
         if (busy < n - 4) fail($sformatf("lookup offered in %0d of %0d cycles", busy, n));
+        if (!with_walk && with_scrub && sc_max_gap > bound)
+          fail($sformatf("scrub read gap %0d cycles under load, bound %0d", sc_max_gap, bound));
+        if (!with_walk && sc_reads < 100) fail($sformatf("only %0d scrub reads", sc_reads));
+        if (!with_walk) $display("  %s: scrub reads %0d in %0d cycles", name, sc_reads, n);
+        if (with_walk) wait (0);
       end
     join_any
     disable fork;
     if (wk_max_gap > bound) fail($sformatf("walk read gap %0d cycles, bound %0d", wk_max_gap, bound));
     if (with_scrub && sc_max_gap > bound)
       fail($sformatf("scrub read gap %0d cycles, bound %0d", sc_max_gap, bound));
-    if (wk_reads < 50) fail($sformatf("only %0d walk reads", wk_reads));
+    if (with_walk && wk_reads < 50) fail($sformatf("only %0d walk reads", wk_reads));
+    if (with_walk && cycles > bound * (SETS + 3 * wk_hits.size()) + 8)
+      fail($sformatf("walk took %0d cycles, bound %0d", cycles,
+                     bound * (SETS + 3 * wk_hits.size()) + 8));
+    if (with_walk) $display("  %s: walk of %0d sets took %0d cycles", name, SETS, cycles);
     $display("  %s: walk reads %0d, largest gaps walk %0d scrub %0d", name, wk_reads, wk_max_gap,
              with_scrub ? sc_max_gap : 0);
     scrub_enable = 0;
@@ -2070,8 +2087,9 @@ module bz_sf_tb;
     test_drain_decide();
     test_walk(100);
     test_walk(30);
-    test_walk_load(0);
-    test_walk_load(1);
+    test_bg_load(1, 0);
+    test_bg_load(1, 1);
+    test_bg_load(0, 1);
     test_f0_hit();
     test_rel_f3();
   endtask

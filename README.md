@@ -102,7 +102,7 @@ the OpenROAD flow are expected on the machine.
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,018 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,078 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
-| background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | 17, 34 | `make test-sf` (`walk_under_load`, `walk_and_scrub_under_load`) |
+| background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
 | flip-flops outside macros, full size | under 30,000 | 29,451 (see note) | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -2,275 ps, -1,310 ps on an earlier netlist (see note) | `make synth` |
 | hold, fast corner | no negative slack | -1.5 ps before clock-tree synthesis | `make synth` |
