@@ -130,10 +130,7 @@ module bz_home (
   wire                           free_valid;
   wire [           `BZ_RB_W-1:0] free_idx;
   wire                           free_credit;
-  // live entries for the drain engine, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           `BZ_RB_N-1:0] rb_live;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // credits
   wire                           crd_ret_valid;
@@ -224,7 +221,11 @@ module bz_home (
   wire [          `BZ_WAY_W-1:0] ecc_way;
   wire                           inj_valid;
   wire [          `BZ_ECC_W-1:0] inj_mask;
-  wire                           idle_slot;
+  wire                           coarse_evt;
+  wire                           hit_evt;
+  wire                           miss_evt;
+  wire                           wait_way_evt;
+  wire                           wait_rcl_evt;
   wire                           proto_err;
   wire [        `BZ_AGENT_W-1:0] proto_err_node;
   wire [         `BZ_MHID_W-1:0] proto_err_hid;
@@ -244,6 +245,21 @@ module bz_home (
   wire                           drain_active;
   wire                           drain_start;
   wire [         `BZ_GROUPS-1:0] drain_mask;
+  wire                           drain_walk;
+  wire                           drain_done;
+  wire                           drain_evt;
+  wire                           walk_start;
+  wire                           walk_end;
+  wire [       `BZ_SET_BITS-1:0] walk_set;
+  wire                           walk_hit_valid;
+  wire                           walk_hit_ready;
+  wire [          `BZ_SLA_W-1:0] walk_hit_sla;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // drain requests reach the request buffer once the tracker runs them
+  wire                           drn_valid;
+  wire [          `BZ_SLA_W-1:0] drn_sla;
+  wire [           `BZ_PL_W-1:0] drn_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            EVENT_N-1:0] ctrl_evt;
   wire                           in_req_fire = in_req_valid && in_req_ready;
 
@@ -485,7 +501,115 @@ module bz_home (
       .scrub_pass    (scrub_pass),
       .drain_active  (drain_active),
       .drain_mask    (drain_mask),
-      .idle_slot     (idle_slot)
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_set      (walk_set),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .coarse_evt    (coarse_evt),
+      .hit_evt       (hit_evt),
+      .miss_evt      (miss_evt),
+      .wait_way_evt  (wait_way_evt),
+      .wait_rcl_evt  (wait_rcl_evt)
+  );
+
+  // atomics; the tracker, data-buffer and egress sides are tied off until they exist
+  wire                  ats_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] ats_hid = {`BZ_HID_W{1'b0}};
+  wire                  aex_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] aex_hid = {`BZ_HID_W{1'b0}};
+  wire [  `BZ_DB_W-1:0] aex_line = {`BZ_DB_W{1'b0}};
+  wire [ `BZ_AOP_W-1:0] aex_aop = `BZ_AOP_ADD;
+  wire                  aex_size = 1'b0;
+  wire [ `BZ_OFF_W-1:0] aex_off = {`BZ_OFF_W{1'b0}};
+  wire                  atr_ready = 1'b0;
+  wire                  atr_rvalid = 1'b0;
+  wire [`BZ_DATA_W-1:0] atr_data = {`BZ_DATA_W{1'b0}};
+  wire                  atw_ready = 1'b0;
+  wire                  ares_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] ares_hid = {`BZ_HID_W{1'b0}};
+  wire [          23:0] ares_flit_hdr = 24'd0;
+  wire                  adat_ready = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  ats_ready;
+  wire                  aex_ready;
+  wire                  aex_done_valid;
+  wire [ `BZ_HID_W-1:0] aex_done_hid;
+  wire                  atr_valid;
+  wire [  `BZ_DB_W-1:0] atr_line;
+  wire                  atr_beat;
+  wire                  atw_valid;
+  wire [  `BZ_DB_W-1:0] atw_line;
+  wire                  atw_beat;
+  wire [`BZ_DATA_W-1:0] atw_data;
+  wire [`BZ_STRB_W-1:0] atw_strb;
+  wire                  ares_ready;
+  wire                  adat_valid;
+  wire [ `BZ_DAT_W-1:0] adat_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bz_atomic u_atomic (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ats_valid     (ats_valid),
+      .ats_ready     (ats_ready),
+      .ats_hid       (ats_hid),
+      .dat_evt_valid (dat_evt_valid),
+      .dat_evt_hid   (dat_evt_hid),
+      .dat_evt_op    (dat_evt_op),
+      .dat_evt_data0 (dat_evt_data0),
+      .aex_valid     (aex_valid),
+      .aex_ready     (aex_ready),
+      .aex_hid       (aex_hid),
+      .aex_line      (aex_line),
+      .aex_aop       (aex_aop),
+      .aex_size      (aex_size),
+      .aex_off       (aex_off),
+      .aex_done_valid(aex_done_valid),
+      .aex_done_hid  (aex_done_hid),
+      .atr_valid     (atr_valid),
+      .atr_ready     (atr_ready),
+      .atr_line      (atr_line),
+      .atr_beat      (atr_beat),
+      .atr_rvalid    (atr_rvalid),
+      .atr_data      (atr_data),
+      .atw_valid     (atw_valid),
+      .atw_ready     (atw_ready),
+      .atw_line      (atw_line),
+      .atw_beat      (atw_beat),
+      .atw_data      (atw_data),
+      .atw_strb      (atw_strb),
+      .ares_valid    (ares_valid),
+      .ares_ready    (ares_ready),
+      .ares_hid      (ares_hid),
+      .ares_flit_hdr (ares_flit_hdr),
+      .adat_valid    (adat_valid),
+      .adat_ready    (adat_ready),
+      .adat_flit     (adat_flit)
+  );
+
+  // drain engine; drn_fin_valid waits for the tracker drain flow
+  bz_drain u_drain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .drain_active  (drain_active),
+      .drain_start   (drain_start),
+      .drain_walk    (drain_walk),
+      .drain_done    (drain_done),
+      .drain_evt     (drain_evt),
+      .rb_live       (rb_live),
+      .rcl_valid     (rcl_valid),
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .drn_valid     (drn_valid),
+      .drn_ready     (1'b0),
+      .drn_sla       (drn_sla),
+      .drn_payload   (drn_payload),
+      .drn_fin_valid (1'b0)
   );
 
   bz_tracker u_tracker (
@@ -927,7 +1051,7 @@ module bz_home (
       .rwr_release   (rwr_release)
   );
 
-  // control, interrupt and event counters
+  // control, interrupt and event counters; wait-chain appends and link stalls have no source yet
   bz_ctrl_events #(
       .EVENT_N(EVENT_N)
   ) u_ctrl_events (
@@ -935,9 +1059,10 @@ module bz_home (
       .req_op       (in_req_flit[`BZ_REQ_OP]),
       .dsp_fire     (dsp_valid && dsp_ready),
       .trackers_full(init_done && !dsp_ready),
-      .f2_valid     (f2_valid),
-      .f2_status    (f2_status),
-      .f2_state     (f2_state),
+      .hit_evt      (hit_evt),
+      .miss_evt     (miss_evt),
+      .wait_way_evt (wait_way_evt),
+      .wait_rcl_evt (wait_rcl_evt),
       .vic_valid    (vic_valid),
       .m_snp_valid  (m_snp_valid),
       .m_snp_flit   (m_snp_flit),
@@ -949,6 +1074,12 @@ module bz_home (
       .rsp_flit     (in_rsp_flit),
       .ar_fire      (m_axi_arvalid && m_axi_arready),
       .aw_fire      (m_axi_awvalid && m_axi_awready),
+      .io_ar_fire   (s_axi_arvalid && s_axi_arready),
+      .io_aw_fire   (s_axi_awvalid && s_axi_awready),
+      .chain_append (1'b0),
+      .coarse_evt   (coarse_evt),
+      .drain_evt    (drain_evt),
+      .link_stall   (1'b0),
       .evt          (ctrl_evt)
   );
 
@@ -971,9 +1102,9 @@ module bz_home (
       .drain_active  (drain_active),
       .drain_start   (drain_start),
       .drain_mask    (drain_mask),
-      .drain_walk    (1'b0),
-      .drain_walk_set({`BZ_SET_BITS{1'b0}}),
-      .drain_done    (1'b0),
+      .drain_walk    (drain_walk),
+      .drain_walk_set(walk_set),
+      .drain_done    (drain_done),
       .ecc_valid     (ecc_valid),
       .ecc_double    (ecc_double),
       .ecc_set       (ecc_set),
