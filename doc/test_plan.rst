@@ -32,6 +32,22 @@ the last value written in the home's order of its line, that every accepted
 request completes exactly once and that no write is lost. Expected values come
 from the reference model and the memory model, never from the design.
 
+The I/O master issues AXI4 bursts of any length, size, type and strobes from
+several IDs at once, holds W data back on request, and paces or holds BREADY
+and RREADY. It predicts SLVERR from the burst alone and checks B order per
+AWID, R order per ARID, unbroken R bursts and zero data on SLVERR. An I/O
+request enters its line's order inside the slice, so the reference model
+places it there at the first output that only it can own (a SnpCopy, a snoop
+the waiting mesh request does not owe, or a memory write of its bytes). An
+output that a waiting mesh request could also own is held under its HID until
+a later output decides, and is then applied to the chosen transaction. The
+model checks the snoops of each I/O transaction, the filter after it, the
+merge of a partial write with the owner's dirty line, the strobes of every
+memory write and that no read of the line reaches memory before the write.
+An I/O write makes the line's new value at its memory write, and an I/O read
+must return, under its byte lanes, a value the line has held since its AR was
+accepted.
+
 Checkers bound to the RTL assert the invariants: one writer or many readers per
 line, a filter entry, live request or recall entry covering every line held,
 and exactly-once completion. They also assert the handshake rules of every
@@ -151,16 +167,34 @@ Features
      - one I/O read and one I/O write
      - not applicable
      - in the suite
-   * - ``io_read``
-     - I/O reads on Invalid, shared and owned lines, per-ID return order,
-       narrow and unaligned bursts
-     - line state x burst shape
-     - planned
-   * - ``io_write``
-     - I/O full and partial writes, per-ID commit order, set-aside data lines,
-       B order
-     - full or partial x line state, 8 writes outstanding
-     - planned
+   * - ``io_read_flows``
+     - I/O reads of Invalid, shared, exclusive and modified lines, of a line
+       whose owner's write-back crosses the SnpCopy and of a line under recall.
+       The owner keeps its state and the filter is unchanged.
+     - line state at lookup, write-back buffer answer
+     - in the suite
+   * - ``io_bursts``
+     - narrow and unaligned INCR bursts of every beat size with sparse
+       strobes, and WRAP bursts inside one line, written and read back
+     - beat size x alignment, wrap container
+     - in the suite
+   * - ``io_full_wb_race``
+     - I/O full writes racing the owner's write-back, whose dirty data is
+       discarded
+     - write-back flit before or after the SnpInv
+     - in the suite
+   * - ``io_visibility_order``
+     - an agent polling a flag line written last by one AWID sees every data
+       line that the same AWID wrote before it, while the data lines are
+       modified in agents and the flag line is not cached
+     - three rounds, four data lines each
+     - in the suite
+   * - ``io_two_ids_one_line``
+     - two AWIDs write halves of one line while the earlier write of the
+       first AWID waits for a line held by a slow forward, and every W beat is
+       accepted
+     - write waiting for its AWID predecessor
+     - in the suite
    * - ``drain_basic``
      - drain of one and of several clusters, DONE, STOP, error responses to
        masked copy requests
@@ -193,10 +227,11 @@ Features
        and memory back-pressure
      - request x state cross, chains of 2 or more, every snoop type
      - in the suite
-   * - ``rnd_io_mix``
-     - random I/O traffic mixed with agent traffic on shared lines
+   * - ``rnd_io_mix``, ``rnd_io_mix_201``
+     - random I/O reads and full, partial and narrow writes from six IDs mixed
+       with the 64 agents on 16 lines, with B, R and W pacing
      - I/O x agent on one line
-     - planned
+     - in the suite
 
 Corner cases
 ------------
@@ -238,9 +273,15 @@ Corner cases
      - in the suite
    * - ``cc_io_partial_modified``
      - an I/O partial write to a line modified at an agent, merged under
-       strobes
-     - owner in M, owner in E, owner with a write-back in flight
-     - planned
+       strobes, and to exclusive and coarse shared lines
+     - owner in M, owner in E, sharers, owner with a write-back in flight
+     - in the suite
+   * - ``io_stalls``
+     - BREADY and RREADY held low for 15,000 cycles with 24 I/O bursts in
+       flight while the agents run random traffic on the same lines, then
+       released at 10 percent
+     - every I/O entry waiting on a response
+     - in the suite
 
 Design review cases
 -------------------
@@ -296,16 +337,16 @@ review table.
      - planned
    * - ``dr12_io_crossed_writes``
      - two I/O IDs write the same two lines in opposite orders
-     - both orders
-     - planned
+     - both orders, full and partial writes, lines modified in agents
+     - in the suite
    * - ``dr13_wbb_surrender``
      - a second snoop meets a surrendered write-back buffer
      - later snoop from a coarse broadcast
      - in the suite
    * - ``dr15_io_write_data_late``
      - I/O write data arrives late while the data buffer is loaded
-     - 8 set-aside lines in use
-     - planned
+     - 8 set-aside lines in use, 12 writes from four IDs
+     - in the suite
    * - ``dr16_wait_cause_change``
      - a woken way waiter changes its cause to a recall entry
      - next-oldest woken
@@ -345,6 +386,12 @@ Reset
        until initialization has ended
      - first cycle after reset, first cycle after initialization
      - in the suite
+   * - ``io_reset_mid_traffic``
+     - rst_n asserted with I/O reads and writes and agent traffic in flight,
+       an I/O read offered in the first cycle after reset, then fresh I/O and
+       agent traffic
+     - reset during W beats, B and R stalls
+     - in the suite
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic, drain and scrub
        ignored before initialization
@@ -378,10 +425,12 @@ Errors
      - every cause
      - planned
    * - ``err_io``
-     - FIXED and WRAP bursts, wide beats, line-crossing bursts and wrong-slice
-       I/O accesses answered with SLVERR
+     - FIXED bursts, beats wider than 32 bytes, line-crossing bursts and
+       wrong-slice I/O accesses answered with SLVERR, with every W beat
+       accepted and dropped, zero read data, and good bursts of the same IDs
+       answered in order around them
      - read and write x each cause
-     - planned
+     - in the suite
    * - ``err_axi_read``
      - AXI read error on an agent fill, CompData err = 1
      - read error on a fill
@@ -437,6 +486,12 @@ conditions it states, and print the measured value beside the limit.
    * - ``tgt_fairness_recall``
      - every agent sends ReadUnique to a line while it is under recall, and
        the requests are served in acceptance order
+     - not applicable
+     - in the suite
+   * - ``io_bandwidth``
+     - I/O write and read bandwidth over 512 whole-line bursts each with 16
+       outstanding, printed as a reported figure (the interface specification
+       sets no limit)
      - not applicable
      - in the suite
    * - ``make synth``

@@ -160,6 +160,9 @@ class bz_tb_ref_model;
       4: return "WriteBack";
       5: return "Evict";
       6: return "Atomic";
+      8: return "I/O read";
+      9: return "I/O full write";
+      10: return "I/O partial write";
       default: return $sformatf("op%0d", op);
     endcase
   endfunction
@@ -185,6 +188,8 @@ class bz_tb_ref_model;
       K_INVCOMP: return "invalidate and Comp";
       K_SENDDATA: return "SendData";
       K_COMP: return "Comp";
+      K_IORD: return "I/O read";
+      K_IOWR: return "I/O write";
       default: return "unsupported";
     endcase
   endfunction
@@ -456,6 +461,7 @@ class bz_tb_ref_model;
     if (reqs[id].kind == K_FWD && !reqs[id].fwd_resp) return 0;
     if (reqs[id].need_ack && !reqs[id].ack_seen) return 0;
     if (reqs[id].kind == K_SENDDATA && !reqs[id].wb_done) return 0;
+    if (!io_release_ready(id)) return 0;
     return 1;
   endfunction
 
@@ -463,15 +469,18 @@ class bz_tb_ref_model;
     int agent;
     if (!reqs.exists(id) || !reqs[id].released || !reqs[id].rsp_done) return;
     agent = reqs[id].agent;
-    foreach (agent_open[agent][index]) begin
-      if (agent_open[agent][index] == id) begin
-        agent_open[agent].delete(index);
-        break;
+    if (agent >= 0) begin
+      foreach (agent_open[agent][index]) begin
+        if (agent_open[agent][index] == id) begin
+          agent_open[agent].delete(index);
+          break;
+        end
       end
     end
     if (reqs[id].hid_valid && hid_req.exists(reqs[id].hid) && hid_req[reqs[id].hid] == id)
       hid_req.delete(reqs[id].hid);
     if (trace) $display("refmodel: %0t complete %s", $time, req_name(id));
+    io_finish_req(id);
     reqs.delete(id);
   endfunction
 
@@ -640,6 +649,7 @@ class bz_tb_ref_model;
     hid    = int'(flit[`BZ_SNP_HID]);
     la     = flit[`BZ_SNP_LA];
     if (trace) $display("refmodel: %0t snoop %s to %0d HID %0d line %010h", $time, snoop_name(op), target, hid, la);
+    if (io_on_snoop(flit)) return;
 
     if (op == `BZ_SNP_RECALL) begin
       recall_snoop(target, hid, la);
@@ -735,6 +745,7 @@ class bz_tb_ref_model;
 
     case (op)
       `BZ_RSP_COMP, `BZ_RSP_SEND_DATA: begin
+        io_mesh_output(hid, node, txn);
         id = find_open(node, txn);
         if (id < 0) begin
           model_error($sformatf("%s to agent %0d txn %0d with no open request", op == `BZ_RSP_COMP ? "Comp" : "SendData",
@@ -821,6 +832,7 @@ class bz_tb_ref_model;
     if (flit[`BZ_DAT_LAST] != flit[`BZ_DAT_BEAT])
       model_error($sformatf("CompData to agent %0d beat %0d with last %0d", node, beat, flit[`BZ_DAT_LAST]));
 
+    io_mesh_output(hid, node, txn);
     id = find_open(node, txn);
     if (id < 0) begin
       model_error($sformatf("CompData to agent %0d txn %0d with no open request", node, txn));
@@ -990,6 +1002,7 @@ class bz_tb_ref_model;
 
     case (op)
       `BZ_RSP_SNP_RESP: begin
+        if (io_on_rsp_in(flit)) return;
         if (stray_snoop.exists(k)) begin
           stray_snoop.delete(k);
           return;
@@ -1088,6 +1101,7 @@ class bz_tb_ref_model;
     beat = int'(flit[`BZ_DAT_BEAT]);
     k    = key(hid, node);
     if (trace) $display("refmodel: %0t data in op %0d node %0d HID %0d beat %0d", $time, op, node, hid, beat);
+    if (io_on_dat_in(flit)) return;
 
     if (op == `BZ_DAT_SNP_DATA) begin
       if (snoop_req.exists(k) && !reqs.exists(snoop_req[k])) snoop_req.delete(k);
@@ -1151,6 +1165,7 @@ class bz_tb_ref_model;
   function automatic void on_axi_read(int id_axi, la_t la);
     int id;
     if (trace) $display("refmodel: %0t AXI read ID %0d line %010h", $time, id_axi, la);
+    if (io_on_axi_read(id_axi, la)) return;
     head_output(la);
     id = line_head(la);
     if (id < 0 || !reqs[id].active || !reqs[id].rd_owed || reqs[id].rd_seen) begin
@@ -1169,6 +1184,7 @@ class bz_tb_ref_model;
 
   function automatic void on_axi_rdata(int id_axi, logic [1:0] resp, bit last);
     int id;
+    if (io_on_axi_rdata(id_axi, resp, last)) return;
     if (!read_of_id.exists(id_axi)) return;
     id = read_of_id[id_axi];
     if (reqs.exists(id) && read_beat[id_axi] < 2 && resp != `BZ_AXI_RESP_OKAY) reqs[id].rd_err[read_beat[id_axi]] = 1'b1;
@@ -1209,7 +1225,17 @@ class bz_tb_ref_model;
 
   function automatic void pair_writes();
     while (write_addr_q.size() > 0 && write_data_q.size() > 0) begin
-      check_write(write_addr_q.pop_front(), write_id_q.pop_front(), write_data_q.pop_front(), write_full_q.pop_front());
+      la_t la;
+      int id_axi;
+      logic [511:0] data;
+      bit full;
+      logic [63:0] strb;
+      la     = write_addr_q.pop_front();
+      id_axi = write_id_q.pop_front();
+      data   = write_data_q.pop_front();
+      full   = write_full_q.pop_front();
+      strb   = write_strb_q.pop_front();
+      if (!io_check_write(la, id_axi, data, strb)) check_write(la, id_axi, data, full);
     end
   endfunction
 
@@ -1252,6 +1278,7 @@ class bz_tb_ref_model;
     end
     rsp_link_credits = 0;
     cycle = 0;
+    io_reset();
   endfunction
 
   // every line an agent holds is named by the filter, by the lookup state of the
@@ -1281,6 +1308,7 @@ class bz_tb_ref_model;
   function automatic void check_quiescent();
     int outstanding;
     int recall_ids[$];
+    io_quiescent();
     foreach (recalls[rid]) recall_ids.push_back(rid);
     foreach (recall_ids[index]) close_recall(recall_ids[index], "end of test");
 
@@ -1349,6 +1377,7 @@ class bz_tb_ref_model;
     if (last) begin
       write_data_q.push_back(write_cur);
       write_full_q.push_back(write_beat_cur == 2 && write_strb_cur == '1);
+      write_strb_q.push_back(write_strb_cur);
       write_beat_cur = 0;
       write_cur = '0;
       write_strb_cur = '0;
@@ -1362,6 +1391,8 @@ class bz_tb_ref_model;
       if (!more_flag[agent] && rsp_link_credits > 0 && more_stale[agent] <= GRANT_WINDOW) more_stale[agent]++;
     end
   endfunction
+
+  `include "bz_tb_ref_io.svh"
 endclass
 /* verilator lint_on DECLFILENAME */
 
@@ -1459,6 +1490,7 @@ module bz_tb_refmodel (
 
       // agents' fills of earlier cycles, checked against the model as it stood then
       model.check_gains();
+      model.io_take();
 
       if (m_axi_rvalid && m_axi_rready) model.on_axi_rdata(int'(m_axi_rid), m_axi_rresp, m_axi_rlast);
       if (m_axi_arvalid && m_axi_arready) model.on_axi_read(int'(m_axi_arid), m_axi_araddr[`BZ_PA_W-1:`BZ_OFF_W]);

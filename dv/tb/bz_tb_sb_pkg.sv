@@ -201,6 +201,8 @@ package bz_tb_sb_pkg;
     if (sb_mem_cleared_on_reset) sb_memory.delete();
   endfunction
 
+  `include "bz_tb_sb_io.svh"
+
   function automatic void sb_report();
     $display("scoreboard: %0d checks, %0d errors", sb_checks, sb_errors);
   endfunction
