@@ -425,10 +425,12 @@ Errors
      - every cause
      - planned
    * - ``err_io``
-     - FIXED bursts, beats wider than 32 bytes, line-crossing bursts and
-       wrong-slice I/O accesses answered with SLVERR, with every W beat
-       accepted and dropped, zero read data, and good bursts of the same IDs
-       answered in order around them
+     - FIXED bursts, beats wider than 32 bytes, line-crossing bursts, WRAP
+       bursts of an illegal length, alignment or region size, and wrong-slice
+       I/O accesses answered with SLVERR, with every W beat accepted and
+       dropped, zero read data, and good bursts of the same IDs answered in
+       order around them. IO_ERR and PERR_LOG name the first bad burst, and a
+       failed memory read answers every beat of an I/O read with SLVERR.
      - read and write x each cause
      - in the suite
    * - ``err_axi_read``

@@ -132,7 +132,11 @@ package bz_tb_io_pkg;
   function automatic bit burst_bad(bz_tb_io_txn t);
     if (t.burst == BURST_FIXED || t.burst == 2'b11) return 1;
     if (t.size > 3'd5) return 1;
-    if (t.burst == BURST_WRAP && !wrap_legal) return 1;
+    if (t.burst == BURST_WRAP) begin
+      if (!wrap_legal || !(t.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return 1;
+      if (longint'(t.addr) % (longint'(1) << t.size) != 0) return 1;
+      if ((longint'(1) << t.size) * (longint'(t.len) + 1) > 64) return 1;
+    end
     for (int n = 0; n <= int'(t.len); n++) if (beat_addr(t, n) >> 6 != t.addr >> 6) return 1;
     if (slice_of(t.addr[45:6]) != slice_id) return 1;
     return 0;
@@ -439,19 +443,30 @@ module bz_tb_axi_io (
     bz_tb_sb_pkg::sb_io_read(t.la(), t.hist_first, value, t.line_mask, t.name());
   endfunction
 
+  // A burst issued in the cycle that reset ends is kept, because the test may offer it
+  // before this block sees rst_n rise.
   function automatic void lose_all();
-    foreach (aw_q[i]) aw_q[i].lost = 1;
+    bz_tb_io_txn keep_aw[$];
+    bz_tb_io_txn keep_ar[$];
+    foreach (aw_q[i]) begin
+      if (aw_q[i].issued == cycle) keep_aw.push_back(aw_q[i]);
+      else aw_q[i].lost = 1;
+    end
+    foreach (ar_q[i]) begin
+      if (ar_q[i].issued == cycle) keep_ar.push_back(ar_q[i]);
+      else ar_q[i].lost = 1;
+    end
     foreach (w_q[i]) w_q[i].lost = 1;
     foreach (b_q[i]) b_q[i].lost = 1;
-    foreach (ar_q[i]) ar_q[i].lost = 1;
     foreach (r_q[i]) r_q[i].lost = 1;
     if (r_cur != null) r_cur.lost = 1;
-    aw_q.delete();
-    w_q.delete();
+    aw_q = keep_aw;
+    w_q  = keep_aw;
+    ar_q = keep_ar;
     b_q.delete();
-    ar_q.delete();
     r_q.delete();
     r_cur = null;
+    foreach (keep_aw[i]) keep_aw[i].lost = 0;
   endfunction
 
   always @(posedge clk) begin

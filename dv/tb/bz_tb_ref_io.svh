@@ -2,8 +2,8 @@
   // only when an output names it. An output that either the waiting mesh request or
   // an I/O transaction could own is held under its HID until a later output decides.
 
-  localparam int K_IORD = 8;
-  localparam int K_IOWR = 9;
+  localparam int K_IORD = 12;
+  localparam int K_IOWR = 13;
 
   localparam int EV_SNOOP = 0;
   localparam int EV_AXI_READ = 1;

@@ -375,6 +375,8 @@ task automatic test_err_io();
   logic [511:0] original;
   bz_tb_io_pkg::bz_tb_io_txn bad[$];
   bz_tb_io_pkg::bz_tb_io_txn good[$];
+  bz_tb_io_pkg::bz_tb_io_txn failed;
+  logic [31:0] status;
   wait_home_ready();
   la     = line_of_slice(560);
   other  = line_other_slice(560);
@@ -387,6 +389,9 @@ task automatic test_err_io();
   bad.push_back(u_io.write_burst(2, {la, 6'd60}, 7, 0, bz_tb_io_pkg::BURST_INCR, io_pattern(la, 6), '1));
   bad.push_back(u_io.write_burst(2, {other, 6'd0}, 1, 5, bz_tb_io_pkg::BURST_INCR, io_pattern(other, 7), '1));
   bad.push_back(u_io.write_burst(3, {la, 6'd0}, 15, 5, bz_tb_io_pkg::BURST_INCR, io_pattern(la, 8), '1));
+  bad.push_back(u_io.write_burst(3, {la, 6'd0}, 2, 4, bz_tb_io_pkg::BURST_WRAP, io_pattern(la, 10), '1));
+  bad.push_back(u_io.write_burst(3, {la, 6'd4}, 3, 3, bz_tb_io_pkg::BURST_WRAP, io_pattern(la, 11), '1));
+  bad.push_back(u_io.write_burst(3, {la, 6'd0}, 3, 5, bz_tb_io_pkg::BURST_WRAP, io_pattern(la, 12), '1));
   good.push_back(io_write(2, line_of_slice(563), io_pattern(line_of_slice(563), 9)));
   bad.push_back(u_io.read_burst(1, {la, 6'd0}, 3, 3, bz_tb_io_pkg::BURST_FIXED));
   bad.push_back(u_io.read_burst(1, {la, 6'd0}, 0, 7, bz_tb_io_pkg::BURST_INCR));
@@ -394,6 +399,9 @@ task automatic test_err_io();
   bad.push_back(u_io.read_burst(2, {la, 6'd32}, 2, 5, bz_tb_io_pkg::BURST_INCR));
   bad.push_back(u_io.read_burst(2, {other, 6'd0}, 1, 5, bz_tb_io_pkg::BURST_INCR));
   bad.push_back(u_io.read_burst(3, {la, 6'd0}, 255, 0, bz_tb_io_pkg::BURST_INCR));
+  bad.push_back(u_io.read_burst(3, {la, 6'd2}, 1, 2, bz_tb_io_pkg::BURST_WRAP));
+  bad.push_back(u_io.read_burst(3, {la, 6'd32}, 1, 6, bz_tb_io_pkg::BURST_WRAP));
+  bad.push_back(u_io.read_burst(3, {la, 6'd0}, 15, 3, bz_tb_io_pkg::BURST_WRAP));
   good.push_back(io_read(2, line_of_slice(562)));
   io_wait_all();
   foreach (bad[i]) begin
@@ -403,6 +411,24 @@ task automatic test_err_io();
   foreach (good[i]) expect_io_resp(good[i], `BZ_AXI_RESP_OKAY, "good burst beside bad ones");
   expect_memory(la, original, "bad writes have no effect");
   if (mem_writes != 3) tb_error($sformatf("%0d memory writes, expected 3 for the good writes", mem_writes));
+
+  // the first bad burst is logged with its line
+  apb_rd(12'h040, status);
+  if (!status[5]) tb_error($sformatf("INT_STATUS %h without IO_ERR after bad bursts", status));
+  apb_rd(12'h030, status);
+  if (!status[31] || status[3:0] != 4'd7) tb_error($sformatf("PERR_LOG %h, expected cause 7 of a bad burst", status));
+  expect_reg(12'h034, la[31:0], "line of the first bad burst");
+
+  // a failed memory read answers every beat with SLVERR
+  err_line[line_of_slice(564)] = 1;
+  failed = io_read(4, line_of_slice(564));
+  failed.resp_any = 1;
+  io_wait_all();
+  expect_io_resp(failed, `BZ_AXI_RESP_SLVERR, "read with a memory read error");
+  foreach (failed.rresp[n])
+    if (failed.rresp[n] != `BZ_AXI_RESP_SLVERR) tb_error($sformatf("memory read error: beat %0d answered %0d", n, failed.rresp[n]));
+  apb_rd(12'h040, status);
+  if (!status[4]) tb_error($sformatf("INT_STATUS %h without MEM_ERR after a failed I/O read", status));
 endtask
 
 // responses held back for long stretches while agents keep working
