@@ -30,6 +30,12 @@ package bz_tb_agent_pkg;
       bit          err;
       logic [6:0]  hid;
       longint      sent;
+      logic [2:0]  aop;
+      bit          wide;
+      logic [5:0]  offset;
+      logic [63:0] operand;
+      logic [63:0] compare;
+      bit          sent_data;
     } txn_t;
 
     typedef struct {
@@ -123,6 +129,8 @@ package bz_tb_agent_pkg;
     function string who();
       return $sformatf("agent %0d", agent_id);
     endfunction
+
+`include "bz_tb_agent_atomic.svh"
 
     // snoops
     function void answer_snoop(logic [`BZ_SNP_W-1:0] flit);
@@ -327,6 +335,10 @@ package bz_tb_agent_pkg;
           endcase
         end
         `BZ_RSP_SEND_DATA: begin
+          if (txn_table[t].busy && txn_table[t].op == CMD_ATOMIC) begin
+            atomic_send_data(t, flit);
+            return;
+          end
           if (!txn_table[t].busy || txn_table[t].op != CMD_WRITEBACK) begin
             tb_error($sformatf("%s: SendData for txn %0d that is no WriteBack", who(), t));
             return;
@@ -361,6 +373,10 @@ package bz_tb_agent_pkg;
       end
       if (!txn_table[t].busy || txn_table[t].op inside {CMD_WRITEBACK, CMD_EVICT}) begin
         tb_error($sformatf("%s: CompData for txn %0d with no read outstanding", who(), t));
+        return;
+      end
+      if (txn_table[t].op == CMD_ATOMIC) begin
+        take_atomic_result(t, flit);
         return;
       end
 
@@ -429,6 +445,12 @@ package bz_tb_agent_pkg;
       txn_table[t].err    = 0;
       txn_table[t].hid    = '0;
       txn_table[t].sent   = 0;
+      txn_table[t].aop       = '0;
+      txn_table[t].wide      = 0;
+      txn_table[t].offset    = '0;
+      txn_table[t].operand   = '0;
+      txn_table[t].compare   = '0;
+      txn_table[t].sent_data = 0;
     endfunction
 
     function int free_txn();
@@ -444,6 +466,7 @@ package bz_tb_agent_pkg;
         CMD_RD_ONCE:   return `BZ_OP_RD_ONCE;
         CMD_WRITEBACK: return `BZ_OP_WRITEBACK;
         CMD_EVICT:     return `BZ_OP_EVICT;
+        CMD_ATOMIC:    return `BZ_OP_ATOMIC;
         default:       return arg[3:0];
       endcase
     endfunction
@@ -452,6 +475,7 @@ package bz_tb_agent_pkg;
     function bit send_request(cmd_t cmd, bit more);
       int t;
       bit use_shared;
+      logic [`BZ_REQ_W-1:0] req;
       if (line_busy(cmd.la)) return 0;
       if (outstanding >= max_outstanding) return 0;
       t = free_txn();
@@ -513,7 +537,9 @@ package bz_tb_agent_pkg;
         default: ;
       endcase
 
-      req_q.push_back(make_req(txn_table[t].opcode, agent_id, t, cmd.la, use_shared, more));
+      req = make_req(txn_table[t].opcode, agent_id, t, cmd.la, use_shared, more);
+      if (cmd.op == CMD_ATOMIC) req = atomic_issue(t, cmd, req);
+      req_q.push_back(req);
       return 1;
     endfunction
 
@@ -555,6 +581,7 @@ package bz_tb_agent_pkg;
         ST_E: cmd.op = pick < store_pct ? CMD_STORE : CMD_EVICT;
         default: cmd.op = pick < store_pct ? CMD_STORE : CMD_WRITEBACK;
       endcase
+      if (atomic_pct > 0 && chance(atomic_pct)) cmd = random_atomic(cmd.la);
       return 1;
     endfunction
 

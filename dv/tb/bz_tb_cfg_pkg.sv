@@ -21,13 +21,17 @@ package bz_tb_cfg_pkg;
     CMD_STORE,
     CMD_DROP,
     CMD_WAIT,
-    CMD_RAW
+    CMD_RAW,
+    CMD_ATOMIC
   } cmd_op_e;
 
+  // an atomic packs aop, asize and the byte offset into arg
   typedef struct {
     cmd_op_e     op;
     logic [39:0] la;
     int          arg;
+    logic [63:0] operand;
+    logic [63:0] compare;
   } cmd_t;
 
   typedef struct {
@@ -73,6 +77,7 @@ package bz_tb_cfg_pkg;
   int          max_outstanding = 4;
   int          snoop_delay_max = 0;
   int          store_pct = 50;
+  int          atomic_pct = 0;
   longint      stream_base = 0;
 
   // mesh
@@ -173,9 +178,11 @@ package bz_tb_cfg_pkg;
   // directed commands
   function automatic void push(int agent, cmd_op_e op, logic [39:0] la, int arg = 0);
     cmd_t cmd;
-    cmd.op  = op;
-    cmd.la  = la;
-    cmd.arg = arg;
+    cmd.op      = op;
+    cmd.la      = la;
+    cmd.arg     = arg;
+    cmd.operand = '0;
+    cmd.compare = '0;
     cmd_q[agent].push_back(cmd);
   endfunction
 
@@ -204,6 +211,7 @@ package bz_tb_cfg_pkg;
       CMD_STORE:     return "store";
       CMD_DROP:      return "drop";
       CMD_WAIT:      return "wait";
+      CMD_ATOMIC:    return "Atomic";
       default:       return "raw";
     endcase
   endfunction
@@ -259,6 +267,7 @@ package bz_tb_cfg_pkg;
     max_outstanding = 4;
     snoop_delay_max = 0;
     store_pct = 50;
+    atomic_pct = 0;
     stream_base = 0;
     mesh_fixed = 0;
     mesh_latency = 10;

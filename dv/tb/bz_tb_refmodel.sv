@@ -149,6 +149,8 @@ class bz_tb_ref_model;
   logic [511:0] write_expect[la_t][$];
   int           write_expect_hid[la_t][$];
 
+`include "bz_tb_ref_atomic.svh"
+
 
   // helpers
   function automatic string op_name(logic [`BZ_OP_W-1:0] op);
@@ -185,6 +187,7 @@ class bz_tb_ref_model;
       K_INVCOMP: return "invalidate and Comp";
       K_SENDDATA: return "SendData";
       K_COMP: return "Comp";
+      K_ATOMIC: return "atomic";
       default: return "unsupported";
     endcase
   endfunction
@@ -420,6 +423,15 @@ class bz_tb_ref_model;
           reqs[id].snp_op = `BZ_SNP_FWD_ONCE;
         end
       end
+      `BZ_OP_ATOMIC: begin
+        reqs[id].kind     = K_ATOMIC;
+        reqs[id].grant    = `BZ_GRANT_COPY;
+        reqs[id].snp_op   = `BZ_SNP_RECALL;
+        reqs[id].snp_owed = holders(entry);
+        reqs[id].rd_owed  = 1;
+        after = ENTRY_INV;
+        atomic_start(id);
+      end
       `BZ_OP_WRITEBACK: begin
         reqs[id].need_ack = 0;
         if (state == `BZ_ST_UNIQUE && owner == agent) begin
@@ -471,6 +483,7 @@ class bz_tb_ref_model;
     end
     if (reqs[id].hid_valid && hid_req.exists(reqs[id].hid) && hid_req[reqs[id].hid] == id)
       hid_req.delete(reqs[id].hid);
+    if (atomics.exists(id)) atomics.delete(id);
     if (trace) $display("refmodel: %0t complete %s", $time, req_name(id));
     reqs.delete(id);
   endfunction
@@ -641,7 +654,7 @@ class bz_tb_ref_model;
     la     = flit[`BZ_SNP_LA];
     if (trace) $display("refmodel: %0t snoop %s to %0d HID %0d line %010h", $time, snoop_name(op), target, hid, la);
 
-    if (op == `BZ_SNP_RECALL) begin
+    if (op == `BZ_SNP_RECALL && hid >= TRACKERS) begin
       recall_snoop(target, hid, la);
       return;
     end
@@ -751,6 +764,10 @@ class bz_tb_ref_model;
         if (reqs[id].in_line && !reqs[id].released && line_head(reqs[id].la) == id) head_output(reqs[id].la);
         if (!reqs[id].released) reqs[id].outputs_seen = 1;
 
+        if (op == `BZ_RSP_SEND_DATA && reqs[id].kind == K_ATOMIC) begin
+          atomic_send_data(id, node, hid, err, rcred);
+          return;
+        end
         if (op == `BZ_RSP_SEND_DATA) begin
           if (reqs[id].kind != K_SENDDATA) begin
             model_error($sformatf("SendData for %s, expected %s (filter %s)", req_name(id), kind_name(reqs[id].kind),
@@ -818,8 +835,6 @@ class bz_tb_ref_model;
       model_error($sformatf("data opcode %0d sent to agent %0d", flit[`BZ_DAT_OP], node));
       return;
     end
-    if (flit[`BZ_DAT_LAST] != flit[`BZ_DAT_BEAT])
-      model_error($sformatf("CompData to agent %0d beat %0d with last %0d", node, beat, flit[`BZ_DAT_LAST]));
 
     id = find_open(node, txn);
     if (id < 0) begin
@@ -834,6 +849,12 @@ class bz_tb_ref_model;
     end
     if (reqs[id].in_line && !reqs[id].released && line_head(reqs[id].la) == id) head_output(reqs[id].la);
     if (!reqs[id].released) reqs[id].outputs_seen = 1;
+    if (reqs[id].kind == K_ATOMIC) begin
+      atomic_dat_out(id, flit);
+      return;
+    end
+    if (flit[`BZ_DAT_LAST] != flit[`BZ_DAT_BEAT])
+      model_error($sformatf("CompData to agent %0d beat %0d with last %0d", node, beat, flit[`BZ_DAT_LAST]));
 
     if (reqs[id].rsp_beats == 2'b00) begin
       if (!(reqs[id].kind == K_MEMRD || reqs[id].kind == K_INVRD || (reqs[id].kind == K_FWD && reqs[id].rd_owed)))
@@ -947,16 +968,8 @@ class bz_tb_ref_model;
     reqs[id].snp_acked    = '0;
     agent_open[agent].push_back(id);
 
-    if (op == `BZ_OP_ATOMIC) begin
-      model_error($sformatf("Atomic from agent %0d line %010h is not supported by the model", agent, la));
-      reqs[id].kind = K_UNSUPPORTED;
-      reqs[id].active = 1;
-      reqs[id].released = 1;
-      reqs[id].rsp_done = 1;
-      finish_if_complete(id);
-      return;
-    end
-    if (op > `BZ_OP_MESH_MAX || slice_of(la) != slice) begin
+    if (op == `BZ_OP_ATOMIC) atomic_request(id, flit);
+    if (op > `BZ_OP_MESH_MAX || slice_of(la) != slice || (op == `BZ_OP_ATOMIC && atomic_refused(flit))) begin
       reqs[id].active = 1;
       reqs[id].released = 1;
       return;
@@ -1036,6 +1049,7 @@ class bz_tb_ref_model;
         end else if (reqs[id].kind != K_FWD && flit[`BZ_RSP_FWDED]) begin
           model_error($sformatf("agent %0d answers %s with fwded = 1", node, snoop_name(reqs[id].snp_op)));
         end
+        if (reqs[id].kind == K_ATOMIC) atomic_snoop_resp(id, node, flit);
         check_release(id);
       end
       `BZ_RSP_COMP_ACK: begin
@@ -1101,7 +1115,7 @@ class bz_tb_ref_model;
         return;
       end
     end else begin
-      stray($sformatf("data opcode %0d from agent %0d (atomics are not supported by the model)", op, node));
+      atomic_data_in(flit);
       return;
     end
 
@@ -1140,7 +1154,8 @@ class bz_tb_ref_model;
       if (reqs[id].snp_acked[node] && !reqs[id].data_owed[node])
         model_error($sformatf("SnpData from agent %0d for %s after SnpResp data_home = 0", node, req_name(id)));
       reqs[id].data_got[node] = 1'b1;
-      expect_write(la, beat_data[k], hid);
+      if (reqs[id].kind == K_ATOMIC) atomic_dirty(id, node, beat_data[k]);
+      else expect_write(la, beat_data[k], hid);
     end
     beat_mask.delete(k);
     beat_data.delete(k);
@@ -1165,6 +1180,7 @@ class bz_tb_ref_model;
     reqs[id].rd_seen = 1;
     read_of_id[id_axi] = id;
     read_beat[id_axi] = 0;
+    if (reqs[id].kind == K_ATOMIC) atomic_read(id, la);
   endfunction
 
   function automatic void on_axi_rdata(int id_axi, logic [1:0] resp, bit last);
@@ -1176,6 +1192,7 @@ class bz_tb_ref_model;
     if (last) begin
       read_of_id.delete(id_axi);
       read_beat.delete(id_axi);
+      if (reqs.exists(id) && reqs[id].kind == K_ATOMIC) atomic_read_done(id);
     end
   endfunction
 
@@ -1191,7 +1208,7 @@ class bz_tb_ref_model;
       end
     end
     if (match < 0) begin
-      model_error($sformatf("memory write ID %0d of line %010h carries data %h that no WbData or SnpData brought",
+      model_error($sformatf("memory write ID %0d of line %010h carries data %h that no WbData, SnpData or atomic brought",
                             id_axi, la, data));
       return;
     end
@@ -1239,6 +1256,7 @@ class bz_tb_ref_model;
     write_full_q.delete();
     write_expect.delete();
     write_expect_hid.delete();
+    atomic_reset();
     write_beat_cur = 0;
     write_cur = '0;
     write_strb_cur = '0;

@@ -186,6 +186,8 @@ package bz_tb_sb_pkg;
     end
   endfunction
 
+  `include "bz_tb_sb_atomic.svh"
+
   function automatic void sb_mem_write(logic [`BZ_LA_W-1:0] la, logic [511:0] value);
     sb_memory[la] = value;
   endfunction
