@@ -29,8 +29,11 @@ A transaction-level reference model, written from the interface specification,
 predicts the filter state after every lookup and every snoop owed, including
 the snoops of a coarse broadcast. The scoreboard checks that every read returns
 the last value written in the home's order of its line, that every accepted
-request completes exactly once and that no write is lost. Expected values come
-from the reference model and the memory model, never from the design.
+request completes exactly once and that no write is lost. For an atomic the
+model predicts the SnpRecall to every holder, the old value and the line written
+to memory, and the scoreboard treats the atomic as a read of the old value and
+a write of the new one in the home's order. Expected values come from the
+reference model and the memory model, never from the design.
 
 Checkers bound to the RTL assert the invariants: one writer or many readers per
 line, a filter entry, live request or recall entry covering every line held,
@@ -143,10 +146,32 @@ Features
      - victim class x victim state
      - planned
    * - ``atomic_ops``
-     - every atomic operation on 32 and 64 bits, compare-swap hit and miss,
-       atomic on a line held by other agents and by the requester
-     - aop x size x line state
-     - planned
+     - every atomic operation on 32 and 64 bits at byte offsets in both
+       beats, wrap-around, signed and unsigned boundary values, compare-swap
+       that succeeds and fails, operand bits above a 32-bit operation ignored
+     - aop x size x offset
+     - in the suite
+   * - ``atomic_states``
+     - atomic on an Invalid line, on SharedPtr with one and two pointers with
+       and without the requester, on SharedCoarse with and without the
+       requester's group, and on a line Unique at another agent or at the
+       requester in E and in M, with the SnpRecall count and the line after
+     - filter state at lookup x requester holding
+     - in the suite
+   * - ``atomic_recall``
+     - atomic on a line under victim recall, and atomic on an Invalid line of
+       a full set, which takes no way and recalls nothing
+     - atomic 3 and 12 cycles behind the miss
+     - in the suite
+   * - ``atomic_all_agents``
+     - 64 agents add one to the same 64-bit word, exact final value and old
+       values distinct and consecutive in completion order
+     - chain of 64 atomics, carry across bit 32
+     - in the suite
+   * - ``atomic_rand``, ``atomic_rand_few_sets``
+     - random atomics mixed into random agent traffic
+     - atomic x line state, compare-swap against the own copy
+     - in the suite
    * - ``io_smoke``
      - one I/O read and one I/O write
      - not applicable
@@ -235,6 +260,10 @@ Corner cases
      - an Upgrade whose copy a request ahead of it has invalidated, answered
        with CompData
      - Upgrade behind ReadUnique
+     - in the suite
+   * - ``atomic_wb_race``
+     - an atomic and the owner's WriteBack of the line in both home orders
+     - SnpRecall answered with wbb = 1, WriteBack ahead of the atomic
      - in the suite
    * - ``cc_io_partial_modified``
      - an I/O partial write to a line modified at an agent, merged under
@@ -345,6 +374,11 @@ Reset
        until initialization has ended
      - first cycle after reset, first cycle after initialization
      - in the suite
+   * - ``atomic_reset``
+     - rst_n asserted while atomics of random traffic are in flight, then
+       random traffic with atomics
+     - reset after AtomicData has reached the home
+     - in the suite
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic, drain and scrub
        ignored before initialization
@@ -372,6 +406,17 @@ Errors
        error
      - every cause x reserved or shared credit
      - planned
+   * - ``atomic_err_request``
+     - misaligned atomics of both sizes and aop 7, with Comp err = 1, no
+       SendData, no snoop and no change, and PERR_LOG for the misaligned,
+       aop 7, combined and wrong-slice causes
+     - cause 3, cause 1, cause 1 over 3, cause 2 over 3
+     - in the suite
+   * - ``atomic_err_mem``
+     - memory read error on an atomic, CompData err = 1, memory unchanged,
+       holders recalled, MEM_ERR logged
+     - line shared, line Invalid
+     - in the suite
    * - ``err_protocol``
      - unexpected response and data flits dropped, logged and raising
        PROTO_ERR, with traffic continuing
