@@ -400,7 +400,7 @@ task automatic test_atomic_all_agents();
       continue;
     end
     old = result_q[a][i].value[63:0];
-    if (old < start || old >= start + N) tb_error($sformatf("agent %0d got old value %h", a, old));
+    if (old < start || old >= start + 64'(N)) tb_error($sformatf("agent %0d got old value %h", a, old));
     else if (seen.exists(int'(old - start))) tb_error($sformatf("agent %0d got old value %h twice", a, old));
     else seen[int'(old - start)] = 1;
   end
@@ -408,13 +408,13 @@ task automatic test_atomic_all_agents();
   foreach (order[i]) begin
     logic [63:0] old;
     old = result_q[order[i]][atomic_result_index(order[i], la)].value[63:0];
-    if (old != start + i)
+    if (old != start + 64'(i))
       tb_error($sformatf("result %0d in completion order (agent %0d) has old value %h, expected %h", i, order[i],
-                         old, start + i));
+                         old, start + 64'(i)));
   end
-  expect_memory(la, put_bytes(line, 8, 8, start + N), "64 atomic adds");
+  expect_memory(la, put_bytes(line, 8, 8, start + 64'(N)), "64 atomic adds");
   op(2, CMD_RD_SHARED, la);
-  expect_value(2, put_bytes(line, 8, 8, start + N), "ReadShared after 64 atomic adds");
+  expect_value(2, put_bytes(line, 8, 8, start + 64'(N)), "ReadShared after 64 atomic adds");
 endtask
 
 // misaligned atomics and aop 7, with their error log
