@@ -42,6 +42,19 @@ function automatic logic [63:0] get_bytes(logic [511:0] line, int offset, int by
   return value;
 endfunction
 
+// memory check that names the first differing word
+function automatic void expect_line(logic [39:0] la, logic [511:0] value, string what);
+  logic [511:0] held;
+  held = mem_line(la);
+  for (int w = 0; w < 8; w++) begin
+    if (held[64*w+:64] !== value[64*w+:64]) begin
+      tb_error($sformatf("%s: memory holds %h in bytes %0d to %0d of %h, expected %h", what, held[64*w+:64], 8 * w,
+                         8 * w + 7, la, value[64*w+:64]));
+      return;
+    end
+  end
+endfunction
+
 function automatic int atomic_result_index(int a, logic [39:0] la);
   for (int i = result_q[a].size() - 1; i >= 0; i--)
   if (result_q[a][i].op == CMD_ATOMIC && result_q[a][i].la == la) return i;
@@ -179,7 +192,7 @@ task automatic test_atomic_ops();
     string what;
     what = $sformatf("aop %0d %0d-bit at offset %0d", vectors[i].aop, vectors[i].wide ? 64 : 32, offsets[i]);
     expect_atomic(i % N, lines[i], vectors[i].old, what);
-    expect_memory(lines[i], after[i], what);
+    expect_line(lines[i], after[i], what);
     if (writes_of(lines[i]) != 1)
       tb_error($sformatf("%s: %0d memory writes of the line, expected 1", what, writes_of(lines[i])));
     push((i + 32) % N, CMD_RD_SHARED, lines[i]);
@@ -206,7 +219,7 @@ task automatic atomic_on_state(logic [39:0] la, int requester, int snoops, strin
   push_atomic(requester, la, 0, 1, 16, operand);
   wait_idle();
   expect_atomic(requester, la, old, what);
-  expect_memory(la, updated, what);
+  expect_line(la, updated, what);
   if (recalls_of(la) != snoops)
     tb_error($sformatf("%s: %0d SnpRecall sent, expected %0d", what, recalls_of(la), snoops));
   expect_state(requester, la, ST_I, what);
@@ -313,7 +326,7 @@ task automatic test_atomic_recall();
     wait_idle(100000);
     expect_grant(1, `BZ_GRANT_E, "miss needing a victim");
     expect_atomic(2, victim, get_bytes(value, 40, 8), "atomic on a line under recall");
-    expect_memory(victim, put_bytes(value, 40, 8, 64'h5151_5151_0000_0000 + 64'(i)), "atomic on a line under recall");
+    expect_line(victim, put_bytes(value, 40, 8, 64'h5151_5151_0000_0000 + 64'(i)), "atomic on a line under recall");
     expect_state(0, victim, ST_I, "owner of a victim line");
     if (recalls_of(victim) == 0) tb_error($sformatf("set %h: line %h was not recalled", sets[i], victim));
   end
@@ -325,7 +338,7 @@ task automatic test_atomic_recall();
   push_atomic(50, spare, 0, 0, 4, 64'h7);
   wait_idle(100000);
   expect_atomic(50, spare, old, "atomic on an invalid line of a full set");
-  expect_memory(spare, put_bytes(mem_line(spare), 4, 4, old + 64'h7), "atomic on an invalid line of a full set");
+  expect_line(spare, put_bytes(mem_line(spare), 4, 4, old + 64'h7), "atomic on an invalid line of a full set");
   recalled = 0;
   for (int k = 0; k < 16; k++) recalled += recalls_of(line_in_set(full, k));
   if (recalled != 0) tb_error($sformatf("atomic on an invalid line of a full set recalled %0d lines", recalled));
@@ -348,7 +361,7 @@ task automatic test_atomic_wb_race();
   wait_idle();
   expect_atomic(4, la, get_bytes(value, 0, 8), "atomic ahead of a WriteBack");
   expect_no_data(0, 0, "WriteBack behind an atomic");
-  expect_memory(la, put_bytes(value, 0, 8, get_bytes(value, 0, 8) > 64'hffff_ffff_ffff_fffe ?
+  expect_line(la, put_bytes(value, 0, 8, get_bytes(value, 0, 8) > 64'hffff_ffff_ffff_fffe ?
                                                 get_bytes(value, 0, 8) : 64'hffff_ffff_ffff_fffe),
                 "atomic ahead of a WriteBack");
   if (recalls_of(la) != 1) tb_error($sformatf("atomic ahead of a WriteBack sent %0d SnpRecall", recalls_of(la)));
@@ -364,7 +377,7 @@ task automatic test_atomic_wb_race();
   if (!last_result(0).data || last_result(0).op != CMD_WRITEBACK)
     tb_error("WriteBack ahead of an atomic completed without SendData");
   expect_atomic(4, la, get_bytes(value, 36, 4), "atomic behind a WriteBack");
-  expect_memory(la, put_bytes(value, 36, 4, get_bytes(value, 36, 4) + 64'h8000_0001),
+  expect_line(la, put_bytes(value, 36, 4, get_bytes(value, 36, 4) + 64'h8000_0001),
                 "atomic behind a WriteBack");
   if (recalls_of(la) != 0) tb_error($sformatf("atomic behind a WriteBack sent %0d SnpRecall", recalls_of(la)));
 endtask
@@ -412,7 +425,7 @@ task automatic test_atomic_all_agents();
       tb_error($sformatf("result %0d in completion order (agent %0d) has old value %h, expected %h", i, order[i],
                          old, start + 64'(i)));
   end
-  expect_memory(la, put_bytes(line, 8, 8, start + 64'(N)), "64 atomic adds");
+  expect_line(la, put_bytes(line, 8, 8, start + 64'(N)), "64 atomic adds");
   op(2, CMD_RD_SHARED, la);
   expect_value(2, put_bytes(line, 8, 8, start + 64'(N)), "ReadShared after 64 atomic adds");
 endtask
@@ -473,7 +486,7 @@ task automatic test_atomic_err_request();
 
   // nothing changed: both copies stay, memory keeps its value and no snoop went out
   expect_states('{1, 2}, la, ST_S, "refused atomics");
-  expect_memory(la, value, "refused atomics");
+  expect_line(la, value, "refused atomics");
   if (recalls_of(la) != 0 || writes_of(la) != 0)
     tb_error($sformatf("refused atomics sent %0d SnpRecall and %0d memory writes", recalls_of(la), writes_of(la)));
   op(4, CMD_RD_SHARED, la);
@@ -507,7 +520,7 @@ task automatic test_atomic_err_mem();
   r = result_q[3][atomic_result_index(3, la)];
   if (!r.data || !r.err) tb_error($sformatf("atomic with a memory read error got data %0d err %0d", r.data, r.err));
   expect_states('{1, 2}, la, ST_I, "atomic with a memory read error");
-  expect_memory(la, value, "atomic with a memory read error");
+  expect_line(la, value, "atomic with a memory read error");
   if (writes_of(la) != 0) tb_error($sformatf("atomic with a memory read error wrote memory %0d times", writes_of(la)));
   apb_rd(12'h030, data);
   if (!data[31] || data[3:0] != 4'd8) tb_error($sformatf("PERR_LOG reads %h after a memory read error", data));
@@ -528,7 +541,7 @@ task automatic test_atomic_err_mem();
   push_atomic(5, lb, 0, 0, 12, 64'h1);
   wait_idle();
   expect_atomic(5, lb, old, "atomic after a failed one");
-  expect_memory(lb, put_bytes(mem_line(lb), 12, 4, old + 64'h1), "atomic after a failed one");
+  expect_line(lb, put_bytes(mem_line(lb), 12, 4, old + 64'h1), "atomic after a failed one");
 endtask
 
 // reset while atomics are in flight
