@@ -400,8 +400,10 @@ task automatic test_atomic_all_agents();
   op(0, CMD_RD_SHARED, la);
   op(1, CMD_RD_SHARED, la);
   op(6, CMD_RD_SHARED, la);
+  apb_wr(12'h100, 32'h09);
   for (int a = 0; a < N; a++) push_atomic(a, la, 0, 1, 8, 64'h1);
   wait_idle(200000);
+  expect_reg(12'h104, 32'(N), "Atomic accepted counter");
 
   for (int a = 0; a < N; a++) begin
     int i;
