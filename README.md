@@ -64,7 +64,7 @@ response, but DONE never sets).
 | `rtl/` | RTL, `bz_home.f` (full size) and `bz_home_layout.f` (layout size) |
 | `rtl/include/bz_defs.vh` | widths, encodings and flit formats for both sizes |
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model and test list |
-| `dv/unit/` | unit testbenches of the filter, request buffer, memory port and control block |
+| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer and control block |
 | `dv/chk/` | bound assertion checkers |
 | `formal/rb/` | request-buffer ordering proof |
 | `model/` | Murphi models of the protocol and of the filter pipeline |
@@ -81,7 +81,7 @@ the OpenROAD flow are expected on the machine.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-ctrl`) and top-level tests (`test-top`) |
+| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`) and top-level tests (`test-top`) |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test |
 | `make formal` | request-buffer ordering proof (SymbiYosys) |
@@ -93,12 +93,12 @@ the OpenROAD flow are expected on the machine.
 
 | item | target | measured | make target |
 |---|---|---|---|
-| request flit to AXI read address, unloaded miss | at most 7 cycles | 6 cycles | `make test-top` (`tgt_latency`) |
-| request flit to forwarded snoop, owned line | at most 7 cycles | 6 cycles | `make test-top` (`tgt_latency`) |
-| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.482 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.463 | `make test-top` (`tgt_throughput_jitter`) |
-| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 2,828 cycles | `make test-top` (`tgt_fairness`) |
-| same, line under recall | no request overtaken | none overtaken, longest wait 2,889 cycles | `make test-top` (`tgt_fairness_recall`) |
+| request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
+| request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
+| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.471 | `make test-top` (`tgt_throughput`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.455 | `make test-top` (`tgt_throughput_jitter`) |
+| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,018 cycles | `make test-top` (`tgt_fairness`) |
+| same, line under recall | no request overtaken | none overtaken, longest wait 3,078 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | flip-flops outside macros, full size | under 30,000 | 29,451 (see note) | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -2,275 ps, -1,310 ps on an earlier netlist (see note) | `make synth` |
@@ -122,7 +122,7 @@ of the units tested only at the top level were run once against the
 
 Each line gives the item and its reason.
 
-- Clock target missed: at the slow corner the worst setup slack is -2,275 ps against the 1,876 ps period (`make synth`, best figure -1,310 ps on an earlier netlist), and hold shows -1.5 ps at the fast corner before clock-tree synthesis. The longest paths run from the filter's F2 result through the tracker's 64-way selects, from the tracker's finish arbiter into the request buffer's dispatch queue, through the data buffer's free count, and from the lookup arbiter into the filter bank select. Paths that start and end inside the filter pipeline had 209 ps of slack on the earlier netlist. The failing paths must be fixed in the RTL, and the clock stays at its target.
+- Clock target missed: at the slow corner the worst setup slack is -2,275 ps against the 1,876 ps period (`make synth`, best figure -1,310 ps on an earlier netlist), and hold shows -1.5 ps at the fast corner before clock-tree synthesis. The longest paths run from the filter's F2 result through the tracker's 64-way selects, from the tracker's finish arbiter into the request buffer's dispatch queue, through the data buffer's free count, and from the lookup arbiter into the filter bank select. Paths that start and end inside the filter pipeline had 209 ps of slack on the earlier netlist. The failing paths must be fixed in the RTL, and the clock stays at its target. The tracker and the request buffer now send every output from a register, which `make synth` has not measured yet.
 - Flip-flops outside macros: 29,451 at full size (`make synth`) before the last changes, which add about 450 by estimate, so the 30,000 limit is not confirmed for the landed RTL.
 - `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
@@ -131,11 +131,10 @@ Each line gives the item and its reason.
 - The drain walk is not built. DRAIN_STATUS.DONE never sets, and the reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
 - Events 0x0A, 0x0B, 0x0C, 0x15, 0x20 and 0x21 have no source in this build and count nothing.
 - Coverage and SymbiYosys targets other than the request-buffer proof are not in CI yet, because the I/O port, atomics and drain walk are not built.
-- Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks.
+- Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks. The lines of M03, M04, M08, M19, M20 and M22 were rewritten with the recall entries, data buffer and memory port, so these rows now name the matching new statements. M20 is killed by `make test-mp`, and the other five have not been run since.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 40 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The background scrub takes idle lookup slots only, so under a continuous stream of lookups it makes no progress.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
-- The memory port holds one read blocked by a same-line write aside. A second blocked read at the head of its queue still holds the reads behind it.
 - The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes.
