@@ -677,7 +677,7 @@ package bz_tb_agent_pkg;
       if (dat_in_valid) take_data(dat_in_flit);
       if (snp_valid) begin
         snoop.flit = snp_flit;
-        snoop.due  = cycle + longint'(rnd(snoop_delay_max + 1));
+        snoop.due  = cycle + longint'(snoop_delay_extra[agent_id]) + longint'(rnd(snoop_delay_max + 1));
         if (snoop.due < last_snoop_due) snoop.due = last_snoop_due;
         last_snoop_due = snoop.due;
         snoop_q.push_back(snoop);

@@ -81,6 +81,8 @@ package bz_tb_cfg_pkg;
   int mesh_delay_max = 12;
   int mesh_bp_pct = 0;
   int req_delay_extra [AGENTS];
+  int rsp_delay_extra [AGENTS];
+  int snoop_delay_extra [AGENTS];
 
   // memory
   bit                mem_fixed = 0;
@@ -265,6 +267,8 @@ package bz_tb_cfg_pkg;
     mesh_delay_max = 12;
     mesh_bp_pct = 0;
     foreach (req_delay_extra[a]) req_delay_extra[a] = 0;
+    foreach (rsp_delay_extra[a]) rsp_delay_extra[a] = 0;
+    foreach (snoop_delay_extra[a]) snoop_delay_extra[a] = 0;
     mem_fixed = 0;
     mem_latency = 100;
     mem_lat_min = 20;

@@ -159,6 +159,7 @@ module bz_tb_mesh (
     msg.flit = flit;
     msg.due  = cycle + delay();
     if (ch == CH_REQ) msg.due += longint'(req_delay_extra[a]);
+    if (ch == CH_RSP) msg.due += longint'(rsp_delay_extra[a]);
     if (mesh_fixed && msg.due < in_last[ch][a]) msg.due = in_last[ch][a];
     in_last[ch][a] = msg.due;
     in_q[ch][a].push_back(msg);
