@@ -436,6 +436,13 @@ class bz_tb_ref_model;
         after = remove_agent(entry, agent);
       end
     endcase
+    if (drain_refused(id)) begin
+      reqs[id].kind     = K_ERR;
+      reqs[id].need_ack = 0;
+      reqs[id].snp_op   = SNP_NONE;
+      reqs[id].snp_owed = '0;
+      after = entry;
+    end
 
     if (reqs[id].kind == K_FWD) begin
       reqs[id].owner = owner;
@@ -523,6 +530,7 @@ class bz_tb_ref_model;
   function automatic void bind_hid(int id, int hid, string what);
     if (hid >= TRACKERS) model_error($sformatf("%s of %s carries HID %0d, not a tracker", what, req_name(id), hid));
     if (!reqs[id].hid_valid) begin
+      drain_hid_reused(hid);
       reqs[id].hid_valid = 1;
       reqs[id].hid = hid;
       hid_req[hid] = id;
@@ -537,6 +545,7 @@ class bz_tb_ref_model;
   function automatic void close_recall(int rid, string reason);
     la_t la;
     int head;
+    bit drained;
     la = recalls[rid].la;
     if (recalls[rid].sent != recalls[rid].acked)
       model_error($sformatf("recall HID %0d of line %010h ends (%s) with snoops to %h unanswered",
@@ -553,14 +562,17 @@ class bz_tb_ref_model;
       end
     end
     if (trace) $display("refmodel: %0t recall HID %0d of line %010h closed (%s)", $time, recalls[rid].hid, la, reason);
+    drained = drain_close(rid, la);
     recall_of_line.delete(la);
     if (recall_of_hid.exists(recalls[rid].hid) && recall_of_hid[recalls[rid].hid] == rid)
       recall_of_hid.delete(recalls[rid].hid);
     recalls.delete(rid);
 
-    // the line restarts from Invalid
-    filter_set(la, ENTRY_INV);
-    line_barrier.delete(la);
+    // the line restarts from Invalid, or without its masked agents after a drain
+    if (!drained) begin
+      filter_set(la, ENTRY_INV);
+      line_barrier.delete(la);
+    end
     head = line_head(la);
     if (head >= 0 && reqs[head].active && !reqs[head].outputs_seen) predict(head);
     advance_line(la);
@@ -579,6 +591,7 @@ class bz_tb_ref_model;
     entry_t smallest;
     logic [`BZ_AGENT_W+`BZ_LA_W-1:0] busy_key;
 
+    if (hid < TRACKERS && drain_snoop(target, hid, la)) return;
     if (hid < TRACKERS || hid >= TRACKERS + RECALLS) begin
       model_error($sformatf("SnpRecall to agent %0d line %010h from HID %0d, not a recall entry (atomics and drain are not supported by the model)",
                             target, la, hid));
@@ -749,6 +762,7 @@ class bz_tb_ref_model;
           return;
         end
         if (reqs[id].in_line && !reqs[id].released && line_head(reqs[id].la) == id) head_output(reqs[id].la);
+        if (op == `BZ_RSP_COMP && err && drain_late_error(id)) check_release(id);
         if (!reqs[id].released) reqs[id].outputs_seen = 1;
 
         if (op == `BZ_RSP_SEND_DATA) begin
@@ -946,6 +960,7 @@ class bz_tb_ref_model;
     reqs[id].snp_owed     = '0;
     reqs[id].snp_acked    = '0;
     agent_open[agent].push_back(id);
+    drain_classify(id);
 
     if (op == `BZ_OP_ATOMIC) begin
       model_error($sformatf("Atomic from agent %0d line %010h is not supported by the model", agent, la));
@@ -1252,6 +1267,7 @@ class bz_tb_ref_model;
     end
     rsp_link_credits = 0;
     cycle = 0;
+    drain_reset();
   endfunction
 
   // every line an agent holds is named by the filter, by the lookup state of the
@@ -1355,6 +1371,8 @@ class bz_tb_ref_model;
     end
   endfunction
 
+`include "bz_tb_ref_drain.svh"
+
   // staleness of the more flag counts only cycles the home could send a response
   function automatic void on_cycle_end(logic rsp_credit, logic rsp_valid);
     rsp_link_credits = rsp_link_credits + int'(rsp_credit) - int'(rsp_valid);
@@ -1420,7 +1438,15 @@ module bz_tb_refmodel (
     input logic                  m_axi_rready,
 
     input logic                 fwd_valid,
-    input logic [`BZ_DAT_W-1:0] fwd_flit
+    input logic [`BZ_DAT_W-1:0] fwd_flit,
+
+    input logic                      s_apb_psel,
+    input logic                      s_apb_penable,
+    input logic                      s_apb_pwrite,
+    input logic [`BZ_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [              31:0] s_apb_pwdata,
+    input logic [              31:0] s_apb_prdata,
+    input logic                      s_apb_pready
 );
 
   bz_tb_ref_model model;
@@ -1459,6 +1485,10 @@ module bz_tb_refmodel (
 
       // agents' fills of earlier cycles, checked against the model as it stood then
       model.check_gains();
+
+      if (s_req_credit) model.drain_init_done = 1;
+      if (s_apb_psel && s_apb_penable && s_apb_pready)
+        model.on_apb(s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_prdata);
 
       if (m_axi_rvalid && m_axi_rready) model.on_axi_rdata(int'(m_axi_rid), m_axi_rresp, m_axi_rlast);
       if (m_axi_arvalid && m_axi_arready) model.on_axi_read(int'(m_axi_arid), m_axi_araddr[`BZ_PA_W-1:`BZ_OFF_W]);

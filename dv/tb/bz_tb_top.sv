@@ -417,7 +417,14 @@ module bz_tb_top;
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .fwd_valid    (fwd_valid),
-      .fwd_flit     (fwd_flit)
+      .fwd_flit     (fwd_flit),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pready (s_apb_pready)
   );
 
   bz_tb_inv_chk u_inv_chk (

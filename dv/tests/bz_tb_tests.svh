@@ -965,8 +965,6 @@ task automatic test_drain_copy_error();
   logic [39:0] fresh;
   logic [511:0] value;
   logic [31:0] data;
-  // the reference model has no drain, so agent results and the scoreboard carry the checks
-  model_off = 1;
   errors_expected = 1;
   mesh_fixed = 1;
   repeat (4) @(posedge clk);
