@@ -1465,6 +1465,14 @@ module bz_tb_refmodel (
     return model.predicted_holders(la);
   endfunction
 
+  function automatic int predicted_lines();
+    return model.filter.size();
+  endfunction
+
+  function automatic int predicted_named_lines(logic [`BZ_AGENTS-1:0] agents);
+    return model.drain_named_lines(agents);
+  endfunction
+
   initial begin
     rst_seen = 0;
     model = new();

@@ -113,11 +113,490 @@ task automatic test_wait_cause_change();
                        way_waits, recall_waits));
 endtask
 
+// filter back door: rows are read from the storage of the filter RAM wrappers, never written
+function automatic logic [`BZ_ROW_W-1:0] filter_row(int unsigned set);
+`ifdef BZ_SIZE_LAYOUT
+  return u_dut.u_sf_pipe.u_bank.g_one.u_ram.peek_row(set);
+`else
+  int unsigned a = set >> `BZ_BANK_BITS;
+  case (set % 16)
+    0: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[0].u_ram.peek_row(a);
+    1: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[1].u_ram.peek_row(a);
+    2: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[2].u_ram.peek_row(a);
+    3: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[3].u_ram.peek_row(a);
+    4: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[4].u_ram.peek_row(a);
+    5: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[5].u_ram.peek_row(a);
+    6: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[6].u_ram.peek_row(a);
+    7: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[7].u_ram.peek_row(a);
+    8: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[8].u_ram.peek_row(a);
+    9: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[9].u_ram.peek_row(a);
+    10: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[10].u_ram.peek_row(a);
+    11: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[11].u_ram.peek_row(a);
+    12: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[12].u_ram.peek_row(a);
+    13: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[13].u_ram.peek_row(a);
+    14: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[14].u_ram.peek_row(a);
+    default: return u_dut.u_sf_pipe.u_bank.g_multi.g_bank[15].u_ram.peek_row(a);
+  endcase
+`endif
+endfunction
+
+// holders named by a {state, sharers} entry
+function automatic logic [N-1:0] entry_holders(logic [`BZ_ST_W+`BZ_SHR_W-1:0] entry);
+  logic [N-1:0] set;
+  logic [`BZ_SHR_W-1:0] sharers;
+  set = '0;
+  sharers = entry[`BZ_SHR_W-1:0];
+  case (entry[`BZ_SHR_W+:`BZ_ST_W])
+    `BZ_ST_UNIQUE: set[sharers[`BZ_SHR_PTR0]] = 1'b1;
+    `BZ_ST_PTR: begin
+      set[sharers[`BZ_SHR_PTR0]] = 1'b1;
+      if (sharers[`BZ_SHR_PTR1_V]) set[sharers[`BZ_SHR_PTR1]] = 1'b1;
+    end
+    `BZ_ST_COARSE: for (int g = 0; g < `BZ_GROUPS; g++) if (sharers[g]) set[4*g+:4] = 4'hf;
+    default: ;
+  endcase
+  return set;
+endfunction
+
+function automatic logic [N-1:0] cluster_agents(logic [15:0] mask);
+  logic [N-1:0] set;
+  set = '0;
+  for (int g = 0; g < 16; g++) if (mask[g]) set[4*g+:4] = 4'hf;
+  return set;
+endfunction
+
+// Every valid filter entry must name no masked agent and hold the holders the model predicts.
+// Run only with the slice idle.
+function automatic void check_filter_rows(logic [15:0] mask, string what);
+  int entries;
+  int named;
+  int differ;
+  logic [N-1:0] masked;
+  masked  = cluster_agents(mask);
+  entries = 0;
+  named   = 0;
+  differ  = 0;
+  for (int unsigned set = 0; set < (1 << `BZ_SET_BITS); set++) begin
+    logic [`BZ_ROW_W-1:0] row;
+    row = filter_row(set);
+    for (int way = 0; way < `BZ_SF_WAYS; way++) begin
+      logic [`BZ_ENT_DATA_W-1:0] d;
+      logic [39:0] la;
+      logic [N-1:0] rtl;
+      logic [N-1:0] model;
+      d = row[`BZ_ENT_W*way+:`BZ_ENT_DATA_W];
+      if (d[`BZ_SHR_W+:`BZ_ST_W] == `BZ_ST_INV) continue;
+      entries++;
+      la = line_from_upper({d[`BZ_ENT_DATA_W-1:`BZ_SHR_W+`BZ_ST_W], set[`BZ_SET_BITS-1:0]}, slice_id);
+      rtl = entry_holders(d[`BZ_SHR_W+`BZ_ST_W-1:0]);
+      model = u_refmodel.predicted_holders(la);
+      if ((rtl & masked) != '0) begin
+        named++;
+        if (named <= 8)
+          tb_error($sformatf("%s: filter set %h way %0d (line %h) names masked agents %h", what, set, way, la,
+                             rtl & masked));
+      end
+      if (!model_off && (rtl != model || int'(d[`BZ_SHR_W+:`BZ_ST_W]) != u_refmodel.predicted_state(la))) begin
+        differ++;
+        if (differ <= 8)
+          tb_error($sformatf("%s: filter set %h way %0d line %h state %0d holders %h, model state %0d holders %h",
+                             what, set, way, la, d[`BZ_SHR_W+:`BZ_ST_W], rtl, u_refmodel.predicted_state(la),
+                             model));
+      end
+    end
+  end
+  if (!model_off && entries != u_refmodel.predicted_lines())
+    tb_error($sformatf("%s: filter holds %0d entries, model %0d", what, entries, u_refmodel.predicted_lines()));
+  if (!model_off && u_refmodel.predicted_named_lines(masked) != 0)
+    tb_error($sformatf("%s: model still names masked agents in %0d lines", what,
+                       u_refmodel.predicted_named_lines(masked)));
+  $display("%s: %0d filter entries read by the back door, %0d name masked agents, %0d differ from the model",
+           what, entries, named, differ);
+endfunction
+
+// drain control
+longint drain_started;
+longint drain_limit = 100000;
+
+task automatic drain_start(logic [15:0] mask);
+  apb_wr(12'h010, {16'd0, mask});
+  apb_wr(12'h014, 32'h0000_0001);
+  drain_started = cycle;
+endtask
+
+function automatic int masked_lines_held(logic [15:0] mask);
+  int count;
+  logic [N-1:0] masked;
+  masked = cluster_agents(mask);
+  count  = 0;
+  foreach (bz_tb_sb_pkg::sb_line_state[la]) begin
+    for (int a = 0; a < N; a++)
+    if (masked[a] && bz_tb_sb_pkg::sb_line_state[la][2*a+:2] != 2'd0) count++;
+  end
+  return count;
+endfunction
+
+// DONE within the limit, and then no masked agent holds a line
+task automatic drain_wait_done(logic [15:0] mask, string what, output longint took);
+  logic [31:0] status;
+  status = '0;
+  took   = -1;
+  while (cycle - drain_started < drain_limit) begin
+    apb_rd(12'h018, status);
+    if (status[2]) break;
+    repeat (16) @(posedge clk);
+  end
+  if (!status[2]) begin
+    tb_error($sformatf("%s: DONE not set %0d cycles after START (status %h)", what, drain_limit, status));
+    return;
+  end
+  took = cycle - drain_started;
+  $display("%s: DONE %0d cycles after START", what, took);
+  if (!status[0]) tb_error($sformatf("%s: DONE without ACTIVE (status %h)", what, status));
+  if (masked_lines_held(mask) != 0)
+    tb_error($sformatf("%s: masked agents hold %0d lines at DONE", what, masked_lines_held(mask)));
+  apb_rd(12'h040, status);
+  if (!status[6]) tb_error($sformatf("%s: INT_STATUS %h without DRAIN_DONE", what, status));
+endtask
+
+task automatic drain_stop(string what);
+  logic [31:0] status;
+  apb_wr(12'h014, 32'h0000_0002);
+  apb_rd(12'h018, status);
+  if (status[2:0] != 3'b000) tb_error($sformatf("%s: DRAIN_STATUS %h after STOP", what, status));
+  apb_wr(12'h040, 32'h0000_0040);
+endtask
+
+task automatic drain_all(logic [15:0] mask, string what);
+  longint took;
+  drain_start(mask);
+  drain_wait_done(mask, what, took);
+  wait_idle(200000);
+  check_filter_rows(mask, what);
+  drain_stop(what);
+endtask
+
+function automatic void expect_recalls(logic [39:0] la, int count, string what);
+  if (recalls_of(la) != count)
+    tb_error($sformatf("%s: %0d SnpRecall for line %h, expected %0d", what, recalls_of(la), la, count));
+endfunction
+
+// every entry form of one cluster
+task automatic test_drain_one_cluster();
+  logic [39:0] line[8];
+  logic [511:0] value;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  foreach (line[i]) line[i] = line_of_slice(400 + i);
+  op(8, CMD_RD_SHARED, line[0]);
+  op(20, CMD_RD_SHARED, line[0]);
+  op(9, CMD_RD_SHARED, line[1]);
+  op(10, CMD_RD_SHARED, line[1]);
+  op(8, CMD_RD_SHARED, line[2]);
+  op(20, CMD_RD_SHARED, line[2]);
+  op(40, CMD_RD_SHARED, line[2]);
+  op(8, CMD_RD_SHARED, line[3]);
+  op(9, CMD_RD_SHARED, line[3]);
+  op(11, CMD_RD_SHARED, line[3]);
+  op(10, CMD_RD_UNIQUE, line[4]);
+  op(11, CMD_RD_UNIQUE, line[5]);
+  op(11, CMD_STORE, line[5]);
+  value = last_value[line[5]];
+  op(30, CMD_RD_SHARED, line[6]);
+  op(11, CMD_RD_SHARED, line[7]);
+  op(11, CMD_EVICT, line[7]);
+  recall_snoops.delete();
+
+  drain_all(16'h0004, "drain of one cluster");
+  expect_recalls(line[0], 1, "pointer form with one masked agent");
+  expect_recalls(line[1], 2, "pointer form of masked agents");
+  expect_recalls(line[2], 4, "coarse form with a masked group");
+  expect_recalls(line[3], 4, "coarse form of one masked group");
+  expect_recalls(line[4], 1, "unique clean");
+  expect_recalls(line[5], 1, "unique modified");
+  expect_recalls(line[6], 0, "line of unmasked agents");
+  expect_recalls(line[7], 0, "line evicted before the drain");
+  expect_memory(line[5], value, "modified line drained");
+
+  // the unmasked holders stay named
+  op(21, CMD_RD_UNIQUE, line[0]);
+  expect_grant(21, `BZ_GRANT_E, "ReadUnique of a drained pointer line");
+  expect_state(20, line[0], ST_I, "ReadUnique of a drained pointer line");
+  op(22, CMD_RD_UNIQUE, line[2]);
+  expect_grant(22, `BZ_GRANT_E, "ReadUnique of a drained coarse line");
+  expect_states('{20, 40}, line[2], ST_I, "ReadUnique of a drained coarse line");
+  op(9, CMD_RD_SHARED, line[5]);
+  expect_grant(9, `BZ_GRANT_E, "copy request after STOP");
+  expect_value(9, value, "copy request after STOP");
+endtask
+
+// several clusters, lines from random traffic
+task automatic test_drain_several();
+  logic [15:0] mask = 16'h8422;
+  errors_expected = 1;
+  random_traffic(96, 30, 0, 0, 26000);
+  wait_home_ready();
+  wait_idle(300000);
+  clear_agents();
+  for (int a = 0; a < N; a++) mode[a] = MODE_DIRECTED;
+  $display("masked agents hold %0d lines before the drain", masked_lines_held(mask));
+  if (masked_lines_held(mask) == 0) tb_error("no masked line to drain");
+  drain_all(mask, "drain of four clusters");
+  random_traffic(96, 10, 0, 0, 26000);
+  wait_idle(300000);
+endtask
+
+// a victim recall of a masked line still running at the end of the walk
+task automatic test_drain_under_recall();
+  int unsigned set = 32'h011;
+  logic [39:0] victim;
+  logic [511:0] value;
+  longint took;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  victim = line_in_set(set, 0);
+  op(8, CMD_RD_UNIQUE, victim);
+  op(8, CMD_STORE, victim);
+  value = last_value[victim];
+  for (int k = 1; k < 16; k++) begin
+    push(32 + k, CMD_RD_SHARED, line_in_set(set, k));
+    push(48 + k, CMD_RD_SHARED, line_in_set(set, k));
+  end
+  wait_idle();
+  recall_snoops.delete();
+  snoop_delay_extra[8] = 3000;
+  push(40, CMD_RD_SHARED, line_in_set(set, 16));
+  repeat (100) @(posedge clk);
+  if (recalls_of(victim) != 1) tb_error("the masked line is not under recall at START");
+  drain_start(16'h0004);
+  drain_wait_done(16'h0004, "drain with a recall running", took);
+  if (took >= 0 && took < 2500) tb_error($sformatf("DONE %0d cycles after START, before the recall could end", took));
+  snoop_delay_extra[8] = 0;
+  wait_idle();
+  expect_recalls(victim, 1, "line under recall");
+  expect_memory(victim, value, "line under recall");
+  check_filter_rows(16'h0004, "drain with a recall running");
+  drain_stop("drain with a recall running");
+endtask
+
+// the drain recall meets a masked agent's write-back in flight
+task automatic test_drain_wb_crossing();
+  logic [39:0] la;
+  logic [511:0] value;
+  longint took;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  la = line_in_set(32'h002, 1);
+  op(9, CMD_RD_UNIQUE, la);
+  op(9, CMD_STORE, la);
+  value = last_value[la];
+  recall_snoops.delete();
+  req_delay_extra[9] = 600;
+  push(9, CMD_WRITEBACK, la);
+  repeat (5) @(posedge clk);
+  drain_start(16'h0004);
+  drain_wait_done(16'h0004, "drain crossing a write-back", took);
+  wait_idle();
+  req_delay_extra[9] = 0;
+  $display("write-back %0s its data, %0d SnpRecall", last_result(9).data ? "sent" : "surrendered",
+           recalls_of(la));
+  if (last_result(9).data == (recalls_of(la) != 0))
+    tb_error("write-back and drain recall both or neither took the data");
+  expect_memory(la, value, "drain crossing a write-back");
+  check_filter_rows(16'h0004, "drain crossing a write-back");
+  drain_stop("drain crossing a write-back");
+  op(1, CMD_RD_SHARED, la);
+  expect_value(1, value, "read after the crossing");
+endtask
+
+// copy requests of masked agents accepted before START wait in a chain
+task automatic test_drain_chain();
+  logic [39:0] la;
+  logic [39:0] other;
+  longint took;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  mem_fixed = 1;
+  wait_home_ready();
+  la = line_of_slice(420);
+  other = line_of_slice(421);
+  op(11, CMD_RD_SHARED, other);
+  mem_latency = 1500;
+  push(40, CMD_RD_UNIQUE, la);
+  push(8, CMD_WAIT, la, 3);
+  push(8, CMD_RD_SHARED, la);
+  push(9, CMD_WAIT, la, 4);
+  push(9, CMD_RD_UNIQUE, la);
+  push(10, CMD_WAIT, la, 5);
+  push(10, CMD_RD_ONCE, la);
+  push(11, CMD_WAIT, la, 6);
+  push(11, CMD_EVICT, other);
+  push(41, CMD_WAIT, la, 7);
+  push(41, CMD_RD_SHARED, la);
+  repeat (60) @(posedge clk);
+  drain_start(16'h0004);
+  drain_wait_done(16'h0004, "drain with masked requests in a chain", took);
+  mem_latency = 100;
+  wait_idle();
+  for (int a = 8; a < 10; a++)
+    $display("agent %0d: %0s", a, last_result(a).err ? "refused" : "served");
+  expect_grant(10, `BZ_GRANT_COPY, "ReadOnce of a masked agent");
+  expect_no_data(11, 0, "Evict of a masked agent");
+  check_filter_rows(16'h0004, "drain with masked requests in a chain");
+  drain_stop("drain with masked requests in a chain");
+endtask
+
+// STOP before DONE is ignored, a second drain after STOP
+task automatic test_drain_stop_restart();
+  logic [31:0] status;
+  longint took;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  for (int a = 12; a < 20; a++) op(a, CMD_RD_SHARED, line_of_slice(440 + a));
+  drain_start(16'h0008);
+  apb_wr(12'h014, 32'h0000_0002);
+  apb_rd(12'h018, status);
+  if (!status[0]) tb_error($sformatf("STOP before DONE ended the drain (status %h)", status));
+  drain_wait_done(16'h0008, "first drain", took);
+  wait_idle();
+  check_filter_rows(16'h0008, "first drain");
+  drain_stop("first drain");
+
+  for (int a = 12; a < 16; a++) begin
+    op(a, CMD_RD_SHARED, line_of_slice(440 + a));
+    expect_grant(a, `BZ_GRANT_E, "copy request between two drains");
+  end
+  drain_all(16'h0018, "second drain");
+  for (int a = 12; a < 20; a++)
+    expect_recalls(line_of_slice(440 + a), a < 16 ? 2 : 1, "lines of the second drain");
+endtask
+
+// START ignored before the end of initialization, with a zero mask and while active
+task automatic test_drain_start_ignored();
+  logic [31:0] status;
+  longint took;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (4) @(posedge clk);
+  apb_wr(12'h010, 32'h0000_0001);
+  apb_wr(12'h014, 32'h0000_0001);
+  wait_home_ready();
+  expect_reg(12'h018, 32'h0, "START during initialization");
+  expect_reg(12'h010, 32'h0000_0001, "DRAIN_MASK written during initialization");
+  op(0, CMD_RD_SHARED, line_of_slice(460));
+  expect_grant(0, `BZ_GRANT_E, "copy request after an ignored START");
+
+  apb_wr(12'h010, 32'h0);
+  apb_wr(12'h014, 32'h0000_0001);
+  expect_reg(12'h018, 32'h0, "START with a zero mask");
+
+  op(5, CMD_RD_SHARED, line_of_slice(461));
+  drain_start(16'h0002);
+  apb_wr(12'h010, 32'h0000_0004);
+  expect_reg(12'h010, 32'h0000_0002, "DRAIN_MASK written while active");
+  apb_wr(12'h014, 32'h0000_0001);
+  apb_rd(12'h018, status);
+  if (!status[0]) tb_error($sformatf("second START ended the drain (status %h)", status));
+  op(8, CMD_RD_SHARED, line_of_slice(462));
+  expect_grant(8, `BZ_GRANT_E, "copy request of a cluster named by an ignored mask write");
+  op(4, CMD_RD_SHARED, line_of_slice(463));
+  expect_no_data(4, 1, "copy request of a masked agent");
+  drain_wait_done(16'h0002, "drain after ignored writes", took);
+  wait_idle();
+  check_filter_rows(16'h0002, "drain after ignored writes");
+  drain_stop("drain after ignored writes");
+endtask
+
+// reset in the middle of a drain
+task automatic test_drain_reset();
+  longint took;
+  errors_expected = 1;
+  check_reset_outputs = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  for (int a = 24; a < 28; a++) op(a, CMD_RD_UNIQUE, line_in_set(32'h800 + a, 0));
+  drain_start(16'h0040);
+  repeat (300) @(posedge clk);
+  reset_domain(3);
+  wait_home_ready();
+  expect_reg(12'h018, 32'h0, "DRAIN_STATUS after a reset in a drain");
+  expect_reg(12'h010, 32'h0, "DRAIN_MASK after a reset in a drain");
+  op(24, CMD_RD_SHARED, line_in_set(32'h800 + 24, 0));
+  expect_grant(24, `BZ_GRANT_E, "copy request after a reset in a drain");
+  for (int a = 25; a < 28; a++) op(a, CMD_RD_UNIQUE, line_in_set(32'h800 + a, 1));
+  drain_all(16'h0040, "drain after a reset");
+endtask
+
+// the masked clusters keep issuing during the walk
+task automatic test_drain_masked_traffic();
+  logic [15:0] mask = 16'h0003;
+  longint took;
+  errors_expected = 1;
+  random_traffic(64, 120, 10, 0, 27000);
+  wait_home_ready();
+  repeat (1500) @(posedge clk);
+  drain_start(mask);
+  drain_wait_done(mask, "drain under traffic", took);
+  wait_idle(300000);
+  if (masked_lines_held(mask) != 0) tb_error("masked agents gained lines after DONE");
+  check_filter_rows(mask, "drain under traffic");
+  drain_stop("drain under traffic");
+endtask
+
+// idle agents give their shared credits back, so a drain under load still enters requests
+task automatic test_idle_credit_return();
+  longint grants;
+  longint drains;
+  longint took;
+  errors_expected = 1;
+  max_outstanding = 8;
+  wait_home_ready();
+  for (int a = 16; a < 40; a++)
+    for (int i = 0; i < 8; i++) push(a, CMD_RD_SHARED, line_of_slice(30000 + 64 * i + a));
+  wait_idle(100000);
+  for (int a = 0; a < 4; a++) op(a, CMD_RD_SHARED, line_of_slice(30600 + a));
+
+  count_event(6, 8'h1b);
+  count_event(7, 8'h20);
+  random_traffic(128, 80, 0, 0, 31000);
+  for (int a = 0; a < 16; a++) ops_left[a] = 0;
+  for (int a = 36; a < N; a++) ops_left[a] = 0;
+  repeat (200) @(posedge clk);
+  drain_start(16'h0001);
+  drain_wait_done(16'h0001, "drain with the pool in use", took);
+  wait_idle(300000);
+  read_count(6, grants);
+  read_count(7, drains);
+  $display("shared credits granted %0d, drain requests entered %0d", grants, drains);
+  if (grants == 0) tb_error("no shared credit granted after the idle agents returned theirs");
+  if (drains < 4) tb_error($sformatf("%0d drain requests entered, expected at least 4", drains));
+  check_filter_rows(16'h0001, "drain with the pool in use");
+  drain_stop("drain with the pool in use");
+endtask
+
 task automatic run_test_drain(string name, output bit found);
   found = 1;
   case (name)
     "dr16_wait_cause_change": test_wait_cause_change();
     "dr18_can_allocate": test_can_allocate();
+    "drain_one_cluster": test_drain_one_cluster();
+    "drain_several": test_drain_several();
+    "drain_under_recall": test_drain_under_recall();
+    "drain_wb_crossing": test_drain_wb_crossing();
+    "drain_chain": test_drain_chain();
+    "drain_stop_restart": test_drain_stop_restart();
+    "drain_start_ignored": test_drain_start_ignored();
+    "drain_reset": test_drain_reset();
+    "dr07_drain_masked_traffic": test_drain_masked_traffic();
+    "dr17_idle_credit_return": test_idle_credit_return();
     default: found = 0;
   endcase
 endtask
