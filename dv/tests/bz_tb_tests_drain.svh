@@ -582,6 +582,148 @@ task automatic test_idle_credit_return();
   drain_stop("drain with the pool in use");
 endtask
 
+// A tracker that finishes at its decision (Evict, WriteBack of a line no longer owned, error)
+// with the next request of its line, or of its set, a few cycles behind.
+task automatic test_b2b_finish_at_decision();
+  errors_expected = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  for (int gap = 0; gap < 8; gap++) begin
+    logic [39:0] la;
+    logic [39:0] near;
+    la   = line_in_set(32'h420 + gap, 0);
+    near = line_in_set(32'h420 + gap, 1);
+    op(0, CMD_RD_SHARED, la);
+    op(1, CMD_RD_SHARED, la);
+    op(2, CMD_RD_SHARED, near);
+
+    // Evict, then a ReadUnique of the line and a ReadShared of the set
+    push(0, CMD_EVICT, la);
+    push(3, CMD_WAIT, la, gap);
+    push(3, CMD_RD_UNIQUE, la);
+    push(4, CMD_WAIT, la, gap + 1);
+    push(4, CMD_RD_SHARED, near);
+    wait_idle();
+    expect_grant(3, `BZ_GRANT_E, $sformatf("ReadUnique behind an Evict, gap %0d", gap));
+    expect_states('{0, 1}, la, ST_I, $sformatf("ReadUnique behind an Evict, gap %0d", gap));
+    expect_grant(4, `BZ_GRANT_S, $sformatf("ReadShared behind an Evict of the set, gap %0d", gap));
+
+    // an error and a WriteBack that finds its line gone, each followed by a read
+    op(3, CMD_STORE, la);
+    push(5, CMD_RD_UNIQUE, la);
+    push(3, CMD_WAIT, la, 2);
+    push(3, CMD_WRITEBACK, la);
+    push(6, CMD_RAW, la, 4'd13);
+    push(7, CMD_WAIT, la, gap);
+    push(7, CMD_RD_SHARED, la);
+    wait_idle();
+    expect_no_data(6, 1, $sformatf("unknown opcode ahead of a read, gap %0d", gap));
+    expect_value(7, last_value[la], $sformatf("read behind a WriteBack and an error, gap %0d", gap));
+  end
+endtask
+
+// The requester's CompAck and the owner's SnpResp of a forward arrive at spacings around zero,
+// with a third request of the line waiting behind.
+task automatic test_b2b_ack_with_snoop_response();
+  mesh_fixed = 1;
+  wait_home_ready();
+  for (int delay = 0; delay < 24; delay++) begin
+    for (int kind = 0; kind < 3; kind++) begin
+      logic [39:0] la;
+      int owner;
+      int requester;
+      int next;
+      logic [511:0] value;
+      la        = line_of_slice(520 + 3 * delay + kind);
+      owner     = (3 * delay + kind) % 20;
+      requester = 20 + (3 * delay + kind) % 20;
+      next      = 40 + (3 * delay + kind) % 20;
+      op(owner, CMD_RD_UNIQUE, la);
+      if (kind != 0) op(owner, CMD_STORE, la);
+      value = kind != 0 ? last_value[la] : mem_line(la);
+      rsp_delay_extra[owner] = delay;
+      push(requester, kind == 2 ? CMD_RD_UNIQUE : CMD_RD_SHARED, la);
+      push(next, CMD_WAIT, la, 2);
+      push(next, CMD_RD_SHARED, la);
+      wait_idle();
+      rsp_delay_extra[owner] = 0;
+      expect_value(requester, value, $sformatf("forward with SnpResp delayed %0d, kind %0d", delay, kind));
+      expect_value(next, value, $sformatf("read behind a forward, SnpResp delayed %0d, kind %0d", delay, kind));
+      if (kind == 1) expect_memory(la, value, $sformatf("copy to home, SnpResp delayed %0d", delay));
+    end
+  end
+endtask
+
+// Chains of requests that finish at their decision, dispatched one after the other
+task automatic test_b2b_chain_dispatch();
+  errors_expected = 1;
+  mesh_fixed = 1;
+  wait_home_ready();
+  for (int round = 0; round < 6; round++) begin
+    logic [39:0] la;
+    la = line_of_slice(600 + round);
+    for (int a = 0; a < 4; a++) op(8 * round + a, CMD_RD_SHARED, la);
+    for (int a = 0; a < 4; a++) begin
+      push(8 * round + a, CMD_WAIT, la, round % 3);
+      push(8 * round + a, CMD_EVICT, la);
+    end
+    push(8 * round + 4, CMD_WAIT, la, round);
+    push(8 * round + 4, CMD_RD_UNIQUE, la);
+    push(8 * round + 5, CMD_WAIT, la, round + 1);
+    push(8 * round + 5, CMD_RD_SHARED, la);
+    push(8 * round + 6, CMD_WAIT, la, round + 1);
+    push(8 * round + 6, CMD_RD_ONCE, la);
+    push(8 * round + 7, CMD_WAIT, la, round + 2);
+    push(8 * round + 7, CMD_RAW, la, 4'd7);
+    wait_idle();
+    for (int a = 0; a < 4; a++) expect_no_data(8 * round + a, 0, $sformatf("Evict in a chain, round %0d", round));
+    expect_value(8 * round + 4, mem_line(la), $sformatf("ReadUnique behind Evicts, round %0d", round));
+    expect_value(8 * round + 5, mem_line(la), $sformatf("ReadShared behind Evicts, round %0d", round));
+    expect_no_data(8 * round + 7, 1, $sformatf("unknown opcode in a chain, round %0d", round));
+  end
+endtask
+
+// Every tracker busy with slow reads and requests waiting for dispatch, so a freed tracker is
+// taken in the next cycle.
+task automatic test_b2b_tracker_reuse();
+  longint full;
+  longint allocated;
+  errors_expected = 1;
+  mesh_fixed = 1;
+  mem_fixed = 1;
+  max_outstanding = 3;
+  wait_home_ready();
+  for (int a = 0; a < N; a++) op(a, CMD_RD_SHARED, line_of_slice(40000 + a));
+  count_event(6, 8'h0e);
+  count_event(7, 8'h0d);
+  mem_latency = 300;
+  for (int a = 0; a < N; a++) begin
+    push(a, CMD_RD_SHARED, line_of_slice(40100 + a));
+    push(a, CMD_EVICT, line_of_slice(40000 + a));
+    push(a, CMD_RD_UNIQUE, line_of_slice(40200 + a));
+    push(a, CMD_RAW, line_of_slice(40300 + a), 4'd12);
+    push(a, CMD_RD_ONCE, line_of_slice(40100 + (a + 1) % N));
+  end
+  wait_idle(200000);
+  read_count(6, full);
+  read_count(7, allocated);
+  $display("cycles with every tracker busy %0d, trackers allocated %0d", full, allocated);
+  if (full == 0) tb_error("scenario not reached: the trackers were never all busy");
+  for (int a = 0; a < N; a++) begin
+    bit found;
+    found = 0;
+    foreach (result_q[a][i]) begin
+      if (result_q[a][i].op != CMD_RD_ONCE) continue;
+      found = 1;
+      if (!result_q[a][i].data || result_q[a][i].grant != `BZ_GRANT_COPY ||
+          result_q[a][i].value != mem_line(line_of_slice(40100 + (a + 1) % N)))
+        tb_error($sformatf("agent %0d ReadOnce got data %0d grant %0d value %h", a, result_q[a][i].data,
+                           result_q[a][i].grant, result_q[a][i].value[63:0]));
+    end
+    if (!found) tb_error($sformatf("agent %0d ReadOnce did not complete", a));
+  end
+endtask
+
 task automatic run_test_drain(string name, output bit found);
   found = 1;
   case (name)
@@ -597,6 +739,10 @@ task automatic run_test_drain(string name, output bit found);
     "drain_reset": test_drain_reset();
     "dr07_drain_masked_traffic": test_drain_masked_traffic();
     "dr17_idle_credit_return": test_idle_credit_return();
+    "b2b_finish_at_decision": test_b2b_finish_at_decision();
+    "b2b_ack_with_snoop_response": test_b2b_ack_with_snoop_response();
+    "b2b_chain_dispatch": test_b2b_chain_dispatch();
+    "b2b_tracker_reuse": test_b2b_tracker_reuse();
     default: found = 0;
   endcase
 endtask
