@@ -9,7 +9,9 @@ rtl/bz_mesh_egress.v
 rtl/bz_mesh_ingress.v
 rtl/bz_mp_write.v
 rtl/bz_ram_1r1w.v
+rtl/bz_ram_1r1w_be.v
 rtl/bz_ram_1rw.v
+rtl/bz_ram_fifo.v
 rtl/bz_rb_chain.v
 rtl/bz_rb_credit.v
 rtl/bz_rb_dispatch.v
@@ -31,4 +33,7 @@ rtl/bz_snoop_gen.v
 rtl/bz_tracker.v
 rtl/bz_trk_entry.v
 rtl/bz_trk_issue.v
+rtl/bz_trk_line_rd.v
+rtl/bz_trk_lookable.v
+rtl/bz_trk_popcount.v
 rtl/bz_trk_rr.v

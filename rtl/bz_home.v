@@ -130,7 +130,10 @@ module bz_home (
   wire                           free_valid;
   wire [           `BZ_RB_W-1:0] free_idx;
   wire                           free_credit;
-  wire [ `BZ_RB_N*`BZ_SLA_W-1:0] line_flat;
+  // live entries for the drain engine, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           `BZ_RB_N-1:0] rb_live;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // credits
   wire                           crd_ret_valid;
@@ -401,7 +404,7 @@ module bz_home (
       .crd_valid     (crd_valid),
       .crd_ready     (crd_ready),
       .crd_flit      (crd_flit),
-      .line_flat     (line_flat)
+      .rb_live       (rb_live)
   );
 
   bz_sf_pipe u_sf_pipe (
@@ -475,7 +478,6 @@ module bz_home (
       .free_valid    (free_valid),
       .free_idx      (free_idx),
       .free_credit   (free_credit),
-      .line_flat     (line_flat),
       .lk_valid      (lk_valid),
       .lk_ready      (lk_ready),
       .lk_op         (lk_op),
@@ -643,56 +645,91 @@ module bz_home (
       .proto_err_hid (proto_err_hid)
   );
 
-  bz_data_buf u_data_buf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tdb_valid    (tdb_valid),
-      .tdb_ready    (tdb_ready),
-      .tdb_hid      (tdb_hid),
-      .tdb_line     (tdb_line),
-      .rdb_valid    (rdb_valid),
-      .rdb_ready    (rdb_ready),
-      .rdb_hid      (rdb_hid),
-      .rdb_line     (rdb_line),
-      .dat_valid    (in_dat_valid),
-      .dat_ready    (in_dat_ready),
-      .dat_flit     (in_dat_flit),
-      .dat_evt_valid(dat_evt_valid),
-      .dat_evt_hid  (dat_evt_hid),
-      .dat_evt_op   (dat_evt_op),
-      .dat_evt_node (dat_evt_node),
-      .dat_evt_last (dat_evt_last),
-      .dat_evt_data0(dat_evt_data0),
-      .dat_err      (dat_err),
-      .dat_err_node (dat_err_node),
-      .dat_err_hid  (dat_err_hid),
-      .tro_valid    (tro_valid),
-      .tro_ready    (tro_ready),
-      .tro_line     (tro_line),
-      .tro_hdr      (tro_hdr),
-      .rel_valid    (tdb_rel_valid),
-      .rel_line     (tdb_rel_line),
-      .rrel_valid   (rrel_valid),
-      .rrel_line    (rrel_line),
-      .m_dat_valid  (bdat_valid),
-      .m_dat_ready  (bdat_ready),
-      .m_dat_flit   (bdat_flit),
-      .bw_valid     (bw_valid),
-      .bw_ready     (bw_ready),
-      .bw_line      (bw_line),
-      .bw_beat      (bw_beat),
-      .bw_data      (bw_data),
-      .bw_err       (bw_err),
-      .br_valid     (br_valid),
-      .br_ready     (br_ready),
-      .br_line      (br_line),
-      .br_beat      (br_beat),
-      .br_release   (br_release),
-      .br_rvalid    (br_rvalid),
-      .br_data      (br_data),
-      .br_strb      (br_strb),
-      .free_lines   (db_free_lines)
+  // i/o port, atomics and set-aside lines of the tracker not built yet
+  /* verilator lint_off PINCONNECTEMPTY */
+  bz_data_buf #(
+      .IO_LINES(`BZ_DB_N - `BZ_DB_IO_BASE)
+  ) u_data_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tdb_valid     (tdb_valid),
+      .tdb_ready     (tdb_ready),
+      .tdb_hid       (tdb_hid),
+      .tdb_fixed     (1'b0),
+      .tdb_fixed_line({`BZ_DB_W{1'b0}}),
+      .tdb_line      (tdb_line),
+      .rdb_valid     (rdb_valid),
+      .rdb_ready     (rdb_ready),
+      .rdb_hid       (rdb_hid),
+      .rdb_line      (rdb_line),
+      .dat_valid     (in_dat_valid),
+      .dat_ready     (in_dat_ready),
+      .dat_flit      (in_dat_flit),
+      .dat_evt_valid (dat_evt_valid),
+      .dat_evt_hid   (dat_evt_hid),
+      .dat_evt_op    (dat_evt_op),
+      .dat_evt_node  (dat_evt_node),
+      .dat_evt_last  (dat_evt_last),
+      .dat_evt_data0 (dat_evt_data0),
+      .dat_err       (dat_err),
+      .dat_err_node  (dat_err_node),
+      .dat_err_hid   (dat_err_hid),
+      .tro_valid     (tro_valid),
+      .tro_ready     (tro_ready),
+      .tro_line      (tro_line),
+      .tro_hdr       (tro_hdr),
+      .rel_valid     (tdb_rel_valid),
+      .rel_line      (tdb_rel_line),
+      .rrel_valid    (rrel_valid),
+      .rrel_line     (rrel_line),
+      .m_dat_valid   (bdat_valid),
+      .m_dat_ready   (bdat_ready),
+      .m_dat_flit    (bdat_flit),
+      .bw_valid      (bw_valid),
+      .bw_ready      (bw_ready),
+      .bw_line       (bw_line),
+      .bw_beat       (bw_beat),
+      .bw_data       (bw_data),
+      .bw_err        (bw_err),
+      .br_valid      (br_valid),
+      .br_ready      (br_ready),
+      .br_line       (br_line),
+      .br_beat       (br_beat),
+      .br_release    (br_release),
+      .br_rvalid     (br_rvalid),
+      .br_data       (br_data),
+      .br_strb       (br_strb),
+      .iow_valid     (1'b0),
+      .iow_ready     (),
+      .iow_line      ({`BZ_DB_W{1'b0}}),
+      .iow_beat      (1'b0),
+      .iow_data      ({`BZ_DATA_W{1'b0}}),
+      .iow_strb      ({`BZ_STRB_W{1'b0}}),
+      .ioclr_valid   (1'b0),
+      .ioclr_line    ({`BZ_DB_W{1'b0}}),
+      .ior_valid     (1'b0),
+      .ior_ready     (),
+      .ior_line      ({`BZ_DB_W{1'b0}}),
+      .ior_beat      (1'b0),
+      .ior_rvalid    (),
+      .ior_data      (),
+      .iorel_valid   (1'b0),
+      .iorel_line    ({`BZ_DB_W{1'b0}}),
+      .atr_valid     (1'b0),
+      .atr_ready     (),
+      .atr_line      ({`BZ_DB_W{1'b0}}),
+      .atr_beat      (1'b0),
+      .atr_rvalid    (),
+      .atr_data      (),
+      .atw_valid     (1'b0),
+      .atw_ready     (),
+      .atw_line      ({`BZ_DB_W{1'b0}}),
+      .atw_beat      (1'b0),
+      .atw_data      ({`BZ_DATA_W{1'b0}}),
+      .atw_strb      ({`BZ_STRB_W{1'b0}}),
+      .free_lines    (db_free_lines)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   bz_mem_port u_mem_port (
       .clk          (clk),
@@ -777,6 +814,8 @@ module bz_home (
       .br_strb      (br_strb)
   );
 
+  // atomics not built yet
+  /* verilator lint_off PINCONNECTEMPTY */
   bz_mesh_egress u_egress (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -803,8 +842,12 @@ module bz_home (
       .str_flit    (str_flit),
       .bdat_valid  (bdat_valid),
       .bdat_ready  (bdat_ready),
-      .bdat_flit   (bdat_flit)
+      .bdat_flit   (bdat_flit),
+      .adat_valid  (1'b0),
+      .adat_ready  (),
+      .adat_flit   ({`BZ_DAT_W{1'b0}})
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   bz_recall u_recall (
       .clk           (clk),
