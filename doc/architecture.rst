@@ -571,9 +571,10 @@ Latency
    * - 4
      - F2, command into the tracker's output register
    * - 5
-     - command at the memory port or snoop generator
+     - command taken by the memory port, or taken by the snoop generator and
+       expanded into its output register
    * - 6
-     - same-line check in the memory port, or snoop expansion into the output
+     - same-line check in the memory port, or the snoop in the egress output
        register
    * - 7
      - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
@@ -590,11 +591,11 @@ Throughput
 ~~~~~~~~~~
 
 At 0.45 lines per cycle, 64 trackers allow 142 cycles per read miss. The
-estimate is 5 cycles from tracker allocation to AR, 100 in memory, 1 to the
+estimate is 5 cycles from tracker allocation to AR, 100 in memory, 2 to the
 first data flit, one more beat, 10 to the agent, 10 for the completion ack and
-2 to free, about 129 cycles. The R channel and the data egress run at 0.9
-flits per cycle in that test, so the skid buffer passes through when empty and
-trackers free in the cycle of the completion ack.
+2 to free, about 130 cycles. The R channel and the data egress run at 0.9
+flits per cycle in that test, so the R skid buffer and the egress keep their
+grant on the stream and pass one beat per cycle.
 
 Flip-flops
 ~~~~~~~~~~

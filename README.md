@@ -95,10 +95,10 @@ the OpenROAD flow are expected on the machine.
 |---|---|---|---|
 | request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
-| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.471 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.455 | `make test-top` (`tgt_throughput_jitter`) |
-| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,018 cycles | `make test-top` (`tgt_fairness`) |
-| same, line under recall | no request overtaken | none overtaken, longest wait 3,078 cycles | `make test-top` (`tgt_fairness_recall`) |
+| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.452 | `make test-top` (`tgt_throughput_jitter`) |
+| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
+| same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | flip-flops outside macros, full size | under 30,000 | 29,451 (see note) | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -2,275 ps, -1,310 ps on an earlier netlist (see note) | `make synth` |
