@@ -78,7 +78,8 @@ Unit, formal and model runs
        copy merged under the byte mask, dirty data over memory data, operand
        flits, dropped flits, atomic and I/O reads with their one-cycle return,
        strobed atomic writes, write strobes from the byte mask, ownership of
-       set-aside lines, every writer and reader at once
+       set-aside lines, every writer and reader at once, random traffic of
+       tracker, recall and I/O lines on shared ports with a stalled egress
      - fill before and after a dirty copy, set-aside line reused after a
        clear, egress stalled with a release pending
      - in the suite

@@ -315,14 +315,14 @@ module bz_db_tb;
       end
     endcase
     @(posedge clk);
-    @(negedge clk);
-    rel_valid   = 1'b0;
-    rrel_valid  = 1'b0;
-    iorel_valid = 1'b0;
     if (line < POOL) begin
       ref_free[line] = 1'b1;
       ref_free_count++;
     end
+    @(negedge clk);
+    rel_valid   = 1'b0;
+    rrel_valid  = 1'b0;
+    iorel_valid = 1'b0;
   endtask
 
   task automatic send_dat(int hid, int beat, beat_t data, logic [1:0] op, bit known, int line);
@@ -450,6 +450,10 @@ module bz_db_tb;
     end
     if (n >= TIMEOUT) fail($sformatf("%s read never taken", what));
     @(posedge clk);
+    if (port == 0 && release_it && line < POOL) begin
+      ref_free[line] = 1'b1;
+      ref_free_count++;
+    end
     @(negedge clk);
     case (port)
       0: br_valid = 1'b0;
@@ -477,10 +481,6 @@ module bz_db_tb;
           fail($sformatf("%s: line %0d beat %0d atomic data", what, line, beat));
       end
     endcase
-    if (port == 0 && release_it && line < POOL) begin
-      ref_free[line] = 1'b1;
-      ref_free_count++;
-    end
   endtask
 
   // read-outs to the mesh, checked as they leave
@@ -703,9 +703,171 @@ module bz_db_tb;
     check_count("after mixed traffic");
   endtask
 
+
+  // random traffic: workers on their own lines share every port
+  semaphore port_lock[11];
+  bit random_stall = 1'b0;
+
+  localparam int P_TDB = 0;
+  localparam int P_RDB = 1;
+  localparam int P_DAT = 2;
+  localparam int P_FILL = 3;
+  localparam int P_IOW = 4;
+  localparam int P_ATW = 5;
+  localparam int P_BR = 6;
+  localparam int P_IOR = 7;
+  localparam int P_ATR = 8;
+  localparam int P_TRO = 9;
+  localparam int P_REL = 10;
+
+  always @(negedge clk) begin
+    if (random_stall) m_dat_ready = $urandom_range(9) < 6;
+  end
+
+  task automatic lock(int p);
+    port_lock[p].get(1);
+  endtask
+
+  task automatic unlock(int p);
+    port_lock[p].put(1);
+  endtask
+
+  task automatic random_reads(int line);
+    repeat ($urandom_range(
+        3
+    )) begin
+      automatic int port = $urandom_range(2);
+      automatic int beat = $urandom_range(1);
+      lock(P_BR + port);
+      read_beat(port, line, beat, 1'b0, "random read");
+      unlock(P_BR + port);
+    end
+  endtask
+
+  task automatic pool_worker(int hid, int rounds);
+    repeat (rounds) begin
+      int l;
+      int order = $urandom_range(3);
+      lock(P_TDB);
+      take_tracker(hid, 1'b0, 0, l);
+      unlock(P_TDB);
+      for (int b = 0; b < 2; b++) begin
+        automatic int beat = (order[0]) ? 1 - b : b;
+        if (order[1] || b == 0) begin
+          lock(P_FILL);
+          send_fill(l, beat, rand_beat());
+          unlock(P_FILL);
+        end
+        if (!order[1] || $urandom_range(1)) begin
+          lock(P_DAT);
+          send_dat(hid, beat, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, l);
+          unlock(P_DAT);
+        end
+      end
+      random_reads(l);
+      if ($urandom_range(1)) begin
+        lock(P_ATW);
+        send_atw(l, $urandom_range(1), rand_beat(), strb_t'($urandom));
+        unlock(P_ATW);
+      end
+      if ($urandom_range(1)) begin
+        lock(P_TRO);
+        read_out(l);
+        unlock(P_TRO);
+      end
+      random_reads(l);
+      case ($urandom_range(
+          2
+      ))
+        0: begin
+          lock(P_BR);
+          read_beat(0, l, 0, 1'b0, "random write-out");
+          read_beat(0, l, 1, 1'b1, "random write-out with release");
+          unlock(P_BR);
+        end
+        1: begin
+          lock(P_REL);
+          release_line(l, 0);
+          unlock(P_REL);
+        end
+        default: begin
+          lock(P_REL);
+          release_line(l, 2);
+          unlock(P_REL);
+        end
+      endcase
+    end
+  endtask
+
+  task automatic recall_worker(int hid, int rounds);
+    repeat (rounds) begin
+      int l;
+      lock(P_RDB);
+      take_recall(hid, l);
+      unlock(P_RDB);
+      for (int b = 0; b < 2; b++) begin
+        lock(P_DAT);
+        send_dat(hid, 1 - b, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, l);
+        unlock(P_DAT);
+      end
+      lock(P_BR);
+      read_beat(0, l, 0, 1'b0, "recall write-out");
+      read_beat(0, l, 1, 1'b1, "recall write-out with release");
+      unlock(P_BR);
+    end
+  endtask
+
+  task automatic io_worker(int hid, int io, int rounds);
+    repeat (rounds) begin
+      int l;
+      clear_io(io);
+      repeat ($urandom_range(
+          1, 4
+      )) begin
+        lock(P_IOW);
+        send_iow(io, $urandom_range(1), rand_beat(), strb_t'($urandom) & strb_t'($urandom));
+        unlock(P_IOW);
+      end
+      if ($urandom_range(1)) begin
+        lock(P_TDB);
+        take_tracker(hid, 1'b1, io, l);
+        unlock(P_TDB);
+        for (int b = 0; b < 2; b++) begin
+          lock(P_DAT);
+          send_dat(hid, b, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, io);
+          unlock(P_DAT);
+        end
+      end
+      lock(P_BR);
+      read_beat(0, io, 0, 1'b0, "i/o write-out beat 0");
+      read_beat(0, io, 1, 1'b0, "i/o write-out beat 1");
+      unlock(P_BR);
+    end
+  endtask
+
+  task automatic t_random();
+    for (int p = 0; p < 11; p++) port_lock[p] = new(1);
+    random_stall = 1'b1;
+    fork
+      pool_worker(40, 40);
+      pool_worker(41, 40);
+      pool_worker(42, 40);
+      recall_worker(`BZ_TRK_N + 3, 30);
+      recall_worker(`BZ_TRK_N + 4, 30);
+      io_worker(43, IO_BASE + 1, 30);
+      io_worker(44, IO_BASE + 6, 30);
+    join
+    random_stall = 1'b0;
+    m_dat_ready  = 1'b1;
+    wait_out();
+    check_count("after random traffic");
+  endtask
+
   initial begin
     int e;
-    void'($urandom(32'd20261221));
+    int seed = 20261221;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
     for (int l = 0; l < LINES; l++) begin
       ref_free[l] = l < POOL;
       ref_clear(l);
@@ -734,6 +896,9 @@ module bz_db_tb;
     e = errors;
     t_mixed();
     report("mixed: every writer and reader at once", e);
+    e = errors;
+    t_random();
+    report("random: pool, recall and set-aside lines on shared ports, stalled egress", e);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "data buffer unit test failed");
