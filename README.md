@@ -131,7 +131,7 @@ Each line gives the item and its reason.
 - The drain walk is not built. DRAIN_STATUS.DONE never sets, and the reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
 - Events 0x0A, 0x0B, 0x0C, 0x15, 0x20 and 0x21 have no source in this build and count nothing.
 - Coverage and SymbiYosys targets other than the request-buffer proof are not in CI yet, because the I/O port, atomics and drain walk are not built.
-- Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks. The lines of M03, M04, M08, M19, M20 and M22 were rewritten with the recall entries, data buffer and memory port, so these rows now name the matching new statements. M20 is killed by `make test-mp`, and the other five have not been run since.
+- Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks. The statements of M03, M04, M08, M19, M20 and M22 were rewritten with the recall entries, data buffer and memory port. The rows are kept as drawn, so these six can no longer be applied, and `make mutants` reports M20 as an error until rows for the rewritten statements are drawn.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 40 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
