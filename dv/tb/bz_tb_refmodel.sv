@@ -149,6 +149,8 @@ class bz_tb_ref_model;
   logic [511:0] write_expect[la_t][$];
   int           write_expect_hid[la_t][$];
 
+`include "bz_tb_ref_atomic.svh"
+
 
   // helpers
   function automatic string op_name(logic [`BZ_OP_W-1:0] op);
@@ -160,6 +162,9 @@ class bz_tb_ref_model;
       4: return "WriteBack";
       5: return "Evict";
       6: return "Atomic";
+      8: return "I/O read";
+      9: return "I/O full write";
+      10: return "I/O partial write";
       default: return $sformatf("op%0d", op);
     endcase
   endfunction
@@ -185,6 +190,9 @@ class bz_tb_ref_model;
       K_INVCOMP: return "invalidate and Comp";
       K_SENDDATA: return "SendData";
       K_COMP: return "Comp";
+      K_IORD: return "I/O read";
+      K_IOWR: return "I/O write";
+      K_ATOMIC: return "atomic";
       default: return "unsupported";
     endcase
   endfunction
@@ -420,6 +428,15 @@ class bz_tb_ref_model;
           reqs[id].snp_op = `BZ_SNP_FWD_ONCE;
         end
       end
+      `BZ_OP_ATOMIC: begin
+        reqs[id].kind     = K_ATOMIC;
+        reqs[id].grant    = `BZ_GRANT_COPY;
+        reqs[id].snp_op   = `BZ_SNP_RECALL;
+        reqs[id].snp_owed = holders(entry);
+        reqs[id].rd_owed  = 1;
+        after = ENTRY_INV;
+        atomic_start(id);
+      end
       `BZ_OP_WRITEBACK: begin
         reqs[id].need_ack = 0;
         if (state == `BZ_ST_UNIQUE && owner == agent) begin
@@ -436,6 +453,13 @@ class bz_tb_ref_model;
         after = remove_agent(entry, agent);
       end
     endcase
+    if (drain_refused(id)) begin
+      reqs[id].kind     = K_ERR;
+      reqs[id].need_ack = 0;
+      reqs[id].snp_op   = SNP_NONE;
+      reqs[id].snp_owed = '0;
+      after = entry;
+    end
 
     if (reqs[id].kind == K_FWD) begin
       reqs[id].owner = owner;
@@ -456,6 +480,7 @@ class bz_tb_ref_model;
     if (reqs[id].kind == K_FWD && !reqs[id].fwd_resp) return 0;
     if (reqs[id].need_ack && !reqs[id].ack_seen) return 0;
     if (reqs[id].kind == K_SENDDATA && !reqs[id].wb_done) return 0;
+    if (!io_release_ready(id)) return 0;
     return 1;
   endfunction
 
@@ -463,15 +488,19 @@ class bz_tb_ref_model;
     int agent;
     if (!reqs.exists(id) || !reqs[id].released || !reqs[id].rsp_done) return;
     agent = reqs[id].agent;
-    foreach (agent_open[agent][index]) begin
-      if (agent_open[agent][index] == id) begin
-        agent_open[agent].delete(index);
-        break;
+    if (agent >= 0) begin
+      foreach (agent_open[agent][index]) begin
+        if (agent_open[agent][index] == id) begin
+          agent_open[agent].delete(index);
+          break;
+        end
       end
     end
     if (reqs[id].hid_valid && hid_req.exists(reqs[id].hid) && hid_req[reqs[id].hid] == id)
       hid_req.delete(reqs[id].hid);
+    if (atomics.exists(id)) atomics.delete(id);
     if (trace) $display("refmodel: %0t complete %s", $time, req_name(id));
+    io_finish_req(id);
     reqs.delete(id);
   endfunction
 
@@ -523,6 +552,7 @@ class bz_tb_ref_model;
   function automatic void bind_hid(int id, int hid, string what);
     if (hid >= TRACKERS) model_error($sformatf("%s of %s carries HID %0d, not a tracker", what, req_name(id), hid));
     if (!reqs[id].hid_valid) begin
+      drain_hid_reused(hid);
       reqs[id].hid_valid = 1;
       reqs[id].hid = hid;
       hid_req[hid] = id;
@@ -537,6 +567,7 @@ class bz_tb_ref_model;
   function automatic void close_recall(int rid, string reason);
     la_t la;
     int head;
+    bit drained;
     la = recalls[rid].la;
     if (recalls[rid].sent != recalls[rid].acked)
       model_error($sformatf("recall HID %0d of line %010h ends (%s) with snoops to %h unanswered",
@@ -553,14 +584,17 @@ class bz_tb_ref_model;
       end
     end
     if (trace) $display("refmodel: %0t recall HID %0d of line %010h closed (%s)", $time, recalls[rid].hid, la, reason);
+    drained = drain_close(rid, la);
     recall_of_line.delete(la);
     if (recall_of_hid.exists(recalls[rid].hid) && recall_of_hid[recalls[rid].hid] == rid)
       recall_of_hid.delete(recalls[rid].hid);
     recalls.delete(rid);
 
-    // the line restarts from Invalid
-    filter_set(la, ENTRY_INV);
-    line_barrier.delete(la);
+    // the line restarts from Invalid, or without its masked agents after a drain
+    if (!drained) begin
+      filter_set(la, ENTRY_INV);
+      line_barrier.delete(la);
+    end
     head = line_head(la);
     if (head >= 0 && reqs[head].active && !reqs[head].outputs_seen) predict(head);
     advance_line(la);
@@ -579,6 +613,7 @@ class bz_tb_ref_model;
     entry_t smallest;
     logic [`BZ_AGENT_W+`BZ_LA_W-1:0] busy_key;
 
+    if (hid < TRACKERS && drain_snoop(target, hid, la)) return;
     if (hid < TRACKERS || hid >= TRACKERS + RECALLS) begin
       model_error($sformatf("SnpRecall to agent %0d line %010h from HID %0d, not a recall entry (atomics and drain are not supported by the model)",
                             target, la, hid));
@@ -640,8 +675,9 @@ class bz_tb_ref_model;
     hid    = int'(flit[`BZ_SNP_HID]);
     la     = flit[`BZ_SNP_LA];
     if (trace) $display("refmodel: %0t snoop %s to %0d HID %0d line %010h", $time, snoop_name(op), target, hid, la);
+    if (io_on_snoop(flit)) return;
 
-    if (op == `BZ_SNP_RECALL) begin
+    if (op == `BZ_SNP_RECALL && hid >= TRACKERS) begin
       recall_snoop(target, hid, la);
       return;
     end
@@ -735,6 +771,7 @@ class bz_tb_ref_model;
 
     case (op)
       `BZ_RSP_COMP, `BZ_RSP_SEND_DATA: begin
+        io_mesh_output(hid, node, txn);
         id = find_open(node, txn);
         if (id < 0) begin
           model_error($sformatf("%s to agent %0d txn %0d with no open request", op == `BZ_RSP_COMP ? "Comp" : "SendData",
@@ -749,8 +786,13 @@ class bz_tb_ref_model;
           return;
         end
         if (reqs[id].in_line && !reqs[id].released && line_head(reqs[id].la) == id) head_output(reqs[id].la);
+        if (op == `BZ_RSP_COMP && err && drain_late_error(id)) check_release(id);
         if (!reqs[id].released) reqs[id].outputs_seen = 1;
 
+        if (op == `BZ_RSP_SEND_DATA && reqs[id].kind == K_ATOMIC) begin
+          atomic_send_data(id, node, hid, err, rcred);
+          return;
+        end
         if (op == `BZ_RSP_SEND_DATA) begin
           if (reqs[id].kind != K_SENDDATA) begin
             model_error($sformatf("SendData for %s, expected %s (filter %s)", req_name(id), kind_name(reqs[id].kind),
@@ -818,9 +860,8 @@ class bz_tb_ref_model;
       model_error($sformatf("data opcode %0d sent to agent %0d", flit[`BZ_DAT_OP], node));
       return;
     end
-    if (flit[`BZ_DAT_LAST] != flit[`BZ_DAT_BEAT])
-      model_error($sformatf("CompData to agent %0d beat %0d with last %0d", node, beat, flit[`BZ_DAT_LAST]));
 
+    io_mesh_output(hid, node, txn);
     id = find_open(node, txn);
     if (id < 0) begin
       model_error($sformatf("CompData to agent %0d txn %0d with no open request", node, txn));
@@ -834,6 +875,12 @@ class bz_tb_ref_model;
     end
     if (reqs[id].in_line && !reqs[id].released && line_head(reqs[id].la) == id) head_output(reqs[id].la);
     if (!reqs[id].released) reqs[id].outputs_seen = 1;
+    if (reqs[id].kind == K_ATOMIC) begin
+      atomic_dat_out(id, flit);
+      return;
+    end
+    if (flit[`BZ_DAT_LAST] != flit[`BZ_DAT_BEAT])
+      model_error($sformatf("CompData to agent %0d beat %0d with last %0d", node, beat, flit[`BZ_DAT_LAST]));
 
     if (reqs[id].rsp_beats == 2'b00) begin
       if (!(reqs[id].kind == K_MEMRD || reqs[id].kind == K_INVRD || (reqs[id].kind == K_FWD && reqs[id].rd_owed)))
@@ -946,17 +993,10 @@ class bz_tb_ref_model;
     reqs[id].snp_owed     = '0;
     reqs[id].snp_acked    = '0;
     agent_open[agent].push_back(id);
+    drain_classify(id);
 
-    if (op == `BZ_OP_ATOMIC) begin
-      model_error($sformatf("Atomic from agent %0d line %010h is not supported by the model", agent, la));
-      reqs[id].kind = K_UNSUPPORTED;
-      reqs[id].active = 1;
-      reqs[id].released = 1;
-      reqs[id].rsp_done = 1;
-      finish_if_complete(id);
-      return;
-    end
-    if (op > `BZ_OP_MESH_MAX || slice_of(la) != slice) begin
+    if (op == `BZ_OP_ATOMIC) atomic_request(id, flit);
+    if (op > `BZ_OP_MESH_MAX || slice_of(la) != slice || (op == `BZ_OP_ATOMIC && atomic_refused(flit))) begin
       reqs[id].active = 1;
       reqs[id].released = 1;
       return;
@@ -990,6 +1030,7 @@ class bz_tb_ref_model;
 
     case (op)
       `BZ_RSP_SNP_RESP: begin
+        if (io_on_rsp_in(flit)) return;
         if (stray_snoop.exists(k)) begin
           stray_snoop.delete(k);
           return;
@@ -1036,6 +1077,7 @@ class bz_tb_ref_model;
         end else if (reqs[id].kind != K_FWD && flit[`BZ_RSP_FWDED]) begin
           model_error($sformatf("agent %0d answers %s with fwded = 1", node, snoop_name(reqs[id].snp_op)));
         end
+        if (reqs[id].kind == K_ATOMIC) atomic_snoop_resp(id, node, flit);
         check_release(id);
       end
       `BZ_RSP_COMP_ACK: begin
@@ -1088,6 +1130,7 @@ class bz_tb_ref_model;
     beat = int'(flit[`BZ_DAT_BEAT]);
     k    = key(hid, node);
     if (trace) $display("refmodel: %0t data in op %0d node %0d HID %0d beat %0d", $time, op, node, hid, beat);
+    if (io_on_dat_in(flit)) return;
 
     if (op == `BZ_DAT_SNP_DATA) begin
       if (snoop_req.exists(k) && !reqs.exists(snoop_req[k])) snoop_req.delete(k);
@@ -1101,7 +1144,7 @@ class bz_tb_ref_model;
         return;
       end
     end else begin
-      stray($sformatf("data opcode %0d from agent %0d (atomics are not supported by the model)", op, node));
+      atomic_data_in(flit);
       return;
     end
 
@@ -1140,7 +1183,8 @@ class bz_tb_ref_model;
       if (reqs[id].snp_acked[node] && !reqs[id].data_owed[node])
         model_error($sformatf("SnpData from agent %0d for %s after SnpResp data_home = 0", node, req_name(id)));
       reqs[id].data_got[node] = 1'b1;
-      expect_write(la, beat_data[k], hid);
+      if (reqs[id].kind == K_ATOMIC) atomic_dirty(id, node, beat_data[k]);
+      else expect_write(la, beat_data[k], hid);
     end
     beat_mask.delete(k);
     beat_data.delete(k);
@@ -1151,6 +1195,7 @@ class bz_tb_ref_model;
   function automatic void on_axi_read(int id_axi, la_t la);
     int id;
     if (trace) $display("refmodel: %0t AXI read ID %0d line %010h", $time, id_axi, la);
+    if (io_on_axi_read(id_axi, la)) return;
     head_output(la);
     id = line_head(la);
     if (id < 0 || !reqs[id].active || !reqs[id].rd_owed || reqs[id].rd_seen) begin
@@ -1165,10 +1210,12 @@ class bz_tb_ref_model;
     reqs[id].rd_seen = 1;
     read_of_id[id_axi] = id;
     read_beat[id_axi] = 0;
+    if (reqs[id].kind == K_ATOMIC) atomic_read(id, la);
   endfunction
 
   function automatic void on_axi_rdata(int id_axi, logic [1:0] resp, bit last);
     int id;
+    if (io_on_axi_rdata(id_axi, resp, last)) return;
     if (!read_of_id.exists(id_axi)) return;
     id = read_of_id[id_axi];
     if (reqs.exists(id) && read_beat[id_axi] < 2 && resp != `BZ_AXI_RESP_OKAY) reqs[id].rd_err[read_beat[id_axi]] = 1'b1;
@@ -1176,6 +1223,7 @@ class bz_tb_ref_model;
     if (last) begin
       read_of_id.delete(id_axi);
       read_beat.delete(id_axi);
+      if (reqs.exists(id) && reqs[id].kind == K_ATOMIC) atomic_read_done(id);
     end
   endfunction
 
@@ -1191,7 +1239,7 @@ class bz_tb_ref_model;
       end
     end
     if (match < 0) begin
-      model_error($sformatf("memory write ID %0d of line %010h carries data %h that no WbData or SnpData brought",
+      model_error($sformatf("memory write ID %0d of line %010h carries data %h that no WbData, SnpData or atomic brought",
                             id_axi, la, data));
       return;
     end
@@ -1209,7 +1257,17 @@ class bz_tb_ref_model;
 
   function automatic void pair_writes();
     while (write_addr_q.size() > 0 && write_data_q.size() > 0) begin
-      check_write(write_addr_q.pop_front(), write_id_q.pop_front(), write_data_q.pop_front(), write_full_q.pop_front());
+      la_t la;
+      int id_axi;
+      logic [511:0] data;
+      bit full;
+      logic [63:0] strb;
+      la     = write_addr_q.pop_front();
+      id_axi = write_id_q.pop_front();
+      data   = write_data_q.pop_front();
+      full   = write_full_q.pop_front();
+      strb   = write_strb_q.pop_front();
+      if (!io_check_write(la, id_axi, data, strb)) check_write(la, id_axi, data, full);
     end
   endfunction
 
@@ -1239,6 +1297,7 @@ class bz_tb_ref_model;
     write_full_q.delete();
     write_expect.delete();
     write_expect_hid.delete();
+    atomic_reset();
     write_beat_cur = 0;
     write_cur = '0;
     write_strb_cur = '0;
@@ -1252,6 +1311,8 @@ class bz_tb_ref_model;
     end
     rsp_link_credits = 0;
     cycle = 0;
+    io_reset();
+    drain_reset();
   endfunction
 
   // every line an agent holds is named by the filter, by the lookup state of the
@@ -1281,6 +1342,7 @@ class bz_tb_ref_model;
   function automatic void check_quiescent();
     int outstanding;
     int recall_ids[$];
+    io_quiescent();
     foreach (recalls[rid]) recall_ids.push_back(rid);
     foreach (recall_ids[index]) close_recall(recall_ids[index], "end of test");
 
@@ -1349,11 +1411,14 @@ class bz_tb_ref_model;
     if (last) begin
       write_data_q.push_back(write_cur);
       write_full_q.push_back(write_beat_cur == 2 && write_strb_cur == '1);
+      write_strb_q.push_back(write_strb_cur);
       write_beat_cur = 0;
       write_cur = '0;
       write_strb_cur = '0;
     end
   endfunction
+
+`include "bz_tb_ref_drain.svh"
 
   // staleness of the more flag counts only cycles the home could send a response
   function automatic void on_cycle_end(logic rsp_credit, logic rsp_valid);
@@ -1362,6 +1427,8 @@ class bz_tb_ref_model;
       if (!more_flag[agent] && rsp_link_credits > 0 && more_stale[agent] <= GRANT_WINDOW) more_stale[agent]++;
     end
   endfunction
+
+  `include "bz_tb_ref_io.svh"
 endclass
 /* verilator lint_on DECLFILENAME */
 
@@ -1420,7 +1487,15 @@ module bz_tb_refmodel (
     input logic                  m_axi_rready,
 
     input logic                 fwd_valid,
-    input logic [`BZ_DAT_W-1:0] fwd_flit
+    input logic [`BZ_DAT_W-1:0] fwd_flit,
+
+    input logic                      s_apb_psel,
+    input logic                      s_apb_penable,
+    input logic                      s_apb_pwrite,
+    input logic [`BZ_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [              31:0] s_apb_pwdata,
+    input logic [              31:0] s_apb_prdata,
+    input logic                      s_apb_pready
 );
 
   bz_tb_ref_model model;
@@ -1437,6 +1512,14 @@ module bz_tb_refmodel (
 
   function automatic logic [`BZ_AGENTS-1:0] predicted_holders(logic [`BZ_LA_W-1:0] la);
     return model.predicted_holders(la);
+  endfunction
+
+  function automatic int predicted_lines();
+    return model.filter.size();
+  endfunction
+
+  function automatic int predicted_named_lines(logic [`BZ_AGENTS-1:0] agents);
+    return model.drain_named_lines(agents);
   endfunction
 
   initial begin
@@ -1459,6 +1542,11 @@ module bz_tb_refmodel (
 
       // agents' fills of earlier cycles, checked against the model as it stood then
       model.check_gains();
+      model.io_take();
+
+      if (s_req_credit) model.drain_init_done = 1;
+      if (s_apb_psel && s_apb_penable && s_apb_pready)
+        model.on_apb(s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_prdata);
 
       if (m_axi_rvalid && m_axi_rready) model.on_axi_rdata(int'(m_axi_rid), m_axi_rresp, m_axi_rlast);
       if (m_axi_arvalid && m_axi_arready) model.on_axi_read(int'(m_axi_arid), m_axi_araddr[`BZ_PA_W-1:`BZ_OFF_W]);
