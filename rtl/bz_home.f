@@ -39,9 +39,14 @@ rtl/bz_sf_victim.v
 rtl/bz_sf_walk.v
 rtl/bz_snoop_gen.v
 rtl/bz_tracker.v
+rtl/bz_trk_at_ports.v
+rtl/bz_trk_book.v
 rtl/bz_trk_entry.v
 rtl/bz_trk_issue.v
+rtl/bz_trk_job.v
 rtl/bz_trk_line_rd.v
 rtl/bz_trk_lookable.v
+rtl/bz_trk_mem.v
 rtl/bz_trk_popcount.v
+rtl/bz_trk_resp.v
 rtl/bz_trk_rr.v

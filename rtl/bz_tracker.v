@@ -263,39 +263,14 @@ module bz_tracker (
   wire [            N-1:0] g_ats;
   wire [            N-1:0] g_aex;
   wire [            N-1:0] g_ares;
-  wire [            N-1:0] g_ats_raw;
-  wire [            N-1:0] g_aex_raw;
-  wire [            N-1:0] g_ares_raw;
-  wire [           TB-1:0] i_ats;
-  wire [           TB-1:0] i_aex;
-  wire [           TB-1:0] i_ares;
-  wire                     p_ats;
-  wire                     p_aex;
-  wire                     p_ares;
   wire [            N-1:0] g_lk_raw;
   wire [            N-1:0] g_tdb_raw;
-  wire [            N-1:0] g_job_raw;
-  wire [            N-1:0] g_rd_raw;
-  wire [            N-1:0] g_rsp_raw;
-  wire [            N-1:0] g_tro_raw;
-  wire [            N-1:0] g_twr_raw;
-  wire [            N-1:0] g_book_raw;
   wire [           TB-1:0] i_lk;
   wire [           TB-1:0] i_tdb;
-  wire [           TB-1:0] i_job;
-  wire [           TB-1:0] i_rd;
-  wire [           TB-1:0] i_rsp;
-  wire [           TB-1:0] i_tro;
-  wire [           TB-1:0] i_twr;
-  wire [           TB-1:0] i_book;
   wire                     p_lk;
   wire                     p_tdb;
   wire                     p_job;
   wire                     p_rd;
-  wire                     p_rsp;
-  wire                     p_tro;
-  wire                     p_twr;
-  wire                     p_book;
 
   function automatic [`BZ_LA_W-1:0] la_of;
     input [`BZ_SLA_W-1:0] sla;
@@ -663,10 +638,10 @@ module bz_tracker (
 
   // any tracker finishing in a set wakes that set, because a younger access counted as a way
   // claim may finish without ever holding a way
-  reg fin_valid_reg;
-  reg [SB-1:0] fin_set_reg;
-  wire rel_now = fin_valid_reg;
-  wire [SB-1:0] rel_now_set = fin_set_reg;
+  wire fin_valid;
+  wire [SB-1:0] fin_set;
+  wire rel_now = fin_valid;
+  wire [SB-1:0] rel_now_set = fin_set;
   reg [HIST-1:0] hist_rel_reg;
   reg [HIST*SB-1:0] hist_rel_set_reg;
   reg [HIST-1:0] hist_rcl_reg;
@@ -711,9 +686,6 @@ module bz_tracker (
   wire tdb_slot;
   wire job_slot;
   wire rd_slot;
-  wire rsp_slot;
-  wire tro_slot;
-  wire twr_slot;
   reg tdb_valid_reg;
   reg [TB-1:0] tdb_idx_reg;
   wire tdb_take = tdb_valid_reg && tdb_ready;
@@ -759,9 +731,7 @@ module bz_tracker (
   wire [N-1:0] wr_acc_vec = {{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<                            wr_acc_hid[TB-1:0];
   wire [N-1:0] aex_done_vec = {{(N - 1) {1'b0}}, aex_done_valid && !aex_done_hid[`BZ_HID_W-1]} <<
                               aex_done_hid[TB-1:0];
-  reg ats_valid_reg;
-  reg [TB-1:0] ats_idx_reg;
-  wire [N-1:0] ats_done_vec = {{(N - 1) {1'b0}}, ats_valid_reg && ats_ready} << ats_idx_reg;
+  wire [N-1:0] ats_done_vec;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_trk
       bz_trk_entry u_entry (
@@ -919,83 +889,11 @@ module bz_tracker (
       .any    (p_tdb)
   );
 
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_job (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_job),
-      .advance(job_slot),
-      .gnt    (g_job_raw),
-      .gnt_idx(i_job),
-      .any    (p_job)
-  );
 
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_rd (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_rd),
-      .advance(rd_slot),
-      .gnt    (g_rd_raw),
-      .gnt_idx(i_rd),
-      .any    (p_rd)
-  );
 
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_rsp (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_rsp),
-      .advance(rsp_slot),
-      .gnt    (g_rsp_raw),
-      .gnt_idx(i_rsp),
-      .any    (p_rsp)
-  );
 
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_tro (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_tro),
-      .advance(tro_slot),
-      .gnt    (g_tro_raw),
-      .gnt_idx(i_tro),
-      .any    (p_tro)
-  );
 
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_twr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_twr),
-      .advance(twr_slot),
-      .gnt    (g_twr_raw),
-      .gnt_idx(i_twr),
-      .any    (p_twr)
-  );
 
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_book (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_book),
-      .advance(1'b1),
-      .gnt    (g_book_raw),
-      .gnt_idx(i_book),
-      .any    (p_book)
-  );
 
   // data-buffer reservation
   reg [TB-1:0] tdb_pick;
@@ -1035,337 +933,173 @@ module bz_tracker (
   assign tdb_hid = hid_of(tdb_idx_reg);
   assign tdb_fixed = tdb_fixed_reg;
   assign tdb_fixed_line = IO_BASE + {{(`BZ_DB_W - `BZ_IO_SLOT_W) {1'b0}}, tdb_slot_reg};
-  // memory read
-  reg                    rd_valid_reg;
-  reg  [         TB-1:0] rd_idx_reg;
-  reg                    rd_to_buf_reg;
-  reg  [   `BZ_DB_W-1:0] rd_line_reg;
-  reg  [`BZ_AGENT_W-1:0] rd_tgt_reg;
-  reg  [  `BZ_TXN_W-1:0] rd_txn_reg;
-  reg  [`BZ_GRANT_W-1:0] rd_grant_reg;
-  wire [  `BZ_SLA_W-1:0] rd_la;
-  wire                   rd_arb = p_rd && rd_slot;
-
-  assign rd_slot = !rd_valid_reg || rd_ready;
-  assign g_rd = g_rd_raw & {N{rd_arb}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_valid_reg <= 1'b0;
-    end else if (rd_slot) begin
-      rd_valid_reg <= f2_fire_rd || rd_arb;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f2_fire_rd) begin
-      rd_idx_reg    <= f2_idx;
-      rd_to_buf_reg <= d_rd_buf;
-      rd_line_reg   <= d_rd_buf ? tdb_line : {`BZ_DB_W{1'b0}};
-      rd_tgt_reg    <= f2s_src_reg;
-      rd_txn_reg    <= f2s_txn_reg;
-      rd_grant_reg  <= f2_grant;
-    end else if (rd_arb) begin
-      rd_idx_reg    <= i_rd;
-      rd_to_buf_reg <= e_rd_buf[i_rd];
-      // a streamed read carries no line
-      rd_line_reg   <= e_rd_buf[i_rd] ? e_db_line[i_rd*`BZ_DB_W+:`BZ_DB_W] : {`BZ_DB_W{1'b0}};
-      rd_tgt_reg    <= e_src[i_rd*`BZ_AGENT_W+:`BZ_AGENT_W];
-      rd_txn_reg    <= e_txn[i_rd*`BZ_TXN_W+:`BZ_TXN_W];
-      rd_grant_reg  <= e_grant[i_rd*`BZ_GRANT_W+:`BZ_GRANT_W];
-    end
-  end
-
-  bz_trk_line_rd #(
-      .LINE_W(`BZ_SLA_W)
-  ) u_line_rd (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(dsp_sla),
-      .rd_en  (rd_arb && !f2_fire_rd),
-      .rd_idx (i_rd),
-      .ld_en  (f2_fire_rd),
-      .ld_line(f2_line[LA_W-1-:`BZ_SLA_W]),
-      .line   (rd_la)
+  // memory reads and writes
+  bz_trk_mem #(
+      .N (N),
+      .TB(TB)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rq_rd        (rq_rd),
+      .rq_twr       (rq_twr),
+      .e_rd_buf     (e_rd_buf),
+      .e_twr_keep   (e_twr_keep),
+      .e_db_line    (e_db_line),
+      .e_src        (e_src),
+      .e_txn        (e_txn),
+      .e_grant      (e_grant),
+      .g_rd         (g_rd),
+      .g_twr        (g_twr),
+      .p_rd         (p_rd),
+      .rd_slot      (rd_slot),
+      .line_wr      (line_wr),
+      .alloc_idx_reg(alloc_idx_reg),
+      .dsp_sla      (dsp_sla),
+      .f2_fire_rd   (f2_fire_rd),
+      .f2_idx       (f2_idx),
+      .d_rd_buf     (d_rd_buf),
+      .tdb_line     (tdb_line),
+      .f2s_src_reg  (f2s_src_reg),
+      .f2s_txn_reg  (f2s_txn_reg),
+      .f2_grant     (f2_grant),
+      .f2_sla       (f2_line[LA_W-1-:`BZ_SLA_W]),
+      .rd_valid     (rd_valid),
+      .rd_ready     (rd_ready),
+      .rd_hid       (rd_hid),
+      .rd_sla       (rd_sla),
+      .rd_to_buf    (rd_to_buf),
+      .rd_line      (rd_line),
+      .rd_tgt       (rd_tgt),
+      .rd_txn       (rd_txn),
+      .rd_grant     (rd_grant),
+      .twr_valid    (twr_valid),
+      .twr_ready    (twr_ready),
+      .twr_hid      (twr_hid),
+      .twr_sla      (twr_sla),
+      .twr_line     (twr_line),
+      .twr_release  (twr_release)
   );
 
-  assign rd_valid = rd_valid_reg;
-  assign rd_hid = hid_of(rd_idx_reg);
-  assign rd_sla = rd_la;
-  assign rd_to_buf = rd_to_buf_reg;
-  assign rd_line = rd_line_reg;
-  assign rd_tgt = rd_tgt_reg;
-  assign rd_txn = rd_txn_reg;
-  assign rd_grant = rd_grant_reg;
 
-  // snoop job, with the target fields kept per tracker in a register file written at f2
-  localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 4 + `BZ_GROUPS;
-
-  wire job_arb = p_job && job_slot && !f2_fire_job;
-  wire [TB-1:0] job_sel = f2_fire_job ? f2_idx : i_job;
-  wire job_fwd_n = f2_fire_job ? d_fwd : e_fwd[i_job];
-  wire [`BZ_AGENT_W-1:0] job_src = f2_fire_job ? f2s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
-  wire [`BZ_TXN_W-1:0] job_txn = f2_fire_job ? f2s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
-  reg job_valid_reg;
-  reg [TB-1:0] job_idx_reg;
-  reg [`BZ_AGENT_W-1:0] job_excl_reg;
-  reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
-  reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
-  wire f2_coarse = !d_fwd && (f2_state == `BZ_ST_COARSE);
-  wire [JF_W-1:0] f2_job_fields;
-  wire [JF_W-1:0] job_fields;
-
-  assign job_slot = !job_valid_reg || job_ready;
-  assign g_job = g_job_raw & {N{job_arb}};
-
-  assign f2_job_fields = {
-    d_snp_op,
-    d_excl,
-    f2_coarse,
-    f2_shr[`BZ_SHR_PTR0],
-    d_fwd || (f2_state != `BZ_ST_COARSE),
-    f2_shr[`BZ_SHR_PTR1],
-    !d_fwd && (f2_state == `BZ_ST_PTR) && f2_shr[`BZ_SHR_PTR1_V],
-    f2_coarse ? f2_shr[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}}
-  };
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      job_valid_reg <= 1'b0;
-    end else if (job_slot) begin
-      job_valid_reg <= f2_fire_job || job_arb;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f2_fire_job || job_arb) begin
-      job_idx_reg     <= job_sel;
-      job_excl_reg    <= job_src;
-      job_fwd_tgt_reg <= job_fwd_n ? job_src : {`BZ_AGENT_W{1'b0}};
-      job_fwd_txn_reg <= job_fwd_n ? job_txn : {`BZ_TXN_W{1'b0}};
-    end
-  end
-
-  bz_trk_line_rd u_line_job (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(line_wr_la),
-      .rd_en  (job_arb),
-      .rd_idx (i_job),
-      .ld_en  (f2_fire_job),
-      .ld_line(f2_line),
-      .line   (job_la)
+  // snoop jobs
+  bz_trk_job #(
+      .N (N),
+      .TB(TB)
+  ) u_job (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rq_job       (rq_job),
+      .e_fwd        (e_fwd),
+      .e_src        (e_src),
+      .e_txn        (e_txn),
+      .g_job        (g_job),
+      .p_job        (p_job),
+      .job_slot     (job_slot),
+      .line_wr      (line_wr),
+      .alloc_idx_reg(alloc_idx_reg),
+      .line_wr_la   (line_wr_la),
+      .f2_lookup    (f2_lookup),
+      .f2_fire_job  (f2_fire_job),
+      .f2_idx       (f2_idx),
+      .f2_line      (f2_line),
+      .d_job        (d_job),
+      .d_fwd        (d_fwd),
+      .d_snp_op     (d_snp_op),
+      .d_excl       (d_excl),
+      .f2_state     (f2_state),
+      .f2_shr       (f2_shr[`BZ_SHR_W-2:0]),
+      .f2s_src_reg  (f2s_src_reg),
+      .f2s_txn_reg  (f2s_txn_reg),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job_hid      (job_hid),
+      .job_la       (job_la),
+      .job_op       (job_op),
+      .job_coarse   (job_coarse),
+      .job_ptr0     (job_ptr0),
+      .job_ptr0_v   (job_ptr0_v),
+      .job_ptr1     (job_ptr1),
+      .job_ptr1_v   (job_ptr1_v),
+      .job_vec      (job_vec),
+      .job_excl     (job_excl),
+      .job_excl_v   (job_excl_v),
+      .job_fwd_tgt  (job_fwd_tgt),
+      .job_fwd_txn  (job_fwd_txn)
   );
 
-  bz_trk_line_rd #(
-      .LINE_W(JF_W)
-  ) u_job_fields (
-      .clk    (clk),
-      .wr_en  (f2_lookup && d_job),
-      .wr_idx (f2_idx),
-      .wr_line(f2_job_fields),
-      .rd_en  (job_arb),
-      .rd_idx (i_job),
-      .ld_en  (f2_fire_job),
-      .ld_line(f2_job_fields),
-      .line   (job_fields)
-  );
-  assign {job_op, job_excl_v, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} =
-      job_fields;
-  assign job_valid = job_valid_reg;
-  assign job_hid = hid_of(job_idx_reg);
-  assign job_excl = job_excl_reg;
-  assign job_fwd_tgt = job_fwd_tgt_reg;
-  assign job_fwd_txn = job_fwd_txn_reg;
 
-  // home responses
-  reg rsp_valid_reg;
-  reg [`BZ_RSP_W-1:0] rsp_flit_reg;
-  reg [`BZ_RSP_W-1:0] rsp_flit_next;
-  wire rsp_load = p_rsp && rsp_slot;
-
-  assign rsp_slot = !rsp_valid_reg || rsp_ready;
-  assign g_rsp = g_rsp_raw & {N{rsp_load}};
-
-  always @* begin
-    rsp_flit_next                = {`BZ_RSP_W{1'b0}};
-    rsp_flit_next[`BZ_RSP_OP]    = e_rsp_sd[i_rsp] ? `BZ_RSP_SEND_DATA : `BZ_RSP_COMP;
-    rsp_flit_next[`BZ_RSP_NODE]  = e_src[i_rsp*`BZ_AGENT_W+:`BZ_AGENT_W];
-    rsp_flit_next[`BZ_RSP_HID]   = mhid_of(i_rsp);
-    rsp_flit_next[`BZ_RSP_TXN]   = e_txn[i_rsp*`BZ_TXN_W+:`BZ_TXN_W];
-    rsp_flit_next[`BZ_RSP_ERR]   = e_rsp_err[i_rsp];
-    rsp_flit_next[`BZ_RSP_RCRED] = e_rsp_rcred[i_rsp];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
-    end else if (rsp_slot) begin
-      rsp_valid_reg <= rsp_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_load) begin
-      rsp_flit_reg <= rsp_flit_next;
-    end
-  end
-
-  assign rsp_valid = rsp_valid_reg;
-  assign rsp_flit  = rsp_flit_reg;
-
-  // data-buffer read-out as CompData
-  reg tro_valid_reg;
-  reg [`BZ_DB_W-1:0] tro_line_reg;
-  reg [`BZ_DAT_W-1:0] tro_hdr_reg;
-  reg [`BZ_DAT_W-1:0] tro_hdr_next;
-  wire tro_load = p_tro && tro_slot;
-
-  assign tro_slot = !tro_valid_reg || tro_ready;
-  assign g_tro = g_tro_raw & {N{tro_load}};
-
-  always @* begin
-    tro_hdr_next                = {`BZ_DAT_W{1'b0}};
-    tro_hdr_next[`BZ_DAT_OP]    = `BZ_DAT_COMP_DATA;
-    tro_hdr_next[`BZ_DAT_NODE]  = e_src[i_tro*`BZ_AGENT_W+:`BZ_AGENT_W];
-    tro_hdr_next[`BZ_DAT_HID]   = mhid_of(i_tro);
-    tro_hdr_next[`BZ_DAT_TXN]   = e_txn[i_tro*`BZ_TXN_W+:`BZ_TXN_W];
-    tro_hdr_next[`BZ_DAT_STATE] = e_grant[i_tro*`BZ_GRANT_W+:`BZ_GRANT_W];
-    tro_hdr_next[`BZ_DAT_ERR]   = e_rd_err[i_tro];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tro_valid_reg <= 1'b0;
-    end else if (tro_slot) begin
-      tro_valid_reg <= tro_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tro_load) begin
-      tro_line_reg <= e_db_line[i_tro*`BZ_DB_W+:`BZ_DB_W];
-      tro_hdr_reg  <= tro_hdr_next;
-    end
-  end
-
-  assign tro_valid = tro_valid_reg;
-  assign tro_line  = tro_line_reg;
-  assign tro_hdr   = tro_hdr_reg;
-
-  // memory write of a data-buffer line
-  reg twr_valid_reg;
-  reg [TB-1:0] twr_idx_reg;
-  reg [`BZ_DB_W-1:0] twr_line_reg;
-  reg twr_release_reg;
-  wire [`BZ_SLA_W-1:0] twr_la;
-  wire twr_load = p_twr && twr_slot;
-
-  assign twr_slot = !twr_valid_reg || twr_ready;
-  assign g_twr = g_twr_raw & {N{twr_load}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      twr_valid_reg <= 1'b0;
-    end else if (twr_slot) begin
-      twr_valid_reg <= twr_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (twr_load) begin
-      twr_idx_reg <= i_twr;
-      twr_line_reg <= e_db_line[i_twr*`BZ_DB_W+:`BZ_DB_W];
-      twr_release_reg <= !e_twr_keep[i_twr];
-    end
-  end
-
-  bz_trk_line_rd #(
-      .LINE_W(`BZ_SLA_W)
-  ) u_line_twr (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(dsp_sla),
-      .rd_en  (twr_load),
-      .rd_idx (i_twr),
-      .ld_en  (1'b0),
-      .ld_line({`BZ_SLA_W{1'b0}}),
-      .line   (twr_la)
+  // home responses and data-buffer read-out
+  bz_trk_resp #(
+      .N (N),
+      .TB(TB)
+  ) u_resp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rq_rsp     (rq_rsp),
+      .rq_tro     (rq_tro),
+      .e_rsp_sd   (e_rsp_sd),
+      .e_rsp_err  (e_rsp_err),
+      .e_rsp_rcred(e_rsp_rcred),
+      .e_rd_err   (e_rd_err),
+      .e_src      (e_src),
+      .e_txn      (e_txn),
+      .e_grant    (e_grant),
+      .e_db_line  (e_db_line),
+      .g_rsp      (g_rsp),
+      .g_tro      (g_tro),
+      .rsp_valid  (rsp_valid),
+      .rsp_ready  (rsp_ready),
+      .rsp_flit   (rsp_flit),
+      .tro_valid  (tro_valid),
+      .tro_ready  (tro_ready),
+      .tro_line   (tro_line),
+      .tro_hdr    (tro_hdr)
   );
 
-  assign twr_valid = twr_valid_reg;
-  assign twr_hid = hid_of(twr_idx_reg);
-  assign twr_sla = twr_la;
-  assign twr_line = twr_line_reg;
-  assign twr_release = twr_release_reg;
 
-  // bookkeeping: entry free ahead of a final Comp, or finish with entry free, way release and
-  // line release
-  reg free_valid_reg;
-  reg [`BZ_RB_W-1:0] free_idx_reg;
-  reg free_credit_reg;
-  reg rel_valid_reg;
-  reg [TB-1:0] rel_idx_reg;
-  reg tdb_rel_valid_reg;
-  reg [`BZ_DB_W-1:0] tdb_rel_line_reg;
-  reg io_rdy_valid_reg;
-  reg io_rdy_err_reg;
-  reg io_cmt_valid_reg;
-  reg [`BZ_IO_SLOT_W-1:0] io_slot_reg;
-  reg drn_fin_valid_reg;
-  wire book_spec = e_spec_rel[i_book];
-  wire book_early = !book_spec && e_rsp_need[i_book];
-  wire book_fin = !book_spec && !e_rsp_need[i_book];
 
-  assign g_book = g_book_raw;
+  // entry free, releases and completion pulses
+  bz_trk_book #(
+      .N (N),
+      .TB(TB),
+      .SB(SB)
+  ) u_book (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rq_book      (rq_book),
+      .e_spec_rel   (e_spec_rel),
+      .e_rsp_need   (e_rsp_need),
+      .e_rb_done    (e_rb_done),
+      .e_way_v      (e_way_v),
+      .e_db_v       (e_db_v),
+      .e_io_rd      (e_io_rd),
+      .e_io_wr      (e_io_wr),
+      .e_drn        (e_drn),
+      .e_free_credit(e_free_credit),
+      .e_rd_err     (e_rd_err),
+      .e_rb_idx     (e_rb_idx),
+      .e_db_line    (e_db_line),
+      .e_set        (e_set),
+      .e_src        (e_src),
+      .g_book       (g_book),
+      .free_valid   (free_valid),
+      .free_idx     (free_idx),
+      .free_credit  (free_credit),
+      .rel_valid    (rel_valid),
+      .rel_hid      (rel_hid),
+      .tdb_rel_valid(tdb_rel_valid),
+      .tdb_rel_line (tdb_rel_line),
+      .io_rdy_valid (io_rdy_valid),
+      .io_rdy_slot  (io_rdy_slot),
+      .io_rdy_line  (io_rdy_line),
+      .io_rdy_err   (io_rdy_err),
+      .io_cmt_valid (io_cmt_valid),
+      .io_cmt_slot  (io_cmt_slot),
+      .drn_fin_valid(drn_fin_valid),
+      .fin_valid    (fin_valid),
+      .fin_set      (fin_set)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_valid_reg    <= 1'b0;
-      rel_valid_reg     <= 1'b0;
-      tdb_rel_valid_reg <= 1'b0;
-      fin_valid_reg     <= 1'b0;
-      io_rdy_valid_reg  <= 1'b0;
-      io_cmt_valid_reg  <= 1'b0;
-      drn_fin_valid_reg <= 1'b0;
-    end else begin
-      free_valid_reg <= p_book && (book_early || (book_fin && !e_rb_done[i_book]));
-      rel_valid_reg <= p_book && book_fin && e_way_v[i_book];
-      tdb_rel_valid_reg <= p_book && !book_early && e_db_v[i_book] && !(book_fin && e_io_rd[i_book]);
-      fin_valid_reg <= p_book && book_fin;
-      io_rdy_valid_reg <= p_book && book_fin && e_io_rd[i_book];
-      io_cmt_valid_reg <= p_book && book_fin && e_io_wr[i_book];
-      drn_fin_valid_reg <= p_book && book_fin && e_drn[i_book];
-    end
-  end
-  always @(posedge clk) begin
-    free_idx_reg     <= e_rb_idx[i_book*`BZ_RB_W+:`BZ_RB_W];
-    free_credit_reg  <= book_fin && e_free_credit[i_book];
-    rel_idx_reg      <= i_book;
-    tdb_rel_line_reg <= e_db_line[i_book*`BZ_DB_W+:`BZ_DB_W];
-    fin_set_reg      <= e_set[i_book*SB+:SB];
-    io_rdy_err_reg   <= e_rd_err[i_book];
-    io_slot_reg      <= e_src[i_book*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
-  end
-  assign free_valid = free_valid_reg;
-  assign free_idx = free_idx_reg;
-  assign free_credit = free_credit_reg;
-  assign rel_valid = rel_valid_reg;
-  assign rel_hid = hid_of(rel_idx_reg);
-  assign tdb_rel_valid = tdb_rel_valid_reg;
-  assign tdb_rel_line = tdb_rel_line_reg;
-
-  // an i/o read hands its line to the i/o port as it finishes, an i/o write has committed
-  assign io_rdy_valid = io_rdy_valid_reg;
-  assign io_rdy_slot = io_slot_reg;
-  assign io_rdy_line = tdb_rel_line_reg;
-  assign io_rdy_err = io_rdy_err_reg;
-  assign io_cmt_valid = io_cmt_valid_reg;
-  assign io_cmt_slot = io_slot_reg;
-  assign drn_fin_valid = drn_fin_valid_reg;
 
   // an i/o write has its tracker and its lookup result
   reg io_acq_valid_reg;
@@ -1386,149 +1120,44 @@ module bz_tracker (
   assign io_acq_valid = io_acq_valid_reg;
   assign io_acq_slot  = io_acq_slot_reg;
 
-  // atomic operand slot
-  wire ats_slot = !ats_valid_reg || ats_ready;
-  wire ats_load = p_ats && ats_slot;
-
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_ats (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_ats),
-      .advance(ats_load),
-      .gnt    (g_ats_raw),
-      .gnt_idx(i_ats),
-      .any    (p_ats)
+  // atomic unit ports
+  bz_trk_at_ports #(
+      .N (N),
+      .TB(TB)
+  ) u_at_ports (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rq_ats       (rq_ats),
+      .rq_aex       (rq_aex),
+      .rq_ares      (rq_ares),
+      .e_db_line    (e_db_line),
+      .e_src        (e_src),
+      .e_txn        (e_txn),
+      .e_rd_err     (e_rd_err),
+      .g_ats        (g_ats),
+      .g_aex        (g_aex),
+      .g_ares       (g_ares),
+      .ats_done_vec (ats_done_vec),
+      .line_wr      (line_wr),
+      .alloc_idx_reg(alloc_idx_reg),
+      .alloc_fields ({dsp_payload[`BZ_PL_AOP], dsp_payload[`BZ_PL_ASIZE], dsp_payload[`BZ_PL_OFF]}),
+      .ats_valid    (ats_valid),
+      .ats_ready    (ats_ready),
+      .ats_hid      (ats_hid),
+      .aex_valid    (aex_valid),
+      .aex_ready    (aex_ready),
+      .aex_hid      (aex_hid),
+      .aex_line     (aex_line),
+      .aex_aop      (aex_aop),
+      .aex_size     (aex_size),
+      .aex_off      (aex_off),
+      .ares_valid   (ares_valid),
+      .ares_ready   (ares_ready),
+      .ares_hid     (ares_hid),
+      .ares_flit_hdr(ares_flit_hdr)
   );
 
-  assign g_ats = g_ats_raw & {N{ats_load}};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ats_valid_reg <= 1'b0;
-    end else if (ats_slot) begin
-      ats_valid_reg <= ats_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ats_load) begin
-      ats_idx_reg <= i_ats;
-    end
-  end
-
-  assign ats_valid = ats_valid_reg;
-  assign ats_hid   = hid_of(ats_idx_reg);
-
-  // atomic execute, with operation, size and offset kept per tracker from dispatch
-  localparam AF_W = `BZ_AOP_W + 1 + `BZ_OFF_W;
-  reg aex_valid_reg;
-  reg [TB-1:0] aex_idx_reg;
-  reg [`BZ_DB_W-1:0] aex_line_reg;
-  wire [AF_W-1:0] aex_fields;
-  wire aex_slot = !aex_valid_reg || aex_ready;
-  wire aex_load = p_aex && aex_slot;
-
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_aex (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_aex),
-      .advance(aex_load),
-      .gnt    (g_aex_raw),
-      .gnt_idx(i_aex),
-      .any    (p_aex)
-  );
-
-  assign g_aex = g_aex_raw & {N{aex_load}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aex_valid_reg <= 1'b0;
-    end else if (aex_slot) begin
-      aex_valid_reg <= aex_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aex_load) begin
-      aex_idx_reg  <= i_aex;
-      aex_line_reg <= e_db_line[i_aex*`BZ_DB_W+:`BZ_DB_W];
-    end
-  end
-
-  bz_trk_line_rd #(
-      .LINE_W(AF_W)
-  ) u_aex_fields (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line({dsp_payload[`BZ_PL_AOP], dsp_payload[`BZ_PL_ASIZE], dsp_payload[`BZ_PL_OFF]}),
-      .rd_en  (aex_load),
-      .rd_idx (i_aex),
-      .ld_en  (1'b0),
-      .ld_line({AF_W{1'b0}}),
-      .line   (aex_fields)
-  );
-
-  assign aex_valid = aex_valid_reg;
-  assign aex_hid = hid_of(aex_idx_reg);
-  assign aex_line = aex_line_reg;
-  assign {aex_aop, aex_size, aex_off} = aex_fields;
-
-  // atomic result, sent once the memory write has been accepted
-  reg ares_valid_reg;
-  reg [TB-1:0] ares_idx_reg;
-  reg [23:0] ares_hdr_reg;
-  reg [23:0] ares_hdr_next;
-  wire ares_slot = !ares_valid_reg || ares_ready;
-  wire ares_load = p_ares && ares_slot;
-
-  bz_trk_rr #(
-      .N(N),
-      .W(TB)
-  ) u_rr_ares (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_ares),
-      .advance(ares_load),
-      .gnt    (g_ares_raw),
-      .gnt_idx(i_ares),
-      .any    (p_ares)
-  );
-
-  assign g_ares = g_ares_raw & {N{ares_load}};
-
-  always @* begin
-    ares_hdr_next               = 24'd0;
-    ares_hdr_next[`BZ_DAT_NODE] = e_src[i_ares*`BZ_AGENT_W+:`BZ_AGENT_W];
-    ares_hdr_next[`BZ_DAT_HID]  = mhid_of(i_ares);
-    ares_hdr_next[`BZ_DAT_TXN]  = e_txn[i_ares*`BZ_TXN_W+:`BZ_TXN_W];
-    ares_hdr_next[`BZ_DAT_ERR]  = e_rd_err[i_ares];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ares_valid_reg <= 1'b0;
-    end else if (ares_slot) begin
-      ares_valid_reg <= ares_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ares_load) begin
-      ares_idx_reg <= i_ares;
-      ares_hdr_reg <= ares_hdr_next;
-    end
-  end
-
-  assign ares_valid    = ares_valid_reg;
-  assign ares_hid      = hid_of(ares_idx_reg);
-  assign ares_flit_hdr = ares_hdr_reg;
   // drained-cluster errors for the log
   always @(posedge clk) begin
     if (!rst_n) begin

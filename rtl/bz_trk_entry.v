@@ -145,6 +145,7 @@ module bz_trk_entry (
   localparam [1:0] WC_RCL_ANY = 2'd2;
   localparam [1:0] WC_RCL_LINE = 2'd3;
   localparam [1:0] DAT_FULL = 2'd2;
+  localparam [`BZ_DB_W-1:0] IO_BASE = `BZ_DB_IO_BASE;
 
   // control
   reg                     vld_reg;
@@ -522,7 +523,10 @@ module bz_trk_entry (
       wrcl_reg <= f2_rcl_idx;
     end
     if (tdb_done) begin
-      db_line_reg <= tdb_line;
+      // the data buffer answers a set-aside reservation with a pool line number, so the set-aside
+      // line is named here
+      db_line_reg <= fixed_reg ? IO_BASE + {{(`BZ_DB_W - `BZ_IO_SLOT_W) {1'b0}}, src_reg[`BZ_IO_SLOT_W-1:0]} :
+                                 tdb_line;
     end
     if (alloc) begin
       rd_err_reg <= 1'b0;

@@ -1,0 +1,160 @@
+`include "bz_defs.vh"
+
+module bz_trk_job #(
+    parameter N  = `BZ_TRK_N,
+    parameter TB = `BZ_TRK_BITS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // per-tracker requests and state
+    input  wire [            N-1:0] rq_job,
+    input  wire [            N-1:0] e_fwd,
+    input  wire [N*`BZ_AGENT_W-1:0] e_src,
+    input  wire [  N*`BZ_TXN_W-1:0] e_txn,
+    output wire [            N-1:0] g_job,
+    output wire                     p_job,
+    output wire                     job_slot,
+
+    // line addresses written at dispatch
+    input wire                line_wr,
+    input wire [      TB-1:0] alloc_idx_reg,
+    input wire [`BZ_LA_W-1:0] line_wr_la,
+
+    // snoop targets decided at f2, and a job straight from f2
+    input wire                   f2_lookup,
+    input wire                   f2_fire_job,
+    input wire [         TB-1:0] f2_idx,
+    input wire [   `BZ_LA_W-1:0] f2_line,
+    input wire                   d_job,
+    input wire                   d_fwd,
+    input wire [`BZ_SNPOP_W-1:0] d_snp_op,
+    input wire                   d_excl,
+    input wire [   `BZ_ST_W-1:0] f2_state,
+    input wire [  `BZ_SHR_W-2:0] f2_shr,
+    input wire [`BZ_AGENT_W-1:0] f2s_src_reg,
+    input wire [  `BZ_TXN_W-1:0] f2s_txn_reg,
+
+    // snoop generator
+    output wire                   job_valid,
+    input  wire                   job_ready,
+    output wire [  `BZ_HID_W-1:0] job_hid,
+    output wire [   `BZ_LA_W-1:0] job_la,
+    output wire [`BZ_SNPOP_W-1:0] job_op,
+    output wire                   job_coarse,
+    output wire [`BZ_AGENT_W-1:0] job_ptr0,
+    output wire                   job_ptr0_v,
+    output wire [`BZ_AGENT_W-1:0] job_ptr1,
+    output wire                   job_ptr1_v,
+    output wire [ `BZ_GROUPS-1:0] job_vec,
+    output wire [`BZ_AGENT_W-1:0] job_excl,
+    output wire                   job_excl_v,
+    output wire [`BZ_AGENT_W-1:0] job_fwd_tgt,
+    output wire [  `BZ_TXN_W-1:0] job_fwd_txn
+);
+
+  wire [ N-1:0] g_job_raw;
+  wire [TB-1:0] i_job;
+
+  function automatic [`BZ_HID_W-1:0] hid_of;
+    input [TB-1:0] idx;
+    begin
+      hid_of = {1'b0, idx};
+    end
+  endfunction
+
+  bz_trk_rr #(
+      .N(N),
+      .W(TB)
+  ) u_rr_job (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rq_job),
+      .advance(job_slot),
+      .gnt    (g_job_raw),
+      .gnt_idx(i_job),
+      .any    (p_job)
+  );
+
+  // snoop job, with the target fields kept per tracker in a register file written at f2
+  localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 4 + `BZ_GROUPS;
+
+  wire job_arb = p_job && job_slot && !f2_fire_job;
+  wire [TB-1:0] job_sel = f2_fire_job ? f2_idx : i_job;
+  wire job_fwd_n = f2_fire_job ? d_fwd : e_fwd[i_job];
+  wire [`BZ_AGENT_W-1:0] job_src = f2_fire_job ? f2s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
+  wire [`BZ_TXN_W-1:0] job_txn = f2_fire_job ? f2s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
+  reg job_valid_reg;
+  reg [TB-1:0] job_idx_reg;
+  reg [`BZ_AGENT_W-1:0] job_excl_reg;
+  reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
+  reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
+  wire f2_coarse = !d_fwd && (f2_state == `BZ_ST_COARSE);
+  wire [JF_W-1:0] f2_job_fields;
+  wire [JF_W-1:0] job_fields;
+
+  assign job_slot = !job_valid_reg || job_ready;
+  assign g_job = g_job_raw & {N{job_arb}};
+
+  assign f2_job_fields = {
+    d_snp_op,
+    d_excl,
+    f2_coarse,
+    f2_shr[`BZ_SHR_PTR0],
+    d_fwd || (f2_state != `BZ_ST_COARSE),
+    f2_shr[`BZ_SHR_PTR1],
+    !d_fwd && (f2_state == `BZ_ST_PTR) && f2_shr[`BZ_SHR_PTR1_V],
+    f2_coarse ? f2_shr[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}}
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid_reg <= 1'b0;
+    end else if (job_slot) begin
+      job_valid_reg <= f2_fire_job || job_arb;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_fire_job || job_arb) begin
+      job_idx_reg     <= job_sel;
+      job_excl_reg    <= job_src;
+      job_fwd_tgt_reg <= job_fwd_n ? job_src : {`BZ_AGENT_W{1'b0}};
+      job_fwd_txn_reg <= job_fwd_n ? job_txn : {`BZ_TXN_W{1'b0}};
+    end
+  end
+
+  bz_trk_line_rd u_line_job (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_idx (alloc_idx_reg),
+      .wr_line(line_wr_la),
+      .rd_en  (job_arb),
+      .rd_idx (i_job),
+      .ld_en  (f2_fire_job),
+      .ld_line(f2_line),
+      .line   (job_la)
+  );
+
+  bz_trk_line_rd #(
+      .LINE_W(JF_W)
+  ) u_job_fields (
+      .clk    (clk),
+      .wr_en  (f2_lookup && d_job),
+      .wr_idx (f2_idx),
+      .wr_line(f2_job_fields),
+      .rd_en  (job_arb),
+      .rd_idx (i_job),
+      .ld_en  (f2_fire_job),
+      .ld_line(f2_job_fields),
+      .line   (job_fields)
+  );
+  assign {job_op, job_excl_v, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} =
+      job_fields;
+  assign job_valid = job_valid_reg;
+  assign job_hid = hid_of(job_idx_reg);
+  assign job_excl = job_excl_reg;
+  assign job_fwd_tgt = job_fwd_tgt_reg;
+  assign job_fwd_txn = job_fwd_txn_reg;
+
+endmodule
