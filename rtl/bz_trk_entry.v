@@ -187,10 +187,6 @@ module bz_trk_entry (
   reg                     aex_need_reg;
   reg                     aex_pend_reg;
   reg                     ares_need_reg;
-  reg                     io_rd_reg;
-  reg                     io_wr_reg;
-  reg                     at_reg;
-  reg                     drn_reg;
 
   // data
   reg  [    `BZ_RB_W-1:0] rb_idx_reg;
@@ -234,6 +230,12 @@ module bz_trk_entry (
       default:                f2_cause = WC_NONE;
     endcase
   end
+
+  // request kinds of the new transactions
+  wire is_io_rd = (kind_reg == `BZ_KIND_IO) && (op_reg == `BZ_OP_IO_READ);
+  wire is_io_wr = (kind_reg == `BZ_KIND_IO) && (op_reg != `BZ_OP_IO_READ);
+  wire is_atomic = (kind_reg == `BZ_KIND_AGENT) && (op_reg == `BZ_OP_ATOMIC);
+  wire is_drain = kind_reg == `BZ_KIND_DRAIN;
 
   // waiter groups and wake-ups
   assign member = (wc_reg == WC_WAY) || (wc_reg == WC_RCL_ANY);
@@ -301,10 +303,6 @@ module bz_trk_entry (
       aex_need_reg  <= 1'b0;
       aex_pend_reg  <= 1'b0;
       ares_need_reg <= 1'b0;
-      io_rd_reg     <= 1'b0;
-      io_wr_reg     <= 1'b0;
-      at_reg        <= 1'b0;
-      drn_reg       <= 1'b0;
     end else if (alloc) begin
       vld_reg       <= 1'b1;
       go_reg        <= alloc_bad;
@@ -313,10 +311,6 @@ module bz_trk_entry (
       rsp_need_reg  <= alloc_bad && alloc_agent;
       rsp_final_reg <= 1'b1;
       rsp_err_reg   <= 1'b1;
-      io_rd_reg     <= (alloc_kind == `BZ_KIND_IO) && (alloc_op == `BZ_OP_IO_READ);
-      io_wr_reg     <= (alloc_kind == `BZ_KIND_IO) && (alloc_op != `BZ_OP_IO_READ);
-      at_reg        <= alloc_agent && (alloc_op == `BZ_OP_ATOMIC);
-      drn_reg       <= alloc_kind == `BZ_KIND_DRAIN;
     end else if (vld_reg) begin
       // lookup issue
       if (gnt_lk) begin
@@ -386,7 +380,7 @@ module bz_trk_entry (
         acks_reg <= acks_reg - 1'b1;
         if (evt_data_home) begin
           dat_wait_reg <= 1'b1;
-          if (drn_reg) begin
+          if (is_drain) begin
             twr_need_reg <= 1'b1;
           end
         end
@@ -498,7 +492,7 @@ module bz_trk_entry (
         dat_wait_reg  <= 1'b0;
         dat_cnt_reg   <= 2'd0;
         // an i/o read keeps its line for the hand-over, and a set-aside line is never released
-        if (!keep_reg || io_wr_reg) begin
+        if (!keep_reg || is_io_wr) begin
           db_v_reg <= 1'b0;
         end
       end
@@ -541,13 +535,13 @@ module bz_trk_entry (
   assign rq_job = vld_reg && job_need_reg && !tdb_need_reg;
   assign rq_rd = vld_reg && rd_need_reg && !tdb_need_reg && !twr_need_reg && !wacc_pend_reg;
   assign rq_rsp = vld_reg && rsp_need_reg && !tdb_need_reg && !ats_need_reg &&
-                  ((acks_reg == {`BZ_SNPCNT_W{1'b0}}) || at_reg) && (!rsp_final_reg || rb_done_reg);
+                  ((acks_reg == {`BZ_SNPCNT_W{1'b0}}) || is_atomic) && (!rsp_final_reg || rb_done_reg);
   assign rq_tro = vld_reg && tro_need_reg && db_v_reg && !tdb_need_reg && !rd_need_reg &&
                   !rd_pend_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}});
   assign io_ok = io_cmt_ok[src_reg[`BZ_IO_SLOT_W-1:0]];
   assign data_in = !dat_wait_reg || (dat_cnt_reg == DAT_FULL);
   assign rq_twr = vld_reg && twr_need_reg && db_v_reg && data_in &&
-                  (!io_wr_reg || ((acks_reg == {`BZ_SNPCNT_W{1'b0}}) && io_ok));
+                  (!is_io_wr || ((acks_reg == {`BZ_SNPCNT_W{1'b0}}) && io_ok));
   assign rq_ats = vld_reg && ats_need_reg && !ats_sent_reg;
   assign rq_aex = vld_reg && aex_need_reg && !at_rd_reg && !ats_need_reg && db_v_reg &&
                   !rd_need_reg && !rd_pend_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) && data_in;
@@ -588,9 +582,9 @@ module bz_trk_entry (
   assign spec_rel = spec_rel_reg;
   assign fixed = fixed_reg;
   assign twr_keep = keep_reg;
-  assign io_rd = io_rd_reg;
-  assign io_wr = io_wr_reg;
-  assign drn = drn_reg;
+  assign io_rd = is_io_rd;
+  assign io_wr = is_io_wr;
+  assign drn = is_drain;
   assign rb_done = rb_done_reg;
   assign free_credit = rsv_reg && !crd_sent_reg;
   assign lk_rm = lk_rm_reg;
