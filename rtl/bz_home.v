@@ -257,6 +257,7 @@ module bz_home (
   /* verilator lint_off UNUSEDSIGNAL */
   // drain requests reach the request buffer once the tracker runs them
   wire                           drn_valid;
+  wire                           drn_ready;
   wire [          `BZ_SLA_W-1:0] drn_sla;
   wire [           `BZ_PL_W-1:0] drn_payload;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -361,10 +362,12 @@ module bz_home (
 
   // i/o port
   wire                           io_valid;
+  wire                           io_ready;
   wire [          `BZ_SLA_W-1:0] io_sla;
   wire [           `BZ_PL_W-1:0] io_payload;
   wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok;
   wire                           iow_valid;
+  wire                           iow_ready;
   wire [           `BZ_DB_W-1:0] iow_line;
   wire                           iow_beat;
   wire [         `BZ_DATA_W-1:0] iow_data;
@@ -372,6 +375,9 @@ module bz_home (
   wire                           ioclr_valid;
   wire [           `BZ_DB_W-1:0] ioclr_line;
   wire                           ior_valid;
+  wire                           ior_ready;
+  wire                           ior_rvalid;
+  wire [         `BZ_DATA_W-1:0] ior_data;
   wire [           `BZ_DB_W-1:0] ior_line;
   wire                           ior_beat;
   wire                           iorel_valid;
@@ -407,7 +413,6 @@ module bz_home (
       .dat_flit    (in_dat_flit)
   );
 
-  // i/o and drain requests have no source yet
   bz_req_buffer u_req_buffer (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -416,14 +421,14 @@ module bz_home (
       .in_ready      (in_req_ready),
       .in_flit       (in_req_flit),
       .in_err        (in_req_err),
-      .io_valid      (1'b0),
-      .io_ready      (),
-      .io_sla        ({`BZ_SLA_W{1'b0}}),
-      .io_payload    ({`BZ_PL_W{1'b0}}),
-      .drn_valid     (1'b0),
-      .drn_ready     (),
-      .drn_sla       ({`BZ_SLA_W{1'b0}}),
-      .drn_payload   ({`BZ_PL_W{1'b0}}),
+      .io_valid      (io_valid),
+      .io_ready      (io_ready),
+      .io_sla        (io_sla),
+      .io_payload    (io_payload),
+      .drn_valid     (drn_valid),
+      .drn_ready     (drn_ready),
+      .drn_sla       (drn_sla),
+      .drn_payload   (drn_payload),
       .rcl_valid     (rcl_valid),
       .rcl_sla       (rcl_sla),
       .rcl_done_valid(rcl_done_valid),
@@ -514,40 +519,51 @@ module bz_home (
       .wait_rcl_evt  (wait_rcl_evt)
   );
 
-  // atomics; the tracker, data-buffer and egress sides are tied off until they exist
-  wire                  ats_valid = 1'b0;
-  wire [ `BZ_HID_W-1:0] ats_hid = {`BZ_HID_W{1'b0}};
-  wire                  aex_valid = 1'b0;
-  wire [ `BZ_HID_W-1:0] aex_hid = {`BZ_HID_W{1'b0}};
-  wire [  `BZ_DB_W-1:0] aex_line = {`BZ_DB_W{1'b0}};
-  wire [ `BZ_AOP_W-1:0] aex_aop = `BZ_AOP_ADD;
-  wire                  aex_size = 1'b0;
-  wire [ `BZ_OFF_W-1:0] aex_off = {`BZ_OFF_W{1'b0}};
-  wire                  atr_ready = 1'b0;
-  wire                  atr_rvalid = 1'b0;
-  wire [`BZ_DATA_W-1:0] atr_data = {`BZ_DATA_W{1'b0}};
-  wire                  atw_ready = 1'b0;
-  wire                  ares_valid = 1'b0;
-  wire [ `BZ_HID_W-1:0] ares_hid = {`BZ_HID_W{1'b0}};
-  wire [          23:0] ares_flit_hdr = 24'd0;
-  wire                  adat_ready = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                  ats_ready;
-  wire                  aex_ready;
-  wire                  aex_done_valid;
-  wire [ `BZ_HID_W-1:0] aex_done_hid;
-  wire                  atr_valid;
-  wire [  `BZ_DB_W-1:0] atr_line;
-  wire                  atr_beat;
-  wire                  atw_valid;
-  wire [  `BZ_DB_W-1:0] atw_line;
-  wire                  atw_beat;
-  wire [`BZ_DATA_W-1:0] atw_data;
-  wire [`BZ_STRB_W-1:0] atw_strb;
-  wire                  ares_ready;
-  wire                  adat_valid;
-  wire [ `BZ_DAT_W-1:0] adat_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine
+  wire                     tdb_fixed;
+  wire [     `BZ_DB_W-1:0] tdb_fixed_line;
+  wire                     io_acq_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                     io_cmt_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot;
+  wire                     io_rdy_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot;
+  wire [     `BZ_DB_W-1:0] io_rdy_line;
+  wire                     io_rdy_err;
+  wire                     ats_valid;
+  wire [    `BZ_HID_W-1:0] ats_hid;
+  wire                     aex_valid;
+  wire [    `BZ_HID_W-1:0] aex_hid;
+  wire [     `BZ_DB_W-1:0] aex_line;
+  wire [    `BZ_AOP_W-1:0] aex_aop;
+  wire                     aex_size;
+  wire [    `BZ_OFF_W-1:0] aex_off;
+  wire                     ares_valid;
+  wire [    `BZ_HID_W-1:0] ares_hid;
+  wire [             23:0] ares_flit_hdr;
+  wire                     drn_fin_valid;
+
+  // atomics
+  wire                     ats_ready;
+  wire                     aex_ready;
+  wire                     aex_done_valid;
+  wire [    `BZ_HID_W-1:0] aex_done_hid;
+  wire                     atr_valid;
+  wire                     atr_ready;
+  wire [     `BZ_DB_W-1:0] atr_line;
+  wire                     atr_beat;
+  wire                     atr_rvalid;
+  wire [   `BZ_DATA_W-1:0] atr_data;
+  wire                     atw_valid;
+  wire                     atw_ready;
+  wire [     `BZ_DB_W-1:0] atw_line;
+  wire                     atw_beat;
+  wire [   `BZ_DATA_W-1:0] atw_data;
+  wire [   `BZ_STRB_W-1:0] atw_strb;
+  wire                     ares_ready;
+  wire                     adat_valid;
+  wire                     adat_ready;
+  wire [    `BZ_DAT_W-1:0] adat_flit;
 
   bz_atomic u_atomic (
       .clk           (clk),
@@ -589,7 +605,7 @@ module bz_home (
       .adat_flit     (adat_flit)
   );
 
-  // drain engine; drn_fin_valid waits for the tracker drain flow
+  // drain engine
   bz_drain u_drain (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -606,44 +622,11 @@ module bz_home (
       .walk_hit_ready(walk_hit_ready),
       .walk_hit_sla  (walk_hit_sla),
       .drn_valid     (drn_valid),
-      .drn_ready     (1'b0),
+      .drn_ready     (drn_ready),
       .drn_sla       (drn_sla),
       .drn_payload   (drn_payload),
-      .drn_fin_valid (1'b0)
+      .drn_fin_valid (drn_fin_valid)
   );
-
-  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine, whose other ends
-  // are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                           tdb_fixed;
-  wire [           `BZ_DB_W-1:0] tdb_fixed_line;
-  wire                           io_acq_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_acq_slot;
-  wire                           io_cmt_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_cmt_slot;
-  wire                           io_rdy_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_rdy_slot;
-  wire [           `BZ_DB_W-1:0] io_rdy_line;
-  wire                           io_rdy_err;
-  wire                           ats_valid;
-  wire [          `BZ_HID_W-1:0] ats_hid;
-  wire                           aex_valid;
-  wire [          `BZ_HID_W-1:0] aex_hid;
-  wire [           `BZ_DB_W-1:0] aex_line;
-  wire [          `BZ_AOP_W-1:0] aex_aop;
-  wire                           aex_size;
-  wire [          `BZ_OFF_W-1:0] aex_off;
-  wire                           ares_valid;
-  wire [          `BZ_HID_W-1:0] ares_hid;
-  wire [                   23:0] ares_flit_hdr;
-  wire                           drn_fin_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok = {`BZ_IO_SLOTS{1'b0}};
-  wire                           ats_ready = 1'b0;
-  wire                           aex_ready = 1'b0;
-  wire                           aex_done_valid = 1'b0;
-  wire [          `BZ_HID_W-1:0] aex_done_hid = {`BZ_HID_W{1'b0}};
-  wire                           ares_ready = 1'b0;
 
   bz_tracker u_tracker (
       .clk           (clk),
@@ -852,8 +835,6 @@ module bz_home (
       .proto_err_hid (proto_err_hid)
   );
 
-  // i/o port, atomics and set-aside lines of the tracker not built yet
-  /* verilator lint_off PINCONNECTEMPTY */
   bz_data_buf #(
       .IO_LINES(`BZ_DB_N - `BZ_DB_IO_BASE)
   ) u_data_buf (
@@ -862,8 +843,8 @@ module bz_home (
       .tdb_valid     (tdb_valid),
       .tdb_ready     (tdb_ready),
       .tdb_hid       (tdb_hid),
-      .tdb_fixed     (1'b0),
-      .tdb_fixed_line({`BZ_DB_W{1'b0}}),
+      .tdb_fixed     (tdb_fixed),
+      .tdb_fixed_line(tdb_fixed_line),
       .tdb_line      (tdb_line),
       .rdb_valid     (rdb_valid),
       .rdb_ready     (rdb_ready),
@@ -906,37 +887,36 @@ module bz_home (
       .br_rvalid     (br_rvalid),
       .br_data       (br_data),
       .br_strb       (br_strb),
-      .iow_valid     (1'b0),
-      .iow_ready     (),
-      .iow_line      ({`BZ_DB_W{1'b0}}),
-      .iow_beat      (1'b0),
-      .iow_data      ({`BZ_DATA_W{1'b0}}),
-      .iow_strb      ({`BZ_STRB_W{1'b0}}),
-      .ioclr_valid   (1'b0),
-      .ioclr_line    ({`BZ_DB_W{1'b0}}),
-      .ior_valid     (1'b0),
-      .ior_ready     (),
-      .ior_line      ({`BZ_DB_W{1'b0}}),
-      .ior_beat      (1'b0),
-      .ior_rvalid    (),
-      .ior_data      (),
-      .iorel_valid   (1'b0),
-      .iorel_line    ({`BZ_DB_W{1'b0}}),
-      .atr_valid     (1'b0),
-      .atr_ready     (),
-      .atr_line      ({`BZ_DB_W{1'b0}}),
-      .atr_beat      (1'b0),
-      .atr_rvalid    (),
-      .atr_data      (),
-      .atw_valid     (1'b0),
-      .atw_ready     (),
-      .atw_line      ({`BZ_DB_W{1'b0}}),
-      .atw_beat      (1'b0),
-      .atw_data      ({`BZ_DATA_W{1'b0}}),
-      .atw_strb      ({`BZ_STRB_W{1'b0}}),
+      .iow_valid     (iow_valid),
+      .iow_ready     (iow_ready),
+      .iow_line      (iow_line),
+      .iow_beat      (iow_beat),
+      .iow_data      (iow_data),
+      .iow_strb      (iow_strb),
+      .ioclr_valid   (ioclr_valid),
+      .ioclr_line    (ioclr_line),
+      .ior_valid     (ior_valid),
+      .ior_ready     (ior_ready),
+      .ior_line      (ior_line),
+      .ior_beat      (ior_beat),
+      .ior_rvalid    (ior_rvalid),
+      .ior_data      (ior_data),
+      .iorel_valid   (iorel_valid),
+      .iorel_line    (iorel_line),
+      .atr_valid     (atr_valid),
+      .atr_ready     (atr_ready),
+      .atr_line      (atr_line),
+      .atr_beat      (atr_beat),
+      .atr_rvalid    (atr_rvalid),
+      .atr_data      (atr_data),
+      .atw_valid     (atw_valid),
+      .atw_ready     (atw_ready),
+      .atw_line      (atw_line),
+      .atw_beat      (atw_beat),
+      .atw_data      (atw_data),
+      .atw_strb      (atw_strb),
       .free_lines    (db_free_lines)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   bz_mem_port u_mem_port (
       .clk          (clk),
@@ -1050,9 +1030,9 @@ module bz_home (
       .bdat_valid  (bdat_valid),
       .bdat_ready  (bdat_ready),
       .bdat_flit   (bdat_flit),
-      .adat_valid  (1'b0),
-      .adat_ready  (),
-      .adat_flit   ({`BZ_DAT_W{1'b0}})
+      .adat_valid  (adat_valid),
+      .adat_ready  (adat_ready),
+      .adat_flit   (adat_flit)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -1202,7 +1182,6 @@ module bz_home (
   );
 
   // i/o port
-  // the tracker and data-buffer ends of the port are not built yet and are held idle
   bz_io_port u_io_port (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -1238,20 +1217,20 @@ module bz_home (
       .s_axi_rvalid (s_axi_rvalid),
       .s_axi_rready (s_axi_rready),
       .io_valid     (io_valid),
-      .io_ready     (1'b0),
+      .io_ready     (io_ready),
       .io_sla       (io_sla),
       .io_payload   (io_payload),
-      .io_acq_valid (1'b0),
-      .io_acq_slot  ({`BZ_IO_SLOT_W{1'b0}}),
-      .io_cmt_valid (1'b0),
-      .io_cmt_slot  ({`BZ_IO_SLOT_W{1'b0}}),
-      .io_rdy_valid (1'b0),
-      .io_rdy_slot  ({`BZ_IO_SLOT_W{1'b0}}),
-      .io_rdy_line  ({`BZ_DB_W{1'b0}}),
-      .io_rdy_err   (1'b0),
+      .io_acq_valid (io_acq_valid),
+      .io_acq_slot  (io_acq_slot),
+      .io_cmt_valid (io_cmt_valid),
+      .io_cmt_slot  (io_cmt_slot),
+      .io_rdy_valid (io_rdy_valid),
+      .io_rdy_slot  (io_rdy_slot),
+      .io_rdy_line  (io_rdy_line),
+      .io_rdy_err   (io_rdy_err),
       .io_cmt_ok    (io_cmt_ok),
       .iow_valid    (iow_valid),
-      .iow_ready    (1'b0),
+      .iow_ready    (iow_ready),
       .iow_line     (iow_line),
       .iow_beat     (iow_beat),
       .iow_data     (iow_data),
@@ -1259,11 +1238,11 @@ module bz_home (
       .ioclr_valid  (ioclr_valid),
       .ioclr_line   (ioclr_line),
       .ior_valid    (ior_valid),
-      .ior_ready    (1'b0),
+      .ior_ready    (ior_ready),
       .ior_line     (ior_line),
       .ior_beat     (ior_beat),
-      .ior_rvalid   (1'b0),
-      .ior_data     ({`BZ_DATA_W{1'b0}}),
+      .ior_rvalid   (ior_rvalid),
+      .ior_data     (ior_data),
       .iorel_valid  (iorel_valid),
       .iorel_line   (iorel_line),
       .io_err_valid (io_err_valid),
