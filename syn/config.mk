@@ -32,17 +32,3 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
-# units keep their boundaries, so the report counts cells by unit
-# slang names each unit's module after its instance
-BZ_UNITS = bz_mesh_ingress$$bz_home.u_ingress \
-  bz_mesh_egress$$bz_home.u_egress \
-  bz_req_buffer$$bz_home.u_req_buffer \
-  bz_resp_collect$$bz_home.u_resp_collect \
-  bz_snoop_gen$$bz_home.u_snoop_gen \
-  bz_data_buf$$bz_home.u_data_buf \
-  bz_mem_port$$bz_home.u_mem_port \
-  bz_recall$$bz_home.u_recall \
-  bz_sf_pipe$$bz_home.u_sf_pipe \
-  bz_tracker$$bz_home.u_tracker \
-  bz_ctrl$$bz_home.u_ctrl
-export SYNTH_KEEP_MODULES = $(BZ_UNITS)
