@@ -1033,8 +1033,28 @@ end
 `include "bz_tb_tests_atomic.svh"
 `include "bz_tb_tests_drain.svh"
 
+// Each group of tests runs from an initial block of its own, so the simulator
+// compiles every group as a separate function. One function holding every
+// test took the C++ compiler over half an hour.
+bit tests_go = 0;
+int groups_declined = 0;
+
+`define BZ_TEST_GROUP(RUN) \
+  initial begin \
+    bit found; \
+    wait (tests_go); \
+    RUN(test_name, found); \
+    if (found) finish_test(); \
+    else groups_declined++; \
+  end
+
+`BZ_TEST_GROUP(run_test_io)
+`BZ_TEST_GROUP(run_test_atomic)
+`BZ_TEST_GROUP(run_test_drain)
+
 task automatic run_test(string name);
   bit found;
+  found = 1;
   case (name)
     "rs_flows": test_rs_flows();
     "ru_flows": test_ru_flows();
@@ -1077,12 +1097,11 @@ task automatic run_test(string name);
     "rand_large_102": test_random(1024, 60, 10, 0);
     "dr05_rand_few_sets_103": test_random(48, 48, 10, 1);
     "rand_long": test_random(256, 220, 10, 0);
-    default: begin
-      found = 0;
-      run_test_io(name, found);
-      if (!found) run_test_atomic(name, found);
-      if (!found) run_test_drain(name, found);
-      if (!found) tb_error($sformatf("unknown test %s", name));
-    end
+    default: found = 0;
   endcase
+  if (!found) begin
+    tests_go = 1;
+    wait (groups_declined == 3);
+    tb_error($sformatf("unknown test %s", name));
+  end
 endtask
