@@ -614,10 +614,10 @@ Flip-flops
      - 3,000
    * - data buffer (byte masks of the set-aside lines 512)
      - 1,700
-   * - flit and AXI skid buffers
-     - 5,000
-   * - memory port
-     - 1,200
+   * - mesh ingress and egress (FIFO heads, output registers)
+     - 900
+   * - memory port (R skid buffer, write table, W FIFO head)
+     - 2,200
    * - I/O port
      - 1,500
    * - recall
@@ -629,7 +629,7 @@ Flip-flops
    * - control
      - 1,500
    * - total
-     - about 27,000
+     - about 23,000
 
 The limit is 30,000 flip-flops outside the macros, and ``make synth`` reports
 the real figure.
