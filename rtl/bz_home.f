@@ -1,9 +1,16 @@
+rtl/bz_atomic.v
 rtl/bz_ctrl.v
 rtl/bz_ctrl_counter.v
 rtl/bz_ctrl_events.v
 rtl/bz_data_buf.v
+rtl/bz_drain.v
 rtl/bz_fifo.v
 rtl/bz_home.v
+rtl/bz_io_port.v
+rtl/bz_io_port_beat.v
+rtl/bz_io_port_dec.v
+rtl/bz_io_port_rd.v
+rtl/bz_io_port_wr.v
 rtl/bz_mem_port.v
 rtl/bz_mesh_egress.v
 rtl/bz_mesh_ingress.v
@@ -29,6 +36,7 @@ rtl/bz_sf_hold.v
 rtl/bz_sf_pipe.v
 rtl/bz_sf_update.v
 rtl/bz_sf_victim.v
+rtl/bz_sf_walk.v
 rtl/bz_snoop_gen.v
 rtl/bz_tracker.v
 rtl/bz_trk_entry.v

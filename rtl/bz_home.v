@@ -130,10 +130,7 @@ module bz_home (
   wire                           free_valid;
   wire [           `BZ_RB_W-1:0] free_idx;
   wire                           free_credit;
-  // live entries for the drain engine, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           `BZ_RB_N-1:0] rb_live;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // credits
   wire                           crd_ret_valid;
@@ -224,7 +221,11 @@ module bz_home (
   wire [          `BZ_WAY_W-1:0] ecc_way;
   wire                           inj_valid;
   wire [          `BZ_ECC_W-1:0] inj_mask;
-  wire                           idle_slot;
+  wire                           coarse_evt;
+  wire                           hit_evt;
+  wire                           miss_evt;
+  wire                           wait_way_evt;
+  wire                           wait_rcl_evt;
   wire                           proto_err;
   wire [        `BZ_AGENT_W-1:0] proto_err_node;
   wire [         `BZ_MHID_W-1:0] proto_err_hid;
@@ -244,6 +245,21 @@ module bz_home (
   wire                           drain_active;
   wire                           drain_start;
   wire [         `BZ_GROUPS-1:0] drain_mask;
+  wire                           drain_walk;
+  wire                           drain_done;
+  wire                           drain_evt;
+  wire                           walk_start;
+  wire                           walk_end;
+  wire [       `BZ_SET_BITS-1:0] walk_set;
+  wire                           walk_hit_valid;
+  wire                           walk_hit_ready;
+  wire [          `BZ_SLA_W-1:0] walk_hit_sla;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // drain requests reach the request buffer once the tracker runs them
+  wire                           drn_valid;
+  wire [          `BZ_SLA_W-1:0] drn_sla;
+  wire [           `BZ_PL_W-1:0] drn_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            EVENT_N-1:0] ctrl_evt;
   wire                           in_req_fire = in_req_valid && in_req_ready;
 
@@ -342,6 +358,28 @@ module bz_home (
   wire                           snp_valid;
   wire                           snp_ready;
   wire [          `BZ_SNP_W-1:0] snp_flit;
+
+  // i/o port
+  wire                           io_valid;
+  wire [          `BZ_SLA_W-1:0] io_sla;
+  wire [           `BZ_PL_W-1:0] io_payload;
+  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok;
+  wire                           iow_valid;
+  wire [           `BZ_DB_W-1:0] iow_line;
+  wire                           iow_beat;
+  wire [         `BZ_DATA_W-1:0] iow_data;
+  wire [         `BZ_STRB_W-1:0] iow_strb;
+  wire                           ioclr_valid;
+  wire [           `BZ_DB_W-1:0] ioclr_line;
+  wire                           ior_valid;
+  wire [           `BZ_DB_W-1:0] ior_line;
+  wire                           ior_beat;
+  wire                           iorel_valid;
+  wire [           `BZ_DB_W-1:0] iorel_line;
+  wire                           io_err_valid;
+  wire [           `BZ_LA_W-1:0] io_err_la;
+  wire                           evt_io_read;
+  wire                           evt_io_write;
 
   bz_mesh_ingress u_ingress (
       .clk         (clk),
@@ -463,8 +501,149 @@ module bz_home (
       .scrub_pass    (scrub_pass),
       .drain_active  (drain_active),
       .drain_mask    (drain_mask),
-      .idle_slot     (idle_slot)
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_set      (walk_set),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .coarse_evt    (coarse_evt),
+      .hit_evt       (hit_evt),
+      .miss_evt      (miss_evt),
+      .wait_way_evt  (wait_way_evt),
+      .wait_rcl_evt  (wait_rcl_evt)
   );
+
+  // atomics; the tracker, data-buffer and egress sides are tied off until they exist
+  wire                  ats_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] ats_hid = {`BZ_HID_W{1'b0}};
+  wire                  aex_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] aex_hid = {`BZ_HID_W{1'b0}};
+  wire [  `BZ_DB_W-1:0] aex_line = {`BZ_DB_W{1'b0}};
+  wire [ `BZ_AOP_W-1:0] aex_aop = `BZ_AOP_ADD;
+  wire                  aex_size = 1'b0;
+  wire [ `BZ_OFF_W-1:0] aex_off = {`BZ_OFF_W{1'b0}};
+  wire                  atr_ready = 1'b0;
+  wire                  atr_rvalid = 1'b0;
+  wire [`BZ_DATA_W-1:0] atr_data = {`BZ_DATA_W{1'b0}};
+  wire                  atw_ready = 1'b0;
+  wire                  ares_valid = 1'b0;
+  wire [ `BZ_HID_W-1:0] ares_hid = {`BZ_HID_W{1'b0}};
+  wire [          23:0] ares_flit_hdr = 24'd0;
+  wire                  adat_ready = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  ats_ready;
+  wire                  aex_ready;
+  wire                  aex_done_valid;
+  wire [ `BZ_HID_W-1:0] aex_done_hid;
+  wire                  atr_valid;
+  wire [  `BZ_DB_W-1:0] atr_line;
+  wire                  atr_beat;
+  wire                  atw_valid;
+  wire [  `BZ_DB_W-1:0] atw_line;
+  wire                  atw_beat;
+  wire [`BZ_DATA_W-1:0] atw_data;
+  wire [`BZ_STRB_W-1:0] atw_strb;
+  wire                  ares_ready;
+  wire                  adat_valid;
+  wire [ `BZ_DAT_W-1:0] adat_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bz_atomic u_atomic (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ats_valid     (ats_valid),
+      .ats_ready     (ats_ready),
+      .ats_hid       (ats_hid),
+      .dat_evt_valid (dat_evt_valid),
+      .dat_evt_hid   (dat_evt_hid),
+      .dat_evt_op    (dat_evt_op),
+      .dat_evt_data0 (dat_evt_data0),
+      .aex_valid     (aex_valid),
+      .aex_ready     (aex_ready),
+      .aex_hid       (aex_hid),
+      .aex_line      (aex_line),
+      .aex_aop       (aex_aop),
+      .aex_size      (aex_size),
+      .aex_off       (aex_off),
+      .aex_done_valid(aex_done_valid),
+      .aex_done_hid  (aex_done_hid),
+      .atr_valid     (atr_valid),
+      .atr_ready     (atr_ready),
+      .atr_line      (atr_line),
+      .atr_beat      (atr_beat),
+      .atr_rvalid    (atr_rvalid),
+      .atr_data      (atr_data),
+      .atw_valid     (atw_valid),
+      .atw_ready     (atw_ready),
+      .atw_line      (atw_line),
+      .atw_beat      (atw_beat),
+      .atw_data      (atw_data),
+      .atw_strb      (atw_strb),
+      .ares_valid    (ares_valid),
+      .ares_ready    (ares_ready),
+      .ares_hid      (ares_hid),
+      .ares_flit_hdr (ares_flit_hdr),
+      .adat_valid    (adat_valid),
+      .adat_ready    (adat_ready),
+      .adat_flit     (adat_flit)
+  );
+
+  // drain engine; drn_fin_valid waits for the tracker drain flow
+  bz_drain u_drain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .drain_active  (drain_active),
+      .drain_start   (drain_start),
+      .drain_walk    (drain_walk),
+      .drain_done    (drain_done),
+      .drain_evt     (drain_evt),
+      .rb_live       (rb_live),
+      .rcl_valid     (rcl_valid),
+      .walk_start    (walk_start),
+      .walk_end      (walk_end),
+      .walk_hit_valid(walk_hit_valid),
+      .walk_hit_ready(walk_hit_ready),
+      .walk_hit_sla  (walk_hit_sla),
+      .drn_valid     (drn_valid),
+      .drn_ready     (1'b0),
+      .drn_sla       (drn_sla),
+      .drn_payload   (drn_payload),
+      .drn_fin_valid (1'b0)
+  );
+
+  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine, whose other ends
+  // are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           tdb_fixed;
+  wire [           `BZ_DB_W-1:0] tdb_fixed_line;
+  wire                           io_acq_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                           io_cmt_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_cmt_slot;
+  wire                           io_rdy_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_rdy_slot;
+  wire [           `BZ_DB_W-1:0] io_rdy_line;
+  wire                           io_rdy_err;
+  wire                           ats_valid;
+  wire [          `BZ_HID_W-1:0] ats_hid;
+  wire                           aex_valid;
+  wire [          `BZ_HID_W-1:0] aex_hid;
+  wire [           `BZ_DB_W-1:0] aex_line;
+  wire [          `BZ_AOP_W-1:0] aex_aop;
+  wire                           aex_size;
+  wire [          `BZ_OFF_W-1:0] aex_off;
+  wire                           ares_valid;
+  wire [          `BZ_HID_W-1:0] ares_hid;
+  wire [                   23:0] ares_flit_hdr;
+  wire                           drn_fin_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok = {`BZ_IO_SLOTS{1'b0}};
+  wire                           ats_ready = 1'b0;
+  wire                           aex_ready = 1'b0;
+  wire                           aex_done_valid = 1'b0;
+  wire [          `BZ_HID_W-1:0] aex_done_hid = {`BZ_HID_W{1'b0}};
+  wire                           ares_ready = 1'b0;
 
   bz_tracker u_tracker (
       .clk           (clk),
@@ -555,6 +734,8 @@ module bz_home (
       .tdb_valid     (tdb_valid),
       .tdb_ready     (tdb_ready),
       .tdb_hid       (tdb_hid),
+      .tdb_fixed     (tdb_fixed),
+      .tdb_fixed_line(tdb_fixed_line),
       .tdb_line      (tdb_line),
       .tdb_rel_valid (tdb_rel_valid),
       .tdb_rel_line  (tdb_rel_line),
@@ -579,6 +760,32 @@ module bz_home (
       .exp_ack       (exp_ack),
       .drn_err_valid (drn_err_valid),
       .drn_err_agent (drn_err_agent),
+      .io_acq_valid  (io_acq_valid),
+      .io_acq_slot   (io_acq_slot),
+      .io_cmt_valid  (io_cmt_valid),
+      .io_cmt_slot   (io_cmt_slot),
+      .io_rdy_valid  (io_rdy_valid),
+      .io_rdy_slot   (io_rdy_slot),
+      .io_rdy_line   (io_rdy_line),
+      .io_rdy_err    (io_rdy_err),
+      .io_cmt_ok     (io_cmt_ok),
+      .ats_valid     (ats_valid),
+      .ats_ready     (ats_ready),
+      .ats_hid       (ats_hid),
+      .aex_valid     (aex_valid),
+      .aex_ready     (aex_ready),
+      .aex_hid       (aex_hid),
+      .aex_line      (aex_line),
+      .aex_aop       (aex_aop),
+      .aex_size      (aex_size),
+      .aex_off       (aex_off),
+      .aex_done_valid(aex_done_valid),
+      .aex_done_hid  (aex_done_hid),
+      .ares_valid    (ares_valid),
+      .ares_ready    (ares_ready),
+      .ares_hid      (ares_hid),
+      .ares_flit_hdr (ares_flit_hdr),
+      .drn_fin_valid (drn_fin_valid),
       .drn_err_la    (drn_err_la)
   );
 
@@ -905,7 +1112,7 @@ module bz_home (
       .rwr_release   (rwr_release)
   );
 
-  // control, interrupt and event counters
+  // control, interrupt and event counters; wait-chain appends and link stalls have no source yet
   bz_ctrl_events #(
       .EVENT_N(EVENT_N)
   ) u_ctrl_events (
@@ -913,9 +1120,10 @@ module bz_home (
       .req_op       (in_req_flit[`BZ_REQ_OP]),
       .dsp_fire     (dsp_valid && dsp_ready),
       .trackers_full(init_done && !dsp_ready),
-      .f2_valid     (f2_valid),
-      .f2_status    (f2_status),
-      .f2_state     (f2_state),
+      .hit_evt      (hit_evt),
+      .miss_evt     (miss_evt),
+      .wait_way_evt (wait_way_evt),
+      .wait_rcl_evt (wait_rcl_evt),
       .vic_valid    (vic_valid),
       .m_snp_valid  (m_snp_valid),
       .m_snp_flit   (m_snp_flit),
@@ -927,6 +1135,12 @@ module bz_home (
       .rsp_flit     (in_rsp_flit),
       .ar_fire      (m_axi_arvalid && m_axi_arready),
       .aw_fire      (m_axi_awvalid && m_axi_awready),
+      .io_ar_fire   (s_axi_arvalid && s_axi_arready),
+      .io_aw_fire   (s_axi_awvalid && s_axi_awready),
+      .chain_append (1'b0),
+      .coarse_evt   (coarse_evt),
+      .drain_evt    (drain_evt),
+      .link_stall   (1'b0),
       .evt          (ctrl_evt)
   );
 
@@ -949,9 +1163,9 @@ module bz_home (
       .drain_active  (drain_active),
       .drain_start   (drain_start),
       .drain_mask    (drain_mask),
-      .drain_walk    (1'b0),
-      .drain_walk_set({`BZ_SET_BITS{1'b0}}),
-      .drain_done    (1'b0),
+      .drain_walk    (drain_walk),
+      .drain_walk_set(walk_set),
+      .drain_done    (drain_done),
       .ecc_valid     (ecc_valid),
       .ecc_double    (ecc_double),
       .ecc_set       (ecc_set),
@@ -976,8 +1190,8 @@ module bz_home (
       .dat_err_valid (dat_err),
       .dat_err_agent (dat_err_node),
       .dat_err_hid   (dat_err_hid),
-      .io_err_valid  (1'b0),
-      .io_err_la     ({`BZ_LA_W{1'b0}}),
+      .io_err_valid  (io_err_valid),
+      .io_err_la     (io_err_la),
       .mrd_err_valid (rd_done_valid && rd_done_err),
       .mrd_err_hid   (rd_done_hid),
       .mrd_err_la    (rd_done_la),
@@ -987,17 +1201,75 @@ module bz_home (
       .evt           (ctrl_evt)
   );
 
-  // i/o port not built: the slave accepts nothing
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready = 1'b0;
-  assign s_axi_bid = {`BZ_IOID_W{1'b0}};
-  assign s_axi_bresp = `BZ_AXI_RESP_OKAY;
-  assign s_axi_bvalid = 1'b0;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid = {`BZ_IOID_W{1'b0}};
-  assign s_axi_rdata = {`BZ_DATA_W{1'b0}};
-  assign s_axi_rresp = `BZ_AXI_RESP_OKAY;
-  assign s_axi_rlast = 1'b0;
-  assign s_axi_rvalid = 1'b0;
+  // i/o port
+  // the tracker and data-buffer ends of the port are not built yet and are held idle
+  bz_io_port u_io_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .slice_id     (slice_id),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .io_valid     (io_valid),
+      .io_ready     (1'b0),
+      .io_sla       (io_sla),
+      .io_payload   (io_payload),
+      .io_acq_valid (1'b0),
+      .io_acq_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_cmt_valid (1'b0),
+      .io_cmt_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_rdy_valid (1'b0),
+      .io_rdy_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_rdy_line  ({`BZ_DB_W{1'b0}}),
+      .io_rdy_err   (1'b0),
+      .io_cmt_ok    (io_cmt_ok),
+      .iow_valid    (iow_valid),
+      .iow_ready    (1'b0),
+      .iow_line     (iow_line),
+      .iow_beat     (iow_beat),
+      .iow_data     (iow_data),
+      .iow_strb     (iow_strb),
+      .ioclr_valid  (ioclr_valid),
+      .ioclr_line   (ioclr_line),
+      .ior_valid    (ior_valid),
+      .ior_ready    (1'b0),
+      .ior_line     (ior_line),
+      .ior_beat     (ior_beat),
+      .ior_rvalid   (1'b0),
+      .ior_data     ({`BZ_DATA_W{1'b0}}),
+      .iorel_valid  (iorel_valid),
+      .iorel_line   (iorel_line),
+      .io_err_valid (io_err_valid),
+      .io_err_la    (io_err_la),
+      .evt_io_read  (evt_io_read),
+      .evt_io_write (evt_io_write)
+  );
 
 endmodule
