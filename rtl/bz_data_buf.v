@@ -106,15 +106,11 @@ module bz_data_buf #(
   localparam ADDR_W = `BZ_DB_W + 1;
   localparam STRB = `BZ_STRB_W;
   localparam HDR_W = `BZ_DAT_W - `BZ_DATA_W;
-  localparam COUNT_W = `BZ_DB_W + 1;
-  localparam [COUNT_W-1:0] TRACKER_MIN = 3;
-  localparam [COUNT_W-1:0] RECALL_MIN = 1;
   localparam TJ_W = `BZ_DB_W + HDR_W;
   localparam OUT_DEPTH = 3;
   localparam OUT_COUNT_W = 2;
   localparam [OUT_COUNT_W:0] OUT_DEPTH_CNT = OUT_DEPTH;
   localparam [`BZ_DB_W-1:0] POOL_END = POOL[`BZ_DB_W-1:0];
-  localparam [LINES-1:0] POOL_LINES = {{IO_LINES{1'b0}}, {POOL{1'b1}}};
 
   // port requesters
   localparam PORTS = 4;
@@ -145,148 +141,90 @@ module bz_data_buf #(
     end
   endfunction
 
-  // round robin among four, the pointer names the first in line
-  function automatic [PORTS-1:0] rr_pick;
-    input [PORTS-1:0] req;
-    input [1:0] ptr;
-    integer k;
-    reg [1:0] cand;
-    begin
-      rr_pick = {PORTS{1'b0}};
-      for (k = PORTS - 1; k >= 0; k = k - 1) begin
-        cand = ptr + k[1:0];
-        if (req[cand]) begin
-          rr_pick = {{(PORTS - 1) {1'b0}}, 1'b1} << cand;
-        end
-      end
-    end
-  endfunction
-
-  // the index after a one-hot grant, where the next round starts
-  function automatic [1:0] after_hot;
-    input [PORTS-1:0] hot;
-    begin
-      case (1'b1)
-        hot[0]:  after_hot = 2'd1;
-        hot[1]:  after_hot = 2'd2;
-        hot[2]:  after_hot = 2'd3;
-        hot[3]:  after_hot = 2'd0;
-        default: after_hot = 2'd0;
-      endcase
-    end
-  endfunction
-
-  // line state
-  reg     [        LINES-1:0] free_reg;
-  reg     [        LINES-1:0] owned_reg;
-  reg     [    `BZ_HID_W-1:0] owner_reg      [0:LINES-1];
-  reg     [        LINES-1:0] err_reg;
-  reg     [        LINES-1:0] closing_reg;
-  reg     [              1:0] readout_cnt_reg[0:LINES-1];
-  reg     [       HALVES-1:0] half_valid_reg;
-  reg     [       HALVES-1:0] half_fill_reg;
-  reg     [2*IO_N*STRB - 1:0] io_mask_reg;
-  reg     [      COUNT_W-1:0] free_count_reg;
-  reg                         tdb_ready_reg;
-  reg                         rdb_ready_reg;
-  reg     [     `BZ_DB_W-1:0] tdb_line_reg;
-  reg     [     `BZ_DB_W-1:0] rdb_line_reg;
-  reg     [        LINES-1:0] readout_busy;
-  integer                     l;
-
-  always @* begin
-    for (l = 0; l < LINES; l = l + 1) begin
-      readout_busy[l] = (readout_cnt_reg[l] != 2'd0);
-    end
-  end
-
-  // readies and lines for the next cycle come from registers
-  wire tdb_take = tdb_valid && tdb_ready_reg;
-  wire tdb_pool_take = tdb_take && !tdb_fixed;
-  wire rdb_take = rdb_valid && rdb_ready_reg;
-
-  assign tdb_ready  = tdb_ready_reg;
-  assign tdb_line   = tdb_line_reg;
-  assign rdb_ready  = rdb_ready_reg;
-  assign rdb_line   = rdb_line_reg;
-  assign free_lines = free_count_reg;
+  // merge state: valid halves of pool lines, byte masks of set-aside lines
+  reg  [        LINES-1:0] err_reg;
+  reg  [       HALVES-1:0] half_valid_reg;
+  reg  [       HALVES-1:0] half_fill_reg;
+  reg  [2*IO_N*STRB - 1:0] io_mask_reg;
 
   // port grants, registered one cycle ahead
-  reg  [PORTS-1:0] wr_grant_reg;
-  reg  [      1:0] wr_ptr_reg;
-  reg  [PORTS-1:0] rd_grant_reg;
-  reg  [      1:0] rd_ptr_reg;
-  wire [PORTS-1:0] wr_request;
-  wire [PORTS-1:0] rd_request;
-  wire [PORTS-1:0] wr_fire = wr_request & wr_grant_reg;
-  wire [PORTS-1:0] rd_fire = rd_request & rd_grant_reg;
+  wire [        PORTS-1:0] wr_request;
+  wire [        PORTS-1:0] rd_request;
+  wire [        PORTS-1:0] wr_grant;
+  wire [        PORTS-1:0] rd_grant;
+  wire [        PORTS-1:0] wr_fire;
+  wire [        PORTS-1:0] rd_fire;
 
-  assign dat_ready = wr_grant_reg[W_DAT];
-  assign bw_ready  = wr_grant_reg[W_FILL];
-  assign iow_ready = wr_grant_reg[W_IOW];
-  assign atw_ready = wr_grant_reg[W_ATW];
-  assign br_ready  = rd_grant_reg[R_MEM];
-  assign ior_ready = rd_grant_reg[R_IO];
-  assign atr_ready = rd_grant_reg[R_AT];
+  bz_db_grant u_wr_grant (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(wr_request),
+      .grant  (wr_grant),
+      .fire   (wr_fire)
+  );
 
-  // A grant moves to a waiting requester, else stays where it is, so one
-  // requester streams at full rate.
-  function automatic [PORTS-1:0] grant_next;
-    input [PORTS-1:0] request;
-    input [PORTS-1:0] fire;
-    input [PORTS-1:0] grant;
-    input [1:0] ptr;
-    reg [PORTS-1:0] waiting;
-    begin
-      waiting = request & ~fire;
-      if (waiting != {PORTS{1'b0}}) begin
-        grant_next = rr_pick(waiting, ptr);
-      end else begin
-        grant_next = grant;
-      end
-    end
-  endfunction
+  bz_db_grant u_rd_grant (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(rd_request),
+      .grant  (rd_grant),
+      .fire   (rd_fire)
+  );
 
-  wire [PORTS-1:0] wr_grant_next = grant_next(wr_request, wr_fire, wr_grant_reg, wr_ptr_reg);
-  wire [PORTS-1:0] rd_grant_next = grant_next(rd_request, rd_fire, rd_grant_reg, rd_ptr_reg);
+  assign dat_ready = wr_grant[W_DAT];
+  assign bw_ready  = wr_grant[W_FILL];
+  assign iow_ready = wr_grant[W_IOW];
+  assign atw_ready = wr_grant[W_ATW];
+  assign br_ready  = rd_grant[R_MEM];
+  assign ior_ready = rd_grant[R_IO];
+  assign atr_ready = rd_grant[R_AT];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_grant_reg <= {PORTS{1'b0}};
-      wr_ptr_reg   <= 2'd0;
-      rd_grant_reg <= {PORTS{1'b0}};
-      rd_ptr_reg   <= 2'd0;
-    end else begin
-      wr_grant_reg <= wr_grant_next;
-      rd_grant_reg <= rd_grant_next;
-      if (wr_fire != {PORTS{1'b0}}) begin
-        wr_ptr_reg <= after_hot(wr_fire);
-      end
-      if (rd_fire != {PORTS{1'b0}}) begin
-        rd_ptr_reg <= after_hot(rd_fire);
-      end
-    end
-  end
+  // line state, owners and the free pool
+  wire [`BZ_DATOP_W-1:0] dat_op = dat_flit[`BZ_DAT_OP];
+  wire [ `BZ_MHID_W-1:0] dat_mhid = dat_flit[`BZ_DAT_HID];
+  wire                   dat_beat = dat_flit[`BZ_DAT_BEAT];
+  wire [ `BZ_DATA_W-1:0] dat_data = dat_flit[`BZ_DAT_DATA];
+  wire [      LINES-1:0] dat_match;
+  wire [   `BZ_DB_W-1:0] dat_line;
+  wire [      LINES-1:0] take_vec;
+  wire                   tj_ready;
+  wire [   `BZ_DB_W-1:0] tj_line;
 
-  // inbound data lookup by home id
-  wire    [`BZ_DATOP_W-1:0] dat_op = dat_flit[`BZ_DAT_OP];
-  wire    [ `BZ_MHID_W-1:0] dat_mhid = dat_flit[`BZ_DAT_HID];
-  wire                      dat_beat = dat_flit[`BZ_DAT_BEAT];
-  wire    [ `BZ_DATA_W-1:0] dat_data = dat_flit[`BZ_DAT_DATA];
-  reg     [      LINES-1:0] dat_match;
-  reg     [   `BZ_DB_W-1:0] dat_line;
-  integer                   m;
-
-  always @* begin
-    dat_line = {`BZ_DB_W{1'b0}};
-    for (m = 0; m < LINES; m = m + 1) begin
-      dat_match[m] = owned_reg[m] &&
-          (dat_mhid == {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, owner_reg[m]});
-      if (dat_match[m]) begin
-        dat_line = m[`BZ_DB_W-1:0];
-      end
-    end
-  end
+  bz_db_lines #(
+      .IO_LINES(IO_LINES)
+  ) u_lines (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tdb_valid     (tdb_valid),
+      .tdb_ready     (tdb_ready),
+      .tdb_hid       (tdb_hid),
+      .tdb_fixed     (tdb_fixed),
+      .tdb_fixed_line(tdb_fixed_line),
+      .tdb_line      (tdb_line),
+      .rdb_valid     (rdb_valid),
+      .rdb_ready     (rdb_ready),
+      .rdb_hid       (rdb_hid),
+      .rdb_line      (rdb_line),
+      .rel_valid     (rel_valid),
+      .rel_line      (rel_line),
+      .rrel_valid    (rrel_valid),
+      .rrel_line     (rrel_line),
+      .br_free       (rd_fire[R_MEM] && br_release),
+      .br_line       (br_line),
+      .iorel_valid   (iorel_valid),
+      .iorel_line    (iorel_line),
+      .ioclr_valid   (ioclr_valid),
+      .ioclr_line    (ioclr_line),
+      .tro_push      (tro_valid && tro_ready),
+      .tro_line      (tro_line),
+      .tj_pop        (tj_ready),
+      .tj_line       (tj_line),
+      .dat_mhid      (dat_mhid),
+      .dat_match     (dat_match),
+      .dat_line      (dat_line),
+      .take_vec      (take_vec),
+      .free_lines    (free_lines)
+  );
 
   // Operand flits of atomics only raise the event, the line keeps the
   // memory or snoop data the operation will read.
@@ -298,7 +236,6 @@ module bz_data_buf #(
 
   // read-out jobs
   wire tj_valid;
-  wire tj_ready;
   wire [TJ_W-1:0] tj_data;
 
   // fill level unused
@@ -319,7 +256,7 @@ module bz_data_buf #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [`BZ_DB_W-1:0] tj_line = tj_data[TJ_W-1-:`BZ_DB_W];
+  assign tj_line = tj_data[TJ_W-1-:`BZ_DB_W];
   wire [HDR_W-1:0] tj_hdr = tj_data[HDR_W-1:0];
   reg tj_beat_reg;
   reg out_pending_reg;
@@ -549,158 +486,6 @@ module bz_data_buf #(
   assign dat_err       = err_pulse_reg;
   assign dat_err_node  = err_node_reg;
   assign dat_err_hid   = err_hid_reg;
-
-  // line takes and releases
-  wire                   br_fire = rd_fire[R_MEM];
-  wire                   br_free = br_fire && br_release;
-  reg     [   LINES-1:0] take_vec;
-  reg     [   LINES-1:0] release_vec;
-  reg     [   LINES-1:0] disown_vec;
-  reg     [   LINES-1:0] free_next;
-  reg     [   LINES-1:0] release_due;
-  reg     [   LINES-1:0] closing_next;
-  reg     [ COUNT_W-1:0] free_count_next;
-  reg     [         2:0] due_count;
-  reg     [         1:0] take_count;
-  reg     [`BZ_DB_W-1:0] low_next;
-  reg     [`BZ_DB_W-1:0] high_next;
-  integer                c;
-
-  // a release counts now unless its line still has read-outs queued
-  function automatic [2:0] due_now;
-    input valid;
-    input [`BZ_DB_W-1:0] line;
-    input [LINES-1:0] busy;
-    begin
-      due_now = {2'b00, valid && !is_io(line) && !busy[line]};
-    end
-  endfunction
-
-  always @* begin
-    take_vec    = {LINES{1'b0}};
-    release_vec = {LINES{1'b0}};
-    disown_vec  = {LINES{1'b0}};
-    if (tdb_pool_take) begin
-      take_vec[tdb_line_reg] = 1'b1;
-    end
-    if (rdb_take) begin
-      take_vec[rdb_line_reg] = 1'b1;
-    end
-    if (rel_valid) begin
-      release_vec[rel_line] = 1'b1;
-    end
-    if (rrel_valid) begin
-      release_vec[rrel_line] = 1'b1;
-    end
-    if (br_free) begin
-      release_vec[br_line] = 1'b1;
-    end
-    if (iorel_valid) begin
-      release_vec[iorel_line] = 1'b1;
-    end
-    if (ioclr_valid) begin
-      disown_vec[ioclr_line] = 1'b1;
-    end
-    // a home id that takes a new line gives up any set-aside line it owned
-    if (tdb_take) begin
-      for (c = POOL; c < LINES; c = c + 1) begin
-        if (owner_reg[c] == tdb_hid) begin
-          disown_vec[c] = 1'b1;
-        end
-      end
-    end
-    disown_vec = disown_vec | release_vec;
-    release_vec = release_vec & POOL_LINES;
-    release_due = (closing_reg | release_vec) & ~readout_busy;
-    closing_next = (closing_reg | release_vec) & readout_busy;
-    free_next = (free_reg & ~take_vec) | release_due;
-
-    // at most one closing line finishes its read-outs per cycle
-    due_count = due_now(rel_valid, rel_line, readout_busy) +
-        due_now(rrel_valid, rrel_line, readout_busy) + due_now(br_free, br_line, readout_busy) +
-        due_now(iorel_valid, iorel_line, readout_busy) + {2'b00, |(closing_reg & ~readout_busy)};
-    take_count = {1'b0, tdb_pool_take} + {1'b0, rdb_take};
-    free_count_next = free_count_reg + {{(COUNT_W - 3) {1'b0}}, due_count} -
-        {{(COUNT_W - 2) {1'b0}}, take_count};
-
-    // recall takes the lowest free line, trackers the highest
-    low_next = {`BZ_DB_W{1'b0}};
-    high_next = {`BZ_DB_W{1'b0}};
-    for (c = POOL - 1; c >= 0; c = c - 1) begin
-      if (free_next[c]) begin
-        low_next = c[`BZ_DB_W-1:0];
-      end
-    end
-    for (c = 0; c < POOL; c = c + 1) begin
-      if (free_next[c]) begin
-        high_next = c[`BZ_DB_W-1:0];
-      end
-    end
-  end
-
-  // Trackers see a line only while three are free, so the recall engine
-  // keeps one even when it takes another in the same cycle.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_reg       <= POOL_LINES;
-      free_count_reg <= POOL[COUNT_W-1:0];
-      closing_reg    <= {LINES{1'b0}};
-      tdb_ready_reg  <= 1'b0;
-      rdb_ready_reg  <= 1'b0;
-      tdb_line_reg   <= POOL_END - 1'b1;
-      rdb_line_reg   <= {`BZ_DB_W{1'b0}};
-    end else begin
-      free_reg       <= free_next & POOL_LINES;
-      free_count_reg <= free_count_next;
-      closing_reg    <= closing_next;
-      tdb_ready_reg  <= (free_count_next >= TRACKER_MIN);
-      rdb_ready_reg  <= (free_count_next >= RECALL_MIN);
-      tdb_line_reg   <= high_next;
-      rdb_line_reg   <= low_next;
-    end
-  end
-
-  // owners
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      owned_reg <= {LINES{1'b0}};
-    end else begin
-      owned_reg <= (owned_reg & ~disown_vec) | take_vec |
-          ((tdb_take && tdb_fixed) ? ({{(LINES - 1) {1'b0}}, 1'b1} << tdb_fixed_line) :
-                                     {LINES{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tdb_take) begin
-      owner_reg[tdb_fixed?tdb_fixed_line : tdb_line_reg] <= tdb_hid;
-    end
-    if (rdb_take) begin
-      owner_reg[rdb_line_reg] <= rdb_hid;
-    end
-  end
-
-  // A release waits for queued read-outs of its line, so a line that is
-  // written to memory and read out to the mesh at once is never reused early.
-  integer r;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (r = 0; r < LINES; r = r + 1) begin
-        readout_cnt_reg[r] <= 2'd0;
-      end
-    end else begin
-      for (r = 0; r < LINES; r = r + 1) begin
-        case ({
-          tro_valid && tro_ready && (tro_line == r[`BZ_DB_W-1:0]),
-          tj_ready && (tj_line == r[`BZ_DB_W-1:0])
-        })
-          2'b10:   readout_cnt_reg[r] <= readout_cnt_reg[r] + 2'd1;
-          2'b01:   readout_cnt_reg[r] <= readout_cnt_reg[r] - 2'd1;
-          default: readout_cnt_reg[r] <= readout_cnt_reg[r];
-        endcase
-      end
-    end
-  end
 
   // valid halves and fill errors start clear when a pool line is handed out
   integer t;

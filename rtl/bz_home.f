@@ -3,6 +3,8 @@ rtl/bz_ctrl.v
 rtl/bz_ctrl_counter.v
 rtl/bz_ctrl_events.v
 rtl/bz_data_buf.v
+rtl/bz_db_grant.v
+rtl/bz_db_lines.v
 rtl/bz_drain.v
 rtl/bz_fifo.v
 rtl/bz_home.v
