@@ -349,6 +349,7 @@ module bz_home (
   wire [           `BZ_PL_W-1:0] io_payload;
   wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok;
   wire                           iow_valid;
+  wire                           iow_ready;
   wire [           `BZ_DB_W-1:0] iow_line;
   wire                           iow_beat;
   wire [         `BZ_DATA_W-1:0] iow_data;
@@ -356,6 +357,9 @@ module bz_home (
   wire                           ioclr_valid;
   wire [           `BZ_DB_W-1:0] ioclr_line;
   wire                           ior_valid;
+  wire                           ior_ready;
+  wire                           ior_rvalid;
+  wire [         `BZ_DATA_W-1:0] ior_data;
   wire [           `BZ_DB_W-1:0] ior_line;
   wire                           ior_beat;
   wire                           iorel_valid;
@@ -721,22 +725,22 @@ module bz_home (
       .br_rvalid     (br_rvalid),
       .br_data       (br_data),
       .br_strb       (br_strb),
-      .iow_valid     (1'b0),
-      .iow_ready     (),
-      .iow_line      ({`BZ_DB_W{1'b0}}),
-      .iow_beat      (1'b0),
-      .iow_data      ({`BZ_DATA_W{1'b0}}),
-      .iow_strb      ({`BZ_STRB_W{1'b0}}),
-      .ioclr_valid   (1'b0),
-      .ioclr_line    ({`BZ_DB_W{1'b0}}),
-      .ior_valid     (1'b0),
-      .ior_ready     (),
-      .ior_line      ({`BZ_DB_W{1'b0}}),
-      .ior_beat      (1'b0),
-      .ior_rvalid    (),
-      .ior_data      (),
-      .iorel_valid   (1'b0),
-      .iorel_line    ({`BZ_DB_W{1'b0}}),
+      .iow_valid     (iow_valid),
+      .iow_ready     (iow_ready),
+      .iow_line      (iow_line),
+      .iow_beat      (iow_beat),
+      .iow_data      (iow_data),
+      .iow_strb      (iow_strb),
+      .ioclr_valid   (ioclr_valid),
+      .ioclr_line    (ioclr_line),
+      .ior_valid     (ior_valid),
+      .ior_ready     (ior_ready),
+      .ior_line      (ior_line),
+      .ior_beat      (ior_beat),
+      .ior_rvalid    (ior_rvalid),
+      .ior_data      (ior_data),
+      .iorel_valid   (iorel_valid),
+      .iorel_line    (iorel_line),
       .atr_valid     (1'b0),
       .atr_ready     (),
       .atr_line      ({`BZ_DB_W{1'b0}}),
@@ -1010,7 +1014,7 @@ module bz_home (
   );
 
   // i/o port
-  // the tracker and data-buffer ends of the port are not built yet and are held idle
+  // the tracker end of the port is not built yet and is held idle
   bz_io_port u_io_port (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -1059,7 +1063,7 @@ module bz_home (
       .io_rdy_err   (1'b0),
       .io_cmt_ok    (io_cmt_ok),
       .iow_valid    (iow_valid),
-      .iow_ready    (1'b0),
+      .iow_ready    (iow_ready),
       .iow_line     (iow_line),
       .iow_beat     (iow_beat),
       .iow_data     (iow_data),
@@ -1067,11 +1071,11 @@ module bz_home (
       .ioclr_valid  (ioclr_valid),
       .ioclr_line   (ioclr_line),
       .ior_valid    (ior_valid),
-      .ior_ready    (1'b0),
+      .ior_ready    (ior_ready),
       .ior_line     (ior_line),
       .ior_beat     (ior_beat),
-      .ior_rvalid   (1'b0),
-      .ior_data     ({`BZ_DATA_W{1'b0}}),
+      .ior_rvalid   (ior_rvalid),
+      .ior_data     (ior_data),
       .iorel_valid  (iorel_valid),
       .iorel_line   (iorel_line),
       .io_err_valid (io_err_valid),

@@ -14,13 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*db_free_lines*"
 // the event decode looks at the opcode and flag fields of whole flits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_ctrl_events.v"
 
-// i/o port ends whose tracker and data-buffer units are not built yet, and i/o events without a decode input
+// i/o port ends whose tracker flows are not built yet, and i/o events without a decode input
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_sla*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_payload*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_cmt_ok*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*iow_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*ioclr_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*ior_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*iorel_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*evt_io_*"
