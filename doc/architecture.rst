@@ -113,8 +113,9 @@ Units
      - built
    * - bz_io_port
      - AXI4 slave, per-ID write order, snooping reads, per-ID read order
-     - 8 I/O entries
-     - not built
+     - 8 write and 8 read slots in flip-flops, line addresses and burst
+       shapes in four 8-entry register files
+     - built
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
