@@ -492,7 +492,7 @@ module bz_home (
       .wait_rcl_evt  (wait_rcl_evt)
   );
 
-  // atomics; the tracker, data-buffer and egress sides are tied off until they exist
+  // atomics; the tracker side is tied off until the tracker runs atomics
   wire                  ats_valid = 1'b0;
   wire [ `BZ_HID_W-1:0] ats_hid = {`BZ_HID_W{1'b0}};
   wire                  aex_valid = 1'b0;
@@ -501,19 +501,21 @@ module bz_home (
   wire [ `BZ_AOP_W-1:0] aex_aop = `BZ_AOP_ADD;
   wire                  aex_size = 1'b0;
   wire [ `BZ_OFF_W-1:0] aex_off = {`BZ_OFF_W{1'b0}};
-  wire                  atr_ready = 1'b0;
-  wire                  atr_rvalid = 1'b0;
-  wire [`BZ_DATA_W-1:0] atr_data = {`BZ_DATA_W{1'b0}};
-  wire                  atw_ready = 1'b0;
+  wire                  atr_ready;
+  wire                  atr_rvalid;
+  wire [`BZ_DATA_W-1:0] atr_data;
+  wire                  atw_ready;
   wire                  ares_valid = 1'b0;
   wire [ `BZ_HID_W-1:0] ares_hid = {`BZ_HID_W{1'b0}};
   wire [          23:0] ares_flit_hdr = 24'd0;
-  wire                  adat_ready = 1'b0;
+  wire                  adat_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  ats_ready;
   wire                  aex_ready;
   wire                  aex_done_valid;
   wire [ `BZ_HID_W-1:0] aex_done_hid;
+  wire                  ares_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  atr_valid;
   wire [  `BZ_DB_W-1:0] atr_line;
   wire                  atr_beat;
@@ -522,10 +524,8 @@ module bz_home (
   wire                  atw_beat;
   wire [`BZ_DATA_W-1:0] atw_data;
   wire [`BZ_STRB_W-1:0] atw_strb;
-  wire                  ares_ready;
   wire                  adat_valid;
   wire [ `BZ_DAT_W-1:0] adat_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bz_atomic u_atomic (
       .clk           (clk),
@@ -839,18 +839,18 @@ module bz_home (
       .ior_data      (),
       .iorel_valid   (1'b0),
       .iorel_line    ({`BZ_DB_W{1'b0}}),
-      .atr_valid     (1'b0),
-      .atr_ready     (),
-      .atr_line      ({`BZ_DB_W{1'b0}}),
-      .atr_beat      (1'b0),
-      .atr_rvalid    (),
-      .atr_data      (),
-      .atw_valid     (1'b0),
-      .atw_ready     (),
-      .atw_line      ({`BZ_DB_W{1'b0}}),
-      .atw_beat      (1'b0),
-      .atw_data      ({`BZ_DATA_W{1'b0}}),
-      .atw_strb      ({`BZ_STRB_W{1'b0}}),
+      .atr_valid     (atr_valid),
+      .atr_ready     (atr_ready),
+      .atr_line      (atr_line),
+      .atr_beat      (atr_beat),
+      .atr_rvalid    (atr_rvalid),
+      .atr_data      (atr_data),
+      .atw_valid     (atw_valid),
+      .atw_ready     (atw_ready),
+      .atw_line      (atw_line),
+      .atw_beat      (atw_beat),
+      .atw_data      (atw_data),
+      .atw_strb      (atw_strb),
       .free_lines    (db_free_lines)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -967,9 +967,9 @@ module bz_home (
       .bdat_valid  (bdat_valid),
       .bdat_ready  (bdat_ready),
       .bdat_flit   (bdat_flit),
-      .adat_valid  (1'b0),
-      .adat_ready  (),
-      .adat_flit   ({`BZ_DAT_W{1'b0}})
+      .adat_valid  (adat_valid),
+      .adat_ready  (adat_ready),
+      .adat_flit   (adat_flit)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
