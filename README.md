@@ -96,11 +96,11 @@ the OpenROAD flow are expected on the machine.
 |---|---|---|---|
 | request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
-| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.471 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.455 | `make test-top` (`tgt_throughput_jitter`) |
-| same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.471 | `make test-top` (`tgt_throughput_scrub`) |
-| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,018 cycles | `make test-top` (`tgt_fairness`) |
-| same, line under recall | no request overtaken | none overtaken, longest wait 3,078 cycles | `make test-top` (`tgt_fairness_recall`) |
+| 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.452 | `make test-top` (`tgt_throughput_jitter`) |
+| same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput_scrub`) |
+| 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
+| same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
 | flip-flops outside macros, full size | under 30,000 | 29,451 (see note) | `make synth` |
