@@ -1814,20 +1814,24 @@ module bz_sf_tb;
     int cycles;
     string name = $sformatf("drain_walk_ready_%0d", ready_pct);
     start(name);
-    // masked holders in several sets, some sets with more than one, and unmasked ones
+    // masked holders in several sets, some sets with more than one, and unmasked ones;
+    // hids stay below the layout tracker count
     for (int i = 0; i < 24; i++) begin
       int st = (i * 37) % SETS;
-      lookup(i, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, (i % 3 == 0) ? 20 : 8 + (i % 4), 0, 3);
-      lookup(32 + i, make_sla(st, 200 + i), `BZ_OP_RD_SHARED, 30 + (i % 8), 0, 3);
+      lookup(0, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, (i % 3 == 0) ? 20 : 8 + (i % 4), 0, 3);
+      lookup(1, make_sla(st, 200 + i), `BZ_OP_RD_SHARED, 30 + (i % 8), 0, 3);
+      drain();
+      release_all();
     end
-    drain();
-    release_all();
     for (int i = 0; i < 6; i++) begin
       int st = (i * 37) % SETS;
-      lookup(i, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 44, 0, 3);
-      lookup(32 + i, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 50, 0, 3);
+      lookup(0, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 44, 0, 3);
+      drain();
+      lookup(1, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 50, 0, 3);
+      drain();
+      release_all();
     end
-    lookup(40, make_sla(SETS - 1, 7), `BZ_OP_RD_UNIQUE, 9, 0, 3);
+    lookup(2, make_sla(SETS - 1, 7), `BZ_OP_RD_UNIQUE, 9, 0, 3);
     drain();
     release_all();
     @(negedge clk);
@@ -2104,6 +2108,14 @@ module bz_sf_tb;
     for (int t = 0; t < TRK_N; t++) t_rel_at[t] = -1;
     void'($value$plusargs("test=%s", only));
     if (!$test$plusargs("random_only") && only == "") directed_tests();
+    // the walk tests use sets of every size and also run in the layout build
+    if ($test$plusargs("walk_tests")) begin
+      test_walk(100);
+      test_walk(30);
+      test_bg_load(1, 0);
+      test_bg_load(1, 1);
+      test_bg_load(0, 1);
+    end
     test_random("random_few_sets", 11, 2, 40, 20000, 0, 40);
     test_random("random_blocks", 12, 4, 30, 20000, 10, 40);
     test_random("random_many_sets", 13, 8, 200, 20000, 0, 40);

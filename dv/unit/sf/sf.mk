@@ -19,13 +19,13 @@ $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/
 	  $(SF_VFLAGS) -j $(JOBS) $(RTL_INC) --top-module bz_sf_tb --Mdir $(SF_BUILD)/obj -o Vbz_sf_tb \
 	  $(SF_RTL) $(SF_TB)
 
-# random tests at layout size (not part of test-sf); the directed tests use full-size
+# random and walk tests at layout size (not part of test-sf); the other directed tests use full-size
 # trackers and sets and are compiled but not run, hence -Wno-SELRANGE
 .PHONY: test-sf-layout
 
 test-sf-layout: $(SF_BUILD)/obj_layout/Vbz_sf_tb
 	$(SF_BUILD)/obj_layout/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
-	  +verilator+error+limit+100000 +random_only \
+	  +verilator+error+limit+100000 +random_only +walk_tests \
 	  | tee $(SF_BUILD)/test-sf-layout.log
 
 $(SF_BUILD)/obj_layout/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
