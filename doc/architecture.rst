@@ -356,6 +356,44 @@ leaves F2 in the cycle the line is granted, and a line that the F2 result does
 not use is returned through the bookkeeping arbiter. Under load no line is
 reserved ahead, so reads that miss cost no data-buffer traffic.
 
+Requests from the I/O port, atomics and drain requests run on the same
+trackers. Their steps after F2 are listed below. None of them sends a response
+to an agent except the atomic, and each ends through the bookkeeping arbiter,
+whose finish register also carries the hand-over or completion pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - request
+     - tracker steps
+   * - I/O read
+     - a pool data-buffer line, then a memory read into it, or SnpCopy to the
+       Unique owner followed by its SnpData, or a memory read when the owner
+       has no copy. At finish ``io_rdy`` hands the line and the read error to
+       the I/O port, and the line is not released. A copy surrendered from a
+       write-back buffer is also written to memory and its owner removed from
+       the filter first.
+   * - I/O full or partial write
+     - ``io_acq`` at F2, the write's set-aside line taken with ``tdb_fixed``,
+       SnpInv to every holder, so dirty data merges under the line's byte
+       mask. Once every SnpResp and announced SnpData has arrived and
+       ``io_cmt_ok`` is set for the slot, the line is written to memory
+       without release. ``io_cmt`` leaves at finish, after the write has been
+       accepted.
+   * - Atomic
+     - a pool line and an operand slot (``ats``), then SendData to R and
+       SnpRecall to every holder, R included. A memory read follows only when
+       no SnpData came back. ``aex`` starts the operation, the line is written
+       to memory after ``aex_done``, and ``ares`` asks for the CompData once
+       the write has been accepted. A failed memory read skips the operation
+       and the write, and the CompData carries err = 1. The tracker finishes at
+       the CompAck.
+   * - drain
+     - with ``BZ_ACT_DRAIN`` a pool line and SnpRecall to the masked holders
+       the filter returned, dirty data written to memory. ``BZ_ACT_NONE``
+       finishes at once. Either way ``drn_fin`` pulses at finish.
+
 A tracker that cannot proceed records one wait cause and is woken only by the
 matching event.
 
@@ -524,7 +562,12 @@ previous write has committed, so writes of one ID overlap their snoops and
 memory work. Entering any earlier would let two IDs writing the same two lines
 in opposite orders each hold a line that the other waits for, and would let a
 write hold a line while its data could not arrive. Reads enter the buffer on
-acceptance and are returned in order per ARID from a small reorder queue.
+acceptance. The tracker hands a read's pool line to the port, which returns the
+beats in order per ARID and then frees the line, so a read held by RREADY keeps
+only its own line. Per-ID order is kept by a predecessor pointer per slot and a
+last-slot table per ID, and line addresses and burst shapes sit in small
+register files. The port has one data register in each direction, so it moves
+a W beat every second cycle and an R data beat every third cycle.
 
 Atomics and drain
 -----------------
@@ -596,9 +639,10 @@ Latency
    * - 4
      - F2, command into the tracker's output register
    * - 5
-     - command at the memory port or snoop generator
+     - command taken by the memory port, or taken by the snoop generator and
+       expanded into its output register
    * - 6
-     - same-line check in the memory port, or snoop expansion into the output
+     - same-line check in the memory port, or the snoop in the egress output
        register
    * - 7
      - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
@@ -615,11 +659,11 @@ Throughput
 ~~~~~~~~~~
 
 At 0.45 lines per cycle, 64 trackers allow 142 cycles per read miss. The
-estimate is 5 cycles from tracker allocation to AR, 100 in memory, 1 to the
+estimate is 5 cycles from tracker allocation to AR, 100 in memory, 2 to the
 first data flit, one more beat, 10 to the agent, 10 for the completion ack and
-2 to free, about 129 cycles. The R channel and the data egress run at 0.9
-flits per cycle in that test, so the skid buffer passes through when empty and
-trackers free in the cycle of the completion ack.
+2 to free, about 130 cycles. The R channel and the data egress run at 0.9
+flits per cycle in that test, so the R skid buffer and the egress keep their
+grant on the stream and pass one beat per cycle.
 
 Flip-flops
 ~~~~~~~~~~

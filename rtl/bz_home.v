@@ -359,6 +359,28 @@ module bz_home (
   wire                           snp_ready;
   wire [          `BZ_SNP_W-1:0] snp_flit;
 
+  // i/o port
+  wire                           io_valid;
+  wire [          `BZ_SLA_W-1:0] io_sla;
+  wire [           `BZ_PL_W-1:0] io_payload;
+  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok;
+  wire                           iow_valid;
+  wire [           `BZ_DB_W-1:0] iow_line;
+  wire                           iow_beat;
+  wire [         `BZ_DATA_W-1:0] iow_data;
+  wire [         `BZ_STRB_W-1:0] iow_strb;
+  wire                           ioclr_valid;
+  wire [           `BZ_DB_W-1:0] ioclr_line;
+  wire                           ior_valid;
+  wire [           `BZ_DB_W-1:0] ior_line;
+  wire                           ior_beat;
+  wire                           iorel_valid;
+  wire [           `BZ_DB_W-1:0] iorel_line;
+  wire                           io_err_valid;
+  wire [           `BZ_LA_W-1:0] io_err_la;
+  wire                           evt_io_read;
+  wire                           evt_io_write;
+
   bz_mesh_ingress u_ingress (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -590,6 +612,39 @@ module bz_home (
       .drn_fin_valid (1'b0)
   );
 
+  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine, whose other ends
+  // are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           tdb_fixed;
+  wire [           `BZ_DB_W-1:0] tdb_fixed_line;
+  wire                           io_acq_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                           io_cmt_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_cmt_slot;
+  wire                           io_rdy_valid;
+  wire [      `BZ_IO_SLOT_W-1:0] io_rdy_slot;
+  wire [           `BZ_DB_W-1:0] io_rdy_line;
+  wire                           io_rdy_err;
+  wire                           ats_valid;
+  wire [          `BZ_HID_W-1:0] ats_hid;
+  wire                           aex_valid;
+  wire [          `BZ_HID_W-1:0] aex_hid;
+  wire [           `BZ_DB_W-1:0] aex_line;
+  wire [          `BZ_AOP_W-1:0] aex_aop;
+  wire                           aex_size;
+  wire [          `BZ_OFF_W-1:0] aex_off;
+  wire                           ares_valid;
+  wire [          `BZ_HID_W-1:0] ares_hid;
+  wire [                   23:0] ares_flit_hdr;
+  wire                           drn_fin_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok = {`BZ_IO_SLOTS{1'b0}};
+  wire                           ats_ready = 1'b0;
+  wire                           aex_ready = 1'b0;
+  wire                           aex_done_valid = 1'b0;
+  wire [          `BZ_HID_W-1:0] aex_done_hid = {`BZ_HID_W{1'b0}};
+  wire                           ares_ready = 1'b0;
+
   bz_tracker u_tracker (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -679,6 +734,8 @@ module bz_home (
       .tdb_valid     (tdb_valid),
       .tdb_ready     (tdb_ready),
       .tdb_hid       (tdb_hid),
+      .tdb_fixed     (tdb_fixed),
+      .tdb_fixed_line(tdb_fixed_line),
       .tdb_line      (tdb_line),
       .tdb_rel_valid (tdb_rel_valid),
       .tdb_rel_line  (tdb_rel_line),
@@ -703,6 +760,32 @@ module bz_home (
       .exp_ack       (exp_ack),
       .drn_err_valid (drn_err_valid),
       .drn_err_agent (drn_err_agent),
+      .io_acq_valid  (io_acq_valid),
+      .io_acq_slot   (io_acq_slot),
+      .io_cmt_valid  (io_cmt_valid),
+      .io_cmt_slot   (io_cmt_slot),
+      .io_rdy_valid  (io_rdy_valid),
+      .io_rdy_slot   (io_rdy_slot),
+      .io_rdy_line   (io_rdy_line),
+      .io_rdy_err    (io_rdy_err),
+      .io_cmt_ok     (io_cmt_ok),
+      .ats_valid     (ats_valid),
+      .ats_ready     (ats_ready),
+      .ats_hid       (ats_hid),
+      .aex_valid     (aex_valid),
+      .aex_ready     (aex_ready),
+      .aex_hid       (aex_hid),
+      .aex_line      (aex_line),
+      .aex_aop       (aex_aop),
+      .aex_size      (aex_size),
+      .aex_off       (aex_off),
+      .aex_done_valid(aex_done_valid),
+      .aex_done_hid  (aex_done_hid),
+      .ares_valid    (ares_valid),
+      .ares_ready    (ares_ready),
+      .ares_hid      (ares_hid),
+      .ares_flit_hdr (ares_flit_hdr),
+      .drn_fin_valid (drn_fin_valid),
       .drn_err_la    (drn_err_la)
   );
 
@@ -1107,8 +1190,8 @@ module bz_home (
       .dat_err_valid (dat_err),
       .dat_err_agent (dat_err_node),
       .dat_err_hid   (dat_err_hid),
-      .io_err_valid  (1'b0),
-      .io_err_la     ({`BZ_LA_W{1'b0}}),
+      .io_err_valid  (io_err_valid),
+      .io_err_la     (io_err_la),
       .mrd_err_valid (rd_done_valid && rd_done_err),
       .mrd_err_hid   (rd_done_hid),
       .mrd_err_la    (rd_done_la),
@@ -1118,17 +1201,75 @@ module bz_home (
       .evt           (ctrl_evt)
   );
 
-  // i/o port not built: the slave accepts nothing
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready = 1'b0;
-  assign s_axi_bid = {`BZ_IOID_W{1'b0}};
-  assign s_axi_bresp = `BZ_AXI_RESP_OKAY;
-  assign s_axi_bvalid = 1'b0;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid = {`BZ_IOID_W{1'b0}};
-  assign s_axi_rdata = {`BZ_DATA_W{1'b0}};
-  assign s_axi_rresp = `BZ_AXI_RESP_OKAY;
-  assign s_axi_rlast = 1'b0;
-  assign s_axi_rvalid = 1'b0;
+  // i/o port
+  // the tracker and data-buffer ends of the port are not built yet and are held idle
+  bz_io_port u_io_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .slice_id     (slice_id),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .io_valid     (io_valid),
+      .io_ready     (1'b0),
+      .io_sla       (io_sla),
+      .io_payload   (io_payload),
+      .io_acq_valid (1'b0),
+      .io_acq_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_cmt_valid (1'b0),
+      .io_cmt_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_rdy_valid (1'b0),
+      .io_rdy_slot  ({`BZ_IO_SLOT_W{1'b0}}),
+      .io_rdy_line  ({`BZ_DB_W{1'b0}}),
+      .io_rdy_err   (1'b0),
+      .io_cmt_ok    (io_cmt_ok),
+      .iow_valid    (iow_valid),
+      .iow_ready    (1'b0),
+      .iow_line     (iow_line),
+      .iow_beat     (iow_beat),
+      .iow_data     (iow_data),
+      .iow_strb     (iow_strb),
+      .ioclr_valid  (ioclr_valid),
+      .ioclr_line   (ioclr_line),
+      .ior_valid    (ior_valid),
+      .ior_ready    (1'b0),
+      .ior_line     (ior_line),
+      .ior_beat     (ior_beat),
+      .ior_rvalid   (1'b0),
+      .ior_data     ({`BZ_DATA_W{1'b0}}),
+      .iorel_valid  (iorel_valid),
+      .iorel_line   (iorel_line),
+      .io_err_valid (io_err_valid),
+      .io_err_la    (io_err_la),
+      .evt_io_read  (evt_io_read),
+      .evt_io_write (evt_io_write)
+  );
 
 endmodule

@@ -186,6 +186,8 @@ package bz_tb_sb_pkg;
     end
   endfunction
 
+  `include "bz_tb_sb_atomic.svh"
+
   function automatic void sb_mem_write(logic [`BZ_LA_W-1:0] la, logic [511:0] value);
     sb_memory[la] = value;
   endfunction
@@ -200,6 +202,8 @@ package bz_tb_sb_pkg;
     sb_gains.delete();
     if (sb_mem_cleared_on_reset) sb_memory.delete();
   endfunction
+
+  `include "bz_tb_sb_io.svh"
 
   function automatic void sb_report();
     $display("scoreboard: %0d checks, %0d errors", sb_checks, sb_errors);
