@@ -254,12 +254,10 @@ module bz_home (
   wire                           walk_hit_valid;
   wire                           walk_hit_ready;
   wire [          `BZ_SLA_W-1:0] walk_hit_sla;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // drain requests reach the request buffer once the tracker runs them
   wire                           drn_valid;
+  wire                           drn_ready;
   wire [          `BZ_SLA_W-1:0] drn_sla;
   wire [           `BZ_PL_W-1:0] drn_payload;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [            EVENT_N-1:0] ctrl_evt;
   wire                           in_req_fire = in_req_valid && in_req_ready;
 
@@ -407,7 +405,7 @@ module bz_home (
       .dat_flit    (in_dat_flit)
   );
 
-  // i/o and drain requests have no source yet
+  // i/o requests have no source yet
   bz_req_buffer u_req_buffer (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -420,10 +418,10 @@ module bz_home (
       .io_ready      (),
       .io_sla        ({`BZ_SLA_W{1'b0}}),
       .io_payload    ({`BZ_PL_W{1'b0}}),
-      .drn_valid     (1'b0),
-      .drn_ready     (),
-      .drn_sla       ({`BZ_SLA_W{1'b0}}),
-      .drn_payload   ({`BZ_PL_W{1'b0}}),
+      .drn_valid     (drn_valid),
+      .drn_ready     (drn_ready),
+      .drn_sla       (drn_sla),
+      .drn_payload   (drn_payload),
       .rcl_valid     (rcl_valid),
       .rcl_sla       (rcl_sla),
       .rcl_done_valid(rcl_done_valid),
@@ -514,30 +512,28 @@ module bz_home (
       .wait_rcl_evt  (wait_rcl_evt)
   );
 
-  // atomics; the tracker side is tied off until the tracker runs atomics
-  wire                  ats_valid = 1'b0;
-  wire [ `BZ_HID_W-1:0] ats_hid = {`BZ_HID_W{1'b0}};
-  wire                  aex_valid = 1'b0;
-  wire [ `BZ_HID_W-1:0] aex_hid = {`BZ_HID_W{1'b0}};
-  wire [  `BZ_DB_W-1:0] aex_line = {`BZ_DB_W{1'b0}};
-  wire [ `BZ_AOP_W-1:0] aex_aop = `BZ_AOP_ADD;
-  wire                  aex_size = 1'b0;
-  wire [ `BZ_OFF_W-1:0] aex_off = {`BZ_OFF_W{1'b0}};
+  // atomics
+  wire                  ats_valid;
+  wire [ `BZ_HID_W-1:0] ats_hid;
+  wire                  aex_valid;
+  wire [ `BZ_HID_W-1:0] aex_hid;
+  wire [  `BZ_DB_W-1:0] aex_line;
+  wire [ `BZ_AOP_W-1:0] aex_aop;
+  wire                  aex_size;
+  wire [ `BZ_OFF_W-1:0] aex_off;
   wire                  atr_ready;
   wire                  atr_rvalid;
   wire [`BZ_DATA_W-1:0] atr_data;
   wire                  atw_ready;
-  wire                  ares_valid = 1'b0;
-  wire [ `BZ_HID_W-1:0] ares_hid = {`BZ_HID_W{1'b0}};
-  wire [          23:0] ares_flit_hdr = 24'd0;
+  wire                  ares_valid;
+  wire [ `BZ_HID_W-1:0] ares_hid;
+  wire [          23:0] ares_flit_hdr;
   wire                  adat_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                  ats_ready;
   wire                  aex_ready;
   wire                  aex_done_valid;
   wire [ `BZ_HID_W-1:0] aex_done_hid;
   wire                  ares_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                  atr_valid;
   wire [  `BZ_DB_W-1:0] atr_line;
   wire                  atr_beat;
@@ -589,7 +585,9 @@ module bz_home (
       .adat_flit     (adat_flit)
   );
 
-  // drain engine; drn_fin_valid waits for the tracker drain flow
+  // drain engine
+  wire drn_fin_valid;
+
   bz_drain u_drain (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -606,44 +604,25 @@ module bz_home (
       .walk_hit_ready(walk_hit_ready),
       .walk_hit_sla  (walk_hit_sla),
       .drn_valid     (drn_valid),
-      .drn_ready     (1'b0),
+      .drn_ready     (drn_ready),
       .drn_sla       (drn_sla),
       .drn_payload   (drn_payload),
-      .drn_fin_valid (1'b0)
+      .drn_fin_valid (drn_fin_valid)
   );
 
-  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine, whose other ends
-  // are not built yet
+  // tracker ends of the set-aside lines and the i/o port, whose other ends are not connected yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                           tdb_fixed;
-  wire [           `BZ_DB_W-1:0] tdb_fixed_line;
-  wire                           io_acq_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_acq_slot;
-  wire                           io_cmt_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_cmt_slot;
-  wire                           io_rdy_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_rdy_slot;
-  wire [           `BZ_DB_W-1:0] io_rdy_line;
-  wire                           io_rdy_err;
-  wire                           ats_valid;
-  wire [          `BZ_HID_W-1:0] ats_hid;
-  wire                           aex_valid;
-  wire [          `BZ_HID_W-1:0] aex_hid;
-  wire [           `BZ_DB_W-1:0] aex_line;
-  wire [          `BZ_AOP_W-1:0] aex_aop;
-  wire                           aex_size;
-  wire [          `BZ_OFF_W-1:0] aex_off;
-  wire                           ares_valid;
-  wire [          `BZ_HID_W-1:0] ares_hid;
-  wire [                   23:0] ares_flit_hdr;
-  wire                           drn_fin_valid;
+  wire                     tdb_fixed;
+  wire [     `BZ_DB_W-1:0] tdb_fixed_line;
+  wire                     io_acq_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                     io_cmt_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot;
+  wire                     io_rdy_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot;
+  wire [     `BZ_DB_W-1:0] io_rdy_line;
+  wire                     io_rdy_err;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok = {`BZ_IO_SLOTS{1'b0}};
-  wire                           ats_ready = 1'b0;
-  wire                           aex_ready = 1'b0;
-  wire                           aex_done_valid = 1'b0;
-  wire [          `BZ_HID_W-1:0] aex_done_hid = {`BZ_HID_W{1'b0}};
-  wire                           ares_ready = 1'b0;
 
   bz_tracker u_tracker (
       .clk           (clk),
