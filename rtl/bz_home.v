@@ -254,10 +254,13 @@ module bz_home (
   wire                           walk_hit_valid;
   wire                           walk_hit_ready;
   wire [          `BZ_SLA_W-1:0] walk_hit_sla;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // drain requests reach the request buffer once the tracker runs them
   wire                           drn_valid;
   wire                           drn_ready;
   wire [          `BZ_SLA_W-1:0] drn_sla;
   wire [           `BZ_PL_W-1:0] drn_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            EVENT_N-1:0] ctrl_evt;
   wire                           in_req_fire = in_req_valid && in_req_ready;
 
@@ -359,10 +362,12 @@ module bz_home (
 
   // i/o port
   wire                           io_valid;
+  wire                           io_ready;
   wire [          `BZ_SLA_W-1:0] io_sla;
   wire [           `BZ_PL_W-1:0] io_payload;
   wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok;
   wire                           iow_valid;
+  wire                           iow_ready;
   wire [           `BZ_DB_W-1:0] iow_line;
   wire                           iow_beat;
   wire [         `BZ_DATA_W-1:0] iow_data;
@@ -370,6 +375,9 @@ module bz_home (
   wire                           ioclr_valid;
   wire [           `BZ_DB_W-1:0] ioclr_line;
   wire                           ior_valid;
+  wire                           ior_ready;
+  wire                           ior_rvalid;
+  wire [         `BZ_DATA_W-1:0] ior_data;
   wire [           `BZ_DB_W-1:0] ior_line;
   wire                           ior_beat;
   wire                           iorel_valid;
@@ -405,7 +413,6 @@ module bz_home (
       .dat_flit    (in_dat_flit)
   );
 
-  // i/o requests have no source yet
   bz_req_buffer u_req_buffer (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -414,10 +421,10 @@ module bz_home (
       .in_ready      (in_req_ready),
       .in_flit       (in_req_flit),
       .in_err        (in_req_err),
-      .io_valid      (1'b0),
-      .io_ready      (),
-      .io_sla        ({`BZ_SLA_W{1'b0}}),
-      .io_payload    ({`BZ_PL_W{1'b0}}),
+      .io_valid      (io_valid),
+      .io_ready      (io_ready),
+      .io_sla        (io_sla),
+      .io_payload    (io_payload),
       .drn_valid     (drn_valid),
       .drn_ready     (drn_ready),
       .drn_sla       (drn_sla),
@@ -512,38 +519,51 @@ module bz_home (
       .wait_rcl_evt  (wait_rcl_evt)
   );
 
+  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine
+  wire                     tdb_fixed;
+  wire [     `BZ_DB_W-1:0] tdb_fixed_line;
+  wire                     io_acq_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                     io_cmt_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot;
+  wire                     io_rdy_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot;
+  wire [     `BZ_DB_W-1:0] io_rdy_line;
+  wire                     io_rdy_err;
+  wire                     ats_valid;
+  wire [    `BZ_HID_W-1:0] ats_hid;
+  wire                     aex_valid;
+  wire [    `BZ_HID_W-1:0] aex_hid;
+  wire [     `BZ_DB_W-1:0] aex_line;
+  wire [    `BZ_AOP_W-1:0] aex_aop;
+  wire                     aex_size;
+  wire [    `BZ_OFF_W-1:0] aex_off;
+  wire                     ares_valid;
+  wire [    `BZ_HID_W-1:0] ares_hid;
+  wire [             23:0] ares_flit_hdr;
+  wire                     drn_fin_valid;
+
   // atomics
-  wire                  ats_valid;
-  wire [ `BZ_HID_W-1:0] ats_hid;
-  wire                  aex_valid;
-  wire [ `BZ_HID_W-1:0] aex_hid;
-  wire [  `BZ_DB_W-1:0] aex_line;
-  wire [ `BZ_AOP_W-1:0] aex_aop;
-  wire                  aex_size;
-  wire [ `BZ_OFF_W-1:0] aex_off;
-  wire                  atr_ready;
-  wire                  atr_rvalid;
-  wire [`BZ_DATA_W-1:0] atr_data;
-  wire                  atw_ready;
-  wire                  ares_valid;
-  wire [ `BZ_HID_W-1:0] ares_hid;
-  wire [          23:0] ares_flit_hdr;
-  wire                  adat_ready;
-  wire                  ats_ready;
-  wire                  aex_ready;
-  wire                  aex_done_valid;
-  wire [ `BZ_HID_W-1:0] aex_done_hid;
-  wire                  ares_ready;
-  wire                  atr_valid;
-  wire [  `BZ_DB_W-1:0] atr_line;
-  wire                  atr_beat;
-  wire                  atw_valid;
-  wire [  `BZ_DB_W-1:0] atw_line;
-  wire                  atw_beat;
-  wire [`BZ_DATA_W-1:0] atw_data;
-  wire [`BZ_STRB_W-1:0] atw_strb;
-  wire                  adat_valid;
-  wire [ `BZ_DAT_W-1:0] adat_flit;
+  wire                     ats_ready;
+  wire                     aex_ready;
+  wire                     aex_done_valid;
+  wire [    `BZ_HID_W-1:0] aex_done_hid;
+  wire                     atr_valid;
+  wire                     atr_ready;
+  wire [     `BZ_DB_W-1:0] atr_line;
+  wire                     atr_beat;
+  wire                     atr_rvalid;
+  wire [   `BZ_DATA_W-1:0] atr_data;
+  wire                     atw_valid;
+  wire                     atw_ready;
+  wire [     `BZ_DB_W-1:0] atw_line;
+  wire                     atw_beat;
+  wire [   `BZ_DATA_W-1:0] atw_data;
+  wire [   `BZ_STRB_W-1:0] atw_strb;
+  wire                     ares_ready;
+  wire                     adat_valid;
+  wire                     adat_ready;
+  wire [    `BZ_DAT_W-1:0] adat_flit;
 
   bz_atomic u_atomic (
       .clk           (clk),
@@ -586,8 +606,6 @@ module bz_home (
   );
 
   // drain engine
-  wire drn_fin_valid;
-
   bz_drain u_drain (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -609,20 +627,6 @@ module bz_home (
       .drn_payload   (drn_payload),
       .drn_fin_valid (drn_fin_valid)
   );
-
-  // tracker ends of the set-aside lines and the i/o port, whose other ends are not connected yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                     tdb_fixed;
-  wire [     `BZ_DB_W-1:0] tdb_fixed_line;
-  wire                     io_acq_valid;
-  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot;
-  wire                     io_cmt_valid;
-  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot;
-  wire                     io_rdy_valid;
-  wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot;
-  wire [     `BZ_DB_W-1:0] io_rdy_line;
-  wire                     io_rdy_err;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bz_tracker u_tracker (
       .clk           (clk),
@@ -831,8 +835,6 @@ module bz_home (
       .proto_err_hid (proto_err_hid)
   );
 
-  // i/o port, atomics and set-aside lines of the tracker not built yet
-  /* verilator lint_off PINCONNECTEMPTY */
   bz_data_buf #(
       .IO_LINES(`BZ_DB_N - `BZ_DB_IO_BASE)
   ) u_data_buf (
@@ -841,8 +843,8 @@ module bz_home (
       .tdb_valid     (tdb_valid),
       .tdb_ready     (tdb_ready),
       .tdb_hid       (tdb_hid),
-      .tdb_fixed     (1'b0),
-      .tdb_fixed_line({`BZ_DB_W{1'b0}}),
+      .tdb_fixed     (tdb_fixed),
+      .tdb_fixed_line(tdb_fixed_line),
       .tdb_line      (tdb_line),
       .rdb_valid     (rdb_valid),
       .rdb_ready     (rdb_ready),
@@ -885,22 +887,22 @@ module bz_home (
       .br_rvalid     (br_rvalid),
       .br_data       (br_data),
       .br_strb       (br_strb),
-      .iow_valid     (1'b0),
-      .iow_ready     (),
-      .iow_line      ({`BZ_DB_W{1'b0}}),
-      .iow_beat      (1'b0),
-      .iow_data      ({`BZ_DATA_W{1'b0}}),
-      .iow_strb      ({`BZ_STRB_W{1'b0}}),
-      .ioclr_valid   (1'b0),
-      .ioclr_line    ({`BZ_DB_W{1'b0}}),
-      .ior_valid     (1'b0),
-      .ior_ready     (),
-      .ior_line      ({`BZ_DB_W{1'b0}}),
-      .ior_beat      (1'b0),
-      .ior_rvalid    (),
-      .ior_data      (),
-      .iorel_valid   (1'b0),
-      .iorel_line    ({`BZ_DB_W{1'b0}}),
+      .iow_valid     (iow_valid),
+      .iow_ready     (iow_ready),
+      .iow_line      (iow_line),
+      .iow_beat      (iow_beat),
+      .iow_data      (iow_data),
+      .iow_strb      (iow_strb),
+      .ioclr_valid   (ioclr_valid),
+      .ioclr_line    (ioclr_line),
+      .ior_valid     (ior_valid),
+      .ior_ready     (ior_ready),
+      .ior_line      (ior_line),
+      .ior_beat      (ior_beat),
+      .ior_rvalid    (ior_rvalid),
+      .ior_data      (ior_data),
+      .iorel_valid   (iorel_valid),
+      .iorel_line    (iorel_line),
       .atr_valid     (atr_valid),
       .atr_ready     (atr_ready),
       .atr_line      (atr_line),
@@ -915,7 +917,6 @@ module bz_home (
       .atw_strb      (atw_strb),
       .free_lines    (db_free_lines)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   bz_mem_port u_mem_port (
       .clk          (clk),
@@ -1181,7 +1182,6 @@ module bz_home (
   );
 
   // i/o port
-  // the tracker and data-buffer ends of the port are not built yet and are held idle
   bz_io_port u_io_port (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -1217,20 +1217,20 @@ module bz_home (
       .s_axi_rvalid (s_axi_rvalid),
       .s_axi_rready (s_axi_rready),
       .io_valid     (io_valid),
-      .io_ready     (1'b0),
+      .io_ready     (io_ready),
       .io_sla       (io_sla),
       .io_payload   (io_payload),
-      .io_acq_valid (1'b0),
-      .io_acq_slot  ({`BZ_IO_SLOT_W{1'b0}}),
-      .io_cmt_valid (1'b0),
-      .io_cmt_slot  ({`BZ_IO_SLOT_W{1'b0}}),
-      .io_rdy_valid (1'b0),
-      .io_rdy_slot  ({`BZ_IO_SLOT_W{1'b0}}),
-      .io_rdy_line  ({`BZ_DB_W{1'b0}}),
-      .io_rdy_err   (1'b0),
+      .io_acq_valid (io_acq_valid),
+      .io_acq_slot  (io_acq_slot),
+      .io_cmt_valid (io_cmt_valid),
+      .io_cmt_slot  (io_cmt_slot),
+      .io_rdy_valid (io_rdy_valid),
+      .io_rdy_slot  (io_rdy_slot),
+      .io_rdy_line  (io_rdy_line),
+      .io_rdy_err   (io_rdy_err),
       .io_cmt_ok    (io_cmt_ok),
       .iow_valid    (iow_valid),
-      .iow_ready    (1'b0),
+      .iow_ready    (iow_ready),
       .iow_line     (iow_line),
       .iow_beat     (iow_beat),
       .iow_data     (iow_data),
@@ -1238,11 +1238,11 @@ module bz_home (
       .ioclr_valid  (ioclr_valid),
       .ioclr_line   (ioclr_line),
       .ior_valid    (ior_valid),
-      .ior_ready    (1'b0),
+      .ior_ready    (ior_ready),
       .ior_line     (ior_line),
       .ior_beat     (ior_beat),
-      .ior_rvalid   (1'b0),
-      .ior_data     ({`BZ_DATA_W{1'b0}}),
+      .ior_rvalid   (ior_rvalid),
+      .ior_data     (ior_data),
       .iorel_valid  (iorel_valid),
       .iorel_line   (iorel_line),
       .io_err_valid (io_err_valid),
