@@ -32,7 +32,9 @@ rtl/bz_sf_decide.v
 rtl/bz_sf_ecc_dec.v
 rtl/bz_sf_ecc_enc.v
 rtl/bz_sf_ecc_fix.v
+rtl/bz_sf_ecc_row.v
 rtl/bz_sf_hold.v
+rtl/bz_sf_outcome.v
 rtl/bz_sf_pipe.v
 rtl/bz_sf_update.v
 rtl/bz_sf_victim.v

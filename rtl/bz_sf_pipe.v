@@ -20,8 +20,8 @@ module bz_sf_pipe (
     input  wire                           f1_rcl_block,
     output wire                           f2_valid,
     output wire [          `BZ_HID_W-1:0] f2_hid,
-    output reg  [         `BZ_SFST_W-1:0] f2_status,
-    output reg  [       `BZ_RCL_BITS-1:0] f2_rcl_idx,
+    output wire [         `BZ_SFST_W-1:0] f2_status,
+    output wire [       `BZ_RCL_BITS-1:0] f2_rcl_idx,
     output wire [          `BZ_ACT_W-1:0] f2_act,
     output wire [        `BZ_GRANT_W-1:0] f2_grant,
     output wire [           `BZ_ST_W-1:0] f2_state,
@@ -88,7 +88,6 @@ module bz_sf_pipe (
   localparam ST_LSB = SHR_W;
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
-  localparam GROUPS = `BZ_GROUPS;
   localparam [SET_BITS-1:0] SET_LAST = {SET_BITS{1'b1}};
   localparam [ROW_AW-1:0] INIT_LAST = {ROW_AW{1'b1}};
 
@@ -148,14 +147,12 @@ module bz_sf_pipe (
   assign lk_fire  = lk_valid && lk_ready;
 
   // F0: scrub and drain walk reads in slots with no lookup, or in a forced slot
-  wire [      WAYS-1:0] walk_match;
-  wire [WAYS*TAG_W-1:0] walk_tags;
-  reg                   f2_walk_reg;
-  reg  [     WAY_W-1:0] f2_from_reg;
-  reg  [     ROW_W-1:0] f2_row_reg;
-  reg  [     SLA_W-1:0] f2_sla_reg;
-  reg                   f2_valid_reg;
-  wire                  any_err;
+  reg              f2_walk_reg;
+  reg  [WAY_W-1:0] f2_from_reg;
+  reg  [ROW_W-1:0] f2_row_reg;
+  reg  [SLA_W-1:0] f2_sla_reg;
+  reg              f2_valid_reg;
+  wire             any_err;
 
   bz_sf_walk u_walk (
       .clk           (clk),
@@ -175,8 +172,8 @@ module bz_sf_pipe (
       .res_set       (f2_sla_reg[SET_BITS-1:0]),
       .res_from      (f2_from_reg),
       .res_err       (any_err),
-      .res_match     (walk_match),
-      .res_tags      (walk_tags),
+      .res_row       (f2_row_reg),
+      .drain_mask    (drain_mask),
       .walk_start    (walk_start),
       .walk_end      (walk_end),
       .walk_set      (walk_set),
@@ -354,36 +351,30 @@ module bz_sf_pipe (
   reg  [RCL_BITS-1:0] f5_vic_idx_reg;
   reg  [   SLA_W-1:0] f5_vic_sla_reg;
 
-  // F2: errors
+  // F2: errors, correction and log
   wire [SET_BITS-1:0] set2;
-  wire [    WAYS-1:0] err_way;
-  wire [    WAYS-1:0] double_way;
   wire [   ROW_W-1:0] fixed_row;
+  wire                ecc_repeat;
 
   assign set2 = f2_sla_reg[SET_BITS-1:0];
+  assign ecc_repeat = (f3_valid_reg && f3_fix_reg && (f3_set_reg == set2))
+                    || (f4_wr_reg && f4_fix_reg && (f4_set_reg == set2));
 
-  genvar w;
-  generate
-    for (w = 0; w < WAYS; w = w + 1) begin : g_fix
-      /* verilator lint_off UNUSEDSIGNAL */
-      // every error is corrected or cleared alike, only doubles are told apart
-      wire single_unused;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign err_way[w] = |f2_syndrome_reg[w*ECC_W+:ECC_W];
-
-      bz_sf_ecc_fix u_fix (
-          .data      (f2_row_reg[w*ENT_W+:DATA_W]),
-          .syndrome  (f2_syndrome_reg[w*ECC_W+:ECC_W]),
-          .fixed     (fixed_row[w*ENT_W+:ENT_W]),
-          .single_err(single_unused),
-          .double_err(double_way[w])
-      );
-    end
-  endgenerate
-
-  assign fixed_row[ROW_W-1:WAYS*ENT_W] = f2_row_reg[ROW_W-1:WAYS*ENT_W];
-  assign any_err = |err_way;
+  bz_sf_ecc_row u_ecc_row (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (f2_valid_reg),
+      .row       (f2_row_reg),
+      .syndrome  (f2_syndrome_reg),
+      .set       (set2),
+      .repeat_err(ecc_repeat),
+      .fixed_row (fixed_row),
+      .any_err   (any_err),
+      .ecc_valid (ecc_valid),
+      .ecc_double(ecc_double),
+      .ecc_set   (ecc_set),
+      .ecc_way   (ecc_way)
+  );
 
   // F2: hit entry
   reg     [WAY_W-1:0] hit_way;
@@ -418,24 +409,6 @@ module bz_sf_pipe (
   assign old_state = hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV;
   assign old_shr   = hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}};
 
-  // F2: drain walk, entries that name a masked agent
-  generate
-    for (w = 0; w < WAYS; w = w + 1) begin : g_walk
-      wire [ST_W-1:0] walk_state;
-      wire [`BZ_GROUPS-1:0] walk_shr;
-      wire [GROUPS-1:0] walk_groups;
-
-      assign walk_state = f2_row_reg[w*ENT_W+ST_LSB+:ST_W];
-      assign walk_shr = f2_row_reg[w*ENT_W+:GROUPS];
-      assign walk_groups = (walk_state == `BZ_ST_COARSE) ? walk_shr[`BZ_SHR_VEC]
-                         : (({{(GROUPS - 1) {1'b0}}, 1'b1} << walk_shr[AGENT_W-1-:GROUP_W])
-                         | ({{(GROUPS - 1) {1'b0}}, walk_shr[`BZ_SHR_PTR1_V] && (walk_state == `BZ_ST_PTR)}
-                            << walk_shr[2*AGENT_W-1-:GROUP_W]));
-      assign walk_match[w] = (walk_state != `BZ_ST_INV) && (|(walk_groups & drain_mask));
-      assign walk_tags[w*TAG_W+:TAG_W] = f2_row_reg[w*ENT_W+ST_LSB+ST_W+:TAG_W];
-    end
-  endgenerate
-
   // F2: transaction table
   wire [ST_W-1:0] new_state;
   wire [SHR_W-1:0] new_shr;
@@ -467,86 +440,43 @@ module bz_sf_pipe (
       .write    (write)
   );
 
-  // F2: lines under recall, including victims not yet in the recall entries
-  wire                   vic4_match;
-  wire                   vic5_match;
-  wire                   line_match;
-  reg     [RCL_BITS-1:0] rcl_match_idx;
-  integer                match_index;
-
-  assign vic4_match = f4_vic_valid_reg && (f4_vic_sla_reg == f2_sla_reg);
-  assign vic5_match = f5_vic_valid_reg && (f5_vic_sla_reg == f2_sla_reg);
-  assign line_match = (|f2_rcl_match_reg) || vic4_match || vic5_match;
-
-  always @* begin
-    rcl_match_idx = {RCL_BITS{1'b0}};
-    for (match_index = RCL_N - 1; match_index >= 0; match_index = match_index - 1) begin
-      if (f2_rcl_match_reg[match_index]) begin
-        rcl_match_idx = match_index[RCL_BITS-1:0];
-      end
-    end
-  end
-
-  // F2: can-allocate check; a release in the last cycle still counts as busy
+  // F2: lines under recall, can-allocate check and outcome
   wire [WAYS-1:0] busy2;
-  wire [WAYS-1:0] f3_hold_bit;
-  wire [WAYS-1:0] f4_hold_bit;
-  wire [WAYS-1:0] valid2;
   wire            alloc_need;
-  wire            invalid_certain;
-  wire            way_certain;
-  wire            rcl_certain;
+  wire            ok2;
 
-  generate
-    for (w = 0; w < WAYS; w = w + 1) begin : g_valid2
-      assign valid2[w] = (f2_row_reg[w*ENT_W+ST_LSB+:ST_W] != `BZ_ST_INV);
-    end
-  endgenerate
-
-  assign alloc_need = !hit_any && keep;
-  assign f3_hold_bit = {{(WAYS - 1) {1'b0}}, f3_valid_reg && f3_held_reg} << f3_hit_way_reg;
-  assign f4_hold_bit = {{(WAYS - 1) {1'b0}}, f4_alloc_reg} << f4_way_reg;
-  assign busy2       = f2_busy_reg | ((f3_set_reg == set2) ? f3_hold_bit : {WAYS{1'b0}})
-                     | ((f4_set_reg == set2) ? f4_hold_bit : {WAYS{1'b0}});
-
-  bz_sf_alloc u_alloc (
-      .valid           (valid2),
-      .busy            (busy2),
-      .older_same_set  (f3_valid_reg && f3_alloc_reg && (f3_set_reg == set2)),
+  bz_sf_outcome u_outcome (
+      .sla             (f2_sla_reg),
+      .row             (f2_row_reg),
+      .any_err         (any_err),
+      .hit_any         (hit_any),
+      .keep            (keep),
+      .waiter          (f2_waiter_reg),
+      .way_block       (f2_way_block_reg),
+      .rcl_block       (f2_rcl_block_reg),
+      .busy_f1         (f2_busy_reg),
       .younger_same_set(f1_valid_reg && !f1_scrub_reg && (f1_set == set2)),
+      .rcl_match       (f2_rcl_match_reg),
       .rcl_free        (rcl_free),
-      .older_claim_f3  (f3_valid_reg && f3_alloc_reg),
-      .older_claim_f4  (f4_vic_valid_reg),
-      .invalid_certain (invalid_certain),
-      .way_certain     (way_certain),
-      .rcl_certain     (rcl_certain)
+      .f4_vic_valid    (f4_vic_valid_reg),
+      .f4_vic_idx      (f4_vic_idx_reg),
+      .f4_vic_sla      (f4_vic_sla_reg),
+      .f5_vic_valid    (f5_vic_valid_reg),
+      .f5_vic_idx      (f5_vic_idx_reg),
+      .f5_vic_sla      (f5_vic_sla_reg),
+      .f3_valid        (f3_valid_reg),
+      .f3_held         (f3_held_reg),
+      .f3_alloc        (f3_alloc_reg),
+      .f3_hit_way      (f3_hit_way_reg),
+      .f3_set          (f3_set_reg),
+      .f4_alloc        (f4_alloc_reg),
+      .f4_way          (f4_way_reg),
+      .f4_set          (f4_set_reg),
+      .status          (f2_status),
+      .rcl_idx         (f2_rcl_idx),
+      .busy            (busy2),
+      .alloc_need      (alloc_need)
   );
-
-  // F2: outcome
-  wire block_way;
-  wire block_rcl;
-  wire ok2;
-
-  assign block_way = !f2_waiter_reg && f2_way_block_reg;
-  assign block_rcl = !f2_waiter_reg && f2_rcl_block_reg;
-
-  always @* begin
-    f2_rcl_idx = rcl_match_idx;
-    if (any_err) begin
-      f2_status = `BZ_SFST_RETRY;
-    end else if (line_match) begin
-      f2_status = `BZ_SFST_WAIT_RCL_LINE;
-      if (!(|f2_rcl_match_reg)) begin
-        f2_rcl_idx = vic4_match ? f4_vic_idx_reg : f5_vic_idx_reg;
-      end
-    end else if (alloc_need && (block_way || (!invalid_certain && !way_certain))) begin
-      f2_status = `BZ_SFST_WAIT_WAY;
-    end else if (alloc_need && !invalid_certain && (!rcl_certain || block_rcl)) begin
-      f2_status = `BZ_SFST_WAIT_RCL_ANY;
-    end else begin
-      f2_status = `BZ_SFST_OK;
-    end
-  end
 
   assign ok2       = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
 
@@ -560,48 +490,6 @@ module bz_sf_pipe (
   assign f2_set    = set2;
   assign f2_way    = hit_way;
   assign f2_alloc  = ok2 && keep;
-
-  // F2: error log, once per error (younger reads of the same row are repeats)
-  wire                   ecc_repeat;
-  reg     [   WAY_W-1:0] err_way_idx;
-  integer                err_index;
-  reg                    ecc_valid_reg;
-  reg                    ecc_double_reg;
-  reg     [SET_BITS-1:0] ecc_set_reg;
-  reg     [   WAY_W-1:0] ecc_way_reg;
-
-  assign ecc_repeat = (f3_valid_reg && f3_fix_reg && (f3_set_reg == set2))
-                    || (f4_wr_reg && f4_fix_reg && (f4_set_reg == set2));
-
-  always @* begin
-    err_way_idx = {WAY_W{1'b0}};
-    for (err_index = WAYS - 1; err_index >= 0; err_index = err_index - 1) begin
-      if (double_way[err_index] || (err_way[err_index] && !(|double_way))) begin
-        err_way_idx = err_index[WAY_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_valid_reg <= 1'b0;
-    end else begin
-      ecc_valid_reg <= f2_valid_reg && any_err && !ecc_repeat;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f2_valid_reg && any_err) begin
-      ecc_double_reg <= |(double_way & err_way);
-      ecc_set_reg    <= set2;
-      ecc_way_reg    <= err_way_idx;
-    end
-  end
-
-  assign ecc_valid  = ecc_valid_reg;
-  assign ecc_double = ecc_double_reg;
-  assign ecc_set    = ecc_set_reg;
-  assign ecc_way    = ecc_way_reg;
 
   // F3 registers
   reg             f3_write_reg;
@@ -709,6 +597,7 @@ module bz_sf_pipe (
   wire [ROW_W-1:0] row3;
   wire [ WAYS-1:0] younger_hit;
   wire [ WAYS-1:0] busy3;
+  wire [ WAYS-1:0] f4_hold_bit;
   wire [ROW_W-1:0] new_row;
   wire             victim_valid;
   wire [TAG_W-1:0] victim_tag;
@@ -718,6 +607,7 @@ module bz_sf_pipe (
 
   assign row3        = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
   assign younger_hit = (f2_valid_reg && (set2 == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
+  assign f4_hold_bit = {{(WAYS - 1) {1'b0}}, f4_alloc_reg} << f4_way_reg;
   assign busy3       = f3_busy_reg | ((f4_set_reg == f3_set_reg) ? f4_hold_bit : {WAYS{1'b0}});
   assign inj_apply   = inj_valid && f3_valid_reg && f3_touch_reg;
 

@@ -22,12 +22,15 @@ module bz_sf_walk #(
     output wire [`BZ_SET_BITS-1:0] scrub_set,
 
     // drain walk result at F2
-    input wire                             res_valid,
-    input wire [         `BZ_SET_BITS-1:0] res_set,
-    input wire [            `BZ_WAY_W-1:0] res_from,
-    input wire                             res_err,
-    input wire [          `BZ_SF_WAYS-1:0] res_match,
-    input wire [`BZ_SF_WAYS*`BZ_TAG_W-1:0] res_tags,
+    input wire                    res_valid,
+    input wire [`BZ_SET_BITS-1:0] res_set,
+    input wire [   `BZ_WAY_W-1:0] res_from,
+    input wire                    res_err,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // check bits and tree bits of the row are not read
+    input wire [   `BZ_ROW_W-1:0] res_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  `BZ_GROUPS-1:0] drain_mask,
 
     // drain engine
     input  wire                    walk_start,
@@ -115,6 +118,35 @@ module bz_sf_walk #(
       scrub_gap_reg <= scrub_gap_reg - {{(GAP_W - 1) {1'b0}}, 1'b1};
     end
   end
+
+  // entries that name a masked agent
+  localparam ENT_W = `BZ_ENT_W;
+  localparam ST_W = `BZ_ST_W;
+  localparam ST_LSB = `BZ_SHR_W;
+  localparam GROUPS = `BZ_GROUPS;
+  localparam AGENT_W = `BZ_AGENT_W;
+  localparam GROUP_W = `BZ_GROUP_W;
+
+  wire [      WAYS-1:0] res_match;
+  wire [WAYS*TAG_W-1:0] res_tags;
+
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_match
+      wire [  ST_W-1:0] entry_state;
+      wire [GROUPS-1:0] entry_shr;
+      wire [GROUPS-1:0] entry_groups;
+
+      assign entry_state = res_row[w*ENT_W+ST_LSB+:ST_W];
+      assign entry_shr = res_row[w*ENT_W+:GROUPS];
+      assign entry_groups = (entry_state == `BZ_ST_COARSE) ? entry_shr[`BZ_SHR_VEC]
+                          : (({{(GROUPS - 1) {1'b0}}, 1'b1} << entry_shr[AGENT_W-1-:GROUP_W])
+                          | ({{(GROUPS - 1) {1'b0}}, entry_shr[`BZ_SHR_PTR1_V] && (entry_state == `BZ_ST_PTR)}
+                             << entry_shr[2*AGENT_W-1-:GROUP_W]));
+      assign res_match[w] = (entry_state != `BZ_ST_INV) && (|(entry_groups & drain_mask));
+      assign res_tags[w*TAG_W+:TAG_W] = res_row[w*ENT_W+ST_LSB+ST_W+:TAG_W];
+    end
+  endgenerate
 
   // first masked entry at or after the start way
   wire    [ WAYS-1:0] from_mask;

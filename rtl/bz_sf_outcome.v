@@ -1,0 +1,136 @@
+`include "bz_defs.vh"
+
+module bz_sf_outcome (
+    // access in F2
+    input wire [  `BZ_SLA_W-1:0] sla,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the state fields are read
+    input wire [  `BZ_ROW_W-1:0] row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   any_err,
+    input wire                   hit_any,
+    input wire                   keep,
+    input wire                   waiter,
+    input wire                   way_block,
+    input wire                   rcl_block,
+    input wire [`BZ_SF_WAYS-1:0] busy_f1,
+    input wire                   younger_same_set,
+
+    // recall entries and victims of older accesses
+    input wire [   `BZ_RCL_N-1:0] rcl_match,
+    input wire [   `BZ_RCL_N-1:0] rcl_free,
+    input wire                    f4_vic_valid,
+    input wire [`BZ_RCL_BITS-1:0] f4_vic_idx,
+    input wire [   `BZ_SLA_W-1:0] f4_vic_sla,
+    input wire                    f5_vic_valid,
+    input wire [`BZ_RCL_BITS-1:0] f5_vic_idx,
+    input wire [   `BZ_SLA_W-1:0] f5_vic_sla,
+
+    // ways held or claimed by older accesses
+    input wire                    f3_valid,
+    input wire                    f3_held,
+    input wire                    f3_alloc,
+    input wire [   `BZ_WAY_W-1:0] f3_hit_way,
+    input wire [`BZ_SET_BITS-1:0] f3_set,
+    input wire                    f4_alloc,
+    input wire [   `BZ_WAY_W-1:0] f4_way,
+    input wire [`BZ_SET_BITS-1:0] f4_set,
+
+    output reg  [  `BZ_SFST_W-1:0] status,
+    output reg  [`BZ_RCL_BITS-1:0] rcl_idx,
+    output wire [ `BZ_SF_WAYS-1:0] busy,
+    output wire                    alloc_need
+);
+
+  localparam SET_BITS = `BZ_SET_BITS;
+  localparam WAYS = `BZ_SF_WAYS;
+  localparam RCL_N = `BZ_RCL_N;
+  localparam RCL_BITS = `BZ_RCL_BITS;
+  localparam ENT_W = `BZ_ENT_W;
+  localparam ST_W = `BZ_ST_W;
+  localparam ST_LSB = `BZ_SHR_W;
+
+  wire [SET_BITS-1:0] set;
+
+  assign set = sla[SET_BITS-1:0];
+
+  // lines under recall, including victims not yet in the recall entries
+  wire                   vic4_match;
+  wire                   vic5_match;
+  wire                   line_match;
+  reg     [RCL_BITS-1:0] rcl_match_idx;
+  integer                match_index;
+
+  assign vic4_match = f4_vic_valid && (f4_vic_sla == sla);
+  assign vic5_match = f5_vic_valid && (f5_vic_sla == sla);
+  assign line_match = (|rcl_match) || vic4_match || vic5_match;
+
+  always @* begin
+    rcl_match_idx = {RCL_BITS{1'b0}};
+    for (match_index = RCL_N - 1; match_index >= 0; match_index = match_index - 1) begin
+      if (rcl_match[match_index]) begin
+        rcl_match_idx = match_index[RCL_BITS-1:0];
+      end
+    end
+  end
+
+  // can-allocate check; a release in the last cycle still counts as busy
+  wire [WAYS-1:0] f3_hold_bit;
+  wire [WAYS-1:0] f4_hold_bit;
+  wire [WAYS-1:0] valid;
+  wire            invalid_certain;
+  wire            way_certain;
+  wire            rcl_certain;
+
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_valid
+      assign valid[w] = (row[w*ENT_W+ST_LSB+:ST_W] != `BZ_ST_INV);
+    end
+  endgenerate
+
+  assign alloc_need = !hit_any && keep;
+  assign f3_hold_bit = {{(WAYS - 1) {1'b0}}, f3_valid && f3_held} << f3_hit_way;
+  assign f4_hold_bit = {{(WAYS - 1) {1'b0}}, f4_alloc} << f4_way;
+  assign busy        = busy_f1 | ((f3_set == set) ? f3_hold_bit : {WAYS{1'b0}})
+                     | ((f4_set == set) ? f4_hold_bit : {WAYS{1'b0}});
+
+  bz_sf_alloc u_alloc (
+      .valid           (valid),
+      .busy            (busy),
+      .older_same_set  (f3_valid && f3_alloc && (f3_set == set)),
+      .younger_same_set(younger_same_set),
+      .rcl_free        (rcl_free),
+      .older_claim_f3  (f3_valid && f3_alloc),
+      .older_claim_f4  (f4_vic_valid),
+      .invalid_certain (invalid_certain),
+      .way_certain     (way_certain),
+      .rcl_certain     (rcl_certain)
+  );
+
+  // outcome
+  wire block_way;
+  wire block_rcl;
+
+  assign block_way = !waiter && way_block;
+  assign block_rcl = !waiter && rcl_block;
+
+  always @* begin
+    rcl_idx = rcl_match_idx;
+    if (any_err) begin
+      status = `BZ_SFST_RETRY;
+    end else if (line_match) begin
+      status = `BZ_SFST_WAIT_RCL_LINE;
+      if (!(|rcl_match)) begin
+        rcl_idx = vic4_match ? f4_vic_idx : f5_vic_idx;
+      end
+    end else if (alloc_need && (block_way || (!invalid_certain && !way_certain))) begin
+      status = `BZ_SFST_WAIT_WAY;
+    end else if (alloc_need && !invalid_certain && (!rcl_certain || block_rcl)) begin
+      status = `BZ_SFST_WAIT_RCL_ANY;
+    end else begin
+      status = `BZ_SFST_OK;
+    end
+  end
+
+endmodule
