@@ -188,7 +188,7 @@
     if (head >= 0 && !is_io(head) && reqs[head].active && !reqs[head].outputs_seen) begin
       filter_set(la, reqs[head].entry_before);
       reqs[head].active = 0;
-    end else if (head >= 0 && !reqs[head].released) begin
+    end else if (head >= 0 && reqs[head].active && reqs[head].outputs_seen && !reqs[head].released) begin
       model_error($sformatf("%s starts while %s holds the line", req_name(id), req_name(head)));
     end
     head_output(la);
@@ -355,6 +355,19 @@
       int id;
       id = io_wait[la][index];
       if (io_eligible(id) && io_allows(id, base, ev)) cands.push_back(id);
+    end
+    if ((cands.size() == 0 || (cands.size() == 1 && cands[0] == mesh)) && io_comp_head(mesh)) begin
+      // the held Comp-only request ran first, and its Comp is still on its way out
+      foreach (io_wait[la][index]) begin
+        int id;
+        id = io_wait[la][index];
+        if (io_eligible(id) && io_allows(id, filter_get(la), ev)) begin
+          release_request(mesh);
+          io_start(id, hid);
+          io_event(id, ev);
+          return 1;
+        end
+      end
     end
     if (cands.size() == 0 || (cands.size() == 1 && cands[0] == mesh)) return 0;
     if (cands.size() == 1) begin
@@ -526,8 +539,16 @@
     return 1;
   endfunction
 
+  // A Comp-only mesh request may follow a waiting I/O transaction in the line order,
+  // so it stays at the head until its Comp shows which one ran first.
+  function automatic bit io_comp_head(int id);
+    return id >= 0 && reqs.exists(id) && !is_io(id) && (reqs[id].kind == K_COMP || reqs[id].kind == K_ERR) &&
+        !reqs[id].outputs_seen && !reqs[id].released;
+  endfunction
+
   function automatic bit io_release_ready(int id);
-    if (!is_io(id) || reqs[id].kind != K_IORD) return 1;
+    if (!is_io(id)) return !(io_comp_head(id) && reqs[id].in_line && io_wait.exists(reqs[id].la));
+    if (reqs[id].kind != K_IORD) return 1;
     return !reqs[id].rd_owed || io_rdone.exists(id);
   endfunction
 
@@ -577,9 +598,11 @@
       foreach (io_wait[la][index]) begin
         int cand;
         cand = io_wait[la][index];
-        if (id < 0 && reqs[cand].kind == K_IOWR && io_eligible(cand) && holders(io_base(la)) == '0 &&
-            io_data_match(cand, data, strb))
-          id = cand;
+        if (id < 0 && reqs[cand].kind == K_IOWR && io_eligible(cand) && io_data_match(cand, data, strb)) id = cand;
+      end
+      if (id >= 0 && holders(io_base(la)) != '0) begin
+        if (io_comp_head(io_mesh_head(la)) && holders(filter_get(la)) == '0) release_request(io_mesh_head(la));
+        else id = -1;
       end
       if (id >= 0) io_start(id, id_axi);
     end

@@ -794,6 +794,7 @@ class bz_tb_ref_model;
           reserved_held[node] = 1;
         end
         reqs[id].rsp_done = 1;
+        check_release(id);
         finish_if_complete(id);
       end
       `BZ_RSP_CREDIT: begin
