@@ -69,7 +69,7 @@ Units
    * - bz_mesh_ingress
      - inbound REQ, RSP and DAT flits, link credits, opcode, slice and
        alignment decode
-     - flit FIFOs (8, 8, 4)
+     - flit FIFOs (8, 8, 4) in register files behind a head register
      - built
    * - bz_mesh_egress
      - outbound SNP, RSP and DAT flits, credit counters, arbitration, one
@@ -105,11 +105,11 @@ Units
      - built
    * - bz_data_buf
      - 32 lines, byte-valid masks, strobe merge, read-outs to mesh and AXI
-     - one 64 x 256 1RW macro
+     - 64 x 256 register-file array with byte enables
      - built
    * - bz_mem_port
      - AXI4 master, same-line order, out-of-order returns, R pass-through
-     - 16-entry pending-write table
+     - 16-entry pending-write table, read context per HID in register files
      - built
    * - bz_io_port
      - AXI4 slave, per-ID write order, snooping reads, per-ID read order
@@ -118,13 +118,16 @@ Units
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
+     - two 4-entry register files
+     - built, not connected to the tracker, data buffer and egress yet
+   * - bz_drain
+     - drain sequence, drain requests, done condition
      - flip-flops
-     - not built
+     - built, drain requests not connected to the request buffer yet
    * - bz_ctrl
-     - APB registers, drain walk, ECC log, scrub control, event counters,
-       interrupt
+     - APB registers, ECC log, scrub control, event counters, interrupt
      - flip-flops
-     - built, drain walk not built
+     - built
    * - bz_ram_*
      - RAM wrappers with simulation models and macro mapping
      - macros
@@ -279,10 +282,23 @@ Initialization and scrub
 
 After reset a walk writes every row as Invalid with zero check bits, all banks
 in parallel, in 256 cycles. The mesh ingress gives no link credit and the I/O
-port keeps its ready signals low until it has finished. A scrub read takes only
-an F0 slot with no lookup offered, at the spacing set in ``SCRUB_CTRL``, and
-the drain walk will use the idle slots that the filter reports one cycle
-ahead.
+port keeps its ready signals low until it has finished.
+
+The scrub and the drain walk share one background read slot in bz_sf_walk. A
+background read takes an F0 slot with no lookup offered. When a due read has
+waited 16 cycles, a registered force bit drops ``lk_ready`` for one cycle and
+the read takes that slot, so the lookup port's ready still comes from a
+flip-flop and the F0 bank conflict check. Scrub and walk reads alternate when
+both are due.
+
+The drain walk reads a set from a start way and reports at F2 the first way at
+or after it whose entry names a masked agent. Its tag goes to a hit register
+toward bz_drain, and the walk carries on from the next way of the same set.
+Reads are issued ahead for the following sets, one per slot. The walk keeps
+the position it expects next (set and start way), and a result at any other
+position is dropped, so the reads issued ahead of a hit, of a row with an ECC
+error or of a hit that finds the hit register full are simply issued again.
+Only one position per set and way is ever accepted, so no entry is skipped.
 
 Trackers
 --------
@@ -340,6 +356,44 @@ leaves F2 in the cycle the line is granted, and a line that the F2 result does
 not use is returned through the bookkeeping arbiter. Under load no line is
 reserved ahead, so reads that miss cost no data-buffer traffic.
 
+Requests from the I/O port, atomics and drain requests run on the same
+trackers. Their steps after F2 are listed below. None of them sends a response
+to an agent except the atomic, and each ends through the bookkeeping arbiter,
+whose finish register also carries the hand-over or completion pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - request
+     - tracker steps
+   * - I/O read
+     - a pool data-buffer line, then a memory read into it, or SnpCopy to the
+       Unique owner followed by its SnpData, or a memory read when the owner
+       has no copy. At finish ``io_rdy`` hands the line and the read error to
+       the I/O port, and the line is not released. A copy surrendered from a
+       write-back buffer is also written to memory and its owner removed from
+       the filter first.
+   * - I/O full or partial write
+     - ``io_acq`` at F2, the write's set-aside line taken with ``tdb_fixed``,
+       SnpInv to every holder, so dirty data merges under the line's byte
+       mask. Once every SnpResp and announced SnpData has arrived and
+       ``io_cmt_ok`` is set for the slot, the line is written to memory
+       without release. ``io_cmt`` leaves at finish, after the write has been
+       accepted.
+   * - Atomic
+     - a pool line and an operand slot (``ats``), then SendData to R and
+       SnpRecall to every holder, R included. A memory read follows only when
+       no SnpData came back. ``aex`` starts the operation, the line is written
+       to memory after ``aex_done``, and ``ares`` asks for the CompData once
+       the write has been accepted. A failed memory read skips the operation
+       and the write, and the CompData carries err = 1. The tracker finishes at
+       the CompAck.
+   * - drain
+     - with ``BZ_ACT_DRAIN`` a pool line and SnpRecall to the masked holders
+       the filter returned, dirty data written to memory. ``BZ_ACT_NONE``
+       finishes at once. Either way ``drn_fin`` pulses at finish.
+
 A tracker that cannot proceed records one wait cause and is woken only by the
 matching event.
 
@@ -372,7 +426,9 @@ Snoops and responses
 
 The snoop generator takes jobs from trackers and recall entries (line, snoop
 type, pointers or group vector, requester to exclude, forward target) and emits
-one snoop per cycle. The response collector matches snoop responses and
+one snoop per cycle from an output register. A job taken into an empty queue
+is expanded in the cycle it is taken, so a job taken in cycle t is valid at
+``m_snp_valid`` in cycle t + 2. The response collector matches snoop responses and
 completion acks to trackers and recall entries by their HID, counts acks, and
 passes credit returns to the request buffer. A response that no unit expects is
 dropped and logged.
@@ -387,26 +443,113 @@ before its fill.
 Data paths
 ----------
 
-Read data from memory for a plain fill streams from the AXI R channel to the
-data egress through a small skid buffer, passed through in the same cycle when
-the skid buffer is empty. The one-port data buffer could not take both a write
-and a read of every fill at 0.45 lines per cycle. All other data goes through
-the data buffer: write-back data, dirty copies from snoops, I/O write and read
-data, atomics and fills that must wait for acks. A tracker or recall entry
-reserves a data-buffer line before it sends the message that will bring data
-in, so inbound data is always accepted. The buffer keeps a byte-valid mask per
-line and merges a beat under strobes by reading the half-line, muxing and
-writing it back. Eight lines are set aside for I/O writes and at least one
-line is always kept for the recall engine.
+Read data from memory for a plain fill goes from the AXI R channel through the
+memory port's two-entry skid buffer straight to the data egress, one cycle
+after the R beat. All other data goes through the data buffer: write-back
+data, dirty copies from snoops, I/O write and read data, atomics and fills that
+must wait for acks. A tracker or recall entry reserves a data-buffer line before
+it sends the message that will bring data in, so inbound data is always
+accepted.
+
+The data buffer holds 32 lines of two 32-byte halves in a register-file array
+with one read port, one write port and byte write enables. Lines 0 to 23 form
+the pool that trackers and recall entries reserve. Lines 24 to 31 are set aside
+for I/O writes and never enter the pool. Every cycle the buffer performs one
+write and one read. Each port is granted one cycle ahead, round robin among the
+requesters that wait, so every ready leaves a register. A requester that is the
+only one waiting keeps its grant and streams one transfer per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - port
+     - requesters
+   * - write
+     - inbound data (``dat``), memory fills (``bw``), I/O write beats
+       (``iow``), atomic results (``atw``)
+   * - read
+     - read-outs to the mesh (``tro``), memory write data (``br``), I/O reads
+       (``ior``), atomic operands (``atr``)
+
+A read returns its half-line in the cycle after the transfer. Read-outs to the
+mesh pass a three-entry output FIFO, and a read-out is read only when space for
+it is reserved.
+
+A pool line only ever receives whole beats, so each of its halves keeps two
+bits, valid and filled from memory. A set-aside line keeps a byte mask per half.
+The byte enables of a write keep what is newer in the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - write
+     - bytes written
+   * - SnpData or WbData
+     - a pool half unless it already holds inbound data, in a set-aside line
+       the bytes not yet valid
+   * - memory fill
+     - a pool half unless it is already valid, in a set-aside line the bytes
+       not yet valid
+   * - I/O write beat
+     - the bytes under its strobes, which become valid
+   * - atomic result
+     - the bytes under its strobes
+
+Dirty data therefore replaces bytes that came from memory, whichever arrives
+first, and I/O bytes survive both. A memory write takes its strobes from the
+byte mask of a set-aside line and from the valid bits of a pool line.
+
+The free count of the pool is a register updated by takes and releases. A
+recall entry takes the lowest free line while one is free, and a tracker takes
+the highest while three are free, so the recall engine finds a line even when
+both take one in the same cycle. A release waits until the queued read-outs of
+its line have been read. A tracker reserves a set-aside line with ``tdb_fixed``,
+which makes its HID the owner of the line so that a dirty copy for that HID
+lands there. The ownership ends with ``ioclr``, a release of the line, or a new
+reservation by the same HID. The ``tdb_line`` answer is the registered pool
+line in every case, and a tracker that reserved a set-aside line uses the line
+it named.
 
 Memory port
 -----------
 
 The port issues two-beat INCR bursts with the HID as ID, so returns are routed
-by ID in any order. It keeps the address of every write until its B response
-in a table of 16 entries, and a write waits while the table is full. A read or
-write of a line with a write still pending waits for that response. A tracker
-may release its line as soon as its write has been accepted into the table.
+by ID in any order. A read taken from a tracker or recall entry enters a
+two-entry queue, and its context (data-buffer line, target, txn and granted
+state) and line address are written into register-file RAMs indexed by HID. A
+read taken in cycle t is valid at ``m_axi_arvalid`` in cycle t + 2 unless a
+write holds it.
+
+The port keeps the line of every write until its B response in a table of 16
+entries, and a write waits while the table is full or while a write of its line
+is pending. A tracker may release its line as soon as its write has been
+accepted into the table. A read at the head of the queue whose line has a
+pending write is parked on that write's table entry, and the queue moves on.
+An entry holds at most one parked read and stays taken until the read has
+issued, so the read issues with the entry's line once the B response has
+arrived, ahead of new reads. Only a read of a line that already has a parked
+read waits in the queue, behind it, which keeps same-line order. Reads of other
+lines are never held by a waiting read.
+
+R beats enter a two-entry skid buffer, so RREADY is a register. The head drives
+either the data egress (a streamed fill) or the data buffer (a fill into a
+line) from registers, and the context of its HID comes out of the RAM as the
+head is loaded. The read is reported done after its last beat was sent or
+written.
+
+Each writer (the trackers and the recall engine) hands its write to a holding
+register of its own, with a registered ready, so each can pass one write every
+other cycle, the rate of the two W beats of a line. The two holding registers
+are served round robin. The write data is read from the data buffer two beats
+per line into a three-entry W FIFO whose space is reserved before each read,
+and ``m_axi_wstrb`` comes from the data buffer.
+
+The flit FIFOs of the mesh ingress, the W FIFO and the read-out FIFO of the data
+buffer keep their head in a register and the entries behind it in a register
+file (bz_ram_fifo). An entry that arrives while the FIFO is empty goes straight
+to the head register, so these FIFOs add no cycle to an unloaded path.
 
 I/O port
 --------
@@ -419,18 +562,32 @@ previous write has committed, so writes of one ID overlap their snoops and
 memory work. Entering any earlier would let two IDs writing the same two lines
 in opposite orders each hold a line that the other waits for, and would let a
 write hold a line while its data could not arrive. Reads enter the buffer on
-acceptance and are returned in order per ARID from a small reorder queue.
+acceptance. The tracker hands a read's pool line to the port, which returns the
+beats in order per ARID and then frees the line, so a read held by RREADY keeps
+only its own line. Per-ID order is kept by a predecessor pointer per slot and a
+last-slot table per ID, and line addresses and burst shapes sit in small
+register files. The port has one data register in each direction, so it moves
+a W beat every second cycle and an R data beat every third cycle.
 
 Atomics and drain
 -----------------
 
-An atomic's tracker sends SendData and recalls every copy, reads memory unless
-dirty data came back, and performs the operation in bz_atomic over two cycles.
-It then writes the line to memory and returns the old value. The drain engine
-in bz_ctrl walks the filter in idle slots and enters internal drain requests
-into the shared pool, at most four at a time, so a drain recall follows its
-line's order like any request. The filter lookup rejects copy requests from
-masked agents from the start of the drain.
+An atomic's tracker reserves one of four operand slots in bz_atomic before it
+sends SendData, recalls every copy and reads memory unless dirty data came
+back. bz_atomic takes the AtomicData flit into the slot of its HID. It runs one
+operation at a time: it reads the half-line from the data buffer, selects the
+lane, adds the low halves and compares the halves in one cycle, adds the high
+halves and selects the result in the next, and writes the value back under a
+byte mask to every lane of the beat. The old value is kept in a second register
+file until the tracker asks for the CompData flit, after the memory write has
+been accepted. Operand, compare and old value sit in register files, so the
+unit has about 500 flip-flops.
+
+The drain engine (bz_drain) waits for the requests that were live at START,
+starts the filter walk and enters a drain request for every entry that the walk
+reports into the shared pool, at most four live at a time, so a drain recall
+follows its line's order like any request. The filter lookup rejects copy
+requests from masked agents from the start of the drain.
 
 Deadlock freedom
 ----------------
@@ -482,9 +639,10 @@ Latency
    * - 4
      - F2, command into the tracker's output register
    * - 5
-     - command at the memory port or snoop generator
+     - command taken by the memory port, or taken by the snoop generator and
+       expanded into its output register
    * - 6
-     - same-line check in the memory port, or snoop expansion into the output
+     - same-line check in the memory port, or the snoop in the egress output
        register
    * - 7
      - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
@@ -501,11 +659,11 @@ Throughput
 ~~~~~~~~~~
 
 At 0.45 lines per cycle, 64 trackers allow 142 cycles per read miss. The
-estimate is 5 cycles from tracker allocation to AR, 100 in memory, 1 to the
+estimate is 5 cycles from tracker allocation to AR, 100 in memory, 2 to the
 first data flit, one more beat, 10 to the agent, 10 for the completion ack and
-2 to free, about 129 cycles. The R channel and the data egress run at 0.9
-flits per cycle in that test, so the skid buffer passes through when empty and
-trackers free in the cycle of the completion ack.
+2 to free, about 130 cycles. The R channel and the data egress run at 0.9
+flits per cycle in that test, so the R skid buffer and the egress keep their
+grant on the stream and pass one beat per cycle.
 
 Flip-flops
 ~~~~~~~~~~
@@ -522,8 +680,8 @@ Flip-flops
      - 4,500
    * - filter pipeline
      - 3,000
-   * - data buffer (byte masks 2,048)
-     - 2,700
+   * - data buffer (byte masks of the set-aside lines 512)
+     - 1,700
    * - flit and AXI skid buffers
      - 5,000
    * - memory port

@@ -974,7 +974,17 @@ coherence of that line is lost and software is told.
 
 A background scrub, enabled in ``SCRUB_CTRL``, reads one set at a time in set
 order, corrects and logs as above, and writes back only rows that had an
-error. A scrub read takes only a pipeline slot for which no lookup is offered.
+error.
+
+Scrub reads and the reads of the drain walk are background reads. A background
+read takes a pipeline slot for which no lookup is offered. A background read
+that is due and has found no such slot for 16 cycles takes the next slot whose
+filter bank is not being written, and the lookup offered in that cycle is
+delayed by one cycle. A due background read therefore starts within 20 cycles
+even when a lookup is offered in every cycle. When a scrub read and a walk read
+are both due they take turns, so each starts within 40 cycles. A walk read is due
+from the start of the walk until its last set has been read, except while an
+entry it has found waits to be entered as a drain request.
 
 Transactions
 ------------
@@ -1345,22 +1355,39 @@ I/O port
 --------
 
 The AXI4 slave serves non-caching masters. Every access is coherent with the
-agents' caches. A burst must be INCR, have a beat size of at most 32 bytes and
-stay inside one 64-byte line. Narrow and unaligned transfers follow the AXI4
-rules. A FIXED or WRAP burst, a larger beat size, a burst that crosses a line or
-an address of another slice is answered with SLVERR and has no effect. Such a
-read returns all its beats with SLVERR and zero data.
+agents' caches. A burst is served when it stays inside one 64-byte line and has
+a beat size of at most 32 bytes. It must be INCR, or WRAP with its wrap region
+(beat size times beat count) inside the line, which holds for every legal WRAP
+of at most 64 bytes. A WRAP burst is served like an INCR burst in its wrapping
+address order. Narrow and unaligned transfers follow the AXI4 rules. Every
+other burst is answered with SLVERR and has no effect:
+
+* a FIXED burst or the reserved burst type,
+* a beat size above 32 bytes,
+* an INCR burst that crosses a line,
+* a WRAP burst that is not legal AXI4 (length other than 2, 4, 8 or 16 beats,
+  or an address not aligned to the beat size) or whose wrap region is larger
+  than a line,
+* an address whose line hashes to another slice (see Addresses).
+
+Such a write has its W beats accepted and dropped. Such a read returns all its
+beats with SLVERR and zero data. Both take their turn in the order of their ID
+like any other burst, and neither enters the request buffer.
 
 The port owns request-buffer entries 64 to 71, shared by reads and writes, and
-eight data-buffer lines set aside for writes.
+eight data-buffer lines set aside for writes. The slave ready signals rise at
+the earliest in the cycle after the first inbound credit pulse.
 
 Writes
 ~~~~~~
 
-1. An AW is accepted when a set-aside data-buffer line is free. The lines are
-   allocated in AW order across all IDs.
+1. An AW is accepted when one of the eight write slots is free. A slot is taken
+   in AW order across all IDs, also by a write with an error, and is held until
+   the write's B response is presented. Slot s names set-aside data-buffer line
+   24 + s.
 2. W beats are accepted only for an accepted AW and go to its line in AW order,
-   under their strobes.
+   each under its strobes and on the byte lanes of its address. The beat count
+   comes from AWLEN, and WLAST is not used.
 3. A write enters the request buffer only when all its data is in its line,
    an I/O request-buffer entry is free and the previous write of the same AWID
    has acquired its line (holds a tracker and has passed its filter lookup).
@@ -1371,9 +1398,10 @@ Writes
    releases its line, its set-aside data-buffer line and its request-buffer
    entry, and its B response is sent with OKAY.
 
-A write with an error still has its W beats accepted, which are discarded. Its
-SLVERR response is sent in order after the responses of the earlier writes of
-its AWID.
+A write with an error commits, without any effect, once its W beats have been
+accepted and the previous write of its AWID has committed. Its SLVERR response
+is therefore sent in order after the responses of the earlier writes of its
+AWID. B responses of different AWIDs are sent in any order.
 
 A write is visible to every later access at the home from its commit. Writes
 with one AWID become visible in AW order. A write's memory error (BRESP from
@@ -1382,12 +1410,22 @@ the master port) is logged and does not change its OKAY response.
 Reads
 ~~~~~
 
-An AR is accepted when an I/O request-buffer entry is free, and the read is
-offered to the request buffer at once. It runs as an I/O read transaction.
+An AR is accepted when one of the eight read slots is free and an I/O
+request-buffer entry is free, and the read is offered to the request buffer at
+once. It runs as an I/O read transaction. A read with an error takes a read slot
+but no request-buffer entry. A write that waits for an entry keeps the last free
+entry from new reads, except directly after another write has entered, so
+reads and writes take entries in turn.
+
 Read data is returned in AR order per ARID, and reads of different IDs return
-in any order.
-The beats of one burst are sent together, never interleaved with another burst.
-A read whose memory read failed returns SLVERR on every beat.
+in any order. The beats of one burst are sent together, never interleaved with
+another burst. Each beat carries the 32-byte half-line that holds its address,
+so the bytes of a narrow beat are on their own lanes. A read whose memory read
+failed returns SLVERR on every beat.
+
+The port holds back pressure on B and R inside its own slots. While BREADY or
+RREADY is low, the slice completes every transaction already entered, and new
+AW or AR handshakes stop once the write or read slots are full.
 
 Atomics
 -------
@@ -1423,13 +1461,37 @@ Drain
 
 Drain removes every copy held by the agents of a set of clusters before the
 cluster is powered down. Software writes the cluster mask to ``DRAIN_MASK`` and
-sets ``DRAIN_CTRL.START``. The drain engine then walks every filter set in idle
-pipeline slots and, for every entry that names an agent of the mask, enters a
-drain request for that line into the request buffer. Drain requests use pool
-entries, at most four at a time. A drain request takes a free pool entry ahead
-of any new shared-credit grant, so a drain always progresses while agents keep
-at least 20 pool entries. A drain request runs through its line's wait chain
-like any request.
+sets ``DRAIN_CTRL.START``. The drain engine first waits until every request
+that was live in the request buffer in the cycle of the START write has
+completed, because such a request may still add a masked agent to the filter.
+A request-buffer entry that is refilled in the cycle it frees is waited for
+again. The engine then walks every filter set in set order (4,096 at full size,
+256 at layout size) with background reads and, for every entry that names an
+agent of the mask, enters a drain request for that line into the request
+buffer. An entry names a masked agent when a pointer is one of its agents or a
+coarse vector marks the group of a masked cluster. Drain requests use pool
+entries, and at most four are live at once, counted from the walk finding the
+entry until the drain request completes. A drain request takes a free pool
+entry ahead of any new shared-credit grant, so a drain always progresses while
+agents keep at least 20 pool entries. A drain request runs through its line's
+wait chain like any request.
+
+A drain request looks its line up like any request and updates the
+pseudo-LRU tree when it hits. If the entry names a masked agent, the home sends
+SnpRecall to every masked holder and removes them as the transaction table
+says. If the line is missing or its entry names no masked agent, the request
+completes at once with no effect. A drain request never allocates an entry.
+An entry can be found twice by the walk, for example when it changes while the
+walk passes its set, and the second drain request then has no effect.
+
+The walk reads each set once from its first way and once more from the next
+way after every entry it finds. A walk read is due as soon as the previous one
+has started, so the background-read bound gives the length of the walk. With
+the scrub disabled the walk ends at most 20 x (S + 3E) + 8 cycles after it
+starts, where S is the number of sets and E the number of entries found, not
+counting cycles in which a found entry waits to be entered as a drain request
+and three further reads for every row with an ECC error. With the scrub enabled
+the factor is 40 instead of 20.
 
 From the START write, a ReadShared, ReadUnique or Upgrade from a masked agent
 completes with Comp, err = 1 and no effect if its filter lookup is later than
@@ -1438,11 +1500,12 @@ always gets the error. One accepted earlier gets either outcome, and if it is
 served, its line is recalled by the walk. WriteBack, Evict, ReadOnce and
 Atomic from masked agents are served normally.
 
-``DRAIN_STATUS.DONE`` sets when the walk has finished and no live request,
-tracker or recall entry names a masked agent. The drain stays active, with its
-error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored while
-a drain is active or before initialization has ended, and ``DRAIN_MASK`` cannot
-be written while a drain is active.
+``DRAIN_STATUS.DONE`` sets when the walk has finished, every drain request has
+completed and every recall entry that was live when the walk finished has
+finished. ``INT_STATUS.DRAIN_DONE`` sets with it. The drain stays active, with
+its error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored
+while a drain is active or before initialization has ended, and ``DRAIN_MASK``
+cannot be written while a drain is active.
 
 Ordering
 --------
@@ -1596,8 +1659,8 @@ testbench asserts that they never happen.
      - flit dropped
      - 6
      - PROTO_ERR
-   * - I/O burst that is not INCR, too wide, crosses a line or is for another
-       slice
+   * - I/O burst that is FIXED, too wide, crosses a line, is an illegal or
+       too large WRAP, or is for another slice
      - SLVERR, no effect
      - 7
      - IO_ERR
@@ -2010,7 +2073,9 @@ SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
      - INTERVAL
      - 0
      - two scrub reads start at least INTERVAL + 1 cycles apart, so 0 lets
-       the scrub take every idle slot
+       the scrub take every idle slot. A scrub read is due INTERVAL + 1
+       cycles after the previous one started, and the background-read bound
+       of the snoop filter applies from then.
    * - SCRUB_STATUS [11:0]
      - SET
      - 0

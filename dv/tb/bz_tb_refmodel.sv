@@ -149,6 +149,8 @@ class bz_tb_ref_model;
   logic [511:0] write_expect[la_t][$];
   int           write_expect_hid[la_t][$];
 
+`include "bz_tb_ref_atomic.svh"
+
 
   // helpers
   function automatic string op_name(logic [`BZ_OP_W-1:0] op);
@@ -190,6 +192,7 @@ class bz_tb_ref_model;
       K_COMP: return "Comp";
       K_IORD: return "I/O read";
       K_IOWR: return "I/O write";
+      K_ATOMIC: return "atomic";
       default: return "unsupported";
     endcase
   endfunction
@@ -425,6 +428,15 @@ class bz_tb_ref_model;
           reqs[id].snp_op = `BZ_SNP_FWD_ONCE;
         end
       end
+      `BZ_OP_ATOMIC: begin
+        reqs[id].kind     = K_ATOMIC;
+        reqs[id].grant    = `BZ_GRANT_COPY;
+        reqs[id].snp_op   = `BZ_SNP_RECALL;
+        reqs[id].snp_owed = holders(entry);
+        reqs[id].rd_owed  = 1;
+        after = ENTRY_INV;
+        atomic_start(id);
+      end
       `BZ_OP_WRITEBACK: begin
         reqs[id].need_ack = 0;
         if (state == `BZ_ST_UNIQUE && owner == agent) begin
@@ -441,6 +453,13 @@ class bz_tb_ref_model;
         after = remove_agent(entry, agent);
       end
     endcase
+    if (drain_refused(id)) begin
+      reqs[id].kind     = K_ERR;
+      reqs[id].need_ack = 0;
+      reqs[id].snp_op   = SNP_NONE;
+      reqs[id].snp_owed = '0;
+      after = entry;
+    end
 
     if (reqs[id].kind == K_FWD) begin
       reqs[id].owner = owner;
@@ -479,6 +498,7 @@ class bz_tb_ref_model;
     end
     if (reqs[id].hid_valid && hid_req.exists(reqs[id].hid) && hid_req[reqs[id].hid] == id)
       hid_req.delete(reqs[id].hid);
+    if (atomics.exists(id)) atomics.delete(id);
     if (trace) $display("refmodel: %0t complete %s", $time, req_name(id));
     io_finish_req(id);
     reqs.delete(id);
@@ -532,6 +552,7 @@ class bz_tb_ref_model;
   function automatic void bind_hid(int id, int hid, string what);
     if (hid >= TRACKERS) model_error($sformatf("%s of %s carries HID %0d, not a tracker", what, req_name(id), hid));
     if (!reqs[id].hid_valid) begin
+      drain_hid_reused(hid);
       reqs[id].hid_valid = 1;
       reqs[id].hid = hid;
       hid_req[hid] = id;
@@ -546,6 +567,7 @@ class bz_tb_ref_model;
   function automatic void close_recall(int rid, string reason);
     la_t la;
     int head;
+    bit drained;
     la = recalls[rid].la;
     if (recalls[rid].sent != recalls[rid].acked)
       model_error($sformatf("recall HID %0d of line %010h ends (%s) with snoops to %h unanswered",
@@ -562,14 +584,17 @@ class bz_tb_ref_model;
       end
     end
     if (trace) $display("refmodel: %0t recall HID %0d of line %010h closed (%s)", $time, recalls[rid].hid, la, reason);
+    drained = drain_close(rid, la);
     recall_of_line.delete(la);
     if (recall_of_hid.exists(recalls[rid].hid) && recall_of_hid[recalls[rid].hid] == rid)
       recall_of_hid.delete(recalls[rid].hid);
     recalls.delete(rid);
 
-    // the line restarts from Invalid
-    filter_set(la, ENTRY_INV);
-    line_barrier.delete(la);
+    // the line restarts from Invalid, or without its masked agents after a drain
+    if (!drained) begin
+      filter_set(la, ENTRY_INV);
+      line_barrier.delete(la);
+    end
     head = line_head(la);
     if (head >= 0 && reqs[head].active && !reqs[head].outputs_seen) predict(head);
     advance_line(la);
@@ -588,6 +613,7 @@ class bz_tb_ref_model;
     entry_t smallest;
     logic [`BZ_AGENT_W+`BZ_LA_W-1:0] busy_key;
 
+    if (hid < TRACKERS && drain_snoop(target, hid, la)) return;
     if (hid < TRACKERS || hid >= TRACKERS + RECALLS) begin
       model_error($sformatf("SnpRecall to agent %0d line %010h from HID %0d, not a recall entry (atomics and drain are not supported by the model)",
                             target, la, hid));
@@ -651,7 +677,7 @@ class bz_tb_ref_model;
     if (trace) $display("refmodel: %0t snoop %s to %0d HID %0d line %010h", $time, snoop_name(op), target, hid, la);
     if (io_on_snoop(flit)) return;
 
-    if (op == `BZ_SNP_RECALL) begin
+    if (op == `BZ_SNP_RECALL && hid >= TRACKERS) begin
       recall_snoop(target, hid, la);
       return;
     end
@@ -760,8 +786,13 @@ class bz_tb_ref_model;
           return;
         end
         if (reqs[id].in_line && !reqs[id].released && line_head(reqs[id].la) == id) head_output(reqs[id].la);
+        if (op == `BZ_RSP_COMP && err && drain_late_error(id)) check_release(id);
         if (!reqs[id].released) reqs[id].outputs_seen = 1;
 
+        if (op == `BZ_RSP_SEND_DATA && reqs[id].kind == K_ATOMIC) begin
+          atomic_send_data(id, node, hid, err, rcred);
+          return;
+        end
         if (op == `BZ_RSP_SEND_DATA) begin
           if (reqs[id].kind != K_SENDDATA) begin
             model_error($sformatf("SendData for %s, expected %s (filter %s)", req_name(id), kind_name(reqs[id].kind),
@@ -830,8 +861,6 @@ class bz_tb_ref_model;
       model_error($sformatf("data opcode %0d sent to agent %0d", flit[`BZ_DAT_OP], node));
       return;
     end
-    if (flit[`BZ_DAT_LAST] != flit[`BZ_DAT_BEAT])
-      model_error($sformatf("CompData to agent %0d beat %0d with last %0d", node, beat, flit[`BZ_DAT_LAST]));
 
     io_mesh_output(hid, node, txn);
     id = find_open(node, txn);
@@ -847,6 +876,12 @@ class bz_tb_ref_model;
     end
     if (reqs[id].in_line && !reqs[id].released && line_head(reqs[id].la) == id) head_output(reqs[id].la);
     if (!reqs[id].released) reqs[id].outputs_seen = 1;
+    if (reqs[id].kind == K_ATOMIC) begin
+      atomic_dat_out(id, flit);
+      return;
+    end
+    if (flit[`BZ_DAT_LAST] != flit[`BZ_DAT_BEAT])
+      model_error($sformatf("CompData to agent %0d beat %0d with last %0d", node, beat, flit[`BZ_DAT_LAST]));
 
     if (reqs[id].rsp_beats == 2'b00) begin
       if (!(reqs[id].kind == K_MEMRD || reqs[id].kind == K_INVRD || (reqs[id].kind == K_FWD && reqs[id].rd_owed)))
@@ -959,17 +994,10 @@ class bz_tb_ref_model;
     reqs[id].snp_owed     = '0;
     reqs[id].snp_acked    = '0;
     agent_open[agent].push_back(id);
+    drain_classify(id);
 
-    if (op == `BZ_OP_ATOMIC) begin
-      model_error($sformatf("Atomic from agent %0d line %010h is not supported by the model", agent, la));
-      reqs[id].kind = K_UNSUPPORTED;
-      reqs[id].active = 1;
-      reqs[id].released = 1;
-      reqs[id].rsp_done = 1;
-      finish_if_complete(id);
-      return;
-    end
-    if (op > `BZ_OP_MESH_MAX || slice_of(la) != slice) begin
+    if (op == `BZ_OP_ATOMIC) atomic_request(id, flit);
+    if (op > `BZ_OP_MESH_MAX || slice_of(la) != slice || (op == `BZ_OP_ATOMIC && atomic_refused(flit))) begin
       reqs[id].active = 1;
       reqs[id].released = 1;
       return;
@@ -1050,6 +1078,7 @@ class bz_tb_ref_model;
         end else if (reqs[id].kind != K_FWD && flit[`BZ_RSP_FWDED]) begin
           model_error($sformatf("agent %0d answers %s with fwded = 1", node, snoop_name(reqs[id].snp_op)));
         end
+        if (reqs[id].kind == K_ATOMIC) atomic_snoop_resp(id, node, flit);
         check_release(id);
       end
       `BZ_RSP_COMP_ACK: begin
@@ -1116,7 +1145,7 @@ class bz_tb_ref_model;
         return;
       end
     end else begin
-      stray($sformatf("data opcode %0d from agent %0d (atomics are not supported by the model)", op, node));
+      atomic_data_in(flit);
       return;
     end
 
@@ -1155,7 +1184,8 @@ class bz_tb_ref_model;
       if (reqs[id].snp_acked[node] && !reqs[id].data_owed[node])
         model_error($sformatf("SnpData from agent %0d for %s after SnpResp data_home = 0", node, req_name(id)));
       reqs[id].data_got[node] = 1'b1;
-      expect_write(la, beat_data[k], hid);
+      if (reqs[id].kind == K_ATOMIC) atomic_dirty(id, node, beat_data[k]);
+      else expect_write(la, beat_data[k], hid);
     end
     beat_mask.delete(k);
     beat_data.delete(k);
@@ -1181,6 +1211,7 @@ class bz_tb_ref_model;
     reqs[id].rd_seen = 1;
     read_of_id[id_axi] = id;
     read_beat[id_axi] = 0;
+    if (reqs[id].kind == K_ATOMIC) atomic_read(id, la);
   endfunction
 
   function automatic void on_axi_rdata(int id_axi, logic [1:0] resp, bit last);
@@ -1193,6 +1224,7 @@ class bz_tb_ref_model;
     if (last) begin
       read_of_id.delete(id_axi);
       read_beat.delete(id_axi);
+      if (reqs.exists(id) && reqs[id].kind == K_ATOMIC) atomic_read_done(id);
     end
   endfunction
 
@@ -1208,7 +1240,7 @@ class bz_tb_ref_model;
       end
     end
     if (match < 0) begin
-      model_error($sformatf("memory write ID %0d of line %010h carries data %h that no WbData or SnpData brought",
+      model_error($sformatf("memory write ID %0d of line %010h carries data %h that no WbData, SnpData or atomic brought",
                             id_axi, la, data));
       return;
     end
@@ -1266,6 +1298,7 @@ class bz_tb_ref_model;
     write_full_q.delete();
     write_expect.delete();
     write_expect_hid.delete();
+    atomic_reset();
     write_beat_cur = 0;
     write_cur = '0;
     write_strb_cur = '0;
@@ -1280,6 +1313,7 @@ class bz_tb_ref_model;
     rsp_link_credits = 0;
     cycle = 0;
     io_reset();
+    drain_reset();
   endfunction
 
   // every line an agent holds is named by the filter, by the lookup state of the
@@ -1385,6 +1419,8 @@ class bz_tb_ref_model;
     end
   endfunction
 
+`include "bz_tb_ref_drain.svh"
+
   // staleness of the more flag counts only cycles the home could send a response
   function automatic void on_cycle_end(logic rsp_credit, logic rsp_valid);
     rsp_link_credits = rsp_link_credits + int'(rsp_credit) - int'(rsp_valid);
@@ -1452,7 +1488,15 @@ module bz_tb_refmodel (
     input logic                  m_axi_rready,
 
     input logic                 fwd_valid,
-    input logic [`BZ_DAT_W-1:0] fwd_flit
+    input logic [`BZ_DAT_W-1:0] fwd_flit,
+
+    input logic                      s_apb_psel,
+    input logic                      s_apb_penable,
+    input logic                      s_apb_pwrite,
+    input logic [`BZ_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [              31:0] s_apb_pwdata,
+    input logic [              31:0] s_apb_prdata,
+    input logic                      s_apb_pready
 );
 
   bz_tb_ref_model model;
@@ -1469,6 +1513,14 @@ module bz_tb_refmodel (
 
   function automatic logic [`BZ_AGENTS-1:0] predicted_holders(logic [`BZ_LA_W-1:0] la);
     return model.predicted_holders(la);
+  endfunction
+
+  function automatic int predicted_lines();
+    return model.filter.size();
+  endfunction
+
+  function automatic int predicted_named_lines(logic [`BZ_AGENTS-1:0] agents);
+    return model.drain_named_lines(agents);
   endfunction
 
   initial begin
@@ -1492,6 +1544,10 @@ module bz_tb_refmodel (
       // agents' fills of earlier cycles, checked against the model as it stood then
       model.check_gains();
       model.io_take();
+
+      if (s_req_credit) model.drain_init_done = 1;
+      if (s_apb_psel && s_apb_penable && s_apb_pready)
+        model.on_apb(s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_prdata);
 
       if (m_axi_rvalid && m_axi_rready) model.on_axi_rdata(int'(m_axi_rid), m_axi_rresp, m_axi_rlast);
       if (m_axi_arvalid && m_axi_arready) model.on_axi_read(int'(m_axi_arid), m_axi_araddr[`BZ_PA_W-1:`BZ_OFF_W]);
