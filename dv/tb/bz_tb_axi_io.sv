@@ -8,8 +8,8 @@ package bz_tb_io_pkg;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] BURST_WRAP = 2'b10;
 
-  // wrap bursts are answered with SLVERR
-  bit wrap_legal = 0;
+  // a legal wrap burst whose region fits in the line is served
+  bit wrap_legal = 1;
 
   class bz_tb_io_txn;
     int unsigned  tag;
