@@ -22,6 +22,13 @@
   atomic_t atomics[int];
   int      atomic_wait[int];
 
+  // a tracker's SnpRecall belongs to the atomic running on the line, any other to a recall or drain
+  function automatic bit atomic_owns_line(la_t la);
+    int head;
+    head = line_head(la);
+    return head >= 0 && reqs[head].active && reqs[head].kind == K_ATOMIC;
+  endfunction
+
   function automatic bit atomic_refused(logic [`BZ_REQ_W-1:0] flit);
     logic [5:0] offset;
     offset = flit[`BZ_REQ_OFF];

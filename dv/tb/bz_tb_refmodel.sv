@@ -677,7 +677,7 @@ class bz_tb_ref_model;
     if (trace) $display("refmodel: %0t snoop %s to %0d HID %0d line %010h", $time, snoop_name(op), target, hid, la);
     if (io_on_snoop(flit)) return;
 
-    if (op == `BZ_SNP_RECALL && hid >= TRACKERS) begin
+    if (op == `BZ_SNP_RECALL && !(hid < TRACKERS && atomic_owns_line(la))) begin
       recall_snoop(target, hid, la);
       return;
     end
