@@ -724,6 +724,122 @@ task automatic test_b2b_tracker_reuse();
   end
 endtask
 
+// Bounds of the drain walk and of the scrub under full load, as the specification states them.
+// Zero means not stated, and a test that needs one fails.
+longint drain_walk_bound = 0;
+longint scrub_slot_bound = 0;
+
+function automatic int lines_in_window(logic [N-1:0] agents, longint first, longint last);
+  int count;
+  count = 0;
+  for (int a = 0; a < N; a++) begin
+    if (!agents[a]) continue;
+    foreach (result_q[a][i])
+    if (result_q[a][i].data && result_q[a][i].done >= first && result_q[a][i].done < last) count++;
+  end
+  return count;
+endfunction
+
+task automatic stream_start();
+  mesh_fixed = 1;
+  mem_fixed = 1;
+  mem_latency = 100;
+  max_outstanding = 5;
+  stream_base = 64'h10000;
+  for (int a = 0; a < N; a++) begin
+    mode[a]     = MODE_STREAM;
+    ops_left[a] = 1000000;
+  end
+endtask
+
+task automatic stream_stop();
+  for (int a = 0; a < N; a++) if (ops_left[a] > 0) ops_left[a] = 1;
+  wait_idle(200000);
+endtask
+
+// a drain of one cluster while all agents run the throughput stream
+task automatic test_drain_stream();
+  logic [15:0] mask = 16'h0001;
+  logic [N-1:0] unmasked;
+  longint first;
+  longint took;
+  int lines;
+  real rate;
+  errors_expected = 1;
+  unmasked = ~cluster_agents(mask);
+  wait_home_ready();
+  stream_start();
+  first = cycle;
+  repeat (3000) @(posedge clk);
+  for (int a = 0; a < N; a++) if (!unmasked[a]) ops_left[a] = 0;
+  repeat (100) @(posedge clk);
+  drain_start(mask);
+  drain_wait_done(mask, "drain under the throughput stream", took);
+  while (cycle < first + 20000) @(posedge clk);
+  lines = lines_in_window(unmasked, first, first + 20000);
+  rate = real'(lines) / 20000.0;
+  $display("drain under load: DONE after %0d cycles, bound %0d; unmasked agents %0.3f lines per cycle (limit %0.3f)",
+           took, drain_walk_bound, rate, 0.45 * 60.0 / 64.0);
+  if (drain_walk_bound == 0) tb_error("the specification states no drain bound under load");
+  else if (took < 0 || took > drain_walk_bound)
+    tb_error($sformatf("drain took %0d cycles, bound %0d", took, drain_walk_bound));
+  if (rate < 0.45 * 60.0 / 64.0) tb_error($sformatf("unmasked agents %0.3f lines per cycle during the drain", rate));
+  stream_stop();
+  check_filter_rows(mask, "drain under the throughput stream");
+  drain_stop("drain under the throughput stream");
+endtask
+
+// the scrub under the same load, meeting an injected single-bit error
+task automatic test_scrub_stream();
+  logic [31:0] status;
+  logic [31:0] count;
+  logic [31:0] last;
+  longint first;
+  longint pass_start;
+  longint pass_cycles;
+  longint limit;
+  int lines;
+  real rate;
+  wait_home_ready();
+  stream_start();
+  first = cycle;
+  repeat (200) @(posedge clk);
+  apb_wr(12'h028, 32'h8000_0004);
+  apb_wr(12'h050, 32'h0000_0001);
+
+  // a whole pass, from the first set back to the first set
+  pass_start = -1;
+  pass_cycles = -1;
+  limit = scrub_slot_bound > 0 ? 3 * (longint'(1) << `BZ_SET_BITS) * scrub_slot_bound : 200000;
+  while (cycle < first + limit) begin
+    repeat (8) @(posedge clk);
+    apb_rd(12'h054, status);
+    if (pass_start < 0 && status[31:16] == 16'd1) pass_start = cycle;
+    if (pass_start >= 0 && status[31:16] == 16'd2) begin
+      pass_cycles = cycle - pass_start;
+      break;
+    end
+  end
+  while (cycle < first + 20000) @(posedge clk);
+  lines = lines_in_window('1, first, first + 20000);
+  rate = real'(lines) / 20000.0;
+  apb_rd(12'h020, count);
+  apb_rd(12'h024, last);
+  $display("scrub under load: pass of %0d cycles, slot bound %0d (%0d cycles a pass), %0d corrected, last %h; %0.3f lines per cycle (limit 0.45)",
+           pass_cycles, scrub_slot_bound, scrub_slot_bound * (longint'(1) << `BZ_SET_BITS), count[15:0], last, rate);
+  if (pass_cycles < 0) tb_error("scrub completed no pass under load");
+  if (scrub_slot_bound == 0) tb_error("the specification states no scrub rate under load");
+  else if (pass_cycles > scrub_slot_bound * (longint'(1) << `BZ_SET_BITS))
+    tb_error($sformatf("scrub pass took %0d cycles", pass_cycles));
+  if (count[15:0] != 16'd1 || count[31:16] != 16'd0)
+    tb_error($sformatf("ECC_COUNT %h after one injected single-bit error", count));
+  if (!last[31] || last[24]) tb_error($sformatf("ECC_LAST %h after one injected single-bit error", last));
+  if (rate < 0.45) tb_error($sformatf("throughput %0.3f with the scrub running", rate));
+  apb_wr(12'h050, 32'h0);
+  stream_stop();
+  check_filter_rows(16'h0, "scrub under load");
+endtask
+
 task automatic run_test_drain(string name, output bit found);
   found = 1;
   case (name)
@@ -740,6 +856,8 @@ task automatic run_test_drain(string name, output bit found);
     "dr07_drain_masked_traffic": test_drain_masked_traffic();
     "dr17_idle_credit_return": test_idle_credit_return();
     "b2b_finish_at_decision": test_b2b_finish_at_decision();
+    "drain_stream": test_drain_stream();
+    "scrub_stream": test_scrub_stream();
     "b2b_ack_with_snoop_response": test_b2b_ack_with_snoop_response();
     "b2b_chain_dispatch": test_b2b_chain_dispatch();
     "b2b_tracker_reuse": test_b2b_tracker_reuse();
