@@ -99,7 +99,8 @@ run and with what result.
      - Drain requests go through line order, copy requests from masked agents
        get an error response from the start of the drain, and DONE waits until
        nothing live names a masked agent.
-     - drain_copy_error, dr07_drain_under_traffic
+     - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster,
+       drain_chain
      - Partly built. The copy-request error while draining is built and
        drain_copy_error passes. The drain walk and DONE are not built yet.
    * - DR-8
@@ -189,8 +190,8 @@ run and with what result.
        for a way only when its own set has none.
      - bz_pipe, dr16_wait_cause_change, tgt_fairness_recall
      - bz_pipe passes for kept wake-ups only. Oldest-first service and the
-       change of cause are not modelled. tgt_fairness_recall passes.
-       dr16_wait_cause_change not yet written.
+       change of cause are not modelled. tgt_fairness_recall and
+       dr16_wait_cause_change pass.
    * - DR-17
      - Shared credits return to their agent on completion. Six idle agents
        each keep four, the pool is empty, every other agent is limited to its
@@ -213,4 +214,4 @@ run and with what result.
        at its own F2 compare and waits for the recall.
      - bz_pipe, test-sf (miss with a younger hit at spacings 1 to 4),
        dr18_can_allocate
-     - bz_pipe and test-sf pass. dr18_can_allocate not yet written.
+     - bz_pipe and test-sf pass. dr18_can_allocate passes.

@@ -32,6 +32,18 @@ the last value written in the home's order of its line, that every accepted
 request completes exactly once and that no write is lost. Expected values come
 from the reference model and the memory model, never from the design.
 
+The reference model also follows the drain as software programs it over APB.
+It refuses the copy requests of masked agents accepted after START, allows
+either outcome for those accepted earlier, and takes a SnpRecall from a tracker
+as a drain request of its line, which may only snoop masked holders and leaves
+the entry without them. The position of a drain request in its line's chain is
+not visible at the ports, so the model places it ahead of the first line
+transaction whose outputs it has not yet seen. When DRAIN_STATUS reads DONE, the
+model checks that its filter names no masked agent, and the test checks that
+no masked agent holds a line. The drain tests then read every filter row
+through a back door into the storage of the filter RAM wrappers, which is read
+and never written, and compare each valid entry with the model.
+
 Checkers bound to the RTL assert the invariants: one writer or many readers per
 line, a filter entry, live request or recall entry covering every line held,
 and exactly-once completion. They also assert the handshake rules of every
@@ -173,11 +185,29 @@ Features
        B order
      - full or partial x line state, 8 writes outstanding
      - planned
-   * - ``drain_basic``
-     - drain of one and of several clusters, DONE, STOP, error responses to
-       masked copy requests
-     - mask width, entry forms named
-     - planned
+   * - ``drain_one_cluster``
+     - drain of one cluster with its agents named in both pointer forms, in
+       coarse entries with and without other groups, as unique clean and
+       modified owners, DONE, STOP, the entry left for the unmasked holders
+     - entry form x masked holders, SnpRecall count per line
+     - in the suite
+   * - ``drain_several``
+     - drain of four clusters after random traffic, then traffic again
+     - four masked clusters
+     - in the suite
+   * - ``drain_under_recall``, ``drain_wb_crossing``, ``drain_chain``
+     - DONE held back by a victim recall of a masked line, a drain recall
+       meeting a masked agent's write-back, masked copy requests accepted
+       before START waiting in a chain
+     - recall running at the end of the walk, write-back before or after the
+       drain request, refused or served copy request
+     - in the suite
+   * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
+     - STOP before DONE, a second drain after STOP, START during
+       initialization, with a zero mask and while active, DRAIN_MASK written
+       while active, reset in the middle of the walk
+     - every ignored START and STOP
+     - in the suite
    * - ``apb_smoke``
      - register reads and writes through the top level
      - not applicable
@@ -200,6 +230,11 @@ Features
      - scrub pass over all sets, interval, correction of injected errors
      - single and double error found by scrub, INTERVAL 0 and above 0
      - planned
+   * - ``scrub_stream``
+     - a whole scrub pass at INTERVAL 0 under the throughput stream, meeting
+       an injected single-bit error, with the throughput measured beside it
+     - error found by the scrub
+     - in the suite
    * - ``rand_small``, ``rand_large``, ``rand_long`` and reseeded runs
      - random mix of agent requests on small and large line sets, with mesh
        and memory back-pressure
@@ -247,6 +282,28 @@ Corner cases
      - an Upgrade whose copy a request ahead of it has invalidated, answered
        with CompData
      - Upgrade behind ReadUnique
+     - in the suite
+   * - ``b2b_finish_at_decision``
+     - Evict, a WriteBack that finds its line gone and an error, each
+       finishing at its decision, with a request of the same line or set 0 to
+       7 cycles behind
+     - every spacing
+     - in the suite
+   * - ``b2b_ack_with_snoop_response``
+     - forwards whose owner's SnpResp is delayed 0 to 23 cycles, so it
+       arrives before, with and after the requester's CompAck, with a third
+       request of the line waiting
+     - owner in E and in M, SnpFwdShared and SnpFwdUnique, every spacing
+     - in the suite
+   * - ``b2b_chain_dispatch``
+     - chains of Evicts, reads and an error on one line, each dispatched as
+       the one ahead finishes
+     - chain of 8
+     - in the suite
+   * - ``b2b_tracker_reuse``
+     - every tracker busy with slow reads while Evicts, errors and reads wait
+       for dispatch, so freed trackers are taken at once
+     - every tracker busy
      - in the suite
    * - ``cc_io_partial_modified``
      - an I/O partial write to a line modified at an agent, merged under
@@ -301,11 +358,11 @@ review table.
        while WriteBack and Evict are served
      - copy request after START
      - in the suite
-   * - ``dr07_drain_under_traffic``
-     - drain while the masked cluster still issues reads, write-backs and
-       evicts
+   * - ``dr07_drain_masked_traffic``
+     - drain while the masked clusters still issue reads, write-backs and
+       evicts among random traffic of every agent
      - copy request before and after START
-     - planned
+     - in the suite
    * - ``dr12_io_crossed_writes``
      - two I/O IDs write the same two lines in opposite orders
      - both orders
@@ -319,17 +376,22 @@ review table.
      - 8 set-aside lines in use
      - planned
    * - ``dr16_wait_cause_change``
-     - a woken way waiter changes its cause to a recall entry
-     - next-oldest woken
-     - planned
+     - three way waiters of a set with every way busy find every recall
+       entry busy when the ways free, while a miss of another set with free
+       ways completes without waiting behind them
+     - next-oldest woken, served oldest first, way and recall-entry wait
+       events counted
+     - in the suite
    * - ``dr17_idle_credit_return``
-     - idle agents return shared credits, pool refills
-     - pool empty then refilled
-     - planned
+     - idle agents return shared credits, then a drain under traffic that
+       keeps the pool in use
+     - pool empty then refilled, drain requests entered
+     - in the suite
    * - ``dr18_can_allocate``
-     - a miss with one candidate way and a younger same-set hit
-     - younger access in F0, in F1
-     - planned
+     - a miss with one candidate way and a younger request for that way's
+       line 0 to 7 cycles behind, in eight sets
+     - younger access in F0, in F1, recalled or hit
+     - in the suite
 
 Reset
 -----
@@ -449,6 +511,12 @@ conditions it states, and print the measured value beside the limit.
    * - ``tgt_fairness_recall``
      - every agent sends ReadUnique to a line while it is under recall, and
        the requests are served in acceptance order
+     - not applicable
+     - in the suite
+   * - ``drain_stream``
+     - drain of one cluster while the other 60 agents run the throughput
+       stream, DONE within the drain bound of the interface specification,
+       and the 60 agents deliver at least 60/64 of 0.45 lines per cycle
      - not applicable
      - in the suite
    * - ``make synth``
