@@ -174,11 +174,12 @@
     return 1;
   endfunction
 
-  // DONE: every drain request has finished and the filter names no masked agent
+  // DONE: every drain request and every recall of a masked agent has finished, and the filter
+  // names no masked agent
   function automatic void drain_done();
     int rids[$];
     int head;
-    foreach (drain_rids[rid]) rids.push_back(rid);
+    foreach (recalls[rid]) if (drain_rids.exists(rid) || (recalls[rid].allowed & drain_agents) != '0) rids.push_back(rid);
     foreach (rids[index]) close_recall(rids[index], "drain done");
     foreach (filter[la]) begin
       head = line_head(la);
