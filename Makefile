@@ -35,10 +35,11 @@ include dv/unit/rb/rb.mk
 include dv/unit/mp/mp.mk
 include dv/unit/db/db.mk
 include dv/unit/ctrl/ctrl.mk
+include dv/unit/io/io.mk
 include dv/dv.mk
 include dv/mutant.mk
 
-test: test-sf test-rb test-mp test-db test-ctrl test-top
+test: test-sf test-rb test-mp test-db test-ctrl test-io test-top
 
 # elaboration checks
 elab:
