@@ -226,41 +226,6 @@ Features
      - one I/O read and one I/O write
      - not applicable
      - in the suite
-<<<<<<< HEAD
-   * - ``io_read``
-     - I/O reads on Invalid, shared and owned lines, per-ID return order,
-       narrow and unaligned bursts
-     - line state x burst shape
-     - planned
-   * - ``io_write``
-     - I/O full and partial writes, per-ID commit order, set-aside data lines,
-       B order
-     - full or partial x line state, 8 writes outstanding
-     - planned
-   * - ``drain_one_cluster``
-     - drain of one cluster with its agents named in both pointer forms, in
-       coarse entries with and without other groups, as unique clean and
-       modified owners, DONE, STOP, the entry left for the unmasked holders
-     - entry form x masked holders, SnpRecall count per line
-     - in the suite
-   * - ``drain_several``
-     - drain of four clusters after random traffic, then traffic again
-     - four masked clusters
-     - in the suite
-   * - ``drain_under_recall``, ``drain_wb_crossing``, ``drain_chain``
-     - DONE held back by a victim recall of a masked line, a drain recall
-       meeting a masked agent's write-back, masked copy requests accepted
-       before START waiting in a chain
-     - recall running at the end of the walk, write-back before or after the
-       drain request, refused or served copy request
-     - in the suite
-   * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
-     - STOP before DONE, a second drain after STOP, START during
-       initialization, with a zero mask and while active, DRAIN_MASK written
-       while active, reset in the middle of the walk
-     - every ignored START and STOP
-     - in the suite
-=======
    * - ``io_read_flows``
      - I/O reads of Invalid, shared, exclusive and modified lines, of a line
        whose owner's write-back crosses the SnpCopy and of a line under recall.
@@ -289,12 +254,29 @@ Features
        accepted
      - write waiting for its AWID predecessor
      - in the suite
-   * - ``drain_basic``
-     - drain of one and of several clusters, DONE, STOP, error responses to
-       masked copy requests
-     - mask width, entry forms named
-     - planned
->>>>>>> integ
+   * - ``drain_one_cluster``
+     - drain of one cluster with its agents named in both pointer forms, in
+       coarse entries with and without other groups, as unique clean and
+       modified owners, DONE, STOP, the entry left for the unmasked holders
+     - entry form x masked holders, SnpRecall count per line
+     - in the suite
+   * - ``drain_several``
+     - drain of four clusters after random traffic, then traffic again
+     - four masked clusters
+     - in the suite
+   * - ``drain_under_recall``, ``drain_wb_crossing``, ``drain_chain``
+     - DONE held back by a victim recall of a masked line, a drain recall
+       meeting a masked agent's write-back, masked copy requests accepted
+       before START waiting in a chain
+     - recall running at the end of the walk, write-back before or after the
+       drain request, refused or served copy request
+     - in the suite
+   * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
+     - STOP before DONE, a second drain after STOP, START during
+       initialization, with a zero mask and while active, DRAIN_MASK written
+       while active, reset in the middle of the walk
+     - every ignored START and STOP
+     - in the suite
    * - ``apb_smoke``
      - register reads and writes through the top level
      - not applicable
@@ -371,7 +353,6 @@ Corner cases
        with CompData
      - Upgrade behind ReadUnique
      - in the suite
-<<<<<<< HEAD
    * - ``b2b_finish_at_decision``
      - Evict, a WriteBack that finds its line gone and an error, each
        finishing at its decision, with a request of the same line or set 0 to
@@ -393,11 +374,10 @@ Corner cases
      - every tracker busy with slow reads while Evicts, errors and reads wait
        for dispatch, so freed trackers are taken at once
      - every tracker busy
-=======
+     - in the suite
    * - ``atomic_wb_race``
      - an atomic and the owner's WriteBack of the line in both home orders
      - SnpRecall answered with wbb = 1, WriteBack ahead of the atomic
->>>>>>> integ
      - in the suite
    * - ``cc_io_partial_modified``
      - an I/O partial write to a line modified at an agent, merged under
@@ -644,17 +624,16 @@ conditions it states, and print the measured value beside the limit.
        the requests are served in acceptance order
      - not applicable
      - in the suite
-<<<<<<< HEAD
    * - ``drain_stream``
      - drain of one cluster while the other 60 agents run the throughput
        stream, DONE within the drain bound of the interface specification,
        and the 60 agents deliver at least 60/64 of 0.45 lines per cycle
-=======
+     - not applicable
+     - in the suite
    * - ``io_bandwidth``
      - I/O write and read bandwidth over 512 whole-line bursts each with 16
        outstanding, printed as a reported figure (the interface specification
        sets no limit)
->>>>>>> integ
      - not applicable
      - in the suite
    * - ``make synth``
