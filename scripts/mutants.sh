@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # draw: pick 30 rtl lines with shuf (fixed random source) and write dv/mutants.tsv
+# add:  a later draw that only adds rows, up to 30, after rows whose lines are gone have left
 # run:  apply each row of an enabled unit to a copy of the tree and run its test
 set -euo pipefail
 
@@ -13,6 +14,8 @@ unit_of() {
     bz_sf_*|bz_ram_*) echo sf ;;
     bz_req_buffer*|bz_rb_*) echo rb ;;
     bz_mem_port*|bz_mp_*) echo mp ;;
+    bz_data_buf*|bz_db_*) echo db ;;
+    bz_io_port*) echo io ;;
     bz_ctrl_events*) echo top ;;
     bz_ctrl*) echo ctrl ;;
     *) echo top ;;
@@ -24,6 +27,8 @@ test_of() {
     sf) echo test-sf ;;
     rb) echo test-rb ;;
     mp) echo test-mp ;;
+    db) echo test-db ;;
+    io) echo test-io ;;
     ctrl) echo test-ctrl ;;
     *) echo test-top-mutant ;;
   esac
@@ -55,13 +60,8 @@ is_control() {
   grep -Eq '\b(if|case)\b|\?|(valid|ready|state|grant|hold|busy|free|done|wait|credit|full|empty|head|tail)[a-z_]*\b' <<<"$1"
 }
 
-draw() {
-  if [[ -s $table ]]; then
-    echo "mutants: $table exists; later draws only add rows" >&2
-    exit 1
-  fi
-  mkdir -p "$work"
-  local cand=$work/candidates.tsv
+candidates() {
+  local cand=$1
   : >"$cand"
   # the macro tiling is synthesis only and bz_home is wiring only
   for f in rtl/bz_*.v; do
@@ -71,10 +71,16 @@ draw() {
       /^[[:space:]]*(module|input|output|localparam|parameter|`|wire|reg|end|begin|else|default)/ { next }
       /[=!<>&|~+-]/ { gsub(/\t/, " "); print f "\t" FNR "\t" $0 }' "$f" >>"$cand"
   done
-  openssl enc -aes-256-ctr -pass pass:bludenz -nosalt </dev/zero 2>/dev/null | head -c 1048576 >"$work/seed" || true
-  printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
-  local n_ctl=0 n_dat=0 id=0
+}
+
+# pick rows from the shuffled candidates until the table holds count rows, half of them control
+pick() {
+  local cand=$1 pass=$2 n_ctl=$3 n_dat=$4 id=$5
+  openssl enc -aes-256-ctr -pass pass:"$pass" -nosalt </dev/zero 2>/dev/null | head -c 1048576 >"$work/seed" || true
   while IFS=$'\t' read -r f ln text; do
+    if awk -F'\t' -v f="$f" -v t="$text" 'FNR > 1 && $4 == f && $6 == t { found = 1 } END { exit !found }' "$table"; then
+      continue
+    fi
     local new
     new=$(mutate "$text") || continue
     local cls=data
@@ -86,9 +92,37 @@ draw() {
     local u
     u=$(unit_of "$f")
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$u" "$cls" "$f" "$ln" "$text" "$new" "$(test_of "$u")" >>"$table"
-    [[ $id -ge $count ]] && break
+    [[ $((n_ctl + n_dat)) -ge $count ]] && break
   done < <(shuf --random-source="$work/seed" "$cand")
-  echo "mutants: drew $id rows into $table"
+}
+
+draw() {
+  if [[ -s $table ]]; then
+    echo "mutants: $table exists; later draws only add rows" >&2
+    exit 1
+  fi
+  mkdir -p "$work"
+  candidates "$work/candidates.tsv"
+  printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
+  pick "$work/candidates.tsv" bludenz 0 0 0
+  echo "mutants: drew $(($(wc -l <"$table") - 1)) rows into $table"
+}
+
+add() {
+  [[ -s $table ]] || { echo "mutants: no table $table" >&2; exit 1; }
+  mkdir -p "$work"
+  local rows n_ctl n_dat last
+  rows=$(($(wc -l <"$table") - 1))
+  if [[ $rows -ge $count ]]; then
+    echo "mutants: $table already holds $rows rows"
+    return
+  fi
+  n_ctl=$(awk -F'\t' 'FNR > 1 && $3 == "control"' "$table" | wc -l)
+  n_dat=$(awk -F'\t' 'FNR > 1 && $3 == "data"' "$table" | wc -l)
+  last=$(awk -F'\t' 'FNR > 1 { n = substr($1, 2) + 0; if (n > m) m = n } END { print m + 0 }' "$table")
+  candidates "$work/candidates.tsv"
+  pick "$work/candidates.tsv" "bludenz-$((last + 1))" "$n_ctl" "$n_dat" "$last"
+  echo "mutants: added $(($(wc -l <"$table") - 1 - rows)) rows to $table"
 }
 
 # one row: copy the tree, apply the row, run its test; prints one result line
@@ -145,6 +179,7 @@ run() {
 
 case "${1:-}" in
   draw) draw ;;
+  add) add ;;
   run) run ;;
-  *) echo "usage: $0 draw|run" >&2; exit 2 ;;
+  *) echo "usage: $0 draw|add|run" >&2; exit 2 ;;
 esac
