@@ -113,8 +113,9 @@ Units
      - built
    * - bz_io_port
      - AXI4 slave, per-ID write order, snooping reads, per-ID read order
-     - 8 I/O entries
-     - not built
+     - 8 write and 8 read slots in flip-flops, line addresses and burst
+       shapes in four 8-entry register files
+     - built
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
@@ -682,10 +683,10 @@ Flip-flops
      - 3,000
    * - data buffer (byte masks of the set-aside lines 512)
      - 1,700
-   * - flit and AXI skid buffers
-     - 5,000
-   * - memory port
-     - 1,200
+   * - mesh ingress and egress (FIFO heads, output registers)
+     - 900
+   * - memory port (R skid buffer, write table, W FIFO head)
+     - 2,200
    * - I/O port
      - 1,500
    * - recall
@@ -697,7 +698,7 @@ Flip-flops
    * - control
      - 1,500
    * - total
-     - about 27,000
+     - about 23,000
 
 The limit is 30,000 flip-flops outside the macros, and ``make synth`` reports
 the real figure.

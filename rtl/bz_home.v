@@ -362,23 +362,12 @@ module bz_home (
 
   // i/o port
   wire                           io_valid;
+  wire                           io_ready;
   wire [          `BZ_SLA_W-1:0] io_sla;
   wire [           `BZ_PL_W-1:0] io_payload;
-  wire                           io_ready;
   wire [       `BZ_IO_SLOTS-1:0] io_cmt_ok;
-  wire                           io_acq_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_acq_slot;
-  wire                           io_cmt_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_cmt_slot;
-  wire                           io_rdy_valid;
-  wire [      `BZ_IO_SLOT_W-1:0] io_rdy_slot;
-  wire [           `BZ_DB_W-1:0] io_rdy_line;
-  wire                           io_rdy_err;
-  wire                           iow_ready;
-  wire                           ior_ready;
-  wire                           ior_rvalid;
-  wire [         `BZ_DATA_W-1:0] ior_data;
   wire                           iow_valid;
+  wire                           iow_ready;
   wire [           `BZ_DB_W-1:0] iow_line;
   wire                           iow_beat;
   wire [         `BZ_DATA_W-1:0] iow_data;
@@ -386,6 +375,9 @@ module bz_home (
   wire                           ioclr_valid;
   wire [           `BZ_DB_W-1:0] ioclr_line;
   wire                           ior_valid;
+  wire                           ior_ready;
+  wire                           ior_rvalid;
+  wire [         `BZ_DATA_W-1:0] ior_data;
   wire [           `BZ_DB_W-1:0] ior_line;
   wire                           ior_beat;
   wire                           iorel_valid;
@@ -527,39 +519,51 @@ module bz_home (
       .wait_rcl_evt  (wait_rcl_evt)
   );
 
+  // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine
+  wire                     tdb_fixed;
+  wire [     `BZ_DB_W-1:0] tdb_fixed_line;
+  wire                     io_acq_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                     io_cmt_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot;
+  wire                     io_rdy_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot;
+  wire [     `BZ_DB_W-1:0] io_rdy_line;
+  wire                     io_rdy_err;
+  wire                     ats_valid;
+  wire [    `BZ_HID_W-1:0] ats_hid;
+  wire                     aex_valid;
+  wire [    `BZ_HID_W-1:0] aex_hid;
+  wire [     `BZ_DB_W-1:0] aex_line;
+  wire [    `BZ_AOP_W-1:0] aex_aop;
+  wire                     aex_size;
+  wire [    `BZ_OFF_W-1:0] aex_off;
+  wire                     ares_valid;
+  wire [    `BZ_HID_W-1:0] ares_hid;
+  wire [             23:0] ares_flit_hdr;
+  wire                     drn_fin_valid;
+
   // atomics
-  wire                  ats_valid;
-  wire [ `BZ_HID_W-1:0] ats_hid;
-  wire                  aex_valid;
-  wire [ `BZ_HID_W-1:0] aex_hid;
-  wire [  `BZ_DB_W-1:0] aex_line;
-  wire [ `BZ_AOP_W-1:0] aex_aop;
-  wire                  aex_size;
-  wire [ `BZ_OFF_W-1:0] aex_off;
-  wire                  atr_ready;
-  wire                  atr_rvalid;
-  wire [`BZ_DATA_W-1:0] atr_data;
-  wire                  atw_ready;
-  wire                  ares_valid;
-  wire [ `BZ_HID_W-1:0] ares_hid;
-  wire [          23:0] ares_flit_hdr;
-  wire                  adat_ready;
-  wire                  ats_ready;
-  wire                  aex_ready;
-  wire                  aex_done_valid;
-  wire [ `BZ_HID_W-1:0] aex_done_hid;
-  wire                  atr_valid;
-  wire [  `BZ_DB_W-1:0] atr_line;
-  wire                  atr_beat;
-  wire                  atw_valid;
-  wire [  `BZ_DB_W-1:0] atw_line;
-  wire                  atw_beat;
-  wire [`BZ_DATA_W-1:0] atw_data;
-  wire [`BZ_STRB_W-1:0] atw_strb;
-  wire                  ares_ready;
-  wire                  adat_valid;
-  wire [ `BZ_DAT_W-1:0] adat_flit;
-  wire                  drn_fin_valid;
+  wire                     ats_ready;
+  wire                     aex_ready;
+  wire                     aex_done_valid;
+  wire [    `BZ_HID_W-1:0] aex_done_hid;
+  wire                     atr_valid;
+  wire                     atr_ready;
+  wire [     `BZ_DB_W-1:0] atr_line;
+  wire                     atr_beat;
+  wire                     atr_rvalid;
+  wire [   `BZ_DATA_W-1:0] atr_data;
+  wire                     atw_valid;
+  wire                     atw_ready;
+  wire [     `BZ_DB_W-1:0] atw_line;
+  wire                     atw_beat;
+  wire [   `BZ_DATA_W-1:0] atw_data;
+  wire [   `BZ_STRB_W-1:0] atw_strb;
+  wire                     ares_ready;
+  wire                     adat_valid;
+  wire                     adat_ready;
+  wire [    `BZ_DAT_W-1:0] adat_flit;
 
   bz_atomic u_atomic (
       .clk           (clk),
@@ -623,9 +627,6 @@ module bz_home (
       .drn_payload   (drn_payload),
       .drn_fin_valid (drn_fin_valid)
   );
-
-  wire                tdb_fixed;
-  wire [`BZ_DB_W-1:0] tdb_fixed_line;
 
   bz_tracker u_tracker (
       .clk           (clk),
@@ -834,8 +835,6 @@ module bz_home (
       .proto_err_hid (proto_err_hid)
   );
 
-  // i/o port, atomics and set-aside lines of the tracker not built yet
-  /* verilator lint_off PINCONNECTEMPTY */
   bz_data_buf #(
       .IO_LINES(`BZ_DB_N - `BZ_DB_IO_BASE)
   ) u_data_buf (
@@ -918,7 +917,6 @@ module bz_home (
       .atw_strb      (atw_strb),
       .free_lines    (db_free_lines)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   bz_mem_port u_mem_port (
       .clk          (clk),
@@ -1117,8 +1115,8 @@ module bz_home (
       .rsp_flit     (in_rsp_flit),
       .ar_fire      (m_axi_arvalid && m_axi_arready),
       .aw_fire      (m_axi_awvalid && m_axi_awready),
-      .io_ar_fire   (s_axi_arvalid && s_axi_arready),
-      .io_aw_fire   (s_axi_awvalid && s_axi_awready),
+      .io_ar_fire   (evt_io_read),
+      .io_aw_fire   (evt_io_write),
       .chain_append (1'b0),
       .coarse_evt   (coarse_evt),
       .drain_evt    (drain_evt),
@@ -1184,7 +1182,6 @@ module bz_home (
   );
 
   // i/o port
-  // the tracker and data-buffer ends of the port are not built yet and are held idle
   bz_io_port u_io_port (
       .clk          (clk),
       .rst_n        (rst_n),
