@@ -52,8 +52,7 @@ Verilog-2005 and the testbench is module-based SystemVerilog.
   drain registers and eight 48-bit event counters (register header
   `sw/bz_regs.h`).
 
-Not built yet: the AXI4 I/O port (its slave ports accept nothing) and the
-tracker flows of atomics and drain requests. The atomic unit (bz_atomic), the
+Not built yet: the tracker flows of atomics and drain requests. The atomic unit (bz_atomic), the
 drain engine (bz_drain) and the filter walk are built, but an Atomic request
 still completes with an error response and drain requests do not yet reach the
 request buffer.
@@ -129,7 +128,8 @@ Each line gives the item and its reason.
 - Flip-flops outside macros: 29,451 at full size (`make synth`) before the last changes, which add about 450 by estimate, so the 30,000 limit is not confirmed for the landed RTL.
 - `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- The AXI4 I/O port is not built. Its slave ports accept nothing, and `io_smoke` and `dr08_io_first_cycle` fail (listed in `dv/tests/known_issues.txt`).
+- I/O writes do not complete correctly at the top level. The memory write of an I/O write reads a pool data-buffer line instead of the write's set-aside line, so `io_smoke` and the other I/O write tests fail (listed in `dv/tests/known_issues.txt`). I/O reads and bursts answered with SLVERR work (`dr08_io_first_cycle`, `io_read_flows`).
+- The I/O port moves one W beat every second cycle and one R data beat every third cycle, because it keeps a single data register in each direction. The eight write and eight read slots limit I/O bandwidth well before that.
 - The atomic unit is not connected to the tracker, the data buffer and the egress yet. An Atomic request completes with an error response.
 - Drain requests are not entered into the request buffer yet, because the trackers do not run them yet. A drain whose walk finds a masked holder therefore stops at that entry and DRAIN_STATUS.DONE never sets. The reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
 - Events 0x0C (request appended to a wait chain) and 0x21 (outbound flit held for a link credit) have no source in this build and count nothing, because the request buffer and the mesh egress do not report them yet. Event 0x20 counts nothing until drain requests reach the request buffer.
