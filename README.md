@@ -129,7 +129,7 @@ Each line gives the item and its reason.
 - `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - I/O writes do not complete correctly at the top level. The memory write of an I/O write reads a pool data-buffer line instead of the write's set-aside line, so `io_smoke` and the other I/O write tests fail (listed in `dv/tests/known_issues.txt`). I/O reads and bursts answered with SLVERR work (`dr08_io_first_cycle`, `io_read_flows`).
-- The I/O port moves one W beat every second cycle and one R data beat every third cycle, because it keeps a single data register in each direction. The eight write and eight read slots limit I/O bandwidth well before that.
+- The I/O port moves one W beat every second cycle and one R data beat every third cycle, because it keeps a single data register in each direction.
 - The atomic unit is not connected to the tracker, the data buffer and the egress yet. An Atomic request completes with an error response.
 - Drain requests are not entered into the request buffer yet, because the trackers do not run them yet. A drain whose walk finds a masked holder therefore stops at that entry and DRAIN_STATUS.DONE never sets. The reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
 - Events 0x0C (request appended to a wait chain) and 0x21 (outbound flit held for a link credit) have no source in this build and count nothing, because the request buffer and the mesh egress do not report them yet. Event 0x20 counts nothing until drain requests reach the request buffer.
