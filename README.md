@@ -52,11 +52,9 @@ Verilog-2005 and the testbench is module-based SystemVerilog.
   drain registers and eight 48-bit event counters (register header
   `sw/bz_regs.h`).
 
-Not built yet: the AXI4 I/O port (its slave ports accept nothing) and the
-tracker flows of atomics and drain requests. The atomic unit (bz_atomic), the
-drain engine (bz_drain) and the filter walk are built, but an Atomic request
-still completes with an error response and drain requests do not yet reach the
-request buffer.
+Not built yet: the AXI4 I/O port (its slave ports accept nothing). The atomic
+unit (bz_atomic), the drain engine (bz_drain) and the filter walk are connected
+to the trackers, the request buffer, the data buffer and the mesh egress.
 
 ## Layout
 
@@ -130,9 +128,10 @@ Each line gives the item and its reason.
 - `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - The AXI4 I/O port is not built. Its slave ports accept nothing, and `io_smoke` and `dr08_io_first_cycle` fail (listed in `dv/tests/known_issues.txt`).
-- The atomic unit is not connected to the tracker, the data buffer and the egress yet. An Atomic request completes with an error response.
-- Drain requests are not entered into the request buffer yet, because the trackers do not run them yet. A drain whose walk finds a masked holder therefore stops at that entry and DRAIN_STATUS.DONE never sets. The reference model has no drain, so `drain_copy_error` runs with the model switched off and checks through the agents and the scoreboard only.
-- Events 0x0C (request appended to a wait chain) and 0x21 (outbound flit held for a link credit) have no source in this build and count nothing, because the request buffer and the mesh egress do not report them yet. Event 0x20 counts nothing until drain requests reach the request buffer.
+- The filter's F2 decision (hit-entry select, transaction table, can-allocate count and status) is logic after the F2 registers that feeds the tracker's registered inputs. It was not timed by `make synth` after this change.
+- DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
+- The drain engine waits for the request-buffer entries live at START by their live bits, so an entry that frees and is refilled in one cycle is waited for again.
+- Events 0x0C (request appended to a wait chain) and 0x21 (outbound flit held for a link credit) have no source in this build and count nothing, because the request buffer and the mesh egress do not report them yet.
 - Coverage and SymbiYosys targets other than the request-buffer proof are not in CI yet, because the I/O port, atomics and drain walk are not built.
 - Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks. The lines of M03, M04, M08, M19, M20 and M22 were rewritten with the recall entries, data buffer and memory port, so these rows now name the matching new statements. M20 is killed by `make test-mp`, and the other five have not been run since.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 40 top-level tests take most of it.
