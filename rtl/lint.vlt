@@ -1,7 +1,6 @@
 `verilator_config
 
-// the request buffer's i/o and drain inputs have no source yet
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bz_home.v" -match "*io_ready*"
+// the request buffer's drain inputs have no source yet
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bz_home.v" -match "*drn_ready*"
 
 // drain walk not built: it is the consumer of the idle slot and of the drain start pulse
@@ -14,13 +13,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*db_free_lines*"
 // the event decode looks at the opcode and flag fields of whole flits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_ctrl_events.v"
 
-// i/o port ends whose tracker and data-buffer units are not built yet, and i/o events without a decode input
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_valid*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_sla*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_payload*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*io_cmt_ok*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*iow_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*ioclr_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*ior_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*iorel_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bz_home.v" -match "*evt_io_*"
