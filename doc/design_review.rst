@@ -149,7 +149,10 @@ run and with what result.
      - A line write enters the request buffer only after the previous write
        of its ID holds its line.
      - dr12_io_crossed_writes
-     - I/O port not built yet.
+     - dr12_io_crossed_writes is in the suite and fails as a known issue.
+       Bound checkers stop it at cycle 17, and with assertions off I/O writes
+       reach memory with wrong data and strobes, so no hang has been ruled
+       out yet.
    * - DR-13
      - An agent's write-back buffer answers a forward and keeps answering.
        A later group broadcast reaches it after the line has moved on and
@@ -177,7 +180,8 @@ run and with what result.
      - Eight data-buffer lines are set aside for I/O writes in AW order, and a
        write enters the request buffer only with all its data in its line.
      - dr15_io_write_data_late
-     - I/O port not built yet.
+     - dr15_io_write_data_late is in the suite and fails as a known issue,
+       for the same reasons as dr12_io_crossed_writes.
    * - DR-16
      - The oldest way waiter is woken, finds the way gone and changes its wait
        to a recall entry. The next waiter, which could use a later way, is
