@@ -112,8 +112,8 @@ run and with what result.
      - rst_n resets the whole coherence domain, and no inbound credit or AXI
        ready is given before the init walk has ended.
      - dr08_reset_mid_traffic, dr08_reset_first_cycle, ready assertions
-     - dr08_reset_mid_traffic and dr08_reset_first_cycle pass. The I/O ready
-       part waits for the I/O port, not built yet.
+     - dr08_reset_mid_traffic, dr08_reset_first_cycle and
+       dr08_io_first_cycle pass.
    * - DR-9
      - F1 needed about 2.2 ns and F2 about 2.0 ns against a 1.876 ns clock.
        Splitting both put the AXI read at cycle 8, over the latency limit.
@@ -151,9 +151,9 @@ run and with what result.
        of its ID holds its line.
      - dr12_io_crossed_writes
      - dr12_io_crossed_writes is in the suite and fails as a known issue.
-       Bound checkers stop it at cycle 17, and with assertions off I/O writes
-       reach memory with wrong data and strobes, so no hang has been ruled
-       out yet.
+       The data-buffer checker stops it at the first I/O memory write, and
+       with assertions off I/O writes reach memory with another line's data,
+       so the absence of a hang has not been shown yet.
    * - DR-13
      - An agent's write-back buffer answers a forward and keeps answering.
        A later group broadcast reaches it after the line has moved on and
