@@ -304,8 +304,9 @@ task automatic test_io_read_flows();
   la  = line_in_set(set, 0);
   io_own_modified(0, la, value);
   fill_set_shared(set, 1, 15, 16);
+  // the read is offered once the miss has had time to pick the victim
   push(1, CMD_RD_SHARED, line_in_set(set, 16));
-  repeat (4) @(posedge clk);
+  repeat (16) @(posedge clk);
   t = io_read(3, la);
   io_wait_all();
   wait_idle(100000);
