@@ -8,6 +8,7 @@
       flit[`BZ_REQ_AOP]    = cmd.arg[2:0];
       flit[`BZ_REQ_ASIZE]  = cmd.arg[3];
       flit[`BZ_REQ_OFF]    = cmd.arg[9:4];
+      bz_tb_sb_pkg::sb_atomic_sent(cmd.la);
       return flit;
     endfunction
 

@@ -65,3 +65,9 @@ function automatic void sb_atomic(int agent, logic [`BZ_LA_W-1:0] la, logic [`BZ
     sb_history_base[la]++;
   end
 endfunction
+
+// The line's value history starts when the atomic is sent, because its memory write
+// can land before the result reaches the agent.
+function automatic void sb_atomic_sent(logic [`BZ_LA_W-1:0] la);
+  sb_history_start(la);
+endfunction
