@@ -3,6 +3,8 @@ rtl/bz_ctrl.v
 rtl/bz_ctrl_counter.v
 rtl/bz_ctrl_events.v
 rtl/bz_data_buf.v
+rtl/bz_db_grant.v
+rtl/bz_db_lines.v
 rtl/bz_drain.v
 rtl/bz_fifo.v
 rtl/bz_home.v
@@ -32,7 +34,9 @@ rtl/bz_sf_decide.v
 rtl/bz_sf_ecc_dec.v
 rtl/bz_sf_ecc_enc.v
 rtl/bz_sf_ecc_fix.v
+rtl/bz_sf_ecc_row.v
 rtl/bz_sf_hold.v
+rtl/bz_sf_outcome.v
 rtl/bz_sf_pipe.v
 rtl/bz_sf_update.v
 rtl/bz_sf_victim.v
