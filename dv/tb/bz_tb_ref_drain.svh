@@ -103,8 +103,12 @@
     logic [`BZ_AGENT_W+`BZ_LA_W-1:0] busy_key;
 
     if (drain_state == DRAIN_IDLE && drain_rids.size() == 0) return 0;
+    // An atomic with no output yet may be behind a drain request or be the sender, and the
+    // model takes it as the sender.
     head = line_head(la);
-    if (head >= 0 && reqs[head].active && reqs[head].op == `BZ_OP_ATOMIC) return 0;
+    if (head >= 0 && reqs[head].active && reqs[head].op == `BZ_OP_ATOMIC &&
+        (!reqs[head].hid_valid || reqs[head].hid == hid))
+      return 0;
 
     if (recall_of_hid.exists(hid) && recalls[recall_of_hid[hid]].la != la)
       close_recall(recall_of_hid[hid], "tracker reused");

@@ -613,7 +613,6 @@ class bz_tb_ref_model;
     entry_t smallest;
     logic [`BZ_AGENT_W+`BZ_LA_W-1:0] busy_key;
 
-    if (hid < TRACKERS && drain_snoop(target, hid, la)) return;
     if (hid < TRACKERS || hid >= TRACKERS + RECALLS) begin
       model_error($sformatf("SnpRecall to agent %0d line %010h from HID %0d, not a recall entry (atomics and drain are not supported by the model)",
                             target, la, hid));
@@ -677,6 +676,7 @@ class bz_tb_ref_model;
     if (trace) $display("refmodel: %0t snoop %s to %0d HID %0d line %010h", $time, snoop_name(op), target, hid, la);
     if (io_on_snoop(flit)) return;
 
+    if (op == `BZ_SNP_RECALL && hid < TRACKERS && drain_snoop(target, hid, la)) return;
     if (op == `BZ_SNP_RECALL && hid >= TRACKERS) begin
       recall_snoop(target, hid, la);
       return;

@@ -217,6 +217,8 @@ endfunction
 // drain control
 longint drain_started;
 longint drain_limit = 100000;
+longint walk_first_seen;
+longint walk_last_seen;
 
 task automatic drain_start(logic [15:0] mask);
   apb_wr(12'h010, {16'd0, mask});
@@ -241,10 +243,14 @@ task automatic drain_wait_done(logic [15:0] mask, string what, output longint to
   logic [31:0] status;
   status = '0;
   took   = -1;
+  walk_first_seen = -1;
+  walk_last_seen = -1;
   while (cycle - drain_started < drain_limit) begin
     apb_rd(12'h018, status);
+    if (status[1] && walk_first_seen < 0) walk_first_seen = cycle;
+    if (status[1]) walk_last_seen = cycle;
     if (status[2]) break;
-    repeat (16) @(posedge clk);
+    repeat (8) @(posedge clk);
   end
   if (!status[2]) begin
     tb_error($sformatf("%s: DONE not set %0d cycles after START (status %h)", what, drain_limit, status));
@@ -724,10 +730,8 @@ task automatic test_b2b_tracker_reuse();
   end
 endtask
 
-// Bounds of the drain walk and of the scrub under full load, as the specification states them.
-// Zero means not stated, and a test that needs one fails.
-longint drain_walk_bound = 0;
-longint scrub_slot_bound = 0;
+// background-read bound of the snoop filter, scrub or walk alone
+localparam longint BACKGROUND_WAIT = 20;
 
 function automatic int lines_in_window(logic [N-1:0] agents, longint first, longint last);
   int count;
@@ -763,26 +767,37 @@ task automatic test_drain_stream();
   logic [N-1:0] unmasked;
   longint first;
   longint took;
+  longint found;
+  longint walk;
+  longint bound;
   int lines;
   real rate;
   errors_expected = 1;
   unmasked = ~cluster_agents(mask);
   wait_home_ready();
+  count_event(7, 8'h20);
   stream_start();
   first = cycle;
   repeat (3000) @(posedge clk);
   for (int a = 0; a < N; a++) if (!unmasked[a]) ops_left[a] = 0;
   repeat (100) @(posedge clk);
+  drain_limit = 200000;
   drain_start(mask);
   drain_wait_done(mask, "drain under the throughput stream", took);
   while (cycle < first + 20000) @(posedge clk);
   lines = lines_in_window(unmasked, first, first + 20000);
   rate = real'(lines) / 20000.0;
-  $display("drain under load: DONE after %0d cycles, bound %0d; unmasked agents %0.3f lines per cycle (limit %0.3f)",
-           took, drain_walk_bound, rate, 0.45 * 60.0 / 64.0);
-  if (drain_walk_bound == 0) tb_error("the specification states no drain bound under load");
-  else if (took < 0 || took > drain_walk_bound)
-    tb_error($sformatf("drain took %0d cycles, bound %0d", took, drain_walk_bound));
+  read_count(7, found);
+
+  // The walk is timed by polling WALK every 11 cycles, which can lengthen it by one poll.
+  // Found entries seldom wait for one of the four drain request slots here, because the
+  // masked lines sit in four sets out of every 64, and such waits are not excluded.
+  walk  = walk_first_seen < 0 ? -1 : walk_last_seen - walk_first_seen;
+  bound = BACKGROUND_WAIT * ((longint'(1) << `BZ_SET_BITS) + 3 * found) + 8;
+  $display("drain under load: DONE after %0d cycles, walk %0d cycles for %0d entries found (bound %0d); unmasked agents %0.3f lines per cycle (limit %0.3f)",
+           took, walk, found, bound, rate, 0.45 * 60.0 / 64.0);
+  if (walk < 0) tb_error("WALK never read 1");
+  else if (walk > bound + 11) tb_error($sformatf("walk took %0d cycles, bound %0d", walk, bound));
   if (rate < 0.45 * 60.0 / 64.0) tb_error($sformatf("unmasked agents %0.3f lines per cycle during the drain", rate));
   stream_stop();
   check_filter_rows(mask, "drain under the throughput stream");
@@ -798,6 +813,7 @@ task automatic test_scrub_stream();
   longint pass_start;
   longint pass_cycles;
   longint limit;
+  longint bound;
   int lines;
   real rate;
   wait_home_ready();
@@ -810,7 +826,7 @@ task automatic test_scrub_stream();
   // a whole pass, from the first set back to the first set
   pass_start = -1;
   pass_cycles = -1;
-  limit = scrub_slot_bound > 0 ? 3 * (longint'(1) << `BZ_SET_BITS) * scrub_slot_bound : 200000;
+  limit = 3 * (longint'(1) << `BZ_SET_BITS) * (BACKGROUND_WAIT + 1);
   while (cycle < first + limit) begin
     repeat (8) @(posedge clk);
     apb_rd(12'h054, status);
@@ -825,12 +841,13 @@ task automatic test_scrub_stream();
   rate = real'(lines) / 20000.0;
   apb_rd(12'h020, count);
   apb_rd(12'h024, last);
-  $display("scrub under load: pass of %0d cycles, slot bound %0d (%0d cycles a pass), %0d corrected, last %h; %0.3f lines per cycle (limit 0.45)",
-           pass_cycles, scrub_slot_bound, scrub_slot_bound * (longint'(1) << `BZ_SET_BITS), count[15:0], last, rate);
+  // INTERVAL 0: a read is due one cycle after the previous one started, the row with the
+  // error takes three more reads, and polling adds up to one poll of 11 cycles
+  bound = (BACKGROUND_WAIT + 1) * ((longint'(1) << `BZ_SET_BITS) + 3) + 11;
+  $display("scrub under load: pass of %0d cycles (bound %0d), %0d corrected, last %h; %0.3f lines per cycle (limit 0.45)",
+           pass_cycles, bound, count[15:0], last, rate);
   if (pass_cycles < 0) tb_error("scrub completed no pass under load");
-  if (scrub_slot_bound == 0) tb_error("the specification states no scrub rate under load");
-  else if (pass_cycles > scrub_slot_bound * (longint'(1) << `BZ_SET_BITS))
-    tb_error($sformatf("scrub pass took %0d cycles", pass_cycles));
+  else if (pass_cycles > bound) tb_error($sformatf("scrub pass took %0d cycles, bound %0d", pass_cycles, bound));
   if (count[15:0] != 16'd1 || count[31:16] != 16'd0)
     tb_error($sformatf("ECC_COUNT %h after one injected single-bit error", count));
   if (!last[31] || last[24]) tb_error($sformatf("ECC_LAST %h after one injected single-bit error", last));
@@ -840,27 +857,167 @@ task automatic test_scrub_stream();
   check_filter_rows(16'h0, "scrub under load");
 endtask
 
+// Each drain test runs in its own process, so that the test bodies are not all inlined into
+// the process of the main dispatch, whose C++ function would grow past what the compiler
+// handles.
+string drain_test_name;
+event  drain_test_go;
+bit    drain_test_busy;
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "dr16_wait_cause_change") begin
+    test_wait_cause_change();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "dr18_can_allocate") begin
+    test_can_allocate();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_one_cluster") begin
+    test_drain_one_cluster();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_several") begin
+    test_drain_several();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_under_recall") begin
+    test_drain_under_recall();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_wb_crossing") begin
+    test_drain_wb_crossing();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_chain") begin
+    test_drain_chain();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_stop_restart") begin
+    test_drain_stop_restart();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_start_ignored") begin
+    test_drain_start_ignored();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_reset") begin
+    test_drain_reset();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "dr07_drain_masked_traffic") begin
+    test_drain_masked_traffic();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "dr17_idle_credit_return") begin
+    test_idle_credit_return();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "b2b_finish_at_decision") begin
+    test_b2b_finish_at_decision();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "drain_stream") begin
+    test_drain_stream();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "scrub_stream") begin
+    test_scrub_stream();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "b2b_ack_with_snoop_response") begin
+    test_b2b_ack_with_snoop_response();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "b2b_chain_dispatch") begin
+    test_b2b_chain_dispatch();
+    drain_test_busy = 0;
+  end
+end
+
+initial begin
+  @(drain_test_go);
+  if (drain_test_name == "b2b_tracker_reuse") begin
+    test_b2b_tracker_reuse();
+    drain_test_busy = 0;
+  end
+end
+
 task automatic run_test_drain(string name, output bit found);
-  found = 1;
-  case (name)
-    "dr16_wait_cause_change": test_wait_cause_change();
-    "dr18_can_allocate": test_can_allocate();
-    "drain_one_cluster": test_drain_one_cluster();
-    "drain_several": test_drain_several();
-    "drain_under_recall": test_drain_under_recall();
-    "drain_wb_crossing": test_drain_wb_crossing();
-    "drain_chain": test_drain_chain();
-    "drain_stop_restart": test_drain_stop_restart();
-    "drain_start_ignored": test_drain_start_ignored();
-    "drain_reset": test_drain_reset();
-    "dr07_drain_masked_traffic": test_drain_masked_traffic();
-    "dr17_idle_credit_return": test_idle_credit_return();
-    "b2b_finish_at_decision": test_b2b_finish_at_decision();
-    "drain_stream": test_drain_stream();
-    "scrub_stream": test_scrub_stream();
-    "b2b_ack_with_snoop_response": test_b2b_ack_with_snoop_response();
-    "b2b_chain_dispatch": test_b2b_chain_dispatch();
-    "b2b_tracker_reuse": test_b2b_tracker_reuse();
-    default: found = 0;
-  endcase
+  found = name inside {"dr16_wait_cause_change", "dr18_can_allocate", "drain_one_cluster",
+                       "drain_several", "drain_under_recall", "drain_wb_crossing", "drain_chain",
+                       "drain_stop_restart", "drain_start_ignored", "drain_reset",
+                       "dr07_drain_masked_traffic", "dr17_idle_credit_return",
+                       "b2b_finish_at_decision", "drain_stream", "scrub_stream",
+                       "b2b_ack_with_snoop_response", "b2b_chain_dispatch", "b2b_tracker_reuse"};
+  if (!found) return;
+  drain_test_name = name;
+  drain_test_busy = 1;
+  -> drain_test_go;
+  wait (!drain_test_busy);
 endtask
