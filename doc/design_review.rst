@@ -101,8 +101,8 @@ run and with what result.
        nothing live names a masked agent.
      - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster,
        drain_chain
-     - Partly built. The copy-request error while draining is built and
-       drain_copy_error passes. The drain walk and DONE are not built yet.
+     - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster and
+       drain_chain pass with the drain walk and DONE built.
    * - DR-8
      - The slice alone is reset while a memory read is outstanding, and the
        next read on that ID receives the old data. Agents still count their
@@ -201,8 +201,8 @@ run and with what result.
        credits with CreditReturn, and drain requests take pool entries ahead
        of new grants.
      - test-rb (credit_shared, fair), dr17_idle_credit_return
-     - credit_shared and fair pass under test-rb. dr17_idle_credit_return not
-       yet written.
+     - credit_shared and fair pass under test-rb. dr17_idle_credit_return
+       passes.
    * - DR-18
      - A miss at F2 sees one candidate way in a set with no invalid way and
        reads memory. A younger same-set access then hits that way, so at F3

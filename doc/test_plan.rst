@@ -300,8 +300,9 @@ Features
      - single and double error found by scrub, INTERVAL 0 and above 0
      - planned
    * - ``scrub_stream``
-     - a whole scrub pass at INTERVAL 0 under the throughput stream, meeting
-       an injected single-bit error, with the throughput measured beside it
+     - a whole scrub pass at INTERVAL 0 under the throughput stream within
+       the background-read bound, meeting an injected single-bit error, and
+       at least 0.45 lines per cycle beside it
      - error found by the scrub
      - in the suite
    * - ``rand_small``, ``rand_large``, ``rand_long`` and reseeded runs
@@ -626,8 +627,9 @@ conditions it states, and print the measured value beside the limit.
      - in the suite
    * - ``drain_stream``
      - drain of one cluster while the other 60 agents run the throughput
-       stream, DONE within the drain bound of the interface specification,
-       and the 60 agents deliver at least 60/64 of 0.45 lines per cycle
+       stream, the walk within the walk bound of the interface specification
+       for the entries found, and the 60 agents deliver at least 60/64 of
+       0.45 lines per cycle
      - not applicable
      - in the suite
    * - ``io_bandwidth``
