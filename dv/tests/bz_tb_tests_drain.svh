@@ -387,35 +387,41 @@ task automatic test_drain_under_recall();
   drain_stop("drain with a recall running");
 endtask
 
-// the drain recall meets a masked agent's write-back in flight
+// The drain recall meets a masked agent's write-back held in the mesh, or the write-back is
+// live at START and completes before the walk.
 task automatic test_drain_wb_crossing();
-  logic [39:0] la;
-  logic [511:0] value;
-  longint took;
+  int delays[2] = '{600, 0};
   errors_expected = 1;
   mesh_fixed = 1;
   wait_home_ready();
-  la = line_in_set(32'h002, 1);
-  op(9, CMD_RD_UNIQUE, la);
-  op(9, CMD_STORE, la);
-  value = last_value[la];
-  recall_snoops.delete();
-  req_delay_extra[9] = 600;
-  push(9, CMD_WRITEBACK, la);
-  repeat (5) @(posedge clk);
-  drain_start(16'h0004);
-  drain_wait_done(16'h0004, "drain crossing a write-back", took);
-  wait_idle();
-  req_delay_extra[9] = 0;
-  $display("write-back %0s its data, %0d SnpRecall", last_result(9).data ? "sent" : "surrendered",
-           recalls_of(la));
-  if (last_result(9).data == (recalls_of(la) != 0))
-    tb_error("write-back and drain recall both or neither took the data");
-  expect_memory(la, value, "drain crossing a write-back");
-  check_filter_rows(16'h0004, "drain crossing a write-back");
-  drain_stop("drain crossing a write-back");
-  op(1, CMD_RD_SHARED, la);
-  expect_value(1, value, "read after the crossing");
+  foreach (delays[i]) begin
+    logic [39:0] la;
+    logic [511:0] value;
+    longint took;
+    la = line_in_set(32'h002 + i, 1);
+    op(9, CMD_RD_UNIQUE, la);
+    op(9, CMD_STORE, la);
+    value = last_value[la];
+    recall_snoops.delete();
+    req_delay_extra[9] = delays[i];
+    push(9, CMD_WRITEBACK, la);
+    repeat (delays[i] > 0 ? 5 : 40) @(posedge clk);
+    drain_start(16'h0004);
+    drain_wait_done(16'h0004, "drain crossing a write-back", took);
+    wait_idle();
+    req_delay_extra[9] = 0;
+    $display("write-back delayed %0d: %0s its data, %0d SnpRecall", delays[i],
+             last_result(9).data ? "sent" : "surrendered", recalls_of(la));
+    if (last_result(9).data == (recalls_of(la) != 0))
+      tb_error("write-back and drain recall both or neither took the data");
+    if (delays[i] == 0 && !last_result(9).data)
+      tb_error("write-back live at START did not complete before the walk");
+    expect_memory(la, value, "drain crossing a write-back");
+    check_filter_rows(16'h0004, "drain crossing a write-back");
+    drain_stop("drain crossing a write-back");
+    op(1, CMD_RD_SHARED, la);
+    expect_value(1, value, "read after the crossing");
+  end
 endtask
 
 // copy requests of masked agents accepted before START wait in a chain
