@@ -146,9 +146,10 @@ module bz_db_lines #(
     if (ioclr_valid) begin
       disown_vec[ioclr_line] = 1'b1;
     end
-    // a home id that takes a new line gives up any set-aside line it owned
+    // A home id that takes a new line gives up any line it still owns, a set-aside line or a
+    // pool line handed to the i/o port, so inbound data for the id finds one line only.
     if (tdb_take) begin
-      for (c = POOL; c < LINES; c = c + 1) begin
+      for (c = 0; c < LINES; c = c + 1) begin
         if (owner_reg[c] == tdb_hid) begin
           disown_vec[c] = 1'b1;
         end

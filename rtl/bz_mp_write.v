@@ -159,6 +159,7 @@ module bz_mp_write #(
   reg     [     PW_N-1:0] pw_wq_match;
   reg     [     PW_N-1:0] pw_chk_match;
   reg     [     PW_N-1:0] pw_b_match;
+  reg     [     PW_N-1:0] pw_id_match;
   reg     [ PW_IDX_W-1:0] pw_free_idx;
   reg                     pw_free_any;
   integer                 e;
@@ -169,6 +170,7 @@ module bz_mp_write #(
       pw_wq_match[e]  = pw_busy[e] && (pw_sla_reg[e] == wq_sla);
       pw_chk_match[e] = pw_busy[e] && (pw_sla_reg[e] == chk_sla);
       pw_b_match[e]   = pw_valid_reg[e] && (pw_hid_reg[e] == m_axi_bid);
+      pw_id_match[e]  = pw_valid_reg[e] && (pw_hid_reg[e] == wq_hid);
     end
   end
 
@@ -203,13 +205,16 @@ module bz_mp_write #(
   end
 
   // issue: enter the table, send the address, queue the data job
-  reg                  aw_valid_reg;
-  reg  [`BZ_HID_W-1:0] aw_id_reg;
-  reg  [ `BZ_LA_W-1:0] aw_la_reg;
-  wire                 wj_in_ready;
-  wire                 aw_free = !aw_valid_reg || m_axi_awready;
-  wire                 b_fire = m_axi_bvalid && live_reg;
-  wire                 issue = wq_valid && pw_free_any && !(|pw_wq_match) && aw_free && wj_in_ready;
+  reg aw_valid_reg;
+  reg [`BZ_HID_W-1:0] aw_id_reg;
+  reg [`BZ_LA_W-1:0] aw_la_reg;
+  wire wj_in_ready;
+  wire aw_free = !aw_valid_reg || m_axi_awready;
+  wire b_fire = m_axi_bvalid && live_reg;
+  // a home id reused by a new transaction waits for the response of its last write, so at
+  // most one write per id is outstanding
+  wire                 issue = wq_valid && pw_free_any && !(|pw_wq_match) && !(|pw_id_match) &&
+                               aw_free && wj_in_ready;
 
   assign wq_ready = issue;
   wire [PW_N-1:0] pw_clear = b_fire ? pw_b_match : {PW_N{1'b0}};

@@ -95,6 +95,10 @@ module bz_sf_tb;
   logic                       walk_hit_ready = 1'b0;
   logic [        SLA_W-1:0]   walk_hit_sla;
   logic                       coarse_evt;
+  logic                       hit_evt;
+  logic                       miss_evt;
+  logic                       wait_way_evt;
+  logic                       wait_rcl_evt;
 
   bz_sf_pipe dut (
       .clk           (clk),
@@ -159,10 +163,10 @@ module bz_sf_tb;
       .walk_hit_ready(walk_hit_ready),
       .walk_hit_sla  (walk_hit_sla),
       .coarse_evt    (coarse_evt),
-      .hit_evt       (),
-      .miss_evt      (),
-      .wait_way_evt  (),
-      .wait_rcl_evt  ()
+      .hit_evt       (hit_evt),
+      .miss_evt      (miss_evt),
+      .wait_way_evt  (wait_way_evt),
+      .wait_rcl_evt  (wait_rcl_evt)
   );
 
   // error bookkeeping
@@ -250,6 +254,12 @@ module bz_sf_tb;
   int          sc_gap;
   int          sc_wrap_cyc;
   int          sc_wrap_reads;
+
+  // no lookup runs before the init walk ends, so no lookup event either
+  always @(posedge clk) begin
+    if (rst_n && !init_done && (hit_evt || miss_evt || wait_way_evt || wait_rcl_evt || coarse_evt))
+      fail("filter event before init_done");
+  end
 
   always @(posedge clk) begin
     if (!rst_n) sc_prev_set <= 0;
