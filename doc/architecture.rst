@@ -669,39 +669,19 @@ grant on the stream and pass one beat per cycle.
 Flip-flops
 ~~~~~~~~~~
 
+The limit is 30,000 flip-flops outside the macros. Queues, per-ID contexts,
+tracker line addresses and snoop targets, the request buffer's payload and
+second line copy, and the data buffer's lines and pool byte masks sit in
+register-file macros behind the RAM wrappers. The table gives the counts that
+``make synth`` reports at full size.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20
 
    * - unit
-     - estimate
-   * - request buffer (line addresses 3,500)
-     - 5,000
-   * - trackers
-     - 4,500
-   * - filter pipeline
-     - 3,000
-   * - data buffer (byte masks of the set-aside lines 512)
-     - 1,700
-   * - mesh ingress and egress (FIFO heads, output registers)
-     - 900
-   * - memory port (R skid buffer, write table, W FIFO head)
-     - 2,200
-   * - I/O port
-     - 1,500
-   * - recall
-     - 1,000
-   * - snoops
-     - 1,000
-   * - atomics
-     - 500
-   * - control
-     - 1,500
-   * - total
-     - about 23,000
-
-The limit is 30,000 flip-flops outside the macros, and ``make synth`` reports
-the real figure.
+     - flip-flops
+FF_ROWS
 
 Protocol models
 ---------------

@@ -122,8 +122,11 @@ run and with what result.
        F2, correction by write-back and replay, victim choice and encode in
        F3.
      - tgt_latency, make synth timing of the filter stages
-     - tgt_latency passes with 6 cycles to AR and to the forwarded snoop
-       (limit 7). Timing pending make synth, not yet run.
+     - tgt_latency passes with 7 cycles to AR and to the forwarded snoop
+       (limit 7) after every tracker output was registered. make synth at
+       full size misses the clock: worst setup slack -865 ps at the slow
+       corner, on a path from the F2 decision into the tracker's memory-read
+       register (see the README known issues).
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
        allowed at 0.45 lines per cycle, less than the queueing on the R and
@@ -132,8 +135,10 @@ run and with what result.
      - R pass-through when the skid buffer is empty, trackers free in the
        cycle of the completion ack, dispatch payload read ahead.
      - tgt_throughput, tgt_throughput_jitter
-     - tgt_throughput passes with 0.482 lines per cycle (limit 0.45).
-       tgt_throughput_jitter reports 0.463.
+     - tgt_throughput passes with 0.468 lines per cycle (limit 0.45) and
+       tgt_throughput_jitter reports 0.452. The R pass-through was later
+       replaced by a two-entry skid buffer with a registered RREADY, which
+       costs one cycle per fill and still meets the target.
    * - DR-11
      - A pending-write table for 72 writers and the byte-valid masks overran
        their shares of the flip-flop budget.
@@ -141,7 +146,9 @@ run and with what result.
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit
-     - Pending make synth, not yet run.
+     - make synth counts 26,183 flip-flops outside macros at full size with
+       every unit in (limit 30,000), with queues, per-ID contexts, line
+       addresses and byte masks of pool lines in register-file macros.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
        enters the request buffer on arrival, each ID holds a line that the

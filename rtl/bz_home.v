@@ -131,6 +131,8 @@ module bz_home (
   wire [           `BZ_RB_W-1:0] free_idx;
   wire                           free_credit;
   wire [           `BZ_RB_N-1:0] rb_live;
+  wire                           chain_append;
+  wire                           link_stall;
 
   // credits
   wire                           crd_ret_valid;
@@ -447,7 +449,8 @@ module bz_home (
       .crd_valid     (crd_valid),
       .crd_ready     (crd_ready),
       .crd_flit      (crd_flit),
-      .rb_live       (rb_live)
+      .rb_live       (rb_live),
+      .chain_append  (chain_append)
   );
 
   bz_sf_pipe u_sf_pipe (
@@ -1032,7 +1035,8 @@ module bz_home (
       .bdat_flit   (bdat_flit),
       .adat_valid  (adat_valid),
       .adat_ready  (adat_ready),
-      .adat_flit   (adat_flit)
+      .adat_flit   (adat_flit),
+      .link_stall  (link_stall)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -1092,7 +1096,7 @@ module bz_home (
       .rwr_release   (rwr_release)
   );
 
-  // control, interrupt and event counters; wait-chain appends and link stalls have no source yet
+  // control, interrupt and event counters
   bz_ctrl_events #(
       .EVENT_N(EVENT_N)
   ) u_ctrl_events (
@@ -1117,10 +1121,10 @@ module bz_home (
       .aw_fire      (m_axi_awvalid && m_axi_awready),
       .io_ar_fire   (evt_io_read),
       .io_aw_fire   (evt_io_write),
-      .chain_append (1'b0),
+      .chain_append (chain_append),
       .coarse_evt   (coarse_evt),
       .drain_evt    (drain_evt),
-      .link_stall   (1'b0),
+      .link_stall   (link_stall),
       .evt          (ctrl_evt)
   );
 

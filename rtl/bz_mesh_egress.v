@@ -31,7 +31,9 @@ module bz_mesh_egress (
     input  wire [`BZ_DAT_W-1:0] bdat_flit,
     input  wire                 adat_valid,
     output wire                 adat_ready,
-    input  wire [`BZ_DAT_W-1:0] adat_flit
+    input  wire [`BZ_DAT_W-1:0] adat_flit,
+
+    output reg link_stall
 );
 
   localparam CRD_W = `BZ_LINK_CRD_W;
@@ -214,6 +216,17 @@ module bz_mesh_egress (
   assign snp_crd_next = credit_next(snp_crd_reg, m_snp_credit, snp_send);
   assign rsp_crd_next = credit_next(rsp_crd_reg, m_rsp_credit, rsp_send);
   assign dat_crd_next = credit_next(dat_crd_reg, m_dat_credit, dat_send);
+
+  // event: a flit waits while its channel has no link credit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_stall <= 1'b0;
+    end else begin
+      link_stall <= (snp_valid && (snp_crd_reg == CRD_ZERO)) ||
+          ((trsp_valid || crsp_valid) && (rsp_crd_reg == CRD_ZERO)) ||
+          ((|dat_valid_in) && (dat_crd_reg == CRD_ZERO));
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

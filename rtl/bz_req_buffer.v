@@ -36,7 +36,8 @@ module bz_req_buffer #(
     output wire                           crd_valid,
     input  wire                           crd_ready,
     output wire [          `BZ_RSP_W-1:0] crd_flit,
-    output wire [           `BZ_RB_N-1:0] rb_live
+    output wire [           `BZ_RB_N-1:0] rb_live,
+    output reg                            chain_append
 );
 
   localparam SH_W = $clog2(`BZ_RB_SH_N);
@@ -264,6 +265,15 @@ module bz_req_buffer #(
   );
 
   assign rb_live = live;
+
+  // event: a request appended behind a live request of its line
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chain_append <= 1'b0;
+    end else begin
+      chain_append <= acc_chained;
+    end
+  end
 
   // dispatch queue
   bz_rb_dispatch u_dispatch (
