@@ -681,7 +681,36 @@ register-file macros behind the RAM wrappers. The table gives the counts that
 
    * - unit
      - flip-flops
-FF_ROWS
+   * - mesh ingress
+     - 439
+   * - mesh egress
+     - 405
+   * - request buffer
+     - 5,661
+   * - filter pipeline
+     - 4,180
+   * - recall entries
+     - 753
+   * - trackers
+     - 7,610
+   * - snoop generator
+     - 535
+   * - response collector
+     - 35
+   * - data buffer
+     - 1,644
+   * - memory port
+     - 2,223
+   * - I/O port
+     - 1,234
+   * - atomic unit
+     - 456
+   * - drain engine
+     - 154
+   * - control block
+     - 854
+   * - total
+     - 26,183
 
 Protocol models
 ---------------

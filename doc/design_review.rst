@@ -157,10 +157,8 @@ run and with what result.
      - A line write enters the request buffer only after the previous write
        of its ID holds its line.
      - dr12_io_crossed_writes
-     - dr12_io_crossed_writes is in the suite and fails as a known issue.
-       The data-buffer checker stops it at the first I/O memory write, and
-       with assertions off I/O writes reach memory with another line's data,
-       so the absence of a hang has not been shown yet.
+     - dr12_io_crossed_writes passes: both IDs complete with their writes
+       in AW order per ID and no hang.
    * - DR-13
      - An agent's write-back buffer answers a forward and keeps answering.
        A later group broadcast reaches it after the line has moved on and
@@ -188,8 +186,7 @@ run and with what result.
      - Eight data-buffer lines are set aside for I/O writes in AW order, and a
        write enters the request buffer only with all its data in its line.
      - dr15_io_write_data_late
-     - dr15_io_write_data_late is in the suite and fails as a known issue,
-       for the same reasons as dr12_io_crossed_writes.
+     - dr15_io_write_data_late passes.
    * - DR-16
      - The oldest way waiter is woken, finds the way gone and changes its wait
        to a recall entry. The next waiter, which could use a later way, is

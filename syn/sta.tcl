@@ -52,13 +52,13 @@ foreach unit [lsort [dict keys $unit_flops]] {
 puts $report [format "  %-28s %7d" total $total]
 puts $report "macros: $macros"
 puts $report "\ncells by unit"
-set total 0
+set cell_total 0
 foreach unit [lsort [dict keys $unit_cells]] {
   set count [dict get $unit_cells $unit]
-  incr total $count
+  incr cell_total $count
   puts $report [format "  %-28s %7d" $unit $count]
 }
-puts $report [format "  %-28s %7d" total $total]
+puts $report [format "  %-28s %7d" total $cell_total]
 puts $report "\nflip-flops by instance (over 200)"
 foreach block [lsort [dict keys $block_flops]] {
   set count [dict get $block_flops $block]

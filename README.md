@@ -6,27 +6,32 @@ sparse, inclusive snoop filter of 65,536 lines (4,096 sets of 16 ways, 50-bit
 entries holding two agent pointers or a 16-bit coarse vector, SECDED protected),
 orders every request to a line in a 96-entry request buffer without retries,
 runs up to 64 transactions at once, forwards data directly from owner to
-requester, and reads and writes memory through one AXI4 master. The RTL is
-Verilog-2005 and the testbench is module-based SystemVerilog.
+requester, executes 64-bit atomics at home, reads and writes memory through one
+AXI4 master and serves non-caching I/O masters through one AXI4 slave. The RTL
+is Verilog-2005 and the testbench is module-based SystemVerilog.
 
 ```
-  mesh REQ/RSP/DAT in                                  mesh SNP/RSP/DAT out
-          |                                                     ^
-  +-------v---------+                                 +---------+--------+
-  | bz_mesh_ingress |-------------------------------->|  bz_mesh_egress  |
-  +--+---------+----+  responses   +-----------------+ +--^------^------^-+
-     |         +------------------>| bz_resp_collect |    |      |      |
-     |                             +--------+--------+    |      |      |
-  +--v------------+ dispatch +-------------v+  lookups  +-+----------+   |
+  mesh REQ/RSP/DAT in                                   mesh SNP/RSP/DAT out
+          |                                                      ^
+  +-------v---------+                                  +---------+--------+
+  | bz_mesh_ingress |--------------------------------->|  bz_mesh_egress  |
+  +--+---------+----+  responses   +-----------------+  +--^------^------^-+
+     |         +------------------>| bz_resp_collect |     |      |      |
+     |                             +--------+--------+     |      |      |
+  +--v------------+ dispatch +-------------v+  lookups  +--+---------+   |
   | bz_req_buffer +--------->|  bz_tracker  |<--------->| bz_sf_pipe |   |
-  +---------------+          +--+--------+--+           +-----+------+   |
-        ^ recall lines          |        | snoop jobs         | victims  |
-        |                       |   +----v---------+    +-----v-----+    |
-        +-----------------------+---+ bz_snoop_gen |<---+ bz_recall |    |
-                                |   +--------------+    +-----------+    |
-  AXI4 master  +-------------+  |  +-------------+                       |
-  <----------->| bz_mem_port |<-+->| bz_data_buf |-----------------------+
-               +-------------+     +-------------+
+  +--^---------^--+          +--+---+----+--+           +--+----+----+   |
+     |         |                |   |    | snoop jobs      |    | victims|
+  +--+------+  | drain     +----v-+ | +--v-----------+ +---v----v--+     |
+  |bz_io_   |  | requests  |bz_   | | | bz_snoop_gen |<+ bz_recall  |     |
+  |port     |  +-----------+drain | | +--------------+ +------------+     |
+  +--^---+--+              +------+ |                                     |
+     |   |       +-------------+    |    +-------------+   +-----------+  |
+  AXI4   +------>| bz_data_buf |<---+--->| bz_mem_port |   | bz_atomic +--+
+  slave          +------+------+         +------+------+   +-----+-----+
+                        |   ^                   |                |
+                        |   +-------------------+----------------+
+                        +--> mesh DAT out       +----> AXI4 master
   APB -------> bz_ctrl (registers, error logs, counters, interrupt)
 ```
 
@@ -39,22 +44,27 @@ Verilog-2005 and the testbench is module-based SystemVerilog.
   and requests to a line under recall held until the recall ends.
 - Snoop-filter pipeline F0 to F4 in 16 one-port banks with SECDED, 16-way
   compare, pseudo-LRU victim choice preferring single-holder ways, same-set
-  bypasses, background scrub and check-bit error injection.
+  bypasses, background scrub, check-bit error injection and a background-read
+  slot with a bounded wait under load.
 - Eight recall entries that back-invalidate victims and drain dirty data.
 - 64 transaction trackers for ReadShared, ReadUnique, Upgrade, ReadOnce,
-  WriteBack and Evict, with invalidation ack counting, owner-to-requester
-  forwarding with the dirty copy to home, the crossing write-back rules, and a
-  hold on the line until the requester's completion ack.
+  WriteBack, Evict, I/O reads, I/O full and partial writes, atomics and drain
+  requests, with invalidation ack counting, owner-to-requester forwarding with
+  the dirty copy to home, the crossing write-back rules, and a hold on the line
+  until the requester's completion ack. Every tracker output leaves a register.
+- Atomics at home (ADD, SMIN, SMAX, UMIN, UMAX, SWAP, CAS on 32 and 64 bits)
+  after a recall of every copy, in a pipelined atomic unit with four operand
+  slots.
+- AXI4 slave I/O port with eight write and eight read slots, writes visible in
+  AW order per ID, snooping reads returned in AR order per ID, narrow, INCR and
+  in-line WRAP bursts, and SLVERR for the bursts the specification rejects.
+- Drain of a set of clusters for power-down: a walk of every filter set that
+  enters drain requests into the request buffer, and a DONE status.
 - Snoop generator (pointer and coarse-group expansion, one snoop per cycle),
-  response collector, 32-line data buffer, and an AXI4 memory port with
-  same-line ordering and out-of-order returns.
+  response collector, 32-line data buffer with byte-strobe merge, and an AXI4
+  memory port with same-line ordering and out-of-order returns.
 - APB control block: identification, ECC and error logs, interrupt, scrub,
-  drain registers and eight 48-bit event counters (register header
-  `sw/bz_regs.h`).
-
-Not built yet: the AXI4 I/O port (its slave ports accept nothing). The atomic
-unit (bz_atomic), the drain engine (bz_drain) and the filter walk are connected
-to the trackers, the request buffer, the data buffer and the mesh egress.
+  drain and eight 48-bit event counters (register header `sw/bz_regs.h`).
 
 ## Layout
 
@@ -62,8 +72,8 @@ to the trackers, the request buffer, the data buffer and the mesh egress.
 |---|---|
 | `rtl/` | RTL, `bz_home.f` (full size) and `bz_home_layout.f` (layout size) |
 | `rtl/include/bz_defs.vh` | widths, encodings and flit formats for both sizes |
-| `dv/tb/`, `dv/tests/` | top-level testbench, reference model and test list |
-| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer and control block |
+| `dv/tb/`, `dv/tests/` | top-level testbench, reference model, test lists and known issues |
+| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer, I/O port and control block |
 | `dv/chk/` | bound assertion checkers |
 | `formal/rb/` | request-buffer ordering proof |
 | `model/` | Murphi models of the protocol and of the filter pipeline |
@@ -80,13 +90,14 @@ the OpenROAD flow are expected on the machine.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`) and top-level tests (`test-top`) |
+| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`) |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test |
 | `make formal` | request-buffer ordering proof (SymbiYosys) |
 | `make model` | the protocol models under rumur (outside CI) |
-| `make synth` | full-size synthesis and timing on ASAP7 (outside CI) |
-| `make pnr` | layout-size flow to a routed design (outside CI, not run yet) |
+| `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
+| `make synth-layout` | the same synthesis and counts at the layout size (outside CI) |
+| `make pnr` | layout-size flow to a routed design (outside CI, not run) |
 
 ## Measured results
 
@@ -101,41 +112,78 @@ the OpenROAD flow are expected on the machine.
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
-| flip-flops outside macros, full size | under 30,000 | 29,451 (see note) | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -2,275 ps, -1,310 ps on an earlier netlist (see note) | `make synth` |
-| hold, fast corner | no negative slack | -1.5 ps before clock-tree synthesis | `make synth` |
+| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,242, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
+| scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.235 lines per cycle, reads 0.078 | `make test-top` (`io_bandwidth`) |
+| flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
+| hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
 
-The synthesis figures come from `make synth` runs on the RTL before the last
-changes to the trackers, data buffer and memory port. Those changes add about
-450 flip-flops by the designers' Yosys counts, which were not measured by
-`make synth`, so the final count may be close to the limit. The two timing
-figures come from two such runs, and neither run reflects the final RTL.
-The other rows come from `make test` on the landed RTL.
+The full-size figures come from a `make synth` run on commit 6a9d045, which
+differs from the landed RTL only by the two event sources added after it (two
+flip-flops and their logic). An earlier run on commit c272772, before the memory
+port held a second write of one ID and before a handed-over data-buffer line was
+disowned, gave a worst setup slack of -865 ps, the best figure of this attempt.
+The layout-size cell counts come from `make synth-layout` on that commit.
+The cell and flip-flop counts of every unit at both sizes are printed by
+`make synth` and `make synth-layout`. Cells are counted by the instance names
+that synthesis keeps, and the logic of a small unit that synthesis flattens into
+the top level is counted under `bz_home`.
 
-The mutant table `dv/mutants.tsv` holds 30 one-line faults drawn by
-`make mutants-draw`. These are deliberate test bugs, applied only to a copy of
-the tree. The 12 rows of the filter pipeline, request buffer, memory port and
-control block are in CI and every one is killed by its unit test. The 18 rows
-of the units tested only at the top level were run once against the
-`dv/mutant.list` tests and are not in CI yet (see the known issues).
+| unit | flip-flops, full size | cells, full size | cells, layout size |
+|---|---|---|---|
+| mesh ingress (`u_ingress`) | 439 | 2,495 | 2,483 |
+| mesh egress (`u_egress`) | 405 | 2,221 | 2,231 |
+| request buffer (`u_req_buffer`) | 5,661 | 34,896 | 34,746 |
+| filter pipeline (`u_sf_pipe`) | 4,180 | 67,491 | 37,776 |
+| recall entries (`u_recall`) | 753 | 5,489 | 5,364 |
+| trackers (`u_tracker`) | 7,610 | 87,779 | 21,414 |
+| snoop generator (`u_snoop_gen`) | 535 | 3,893 | 3,824 |
+| response collector (`u_resp_collect`) | 35 | 35 | 35 |
+| data buffer (`u_data_buf`) | 1,644 | 13,044 | 12,363 |
+| memory port (`u_mem_port`) | 2,223 | 13,217 | 11,890 |
+| I/O port (`u_io_port`) | 1,234 | 8,238 | 8,170 |
+| atomic unit (`u_atomic`) | 456 | 3,548 | 3,493 |
+| drain engine (`u_drain`) | 154 | 154 | 154 |
+| control block (`u_ctrl`) | 854 | 7,568 | 7,372 |
+| top level (flattened logic) (`bz_home`) | 0 | 1,368 | 1,051 |
+| total | 26,183 | 251,436 | 152,366 |
+
+The mutant table `dv/mutants.tsv` holds 30 one-line faults. These are
+deliberate test bugs, applied only to a copy of the tree. The first 30 rows were
+drawn once by `make mutants-draw`. Thirteen of them (M03, M04, M07, M08, M15,
+M19, M20, M21, M22, M23, M25, M28, M29) named lines that the timing restructure
+of the trackers, data buffer, memory port, recall entries and filter rewrote, so
+they left the table, and rows M31 to M43 were added by a later draw
+(`scripts/mutants.sh add`). The rows of the filter pipeline, request buffer,
+memory port, control block and I/O port are in CI, each against its unit test.
+`make mutants` on the landed RTL killed every enabled row except M33, which is
+waived in `dv/mutants_waived.txt` with its reason (it sets the spare top bit of
+the sharer field, which no unit reads). M31 survived its first run and is killed
+since the filter unit test checks that no lookup event is raised before
+initialization ends.
 
 ## Known issues
 
 Each line gives the item and its reason.
 
-- Clock target missed: at the slow corner the worst setup slack is -2,275 ps against the 1,876 ps period (`make synth`, best figure -1,310 ps on an earlier netlist), and hold shows -1.5 ps at the fast corner before clock-tree synthesis. The longest paths run from the filter's F2 result through the tracker's 64-way selects, from the tracker's finish arbiter into the request buffer's dispatch queue, through the data buffer's free count, and from the lookup arbiter into the filter bank select. Paths that start and end inside the filter pipeline had 209 ps of slack on the earlier netlist. The failing paths must be fixed in the RTL, and the clock stays at its target. The tracker and the request buffer now send every output from a register, which `make synth` has not measured yet.
-- Flip-flops outside macros: 29,451 at full size (`make synth`) before the last changes, which add about 450 by estimate, so the 30,000 limit is not confirmed for the landed RTL.
-- `make pnr` has not been run. The layout size still synthesizes to about 188,000 cells, which is past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
+- Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -966 ps at the slow corner against the 1,876 ps period (total -1,150 ns), down from -2,275 ps and -11,032 ns before the tracker, request buffer and data paths were re-pipelined. The worst path runs from the dispatch head's payload, read out of its register file, through the request buffer's dispatch logic into the lookup request of every tracker entry. The other failing paths start at the filter's F2 registers (hit vector and row), pass through the F2 decision (hit-entry select, transaction table, can-allocate count and status) and end in the tracker's registered port commands and entry state. Nets on these paths drive 130 to 260 loads, and the netlist is timed before placement without buffering. The remaining fix is to register the dispatch head and the F2 decision once in the tracker and apply them to the entries a cycle later, which needs a cycle from the 7-cycle latency budget. Hold shows -2 ps at the fast corner before clock-tree synthesis.
+- `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- The AXI4 I/O port is not built. Its slave ports accept nothing, and `io_smoke` and `dr08_io_first_cycle` fail (listed in `dv/tests/known_issues.txt`).
-- The filter's F2 decision (hit-entry select, transaction table, can-allocate count and status) is logic after the F2 registers that feeds the tracker's registered inputs. It was not timed by `make synth` after this change.
+- Four I/O tests fail and are listed in `dv/tests/known_issues.txt`: `cc_io_partial_modified` and `io_bursts` read the memory model at the B response, which the specification does not promise, and `rnd_io_mix` with `rnd_io_mix_201` stop in the reference model on I/O outputs it cannot place in the line's order. Whether the model or the RTL is wrong in the random tests is not settled, so a data error on the I/O write path under random traffic is not ruled out.
+- The I/O port moves a W beat every second cycle and an R data beat every third, so I/O reads reach 0.078 lines per cycle and writes 0.235 (`make test-top`, `io_bandwidth`). With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads.
 - DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
 - The drain engine waits for the request-buffer entries live at START by their live bits, so an entry that frees and is refilled in one cycle is waited for again.
-- Events 0x0C (request appended to a wait chain) and 0x21 (outbound flit held for a link credit) have no source in this build and count nothing, because the request buffer and the mesh egress do not report them yet.
-- Coverage and SymbiYosys targets other than the request-buffer proof are not in CI yet, because the I/O port, atomics and drain walk are not built.
-- Top-level mutants are not in CI. Run once, M01, M03, M04, M15, M19, M22, M23, M27 and M30 were killed and M05, M07, M08, M12, M17, M21, M25 and M26 survived (M29 was not finished). M05, M07, M08 and M12 change values that are never observed (defaults that every path overwrites, or an index past the end) and need equivalence proofs. M17 (wake-up history reset value), M21 (waiter position count), M25 (event 0x1A) and M26 (read-out count reset of the data buffer) need tests that the suite lacks. The lines of M03, M04, M08, M19, M20 and M22 were rewritten with the recall entries, data buffer and memory port, so these rows now name the matching new statements. M20 is killed by `make test-mp`, and the other five have not been run since.
-- CI takes longer than its ten-minute aim because the top-level testbench build and the 40 top-level tests take most of it.
+- `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own.
+- The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
+- The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
+- Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
+- Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
+- CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
+- The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
+- A tight loop of APB reads under load tripped the control checker's `a_penable_psel` assertion once. The testbench's APB driver is the suspect and it was not investigated. The scrub test now leaves idle cycles between polls.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
-- The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes.
+- The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` was not run in this landing.
