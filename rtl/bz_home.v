@@ -1004,8 +1004,6 @@ module bz_home (
       .br_strb      (br_strb)
   );
 
-  // atomics not built yet
-  /* verilator lint_off PINCONNECTEMPTY */
   bz_mesh_egress u_egress (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -1038,7 +1036,6 @@ module bz_home (
       .adat_flit   (adat_flit),
       .link_stall  (link_stall)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   bz_recall u_recall (
       .clk           (clk),
