@@ -538,7 +538,9 @@ R beats enter a two-entry skid buffer, so RREADY is a register. The head drives
 either the data egress (a streamed fill) or the data buffer (a fill into a
 line) from registers, and the context of its HID comes out of the RAM as the
 head is loaded. The read is reported done after its last beat was sent or
-written.
+written. A read or write that ended with an error response also raises its own
+registered pulse (``rd_err_valid``, ``wr_err_valid``) in the cycle of its done
+report, and these pulses drive the error logs of the control block directly.
 
 Each writer (the trackers and the recall engine) hands its write to a holding
 register of its own, with a registered ready, so each can pass one write every

@@ -279,6 +279,7 @@ module bz_home (
   wire                           rd_done_valid;
   wire [          `BZ_HID_W-1:0] rd_done_hid;
   wire                           rd_done_err;
+  wire                           rd_err_valid;
   wire                           twr_valid;
   wire                           twr_ready;
   wire [          `BZ_HID_W-1:0] twr_hid;
@@ -290,6 +291,7 @@ module bz_home (
   wire                           wr_done_valid;
   wire [          `BZ_HID_W-1:0] wr_done_hid;
   wire                           wr_done_err;
+  wire                           wr_err_valid;
   wire                           str_valid;
   wire                           str_ready;
   wire [          `BZ_DAT_W-1:0] str_flit;
@@ -967,6 +969,7 @@ module bz_home (
       .rd_done_hid  (rd_done_hid),
       .rd_done_err  (rd_done_err),
       .rd_done_la   (rd_done_la),
+      .rd_err_valid (rd_err_valid),
       .twr_valid    (twr_valid),
       .twr_ready    (twr_ready),
       .twr_hid      (twr_hid),
@@ -985,6 +988,7 @@ module bz_home (
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
       .wr_done_la   (wr_done_la),
+      .wr_err_valid (wr_err_valid),
       .str_valid    (str_valid),
       .str_ready    (str_ready),
       .str_flit     (str_flit),
@@ -1173,10 +1177,10 @@ module bz_home (
       .dat_err_hid   (dat_err_hid),
       .io_err_valid  (io_err_valid),
       .io_err_la     (io_err_la),
-      .mrd_err_valid (rd_done_valid && rd_done_err),
+      .mrd_err_valid (rd_err_valid),
       .mrd_err_hid   (rd_done_hid),
       .mrd_err_la    (rd_done_la),
-      .mwr_err_valid (wr_done_valid && wr_done_err),
+      .mwr_err_valid (wr_err_valid),
       .mwr_err_hid   (wr_done_hid),
       .mwr_err_la    (wr_done_la),
       .evt           (ctrl_evt)

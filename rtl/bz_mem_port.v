@@ -48,6 +48,7 @@ module bz_mem_port (
     output wire [  `BZ_HID_W-1:0] rd_done_hid,
     output wire                   rd_done_err,
     output wire [   `BZ_LA_W-1:0] rd_done_la,
+    output wire                   rd_err_valid,
 
     input  wire                 twr_valid,
     output wire                 twr_ready,
@@ -67,6 +68,7 @@ module bz_mem_port (
     output wire [`BZ_HID_W-1:0] wr_done_hid,
     output wire                 wr_done_err,
     output wire [ `BZ_LA_W-1:0] wr_done_la,
+    output wire                 wr_err_valid,
 
     output wire                 str_valid,
     input  wire                 str_ready,
@@ -376,6 +378,7 @@ module bz_mem_port (
   reg done_valid_reg;
   reg [`BZ_HID_W-1:0] done_hid_reg;
   reg done_err_reg;
+  reg err_valid_reg;
 
   assign done_next     = head_pop && head_last_reg;
   assign done_hid_next = head_id_reg;
@@ -383,8 +386,10 @@ module bz_mem_port (
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
+      err_valid_reg  <= 1'b0;
     end else begin
       done_valid_reg <= done_next;
+      err_valid_reg  <= done_next && head_err_reg;
     end
   end
 
@@ -398,6 +403,7 @@ module bz_mem_port (
   assign rd_done_valid = done_valid_reg;
   assign rd_done_hid   = done_hid_reg;
   assign rd_done_err   = done_err_reg;
+  assign rd_err_valid  = err_valid_reg;
 
   // writes
   bz_mp_write #(
@@ -424,6 +430,7 @@ module bz_mem_port (
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
       .wr_done_la   (wr_done_la),
+      .wr_err_valid (wr_err_valid),
       .chk_sla      (rq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W]),
       .chk_match    (chk_match),
       .pw_pending   (pw_pending),

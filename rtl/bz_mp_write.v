@@ -26,6 +26,7 @@ module bz_mp_write #(
     output wire [`BZ_HID_W-1:0] wr_done_hid,
     output wire                 wr_done_err,
     output wire [ `BZ_LA_W-1:0] wr_done_la,
+    output wire                 wr_err_valid,
 
     input  wire [     `BZ_SLA_W-1:0] chk_sla,
     output wire [          PW_N-1:0] chk_match,
@@ -264,6 +265,7 @@ module bz_mp_write #(
   reg     [`BZ_HID_W-1:0] done_hid_reg;
   reg                     done_err_reg;
   reg     [ `BZ_LA_W-1:0] done_la_reg;
+  reg                     err_valid_reg;
   reg     [`BZ_SLA_W-1:0] b_sla;
   integer                 g;
 
@@ -279,9 +281,11 @@ module bz_mp_write #(
     if (!rst_n) begin
       acc_valid_reg  <= 1'b0;
       done_valid_reg <= 1'b0;
+      err_valid_reg  <= 1'b0;
     end else begin
       acc_valid_reg  <= issue;
       done_valid_reg <= b_fire;
+      err_valid_reg  <= b_fire && (m_axi_bresp != `BZ_AXI_RESP_OKAY);
     end
   end
 
@@ -302,6 +306,7 @@ module bz_mp_write #(
   assign wr_done_hid   = done_hid_reg;
   assign wr_done_err   = done_err_reg;
   assign wr_done_la    = done_la_reg;
+  assign wr_err_valid  = err_valid_reg;
   assign m_axi_bready  = live_reg;
 
   // data jobs, two buffer reads per line

@@ -34,6 +34,11 @@ module bz_mem_port_chk (
     input logic [ `BZ_SLA_W-1:0] rd_sla,
     input logic                  rd_done_valid,
     input logic [ `BZ_HID_W-1:0] rd_done_hid,
+    input logic                  rd_done_err,
+    input logic                  rd_err_valid,
+    input logic                  wr_done_valid,
+    input logic                  wr_done_err,
+    input logic                  wr_err_valid,
     input logic                  twr_valid,
     input logic                  twr_ready,
     input logic [ `BZ_HID_W-1:0] twr_hid,
@@ -143,6 +148,12 @@ module bz_mem_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !rd_busy[rd_hid]);
   a_r_known_id :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> rd_busy[m_axi_rid]);
+
+  // error pulses match the done reports
+  a_rd_err_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_err_valid == (rd_done_valid && rd_done_err));
+  a_wr_err_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_err_valid == (wr_done_valid && wr_done_err));
 
   // input streams hold until taken
   a_rd_hold :
@@ -267,6 +278,11 @@ bind bz_mem_port bz_mem_port_chk u_mem_port_chk (
     .rd_sla       (rd_sla),
     .rd_done_valid(rd_done_valid),
     .rd_done_hid  (rd_done_hid),
+    .rd_done_err  (rd_done_err),
+    .rd_err_valid (rd_err_valid),
+    .wr_done_valid(wr_done_valid),
+    .wr_done_err  (wr_done_err),
+    .wr_err_valid (wr_err_valid),
     .twr_valid    (twr_valid),
     .twr_ready    (twr_ready),
     .twr_hid      (twr_hid),

@@ -63,6 +63,7 @@ module bz_mp_tb;
   logic [`BZ_HID_W-1:0] rd_done_hid;
   logic rd_done_err;
   logic [`BZ_LA_W-1:0] rd_done_la;
+  logic rd_err_valid;
 
   logic twr_valid = 1'b0;
   logic twr_ready;
@@ -82,6 +83,7 @@ module bz_mp_tb;
   logic [`BZ_LA_W-1:0] wr_done_la;
   logic [`BZ_HID_W-1:0] wr_done_hid;
   logic wr_done_err;
+  logic wr_err_valid;
 
   logic str_valid;
   logic str_ready = 1'b0;
@@ -148,6 +150,7 @@ module bz_mp_tb;
       .rd_done_hid  (rd_done_hid),
       .rd_done_err  (rd_done_err),
       .rd_done_la   (rd_done_la),
+      .rd_err_valid (rd_err_valid),
       .twr_valid    (twr_valid),
       .twr_ready    (twr_ready),
       .twr_hid      (twr_hid),
@@ -166,6 +169,7 @@ module bz_mp_tb;
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
       .wr_done_la   (wr_done_la),
+      .wr_err_valid (wr_err_valid),
       .str_valid    (str_valid),
       .str_ready    (str_ready),
       .str_flit     (str_flit),
@@ -667,6 +671,9 @@ module bz_mp_tb;
     prev_r_data = m_axi_rdata;
     prev_r_id   = m_axi_rid;
 
+    if (rst_n && rd_err_valid && !rd_done_valid) fail("read error pulse without read done");
+    if (rst_n && wr_err_valid && !wr_done_valid) fail("write error pulse without write done");
+
     if (rst_n && rd_done_valid) begin
       automatic int h = int'(rd_done_hid);
       if (debug) $display("[%0d] rd done hid %0d", cycle, h);
@@ -675,6 +682,7 @@ module bz_mp_tb;
       end else begin
         if (rd_exp[h].beats != 2) fail($sformatf("read done before both beats, hid %0d", h));
         if (rd_done_err != (rd_exp[h].errm != 2'b00)) fail($sformatf("read done err, hid %0d", h));
+        if (rd_err_valid != (rd_exp[h].errm != 2'b00)) fail($sformatf("read error pulse, hid %0d", h));
         if (rd_done_la[`BZ_LA_W-1-:`BZ_SLA_W] != rd_exp[h].sla || slice_of(rd_done_la) != slice_id)
           fail($sformatf("read done line address %h, hid %0d", rd_done_la, h));
         if (rd_exp[h].to_buf) db_busy[rd_exp[h].line] = 1'b0;
@@ -704,6 +712,7 @@ module bz_mp_tb;
         fail($sformatf("write done for hid %0d", h));
       end else begin
         if (wr_done_err != wr_exp[h].b_err) fail($sformatf("write done err, hid %0d", h));
+        if (wr_err_valid != wr_exp[h].b_err) fail($sformatf("write error pulse, hid %0d", h));
         if (wr_done_la[`BZ_LA_W-1-:`BZ_SLA_W] != wr_exp[h].sla || slice_of(wr_done_la) != slice_id)
           fail($sformatf("write done line address %h, hid %0d", wr_done_la, h));
         if (wr_exp[h].release_line && db_reads[wr_exp[h].line] != -1)
