@@ -120,11 +120,11 @@ Units
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
      - two 4-entry register files
-     - built, not connected to the tracker, data buffer and egress yet
+     - built
    * - bz_drain
      - drain sequence, drain requests, done condition
      - flip-flops
-     - built, drain requests not connected to the request buffer yet
+     - built
    * - bz_ctrl
      - APB registers, ECC log, scrub control, event counters, interrupt
      - flip-flops
@@ -591,6 +591,18 @@ starts the filter walk and enters a drain request for every entry that the walk
 reports into the shared pool, at most four live at a time, so a drain recall
 follows its line's order like any request. The filter lookup rejects copy
 requests from masked agents from the start of the drain.
+
+When the walk ends, the engine takes a copy of the tracker live vector
+(``trk_live``) and of the recall-entry valid vector, and clears a bit when that
+tracker or recall entry goes idle. DONE sets once both copies are empty and no
+drain request is counted. Every tracker live at the end of the walk is waited
+for, not only those that name a masked agent. A transaction whose lookup has
+already rewritten the entry (an atomic, an I/O write or a ReadUnique) can still
+be snooping a masked agent, and the walk no longer finds that agent. A tracker
+stays idle for at least two cycles before it is allocated again, so a tracker
+refilled after the walk never holds DONE back. The wait at START works on the
+request-buffer live bits, and there an entry refilled in the cycle it frees is
+waited for again, as the Drain section of the specification allows.
 
 Deadlock freedom
 ----------------

@@ -13,8 +13,9 @@ module bz_drain #(
     output wire drain_done,
     output wire drain_evt,
 
-    // requests live at the start and recall entries live at the end of the walk
+    // requests live at the start, trackers and recall entries live at the end of the walk
     input wire [ `BZ_RB_N-1:0] rb_live,
+    input wire [`BZ_TRK_N-1:0] trk_live,
     input wire [`BZ_RCL_N-1:0] rcl_valid,
 
     // filter walk
@@ -49,6 +50,7 @@ module bz_drain #(
   reg  [  STATE_W-1:0] state_reg;
   reg  [ `BZ_RB_N-1:0] wait_live_reg;
   reg                  wait_any_reg;
+  reg  [`BZ_TRK_N-1:0] wait_trk_reg;
   reg  [`BZ_RCL_N-1:0] wait_rcl_reg;
   reg                  start_reg;
   reg  [  COUNT_W-1:0] count_reg;
@@ -76,6 +78,7 @@ module bz_drain #(
       state_reg     <= ST_IDLE;
       wait_live_reg <= {`BZ_RB_N{1'b0}};
       wait_any_reg  <= 1'b0;
+      wait_trk_reg  <= {`BZ_TRK_N{1'b0}};
       wait_rcl_reg  <= {`BZ_RCL_N{1'b0}};
       start_reg     <= 1'b0;
     end else begin
@@ -100,14 +103,18 @@ module bz_drain #(
           state_reg <= ST_WALK;
         end
         ST_WALK: begin
+          // every tracker live here is waited for, because one whose lookup has already
+          // cleared the entry can still be snooping a masked agent that the walk no longer sees
           if (walk_end) begin
             state_reg    <= ST_FINISH;
+            wait_trk_reg <= trk_live;
             wait_rcl_reg <= rcl_valid;
           end
         end
         ST_FINISH: begin
+          wait_trk_reg <= wait_trk_reg & trk_live;
           wait_rcl_reg <= wait_rcl_reg & rcl_valid;
-          if ((count_reg == {COUNT_W{1'b0}}) && !drn_valid_reg && !(|wait_rcl_reg)) begin
+          if ((count_reg == {COUNT_W{1'b0}}) && !drn_valid_reg && !(|wait_trk_reg) && !(|wait_rcl_reg)) begin
             state_reg <= ST_DONE;
           end
         end

@@ -547,6 +547,7 @@ module bz_home (
   wire [    `BZ_HID_W-1:0] ares_hid;
   wire [             23:0] ares_flit_hdr;
   wire                     drn_fin_valid;
+  wire [    `BZ_TRK_N-1:0] trk_live;
 
   // atomics
   wire                     ats_ready;
@@ -620,6 +621,7 @@ module bz_home (
       .drain_done    (drain_done),
       .drain_evt     (drain_evt),
       .rb_live       (rb_live),
+      .trk_live      (trk_live),
       .rcl_valid     (rcl_valid),
       .walk_start    (walk_start),
       .walk_end      (walk_end),
@@ -774,6 +776,7 @@ module bz_home (
       .ares_hid      (ares_hid),
       .ares_flit_hdr (ares_flit_hdr),
       .drn_fin_valid (drn_fin_valid),
+      .trk_live      (trk_live),
       .drn_err_la    (drn_err_la)
   );
 

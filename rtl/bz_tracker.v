@@ -181,7 +181,8 @@ module bz_tracker (
     output wire [         23:0] ares_flit_hdr,
 
     // drain engine
-    output wire drn_fin_valid,
+    output wire                 drn_fin_valid,
+    output wire [`BZ_TRK_N-1:0] trk_live,
 
     // requests answered with an error for a drained cluster
     output reg                   drn_err_valid,
@@ -1100,6 +1101,7 @@ module bz_tracker (
       .fin_set      (fin_set)
   );
 
+  assign trk_live = e_vld;
 
   // an i/o write has its tracker and its lookup result
   reg io_acq_valid_reg;

@@ -91,6 +91,7 @@ module bz_ctrl_tb;
   logic eng_done;
   logic eng_evt;
   logic [95:0] rb_live = '0;
+  logic [`BZ_TRK_N-1:0] trk_live = '0;
   logic [7:0] rcl_valid = '0;
   logic walk_start;
   logic walk_end = 1'b0;
@@ -114,6 +115,7 @@ module bz_ctrl_tb;
       .drain_done    (eng_done),
       .drain_evt     (eng_evt),
       .rb_live       (rb_live),
+      .trk_live      (trk_live),
       .rcl_valid     (rcl_valid),
       .walk_start    (walk_start),
       .walk_end      (walk_end),
@@ -1345,13 +1347,18 @@ module bz_ctrl_tb;
       cycles($urandom_range(0, 3));
     end
     rcl_valid = 8'h24;
+    trk_live = '0;
+    trk_live[15] = 1'b1;
+    trk_live[11] = 1'b1;
     @(negedge clk);
     walk_end = 1'b1;
     @(negedge clk);
     walk_end = 1'b0;
     rcl_valid[5] = 1'b0;
-    // a recall entry started after the walk is not waited for
+    trk_live[15] = 1'b0;
+    // a recall entry or tracker started after the walk is not waited for
     rcl_valid[0] = 1'b1;
+    trk_live[2] = 1'b1;
     n = 0;
     while ((eng_entered < 12 || eng_fin_at.size() > 0) && n < 2000) begin
       cycles(1);
@@ -1362,6 +1369,14 @@ module bz_ctrl_tb;
     expect_eq("done while a recall entry is live", d[2], 0);
     expect_eq("status walk after the walk", d[1], 0);
     rcl_valid[2] = 1'b0;
+    cycles(3);
+    rd(A_DRAIN_STATUS, d);
+    expect_eq("done while a tracker is live", d[2], 0);
+
+    // a tracker freed and refilled later is not waited for again
+    trk_live[11] = 1'b0;
+    cycles(2);
+    trk_live[11] = 1'b1;
     cycles(3);
     rd(A_DRAIN_STATUS, d);
     expect_eq("done", d[2:0], 3'b101);
@@ -1385,6 +1400,7 @@ module bz_ctrl_tb;
     wr(A_DRAIN_MASK, 32'h0001);
     rd_expect(A_DRAIN_MASK, 32'h0001);
     rcl_valid = '0;
+    trk_live = '0;
     rb_live = '0;
     use_engine = 0;
   endtask
