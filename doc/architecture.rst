@@ -567,8 +567,23 @@ acceptance. The tracker hands a read's pool line to the port, which returns the
 beats in order per ARID and then frees the line, so a read held by RREADY keeps
 only its own line. Per-ID order is kept by a predecessor pointer per slot and a
 last-slot table per ID, and line addresses and burst shapes sit in small
-register files. The port has one data register in each direction, so it moves
-a W beat every second cycle and an R data beat every third cycle.
+register files.
+
+Both data paths move one beat per cycle. The burst shape of the next write is
+read from its register file while the current burst still takes beats, so
+bursts follow each other without a gap. A W beat goes to the beat register
+toward the data buffer, or to a skid register behind it when the data buffer
+holds the beat register. WREADY is a register and falls once the skid register
+is full.
+
+The read side fetches the next burst the same way. A beat passes a read stage,
+which reads the data buffer for a data beat and holds the beat until the read
+port grants it. An error beat passes the stage without a read, so it keeps its
+place among the data beats. The half-line returns one cycle later and enters a
+three-entry R FIFO (bz_ram_fifo) whose head register drives the R channel. A
+beat is issued only while fewer than three beats are owed to R, which covers
+the three cycles from issue to the FIFO head, so every returning read finds
+room.
 
 Atomics and drain
 -----------------

@@ -70,7 +70,10 @@ module bz_io_port (
     input  wire                  ior_ready,
     output wire [  `BZ_DB_W-1:0] ior_line,
     output wire                  ior_beat,
+    // a read returns in the cycle after its transfer, checked by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  ior_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`BZ_DATA_W-1:0] ior_data,
     output wire                  iorel_valid,
     output wire [  `BZ_DB_W-1:0] iorel_line,
@@ -229,7 +232,6 @@ module bz_io_port (
       .ior_ready    (ior_ready),
       .ior_line     (ior_line),
       .ior_beat     (ior_beat),
-      .ior_rvalid   (ior_rvalid),
       .ior_data     (ior_data),
       .iorel_valid  (iorel_valid),
       .iorel_line   (iorel_line),

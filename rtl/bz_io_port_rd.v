@@ -29,7 +29,6 @@ module bz_io_port_rd (
     input  wire                  ior_ready,
     output wire [  `BZ_DB_W-1:0] ior_line,
     output wire                  ior_beat,
-    input  wire                  ior_rvalid,
     input  wire [`BZ_DATA_W-1:0] ior_data,
     output wire                  iorel_valid,
     output wire [  `BZ_DB_W-1:0] iorel_line,
@@ -52,6 +51,12 @@ module bz_io_port_rd (
   localparam IDS = 1 << `BZ_IOID_W;
   // burst row: offset, size, beats left, wrap mask
   localparam BR_W = 6 + 3 + 8 + 6;
+  // burst context: id, line, decode error, memory error
+  localparam CTX_W = `BZ_IOID_W + `BZ_DB_W + 2;
+  localparam R_DEPTH = 3;
+  localparam R_CNT_W = 2;
+  localparam [R_CNT_W-1:0] R_FULL = R_DEPTH;
+  localparam R_W = `BZ_IOID_W + `BZ_DATA_W + 2 + 1;
 
   // read slots
   reg     [     SLOTS-1:0] busy_reg;
@@ -60,19 +65,26 @@ module bz_io_port_rd (
   reg     [     SLOTS-1:0] rdy_reg;
   reg     [     SLOTS-1:0] merr_reg;
   reg     [     SLOTS-1:0] has_pred_reg;
-  reg     [`BZ_IOID_W-1:0] id_reg        [0:SLOTS-1];
-  reg     [    SLOT_W-1:0] pred_reg      [0:SLOTS-1];
-  reg     [  `BZ_DB_W-1:0] line_reg      [0:SLOTS-1];
+  reg     [`BZ_IOID_W-1:0] id_reg          [0:SLOTS-1];
+  reg     [    SLOT_W-1:0] pred_reg        [0:SLOTS-1];
+  reg     [  `BZ_DB_W-1:0] line_reg        [0:SLOTS-1];
 
   // last read of each id
   reg     [       IDS-1:0] tail_v_reg;
-  reg     [    SLOT_W-1:0] tail_reg      [  0:IDS-1];
+  reg     [    SLOT_W-1:0] tail_reg        [  0:IDS-1];
 
   reg                      arready_reg;
   reg     [    SLOT_W-1:0] start_ptr_reg;
 
-  // burst engine
+  // burst feed and engine
   reg                      fetch_reg;
+  reg     [`BZ_IOID_W-1:0] fetch_id_reg;
+  reg     [  `BZ_DB_W-1:0] fetch_line_reg;
+  reg                      fetch_serr_reg;
+  reg                      fetch_merr_reg;
+  reg                      next_valid_reg;
+  reg     [     CTX_W-1:0] next_ctx_reg;
+  reg     [      BR_W-1:0] next_row_reg;
   reg                      eng_act_reg;
   reg     [`BZ_IOID_W-1:0] eng_id_reg;
   reg     [  `BZ_DB_W-1:0] eng_line_reg;
@@ -83,21 +95,22 @@ module bz_io_port_rd (
   reg     [           7:0] eng_left_reg;
   reg     [           5:0] eng_mask_reg;
 
-  // beat in the data-buffer read and the r output
+  // beat in the data-buffer read, beat returning, and beats owed to the r fifo
+  reg                      stage_valid_reg;
   reg                      ior_valid_reg;
   reg     [  `BZ_DB_W-1:0] ior_line_reg;
   reg                      ior_beat_reg;
-  reg                      ior_last_reg;
-  reg     [`BZ_IOID_W-1:0] ior_id_reg;
+  reg                      stage_last_reg;
+  reg                      stage_err_reg;
+  reg                      stage_rel_reg;
+  reg     [`BZ_IOID_W-1:0] stage_id_reg;
   reg                      fly_reg;
   reg                      fly_last_reg;
+  reg                      fly_err_reg;
+  reg                      fly_rel_reg;
   reg     [`BZ_IOID_W-1:0] fly_id_reg;
   reg     [  `BZ_DB_W-1:0] fly_line_reg;
-  reg                      rvalid_reg;
-  reg     [`BZ_IOID_W-1:0] rid_reg;
-  reg     [`BZ_DATA_W-1:0] rdata_reg;
-  reg     [           1:0] rresp_reg;
-  reg                      rlast_reg;
+  reg     [   R_CNT_W-1:0] owed_reg;
   reg                      rel_valid_reg;
   reg     [  `BZ_DB_W-1:0] rel_line_reg;
 
@@ -172,14 +185,18 @@ module bz_io_port_rd (
   assign ar_la   = dec_la;
   assign rd_pend = pend_reg;
 
-  // burst start: a slot frees when its burst is taken by the engine
+  // Burst start. A slot frees when its burst is started, and the next burst is fetched
+  // while the engine still sends the current one, so bursts follow each other without a gap.
+  wire              beat;
+  wire              beat_last = (eng_left_reg == 8'd0);
+  wire              feed_busy = fetch_reg || next_valid_reg;
+  wire              eng_load = !(eng_act_reg && !(beat && beat_last)) && feed_busy;
   wire [ SLOTS-1:0] start_elig = busy_reg & (rdy_reg | serr_reg) & ~has_pred_reg;
-  wire              start = (|start_elig) && !eng_act_reg && !fetch_reg;
+  wire              start = (|start_elig) && (!feed_busy || eng_load);
   wire [SLOT_W-1:0] start_slot = next_set(start_elig, start_ptr_reg);
   wire [ SLOTS-1:0] start_free = start ? onehot(start_slot) : {SLOTS{1'b0}};
   wire              ar_pred = tail_v_reg[s_axi_arid] && !(start && (ar_tail == start_slot));
   wire [  BR_W-1:0] br_rd_data;
-
   bz_ram_1r1w #(
       .WIDTH (BR_W),
       .DEPTH (SLOTS),
@@ -279,17 +296,20 @@ module bz_io_port_rd (
   end
 
   // beat issue
-  // One beat is in the read path at a time: a data-buffer read is started only when the r
-  // register is free now, so it is still free when the data returns two cycles later.
+  // Every beat is counted from issue until R takes it, and at most R_DEPTH are owed, so the
+  // r fifo always has room for a returning data-buffer read.
   wire [5:0] eng_next;
-  wire       out_free = !rvalid_reg || s_axi_rready;
-  wire       path_free = !ior_valid_reg && !fly_reg && out_free;
-  wire       beat = eng_act_reg && path_free;
-  wire       beat_last = (eng_left_reg == 8'd0);
-  wire       beat_data = beat && !eng_serr_reg && !eng_merr_reg;
-  wire       beat_err = beat && (eng_serr_reg || eng_merr_reg);
-  wire       ior_take = ior_valid_reg && ior_ready;
-  wire       fly_back = fly_reg && ior_rvalid;
+  wire r_valid;
+  wire r_pop = r_valid && s_axi_rready;
+  wire r_room = (owed_reg != R_FULL) || r_pop;
+  wire stage_move = stage_valid_reg && (stage_err_reg || ior_ready);
+  wire stage_free = !stage_valid_reg || stage_move;
+  wire eng_err = eng_serr_reg || eng_merr_reg;
+  wire [CTX_W-1:0] eng_ctx = next_valid_reg ? next_ctx_reg :
+      {fetch_id_reg, fetch_line_reg, fetch_serr_reg, fetch_merr_reg};
+  wire [BR_W-1:0] eng_row = next_valid_reg ? next_row_reg : br_rd_data;
+
+  assign beat = eng_act_reg && stage_free && r_room;
 
   // read beats carry the whole half-line, so the lanes are not needed
   /* verilator lint_off PINCONNECTEMPTY */
@@ -304,30 +324,37 @@ module bz_io_port_rd (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fetch_reg    <= 1'b0;
-      eng_act_reg  <= 1'b0;
-      eng_id_reg   <= {`BZ_IOID_W{1'b0}};
-      eng_line_reg <= {`BZ_DB_W{1'b0}};
-      eng_serr_reg <= 1'b0;
-      eng_merr_reg <= 1'b0;
-      eng_addr_reg <= 6'd0;
-      eng_size_reg <= 3'd0;
-      eng_left_reg <= 8'd0;
-      eng_mask_reg <= 6'd0;
+      fetch_reg      <= 1'b0;
+      next_valid_reg <= 1'b0;
+      eng_act_reg    <= 1'b0;
+      eng_id_reg     <= {`BZ_IOID_W{1'b0}};
+      eng_line_reg   <= {`BZ_DB_W{1'b0}};
+      eng_serr_reg   <= 1'b0;
+      eng_merr_reg   <= 1'b0;
+      eng_addr_reg   <= 6'd0;
+      eng_size_reg   <= 3'd0;
+      eng_left_reg   <= 8'd0;
+      eng_mask_reg   <= 6'd0;
     end else begin
       fetch_reg <= start;
-      if (start) begin
-        eng_id_reg   <= id_reg[start_slot];
-        eng_line_reg <= line_reg[start_slot];
-        eng_serr_reg <= serr_reg[start_slot];
-        eng_merr_reg <= merr_reg[start_slot];
+
+      // at most one burst waits, either in the ram output or in the next register
+      if (eng_load) begin
+        next_valid_reg <= 1'b0;
+      end else if (fetch_reg) begin
+        next_valid_reg <= 1'b1;
       end
-      if (fetch_reg) begin
+
+      if (eng_load) begin
         eng_act_reg  <= 1'b1;
-        eng_addr_reg <= br_rd_data[BR_W-1-:6];
-        eng_size_reg <= br_rd_data[BR_W-7-:3];
-        eng_left_reg <= br_rd_data[BR_W-10-:8];
-        eng_mask_reg <= br_rd_data[5:0];
+        eng_id_reg   <= eng_ctx[CTX_W-1-:`BZ_IOID_W];
+        eng_line_reg <= eng_ctx[`BZ_DB_W+1:2];
+        eng_serr_reg <= eng_ctx[1];
+        eng_merr_reg <= eng_ctx[0];
+        eng_addr_reg <= eng_row[BR_W-1-:6];
+        eng_size_reg <= eng_row[BR_W-7-:3];
+        eng_left_reg <= eng_row[BR_W-10-:8];
+        eng_mask_reg <= eng_row[5:0];
       end else if (beat) begin
         eng_act_reg  <= !beat_last;
         eng_addr_reg <= eng_next;
@@ -337,78 +364,103 @@ module bz_io_port_rd (
   end
 
   always @(posedge clk) begin
+    if (start) begin
+      fetch_id_reg   <= id_reg[start_slot];
+      fetch_line_reg <= line_reg[start_slot];
+      fetch_serr_reg <= serr_reg[start_slot];
+      fetch_merr_reg <= merr_reg[start_slot];
+    end
+    if (fetch_reg && !eng_load) begin
+      next_ctx_reg <= {fetch_id_reg, fetch_line_reg, fetch_serr_reg, fetch_merr_reg};
+      next_row_reg <= br_rd_data;
+    end
+  end
+
+  // An error beat passes the read stage without a data-buffer read, so that it keeps its
+  // place among the data beats.
+  always @(posedge clk) begin
     if (!rst_n) begin
-      ior_valid_reg <= 1'b0;
-      ior_line_reg  <= {`BZ_DB_W{1'b0}};
-      ior_beat_reg  <= 1'b0;
-      ior_last_reg  <= 1'b0;
-      ior_id_reg    <= {`BZ_IOID_W{1'b0}};
-      fly_reg       <= 1'b0;
-      fly_last_reg  <= 1'b0;
-      fly_id_reg    <= {`BZ_IOID_W{1'b0}};
-      fly_line_reg  <= {`BZ_DB_W{1'b0}};
-      rvalid_reg    <= 1'b0;
-      rid_reg       <= {`BZ_IOID_W{1'b0}};
-      rresp_reg     <= `BZ_AXI_RESP_OKAY;
-      rlast_reg     <= 1'b0;
-      rel_valid_reg <= 1'b0;
-      rel_line_reg  <= {`BZ_DB_W{1'b0}};
+      stage_valid_reg <= 1'b0;
+      ior_valid_reg   <= 1'b0;
+      ior_line_reg    <= {`BZ_DB_W{1'b0}};
+      ior_beat_reg    <= 1'b0;
+      stage_last_reg  <= 1'b0;
+      stage_err_reg   <= 1'b0;
+      stage_rel_reg   <= 1'b0;
+      stage_id_reg    <= {`BZ_IOID_W{1'b0}};
+      fly_reg         <= 1'b0;
+      fly_last_reg    <= 1'b0;
+      fly_err_reg     <= 1'b0;
+      fly_rel_reg     <= 1'b0;
+      fly_id_reg      <= {`BZ_IOID_W{1'b0}};
+      fly_line_reg    <= {`BZ_DB_W{1'b0}};
+      owed_reg        <= {R_CNT_W{1'b0}};
+      rel_valid_reg   <= 1'b0;
+      rel_line_reg    <= {`BZ_DB_W{1'b0}};
     end else begin
-      if (beat_data) begin
-        ior_valid_reg <= 1'b1;
-        ior_line_reg  <= eng_line_reg;
-        ior_beat_reg  <= eng_addr_reg[5];
-        ior_last_reg  <= beat_last;
-        ior_id_reg    <= eng_id_reg;
-      end else if (ior_take) begin
-        ior_valid_reg <= 1'b0;
+      if (stage_free) begin
+        stage_valid_reg <= beat;
+        ior_valid_reg   <= beat && !eng_err;
+      end
+      if (beat) begin
+        ior_line_reg   <= eng_line_reg;
+        ior_beat_reg   <= eng_addr_reg[5];
+        stage_last_reg <= beat_last;
+        stage_err_reg  <= eng_err;
+        stage_rel_reg  <= beat_last && !eng_serr_reg;
+        stage_id_reg   <= eng_id_reg;
       end
 
-      fly_reg <= ior_take;
-      if (ior_take) begin
-        fly_last_reg <= ior_last_reg;
-        fly_id_reg   <= ior_id_reg;
+      fly_reg <= stage_move;
+      if (stage_move) begin
+        fly_last_reg <= stage_last_reg;
+        fly_err_reg  <= stage_err_reg;
+        fly_rel_reg  <= stage_rel_reg;
+        fly_id_reg   <= stage_id_reg;
         fly_line_reg <= ior_line_reg;
       end
 
-      if (fly_back) begin
-        rvalid_reg <= 1'b1;
-        rid_reg    <= fly_id_reg;
-        rresp_reg  <= `BZ_AXI_RESP_OKAY;
-        rlast_reg  <= fly_last_reg;
-      end else if (beat_err) begin
-        rvalid_reg <= 1'b1;
-        rid_reg    <= eng_id_reg;
-        rresp_reg  <= `BZ_AXI_RESP_SLVERR;
-        rlast_reg  <= beat_last;
-      end else if (s_axi_rready) begin
-        rvalid_reg <= 1'b0;
-      end
+      owed_reg <= owed_reg + {{(R_CNT_W - 1) {1'b0}}, beat} - {{(R_CNT_W - 1) {1'b0}}, r_pop};
 
       // the line goes back to the pool after its last read
-      rel_valid_reg <= (fly_back && fly_last_reg) || (beat_err && beat_last && eng_merr_reg);
-      if (fly_back) begin
-        rel_line_reg <= fly_line_reg;
-      end else begin
-        rel_line_reg <= eng_line_reg;
-      end
+      rel_valid_reg <= fly_reg && fly_rel_reg;
+      rel_line_reg <= fly_line_reg;
     end
   end
 
-  always @(posedge clk) begin
-    if (fly_back) begin
-      rdata_reg <= ior_data;
-    end else if (beat_err) begin
-      rdata_reg <= {`BZ_DATA_W{1'b0}};
-    end
-  end
+  // r fifo, the head is the output register
+  wire [`BZ_DATA_W-1:0] push_data = fly_err_reg ? {`BZ_DATA_W{1'b0}} : ior_data;
+  wire [           1:0] push_resp = fly_err_reg ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY;
+  wire [       R_W-1:0] r_data;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  r_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // room is counted by owed_reg, and the fill level is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  bz_ram_fifo #(
+      .WIDTH(R_W),
+      .DEPTH(R_DEPTH)
+  ) u_r (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fly_reg),
+      .in_ready (r_in_ready),
+      .in_data  ({fly_id_reg, push_data, push_resp, fly_last_reg}),
+      .out_valid(r_valid),
+      .out_ready(s_axi_rready),
+      .out_data (r_data),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign s_axi_arready = arready_reg;
-  assign s_axi_rvalid  = rvalid_reg;
-  assign s_axi_rid     = rid_reg;
-  assign s_axi_rdata   = rdata_reg;
-  assign s_axi_rresp   = rresp_reg;
-  assign s_axi_rlast   = rlast_reg;
+  assign s_axi_rvalid  = r_valid;
+  assign s_axi_rid     = r_data[R_W-1-:`BZ_IOID_W];
+  assign s_axi_rdata   = r_data[`BZ_DATA_W+2:3];
+  assign s_axi_rresp   = r_data[2:1];
+  assign s_axi_rlast   = r_data[0];
   assign ior_valid     = ior_valid_reg;
   assign ior_line      = ior_line_reg;
   assign ior_beat      = ior_beat_reg;

@@ -91,6 +91,8 @@ module bz_io_port_wr (
   reg     [    SLOT_W-1:0] wq_wr_reg;
   reg     [    SLOT_W-1:0] wq_rd_reg;
   reg                      fetch_reg;
+  reg                      next_valid_reg;
+  reg     [      WQ_W-1:0] next_row_reg;
   reg                      w_act_reg;
   reg     [    SLOT_W-1:0] w_slot_reg;
   reg     [           5:0] w_addr_reg;
@@ -106,6 +108,12 @@ module bz_io_port_wr (
   reg                      iow_last_reg;
   reg     [`BZ_DATA_W-1:0] iow_data_reg;
   reg     [`BZ_STRB_W-1:0] iow_strb_reg;
+  reg                      skid_valid_reg;
+  reg     [    SLOT_W-1:0] skid_slot_reg;
+  reg                      skid_beat_reg;
+  reg                      skid_last_reg;
+  reg     [`BZ_DATA_W-1:0] skid_data_reg;
+  reg     [`BZ_STRB_W-1:0] skid_strb_reg;
   reg     [   COUNT_W-1:0] byte_count_reg;
 
   integer                  s;
@@ -217,19 +225,22 @@ module bz_io_port_wr (
   assign wr_wait = busy_reg & ~err_reg & wdone_reg & ~ent_reg & pred_acq;
   assign wr_full = full_reg;
 
-  // w queue in aw order
+  // w queue in aw order, read one burst ahead of the beat engine
   wire              wq_empty = (wq_count_reg == {WQ_CNT_W{1'b0}});
   wire              w_fire = s_axi_wvalid && wready_reg;
   wire              w_end = w_fire && (w_left_reg == 8'd0);
   wire              w_act_after = w_act_reg && !w_end;
-  wire              fetch = !wq_empty && !fetch_reg && !w_act_after;
+  wire              feed_busy = fetch_reg || next_valid_reg;
+  wire              w_load = !w_act_after && feed_busy;
+  wire              fetch = !wq_empty && (!feed_busy || w_load);
   wire [  WQ_W-1:0] wq_rd_data;
-  wire [SLOT_W-1:0] wq_slot = wq_rd_data[WQ_W-1-:SLOT_W];
-  wire [       5:0] wq_off = wq_rd_data[WQ_W-SLOT_W-1-:6];
-  wire [       2:0] wq_size = wq_rd_data[WQ_W-SLOT_W-7-:3];
-  wire [       7:0] wq_left = wq_rd_data[14:7];
-  wire [       5:0] wq_mask = wq_rd_data[6:1];
-  wire              wq_err = wq_rd_data[0];
+  wire [  WQ_W-1:0] w_row = next_valid_reg ? next_row_reg : wq_rd_data;
+  wire [SLOT_W-1:0] row_slot = w_row[WQ_W-1-:SLOT_W];
+  wire [       5:0] row_off = w_row[WQ_W-SLOT_W-1-:6];
+  wire [       2:0] row_size = w_row[WQ_W-SLOT_W-7-:3];
+  wire [       7:0] row_left = w_row[14:7];
+  wire [       5:0] row_mask = w_row[6:1];
+  wire              row_err = w_row[0];
 
   bz_ram_1r1w #(
       .WIDTH (WQ_W),
@@ -271,25 +282,29 @@ module bz_io_port_wr (
       .next     (w_next)
   );
 
-  wire               w_data = w_fire && !w_err_reg;
-  wire               iow_take = iow_valid_reg && iow_ready;
-  wire               iow_valid_after = (iow_valid_reg && !iow_ready) || w_data;
+  // The beat register has a skid register behind it. WREADY is a register, so a beat can
+  // arrive in the cycle the data buffer stalls, and the skid register takes it.
+  wire w_data = w_fire && !w_err_reg;
+  wire iow_take = iow_valid_reg && iow_ready;
+  wire head_free = !iow_valid_reg || iow_take;
+  wire skid_valid_after = head_free ? (skid_valid_reg && w_data) : (skid_valid_reg || w_data);
   wire [COUNT_W-1:0] byte_sum = byte_count_reg + popcount(iow_strb_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wq_count_reg <= {WQ_CNT_W{1'b0}};
-      wq_wr_reg    <= {SLOT_W{1'b0}};
-      wq_rd_reg    <= {SLOT_W{1'b0}};
-      fetch_reg    <= 1'b0;
-      w_act_reg    <= 1'b0;
-      w_slot_reg   <= {SLOT_W{1'b0}};
-      w_addr_reg   <= 6'd0;
-      w_size_reg   <= 3'd0;
-      w_left_reg   <= 8'd0;
-      w_mask_reg   <= 6'd0;
-      w_err_reg    <= 1'b0;
-      wready_reg   <= 1'b0;
+      wq_count_reg   <= {WQ_CNT_W{1'b0}};
+      wq_wr_reg      <= {SLOT_W{1'b0}};
+      wq_rd_reg      <= {SLOT_W{1'b0}};
+      fetch_reg      <= 1'b0;
+      next_valid_reg <= 1'b0;
+      w_act_reg      <= 1'b0;
+      w_slot_reg     <= {SLOT_W{1'b0}};
+      w_addr_reg     <= 6'd0;
+      w_size_reg     <= 3'd0;
+      w_left_reg     <= 8'd0;
+      w_mask_reg     <= 6'd0;
+      w_err_reg      <= 1'b0;
+      wready_reg     <= 1'b0;
     end else begin
       wq_count_reg <= wq_count_reg + {{(WQ_CNT_W - 1) {1'b0}}, aw_take} -
           {{(WQ_CNT_W - 1) {1'b0}}, fetch};
@@ -301,32 +316,48 @@ module bz_io_port_wr (
       end
       fetch_reg <= fetch;
 
-      if (fetch_reg) begin
+      // at most one row waits, either in the ram output or in the next register
+      if (w_load) begin
+        next_valid_reg <= 1'b0;
+      end else if (fetch_reg) begin
+        next_valid_reg <= 1'b1;
+      end
+
+      if (w_load) begin
         w_act_reg  <= 1'b1;
-        w_slot_reg <= wq_slot;
-        w_addr_reg <= wq_off;
-        w_size_reg <= wq_size;
-        w_left_reg <= wq_left;
-        w_mask_reg <= wq_mask;
-        w_err_reg  <= wq_err;
+        w_slot_reg <= row_slot;
+        w_addr_reg <= row_off;
+        w_size_reg <= row_size;
+        w_left_reg <= row_left;
+        w_mask_reg <= row_mask;
+        w_err_reg  <= row_err;
       end else if (w_fire) begin
         w_act_reg  <= !w_end;
         w_addr_reg <= w_next;
         w_left_reg <= w_left_reg - 8'd1;
       end
 
-      // a beat is taken only with the beat register free for the next cycle
-      wready_reg <= init_done && (w_act_after || fetch_reg) && !iow_valid_after;
+      wready_reg <= init_done && (w_act_after || feed_busy) && !skid_valid_after;
     end
   end
 
-  // beat register toward the data buffer
+  always @(posedge clk) begin
+    if (fetch_reg && !w_load) begin
+      next_row_reg <= wq_rd_data;
+    end
+  end
+
+  // beat register toward the data buffer, and its skid register
   always @(posedge clk) begin
     if (!rst_n) begin
       iow_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
       byte_count_reg <= {COUNT_W{1'b0}};
     end else begin
-      iow_valid_reg <= iow_valid_after;
+      if (head_free) begin
+        iow_valid_reg <= skid_valid_reg || w_data;
+      end
+      skid_valid_reg <= skid_valid_after;
       if (iow_take) begin
         byte_count_reg <= iow_last_reg ? {COUNT_W{1'b0}} : byte_sum;
       end
@@ -334,13 +365,27 @@ module bz_io_port_wr (
   end
 
   always @(posedge clk) begin
-    if (w_data) begin
+    if (head_free && skid_valid_reg) begin
+      iow_slot_reg <= skid_slot_reg;
+      iow_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, skid_slot_reg};
+      iow_beat_reg <= skid_beat_reg;
+      iow_last_reg <= skid_last_reg;
+      iow_data_reg <= skid_data_reg;
+      iow_strb_reg <= skid_strb_reg;
+    end else if (head_free && w_data) begin
       iow_slot_reg <= w_slot_reg;
       iow_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, w_slot_reg};
       iow_beat_reg <= w_addr_reg[5];
       iow_last_reg <= (w_left_reg == 8'd0);
       iow_data_reg <= s_axi_wdata;
       iow_strb_reg <= s_axi_wstrb & w_lanes;
+    end
+    if (w_data && (skid_valid_reg || !head_free)) begin
+      skid_slot_reg <= w_slot_reg;
+      skid_beat_reg <= w_addr_reg[5];
+      skid_last_reg <= (w_left_reg == 8'd0);
+      skid_data_reg <= s_axi_wdata;
+      skid_strb_reg <= s_axi_wstrb & w_lanes;
     end
   end
 

@@ -43,7 +43,11 @@ module bz_io_port_chk (
     input logic [   `BZ_DB_W-1:0] iorel_line,
     input logic                   io_err_valid,
     input logic [`BZ_IO_SLOT_W:0] used_reg,
-    input logic                   err_held_reg
+    input logic                   err_held_reg,
+    input logic                   r_push,
+    input logic                   r_push_err,
+    input logic                   r_push_ready,
+    input logic                   w_skid_valid
 );
 
   localparam logic [`BZ_DB_W-1:0] IO_BASE = `BZ_DB_IO_BASE;
@@ -125,9 +129,13 @@ module bz_io_port_chk (
       ior_valid && ior_ready
   ));
 
-  // the r channel is free whenever a data-buffer read returns
+  // every data beat returns in the read stage's wake, and the r fifo has room for it
+  a_r_push_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ior_rvalid == (r_push && !r_push_err));
   a_r_room_for_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ior_rvalid |-> !s_axi_rvalid || s_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n) r_push |-> r_push_ready);
+  a_w_skid_blocks_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) w_skid_valid |-> !s_axi_wready);
 
   c_b_held_long :
   cover property (@(posedge clk) disable iff (!rst_n) (s_axi_bvalid && !s_axi_bready) [* 100]);
@@ -137,6 +145,14 @@ module bz_io_port_chk (
   cover property (@(posedge clk) disable iff (!rst_n) used_reg == `BZ_RB_IO_N);
   c_two_errors_one_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) err_held_reg);
+  c_w_skid_used :
+  cover property (@(posedge clk) disable iff (!rst_n) w_skid_valid);
+  c_r_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_rvalid && s_axi_rready) [* 8]);
+  c_w_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (s_axi_wvalid && s_axi_wready) [* 8]);
   c_slverr_beat :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_rvalid && s_axi_rready && s_axi_rresp == `BZ_AXI_RESP_SLVERR);
@@ -186,5 +202,9 @@ bind bz_io_port bz_io_port_chk u_io_port_chk (
     .iorel_line   (iorel_line),
     .io_err_valid (io_err_valid),
     .used_reg     (used_reg),
-    .err_held_reg (err_held_reg)
+    .err_held_reg (err_held_reg),
+    .r_push       (u_rd.fly_reg),
+    .r_push_err   (u_rd.fly_err_reg),
+    .r_push_ready (u_rd.r_in_ready),
+    .w_skid_valid (u_wr.skid_valid_reg)
 );
