@@ -182,6 +182,7 @@ module bz_io_tb;
   int trk_delay_max = 20;
   bit hold_b = 1'b0;
   bit hold_r = 1'b0;
+  bit hold_w = 1'b0;
   int epoch = 0;
 
   // address helpers, written from the specification
@@ -459,7 +460,7 @@ module bz_io_tb;
         void'(w_q.pop_front());
         s_axi_wvalid <= 1'b0;
       end
-      if (load && w_q.size() > 0 && $urandom_range(99) >= w_gap_pct) begin
+      if (load && !hold_w && w_q.size() > 0 && $urandom_range(99) >= w_gap_pct) begin
         s_axi_wvalid <= 1'b1;
         s_axi_wdata  <= w_q[0].data;
         s_axi_wstrb  <= w_q[0].strb;
@@ -1088,6 +1089,99 @@ module bz_io_tb;
     finish_test();
   endtask
 
+  // beat rate, counted from the first to the last handshake of a window
+  bit     rate_on = 1'b0;
+  int     rate_w_beats;
+  int     rate_r_beats;
+  longint rate_w_first;
+  longint rate_w_last;
+  longint rate_r_first;
+  longint rate_r_last;
+
+  always @(posedge clk) begin
+    if (rate_on && s_axi_wvalid && s_axi_wready) begin
+      if (rate_w_beats == 0) rate_w_first = cycle;
+      rate_w_last = cycle;
+      rate_w_beats++;
+    end
+    if (rate_on && s_axi_rvalid && s_axi_rready) begin
+      if (rate_r_beats == 0) rate_r_first = cycle;
+      rate_r_last = cycle;
+      rate_r_beats++;
+    end
+  end
+
+  task automatic rate_start();
+    rate_w_beats = 0;
+    rate_r_beats = 0;
+    rate_on = 1'b1;
+  endtask
+
+  task automatic rate_check(string what, int beats, int got, longint first, longint last,
+                            bit exact);
+    longint span = last - first + 1;
+    rate_on = 1'b0;
+    $display("%s: %0d beats in %0d cycles, %0.3f beats per cycle", what, got, span,
+             real'(got) / real'(span));
+    if (got != beats) fail($sformatf("%s: %0d beats, expected %0d", what, got, beats));
+    else if (exact && span != beats)
+      fail($sformatf("%s: %0d beats took %0d cycles, expected one beat per cycle", what, beats, span));
+  endtask
+
+  // Full-line bursts back to back. The first window of each direction has its bursts
+  // accepted and their data ready before the channel opens, so it must move one beat per
+  // cycle. The streamed windows also include slot turnaround and are reported only.
+  task automatic t_rate();
+    la_t la[64];
+    int  saved_rb = rb_ready_pct;
+    int  saved_iow = iow_ready_pct;
+    int  saved_ior = ior_ready_pct;
+    int  saved_delay = trk_delay_max;
+    start_test("io_unit_burst_rate");
+    rb_ready_pct  = 100;
+    iow_ready_pct = 100;
+    ior_ready_pct = 100;
+    trk_delay_max = 0;
+    for (int i = 0; i < 64; i++) la[i] = make_la(1000 + i, 0);
+    repeat (5) @(posedge clk);
+
+    // write slots full, then the w channel opens
+    hold_w = 1'b1;
+    for (int i = 0; i < `BZ_IO_SLOTS; i++) void'(gen_write(4'(i), {la[i], 6'd0}, 1, 5, INCR, 0));
+    while (aw_q.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    rate_start();
+    hold_w = 1'b0;
+    drain("held writes");
+    rate_check("W, bursts waiting", 2 * `BZ_IO_SLOTS, rate_w_beats, rate_w_first, rate_w_last, 1);
+
+    // r channel held until every read has its line, then opened
+    hold_r = 1'b1;
+    for (int i = 0; i < `BZ_IO_SLOTS; i++) void'(gen_read(4'(i + 8), {la[i], 6'd0}, 1, 5, INCR));
+    while (ar_q.size() > 0 || rb_used != 0 || act_sla.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    rate_start();
+    hold_r = 1'b0;
+    drain("held reads");
+    rate_check("R, bursts waiting", 2 * `BZ_IO_SLOTS, rate_r_beats, rate_r_first, rate_r_last, 1);
+
+    // streamed
+    rate_start();
+    for (int i = 0; i < 64; i++) void'(gen_write(4'(i % IDS), {la[i], 6'd0}, 1, 5, INCR, 0));
+    drain("streamed writes");
+    rate_check("W, streamed", 128, rate_w_beats, rate_w_first, rate_w_last, 0);
+    rate_start();
+    for (int i = 0; i < 64; i++) void'(gen_read(4'(i % IDS), {la[i], 6'd0}, 1, 5, INCR));
+    drain("streamed reads");
+    rate_check("R, streamed", 128, rate_r_beats, rate_r_first, rate_r_last, 0);
+
+    rb_ready_pct  = saved_rb;
+    iow_ready_pct = saved_iow;
+    ior_ready_pct = saved_ior;
+    trk_delay_max = saved_delay;
+    finish_test();
+  endtask
+
   initial begin
     string only;
     if (!$value$plusargs("TEST=%s", only)) only = "";
@@ -1113,6 +1207,7 @@ module bz_io_tb;
     ar_gap_pct = 0;
     trk_delay_max = 4;
     if (only == "" || only == "io_unit_order_fast") t_order("io_unit_order_fast", 600, 0);
+    if (only == "" || only == "io_unit_burst_rate") t_rate();
     bready_pct = 80;
     rready_pct = 80;
     if (only == "" || only == "io_unit_backpressure") t_order("io_unit_backpressure", 300, 1);
