@@ -462,20 +462,20 @@ task automatic test_reg_counters();
   reg_scenario(REGS_BASE + 128, 1);
   port_event_on = 0;
   counters_read(counts);
-  count_ports('{8'h02, 8'h03, 8'h04, 8'h05, 8'h06, 8'h07, 8'h08, 8'h02}, counts, "directed scenario");
+  count_ports(codes, counts, "directed scenario", 7);
   count_expect(8'h1A, counts[7], 0, 0, "directed scenario");
 
   codes = '{8'h12, 8'h13, 8'h16, 8'h17, 8'h18, 8'h1B, 8'h14, 8'h01};
-  counters_arm(codes);
   first = cycle;
+  counters_arm(codes);
   port_events_clear();
   port_event_on = 1;
   reg_scenario(REGS_BASE + 192, 1);
   port_event_on = 0;
-  last = cycle;
   counters_read(counts);
-  count_ports('{8'h12, 8'h13, 8'h16, 8'h17, 8'h18, 8'h1B, 8'h14, 8'h01}, counts, "directed scenario");
-  if (port_event[8'h1B] == 0) tb_error("directed scenario granted no shared credit");
+  last = cycle;
+  count_ports(codes, counts, "directed scenario", 7);
+  count_expect(8'h01, counts[7], last - first - 60, last - first + 2, "directed scenario");
 
   // random traffic with write-back races and grants, against the ports
   codes = '{8'h02, 8'h03, 8'h04, 8'h05, 8'h14, 8'h1B, 8'h12, 8'h13};
@@ -563,14 +563,19 @@ task automatic test_reg_counters();
   count_expect(8'h20, counts[7], drained, drained, "drain requests");
   foreach (io_txn[i]) expect_io_resp(io_txn[i], `BZ_AXI_RESP_OKAY, "I/O access while counting");
 
-  // held outbound flits: a broadcast invalidation of all 64 agents outruns the 15 snoop credits
+  // held outbound flits: a broadcast invalidation of all 64 agents while the mesh returns few credits
   codes = '{8'h21, 8'h12, 8'h15, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01};
   counters_arm(codes);
   port_events_clear();
   port_event_on = 1;
   for (int g = 0; g < 16; g++) push(4 * g, CMD_RD_SHARED, line_of_slice(REGS_BASE + 350));
   wait_idle();
+  mesh_fixed = 0;
+  mesh_bp_pct = 90;
   op(1, CMD_RD_UNIQUE, line_of_slice(REGS_BASE + 350));
+  mesh_bp_pct = 0;
+  mesh_fixed = 1;
+  wait_idle();
   port_event_on = 0;
   counters_read(counts);
   count_expect(8'h12, counts[1], port_event[8'h12], port_event[8'h12], "broadcast");
@@ -742,8 +747,8 @@ task automatic test_rst_apb();
   if (!data[0]) tb_error($sformatf("DRAIN_STATUS %h, the drain did not start before the reset", data));
   apb_rd(12'h054, data);
   if (data[11:0] == 12'd0 && data[31:16] == 16'd0) tb_error("scrub made no progress before the reset");
-  for (int a = 0; a < N; a++) ops_left[a] = 0;
   if (all_idle()) tb_error("traffic ended before the reset");
+  for (int a = 0; a < N; a++) ops_left[a] = 0;
 
   reset_domain(3);
   released = cycle;
