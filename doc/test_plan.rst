@@ -286,19 +286,35 @@ Features
        against the requests the agents sent
      - ReadShared and request events
      - in the suite
+   * - ``apb_b2b_load``
+     - back-to-back APB reads and writes with no idle cycle between transfers
+       while 64 agents run random traffic and the scrub runs. A monitor at the
+       APB pins checks the setup and access phases of every transfer in every
+       top-level test.
+     - LO then HI reads of a running counter
+     - in the suite
    * - ``reg_access``
      - reset values, read-only and write-clear behaviour, W1C interrupt status,
-       masks and irq, PSLVERR on unmapped addresses
+       masks and irq, PSLVERR on unmapped addresses. Every unmapped word is
+       read and written, byte address bits [1:0] are ignored, reserved bits
+       read as zero, and codes outside the event list count nothing.
      - every register and field
-     - planned
+     - in the suite
    * - ``reg_counters``
-     - every event code on the eight counters, 48-bit wrap, LO then HI read
+     - every event code on the eight counters, 48-bit wrap, LO then HI read.
+       Port-visible events are compared with monitors at the ports, and the
+       lookup, tracker, chain, victim and conversion events with the counts of
+       a directed sequence. The held-flit event must count during a broadcast
+       invalidation while the mesh withholds credits.
      - every event code
-     - planned
+     - in the suite
    * - ``scrub``
-     - scrub pass over all sets, interval, correction of injected errors
+     - scrub pass over all sets, interval, correction of injected errors. A
+       single-bit error and a double-bit error in an entry whose holders dropped
+       the line are found by the scrub alone. A pass at INTERVAL 0 takes at
+       least one cycle per set, and at INTERVAL 15 each set takes at least 16.
      - single and double error found by scrub, INTERVAL 0 and above 0
-     - planned
+     - in the suite
    * - ``scrub_stream``
      - a whole scrub pass at INTERVAL 0 under the throughput stream within
        the background-read bound, meeting an injected single-bit error, and
@@ -512,10 +528,11 @@ Reset
      - reset after AtomicData has reached the home
      - in the suite
    * - ``rst_apb``
-     - register reset values after a reset in mid-traffic, drain and scrub
-       ignored before initialization
+     - register reset values after a reset in mid-traffic with a drain and the
+       scrub running, read during initialization with CONFIG.INIT_DONE low,
+       drain and scrub ignored before initialization
      - START during initialization
-     - planned
+     - in the suite
 
 Errors
 ------
@@ -535,9 +552,10 @@ Errors
      - in the suite
    * - ``err_request``
      - aop 7 and misaligned atomics, logs and interrupt for every request
-       error
+       error, the cause order of requests with two errors, and the error
+       completions counted
      - every cause x reserved or shared credit
-     - planned
+     - in the suite
    * - ``atomic_err_request``
      - misaligned atomics of both sizes and aop 7, with Comp err = 1, no
        SendData, no snoop and no change, and PERR_LOG for the misaligned,
@@ -551,9 +569,10 @@ Errors
      - in the suite
    * - ``err_protocol``
      - unexpected response and data flits dropped, logged and raising
-       PROTO_ERR, with traffic continuing
+       PROTO_ERR, with traffic continuing. A burst of 48 stray flits checks
+       that no link credit is lost, and the protocol errors are counted.
      - every cause
-     - planned
+     - in the suite
    * - ``err_io``
      - FIXED bursts, beats wider than 32 bytes, line-crossing bursts, WRAP
        bursts of an illegal length, alignment or region size, and wrong-slice
@@ -568,9 +587,10 @@ Errors
      - read error on a fill
      - in the suite
    * - ``err_mem``
-     - AXI read errors on I/O reads and atomics, and AXI write errors
+     - AXI read errors on I/O reads and atomics, and AXI write errors of a
+       WriteBack, an I/O write, a forwarded dirty line and a victim recall
      - each remaining error path
-     - planned
+     - in the suite
    * - ``ecc_inject``
      - single and double errors injected through ECC_INJ at the top level,
        correction, counts and last-error log
@@ -578,9 +598,9 @@ Errors
      - in the suite
    * - ``err_ecc``
      - every check bit injected, fatal interrupt and traffic after a double
-       error
+       error, and an injection left armed by a lookup that allocates nothing
      - every check bit, double error
-     - planned
+     - in the suite
 
 Targets
 -------
