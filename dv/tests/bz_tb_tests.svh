@@ -1033,6 +1033,7 @@ end
 `include "bz_tb_tests_atomic.svh"
 `include "bz_tb_tests_drain.svh"
 `include "bz_tb_tests_proto.svh"
+`include "bz_tb_tests_regs.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1053,6 +1054,7 @@ int groups_declined = 0;
 `BZ_TEST_GROUP(run_test_atomic)
 `BZ_TEST_GROUP(run_test_drain)
 `BZ_TEST_GROUP(run_test_proto)
+`BZ_TEST_GROUP(run_test_regs)
 
 task automatic run_test(string name);
   bit found;
