@@ -5,17 +5,18 @@ TOP_TB := dv/tb/bz_tb_sb_pkg.sv dv/tb/bz_tb_cfg_pkg.sv dv/tb/bz_tb_agent.sv dv/t
   dv/tb/bz_tb_axi_mem.sv dv/tb/bz_tb_axi_io.sv dv/tb/bz_tb_apb.sv dv/tb/bz_tb_refmodel.sv \
   dv/tb/bz_tb_inv_chk.sv dv/tb/bz_tb_top.sv
 TOP_CHK := $(wildcard dv/chk/*.sv)
+TOP_VLT := dv/tb/bz_tb.vlt
 TOP_VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
-  --unroll-count 8 -Wno-fatal -j $(JOBS) --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
+  --unroll-count 8 -j $(JOBS) --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
 TOP_TIMEOUT ?= 300
 
 .PHONY: test-top test-top-build
 
 test-top-build: $(TOP_DIR)/obj/Vbz_tb_top
 
-$(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TOP_CHK) $(RTL_F) $(wildcard rtl/*.v rtl/include/*.vh)
+$(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TOP_CHK) $(TOP_VLT) $(RTL_F) $(wildcard rtl/*.v rtl/include/*.vh)
 	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(TOP_VFLAGS) -f $(RTL_F) $(TOP_CHK) $(TOP_TB) > $(TOP_DIR)/build.log 2>&1 \
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_VLT) -f $(RTL_F) $(TOP_CHK) $(TOP_TB) > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # one line per test, then the totals; a failing known issue counts as XFAIL

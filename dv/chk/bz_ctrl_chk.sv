@@ -140,8 +140,8 @@ module bz_ctrl_chk #(
     logic wrap_q;
 
     assign value = count_flat[n*COUNT_W+:COUNT_W];
-    assign cnt_written = write && (word == ADDR_CNT_LO + n * CNT_STRIDE ||
-                                   word == ADDR_CNT_HI + n * CNT_STRIDE);
+    assign cnt_written = write && (int'(word) == int'(ADDR_CNT_LO) + n * CNT_STRIDE ||
+                                   int'(word) == int'(ADDR_CNT_HI) + n * CNT_STRIDE);
 
     always_ff @(posedge clk) begin
       value_q   <= value;
@@ -151,10 +151,10 @@ module bz_ctrl_chk #(
 
     a_cnt_monotonic :
     assert property (@(posedge clk) disable iff (!rst_n || !live_q)
-        !written_q && !wrap_q |-> value >= value_q && value - value_q <= MAX_STEP);
+        !written_q && !wrap_q |-> value >= value_q && value - value_q <= COUNT_W'(MAX_STEP));
     a_cnt_wrap :
     assert property (@(posedge clk) disable iff (!rst_n || !live_q)
-        !written_q && wrap_q |-> value < MAX_STEP);
+        !written_q && wrap_q |-> value < COUNT_W'(MAX_STEP));
     a_cnt_wrap_source :
     assert property (@(posedge clk) disable iff (!rst_n) cnt_wrap[n] |-> &value[COUNT_W-1:2]);
   end

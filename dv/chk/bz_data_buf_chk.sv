@@ -190,7 +190,7 @@ module bz_data_buf_chk #(
       tdb_valid && tdb_ready && !tdb_fixed |-> free_reg[tdb_line]);
   a_tdb_fixed_set_aside :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tdb_valid && tdb_ready && tdb_fixed |-> tdb_fixed_line >= POOL);
+      tdb_valid && tdb_ready && tdb_fixed |-> int'(tdb_fixed_line) >= POOL);
   a_rdb_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdb_valid && rdb_ready |-> free_reg[rdb_line]);
@@ -205,7 +205,7 @@ module bz_data_buf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rrel_valid |-> !free_reg[rrel_line]);
   a_iorel_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iorel_valid |-> iorel_line < POOL && !free_reg[iorel_line]);
+      iorel_valid |-> int'(iorel_line) < POOL && !free_reg[iorel_line]);
   a_rel_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid && rrel_valid |-> rel_line != rrel_line);
@@ -222,9 +222,9 @@ module bz_data_buf_chk #(
   a_set_aside_never_free :
   assert property (@(posedge clk) disable iff (!rst_n) (free_reg >> POOL) == '0);
   a_iow_set_aside :
-  assert property (@(posedge clk) disable iff (!rst_n) iow_valid |-> iow_line >= POOL);
+  assert property (@(posedge clk) disable iff (!rst_n) iow_valid |-> int'(iow_line) >= POOL);
   a_ioclr_set_aside :
-  assert property (@(posedge clk) disable iff (!rst_n) ioclr_valid |-> ioclr_line >= POOL);
+  assert property (@(posedge clk) disable iff (!rst_n) ioclr_valid |-> int'(ioclr_line) >= POOL);
 
   // one line per home id
   a_hid_one_line :

@@ -126,10 +126,10 @@ module bz_req_buffer_chk (
     acc_rcl_hit = 1'b0;
     acc_rcl_idx = '0;
     for (int i = 0; i < N; i++) begin
-      acc_older[i] = s_live[i] && !(free_valid && free_idx == i) && (s_line[i] == acc_sla);
+      acc_older[i] = s_live[i] && !(free_valid && int'(free_idx) == i) && (s_line[i] == acc_sla);
     end
     for (int r = 0; r < `BZ_RCL_N; r++) begin
-      if (rcl_valid[r] && !(rcl_done_valid && rcl_done_idx == r) &&
+      if (rcl_valid[r] && !(rcl_done_valid && int'(rcl_done_idx) == r) &&
           rcl_sla[r*`BZ_SLA_W+:`BZ_SLA_W] == acc_sla) begin
         acc_rcl_hit = 1'b1;
         acc_rcl_idx = r[`BZ_RCL_BITS-1:0];
@@ -163,8 +163,8 @@ module bz_req_buffer_chk (
       s_ready_q <= s_ready;
       for (int j = 0; j < N; j++) begin
         if (!s_ready[j]) s_wait[j] <= 0;
-        else if (dsp_fire && dsp_idx != j) s_wait[j] <= s_wait[j] + 1;
-        if (free_valid && free_idx != j && s_live[j] && !s_disp[j] && s_line[free_idx] == s_line[j])
+        else if (dsp_fire && int'(dsp_idx) != j) s_wait[j] <= s_wait[j] + 1;
+        if (free_valid && int'(free_idx) != j && s_live[j] && !s_disp[j] && s_line[free_idx] == s_line[j])
           s_done[j] <= s_done[j] + 1;
       end
       if (free_valid) begin
@@ -187,7 +187,7 @@ module bz_req_buffer_chk (
         s_wait[acc_idx] <= 0;
         s_done[acc_idx] <= 0;
         for (int i = 0; i < N; i++)
-        s_older[i][acc_idx] <= s_live[i] && !(free_valid && free_idx == i);
+        s_older[i][acc_idx] <= s_live[i] && !(free_valid && int'(free_idx) == i);
         s_older[acc_idx] <= '0;
       end
     end
@@ -231,9 +231,9 @@ module bz_req_buffer_chk (
         pool++;
         if (s_owner_agent[free_idx]) in_use[s_owner[free_idx]]--;
       end
-      if (free_valid && free_idx < A) begin
-        if (free_credit) s_rcred[free_idx] <= 1'b1;
-        else s_res[free_idx] <= 1'b1;
+      if (free_valid && int'(free_idx) < A) begin
+        if (free_credit) s_rcred[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
+        else s_res[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
       end
       if (crd_fire && crd_flit[`BZ_RSP_RCRED]) begin
         s_rcred[crd_node] <= 1'b0;
@@ -346,7 +346,7 @@ module bz_req_buffer_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       crd_fire && crd_flit[`BZ_RSP_RCRED] |-> s_rcred[crd_node] && !s_res[crd_node]);
   a_free_credit_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid && free_credit |-> free_idx < A);
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid && free_credit |-> int'(free_idx) < A);
   a_pool_range :
   assert property (@(posedge clk) disable iff (!rst_n) s_pool >= 0 && s_pool <= `BZ_RB_SH_N);
   a_drain_room :
