@@ -1,0 +1,204 @@
+`include "bz_defs.vh"
+
+module bz_mem_port_prop_chk #(
+    parameter PW_N = 16
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [ `BZ_HID_W-1:0] m_axi_awid,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+    input logic [ `BZ_HID_W-1:0] m_axi_bid,
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [ `BZ_HID_W-1:0] m_axi_arid,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+    input logic [ `BZ_HID_W-1:0] m_axi_rid,
+    input logic                  m_axi_rlast,
+    input logic                  rd_valid,
+    input logic                  rd_ready,
+    input logic [ `BZ_HID_W-1:0] rd_hid,
+    input logic [ `BZ_SLA_W-1:0] rd_sla,
+    input logic                  rd_done_valid,
+    input logic [ `BZ_HID_W-1:0] rd_done_hid,
+    input logic                  read_issue,
+    input logic [ `BZ_HID_W-1:0] read_hid,
+    input logic                  done_next,
+    input logic [ `BZ_HID_W-1:0] head_id,
+    input logic [      PW_N-1:0] pw_valid,
+    input logic [      PW_N-1:0] pw_busy,
+    input logic [ `BZ_HID_W-1:0] pw_hid     [PW_N],
+    input logic [ `BZ_SLA_W-1:0] pw_sla     [PW_N],
+    input logic                  write_issue,
+    input logic [$clog2(PW_N)-1:0] write_idx,
+    input logic [ `BZ_SLA_W-1:0] write_sla
+);
+
+  localparam int IDS = 1 << `BZ_HID_W;
+  localparam int IDX_W = $clog2(PW_N);
+
+  typedef enum logic [2:0] {
+    R_IDLE,
+    R_WAIT,
+    R_ARQ,
+    R_MEM,
+    R_LAST,
+    R_DONE
+  } read_state_t;
+
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire rd_take = rd_valid && rd_ready;
+
+  // address sent per table entry
+  logic [PW_N-1:0] aw_sent;
+  int aw_match_count;
+  logic id_clash;
+  logic line_clash;
+
+  always_comb begin
+    aw_match_count = 0;
+    id_clash = 1'b0;
+    line_clash = 1'b0;
+    for (int e = 0; e < PW_N; e++) begin
+      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid) aw_match_count++;
+      for (int f = 0; f < PW_N; f++) begin
+        if (e != f && pw_valid[e] && pw_valid[f] && pw_hid[e] == pw_hid[f]) id_clash = 1'b1;
+        if (e != f && pw_busy[e] && pw_busy[f] && pw_sla[e] == pw_sla[f]) line_clash = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_sent <= '0;
+    end else begin
+      for (int e = 0; e < PW_N; e++) begin
+        if (aw_fire && pw_valid[e] && pw_hid[e] == m_axi_awid) aw_sent[e] <= 1'b1;
+        if (b_fire && pw_valid[e] && pw_hid[e] == m_axi_bid) aw_sent[e] <= 1'b0;
+      end
+      if (write_issue) aw_sent[write_idx] <= 1'b0;
+    end
+  end
+
+  // per-id read state and the same-line write pending when the read was taken
+  read_state_t r_state[IDS];
+  logic r_beat[IDS];
+  logic older_valid[IDS];
+  logic [IDX_W-1:0] older_idx[IDS];
+  logic take_older;
+  logic [IDX_W-1:0] take_older_idx;
+
+  always_comb begin
+    take_older = 1'b0;
+    take_older_idx = '0;
+    for (int e = 0; e < PW_N; e++) begin
+      if (pw_valid[e] && pw_sla[e] == rd_sla && !(b_fire && pw_hid[e] == m_axi_bid)) begin
+        take_older = 1'b1;
+        take_older_idx = IDX_W'(e);
+      end
+    end
+    if (write_issue && write_sla == rd_sla) begin
+      take_older = 1'b1;
+      take_older_idx = write_idx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int h = 0; h < IDS; h++) begin
+        r_state[h] <= R_IDLE;
+        r_beat[h] <= 1'b0;
+        older_valid[h] <= 1'b0;
+        older_idx[h] <= '0;
+      end
+    end else begin
+      for (int h = 0; h < IDS; h++) begin
+        if (older_valid[h] && b_fire && pw_hid[older_idx[h]] == m_axi_bid) older_valid[h] <= 1'b0;
+      end
+      if (rd_take) begin
+        r_state[rd_hid] <= R_WAIT;
+        older_valid[rd_hid] <= take_older;
+        older_idx[rd_hid] <= take_older_idx;
+      end
+      if (read_issue) r_state[read_hid] <= R_ARQ;
+      if (ar_fire) begin
+        r_state[m_axi_arid] <= R_MEM;
+        r_beat[m_axi_arid]  <= 1'b0;
+      end
+      if (r_fire) begin
+        r_beat[m_axi_rid] <= 1'b1;
+        if (m_axi_rlast) r_state[m_axi_rid] <= R_LAST;
+      end
+      if (done_next) r_state[head_id] <= R_DONE;
+      if (rd_done_valid) r_state[rd_done_hid] <= R_IDLE;
+    end
+  end
+
+  // memory and requesters behave as the proof assumes
+  a_env_read_id_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> r_state[rd_hid] == R_IDLE);
+  a_env_r_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> r_state[m_axi_rid] == R_MEM && m_axi_rlast == r_beat[m_axi_rid]);
+
+  // properties of the memory-port proof
+  a_write_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !id_clash);
+  a_write_line_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_clash);
+  a_write_address_once :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> aw_match_count == 1);
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> !older_valid[read_hid]);
+  a_read_issue_once :
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> r_state[read_hid] == R_WAIT);
+  a_read_address_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> r_state[m_axi_arid] == R_ARQ);
+  a_read_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_done_valid |-> r_state[rd_done_hid] == R_DONE);
+
+endmodule
+
+bind bz_mem_port bz_mem_port_prop_chk #(
+    .PW_N(PW_N)
+) u_mem_port_prop_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rlast  (m_axi_rlast),
+    .rd_valid     (rd_valid),
+    .rd_ready     (rd_ready),
+    .rd_hid       (rd_hid),
+    .rd_sla       (rd_sla),
+    .rd_done_valid(rd_done_valid),
+    .rd_done_hid  (rd_done_hid),
+    .read_issue   (issue),
+    .read_hid     (issue_hid),
+    .done_next    (done_next),
+    .head_id      (head_id_reg),
+    .pw_valid     (u_write.pw_valid_reg),
+    .pw_busy      (u_write.pw_busy),
+    .pw_hid       (u_write.pw_hid_reg),
+    .pw_sla       (u_write.pw_sla_reg),
+    .write_issue  (u_write.issue),
+    .write_idx    (u_write.pw_free_idx),
+    .write_sla    (u_write.wq_sla)
+);
