@@ -1,7 +1,32 @@
 # top-level tests for mutants: a shorter list and an unoptimized c++ build
-MUTANT_LIST := dv/mutant.list
+MUTANT_LIST ?= dv/mutant.list
+MUTANT_FIRST ?= 0
 
 .PHONY: test-top-mutant
 
+# A wall-clock time-out and a simulator crash are printed as TIMEOUT and CRASH, apart from
+# FAIL, because neither counts as a kill. The cycle watchdog of the testbench ends in FAIL.
 test-top-mutant:
-	$(MAKE) test-top TOP_LIST=$(MUTANT_LIST) OPT_FAST=-O0
+	$(MAKE) test-top-build OPT_FAST=-O0
+	@pass=0; fail=0; other=0; \
+	while read -r t seed; do \
+	  case "$$t" in ''|\#*) continue ;; esac; \
+	  if grep -q "^$$t " $(TOP_KNOWN); then \
+	    echo "ERROR $$t is a known issue and cannot judge a mutant"; other=$$((other + 1)); continue; \
+	  fi; \
+	  log=$(TOP_DIR)/$$t.log; rc=0; \
+	  timeout $(TOP_TIMEOUT) $(TOP_DIR)/obj/Vbz_tb_top +TEST=$$t +SEED=$$seed +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^TEST $$t PASS" $$log; then \
+	    echo "PASS $$t"; pass=$$((pass + 1)); \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "TIMEOUT $$t after $(TOP_TIMEOUT) s (see $$log)"; other=$$((other + 1)); \
+	  elif grep -Eq "^TEST $$t FAIL|%Error: .*(Assertion failed|\\\$$stop)" $$log; then \
+	    echo "FAIL $$t (see $$log)"; fail=$$((fail + 1)); \
+	    if [ $(MUTANT_FIRST) -eq 1 ]; then break; fi; \
+	  else \
+	    echo "CRASH $$t exit $$rc (see $$log)"; other=$$((other + 1)); \
+	  fi; \
+	done < $(MUTANT_LIST); \
+	echo "$$pass passed, $$fail failed, $$other neither"; \
+	test $$fail -eq 0 -a $$other -eq 0

@@ -142,16 +142,64 @@ run_one() {
     return
   fi
   LN="$at" NEW="$new" perl -i -pe 'if ($. == $ENV{LN}) { $_ = $ENV{NEW} . "\n" }' "$dir/$f"
-  if make -C "$dir" "$tst" BUILD="$dir/build" JOBS=1 >"$dir/log" 2>&1; then
+
+  # an equivalent row is judged by an eqy proof of its module against the unmutated module
+  if [[ $tst == eqy ]]; then
+    prove_one "$id" "$dir" "$f" "$at" "$unit"
+    return
+  fi
+
+  # a top-level row may name its tests after a colon, and only those run
+  local target=${tst%%:*} names="" args=() t seed
+  [[ $tst == *:* ]] && names=${tst#*:}
+  if [[ -n $names ]]; then
+    : >"$dir/tests.list"
+    for t in ${names//,/ }; do
+      seed=$(awk -v t="$t" '$1 == t { print $2 }' dv/tests/top.list)
+      if [[ -z $seed ]]; then
+        echo "$id ERROR test $t is not in dv/tests/top.list"
+        return
+      fi
+      echo "$t $seed" >>"$dir/tests.list"
+    done
+    args+=(MUTANT_LIST="$dir/tests.list")
+  fi
+  [[ $target == test-top-mutant ]] && args+=(MUTANT_FIRST=1)
+
+  local start=$SECONDS
+  if make -C "$dir" "$target" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" "${args[@]}" >"$dir/log" 2>&1; then
     if grep -q "^$id\b" dv/mutants_waived.txt 2>/dev/null; then
-      echo "$id waived $unit $f:$ln"
+      echo "$id waived $unit $f:$at"
     else
-      echo "$id SURVIVED $unit $f:$ln ($tst)"
+      echo "$id SURVIVED $unit $f:$at ($tst, $((SECONDS - start)) s)"
+    fi
+  elif [[ $target == test-top-mutant ]]; then
+    # only a test failure kills, never a build error, time-out or crash
+    if grep -q '^FAIL ' "$dir/log"; then
+      echo "$id killed $unit $f:$at by $(grep -m1 '^FAIL ' "$dir/log" | cut -d' ' -f2) ($((SECONDS - start)) s)"
+    else
+      echo "$id ERROR no test failed, see $dir/log"
     fi
   elif grep -Eq '^(PASS|FAIL|XFAIL) ' "$dir/log"; then
-    echo "$id killed $unit $f:$ln ($tst)"
+    echo "$id killed $unit $f:$at ($tst, $((SECONDS - start)) s)"
   else
     echo "$id ERROR no test ran, see $dir/log"
+  fi
+}
+
+# one module per file, so the module of a row is its file name
+prove_one() {
+  local id=$1 dir=$2 f=$3 at=$4 unit=$5 top gold gate start=$SECONDS
+  top=$(basename "$f" .v)
+  gold=$(sed "s|^rtl/|$PWD/rtl/|" rtl/bz_home.f | tr '\n' ' ')
+  gate=$(sed "s|^rtl/|$dir/rtl/|" rtl/bz_home.f | tr '\n' ' ')
+  sed -e "s|@INC@|$PWD/rtl/include|" -e "s|@TOP@|$top|g" -e "s|@GOLD@|$gold|" -e "s|@GATE@|$gate|" \
+    formal/eqy/mutant.eqy.in >"$dir/$id.eqy"
+  if (cd "$dir" && timeout "${EQY_TIMEOUT:-900}" eqy -f -j "${MUTANT_BUILD_JOBS:-1}" "$id.eqy") >"$dir/log" 2>&1 &&
+    grep -q 'Successfully proved designs equivalent' "$dir/log"; then
+    echo "$id equivalent $unit $f:$at (eqy, $((SECONDS - start)) s)"
+  else
+    echo "$id ERROR eqy gave no proof, see $dir/log"
   fi
 }
 
@@ -160,20 +208,25 @@ run() {
   [[ -f $enabled ]] || { echo "mutants: no list $enabled" >&2; exit 1; }
   mkdir -p "$work"
   local ids
-  ids=$(awk -F'\t' 'NR == FNR { on[$1] = 1; next } FNR > 1 && on[$2] { print $1 }' "$enabled" "$table")
+  if [[ -n ${MUTANT_IDS:-} ]]; then
+    ids=$(tr ' ,' '\n\n' <<<"$MUTANT_IDS" | grep .)
+  else
+    ids=$(awk -F'\t' 'NR == FNR { on[$1] = 1; next } FNR > 1 && on[$2] { print $1 }' "$enabled" "$table")
+  fi
   if [[ -z $ids ]]; then
     echo "mutants: no unit enabled" >&2
     exit 1
   fi
-  export -f run_one
+  export -f run_one prove_one
   export table work
   xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' <<<"$ids" | sort | tee "$work/results.txt"
-  local killed survived waived errors
+  local killed survived waived equivalent errors
   killed=$(grep -c ' killed ' "$work/results.txt" || true)
   survived=$(grep -c ' SURVIVED ' "$work/results.txt" || true)
   waived=$(grep -c ' waived ' "$work/results.txt" || true)
+  equivalent=$(grep -c ' equivalent ' "$work/results.txt" || true)
   errors=$(grep -c ' ERROR ' "$work/results.txt" || true)
-  echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors"
+  echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $errors errors in $SECONDS s"
   [[ $survived -eq 0 && $errors -eq 0 ]]
 }
 
