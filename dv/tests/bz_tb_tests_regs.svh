@@ -162,25 +162,25 @@ bit     port_event_on = 0;
 always @(posedge clk) begin
   if (rst_n && port_event_on) begin
     if (s_req_valid) begin
-      port_event[8'h02]++;
-      if (s_req_flit[`BZ_REQ_OP] <= `BZ_OP_ATOMIC) port_event[8'h03+int'(s_req_flit[`BZ_REQ_OP])]++;
+      port_event[6'h02]++;
+      if (s_req_flit[`BZ_REQ_OP] <= `BZ_OP_ATOMIC) port_event[6'h03+int'(s_req_flit[`BZ_REQ_OP])]++;
     end
-    if (s_axi_arvalid && s_axi_arready) port_event[8'h0A]++;
-    if (s_axi_awvalid && s_axi_awready) port_event[8'h0B]++;
+    if (s_axi_arvalid && s_axi_arready) port_event[6'h0A]++;
+    if (s_axi_awvalid && s_axi_awready) port_event[6'h0B]++;
     if (m_snp_valid) begin
-      port_event[8'h12]++;
-      if (m_snp_flit[`BZ_SNP_OP] <= `BZ_SNP_FWD_ONCE) port_event[8'h13]++;
+      port_event[6'h12]++;
+      if (m_snp_flit[`BZ_SNP_OP] <= `BZ_SNP_FWD_ONCE) port_event[6'h13]++;
     end
     if (s_rsp_valid && s_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_SNP_RESP && s_rsp_flit[`BZ_RSP_WBB])
-      port_event[8'h14]++;
-    if (m_axi_arvalid && m_axi_arready) port_event[8'h16]++;
-    if (m_axi_awvalid && m_axi_awready) port_event[8'h17]++;
+      port_event[6'h14]++;
+    if (m_axi_arvalid && m_axi_arready) port_event[6'h16]++;
+    if (m_axi_awvalid && m_axi_awready) port_event[6'h17]++;
     if (m_dat_valid && m_dat_flit[`BZ_DAT_OP] == `BZ_DAT_COMP_DATA && m_dat_flit[`BZ_DAT_LAST])
-      port_event[8'h18]++;
+      port_event[6'h18]++;
     if (m_rsp_valid && m_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_CREDIT && m_rsp_flit[`BZ_RSP_GRANT])
-      port_event[8'h1B]++;
+      port_event[6'h1B]++;
     if (m_rsp_valid && m_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && m_rsp_flit[`BZ_RSP_ERR])
-      port_event[8'h1C]++;
+      port_event[6'h1C]++;
   end
 end
 
@@ -488,7 +488,7 @@ task automatic test_reg_counters();
   for (int a = 0; a < N; a++) mode[a] = MODE_DIRECTED;
   counters_read(counts);
   count_ports(codes, counts, "random traffic");
-  if (port_event[8'h14] == 0) $display("random traffic: no snoop was answered from a write-back buffer");
+  if (port_event[6'h14] == 0) $display("random traffic: no snoop was answered from a write-back buffer");
 
   codes = '{8'h06, 8'h07, 8'h08, 8'h09, 8'h16, 8'h17, 8'h18, 8'h00};
   counters_arm(codes);
@@ -503,9 +503,9 @@ task automatic test_reg_counters();
   counters_read(counts);
   count_ports(codes, counts, "random traffic with atomics", 6);
   count_expect(8'h00, counts[7], 0, 0, "random traffic with atomics");
-  if (counts[6] < port_event[8'h18] - port_event[8'h09] || counts[6] > port_event[8'h18])
+  if (counts[6] < port_event[6'h18] - port_event[6'h09] || counts[6] > port_event[6'h18])
     tb_error($sformatf("CompData lines counted %0d, %0d seen with last = 1 of which %0d can be atomic results",
-                       counts[6], port_event[8'h18], port_event[8'h09]));
+                       counts[6], port_event[6'h18], port_event[6'h09]));
 
   // cycles: the counter runs from its clearing write to its read
   codes = '{8'h01, 8'h01, 8'h00, 8'h22, 8'h3F, 8'h80, 8'hFF, 8'h01};
@@ -559,7 +559,7 @@ task automatic test_reg_counters();
   count_expect(8'h1D, counts[3], 2, 2, "protocol errors");
   count_expect(8'h1E, counts[4], 1, 1, "single-bit errors");
   count_expect(8'h1F, counts[5], 1, 1, "double-bit errors");
-  count_expect(8'h02, counts[6], port_event[8'h02], port_event[8'h02], "mesh requests");
+  count_expect(8'h02, counts[6], port_event[6'h02], port_event[6'h02], "mesh requests");
   count_expect(8'h20, counts[7], drained, drained, "drain requests");
   foreach (io_txn[i]) expect_io_resp(io_txn[i], `BZ_AXI_RESP_OKAY, "I/O access while counting");
 
@@ -578,7 +578,7 @@ task automatic test_reg_counters();
   wait_idle();
   port_event_on = 0;
   counters_read(counts);
-  count_expect(8'h12, counts[1], port_event[8'h12], port_event[8'h12], "broadcast");
+  count_expect(8'h12, counts[1], port_event[6'h12], port_event[6'h12], "broadcast");
   count_expect(8'h15, counts[2], 1, 1, "broadcast");
   if (counts[0] < 1) tb_error("no cycle with a held outbound flit counted during a 63-snoop broadcast");
   $display("broadcast: %0d cycles with an outbound flit held", counts[0]);
@@ -843,7 +843,7 @@ task automatic request_error(int a, int cause, logic [39:0] la, bit atomic, int 
       mem_fixed = 1;
       push(a, CMD_RD_ONCE, other);
     end
-    if (atomic) push_atomic(a, la, code & 7, code >> 3 & 1, code >> 4, 64'h1);
+    if (atomic) push_atomic(a, la, code & 7, code[3], code >> 4, 64'h1);
     else if (cause == 4) push(a, CMD_RD_SHARED, la);
     else push(a, CMD_RAW, la, code);
     wait_idle();
