@@ -209,7 +209,7 @@ function automatic void count_expect(logic [7:0] code, longint seen, longint low
 endfunction
 
 function automatic void count_ports(logic [7:0] codes[8], longint counts[8], string what, int slots = 8);
-  for (int n = 0; n < slots; n++) count_expect(codes[n], counts[n], port_event[codes[n]], port_event[codes[n]], what);
+  for (int n = 0; n < slots; n++) count_expect(codes[n], counts[n], port_event[codes[n][5:0]], port_event[codes[n][5:0]], what);
 endfunction
 
 // drop a flit into the home's inbound link from agent a
