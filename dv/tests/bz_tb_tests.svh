@@ -1040,10 +1040,12 @@ end
 // test took the C++ compiler over half an hour.
 bit tests_go = 0;
 int groups_declined = 0;
+int groups_total = 0;
 
 `define BZ_TEST_GROUP(RUN) \
   initial begin \
     bit found; \
+    groups_total++; \
     wait (tests_go); \
     RUN(test_name, found); \
     if (found) finish_test(); \
@@ -1105,7 +1107,7 @@ task automatic run_test(string name);
   endcase
   if (!found) begin
     tests_go = 1;
-    wait (groups_declined == 4);
+    wait (groups_declined == groups_total);
     tb_error($sformatf("unknown test %s", name));
   end
 endtask
