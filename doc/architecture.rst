@@ -347,7 +347,10 @@ whose final Comp is ready. A finished tracker's entry free, way release,
 data-buffer line release and wake-up leave together from registers. A final
 Comp first frees its entry through the same arbiter and only then enters the
 response arbiter, so the reserved credit it carries never finds the entry
-live. A tracker finishes at the earliest in the cycle after its last
+live. The way is released together with that early entry free. The next
+request of the line can be dispatched once the entry is free, and it must not
+find the way still held by a tracker that only has its Comp left to send. A
+tracker finishes at the earliest in the cycle after its last
 completion message, and every finish waits for the registered state of its
 ack count and write acceptance.
 

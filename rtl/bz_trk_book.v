@@ -102,7 +102,9 @@ module bz_trk_book #(
       drn_fin_valid_reg <= 1'b0;
     end else begin
       free_valid_reg <= p_book && (book_early || (book_fin && !e_rb_done[i_book]));
-      rel_valid_reg <= p_book && book_fin && e_way_v[i_book];
+      // the way is released with the entry ahead of a final Comp, because the next request of
+      // the line may hit that way before the Comp leaves
+      rel_valid_reg <= p_book && !book_spec && e_way_v[i_book];
       tdb_rel_valid_reg <= p_book && !book_early && e_db_v[i_book] && !(book_fin && e_io_rd[i_book]);
       fin_valid_reg <= p_book && book_fin;
       io_rdy_valid_reg <= p_book && book_fin && e_io_rd[i_book];

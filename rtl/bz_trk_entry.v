@@ -482,6 +482,7 @@ module bz_trk_entry (
       end
       if (gnt_free) begin
         rb_done_reg <= 1'b1;
+        way_v_reg   <= 1'b0;
       end
       if (gnt_tro) begin
         tro_need_reg <= 1'b0;
