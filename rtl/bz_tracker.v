@@ -1075,6 +1075,7 @@ module bz_tracker (
       .e_db_v       (e_db_v),
       .e_io_rd      (e_io_rd),
       .e_io_wr      (e_io_wr),
+      .e_fixed      (e_fixed),
       .e_drn        (e_drn),
       .e_free_credit(e_free_credit),
       .e_rd_err     (e_rd_err),

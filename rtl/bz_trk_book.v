@@ -17,6 +17,7 @@ module bz_trk_book #(
     input  wire [            N-1:0] e_db_v,
     input  wire [            N-1:0] e_io_rd,
     input  wire [            N-1:0] e_io_wr,
+    input  wire [            N-1:0] e_fixed,
     input  wire [            N-1:0] e_drn,
     input  wire [            N-1:0] e_free_credit,
     input  wire [            N-1:0] e_rd_err,
@@ -105,7 +106,10 @@ module bz_trk_book #(
       // the way is released with the entry ahead of a final Comp, because the next request of
       // the line may hit that way before the Comp leaves
       rel_valid_reg <= p_book && !book_spec && e_way_v[i_book];
-      tdb_rel_valid_reg <= p_book && !book_early && e_db_v[i_book] && !(book_fin && e_io_rd[i_book]);
+      // a finished i/o write gives up its set-aside line, so stray data for its home id is an error
+      tdb_rel_valid_reg <= p_book && !book_early &&
+          ((e_db_v[i_book] && !(book_fin && e_io_rd[i_book])) ||
+           (book_fin && e_io_wr[i_book] && e_fixed[i_book]));
       fin_valid_reg <= p_book && book_fin;
       io_rdy_valid_reg <= p_book && book_fin && e_io_rd[i_book];
       io_cmt_valid_reg <= p_book && book_fin && e_io_wr[i_book];
