@@ -67,9 +67,10 @@ module bz_db_lines #(
   reg     [    LINES-1:0] readout_busy;
   integer                 l;
 
+  // a read-out queued in the cycle of a release holds the line too
   always @* begin
     for (l = 0; l < LINES; l = l + 1) begin
-      readout_busy[l] = (readout_cnt_reg[l] != 2'd0);
+      readout_busy[l] = (readout_cnt_reg[l] != 2'd0) || (tro_push && (tro_line == l[`BZ_DB_W-1:0]));
     end
   end
 
