@@ -287,14 +287,6 @@ module bz_tracker (
     end
   endfunction
 
-  function automatic [`BZ_MHID_W-1:0] mhid_of;
-    input [TB-1:0] idx;
-    begin
-      mhid_of         = {`BZ_MHID_W{1'b0}};
-      mhid_of[TB-1:0] = idx;
-    end
-  endfunction
-
   function automatic [`BZ_HID_W-1:0] hid_of;
     input [TB-1:0] idx;
     begin
