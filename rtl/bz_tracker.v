@@ -287,14 +287,6 @@ module bz_tracker (
     end
   endfunction
 
-  function automatic [`BZ_MHID_W-1:0] mhid_of;
-    input [TB-1:0] idx;
-    begin
-      mhid_of         = {`BZ_MHID_W{1'b0}};
-      mhid_of[TB-1:0] = idx;
-    end
-  endfunction
-
   function automatic [`BZ_HID_W-1:0] hid_of;
     input [TB-1:0] idx;
     begin
@@ -1075,6 +1067,7 @@ module bz_tracker (
       .e_db_v       (e_db_v),
       .e_io_rd      (e_io_rd),
       .e_io_wr      (e_io_wr),
+      .e_fixed      (e_fixed),
       .e_drn        (e_drn),
       .e_free_credit(e_free_credit),
       .e_rd_err     (e_rd_err),
