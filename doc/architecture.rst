@@ -576,7 +576,9 @@ toward the data buffer, or to a skid register behind it when the data buffer
 holds the beat register. WREADY is a register and falls once the skid register
 is full.
 
-The read side fetches the next burst the same way. A beat passes a read stage,
+The read side fetches the next burst the same way but starts at most one burst
+every second cycle, so that RREADY does not reach the slot logic. Bursts of two
+or more beats still follow each other without a gap. A beat passes a read stage,
 which reads the data buffer for a data beat and holds the beat until the read
 port grants it. An error beat passes the stage without a read, so it keeps its
 place among the data beats. The half-line returns one cycle later and enters a

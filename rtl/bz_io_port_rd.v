@@ -186,13 +186,15 @@ module bz_io_port_rd (
   assign rd_pend = pend_reg;
 
   // Burst start. A slot frees when its burst is started, and the next burst is fetched
-  // while the engine still sends the current one, so bursts follow each other without a gap.
+  // while the engine still sends the current one. A start waits until no fetched burst is
+  // left over, which keeps RREADY off the slot logic and still starts a two-beat burst in
+  // time for the engine.
   wire              beat;
   wire              beat_last = (eng_left_reg == 8'd0);
   wire              feed_busy = fetch_reg || next_valid_reg;
   wire              eng_load = !(eng_act_reg && !(beat && beat_last)) && feed_busy;
   wire [ SLOTS-1:0] start_elig = busy_reg & (rdy_reg | serr_reg) & ~has_pred_reg;
-  wire              start = (|start_elig) && (!feed_busy || eng_load);
+  wire              start = (|start_elig) && !feed_busy;
   wire [SLOT_W-1:0] start_slot = next_set(start_elig, start_ptr_reg);
   wire [ SLOTS-1:0] start_free = start ? onehot(start_slot) : {SLOTS{1'b0}};
   wire              ar_pred = tail_v_reg[s_axi_arid] && !(start && (ar_tail == start_slot));
