@@ -582,7 +582,8 @@ or more beats still follow each other without a gap. A beat passes a read stage,
 which reads the data buffer for a data beat and holds the beat until the read
 port grants it. An error beat passes the stage without a read, so it keeps its
 place among the data beats. The half-line returns one cycle later and enters a
-three-entry R FIFO (bz_ram_fifo) whose head register drives the R channel. A
+three-entry R FIFO of flip-flops (bz_fifo) whose head register drives the R
+channel. A
 beat is issued only while fewer than three beats are owed to R, which covers
 the three cycles from issue to the FIFO head, so every returning read finds
 room.

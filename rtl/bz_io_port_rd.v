@@ -439,9 +439,10 @@ module bz_io_port_rd (
   wire                  r_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // room is counted by owed_reg, and the fill level is not needed
+  // The fifo is built from flip-flops, because a register-file macro would hold only the one
+  // row behind the head. Room is counted by owed_reg, so the fill level is not needed.
   /* verilator lint_off PINCONNECTEMPTY */
-  bz_ram_fifo #(
+  bz_fifo #(
       .WIDTH(R_W),
       .DEPTH(R_DEPTH)
   ) u_r (

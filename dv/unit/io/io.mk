@@ -1,5 +1,5 @@
 IO_DIR := $(BUILD)/io
-IO_RTL := rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_io_port_dec.v rtl/bz_io_port_beat.v rtl/bz_io_port_wr.v rtl/bz_io_port_rd.v \
+IO_RTL := rtl/bz_ram_1r1w.v rtl/bz_fifo.v rtl/bz_io_port_dec.v rtl/bz_io_port_beat.v rtl/bz_io_port_wr.v rtl/bz_io_port_rd.v \
   rtl/bz_io_port.v
 IO_SRC := $(IO_RTL) dv/chk/bz_io_port_chk.sv dv/unit/io/bz_io_tb.sv
 IO_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
