@@ -114,7 +114,8 @@ the OpenROAD flow are expected on the machine.
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,242, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.235 lines per cycle, reads 0.078 | `make test-top` (`io_bandwidth`) |
+| I/O W and R beats, full-line bursts back to back | one beat per cycle | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.287 lines per cycle, reads 0.081 | `make test-top` (`io_bandwidth`) |
 | flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
@@ -171,7 +172,9 @@ Each line gives the item and its reason.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - Four I/O tests fail and are listed in `dv/tests/known_issues.txt`: `cc_io_partial_modified` and `io_bursts` read the memory model at the B response, which the specification does not promise, and `rnd_io_mix` with `rnd_io_mix_201` stop in the reference model on I/O outputs it cannot place in the line's order. Whether the model or the RTL is wrong in the random tests is not settled, so a data error on the I/O write path under random traffic is not ruled out.
-- The I/O port moves a W beat every second cycle and an R data beat every third, so I/O reads reach 0.078 lines per cycle and writes 0.235 (`make test-top`, `io_bandwidth`). With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads.
+- I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The W channel carries a beat in 57 % of the cycles of the write phase and R in 16 % of the read phase. The read phase completes one read per request-buffer entry every 99 cycles (512 reads, eight entries, 6,311 cycles), about the 100-cycle memory latency of the test, which points to the port's eight entries as the read limit. Where the time of a write goes has not been measured.
+- With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
+- The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port. A Yosys generic synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before. `make synth` has not been run since, so the flip-flop total and the timing figures above predate this change.
 - DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
 - The drain engine waits for the request-buffer entries live at START by their live bits, so an entry that frees and is refilled in one cycle is waited for again.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own.
