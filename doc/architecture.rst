@@ -569,7 +569,8 @@ only its own line. Per-ID order is kept by a predecessor pointer per slot and a
 last-slot table per ID, and line addresses and burst shapes sit in small
 register files.
 
-Both data paths move one beat per cycle. The burst shape of the next write is
+Both data paths move one beat per cycle (``make test-io``,
+``io_unit_burst_rate``). The burst shape of the next write is
 read from its register file while the current burst still takes beats, so
 bursts follow each other without a gap. A W beat goes to the beat register
 toward the data buffer, or to a skid register behind it when the data buffer
@@ -583,10 +584,9 @@ which reads the data buffer for a data beat and holds the beat until the read
 port grants it. An error beat passes the stage without a read, so it keeps its
 place among the data beats. The half-line returns one cycle later and enters a
 three-entry R FIFO of flip-flops (bz_fifo) whose head register drives the R
-channel. A
-beat is issued only while fewer than three beats are owed to R, which covers
-the three cycles from issue to the FIFO head, so every returning read finds
-room.
+channel. A beat is issued only while fewer than three beats are owed to R,
+which covers the three cycles from issue to the FIFO head, so every returning
+read finds room.
 
 Atomics and drain
 -----------------
