@@ -174,6 +174,7 @@ Each line gives the item and its reason.
 - Four I/O tests fail and are listed in `dv/tests/known_issues.txt`: `cc_io_partial_modified` and `io_bursts` read the memory model at the B response, which the specification does not promise, and `rnd_io_mix` with `rnd_io_mix_201` stop in the reference model on I/O outputs it cannot place in the line's order. Whether the model or the RTL is wrong in the random tests is not settled, so a data error on the I/O write path under random traffic is not ruled out.
 - I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The W channel carries a beat in 57 % of the cycles of the write phase and R in 16 % of the read phase. The read phase completes one read per request-buffer entry every 99 cycles (512 reads, eight entries, 6,311 cycles), about the 100-cycle memory latency of the test, which points to the port's eight entries as the read limit. Where the time of a write goes has not been measured.
 - An I/O write commits when the memory port takes it into its pending-write table, before the port has read the write's set-aside data-buffer line. If the B response frees the slot and a new AW reuses it before the second read, the new write's clear empties the line's byte mask and the memory write loses the strobes of that half. `io_reset_mid_traffic` with seed 302 (not in the test list) fails this way, on the landed RTL as well. The specification lets a write commit only once its data has been accepted by the memory port, so the commit has to wait for both reads.
+- The filter checker's `a_held_once` (no way held by two trackers) fails in `io_stalls` and `dr15_io_write_data_late` on some seeds outside the test list (301 and 302), on the landed RTL as well. It has not been diagnosed.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port. A Yosys generic synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before. `make synth` has not been run since, so the flip-flop total and the timing figures above predate this change.
 - DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
