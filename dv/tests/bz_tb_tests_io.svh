@@ -45,6 +45,15 @@ function automatic void expect_io_resp(bz_tb_io_pkg::bz_tb_io_txn t, logic [1:0]
   else if (t.resp != resp) tb_error($sformatf("%s: %s answered %0d, expected %0d", what, t.name(), t.resp, resp));
 endfunction
 
+// whole-line I/O read issued after every earlier B, so it must see those writes
+task automatic expect_io_line(logic [39:0] la, logic [511:0] value, string what, int id = 15);
+  bz_tb_io_pkg::bz_tb_io_txn t;
+  t = io_read(id, la);
+  io_wait_all();
+  expect_io_resp(t, `BZ_AXI_RESP_OKAY, what);
+  expect_io_read(t, value, what);
+endtask
+
 // agent a takes la in M and stores, the value is returned
 task automatic io_own_modified(int a, logic [39:0] la, output logic [511:0] value);
   op(a, CMD_RD_UNIQUE, la);
@@ -176,11 +185,12 @@ task automatic test_io_partial_modified();
   io_wait_all();
   expect_io_resp(t, `BZ_AXI_RESP_OKAY, "partial write on a modified line");
   expect_line = bz_tb_io_pkg::merge(value, io_pattern(la, 1), io_bytes(5, 20));
-  expect_memory(la, expect_line, "partial write on a modified line");
   expect_state(2, la, ST_I, "owner after a partial write");
+  expect_io_line(la, expect_line, "I/O read after a partial write on a modified line");
   op(4, CMD_RD_SHARED, la);
   expect_grant(4, `BZ_GRANT_E, "read after a partial write");
   expect_value(4, expect_line, "read after a partial write");
+  expect_memory(la, expect_line, "partial write on a modified line, after a memory read");
 
   // owner in E
   la = line_of_slice(481);
@@ -188,9 +198,13 @@ task automatic test_io_partial_modified();
   value = mem_line(la);
   t = io_write(3, la, io_pattern(la, 2), io_bytes(40, 24));
   io_wait_all();
+  expect_io_resp(t, `BZ_AXI_RESP_OKAY, "partial write on an exclusive line");
   expect_line = bz_tb_io_pkg::merge(value, io_pattern(la, 2), io_bytes(40, 24));
-  expect_memory(la, expect_line, "partial write on an exclusive line");
   expect_state(2, la, ST_I, "exclusive owner after a partial write");
+  op(4, CMD_RD_SHARED, la);
+  expect_value(4, expect_line, "read after a partial write on an exclusive line");
+  expect_io_line(la, expect_line, "I/O read after a partial write on an exclusive line");
+  expect_memory(la, expect_line, "partial write on an exclusive line, after a memory read");
 
   // sharers
   la = line_of_slice(482);
@@ -200,8 +214,13 @@ task automatic test_io_partial_modified();
   value = mem_line(la);
   t = io_write(3, la, io_pattern(la, 3), io_bytes(0, 1));
   io_wait_all();
-  expect_memory(la, bz_tb_io_pkg::merge(value, io_pattern(la, 3), io_bytes(0, 1)), "partial write on a shared line");
+  expect_io_resp(t, `BZ_AXI_RESP_OKAY, "partial write on a shared line");
+  expect_line = bz_tb_io_pkg::merge(value, io_pattern(la, 3), io_bytes(0, 1));
   expect_states('{2, 5, 9}, la, ST_I, "sharers after a partial write");
+  expect_io_line(la, expect_line, "I/O read after a partial write on a shared line");
+  op(4, CMD_RD_ONCE, la);
+  expect_value(4, expect_line, "read after a partial write on a shared line");
+  expect_memory(la, expect_line, "partial write on a shared line, after a memory read");
 
   // owner with its write-back in flight
   la = line_of_slice(483);
@@ -213,9 +232,13 @@ task automatic test_io_partial_modified();
   io_wait_all();
   wait_idle();
   req_delay_extra[2] = 0;
+  expect_io_resp(t, `BZ_AXI_RESP_OKAY, "partial write crossing a write-back");
   expect_no_data(2, 0, "WriteBack crossed by a partial write");
-  expect_memory(la, bz_tb_io_pkg::merge(value, io_pattern(la, 4), io_bytes(16, 16)),
-                "partial write crossing a write-back");
+  expect_line = bz_tb_io_pkg::merge(value, io_pattern(la, 4), io_bytes(16, 16));
+  expect_io_line(la, expect_line, "I/O read after a partial write crossing a write-back");
+  op(4, CMD_RD_SHARED, la);
+  expect_value(4, expect_line, "read after a partial write crossing a write-back");
+  expect_memory(la, expect_line, "partial write crossing a write-back, after a memory read");
 endtask
 
 // full write meeting the owner's write-back, dirty data dropped
@@ -338,7 +361,7 @@ task automatic test_io_bursts();
     io_wait_all();
     expect_io_resp(t, `BZ_AXI_RESP_OKAY, $sformatf("narrow write of size %0d", sizes[s]));
     image = bz_tb_io_pkg::merge(image, t.line_data, t.line_mask);
-    expect_memory(la, image, $sformatf("narrow write of size %0d", sizes[s]));
+    expect_io_line(la, image, $sformatf("line after a narrow write of size %0d", sizes[s]));
     t = u_io.read_burst(4'(s + 6), addr + 46'(bytes / 2), beats - 1, sizes[s], bz_tb_io_pkg::BURST_INCR);
     io_wait_all();
     expect_io_resp(t, `BZ_AXI_RESP_OKAY, $sformatf("narrow read of size %0d", sizes[s]));
@@ -361,12 +384,17 @@ task automatic test_io_bursts();
       expect_io_resp(t, `BZ_AXI_RESP_OKAY, "wrap write");
       image = bz_tb_io_pkg::merge(image, t.line_data, t.line_mask);
     end
-    expect_memory(la, image, "wrap write");
+    expect_io_line(la, image, "line after a wrap write");
     t = u_io.read_burst(4'(w + 8), addr, beats - 1, size, bz_tb_io_pkg::BURST_WRAP);
     io_wait_all();
     if (t.bad) expect_io_resp(t, `BZ_AXI_RESP_SLVERR, "wrap read");
     else expect_io_read(t, image, "wrap read");
   end
+
+  // an agent read from memory comes after every write of the line
+  op(0, CMD_RD_ONCE, la);
+  expect_value(0, image, "agent read after the bursts");
+  expect_memory(la, image, "line after the bursts, after a memory read");
 endtask
 
 // every SLVERR case, with good writes of the same ids around them
