@@ -42,6 +42,10 @@ package bz_tb_io_pkg;
     logic [1:0]   rresp[$];
     int unsigned  hist_first;
 
+    // line values at the reads' positions in the line order, filled by the reference model
+    logic [511:0] allowed[$];
+    bz_tb_io_txn  peers[$];
+
     function new();
       tag = 0;
       w_hold = 0;
@@ -70,6 +74,7 @@ package bz_tb_io_pkg;
 
   // transactions accepted by the port, taken by the reference model
   bz_tb_io_txn model_q[$];
+  bz_tb_io_txn read_done_q[$];
   bz_tb_io_txn all_txns[$];
   int unsigned next_tag = 0;
   int          writes_done = 0;
@@ -437,6 +442,11 @@ module bz_tb_axi_io (
     end
     if (resp != `BZ_AXI_RESP_OKAY) begin
       if (!t.resp_any) io_error($sformatf("%s answered %0d, expected OKAY", t.name(), resp));
+      return;
+    end
+    // the reference model checks the data against the read's place in the line order
+    if (!model_off) begin
+      read_done_q.push_back(t);
       return;
     end
     value = read_image(t);

@@ -18,6 +18,7 @@
     la_t                  la;
     logic [1:0]           resp;
     bit                   last;
+    logic [511:0]         value;
   } io_event_t;
 
   bz_tb_io_pkg::bz_tb_io_txn io_txn[int];
@@ -34,10 +35,15 @@
   entry_t       defer_base[int];
   int           defer_cands[int][$];
   io_event_t    defer_events[int][$];
+  int           defer_cut[int];
+  int           defer_prefix[int][$];
+  bit           io_redispatch;
+  logic [511:0] io_redispatch_value;
   int           io_replay_mesh;
   int unsigned  io_reads_placed;
   int unsigned  io_writes_placed;
   int unsigned  io_deferrals;
+  int unsigned  io_reads_checked;
 
   function automatic bit is_io(int id);
     return reqs.exists(id) && (reqs[id].kind == K_IORD || reqs[id].kind == K_IOWR) && io_txn.exists(id);
@@ -52,10 +58,14 @@
     io_copy_wbb.delete();
     io_rdone.delete();
     write_strb_q.delete();
+    bz_tb_io_pkg::read_done_q.delete();
     defer_la.delete();
     defer_base.delete();
     defer_cands.delete();
     defer_events.delete();
+    defer_cut.delete();
+    defer_prefix.delete();
+    io_redispatch = 0;
     io_replay_mesh = -1;
     bz_tb_io_pkg::model_q.delete();
   endfunction
@@ -198,6 +208,44 @@
     check_release(id);
   endfunction
 
+  function automatic void io_add_value(bz_tb_io_pkg::bz_tb_io_txn t, logic [511:0] value);
+    for (int v = 0; v < t.allowed.size(); v++) if (t.allowed[v] === value) return;
+    t.allowed.push_back(value);
+  endfunction
+
+  // a value an I/O read may return, shared with the reads it may have been swapped with
+  function automatic void io_allow_value(int id, logic [511:0] value);
+    bz_tb_io_pkg::bz_tb_io_txn t;
+    t = io_txn[id];
+    io_add_value(t, value);
+    for (int p = 0; p < t.peers.size(); p++) io_add_value(t.peers[p], value);
+  endfunction
+
+  // I/O reads that show the same outputs cannot be told apart, so each may hold the other's place
+  function automatic void io_join_reads(int left[$]);
+    bz_tb_io_pkg::bz_tb_io_txn group[$];
+    foreach (left[index]) begin
+      bz_tb_io_pkg::bz_tb_io_txn t;
+      if (!is_io(left[index]) || reqs[left[index]].kind != K_IORD) continue;
+      t = io_txn[left[index]];
+      group.push_back(t);
+      for (int p = 0; p < t.peers.size(); p++) group.push_back(t.peers[p]);
+    end
+    for (int g = 0; g < group.size(); g++) begin
+      bz_tb_io_pkg::bz_tb_io_txn t;
+      t = group[g];
+      for (int o = 0; o < group.size(); o++) begin
+        bit known;
+        known = group[o] == t;
+        for (int p = 0; p < t.peers.size(); p++) if (t.peers[p] == group[o]) known = 1;
+        if (!known) t.peers.push_back(group[o]);
+      end
+    end
+    for (int g = 0; g < group.size(); g++)
+      for (int o = 0; o < group.size(); o++)
+        for (int v = 0; v < group[o].allowed.size(); v++) io_add_value(group[g], group[o].allowed[v]);
+  endfunction
+
   function automatic void io_event(int id, io_event_t ev);
     int target;
     int hid;
@@ -233,6 +281,7 @@
         reqs[id].rd_seen = 1;
         read_of_id[ev.id_axi] = id;
         read_beat[ev.id_axi] = 0;
+        io_allow_value(id, ev.value);
       end
       EV_AXI_RDATA: void'(io_on_axi_rdata(ev.id_axi, ev.resp, ev.last));
       EV_RSP_IN: void'(io_on_rsp_in(ev.flit[`BZ_RSP_W-1:0]));
@@ -241,13 +290,94 @@
     endcase
   endfunction
 
-  function automatic void io_replay(int hid, int id);
-    io_event_t events[$];
-    events = defer_events[hid];
+  function automatic void io_drop_held(int hid);
     defer_la.delete(hid);
     defer_base.delete(hid);
     defer_cands.delete(hid);
     defer_events.delete(hid);
+    defer_cut.delete(hid);
+    defer_prefix.delete(hid);
+  endfunction
+
+  function automatic bit io_waiting(int id, la_t la);
+    if (!io_wait.exists(la)) return 0;
+    foreach (io_wait[la][index]) if (io_wait[la][index] == id) return 1;
+    return 0;
+  endfunction
+
+  // an output taken again through the monitor functions, as if it had just been seen
+  function automatic void io_dispatch(io_event_t ev);
+    case (ev.kind)
+      EV_SNOOP: on_snoop(ev.flit[`BZ_SNP_W-1:0]);
+      EV_AXI_READ: begin
+        io_redispatch = 1;
+        io_redispatch_value = ev.value;
+        on_axi_read(ev.id_axi, ev.la);
+        io_redispatch = 0;
+      end
+      EV_AXI_RDATA: on_axi_rdata(ev.id_axi, ev.resp, ev.last);
+      EV_RSP_IN: on_rsp_in(ev.flit[`BZ_RSP_W-1:0]);
+      default: on_dat_in(ev.flit);
+    endcase
+  endfunction
+
+  // The held outputs before the cut belong to an I/O transaction that has finished, and
+  // its HID went on to a later transaction of the line, which takes the outputs after it.
+  function automatic void io_split(int hid, int prefer);
+    io_event_t first[$];
+    io_event_t rest[$];
+    int cands[$];
+    int pick;
+    bit reads_only;
+    la_t la;
+    entry_t base;
+    la   = defer_la[hid];
+    base = defer_base[hid];
+    foreach (defer_events[hid][e]) begin
+      if (e < defer_cut[hid]) first.push_back(defer_events[hid][e]);
+      else rest.push_back(defer_events[hid][e]);
+    end
+    reads_only = 1;
+    foreach (defer_prefix[hid][index]) begin
+      int id;
+      bit ok;
+      id = defer_prefix[hid][index];
+      ok = reqs.exists(id) && is_io(id) && io_waiting(id, la);
+      foreach (first[e]) if (ok && !io_allows(id, base, first[e])) ok = 0;
+      if (ok) begin
+        cands.push_back(id);
+        if (reqs[id].kind != K_IORD) reads_only = 0;
+      end
+    end
+    io_drop_held(hid);
+    if (trace) $display("refmodel: %0t HID %0d split after %0d outputs, %0d follow", $time, hid, first.size(), rest.size());
+    if (cands.size() == 0) begin
+      model_error($sformatf("outputs of HID %0d on line %010h fit no waiting I/O transaction before its reuse", hid, la));
+    end else begin
+      pick = cands[0];
+      foreach (cands[index]) if (cands[index] == prefer) pick = prefer;
+      if (reads_only) io_join_reads(cands);
+      io_start(pick, hid);
+      foreach (first[e]) io_event(pick, first[e]);
+    end
+    foreach (rest[e]) io_dispatch(rest[e]);
+  endfunction
+
+  // the held transaction has finished: an I/O candidate owned its outputs
+  function automatic void io_finish_held(int hid);
+    if (!defer_la.exists(hid)) return;
+    if (defer_cut.exists(hid)) begin
+      io_split(hid, -1);
+      return;
+    end
+    io_narrow(hid, 1);
+    if (defer_la.exists(hid)) io_replay(hid, defer_cands[hid][0]);
+  endfunction
+
+  function automatic void io_replay(int hid, int id);
+    io_event_t events[$];
+    events = defer_events[hid];
+    io_drop_held(hid);
     if (trace) $display("refmodel: %0t HID %0d decided for %s after %0d outputs", $time, hid, req_name(id), events.size());
     if (is_io(id)) begin
       io_start(id, hid);
@@ -272,6 +402,10 @@
     int left[$];
     bit reads_only;
     bit all_io;
+    if (no_mesh && defer_cut.exists(hid)) begin
+      io_split(hid, -1);
+      return;
+    end
     foreach (defer_cands[hid][index]) begin
       int id;
       bit ok;
@@ -291,16 +425,19 @@
       if (!is_io(left[index]) || reqs[left[index]].kind != K_IORD) reads_only = 0;
       if (!is_io(left[index])) all_io = 0;
     end
-    if (left.size() == 0) begin
+    if (left.size() == 0 && defer_cut.exists(hid)) begin
+      io_split(hid, -1);
+    end else if (left.size() == 0) begin
       model_error($sformatf("outputs of HID %0d on line %010h fit no waiting request", hid, defer_la[hid]));
-      defer_la.delete(hid);
-      defer_base.delete(hid);
-      defer_cands.delete(hid);
-      defer_events.delete(hid);
+      io_drop_held(hid);
+    end else if (defer_cut.exists(hid)) begin
+      // either a mesh request owns every output, or the split holds, so wait for one to show
     end else if (left.size() == 1 || reads_only) begin
+      if (reads_only) io_join_reads(left);
       io_replay(hid, left[0]);
     end else if (no_mesh && all_io) begin
       // finished without a memory write in view: the first I/O candidate is taken
+      io_join_reads(left);
       io_replay(hid, left[0]);
     end
   endfunction
@@ -323,9 +460,22 @@
       end
       if (defer_la[hid] != la || repeat_output) begin
         // the held transaction has finished, and its tracker serves a new one
-        io_narrow(hid, 1);
-        if (defer_la.exists(hid)) io_replay(hid, defer_cands[hid][0]);
+        io_finish_held(hid);
       end else begin
+        int io_before[$];
+        bit io_fit;
+        io_fit = 0;
+        foreach (defer_cands[hid][c]) begin
+          if (is_io(defer_cands[hid][c])) begin
+            io_before.push_back(defer_cands[hid][c]);
+            if (io_allows(defer_cands[hid][c], defer_base[hid], ev)) io_fit = 1;
+          end
+        end
+        // an output that no I/O candidate owes may start the next transaction on the HID
+        if (!defer_cut.exists(hid) && io_before.size() > 0 && !io_fit) begin
+          defer_cut[hid] = defer_events[hid].size();
+          defer_prefix[hid] = io_before;
+        end
         defer_events[hid].push_back(ev);
         io_narrow(hid, 0);
         return 1;
@@ -345,7 +495,7 @@
 
     // a new HID on the line: a held transaction of the line has finished
     foreach (defer_la[other]) if (other != hid && defer_la[other] == la) held.push_back(other);
-    foreach (held[index]) if (defer_la.exists(held[index])) io_narrow(held[index], 1);
+    foreach (held[index]) io_finish_held(held[index]);
     if (!io_wait.exists(la)) return 0;
 
     base = io_base(la);
@@ -410,13 +560,14 @@
 
   function automatic bit io_on_axi_read(int id_axi, la_t la);
     io_event_t ev;
-    if (io_unwritten.exists(la))
+    if (io_unwritten.exists(la) && !io_redispatch)
       model_error($sformatf("memory read ID %0d of line %010h before the memory write of %s", id_axi, la,
                             req_name(io_unwritten[la][0])));
     ev = '{default: '0};
     ev.kind   = EV_AXI_READ;
     ev.id_axi = id_axi;
     ev.la     = la;
+    ev.value  = io_redispatch ? io_redispatch_value : bz_tb_sb_pkg::sb_line_value(la);
     return io_claim(la, id_axi, ev);
   endfunction
 
@@ -531,6 +682,7 @@
       io_dirty[id] = beat_data[k];
     end else begin
       io_copy[id] = beat_data[k];
+      io_allow_value(id, beat_data[k]);
       io_copy_done(id, node);
     end
     beat_mask.delete(k);
@@ -580,10 +732,17 @@
           if (match < 0 && is_io(cand) && reqs[cand].kind == K_IOWR && io_data_match(cand, data, strb)) match = cand;
         end
       end
-      if (match >= 0) io_replay(id_axi, match);
-      else begin
-        io_narrow(id_axi, 1);
-        if (defer_la.exists(id_axi)) io_replay(id_axi, defer_cands[id_axi][0]);
+      if (match >= 0) begin
+        io_replay(id_axi, match);
+      end else if (defer_cut.exists(id_axi)) begin
+        foreach (defer_prefix[id_axi][index]) begin
+          int cand;
+          cand = defer_prefix[id_axi][index];
+          if (match < 0 && is_io(cand) && reqs[cand].kind == K_IOWR && io_data_match(cand, data, strb)) match = cand;
+        end
+        io_split(id_axi, match);
+      end else begin
+        io_finish_held(id_axi);
       end
     end
 
@@ -668,17 +827,59 @@
     io_rdone.delete(id);
   endfunction
 
+  // Read data leaves the port only after the read has run, so a read still waiting
+  // in the model takes the held outputs of its line that it can own.
+  function automatic void io_check_reads();
+    while (bz_tb_io_pkg::read_done_q.size() > 0) begin
+      bz_tb_io_pkg::bz_tb_io_txn t;
+      logic [511:0] value;
+      logic [511:0] bits;
+      bit found;
+      string seen;
+      t = bz_tb_io_pkg::read_done_q.pop_front();
+      if (io_wait.exists(t.la())) begin
+        int id;
+        int owner;
+        id = -1;
+        owner = -1;
+        foreach (io_wait[t.la()][index]) if (io_txn[io_wait[t.la()][index]] == t) id = io_wait[t.la()][index];
+        if (id >= 0) begin
+          foreach (defer_la[hid]) begin
+            if (owner < 0 && defer_la[hid] == t.la()) begin
+              foreach (defer_cands[hid][c]) if (defer_cands[hid][c] == id) owner = hid;
+              if (defer_cut.exists(hid)) foreach (defer_prefix[hid][c]) if (defer_prefix[hid][c] == id) owner = hid;
+            end
+          end
+        end
+        if (owner >= 0 && defer_cut.exists(owner)) io_split(owner, id);
+        else if (owner >= 0) io_replay(owner, id);
+      end
+
+      for (int b = 0; b < 64; b++) bits[8*b+:8] = {8{t.line_mask[b]}};
+      value = bz_tb_io_pkg::read_image(t);
+      bz_tb_sb_pkg::sb_checks++;
+      io_reads_checked++;
+      found = 0;
+      seen  = "";
+      for (int v = 0; v < t.allowed.size(); v++) begin
+        if ((t.allowed[v] & bits) === (value & bits)) found = 1;
+        seen = {seen, $sformatf(" %h", t.allowed[v][63:0])};
+      end
+      if (t.allowed.size() == 0)
+        model_error($sformatf("%s returned data, but no memory read or SnpData gave it a place in the line order", t.name()));
+      else if (!found)
+        model_error($sformatf("%s returned %h under mask %h, but the line held%s at the read's place", t.name(),
+                              value[63:0], t.line_mask, seen));
+    end
+  endfunction
+
   // end of test: held outputs are decided as far as they can be
   function automatic void io_quiescent();
     int held[$];
+    io_check_reads();
     foreach (defer_la[hid]) held.push_back(hid);
-    foreach (held[index]) begin
-      if (defer_la.exists(held[index])) begin
-        io_narrow(held[index], 1);
-        if (defer_la.exists(held[index])) io_replay(held[index], defer_cands[held[index]][0]);
-      end
-    end
+    foreach (held[index]) io_finish_held(held[index]);
     foreach (io_unwritten[la]) model_error($sformatf("%0d I/O write(s) of line %010h never written to memory", io_unwritten[la].size(), la));
-    $display("refmodel: I/O reads placed %0d, writes placed %0d, outputs held for a decision %0d", io_reads_placed,
-             io_writes_placed, io_deferrals);
+    $display("refmodel: I/O reads placed %0d, writes placed %0d, outputs held for a decision %0d, read data checked %0d",
+             io_reads_placed, io_writes_placed, io_deferrals, io_reads_checked);
   endfunction

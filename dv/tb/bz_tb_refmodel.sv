@@ -1544,6 +1544,7 @@ module bz_tb_refmodel (
       // agents' fills of earlier cycles, checked against the model as it stood then
       model.check_gains();
       model.io_take();
+      model.io_check_reads();
 
       if (s_req_credit) model.drain_init_done = 1;
       if (s_apb_psel && s_apb_penable && s_apb_pready)
