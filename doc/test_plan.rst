@@ -43,13 +43,22 @@ request enters its line's order inside the slice, so the reference model
 places it there at the first output that only it can own (a SnpCopy, a snoop
 the waiting mesh request does not owe, or a memory write of its bytes). An
 output that a waiting mesh request could also own is held under its HID until
-a later output decides, and is then applied to the chosen transaction. The
-model checks the snoops of each I/O transaction, the filter after it, the
-merge of a partial write with the owner's dirty line, the strobes of every
-memory write and that no read of the line reaches memory before the write.
-An I/O write makes the line's new value at its memory write, and an I/O read
-must return, under its byte lanes, a value the line has held since its AR was
-accepted.
+a later output decides, and is then applied to the chosen transaction. A
+tracker can finish an I/O read and take the next transaction of the same line
+under the same HID, so an output that no held I/O candidate owes is read in
+two ways: the mesh candidate owns every held output, or the I/O candidate owns
+those before it and a later transaction the rest. The mesh request's own
+response decides for the first reading, and a second memory read or snoop to
+the same agent on the HID, a new HID on the line, a memory write of the I/O
+bytes or the I/O read's data decides for the second. The model checks the
+snoops of each I/O transaction, the filter after it, the merge of a partial
+write with the owner's dirty line, the strobes of every memory write and that
+no read of the line reaches memory before the write. An I/O write makes the
+line's new value at its memory write. An I/O read must return, under its byte
+lanes, the line's value at its own place in the line order, which is the
+value when its memory read was issued or the SnpData line of its SnpCopy. I/O
+reads of one line whose outputs cannot be told apart may return the value of
+any place that one of them took.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
@@ -234,7 +243,8 @@ Features
      - in the suite
    * - ``io_bursts``
      - narrow and unaligned INCR bursts of every beat size with sparse
-       strobes, and WRAP bursts inside one line, written and read back
+       strobes, and WRAP bursts inside one line, each written and then read
+       back by a partial and a whole-line I/O read after its B response
      - beat size x alignment, wrap container
      - in the suite
    * - ``io_full_wb_race``
@@ -310,11 +320,13 @@ Features
        and memory back-pressure
      - request x state cross, chains of 2 or more, every snoop type
      - in the suite
-   * - ``rnd_io_mix``, ``rnd_io_mix_201``
+   * - ``rnd_io_mix``, ``rnd_io_mix_201``, ``rnd_io_mix_301``,
+       ``rnd_io_mix_302``
      - random I/O reads and full, partial and narrow writes from six IDs mixed
-       with the 64 agents on 16 lines, with B, R and W pacing
+       with the 64 agents on 16 lines, with B, R and W pacing, on four seeds
      - I/O x agent on one line
-     - in the suite
+     - in the suite, ``rnd_io_mix_301`` a known issue (the filter pipeline
+       checker's ``a_held_once`` assertion stops the run)
 
 Corner cases
 ------------
@@ -382,7 +394,9 @@ Corner cases
      - in the suite
    * - ``cc_io_partial_modified``
      - an I/O partial write to a line modified at an agent, merged under
-       strobes, and to exclusive and coarse shared lines
+       strobes, and to exclusive and coarse shared lines. Each result is read
+       by an I/O read and an agent read issued after the B response, and the
+       memory is compared only after that agent read has reached it.
      - owner in M, owner in E, sharers, owner with a write-back in flight
      - in the suite
    * - ``io_stalls``

@@ -713,6 +713,60 @@
     return 1;
   endfunction
 
+  // Two I/O writes of a line that snoop the same holders look alike until their memory
+  // write, so a tracker can finish before the model knows which one it ran. The waiting
+  // write whose bytes the memory write carries then takes the place of the one started.
+  function automatic int io_swap_write(la_t la, int id_axi, logic [511:0] data, logic [63:0] strb);
+    int started;
+    int waiting;
+    req_t keep;
+    if (!io_unwritten.exists(la) || !io_wait.exists(la)) return -1;
+    started = -1;
+    waiting = -1;
+    foreach (io_unwritten[la][index]) begin
+      int x;
+      x = io_unwritten[la][index];
+      if (started < 0 && reqs[x].hid_valid && reqs[x].hid == id_axi) started = x;
+    end
+    foreach (io_wait[la][index]) begin
+      int y;
+      y = io_wait[la][index];
+      if (waiting < 0 && reqs[y].kind == K_IOWR && io_eligible(y) && io_data_match(y, data, strb)) waiting = y;
+    end
+    if (started < 0 || waiting < 0) return -1;
+    if (trace) $display("refmodel: %0t %s takes the place of %s", $time, req_name(waiting), req_name(started));
+
+    // progress moves over, identity stays
+    keep = reqs[waiting];
+    reqs[waiting] = reqs[started];
+    reqs[waiting].seq      = keep.seq;
+    reqs[waiting].accepted = keep.accepted;
+    reqs[waiting].agent    = keep.agent;
+    reqs[waiting].txn      = keep.txn;
+    reqs[waiting].op       = keep.op;
+    reqs[waiting].la       = keep.la;
+    reqs[waiting].kind     = keep.kind;
+    keep.seq      = reqs[started].seq;
+    keep.accepted = reqs[started].accepted;
+    keep.agent    = reqs[started].agent;
+    keep.txn      = reqs[started].txn;
+    keep.op       = reqs[started].op;
+    keep.la       = reqs[started].la;
+    keep.kind     = reqs[started].kind;
+    reqs[started] = keep;
+    if (io_dirty.exists(started)) begin
+      io_dirty[waiting] = io_dirty[started];
+      io_dirty.delete(started);
+    end
+
+    foreach (io_unwritten[la][index]) if (io_unwritten[la][index] == started) io_unwritten[la][index] = waiting;
+    foreach (io_wait[la][index]) if (io_wait[la][index] == waiting) io_wait[la][index] = started;
+    if (line_chain.exists(la)) foreach (line_chain[la][index]) if (line_chain[la][index] == started) line_chain[la][index] = waiting;
+    if (hid_req.exists(id_axi) && hid_req[id_axi] == started) hid_req[id_axi] = waiting;
+    foreach (snoop_req[k]) if (snoop_req[k] == started) snoop_req[k] = waiting;
+    return waiting;
+  endfunction
+
   // memory write of an I/O write: its own bytes over the returned dirty line or under strobes
   function automatic bit io_check_write(la_t la, int id_axi, logic [511:0] data, logic [63:0] strb);
     int id;
@@ -752,6 +806,7 @@
         if (id < 0 && io_data_match(io_unwritten[la][index], data, strb)) id = io_unwritten[la][index];
       end
     end
+    if (id < 0) id = io_swap_write(la, id_axi, data, strb);
     if (id < 0 && io_wait.exists(la)) begin
       // a write to a line without holders shows itself first at the memory port
       foreach (io_wait[la][index]) begin

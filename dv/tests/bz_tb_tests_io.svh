@@ -607,6 +607,8 @@ task automatic run_test_io(string name, output bit found);
     "io_reset_mid_traffic": test_io_reset_mid_traffic();
     "rnd_io_mix": test_rnd_io_mix();
     "rnd_io_mix_201": test_rnd_io_mix();
+    "rnd_io_mix_301": test_rnd_io_mix();
+    "rnd_io_mix_302": test_rnd_io_mix();
     "io_bandwidth": test_io_bandwidth();
     default: found = 0;
   endcase

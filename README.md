@@ -170,14 +170,14 @@ Each line gives the item and its reason.
 - Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -966 ps at the slow corner against the 1,876 ps period (total -1,150 ns), down from -2,275 ps and -11,032 ns before the tracker, request buffer and data paths were re-pipelined. The worst path runs from the dispatch head's payload, read out of its register file, through the request buffer's dispatch logic into the lookup request of every tracker entry. The other failing paths start at the filter's F2 registers (hit vector and row), pass through the F2 decision (hit-entry select, transaction table, can-allocate count and status) and end in the tracker's registered port commands and entry state. Nets on these paths drive 130 to 260 loads, and the netlist is timed before placement without buffering. The remaining fix is to register the dispatch head and the F2 decision once in the tracker and apply them to the entries a cycle later, which needs a cycle from the 7-cycle latency budget. Hold shows -2 ps at the fast corner before clock-tree synthesis.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- Four I/O tests fail and are listed in `dv/tests/known_issues.txt`: `cc_io_partial_modified` and `io_bursts` read the memory model at the B response, which the specification does not promise, and `rnd_io_mix` with `rnd_io_mix_201` stop in the reference model on I/O outputs it cannot place in the line's order. Whether the model or the RTL is wrong in the random tests is not settled, so a data error on the I/O write path under random traffic is not ruled out.
+- `rnd_io_mix_301` stops on the filter pipeline checker's `a_held_once` assertion (a filter way held by two users) under I/O and agent traffic, with no reference model error before it, and is listed in `dv/tests/known_issues.txt`. Seeds 304, 306, 312 and 316 of the same test, run by hand and not in the suite, stop on the same assertion.
 - The I/O port moves a W beat every second cycle and an R data beat every third, so I/O reads reach 0.078 lines per cycle and writes 0.235 (`make test-top`, `io_bandwidth`). With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads.
 - DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
 - The drain engine waits for the request-buffer entries live at START by their live bits, so an entry that frees and is refilled in one cycle is waited for again.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes.
 - Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
 - Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
