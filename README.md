@@ -177,12 +177,13 @@ Each line gives the item and its reason.
 - The filter checker's `a_held_once` (no way held by two trackers) fails in `io_stalls` and `dr15_io_write_data_late` on some seeds outside the test list (301 and 302), on the landed RTL as well. It has not been diagnosed.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port. A Yosys generic synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before. `make synth` has not been run since, so the flip-flop total and the timing figures above predate this change.
+- `rnd_io_mix_301` stops on the filter pipeline checker's `a_held_once` assertion (a filter way held by two users) under I/O and agent traffic, with no reference model error before it, and is listed in `dv/tests/known_issues.txt`. Seeds 304, 306, 312 and 316 of the same test, run by hand and not in the suite, stop on the same assertion.
 - DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
 - The drain engine waits for the request-buffer entries live at START by their live bits, so an entry that frees and is refilled in one cycle is waited for again.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes.
 - Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
 - Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
