@@ -35,8 +35,9 @@ run and with what result.
        chosen by older accesses in F3 and F4, and on a match waits for that
        recall and looks up again.
      - bz_pipe, test-sf (lookup of a line being victimized),
-       dr01_victim_in_flight
-     - bz_pipe, test-sf and dr01_victim_in_flight pass.
+       dr01_victim_in_flight, dr04_wait_recall_line
+     - bz_pipe, test-sf, dr01_victim_in_flight and dr04_wait_recall_line
+       pass.
    * - DR-2
      - A tracker frees with a waiter on its line while an older request for
        another line heads the tracker queue. The waiter's line has no holder
@@ -47,8 +48,8 @@ run and with what result.
        requests of one line in arrival order, and heads enter a FIFO dispatch
        queue when their line is stable or their recall ends.
      - formal-rb, test-rb, dr02_all_trackers_same_line, dr02_recall_chain
-     - formal-rb, test-rb and dr02_all_trackers_same_line pass.
-       dr02_recall_chain not yet written.
+     - formal-rb, test-rb, dr02_all_trackers_same_line and dr02_recall_chain
+       pass.
    * - DR-3
      - With all trackers busy, a request reaching dispatch finds its line held
        and is appended behind a younger request for the same line.

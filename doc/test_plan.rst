@@ -61,7 +61,9 @@ transaction whose outputs it has not yet seen. When DRAIN_STATUS reads DONE, the
 model checks that its filter names no masked agent, and the test checks that
 no masked agent holds a line. The drain tests then read every filter row
 through a back door into the storage of the filter RAM wrappers, which is read
-and never written, and compare each valid entry with the model.
+and never written, and compare each valid entry with the model. The protocol
+tests read single entries the same way, to check an entry after a transaction
+and the way that a miss has taken.
 
 Checkers bound to the RTL assert the invariants: one writer or many readers per
 line, a filter entry, live request or recall entry covering every line held,
@@ -163,9 +165,12 @@ Features
      - request x filter state at lookup
      - in the suite
    * - ``basic_read_once``
-     - ReadOnce from memory on Invalid, SharedPtr and SharedCoarse lines
+     - ReadOnce from memory on Invalid, SharedPtr and SharedCoarse lines,
+       also by a listed sharer that dropped its copy, and forwarded by an
+       exclusive or modified owner that keeps its state. The entry is neither
+       allocated nor changed, and no snoop is sent for a read from memory.
      - filter state at lookup
-     - planned
+     - in the suite
    * - ``wb_evict_flows``
      - WriteBack with SendData and WbData, Evict, removal where precise
      - WriteBack on Unique R and on other states, Evict on every state
@@ -181,10 +186,12 @@ Features
      - forward x owner state x fwded
      - in the suite
    * - ``sharers_coarse``
-     - third sharer conversion, group marking, invalidation of a coarse entry
-       with one ack per snoop
-     - groups marked 1 to 16
-     - planned
+     - third sharer conversion, group marking, a new sharer of a marked group
+       and a listed pointer reading again leaving the entry unchanged,
+       invalidation of a coarse entry with one ack per snoop, and the
+       conversion and snoop event counters
+     - groups marked 1 to 16, requester inside and outside the groups
+     - in the suite
    * - ``credits``
      - reserved credit return in Comp and Credit, shared grants, round robin,
        4-per-agent limit, CreditReturn and more flag
@@ -192,9 +199,12 @@ Features
      - planned
    * - ``recall_victim``
      - victim choice classes, recall of Unique, SharedPtr and SharedCoarse
-       victims, dirty data to memory, request waiting on a recall
+       victims, dirty data to memory, request waiting on a recall. The test
+       predicts every way taken in its set with its own pseudo-LRU model,
+       steers the tree with ReadOnce hits, and compares the set with the
+       filter through the back door.
      - victim class x victim state
-     - planned
+     - in the suite
    * - ``atomic_ops``
      - every atomic operation on 32 and 64 bits at byte offsets in both
        beats, wrap-around, signed and unsigned boundary values, compare-swap
@@ -334,9 +344,13 @@ Corner cases
      - forward type x wbb, filter entry after the answer
      - in the suite
    * - ``dr06_wb_crossing_inv``
-     - SnpCopy and SnpInv meeting a write-back in flight
+     - SnpCopy of an I/O read, SnpInv of I/O full and partial writes and
+       SnpRecall of a victim recall meeting a write-back in flight, each also
+       without the write-back. A mesh request sends SnpInv only to sharers,
+       which cannot hold a write-back buffer, so SnpInv meets one only from
+       the I/O port.
      - snoop type x wbb
-     - planned
+     - in the suite
    * - ``read_behind_writeback``
      - an agent writes a line, writes it back and wants it again at once
        while the mesh holds the WriteBack flit back. No request for the line
@@ -416,8 +430,8 @@ review table.
      - in the suite
    * - ``dr02_recall_chain``
      - requests chained on a line under recall are dispatched in order
-     - head blocked on recall
-     - planned
+     - head blocked on recall, chain of 6 mixed requests
+     - in the suite
    * - ``dr04_all_ways_busy``
      - a victim needed while every way of the set is busy
      - 16 busy ways, wake-up during a failed attempt
@@ -428,8 +442,8 @@ review table.
      - in the suite
    * - ``dr04_wait_recall_line``
      - a request that waits for its own line's recall
-     - line match at F2
-     - planned
+     - line match at F2, request 0 to 11 cycles behind the miss
+     - in the suite
    * - ``dr05_rand_few_sets``
      - random traffic concentrated on a few sets
      - same-set accesses at spacings 1 to 4

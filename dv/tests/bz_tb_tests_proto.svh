@@ -178,6 +178,17 @@ function automatic void expect_entry(logic [39:0] la, logic [`BZ_ST_W-1:0] st, l
                        holders));
 endfunction
 
+// The model keeps a recalled line's entry until the line is used again, because
+// the end of a recall is not visible at the ports, so only the filter is read.
+function automatic void expect_no_entry(logic [39:0] la, string what);
+  logic [`BZ_ST_W+`BZ_SHR_W-1:0] entry;
+  int way;
+  way = proto_entry(la, entry);
+  if (way >= 0)
+    tb_error($sformatf("%s: line %h is in way %0d with state %0d, expected no entry", what, la, way,
+                       entry[`BZ_SHR_W+:`BZ_ST_W]));
+endfunction
+
 function automatic void expect_no_memory_write(logic [39:0] la, longint since, string what);
   if (proto_aw_cycle.exists(la) && proto_aw_cycle[la] >= since)
     tb_error($sformatf("%s: line %h written to memory at cycle %0d", what, la, proto_aw_cycle[la]));

@@ -191,7 +191,7 @@ task automatic recall_miss(int set, int steer_way, int requester, logic [39:0] f
     for (int a = 0; a < N; a++) if (holders[a]) expect_state(a, victim, ST_I, what);
     if (dirty) expect_memory(victim, value, what);
     else expect_no_memory_write(victim, start, what);
-    expect_entry(victim, `BZ_ST_INV, '0, what);
+    expect_no_entry(victim, what);
   end
   if (waiter >= 0 && evicts) begin
     result_t r;
