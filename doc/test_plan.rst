@@ -281,6 +281,13 @@ Features
      - recall running at the end of the walk, write-back before or after the
        drain request, refused or served copy request
      - in the suite
+   * - ``drain_waits_io_snoop``
+     - DONE while an I/O full write and an atomic that entered after START
+       still wait for the answers of masked agents, which are held back past
+       the end of the walk
+     - SnpInv of an I/O write and SnpRecall of an atomic unanswered when the
+       walk ends
+     - in the suite, fails (known issue)
    * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
      - STOP before DONE, a second drain after STOP, START during
        initialization, with a zero mask and while active, DRAIN_MASK written

@@ -505,6 +505,56 @@ endtask
 
 `include "bz_tb_tests_proto_recall.svh"
 
+// An I/O write and an atomic that enter after START invalidate lines of masked
+// agents whose snoop answers are held back until long after the walk has passed.
+task automatic test_drain_waits_io_snoop();
+  logic [39:0] io_line;
+  logic [39:0] atomic_line;
+  logic [511:0] value;
+  logic [511:0] pattern;
+  bz_tb_io_pkg::bz_tb_io_txn t;
+  longint took;
+  longint answered;
+  int mark;
+  mesh_fixed = 1;
+  wait_home_ready();
+  io_line     = line_in_set(32'hf00, 0);
+  atomic_line = line_in_set(32'hf40, 0);
+  pattern     = io_pattern(io_line, 5);
+  io_own_modified(9, io_line, value);
+  op(10, CMD_RD_SHARED, atomic_line);
+  op(21, CMD_RD_SHARED, atomic_line);
+
+  snoop_delay_extra[9]  = 15000;
+  snoop_delay_extra[10] = 15000;
+  mark = proto_snoops.size();
+  drain_start(16'h0004);
+  t = io_write(3, io_line, pattern);
+  push_atomic(20, atomic_line, 0, 1, 0, 64'd1);
+  drain_wait_done(16'h0004, "drain with an I/O write and an atomic snooping masked agents", took);
+  answered = proto_last_answer(io_line, `BZ_SNP_INV, mark);
+  if (answered < 0 || answered > drain_started + took)
+    tb_error($sformatf("DONE %0d cycles after START, before agent 9 answered the SnpInv of the I/O write",
+                       took));
+  answered = proto_last_answer(atomic_line, `BZ_SNP_RECALL, mark);
+  if (answered < 0 || answered > drain_started + took)
+    tb_error($sformatf("DONE %0d cycles after START, before agent 10 answered the SnpRecall of the atomic",
+                       took));
+  io_wait_all(40000);
+  wait_idle(100000);
+  snoop_delay_extra[9]  = 0;
+  snoop_delay_extra[10] = 0;
+
+  expect_io_resp(t, `BZ_AXI_RESP_OKAY, "I/O write during a drain");
+  expect_memory(io_line, pattern, "I/O write during a drain");
+  if (proto_targets(io_line, `BZ_SNP_INV, mark) != agent_mask('{9}))
+    tb_error("I/O write during a drain did not snoop the masked owner");
+  if (proto_targets(atomic_line, `BZ_SNP_RECALL, mark) != agent_mask('{10, 21}))
+    tb_error("atomic during a drain did not recall both sharers");
+  check_filter_rows(16'h0004, "drain with an I/O write and an atomic snooping masked agents");
+  drain_stop("drain with an I/O write and an atomic snooping masked agents");
+endtask
+
 event  proto_test_go;
 string proto_test_name;
 bit    proto_test_busy = 0;
@@ -565,9 +615,18 @@ initial begin
   end
 end
 
+initial begin
+  @(proto_test_go);
+  if (proto_test_name == "drain_waits_io_snoop") begin
+    test_drain_waits_io_snoop();
+    proto_test_busy = 0;
+  end
+end
+
 task automatic run_test_proto(string name, output bit found);
   found = name inside {"basic_read_once", "sharers_coarse", "credits", "recall_victim",
-                       "dr06_wb_crossing_inv", "dr02_recall_chain", "dr04_wait_recall_line"};
+                       "dr06_wb_crossing_inv", "dr02_recall_chain", "dr04_wait_recall_line",
+                       "drain_waits_io_snoop"};
   if (!found) return;
   proto_test_name = name;
   proto_test_busy = 1;
