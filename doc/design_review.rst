@@ -101,9 +101,11 @@ run and with what result.
        get an error response from the start of the drain, and DONE waits until
        nothing live names a masked agent.
      - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster,
-       drain_chain
+       drain_chain, drain_waits_io_snoop
      - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster and
        drain_chain pass with the drain walk and DONE built.
+       drain_waits_io_snoop fails and is a known issue: DONE does not wait
+       for an I/O write or an atomic that still snoops a masked agent.
    * - DR-8
      - The slice alone is reset while a memory read is outstanding, and the
        next read on that ID receives the old data. Agents still count their
