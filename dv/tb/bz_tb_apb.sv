@@ -25,33 +25,50 @@ module bz_tb_apb (
     pwdata  = '0;
   end
 
+  // completion sampled at the rising edge like any flip-flop
+  logic        done_seen;
+  logic [31:0] data_seen;
+  logic        err_seen;
+  always @(posedge clk) begin
+    done_seen <= psel && penable && pready;
+    data_seen <= prdata;
+    err_seen  <= pslverr;
+  end
+
+  // Inputs change only at falling edges. A transfer that ends at a falling edge
+  // hands the bus to the next one in the same time step, so back-to-back
+  // transfers keep PSEL high.
+  time released = -1;
+
   task automatic access(input bit write, input logic [`BZ_APB_ADDR_W-1:0] addr,
                         input logic [31:0] wdata, output logic [31:0] rdata, output bit err,
                         output bit ok);
     int waited;
     ok = 1;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= wdata;
-    @(posedge clk);
-    penable <= 1'b1;
-    waited = 0;
-    @(posedge clk);
-    while (!pready) begin
+    if ($time != released) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    waited  = 0;
+    @(negedge clk);
+    while (!done_seen) begin
       waited++;
       if (waited > timeout) begin
         tb_error($sformatf("APB: no PREADY for address %h in %0d cycles", addr, timeout));
         ok = 0;
         break;
       end
-      @(posedge clk);
+      @(negedge clk);
     end
-    rdata = prdata;
-    err   = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    rdata    = data_seen;
+    err      = err_seen;
+    psel     = 1'b0;
+    penable  = 1'b0;
+    released = $time;
   endtask
 
   task automatic write(input logic [`BZ_APB_ADDR_W-1:0] addr, input logic [31:0] data,

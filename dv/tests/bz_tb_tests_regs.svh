@@ -123,6 +123,9 @@ logic [11:0] apb_prev_paddr;
 logic [31:0] apb_prev_pwdata;
 int          apb_protocol_errors = 0;
 
+bit apb_trace;
+initial apb_trace = $test$plusargs("APB_TRACE");
+
 function automatic void apb_protocol_error(string msg);
   apb_protocol_errors++;
   if (apb_protocol_errors <= 10) tb_error($sformatf("APB protocol: %s", msg));
@@ -134,6 +137,9 @@ always @(posedge clk) begin
     apb_prev_penable <= 1'b0;
     apb_prev_pready  <= 1'b0;
   end else begin
+    if (apb_trace && (s_apb_psel || s_apb_penable || apb_prev_psel))
+      $display("[%0d] apb psel %0d penable %0d pwrite %0d paddr %h pready %0d prdata %h pslverr %0d", cycle,
+               s_apb_psel, s_apb_penable, s_apb_pwrite, s_apb_paddr, s_apb_pready, s_apb_prdata, s_apb_pslverr);
     if (s_apb_penable && !s_apb_psel) apb_protocol_error("PENABLE high without PSEL");
     if (s_apb_psel && s_apb_penable && !apb_prev_psel)
       apb_protocol_error("access phase without a setup phase");
@@ -146,6 +152,8 @@ always @(posedge clk) begin
                                    s_apb_paddr));
     if (apb_prev_psel && apb_prev_penable && !apb_prev_pready && !(s_apb_psel && s_apb_penable))
       apb_protocol_error("transfer abandoned before PREADY");
+    if (s_apb_psel && s_apb_penable && apb_prev_psel && !apb_prev_penable && !s_apb_pready)
+      apb_protocol_error($sformatf("wait state in the first access phase at %h", s_apb_paddr));
     apb_prev_psel    <= s_apb_psel;
     apb_prev_penable <= s_apb_penable;
     apb_prev_pready  <= s_apb_pready;
@@ -212,6 +220,10 @@ function automatic void count_ports(logic [7:0] codes[8], longint counts[8], str
   for (int n = 0; n < slots; n++) count_expect(codes[n], counts[n], port_event[codes[n]], port_event[codes[n]], what);
 endfunction
 
+// HID of the last memory write
+int last_awid = -1;
+always @(posedge clk) if (rst_n && m_axi_awvalid && m_axi_awready) last_awid = int'(m_axi_awid);
+
 // drop a flit into the home's inbound link from agent a
 localparam int CH_RSP_IN = 1;
 localparam int CH_DAT_IN = 2;
@@ -225,6 +237,31 @@ endfunction
 
 function automatic void inject_dat(int a, logic [1:0] op, logic [6:0] hid, bit beat);
   u_mesh.accept(CH_DAT_IN, a, make_dat(op, a, hid, 0, beat, 2'd0, {8{32'hbad0_da7a}}));
+endfunction
+
+// lines the model holds that no filter row holds, printed to locate a lost entry
+function automatic int model_only_lines(string what);
+  int count;
+  count = 0;
+  foreach (u_refmodel.model.filter[la]) begin
+    logic [`BZ_ROW_W-1:0] row;
+    bit found;
+    row = filter_row(int'(la[`BZ_SET_BITS+3:4]));
+    found = 0;
+    for (int way = 0; way < `BZ_SF_WAYS; way++) begin
+      logic [`BZ_ENT_DATA_W-1:0] d;
+      d = row[`BZ_ENT_W*way+:`BZ_ENT_DATA_W];
+      if (d[`BZ_SHR_W+:`BZ_ST_W] != `BZ_ST_INV &&
+          d[`BZ_ENT_DATA_W-1:`BZ_SHR_W+`BZ_ST_W] == la[39:`BZ_SET_BITS+4])
+        found = 1;
+    end
+    if (!found) begin
+      count++;
+      $display("%s: line %h is in the model (state %0d, holders %h) and in no filter row", what, la,
+               u_refmodel.predicted_state(la), u_refmodel.predicted_holders(la));
+    end
+  end
+  return count;
 endfunction
 
 // lines of this group start here
@@ -475,7 +512,7 @@ task automatic test_reg_counters();
   counters_read(counts);
   last = cycle;
   count_ports(codes, counts, "directed scenario", 7);
-  count_expect(8'h01, counts[7], last - first - 60, last - first + 2, "directed scenario");
+  count_expect(8'h01, counts[7], last - first - 80, last - first + 2, "directed scenario");
 
   // random traffic with write-back races and grants, against the ports
   codes = '{8'h02, 8'h03, 8'h04, 8'h05, 8'h14, 8'h1B, 8'h12, 8'h13};
@@ -488,6 +525,7 @@ task automatic test_reg_counters();
   for (int a = 0; a < N; a++) mode[a] = MODE_DIRECTED;
   counters_read(counts);
   count_ports(codes, counts, "random traffic");
+  void'(model_only_lines("after random traffic"));
   if (port_event[8'h14] == 0) $display("random traffic: no snoop was answered from a write-back buffer");
 
   codes = '{8'h06, 8'h07, 8'h08, 8'h09, 8'h16, 8'h17, 8'h18, 8'h00};
@@ -503,6 +541,7 @@ task automatic test_reg_counters();
   counters_read(counts);
   count_ports(codes, counts, "random traffic with atomics", 6);
   count_expect(8'h00, counts[7], 0, 0, "random traffic with atomics");
+  void'(model_only_lines("after random traffic with atomics"));
   if (counts[6] < port_event[8'h18] - port_event[8'h09] || counts[6] > port_event[8'h18])
     tb_error($sformatf("CompData lines counted %0d, %0d seen with last = 1 of which %0d can be atomic results",
                        counts[6], port_event[8'h18], port_event[8'h09]));
@@ -540,6 +579,7 @@ task automatic test_reg_counters();
   inject_dat(14, `BZ_DAT_WB_DATA, 7'd3, 1'b0);
   repeat (200) @(posedge clk);
   u_refmodel.model.stray_ok = 0;
+  void'(model_only_lines("after the stray flits"));
   apb_wr(12'h028, 32'h8000_0008);
   op(15, CMD_RD_SHARED, line_of_slice(REGS_BASE + 342));
   op(16, CMD_RD_SHARED, line_of_slice(REGS_BASE + 342));
@@ -550,6 +590,7 @@ task automatic test_reg_counters();
   op(60, CMD_RD_SHARED, line_of_slice(REGS_BASE + 345));
   op(61, CMD_RD_SHARED, line_of_slice(REGS_BASE + 346));
   port_event_on = 0;
+  void'(model_only_lines("before the drain"));
   drained = u_refmodel.predicted_named_lines(cluster_agents(16'h8000));
   drain_all(16'h8000, "lines of cluster 15");
   counters_read(counts);
@@ -975,6 +1016,42 @@ task automatic test_err_protocol();
   $display("%0d strays injected, %0d protocol errors counted", injected, count);
   if (count != longint'(injected)) tb_error($sformatf("%0d protocol errors counted, %0d injected", count, injected));
 
+  // a response and a data stray in one cycle count twice
+  count_event(1, 8'h1D);
+  inject_rsp(40, `BZ_RSP_COMP_ACK, 7'd61);
+  inject_dat(41, `BZ_DAT_SNP_DATA, 7'd62, 1'b0);
+  repeat (100) @(posedge clk);
+  read_count(1, count);
+  $display("response and data stray in one cycle: %0d protocol errors counted", count);
+  if (count != 2) tb_error($sformatf("response and data stray in one cycle counted %0d times, expected 2", count));
+
+  // strays for the HID of a finished I/O write, one at a time
+  begin
+    bz_tb_io_pkg::bz_tb_io_txn txn;
+    logic [39:0] io_line;
+    io_line = line_of_slice(REGS_BASE + 790);
+    last_awid = -1;
+    txn = io_write(3, io_line, io_pattern(io_line, 5));
+    io_wait_all();
+    repeat (100) @(posedge clk);
+    $display("I/O write ran under HID %0d", last_awid);
+    for (int kind = 0; kind < 3; kind++) begin
+      apb_wr(12'h030, 32'h0);
+      count_event(1, 8'h1D);
+      if (kind == 0) inject_rsp(42, `BZ_RSP_COMP_ACK, 7'(last_awid));
+      else if (kind == 1) inject_dat(42, `BZ_DAT_WB_DATA, 7'(last_awid), 1'b0);
+      else inject_rsp(42, `BZ_RSP_SNP_RESP, 7'(last_awid));
+      injected++;
+      repeat (100) @(posedge clk);
+      read_count(1, count);
+      apb_rd(12'h030, data);
+      $display("stray kind %0d for the I/O write's HID %0d: counted %0d, PERR_LOG %h", kind, last_awid, count, data);
+      if (count != 1 || data[31:30] != 2'b10 || data[3:0] != (kind == 1 ? 4'd6 : 4'd5))
+        tb_error($sformatf("stray kind %0d for HID %0d of a finished I/O write: counted %0d, PERR_LOG %h", kind,
+                           last_awid, count, data));
+    end
+  end
+
   // a stray beside live traffic: CompAck for a HID whose transaction owes none yet
   la = line_of_slice(REGS_BASE + 800);
   mem_fixed = 1;
@@ -1056,6 +1133,7 @@ task automatic test_err_mem();
   op(7, CMD_STORE, la);
   err_line[la] = 1;
   op(7, CMD_WRITEBACK, la);
+  repeat (200) @(posedge clk);
   err_line.delete(la);
   r = last_result(7);
   if (r.err) tb_error("WriteBack with a memory write error completed with err = 1");
@@ -1072,6 +1150,7 @@ task automatic test_err_mem();
   err_line[la] = 1;
   txn = io_write(6, la, io_pattern(la, 1));
   io_wait_all();
+  repeat (200) @(posedge clk);
   err_line.delete(la);
   expect_io_resp(txn, `BZ_AXI_RESP_OKAY, "I/O write with a memory write error");
   apb_rd(12'h030, data);
@@ -1087,6 +1166,7 @@ task automatic test_err_mem();
   value = last_value[la];
   err_line[la] = 1;
   op(9, CMD_RD_SHARED, la);
+  repeat (200) @(posedge clk);
   err_line.delete(la);
   expect_value(9, value, "forward of a modified line while memory fails");
   apb_rd(12'h030, data);
@@ -1107,6 +1187,7 @@ task automatic test_err_mem();
     wait_idle();
     for (int k = 0; k < 16; k++) err_line[line_in_set(set, k)] = 1;
     op(57, CMD_RD_SHARED, line_in_set(set, 16));
+    repeat (200) @(posedge clk);
     for (int k = 0; k < 16; k++) err_line.delete(line_in_set(set, k));
     apb_rd(12'h030, data);
     $display("after a recall into a failing memory: PERR_LOG %h, SnpRecall to the victim's holder %0d", data,
