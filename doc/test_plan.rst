@@ -307,7 +307,7 @@ Features
        a directed sequence. The held-flit event must count during a broadcast
        invalidation while the mesh withholds credits.
      - every event code
-     - in the suite
+     - in the suite, known issue
    * - ``scrub``
      - scrub pass over all sets, interval, correction of injected errors. A
        single-bit error and a double-bit error in an entry whose holders dropped
@@ -571,8 +571,9 @@ Errors
      - unexpected response and data flits dropped, logged and raising
        PROTO_ERR, with traffic continuing. A burst of 48 stray flits checks
        that no link credit is lost, and the protocol errors are counted.
+       Strays for the HID of a finished I/O write are sent one at a time.
      - every cause
-     - in the suite
+     - in the suite, known issue
    * - ``err_io``
      - FIXED bursts, beats wider than 32 bytes, line-crossing bursts, WRAP
        bursts of an illegal length, alignment or region size, and wrong-slice

@@ -171,6 +171,7 @@ Each line gives the item and its reason.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - Four I/O tests fail and are listed in `dv/tests/known_issues.txt`: `cc_io_partial_modified` and `io_bursts` read the memory model at the B response, which the specification does not promise, and `rnd_io_mix` with `rnd_io_mix_201` stop in the reference model on I/O outputs it cannot place in the line's order. Whether the model or the RTL is wrong in the random tests is not settled, so a data error on the I/O write path under random traffic is not ruled out.
+- Two register tests fail and are listed in `dv/tests/known_issues.txt`. In `err_protocol` a stray WbData that names the HID of a tracker whose last transaction was an I/O write is neither logged nor counted, where the specification requires a protocol error, and `reg_counters` sees the same fault as one protocol error missing from event 0x1D. Whether the stray beat reaches a data-buffer line has not been checked.
 - The I/O port moves a W beat every second cycle and an R data beat every third, so I/O reads reach 0.078 lines per cycle and writes 0.235 (`make test-top`, `io_bandwidth`). With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads.
 - DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
 - The drain engine waits for the request-buffer entries live at START by their live bits, so an entry that frees and is refilled in one cycle is waited for again.
@@ -180,10 +181,11 @@ Each line gives the item and its reason.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
 - Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
 - Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
-- CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
+- CI takes longer than its ten-minute aim because the top-level testbench build and the 92 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
-- A tight loop of APB reads under load tripped the control checker's `a_penable_psel` assertion once. The testbench's APB driver is the suspect and it was not investigated. The scrub test now leaves idle cycles between polls.
+- The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` reads each such victim once more before it compares.
+- The specification does not say whether SCRUB_CTRL.ENABLE written before initialization has ended is stored. The RTL drops it (ENABLE reads 0 afterwards), and `rst_apb` accepts either reading as long as the scrub runs exactly when ENABLE reads 1.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` was not run in this landing.
