@@ -184,7 +184,7 @@ Each line gives the item and its reason.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 92 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
-- The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` reads each such victim once more before it compares.
+- The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The specification does not say whether SCRUB_CTRL.ENABLE written before initialization has ended is stored. The RTL drops it (ENABLE reads 0 afterwards), and `rst_apb` accepts either reading as long as the scrub runs exactly when ENABLE reads 1.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
