@@ -305,7 +305,9 @@ Features
        Port-visible events are compared with monitors at the ports, and the
        lookup, tracker, chain, victim and conversion events with the counts of
        a directed sequence. The held-flit event must count during a broadcast
-       invalidation while the mesh withholds credits.
+       invalidation while the mesh withholds credits, and the every-tracker-busy
+       event under the throughput stream. The way-wait and recall-wait events
+       are checked only at zero, in the directed sequence.
      - every event code
      - in the suite, known issue
    * - ``scrub``
