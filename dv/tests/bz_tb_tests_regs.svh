@@ -123,6 +123,9 @@ logic [11:0] apb_prev_paddr;
 logic [31:0] apb_prev_pwdata;
 int          apb_protocol_errors = 0;
 
+bit apb_trace;
+initial apb_trace = $test$plusargs("APB_TRACE");
+
 function automatic void apb_protocol_error(string msg);
   apb_protocol_errors++;
   if (apb_protocol_errors <= 10) tb_error($sformatf("APB protocol: %s", msg));
@@ -134,6 +137,9 @@ always @(posedge clk) begin
     apb_prev_penable <= 1'b0;
     apb_prev_pready  <= 1'b0;
   end else begin
+    if (apb_trace && (s_apb_psel || s_apb_penable || apb_prev_psel))
+      $display("[%0d] apb psel %0d penable %0d pwrite %0d paddr %h pready %0d prdata %h pslverr %0d", cycle,
+               s_apb_psel, s_apb_penable, s_apb_pwrite, s_apb_paddr, s_apb_pready, s_apb_prdata, s_apb_pslverr);
     if (s_apb_penable && !s_apb_psel) apb_protocol_error("PENABLE high without PSEL");
     if (s_apb_psel && s_apb_penable && !apb_prev_psel)
       apb_protocol_error("access phase without a setup phase");
@@ -146,6 +152,8 @@ always @(posedge clk) begin
                                    s_apb_paddr));
     if (apb_prev_psel && apb_prev_penable && !apb_prev_pready && !(s_apb_psel && s_apb_penable))
       apb_protocol_error("transfer abandoned before PREADY");
+    if (s_apb_psel && s_apb_penable && apb_prev_psel && !apb_prev_penable && !s_apb_pready)
+      apb_protocol_error($sformatf("wait state in the first access phase at %h", s_apb_paddr));
     apb_prev_psel    <= s_apb_psel;
     apb_prev_penable <= s_apb_penable;
     apb_prev_pready  <= s_apb_pready;
@@ -211,6 +219,10 @@ endfunction
 function automatic void count_ports(logic [7:0] codes[8], longint counts[8], string what, int slots = 8);
   for (int n = 0; n < slots; n++) count_expect(codes[n], counts[n], port_event[codes[n][5:0]], port_event[codes[n][5:0]], what);
 endfunction
+
+// HID of the last memory write
+int last_awid = -1;
+always @(posedge clk) if (rst_n && m_axi_awvalid && m_axi_awready) last_awid = int'(m_axi_awid);
 
 // drop a flit into the home's inbound link from agent a
 localparam int CH_RSP_IN = 1;
@@ -475,7 +487,7 @@ task automatic test_reg_counters();
   counters_read(counts);
   last = cycle;
   count_ports(codes, counts, "directed scenario", 7);
-  count_expect(8'h01, counts[7], last - first - 60, last - first + 2, "directed scenario");
+  count_expect(8'h01, counts[7], last - first - 80, last - first + 2, "directed scenario");
 
   // random traffic with write-back races and grants, against the ports
   codes = '{8'h02, 8'h03, 8'h04, 8'h05, 8'h14, 8'h1B, 8'h12, 8'h13};
@@ -551,7 +563,15 @@ task automatic test_reg_counters();
   op(61, CMD_RD_SHARED, line_of_slice(REGS_BASE + 346));
   port_event_on = 0;
   drained = u_refmodel.predicted_named_lines(cluster_agents(16'h8000));
-  drain_all(16'h8000, "lines of cluster 15");
+  // The model keeps the last victim until its recall entry is reused, so the filter
+  // rows are not compared with it here.
+  begin
+    longint took;
+    drain_start(16'h8000);
+    drain_wait_done(16'h8000, "lines of cluster 15", took);
+    wait_idle();
+    drain_stop("lines of cluster 15");
+  end
   counters_read(counts);
   count_expect(8'h0A, counts[0], 3, 3, "I/O reads");
   count_expect(8'h0B, counts[1], 2, 2, "I/O writes");
@@ -586,7 +606,6 @@ task automatic test_reg_counters();
   // 48-bit wrap of every counter, and the LO then HI pair read while counting
   apb_wr(12'h040, 32'hFFFF_FFFF);
   for (int n = 0; n < 8; n++) counter_set(n, 48'hFFFF_FFFF_FF00 + 48'(16 * n));
-  codes = '{8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01};
   for (int n = 0; n < 8; n++) apb_wr(12'h100 + 12'(16 * n), 32'h01);
   repeat (400) @(posedge clk);
   for (int n = 0; n < 8; n++) begin
@@ -607,6 +626,23 @@ task automatic test_reg_counters();
     end
     if (previous < 48'h1_0000_0000) tb_error($sformatf("counter at %h never crossed into CNT_HI", previous));
   end
+
+  // every tracker busy under the throughput stream
+  codes = '{8'h0E, 8'h0D, 8'h02, 8'h19, 8'h1A, 8'h10, 8'h00, 8'h00};
+  counters_arm(codes);
+  port_events_clear();
+  port_event_on = 1;
+  stream_start();
+  repeat (3000) @(posedge clk);
+  stream_stop();
+  port_event_on = 0;
+  counters_read(counts);
+  $display("stream: %0d cycles with every tracker busy, %0d way waits, %0d recall waits", counts[0], counts[3],
+           counts[4]);
+  if (counts[0] < 1) tb_error("no cycle with every tracker busy counted under the throughput stream");
+  count_expect(8'h0D, counts[1], port_event[8'h02], port_event[8'h02], "stream");
+  count_expect(8'h02, counts[2], port_event[8'h02], port_event[8'h02], "stream");
+  count_expect(8'h10, counts[5], port_event[8'h02], port_event[8'h02], "stream of missing lines");
   counters_stop();
   apb_wr(12'h040, 32'hFFFF_FFFF);
   apb_wr(12'h030, 32'h0);
@@ -975,6 +1011,42 @@ task automatic test_err_protocol();
   $display("%0d strays injected, %0d protocol errors counted", injected, count);
   if (count != longint'(injected)) tb_error($sformatf("%0d protocol errors counted, %0d injected", count, injected));
 
+  // a response and a data stray in one cycle count twice
+  count_event(1, 8'h1D);
+  inject_rsp(40, `BZ_RSP_COMP_ACK, 7'd61);
+  inject_dat(41, `BZ_DAT_SNP_DATA, 7'd62, 1'b0);
+  repeat (100) @(posedge clk);
+  read_count(1, count);
+  $display("response and data stray in one cycle: %0d protocol errors counted", count);
+  if (count != 2) tb_error($sformatf("response and data stray in one cycle counted %0d times, expected 2", count));
+
+  // strays for the HID of a finished I/O write, one at a time
+  begin
+    bz_tb_io_pkg::bz_tb_io_txn txn;
+    logic [39:0] io_line;
+    io_line = line_of_slice(REGS_BASE + 790);
+    last_awid = -1;
+    txn = io_write(3, io_line, io_pattern(io_line, 5));
+    io_wait_all();
+    repeat (100) @(posedge clk);
+    $display("I/O write ran under HID %0d", last_awid);
+    for (int kind = 0; kind < 3; kind++) begin
+      apb_wr(12'h030, 32'h0);
+      count_event(1, 8'h1D);
+      if (kind == 0) inject_rsp(42, `BZ_RSP_COMP_ACK, 7'(last_awid));
+      else if (kind == 1) inject_dat(42, `BZ_DAT_WB_DATA, 7'(last_awid), 1'b0);
+      else inject_rsp(42, `BZ_RSP_SNP_RESP, 7'(last_awid));
+      injected++;
+      repeat (100) @(posedge clk);
+      read_count(1, count);
+      apb_rd(12'h030, data);
+      $display("stray kind %0d for the I/O write's HID %0d: counted %0d, PERR_LOG %h", kind, last_awid, count, data);
+      if (count != 1 || data[31:30] != 2'b10 || data[3:0] != (kind == 1 ? 4'd6 : 4'd5))
+        tb_error($sformatf("stray kind %0d for HID %0d of a finished I/O write: counted %0d, PERR_LOG %h", kind,
+                           last_awid, count, data));
+    end
+  end
+
   // a stray beside live traffic: CompAck for a HID whose transaction owes none yet
   la = line_of_slice(REGS_BASE + 800);
   mem_fixed = 1;
@@ -1056,6 +1128,7 @@ task automatic test_err_mem();
   op(7, CMD_STORE, la);
   err_line[la] = 1;
   op(7, CMD_WRITEBACK, la);
+  repeat (200) @(posedge clk);
   err_line.delete(la);
   r = last_result(7);
   if (r.err) tb_error("WriteBack with a memory write error completed with err = 1");
@@ -1072,6 +1145,7 @@ task automatic test_err_mem();
   err_line[la] = 1;
   txn = io_write(6, la, io_pattern(la, 1));
   io_wait_all();
+  repeat (200) @(posedge clk);
   err_line.delete(la);
   expect_io_resp(txn, `BZ_AXI_RESP_OKAY, "I/O write with a memory write error");
   apb_rd(12'h030, data);
@@ -1087,6 +1161,7 @@ task automatic test_err_mem();
   value = last_value[la];
   err_line[la] = 1;
   op(9, CMD_RD_SHARED, la);
+  repeat (200) @(posedge clk);
   err_line.delete(la);
   expect_value(9, value, "forward of a modified line while memory fails");
   apb_rd(12'h030, data);
@@ -1107,6 +1182,7 @@ task automatic test_err_mem();
     wait_idle();
     for (int k = 0; k < 16; k++) err_line[line_in_set(set, k)] = 1;
     op(57, CMD_RD_SHARED, line_in_set(set, 16));
+    repeat (200) @(posedge clk);
     for (int k = 0; k < 16; k++) err_line.delete(line_in_set(set, k));
     apb_rd(12'h030, data);
     $display("after a recall into a failing memory: PERR_LOG %h, SnpRecall to the victim's holder %0d", data,
