@@ -19,20 +19,6 @@ $(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TO
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_VLT) -f $(RTL_F) $(TOP_CHK) $(TOP_TB) > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
-# one line per test, then the totals; a failing known issue counts as XFAIL
+# one line per test in list order, then the totals; JOBS tests run at once
 test-top: test-top-build
-	@pass=0; fail=0; \
-	while read -r t seed; do \
-	  case "$$t" in ''|\#*) continue ;; esac; \
-	  log=$(TOP_DIR)/$$t.log; \
-	  if timeout $(TOP_TIMEOUT) $(TOP_DIR)/obj/Vbz_tb_top +TEST=$$t +SEED=$$seed +verilator+rand+reset+2 \
-	       +verilator+seed+$$seed > $$log 2>&1 && grep -q "^TEST $$t PASS" $$log; then \
-	    echo "PASS $$t"; pass=$$((pass + 1)); \
-	  elif grep -q "^$$t " $(TOP_KNOWN); then \
-	    echo "XFAIL $$t (see $$log)"; \
-	  else \
-	    echo "FAIL $$t (see $$log)"; fail=$$((fail + 1)); \
-	  fi; \
-	done < $(TOP_LIST); \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	@scripts/top_tests.sh $(TOP_DIR)/obj/Vbz_tb_top $(TOP_LIST) $(TOP_KNOWN) $(TOP_DIR) $(JOBS) $(TOP_TIMEOUT)
