@@ -7,16 +7,19 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
+# line coverage in every test build, read by make coverage
+COVERAGE_FLAGS ?= --coverage-line
+
 RTL_INC := -Irtl/include
 RTL_F := rtl/bz_home.f
 LAYOUT_F := rtl/bz_home_layout.f
 VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module bz_home
 
-.PHONY: all ci lint lint-full lint-layout test elab model mutants mutants-draw synth synth-layout pnr formal clean
+.PHONY: all ci lint lint-full lint-layout test elab coverage model mutants mutants-draw synth synth-layout pnr formal clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 
 # lint, both shipped sizes
 lint: lint-full lint-layout
@@ -46,6 +49,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -p "read_slang $(RTL_INC) -f $(RTL_F) --top bz_home; hierarchy -top bz_home; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: no latch, loop, undriven or multiply driven net in bz_home"
+
+# line, branch and cover-point coverage of the test runs
+coverage: test
+	scripts/coverage.sh $(BUILD) $(TOP_LIST)
 
 # protocol models (outside ci)
 model:

@@ -10,7 +10,7 @@ CTRL_DEPS := $(CTRL_RTL) $(CTRL_DV) $(RTL_DIR)/include/bz_defs.vh
 CTRL_TESTS := reset_values access_rw unmapped int_irq ecc_log perr_log counters drain drain_engine inj_scrub \
   first_access reset_mid random
 CTRL_LAYOUT_TESTS := reset_values ecc_log drain drain_engine random
-CTRL_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+CTRL_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style -I$(RTL_DIR)/include -j $(JOBS) --top-module bz_ctrl_tb
 CTRL_RUN := +verilator+rand+reset+2 +verilator+seed+11
 
@@ -32,7 +32,7 @@ test-ctrl: $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb
 	for run in $(addprefix obj:,$(CTRL_TESTS)) $(addprefix obj_layout:,$(CTRL_LAYOUT_TESTS)); do \
 	  obj=$${run%%:*}; t=$${run#*:}; \
 	  name=$$t; test $$obj = obj || name=layout_$$t; \
-	  if timeout 600 $(CTRL_DIR)/$$obj/Vbz_ctrl_tb +test=$$t $(CTRL_RUN) > $(CTRL_DIR)/$$name.log 2>&1 \
+	  if timeout 600 $(CTRL_DIR)/$$obj/Vbz_ctrl_tb +test=$$t $(CTRL_RUN) +verilator+coverage+file+$(CTRL_DIR)/$$name.dat > $(CTRL_DIR)/$$name.log 2>&1 \
 	       && grep -q "^PASS $$t" $(CTRL_DIR)/$$name.log; then \
 	    echo "PASS $$name"; pass=$$((pass + 1)); \
 	  else \

@@ -1,7 +1,7 @@
 DB_DIR := $(BUILD)/db
 DB_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_ram_1r1w_be.v rtl/bz_db_grant.v rtl/bz_db_lines.v rtl/bz_data_buf.v
 DB_SRC := $(DB_RTL) dv/chk/bz_data_buf_chk.sv dv/unit/db/bz_db_tb.sv
-DB_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+DB_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(DB_DIR)/obj --top-module bz_db_tb
 
 .PHONY: test-db
@@ -13,7 +13,7 @@ $(DB_DIR)/obj/Vbz_db_tb: $(DB_SRC) rtl/include/bz_defs.vh
 # the testbench prints one line per test and the totals; a run that ends early is a failure
 test-db: $(DB_DIR)/obj/Vbz_db_tb
 	@rc=0; \
-	timeout 300 $(DB_DIR)/obj/Vbz_db_tb +verilator+rand+reset+2 +verilator+seed+11 > $(DB_DIR)/run.log 2>&1 || rc=$$?; \
+	timeout 300 $(DB_DIR)/obj/Vbz_db_tb +verilator+rand+reset+2 +verilator+coverage+file+$(DB_DIR)/run.dat +verilator+seed+11 > $(DB_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) " $(DB_DIR)/run.log || true; \
 	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(DB_DIR)/run.log; then \
 	  echo "FAIL run ended early with status $$rc (see $(DB_DIR)/run.log)"; \

@@ -2,7 +2,7 @@ IO_DIR := $(BUILD)/io
 IO_RTL := rtl/bz_ram_1r1w.v rtl/bz_io_port_dec.v rtl/bz_io_port_beat.v rtl/bz_io_port_wr.v rtl/bz_io_port_rd.v \
   rtl/bz_io_port.v
 IO_SRC := $(IO_RTL) dv/chk/bz_io_port_chk.sv dv/unit/io/bz_io_tb.sv
-IO_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+IO_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(IO_DIR)/obj --top-module bz_io_tb
 IO_SEED ?= 11
 
@@ -15,7 +15,7 @@ $(IO_DIR)/obj/Vbz_io_tb: $(IO_SRC) rtl/include/bz_defs.vh
 # the testbench prints one line per test and the totals; a run that ends early is a failure
 test-io: $(IO_DIR)/obj/Vbz_io_tb
 	@rc=0; \
-	timeout 600 $(IO_DIR)/obj/Vbz_io_tb +verilator+rand+reset+2 +verilator+seed+$(IO_SEED) > $(IO_DIR)/run.log 2>&1 || rc=$$?; \
+	timeout 600 $(IO_DIR)/obj/Vbz_io_tb +verilator+rand+reset+2 +verilator+coverage+file+$(IO_DIR)/run.dat +verilator+seed+$(IO_SEED) > $(IO_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) " $(IO_DIR)/run.log || true; \
 	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(IO_DIR)/run.log; then \
 	  echo "FAIL run ended early with status $$rc (see $(IO_DIR)/run.log)"; \

@@ -1,7 +1,7 @@
 MP_DIR := $(BUILD)/mp
 MP_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_mp_write.v rtl/bz_mem_port.v
 MP_SRC := $(MP_RTL) dv/chk/bz_mem_port_chk.sv dv/unit/mp/bz_mp_tb.sv
-MP_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+MP_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(MP_DIR)/obj --top-module bz_mp_tb
 
 .PHONY: test-mp lint-mp
@@ -13,7 +13,7 @@ $(MP_DIR)/obj/Vbz_mp_tb: $(MP_SRC) rtl/include/bz_defs.vh
 # the testbench prints one line per test and the totals; a run that ends early is a failure
 test-mp: $(MP_DIR)/obj/Vbz_mp_tb
 	@rc=0; \
-	timeout 600 $(MP_DIR)/obj/Vbz_mp_tb +verilator+rand+reset+2 +verilator+seed+7 > $(MP_DIR)/run.log 2>&1 || rc=$$?; \
+	timeout 600 $(MP_DIR)/obj/Vbz_mp_tb +verilator+rand+reset+2 +verilator+coverage+file+$(MP_DIR)/run.dat +verilator+seed+7 > $(MP_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) |^ +throughput" $(MP_DIR)/run.log || true; \
 	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(MP_DIR)/run.log; then \
 	  echo "FAIL run ended early with status $$rc (see $(MP_DIR)/run.log)"; \

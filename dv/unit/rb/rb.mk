@@ -3,13 +3,13 @@ RB_RAM := rtl/bz_ram_1r1w.v
 RB_RTL := rtl/bz_req_buffer.v rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v rtl/bz_rb_credit.v $(RB_RAM)
 RB_TESTS := first_access credit_reserved credit_shared chain_one_line trackers_busy recall_block \
   interleaved reset_mid fair random
-RB_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+RB_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb
 RB_SBY := $(wildcard formal/rb/*.sby)
 RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall rcl_beat_swap rcl_data_first rcl_data_after
-RB_RCL_VFLAGS := --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+RB_RCL_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
-RB_FV_VFLAGS := --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
+RB_FV_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
   --Mdir $(RB_DIR)/fv_obj --top-module bz_rb_fv_tb
 
 .PHONY: test-rb formal-rb lint-rb elab-rb
@@ -31,14 +31,14 @@ test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj
 	@pass=0; fail=0; \
 	for t in $(RB_TESTS) $(RB_RCL_TESTS); do \
 	  case $$t in rcl_*) bin=$(RB_DIR)/rcl_obj/Vbz_rcl_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
-	  if timeout 600 $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 \
+	  if timeout 600 $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
 	       > $(RB_DIR)/$$t.log 2>&1 && grep -q "^PASS $$t" $(RB_DIR)/$$t.log; then \
 	    echo "PASS $$t"; pass=$$((pass + 1)); \
 	  else \
 	    echo "FAIL $$t (see $(RB_DIR)/$$t.log)"; fail=$$((fail + 1)); \
 	  fi; \
 	done; \
-	if timeout 600 $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 > $(RB_DIR)/order_wrapper.log 2>&1 \
+	if timeout 600 $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/order_wrapper.dat > $(RB_DIR)/order_wrapper.log 2>&1 \
 	     && grep -q "^PASS order_wrapper" $(RB_DIR)/order_wrapper.log; then \
 	  echo "PASS order_wrapper"; pass=$$((pass + 1)); \
 	else \

@@ -4,13 +4,13 @@ SF_RTL := rtl/bz_ram_1rw.v $(wildcard rtl/bz_sf_*.v)
 SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/chk/bz_sf_walk_chk.sv dv/unit/sf/bz_sf_tb.sv
 SF_SEED ?= 1
 # the testbench model makes one large C++ file: split it and compile without optimization
-SF_VFLAGS := --output-split 5000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+SF_VFLAGS := $(COVERAGE_FLAGS) --output-split 5000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: test-sf
 
 test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
 	$(SF_BUILD)/obj/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
-	  +verilator+error+limit+100000 \
+	  +verilator+error+limit+100000 +verilator+coverage+file+$(SF_BUILD)/test-sf.dat \
 	  | tee $(SF_BUILD)/test-sf.log
 
 $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk

@@ -1,0 +1,233 @@
+`include "bz_defs.vh"
+
+`define BZ_COVER(name, expr) name : cover property (@(posedge clk) disable iff (!rst_n) expr);
+
+module bz_tb_cover (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      irq,
+    input wire                      s_req_valid,
+    input wire [    `BZ_REQ_W-1:0]  s_req_flit,
+    input wire                      s_rsp_valid,
+    input wire [    `BZ_RSP_W-1:0]  s_rsp_flit,
+    input wire                      s_dat_valid,
+    input wire                      m_snp_valid,
+    input wire [    `BZ_SNP_W-1:0]  m_snp_flit,
+    input wire                      m_rsp_valid,
+    input wire [    `BZ_RSP_W-1:0]  m_rsp_flit,
+    input wire                      m_dat_valid,
+    input wire [    `BZ_DAT_W-1:0]  m_dat_flit,
+    input wire                      m_axi_awvalid,
+    input wire                      m_axi_wvalid,
+    input wire                      m_axi_arvalid,
+    input wire                      m_axi_arready,
+    input wire [              1:0]  m_axi_bresp,
+    input wire                      m_axi_bvalid,
+    input wire                      m_axi_bready,
+    input wire [              1:0]  m_axi_rresp,
+    input wire                      m_axi_rvalid,
+    input wire                      m_axi_rready,
+    input wire [              2:0]  s_axi_awsize,
+    input wire [              1:0]  s_axi_awburst,
+    input wire                      s_axi_awvalid,
+    input wire                      s_axi_awready,
+    input wire                      s_axi_wvalid,
+    input wire [              1:0]  s_axi_bresp,
+    input wire                      s_axi_bvalid,
+    input wire                      s_axi_bready,
+    input wire [              2:0]  s_axi_arsize,
+    input wire [              1:0]  s_axi_arburst,
+    input wire                      s_axi_arvalid,
+    input wire                      s_axi_arready,
+    input wire [              1:0]  s_axi_rresp,
+    input wire                      s_axi_rvalid,
+    input wire                      s_axi_rready,
+    input wire                      s_req_credit
+);
+
+  localparam int STALL_CYCLES = 1000;
+  localparam int FIRST_CYCLES = 16;
+
+  // request fields
+  wire [`BZ_OP_W-1:0] req_op = s_req_flit[`BZ_REQ_OP];
+  wire [2:0] req_aop = s_req_flit[`BZ_REQ_AOP];
+  wire req_asize = s_req_flit[`BZ_REQ_ASIZE];
+  wire [`BZ_SNPOP_W-1:0] snp_op = m_snp_flit[`BZ_SNP_OP];
+  wire [`BZ_RSPOP_W-1:0] rsp_in_op = s_rsp_flit[`BZ_RSP_OP];
+  wire [`BZ_RSPOP_W-1:0] rsp_out_op = m_rsp_flit[`BZ_RSP_OP];
+  wire snp_resp = s_rsp_valid && rsp_in_op == `BZ_RSP_SNP_RESP;
+
+  // filter state of the reference model when a request reaches the home, taken at the falling
+  // edge so that the cover points of the next rising edge see it
+  int req_state;
+  always @(negedge clk) begin
+    req_state = -1;
+    if (rst_n && s_req_valid && !bz_tb_cfg_pkg::model_off)
+      req_state = bz_tb_top.u_refmodel.predicted_state(s_req_flit[`BZ_REQ_LA]);
+  end
+
+  // response stalls on the i/o port
+  int b_stall;
+  int r_stall;
+  always @(posedge clk) begin
+    b_stall <= (rst_n && s_axi_bvalid && !s_axi_bready) ? b_stall + 1 : 0;
+    r_stall <= (rst_n && s_axi_rvalid && !s_axi_rready) ? r_stall + 1 : 0;
+  end
+
+  // first cycles after reset and after the first credit
+  logic rst_seen;
+  logic credit_seen;
+  int credit_age;
+  always @(posedge clk) begin
+    rst_seen <= !rst_n;
+    credit_seen <= rst_n && (credit_seen || s_req_credit);
+    credit_age <= credit_seen ? credit_age + 1 : 0;
+  end
+
+  function automatic bit req_in_state(logic [`BZ_OP_W-1:0] op, logic [`BZ_ST_W-1:0] state);
+    return s_req_valid && req_op == op && req_state == int'(state);
+  endfunction
+
+  function automatic bit atomic_is(logic [2:0] aop, logic size);
+    return s_req_valid && req_op == `BZ_OP_ATOMIC && req_aop == aop && req_asize == size;
+  endfunction
+
+  function automatic bit io_write_is(logic [2:0] size, logic [1:0] burst);
+    return s_axi_awvalid && s_axi_awready && s_axi_awsize == size && s_axi_awburst == burst;
+  endfunction
+
+  function automatic bit io_read_is(logic [2:0] size, logic [1:0] burst);
+    return s_axi_arvalid && s_axi_arready && s_axi_arsize == size && s_axi_arburst == burst;
+  endfunction
+
+  // request x filter state
+  `BZ_COVER(c_rs_inv, req_in_state(`BZ_OP_RD_SHARED, `BZ_ST_INV))
+  `BZ_COVER(c_rs_unique, req_in_state(`BZ_OP_RD_SHARED, `BZ_ST_UNIQUE))
+  `BZ_COVER(c_rs_ptr, req_in_state(`BZ_OP_RD_SHARED, `BZ_ST_PTR))
+  `BZ_COVER(c_rs_coarse, req_in_state(`BZ_OP_RD_SHARED, `BZ_ST_COARSE))
+
+  `BZ_COVER(c_ru_inv, req_in_state(`BZ_OP_RD_UNIQUE, `BZ_ST_INV))
+  `BZ_COVER(c_ru_unique, req_in_state(`BZ_OP_RD_UNIQUE, `BZ_ST_UNIQUE))
+  `BZ_COVER(c_ru_ptr, req_in_state(`BZ_OP_RD_UNIQUE, `BZ_ST_PTR))
+  `BZ_COVER(c_ru_coarse, req_in_state(`BZ_OP_RD_UNIQUE, `BZ_ST_COARSE))
+
+  `BZ_COVER(c_upgrade_inv, req_in_state(`BZ_OP_UPGRADE, `BZ_ST_INV))
+  `BZ_COVER(c_upgrade_unique, req_in_state(`BZ_OP_UPGRADE, `BZ_ST_UNIQUE))
+  `BZ_COVER(c_upgrade_ptr, req_in_state(`BZ_OP_UPGRADE, `BZ_ST_PTR))
+  `BZ_COVER(c_upgrade_coarse, req_in_state(`BZ_OP_UPGRADE, `BZ_ST_COARSE))
+
+  `BZ_COVER(c_ro_inv, req_in_state(`BZ_OP_RD_ONCE, `BZ_ST_INV))
+  `BZ_COVER(c_ro_unique, req_in_state(`BZ_OP_RD_ONCE, `BZ_ST_UNIQUE))
+  `BZ_COVER(c_ro_ptr, req_in_state(`BZ_OP_RD_ONCE, `BZ_ST_PTR))
+  `BZ_COVER(c_ro_coarse, req_in_state(`BZ_OP_RD_ONCE, `BZ_ST_COARSE))
+
+  `BZ_COVER(c_wb_inv, req_in_state(`BZ_OP_WRITEBACK, `BZ_ST_INV))
+  `BZ_COVER(c_wb_unique, req_in_state(`BZ_OP_WRITEBACK, `BZ_ST_UNIQUE))
+  `BZ_COVER(c_wb_ptr, req_in_state(`BZ_OP_WRITEBACK, `BZ_ST_PTR))
+  `BZ_COVER(c_wb_coarse, req_in_state(`BZ_OP_WRITEBACK, `BZ_ST_COARSE))
+
+  `BZ_COVER(c_evict_inv, req_in_state(`BZ_OP_EVICT, `BZ_ST_INV))
+  `BZ_COVER(c_evict_unique, req_in_state(`BZ_OP_EVICT, `BZ_ST_UNIQUE))
+  `BZ_COVER(c_evict_ptr, req_in_state(`BZ_OP_EVICT, `BZ_ST_PTR))
+  `BZ_COVER(c_evict_coarse, req_in_state(`BZ_OP_EVICT, `BZ_ST_COARSE))
+
+  `BZ_COVER(c_atomic_inv, req_in_state(`BZ_OP_ATOMIC, `BZ_ST_INV))
+  `BZ_COVER(c_atomic_unique, req_in_state(`BZ_OP_ATOMIC, `BZ_ST_UNIQUE))
+  `BZ_COVER(c_atomic_ptr, req_in_state(`BZ_OP_ATOMIC, `BZ_ST_PTR))
+  `BZ_COVER(c_atomic_coarse, req_in_state(`BZ_OP_ATOMIC, `BZ_ST_COARSE))
+
+  // atomic operation x size
+  `BZ_COVER(c_atomic_add_32, atomic_is(`BZ_AOP_ADD, 1'b0))
+  `BZ_COVER(c_atomic_add_64, atomic_is(`BZ_AOP_ADD, 1'b1))
+  `BZ_COVER(c_atomic_smin_32, atomic_is(`BZ_AOP_SMIN, 1'b0))
+  `BZ_COVER(c_atomic_smin_64, atomic_is(`BZ_AOP_SMIN, 1'b1))
+  `BZ_COVER(c_atomic_smax_32, atomic_is(`BZ_AOP_SMAX, 1'b0))
+  `BZ_COVER(c_atomic_smax_64, atomic_is(`BZ_AOP_SMAX, 1'b1))
+  `BZ_COVER(c_atomic_umin_32, atomic_is(`BZ_AOP_UMIN, 1'b0))
+  `BZ_COVER(c_atomic_umin_64, atomic_is(`BZ_AOP_UMIN, 1'b1))
+  `BZ_COVER(c_atomic_umax_32, atomic_is(`BZ_AOP_UMAX, 1'b0))
+  `BZ_COVER(c_atomic_umax_64, atomic_is(`BZ_AOP_UMAX, 1'b1))
+  `BZ_COVER(c_atomic_swap_32, atomic_is(`BZ_AOP_SWAP, 1'b0))
+  `BZ_COVER(c_atomic_swap_64, atomic_is(`BZ_AOP_SWAP, 1'b1))
+  `BZ_COVER(c_atomic_cas_32, atomic_is(`BZ_AOP_CAS, 1'b0))
+  `BZ_COVER(c_atomic_cas_64, atomic_is(`BZ_AOP_CAS, 1'b1))
+
+  // snoop types
+  `BZ_COVER(c_snoop_fwd_shared, m_snp_valid && snp_op == `BZ_SNP_FWD_SHARED)
+  `BZ_COVER(c_snoop_fwd_unique, m_snp_valid && snp_op == `BZ_SNP_FWD_UNIQUE)
+  `BZ_COVER(c_snoop_fwd_once, m_snp_valid && snp_op == `BZ_SNP_FWD_ONCE)
+  `BZ_COVER(c_snoop_inv, m_snp_valid && snp_op == `BZ_SNP_INV)
+  `BZ_COVER(c_snoop_copy, m_snp_valid && snp_op == `BZ_SNP_COPY)
+  `BZ_COVER(c_snoop_recall, m_snp_valid && snp_op == `BZ_SNP_RECALL)
+
+  // snoop answers
+  `BZ_COVER(c_fwded, snp_resp && s_rsp_flit[`BZ_RSP_FWDED])
+  `BZ_COVER(c_not_fwded_owner, snp_resp && !s_rsp_flit[`BZ_RSP_FWDED] && s_rsp_flit[`BZ_RSP_DATA_HOME])
+  `BZ_COVER(c_copy_home, snp_resp && s_rsp_flit[`BZ_RSP_FWDED] && s_rsp_flit[`BZ_RSP_DATA_HOME])
+  `BZ_COVER(c_wbb, snp_resp && s_rsp_flit[`BZ_RSP_WBB])
+
+  // credit paths
+  `BZ_COVER(c_credit_grant, m_rsp_valid && rsp_out_op == `BZ_RSP_CREDIT)
+  `BZ_COVER(c_comp_rcred, m_rsp_valid && rsp_out_op == `BZ_RSP_COMP && m_rsp_flit[`BZ_RSP_RCRED])
+  `BZ_COVER(c_credit_return, s_rsp_valid && rsp_in_op == `BZ_RSP_CREDIT_RET)
+
+  // error completions
+  `BZ_COVER(c_comp_err, m_rsp_valid && rsp_out_op == `BZ_RSP_COMP && m_rsp_flit[`BZ_RSP_ERR])
+  `BZ_COVER(c_comp_data_err,
+            m_dat_valid && m_dat_flit[`BZ_DAT_OP] == `BZ_DAT_COMP_DATA && m_dat_flit[`BZ_DAT_ERR])
+  `BZ_COVER(c_mem_read_err, m_axi_rvalid && m_axi_rready && m_axi_rresp != `BZ_AXI_RESP_OKAY)
+  `BZ_COVER(c_mem_write_err, m_axi_bvalid && m_axi_bready && m_axi_bresp != `BZ_AXI_RESP_OKAY)
+  `BZ_COVER(c_irq, irq)
+
+  // i/o beat size x burst type
+  `BZ_COVER(c_io_write_1_incr, io_write_is(3'd0, 2'd1))
+  `BZ_COVER(c_io_write_1_wrap, io_write_is(3'd0, 2'd2))
+  `BZ_COVER(c_io_write_2_incr, io_write_is(3'd1, 2'd1))
+  `BZ_COVER(c_io_write_2_wrap, io_write_is(3'd1, 2'd2))
+  `BZ_COVER(c_io_write_4_incr, io_write_is(3'd2, 2'd1))
+  `BZ_COVER(c_io_write_4_wrap, io_write_is(3'd2, 2'd2))
+  `BZ_COVER(c_io_write_8_incr, io_write_is(3'd3, 2'd1))
+  `BZ_COVER(c_io_write_8_wrap, io_write_is(3'd3, 2'd2))
+  `BZ_COVER(c_io_write_16_incr, io_write_is(3'd4, 2'd1))
+  `BZ_COVER(c_io_write_16_wrap, io_write_is(3'd4, 2'd2))
+  `BZ_COVER(c_io_write_32_incr, io_write_is(3'd5, 2'd1))
+  `BZ_COVER(c_io_write_32_wrap, io_write_is(3'd5, 2'd2))
+  `BZ_COVER(c_io_read_1_incr, io_read_is(3'd0, 2'd1))
+  `BZ_COVER(c_io_read_1_wrap, io_read_is(3'd0, 2'd2))
+  `BZ_COVER(c_io_read_2_incr, io_read_is(3'd1, 2'd1))
+  `BZ_COVER(c_io_read_2_wrap, io_read_is(3'd1, 2'd2))
+  `BZ_COVER(c_io_read_4_incr, io_read_is(3'd2, 2'd1))
+  `BZ_COVER(c_io_read_4_wrap, io_read_is(3'd2, 2'd2))
+  `BZ_COVER(c_io_read_8_incr, io_read_is(3'd3, 2'd1))
+  `BZ_COVER(c_io_read_8_wrap, io_read_is(3'd3, 2'd2))
+  `BZ_COVER(c_io_read_16_incr, io_read_is(3'd4, 2'd1))
+  `BZ_COVER(c_io_read_16_wrap, io_read_is(3'd4, 2'd2))
+  `BZ_COVER(c_io_read_32_incr, io_read_is(3'd5, 2'd1))
+  `BZ_COVER(c_io_read_32_wrap, io_read_is(3'd5, 2'd2))
+
+  // i/o errors and stalls
+  `BZ_COVER(c_io_write_slverr, s_axi_bvalid && s_axi_bready && s_axi_bresp == `BZ_AXI_RESP_SLVERR)
+  `BZ_COVER(c_io_read_slverr, s_axi_rvalid && s_axi_rready && s_axi_rresp == `BZ_AXI_RESP_SLVERR)
+  `BZ_COVER(c_io_b_stall, b_stall == STALL_CYCLES)
+  `BZ_COVER(c_io_r_stall, r_stall == STALL_CYCLES)
+
+  // reset with a transfer in flight
+  c_reset_req : cover property (@(posedge clk) rst_n && s_req_valid ##1 !rst_n);
+  c_reset_rsp : cover property (@(posedge clk) rst_n && s_rsp_valid ##1 !rst_n);
+  c_reset_dat : cover property (@(posedge clk) rst_n && s_dat_valid ##1 !rst_n);
+  c_reset_snp : cover property (@(posedge clk) rst_n && m_snp_valid ##1 !rst_n);
+  c_reset_mem_read : cover property (@(posedge clk) rst_n && m_axi_arvalid ##1 !rst_n);
+  c_reset_mem_write : cover property (@(posedge clk) rst_n && (m_axi_awvalid || m_axi_wvalid) ##1 !rst_n);
+  c_reset_io_w : cover property (@(posedge clk) rst_n && s_axi_wvalid ##1 !rst_n);
+  c_reset_io_b_stall : cover property (@(posedge clk) rst_n && s_axi_bvalid && !s_axi_bready ##1 !rst_n);
+  c_reset_io_r_stall : cover property (@(posedge clk) rst_n && s_axi_rvalid && !s_axi_rready ##1 !rst_n);
+
+  // first cycles
+  c_io_first_cycle : cover property (@(posedge clk) rst_n && rst_seen && (s_axi_arvalid || s_axi_awvalid));
+  `BZ_COVER(c_req_first_credit, credit_seen && credit_age < FIRST_CYCLES && s_req_valid)
+
+endmodule
+
+`undef BZ_COVER
+
+bind bz_home bz_tb_cover u_cover (.*);
