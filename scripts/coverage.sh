@@ -35,11 +35,13 @@ while read -r t seed; do
   fi
 done < <(grep -Ev '^[[:space:]]*(#|$)' "$list")
 
-# merge, then drop the instance path of rtl points so that every instance and testbench adds to one point
+# merge, then drop the instance path and the parameter suffix of rtl points, so that every instance,
+# size and testbench adds to one point per source position
 rm -rf "$out"
 mkdir -p "$out"
 verilator_coverage --write "$out/raw.dat" "${files[@]}"
-sed -e "/\x01f\x02rtl\//s/\x01h\x02[^\x01']*//" "$out/raw.dat" >"$out/flat.dat"
+perl -pe 'if (/\x01f\x02rtl\//) { s/\x01h\x02[^\x01\x27]*//; s/(\x01page\x02[^\x01]*?)__[^\x01]*/$1/ }' \
+  "$out/raw.dat" >"$out/flat.dat"
 verilator_coverage --write "$out/merged.dat" "$out/flat.dat"
 verilator_coverage --filter-type line --write-info "$out/line.info" "$out/merged.dat"
 verilator_coverage --filter-type branch --write-info "$out/branch.info" "$out/merged.dat"

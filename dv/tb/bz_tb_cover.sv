@@ -75,11 +75,11 @@ module bz_tb_cover (
   end
 
   // first cycles after reset and after the first credit
-  logic rst_seen;
+  int reset_age;
   logic credit_seen;
   int credit_age;
   always @(posedge clk) begin
-    rst_seen <= !rst_n;
+    reset_age <= rst_n ? reset_age + 1 : 0;
     credit_seen <= rst_n && (credit_seen || s_req_credit);
     credit_age <= credit_seen ? credit_age + 1 : 0;
   end
@@ -223,7 +223,7 @@ module bz_tb_cover (
   c_reset_io_r_stall : cover property (@(posedge clk) rst_n && s_axi_rvalid && !s_axi_rready ##1 !rst_n);
 
   // first cycles
-  c_io_first_cycle : cover property (@(posedge clk) rst_n && rst_seen && (s_axi_arvalid || s_axi_awvalid));
+  `BZ_COVER(c_io_first_cycle, reset_age < FIRST_CYCLES && (s_axi_arvalid || s_axi_awvalid))
   `BZ_COVER(c_req_first_credit, credit_seen && credit_age < FIRST_CYCLES && s_req_valid)
 
 endmodule
