@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# line coverage in every test build, read by make coverage
+# line coverage in every unit test build, read by make coverage
 COVERAGE_FLAGS ?= --coverage-line
 
 RTL_INC := -Irtl/include
@@ -50,9 +50,12 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -p "read_slang $(RTL_INC) -f $(RTL_F) --top bz_home; hierarchy -top bz_home; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: no latch, loop, undriven or multiply driven net in bz_home"
 
-# line, branch and cover-point coverage of the test runs
+# line, branch and cover-point coverage of the unit runs and of a second top-level build
+# the top-level tests are judged by make test only, because line coverage changes the outcome of
+# three of them (see the known issues), so a failure in the coverage build does not stop the report
 coverage: test
-	scripts/coverage.sh $(BUILD) $(TOP_LIST)
+	-$(MAKE) test-top BUILD=$(BUILD)/coverage TOP_COVER=1
+	scripts/coverage.sh $(BUILD) $(BUILD)/coverage/top $(TOP_LIST)
 
 # protocol models (outside ci)
 model:

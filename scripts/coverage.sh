@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# usage: coverage.sh BUILD TOP_LIST
+# usage: coverage.sh BUILD TOP_DIR TOP_LIST
 set -euo pipefail
-build=$1 list=$2
-out=$build/coverage
+build=$1 top=$2 list=$3
+out=$build/coverage_report
 exclusions=dv/coverage_exclusions.txt
 known=dv/coverage_known_miss.txt
 target=90
@@ -26,9 +26,9 @@ for unit in sf rb mp db ctrl io; do
   files+=($found)
 done
 while read -r t seed; do
-  status=$(cat "$build/top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
-  if [[ -s $build/top/cov/$t.dat ]]; then
-    files+=("$build/top/cov/$t.dat")
+  status=$(cat "$top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
+  if [[ -s $top/cov/$t.dat ]]; then
+    files+=("$top/cov/$t.dat")
   else
     [[ $status != pass ]] || fail "no coverage data from top-level test $t"
     echo "note: $t ($status) left no coverage data"
