@@ -21,7 +21,9 @@ module bz_data_buf_prop_chk #(
     input logic                  br_free,
     input logic [  `BZ_DB_W-1:0] br_line,
     input logic                  iorel_valid,
-    input logic [  `BZ_DB_W-1:0] iorel_line
+    input logic [  `BZ_DB_W-1:0] iorel_line,
+    input logic                  tro_push,
+    input logic [  `BZ_DB_W-1:0] tro_line
 );
 
   // lines handed out and not yet released
@@ -53,13 +55,15 @@ module bz_data_buf_prop_chk #(
     end
   end
 
-  // requesters release each held line once
+  // requesters release each held line once, with no read-out queued in the release cycle
   a_env_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!rel_valid || rel_line >= POOL || held[rel_line]) &&
           (!rrel_valid || rrel_line >= POOL || held[rrel_line]) &&
           (!br_free || br_line >= POOL || held[br_line]) &&
           (!iorel_valid || iorel_line >= POOL || held[iorel_line]));
+  a_env_no_readout_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) tro_push |-> !release_set[tro_line]);
 
   // properties of the data-buffer proof
   a_line_taken_free :
@@ -95,5 +99,7 @@ bind bz_db_lines bz_data_buf_prop_chk #(
     .br_free      (br_free),
     .br_line      (br_line),
     .iorel_valid  (iorel_valid),
-    .iorel_line   (iorel_line)
+    .iorel_line   (iorel_line),
+    .tro_push     (tro_push),
+    .tro_line     (tro_line)
 );
