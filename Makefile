@@ -67,7 +67,7 @@ mutants:
 mutants-draw:
 	scripts/mutants.sh draw
 
-formal: formal-rb
+include formal/formal.mk
 
 # synthesis at full size and layout at the reduced size (outside ci)
 synth:

@@ -211,21 +211,32 @@ module bz_rb_order_fv #(
 
   // properties
   integer k;
+  reg     done_bounded;
+  reg     wait_bounded;
+  reg     ready_presented;
+  always @* begin
+    done_bounded = 1'b1;
+    wait_bounded = 1'b1;
+    ready_presented = 1'b1;
+    for (k = 0; k < N; k = k + 1) begin
+      if (g_done[k] >= N) done_bounded = 1'b0;
+      if (g_wait[k] >= N) wait_bounded = 1'b0;
+      if (g_ready_q[k] && g_ready[k] && !dsp_valid) ready_presented = 1'b0;
+    end
+  end
+
+  // bounded dispatch: at most N-1 completions of its line before a request may go,
+  // then at most N-1 other dispatches, and the queue presents a request within two cycles
   always @* begin
     if (rst_n) begin
-      // per-line service in arrival order
-      if (dsp_fire) assert (!older_live[dsp_idx]);
-      // the dispatched request is live, waiting, unblocked and carries its line
-      if (dsp_valid)
-        assert (g_live[dsp_idx] && !g_disp[dsp_idx] && !g_blk[dsp_idx] && dsp_sla == g_line[dsp_idx]);
-      // bounded dispatch: at most N-1 completions of its line before it may go,
-      // then at most N-1 other dispatches, and the queue presents a request within two cycles
-      for (k = 0; k < N; k = k + 1) begin
-        assert (g_done[k] < N);
-        assert (g_wait[k] < N);
-        if (g_ready_q[k] && g_ready[k]) assert (dsp_valid);
-      end
-      assert (!queue_full);
+      arrival_order : assert (!dsp_fire || !older_live[dsp_idx]);
+      dispatch_matches_request :
+      assert (!dsp_valid || (g_live[dsp_idx] && !g_disp[dsp_idx] && !g_blk[dsp_idx] &&
+                             dsp_sla == g_line[dsp_idx]));
+      completions_bounded : assert (done_bounded);
+      dispatches_bounded : assert (wait_bounded);
+      ready_presented_in_two_cycles : assert (ready_presented);
+      queue_never_full : assert (!queue_full);
     end
   end
 

@@ -1,0 +1,18 @@
+// proof stand-in for the byte-enable register file, read data left undriven
+module bz_ram_1r1w_be #(
+    parameter WIDTH  = 256,
+    parameter DEPTH  = 64,
+    parameter ADDR_W = $clog2(DEPTH),
+    parameter BYTES  = WIDTH / 8
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire [ BYTES-1:0] wr_be,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+
+endmodule

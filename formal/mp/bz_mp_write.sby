@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I. bz_ram_1r1w.v bz_fifo.v bz_ram_fifo.v bz_mp_write.v bz_mp_write_fv.sv --top bz_mp_write_fv
+prep -top bz_mp_write_fv
+setundef -undriven -anyseq
+
+[files]
+bz_defs_full.vh ../../rtl/include/bz_defs.vh
+bz_defs.vh
+../lib/bz_ram_1r1w.v
+../../rtl/bz_fifo.v
+../../rtl/bz_ram_fifo.v
+../../rtl/bz_mp_write.v
+bz_mp_write_fv.sv
