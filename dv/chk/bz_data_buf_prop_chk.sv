@@ -58,10 +58,10 @@ module bz_data_buf_prop_chk #(
   // requesters release each held line once, with no read-out queued in the release cycle
   a_env_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!rel_valid || rel_line >= POOL || held[rel_line]) &&
-          (!rrel_valid || rrel_line >= POOL || held[rrel_line]) &&
-          (!br_free || br_line >= POOL || held[br_line]) &&
-          (!iorel_valid || iorel_line >= POOL || held[iorel_line]));
+      (!rel_valid || int'(rel_line) >= POOL || held[rel_line]) &&
+          (!rrel_valid || int'(rrel_line) >= POOL || held[rrel_line]) &&
+          (!br_free || int'(br_line) >= POOL || held[br_line]) &&
+          (!iorel_valid || int'(iorel_line) >= POOL || held[iorel_line]));
   a_env_no_readout_at_release :
   assert property (@(posedge clk) disable iff (!rst_n) tro_push |-> !release_set[tro_line]);
 

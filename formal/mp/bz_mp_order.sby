@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 16
+mode prove
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I. -DBZ_SIZE_LAYOUT bz_ram_1r1w.v bz_fifo.v bz_ram_fifo.v bz_mp_write.v bz_mem_port.v bz_mp_order_fv.sv --top bz_mp_order_fv

@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I. bz_ram_1r1w.v bz_fifo.v bz_ram_fifo.v bz_mp_write.v bz_mp_write_fv.sv --top bz_mp_write_fv

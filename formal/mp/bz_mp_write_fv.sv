@@ -1,8 +1,8 @@
 `include "bz_defs.vh"
 
 module bz_mp_write_fv #(
-    parameter PW_N = 4,
-    parameter PW_IDX_W = 2
+    parameter PW_N = 16,
+    parameter PW_IDX_W = 4
 ) (
     input wire clk,
     input wire [`BZ_SLICE_W-1:0] slice_id,
@@ -179,21 +179,21 @@ module bz_mp_write_fv #(
   end
 
   // counts
-  reg [3:0] aw_unsent_count;
-  reg [3:0] aw_match_count;
-  reg [3:0] b_match_count;
+  reg [4:0] aw_unsent_count;
+  reg [4:0] aw_match_count;
+  reg [4:0] b_match_count;
   reg id_clash;
   reg line_clash;
   always @* begin
-    aw_unsent_count = 4'd0;
-    aw_match_count = 4'd0;
-    b_match_count = 4'd0;
+    aw_unsent_count = 5'd0;
+    aw_match_count = 5'd0;
+    b_match_count = 5'd0;
     id_clash = 1'b0;
     line_clash = 1'b0;
     for (e = 0; e < PW_N; e = e + 1) begin
-      if (pw_valid[e] && !aw_sent[e]) aw_unsent_count = aw_unsent_count + 4'd1;
-      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid) aw_match_count = aw_match_count + 4'd1;
-      if (b_match[e]) b_match_count = b_match_count + 4'd1;
+      if (pw_valid[e] && !aw_sent[e]) aw_unsent_count = aw_unsent_count + 5'd1;
+      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid) aw_match_count = aw_match_count + 5'd1;
+      if (b_match[e]) b_match_count = b_match_count + 5'd1;
       for (f = 0; f < PW_N; f = f + 1) begin
         if (e != f && pw_valid[e] && pw_valid[f] && pw_hid[e] == pw_hid[f]) id_clash = 1'b1;
         if (e != f && pw_busy[e] && pw_busy[f] && pw_sla_flat[e*SLA_W+:SLA_W] == pw_sla_flat[f*SLA_W+:SLA_W])
@@ -207,8 +207,8 @@ module bz_mp_write_fv #(
     if (rst_n) begin
       write_id_unique : assert (!id_clash);
       write_line_unique : assert (!line_clash);
-      write_address_once : assert (!aw_fire || aw_match_count == 4'd1);
-      write_response_once : assert (!b_fire || b_match_count == 4'd1);
+      write_address_once : assert (!aw_fire || aw_match_count == 5'd1);
+      write_response_once : assert (!b_fire || b_match_count == 5'd1);
     end
   end
 
@@ -219,7 +219,7 @@ module bz_mp_write_fv #(
         if (pw_valid[e] && !aw_sent[e]) assert (aw_valid && aw_id == pw_hid[e]);
         if (aw_sent[e]) assert (pw_valid[e]);
       end
-      assert (aw_unsent_count == (aw_valid ? 4'd1 : 4'd0));
+      assert (aw_unsent_count == (aw_valid ? 5'd1 : 5'd0));
     end
   end
 

@@ -55,6 +55,7 @@ lint-rb:
 
 formal-rb:
 	@test -n "$(RB_SBY)" || { echo "FAIL formal-rb: no proof files"; exit 1; }
+	@mkdir -p $(RB_DIR)
 	@pass=0; fail=0; \
 	for f in $(RB_SBY); do \
 	  n=$$(basename $$f .sby); \
