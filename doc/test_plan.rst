@@ -11,8 +11,8 @@ checker assertion enabled. A test that cannot run, crashes or times out fails.
 Tests marked planned are not yet written. They are part of this plan and join
 ``make test`` when written. Tests marked in the suite are written and run by
 their make target, and a test that fails stays in the suite and is listed as
-a known issue. The protocol models and the proof run outside ``make test``,
-under ``make model`` and ``make formal-rb``.
+a known issue. The protocol models and the proofs run outside ``make test``,
+under ``make model`` and ``make formal``.
 
 Testbench
 ---------
@@ -128,10 +128,11 @@ Unit, formal and model runs
        the walk, interrupt, STOP)
      - every register, reset in mid-traffic
      - in the suite
-   * - ``make formal-rb``
-     - proof by k-induction of depth 3 at 4 entries, 2 lines and 2 recall
-       entries that per-line service is in arrival order and that every
-       request reaches dispatch after a bounded number of completions
+   * - ``make formal``
+     - SymbiYosys proofs of request-buffer order and bounded dispatch,
+       memory-port write accounting and same-line read order, data-buffer
+       line accounting and I/O write response order, listed under Formal
+       proofs (``make formal-rb`` runs the request-buffer proof alone)
      - not applicable
      - in the suite
    * - ``make model`` (bz_msg, bz_msg_4agent)
@@ -145,6 +146,149 @@ Unit, formal and model runs
        wait causes and kept wake-ups, oldest-first service not modelled
      - spacings 1 to 4, every wait cause
      - in the suite
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof under ``formal/`` and prints one
+line per property with its result, its depth and the run time of its proof,
+then the totals. A proof that ends in an error, runs past
+``FORMAL_TIMEOUT`` (600 seconds by default) or stays undecided fails every
+property it holds, and the target fails.
+
+A proof wrapper (``formal/<unit>/*_fv.sv``) instantiates the unit, at a
+reduced size where the proof needs one, leaves its inputs free within the assumptions below and keeps the ghost
+state that the properties refer to. The labelled assertions of a wrapper are
+its properties. The unlabelled ones strengthen the induction and are proved
+with them. A size is reduced by a ``bz_defs.vh`` in the proof folder that
+includes the shipped header and redefines the size macros. The register-file
+wrappers ``bz_ram_1r1w`` and ``bz_ram_1r1w_be`` are replaced by the stand-ins
+in ``formal/lib``, whose read data is a free input, so that no property depends
+on RAM contents. The memory-port read proof and the I/O proof follow one AXI or
+home id that is chosen freely at reset, so they hold for every id.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 44 16
+
+   * - proof
+     - unit and size
+     - assumptions
+     - method
+   * - ``bz_rb_order``
+     - ``bz_rb_chain`` and ``bz_rb_dispatch``, 4 entries, 2 lines, 2 recall
+       entries
+     - recall entries start and finish at any time, a dispatched request frees
+       at any time
+     - k-induction, depth 3, yices
+   * - ``bz_mp_write``
+     - ``bz_mp_write``, 16 table entries as shipped, 12-bit slice line
+       addresses
+     - a B names a write whose AW was taken and that has no B yet, a read is
+       parked only on an entry whose write is pending
+     - k-induction, depth 2, bitwuzla
+   * - ``bz_mp_order``
+     - ``bz_mem_port`` at the layout size (5-bit home ids, 16 table entries),
+       12-bit slice line addresses
+     - as ``bz_mp_write``, and the followed home id is taken for a read only
+       when its last read is done, and its R beats come after its AR, two per
+       line with RLAST on the second
+     - k-induction, depth 1, bitwuzla
+   * - ``bz_db_lines``
+     - ``bz_data_buf``, 8 lines of which 2 are set aside
+     - a release names a held or a set-aside line, no line is released twice
+       in a cycle, no read-out of a line is queued in its release cycle,
+       read-outs name held or set-aside lines, reservations with
+       ``tdb_fixed`` and ``ioclr`` name set-aside lines
+     - k-induction, depth 3, yices
+   * - ``bz_io_wr_order``
+     - ``bz_io_port_wr`` at the shipped size, 8 write slots, 16 AXI ids
+     - none, the AXI master and the slot commands are free
+     - k-induction, depth 3, bitwuzla
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - property
+     - proof
+     - statement
+   * - ``arrival_order``
+     - ``bz_rb_order``
+     - a request is dispatched only when no older request of its line is live
+   * - ``dispatch_matches_request``
+     - ``bz_rb_order``
+     - the dispatched request is live, not yet dispatched, not held by a
+       recall and carries its own line
+   * - ``completions_bounded``, ``dispatches_bounded``
+     - ``bz_rb_order``
+     - a request waits for fewer than N completions of its line and then for
+       fewer than N other dispatches
+   * - ``ready_presented_in_two_cycles``, ``queue_never_full``
+     - ``bz_rb_order``
+     - a request ready for two cycles is offered for dispatch, and the
+       dispatch queue never fills
+   * - ``write_id_unique``
+     - ``bz_mp_write``, ``bz_mp_order``
+     - at most one write per home id is outstanding on the AXI master
+   * - ``write_line_unique``
+     - ``bz_mp_write``, ``bz_mp_order``
+     - at most one pending-write entry holds a line, parked reads included
+   * - ``write_address_once``
+     - ``bz_mp_write``, ``bz_mp_order``
+     - every AW names exactly one entry whose address was not yet sent
+   * - ``write_response_once``
+     - ``bz_mp_write``
+     - every B clears exactly one entry
+   * - ``read_after_write``
+     - ``bz_mp_order``
+     - a read is not issued while a write of its line that was pending when
+       the read was taken still has no B
+   * - ``read_issue_once``, ``read_address_once``
+     - ``bz_mp_order``
+     - a read taken once is issued once and sent on AR once
+   * - ``read_done_once``
+     - ``bz_mp_order``
+     - ``rd_done`` is raised once per read, after its last beat has left the
+       port
+   * - ``line_taken_free``, ``takes_differ``
+     - ``bz_db_lines``
+     - a pool line is handed out only while free, and the tracker and recall
+       takes of one cycle get different lines
+   * - ``free_count_exact``
+     - ``bz_db_lines``
+     - the free count equals the number of free lines
+   * - ``line_not_lost``
+     - ``bz_db_lines``
+     - every pool line is exactly one of free, held or waiting for its
+       read-outs, and no set-aside line is any of them
+   * - ``slot_free_on_accept``, ``response_for_busy_slot``
+     - ``bz_io_wr_order``
+     - an AW takes a free slot, and a B frees a busy one
+   * - ``response_in_order``
+     - ``bz_io_wr_order``
+     - B responses of an AXI id, SLVERR included, leave in AW order
+
+Every property is also written as a concurrent assertion in a bound checker
+(``bz_mem_port_prop_chk``, ``bz_data_buf_prop_chk`` and
+``bz_io_port_prop_chk`` in ``dv/chk``), which keeps its ghost state for every
+id and line at the shipped size. The assumptions of the proofs on the memory
+and the requesters are asserted there as well (the ``a_env_`` assertions). The
+unit tests ``make test-mp``, ``make test-db`` and ``make test-io`` and
+``make test-top`` run these checkers. The request-buffer properties run in
+simulation through the proof wrapper itself (``order_wrapper`` in
+``make test-rb``).
+
+The proofs state safety only. That an accepted read or write is eventually
+answered is not proved for any unit, and the request buffer's bounded dispatch
+is the only progress property. Line addresses are cut to 12 bits in both
+memory-port proofs and the data buffer to 8 lines, because induction at the
+shipped sizes was still undecided when stopped, after about two minutes for
+the memory port and five for the data buffer. The W channel of the memory
+port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
+the write data free. The data-buffer proof needs the assumption that no read-out
+of a line is queued in its release cycle. A release counts only the read-outs
+already queued, so such a line would be freed with a read-out pending.
 
 Features
 --------

@@ -17,8 +17,8 @@ mkdir -p "$build"
 mode=$(awk '$1 == "mode" { print $2 }' "$sby_file")
 depth=$(awk '$1 == "depth" { print $2 }' "$sby_file")
 case "$mode" in
-  prove) bound="k-induction, unbounded (induction depth $depth)" ;;
-  bmc) bound="bounded, depth $depth cycles" ;;
+  prove) bound="k-induction depth $depth, unbounded" ;;
+  bmc) bound="bmc depth $depth, bounded to $depth cycles" ;;
   *)
     echo "FAIL $unit/$name: no mode prove or bmc in $sby_file"
     exit 1
@@ -58,12 +58,12 @@ failed=$(sed -n 's/.*Assert failed in [a-z0-9_]*: \([a-z_][a-z0-9_]*\)$/\1/p' "$
 fail=0
 for p in $properties; do
   if [ "$status" = PASS ]; then
-    echo "PASS $unit/$name $p ($bound, ${seconds} s)"
+    echo "PASS $unit/$name $p: $bound, proof ${seconds} s"
   elif [ "$status" = FAIL ] && echo "$failed" | grep -qx "$p"; then
-    echo "FAIL $unit/$name $p (counterexample, see $log)"
+    echo "FAIL $unit/$name $p: counterexample, see $log"
     fail=1
   else
-    echo "FAIL $unit/$name $p (proof ended $status, undecided, see $log)"
+    echo "FAIL $unit/$name $p: proof ended $status, undecided, see $log"
     fail=1
   fi
 done

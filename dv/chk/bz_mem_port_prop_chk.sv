@@ -30,6 +30,7 @@ module bz_mem_port_prop_chk #(
     input logic [ `BZ_HID_W-1:0] head_id,
     input logic [      PW_N-1:0] pw_valid,
     input logic [      PW_N-1:0] pw_busy,
+    input logic [      PW_N-1:0] pw_b_match,
     input logic [ `BZ_HID_W-1:0] pw_hid     [PW_N],
     input logic [ `BZ_SLA_W-1:0] pw_sla     [PW_N],
     input logic                  write_issue,
@@ -154,6 +155,8 @@ module bz_mem_port_prop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !line_clash);
   a_write_address_once :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> aw_match_count == 1);
+  a_write_response_once :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> $onehot(pw_b_match));
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> !older_valid[read_hid]);
   a_read_issue_once :
@@ -196,6 +199,7 @@ bind bz_mem_port bz_mem_port_prop_chk #(
     .head_id      (head_id_reg),
     .pw_valid     (u_write.pw_valid_reg),
     .pw_busy      (u_write.pw_busy),
+    .pw_b_match   (u_write.pw_b_match),
     .pw_hid       (u_write.pw_hid_reg),
     .pw_sla       (u_write.pw_sla_reg),
     .write_issue  (u_write.issue),
