@@ -11,7 +11,8 @@ prep -top bz_io_wr_order_fv
 setundef -undriven -anyseq
 
 [files]
-../../rtl/include/bz_defs.vh
+bz_defs_full.vh ../../rtl/include/bz_defs.vh
+bz_defs.vh
 ../lib/bz_ram_1r1w.v
 ../../rtl/bz_io_port_dec.v
 ../../rtl/bz_io_port_beat.v
