@@ -131,7 +131,7 @@ Unit, formal and model runs
    * - ``make formal``
      - SymbiYosys proofs of request-buffer order and bounded dispatch,
        memory-port write accounting and same-line read order, data-buffer
-       line accounting and I/O write response order, listed under Formal
+       line accounting and I/O write and read order, listed under Formal
        proofs (``make formal-rb`` runs the request-buffer proof alone)
      - not applicable
      - in the suite
@@ -164,7 +164,7 @@ with them. A size is reduced by a ``bz_defs.vh`` in the proof folder that
 includes the shipped header and redefines the size macros. The register-file
 wrappers ``bz_ram_1r1w`` and ``bz_ram_1r1w_be`` are replaced by the stand-ins
 in ``formal/lib``, whose read data is a free input, so that no property depends
-on RAM contents. The memory-port read proof and the I/O proof follow one AXI or
+on RAM contents. The memory-port read proof and the I/O proofs follow one AXI or
 home id that is chosen freely at reset, so they hold for every id.
 
 .. list-table::
@@ -202,8 +202,12 @@ home id that is chosen freely at reset, so they hold for every id.
        ``tdb_fixed`` and ``ioclr`` name set-aside lines
      - k-induction, depth 3, yices
    * - ``bz_io_wr_order``
-     - ``bz_io_port_wr`` at the shipped size, 8 write slots, 16 AXI ids
+     - ``bz_io_port_wr``, 4 write slots, 4 AXI ids
      - none, the AXI master and the slot commands are free
+     - k-induction, depth 3, bitwuzla
+   * - ``bz_io_rd_order``
+     - ``bz_io_port_rd``, 4 read slots, 4 AXI ids
+     - none, the AXI master, the ready commands and the data buffer are free
      - k-induction, depth 3, bitwuzla
 
 .. list-table::
@@ -268,6 +272,12 @@ home id that is chosen freely at reset, so they hold for every id.
    * - ``response_in_order``
      - ``bz_io_wr_order``
      - B responses of an AXI id, SLVERR included, leave in AW order
+   * - ``read_slot_free_on_accept``, ``burst_for_busy_slot``
+     - ``bz_io_rd_order``
+     - an AR takes a free slot, and a burst starts only from a busy one
+   * - ``burst_in_order``
+     - ``bz_io_rd_order``
+     - bursts of an AXI id, SLVERR bursts included, start in AR order
 
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_data_buf_prop_chk`` and
@@ -284,7 +294,11 @@ answered is not proved for any unit, and the request buffer's bounded dispatch
 is the only progress property. Line addresses are cut to 12 bits in both
 memory-port proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
-the memory port and five for the data buffer. The W channel of the memory
+the memory port and five for the data buffer. The I/O proofs also pass at the
+shipped size (8 slots, 16 AXI ids) but take 198 and 231 seconds with the
+machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. That R beats leave
+in the order their bursts start rests on the single beat engine of
+``bz_io_port_rd`` and is not itself proved. The W channel of the memory
 port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
 the write data free. The data-buffer proof needs the assumption that no read-out
 of a line is queued in its release cycle. A release counts only the read-outs

@@ -3,13 +3,13 @@
 module bz_io_port_prop_chk (
     input logic                     clk,
     input logic                     rst_n,
-    input logic [`BZ_IO_SLOTS-1:0]  busy,
+    input logic [ `BZ_IO_SLOTS-1:0] busy,
     input logic                     accept,
-    input logic [`BZ_IOID_W-1:0]    accept_id,
+    input logic [   `BZ_IOID_W-1:0] accept_id,
     input logic [`BZ_IO_SLOT_W-1:0] accept_slot,
     input logic                     retire,
     input logic [`BZ_IO_SLOT_W-1:0] retire_slot,
-    input logic [`BZ_IOID_W-1:0]    slot_id     [`BZ_IO_SLOTS]
+    input logic [   `BZ_IOID_W-1:0] slot_id    [`BZ_IO_SLOTS]
 );
 
   localparam int IDS = 1 << `BZ_IOID_W;

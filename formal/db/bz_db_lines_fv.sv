@@ -213,8 +213,8 @@ module bz_db_lines_fv (
     else held <= (held & ~release_set) | take_vec;
   end
 
-  // Requesters release a held line once and queue no read-out of it in the
-  // release cycle, because the release counts only read-outs already queued.
+  // requesters release a held line once and queue no read-out of it in the
+  // release cycle, because a release counts only the read-outs already queued
   always @* begin
     if (rst_n) begin
       if (rel_valid) assume (rel_line >= POOL || held[rel_line]);

@@ -141,7 +141,8 @@ module bz_io_rd_order_fv (
     if (rst_n) begin
       read_slot_free_on_accept : assert (!ar_take || !busy[ar_slot]);
       burst_for_busy_slot : assert (!start || busy[start_slot]);
-      burst_in_order : assert (!(start && slot_id[start_slot] == watch) || seq[start_slot] == start_count);
+      burst_in_order :
+      assert (!(start && slot_id[start_slot] == watch) || seq[start_slot] == start_count);
     end
   end
 
@@ -175,8 +176,7 @@ module bz_io_rd_order_fv (
       assert (chain_ok);
       assert (watched_busy == ar_count - start_count);
       assert (tail_valid == (watched_busy != 4'd0));
-      if (tail_valid)
-        assert (busy[tail] && slot_id[tail] == watch && seq[tail] == ar_count - 4'd1);
+      if (tail_valid) assert (busy[tail] && slot_id[tail] == watch && seq[tail] == ar_count - 4'd1);
       if (u_rd.arready_reg) assert (busy != {SLOTS{1'b1}});
     end
   end

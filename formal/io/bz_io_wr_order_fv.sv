@@ -181,8 +181,7 @@ module bz_io_wr_order_fv (
       assert (chain_ok);
       assert (watched_busy == aw_count - b_count);
       assert (tail_valid == (watched_busy != 4'd0));
-      if (tail_valid)
-        assert (busy[tail] && slot_id[tail] == watch && seq[tail] == aw_count - 4'd1);
+      if (tail_valid) assert (busy[tail] && slot_id[tail] == watch && seq[tail] == aw_count - 4'd1);
       if (u_wr.awready_reg) assert (busy != {SLOTS{1'b1}});
     end
   end

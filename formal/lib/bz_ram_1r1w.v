@@ -1,5 +1,3 @@
-// proof stand-in for the register-file wrapper: the read data is left
-// undriven, and the proof scripts turn undriven nets into free inputs
 module bz_ram_1r1w #(
     parameter WIDTH  = 64,
     parameter DEPTH  = 64,
@@ -13,5 +11,7 @@ module bz_ram_1r1w #(
     input  wire [ADDR_W-1:0] rd_addr,
     output wire [ WIDTH-1:0] rd_data
 );
+
+  // read data is left undriven, and the proof scripts make undriven nets free inputs
 
 endmodule

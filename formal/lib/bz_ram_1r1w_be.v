@@ -1,4 +1,3 @@
-// proof stand-in for the byte-enable register file, read data left undriven
 module bz_ram_1r1w_be #(
     parameter WIDTH  = 256,
     parameter DEPTH  = 64,
@@ -14,5 +13,7 @@ module bz_ram_1r1w_be #(
     input  wire [ADDR_W-1:0] rd_addr,
     output wire [ WIDTH-1:0] rd_data
 );
+
+  // read data is left undriven, and the proof scripts make undriven nets free inputs
 
 endmodule

@@ -321,7 +321,7 @@ module bz_mp_order_fv (
           older_valid <= take_older;
           older_idx <= take_older_idx;
         end
-        R_WAIT: if (watch_issue) r_state <= R_ARQ;
+        R_WAIT:  if (watch_issue) r_state <= R_ARQ;
         R_ARQ:
         if (watch_ar) begin
           r_state <= R_MEM;
@@ -332,8 +332,8 @@ module bz_mp_order_fv (
           r_beat <= 1'b1;
           if (m_axi_rlast) r_state <= R_LAST;
         end
-        R_LAST: if (watch_pop_last) r_state <= R_DONE;
-        R_DONE: if (watch_done) r_state <= R_IDLE;
+        R_LAST:  if (watch_pop_last) r_state <= R_DONE;
+        R_DONE:  if (watch_done) r_state <= R_IDLE;
         default: r_state <= R_IDLE;
       endcase
     end
@@ -355,7 +355,8 @@ module bz_mp_order_fv (
     places_on_line = 1'b1;
     for (e = 0; e < PW_N; e = e + 1) begin
       if (pw_valid[e] && !aw_sent[e]) aw_unsent_count = aw_unsent_count + 5'd1;
-      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid) aw_match_count = aw_match_count + 5'd1;
+      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid)
+        aw_match_count = aw_match_count + 5'd1;
       if (park[e] && park_hid[e] == watch) begin
         watch_places = watch_places + 5'd1;
         if (older_valid && older_idx != e) park_at_older = 1'b0;
@@ -424,9 +425,13 @@ module bz_mp_order_fv (
         assert (pw_sla[older_idx*SLA_W+:SLA_W] == r_sla);
       end
       assert ((u_port.ar_valid_reg && u_port.ar_id_reg == watch) == (r_state == R_ARQ));
-      if (r_state == R_MEM) assert (watch_lasts == 2'd0 && watch_beats <= {1'b0, r_beat});
-      else if (r_state == R_LAST) assert (watch_lasts == 2'd1);
-      else assert (watch_beats == 2'd0);
+      if (r_state == R_MEM) begin
+        assert (watch_lasts == 2'd0 && watch_beats <= {1'b0, r_beat});
+      end else if (r_state == R_LAST) begin
+        assert (watch_lasts == 2'd1);
+      end else begin
+        assert (watch_beats == 2'd0);
+      end
       if (spare_valid) assert (head_valid);
       if (u_port.rready_reg) assert (!spare_valid);
       if (head_valid && head_id == watch && head_last) assert (!(spare_valid && spare_id == watch));

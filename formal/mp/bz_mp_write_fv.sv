@@ -40,9 +40,9 @@ module bz_mp_write_fv #(
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  // The read side holds an entry only after parking a read on it, and it
-  // parks only on an entry whose write is pending.
-  reg [PW_N-1:0] hold_reg;
+  // the read side holds an entry only after parking a read on it, and it
+  // parks only on an entry whose write is pending
+  reg  [PW_N-1:0] hold_reg;
   wire [PW_N-1:0] pw_valid = u_write.pw_valid_reg;
 
   always @(posedge clk) begin
@@ -192,7 +192,8 @@ module bz_mp_write_fv #(
     line_clash = 1'b0;
     for (e = 0; e < PW_N; e = e + 1) begin
       if (pw_valid[e] && !aw_sent[e]) aw_unsent_count = aw_unsent_count + 5'd1;
-      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid) aw_match_count = aw_match_count + 5'd1;
+      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid)
+        aw_match_count = aw_match_count + 5'd1;
       if (b_match[e]) b_match_count = b_match_count + 5'd1;
       for (f = 0; f < PW_N; f = f + 1) begin
         if (e != f && pw_valid[e] && pw_valid[f] && pw_hid[e] == pw_hid[f]) id_clash = 1'b1;
