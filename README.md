@@ -85,7 +85,8 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 
 The test command is `make ci`, which runs `make lint test elab mutants`.
 `.ci/run` installs what is missing and calls it. Verilator, slang, Yosys and
-the OpenROAD flow are expected on the machine.
+the OpenROAD flow are expected on the machine, and `make formal` needs
+SymbiYosys with the yices and bitwuzla solvers.
 
 | target | what it does |
 |---|---|
