@@ -199,7 +199,9 @@ home id that is chosen freely at reset, so they hold for every id.
      - a release names a held or a set-aside line, no line is released twice
        in a cycle, no read-out of a line is queued in its release cycle,
        read-outs name held or set-aside lines, reservations with
-       ``tdb_fixed`` and ``ioclr`` name set-aside lines
+       ``tdb_fixed`` and ``ioclr`` name set-aside lines, tracker home ids lie
+       below 64 and recall home ids from 64, and a recall id takes a line only
+       while it owns none
      - k-induction, depth 3, yices
    * - ``bz_io_wr_order``
      - ``bz_io_port_wr``, 4 write slots, 4 AXI ids
@@ -266,6 +268,10 @@ home id that is chosen freely at reset, so they hold for every id.
      - ``bz_db_lines``
      - every pool line is exactly one of free, held or waiting for its
        read-outs, and no set-aside line is any of them
+   * - ``owner_unique``
+     - ``bz_db_lines``
+     - no two owned lines have the same home id, so inbound data finds one
+       line at most
    * - ``slot_free_on_accept``, ``response_for_busy_slot``
      - ``bz_io_wr_order``
      - an AW takes a free slot, and a B frees a busy one

@@ -4,26 +4,32 @@ module bz_data_buf_prop_chk #(
     parameter LINES = `BZ_DB_N,
     parameter POOL  = `BZ_DB_N
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [   LINES-1:0] free,
-    input logic [   LINES-1:0] closing,
-    input logic [   LINES-1:0] take_vec,
-    input logic [  `BZ_DB_W:0] free_count,
-    input logic                tdb_pool_take,
-    input logic                rdb_take,
-    input logic [`BZ_DB_W-1:0] tdb_line,
-    input logic [`BZ_DB_W-1:0] rdb_line,
-    input logic                rel_valid,
-    input logic [`BZ_DB_W-1:0] rel_line,
-    input logic                rrel_valid,
-    input logic [`BZ_DB_W-1:0] rrel_line,
-    input logic                br_free,
-    input logic [`BZ_DB_W-1:0] br_line,
-    input logic                iorel_valid,
-    input logic [`BZ_DB_W-1:0] iorel_line,
-    input logic                tro_push,
-    input logic [`BZ_DB_W-1:0] tro_line
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [    LINES-1:0] free,
+    input logic [    LINES-1:0] closing,
+    input logic [    LINES-1:0] take_vec,
+    input logic [   `BZ_DB_W:0] free_count,
+    input logic                 tdb_pool_take,
+    input logic                 rdb_take,
+    input logic [ `BZ_DB_W-1:0] tdb_line,
+    input logic [ `BZ_DB_W-1:0] rdb_line,
+    input logic                 rel_valid,
+    input logic [ `BZ_DB_W-1:0] rel_line,
+    input logic                 rrel_valid,
+    input logic [ `BZ_DB_W-1:0] rrel_line,
+    input logic                 br_free,
+    input logic [ `BZ_DB_W-1:0] br_line,
+    input logic                 iorel_valid,
+    input logic [ `BZ_DB_W-1:0] iorel_line,
+    input logic                 tro_push,
+    input logic [ `BZ_DB_W-1:0] tro_line,
+    input logic                 tdb_valid,
+    input logic [`BZ_HID_W-1:0] tdb_hid,
+    input logic                 rdb_valid,
+    input logic [`BZ_HID_W-1:0] rdb_hid,
+    input logic [    LINES-1:0] owned,
+    input logic [`BZ_HID_W-1:0] owner        [LINES]
 );
 
   // lines handed out and not yet released
@@ -42,6 +48,21 @@ module bz_data_buf_prop_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) held <= '0;
     else held <= (held & ~release_set) | take_vec;
+  end
+
+  // owners of the owned lines
+  logic recall_owns;
+  logic owner_clash;
+
+  always_comb begin
+    recall_owns = 1'b0;
+    owner_clash = 1'b0;
+    for (int m = 0; m < LINES; m++) begin
+      if (owned[m] && owner[m] == rdb_hid) recall_owns = 1'b1;
+      for (int o = 0; o < LINES; o++) begin
+        if (m != o && owned[m] && owned[o] && owner[m] == owner[o]) owner_clash = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -64,6 +85,11 @@ module bz_data_buf_prop_chk #(
           (!iorel_valid || int'(iorel_line) >= POOL || held[iorel_line]));
   a_env_no_readout_at_release :
   assert property (@(posedge clk) disable iff (!rst_n) tro_push |-> !release_set[tro_line]);
+  a_env_hid_ranges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!tdb_valid || int'(tdb_hid) < `BZ_TRK_N) && (!rdb_valid || int'(rdb_hid) >= `BZ_TRK_N));
+  a_env_recall_owns_none :
+  assert property (@(posedge clk) disable iff (!rst_n) rdb_take |-> !recall_owns);
 
   // properties of the data-buffer proof
   a_line_taken_free :
@@ -75,6 +101,8 @@ module bz_data_buf_prop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) free_count == $countones(free));
   a_line_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) partition_ok);
+  a_owner_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !owner_clash);
 
 endmodule
 
@@ -101,5 +129,11 @@ bind bz_db_lines bz_data_buf_prop_chk #(
     .iorel_valid  (iorel_valid),
     .iorel_line   (iorel_line),
     .tro_push     (tro_push),
-    .tro_line     (tro_line)
+    .tro_line     (tro_line),
+    .tdb_valid    (tdb_valid),
+    .tdb_hid      (tdb_hid),
+    .rdb_valid    (rdb_valid),
+    .rdb_hid      (rdb_hid),
+    .owned        (owned_reg),
+    .owner        (owner_reg)
 );

@@ -191,10 +191,31 @@ module bz_db_lines_fv (
   wire tj_body_valid = u_buf.u_tj.body_count_reg != 0;
   wire [DB_W-1:0] tj_body_line = u_buf.u_tj.body_mem[0][DB_W+HDR_W-1-:DB_W];
 
+  wire [LINES-1:0] owned = u_buf.u_lines.owned_reg;
+  wire rdb_take_now = rdb_valid && rdb_ready;
+  reg [`BZ_HID_W-1:0] owner[0:LINES-1];
+  reg recall_owns;
+  reg owner_clash;
+  integer m;
+  integer o;
+  always @* begin
+    recall_owns = 1'b0;
+    owner_clash = 1'b0;
+    for (m = 0; m < LINES; m = m + 1) begin
+      if (owned[m] && owner[m] == rdb_hid) recall_owns = 1'b1;
+      for (o = 0; o < LINES; o = o + 1) begin
+        if (m != o && owned[m] && owned[o] && owner[m] == owner[o]) owner_clash = 1'b1;
+      end
+    end
+  end
+
   reg [1:0] readout_count[0:LINES-1];
   integer n;
   always @* begin
-    for (n = 0; n < LINES; n = n + 1) readout_count[n] = u_buf.u_lines.readout_cnt_reg[n];
+    for (n = 0; n < LINES; n = n + 1) begin
+      readout_count[n] = u_buf.u_lines.readout_cnt_reg[n];
+      owner[n] = u_buf.u_lines.owner_reg[n];
+    end
   end
 
   // lines handed out and not yet released
@@ -231,6 +252,9 @@ module bz_db_lines_fv (
       if (tro_push) assume (!release_set[tro_line]);
       if (tdb_valid && tdb_fixed) assume (tdb_fixed_line >= POOL);
       if (ioclr_valid) assume (ioclr_line >= POOL);
+      if (tdb_valid) assume (tdb_hid < `BZ_TRK_N);
+      if (rdb_valid) assume (rdb_hid >= `BZ_TRK_N);
+      if (rdb_take_now) assume (!recall_owns);
     end
   end
 
@@ -268,6 +292,7 @@ module bz_db_lines_fv (
       takes_differ : assert (!(tdb_pool_take && rdb_take && tdb_line == rdb_line));
       free_count_exact : assert (free_count == free_popcount);
       line_not_lost : assert (partition_ok);
+      owner_unique : assert (!owner_clash);
     end
   end
 
