@@ -180,7 +180,7 @@ Each line gives the item and its reason.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
 - The data buffer frees a pool line that is released in the cycle a read-out of it is queued, with the read-out still pending, because a release counts only the read-outs queued before that cycle. The data-buffer proof (`make formal`) assumes that no requester does this, and `bz_data_buf_prop_chk` asserts it in every test. Whether a requester can do it has not been traced.
-- Coverage, the SymbiYosys proofs and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due. `make formal` proves its 27 properties in 71 to 108 s on a machine loaded by other jobs.
+- Coverage, the SymbiYosys proofs and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due. `make formal` took 71 to 108 s in three runs on a machine loaded by other jobs, the last one proving all 28 properties in 80 s.
 - Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
