@@ -1032,6 +1032,7 @@ end
 `include "bz_tb_tests_io.svh"
 `include "bz_tb_tests_atomic.svh"
 `include "bz_tb_tests_drain.svh"
+`include "bz_tb_tests_mutant.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1051,6 +1052,7 @@ int groups_declined = 0;
 `BZ_TEST_GROUP(run_test_io)
 `BZ_TEST_GROUP(run_test_atomic)
 `BZ_TEST_GROUP(run_test_drain)
+`BZ_TEST_GROUP(run_test_mutant)
 
 task automatic run_test(string name);
   bit found;
@@ -1101,7 +1103,7 @@ task automatic run_test(string name);
   endcase
   if (!found) begin
     tests_go = 1;
-    wait (groups_declined == 3);
+    wait (groups_declined == 4);
     tb_error($sformatf("unknown test %s", name));
   end
 endtask
