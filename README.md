@@ -155,13 +155,69 @@ drawn once by `make mutants-draw`. Thirteen of them (M03, M04, M07, M08, M15,
 M19, M20, M21, M22, M23, M25, M28, M29) named lines that the timing restructure
 of the trackers, data buffer, memory port, recall entries and filter rewrote, so
 they left the table, and rows M31 to M43 were added by a later draw
-(`scripts/mutants.sh add`). The rows of the filter pipeline, request buffer,
-memory port, control block and I/O port are in CI, each against its unit test.
-`make mutants` on the landed RTL killed every enabled row except M33, which is
-waived in `dv/mutants_waived.txt` with its reason (it sets the spare top bit of
-the sharer field, which no unit reads). M31 survived its first run and is killed
-since the filter unit test checks that no lookup event is raised before
-initialization ends.
+(`scripts/mutants.sh add`). A row is applied to the line holding its old text
+nearest to its drawn line, because edits move lines. Every top-level row still
+finds its line on this tree, so no row left the table when the top-level rows
+joined CI. The drawn line of M26 (the reset of the read-out counters) moved to
+`bz_db_lines.v` when the data buffer was split, and the row now applies to the
+nearest of the four equal lines left in `bz_data_buf.v`, the reset of the
+valid-half, fill and error bits at line 493.
+
+The test column names the make target that judges a row. A top-level row adds a
+colon and the top-level tests that catch it. Its run builds the testbench once
+with an unoptimized C++ build (`-O0`) and runs only those tests, up to the first
+failure (`make test-top-mutant`). A row marked `eqy` is judged by an eqy proof
+of its module at full size against the unmutated module
+(`formal/eqy/mutant.eqy.in`). Only a failing test or a failed bound assertion
+kills a row, and the cycle watchdog of the testbench counts as a failing test.
+A build error, a wall-clock time-out or a simulator crash is an error of the
+run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
+default), and `MUTANT_IDS` restricts a run to the listed rows.
+
+Every unit's rows are in CI. `make mutants` on the landed RTL killed every row
+of the filter pipeline, request buffer, memory port, control block and I/O port
+except M33, which is waived in `dv/mutants_waived.txt` with its reason (it sets
+the spare top bit of the sharer field, which no unit reads). M31 survived its
+first run and is killed since the filter unit test checks that no lookup event
+is raised before initialization ends. These unit rows were not run again when
+the top-level rows were added.
+
+The top-level rows were first run with `MUTANT_IDS` and `MUTANT_JOBS=2` against
+the 14 tests of `dv/mutant.list`, and the first failing test of each row is the
+one named in the table. M35 was run against `drain_request_count` only, M43
+failed `dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone,
+and M05 and M12 were judged by their proofs.
+
+| row | unit | result | judged by |
+|---|---|---|---|
+| M01 | mesh ingress | killed (scoreboard) | `rs_flows` |
+| M05 | snoop generator | proved equivalent | eqy |
+| M12 | snoop generator | proved equivalent | eqy |
+| M17 | trackers | survived all 14 tests, waived | `dv/mutants_waived.txt` |
+| M26 | data buffer | killed (memory write without full strobes) | `wb_evict_flows` |
+| M27 | FIFO (data buffer, memory port) | killed (invariant checker) | `rand_small` |
+| M30 | tracker entry | killed (reference model) | `rs_flows` |
+| M35 | drain engine | killed by a test added for it | `drain_request_count` |
+| M36 | tracker entry | killed | `rs_flows` |
+| M37 | tracker entry | killed | `rs_flows` |
+| M38 | mesh egress | killed (bound assertion `a_dat_one_grant`) | `rs_flows` |
+| M40 | tracker entry | killed (reference model) | `dr13_wbb_surrender` |
+| M41 | mesh egress | killed (cycle watchdog, a CompData never sent) | `wb_evict_flows` |
+| M43 | recall entries | killed (cycle watchdog) | `dr01_victim_in_flight` |
+
+M05 and M12 set defaults in the snoop generator that the next lines overwrite
+in full at full size. At layout size the tracker HID has 5 bits, so M05 would set
+bits 6:5 of the HID of every snoop, which the specification requires to be zero.
+No top-level test runs at layout size, so this difference is not tested. M17 is
+the second waiver. It presets three history bits of the recall-done wake in
+reset, and they shift out before any request can enter the slice. M35 makes the
+drain-request event count in nearly every cycle. It was not run against the
+existing tests, which were read instead. They read that counter only as a lower
+bound (`dr17_idle_credit_return`) or to size the
+walk bound (`drain_stream`, where a larger count only loosens the check), so
+`drain_request_count` was added. It checks that the counter stays at zero
+without a drain and that one drain counts exactly one request per filter entry
+that the reference model names for the masked cluster.
 
 ## Known issues
 
@@ -178,8 +234,10 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
-- Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
-- Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
+- Coverage and SymbiYosys proofs other than the request-buffer proof are not in CI. Every unit now runs at the top level, so these targets are due.
+- The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
+- `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
+- In the mesh egress data arbiter the candidate index is summed in two bits, so from pointer 2 the data buffer is not among the candidates and is served only while the previous choice holds. This was found by reading while judging mutant M41, and no test has shown a stall from it.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
