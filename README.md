@@ -92,7 +92,7 @@ the OpenROAD flow are expected on the machine.
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
 | `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`) |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test |
+| `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test or eqy proof |
 | `make formal` | request-buffer ordering proof (SymbiYosys) |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
@@ -190,16 +190,16 @@ and M05 and M12 were judged by their proofs.
 
 | row | unit | result | judged by |
 |---|---|---|---|
-| M01 | mesh ingress | killed (scoreboard) | `rs_flows` |
+| M01 | mesh ingress | killed (reference model) | `rs_flows` |
 | M05 | snoop generator | proved equivalent | eqy |
 | M12 | snoop generator | proved equivalent | eqy |
 | M17 | trackers | survived all 14 tests, waived | `dv/mutants_waived.txt` |
-| M26 | data buffer | killed (memory write without full strobes) | `wb_evict_flows` |
+| M26 | data buffer | killed (reference model, memory write without full strobes) | `wb_evict_flows` |
 | M27 | FIFO (data buffer, memory port) | killed (invariant checker) | `rand_small` |
-| M30 | tracker entry | killed (reference model) | `rs_flows` |
+| M30 | tracker entry | killed (bound assertion `a_lk_once`) | `rs_flows` |
 | M35 | drain engine | killed by a test added for it | `drain_request_count` |
-| M36 | tracker entry | killed | `rs_flows` |
-| M37 | tracker entry | killed | `rs_flows` |
+| M36 | tracker entry | killed (bound assertion `a_rd_one_per_id`) | `rs_flows` |
+| M37 | tracker entry | killed (bound assertion `a_f2_known`) | `rs_flows` |
 | M38 | mesh egress | killed (bound assertion `a_dat_one_grant`) | `rs_flows` |
 | M40 | tracker entry | killed (reference model) | `dr13_wbb_surrender` |
 | M41 | mesh egress | killed (cycle watchdog, a CompData never sent) | `wb_evict_flows` |
@@ -213,9 +213,9 @@ the second waiver. It presets three history bits of the recall-done wake in
 reset, and they shift out before any request can enter the slice. M35 makes the
 drain-request event count in nearly every cycle. It was not run against the
 existing tests, which were read instead. They read that counter only as a lower
-bound (`dr17_idle_credit_return`) or to size the
-walk bound (`drain_stream`, where a larger count only loosens the check), so
-`drain_request_count` was added. It checks that the counter stays at zero
+bound (`dr17_idle_credit_return`) or to size the walk bound (`drain_stream`,
+where a larger count only loosens the check), so `drain_request_count` was
+added. It checks that the counter stays at zero
 without a drain and that one drain counts exactly one request per filter entry
 that the reference model names for the masked cluster.
 
@@ -237,6 +237,7 @@ Each line gives the item and its reason.
 - Coverage and SymbiYosys proofs other than the request-buffer proof are not in CI. Every unit now runs at the top level, so these targets are due.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
+- The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - In the mesh egress data arbiter the candidate index is summed in two bits, so from pointer 2 the data buffer is not among the candidates and is served only while the previous choice holds. This was found by reading while judging mutant M41, and no test has shown a stall from it.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
