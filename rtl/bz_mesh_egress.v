@@ -118,6 +118,7 @@ module bz_mesh_egress (
   reg     [`BZ_DAT_W-1:0] dat_pick_flit;
   integer                 k;
   reg     [          1:0] cand;
+  reg     [          2:0] cand_sum;
 
   always @* begin
     case (1'b1)
@@ -135,12 +136,13 @@ module bz_mesh_egress (
   always @* begin
     dat_choice_next = dat_choice_reg;
     cand            = 2'd0;
+    cand_sum        = 3'd0;
     if (dat_send && !dat_pick_flit[`BZ_DAT_LAST]) begin
       dat_choice_next = dat_fire;
     end else if (dat_waiting != {DAT_N{1'b0}}) begin
       for (k = DAT_N - 1; k >= 0; k = k - 1) begin
-        cand = (dat_ptr_reg + k[1:0] >= DAT_N[1:0]) ? dat_ptr_reg + k[1:0] - DAT_N[1:0] :
-            dat_ptr_reg + k[1:0];
+        cand_sum = {1'b0, dat_ptr_reg} + k[2:0];
+        cand     = (cand_sum >= DAT_N[2:0]) ? cand_sum[1:0] - DAT_N[1:0] : cand_sum[1:0];
         if (dat_waiting[cand]) begin
           dat_choice_next = {{(DAT_N - 1) {1'b0}}, 1'b1} << cand;
         end

@@ -249,7 +249,6 @@ Each line gives the item and its reason.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- In the mesh egress data arbiter the candidate index is summed in two bits, so from pointer 2 the data buffer is not among the candidates and is served only while the previous choice holds. This was found by reading while judging mutant M41, and no test has shown a stall from it.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
