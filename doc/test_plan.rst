@@ -643,3 +643,171 @@ conditions it states, and print the measured value beside the limit.
        the timing of the filter stages
      - not applicable
      - planned
+
+Coverage
+--------
+
+Every unit test build carries Verilator line coverage (``--coverage-line``,
+from ``COVERAGE_FLAGS`` in the Makefile). ``make coverage`` runs ``make test``,
+builds the top-level testbench a second time with line coverage and the cover
+points of ``dv/tb/bz_tb_cover.sv`` (``--coverage-user``, make variable
+``TOP_COVER``), runs the top-level list on it and merges the data files of
+every run with ``verilator_coverage``. The cover module is bound to
+``bz_home`` and reads only its ports and the reference model's filter state.
+
+The top level is built twice because line coverage changes the outcome of
+three top-level tests. ``atomic_rand`` and ``dr07_drain_masked_traffic`` stop
+on the filter checker's ``a_held_once`` assertion and
+``io_reset_mid_traffic`` fails in the reference model, while all three pass in
+the build without coverage. The tests of the coverage build supply data only
+and ``make test`` judges them. A test that stops on an assertion leaves no
+data file.
+
+Verilator places a line point on every procedural block and case item and a
+branch point on both arms of every ``if`` and ``?:`` inside procedural code.
+Continuous assignments carry no point, so a file made only of them
+(``bz_home.v``, ``bz_sf_compare.v``, ``bz_sf_ecc_dec.v``,
+``bz_trk_lookable.v``) is printed as having none. The instance path and the
+parameter suffix of every RTL point are dropped before the merge, so a point
+is covered when any instance of its module at any size reaches it in any unit
+or top-level run.
+
+The target is 90% of the lines and 90% of the branches over all RTL files. An
+exclusion is a line of ``dv/coverage_exclusions.txt`` naming a file or a line
+range (``rtl/bz_ram_1rw.v:65-69``) and its reason. The two ASAP7 macro tilings
+are the only exclusions, because they are synthesis only. A total under the target
+passes only when ``dv/coverage_known_miss.txt`` lists it with the figure it
+must not fall below and the reason, and a cover point that is not hit passes
+only when that file lists it (``cover c_reset_req`` and the reason). Listed
+misses are printed. A missing data file, an unparsed line, a total that cannot
+be read or an RTL file with neither data nor a reason fails the target.
+
+Cover points
+~~~~~~~~~~~~
+
+The top-level rows of the tables above name their cover points in words. The
+points below are those that the ports and the reference model can show, each
+a ``cover property`` named after what it counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - rows
+     - cover points
+   * - ``rs_flows``, ``ru_flows``, ``upgrade_flows``, ``basic_read_once``,
+       ``wb_evict_flows``, ``atomic_states``, ``atomic_rand``
+     - request type x filter state, 28 points (``c_rs_inv`` to
+       ``c_atomic_coarse``). The state is the reference model's entry when the
+       request flit reaches the home, which can differ from the state at the
+       lookup when older requests of the line are waiting.
+   * - ``atomic_ops``
+     - operation x size, 14 points (``c_atomic_add_32`` to
+       ``c_atomic_cas_64``). Byte offsets are not counted.
+   * - ``rand_small``, ``rand_large``, ``rand_long``
+     - every snoop type (``c_snoop_fwd_shared`` to ``c_snoop_recall``)
+   * - ``fwd_copy_home``, ``fwd_clean_evict``, ``dr06_wb_crossing_*``
+     - SnpResp with fwded set, with the data to home and without a forward,
+       with the copy to home after a forward, with wbb set (``c_fwded``,
+       ``c_not_fwded_owner``, ``c_copy_home``, ``c_wbb``)
+   * - ``credits``
+     - shared grant, reserved credit in Comp, CreditReturn
+       (``c_credit_grant``, ``c_comp_rcred``, ``c_credit_return``)
+   * - ``err_opcode``, ``err_slice``, ``err_axi_read``, ``err_mem``,
+       ``ecc_inject``
+     - Comp and CompData with err set, memory read and write errors, interrupt
+       (``c_comp_err``, ``c_comp_data_err``, ``c_mem_read_err``,
+       ``c_mem_write_err``, ``c_irq``)
+   * - ``io_bursts``, ``err_io``
+     - I/O write and read bursts of every beat size in INCR and WRAP, 24 points
+       (``c_io_write_1_incr`` to ``c_io_read_32_wrap``), SLVERR on B and on R
+       (``c_io_write_slverr``, ``c_io_read_slverr``)
+   * - ``io_stalls``
+     - B and R held for 1,000 cycles (``c_io_b_stall``, ``c_io_r_stall``)
+   * - ``dr08_reset_mid_traffic``, ``io_reset_mid_traffic``
+     - reset asserted with a transfer on the request, response and data inputs,
+       on the snoop output, on the memory read and write channels, with an
+       I/O W beat and with B or R stalled (``c_reset_req`` to
+       ``c_reset_io_r_stall``)
+   * - ``dr08_reset_first_cycle``, ``dr08_io_first_cycle``
+     - a request within 16 cycles of the first credit, an I/O address offered
+       within 16 cycles of the end of reset (``c_req_first_credit``,
+       ``c_io_first_cycle``)
+
+The cover points of the other top-level rows need state inside the slice
+(chain lengths, busy ways, recall and tracker occupancy, wait causes, filter
+group counts, spacing between accesses of one set) or a relation between
+transactions (forward versus write-back order, atomics behind a miss), and are
+not implemented, so whether those cases occur in a run is not counted.
+
+Results
+~~~~~~~
+
+``make coverage`` on the landed RTL gives the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - measure
+     - target
+     - measured
+     - make target
+   * - RTL lines, unit and top-level runs merged
+     - 90%
+     - 99.3% (1,523 of 1,533)
+     - ``make coverage``
+   * - RTL branches, unit and top-level runs merged
+     - 90%
+     - 99.6% (2,170 of 2,178)
+     - ``make coverage``
+   * - cover points of ``dv/tb/bz_tb_cover.sv`` hit
+     - every point
+     - 85 of 99, the other 14 listed as known misses
+     - ``make coverage``
+
+Every RTL file reaches 100% of its lines and branches except those below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - file
+     - lines
+     - branches
+     - not reached
+   * - ``bz_trk_popcount.v``
+     - 8/8
+     - 2/3
+     - the ``else`` arm of the bound check on line 21, which no shipped size
+       reaches because the tracker count is a multiple of 8
+   * - ``bz_tracker.v``
+     - 77/81
+     - 95/96
+     - the function ``mhid_of`` (lines 289 to 293), which nothing in the
+       file calls, and the decrement arm of the ``?:`` on line 521
+   * - ``bz_sf_walk.v``
+     - 44/46
+     - 60/60
+     - the last ``else`` of the expected-way update (lines 199 and 200)
+   * - ``bz_trk_at_ports.v``
+     - 25/25
+     - 19/20
+     - the ``else`` arm of line 202
+   * - ``bz_trk_mem.v``
+     - 18/18
+     - 22/23
+     - a ``?:`` arm of line 123
+   * - ``bz_trk_entry.v``
+     - 91/93
+     - 158/161
+     - a forward copy without data to home (lines 390 and 391), the ``else``
+       arm of line 325
+   * - ``bz_atomic.v``
+     - 48/49
+     - 131/132
+     - the ``default`` state (line 227), the ``else`` arm of line 209
+   * - ``bz_recall.v``
+     - 70/71
+     - 105/105
+     - a victim with no snoop to send (line 260)

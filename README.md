@@ -83,15 +83,16 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint test elab mutants`.
+The test command is `make ci`, which runs `make lint test elab coverage mutants`.
 `.ci/run` installs what is missing and calls it. Verilator, slang, Yosys and
 the OpenROAD flow are expected on the machine.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`) |
+| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time) |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
+| `make coverage` | `make test`, then a second top-level build with coverage, and line and branch coverage of `rtl/` over every unit and top-level run with the cover points of the top-level testbench, against 90% |
 | `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test |
 | `make formal` | request-buffer ordering proof (SymbiYosys) |
 | `make model` | the protocol models under rumur (outside CI) |
@@ -115,6 +116,9 @@ the OpenROAD flow are expected on the machine.
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,242, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.235 lines per cycle, reads 0.078 | `make test-top` (`io_bandwidth`) |
+| RTL lines covered, unit and top-level runs merged | at least 90% | 99.3% (1,523 of 1,533) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.6% (2,170 of 2,178) | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 85 of 99, the other 14 listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
@@ -178,10 +182,12 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
-- Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
+- SymbiYosys proofs other than the request-buffer proof and top-level mutants are not in CI.
 - Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
-- CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
-- The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
+- CI aims at half an hour, and its time with coverage has not been measured because the shared machine was never quiet. The top-level testbench is now built twice, once for the tests and once with coverage. With `JOBS=2` under load, the build took 11 min 52 s without coverage and 12 min 13 s to 18 min 42 s with it in three builds. The 83 top-level tests took 3 min 41 s without coverage and 3 min 36 s to 6 min 18 s with it, three at a time. With every build up to date, `make coverage JOBS=3` took 6 min 12 s, which covers the unit tests, both top-level runs and the report.
+- With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stop on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` fails in the reference model. All three pass without coverage. Whether coverage only changes the order of events in the testbench or the simulator build differs is not settled, so a filter way held by two trackers under atomics and drains is not ruled out. This is why the top level is built a second time for `make coverage`.
+- Fourteen of the 99 cover points of the top-level testbench are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented.
+- Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured. Data files of unit tests that leave their lists stay in the build directory and are merged until it is cleaned.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
 - A tight loop of APB reads under load tripped the control checker's `a_penable_psel` assertion once. The testbench's APB driver is the suspect and it was not investigated. The scrub test now leaves idle cycles between polls.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
