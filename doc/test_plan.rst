@@ -763,7 +763,8 @@ not implemented, so whether those cases occur in a run is not counted.
 Results
 ~~~~~~~
 
-``make coverage`` on the landed RTL gives the figures below.
+``make coverage`` on commit eaca797, before the I/O port and register tests
+of the following merge, gives the figures below.
 
 .. list-table::
    :header-rows: 1

@@ -184,8 +184,9 @@ Each line gives the item and its reason.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
 - SymbiYosys proofs other than the request-buffer proof and top-level mutants are not in CI.
 - Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
-- CI aims at half an hour, and its time with coverage has not been measured because the shared machine was never quiet. The top-level testbench is now built twice, once for the tests and once with coverage. With `JOBS=2` under load, the build took 11 min 52 s without coverage and 12 min 13 s to 18 min 42 s with it in three builds. The 83 top-level tests took 3 min 41 s without coverage and 3 min 36 s to 6 min 18 s with it, three at a time. With every build up to date, `make coverage JOBS=3` took 6 min 12 s, which covers the unit tests, both top-level runs and the report.
+- CI aims at half an hour, and its time with coverage has not been measured because the shared machine was never quiet. The top-level testbench is now built twice, once for the tests and once with coverage. With `JOBS=2` under load, the build took 11 min 52 s without coverage and 12 min 13 s to 18 min 42 s with it in three builds. The 83 top-level tests of that list took 3 min 41 s without coverage and 3 min 36 s to 6 min 18 s with it, three at a time. With every build up to date, `make coverage JOBS=3` took 6 min 12 s, which covers the unit tests, both top-level runs and the report.
 - With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stop on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` fails in the reference model. All three pass without coverage. Whether coverage only changes the order of events in the testbench or the simulator build differs is not settled, so a filter way held by two trackers under atomics and drains is not ruled out. This is why the top level is built a second time for `make coverage`.
+- The coverage figures come from `make coverage` on commit eaca797, before the I/O port rework and the register and protocol tests were merged, and have not been measured since.
 - Fourteen of the 99 cover points of the top-level testbench are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented.
 - Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured. Data files of unit tests that leave their lists stay in the build directory and are merged until it is cleaned.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
