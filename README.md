@@ -83,7 +83,7 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint test elab mutants`.
+The test command is `make ci`, which runs `make lint test elab coverage mutants`.
 `.ci/run` installs what is missing and calls it. Verilator, slang, Yosys and
 the OpenROAD flow are expected on the machine, and `make formal` needs
 SymbiYosys with the yices and bitwuzla solvers.
@@ -91,10 +91,13 @@ SymbiYosys with the yices and bitwuzla solvers.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`) |
+| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time) |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test or eqy proof |
 | `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting and read order, data-buffer line accounting and I/O response order, one line per property (outside CI) |
+| `make coverage` | `make test`, then a second top-level build with coverage, and line and branch coverage of `rtl/` over every unit and top-level run with the cover points of the top-level testbench, against 90% |
+| `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test |
+| `make formal` | request-buffer ordering proof (SymbiYosys) |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
 | `make synth-layout` | the same synthesis and counts at the layout size (outside CI) |
@@ -117,6 +120,10 @@ SymbiYosys with the yices and bitwuzla solvers.
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | one beat per cycle | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.287 lines per cycle, reads 0.081 | `make test-top` (`io_bandwidth`) |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.235 lines per cycle, reads 0.078 | `make test-top` (`io_bandwidth`) |
+| RTL lines covered, unit and top-level runs merged | at least 90% | 99.3% (1,523 of 1,533) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.6% (2,170 of 2,178) | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 85 of 99, the other 14 listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
@@ -250,6 +257,13 @@ Each line gives the item and its reason.
 - `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
+- SymbiYosys proofs other than the request-buffer proof and top-level mutants are not in CI.
+- CI aims at half an hour, and its time with coverage has not been measured because the shared machine was never quiet. The top-level testbench is now built twice, once for the tests and once with coverage. With `JOBS=2` under load, the build took 11 min 52 s without coverage and 12 min 13 s to 18 min 42 s with it in three builds. The 83 top-level tests of that list took 3 min 41 s without coverage and 3 min 36 s to 6 min 18 s with it, three at a time. With every build up to date, `make coverage JOBS=3` took 6 min 12 s, which covers the unit tests, both top-level runs and the report.
+- With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stop on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` fails in the reference model. All three pass without coverage. Whether coverage only changes the order of events in the testbench or the simulator build differs is not settled, so a filter way held by two trackers under atomics and drains is not ruled out. This is why the top level is built a second time for `make coverage`.
+- The coverage figures come from `make coverage` on commit eaca797, before the I/O port rework and the register and protocol tests were merged, and have not been measured since.
+- Fourteen of the 99 cover points of the top-level testbench are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented.
+- Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured. Data files of unit tests that leave their lists stay in the build directory and are merged until it is cleaned.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The specification does not say whether SCRUB_CTRL.ENABLE written before initialization has ended is stored. The RTL drops it (ENABLE reads 0 afterwards), and `rst_apb` accepts either reading as long as the scrub runs exactly when ENABLE reads 1.
