@@ -50,15 +50,22 @@ two ways: the mesh candidate owns every held output, or the I/O candidate owns
 those before it and a later transaction the rest. The mesh request's own
 response decides for the first reading, and a second memory read or snoop to
 the same agent on the HID, a new HID on the line, a memory write of the I/O
-bytes or the I/O read's data decides for the second. The model checks the
-snoops of each I/O transaction, the filter after it, the merge of a partial
-write with the owner's dirty line, the strobes of every memory write and that
-no read of the line reaches memory before the write. An I/O write makes the
-line's new value at its memory write. An I/O read must return, under its byte
-lanes, the line's value at its own place in the line order, which is the
-value when its memory read was issued or the SnpData line of its SnpCopy. I/O
-reads of one line whose outputs cannot be told apart may return the value of
-any place that one of them took.
+bytes or the I/O read's data decides for the second. A write that found no
+holder shows nothing before its memory write, which the memory port can issue
+after the next transaction of the line has started, so the model may place
+such a write ahead of a running transaction that saw the line Invalid and has
+not read memory. Two writes that snoop the same holders are told apart by the
+bytes of the memory write, and the one whose bytes it carries takes the place
+of the other.
+
+The model checks the snoops of each I/O transaction, the filter after it, the
+merge of a partial write with the owner's dirty line, the strobes of every
+memory write and that no read of the line reaches memory before the write. An
+I/O write makes the line's new value at its memory write. An I/O read must
+return, under its byte lanes, the line's value at its own place in the line
+order, which is the value when its memory read was issued or the SnpData line
+of its SnpCopy. I/O reads of one line whose outputs cannot be told apart may
+return the value of any place that one of them took.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
@@ -327,6 +334,10 @@ Features
      - I/O x agent on one line
      - in the suite, ``rnd_io_mix_301`` a known issue (the filter pipeline
        checker's ``a_held_once`` assertion stops the run)
+   * - ``rnd_io_atomic_mix``
+     - the random I/O mix with one agent command in ten an atomic
+     - I/O x atomic on one line
+     - in the suite
 
 Corner cases
 ------------

@@ -44,6 +44,10 @@
   int unsigned  io_writes_placed;
   int unsigned  io_deferrals;
   int unsigned  io_reads_checked;
+  int unsigned  io_reads_loose;
+  int unsigned  io_splits;
+  int unsigned  io_swaps;
+  int unsigned  io_before_head;
 
   function automatic bit is_io(int id);
     return reqs.exists(id) && (reqs[id].kind == K_IORD || reqs[id].kind == K_IOWR) && io_txn.exists(id);
@@ -127,7 +131,8 @@
     target = int'(ev.flit[`BZ_SNP_TGT]);
     if (!is_io(id)) begin
       if (ev.kind == EV_SNOOP) return op == reqs[id].snp_op && reqs[id].snp_owed[target];
-      if (ev.kind == EV_AXI_READ) return reqs[id].rd_owed;
+      // an atomic with holders reads memory only after their answers
+      if (ev.kind == EV_AXI_READ) return reqs[id].rd_owed && (reqs[id].kind != K_ATOMIC || reqs[id].snp_owed == '0);
       return 1;
     end
     if (reqs[id].kind == K_IORD) begin
@@ -350,6 +355,7 @@
       end
     end
     io_drop_held(hid);
+    io_splits++;
     if (trace) $display("refmodel: %0t HID %0d split after %0d outputs, %0d follow", $time, hid, first.size(), rest.size());
     if (cands.size() == 0) begin
       model_error($sformatf("outputs of HID %0d on line %010h fit no waiting I/O transaction before its reuse", hid, la));
@@ -535,7 +541,17 @@
   endfunction
 
   // a response or data of a mesh transaction decides a held HID
+  // A mesh request that answers under its own HID runs now, so the held outputs of other
+  // HIDs on its line belonged to I/O transactions that finished before it.
   function automatic void io_mesh_output(int hid, int node, int txn);
+    int mesh;
+    int held[$];
+    mesh = find_open(node, txn);
+    if (mesh >= 0 && reqs[mesh].in_line &&
+        (reqs[mesh].need_ack || reqs[mesh].kind == K_SENDDATA || reqs[mesh].kind == K_ATOMIC)) begin
+      foreach (defer_la[other]) if (other != hid && defer_la[other] == reqs[mesh].la) held.push_back(other);
+      foreach (held[index]) io_finish_held(held[index]);
+    end
     if (!defer_la.exists(hid)) return;
     foreach (defer_cands[hid][index]) begin
       int id;
@@ -545,12 +561,21 @@
         return;
       end
     end
+    if (mesh >= 0 && (reqs[mesh].need_ack || reqs[mesh].kind == K_SENDDATA || reqs[mesh].kind == K_ATOMIC))
+      io_finish_held(hid);
   endfunction
 
   // hooks called by the monitor functions
   function automatic bit io_on_snoop(logic [`BZ_SNP_W-1:0] flit);
     io_event_t ev;
-    if (flit[`BZ_SNP_OP] == `BZ_SNP_RECALL) return 0;
+    if (flit[`BZ_SNP_OP] == `BZ_SNP_RECALL) begin
+      // a recall, atomic or drain request snoops a line that no held transaction still holds
+      int held[$];
+      foreach (defer_la[other])
+        if (other != int'(flit[`BZ_SNP_HID]) && defer_la[other] == flit[`BZ_SNP_LA]) held.push_back(other);
+      foreach (held[index]) io_finish_held(held[index]);
+      return 0;
+    end
     ev = '{default: '0};
     ev.kind = EV_SNOOP;
     ev.flit = `BZ_DAT_W'(flit);
@@ -713,6 +738,46 @@
     return 1;
   endfunction
 
+  // A write that found no holder shows nothing before its memory write, which the memory
+  // port can issue after the next transaction of the line has sent its first output. That
+  // transaction saw an Invalid line and has read nothing from memory yet.
+  function automatic bit io_ran_before_head(la_t la);
+    int head;
+    head = line_head(la);
+    return head >= 0 && !is_io(head) && reqs[head].active && reqs[head].outputs_seen && !reqs[head].released &&
+        holders(reqs[head].entry_before) == '0 && !reqs[head].rd_seen;
+  endfunction
+
+  // the write is placed ahead of the running head and has finished but for its memory write
+  function automatic void io_start_before(int id, int hid, int head);
+    la_t la;
+    la = reqs[id].la;
+    foreach (io_wait[la][index]) begin
+      if (io_wait[la][index] == id) begin
+        io_wait[la].delete(index);
+        break;
+      end
+    end
+    if (io_wait[la].size() == 0) io_wait.delete(la);
+    reqs[id].active       = 1;
+    reqs[id].in_line      = 1;
+    reqs[id].released     = 1;
+    reqs[id].outputs_seen = 1;
+    reqs[id].entry_before = reqs[head].entry_before;
+    reqs[id].entry_after  = ENTRY_INV;
+    reqs[id].snp_op       = `BZ_SNP_INV;
+    reqs[id].snp_owed     = '0;
+    reqs[id].snp_acked    = '0;
+    reqs[id].data_owed    = '0;
+    reqs[id].data_got     = '0;
+    reqs[id].hid_valid    = 1;
+    reqs[id].hid          = hid;
+    io_unwritten[la].push_back(id);
+    io_writes_placed++;
+    io_before_head++;
+    if (trace) $display("refmodel: %0t %s ran before %s", $time, req_name(id), req_name(head));
+  endfunction
+
   // Two I/O writes of a line that snoop the same holders look alike until their memory
   // write, so a tracker can finish before the model knows which one it ran. The waiting
   // write whose bytes the memory write carries then takes the place of the one started.
@@ -734,6 +799,7 @@
       if (waiting < 0 && reqs[y].kind == K_IOWR && io_eligible(y) && io_data_match(y, data, strb)) waiting = y;
     end
     if (started < 0 || waiting < 0) return -1;
+    io_swaps++;
     if (trace) $display("refmodel: %0t %s takes the place of %s", $time, req_name(waiting), req_name(started));
 
     // progress moves over, identity stays
@@ -818,7 +884,8 @@
         if (io_comp_head(io_mesh_head(la)) && holders(filter_get(la)) == '0) release_request(io_mesh_head(la));
         else id = -1;
       end
-      if (id >= 0) io_start(id, id_axi);
+      if (id >= 0 && io_ran_before_head(la)) io_start_before(id, id_axi, line_head(la));
+      else if (id >= 0) io_start(id, id_axi);
     end
     if (id < 0) return 0;
 
@@ -914,6 +981,7 @@
       value = bz_tb_io_pkg::read_image(t);
       bz_tb_sb_pkg::sb_checks++;
       io_reads_checked++;
+      if (t.allowed.size() > 1) io_reads_loose++;
       found = 0;
       seen  = "";
       for (int v = 0; v < t.allowed.size(); v++) begin
@@ -935,6 +1003,7 @@
     foreach (defer_la[hid]) held.push_back(hid);
     foreach (held[index]) io_finish_held(held[index]);
     foreach (io_unwritten[la]) model_error($sformatf("%0d I/O write(s) of line %010h never written to memory", io_unwritten[la].size(), la));
-    $display("refmodel: I/O reads placed %0d, writes placed %0d, outputs held for a decision %0d, read data checked %0d",
-             io_reads_placed, io_writes_placed, io_deferrals, io_reads_checked);
+    $display("refmodel: I/O reads placed %0d, writes placed %0d, outputs held for a decision %0d, held HIDs split %0d, writes swapped %0d, writes placed before a running head %0d",
+             io_reads_placed, io_writes_placed, io_deferrals, io_splits, io_swaps, io_before_head);
+    $display("refmodel: I/O read data checked %0d, against more than one line value %0d", io_reads_checked, io_reads_loose);
   endfunction

@@ -560,6 +560,13 @@ task automatic test_rnd_io_mix();
   wait_idle(300000);
 endtask
 
+// the same mix with atomics from the agents
+task automatic test_rnd_io_atomic_mix();
+  atomic_pct = 10;
+  test_rnd_io_mix();
+  atomic_pct = 0;
+endtask
+
 // bandwidth over a long stream of whole-line bursts
 task automatic test_io_bandwidth();
   longint start;
@@ -609,6 +616,7 @@ task automatic run_test_io(string name, output bit found);
     "rnd_io_mix_201": test_rnd_io_mix();
     "rnd_io_mix_301": test_rnd_io_mix();
     "rnd_io_mix_302": test_rnd_io_mix();
+    "rnd_io_atomic_mix": test_rnd_io_atomic_mix();
     "io_bandwidth": test_io_bandwidth();
     default: found = 0;
   endcase
