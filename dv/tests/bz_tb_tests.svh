@@ -1032,16 +1032,20 @@ end
 `include "bz_tb_tests_io.svh"
 `include "bz_tb_tests_atomic.svh"
 `include "bz_tb_tests_drain.svh"
+`include "bz_tb_tests_proto.svh"
+`include "bz_tb_tests_regs.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
 // test took the C++ compiler over half an hour.
 bit tests_go = 0;
 int groups_declined = 0;
+int groups_total = 0;
 
 `define BZ_TEST_GROUP(RUN) \
   initial begin \
     bit found; \
+    groups_total++; \
     wait (tests_go); \
     RUN(test_name, found); \
     if (found) finish_test(); \
@@ -1051,6 +1055,8 @@ int groups_declined = 0;
 `BZ_TEST_GROUP(run_test_io)
 `BZ_TEST_GROUP(run_test_atomic)
 `BZ_TEST_GROUP(run_test_drain)
+`BZ_TEST_GROUP(run_test_proto)
+`BZ_TEST_GROUP(run_test_regs)
 
 task automatic run_test(string name);
   bit found;
@@ -1101,7 +1107,7 @@ task automatic run_test(string name);
   endcase
   if (!found) begin
     tests_go = 1;
-    wait (groups_declined == 3);
+    wait (groups_declined == groups_total);
     tb_error($sformatf("unknown test %s", name));
   end
 endtask
