@@ -251,6 +251,8 @@ Each line gives the item and its reason.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes.
 - The data buffer frees a pool line that is released in the cycle a read-out of it is queued, with the read-out still pending, because a release counts only the read-outs queued before that cycle. The data-buffer proof (`make formal`) assumes that no requester does this, and `bz_data_buf_prop_chk` asserts it in every test. Whether a requester can do it has not been traced.
 - Coverage, the SymbiYosys proofs and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due. `make formal` took 71 to 108 s in three runs on a machine loaded by other jobs, the last one proving all 28 properties in 80 s.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. `rnd_io_atomic_mix` (I/O mixed with atomics) is listed as a known issue because the model cannot yet tell an I/O read's held memory read from that of an atomic which reads memory before its SendData is seen.
+- Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
 - Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
 - CI takes longer than its ten-minute aim because the top-level testbench build and the 92 top-level tests take most of it.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
