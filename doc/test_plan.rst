@@ -194,9 +194,11 @@ Features
      - in the suite
    * - ``credits``
      - reserved credit return in Comp and Credit, shared grants, round robin,
-       4-per-agent limit, CreditReturn and more flag
+       4-per-agent limit, CreditReturn and more flag. Round robin is checked
+       by pairs: between two grants to one agent, every agent that stayed
+       eligible in the reference model gets a grant.
      - each credit path, pool empty
-     - planned
+     - in the suite
    * - ``recall_victim``
      - victim choice classes, recall of Unique, SharedPtr and SharedCoarse
        victims, dirty data to memory, request waiting on a recall. The test

@@ -18,6 +18,7 @@ localparam int PATH_CREDIT_GRANT = 4;
 localparam int PATH_CREDIT_BOTH = 5;
 localparam int PATH_CREDIT_RETURN = 6;
 localparam int PATHS = 7;
+localparam int GRANT_SKEW = 16;
 
 proto_snoop_t proto_snoops[$];
 int           proto_snoop_open[int];
@@ -376,6 +377,84 @@ task automatic test_sharers_coarse();
     tb_error($sformatf("snoop counter %0d, %0d snoops seen at the port", snoops, total_snoops));
 endtask
 
+// Between two grants to one agent, every other agent that stayed eligible the
+// whole time must get a grant. The model's view of a release can lead the home's
+// by a few cycles, so eligibility counts from GRANT_SKEW cycles before the first grant.
+task automatic watch_grants(int agents[$], output int pool_max, output int low, output int high);
+  int first;
+  int counts[int];
+  longint streak[int];
+  longint last_grant[int];
+  int pairs;
+  int waiting;
+  int overtaken;
+  first     = proto_grant_agent.size();
+  waiting   = 0;
+  pool_max  = 0;
+  pairs     = 0;
+  overtaken = 0;
+  foreach (agents[i]) begin
+    counts[agents[i]]     = 0;
+    streak[agents[i]]     = -1;
+    last_grant[agents[i]] = -1;
+  end
+  repeat (2) @(posedge clk);
+  while (!all_idle()) begin
+    int pool;
+    bit all_busy;
+    @(posedge clk);
+    pool = u_refmodel.model.definitely_live(-1);
+    for (int a = 0; a < N; a++) pool += u_refmodel.model.shared_unused[a];
+    if (pool > pool_max) pool_max = pool;
+
+    // eligibility streaks while every agent still has reads to send
+    all_busy = 1;
+    foreach (agents[i]) if (cmd_q[agents[i]].size() == 0) all_busy = 0;
+    foreach (agents[i]) begin
+      int b;
+      bit eligible;
+      b = agents[i];
+      eligible = all_busy && u_refmodel.model.more_flag[b] &&
+          u_refmodel.model.definitely_live(b) + u_refmodel.model.shared_unused[b] < 4;
+      if (!eligible) streak[b] = -1;
+      else if (streak[b] < 0) streak[b] = cycle;
+    end
+
+    for (int i = first; i < proto_grant_agent.size(); i++) begin
+      int a;
+      a = proto_grant_agent[i];
+      if (!counts.exists(a) || !all_busy) continue;
+      counts[a]++;
+      if (last_grant[a] >= 0) begin
+        pairs++;
+        foreach (agents[j]) begin
+          int b;
+          b = agents[j];
+          if (b == a || streak[b] < 0 || streak[b] > last_grant[a] - GRANT_SKEW) continue;
+          waiting++;
+          if (last_grant[b] > last_grant[a]) continue;
+          overtaken++;
+          if (overtaken <= 4)
+            tb_error($sformatf("agent %0d granted at %0d and %0d, agent %0d eligible since %0d got none between",
+                               a, last_grant[a], proto_grant_cycle[i], b, streak[b]));
+        end
+      end
+      last_grant[a] = proto_grant_cycle[i];
+    end
+    first = proto_grant_agent.size();
+  end
+  wait_idle();
+  low  = 1 << 30;
+  high = 0;
+  foreach (agents[i]) begin
+    if (counts[agents[i]] < low) low = counts[agents[i]];
+    if (counts[agents[i]] > high) high = counts[agents[i]];
+  end
+  $display("round robin: %0d pairs of grants to one agent, %0d eligible agents waiting across them, %0d passed over",
+           pairs, waiting, overtaken);
+  if (pairs == 0 || waiting == 0) tb_error("no pair of grants to one agent had another agent waiting across it");
+endtask
+
 // credit paths, grants, the limit per agent, an empty pool and round robin
 task automatic test_credits();
   logic [39:0] la;
@@ -384,8 +463,6 @@ task automatic test_credits();
   int pool_max;
   int held_max;
   int out_max;
-  int first;
-  int counts[int];
   int low;
   int high;
   int phase_agents[$];
@@ -445,39 +522,11 @@ task automatic test_credits();
 
   // twelve agents compete for the pool of 24
   mem_latency = 400;
-  first = proto_grant_agent.size();
-  pool_max = 0;
   for (int a = 32; a < 44; a++) begin
     phase_agents.push_back(a);
     for (int i = 0; i < 16; i++) push(a, CMD_RD_SHARED, line_of_slice(700 + 16 * (a - 32) + i));
   end
-  repeat (2) @(posedge clk);
-  while (!all_idle()) begin
-    int pool;
-    bit all_busy;
-    @(posedge clk);
-    pool = u_refmodel.model.definitely_live(-1);
-    for (int a = 0; a < N; a++) pool += u_refmodel.model.shared_unused[a];
-    if (pool > pool_max) pool_max = pool;
-
-    // grants are counted while every agent still has reads to send
-    all_busy = 1;
-    foreach (phase_agents[i]) if (cmd_q[phase_agents[i]].size() == 0) all_busy = 0;
-    if (all_busy) begin
-      for (int i = first; i < proto_grant_agent.size(); i++)
-      counts[proto_grant_agent[i]] = counts.exists(proto_grant_agent[i]) ? counts[proto_grant_agent[i]] + 1 : 1;
-      first = proto_grant_agent.size();
-    end
-  end
-  wait_idle();
-  low = 1 << 30;
-  high = 0;
-  foreach (phase_agents[i]) begin
-    int c;
-    c = counts.exists(phase_agents[i]) ? counts[phase_agents[i]] : 0;
-    if (c < low) low = c;
-    if (c > high) high = c;
-  end
+  watch_grants(phase_agents, pool_max, low, high);
   $display("pool: at most %0d of 24 entries held, grants per agent while all waited %0d to %0d", pool_max,
            low, high);
   if (pool_max != 24) tb_error($sformatf("pool held at most %0d entries, expected 24", pool_max));
