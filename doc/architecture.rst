@@ -120,11 +120,11 @@ Units
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
      - two 4-entry register files
-     - built, not connected to the tracker, data buffer and egress yet
+     - built
    * - bz_drain
      - drain sequence, drain requests, done condition
      - flip-flops
-     - built, drain requests not connected to the request buffer yet
+     - built
    * - bz_ctrl
      - APB registers, ECC log, scrub control, event counters, interrupt
      - flip-flops
@@ -538,7 +538,9 @@ R beats enter a two-entry skid buffer, so RREADY is a register. The head drives
 either the data egress (a streamed fill) or the data buffer (a fill into a
 line) from registers, and the context of its HID comes out of the RAM as the
 head is loaded. The read is reported done after its last beat was sent or
-written.
+written. A read or write that ended with an error response also raises its own
+registered pulse (``rd_err_valid``, ``wr_err_valid``) in the cycle of its done
+report, and these pulses drive the error logs of the control block directly.
 
 Each writer (the trackers and the recall engine) hands its write to a holding
 register of its own, with a registered ready, so each can pass one write every
@@ -567,8 +569,23 @@ acceptance. The tracker hands a read's pool line to the port, which returns the
 beats in order per ARID and then frees the line, so a read held by RREADY keeps
 only its own line. Per-ID order is kept by a predecessor pointer per slot and a
 last-slot table per ID, and line addresses and burst shapes sit in small
-register files. The port has one data register in each direction, so it moves
-a W beat every second cycle and an R data beat every third cycle.
+register files.
+
+Both data paths move one beat per cycle. The burst shape of the next write is
+read from its register file while the current burst still takes beats, so
+bursts follow each other without a gap. A W beat goes to the beat register
+toward the data buffer, or to a skid register behind it when the data buffer
+holds the beat register. WREADY is a register and falls once the skid register
+is full.
+
+The read side fetches the next burst the same way. A beat passes a read stage,
+which reads the data buffer for a data beat and holds the beat until the read
+port grants it. An error beat passes the stage without a read, so it keeps its
+place among the data beats. The half-line returns one cycle later and enters a
+three-entry R FIFO (bz_ram_fifo) whose head register drives the R channel. A
+beat is issued only while fewer than three beats are owed to R, which covers
+the three cycles from issue to the FIFO head, so every returning read finds
+room.
 
 Atomics and drain
 -----------------
@@ -589,6 +606,18 @@ starts the filter walk and enters a drain request for every entry that the walk
 reports into the shared pool, at most four live at a time, so a drain recall
 follows its line's order like any request. The filter lookup rejects copy
 requests from masked agents from the start of the drain.
+
+When the walk ends, the engine takes a copy of the tracker live vector
+(``trk_live``) and of the recall-entry valid vector, and clears a bit when that
+tracker or recall entry goes idle. DONE sets once both copies are empty and no
+drain request is counted. Every tracker live at the end of the walk is waited
+for, not only those that name a masked agent. A transaction whose lookup has
+already rewritten the entry (an atomic, an I/O write or a ReadUnique) can still
+be snooping a masked agent, and the walk no longer finds that agent. A tracker
+stays idle for at least two cycles before it is allocated again, so a tracker
+refilled after the walk never holds DONE back. The wait at START works on the
+request-buffer live bits, and there an entry refilled in the cycle it frees is
+waited for again, as the Drain section of the specification allows.
 
 Deadlock freedom
 ----------------

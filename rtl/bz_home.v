@@ -279,6 +279,7 @@ module bz_home (
   wire                           rd_done_valid;
   wire [          `BZ_HID_W-1:0] rd_done_hid;
   wire                           rd_done_err;
+  wire                           rd_err_valid;
   wire                           twr_valid;
   wire                           twr_ready;
   wire [          `BZ_HID_W-1:0] twr_hid;
@@ -290,6 +291,7 @@ module bz_home (
   wire                           wr_done_valid;
   wire [          `BZ_HID_W-1:0] wr_done_hid;
   wire                           wr_done_err;
+  wire                           wr_err_valid;
   wire                           str_valid;
   wire                           str_ready;
   wire [          `BZ_DAT_W-1:0] str_flit;
@@ -545,6 +547,7 @@ module bz_home (
   wire [    `BZ_HID_W-1:0] ares_hid;
   wire [             23:0] ares_flit_hdr;
   wire                     drn_fin_valid;
+  wire [    `BZ_TRK_N-1:0] trk_live;
 
   // atomics
   wire                     ats_ready;
@@ -618,6 +621,7 @@ module bz_home (
       .drain_done    (drain_done),
       .drain_evt     (drain_evt),
       .rb_live       (rb_live),
+      .trk_live      (trk_live),
       .rcl_valid     (rcl_valid),
       .walk_start    (walk_start),
       .walk_end      (walk_end),
@@ -772,6 +776,7 @@ module bz_home (
       .ares_hid      (ares_hid),
       .ares_flit_hdr (ares_flit_hdr),
       .drn_fin_valid (drn_fin_valid),
+      .trk_live      (trk_live),
       .drn_err_la    (drn_err_la)
   );
 
@@ -967,6 +972,7 @@ module bz_home (
       .rd_done_hid  (rd_done_hid),
       .rd_done_err  (rd_done_err),
       .rd_done_la   (rd_done_la),
+      .rd_err_valid (rd_err_valid),
       .twr_valid    (twr_valid),
       .twr_ready    (twr_ready),
       .twr_hid      (twr_hid),
@@ -985,6 +991,7 @@ module bz_home (
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
       .wr_done_la   (wr_done_la),
+      .wr_err_valid (wr_err_valid),
       .str_valid    (str_valid),
       .str_ready    (str_ready),
       .str_flit     (str_flit),
@@ -1173,10 +1180,10 @@ module bz_home (
       .dat_err_hid   (dat_err_hid),
       .io_err_valid  (io_err_valid),
       .io_err_la     (io_err_la),
-      .mrd_err_valid (rd_done_valid && rd_done_err),
+      .mrd_err_valid (rd_err_valid),
       .mrd_err_hid   (rd_done_hid),
       .mrd_err_la    (rd_done_la),
-      .mwr_err_valid (wr_done_valid && wr_done_err),
+      .mwr_err_valid (wr_err_valid),
       .mwr_err_hid   (wr_done_hid),
       .mwr_err_la    (wr_done_la),
       .evt           (ctrl_evt)
