@@ -640,9 +640,9 @@ task automatic test_reg_counters();
   $display("stream: %0d cycles with every tracker busy, %0d way waits, %0d recall waits", counts[0], counts[3],
            counts[4]);
   if (counts[0] < 1) tb_error("no cycle with every tracker busy counted under the throughput stream");
-  count_expect(8'h0D, counts[1], port_event[8'h02], port_event[8'h02], "stream");
-  count_expect(8'h02, counts[2], port_event[8'h02], port_event[8'h02], "stream");
-  count_expect(8'h10, counts[5], port_event[8'h02], port_event[8'h02], "stream of missing lines");
+  count_expect(8'h0D, counts[1], port_event[6'h02], port_event[6'h02], "stream");
+  count_expect(8'h02, counts[2], port_event[6'h02], port_event[6'h02], "stream");
+  count_expect(8'h10, counts[5], port_event[6'h02], port_event[6'h02], "stream of missing lines");
   counters_stop();
   apb_wr(12'h040, 32'hFFFF_FFFF);
   apb_wr(12'h030, 32'h0);
