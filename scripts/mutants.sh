@@ -129,6 +129,10 @@ add() {
 run_one() {
   local row id unit cls f ln old new tst
   row=$(awk -F'\t' -v id="$1" '$1 == id' "$table")
+  if [[ -z $row ]]; then
+    echo "$1 ERROR no such row in $table"
+    return
+  fi
   IFS=$'\t' read -r id unit cls f ln old new tst <<<"$row"
   local dir=$work/$id
   rm -rf "$dir"
@@ -169,7 +173,7 @@ run_one() {
   local start=$SECONDS
   if make -C "$dir" "$target" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" "${args[@]}" >"$dir/log" 2>&1; then
     if grep -q "^$id\b" dv/mutants_waived.txt 2>/dev/null; then
-      echo "$id waived $unit $f:$at"
+      echo "$id waived $unit $f:$at ($tst, $((SECONDS - start)) s)"
     else
       echo "$id SURVIVED $unit $f:$at ($tst, $((SECONDS - start)) s)"
     fi
@@ -226,6 +230,10 @@ run() {
   waived=$(grep -c ' waived ' "$work/results.txt" || true)
   equivalent=$(grep -c ' equivalent ' "$work/results.txt" || true)
   errors=$(grep -c ' ERROR ' "$work/results.txt" || true)
+  if [[ $(wc -l <"$work/results.txt") -ne $(wc -l <<<"$ids") ]]; then
+    echo "mutants: $(wc -l <<<"$ids") rows started but $(wc -l <"$work/results.txt") results came back" >&2
+    errors=$((errors + 1))
+  fi
   echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $errors errors in $SECONDS s"
   [[ $survived -eq 0 && $errors -eq 0 ]]
 }

@@ -172,7 +172,8 @@ of its module at full size against the unmutated module
 kills a row, and the cycle watchdog of the testbench counts as a failing test.
 A build error, a wall-clock time-out or a simulator crash is an error of the
 run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
-default), and `MUTANT_IDS` restricts a run to the listed rows.
+default), `MUTANT_BUILD_JOBS` the jobs of each row's build (1 by default), and
+`MUTANT_IDS` restricts a run to the listed rows.
 
 Every unit's rows are in CI. `make mutants` on the landed RTL killed every row
 of the filter pipeline, request buffer, memory port, control block and I/O port
@@ -186,7 +187,13 @@ The top-level rows were first run with `MUTANT_IDS` and `MUTANT_JOBS=2` against
 the 14 tests of `dv/mutant.list`, and the first failing test of each row is the
 one named in the table. M35 was run against `drain_request_count` only, M43
 failed `dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone,
-and M05 and M12 were judged by their proofs.
+and M05 and M12 were judged by their proofs. A second run of the 14 top-level
+rows as CI runs them (`scripts/mutants.sh run`, the command behind
+`make mutants`, with `MUTANT_IDS` set to those rows, `MUTANT_JOBS=2` and
+`MUTANT_BUILD_JOBS=2`) gave the same results in 2,341 s on a machine whose
+other builds kept its load at 17 to 24. A row took 242 to 449 s (build and its
+tests) and an eqy proof 120 to 134 s. The whole mutant phase with every unit
+enabled and `MUTANT_JOBS` at 8 has not been timed.
 
 | row | unit | result | judged by |
 |---|---|---|---|
