@@ -191,8 +191,8 @@ and M05 and M12 were judged by their proofs. A second run of the 14 top-level
 rows as CI runs them (`scripts/mutants.sh run`, the command behind
 `make mutants`, with `MUTANT_IDS` set to those rows, `MUTANT_JOBS=2` and
 `MUTANT_BUILD_JOBS=2`) gave the same results in 2,341 s on a machine whose
-other builds kept its load at 17 to 24. A row took 242 to 449 s (build and its
-tests) and an eqy proof 120 to 134 s. The whole mutant phase with every unit
+other builds kept its load at 17 to 24. A killed row took 242 to 449 s (build and
+its tests) and an eqy proof 120 to 134 s. The whole mutant phase with every unit
 enabled and `MUTANT_JOBS` at 8 has not been timed.
 
 | row | unit | result | judged by |
@@ -246,7 +246,7 @@ Each line gives the item and its reason.
 - `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - In the mesh egress data arbiter the candidate index is summed in two bits, so from pointer 2 the data buffer is not among the candidates and is served only while the previous choice holds. This was found by reading while judging mutant M41, and no test has shown a stall from it.
-- CI takes longer than its ten-minute aim because the top-level testbench build and the 83 top-level tests take most of it.
+- CI takes longer than its ten-minute aim because the top-level testbench build and the 84 top-level tests take most of it, and the top-level mutant rows add twelve testbench builds and two eqy proofs.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
 - A tight loop of APB reads under load tripped the control checker's `a_penable_psel` assertion once. The testbench's APB driver is the suspect and it was not investigated. The scrub test now leaves idle cycles between polls.
