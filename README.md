@@ -158,10 +158,12 @@ they left the table, and rows M31 to M43 were added by a later draw
 (`scripts/mutants.sh add`). A row is applied to the line holding its old text
 nearest to its drawn line, because edits move lines. Every top-level row still
 finds its line on this tree, so no row left the table when the top-level rows
-joined CI. The drawn line of M26 (the reset of the read-out counters) moved to
-`bz_db_lines.v` when the data buffer was split, and the row now applies to the
-nearest of the four equal lines left in `bz_data_buf.v`, the reset of the
-valid-half, fill and error bits at line 493.
+joined CI. The rewrite of the I/O port's read path later removed the line of
+M39, so M39 left the table and M44 was added by `scripts/mutants.sh add`. The
+drawn line of M26 (the reset of the read-out counters) moved to `bz_db_lines.v`
+when the data buffer was split, and the row now applies to the nearest of the
+four equal lines left in `bz_data_buf.v`, the reset of the valid-half, fill and
+error bits at line 493.
 
 The test column names the make target that judges a row. A top-level row adds a
 colon and the top-level tests that catch it. Its run builds the testbench once
@@ -181,9 +183,13 @@ except M33, which is waived in `dv/mutants_waived.txt` with its reason (it sets
 the spare top bit of the sharer field, which no unit reads). M31 survived its
 first run and is killed since the filter unit test checks that no lookup event
 is raised before initialization ends. These unit rows were not run again when
-the top-level rows were added.
+the top-level rows were added. M44 (filter ECC correction) was run once against
+`test-sf` after it was drawn and was killed (five unit tests failed, among them
+on the bound assertion `a_held_once`).
 
-The top-level rows were first run with `MUTANT_IDS` and `MUTANT_JOBS=2` against
+The top-level rows were run on commit 5cdc157, before the merge that changed the
+I/O port, memory port, drain engine and trackers. They were first run with
+`MUTANT_IDS` and `MUTANT_JOBS=2` against
 the 14 tests of `dv/mutant.list`, and the first failing test of each row is the
 one named in the table. M35 was run against `drain_request_count` only, M43
 failed `dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone,
@@ -246,7 +252,7 @@ Each line gives the item and its reason.
 - `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - In the mesh egress data arbiter the candidate index is summed in two bits, so from pointer 2 the data buffer is not among the candidates and is served only while the previous choice holds. This was found by reading while judging mutant M41, and no test has shown a stall from it.
-- CI takes longer than its ten-minute aim because the top-level testbench build and the 84 top-level tests take most of it, and the top-level mutant rows add twelve testbench builds and two eqy proofs.
+- CI takes longer than its ten-minute aim because the top-level testbench build and the 100 top-level tests take most of it, and the top-level mutant rows add twelve testbench builds and two eqy proofs.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
 - A tight loop of APB reads under load tripped the control checker's `a_penable_psel` assertion once. The testbench's APB driver is the suspect and it was not investigated. The scrub test now leaves idle cycles between polls.
