@@ -184,8 +184,8 @@ the spare top bit of the sharer field, which no unit reads). M31 survived its
 first run and is killed since the filter unit test checks that no lookup event
 is raised before initialization ends. These unit rows were not run again when
 the top-level rows were added. M44 (filter ECC correction) was run once against
-`test-sf` after it was drawn and was killed (five unit tests failed, among them
-on the bound assertion `a_held_once`).
+`test-sf` after it was drawn and was killed (`ecc_single`, `injection_single`,
+`injection_not_scrub`, `scrub_single` and `random_scrub_drain` failed).
 
 The top-level rows were run on commit 5cdc157, before the merge that changed the
 I/O port, memory port, drain engine and trackers. They were first run with
