@@ -167,10 +167,12 @@ they left the table, and rows M31 to M43 were added by a later draw
 (`scripts/mutants.sh add`). A row is applied to the line holding its old text
 nearest to its drawn line, because edits move lines. Every top-level row still
 finds its line on this tree, so no row left the table when the top-level rows
-joined CI. The drawn line of M26 (the reset of the read-out counters) moved to
-`bz_db_lines.v` when the data buffer was split, and the row now applies to the
-nearest of the four equal lines left in `bz_data_buf.v`, the reset of the
-valid-half, fill and error bits at line 493.
+joined CI. The rewrite of the I/O port's read path later removed the line of
+M39, so M39 left the table and M44 was added by `scripts/mutants.sh add`. The
+drawn line of M26 (the reset of the read-out counters) moved to `bz_db_lines.v`
+when the data buffer was split, and the row now applies to the nearest of the
+four equal lines left in `bz_data_buf.v`, the reset of the valid-half, fill and
+error bits at line 493.
 
 The test column names the make target that judges a row. A top-level row adds a
 colon and the top-level tests that catch it. Its run builds the testbench once
@@ -181,7 +183,8 @@ of its module at full size against the unmutated module
 kills a row, and the cycle watchdog of the testbench counts as a failing test.
 A build error, a wall-clock time-out or a simulator crash is an error of the
 run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
-default), and `MUTANT_IDS` restricts a run to the listed rows.
+default), `MUTANT_BUILD_JOBS` the jobs of each row's build (1 by default), and
+`MUTANT_IDS` restricts a run to the listed rows.
 
 Every unit's rows are in CI. `make mutants` on the landed RTL killed every row
 of the filter pipeline, request buffer, memory port, control block and I/O port
@@ -189,13 +192,23 @@ except M33, which is waived in `dv/mutants_waived.txt` with its reason (it sets
 the spare top bit of the sharer field, which no unit reads). M31 survived its
 first run and is killed since the filter unit test checks that no lookup event
 is raised before initialization ends. These unit rows were not run again when
-the top-level rows were added.
+the top-level rows were added. M44 (filter ECC correction) was run once against
+`test-sf` after it was drawn and was killed (`ecc_single`, `injection_single`,
+`injection_not_scrub`, `scrub_single` and `random_scrub_drain` failed).
 
-The top-level rows were first run with `MUTANT_IDS` and `MUTANT_JOBS=2` against
+The top-level rows were run on commit 5cdc157, before the merge that changed the
+I/O port, memory port, drain engine and trackers. They were first run with
+`MUTANT_IDS` and `MUTANT_JOBS=2` against
 the 14 tests of `dv/mutant.list`, and the first failing test of each row is the
 one named in the table. M35 was run against `drain_request_count` only, M43
 failed `dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone,
-and M05 and M12 were judged by their proofs.
+and M05 and M12 were judged by their proofs. A second run of the 14 top-level
+rows as CI runs them (`scripts/mutants.sh run`, the command behind
+`make mutants`, with `MUTANT_IDS` set to those rows, `MUTANT_JOBS=2` and
+`MUTANT_BUILD_JOBS=2`) gave the same results in 2,341 s on a machine whose
+other builds kept its load at 17 to 24. A killed row took 242 to 449 s (build and
+its tests) and an eqy proof 120 to 134 s. The whole mutant phase with every unit
+enabled and `MUTANT_JOBS` at 8 has not been timed.
 
 | row | unit | result | judged by |
 |---|---|---|---|
@@ -258,6 +271,8 @@ Each line gives the item and its reason.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
+- In the mesh egress data arbiter the candidate index is summed in two bits, so from pointer 2 the data buffer is not among the candidates and is served only while the previous choice holds. This was found by reading while judging mutant M41, and no test has shown a stall from it.
+- CI takes longer than its ten-minute aim because the top-level testbench build and the 100 top-level tests take most of it, and the top-level mutant rows add twelve testbench builds and two eqy proofs.
 - The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
 - SymbiYosys proofs other than the request-buffer proof and top-level mutants are not in CI.
