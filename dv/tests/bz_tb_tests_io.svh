@@ -612,6 +612,7 @@ task automatic run_test_io(string name, output bit found);
     "err_io": test_err_io();
     "io_stalls": test_io_stalls();
     "io_reset_mid_traffic": test_io_reset_mid_traffic();
+    "io_reset_mid_traffic_302": test_io_reset_mid_traffic();
     "rnd_io_mix": test_rnd_io_mix();
     "rnd_io_mix_201": test_rnd_io_mix();
     "rnd_io_mix_301": test_rnd_io_mix();
