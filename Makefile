@@ -19,7 +19,7 @@ VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module b
 
 all: ci
 
-ci: lint test elab coverage mutants
+ci: lint test elab coverage formal mutants
 
 # lint, both shipped sizes
 lint: lint-full lint-layout
