@@ -1404,7 +1404,9 @@ is therefore sent in order after the responses of the earlier writes of its
 AWID. B responses of different AWIDs are sent in any order.
 
 A write is visible to every later access at the home from its commit. Writes
-with one AWID become visible in AW order. A write's memory error (BRESP from
+with one AWID become visible in AW order. The memory port can issue the line's
+AXI write after the B response, so the memory contents at the B response are
+not defined. A write's memory error (BRESP from
 the master port) is logged and does not change its OKAY response.
 
 Reads
@@ -1412,7 +1414,8 @@ Reads
 
 An AR is accepted when one of the eight read slots is free and an I/O
 request-buffer entry is free, and the read is offered to the request buffer at
-once. It runs as an I/O read transaction. A read with an error takes a read slot
+once, so reads of one ARID enter the request buffer in AR order. It runs as an
+I/O read transaction. A read with an error takes a read slot
 but no request-buffer entry. A write that waits for an entry keeps the last free
 entry from new reads, except directly after another write has entered, so
 reads and writes take entries in turn.
@@ -1501,8 +1504,10 @@ served, its line is recalled by the walk. WriteBack, Evict, ReadOnce and
 Atomic from masked agents are served normally.
 
 ``DRAIN_STATUS.DONE`` sets when the walk has finished, every drain request has
-completed and every recall entry that was live when the walk finished has
-finished. ``INT_STATUS.DRAIN_DONE`` sets with it. The drain stays active, with
+completed, and every recall entry and every tracker that was live when the walk
+finished has finished. A transaction whose lookup came before the walk reached
+its set can still be snooping a masked agent when the walk ends, so DONE waits
+for it. ``INT_STATUS.DRAIN_DONE`` sets with it. The drain stays active, with
 its error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored
 while a drain is active or before initialization has ended, and ``DRAIN_MASK``
 cannot be written while a drain is active.
