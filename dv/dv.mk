@@ -6,7 +6,7 @@ TOP_TB := dv/tb/bz_tb_sb_pkg.sv dv/tb/bz_tb_cfg_pkg.sv dv/tb/bz_tb_agent.sv dv/t
   dv/tb/bz_tb_axi_mem.sv dv/tb/bz_tb_axi_io.sv dv/tb/bz_tb_apb.sv dv/tb/bz_tb_refmodel.sv \
   dv/tb/bz_tb_inv_chk.sv dv/tb/bz_tb_top.sv $(if $(TOP_COVER),dv/tb/bz_tb_cover.sv)
 TOP_CHK := $(wildcard dv/chk/*.sv)
-TOP_VLT := dv/tb/bz_tb.vlt
+TOP_VLT := rtl/lint.vlt dv/tb/bz_tb.vlt
 TOP_VFLAGS := $(if $(TOP_COVER),--coverage-line --coverage-user) --binary --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
   --unroll-count 8 -j $(JOBS) --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
 TOP_TIMEOUT ?= 300

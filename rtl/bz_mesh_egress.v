@@ -106,19 +106,20 @@ module bz_mesh_egress (
   end
 
   // data, round robin among the memory stream, buffer read-outs and atomics
+  // The pointer is three bits wide so that pointer plus offset does not wrap before the
+  // compare with DAT_N.
   // A message that has started keeps the channel until its last beat, so the
   // two beats of a line leave back to back whenever the source has them.
   reg     [    DAT_N-1:0] dat_choice_reg;
   reg     [    DAT_N-1:0] dat_ready_reg;
-  reg     [          1:0] dat_ptr_reg;
+  reg     [          2:0] dat_ptr_reg;
   wire    [    DAT_N-1:0] dat_valid_in = {adat_valid, bdat_valid, str_valid};
   wire    [    DAT_N-1:0] dat_fire = dat_valid_in & dat_ready_reg;
   wire    [    DAT_N-1:0] dat_waiting = dat_valid_in & ~dat_fire;
   reg     [    DAT_N-1:0] dat_choice_next;
   reg     [`BZ_DAT_W-1:0] dat_pick_flit;
   integer                 k;
-  reg     [          1:0] cand;
-  reg     [          2:0] cand_sum;
+  reg     [          2:0] cand;
 
   always @* begin
     case (1'b1)
@@ -135,15 +136,14 @@ module bz_mesh_egress (
 
   always @* begin
     dat_choice_next = dat_choice_reg;
-    cand            = 2'd0;
-    cand_sum        = 3'd0;
+    cand            = 3'd0;
     if (dat_send && !dat_pick_flit[`BZ_DAT_LAST]) begin
       dat_choice_next = dat_fire;
     end else if (dat_waiting != {DAT_N{1'b0}}) begin
       for (k = DAT_N - 1; k >= 0; k = k - 1) begin
-        cand_sum = {1'b0, dat_ptr_reg} + k[2:0];
-        cand     = (cand_sum >= DAT_N[2:0]) ? cand_sum[1:0] - DAT_N[1:0] : cand_sum[1:0];
-        if (dat_waiting[cand]) begin
+        cand = (dat_ptr_reg + k[1:0] >= DAT_N[1:0]) ? dat_ptr_reg + k[1:0] - DAT_N[1:0] :
+            dat_ptr_reg + k[1:0];
+        if (dat_waiting[cand[1:0]]) begin
           dat_choice_next = {{(DAT_N - 1) {1'b0}}, 1'b1} << cand;
         end
       end
@@ -154,14 +154,14 @@ module bz_mesh_egress (
     if (!rst_n) begin
       dat_choice_reg <= {{(DAT_N - 1) {1'b0}}, 1'b1};
       dat_ready_reg  <= {DAT_N{1'b0}};
-      dat_ptr_reg    <= 2'd0;
+      dat_ptr_reg    <= 3'd0;
     end else begin
       dat_choice_reg <= dat_choice_next;
       dat_ready_reg  <= dat_choice_next & {DAT_N{dat_crd_next != CRD_ZERO}};
       case (1'b1)
-        dat_fire[D_STR]:  dat_ptr_reg <= 2'd1;
-        dat_fire[D_BUF]:  dat_ptr_reg <= 2'd2;
-        dat_fire[D_ATOM]: dat_ptr_reg <= 2'd0;
+        dat_fire[D_STR]:  dat_ptr_reg <= 3'd1;
+        dat_fire[D_BUF]:  dat_ptr_reg <= 3'd2;
+        dat_fire[D_ATOM]: dat_ptr_reg <= 3'd0;
         default:          dat_ptr_reg <= dat_ptr_reg;
       endcase
     end
