@@ -83,21 +83,19 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint test elab coverage mutants`.
-`.ci/run` installs what is missing and calls it. Verilator, slang, Yosys and
-the OpenROAD flow are expected on the machine, and `make formal` needs
-SymbiYosys with the yices and bitwuzla solvers.
+The test command is `make ci`, which runs `make lint test elab coverage formal
+mutants`. `.ci/run` installs what is missing and calls it with `JOBS` set to
+the number of cores. Verilator, slang, Yosys, SymbiYosys with the yices and
+bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time) |
+| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time), with every bound checker on and warnings fatal in the testbench build |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test or eqy proof |
-| `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting and read order, data-buffer line accounting and I/O response order, one line per property (outside CI) |
-| `make coverage` | `make test`, then a second top-level build with coverage, and line and branch coverage of `rtl/` over every unit and top-level run with the cover points of the top-level testbench, against 90% |
-| `make mutants` | the mutants of `dv/mutants.tsv` of the units listed in `dv/mutants_enabled.txt`, each against its test |
-| `make formal` | request-buffer ordering proof (SymbiYosys) |
+| `make coverage` | `make test`, then a second top-level build with line coverage, and line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
+| `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting and read order, data-buffer line accounting and I/O response order, one line per property |
+| `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
 | `make synth-layout` | the same synthesis and counts at the layout size (outside CI) |
