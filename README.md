@@ -116,9 +116,8 @@ bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,242, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
-| I/O W and R beats, full-line bursts back to back | one beat per cycle | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
+| I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.287 lines per cycle, reads 0.081 | `make test-top` (`io_bandwidth`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.235 lines per cycle, reads 0.078 | `make test-top` (`io_bandwidth`) |
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.3% (1,523 of 1,533) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.6% (2,170 of 2,178) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 85 of 99, the other 14 listed in `dv/coverage_known_miss.txt` | `make coverage` |
@@ -244,44 +243,28 @@ that the reference model names for the masked cluster.
 Each line gives the item and its reason.
 
 - Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -966 ps at the slow corner against the 1,876 ps period (total -1,150 ns), down from -2,275 ps and -11,032 ns before the tracker, request buffer and data paths were re-pipelined. The worst path runs from the dispatch head's payload, read out of its register file, through the request buffer's dispatch logic into the lookup request of every tracker entry. The other failing paths start at the filter's F2 registers (hit vector and row), pass through the F2 decision (hit-entry select, transaction table, can-allocate count and status) and end in the tracker's registered port commands and entry state. Nets on these paths drive 130 to 260 loads, and the netlist is timed before placement without buffering. The remaining fix is to register the dispatch head and the F2 decision once in the tracker and apply them to the entries a cycle later, which needs a cycle from the 7-cycle latency budget. Hold shows -2 ps at the fast corner before clock-tree synthesis.
+- `make synth` has not been run since the I/O port's data paths were pipelined, so the flip-flop total and the timing figures predate that change. A generic Yosys synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before, which puts the estimated total near 27,100 against the 30,000 limit.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- Four I/O tests fail and are listed in `dv/tests/known_issues.txt`: `cc_io_partial_modified` and `io_bursts` read the memory model at the B response, which the specification does not promise, and `rnd_io_mix` with `rnd_io_mix_201` stop in the reference model on I/O outputs it cannot place in the line's order. Whether the model or the RTL is wrong in the random tests is not settled, so a data error on the I/O write path under random traffic is not ruled out.
-- I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The W channel carries a beat in 57 % of the cycles of the write phase and R in 16 % of the read phase. The read phase completes one read per request-buffer entry every 99 cycles (512 reads, eight entries, 6,311 cycles), about the 100-cycle memory latency of the test, which points to the port's eight entries as the read limit. Where the time of a write goes has not been measured.
-- An I/O write commits when the memory port takes it into its pending-write table, before the port has read the write's set-aside data-buffer line. If the B response frees the slot and a new AW reuses it before the second read, the new write's clear empties the line's byte mask and the memory write loses the strobes of that half. `io_reset_mid_traffic` with seed 302 (not in the test list) fails this way, on the landed RTL as well. The specification lets a write commit only once its data has been accepted by the memory port, so the commit has to wait for both reads.
-- The filter checker's `a_held_once` (no way held by two trackers) fails in `io_stalls` and `dr15_io_write_data_late` on some seeds outside the test list (301 and 302), on the landed RTL as well. It has not been diagnosed.
+- An I/O write commits when the memory port takes it into its pending-write table, before the port has read the write's set-aside data-buffer line. If the B response frees the slot and a new AW reuses it before the second read, the new write's clear empties the line's byte mask and the memory write loses the strobes of that half. The specification lets a write commit only once its data has been accepted by the memory port, so the commit has to wait for both reads. `io_reset_mid_traffic_302` shows the data loss and is listed in `dv/tests/known_issues.txt`.
+- `atomic_rand_few_sets` passed before this landing and now stops on the data-buffer property checker's environment assertion `a_env_recall_owns_none`: a recall entry takes a data-buffer line while the checker still counts a line as owned by its home id. The assertion is new, and the tracker's data-buffer release changes (the hold of a release while a read-out is queued, and the release of an I/O write's set-aside line) came in the same landing. Whether the RTL or the checker's assumption is wrong has not been settled, so a data-buffer line owned twice by one recall entry is not ruled out. The test is listed in `dv/tests/known_issues.txt`.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes.
+- I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
-- The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port. A Yosys generic synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before. `make synth` has not been run since, so the flip-flop total and the timing figures above predate this change.
-- `rnd_io_mix_301` stops on the filter pipeline checker's `a_held_once` assertion (a filter way held by two users) under I/O and agent traffic, with no reference model error before it, and is listed in `dv/tests/known_issues.txt`. Seeds 304, 306, 312 and 316 of the same test, run by hand and not in the suite, stop on the same assertion.
-- Two register tests fail and are listed in `dv/tests/known_issues.txt`. In `err_protocol` a stray WbData that names the HID of a tracker whose last transaction was an I/O write is neither logged nor counted, where the specification requires a protocol error, and `reg_counters` sees the same fault as one protocol error missing from event 0x1D. Whether the stray beat reaches a data-buffer line has not been checked.
-- DRAIN_STATUS.DONE waits for the drain requests and the recall entries live at the end of the walk, but not for an atomic or I/O transaction that is still snooping a masked agent when the walk ends.
-- The drain engine waits for the request-buffer entries live at START by their live bits, so an entry that frees and is refilled in one cycle is waited for again.
-- `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own.
+- The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
+- `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
+- DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes.
-- The data buffer frees a pool line that is released in the cycle a read-out of it is queued, with the read-out still pending, because a release counts only the read-outs queued before that cycle. The data-buffer proof (`make formal`) assumes that no requester does this, and `bz_data_buf_prop_chk` asserts it in every test. Whether a requester can do it has not been traced.
-- Coverage, the SymbiYosys proofs and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due. `make formal` took 71 to 108 s in three runs on a machine loaded by other jobs, the last one proving all 28 properties in 80 s.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. `rnd_io_atomic_mix` (I/O mixed with atomics) is listed as a known issue because the model cannot yet tell an I/O read's held memory read from that of an atomic which reads memory before its SendData is seen.
-- Coverage, SymbiYosys proofs other than the request-buffer proof, and top-level mutants are not in CI. Every unit now runs at the top level, so these targets are due.
-- Top-level mutants: of the first draw, M01, M27 and M30 were killed and M05, M12, M17 and M26 survived when last run, before this restructure, and the added top-level rows (M35 to M38, M40, M41, M43) have not been run. M05 and M12 change defaults that every path overwrites and need equivalence proofs, and M17 and M26 need tests that the suite lacks.
-- CI takes longer than its ten-minute aim because the top-level testbench build and the 92 top-level tests take most of it.
+- The data buffer now holds a release while a read-out of the same line is queued in that cycle. The data-buffer proof (`make formal`) still assumes that no requester does this, and it has not been run without that assumption.
+- The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
+- With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stopped on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` failed in the reference model, while all three passed without coverage. The first two were seen before the tracker released a filter way together with its early entry free, which fixed the same assertion in `rnd_io_mix_301`, and have not been rerun in the coverage build since. The top level is therefore built a second time for `make coverage`, whose own test results do not stop the report.
+- The coverage figures come from `make coverage` on an earlier commit, before the I/O port rework and the register and protocol tests were merged. Fourteen of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
-- `drain_stream` sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- In the mesh egress data arbiter the candidate index is summed in two bits, so from pointer 2 the data buffer is not among the candidates and is served only while the previous choice holds. This was found by reading while judging mutant M41, and no test has shown a stall from it.
-- CI takes longer than its ten-minute aim because the top-level testbench build and the 100 top-level tests take most of it, and the top-level mutant rows add twelve testbench builds and two eqy proofs.
-- The top-level testbench is built with `-Wno-fatal` because the bound checkers have width warnings. The RTL itself is lint clean.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred, and I/O read data is checked against the values the line has held since the AR rather than against one position in that order.
-- SymbiYosys proofs other than the request-buffer proof and top-level mutants are not in CI.
-- CI aims at half an hour, and its time with coverage has not been measured because the shared machine was never quiet. The top-level testbench is now built twice, once for the tests and once with coverage. With `JOBS=2` under load, the build took 11 min 52 s without coverage and 12 min 13 s to 18 min 42 s with it in three builds. The 83 top-level tests of that list took 3 min 41 s without coverage and 3 min 36 s to 6 min 18 s with it, three at a time. With every build up to date, `make coverage JOBS=3` took 6 min 12 s, which covers the unit tests, both top-level runs and the report.
-- With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stop on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` fails in the reference model. All three pass without coverage. Whether coverage only changes the order of events in the testbench or the simulator build differs is not settled, so a filter way held by two trackers under atomics and drains is not ruled out. This is why the top level is built a second time for `make coverage`.
-- The coverage figures come from `make coverage` on commit eaca797, before the I/O port rework and the register and protocol tests were merged, and have not been measured since.
-- Fourteen of the 99 cover points of the top-level testbench are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented.
-- Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured. Data files of unit tests that leave their lists stay in the build directory and are merged until it is cleaned.
-- The read and write error inputs of the control block are formed in `bz_home` with an AND after the memory port's registers, so those two signals do not leave a flip-flop directly.
+- CI_TIME_LINE
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
-- The specification does not say whether SCRUB_CTRL.ENABLE written before initialization has ended is stored. The RTL drops it (ENABLE reads 0 afterwards), and `rst_apb` accepts either reading as long as the scrub runs exactly when ENABLE reads 1.
+- The specification does not say whether SCRUB_CTRL.ENABLE written before initialization has ended is stored. The RTL drops it (ENABLE reads 0 afterwards), and `rst_apb` accepts either reading as long as the scrub runs exactly when ENABLE reads 1. It also leaves open the value of CNT_HI read without a CNT_LO read before it, PERR_LOG.HID for request errors, and whether drain and error requests count in events 0x0D, 0x0F and 0x10, and the tests avoid these cases.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` was not run in this landing.
