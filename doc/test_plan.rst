@@ -413,7 +413,7 @@ Features
    * - ``atomic_rand``, ``atomic_rand_few_sets``
      - random atomics mixed into random agent traffic
      - atomic x line state, compare-swap against the own copy
-     - in the suite
+     - in the suite, ``atomic_rand_few_sets`` a known issue
    * - ``io_smoke``
      - one I/O read and one I/O write
      - not applicable
@@ -470,7 +470,7 @@ Features
        the end of the walk
      - SnpInv of an I/O write and SnpRecall of an atomic unanswered when the
        walk ends
-     - in the suite, fails (known issue)
+     - in the suite
    * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
      - STOP before DONE, a second drain after STOP, START during
        initialization, with a zero mask and while active, DRAIN_MASK written
@@ -509,7 +509,7 @@ Features
        event under the throughput stream. The way-wait and recall-wait events
        are checked only at zero, in the directed sequence.
      - every event code
-     - in the suite, known issue
+     - in the suite
    * - ``scrub``
      - scrub pass over all sets, interval, correction of injected errors. A
        single-bit error and a double-bit error in an entry whose holders dropped
@@ -533,8 +533,7 @@ Features
      - random I/O reads and full, partial and narrow writes from six IDs mixed
        with the 64 agents on 16 lines, with B, R and W pacing, on four seeds
      - I/O x agent on one line
-     - in the suite, ``rnd_io_mix_301`` a known issue (the filter pipeline
-       checker's ``a_held_once`` assertion stops the run)
+     - in the suite
    * - ``rnd_io_atomic_mix``
      - the random I/O mix with one agent command in ten an atomic
      - I/O x atomic on one line
@@ -730,12 +729,12 @@ Reset
        until initialization has ended
      - first cycle after reset, first cycle after initialization
      - in the suite
-   * - ``io_reset_mid_traffic``
+   * - ``io_reset_mid_traffic``, ``io_reset_mid_traffic_302``
      - rst_n asserted with I/O reads and writes and agent traffic in flight,
        an I/O read offered in the first cycle after reset, then fresh I/O and
-       agent traffic
+       agent traffic, on two seeds
      - reset during W beats, B and R stalls
-     - in the suite
+     - in the suite, ``io_reset_mid_traffic_302`` a known issue
    * - ``atomic_reset``
      - rst_n asserted while atomics of random traffic are in flight, then
        random traffic with atomics
@@ -787,7 +786,7 @@ Errors
        that no link credit is lost, and the protocol errors are counted.
        Strays for the HID of a finished I/O write are sent one at a time.
      - every cause
-     - in the suite, known issue
+     - in the suite
    * - ``err_io``
      - FIXED bursts, beats wider than 32 bytes, line-crossing bursts, WRAP
        bursts of an illegal length, alignment or region size, and wrong-slice

@@ -109,12 +109,12 @@ bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
 | request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput`) |
 | same, memory latency 60 to 140 cycles | reported only | 0.452 | `make test-top` (`tgt_throughput_jitter`) |
-| same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput_scrub`) |
+| same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
-| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,242, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
+| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,382, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.287 lines per cycle, reads 0.081 | `make test-top` (`io_bandwidth`) |
@@ -125,16 +125,18 @@ bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
 
-The full-size figures come from a `make synth` run on commit 6a9d045, which
-differs from the landed RTL only by the two event sources added after it (two
-flip-flops and their logic). An earlier run on commit c272772, before the memory
-port held a second write of one ID and before a handed-over data-buffer line was
-disowned, gave a worst setup slack of -865 ps, the best figure of this attempt.
-The layout-size cell counts come from `make synth-layout` on that commit.
+The full-size figures come from a `make synth` run on commit 6a9d045, before
+the I/O port's data paths were pipelined and before the tracker, memory port,
+drain engine and mesh egress changes of this landing, so they predate the
+landed RTL (see the known issues). An earlier run on commit c272772 gave a worst
+setup slack of -865 ps, the best figure of the second attempt at the clock,
+and the layout-size cell counts come from `make synth-layout` on that commit.
 The cell and flip-flop counts of every unit at both sizes are printed by
 `make synth` and `make synth-layout`. Cells are counted by the instance names
 that synthesis keeps, and the logic of a small unit that synthesis flattens into
-the top level is counted under `bz_home`.
+the top level is counted under `bz_home`. The figures from `make test-top` in
+the table above were measured on the landed RTL before the last change to the
+mesh egress data pointer.
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
