@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -I. bz_ram_1r1w.v bz_ram_fifo.v bz_io_port_dec.v bz_io_port_beat.v bz_io_port_rd.v bz_io_rd_order_fv.sv --top bz_io_rd_order_fv
+read_slang -I. bz_ram_1r1w.v bz_ram_fifo.v bz_fifo.v bz_io_port_dec.v bz_io_port_beat.v bz_io_port_rd.v bz_io_rd_order_fv.sv --top bz_io_rd_order_fv
 prep -top bz_io_rd_order_fv
 setundef -undriven -anyseq
 
@@ -15,6 +15,7 @@ bz_defs_full.vh ../../rtl/include/bz_defs.vh
 bz_defs.vh
 ../lib/bz_ram_1r1w.v
 ../../rtl/bz_ram_fifo.v
+../../rtl/bz_fifo.v
 ../../rtl/bz_io_port_dec.v
 ../../rtl/bz_io_port_beat.v
 ../../rtl/bz_io_port_rd.v
