@@ -264,7 +264,7 @@ Each line gives the item and its reason.
 - Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- CI takes longer than its half-hour aim. The top-level testbench is compiled twice, once for the tests and once with line coverage, and on 8 cores each C++ compile took about 14 minutes in the run before landing, most of it on a few large files of the test groups. An `-O0` compile takes under two minutes but runs the tests about eight times slower, so it is used only for the mutant builds. In that run lint, the unit tests, the top-level tests (103 passed, 2 known issues), elab and coverage passed once the cover point `c_reset_snp` was listed, and `make formal` proved 25 of 28 properties and failed the I/O read-order proof, whose file list lacked the FIFO module. With the module added, that proof was run alone and proved its three properties, and `make mutants` was run separately; the whole of `.ci/run` was not run again on the landed commit.
+- CI takes longer than its half-hour aim. The top-level testbench is compiled twice, once for the tests and once with line coverage, and on 8 cores each C++ compile took about 14 minutes in the run before landing, most of it on a few large files of the test groups. An `-O0` compile takes under two minutes but runs the tests about eight times slower, so it is used only for the mutant builds. In that run lint, the unit tests, the top-level tests (103 passed, 2 known issues), elab and coverage passed once the cover point `c_reset_snp` was listed, and `make formal` proved 25 of 28 properties and failed the I/O read-order proof, whose file list lacked the FIFO module. With the module added, that proof was run alone and proved its three properties, and `make mutants` was run separately (26 killed, 2 proved equivalent, 2 waived, none survived, 832 s). The whole of `.ci/run` was not run again on the landed commit.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The specification does not say whether SCRUB_CTRL.ENABLE written before initialization has ended is stored. The RTL drops it (ENABLE reads 0 afterwards), and `rst_apb` accepts either reading as long as the scrub runs exactly when ENABLE reads 1. It also leaves open the value of CNT_HI read without a CNT_LO read before it, PERR_LOG.HID for request errors, and whether drain and error requests count in events 0x0D, 0x0F and 0x10, and the tests avoid these cases.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
