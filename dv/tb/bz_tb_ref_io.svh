@@ -30,6 +30,11 @@
   bit           io_rdone[int];
   logic [63:0]  write_strb_q[$];
 
+  // accepted writes of each line, and the history index of each write's memory write by tag
+  bz_tb_io_pkg::bz_tb_io_txn io_line_writes[la_t][$];
+  int unsigned  io_write_place[int unsigned];
+  int unsigned  io_reads_after_b;
+
   // held outputs by HID
   la_t          defer_la[int];
   entry_t       defer_base[int];
@@ -62,6 +67,8 @@
     io_copy_wbb.delete();
     io_rdone.delete();
     write_strb_q.delete();
+    io_line_writes.delete();
+    io_write_place.delete();
     bz_tb_io_pkg::read_done_q.delete();
     defer_la.delete();
     defer_base.delete();
@@ -94,6 +101,7 @@
       reqs[id].owner     = -1;
       io_txn[id] = t;
       io_wait[t.la()].push_back(id);
+      if (t.write) io_line_writes[t.la()].push_back(t);
       if (trace) $display("refmodel: %0t accepted %s as %s", $time, t.name(), req_name(id));
     end
   endfunction
@@ -557,12 +565,22 @@
       int id;
       id = defer_cands[hid][index];
       if (reqs.exists(id) && !is_io(id) && reqs[id].agent == node && reqs[id].txn == txn) begin
+        // an atomic sends SendData before its memory read, so a held read belongs to an I/O read
+        if (reqs[id].kind == K_ATOMIC && !(atomics.exists(id) && atomics[id].send_seen) && io_held_read(hid)) begin
+          io_finish_held(hid);
+          return;
+        end
         io_replay(hid, id);
         return;
       end
     end
     if (mesh >= 0 && (reqs[mesh].need_ack || reqs[mesh].kind == K_SENDDATA || reqs[mesh].kind == K_ATOMIC))
       io_finish_held(hid);
+  endfunction
+
+  function automatic bit io_held_read(int hid);
+    foreach (defer_events[hid][e]) if (defer_events[hid][e].kind == EV_AXI_READ) return 1;
+    return 0;
   endfunction
 
   // hooks called by the monitor functions
@@ -842,15 +860,15 @@
     logic [511:0] memory;
     bit partial;
 
-    if (defer_la.exists(id_axi)) begin
+    // A memory write can leave the memory port after its tracker has started the next
+    // transaction, so a write of another line leaves the held outputs undecided.
+    if (defer_la.exists(id_axi) && defer_la[id_axi] == la) begin
       int match;
       match = -1;
-      if (defer_la[id_axi] == la) begin
-        foreach (defer_cands[id_axi][index]) begin
-          int cand;
-          cand = defer_cands[id_axi][index];
-          if (match < 0 && is_io(cand) && reqs[cand].kind == K_IOWR && io_data_match(cand, data, strb)) match = cand;
-        end
+      foreach (defer_cands[id_axi][index]) begin
+        int cand;
+        cand = defer_cands[id_axi][index];
+        if (match < 0 && is_io(cand) && reqs[cand].kind == K_IOWR && io_data_match(cand, data, strb)) match = cand;
       end
       if (match >= 0) begin
         io_replay(id_axi, match);
@@ -884,6 +902,7 @@
         if (io_comp_head(io_mesh_head(la)) && holders(filter_get(la)) == '0) release_request(io_mesh_head(la));
         else id = -1;
       end
+      if (id >= 0 && defer_la.exists(id_axi) && defer_la[id_axi] != la) io_finish_held(id_axi);
       if (id >= 0 && io_ran_before_head(la)) io_start_before(id, id_axi, line_head(la));
       else if (id >= 0) io_start(id, id_axi);
     end
@@ -927,6 +946,7 @@
     bz_tb_sb_pkg::sb_mem_write(la, memory);
     bz_tb_sb_pkg::sb_io_write(la, bz_tb_io_pkg::merge(io_dirty.exists(id) ? io_dirty[id] : bz_tb_sb_pkg::sb_line_value(la),
                                                       io_txn[id].line_data, mask));
+    io_write_place[io_txn[id].tag] = bz_tb_sb_pkg::sb_history_end(la) - 1;
     if (trace) $display("refmodel: %0t AXI write ID %0d of %s", $time, id_axi, req_name(id));
 
     foreach (io_unwritten[la][index]) begin
@@ -993,7 +1013,40 @@
       else if (!found)
         model_error($sformatf("%s returned %h under mask %h, but the line held%s at the read's place", t.name(),
                               value[63:0], t.line_mask, seen));
+      io_check_after_b(t, value);
     end
+  endfunction
+
+  // A read whose AR was accepted after the B of a write to its line returns a value the line
+  // held from that write's memory write on. This is checked apart from the read's inferred place.
+  function automatic void io_check_after_b(bz_tb_io_pkg::bz_tb_io_txn t, logic [511:0] value);
+    int unsigned floor;
+    bit bounded;
+    string latest;
+    if (!io_line_writes.exists(t.la())) return;
+    bounded = 0;
+    floor   = 0;
+    foreach (io_line_writes[t.la()][w]) begin
+      bz_tb_io_pkg::bz_tb_io_txn x;
+      x = io_line_writes[t.la()][w];
+      if (!x.done || x.lost || x.finished >= t.accepted) continue;
+      if (!io_write_place.exists(x.tag)) begin
+        model_error($sformatf("%s returned data, but the memory write of %s, whose B came before the read's AR, was not seen",
+                              t.name(), x.name()));
+        continue;
+      end
+      if (!bounded || io_write_place[x.tag] > floor) begin
+        floor  = io_write_place[x.tag];
+        latest = x.name();
+      end
+      bounded = 1;
+    end
+    if (!bounded) return;
+    io_reads_after_b++;
+    bz_tb_sb_pkg::sb_checks++;
+    if (!bz_tb_sb_pkg::sb_io_held_since(t.la(), floor, value, t.line_mask))
+      model_error($sformatf("%s returned %h under mask %h, a value from before %s, whose B came before the read's AR",
+                            t.name(), value[63:0], t.line_mask, latest));
   endfunction
 
   // end of test: held outputs are decided as far as they can be
@@ -1005,5 +1058,6 @@
     foreach (io_unwritten[la]) model_error($sformatf("%0d I/O write(s) of line %010h never written to memory", io_unwritten[la].size(), la));
     $display("refmodel: I/O reads placed %0d, writes placed %0d, outputs held for a decision %0d, held HIDs split %0d, writes swapped %0d, writes placed before a running head %0d",
              io_reads_placed, io_writes_placed, io_deferrals, io_splits, io_swaps, io_before_head);
-    $display("refmodel: I/O read data checked %0d, against more than one line value %0d", io_reads_checked, io_reads_loose);
+    $display("refmodel: I/O read data checked %0d, against more than one line value %0d, after the B of a write to the line %0d",
+             io_reads_checked, io_reads_loose, io_reads_after_b);
   endfunction

@@ -25,6 +25,20 @@ function automatic void sb_io_read(logic [`BZ_LA_W-1:0] la, int unsigned first, 
   end
 endfunction
 
+// true when the line held the value under the mask at some point from history index first on
+function automatic bit sb_io_held_since(logic [`BZ_LA_W-1:0] la, int unsigned first, logic [511:0] value,
+                                        logic [63:0] mask);
+  int unsigned last;
+  logic [511:0] bits;
+  sb_history_start(la);
+  for (int b = 0; b < 64; b++) bits[8*b+:8] = {8{mask[b]}};
+  last = sb_history_end(la) - 1;
+  if (first < sb_history_base[la]) first = sb_history_base[la];
+  for (int unsigned index = first; index <= last; index++)
+    if ((sb_history[la][index-sb_history_base[la]] & bits) === (value & bits)) return 1;
+  return 0;
+endfunction
+
 function automatic void sb_io_write(logic [`BZ_LA_W-1:0] la, logic [511:0] value);
   logic [2*SB_AGENTS-1:0] states;
   states = sb_line_state.exists(la) ? sb_line_state[la] : '0;
