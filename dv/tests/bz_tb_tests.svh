@@ -1030,6 +1030,7 @@ always @(posedge clk) begin
 end
 
 `include "bz_tb_tests_io.svh"
+`include "bz_tb_tests_io_more.svh"
 `include "bz_tb_tests_atomic.svh"
 `include "bz_tb_tests_drain.svh"
 `include "bz_tb_tests_proto.svh"
@@ -1054,6 +1055,7 @@ int groups_total = 0;
   end
 
 `BZ_TEST_GROUP(run_test_io)
+`BZ_TEST_GROUP(run_test_io_more)
 `BZ_TEST_GROUP(run_test_atomic)
 `BZ_TEST_GROUP(run_test_drain)
 `BZ_TEST_GROUP(run_test_proto)
