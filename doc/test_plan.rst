@@ -65,7 +65,17 @@ I/O write makes the line's new value at its memory write. An I/O read must
 return, under its byte lanes, the line's value at its own place in the line
 order, which is the value when its memory read was issued or the SnpData line
 of its SnpCopy. I/O reads of one line whose outputs cannot be told apart may
-return the value of any place that one of them took.
+return the value of any place that one of them took. Apart from that place, a
+read whose AR was accepted after the B response of a write to its line must
+return a value that the line held from that write's memory write on, which
+does not depend on how the model placed either of them.
+
+A memory write can leave the memory port after its tracker has started the
+next transaction, so a memory write of another line leaves the held outputs
+of its HID undecided. The specification does not order an atomic's memory
+read against its SendData. The model assumes that SendData comes first, so a
+held memory read seen before the atomic's SendData on the same HID is given
+to a waiting I/O read, and a read that no I/O read can own is then reported.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
@@ -446,6 +456,41 @@ Features
        first AWID waits for a line held by a slow forward, and every W beat is
        accepted
      - write waiting for its AWID predecessor
+     - in the suite
+   * - ``io_under_recall``
+     - an I/O read, an I/O partial write and an I/O full write to a victim
+       line while the owner holds back its SnpRecall answer. Each waits for
+       the recall, sees no snoop besides it, and then finds the line Invalid,
+       so the read returns the recalled dirty line and the writes land over it
+     - access kind x delay after the recall snoop (0, 20 and 40 cycles)
+     - in the suite
+   * - ``err_io_order``
+     - SLVERR bursts queued behind a slow good burst of the same ID (reserved
+       burst type, beats of 64 and 128 bytes, a WRAP region of 128 bytes, an
+       INCR crossing the line by one byte, a misaligned two-beat WRAP, a
+       five-beat WRAP), each answered after the good one, and narrow, wrapping
+       and one-byte reads of a line whose memory read fails, with SLVERR on
+       every beat
+     - bad burst kind x write or read
+     - in the suite
+   * - ``io_wrap_lengths``
+     - legal WRAP writes of 2, 4, 8 and 16 beats at every beat size whose
+       wrap region fits in the line, from a random start beat with sparse
+       strobes, each read back by a WRAP read of the same shape
+     - length x beat size
+     - in the suite
+   * - ``io_read_after_b``
+     - an I/O read and an agent ReadShared or ReadOnce sent after the B
+       response of an I/O write, with the memory's channels slowed, both
+       return the written bytes
+     - full or partial write x clean or modified line
+     - in the suite
+   * - ``io_crossing_wb``
+     - an I/O read, an I/O partial write and an I/O full write whose snoop
+       meets the owner's write-back buffer, with exactly one answer from the
+       buffer, the WriteBack completed without data and the next reader
+       granted E with the line the access left
+     - access kind x gap after the WriteBack
      - in the suite
    * - ``drain_one_cluster``
      - drain of one cluster with its agents named in both pointer forms, in
