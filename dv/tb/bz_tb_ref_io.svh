@@ -565,8 +565,9 @@
       int id;
       id = defer_cands[hid][index];
       if (reqs.exists(id) && !is_io(id) && reqs[id].agent == node && reqs[id].txn == txn) begin
-        // an atomic sends SendData before its memory read, so a held read belongs to an I/O read
-        if (reqs[id].kind == K_ATOMIC && !(atomics.exists(id) && atomics[id].send_seen) && io_held_read(hid)) begin
+        // An atomic sends SendData at its start, so a held read whose data has already come
+        // back belongs to an I/O read. A read still outstanding can be the atomic's own.
+        if (reqs[id].kind == K_ATOMIC && !(atomics.exists(id) && atomics[id].send_seen) && io_held_read_done(hid)) begin
           io_finish_held(hid);
           return;
         end
@@ -578,8 +579,13 @@
       io_finish_held(hid);
   endfunction
 
-  function automatic bit io_held_read(int hid);
-    foreach (defer_events[hid][e]) if (defer_events[hid][e].kind == EV_AXI_READ) return 1;
+  function automatic bit io_held_read_done(int hid);
+    bit read;
+    read = 0;
+    foreach (defer_events[hid][e]) begin
+      if (defer_events[hid][e].kind == EV_AXI_READ) read = 1;
+      if (read && defer_events[hid][e].kind == EV_AXI_RDATA && defer_events[hid][e].last) return 1;
+    end
     return 0;
   endfunction
 
@@ -898,6 +904,8 @@
         cand = io_wait[la][index];
         if (id < 0 && reqs[cand].kind == K_IOWR && io_eligible(cand) && io_data_match(cand, data, strb)) id = cand;
       end
+      // the write waited for the line's recall, which is over once the write reaches memory
+      if (id >= 0 && recall_of_line.exists(la)) head_output(la);
       if (id >= 0 && holders(io_base(la)) != '0) begin
         if (io_comp_head(io_mesh_head(la)) && holders(filter_get(la)) == '0) release_request(io_mesh_head(la));
         else id = -1;
