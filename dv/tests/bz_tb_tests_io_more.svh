@@ -279,8 +279,11 @@ task automatic test_io_crossing_wb();
   end
 endtask
 
+// The name is checked before any draw from the shared random source, because a draw here
+// would shift the stimulus of every test of the other groups.
 task automatic run_test_io_more(string name, output bit found);
-  found = 1;
+  found = name inside {"io_under_recall", "err_io_order", "io_wrap_lengths", "io_read_after_b", "io_crossing_wb"};
+  if (!found) return;
   bz_tb_io_pkg::io_seed(longint'(rnd(32'h7fff_ffff)) + 1);
   case (name)
     "io_under_recall": test_io_under_recall();
@@ -288,6 +291,6 @@ task automatic run_test_io_more(string name, output bit found);
     "io_wrap_lengths": test_io_wrap_lengths();
     "io_read_after_b": test_io_read_after_b();
     "io_crossing_wb": test_io_crossing_wb();
-    default: found = 0;
+    default: ;
   endcase
 endtask
