@@ -1602,24 +1602,63 @@ credit only, and the registers return to their reset values.
 Number the rising edges from the first one at which ``rst_n`` is sampled high,
 which is edge 0. The filter initialization then writes every row as Invalid
 with valid check bits and the pseudo-LRU bits as zero, all banks in parallel,
-in 256 cycles. Until it has ended:
+at edges 0 to 255. Until it has ended:
 
 * the inbound credit outputs stay low, so no mesh flit can be sent to the
   slice,
 * ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` stay low,
 * drain and scrub cannot start,
-* APB reads and writes work, and ``CONFIG.INIT_DONE`` reads 0.
+* APB transfers complete as at any other time.
+
+``CONFIG.INIT_DONE`` is 0 from the first edge at which ``rst_n`` is sampled low.
+It is 1 from the cycle that starts at edge 255, after the last row has been
+written, until the next reset. A CONFIG read whose setup phase is in that
+cycle or later returns 1.
 
 At the ports the initialization ends with the first inbound credit pulse.
 ``s_req_credit``, ``s_rsp_credit`` and ``s_dat_credit`` go high together in the
-cycle that starts at edge 257, giving the buffer credits of the link credit
-table one per cycle. The mesh can send its first flit in the cycle that starts
-at edge 258, which is the earliest cycle in which the slice accepts anything on
-the mesh. ``CONFIG.INIT_DONE`` reads 1 no later than the first credit pulse,
-and the ``s_axi`` ready signals rise no earlier than it.
+cycle that starts at edge 257, two cycles after INIT_DONE rises, giving the
+buffer credits of the link credit table one per cycle. The mesh can send its
+first flit in the cycle that starts at edge 258, which is the earliest cycle in
+which the slice accepts anything on the mesh. The ``s_axi`` ready signals rise
+no earlier than the first credit pulse.
 
 The first access after initialization sees an empty filter. A ReadShared to any
 line then reads memory and gets CompData E.
+
+Registers during initialization and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register can be read and written while INIT_DONE is 0, with the usual
+PREADY and PSLVERR. Three writes act on the filter and are handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - write before INIT_DONE is 1
+     - effect
+   * - ``DRAIN_CTRL.START``
+     - ignored, and software must write it again once INIT_DONE reads 1. A
+       drain started this early would walk rows that are still being written.
+   * - ``SCRUB_CTRL.ENABLE`` = 1
+     - stored and read back as 1. The first scrub read is due in the cycle in
+       which INIT_DONE rises, so software can enable the scrub right after
+       reset without polling CONFIG.
+   * - ``ECC_INJ.ARM`` = 1
+     - stored. The initialization writes are not lookups, so the injection
+       is made at the first lookup after initialization that hits or
+       allocates an entry.
+
+The event counters run during initialization, so a counter set to the
+clock-cycle event before INIT_DONE rises also counts the remaining
+initialization cycles.
+
+Because the registers return to their reset values, a reset stops a drain and
+the scrub, disarms an injection and clears the counters. A transfer that is in
+progress when ``rst_n`` is sampled low is not completed, during the reset or
+after it, so the APB requester must be reset with the slice or abandon that
+transfer and start it again.
 
 Errors
 ------
@@ -1692,7 +1731,10 @@ Registers
 The registers are 32 bits wide at word-aligned addresses. Reserved bits read
 as zero and ignore writes. A read of an address that maps no register returns
 zero with PSLVERR, and a write there has no effect and also gets PSLVERR.
-Writes to read-only registers are ignored without an error.
+Writes to read-only registers are ignored without an error. A read returns the
+register contents of the cycle of its setup phase, one cycle before the
+transfer completes. A write takes effect at the edge that completes the
+transfer.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1829,7 +1871,8 @@ CONFIG (0x004)
    * - [31]
      - INIT_DONE
      - 0
-     - filter initialization has ended
+     - filter initialization has ended. Timing as given in Reset and
+       initialization.
 
 DRAIN_MASK (0x010)
 ~~~~~~~~~~~~~~~~~~
@@ -1986,8 +2029,39 @@ PERR_LOG (0x030)
 
 The register captures the first error, by the cause codes of the error table,
 while VALID is 0. Later errors set OVERFLOW. A write of any value clears the
-register and both address registers. The address registers hold the line
-address of a request or I/O error and of a memory error, and zero otherwise.
+register and both address registers. Which fields an error fills depends on its
+cause, and the other fields read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 26 36
+
+   * - cause
+     - AGENT
+     - HID
+     - PERR_ADDR_LO, PERR_ADDR_HI
+   * - 1 to 4
+     - src of the request flit
+     - 0
+     - LA of the request
+   * - 5, 6
+     - node of the dropped flit
+     - hid of the dropped flit
+     - 0
+   * - 7
+     - 0
+     - 0
+     - line of the burst start address (AxADDR[45:6])
+   * - 8, 9
+     - 0
+     - HID of the transaction or recall entry whose memory access failed
+     - line of the memory access
+
+HID reads 0 for causes 1 to 4 and 7. Causes 1 to 3 and 7 are found before a
+home ID is allocated. A cause 4 request holds a tracker only until its error
+response is sent, so its home ID would name a slot that is already reused, and
+the agent and address name the request instead. At layout size a memory-error
+HID is zero-extended.
 
 .. list-table::
    :header-rows: 1
@@ -2004,11 +2078,11 @@ address of a request or I/O error and of a memory error, and zero otherwise.
    * - [9:4]
      - AGENT
      - 0
-     - agent of the flit (request, response or data errors)
+     - agent of the error, by the table above
    * - [22:16]
      - HID
      - 0
-     - HID of a response, data or memory error
+     - home ID of the error, by the table above
    * - [30]
      - OVERFLOW
      - 0
@@ -2073,7 +2147,8 @@ SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
    * - SCRUB_CTRL [0]
      - ENABLE
      - 0
-     - scrub runs. Ignored before initialization has ended.
+     - scrub runs while ENABLE is 1 and initialization has ended. A value
+       written before then is stored.
    * - SCRUB_CTRL [31:16]
      - INTERVAL
      - 0
@@ -2096,9 +2171,15 @@ Event counters (0x100 to 0x178)
 Eight 48-bit counters each add the number of occurrences of their selected
 event in every cycle. A counter wraps from 2^48 - 1 to zero and sets
 INT_STATUS.CNT_WRAP. A write to CNT_LO or CNT_HI sets those bits of the counter.
-A read of CNT_LO also copies bits [47:32] into a holding register, which the
-next read of CNT_HI of the same counter returns, so reading LO and then HI gives
-one consistent value.
+
+Each counter has a holding register for bits [47:32], so that reading CNT_LO
+and then CNT_HI gives one consistent value. A read of CNT_LO copies bits
+[47:32] into the holding register, in the same cycle as it reads bits [31:0].
+A read of CNT_HI returns the holding register if the last access to CNT_LO or
+CNT_HI of that counter was a read of CNT_LO, and the live bits [47:32]
+otherwise. Accesses to other registers and to EVSEL do not matter. For example,
+CNT_HI read twice after one CNT_LO read returns the held bits and then the live
+bits, and CNT_HI read after a write to CNT_LO or CNT_HI returns the live bits.
 
 .. list-table::
    :header-rows: 1
@@ -2154,13 +2235,13 @@ one consistent value.
    * - 0x0C
      - request appended to a wait chain behind a live request
    * - 0x0D
-     - tracker allocated
+     - tracker allocated to a request
    * - 0x0E
      - cycle with every tracker busy
    * - 0x0F
-     - filter lookup hit
+     - filter lookup by a tracker, hit
    * - 0x10
-     - filter lookup miss
+     - filter lookup by a tracker, miss
    * - 0x11
      - victim handed to a recall entry
    * - 0x12
@@ -2197,6 +2278,23 @@ one consistent value.
      - cycle with an outbound flit held for lack of a link credit
 
 Codes not listed count nothing.
+
+Event 0x0D counts every request that the request buffer dispatches to a
+tracker. Mesh requests answered with an error (causes 1 to 4), I/O requests and
+drain requests are included, because each of them holds a tracker until it
+completes.
+
+Events 0x0F and 0x10 count the filter lookups that trackers make, one for each
+lookup that completes. A lookup that is sent back, because it has to wait for a
+way or a recall or because its row had an ECC error, counts only when it is
+made again and completes. A lookup hits when its line has a valid entry after
+correction, so a line whose entry had a double-bit error counts as a miss. Drain
+requests and copy requests from a drained agent (cause 4) are looked up and
+counted. Requests with causes 1 to 3 are not looked up and count in neither
+event. A transaction whose owner answered from its write-back buffer makes a
+second lookup that removes the owner from the entry, and that lookup is counted
+as well. The background reads of the scrub and of the drain walk are not
+counted.
 
 Performance targets
 -------------------
