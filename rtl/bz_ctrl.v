@@ -574,7 +574,8 @@ module bz_ctrl #(
     end
   end
 
-  // scrub control, enable is refused until initialization has ended
+  // scrub control, an enable written during initialization is kept because the
+  // filter holds its scrub reads until init_done
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_enable_reg   <= 1'b0;
@@ -582,7 +583,7 @@ module bz_ctrl #(
       scrub_passes_reg   <= {SCRUB_W{1'b0}};
     end else begin
       if (wr_scrub_ctrl) begin
-        scrub_enable_reg   <= s_apb_pwdata[SCRUB_ENABLE_BIT] && init_done;
+        scrub_enable_reg   <= s_apb_pwdata[SCRUB_ENABLE_BIT];
         scrub_interval_reg <= s_apb_pwdata[SCRUB_INTERVAL_LSB+:SCRUB_W];
       end
       if (scrub_pass && !(&scrub_passes_reg)) begin

@@ -551,7 +551,7 @@ module bz_ctrl_tb;
 
     // scrub
     if (wr && w == A_SCRUB_CTRL) begin
-      m_scrub_en = pwdata[0] && init_done;
+      m_scrub_en = pwdata[0];
       m_scrub_interval = pwdata[31:16];
     end
     if (scrub_pass && m_passes != SAT16) m_passes++;
@@ -790,10 +790,12 @@ module bz_ctrl_tb;
     rd_expect(A_PERR_LOG, 0);
     rd_expect(A_INT_STATUS, 0);
 
-    // scrub enable is refused before initialization has ended
+    // scrub enable is kept when written before initialization has ended
     init_done = 0;
     wr(A_SCRUB_CTRL, 32'h0040_0001);
-    rd_expect(A_SCRUB_CTRL, 32'h0040_0000);
+    rd_expect(A_SCRUB_CTRL, 32'h0040_0001);
+    expect_eq("scrub_enable", scrub_enable, 1);
+    wr(A_SCRUB_CTRL, 32'h0040_0000);
     expect_eq("scrub_enable", scrub_enable, 0);
     init_done = 1;
     wr(A_SCRUB_CTRL, 32'h0040_0001);
@@ -1437,7 +1439,7 @@ module bz_ctrl_tb;
     // scrub
     init_done = 0;
     wr(A_SCRUB_CTRL, 32'h0020_0001);
-    rd_expect(A_SCRUB_CTRL, 32'h0020_0000);
+    rd_expect(A_SCRUB_CTRL, 32'h0020_0001);
     init_done = 1;
     wr(A_SCRUB_CTRL, 32'h0020_0001);
     rd_expect(A_SCRUB_CTRL, 32'h0020_0001);
@@ -1471,6 +1473,113 @@ module bz_ctrl_tb;
     do_reset();
     rd_expect(a_lo(0), 0);
     rd_expect(a_hi(0), 0);
+  endtask
+
+  // register writes while initialization runs, then the rise of init_done
+  task automatic t_init_window();
+    logic [31:0] data;
+    bit err;
+    init_done = 0;
+    do_reset();
+    rd_expect(A_CONFIG, CONFIG_SIZES | {1'b0, 27'd0, slice_id});
+    wr(A_SCRUB_CTRL, 32'h0008_0001);
+    wr(A_ECC_INJ, 32'h8000_0005);
+    wr(A_DRAIN_MASK, 32'h0000_0003);
+    wr(A_DRAIN_CTRL, 32'h0000_0001);
+    cycles(3);
+    rd_expect(A_SCRUB_CTRL, 32'h0008_0001);
+    expect_eq("scrub_enable during initialization", scrub_enable, 1);
+    expect_eq("scrub_interval during initialization", scrub_interval, 16'h0008);
+    rd_expect(A_ECC_INJ, 32'h8000_0005);
+    expect_eq("inj_valid during initialization", inj_valid, 1);
+    rd_expect(A_DRAIN_MASK, 32'h0000_0003);
+    rd_expect(A_DRAIN_STATUS, {4'd0, 12'(drain_walk_set), 14'd0, walk_to_ctrl, 1'b0});
+    expect_eq("drain_active after an early START", drain_active, 0);
+
+    // the read takes INIT_DONE from its setup phase
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = A_CONFIG;
+    @(negedge clk);
+    init_done = 1;
+    penable = 1'b1;
+    data = prdata;
+    err = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    if (err || data[31]) fail($sformatf("CONFIG %h, INIT_DONE rose after the setup phase", data));
+    rd_expect(A_CONFIG, CONFIG_SIZES | {1'b1, 27'd0, slice_id});
+
+    // the stored enable, interval and injection carry on, and START now takes
+    expect_eq("scrub_enable after initialization", scrub_enable, 1);
+    rd_expect(A_SCRUB_CTRL, 32'h0008_0001);
+    expect_eq("inj_valid after initialization", inj_valid, 1);
+    wr(A_DRAIN_CTRL, 32'h0000_0001);
+    expect_eq("drain_active", drain_active, 1);
+
+    // a reset clears what was written during initialization
+    init_done = 0;
+    do_reset();
+    expect_eq("scrub_enable after reset", scrub_enable, 0);
+    expect_eq("inj_valid after reset", inj_valid, 0);
+    expect_eq("drain_active after reset", drain_active, 0);
+    rd_expect(A_SCRUB_CTRL, 0);
+  endtask
+
+  // which high bits a CNT_HI read returns
+  task automatic t_counter_hold();
+    logic [31:0] lo;
+    init_done = 1;
+    do_reset();
+    for (int n = 0; n < 3; n++) begin
+      wr(a_hi(n), 32'h0000_0100 + n);
+      wr(a_lo(n), 32'hFFFF_FF00);
+    end
+
+    // no low read before it, so the live bits
+    for (int n = 0; n < 3; n++) wr(a_evsel(n), EV_CYCLE);
+    cycles(300);
+    rd_expect(a_hi(0), 32'h0000_0101);
+    rd_expect(a_hi(0), 32'h0000_0101);
+
+    // held bits once after a low read, then live again
+    wr(a_lo(1), 32'hFFFF_FFF0);
+    rd(a_lo(1), lo);
+    if (lo < 32'hFFFF_FFF0) fail($sformatf("CNT_LO1 %h", lo));
+    cycles(40);
+    rd_expect(a_hi(1), 32'h0000_0102);
+    rd_expect(a_hi(1), 32'h0000_0103);
+
+    // other registers, other counters and EVSEL leave the hold in place
+    wr(a_lo(2), 32'hFFFF_FFF0);
+    wr(a_lo(0), 32'hFFFF_FFF0);
+    rd(a_lo(2), lo);
+    rd(a_lo(0), lo);
+    cycles(40);
+    rd_expect(A_ID, 32'h425A_0100);
+    wr(A_INT_MASK, 32'h0000_00FF);
+    wr(a_evsel(2), EV_CYCLE);
+    rd_expect(a_hi(2), 32'h0000_0103);
+    rd_expect(a_hi(0), 32'h0000_0101);
+    rd_expect(a_hi(0), 32'h0000_0102);
+    rd_expect(a_hi(2), 32'h0000_0104);
+
+    // a write to either half drops the hold
+    wr(a_lo(1), 32'hFFFF_FFF0);
+    rd(a_lo(1), lo);
+    wr(a_lo(1), 32'hFFFF_FFF0);
+    cycles(40);
+    rd_expect(a_hi(1), 32'h0000_0104);
+    wr(a_evsel(0), 0);
+    cycles(3);
+    wr(a_lo(0), 32'h0000_0020);
+    wr(a_hi(0), 32'h0000_0200);
+    rd(a_lo(0), lo);
+    wr(a_hi(0), 32'h0000_0300);
+    rd_expect(a_hi(0), 32'h0000_0300);
+    rd_expect(a_lo(0), 32'h0000_0020);
   endtask
 
   // random traffic on every input and on the bus
@@ -1618,6 +1727,8 @@ module bz_ctrl_tb;
       "drain_engine": t_drain_engine();
       "inj_scrub": t_inj_scrub();
       "first_access": t_first_access();
+      "init_window": t_init_window();
+      "counter_hold": t_counter_hold();
       "reset_mid": t_reset_mid();
       "random": t_random();
       default: fail($sformatf("unknown test %s", test_name));
