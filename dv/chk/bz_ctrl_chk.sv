@@ -24,6 +24,9 @@ module bz_ctrl_chk #(
     input logic [        COUNTERS-1:0] cnt_wrap,
     input logic                        perr_valid,
     input logic [                 3:0] perr_cause,
+    input logic [     `BZ_AGENT_W-1:0] perr_agent,
+    input logic [      `BZ_MHID_W-1:0] perr_hid,
+    input logic [        `BZ_LA_W-1:0] perr_la,
     input logic [       ECC_CNT_W-1:0] ecc_single,
     input logic [       ECC_CNT_W-1:0] ecc_double
 );
@@ -127,6 +130,20 @@ module bz_ctrl_chk #(
   a_perr_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !live_q)
       perr_valid_q && !perr_clear_q |-> perr_valid && perr_cause == perr_cause_q);
+
+  // fields that a cause does not fill read zero
+  a_perr_no_hid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perr_cause inside {4'd0, 4'd1, 4'd2, 4'd3, 4'd4, 4'd7} |-> perr_hid == '0);
+  a_perr_no_agent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perr_cause inside {4'd0, 4'd7, 4'd8, 4'd9} |-> perr_agent == '0);
+  a_perr_no_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perr_cause inside {4'd0, 4'd5, 4'd6} |-> perr_la == '0);
+  a_perr_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !perr_valid |-> perr_cause == 4'd0);
+
   a_ecc_count_up :
   assert property (@(posedge clk) disable iff (!rst_n || !live_q)
       !ecc_clear_q |-> ecc_single >= ecc_single_q && ecc_double >= ecc_double_q);
@@ -180,6 +197,9 @@ bind bz_ctrl bz_ctrl_chk u_bz_ctrl_chk (
     .cnt_wrap     (cnt_wrap),
     .perr_valid   (perr_valid_reg),
     .perr_cause   (perr_cause_reg),
+    .perr_agent   (perr_agent_reg),
+    .perr_hid     (perr_hid_reg),
+    .perr_la      (perr_la_reg),
     .ecc_single   (ecc_single_reg),
     .ecc_double   (ecc_double_reg)
 );
