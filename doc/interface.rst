@@ -2284,7 +2284,8 @@ Codes not listed count nothing.
 Event 0x0D counts every request that the request buffer dispatches to a
 tracker. Mesh requests answered with an error (causes 1 to 4), I/O requests and
 drain requests are included, because each of them holds a tracker until it
-completes.
+completes. An I/O burst answered with SLVERR for cause 7 never enters the
+request buffer and is not counted.
 
 Events 0x0F and 0x10 count the filter lookups that trackers make, one for each
 lookup that completes. A lookup that is sent back, because it has to wait for a
