@@ -2054,16 +2054,16 @@ cause, and the other fields read 0.
      - line of the burst start address (AxADDR[45:6])
    * - 8, 9
      - 0
-     - HID of the transaction or recall entry whose memory access failed
+     - HID of the tracker or recall entry whose memory access failed
      - line of the memory access
 
 HID reads 0 for causes 1 to 4 and 7. Causes 1 to 3 and 7 are found before a
 home ID is allocated. A cause 4 request holds a tracker only until its error
-response is sent, so its home ID would name a slot that is already reused, and
-the agent and address name the request instead. For causes 8 and 9 the HID is
-logged, but its tracker or recall entry can already serve a newer transaction
-when software reads the log, so the address is the reliable name of the
-access. At layout size a memory-error HID is zero-extended.
+response is sent, so its home ID would name a slot that may already be reused,
+and the agent and address name the request instead. For causes 8 and 9 the HID
+is logged, but its tracker or recall entry can already serve a newer
+transaction when software reads the log, so the address is the reliable name of
+the access. At layout size a memory-error HID is zero-extended.
 
 .. list-table::
    :header-rows: 1
