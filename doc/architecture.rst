@@ -377,14 +377,15 @@ whose finish register also carries the hand-over or completion pulse.
        has no copy. At finish ``io_rdy`` hands the line and the read error to
        the I/O port, and the line is not released. A copy surrendered from a
        write-back buffer is also written to memory and its owner removed from
-       the filter first.
+       the filter first, and the tracker finishes only after the memory port
+       has read both halves of the line (``wr_read``).
    * - I/O full or partial write
      - ``io_acq`` at F2, the write's set-aside line taken with ``tdb_fixed``,
        SnpInv to every holder, so dirty data merges under the line's byte
        mask. Once every SnpResp and announced SnpData has arrived and
        ``io_cmt_ok`` is set for the slot, the line is written to memory
-       without release. ``io_cmt`` leaves at finish, after the write has been
-       accepted.
+       without release. ``io_cmt`` leaves at finish, after the memory port has
+       read both halves of the line (``wr_read``).
    * - Atomic
      - a pool line and an operand slot (``ats``), then SendData to R and
        SnpRecall to every holder, R included. A memory read follows only when
@@ -530,8 +531,13 @@ write holds it.
 
 The port keeps the line of every write until its B response in a table of 16
 entries, and a write waits while the table is full or while a write of its line
-is pending. A tracker may release its line as soon as its write has been
-accepted into the table. A read at the head of the queue whose line has a
+is pending. A write whose data-buffer line the port releases after its second
+read is reported accepted (``wr_acc``) as it enters the table. A write that
+leaves its line with the writer (an I/O write's set-aside line, or the pool line
+of an I/O read that is also written to memory) is reported (``wr_read``) in the
+cycle after the second read of the line instead, because the writer may clear
+the line or hand it on as soon as it is told. The two reports are separate
+registered pulses, so both can occur in one cycle. A read at the head of the queue whose line has a
 pending write is parked on that write's table entry, and the queue moves on.
 An entry holds at most one parked read and stays taken until the read has
 issued, so the read issues with the entry's line once the B response has

@@ -288,6 +288,8 @@ module bz_home (
   wire                           twr_release;
   wire                           wr_acc_valid;
   wire [          `BZ_HID_W-1:0] wr_acc_hid;
+  wire                           wr_read_valid;
+  wire [          `BZ_HID_W-1:0] wr_read_hid;
   wire                           wr_done_valid;
   wire [          `BZ_HID_W-1:0] wr_done_hid;
   wire                           wr_done_err;
@@ -700,6 +702,8 @@ module bz_home (
       .twr_release   (twr_release),
       .wr_acc_valid  (wr_acc_valid),
       .wr_acc_hid    (wr_acc_hid),
+      .wr_read_valid (wr_read_valid),
+      .wr_read_hid   (wr_read_hid),
       .wr_done_valid (wr_done_valid),
       .wr_done_hid   (wr_done_hid),
       .wr_done_err   (wr_done_err),
@@ -987,6 +991,8 @@ module bz_home (
       .rwr_release  (rwr_release),
       .wr_acc_valid (wr_acc_valid),
       .wr_acc_hid   (wr_acc_hid),
+      .wr_read_valid(wr_read_valid),
+      .wr_read_hid  (wr_read_hid),
       .wr_done_valid(wr_done_valid),
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),

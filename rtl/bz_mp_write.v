@@ -22,6 +22,8 @@ module bz_mp_write #(
 
     output wire                 wr_acc_valid,
     output wire [`BZ_HID_W-1:0] wr_acc_hid,
+    output wire                 wr_read_valid,
+    output wire [`BZ_HID_W-1:0] wr_read_hid,
     output wire                 wr_done_valid,
     output wire [`BZ_HID_W-1:0] wr_done_hid,
     output wire                 wr_done_err,
@@ -62,7 +64,7 @@ module bz_mp_write #(
 );
 
   localparam PW_IDX_W = $clog2(PW_N);
-  localparam WJ_W = `BZ_DB_W + 1;
+  localparam WJ_W = `BZ_HID_W + `BZ_DB_W + 1;
   localparam WJ_DEPTH = 4;
   localparam WF_W = `BZ_DATA_W + `BZ_STRB_W + 1;
   localparam WF_DEPTH = 3;
@@ -283,7 +285,7 @@ module bz_mp_write #(
       done_valid_reg <= 1'b0;
       err_valid_reg  <= 1'b0;
     end else begin
-      acc_valid_reg  <= issue;
+      acc_valid_reg  <= issue && wq_release;
       done_valid_reg <= b_fire;
       err_valid_reg  <= b_fire && (m_axi_bresp != `BZ_AXI_RESP_OKAY);
     end
@@ -324,7 +326,7 @@ module bz_mp_write #(
       .rst_n    (rst_n),
       .in_valid (issue),
       .in_ready (wj_in_ready),
-      .in_data  ({wq_line, wq_release}),
+      .in_data  ({wq_hid, wq_line, wq_release}),
       .out_valid(wj_valid),
       .out_ready(wj_ready),
       .out_data (wj_data),
@@ -334,6 +336,7 @@ module bz_mp_write #(
 
   // buffer reads leave a register, space in the data fifo is reserved first
   reg br_valid_reg;
+  reg [`BZ_HID_W-1:0] br_hid_reg;
   reg [`BZ_DB_W-1:0] br_line_reg;
   reg br_beat_reg;
   reg br_release_reg;
@@ -373,11 +376,35 @@ module bz_mp_write #(
 
   always @(posedge clk) begin
     if (br_load) begin
-      br_line_reg    <= wj_data[WJ_W-1:1];
+      br_hid_reg     <= wj_data[WJ_W-1-:`BZ_HID_W];
+      br_line_reg    <= wj_data[`BZ_DB_W:1];
       br_beat_reg    <= next_beat_reg;
       br_release_reg <= wj_data[0] && next_beat_reg;
     end
   end
+
+  // A write whose line stays with its writer is reported after the second read of the line
+  // instead of at issue, because the writer may clear or hand on the line once it is told.
+  reg                  kept_valid_reg;
+  reg  [`BZ_HID_W-1:0] kept_hid_reg;
+  wire                 kept_read = br_fire && br_beat_reg && !br_release_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid_reg <= 1'b0;
+    end else begin
+      kept_valid_reg <= kept_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kept_read) begin
+      kept_hid_reg <= br_hid_reg;
+    end
+  end
+
+  assign wr_read_valid = kept_valid_reg;
+  assign wr_read_hid   = kept_hid_reg;
 
   // write data fifo, its head drives the w channel
   wire [WF_W-1:0] wf_out;

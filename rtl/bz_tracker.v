@@ -85,6 +85,8 @@ module bz_tracker (
 
     input wire                 wr_acc_valid,
     input wire [`BZ_HID_W-1:0] wr_acc_hid,
+    input wire                 wr_read_valid,
+    input wire [`BZ_HID_W-1:0] wr_read_hid,
     // write errors are logged by the control unit
     /* verilator lint_off UNUSEDSIGNAL */
     input wire                 wr_done_valid,
@@ -721,7 +723,11 @@ module bz_tracker (
   wire [N-1:0] dat_vec = {{(N - 1) {1'b0}}, dat_mine} << dat_evt_hid[TB-1:0];
   wire [N-1:0] rd_done_vec = {{(N - 1) {1'b0}}, rd_done_valid && !rd_done_hid[`BZ_HID_W-1]} <<
                              rd_done_hid[TB-1:0];
-  wire [N-1:0] wr_acc_vec = {{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<                            wr_acc_hid[TB-1:0];
+  // a write that keeps its line is accepted at wr_read, every other write at wr_acc
+  wire [N-1:0] wr_acc_vec = ({{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<
+                             wr_acc_hid[TB-1:0]) |
+                            ({{(N - 1) {1'b0}}, wr_read_valid && !wr_read_hid[`BZ_HID_W-1]} <<
+                             wr_read_hid[TB-1:0]);
   wire [N-1:0] aex_done_vec = {{(N - 1) {1'b0}}, aex_done_valid && !aex_done_hid[`BZ_HID_W-1]} <<
                               aex_done_hid[TB-1:0];
   wire [N-1:0] ats_done_vec;
