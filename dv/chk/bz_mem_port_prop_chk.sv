@@ -24,6 +24,23 @@ module bz_mem_port_prop_chk #(
     input logic [   `BZ_SLA_W-1:0] rd_sla,
     input logic                    rd_done_valid,
     input logic [   `BZ_HID_W-1:0] rd_done_hid,
+    input logic                    twr_valid,
+    input logic                    twr_ready,
+    input logic [   `BZ_HID_W-1:0] twr_hid,
+    input logic [    `BZ_DB_W-1:0] twr_line,
+    input logic                    twr_release,
+    input logic                    rwr_valid,
+    input logic                    rwr_ready,
+    input logic [   `BZ_HID_W-1:0] rwr_hid,
+    input logic [    `BZ_DB_W-1:0] rwr_line,
+    input logic                    rwr_release,
+    input logic                    wr_acc_valid,
+    input logic [   `BZ_HID_W-1:0] wr_acc_hid,
+    input logic                    wr_read_valid,
+    input logic [   `BZ_HID_W-1:0] wr_read_hid,
+    input logic                    br_valid,
+    input logic                    br_ready,
+    input logic [    `BZ_DB_W-1:0] br_line,
     input logic                    read_issue,
     input logic [   `BZ_HID_W-1:0] read_hid,
     input logic                    done_next,
@@ -141,6 +158,40 @@ module bz_mem_port_prop_chk #(
     end
   end
 
+  // writes handed over and not yet accepted, and the reads still owed per line
+  localparam int LINES = 1 << `BZ_DB_W;
+  wire twr_take = twr_valid && twr_ready;
+  wire rwr_take = rwr_valid && rwr_ready;
+  wire br_fire = br_valid && br_ready;
+  logic [IDS-1:0] wr_pend;
+  logic [IDS-1:0] wr_keep;
+  logic [`BZ_DB_W-1:0] wr_line[IDS];
+  logic [1:0] owed[LINES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_pend <= '0;
+      for (int l = 0; l < LINES; l++) owed[l] <= 2'd0;
+    end else begin
+      if (wr_acc_valid) wr_pend[wr_acc_hid] <= 1'b0;
+      if (wr_read_valid) wr_pend[wr_read_hid] <= 1'b0;
+      if (twr_take) begin
+        wr_pend[twr_hid] <= 1'b1;
+        wr_keep[twr_hid] <= !twr_release;
+        wr_line[twr_hid] <= twr_line;
+      end
+      if (rwr_take) begin
+        wr_pend[rwr_hid] <= 1'b1;
+        wr_keep[rwr_hid] <= !rwr_release;
+        wr_line[rwr_hid] <= rwr_line;
+      end
+      for (int l = 0; l < LINES; l++) begin
+        if ((twr_take && int'(twr_line) == l) || (rwr_take && int'(rwr_line) == l)) owed[l] <= 2'd2;
+        else if (br_fire && int'(br_line) == l && owed[l] != 2'd0) owed[l] <= owed[l] - 2'd1;
+      end
+    end
+  end
+
   // memory and requesters behave as the proof assumes
   a_env_read_id_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> r_state[rd_hid] == R_IDLE);
@@ -148,7 +199,23 @@ module bz_mem_port_prop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       r_fire |-> r_state[m_axi_rid] == R_MEM && m_axi_rlast == r_beat[m_axi_rid]);
 
-  // properties of the memory-port proof
+  a_env_write_line_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!twr_take || owed[twr_line] == 2'd0) && (!rwr_take || owed[rwr_line] == 2'd0) &&
+      !(twr_take && rwr_take && (twr_line == rwr_line || twr_hid == rwr_hid)));
+  a_env_write_id_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!twr_take || !wr_pend[twr_hid]) && (!rwr_take || !wr_pend[rwr_hid]));
+
+  // properties of the memory-port proofs
+  a_kept_accept_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_read_valid |-> wr_pend[wr_read_hid] && wr_keep[wr_read_hid] &&
+          owed[wr_line[wr_read_hid]] == 2'd0);
+  a_released_accept_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_acc_valid |-> wr_pend[wr_acc_hid] && !wr_keep[wr_acc_hid]);
+
   a_write_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !id_clash);
   a_write_line_unique :
@@ -193,6 +260,23 @@ bind bz_mem_port bz_mem_port_prop_chk #(
     .rd_sla       (rd_sla),
     .rd_done_valid(rd_done_valid),
     .rd_done_hid  (rd_done_hid),
+    .twr_valid    (twr_valid),
+    .twr_ready    (twr_ready),
+    .twr_hid      (twr_hid),
+    .twr_line     (twr_line),
+    .twr_release  (twr_release),
+    .rwr_valid    (rwr_valid),
+    .rwr_ready    (rwr_ready),
+    .rwr_hid      (rwr_hid),
+    .rwr_line     (rwr_line),
+    .rwr_release  (rwr_release),
+    .wr_acc_valid (wr_acc_valid),
+    .wr_acc_hid   (wr_acc_hid),
+    .wr_read_valid(wr_read_valid),
+    .wr_read_hid  (wr_read_hid),
+    .br_valid     (br_valid),
+    .br_ready     (br_ready),
+    .br_line      (br_line),
     .read_issue   (issue),
     .read_hid     (issue_hid),
     .done_next    (done_next),

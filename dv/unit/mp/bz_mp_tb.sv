@@ -79,6 +79,8 @@ module bz_mp_tb;
   logic rwr_release = 1'b0;
   logic wr_acc_valid;
   logic [`BZ_HID_W-1:0] wr_acc_hid;
+  logic wr_read_valid;
+  logic [`BZ_HID_W-1:0] wr_read_hid;
   logic wr_done_valid;
   logic [`BZ_LA_W-1:0] wr_done_la;
   logic [`BZ_HID_W-1:0] wr_done_hid;
@@ -165,6 +167,8 @@ module bz_mp_tb;
       .rwr_release  (rwr_release),
       .wr_acc_valid (wr_acc_valid),
       .wr_acc_hid   (wr_acc_hid),
+      .wr_read_valid(wr_read_valid),
+      .wr_read_hid  (wr_read_hid),
       .wr_done_valid(wr_done_valid),
       .wr_done_hid  (wr_done_hid),
       .wr_done_err  (wr_done_err),
@@ -602,6 +606,7 @@ module bz_mp_tb;
       if (!db_busy[l]) fail($sformatf("write-out read of free line %0d", l));
       if (br_release && !br_beat) fail("release on beat 0");
       if (br_release) db_reads[l] = -1;
+      else if (db_reads[l] >= 0) db_reads[l]++;
       br_pending = 1'b1;
       br_pending_line = l;
       br_pending_beat = int'(br_beat);
@@ -693,16 +698,25 @@ module bz_mp_tb;
       end
     end
 
+    // a released line is accepted at issue, a kept line once both halves have been read
     if (rst_n && wr_acc_valid) begin
       automatic int h = int'(wr_acc_hid);
-      if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc) begin
+      if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc || !wr_exp[h].release_line) begin
         fail($sformatf("write accept for hid %0d", h));
       end else begin
-        wr_exp[h].acc = 1'b1;
-        ref_mem[wr_exp[h].sla] = wr_exp[h].data;
-        written.push_back(wr_exp[h].sla);
-        line_busy.delete(wr_exp[h].sla);
-        writes_acc++;
+        accept_write(h);
+      end
+    end
+
+    if (rst_n && wr_read_valid) begin
+      automatic int h = int'(wr_read_hid);
+      if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc || wr_exp[h].release_line) begin
+        fail($sformatf("kept-line write accept for hid %0d", h));
+      end else begin
+        if (db_reads[wr_exp[h].line] != 2)
+          fail($sformatf("kept-line write of hid %0d accepted after %0d reads of line %0d", h,
+                         db_reads[wr_exp[h].line], wr_exp[h].line));
+        accept_write(h);
       end
     end
 
@@ -727,6 +741,14 @@ module bz_mp_tb;
   end
 
   // requester helpers
+  function automatic void accept_write(int h);
+    wr_exp[h].acc = 1'b1;
+    ref_mem[wr_exp[h].sla] = wr_exp[h].data;
+    written.push_back(wr_exp[h].sla);
+    line_busy.delete(wr_exp[h].sla);
+    writes_acc++;
+  endfunction
+
   function automatic int free_db_line();
     int cand[$];
     for (int l = 0; l < LINES; l++) if (!db_busy[l]) cand.push_back(l);
@@ -889,6 +911,20 @@ module bz_mp_tb;
     wait_idle(TIMEOUT);
     check_memory();
     set_rates(100);
+  endtask
+
+  // with the buffer read port held, a kept-line write enters the table but is not accepted
+  task automatic t_kept_accept();
+    set_rates(100);
+    br_rate = 0;
+    issue_write(3, rand_sla(0), 1'b0, 1'b0);
+    issue_write(4, rand_sla(0), 1'b1, 1'b0);
+    wait_cycles(40);
+    if (!wr_exp[4].acc) fail("released-line write not accepted at issue");
+    if (wr_exp[3].acc) fail("kept-line write accepted before its line was read");
+    br_rate = 100;
+    wait_idle(TIMEOUT);
+    check_memory();
   endtask
 
   task automatic t_raw();
@@ -1129,6 +1165,9 @@ module bz_mp_tb;
     e = errors;
     t_write_basic();
     report("write_basic: tracker and recall writes, releases", e);
+    e = errors;
+    t_kept_accept();
+    report("kept_accept: a write that keeps its line is accepted after both reads", e);
     e = errors;
     t_raw();
     report("raw: same-line read waits for the write response", e);
