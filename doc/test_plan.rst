@@ -85,7 +85,10 @@ Checkers bound to the RTL assert the invariants: one writer or many readers per
 line, a filter entry, live request or recall entry covering every line held,
 and exactly-once completion. They also assert the handshake rules of every
 port, the link credit limits and that no port accepts a transfer before
-initialization has ended.
+initialization has ended. The checker bound to ``bz_home`` counts the
+memory-port reads owed on every data-buffer line, from the hand-over of a write
+to its two reads, and asserts that no line with a read owed is released,
+cleared by a new I/O write, reserved as a set-aside line or written.
 
 Unit, formal and model runs
 ---------------------------
@@ -212,6 +215,13 @@ home id that is chosen freely at reset, so they hold for every id.
        when its last read is done, and its R beats come after its AR, two per
        line with RLAST on the second
      - k-induction, depth 1, bitwuzla
+   * - ``bz_mp_kept``
+     - ``bz_mp_write`` at the layout size with 4 table entries, 12-bit slice
+       line addresses, write data tied to zero
+     - a line is handed over only once its two reads are done, a home id only
+       once its last write has been accepted, the two writers never share a
+       line or a home id in one cycle, a B names a table entry
+     - bounded model check, depth 12, bitwuzla
    * - ``bz_db_lines``
      - ``bz_data_buf``, 8 lines of which 2 are set aside
      - a release names a held or a set-aside line, no line is released twice
@@ -275,6 +285,13 @@ home id that is chosen freely at reset, so they hold for every id.
      - ``bz_mp_order``
      - ``rd_done`` is raised once per read, after its last beat has left the
        port
+   * - ``kept_accept_after_reads``
+     - ``bz_mp_kept``
+     - ``wr_read`` names a write that leaves its line with the writer, after
+       both reads of that line
+   * - ``released_accept_once``
+     - ``bz_mp_kept``
+     - ``wr_acc`` names a write whose line the port releases, once
    * - ``line_taken_free``, ``takes_differ``
      - ``bz_db_lines``
      - a pool line is handed out only while free, and the tracker and recall
@@ -312,6 +329,10 @@ unit tests ``make test-mp``, ``make test-db`` and ``make test-io`` and
 ``make test-top`` run these checkers. The request-buffer properties run in
 simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
+
+The kept-line proof is bounded. A write handed over in the first cycle after
+reset is reported in cycle 7 at the earliest, so a depth of 12 leaves five
+cycles of stalls and does not cover longer histories.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
