@@ -505,18 +505,22 @@ Dirty data therefore replaces bytes that came from memory, whichever arrives
 first, and I/O bytes survive both. A memory write takes its strobes from the
 byte mask of a set-aside line and from the valid bits of a pool line.
 
-The free count of the pool is a register updated by takes and releases. A
-recall entry takes the lowest free line while one is free, and a tracker takes
-the highest while three are free, so the recall engine finds a line even when
-both take one in the same cycle. A release waits until the queued read-outs of
-its line have been read, counting a read-out queued in the same cycle. A
-tracker reserves a set-aside line with ``tdb_fixed``, which makes its HID the
-owner of the line so that a dirty copy for that HID lands there. The ownership
-ends with ``ioclr``, a release of the line, or a new reservation by the same
-HID. A finishing I/O write releases its set-aside line, which only ends the
-ownership, so data that arrives later for that HID is reported as unexpected. The ``tdb_line`` answer is the registered pool
-line in every case, and a tracker that reserved a set-aside line uses the line
-it named.
+The free count of the pool is a register updated by takes and releases. A recall
+entry takes the lowest free line while one is free, and a tracker takes the
+highest while three are free, so the recall engine finds a line even when both
+take one in the same cycle. A release waits until the queued read-outs of its
+line have been read, counting a read-out queued in the same cycle. A tracker
+reserves a set-aside line with ``tdb_fixed``, which makes its HID the owner of
+the line so that a dirty copy for that HID lands there. The ownership ends with
+``ioclr``, a release of the line, or a new reservation by the same HID. The last
+case also covers recall entries. A recall entry is freed once the memory port
+accepts its write, while the line still waits for the port to read it, and the
+entry's next reservation ends the ownership of that line. Without this, inbound
+data for the recall HID would match two lines. A finishing I/O write releases
+its set-aside line, which only ends the ownership, so data that arrives later
+for that HID is reported as unexpected. The ``tdb_line`` answer is the
+registered pool line in every case, and a tracker that reserved a set-aside line
+uses the line it named.
 
 Memory port
 -----------

@@ -147,13 +147,12 @@ module bz_db_lines #(
     if (ioclr_valid) begin
       disown_vec[ioclr_line] = 1'b1;
     end
-    // A home id that takes a new line gives up any line it still owns, a set-aside line or a
-    // pool line handed to the i/o port, so inbound data for the id finds one line only.
-    if (tdb_take) begin
-      for (c = 0; c < LINES; c = c + 1) begin
-        if (owner_reg[c] == tdb_hid) begin
-          disown_vec[c] = 1'b1;
-        end
+    // A home id that takes a new line gives up any line it still owns, so inbound data for the
+    // id finds one line only. That line can be a set-aside line, a pool line handed to the i/o
+    // port, or a recall line whose memory write has not read it yet.
+    for (c = 0; c < LINES; c = c + 1) begin
+      if ((tdb_take && owner_reg[c] == tdb_hid) || (rdb_take && owner_reg[c] == rdb_hid)) begin
+        disown_vec[c] = 1'b1;
       end
     end
     disown_vec = disown_vec | release_vec;

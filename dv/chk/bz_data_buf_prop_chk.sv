@@ -51,14 +51,11 @@ module bz_data_buf_prop_chk #(
   end
 
   // owners of the owned lines
-  logic recall_owns;
   logic owner_clash;
 
   always_comb begin
-    recall_owns = 1'b0;
     owner_clash = 1'b0;
     for (int m = 0; m < LINES; m++) begin
-      if (owned[m] && owner[m] == rdb_hid) recall_owns = 1'b1;
       for (int o = 0; o < LINES; o++) begin
         if (m != o && owned[m] && owned[o] && owner[m] == owner[o]) owner_clash = 1'b1;
       end
@@ -76,20 +73,19 @@ module bz_data_buf_prop_chk #(
     end
   end
 
-  // requesters release each held line once, with no read-out queued in the release cycle
+  // requesters read out and release only held lines, each release once
+  a_env_readout_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tro_push |-> int'(tro_line) >= POOL || held[tro_line]);
   a_env_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!rel_valid || int'(rel_line) >= POOL || held[rel_line]) &&
           (!rrel_valid || int'(rrel_line) >= POOL || held[rrel_line]) &&
           (!br_free || int'(br_line) >= POOL || held[br_line]) &&
           (!iorel_valid || int'(iorel_line) >= POOL || held[iorel_line]));
-  a_env_no_readout_at_release :
-  assert property (@(posedge clk) disable iff (!rst_n) tro_push |-> !release_set[tro_line]);
   a_env_hid_ranges :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!tdb_valid || int'(tdb_hid) < `BZ_TRK_N) && (!rdb_valid || int'(rdb_hid) >= `BZ_TRK_N));
-  a_env_recall_owns_none :
-  assert property (@(posedge clk) disable iff (!rst_n) rdb_take |-> !recall_owns);
 
   // properties of the data-buffer proof
   a_line_taken_free :
@@ -101,6 +97,8 @@ module bz_data_buf_prop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) free_count == $countones(free));
   a_line_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) partition_ok);
+  // A recall entry may take a line while its last one still waits for its memory write, because
+  // the entry is freed once the write is accepted, so the take has to end that ownership.
   a_owner_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !owner_clash);
 

@@ -192,17 +192,13 @@ module bz_db_lines_fv (
   wire [DB_W-1:0] tj_body_line = u_buf.u_tj.body_mem[0][DB_W+HDR_W-1-:DB_W];
 
   wire [LINES-1:0] owned = u_buf.u_lines.owned_reg;
-  wire rdb_take_now = rdb_valid && rdb_ready;
   reg [`BZ_HID_W-1:0] owner[0:LINES-1];
-  reg recall_owns;
   reg owner_clash;
   integer m;
   integer o;
   always @* begin
-    recall_owns = 1'b0;
     owner_clash = 1'b0;
     for (m = 0; m < LINES; m = m + 1) begin
-      if (owned[m] && owner[m] == rdb_hid) recall_owns = 1'b1;
       for (o = 0; o < LINES; o = o + 1) begin
         if (m != o && owned[m] && owned[o] && owner[m] == owner[o]) owner_clash = 1'b1;
       end
@@ -234,8 +230,7 @@ module bz_db_lines_fv (
     else held <= (held & ~release_set) | take_vec;
   end
 
-  // requesters release a held line once and queue no read-out of it in the
-  // release cycle, because a release counts only the read-outs already queued
+  // requesters read out and release only held lines, each release once
   always @* begin
     if (rst_n) begin
       if (rel_valid) assume (rel_line >= POOL || held[rel_line]);
@@ -249,12 +244,10 @@ module bz_db_lines_fv (
       if (rrel_valid && iorel_valid) assume (rrel_line != iorel_line);
       if (br_free && iorel_valid) assume (br_line != iorel_line);
       if (tro_valid) assume (tro_line >= POOL || held[tro_line]);
-      if (tro_push) assume (!release_set[tro_line]);
       if (tdb_valid && tdb_fixed) assume (tdb_fixed_line >= POOL);
       if (ioclr_valid) assume (ioclr_line >= POOL);
       if (tdb_valid) assume (tdb_hid < `BZ_TRK_N);
       if (rdb_valid) assume (rdb_hid >= `BZ_TRK_N);
-      if (rdb_take_now) assume (!recall_owns);
     end
   end
 

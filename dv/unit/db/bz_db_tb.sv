@@ -600,6 +600,67 @@ module bz_db_tb;
     check_count("second line");
   endtask
 
+  task automatic t_release_with_readout();
+    int l;
+    int n = 0;
+    take_tracker(7, 1'b0, 0, l);
+    send_fill(l, 0, rand_beat());
+    send_fill(l, 1, rand_beat());
+    m_dat_ready = 1'b0;
+    @(negedge clk);
+    while (!tro_ready && n < TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+
+    // read-out and release in one cycle
+    tro_valid = 1'b1;
+    tro_line = l[`BZ_DB_W-1:0];
+    tro_hdr = '0;
+    tro_hdr[`BZ_DAT_HID] = 7'h2a;
+    rel_valid = 1'b1;
+    rel_line = l[`BZ_DB_W-1:0];
+    @(posedge clk);
+    for (int b = 0; b < 2; b++) begin
+      out_expect.push_back(b);
+      out_data_q.push_back(ref_beat(l, b));
+    end
+    @(negedge clk);
+    tro_valid = 1'b0;
+    rel_valid = 1'b0;
+    check_count("release in the read-out cycle");
+
+    m_dat_ready = 1'b1;
+    wait_out();
+    ref_free[l] = 1'b1;
+    ref_free_count++;
+    check_count("read-out of a released line done");
+  endtask
+
+  task automatic t_recall_reuse();
+    int other;
+    int first;
+    int second;
+    int hid = `BZ_TRK_N + 2;
+    // the first line sits above a line that is freed before the second take
+    take_recall(`BZ_TRK_N + 1, other);
+    take_recall(hid, first);
+    send_dat(hid, 0, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, first);
+    send_dat(hid, 1, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, first);
+    read_beat(0, first, 0, 1'b0, "first recall line, beat 0");
+    release_line(other, 1);
+
+    // the entry takes a new line while its memory write still has a beat to read
+    take_recall(hid, second);
+    if (second >= first) fail($sformatf("second recall line %0d not below %0d", second, first));
+    send_dat(hid, 1, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, second);
+    send_dat(hid, 0, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, second);
+    read_beat(0, first, 1, 1'b1, "first recall line, beat 1");
+    read_beat(0, second, 0, 1'b0, "second recall line, beat 0");
+    read_beat(0, second, 1, 1'b1, "second recall line, beat 1");
+    check_count("both recall lines written out");
+  endtask
+
   task automatic t_io_merge();
     int io = IO_BASE + 3;
     int l;
@@ -884,6 +945,12 @@ module bz_db_tb;
     e = errors;
     t_release_waits();
     report("release_waits: a release waits for queued read-outs", e);
+    e = errors;
+    t_release_with_readout();
+    report("release_with_readout: a release in the cycle of a read-out of its line", e);
+    e = errors;
+    t_recall_reuse();
+    report("recall_reuse: a recall id takes a line while its last one awaits its memory write", e);
     e = errors;
     t_io_merge();
     report("io_merge: strobed I/O beats, dirty copy merged under the mask, strobes", e);
