@@ -603,15 +603,19 @@ Atomics and drain
 -----------------
 
 An atomic's tracker reserves one of four operand slots in bz_atomic before it
-sends SendData, recalls every copy and reads memory unless dirty data came
-back. bz_atomic takes the AtomicData flit into the slot of its HID. It runs one
-operation at a time: it reads the half-line from the data buffer, selects the
-lane, adds the low halves and compares the halves in one cycle, adds the high
-halves and selects the result in the next, and writes the value back under a
-byte mask to every lane of the beat. The old value is kept in a second register
-file until the tracker asks for the CompData flit, after the memory write has
-been accepted. Operand, compare and old value sit in register files, so the
-unit has about 500 flip-flops.
+sends SendData and recalls every copy. Once every SnpResp is in, it reads memory
+unless a response announced dirty data. bz_atomic takes the AtomicData flit into
+the slot of its HID. It runs one operation at a time: it reads the half-line
+from the data buffer, selects the lane, adds the low halves and compares the
+halves in one cycle, adds the high halves and selects the result in the next,
+and writes the value back under a byte mask to every lane of the beat. The old
+value is kept in a second register file until the tracker asks for the CompData
+flit, after the memory write has been accepted. A tracker whose memory read
+failed skips the operation and asks for CompData at once, possibly before
+AtomicData has arrived. bz_atomic then holds the request and keeps the slot
+until the operand is in, and only then sends CompData and frees the slot.
+Operand, compare and old value sit in register files, so the unit has about 500
+flip-flops.
 
 The drain engine (bz_drain) waits for the requests that were live at START,
 starts the filter walk and enters a drain request for every entry that the walk

@@ -1173,8 +1173,8 @@ Atomic:
 2. The home sends SendData to R and SnpRecall to every holder, R included if
    it holds the line.
 3. R sends AtomicData. Holders send SnpResp, and SnpData if modified.
-4. Unless a holder returned dirty data, the home reads memory. Whether a read is
-   issued when dirty data came back is free.
+4. Once every holder has answered, the home reads memory unless a holder
+   returned dirty data.
 5. The home performs the operation and writes the whole line to memory, also
    when a compare-swap fails.
 6. The home sends one CompData flit, state Copy, beat 0, last 1, with the old
@@ -1441,6 +1441,15 @@ field and the compare value in bits [127:64]. For a 32-bit operation only bits
 [31:0] and [95:64] are used. The result is the old value, zero-extended to 64
 bits. After an atomic the line is Invalid in the filter and in every agent.
 
+The memory read of an atomic is issued only after every SnpResp of its
+SnpRecalls has arrived, and only when none of them announced dirty data. An
+atomic that gets dirty data therefore never reads memory, and the operation
+uses the dirty line. The read does not wait for AtomicData and can complete,
+or fail, before AtomicData arrives. CompData is sent only after AtomicData has
+arrived, also when the read failed, so that a late AtomicData never meets a
+later transaction with the same HID. An atomic whose read fails returns
+CompData with err = 1 and zero in its data field and leaves memory unchanged.
+
 Memory port
 -----------
 
@@ -1455,9 +1464,9 @@ back-pressure.
 
 An RRESP other than OKAY marks the data. A read for an agent then returns
 CompData with err = 1 on the failing beat and every later beat of the line,
-and the filter is updated as usual. An atomic whose read
-fails returns its CompData with err = 1 and leaves memory unchanged. A BRESP
-other than OKAY is logged and the transaction completes normally.
+and the filter is updated as usual. A failed atomic read is described under
+Atomics. A BRESP other than OKAY is logged and the transaction completes
+normally.
 
 Drain
 -----

@@ -88,6 +88,10 @@ module bz_atomic (
   wire                      data_take;
   wire                      ares_take;
   wire    [      SLOTS-1:0] slot_valid_next;
+  reg                       res_wait_reg;
+  reg     [     SLOT_W-1:0] res_slot_reg;
+  wire    [     SLOT_W-1:0] done_slot;
+  wire                      res_fire;
 
   // slot of each hid
   always @* begin
@@ -117,7 +121,7 @@ module bz_atomic (
   assign data_take = dat_evt_valid && (dat_evt_op == `BZ_DAT_ATOMIC_DATA) && data_hit;
   assign slot_valid_next = (slot_valid_reg
                          | ({{(SLOTS - 1) {1'b0}}, ats_take} << free_slot))
-                         & ~({{(SLOTS - 1) {1'b0}}, ares_take} << res_slot);
+                         & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -347,12 +351,12 @@ module bz_atomic (
       .wr_en  (state_reg == ST_HIGH),
       .wr_addr(ex_slot_reg),
       .wr_data(old_reg),
-      .rd_en  (ares_take),
-      .rd_addr(res_slot),
+      .rd_en  (res_fire),
+      .rd_addr(done_slot),
       .rd_data(old_rd_data)
   );
 
-  // result flit: the old value is read in the cycle after the request and then registered
+  // result flit: the old value is read once the operand is in, then registered
   reg                   ares_ready_reg;
   reg                   res_load_reg;
   reg                   adat_valid_reg;
@@ -364,24 +368,37 @@ module bz_atomic (
 
   assign ares_take = ares_valid && ares_ready_reg;
 
+  // A result whose memory read failed can be asked for before AtomicData has arrived. It waits
+  // here with its slot kept, so the late operand still finds its slot and never lands in the slot
+  // of a later atomic with the same HID.
+  wire res_wait_next = (res_wait_reg || ares_take) && !res_fire;
+
+  assign done_slot = res_wait_reg ? res_slot_reg : res_slot;
+  assign res_fire  = res_wait_reg ? slot_data_reg[res_slot_reg] :
+      (ares_take && slot_data_reg[res_slot]);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ares_ready_reg <= 1'b0;
+      res_wait_reg   <= 1'b0;
       res_load_reg   <= 1'b0;
       adat_valid_reg <= 1'b0;
     end else begin
-      res_load_reg <= ares_take;
+      res_wait_reg <= res_wait_next;
+      res_load_reg <= res_fire;
       if (res_load_reg) begin
         adat_valid_reg <= 1'b1;
       end else if (adat_ready) begin
         adat_valid_reg <= 1'b0;
       end
-      ares_ready_reg <= !ares_take && !res_load_reg && (!adat_valid_reg || adat_ready);
+      ares_ready_reg <= !ares_take && !res_wait_next && !res_fire && !res_load_reg &&
+          (!adat_valid_reg || adat_ready);
     end
   end
 
   always @(posedge clk) begin
     if (ares_take) begin
+      res_slot_reg  <= res_slot;
       adat_node_reg <= ares_flit_hdr[`BZ_DAT_NODE];
       adat_hid_reg  <= ares_flit_hdr[`BZ_DAT_HID];
       adat_txn_reg  <= ares_flit_hdr[`BZ_DAT_TXN];

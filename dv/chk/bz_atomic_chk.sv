@@ -23,6 +23,7 @@ module bz_atomic_chk (
     input logic                              adat_ready,
     input logic [             `BZ_DAT_W-1:0] adat_flit,
     input logic [          `BZ_AT_SLOTS-1:0] slot_valid_reg,
+    input logic [          `BZ_AT_SLOTS-1:0] slot_data_reg,
     input logic [`BZ_AT_SLOTS*`BZ_HID_W-1:0] slot_hid_reg
 );
 
@@ -72,6 +73,13 @@ module bz_atomic_chk (
   assert property (ares_valid && ares_ready |-> has_slot(ares_hid))
   else chk_fail("a_ares_slot");
 
+  // a slot is freed only once its AtomicData is in, so a late operand never finds a reused slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    a_free_with_operand :
+    assert property ($fell(slot_valid_reg[s]) |-> $past(slot_data_reg[s]))
+    else chk_fail("a_free_with_operand");
+  end
+
   // handshakes toward the data buffer and the egress
   a_atr_stable :
   assert property (atr_valid && !atr_ready |=> atr_valid)
@@ -117,5 +125,6 @@ bind bz_atomic bz_atomic_chk u_bz_atomic_chk (
     .adat_ready    (adat_ready),
     .adat_flit     (adat_flit),
     .slot_valid_reg(slot_valid_reg),
+    .slot_data_reg (slot_data_reg),
     .slot_hid_reg  (slot_hid_reg)
 );
