@@ -506,18 +506,22 @@ Dirty data therefore replaces bytes that came from memory, whichever arrives
 first, and I/O bytes survive both. A memory write takes its strobes from the
 byte mask of a set-aside line and from the valid bits of a pool line.
 
-The free count of the pool is a register updated by takes and releases. A
-recall entry takes the lowest free line while one is free, and a tracker takes
-the highest while three are free, so the recall engine finds a line even when
-both take one in the same cycle. A release waits until the queued read-outs of
-its line have been read, counting a read-out queued in the same cycle. A
-tracker reserves a set-aside line with ``tdb_fixed``, which makes its HID the
-owner of the line so that a dirty copy for that HID lands there. The ownership
-ends with ``ioclr``, a release of the line, or a new reservation by the same
-HID. A finishing I/O write releases its set-aside line, which only ends the
-ownership, so data that arrives later for that HID is reported as unexpected. The ``tdb_line`` answer is the registered pool
-line in every case, and a tracker that reserved a set-aside line uses the line
-it named.
+The free count of the pool is a register updated by takes and releases. A recall
+entry takes the lowest free line while one is free, and a tracker takes the
+highest while three are free, so the recall engine finds a line even when both
+take one in the same cycle. A release waits until the queued read-outs of its
+line have been read, counting a read-out queued in the same cycle. A tracker
+reserves a set-aside line with ``tdb_fixed``, which makes its HID the owner of
+the line so that a dirty copy for that HID lands there. The ownership ends with
+``ioclr``, a release of the line, or a new reservation by the same HID. The last
+case also covers recall entries. A recall entry is freed once the memory port
+accepts its write, while the line still waits for the port to read it, and the
+entry's next reservation ends the ownership of that line. Without this, inbound
+data for the recall HID would match two lines. A finishing I/O write releases
+its set-aside line, which only ends the ownership, so data that arrives later
+for that HID is reported as unexpected. The ``tdb_line`` answer is the
+registered pool line in every case, and a tracker that reserved a set-aside line
+uses the line it named.
 
 Memory port
 -----------
@@ -605,15 +609,19 @@ Atomics and drain
 -----------------
 
 An atomic's tracker reserves one of four operand slots in bz_atomic before it
-sends SendData, recalls every copy and reads memory unless dirty data came
-back. bz_atomic takes the AtomicData flit into the slot of its HID. It runs one
-operation at a time: it reads the half-line from the data buffer, selects the
-lane, adds the low halves and compares the halves in one cycle, adds the high
-halves and selects the result in the next, and writes the value back under a
-byte mask to every lane of the beat. The old value is kept in a second register
-file until the tracker asks for the CompData flit, after the memory write has
-been accepted. Operand, compare and old value sit in register files, so the
-unit has about 500 flip-flops.
+sends SendData and recalls every copy. Once every SnpResp is in, it reads memory
+unless a response announced dirty data. bz_atomic takes the AtomicData flit into
+the slot of its HID. It runs one operation at a time: it reads the half-line
+from the data buffer, selects the lane, adds the low halves and compares the
+halves in one cycle, adds the high halves and selects the result in the next,
+and writes the value back under a byte mask to every lane of the beat. The old
+value is kept in a second register file until the tracker asks for the CompData
+flit, after the memory write has been accepted. A tracker whose memory read
+failed skips the operation and asks for CompData at once, possibly before
+AtomicData has arrived. bz_atomic then holds the request and keeps the slot
+until the operand is in, and only then sends CompData and frees the slot.
+Operand, compare and old value sit in register files, so the unit has about 500
+flip-flops.
 
 The drain engine (bz_drain) waits for the requests that were live at START,
 starts the filter walk and enters a drain request for every entry that the walk
