@@ -377,14 +377,15 @@ whose finish register also carries the hand-over or completion pulse.
        has no copy. At finish ``io_rdy`` hands the line and the read error to
        the I/O port, and the line is not released. A copy surrendered from a
        write-back buffer is also written to memory and its owner removed from
-       the filter first.
+       the filter first, and the tracker finishes only after the memory port
+       has read both halves of the line (``wr_read``).
    * - I/O full or partial write
      - ``io_acq`` at F2, the write's set-aside line taken with ``tdb_fixed``,
        SnpInv to every holder, so dirty data merges under the line's byte
        mask. Once every SnpResp and announced SnpData has arrived and
        ``io_cmt_ok`` is set for the slot, the line is written to memory
-       without release. ``io_cmt`` leaves at finish, after the write has been
-       accepted.
+       without release. ``io_cmt`` leaves at finish, after the memory port has
+       read both halves of the line (``wr_read``).
    * - Atomic
      - a pool line and an operand slot (``ats``), then SendData to R and
        SnpRecall to every holder, R included. A memory read follows only when
@@ -505,18 +506,22 @@ Dirty data therefore replaces bytes that came from memory, whichever arrives
 first, and I/O bytes survive both. A memory write takes its strobes from the
 byte mask of a set-aside line and from the valid bits of a pool line.
 
-The free count of the pool is a register updated by takes and releases. A
-recall entry takes the lowest free line while one is free, and a tracker takes
-the highest while three are free, so the recall engine finds a line even when
-both take one in the same cycle. A release waits until the queued read-outs of
-its line have been read, counting a read-out queued in the same cycle. A
-tracker reserves a set-aside line with ``tdb_fixed``, which makes its HID the
-owner of the line so that a dirty copy for that HID lands there. The ownership
-ends with ``ioclr``, a release of the line, or a new reservation by the same
-HID. A finishing I/O write releases its set-aside line, which only ends the
-ownership, so data that arrives later for that HID is reported as unexpected. The ``tdb_line`` answer is the registered pool
-line in every case, and a tracker that reserved a set-aside line uses the line
-it named.
+The free count of the pool is a register updated by takes and releases. A recall
+entry takes the lowest free line while one is free, and a tracker takes the
+highest while three are free, so the recall engine finds a line even when both
+take one in the same cycle. A release waits until the queued read-outs of its
+line have been read, counting a read-out queued in the same cycle. A tracker
+reserves a set-aside line with ``tdb_fixed``, which makes its HID the owner of
+the line so that a dirty copy for that HID lands there. The ownership ends with
+``ioclr``, a release of the line, or a new reservation by the same HID. The last
+case also covers recall entries. A recall entry is freed once the memory port
+accepts its write, while the line still waits for the port to read it, and the
+entry's next reservation ends the ownership of that line. Without this, inbound
+data for the recall HID would match two lines. A finishing I/O write releases
+its set-aside line, which only ends the ownership, so data that arrives later
+for that HID is reported as unexpected. The ``tdb_line`` answer is the
+registered pool line in every case, and a tracker that reserved a set-aside line
+uses the line it named.
 
 Memory port
 -----------
@@ -530,8 +535,13 @@ write holds it.
 
 The port keeps the line of every write until its B response in a table of 16
 entries, and a write waits while the table is full or while a write of its line
-is pending. A tracker may release its line as soon as its write has been
-accepted into the table. A read at the head of the queue whose line has a
+is pending. A write whose data-buffer line the port releases after its second
+read is reported accepted (``wr_acc``) as it enters the table. A write that
+leaves its line with the writer (an I/O write's set-aside line, or the pool line
+of an I/O read that is also written to memory) is reported (``wr_read``) in the
+cycle after the second read of the line instead, because the writer may clear
+the line or hand it on as soon as it is told. The two reports are separate
+registered pulses, so both can occur in one cycle. A read at the head of the queue whose line has a
 pending write is parked on that write's table entry, and the queue moves on.
 An entry holds at most one parked read and stays taken until the read has
 issued, so the read issues with the entry's line once the B response has
@@ -599,15 +609,19 @@ Atomics and drain
 -----------------
 
 An atomic's tracker reserves one of four operand slots in bz_atomic before it
-sends SendData, recalls every copy and reads memory unless dirty data came
-back. bz_atomic takes the AtomicData flit into the slot of its HID. It runs one
-operation at a time: it reads the half-line from the data buffer, selects the
-lane, adds the low halves and compares the halves in one cycle, adds the high
-halves and selects the result in the next, and writes the value back under a
-byte mask to every lane of the beat. The old value is kept in a second register
-file until the tracker asks for the CompData flit, after the memory write has
-been accepted. Operand, compare and old value sit in register files, so the
-unit has about 500 flip-flops.
+sends SendData and recalls every copy. Once every SnpResp is in, it reads memory
+unless a response announced dirty data. bz_atomic takes the AtomicData flit into
+the slot of its HID. It runs one operation at a time: it reads the half-line
+from the data buffer, selects the lane, adds the low halves and compares the
+halves in one cycle, adds the high halves and selects the result in the next,
+and writes the value back under a byte mask to every lane of the beat. The old
+value is kept in a second register file until the tracker asks for the CompData
+flit, after the memory write has been accepted. A tracker whose memory read
+failed skips the operation and asks for CompData at once, possibly before
+AtomicData has arrived. bz_atomic then holds the request and keeps the slot
+until the operand is in, and only then sends CompData and frees the slot.
+Operand, compare and old value sit in register files, so the unit has about 500
+flip-flops.
 
 The drain engine (bz_drain) waits for the requests that were live at START,
 starts the filter walk and enters a drain request for every entry that the walk
