@@ -565,28 +565,12 @@
       int id;
       id = defer_cands[hid][index];
       if (reqs.exists(id) && !is_io(id) && reqs[id].agent == node && reqs[id].txn == txn) begin
-        // An atomic sends SendData at its start, so a held read whose data has already come
-        // back belongs to an I/O read. A read still outstanding can be the atomic's own.
-        if (reqs[id].kind == K_ATOMIC && !(atomics.exists(id) && atomics[id].send_seen) && io_held_read_done(hid)) begin
-          io_finish_held(hid);
-          return;
-        end
         io_replay(hid, id);
         return;
       end
     end
     if (mesh >= 0 && (reqs[mesh].need_ack || reqs[mesh].kind == K_SENDDATA || reqs[mesh].kind == K_ATOMIC))
       io_finish_held(hid);
-  endfunction
-
-  function automatic bit io_held_read_done(int hid);
-    bit read;
-    read = 0;
-    foreach (defer_events[hid][e]) begin
-      if (defer_events[hid][e].kind == EV_AXI_READ) read = 1;
-      if (read && defer_events[hid][e].kind == EV_AXI_RDATA && defer_events[hid][e].last) return 1;
-    end
-    return 0;
   endfunction
 
   // hooks called by the monitor functions
