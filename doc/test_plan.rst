@@ -73,9 +73,9 @@ does not depend on how the model placed either of them.
 A memory write can leave the memory port after its tracker has started the
 next transaction, so a memory write of another line leaves the held outputs
 of its HID undecided. The specification does not order an atomic's memory
-read against its SendData. The model assumes that SendData comes first, so a
-held memory read seen before the atomic's SendData on the same HID is given
-to a waiting I/O read, and a read that no I/O read can own is then reported.
+read against its SendData, and the RTL can issue the read well before
+SendData. A held memory read is therefore given to the atomic at its
+SendData, also when an I/O read of the line ran just before on the same HID.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
