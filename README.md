@@ -250,7 +250,7 @@ Each line gives the item and its reason.
 - The gate-level test of the synthesized netlist has not been run.
 - An I/O write commits when the memory port takes it into its pending-write table, before the port has read the write's set-aside data-buffer line. If the B response frees the slot and a new AW reuses it before the second read, the new write's clear empties the line's byte mask and the memory write loses the strobes of that half. The specification lets a write commit only once its data has been accepted by the memory port, so the commit has to wait for both reads. `io_reset_mid_traffic_302` shows the data loss and is listed in `dv/tests/known_issues.txt`.
 - `atomic_rand_few_sets` passed before this landing and now stops on the data-buffer property checker's environment assertion `a_env_recall_owns_none`: a recall entry takes a data-buffer line while the checker still counts a line as owned by its home id. The assertion is new, and the tracker's data-buffer release changes (the hold of a release while a read-out is queued, and the release of an I/O write's set-aside line) came in the same landing. Whether the RTL or the checker's assumption is wrong has not been settled, so a data-buffer line owned twice by one recall entry is not ruled out. The test is listed in `dv/tests/known_issues.txt`.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line, and it gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). When an I/O read of the same line ran just before on the same HID, that read is taken for the atomic's and the model reports errors for both. `rnd_io_atomic_mix` failed this way in the reference model with seeds 1111, 1120, 1123, 1131 and 1133 on the tree before this change, so those seeds are not in the list. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line, and it gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). When an I/O read of the same line ran just before on the same HID, that read is taken for the atomic's and the model reports errors for both. `rnd_io_atomic_mix` failed this way in the reference model with seeds 1111, 1120, 1123, 1131 and 1133 on commit 34b2dc2, so those seeds are not in the list. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
 - I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
