@@ -7,17 +7,27 @@ TOP_TB := dv/tb/bz_tb_sb_pkg.sv dv/tb/bz_tb_cfg_pkg.sv dv/tb/bz_tb_agent.sv dv/t
   dv/tb/bz_tb_inv_chk.sv dv/tb/bz_tb_top.sv $(if $(TOP_COVER),dv/tb/bz_tb_cover.sv)
 TOP_CHK := $(wildcard dv/chk/*.sv)
 TOP_VLT := rtl/lint.vlt dv/tb/bz_tb.vlt
-TOP_VFLAGS := $(if $(TOP_COVER),--coverage-line --coverage-user) --binary --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
-  --unroll-count 8 -j $(JOBS) --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
+TOP_VFLAGS := $(if $(TOP_COVER),--coverage-line --coverage-user) --main --exe --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
+  --unroll-count 8 -j $(JOBS) --output-groups 0 --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
 TOP_TIMEOUT ?= 300
 
 .PHONY: test-top test-top-build
 
 test-top-build: $(TOP_DIR)/obj/Vbz_tb_top
 
+# Each test group is an initial block with the tasks of its tests inlined, and becomes one C++
+# coroutine of up to 10 MB that takes minutes to compile at -Os. A file that is mostly coroutine
+# code is compiled without optimization and with the slow-code header, as Verilator does for its
+# run-once code. The RTL, checkers and models sit in the other files and keep -Os.
+TOP_INITIAL_AWK := /^VlCoroutine / { inside = 1 } { lines[FILENAME]++; body[FILENAME] += inside } /^}/ { inside = 0 } \
+  END { for (f in lines) if (2 * body[f] > lines[f]) { sub(/cpp$$/, "o", f); \
+  print f ": OPT_FAST = $$(OPT_SLOW)\n" f ": VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n" f ": $$(VK_PCH_H).slow.gch" } }
+
 $(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TOP_CHK) $(TOP_VLT) $(RTL_F) $(wildcard rtl/*.v rtl/include/*.vh)
 	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_VLT) -f $(RTL_F) $(TOP_CHK) $(TOP_TB) > $(TOP_DIR)/build.log 2>&1 \
+	( $(VERILATOR) $(TOP_VFLAGS) $(TOP_VLT) -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
+	  && cd $(TOP_DIR)/obj && awk '$(TOP_INITIAL_AWK)' *.cpp > initial.mk \
+	  && make -f Vbz_tb_top.mk -f initial.mk -j $(JOBS) ) > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # one line per test in list order, then the totals; JOBS tests run at once
