@@ -1,4 +1,5 @@
-# top-level tests for mutants: a shorter list and an unoptimized c++ build
+# top-level tests for mutants: a shorter list, built with the flags of make test-top so that the
+# compiler cache holds every file that the row leaves unchanged
 MUTANT_LIST ?= dv/mutant.list
 MUTANT_FIRST ?= 0
 
@@ -7,7 +8,7 @@ MUTANT_FIRST ?= 0
 # A wall-clock time-out and a simulator crash are printed as TIMEOUT and CRASH, apart from
 # FAIL, because neither counts as a kill. The cycle watchdog of the testbench ends in FAIL.
 test-top-mutant:
-	$(MAKE) test-top-build OPT_FAST=-O0
+	$(MAKE) test-top-build
 	@pass=0; fail=0; other=0; \
 	while read -r t seed; do \
 	  case "$$t" in ''|\#*) continue ;; esac; \
