@@ -10,16 +10,28 @@ YOSYS ?= yosys
 # line coverage in every unit test build, read by make coverage
 COVERAGE_FLAGS ?= --coverage-line
 
+# ccache, where installed, lets a mutant build take its unchanged files from the unmutated build
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# phases of make ci that run at once
+CI_PHASES ?= 4
+
 RTL_INC := -Irtl/include
 RTL_F := rtl/bz_home.f
 LAYOUT_F := rtl/bz_home_layout.f
 VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module bz_home
 
-.PHONY: all ci lint lint-full lint-layout test elab coverage model mutants mutants-draw synth synth-layout pnr formal clean
+.PHONY: all ci lint lint-full lint-layout test elab coverage coverage-top model mutants mutants-draw synth synth-layout pnr \
+  formal clean
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+# The phases overlap, and each prints its output in one piece when it ends. The two top-level builds
+# are named first because they are the longest, and -k lets every phase finish after a failure.
+ci:
+	$(MAKE) -k -j $(CI_PHASES) --output-sync=target --no-print-directory test-top-build coverage-top lint test elab \
+	  coverage formal mutants
 
 # lint, both shipped sizes
 lint: lint-full lint-layout
@@ -42,7 +54,12 @@ include dv/unit/io/io.mk
 include dv/dv.mk
 include dv/mutant.mk
 
-test: test-sf test-rb test-mp test-db test-ctrl test-io test-top
+UNIT_TESTS := test-sf test-rb test-mp test-db test-ctrl test-io
+UNIT_BINS := $(SF_BUILD)/obj/Vbz_sf_tb $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb \
+  $(MP_DIR)/obj/Vbz_mp_tb $(DB_DIR)/obj/Vbz_db_tb $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb \
+  $(IO_DIR)/obj/Vbz_io_tb
+
+test: $(UNIT_TESTS) test-top
 
 # elaboration checks
 elab:
@@ -53,9 +70,11 @@ elab:
 # line, branch and cover-point coverage of the unit runs and of a second top-level build
 # the top-level tests are judged by make test only, because line coverage changes the outcome of
 # three of them (see the known issues), so a failure in the coverage build does not stop the report
-coverage: test
-	-$(MAKE) test-top BUILD=$(BUILD)/coverage TOP_COVER=1
+coverage: $(UNIT_TESTS) coverage-top
 	scripts/coverage.sh $(BUILD) $(BUILD)/coverage/top $(TOP_LIST)
+
+coverage-top:
+	-$(MAKE) test-top BUILD=$(BUILD)/coverage TOP_COVER=1
 
 # protocol models (outside ci)
 model:
@@ -71,7 +90,8 @@ model:
 	done
 
 # mutants: the table is drawn once (mutants-draw) and committed before any run
-mutants:
+# the unmutated builds go first to fill the compiler cache
+mutants: | test-top-build $(UNIT_BINS)
 	scripts/mutants.sh run
 
 mutants-draw:
