@@ -84,16 +84,28 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 ## Build and test
 
 The test command is `make ci`, which runs `make lint test elab coverage formal
-mutants`. `.ci/run` installs what is missing and calls it with `JOBS` set to
-the number of cores. Verilator, slang, Yosys, SymbiYosys with the yices and
-bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
+mutants` with up to `CI_PHASES` (4) of these targets at once. Each target prints
+its output in one piece when it ends, and a failing target does not stop the
+others. `.ci/run` installs what is missing, ccache included, and calls
+`make ci` with `JOBS` set to the number of cores. Verilator, slang, Yosys,
+SymbiYosys with the yices and bitwuzla solvers, eqy and the OpenROAD flow are
+expected on the machine.
+
+The top-level testbench is verilated into separate C++ files (no
+`--output-groups`), so that its compile spreads over `JOBS` cores. Every test
+group of the testbench turns into one C++ coroutine of up to 10 MB, which takes
+minutes to compile with optimization. A file that holds mostly coroutine code
+is therefore compiled at `-O0`, and the RTL, checkers and models keep `-Os`.
+Where ccache is installed, every C++ compile goes through it with the cache in
+`build/ccache`, and `make mutants` starts after the unmutated builds, so that a
+mutant build compiles only the files that its change touches.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
 | `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time), with every bound checker on and warnings fatal in the testbench build |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make coverage` | `make test`, then a second top-level build with line coverage, and line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
+| `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
 | `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting and read order, data-buffer line accounting and I/O response order, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof |
 | `make model` | the protocol models under rumur (outside CI) |
@@ -175,7 +187,7 @@ error bits at line 493.
 
 The test column names the make target that judges a row. A top-level row adds a
 colon and the top-level tests that catch it. Its run builds the testbench once
-with an unoptimized C++ build (`-O0`) and runs only those tests, up to the first
+with the flags of `make test-top` and runs only those tests, up to the first
 failure (`make test-top-mutant`). A row marked `eqy` is judged by an eqy proof
 of its module at full size against the unmutated module
 (`formal/eqy/mutant.eqy.in`). Only a failing test or a failed bound assertion
