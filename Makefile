@@ -10,12 +10,16 @@ YOSYS ?= yosys
 # line coverage in every unit test build, read by make coverage
 COVERAGE_FLAGS ?= --coverage-line
 
+# Verilator groups its C++ files by the job count unless told not to, and a mutant build runs with
+# fewer jobs than the unmutated one, so grouping is switched off to let both give the same files.
+VL_GROUPS := --output-groups 0
+
 # ccache, where installed, lets a mutant build take its unchanged files from the unmutated build
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # phases of make ci that run at once
-CI_PHASES ?= 4
+CI_PHASES ?= 6
 
 RTL_INC := -Irtl/include
 RTL_F := rtl/bz_home.f

@@ -8,7 +8,7 @@ TOP_TB := dv/tb/bz_tb_sb_pkg.sv dv/tb/bz_tb_cfg_pkg.sv dv/tb/bz_tb_agent.sv dv/t
 TOP_CHK := $(wildcard dv/chk/*.sv)
 TOP_VLT := rtl/lint.vlt dv/tb/bz_tb.vlt
 TOP_VFLAGS := $(if $(TOP_COVER),--coverage-line --coverage-user) --main --exe --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
-  --unroll-count 8 -j $(JOBS) --output-groups 0 --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
+  --unroll-count 8 -j $(JOBS) $(VL_GROUPS) --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
 TOP_TIMEOUT ?= 300
 
 .PHONY: test-top test-top-build

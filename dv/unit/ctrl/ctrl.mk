@@ -10,7 +10,7 @@ CTRL_DEPS := $(CTRL_RTL) $(CTRL_DV) $(RTL_DIR)/include/bz_defs.vh
 CTRL_TESTS := reset_values access_rw unmapped int_irq ecc_log perr_log counters drain drain_engine inj_scrub \
   first_access init_window counter_hold reset_mid random
 CTRL_LAYOUT_TESTS := reset_values ecc_log drain drain_engine init_window random
-CTRL_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+CTRL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style -I$(RTL_DIR)/include -j $(JOBS) --top-module bz_ctrl_tb
 CTRL_RUN := +verilator+rand+reset+2 +verilator+seed+11
 

@@ -1,7 +1,7 @@
 DB_DIR := $(BUILD)/db
 DB_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_ram_1r1w_be.v rtl/bz_db_grant.v rtl/bz_db_lines.v rtl/bz_data_buf.v
 DB_SRC := $(DB_RTL) dv/chk/bz_data_buf_chk.sv dv/chk/bz_data_buf_prop_chk.sv dv/unit/db/bz_db_tb.sv
-DB_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+DB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(DB_DIR)/obj --top-module bz_db_tb
 
 .PHONY: test-db

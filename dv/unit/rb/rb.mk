@@ -3,13 +3,13 @@ RB_RAM := rtl/bz_ram_1r1w.v
 RB_RTL := rtl/bz_req_buffer.v rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v rtl/bz_rb_credit.v $(RB_RAM)
 RB_TESTS := first_access credit_reserved credit_shared chain_one_line trackers_busy recall_block \
   interleaved reset_mid fair random
-RB_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb
 RB_SBY := $(wildcard formal/rb/*.sby)
 RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall rcl_beat_swap rcl_data_first rcl_data_after
-RB_RCL_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+RB_RCL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
-RB_FV_VFLAGS := $(COVERAGE_FLAGS) --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
+RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
   --Mdir $(RB_DIR)/fv_obj --top-module bz_rb_fv_tb
 
 .PHONY: test-rb formal-rb lint-rb elab-rb

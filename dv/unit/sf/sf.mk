@@ -4,7 +4,7 @@ SF_RTL := rtl/bz_ram_1rw.v $(wildcard rtl/bz_sf_*.v)
 SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/chk/bz_sf_walk_chk.sv dv/unit/sf/bz_sf_tb.sv
 SF_SEED ?= 1
 # the testbench model makes one large C++ file: split it and compile without optimization
-SF_VFLAGS := $(COVERAGE_FLAGS) --output-split 5000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+SF_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --output-split 5000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: test-sf
 

@@ -84,17 +84,17 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 ## Build and test
 
 The test command is `make ci`, which runs `make lint test elab coverage formal
-mutants` with up to `CI_PHASES` (4) of these targets at once. Each target prints
+mutants` with up to `CI_PHASES` (6) of these targets at once. Each target prints
 its output in one piece when it ends, and a failing target does not stop the
 others. `.ci/run` installs what is missing, ccache included, and calls
 `make ci` with `JOBS` set to the number of cores. Verilator, slang, Yosys,
 SymbiYosys with the yices and bitwuzla solvers, eqy and the OpenROAD flow are
 expected on the machine.
 
-The top-level testbench is verilated into separate C++ files (no
-`--output-groups`), so that its compile spreads over `JOBS` cores. Every test
-group of the testbench turns into one C++ coroutine of up to 10 MB, which takes
-minutes to compile with optimization. A file that holds mostly coroutine code
+Every testbench is verilated into separate C++ files (`--output-groups 0`),
+so that a compile spreads over `JOBS` cores and gives the same files at any job
+count. Every test group of the top-level testbench turns into one C++ coroutine
+of up to 10 MB, which takes minutes to compile with optimization. A file that holds mostly coroutine code
 is therefore compiled at `-O0`, and the RTL, checkers and models keep `-Os`.
 Where ccache is installed, every C++ compile goes through it with the cache in
 `build/ccache`, and `make mutants` starts after the unmutated builds, so that a
