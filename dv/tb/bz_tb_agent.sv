@@ -13,6 +13,7 @@ package bz_tb_agent_pkg;
   class bz_tb_agent_model;
 
     int agent_id;
+    int stream;
 
     localparam int TXNS = 16;
 
@@ -569,19 +570,19 @@ package bz_tb_agent_pkg;
       int st;
       int pick;
       if (footprint.size() == 0) return 0;
-      if (!chance(issue_pct)) return 0;
-      cmd.la  = footprint[rnd(footprint.size())];
+      if (!chance(issue_pct, stream)) return 0;
+      cmd.la  = footprint[rnd(footprint.size(), stream)];
       cmd.arg = 0;
       if (line_busy(cmd.la)) return 0;
       st   = state(cmd.la);
-      pick = int'(rnd(100));
+      pick = int'(rnd(100, stream));
       case (st)
         ST_I: cmd.op = pick < 45 ? CMD_RD_SHARED : pick < 80 ? CMD_RD_UNIQUE : CMD_RD_ONCE;
         ST_S: cmd.op = pick < 35 ? CMD_UPGRADE : pick < 45 ? CMD_RD_UNIQUE : pick < 75 ? CMD_DROP : CMD_EVICT;
         ST_E: cmd.op = pick < store_pct ? CMD_STORE : CMD_EVICT;
         default: cmd.op = pick < store_pct ? CMD_STORE : CMD_WRITEBACK;
       endcase
-      if (atomic_pct > 0 && chance(atomic_pct)) cmd = random_atomic(cmd.la);
+      if (atomic_pct > 0 && chance(atomic_pct, stream)) cmd = random_atomic(cmd.la);
       return 1;
     endfunction
 
@@ -679,6 +680,7 @@ package bz_tb_agent_pkg;
     function new(int id);
       models[id]  = this;
       agent_id    = id;
+      stream      = RNG_AGENT + id;
       store_count = 0;
       reset_state();
     endfunction
@@ -704,7 +706,7 @@ package bz_tb_agent_pkg;
       if (dat_in_valid) take_data(dat_in_flit);
       if (snp_valid) begin
         snoop.flit = snp_flit;
-        snoop.due  = cycle + longint'(snoop_delay_extra[agent_id]) + longint'(rnd(snoop_delay_max + 1));
+        snoop.due  = cycle + longint'(snoop_delay_extra[agent_id]) + longint'(rnd(snoop_delay_max + 1, stream));
         if (snoop.due < last_snoop_due) snoop.due = last_snoop_due;
         last_snoop_due = snoop.due;
         snoop_q.push_back(snoop);

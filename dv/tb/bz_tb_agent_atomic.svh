@@ -62,14 +62,14 @@
       bit wide;
       int offset;
       cmd.la = la;
-      aop    = int'(rnd(7));
-      wide   = chance(50);
-      offset = wide ? 8 * int'(rnd(8)) : 4 * int'(rnd(16));
+      aop    = int'(rnd(7, stream));
+      wide   = chance(50, stream);
+      offset = wide ? 8 * int'(rnd(8, stream)) : 4 * int'(rnd(16, stream));
       cmd.op      = CMD_ATOMIC;
       cmd.arg     = aop | (int'(wide) << 3) | (offset << 4);
-      cmd.operand = {rnd(32'hffff_ffff), rnd(32'hffff_ffff)};
-      cmd.compare = {rnd(32'hffff_ffff), rnd(32'hffff_ffff)};
-      if (state(cmd.la) != ST_I && chance(50))
+      cmd.operand = {rnd(32'hffff_ffff, stream), rnd(32'hffff_ffff, stream)};
+      cmd.compare = {rnd(32'hffff_ffff, stream), rnd(32'hffff_ffff, stream)};
+      if (state(cmd.la) != ST_I && chance(50, stream))
         cmd.compare = bz_tb_sb_pkg::sb_atomic_old(cache_data[cmd.la], wide, 6'(offset));
       return cmd;
     endfunction

@@ -83,7 +83,7 @@ module bz_tb_axi_mem (
 
   function automatic longint read_latency();
     if (mem_fixed) return longint'(mem_latency);
-    return longint'(mem_lat_min) + longint'(rnd(mem_lat_max - mem_lat_min + 1));
+    return longint'(mem_lat_min) + longint'(rnd(mem_lat_max - mem_lat_min + 1, RNG_MEM));
   endfunction
 
   // oldest entry of its id that is due, chosen at random among ids
@@ -97,7 +97,7 @@ module bz_tb_axi_mem (
     end
     if (candidates.size() == 0) return -1;
     if (mem_fixed) return candidates[0];
-    return candidates[rnd(candidates.size())];
+    return candidates[rnd(candidates.size(), RNG_MEM)];
   endfunction
 
   function automatic int pick_resp();
@@ -110,7 +110,7 @@ module bz_tb_axi_mem (
     end
     if (candidates.size() == 0) return -1;
     if (mem_fixed) return candidates[0];
-    return candidates[rnd(candidates.size())];
+    return candidates[rnd(candidates.size(), RNG_MEM)];
   endfunction
 
   function automatic void reset_all();
@@ -182,7 +182,7 @@ module bz_tb_axi_mem (
         rsp.id  = aw_q[0].id;
         rsp.la  = aw_q[0].la;
         rsp.err = err_line.exists(aw_q[0].la);
-        rsp.due = cycle + (mem_fixed ? longint'(mem_write_latency) : 1 + longint'(rnd(mem_write_latency)));
+        rsp.due = cycle + (mem_fixed ? longint'(mem_write_latency) : 1 + longint'(rnd(mem_write_latency, RNG_MEM)));
         if (!rsp.err) mem[aw_q[0].la] = line;
         b_q.push_back(rsp);
         void'(aw_q.pop_front());
@@ -201,7 +201,7 @@ module bz_tb_axi_mem (
           r_beat = 1;
         end
       end
-      if (r_index < 0 && (mem_fixed || !chance(mem_bp_pct))) begin
+      if (r_index < 0 && (mem_fixed || !chance(mem_bp_pct, RNG_MEM))) begin
         r_index = pick_read();
         r_beat  = 0;
       end
@@ -222,7 +222,7 @@ module bz_tb_axi_mem (
         b_q.delete(b_index);
         b_index = -1;
       end
-      if (b_index < 0 && (mem_fixed || !chance(mem_bp_pct))) b_index = pick_resp();
+      if (b_index < 0 && (mem_fixed || !chance(mem_bp_pct, RNG_MEM))) b_index = pick_resp();
       if (b_index >= 0) begin
         bvalid <= 1'b1;
         bid    <= b_q[b_index].id;
@@ -232,9 +232,9 @@ module bz_tb_axi_mem (
       end
 
       // ready backpressure
-      awready <= mem_fixed || !chance(mem_bp_pct);
-      wready  <= mem_fixed || !chance(mem_bp_pct);
-      arready <= mem_fixed || !chance(mem_bp_pct);
+      awready <= mem_fixed || !chance(mem_bp_pct, RNG_MEM);
+      wready  <= mem_fixed || !chance(mem_bp_pct, RNG_MEM);
+      arready <= mem_fixed || !chance(mem_bp_pct, RNG_MEM);
     end
   end
 

@@ -101,24 +101,41 @@ package bz_tb_cfg_pkg;
   int                mem_reads = 0;
   int                mem_writes = 0;
 
-  // random source
-  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+  // random sources
+  // Every process that draws on a clock edge has its own stream. With one shared stream the
+  // draws followed the order in which the simulator ran the processes of an edge, which line
+  // coverage changed.
+  localparam int RNG_TEST = 0;
+  localparam int RNG_MESH = 1;
+  localparam int RNG_MEM = 2;
+  localparam int RNG_AGENT = 3;
+  localparam int RNG_STREAMS = RNG_AGENT + AGENTS;
+
+  longint unsigned rng_state[RNG_STREAMS] = '{default: 64'h9e37_79b9_7f4a_7c15};
 
   function automatic void seed(longint unsigned value);
-    rng_state = value * 64'h2545_f491_4f6c_dd1d + 64'h9e37_79b9_7f4a_7c15;
-    if (rng_state == 0) rng_state = 1;
+    for (int stream = 0; stream < RNG_STREAMS; stream++) begin
+      longint unsigned mixed;
+      mixed = (value + longint'(stream) * 64'h9e37_79b9_7f4a_7c15) * 64'hbf58_476d_1ce4_e5b9;
+      mixed ^= mixed >> 31;
+      rng_state[stream] = stream == RNG_TEST ? value * 64'h2545_f491_4f6c_dd1d + 64'h9e37_79b9_7f4a_7c15 : mixed;
+      if (rng_state[stream] == 0) rng_state[stream] = 1;
+    end
   endfunction
 
-  function automatic int unsigned rnd(int unsigned range);
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
+  function automatic int unsigned rnd(int unsigned range, int stream = RNG_TEST);
+    longint unsigned state;
+    state = rng_state[stream];
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    rng_state[stream] = state;
     if (range == 0) return 0;
-    return int'(rng_state[47:16] % range);
+    return int'(state[47:16] % range);
   endfunction
 
-  function automatic bit chance(int pct);
-    return rnd(100) < pct;
+  function automatic bit chance(int pct, int stream = RNG_TEST);
+    return rnd(100, stream) < pct;
   endfunction
 
   function automatic void tb_error(string msg);

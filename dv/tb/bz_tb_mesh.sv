@@ -90,7 +90,7 @@ module bz_tb_mesh (
 
   function automatic longint delay();
     if (mesh_fixed) return longint'(mesh_latency);
-    return 1 + longint'(rnd(mesh_delay_max));
+    return 1 + longint'(rnd(mesh_delay_max, RNG_MESH));
   endfunction
 
   function automatic bit is_forward(logic [W-1:0] flit);
@@ -330,7 +330,7 @@ module bz_tb_mesh (
       m_rsp_credit <= 1'b0;
       m_dat_credit <= 1'b0;
       for (int c = 0; c < 3; c++) begin
-        if (give_owed[c] > 0 && !(!mesh_fixed && chance(mesh_bp_pct))) begin
+        if (give_owed[c] > 0 && !(!mesh_fixed && chance(mesh_bp_pct, RNG_MESH))) begin
           give_owed[c]--;
           home_held[c]++;
           case (c)
@@ -345,7 +345,7 @@ module bz_tb_mesh (
       for (int c = 0; c < 3; c++)
       for (int a = 0; a < N; a++)
       accept_ok[c][a] <= in_q[c][a].size() < QUEUE_LIMIT &&
-          (mesh_fixed || !chance(mesh_bp_pct));
+          (mesh_fixed || !chance(mesh_bp_pct, RNG_MESH));
     end
   end
 
