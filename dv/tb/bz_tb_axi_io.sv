@@ -37,6 +37,7 @@ package bz_tb_io_pkg;
     longint       issued;
     longint       accepted;
     longint       finished;
+    time          handed;
     logic [1:0]   resp;
     logic [255:0] rdata[$];
     logic [1:0]   rresp[$];
@@ -446,6 +447,7 @@ module bz_tb_axi_io (
     end
     // the reference model checks the data against the read's place in the line order
     if (!model_off) begin
+      t.handed = $time;
       read_done_q.push_back(t);
       return;
     end
@@ -518,6 +520,7 @@ module bz_tb_axi_io (
         if (t.w_sent == int'(t.len) + 1) begin
           void'(w_q.pop_front());
           t.w_done = 1;
+          t.handed = $time;
           if (!t.bad) model_q.push_back(t);
         end
       end
@@ -554,6 +557,7 @@ module bz_tb_axi_io (
         t.accepted   = cycle;
         t.hist_first = bz_tb_sb_pkg::sb_io_read_mark(t.la());
         r_q.push_back(t);
+        t.handed = $time;
         if (!t.bad) model_q.push_back(t);
       end
       if (!arvalid || arready) begin

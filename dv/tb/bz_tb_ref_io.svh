@@ -75,8 +75,9 @@
   endfunction
 
   // accepted at the port: all data of a write in its line, or a read's AR
+  // entries handed over at this edge wait for the next one, whatever order the processes ran in
   function automatic void io_take();
-    while (bz_tb_io_pkg::model_q.size() > 0) begin
+    while (bz_tb_io_pkg::model_q.size() > 0 && bz_tb_io_pkg::model_q[0].handed < $time) begin
       bz_tb_io_pkg::bz_tb_io_txn t;
       int id;
       t  = bz_tb_io_pkg::model_q.pop_front();
@@ -951,8 +952,8 @@
 
   // Read data leaves the port only after the read has run, so a read still waiting
   // in the model takes the held outputs of its line that it can own.
-  function automatic void io_check_reads();
-    while (bz_tb_io_pkg::read_done_q.size() > 0) begin
+  function automatic void io_check_reads(bit all = 0);
+    while (bz_tb_io_pkg::read_done_q.size() > 0 && (all || bz_tb_io_pkg::read_done_q[0].handed < $time)) begin
       bz_tb_io_pkg::bz_tb_io_txn t;
       logic [511:0] value;
       logic [511:0] bits;
@@ -999,7 +1000,7 @@
   // end of test: held outputs are decided as far as they can be
   function automatic void io_quiescent();
     int held[$];
-    io_check_reads();
+    io_check_reads(1);
     foreach (defer_la[hid]) held.push_back(hid);
     foreach (held[index]) io_finish_held(held[index]);
     foreach (io_unwritten[la]) model_error($sformatf("%0d I/O write(s) of line %010h never written to memory", io_unwritten[la].size(), la));

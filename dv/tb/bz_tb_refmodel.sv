@@ -1331,8 +1331,9 @@ class bz_tb_ref_model;
                             entry_name(filter_get(la))));
   endfunction
 
-  function automatic void check_gains();
-    while (bz_tb_sb_pkg::sb_gains.size() > 0) begin
+  // gains of this edge wait for the next one, whatever order the processes ran in
+  function automatic void check_gains(bit all = 0);
+    while (bz_tb_sb_pkg::sb_gains.size() > 0 && (all || bz_tb_sb_pkg::sb_gains[0].seen < $time)) begin
       bz_tb_sb_pkg::sb_gain_t gain;
       gain = bz_tb_sb_pkg::sb_gains.pop_front();
       check_covered(int'(gain.agent), gain.la);
@@ -1367,7 +1368,7 @@ class bz_tb_ref_model;
     if (write_addr_q.size() != 0 || write_data_q.size() != 0 || write_beat_cur != 0)
       model_error($sformatf("memory writes left unpaired: %0d addresses, %0d data bursts, %0d beats",
                             write_addr_q.size(), write_data_q.size(), write_beat_cur));
-    check_gains();
+    check_gains(1);
     foreach (bz_tb_sb_pkg::sb_line_state[la]) begin
       for (int agent = 0; agent < AGENTS; agent++) begin
         if (bz_tb_sb_pkg::sb_line_state[la][2*agent+:2] != 2'(bz_tb_sb_pkg::SB_ST_I)) check_covered(agent, la);

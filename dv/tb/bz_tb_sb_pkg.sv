@@ -25,6 +25,7 @@ package bz_tb_sb_pkg;
   typedef struct packed {
     logic [`BZ_AGENT_W-1:0] agent;
     logic [`BZ_LA_W-1:0]    la;
+    time                    seen;
   } sb_gain_t;
   bit       sb_track_gains = 1'b0;
   sb_gain_t sb_gains[$];
@@ -110,7 +111,7 @@ package bz_tb_sb_pkg;
     if (states == '0) sb_line_state.delete(la);
     else sb_line_state[la] = states;
 
-    if (sb_track_gains && state != SB_ST_I) sb_gains.push_back({`BZ_AGENT_W'(agent), la});
+    if (sb_track_gains && state != SB_ST_I) sb_gains.push_back({`BZ_AGENT_W'(agent), la, $time});
 
     holders = sb_holder_count(states, writers);
     if (writers > 1 || (writers == 1 && holders > 1)) begin
