@@ -497,7 +497,10 @@ Features
      - reset values, read-only and write-clear behaviour, W1C interrupt status,
        masks and irq, PSLVERR on unmapped addresses. Every unmapped word is
        read and written, byte address bits [1:0] are ignored, reserved bits
-       read as zero, and codes outside the event list count nothing.
+       read as zero, and codes outside the event list count nothing. CNT_HI
+       returns the held bits only when the last access to the counter was a
+       CNT_LO read, and reads the live bits after a CNT_LO or CNT_HI write
+       and on its second read.
      - every register and field
      - in the suite
    * - ``reg_counters``
@@ -507,7 +510,10 @@ Features
        a directed sequence. The held-flit event must count during a broadcast
        invalidation while the mesh withholds credits, and the every-tracker-busy
        event under the throughput stream. The way-wait and recall-wait events
-       are checked only at zero, in the directed sequence.
+       are checked only at zero, in the directed sequence. Tracker allocation
+       and lookup events are also counted over I/O requests, requests with
+       causes 1 to 4, an Evict that finds a double-bit error and the drain
+       requests of one cluster.
      - every event code
      - in the suite
    * - ``scrub``
@@ -742,10 +748,45 @@ Reset
      - in the suite
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic with a drain and the
-       scrub running, read during initialization with CONFIG.INIT_DONE low,
-       drain and scrub ignored before initialization
+       scrub running, read during initialization, START ignored before
+       INIT_DONE, ECC_INJ.ARM written during initialization kept until the
+       first allocation, and a cycle counter started during initialization
      - START during initialization
      - in the suite
+   * - ``reset_idle_pulse``
+     - an idle slice with cached lines, a logged error and set registers
+       taken through a reset of one cycle. A CONFIG read is offered in the
+       first cycle after it, and the registers read their reset values during
+       initialization. INT_MASK, ECC_INJ.ARM and event selects written then
+       keep their effect, and lines held before the reset look up as Invalid.
+     - reset of one cycle, APB read in the first cycle
+     - in the suite
+   * - ``reset_during_init``
+     - resets sampled at edge 100 of the walk, at edge 257 where the credits
+       would rise and together with the first request flit, each restarting
+       the walk, then requests sent on the first credit
+     - reset at every stage of initialization
+     - in the suite
+   * - ``reset_pulse_mid_traffic``
+     - a reset of one cycle with agent, I/O and memory traffic and the scrub
+       in flight, an I/O read and an INT_MASK write offered in the first cycle
+       after it, then fresh traffic
+     - reset of one cycle in mid-traffic
+     - in the suite
+   * - ``scrub_enable_in_init``
+     - SCRUB_CTRL.ENABLE written in the first cycle after reset reads back as
+       written, the scrub makes no progress before INIT_DONE, its first read
+       is seen within the background-read bound of the cycle in which
+       INIT_DONE rises, and a whole pass follows
+     - ENABLE before INIT_DONE
+     - in the suite
+
+``rst_apb`` and the four tests after it check every valid, ready and credit
+output, ``irq`` and PREADY in the cycle after every edge that samples ``rst_n``
+low, the last one included, so a reset of one cycle is checked too. PREADY is not checked in the
+setup phase of a transfer. Every CONFIG read is checked against the edge that
+sampled its setup phase, which must be edge 256 or later for INIT_DONE to read
+1.
 
 Errors
 ------
@@ -765,8 +806,9 @@ Errors
      - in the suite
    * - ``err_request``
      - aop 7 and misaligned atomics, logs and interrupt for every request
-       error, the cause order of requests with two errors, and the error
-       completions counted
+       error with every PERR_LOG field, the cause order of requests with two
+       errors, the error completions counted, and the tracker allocations and
+       lookups of those requests counted
      - every cause x reserved or shared credit
      - in the suite
    * - ``atomic_err_request``
@@ -802,7 +844,9 @@ Errors
      - in the suite
    * - ``err_mem``
      - AXI read errors on I/O reads and atomics, and AXI write errors of a
-       WriteBack, an I/O write, a forwarded dirty line and a victim recall
+       WriteBack, an I/O write, a forwarded dirty line and a victim recall.
+       PERR_LOG names the AXI ID of the first failed response as its HID,
+       with agent 0 and the line of the access.
      - each remaining error path
      - in the suite
    * - ``ecc_inject``

@@ -64,6 +64,72 @@ function automatic bit reg_mapped(logic [11:0] addr);
   return 0;
 endfunction
 
+// edges counted from the first one that samples rst_n high (edge 0)
+int     init_edge = -1;
+longint edge0_cycle;
+bit     reset_sampled = 0;
+bit     reset_output_check = 0;
+bit     init_done_check = 0;
+bit     apb_read_log_on = 0;
+int     reset_output_errors = 0;
+int     init_done_reads = 0;
+int     apb_setup_edge = -1;
+
+// completed reads with the edge that sampled their setup phase
+typedef struct {
+  logic [11:0] addr;
+  int          setup_edge;
+  logic [31:0] data;
+} apb_read_t;
+apb_read_t apb_reads[$];
+
+// Outputs are checked in the cycle after every edge that samples rst_n low, the last one
+// included, so a one-cycle reset is checked as well. PREADY is left out of the setup phase
+// of a transfer, where it carries no meaning.
+always @(posedge clk) begin
+  if (reset_output_check && reset_sampled) begin
+    if (s_req_credit || s_rsp_credit || s_dat_credit || m_snp_valid || m_rsp_valid || m_dat_valid ||
+        m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready || m_axi_rready ||
+        s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid || s_axi_rvalid || irq ||
+        (s_apb_pready && !(s_apb_psel && !s_apb_penable))) begin
+      reset_output_errors++;
+      if (reset_output_errors <= 10)
+        tb_error($sformatf({"output high in the cycle after a reset edge: credits %b%b%b snp %0d rsp %0d dat %0d ",
+                            "aw %0d w %0d ar %0d bready %0d rready %0d s_aw %0d s_w %0d s_ar %0d s_b %0d s_r %0d ",
+                            "irq %0d pready %0d"}, s_req_credit, s_rsp_credit, s_dat_credit, m_snp_valid,
+                           m_rsp_valid, m_dat_valid, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready,
+                           m_axi_rready, s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid,
+                           irq, s_apb_pready));
+    end
+  end
+  reset_sampled = !rst_n;
+
+  if (!rst_n) begin
+    init_edge = -1;
+    apb_setup_edge = -1;
+  end else begin
+    init_edge++;
+    if (init_edge == 0) edge0_cycle = cycle;
+    if (s_apb_psel && !s_apb_penable) apb_setup_edge = init_edge;
+  end
+
+  // A read returns the contents of its setup cycle, and INIT_DONE is 1 from the cycle
+  // that starts at edge 255, so a setup phase sampled at edge 256 or later reads 1.
+  if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite && apb_setup_edge >= 0) begin
+    apb_read_t entry;
+    entry.addr = {s_apb_paddr[11:2], 2'b00};
+    entry.setup_edge = apb_setup_edge;
+    entry.data = s_apb_prdata;
+    if (apb_read_log_on) apb_reads.push_back(entry);
+    if (init_done_check && entry.addr == 12'h004) begin
+      init_done_reads++;
+      if (s_apb_prdata[31] != (apb_setup_edge >= 256))
+        tb_error($sformatf("CONFIG.INIT_DONE reads %0d with its setup phase sampled at edge %0d", s_apb_prdata[31],
+                           apb_setup_edge));
+    end
+  end
+end
+
 // one access, with its PSLVERR
 task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                           output bit err);
@@ -98,6 +164,11 @@ task automatic irq_expect(bit level, string what);
   repeat (2) @(posedge clk);
   if (irq !== level) tb_error($sformatf("%s: irq %0d, expected %0d", what, irq, level));
 endtask
+
+// PERR_LOG with VALID set and the fields of one cause
+function automatic logic [31:0] perr_value(int cause, int agent, int hid);
+  return {1'b1, 1'b0, 7'd0, 7'(hid), 6'd0, 6'(agent), 4'(cause)};
+endfunction
 
 // 48-bit counter n
 task automatic counter_set(int n, logic [47:0] value);
@@ -322,22 +393,49 @@ task automatic test_reg_access();
   end
   if (irq) tb_error("irq high after register writes");
 
+  // CNT_HI after a CNT_LO write follows the live bits
+  counter_set(0, 48'h0009_FFFF_FF00);
+  expect_reg(12'h104, 32'hFFFF_FF00, "CNT_LO0 before the holding checks");
+  apb_wr(12'h104, 32'hFFFF_FF00);
+  apb_wr(12'h100, 32'h01);
+  repeat (400) @(posedge clk);
+  apb_wr(12'h100, 32'h00);
+  expect_reg(12'h108, 32'h0000_000A, "CNT_HI0 read after a CNT_LO0 write");
+
+  // held bits once, then the live bits, whatever other registers see in between
+  counter_set(0, 48'h0004_FFFF_FF00);
+  apb_wr(12'h100, 32'h01);
+  apb_rd(12'h104, data);
+  expect_reg(12'h000, 32'h425A_0100, "ID between CNT_LO0 and CNT_HI0");
+  apb_wr(12'h100, 32'h01);
+  apb_rd(12'h114, data);
+  apb_rd(12'h118, data);
+  repeat (400) @(posedge clk);
+  apb_wr(12'h100, 32'h00);
+  expect_reg(12'h108, 32'h0000_0004, "first CNT_HI0 read after one CNT_LO0 read");
+  expect_reg(12'h108, 32'h0000_0005, "second CNT_HI0 read after one CNT_LO0 read");
+
+  // CNT_HI after a CNT_HI write follows the live bits
+  apb_rd(12'h104, data);
+  apb_wr(12'h108, 32'h0000_0077);
+  expect_reg(12'h108, 32'h0000_0077, "CNT_HI0 read after a CNT_HI0 write");
+  apb_rd(12'h104, data);
+  apb_wr(12'h108, 32'h0000_0000);
+  expect_reg(12'h108, 32'h0, "CNT_HI0 read after a CNT_HI0 write that follows a CNT_LO0 read");
+  counter_set(0, 48'd0);
+
   // request error, logged with its line, then a second one that only sets OVERFLOW
   la = line_of_slice(REGS_BASE + 1);
   lb = line_of_slice(REGS_BASE + 2);
   op(8, CMD_RAW, la, 7);
   expect_no_data(8, 1, "unknown opcode");
-  apb_rd(12'h030, data);
-  if (data[31:30] != 2'b10 || data[3:0] != 4'd1 || data[9:4] != 6'd8)
-    tb_error($sformatf("PERR_LOG reads %h after an unknown opcode from agent 8", data));
+  expect_reg(12'h030, perr_value(1, 8, 0), "PERR_LOG after an unknown opcode from agent 8");
   expect_reg(12'h034, la[31:0], "PERR_ADDR_LO");
   expect_reg(12'h038, {24'd0, la[39:32]}, "PERR_ADDR_HI");
   expect_reg(12'h040, 32'h0000_0004, "INT_STATUS after a request error");
   irq_expect(1, "unmasked REQ_ERR");
   op(9, CMD_RAW, lb, 12);
-  apb_rd(12'h030, data);
-  if (data[31:30] != 2'b11 || data[3:0] != 4'd1 || data[9:4] != 6'd8)
-    tb_error($sformatf("PERR_LOG reads %h after a second error, expected the first with OVERFLOW", data));
+  expect_reg(12'h030, perr_value(1, 8, 0) | 32'h4000_0000, "PERR_LOG after a second error");
   expect_reg(12'h034, la[31:0], "PERR_ADDR_LO after a second error");
   apb_access(1, 12'h030, 32'h1234_5678, data, err);
   if (err) tb_error("write to PERR_LOG answered with PSLVERR");
@@ -603,6 +701,64 @@ task automatic test_reg_counters();
   if (counts[0] < 1) tb_error("no cycle with a held outbound flit counted during a 63-snoop broadcast");
   $display("broadcast: %0d cycles with an outbound flit held", counts[0]);
 
+  // dispatches and tracker lookups of I/O, error, double-error and drain requests
+  codes = '{8'h0D, 8'h0F, 8'h10, 8'h20, 8'h1C, 8'h1F, 8'h0A, 8'h0B};
+  begin
+    logic [39:0] fresh[8];
+    longint drain_took;
+    int named;
+    for (int i = 0; i < 8; i++) fresh[i] = line_of_slice(REGS_BASE + 1200 + i);
+    apb_wr(12'h040, 32'hFFFF_FFFF);
+    apb_wr(12'h030, 32'h0);
+    counters_arm(codes);
+
+    // one dispatch and one miss each
+    io_txn.delete();
+    io_txn.push_back(io_read(1, fresh[0]));
+    io_wait_all();
+    io_txn.push_back(io_write(2, fresh[1], io_pattern(fresh[1], 7)));
+    io_wait_all();
+    op(20, CMD_RD_SHARED, fresh[2]);
+
+    // a hit
+    op(21, CMD_RD_SHARED, fresh[2]);
+
+    // causes 1 to 3 are dispatched and never looked up
+    op(22, CMD_RAW, fresh[3], 13);
+    op(22, CMD_RD_SHARED, line_other_slice(REGS_BASE + 1203));
+    push_atomic(23, fresh[3], 0, 1, 4, 64'h1);
+    wait_idle();
+
+    // an allocation carrying a double-bit error, then an Evict whose lookup finds it
+    apb_wr(12'h028, 32'h8000_0030);
+    op(24, CMD_RD_SHARED, fresh[4]);
+    op(24, CMD_EVICT, fresh[4]);
+
+    // cluster 14: a drain request per line it names, and a refused ReadShared
+    op(56, CMD_RD_SHARED, fresh[5]);
+    op(57, CMD_RD_UNIQUE, fresh[6]);
+    named = u_refmodel.predicted_named_lines(cluster_agents(16'h4000));
+    drain_start(16'h4000);
+    op(58, CMD_RD_SHARED, fresh[7]);
+    expect_no_data(58, 1, "ReadShared of a drained agent");
+    drain_wait_done(16'h4000, "lines of cluster 14", drain_took);
+    wait_idle();
+    drain_stop("lines of cluster 14");
+    counters_read(counts);
+    $display("cluster 14 named in %0d lines at START", named);
+    count_expect(8'h0D, counts[0], 12 + named, 12 + named, "I/O, error and drain requests");
+    count_expect(8'h0F, counts[1], 1 + named, 1 + named, "I/O, error and drain requests");
+    count_expect(8'h10, counts[2], 8, 8, "I/O, error and drain requests");
+    count_expect(8'h20, counts[3], named, named, "I/O, error and drain requests");
+    count_expect(8'h1C, counts[4], 4, 4, "I/O, error and drain requests");
+    count_expect(8'h1F, counts[5], 1, 1, "I/O, error and drain requests");
+    count_expect(8'h0A, counts[6], 1, 1, "I/O, error and drain requests");
+    count_expect(8'h0B, counts[7], 1, 1, "I/O, error and drain requests");
+    foreach (io_txn[i]) expect_io_resp(io_txn[i], `BZ_AXI_RESP_OKAY, "I/O access beside the drain");
+    apb_wr(12'h040, 32'hFFFF_FFFF);
+    apb_wr(12'h030, 32'h0);
+  end
+
   // 48-bit wrap of every counter, and the LO then HI pair read while counting
   apb_wr(12'h040, 32'hFFFF_FFFF);
   for (int n = 0; n < 8; n++) counter_set(n, 48'hFFFF_FFFF_FF00 + 48'(16 * n));
@@ -754,17 +910,21 @@ task automatic test_scrub();
   apb_wr(12'h040, 32'hFFFF_FFFF);
 endtask
 
-// registers return to reset values across a reset in mid-traffic, START and ENABLE ignored in init
+// registers return to reset values across a reset in mid-traffic, and work during initialization
 task automatic test_rst_apb();
   reg_desc_t regs[$];
   reg_desc_t idle_regs[$];
   logic [31:0] data;
+  logic [39:0] la;
   bit err;
   int init_reads;
-  longint released;
+  longint counted_from;
+  longint value;
   errors_expected = 1;
   check_reset_outputs = 1;
   wait_home_ready();
+  reset_output_check = 1;
+  init_done_check = 1;
 
   // everything away from its reset value, with traffic and a drain running
   random_traffic(24, 200, 10, 0, REGS_BASE + 500);
@@ -787,55 +947,62 @@ task automatic test_rst_apb();
   for (int a = 0; a < N; a++) ops_left[a] = 0;
 
   reset_domain(3);
-  released = cycle;
   for (int a = 0; a < N; a++) mode[a] = MODE_DIRECTED;
 
-  // during initialization: reset values, INIT_DONE low, START and ENABLE ignored
+  // during initialization: reset values, then START ignored, ARM kept, a counter running
   reg_map(0, regs);
   @(posedge clk);
   if (home_ready) tb_error("home ready right after reset");
   check_reg_values(regs, "during initialization");
   apb_wr(12'h010, 32'h0000_0001);
   apb_wr(12'h014, 32'h0000_0001);
-  apb_wr(12'h050, 32'h0000_0001);
+  apb_wr(12'h028, 32'h8000_0004);
+  counted_from = cycle;
+  apb_wr(12'h100, 32'h01);
   init_reads = 0;
   while (!home_ready) begin
     apb_access(0, 12'h018, 32'h0, data, err);
     if (home_ready) break;
     if (err || data != 32'h0) tb_error($sformatf("DRAIN_STATUS %h during initialization after START", data));
-    apb_access(0, 12'h054, 32'h0, data, err);
-    if (home_ready) break;
-    if (err || data != 32'h0) tb_error($sformatf("SCRUB_STATUS %h during initialization after ENABLE", data));
     apb_access(0, 12'h004, 32'h0, data, err);
-    if (data[31] && cycle < released + 250)
-      tb_error($sformatf("CONFIG %h reads INIT_DONE %0d cycles after reset", data, cycle - released));
+    if (err) tb_error("CONFIG read during initialization answered with PSLVERR");
     init_reads++;
   end
-  $display("%0d register rounds read during initialization", init_reads);
+  $display("%0d register rounds read during initialization, %0d CONFIG reads checked", init_reads,
+           init_done_reads);
   if (init_reads < 3) tb_error("initialization too short to check the registers");
   expect_reg(12'h004, config_reset(1), "CONFIG after the first credit");
   repeat (300) @(posedge clk);
   apb_rd(12'h018, data);
   if (data != 32'h0) tb_error($sformatf("DRAIN_STATUS %h after initialization, START came before it", data));
   expect_reg(12'h010, 32'h0000_0001, "DRAIN_MASK written during initialization");
-
-  // ENABLE written before the end of initialization: either stored and scrubbing now, or dropped
-  apb_rd(12'h050, data);
-  begin
-    logic [31:0] status;
-    apb_rd(12'h054, status);
-    $display("SCRUB_CTRL reads %h and SCRUB_STATUS %h after ENABLE was written during initialization", data,
-             status);
-    if (data[0] && status == 32'h0) tb_error("SCRUB_CTRL.ENABLE reads 1 after initialization, scrub idle");
-    if (!data[0] && status != 32'h0) tb_error("scrub ran with SCRUB_CTRL.ENABLE reading 0");
-  end
-  apb_wr(12'h050, 32'h0);
   apb_wr(12'h010, 32'h0);
+  counter_get(0, value);
+  $display("cycle counter started during initialization reads %0d after %0d cycles", value, cycle - counted_from);
+  if (value > cycle - counted_from || value < cycle - counted_from - 16)
+    tb_error($sformatf("cycle counter started during initialization reads %0d after %0d cycles", value,
+                       cycle - counted_from));
+  apb_wr(12'h100, 32'h0);
+  counter_set(0, 48'd0);
+
+  // the injection armed during initialization waits for the first allocation
+  expect_reg(12'h028, 32'h8000_0004, "ECC_INJ armed during initialization");
+  la = line_of_slice(REGS_BASE + 530);
+  op(63, CMD_RD_SHARED, la);
+  expect_grant(63, `BZ_GRANT_E, "ReadShared after the reset");
+  expect_reg(12'h028, 32'h0000_0004, "ECC_INJ after the first allocation");
+  op(62, CMD_RD_SHARED, la);
+  expect_grant(62, `BZ_GRANT_S, "ReadShared of the entry injected after the reset");
+  expect_reg(12'h020, 32'h0000_0001, "ECC_COUNT after the injection armed during initialization");
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, la[`BZ_SET_BITS+3:4]}, "ECC_LAST of that injection");
+  apb_wr(12'h020, 32'h0);
+  apb_wr(12'h024, 32'h0);
+  apb_wr(12'h028, 32'h0);
+  apb_wr(12'h040, 32'h0000_0001);
 
   // the other registers stayed at reset values, and traffic runs again
   reg_map(1, idle_regs);
   foreach (idle_regs[i]) begin
-    if (idle_regs[i].addr inside {12'h050, 12'h054}) continue;
     apb_rd(idle_regs[i].addr, data);
     if (data != idle_regs[i].reset)
       tb_error($sformatf("%s reads %h after initialization, expected %h", idle_regs[i].name, data,
@@ -844,9 +1011,9 @@ task automatic test_rst_apb();
   random_traffic(24, 10, 10, 0, REGS_BASE + 540);
   wait_idle(200000);
   for (int a = 0; a < N; a++) mode[a] = MODE_DIRECTED;
-  op(63, CMD_RD_SHARED, line_of_slice(REGS_BASE + 530));
-  expect_grant(63, `BZ_GRANT_E, "ReadShared after the reset");
-  expect_reg(12'h020, 32'h0, "ECC_COUNT after traffic, the injection was reset");
+  expect_reg(12'h020, 32'h0, "ECC_COUNT after traffic");
+  reset_output_check = 0;
+  init_done_check = 0;
 endtask
 
 // shared bit of every error completion's request
@@ -893,9 +1060,9 @@ task automatic request_error(int a, int cause, logic [39:0] la, bit atomic, int 
     if (shared_seen != credit[0])
       tb_error($sformatf("%s: request sent with shared = %0d, the test wanted %0d", what, shared_seen, credit));
     apb_rd(12'h030, data);
-    if (data[31:30] != 2'b10 || data[3:0] != cause[3:0] || data[9:4] != a[5:0])
-      tb_error($sformatf("%s, shared %0d: PERR_LOG reads %h, expected cause %0d agent %0d", what, credit, data,
-                         cause, a));
+    if (data != perr_value(cause, a, 0))
+      tb_error($sformatf("%s, shared %0d: PERR_LOG reads %h, expected %h (cause %0d, agent %0d, HID 0)", what,
+                         credit, data, perr_value(cause, a, 0), cause, a));
     expect_reg(12'h034, la[31:0], {what, ", PERR_ADDR_LO"});
     expect_reg(12'h038, {24'd0, la[39:32]}, {what, ", PERR_ADDR_HI"});
     expect_reg(12'h040, 32'h0000_0004, {what, ", INT_STATUS"});
@@ -910,10 +1077,14 @@ task automatic test_err_request();
   logic [39:0] bad;
   logic [31:0] data;
   longint count;
+  int named;
   errors_expected = 1;
   mesh_fixed = 1;
   wait_home_ready();
   count_event(0, 8'h1C);
+  count_event(1, 8'h0D);
+  count_event(2, 8'h10);
+  count_event(3, 8'h0F);
   la  = line_of_slice(REGS_BASE + 600);
   bad = line_other_slice(REGS_BASE + 600);
 
@@ -928,6 +1099,7 @@ task automatic test_err_request();
   request_error(14, 2, bad, 1, atomic_arg(1, 1, 3), "misaligned atomic to another slice");
 
   // a drained agent's copy requests
+  named = u_refmodel.predicted_named_lines(cluster_agents(16'h0800));
   drain_start(16'h0800);
   request_error(44, 4, line_of_slice(REGS_BASE + 610), 0, 0, "ReadShared from a drained agent");
   request_error(45, 2, bad, 0, 0, "ReadShared from a drained agent to another slice");
@@ -942,6 +1114,15 @@ task automatic test_err_request();
   read_count(0, count);
   $display("%0d error completions counted", count);
   if (count != 2 * 10) tb_error($sformatf("%0d error completions counted, expected 20", count));
+
+  // Every call sends its error twice and a ReadOnce miss once. Causes 1 to 3 are never
+  // looked up, the two cause 4 requests miss, and each drain request hits.
+  read_count(1, count);
+  count_expect(8'h0D, count, 30 + named, 30 + named, "request errors");
+  read_count(2, count);
+  count_expect(8'h10, count, 12, 12, "request errors");
+  read_count(3, count);
+  count_expect(8'h0F, count, named, named, "request errors");
   op(8, CMD_RD_SHARED, la);
   expect_grant(8, `BZ_GRANT_E, "ReadShared after the request errors");
   expect_value(8, mem_line(la), "ReadShared after the request errors");
@@ -1069,6 +1250,26 @@ task automatic test_err_protocol();
   expect_reg(12'h030, 32'h0, "PERR_LOG after traffic");
 endtask
 
+// id of the first failed memory access since the test last cleared it
+int mem_err_id = -1;
+always @(posedge clk) begin
+  if (rst_n && mem_err_id < 0) begin
+    if (m_axi_rvalid && m_axi_rready && m_axi_rresp != `BZ_AXI_RESP_OKAY) mem_err_id = int'(m_axi_rid);
+    else if (m_axi_bvalid && m_axi_bready && m_axi_bresp != `BZ_AXI_RESP_OKAY) mem_err_id = int'(m_axi_bid);
+  end
+end
+
+task automatic expect_mem_perr(int cause, logic [39:0] la, string what);
+  logic [31:0] data;
+  apb_rd(12'h030, data);
+  if (mem_err_id < 0) tb_error($sformatf("%s: no failed memory response seen", what));
+  else if (data != perr_value(cause, 0, mem_err_id))
+    tb_error($sformatf("%s: PERR_LOG reads %h, expected %h (cause %0d, HID %0d)", what, data,
+                       perr_value(cause, 0, mem_err_id), cause, mem_err_id));
+  expect_reg(12'h034, la[31:0], {what, ", PERR_ADDR_LO"});
+  expect_reg(12'h038, {24'd0, la[39:32]}, {what, ", PERR_ADDR_HI"});
+endtask
+
 // memory errors on I/O reads, atomics, write-backs, I/O writes and recalls
 task automatic test_err_mem();
   logic [39:0] la;
@@ -1086,6 +1287,7 @@ task automatic test_err_mem();
   // I/O read: SLVERR on every beat, cause 8 with the line
   la = line_of_slice(REGS_BASE + 900);
   err_line[la] = 1;
+  mem_err_id = -1;
   txn = io_read(5, la);
   txn.resp_any = 1;
   io_wait_all();
@@ -1093,10 +1295,7 @@ task automatic test_err_mem();
   expect_io_resp(txn, `BZ_AXI_RESP_SLVERR, "I/O read with a memory read error");
   foreach (txn.rresp[n])
     if (txn.rresp[n] != `BZ_AXI_RESP_SLVERR) tb_error($sformatf("failed I/O read: beat %0d answered %0d", n, txn.rresp[n]));
-  apb_rd(12'h030, data);
-  if (data[31:30] != 2'b10 || data[3:0] != 4'd8) tb_error($sformatf("PERR_LOG %h after a failed I/O read", data));
-  expect_reg(12'h034, la[31:0], "PERR_ADDR_LO of a failed I/O read");
-  expect_reg(12'h038, {24'd0, la[39:32]}, "PERR_ADDR_HI of a failed I/O read");
+  expect_mem_perr(8, la, "failed I/O read");
   expect_reg(12'h040, 32'h0000_0010, "INT_STATUS after a failed I/O read");
   irq_expect(1, "MEM_ERR");
   apb_wr(12'h030, 32'h0);
@@ -1110,15 +1309,14 @@ task automatic test_err_mem();
   la = line_of_slice(REGS_BASE + 901);
   value = mem_line(la);
   err_line[la] = 1;
+  mem_err_id = -1;
   push_atomic(6, la, 0, 1, 8, 64'h5);
   wait_idle();
   err_line.delete(la);
   r = result_q[6][atomic_result_index(6, la)];
   if (!r.data || !r.err) tb_error($sformatf("atomic with a read error got data %0d err %0d", r.data, r.err));
   expect_line(la, value, "atomic with a read error");
-  apb_rd(12'h030, data);
-  if (data[31:30] != 2'b10 || data[3:0] != 4'd8) tb_error($sformatf("PERR_LOG %h after a failed atomic read", data));
-  expect_reg(12'h034, la[31:0], "PERR_ADDR_LO of a failed atomic read");
+  expect_mem_perr(8, la, "failed atomic read");
   apb_wr(12'h030, 32'h0);
   apb_wr(12'h040, 32'h0000_0010);
 
@@ -1127,14 +1325,13 @@ task automatic test_err_mem();
   op(7, CMD_RD_UNIQUE, la);
   op(7, CMD_STORE, la);
   err_line[la] = 1;
+  mem_err_id = -1;
   op(7, CMD_WRITEBACK, la);
   repeat (200) @(posedge clk);
   err_line.delete(la);
   r = last_result(7);
   if (r.err) tb_error("WriteBack with a memory write error completed with err = 1");
-  apb_rd(12'h030, data);
-  if (data[31:30] != 2'b10 || data[3:0] != 4'd9) tb_error($sformatf("PERR_LOG %h after a write error", data));
-  expect_reg(12'h034, la[31:0], "PERR_ADDR_LO of a write error");
+  expect_mem_perr(9, la, "WriteBack into a failing write");
   expect_reg(12'h040, 32'h0000_0010, "INT_STATUS after a write error");
   irq_expect(1, "MEM_ERR of a write");
   op(7, CMD_RD_SHARED, line_of_slice(REGS_BASE + 903));
@@ -1160,13 +1357,12 @@ task automatic test_err_mem();
   op(8, CMD_STORE, la);
   value = last_value[la];
   err_line[la] = 1;
+  mem_err_id = -1;
   op(9, CMD_RD_SHARED, la);
   repeat (200) @(posedge clk);
   err_line.delete(la);
   expect_value(9, value, "forward of a modified line while memory fails");
-  apb_rd(12'h030, data);
-  if (data[31:30] != 2'b10 || data[3:0] != 4'd9)
-    tb_error($sformatf("PERR_LOG %h after a failed SnpData write", data));
+  expect_mem_perr(9, la, "failed SnpData write");
   apb_wr(12'h030, 32'h0);
   apb_wr(12'h040, 32'h0000_0010);
 
