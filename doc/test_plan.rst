@@ -749,8 +749,10 @@ Reset
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic with a drain and the
        scrub running, read during initialization, START ignored before
-       INIT_DONE, ECC_INJ.ARM written during initialization kept until the
-       first allocation, and a cycle counter started during initialization
+       INIT_DONE, SCRUB_CTRL.ENABLE written during initialization kept and
+       the scrub running after it, ECC_INJ.ARM written during initialization
+       kept until the first allocation, and a cycle counter started during
+       initialization
      - START during initialization
      - in the suite
    * - ``reset_idle_pulse``

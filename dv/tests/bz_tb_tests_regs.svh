@@ -949,13 +949,14 @@ task automatic test_rst_apb();
   reset_domain(3);
   for (int a = 0; a < N; a++) mode[a] = MODE_DIRECTED;
 
-  // during initialization: reset values, then START ignored, ARM kept, a counter running
+  // during initialization: reset values, then START ignored, ENABLE and ARM kept, a counter running
   reg_map(0, regs);
   @(posedge clk);
   if (home_ready) tb_error("home ready right after reset");
   check_reg_values(regs, "during initialization");
   apb_wr(12'h010, 32'h0000_0001);
   apb_wr(12'h014, 32'h0000_0001);
+  apb_wr(12'h050, 32'h0010_0001);
   apb_wr(12'h028, 32'h8000_0004);
   counted_from = cycle;
   apb_wr(12'h100, 32'h01);
@@ -977,6 +978,11 @@ task automatic test_rst_apb();
   if (data != 32'h0) tb_error($sformatf("DRAIN_STATUS %h after initialization, START came before it", data));
   expect_reg(12'h010, 32'h0000_0001, "DRAIN_MASK written during initialization");
   apb_wr(12'h010, 32'h0);
+  expect_reg(12'h050, 32'h0010_0001, "SCRUB_CTRL written during initialization");
+  apb_rd(12'h054, data);
+  $display("SCRUB_STATUS %h 300 cycles after initialization, ENABLE written during it", data);
+  if (data == 32'h0) tb_error("scrub enabled during initialization made no progress after it");
+  apb_wr(12'h050, 32'h0);
   counter_get(0, value);
   $display("cycle counter started during initialization reads %0d after %0d cycles", value, cycle - counted_from);
   if (value > cycle - counted_from || value < cycle - counted_from - 16)
@@ -1003,6 +1009,7 @@ task automatic test_rst_apb();
   // the other registers stayed at reset values, and traffic runs again
   reg_map(1, idle_regs);
   foreach (idle_regs[i]) begin
+    if (idle_regs[i].addr == 12'h054) continue;
     apb_rd(idle_regs[i].addr, data);
     if (data != idle_regs[i].reset)
       tb_error($sformatf("%s reads %h after initialization, expected %h", idle_regs[i].name, data,
