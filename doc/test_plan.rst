@@ -65,7 +65,17 @@ I/O write makes the line's new value at its memory write. An I/O read must
 return, under its byte lanes, the line's value at its own place in the line
 order, which is the value when its memory read was issued or the SnpData line
 of its SnpCopy. I/O reads of one line whose outputs cannot be told apart may
-return the value of any place that one of them took.
+return the value of any place that one of them took. Apart from that place, a
+read whose AR was accepted after the B response of a write to its line must
+return a value that the line held from that write's memory write on, which
+does not depend on how the model placed either of them.
+
+A memory write can leave the memory port after its tracker has started the
+next transaction, so a memory write of another line leaves the held outputs
+of its HID undecided. The specification does not order an atomic's memory
+read against its SendData. The model assumes that SendData comes first, so a
+held memory read seen before the atomic's SendData on the same HID is given
+to a waiting I/O read, and a read that no I/O read can own is then reported.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
@@ -469,6 +479,41 @@ Features
        accepted
      - write waiting for its AWID predecessor
      - in the suite
+   * - ``io_under_recall``
+     - an I/O read, an I/O partial write and an I/O full write to a victim
+       line while the owner holds back its SnpRecall answer. Each waits for
+       the recall, sees no snoop besides it, and then finds the line Invalid,
+       so the read returns the recalled dirty line and the writes land over it
+     - access kind x delay after the recall snoop (0, 20 and 40 cycles)
+     - in the suite
+   * - ``err_io_order``
+     - SLVERR bursts queued behind a slow good burst of the same ID (reserved
+       burst type, beats of 64 and 128 bytes, a WRAP region of 128 bytes, an
+       INCR crossing the line by one byte, a misaligned two-beat WRAP, a
+       five-beat WRAP), each answered after the good one, and narrow, wrapping
+       and one-byte reads of a line whose memory read fails, with SLVERR on
+       every beat
+     - bad burst kind x write or read
+     - in the suite
+   * - ``io_wrap_lengths``
+     - legal WRAP writes of 2, 4, 8 and 16 beats at every beat size whose
+       wrap region fits in the line, from a random start beat with sparse
+       strobes, each read back by a WRAP read of the same shape
+     - length x beat size
+     - in the suite
+   * - ``io_read_after_b``
+     - an I/O read and an agent ReadShared or ReadOnce sent after the B
+       response of an I/O write, with the memory's channels slowed, both
+       return the written bytes
+     - full or partial write x clean or modified line
+     - in the suite
+   * - ``io_crossing_wb``
+     - an I/O read, an I/O partial write and an I/O full write whose snoop
+       meets the owner's write-back buffer, with exactly one answer from the
+       buffer, the WriteBack completed without data and the next reader
+       granted E with the line the access left
+     - access kind x gap after the WriteBack
+     - in the suite
    * - ``drain_one_cluster``
      - drain of one cluster with its agents named in both pointer forms, in
        coarse entries with and without other groups, as unique clean and
@@ -519,7 +564,10 @@ Features
      - reset values, read-only and write-clear behaviour, W1C interrupt status,
        masks and irq, PSLVERR on unmapped addresses. Every unmapped word is
        read and written, byte address bits [1:0] are ignored, reserved bits
-       read as zero, and codes outside the event list count nothing.
+       read as zero, and codes outside the event list count nothing. CNT_HI
+       returns the held bits only when the last access to the counter was a
+       CNT_LO read, and reads the live bits after a CNT_LO or CNT_HI write
+       and on its second read.
      - every register and field
      - in the suite
    * - ``reg_counters``
@@ -529,7 +577,10 @@ Features
        a directed sequence. The held-flit event must count during a broadcast
        invalidation while the mesh withholds credits, and the every-tracker-busy
        event under the throughput stream. The way-wait and recall-wait events
-       are checked only at zero, in the directed sequence.
+       are checked only at zero, in the directed sequence. Tracker allocation
+       and lookup events are also counted over I/O requests, requests with
+       causes 1 to 4, an Evict that finds a double-bit error and the drain
+       requests of one cluster.
      - every event code
      - in the suite
    * - ``scrub``
@@ -764,10 +815,47 @@ Reset
      - in the suite
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic with a drain and the
-       scrub running, read during initialization with CONFIG.INIT_DONE low,
-       drain and scrub ignored before initialization
+       scrub running, read during initialization, START ignored before
+       INIT_DONE, SCRUB_CTRL.ENABLE written during initialization kept and
+       the scrub running after it, ECC_INJ.ARM written during initialization
+       kept until the first allocation, and a cycle counter started during
+       initialization
      - START during initialization
      - in the suite
+   * - ``reset_idle_pulse``
+     - an idle slice with cached lines, a logged error and set registers
+       taken through a reset of one cycle. A CONFIG read is offered in the
+       first cycle after it, and the registers read their reset values during
+       initialization. INT_MASK, ECC_INJ.ARM and event selects written then
+       keep their effect, and lines held before the reset look up as Invalid.
+     - reset of one cycle, APB read in the first cycle
+     - in the suite
+   * - ``reset_during_init``
+     - resets sampled at edge 100 of the walk, at edge 257 where the credits
+       would rise and together with the first request flit, each restarting
+       the walk, then requests sent on the first credit
+     - reset at every stage of initialization
+     - in the suite
+   * - ``reset_pulse_mid_traffic``
+     - a reset of one cycle with agent, I/O and memory traffic and the scrub
+       in flight, an I/O read and an INT_MASK write offered in the first cycle
+       after it, then fresh traffic
+     - reset of one cycle in mid-traffic
+     - in the suite
+   * - ``scrub_enable_in_init``
+     - SCRUB_CTRL.ENABLE written in the first cycle after reset reads back as
+       written, the scrub makes no progress before INIT_DONE, its first read
+       is seen within the background-read bound of the cycle in which
+       INIT_DONE rises, and a whole pass follows
+     - ENABLE before INIT_DONE
+     - in the suite
+
+``rst_apb`` and the four tests after it check every valid, ready and credit
+output, ``irq`` and PREADY in the cycle after every edge that samples ``rst_n``
+low, the last one included, so a reset of one cycle is checked too. PREADY is not checked in the
+setup phase of a transfer. Every CONFIG read is checked against the edge that
+sampled its setup phase, which must be edge 256 or later for INIT_DONE to read
+1.
 
 Errors
 ------
@@ -787,8 +875,9 @@ Errors
      - in the suite
    * - ``err_request``
      - aop 7 and misaligned atomics, logs and interrupt for every request
-       error, the cause order of requests with two errors, and the error
-       completions counted
+       error with every PERR_LOG field, the cause order of requests with two
+       errors, the error completions counted, and the tracker allocations and
+       lookups of those requests counted
      - every cause x reserved or shared credit
      - in the suite
    * - ``atomic_err_request``
@@ -824,7 +913,9 @@ Errors
      - in the suite
    * - ``err_mem``
      - AXI read errors on I/O reads and atomics, and AXI write errors of a
-       WriteBack, an I/O write, a forwarded dirty line and a victim recall
+       WriteBack, an I/O write, a forwarded dirty line and a victim recall.
+       PERR_LOG names the AXI ID of the first failed response as its HID,
+       with agent 0 and the line of the access.
      - each remaining error path
      - in the suite
    * - ``ecc_inject``
