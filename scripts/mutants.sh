@@ -170,8 +170,10 @@ run_one() {
   fi
   [[ $target == test-top-mutant ]] && args+=(MUTANT_FIRST=1)
 
+  # A row that changes which signals the model keeps changes its precompiled header, and then every
+  # file misses the compiler cache, so each row's build gets several jobs.
   local start=$SECONDS
-  if make -C "$dir" "$target" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-1}" "${args[@]}" >"$dir/log" 2>&1; then
+  if make -C "$dir" "$target" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-4}" "${args[@]}" >"$dir/log" 2>&1; then
     if grep -q "^$id\b" dv/mutants_waived.txt 2>/dev/null; then
       echo "$id waived $unit $f:$at ($tst, $((SECONDS - start)) s)"
     else
@@ -199,7 +201,7 @@ prove_one() {
   gate=$(sed "s|^rtl/|$dir/rtl/|" rtl/bz_home.f | tr '\n' ' ')
   sed -e "s|@INC@|$PWD/rtl/include|" -e "s|@TOP@|$top|g" -e "s|@GOLD@|$gold|" -e "s|@GATE@|$gate|" \
     formal/eqy/mutant.eqy.in >"$dir/$id.eqy"
-  if (cd "$dir" && timeout "${EQY_TIMEOUT:-900}" eqy -f -j "${MUTANT_BUILD_JOBS:-1}" "$id.eqy") >"$dir/log" 2>&1 &&
+  if (cd "$dir" && timeout "${EQY_TIMEOUT:-900}" eqy -f -j "${MUTANT_BUILD_JOBS:-4}" "$id.eqy") >"$dir/log" 2>&1 &&
     grep -q 'Successfully proved designs equivalent' "$dir/log"; then
     echo "$id equivalent $unit $f:$at (eqy, $((SECONDS - start)) s)"
   else

@@ -194,7 +194,7 @@ of its module at full size against the unmutated module
 kills a row, and the cycle watchdog of the testbench counts as a failing test.
 A build error, a wall-clock time-out or a simulator crash is an error of the
 run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
-default), `MUTANT_BUILD_JOBS` the jobs of each row's build (1 by default), and
+default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
 `MUTANT_IDS` restricts a run to the listed rows.
 
 Every unit's rows are in CI. `make mutants` on the landed RTL killed every row
