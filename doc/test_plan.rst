@@ -911,13 +911,14 @@ points of ``dv/tb/bz_tb_cover.sv`` (``--coverage-user``, make variable
 every run with ``verilator_coverage``. The cover module is bound to
 ``bz_home`` and reads only its ports and the reference model's filter state.
 
-The top level is built twice because line coverage changes the outcome of
-three top-level tests. ``atomic_rand`` and ``dr07_drain_masked_traffic`` stop
-on the filter checker's ``a_held_once`` assertion and
-``io_reset_mid_traffic`` fails in the reference model, while all three pass in
-the build without coverage. The tests of the coverage build supply data only
-and ``make test`` judges them. A test that stops on an assertion leaves no
-data file.
+Line coverage changes the order in which Verilator runs the processes of one
+clock edge. Each testbench process that draws random values on an edge (every
+agent, the mesh, the memory model, the I/O master and the test itself) has its
+own stream, and the reference model takes what the agents and the I/O master
+hand over in an edge only at the next edge, so a seed gives the same run in the
+build with coverage as in the one without. The top level is still built
+twice. The tests of the coverage build supply data only and ``make test``
+judges them. A test that stops on an assertion leaves no data file.
 
 Verilator places a line point on every procedural block and case item and a
 branch point on both arms of every ``if`` and ``?:`` inside procedural code.

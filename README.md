@@ -260,7 +260,7 @@ Each line gives the item and its reason.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
 - The data buffer now holds a release while a read-out of the same line is queued in that cycle. The data-buffer proof (`make formal`) still assumes that no requester does this, and it has not been run without that assumption.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
-- With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stopped on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` failed in the reference model, while all three passed without coverage. The first two were seen before the tracker released a filter way together with its early entry free, which fixed the same assertion in `rnd_io_mix_301`, and have not been rerun in the coverage build since. The top level is therefore built a second time for `make coverage`, whose own test results do not stop the report.
+- Until commit 73a4176 a top-level test ran other stimulus in the coverage build than in `make test-top`. The agents, the mesh and the memory model drew from one random stream in always blocks of the same clock edge, so the draws followed the order in which Verilator ran those blocks, and line coverage changed that order. On commit 34b2dc2, 49 of the 105 tests of `dv/tests/top.list` ended at another cycle or with other counts in the coverage build, and the +TRACE outputs of `atomic_rand` and `io_reset_mid_traffic` first differ in the requests and in the memory's AR acceptance. All 103 tests outside the known issues passed in both builds there, and the two known issues passed in the coverage build only. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and the reference-model failure of `io_reset_mid_traffic`, seen only with coverage, are therefore taken to be runs of other stimulus on older RTL. They did not recur on 34b2dc2 in either build, and the older RTL was not rerun. Without coverage these three tests give the same end cycle and counts under `+verilator+rand+reset+0`, `1` and `2` and four values of `+verilator+seed` (and the same +TRACE output where it was compared), so their results do not depend on initial values. Each of those processes now has its own stream, and the reference model takes the I/O transactions, I/O read results and agent gains handed over in an edge at the next edge. On commit 2f61738 with this change, every test of the list gave the same result, end cycle and counts in `make test-top` and in the top-level build of `make coverage` (103 passed, both known issues passed), and the three tests gave identical +TRACE outputs. Scoreboard state is still shared by processes of one edge in two places, where the order changes only how strict a check is: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the model commits in the same edge.
 - Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
