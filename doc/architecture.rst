@@ -531,17 +531,13 @@ write holds it.
 
 The port keeps the line of every write until its B response in a table of 16
 entries, and a write waits while the table is full or while a write of its line
-is pending. A tracker write whose data-buffer line the port releases after its
-second read is reported accepted (``wr_acc``) as it enters the table. A write
-that leaves its line with the writer (an I/O write's set-aside line, or the pool
-line of an I/O read that is also written to memory) is reported (``wr_read``)
-in the cycle after the second read of the line instead, because the writer may
-clear the line or hand it on as soon as it is told. Every recall write is
-reported on ``wr_read`` too. A recall entry takes its next line as soon as it
-is free again, and a recall take does not end the ownership of a line that still
-waits for its reads, so inbound data for the entry's HID could otherwise land in
-the line being written. The two reports are separate registered pulses, so both
-can occur in one cycle. A read at the head of the queue whose line has a
+is pending. A write whose data-buffer line the port releases after its second
+read is reported accepted (``wr_acc``) as it enters the table. A write that
+leaves its line with the writer (an I/O write's set-aside line, or the pool line
+of an I/O read that is also written to memory) is reported (``wr_read``) in the
+cycle after the second read of the line instead, because the writer may clear
+the line or hand it on as soon as it is told. The two reports are separate
+registered pulses, so both can occur in one cycle. A read at the head of the queue whose line has a
 pending write is parked on that write's table entry, and the queue moves on.
 An entry holds at most one parked read and stays taken until the read has
 issued, so the read issues with the entry's line once the B response has

@@ -215,7 +215,7 @@ home id that is chosen freely at reset, so they hold for every id.
        when its last read is done, and its R beats come after its AR, two per
        line with RLAST on the second
      - k-induction, depth 1, bitwuzla
-   * - ``bz_mp_accept``
+   * - ``bz_mp_kept``
      - ``bz_mp_write`` at the layout size with 4 table entries, 12-bit slice
        line addresses, write data tied to zero
      - a line is handed over only once its two reads are done, a home id only
@@ -285,13 +285,13 @@ home id that is chosen freely at reset, so they hold for every id.
      - ``bz_mp_order``
      - ``rd_done`` is raised once per read, after its last beat has left the
        port
-   * - ``late_accept_after_reads``
-     - ``bz_mp_accept``
-     - ``wr_read`` names a recall write or a write that leaves its line with
-       the writer, after both reads of that line
-   * - ``early_accept_released_only``
-     - ``bz_mp_accept``
-     - ``wr_acc`` names a tracker write whose line the port releases, once
+   * - ``kept_accept_after_reads``
+     - ``bz_mp_kept``
+     - ``wr_read`` names a write that leaves its line with the writer, after
+       both reads of that line
+   * - ``released_accept_once``
+     - ``bz_mp_kept``
+     - ``wr_acc`` names a write whose line the port releases, once
    * - ``line_taken_free``, ``takes_differ``
      - ``bz_db_lines``
      - a pool line is handed out only while free, and the tracker and recall
@@ -330,10 +330,10 @@ unit tests ``make test-mp``, ``make test-db`` and ``make test-io`` and
 simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
 
-The accept-report proof is bounded. A write handed over in the first cycle
-after reset is reported late in cycle 7 at the earliest, so a depth of 16
-leaves nine cycles of stalls and does not cover longer histories. It took 236
-seconds in a ``make formal`` run on the loaded machine.
+The kept-line proof is bounded. A write handed over in the first cycle after
+reset is reported in cycle 7 at the earliest, so a depth of 16 leaves nine
+cycles of stalls and does not cover longer histories. Run alone it took 143 seconds on
+the loaded machine, against about 6 seconds at a depth of 12.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch

@@ -64,7 +64,7 @@ module bz_mp_write #(
 );
 
   localparam PW_IDX_W = $clog2(PW_N);
-  localparam WJ_W = `BZ_HID_W + `BZ_DB_W + 2;
+  localparam WJ_W = `BZ_HID_W + `BZ_DB_W + 1;
   localparam WJ_DEPTH = 4;
   localparam WF_W = `BZ_DATA_W + `BZ_STRB_W + 1;
   localparam WF_DEPTH = 3;
@@ -153,7 +153,6 @@ module bz_mp_write #(
   wire    [`BZ_SLA_W-1:0] wq_sla = wq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W];
   wire    [ `BZ_DB_W-1:0] wq_line = pick_recall ? r_line_reg : t_line_reg;
   wire                    wq_release = pick_recall ? r_release_reg : t_release_reg;
-  wire                    wq_defer = !wq_release || pick_recall;
 
   // pending-write table
   reg     [     PW_N-1:0] pw_valid_reg;
@@ -286,7 +285,7 @@ module bz_mp_write #(
       done_valid_reg <= 1'b0;
       err_valid_reg  <= 1'b0;
     end else begin
-      acc_valid_reg  <= issue && !wq_defer;
+      acc_valid_reg  <= issue && wq_release;
       done_valid_reg <= b_fire;
       err_valid_reg  <= b_fire && (m_axi_bresp != `BZ_AXI_RESP_OKAY);
     end
@@ -327,7 +326,7 @@ module bz_mp_write #(
       .rst_n    (rst_n),
       .in_valid (issue),
       .in_ready (wj_in_ready),
-      .in_data  ({wq_hid, wq_line, wq_release, wq_defer}),
+      .in_data  ({wq_hid, wq_line, wq_release}),
       .out_valid(wj_valid),
       .out_ready(wj_ready),
       .out_data (wj_data),
@@ -341,7 +340,6 @@ module bz_mp_write #(
   reg [`BZ_DB_W-1:0] br_line_reg;
   reg br_beat_reg;
   reg br_release_reg;
-  reg br_defer_reg;
   reg next_beat_reg;
   reg read_pending_reg;
   reg read_last_reg;
@@ -379,20 +377,17 @@ module bz_mp_write #(
   always @(posedge clk) begin
     if (br_load) begin
       br_hid_reg     <= wj_data[WJ_W-1-:`BZ_HID_W];
-      br_line_reg    <= wj_data[`BZ_DB_W+1:2];
+      br_line_reg    <= wj_data[`BZ_DB_W:1];
       br_beat_reg    <= next_beat_reg;
-      br_release_reg <= wj_data[1] && next_beat_reg;
-      br_defer_reg   <= wj_data[0] && next_beat_reg;
+      br_release_reg <= wj_data[0] && next_beat_reg;
     end
   end
 
   // A write whose line stays with its writer is reported after the second read of the line
-  // instead of at issue, because the writer may clear or hand on the line once it is told. A
-  // recall write is reported late as well, because a recall entry's next line take does not
-  // end its ownership of a line still waiting for its reads.
+  // instead of at issue, because the writer may clear or hand on the line once it is told.
   reg                  kept_valid_reg;
   reg  [`BZ_HID_W-1:0] kept_hid_reg;
-  wire                 kept_read = br_fire && br_beat_reg && br_defer_reg;
+  wire                 kept_read = br_fire && br_beat_reg && !br_release_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

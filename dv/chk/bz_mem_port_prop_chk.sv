@@ -164,7 +164,7 @@ module bz_mem_port_prop_chk #(
   wire rwr_take = rwr_valid && rwr_ready;
   wire br_fire = br_valid && br_ready;
   logic [IDS-1:0] wr_pend;
-  logic [IDS-1:0] wr_late;
+  logic [IDS-1:0] wr_keep;
   logic [`BZ_DB_W-1:0] wr_line[IDS];
   logic [1:0] owed[LINES];
 
@@ -177,12 +177,12 @@ module bz_mem_port_prop_chk #(
       if (wr_read_valid) wr_pend[wr_read_hid] <= 1'b0;
       if (twr_take) begin
         wr_pend[twr_hid] <= 1'b1;
-        wr_late[twr_hid] <= !twr_release;
+        wr_keep[twr_hid] <= !twr_release;
         wr_line[twr_hid] <= twr_line;
       end
       if (rwr_take) begin
         wr_pend[rwr_hid] <= 1'b1;
-        wr_late[rwr_hid] <= 1'b1;
+        wr_keep[rwr_hid] <= !rwr_release;
         wr_line[rwr_hid] <= rwr_line;
       end
       for (int l = 0; l < LINES; l++) begin
@@ -208,13 +208,13 @@ module bz_mem_port_prop_chk #(
       (!twr_take || !wr_pend[twr_hid]) && (!rwr_take || !wr_pend[rwr_hid]));
 
   // properties of the memory-port proofs
-  a_late_accept_after_reads :
+  a_kept_accept_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_read_valid |-> wr_pend[wr_read_hid] && wr_late[wr_read_hid] &&
+      wr_read_valid |-> wr_pend[wr_read_hid] && wr_keep[wr_read_hid] &&
           owed[wr_line[wr_read_hid]] == 2'd0);
-  a_early_accept_released_only :
+  a_released_accept_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_acc_valid |-> wr_pend[wr_acc_hid] && !wr_late[wr_acc_hid]);
+      wr_acc_valid |-> wr_pend[wr_acc_hid] && !wr_keep[wr_acc_hid]);
 
   a_write_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !id_clash);

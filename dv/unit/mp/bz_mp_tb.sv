@@ -308,7 +308,6 @@ module bz_mp_tb;
     sla_t  sla;
     int    line;
     bit    release_line;
-    bit    recall;
     line_t data;
   } wr_exp_t;
 
@@ -376,7 +375,7 @@ module bz_mp_tb;
     end
   end
 
-  function automatic void write_taken(wr_req_t w, bit recall);
+  function automatic void write_taken(wr_req_t w);
     if (wr_exp[w.hid].busy) fail($sformatf("write hid %0d issued twice", w.hid));
     wr_exp[w.hid].busy = 1'b1;
     wr_exp[w.hid].acc = 1'b0;
@@ -384,7 +383,6 @@ module bz_mp_tb;
     wr_exp[w.hid].sla = w.sla;
     wr_exp[w.hid].line = w.line;
     wr_exp[w.hid].release_line = w.release_line;
-    wr_exp[w.hid].recall = recall;
     wr_exp[w.hid].data = db[w.line];
   endfunction
 
@@ -405,8 +403,8 @@ module bz_mp_tb;
       rd_exp[r.hid].beats = 0;
       rd_exp[r.hid].acc_cycle = cycle;
     end
-    if (rst_n && twr_valid && twr_ready) write_taken(twr_q.pop_front(), 1'b0);
-    if (rst_n && rwr_valid && rwr_ready) write_taken(rwr_q.pop_front(), 1'b1);
+    if (rst_n && twr_valid && twr_ready) write_taken(twr_q.pop_front());
+    if (rst_n && rwr_valid && rwr_ready) write_taken(rwr_q.pop_front());
   end
 
   // axi slave: out-of-order reads and writes, write visible at its b
@@ -700,12 +698,10 @@ module bz_mp_tb;
       end
     end
 
-    // A tracker write that releases its line is accepted at issue. A kept line or a recall
-    // write is accepted once both halves have been read.
+    // a released line is accepted at issue, a kept line once both halves have been read
     if (rst_n && wr_acc_valid) begin
       automatic int h = int'(wr_acc_hid);
-      if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc || !wr_exp[h].release_line ||
-          wr_exp[h].recall) begin
+      if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc || !wr_exp[h].release_line) begin
         fail($sformatf("write accept for hid %0d", h));
       end else begin
         accept_write(h);
@@ -714,14 +710,12 @@ module bz_mp_tb;
 
     if (rst_n && wr_read_valid) begin
       automatic int h = int'(wr_read_hid);
-      if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc ||
-          (wr_exp[h].release_line && !wr_exp[h].recall)) begin
-        fail($sformatf("late write accept for hid %0d", h));
+      if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc || wr_exp[h].release_line) begin
+        fail($sformatf("kept-line write accept for hid %0d", h));
       end else begin
-        automatic int reads = db_reads[wr_exp[h].line];
-        if (reads != (wr_exp[h].release_line ? -1 : 2))
-          fail($sformatf("write of hid %0d accepted with line %0d read state %0d", h,
-                         wr_exp[h].line, reads));
+        if (db_reads[wr_exp[h].line] != 2)
+          fail($sformatf("kept-line write of hid %0d accepted after %0d reads of line %0d", h,
+                         db_reads[wr_exp[h].line], wr_exp[h].line));
         accept_write(h);
       end
     end
@@ -919,17 +913,15 @@ module bz_mp_tb;
     set_rates(100);
   endtask
 
-  // with the buffer read port held, kept-line and recall writes enter the table unaccepted
+  // with the buffer read port held, a kept-line write enters the table but is not accepted
   task automatic t_kept_accept();
     set_rates(100);
     br_rate = 0;
     issue_write(3, rand_sla(0), 1'b0, 1'b0);
     issue_write(4, rand_sla(0), 1'b1, 1'b0);
-    issue_write(recall_hid(2), rand_sla(0), 1'b1, 1'b1);
     wait_cycles(40);
     if (!wr_exp[4].acc) fail("released-line write not accepted at issue");
     if (wr_exp[3].acc) fail("kept-line write accepted before its line was read");
-    if (wr_exp[recall_hid(2)].acc) fail("recall write accepted before its line was read");
     br_rate = 100;
     wait_idle(TIMEOUT);
     check_memory();
@@ -1175,7 +1167,7 @@ module bz_mp_tb;
     report("write_basic: tracker and recall writes, releases", e);
     e = errors;
     t_kept_accept();
-    report("kept_accept: kept-line and recall writes are accepted after both reads", e);
+    report("kept_accept: a write that keeps its line is accepted after both reads", e);
     e = errors;
     t_raw();
     report("raw: same-line read waits for the write response", e);

@@ -1,6 +1,6 @@
 `include "bz_defs.vh"
 
-module bz_mp_accept_fv #(
+module bz_mp_kept_fv #(
     parameter PW_N = 4
 ) (
     input wire clk,
@@ -148,10 +148,9 @@ module bz_mp_accept_fv #(
     end
   endgenerate
 
-  // the followed home id and its write, from hand-over to its accept report, and whether the
-  // port reports it late
+  // the followed home id and its write, from hand-over to its accept report
   reg pend_reg;
-  reg late_reg;
+  reg keep_reg;
   reg [`BZ_DB_W-1:0] line_reg;
   wire follow_twr = twr_take && twr_hid == hid;
   wire follow_rwr = rwr_take && rwr_hid == hid;
@@ -165,7 +164,7 @@ module bz_mp_accept_fv #(
         pend_reg <= 1'b0;
       if (follow_twr || follow_rwr) begin
         pend_reg <= 1'b1;
-        late_reg <= follow_rwr || !twr_release;
+        keep_reg <= follow_twr ? !twr_release : !rwr_release;
         line_reg <= follow_twr ? twr_line : rwr_line;
       end
     end
@@ -186,10 +185,10 @@ module bz_mp_accept_fv #(
   // properties
   always @* begin
     if (rst_n) begin
-      late_accept_after_reads :
-      assert (!(wr_read_valid && wr_read_hid == hid) || (pend_reg && late_reg && owed_line == 2'd0));
-      early_accept_released_only :
-      assert (!(wr_acc_valid && wr_acc_hid == hid) || (pend_reg && !late_reg));
+      kept_accept_after_reads :
+      assert (!(wr_read_valid && wr_read_hid == hid) || (pend_reg && keep_reg && owed_line == 2'd0));
+      released_accept_once :
+      assert (!(wr_acc_valid && wr_acc_hid == hid) || (pend_reg && !keep_reg));
     end
   end
 

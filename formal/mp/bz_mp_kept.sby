@@ -6,8 +6,8 @@ depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -I. -DBZ_SIZE_LAYOUT bz_ram_1r1w.v bz_fifo.v bz_ram_fifo.v bz_mp_write.v bz_mp_accept_fv.sv --top bz_mp_accept_fv
-prep -top bz_mp_accept_fv
+read_slang -I. -DBZ_SIZE_LAYOUT bz_ram_1r1w.v bz_fifo.v bz_ram_fifo.v bz_mp_write.v bz_mp_kept_fv.sv --top bz_mp_kept_fv
+prep -top bz_mp_kept_fv
 setundef -undriven -anyseq
 
 [files]
@@ -17,4 +17,4 @@ bz_defs.vh
 ../../rtl/bz_fifo.v
 ../../rtl/bz_ram_fifo.v
 ../../rtl/bz_mp_write.v
-bz_mp_accept_fv.sv
+bz_mp_kept_fv.sv
