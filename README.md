@@ -84,16 +84,28 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 ## Build and test
 
 The test command is `make ci`, which runs `make lint test elab coverage formal
-mutants`. `.ci/run` installs what is missing and calls it with `JOBS` set to
-the number of cores. Verilator, slang, Yosys, SymbiYosys with the yices and
-bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
+mutants` with up to `CI_PHASES` (4) of these targets at once. Each target prints
+its output in one piece when it ends, and a failing target does not stop the
+others. `.ci/run` installs what is missing, ccache included, and calls
+`make ci` with `JOBS` set to the number of cores. Verilator, slang, Yosys,
+SymbiYosys with the yices and bitwuzla solvers, eqy and the OpenROAD flow are
+expected on the machine.
+
+The top-level testbench is verilated into separate C++ files (no
+`--output-groups`), so that its compile spreads over `JOBS` cores. Every test
+group of the testbench turns into one C++ coroutine of up to 10 MB, which takes
+minutes to compile with optimization. A file that holds mostly coroutine code
+is therefore compiled at `-O0`, and the RTL, checkers and models keep `-Os`.
+Where ccache is installed, every C++ compile goes through it with the cache in
+`build/ccache`, and `make mutants` starts after the unmutated builds, so that a
+mutant build compiles only the files that its change touches.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
 | `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time), with every bound checker on and warnings fatal in the testbench build |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make coverage` | `make test`, then a second top-level build with line coverage, and line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
+| `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
 | `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting and read order, data-buffer line accounting and I/O response order, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof |
 | `make model` | the protocol models under rumur (outside CI) |
@@ -175,7 +187,7 @@ error bits at line 493.
 
 The test column names the make target that judges a row. A top-level row adds a
 colon and the top-level tests that catch it. Its run builds the testbench once
-with an unoptimized C++ build (`-O0`) and runs only those tests, up to the first
+with the flags of `make test-top` and runs only those tests, up to the first
 failure (`make test-top-mutant`). A row marked `eqy` is judged by an eqy proof
 of its module at full size against the unmutated module
 (`formal/eqy/mutant.eqy.in`). Only a failing test or a failed bound assertion
@@ -250,7 +262,7 @@ Each line gives the item and its reason.
 - The gate-level test of the synthesized netlist has not been run.
 - An I/O write commits when the memory port takes it into its pending-write table, before the port has read the write's set-aside data-buffer line. If the B response frees the slot and a new AW reuses it before the second read, the new write's clear empties the line's byte mask and the memory write loses the strobes of that half. The specification lets a write commit only once its data has been accepted by the memory port, so the commit has to wait for both reads. `io_reset_mid_traffic_302` shows the data loss and is listed in `dv/tests/known_issues.txt`.
 - `atomic_rand_few_sets` passed before this landing and now stops on the data-buffer property checker's environment assertion `a_env_recall_owns_none`: a recall entry takes a data-buffer line while the checker still counts a line as owned by its home id. The assertion is new, and the tracker's data-buffer release changes (the hold of a release while a read-out is queued, and the release of an I/O write's set-aside line) came in the same landing. Whether the RTL or the checker's assumption is wrong has not been settled, so a data-buffer line owned twice by one recall entry is not ruled out. The test is listed in `dv/tests/known_issues.txt`.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line and assumes SendData comes first. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
 - I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
@@ -266,7 +278,9 @@ Each line gives the item and its reason.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - CI takes longer than its half-hour aim. The top-level testbench is compiled twice, once for the tests and once with line coverage, and on 8 cores each C++ compile took about 14 minutes in the run before landing, most of it on a few large files of the test groups. An `-O0` compile takes under two minutes but runs the tests about eight times slower, so it is used only for the mutant builds. In that run lint, the unit tests, the top-level tests (103 passed, 2 known issues), elab and coverage passed once the cover point `c_reset_snp` was listed, and `make formal` proved 25 of 28 properties and failed the I/O read-order proof, whose file list lacked the FIFO module. With the module added, that proof was run alone and proved its three properties, and `make mutants` was run separately (26 killed, 2 proved equivalent, 2 waived, none survived, 832 s). The whole of `.ci/run` was not run again on the landed commit.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
-- The specification does not say whether SCRUB_CTRL.ENABLE written before initialization has ended is stored. The RTL drops it (ENABLE reads 0 afterwards), and `rst_apb` accepts either reading as long as the scrub runs exactly when ENABLE reads 1. It also leaves open the value of CNT_HI read without a CNT_LO read before it, PERR_LOG.HID for request errors, and whether drain and error requests count in events 0x0D, 0x0F and 0x10, and the tests avoid these cases.
+- The top-level tests do not check the register rules for writes during initialization, the CNT_HI holding register, the PERR_LOG fields by cause or the requests that events 0x0D, 0x0F and 0x10 count. `rst_apb` still accepts ENABLE reading 0 after a write during initialization. The unit tests `init_window` and `counter_hold` (`make test-ctrl`) check the first two rules, and the unit test model gives the PERR_LOG fields by cause. Which requests the three events count depends on units outside the control block, and no test checks it.
+- Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
+- An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` was not run in this landing.
