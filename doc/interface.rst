@@ -1462,6 +1462,17 @@ issued, B not yet received), so same-line read-after-write and write-after-write
 hold. RREADY and BREADY can be held low, and the memory must accept that
 back-pressure.
 
+The memory port accepts a write when the write enters its table of
+outstanding writes. A write whose line stays with its writer is accepted only
+once the port has read both halves of the line from the data buffer. These are
+the write of an I/O write's set-aside line and the write of a surrendered copy
+that an I/O read then hands to the I/O port. A tracker or recall entry can end
+its transaction and take a new one under the same HID as soon as its write has
+been accepted, so the AXI write of a transaction can be issued, and its B
+received, after the first outputs of the next transaction under that HID. The
+next write under the HID is issued only after that B, so the memory writes
+under one HID keep the order of their transactions.
+
 An RRESP other than OKAY marks the data. A read for an agent then returns
 CompData with err = 1 on the failing beat and every later beat of the line,
 and the filter is updated as usual. A failed atomic read is described under
