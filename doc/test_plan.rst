@@ -231,7 +231,7 @@ home id that is chosen freely at reset, so they hold for every id.
      - a line is handed over only once its two reads are done, a home id only
        once its last write has been accepted, the two writers never share a
        line or a home id in one cycle, a B names a table entry
-     - bounded model check, depth 16, bitwuzla
+     - bounded model check, depth 12, bitwuzla
    * - ``bz_db_lines``
      - ``bz_data_buf``, 8 lines of which 2 are set aside
      - a release names a held or a set-aside line, no line is released twice
@@ -341,9 +341,11 @@ simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
 
 The kept-line proof is bounded. A write handed over in the first cycle after
-reset is reported in cycle 7 at the earliest, so a depth of 16 leaves nine
-cycles of stalls and does not cover longer histories. Run alone it took 143 seconds on
-the loaded machine, against about 6 seconds at a depth of 12.
+reset is reported in cycle 7 at the earliest, so a depth of 12 leaves five
+cycles of stalls and does not cover longer histories. The proof took 9 seconds
+at that depth (``formal/prove.sh`` alone) and 297 seconds at a depth of 16 in a
+``make formal`` run on the loaded machine, too close to ``FORMAL_TIMEOUT`` to
+keep in CI.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 16
+depth 12
 
 [engines]
 smtbmc bitwuzla

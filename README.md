@@ -270,7 +270,7 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
 - The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
 - The data buffer now holds a release while a read-out of the same line is queued in that cycle. The data-buffer proof (`make formal`) still assumes that no requester does this, and it has not been run without that assumption.
-- The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 16 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
+- The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
 - With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stopped on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` failed in the reference model, while all three passed without coverage. The first two were seen before the tracker released a filter way together with its early entry free, which fixed the same assertion in `rnd_io_mix_301`, and have not been rerun in the coverage build since. The top level is therefore built a second time for `make coverage`, whose own test results do not stop the report.
 - Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
