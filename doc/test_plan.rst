@@ -141,7 +141,9 @@ Unit, formal and model runs
      - in the suite
    * - ``make test-db``
      - data buffer: pool reservations and the line kept for the recall
-       engine, release behind queued read-outs, strobed I/O beats, a dirty
+       engine, release behind queued read-outs and in the cycle of a
+       read-out, a recall home id taking a line while its previous line
+       waits for its memory write, strobed I/O beats, a dirty
        copy merged under the byte mask, dirty data over memory data, operand
        flits, dropped flits, atomic and I/O reads with their one-cycle return,
        strobed atomic writes, write strobes from the byte mask, ownership of
@@ -356,9 +358,9 @@ machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. That R beats 
 in the order their bursts start rests on the single beat engine of
 ``bz_io_port_rd`` and is not itself proved. The W channel of the memory
 port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
-the write data free. The data-buffer proof needs the assumption that no read-out
-of a line is queued in its release cycle. A release counts only the read-outs
-already queued, so such a line would be freed with a read-out pending.
+the write data free. The data-buffer proof lets a requester queue a read-out
+of a line in its release cycle and lets a recall home id take a line while it
+still owns another.
 
 Features
 --------
@@ -445,7 +447,7 @@ Features
    * - ``atomic_rand``, ``atomic_rand_few_sets``
      - random atomics mixed into random agent traffic
      - atomic x line state, compare-swap against the own copy
-     - in the suite, ``atomic_rand_few_sets`` a known issue
+     - in the suite
    * - ``io_smoke``
      - one I/O read and one I/O write
      - not applicable

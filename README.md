@@ -261,16 +261,15 @@ Each line gives the item and its reason.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - An I/O write commits when the memory port takes it into its pending-write table, before the port has read the write's set-aside data-buffer line. If the B response frees the slot and a new AW reuses it before the second read, the new write's clear empties the line's byte mask and the memory write loses the strobes of that half. The specification lets a write commit only once its data has been accepted by the memory port, so the commit has to wait for both reads. `io_reset_mid_traffic_302` shows the data loss and is listed in `dv/tests/known_issues.txt`.
-- `atomic_rand_few_sets` passed before this landing and now stops on the data-buffer property checker's environment assertion `a_env_recall_owns_none`: a recall entry takes a data-buffer line while the checker still counts a line as owned by its home id. The assertion is new, and the tracker's data-buffer release changes (the hold of a release while a read-out is queued, and the release of an I/O write's set-aside line) came in the same landing. Whether the RTL or the checker's assumption is wrong has not been settled, so a data-buffer line owned twice by one recall entry is not ruled out. The test is listed in `dv/tests/known_issues.txt`.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line and assumes SendData comes first. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
+- `rnd_io_atomic_mix` run with seed 104 instead of its listed seed fails in the I/O reference model. An I/O read of a line reads memory with tracker HID 9 and frees the tracker, and the next atomic of the line takes the same tracker and reads with HID 9 again. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. The seed is not in `dv/tests/top.list`.
 - I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
-- The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
-- The data buffer now holds a release while a read-out of the same line is queued in that cycle. The data-buffer proof (`make formal`) still assumes that no requester does this, and it has not been run without that assumption.
+- No test was written for the rules of the Atomics section of the interface specification on an atomic's memory read: no read before every SnpResp has arrived or when dirty data came back, and CompData only after AtomicData, also when the read failed first. The reference model accepts a read issued with dirty data and uses the dirty line. It checks that CompData follows AtomicData, but whether any test makes AtomicData arrive after a failed read has not been checked. The atomic unit's checker asserts that no operand slot is freed before its AtomicData is in.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
 - With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stopped on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` failed in the reference model, while all three passed without coverage. The first two were seen before the tracker released a filter way together with its early entry free, which fixed the same assertion in `rnd_io_mix_301`, and have not been rerun in the coverage build since. The top level is therefore built a second time for `make coverage`, whose own test results do not stop the report.
 - Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
