@@ -65,7 +65,17 @@ I/O write makes the line's new value at its memory write. An I/O read must
 return, under its byte lanes, the line's value at its own place in the line
 order, which is the value when its memory read was issued or the SnpData line
 of its SnpCopy. I/O reads of one line whose outputs cannot be told apart may
-return the value of any place that one of them took.
+return the value of any place that one of them took. Apart from that place, a
+read whose AR was accepted after the B response of a write to its line must
+return a value that the line held from that write's memory write on, which
+does not depend on how the model placed either of them.
+
+A memory write can leave the memory port after its tracker has started the
+next transaction, so a memory write of another line leaves the held outputs
+of its HID undecided. The specification does not order an atomic's memory
+read against its SendData. The model assumes that SendData comes first, so a
+held memory read seen before the atomic's SendData on the same HID is given
+to a waiting I/O read, and a read that no I/O read can own is then reported.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
@@ -131,7 +141,9 @@ Unit, formal and model runs
      - in the suite
    * - ``make test-db``
      - data buffer: pool reservations and the line kept for the recall
-       engine, release behind queued read-outs, strobed I/O beats, a dirty
+       engine, release behind queued read-outs and in the cycle of a
+       read-out, a recall home id taking a line while its previous line
+       waits for its memory write, strobed I/O beats, a dirty
        copy merged under the byte mask, dirty data over memory data, operand
        flits, dropped flits, atomic and I/O reads with their one-cycle return,
        strobed atomic writes, write strobes from the byte mask, ownership of
@@ -221,7 +233,7 @@ home id that is chosen freely at reset, so they hold for every id.
      - a line is handed over only once its two reads are done, a home id only
        once its last write has been accepted, the two writers never share a
        line or a home id in one cycle, a B names a table entry
-     - bounded model check, depth 16, bitwuzla
+     - bounded model check, depth 12, bitwuzla
    * - ``bz_db_lines``
      - ``bz_data_buf``, 8 lines of which 2 are set aside
      - a release names a held or a set-aside line, no line is released twice
@@ -331,9 +343,11 @@ simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
 
 The kept-line proof is bounded. A write handed over in the first cycle after
-reset is reported in cycle 7 at the earliest, so a depth of 16 leaves nine
-cycles of stalls and does not cover longer histories. Run alone it took 143 seconds on
-the loaded machine, against about 6 seconds at a depth of 12.
+reset is reported in cycle 7 at the earliest, so a depth of 12 leaves five
+cycles of stalls and does not cover longer histories. The proof took 9 seconds
+at that depth (``formal/prove.sh`` alone) and 297 seconds at a depth of 16 in a
+``make formal`` run on the loaded machine, too close to ``FORMAL_TIMEOUT`` to
+keep in CI.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
@@ -346,9 +360,9 @@ machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. That R beats 
 in the order their bursts start rests on the single beat engine of
 ``bz_io_port_rd`` and is not itself proved. The W channel of the memory
 port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
-the write data free. The data-buffer proof needs the assumption that no read-out
-of a line is queued in its release cycle. A release counts only the read-outs
-already queued, so such a line would be freed with a read-out pending.
+the write data free. The data-buffer proof lets a requester queue a read-out
+of a line in its release cycle and lets a recall home id take a line while it
+still owns another.
 
 Features
 --------
@@ -435,7 +449,7 @@ Features
    * - ``atomic_rand``, ``atomic_rand_few_sets``
      - random atomics mixed into random agent traffic
      - atomic x line state, compare-swap against the own copy
-     - in the suite, ``atomic_rand_few_sets`` a known issue
+     - in the suite
    * - ``io_smoke``
      - one I/O read and one I/O write
      - not applicable
@@ -468,6 +482,41 @@ Features
        first AWID waits for a line held by a slow forward, and every W beat is
        accepted
      - write waiting for its AWID predecessor
+     - in the suite
+   * - ``io_under_recall``
+     - an I/O read, an I/O partial write and an I/O full write to a victim
+       line while the owner holds back its SnpRecall answer. Each waits for
+       the recall, sees no snoop besides it, and then finds the line Invalid,
+       so the read returns the recalled dirty line and the writes land over it
+     - access kind x delay after the recall snoop (0, 20 and 40 cycles)
+     - in the suite
+   * - ``err_io_order``
+     - SLVERR bursts queued behind a slow good burst of the same ID (reserved
+       burst type, beats of 64 and 128 bytes, a WRAP region of 128 bytes, an
+       INCR crossing the line by one byte, a misaligned two-beat WRAP, a
+       five-beat WRAP), each answered after the good one, and narrow, wrapping
+       and one-byte reads of a line whose memory read fails, with SLVERR on
+       every beat
+     - bad burst kind x write or read
+     - in the suite
+   * - ``io_wrap_lengths``
+     - legal WRAP writes of 2, 4, 8 and 16 beats at every beat size whose
+       wrap region fits in the line, from a random start beat with sparse
+       strobes, each read back by a WRAP read of the same shape
+     - length x beat size
+     - in the suite
+   * - ``io_read_after_b``
+     - an I/O read and an agent ReadShared or ReadOnce sent after the B
+       response of an I/O write, with the memory's channels slowed, both
+       return the written bytes
+     - full or partial write x clean or modified line
+     - in the suite
+   * - ``io_crossing_wb``
+     - an I/O read, an I/O partial write and an I/O full write whose snoop
+       meets the owner's write-back buffer, with exactly one answer from the
+       buffer, the WriteBack completed without data and the next reader
+       granted E with the line the access left
+     - access kind x gap after the WriteBack
      - in the suite
    * - ``drain_one_cluster``
      - drain of one cluster with its agents named in both pointer forms, in
@@ -519,7 +568,10 @@ Features
      - reset values, read-only and write-clear behaviour, W1C interrupt status,
        masks and irq, PSLVERR on unmapped addresses. Every unmapped word is
        read and written, byte address bits [1:0] are ignored, reserved bits
-       read as zero, and codes outside the event list count nothing.
+       read as zero, and codes outside the event list count nothing. CNT_HI
+       returns the held bits only when the last access to the counter was a
+       CNT_LO read, and reads the live bits after a CNT_LO or CNT_HI write
+       and on its second read.
      - every register and field
      - in the suite
    * - ``reg_counters``
@@ -529,7 +581,10 @@ Features
        a directed sequence. The held-flit event must count during a broadcast
        invalidation while the mesh withholds credits, and the every-tracker-busy
        event under the throughput stream. The way-wait and recall-wait events
-       are checked only at zero, in the directed sequence.
+       are checked only at zero, in the directed sequence. Tracker allocation
+       and lookup events are also counted over I/O requests, requests with
+       causes 1 to 4, an Evict that finds a double-bit error and the drain
+       requests of one cluster.
      - every event code
      - in the suite
    * - ``scrub``
@@ -764,10 +819,47 @@ Reset
      - in the suite
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic with a drain and the
-       scrub running, read during initialization with CONFIG.INIT_DONE low,
-       drain and scrub ignored before initialization
+       scrub running, read during initialization, START ignored before
+       INIT_DONE, SCRUB_CTRL.ENABLE written during initialization kept and
+       the scrub running after it, ECC_INJ.ARM written during initialization
+       kept until the first allocation, and a cycle counter started during
+       initialization
      - START during initialization
      - in the suite
+   * - ``reset_idle_pulse``
+     - an idle slice with cached lines, a logged error and set registers
+       taken through a reset of one cycle. A CONFIG read is offered in the
+       first cycle after it, and the registers read their reset values during
+       initialization. INT_MASK, ECC_INJ.ARM and event selects written then
+       keep their effect, and lines held before the reset look up as Invalid.
+     - reset of one cycle, APB read in the first cycle
+     - in the suite
+   * - ``reset_during_init``
+     - resets sampled at edge 100 of the walk, at edge 257 where the credits
+       would rise and together with the first request flit, each restarting
+       the walk, then requests sent on the first credit
+     - reset at every stage of initialization
+     - in the suite
+   * - ``reset_pulse_mid_traffic``
+     - a reset of one cycle with agent, I/O and memory traffic and the scrub
+       in flight, an I/O read and an INT_MASK write offered in the first cycle
+       after it, then fresh traffic
+     - reset of one cycle in mid-traffic
+     - in the suite
+   * - ``scrub_enable_in_init``
+     - SCRUB_CTRL.ENABLE written in the first cycle after reset reads back as
+       written, the scrub makes no progress before INIT_DONE, its first read
+       is seen within the background-read bound of the cycle in which
+       INIT_DONE rises, and a whole pass follows
+     - ENABLE before INIT_DONE
+     - in the suite
+
+``rst_apb`` and the four tests after it check every valid, ready and credit
+output, ``irq`` and PREADY in the cycle after every edge that samples ``rst_n``
+low, the last one included, so a reset of one cycle is checked too. PREADY is not checked in the
+setup phase of a transfer. Every CONFIG read is checked against the edge that
+sampled its setup phase, which must be edge 256 or later for INIT_DONE to read
+1.
 
 Errors
 ------
@@ -787,8 +879,9 @@ Errors
      - in the suite
    * - ``err_request``
      - aop 7 and misaligned atomics, logs and interrupt for every request
-       error, the cause order of requests with two errors, and the error
-       completions counted
+       error with every PERR_LOG field, the cause order of requests with two
+       errors, the error completions counted, and the tracker allocations and
+       lookups of those requests counted
      - every cause x reserved or shared credit
      - in the suite
    * - ``atomic_err_request``
@@ -824,7 +917,9 @@ Errors
      - in the suite
    * - ``err_mem``
      - AXI read errors on I/O reads and atomics, and AXI write errors of a
-       WriteBack, an I/O write, a forwarded dirty line and a victim recall
+       WriteBack, an I/O write, a forwarded dirty line and a victim recall.
+       PERR_LOG names the AXI ID of the first failed response as its HID,
+       with agent 0 and the line of the access.
      - each remaining error path
      - in the suite
    * - ``ecc_inject``

@@ -1030,10 +1030,12 @@ always @(posedge clk) begin
 end
 
 `include "bz_tb_tests_io.svh"
+`include "bz_tb_tests_io_more.svh"
 `include "bz_tb_tests_atomic.svh"
 `include "bz_tb_tests_drain.svh"
 `include "bz_tb_tests_proto.svh"
 `include "bz_tb_tests_regs.svh"
+`include "bz_tb_tests_plan.svh"
 `include "bz_tb_tests_mutant.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
@@ -1054,10 +1056,12 @@ int groups_total = 0;
   end
 
 `BZ_TEST_GROUP(run_test_io)
+`BZ_TEST_GROUP(run_test_io_more)
 `BZ_TEST_GROUP(run_test_atomic)
 `BZ_TEST_GROUP(run_test_drain)
 `BZ_TEST_GROUP(run_test_proto)
 `BZ_TEST_GROUP(run_test_regs)
+`BZ_TEST_GROUP(run_test_plan)
 `BZ_TEST_GROUP(run_test_mutant)
 
 task automatic run_test(string name);
