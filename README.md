@@ -271,7 +271,7 @@ Each line gives the item and its reason.
 - No test was written for the rules of the Atomics section of the interface specification on an atomic's memory read: no read before every SnpResp has arrived or when dirty data came back, and CompData only after AtomicData, also when the read failed first. The reference model accepts a read issued with dirty data and uses the dirty line. It checks that CompData follows AtomicData, but whether any test makes AtomicData arrive after a failed read has not been checked. The atomic unit's checker asserts that no operand slot is freed before its AtomicData is in.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
 - Until commit 73a4176 a top-level test ran other stimulus in the coverage build than in `make test-top`. The agents, the mesh and the memory model drew from one random stream in always blocks of the same clock edge, so the draws followed the order in which Verilator ran those blocks, and line coverage changed that order. On commit 34b2dc2, 49 of the 105 tests of `dv/tests/top.list` ended at another cycle or with other counts in the coverage build, and the +TRACE outputs of `atomic_rand` and `io_reset_mid_traffic` first differ in the requests and in the memory's AR acceptance. All 103 tests outside the known issues passed in both builds there, and the two known issues passed in the coverage build only. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and the reference-model failure of `io_reset_mid_traffic`, seen only with coverage, are therefore taken to be runs of other stimulus on older RTL. They did not recur on 34b2dc2 in either build, and the older RTL was not rerun. Without coverage these three tests give the same end cycle and counts under `+verilator+rand+reset+0`, `1` and `2` and four values of `+verilator+seed` (and the same +TRACE output where it was compared), so their results do not depend on initial values. Each of those processes now has its own stream, and the reference model takes the I/O transactions, I/O read results and agent gains handed over in an edge at the next edge. On commit 2f61738 with this change, every test of the list gave the same result, end cycle and counts in `make test-top` and in the top-level build of `make coverage` (103 passed, both known issues passed), and the three tests gave identical +TRACE outputs. Scoreboard state is still shared by processes of one edge in two places, where the order changes only how strict a check is: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the model commits in the same edge.
-- Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
+- Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`. On commit 2f61738 the top-level list on the coverage build hit 87 of the 99 and missed twelve of the listed ones, and `c_reset_snp` was hit. Three reset points are listed because whether a reset meets their flit depends on the random streams. The full `scripts/coverage.sh` report with the unit runs was not made on that commit. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - CI takes longer than its half-hour aim. The top-level testbench is compiled twice, once for the tests and once with line coverage, and on 8 cores each C++ compile took about 14 minutes in the run before landing, most of it on a few large files of the test groups. An `-O0` compile takes under two minutes but runs the tests about eight times slower, so it is used only for the mutant builds. In that run lint, the unit tests, the top-level tests (103 passed, 2 known issues), elab and coverage passed once the cover point `c_reset_snp` was listed, and `make formal` proved 25 of 28 properties and failed the I/O read-order proof, whose file list lacked the FIFO module. With the module added, that proof was run alone and proved its three properties, and `make mutants` was run separately (26 killed, 2 proved equivalent, 2 waived, none survived, 832 s). The whole of `.ci/run` was not run again on the landed commit.
