@@ -120,7 +120,7 @@ mutant build compiles only the files that its change touches.
 | request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.452 | `make test-top` (`tgt_throughput_jitter`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.453 | `make test-top` (`tgt_throughput_jitter`) |
 | same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
@@ -129,10 +129,10 @@ mutant build compiles only the files that its change touches.
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,382, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.287 lines per cycle, reads 0.081 | `make test-top` (`io_bandwidth`) |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,524 of 1,528) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,221 of 2,228) | `make coverage` |
-| cover points of the top-level test plan rows | every point hit | 88 of 99, the other 11 listed in `dv/coverage_known_miss.txt` | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 87 of 99 on commit 2f61738 (88 on 34b2dc2), every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
@@ -147,8 +147,10 @@ The cell and flip-flop counts of every unit at both sizes are printed by
 `make synth` and `make synth-layout`. Cells are counted by the instance names
 that synthesis keeps, and the logic of a small unit that synthesis flattens into
 the top level is counted under `bz_home`. The figures from `make test-top` in
-the table above were measured on the landed RTL before the last change to the
-mesh egress data pointer.
+the table above were measured on commit 2f61738, after the memory model and
+the mesh got their own random streams. Of these, only the jitter and I/O
+bandwidth figures differ from those of commit 34b2dc2 (0.452, and writes 0.287
+and reads 0.081).
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
@@ -262,7 +264,7 @@ Each line gives the item and its reason.
 - The gate-level test of the synthesized netlist has not been run.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line and assumes SendData comes first. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
 - `rnd_io_atomic_mix` run with seed 104 instead of its listed seed fails in the I/O reference model. An I/O read of a line reads memory with tracker HID 9 and frees the tracker, and the next atomic of the line takes the same tracker and reads with HID 9 again. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. The seed is not in `dv/tests/top.list`.
-- I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
+- I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
