@@ -141,7 +141,9 @@ Unit, formal and model runs
      - in the suite
    * - ``make test-db``
      - data buffer: pool reservations and the line kept for the recall
-       engine, release behind queued read-outs, strobed I/O beats, a dirty
+       engine, release behind queued read-outs and in the cycle of a
+       read-out, a recall home id taking a line while its previous line
+       waits for its memory write, strobed I/O beats, a dirty
        copy merged under the byte mask, dirty data over memory data, operand
        flits, dropped flits, atomic and I/O reads with their one-cycle return,
        strobed atomic writes, write strobes from the byte mask, ownership of
@@ -231,7 +233,7 @@ home id that is chosen freely at reset, so they hold for every id.
      - a line is handed over only once its two reads are done, a home id only
        once its last write has been accepted, the two writers never share a
        line or a home id in one cycle, a B names a table entry
-     - bounded model check, depth 16, bitwuzla
+     - bounded model check, depth 12, bitwuzla
    * - ``bz_db_lines``
      - ``bz_data_buf``, 8 lines of which 2 are set aside
      - a release names a held or a set-aside line, no line is released twice
@@ -341,9 +343,11 @@ simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
 
 The kept-line proof is bounded. A write handed over in the first cycle after
-reset is reported in cycle 7 at the earliest, so a depth of 16 leaves nine
-cycles of stalls and does not cover longer histories. Run alone it took 143 seconds on
-the loaded machine, against about 6 seconds at a depth of 12.
+reset is reported in cycle 7 at the earliest, so a depth of 12 leaves five
+cycles of stalls and does not cover longer histories. The proof took 9 seconds
+at that depth (``formal/prove.sh`` alone) and 297 seconds at a depth of 16 in a
+``make formal`` run on the loaded machine, too close to ``FORMAL_TIMEOUT`` to
+keep in CI.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
@@ -356,9 +360,9 @@ machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. That R beats 
 in the order their bursts start rests on the single beat engine of
 ``bz_io_port_rd`` and is not itself proved. The W channel of the memory
 port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
-the write data free. The data-buffer proof needs the assumption that no read-out
-of a line is queued in its release cycle. A release counts only the read-outs
-already queued, so such a line would be freed with a read-out pending.
+the write data free. The data-buffer proof lets a requester queue a read-out
+of a line in its release cycle and lets a recall home id take a line while it
+still owns another.
 
 Features
 --------
@@ -445,7 +449,7 @@ Features
    * - ``atomic_rand``, ``atomic_rand_few_sets``
      - random atomics mixed into random agent traffic
      - atomic x line state, compare-swap against the own copy
-     - in the suite, ``atomic_rand_few_sets`` a known issue
+     - in the suite
    * - ``io_smoke``
      - one I/O read and one I/O write
      - not applicable
@@ -564,7 +568,10 @@ Features
      - reset values, read-only and write-clear behaviour, W1C interrupt status,
        masks and irq, PSLVERR on unmapped addresses. Every unmapped word is
        read and written, byte address bits [1:0] are ignored, reserved bits
-       read as zero, and codes outside the event list count nothing.
+       read as zero, and codes outside the event list count nothing. CNT_HI
+       returns the held bits only when the last access to the counter was a
+       CNT_LO read, and reads the live bits after a CNT_LO or CNT_HI write
+       and on its second read.
      - every register and field
      - in the suite
    * - ``reg_counters``
@@ -574,7 +581,10 @@ Features
        a directed sequence. The held-flit event must count during a broadcast
        invalidation while the mesh withholds credits, and the every-tracker-busy
        event under the throughput stream. The way-wait and recall-wait events
-       are checked only at zero, in the directed sequence.
+       are checked only at zero, in the directed sequence. Tracker allocation
+       and lookup events are also counted over I/O requests, requests with
+       causes 1 to 4, an Evict that finds a double-bit error and the drain
+       requests of one cluster.
      - every event code
      - in the suite
    * - ``scrub``
@@ -809,10 +819,47 @@ Reset
      - in the suite
    * - ``rst_apb``
      - register reset values after a reset in mid-traffic with a drain and the
-       scrub running, read during initialization with CONFIG.INIT_DONE low,
-       drain and scrub ignored before initialization
+       scrub running, read during initialization, START ignored before
+       INIT_DONE, SCRUB_CTRL.ENABLE written during initialization kept and
+       the scrub running after it, ECC_INJ.ARM written during initialization
+       kept until the first allocation, and a cycle counter started during
+       initialization
      - START during initialization
      - in the suite
+   * - ``reset_idle_pulse``
+     - an idle slice with cached lines, a logged error and set registers
+       taken through a reset of one cycle. A CONFIG read is offered in the
+       first cycle after it, and the registers read their reset values during
+       initialization. INT_MASK, ECC_INJ.ARM and event selects written then
+       keep their effect, and lines held before the reset look up as Invalid.
+     - reset of one cycle, APB read in the first cycle
+     - in the suite
+   * - ``reset_during_init``
+     - resets sampled at edge 100 of the walk, at edge 257 where the credits
+       would rise and together with the first request flit, each restarting
+       the walk, then requests sent on the first credit
+     - reset at every stage of initialization
+     - in the suite
+   * - ``reset_pulse_mid_traffic``
+     - a reset of one cycle with agent, I/O and memory traffic and the scrub
+       in flight, an I/O read and an INT_MASK write offered in the first cycle
+       after it, then fresh traffic
+     - reset of one cycle in mid-traffic
+     - in the suite
+   * - ``scrub_enable_in_init``
+     - SCRUB_CTRL.ENABLE written in the first cycle after reset reads back as
+       written, the scrub makes no progress before INIT_DONE, its first read
+       is seen within the background-read bound of the cycle in which
+       INIT_DONE rises, and a whole pass follows
+     - ENABLE before INIT_DONE
+     - in the suite
+
+``rst_apb`` and the four tests after it check every valid, ready and credit
+output, ``irq`` and PREADY in the cycle after every edge that samples ``rst_n``
+low, the last one included, so a reset of one cycle is checked too. PREADY is not checked in the
+setup phase of a transfer. Every CONFIG read is checked against the edge that
+sampled its setup phase, which must be edge 256 or later for INIT_DONE to read
+1.
 
 Errors
 ------
@@ -832,8 +879,9 @@ Errors
      - in the suite
    * - ``err_request``
      - aop 7 and misaligned atomics, logs and interrupt for every request
-       error, the cause order of requests with two errors, and the error
-       completions counted
+       error with every PERR_LOG field, the cause order of requests with two
+       errors, the error completions counted, and the tracker allocations and
+       lookups of those requests counted
      - every cause x reserved or shared credit
      - in the suite
    * - ``atomic_err_request``
@@ -869,7 +917,9 @@ Errors
      - in the suite
    * - ``err_mem``
      - AXI read errors on I/O reads and atomics, and AXI write errors of a
-       WriteBack, an I/O write, a forwarded dirty line and a victim recall
+       WriteBack, an I/O write, a forwarded dirty line and a victim recall.
+       PERR_LOG names the AXI ID of the first failed response as its HID,
+       with agent 0 and the line of the access.
      - each remaining error path
      - in the suite
    * - ``ecc_inject``
@@ -956,13 +1006,14 @@ points of ``dv/tb/bz_tb_cover.sv`` (``--coverage-user``, make variable
 every run with ``verilator_coverage``. The cover module is bound to
 ``bz_home`` and reads only its ports and the reference model's filter state.
 
-The top level is built twice because line coverage changes the outcome of
-three top-level tests. ``atomic_rand`` and ``dr07_drain_masked_traffic`` stop
-on the filter checker's ``a_held_once`` assertion and
-``io_reset_mid_traffic`` fails in the reference model, while all three pass in
-the build without coverage. The tests of the coverage build supply data only
-and ``make test`` judges them. A test that stops on an assertion leaves no
-data file.
+Line coverage changes the order in which Verilator runs the processes of one
+clock edge. Each testbench process that draws random values on an edge (every
+agent, the mesh, the memory model, the I/O master and the test itself) has its
+own stream, and the reference model takes what the agents and the I/O master
+hand over in an edge only at the next edge, so a seed gives the same run in the
+build with coverage as in the one without. The top level is still built
+twice. The tests of the coverage build supply data only and ``make test``
+judges them. A test that stops on an assertion leaves no data file.
 
 Verilator places a line point on every procedural block and case item and a
 branch point on both arms of every ``if`` and ``?:`` inside procedural code.

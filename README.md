@@ -84,16 +84,28 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 ## Build and test
 
 The test command is `make ci`, which runs `make lint test elab coverage formal
-mutants`. `.ci/run` installs what is missing and calls it with `JOBS` set to
-the number of cores. Verilator, slang, Yosys, SymbiYosys with the yices and
-bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
+mutants` with up to `CI_PHASES` (6) of these targets at once. Each target prints
+its output in one piece when it ends, and a failing target does not stop the
+others. `.ci/run` installs what is missing, ccache included, and calls
+`make ci` with `JOBS` set to the number of cores. Verilator, slang, Yosys,
+SymbiYosys with the yices and bitwuzla solvers, eqy and the OpenROAD flow are
+expected on the machine.
+
+Every testbench is verilated into separate C++ files (`--output-groups 0`),
+so that a compile spreads over `JOBS` cores and gives the same files at any job
+count. Every test group of the top-level testbench turns into one C++ coroutine
+of up to 10 MB, which takes minutes to compile with optimization. A file that holds mostly coroutine code
+is therefore compiled at `-O0`, and the RTL, checkers and models keep `-Os`.
+Where ccache is installed, every C++ compile goes through it with the cache in
+`build/ccache`, and `make mutants` starts after the unmutated builds, so that a
+mutant build compiles only the files that its change touches.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
 | `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time), with every bound checker on and warnings fatal in the testbench build |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make coverage` | `make test`, then a second top-level build with line coverage, and line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
+| `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
 | `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting and read order, data-buffer line accounting and I/O response order, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof |
 | `make model` | the protocol models under rumur (outside CI) |
@@ -108,7 +120,7 @@ bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
 | request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.452 | `make test-top` (`tgt_throughput_jitter`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.453 | `make test-top` (`tgt_throughput_jitter`) |
 | same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
@@ -117,10 +129,10 @@ bitwuzla solvers, eqy and the OpenROAD flow are expected on the machine.
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,382, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.287 lines per cycle, reads 0.081 | `make test-top` (`io_bandwidth`) |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,524 of 1,528) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,221 of 2,228) | `make coverage` |
-| cover points of the top-level test plan rows | every point hit | 88 of 99, the other 11 listed in `dv/coverage_known_miss.txt` | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 87 of 99 on commit 2f61738 (88 on 34b2dc2), every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
@@ -135,8 +147,10 @@ The cell and flip-flop counts of every unit at both sizes are printed by
 `make synth` and `make synth-layout`. Cells are counted by the instance names
 that synthesis keeps, and the logic of a small unit that synthesis flattens into
 the top level is counted under `bz_home`. The figures from `make test-top` in
-the table above were measured on the landed RTL before the last change to the
-mesh egress data pointer.
+the table above were measured on commit 2f61738, after the memory model and
+the mesh got their own random streams. Of these, only the jitter and I/O
+bandwidth figures differ from those of commit 34b2dc2 (0.452, and writes 0.287
+and reads 0.081).
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
@@ -175,14 +189,14 @@ error bits at line 493.
 
 The test column names the make target that judges a row. A top-level row adds a
 colon and the top-level tests that catch it. Its run builds the testbench once
-with an unoptimized C++ build (`-O0`) and runs only those tests, up to the first
+with the flags of `make test-top` and runs only those tests, up to the first
 failure (`make test-top-mutant`). A row marked `eqy` is judged by an eqy proof
 of its module at full size against the unmutated module
 (`formal/eqy/mutant.eqy.in`). Only a failing test or a failed bound assertion
 kills a row, and the cycle watchdog of the testbench counts as a failing test.
 A build error, a wall-clock time-out or a simulator crash is an error of the
 run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
-default), `MUTANT_BUILD_JOBS` the jobs of each row's build (1 by default), and
+default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
 `MUTANT_IDS` restricts a run to the listed rows.
 
 Every unit's rows are in CI. `make mutants` on the landed RTL killed every row
@@ -206,8 +220,10 @@ rows as CI runs them (`scripts/mutants.sh run`, the command behind
 `make mutants`, with `MUTANT_IDS` set to those rows, `MUTANT_JOBS=2` and
 `MUTANT_BUILD_JOBS=2`) gave the same results in 2,341 s on a machine whose
 other builds kept its load at 17 to 24. A killed row took 242 to 449 s (build and
-its tests) and an eqy proof 120 to 134 s. The whole mutant phase with every unit
-enabled and `MUTANT_JOBS` at 8 has not been timed.
+its tests) and an eqy proof 120 to 134 s. Inside `.ci/run` on commit 7c8fd70,
+with every unit enabled, `MUTANT_JOBS` at 8 and other builds beside it, the
+whole mutant phase took 1,067 s and gave 26 killed, 2 proved equivalent, 2
+waived and none survived.
 
 | row | unit | result | judged by |
 |---|---|---|---|
@@ -248,23 +264,21 @@ Each line gives the item and its reason.
 - `make synth` has not been run since the I/O port's data paths were pipelined, so the flip-flop total and the timing figures predate that change. A generic Yosys synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before, which puts the estimated total near 27,100 against the 30,000 limit.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- An I/O write commits when the memory port takes it into its pending-write table, before the port has read the write's set-aside data-buffer line. If the B response frees the slot and a new AW reuses it before the second read, the new write's clear empties the line's byte mask and the memory write loses the strobes of that half. The specification lets a write commit only once its data has been accepted by the memory port, so the commit has to wait for both reads. `io_reset_mid_traffic_302` shows the data loss and is listed in `dv/tests/known_issues.txt`.
-- `atomic_rand_few_sets` passed before this landing and now stops on the data-buffer property checker's environment assertion `a_env_recall_owns_none`: a recall entry takes a data-buffer line while the checker still counts a line as owned by its home id. The assertion is new, and the tracker's data-buffer release changes (the hold of a release while a read-out is queued, and the release of an I/O write's set-aside line) came in the same landing. Whether the RTL or the checker's assumption is wrong has not been settled, so a data-buffer line owned twice by one recall entry is not ruled out. The test is listed in `dv/tests/known_issues.txt`.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line, and it gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). When an I/O read of the same line ran just before on the same HID, that read is taken for the atomic's and the model reports errors for both. `rnd_io_atomic_mix` failed this way in the reference model with seeds 1111, 1120, 1123, 1131 and 1133 on commit 34b2dc2, so those seeds are not in the list. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
-- I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line, and it gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
+- `rnd_io_atomic_mix` run with seed 104 instead of its listed seed fails in the I/O reference model. An I/O read of a line reads memory with tracker HID 9 and frees the tracker, and the next atomic of the line takes the same tracker and reads with HID 9 again. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. Seeds 1111, 1120, 1123, 1131 and 1133 failed the same way on commit 34b2dc2. These seeds are not in `dv/tests/top.list`.
+- I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
-- The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
-- The data buffer now holds a release while a read-out of the same line is queued in that cycle. The data-buffer proof (`make formal`) still assumes that no requester does this, and it has not been run without that assumption.
-- The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
-- With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stopped on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` failed in the reference model, while all three passed without coverage. The first two were seen before the tracker released a filter way together with its early entry free, which fixed the same assertion in `rnd_io_mix_301`, and have not been rerun in the coverage build since. The top level is therefore built a second time for `make coverage`, whose own test results do not stop the report.
-- Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
+- No test was written for the rules of the Atomics section of the interface specification on an atomic's memory read: no read before every SnpResp has arrived or when dirty data came back, and CompData only after AtomicData, also when the read failed first. The reference model accepts a read issued with dirty data and uses the dirty line. It checks that CompData follows AtomicData, but whether any test makes AtomicData arrive after a failed read has not been checked. The atomic unit's checker asserts that no operand slot is freed before its AtomicData is in.
+- The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
+- Until commit 73a4176 a top-level test ran other stimulus in the coverage build than in `make test-top`. The agents, the mesh and the memory model drew from one random stream in always blocks of the same clock edge, so the draws followed the order in which Verilator ran those blocks, and line coverage changed that order. On commit 34b2dc2, 49 of the 105 tests of `dv/tests/top.list` ended at another cycle or with other counts in the coverage build, and the +TRACE outputs of `atomic_rand` and `io_reset_mid_traffic` first differ in the requests and in the memory's AR acceptance. All 103 tests outside the known issues passed in both builds there, and the two known issues passed in the coverage build only. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and the reference-model failure of `io_reset_mid_traffic`, seen only with coverage, are therefore taken to be runs of other stimulus on older RTL. They did not recur on 34b2dc2 in either build, and the older RTL was not rerun. Without coverage these three tests give the same end cycle and counts under `+verilator+rand+reset+0`, `1` and `2` and four values of `+verilator+seed` (and the same +TRACE output where it was compared), so their results do not depend on initial values. Each of those processes now has its own stream, and the reference model takes the I/O transactions, I/O read results and agent gains handed over in an edge at the next edge. On commit 2f61738 with this change, every test of the list gave the same result, end cycle and counts in `make test-top` and in the top-level build of `make coverage` (103 passed, both known issues passed), and the three tests gave identical +TRACE outputs. Scoreboard state is still shared by processes of one edge in two places, where the order changes only how strict a check is: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the model commits in the same edge.
+- Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`. On commit 2f61738 the top-level list on the coverage build hit 87 of the 99 and missed twelve of the listed ones, and `c_reset_snp` was hit. Three reset points are listed because whether a reset meets their flit depends on the random streams. The full `scripts/coverage.sh` report with the unit runs was not made on that commit. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- CI takes longer than its half-hour aim. The top-level testbench is compiled twice, once for the tests and once with line coverage, and on 8 cores each C++ compile took about 14 minutes in the run before landing, most of it on a few large files of the test groups. An `-O0` compile takes under two minutes but runs the tests about eight times slower, so it is used only for the mutant builds. In that run lint, the unit tests, the top-level tests (103 passed, 2 known issues), elab and coverage passed once the cover point `c_reset_snp` was listed, and `make formal` proved 25 of 28 properties and failed the I/O read-order proof, whose file list lacked the FIFO module. With the module added, that proof was run alone and proved its three properties, and `make mutants` was run separately (26 killed, 2 proved equivalent, 2 waived, none survived, 832 s). The whole of `.ci/run` was not run again on the landed commit.
+- CI does not yet meet its half-hour aim with margin. `.ci/run` on a clean clone of commit 7c8fd70 took 1,843 s against 1,800 s, on the 8-core machine with other builds running beside it (load 15 to 23). Each of the two top-level builds took about 7 minutes there, against about 14 minutes per build before the coroutine files went to `-O0` and the C++ files were ungrouped. `make mutants` took 1,067 s of the run and started only about 13 minutes in, because it waits for every unit build and `make ci` runs at most `CI_PHASES` targets at once. The unit testbenches have large test coroutines of their own, still compiled with optimization, and their builds delay the mutants. In that run every unit and top-level test passed in both top-level builds (103 passed, and both listed known issues passed), `make coverage` passed (lines 99.7%, branches 99.6%, 89 of 99 cover points, the other 10 listed), and `make mutants` gave 26 killed, 2 proved equivalent, 2 waived and none survived. `make formal` failed because the memory port's kept-line proof (`bz_mp_kept`, bmc depth 16) hit the 600 s limit undecided on `kept_accept_after_reads` and `released_accept_once`, so that `.ci/run` failed.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests do not check the register rules for writes during initialization, the CNT_HI holding register, the PERR_LOG fields by cause or the requests that events 0x0D, 0x0F and 0x10 count. `rst_apb` still accepts ENABLE reading 0 after a write during initialization. The unit tests `init_window` and `counter_hold` (`make test-ctrl`) check the first two rules, and the unit test model gives the PERR_LOG fields by cause. Which requests the three events count depends on units outside the control block, and no test checks it.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
