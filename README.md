@@ -129,7 +129,7 @@ mutant build compiles only the files that its change touches.
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,382, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.287 lines per cycle, reads 0.081 | `make test-top` (`io_bandwidth`) |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,524 of 1,528) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,221 of 2,228) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 88 of 99, the other 11 listed in `dv/coverage_known_miss.txt` | `make coverage` |
@@ -148,7 +148,9 @@ The cell and flip-flop counts of every unit at both sizes are printed by
 that synthesis keeps, and the logic of a small unit that synthesis flattens into
 the top level is counted under `bz_home`. The figures from `make test-top` in
 the table above were measured on the landed RTL before the last change to the
-mesh egress data pointer.
+mesh egress data pointer, except the I/O bandwidth row, which was measured once
+an I/O write commits only after the memory port has read its line (writes
+0.287 and reads 0.081 lines per cycle before that change).
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
@@ -262,7 +264,7 @@ Each line gives the item and its reason.
 - The gate-level test of the synthesized netlist has not been run.
 - `atomic_rand_few_sets` passed before this landing and now stops on the data-buffer property checker's environment assertion `a_env_recall_owns_none`: a recall entry takes a data-buffer line while the checker still counts a line as owned by its home id. The assertion is new, and the tracker's data-buffer release changes (the hold of a release while a read-out is queued, and the release of an I/O write's set-aside line) came in the same landing. Whether the RTL or the checker's assumption is wrong has not been settled, so a data-buffer line owned twice by one recall entry is not ruled out. The test is listed in `dv/tests/known_issues.txt`.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line and assumes SendData comes first. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
-- I/O reads reach 0.081 lines per cycle and writes 0.287 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
+- I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
