@@ -218,10 +218,10 @@ rows as CI runs them (`scripts/mutants.sh run`, the command behind
 `make mutants`, with `MUTANT_IDS` set to those rows, `MUTANT_JOBS=2` and
 `MUTANT_BUILD_JOBS=2`) gave the same results in 2,341 s on a machine whose
 other builds kept its load at 17 to 24. A killed row took 242 to 449 s (build and
-its tests) and an eqy proof 120 to 134 s. Inside `.ci/run` on commit 7c8fd70,
-with every unit enabled, `MUTANT_JOBS` at 8 and other builds beside it, the
-whole mutant phase took 1,067 s and gave 26 killed, 2 proved equivalent, 2
-waived and none survived.
+its tests) and an eqy proof 120 to 134 s. Inside `.ci/run`, with every unit
+enabled, `MUTANT_JOBS` at 8 and other builds beside it, the whole mutant phase
+took 1,067 s on commit 7c8fd70 and 648 s on commit 36c5157, and both runs gave
+26 killed, 2 proved equivalent, 2 waived and none survived.
 
 | row | unit | result | judged by |
 |---|---|---|---|
@@ -278,7 +278,7 @@ Each line gives the item and its reason.
 - Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- CI does not yet meet its half-hour aim with margin. `.ci/run` on a clean clone of commit 7c8fd70 took 1,843 s against 1,800 s, on the 8-core machine with other builds running beside it (load 15 to 23). Each of the two top-level builds took about 7 minutes there, against about 14 minutes per build before the coroutine files went to `-O0` and the C++ files were ungrouped. `make mutants` took 1,067 s of the run and started only about 13 minutes in, because it waits for every unit build and `make ci` runs at most `CI_PHASES` targets at once. The unit testbenches have large test coroutines of their own, still compiled with optimization, and their builds delay the mutants. In that run every unit and top-level test passed in both top-level builds (103 passed, and both listed known issues passed), `make coverage` passed (lines 99.7%, branches 99.6%, 89 of 99 cover points, the other 10 listed), and `make mutants` gave 26 killed, 2 proved equivalent, 2 waived and none survived. `make formal` failed because the memory port's kept-line proof (`bz_mp_kept`, bmc depth 16) hit the 600 s limit undecided on `kept_accept_after_reads` and `released_accept_once`, so that `.ci/run` failed.
+- CI does not yet meet its half-hour aim with margin. `.ci/run` on a clean clone of commit 36c5157 took 1,758 s against 1,800 s, on the 8-core machine with other builds running beside it (load 19 to 27), and a run on commit 7c8fd70 took 1,843 s (load 15 to 23). Each top-level build took 6 to 7 minutes in these runs, against about 14 minutes per build before the coroutine files went to `-O0` and the C++ files were ungrouped. `make mutants` took 648 s and started only 18 minutes into the run, because it waits for every unit build and `make ci` runs at most `CI_PHASES` targets at once. The unit testbenches have large test coroutines of their own, still compiled with optimization, and under that load their builds took over 10 minutes. In the run on 36c5157 every unit and top-level test passed in both top-level builds (112 passed, and both listed known issues passed), line and branch coverage reached 99.7%, and `make mutants` gave 26 killed, 2 proved equivalent, 2 waived and none survived. `make coverage` failed because the cover points `c_reset_mem_read` and `c_reset_io_w` were not hit after the stimulus of the testbench changed, and `make formal` failed in both runs because the memory port's kept-line proof (`bz_mp_kept`, bmc depth 16) hit its 600 s limit undecided on `kept_accept_after_reads` and `released_accept_once`. Neither run of `.ci/run` passed.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests do not check the register rules for writes during initialization, the CNT_HI holding register, the PERR_LOG fields by cause or the requests that events 0x0D, 0x0F and 0x10 count. `rst_apb` still accepts ENABLE reading 0 after a write during initialization. The unit tests `init_window` and `counter_hold` (`make test-ctrl`) check the first two rules, and the unit test model gives the PERR_LOG fields by cause. Which requests the three events count depends on units outside the control block, and no test checks it.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
