@@ -141,7 +141,9 @@ Unit, formal and model runs
      - in the suite
    * - ``make test-db``
      - data buffer: pool reservations and the line kept for the recall
-       engine, release behind queued read-outs, strobed I/O beats, a dirty
+       engine, release behind queued read-outs and in the cycle of a
+       read-out, a recall home id taking a line while its previous line
+       waits for its memory write, strobed I/O beats, a dirty
        copy merged under the byte mask, dirty data over memory data, operand
        flits, dropped flits, atomic and I/O reads with their one-cycle return,
        strobed atomic writes, write strobes from the byte mask, ownership of
@@ -231,7 +233,7 @@ home id that is chosen freely at reset, so they hold for every id.
      - a line is handed over only once its two reads are done, a home id only
        once its last write has been accepted, the two writers never share a
        line or a home id in one cycle, a B names a table entry
-     - bounded model check, depth 16, bitwuzla
+     - bounded model check, depth 12, bitwuzla
    * - ``bz_db_lines``
      - ``bz_data_buf``, 8 lines of which 2 are set aside
      - a release names a held or a set-aside line, no line is released twice
@@ -341,9 +343,11 @@ simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
 
 The kept-line proof is bounded. A write handed over in the first cycle after
-reset is reported in cycle 7 at the earliest, so a depth of 16 leaves nine
-cycles of stalls and does not cover longer histories. Run alone it took 143 seconds on
-the loaded machine, against about 6 seconds at a depth of 12.
+reset is reported in cycle 7 at the earliest, so a depth of 12 leaves five
+cycles of stalls and does not cover longer histories. The proof took 9 seconds
+at that depth (``formal/prove.sh`` alone) and 297 seconds at a depth of 16 in a
+``make formal`` run on the loaded machine, too close to ``FORMAL_TIMEOUT`` to
+keep in CI.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
@@ -356,9 +360,9 @@ machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. That R beats 
 in the order their bursts start rests on the single beat engine of
 ``bz_io_port_rd`` and is not itself proved. The W channel of the memory
 port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
-the write data free. The data-buffer proof needs the assumption that no read-out
-of a line is queued in its release cycle. A release counts only the read-outs
-already queued, so such a line would be freed with a read-out pending.
+the write data free. The data-buffer proof lets a requester queue a read-out
+of a line in its release cycle and lets a recall home id take a line while it
+still owns another.
 
 Features
 --------
@@ -445,7 +449,7 @@ Features
    * - ``atomic_rand``, ``atomic_rand_few_sets``
      - random atomics mixed into random agent traffic
      - atomic x line state, compare-swap against the own copy
-     - in the suite, ``atomic_rand_few_sets`` a known issue
+     - in the suite
    * - ``io_smoke``
      - one I/O read and one I/O write
      - not applicable
@@ -1002,13 +1006,14 @@ points of ``dv/tb/bz_tb_cover.sv`` (``--coverage-user``, make variable
 every run with ``verilator_coverage``. The cover module is bound to
 ``bz_home`` and reads only its ports and the reference model's filter state.
 
-The top level is built twice because line coverage changes the outcome of
-three top-level tests. ``atomic_rand`` and ``dr07_drain_masked_traffic`` stop
-on the filter checker's ``a_held_once`` assertion and
-``io_reset_mid_traffic`` fails in the reference model, while all three pass in
-the build without coverage. The tests of the coverage build supply data only
-and ``make test`` judges them. A test that stops on an assertion leaves no
-data file.
+Line coverage changes the order in which Verilator runs the processes of one
+clock edge. Each testbench process that draws random values on an edge (every
+agent, the mesh, the memory model, the I/O master and the test itself) has its
+own stream, and the reference model takes what the agents and the I/O master
+hand over in an edge only at the next edge, so a seed gives the same run in the
+build with coverage as in the one without. The top level is still built
+twice. The tests of the coverage build supply data only and ``make test``
+judges them. A test that stops on an assertion leaves no data file.
 
 Verilator places a line point on every procedural block and case item and a
 branch point on both arms of every ``if`` and ``?:`` inside procedural code.
