@@ -278,7 +278,7 @@ Each line gives the item and its reason.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - CI takes longer than its half-hour aim. The top-level testbench is compiled twice, once for the tests and once with line coverage, and on 8 cores each C++ compile took about 14 minutes in the run before landing, most of it on a few large files of the test groups. An `-O0` compile takes under two minutes but runs the tests about eight times slower, so it is used only for the mutant builds. In that run lint, the unit tests, the top-level tests (103 passed, 2 known issues), elab and coverage passed once the cover point `c_reset_snp` was listed, and `make formal` proved 25 of 28 properties and failed the I/O read-order proof, whose file list lacked the FIFO module. With the module added, that proof was run alone and proved its three properties, and `make mutants` was run separately (26 killed, 2 proved equivalent, 2 waived, none survived, 832 s). The whole of `.ci/run` was not run again on the landed commit.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
-- The top-level tests do not check the register rules for writes during initialization, the CNT_HI holding register, the PERR_LOG fields by cause or the requests that events 0x0D, 0x0F and 0x10 count. `rst_apb` still accepts ENABLE reading 0 after a write during initialization. The unit tests `init_window` and `counter_hold` (`make test-ctrl`) check the first two rules, and the unit test model gives the PERR_LOG fields by cause. Which requests the three events count depends on units outside the control block, and no test checks it.
+- The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
