@@ -264,8 +264,8 @@ Each line gives the item and its reason.
 - `make synth` has not been run since the I/O port's data paths were pipelined, so the flip-flop total and the timing figures predate that change. A generic Yosys synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before, which puts the estimated total near 27,100 against the 30,000 limit.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line and assumes SendData comes first. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
-- `rnd_io_atomic_mix` run with seed 104 instead of its listed seed fails in the I/O reference model. An I/O read of a line reads memory with tracker HID 9 and frees the tracker, and the next atomic of the line takes the same tracker and reads with HID 9 again. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. The seed is not in `dv/tests/top.list`.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line, and it gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
+- `rnd_io_atomic_mix` run with seed 104 instead of its listed seed fails in the I/O reference model. An I/O read of a line reads memory with tracker HID 9 and frees the tracker, and the next atomic of the line takes the same tracker and reads with HID 9 again. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. Seeds 1111, 1120, 1123, 1131 and 1133 failed the same way on commit 34b2dc2. These seeds are not in `dv/tests/top.list`.
 - I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
@@ -280,7 +280,7 @@ Each line gives the item and its reason.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - CI does not yet meet its half-hour aim with margin. `.ci/run` on a clean clone of commit 36c5157 took 1,758 s against 1,800 s, on the 8-core machine with other builds running beside it (load 19 to 27), and a run on commit 7c8fd70 took 1,843 s (load 15 to 23). Each top-level build took 6 to 7 minutes in these runs, against about 14 minutes per build before the coroutine files went to `-O0` and the C++ files were ungrouped. `make mutants` took 648 s and started only 18 minutes into the run, because it waits for every unit build and `make ci` runs at most `CI_PHASES` targets at once. The unit testbenches have large test coroutines of their own, still compiled with optimization, and under that load their builds took over 10 minutes. In the run on 36c5157 every unit and top-level test passed in both top-level builds (112 passed, and both listed known issues passed), line and branch coverage reached 99.7%, and `make mutants` gave 26 killed, 2 proved equivalent, 2 waived and none survived. `make coverage` failed because the cover points `c_reset_mem_read` and `c_reset_io_w` were not hit after the stimulus of the testbench changed, and `make formal` failed in both runs because the memory port's kept-line proof (`bz_mp_kept`, bmc depth 16) hit its 600 s limit undecided on `kept_accept_after_reads` and `released_accept_once`. Neither run of `.ci/run` passed.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
-- The top-level tests do not check the register rules for writes during initialization, the CNT_HI holding register, the PERR_LOG fields by cause or the requests that events 0x0D, 0x0F and 0x10 count. `rst_apb` still accepts ENABLE reading 0 after a write during initialization. The unit tests `init_window` and `counter_hold` (`make test-ctrl`) check the first two rules, and the unit test model gives the PERR_LOG fields by cause. Which requests the three events count depends on units outside the control block, and no test checks it.
+- The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
