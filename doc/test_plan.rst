@@ -73,9 +73,9 @@ does not depend on how the model placed either of them.
 A memory write can leave the memory port after its tracker has started the
 next transaction, so a memory write of another line leaves the held outputs
 of its HID undecided. The specification does not order an atomic's memory
-read against its SendData. The model assumes that SendData comes first, so a
-held memory read seen before the atomic's SendData on the same HID is given
-to a waiting I/O read, and a read that no I/O read can own is then reported.
+read against its SendData, and the RTL can issue the read well before
+SendData. A held memory read is therefore given to the atomic at its
+SendData, also when an I/O read of the line ran just before on the same HID.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
@@ -141,7 +141,9 @@ Unit, formal and model runs
      - in the suite
    * - ``make test-db``
      - data buffer: pool reservations and the line kept for the recall
-       engine, release behind queued read-outs, strobed I/O beats, a dirty
+       engine, release behind queued read-outs and in the cycle of a
+       read-out, a recall home id taking a line while its previous line
+       waits for its memory write, strobed I/O beats, a dirty
        copy merged under the byte mask, dirty data over memory data, operand
        flits, dropped flits, atomic and I/O reads with their one-cycle return,
        strobed atomic writes, write strobes from the byte mask, ownership of
@@ -358,9 +360,9 @@ machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. That R beats 
 in the order their bursts start rests on the single beat engine of
 ``bz_io_port_rd`` and is not itself proved. The W channel of the memory
 port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
-the write data free. The data-buffer proof needs the assumption that no read-out
-of a line is queued in its release cycle. A release counts only the read-outs
-already queued, so such a line would be freed with a read-out pending.
+the write data free. The data-buffer proof lets a requester queue a read-out
+of a line in its release cycle and lets a recall home id take a line while it
+still owns another.
 
 Features
 --------
@@ -447,7 +449,7 @@ Features
    * - ``atomic_rand``, ``atomic_rand_few_sets``
      - random atomics mixed into random agent traffic
      - atomic x line state, compare-swap against the own copy
-     - in the suite, ``atomic_rand_few_sets`` a known issue
+     - in the suite
    * - ``io_smoke``
      - one I/O read and one I/O write
      - not applicable
@@ -1004,13 +1006,14 @@ points of ``dv/tb/bz_tb_cover.sv`` (``--coverage-user``, make variable
 every run with ``verilator_coverage``. The cover module is bound to
 ``bz_home`` and reads only its ports and the reference model's filter state.
 
-The top level is built twice because line coverage changes the outcome of
-three top-level tests. ``atomic_rand`` and ``dr07_drain_masked_traffic`` stop
-on the filter checker's ``a_held_once`` assertion and
-``io_reset_mid_traffic`` fails in the reference model, while all three pass in
-the build without coverage. The tests of the coverage build supply data only
-and ``make test`` judges them. A test that stops on an assertion leaves no
-data file.
+Line coverage changes the order in which Verilator runs the processes of one
+clock edge. Each testbench process that draws random values on an edge (every
+agent, the mesh, the memory model, the I/O master and the test itself) has its
+own stream, and the reference model takes what the agents and the I/O master
+hand over in an edge only at the next edge, so a seed gives the same run in the
+build with coverage as in the one without. The top level is still built
+twice. The tests of the coverage build supply data only and ``make test``
+judges them. A test that stops on an assertion leaves no data file.
 
 Verilator places a line point on every procedural block and case item and a
 branch point on both arms of every ``if`` and ``?:`` inside procedural code.

@@ -84,17 +84,17 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 ## Build and test
 
 The test command is `make ci`, which runs `make lint test elab coverage formal
-mutants` with up to `CI_PHASES` (4) of these targets at once. Each target prints
+mutants` with up to `CI_PHASES` (6) of these targets at once. Each target prints
 its output in one piece when it ends, and a failing target does not stop the
 others. `.ci/run` installs what is missing, ccache included, and calls
 `make ci` with `JOBS` set to the number of cores. Verilator, slang, Yosys,
 SymbiYosys with the yices and bitwuzla solvers, eqy and the OpenROAD flow are
 expected on the machine.
 
-The top-level testbench is verilated into separate C++ files (no
-`--output-groups`), so that its compile spreads over `JOBS` cores. Every test
-group of the testbench turns into one C++ coroutine of up to 10 MB, which takes
-minutes to compile with optimization. A file that holds mostly coroutine code
+Every testbench is verilated into separate C++ files (`--output-groups 0`),
+so that a compile spreads over `JOBS` cores and gives the same files at any job
+count. Every test group of the top-level testbench turns into one C++ coroutine
+of up to 10 MB, which takes minutes to compile with optimization. A file that holds mostly coroutine code
 is therefore compiled at `-O0`, and the RTL, checkers and models keep `-Os`.
 Where ccache is installed, every C++ compile goes through it with the cache in
 `build/ccache`, and `make mutants` starts after the unmutated builds, so that a
@@ -120,7 +120,7 @@ mutant build compiles only the files that its change touches.
 | request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.452 | `make test-top` (`tgt_throughput_jitter`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.453 | `make test-top` (`tgt_throughput_jitter`) |
 | same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
@@ -132,7 +132,7 @@ mutant build compiles only the files that its change touches.
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,524 of 1,528) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,221 of 2,228) | `make coverage` |
-| cover points of the top-level test plan rows | every point hit | 88 of 99, the other 11 listed in `dv/coverage_known_miss.txt` | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 87 of 99 on commit 2f61738 (88 on 34b2dc2), every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
@@ -147,10 +147,10 @@ The cell and flip-flop counts of every unit at both sizes are printed by
 `make synth` and `make synth-layout`. Cells are counted by the instance names
 that synthesis keeps, and the logic of a small unit that synthesis flattens into
 the top level is counted under `bz_home`. The figures from `make test-top` in
-the table above were measured on the landed RTL before the last change to the
-mesh egress data pointer, except the I/O bandwidth row, which was measured once
-an I/O write commits only after the memory port has read its line (writes
-0.287 and reads 0.081 lines per cycle before that change).
+the table above were measured on commit 2f61738, after the memory model and
+the mesh got their own random streams. Of these, only the jitter and I/O
+bandwidth figures differ from those of commit 34b2dc2 (0.452, and writes 0.287
+and reads 0.081).
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
@@ -196,7 +196,7 @@ of its module at full size against the unmutated module
 kills a row, and the cycle watchdog of the testbench counts as a failing test.
 A build error, a wall-clock time-out or a simulator crash is an error of the
 run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
-default), `MUTANT_BUILD_JOBS` the jobs of each row's build (1 by default), and
+default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
 `MUTANT_IDS` restricts a run to the listed rows.
 
 Every unit's rows are in CI. `make mutants` on the landed RTL killed every row
@@ -220,8 +220,10 @@ rows as CI runs them (`scripts/mutants.sh run`, the command behind
 `make mutants`, with `MUTANT_IDS` set to those rows, `MUTANT_JOBS=2` and
 `MUTANT_BUILD_JOBS=2`) gave the same results in 2,341 s on a machine whose
 other builds kept its load at 17 to 24. A killed row took 242 to 449 s (build and
-its tests) and an eqy proof 120 to 134 s. The whole mutant phase with every unit
-enabled and `MUTANT_JOBS` at 8 has not been timed.
+its tests) and an eqy proof 120 to 134 s. Inside `.ci/run`, with every unit
+enabled, `MUTANT_JOBS` at 8 and other builds beside it, the whole mutant phase
+took 1,067 s on commit 7c8fd70 and 648 s on commit 36c5157, and both runs gave
+26 killed, 2 proved equivalent, 2 waived and none survived.
 
 | row | unit | result | judged by |
 |---|---|---|---|
@@ -262,24 +264,23 @@ Each line gives the item and its reason.
 - `make synth` has not been run since the I/O port's data paths were pipelined, so the flip-flop total and the timing figures predate that change. A generic Yosys synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before, which puts the estimated total near 27,100 against the 30,000 limit.
 - `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- `atomic_rand_few_sets` passed before this landing and now stops on the data-buffer property checker's environment assertion `a_env_recall_owns_none`: a recall entry takes a data-buffer line while the checker still counts a line as owned by its home id. The assertion is new, and the tracker's data-buffer release changes (the hold of a release while a read-out is queued, and the release of an I/O write's set-aside line) came in the same landing. Whether the RTL or the checker's assumption is wrong has not been settled, so a data-buffer line owned twice by one recall entry is not ruled out. The test is listed in `dv/tests/known_issues.txt`.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line and assumes SendData comes first. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The specification does not say when a tracker's HID may serve a new transaction while the previous one's memory write is still to come, nor whether an atomic may read memory before its SendData. The model keeps held outputs undecided across a memory write of another line, and it gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
+- `rnd_io_atomic_mix` run with seed 104 instead of its listed seed fails in the I/O reference model. An I/O read of a line reads memory with tracker HID 9 and frees the tracker, and the next atomic of the line takes the same tracker and reads with HID 9 again. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. Seeds 1111, 1120, 1123, 1131 and 1133 failed the same way on commit 34b2dc2. These seeds are not in `dv/tests/top.list`.
 - I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
-- The specification does not say what an atomic does when dirty data came back and the memory read issued anyway fails. The reference model expects the dirty data to be used with no error, and no test covers the case.
-- The data buffer now holds a release while a read-out of the same line is queued in that cycle. The data-buffer proof (`make formal`) still assumes that no requester does this, and it has not been run without that assumption.
+- No test was written for the rules of the Atomics section of the interface specification on an atomic's memory read: no read before every SnpResp has arrived or when dirty data came back, and CompData only after AtomicData, also when the read failed first. The reference model accepts a read issued with dirty data and uses the dirty line. It checks that CompData follows AtomicData, but whether any test makes AtomicData arrive after a failed read has not been checked. The atomic unit's checker asserts that no operand slot is freed before its AtomicData is in.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
-- With line coverage compiled in, `atomic_rand` and `dr07_drain_masked_traffic` stopped on the filter checker's `a_held_once` assertion and `io_reset_mid_traffic` failed in the reference model, while all three passed without coverage. The first two were seen before the tracker released a filter way together with its early entry free, which fixed the same assertion in `rnd_io_mix_301`, and have not been rerun in the coverage build since. The top level is therefore built a second time for `make coverage`, whose own test results do not stop the report.
-- Eleven of the 99 cover points are not hit and are listed with their reasons in `dv/coverage_known_miss.txt`. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
+- Until commit 73a4176 a top-level test ran other stimulus in the coverage build than in `make test-top`. The agents, the mesh and the memory model drew from one random stream in always blocks of the same clock edge, so the draws followed the order in which Verilator ran those blocks, and line coverage changed that order. On commit 34b2dc2, 49 of the 105 tests of `dv/tests/top.list` ended at another cycle or with other counts in the coverage build, and the +TRACE outputs of `atomic_rand` and `io_reset_mid_traffic` first differ in the requests and in the memory's AR acceptance. All 103 tests outside the known issues passed in both builds there, and the two known issues passed in the coverage build only. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and the reference-model failure of `io_reset_mid_traffic`, seen only with coverage, are therefore taken to be runs of other stimulus on older RTL. They did not recur on 34b2dc2 in either build, and the older RTL was not rerun. Without coverage these three tests give the same end cycle and counts under `+verilator+rand+reset+0`, `1` and `2` and four values of `+verilator+seed` (and the same +TRACE output where it was compared), so their results do not depend on initial values. Each of those processes now has its own stream, and the reference model takes the I/O transactions, I/O read results and agent gains handed over in an edge at the next edge. On commit 2f61738 with this change, every test of the list gave the same result, end cycle and counts in `make test-top` and in the top-level build of `make coverage` (103 passed, both known issues passed), and the three tests gave identical +TRACE outputs. Scoreboard state is still shared by processes of one edge in two places, where the order changes only how strict a check is: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the model commits in the same edge.
+- Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`. On commit 2f61738 the top-level list on the coverage build hit 87 of the 99 and missed twelve of the listed ones, and `c_reset_snp` was hit. Three reset points are listed because whether a reset meets their flit depends on the random streams. The full `scripts/coverage.sh` report with the unit runs was not made on that commit. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- CI takes longer than its half-hour aim. The top-level testbench is compiled twice, once for the tests and once with line coverage, and on 8 cores each C++ compile took about 14 minutes in the run before landing, most of it on a few large files of the test groups. An `-O0` compile takes under two minutes but runs the tests about eight times slower, so it is used only for the mutant builds. In that run lint, the unit tests, the top-level tests (103 passed, 2 known issues), elab and coverage passed once the cover point `c_reset_snp` was listed, and `make formal` proved 25 of 28 properties and failed the I/O read-order proof, whose file list lacked the FIFO module. With the module added, that proof was run alone and proved its three properties, and `make mutants` was run separately (26 killed, 2 proved equivalent, 2 waived, none survived, 832 s). The whole of `.ci/run` was not run again on the landed commit.
+- CI does not yet meet its half-hour aim with margin. `.ci/run` on a clean clone of commit 36c5157 took 1,758 s against 1,800 s, on the 8-core machine with other builds running beside it (load 19 to 27), and a run on commit 7c8fd70 took 1,843 s (load 15 to 23). Each top-level build took 6 to 7 minutes in these runs, against about 14 minutes per build before the coroutine files went to `-O0` and the C++ files were ungrouped. `make mutants` took 648 s and started only 18 minutes into the run, because it waits for every unit build and `make ci` runs at most `CI_PHASES` targets at once. The unit testbenches have large test coroutines of their own, still compiled with optimization, and under that load their builds took over 10 minutes. In the run on 36c5157 every unit and top-level test passed in both top-level builds (112 passed, and both listed known issues passed), line and branch coverage reached 99.7%, and `make mutants` gave 26 killed, 2 proved equivalent, 2 waived and none survived. `make coverage` failed because the cover points `c_reset_mem_read` and `c_reset_io_w` were not hit after the stimulus of the testbench changed, and `make formal` failed in both runs because the memory port's kept-line proof (`bz_mp_kept`, bmc depth 16) hit its 600 s limit undecided on `kept_accept_after_reads` and `released_accept_once`. Neither run of `.ci/run` passed.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
-- The top-level tests do not check the register rules for writes during initialization, the CNT_HI holding register, the PERR_LOG fields by cause or the requests that events 0x0D, 0x0F and 0x10 count. `rst_apb` still accepts ENABLE reading 0 after a write during initialization. The unit tests `init_window` and `counter_hold` (`make test-ctrl`) check the first two rules, and the unit test model gives the PERR_LOG fields by cause. Which requests the three events count depends on units outside the control block, and no test checks it.
+- The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
