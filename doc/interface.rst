@@ -1612,9 +1612,10 @@ AXI interfaces and the reset of the mesh links, and the agents, the mesh and
 the memory are reset with it. No transaction survives it on either side. The
 slice has one clock domain, so there is no reset of part of the slice.
 
-The reset is synchronous. From the first rising edge of ``clk`` at which
-``rst_n`` is sampled low, and for as long as it stays low, every valid and
-ready output, every credit output, ``s_apb_pready`` and ``irq`` are low. A
+The reset is synchronous. In every cycle that starts at a rising edge of
+``clk`` at which ``rst_n`` is sampled low, every valid and ready output, every
+credit output, ``s_apb_pready`` and ``irq`` are low. This holds for a reset
+that is sampled low at one edge only. A
 reset in mid-traffic discards every request, snoop, response, data flit,
 credit and buffered line inside the slice. Agents restart with their reserved
 credit only, and the registers return to their reset values.
