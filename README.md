@@ -132,7 +132,7 @@ mutant build compiles only the files that its change touches.
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,524 of 1,528) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,221 of 2,228) | `make coverage` |
-| cover points of the top-level test plan rows | every point hit | 87 of 99 on commit 2f61738 (88 on 34b2dc2), every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 93 of 99 on commit 6ea2b75 (88 on 34b2dc2), every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
