@@ -72,8 +72,8 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net in bz_home"
 
 # line, branch and cover-point coverage of the unit runs and of a second top-level build
-# the top-level tests are judged by make test only, because line coverage changes the outcome of
-# three of them (see the known issues), so a failure in the coverage build does not stop the report
+# the top-level tests are judged by make test only, so a failure in the coverage build does not stop
+# the report
 coverage: $(UNIT_TESTS) coverage-top
 	scripts/coverage.sh $(BUILD) $(BUILD)/coverage/top $(TOP_LIST)
 
