@@ -1444,8 +1444,9 @@ bits. After an atomic the line is Invalid in the filter and in every agent.
 The memory read of an atomic is issued only after every SnpResp of its
 SnpRecalls has arrived, and only when none of them announced dirty data. An
 atomic that gets dirty data therefore never reads memory, and the operation
-uses the dirty line. The read does not wait for AtomicData and can complete,
-or fail, before AtomicData arrives. CompData is sent only after AtomicData has
+uses the dirty line. The read is not ordered against SendData, so with no
+holder it can reach the memory port first. It does not wait for AtomicData and
+can complete, or fail, before AtomicData arrives. CompData is sent only after AtomicData has
 arrived, also when the read failed, so that a late AtomicData never meets a
 later transaction with the same HID. An atomic whose read fails returns
 CompData with err = 1 and zero in its data field and leaves memory unchanged.
