@@ -735,9 +735,9 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - mesh ingress
      - 439
    * - mesh egress
-     - 405
+     - 406
    * - request buffer
-     - 5,661
+     - 5,662
    * - filter pipeline
      - 4,180
    * - recall entries
@@ -751,17 +751,17 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - data buffer
      - 1,644
    * - memory port
-     - 2,223
+     - 2,268
    * - I/O port
-     - 1,234
+     - 2,144
    * - atomic unit
-     - 456
+     - 459
    * - drain engine
-     - 154
+     - 218
    * - control block
      - 854
    * - total
-     - 26,183
+     - 27,207
 
 Protocol models
 ---------------

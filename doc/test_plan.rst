@@ -611,10 +611,11 @@ Features
        with the 64 agents on 16 lines, with B, R and W pacing, on four seeds
      - I/O x agent on one line
      - in the suite
-   * - ``rnd_io_atomic_mix``
-     - the random I/O mix with one agent command in ten an atomic
+   * - ``rnd_io_atomic_mix`` and its reseeded runs
+     - the random I/O mix with one agent command in ten an atomic, on seven
+       seeds
      - I/O x atomic on one line
-     - in the suite
+     - in the suite, ``rnd_io_atomic_mix_104`` a known issue
 
 Corner cases
 ------------
@@ -806,12 +807,13 @@ Reset
        until initialization has ended
      - first cycle after reset, first cycle after initialization
      - in the suite
-   * - ``io_reset_mid_traffic``, ``io_reset_mid_traffic_302``
+   * - ``io_reset_mid_traffic``, ``io_reset_mid_traffic_302``,
+       ``io_reset_mid_traffic_1209``
      - rst_n asserted with I/O reads and writes and agent traffic in flight,
        an I/O read offered in the first cycle after reset, then fresh I/O and
-       agent traffic, on two seeds
+       agent traffic, on three seeds
      - reset during W beats, B and R stalls
-     - in the suite, ``io_reset_mid_traffic_302`` a known issue
+     - in the suite
    * - ``atomic_reset``
      - rst_n asserted while atomics of random traffic are in flight, then
        random traffic with atomics

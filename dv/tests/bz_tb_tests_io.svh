@@ -620,6 +620,12 @@ task automatic run_test_io(string name, output bit found);
     "rnd_io_mix_302": test_rnd_io_mix();
     "rnd_io_mix_1006": test_rnd_io_mix();
     "rnd_io_atomic_mix": test_rnd_io_atomic_mix();
+    "rnd_io_atomic_mix_104": test_rnd_io_atomic_mix();
+    "rnd_io_atomic_mix_1111": test_rnd_io_atomic_mix();
+    "rnd_io_atomic_mix_1120": test_rnd_io_atomic_mix();
+    "rnd_io_atomic_mix_1123": test_rnd_io_atomic_mix();
+    "rnd_io_atomic_mix_1131": test_rnd_io_atomic_mix();
+    "rnd_io_atomic_mix_1133": test_rnd_io_atomic_mix();
     "io_bandwidth": test_io_bandwidth();
     default: found = 0;
   endcase

@@ -133,17 +133,14 @@ mutant build compiles only the files that its change touches.
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,524 of 1,528) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,221 of 2,228) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 93 of 99 on commit 6ea2b75 (88 on 34b2dc2), every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
-| flip-flops outside macros, full size | under 30,000 | 26,183 | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -966 ps, total -1,150 ns | `make synth` |
+| flip-flops outside macros, full size | under 30,000 | 27,207 | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -1,923 ps, total -2,256 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
 
-The full-size figures come from a `make synth` run on commit 6a9d045, before
-the I/O port's data paths were pipelined and before the tracker, memory port,
-drain engine and mesh egress changes of this landing, so they predate the
-landed RTL (see the known issues). An earlier run on commit c272772 gave a worst
-setup slack of -865 ps, the best figure of the second attempt at the clock,
-and the layout-size cell counts come from `make synth-layout` on that commit.
-The cell and flip-flop counts of every unit at both sizes are printed by
+The full-size figures come from a `make synth` run on commit e055e6e, whose RTL
+is that of this tree, and the layout-size cell counts from `make synth-layout`
+on the same commit. The best worst slack of the second attempt at the clock was
+-865 ps, on commit c272772 (see the known issues). The cell and flip-flop counts of every unit at both sizes are printed by
 `make synth` and `make synth-layout`. Cells are counted by the instance names
 that synthesis keeps, and the logic of a small unit that synthesis flattens into
 the top level is counted under `bz_home`. The figures from `make test-top` in
@@ -154,22 +151,22 @@ and reads 0.081).
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
-| mesh ingress (`u_ingress`) | 439 | 2,495 | 2,483 |
-| mesh egress (`u_egress`) | 405 | 2,221 | 2,231 |
-| request buffer (`u_req_buffer`) | 5,661 | 34,896 | 34,746 |
-| filter pipeline (`u_sf_pipe`) | 4,180 | 67,491 | 37,776 |
-| recall entries (`u_recall`) | 753 | 5,489 | 5,364 |
-| trackers (`u_tracker`) | 7,610 | 87,779 | 21,414 |
+| mesh ingress (`u_ingress`) | 439 | 2,483 | 2,499 |
+| mesh egress (`u_egress`) | 406 | 2,187 | 2,222 |
+| request buffer (`u_req_buffer`) | 5,662 | 35,077 | 34,634 |
+| filter pipeline (`u_sf_pipe`) | 4,180 | 67,509 | 38,437 |
+| recall entries (`u_recall`) | 753 | 5,489 | 5,457 |
+| trackers (`u_tracker`) | 7,610 | 88,966 | 21,048 |
 | snoop generator (`u_snoop_gen`) | 535 | 3,893 | 3,824 |
 | response collector (`u_resp_collect`) | 35 | 35 | 35 |
-| data buffer (`u_data_buf`) | 1,644 | 13,044 | 12,363 |
-| memory port (`u_mem_port`) | 2,223 | 13,217 | 11,890 |
-| I/O port (`u_io_port`) | 1,234 | 8,238 | 8,170 |
-| atomic unit (`u_atomic`) | 456 | 3,548 | 3,493 |
-| drain engine (`u_drain`) | 154 | 154 | 154 |
-| control block (`u_ctrl`) | 854 | 7,568 | 7,372 |
-| top level (flattened logic) (`bz_home`) | 0 | 1,368 | 1,051 |
-| total | 26,183 | 251,436 | 152,366 |
+| data buffer (`u_data_buf`) | 1,644 | 13,476 | 12,885 |
+| memory port (`u_mem_port`) | 2,268 | 13,418 | 12,825 |
+| I/O port (`u_io_port`) | 2,144 | 12,365 | 12,297 |
+| atomic unit (`u_atomic`) | 459 | 3,565 | 3,432 |
+| drain engine (`u_drain`) | 218 | 860 | 170 |
+| control block (`u_ctrl`) | 854 | 7,527 | 7,435 |
+| top level (flattened logic) (`bz_home`) | 0 | 965 | 1,071 |
+| total | 27,207 | 257,815 | 158,271 |
 
 The mutant table `dv/mutants.tsv` holds 30 one-line faults. These are
 deliberate test bugs, applied only to a copy of the tree. The first 30 rows were
@@ -260,21 +257,20 @@ that the reference model names for the masked cluster.
 
 Each line gives the item and its reason.
 
-- Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -966 ps at the slow corner against the 1,876 ps period (total -1,150 ns), down from -2,275 ps and -11,032 ns before the tracker, request buffer and data paths were re-pipelined. The worst path runs from the dispatch head's payload, read out of its register file, through the request buffer's dispatch logic into the lookup request of every tracker entry. The other failing paths start at the filter's F2 registers (hit vector and row), pass through the F2 decision (hit-entry select, transaction table, can-allocate count and status) and end in the tracker's registered port commands and entry state. Nets on these paths drive 130 to 260 loads, and the netlist is timed before placement without buffering. The remaining fix is to register the dispatch head and the F2 decision once in the tracker and apply them to the entries a cycle later, which needs a cycle from the 7-cycle latency budget. Hold shows -2 ps at the fast corner before clock-tree synthesis.
-- `make synth` has not been run since the I/O port's data paths were pipelined, so the flip-flop total and the timing figures predate that change. A generic Yosys synthesis of `bz_io_port` alone gives 2,141 flip-flops against 1,234 before, which puts the estimated total near 27,100 against the 30,000 limit.
-- `make pnr` has not been run. The layout size synthesizes to 152,366 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
+- Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -1,923 ps at the slow corner against the 1,876 ps period (total -2,256 ns). The best figure of the second attempt was -865 ps on commit c272772, and the miss has grown since. The worst paths start at the filter's F2 registers, pass through the F2 decision to its status output and end in the lookup state of every tracker entry. The status net drives 450 loads and a tracker net behind it 191, and the netlist is timed before placement without buffering, so these two nets take about 1.7 ns of the path. Every tracker entry decodes the status itself, and the release of the filter way together with an early request-buffer free added loads to it. The next paths run from the dispatch head's payload through the request buffer's dispatch logic into every tracker entry. The F2 status leaves the filter without a register, which breaks the rule that every signal between units leaves a flip-flop. Decoding the status once in the tracker, with an entry select registered from the F1 home id, would cut the fanout without a cycle, and has not been done. Registering the F2 decision and the dispatch head in the tracker removes these paths but needs a cycle from the 7-cycle latency budget, which the latency target uses in full. Hold shows -2 ps at the fast corner before clock-tree synthesis.
+- `make pnr` has not been run. The layout size synthesizes to 158,271 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The AXI write of a transaction can follow the first outputs of the next transaction under the same HID (interface specification, Memory port), so the model keeps held outputs undecided across a memory write of another line. The specification does not say whether an atomic may read memory before its SendData. The model gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
-- `rnd_io_atomic_mix` run with seed 104 instead of its listed seed fails in the I/O reference model. An I/O read of a line reads memory with tracker HID 9 and frees the tracker, and the next atomic of the line takes the same tracker and reads with HID 9 again. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. Seeds 1111, 1120, 1123, 1131 and 1133 failed the same way on commit 34b2dc2. These seeds are not in `dv/tests/top.list`.
+- `rnd_io_atomic_mix_104` (`rnd_io_atomic_mix` on seed 104) fails in the I/O reference model and is listed in `dv/tests/known_issues.txt`. An I/O read of a line reads memory under a tracker's HID and frees the tracker, and the next atomic of the line takes the same tracker and reads under the same HID. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. Seeds 1111, 1120, 1123, 1131 and 1133 failed the same way before the testbench's random streams were split, and pass since (rows `rnd_io_atomic_mix_1111` to `rnd_io_atomic_mix_1133`).
 - I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
-- The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) add about 900 flip-flops to the I/O port.
+- The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) grew the I/O port from 1,234 to 2,144 flip-flops (`make synth`).
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
 - No test was written for the rules of the Atomics section of the interface specification on an atomic's memory read: no read before every SnpResp has arrived or when dirty data came back, and CompData only after AtomicData, also when the read failed first. The reference model accepts a read issued with dirty data and uses the dirty line. It checks that CompData follows AtomicData, but whether any test makes AtomicData arrive after a failed read has not been checked. The atomic unit's checker asserts that no operand slot is freed before its AtomicData is in.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
-- Until commit 73a4176 a top-level test ran other stimulus in the coverage build than in `make test-top`. The agents, the mesh and the memory model drew from one random stream in always blocks of the same clock edge, so the draws followed the order in which Verilator ran those blocks, and line coverage changed that order. On commit 34b2dc2, 49 of the 105 tests of `dv/tests/top.list` ended at another cycle or with other counts in the coverage build, and the +TRACE outputs of `atomic_rand` and `io_reset_mid_traffic` first differ in the requests and in the memory's AR acceptance. All 103 tests outside the known issues passed in both builds there, and the two known issues passed in the coverage build only. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and the reference-model failure of `io_reset_mid_traffic`, seen only with coverage, are therefore taken to be runs of other stimulus on older RTL. They did not recur on 34b2dc2 in either build, and the older RTL was not rerun. Without coverage these three tests give the same end cycle and counts under `+verilator+rand+reset+0`, `1` and `2` and four values of `+verilator+seed` (and the same +TRACE output where it was compared), so their results do not depend on initial values. Each of those processes now has its own stream, and the reference model takes the I/O transactions, I/O read results and agent gains handed over in an edge at the next edge. On commit 2f61738 with this change, every test of the list gave the same result, end cycle and counts in `make test-top` and in the top-level build of `make coverage` (103 passed, both known issues passed), and the three tests gave identical +TRACE outputs. Scoreboard state is still shared by processes of one edge in two places, where the order changes only how strict a check is: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the model commits in the same edge.
+- Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
 - Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`. On commit 2f61738 the top-level list on the coverage build hit 87 of the 99 and missed twelve of the listed ones, and `c_reset_snp` was hit. Three reset points are listed because whether a reset meets their flit depends on the random streams. The full `scripts/coverage.sh` report with the unit runs was not made on that commit. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
