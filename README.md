@@ -140,14 +140,14 @@ mutant build compiles only the files that its change touches.
 The full-size figures come from a `make synth` run on commit e055e6e, whose RTL
 is that of this tree, and the layout-size cell counts from `make synth-layout`
 on the same commit. The best worst slack of the second attempt at the clock was
--865 ps, on commit c272772 (see the known issues). The cell and flip-flop counts of every unit at both sizes are printed by
-`make synth` and `make synth-layout`. Cells are counted by the instance names
-that synthesis keeps, and the logic of a small unit that synthesis flattens into
-the top level is counted under `bz_home`. The figures from `make test-top` in
-the table above were measured on commit 2f61738, after the memory model and
-the mesh got their own random streams. Of these, only the jitter and I/O
-bandwidth figures differ from those of commit 34b2dc2 (0.452, and writes 0.287
-and reads 0.081).
+-865 ps, on commit c272772 (see the known issues). The cell and flip-flop counts
+of every unit at both sizes are printed by `make synth` and `make synth-layout`.
+Cells are counted by the instance names that synthesis keeps, and the logic of a
+small unit that synthesis flattens into the top level is counted under
+`bz_home`. The figures from `make test-top` in the table above were measured on
+commit aa6c3c8. The jitter and I/O bandwidth figures differ from those of commit
+34b2dc2 (0.452, and writes 0.287 and reads 0.081), because the testbench's
+random streams and the I/O write's accept point changed since.
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
