@@ -130,9 +130,9 @@ mutant build compiles only the files that its change touches.
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
-| RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,524 of 1,528) | `make coverage` |
-| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,221 of 2,228) | `make coverage` |
-| cover points of the top-level test plan rows | every point hit | 93 of 99 on commit 6ea2b75 (88 on 34b2dc2), every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
+| RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,526 of 1,530) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,235 of 2,242) | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 93 of 99, every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 27,207 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -1,923 ps, total -2,256 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
@@ -196,31 +196,18 @@ run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
 default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
 `MUTANT_IDS` restricts a run to the listed rows.
 
-Every unit's rows are in CI. `make mutants` on the landed RTL killed every row
-of the filter pipeline, request buffer, memory port, control block and I/O port
-except M33, which is waived in `dv/mutants_waived.txt` with its reason (it sets
-the spare top bit of the sharer field, which no unit reads). M31 survived its
-first run and is killed since the filter unit test checks that no lookup event
-is raised before initialization ends. These unit rows were not run again when
-the top-level rows were added. M44 (filter ECC correction) was run once against
-`test-sf` after it was drawn and was killed (`ecc_single`, `injection_single`,
-`injection_not_scrub`, `scrub_single` and `random_scrub_drain` failed).
+Every unit's rows are in CI. M33 and M17 are waived in `dv/mutants_waived.txt`
+with their reasons (M33 sets the spare top bit of the sharer field, which no
+unit reads). M31 survived its first run and is killed since the filter unit test
+checks that no lookup event is raised before initialization ends.
 
-The top-level rows were run on commit 5cdc157, before the merge that changed the
-I/O port, memory port, drain engine and trackers. They were first run with
-`MUTANT_IDS` and `MUTANT_JOBS=2` against
-the 14 tests of `dv/mutant.list`, and the first failing test of each row is the
-one named in the table. M35 was run against `drain_request_count` only, M43
-failed `dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone,
-and M05 and M12 were judged by their proofs. A second run of the 14 top-level
-rows as CI runs them (`scripts/mutants.sh run`, the command behind
-`make mutants`, with `MUTANT_IDS` set to those rows, `MUTANT_JOBS=2` and
-`MUTANT_BUILD_JOBS=2`) gave the same results in 2,341 s on a machine whose
-other builds kept its load at 17 to 24. A killed row took 242 to 449 s (build and
-its tests) and an eqy proof 120 to 134 s. Inside `.ci/run`, with every unit
-enabled, `MUTANT_JOBS` at 8 and other builds beside it, the whole mutant phase
-took 1,067 s on commit 7c8fd70 and 648 s on commit 36c5157, and both runs gave
-26 killed, 2 proved equivalent, 2 waived and none survived.
+The top-level rows were first run on commit 5cdc157 against the 14 tests of
+`dv/mutant.list`, and the first failing test of each row is the one named in the
+table. M35 was run against `drain_request_count` only, M43 failed
+`dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone, and M05
+and M12 were judged by their proofs. In `.ci/run` on commit 6b761b0, with every
+unit enabled and `MUTANT_JOBS` at 8, the mutant phase took 287 s and gave 26
+killed, 2 proved equivalent, 2 waived and none survived.
 
 | row | unit | result | judged by |
 |---|---|---|---|
@@ -271,12 +258,16 @@ Each line gives the item and its reason.
 - No test was written for the rules of the Atomics section of the interface specification on an atomic's memory read: no read before every SnpResp has arrived or when dirty data came back, and CompData only after AtomicData, also when the read failed first. The reference model accepts a read issued with dirty data and uses the dirty line. It checks that CompData follows AtomicData, but whether any test makes AtomicData arrive after a failed read has not been checked. The atomic unit's checker asserts that no operand slot is freed before its AtomicData is in.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
-- Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`. On commit 2f61738 the top-level list on the coverage build hit 87 of the 99 and missed twelve of the listed ones, and `c_reset_snp` was hit. Three reset points are listed because whether a reset meets their flit depends on the random streams. The full `scripts/coverage.sh` report with the unit runs was not made on that commit. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
+- Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`, and `make coverage` on commit 6b761b0 hit 93 of the 99. Three reset points are listed because whether a reset meets their flit depends on the random streams, and no directed test hits them. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- CI does not yet meet its half-hour aim with margin. `.ci/run` on a clean clone of commit 36c5157 took 1,758 s against 1,800 s, on the 8-core machine with other builds running beside it (load 19 to 27), and a run on commit 7c8fd70 took 1,843 s (load 15 to 23). Each top-level build took 6 to 7 minutes in these runs, against about 14 minutes per build before the coroutine files went to `-O0` and the C++ files were ungrouped. `make mutants` took 648 s and started only 18 minutes into the run, because it waits for every unit build and `make ci` runs at most `CI_PHASES` targets at once. The unit testbenches have large test coroutines of their own, still compiled with optimization, and under that load their builds took over 10 minutes. In the run on 36c5157 every unit and top-level test passed in both top-level builds (112 passed, and both listed known issues passed), line and branch coverage reached 99.7%, and `make mutants` gave 26 killed, 2 proved equivalent, 2 waived and none survived. `make coverage` failed because the cover points `c_reset_mem_read` and `c_reset_io_w` were not hit after the stimulus of the testbench changed, and `make formal` failed in both runs because the memory port's kept-line proof (`bz_mp_kept`, bmc depth 16) hit its 600 s limit undecided on `kept_accept_after_reads` and `released_accept_once`. Neither run of `.ci/run` passed.
+- `.ci/run` on a clean clone of commit 6b761b0 with an empty HOME passed in 613 s on the 8-core machine with nothing else running. Two earlier runs with other builds beside it (load 15 to 27) took 1,758 and 1,843 s, so CI time depends on the load of the machine. The unit testbenches still compile their test coroutines with optimization, and `make mutants` starts only after every unmutated build has ended.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
+- The atomic unit holds a result whose memory read failed until its AtomicData arrives, and the tracker's one result port waits with it, so other atomics wait behind a late AtomicData.
+- The memory model fails both beats of a read together, so an I/O read error on one beat only is untested, and no test checks that AW stops being accepted exactly when the eight write slots are full.
+- `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, because the specification does not say when SCRUB_STATUS is updated.
+- The assertions of `bz_home_chk` on data-buffer lines with memory-port reads owed were not run against the RTL from before the I/O write's accept point moved, so it has not been shown that they fire on that fault.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
