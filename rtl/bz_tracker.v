@@ -431,7 +431,7 @@ module bz_tracker (
   // f1 blocks for younger accesses, decided as the access enters f0
   wire [TB-1:0] f2_idx = f2_hid[TB-1:0];
   wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
-  wire [N-1:0] f2_vec_sel = {{(N - 1) {1'b0}}, f2_trk} << f2_idx;
+  reg [N-1:0] f2_sel_reg;
   wire [N-1:0] lk_self = {{(N - 1) {1'b0}}, !lk_hid[`BZ_HID_W-1]} << lk_idx;
   wire [N-1:0] lk_set_hit;
   reg [SB-1:0] f2s_set_reg;
@@ -449,9 +449,9 @@ module bz_tracker (
 
   always @(posedge clk) begin
     if (lk_fire) begin
-      f1_way_block_reg <= |(mem_way & lk_set_hit & ~lk_self & ~f2_vec_sel) ||
+      f1_way_block_reg <= |(mem_way & lk_set_hit & ~lk_self & ~f2_sel_reg) ||
                           (f2_joins_way && (f2s_set_reg == lk_set));
-      f1_rcl_block_reg <= |(mem_rcl & ~lk_self & ~f2_vec_sel) || f2_joins_rcl;
+      f1_rcl_block_reg <= |(mem_rcl & ~lk_self & ~f2_sel_reg) || f2_joins_rcl;
     end
   end
 
@@ -462,7 +462,16 @@ module bz_tracker (
   wire [TB-1:0] f1_idx = f1_hid[TB-1:0];
   wire f1_trk = f1_valid && !f1_hid[`BZ_HID_W-1];
   wire [N-1:0] f1_self = {{(N - 1) {1'b0}}, f1_trk} << f1_idx;
-  wire [N-1:0] f1_set_hit;
+
+  // the f2 entry select is registered from f1 so that no entry decodes f2_hid
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f2_sel_reg <= {N{1'b0}};
+    end else begin
+      f2_sel_reg <= f1_self;
+    end
+  end
+  wire [ N-1:0] f1_set_hit;
   wire [TB-1:0] f1_cnt_way;
   wire [TB-1:0] f1_cnt_rcl;
 
@@ -476,7 +485,7 @@ module bz_tracker (
       .N(N),
       .W(TB)
   ) u_cnt_way (
-      .bits (mem_way & f1_set_hit & ~f1_self & ~f2_vec_sel),
+      .bits (mem_way & f1_set_hit & ~f1_self & ~f2_sel_reg),
       .count(f1_cnt_way)
   );
 
@@ -484,7 +493,7 @@ module bz_tracker (
       .N(N),
       .W(TB)
   ) u_cnt_rcl (
-      .bits (mem_rcl & ~f1_self & ~f2_vec_sel),
+      .bits (mem_rcl & ~f1_self & ~f2_sel_reg),
       .count(f1_cnt_rcl)
   );
 
@@ -538,7 +547,8 @@ module bz_tracker (
   );
 
   // f2 result, from the filter and the registered entry read-out only
-  wire f2_lookup = f2_trk && !f2s_lk_rm_reg && (f2_status == `BZ_SFST_OK);
+  wire f2_ok = f2_status == `BZ_SFST_OK;
+  wire f2_lookup = f2_trk && !f2s_lk_rm_reg && f2_ok;
   // the top sharer bit is spare in both forms
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BZ_SHR_W-1:0]      f2_shr = (f2_state == `BZ_ST_COARSE) ? {{(`BZ_SHR_W - `BZ_GROUPS) {1'b0}}, f2_vec} :
@@ -622,11 +632,15 @@ module bz_tracker (
   wire f2_e_member = (f2s_wc_reg == WC_WAY) || (f2s_wc_reg == WC_RCL_ANY);
 
   assign f2_next_wc = f2s_lk_rm_reg ? f2s_wc_reg :
-                      (f2_status == `BZ_SFST_OK) ? WC_NONE : f2_is_wait ? f2_cause : f2s_wc_reg;
+                      f2_ok ? WC_NONE : f2_is_wait ? f2_cause : f2s_wc_reg;
   assign lv_valid = f2_trk && !f2s_lk_rm_reg && f2_e_member &&
-                    ((f2_status == `BZ_SFST_OK) || (f2_is_wait && (f2_cause != f2s_wc_reg)));
+                    (f2_ok || (f2_is_wait && (f2_cause != f2s_wc_reg)));
   assign lv_cause = f2s_wc_reg;
   assign lv_pos = f2s_wpos_reg;
+
+  // status terms gated per entry, so no status bit fans out to every entry
+  wire [N-1:0] f2_ok_sel = f2_sel_reg & {N{f2_ok}};
+  wire [N-1:0] f2_wait_sel = f2_sel_reg & {N{f2_is_wait}};
 
   wire [TB-1:0] join_pos = (f2_cause == WC_WAY) ? f2s_cnt_way_reg : f2s_cnt_rcl_reg;
   wire [TB-1:0] eff_pos = (f2_cause == f2s_wc_reg) ? f2s_wpos_reg : join_pos;
@@ -762,8 +776,10 @@ module bz_tracker (
           .aex_done      (aex_done_vec[t]),
           .tdb_done      (tdb_done_vec[t]),
           .tdb_line      (tdb_line),
-          .f2_sel        (f2_vec_sel[t]),
-          .f2_status     (f2_status),
+          .f2_sel        (f2_sel_reg[t]),
+          .f2_ok         (f2_ok_sel[t]),
+          .f2_wait       (f2_wait_sel[t]),
+          .f2_cause      (f2_cause),
           .f2_rcl_idx    (f2_rcl_idx),
           .f2_alloc      (f2_alloc),
           .f2_grant      (f2_grant),

@@ -36,7 +36,9 @@ module bz_trk_entry (
 
     // lookup result at f2
     input wire                    f2_sel,
-    input wire [  `BZ_SFST_W-1:0] f2_status,
+    input wire                    f2_ok,
+    input wire                    f2_wait,
+    input wire [             1:0] f2_cause,
     input wire [`BZ_RCL_BITS-1:0] f2_rcl_idx,
     input wire                    f2_alloc,
     input wire [ `BZ_GRANT_W-1:0] f2_grant,
@@ -201,9 +203,6 @@ module bz_trk_entry (
   reg  [`BZ_RCL_BITS-1:0] wrcl_reg;
   reg                     rd_err_reg;
 
-  wire                    f2_ok;
-  wire                    f2_wait;
-  reg  [             1:0] f2_cause;
   wire                    member;
   wire                    f2_set_hit;
   wire                    lv_hit;
@@ -218,24 +217,11 @@ module bz_trk_entry (
   wire                    io_ok;
   wire                    data_in;
 
-  assign f2_ok = f2_status == `BZ_SFST_OK;
-  assign f2_wait = (f2_status == `BZ_SFST_WAIT_WAY) || (f2_status == `BZ_SFST_WAIT_RCL_ANY) ||
-                   (f2_status == `BZ_SFST_WAIT_RCL_LINE);
-
-  always @* begin
-    case (f2_status)
-      `BZ_SFST_WAIT_WAY:      f2_cause = WC_WAY;
-      `BZ_SFST_WAIT_RCL_ANY:  f2_cause = WC_RCL_ANY;
-      `BZ_SFST_WAIT_RCL_LINE: f2_cause = WC_RCL_LINE;
-      default:                f2_cause = WC_NONE;
-    endcase
-  end
-
   // request kinds of the new transactions
-  wire is_io_rd = (kind_reg == `BZ_KIND_IO) && (op_reg == `BZ_OP_IO_READ);
-  wire is_io_wr = (kind_reg == `BZ_KIND_IO) && (op_reg != `BZ_OP_IO_READ);
-  wire is_atomic = (kind_reg == `BZ_KIND_AGENT) && (op_reg == `BZ_OP_ATOMIC);
-  wire is_drain = kind_reg == `BZ_KIND_DRAIN;
+  wire                    is_io_rd = (kind_reg == `BZ_KIND_IO) && (op_reg == `BZ_OP_IO_READ);
+  wire                    is_io_wr = (kind_reg == `BZ_KIND_IO) && (op_reg != `BZ_OP_IO_READ);
+  wire                    is_atomic = (kind_reg == `BZ_KIND_AGENT) && (op_reg == `BZ_OP_ATOMIC);
+  wire                    is_drain = kind_reg == `BZ_KIND_DRAIN;
 
   // waiter groups and wake-ups
   assign member = (wc_reg == WC_WAY) || (wc_reg == WC_RCL_ANY);
