@@ -307,12 +307,24 @@ module bz_tracker (
     end
   endfunction
 
+  function [N-1:0] first_hot;
+    input [N-1:0] vec;
+    integer k;
+    begin
+      first_hot = {N{1'b0}};
+      for (k = N - 1; k >= 0; k = k - 1) begin
+        if (vec[k]) first_hot = {{(N - 1) {1'b0}}, 1'b1} << k;
+      end
+    end
+  endfunction
+
   // allocation, the free tracker is chosen a cycle ahead
   reg  [TB-1:0] alloc_idx_reg;
+  reg  [ N-1:0] alloc_sel_reg;
   reg           alloc_ok_reg;
   wire          dsp_lookable;
   wire          dsp_fire = dsp_valid && alloc_ok_reg;
-  wire [ N-1:0] alloc_vec = {{(N - 1) {1'b0}}, dsp_fire} << alloc_idx_reg;
+  wire [ N-1:0] alloc_vec = alloc_sel_reg & {N{dsp_fire}};
   wire [ N-1:0] idle_vec = ~e_vld & ~alloc_vec;
 
   always @(posedge clk) begin
@@ -325,6 +337,7 @@ module bz_tracker (
 
   always @(posedge clk) begin
     alloc_idx_reg <= first_of(idle_vec);
+    alloc_sel_reg <= first_hot(idle_vec);
   end
 
   bz_trk_lookable u_lookable (
@@ -638,6 +651,14 @@ module bz_tracker (
   assign lv_cause = f2s_wc_reg;
   assign lv_pos = f2s_wpos_reg;
 
+  // allocation terms decoded once for all entries
+  wire dsp_agent = dsp_payload[`BZ_PL_KIND] == `BZ_KIND_AGENT;
+  wire alloc_go = !dsp_lookable;
+  wire alloc_lk_need = dsp_lookable && lk_valid_reg;
+  wire alloc_lk_fly = dsp_lookable && !lk_valid_reg;
+  wire alloc_rsp_need = !dsp_lookable && dsp_agent;
+  wire alloc_rsv = dsp_agent && !dsp_payload[`BZ_PL_SHARED];
+
   // status terms gated per entry, so no status bit fans out to every entry
   wire [N-1:0] f2_ok_sel = f2_sel_reg & {N{f2_ok}};
   wire [N-1:0] f2_wait_sel = f2_sel_reg & {N{f2_is_wait}};
@@ -751,14 +772,16 @@ module bz_tracker (
           .clk           (clk),
           .rst_n         (rst_n),
           .alloc         (alloc_vec[t]),
-          .alloc_lk_fire (dl_shown),
-          .alloc_bad     (!dsp_lookable),
+          .alloc_go      (alloc_go),
+          .alloc_lk_need (alloc_lk_need),
+          .alloc_lk_fly  (alloc_lk_fly),
+          .alloc_rsp_need(alloc_rsp_need),
+          .alloc_rsv     (alloc_rsv),
           .alloc_rb_idx  (dsp_idx),
           .alloc_op      (dsp_op),
           .alloc_src     (dsp_payload[`BZ_PL_SRC]),
           .alloc_txn     (dsp_payload[`BZ_PL_TXN]),
           .alloc_kind    (dsp_payload[`BZ_PL_KIND]),
-          .alloc_shared  (dsp_payload[`BZ_PL_SHARED]),
           .alloc_set     (dsp_sla[SB-1:0]),
           .gnt_lk        (g_lk[t]),
           .gnt_tdb       (g_tdb[t]),

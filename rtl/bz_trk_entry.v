@@ -6,14 +6,16 @@ module bz_trk_entry (
 
     // allocation at dispatch
     input wire                    alloc,
-    input wire                    alloc_lk_fire,
-    input wire                    alloc_bad,
+    input wire                    alloc_go,
+    input wire                    alloc_lk_need,
+    input wire                    alloc_lk_fly,
+    input wire                    alloc_rsp_need,
+    input wire                    alloc_rsv,
     input wire [    `BZ_RB_W-1:0] alloc_rb_idx,
     input wire [    `BZ_OP_W-1:0] alloc_op,
     input wire [ `BZ_AGENT_W-1:0] alloc_src,
     input wire [   `BZ_TXN_W-1:0] alloc_txn,
     input wire [  `BZ_KIND_W-1:0] alloc_kind,
-    input wire                    alloc_shared,
     input wire [`BZ_SET_BITS-1:0] alloc_set,
 
     // port grants
@@ -209,7 +211,6 @@ module bz_trk_entry (
   wire                    wake;
   wire                    snp_evt;
   wire                    ack_evt;
-  wire                    alloc_agent;
   wire                    gnt_fin;
   wire                    gnt_free;
   wire                    done;
@@ -237,8 +238,6 @@ module bz_trk_entry (
 
   assign snp_evt = evt_sel && !evt_ack && (acks_reg != {`BZ_SNPCNT_W{1'b0}});
   assign ack_evt = evt_sel && evt_ack;
-
-  assign alloc_agent = alloc_kind == `BZ_KIND_AGENT;
 
   // the bookkeeping grant either frees the entry ahead of a final Comp or finishes the tracker
   assign gnt_free = gnt_book && !spec_rel_reg && rsp_need_reg;
@@ -291,10 +290,10 @@ module bz_trk_entry (
       ares_need_reg <= 1'b0;
     end else if (alloc) begin
       vld_reg       <= 1'b1;
-      go_reg        <= alloc_bad;
-      lk_need_reg   <= !alloc_bad && !alloc_lk_fire;
-      lk_fly_reg    <= !alloc_bad && alloc_lk_fire;
-      rsp_need_reg  <= alloc_bad && alloc_agent;
+      go_reg        <= alloc_go;
+      lk_need_reg   <= alloc_lk_need;
+      lk_fly_reg    <= alloc_lk_fly;
+      rsp_need_reg  <= alloc_rsp_need;
       rsp_final_reg <= 1'b1;
       rsp_err_reg   <= 1'b1;
     end else if (vld_reg) begin
@@ -494,7 +493,7 @@ module bz_trk_entry (
       src_reg    <= alloc_src;
       txn_reg    <= alloc_txn;
       kind_reg   <= alloc_kind;
-      rsv_reg    <= alloc_agent && !alloc_shared;
+      rsv_reg    <= alloc_rsv;
       set_reg    <= alloc_set;
     end
     if (f2_sel && !lk_rm_reg && f2_ok) begin
