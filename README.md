@@ -178,7 +178,11 @@ they left the table, and rows M31 to M43 were added by a later draw
 nearest to its drawn line, because edits move lines. Every top-level row still
 finds its line on this tree, so no row left the table when the top-level rows
 joined CI. The rewrite of the I/O port's read path later removed the line of
-M39, so M39 left the table and M44 was added by `scripts/mutants.sh add`. The
+M39, so M39 left the table and M44 was added by `scripts/mutants.sh add`. When
+the F2 status and the allocation terms came to be decoded once in the tracker,
+the lines of M30 and M36 left the tracker entry, so both rows left the table and
+M45 and M46 were added the same way. M45 is the first row of the data-buffer
+unit, and `db` was added to `dv/mutants_enabled.txt` with it. The
 drawn line of M26 (the reset of the read-out counters) moved to `bz_db_lines.v`
 when the data buffer was split, and the row now applies to the nearest of the
 four equal lines left in `bz_data_buf.v`, the reset of the valid-half, fill and
@@ -196,7 +200,7 @@ run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
 default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
 `MUTANT_IDS` restricts a run to the listed rows.
 
-Every unit's rows are in CI. M33 and M17 are waived in `dv/mutants_waived.txt`
+Every unit's rows are in CI. M33, M17 and M46 are waived in `dv/mutants_waived.txt`
 with their reasons (M33 sets the spare top bit of the sharer field, which no
 unit reads). M31 survived its first run and is killed since the filter unit test
 checks that no lookup event is raised before initialization ends.
@@ -217,21 +221,25 @@ killed, 2 proved equivalent, 2 waived and none survived.
 | M17 | trackers | survived all 14 tests, waived | `dv/mutants_waived.txt` |
 | M26 | data buffer | killed (reference model, memory write without full strobes) | `wb_evict_flows` |
 | M27 | FIFO (data buffer, memory port) | killed (invariant checker) | `rand_small` |
-| M30 | tracker entry | killed (bound assertion `a_lk_once`) | `rs_flows` |
 | M35 | drain engine | killed by a test added for it | `drain_request_count` |
-| M36 | tracker entry | killed (bound assertion `a_rd_one_per_id`) | `rs_flows` |
 | M37 | tracker entry | killed (bound assertion `a_f2_known`) | `rs_flows` |
 | M38 | mesh egress | killed (bound assertion `a_dat_one_grant`) | `rs_flows` |
 | M40 | tracker entry | killed (reference model) | `dr13_wbb_surrender` |
 | M41 | mesh egress | killed (cycle watchdog, a CompData never sent) | `wb_evict_flows` |
 | M43 | recall entries | killed (cycle watchdog) | `dr01_victim_in_flight` |
+| M45 | data-buffer grant | killed | `test-db` |
+| M46 | RAM model | survived `test-sf`, waived | `dv/mutants_waived.txt` |
 
 M05 and M12 set defaults in the snoop generator that the next lines overwrite
 in full at full size. At layout size the tracker HID has 5 bits, so M05 would set
 bits 6:5 of the HID of every snoop, which the specification requires to be zero.
 No top-level test runs at layout size, so this difference is not tested. M17 is
 the second waiver. It presets three history bits of the recall-done wake in
-reset, and they shift out before any request can enter the slice. M35 makes the
+reset, and they shift out before any request can enter the slice. M46 is the
+third. It changes the simulation-only random fill of the RAM model, which
+synthesis never sees, and its extra pass writes an out-of-range row that is
+discarded, so only the order of later random numbers changes. The draw does not
+skip code under `ifndef SYNTHESIS`, so later draws can pick such lines again. M35 makes the
 drain-request event count in nearly every cycle. It was not run against the
 existing tests, which were read instead. They read that counter only as a lower
 bound (`dr17_idle_credit_return`) or to size the walk bound (`drain_stream`,
