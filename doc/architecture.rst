@@ -307,6 +307,9 @@ Trackers
 A tracker is allocated at dispatch and keeps its request's buffer index, set
 and way, snoop counts, data-buffer line, wait cause and state. The free tracker
 is chosen a cycle ahead, so the dispatch handshake uses a registered ready.
+The choice is kept both as an index and as a one-hot select, and the
+allocation terms an entry needs from the dispatch head (lookup pending or in
+flight, error response, reservation) are decoded once in the tracker.
 The line address is written at allocation into 64-entry 1R1W register files,
 one for each port that sends it, and the snoop targets decided at F2 go into
 another. No 96-to-1 line select is left in the tracker.
@@ -335,9 +338,12 @@ next cycle, keeping a copy while the receiver stalls.
        cause and position, remove flag, requester) together with its line,
        and the way and recall-entry waiter counts of its group are taken.
        Both counts allow for the one tracker whose result is in F2 in the
-       same cycle, because only that tracker can change its cause.
+       same cycle, because only that tracker can change its cause. The F1
+       home ID is also registered as a one-hot F2 select.
    * - F2
-     - the result is applied to the entry, and a memory read, data-buffer
+     - the filter status is decoded once, and the selected entry takes its
+       own gated OK and wait terms, so the raw status bits never reach the
+       entries. The result is applied to the entry, and a memory read, data-buffer
        request or snoop job is loaded straight into its output register when
        that register is free and no older request waits for it. Otherwise
        the entry records the need and its arbiter serves it later.
@@ -743,7 +749,7 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - recall entries
      - 753
    * - trackers
-     - 7,610
+     - 7,738
    * - snoop generator
      - 535
    * - response collector
@@ -761,7 +767,7 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - control block
      - 854
    * - total
-     - 27,207
+     - 27,335
 
 Protocol models
 ---------------

@@ -149,7 +149,7 @@ run and with what result.
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit
-     - make synth counts 27,207 flip-flops outside macros at full size with
+     - make synth counts 27,335 flip-flops outside macros at full size with
        every unit in (limit 30,000), with queues, per-ID contexts, line
        addresses and byte masks of pool lines in register-file macros.
    * - DR-12

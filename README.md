@@ -133,13 +133,14 @@ mutant build compiles only the files that its change touches.
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,526 of 1,530) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,235 of 2,242) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 93 of 99, every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
-| flip-flops outside macros, full size | under 30,000 | 27,207 | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -1,923 ps, total -2,256 ns | `make synth` |
+| flip-flops outside macros, full size | under 30,000 | 27,335 | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -654 ps, total -292 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
 
-The full-size figures come from a `make synth` run on commit e055e6e, whose RTL
-is that of this tree, and the layout-size cell counts from `make synth-layout`
-on the same commit. The best worst slack of the second attempt at the clock was
+The full-size figures come from a `make synth` run on commit 248ea5d, whose RTL
+is that of this tree. The layout-size cell counts come from `make synth-layout`
+on commit e055e6e, which was not rerun after the tracker changes of commit
+548a7b8 and 248ea5d. The best worst slack of the second attempt at the clock was
 -865 ps, on commit c272772 (see the known issues). The cell and flip-flop counts
 of every unit at both sizes are printed by `make synth` and `make synth-layout`.
 Cells are counted by the instance names that synthesis keeps, and the logic of a
@@ -153,20 +154,20 @@ random streams and the I/O write's accept point changed since.
 |---|---|---|---|
 | mesh ingress (`u_ingress`) | 439 | 2,483 | 2,499 |
 | mesh egress (`u_egress`) | 406 | 2,187 | 2,222 |
-| request buffer (`u_req_buffer`) | 5,662 | 35,077 | 34,634 |
-| filter pipeline (`u_sf_pipe`) | 4,180 | 67,509 | 38,437 |
-| recall entries (`u_recall`) | 753 | 5,489 | 5,457 |
-| trackers (`u_tracker`) | 7,610 | 88,966 | 21,048 |
+| request buffer (`u_req_buffer`) | 5,662 | 34,172 | 34,634 |
+| filter pipeline (`u_sf_pipe`) | 4,180 | 67,768 | 38,437 |
+| recall entries (`u_recall`) | 753 | 5,428 | 5,457 |
+| trackers (`u_tracker`) | 7,738 | 88,268 | 21,048 |
 | snoop generator (`u_snoop_gen`) | 535 | 3,893 | 3,824 |
 | response collector (`u_resp_collect`) | 35 | 35 | 35 |
-| data buffer (`u_data_buf`) | 1,644 | 13,476 | 12,885 |
-| memory port (`u_mem_port`) | 2,268 | 13,418 | 12,825 |
-| I/O port (`u_io_port`) | 2,144 | 12,365 | 12,297 |
+| data buffer (`u_data_buf`) | 1,644 | 13,447 | 12,885 |
+| memory port (`u_mem_port`) | 2,268 | 13,468 | 12,825 |
+| I/O port (`u_io_port`) | 2,144 | 12,324 | 12,297 |
 | atomic unit (`u_atomic`) | 459 | 3,565 | 3,432 |
 | drain engine (`u_drain`) | 218 | 860 | 170 |
-| control block (`u_ctrl`) | 854 | 7,527 | 7,435 |
+| control block (`u_ctrl`) | 854 | 7,512 | 7,435 |
 | top level (flattened logic) (`bz_home`) | 0 | 965 | 1,071 |
-| total | 27,207 | 257,815 | 158,271 |
+| total | 27,335 | 256,375 | 158,271 |
 
 The mutant table `dv/mutants.tsv` holds 30 one-line faults. These are
 deliberate test bugs, applied only to a copy of the tree. The first 30 rows were
@@ -252,7 +253,7 @@ that the reference model names for the masked cluster.
 
 Each line gives the item and its reason.
 
-- Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -1,923 ps at the slow corner against the 1,876 ps period (total -2,256 ns). The best figure of the second attempt was -865 ps on commit c272772, and the miss has grown since. The worst paths start at the filter's F2 registers, pass through the F2 decision to its status output and end in the lookup state of every tracker entry. The status net drives 450 loads and a tracker net behind it 191, and the netlist is timed before placement without buffering, so these two nets take about 1.7 ns of the path. Every tracker entry decodes the status itself, and the release of the filter way together with an early request-buffer free added loads to it. The next paths run from the dispatch head's payload through the request buffer's dispatch logic into every tracker entry. The F2 status leaves the filter without a register, which breaks the rule that every signal between units leaves a flip-flop. Decoding the status once in the tracker, with an entry select registered from the F1 home id, would cut the fanout without a cycle, and has not been done. Registering the F2 decision and the dispatch head in the tracker removes these paths but needs a cycle from the 7-cycle latency budget, which the latency target uses in full. Hold shows -2 ps at the fast corner before clock-tree synthesis.
+- Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -654 ps at the slow corner against the 1,876 ps period (total -292 ns) on commit 248ea5d, against -1,923 ps and -2,256 ns before the filter status and the allocation terms were decoded once in the tracker. Each tracker entry now takes single gated terms and an entry select registered at F1 instead of decoding the raw status and payload fields itself. The netlist is timed before placement without buffering, so nets with many loads still dominate. The ten worst paths start at the filter's F2 registers and pass through the F2 decision, whose status leaves the filter without a register and so breaks the rule that every signal between units leaves a flip-flop. In the tracker a status-derived net of 125 loads (about 0.57 ns) feeds the shared lookup and wait terms, and a 64-load net then reaches the lookup state of every entry. The head select of the request buffer's dispatch logic, which drove 198 loads toward every entry, was not changed, and its paths were not in the ten reported after the change, so their slack is not known. Registering the F2 decision and the dispatch head in the tracker removes these paths but needs a cycle from the 7-cycle latency budget, which the latency target uses in full. Hold shows -2 ps at the fast corner before clock-tree synthesis.
 - `make pnr` has not been run. The layout size synthesizes to 158,271 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The AXI write of a transaction can follow the first outputs of the next transaction under the same HID (interface specification, Memory port), so the model keeps held outputs undecided across a memory write of another line. The specification does not say whether an atomic may read memory before its SendData. The model gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
