@@ -41,6 +41,7 @@ module bz_tb_axi_mem (
     logic [39:0]          la;
     logic [511:0]         data;
     bit                   err;
+    int                   err_beat;
     longint               due;
   } read_t;
 
@@ -148,6 +149,7 @@ module bz_tb_axi_mem (
         rd.la   = la;
         rd.data = mem_line(la);
         rd.err  = err_line.exists(la);
+        rd.err_beat = err_beat.exists(la) ? err_beat[la] : -1;
         rd.due  = cycle + read_latency() - 1;
         read_q.push_back(rd);
         mem_reads++;
@@ -209,7 +211,7 @@ module bz_tb_axi_mem (
         rvalid <= 1'b1;
         rid    <= read_q[r_index].id;
         rdata  <= r_beat == 1 ? read_q[r_index].data[511:256] : read_q[r_index].data[255:0];
-        rresp  <= read_q[r_index].err ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY;
+        rresp  <= read_q[r_index].err || read_q[r_index].err_beat == r_beat ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY;
         rlast  <= r_beat == 1;
       end else begin
         rvalid <= 1'b0;

@@ -1036,6 +1036,7 @@ end
 `include "bz_tb_tests_proto.svh"
 `include "bz_tb_tests_regs.svh"
 `include "bz_tb_tests_plan.svh"
+`include "bz_tb_tests_plan2.svh"
 `include "bz_tb_tests_mutant.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
@@ -1062,6 +1063,7 @@ int groups_total = 0;
 `BZ_TEST_GROUP(run_test_proto)
 `BZ_TEST_GROUP(run_test_regs)
 `BZ_TEST_GROUP(run_test_plan)
+`BZ_TEST_GROUP(run_test_plan2)
 `BZ_TEST_GROUP(run_test_mutant)
 
 task automatic run_test(string name);
