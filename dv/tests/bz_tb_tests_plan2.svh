@@ -175,6 +175,13 @@ task automatic test_io_aw_slots_full();
   for (int i = 0; i < 9; i++) expect_io_line(lines[i], io_pattern(lines[i], i), "write over eight slots");
 endtask
 
+// failed beats at the memory port
+int mem_failed_beats;
+
+always @(posedge clk) begin
+  if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rresp != `BZ_AXI_RESP_OKAY) mem_failed_beats++;
+end
+
 // a memory read that fails on one beat fails the whole I/O read
 task automatic test_io_read_beat_error();
   bz_tb_io_pkg::bz_tb_io_txn failed[2];
@@ -185,10 +192,13 @@ task automatic test_io_read_beat_error();
   for (int beat = 0; beat < 2; beat++) begin
     lines[beat] = line_of_slice(PLAN2_BASE + 40 + beat);
     err_beat[lines[beat]] = beat;
+    mem_failed_beats = 0;
     failed[beat] = io_read(beat + 2, lines[beat]);
     failed[beat].resp_any = 1;
     io_wait_all();
     err_beat.delete(lines[beat]);
+    if (mem_failed_beats != 1)
+      tb_error($sformatf("memory answered %0d beats with an error, expected beat %0d only", mem_failed_beats, beat));
     expect_io_resp(failed[beat], `BZ_AXI_RESP_SLVERR, $sformatf("I/O read with memory beat %0d failed", beat));
     foreach (failed[beat].rresp[n])
       if (failed[beat].rresp[n] != `BZ_AXI_RESP_SLVERR)
