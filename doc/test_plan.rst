@@ -518,6 +518,19 @@ Features
        granted E with the line the access left
      - access kind x gap after the WriteBack
      - in the suite
+   * - ``io_aw_slots_full``
+     - nine whole-line I/O writes offered back to back while the first holds
+       its W data back for 800 cycles. Exactly eight AWs are accepted, the
+       ninth is refused until the first B response is presented and accepted
+       within 16 cycles of it, and every line reads back its written value.
+     - eight write slots full
+     - in the suite
+   * - ``io_read_beat_error``
+     - I/O reads of lines whose memory read answers SLVERR on one beat only,
+       each answered with SLVERR on every R beat and MEM_ERR set, and a
+       later read of each line returns its memory value
+     - failing memory beat 0 or 1
+     - in the suite
    * - ``drain_one_cluster``
      - drain of one cluster with its agents named in both pointer forms, in
        coarse entries with and without other groups, as unique clean and
@@ -896,6 +909,14 @@ Errors
      - memory read error on an atomic, CompData err = 1, memory unchanged,
        holders recalled, MEM_ERR logged
      - line shared, line Invalid
+     - in the suite
+   * - ``atomic_read_fail_late_data``
+     - atomic on an Invalid line whose memory read fails at least 300 cycles
+       before its AtomicData arrives (mesh latency 300, memory latency 20).
+       CompData follows AtomicData with err = 1 and a zero data field, memory
+       is not written, and a later ReadShared and atomic see the old value.
+       An atomic on a line held in M reads no memory and uses the dirty line.
+     - failed read with no holder, dirty holder
      - in the suite
    * - ``err_protocol``
      - unexpected response and data flits dropped, logged and raising
