@@ -523,6 +523,8 @@ Features
        its W data back for 800 cycles. Exactly eight AWs are accepted, the
        ninth is refused until the first B response is presented and accepted
        within 16 cycles of it, and every line reads back its written value.
+       The specification gives no figure for how soon a freed slot takes an
+       AW, so the 16-cycle bound is the test's own.
      - eight write slots full
      - in the suite
    * - ``io_read_beat_error``
