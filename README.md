@@ -201,7 +201,7 @@ run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
 default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
 `MUTANT_IDS` restricts a run to the listed rows.
 
-Every unit's rows are in CI. M33, M17 and M46 are waived in `dv/mutants_waived.txt`
+Every unit's rows are in CI. M33 and M17 are waived in `dv/mutants_waived.txt`
 with their reasons (M33 sets the spare top bit of the sharer field, which no
 unit reads). M31 survived its first run and is killed since the filter unit test
 checks that no lookup event is raised before initialization ends.
@@ -229,18 +229,19 @@ killed, 2 proved equivalent, 2 waived and none survived.
 | M41 | mesh egress | killed (cycle watchdog, a CompData never sent) | `wb_evict_flows` |
 | M43 | recall entries | killed (cycle watchdog) | `dr01_victim_in_flight` |
 | M45 | data-buffer grant | killed | `test-db` |
-| M46 | RAM model | survived `test-sf`, waived | `dv/mutants_waived.txt` |
+| M46 | RAM model | survived `test-sf`, proved equivalent | eqy |
 
 M05 and M12 set defaults in the snoop generator that the next lines overwrite
 in full at full size. At layout size the tracker HID has 5 bits, so M05 would set
 bits 6:5 of the HID of every snoop, which the specification requires to be zero.
 No top-level test runs at layout size, so this difference is not tested. M17 is
 the second waiver. It presets three history bits of the recall-done wake in
-reset, and they shift out before any request can enter the slice. M46 is the
-third. It changes the simulation-only random fill of the RAM model, which
-synthesis never sees, and its extra pass writes an out-of-range row that is
-discarded, so only the order of later random numbers changes. The draw does not
-skip code under `ifndef SYNTHESIS`, so later draws can pick such lines again. M35 makes the
+reset, and they shift out before any request can enter the slice. M46 survived
+`test-sf`. It changes the simulation-only random fill of the RAM model, and its
+extra pass writes an out-of-range row that is discarded, so only the order of
+later random numbers changes. eqy, which reads the module as synthesis does,
+proves it equivalent. The draw does not skip code under `ifndef SYNTHESIS`, so
+later draws can pick such lines again. M35 makes the
 drain-request event count in nearly every cycle. It was not run against the
 existing tests, which were read instead. They read that counter only as a lower
 bound (`dr17_idle_credit_return`) or to size the walk bound (`drain_stream`,
