@@ -130,8 +130,8 @@ mutant build compiles only the files that its change touches.
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
-| RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,526 of 1,530) | `make coverage` |
-| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,235 of 2,242) | `make coverage` |
+| RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,527 of 1,531) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,242 of 2,249) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 93 of 99, every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
 | flip-flops outside macros, full size | under 30,000 | 27,335 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -654 ps, total -292 ns | `make synth` |
@@ -139,16 +139,17 @@ mutant build compiles only the files that its change touches.
 
 The full-size figures come from a `make synth` run on commit 248ea5d, whose RTL
 is that of this tree. The layout-size cell counts come from `make synth-layout`
-on commit e055e6e, which was not rerun after the tracker changes of commit
+on commit e055e6e, which was not rerun after the tracker changes of commits
 548a7b8 and 248ea5d. The best worst slack of the second attempt at the clock was
 -865 ps, on commit c272772 (see the known issues). The cell and flip-flop counts
 of every unit at both sizes are printed by `make synth` and `make synth-layout`.
 Cells are counted by the instance names that synthesis keeps, and the logic of a
 small unit that synthesis flattens into the top level is counted under
 `bz_home`. The figures from `make test-top` in the table above were measured on
-commit aa6c3c8. The jitter and I/O bandwidth figures differ from those of commit
-34b2dc2 (0.452, and writes 0.287 and reads 0.081), because the testbench's
-random streams and the I/O write's accept point changed since.
+commit aa6c3c8 and were the same on commit 47cb3dc. The jitter and I/O bandwidth
+figures differ from those of commit 34b2dc2 (0.452, and writes 0.287 and reads
+0.081), because the testbench's random streams and the I/O write's accept point
+changed since.
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
@@ -210,9 +211,9 @@ The top-level rows were first run on commit 5cdc157 against the 14 tests of
 `dv/mutant.list`, and the first failing test of each row is the one named in the
 table. M35 was run against `drain_request_count` only, M43 failed
 `dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone, and M05
-and M12 were judged by their proofs. In `.ci/run` on commit 6b761b0, with every
-unit enabled and `MUTANT_JOBS` at 8, the mutant phase took 287 s and gave 26
-killed, 2 proved equivalent, 2 waived and none survived.
+and M12 were judged by their proofs. In `.ci/run` on commit 47cb3dc, with every
+unit enabled and `MUTANT_JOBS` at 8, the mutant phase took 264 s and gave 25
+killed, 3 proved equivalent, 2 waived and none survived.
 
 | row | unit | result | judged by |
 |---|---|---|---|
@@ -268,10 +269,10 @@ Each line gives the item and its reason.
 - The reference model accepts an atomic's memory read issued after dirty data came back and uses the dirty line. `atomic_read_fail_late_data` checks directly that an atomic on a line held in M by one agent reads no memory, and that CompData follows a late AtomicData after a failed read. No test checks that an atomic's memory read waits for every SnpResp of its SnpRecalls when the holders are clean.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
-- Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`, and `make coverage` on commit 6b761b0 hit 93 of the 99. Three reset points are listed because whether a reset meets their flit depends on the random streams, and no directed test hits them. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
+- Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`, and `make coverage` on commit 47cb3dc hit 93 of the 99. Three reset points are listed because whether a reset meets their flit depends on the random streams, and no directed test hits them. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
-- `.ci/run` on a clean clone of commit 6b761b0 with an empty HOME passed in 613 s on the 8-core machine with nothing else running. Two earlier runs with other builds beside it (load 15 to 27) took 1,758 and 1,843 s, so CI time depends on the load of the machine. The unit testbenches still compile their test coroutines with optimization, and `make mutants` starts only after every unmutated build has ended.
+- `.ci/run` on a clean clone of commit 47cb3dc with an empty HOME passed in 599 s on the 8-core machine with nothing else running. Two earlier runs with other builds beside it (load 15 to 27) took 1,758 and 1,843 s, so CI time depends on the load of the machine. The unit testbenches still compile their test coroutines with optimization, and `make mutants` starts only after every unmutated build has ended.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
 - The atomic unit holds a result whose memory read failed until its AtomicData arrives, and the tracker's one result port waits with it, so other atomics wait behind a late AtomicData.
