@@ -125,8 +125,16 @@ add() {
   echo "mutants: added $(($(wc -l <"$table") - 1 - rows)) rows to $table"
 }
 
-# one row: copy the tree, apply the row, run its test; prints one result line
+# one row: judge it, then keep only its logs, because every row's build is a full copy
 run_one() {
+  judge_one "$1"
+  if [[ -d $work/$1/build ]]; then
+    find "$work/$1/build" -type f ! -name '*.log' ! -name log -delete
+  fi
+}
+
+# copy the tree, apply the row, run its test; prints one result line
+judge_one() {
   local row id unit cls f ln old new tst
   row=$(awk -F'\t' -v id="$1" '$1 == id' "$table")
   if [[ -z $row ]]; then
@@ -223,7 +231,7 @@ run() {
     echo "mutants: no unit enabled" >&2
     exit 1
   fi
-  export -f run_one prove_one
+  export -f run_one judge_one prove_one
   export table work
   xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' <<<"$ids" | sort | tee "$work/results.txt"
   local killed survived waived equivalent errors
