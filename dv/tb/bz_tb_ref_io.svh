@@ -10,6 +10,8 @@
   localparam int EV_AXI_RDATA = 2;
   localparam int EV_RSP_IN = 3;
   localparam int EV_DAT_IN = 4;
+  localparam int EV_RSP_OUT = 5;
+  localparam int EV_ATOMIC_DATA = 6;
 
   typedef struct {
     int                   kind;
@@ -42,6 +44,7 @@
   io_event_t    defer_events[int][$];
   int           defer_cut[int];
   int           defer_prefix[int][$];
+  int           defer_send[int];
   bit           io_redispatch;
   logic [511:0] io_redispatch_value;
   int           io_replay_mesh;
@@ -76,6 +79,7 @@
     defer_events.delete();
     defer_cut.delete();
     defer_prefix.delete();
+    defer_send.delete();
     io_redispatch = 0;
     io_replay_mesh = -1;
     bz_tb_io_pkg::model_q.delete();
@@ -300,6 +304,8 @@
       EV_AXI_RDATA: void'(io_on_axi_rdata(ev.id_axi, ev.resp, ev.last));
       EV_RSP_IN: void'(io_on_rsp_in(ev.flit[`BZ_RSP_W-1:0]));
       EV_DAT_IN: void'(io_on_dat_in(ev.flit));
+      EV_RSP_OUT: on_rsp_out(ev.flit[`BZ_RSP_W-1:0]);
+      EV_ATOMIC_DATA: on_dat_in(ev.flit);
       default: ;
     endcase
   endfunction
@@ -311,6 +317,7 @@
     defer_events.delete(hid);
     defer_cut.delete(hid);
     defer_prefix.delete(hid);
+    defer_send.delete(hid);
   endfunction
 
   function automatic bit io_waiting(int id, la_t la);
@@ -331,6 +338,7 @@
       end
       EV_AXI_RDATA: on_axi_rdata(ev.id_axi, ev.resp, ev.last);
       EV_RSP_IN: on_rsp_in(ev.flit[`BZ_RSP_W-1:0]);
+      EV_RSP_OUT: on_rsp_out(ev.flit[`BZ_RSP_W-1:0]);
       default: on_dat_in(ev.flit);
     endcase
   endfunction
@@ -406,6 +414,7 @@
         EV_AXI_READ: on_axi_read(events[index].id_axi, events[index].la);
         EV_AXI_RDATA: on_axi_rdata(events[index].id_axi, events[index].resp, events[index].last);
         EV_RSP_IN: on_rsp_in(events[index].flit[`BZ_RSP_W-1:0]);
+        EV_RSP_OUT: on_rsp_out(events[index].flit[`BZ_RSP_W-1:0]);
         default: on_dat_in(events[index].flit);
       endcase
     end
@@ -574,6 +583,43 @@
       io_finish_held(hid);
   endfunction
 
+  // An atomic's memory read is not ordered against its SendData, so a held read whose data
+  // has all returned belongs either to the atomic or to an I/O read that finished on the
+  // tracker before the atomic took it. The SendData and AtomicData are held with the read
+  // until a second read under the HID (the atomic's own) or the atomic's result decides.
+  function automatic bit io_hold_send_data(logic [`BZ_RSP_W-1:0] flit);
+    int hid;
+    int mesh;
+    bit mesh_cand;
+    bit read_cand;
+    bit read_done;
+    io_event_t ev;
+    hid = int'(flit[`BZ_RSP_HID]);
+    if (!defer_la.exists(hid) || defer_cut.exists(hid) || defer_send.exists(hid)) return 0;
+    mesh = find_open(int'(flit[`BZ_RSP_NODE]), int'(flit[`BZ_RSP_TXN]));
+    if (mesh < 0 || reqs[mesh].kind != K_ATOMIC || reqs[mesh].la != defer_la[hid]) return 0;
+    mesh_cand = 0;
+    read_cand = 0;
+    foreach (defer_cands[hid][index]) begin
+      int id;
+      id = defer_cands[hid][index];
+      if (id == mesh) mesh_cand = 1;
+      if (is_io(id) && reqs[id].kind == K_IORD) read_cand = 1;
+    end
+    read_done = 0;
+    foreach (defer_events[hid][index])
+      if (defer_events[hid][index].kind == EV_AXI_RDATA && defer_events[hid][index].last) read_done = 1;
+    if (!mesh_cand || !read_cand || !read_done) return 0;
+    ev = '{default: '0};
+    ev.kind = EV_RSP_OUT;
+    ev.flit = `BZ_DAT_W'(flit);
+    ev.la   = defer_la[hid];
+    defer_events[hid].push_back(ev);
+    defer_send[hid] = mesh;
+    if (trace) $display("refmodel: %0t HID %0d holds the SendData of %s with its read", $time, hid, req_name(mesh));
+    return 1;
+  endfunction
+
   // hooks called by the monitor functions
   function automatic bit io_on_snoop(logic [`BZ_SNP_W-1:0] flit);
     io_event_t ev;
@@ -686,11 +732,20 @@
     int beat;
     int k;
     int id;
-    if (flit[`BZ_DAT_OP] != `BZ_DAT_SNP_DATA) return 0;
     node = int'(flit[`BZ_DAT_NODE]);
     hid  = int'(flit[`BZ_DAT_HID]);
     beat = int'(flit[`BZ_DAT_BEAT]);
     k    = key(hid, node);
+    if (flit[`BZ_DAT_OP] == `BZ_DAT_ATOMIC_DATA && defer_send.exists(hid) && reqs.exists(defer_send[hid]) &&
+        reqs[defer_send[hid]].agent == node) begin
+      io_event_t ev;
+      ev = '{default: '0};
+      ev.kind = EV_ATOMIC_DATA;
+      ev.flit = flit;
+      defer_events[hid].push_back(ev);
+      return 1;
+    end
+    if (flit[`BZ_DAT_OP] != `BZ_DAT_SNP_DATA) return 0;
     if (defer_la.exists(hid) && !snoop_req.exists(k)) begin
       io_event_t ev;
       ev = '{default: '0};
@@ -851,6 +906,12 @@
     logic [511:0] memory;
     bit partial;
 
+    // the atomic whose SendData is held writes its result, so the held read was its own
+    if (defer_send.exists(id_axi) && defer_la[id_axi] == la) begin
+      io_replay(id_axi, defer_send[id_axi]);
+      return 0;
+    end
+
     // A memory write can leave the memory port after its tracker has started the next
     // transaction, so a write of another line leaves the held outputs undecided.
     if (defer_la.exists(id_axi) && defer_la[id_axi] == la) begin
@@ -872,6 +933,17 @@
         io_split(id_axi, match);
       end else begin
         io_finish_held(id_axi);
+      end
+
+      // the outputs after a split can be held again under the HID, with this write's owner among them
+      if (defer_la.exists(id_axi) && defer_la[id_axi] == la) begin
+        match = -1;
+        foreach (defer_cands[id_axi][index]) begin
+          int cand;
+          cand = defer_cands[id_axi][index];
+          if (match < 0 && is_io(cand) && reqs[cand].kind == K_IOWR && io_data_match(cand, data, strb)) match = cand;
+        end
+        if (match >= 0) io_replay(id_axi, match);
       end
     end
 

@@ -771,6 +771,7 @@ class bz_tb_ref_model;
 
     case (op)
       `BZ_RSP_COMP, `BZ_RSP_SEND_DATA: begin
+        if (op == `BZ_RSP_SEND_DATA && io_hold_send_data(flit)) return;
         io_mesh_output(hid, node, txn);
         id = find_open(node, txn);
         if (id < 0) begin
