@@ -134,6 +134,12 @@
 
   // the memory model's line as the read takes it; no write of the line is outstanding then
   function automatic void atomic_read(int id, la_t la);
+    if (reqs[id].snp_acked != reqs[id].snp_owed)
+      model_error($sformatf("memory read for %s before every SnpResp (owed %h acked %h)", req_name(id),
+                            reqs[id].snp_owed, reqs[id].snp_acked));
+    else if (reqs[id].data_owed != '0)
+      model_error($sformatf("memory read for %s after SnpResp announced dirty data (from %h)", req_name(id),
+                            reqs[id].data_owed));
     atomics[id].read_seen = 1;
     atomics[id].read_line = bz_tb_cfg_pkg::mem_line(la);
   endfunction
