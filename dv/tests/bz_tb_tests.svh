@@ -1038,6 +1038,7 @@ end
 `include "bz_tb_tests_plan.svh"
 `include "bz_tb_tests_plan2.svh"
 `include "bz_tb_tests_mutant.svh"
+`include "bz_tb_tests_plan3.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1065,6 +1066,7 @@ int groups_total = 0;
 `BZ_TEST_GROUP(run_test_plan)
 `BZ_TEST_GROUP(run_test_plan2)
 `BZ_TEST_GROUP(run_test_mutant)
+`BZ_TEST_GROUP(run_test_plan3)
 
 task automatic run_test(string name);
   bit found;
