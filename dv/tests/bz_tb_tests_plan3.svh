@@ -46,10 +46,11 @@ task automatic atomic_late_case(logic [39:0] la, int requester, int holders[$], 
   int open;
   int sent;
   int mark;
-  foreach (holders[i]) op(holders[i], CMD_RD_SHARED, la);
   if (dirty) begin
     op(holders[0], CMD_RD_UNIQUE, la);
     op(holders[0], CMD_STORE, la);
+  end else begin
+    foreach (holders[i]) op(holders[i], CMD_RD_SHARED, la);
   end
   prior = last_value.exists(la) ? last_value[la] : mem_line(la);
   operand = 64'h0000_0010_0000_0003;
