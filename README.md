@@ -200,7 +200,8 @@ kills a row, and the cycle watchdog of the testbench counts as a failing test.
 A build error, a wall-clock time-out or a simulator crash is an error of the
 run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
 default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
-`MUTANT_IDS` restricts a run to the listed rows.
+`MUTANT_IDS` restricts a run to the listed rows. Each row works in a copy of the tree under
+`build/mutants`, and only its logs are kept once it is judged.
 
 Every unit's rows are in CI. M33 and M17 are waived in `dv/mutants_waived.txt`
 with their reasons (M33 sets the spare top bit of the sharer field, which no
