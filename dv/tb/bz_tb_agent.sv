@@ -44,6 +44,11 @@ package bz_tb_agent_pkg;
       longint               due;
     } snoop_t;
 
+    typedef struct {
+      logic [`BZ_DAT_W-1:0] flit;
+      longint               due;
+    } held_dat_t;
+
     txn_t                 txn_table        [TXNS];
     int                   cache_state      [logic [39:0]];
     logic         [511:0] cache_data       [logic [39:0]];
@@ -54,6 +59,8 @@ package bz_tb_agent_pkg;
     logic [`BZ_REQ_W-1:0] req_q            [$];
     logic [`BZ_RSP_W-1:0] rsp_q            [$];
     logic [`BZ_DAT_W-1:0] dat_q            [$];
+    held_dat_t            atomic_data_q    [$];
+    int                   atomic_data_hold = 0;
     int                   reserved_credit;
     int                   reserved_pending;
     int                   shared_credit;
@@ -654,6 +661,7 @@ package bz_tb_agent_pkg;
       req_q.delete();
       rsp_q.delete();
       dat_q.delete();
+      atomic_data_q.delete();
       for (int t = 0; t < TXNS; t++) clear_txn(t);
       reserved_credit = 1;
       reserved_pending = 0;
@@ -704,6 +712,8 @@ package bz_tb_agent_pkg;
       // inputs
       if (rsp_in_valid) take_rsp(rsp_in_flit);
       if (dat_in_valid) take_data(dat_in_flit);
+      while (atomic_data_q.size() > 0 && atomic_data_q[0].due <= cycle)
+        dat_q.push_back(atomic_data_q.pop_front().flit);
       if (snp_valid) begin
         snoop.flit = snp_flit;
         snoop.due  = cycle + longint'(snoop_delay_extra[agent_id]) + longint'(rnd(snoop_delay_max + 1, stream));
@@ -729,7 +739,7 @@ package bz_tb_agent_pkg;
       end
 
       agent_idle[agent_id] = !has_work() && outstanding == 0 && snoop_q.size() == 0 &&
-          req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 &&
+          req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 && atomic_data_q.size() == 0 &&
           reserved_credit == 1 && shared_credit == 0;
     endfunction
 

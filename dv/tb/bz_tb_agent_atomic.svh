@@ -19,7 +19,14 @@
       dat = make_dat(`BZ_DAT_ATOMIC_DATA, agent_id, flit[`BZ_RSP_HID], 0, 1'b0, `BZ_GRANT_COPY,
                      {128'd0, txn_table[t].compare, txn_table[t].operand});
       dat[`BZ_DAT_LAST] = 1'b1;
-      dat_q.push_back(dat);
+      if (atomic_data_hold > 0) begin
+        held_dat_t held;
+        held.flit = dat;
+        held.due  = cycle + longint'(atomic_data_hold);
+        atomic_data_q.push_back(held);
+      end else begin
+        dat_q.push_back(dat);
+      end
     endfunction
 
     function void take_atomic_result(int t, logic [`BZ_DAT_W-1:0] flit);

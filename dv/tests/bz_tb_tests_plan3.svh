@@ -269,12 +269,122 @@ task automatic test_err_io_perr_fields();
   foreach (good[i]) expect_io_resp(good[i], `BZ_AXI_RESP_OKAY, "good burst beside bad ones");
 endtask
 
+// AtomicData arrivals and atomic results at the home's ports, by agent
+longint       plan3_adata_cycle[int];
+longint       plan3_result_cycle[int];
+bit           plan3_result_err[int];
+logic [255:0] plan3_result_data[int];
+longint       plan3_aw_first[logic [39:0]];
+
+always @(posedge clk) begin
+  if (rst_n && s_dat_valid && s_dat_flit[`BZ_DAT_OP] == `BZ_DAT_ATOMIC_DATA)
+    plan3_adata_cycle[int'(s_dat_flit[`BZ_DAT_NODE])] = cycle;
+  if (rst_n && m_dat_valid && m_dat_flit[`BZ_DAT_OP] == `BZ_DAT_COMP_DATA && m_dat_flit[`BZ_DAT_LAST]) begin
+    plan3_result_cycle[int'(m_dat_flit[`BZ_DAT_NODE])] = cycle;
+    plan3_result_err[int'(m_dat_flit[`BZ_DAT_NODE])]   = m_dat_flit[`BZ_DAT_ERR];
+    plan3_result_data[int'(m_dat_flit[`BZ_DAT_NODE])]  = m_dat_flit[`BZ_DAT_DATA];
+  end
+  if (rst_n && m_axi_awvalid && !plan3_aw_first.exists(m_axi_awaddr[`BZ_PA_W-1:`BZ_OFF_W]))
+    plan3_aw_first[m_axi_awaddr[`BZ_PA_W-1:`BZ_OFF_W]] = cycle;
+end
+
+function automatic longint plan3_at(longint cycles[int], int key);
+  return cycles.exists(key) ? cycles[key] : -1;
+endfunction
+
+// Agent A's AtomicData is held back long after its memory read has ended, with or without
+// an error. Agent B's atomic on another line, sent meanwhile, must not wait for it.
+task automatic atomic_late_data_case(bit fail, string what);
+  int a;
+  int b;
+  logic [39:0] line_a;
+  logic [39:0] line_b;
+  logic [511:0] value_a;
+  logic [511:0] value_b;
+  logic [63:0] old_a;
+  logic [63:0] old_b;
+  logic [63:0] operand_a;
+  logic [63:0] operand_b;
+  longint data_a;
+  longint result_a;
+  longint result_b;
+  a = 3;
+  b = 7;
+  line_a = line_of_slice(PLAN3_BASE + 80 + (fail ? 2 : 0));
+  line_b = line_of_slice(PLAN3_BASE + 81 + (fail ? 2 : 0));
+  value_a = mem_line(line_a);
+  value_b = mem_line(line_b);
+  operand_a = 64'h0000_0003_0000_0005;
+  operand_b = 64'h0000_0100_0000_0007;
+  old_a = get_bytes(value_a, 8, 8);
+  old_b = get_bytes(value_b, 16, 8);
+  mesh_fixed = 1;
+  mem_fixed = 1;
+  mem_latency = 20;
+  if (fail) err_line[line_a] = 1;
+  plan3_adata_cycle.delete();
+  plan3_result_cycle.delete();
+  plan3_aw_first.delete(line_a);
+  plan3_aw_first.delete(line_b);
+  bz_tb_agent_pkg::models[a].atomic_data_hold = 400;
+  push_atomic(a, line_a, 0, 1, 8, operand_a);
+  repeat (60) @(posedge clk);
+  push_atomic(b, line_b, 0, 1, 16, operand_b);
+  wait_idle(100000);
+  bz_tb_agent_pkg::models[a].atomic_data_hold = 0;
+  err_line.delete(line_a);
+  mesh_fixed = 0;
+  mem_fixed = 0;
+
+  data_a   = plan3_at(plan3_adata_cycle, a);
+  result_a = plan3_at(plan3_result_cycle, a);
+  result_b = plan3_at(plan3_result_cycle, b);
+  $display("%s: AtomicData of agent %0d at cycle %0d, its result at %0d, result of agent %0d at %0d, memory write of its line at %0d",
+           what, a, data_a, result_a, b, result_b, plan3_aw_first.exists(line_b) ? plan3_aw_first[line_b] : -1);
+  if (data_a < 0 || result_a < 0 || result_b < 0) begin
+    tb_error($sformatf("%s: AtomicData or a result was not seen", what));
+    return;
+  end
+  if (result_b >= data_a)
+    tb_error($sformatf("%s: result of agent %0d at cycle %0d waited for the AtomicData of agent %0d at %0d", what, b,
+                       result_b, a, data_a));
+  if (!plan3_aw_first.exists(line_b) || plan3_aw_first[line_b] >= data_a)
+    tb_error($sformatf("%s: memory write of agent %0d's line not issued before the AtomicData of agent %0d", what, b, a));
+  if (result_a <= data_a)
+    tb_error($sformatf("%s: result of agent %0d at cycle %0d, before its AtomicData at %0d", what, a, result_a, data_a));
+  expect_atomic(b, line_b, old_b, what);
+  expect_line(line_b, put_bytes(value_b, 16, 8, old_b + operand_b), what);
+  if (fail) begin
+    if (!plan3_result_err[a] || plan3_result_data[a] != '0)
+      tb_error($sformatf("%s: result of agent %0d with err %0d data %h, expected err 1 and zero data", what, a,
+                         plan3_result_err[a], plan3_result_data[a][63:0]));
+    if (plan3_aw_first.exists(line_a)) tb_error($sformatf("%s: line of the failed read was written", what));
+    expect_line(line_a, value_a, what);
+  end else begin
+    expect_atomic(a, line_a, old_a, what);
+    expect_line(line_a, put_bytes(value_a, 8, 8, old_a + operand_a), what);
+  end
+endtask
+
+task automatic test_atomic_late_data_other_line();
+  wait_home_ready();
+  atomic_late_data_case(0, "atomic behind a late AtomicData after a good read");
+endtask
+
+task automatic test_atomic_late_data_fail_other_line();
+  errors_expected = 1;
+  wait_home_ready();
+  atomic_late_data_case(1, "atomic behind a late AtomicData after a failed read");
+endtask
+
 task automatic run_test_plan3(string name, output bit found);
   found = 1;
   case (name)
     "atomic_late_snoop_answers": test_atomic_late_snoop_answers();
     "lookup_count_wbb": test_lookup_count_wbb();
     "err_io_perr_fields": test_err_io_perr_fields();
+    "atomic_late_data_other_line": test_atomic_late_data_other_line();
+    "atomic_late_data_fail_other_line": test_atomic_late_data_fail_other_line();
     default: found = 0;
   endcase
 endtask
