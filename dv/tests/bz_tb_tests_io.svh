@@ -445,8 +445,10 @@ task automatic test_err_io();
   apb_rd(12'h040, status);
   if (!status[5]) tb_error($sformatf("INT_STATUS %h without IO_ERR after bad bursts", status));
   apb_rd(12'h030, status);
-  if (!status[31] || status[3:0] != 4'd7) tb_error($sformatf("PERR_LOG %h, expected cause 7 of a bad burst", status));
+  if (status != (perr_value(7, 0, 0) | 32'h4000_0000))
+    tb_error($sformatf("PERR_LOG %h, expected cause 7 of a bad burst with agent 0, HID 0 and OVERFLOW", status));
   expect_reg(12'h034, la[31:0], "line of the first bad burst");
+  expect_reg(12'h038, {24'd0, la[39:32]}, "line of the first bad burst, PERR_ADDR_HI");
 
   // a failed memory read answers every beat with SLVERR
   err_line[line_of_slice(564)] = 1;
