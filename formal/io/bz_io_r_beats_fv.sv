@@ -1,0 +1,471 @@
+// proof size: 4 slots on each side, 4 AXI ids
+`include "bz_defs_full.vh"
+`undef BZ_IO_SLOTS
+`define BZ_IO_SLOTS 4
+`undef BZ_IO_SLOT_W
+`define BZ_IO_SLOT_W 2
+`undef BZ_IOID_W
+`define BZ_IOID_W 2
+`include "bz_defs.vh"
+
+module bz_io_r_beats_fv (
+    input wire clk,
+    input wire init_done,
+    input wire [`BZ_SLICE_W-1:0] slice_id,
+    input wire watch_sel,
+    input wire [`BZ_DB_W-1:0] watch_line_in,
+    input wire watch_half_in,
+    input wire [`BZ_DATA_W-1:0] watch_data_in,
+
+    input wire [`BZ_IOID_W-1:0] s_axi_arid,
+    input wire [`BZ_PA_W-1:0] s_axi_araddr,
+    input wire [7:0] s_axi_arlen,
+    input wire [2:0] s_axi_arsize,
+    input wire [1:0] s_axi_arburst,
+    input wire s_axi_arvalid,
+    input wire s_axi_rready,
+
+    input wire io_rdy_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
+    input wire [`BZ_DB_W-1:0] io_rdy_line,
+    input wire io_rdy_err,
+    input wire ior_ready,
+    input wire [`BZ_DATA_W-1:0] ior_data,
+    input wire rb_room,
+    input wire ent_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] ent_slot,
+    input wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot
+);
+
+  localparam SLOTS = `BZ_IO_SLOTS;
+  localparam SLOT_W = `BZ_IO_SLOT_W;
+  localparam ID_W = `BZ_IOID_W;
+  localparam DB_W = `BZ_DB_W;
+  localparam DATA_W = `BZ_DATA_W;
+  localparam BR_W = 6 + 3 + 8 + 6;
+  localparam R_W = ID_W + DATA_W + 2 + 1;
+  localparam CTX_W = ID_W + DB_W + 2;
+  localparam [1:0] BURST_WRAP = 2'b10;
+
+  // reset in the first cycle, the watched half-line and its contents are fixed after it
+  reg rst_n = 1'b0;
+  reg [DB_W-1:0] watch_line;
+  reg watch_half;
+  reg [DATA_W-1:0] watch_data;
+
+  always @(posedge clk) begin
+    rst_n <= 1'b1;
+    if (!rst_n) begin
+      watch_line <= watch_line_in;
+      watch_half <= watch_half_in;
+      watch_data <= watch_data_in;
+    end
+  end
+
+  wire s_axi_arready;
+  wire [ID_W-1:0] s_axi_rid;
+  wire [DATA_W-1:0] s_axi_rdata;
+  wire [1:0] s_axi_rresp;
+  wire s_axi_rlast;
+  wire s_axi_rvalid;
+  wire ior_valid;
+  wire [DB_W-1:0] ior_line;
+  wire ior_beat;
+  wire iorel_valid;
+  wire [DB_W-1:0] iorel_line;
+  wire [SLOTS-1:0] rd_pend;
+  wire [`BZ_SLA_W-1:0] sla_rd_data;
+  wire ar_fire;
+  wire ar_err;
+  wire [`BZ_LA_W-1:0] ar_la;
+
+  bz_io_port_rd u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .slice_id     (slice_id),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .io_rdy_valid (io_rdy_valid),
+      .io_rdy_slot  (io_rdy_slot),
+      .io_rdy_line  (io_rdy_line),
+      .io_rdy_err   (io_rdy_err),
+      .ior_valid    (ior_valid),
+      .ior_ready    (ior_ready),
+      .ior_line     (ior_line),
+      .ior_beat     (ior_beat),
+      .ior_data     (ior_data),
+      .iorel_valid  (iorel_valid),
+      .iorel_line   (iorel_line),
+      .rb_room      (rb_room),
+      .rd_pend      (rd_pend),
+      .ent_valid    (ent_valid),
+      .ent_slot     (ent_slot),
+      .sla_rd_slot  (sla_rd_slot),
+      .sla_rd_data  (sla_rd_data),
+      .ar_fire      (ar_fire),
+      .ar_err       (ar_err),
+      .ar_la        (ar_la)
+  );
+
+  // next address of a served burst, written apart from the design's beat unit
+  function automatic [5:0] step;
+    input [5:0] addr;
+    input [2:0] size;
+    input [7:0] len;
+    input [1:0] burst;
+    reg [6:0] bytes;
+    reg [6:0] region;
+    reg [6:0] aligned;
+    reg [6:0] inc;
+    begin
+      bytes = 7'd1 << size;
+      region = ({1'b0, len[5:0]} + 7'd1) << size;
+      aligned = {1'b0, addr} & ~(bytes - 7'd1);
+      inc = aligned + bytes;
+      if (burst == BURST_WRAP)
+        step = (addr & ~(region[5:0] - 6'd1)) | (inc[5:0] & (region[5:0] - 6'd1));
+      else step = inc[5:0];
+    end
+  endfunction
+
+  // design state
+  wire ar_take = u_rd.ar_take;
+  wire [SLOT_W-1:0] ar_slot = u_rd.ar_slot;
+  wire [5:0] dec_mask = u_rd.dec_mask;
+  wire start = u_rd.start;
+  wire [SLOT_W-1:0] start_slot = u_rd.start_slot;
+  wire [SLOTS-1:0] busy = u_rd.busy_reg;
+  wire [SLOTS-1:0] rdy = u_rd.rdy_reg;
+  wire [SLOTS-1:0] serr = u_rd.serr_reg;
+  wire fetch = u_rd.fetch_reg;
+  wire next_valid = u_rd.next_valid_reg;
+  wire eng_load = u_rd.eng_load;
+  wire eng_act = u_rd.eng_act_reg;
+  wire [7:0] eng_left = u_rd.eng_left_reg;
+  wire beat = u_rd.beat;
+  wire beat_last = u_rd.beat_last;
+  wire stage_valid = u_rd.stage_valid_reg;
+  wire stage_err = u_rd.stage_err_reg;
+  wire fly = u_rd.fly_reg;
+  wire fly_err = u_rd.fly_err_reg;
+  wire [1:0] owed = u_rd.owed_reg;
+  wire r_pop = s_axi_rvalid && s_axi_rready;
+
+  // data buffer: data one cycle after the read, the watched half-line holds fixed contents
+  reg rd_valid_reg;
+  reg [DB_W-1:0] rd_line_reg;
+  reg rd_half_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) rd_valid_reg <= 1'b0;
+    else rd_valid_reg <= ior_valid && ior_ready;
+    if (ior_valid && ior_ready) begin
+      rd_line_reg <= ior_line;
+      rd_half_reg <= ior_beat;
+    end
+  end
+
+  // the tracker reports each entered read once
+  always @* begin
+    if (rst_n) begin
+      if (rd_valid_reg && rd_line_reg == watch_line && rd_half_reg == watch_half)
+        assume (ior_data == watch_data);
+      if (io_rdy_valid) assume (busy[io_rdy_slot] && !rdy[io_rdy_slot] && !serr[io_rdy_slot]);
+    end
+  end
+
+  // what each slot was given by AR and by the tracker
+  reg [ID_W-1:0] slot_id[0:SLOTS-1];
+  reg [5:0] slot_addr[0:SLOTS-1];
+  reg [2:0] slot_size[0:SLOTS-1];
+  reg [7:0] slot_len[0:SLOTS-1];
+  reg [1:0] slot_burst[0:SLOTS-1];
+  reg [5:0] slot_mask[0:SLOTS-1];
+  reg slot_serr[0:SLOTS-1];
+  reg [DB_W-1:0] slot_line[0:SLOTS-1];
+  reg slot_merr[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (ar_take) begin
+      slot_id[ar_slot] <= s_axi_arid;
+      slot_addr[ar_slot] <= s_axi_araddr[5:0];
+      slot_size[ar_slot] <= s_axi_arsize;
+      slot_len[ar_slot] <= s_axi_arlen;
+      slot_burst[ar_slot] <= s_axi_arburst;
+      slot_mask[ar_slot] <= dec_mask;
+      slot_serr[ar_slot] <= ar_err;
+      slot_merr[ar_slot] <= 1'b0;
+    end
+    if (io_rdy_valid) begin
+      slot_line[io_rdy_slot] <= io_rdy_line;
+      slot_merr[io_rdy_slot] <= io_rdy_err;
+    end
+  end
+
+  // the second cycle after reset, when the registered readies have settled
+  reg live = 1'b0;
+  always @(posedge clk) live <= rst_n;
+
+  // beats numbered in the order of burst starts, and in R order
+  reg [11:0] started;
+  reg [11:0] popped;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 12'd0;
+      popped  <= 12'd0;
+    end else begin
+      if (start) started <= started + {4'd0, slot_len[start_slot]} + 12'd1;
+      if (r_pop) popped <= popped + 12'd1;
+    end
+  end
+
+  // one burst, chosen freely at its start, is followed until its last beat leaves
+  localparam [1:0] AT_FETCH = 2'd0;
+  localparam [1:0] AT_NEXT = 2'd1;
+  localparam [1:0] AT_ENGINE = 2'd2;
+  localparam [1:0] AT_SENT = 2'd3;
+  reg watched;
+  reg [1:0] phase;
+  reg [SLOT_W-1:0] w_slot;
+  reg [11:0] first;
+  reg [ID_W-1:0] w_id;
+  reg [5:0] w_addr;
+  reg [2:0] w_size;
+  reg [7:0] w_len;
+  reg [1:0] w_burst;
+  reg [5:0] w_mask;
+  reg w_serr;
+  reg w_merr;
+  reg [DB_W-1:0] w_line;
+  reg [8:0] w_issued;
+  reg [8:0] w_popped;
+  wire w_err = w_serr || w_merr;
+  wire watch_r = watched && r_pop && popped - first == {3'd0, w_popped};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watched <= 1'b0;
+    end else if (!watched) begin
+      if (start && watch_sel) begin
+        watched <= 1'b1;
+        phase <= AT_FETCH;
+        w_slot <= start_slot;
+        first <= started;
+        w_id <= slot_id[start_slot];
+        w_addr <= slot_addr[start_slot];
+        w_size <= slot_size[start_slot];
+        w_len <= slot_len[start_slot];
+        w_burst <= slot_burst[start_slot];
+        w_mask <= slot_mask[start_slot];
+        w_serr <= slot_serr[start_slot];
+        w_merr <= slot_merr[start_slot];
+        w_line <= slot_line[start_slot];
+        w_issued <= 9'd0;
+        w_popped <= 9'd0;
+      end
+    end else begin
+      case (phase)
+        AT_FETCH: phase <= eng_load ? AT_ENGINE : AT_NEXT;
+        AT_NEXT:  if (eng_load) phase <= AT_ENGINE;
+        AT_ENGINE: begin
+          if (beat) w_issued <= w_issued + 9'd1;
+          if (beat && beat_last) phase <= AT_SENT;
+        end
+        default:  ;
+      endcase
+      if (watch_r) begin
+        w_popped <= w_popped + 9'd1;
+        w_addr   <= step(w_addr, w_size, w_len, w_burst);
+        if (w_popped == {1'b0, w_len}) watched <= 1'b0;
+      end
+    end
+  end
+
+  // properties
+  always @* begin
+    if (rst_n) begin
+      r_beat_id : assert (!watch_r || s_axi_rid == w_id);
+      r_last_on_last_beat : assert (!watch_r || s_axi_rlast == (w_popped == {1'b0, w_len}));
+      r_resp_of_burst :
+      assert (!watch_r || s_axi_rresp == (w_err ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY));
+      r_half_line_in_address_order :
+      assert (!(watch_r && !w_err && w_line == watch_line && w_addr[5] == watch_half) ||
+              s_axi_rdata == watch_data);
+    end
+  end
+
+  // addresses of the next beats of the followed burst
+  wire [5:0] addr_1 = step(w_addr, w_size, w_len, w_burst);
+  wire [5:0] addr_2 = step(addr_1, w_size, w_len, w_burst);
+  wire [5:0] addr_3 = step(addr_2, w_size, w_len, w_burst);
+  wire [5:0] addr_4 = step(addr_3, w_size, w_len, w_burst);
+
+  function automatic [5:0] addr_at;
+    input [2:0] index;
+    input [5:0] a0;
+    input [5:0] a1;
+    input [5:0] a2;
+    input [5:0] a3;
+    input [5:0] a4;
+    begin
+      case (index)
+        3'd0: addr_at = a0;
+        3'd1: addr_at = a1;
+        3'd2: addr_at = a2;
+        3'd3: addr_at = a3;
+        default: addr_at = a4;
+      endcase
+    end
+  endfunction
+
+  // entries of the r fifo, head first
+  wire r_head = u_rd.u_r.head_valid_reg;
+  wire [1:0] r_count = u_rd.u_r.count_reg;
+  wire [1:0] r_body_count = u_rd.u_r.body_count_reg;
+  wire r_rd_ptr = u_rd.u_r.body_rd_reg;
+  wire r_wr_ptr = u_rd.u_r.body_wr_reg;
+  wire [R_W-1:0] r_entry[0:2];
+  assign r_entry[0] = u_rd.u_r.head_data_reg;
+  assign r_entry[1] = u_rd.u_r.body_mem[r_rd_ptr];
+  assign r_entry[2] = u_rd.u_r.body_mem[!r_rd_ptr];
+
+  // beats of the pipeline, r fifo first, then the returning read, then the read stage
+  wire [11:0] ahead = first + {3'd0, w_popped} - popped;
+  wire [BR_W-1:0] w_row = {w_addr, w_size, w_len, w_mask};
+  wire [8:0] eng_beats = eng_act ? {1'b0, eng_left} + 9'd1 : 9'd0;
+  wire [7:0] fetch_len = u_rd.u_burst.rd_data_reg[BR_W-10-:8];
+  wire [7:0] next_len = u_rd.next_row_reg[BR_W-10-:8];
+  wire [8:0] feed_beats = fetch ? {1'b0, fetch_len} + 9'd1 : next_valid ? {1'b0, next_len} + 9'd1 : 9'd0;
+  wire [2:0] fly_pos = {1'b0, r_count};
+  wire [2:0] stage_pos = {1'b0, r_count} + {2'd0, fly};
+  integer p;
+  integer s;
+  reg [11:0] rel;
+  reg [5:0] rel_addr;
+  reg [8:0] rel_number;
+
+  // inductive strengthening
+  always @* begin
+    if (rst_n) begin
+      // fifo and pipeline bookkeeping
+      assert (r_count == {1'b0, r_head} + r_body_count);
+      assert (r_body_count <= 2'd2 && (r_head || r_body_count == 2'd0));
+      assert (r_wr_ptr == (r_rd_ptr ^ r_body_count[0]));
+      assert ({1'b0, owed} == {1'b0, r_count} + {2'd0, stage_valid} + {2'd0, fly});
+      assert (owed <= 2'd3);
+      if (live)
+        assert (u_rd.u_r.in_ready_reg == (r_count != 2'd3));
+        else assert (owed == 2'd0 && !fly && !stage_valid);
+      assert (!(fetch && next_valid));
+      assert (u_rd.ior_valid_reg == (stage_valid && !stage_err));
+      assert (rd_valid_reg == (fly && !fly_err));
+      if (rd_valid_reg) assert (rd_line_reg == u_rd.fly_line_reg);
+      if (start) assert (busy[start_slot]);
+      assert (started - popped == {10'd0, owed} + {3'd0, eng_beats} + {3'd0, feed_beats});
+
+      // slots against what they were given
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (busy[s]) begin
+          assert (u_rd.id_reg[s] == slot_id[s] && serr[s] == slot_serr[s]);
+          assert (u_rd.u_burst.mem[s] == {slot_addr[s], slot_size[s], slot_len[s], slot_mask[s]});
+          if (!slot_serr[s]) begin
+            assert (slot_burst[s] == BURST_WRAP || slot_burst[s] == 2'b01);
+            assert (slot_size[s] <= 3'd5);
+            assert ({1'b0, slot_mask[s]} == ((slot_burst[s] == BURST_WRAP) ?
+                                   (((7'd1 + {1'b0, slot_len[s][5:0]}) << slot_size[s]) - 7'd1) : 7'h3f));
+          end
+          if (serr[s]) assert (!rdy[s] && !u_rd.merr_reg[s]);
+          if (rdy[s])
+            assert (u_rd.line_reg[s] == slot_line[s] && u_rd.merr_reg[s] == slot_merr[s]);
+            else assert (!u_rd.merr_reg[s] && !slot_merr[s]);
+        end
+      end
+
+      // the followed burst
+      if (watched) begin
+        assert (w_popped <= {1'b0, w_len} && w_issued <= {1'b0, w_len} + 9'd1);
+        assert (w_popped <= w_issued);
+        if (!w_serr) begin
+          assert (w_burst == BURST_WRAP || w_burst == 2'b01);
+          assert (w_size <= 3'd5);
+          assert ({1'b0, w_mask} == ((w_burst == BURST_WRAP) ?
+                           (((7'd1 + {1'b0, w_len[5:0]}) << w_size) - 7'd1) : 7'h3f));
+        end
+        if (w_serr) assert (!w_merr);
+        case (phase)
+          AT_FETCH: begin
+            assert (fetch && w_issued == 9'd0 && w_popped == 9'd0);
+            assert (u_rd.u_burst.rd_data_reg == w_row);
+            assert (u_rd.fetch_id_reg == w_id);
+            if (!w_serr) assert (u_rd.fetch_line_reg == w_line);
+            assert (u_rd.fetch_serr_reg == w_serr && u_rd.fetch_merr_reg == w_merr);
+            assert (ahead == {10'd0, owed} + {3'd0, eng_beats});
+          end
+          AT_NEXT: begin
+            assert (next_valid && w_issued == 9'd0 && w_popped == 9'd0);
+            assert (u_rd.next_row_reg == w_row);
+            assert (u_rd.next_ctx_reg[CTX_W-1-:ID_W] == w_id && u_rd.next_ctx_reg[1:0] == {w_serr, w_merr});
+            if (!w_serr) assert (u_rd.next_ctx_reg[DB_W+1:2] == w_line);
+            assert (ahead == {10'd0, owed} + {3'd0, eng_beats});
+          end
+          AT_ENGINE: begin
+            assert (eng_act && eng_left == w_len - w_issued[7:0] && w_issued <= {1'b0, w_len});
+            assert (u_rd.eng_id_reg == w_id);
+            if (!w_serr) assert (u_rd.eng_line_reg == w_line);
+            assert (u_rd.eng_serr_reg == w_serr && u_rd.eng_merr_reg == w_merr);
+            assert (u_rd.eng_size_reg == w_size && u_rd.eng_mask_reg == w_mask);
+            if (!w_err)
+              assert (u_rd.eng_addr_reg == addr_at(
+                  w_issued - w_popped, w_addr, addr_1, addr_2, addr_3, addr_4
+              ));
+            assert (ahead <= {10'd0, owed});
+            assert (first + {3'd0, w_issued} - popped == {10'd0, owed});
+          end
+          default: begin
+            assert (w_issued == {1'b0, w_len} + 9'd1);
+            assert (ahead <= {10'd0, owed});
+            assert (ahead + {3'd0, w_issued - w_popped} <= {10'd0, owed});
+          end
+        endcase
+
+        // followed beats still in the pipeline
+        for (p = 0; p < 3; p = p + 1) begin
+          rel = p - ahead;
+          rel_addr = addr_at(rel[2:0], w_addr, addr_1, addr_2, addr_3, addr_4);
+          rel_number = w_popped + rel[8:0];
+          if (p < owed && ahead <= p && rel_number <= {1'b0, w_len}) begin
+            if (p < r_count) begin
+              assert (r_entry[p][R_W-1-:ID_W] == w_id);
+              assert (r_entry[p][0] == (rel_number == {1'b0, w_len}));
+              assert (r_entry[p][2:1] == (w_err ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY));
+              if (!w_err && w_line == watch_line && rel_addr[5] == watch_half)
+                assert (r_entry[p][DATA_W+2:3] == watch_data);
+            end else if (fly && p == fly_pos) begin
+              assert (u_rd.fly_id_reg == w_id && fly_err == w_err);
+              assert (u_rd.fly_last_reg == (rel_number == {1'b0, w_len}));
+              if (!w_err) assert (rd_line_reg == w_line && rd_half_reg == rel_addr[5]);
+            end else if (stage_valid && p == stage_pos) begin
+              assert (u_rd.stage_id_reg == w_id && stage_err == w_err);
+              assert (u_rd.stage_last_reg == (rel_number == {1'b0, w_len}));
+              if (!w_err) assert (u_rd.ior_line_reg == w_line && u_rd.ior_beat_reg == rel_addr[5]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
