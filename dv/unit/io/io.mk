@@ -1,7 +1,8 @@
 IO_DIR := $(BUILD)/io
 IO_RTL := rtl/bz_ram_1r1w.v rtl/bz_fifo.v rtl/bz_io_port_dec.v rtl/bz_io_port_beat.v rtl/bz_io_port_wr.v rtl/bz_io_port_rd.v \
   rtl/bz_io_port.v
-IO_SRC := $(IO_RTL) dv/chk/bz_io_port_chk.sv dv/chk/bz_io_port_prop_chk.sv dv/unit/io/bz_io_tb.sv
+IO_SRC := $(IO_RTL) dv/chk/bz_io_port_chk.sv dv/chk/bz_io_port_prop_chk.sv dv/chk/bz_io_port_rd_chk.sv \
+  dv/unit/io/bz_io_tb.sv
 IO_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(IO_DIR)/obj --top-module bz_io_tb
 IO_SEED ?= 11

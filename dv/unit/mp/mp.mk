@@ -1,6 +1,7 @@
 MP_DIR := $(BUILD)/mp
 MP_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_mp_write.v rtl/bz_mem_port.v
-MP_SRC := $(MP_RTL) dv/chk/bz_mem_port_chk.sv dv/chk/bz_mem_port_prop_chk.sv dv/unit/mp/bz_mp_tb.sv
+MP_SRC := $(MP_RTL) dv/chk/bz_mem_port_chk.sv dv/chk/bz_mem_port_prop_chk.sv dv/chk/bz_mp_write_chk.sv \
+  dv/unit/mp/bz_mp_tb.sv
 MP_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(MP_DIR)/obj --top-module bz_mp_tb
 

@@ -1,0 +1,162 @@
+`include "bz_defs.vh"
+
+module bz_mp_write_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  twr_valid,
+    input logic                  twr_ready,
+    input logic [ `BZ_HID_W-1:0] twr_hid,
+    input logic [  `BZ_DB_W-1:0] twr_line,
+    input logic                  rwr_valid,
+    input logic                  rwr_ready,
+    input logic [ `BZ_HID_W-1:0] rwr_hid,
+    input logic [  `BZ_DB_W-1:0] rwr_line,
+    input logic                  issue,
+    input logic                  pick_recall,
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [ `BZ_HID_W-1:0] m_axi_awid,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [`BZ_DATA_W-1:0] m_axi_wdata,
+    input logic [`BZ_STRB_W-1:0] m_axi_wstrb,
+    input logic                  m_axi_wlast,
+    input logic                  br_valid,
+    input logic                  br_ready,
+    input logic [  `BZ_DB_W-1:0] br_line,
+    input logic                  br_beat,
+    input logic                  br_rvalid,
+    input logic [`BZ_DATA_W-1:0] br_data,
+    input logic [`BZ_STRB_W-1:0] br_strb
+);
+
+  localparam int DEPTH = 16;
+  localparam int PTR_W = 4;
+
+  wire twr_take = twr_valid && twr_ready;
+  wire rwr_take = rwr_valid && rwr_ready;
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire br_fire = br_valid && br_ready;
+
+  // what each requester handed over
+  logic [`BZ_HID_W-1:0] t_hid;
+  logic [`BZ_DB_W-1:0] t_line;
+  logic [`BZ_HID_W-1:0] r_hid;
+  logic [`BZ_DB_W-1:0] r_line;
+
+  always_ff @(posedge clk) begin
+    if (twr_take) begin
+      t_hid  <= twr_hid;
+      t_line <= twr_line;
+    end
+    if (rwr_take) begin
+      r_hid  <= rwr_hid;
+      r_line <= rwr_line;
+    end
+  end
+
+  // writes in issue order, one pointer for AW and one for W
+  logic [`BZ_HID_W-1:0] job_hid[DEPTH];
+  logic [`BZ_DB_W-1:0] job_line[DEPTH];
+  logic [PTR_W-1:0] job_wr;
+  logic [PTR_W-1:0] job_aw;
+  logic [PTR_W-1:0] job_w;
+  logic w_beat;
+
+  // buffer reads in order, with their data once it returns
+  logic [`BZ_DB_W-1:0] read_line[DEPTH];
+  logic read_beat[DEPTH];
+  logic [`BZ_DATA_W-1:0] read_data[DEPTH];
+  logic [`BZ_STRB_W-1:0] read_strb[DEPTH];
+  logic [PTR_W-1:0] read_wr;
+  logic [PTR_W-1:0] read_back;
+  logic [PTR_W-1:0] read_w;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_wr <= '0;
+      job_aw <= '0;
+      job_w <= '0;
+      w_beat <= 1'b0;
+      read_wr <= '0;
+      read_back <= '0;
+      read_w <= '0;
+    end else begin
+      if (issue) begin
+        job_hid[job_wr] <= pick_recall ? r_hid : t_hid;
+        job_line[job_wr] <= pick_recall ? r_line : t_line;
+        job_wr <= job_wr + 1'b1;
+      end
+      if (aw_fire) job_aw <= job_aw + 1'b1;
+      if (w_fire) begin
+        w_beat <= !w_beat;
+        read_w <= read_w + 1'b1;
+        if (w_beat) job_w <= job_w + 1'b1;
+      end
+      if (br_fire) begin
+        read_line[read_wr] <= br_line;
+        read_beat[read_wr] <= br_beat;
+        read_wr <= read_wr + 1'b1;
+      end
+      if (br_rvalid) begin
+        read_data[read_back] <= br_data;
+        read_strb[read_back] <= br_strb;
+        read_back <= read_back + 1'b1;
+      end
+    end
+  end
+
+  // AW in issue order
+  a_aw_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> job_aw != job_wr);
+  a_aw_in_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> m_axi_awid == job_hid[job_aw]);
+
+  // W beats follow the same order, two per line, each the buffer half it names
+  a_w_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> job_w != job_wr && read_w != read_back);
+  a_w_last_on_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> m_axi_wlast == w_beat);
+  a_w_beat_of_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> read_line[read_w] == job_line[job_w] && read_beat[read_w] == w_beat &&
+          m_axi_wdata == read_data[read_w] && m_axi_wstrb == read_strb[read_w]);
+  a_read_returns_once :
+  assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> read_back != read_wr);
+  a_order_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      PTR_W'(job_wr - job_w) < PTR_W'(DEPTH - 1) && PTR_W'(read_wr - read_w) < PTR_W'(DEPTH - 1));
+
+endmodule
+
+bind bz_mp_write bz_mp_write_chk u_mp_write_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .twr_valid    (twr_valid),
+    .twr_ready    (twr_ready),
+    .twr_hid      (twr_hid),
+    .twr_line     (twr_line),
+    .rwr_valid    (rwr_valid),
+    .rwr_ready    (rwr_ready),
+    .rwr_hid      (rwr_hid),
+    .rwr_line     (rwr_line),
+    .issue        (issue),
+    .pick_recall  (pick_recall),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .br_valid     (br_valid),
+    .br_ready     (br_ready),
+    .br_line      (br_line),
+    .br_beat      (br_beat),
+    .br_rvalid    (br_rvalid),
+    .br_data      (br_data),
+    .br_strb      (br_strb)
+);
