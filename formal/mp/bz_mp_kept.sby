@@ -1,6 +1,6 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 3
 
 [engines]
 smtbmc bitwuzla

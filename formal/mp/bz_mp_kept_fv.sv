@@ -192,4 +192,91 @@ module bz_mp_kept_fv #(
     end
   end
 
+  // reads each pipeline place still owes its line
+  localparam WJ_W = HID_W + `BZ_DB_W + 1;
+  wire [1:0] wj_rd_1 = (u_write.u_wj.body_rd_reg == 2'd2) ? 2'd0 : u_write.u_wj.body_rd_reg + 2'd1;
+  wire [1:0] wj_rd_2 = (wj_rd_1 == 2'd2) ? 2'd0 : wj_rd_1 + 2'd1;
+  wire [WJ_W-1:0] wj_entry[0:3];
+  assign wj_entry[0] = u_write.u_wj.head_data_reg;
+  assign wj_entry[1] = u_write.u_wj.body_mem[u_write.u_wj.body_rd_reg];
+  assign wj_entry[2] = u_write.u_wj.body_mem[wj_rd_1];
+  assign wj_entry[3] = u_write.u_wj.body_mem[wj_rd_2];
+  wire wj_head = u_write.u_wj.head_valid_reg;
+  wire [2:0] wj_count = u_write.u_wj.count_reg;
+  wire [2:0] wj_body_count = u_write.u_wj.body_count_reg;
+  wire [1:0] wj_rd = u_write.u_wj.body_rd_reg;
+  wire [1:0] wj_wr = u_write.u_wj.body_wr_reg;
+  wire t_valid = u_write.t_valid_reg;
+  wire r_valid = u_write.r_valid_reg;
+  wire br_valid_reg = u_write.br_valid_reg;
+  wire next_beat = u_write.next_beat_reg;
+
+  wire [4*LINES-1:0] left;
+  generate
+    for (g = 0; g < LINES; g = g + 1) begin : g_left
+      wire [3:0] held = ((t_valid && u_write.t_line_reg == g) ? 4'd2 : 4'd0) +
+          ((r_valid && u_write.r_line_reg == g) ? 4'd2 : 4'd0) +
+          ((br_valid_reg && u_write.br_line_reg == g) ? 4'd1 : 4'd0);
+      wire [3:0] queued = ((wj_count > 4'd0 && wj_entry[0][`BZ_DB_W:1] == g) ? (next_beat ? 4'd1 : 4'd2) : 4'd0) +
+          ((wj_count > 4'd1 && wj_entry[1][`BZ_DB_W:1] == g) ? 4'd2 : 4'd0) +
+          ((wj_count > 4'd2 && wj_entry[2][`BZ_DB_W:1] == g) ? 4'd2 : 4'd0) +
+          ((wj_count > 4'd3 && wj_entry[3][`BZ_DB_W:1] == g) ? 4'd2 : 4'd0);
+      assign left[4*g+:4] = held + queued;
+    end
+  endgenerate
+
+  // places that hold the followed write before its accept report
+  reg [3:0] places;
+  integer e;
+  integer l;
+  always @* begin
+    places = 4'd0;
+    if (t_valid && u_write.t_hid_reg == hid) places = places + 4'd1;
+    if (r_valid && u_write.r_hid_reg == hid) places = places + 4'd1;
+    if (u_write.acc_valid_reg && u_write.acc_hid_reg == hid) places = places + 4'd1;
+    for (e = 0; e < 4; e = e + 1) begin
+      if (e < wj_count && wj_entry[e][WJ_W-1-:HID_W] == hid && !wj_entry[e][0])
+        places = places + 4'd1;
+    end
+    if (br_valid_reg && u_write.br_hid_reg == hid && !next_beat && !u_write.br_release_reg)
+      places = places + 4'd1;
+    if (u_write.kept_valid_reg && u_write.kept_hid_reg == hid) places = places + 4'd1;
+  end
+
+  // inductive strengthening
+  always @* begin
+    if (rst_n) begin
+      assert (wj_count == {2'd0, wj_head} + wj_body_count);
+      assert (wj_body_count <= 3'd3 && (wj_head || wj_body_count == 3'd0));
+      assert (wj_rd < 2'd3 && wj_wr < 2'd3);
+      assert ({1'b0, wj_wr} == ({1'b0, wj_rd} + wj_body_count[1:0]) % 3);
+      if (u_write.u_wj.in_ready_reg) assert (wj_count != 3'd4);
+      if (t_valid) assert (!u_write.twr_ready_reg);
+      if (r_valid) assert (!u_write.rwr_ready_reg);
+      if (next_beat) assert (wj_count != 3'd0);
+      if (br_valid_reg) assert (u_write.br_beat_reg == !next_beat);
+      if (br_valid_reg && next_beat)
+        assert (u_write.br_hid_reg == wj_entry[0][WJ_W-1-:HID_W] &&
+                u_write.br_line_reg == wj_entry[0][`BZ_DB_W:1] && !u_write.br_release_reg);
+      for (l = 0; l < LINES; l = l + 1)
+      assert ({2'd0, owed[2*l+:2]} == left[4*l+:4] && left[4*l+:4] <= 4'd2);
+
+      // the followed write wherever it is
+      if (t_valid && u_write.t_hid_reg == hid)
+        assert (pend_reg && u_write.t_line_reg == line_reg && u_write.t_release_reg == !keep_reg);
+      if (r_valid && u_write.r_hid_reg == hid)
+        assert (pend_reg && u_write.r_line_reg == line_reg && u_write.r_release_reg == !keep_reg);
+      assert (places == {3'd0, pend_reg});
+      if (u_write.acc_valid_reg && u_write.acc_hid_reg == hid) assert (pend_reg && !keep_reg);
+      for (e = 0; e < 4; e = e + 1) begin
+        if (e < wj_count && wj_entry[e][WJ_W-1-:HID_W] == hid && !wj_entry[e][0])
+          assert (pend_reg && keep_reg && wj_entry[e][`BZ_DB_W:1] == line_reg);
+      end
+      if (br_valid_reg && u_write.br_hid_reg == hid && !next_beat && !u_write.br_release_reg)
+        assert (pend_reg && keep_reg && u_write.br_line_reg == line_reg);
+      if (u_write.kept_valid_reg && u_write.kept_hid_reg == hid)
+        assert (pend_reg && keep_reg && owed_line == 2'd0);
+    end
+  end
+
 endmodule

@@ -289,18 +289,18 @@ module bz_mp_w_order_fv #(
   end
 
   // entries of the job fifo, head first
-  localparam WJ_BODY = 3;
-  reg [WJ_W-1:0] wj_entry[0:3];
+  wire [1:0] wj_rd_1 = (u_write.u_wj.body_rd_reg == 2'd2) ? 2'd0 : u_write.u_wj.body_rd_reg + 2'd1;
+  wire [1:0] wj_rd_2 = (wj_rd_1 == 2'd2) ? 2'd0 : wj_rd_1 + 2'd1;
+  wire [WJ_W-1:0] wj_entry[0:3];
+  assign wj_entry[0] = u_write.u_wj.head_data_reg;
+  assign wj_entry[1] = u_write.u_wj.body_mem[u_write.u_wj.body_rd_reg];
+  assign wj_entry[2] = u_write.u_wj.body_mem[wj_rd_1];
+  assign wj_entry[3] = u_write.u_wj.body_mem[wj_rd_2];
   wire wj_head = u_write.u_wj.head_valid_reg;
   wire [2:0] wj_count = u_write.u_wj.count_reg;
   wire [2:0] wj_body_count = u_write.u_wj.body_count_reg;
   wire [1:0] wj_rd = u_write.u_wj.body_rd_reg;
   wire [1:0] wj_wr = u_write.u_wj.body_wr_reg;
-  integer n;
-  always @* begin
-    wj_entry[0] = u_write.u_wj.head_data_reg;
-    for (n = 0; n < WJ_BODY; n = n + 1) wj_entry[n+1] = u_write.u_wj.body_mem[(wj_rd+n)%WJ_BODY];
-  end
 
   // entries of the w fifo, head first
   wire wf_head = u_write.u_wf.head_valid_reg;
