@@ -300,7 +300,8 @@ module bz_io_r_beats_fv (
       r_beat_id : assert (!watch_r || s_axi_rid == w_id);
       r_last_on_last_beat : assert (!watch_r || s_axi_rlast == (w_popped == {1'b0, w_len}));
       r_resp_of_burst :
-      assert (!watch_r || s_axi_rresp == (w_err ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY));
+      assert (!watch_r || (s_axi_rresp == (w_err ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY) &&
+                           (!w_err || s_axi_rdata == {DATA_W{1'b0}})));
       r_half_line_in_address_order :
       assert (!(watch_r && !w_err && w_line == watch_line && w_addr[5] == watch_half) ||
               s_axi_rdata == watch_data);
@@ -451,6 +452,7 @@ module bz_io_r_beats_fv (
               assert (r_entry[p][R_W-1-:ID_W] == w_id);
               assert (r_entry[p][0] == (rel_number == {1'b0, w_len}));
               assert (r_entry[p][2:1] == (w_err ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY));
+              if (w_err) assert (r_entry[p][DATA_W+2:3] == {DATA_W{1'b0}});
               if (!w_err && w_line == watch_line && rel_addr[5] == watch_half)
                 assert (r_entry[p][DATA_W+2:3] == watch_data);
             end else if (fly && p == fly_pos) begin
