@@ -163,9 +163,9 @@ Unit, formal and model runs
      - in the suite
    * - ``make formal``
      - SymbiYosys proofs of request-buffer order and bounded dispatch,
-       memory-port write accounting and same-line read order, data-buffer
-       line accounting and I/O write and read order, listed under Formal
-       proofs (``make formal-rb`` runs the request-buffer proof alone)
+       memory-port write accounting, W order and same-line read order,
+       data-buffer line accounting, I/O write and read order and the R beats
+       of an I/O burst, listed under Formal proofs (``make formal-rb`` runs the request-buffer proof alone)
      - not applicable
      - in the suite
    * - ``make model`` (bz_msg, bz_msg_4agent)
@@ -197,8 +197,14 @@ with them. A size is reduced by a ``bz_defs.vh`` in the proof folder that
 includes the shipped header and redefines the size macros. The register-file
 wrappers ``bz_ram_1r1w`` and ``bz_ram_1r1w_be`` are replaced by the stand-ins
 in ``formal/lib``, whose read data is a free input, so that no property depends
-on RAM contents. The memory-port read proof and the I/O proofs follow one AXI or
-home id that is chosen freely at reset, so they hold for every id.
+on RAM contents. The two proofs of data order (``bz_mp_w_order`` and
+``bz_io_r_beats``) read the shipped ``bz_ram_1r1w`` instead, with ``SYNTHESIS``
+defined, because their data passes through RAM rows. The memory-port read proof
+and the I/O order proofs follow one AXI or home id that is chosen freely at
+reset, so they hold for every id. The data-order proofs follow one write or one
+burst that is chosen freely when it is issued or started, and one half-line of
+one data-buffer line whose contents are chosen freely at reset and then held,
+so they hold for every write, burst and data value.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +239,14 @@ home id that is chosen freely at reset, so they hold for every id.
      - a line is handed over only once its two reads are done, a home id only
        once its last write has been accepted, the two writers never share a
        line or a home id in one cycle, a B names a table entry
-     - bounded model check, depth 12, bitwuzla
+     - k-induction, depth 3, bitwuzla
+   * - ``bz_mp_w_order``
+     - ``bz_mp_write`` with 4 table entries, 12-bit slice line addresses,
+       full-size home ids and data
+     - a line is handed over only once its two reads are done, the two
+       writers never share a line or a home id in one cycle, a B names a table
+       entry, the data buffer returns each read in the next cycle
+     - k-induction, depth 3, bitwuzla
    * - ``bz_db_lines``
      - ``bz_data_buf``, 8 lines of which 2 are set aside
      - a release names a held or a set-aside line, no line is released twice
@@ -250,6 +263,11 @@ home id that is chosen freely at reset, so they hold for every id.
    * - ``bz_io_rd_order``
      - ``bz_io_port_rd``, 4 read slots, 4 AXI ids
      - none, the AXI master, the ready commands and the data buffer are free
+     - k-induction, depth 3, bitwuzla
+   * - ``bz_io_r_beats``
+     - ``bz_io_port_rd``, 4 read slots, 4 AXI ids
+     - a ready command names a busy slot without a decode error that is not
+       yet ready, the data buffer returns each read in the next cycle
      - k-induction, depth 3, bitwuzla
 
 .. list-table::
@@ -304,6 +322,16 @@ home id that is chosen freely at reset, so they hold for every id.
    * - ``released_accept_once``
      - ``bz_mp_kept``
      - ``wr_acc`` names a write whose line the port releases, once
+   * - ``aw_in_issue_order``
+     - ``bz_mp_w_order``
+     - the n-th AW carries the home id of the n-th write taken into the table
+   * - ``w_last_on_second_beat``
+     - ``bz_mp_w_order``
+     - WLAST is set on every second W beat and on no other
+   * - ``w_beat_of_line``
+     - ``bz_mp_w_order``
+     - W beats 2n and 2n+1 carry the data and strobes of the first and second
+       half of the line of the n-th write, as the data buffer returned them
    * - ``line_taken_free``, ``takes_differ``
      - ``bz_db_lines``
      - a pool line is handed out only while free, and the tracker and recall
@@ -331,36 +359,54 @@ home id that is chosen freely at reset, so they hold for every id.
    * - ``burst_in_order``
      - ``bz_io_rd_order``
      - bursts of an AXI id, SLVERR bursts included, start in AR order
+   * - ``r_beat_id``, ``r_last_on_last_beat``
+     - ``bz_io_r_beats``
+     - the beats of each burst leave together in the order the bursts start,
+       with the burst's ID, and RLAST is set on the last beat only
+   * - ``r_resp_of_burst``
+     - ``bz_io_r_beats``
+     - every beat of a burst with a decode or memory error is SLVERR with
+       zero data, and every beat of another burst is OKAY
+   * - ``r_half_line_in_address_order``
+     - ``bz_io_r_beats``
+     - beat k of a served burst carries the half-line of the burst's line that
+       holds its k-th address, INCR or wrapping, as the wrapper computes it
+       apart from ``bz_io_port_beat``
 
 Every property is also written as a concurrent assertion in a bound checker
-(``bz_mem_port_prop_chk``, ``bz_data_buf_prop_chk`` and
-``bz_io_port_prop_chk`` in ``dv/chk``), which keeps its ghost state for every
-id and line at the shipped size. The assumptions of the proofs on the memory
-and the requesters are asserted there as well (the ``a_env_`` assertions). The
+(``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
+``bz_io_port_prop_chk`` and ``bz_io_port_rd_chk`` in ``dv/chk``), which keeps
+its ghost state for every id and line at the shipped size. The simulation
+checkers of W order and R beats compare each beat with the data the data
+buffer returned for the read that the beat names, instead of a followed
+half-line. The assumptions of the proofs on the memory, the requesters, the
+data buffer and the ready commands are asserted there as well (the ``a_env_``
+assertions), except that the data buffer answers an I/O read in the next
+cycle, which the I/O port takes for granted and has no signal to check. The
 unit tests ``make test-mp``, ``make test-db`` and ``make test-io`` and
 ``make test-top`` run these checkers. The request-buffer properties run in
 simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
 
-The kept-line proof is bounded. A write handed over in the first cycle after
-reset is reported in cycle 7 at the earliest, so a depth of 12 leaves five
-cycles of stalls and does not cover longer histories. The proof took 9 seconds
-at that depth (``formal/prove.sh`` alone) and 297 seconds at a depth of 16 in a
-``make formal`` run on the loaded machine, too close to ``FORMAL_TIMEOUT`` to
-keep in CI.
+The kept-line proof is unbounded. Its induction is strengthened by the count
+of reads each pipeline place still owes its line, which must equal the reads
+owed by the line's last hand-over, and by the rule that the followed write is
+held in exactly one place until its accept report.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
-is the only progress property. Line addresses are cut to 12 bits in both
+is the only progress property. Line addresses are cut to 12 bits in the
 memory-port proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
-the memory port and five for the data buffer. The I/O proofs also pass at the
+the memory port and five for the data buffer. The I/O order proofs also pass at the
 shipped size (8 slots, 16 AXI ids) but take 198 and 231 seconds with the
-machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. That R beats leave
-in the order their bursts start rests on the single beat engine of
-``bz_io_port_rd`` and is not itself proved. The W channel of the memory
-port (beats per AW and WLAST) is in no proof, because the RAM stand-ins make
-the write data free. The data-buffer proof lets a requester queue a read-out
+machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. The memory
+port's W order is proved with 4 table entries instead of 16, and
+``bz_io_r_beats`` was not run at the shipped size. The error of a
+burst in ``bz_io_r_beats`` is taken from the port's own burst decoder
+(``bz_io_port_dec``), so which bursts the specification rejects is not proved
+there, only that a served burst steps through its addresses as the
+specification's INCR and WRAP rules give them. The data-buffer proof lets a requester queue a read-out
 of a line in its release cycle and lets a recall home id take a line while it
 still owns another.
 

@@ -15,6 +15,9 @@ module bz_io_port_rd_chk (
     input logic [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
     input logic [     `BZ_DB_W-1:0] io_rdy_line,
     input logic                     io_rdy_err,
+    input logic [ `BZ_IO_SLOTS-1:0] busy,
+    input logic [ `BZ_IO_SLOTS-1:0] ready,
+    input logic [ `BZ_IO_SLOTS-1:0] slot_error,
     input logic                     start,
     input logic [`BZ_IO_SLOT_W-1:0] start_slot,
     input logic                     ior_valid,
@@ -143,6 +146,11 @@ module bz_io_port_rd_chk (
     end
   end
 
+  // the tracker reports each entered read once, as the proof assumes
+  a_env_ready_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      io_rdy_valid |-> busy[io_rdy_slot] && !ready[io_rdy_slot] && !slot_error[io_rdy_slot]);
+
   // every beat belongs to the oldest started burst and carries its id, response and position
   a_r_burst_started :
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> burst_rd != burst_wr);
@@ -181,6 +189,9 @@ bind bz_io_port_rd bz_io_port_rd_chk u_io_port_rd_chk (
     .io_rdy_slot  (io_rdy_slot),
     .io_rdy_line  (io_rdy_line),
     .io_rdy_err   (io_rdy_err),
+    .busy         (busy_reg),
+    .ready        (rdy_reg),
+    .slot_error   (serr_reg),
     .start        (start),
     .start_slot   (start_slot),
     .ior_valid    (ior_valid),

@@ -107,6 +107,12 @@ module bz_mp_write_chk (
     end
   end
 
+  // the data buffer answers every read in the next cycle, as the proof assumes
+  a_env_read_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) br_fire |=> br_rvalid);
+  a_env_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> $past(br_fire));
+
   // AW in issue order
   a_aw_issued :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> job_aw != job_wr);
