@@ -234,15 +234,13 @@ so they hold for every write, burst and data value.
        line with RLAST on the second
      - k-induction, depth 1, bitwuzla
    * - ``bz_mp_kept``
-     - ``bz_mp_write`` at the layout size with 4 table entries, 12-bit slice
-       line addresses, write data tied to zero
+     - ``bz_mp_write`` at the shipped size, write data tied to zero
      - a line is handed over only once its two reads are done, a home id only
        once its last write has been accepted, the two writers never share a
        line or a home id in one cycle, a B names a table entry
      - k-induction, depth 3, bitwuzla
    * - ``bz_mp_w_order``
-     - ``bz_mp_write`` with 4 table entries, 12-bit slice line addresses,
-       full-size home ids and data
+     - ``bz_mp_write`` at the shipped size
      - a line is handed over only once its two reads are done, the two
        writers never share a line or a home id in one cycle, a B names a table
        entry, the data buffer returns each read in the next cycle
@@ -265,7 +263,7 @@ so they hold for every write, burst and data value.
      - none, the AXI master, the ready commands and the data buffer are free
      - k-induction, depth 3, bitwuzla
    * - ``bz_io_r_beats``
-     - ``bz_io_port_rd``, 4 read slots, 4 AXI ids
+     - ``bz_io_port_rd`` at the shipped size (8 read slots, 16 AXI ids)
      - a ready command names a busy slot without a decode error that is not
        yet ready, the data buffer returns each read in the next cycle
      - k-induction, depth 3, bitwuzla
@@ -396,13 +394,11 @@ held in exactly one place until its accept report.
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
 is the only progress property. Line addresses are cut to 12 bits in the
-memory-port proofs and the data buffer to 8 lines, because induction at the
+memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
 the memory port and five for the data buffer. The I/O order proofs also pass at the
 shipped size (8 slots, 16 AXI ids) but take 198 and 231 seconds with the
-machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. The memory
-port's W order is proved with 4 table entries instead of 16, and
-``bz_io_r_beats`` was not run at the shipped size. The error of a
+machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. The error of a
 burst in ``bz_io_r_beats`` is taken from the port's own burst decoder
 (``bz_io_port_dec``), so which bursts the specification rejects is not proved
 there, only that a served burst steps through its addresses as the

@@ -6,13 +6,12 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -I. -DBZ_SIZE_LAYOUT bz_ram_1r1w.v bz_fifo.v bz_ram_fifo.v bz_mp_write.v bz_mp_kept_fv.sv --top bz_mp_kept_fv
+read_slang -I. bz_ram_1r1w.v bz_fifo.v bz_ram_fifo.v bz_mp_write.v bz_mp_kept_fv.sv --top bz_mp_kept_fv
 prep -top bz_mp_kept_fv
 setundef -undriven -anyseq
 
 [files]
-bz_defs_full.vh ../../rtl/include/bz_defs.vh
-bz_defs.vh
+bz_defs.vh ../../rtl/include/bz_defs.vh
 ../lib/bz_ram_1r1w.v
 ../../rtl/bz_fifo.v
 ../../rtl/bz_ram_fifo.v

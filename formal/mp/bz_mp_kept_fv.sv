@@ -1,7 +1,7 @@
 `include "bz_defs.vh"
 
 module bz_mp_kept_fv #(
-    parameter PW_N = 4
+    parameter PW_N = 16
 ) (
     input wire clk,
     input wire [`BZ_SLICE_W-1:0] slice_id,

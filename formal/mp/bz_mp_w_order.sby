@@ -11,8 +11,7 @@ prep -top bz_mp_w_order_fv
 setundef -undriven -anyseq
 
 [files]
-bz_defs_full.vh ../../rtl/include/bz_defs.vh
-bz_defs.vh
+bz_defs.vh ../../rtl/include/bz_defs.vh
 ../../rtl/bz_ram_1r1w.v
 ../../rtl/bz_fifo.v
 ../../rtl/bz_ram_fifo.v
