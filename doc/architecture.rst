@@ -624,9 +624,14 @@ and writes the value back under a byte mask to every lane of the beat. The old
 value is kept in a second register file until the tracker asks for the CompData
 flit, after the memory write has been accepted. A tracker whose memory read
 failed skips the operation and asks for CompData at once, possibly before
-AtomicData has arrived. bz_atomic then holds the request and keeps the slot
-until the operand is in, and only then sends CompData and frees the slot.
-Operand, compare and old value sit in register files, so the unit has about 500
+AtomicData has arrived. The result port takes every request in the cycle it is
+offered and parks it in the slot of its HID with the node, txn and error bit of
+the flit. A parked request whose operand is in is picked round robin among the
+slots, and the flit leaves two cycles later from the output register. A failed
+read that waits for a late AtomicData therefore holds only its own slot, and the
+results behind it leave. The slot is freed when its CompData is sent, so a late
+operand never lands in the slot of a later atomic with the same HID. Operand,
+compare and old value sit in register files, so the unit has about 500
 flip-flops.
 
 The drain engine (bz_drain) waits for the requests that were live at START,

@@ -48,7 +48,7 @@ module bz_atomic (
     output wire                 ares_ready,
     input  wire [`BZ_HID_W-1:0] ares_hid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // op, beat, last and state are set here
+    // op, hid, beat, last and state are set here
     input  wire [         23:0] ares_flit_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                 adat_valid,
@@ -88,8 +88,6 @@ module bz_atomic (
   wire                      data_take;
   wire                      ares_take;
   wire    [      SLOTS-1:0] slot_valid_next;
-  reg                       res_wait_reg;
-  reg     [     SLOT_W-1:0] res_slot_reg;
   wire    [     SLOT_W-1:0] done_slot;
   wire                      res_fire;
 
@@ -356,53 +354,96 @@ module bz_atomic (
       .rd_data(old_rd_data)
   );
 
-  // result flit: the old value is read once the operand is in, then registered
-  reg                   ares_ready_reg;
-  reg                   res_load_reg;
-  reg                   adat_valid_reg;
-  reg [`BZ_AGENT_W-1:0] adat_node_reg;
-  reg [ `BZ_MHID_W-1:0] adat_hid_reg;
-  reg [  `BZ_TXN_W-1:0] adat_txn_reg;
-  reg                   adat_err_reg;
-  reg [     WORD_W-1:0] adat_data_reg;
+  // results wait in their slots, and the next one whose operand is in is picked round robin
+  localparam NODE_W = `BZ_AGENT_W;
+  localparam TXN_W = `BZ_TXN_W;
+
+  reg     [       SLOTS-1:0] park_reg;
+  reg     [       SLOTS-1:0] park_err_reg;
+  reg     [SLOTS*NODE_W-1:0] park_node_reg;
+  reg     [ SLOTS*TXN_W-1:0] park_txn_reg;
+  reg     [      SLOT_W-1:0] last_slot_reg;
+  reg                        out_free_reg;
+  reg                        ares_ready_reg;
+  reg                        res_load_reg;
+  reg                        adat_valid_reg;
+  reg     [      NODE_W-1:0] adat_node_reg;
+  reg     [  `BZ_MHID_W-1:0] adat_hid_reg;
+  reg     [       TXN_W-1:0] adat_txn_reg;
+  reg                        adat_err_reg;
+  reg     [      WORD_W-1:0] adat_data_reg;
+
+  wire    [       SLOTS-1:0] res_ready;
+  reg     [      SLOT_W-1:0] pick_slot;
+  reg                        pick_found;
+  reg     [      SLOT_W-1:0] pick_step;
+  integer                    pick_index;
 
   assign ares_take = ares_valid && ares_ready_reg;
+  assign res_ready = park_reg & slot_data_reg;
 
-  // A result whose memory read failed can be asked for before AtomicData has arrived. It waits
-  // here with its slot kept, so the late operand still finds its slot and never lands in the slot
-  // of a later atomic with the same HID.
-  wire res_wait_next = (res_wait_reg || ares_take) && !res_fire;
+  always @* begin
+    pick_slot  = last_slot_reg;
+    pick_found = 1'b0;
+    for (pick_index = 1; pick_index <= SLOTS; pick_index = pick_index + 1) begin
+      pick_step = last_slot_reg + pick_index[SLOT_W-1:0];
+      if (!pick_found && res_ready[pick_step]) begin
+        pick_slot  = pick_step;
+        pick_found = 1'b1;
+      end
+    end
+  end
 
-  assign done_slot = res_wait_reg ? res_slot_reg : res_slot;
-  assign res_fire  = res_wait_reg ? slot_data_reg[res_slot_reg] :
-      (ares_take && slot_data_reg[res_slot]);
+  // A result whose memory read failed can arrive before its AtomicData. It keeps its slot, so the
+  // late operand still lands there and never in the slot of a later atomic with the same HID.
+  assign done_slot = pick_slot;
+  assign res_fire  = out_free_reg && pick_found;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      park_reg       <= {SLOTS{1'b0}};
+      last_slot_reg  <= {SLOT_W{1'b0}};
+      out_free_reg   <= 1'b0;
       ares_ready_reg <= 1'b0;
-      res_wait_reg   <= 1'b0;
       res_load_reg   <= 1'b0;
       adat_valid_reg <= 1'b0;
     end else begin
-      res_wait_reg <= res_wait_next;
-      res_load_reg <= res_fire;
+      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, ares_take} << res_slot))
+                & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
+      if (res_fire) begin
+        last_slot_reg <= done_slot;
+      end
+      out_free_reg   <= !res_fire && !res_load_reg && (!adat_valid_reg || adat_ready);
+      ares_ready_reg <= 1'b1;
+      res_load_reg   <= res_fire;
       if (res_load_reg) begin
         adat_valid_reg <= 1'b1;
       end else if (adat_ready) begin
         adat_valid_reg <= 1'b0;
       end
-      ares_ready_reg <= !ares_take && !res_wait_next && !res_fire && !res_load_reg &&
-          (!adat_valid_reg || adat_ready);
     end
   end
 
+  // the flit hid is the slot hid, zero-extended as the tracker does
+  function automatic [`BZ_MHID_W-1:0] mhid_of;
+    input [HID_W-1:0] hid;
+    begin
+      mhid_of            = {`BZ_MHID_W{1'b0}};
+      mhid_of[HID_W-1:0] = hid;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (ares_take) begin
-      res_slot_reg  <= res_slot;
-      adat_node_reg <= ares_flit_hdr[`BZ_DAT_NODE];
-      adat_hid_reg  <= ares_flit_hdr[`BZ_DAT_HID];
-      adat_txn_reg  <= ares_flit_hdr[`BZ_DAT_TXN];
-      adat_err_reg  <= ares_flit_hdr[`BZ_DAT_ERR];
+      park_err_reg[res_slot]                 <= ares_flit_hdr[`BZ_DAT_ERR];
+      park_node_reg[res_slot*NODE_W+:NODE_W] <= ares_flit_hdr[`BZ_DAT_NODE];
+      park_txn_reg[res_slot*TXN_W+:TXN_W]    <= ares_flit_hdr[`BZ_DAT_TXN];
+    end
+    if (res_fire) begin
+      adat_node_reg <= park_node_reg[done_slot*NODE_W+:NODE_W];
+      adat_hid_reg  <= mhid_of(slot_hid_reg[done_slot*HID_W+:HID_W]);
+      adat_txn_reg  <= park_txn_reg[done_slot*TXN_W+:TXN_W];
+      adat_err_reg  <= park_err_reg[done_slot];
     end
     if (res_load_reg) begin
       adat_data_reg <= adat_err_reg ? {WORD_W{1'b0}} : old_rd_data;

@@ -24,7 +24,10 @@ module bz_atomic_chk (
     input logic [             `BZ_DAT_W-1:0] adat_flit,
     input logic [          `BZ_AT_SLOTS-1:0] slot_valid_reg,
     input logic [          `BZ_AT_SLOTS-1:0] slot_data_reg,
-    input logic [`BZ_AT_SLOTS*`BZ_HID_W-1:0] slot_hid_reg
+    input logic [`BZ_AT_SLOTS*`BZ_HID_W-1:0] slot_hid_reg,
+    input logic [          `BZ_AT_SLOTS-1:0] park_reg,
+    input logic                              res_fire,
+    input logic [         `BZ_AT_SLOT_W-1:0] done_slot
 );
 
   localparam int SLOTS = `BZ_AT_SLOTS;
@@ -46,6 +49,13 @@ module bz_atomic_chk (
       if (slot_valid_reg[s] && slot_hid_reg[s*HID_W+:HID_W] == hid) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic logic [SLOTS-1:0] slot_sel(logic [HID_W-1:0] hid);
+    slot_sel = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid_reg[s] && slot_hid_reg[s*HID_W+:HID_W] == hid) slot_sel[s] = 1'b1;
+    end
   endfunction
 
   function automatic bit slots_unique();
@@ -78,6 +88,37 @@ module bz_atomic_chk (
     a_free_with_operand :
     assert property ($fell(slot_valid_reg[s]) |-> $past(slot_data_reg[s]))
     else chk_fail("a_free_with_operand");
+  end
+
+  // the result port never waits, and a result whose AtomicData is owed blocks only itself
+  a_ares_open :
+  assert property (ares_valid |-> ares_ready)
+  else chk_fail("a_ares_open");
+  a_ares_parked :
+  assert property (ares_valid && ares_ready |-> !(|(park_reg & slot_sel(ares_hid))))
+  else chk_fail("a_ares_parked");
+  a_res_operand :
+  assert property (res_fire |-> park_reg[done_slot] && slot_data_reg[done_slot])
+  else chk_fail("a_res_operand");
+
+  // A result with its operand in waits for at most the other slots, three cycles each, counted
+  // over the cycles in which CompData is not held back by the egress.
+  localparam int RES_BOUND = 3 * SLOTS;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_res
+    int unsigned wait_count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || (res_fire && done_slot == s)) begin
+        wait_count <= 0;
+      end else if (park_reg[s] && slot_data_reg[s] && !(adat_valid && !adat_ready)) begin
+        wait_count <= wait_count + 1;
+      end
+    end
+
+    a_res_leaves :
+    assert property (wait_count < RES_BOUND)
+    else chk_fail("a_res_leaves");
   end
 
   // handshakes toward the data buffer and the egress
@@ -126,5 +167,8 @@ bind bz_atomic bz_atomic_chk u_bz_atomic_chk (
     .adat_flit     (adat_flit),
     .slot_valid_reg(slot_valid_reg),
     .slot_data_reg (slot_data_reg),
-    .slot_hid_reg  (slot_hid_reg)
+    .slot_hid_reg  (slot_hid_reg),
+    .park_reg      (park_reg),
+    .res_fire      (res_fire),
+    .done_slot     (done_slot)
 );
