@@ -617,7 +617,11 @@ Atomics and drain
 An atomic's tracker reserves one of four operand slots in bz_atomic before it
 sends SendData and recalls every copy. Once every SnpResp is in, it reads memory
 unless a response announced dirty data. bz_atomic takes the AtomicData flit into
-the slot of its HID. It runs one operation at a time: it reads the half-line
+the slot of its HID. The execute port takes every request in the cycle it is
+offered and parks the line, operation, size and offset in the slot of its HID.
+An operation whose operand is in is started round robin among the slots, so an
+atomic whose memory read ended before its AtomicData arrived holds only its own
+slot. The unit runs one operation at a time: it reads the half-line
 from the data buffer, selects the lane, adds the low halves and compares the
 halves in one cycle, adds the high halves and selects the result in the next,
 and writes the value back under a byte mask to every lane of the beat. The old
@@ -631,8 +635,8 @@ slots, and the flit leaves two cycles later from the output register. A failed
 read that waits for a late AtomicData therefore holds only its own slot, and the
 results behind it leave. The slot is freed when its CompData is sent, so a late
 operand never lands in the slot of a later atomic with the same HID. Operand,
-compare and old value sit in register files, so the unit has about 500
-flip-flops.
+compare and old value sit in register files. The parked fields and flags are
+flip-flops, 26 for each slot.
 
 The drain engine (bz_drain) waits for the requests that were live at START,
 starts the filter walk and enters a drain request for every entry that the walk

@@ -145,66 +145,115 @@ module bz_atomic (
   end
 
   // execute: one operation at a time, in the steps of the state register
-  reg  [   STATE_W-1:0] state_reg;
-  reg  [    SLOT_W-1:0] ex_slot_reg;
-  reg  [     HID_W-1:0] ex_hid_reg;
-  reg  [  `BZ_DB_W-1:0] ex_line_reg;
-  reg  [ `BZ_AOP_W-1:0] ex_aop_reg;
-  reg                   ex_size_reg;
-  reg  [ `BZ_OFF_W-1:2] ex_off_reg;
-  reg                   idle_reg;
-  reg                   atr_valid_reg;
-  reg                   atw_valid_reg;
-  reg                   done_reg;
+  localparam FIELD_W = `BZ_DB_W + `BZ_AOP_W + 1 + `BZ_OFF_W - 2;
+
+  reg     [      STATE_W-1:0] state_reg;
+  reg     [       SLOT_W-1:0] ex_slot_reg;
+  reg     [        HID_W-1:0] ex_hid_reg;
+  reg     [     `BZ_DB_W-1:0] ex_line_reg;
+  reg     [    `BZ_AOP_W-1:0] ex_aop_reg;
+  reg                         ex_size_reg;
+  reg     [    `BZ_OFF_W-1:2] ex_off_reg;
+  reg                         aex_ready_reg;
+  reg     [        SLOTS-1:0] wait_reg;
+  reg     [SLOTS*FIELD_W-1:0] field_reg;
+  reg     [       SLOT_W-1:0] last_start_reg;
+  reg                         atr_valid_reg;
+  reg                         atw_valid_reg;
+  reg                         done_reg;
 
   // old value, operand and compare value, upper halves zero for 32 bits
-  reg  [    WORD_W-1:0] old_reg;
-  reg  [    WORD_W-1:0] operand_reg;
-  reg  [    WORD_W-1:0] compare_reg;
+  reg     [       WORD_W-1:0] old_reg;
+  reg     [       WORD_W-1:0] operand_reg;
+  reg     [       WORD_W-1:0] compare_reg;
 
   // low halves and compares, then the result
-  reg  [    HALF_W-1:0] sum_low_reg;
-  reg                   carry_reg;
-  reg                   below_low_reg;
-  reg                   below_high_reg;
-  reg                   equal_high_reg;
-  reg                   match_low_reg;
-  reg                   match_high_reg;
-  reg  [    WORD_W-1:0] new_reg;
-  reg  [`BZ_STRB_W-1:0] strb_reg;
+  reg     [       HALF_W-1:0] sum_low_reg;
+  reg                         carry_reg;
+  reg                         below_low_reg;
+  reg                         below_high_reg;
+  reg                         equal_high_reg;
+  reg                         match_low_reg;
+  reg                         match_high_reg;
+  reg     [       WORD_W-1:0] new_reg;
+  reg     [   `BZ_STRB_W-1:0] strb_reg;
 
-  wire                  aex_take;
-  wire                  atr_take;
-  wire                  atw_take;
-  wire [  2*WORD_W-1:0] slot_rd_data;
+  wire                        aex_take;
+  wire                        atr_take;
+  wire                        atw_take;
+  wire    [     2*WORD_W-1:0] slot_rd_data;
+  wire    [        SLOTS-1:0] start_ready;
+  reg     [       SLOT_W-1:0] start_slot;
+  reg                         start_found;
+  reg     [       SLOT_W-1:0] start_step;
+  integer                     start_index;
+  wire                        start;
+  wire    [      FIELD_W-1:0] start_field;
 
-  assign aex_take = aex_valid && idle_reg;
+  assign aex_take = aex_valid && aex_ready_reg;
   assign atr_take = atr_valid_reg && atr_ready;
   assign atw_take = atw_valid_reg && atw_ready;
+
+  // execute requests wait in their slots, and one whose operand is in is started round robin
+  assign start_ready = wait_reg & slot_data_reg;
+
+  always @* begin
+    start_slot  = last_start_reg;
+    start_found = 1'b0;
+    for (start_index = 1; start_index <= SLOTS; start_index = start_index + 1) begin
+      start_step = last_start_reg + start_index[SLOT_W-1:0];
+      if (!start_found && start_ready[start_step]) begin
+        start_slot  = start_step;
+        start_found = 1'b1;
+      end
+    end
+  end
+
+  assign start = (state_reg == ST_IDLE) && start_found;
+  assign start_field = field_reg[start_slot*FIELD_W+:FIELD_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg       <= {SLOTS{1'b0}};
+      last_start_reg <= {SLOT_W{1'b0}};
+      aex_ready_reg  <= 1'b0;
+    end else begin
+      wait_reg <= (wait_reg | ({{(SLOTS - 1) {1'b0}}, aex_take} << exec_slot))
+                & ~({{(SLOTS - 1) {1'b0}}, start} << start_slot);
+      if (start) begin
+        last_start_reg <= start_slot;
+      end
+      aex_ready_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aex_take) begin
+      field_reg[exec_slot*FIELD_W+:FIELD_W] <= {
+        aex_line, aex_aop, aex_size, aex_off[`BZ_OFF_W-1:2]
+      };
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg     <= ST_IDLE;
-      idle_reg      <= 1'b0;
       atr_valid_reg <= 1'b0;
       atw_valid_reg <= 1'b0;
       done_reg      <= 1'b0;
     end else begin
       done_reg <= 1'b0;
-      idle_reg <= ((state_reg == ST_IDLE) && !aex_take) || ((state_reg == ST_WRITE) && atw_take);
       case (state_reg)
         ST_IDLE: begin
-          if (aex_take) begin
-            state_reg <= ST_READ;
+          if (start) begin
+            atr_valid_reg <= 1'b1;
+            state_reg     <= ST_READ;
           end
         end
         ST_READ: begin
-          // the read waits for the operand
           if (atr_take) begin
             atr_valid_reg <= 1'b0;
             state_reg     <= ST_DATA;
-          end else begin
-            atr_valid_reg <= slot_data_reg[ex_slot_reg];
           end
         end
         ST_DATA: begin
@@ -232,13 +281,10 @@ module bz_atomic (
   end
 
   always @(posedge clk) begin
-    if (aex_take) begin
-      ex_slot_reg <= exec_slot;
-      ex_hid_reg  <= aex_hid;
-      ex_line_reg <= aex_line;
-      ex_aop_reg  <= aex_aop;
-      ex_size_reg <= aex_size;
-      ex_off_reg  <= aex_off[`BZ_OFF_W-1:2];
+    if (start) begin
+      ex_slot_reg <= start_slot;
+      ex_hid_reg <= slot_hid_reg[start_slot*HID_W+:HID_W];
+      {ex_line_reg, ex_aop_reg, ex_size_reg, ex_off_reg} <= start_field;
     end
   end
 
@@ -466,7 +512,7 @@ module bz_atomic (
   end
 
   assign ats_ready      = ats_ready_reg;
-  assign aex_ready      = idle_reg;
+  assign aex_ready      = aex_ready_reg;
   assign aex_done_valid = done_reg;
   assign aex_done_hid   = ex_hid_reg;
   assign atr_valid      = atr_valid_reg;

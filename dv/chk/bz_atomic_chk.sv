@@ -27,7 +27,10 @@ module bz_atomic_chk (
     input logic [`BZ_AT_SLOTS*`BZ_HID_W-1:0] slot_hid_reg,
     input logic [          `BZ_AT_SLOTS-1:0] park_reg,
     input logic                              res_fire,
-    input logic [         `BZ_AT_SLOT_W-1:0] done_slot
+    input logic [         `BZ_AT_SLOT_W-1:0] done_slot,
+    input logic [          `BZ_AT_SLOTS-1:0] wait_reg,
+    input logic                              start,
+    input logic [         `BZ_AT_SLOT_W-1:0] start_slot
 );
 
   localparam int SLOTS = `BZ_AT_SLOTS;
@@ -89,6 +92,23 @@ module bz_atomic_chk (
     assert property ($fell(slot_valid_reg[s]) |-> $past(slot_data_reg[s]))
     else chk_fail("a_free_with_operand");
   end
+
+  // the execute port never waits, and an operation starts only with its operand in
+  a_aex_open :
+  assert property (aex_valid |-> aex_ready)
+  else chk_fail("a_aex_open");
+  a_aex_once :
+  assert property (aex_valid && aex_ready |-> !(|(wait_reg & slot_sel(aex_hid))))
+  else chk_fail("a_aex_once");
+  a_wait_slot :
+  assert property ((wait_reg & ~slot_valid_reg) == '0)
+  else chk_fail("a_wait_slot");
+  a_start_operand :
+  assert property (start |-> wait_reg[start_slot] && slot_data_reg[start_slot])
+  else chk_fail("a_start_operand");
+  a_ares_executed :
+  assert property (ares_valid && ares_ready |-> !(|(wait_reg & slot_sel(ares_hid))))
+  else chk_fail("a_ares_executed");
 
   // the result port never waits, and a result whose AtomicData is owed blocks only itself
   a_ares_open :
@@ -170,5 +190,8 @@ bind bz_atomic bz_atomic_chk u_bz_atomic_chk (
     .slot_hid_reg  (slot_hid_reg),
     .park_reg      (park_reg),
     .res_fire      (res_fire),
-    .done_slot     (done_slot)
+    .done_slot     (done_slot),
+    .wait_reg      (wait_reg),
+    .start         (start),
+    .start_slot    (start_slot)
 );
