@@ -629,11 +629,13 @@ value is kept in a second register file until the tracker asks for the CompData
 flit, after the memory write has been accepted. A tracker whose memory read
 failed skips the operation and asks for CompData at once, possibly before
 AtomicData has arrived. The result port takes every request in the cycle it is
-offered and parks it in the slot of its HID with the node, txn and error bit of
-the flit. A parked request whose operand is in is picked round robin among the
-slots, and the flit leaves two cycles later from the output register. A failed
-read that waits for a late AtomicData therefore holds only its own slot, and the
-results behind it leave. The slot is freed when its CompData is sent, so a late
+offered. A request whose operand is in is sent at once when the output is free
+and no parked request is ready. Any other request is parked in the slot of its
+HID with the node, txn and error bit of the flit, and a parked request whose
+operand is in is picked round robin among the slots. The flit leaves two cycles
+after it is picked, from the output register. A failed read that waits for a
+late AtomicData therefore holds only its own slot, and the results behind it
+leave. The slot is freed when its CompData is sent, so a late
 operand never lands in the slot of a later atomic with the same HID. Operand,
 compare and old value sit in register files. The parked fields and flags are
 flip-flops, 26 for each slot.

@@ -420,6 +420,7 @@ module bz_atomic (
   reg     [      WORD_W-1:0] adat_data_reg;
 
   wire    [       SLOTS-1:0] res_ready;
+  wire                       res_direct;
   reg     [      SLOT_W-1:0] pick_slot;
   reg                        pick_found;
   reg     [      SLOT_W-1:0] pick_step;
@@ -440,10 +441,13 @@ module bz_atomic (
     end
   end
 
-  // A result whose memory read failed can arrive before its AtomicData. It keeps its slot, so the
-  // late operand still lands there and never in the slot of a later atomic with the same HID.
-  assign done_slot = pick_slot;
-  assign res_fire  = out_free_reg && pick_found;
+  // A result whose operand is in leaves at once when no parked one is ready, and waits in its slot
+  // otherwise. A result whose memory read failed can arrive before its AtomicData. It keeps its
+  // slot, so the late operand still lands there and never in the slot of a later atomic with the
+  // same HID.
+  assign res_direct = ares_take && slot_data_reg[res_slot] && !pick_found;
+  assign done_slot  = pick_found ? pick_slot : res_slot;
+  assign res_fire   = out_free_reg && (pick_found || res_direct);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -454,7 +458,7 @@ module bz_atomic (
       res_load_reg   <= 1'b0;
       adat_valid_reg <= 1'b0;
     end else begin
-      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, ares_take} << res_slot))
+      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, ares_take && !(res_fire && res_direct)} << res_slot))
                 & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
       if (res_fire) begin
         last_slot_reg <= done_slot;
@@ -485,7 +489,12 @@ module bz_atomic (
       park_node_reg[res_slot*NODE_W+:NODE_W] <= ares_flit_hdr[`BZ_DAT_NODE];
       park_txn_reg[res_slot*TXN_W+:TXN_W]    <= ares_flit_hdr[`BZ_DAT_TXN];
     end
-    if (res_fire) begin
+    if (res_fire && res_direct) begin
+      adat_node_reg <= ares_flit_hdr[`BZ_DAT_NODE];
+      adat_hid_reg  <= mhid_of(ares_hid);
+      adat_txn_reg  <= ares_flit_hdr[`BZ_DAT_TXN];
+      adat_err_reg  <= ares_flit_hdr[`BZ_DAT_ERR];
+    end else if (res_fire) begin
       adat_node_reg <= park_node_reg[done_slot*NODE_W+:NODE_W];
       adat_hid_reg  <= mhid_of(slot_hid_reg[done_slot*HID_W+:HID_W]);
       adat_txn_reg  <= park_txn_reg[done_slot*TXN_W+:TXN_W];

@@ -118,7 +118,7 @@ module bz_atomic_chk (
   assert property (ares_valid && ares_ready |-> !(|(park_reg & slot_sel(ares_hid))))
   else chk_fail("a_ares_parked");
   a_res_operand :
-  assert property (res_fire |-> park_reg[done_slot] && slot_data_reg[done_slot])
+  assert property (res_fire |-> slot_data_reg[done_slot])
   else chk_fail("a_res_operand");
 
   // A result with its operand in waits for at most the other slots, three cycles each, counted
