@@ -157,6 +157,9 @@ module bz_atomic_chk (
   a_adat_stable :
   assert property (adat_valid && !adat_ready |=> adat_valid && $stable(adat_flit))
   else chk_fail("a_adat_stable");
+  a_adat_err_zero :
+  assert property (adat_valid && adat_flit[`BZ_DAT_ERR] |-> adat_flit[`BZ_DAT_DATA] == '0)
+  else chk_fail("a_adat_err_zero");
   a_adat_single :
   assert property (adat_valid |-> adat_flit[`BZ_DAT_LAST] && !adat_flit[`BZ_DAT_BEAT])
   else chk_fail("a_adat_single");
