@@ -48,7 +48,7 @@ module bz_atomic (
     output wire                 ares_ready,
     input  wire [`BZ_HID_W-1:0] ares_hid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // op, beat, last and state are set here
+    // op, hid, beat, last and state are set here
     input  wire [         23:0] ares_flit_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                 adat_valid,
@@ -88,8 +88,6 @@ module bz_atomic (
   wire                      data_take;
   wire                      ares_take;
   wire    [      SLOTS-1:0] slot_valid_next;
-  reg                       res_wait_reg;
-  reg     [     SLOT_W-1:0] res_slot_reg;
   wire    [     SLOT_W-1:0] done_slot;
   wire                      res_fire;
 
@@ -147,66 +145,115 @@ module bz_atomic (
   end
 
   // execute: one operation at a time, in the steps of the state register
-  reg  [   STATE_W-1:0] state_reg;
-  reg  [    SLOT_W-1:0] ex_slot_reg;
-  reg  [     HID_W-1:0] ex_hid_reg;
-  reg  [  `BZ_DB_W-1:0] ex_line_reg;
-  reg  [ `BZ_AOP_W-1:0] ex_aop_reg;
-  reg                   ex_size_reg;
-  reg  [ `BZ_OFF_W-1:2] ex_off_reg;
-  reg                   idle_reg;
-  reg                   atr_valid_reg;
-  reg                   atw_valid_reg;
-  reg                   done_reg;
+  localparam FIELD_W = `BZ_DB_W + `BZ_AOP_W + 1 + `BZ_OFF_W - 2;
+
+  reg     [      STATE_W-1:0] state_reg;
+  reg     [       SLOT_W-1:0] ex_slot_reg;
+  reg     [        HID_W-1:0] ex_hid_reg;
+  reg     [     `BZ_DB_W-1:0] ex_line_reg;
+  reg     [    `BZ_AOP_W-1:0] ex_aop_reg;
+  reg                         ex_size_reg;
+  reg     [    `BZ_OFF_W-1:2] ex_off_reg;
+  reg                         aex_ready_reg;
+  reg     [        SLOTS-1:0] wait_reg;
+  reg     [SLOTS*FIELD_W-1:0] field_reg;
+  reg     [       SLOT_W-1:0] last_start_reg;
+  reg                         atr_valid_reg;
+  reg                         atw_valid_reg;
+  reg                         done_reg;
 
   // old value, operand and compare value, upper halves zero for 32 bits
-  reg  [    WORD_W-1:0] old_reg;
-  reg  [    WORD_W-1:0] operand_reg;
-  reg  [    WORD_W-1:0] compare_reg;
+  reg     [       WORD_W-1:0] old_reg;
+  reg     [       WORD_W-1:0] operand_reg;
+  reg     [       WORD_W-1:0] compare_reg;
 
   // low halves and compares, then the result
-  reg  [    HALF_W-1:0] sum_low_reg;
-  reg                   carry_reg;
-  reg                   below_low_reg;
-  reg                   below_high_reg;
-  reg                   equal_high_reg;
-  reg                   match_low_reg;
-  reg                   match_high_reg;
-  reg  [    WORD_W-1:0] new_reg;
-  reg  [`BZ_STRB_W-1:0] strb_reg;
+  reg     [       HALF_W-1:0] sum_low_reg;
+  reg                         carry_reg;
+  reg                         below_low_reg;
+  reg                         below_high_reg;
+  reg                         equal_high_reg;
+  reg                         match_low_reg;
+  reg                         match_high_reg;
+  reg     [       WORD_W-1:0] new_reg;
+  reg     [   `BZ_STRB_W-1:0] strb_reg;
 
-  wire                  aex_take;
-  wire                  atr_take;
-  wire                  atw_take;
-  wire [  2*WORD_W-1:0] slot_rd_data;
+  wire                        aex_take;
+  wire                        atr_take;
+  wire                        atw_take;
+  wire    [     2*WORD_W-1:0] slot_rd_data;
+  wire    [        SLOTS-1:0] start_ready;
+  reg     [       SLOT_W-1:0] start_slot;
+  reg                         start_found;
+  reg     [       SLOT_W-1:0] start_step;
+  integer                     start_index;
+  wire                        start;
+  wire    [      FIELD_W-1:0] start_field;
 
-  assign aex_take = aex_valid && idle_reg;
+  assign aex_take = aex_valid && aex_ready_reg;
   assign atr_take = atr_valid_reg && atr_ready;
   assign atw_take = atw_valid_reg && atw_ready;
+
+  // execute requests wait in their slots, and one whose operand is in is started round robin
+  assign start_ready = wait_reg & slot_data_reg;
+
+  always @* begin
+    start_slot  = last_start_reg;
+    start_found = 1'b0;
+    for (start_index = 1; start_index <= SLOTS; start_index = start_index + 1) begin
+      start_step = last_start_reg + start_index[SLOT_W-1:0];
+      if (!start_found && start_ready[start_step]) begin
+        start_slot  = start_step;
+        start_found = 1'b1;
+      end
+    end
+  end
+
+  assign start = (state_reg == ST_IDLE) && start_found;
+  assign start_field = field_reg[start_slot*FIELD_W+:FIELD_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg       <= {SLOTS{1'b0}};
+      last_start_reg <= {SLOT_W{1'b0}};
+      aex_ready_reg  <= 1'b0;
+    end else begin
+      wait_reg <= (wait_reg | ({{(SLOTS - 1) {1'b0}}, aex_take} << exec_slot))
+                & ~({{(SLOTS - 1) {1'b0}}, start} << start_slot);
+      if (start) begin
+        last_start_reg <= start_slot;
+      end
+      aex_ready_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aex_take) begin
+      field_reg[exec_slot*FIELD_W+:FIELD_W] <= {
+        aex_line, aex_aop, aex_size, aex_off[`BZ_OFF_W-1:2]
+      };
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg     <= ST_IDLE;
-      idle_reg      <= 1'b0;
       atr_valid_reg <= 1'b0;
       atw_valid_reg <= 1'b0;
       done_reg      <= 1'b0;
     end else begin
       done_reg <= 1'b0;
-      idle_reg <= ((state_reg == ST_IDLE) && !aex_take) || ((state_reg == ST_WRITE) && atw_take);
       case (state_reg)
         ST_IDLE: begin
-          if (aex_take) begin
-            state_reg <= ST_READ;
+          if (start) begin
+            atr_valid_reg <= 1'b1;
+            state_reg     <= ST_READ;
           end
         end
         ST_READ: begin
-          // the read waits for the operand
           if (atr_take) begin
             atr_valid_reg <= 1'b0;
             state_reg     <= ST_DATA;
-          end else begin
-            atr_valid_reg <= slot_data_reg[ex_slot_reg];
           end
         end
         ST_DATA: begin
@@ -234,13 +281,10 @@ module bz_atomic (
   end
 
   always @(posedge clk) begin
-    if (aex_take) begin
-      ex_slot_reg <= exec_slot;
-      ex_hid_reg  <= aex_hid;
-      ex_line_reg <= aex_line;
-      ex_aop_reg  <= aex_aop;
-      ex_size_reg <= aex_size;
-      ex_off_reg  <= aex_off[`BZ_OFF_W-1:2];
+    if (start) begin
+      ex_slot_reg <= start_slot;
+      ex_hid_reg <= slot_hid_reg[start_slot*HID_W+:HID_W];
+      {ex_line_reg, ex_aop_reg, ex_size_reg, ex_off_reg} <= start_field;
     end
   end
 
@@ -356,53 +400,105 @@ module bz_atomic (
       .rd_data(old_rd_data)
   );
 
-  // result flit: the old value is read once the operand is in, then registered
-  reg                   ares_ready_reg;
-  reg                   res_load_reg;
-  reg                   adat_valid_reg;
-  reg [`BZ_AGENT_W-1:0] adat_node_reg;
-  reg [ `BZ_MHID_W-1:0] adat_hid_reg;
-  reg [  `BZ_TXN_W-1:0] adat_txn_reg;
-  reg                   adat_err_reg;
-  reg [     WORD_W-1:0] adat_data_reg;
+  // results wait in their slots, and the next one whose operand is in is picked round robin
+  localparam NODE_W = `BZ_AGENT_W;
+  localparam TXN_W = `BZ_TXN_W;
+
+  reg     [       SLOTS-1:0] park_reg;
+  reg     [       SLOTS-1:0] park_err_reg;
+  reg     [SLOTS*NODE_W-1:0] park_node_reg;
+  reg     [ SLOTS*TXN_W-1:0] park_txn_reg;
+  reg     [      SLOT_W-1:0] last_slot_reg;
+  reg                        out_free_reg;
+  reg                        ares_ready_reg;
+  reg                        res_load_reg;
+  reg                        adat_valid_reg;
+  reg     [      NODE_W-1:0] adat_node_reg;
+  reg     [  `BZ_MHID_W-1:0] adat_hid_reg;
+  reg     [       TXN_W-1:0] adat_txn_reg;
+  reg                        adat_err_reg;
+  reg     [      WORD_W-1:0] adat_data_reg;
+
+  wire    [       SLOTS-1:0] res_ready;
+  wire                       res_direct;
+  reg     [      SLOT_W-1:0] pick_slot;
+  reg                        pick_found;
+  reg     [      SLOT_W-1:0] pick_step;
+  integer                    pick_index;
 
   assign ares_take = ares_valid && ares_ready_reg;
+  assign res_ready = park_reg & slot_data_reg;
 
-  // A result whose memory read failed can be asked for before AtomicData has arrived. It waits
-  // here with its slot kept, so the late operand still finds its slot and never lands in the slot
-  // of a later atomic with the same HID.
-  wire res_wait_next = (res_wait_reg || ares_take) && !res_fire;
+  always @* begin
+    pick_slot  = last_slot_reg;
+    pick_found = 1'b0;
+    for (pick_index = 1; pick_index <= SLOTS; pick_index = pick_index + 1) begin
+      pick_step = last_slot_reg + pick_index[SLOT_W-1:0];
+      if (!pick_found && res_ready[pick_step]) begin
+        pick_slot  = pick_step;
+        pick_found = 1'b1;
+      end
+    end
+  end
 
-  assign done_slot = res_wait_reg ? res_slot_reg : res_slot;
-  assign res_fire  = res_wait_reg ? slot_data_reg[res_slot_reg] :
-      (ares_take && slot_data_reg[res_slot]);
+  // A result whose operand is in leaves at once when no parked one is ready, and waits in its slot
+  // otherwise. A result whose memory read failed can arrive before its AtomicData. It keeps its
+  // slot, so the late operand still lands there and never in the slot of a later atomic with the
+  // same HID.
+  assign res_direct = ares_take && slot_data_reg[res_slot] && !pick_found;
+  assign done_slot  = pick_found ? pick_slot : res_slot;
+  assign res_fire   = out_free_reg && (pick_found || res_direct);
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      park_reg       <= {SLOTS{1'b0}};
+      last_slot_reg  <= {SLOT_W{1'b0}};
+      out_free_reg   <= 1'b0;
       ares_ready_reg <= 1'b0;
-      res_wait_reg   <= 1'b0;
       res_load_reg   <= 1'b0;
       adat_valid_reg <= 1'b0;
     end else begin
-      res_wait_reg <= res_wait_next;
-      res_load_reg <= res_fire;
+      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, ares_take && !(res_fire && res_direct)} << res_slot))
+                & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
+      if (res_fire) begin
+        last_slot_reg <= done_slot;
+      end
+      out_free_reg   <= !res_fire && !res_load_reg && (!adat_valid_reg || adat_ready);
+      ares_ready_reg <= 1'b1;
+      res_load_reg   <= res_fire;
       if (res_load_reg) begin
         adat_valid_reg <= 1'b1;
       end else if (adat_ready) begin
         adat_valid_reg <= 1'b0;
       end
-      ares_ready_reg <= !ares_take && !res_wait_next && !res_fire && !res_load_reg &&
-          (!adat_valid_reg || adat_ready);
     end
   end
 
+  // the flit hid is the slot hid, zero-extended as the tracker does
+  function automatic [`BZ_MHID_W-1:0] mhid_of;
+    input [HID_W-1:0] hid;
+    begin
+      mhid_of            = {`BZ_MHID_W{1'b0}};
+      mhid_of[HID_W-1:0] = hid;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (ares_take) begin
-      res_slot_reg  <= res_slot;
+      park_err_reg[res_slot]                 <= ares_flit_hdr[`BZ_DAT_ERR];
+      park_node_reg[res_slot*NODE_W+:NODE_W] <= ares_flit_hdr[`BZ_DAT_NODE];
+      park_txn_reg[res_slot*TXN_W+:TXN_W]    <= ares_flit_hdr[`BZ_DAT_TXN];
+    end
+    if (res_fire && res_direct) begin
       adat_node_reg <= ares_flit_hdr[`BZ_DAT_NODE];
-      adat_hid_reg  <= ares_flit_hdr[`BZ_DAT_HID];
+      adat_hid_reg  <= mhid_of(ares_hid);
       adat_txn_reg  <= ares_flit_hdr[`BZ_DAT_TXN];
       adat_err_reg  <= ares_flit_hdr[`BZ_DAT_ERR];
+    end else if (res_fire) begin
+      adat_node_reg <= park_node_reg[done_slot*NODE_W+:NODE_W];
+      adat_hid_reg  <= mhid_of(slot_hid_reg[done_slot*HID_W+:HID_W]);
+      adat_txn_reg  <= park_txn_reg[done_slot*TXN_W+:TXN_W];
+      adat_err_reg  <= park_err_reg[done_slot];
     end
     if (res_load_reg) begin
       adat_data_reg <= adat_err_reg ? {WORD_W{1'b0}} : old_rd_data;
@@ -425,7 +521,7 @@ module bz_atomic (
   end
 
   assign ats_ready      = ats_ready_reg;
-  assign aex_ready      = idle_reg;
+  assign aex_ready      = aex_ready_reg;
   assign aex_done_valid = done_reg;
   assign aex_done_hid   = ex_hid_reg;
   assign atr_valid      = atr_valid_reg;
