@@ -2316,9 +2316,11 @@ made again and completes. A lookup hits when its line has a valid entry after
 correction, so a line whose entry had a double-bit error counts as a miss. Drain
 requests and copy requests from a drained agent (cause 4) are looked up and
 counted. Requests with causes 1 to 3 are not looked up and count in neither
-event. A transaction whose owner answered from its write-back buffer makes a
-second lookup that removes the owner from the entry, and that lookup is counted
-as well. The background reads of the scrub and of the drain walk are not
+event. A transaction whose owner answered a SnpFwdShared, SnpFwdOnce or
+SnpCopy from its write-back buffer makes a second lookup that removes the owner
+from the entry, and that lookup is counted as well. The other snoops leave no
+owner in the entry, so an answer from the write-back buffer to them makes no
+second lookup. The background reads of the scrub and of the drain walk are not
 counted.
 
 Performance targets
