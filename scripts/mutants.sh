@@ -178,6 +178,8 @@ judge_one() {
   fi
   [[ $target == test-top-mutant ]] && args+=(MUTANT_FIRST=1)
 
+  # Only a failing test or a failed bound assertion kills a row. A wall-clock time-out (TIMEOUT), a
+  # crash (CRASH) or a build error is an error of the run, also where earlier tests of a unit run passed.
   # A row that changes which signals the model keeps changes its precompiled header, and then every
   # file misses the compiler cache, so each row's build gets several jobs.
   local start=$SECONDS
@@ -188,16 +190,21 @@ judge_one() {
       echo "$id SURVIVED $unit $f:$at ($tst, $((SECONDS - start)) s)"
     fi
   elif [[ $target == test-top-mutant ]]; then
-    # only a test failure kills, never a build error, time-out or crash
     if grep -q '^FAIL ' "$dir/log"; then
       echo "$id killed $unit $f:$at by $(grep -m1 '^FAIL ' "$dir/log" | cut -d' ' -f2) ($((SECONDS - start)) s)"
     else
       echo "$id ERROR no test failed, see $dir/log"
     fi
-  elif grep -Eq '^(PASS|FAIL|XFAIL) ' "$dir/log"; then
-    echo "$id killed $unit $f:$at ($tst, $((SECONDS - start)) s)"
+  elif grep -q '^FAIL ' "$dir/log"; then
+    echo "$id killed $unit $f:$at by $(grep -m1 '^FAIL ' "$dir/log" | cut -d' ' -f2 | tr -d :) ($tst, $((SECONDS - start)) s)"
+  elif grep -q '^TIMEOUT ' "$dir/log"; then
+    echo "$id ERROR wall-clock time-out, no test failed, see $dir/log"
+  elif grep -q '^CRASH ' "$dir/log"; then
+    echo "$id ERROR simulator crash, no test failed, see $dir/log"
+  elif grep -Eq '%Error: .*(Assertion failed|\$stop)' "$dir/log"; then
+    echo "$id killed $unit $f:$at by a bound assertion ($tst, $((SECONDS - start)) s)"
   else
-    echo "$id ERROR no test ran, see $dir/log"
+    echo "$id ERROR no test failed, see $dir/log"
   fi
 }
 

@@ -27,20 +27,27 @@ $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb: $(CTRL_DEPS)
 	  > $(CTRL_DIR)/build_layout.log 2>&1 || { tail -40 $(CTRL_DIR)/build_layout.log; exit 1; }
 
 # full-size tests, then a subset at layout size
+# a wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL
 test-ctrl: $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb
-	@pass=0; fail=0; \
+	@pass=0; fail=0; late=0; \
 	for run in $(addprefix obj:,$(CTRL_TESTS)) $(addprefix obj_layout:,$(CTRL_LAYOUT_TESTS)); do \
 	  obj=$${run%%:*}; t=$${run#*:}; \
 	  name=$$t; test $$obj = obj || name=layout_$$t; \
-	  if timeout 600 $(CTRL_DIR)/$$obj/Vbz_ctrl_tb +test=$$t $(CTRL_RUN) +verilator+coverage+file+$(CTRL_DIR)/$$name.dat > $(CTRL_DIR)/$$name.log 2>&1 \
-	       && grep -q "^PASS $$t" $(CTRL_DIR)/$$name.log; then \
+	  rc=0; \
+	  timeout 600 $(CTRL_DIR)/$$obj/Vbz_ctrl_tb +test=$$t $(CTRL_RUN) +verilator+coverage+file+$(CTRL_DIR)/$$name.dat \
+	    > $(CTRL_DIR)/$$name.log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t" $(CTRL_DIR)/$$name.log; then \
 	    echo "PASS $$name"; pass=$$((pass + 1)); \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "TIMEOUT $$name after 600 s (see $(CTRL_DIR)/$$name.log)"; late=$$((late + 1)); \
+	  elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(CTRL_DIR)/$$name.log; then \
+	    echo "CRASH $$name status $$rc (see $(CTRL_DIR)/$$name.log)"; late=$$((late + 1)); \
 	  else \
 	    echo "FAIL $$name (see $(CTRL_DIR)/$$name.log)"; fail=$$((fail + 1)); \
 	  fi; \
 	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	echo "$$pass passed, $$fail failed, $$late timed out or crashed"; \
+	test $$fail -eq 0 -a $$late -eq 0
 
 lint-ctrl:
 	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR)/include --top-module bz_ctrl $(CTRL_RTL)

@@ -10,11 +10,21 @@ $(DB_DIR)/obj/Vbz_db_tb: $(DB_SRC) rtl/include/bz_defs.vh
 	mkdir -p $(DB_DIR)
 	$(VERILATOR) $(DB_VFLAGS) $(DB_SRC) > $(DB_DIR)/build.log 2>&1 || { tail -40 $(DB_DIR)/build.log; exit 1; }
 
-# the testbench prints one line per test and the totals; a run that ends early is a failure
+# the testbench prints one line per test and the totals; a run that ends early is a failure, and one
+# stopped by the wall-clock time-out or a signal prints TIMEOUT or CRASH, which scripts/mutants.sh does
+# not count as a kill
 test-db: $(DB_DIR)/obj/Vbz_db_tb
 	@rc=0; \
 	timeout 300 $(DB_DIR)/obj/Vbz_db_tb +verilator+rand+reset+2 +verilator+coverage+file+$(DB_DIR)/run.dat +verilator+seed+11 > $(DB_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) " $(DB_DIR)/run.log || true; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "TIMEOUT run after 300 s (see $(DB_DIR)/run.log)"; \
+	  exit 1; \
+	fi; \
+	if [ $$rc -gt 128 ] && ! grep -q "^%Error" $(DB_DIR)/run.log; then \
+	  echo "CRASH run ended with status $$rc (see $(DB_DIR)/run.log)"; \
+	  exit 1; \
+	fi; \
 	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(DB_DIR)/run.log; then \
 	  echo "FAIL run ended early with status $$rc (see $(DB_DIR)/run.log)"; \
 	  echo "0 passed, 1 failed"; \

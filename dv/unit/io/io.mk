@@ -12,11 +12,21 @@ $(IO_DIR)/obj/Vbz_io_tb: $(IO_SRC) rtl/include/bz_defs.vh
 	mkdir -p $(IO_DIR)
 	$(VERILATOR) $(IO_VFLAGS) $(IO_SRC) > $(IO_DIR)/build.log 2>&1 || { tail -40 $(IO_DIR)/build.log; exit 1; }
 
-# the testbench prints one line per test and the totals; a run that ends early is a failure
+# the testbench prints one line per test and the totals; a run that ends early is a failure, and one
+# stopped by the wall-clock time-out or a signal prints TIMEOUT or CRASH, which scripts/mutants.sh does
+# not count as a kill
 test-io: $(IO_DIR)/obj/Vbz_io_tb
 	@rc=0; \
 	timeout 600 $(IO_DIR)/obj/Vbz_io_tb +verilator+rand+reset+2 +verilator+coverage+file+$(IO_DIR)/run.dat +verilator+seed+$(IO_SEED) > $(IO_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) " $(IO_DIR)/run.log || true; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "TIMEOUT run after 600 s (see $(IO_DIR)/run.log)"; \
+	  exit 1; \
+	fi; \
+	if [ $$rc -gt 128 ] && ! grep -q "^%Error" $(IO_DIR)/run.log; then \
+	  echo "CRASH run ended with status $$rc (see $(IO_DIR)/run.log)"; \
+	  exit 1; \
+	fi; \
 	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(IO_DIR)/run.log; then \
 	  echo "FAIL run ended early with status $$rc (see $(IO_DIR)/run.log)"; \
 	  echo "0 passed, 1 failed"; \

@@ -10,11 +10,21 @@ $(MP_DIR)/obj/Vbz_mp_tb: $(MP_SRC) rtl/include/bz_defs.vh
 	mkdir -p $(MP_DIR)
 	$(VERILATOR) $(MP_VFLAGS) $(MP_SRC) > $(MP_DIR)/build.log 2>&1 || { tail -40 $(MP_DIR)/build.log; exit 1; }
 
-# the testbench prints one line per test and the totals; a run that ends early is a failure
+# the testbench prints one line per test and the totals; a run that ends early is a failure, and one
+# stopped by the wall-clock time-out or a signal prints TIMEOUT or CRASH, which scripts/mutants.sh does
+# not count as a kill
 test-mp: $(MP_DIR)/obj/Vbz_mp_tb
 	@rc=0; \
 	timeout 600 $(MP_DIR)/obj/Vbz_mp_tb +verilator+rand+reset+2 +verilator+coverage+file+$(MP_DIR)/run.dat +verilator+seed+7 > $(MP_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) |^ +throughput" $(MP_DIR)/run.log || true; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "TIMEOUT run after 600 s (see $(MP_DIR)/run.log)"; \
+	  exit 1; \
+	fi; \
+	if [ $$rc -gt 128 ] && ! grep -q "^%Error" $(MP_DIR)/run.log; then \
+	  echo "CRASH run ended with status $$rc (see $(MP_DIR)/run.log)"; \
+	  exit 1; \
+	fi; \
 	if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" $(MP_DIR)/run.log; then \
 	  echo "FAIL run ended early with status $$rc (see $(MP_DIR)/run.log)"; \
 	  echo "0 passed, 1 failed"; \

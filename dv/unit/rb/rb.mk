@@ -27,25 +27,38 @@ $(RB_DIR)/rcl_obj/Vbz_rcl_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/unit/rb
 	mkdir -p $(RB_DIR)
 	$(VERILATOR) $(RB_RCL_VFLAGS) $^ > $(RB_DIR)/rcl_build.log 2>&1 || { tail -40 $(RB_DIR)/rcl_build.log; exit 1; }
 
+# a wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL
 test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb
-	@pass=0; fail=0; \
+	@pass=0; fail=0; late=0; \
 	for t in $(RB_TESTS) $(RB_RCL_TESTS); do \
 	  case $$t in rcl_*) bin=$(RB_DIR)/rcl_obj/Vbz_rcl_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
-	  if timeout 600 $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
-	       > $(RB_DIR)/$$t.log 2>&1 && grep -q "^PASS $$t" $(RB_DIR)/$$t.log; then \
+	  rc=0; \
+	  timeout 600 $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
+	    > $(RB_DIR)/$$t.log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t" $(RB_DIR)/$$t.log; then \
 	    echo "PASS $$t"; pass=$$((pass + 1)); \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "TIMEOUT $$t after 600 s (see $(RB_DIR)/$$t.log)"; late=$$((late + 1)); \
+	  elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(RB_DIR)/$$t.log; then \
+	    echo "CRASH $$t status $$rc (see $(RB_DIR)/$$t.log)"; late=$$((late + 1)); \
 	  else \
 	    echo "FAIL $$t (see $(RB_DIR)/$$t.log)"; fail=$$((fail + 1)); \
 	  fi; \
 	done; \
-	if timeout 600 $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/order_wrapper.dat > $(RB_DIR)/order_wrapper.log 2>&1 \
-	     && grep -q "^PASS order_wrapper" $(RB_DIR)/order_wrapper.log; then \
+	rc=0; \
+	timeout 600 $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/order_wrapper.dat \
+	  > $(RB_DIR)/order_wrapper.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS order_wrapper" $(RB_DIR)/order_wrapper.log; then \
 	  echo "PASS order_wrapper"; pass=$$((pass + 1)); \
+	elif [ $$rc -eq 124 ]; then \
+	  echo "TIMEOUT order_wrapper after 600 s (see $(RB_DIR)/order_wrapper.log)"; late=$$((late + 1)); \
+	elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(RB_DIR)/order_wrapper.log; then \
+	  echo "CRASH order_wrapper status $$rc (see $(RB_DIR)/order_wrapper.log)"; late=$$((late + 1)); \
 	else \
 	  echo "FAIL order_wrapper (see $(RB_DIR)/order_wrapper.log)"; fail=$$((fail + 1)); \
 	fi; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	echo "$$pass passed, $$fail failed, $$late timed out or crashed"; \
+	test $$fail -eq 0 -a $$late -eq 0
 
 lint-rb:
 	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_req_buffer $(RB_RTL)

@@ -3,15 +3,24 @@ SF_BUILD := $(BUILD)/sf
 SF_RTL := rtl/bz_ram_1rw.v $(wildcard rtl/bz_sf_*.v)
 SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/chk/bz_sf_walk_chk.sv dv/unit/sf/bz_sf_tb.sv
 SF_SEED ?= 1
+SF_TIMEOUT ?= 900
 # the testbench model makes one large C++ file: split it and compile without optimization
 SF_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --output-split 5000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: test-sf
 
+# a wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL
 test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
-	$(SF_BUILD)/obj/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
-	  +verilator+error+limit+100000 +verilator+coverage+file+$(SF_BUILD)/test-sf.dat \
-	  | tee $(SF_BUILD)/test-sf.log
+	@rc=0; \
+	timeout $(SF_TIMEOUT) $(SF_BUILD)/obj/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
+	  +verilator+error+limit+100000 +verilator+coverage+file+$(SF_BUILD)/test-sf.dat 2>&1 \
+	  | tee $(SF_BUILD)/test-sf.log || rc=$$?; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "TIMEOUT test-sf after $(SF_TIMEOUT) s (see $(SF_BUILD)/test-sf.log)"; \
+	elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(SF_BUILD)/test-sf.log; then \
+	  echo "CRASH test-sf status $$rc (see $(SF_BUILD)/test-sf.log)"; \
+	fi; \
+	exit $$rc
 
 $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
 	mkdir -p $(SF_BUILD)
