@@ -63,10 +63,21 @@ is_control() {
 candidates() {
   local cand=$1
   : >"$cand"
-  # the macro tiling is synthesis only and bz_home is wiring only
+  # The macro tiling is synthesis only and bz_home is wiring only. Lines under `ifndef SYNTHESIS are
+  # simulation only and lines under `ifdef BZ_ASAP7 are compiled by the ASAP7 flow only, so neither is
+  # drawn. Rows drawn before this rule (M46) keep their lines.
   for f in rtl/bz_*.v; do
     case "$f" in rtl/bz_ram_asap7_*|rtl/bz_home.v) continue ;; esac
     awk -v f="$f" '
+      /^[[:space:]]*`(ifdef|ifndef)[[:space:]]/ {
+        depth++
+        on[depth] = ($1 ~ /ifndef/ && $2 == "SYNTHESIS") || ($1 ~ /ifdef$/ && $2 == "BZ_ASAP7")
+        off[depth] = ($1 ~ /ifdef$/ && $2 == "SYNTHESIS") || ($1 ~ /ifndef/ && $2 == "BZ_ASAP7")
+        next
+      }
+      /^[[:space:]]*`else/ { if (depth) { t = on[depth]; on[depth] = off[depth]; off[depth] = t }; next }
+      /^[[:space:]]*`endif/ { if (depth) depth--; next }
+      { for (d = 1; d <= depth; d++) if (on[d]) next }
       /^[[:space:]]*\/\// { next }
       /^[[:space:]]*(module|input|output|localparam|parameter|`|wire|reg|end|begin|else|default)/ { next }
       /[=!<>&|~+-]/ { gsub(/\t/, " "); print f "\t" FNR "\t" $0 }' "$f" >>"$cand"
