@@ -80,18 +80,35 @@ coverage: $(UNIT_TESTS) coverage-top
 coverage-top:
 	-$(MAKE) test-top BUILD=$(BUILD)/coverage TOP_COVER=1
 
-# protocol models (outside ci)
+# protocol models (outside ci); rumur is the Debian package of that name
+# one line per run, a run that errs or reaches the time-out fails, and the later runs still go
+MODEL_TIMEOUT ?= 900
+
 model:
+	command -v rumur > /dev/null || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
 	mkdir -p $(BUILD)/model
 	sed -e 's/^  NAGENT : 3;/  NAGENT : 4;/' model/bz_msg.m > $(BUILD)/model/bz_msg_4agent.m
 	sed -e 's/^  NSET : 1;/  NSET : 2;/' -e 's/^  NWAY : 2;/  NWAY : 1;/' -e 's/^  NLINE : 3;/  NLINE : 4;/' \
 	  -e 's/^  NTRK : 3;/  NTRK : 2;/' model/bz_pipe.m > $(BUILD)/model/bz_pipe_2set.m
+	grep -q '^  NAGENT : 4;' $(BUILD)/model/bz_msg_4agent.m || { echo "FAIL bz_msg_4agent: NAGENT not set"; exit 1; }
+	test $$(grep -cE '^  (NSET : 2|NWAY : 1|NLINE : 4|NTRK : 2);' $(BUILD)/model/bz_pipe_2set.m) -eq 4 \
+	  || { echo "FAIL bz_pipe_2set: sizes not set"; exit 1; }
+	@fail=0; \
 	for m in model/bz_msg.m $(BUILD)/model/bz_msg_4agent.m model/bz_pipe.m $(BUILD)/model/bz_pipe_2set.m; do \
-	  n=$$(basename $$m .m); \
-	  rumur --threads 2 --pack-state off $$m --output $(BUILD)/model/$$n.c; \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; \
-	  timeout 300 $(BUILD)/model/$$n | tee $(BUILD)/model/$$n.log; \
-	done
+	  n=$$(basename $$m .m); log=$(BUILD)/model/$$n.log; rc=0; \
+	  { rumur --threads 2 --pack-state off $$m --output $(BUILD)/model/$$n.c \
+	    && cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread \
+	    && timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$n; } > $$log 2>&1 || rc=$$?; \
+	  result=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $$log | sed 's/^[[:space:]]*//'); \
+	  if [ $$rc -eq 0 ] && grep -q 'No error found' $$log; then \
+	    echo "PASS $$n: $$result"; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "TIMEOUT $$n after $(MODEL_TIMEOUT) s (see $$log)"; fail=$$((fail + 1)); \
+	  else \
+	    echo "FAIL $$n status $$rc (see $$log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	test $$fail -eq 0
 
 # mutants: the table is drawn once (mutants-draw) and committed before any run
 # the unmutated builds go first to fill the compiler cache

@@ -282,8 +282,14 @@ way, so the victim order is trivial there, and ``bz_pipe`` covers it.
 Running the models
 ------------------
 
-``make model`` generates, compiles and runs each model in ``build/model``.
-The verifier exits non-zero on any error, so ``make model`` fails.
+``make model`` generates, compiles and runs each model in ``build/model`` and
+prints one line per run with its state count. rumur comes from the Debian
+package of that name, which ``make model`` installs with apt-get when the
+command is missing (this needs root). A run passes only when its verifier exits
+with status 0 and reports no error. Any other status, a run past
+``MODEL_TIMEOUT`` (900 s by default) and a generated model whose sizes were not
+set fail, and the later runs still go. The full output of each run is kept in
+``build/model/<run>.log``.
 
 .. code-block:: sh
 
@@ -299,10 +305,11 @@ from ``model/bz_msg.m`` by setting ``NAGENT`` to 4, and ``bz_pipe_2set`` from
 Results
 ~~~~~~~
 
-Measured on this machine with ``make model`` and two verifier threads, while
-other jobs shared the machine. Run times vary with the load. With ReadOnce
-from agent 1 as well, ``bz_msg`` explored 4,250,795 states in 305 s, which is
-why it was removed.
+Measured with ``make model`` (rumur 2025.02.02) and two verifier threads on
+the 8-core machine, while other jobs kept its load near 30. Run times vary with
+the load, and the state and rule counts are unchanged from the previous run. With
+ReadOnce from agent 1 as well, ``bz_msg`` explored 4,250,795 states in 305 s,
+which is why it was removed.
 
 .. list-table::
    :header-rows: 1
@@ -316,22 +323,22 @@ why it was removed.
    * - bz_msg
      - 3,305,073
      - 10,971,127
-     - 148 s
+     - 187 s
      - no error
    * - bz_msg_4agent
      - 2,121,794
      - 8,763,991
-     - 129 s
+     - 179 s
      - no error
    * - bz_pipe
      - 999,378
      - 2,385,852
-     - 42 s
+     - 47 s
      - no error
    * - bz_pipe_2set
      - 563,617
      - 1,351,488
-     - 22 s
+     - 20 s
      - no error
 
 Modelling decisions
