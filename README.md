@@ -198,7 +198,10 @@ of its module at full size against the unmutated module
 (`formal/eqy/mutant.eqy.in`). Only a failing test or a failed bound assertion
 kills a row, and the cycle watchdog of the testbench counts as a failing test.
 A build error, a wall-clock time-out or a simulator crash is an error of the
-run. `MUTANT_JOBS` sets how many rows run side by side (the number of cores by
+run. The unit test targets and `make test-top-mutant` print such runs as
+TIMEOUT and CRASH apart from FAIL, and a unit row whose run printed TIMEOUT or
+CRASH but no FAIL is an error even where earlier tests of the run passed.
+`MUTANT_JOBS` sets how many rows run side by side (the number of cores by
 default), `MUTANT_BUILD_JOBS` the jobs of each row's build (4 by default), and
 `MUTANT_IDS` restricts a run to the listed rows.
 
@@ -241,8 +244,11 @@ reset, and they shift out before any request can enter the slice. M46 survived
 `test-sf`. It changes the simulation-only random fill of the RAM model, and its
 extra pass writes an out-of-range row that is discarded, so only the order of
 later random numbers changes. eqy, which reads the module as synthesis does,
-proves it equivalent. The draw does not skip code under `ifndef SYNTHESIS`, so
-later draws can pick such lines again. M35 makes the
+proves it equivalent. Later draws skip code under `ifndef SYNTHESIS`, which
+only simulation compiles, and code under `ifdef BZ_ASAP7`, which only the ASAP7
+flow compiles. M46 was drawn before this rule and stays in the table. The rule
+changes the candidate list, so a draw from an earlier table state would not
+repeat its earlier rows. M35 makes the
 drain-request event count in nearly every cycle. It was not run against the
 existing tests, which were read instead. They read that counter only as a lower
 bound (`dr17_idle_credit_return`) or to size the walk bound (`drain_stream`,
@@ -271,7 +277,6 @@ Each line gives the item and its reason.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
 - Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`, and `make coverage` on commit 47cb3dc hit 93 of the 99. Three reset points are listed because whether a reset meets their flit depends on the random streams, and no directed test hits them. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
-- The unit test targets print FAIL for a run that hit its wall-clock time-out, so `scripts/mutants.sh` cannot tell such a run of a unit row from a kill. Each result line gives the run time, so a kill near the unit's time-out can be spotted. The top-level rows print TIMEOUT apart from FAIL.
 - `.ci/run` on a clean clone of commit 47cb3dc with an empty HOME passed in 599 s on the 8-core machine with nothing else running. Two earlier runs with other builds beside it (load 15 to 27) took 1,758 and 1,843 s, so CI time depends on the load of the machine. The unit testbenches still compile their test coroutines with optimization, and `make mutants` starts only after every unmutated build has ended.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
@@ -282,4 +287,4 @@ Each line gives the item and its reason.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
-- The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` was not run in this landing.
+- The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` passed on commit fdc9915 with the state counts of `doc/protocol_model.rst`.
