@@ -4,6 +4,7 @@ VERILATOR ?= verilator
 JOBS ?= 2
 
 CTRL_DIR := $(BUILD)/ctrl
+CTRL_TIMEOUT ?= 600
 CTRL_RTL := $(RTL_DIR)/bz_ctrl.v $(RTL_DIR)/bz_ctrl_counter.v $(RTL_DIR)/bz_drain.v
 CTRL_DV := dv/chk/bz_ctrl_chk.sv dv/chk/bz_drain_chk.sv dv/unit/ctrl/bz_ctrl_tb.sv
 CTRL_DEPS := $(CTRL_RTL) $(CTRL_DV) $(RTL_DIR)/include/bz_defs.vh
@@ -34,12 +35,12 @@ test-ctrl: $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb
 	  obj=$${run%%:*}; t=$${run#*:}; \
 	  name=$$t; test $$obj = obj || name=layout_$$t; \
 	  rc=0; \
-	  timeout 600 $(CTRL_DIR)/$$obj/Vbz_ctrl_tb +test=$$t $(CTRL_RUN) +verilator+coverage+file+$(CTRL_DIR)/$$name.dat \
+	  timeout $(CTRL_TIMEOUT) $(CTRL_DIR)/$$obj/Vbz_ctrl_tb +test=$$t $(CTRL_RUN) +verilator+coverage+file+$(CTRL_DIR)/$$name.dat \
 	    > $(CTRL_DIR)/$$name.log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t" $(CTRL_DIR)/$$name.log; then \
 	    echo "PASS $$name"; pass=$$((pass + 1)); \
 	  elif [ $$rc -eq 124 ]; then \
-	    echo "TIMEOUT $$name after 600 s (see $(CTRL_DIR)/$$name.log)"; late=$$((late + 1)); \
+	    echo "TIMEOUT $$name after $(CTRL_TIMEOUT) s (see $(CTRL_DIR)/$$name.log)"; late=$$((late + 1)); \
 	  elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(CTRL_DIR)/$$name.log; then \
 	    echo "CRASH $$name status $$rc (see $(CTRL_DIR)/$$name.log)"; late=$$((late + 1)); \
 	  else \

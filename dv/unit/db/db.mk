@@ -1,4 +1,5 @@
 DB_DIR := $(BUILD)/db
+DB_TIMEOUT ?= 300
 DB_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_ram_1r1w_be.v rtl/bz_db_grant.v rtl/bz_db_lines.v rtl/bz_data_buf.v
 DB_SRC := $(DB_RTL) dv/chk/bz_data_buf_chk.sv dv/chk/bz_data_buf_prop_chk.sv dv/unit/db/bz_db_tb.sv
 DB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
@@ -15,10 +16,10 @@ $(DB_DIR)/obj/Vbz_db_tb: $(DB_SRC) rtl/include/bz_defs.vh
 # not count as a kill
 test-db: $(DB_DIR)/obj/Vbz_db_tb
 	@rc=0; \
-	timeout 300 $(DB_DIR)/obj/Vbz_db_tb +verilator+rand+reset+2 +verilator+coverage+file+$(DB_DIR)/run.dat +verilator+seed+11 > $(DB_DIR)/run.log 2>&1 || rc=$$?; \
+	timeout $(DB_TIMEOUT) $(DB_DIR)/obj/Vbz_db_tb +verilator+rand+reset+2 +verilator+coverage+file+$(DB_DIR)/run.dat +verilator+seed+11 > $(DB_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) " $(DB_DIR)/run.log || true; \
 	if [ $$rc -eq 124 ]; then \
-	  echo "TIMEOUT run after 300 s (see $(DB_DIR)/run.log)"; \
+	  echo "TIMEOUT run after $(DB_TIMEOUT) s (see $(DB_DIR)/run.log)"; \
 	  exit 1; \
 	fi; \
 	if [ $$rc -gt 128 ] && ! grep -q "^%Error" $(DB_DIR)/run.log; then \

@@ -1,4 +1,5 @@
 IO_DIR := $(BUILD)/io
+IO_TIMEOUT ?= 600
 IO_RTL := rtl/bz_ram_1r1w.v rtl/bz_fifo.v rtl/bz_io_port_dec.v rtl/bz_io_port_beat.v rtl/bz_io_port_wr.v rtl/bz_io_port_rd.v \
   rtl/bz_io_port.v
 IO_SRC := $(IO_RTL) dv/chk/bz_io_port_chk.sv dv/chk/bz_io_port_prop_chk.sv dv/unit/io/bz_io_tb.sv
@@ -17,10 +18,10 @@ $(IO_DIR)/obj/Vbz_io_tb: $(IO_SRC) rtl/include/bz_defs.vh
 # not count as a kill
 test-io: $(IO_DIR)/obj/Vbz_io_tb
 	@rc=0; \
-	timeout 600 $(IO_DIR)/obj/Vbz_io_tb +verilator+rand+reset+2 +verilator+coverage+file+$(IO_DIR)/run.dat +verilator+seed+$(IO_SEED) > $(IO_DIR)/run.log 2>&1 || rc=$$?; \
+	timeout $(IO_TIMEOUT) $(IO_DIR)/obj/Vbz_io_tb +verilator+rand+reset+2 +verilator+coverage+file+$(IO_DIR)/run.dat +verilator+seed+$(IO_SEED) > $(IO_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) " $(IO_DIR)/run.log || true; \
 	if [ $$rc -eq 124 ]; then \
-	  echo "TIMEOUT run after 600 s (see $(IO_DIR)/run.log)"; \
+	  echo "TIMEOUT run after $(IO_TIMEOUT) s (see $(IO_DIR)/run.log)"; \
 	  exit 1; \
 	fi; \
 	if [ $$rc -gt 128 ] && ! grep -q "^%Error" $(IO_DIR)/run.log; then \

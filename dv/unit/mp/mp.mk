@@ -1,4 +1,5 @@
 MP_DIR := $(BUILD)/mp
+MP_TIMEOUT ?= 600
 MP_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_mp_write.v rtl/bz_mem_port.v
 MP_SRC := $(MP_RTL) dv/chk/bz_mem_port_chk.sv dv/chk/bz_mem_port_prop_chk.sv dv/unit/mp/bz_mp_tb.sv
 MP_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
@@ -15,10 +16,10 @@ $(MP_DIR)/obj/Vbz_mp_tb: $(MP_SRC) rtl/include/bz_defs.vh
 # not count as a kill
 test-mp: $(MP_DIR)/obj/Vbz_mp_tb
 	@rc=0; \
-	timeout 600 $(MP_DIR)/obj/Vbz_mp_tb +verilator+rand+reset+2 +verilator+coverage+file+$(MP_DIR)/run.dat +verilator+seed+7 > $(MP_DIR)/run.log 2>&1 || rc=$$?; \
+	timeout $(MP_TIMEOUT) $(MP_DIR)/obj/Vbz_mp_tb +verilator+rand+reset+2 +verilator+coverage+file+$(MP_DIR)/run.dat +verilator+seed+7 > $(MP_DIR)/run.log 2>&1 || rc=$$?; \
 	grep -E "^(PASS|FAIL) |^ +throughput" $(MP_DIR)/run.log || true; \
 	if [ $$rc -eq 124 ]; then \
-	  echo "TIMEOUT run after 600 s (see $(MP_DIR)/run.log)"; \
+	  echo "TIMEOUT run after $(MP_TIMEOUT) s (see $(MP_DIR)/run.log)"; \
 	  exit 1; \
 	fi; \
 	if [ $$rc -gt 128 ] && ! grep -q "^%Error" $(MP_DIR)/run.log; then \

@@ -1,4 +1,5 @@
 RB_DIR := $(BUILD)/rb
+RB_TIMEOUT ?= 600
 RB_RAM := rtl/bz_ram_1r1w.v
 RB_RTL := rtl/bz_req_buffer.v rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v rtl/bz_rb_credit.v $(RB_RAM)
 RB_TESTS := first_access credit_reserved credit_shared chain_one_line trackers_busy recall_block \
@@ -33,12 +34,12 @@ test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj
 	for t in $(RB_TESTS) $(RB_RCL_TESTS); do \
 	  case $$t in rcl_*) bin=$(RB_DIR)/rcl_obj/Vbz_rcl_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
 	  rc=0; \
-	  timeout 600 $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
+	  timeout $(RB_TIMEOUT) $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
 	    > $(RB_DIR)/$$t.log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t" $(RB_DIR)/$$t.log; then \
 	    echo "PASS $$t"; pass=$$((pass + 1)); \
 	  elif [ $$rc -eq 124 ]; then \
-	    echo "TIMEOUT $$t after 600 s (see $(RB_DIR)/$$t.log)"; late=$$((late + 1)); \
+	    echo "TIMEOUT $$t after $(RB_TIMEOUT) s (see $(RB_DIR)/$$t.log)"; late=$$((late + 1)); \
 	  elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(RB_DIR)/$$t.log; then \
 	    echo "CRASH $$t status $$rc (see $(RB_DIR)/$$t.log)"; late=$$((late + 1)); \
 	  else \
@@ -46,12 +47,12 @@ test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj
 	  fi; \
 	done; \
 	rc=0; \
-	timeout 600 $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/order_wrapper.dat \
+	timeout $(RB_TIMEOUT) $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/order_wrapper.dat \
 	  > $(RB_DIR)/order_wrapper.log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS order_wrapper" $(RB_DIR)/order_wrapper.log; then \
 	  echo "PASS order_wrapper"; pass=$$((pass + 1)); \
 	elif [ $$rc -eq 124 ]; then \
-	  echo "TIMEOUT order_wrapper after 600 s (see $(RB_DIR)/order_wrapper.log)"; late=$$((late + 1)); \
+	  echo "TIMEOUT order_wrapper after $(RB_TIMEOUT) s (see $(RB_DIR)/order_wrapper.log)"; late=$$((late + 1)); \
 	elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(RB_DIR)/order_wrapper.log; then \
 	  echo "CRASH order_wrapper status $$rc (see $(RB_DIR)/order_wrapper.log)"; late=$$((late + 1)); \
 	else \
