@@ -14,6 +14,19 @@ COVERAGE_FLAGS ?= --coverage-line
 # fewer jobs than the unmutated one, so grouping is switched off to let both give the same files.
 VL_GROUPS := --output-groups 0
 
+# VL_MAKE builds a model verilated without --build: $(call VL_MAKE,obj dir,model prefix,make arguments).
+# A testbench's initial blocks become C++ coroutines, which take minutes to compile with optimization.
+# A file that is mostly coroutine code is compiled without optimization and with the slow-code header,
+# as Verilator does for its run-once code, and the RTL, checkers and models keep -Os. Once linked, the
+# objects, libraries and precompiled headers (about 170 MB a model) are deleted unless VL_KEEP_OBJECTS
+# is set, because nothing reads them again and the compiler cache holds the objects.
+VL_KEEP_OBJECTS ?=
+VL_SLOW_AWK := /^VlCoroutine / { inside = 1 } { lines[FILENAME]++; body[FILENAME] += inside } /^}/ { inside = 0 } \
+  END { for (f in lines) if (2 * body[f] > lines[f]) { sub(/cpp$$/, "o", f); \
+  print f ": OPT_FAST = $$(OPT_SLOW)\n" f ": VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n" f ": $$(VK_PCH_H).slow.gch" } }
+VL_MAKE = cd $(1) && awk '$(VL_SLOW_AWK)' *.cpp > initial.mk && make -f $(2).mk -f initial.mk -j $(JOBS) $(3) \
+  $(if $(VL_KEEP_OBJECTS),,&& rm -f *.o *.a *.gch)
+
 # ccache, where installed, lets a mutant build take its unchanged files from the unmutated build
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache

@@ -16,18 +16,11 @@ TOP_TIMEOUT ?= 300
 test-top-build: $(TOP_DIR)/obj/Vbz_tb_top
 
 # Each test group is an initial block with the tasks of its tests inlined, and becomes one C++
-# coroutine of up to 10 MB that takes minutes to compile at -Os. A file that is mostly coroutine
-# code is compiled without optimization and with the slow-code header, as Verilator does for its
-# run-once code. The RTL, checkers and models sit in the other files and keep -Os.
-TOP_INITIAL_AWK := /^VlCoroutine / { inside = 1 } { lines[FILENAME]++; body[FILENAME] += inside } /^}/ { inside = 0 } \
-  END { for (f in lines) if (2 * body[f] > lines[f]) { sub(/cpp$$/, "o", f); \
-  print f ": OPT_FAST = $$(OPT_SLOW)\n" f ": VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n" f ": $$(VK_PCH_H).slow.gch" } }
-
+# coroutine of up to 10 MB, compiled at -O0 by VL_MAKE.
 $(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TOP_CHK) $(TOP_VLT) $(RTL_F) $(wildcard rtl/*.v rtl/include/*.vh)
 	mkdir -p $(TOP_DIR)
 	( $(VERILATOR) $(TOP_VFLAGS) $(TOP_VLT) -f $(RTL_F) $(TOP_CHK) $(TOP_TB) \
-	  && cd $(TOP_DIR)/obj && awk '$(TOP_INITIAL_AWK)' *.cpp > initial.mk \
-	  && make -f Vbz_tb_top.mk -f initial.mk -j $(JOBS) ) > $(TOP_DIR)/build.log 2>&1 \
+	  && $(call VL_MAKE,$(TOP_DIR)/obj,Vbz_tb_top) ) > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # one line per test in list order, then the totals; JOBS tests run at once

@@ -4,29 +4,32 @@ RB_RAM := rtl/bz_ram_1r1w.v
 RB_RTL := rtl/bz_req_buffer.v rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v rtl/bz_rb_credit.v $(RB_RAM)
 RB_TESTS := first_access credit_reserved credit_shared chain_one_line trackers_busy recall_block \
   interleaved reset_mid fair random
-RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb
 RB_SBY := $(wildcard formal/rb/*.sby)
 RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall rcl_beat_swap rcl_data_first rcl_data_after
-RB_RCL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+RB_RCL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
   -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
-RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
+RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
   --Mdir $(RB_DIR)/fv_obj --top-module bz_rb_fv_tb
 
 .PHONY: test-rb formal-rb lint-rb elab-rb
 
 $(RB_DIR)/obj/Vbz_rb_tb: $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/unit/rb/bz_rb_tb.sv
 	mkdir -p $(RB_DIR)
-	$(VERILATOR) $(RB_VFLAGS) $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/unit/rb/bz_rb_tb.sv > $(RB_DIR)/build.log 2>&1 \
+	( $(VERILATOR) $(RB_VFLAGS) $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/unit/rb/bz_rb_tb.sv \
+	  && $(call VL_MAKE,$(RB_DIR)/obj,Vbz_rb_tb) ) > $(RB_DIR)/build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/build.log; exit 1; }
 
 $(RB_DIR)/fv_obj/Vbz_rb_fv_tb: rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v formal/rb/bz_rb_order_fv.sv dv/unit/rb/bz_rb_fv_tb.sv
 	mkdir -p $(RB_DIR)
-	$(VERILATOR) $(RB_FV_VFLAGS) $^ > $(RB_DIR)/fv_build.log 2>&1 || { tail -40 $(RB_DIR)/fv_build.log; exit 1; }
+	( $(VERILATOR) $(RB_FV_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/fv_obj,Vbz_rb_fv_tb) ) > $(RB_DIR)/fv_build.log 2>&1 \
+	  || { tail -40 $(RB_DIR)/fv_build.log; exit 1; }
 
 $(RB_DIR)/rcl_obj/Vbz_rcl_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/unit/rb/bz_rcl_tb.sv
 	mkdir -p $(RB_DIR)
-	$(VERILATOR) $(RB_RCL_VFLAGS) $^ > $(RB_DIR)/rcl_build.log 2>&1 || { tail -40 $(RB_DIR)/rcl_build.log; exit 1; }
+	( $(VERILATOR) $(RB_RCL_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/rcl_obj,Vbz_rcl_tb) ) > $(RB_DIR)/rcl_build.log 2>&1 \
+	  || { tail -40 $(RB_DIR)/rcl_build.log; exit 1; }
 
 # a wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL
 test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb

@@ -5,7 +5,8 @@ SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/chk/bz_sf_walk_chk.sv dv/unit/sf/bz_sf_tb.s
 SF_SEED ?= 1
 SF_TIMEOUT ?= 900
 # the testbench model makes one large C++ file: split it and compile without optimization
-SF_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --output-split 5000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+SF_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --output-split 5000
+SF_MAKE := OPT_FAST=-O0 OPT_SLOW=-O0
 
 .PHONY: test-sf
 
@@ -24,9 +25,10 @@ test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
 
 $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
 	mkdir -p $(SF_BUILD)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O1 \
+	$(VERILATOR) --main --exe --timing --assert --x-assign unique --x-initial unique -O1 \
 	  $(SF_VFLAGS) -j $(JOBS) $(RTL_INC) --top-module bz_sf_tb --Mdir $(SF_BUILD)/obj -o Vbz_sf_tb \
 	  $(SF_RTL) $(SF_TB)
+	$(call VL_MAKE,$(SF_BUILD)/obj,Vbz_sf_tb,$(SF_MAKE))
 
 # random and walk tests at layout size (not part of test-sf); the other directed tests use full-size
 # trackers and sets and are compiled but not run, hence -Wno-SELRANGE
@@ -39,6 +41,7 @@ test-sf-layout: $(SF_BUILD)/obj_layout/Vbz_sf_tb
 
 $(SF_BUILD)/obj_layout/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
 	mkdir -p $(SF_BUILD)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O1 \
+	$(VERILATOR) --main --exe --timing --assert --x-assign unique --x-initial unique -O1 \
 	  $(SF_VFLAGS) -j $(JOBS) $(RTL_INC) +define+BZ_SIZE_LAYOUT -Wno-SELRANGE --top-module bz_sf_tb \
 	  --Mdir $(SF_BUILD)/obj_layout -o Vbz_sf_tb $(SF_RTL) $(SF_TB)
+	$(call VL_MAKE,$(SF_BUILD)/obj_layout,Vbz_sf_tb,$(SF_MAKE))

@@ -94,11 +94,18 @@ expected on the machine.
 Every testbench is verilated into separate C++ files (`--output-groups 0`),
 so that a compile spreads over `JOBS` cores and gives the same files at any job
 count. Every test group of the top-level testbench turns into one C++ coroutine
-of up to 10 MB, which takes minutes to compile with optimization. A file that holds mostly coroutine code
-is therefore compiled at `-O0`, and the RTL, checkers and models keep `-Os`.
-Where ccache is installed, every C++ compile goes through it with the cache in
-`build/ccache`, and `make mutants` starts after the unmutated builds, so that a
-mutant build compiles only the files that its change touches.
+of up to 10 MB, which takes minutes to compile with optimization, and the
+initial blocks of the unit testbenches turn into coroutine files in the same
+way. In every testbench build a file that holds mostly coroutine code is
+therefore compiled at `-O0`, and the RTL, checkers and models keep `-Os` (the
+filter unit testbench compiles every file at `-O0`). Once a testbench is
+linked, its objects, libraries and precompiled headers are deleted, about
+170 MB a build, unless `VL_KEEP_OBJECTS` is set. Where ccache is installed,
+every C++ compile goes through it with the cache in `build/ccache`, bounded by
+`CCACHE_MAXSIZE` (1 GB), and `make mutants` starts after the unmutated builds,
+so that a mutant build compiles only the files that its change touches. Each
+mutant row copies only the sources, and its build files are deleted once the
+row is judged.
 
 | target | what it does |
 |---|---|
