@@ -9,7 +9,7 @@ TOP_CHK := $(wildcard dv/chk/*.sv)
 TOP_VLT := rtl/lint.vlt dv/tb/bz_tb.vlt
 TOP_VFLAGS := $(if $(TOP_COVER),--coverage-line --coverage-user) --main --exe --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
   --unroll-count 8 -j $(JOBS) $(VL_GROUPS) --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
-TOP_TIMEOUT ?= 300
+TOP_TIMEOUT ?= 900
 
 .PHONY: test-top test-top-build
 
