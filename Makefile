@@ -30,7 +30,7 @@ VL_MAKE = cd $(1) && awk '$(VL_SLOW_AWK)' *.cpp > initial.mk && make -f $(2).mk 
 # ccache, where installed, lets a mutant build take its unchanged files from the unmutated build
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-# a whole make ci fills about 0.4 GB
+# a whole make ci fills about 0.35 GB
 export CCACHE_MAXSIZE ?= 1G
 
 # phases of make ci that run at once

@@ -103,9 +103,7 @@ linked, its objects, libraries and precompiled headers are deleted, about
 170 MB a build, unless `VL_KEEP_OBJECTS` is set. Where ccache is installed,
 every C++ compile goes through it with the cache in `build/ccache`, bounded by
 `CCACHE_MAXSIZE` (1 GB), and `make mutants` starts after the unmutated builds,
-so that a mutant build compiles only the files that its change touches. Each
-mutant row copies only the sources, and its build files are deleted once the
-row is judged.
+so that a mutant build compiles only the files that its change touches.
 
 | target | what it does |
 |---|---|
@@ -224,7 +222,8 @@ table. M35 was run against `drain_request_count` only, M43 failed
 `dr05_rand_few_sets` of the list and then `dr01_victim_in_flight` alone, and M05
 and M12 were judged by their proofs. In `.ci/run` on commit 47cb3dc, with every
 unit enabled and `MUTANT_JOBS` at 8, the mutant phase took 264 s and gave 25
-killed, 3 proved equivalent, 2 waived and none survived.
+killed, 3 proved equivalent, 2 waived and none survived. On commit 1b8ebc4, with
+the load of the machine near 30, it took 1,475 s with the same result.
 
 | row | unit | result | judged by |
 |---|---|---|---|
@@ -285,7 +284,7 @@ Each line gives the item and its reason.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
 - Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`, and `make coverage` on commit 47cb3dc hit 93 of the 99. Three reset points are listed because whether a reset meets their flit depends on the random streams, and no directed test hits them. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
-- `.ci/run` on a clean clone of commit 47cb3dc with an empty HOME passed in 599 s on the 8-core machine with nothing else running. Two earlier runs with other builds beside it (load 15 to 27) took 1,758 and 1,843 s, so CI time depends on the load of the machine. The unit testbenches still compile their test coroutines with optimization, and `make mutants` starts only after every unmutated build has ended.
+- `.ci/run` on a clean clone of commit 1b8ebc4 with an empty HOME passed in 2,300 s on the 8-core machine, with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. On commit 47cb3dc it passed in 599 s with nothing else running, so CI time depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
 - The atomic unit holds a result whose memory read failed until its AtomicData arrives, and the tracker's one result port waits with it, so other atomics wait behind a late AtomicData.
