@@ -14,9 +14,24 @@ COVERAGE_FLAGS ?= --coverage-line
 # fewer jobs than the unmutated one, so grouping is switched off to let both give the same files.
 VL_GROUPS := --output-groups 0
 
+# VL_MAKE builds a model verilated without --build: $(call VL_MAKE,obj dir,model prefix,make arguments).
+# A testbench's initial blocks become C++ coroutines, which take minutes to compile with optimization.
+# A file that is mostly coroutine code is compiled without optimization and with the slow-code header,
+# as Verilator does for its run-once code, and the RTL, checkers and models keep -Os. Once linked, the
+# objects, libraries and precompiled headers (about 170 MB a model) are deleted unless VL_KEEP_OBJECTS
+# is set, because nothing reads them again and the compiler cache holds the objects.
+VL_KEEP_OBJECTS ?=
+VL_SLOW_AWK := /^VlCoroutine / { inside = 1 } { lines[FILENAME]++; body[FILENAME] += inside } /^}/ { inside = 0 } \
+  END { for (f in lines) if (2 * body[f] > lines[f]) { sub(/cpp$$/, "o", f); \
+  print f ": OPT_FAST = $$(OPT_SLOW)\n" f ": VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n" f ": $$(VK_PCH_H).slow.gch" } }
+VL_MAKE = cd $(1) && awk '$(VL_SLOW_AWK)' *.cpp > initial.mk && make -f $(2).mk -f initial.mk -j $(JOBS) $(3) \
+  $(if $(VL_KEEP_OBJECTS),,&& rm -f *.o *.a *.gch)
+
 # ccache, where installed, lets a mutant build take its unchanged files from the unmutated build
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+# a whole make ci fills about 0.35 GB
+export CCACHE_MAXSIZE ?= 1G
 
 # phases of make ci that run at once
 CI_PHASES ?= 6
@@ -80,18 +95,35 @@ coverage: $(UNIT_TESTS) coverage-top
 coverage-top:
 	-$(MAKE) test-top BUILD=$(BUILD)/coverage TOP_COVER=1
 
-# protocol models (outside ci)
+# protocol models (outside ci); rumur is the Debian package of that name
+# one line per run, a run that errs or reaches the time-out fails, and the later runs still go
+MODEL_TIMEOUT ?= 900
+
 model:
+	command -v rumur > /dev/null || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
 	mkdir -p $(BUILD)/model
 	sed -e 's/^  NAGENT : 3;/  NAGENT : 4;/' model/bz_msg.m > $(BUILD)/model/bz_msg_4agent.m
 	sed -e 's/^  NSET : 1;/  NSET : 2;/' -e 's/^  NWAY : 2;/  NWAY : 1;/' -e 's/^  NLINE : 3;/  NLINE : 4;/' \
 	  -e 's/^  NTRK : 3;/  NTRK : 2;/' model/bz_pipe.m > $(BUILD)/model/bz_pipe_2set.m
+	grep -q '^  NAGENT : 4;' $(BUILD)/model/bz_msg_4agent.m || { echo "FAIL bz_msg_4agent: NAGENT not set"; exit 1; }
+	test $$(grep -cE '^  (NSET : 2|NWAY : 1|NLINE : 4|NTRK : 2);' $(BUILD)/model/bz_pipe_2set.m) -eq 4 \
+	  || { echo "FAIL bz_pipe_2set: sizes not set"; exit 1; }
+	@fail=0; \
 	for m in model/bz_msg.m $(BUILD)/model/bz_msg_4agent.m model/bz_pipe.m $(BUILD)/model/bz_pipe_2set.m; do \
-	  n=$$(basename $$m .m); \
-	  rumur --threads 2 --pack-state off $$m --output $(BUILD)/model/$$n.c; \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; \
-	  timeout 300 $(BUILD)/model/$$n | tee $(BUILD)/model/$$n.log; \
-	done
+	  n=$$(basename $$m .m); log=$(BUILD)/model/$$n.log; rc=0; \
+	  { rumur --threads 2 --pack-state off $$m --output $(BUILD)/model/$$n.c \
+	    && cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread \
+	    && timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$n; } > $$log 2>&1 || rc=$$?; \
+	  result=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $$log | sed 's/^[[:space:]]*//'); \
+	  if [ $$rc -eq 0 ] && grep -q 'No error found' $$log; then \
+	    echo "PASS $$n: $$result"; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "TIMEOUT $$n after $(MODEL_TIMEOUT) s (see $$log)"; fail=$$((fail + 1)); \
+	  else \
+	    echo "FAIL $$n status $$rc (see $$log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	test $$fail -eq 0
 
 # mutants: the table is drawn once (mutants-draw) and committed before any run
 # the unmutated builds go first to fill the compiler cache
