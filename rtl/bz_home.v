@@ -152,26 +152,35 @@ module bz_home (
   wire [        `BZ_AGENT_W-1:0] lk_agent;
   wire [         `BZ_KIND_W-1:0] lk_kind;
   wire                           lk_waiter;
+  // the f1 access is seen by the filter testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                           f1_valid;
   wire [          `BZ_HID_W-1:0] f1_hid;
   wire [       `BZ_SET_BITS-1:0] f1_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                           f1_way_block;
   wire                           f1_rcl_block;
   wire                           f2_valid;
   wire [          `BZ_HID_W-1:0] f2_hid;
-  wire [         `BZ_SFST_W-1:0] f2_status;
-  wire [       `BZ_RCL_BITS-1:0] f2_rcl_idx;
-  wire [          `BZ_ACT_W-1:0] f2_act;
-  wire [        `BZ_GRANT_W-1:0] f2_grant;
-  wire [           `BZ_ST_W-1:0] f2_state;
-  wire [        `BZ_AGENT_W-1:0] f2_owner;
-  wire [        `BZ_AGENT_W-1:0] f2_ptr1;
-  wire                           f2_ptr1_v;
-  wire [         `BZ_GROUPS-1:0] f2_vec;
-  wire [       `BZ_SNPCNT_W-1:0] f2_snp_cnt;
   wire [       `BZ_SET_BITS-1:0] f2_set;
-  wire [          `BZ_WAY_W-1:0] f2_way;
-  wire                           f2_alloc;
+  wire                           f3_valid;
+  wire [          `BZ_HID_W-1:0] f3_hid;
+  wire [         `BZ_SFST_W-1:0] f3_status;
+  wire [       `BZ_RCL_BITS-1:0] f3_rcl_idx;
+  wire [          `BZ_ACT_W-1:0] f3_act;
+  wire [        `BZ_GRANT_W-1:0] f3_grant;
+  wire [           `BZ_ST_W-1:0] f3_state;
+  wire [        `BZ_AGENT_W-1:0] f3_owner;
+  wire [        `BZ_AGENT_W-1:0] f3_ptr1;
+  wire                           f3_ptr1_v;
+  wire [         `BZ_GROUPS-1:0] f3_vec;
+  wire [       `BZ_SNPCNT_W-1:0] f3_snp_cnt;
+  // way ownership is kept by the filter pipeline per home id
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       `BZ_SET_BITS-1:0] f3_set;
+  wire [          `BZ_WAY_W-1:0] f3_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           f3_alloc;
   wire                           rel_valid;
   wire [          `BZ_HID_W-1:0] rel_hid;
 
@@ -477,19 +486,22 @@ module bz_home (
       .f1_rcl_block  (f1_rcl_block),
       .f2_valid      (f2_valid),
       .f2_hid        (f2_hid),
-      .f2_status     (f2_status),
-      .f2_rcl_idx    (f2_rcl_idx),
-      .f2_act        (f2_act),
-      .f2_grant      (f2_grant),
-      .f2_state      (f2_state),
-      .f2_owner      (f2_owner),
-      .f2_ptr1       (f2_ptr1),
-      .f2_ptr1_v     (f2_ptr1_v),
-      .f2_vec        (f2_vec),
-      .f2_snp_cnt    (f2_snp_cnt),
       .f2_set        (f2_set),
-      .f2_way        (f2_way),
-      .f2_alloc      (f2_alloc),
+      .f3_valid      (f3_valid),
+      .f3_hid        (f3_hid),
+      .f3_status     (f3_status),
+      .f3_rcl_idx    (f3_rcl_idx),
+      .f3_act        (f3_act),
+      .f3_grant      (f3_grant),
+      .f3_state      (f3_state),
+      .f3_owner      (f3_owner),
+      .f3_ptr1       (f3_ptr1),
+      .f3_ptr1_v     (f3_ptr1_v),
+      .f3_vec        (f3_vec),
+      .f3_snp_cnt    (f3_snp_cnt),
+      .f3_set        (f3_set),
+      .f3_way        (f3_way),
+      .f3_alloc      (f3_alloc),
       .rel_valid     (rel_valid),
       .rel_hid       (rel_hid),
       .rcl_free      (rcl_free),
@@ -658,26 +670,24 @@ module bz_home (
       .lk_agent      (lk_agent),
       .lk_kind       (lk_kind),
       .lk_waiter     (lk_waiter),
-      .f1_valid      (f1_valid),
-      .f1_hid        (f1_hid),
-      .f1_set        (f1_set),
       .f1_way_block  (f1_way_block),
       .f1_rcl_block  (f1_rcl_block),
       .f2_valid      (f2_valid),
       .f2_hid        (f2_hid),
-      .f2_status     (f2_status),
-      .f2_rcl_idx    (f2_rcl_idx),
-      .f2_act        (f2_act),
-      .f2_grant      (f2_grant),
-      .f2_state      (f2_state),
-      .f2_owner      (f2_owner),
-      .f2_ptr1       (f2_ptr1),
-      .f2_ptr1_v     (f2_ptr1_v),
-      .f2_vec        (f2_vec),
-      .f2_snp_cnt    (f2_snp_cnt),
       .f2_set        (f2_set),
-      .f2_way        (f2_way),
-      .f2_alloc      (f2_alloc),
+      .f3_valid      (f3_valid),
+      .f3_hid        (f3_hid),
+      .f3_status     (f3_status),
+      .f3_rcl_idx    (f3_rcl_idx),
+      .f3_act        (f3_act),
+      .f3_grant      (f3_grant),
+      .f3_state      (f3_state),
+      .f3_owner      (f3_owner),
+      .f3_ptr1       (f3_ptr1),
+      .f3_ptr1_v     (f3_ptr1_v),
+      .f3_vec        (f3_vec),
+      .f3_snp_cnt    (f3_snp_cnt),
+      .f3_alloc      (f3_alloc),
       .rel_valid     (rel_valid),
       .rel_hid       (rel_hid),
       .rcl_done_valid(rcl_done_valid),

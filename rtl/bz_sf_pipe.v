@@ -20,19 +20,22 @@ module bz_sf_pipe (
     input  wire                           f1_rcl_block,
     output wire                           f2_valid,
     output wire [          `BZ_HID_W-1:0] f2_hid,
-    output wire [         `BZ_SFST_W-1:0] f2_status,
-    output wire [       `BZ_RCL_BITS-1:0] f2_rcl_idx,
-    output wire [          `BZ_ACT_W-1:0] f2_act,
-    output wire [        `BZ_GRANT_W-1:0] f2_grant,
-    output wire [           `BZ_ST_W-1:0] f2_state,
-    output wire [        `BZ_AGENT_W-1:0] f2_owner,
-    output wire [        `BZ_AGENT_W-1:0] f2_ptr1,
-    output wire                           f2_ptr1_v,
-    output wire [         `BZ_GROUPS-1:0] f2_vec,
-    output wire [       `BZ_SNPCNT_W-1:0] f2_snp_cnt,
     output wire [       `BZ_SET_BITS-1:0] f2_set,
-    output wire [          `BZ_WAY_W-1:0] f2_way,
-    output wire                           f2_alloc,
+    output wire                           f3_valid,
+    output wire [          `BZ_HID_W-1:0] f3_hid,
+    output wire [         `BZ_SFST_W-1:0] f3_status,
+    output wire [       `BZ_RCL_BITS-1:0] f3_rcl_idx,
+    output wire [          `BZ_ACT_W-1:0] f3_act,
+    output wire [        `BZ_GRANT_W-1:0] f3_grant,
+    output wire [           `BZ_ST_W-1:0] f3_state,
+    output wire [        `BZ_AGENT_W-1:0] f3_owner,
+    output wire [        `BZ_AGENT_W-1:0] f3_ptr1,
+    output wire                           f3_ptr1_v,
+    output wire [         `BZ_GROUPS-1:0] f3_vec,
+    output wire [       `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    output wire [       `BZ_SET_BITS-1:0] f3_set,
+    output wire [          `BZ_WAY_W-1:0] f3_way,
+    output wire                           f3_alloc,
     input  wire                           rel_valid,
     input  wire [          `BZ_HID_W-1:0] rel_hid,
     input  wire [          `BZ_RCL_N-1:0] rcl_free,
@@ -410,6 +413,12 @@ module bz_sf_pipe (
   assign old_shr   = hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}};
 
   // F2: transaction table
+  wire [`BZ_SFST_W-1:0] f2_status;
+  wire [RCL_BITS-1:0] f2_rcl_idx;
+  wire [`BZ_ACT_W-1:0] f2_act;
+  wire [`BZ_GRANT_W-1:0] f2_grant;
+  wire [`BZ_SNPCNT_W-1:0] f2_snp_cnt;
+  wire f2_alloc;
   wire [ST_W-1:0] new_state;
   wire [SHR_W-1:0] new_shr;
   wire [ST_W-1:0] out_state;
@@ -478,18 +487,57 @@ module bz_sf_pipe (
       .alloc_need      (alloc_need)
   );
 
-  assign ok2       = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
+  assign ok2      = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
 
-  assign f2_valid  = f2_valid_reg && !f2_scrub_reg;
-  assign f2_hid    = f2_hid_reg;
-  assign f2_state  = out_state;
-  assign f2_owner  = out_shr[`BZ_SHR_PTR0];
-  assign f2_ptr1   = out_shr[`BZ_SHR_PTR1];
-  assign f2_ptr1_v = out_shr[`BZ_SHR_PTR1_V];
-  assign f2_vec    = out_shr[`BZ_SHR_VEC];
-  assign f2_set    = set2;
-  assign f2_way    = hit_way;
-  assign f2_alloc  = ok2 && keep;
+  assign f2_valid = f2_valid_reg && !f2_scrub_reg;
+  assign f2_hid   = f2_hid_reg;
+  assign f2_set   = set2;
+  assign f2_alloc = ok2 && keep;
+
+  // F2 decision registered toward the tracker
+  reg                    res_valid_reg;
+  reg [  `BZ_SFST_W-1:0] res_status_reg;
+  reg [    RCL_BITS-1:0] res_rcl_idx_reg;
+  reg [   `BZ_ACT_W-1:0] res_act_reg;
+  reg [ `BZ_GRANT_W-1:0] res_grant_reg;
+  reg [        ST_W-1:0] res_state_reg;
+  reg [       SHR_W-1:0] res_shr_reg;
+  reg [`BZ_SNPCNT_W-1:0] res_snp_cnt_reg;
+  reg                    res_alloc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_valid_reg <= 1'b0;
+    end else begin
+      res_valid_reg <= f2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_valid) begin
+      res_status_reg  <= f2_status;
+      res_rcl_idx_reg <= f2_rcl_idx;
+      res_act_reg     <= f2_act;
+      res_grant_reg   <= f2_grant;
+      res_state_reg   <= out_state;
+      res_shr_reg     <= out_shr;
+      res_snp_cnt_reg <= f2_snp_cnt;
+      res_alloc_reg   <= f2_alloc;
+    end
+  end
+
+  assign f3_valid   = res_valid_reg;
+  assign f3_status  = res_status_reg;
+  assign f3_rcl_idx = res_rcl_idx_reg;
+  assign f3_act     = res_act_reg;
+  assign f3_grant   = res_grant_reg;
+  assign f3_state   = res_state_reg;
+  assign f3_owner   = res_shr_reg[`BZ_SHR_PTR0];
+  assign f3_ptr1    = res_shr_reg[`BZ_SHR_PTR1];
+  assign f3_ptr1_v  = res_shr_reg[`BZ_SHR_PTR1_V];
+  assign f3_vec     = res_shr_reg[`BZ_SHR_VEC];
+  assign f3_snp_cnt = res_snp_cnt_reg;
+  assign f3_alloc   = res_alloc_reg;
 
   // F3 registers
   reg             f3_write_reg;
@@ -564,6 +612,10 @@ module bz_sf_pipe (
       end
     end
   end
+
+  assign f3_hid = f3_hid_reg;
+  assign f3_set = f3_set_reg;
+  assign f3_way = f3_hit_way_reg;
 
   // hold table
   wire [             WAY_W-1:0] way3;
@@ -710,7 +762,7 @@ module bz_sf_pipe (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // hold table contents are read by the bound checker only, the top sharer bit is always zero
-  wire unused_held = |{held_valid, held_set, held_way, out_shr[SHR_W-1]};
+  wire unused_held = |{held_valid, held_set, held_way, res_shr_reg[SHR_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

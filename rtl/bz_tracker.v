@@ -30,30 +30,26 @@ module bz_tracker (
     output wire [ `BZ_KIND_W-1:0] lk_kind,
     output wire                   lk_waiter,
 
-    input  wire                    f1_valid,
-    input  wire [   `BZ_HID_W-1:0] f1_hid,
-    input  wire [`BZ_SET_BITS-1:0] f1_set,
-    output wire                    f1_way_block,
-    output wire                    f1_rcl_block,
+    output wire f1_way_block,
+    output wire f1_rcl_block,
 
     input wire                    f2_valid,
     input wire [   `BZ_HID_W-1:0] f2_hid,
-    input wire [  `BZ_SFST_W-1:0] f2_status,
-    input wire [`BZ_RCL_BITS-1:0] f2_rcl_idx,
-    input wire [   `BZ_ACT_W-1:0] f2_act,
-    input wire [ `BZ_GRANT_W-1:0] f2_grant,
-    input wire [    `BZ_ST_W-1:0] f2_state,
-    input wire [ `BZ_AGENT_W-1:0] f2_owner,
-    input wire [ `BZ_AGENT_W-1:0] f2_ptr1,
-    input wire                    f2_ptr1_v,
-    input wire [  `BZ_GROUPS-1:0] f2_vec,
-    input wire [`BZ_SNPCNT_W-1:0] f2_snp_cnt,
-    // way ownership is kept by the filter pipeline per home id
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`BZ_SET_BITS-1:0] f2_set,
-    input wire [   `BZ_WAY_W-1:0] f2_way,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire                    f2_alloc,
+
+    input wire                    f3_valid,
+    input wire [   `BZ_HID_W-1:0] f3_hid,
+    input wire [  `BZ_SFST_W-1:0] f3_status,
+    input wire [`BZ_RCL_BITS-1:0] f3_rcl_idx,
+    input wire [   `BZ_ACT_W-1:0] f3_act,
+    input wire [ `BZ_GRANT_W-1:0] f3_grant,
+    input wire [    `BZ_ST_W-1:0] f3_state,
+    input wire [ `BZ_AGENT_W-1:0] f3_owner,
+    input wire [ `BZ_AGENT_W-1:0] f3_ptr1,
+    input wire                    f3_ptr1_v,
+    input wire [  `BZ_GROUPS-1:0] f3_vec,
+    input wire [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input wire                    f3_alloc,
 
     output wire                 rel_valid,
     output wire [`BZ_HID_W-1:0] rel_hid,
@@ -201,7 +197,7 @@ module bz_tracker (
   localparam [1:0] WC_WAY = 2'd1;
   localparam [1:0] WC_RCL_ANY = 2'd2;
   localparam [1:0] WC_RCL_LINE = 2'd3;
-  localparam HIST = 3;
+  localparam HIST = 4;
 
   // tracker state
   wire [            N-1:0] e_vld;
@@ -428,10 +424,10 @@ module bz_tracker (
   assign g_lk = g_lk_raw & {N{lk_load}};
 
 
-  // state of the waiter groups one cycle ahead: only the tracker in f2 changes its cause
+  // state of the waiter groups one cycle ahead: only the tracker in f3 changes its cause
   wire [N-1:0] mem_way;
   wire [N-1:0] mem_rcl;
-  wire [  1:0] f2_next_wc;
+  wire [  1:0] f3_next_wc;
 
   genvar t;
   generate
@@ -442,12 +438,12 @@ module bz_tracker (
   endgenerate
 
   // f1 blocks for younger accesses, decided as the access enters f0
-  wire [TB-1:0] f2_idx = f2_hid[TB-1:0];
-  wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
-  reg [N-1:0] f2_sel_reg;
+  wire [TB-1:0] f3_idx = f3_hid[TB-1:0];
+  wire f3_trk = f3_valid && !f3_hid[`BZ_HID_W-1];
+  reg [N-1:0] f3_sel_reg;
   wire [N-1:0] lk_self = {{(N - 1) {1'b0}}, !lk_hid[`BZ_HID_W-1]} << lk_idx;
   wire [N-1:0] lk_set_hit;
-  reg [SB-1:0] f2s_set_reg;
+  reg [SB-1:0] f3s_set_reg;
   reg f1_way_block_reg;
   reg f1_rcl_block_reg;
 
@@ -457,40 +453,40 @@ module bz_tracker (
     end
   endgenerate
 
-  wire f2_joins_way = f2_trk && (f2_next_wc == WC_WAY);
-  wire f2_joins_rcl = f2_trk && (f2_next_wc == WC_RCL_ANY);
+  wire f3_joins_way = f3_trk && (f3_next_wc == WC_WAY);
+  wire f3_joins_rcl = f3_trk && (f3_next_wc == WC_RCL_ANY);
 
   always @(posedge clk) begin
     if (lk_fire) begin
-      f1_way_block_reg <= |(mem_way & lk_set_hit & ~lk_self & ~f2_sel_reg) ||
-                          (f2_joins_way && (f2s_set_reg == lk_set));
-      f1_rcl_block_reg <= |(mem_rcl & ~lk_self & ~f2_sel_reg) || f2_joins_rcl;
+      f1_way_block_reg <= |(mem_way & lk_set_hit & ~lk_self & ~f3_sel_reg) ||
+                          (f3_joins_way && (f3s_set_reg == lk_set));
+      f1_rcl_block_reg <= |(mem_rcl & ~lk_self & ~f3_sel_reg) || f3_joins_rcl;
     end
   end
 
   assign f1_way_block = f1_way_block_reg;
   assign f1_rcl_block = f1_rcl_block_reg;
 
-  // f1: the entry whose lookup returns next cycle is read out, and its group counts taken
-  wire [TB-1:0] f1_idx = f1_hid[TB-1:0];
-  wire f1_trk = f1_valid && !f1_hid[`BZ_HID_W-1];
-  wire [N-1:0] f1_self = {{(N - 1) {1'b0}}, f1_trk} << f1_idx;
+  // f2: the entry whose result arrives next cycle is read out, and its group counts taken
+  wire [TB-1:0] f2_idx = f2_hid[TB-1:0];
+  wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
+  wire [N-1:0] f2_self = {{(N - 1) {1'b0}}, f2_trk} << f2_idx;
 
-  // the f2 entry select is registered from f1 so that no entry decodes f2_hid
+  // the f3 entry select is registered from f2 so that no entry decodes f3_hid
   always @(posedge clk) begin
     if (!rst_n) begin
-      f2_sel_reg <= {N{1'b0}};
+      f3_sel_reg <= {N{1'b0}};
     end else begin
-      f2_sel_reg <= f1_self;
+      f3_sel_reg <= f2_self;
     end
   end
-  wire [ N-1:0] f1_set_hit;
-  wire [TB-1:0] f1_cnt_way;
-  wire [TB-1:0] f1_cnt_rcl;
+  wire [ N-1:0] f2_set_hit;
+  wire [TB-1:0] f2_cnt_way;
+  wire [TB-1:0] f2_cnt_rcl;
 
   generate
-    for (t = 0; t < N; t = t + 1) begin : g_f1_set
-      assign f1_set_hit[t] = e_set[t*SB+:SB] == f1_set;
+    for (t = 0; t < N; t = t + 1) begin : g_f2_set
+      assign f2_set_hit[t] = e_set[t*SB+:SB] == f2_set;
     end
   endgenerate
 
@@ -498,92 +494,91 @@ module bz_tracker (
       .N(N),
       .W(TB)
   ) u_cnt_way (
-      .bits (mem_way & f1_set_hit & ~f1_self & ~f2_sel_reg),
-      .count(f1_cnt_way)
+      .bits (mem_way & f2_set_hit & ~f2_self & ~f3_sel_reg),
+      .count(f2_cnt_way)
   );
 
   bz_trk_popcount #(
       .N(N),
       .W(TB)
   ) u_cnt_rcl (
-      .bits (mem_rcl & ~f1_self & ~f2_sel_reg),
-      .count(f1_cnt_rcl)
+      .bits (mem_rcl & ~f2_self & ~f3_sel_reg),
+      .count(f2_cnt_rcl)
   );
 
-  wire f1_spec;
-  wire [N-1:0] spec_vec = {{(N - 1) {1'b0}}, f1_spec} << f1_idx;
-  reg [`BZ_OP_W-1:0] f2s_op_reg;
-  reg [1:0] f2s_wc_reg;
-  reg [TB-1:0] f2s_wpos_reg;
-  reg f2s_lk_rm_reg;
-  reg [`BZ_AGENT_W-1:0] f2s_src_reg;
-  reg [`BZ_TXN_W-1:0] f2s_txn_reg;
-  reg [`BZ_KIND_W-1:0] f2s_kind_reg;
-  reg [TB-1:0] f2s_cnt_way_reg;
-  reg [TB-1:0] f2s_cnt_rcl_reg;
-  reg f2s_line_busy_reg;
-  wire [TB-1:0] f1_wpos = e_wpos[f1_idx*TB+:TB];
-  wire [1:0] f1_wc = e_wcause[f1_idx*2+:2];
-  wire [SB-1:0] f1_e_set = e_set[f1_idx*SB+:SB];
+  wire f2_spec;
+  wire [N-1:0] spec_vec = {{(N - 1) {1'b0}}, f2_spec} << f2_idx;
+  reg [`BZ_OP_W-1:0] f3s_op_reg;
+  reg [1:0] f3s_wc_reg;
+  reg [TB-1:0] f3s_wpos_reg;
+  reg f3s_lk_rm_reg;
+  reg [`BZ_AGENT_W-1:0] f3s_src_reg;
+  reg [`BZ_TXN_W-1:0] f3s_txn_reg;
+  reg [`BZ_KIND_W-1:0] f3s_kind_reg;
+  reg [TB-1:0] f3s_cnt_way_reg;
+  reg [TB-1:0] f3s_cnt_rcl_reg;
+  reg f3s_line_busy_reg;
+  wire [TB-1:0] f2_wpos = e_wpos[f2_idx*TB+:TB];
+  wire [1:0] f2_wc = e_wcause[f2_idx*2+:2];
+  wire [SB-1:0] f2_e_set = e_set[f2_idx*SB+:SB];
   wire lv_valid;
   wire [1:0] lv_cause;
   wire [TB-1:0] lv_pos;
-  wire f1_lv_hit = lv_valid && ((f1_wc == WC_WAY) || (f1_wc == WC_RCL_ANY)) && (f1_wc == lv_cause) &&
-                   ((f1_wc == WC_RCL_ANY) || (f1_e_set == f2s_set_reg));
+  wire f2_lv_hit = lv_valid && ((f2_wc == WC_WAY) || (f2_wc == WC_RCL_ANY)) && (f2_wc == lv_cause) &&
+                   ((f2_wc == WC_RCL_ANY) || (f2_e_set == f3s_set_reg));
 
   always @(posedge clk) begin
-    f2s_op_reg        <= e_op[f1_idx*`BZ_OP_W+:`BZ_OP_W];
-    f2s_set_reg       <= f1_e_set;
-    f2s_wc_reg        <= f1_wc;
-    f2s_wpos_reg      <= (f1_lv_hit && (f1_wpos > lv_pos)) ? f1_wpos - 1'b1 : f1_wpos;
-    f2s_lk_rm_reg     <= e_lk_rm[f1_idx];
-    f2s_src_reg       <= e_src[f1_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
-    f2s_txn_reg       <= e_txn[f1_idx*`BZ_TXN_W+:`BZ_TXN_W];
-    f2s_kind_reg      <= e_kind[f1_idx*`BZ_KIND_W+:`BZ_KIND_W];
-    f2s_cnt_way_reg   <= f1_cnt_way + {{(TB - 1) {1'b0}}, f2_joins_way && (f2s_set_reg == f1_set)};
-    f2s_cnt_rcl_reg   <= f1_cnt_rcl + {{(TB - 1) {1'b0}}, f2_joins_rcl};
-    f2s_line_busy_reg <= e_db_v[f1_idx] || e_tdb_sent[f1_idx] || f1_spec;
+    f3s_op_reg        <= e_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
+    f3s_set_reg       <= f2_e_set;
+    f3s_wc_reg        <= f2_wc;
+    f3s_wpos_reg      <= (f2_lv_hit && (f2_wpos > lv_pos)) ? f2_wpos - 1'b1 : f2_wpos;
+    f3s_lk_rm_reg     <= e_lk_rm[f2_idx];
+    f3s_src_reg       <= e_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
+    f3s_txn_reg       <= e_txn[f2_idx*`BZ_TXN_W+:`BZ_TXN_W];
+    f3s_kind_reg      <= e_kind[f2_idx*`BZ_KIND_W+:`BZ_KIND_W];
+    f3s_cnt_way_reg   <= f2_cnt_way + {{(TB - 1) {1'b0}}, f3_joins_way && (f3s_set_reg == f2_set)};
+    f3s_cnt_rcl_reg   <= f2_cnt_rcl + {{(TB - 1) {1'b0}}, f3_joins_rcl};
+    f3s_line_busy_reg <= e_db_v[f2_idx] || e_tdb_sent[f2_idx] || f2_spec;
   end
 
-  wire [LA_W-1:0] f2_line;
+  wire [LA_W-1:0] f3_line;
 
-  bz_trk_line_rd u_line_f2 (
+  bz_trk_line_rd u_line_f3 (
       .clk    (clk),
       .wr_en  (line_wr),
       .wr_idx (alloc_idx_reg),
       .wr_line(line_wr_la),
-      .rd_en  (f1_trk),
-      .rd_idx (f1_idx),
+      .rd_en  (f2_trk),
+      .rd_idx (f2_idx),
       .ld_en  (1'b0),
       .ld_line({LA_W{1'b0}}),
-      .line   (f2_line)
+      .line   (f3_line)
   );
 
-  // f2 result, from the filter and the registered entry read-out only
-  wire f2_ok = f2_status == `BZ_SFST_OK;
-  wire f2_lookup = f2_trk && !f2s_lk_rm_reg && f2_ok;
+  // f3 result, from the registered filter decision and entry read-out only
+  wire f3_ok = f3_status == `BZ_SFST_OK;
+  wire f3_lookup = f3_trk && !f3s_lk_rm_reg && f3_ok;
   // the top sharer bit is spare in both forms
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BZ_SHR_W-1:0]      f2_shr = (f2_state == `BZ_ST_COARSE) ? {{(`BZ_SHR_W - `BZ_GROUPS) {1'b0}}, f2_vec} :
-                                     {{(`BZ_SHR_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f2_ptr1_v, f2_ptr1, f2_owner};
+  wire [`BZ_SHR_W-1:0]      f3_shr = (f3_state == `BZ_ST_COARSE) ? {{(`BZ_SHR_W - `BZ_GROUPS) {1'b0}}, f3_vec} :
+                                     {{(`BZ_SHR_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f3_ptr1_v, f3_ptr1, f3_owner};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // a remove lookup names the owner that the filter returned at f2
+  // a remove lookup names the owner that the filter returned at f3
 
   bz_trk_line_rd #(
       .LINE_W(`BZ_AGENT_W)
   ) u_owner_lk (
       .clk    (clk),
-      .wr_en  (f2_lookup),
-      .wr_idx (f2_idx),
-      .wr_line(f2_owner),
+      .wr_en  (f3_lookup),
+      .wr_idx (f3_idx),
+      .wr_line(f3_owner),
       .rd_en  (lk_load),
       .rd_idx (i_lk),
       .ld_en  (1'b0),
       .ld_line({`BZ_AGENT_W{1'b0}}),
       .line   (lk_owner)
   );
-
   wire d_fwd;
   wire d_tdb;
   wire d_job;
@@ -605,10 +600,10 @@ module bz_tracker (
   wire [`BZ_SNPCNT_W-1:0] d_acks;
 
   bz_trk_issue u_issue (
-      .f2_act     (f2_act),
-      .f2_snp_cnt (f2_snp_cnt),
-      .req_op     (f2s_op_reg),
-      .req_kind   (f2s_kind_reg),
+      .f3_act     (f3_act),
+      .f3_snp_cnt (f3_snp_cnt),
+      .req_op     (f3s_op_reg),
+      .req_kind   (f3s_kind_reg),
       .d_fwd      (d_fwd),
       .d_tdb      (d_tdb),
       .d_job      (d_job),
@@ -631,25 +626,25 @@ module bz_tracker (
   );
 
   // wait causes: leave, join position and wake-ups missed in flight
-  reg [1:0] f2_cause;
+  reg [1:0] f3_cause;
   always @* begin
-    case (f2_status)
-      `BZ_SFST_WAIT_WAY:      f2_cause = WC_WAY;
-      `BZ_SFST_WAIT_RCL_ANY:  f2_cause = WC_RCL_ANY;
-      `BZ_SFST_WAIT_RCL_LINE: f2_cause = WC_RCL_LINE;
-      default:                f2_cause = WC_NONE;
+    case (f3_status)
+      `BZ_SFST_WAIT_WAY:      f3_cause = WC_WAY;
+      `BZ_SFST_WAIT_RCL_ANY:  f3_cause = WC_RCL_ANY;
+      `BZ_SFST_WAIT_RCL_LINE: f3_cause = WC_RCL_LINE;
+      default:                f3_cause = WC_NONE;
     endcase
   end
 
-  wire f2_is_wait = f2_cause != WC_NONE;
-  wire f2_e_member = (f2s_wc_reg == WC_WAY) || (f2s_wc_reg == WC_RCL_ANY);
+  wire f3_is_wait = f3_cause != WC_NONE;
+  wire f3_e_member = (f3s_wc_reg == WC_WAY) || (f3s_wc_reg == WC_RCL_ANY);
 
-  assign f2_next_wc = f2s_lk_rm_reg ? f2s_wc_reg :
-                      f2_ok ? WC_NONE : f2_is_wait ? f2_cause : f2s_wc_reg;
-  assign lv_valid = f2_trk && !f2s_lk_rm_reg && f2_e_member &&
-                    (f2_ok || (f2_is_wait && (f2_cause != f2s_wc_reg)));
-  assign lv_cause = f2s_wc_reg;
-  assign lv_pos = f2s_wpos_reg;
+  assign f3_next_wc = f3s_lk_rm_reg ? f3s_wc_reg :
+                      f3_ok ? WC_NONE : f3_is_wait ? f3_cause : f3s_wc_reg;
+  assign lv_valid = f3_trk && !f3s_lk_rm_reg && f3_e_member &&
+                    (f3_ok || (f3_is_wait && (f3_cause != f3s_wc_reg)));
+  assign lv_cause = f3s_wc_reg;
+  assign lv_pos = f3s_wpos_reg;
 
   // allocation terms decoded once for all entries
   wire dsp_agent = dsp_payload[`BZ_PL_KIND] == `BZ_KIND_AGENT;
@@ -660,11 +655,11 @@ module bz_tracker (
   wire alloc_rsv = dsp_agent && !dsp_payload[`BZ_PL_SHARED];
 
   // status terms gated per entry, so no status bit fans out to every entry
-  wire [N-1:0] f2_ok_sel = f2_sel_reg & {N{f2_ok}};
-  wire [N-1:0] f2_wait_sel = f2_sel_reg & {N{f2_is_wait}};
+  wire [N-1:0] f3_ok_sel = f3_sel_reg & {N{f3_ok}};
+  wire [N-1:0] f3_wait_sel = f3_sel_reg & {N{f3_is_wait}};
 
-  wire [TB-1:0] join_pos = (f2_cause == WC_WAY) ? f2s_cnt_way_reg : f2s_cnt_rcl_reg;
-  wire [TB-1:0] eff_pos = (f2_cause == f2s_wc_reg) ? f2s_wpos_reg : join_pos;
+  wire [TB-1:0] join_pos = (f3_cause == WC_WAY) ? f3s_cnt_way_reg : f3s_cnt_rcl_reg;
+  wire [TB-1:0] eff_pos = (f3_cause == f3s_wc_reg) ? f3s_wpos_reg : join_pos;
 
   // any tracker finishing in a set wakes that set, because a younger access counted as a way
   // claim may finish without ever holding a way
@@ -682,20 +677,20 @@ module bz_tracker (
   integer h;
 
   always @* begin
-    seen_way      = rel_now && (rel_now_set == f2s_set_reg);
+    seen_way      = rel_now && (rel_now_set == f3s_set_reg);
     seen_rcl_any  = rcl_done_valid;
-    seen_rcl_line = rcl_done_valid && (rcl_done_idx == f2_rcl_idx);
+    seen_rcl_line = rcl_done_valid && (rcl_done_idx == f3_rcl_idx);
     for (h = 0; h < HIST; h = h + 1) begin
-      seen_way = seen_way || (hist_rel_reg[h] && (hist_rel_set_reg[h*SB+:SB] == f2s_set_reg));
+      seen_way = seen_way || (hist_rel_reg[h] && (hist_rel_set_reg[h*SB+:SB] == f3s_set_reg));
       seen_rcl_any = seen_rcl_any || hist_rcl_reg[h];
       seen_rcl_line = seen_rcl_line ||
-                      (hist_rcl_reg[h] && (hist_rcl_idx_reg[h*`BZ_RCL_BITS+:`BZ_RCL_BITS] == f2_rcl_idx));
+                      (hist_rcl_reg[h] && (hist_rcl_idx_reg[h*`BZ_RCL_BITS+:`BZ_RCL_BITS] == f3_rcl_idx));
     end
   end
 
-  wire f2_wake = ((f2_cause == WC_WAY) && seen_way && (eff_pos == {TB{1'b0}})) ||
-                 ((f2_cause == WC_RCL_ANY) && seen_rcl_any && (eff_pos == {TB{1'b0}})) ||
-                 ((f2_cause == WC_RCL_LINE) && seen_rcl_line);
+  wire f3_wake = ((f3_cause == WC_WAY) && seen_way && (eff_pos == {TB{1'b0}})) ||
+                 ((f3_cause == WC_RCL_ANY) && seen_rcl_any && (eff_pos == {TB{1'b0}})) ||
+                 ((f3_cause == WC_RCL_LINE) && seen_rcl_line);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -712,23 +707,23 @@ module bz_tracker (
     hist_rcl_idx_reg <= {hist_rcl_idx_reg[(HIST-1)*`BZ_RCL_BITS-1:0], rcl_done_idx};
   end
 
-  // f2 commands go straight into a free output register when no older request waits for it
+  // f3 commands go straight into a free output register when no older request waits for it
   wire tdb_slot;
   wire job_slot;
   wire rd_slot;
   reg tdb_valid_reg;
   reg [TB-1:0] tdb_idx_reg;
   wire tdb_take = tdb_valid_reg && tdb_ready;
-  wire line_now = f2_trk && tdb_take && (tdb_idx_reg == f2_idx);
-  wire f2_fire_tdb = f2_lookup && d_tdb && !f2s_line_busy_reg && tdb_slot && !p_tdb;
-  wire f2_fire_rd = f2_lookup && d_rd && (!d_rd_buf || line_now) && rd_slot && !p_rd;
-  wire f2_fire_job = f2_lookup && d_job && (!d_tdb || line_now) && job_slot && !p_job;
+  wire line_now = f3_trk && tdb_take && (tdb_idx_reg == f3_idx);
+  wire f3_fire_tdb = f3_lookup && d_tdb && !f3s_line_busy_reg && tdb_slot && !p_tdb;
+  wire f3_fire_rd = f3_lookup && d_rd && (!d_rd_buf || line_now) && rd_slot && !p_rd;
+  wire f3_fire_job = f3_lookup && d_job && (!d_tdb || line_now) && job_slot && !p_job;
 
   // while few trackers are busy, a read that may be forwarded reserves its data-buffer line at
-  // f1, so a forward with data home leaves straight from f2
+  // f2, so a forward with data home leaves straight from f3
   wire [TB-1:0] busy_cnt;
   reg light_reg;
-  wire [`BZ_OP_W-1:0] f1_op = e_op[f1_idx*`BZ_OP_W+:`BZ_OP_W];
+  wire [`BZ_OP_W-1:0] f2_op = e_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
 
   bz_trk_popcount #(
       .N(N),
@@ -746,9 +741,9 @@ module bz_tracker (
     end
   end
 
-  assign f1_spec = f1_trk && light_reg && !e_lk_rm[f1_idx] && !e_db_v[f1_idx] && !e_tdb_sent[f1_idx] &&
-                   ((f1_op == `BZ_OP_RD_SHARED) || (f1_op == `BZ_OP_RD_ONCE)) &&
-                   tdb_slot && !p_tdb && !f2_fire_tdb;
+  assign f2_spec = f2_trk && light_reg && !e_lk_rm[f2_idx] && !e_db_v[f2_idx] && !e_tdb_sent[f2_idx] &&
+                   ((f2_op == `BZ_OP_RD_SHARED) || (f2_op == `BZ_OP_RD_ONCE)) &&
+                   tdb_slot && !p_tdb && !f3_fire_tdb;
 
   // per-tracker event selects
   wire [N-1:0] tdb_done_vec = {{(N - 1) {1'b0}}, tdb_take} << tdb_idx_reg;
@@ -799,14 +794,14 @@ module bz_tracker (
           .aex_done      (aex_done_vec[t]),
           .tdb_done      (tdb_done_vec[t]),
           .tdb_line      (tdb_line),
-          .f2_sel        (f2_sel_reg[t]),
-          .f2_ok         (f2_ok_sel[t]),
-          .f2_wait       (f2_wait_sel[t]),
-          .f2_cause      (f2_cause),
-          .f2_rcl_idx    (f2_rcl_idx),
-          .f2_alloc      (f2_alloc),
-          .f2_grant      (f2_grant),
-          .f2_acks       (d_acks),
+          .f3_sel        (f3_sel_reg[t]),
+          .f3_ok         (f3_ok_sel[t]),
+          .f3_wait       (f3_wait_sel[t]),
+          .f3_cause      (f3_cause),
+          .f3_rcl_idx    (f3_rcl_idx),
+          .f3_alloc      (f3_alloc),
+          .f3_grant      (f3_grant),
+          .f3_acks       (d_acks),
           .d_fwd         (d_fwd),
           .d_tdb         (d_tdb),
           .d_job         (d_job),
@@ -823,13 +818,13 @@ module bz_tracker (
           .d_io_wr       (d_io_wr),
           .d_copy        (d_copy),
           .d_atomic      (d_atomic),
-          .f2_fire_tdb   (f2_fire_tdb),
-          .f2_fire_job   (f2_fire_job),
-          .f2_fire_rd    (f2_fire_rd),
-          .f2_pos        (join_pos),
-          .f2_wake       (f2_wake),
-          .f2_trk_set    (f2s_set_reg),
-          .f1_set        (f1_set),
+          .f3_fire_tdb   (f3_fire_tdb),
+          .f3_fire_job   (f3_fire_job),
+          .f3_fire_rd    (f3_fire_rd),
+          .f3_pos        (join_pos),
+          .f3_wake       (f3_wake),
+          .f3_trk_set    (f3s_set_reg),
+          .f2_set        (f2_set),
           .lv_valid      (lv_valid),
           .lv_cause      (lv_cause),
           .lv_pos        (lv_pos),
@@ -935,13 +930,13 @@ module bz_tracker (
 
   // data-buffer reservation
   reg [TB-1:0] tdb_pick;
-  wire tdb_load = f2_fire_tdb || (p_tdb && tdb_slot) || f1_spec;
+  wire tdb_load = f3_fire_tdb || (p_tdb && tdb_slot) || f2_spec;
 
   assign tdb_slot = !tdb_valid_reg || tdb_ready;
   assign g_tdb = g_tdb_raw & {N{p_tdb && tdb_slot}};
 
   always @* begin
-    tdb_pick = f2_fire_tdb ? f2_idx : p_tdb ? i_tdb : f1_idx;
+    tdb_pick = f3_fire_tdb ? f3_idx : p_tdb ? i_tdb : f2_idx;
   end
 
   always @(posedge clk) begin
@@ -955,8 +950,8 @@ module bz_tracker (
   localparam [`BZ_DB_W-1:0] IO_BASE = `BZ_DB_IO_BASE;
   reg tdb_fixed_reg;
   reg [`BZ_IO_SLOT_W-1:0] tdb_slot_reg;
-  wire tdb_fixed_n = f2_fire_tdb ? d_fixed : p_tdb ? e_fixed[i_tdb] : 1'b0;
-  wire [`BZ_IO_SLOT_W-1:0] tdb_slot_n = f2_fire_tdb ? f2s_src_reg[`BZ_IO_SLOT_W-1:0] :
+  wire tdb_fixed_n = f3_fire_tdb ? d_fixed : p_tdb ? e_fixed[i_tdb] : 1'b0;
+  wire [`BZ_IO_SLOT_W-1:0] tdb_slot_n = f3_fire_tdb ? f3s_src_reg[`BZ_IO_SLOT_W-1:0] :
                                         e_src[i_tdb*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
 
   always @(posedge clk) begin
@@ -993,14 +988,14 @@ module bz_tracker (
       .line_wr      (line_wr),
       .alloc_idx_reg(alloc_idx_reg),
       .dsp_sla      (dsp_sla),
-      .f2_fire_rd   (f2_fire_rd),
-      .f2_idx       (f2_idx),
+      .f3_fire_rd   (f3_fire_rd),
+      .f3_idx       (f3_idx),
       .d_rd_buf     (d_rd_buf),
       .tdb_line     (tdb_line),
-      .f2s_src_reg  (f2s_src_reg),
-      .f2s_txn_reg  (f2s_txn_reg),
-      .f2_grant     (f2_grant),
-      .f2_sla       (f2_line[LA_W-1-:`BZ_SLA_W]),
+      .f3s_src_reg  (f3s_src_reg),
+      .f3s_txn_reg  (f3s_txn_reg),
+      .f3_grant     (f3_grant),
+      .f3_sla       (f3_line[LA_W-1-:`BZ_SLA_W]),
       .rd_valid     (rd_valid),
       .rd_ready     (rd_ready),
       .rd_hid       (rd_hid),
@@ -1036,18 +1031,18 @@ module bz_tracker (
       .line_wr      (line_wr),
       .alloc_idx_reg(alloc_idx_reg),
       .line_wr_la   (line_wr_la),
-      .f2_lookup    (f2_lookup),
-      .f2_fire_job  (f2_fire_job),
-      .f2_idx       (f2_idx),
-      .f2_line      (f2_line),
+      .f3_lookup    (f3_lookup),
+      .f3_fire_job  (f3_fire_job),
+      .f3_idx       (f3_idx),
+      .f3_line      (f3_line),
       .d_job        (d_job),
       .d_fwd        (d_fwd),
       .d_snp_op     (d_snp_op),
       .d_excl       (d_excl),
-      .f2_state     (f2_state),
-      .f2_shr       (f2_shr[`BZ_SHR_W-2:0]),
-      .f2s_src_reg  (f2s_src_reg),
-      .f2s_txn_reg  (f2s_txn_reg),
+      .f3_state     (f3_state),
+      .f3_shr       (f3_shr[`BZ_SHR_W-2:0]),
+      .f3s_src_reg  (f3s_src_reg),
+      .f3s_txn_reg  (f3s_txn_reg),
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job_hid      (job_hid),
@@ -1149,12 +1144,12 @@ module bz_tracker (
     if (!rst_n) begin
       io_acq_valid_reg <= 1'b0;
     end else begin
-      io_acq_valid_reg <= f2_lookup && d_io_wr;
+      io_acq_valid_reg <= f3_lookup && d_io_wr;
     end
   end
 
   always @(posedge clk) begin
-    io_acq_slot_reg <= f2s_src_reg[`BZ_IO_SLOT_W-1:0];
+    io_acq_slot_reg <= f3s_src_reg[`BZ_IO_SLOT_W-1:0];
   end
 
   assign io_acq_valid = io_acq_valid_reg;
@@ -1203,13 +1198,13 @@ module bz_tracker (
     if (!rst_n) begin
       drn_err_valid <= 1'b0;
     end else begin
-      drn_err_valid <= f2_lookup && (f2_act == `BZ_ACT_ERR);
+      drn_err_valid <= f3_lookup && (f3_act == `BZ_ACT_ERR);
     end
   end
 
   always @(posedge clk) begin
-    drn_err_agent <= f2s_src_reg;
-    drn_err_la    <= f2_line;
+    drn_err_agent <= f3s_src_reg;
+    drn_err_la    <= f3_line;
   end
 
 endmodule

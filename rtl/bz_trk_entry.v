@@ -36,15 +36,15 @@ module bz_trk_entry (
     input wire                ats_done,
     input wire                aex_done,
 
-    // lookup result at f2
-    input wire                    f2_sel,
-    input wire                    f2_ok,
-    input wire                    f2_wait,
-    input wire [             1:0] f2_cause,
-    input wire [`BZ_RCL_BITS-1:0] f2_rcl_idx,
-    input wire                    f2_alloc,
-    input wire [ `BZ_GRANT_W-1:0] f2_grant,
-    input wire [`BZ_SNPCNT_W-1:0] f2_acks,
+    // lookup result at f3
+    input wire                    f3_sel,
+    input wire                    f3_ok,
+    input wire                    f3_wait,
+    input wire [             1:0] f3_cause,
+    input wire [`BZ_RCL_BITS-1:0] f3_rcl_idx,
+    input wire                    f3_alloc,
+    input wire [ `BZ_GRANT_W-1:0] f3_grant,
+    input wire [`BZ_SNPCNT_W-1:0] f3_acks,
     input wire                    d_fwd,
     input wire                    d_tdb,
     input wire                    d_job,
@@ -61,13 +61,13 @@ module bz_trk_entry (
     input wire                    d_io_wr,
     input wire                    d_copy,
     input wire                    d_atomic,
-    input wire                    f2_fire_tdb,
-    input wire                    f2_fire_job,
-    input wire                    f2_fire_rd,
-    input wire [`BZ_TRK_BITS-1:0] f2_pos,
-    input wire                    f2_wake,
-    input wire [`BZ_SET_BITS-1:0] f2_trk_set,
-    input wire [`BZ_SET_BITS-1:0] f1_set,
+    input wire                    f3_fire_tdb,
+    input wire                    f3_fire_job,
+    input wire                    f3_fire_rd,
+    input wire [`BZ_TRK_BITS-1:0] f3_pos,
+    input wire                    f3_wake,
+    input wire [`BZ_SET_BITS-1:0] f3_trk_set,
+    input wire [`BZ_SET_BITS-1:0] f2_set,
 
     // waiter bookkeeping
     input wire                    lv_valid,
@@ -206,7 +206,7 @@ module bz_trk_entry (
   reg                     rd_err_reg;
 
   wire                    member;
-  wire                    f2_set_hit;
+  wire                    f3_set_hit;
   wire                    lv_hit;
   wire                    wake;
   wire                    snp_evt;
@@ -214,7 +214,7 @@ module bz_trk_entry (
   wire                    gnt_fin;
   wire                    gnt_free;
   wire                    done;
-  wire                    f2_line_use;
+  wire                    f3_line_use;
   wire                    io_ok;
   wire                    data_in;
 
@@ -226,9 +226,9 @@ module bz_trk_entry (
 
   // waiter groups and wake-ups
   assign member = (wc_reg == WC_WAY) || (wc_reg == WC_RCL_ANY);
-  assign f2_set_hit = set_reg == f2_trk_set;
-  assign lv_hit = lv_valid && !f2_sel && member && (wc_reg == lv_cause) &&
-                  ((wc_reg == WC_RCL_ANY) || f2_set_hit);
+  assign f3_set_hit = set_reg == f3_trk_set;
+  assign lv_hit = lv_valid && !f3_sel && member && (wc_reg == lv_cause) &&
+                  ((wc_reg == WC_RCL_ANY) || f3_set_hit);
   assign wake = ((wc_reg == WC_WAY) && rel_ev_valid && (rel_ev_set == set_reg) &&
                  (wpos_reg == {`BZ_TRK_BITS{1'b0}})) ||
                 ((wc_reg == WC_RCL_ANY) && rcl_done_valid && (wpos_reg == {`BZ_TRK_BITS{1'b0}})) ||
@@ -244,7 +244,7 @@ module bz_trk_entry (
   assign gnt_fin = gnt_book && !spec_rel_reg && !rsp_need_reg;
 
   // a line reserved ahead of the lookup result is kept only if that result asks for one
-  assign f2_line_use = f2_sel && !lk_rm_reg && f2_ok && d_tdb;
+  assign f3_line_use = f3_sel && !lk_rm_reg && f3_ok && d_tdb;
 
   // control state
   always @(posedge clk) begin
@@ -304,29 +304,29 @@ module bz_trk_entry (
       end
 
       // lookup result
-      if (f2_sel) begin
+      if (f3_sel) begin
         lk_fly_reg <= 1'b0;
         if (lk_rm_reg) begin
-          if (f2_ok) begin
+          if (f3_ok) begin
             lk_rm_reg <= 1'b0;
           end else begin
             lk_need_reg <= 1'b1;
           end
-        end else if (f2_ok) begin
+        end else if (f3_ok) begin
           go_reg       <= 1'b1;
           wc_reg       <= WC_NONE;
           wpos_reg     <= {`BZ_TRK_BITS{1'b0}};
-          way_v_reg    <= f2_alloc;
+          way_v_reg    <= f3_alloc;
           fwd_reg      <= d_fwd;
-          acks_reg     <= f2_acks;
+          acks_reg     <= f3_acks;
           tdb_need_reg <= d_tdb;
-          if (f2_fire_tdb) begin
+          if (f3_fire_tdb) begin
             tdb_sent_reg <= 1'b1;
           end
-          job_need_reg  <= d_job && !f2_fire_job;
-          rd_need_reg   <= d_rd && !f2_fire_rd;
+          job_need_reg  <= d_job && !f3_fire_job;
+          rd_need_reg   <= d_rd && !f3_fire_rd;
           rd_buf_reg    <= d_rd_buf;
-          rd_pend_reg   <= f2_fire_rd;
+          rd_pend_reg   <= f3_fire_rd;
           tro_need_reg  <= d_tro;
           ack_need_reg  <= d_ack;
           rsp_need_reg  <= d_rsp;
@@ -342,11 +342,11 @@ module bz_trk_entry (
           ats_need_reg  <= d_atomic;
           aex_need_reg  <= d_atomic;
           ares_need_reg <= d_atomic;
-        end else if (f2_wait) begin
-          wc_reg      <= f2_cause;
-          lk_need_reg <= f2_wake;
-          if (f2_cause != wc_reg) begin
-            wpos_reg <= f2_pos;
+        end else if (f3_wait) begin
+          wc_reg      <= f3_cause;
+          lk_need_reg <= f3_wake;
+          if (f3_cause != wc_reg) begin
+            wpos_reg <= f3_pos;
           end
         end else begin
           lk_need_reg <= 1'b1;
@@ -444,7 +444,7 @@ module bz_trk_entry (
       if (tdb_done) begin
         tdb_sent_reg <= 1'b0;
         db_v_reg     <= 1'b1;
-        if (tdb_need_reg || f2_line_use) begin
+        if (tdb_need_reg || f3_line_use) begin
           tdb_need_reg <= 1'b0;
         end else begin
           spec_rel_reg <= 1'b1;
@@ -496,11 +496,11 @@ module bz_trk_entry (
       rsv_reg    <= alloc_rsv;
       set_reg    <= alloc_set;
     end
-    if (f2_sel && !lk_rm_reg && f2_ok) begin
-      grant_reg <= f2_grant;
+    if (f3_sel && !lk_rm_reg && f3_ok) begin
+      grant_reg <= f3_grant;
     end
-    if (f2_sel && f2_wait) begin
-      wrcl_reg <= f2_rcl_idx;
+    if (f3_sel && f3_wait) begin
+      wrcl_reg <= f3_rcl_idx;
     end
     if (tdb_done) begin
       // the data buffer answers a set-aside reservation with a pool line number, so the set-aside
@@ -577,9 +577,9 @@ module bz_trk_entry (
   assign waiter = member || lk_rm_reg;
   assign wcause = wc_reg;
   assign wpos = wpos_reg;
-  assign blk_way = vld_reg && (wc_reg == WC_WAY) && (set_reg == f1_set);
+  assign blk_way = vld_reg && (wc_reg == WC_WAY) && (set_reg == f2_set);
   assign blk_rcl = vld_reg && (wc_reg == WC_RCL_ANY);
-  assign cnt_way = vld_reg && (wc_reg == WC_WAY) && f2_set_hit;
+  assign cnt_way = vld_reg && (wc_reg == WC_WAY) && f3_set_hit;
   assign exp_snp = vld_reg && (acks_reg != {`BZ_SNPCNT_W{1'b0}});
   assign exp_snp_last = acks_reg == {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1};
   assign exp_ack = vld_reg && ack_need_reg;

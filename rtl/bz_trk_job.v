@@ -21,19 +21,19 @@ module bz_trk_job #(
     input wire [      TB-1:0] alloc_idx_reg,
     input wire [`BZ_LA_W-1:0] line_wr_la,
 
-    // snoop targets decided at f2, and a job straight from f2
-    input wire                   f2_lookup,
-    input wire                   f2_fire_job,
-    input wire [         TB-1:0] f2_idx,
-    input wire [   `BZ_LA_W-1:0] f2_line,
+    // snoop targets decided at f2 and applied at f3, and a job straight from f3
+    input wire                   f3_lookup,
+    input wire                   f3_fire_job,
+    input wire [         TB-1:0] f3_idx,
+    input wire [   `BZ_LA_W-1:0] f3_line,
     input wire                   d_job,
     input wire                   d_fwd,
     input wire [`BZ_SNPOP_W-1:0] d_snp_op,
     input wire                   d_excl,
-    input wire [   `BZ_ST_W-1:0] f2_state,
-    input wire [  `BZ_SHR_W-2:0] f2_shr,
-    input wire [`BZ_AGENT_W-1:0] f2s_src_reg,
-    input wire [  `BZ_TXN_W-1:0] f2s_txn_reg,
+    input wire [   `BZ_ST_W-1:0] f3_state,
+    input wire [  `BZ_SHR_W-2:0] f3_shr,
+    input wire [`BZ_AGENT_W-1:0] f3s_src_reg,
+    input wire [  `BZ_TXN_W-1:0] f3s_txn_reg,
 
     // snoop generator
     output wire                   job_valid,
@@ -76,47 +76,47 @@ module bz_trk_job #(
       .any    (p_job)
   );
 
-  // snoop job, with the target fields kept per tracker in a register file written at f2
+  // snoop job, with the target fields kept per tracker in a register file written at f3
   localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 4 + `BZ_GROUPS;
 
-  wire job_arb = p_job && job_slot && !f2_fire_job;
-  wire [TB-1:0] job_sel = f2_fire_job ? f2_idx : i_job;
-  wire job_fwd_n = f2_fire_job ? d_fwd : e_fwd[i_job];
-  wire [`BZ_AGENT_W-1:0] job_src = f2_fire_job ? f2s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
-  wire [`BZ_TXN_W-1:0] job_txn = f2_fire_job ? f2s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
+  wire job_arb = p_job && job_slot && !f3_fire_job;
+  wire [TB-1:0] job_sel = f3_fire_job ? f3_idx : i_job;
+  wire job_fwd_n = f3_fire_job ? d_fwd : e_fwd[i_job];
+  wire [`BZ_AGENT_W-1:0] job_src = f3_fire_job ? f3s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
+  wire [`BZ_TXN_W-1:0] job_txn = f3_fire_job ? f3s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
   reg job_valid_reg;
   reg [TB-1:0] job_idx_reg;
   reg [`BZ_AGENT_W-1:0] job_excl_reg;
   reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
   reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
-  wire f2_coarse = !d_fwd && (f2_state == `BZ_ST_COARSE);
-  wire [JF_W-1:0] f2_job_fields;
+  wire f3_coarse = !d_fwd && (f3_state == `BZ_ST_COARSE);
+  wire [JF_W-1:0] f3_job_fields;
   wire [JF_W-1:0] job_fields;
 
   assign job_slot = !job_valid_reg || job_ready;
   assign g_job = g_job_raw & {N{job_arb}};
 
-  assign f2_job_fields = {
+  assign f3_job_fields = {
     d_snp_op,
     d_excl,
-    f2_coarse,
-    f2_shr[`BZ_SHR_PTR0],
-    d_fwd || (f2_state != `BZ_ST_COARSE),
-    f2_shr[`BZ_SHR_PTR1],
-    !d_fwd && (f2_state == `BZ_ST_PTR) && f2_shr[`BZ_SHR_PTR1_V],
-    f2_coarse ? f2_shr[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}}
+    f3_coarse,
+    f3_shr[`BZ_SHR_PTR0],
+    d_fwd || (f3_state != `BZ_ST_COARSE),
+    f3_shr[`BZ_SHR_PTR1],
+    !d_fwd && (f3_state == `BZ_ST_PTR) && f3_shr[`BZ_SHR_PTR1_V],
+    f3_coarse ? f3_shr[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}}
   };
 
   always @(posedge clk) begin
     if (!rst_n) begin
       job_valid_reg <= 1'b0;
     end else if (job_slot) begin
-      job_valid_reg <= f2_fire_job || job_arb;
+      job_valid_reg <= f3_fire_job || job_arb;
     end
   end
 
   always @(posedge clk) begin
-    if (f2_fire_job || job_arb) begin
+    if (f3_fire_job || job_arb) begin
       job_idx_reg     <= job_sel;
       job_excl_reg    <= job_src;
       job_fwd_tgt_reg <= job_fwd_n ? job_src : {`BZ_AGENT_W{1'b0}};
@@ -131,8 +131,8 @@ module bz_trk_job #(
       .wr_line(line_wr_la),
       .rd_en  (job_arb),
       .rd_idx (i_job),
-      .ld_en  (f2_fire_job),
-      .ld_line(f2_line),
+      .ld_en  (f3_fire_job),
+      .ld_line(f3_line),
       .line   (job_la)
   );
 
@@ -140,13 +140,13 @@ module bz_trk_job #(
       .LINE_W(JF_W)
   ) u_job_fields (
       .clk    (clk),
-      .wr_en  (f2_lookup && d_job),
-      .wr_idx (f2_idx),
-      .wr_line(f2_job_fields),
+      .wr_en  (f3_lookup && d_job),
+      .wr_idx (f3_idx),
+      .wr_line(f3_job_fields),
       .rd_en  (job_arb),
       .rd_idx (i_job),
-      .ld_en  (f2_fire_job),
-      .ld_line(f2_job_fields),
+      .ld_en  (f3_fire_job),
+      .ld_line(f3_job_fields),
       .line   (job_fields)
   );
   assign {job_op, job_excl_v, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} =

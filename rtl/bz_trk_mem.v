@@ -26,15 +26,15 @@ module bz_trk_mem #(
     input wire [       TB-1:0] alloc_idx_reg,
     input wire [`BZ_SLA_W-1:0] dsp_sla,
 
-    // memory read straight from f2
-    input wire                   f2_fire_rd,
-    input wire [         TB-1:0] f2_idx,
+    // memory read straight from f3
+    input wire                   f3_fire_rd,
+    input wire [         TB-1:0] f3_idx,
     input wire                   d_rd_buf,
     input wire [   `BZ_DB_W-1:0] tdb_line,
-    input wire [`BZ_AGENT_W-1:0] f2s_src_reg,
-    input wire [  `BZ_TXN_W-1:0] f2s_txn_reg,
-    input wire [`BZ_GRANT_W-1:0] f2_grant,
-    input wire [  `BZ_SLA_W-1:0] f2_sla,
+    input wire [`BZ_AGENT_W-1:0] f3s_src_reg,
+    input wire [  `BZ_TXN_W-1:0] f3s_txn_reg,
+    input wire [`BZ_GRANT_W-1:0] f3_grant,
+    input wire [  `BZ_SLA_W-1:0] f3_sla,
 
     // memory port
     output wire                   rd_valid,
@@ -112,18 +112,18 @@ module bz_trk_mem #(
     if (!rst_n) begin
       rd_valid_reg <= 1'b0;
     end else if (rd_slot) begin
-      rd_valid_reg <= f2_fire_rd || rd_arb;
+      rd_valid_reg <= f3_fire_rd || rd_arb;
     end
   end
 
   always @(posedge clk) begin
-    if (f2_fire_rd) begin
-      rd_idx_reg    <= f2_idx;
+    if (f3_fire_rd) begin
+      rd_idx_reg    <= f3_idx;
       rd_to_buf_reg <= d_rd_buf;
       rd_line_reg   <= d_rd_buf ? tdb_line : {`BZ_DB_W{1'b0}};
-      rd_tgt_reg    <= f2s_src_reg;
-      rd_txn_reg    <= f2s_txn_reg;
-      rd_grant_reg  <= f2_grant;
+      rd_tgt_reg    <= f3s_src_reg;
+      rd_txn_reg    <= f3s_txn_reg;
+      rd_grant_reg  <= f3_grant;
     end else if (rd_arb) begin
       rd_idx_reg    <= i_rd;
       rd_to_buf_reg <= e_rd_buf[i_rd];
@@ -142,10 +142,10 @@ module bz_trk_mem #(
       .wr_en  (line_wr),
       .wr_idx (alloc_idx_reg),
       .wr_line(dsp_sla),
-      .rd_en  (rd_arb && !f2_fire_rd),
+      .rd_en  (rd_arb && !f3_fire_rd),
       .rd_idx (i_rd),
-      .ld_en  (f2_fire_rd),
-      .ld_line(f2_sla),
+      .ld_en  (f3_fire_rd),
+      .ld_line(f3_sla),
       .line   (rd_la)
   );
 

@@ -132,7 +132,8 @@ module bz_tracker_chk (
       tro_hdr
   ));
 
-  // one lookup in flight per tracker, and results only for lookups in flight
+  // one lookup in flight per tracker, and results only for lookups in flight (the f2 ports carry
+  // the registered result that the tracker applies at f3)
   logic [N-1:0] fly;
   wire lk_trk = lk_valid && lk_ready && !lk_hid[`BZ_HID_W-1];
   wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
@@ -357,16 +358,16 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .lk_op        (lk_op),
     .lk_hid       (lk_hid),
     .lk_sla       (lk_sla),
-    .f2_valid     (f2_valid),
-    .f2_hid       (f2_hid),
-    .f2_status    (f2_status),
-    .f2_act       (f2_act),
-    .f2_state     (f2_state),
-    .f2_owner     (f2_owner),
-    .f2_ptr1      (f2_ptr1),
-    .f2_ptr1_v    (f2_ptr1_v),
-    .f2_vec       (f2_vec),
-    .f2_snp_cnt   (f2_snp_cnt),
+    .f2_valid     (f3_valid),
+    .f2_hid       (f3_hid),
+    .f2_status    (f3_status),
+    .f2_act       (f3_act),
+    .f2_state     (f3_state),
+    .f2_owner     (f3_owner),
+    .f2_ptr1      (f3_ptr1),
+    .f2_ptr1_v    (f3_ptr1_v),
+    .f2_vec       (f3_vec),
+    .f2_snp_cnt   (f3_snp_cnt),
     .rd_valid     (rd_valid),
     .rd_ready     (rd_ready),
     .rd_hid       (rd_hid),

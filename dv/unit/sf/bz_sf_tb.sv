@@ -52,19 +52,22 @@ module bz_sf_tb;
   logic                       f1_rcl_block = 1'b0;
   logic                       f2_valid;
   logic [        HID_W-1:0]   f2_hid;
-  logic [   `BZ_SFST_W-1:0]   f2_status;
-  logic [ `BZ_RCL_BITS-1:0]   f2_rcl_idx;
-  logic [    `BZ_ACT_W-1:0]   f2_act;
-  logic [  `BZ_GRANT_W-1:0]   f2_grant;
-  logic [     `BZ_ST_W-1:0]   f2_state;
-  logic [  `BZ_AGENT_W-1:0]   f2_owner;
-  logic [  `BZ_AGENT_W-1:0]   f2_ptr1;
-  logic                       f2_ptr1_v;
-  logic [   `BZ_GROUPS-1:0]   f2_vec;
-  logic [ `BZ_SNPCNT_W-1:0]   f2_snp_cnt;
   logic [     SET_BITS-1:0]   f2_set;
-  logic [    `BZ_WAY_W-1:0]   f2_way;
-  logic                       f2_alloc;
+  logic                       f3_valid;
+  logic [        HID_W-1:0]   f3_hid;
+  logic [   `BZ_SFST_W-1:0]   f3_status;
+  logic [ `BZ_RCL_BITS-1:0]   f3_rcl_idx;
+  logic [    `BZ_ACT_W-1:0]   f3_act;
+  logic [  `BZ_GRANT_W-1:0]   f3_grant;
+  logic [     `BZ_ST_W-1:0]   f3_state;
+  logic [  `BZ_AGENT_W-1:0]   f3_owner;
+  logic [  `BZ_AGENT_W-1:0]   f3_ptr1;
+  logic                       f3_ptr1_v;
+  logic [   `BZ_GROUPS-1:0]   f3_vec;
+  logic [ `BZ_SNPCNT_W-1:0]   f3_snp_cnt;
+  logic [     SET_BITS-1:0]   f3_set;
+  logic [    `BZ_WAY_W-1:0]   f3_way;
+  logic                       f3_alloc;
   logic                       rel_valid = 1'b0;
   logic [        HID_W-1:0]   rel_hid = '0;
   logic [        RCL_N-1:0]   rcl_free;
@@ -120,19 +123,22 @@ module bz_sf_tb;
       .f1_rcl_block  (f1_rcl_block),
       .f2_valid      (f2_valid),
       .f2_hid        (f2_hid),
-      .f2_status     (f2_status),
-      .f2_rcl_idx    (f2_rcl_idx),
-      .f2_act        (f2_act),
-      .f2_grant      (f2_grant),
-      .f2_state      (f2_state),
-      .f2_owner      (f2_owner),
-      .f2_ptr1       (f2_ptr1),
-      .f2_ptr1_v     (f2_ptr1_v),
-      .f2_vec        (f2_vec),
-      .f2_snp_cnt    (f2_snp_cnt),
       .f2_set        (f2_set),
-      .f2_way        (f2_way),
-      .f2_alloc      (f2_alloc),
+      .f3_valid      (f3_valid),
+      .f3_hid        (f3_hid),
+      .f3_status     (f3_status),
+      .f3_rcl_idx    (f3_rcl_idx),
+      .f3_act        (f3_act),
+      .f3_grant      (f3_grant),
+      .f3_state      (f3_state),
+      .f3_owner      (f3_owner),
+      .f3_ptr1       (f3_ptr1),
+      .f3_ptr1_v     (f3_ptr1_v),
+      .f3_vec        (f3_vec),
+      .f3_snp_cnt    (f3_snp_cnt),
+      .f3_set        (f3_set),
+      .f3_way        (f3_way),
+      .f3_alloc      (f3_alloc),
       .rel_valid     (rel_valid),
       .rel_hid       (rel_hid),
       .rcl_free      (rcl_free),
@@ -809,6 +815,42 @@ module bz_sf_tb;
     if (rst_n) model_step();
   end
 
+  // the F2 decision, checked at the result registers one cycle later
+  bit   x3_valid = 0;
+  rec_t x3_a;
+  dec_t x3_d;
+  int   x3_line_idx;
+
+  task automatic f3_check();
+    rec_t a = x3_a;
+    dec_t d = x3_d;
+    if (!x3_valid) return;
+    x3_valid = 0;
+    if (!f3_valid) fail("f3_valid missing");
+    else begin
+      if (f3_hid != a.hid[HID_W-1:0]) fail($sformatf("f3_hid %0d, expected %0d", f3_hid, a.hid));
+      if (f3_status != a.status[2:0])
+        fail($sformatf("hid %0d set %0d status %0d, expected %0d", a.hid, a.set, f3_status,
+                       a.status));
+      else if (a.status == `BZ_SFST_WAIT_RCL_LINE && f3_rcl_idx != x3_line_idx[2:0])
+        fail($sformatf("rcl index %0d, expected %0d", f3_rcl_idx, x3_line_idx));
+      else if (a.ok) begin
+        if (f3_act != d.act[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f3_act,
+                                                 d.act));
+        if (f3_grant != d.grant[1:0]) fail($sformatf("grant %0d, expected %0d", f3_grant, d.grant));
+        if (f3_snp_cnt != d.cnt[6:0]) fail($sformatf("snoop count %0d, expected %0d", f3_snp_cnt,
+                                                     d.cnt));
+        if (f3_state != d.ost[1:0]) fail($sformatf("old state %0d, expected %0d", f3_state,
+                                                   d.ost));
+        if ({f3_ptr1_v, f3_ptr1, f3_owner} != d.oshr[12:0] || f3_vec != d.oshr[15:0])
+          fail("old sharers differ");
+        if (f3_set != a.set[SET_BITS-1:0]) fail("f3_set differs");
+        if (f3_alloc != a.keep) fail($sformatf("f3_alloc %0d, expected %0d", f3_alloc, a.keep));
+        if (a.hit && f3_way != a.hit_way[3:0]) fail("f3_way differs from the hit way");
+      end
+    end
+  endtask
+
   task automatic f2_step();
     rec_t a = r2;
     logic [WAYS-1:0] busy;
@@ -887,33 +929,19 @@ module bz_sf_tb;
       a.status = `BZ_SFST_WAIT_RCL_ANY;
     else a.status = `BZ_SFST_OK;
     a.ok = (a.status == `BZ_SFST_OK);
-    // compare
+    // compare the access at F2, and its decision from the result registers in the next cycle
     if (!f2_valid) fail("f2_valid missing");
     else begin
       if (f2_hid != a.hid[HID_W-1:0]) fail($sformatf("f2_hid %0d, expected %0d", f2_hid, a.hid));
-      if (f2_status != a.status[2:0])
-        fail($sformatf("hid %0d set %0d status %0d, expected %0d", a.hid, a.set, f2_status,
-                       a.status));
-      else if (a.status == `BZ_SFST_WAIT_RCL_LINE && f2_rcl_idx != line_idx[2:0])
-        fail($sformatf("rcl index %0d, expected %0d", f2_rcl_idx, line_idx));
-      else if (a.ok) begin
-        if (f2_act != d.act[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f2_act,
-                                                 d.act));
-        if (f2_grant != d.grant[1:0]) fail($sformatf("grant %0d, expected %0d", f2_grant, d.grant));
-        if (f2_snp_cnt != d.cnt[6:0]) fail($sformatf("snoop count %0d, expected %0d", f2_snp_cnt,
-                                                     d.cnt));
-        if (f2_state != d.ost[1:0]) fail($sformatf("old state %0d, expected %0d", f2_state,
-                                                   d.ost));
-        if ({f2_ptr1_v, f2_ptr1, f2_owner} != d.oshr[12:0] || f2_vec != d.oshr[15:0])
-          fail("old sharers differ");
-        if (f2_set != a.set[SET_BITS-1:0]) fail("f2_set differs");
-        if (f2_alloc != a.keep) fail($sformatf("f2_alloc %0d, expected %0d", f2_alloc, a.keep));
-        if (a.hit && f2_way != a.hit_way[3:0]) fail("f2_way differs from the hit way");
-      end
+      if (f2_set != a.set[SET_BITS-1:0]) fail("f2_set differs");
     end
-    if (trace) $display("  [%0d] F2 hid %0d sla %h set %0d op %0d/%0d ag %0d hit %0d/%0d st %0d dut %0d keep %0d rclm %0d lv %0d/%h r4vic %0d/%h",
+    x3_valid = 1;
+    x3_a = a;
+    x3_d = d;
+    x3_line_idx = line_idx;
+    if (trace) $display("  [%0d] F2 hid %0d sla %h set %0d op %0d/%0d ag %0d hit %0d/%0d st %0d keep %0d rclm %0d lv %0d/%h r4vic %0d/%h",
                         cyc, a.hid, a.sla, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
-                        a.status, f2_status, a.keep, a.rcl_match, lv_valid, lv_sla, r4.vic, r4.vic_sla);
+                        a.status, a.keep, a.rcl_match, lv_valid, lv_sla, r4.vic, r4.vic_sla);
     status_count[a.status]++;
     if (a.ok && a.drained) drained_errs++;
     t_status[a.hid] = a.status;
@@ -1079,6 +1107,7 @@ module bz_sf_tb;
       ecc_last_way = ecc_way;
     end
     m_inj_done = 0;
+    f3_check();
     f2_step();
     f3_step();
     if (inj_done !== m_inj_done)
@@ -1176,6 +1205,7 @@ module bz_sf_tb;
     r2 = empty_rec;
     r3 = empty_rec;
     r4 = empty_rec;
+    x3_valid = 0;
     q.delete();
     drv_busy = 0;
     e_pending = 0;
