@@ -157,6 +157,7 @@ module bz_mem_port (
   wire rq_valid;
   wire rq_ready;
   wire [RQ_W-1:0] rq_data;
+  wire byp_go;
 
   // fill level unused
   /* verilator lint_off PINCONNECTEMPTY */
@@ -166,7 +167,7 @@ module bz_mem_port (
   ) u_rq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rd_valid),
+      .in_valid (rd_valid && !byp_go),
       .in_ready (rd_ready),
       .in_data  ({rd_hid, rd_la}),
       .out_valid(rq_valid),
@@ -211,10 +212,17 @@ module bz_mem_port (
   wire head_blocked = |(chk_match & pw_pending);
   wire head_park = rq_valid && head_blocked && !head_wait;
   wire head_go = rq_valid && !head_blocked && !head_wait && ar_free && !park_go;
-  wire issue = park_go || head_go;
+  // A read taken while the queue is empty is checked against the table as it is taken and,
+  // with no write of its line pending, goes straight into the AR register.
+  wire byp_block;
+  assign byp_go = rd_take && !rq_valid && !byp_block && ar_free && !park_go;
+
+  wire issue = park_go || head_go || byp_go;
   wire [`BZ_SLA_W-1:0] go_sla = pw_sla_flat[go_idx*`BZ_SLA_W+:`BZ_SLA_W];
-  wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg[go_idx] : rq_hid;
-  wire [`BZ_LA_W-1:0] issue_la = park_go ? line_address(go_sla, slice_id) : rq_la;
+  wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg[go_idx] : rq_valid ? rq_hid : rd_hid;
+  wire [`BZ_LA_W-1:0] issue_la = park_go ? line_address(
+      go_sla, slice_id
+  ) : rq_valid ? rq_la : rd_la;
 
   assign rq_ready = head_go || head_park;
 
@@ -437,6 +445,8 @@ module bz_mem_port (
       .wr_err_valid (wr_err_valid),
       .chk_sla      (rq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W]),
       .chk_match    (chk_match),
+      .byp_sla      (rd_sla),
+      .byp_block    (byp_block),
       .pw_pending   (pw_pending),
       .pw_hold      (park_reg),
       .pw_sla_flat  (pw_sla_flat),

@@ -32,6 +32,8 @@ module bz_mp_write #(
 
     input  wire [     `BZ_SLA_W-1:0] chk_sla,
     output wire [          PW_N-1:0] chk_match,
+    input  wire [     `BZ_SLA_W-1:0] byp_sla,
+    output wire                      byp_block,
     output wire [          PW_N-1:0] pw_pending,
     input  wire [          PW_N-1:0] pw_hold,
     output wire [PW_N*`BZ_SLA_W-1:0] pw_sla_flat,
@@ -161,6 +163,7 @@ module bz_mp_write #(
   reg     [`BZ_HID_W-1:0] pw_hid_reg                                               [0:PW_N-1];
   reg     [     PW_N-1:0] pw_wq_match;
   reg     [     PW_N-1:0] pw_chk_match;
+  reg     [     PW_N-1:0] pw_byp_match;
   reg     [     PW_N-1:0] pw_b_match;
   reg     [     PW_N-1:0] pw_id_match;
   reg     [ PW_IDX_W-1:0] pw_free_idx;
@@ -172,6 +175,7 @@ module bz_mp_write #(
     for (e = 0; e < PW_N; e = e + 1) begin
       pw_wq_match[e]  = pw_busy[e] && (pw_sla_reg[e] == wq_sla);
       pw_chk_match[e] = pw_busy[e] && (pw_sla_reg[e] == chk_sla);
+      pw_byp_match[e] = pw_busy[e] && (pw_sla_reg[e] == byp_sla);
       pw_b_match[e]   = pw_valid_reg[e] && (pw_hid_reg[e] == m_axi_bid);
       pw_id_match[e]  = pw_valid_reg[e] && (pw_hid_reg[e] == wq_hid);
     end
@@ -197,7 +201,13 @@ module bz_mp_write #(
     end
   endgenerate
 
-  assign chk_match  = pw_chk_match;
+  assign chk_match = pw_chk_match;
+
+  // a read that skips the queue must not pass a write of its line in the table or in a
+  // holding register, which may enter the table in this cycle
+  assign byp_block = (|pw_byp_match) ||
+                     (t_valid_reg && (t_la_reg[`BZ_LA_W-1-:`BZ_SLA_W] == byp_sla)) ||
+                     (r_valid_reg && (r_la_reg[`BZ_LA_W-1-:`BZ_SLA_W] == byp_sla));
   assign pw_pending = pw_valid_reg;
 
   // responses are taken every cycle once reset is released

@@ -224,10 +224,15 @@ module bz_mem_port_prop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> aw_match_count == 1);
   a_write_response_once :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> $onehot(pw_b_match));
+  // a read issued in the cycle it is taken is judged by the writes pending as it is taken
+  wire read_now = rd_take && read_issue && read_hid == rd_hid;
+
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> !older_valid[read_hid]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue |-> (read_now ? !take_older : !older_valid[read_hid]));
   a_read_issue_once :
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> r_state[read_hid] == R_WAIT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue |-> (read_now ? r_state[read_hid] == R_IDLE : r_state[read_hid] == R_WAIT));
   a_read_address_once :
   assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> r_state[m_axi_arid] == R_ARQ);
   a_read_done_once :

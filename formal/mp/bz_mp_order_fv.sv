@@ -316,9 +316,9 @@ module bz_mp_order_fv (
       case (r_state)
         R_IDLE:
         if (watch_take) begin
-          r_state <= R_WAIT;
+          r_state <= watch_issue ? R_ARQ : R_WAIT;
           r_sla <= rd_sla;
-          older_valid <= take_older;
+          older_valid <= take_older && !watch_issue;
           older_idx <= take_older_idx;
         end
         R_WAIT:  if (watch_issue) r_state <= R_ARQ;
@@ -396,8 +396,11 @@ module bz_mp_order_fv (
       write_id_unique : assert (!id_clash);
       write_line_unique : assert (!line_clash);
       write_address_once : assert (!aw_fire || aw_match_count == 5'd1);
-      read_after_write : assert (!watch_issue || !older_valid);
-      read_issue_once : assert (!watch_issue || r_state == R_WAIT);
+      // a read issued in the cycle it is taken is judged by the writes pending as it is taken
+      read_after_write :
+      assert (!watch_issue || (r_state == R_IDLE ? !take_older : !older_valid));
+      read_issue_once :
+      assert (!watch_issue || r_state == R_WAIT || (r_state == R_IDLE && watch_take));
       read_address_once : assert (!watch_ar || r_state == R_ARQ);
       read_done_once : assert (!watch_done || r_state == R_DONE);
     end

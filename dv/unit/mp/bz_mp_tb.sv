@@ -892,8 +892,8 @@ module bz_mp_tb;
     acc = cycle;
     while (!m_axi_arvalid) @(posedge clk);
     ar = cycle;
-    if (ar - acc != 2)
-      fail($sformatf("AR valid %0d cycles after the read was taken, expected 2", ar - acc));
+    if (ar - acc != 1)
+      fail($sformatf("AR valid %0d cycles after the read was taken, expected 1", ar - acc));
     wait_idle(TIMEOUT);
   endtask
 
@@ -1158,7 +1158,7 @@ module bz_mp_tb;
     report("read_basic: streamed reads, CompData fields", e);
     e = errors;
     t_latency();
-    report("latency: read taken in cycle 4, AR valid in cycle 6", e);
+    report("latency: read taken in cycle 4, AR valid in cycle 5", e);
     e = errors;
     t_read_to_buf();
     report("read_to_buf: reads into data-buffer lines", e);
