@@ -371,9 +371,7 @@ module bz_home (
   wire                           trsp_valid;
   wire                           trsp_ready;
   wire [          `BZ_RSP_W-1:0] trsp_flit;
-  wire                           snp_valid;
-  wire                           snp_ready;
-  wire [          `BZ_SNP_W-1:0] snp_flit;
+  wire                           snp_stall;
 
   // i/o port
   wire                           io_valid;
@@ -825,9 +823,10 @@ module bz_home (
       .rj_vec     (rj_vec),
       .rj_excl    (rj_excl),
       .rj_excl_v  (rj_excl_v),
-      .snp_valid  (snp_valid),
-      .snp_ready  (snp_ready),
-      .snp_flit   (snp_flit)
+      .snp_valid  (m_snp_valid),
+      .snp_flit   (m_snp_flit),
+      .snp_credit (m_snp_credit),
+      .snp_stall  (snp_stall)
   );
 
   bz_resp_collect u_resp_collect (
@@ -1030,18 +1029,13 @@ module bz_home (
   bz_mesh_egress u_egress (
       .clk         (clk),
       .rst_n       (rst_n),
-      .m_snp_valid (m_snp_valid),
-      .m_snp_flit  (m_snp_flit),
-      .m_snp_credit(m_snp_credit),
       .m_rsp_valid (m_rsp_valid),
       .m_rsp_flit  (m_rsp_flit),
       .m_rsp_credit(m_rsp_credit),
       .m_dat_valid (m_dat_valid),
       .m_dat_flit  (m_dat_flit),
       .m_dat_credit(m_dat_credit),
-      .snp_valid   (snp_valid),
-      .snp_ready   (snp_ready),
-      .snp_flit    (snp_flit),
+      .snp_stall   (snp_stall),
       .trsp_valid  (trsp_valid),
       .trsp_ready  (trsp_ready),
       .trsp_flit   (trsp_flit),

@@ -4,9 +4,6 @@ module bz_mesh_egress (
     input wire clk,
     input wire rst_n,
 
-    output wire                 m_snp_valid,
-    output wire [`BZ_SNP_W-1:0] m_snp_flit,
-    input  wire                 m_snp_credit,
     output wire                 m_rsp_valid,
     output wire [`BZ_RSP_W-1:0] m_rsp_flit,
     input  wire                 m_rsp_credit,
@@ -14,9 +11,7 @@ module bz_mesh_egress (
     output wire [`BZ_DAT_W-1:0] m_dat_flit,
     input  wire                 m_dat_credit,
 
-    input  wire                 snp_valid,
-    output wire                 snp_ready,
-    input  wire [`BZ_SNP_W-1:0] snp_flit,
+    input  wire                 snp_stall,
     input  wire                 trsp_valid,
     output wire                 trsp_ready,
     input  wire [`BZ_RSP_W-1:0] trsp_flit,
@@ -45,38 +40,30 @@ module bz_mesh_egress (
   localparam D_BUF = 1;
   localparam D_ATOM = 2;
 
-  reg  [    CRD_W-1:0] snp_crd_reg;
   reg  [    CRD_W-1:0] rsp_crd_reg;
   reg  [    CRD_W-1:0] dat_crd_reg;
-  wire [    CRD_W-1:0] snp_crd_next;
   wire [    CRD_W-1:0] rsp_crd_next;
   wire [    CRD_W-1:0] dat_crd_next;
 
-  reg                  snp_out_valid_reg;
-  reg  [`BZ_SNP_W-1:0] snp_out_flit_reg;
   reg                  rsp_out_valid_reg;
   reg  [`BZ_RSP_W-1:0] rsp_out_flit_reg;
   reg                  dat_out_valid_reg;
   reg  [`BZ_DAT_W-1:0] dat_out_flit_reg;
 
-  wire                 snp_send;
   wire                 rsp_send;
   wire                 dat_send;
 
   // Every ready is a register set one cycle ahead. It goes to one source per
-  // channel and only when a link credit will be there.
-  reg                  snp_ready_reg;
-
-  assign snp_ready = snp_ready_reg;
-  assign snp_send  = snp_valid && snp_ready_reg;
+  // channel and only when a link credit will be there. The snoop generator drives
+  // the snoop channel and keeps its credits.
 
   // responses, round robin between trackers and credit flits
-  reg  [1:0] rsp_choice_reg;
-  reg  [1:0] rsp_ready_reg;
-  reg        rsp_last_credit_reg;
-  wire [1:0] rsp_fire = {crsp_valid, trsp_valid} & rsp_ready_reg;
-  wire [1:0] rsp_waiting = {crsp_valid, trsp_valid} & ~rsp_fire;
-  reg  [1:0] rsp_choice_next;
+  reg  [          1:0] rsp_choice_reg;
+  reg  [          1:0] rsp_ready_reg;
+  reg                  rsp_last_credit_reg;
+  wire [          1:0] rsp_fire = {crsp_valid, trsp_valid} & rsp_ready_reg;
+  wire [          1:0] rsp_waiting = {crsp_valid, trsp_valid} & ~rsp_fire;
+  reg  [          1:0] rsp_choice_next;
 
   assign trsp_ready = rsp_ready_reg[0];
   assign crsp_ready = rsp_ready_reg[1];
@@ -170,20 +157,15 @@ module bz_mesh_egress (
   // output registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      snp_out_valid_reg <= 1'b0;
       rsp_out_valid_reg <= 1'b0;
       dat_out_valid_reg <= 1'b0;
     end else begin
-      snp_out_valid_reg <= snp_send;
       rsp_out_valid_reg <= rsp_send;
       dat_out_valid_reg <= dat_send;
     end
   end
 
   always @(posedge clk) begin
-    if (snp_send) begin
-      snp_out_flit_reg <= snp_flit;
-    end
     if (rsp_send) begin
       rsp_out_flit_reg <= rsp_fire[1] ? crsp_flit : trsp_flit;
     end
@@ -192,8 +174,6 @@ module bz_mesh_egress (
     end
   end
 
-  assign m_snp_valid = snp_out_valid_reg;
-  assign m_snp_flit  = snp_out_flit_reg;
   assign m_rsp_valid = rsp_out_valid_reg;
   assign m_rsp_flit  = rsp_out_flit_reg;
   assign m_dat_valid = dat_out_valid_reg;
@@ -215,7 +195,6 @@ module bz_mesh_egress (
     end
   endfunction
 
-  assign snp_crd_next = credit_next(snp_crd_reg, m_snp_credit, snp_send);
   assign rsp_crd_next = credit_next(rsp_crd_reg, m_rsp_credit, rsp_send);
   assign dat_crd_next = credit_next(dat_crd_reg, m_dat_credit, dat_send);
 
@@ -224,7 +203,7 @@ module bz_mesh_egress (
     if (!rst_n) begin
       link_stall <= 1'b0;
     end else begin
-      link_stall <= (snp_valid && (snp_crd_reg == CRD_ZERO)) ||
+      link_stall <= snp_stall ||
           ((trsp_valid || crsp_valid) && (rsp_crd_reg == CRD_ZERO)) ||
           ((|dat_valid_in) && (dat_crd_reg == CRD_ZERO));
     end
@@ -232,15 +211,11 @@ module bz_mesh_egress (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      snp_crd_reg   <= CRD_ZERO;
-      rsp_crd_reg   <= CRD_ZERO;
-      dat_crd_reg   <= CRD_ZERO;
-      snp_ready_reg <= 1'b0;
+      rsp_crd_reg <= CRD_ZERO;
+      dat_crd_reg <= CRD_ZERO;
     end else begin
-      snp_crd_reg   <= snp_crd_next;
-      rsp_crd_reg   <= rsp_crd_next;
-      dat_crd_reg   <= dat_crd_next;
-      snp_ready_reg <= (snp_crd_next != CRD_ZERO);
+      rsp_crd_reg <= rsp_crd_next;
+      dat_crd_reg <= dat_crd_next;
     end
   end
 

@@ -36,15 +36,19 @@ module bz_snoop_gen (
     input  wire [`BZ_AGENT_W-1:0] rj_excl,
     input  wire                   rj_excl_v,
 
-    // one snoop per cycle to egress
+    // one snoop per cycle to the mesh, with the link credits of the snoop channel
     output wire                 snp_valid,
-    input  wire                 snp_ready,
-    output wire [`BZ_SNP_W-1:0] snp_flit
+    output wire [`BZ_SNP_W-1:0] snp_flit,
+    input  wire                 snp_credit,
+    output wire                 snp_stall
 );
 
   localparam DEPTH = 4;
   localparam PTR_W = 2;
   localparam A = `BZ_AGENTS;
+  localparam CRD_W = `BZ_LINK_CRD_W;
+  localparam [CRD_W-1:0] CRD_ZERO = {CRD_W{1'b0}};
+  localparam [CRD_W-1:0] CRD_ONE = {{(CRD_W - 1) {1'b0}}, 1'b1};
 
   // job record fields, low to high
   localparam F_HID = 0;
@@ -73,6 +77,10 @@ module bz_snoop_gen (
   reg                  rj_ready_reg;
   reg                  snp_valid_reg;
   reg  [`BZ_SNP_W-1:0] snp_flit_reg;
+  reg  [    CRD_W-1:0] crd_reg;
+  reg  [    CRD_W-1:0] crd_next;
+  reg                  crd_ok_reg;
+  reg                  stall_reg;
 
   wire                 empty = count_reg == {(PTR_W + 1) {1'b0}};
 
@@ -165,8 +173,9 @@ module bz_snoop_gen (
     end
   end
 
+  // the output register is the port register, loaded only with a link credit in hand
   wire src_last = (targets & ~pick) == {A{1'b0}};
-  wire out_free = !snp_valid_reg || snp_ready;
+  wire out_free = crd_ok_reg;
   wire send = src_valid && found && out_free;
   wire done = src_valid && (!found || (out_free && src_last));
   wire pop = !empty && done;
@@ -188,6 +197,18 @@ module bz_snoop_gen (
 
   assign snp_valid = snp_valid_reg;
   assign snp_flit  = snp_flit_reg;
+  assign snp_stall = stall_reg;
+
+  // link credits
+  always @* begin
+    case ({
+      snp_credit, send
+    })
+      2'b10:   crd_next = crd_reg + CRD_ONE;
+      2'b01:   crd_next = crd_reg - CRD_ONE;
+      default: crd_next = crd_reg;
+    endcase
+  end
 
   always @(posedge clk) begin
     if (send) begin
@@ -227,6 +248,9 @@ module bz_snoop_gen (
       job_ready_reg <= 1'b0;
       rj_ready_reg  <= 1'b0;
       snp_valid_reg <= 1'b0;
+      crd_reg       <= CRD_ZERO;
+      crd_ok_reg    <= 1'b0;
+      stall_reg     <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -242,9 +266,10 @@ module bz_snoop_gen (
       end else if (take_rj) begin
         rj_first_reg <= 1'b0;
       end
-      if (out_free) begin
-        snp_valid_reg <= send;
-      end
+      snp_valid_reg <= send;
+      crd_reg       <= crd_next;
+      crd_ok_reg    <= crd_next != CRD_ZERO;
+      stall_reg     <= src_valid && found && !crd_ok_reg;
       // a job taken into an empty queue keeps the snoop it sent at once
       if (pop || (empty && !push)) begin
         sent_reg <= {A{1'b0}};

@@ -3,15 +3,10 @@
 module bz_mesh_egress_chk (
     input logic                 clk,
     input logic                 rst_n,
-    input logic                 m_snp_valid,
-    input logic                 m_snp_credit,
     input logic                 m_rsp_valid,
     input logic                 m_rsp_credit,
     input logic                 m_dat_valid,
     input logic                 m_dat_credit,
-    input logic                 snp_valid,
-    input logic                 snp_ready,
-    input logic [`BZ_SNP_W-1:0] snp_flit,
     input logic                 trsp_valid,
     input logic                 trsp_ready,
     input logic [`BZ_RSP_W-1:0] trsp_flit,
@@ -27,37 +22,28 @@ module bz_mesh_egress_chk (
     input logic                 adat_valid,
     input logic                 adat_ready,
     input logic [`BZ_DAT_W-1:0] adat_flit,
-    input logic [          3:0] snp_crd_reg,
     input logic [          3:0] rsp_crd_reg,
     input logic [          3:0] dat_crd_reg
 );
 
-  int snp_held;
   int rsp_held;
   int dat_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      snp_held <= 0;
       rsp_held <= 0;
       dat_held <= 0;
     end else begin
-      snp_held <= snp_held + int'(m_snp_credit) - int'(m_snp_valid);
       rsp_held <= rsp_held + int'(m_rsp_credit) - int'(m_rsp_valid);
       dat_held <= dat_held + int'(m_dat_credit) - int'(m_dat_valid);
     end
   end
 
   // counters never negative and never past the link maximum
-  a_snp_sent_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) m_snp_valid |-> snp_held > 0);
   a_rsp_sent_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_held > 0);
   a_dat_sent_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid |-> dat_held > 0);
-  a_snp_crd_max :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_snp_credit |-> snp_crd_reg != `BZ_LINK_CRD_MAX);
   a_rsp_crd_max :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rsp_credit |-> rsp_crd_reg != `BZ_LINK_CRD_MAX);
@@ -66,11 +52,6 @@ module bz_mesh_egress_chk (
       m_dat_credit |-> dat_crd_reg != `BZ_LINK_CRD_MAX);
 
   // input streams hold until taken
-  a_snp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snp_valid && !snp_ready |=> snp_valid && $stable(
-      snp_flit
-  ));
   a_trsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       trsp_valid && !trsp_ready |=> trsp_valid && $stable(
@@ -105,8 +86,6 @@ module bz_mesh_egress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {str_ready, bdat_ready, adat_ready}
   ));
-  a_snp_ready_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_ready |-> snp_crd_reg != '0);
   a_rsp_ready_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       trsp_ready || crsp_ready |-> rsp_crd_reg != '0);
@@ -127,15 +106,10 @@ endmodule
 bind bz_mesh_egress bz_mesh_egress_chk u_mesh_egress_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .m_snp_valid (m_snp_valid),
-    .m_snp_credit(m_snp_credit),
     .m_rsp_valid (m_rsp_valid),
     .m_rsp_credit(m_rsp_credit),
     .m_dat_valid (m_dat_valid),
     .m_dat_credit(m_dat_credit),
-    .snp_valid   (snp_valid),
-    .snp_ready   (snp_ready),
-    .snp_flit    (snp_flit),
     .trsp_valid  (trsp_valid),
     .trsp_ready  (trsp_ready),
     .trsp_flit   (trsp_flit),
@@ -151,7 +125,6 @@ bind bz_mesh_egress bz_mesh_egress_chk u_mesh_egress_chk (
     .adat_valid  (adat_valid),
     .adat_ready  (adat_ready),
     .adat_flit   (adat_flit),
-    .snp_crd_reg (snp_crd_reg),
     .rsp_crd_reg (rsp_crd_reg),
     .dat_crd_reg (dat_crd_reg)
 );

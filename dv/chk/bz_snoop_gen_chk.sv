@@ -13,8 +13,9 @@ module bz_snoop_gen_chk (
     input logic [  `BZ_HID_W-1:0] rj_hid,
     input logic [   `BZ_LA_W-1:0] rj_la,
     input logic                   snp_valid,
-    input logic                   snp_ready,
     input logic [  `BZ_SNP_W-1:0] snp_flit,
+    input logic                   snp_credit,
+    input logic [            3:0] crd_reg,
     input logic [            2:0] count_reg,
     input logic                   send,
     input logic [`BZ_AGENT_W-1:0] pick_idx,
@@ -24,12 +25,22 @@ module bz_snoop_gen_chk (
 
   localparam int DEPTH = 4;
 
-  // snoops hold until taken
-  a_snp_hold :
+  // snoops leave only with a link credit, and the counter never passes the link maximum
+  int snp_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_held <= 0;
+    end else begin
+      snp_held <= snp_held + int'(snp_credit) - int'(snp_valid);
+    end
+  end
+
+  a_snp_sent_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> snp_held > 0);
+  a_snp_crd_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_valid && !snp_ready |=> snp_valid && $stable(
-      snp_flit
-  ));
+      snp_credit |-> crd_reg != `BZ_LINK_CRD_MAX);
 
   // job streams hold until taken
   a_job_hold :
@@ -81,8 +92,9 @@ bind bz_snoop_gen bz_snoop_gen_chk u_bz_snoop_gen_chk (
     .rj_hid   (rj_hid),
     .rj_la    (rj_la),
     .snp_valid(snp_valid),
-    .snp_ready(snp_ready),
     .snp_flit (snp_flit),
+    .snp_credit(snp_credit),
+    .crd_reg  (crd_reg),
     .count_reg(count_reg),
     .send     (send),
     .pick_idx (pick_idx),
