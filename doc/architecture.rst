@@ -72,8 +72,7 @@ Units
      - flit FIFOs (8, 8, 4) in register files behind a head register
      - built
    * - bz_mesh_egress
-     - outbound SNP, RSP and DAT flits, credit counters, arbitration, one
-       snoop per cycle
+     - outbound RSP and DAT flits, credit counters, arbitration
      - output registers
      - built
    * - bz_req_buffer
@@ -206,9 +205,11 @@ the request's tag is computed before F0.
    * - F2
      - line compare with recall entries and victims, can-allocate count, wait
        cause, and if every syndrome is zero the action from the hit entry is
-       decided and sent (memory read, snoop job or response)
+       decided (memory read, snoop job or response) and registered toward
+       the tracker
    * - F3
-     - victim choice, new entry, pseudo-LRU update, encode of the new row,
+     - decision applied by the tracker, victim choice, new entry, pseudo-LRU
+       update, encode of the new row,
        bypass of the newest row of the set
    * - F4
      - row written to the bank, valid victim written into a free recall
@@ -333,17 +334,18 @@ next cycle, keeping a copy while the receiver stalls.
        lookup that meets a bank conflict is moved into the lookup register.
        The blocks for younger accesses are decided here from the waiter
        groups as they will stand at F1.
-   * - F1
-     - the entry named by the F1 home ID is read out (operation, set, wait
+   * - F2
+     - the entry named by the F2 home ID is read out (operation, set, wait
        cause and position, remove flag, requester) together with its line,
        and the way and recall-entry waiter counts of its group are taken.
-       Both counts allow for the one tracker whose result is in F2 in the
-       same cycle, because only that tracker can change its cause. The F1
-       home ID is also registered as a one-hot F2 select.
-   * - F2
-     - the filter status is decoded once, and the selected entry takes its
-       own gated OK and wait terms, so the raw status bits never reach the
-       entries. The result is applied to the entry, and a memory read, data-buffer
+       Both counts allow for the one tracker whose result is in F3 in the
+       same cycle, because only that tracker can change its cause. The F2
+       home ID is also registered as a one-hot F3 select.
+   * - F3
+     - the filter decision arrives from the filter's result register and its
+       status is decoded once, and the selected entry takes its own gated OK
+       and wait terms, so the raw status bits never reach the entries. The
+       result is applied to the entry, and a memory read, data-buffer
        request or snoop job is loaded straight into its output register when
        that register is free and no older request waits for it. Otherwise
        the entry records the need and its arbiter serves it later.
@@ -361,13 +363,13 @@ completion message, and every finish waits for the registered state of its
 ack count and write acceptance.
 
 While fewer than a quarter of the trackers are busy, a ReadShared or ReadOnce
-reserves its data-buffer line at F1. A forward that needs the line then
-leaves F2 in the cycle the line is granted, and a line that the F2 result does
+reserves its data-buffer line at F2. A forward that needs the line then
+leaves F3 in the cycle the line is granted, and a line that the F3 result does
 not use is returned through the bookkeeping arbiter. Under load no line is
 reserved ahead, so reads that miss cost no data-buffer traffic.
 
 Requests from the I/O port, atomics and drain requests run on the same
-trackers. Their steps after F2 are listed below. None of them sends a response
+trackers. Their steps after F3 are listed below. None of them sends a response
 to an agent except the atomic, and each ends through the bookkeeping arbiter,
 whose finish register also carries the hand-over or completion pulse.
 
@@ -386,7 +388,7 @@ whose finish register also carries the hand-over or completion pulse.
        the filter first, and the tracker finishes only after the memory port
        has read both halves of the line (``wr_read``).
    * - I/O full or partial write
-     - ``io_acq`` at F2, the write's set-aside line taken with ``tdb_fixed``,
+     - ``io_acq`` at F3, the write's set-aside line taken with ``tdb_fixed``,
        SnpInv to every holder, so dirty data merges under the line's byte
        mask. Once every SnpResp and announced SnpData has arrived and
        ``io_cmt_ok`` is set for the slot, the line is written to memory
@@ -437,10 +439,11 @@ Snoops and responses
 
 The snoop generator takes jobs from trackers and recall entries (line, snoop
 type, pointers or group vector, requester to exclude, forward target) and emits
-one snoop per cycle from an output register. A job taken into an empty queue
-is expanded in the cycle it is taken, so a job taken in cycle t is valid at
-``m_snp_valid`` in cycle t + 2. The response collector matches snoop responses and
-completion acks to trackers and recall entries by their HID, counts acks, and
+one snoop per cycle from an output register that drives the snoop channel. It
+keeps the link credits of that channel and loads the register only with a
+credit in hand. A job taken into an empty queue is expanded in the cycle it is
+taken, so a job taken in cycle t is valid at ``m_snp_valid`` in cycle t + 1.
+The response collector matches snoop responses and completion acks to trackers and recall entries by their HID, counts acks, and
 passes credit returns to the request buffer. A response that no unit expects is
 dropped and logged.
 
@@ -536,8 +539,11 @@ The port issues two-beat INCR bursts with the HID as ID, so returns are routed
 by ID in any order. A read taken from a tracker or recall entry enters a
 two-entry queue, and its context (data-buffer line, target, txn and granted
 state) and line address are written into register-file RAMs indexed by HID. A
-read taken in cycle t is valid at ``m_axi_arvalid`` in cycle t + 2 unless a
-write holds it.
+read taken into an empty queue is compared in the same cycle with the table
+below and with the writes in the two holding registers, and if none has its
+line it goes straight into the AR register, so it is valid at
+``m_axi_arvalid`` in cycle t + 1. Any other read enters the queue and is
+checked at its head, at the earliest in cycle t + 1.
 
 The port keeps the line of every write until its B response in a table of 16
 entries, and a write waits while the table is full or while a write of its line
@@ -692,24 +698,27 @@ Latency
    * - 2
      - tracker allocation, F0 from the head register
    * - 3
-     - F1, entry read-out, data-buffer line reserved for a read that may be
-       forwarded
+     - F1
    * - 4
-     - F2, command into the tracker's output register
+     - F2 decision into the filter's result register, entry read-out,
+       data-buffer line reserved for a read that may be forwarded
    * - 5
-     - command taken by the memory port, or taken by the snoop generator and
-       expanded into its output register
+     - F3, result applied, command into the tracker's output register
    * - 6
-     - same-line check in the memory port, or the snoop in the egress output
-       register
+     - read taken by the memory port, same-line check and AR register, or
+       job taken by the snoop generator and expanded into its output register
    * - 7
      - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
 
-The unloaded path takes the full 7-cycle limit, one cycle more than with
-unregistered tracker commands (``make test-top``, ``tgt_latency``: 7 cycles to
-AR valid and 7 cycles to the forwarded snoop). A ReadShared forwarded from its
-owner meets the limit only because its data-buffer line is reserved at F1. F1 holds the macro
-clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
+The unloaded path takes the full 7-cycle limit (``make test-top``,
+``tgt_latency``: 7 cycles to AR valid and 7 cycles to the forwarded snoop).
+The cycle that the registered F2 decision adds is taken back after the
+tracker. A read taken into an empty memory-port queue is checked against the
+pending writes in the cycle it is taken and goes straight into the AR
+register, and the snoop generator's output register drives the snoop channel
+itself, so no egress register follows it. A ReadShared forwarded from its
+owner meets the limit only because its data-buffer line is reserved at F2.
+F1 holds the macro clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
 (about 0.45 ns). SECDED correction (about 1.1 ns) is off this path, because F2
 acts only on a row whose syndromes are all zero.
 
@@ -741,17 +750,17 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - mesh ingress
      - 439
    * - mesh egress
-     - 406
+     - 334
    * - request buffer
      - 5,662
    * - filter pipeline
-     - 4,180
+     - 4,219
    * - recall entries
      - 753
    * - trackers
-     - 7,738
+     - 7,755
    * - snoop generator
-     - 535
+     - 541
    * - response collector
      - 35
    * - data buffer
@@ -767,7 +776,7 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - control block
      - 854
    * - total
-     - 27,335
+     - 27,325
 
 Protocol models
 ---------------
