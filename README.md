@@ -111,7 +111,7 @@ so that a mutant build compiles only the files that its change touches.
 | `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time), with every bound checker on and warnings fatal in the testbench build |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
-| `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting and read order, data-buffer line accounting and I/O response order, one line per property |
+| `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting, read order, late accept report and W channel, data-buffer line accounting, I/O response order and the R beats of a burst, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
@@ -271,26 +271,24 @@ Each line gives the item and its reason.
 - Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -654 ps at the slow corner against the 1,876 ps period (total -292 ns) on commit 248ea5d, against -1,923 ps and -2,256 ns before the filter status and the allocation terms were decoded once in the tracker. Each tracker entry now takes single gated terms and an entry select registered at F1 instead of decoding the raw status and payload fields itself. The netlist is timed before placement without buffering, so nets with many loads still dominate. The ten worst paths start at the filter's F2 registers and pass through the F2 decision, whose status leaves the filter without a register and so breaks the rule that every signal between units leaves a flip-flop. In the tracker a status-derived net of 125 loads (about 0.57 ns) feeds the shared lookup and wait terms, and a 64-load net then reaches the lookup state of every entry. The head select of the request buffer's dispatch logic, which drove 198 loads toward every entry, was not changed, and its paths were not in the ten reported after the change, so their slack is not known. Registering the F2 decision and the dispatch head in the tracker removes these paths but needs a cycle from the 7-cycle latency budget, which the latency target uses in full. Hold shows -2 ps at the fast corner before clock-tree synthesis.
 - `make pnr` has not been run. The layout size synthesizes to 158,271 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
 - The gate-level test of the synthesized netlist has not been run.
-- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The AXI write of a transaction can follow the first outputs of the next transaction under the same HID (interface specification, Memory port), so the model keeps held outputs undecided across a memory write of another line. The specification does not say whether an atomic may read memory before its SendData. The model gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
-- `rnd_io_atomic_mix_104` (`rnd_io_atomic_mix` on seed 104) fails in the I/O reference model and is listed in `dv/tests/known_issues.txt`. An I/O read of a line reads memory under a tracker's HID and frees the tracker, and the next atomic of the line takes the same tracker and reads under the same HID. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. Seeds 1111, 1120, 1123, 1131 and 1133 failed the same way before the testbench's random streams were split, and pass since (rows `rnd_io_atomic_mix_1111` to `rnd_io_atomic_mix_1133`).
+- The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The AXI write of a transaction can follow the first outputs of the next transaction under the same HID (interface specification, Memory port), so the model keeps held outputs undecided across a memory write of another line. An atomic's memory read is not ordered against its SendData (interface specification, Atomics), so the model holds an atomic's SendData and AtomicData together with a finished read under its HID that an earlier I/O read of the line may own. A second read under the HID gives the first to the I/O read, and the atomic's memory write or result gives it to the atomic. The model places I/O requests only from the outputs of the slice, never from the times at which the I/O port accepted them, so a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught. Where the outputs of a tracker could belong to more than one waiting request of its line, the model takes the first candidate and corrects the choice only when a later output contradicts it. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
 - I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) grew the I/O port from 1,234 to 2,144 flip-flops (`make synth`).
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
-- The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured.
-- The reference model accepts an atomic's memory read issued after dirty data came back and uses the dirty line. `atomic_read_fail_late_data` checks directly that an atomic on a line held in M by one agent reads no memory, and that CompData follows a late AtomicData after a failed read. No test checks that an atomic's memory read waits for every SnpResp of its SnpRecalls when the holders are clean.
-- The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proof that the memory port reports a write that keeps its line only after both reads of the line (`bz_mp_kept`) is a bounded model check of 12 cycles at the layout size with 4 table entries, not an unbounded proof. No proof covers the recall entries, the tracker's acknowledgement count, the memory port's W channel or the order of I/O R beats inside a burst, and progress is proved only for the request buffer's dispatch.
+- The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured. An operation or result waiting for its AtomicData waits in its own operand slot, and the waiting operations whose operands are in start round robin. Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start. The unit grew from 459 flip-flops (`make synth`) to 564 (generic Yosys synthesis of the unit alone), and `make synth` was not rerun for it.
+- The reference model checks that an atomic reads memory only after every SnpResp and never after dirty data was announced, but a read issued in the same cycle as the last SnpResp can pass its check. `atomic_late_snoop_answers` checks that case strictly at the ports, with clean holders and a non-holder answering last.
+- The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proofs of the memory port's late accept report (`bz_mp_kept`), its W channel (`bz_mp_w_order`) and the I/O R beats of a burst (`bz_io_r_beats`) run at the shipped size. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected, and its assumption that the data buffer answers a read in the next cycle has no signal to be asserted on in simulation. No proof covers the recall entries or the tracker's acknowledgement count, and progress is proved only for the request buffer's dispatch.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
 - Thirteen of the 99 cover points are listed with their reasons in `dv/coverage_known_miss.txt`, and `make coverage` on commit 47cb3dc hit 93 of the 99. Three reset points are listed because whether a reset meets their flit depends on the random streams, and no directed test hits them. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - `.ci/run` on a clean clone of commit 1b8ebc4 with an empty HOME passed in 2,300 s on the 8-core machine, with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. On commit 47cb3dc it passed in 599 s with nothing else running, so CI time depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
-- The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). No test counts the second lookup made after an owner answered from its write-back buffer. For causes 5 and 6, `err_protocol` checks the agent and checks the HID only for SnpResp, CompAck and data other than CompData, and `err_io` checks only the cause code of a bad burst, so AGENT and HID reading 0 for cause 7 are not checked at the top level.
-- The atomic unit holds a result whose memory read failed until its AtomicData arrives, and the tracker's one result port waits with it, so other atomics wait behind a late AtomicData.
+- The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). `lookup_count_wbb` counts the second lookup after SnpFwdShared, SnpFwdOnce and SnpCopy answered from the write-back buffer, and `err_io_perr_fields` checks every PERR_LOG field of cause 7. No test checks that a write-back-buffer answer to any other snoop makes no second lookup, and for causes 5 and 6 `err_protocol` checks the HID only for SnpResp, CompAck and data other than CompData.
 - `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, because the specification does not say when SCRUB_STATUS is updated.
-- The assertions of `bz_home_chk` on data-buffer lines with memory-port reads owed were not run against the RTL from before the I/O write's accept point moved, so it has not been shown that they fire on that fault.
-- Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
+- On the RTL of commit 34b2dc2, from before the I/O write's accept point moved, with today's testbench, `io_reset_mid_traffic` on seeds 302, 1129 and 1209 fails only on the bound assertion `a_release_after_reads` of `bz_home_chk` (first at cycles 326, 428 and 336, a set-aside line released with memory-port reads owed). The reference model does not catch that fault on these seeds. A test prints PASS when an assertion failed but the run went on (as with `+verilator+error+limit`), so a failure counts only because an assertion stops the run by default.
+- Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
