@@ -962,6 +962,36 @@ Errors
        An atomic on a line held in M reads no memory and uses the dirty line.
      - failed read with no holder, dirty holder
      - in the suite
+   * - ``atomic_late_snoop_answers``
+     - atomic on a line held clean by several agents that answer their
+       SnpRecalls late. The memory read starts only after the last SnpResp,
+       also where an agent without a copy answers last, and with a dirty
+       owner answering late no memory read is made.
+     - clean holders, non-holder last, dirty owner last
+     - in the suite
+   * - ``atomic_late_data_other_line``
+     - one agent holds its AtomicData 400 cycles after SendData while another
+       agent's atomic on another line completes, with its memory write and
+       CompData, before that AtomicData arrives
+     - good read
+     - in the suite
+   * - ``atomic_late_data_fail_other_line``
+     - as ``atomic_late_data_other_line`` with the held atomic's memory read
+       failing, and its CompData after its AtomicData with err = 1 and zero
+       data
+     - failed read
+     - in the suite
+   * - ``lookup_count_wbb``
+     - exact counts of events 0x0D, 0x0F, 0x10 and 0x14 where owners answer
+       SnpFwdShared, SnpFwdOnce and SnpCopy from their write-back buffers,
+       against the same snoops answered from the cache
+     - each of the three snoops, both answers
+     - in the suite
+   * - ``err_io_perr_fields``
+     - every PERR_LOG field and PERR_ADDR_HI for cause 7 bursts from nonzero
+       AXI IDs with high address bits set, under other traffic
+     - write and read bursts
+     - in the suite
    * - ``err_protocol``
      - unexpected response and data flits dropped, logged and raising
        PROTO_ERR, with traffic continuing. A burst of 48 stray flits checks
