@@ -818,6 +818,9 @@ free entry is kept for it and no grant takes it.
 An agent holds a shared credit from its grant until the request that used it
 completes, or until the agent returns it unused. A shared credit is used once.
 When its request completes, the entry returns to the pool and not to the agent.
+A request that ends with a Comp and owes no CompAck gives up its entry just
+before that Comp is sent, so a Credit that grants the entry again can leave the
+home ahead of the Comp.
 An agent that has unused shared credits and no request waiting returns them
 with a CreditReturn response (count = number returned). An agent never returns
 more shared credits than it holds unused.
