@@ -727,11 +727,23 @@ class bz_tb_ref_model;
     return -1;
   endfunction
 
+  // everything done but a final Comp, with no CompAck to follow
+  function automatic bit only_comp_owed(int id);
+    if (!reqs[id].active || reqs[id].rsp_done || reqs[id].need_ack) return 0;
+    if (reqs[id].kind != K_COMP && reqs[id].kind != K_ERR) return 0;
+    if (reqs[id].snp_acked != reqs[id].snp_owed) return 0;
+    return (reqs[id].data_got & reqs[id].data_owed) == reqs[id].data_owed;
+  endfunction
+
+  // The pool entry of such a request is freed just before its Comp, so a grant may count it
+  // as free. The agent still holds its own credit until the Comp arrives.
   function automatic int definitely_live(int agent);
     int count;
     count = 0;
     foreach (reqs[id]) begin
-      if (reqs[id].shared && !reqs[id].released && (agent < 0 || reqs[id].agent == agent)) count++;
+      if (!reqs[id].shared || reqs[id].released || (agent >= 0 && reqs[id].agent != agent)) continue;
+      if (agent < 0 && only_comp_owed(id)) continue;
+      count++;
     end
     return count;
   endfunction
