@@ -626,9 +626,15 @@
     if (flit[`BZ_SNP_OP] == `BZ_SNP_RECALL) begin
       // a recall, atomic or drain request snoops a line that no held transaction still holds
       int held[$];
+      int hid;
+      hid = int'(flit[`BZ_SNP_HID]);
       foreach (defer_la[other])
-        if (other != int'(flit[`BZ_SNP_HID]) && defer_la[other] == flit[`BZ_SNP_LA]) held.push_back(other);
+        if (other != hid && defer_la[other] == flit[`BZ_SNP_LA]) held.push_back(other);
       foreach (held[index]) io_finish_held(held[index]);
+
+      // An atomic's recall shows that its tracker has left the held transaction of another
+      // line. Settle that one first so that its late decision cannot take the atomic's HID.
+      if (hid < TRACKERS && defer_la.exists(hid) && defer_la[hid] != flit[`BZ_SNP_LA]) io_finish_held(hid);
       return 0;
     end
     ev = '{default: '0};
