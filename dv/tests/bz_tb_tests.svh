@@ -1037,6 +1037,7 @@ end
 `include "bz_tb_tests_regs.svh"
 `include "bz_tb_tests_plan.svh"
 `include "bz_tb_tests_plan2.svh"
+`include "bz_tb_tests_reset.svh"
 `include "bz_tb_tests_mutant.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
@@ -1046,12 +1047,23 @@ bit tests_go = 0;
 int groups_declined = 0;
 int groups_total = 0;
 
+// A row named after a test and its own seed, such as rand_small_5007 with seed 5007, runs that test.
+function automatic string test_base(string name);
+  int seed_value;
+  string suffix;
+  if (!$value$plusargs("SEED=%d", seed_value)) return name;
+  suffix = $sformatf("_%0d", seed_value);
+  if (name.len() > suffix.len() && name.substr(name.len() - suffix.len(), name.len() - 1) == suffix)
+    return name.substr(0, name.len() - suffix.len() - 1);
+  return name;
+endfunction
+
 `define BZ_TEST_GROUP(RUN) \
   initial begin \
     bit found; \
     groups_total++; \
     wait (tests_go); \
-    RUN(test_name, found); \
+    RUN(test_base(test_name), found); \
     if (found) finish_test(); \
     else groups_declined++; \
   end
@@ -1064,12 +1076,13 @@ int groups_total = 0;
 `BZ_TEST_GROUP(run_test_regs)
 `BZ_TEST_GROUP(run_test_plan)
 `BZ_TEST_GROUP(run_test_plan2)
+`BZ_TEST_GROUP(run_test_reset)
 `BZ_TEST_GROUP(run_test_mutant)
 
 task automatic run_test(string name);
   bit found;
   found = 1;
-  case (name)
+  case (test_base(name))
     "rs_flows": test_rs_flows();
     "ru_flows": test_ru_flows();
     "wb_evict_flows": test_wb_evict_flows();
