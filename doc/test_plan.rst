@@ -657,6 +657,12 @@ Corner cases
        the I/O port.
      - snoop type x wbb
      - in the suite
+   * - ``wb_on_coarse``
+     - a WriteBack held in the mesh after its buffer answered a forward,
+       reaching the home once two more ReadShared have made the line
+       SharedCoarse, completes with Comp and no data
+     - WriteBack on SharedCoarse
+     - in the suite
    * - ``read_behind_writeback``
      - an agent writes a line, writes it back and wants it again at once
        while the mesh holds the WriteBack flit back. No request for the line
@@ -870,10 +876,26 @@ Reset
        INIT_DONE rises, and a whole pass follows
      - ENABLE before INIT_DONE
      - in the suite
+   * - ``reset_at_dat_in``, ``reset_at_snoop_out``, ``reset_at_mem_read``
+     - random agent traffic, and a reset from the edge after the one that
+       samples a data flit entering the home, a snoop flit leaving it or an
+       AR on the memory port. Two requests, an I/O read and a CONFIG read
+       are offered in the first cycle after the reset, the first request must
+       reach the home in the cycle after the first credit pulse (edge 258),
+       and every line of the traffic then reads as Invalid with the memory's
+       data.
+     - reset meeting a data flit, a snoop flit and an AR
+     - in the suite
+   * - ``reset_at_io_w``, ``reset_at_io_b_stall``, ``reset_at_io_r_stall``
+     - the same around I/O writes and reads among agent traffic, with W beats
+       paused at random, BREADY held low or RREADY held low
+     - reset meeting a W beat, a B response and R data waiting on their ready
+     - in the suite
 
-``rst_apb`` and the four tests after it check every valid, ready and credit
-output, ``irq`` and PREADY in the cycle after every edge that samples ``rst_n``
-low, the last one included, so a reset of one cycle is checked too. PREADY is not checked in the
+``rst_apb``, the four tests after it and the ``reset_at_*`` tests check
+every valid, ready and credit output, ``irq`` and PREADY in the cycle after
+every edge that samples ``rst_n`` low, the last one included, so a reset of
+one cycle is checked too. PREADY is not checked in the
 setup phase of a transfer. Every CONFIG read is checked against the edge that
 sampled its setup phase, which must be edge 256 or later for INIT_DONE to read
 1.
@@ -1073,7 +1095,7 @@ a ``cover property`` named after what it counts.
    * - rows
      - cover points
    * - ``rs_flows``, ``ru_flows``, ``upgrade_flows``, ``basic_read_once``,
-       ``wb_evict_flows``, ``atomic_states``, ``atomic_rand``
+       ``wb_evict_flows``, ``wb_on_coarse``, ``atomic_states``, ``atomic_rand``
      - request type x filter state, 28 points (``c_rs_inv`` to
        ``c_atomic_coarse``). The state is the reference model's entry when the
        request flit reaches the home, which can differ from the state at the
@@ -1101,7 +1123,7 @@ a ``cover property`` named after what it counts.
        (``c_io_write_slverr``, ``c_io_read_slverr``)
    * - ``io_stalls``
      - B and R held for 1,000 cycles (``c_io_b_stall``, ``c_io_r_stall``)
-   * - ``dr08_reset_mid_traffic``, ``io_reset_mid_traffic``
+   * - ``dr08_reset_mid_traffic``, ``io_reset_mid_traffic``, ``reset_at_*``
      - reset asserted with a transfer on the request, response and data inputs,
        on the snoop output, on the memory read and write channels, with an
        I/O W beat and with B or R stalled (``c_reset_req`` to
