@@ -210,12 +210,57 @@ task automatic test_io_read_beat_error();
   for (int beat = 0; beat < 2; beat++) expect_io_line(lines[beat], mem_line(lines[beat]), "I/O read after a failed one");
 endtask
 
+// SnpFwdUnique targets in the order the home sent them
+int fwd_unique_order[$];
+always @(posedge clk) begin
+  if (rst_n && m_snp_valid && m_snp_flit[`BZ_SNP_OP] == `BZ_SNP_FWD_UNIQUE)
+    fwd_unique_order.push_back(int'(m_snp_flit[`BZ_SNP_FWD_TGT]));
+end
+
+// Every agent sends ReadUnique to one line after a random wait, through random mesh, snoop and
+// memory delays, so the arrival order changes with the seed. The first request reads memory and
+// every later one is forwarded from the owner before it, so the forwards must name the
+// requesters in the order the home accepted them.
+task automatic test_fairness_random();
+  logic [39:0] la;
+  int order[$];
+  int overtaken;
+  la = line_of_slice(PLAN2_BASE + 64);
+  snoop_delay_max = 20;
+  wait_home_ready();
+  accept_cycle.delete();
+  fwd_unique_order.delete();
+  for (int a = 0; a < N; a++) begin
+    push(a, CMD_WAIT, la, int'(rnd(300)));
+    push(a, CMD_RD_UNIQUE, la);
+  end
+  wait_idle(200000);
+  for (int a = 0; a < N; a++) order.push_back(a);
+  order.sort() with (accept_cycle[{6'(item), 4'(last_result(item).txn)}]);
+  if (fwd_unique_order.size() != N - 1)
+    tb_error($sformatf("%0d SnpFwdUnique sent for %0d ReadUnique, expected %0d", fwd_unique_order.size(), N,
+                       N - 1));
+  overtaken = 0;
+  for (int i = 1; i < N && i <= fwd_unique_order.size(); i++) begin
+    if (fwd_unique_order[i-1] != order[i]) begin
+      overtaken++;
+      if (overtaken <= 5)
+        tb_error($sformatf("forward %0d of the line went to agent %0d, agent %0d was accepted next", i,
+                           fwd_unique_order[i-1], order[i]));
+    end
+  end
+  $display("fairness with random delays: first request from agent %0d, %0d forwards, %0d out of order",
+           order[0], fwd_unique_order.size(), overtaken);
+  expect_grant(order[N-1], `BZ_GRANT_E, "last ReadUnique of the line");
+endtask
+
 task automatic run_test_plan2(string name, output bit found);
   found = 1;
   case (name)
     "atomic_read_fail_late_data": test_atomic_read_fail_late_data();
     "io_aw_slots_full": test_io_aw_slots_full();
     "io_read_beat_error": test_io_read_beat_error();
+    "fairness_random": test_fairness_random();
     default: found = 0;
   endcase
 endtask
