@@ -1023,6 +1023,14 @@ conditions it states, and print the measured value beside the limit.
        the requests are served in acceptance order
      - not applicable
      - in the suite
+   * - ``fairness_random``
+     - every agent sends ReadUnique to one line after a random wait, through
+       random mesh, snoop and memory delays, and the forwards of the line name
+       the requesters in acceptance order. The tests above run with fixed
+       latencies and give the same run for every seed, so this one carries the
+       seed sweeps of the ordering rule.
+     - not applicable
+     - in the suite
    * - ``drain_stream``
      - drain of one cluster while the other 60 agents run the throughput
        stream, the walk within the walk bound of the interface specification
