@@ -63,10 +63,21 @@ is_control() {
 candidates() {
   local cand=$1
   : >"$cand"
-  # the macro tiling is synthesis only and bz_home is wiring only
+  # The macro tiling is synthesis only and bz_home is wiring only. Lines under `ifndef SYNTHESIS are
+  # simulation only and lines under `ifdef BZ_ASAP7 are compiled by the ASAP7 flow only, so neither is
+  # drawn. Rows drawn before this rule (M46) keep their lines.
   for f in rtl/bz_*.v; do
     case "$f" in rtl/bz_ram_asap7_*|rtl/bz_home.v) continue ;; esac
     awk -v f="$f" '
+      /^[[:space:]]*`(ifdef|ifndef)[[:space:]]/ {
+        depth++
+        on[depth] = ($1 ~ /ifndef/ && $2 == "SYNTHESIS") || ($1 ~ /ifdef$/ && $2 == "BZ_ASAP7")
+        off[depth] = ($1 ~ /ifdef$/ && $2 == "SYNTHESIS") || ($1 ~ /ifndef/ && $2 == "BZ_ASAP7")
+        next
+      }
+      /^[[:space:]]*`else/ { if (depth) { t = on[depth]; on[depth] = off[depth]; off[depth] = t }; next }
+      /^[[:space:]]*`endif/ { if (depth) depth--; next }
+      { for (d = 1; d <= depth; d++) if (on[d]) next }
       /^[[:space:]]*\/\// { next }
       /^[[:space:]]*(module|input|output|localparam|parameter|`|wire|reg|end|begin|else|default)/ { next }
       /[=!<>&|~+-]/ { gsub(/\t/, " "); print f "\t" FNR "\t" $0 }' "$f" >>"$cand"
@@ -178,6 +189,8 @@ judge_one() {
   fi
   [[ $target == test-top-mutant ]] && args+=(MUTANT_FIRST=1)
 
+  # Only a failing test or a failed bound assertion kills a row. A wall-clock time-out (TIMEOUT), a
+  # crash (CRASH) or a build error is an error of the run, also where earlier tests of a unit run passed.
   # A row that changes which signals the model keeps changes its precompiled header, and then every
   # file misses the compiler cache, so each row's build gets several jobs.
   local start=$SECONDS
@@ -188,16 +201,21 @@ judge_one() {
       echo "$id SURVIVED $unit $f:$at ($tst, $((SECONDS - start)) s)"
     fi
   elif [[ $target == test-top-mutant ]]; then
-    # only a test failure kills, never a build error, time-out or crash
     if grep -q '^FAIL ' "$dir/log"; then
       echo "$id killed $unit $f:$at by $(grep -m1 '^FAIL ' "$dir/log" | cut -d' ' -f2) ($((SECONDS - start)) s)"
     else
       echo "$id ERROR no test failed, see $dir/log"
     fi
-  elif grep -Eq '^(PASS|FAIL|XFAIL) ' "$dir/log"; then
-    echo "$id killed $unit $f:$at ($tst, $((SECONDS - start)) s)"
+  elif grep -q '^FAIL ' "$dir/log"; then
+    echo "$id killed $unit $f:$at by $(grep -m1 '^FAIL ' "$dir/log" | cut -d' ' -f2 | tr -d :) ($tst, $((SECONDS - start)) s)"
+  elif grep -q '^TIMEOUT ' "$dir/log"; then
+    echo "$id ERROR wall-clock time-out, no test failed, see $dir/log"
+  elif grep -q '^CRASH ' "$dir/log"; then
+    echo "$id ERROR simulator crash, no test failed, see $dir/log"
+  elif grep -Eq '%Error: .*(Assertion failed|\$stop)' "$dir/log"; then
+    echo "$id killed $unit $f:$at by a bound assertion ($tst, $((SECONDS - start)) s)"
   else
-    echo "$id ERROR no test ran, see $dir/log"
+    echo "$id ERROR no test failed, see $dir/log"
   fi
 }
 
