@@ -552,6 +552,9 @@ class bz_tb_ref_model;
   function automatic void bind_hid(int id, int hid, string what);
     if (hid >= TRACKERS) model_error($sformatf("%s of %s carries HID %0d, not a tracker", what, req_name(id), hid));
     if (!reqs[id].hid_valid) begin
+      if (hid_req.exists(hid) && hid_req[hid] != id && reqs.exists(hid_req[hid]) && !reqs[hid_req[hid]].released)
+        model_error($sformatf("%s of %s carries HID %0d, which %s still holds", what, req_name(id), hid,
+                              req_name(hid_req[hid])));
       drain_hid_reused(hid);
       reqs[id].hid_valid = 1;
       reqs[id].hid = hid;
