@@ -560,6 +560,22 @@ Features
        granted E with the line the access left
      - access kind x gap after the WriteBack
      - in the suite
+   * - ``io_wrap_sizes``, ``io_wrap_sizes_221``, ``io_wrap_sizes_222``
+     - legal WRAP writes with full and sparse strobes at beat sizes of 1, 2,
+       4, 8, 16 and 32 bytes and every length whose wrap region fits in the
+       line, started on a region boundary, on the last beat of the last
+       region and on a random beat. Before each write the line is modified
+       in an agent, shared by an agent or at home, and an agent ReadOnce runs
+       beside every fourth write. Each write is read back by a WRAP read of
+       the same shape and compared byte by byte with the expected line. Every
+       size then gets the WRAP bursts the specification rejects (three beats,
+       one beat, an address not aligned to the beat size, a wrap region
+       larger than the line), each answered with SLVERR and without effect,
+       ahead of a good WRAP burst of the same ID. Last, 240 WRAP reads and
+       writes of every size run beside random agent traffic on eight lines,
+       checked by the scoreboard. Three seeds
+     - beat size x length x start beat x line state, bad WRAP kind x beat size
+     - in the suite
    * - ``io_aw_slots_full``
      - nine whole-line I/O writes offered back to back while the first holds
        its W data back for 800 cycles. Exactly eight AWs are accepted, the

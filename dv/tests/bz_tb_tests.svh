@@ -1040,6 +1040,7 @@ end
 `include "bz_tb_tests_reset.svh"
 `include "bz_tb_tests_mutant.svh"
 `include "bz_tb_tests_plan3.svh"
+`include "bz_tb_tests_wrap.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1080,6 +1081,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_reset)
 `BZ_TEST_GROUP(run_test_mutant)
 `BZ_TEST_GROUP(run_test_plan3)
+`BZ_TEST_GROUP(run_test_wrap)
 
 task automatic run_test(string name);
   bit found;
