@@ -111,7 +111,7 @@ synth-layout:
 	$(MAKE) -C syn synth-layout
 
 pnr:
-	$(MAKE) -C syn pnr
+	$(MAKE) -C syn pnr $(if $(UNIT),UNIT="$(UNIT)") $(if $(CORES),CORES=$(CORES))
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,7 @@
 export PLATFORM = asap7
-export DESIGN_NAME = bz_home
-export DESIGN_NICKNAME = bz_home
+BZ_UNIT ?= bz_home
+export DESIGN_NAME = $(BZ_UNIT)
+export DESIGN_NICKNAME = $(BZ_UNIT)
 
 BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BZ_RTL_ROOT ?= $(BZ_ROOT)
@@ -9,6 +10,7 @@ BZ_SIZE ?= full
 # the macro tiling is synthesis only, so the shipped file list leaves it out
 export VERILOG_FILES = $(addprefix $(BZ_RTL_ROOT)/,$(sort $(shell grep -v '^[-+]' $(BZ_RTL_ROOT)/rtl/bz_home.f) rtl/bz_ram_asap7_1rw.v rtl/bz_ram_asap7_1r1w.v))
 export VERILOG_INCLUDE_DIRS = $(BZ_RTL_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS = $(if $(filter bz_data_buf,$(BZ_UNIT)),IO_LINES 8)
 export VERILOG_DEFINES = -DBZ_ASAP7 $(if $(filter layout,$(BZ_SIZE)),-DBZ_SIZE_LAYOUT)
 export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
 

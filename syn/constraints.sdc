@@ -1,10 +1,15 @@
-current_design bz_home
-
 set clk_period 1876
-create_clock -name clk -period $clk_period [get_ports clk]
+
+# a unit without a clock port is timed against a virtual clock
+if {[llength [get_ports -quiet clk]]} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+  set in_ports [delete_from_list [all_inputs] [get_ports clk]]
+} else {
+  create_clock -name clk -period $clk_period
+  set in_ports [all_inputs]
+}
 
 # ports face registers of the neighbouring mesh stop, memory controller and apb bridge
-set in_ports [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max [expr $clk_period * 0.30] -clock clk $in_ports
 set_input_delay -min [expr $clk_period * 0.05] -clock clk $in_ports
 set_output_delay -max [expr $clk_period * 0.30] -clock clk [all_outputs]

@@ -1,13 +1,37 @@
 #!/usr/bin/env bash
-# usage: report.sh WORK_HOME [layout]
+# usage: report.sh WORK_HOME [layout], or report.sh WORK_HOME unit MODULE SECONDS
 set -euo pipefail
-reports=$1/reports/asap7/bz_home/base
+design=bz_home
+[[ ${2:-} == unit ]] && design=$3
+reports=$1/reports/asap7/$design/base
 stat=$reports/synth_stat.txt
 fail() {
   echo "report: $*" >&2
   exit 1
 }
 [[ -f $stat ]] || fail "missing $stat"
+
+# one unit of the layout flow, in one line
+if [[ ${2:-} == unit ]]; then
+  check=$1/check.log
+  drc=$reports/5_route_drc.rpt
+  for file in "$check" "$drc"; do
+    [[ -f $file ]] || fail "missing $file"
+  done
+  # the hierarchy section holds the total where synthesis kept submodules
+  section=$(sed -n '/=== design hierarchy ===/,$p' "$stat")
+  [[ -n $section ]] || section=$(sed -n "/=== $design ===/,\$p" "$stat")
+  cells=$(awk '$1 ~ /^[0-9]+$/ && $NF == "cells" { print $1; exit }' <<<"$section")
+  [[ -n $cells ]] || fail "cell count missing in $stat"
+  routed=$(sed -n 's/^routed nets: //p' "$check")
+  setup=$(sed -n 's/^worst setup slack WC: //p' "$check")
+  hold=$(sed -n 's/^worst hold slack BC: //p' "$check")
+  [[ -n $routed && -n $setup && -n $hold ]] || fail "routed nets or slack missing in $check"
+  violations=$(grep -c "violation type" "$drc" || true)
+  echo "$design: $cells cells, routed nets $routed, router drc violations $violations," \
+    "worst setup slack WC $setup ps, worst hold slack BC $hold ps, $4 s"
+  exit 0
+fi
 hier=$(sed -n '/=== design hierarchy ===/,$p' "$stat")
 [[ -n $hier ]] || fail "no design hierarchy section in $stat"
 
