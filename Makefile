@@ -26,7 +26,7 @@ RTL_F := rtl/bz_home.f
 LAYOUT_F := rtl/bz_home_layout.f
 VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module bz_home
 
-.PHONY: all ci lint lint-full lint-layout test elab coverage coverage-top model mutants mutants-draw synth synth-layout pnr \
+.PHONY: all ci lint lint-full lint-layout test elab coverage coverage-top model mutants mutants-draw synth synth-layout pnr gate \
   formal clean
 
 all: ci
@@ -112,6 +112,24 @@ synth-layout:
 
 pnr:
 	$(MAKE) -C syn pnr $(if $(UNIT),UNIT="$(UNIT)") $(if $(CORES),CORES=$(CORES))
+
+# layout-size netlist from reset in Icarus, with the platform's cell models and RAM stand-ins
+GATE_NETLIST ?= $(BUILD)/syn/layout_synth/results/asap7/bz_home/base/1_2_yosys.v
+FLOW_HOME ?= /opt/orfs/flow
+GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+$(GATE_NETLIST):
+	$(MAKE) -C syn synth-layout
+
+gate: $(GATE_NETLIST)
+	mkdir -p $(BUILD)/gate
+	$(IVERILOG) -g2012 -o $(BUILD)/gate/bz_gate_tb.vvp -s bz_gate_tb $(RTL_INC) -DBZ_SIZE_LAYOUT \
+	  $(GATE_NETLIST) $(GATE_CELLS) rtl/bz_ram_1rw.v dv/gate/bz_gate_macros.v dv/gate/bz_gate_tb.v
+	$(VVP) -n $(BUILD)/gate/bz_gate_tb.vvp $(GATE_ARGS) | tee $(BUILD)/gate/gate.log
+	grep -q '^gate: PASS' $(BUILD)/gate/gate.log
 
 clean:
 	rm -rf $(BUILD)
