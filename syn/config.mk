@@ -33,4 +33,6 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+export PRE_CTS_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
 
