@@ -28,9 +28,16 @@ if [[ ${2:-} == unit ]]; then
   hold=$(sed -n 's/^worst hold slack BC: //p' "$check")
   [[ -n $routed && -n $setup && -n $hold ]] || fail "routed nets or slack missing in $check"
   violations=$(grep -c "violation type" "$drc" || true)
-  echo "$design: $cells cells, routed nets $routed, router drc violations $violations," \
+  # a unit passes with every net routed, no router violation and no negative slack
+  verdict=pass
+  read -r done_nets _ all_nets <<<"$routed"
+  if [[ $done_nets != "$all_nets" || $violations != 0 || $setup == -* || $hold == -* ]]; then
+    verdict=FAIL
+  fi
+  echo "$design: $verdict, $cells cells, routed nets $routed, router drc violations $violations," \
     "worst setup slack WC $setup ps, worst hold slack BC $hold ps, $4 s"
-  exit 0
+  [[ $verdict == pass ]]
+  exit
 fi
 hier=$(sed -n '/=== design hierarchy ===/,$p' "$stat")
 [[ -n $hier ]] || fail "no design hierarchy section in $stat"
