@@ -32,6 +32,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# the mesh units carry more port bits than the die edge takes at two tracks apart
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
