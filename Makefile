@@ -26,7 +26,7 @@ RTL_F := rtl/bz_home.f
 LAYOUT_F := rtl/bz_home_layout.f
 VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module bz_home
 
-.PHONY: all ci lint lint-full lint-layout test elab coverage coverage-top model mutants mutants-draw synth synth-layout pnr gate \
+.PHONY: all ci lint lint-full lint-layout test elab coverage coverage-top model mutants mutants-draw synth synth-layout pnr gate gate-top gate-top-build \
   formal clean
 
 all: ci
@@ -130,6 +130,45 @@ gate: $(GATE_NETLIST)
 	  $(GATE_NETLIST) $(GATE_CELLS) rtl/bz_ram_1rw.v dv/gate/bz_gate_macros.v dv/gate/bz_gate_tb.v
 	$(VVP) -n $(BUILD)/gate/bz_gate_tb.vvp $(GATE_ARGS) | tee $(BUILD)/gate/gate.log
 	grep -q '^gate: PASS' $(BUILD)/gate/gate.log
+
+# full-size netlist in the top-level testbench, every cell replaced by its liberty function
+GATE_FULL_NETLIST ?= $(BUILD)/syn/full/results/asap7/bz_home/base/1_2_yosys.v
+GATE_TOP_DIR := $(BUILD)/gate_top
+GATE_TOP_TEST ?= rs_flows
+GATE_TOP_TIMEOUT ?= 1800
+GATE_TOP_SEED = $(shell awk '$$1 == "$(GATE_TOP_TEST)" { print $$2 }' $(TOP_LIST))
+GATE_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+GATE_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
+GATE_TOP_VFLAGS = $(subst $(TOP_DIR)/,$(GATE_TOP_DIR)/,$(TOP_VFLAGS)) -DBZ_GATE_NETLIST
+
+$(GATE_FULL_NETLIST):
+	$(MAKE) -C syn synth
+
+$(GATE_TOP_DIR)/bz_home_cells.v: $(GATE_FULL_NETLIST)
+	mkdir -p $(GATE_TOP_DIR)
+	$(YOSYS) -q -l $(GATE_TOP_DIR)/cells.log -p "$(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  $(foreach m,$(GATE_MACROS),read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib;) \
+	  read_verilog $<; hierarchy -check -top bz_home; flatten; write_verilog -noattr $@"
+
+gate-top-build: $(GATE_TOP_DIR)/obj/Vbz_tb_top
+
+$(GATE_TOP_DIR)/obj/Vbz_tb_top: $(GATE_TOP_DIR)/bz_home_cells.v $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) \
+  $(TOP_VLT) dv/gate/bz_gate.vlt dv/gate/bz_gate_macros.v rtl/bz_ram_1rw.v
+	( $(VERILATOR) $(GATE_TOP_VFLAGS) $(TOP_VLT) dv/gate/bz_gate.vlt $(GATE_TOP_DIR)/bz_home_cells.v rtl/bz_ram_1rw.v \
+	  dv/gate/bz_gate_macros.v $(TOP_TB) \
+	  && cd $(GATE_TOP_DIR)/obj && awk '$(TOP_INITIAL_AWK)' *.cpp > initial.mk \
+	  && make -f Vbz_tb_top.mk -f initial.mk -j $(JOBS) ) > $(GATE_TOP_DIR)/build.log 2>&1 \
+	  || { tail -40 $(GATE_TOP_DIR)/build.log; exit 1; }
+
+gate-top: gate-top-build
+	[[ -n "$(GATE_TOP_SEED)" ]] || { echo "FAIL gate-top: $(GATE_TOP_TEST) not in $(TOP_LIST)"; exit 1; }
+	rc=0; timeout $(GATE_TOP_TIMEOUT) $(GATE_TOP_DIR)/obj/Vbz_tb_top +TEST=$(GATE_TOP_TEST) +SEED=$(GATE_TOP_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_TOP_SEED) > $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log 2>&1 || rc=$$?; \
+	if [[ $$rc == 0 ]] && grep -q "^TEST $(GATE_TOP_TEST) PASS" $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log; then \
+	  echo "PASS gate-top $(GATE_TOP_TEST)"; \
+	else \
+	  echo "FAIL gate-top $(GATE_TOP_TEST) (exit status $$rc, see $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log)"; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)

@@ -115,7 +115,11 @@ endtask
 
 // filter back door: rows are read from the storage of the filter RAM wrappers, never written
 function automatic logic [`BZ_ROW_W-1:0] filter_row(int unsigned set);
-`ifdef BZ_SIZE_LAYOUT
+`ifdef BZ_GATE_NETLIST
+  // the synthesized netlist keeps no RAM wrapper to read from
+  tb_error("no filter back door in the gate-level build");
+  return '0;
+`elsif BZ_SIZE_LAYOUT
   return u_dut.u_sf_pipe.u_bank.g_one.u_ram.peek_row(set);
 `else
   int unsigned a = set >> `BZ_BANK_BITS;
