@@ -75,9 +75,10 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model, test lists and known issues |
 | `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer, I/O port and control block |
 | `dv/chk/` | bound assertion checkers |
+| `dv/gate/` | gate-level reset test and RAM stand-ins for the ASAP7 macros |
 | `formal/` | SymbiYosys proofs, their wrappers and RAM stand-ins |
 | `model/` | Murphi models of the protocol and of the filter pipeline |
-| `doc/` | specification (`interface.rst`), architecture, design review, test plan, models |
+| `doc/` | specification (`interface.rst`), architecture, design review, test plan, models, layout |
 | `syn/` | synthesis and layout flow for ASAP7 |
 | `sw/bz_regs.h` | register header |
 
@@ -111,7 +112,9 @@ mutant build compiles only the files that its change touches.
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
 | `make synth-layout` | the same synthesis and counts at the layout size (outside CI) |
-| `make pnr` | layout-size flow to a routed design (outside CI, not run) |
+| `make pnr` | layout-size flow unit by unit to routed units, each checked for unrouted nets, router violations and slack at both corners (outside CI, `doc/layout.rst`) |
+| `make gate` | layout-size netlist from X in Icarus, every control output known after reset (outside CI) |
+| `make gate-top` | full-size netlist, cells replaced by their liberty functions, in one top-level test (outside CI) |
 
 ## Measured results
 
@@ -136,6 +139,8 @@ mutant build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 27,335 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -654 ps, total -292 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 3 of 14 units pass (response collector, drain engine, mesh egress), mesh ingress and atomic unit fail, memory port and snoop generator unfinished, 7 not run | `make pnr` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 | `make gate` |
 
 The full-size figures come from a `make synth` run on commit 248ea5d, whose RTL
 is that of this tree. The layout-size cell counts come from `make synth-layout`
@@ -143,6 +148,8 @@ on commit e055e6e, which was not rerun after the tracker changes of commits
 548a7b8 and 248ea5d. The best worst slack of the second attempt at the clock was
 -865 ps, on commit c272772 (see the known issues). The cell and flip-flop counts
 of every unit at both sizes are printed by `make synth` and `make synth-layout`.
+The layout and gate-level figures are described with their commits in
+`doc/layout.rst`.
 Cells are counted by the instance names that synthesis keeps, and the logic of a
 small unit that synthesis flattens into the top level is counted under
 `bz_home`. The figures from `make test-top` in the table above were measured on
@@ -257,8 +264,10 @@ that the reference model names for the masked cluster.
 Each line gives the item and its reason.
 
 - Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -654 ps at the slow corner against the 1,876 ps period (total -292 ns) on commit 248ea5d, against -1,923 ps and -2,256 ns before the filter status and the allocation terms were decoded once in the tracker. Each tracker entry now takes single gated terms and an entry select registered at F1 instead of decoding the raw status and payload fields itself. The netlist is timed before placement without buffering, so nets with many loads still dominate. The ten worst paths start at the filter's F2 registers and pass through the F2 decision, whose status leaves the filter without a register and so breaks the rule that every signal between units leaves a flip-flop. In the tracker a status-derived net of 125 loads (about 0.57 ns) feeds the shared lookup and wait terms, and a 64-load net then reaches the lookup state of every entry. The head select of the request buffer's dispatch logic, which drove 198 loads toward every entry, was not changed, and its paths were not in the ten reported after the change, so their slack is not known. Registering the F2 decision and the dispatch head in the tracker removes these paths but needs a cycle from the 7-cycle latency budget, which the latency target uses in full. Hold shows -2 ps at the fast corner before clock-tree synthesis.
-- `make pnr` has not been run. The layout size synthesizes to 158,271 cells (`make synth-layout`), past the whole-block limit of 40,000 cells, so layout has to go unit by unit.
-- The gate-level test of the synthesized netlist has not been run.
+- `make pnr` has been run for part of the units only (`doc/layout.rst`). The layout size synthesizes to 158,197 cells (`make synth-layout` on commit 88ed692), past the whole-block limit of 40,000 cells, so each unit of `bz_home` is laid out on its own, and paths between units are timed only against the port budgets of the constraints. The response collector, the drain engine and the mesh egress pass every check. The mesh ingress stops in clock-tree synthesis because its hold repair reaches the cap on new buffers, and the atomic unit misses hold at the fast corner by 3.8 ps. The memory port and the snoop generator did not finish in the time of this run, and the recall entries, control block, I/O port, data buffer, trackers, request buffer and filter pipeline have not been run.
+- Unit inputs that are written into a RAM without a register fail hold in the unit flows by up to 213 ps before repair (`s_dat_flit` into the data FIFO of the mesh ingress, `br_data` into the W FIFO of the memory port), because their minimum input delay of 5% of the period is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The memory port needed 6,726 hold buffers after clock-tree synthesis (12.1% more area), and the mesh ingress stopped at the cap on new buffers. `syn/repair_limit.tcl` raises that cap from the default 20% to 50% of the instance count. The mesh data input of the block has the same structure and the same port constraints, so a layout of the whole block would meet the same repair at its ports.
+- `make gate` checks the exit from reset with idle inputs and one CONFIG read only. Its RAM stand-ins start with random rows rather than X, like the project's RAM model, so an X read from a RAM row that was never written is not seen. It runs the synthesized netlist, not the netlist after placement and clock-tree synthesis.
+- `make gate-top` has not been run. Its first steps were tried on the layout-size netlist only, where a Verilator lint of the flattened netlist took 1,157 s and 5.4 GB, and the full-size build did not fit in the time of this run (`doc/layout.rst`). The drain tests that read the filter rows through the RAM wrappers fail in that build, because the netlist keeps no wrapper.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The AXI write of a transaction can follow the first outputs of the next transaction under the same HID (interface specification, Memory port), so the model keeps held outputs undecided across a memory write of another line. The specification does not say whether an atomic may read memory before its SendData. The model gives a held memory read to an atomic at the atomic's SendData, because the RTL can issue an atomic's read long before SendData (`rnd_io_atomic_mix`, seed 303). The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
 - `rnd_io_atomic_mix_104` (`rnd_io_atomic_mix` on seed 104) fails in the I/O reference model and is listed in `dv/tests/known_issues.txt`. An I/O read of a line reads memory under a tracker's HID and frees the tracker, and the next atomic of the line takes the same tracker and reads under the same HID. The model binds the first read to the atomic, finds no place in the line order for the I/O read and reports the atomic's own read as not owed. The RTL order appears legal, but this has not been settled. Seeds 1111, 1120, 1123, 1131 and 1133 failed the same way before the testbench's random streams were split, and pass since (rows `rnd_io_atomic_mix_1111` to `rnd_io_atomic_mix_1133`).
 - I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
