@@ -89,7 +89,9 @@ Results
 
 The table gives every unit of ``bz_home`` with its cell count in the
 whole-block synthesis of ``make synth-layout`` on commit 88ed692 and, for the
-units that were run, the figures of ``make pnr``. The unit cell count is that
+units that were run, the figures of ``make pnr``. The atomic unit was rewritten
+by the merge of commit 0704e9c, so its row and the block cell counts describe
+the RTL before that merge. Every other unit's RTL is unchanged since. The unit cell count is that
 of the unit's own synthesis, which keeps logic that the whole-block synthesis
 removes behind constant or unused ports. The run time is the wall time of the
 flow on a shared machine with 3 cores per flow and two flows at once.
@@ -159,14 +161,14 @@ flow on a shared machine with 3 cores per flow and two flows at once.
      - c21058d
    * - ``bz_snoop_gen``
      - 3,778
-     - not finished in the time of this run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 3,855
+     - 4,126 of 4,126
+     - 0
+     - 175.8 ps
+     - 49.4 ps
+     - 601 s
+     - 56e4517
    * - ``bz_recall``
      - 5,416
      - not run
@@ -291,7 +293,7 @@ the cycle of edge 257. The run prints one line that starts with
 ``gate: PASS`` or ``gate: FAIL``, and the target fails without a PASS line.
 
 On commit 2749677, with the netlist of ``make synth-layout`` on commit 88ed692
-(whose RTL is that of this tree), ``make gate`` printed ``gate: PASS, 19
+(before the atomic unit was rewritten), ``make gate`` printed ``gate: PASS, 19
 control outputs (17 unknown before reset) known in every cycle from reset to
 edge 601, reset 1 cycles, first credit at edge 257``. Compiling the netlist
 took about 2 minutes and the run about 2 minutes. The check was also seen to
