@@ -145,7 +145,7 @@ so that a mutant build compiles only the files that its change touches.
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -654 ps, total -292 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
 | units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 4 of 14 units pass (response collector, drain engine, mesh egress, snoop generator), mesh ingress and atomic unit fail, memory port unfinished, 7 not run | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 | `make gate` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (commit 0704e9c) | `make gate` |
 
 The full-size figures come from a `make synth` run on commit 248ea5d, whose RTL
 is that of this tree. The layout-size cell counts come from `make synth-layout`
