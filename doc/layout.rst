@@ -201,7 +201,7 @@ flow on a shared machine with 3 cores per flow and two flows at once.
      -
    * - ``bz_mem_port``
      - 12,961
-     - not finished in the time of this run, 1,410 router violations left after the second of the router's iterations
+     - stopped unfinished in detailed routing with 4 router violations left, after six iterations of the router (commit 93ae99f)
      -
      -
      -
@@ -264,7 +264,8 @@ hold time of 50 ps is the same at both corners. Why the repair did not reach
 it was not examined. Units marked not run
 were not started, or were stopped unfinished, before the time set for this
 run ran out. The data buffer was started before the cap on hold buffers was
-set, and that run was stopped in floorplanning.
+set, and that run was stopped in floorplanning. A run of the rewritten atomic
+unit on commit 0704e9c was stopped unfinished in detailed routing.
 
 
 Gate-level reset test

@@ -144,7 +144,7 @@ so that a mutant build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 27,335 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -654 ps, total -292 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 4 of 14 units pass (response collector, drain engine, mesh egress, snoop generator), mesh ingress and atomic unit fail, memory port unfinished, 7 not run | `make pnr` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 4 of 14 units pass (response collector, drain engine, mesh egress, snoop generator), mesh ingress and atomic unit fail, memory port stopped with 4 router violations left, 7 not run | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (commit 0704e9c) | `make gate` |
 
 The full-size figures come from a `make synth` run on commit 248ea5d, whose RTL
@@ -276,7 +276,7 @@ that the reference model names for the masked cluster.
 Each line gives the item and its reason.
 
 - Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -654 ps at the slow corner against the 1,876 ps period (total -292 ns) on commit 248ea5d, against -1,923 ps and -2,256 ns before the filter status and the allocation terms were decoded once in the tracker. Each tracker entry now takes single gated terms and an entry select registered at F1 instead of decoding the raw status and payload fields itself. The netlist is timed before placement without buffering, so nets with many loads still dominate. The ten worst paths start at the filter's F2 registers and pass through the F2 decision, whose status leaves the filter without a register and so breaks the rule that every signal between units leaves a flip-flop. In the tracker a status-derived net of 125 loads (about 0.57 ns) feeds the shared lookup and wait terms, and a 64-load net then reaches the lookup state of every entry. The head select of the request buffer's dispatch logic, which drove 198 loads toward every entry, was not changed, and its paths were not in the ten reported after the change, so their slack is not known. Registering the F2 decision and the dispatch head in the tracker removes these paths but needs a cycle from the 7-cycle latency budget, which the latency target uses in full. Hold shows -2 ps at the fast corner before clock-tree synthesis.
-- `make pnr` has been run for part of the units only (`doc/layout.rst`). The layout size synthesizes to 158,197 cells (`make synth-layout` on commit 88ed692), past the whole-block limit of 40,000 cells, so each unit of `bz_home` is laid out on its own, and paths between units are timed only against the port budgets of the constraints. The response collector, the drain engine, the mesh egress and the snoop generator pass every check. The mesh ingress stops in clock-tree synthesis because its hold repair reaches the cap on new buffers, and the atomic unit, on its RTL from before the merge of commit 0704e9c, misses hold at the fast corner by 3.8 ps. The memory port did not finish in the time of this run, and the recall entries, control block, I/O port, data buffer, trackers, request buffer and filter pipeline have not been run.
+- `make pnr` has been run for part of the units only (`doc/layout.rst`). The layout size synthesizes to 158,197 cells (`make synth-layout` on commit 88ed692), past the whole-block limit of 40,000 cells, so each unit of `bz_home` is laid out on its own, and paths between units are timed only against the port budgets of the constraints. The response collector, the drain engine, the mesh egress and the snoop generator pass every check. The mesh ingress stops in clock-tree synthesis because its hold repair reaches the cap on new buffers, and the atomic unit, on its RTL from before the merge of commit 0704e9c, misses hold at the fast corner by 3.8 ps. The memory port was stopped unfinished in detailed routing with 4 router violations left, a run of the rewritten atomic unit was stopped unfinished, and the recall entries, control block, I/O port, data buffer, trackers, request buffer and filter pipeline have not been run.
 - Unit inputs that are written into a RAM without a register fail hold in the unit flows by up to 213 ps before repair (`s_dat_flit` into the data FIFO of the mesh ingress, `br_data` into the W FIFO of the memory port), because their minimum input delay of 5% of the period is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The memory port needed 6,726 hold buffers after clock-tree synthesis (12.1% more area), and the mesh ingress stopped at the cap on new buffers. `syn/repair_limit.tcl` raises that cap from the default 20% to 50% of the instance count. The mesh data input of the block has the same structure and the same port constraints, so a layout of the whole block would meet the same repair at its ports.
 - `make gate` checks the exit from reset with idle inputs and one CONFIG read only. Its RAM stand-ins start with random rows rather than X, like the project's RAM model, so an X read from a RAM row that was never written is not seen. It runs the synthesized netlist, not the netlist after placement and clock-tree synthesis.
 - `make gate-top` has not been run. Its first steps were tried on the layout-size netlist only, where a Verilator lint of the flattened netlist took 1,157 s and 5.4 GB, and the full-size build did not fit in the time of this run (`doc/layout.rst`). The drain tests that read the filter rows through the RAM wrappers fail in that build, because the netlist keeps no wrapper.
