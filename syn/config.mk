@@ -1,6 +1,7 @@
 export PLATFORM = asap7
-export DESIGN_NAME = bz_home
-export DESIGN_NICKNAME = bz_home
+BZ_UNIT ?= bz_home
+export DESIGN_NAME = $(BZ_UNIT)
+export DESIGN_NICKNAME = $(BZ_UNIT)
 
 BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BZ_RTL_ROOT ?= $(BZ_ROOT)
@@ -9,6 +10,7 @@ BZ_SIZE ?= full
 # the macro tiling is synthesis only, so the shipped file list leaves it out
 export VERILOG_FILES = $(addprefix $(BZ_RTL_ROOT)/,$(sort $(shell grep -v '^[-+]' $(BZ_RTL_ROOT)/rtl/bz_home.f) rtl/bz_ram_asap7_1rw.v rtl/bz_ram_asap7_1r1w.v))
 export VERILOG_INCLUDE_DIRS = $(BZ_RTL_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS = $(if $(filter bz_data_buf,$(BZ_UNIT)),IO_LINES 8)
 export VERILOG_DEFINES = -DBZ_ASAP7 $(if $(filter layout,$(BZ_SIZE)),-DBZ_SIZE_LAYOUT)
 export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
 
@@ -30,5 +32,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# the mesh units carry more port bits than the die edge takes at two tracks apart
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
+export PRE_CTS_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
 
