@@ -1213,7 +1213,7 @@ a ``cover property`` named after what it counts.
      - Comp and CompData with err set, memory read and write errors, interrupt
        (``c_comp_err``, ``c_comp_data_err``, ``c_mem_read_err``,
        ``c_mem_write_err``, ``c_irq``)
-   * - ``io_bursts``, ``err_io``
+   * - ``io_bursts``, ``err_io``, ``io_wrap_lengths``, ``io_wrap_sizes``
      - I/O write and read bursts of every beat size in INCR and WRAP, 24 points
        (``c_io_write_1_incr`` to ``c_io_read_32_wrap``), SLVERR on B and on R
        (``c_io_write_slverr``, ``c_io_read_slverr``)
