@@ -290,7 +290,7 @@ Each line gives the item and its reason.
 - The reference model checks that an atomic reads memory only after every SnpResp and never after dirty data was announced, but a read issued in the same cycle as the last SnpResp can pass its check. `atomic_late_snoop_answers` checks that case strictly at the ports, with clean holders and a non-holder answering last.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proofs of the memory port's late accept report (`bz_mp_kept`), its W channel (`bz_mp_w_order`) and the I/O R beats of a burst (`bz_io_r_beats`) run at the shipped size. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected, and its assumption that the data buffer answers a read in the next cycle has no signal to be asserted on in simulation. No proof covers the recall entries or the tracker's acknowledgement count, and progress is proved only for the request buffer's dispatch.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
-- Six of the 99 cover points, WRAP bursts of beat sizes that `io_bursts` does not send, are listed with their reasons in `dv/coverage_known_miss.txt`. The reset points are hit by directed tests that wait for their event at the ports (`reset_at_dat_in` and the other `reset_at_` tests). The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
+- Every cover point of `bz_tb_cover.sv` is hit by a directed test, the reset points by tests that wait for their event at the ports (`reset_at_dat_in` and the other `reset_at_` tests) and the WRAP sizes by `io_wrap_lengths` and `io_wrap_sizes`, so `dv/coverage_known_miss.txt` is empty. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - `.ci/run` on a clean clone of commit 1b8ebc4 with an empty HOME passed in 2,300 s on the 8-core machine, with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. On commit 47cb3dc it passed in 599 s with nothing else running, so CI time depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
 - Six target and stream tests (`tgt_throughput`, `tgt_throughput_scrub`, `tgt_fairness`, `tgt_fairness_recall`, `drain_stream`, `scrub_stream`) use fixed mesh and memory latencies and gave the same run on each of 40 seeds, so their seeds add no stimulus. `fairness_random` checks the ordering rule with arrival order drawn from its seed. The reset output check of the testbench top (`check_reset_outputs`) looks only at cycles in which reset was also low at the previous edge, so it misses the last cycle of each reset and every one-cycle reset. The reset tests use the stricter check of every edge.
