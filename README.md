@@ -131,56 +131,59 @@ so that a mutant build compiles only the files that its change touches.
 | same, memory latency 60 to 140 cycles | reported only | 0.453 | `make test-top` (`tgt_throughput_jitter`) |
 | same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
-| same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
+| same, line under recall | no request overtaken | none overtaken, longest wait 3,083 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
-| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 10,070 cycles, DONE after 10,382, unmasked agents 0.456 lines per cycle | `make test-top` (`drain_stream`) |
+| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 9,970 cycles, DONE after 10,282, unmasked agents 0.457 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.281 lines per cycle, reads 0.080 | `make test-top` (`io_bandwidth`) |
-| RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,527 of 1,531) | `make coverage` |
-| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,242 of 2,249) | `make coverage` |
-| cover points of the top-level test plan rows | every point hit | 93 of 99, every miss listed in `dv/coverage_known_miss.txt` | `make coverage` |
-| flip-flops outside macros, full size | under 30,000 | 27,335 | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -654 ps, total -292 ns | `make synth` |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.286 lines per cycle, reads 0.083 | `make test-top` (`io_bandwidth`) |
+| RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,548 of 1,552) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.6% (2,266 of 2,275) | `make coverage` |
+| cover points of the top-level test plan rows | every point hit | 99 of 99 | `make coverage` |
+| flip-flops outside macros, full size | under 30,000 | 27,430 | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -184 ps, total -5.56 ns | `make synth` |
 | hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
 | units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 4 of 14 units pass (response collector, drain engine, mesh egress, snoop generator), mesh ingress and atomic unit fail, memory port stopped with 4 router violations left, 7 not run | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (commit 0704e9c) | `make gate` |
 
-The full-size figures come from a `make synth` run on commit 248ea5d, whose RTL
-is that of this tree. The layout-size cell counts come from `make synth-layout`
-on commit e055e6e, which was not rerun after the tracker changes of commits
-548a7b8 and 248ea5d. The best worst slack of the second attempt at the clock was
--865 ps, on commit c272772 (see the known issues). The cell and flip-flop counts
-of every unit at both sizes are printed by `make synth` and `make synth-layout`.
+The full-size figures come from a `make synth` run on commit 5ef1421, whose RTL
+is that of this tree. The layout-size cell counts of the unit table come from
+`make synth-layout` on commit e055e6e and were not rerun by unit since. The whole
+layout size gave 158,197 cells on commit 88ed692 and 157,738 on commit 0704e9c.
+The worst slack of the second attempt at the clock was -654 ps, on commit
+248ea5d, and the third attempt registered the filter decision (see the known
+issues). The cell and flip-flop counts of every unit at both sizes are printed
+by `make synth` and `make synth-layout`.
 The layout and gate-level figures are described with their commits in
 `doc/layout.rst`.
 Cells are counted by the instance names that synthesis keeps, and the logic of a
 small unit that synthesis flattens into the top level is counted under
-`bz_home`. The figures from `make test-top` in the table above were measured on
-commit aa6c3c8 and were the same on commit 47cb3dc. The jitter and I/O bandwidth
-figures differ from those of commit 34b2dc2 (0.452, and writes 0.287 and reads
-0.081), because the testbench's random streams and the I/O write's accept point
-changed since.
+`bz_home`. The figures from `make test-top` in the table above were measured in
+the `.ci/run` of commit 5ef1421. The fairness under recall, drain and I/O
+bandwidth figures differ slightly from those of commit 47cb3dc (3,084 cycles,
+walk 10,070 cycles and DONE after 10,382 with 0.456 lines per cycle, writes
+0.281 and reads 0.080), because the filter decision and the memory-port and
+snoop paths changed their timing since.
 
 | unit | flip-flops, full size | cells, full size | cells, layout size |
 |---|---|---|---|
 | mesh ingress (`u_ingress`) | 439 | 2,483 | 2,499 |
-| mesh egress (`u_egress`) | 406 | 2,187 | 2,222 |
-| request buffer (`u_req_buffer`) | 5,662 | 34,172 | 34,634 |
-| filter pipeline (`u_sf_pipe`) | 4,180 | 67,768 | 38,437 |
-| recall entries (`u_recall`) | 753 | 5,428 | 5,457 |
-| trackers (`u_tracker`) | 7,738 | 88,268 | 21,048 |
-| snoop generator (`u_snoop_gen`) | 535 | 3,893 | 3,824 |
+| mesh egress (`u_egress`) | 334 | 1,972 | 2,222 |
+| request buffer (`u_req_buffer`) | 5,662 | 34,844 | 34,634 |
+| filter pipeline (`u_sf_pipe`) | 4,219 | 67,720 | 38,437 |
+| recall entries (`u_recall`) | 753 | 5,386 | 5,457 |
+| trackers (`u_tracker`) | 7,755 | 88,551 | 21,048 |
+| snoop generator (`u_snoop_gen`) | 541 | 4,113 | 3,824 |
 | response collector (`u_resp_collect`) | 35 | 35 | 35 |
-| data buffer (`u_data_buf`) | 1,644 | 13,447 | 12,885 |
-| memory port (`u_mem_port`) | 2,268 | 13,468 | 12,825 |
-| I/O port (`u_io_port`) | 2,144 | 12,324 | 12,297 |
-| atomic unit (`u_atomic`) | 459 | 3,565 | 3,432 |
+| data buffer (`u_data_buf`) | 1,644 | 13,594 | 12,885 |
+| memory port (`u_mem_port`) | 2,268 | 14,899 | 12,825 |
+| I/O port (`u_io_port`) | 2,144 | 12,294 | 12,297 |
+| atomic unit (`u_atomic`) | 564 | 4,178 | 3,432 |
 | drain engine (`u_drain`) | 218 | 860 | 170 |
-| control block (`u_ctrl`) | 854 | 7,512 | 7,435 |
+| control block (`u_ctrl`) | 854 | 7,680 | 7,435 |
 | top level (flattened logic) (`bz_home`) | 0 | 965 | 1,071 |
-| total | 27,335 | 256,375 | 158,271 |
+| total | 27,430 | 259,574 | 158,271 |
 
 The mutant table `dv/mutants.tsv` holds 30 one-line faults. These are
 deliberate test bugs, applied only to a copy of the tree. The first 30 rows were
@@ -275,24 +278,24 @@ that the reference model names for the masked cluster.
 
 Each line gives the item and its reason.
 
-- Clock target missed after the second attempt. `make synth` at full size gives a worst setup slack of -654 ps at the slow corner against the 1,876 ps period (total -292 ns) on commit 248ea5d, against -1,923 ps and -2,256 ns before the filter status and the allocation terms were decoded once in the tracker. Each tracker entry now takes single gated terms and an entry select registered at F1 instead of decoding the raw status and payload fields itself. The netlist is timed before placement without buffering, so nets with many loads still dominate. The ten worst paths start at the filter's F2 registers and pass through the F2 decision, whose status leaves the filter without a register and so breaks the rule that every signal between units leaves a flip-flop. In the tracker a status-derived net of 125 loads (about 0.57 ns) feeds the shared lookup and wait terms, and a 64-load net then reaches the lookup state of every entry. The head select of the request buffer's dispatch logic, which drove 198 loads toward every entry, was not changed, and its paths were not in the ten reported after the change, so their slack is not known. Registering the F2 decision and the dispatch head in the tracker removes these paths but needs a cycle from the 7-cycle latency budget, which the latency target uses in full. Hold shows -2 ps at the fast corner before clock-tree synthesis.
+- Clock target missed after the third attempt. `make synth` at full size gives a worst setup slack of -184 ps at the slow corner against the 1,876 ps period (total -5.56 ns) on commit 5ef1421, against -654 ps and -292 ns on commit 248ea5d before the third attempt. That attempt registered the F2 decision at the filter's boundary, so the tracker applies it at F3, and took the cycle back after the tracker: a read taken into an empty memory-port queue is checked against the pending writes as it is taken and goes straight to the AR register, and the snoop generator's output register drives the snoop channel. The worst paths now start at the request buffer's line register file and cross the dispatch head's line net (73 loads, about 0.39 ns), the tracker's lookup select and the filter's bank-conflict compare into its lookup ready, and end in the tracker's lookup arbiter. That ready reaches the tracker without a register, which breaks the rule that every signal between units leaves a flip-flop. After it, the registered filter action fans out to every tracker entry (a net of 129 loads). The netlist is timed before placement without buffering. Hold shows -2 ps at the fast corner before clock-tree synthesis (total -513 ps).
 - `make pnr` has been run for part of the units only (`doc/layout.rst`). The layout size synthesizes to 158,197 cells (`make synth-layout` on commit 88ed692), past the whole-block limit of 40,000 cells, so each unit of `bz_home` is laid out on its own, and paths between units are timed only against the port budgets of the constraints. The response collector, the drain engine, the mesh egress and the snoop generator pass every check. The mesh ingress stops in clock-tree synthesis because its hold repair reaches the cap on new buffers, and the atomic unit, on its RTL from before the merge of commit 0704e9c, misses hold at the fast corner by 3.8 ps. The memory port was stopped unfinished in detailed routing with 4 router violations left, a run of the rewritten atomic unit was stopped unfinished, and the recall entries, control block, I/O port, data buffer, trackers, request buffer and filter pipeline have not been run.
 - Unit inputs that are written into a RAM without a register fail hold in the unit flows by up to 213 ps before repair (`s_dat_flit` into the data FIFO of the mesh ingress, `br_data` into the W FIFO of the memory port), because their minimum input delay of 5% of the period is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The memory port needed 6,726 hold buffers after clock-tree synthesis (12.1% more area), and the mesh ingress stopped at the cap on new buffers. `syn/repair_limit.tcl` raises that cap from the default 20% to 50% of the instance count. The mesh data input of the block has the same structure and the same port constraints, so a layout of the whole block would meet the same repair at its ports.
 - `make gate` checks the exit from reset with idle inputs and one CONFIG read only. Its RAM stand-ins start with random rows rather than X, like the project's RAM model, so an X read from a RAM row that was never written is not seen. It runs the synthesized netlist, not the netlist after placement and clock-tree synthesis.
 - `make gate-top` has not been run. Its first steps were tried on the layout-size netlist only, where a Verilator lint of the flattened netlist took 1,157 s and 5.4 GB, and the full-size build did not fit in the time of this run (`doc/layout.rst`). The drain tests that read the filter rows through the RAM wrappers fail in that build, because the netlist keeps no wrapper.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The AXI write of a transaction can follow the first outputs of the next transaction under the same HID (interface specification, Memory port), so the model keeps held outputs undecided across a memory write of another line. An atomic's memory read is not ordered against its SendData (interface specification, Atomics), so the model holds an atomic's SendData and AtomicData together with a finished read under its HID that an earlier I/O read of the line may own. A second read under the HID gives the first to the I/O read, and the atomic's memory write or result gives it to the atomic. The model places I/O requests only from the outputs of the slice, never from the times at which the I/O port accepted them, so a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught. Where the outputs of a tracker could belong to more than one waiting request of its line, the model takes the first candidate and corrects the choice only when a later output contradicts it. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
-- I/O reads reach 0.080 lines per cycle and writes 0.281 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
+- I/O reads reach 0.083 lines per cycle and writes 0.286 in `io_bandwidth` (`make test-top`), although the port moves one W and one R beat per cycle (`make test-io`, `io_unit_burst_rate`). The read phase completes one read per request-buffer entry about every 100 cycles, the memory latency of the test, so the eight I/O entries of the request buffer limit reads. A write holds its slot from AW to B, and where that time goes has not been measured.
 - With RREADY held low, up to eight pool data-buffer lines stay held by I/O reads. A tighter bound would need fewer reads between entry and R, which lowers the read figure above in the same proportion, so it was not made.
 - The pipelined I/O data paths (W skid register, three-entry R FIFO, burst fetch ahead) grew the I/O port from 1,234 to 2,144 flip-flops (`make synth`).
 - `drain_stream` checks that unmasked agents keep 60/64 of the 0.45 target during a drain. The specification gives no throughput figure for a drain under load, so that threshold is the test's own. It sizes its walk bound from the drain-request event count, so a count that is too high loosens the walk check instead of failing it. `drain_request_count` checks the count itself.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
-- The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured. An operation or result waiting for its AtomicData waits in its own operand slot, and the waiting operations whose operands are in start round robin. Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start. The unit grew from 459 flip-flops (`make synth`) to 564 (generic Yosys synthesis of the unit alone), and `make synth` was not rerun for it.
+- The atomic unit runs one operation at a time, and its four-entry register files map to 128-entry macros, which costs area that has not been measured. An operation or result waiting for its AtomicData waits in its own operand slot, and the waiting operations whose operands are in start round robin. Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start. The unit grew from 459 to 564 flip-flops (`make synth`).
 - The reference model checks that an atomic reads memory only after every SnpResp and never after dirty data was announced, but a read issued in the same cycle as the last SnpResp can pass its check. `atomic_late_snoop_answers` checks that case strictly at the ports, with clean holders and a non-holder answering last.
 - The proofs of `make formal` run at reduced sizes (the data buffer at 8 lines, the memory port with 12-bit line addresses), because induction at full size was still undecided after several minutes. The proofs of the memory port's late accept report (`bz_mp_kept`), its W channel (`bz_mp_w_order`) and the I/O R beats of a burst (`bz_io_r_beats`) run at the shipped size. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected, and its assumption that the data buffer answers a read in the next cycle has no signal to be asserted on in simulation. No proof covers the recall entries or the tracker's acknowledgement count, and progress is proved only for the request buffer's dispatch.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
 - Every cover point of `bz_tb_cover.sv` is hit by a directed test, the reset points by tests that wait for their event at the ports (`reset_at_dat_in` and the other `reset_at_` tests) and the WRAP sizes by `io_wrap_lengths` and `io_wrap_sizes`, so `dv/coverage_known_miss.txt` is empty. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
-- `.ci/run` on a clean clone of commit 1b8ebc4 with an empty HOME passed in 2,300 s on the 8-core machine, with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. On commit 47cb3dc it passed in 599 s with nothing else running, so CI time depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
+- `.ci/run` on a clean clone of commit 5ef1421 with an empty HOME passed in 760 s on the 8-core machine with a `make synth` beside it, and on commit 58c8186 in 1,359 s with more builds beside it. On commit 1b8ebc4 it passed in 2,300 s with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. CI time therefore depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
 - Six target and stream tests (`tgt_throughput`, `tgt_throughput_scrub`, `tgt_fairness`, `tgt_fairness_recall`, `drain_stream`, `scrub_stream`) use fixed mesh and memory latencies and gave the same run on each of 40 seeds, so their seeds add no stimulus. `fairness_random` checks the ordering rule with arrival order drawn from its seed. The reset output check of the testbench top (`check_reset_outputs`) looks only at cycles in which reset was also low at the previous edge, so it misses the last cycle of each reset and every one-cycle reset. The reset tests use the stricter check of every edge.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). `lookup_count_wbb` counts the second lookup after SnpFwdShared, SnpFwdOnce and SnpCopy answered from the write-back buffer, and `err_io_perr_fields` checks every PERR_LOG field of cause 7. No test checks that a write-back-buffer answer to any other snoop makes no second lookup, and for causes 5 and 6 `err_protocol` checks the HID only for SnpResp, CompAck and data other than CompData.
