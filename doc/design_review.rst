@@ -126,10 +126,12 @@ run and with what result.
        F3.
      - tgt_latency, make synth timing of the filter stages
      - tgt_latency passes with 7 cycles to AR and to the forwarded snoop
-       (limit 7) after every tracker output was registered. make synth at
-       full size misses the clock: worst setup slack -865 ps at the slow
-       corner, on a path from the F2 decision into the tracker's memory-read
-       register (see the README known issues).
+       (limit 7) with the F2 decision registered at the filter's boundary and
+       the cycle taken back in the memory port and the snoop generator. make
+       synth at full size misses the clock: worst setup slack -184 ps at the
+       slow corner, on a path from the request buffer's dispatch head through
+       the filter's lookup ready into the tracker's lookup arbiter (see the
+       README known issues).
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
        allowed at 0.45 lines per cycle, less than the queueing on the R and
