@@ -297,7 +297,7 @@ Each line gives the item and its reason.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
 - `.ci/run` on a clean clone of commit 5ef1421 with an empty HOME passed in 760 s on the 8-core machine with a `make synth` beside it, and on commit 58c8186 in 1,359 s with more builds beside it. On commit 1b8ebc4 it passed in 2,300 s with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. CI time therefore depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
 - Six target and stream tests (`tgt_throughput`, `tgt_throughput_scrub`, `tgt_fairness`, `tgt_fairness_recall`, `drain_stream`, `scrub_stream`) use fixed mesh and memory latencies and gave the same run on each of 40 seeds, so their seeds add no stimulus. `fairness_random` checks the ordering rule with arrival order drawn from its seed. The reset output check of the testbench top (`check_reset_outputs`) looks only at cycles in which reset was also low at the previous edge, so it misses the last cycle of each reset and every one-cycle reset. The reset tests use the stricter check of every edge.
-- The reference model lets a shared grant count a pool entry as free while its request owes only a final Comp and no CompAck (interface specification, request credits), and a missing Comp is then caught only by the check at the end of the test that every request completed. The model's split of a tracker's held outputs between I/O transactions and other requests under one HID depends on each kind of output settling the held HID in the right order. A check reports a HID taken by a transaction while another still holds it, so a wrong split shows where it happens. Two such faults of the model (seeds 3033 and 3040 of `rnd_io_atomic_mix`) were found by a sweep of 40 seeds and fixed, and that sweep of `rnd_io_atomic_mix` and `rnd_io_mix` passed 80 of 80 after the fix. Those seeds are not rows of `dv/tests/top.list`.
+- The reference model lets a shared grant count a pool entry as free while its request owes only a final Comp and no CompAck (interface specification, request credits), and a missing Comp is then caught only by the check at the end of the test that every request completed. The model's split of a tracker's held outputs between I/O transactions and other requests under one HID depends on each kind of output settling the held HID in the right order. A check reports a HID taken by a transaction while another still holds it, so a wrong split shows where it happens. Two such faults of the model (seeds 3033 and 3040 of `rnd_io_atomic_mix`, now rows of `dv/tests/top.list`) were found by a sweep of 40 seeds and fixed, and that sweep of `rnd_io_atomic_mix` and `rnd_io_mix` passed 80 of 80 after the fix.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
 - The top-level tests check the register rules for writes during initialization (`rst_apb`, `reset_idle_pulse`, `scrub_enable_in_init`), the CNT_HI holding register (`reg_access`), the PERR_LOG fields of causes 1 to 4, 8 and 9 (`reg_access`, `err_request`, `err_mem`) and the requests that events 0x0D, 0x0F and 0x10 count for I/O, error, double-error and drain requests (`reg_counters`, `err_request`). `lookup_count_wbb` counts the second lookup after SnpFwdShared, SnpFwdOnce and SnpCopy answered from the write-back buffer, and `err_io_perr_fields` checks every PERR_LOG field of cause 7. No test checks that a write-back-buffer answer to any other snoop makes no second lookup, and for causes 5 and 6 `err_protocol` checks the HID only for SnpResp, CompAck and data other than CompData.
 - `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, because the specification does not say when SCRUB_STATUS is updated.
