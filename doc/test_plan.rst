@@ -685,10 +685,10 @@ Features
      - I/O x agent on one line
      - in the suite
    * - ``rnd_io_atomic_mix`` and its reseeded runs
-     - the random I/O mix with one agent command in ten an atomic, on seven
-       seeds
+     - the random I/O mix with one agent command in ten an atomic, on the
+       seeds of its rows in ``dv/tests/top.list``
      - I/O x atomic on one line
-     - in the suite, ``rnd_io_atomic_mix_104`` a known issue
+     - in the suite
 
 Corner cases
 ------------
@@ -1238,8 +1238,8 @@ not implemented, so whether those cases occur in a run is not counted.
 Results
 ~~~~~~~
 
-``make coverage`` on commit eaca797, before the I/O port and register tests
-of the following merge, gives the figures below.
+``make coverage`` in the ``.ci/run`` of commit 5ef1421 gives the figures
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1251,15 +1251,15 @@ of the following merge, gives the figures below.
      - make target
    * - RTL lines, unit and top-level runs merged
      - 90%
-     - 99.3% (1,523 of 1,533)
+     - 99.7% (1,548 of 1,552)
      - ``make coverage``
    * - RTL branches, unit and top-level runs merged
      - 90%
-     - 99.6% (2,170 of 2,178)
+     - 99.6% (2,266 of 2,275)
      - ``make coverage``
    * - cover points of ``dv/tb/bz_tb_cover.sv`` hit
      - every point
-     - 85 of 99, the other 14 listed as known misses
+     - 99 of 99
      - ``make coverage``
 
 Every RTL file reaches 100% of its lines and branches except those below.
@@ -1278,31 +1278,30 @@ Every RTL file reaches 100% of its lines and branches except those below.
      - the ``else`` arm of the bound check on line 21, which no shipped size
        reaches because the tracker count is a multiple of 8
    * - ``bz_tracker.v``
-     - 77/81
-     - 95/96
-     - the function ``mhid_of`` (lines 289 to 293), which nothing in the
-       file calls, and the decrement arm of the ``?:`` on line 521
+     - 84/84
+     - 102/103
+     - the decrement arm of the ``?:`` on line 534
    * - ``bz_sf_walk.v``
      - 44/46
      - 60/60
      - the last ``else`` of the expected-way update (lines 199 and 200)
    * - ``bz_trk_at_ports.v``
      - 25/25
-     - 19/20
-     - the ``else`` arm of line 202
+     - 18/20
+     - the ``else`` arms of lines 137 and 202
    * - ``bz_trk_mem.v``
      - 18/18
      - 22/23
      - a ``?:`` arm of line 123
    * - ``bz_trk_entry.v``
-     - 91/93
-     - 158/161
-     - a forward copy without data to home (lines 390 and 391), the ``else``
-       arm of line 325
+     - 87/87
+     - 159/162
+     - the ``else`` arm of line 310 (a removal lookup sent back) and two
+       other branch points
    * - ``bz_atomic.v``
-     - 48/49
-     - 131/132
-     - the ``default`` state (line 227), the ``else`` arm of line 209
+     - 69/70
+     - 165/166
+     - the ``default`` state (line 278), the ``else`` arm of line 260
    * - ``bz_recall.v``
      - 70/71
      - 105/105
