@@ -306,4 +306,4 @@ Each line gives the item and its reason.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries. With one, the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
-- The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` passed on commit fdc9915 with the state counts of `doc/protocol_model.rst`.
+- The pipeline model does not model oldest-first service of waiters, and the model run never reaches a wait for a free recall entry with the pipeline model's sizes. `make model` passed on commit fdc9915 with the state counts of `doc/protocol_model.rst`. The pipeline model applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3.
