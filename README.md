@@ -295,7 +295,7 @@ Each line gives the item and its reason.
 - Scoreboard state is shared by testbench processes of one clock edge in two places: the history index taken at an agent's read request against another agent's store, and the history mark of an I/O read at its AR against an I/O write that the reference model commits in the same edge. The order in which Verilator runs them changes only how strict a check is, not the stimulus. Until commit 73a4176 the agents, the mesh and the memory model drew from one random stream in the same edge, so line coverage, which changes that order, changed the stimulus of 49 of the 105 tests. Each now has its own stream, and on commit 6ea2b75 every test of `dv/tests/top.list` gave the same result, end cycle and counts with and without coverage. The earlier stops of `atomic_rand` and `dr07_drain_masked_traffic` on `a_held_once` and of `io_reset_mid_traffic` in the reference model, seen only with coverage, are taken to be runs of other stimulus on older RTL, which was not rerun.
 - Every cover point of `bz_tb_cover.sv` is hit by a directed test, the reset points by tests that wait for their event at the ports (`reset_at_dat_in` and the other `reset_at_` tests) and the WRAP sizes by `io_wrap_lengths` and `io_wrap_sizes`, so `dv/coverage_known_miss.txt` is empty. The cover points of the other top-level rows of the test plan need state inside the slice and are not implemented. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
-- `.ci/run` on a clean clone of commit 5ef1421 with an empty HOME passed in 760 s on the 8-core machine with a `make synth` beside it, and on commit 58c8186 in 1,359 s with more builds beside it. On commit 1b8ebc4 it passed in 2,300 s with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. CI time therefore depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
+- `.ci/run` on a clean clone of commit b5aca37 with an empty HOME passed in 708 s on the 8-core machine with nothing else running (top level 153 tests), on commit 5ef1421 in 760 s with a `make synth` beside it, and on commit 58c8186 in 1,359 s with more builds beside it. On commit 1b8ebc4 it passed in 2,300 s with other jobs keeping the load near 30 (`du` of the clone every 10 s gave a peak of 3.2 GB, in the mutant phase). The same run on commit 6ad9183, before the objects were deleted after linking and before the unit coroutines were compiled at `-O0`, took 3,404 s at a similar load with a peak of 5.3 GB, and failed because `rand_long` reached the top-level wall-clock time-out, then 300 s. CI time therefore depends on the load of the machine. `make ci` runs up to six phases at once and each uses `JOBS` cores, so CI loads the machine well past its core count by itself. A 10 s sample can miss a shorter peak. `make mutants` starts only after every unmutated build has ended.
 - Six target and stream tests (`tgt_throughput`, `tgt_throughput_scrub`, `tgt_fairness`, `tgt_fairness_recall`, `drain_stream`, `scrub_stream`) use fixed mesh and memory latencies and gave the same run on each of 40 seeds, so their seeds add no stimulus. `fairness_random` checks the ordering rule with arrival order drawn from its seed. The reset output check of the testbench top (`check_reset_outputs`) looks only at cycles in which reset was also low at the previous edge, so it misses the last cycle of each reset and every one-cycle reset. The reset tests use the stricter check of every edge.
 - The reference model lets a shared grant count a pool entry as free while its request owes only a final Comp and no CompAck (interface specification, request credits), and a missing Comp is then caught only by the check at the end of the test that every request completed. The model's split of a tracker's held outputs between I/O transactions and other requests under one HID depends on each kind of output settling the held HID in the right order. A check reports a HID taken by a transaction while another still holds it, so a wrong split shows where it happens. Two such faults of the model (seeds 3033 and 3040 of `rnd_io_atomic_mix`, now rows of `dv/tests/top.list`) were found by a sweep of 40 seeds and fixed, and that sweep of `rnd_io_atomic_mix` and `rnd_io_mix` passed 80 of 80 after the fix.
 - The reference model closes a victim recall only when its recall entry or its line is used again, so a comparison of the filter with the model (`check_filter_rows`) made after a recall that nothing has reused counts the victim line as still held. `reg_counters` leaves that comparison out after its drain for this reason.
