@@ -5,9 +5,9 @@ module bz_atomic (
     input wire rst_n,
 
     // operand slot reservation
-    input  wire                 ats_valid,
-    output wire                 ats_ready,
-    input  wire [`BZ_HID_W-1:0] ats_hid,
+    input  wire                 atomic_send_valid,
+    output wire                 atomic_send_ready,
+    input  wire [`BZ_HID_W-1:0] atomic_send_hid,
 
     // atomic data from the data buffer
     input wire                   dat_evt_valid,
@@ -16,40 +16,40 @@ module bz_atomic (
     input wire [          127:0] dat_evt_data0,
 
     // execute
-    input  wire                 aex_valid,
-    output wire                 aex_ready,
-    input  wire [`BZ_HID_W-1:0] aex_hid,
-    input  wire [ `BZ_DB_W-1:0] aex_line,
-    input  wire [`BZ_AOP_W-1:0] aex_aop,
-    input  wire                 aex_size,
+    input  wire                 atomic_exec_valid,
+    output wire                 atomic_exec_ready,
+    input  wire [`BZ_HID_W-1:0] atomic_exec_hid,
+    input  wire [ `BZ_DB_W-1:0] atomic_exec_line,
+    input  wire [`BZ_AOP_W-1:0] atomic_exec_aop,
+    input  wire                 atomic_exec_size,
     /* verilator lint_off UNUSEDSIGNAL */
     // bits [1:0] are zero for an aligned operand
-    input  wire [`BZ_OFF_W-1:0] aex_off,
+    input  wire [`BZ_OFF_W-1:0] atomic_exec_off,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                 aex_done_valid,
-    output wire [`BZ_HID_W-1:0] aex_done_hid,
+    output wire                 atomic_exec_done_valid,
+    output wire [`BZ_HID_W-1:0] atomic_exec_done_hid,
 
     // data buffer read and strobed write
-    output wire                  atr_valid,
-    input  wire                  atr_ready,
-    output wire [  `BZ_DB_W-1:0] atr_line,
-    output wire                  atr_beat,
-    input  wire                  atr_rvalid,
-    input  wire [`BZ_DATA_W-1:0] atr_data,
-    output wire                  atw_valid,
-    input  wire                  atw_ready,
-    output wire [  `BZ_DB_W-1:0] atw_line,
-    output wire                  atw_beat,
-    output wire [`BZ_DATA_W-1:0] atw_data,
-    output wire [`BZ_STRB_W-1:0] atw_strb,
+    output wire                  atomic_read_valid,
+    input  wire                  atomic_read_ready,
+    output wire [  `BZ_DB_W-1:0] atomic_read_line,
+    output wire                  atomic_read_beat,
+    input  wire                  atomic_read_rvalid,
+    input  wire [`BZ_DATA_W-1:0] atomic_read_data,
+    output wire                  atomic_write_valid,
+    input  wire                  atomic_write_ready,
+    output wire [  `BZ_DB_W-1:0] atomic_write_line,
+    output wire                  atomic_write_beat,
+    output wire [`BZ_DATA_W-1:0] atomic_write_data,
+    output wire [`BZ_STRB_W-1:0] atomic_write_strb,
 
     // result flit
-    input  wire                 ares_valid,
-    output wire                 ares_ready,
-    input  wire [`BZ_HID_W-1:0] ares_hid,
+    input  wire                 atomic_result_valid,
+    output wire                 atomic_result_ready,
+    input  wire [`BZ_HID_W-1:0] atomic_result_hid,
     /* verilator lint_off UNUSEDSIGNAL */
     // op, hid, beat, last and state are set here
-    input  wire [         23:0] ares_flit_hdr,
+    input  wire [         23:0] atomic_result_flit_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                 adat_valid,
     input  wire                 adat_ready,
@@ -75,7 +75,7 @@ module bz_atomic (
   reg     [      SLOTS-1:0] slot_valid_reg;
   reg     [      SLOTS-1:0] slot_data_reg;
   reg     [SLOTS*HID_W-1:0] slot_hid_reg;
-  reg                       ats_ready_reg;
+  reg                       atomic_send_ready_reg;
 
   reg     [     SLOT_W-1:0] free_slot;
   reg     [     SLOT_W-1:0] data_slot;
@@ -84,9 +84,9 @@ module bz_atomic (
   reg                       data_hit;
   integer                   slot_index;
 
-  wire                      ats_take;
+  wire                      atomic_send_take;
   wire                      data_take;
-  wire                      ares_take;
+  wire                      atomic_result_take;
   wire    [      SLOTS-1:0] slot_valid_next;
   wire    [     SLOT_W-1:0] done_slot;
   wire                      res_fire;
@@ -106,30 +106,30 @@ module bz_atomic (
         data_slot = slot_index[SLOT_W-1:0];
         data_hit  = 1'b1;
       end
-      if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == aex_hid)) begin
+      if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == atomic_exec_hid)) begin
         exec_slot = slot_index[SLOT_W-1:0];
       end
-      if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == ares_hid)) begin
+      if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == atomic_result_hid)) begin
         res_slot = slot_index[SLOT_W-1:0];
       end
     end
   end
 
-  assign ats_take = ats_valid && ats_ready_reg;
+  assign atomic_send_take = atomic_send_valid && atomic_send_ready_reg;
   assign data_take = dat_evt_valid && (dat_evt_op == `BZ_DAT_ATOMIC_DATA) && data_hit;
   assign slot_valid_next = (slot_valid_reg
-                         | ({{(SLOTS - 1) {1'b0}}, ats_take} << free_slot))
+                         | ({{(SLOTS - 1) {1'b0}}, atomic_send_take} << free_slot))
                          & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_valid_reg <= {SLOTS{1'b0}};
-      slot_data_reg  <= {SLOTS{1'b0}};
-      ats_ready_reg  <= 1'b0;
+      slot_data_reg <= {SLOTS{1'b0}};
+      atomic_send_ready_reg <= 1'b0;
     end else begin
       slot_valid_reg <= slot_valid_next;
-      ats_ready_reg  <= ~(&slot_valid_next);
-      if (ats_take) begin
+      atomic_send_ready_reg <= ~(&slot_valid_next);
+      if (atomic_send_take) begin
         slot_data_reg[free_slot] <= 1'b0;
       end
       if (data_take) begin
@@ -139,8 +139,8 @@ module bz_atomic (
   end
 
   always @(posedge clk) begin
-    if (ats_take) begin
-      slot_hid_reg[free_slot*HID_W+:HID_W] <= ats_hid;
+    if (atomic_send_take) begin
+      slot_hid_reg[free_slot*HID_W+:HID_W] <= atomic_send_hid;
     end
   end
 
@@ -154,12 +154,12 @@ module bz_atomic (
   reg     [    `BZ_AOP_W-1:0] ex_aop_reg;
   reg                         ex_size_reg;
   reg     [    `BZ_OFF_W-1:2] ex_off_reg;
-  reg                         aex_ready_reg;
+  reg                         atomic_exec_ready_reg;
   reg     [        SLOTS-1:0] wait_reg;
   reg     [SLOTS*FIELD_W-1:0] field_reg;
   reg     [       SLOT_W-1:0] last_start_reg;
-  reg                         atr_valid_reg;
-  reg                         atw_valid_reg;
+  reg                         atomic_read_valid_reg;
+  reg                         atomic_write_valid_reg;
   reg                         done_reg;
 
   // old value, operand and compare value, upper halves zero for 32 bits
@@ -178,9 +178,9 @@ module bz_atomic (
   reg     [       WORD_W-1:0] new_reg;
   reg     [   `BZ_STRB_W-1:0] strb_reg;
 
-  wire                        aex_take;
-  wire                        atr_take;
-  wire                        atw_take;
+  wire                        atomic_exec_take;
+  wire                        atomic_read_take;
+  wire                        atomic_write_take;
   wire    [     2*WORD_W-1:0] slot_rd_data;
   wire    [        SLOTS-1:0] start_ready;
   reg     [       SLOT_W-1:0] start_slot;
@@ -190,9 +190,9 @@ module bz_atomic (
   wire                        start;
   wire    [      FIELD_W-1:0] start_field;
 
-  assign aex_take = aex_valid && aex_ready_reg;
-  assign atr_take = atr_valid_reg && atr_ready;
-  assign atw_take = atw_valid_reg && atw_ready;
+  assign atomic_exec_take = atomic_exec_valid && atomic_exec_ready_reg;
+  assign atomic_read_take = atomic_read_valid_reg && atomic_read_ready;
+  assign atomic_write_take = atomic_write_valid_reg && atomic_write_ready;
 
   // execute requests wait in their slots, and one whose operand is in is started round robin
   assign start_ready = wait_reg & slot_data_reg;
@@ -214,50 +214,50 @@ module bz_atomic (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wait_reg       <= {SLOTS{1'b0}};
-      last_start_reg <= {SLOT_W{1'b0}};
-      aex_ready_reg  <= 1'b0;
+      wait_reg              <= {SLOTS{1'b0}};
+      last_start_reg        <= {SLOT_W{1'b0}};
+      atomic_exec_ready_reg <= 1'b0;
     end else begin
-      wait_reg <= (wait_reg | ({{(SLOTS - 1) {1'b0}}, aex_take} << exec_slot))
+      wait_reg <= (wait_reg | ({{(SLOTS - 1) {1'b0}}, atomic_exec_take} << exec_slot))
                 & ~({{(SLOTS - 1) {1'b0}}, start} << start_slot);
       if (start) begin
         last_start_reg <= start_slot;
       end
-      aex_ready_reg <= 1'b1;
+      atomic_exec_ready_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (aex_take) begin
+    if (atomic_exec_take) begin
       field_reg[exec_slot*FIELD_W+:FIELD_W] <= {
-        aex_line, aex_aop, aex_size, aex_off[`BZ_OFF_W-1:2]
+        atomic_exec_line, atomic_exec_aop, atomic_exec_size, atomic_exec_off[`BZ_OFF_W-1:2]
       };
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
-      atr_valid_reg <= 1'b0;
-      atw_valid_reg <= 1'b0;
-      done_reg      <= 1'b0;
+      state_reg              <= ST_IDLE;
+      atomic_read_valid_reg  <= 1'b0;
+      atomic_write_valid_reg <= 1'b0;
+      done_reg               <= 1'b0;
     end else begin
       done_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
-            atr_valid_reg <= 1'b1;
-            state_reg     <= ST_READ;
+            atomic_read_valid_reg <= 1'b1;
+            state_reg             <= ST_READ;
           end
         end
         ST_READ: begin
-          if (atr_take) begin
-            atr_valid_reg <= 1'b0;
-            state_reg     <= ST_DATA;
+          if (atomic_read_take) begin
+            atomic_read_valid_reg <= 1'b0;
+            state_reg             <= ST_DATA;
           end
         end
         ST_DATA: begin
-          if (atr_rvalid) begin
+          if (atomic_read_rvalid) begin
             state_reg <= ST_LOW;
           end
         end
@@ -265,14 +265,14 @@ module bz_atomic (
           state_reg <= ST_HIGH;
         end
         ST_HIGH: begin
-          state_reg     <= ST_WRITE;
-          atw_valid_reg <= 1'b1;
+          state_reg              <= ST_WRITE;
+          atomic_write_valid_reg <= 1'b1;
         end
         ST_WRITE: begin
-          if (atw_take) begin
-            atw_valid_reg <= 1'b0;
-            done_reg      <= 1'b1;
-            state_reg     <= ST_IDLE;
+          if (atomic_write_take) begin
+            atomic_write_valid_reg <= 1'b0;
+            done_reg               <= 1'b1;
+            state_reg              <= ST_IDLE;
           end
         end
         default: state_reg <= ST_IDLE;
@@ -296,7 +296,7 @@ module bz_atomic (
       .wr_en  (data_take),
       .wr_addr(data_slot),
       .wr_data(dat_evt_data0),
-      .rd_en  (atr_take),
+      .rd_en  (atomic_read_take),
       .rd_addr(ex_slot_reg),
       .rd_data(slot_rd_data)
   );
@@ -305,11 +305,11 @@ module bz_atomic (
   wire [WORD_W-1:0] lane_word;
   wire [HALF_W-1:0] lane_half;
 
-  assign lane_word = atr_data[ex_off_reg[4:3]*WORD_W+:WORD_W];
-  assign lane_half = atr_data[ex_off_reg[4:2]*HALF_W+:HALF_W];
+  assign lane_word = atomic_read_data[ex_off_reg[4:3]*WORD_W+:WORD_W];
+  assign lane_half = atomic_read_data[ex_off_reg[4:2]*HALF_W+:HALF_W];
 
   always @(posedge clk) begin
-    if ((state_reg == ST_DATA) && atr_rvalid) begin
+    if ((state_reg == ST_DATA) && atomic_read_rvalid) begin
       if (ex_size_reg) begin
         old_reg     <= lane_word;
         operand_reg <= slot_rd_data[WORD_W-1:0];
@@ -410,7 +410,7 @@ module bz_atomic (
   reg     [ SLOTS*TXN_W-1:0] park_txn_reg;
   reg     [      SLOT_W-1:0] last_slot_reg;
   reg                        out_free_reg;
-  reg                        ares_ready_reg;
+  reg                        atomic_result_ready_reg;
   reg                        res_load_reg;
   reg                        adat_valid_reg;
   reg     [      NODE_W-1:0] adat_node_reg;
@@ -426,7 +426,7 @@ module bz_atomic (
   reg     [      SLOT_W-1:0] pick_step;
   integer                    pick_index;
 
-  assign ares_take = ares_valid && ares_ready_reg;
+  assign atomic_result_take = atomic_result_valid && atomic_result_ready_reg;
   assign res_ready = park_reg & slot_data_reg;
 
   always @* begin
@@ -445,27 +445,27 @@ module bz_atomic (
   // otherwise. A result whose memory read failed can arrive before its AtomicData. It keeps its
   // slot, so the late operand still lands there and never in the slot of a later atomic with the
   // same HID.
-  assign res_direct = ares_take && slot_data_reg[res_slot] && !pick_found;
+  assign res_direct = atomic_result_take && slot_data_reg[res_slot] && !pick_found;
   assign done_slot  = pick_found ? pick_slot : res_slot;
   assign res_fire   = out_free_reg && (pick_found || res_direct);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      park_reg       <= {SLOTS{1'b0}};
-      last_slot_reg  <= {SLOT_W{1'b0}};
-      out_free_reg   <= 1'b0;
-      ares_ready_reg <= 1'b0;
-      res_load_reg   <= 1'b0;
-      adat_valid_reg <= 1'b0;
+      park_reg                <= {SLOTS{1'b0}};
+      last_slot_reg           <= {SLOT_W{1'b0}};
+      out_free_reg            <= 1'b0;
+      atomic_result_ready_reg <= 1'b0;
+      res_load_reg            <= 1'b0;
+      adat_valid_reg          <= 1'b0;
     end else begin
-      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, ares_take && !(res_fire && res_direct)} << res_slot))
+      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, atomic_result_take && !(res_fire && res_direct)} << res_slot))
                 & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
       if (res_fire) begin
         last_slot_reg <= done_slot;
       end
-      out_free_reg   <= !res_fire && !res_load_reg && (!adat_valid_reg || adat_ready);
-      ares_ready_reg <= 1'b1;
-      res_load_reg   <= res_fire;
+      out_free_reg <= !res_fire && !res_load_reg && (!adat_valid_reg || adat_ready);
+      atomic_result_ready_reg <= 1'b1;
+      res_load_reg <= res_fire;
       if (res_load_reg) begin
         adat_valid_reg <= 1'b1;
       end else if (adat_ready) begin
@@ -484,16 +484,16 @@ module bz_atomic (
   endfunction
 
   always @(posedge clk) begin
-    if (ares_take) begin
-      park_err_reg[res_slot]                 <= ares_flit_hdr[`BZ_DAT_ERR];
-      park_node_reg[res_slot*NODE_W+:NODE_W] <= ares_flit_hdr[`BZ_DAT_NODE];
-      park_txn_reg[res_slot*TXN_W+:TXN_W]    <= ares_flit_hdr[`BZ_DAT_TXN];
+    if (atomic_result_take) begin
+      park_err_reg[res_slot]                 <= atomic_result_flit_hdr[`BZ_DAT_ERR];
+      park_node_reg[res_slot*NODE_W+:NODE_W] <= atomic_result_flit_hdr[`BZ_DAT_NODE];
+      park_txn_reg[res_slot*TXN_W+:TXN_W]    <= atomic_result_flit_hdr[`BZ_DAT_TXN];
     end
     if (res_fire && res_direct) begin
-      adat_node_reg <= ares_flit_hdr[`BZ_DAT_NODE];
-      adat_hid_reg  <= mhid_of(ares_hid);
-      adat_txn_reg  <= ares_flit_hdr[`BZ_DAT_TXN];
-      adat_err_reg  <= ares_flit_hdr[`BZ_DAT_ERR];
+      adat_node_reg <= atomic_result_flit_hdr[`BZ_DAT_NODE];
+      adat_hid_reg  <= mhid_of(atomic_result_hid);
+      adat_txn_reg  <= atomic_result_flit_hdr[`BZ_DAT_TXN];
+      adat_err_reg  <= atomic_result_flit_hdr[`BZ_DAT_ERR];
     end else if (res_fire) begin
       adat_node_reg <= park_node_reg[done_slot*NODE_W+:NODE_W];
       adat_hid_reg  <= mhid_of(slot_hid_reg[done_slot*HID_W+:HID_W]);
@@ -520,20 +520,20 @@ module bz_atomic (
     flit[DATA_LSB+:WORD_W] = adat_data_reg;
   end
 
-  assign ats_ready      = ats_ready_reg;
-  assign aex_ready      = aex_ready_reg;
-  assign aex_done_valid = done_reg;
-  assign aex_done_hid   = ex_hid_reg;
-  assign atr_valid      = atr_valid_reg;
-  assign atr_line       = ex_line_reg;
-  assign atr_beat       = ex_off_reg[5];
-  assign atw_valid      = atw_valid_reg;
-  assign atw_line       = ex_line_reg;
-  assign atw_beat       = ex_off_reg[5];
-  assign atw_data       = {(LANES) {new_reg}};
-  assign atw_strb       = strb_reg;
-  assign ares_ready     = ares_ready_reg;
-  assign adat_valid     = adat_valid_reg;
-  assign adat_flit      = flit;
+  assign atomic_send_ready      = atomic_send_ready_reg;
+  assign atomic_exec_ready      = atomic_exec_ready_reg;
+  assign atomic_exec_done_valid = done_reg;
+  assign atomic_exec_done_hid   = ex_hid_reg;
+  assign atomic_read_valid      = atomic_read_valid_reg;
+  assign atomic_read_line       = ex_line_reg;
+  assign atomic_read_beat       = ex_off_reg[5];
+  assign atomic_write_valid     = atomic_write_valid_reg;
+  assign atomic_write_line      = ex_line_reg;
+  assign atomic_write_beat      = ex_off_reg[5];
+  assign atomic_write_data      = {(LANES) {new_reg}};
+  assign atomic_write_strb      = strb_reg;
+  assign atomic_result_ready    = atomic_result_ready_reg;
+  assign adat_valid             = adat_valid_reg;
+  assign adat_flit              = flit;
 
 endmodule

@@ -48,9 +48,9 @@ module bz_ctrl #(
     input wire [  `BZ_ERR_W-1:0] req_err_code,
     input wire [`BZ_AGENT_W-1:0] req_err_agent,
     input wire [   `BZ_LA_W-1:0] req_err_la,
-    input wire                   drn_err_valid,
-    input wire [`BZ_AGENT_W-1:0] drn_err_agent,
-    input wire [   `BZ_LA_W-1:0] drn_err_la,
+    input wire                   drain_err_valid,
+    input wire [`BZ_AGENT_W-1:0] drain_err_agent,
+    input wire [   `BZ_LA_W-1:0] drain_err_la,
     input wire                   rsp_err_valid,
     input wire [`BZ_AGENT_W-1:0] rsp_err_agent,
     input wire [ `BZ_MHID_W-1:0] rsp_err_hid,
@@ -59,12 +59,12 @@ module bz_ctrl #(
     input wire [ `BZ_MHID_W-1:0] dat_err_hid,
     input wire                   io_err_valid,
     input wire [   `BZ_LA_W-1:0] io_err_la,
-    input wire                   mrd_err_valid,
-    input wire [  `BZ_HID_W-1:0] mrd_err_hid,
-    input wire [   `BZ_LA_W-1:0] mrd_err_la,
-    input wire                   mwr_err_valid,
-    input wire [  `BZ_HID_W-1:0] mwr_err_hid,
-    input wire [   `BZ_LA_W-1:0] mwr_err_la,
+    input wire                   mem_read_err_valid,
+    input wire [  `BZ_HID_W-1:0] mem_read_err_hid,
+    input wire [   `BZ_LA_W-1:0] mem_read_err_la,
+    input wire                   mem_write_err_valid,
+    input wire [  `BZ_HID_W-1:0] mem_write_err_hid,
+    input wire [   `BZ_LA_W-1:0] mem_write_err_la,
 
     // event pulses, bit n is event code n
     input wire [EVENT_N-1:0] evt
@@ -470,12 +470,12 @@ module bz_ctrl #(
   // error log sources in cause order, the lowest cause is captured
   assign req_err_hit = req_err_valid && (req_err_code != `BZ_ERR_NONE);
   assign err_src = {
-    mwr_err_valid,
-    mrd_err_valid,
+    mem_write_err_valid,
+    mem_read_err_valid,
     io_err_valid,
     dat_err_valid,
     rsp_err_valid,
-    drn_err_valid,
+    drain_err_valid,
     req_err_hit
   };
   assign err_any = |err_src;
@@ -494,10 +494,10 @@ module bz_ctrl #(
       endcase
       err_agent = req_err_agent;
       err_la    = req_err_la;
-    end else if (drn_err_valid) begin
+    end else if (drain_err_valid) begin
       err_cause = CAUSE_DRAINED;
-      err_agent = drn_err_agent;
-      err_la    = drn_err_la;
+      err_agent = drain_err_agent;
+      err_la    = drain_err_la;
     end else if (rsp_err_valid) begin
       err_cause = CAUSE_RSP;
       err_agent = rsp_err_agent;
@@ -509,14 +509,14 @@ module bz_ctrl #(
     end else if (io_err_valid) begin
       err_cause = CAUSE_IO;
       err_la    = io_err_la;
-    end else if (mrd_err_valid) begin
+    end else if (mem_read_err_valid) begin
       err_cause = CAUSE_MEM_READ;
-      err_hid   = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, mrd_err_hid};
-      err_la    = mrd_err_la;
-    end else if (mwr_err_valid) begin
+      err_hid   = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, mem_read_err_hid};
+      err_la    = mem_read_err_la;
+    end else if (mem_write_err_valid) begin
       err_cause = CAUSE_MEM_WRITE;
-      err_hid   = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, mwr_err_hid};
-      err_la    = mwr_err_la;
+      err_hid   = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, mem_write_err_hid};
+      err_la    = mem_write_err_la;
     end
   end
 
@@ -552,9 +552,9 @@ module bz_ctrl #(
   // interrupt status, a set in the cycle of its clear wins
   assign int_set[INT_ECC_SBE] = ecc_single_hit;
   assign int_set[INT_ECC_DBE] = ecc_double_hit;
-  assign int_set[INT_REQ_ERR] = req_err_hit || drn_err_valid;
+  assign int_set[INT_REQ_ERR] = req_err_hit || drain_err_valid;
   assign int_set[INT_PROTO_ERR] = rsp_err_valid || dat_err_valid;
-  assign int_set[INT_MEM_ERR] = mrd_err_valid || mwr_err_valid;
+  assign int_set[INT_MEM_ERR] = mem_read_err_valid || mem_write_err_valid;
   assign int_set[INT_IO_ERR] = io_err_valid;
   assign int_set[INT_DRAIN_DONE] = done_set;
   assign int_set[INT_CNT_WRAP] = |cnt_wrap;

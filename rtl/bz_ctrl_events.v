@@ -6,7 +6,7 @@ module bz_ctrl_events #(
     // request acceptance
     input wire                req_fire,
     input wire [`BZ_OP_W-1:0] req_op,
-    input wire                dsp_fire,
+    input wire                dispatch_fire,
     input wire                trackers_full,
 
     // filter
@@ -14,7 +14,7 @@ module bz_ctrl_events #(
     input wire miss_evt,
     input wire wait_way_evt,
     input wire wait_rcl_evt,
-    input wire vic_valid,
+    input wire victim_valid,
 
     // mesh outbound
     input wire                 m_snp_valid,
@@ -94,11 +94,11 @@ module bz_ctrl_events #(
     evt_comb[EV_IO_READ] = io_ar_fire;
     evt_comb[EV_IO_WRITE] = io_aw_fire;
     evt_comb[EV_CHAIN] = chain_append;
-    evt_comb[EV_TRK_ALLOC] = dsp_fire;
+    evt_comb[EV_TRK_ALLOC] = dispatch_fire;
     evt_comb[EV_TRK_FULL] = trackers_full;
     evt_comb[EV_HIT] = hit_evt;
     evt_comb[EV_MISS] = miss_evt;
-    evt_comb[EV_VICTIM] = vic_valid;
+    evt_comb[EV_VICTIM] = victim_valid;
     evt_comb[EV_SNOOP] = m_snp_valid;
     evt_comb[EV_FORWARD] = m_snp_valid && forward;
     evt_comb[EV_WBB] = rsp_fire && (in_rsp_op == `BZ_RSP_SNP_RESP) && rsp_flit[`BZ_RSP_WBB];

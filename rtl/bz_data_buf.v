@@ -6,16 +6,16 @@ module bz_data_buf #(
     input wire clk,
     input wire rst_n,
 
-    input  wire                 tdb_valid,
-    output wire                 tdb_ready,
-    input  wire [`BZ_HID_W-1:0] tdb_hid,
-    input  wire                 tdb_fixed,
-    input  wire [ `BZ_DB_W-1:0] tdb_fixed_line,
-    output wire [ `BZ_DB_W-1:0] tdb_line,
-    input  wire                 rdb_valid,
-    output wire                 rdb_ready,
-    input  wire [`BZ_HID_W-1:0] rdb_hid,
-    output wire [ `BZ_DB_W-1:0] rdb_line,
+    input  wire                 take_db_line_valid,
+    output wire                 take_db_line_ready,
+    input  wire [`BZ_HID_W-1:0] take_db_line_hid,
+    input  wire                 take_db_line_fixed,
+    input  wire [ `BZ_DB_W-1:0] take_db_line_fixed_line,
+    output wire [ `BZ_DB_W-1:0] take_db_line_line,
+    input  wire                 recall_db_line_valid,
+    output wire                 recall_db_line_ready,
+    input  wire [`BZ_HID_W-1:0] recall_db_line_hid,
+    output wire [ `BZ_DB_W-1:0] recall_db_line_line,
 
     input  wire                 dat_valid,
     output wire                 dat_ready,
@@ -34,67 +34,67 @@ module bz_data_buf #(
     output wire [`BZ_AGENT_W-1:0] dat_err_node,
     output wire [ `BZ_MHID_W-1:0] dat_err_hid,
 
-    input  wire                 tro_valid,
-    output wire                 tro_ready,
-    input  wire [ `BZ_DB_W-1:0] tro_line,
-    // only the header fields of tro_hdr are used
+    input  wire                 send_data_valid,
+    output wire                 send_data_ready,
+    input  wire [ `BZ_DB_W-1:0] send_data_line,
+    // only the header fields of send_data_hdr are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`BZ_DAT_W-1:0] tro_hdr,
+    input  wire [`BZ_DAT_W-1:0] send_data_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input wire                rel_valid,
     input wire [`BZ_DB_W-1:0] rel_line,
-    input wire                rrel_valid,
-    input wire [`BZ_DB_W-1:0] rrel_line,
+    input wire                recall_release_valid,
+    input wire [`BZ_DB_W-1:0] recall_release_line,
 
     output wire                 m_dat_valid,
     input  wire                 m_dat_ready,
     output wire [`BZ_DAT_W-1:0] m_dat_flit,
 
-    input  wire                  bw_valid,
-    output wire                  bw_ready,
-    input  wire [  `BZ_DB_W-1:0] bw_line,
-    input  wire                  bw_beat,
-    input  wire [`BZ_DATA_W-1:0] bw_data,
-    input  wire                  bw_err,
-    input  wire                  br_valid,
-    output wire                  br_ready,
-    input  wire [  `BZ_DB_W-1:0] br_line,
-    input  wire                  br_beat,
-    input  wire                  br_release,
-    output wire                  br_rvalid,
-    output wire [`BZ_DATA_W-1:0] br_data,
-    output wire [`BZ_STRB_W-1:0] br_strb,
+    input  wire                  buffer_write_valid,
+    output wire                  buffer_write_ready,
+    input  wire [  `BZ_DB_W-1:0] buffer_write_line,
+    input  wire                  buffer_write_beat,
+    input  wire [`BZ_DATA_W-1:0] buffer_write_data,
+    input  wire                  buffer_write_err,
+    input  wire                  buffer_read_valid,
+    output wire                  buffer_read_ready,
+    input  wire [  `BZ_DB_W-1:0] buffer_read_line,
+    input  wire                  buffer_read_beat,
+    input  wire                  buffer_read_release,
+    output wire                  buffer_read_rvalid,
+    output wire [`BZ_DATA_W-1:0] buffer_read_data,
+    output wire [`BZ_STRB_W-1:0] buffer_read_strb,
 
-    input  wire                  iow_valid,
-    output wire                  iow_ready,
-    input  wire [  `BZ_DB_W-1:0] iow_line,
-    input  wire                  iow_beat,
-    input  wire [`BZ_DATA_W-1:0] iow_data,
-    input  wire [`BZ_STRB_W-1:0] iow_strb,
-    input  wire                  ioclr_valid,
-    input  wire [  `BZ_DB_W-1:0] ioclr_line,
-    input  wire                  ior_valid,
-    output wire                  ior_ready,
-    input  wire [  `BZ_DB_W-1:0] ior_line,
-    input  wire                  ior_beat,
-    output wire                  ior_rvalid,
-    output wire [`BZ_DATA_W-1:0] ior_data,
-    input  wire                  iorel_valid,
-    input  wire [  `BZ_DB_W-1:0] iorel_line,
+    input  wire                  io_write_valid,
+    output wire                  io_write_ready,
+    input  wire [  `BZ_DB_W-1:0] io_write_line,
+    input  wire                  io_write_beat,
+    input  wire [`BZ_DATA_W-1:0] io_write_data,
+    input  wire [`BZ_STRB_W-1:0] io_write_strb,
+    input  wire                  io_clear_valid,
+    input  wire [  `BZ_DB_W-1:0] io_clear_line,
+    input  wire                  io_read_valid,
+    output wire                  io_read_ready,
+    input  wire [  `BZ_DB_W-1:0] io_read_line,
+    input  wire                  io_read_beat,
+    output wire                  io_read_rvalid,
+    output wire [`BZ_DATA_W-1:0] io_read_data,
+    input  wire                  io_release_valid,
+    input  wire [  `BZ_DB_W-1:0] io_release_line,
 
-    input  wire                  atr_valid,
-    output wire                  atr_ready,
-    input  wire [  `BZ_DB_W-1:0] atr_line,
-    input  wire                  atr_beat,
-    output wire                  atr_rvalid,
-    output wire [`BZ_DATA_W-1:0] atr_data,
-    input  wire                  atw_valid,
-    output wire                  atw_ready,
-    input  wire [  `BZ_DB_W-1:0] atw_line,
-    input  wire                  atw_beat,
-    input  wire [`BZ_DATA_W-1:0] atw_data,
-    input  wire [`BZ_STRB_W-1:0] atw_strb,
+    input  wire                  atomic_read_valid,
+    output wire                  atomic_read_ready,
+    input  wire [  `BZ_DB_W-1:0] atomic_read_line,
+    input  wire                  atomic_read_beat,
+    output wire                  atomic_read_rvalid,
+    output wire [`BZ_DATA_W-1:0] atomic_read_data,
+    input  wire                  atomic_write_valid,
+    output wire                  atomic_write_ready,
+    input  wire [  `BZ_DB_W-1:0] atomic_write_line,
+    input  wire                  atomic_write_beat,
+    input  wire [`BZ_DATA_W-1:0] atomic_write_data,
+    input  wire [`BZ_STRB_W-1:0] atomic_write_strb,
 
     output wire [`BZ_DB_W:0] free_lines
 );
@@ -106,7 +106,7 @@ module bz_data_buf #(
   localparam ADDR_W = `BZ_DB_W + 1;
   localparam STRB = `BZ_STRB_W;
   localparam HDR_W = `BZ_DAT_W - `BZ_DATA_W;
-  localparam TJ_W = `BZ_DB_W + HDR_W;
+  localparam SEND_DATA_JOB_W = `BZ_DB_W + HDR_W;
   localparam OUT_DEPTH = 3;
   localparam OUT_COUNT_W = 2;
   localparam [OUT_COUNT_W:0] OUT_DEPTH_CNT = OUT_DEPTH;
@@ -116,8 +116,8 @@ module bz_data_buf #(
   localparam PORTS = 4;
   localparam W_DAT = 0;
   localparam W_FILL = 1;
-  localparam W_IOW = 2;
-  localparam W_ATW = 3;
+  localparam W_IO_WRITE = 2;
+  localparam W_ATOMIC_WRITE = 3;
   localparam R_OUT = 0;
   localparam R_MEM = 1;
   localparam R_IO = 2;
@@ -172,12 +172,12 @@ module bz_data_buf #(
   );
 
   assign dat_ready = wr_grant[W_DAT];
-  assign bw_ready  = wr_grant[W_FILL];
-  assign iow_ready = wr_grant[W_IOW];
-  assign atw_ready = wr_grant[W_ATW];
-  assign br_ready  = rd_grant[R_MEM];
-  assign ior_ready = rd_grant[R_IO];
-  assign atr_ready = rd_grant[R_AT];
+  assign buffer_write_ready = wr_grant[W_FILL];
+  assign io_write_ready = wr_grant[W_IO_WRITE];
+  assign atomic_write_ready = wr_grant[W_ATOMIC_WRITE];
+  assign buffer_read_ready = rd_grant[R_MEM];
+  assign io_read_ready = rd_grant[R_IO];
+  assign atomic_read_ready = rd_grant[R_AT];
 
   // line state, owners and the free pool
   wire [`BZ_DATOP_W-1:0] dat_op = dat_flit[`BZ_DAT_OP];
@@ -187,43 +187,43 @@ module bz_data_buf #(
   wire [      LINES-1:0] dat_match;
   wire [   `BZ_DB_W-1:0] dat_line;
   wire [      LINES-1:0] take_vec;
-  wire                   tj_ready;
-  wire [   `BZ_DB_W-1:0] tj_line;
+  wire                   send_data_job_ready;
+  wire [   `BZ_DB_W-1:0] send_data_job_line;
 
   bz_db_lines #(
       .IO_LINES(IO_LINES)
   ) u_lines (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tdb_valid     (tdb_valid),
-      .tdb_ready     (tdb_ready),
-      .tdb_hid       (tdb_hid),
-      .tdb_fixed     (tdb_fixed),
-      .tdb_fixed_line(tdb_fixed_line),
-      .tdb_line      (tdb_line),
-      .rdb_valid     (rdb_valid),
-      .rdb_ready     (rdb_ready),
-      .rdb_hid       (rdb_hid),
-      .rdb_line      (rdb_line),
-      .rel_valid     (rel_valid),
-      .rel_line      (rel_line),
-      .rrel_valid    (rrel_valid),
-      .rrel_line     (rrel_line),
-      .br_free       (rd_fire[R_MEM] && br_release),
-      .br_line       (br_line),
-      .iorel_valid   (iorel_valid),
-      .iorel_line    (iorel_line),
-      .ioclr_valid   (ioclr_valid),
-      .ioclr_line    (ioclr_line),
-      .tro_push      (tro_valid && tro_ready),
-      .tro_line      (tro_line),
-      .tj_pop        (tj_ready),
-      .tj_line       (tj_line),
-      .dat_mhid      (dat_mhid),
-      .dat_match     (dat_match),
-      .dat_line      (dat_line),
-      .take_vec      (take_vec),
-      .free_lines    (free_lines)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .take_db_line_valid     (take_db_line_valid),
+      .take_db_line_ready     (take_db_line_ready),
+      .take_db_line_hid       (take_db_line_hid),
+      .take_db_line_fixed     (take_db_line_fixed),
+      .take_db_line_fixed_line(take_db_line_fixed_line),
+      .take_db_line_line      (take_db_line_line),
+      .recall_db_line_valid   (recall_db_line_valid),
+      .recall_db_line_ready   (recall_db_line_ready),
+      .recall_db_line_hid     (recall_db_line_hid),
+      .recall_db_line_line    (recall_db_line_line),
+      .rel_valid              (rel_valid),
+      .rel_line               (rel_line),
+      .recall_release_valid   (recall_release_valid),
+      .recall_release_line    (recall_release_line),
+      .buffer_read_free       (rd_fire[R_MEM] && buffer_read_release),
+      .buffer_read_line       (buffer_read_line),
+      .io_release_valid       (io_release_valid),
+      .io_release_line        (io_release_line),
+      .io_clear_valid         (io_clear_valid),
+      .io_clear_line          (io_clear_line),
+      .send_data_push         (send_data_valid && send_data_ready),
+      .send_data_line         (send_data_line),
+      .send_data_job_pop      (send_data_job_ready),
+      .send_data_job_line     (send_data_job_line),
+      .dat_mhid               (dat_mhid),
+      .dat_match              (dat_match),
+      .dat_line               (dat_line),
+      .take_vec               (take_vec),
+      .free_lines             (free_lines)
   );
 
   // Operand flits of atomics only raise the event, the line keeps the
@@ -235,44 +235,44 @@ module bz_data_buf #(
   wire dat_write = dat_taken && (dat_op != `BZ_DAT_ATOMIC_DATA);
 
   // read-out jobs
-  wire tj_valid;
-  wire [TJ_W-1:0] tj_data;
+  wire send_data_job_valid;
+  wire [SEND_DATA_JOB_W-1:0] send_data_job_data;
 
   // fill level unused
   /* verilator lint_off PINCONNECTEMPTY */
   bz_fifo #(
-      .WIDTH(TJ_W),
+      .WIDTH(SEND_DATA_JOB_W),
       .DEPTH(2)
-  ) u_tj (
+  ) u_send_data_job (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tro_valid),
-      .in_ready (tro_ready),
-      .in_data  ({tro_line, tro_hdr[HDR_W-1:0]}),
-      .out_valid(tj_valid),
-      .out_ready(tj_ready),
-      .out_data (tj_data),
+      .in_valid (send_data_valid),
+      .in_ready (send_data_ready),
+      .in_data  ({send_data_line, send_data_hdr[HDR_W-1:0]}),
+      .out_valid(send_data_job_valid),
+      .out_ready(send_data_job_ready),
+      .out_data (send_data_job_data),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign tj_line = tj_data[TJ_W-1-:`BZ_DB_W];
-  wire [HDR_W-1:0] tj_hdr = tj_data[HDR_W-1:0];
-  reg tj_beat_reg;
+  assign send_data_job_line = send_data_job_data[SEND_DATA_JOB_W-1-:`BZ_DB_W];
+  wire [HDR_W-1:0] send_data_job_hdr = send_data_job_data[HDR_W-1:0];
+  reg send_data_job_beat_reg;
   reg out_pending_reg;
   wire [OUT_COUNT_W-1:0] out_count;
   wire out_space = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, out_pending_reg}) < OUT_DEPTH_CNT;
 
-  assign wr_request[W_DAT]  = dat_valid;
-  assign wr_request[W_FILL] = bw_valid;
-  assign wr_request[W_IOW]  = iow_valid;
-  assign wr_request[W_ATW]  = atw_valid;
-  assign rd_request[R_OUT]  = tj_valid && out_space;
-  assign rd_request[R_MEM]  = br_valid;
-  assign rd_request[R_IO]   = ior_valid;
-  assign rd_request[R_AT]   = atr_valid;
+  assign wr_request[W_DAT]          = dat_valid;
+  assign wr_request[W_FILL]         = buffer_write_valid;
+  assign wr_request[W_IO_WRITE]     = io_write_valid;
+  assign wr_request[W_ATOMIC_WRITE] = atomic_write_valid;
+  assign rd_request[R_OUT]          = send_data_job_valid && out_space;
+  assign rd_request[R_MEM]          = buffer_read_valid;
+  assign rd_request[R_IO]           = io_read_valid;
+  assign rd_request[R_AT]           = atomic_read_valid;
 
-  assign tj_ready           = rd_fire[R_OUT] && tj_beat_reg;
+  assign send_data_job_ready        = rd_fire[R_OUT] && send_data_job_beat_reg;
 
   // write port: byte enables keep what is already newer in the line
   reg [`BZ_DB_W-1:0] wr_line;
@@ -285,7 +285,7 @@ module bz_data_buf #(
   wire [ADDR_W-1:0] wr_half = {wr_line, wr_beat};
   wire wr_io = is_io(wr_line);
   wire [`BZ_DB_W:0] wr_io_row = io_row(wr_line, wr_beat);
-  wire wr_io_clear = ioclr_valid && (ioclr_line == wr_line);
+  wire wr_io_clear = io_clear_valid && (io_clear_line == wr_line);
   wire    [      STRB-1:0] wr_io_mask = (wr_io && !wr_io_clear) ?
       io_mask_reg[wr_io_row*STRB+:STRB] : {STRB{1'b0}};
   wire wr_half_valid = half_valid_reg[wr_half];
@@ -301,23 +301,23 @@ module bz_data_buf #(
     wr_en   = dat_write;
     case (1'b1)
       wr_fire[W_FILL]: begin
-        wr_line = bw_line;
-        wr_beat = bw_beat;
-        wr_data = bw_data;
+        wr_line = buffer_write_line;
+        wr_beat = buffer_write_beat;
+        wr_data = buffer_write_data;
         wr_en   = 1'b1;
       end
-      wr_fire[W_IOW]: begin
-        wr_line = iow_line;
-        wr_beat = iow_beat;
-        wr_data = iow_data;
-        wr_strb = iow_strb;
+      wr_fire[W_IO_WRITE]: begin
+        wr_line = io_write_line;
+        wr_beat = io_write_beat;
+        wr_data = io_write_data;
+        wr_strb = io_write_strb;
         wr_en   = 1'b1;
       end
-      wr_fire[W_ATW]: begin
-        wr_line = atw_line;
-        wr_beat = atw_beat;
-        wr_data = atw_data;
-        wr_strb = atw_strb;
+      wr_fire[W_ATOMIC_WRITE]: begin
+        wr_line = atomic_write_line;
+        wr_beat = atomic_write_beat;
+        wr_data = atomic_write_data;
+        wr_strb = atomic_write_strb;
         wr_en   = 1'b1;
       end
       default: begin
@@ -326,7 +326,7 @@ module bz_data_buf #(
   end
 
   always @* begin
-    if (wr_fire[W_IOW] || wr_fire[W_ATW]) begin
+    if (wr_fire[W_IO_WRITE] || wr_fire[W_ATOMIC_WRITE]) begin
       wr_keep = {STRB{1'b0}};
     end else if (wr_io) begin
       wr_keep = wr_io_mask;
@@ -342,10 +342,10 @@ module bz_data_buf #(
 
   always @* begin
     case (1'b1)
-      rd_fire[R_MEM]: rd_addr = {br_line, br_beat};
-      rd_fire[R_IO]:  rd_addr = {ior_line, ior_beat};
-      rd_fire[R_AT]:  rd_addr = {atr_line, atr_beat};
-      default:        rd_addr = {tj_line, tj_beat_reg};
+      rd_fire[R_MEM]: rd_addr = {buffer_read_line, buffer_read_beat};
+      rd_fire[R_IO]:  rd_addr = {io_read_line, io_read_beat};
+      rd_fire[R_AT]:  rd_addr = {atomic_read_line, atomic_read_beat};
+      default:        rd_addr = {send_data_job_line, send_data_job_beat_reg};
     endcase
   end
 
@@ -367,36 +367,36 @@ module bz_data_buf #(
   );
 
   // read results, one cycle after the read
-  reg               br_rvalid_reg;
-  reg               ior_rvalid_reg;
-  reg               atr_rvalid_reg;
-  reg  [  STRB-1:0] br_strb_reg;
+  reg               buffer_read_rvalid_reg;
+  reg               io_read_rvalid_reg;
+  reg               atomic_read_rvalid_reg;
+  reg  [  STRB-1:0] buffer_read_strb_reg;
   reg  [ HDR_W-1:0] out_hdr_reg;
   reg  [ HDR_W-1:0] out_hdr;
-  wire              br_io = is_io(br_line);
-  wire [`BZ_DB_W:0] br_io_row = io_row(br_line, br_beat);
+  wire              buffer_read_io = is_io(buffer_read_line);
+  wire [`BZ_DB_W:0] buffer_read_io_row = io_row(buffer_read_line, buffer_read_beat);
 
   always @* begin
-    out_hdr               = tj_hdr;
-    out_hdr[`BZ_DAT_BEAT] = tj_beat_reg;
-    out_hdr[`BZ_DAT_LAST] = tj_beat_reg;
-    out_hdr[`BZ_DAT_ERR]  = tj_hdr[`BZ_DAT_ERR] || err_reg[tj_line];
+    out_hdr               = send_data_job_hdr;
+    out_hdr[`BZ_DAT_BEAT] = send_data_job_beat_reg;
+    out_hdr[`BZ_DAT_LAST] = send_data_job_beat_reg;
+    out_hdr[`BZ_DAT_ERR]  = send_data_job_hdr[`BZ_DAT_ERR] || err_reg[send_data_job_line];
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      br_rvalid_reg   <= 1'b0;
-      ior_rvalid_reg  <= 1'b0;
-      atr_rvalid_reg  <= 1'b0;
-      out_pending_reg <= 1'b0;
-      tj_beat_reg     <= 1'b0;
+      buffer_read_rvalid_reg <= 1'b0;
+      io_read_rvalid_reg     <= 1'b0;
+      atomic_read_rvalid_reg <= 1'b0;
+      out_pending_reg        <= 1'b0;
+      send_data_job_beat_reg <= 1'b0;
     end else begin
-      br_rvalid_reg   <= rd_fire[R_MEM];
-      ior_rvalid_reg  <= rd_fire[R_IO];
-      atr_rvalid_reg  <= rd_fire[R_AT];
+      buffer_read_rvalid_reg <= rd_fire[R_MEM];
+      io_read_rvalid_reg <= rd_fire[R_IO];
+      atomic_read_rvalid_reg <= rd_fire[R_AT];
       out_pending_reg <= rd_fire[R_OUT];
       if (rd_fire[R_OUT]) begin
-        tj_beat_reg <= !tj_beat_reg;
+        send_data_job_beat_reg <= !send_data_job_beat_reg;
       end
     end
   end
@@ -404,21 +404,21 @@ module bz_data_buf #(
   // strobes of a set-aside line are its byte mask
   always @(posedge clk) begin
     if (rd_fire[R_MEM]) begin
-      br_strb_reg <= br_io ? io_mask_reg[br_io_row*STRB+:STRB] :
-          {STRB{half_valid_reg[{br_line, br_beat}]}};
+      buffer_read_strb_reg <= buffer_read_io ? io_mask_reg[buffer_read_io_row*STRB+:STRB] :
+          {STRB{half_valid_reg[{buffer_read_line, buffer_read_beat}]}};
     end
     if (rd_fire[R_OUT]) begin
       out_hdr_reg <= out_hdr;
     end
   end
 
-  assign br_rvalid  = br_rvalid_reg;
-  assign br_data    = ram_rd_data;
-  assign br_strb    = br_strb_reg;
-  assign ior_rvalid = ior_rvalid_reg;
-  assign ior_data   = ram_rd_data;
-  assign atr_rvalid = atr_rvalid_reg;
-  assign atr_data   = ram_rd_data;
+  assign buffer_read_rvalid  = buffer_read_rvalid_reg;
+  assign buffer_read_data    = ram_rd_data;
+  assign buffer_read_strb    = buffer_read_strb_reg;
+  assign io_read_rvalid = io_read_rvalid_reg;
+  assign io_read_data   = ram_rd_data;
+  assign atomic_read_rvalid = atomic_read_rvalid_reg;
+  assign atomic_read_data   = ram_rd_data;
 
   // read-outs to the mesh, space is reserved before each read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -502,8 +502,8 @@ module bz_data_buf #(
           err_reg[t]             <= 1'b0;
         end
       end
-      if (ioclr_valid) begin
-        err_reg[ioclr_line] <= 1'b0;
+      if (io_clear_valid) begin
+        err_reg[io_clear_line] <= 1'b0;
       end
       if (wr_en && !wr_io) begin
         half_valid_reg[wr_half] <= 1'b1;
@@ -513,8 +513,8 @@ module bz_data_buf #(
           half_fill_reg[wr_half] <= 1'b0;
         end
       end
-      if (wr_fire[W_FILL] && bw_err) begin
-        err_reg[bw_line] <= 1'b1;
+      if (wr_fire[W_FILL] && buffer_write_err) begin
+        err_reg[buffer_write_line] <= 1'b1;
       end
     end
   end
@@ -526,7 +526,7 @@ module bz_data_buf #(
       io_mask_reg <= {(2 * IO_N * STRB) {1'b0}};
     end else begin
       for (i = 0; i < IO_LINES; i = i + 1) begin
-        if (ioclr_valid && (ioclr_line == POOL_END + i[`BZ_DB_W-1:0])) begin
+        if (io_clear_valid && (io_clear_line == POOL_END + i[`BZ_DB_W-1:0])) begin
           io_mask_reg[2*i*STRB+:2*STRB] <= {(2 * STRB) {1'b0}};
         end
       end

@@ -6,31 +6,31 @@ module bz_db_lines #(
     input wire clk,
     input wire rst_n,
 
-    input  wire                 tdb_valid,
-    output wire                 tdb_ready,
-    input  wire [`BZ_HID_W-1:0] tdb_hid,
-    input  wire                 tdb_fixed,
-    input  wire [ `BZ_DB_W-1:0] tdb_fixed_line,
-    output wire [ `BZ_DB_W-1:0] tdb_line,
-    input  wire                 rdb_valid,
-    output wire                 rdb_ready,
-    input  wire [`BZ_HID_W-1:0] rdb_hid,
-    output wire [ `BZ_DB_W-1:0] rdb_line,
+    input  wire                 take_db_line_valid,
+    output wire                 take_db_line_ready,
+    input  wire [`BZ_HID_W-1:0] take_db_line_hid,
+    input  wire                 take_db_line_fixed,
+    input  wire [ `BZ_DB_W-1:0] take_db_line_fixed_line,
+    output wire [ `BZ_DB_W-1:0] take_db_line_line,
+    input  wire                 recall_db_line_valid,
+    output wire                 recall_db_line_ready,
+    input  wire [`BZ_HID_W-1:0] recall_db_line_hid,
+    output wire [ `BZ_DB_W-1:0] recall_db_line_line,
 
     input wire                rel_valid,
     input wire [`BZ_DB_W-1:0] rel_line,
-    input wire                rrel_valid,
-    input wire [`BZ_DB_W-1:0] rrel_line,
-    input wire                br_free,
-    input wire [`BZ_DB_W-1:0] br_line,
-    input wire                iorel_valid,
-    input wire [`BZ_DB_W-1:0] iorel_line,
-    input wire                ioclr_valid,
-    input wire [`BZ_DB_W-1:0] ioclr_line,
-    input wire                tro_push,
-    input wire [`BZ_DB_W-1:0] tro_line,
-    input wire                tj_pop,
-    input wire [`BZ_DB_W-1:0] tj_line,
+    input wire                recall_release_valid,
+    input wire [`BZ_DB_W-1:0] recall_release_line,
+    input wire                buffer_read_free,
+    input wire [`BZ_DB_W-1:0] buffer_read_line,
+    input wire                io_release_valid,
+    input wire [`BZ_DB_W-1:0] io_release_line,
+    input wire                io_clear_valid,
+    input wire [`BZ_DB_W-1:0] io_clear_line,
+    input wire                send_data_push,
+    input wire [`BZ_DB_W-1:0] send_data_line,
+    input wire                send_data_job_pop,
+    input wire [`BZ_DB_W-1:0] send_data_job_line,
 
     input  wire [`BZ_MHID_W-1:0] dat_mhid,
     output reg  [  `BZ_DB_N-1:0] dat_match,
@@ -56,33 +56,33 @@ module bz_db_lines #(
 
   reg     [    LINES-1:0] free_reg;
   reg     [    LINES-1:0] owned_reg;
-  reg     [`BZ_HID_W-1:0] owner_reg      [0:LINES-1];
+  reg     [`BZ_HID_W-1:0] owner_reg                [0:LINES-1];
   reg     [    LINES-1:0] closing_reg;
-  reg     [          1:0] readout_cnt_reg[0:LINES-1];
+  reg     [          1:0] readout_cnt_reg          [0:LINES-1];
   reg     [  COUNT_W-1:0] free_count_reg;
-  reg                     tdb_ready_reg;
-  reg                     rdb_ready_reg;
-  reg     [ `BZ_DB_W-1:0] tdb_line_reg;
-  reg     [ `BZ_DB_W-1:0] rdb_line_reg;
+  reg                     take_db_line_ready_reg;
+  reg                     recall_db_line_ready_reg;
+  reg     [ `BZ_DB_W-1:0] take_db_line_line_reg;
+  reg     [ `BZ_DB_W-1:0] recall_db_line_line_reg;
   reg     [    LINES-1:0] readout_busy;
   integer                 l;
 
   // a read-out queued in the cycle of a release holds the line too
   always @* begin
     for (l = 0; l < LINES; l = l + 1) begin
-      readout_busy[l] = (readout_cnt_reg[l] != 2'd0) || (tro_push && (tro_line == l[`BZ_DB_W-1:0]));
+      readout_busy[l] = (readout_cnt_reg[l] != 2'd0) || (send_data_push && (send_data_line == l[`BZ_DB_W-1:0]));
     end
   end
 
   // readies and lines for the next cycle come from registers
-  wire tdb_take = tdb_valid && tdb_ready_reg;
-  wire tdb_pool_take = tdb_take && !tdb_fixed;
-  wire rdb_take = rdb_valid && rdb_ready_reg;
+  wire take_db_line_take = take_db_line_valid && take_db_line_ready_reg;
+  wire take_db_line_pool_take = take_db_line_take && !take_db_line_fixed;
+  wire recall_db_line_take = recall_db_line_valid && recall_db_line_ready_reg;
 
-  assign tdb_ready  = tdb_ready_reg;
-  assign tdb_line   = tdb_line_reg;
-  assign rdb_ready  = rdb_ready_reg;
-  assign rdb_line   = rdb_line_reg;
+  assign take_db_line_ready = take_db_line_ready_reg;
+  assign take_db_line_line = take_db_line_line_reg;
+  assign recall_db_line_ready = recall_db_line_ready_reg;
+  assign recall_db_line_line = recall_db_line_line_reg;
   assign free_lines = free_count_reg;
 
   // inbound data lookup by home id
@@ -126,32 +126,32 @@ module bz_db_lines #(
     take_vec    = {LINES{1'b0}};
     release_vec = {LINES{1'b0}};
     disown_vec  = {LINES{1'b0}};
-    if (tdb_pool_take) begin
-      take_vec[tdb_line_reg] = 1'b1;
+    if (take_db_line_pool_take) begin
+      take_vec[take_db_line_line_reg] = 1'b1;
     end
-    if (rdb_take) begin
-      take_vec[rdb_line_reg] = 1'b1;
+    if (recall_db_line_take) begin
+      take_vec[recall_db_line_line_reg] = 1'b1;
     end
     if (rel_valid) begin
       release_vec[rel_line] = 1'b1;
     end
-    if (rrel_valid) begin
-      release_vec[rrel_line] = 1'b1;
+    if (recall_release_valid) begin
+      release_vec[recall_release_line] = 1'b1;
     end
-    if (br_free) begin
-      release_vec[br_line] = 1'b1;
+    if (buffer_read_free) begin
+      release_vec[buffer_read_line] = 1'b1;
     end
-    if (iorel_valid) begin
-      release_vec[iorel_line] = 1'b1;
+    if (io_release_valid) begin
+      release_vec[io_release_line] = 1'b1;
     end
-    if (ioclr_valid) begin
-      disown_vec[ioclr_line] = 1'b1;
+    if (io_clear_valid) begin
+      disown_vec[io_clear_line] = 1'b1;
     end
     // A home id that takes a new line gives up any line it still owns, so inbound data for the
     // id finds one line only. That line can be a set-aside line, a pool line handed to the i/o
     // port, or a recall line whose memory write has not read it yet.
     for (c = 0; c < LINES; c = c + 1) begin
-      if ((tdb_take && owner_reg[c] == tdb_hid) || (rdb_take && owner_reg[c] == rdb_hid)) begin
+      if ((take_db_line_take && owner_reg[c] == take_db_line_hid) || (recall_db_line_take && owner_reg[c] == recall_db_line_hid)) begin
         disown_vec[c] = 1'b1;
       end
     end
@@ -163,9 +163,10 @@ module bz_db_lines #(
 
     // at most one closing line finishes its read-outs per cycle
     due_count = due_now(rel_valid, rel_line, readout_busy) +
-        due_now(rrel_valid, rrel_line, readout_busy) + due_now(br_free, br_line, readout_busy) +
-        due_now(iorel_valid, iorel_line, readout_busy) + {2'b00, |(closing_reg & ~readout_busy)};
-    take_count = {1'b0, tdb_pool_take} + {1'b0, rdb_take};
+        due_now(recall_release_valid, recall_release_line, readout_busy) +
+        due_now(buffer_read_free, buffer_read_line, readout_busy) + due_now(
+        io_release_valid, io_release_line, readout_busy) + {2'b00, |(closing_reg & ~readout_busy)};
+    take_count = {1'b0, take_db_line_pool_take} + {1'b0, recall_db_line_take};
     free_count_next = free_count_reg + {{(COUNT_W - 3) {1'b0}}, due_count} -
         {{(COUNT_W - 2) {1'b0}}, take_count};
 
@@ -188,21 +189,21 @@ module bz_db_lines #(
   // keeps one even when it takes another in the same cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_reg       <= POOL_LINES;
-      free_count_reg <= POOL[COUNT_W-1:0];
-      closing_reg    <= {LINES{1'b0}};
-      tdb_ready_reg  <= 1'b0;
-      rdb_ready_reg  <= 1'b0;
-      tdb_line_reg   <= POOL_END - 1'b1;
-      rdb_line_reg   <= {`BZ_DB_W{1'b0}};
+      free_reg                 <= POOL_LINES;
+      free_count_reg           <= POOL[COUNT_W-1:0];
+      closing_reg              <= {LINES{1'b0}};
+      take_db_line_ready_reg   <= 1'b0;
+      recall_db_line_ready_reg <= 1'b0;
+      take_db_line_line_reg    <= POOL_END - 1'b1;
+      recall_db_line_line_reg  <= {`BZ_DB_W{1'b0}};
     end else begin
-      free_reg       <= free_next & POOL_LINES;
-      free_count_reg <= free_count_next;
-      closing_reg    <= closing_next;
-      tdb_ready_reg  <= (free_count_next >= TRACKER_MIN);
-      rdb_ready_reg  <= (free_count_next >= RECALL_MIN);
-      tdb_line_reg   <= high_next;
-      rdb_line_reg   <= low_next;
+      free_reg                 <= free_next & POOL_LINES;
+      free_count_reg           <= free_count_next;
+      closing_reg              <= closing_next;
+      take_db_line_ready_reg   <= (free_count_next >= TRACKER_MIN);
+      recall_db_line_ready_reg <= (free_count_next >= RECALL_MIN);
+      take_db_line_line_reg    <= high_next;
+      recall_db_line_line_reg  <= low_next;
     end
   end
 
@@ -212,17 +213,17 @@ module bz_db_lines #(
       owned_reg <= {LINES{1'b0}};
     end else begin
       owned_reg <= (owned_reg & ~disown_vec) | take_vec |
-          ((tdb_take && tdb_fixed) ? ({{(LINES - 1) {1'b0}}, 1'b1} << tdb_fixed_line) :
+          ((take_db_line_take && take_db_line_fixed) ? ({{(LINES - 1) {1'b0}}, 1'b1} << take_db_line_fixed_line) :
                                      {LINES{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    if (tdb_take) begin
-      owner_reg[tdb_fixed?tdb_fixed_line : tdb_line_reg] <= tdb_hid;
+    if (take_db_line_take) begin
+      owner_reg[take_db_line_fixed?take_db_line_fixed_line : take_db_line_line_reg] <= take_db_line_hid;
     end
-    if (rdb_take) begin
-      owner_reg[rdb_line_reg] <= rdb_hid;
+    if (recall_db_line_take) begin
+      owner_reg[recall_db_line_line_reg] <= recall_db_line_hid;
     end
   end
 
@@ -237,7 +238,8 @@ module bz_db_lines #(
     end else begin
       for (r = 0; r < LINES; r = r + 1) begin
         case ({
-          tro_push && (tro_line == r[`BZ_DB_W-1:0]), tj_pop && (tj_line == r[`BZ_DB_W-1:0])
+          send_data_push && (send_data_line == r[`BZ_DB_W-1:0]),
+          send_data_job_pop && (send_data_job_line == r[`BZ_DB_W-1:0])
         })
           2'b10:   readout_cnt_reg[r] <= readout_cnt_reg[r] + 2'd1;
           2'b01:   readout_cnt_reg[r] <= readout_cnt_reg[r] - 2'd1;

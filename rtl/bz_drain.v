@@ -19,18 +19,18 @@ module bz_drain #(
     input wire [`BZ_RCL_N-1:0] rcl_valid,
 
     // filter walk
-    output wire                 walk_start,
-    input  wire                 walk_end,
-    input  wire                 walk_hit_valid,
-    output wire                 walk_hit_ready,
-    input  wire [`BZ_SLA_W-1:0] walk_hit_sla,
+    output wire                        walk_start,
+    input  wire                        walk_end,
+    input  wire                        walk_hit_valid,
+    output wire                        walk_hit_ready,
+    input  wire [`BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
 
     // drain requests
-    output wire                 drn_valid,
-    input  wire                 drn_ready,
-    output wire [`BZ_SLA_W-1:0] drn_sla,
-    output wire [ `BZ_PL_W-1:0] drn_payload,
-    input  wire                 drn_fin_valid
+    output wire                        drain_valid,
+    input  wire                        drain_ready,
+    output wire [`BZ_SLICE_ADDR_W-1:0] drain_slice_addr,
+    output wire [        `BZ_PL_W-1:0] drain_payload,
+    input  wire                        drain_fin_valid
 );
 
   localparam STATE_W = 3;
@@ -47,29 +47,29 @@ module bz_drain #(
     `BZ_KIND_DRAIN, {(`BZ_PL_W - `BZ_KIND_W - `BZ_OP_W) {1'b0}}, `BZ_OP_DRAIN
   };
 
-  reg  [  STATE_W-1:0] state_reg;
-  reg  [ `BZ_RB_N-1:0] wait_live_reg;
-  reg                  wait_any_reg;
-  reg  [`BZ_TRK_N-1:0] wait_trk_reg;
-  reg  [`BZ_RCL_N-1:0] wait_rcl_reg;
-  reg                  start_reg;
-  reg  [  COUNT_W-1:0] count_reg;
-  reg                  drn_valid_reg;
-  reg  [`BZ_SLA_W-1:0] drn_sla_reg;
-  reg                  ready_reg;
-  reg                  evt_reg;
+  reg  [         STATE_W-1:0] state_reg;
+  reg  [        `BZ_RB_N-1:0] wait_live_reg;
+  reg                         wait_any_reg;
+  reg  [       `BZ_TRK_N-1:0] wait_trk_reg;
+  reg  [       `BZ_RCL_N-1:0] wait_rcl_reg;
+  reg                         start_reg;
+  reg  [         COUNT_W-1:0] count_reg;
+  reg                         drain_valid_reg;
+  reg  [`BZ_SLICE_ADDR_W-1:0] drain_slice_addr_reg;
+  reg                         ready_reg;
+  reg                         evt_reg;
 
-  wire                 hit_take;
-  wire                 drn_take;
-  wire [  COUNT_W-1:0] count_next;
-  wire                 drn_valid_next;
-  wire [ `BZ_RB_N-1:0] wait_live_next;
+  wire                        hit_take;
+  wire                        drain_take;
+  wire [         COUNT_W-1:0] count_next;
+  wire                        drain_valid_next;
+  wire [        `BZ_RB_N-1:0] wait_live_next;
 
   assign hit_take = walk_hit_valid && ready_reg;
-  assign drn_take = drn_valid_reg && drn_ready;
+  assign drain_take = drain_valid_reg && drain_ready;
   assign count_next     = count_reg + (hit_take ? COUNT_ONE : {COUNT_W{1'b0}})
-                        - (drn_fin_valid ? COUNT_ONE : {COUNT_W{1'b0}});
-  assign drn_valid_next = hit_take || (drn_valid_reg && !drn_ready);
+                        - (drain_fin_valid ? COUNT_ONE : {COUNT_W{1'b0}});
+  assign drain_valid_next = hit_take || (drain_valid_reg && !drain_ready);
   assign wait_live_next = wait_live_reg & rb_live;
 
   // an entry refilled in the cycle it frees is waited for too, which only lengthens the wait
@@ -114,7 +114,7 @@ module bz_drain #(
         ST_FINISH: begin
           wait_trk_reg <= wait_trk_reg & trk_live;
           wait_rcl_reg <= wait_rcl_reg & rcl_valid;
-          if ((count_reg == {COUNT_W{1'b0}}) && !drn_valid_reg && !(|wait_trk_reg) && !(|wait_rcl_reg)) begin
+          if ((count_reg == {COUNT_W{1'b0}}) && !drain_valid_reg && !(|wait_trk_reg) && !(|wait_rcl_reg)) begin
             state_reg <= ST_DONE;
           end
         end
@@ -129,31 +129,31 @@ module bz_drain #(
   // drain requests, at most LIVE_MAX from the walk hit to the tracker finish
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg     <= {COUNT_W{1'b0}};
-      drn_valid_reg <= 1'b0;
-      ready_reg     <= 1'b0;
-      evt_reg       <= 1'b0;
+      count_reg       <= {COUNT_W{1'b0}};
+      drain_valid_reg <= 1'b0;
+      ready_reg       <= 1'b0;
+      evt_reg         <= 1'b0;
     end else begin
-      count_reg     <= count_next;
-      drn_valid_reg <= drn_valid_next;
-      ready_reg     <= (state_reg == ST_WALK) && !drn_valid_next && (count_next < COUNT_MAX);
-      evt_reg       <= drn_take;
+      count_reg       <= count_next;
+      drain_valid_reg <= drain_valid_next;
+      ready_reg       <= (state_reg == ST_WALK) && !drain_valid_next && (count_next < COUNT_MAX);
+      evt_reg         <= drain_take;
     end
   end
 
   always @(posedge clk) begin
     if (hit_take) begin
-      drn_sla_reg <= walk_hit_sla;
+      drain_slice_addr_reg <= walk_hit_slice_addr;
     end
   end
 
-  assign walk_start     = start_reg;
-  assign walk_hit_ready = ready_reg;
-  assign drn_valid      = drn_valid_reg;
-  assign drn_sla        = drn_sla_reg;
-  assign drn_payload    = DRAIN_PAYLOAD;
-  assign drain_walk     = (state_reg == ST_START) || (state_reg == ST_WALK);
-  assign drain_done     = (state_reg == ST_DONE);
-  assign drain_evt      = evt_reg;
+  assign walk_start       = start_reg;
+  assign walk_hit_ready   = ready_reg;
+  assign drain_valid      = drain_valid_reg;
+  assign drain_slice_addr = drain_slice_addr_reg;
+  assign drain_payload    = DRAIN_PAYLOAD;
+  assign drain_walk       = (state_reg == ST_START) || (state_reg == ST_WALK);
+  assign drain_done       = (state_reg == ST_DONE);
+  assign drain_evt        = evt_reg;
 
 endmodule

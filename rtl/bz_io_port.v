@@ -41,42 +41,42 @@ module bz_io_port (
     input  wire                  s_axi_rready,
 
     // request buffer
-    output wire                 io_valid,
-    input  wire                 io_ready,
-    output wire [`BZ_SLA_W-1:0] io_sla,
-    output wire [ `BZ_PL_W-1:0] io_payload,
+    output wire                        io_valid,
+    input  wire                        io_ready,
+    output wire [`BZ_SLICE_ADDR_W-1:0] io_slice_addr,
+    output wire [        `BZ_PL_W-1:0] io_payload,
 
     // tracker
     input  wire                     io_acq_valid,
     input  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
-    input  wire                     io_cmt_valid,
-    input  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot,
+    input  wire                     io_commit_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
     input  wire                     io_rdy_valid,
     input  wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
     input  wire [     `BZ_DB_W-1:0] io_rdy_line,
     input  wire                     io_rdy_err,
-    output wire [ `BZ_IO_SLOTS-1:0] io_cmt_ok,
+    output wire [ `BZ_IO_SLOTS-1:0] io_commit_ok,
 
     // data buffer
-    output wire                  iow_valid,
-    input  wire                  iow_ready,
-    output wire [  `BZ_DB_W-1:0] iow_line,
-    output wire                  iow_beat,
-    output wire [`BZ_DATA_W-1:0] iow_data,
-    output wire [`BZ_STRB_W-1:0] iow_strb,
-    output wire                  ioclr_valid,
-    output wire [  `BZ_DB_W-1:0] ioclr_line,
-    output wire                  ior_valid,
-    input  wire                  ior_ready,
-    output wire [  `BZ_DB_W-1:0] ior_line,
-    output wire                  ior_beat,
+    output wire                  io_write_valid,
+    input  wire                  io_write_ready,
+    output wire [  `BZ_DB_W-1:0] io_write_line,
+    output wire                  io_write_beat,
+    output wire [`BZ_DATA_W-1:0] io_write_data,
+    output wire [`BZ_STRB_W-1:0] io_write_strb,
+    output wire                  io_clear_valid,
+    output wire [  `BZ_DB_W-1:0] io_clear_line,
+    output wire                  io_read_valid,
+    input  wire                  io_read_ready,
+    output wire [  `BZ_DB_W-1:0] io_read_line,
+    output wire                  io_read_beat,
     // a read returns in the cycle after its transfer, checked by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                  ior_rvalid,
+    input  wire                  io_read_rvalid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`BZ_DATA_W-1:0] ior_data,
-    output wire                  iorel_valid,
-    output wire [  `BZ_DB_W-1:0] iorel_line,
+    input  wire [`BZ_DATA_W-1:0] io_read_data,
+    output wire                  io_release_valid,
+    output wire [  `BZ_DB_W-1:0] io_release_line,
 
     // control block
     output wire                io_err_valid,
@@ -91,38 +91,38 @@ module bz_io_port (
   localparam [USED_W-1:0] ENTRIES = `BZ_RB_IO_N;
   localparam [USED_W-1:0] USED_ONE = 1;
 
-  wire [    SLOTS-1:0] wr_wait;
-  wire [    SLOTS-1:0] wr_full;
-  wire [    SLOTS-1:0] rd_pend;
-  wire [`BZ_SLA_W-1:0] wr_sla;
-  wire [`BZ_SLA_W-1:0] rd_sla;
-  wire                 aw_fire;
-  wire                 aw_err;
-  wire [ `BZ_LA_W-1:0] aw_la;
-  wire                 ar_fire;
-  wire                 ar_err;
-  wire [ `BZ_LA_W-1:0] ar_la;
+  wire [           SLOTS-1:0] wr_wait;
+  wire [           SLOTS-1:0] wr_full;
+  wire [           SLOTS-1:0] rd_pend;
+  wire [`BZ_SLICE_ADDR_W-1:0] wr_slice_addr;
+  wire [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr;
+  wire                        aw_fire;
+  wire                        aw_err;
+  wire [        `BZ_LA_W-1:0] aw_la;
+  wire                        ar_fire;
+  wire                        ar_err;
+  wire [        `BZ_LA_W-1:0] ar_la;
 
-  reg  [   USED_W-1:0] used_reg;
-  reg                  turn_read_reg;
-  reg                  prefer_read_reg;
-  reg  [   SLOT_W-1:0] wr_ptr_reg;
-  reg  [   SLOT_W-1:0] rd_ptr_reg;
-  reg                  pick_reg;
-  reg                  pick_write_reg;
-  reg  [   SLOT_W-1:0] pick_slot_reg;
-  reg                  pick_full_reg;
-  reg                  offer_valid_reg;
-  reg  [`BZ_SLA_W-1:0] offer_sla_reg;
-  reg  [ `BZ_PL_W-1:0] offer_payload_reg;
-  reg                  err_valid_reg;
-  reg  [ `BZ_LA_W-1:0] err_la_reg;
-  reg                  err_held_reg;
-  reg  [ `BZ_LA_W-1:0] err_held_la_reg;
-  reg                  evt_read_reg;
-  reg                  evt_write_reg;
-  reg  [          1:0] open_reg;
-  wire                 port_open = open_reg[1];
+  reg  [          USED_W-1:0] used_reg;
+  reg                         turn_read_reg;
+  reg                         prefer_read_reg;
+  reg  [          SLOT_W-1:0] wr_ptr_reg;
+  reg  [          SLOT_W-1:0] rd_ptr_reg;
+  reg                         pick_reg;
+  reg                         pick_write_reg;
+  reg  [          SLOT_W-1:0] pick_slot_reg;
+  reg                         pick_full_reg;
+  reg                         offer_valid_reg;
+  reg  [`BZ_SLICE_ADDR_W-1:0] offer_slice_addr_reg;
+  reg  [        `BZ_PL_W-1:0] offer_payload_reg;
+  reg                         err_valid_reg;
+  reg  [        `BZ_LA_W-1:0] err_la_reg;
+  reg                         err_held_reg;
+  reg  [        `BZ_LA_W-1:0] err_held_la_reg;
+  reg                         evt_read_reg;
+  reg                         evt_write_reg;
+  reg  [                 1:0] open_reg;
+  wire                        port_open = open_reg[1];
 
   function automatic [SLOT_W-1:0] next_set;
     input [SLOTS-1:0] vec;
@@ -143,7 +143,7 @@ module bz_io_port (
     end
   endfunction
 
-  // request-buffer entries in use, counted from reservation to io_rdy or io_cmt
+  // request-buffer entries in use, counted from reservation to io_rdy or io_commit
   wire ar_entry = ar_fire && !ar_err;
   wire pick_free = !pick_reg && (!offer_valid_reg || io_ready);
   wire wr_room = (used_reg + {{SLOT_W{1'b0}}, ar_fire}) < ENTRIES;
@@ -155,7 +155,7 @@ module bz_io_port (
   wire [SLOT_W-1:0] rd_slot = next_set(rd_pend, rd_ptr_reg);
   wire [USED_W-1:0] used_next = used_reg + {{SLOT_W{1'b0}}, ar_entry} +
       {{SLOT_W{1'b0}}, pick_write} - {{SLOT_W{1'b0}}, io_rdy_valid} -
-      {{SLOT_W{1'b0}}, io_cmt_valid};
+      {{SLOT_W{1'b0}}, io_commit_valid};
 
   // A waiting write keeps the last free entry from the reads until a read has had its turn,
   // so neither side can starve the other.
@@ -163,87 +163,87 @@ module bz_io_port (
   wire rb_room = (used_next + (reserve ? USED_ONE : {USED_W{1'b0}})) < ENTRIES;
 
   bz_io_port_wr u_wr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (port_open),
-      .slice_id     (slice_id),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .io_acq_valid (io_acq_valid),
-      .io_acq_slot  (io_acq_slot),
-      .io_cmt_valid (io_cmt_valid),
-      .io_cmt_slot  (io_cmt_slot),
-      .io_cmt_ok    (io_cmt_ok),
-      .iow_valid    (iow_valid),
-      .iow_ready    (iow_ready),
-      .iow_line     (iow_line),
-      .iow_beat     (iow_beat),
-      .iow_data     (iow_data),
-      .iow_strb     (iow_strb),
-      .ioclr_valid  (ioclr_valid),
-      .ioclr_line   (ioclr_line),
-      .wr_wait      (wr_wait),
-      .wr_full      (wr_full),
-      .ent_valid    (pick_write),
-      .ent_slot     (wr_slot),
-      .sla_rd_slot  (wr_slot),
-      .sla_rd_data  (wr_sla),
-      .aw_fire      (aw_fire),
-      .aw_err       (aw_err),
-      .aw_la        (aw_la)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (port_open),
+      .slice_id          (slice_id),
+      .s_axi_awid        (s_axi_awid),
+      .s_axi_awaddr      (s_axi_awaddr),
+      .s_axi_awlen       (s_axi_awlen),
+      .s_axi_awsize      (s_axi_awsize),
+      .s_axi_awburst     (s_axi_awburst),
+      .s_axi_awvalid     (s_axi_awvalid),
+      .s_axi_awready     (s_axi_awready),
+      .s_axi_wdata       (s_axi_wdata),
+      .s_axi_wstrb       (s_axi_wstrb),
+      .s_axi_wvalid      (s_axi_wvalid),
+      .s_axi_wready      (s_axi_wready),
+      .s_axi_bid         (s_axi_bid),
+      .s_axi_bresp       (s_axi_bresp),
+      .s_axi_bvalid      (s_axi_bvalid),
+      .s_axi_bready      (s_axi_bready),
+      .io_acq_valid      (io_acq_valid),
+      .io_acq_slot       (io_acq_slot),
+      .io_commit_valid   (io_commit_valid),
+      .io_commit_slot    (io_commit_slot),
+      .io_commit_ok      (io_commit_ok),
+      .io_write_valid    (io_write_valid),
+      .io_write_ready    (io_write_ready),
+      .io_write_line     (io_write_line),
+      .io_write_beat     (io_write_beat),
+      .io_write_data     (io_write_data),
+      .io_write_strb     (io_write_strb),
+      .io_clear_valid    (io_clear_valid),
+      .io_clear_line     (io_clear_line),
+      .wr_wait           (wr_wait),
+      .wr_full           (wr_full),
+      .ent_valid         (pick_write),
+      .ent_slot          (wr_slot),
+      .slice_addr_rd_slot(wr_slot),
+      .slice_addr_rd_data(wr_slice_addr),
+      .aw_fire           (aw_fire),
+      .aw_err            (aw_err),
+      .aw_la             (aw_la)
   );
 
   bz_io_port_rd u_rd (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (port_open),
-      .slice_id     (slice_id),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .io_rdy_valid (io_rdy_valid),
-      .io_rdy_slot  (io_rdy_slot),
-      .io_rdy_line  (io_rdy_line),
-      .io_rdy_err   (io_rdy_err),
-      .ior_valid    (ior_valid),
-      .ior_ready    (ior_ready),
-      .ior_line     (ior_line),
-      .ior_beat     (ior_beat),
-      .ior_data     (ior_data),
-      .iorel_valid  (iorel_valid),
-      .iorel_line   (iorel_line),
-      .rb_room      (rb_room),
-      .rd_pend      (rd_pend),
-      .ent_valid    (pick_read),
-      .ent_slot     (rd_slot),
-      .sla_rd_slot  (rd_slot),
-      .sla_rd_data  (rd_sla),
-      .ar_fire      (ar_fire),
-      .ar_err       (ar_err),
-      .ar_la        (ar_la)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (port_open),
+      .slice_id          (slice_id),
+      .s_axi_arid        (s_axi_arid),
+      .s_axi_araddr      (s_axi_araddr),
+      .s_axi_arlen       (s_axi_arlen),
+      .s_axi_arsize      (s_axi_arsize),
+      .s_axi_arburst     (s_axi_arburst),
+      .s_axi_arvalid     (s_axi_arvalid),
+      .s_axi_arready     (s_axi_arready),
+      .s_axi_rid         (s_axi_rid),
+      .s_axi_rdata       (s_axi_rdata),
+      .s_axi_rresp       (s_axi_rresp),
+      .s_axi_rlast       (s_axi_rlast),
+      .s_axi_rvalid      (s_axi_rvalid),
+      .s_axi_rready      (s_axi_rready),
+      .io_rdy_valid      (io_rdy_valid),
+      .io_rdy_slot       (io_rdy_slot),
+      .io_rdy_line       (io_rdy_line),
+      .io_rdy_err        (io_rdy_err),
+      .io_read_valid     (io_read_valid),
+      .io_read_ready     (io_read_ready),
+      .io_read_line      (io_read_line),
+      .io_read_beat      (io_read_beat),
+      .io_read_data      (io_read_data),
+      .io_release_valid  (io_release_valid),
+      .io_release_line   (io_release_line),
+      .rb_room           (rb_room),
+      .rd_pend           (rd_pend),
+      .ent_valid         (pick_read),
+      .ent_slot          (rd_slot),
+      .slice_addr_rd_slot(rd_slot),
+      .slice_addr_rd_data(rd_slice_addr),
+      .ar_fire           (ar_fire),
+      .ar_err            (ar_err),
+      .ar_la             (ar_la)
   );
 
   // The slave readies open two cycles after init_done, one cycle after the first mesh credit
@@ -311,13 +311,13 @@ module bz_io_port (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      offer_valid_reg   <= 1'b0;
-      offer_sla_reg     <= {`BZ_SLA_W{1'b0}};
-      offer_payload_reg <= {`BZ_PL_W{1'b0}};
+      offer_valid_reg      <= 1'b0;
+      offer_slice_addr_reg <= {`BZ_SLICE_ADDR_W{1'b0}};
+      offer_payload_reg    <= {`BZ_PL_W{1'b0}};
     end else if (pick_reg) begin
-      offer_valid_reg   <= 1'b1;
-      offer_sla_reg     <= pick_write_reg ? wr_sla : rd_sla;
-      offer_payload_reg <= payload;
+      offer_valid_reg      <= 1'b1;
+      offer_slice_addr_reg <= pick_write_reg ? wr_slice_addr : rd_slice_addr;
+      offer_payload_reg    <= payload;
     end else if (io_ready) begin
       offer_valid_reg <= 1'b0;
     end
@@ -355,12 +355,12 @@ module bz_io_port (
     end
   end
 
-  assign io_valid     = offer_valid_reg;
-  assign io_sla       = offer_sla_reg;
-  assign io_payload   = offer_payload_reg;
-  assign io_err_valid = err_valid_reg;
-  assign io_err_la    = err_la_reg;
-  assign evt_io_read  = evt_read_reg;
-  assign evt_io_write = evt_write_reg;
+  assign io_valid      = offer_valid_reg;
+  assign io_slice_addr = offer_slice_addr_reg;
+  assign io_payload    = offer_payload_reg;
+  assign io_err_valid  = err_valid_reg;
+  assign io_err_la     = err_la_reg;
+  assign evt_io_read   = evt_read_reg;
+  assign evt_io_write  = evt_write_reg;
 
 endmodule

@@ -1,15 +1,15 @@
 `include "bz_defs.vh"
 
 module bz_io_port_dec (
-    input  wire [   `BZ_PA_W-1:0] addr,
-    input  wire [            7:0] len,
-    input  wire [            2:0] size,
-    input  wire [            1:0] burst,
-    input  wire [`BZ_SLICE_W-1:0] slice_id,
-    output wire                   err,
-    output wire [   `BZ_LA_W-1:0] la,
-    output wire [  `BZ_SLA_W-1:0] sla,
-    output wire [            5:0] wrap_mask
+    input  wire [        `BZ_PA_W-1:0] addr,
+    input  wire [                 7:0] len,
+    input  wire [                 2:0] size,
+    input  wire [                 1:0] burst,
+    input  wire [     `BZ_SLICE_W-1:0] slice_id,
+    output wire                        err,
+    output wire [        `BZ_LA_W-1:0] la,
+    output wire [`BZ_SLICE_ADDR_W-1:0] slice_addr,
+    output wire [                 5:0] wrap_mask
 );
 
   localparam [1:0] BURST_FIXED = 2'b00;
@@ -39,7 +39,7 @@ module bz_io_port_dec (
   end
 
   assign la = addr[`BZ_PA_W-1:6];
-  assign sla = la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W];
+  assign slice_addr = la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W];
 
   // size is checked first, so the shifts above never see a beat wider than 32 bytes
   assign shape_err = (size > SIZE_MAX) || (burst == BURST_FIXED) ||

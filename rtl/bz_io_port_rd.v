@@ -25,21 +25,21 @@ module bz_io_port_rd (
     input wire [     `BZ_DB_W-1:0] io_rdy_line,
     input wire                     io_rdy_err,
 
-    output wire                  ior_valid,
-    input  wire                  ior_ready,
-    output wire [  `BZ_DB_W-1:0] ior_line,
-    output wire                  ior_beat,
-    input  wire [`BZ_DATA_W-1:0] ior_data,
-    output wire                  iorel_valid,
-    output wire [  `BZ_DB_W-1:0] iorel_line,
+    output wire                  io_read_valid,
+    input  wire                  io_read_ready,
+    output wire [  `BZ_DB_W-1:0] io_read_line,
+    output wire                  io_read_beat,
+    input  wire [`BZ_DATA_W-1:0] io_read_data,
+    output wire                  io_release_valid,
+    output wire [  `BZ_DB_W-1:0] io_release_line,
 
     // entry into the request buffer, room counted by the port
-    input  wire                     rb_room,
-    output wire [ `BZ_IO_SLOTS-1:0] rd_pend,
-    input  wire                     ent_valid,
-    input  wire [`BZ_IO_SLOT_W-1:0] ent_slot,
-    input  wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot,
-    output wire [    `BZ_SLA_W-1:0] sla_rd_data,
+    input  wire                        rb_room,
+    output wire [    `BZ_IO_SLOTS-1:0] rd_pend,
+    input  wire                        ent_valid,
+    input  wire [   `BZ_IO_SLOT_W-1:0] ent_slot,
+    input  wire [   `BZ_IO_SLOT_W-1:0] slice_addr_rd_slot,
+    output wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data,
 
     output wire                ar_fire,
     output wire                ar_err,
@@ -50,7 +50,7 @@ module bz_io_port_rd (
   localparam SLOT_W = `BZ_IO_SLOT_W;
   localparam IDS = 1 << `BZ_IOID_W;
   // burst row: offset, size, beats left, wrap mask
-  localparam BR_W = 6 + 3 + 8 + 6;
+  localparam BUFFER_READ_W = 6 + 3 + 8 + 6;
   // burst context: id, line, decode error, memory error
   localparam CTX_W = `BZ_IOID_W + `BZ_DB_W + 2;
   localparam R_DEPTH = 3;
@@ -59,62 +59,62 @@ module bz_io_port_rd (
   localparam R_W = `BZ_IOID_W + `BZ_DATA_W + 2 + 1;
 
   // read slots
-  reg     [     SLOTS-1:0] busy_reg;
-  reg     [     SLOTS-1:0] serr_reg;
-  reg     [     SLOTS-1:0] pend_reg;
-  reg     [     SLOTS-1:0] rdy_reg;
-  reg     [     SLOTS-1:0] merr_reg;
-  reg     [     SLOTS-1:0] has_pred_reg;
-  reg     [`BZ_IOID_W-1:0] id_reg          [0:SLOTS-1];
-  reg     [    SLOT_W-1:0] pred_reg        [0:SLOTS-1];
-  reg     [  `BZ_DB_W-1:0] line_reg        [0:SLOTS-1];
+  reg     [        SLOTS-1:0] busy_reg;
+  reg     [        SLOTS-1:0] serr_reg;
+  reg     [        SLOTS-1:0] pend_reg;
+  reg     [        SLOTS-1:0] rdy_reg;
+  reg     [        SLOTS-1:0] merr_reg;
+  reg     [        SLOTS-1:0] has_pred_reg;
+  reg     [   `BZ_IOID_W-1:0] id_reg            [0:SLOTS-1];
+  reg     [       SLOT_W-1:0] pred_reg          [0:SLOTS-1];
+  reg     [     `BZ_DB_W-1:0] line_reg          [0:SLOTS-1];
 
   // last read of each id
-  reg     [       IDS-1:0] tail_v_reg;
-  reg     [    SLOT_W-1:0] tail_reg        [  0:IDS-1];
+  reg     [          IDS-1:0] tail_v_reg;
+  reg     [       SLOT_W-1:0] tail_reg          [  0:IDS-1];
 
-  reg                      arready_reg;
-  reg     [    SLOT_W-1:0] start_ptr_reg;
+  reg                         arready_reg;
+  reg     [       SLOT_W-1:0] start_ptr_reg;
 
   // burst feed and engine
-  reg                      fetch_reg;
-  reg     [`BZ_IOID_W-1:0] fetch_id_reg;
-  reg     [  `BZ_DB_W-1:0] fetch_line_reg;
-  reg                      fetch_serr_reg;
-  reg                      fetch_merr_reg;
-  reg                      next_valid_reg;
-  reg     [     CTX_W-1:0] next_ctx_reg;
-  reg     [      BR_W-1:0] next_row_reg;
-  reg                      eng_act_reg;
-  reg     [`BZ_IOID_W-1:0] eng_id_reg;
-  reg     [  `BZ_DB_W-1:0] eng_line_reg;
-  reg                      eng_serr_reg;
-  reg                      eng_merr_reg;
-  reg     [           5:0] eng_addr_reg;
-  reg     [           2:0] eng_size_reg;
-  reg     [           7:0] eng_left_reg;
-  reg     [           5:0] eng_mask_reg;
+  reg                         fetch_reg;
+  reg     [   `BZ_IOID_W-1:0] fetch_id_reg;
+  reg     [     `BZ_DB_W-1:0] fetch_line_reg;
+  reg                         fetch_serr_reg;
+  reg                         fetch_merr_reg;
+  reg                         next_valid_reg;
+  reg     [        CTX_W-1:0] next_ctx_reg;
+  reg     [BUFFER_READ_W-1:0] next_row_reg;
+  reg                         eng_act_reg;
+  reg     [   `BZ_IOID_W-1:0] eng_id_reg;
+  reg     [     `BZ_DB_W-1:0] eng_line_reg;
+  reg                         eng_serr_reg;
+  reg                         eng_merr_reg;
+  reg     [              5:0] eng_addr_reg;
+  reg     [              2:0] eng_size_reg;
+  reg     [              7:0] eng_left_reg;
+  reg     [              5:0] eng_mask_reg;
 
   // beat in the data-buffer read, beat returning, and beats owed to the r fifo
-  reg                      stage_valid_reg;
-  reg                      ior_valid_reg;
-  reg     [  `BZ_DB_W-1:0] ior_line_reg;
-  reg                      ior_beat_reg;
-  reg                      stage_last_reg;
-  reg                      stage_err_reg;
-  reg                      stage_rel_reg;
-  reg     [`BZ_IOID_W-1:0] stage_id_reg;
-  reg                      fly_reg;
-  reg                      fly_last_reg;
-  reg                      fly_err_reg;
-  reg                      fly_rel_reg;
-  reg     [`BZ_IOID_W-1:0] fly_id_reg;
-  reg     [  `BZ_DB_W-1:0] fly_line_reg;
-  reg     [   R_CNT_W-1:0] owed_reg;
-  reg                      rel_valid_reg;
-  reg     [  `BZ_DB_W-1:0] rel_line_reg;
+  reg                         stage_valid_reg;
+  reg                         io_read_valid_reg;
+  reg     [     `BZ_DB_W-1:0] io_read_line_reg;
+  reg                         io_read_beat_reg;
+  reg                         stage_last_reg;
+  reg                         stage_err_reg;
+  reg                         stage_rel_reg;
+  reg     [   `BZ_IOID_W-1:0] stage_id_reg;
+  reg                         fly_reg;
+  reg                         fly_last_reg;
+  reg                         fly_err_reg;
+  reg                         fly_rel_reg;
+  reg     [   `BZ_IOID_W-1:0] fly_id_reg;
+  reg     [     `BZ_DB_W-1:0] fly_line_reg;
+  reg     [      R_CNT_W-1:0] owed_reg;
+  reg                         rel_valid_reg;
+  reg     [     `BZ_DB_W-1:0] rel_line_reg;
 
-  integer                  s;
+  integer                     s;
 
   function automatic [SLOT_W-1:0] first_set;
     input [SLOTS-1:0] vec;
@@ -159,21 +159,21 @@ module bz_io_port_rd (
   endfunction
 
   // ar decode and slot choice
-  wire                 dec_err;
-  wire [ `BZ_LA_W-1:0] dec_la;
-  wire [`BZ_SLA_W-1:0] dec_sla;
-  wire [          5:0] dec_mask;
+  wire                        dec_err;
+  wire [        `BZ_LA_W-1:0] dec_la;
+  wire [`BZ_SLICE_ADDR_W-1:0] dec_slice_addr;
+  wire [                 5:0] dec_mask;
 
   bz_io_port_dec u_ar_dec (
-      .addr     (s_axi_araddr),
-      .len      (s_axi_arlen),
-      .size     (s_axi_arsize),
-      .burst    (s_axi_arburst),
-      .slice_id (slice_id),
-      .err      (dec_err),
-      .la       (dec_la),
-      .sla      (dec_sla),
-      .wrap_mask(dec_mask)
+      .addr      (s_axi_araddr),
+      .len       (s_axi_arlen),
+      .size      (s_axi_arsize),
+      .burst     (s_axi_arburst),
+      .slice_id  (slice_id),
+      .err       (dec_err),
+      .la        (dec_la),
+      .slice_addr(dec_slice_addr),
+      .wrap_mask (dec_mask)
   );
 
   wire              ar_take = s_axi_arvalid && arready_reg;
@@ -189,18 +189,18 @@ module bz_io_port_rd (
   // while the engine still sends the current one. A start waits until no fetched burst is
   // left over, which keeps RREADY off the slot logic and still starts a two-beat burst in
   // time for the engine.
-  wire              beat;
-  wire              beat_last = (eng_left_reg == 8'd0);
-  wire              feed_busy = fetch_reg || next_valid_reg;
-  wire              eng_load = !(eng_act_reg && !(beat && beat_last)) && feed_busy;
-  wire [ SLOTS-1:0] start_elig = busy_reg & (rdy_reg | serr_reg) & ~has_pred_reg;
-  wire              start = (|start_elig) && !feed_busy;
-  wire [SLOT_W-1:0] start_slot = next_set(start_elig, start_ptr_reg);
-  wire [ SLOTS-1:0] start_free = start ? onehot(start_slot) : {SLOTS{1'b0}};
-  wire              ar_pred = tail_v_reg[s_axi_arid] && !(start && (ar_tail == start_slot));
-  wire [  BR_W-1:0] br_rd_data;
+  wire                     beat;
+  wire                     beat_last = (eng_left_reg == 8'd0);
+  wire                     feed_busy = fetch_reg || next_valid_reg;
+  wire                     eng_load = !(eng_act_reg && !(beat && beat_last)) && feed_busy;
+  wire [        SLOTS-1:0] start_elig = busy_reg & (rdy_reg | serr_reg) & ~has_pred_reg;
+  wire                     start = (|start_elig) && !feed_busy;
+  wire [       SLOT_W-1:0] start_slot = next_set(start_elig, start_ptr_reg);
+  wire [        SLOTS-1:0] start_free = start ? onehot(start_slot) : {SLOTS{1'b0}};
+  wire                     ar_pred = tail_v_reg[s_axi_arid] && !(start && (ar_tail == start_slot));
+  wire [BUFFER_READ_W-1:0] buffer_read_rd_data;
   bz_ram_1r1w #(
-      .WIDTH (BR_W),
+      .WIDTH (BUFFER_READ_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
   ) u_burst (
@@ -210,21 +210,21 @@ module bz_io_port_rd (
       .wr_data({s_axi_araddr[5:0], s_axi_arsize, s_axi_arlen, dec_mask}),
       .rd_en  (start),
       .rd_addr(start_slot),
-      .rd_data(br_rd_data)
+      .rd_data(buffer_read_rd_data)
   );
 
   bz_ram_1r1w #(
-      .WIDTH (`BZ_SLA_W),
+      .WIDTH (`BZ_SLICE_ADDR_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
-  ) u_sla (
+  ) u_slice_addr (
       .clk    (clk),
       .wr_en  (ar_take),
       .wr_addr(ar_slot),
-      .wr_data(dec_sla),
+      .wr_data(dec_slice_addr),
       .rd_en  (ent_valid),
-      .rd_addr(sla_rd_slot),
-      .rd_data(sla_rd_data)
+      .rd_addr(slice_addr_rd_slot),
+      .rd_data(slice_addr_rd_data)
   );
 
   // slot table
@@ -304,12 +304,12 @@ module bz_io_port_rd (
   wire r_valid;
   wire r_pop = r_valid && s_axi_rready;
   wire r_room = (owed_reg != R_FULL) || r_pop;
-  wire stage_move = stage_valid_reg && (stage_err_reg || ior_ready);
+  wire stage_move = stage_valid_reg && (stage_err_reg || io_read_ready);
   wire stage_free = !stage_valid_reg || stage_move;
   wire eng_err = eng_serr_reg || eng_merr_reg;
   wire [CTX_W-1:0] eng_ctx = next_valid_reg ? next_ctx_reg :
       {fetch_id_reg, fetch_line_reg, fetch_serr_reg, fetch_merr_reg};
-  wire [BR_W-1:0] eng_row = next_valid_reg ? next_row_reg : br_rd_data;
+  wire [BUFFER_READ_W-1:0] eng_row = next_valid_reg ? next_row_reg : buffer_read_rd_data;
 
   assign beat = eng_act_reg && stage_free && r_room;
 
@@ -353,9 +353,9 @@ module bz_io_port_rd (
         eng_line_reg <= eng_ctx[`BZ_DB_W+1:2];
         eng_serr_reg <= eng_ctx[1];
         eng_merr_reg <= eng_ctx[0];
-        eng_addr_reg <= eng_row[BR_W-1-:6];
-        eng_size_reg <= eng_row[BR_W-7-:3];
-        eng_left_reg <= eng_row[BR_W-10-:8];
+        eng_addr_reg <= eng_row[BUFFER_READ_W-1-:6];
+        eng_size_reg <= eng_row[BUFFER_READ_W-7-:3];
+        eng_left_reg <= eng_row[BUFFER_READ_W-10-:8];
         eng_mask_reg <= eng_row[5:0];
       end else if (beat) begin
         eng_act_reg  <= !beat_last;
@@ -374,7 +374,7 @@ module bz_io_port_rd (
     end
     if (fetch_reg && !eng_load) begin
       next_ctx_reg <= {fetch_id_reg, fetch_line_reg, fetch_serr_reg, fetch_merr_reg};
-      next_row_reg <= br_rd_data;
+      next_row_reg <= buffer_read_rd_data;
     end
   end
 
@@ -382,35 +382,35 @@ module bz_io_port_rd (
   // place among the data beats.
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid_reg <= 1'b0;
-      ior_valid_reg   <= 1'b0;
-      ior_line_reg    <= {`BZ_DB_W{1'b0}};
-      ior_beat_reg    <= 1'b0;
-      stage_last_reg  <= 1'b0;
-      stage_err_reg   <= 1'b0;
-      stage_rel_reg   <= 1'b0;
-      stage_id_reg    <= {`BZ_IOID_W{1'b0}};
-      fly_reg         <= 1'b0;
-      fly_last_reg    <= 1'b0;
-      fly_err_reg     <= 1'b0;
-      fly_rel_reg     <= 1'b0;
-      fly_id_reg      <= {`BZ_IOID_W{1'b0}};
-      fly_line_reg    <= {`BZ_DB_W{1'b0}};
-      owed_reg        <= {R_CNT_W{1'b0}};
-      rel_valid_reg   <= 1'b0;
-      rel_line_reg    <= {`BZ_DB_W{1'b0}};
+      stage_valid_reg   <= 1'b0;
+      io_read_valid_reg <= 1'b0;
+      io_read_line_reg  <= {`BZ_DB_W{1'b0}};
+      io_read_beat_reg  <= 1'b0;
+      stage_last_reg    <= 1'b0;
+      stage_err_reg     <= 1'b0;
+      stage_rel_reg     <= 1'b0;
+      stage_id_reg      <= {`BZ_IOID_W{1'b0}};
+      fly_reg           <= 1'b0;
+      fly_last_reg      <= 1'b0;
+      fly_err_reg       <= 1'b0;
+      fly_rel_reg       <= 1'b0;
+      fly_id_reg        <= {`BZ_IOID_W{1'b0}};
+      fly_line_reg      <= {`BZ_DB_W{1'b0}};
+      owed_reg          <= {R_CNT_W{1'b0}};
+      rel_valid_reg     <= 1'b0;
+      rel_line_reg      <= {`BZ_DB_W{1'b0}};
     end else begin
       if (stage_free) begin
-        stage_valid_reg <= beat;
-        ior_valid_reg   <= beat && !eng_err;
+        stage_valid_reg   <= beat;
+        io_read_valid_reg <= beat && !eng_err;
       end
       if (beat) begin
-        ior_line_reg   <= eng_line_reg;
-        ior_beat_reg   <= eng_addr_reg[5];
+        io_read_line_reg <= eng_line_reg;
+        io_read_beat_reg <= eng_addr_reg[5];
         stage_last_reg <= beat_last;
-        stage_err_reg  <= eng_err;
-        stage_rel_reg  <= beat_last && !eng_serr_reg;
-        stage_id_reg   <= eng_id_reg;
+        stage_err_reg <= eng_err;
+        stage_rel_reg <= beat_last && !eng_serr_reg;
+        stage_id_reg <= eng_id_reg;
       end
 
       fly_reg <= stage_move;
@@ -419,7 +419,7 @@ module bz_io_port_rd (
         fly_err_reg  <= stage_err_reg;
         fly_rel_reg  <= stage_rel_reg;
         fly_id_reg   <= stage_id_reg;
-        fly_line_reg <= ior_line_reg;
+        fly_line_reg <= io_read_line_reg;
       end
 
       owed_reg <= owed_reg + {{(R_CNT_W - 1) {1'b0}}, beat} - {{(R_CNT_W - 1) {1'b0}}, r_pop};
@@ -431,7 +431,7 @@ module bz_io_port_rd (
   end
 
   // r fifo, the head is the output register
-  wire [`BZ_DATA_W-1:0] push_data = fly_err_reg ? {`BZ_DATA_W{1'b0}} : ior_data;
+  wire [`BZ_DATA_W-1:0] push_data = fly_err_reg ? {`BZ_DATA_W{1'b0}} : io_read_data;
   wire [           1:0] push_resp = fly_err_reg ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY;
   wire [       R_W-1:0] r_data;
   // read by the bound checker only
@@ -458,16 +458,16 @@ module bz_io_port_rd (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign s_axi_arready = arready_reg;
-  assign s_axi_rvalid  = r_valid;
-  assign s_axi_rid     = r_data[R_W-1-:`BZ_IOID_W];
-  assign s_axi_rdata   = r_data[`BZ_DATA_W+2:3];
-  assign s_axi_rresp   = r_data[2:1];
-  assign s_axi_rlast   = r_data[0];
-  assign ior_valid     = ior_valid_reg;
-  assign ior_line      = ior_line_reg;
-  assign ior_beat      = ior_beat_reg;
-  assign iorel_valid   = rel_valid_reg;
-  assign iorel_line    = rel_line_reg;
+  assign s_axi_arready    = arready_reg;
+  assign s_axi_rvalid     = r_valid;
+  assign s_axi_rid        = r_data[R_W-1-:`BZ_IOID_W];
+  assign s_axi_rdata      = r_data[`BZ_DATA_W+2:3];
+  assign s_axi_rresp      = r_data[2:1];
+  assign s_axi_rlast      = r_data[0];
+  assign io_read_valid    = io_read_valid_reg;
+  assign io_read_line     = io_read_line_reg;
+  assign io_read_beat     = io_read_beat_reg;
+  assign io_release_valid = rel_valid_reg;
+  assign io_release_line  = rel_line_reg;
 
 endmodule

@@ -24,26 +24,26 @@ module bz_io_port_wr (
 
     input  wire                     io_acq_valid,
     input  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
-    input  wire                     io_cmt_valid,
-    input  wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot,
-    output wire [ `BZ_IO_SLOTS-1:0] io_cmt_ok,
+    input  wire                     io_commit_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
+    output wire [ `BZ_IO_SLOTS-1:0] io_commit_ok,
 
-    output wire                  iow_valid,
-    input  wire                  iow_ready,
-    output wire [  `BZ_DB_W-1:0] iow_line,
-    output wire                  iow_beat,
-    output wire [`BZ_DATA_W-1:0] iow_data,
-    output wire [`BZ_STRB_W-1:0] iow_strb,
-    output wire                  ioclr_valid,
-    output wire [  `BZ_DB_W-1:0] ioclr_line,
+    output wire                  io_write_valid,
+    input  wire                  io_write_ready,
+    output wire [  `BZ_DB_W-1:0] io_write_line,
+    output wire                  io_write_beat,
+    output wire [`BZ_DATA_W-1:0] io_write_data,
+    output wire [`BZ_STRB_W-1:0] io_write_strb,
+    output wire                  io_clear_valid,
+    output wire [  `BZ_DB_W-1:0] io_clear_line,
 
     // entry into the request buffer
-    output wire [ `BZ_IO_SLOTS-1:0] wr_wait,
-    output wire [ `BZ_IO_SLOTS-1:0] wr_full,
-    input  wire                     ent_valid,
-    input  wire [`BZ_IO_SLOT_W-1:0] ent_slot,
-    input  wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot,
-    output wire [    `BZ_SLA_W-1:0] sla_rd_data,
+    output wire [    `BZ_IO_SLOTS-1:0] wr_wait,
+    output wire [    `BZ_IO_SLOTS-1:0] wr_full,
+    input  wire                        ent_valid,
+    input  wire [   `BZ_IO_SLOT_W-1:0] ent_slot,
+    input  wire [   `BZ_IO_SLOT_W-1:0] slice_addr_rd_slot,
+    output wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data,
 
     output wire                aw_fire,
     output wire                aw_err,
@@ -57,67 +57,67 @@ module bz_io_port_wr (
   localparam [COUNT_W-1:0] LINE_BYTES = 64;
   localparam [`BZ_DB_W-1:0] LINE_BASE = `BZ_DB_IO_BASE;
   // w queue row: slot, offset, size, beats left, wrap mask, error
-  localparam WQ_W = SLOT_W + 6 + 3 + 8 + 6 + 1;
-  localparam WQ_CNT_W = SLOT_W + 1;
+  localparam WRITE_QUEUE_W = SLOT_W + 6 + 3 + 8 + 6 + 1;
+  localparam WRITE_QUEUE_CNT_W = SLOT_W + 1;
 
   // write slots
-  reg     [     SLOTS-1:0] busy_reg;
-  reg     [     SLOTS-1:0] err_reg;
-  reg     [     SLOTS-1:0] wdone_reg;
-  reg     [     SLOTS-1:0] full_reg;
-  reg     [     SLOTS-1:0] acq_reg;
-  reg     [     SLOTS-1:0] ent_reg;
-  reg     [     SLOTS-1:0] cmt_reg;
-  reg     [     SLOTS-1:0] has_pred_reg;
-  reg     [`BZ_IOID_W-1:0] id_reg         [0:SLOTS-1];
-  reg     [    SLOT_W-1:0] pred_reg       [0:SLOTS-1];
+  reg     [            SLOTS-1:0] busy_reg;
+  reg     [            SLOTS-1:0] err_reg;
+  reg     [            SLOTS-1:0] wdone_reg;
+  reg     [            SLOTS-1:0] full_reg;
+  reg     [            SLOTS-1:0] acq_reg;
+  reg     [            SLOTS-1:0] ent_reg;
+  reg     [            SLOTS-1:0] commit_reg;
+  reg     [            SLOTS-1:0] has_pred_reg;
+  reg     [       `BZ_IOID_W-1:0] id_reg                [0:SLOTS-1];
+  reg     [           SLOT_W-1:0] pred_reg              [0:SLOTS-1];
 
   // last write of each id
-  reg     [       IDS-1:0] tail_v_reg;
-  reg     [    SLOT_W-1:0] tail_reg       [  0:IDS-1];
+  reg     [              IDS-1:0] tail_v_reg;
+  reg     [           SLOT_W-1:0] tail_reg              [  0:IDS-1];
 
-  reg                      awready_reg;
-  reg                      wready_reg;
-  reg                      bvalid_reg;
-  reg     [`BZ_IOID_W-1:0] bid_reg;
-  reg     [           1:0] bresp_reg;
-  reg     [    SLOT_W-1:0] b_ptr_reg;
-  reg     [     SLOTS-1:0] cmt_ok_reg;
-  reg                      clr_valid_reg;
-  reg     [  `BZ_DB_W-1:0] clr_line_reg;
+  reg                             awready_reg;
+  reg                             wready_reg;
+  reg                             bvalid_reg;
+  reg     [       `BZ_IOID_W-1:0] bid_reg;
+  reg     [                  1:0] bresp_reg;
+  reg     [           SLOT_W-1:0] b_ptr_reg;
+  reg     [            SLOTS-1:0] commit_ok_reg;
+  reg                             clr_valid_reg;
+  reg     [         `BZ_DB_W-1:0] clr_line_reg;
 
   // w beat engine
-  reg     [  WQ_CNT_W-1:0] wq_count_reg;
-  reg     [    SLOT_W-1:0] wq_wr_reg;
-  reg     [    SLOT_W-1:0] wq_rd_reg;
-  reg                      fetch_reg;
-  reg                      next_valid_reg;
-  reg     [      WQ_W-1:0] next_row_reg;
-  reg                      w_act_reg;
-  reg     [    SLOT_W-1:0] w_slot_reg;
-  reg     [           5:0] w_addr_reg;
-  reg     [           2:0] w_size_reg;
-  reg     [           7:0] w_left_reg;
-  reg     [           5:0] w_mask_reg;
-  reg                      w_err_reg;
+  reg     [WRITE_QUEUE_CNT_W-1:0] write_queue_count_reg;
+  reg     [           SLOT_W-1:0] write_queue_wr_reg;
+  reg     [           SLOT_W-1:0] write_queue_rd_reg;
+  reg                             fetch_reg;
+  reg                             next_valid_reg;
+  reg     [    WRITE_QUEUE_W-1:0] next_row_reg;
+  reg                             w_act_reg;
+  reg     [           SLOT_W-1:0] w_slot_reg;
+  reg     [                  5:0] w_addr_reg;
+  reg     [                  2:0] w_size_reg;
+  reg     [                  7:0] w_left_reg;
+  reg     [                  5:0] w_mask_reg;
+  reg                             w_err_reg;
 
-  reg                      iow_valid_reg;
-  reg     [    SLOT_W-1:0] iow_slot_reg;
-  reg     [  `BZ_DB_W-1:0] iow_line_reg;
-  reg                      iow_beat_reg;
-  reg                      iow_last_reg;
-  reg     [`BZ_DATA_W-1:0] iow_data_reg;
-  reg     [`BZ_STRB_W-1:0] iow_strb_reg;
-  reg                      skid_valid_reg;
-  reg     [    SLOT_W-1:0] skid_slot_reg;
-  reg                      skid_beat_reg;
-  reg                      skid_last_reg;
-  reg     [`BZ_DATA_W-1:0] skid_data_reg;
-  reg     [`BZ_STRB_W-1:0] skid_strb_reg;
-  reg     [   COUNT_W-1:0] byte_count_reg;
+  reg                             io_write_valid_reg;
+  reg     [           SLOT_W-1:0] io_write_slot_reg;
+  reg     [         `BZ_DB_W-1:0] io_write_line_reg;
+  reg                             io_write_beat_reg;
+  reg                             io_write_last_reg;
+  reg     [       `BZ_DATA_W-1:0] io_write_data_reg;
+  reg     [       `BZ_STRB_W-1:0] io_write_strb_reg;
+  reg                             skid_valid_reg;
+  reg     [           SLOT_W-1:0] skid_slot_reg;
+  reg                             skid_beat_reg;
+  reg                             skid_last_reg;
+  reg     [       `BZ_DATA_W-1:0] skid_data_reg;
+  reg     [       `BZ_STRB_W-1:0] skid_strb_reg;
+  reg     [          COUNT_W-1:0] byte_count_reg;
 
-  integer                  s;
-  integer                  k;
+  integer                         s;
+  integer                         k;
 
   function automatic [SLOT_W-1:0] first_set;
     input [SLOTS-1:0] vec;
@@ -173,21 +173,21 @@ module bz_io_port_wr (
   endfunction
 
   // aw decode and slot choice
-  wire                 dec_err;
-  wire [ `BZ_LA_W-1:0] dec_la;
-  wire [`BZ_SLA_W-1:0] dec_sla;
-  wire [          5:0] dec_mask;
+  wire                        dec_err;
+  wire [        `BZ_LA_W-1:0] dec_la;
+  wire [`BZ_SLICE_ADDR_W-1:0] dec_slice_addr;
+  wire [                 5:0] dec_mask;
 
   bz_io_port_dec u_aw_dec (
-      .addr     (s_axi_awaddr),
-      .len      (s_axi_awlen),
-      .size     (s_axi_awsize),
-      .burst    (s_axi_awburst),
-      .slice_id (slice_id),
-      .err      (dec_err),
-      .la       (dec_la),
-      .sla      (dec_sla),
-      .wrap_mask(dec_mask)
+      .addr      (s_axi_awaddr),
+      .len       (s_axi_awlen),
+      .size      (s_axi_awsize),
+      .burst     (s_axi_awburst),
+      .slice_id  (slice_id),
+      .err       (dec_err),
+      .la        (dec_la),
+      .slice_addr(dec_slice_addr),
+      .wrap_mask (dec_mask)
   );
 
   wire              aw_take = s_axi_awvalid && awready_reg;
@@ -204,7 +204,7 @@ module bz_io_port_wr (
   wire [SLOT_W-1:0] b_slot;
   wire [ SLOTS-1:0] b_free;
 
-  assign b_elig = busy_reg & cmt_reg & ~has_pred_reg;
+  assign b_elig = busy_reg & commit_reg & ~has_pred_reg;
   assign b_load = (|b_elig) && (!bvalid_reg || s_axi_bready);
   assign b_slot = next_set(b_elig, b_ptr_reg);
   assign b_free = b_load ? onehot(b_slot) : {SLOTS{1'b0}};
@@ -213,12 +213,12 @@ module bz_io_port_wr (
 
   // entry and commit conditions
   reg [SLOTS-1:0] pred_acq;
-  reg [SLOTS-1:0] pred_cmt;
+  reg [SLOTS-1:0] pred_commit;
 
   always @* begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       pred_acq[k] = !has_pred_reg[k] || acq_reg[pred_reg[k]];
-      pred_cmt[k] = !has_pred_reg[k] || cmt_reg[pred_reg[k]];
+      pred_commit[k] = !has_pred_reg[k] || commit_reg[pred_reg[k]];
     end
   end
 
@@ -226,48 +226,48 @@ module bz_io_port_wr (
   assign wr_full = full_reg;
 
   // w queue in aw order, read one burst ahead of the beat engine
-  wire              wq_empty = (wq_count_reg == {WQ_CNT_W{1'b0}});
-  wire              w_fire = s_axi_wvalid && wready_reg;
-  wire              w_end = w_fire && (w_left_reg == 8'd0);
-  wire              w_act_after = w_act_reg && !w_end;
-  wire              feed_busy = fetch_reg || next_valid_reg;
-  wire              w_load = !w_act_after && feed_busy;
-  wire              fetch = !wq_empty && (!feed_busy || w_load);
-  wire [  WQ_W-1:0] wq_rd_data;
-  wire [  WQ_W-1:0] w_row = next_valid_reg ? next_row_reg : wq_rd_data;
-  wire [SLOT_W-1:0] row_slot = w_row[WQ_W-1-:SLOT_W];
-  wire [       5:0] row_off = w_row[WQ_W-SLOT_W-1-:6];
-  wire [       2:0] row_size = w_row[WQ_W-SLOT_W-7-:3];
-  wire [       7:0] row_left = w_row[14:7];
-  wire [       5:0] row_mask = w_row[6:1];
-  wire              row_err = w_row[0];
+  wire                     write_queue_empty = (write_queue_count_reg == {WRITE_QUEUE_CNT_W{1'b0}});
+  wire                     w_fire = s_axi_wvalid && wready_reg;
+  wire                     w_end = w_fire && (w_left_reg == 8'd0);
+  wire                     w_act_after = w_act_reg && !w_end;
+  wire                     feed_busy = fetch_reg || next_valid_reg;
+  wire                     w_load = !w_act_after && feed_busy;
+  wire                     fetch = !write_queue_empty && (!feed_busy || w_load);
+  wire [WRITE_QUEUE_W-1:0] write_queue_rd_data;
+  wire [WRITE_QUEUE_W-1:0] w_row = next_valid_reg ? next_row_reg : write_queue_rd_data;
+  wire [       SLOT_W-1:0] row_slot = w_row[WRITE_QUEUE_W-1-:SLOT_W];
+  wire [              5:0] row_off = w_row[WRITE_QUEUE_W-SLOT_W-1-:6];
+  wire [              2:0] row_size = w_row[WRITE_QUEUE_W-SLOT_W-7-:3];
+  wire [              7:0] row_left = w_row[14:7];
+  wire [              5:0] row_mask = w_row[6:1];
+  wire                     row_err = w_row[0];
 
   bz_ram_1r1w #(
-      .WIDTH (WQ_W),
+      .WIDTH (WRITE_QUEUE_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
-  ) u_wq (
+  ) u_write_queue (
       .clk    (clk),
       .wr_en  (aw_take),
-      .wr_addr(wq_wr_reg),
+      .wr_addr(write_queue_wr_reg),
       .wr_data({aw_slot, s_axi_awaddr[5:0], s_axi_awsize, s_axi_awlen, dec_mask, dec_err}),
       .rd_en  (fetch),
-      .rd_addr(wq_rd_reg),
-      .rd_data(wq_rd_data)
+      .rd_addr(write_queue_rd_reg),
+      .rd_data(write_queue_rd_data)
   );
 
   bz_ram_1r1w #(
-      .WIDTH (`BZ_SLA_W),
+      .WIDTH (`BZ_SLICE_ADDR_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
-  ) u_sla (
+  ) u_slice_addr (
       .clk    (clk),
       .wr_en  (aw_take),
       .wr_addr(aw_slot),
-      .wr_data(dec_sla),
+      .wr_data(dec_slice_addr),
       .rd_en  (ent_valid),
-      .rd_addr(sla_rd_slot),
-      .rd_data(sla_rd_data)
+      .rd_addr(slice_addr_rd_slot),
+      .rd_data(slice_addr_rd_data)
   );
 
   // beat lanes and next address
@@ -285,34 +285,34 @@ module bz_io_port_wr (
   // The beat register has a skid register behind it. WREADY is a register, so a beat can
   // arrive in the cycle the data buffer stalls, and the skid register takes it.
   wire w_data = w_fire && !w_err_reg;
-  wire iow_take = iow_valid_reg && iow_ready;
-  wire head_free = !iow_valid_reg || iow_take;
+  wire io_write_take = io_write_valid_reg && io_write_ready;
+  wire head_free = !io_write_valid_reg || io_write_take;
   wire skid_valid_after = head_free ? (skid_valid_reg && w_data) : (skid_valid_reg || w_data);
-  wire [COUNT_W-1:0] byte_sum = byte_count_reg + popcount(iow_strb_reg);
+  wire [COUNT_W-1:0] byte_sum = byte_count_reg + popcount(io_write_strb_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wq_count_reg   <= {WQ_CNT_W{1'b0}};
-      wq_wr_reg      <= {SLOT_W{1'b0}};
-      wq_rd_reg      <= {SLOT_W{1'b0}};
-      fetch_reg      <= 1'b0;
-      next_valid_reg <= 1'b0;
-      w_act_reg      <= 1'b0;
-      w_slot_reg     <= {SLOT_W{1'b0}};
-      w_addr_reg     <= 6'd0;
-      w_size_reg     <= 3'd0;
-      w_left_reg     <= 8'd0;
-      w_mask_reg     <= 6'd0;
-      w_err_reg      <= 1'b0;
-      wready_reg     <= 1'b0;
+      write_queue_count_reg <= {WRITE_QUEUE_CNT_W{1'b0}};
+      write_queue_wr_reg    <= {SLOT_W{1'b0}};
+      write_queue_rd_reg    <= {SLOT_W{1'b0}};
+      fetch_reg             <= 1'b0;
+      next_valid_reg        <= 1'b0;
+      w_act_reg             <= 1'b0;
+      w_slot_reg            <= {SLOT_W{1'b0}};
+      w_addr_reg            <= 6'd0;
+      w_size_reg            <= 3'd0;
+      w_left_reg            <= 8'd0;
+      w_mask_reg            <= 6'd0;
+      w_err_reg             <= 1'b0;
+      wready_reg            <= 1'b0;
     end else begin
-      wq_count_reg <= wq_count_reg + {{(WQ_CNT_W - 1) {1'b0}}, aw_take} -
-          {{(WQ_CNT_W - 1) {1'b0}}, fetch};
+      write_queue_count_reg <= write_queue_count_reg + {{(WRITE_QUEUE_CNT_W - 1) {1'b0}}, aw_take} -
+          {{(WRITE_QUEUE_CNT_W - 1) {1'b0}}, fetch};
       if (aw_take) begin
-        wq_wr_reg <= wq_wr_reg + 1'b1;
+        write_queue_wr_reg <= write_queue_wr_reg + 1'b1;
       end
       if (fetch) begin
-        wq_rd_reg <= wq_rd_reg + 1'b1;
+        write_queue_rd_reg <= write_queue_rd_reg + 1'b1;
       end
       fetch_reg <= fetch;
 
@@ -343,42 +343,42 @@ module bz_io_port_wr (
 
   always @(posedge clk) begin
     if (fetch_reg && !w_load) begin
-      next_row_reg <= wq_rd_data;
+      next_row_reg <= write_queue_rd_data;
     end
   end
 
   // beat register toward the data buffer, and its skid register
   always @(posedge clk) begin
     if (!rst_n) begin
-      iow_valid_reg  <= 1'b0;
+      io_write_valid_reg <= 1'b0;
       skid_valid_reg <= 1'b0;
       byte_count_reg <= {COUNT_W{1'b0}};
     end else begin
       if (head_free) begin
-        iow_valid_reg <= skid_valid_reg || w_data;
+        io_write_valid_reg <= skid_valid_reg || w_data;
       end
       skid_valid_reg <= skid_valid_after;
-      if (iow_take) begin
-        byte_count_reg <= iow_last_reg ? {COUNT_W{1'b0}} : byte_sum;
+      if (io_write_take) begin
+        byte_count_reg <= io_write_last_reg ? {COUNT_W{1'b0}} : byte_sum;
       end
     end
   end
 
   always @(posedge clk) begin
     if (head_free && skid_valid_reg) begin
-      iow_slot_reg <= skid_slot_reg;
-      iow_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, skid_slot_reg};
-      iow_beat_reg <= skid_beat_reg;
-      iow_last_reg <= skid_last_reg;
-      iow_data_reg <= skid_data_reg;
-      iow_strb_reg <= skid_strb_reg;
+      io_write_slot_reg <= skid_slot_reg;
+      io_write_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, skid_slot_reg};
+      io_write_beat_reg <= skid_beat_reg;
+      io_write_last_reg <= skid_last_reg;
+      io_write_data_reg <= skid_data_reg;
+      io_write_strb_reg <= skid_strb_reg;
     end else if (head_free && w_data) begin
-      iow_slot_reg <= w_slot_reg;
-      iow_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, w_slot_reg};
-      iow_beat_reg <= w_addr_reg[5];
-      iow_last_reg <= (w_left_reg == 8'd0);
-      iow_data_reg <= s_axi_wdata;
-      iow_strb_reg <= s_axi_wstrb & w_lanes;
+      io_write_slot_reg <= w_slot_reg;
+      io_write_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, w_slot_reg};
+      io_write_beat_reg <= w_addr_reg[5];
+      io_write_last_reg <= (w_left_reg == 8'd0);
+      io_write_data_reg <= s_axi_wdata;
+      io_write_strb_reg <= s_axi_wstrb & w_lanes;
     end
     if (w_data && (skid_valid_reg || !head_free)) begin
       skid_slot_reg <= w_slot_reg;
@@ -398,14 +398,14 @@ module bz_io_port_wr (
       full_reg     <= {SLOTS{1'b0}};
       acq_reg      <= {SLOTS{1'b0}};
       ent_reg      <= {SLOTS{1'b0}};
-      cmt_reg      <= {SLOTS{1'b0}};
+      commit_reg   <= {SLOTS{1'b0}};
       has_pred_reg <= {SLOTS{1'b0}};
       tail_v_reg   <= {IDS{1'b0}};
     end else begin
       // completion of the last beat
-      if (iow_take && iow_last_reg) begin
-        wdone_reg[iow_slot_reg] <= 1'b1;
-        full_reg[iow_slot_reg]  <= (byte_sum == LINE_BYTES);
+      if (io_write_take && io_write_last_reg) begin
+        wdone_reg[io_write_slot_reg] <= 1'b1;
+        full_reg[io_write_slot_reg]  <= (byte_sum == LINE_BYTES);
       end
       if (w_end && w_err_reg) begin
         wdone_reg[w_slot_reg] <= 1'b1;
@@ -417,8 +417,8 @@ module bz_io_port_wr (
       if (ent_valid) begin
         ent_reg[ent_slot] <= 1'b1;
       end
-      if (io_cmt_valid) begin
-        cmt_reg[io_cmt_slot] <= 1'b1;
+      if (io_commit_valid) begin
+        commit_reg[io_commit_slot] <= 1'b1;
       end
 
       // An error write passes on its predecessor's acquire, so a later write of the id still
@@ -427,8 +427,8 @@ module bz_io_port_wr (
         if (busy_reg[s] && err_reg[s] && pred_acq[s]) begin
           acq_reg[s] <= 1'b1;
         end
-        if (busy_reg[s] && err_reg[s] && wdone_reg[s] && pred_cmt[s]) begin
-          cmt_reg[s] <= 1'b1;
+        if (busy_reg[s] && err_reg[s] && wdone_reg[s] && pred_commit[s]) begin
+          commit_reg[s] <= 1'b1;
         end
       end
 
@@ -452,7 +452,7 @@ module bz_io_port_wr (
         full_reg[aw_slot]      <= 1'b0;
         acq_reg[aw_slot]       <= 1'b0;
         ent_reg[aw_slot]       <= 1'b0;
-        cmt_reg[aw_slot]       <= 1'b0;
+        commit_reg[aw_slot]    <= 1'b0;
         has_pred_reg[aw_slot]  <= aw_pred;
         tail_v_reg[s_axi_awid] <= 1'b1;
       end
@@ -477,7 +477,7 @@ module bz_io_port_wr (
       bid_reg       <= {`BZ_IOID_W{1'b0}};
       bresp_reg     <= `BZ_AXI_RESP_OKAY;
       b_ptr_reg     <= {SLOT_W{1'b0}};
-      cmt_ok_reg    <= {SLOTS{1'b0}};
+      commit_ok_reg <= {SLOTS{1'b0}};
       clr_valid_reg <= 1'b0;
       clr_line_reg  <= {`BZ_DB_W{1'b0}};
     end else begin
@@ -490,7 +490,7 @@ module bz_io_port_wr (
       end else if (s_axi_bready) begin
         bvalid_reg <= 1'b0;
       end
-      cmt_ok_reg    <= busy_reg & ~err_reg & pred_cmt;
+      commit_ok_reg <= busy_reg & ~err_reg & pred_commit;
       clr_valid_reg <= aw_take && !dec_err;
       if (aw_take) begin
         clr_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, aw_slot};
@@ -498,18 +498,18 @@ module bz_io_port_wr (
     end
   end
 
-  assign s_axi_awready = awready_reg;
-  assign s_axi_wready  = wready_reg;
-  assign s_axi_bvalid  = bvalid_reg;
-  assign s_axi_bid     = bid_reg;
-  assign s_axi_bresp   = bresp_reg;
-  assign io_cmt_ok     = cmt_ok_reg;
-  assign ioclr_valid   = clr_valid_reg;
-  assign ioclr_line    = clr_line_reg;
-  assign iow_valid     = iow_valid_reg;
-  assign iow_line      = iow_line_reg;
-  assign iow_beat      = iow_beat_reg;
-  assign iow_data      = iow_data_reg;
-  assign iow_strb      = iow_strb_reg;
+  assign s_axi_awready  = awready_reg;
+  assign s_axi_wready   = wready_reg;
+  assign s_axi_bvalid   = bvalid_reg;
+  assign s_axi_bid      = bid_reg;
+  assign s_axi_bresp    = bresp_reg;
+  assign io_commit_ok   = commit_ok_reg;
+  assign io_clear_valid = clr_valid_reg;
+  assign io_clear_line  = clr_line_reg;
+  assign io_write_valid = io_write_valid_reg;
+  assign io_write_line  = io_write_line_reg;
+  assign io_write_beat  = io_write_beat_reg;
+  assign io_write_data  = io_write_data_reg;
+  assign io_write_strb  = io_write_strb_reg;
 
 endmodule

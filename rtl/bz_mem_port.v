@@ -35,88 +35,88 @@ module bz_mem_port (
     input  wire                  m_axi_rvalid,
     output wire                  m_axi_rready,
 
-    input  wire                   rd_valid,
-    output wire                   rd_ready,
-    input  wire [  `BZ_HID_W-1:0] rd_hid,
-    input  wire [  `BZ_SLA_W-1:0] rd_sla,
-    input  wire                   rd_to_buf,
-    input  wire [   `BZ_DB_W-1:0] rd_line,
-    input  wire [`BZ_AGENT_W-1:0] rd_tgt,
-    input  wire [  `BZ_TXN_W-1:0] rd_txn,
-    input  wire [`BZ_GRANT_W-1:0] rd_grant,
-    output wire                   rd_done_valid,
-    output wire [  `BZ_HID_W-1:0] rd_done_hid,
-    output wire                   rd_done_err,
-    output wire [   `BZ_LA_W-1:0] rd_done_la,
-    output wire                   rd_err_valid,
+    input  wire                        rd_valid,
+    output wire                        rd_ready,
+    input  wire [       `BZ_HID_W-1:0] rd_hid,
+    input  wire [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
+    input  wire                        rd_to_buf,
+    input  wire [        `BZ_DB_W-1:0] rd_line,
+    input  wire [     `BZ_AGENT_W-1:0] rd_tgt,
+    input  wire [       `BZ_TXN_W-1:0] rd_txn,
+    input  wire [     `BZ_GRANT_W-1:0] rd_grant,
+    output wire                        rd_done_valid,
+    output wire [       `BZ_HID_W-1:0] rd_done_hid,
+    output wire                        rd_done_err,
+    output wire [        `BZ_LA_W-1:0] rd_done_la,
+    output wire                        rd_err_valid,
 
-    input  wire                 twr_valid,
-    output wire                 twr_ready,
-    input  wire [`BZ_HID_W-1:0] twr_hid,
-    input  wire [`BZ_SLA_W-1:0] twr_sla,
-    input  wire [ `BZ_DB_W-1:0] twr_line,
-    input  wire                 twr_release,
-    input  wire                 rwr_valid,
-    output wire                 rwr_ready,
-    input  wire [`BZ_HID_W-1:0] rwr_hid,
-    input  wire [`BZ_SLA_W-1:0] rwr_sla,
-    input  wire [ `BZ_DB_W-1:0] rwr_line,
-    input  wire                 rwr_release,
-    output wire                 wr_acc_valid,
-    output wire [`BZ_HID_W-1:0] wr_acc_hid,
-    output wire                 wr_read_valid,
-    output wire [`BZ_HID_W-1:0] wr_read_hid,
-    output wire                 wr_done_valid,
-    output wire [`BZ_HID_W-1:0] wr_done_hid,
-    output wire                 wr_done_err,
-    output wire [ `BZ_LA_W-1:0] wr_done_la,
-    output wire                 wr_err_valid,
+    input  wire                        mem_write_valid,
+    output wire                        mem_write_ready,
+    input  wire [       `BZ_HID_W-1:0] mem_write_hid,
+    input  wire [`BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr,
+    input  wire [        `BZ_DB_W-1:0] mem_write_line,
+    input  wire                        mem_write_release,
+    input  wire                        recall_write_valid,
+    output wire                        recall_write_ready,
+    input  wire [       `BZ_HID_W-1:0] recall_write_hid,
+    input  wire [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    input  wire [        `BZ_DB_W-1:0] recall_write_line,
+    input  wire                        recall_write_release,
+    output wire                        wr_acc_valid,
+    output wire [       `BZ_HID_W-1:0] wr_acc_hid,
+    output wire                        wr_read_valid,
+    output wire [       `BZ_HID_W-1:0] wr_read_hid,
+    output wire                        wr_done_valid,
+    output wire [       `BZ_HID_W-1:0] wr_done_hid,
+    output wire                        wr_done_err,
+    output wire [        `BZ_LA_W-1:0] wr_done_la,
+    output wire                        wr_err_valid,
 
     output wire                 str_valid,
     input  wire                 str_ready,
     output wire [`BZ_DAT_W-1:0] str_flit,
 
-    output wire                  bw_valid,
-    input  wire                  bw_ready,
-    output wire [  `BZ_DB_W-1:0] bw_line,
-    output wire                  bw_beat,
-    output wire [`BZ_DATA_W-1:0] bw_data,
-    output wire                  bw_err,
-    output wire                  br_valid,
-    input  wire                  br_ready,
-    output wire [  `BZ_DB_W-1:0] br_line,
-    output wire                  br_beat,
-    output wire                  br_release,
-    input  wire                  br_rvalid,
-    input  wire [`BZ_DATA_W-1:0] br_data,
-    input  wire [`BZ_STRB_W-1:0] br_strb
+    output wire                  buffer_write_valid,
+    input  wire                  buffer_write_ready,
+    output wire [  `BZ_DB_W-1:0] buffer_write_line,
+    output wire                  buffer_write_beat,
+    output wire [`BZ_DATA_W-1:0] buffer_write_data,
+    output wire                  buffer_write_err,
+    output wire                  buffer_read_valid,
+    input  wire                  buffer_read_ready,
+    output wire [  `BZ_DB_W-1:0] buffer_read_line,
+    output wire                  buffer_read_beat,
+    output wire                  buffer_read_release,
+    input  wire                  buffer_read_rvalid,
+    input  wire [`BZ_DATA_W-1:0] buffer_read_data,
+    input  wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
   localparam CTX_N = `BZ_TRK_N + `BZ_RCL_N;
   localparam CTX_W = `BZ_DB_W + `BZ_AGENT_W + `BZ_TXN_W + `BZ_GRANT_W;
-  localparam RQ_W = `BZ_HID_W + `BZ_LA_W;
-  localparam NIBBLES = `BZ_SLA_W / 4;
-  localparam PW_N = 16;
-  localparam PW_IDX_W = 4;
+  localparam REQUEST_W = `BZ_HID_W + `BZ_LA_W;
+  localparam NIBBLES = `BZ_SLICE_ADDR_W / 4;
+  localparam PENDING_WRITE_N = 16;
+  localparam PENDING_WRITE_IDX_W = 4;
   localparam [`BZ_DATOP_W-1:0] OP_COMP_DATA = `BZ_DAT_COMP_DATA;
 
   function [`BZ_LA_W-1:0] line_address;
-    input [`BZ_SLA_W-1:0] sla;
+    input [`BZ_SLICE_ADDR_W-1:0] slice_addr;
     input [`BZ_SLICE_W-1:0] slice;
     integer n;
     reg [`BZ_SLICE_W-1:0] fold;
     begin
       fold = slice;
       for (n = 0; n < NIBBLES; n = n + 1) begin
-        fold = fold ^ sla[n*4+:4];
+        fold = fold ^ slice_addr[n*4+:4];
       end
-      line_address = {sla, fold};
+      line_address = {slice_addr, fold};
     end
   endfunction
 
   // read context and line per home id, written when the read is taken
   wire                 rd_take = rd_valid && rd_ready;
-  wire [ `BZ_LA_W-1:0] rd_la = line_address(rd_sla, slice_id);
+  wire [ `BZ_LA_W-1:0] rd_la = line_address(rd_slice_addr, slice_id);
   reg  [    CTX_N-1:0] to_buf_reg;
   reg  [    CTX_N-1:0] rerr_reg;
   wire                 ctx_rd_en;
@@ -154,91 +154,91 @@ module bz_mem_port (
   );
 
   // read requests, registered at the end of the issue cycle
-  wire rq_valid;
-  wire rq_ready;
-  wire [RQ_W-1:0] rq_data;
+  wire request_valid;
+  wire request_ready;
+  wire [REQUEST_W-1:0] request_data;
   wire byp_go;
 
   // fill level unused
   /* verilator lint_off PINCONNECTEMPTY */
   bz_fifo #(
-      .WIDTH(RQ_W),
+      .WIDTH(REQUEST_W),
       .DEPTH(2)
-  ) u_rq (
+  ) u_request (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rd_valid && !byp_go),
       .in_ready (rd_ready),
       .in_data  ({rd_hid, rd_la}),
-      .out_valid(rq_valid),
-      .out_ready(rq_ready),
-      .out_data (rq_data),
+      .out_valid(request_valid),
+      .out_ready(request_ready),
+      .out_data (request_data),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [`BZ_HID_W-1:0] rq_hid = rq_data[RQ_W-1-:`BZ_HID_W];
-  wire [`BZ_LA_W-1:0] rq_la = rq_data[`BZ_LA_W-1:0];
+  wire [`BZ_HID_W-1:0] request_hid = request_data[REQUEST_W-1-:`BZ_HID_W];
+  wire [`BZ_LA_W-1:0] request_la = request_data[`BZ_LA_W-1:0];
 
   // A read that meets a same-line pending write is parked on that write's
   // table entry, one parked read per entry, and the queue moves on. It
   // issues once the write's response has come back. A read of a line with a
   // parked read waits behind it to keep same-line order.
-  wire [PW_N-1:0] chk_match;
-  wire [PW_N-1:0] pw_pending;
-  wire [PW_N*`BZ_SLA_W-1:0] pw_sla_flat;
-  reg [PW_N-1:0] park_reg;
-  reg [`BZ_HID_W-1:0] park_hid_reg[0:PW_N-1];
+  wire [PENDING_WRITE_N-1:0] chk_match;
+  wire [PENDING_WRITE_N-1:0] pending_write_pending;
+  wire [PENDING_WRITE_N*`BZ_SLICE_ADDR_W-1:0] pending_write_slice_addr_flat;
+  reg [PENDING_WRITE_N-1:0] park_reg;
+  reg [`BZ_HID_W-1:0] park_hid_reg[0:PENDING_WRITE_N-1];
   reg ar_valid_reg;
   reg [`BZ_HID_W-1:0] ar_id_reg;
   reg [`BZ_LA_W-1:0] ar_la_reg;
-  wire [PW_N-1:0] park_ready = park_reg & ~pw_pending;
-  reg [PW_IDX_W-1:0] go_idx;
+  wire [PENDING_WRITE_N-1:0] park_ready = park_reg & ~pending_write_pending;
+  reg [PENDING_WRITE_IDX_W-1:0] go_idx;
   integer p;
   integer h;
 
   always @* begin
-    go_idx = {PW_IDX_W{1'b0}};
-    for (p = PW_N - 1; p >= 0; p = p - 1) begin
+    go_idx = {PENDING_WRITE_IDX_W{1'b0}};
+    for (p = PENDING_WRITE_N - 1; p >= 0; p = p - 1) begin
       if (park_ready[p]) begin
-        go_idx = p[PW_IDX_W-1:0];
+        go_idx = p[PENDING_WRITE_IDX_W-1:0];
       end
     end
   end
 
   wire ar_free = !ar_valid_reg || m_axi_arready;
-  wire park_go = (park_ready != {PW_N{1'b0}}) && ar_free;
+  wire park_go = (park_ready != {PENDING_WRITE_N{1'b0}}) && ar_free;
   wire head_wait = |(chk_match & park_reg);
-  wire head_blocked = |(chk_match & pw_pending);
-  wire head_park = rq_valid && head_blocked && !head_wait;
-  wire head_go = rq_valid && !head_blocked && !head_wait && ar_free && !park_go;
+  wire head_blocked = |(chk_match & pending_write_pending);
+  wire head_park = request_valid && head_blocked && !head_wait;
+  wire head_go = request_valid && !head_blocked && !head_wait && ar_free && !park_go;
   // A read taken while the queue is empty is checked against the table as it is taken and,
   // with no write of its line pending, goes straight into the AR register.
   wire byp_block;
-  assign byp_go = rd_take && !rq_valid && !byp_block && ar_free && !park_go;
+  assign byp_go = rd_take && !request_valid && !byp_block && ar_free && !park_go;
 
   wire issue = park_go || head_go || byp_go;
-  wire [`BZ_SLA_W-1:0] go_sla = pw_sla_flat[go_idx*`BZ_SLA_W+:`BZ_SLA_W];
-  wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg[go_idx] : rq_valid ? rq_hid : rd_hid;
+  wire [`BZ_SLICE_ADDR_W-1:0] go_slice_addr = pending_write_slice_addr_flat[go_idx*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W];
+  wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg[go_idx] : request_valid ? request_hid : rd_hid;
   wire [`BZ_LA_W-1:0] issue_la = park_go ? line_address(
-      go_sla, slice_id
-  ) : rq_valid ? rq_la : rd_la;
+      go_slice_addr, slice_id
+  ) : request_valid ? request_la : rd_la;
 
-  assign rq_ready = head_go || head_park;
+  assign request_ready = head_go || head_park;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      park_reg <= {PW_N{1'b0}};
+      park_reg <= {PENDING_WRITE_N{1'b0}};
     end else begin
-      park_reg <= (park_reg & ~(park_go ? ({{(PW_N - 1) {1'b0}}, 1'b1} << go_idx) : {PW_N{1'b0}})) |
-          (head_park ? (chk_match & pw_pending) : {PW_N{1'b0}});
+      park_reg <= (park_reg & ~(park_go ? ({{(PENDING_WRITE_N - 1) {1'b0}}, 1'b1} << go_idx) : {PENDING_WRITE_N{1'b0}})) |
+          (head_park ? (chk_match & pending_write_pending) : {PENDING_WRITE_N{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    for (h = 0; h < PW_N; h = h + 1) begin
+    for (h = 0; h < PENDING_WRITE_N; h = h + 1) begin
       if (head_park && chk_match[h]) begin
-        park_hid_reg[h] <= rq_hid;
+        park_hid_reg[h] <= request_hid;
       end
     end
   end
@@ -268,28 +268,28 @@ module bz_mem_port (
   // R beats enter a skid buffer, so RREADY is a register. The head drives
   // the egress or the data buffer, and the context of its home id is read
   // from the RAM as the head is loaded.
-  wire                  r_fire = m_axi_rvalid && m_axi_rready;
-  wire                  r_err = (m_axi_rresp != `BZ_AXI_RESP_OKAY) || rerr_reg[m_axi_rid];
-  reg                   rready_reg;
-  reg                   head_str_reg;
-  reg                   head_buf_reg;
-  reg  [ `BZ_HID_W-1:0] head_id_reg;
-  reg  [`BZ_DATA_W-1:0] head_data_reg;
-  reg                   head_err_reg;
-  reg                   head_last_reg;
-  reg                   spare_valid_reg;
-  reg                   spare_buf_reg;
-  reg  [ `BZ_HID_W-1:0] spare_id_reg;
-  reg  [`BZ_DATA_W-1:0] spare_data_reg;
-  reg                   spare_err_reg;
-  reg                   spare_last_reg;
-  wire                  head_valid = head_str_reg || head_buf_reg;
-  wire                  head_pop = (head_str_reg && str_ready) || (head_buf_reg && bw_ready);
-  wire                  head_free = !head_valid || head_pop;
-  wire                  head_from_spare = head_free && spare_valid_reg;
-  wire                  head_from_r = head_free && !spare_valid_reg && r_fire;
-  wire                  spare_load = r_fire && !head_from_r;
-  wire                  spare_valid_next = (spare_valid_reg && !head_free) || spare_load;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire r_err = (m_axi_rresp != `BZ_AXI_RESP_OKAY) || rerr_reg[m_axi_rid];
+  reg rready_reg;
+  reg head_str_reg;
+  reg head_buf_reg;
+  reg [`BZ_HID_W-1:0] head_id_reg;
+  reg [`BZ_DATA_W-1:0] head_data_reg;
+  reg head_err_reg;
+  reg head_last_reg;
+  reg spare_valid_reg;
+  reg spare_buf_reg;
+  reg [`BZ_HID_W-1:0] spare_id_reg;
+  reg [`BZ_DATA_W-1:0] spare_data_reg;
+  reg spare_err_reg;
+  reg spare_last_reg;
+  wire head_valid = head_str_reg || head_buf_reg;
+  wire head_pop = (head_str_reg && str_ready) || (head_buf_reg && buffer_write_ready);
+  wire head_free = !head_valid || head_pop;
+  wire head_from_spare = head_free && spare_valid_reg;
+  wire head_from_r = head_free && !spare_valid_reg && r_fire;
+  wire spare_load = r_fire && !head_from_r;
+  wire spare_valid_next = (spare_valid_reg && !head_free) || spare_load;
 
   assign m_axi_rready = rready_reg;
   assign ctx_rd_en    = head_from_spare || head_from_r;
@@ -378,11 +378,11 @@ module bz_mem_port (
     OP_COMP_DATA
   };
 
-  assign bw_valid = head_buf_reg;
-  assign bw_line = ctx_line;
-  assign bw_beat = head_last_reg;
-  assign bw_data = head_data_reg;
-  assign bw_err = head_err_reg;
+  assign buffer_write_valid = head_buf_reg;
+  assign buffer_write_line = ctx_line;
+  assign buffer_write_beat = head_last_reg;
+  assign buffer_write_data = head_data_reg;
+  assign buffer_write_err = head_err_reg;
 
   // read done once the last beat was written or sent
   reg done_valid_reg;
@@ -417,63 +417,63 @@ module bz_mem_port (
 
   // writes
   bz_mp_write #(
-      .PW_N(PW_N)
+      .PENDING_WRITE_N(PENDING_WRITE_N)
   ) u_write (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slice_id     (slice_id),
-      .twr_valid    (twr_valid),
-      .twr_ready    (twr_ready),
-      .twr_hid      (twr_hid),
-      .twr_sla      (twr_sla),
-      .twr_line     (twr_line),
-      .twr_release  (twr_release),
-      .rwr_valid    (rwr_valid),
-      .rwr_ready    (rwr_ready),
-      .rwr_hid      (rwr_hid),
-      .rwr_sla      (rwr_sla),
-      .rwr_line     (rwr_line),
-      .rwr_release  (rwr_release),
-      .wr_acc_valid (wr_acc_valid),
-      .wr_acc_hid   (wr_acc_hid),
-      .wr_read_valid(wr_read_valid),
-      .wr_read_hid  (wr_read_hid),
-      .wr_done_valid(wr_done_valid),
-      .wr_done_hid  (wr_done_hid),
-      .wr_done_err  (wr_done_err),
-      .wr_done_la   (wr_done_la),
-      .wr_err_valid (wr_err_valid),
-      .chk_sla      (rq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W]),
-      .chk_match    (chk_match),
-      .byp_sla      (rd_sla),
-      .byp_block    (byp_block),
-      .pw_pending   (pw_pending),
-      .pw_hold      (park_reg),
-      .pw_sla_flat  (pw_sla_flat),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .br_valid     (br_valid),
-      .br_ready     (br_ready),
-      .br_line      (br_line),
-      .br_beat      (br_beat),
-      .br_release   (br_release),
-      .br_rvalid    (br_rvalid),
-      .br_data      (br_data),
-      .br_strb      (br_strb)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .slice_id                     (slice_id),
+      .mem_write_valid              (mem_write_valid),
+      .mem_write_ready              (mem_write_ready),
+      .mem_write_hid                (mem_write_hid),
+      .mem_write_slice_addr         (mem_write_slice_addr),
+      .mem_write_line               (mem_write_line),
+      .mem_write_release            (mem_write_release),
+      .recall_write_valid           (recall_write_valid),
+      .recall_write_ready           (recall_write_ready),
+      .recall_write_hid             (recall_write_hid),
+      .recall_write_slice_addr      (recall_write_slice_addr),
+      .recall_write_line            (recall_write_line),
+      .recall_write_release         (recall_write_release),
+      .wr_acc_valid                 (wr_acc_valid),
+      .wr_acc_hid                   (wr_acc_hid),
+      .wr_read_valid                (wr_read_valid),
+      .wr_read_hid                  (wr_read_hid),
+      .wr_done_valid                (wr_done_valid),
+      .wr_done_hid                  (wr_done_hid),
+      .wr_done_err                  (wr_done_err),
+      .wr_done_la                   (wr_done_la),
+      .wr_err_valid                 (wr_err_valid),
+      .chk_slice_addr               (request_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W]),
+      .chk_match                    (chk_match),
+      .byp_slice_addr               (rd_slice_addr),
+      .byp_block                    (byp_block),
+      .pending_write_pending        (pending_write_pending),
+      .pending_write_hold           (park_reg),
+      .pending_write_slice_addr_flat(pending_write_slice_addr_flat),
+      .m_axi_awid                   (m_axi_awid),
+      .m_axi_awaddr                 (m_axi_awaddr),
+      .m_axi_awlen                  (m_axi_awlen),
+      .m_axi_awsize                 (m_axi_awsize),
+      .m_axi_awburst                (m_axi_awburst),
+      .m_axi_awvalid                (m_axi_awvalid),
+      .m_axi_awready                (m_axi_awready),
+      .m_axi_wdata                  (m_axi_wdata),
+      .m_axi_wstrb                  (m_axi_wstrb),
+      .m_axi_wlast                  (m_axi_wlast),
+      .m_axi_wvalid                 (m_axi_wvalid),
+      .m_axi_wready                 (m_axi_wready),
+      .m_axi_bid                    (m_axi_bid),
+      .m_axi_bresp                  (m_axi_bresp),
+      .m_axi_bvalid                 (m_axi_bvalid),
+      .m_axi_bready                 (m_axi_bready),
+      .buffer_read_valid            (buffer_read_valid),
+      .buffer_read_ready            (buffer_read_ready),
+      .buffer_read_line             (buffer_read_line),
+      .buffer_read_beat             (buffer_read_beat),
+      .buffer_read_release          (buffer_read_release),
+      .buffer_read_rvalid           (buffer_read_rvalid),
+      .buffer_read_data             (buffer_read_data),
+      .buffer_read_strb             (buffer_read_strb)
   );
 
 endmodule

@@ -12,18 +12,18 @@ module bz_mesh_egress (
     input  wire                 m_dat_credit,
 
     input  wire                 snp_stall,
-    input  wire                 trsp_valid,
-    output wire                 trsp_ready,
-    input  wire [`BZ_RSP_W-1:0] trsp_flit,
-    input  wire                 crsp_valid,
-    output wire                 crsp_ready,
-    input  wire [`BZ_RSP_W-1:0] crsp_flit,
+    input  wire                 tracker_rsp_valid,
+    output wire                 tracker_rsp_ready,
+    input  wire [`BZ_RSP_W-1:0] tracker_rsp_flit,
+    input  wire                 credit_rsp_valid,
+    output wire                 credit_rsp_ready,
+    input  wire [`BZ_RSP_W-1:0] credit_rsp_flit,
     input  wire                 str_valid,
     output wire                 str_ready,
     input  wire [`BZ_DAT_W-1:0] str_flit,
-    input  wire                 bdat_valid,
-    output wire                 bdat_ready,
-    input  wire [`BZ_DAT_W-1:0] bdat_flit,
+    input  wire                 buffer_dat_valid,
+    output wire                 buffer_dat_ready,
+    input  wire [`BZ_DAT_W-1:0] buffer_dat_flit,
     input  wire                 adat_valid,
     output wire                 adat_ready,
     input  wire [`BZ_DAT_W-1:0] adat_flit,
@@ -31,19 +31,19 @@ module bz_mesh_egress (
     output reg link_stall
 );
 
-  localparam CRD_W = `BZ_LINK_CRD_W;
-  localparam [CRD_W-1:0] CRD_ZERO = {CRD_W{1'b0}};
-  localparam [CRD_W-1:0] CRD_ONE = {{(CRD_W - 1) {1'b0}}, 1'b1};
+  localparam CREDIT_W = `BZ_LINK_CREDIT_W;
+  localparam [CREDIT_W-1:0] CREDIT_ZERO = {CREDIT_W{1'b0}};
+  localparam [CREDIT_W-1:0] CREDIT_ONE = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
 
   localparam DAT_N = 3;
   localparam D_STR = 0;
   localparam D_BUF = 1;
   localparam D_ATOM = 2;
 
-  reg  [    CRD_W-1:0] rsp_crd_reg;
-  reg  [    CRD_W-1:0] dat_crd_reg;
-  wire [    CRD_W-1:0] rsp_crd_next;
-  wire [    CRD_W-1:0] dat_crd_next;
+  reg  [ CREDIT_W-1:0] rsp_credit_reg;
+  reg  [ CREDIT_W-1:0] dat_credit_reg;
+  wire [ CREDIT_W-1:0] rsp_credit_next;
+  wire [ CREDIT_W-1:0] dat_credit_next;
 
   reg                  rsp_out_valid_reg;
   reg  [`BZ_RSP_W-1:0] rsp_out_flit_reg;
@@ -61,13 +61,13 @@ module bz_mesh_egress (
   reg  [          1:0] rsp_choice_reg;
   reg  [          1:0] rsp_ready_reg;
   reg                  rsp_last_credit_reg;
-  wire [          1:0] rsp_fire = {crsp_valid, trsp_valid} & rsp_ready_reg;
-  wire [          1:0] rsp_waiting = {crsp_valid, trsp_valid} & ~rsp_fire;
+  wire [          1:0] rsp_fire = {credit_rsp_valid, tracker_rsp_valid} & rsp_ready_reg;
+  wire [          1:0] rsp_waiting = {credit_rsp_valid, tracker_rsp_valid} & ~rsp_fire;
   reg  [          1:0] rsp_choice_next;
 
-  assign trsp_ready = rsp_ready_reg[0];
-  assign crsp_ready = rsp_ready_reg[1];
-  assign rsp_send   = rsp_fire != 2'b00;
+  assign tracker_rsp_ready = rsp_ready_reg[0];
+  assign credit_rsp_ready = rsp_ready_reg[1];
+  assign rsp_send = rsp_fire != 2'b00;
 
   always @* begin
     case (rsp_waiting)
@@ -85,7 +85,7 @@ module bz_mesh_egress (
       rsp_last_credit_reg <= 1'b0;
     end else begin
       rsp_choice_reg <= rsp_choice_next;
-      rsp_ready_reg  <= rsp_choice_next & {2{rsp_crd_next != CRD_ZERO}};
+      rsp_ready_reg  <= rsp_choice_next & {2{rsp_credit_next != CREDIT_ZERO}};
       if (rsp_send) begin
         rsp_last_credit_reg <= rsp_fire[1];
       end
@@ -100,7 +100,7 @@ module bz_mesh_egress (
   reg     [    DAT_N-1:0] dat_choice_reg;
   reg     [    DAT_N-1:0] dat_ready_reg;
   reg     [          2:0] dat_ptr_reg;
-  wire    [    DAT_N-1:0] dat_valid_in = {adat_valid, bdat_valid, str_valid};
+  wire    [    DAT_N-1:0] dat_valid_in = {adat_valid, buffer_dat_valid, str_valid};
   wire    [    DAT_N-1:0] dat_fire = dat_valid_in & dat_ready_reg;
   wire    [    DAT_N-1:0] dat_waiting = dat_valid_in & ~dat_fire;
   reg     [    DAT_N-1:0] dat_choice_next;
@@ -110,16 +110,16 @@ module bz_mesh_egress (
 
   always @* begin
     case (1'b1)
-      dat_fire[D_BUF]:  dat_pick_flit = bdat_flit;
+      dat_fire[D_BUF]:  dat_pick_flit = buffer_dat_flit;
       dat_fire[D_ATOM]: dat_pick_flit = adat_flit;
       default:          dat_pick_flit = str_flit;
     endcase
   end
 
-  assign str_ready  = dat_ready_reg[D_STR];
-  assign bdat_ready = dat_ready_reg[D_BUF];
+  assign str_ready = dat_ready_reg[D_STR];
+  assign buffer_dat_ready = dat_ready_reg[D_BUF];
   assign adat_ready = dat_ready_reg[D_ATOM];
-  assign dat_send   = dat_fire != {DAT_N{1'b0}};
+  assign dat_send = dat_fire != {DAT_N{1'b0}};
 
   always @* begin
     dat_choice_next = dat_choice_reg;
@@ -144,7 +144,7 @@ module bz_mesh_egress (
       dat_ptr_reg    <= 3'd0;
     end else begin
       dat_choice_reg <= dat_choice_next;
-      dat_ready_reg  <= dat_choice_next & {DAT_N{dat_crd_next != CRD_ZERO}};
+      dat_ready_reg  <= dat_choice_next & {DAT_N{dat_credit_next != CREDIT_ZERO}};
       case (1'b1)
         dat_fire[D_STR]:  dat_ptr_reg <= 3'd1;
         dat_fire[D_BUF]:  dat_ptr_reg <= 3'd2;
@@ -167,7 +167,7 @@ module bz_mesh_egress (
 
   always @(posedge clk) begin
     if (rsp_send) begin
-      rsp_out_flit_reg <= rsp_fire[1] ? crsp_flit : trsp_flit;
+      rsp_out_flit_reg <= rsp_fire[1] ? credit_rsp_flit : tracker_rsp_flit;
     end
     if (dat_send) begin
       dat_out_flit_reg <= dat_pick_flit;
@@ -180,23 +180,23 @@ module bz_mesh_egress (
   assign m_dat_flit  = dat_out_flit_reg;
 
   // link credit counters
-  function [CRD_W-1:0] credit_next;
-    input [CRD_W-1:0] count;
+  function [CREDIT_W-1:0] credit_next;
+    input [CREDIT_W-1:0] count;
     input credit_in;
     input sent;
     begin
       case ({
         credit_in, sent
       })
-        2'b10:   credit_next = count + CRD_ONE;
-        2'b01:   credit_next = count - CRD_ONE;
+        2'b10:   credit_next = count + CREDIT_ONE;
+        2'b01:   credit_next = count - CREDIT_ONE;
         default: credit_next = count;
       endcase
     end
   endfunction
 
-  assign rsp_crd_next = credit_next(rsp_crd_reg, m_rsp_credit, rsp_send);
-  assign dat_crd_next = credit_next(dat_crd_reg, m_dat_credit, dat_send);
+  assign rsp_credit_next = credit_next(rsp_credit_reg, m_rsp_credit, rsp_send);
+  assign dat_credit_next = credit_next(dat_credit_reg, m_dat_credit, dat_send);
 
   // event: a flit waits while its channel has no link credit
   always @(posedge clk) begin
@@ -204,18 +204,18 @@ module bz_mesh_egress (
       link_stall <= 1'b0;
     end else begin
       link_stall <= snp_stall ||
-          ((trsp_valid || crsp_valid) && (rsp_crd_reg == CRD_ZERO)) ||
-          ((|dat_valid_in) && (dat_crd_reg == CRD_ZERO));
+          ((tracker_rsp_valid || credit_rsp_valid) && (rsp_credit_reg == CREDIT_ZERO)) ||
+          ((|dat_valid_in) && (dat_credit_reg == CREDIT_ZERO));
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_crd_reg <= CRD_ZERO;
-      dat_crd_reg <= CRD_ZERO;
+      rsp_credit_reg <= CREDIT_ZERO;
+      dat_credit_reg <= CREDIT_ZERO;
     end else begin
-      rsp_crd_reg <= rsp_crd_next;
-      dat_crd_reg <= dat_crd_next;
+      rsp_credit_reg <= rsp_credit_next;
+      dat_credit_reg <= dat_credit_next;
     end
   end
 

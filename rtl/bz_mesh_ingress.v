@@ -94,7 +94,7 @@ module bz_mesh_ingress (
 
   bz_ram_fifo #(
       .WIDTH(REQ_ENTRY_W),
-      .DEPTH(`BZ_LINK_CRD_REQ)
+      .DEPTH(`BZ_LINK_CREDIT_REQ)
   ) u_req_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -112,7 +112,7 @@ module bz_mesh_ingress (
 
   bz_ram_fifo #(
       .WIDTH(`BZ_RSP_W),
-      .DEPTH(`BZ_LINK_CRD_RSP)
+      .DEPTH(`BZ_LINK_CREDIT_RSP)
   ) u_rsp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -127,7 +127,7 @@ module bz_mesh_ingress (
 
   bz_ram_fifo #(
       .WIDTH(`BZ_DAT_W),
-      .DEPTH(`BZ_LINK_CRD_DAT)
+      .DEPTH(`BZ_LINK_CREDIT_DAT)
   ) u_dat_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -160,20 +160,20 @@ module bz_mesh_ingress (
   genvar ch;
   generate
     for (ch = 0; ch < CHANNELS; ch = ch + 1) begin : g_credit
-      localparam [`BZ_LINK_CRD_W-1:0] DEPTH = (ch == CH_REQ) ? `BZ_LINK_CRD_REQ :
-                                              (ch == CH_RSP) ? `BZ_LINK_CRD_RSP :
-                                              `BZ_LINK_CRD_DAT;
-      reg  [`BZ_LINK_CRD_W-1:0] owed_reg;
-      wire                      give = (owed_reg != {`BZ_LINK_CRD_W{1'b0}}) || fifo_pop[ch];
-      wire [`BZ_LINK_CRD_W-1:0] owed_load = advertise ? DEPTH : {`BZ_LINK_CRD_W{1'b0}};
+      localparam [`BZ_LINK_CREDIT_W-1:0] DEPTH = (ch == CH_REQ) ? `BZ_LINK_CREDIT_REQ :
+                                              (ch == CH_RSP) ? `BZ_LINK_CREDIT_RSP :
+                                              `BZ_LINK_CREDIT_DAT;
+      reg  [`BZ_LINK_CREDIT_W-1:0] owed_reg;
+      wire                         give = (owed_reg != {`BZ_LINK_CREDIT_W{1'b0}}) || fifo_pop[ch];
+      wire [`BZ_LINK_CREDIT_W-1:0] owed_load = advertise ? DEPTH : {`BZ_LINK_CREDIT_W{1'b0}};
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          owed_reg       <= {`BZ_LINK_CRD_W{1'b0}};
+          owed_reg       <= {`BZ_LINK_CREDIT_W{1'b0}};
           credit_reg[ch] <= 1'b0;
         end else begin
-          owed_reg      <= owed_reg + owed_load + {{(`BZ_LINK_CRD_W - 1) {1'b0}}, fifo_pop[ch]}
-                           - {{(`BZ_LINK_CRD_W - 1) {1'b0}}, give};
+          owed_reg      <= owed_reg + owed_load + {{(`BZ_LINK_CREDIT_W - 1) {1'b0}}, fifo_pop[ch]}
+                           - {{(`BZ_LINK_CREDIT_W - 1) {1'b0}}, give};
           credit_reg[ch] <= give;
         end
       end

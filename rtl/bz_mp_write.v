@@ -1,24 +1,24 @@
 `include "bz_defs.vh"
 
 module bz_mp_write #(
-    parameter PW_N = 16
+    parameter PENDING_WRITE_N = 16
 ) (
     input wire                   clk,
     input wire                   rst_n,
     input wire [`BZ_SLICE_W-1:0] slice_id,
 
-    input  wire                 twr_valid,
-    output wire                 twr_ready,
-    input  wire [`BZ_HID_W-1:0] twr_hid,
-    input  wire [`BZ_SLA_W-1:0] twr_sla,
-    input  wire [ `BZ_DB_W-1:0] twr_line,
-    input  wire                 twr_release,
-    input  wire                 rwr_valid,
-    output wire                 rwr_ready,
-    input  wire [`BZ_HID_W-1:0] rwr_hid,
-    input  wire [`BZ_SLA_W-1:0] rwr_sla,
-    input  wire [ `BZ_DB_W-1:0] rwr_line,
-    input  wire                 rwr_release,
+    input  wire                        mem_write_valid,
+    output wire                        mem_write_ready,
+    input  wire [       `BZ_HID_W-1:0] mem_write_hid,
+    input  wire [`BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr,
+    input  wire [        `BZ_DB_W-1:0] mem_write_line,
+    input  wire                        mem_write_release,
+    input  wire                        recall_write_valid,
+    output wire                        recall_write_ready,
+    input  wire [       `BZ_HID_W-1:0] recall_write_hid,
+    input  wire [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    input  wire [        `BZ_DB_W-1:0] recall_write_line,
+    input  wire                        recall_write_release,
 
     output wire                 wr_acc_valid,
     output wire [`BZ_HID_W-1:0] wr_acc_hid,
@@ -30,13 +30,13 @@ module bz_mp_write #(
     output wire [ `BZ_LA_W-1:0] wr_done_la,
     output wire                 wr_err_valid,
 
-    input  wire [     `BZ_SLA_W-1:0] chk_sla,
-    output wire [          PW_N-1:0] chk_match,
-    input  wire [     `BZ_SLA_W-1:0] byp_sla,
-    output wire                      byp_block,
-    output wire [          PW_N-1:0] pw_pending,
-    input  wire [          PW_N-1:0] pw_hold,
-    output wire [PW_N*`BZ_SLA_W-1:0] pw_sla_flat,
+    input  wire [                `BZ_SLICE_ADDR_W-1:0] chk_slice_addr,
+    output wire [                 PENDING_WRITE_N-1:0] chk_match,
+    input  wire [                `BZ_SLICE_ADDR_W-1:0] byp_slice_addr,
+    output wire                                        byp_block,
+    output wire [                 PENDING_WRITE_N-1:0] pending_write_pending,
+    input  wire [                 PENDING_WRITE_N-1:0] pending_write_hold,
+    output wire [PENDING_WRITE_N*`BZ_SLICE_ADDR_W-1:0] pending_write_slice_addr_flat,
 
     output wire [ `BZ_HID_W-1:0] m_axi_awid,
     output wire [  `BZ_PA_W-1:0] m_axi_awaddr,
@@ -55,36 +55,36 @@ module bz_mp_write #(
     input  wire                  m_axi_bvalid,
     output wire                  m_axi_bready,
 
-    output wire                  br_valid,
-    input  wire                  br_ready,
-    output wire [  `BZ_DB_W-1:0] br_line,
-    output wire                  br_beat,
-    output wire                  br_release,
-    input  wire                  br_rvalid,
-    input  wire [`BZ_DATA_W-1:0] br_data,
-    input  wire [`BZ_STRB_W-1:0] br_strb
+    output wire                  buffer_read_valid,
+    input  wire                  buffer_read_ready,
+    output wire [  `BZ_DB_W-1:0] buffer_read_line,
+    output wire                  buffer_read_beat,
+    output wire                  buffer_read_release,
+    input  wire                  buffer_read_rvalid,
+    input  wire [`BZ_DATA_W-1:0] buffer_read_data,
+    input  wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
-  localparam PW_IDX_W = $clog2(PW_N);
-  localparam WJ_W = `BZ_HID_W + `BZ_DB_W + 1;
-  localparam WJ_DEPTH = 4;
-  localparam WF_W = `BZ_DATA_W + `BZ_STRB_W + 1;
-  localparam WF_DEPTH = 3;
-  localparam WF_COUNT_W = 2;
-  localparam [WF_COUNT_W:0] WF_DEPTH_CNT = WF_DEPTH;
-  localparam NIBBLES = `BZ_SLA_W / 4;
+  localparam PENDING_WRITE_IDX_W = $clog2(PENDING_WRITE_N);
+  localparam WRITE_JOB_W = `BZ_HID_W + `BZ_DB_W + 1;
+  localparam WRITE_JOB_DEPTH = 4;
+  localparam W_FIFO_W = `BZ_DATA_W + `BZ_STRB_W + 1;
+  localparam W_FIFO_DEPTH = 3;
+  localparam W_FIFO_COUNT_W = 2;
+  localparam [W_FIFO_COUNT_W:0] W_FIFO_DEPTH_CNT = W_FIFO_DEPTH;
+  localparam NIBBLES = `BZ_SLICE_ADDR_W / 4;
 
   function [`BZ_LA_W-1:0] line_address;
-    input [`BZ_SLA_W-1:0] sla;
+    input [`BZ_SLICE_ADDR_W-1:0] slice_addr;
     input [`BZ_SLICE_W-1:0] slice;
     integer n;
     reg [`BZ_SLICE_W-1:0] fold;
     begin
       fold = slice;
       for (n = 0; n < NIBBLES; n = n + 1) begin
-        fold = fold ^ sla[n*4+:4];
+        fold = fold ^ slice_addr[n*4+:4];
       end
-      line_address = {sla, fold};
+      line_address = {slice_addr, fold};
     end
   endfunction
 
@@ -101,35 +101,35 @@ module bz_mp_write #(
   reg  [ `BZ_LA_W-1:0] r_la_reg;
   reg  [ `BZ_DB_W-1:0] r_line_reg;
   reg                  r_release_reg;
-  reg                  twr_ready_reg;
-  reg                  rwr_ready_reg;
+  reg                  mem_write_ready_reg;
+  reg                  recall_write_ready_reg;
   reg                  last_recall_reg;
-  wire                 t_take = twr_valid && twr_ready_reg;
-  wire                 r_take = rwr_valid && rwr_ready_reg;
+  wire                 t_take = mem_write_valid && mem_write_ready_reg;
+  wire                 r_take = recall_write_valid && recall_write_ready_reg;
   wire                 pick_recall = r_valid_reg && (!t_valid_reg || !last_recall_reg);
-  wire                 wq_valid = t_valid_reg || r_valid_reg;
-  wire                 wq_ready;
-  wire                 t_issue = wq_ready && !pick_recall;
-  wire                 r_issue = wq_ready && pick_recall;
+  wire                 write_queue_valid = t_valid_reg || r_valid_reg;
+  wire                 write_queue_ready;
+  wire                 t_issue = write_queue_ready && !pick_recall;
+  wire                 r_issue = write_queue_ready && pick_recall;
   wire                 t_valid_next = (t_valid_reg && !t_issue) || t_take;
   wire                 r_valid_next = (r_valid_reg && !r_issue) || r_take;
 
-  assign twr_ready = twr_ready_reg;
-  assign rwr_ready = rwr_ready_reg;
+  assign mem_write_ready = mem_write_ready_reg;
+  assign recall_write_ready = recall_write_ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      t_valid_reg     <= 1'b0;
-      r_valid_reg     <= 1'b0;
-      twr_ready_reg   <= 1'b0;
-      rwr_ready_reg   <= 1'b0;
-      last_recall_reg <= 1'b0;
+      t_valid_reg            <= 1'b0;
+      r_valid_reg            <= 1'b0;
+      mem_write_ready_reg    <= 1'b0;
+      recall_write_ready_reg <= 1'b0;
+      last_recall_reg        <= 1'b0;
     end else begin
-      t_valid_reg   <= t_valid_next;
-      r_valid_reg   <= r_valid_next;
-      twr_ready_reg <= !t_valid_next;
-      rwr_ready_reg <= !r_valid_next;
-      if (wq_ready) begin
+      t_valid_reg <= t_valid_next;
+      r_valid_reg <= r_valid_next;
+      mem_write_ready_reg <= !t_valid_next;
+      recall_write_ready_reg <= !r_valid_next;
+      if (write_queue_ready) begin
         last_recall_reg <= pick_recall;
       end
     end
@@ -137,57 +137,57 @@ module bz_mp_write #(
 
   always @(posedge clk) begin
     if (t_take) begin
-      t_hid_reg     <= twr_hid;
-      t_la_reg      <= line_address(twr_sla, slice_id);
-      t_line_reg    <= twr_line;
-      t_release_reg <= twr_release;
+      t_hid_reg     <= mem_write_hid;
+      t_la_reg      <= line_address(mem_write_slice_addr, slice_id);
+      t_line_reg    <= mem_write_line;
+      t_release_reg <= mem_write_release;
     end
     if (r_take) begin
-      r_hid_reg     <= rwr_hid;
-      r_la_reg      <= line_address(rwr_sla, slice_id);
-      r_line_reg    <= rwr_line;
-      r_release_reg <= rwr_release;
+      r_hid_reg     <= recall_write_hid;
+      r_la_reg      <= line_address(recall_write_slice_addr, slice_id);
+      r_line_reg    <= recall_write_line;
+      r_release_reg <= recall_write_release;
     end
   end
 
-  wire    [`BZ_HID_W-1:0] wq_hid = pick_recall ? r_hid_reg : t_hid_reg;
-  wire    [ `BZ_LA_W-1:0] wq_la = pick_recall ? r_la_reg : t_la_reg;
-  wire    [`BZ_SLA_W-1:0] wq_sla = wq_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W];
-  wire    [ `BZ_DB_W-1:0] wq_line = pick_recall ? r_line_reg : t_line_reg;
-  wire                    wq_release = pick_recall ? r_release_reg : t_release_reg;
+  wire [`BZ_HID_W-1:0] write_queue_hid = pick_recall ? r_hid_reg : t_hid_reg;
+  wire [`BZ_LA_W-1:0] write_queue_la = pick_recall ? r_la_reg : t_la_reg;
+  wire    [`BZ_SLICE_ADDR_W-1:0] write_queue_slice_addr = write_queue_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W];
+  wire [`BZ_DB_W-1:0] write_queue_line = pick_recall ? r_line_reg : t_line_reg;
+  wire write_queue_release = pick_recall ? r_release_reg : t_release_reg;
 
   // pending-write table
-  reg     [     PW_N-1:0] pw_valid_reg;
-  wire    [     PW_N-1:0] pw_busy = pw_valid_reg | pw_hold;
-  reg     [`BZ_SLA_W-1:0] pw_sla_reg                                               [0:PW_N-1];
-  reg     [`BZ_HID_W-1:0] pw_hid_reg                                               [0:PW_N-1];
-  reg     [     PW_N-1:0] pw_wq_match;
-  reg     [     PW_N-1:0] pw_chk_match;
-  reg     [     PW_N-1:0] pw_byp_match;
-  reg     [     PW_N-1:0] pw_b_match;
-  reg     [     PW_N-1:0] pw_id_match;
-  reg     [ PW_IDX_W-1:0] pw_free_idx;
-  reg                     pw_free_any;
-  integer                 e;
-  integer                 f;
+  reg [PENDING_WRITE_N-1:0] pending_write_valid_reg;
+  wire [PENDING_WRITE_N-1:0] pending_write_busy = pending_write_valid_reg | pending_write_hold;
+  reg [`BZ_SLICE_ADDR_W-1:0] pending_write_slice_addr_reg[0:PENDING_WRITE_N-1];
+  reg [`BZ_HID_W-1:0] pending_write_hid_reg[0:PENDING_WRITE_N-1];
+  reg [PENDING_WRITE_N-1:0] pending_write_write_queue_match;
+  reg [PENDING_WRITE_N-1:0] pending_write_chk_match;
+  reg [PENDING_WRITE_N-1:0] pending_write_byp_match;
+  reg [PENDING_WRITE_N-1:0] pending_write_b_match;
+  reg [PENDING_WRITE_N-1:0] pending_write_id_match;
+  reg [PENDING_WRITE_IDX_W-1:0] pending_write_free_idx;
+  reg pending_write_free_any;
+  integer e;
+  integer f;
 
   always @* begin
-    for (e = 0; e < PW_N; e = e + 1) begin
-      pw_wq_match[e]  = pw_busy[e] && (pw_sla_reg[e] == wq_sla);
-      pw_chk_match[e] = pw_busy[e] && (pw_sla_reg[e] == chk_sla);
-      pw_byp_match[e] = pw_busy[e] && (pw_sla_reg[e] == byp_sla);
-      pw_b_match[e]   = pw_valid_reg[e] && (pw_hid_reg[e] == m_axi_bid);
-      pw_id_match[e]  = pw_valid_reg[e] && (pw_hid_reg[e] == wq_hid);
+    for (e = 0; e < PENDING_WRITE_N; e = e + 1) begin
+      pending_write_write_queue_match[e]  = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == write_queue_slice_addr);
+      pending_write_chk_match[e] = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == chk_slice_addr);
+      pending_write_byp_match[e] = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == byp_slice_addr);
+      pending_write_b_match[e]   = pending_write_valid_reg[e] && (pending_write_hid_reg[e] == m_axi_bid);
+      pending_write_id_match[e]  = pending_write_valid_reg[e] && (pending_write_hid_reg[e] == write_queue_hid);
     end
   end
 
   always @* begin
-    pw_free_idx = {PW_IDX_W{1'b0}};
-    pw_free_any = 1'b0;
-    for (f = PW_N - 1; f >= 0; f = f - 1) begin
-      if (!pw_busy[f]) begin
-        pw_free_idx = f[PW_IDX_W-1:0];
-        pw_free_any = 1'b1;
+    pending_write_free_idx = {PENDING_WRITE_IDX_W{1'b0}};
+    pending_write_free_any = 1'b0;
+    for (f = PENDING_WRITE_N - 1; f >= 0; f = f - 1) begin
+      if (!pending_write_busy[f]) begin
+        pending_write_free_idx = f[PENDING_WRITE_IDX_W-1:0];
+        pending_write_free_any = 1'b1;
       end
     end
   end
@@ -196,19 +196,19 @@ module bz_mp_write #(
   // the read issues with the entry's line.
   genvar x;
   generate
-    for (x = 0; x < PW_N; x = x + 1) begin : g_sla
-      assign pw_sla_flat[x*`BZ_SLA_W+:`BZ_SLA_W] = pw_sla_reg[x];
+    for (x = 0; x < PENDING_WRITE_N; x = x + 1) begin : g_slice_addr
+      assign pending_write_slice_addr_flat[x*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] = pending_write_slice_addr_reg[x];
     end
   endgenerate
 
-  assign chk_match = pw_chk_match;
+  assign chk_match = pending_write_chk_match;
 
   // a read that skips the queue must not pass a write of its line in the table or in a
   // holding register, which may enter the table in this cycle
-  assign byp_block = (|pw_byp_match) ||
-                     (t_valid_reg && (t_la_reg[`BZ_LA_W-1-:`BZ_SLA_W] == byp_sla)) ||
-                     (r_valid_reg && (r_la_reg[`BZ_LA_W-1-:`BZ_SLA_W] == byp_sla));
-  assign pw_pending = pw_valid_reg;
+  assign byp_block = (|pending_write_byp_match) ||
+                     (t_valid_reg && (t_la_reg[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == byp_slice_addr)) ||
+                     (r_valid_reg && (r_la_reg[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == byp_slice_addr));
+  assign pending_write_pending = pending_write_valid_reg;
 
   // responses are taken every cycle once reset is released
   reg live_reg;
@@ -221,30 +221,30 @@ module bz_mp_write #(
   reg aw_valid_reg;
   reg [`BZ_HID_W-1:0] aw_id_reg;
   reg [`BZ_LA_W-1:0] aw_la_reg;
-  wire wj_in_ready;
+  wire write_job_in_ready;
   wire aw_free = !aw_valid_reg || m_axi_awready;
   wire b_fire = m_axi_bvalid && live_reg;
   // a home id reused by a new transaction waits for the response of its last write, so at
   // most one write per id is outstanding
-  wire                 issue = wq_valid && pw_free_any && !(|pw_wq_match) && !(|pw_id_match) &&
-                               aw_free && wj_in_ready;
+  wire                 issue = write_queue_valid && pending_write_free_any && !(|pending_write_write_queue_match) && !(|pending_write_id_match) &&
+                               aw_free && write_job_in_ready;
 
-  assign wq_ready = issue;
-  wire [PW_N-1:0] pw_clear = b_fire ? pw_b_match : {PW_N{1'b0}};
+  assign write_queue_ready = issue;
+  wire [PENDING_WRITE_N-1:0] pending_write_clear = b_fire ? pending_write_b_match : {PENDING_WRITE_N{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pw_valid_reg <= {PW_N{1'b0}};
+      pending_write_valid_reg <= {PENDING_WRITE_N{1'b0}};
     end else begin
-      pw_valid_reg <= (pw_valid_reg & ~pw_clear) |
-                      (issue ? ({{(PW_N - 1) {1'b0}}, 1'b1} << pw_free_idx) : {PW_N{1'b0}});
+      pending_write_valid_reg <= (pending_write_valid_reg & ~pending_write_clear) |
+                      (issue ? ({{(PENDING_WRITE_N - 1) {1'b0}}, 1'b1} << pending_write_free_idx) : {PENDING_WRITE_N{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
-      pw_sla_reg[pw_free_idx] <= wq_sla;
-      pw_hid_reg[pw_free_idx] <= wq_hid;
+      pending_write_slice_addr_reg[pending_write_free_idx] <= write_queue_slice_addr;
+      pending_write_hid_reg[pending_write_free_idx] <= write_queue_hid;
     end
   end
 
@@ -258,8 +258,8 @@ module bz_mp_write #(
 
   always @(posedge clk) begin
     if (issue) begin
-      aw_id_reg <= wq_hid;
-      aw_la_reg <= wq_la;
+      aw_id_reg <= write_queue_hid;
+      aw_la_reg <= write_queue_la;
     end
   end
 
@@ -271,21 +271,21 @@ module bz_mp_write #(
   assign m_axi_awburst = `BZ_AXI_BURST_INCR;
 
   // accept and done pulses
-  reg                     acc_valid_reg;
-  reg     [`BZ_HID_W-1:0] acc_hid_reg;
-  reg                     done_valid_reg;
-  reg     [`BZ_HID_W-1:0] done_hid_reg;
-  reg                     done_err_reg;
-  reg     [ `BZ_LA_W-1:0] done_la_reg;
-  reg                     err_valid_reg;
-  reg     [`BZ_SLA_W-1:0] b_sla;
-  integer                 g;
+  reg                            acc_valid_reg;
+  reg     [       `BZ_HID_W-1:0] acc_hid_reg;
+  reg                            done_valid_reg;
+  reg     [       `BZ_HID_W-1:0] done_hid_reg;
+  reg                            done_err_reg;
+  reg     [        `BZ_LA_W-1:0] done_la_reg;
+  reg                            err_valid_reg;
+  reg     [`BZ_SLICE_ADDR_W-1:0] b_slice_addr;
+  integer                        g;
 
   // line of the finished write, from its table entry
   always @* begin
-    b_sla = {`BZ_SLA_W{1'b0}};
-    for (g = 0; g < PW_N; g = g + 1) begin
-      b_sla = b_sla | (pw_b_match[g] ? pw_sla_reg[g] : {`BZ_SLA_W{1'b0}});
+    b_slice_addr = {`BZ_SLICE_ADDR_W{1'b0}};
+    for (g = 0; g < PENDING_WRITE_N; g = g + 1) begin
+      b_slice_addr = b_slice_addr | (pending_write_b_match[g] ? pending_write_slice_addr_reg[g] : {`BZ_SLICE_ADDR_W{1'b0}});
     end
   end
 
@@ -295,7 +295,7 @@ module bz_mp_write #(
       done_valid_reg <= 1'b0;
       err_valid_reg  <= 1'b0;
     end else begin
-      acc_valid_reg  <= issue && wq_release;
+      acc_valid_reg  <= issue && write_queue_release;
       done_valid_reg <= b_fire;
       err_valid_reg  <= b_fire && (m_axi_bresp != `BZ_AXI_RESP_OKAY);
     end
@@ -303,12 +303,12 @@ module bz_mp_write #(
 
   always @(posedge clk) begin
     if (issue) begin
-      acc_hid_reg <= wq_hid;
+      acc_hid_reg <= write_queue_hid;
     end
     if (b_fire) begin
       done_hid_reg <= m_axi_bid;
       done_err_reg <= (m_axi_bresp != `BZ_AXI_RESP_OKAY);
-      done_la_reg  <= line_address(b_sla, slice_id);
+      done_la_reg  <= line_address(b_slice_addr, slice_id);
     end
   end
 
@@ -322,82 +322,82 @@ module bz_mp_write #(
   assign m_axi_bready  = live_reg;
 
   // data jobs, two buffer reads per line
-  wire            wj_valid;
-  wire            wj_ready;
-  wire [WJ_W-1:0] wj_data;
+  wire                   write_job_valid;
+  wire                   write_job_ready;
+  wire [WRITE_JOB_W-1:0] write_job_data;
 
   // fill level unused
   /* verilator lint_off PINCONNECTEMPTY */
   bz_fifo #(
-      .WIDTH(WJ_W),
-      .DEPTH(WJ_DEPTH)
-  ) u_wj (
+      .WIDTH(WRITE_JOB_W),
+      .DEPTH(WRITE_JOB_DEPTH)
+  ) u_write_job (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (issue),
-      .in_ready (wj_in_ready),
-      .in_data  ({wq_hid, wq_line, wq_release}),
-      .out_valid(wj_valid),
-      .out_ready(wj_ready),
-      .out_data (wj_data),
+      .in_ready (write_job_in_ready),
+      .in_data  ({write_queue_hid, write_queue_line, write_queue_release}),
+      .out_valid(write_job_valid),
+      .out_ready(write_job_ready),
+      .out_data (write_job_data),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // buffer reads leave a register, space in the data fifo is reserved first
-  reg br_valid_reg;
-  reg [`BZ_HID_W-1:0] br_hid_reg;
-  reg [`BZ_DB_W-1:0] br_line_reg;
-  reg br_beat_reg;
-  reg br_release_reg;
+  reg buffer_read_valid_reg;
+  reg [`BZ_HID_W-1:0] buffer_read_hid_reg;
+  reg [`BZ_DB_W-1:0] buffer_read_line_reg;
+  reg buffer_read_beat_reg;
+  reg buffer_read_release_reg;
   reg next_beat_reg;
   reg read_pending_reg;
   reg read_last_reg;
-  wire [WF_COUNT_W-1:0] wf_count;
-  wire br_fire = br_valid && br_ready;
-  wire wf_pop = m_axi_wvalid && m_axi_wready;
-  wire [WF_COUNT_W:0] wf_reserved = {1'b0, wf_count} + {{WF_COUNT_W{1'b0}}, read_pending_reg} +
-      {{WF_COUNT_W{1'b0}}, br_valid_reg} - {{WF_COUNT_W{1'b0}}, wf_pop};
-  wire br_load = (!br_valid_reg || br_fire) && wj_valid && (wf_reserved < WF_DEPTH_CNT);
+  wire [W_FIFO_COUNT_W-1:0] w_fifo_count;
+  wire buffer_read_fire = buffer_read_valid && buffer_read_ready;
+  wire w_fifo_pop = m_axi_wvalid && m_axi_wready;
+  wire [W_FIFO_COUNT_W:0] w_fifo_reserved = {1'b0, w_fifo_count} + {{W_FIFO_COUNT_W{1'b0}}, read_pending_reg} +
+      {{W_FIFO_COUNT_W{1'b0}}, buffer_read_valid_reg} - {{W_FIFO_COUNT_W{1'b0}}, w_fifo_pop};
+  wire buffer_read_load = (!buffer_read_valid_reg || buffer_read_fire) && write_job_valid && (w_fifo_reserved < W_FIFO_DEPTH_CNT);
 
-  assign br_valid   = br_valid_reg;
-  assign br_line    = br_line_reg;
-  assign br_beat    = br_beat_reg;
-  assign br_release = br_release_reg;
-  assign wj_ready   = br_load && next_beat_reg;
+  assign buffer_read_valid   = buffer_read_valid_reg;
+  assign buffer_read_line    = buffer_read_line_reg;
+  assign buffer_read_beat    = buffer_read_beat_reg;
+  assign buffer_read_release = buffer_read_release_reg;
+  assign write_job_ready   = buffer_read_load && next_beat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      br_valid_reg     <= 1'b0;
-      next_beat_reg    <= 1'b0;
-      read_pending_reg <= 1'b0;
-      read_last_reg    <= 1'b0;
+      buffer_read_valid_reg <= 1'b0;
+      next_beat_reg         <= 1'b0;
+      read_pending_reg      <= 1'b0;
+      read_last_reg         <= 1'b0;
     end else begin
-      if (br_load) begin
-        br_valid_reg  <= 1'b1;
+      if (buffer_read_load) begin
+        buffer_read_valid_reg <= 1'b1;
         next_beat_reg <= !next_beat_reg;
-      end else if (br_fire) begin
-        br_valid_reg <= 1'b0;
+      end else if (buffer_read_fire) begin
+        buffer_read_valid_reg <= 1'b0;
       end
-      read_pending_reg <= br_fire;
-      read_last_reg    <= br_fire && br_beat_reg;
+      read_pending_reg <= buffer_read_fire;
+      read_last_reg    <= buffer_read_fire && buffer_read_beat_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (br_load) begin
-      br_hid_reg     <= wj_data[WJ_W-1-:`BZ_HID_W];
-      br_line_reg    <= wj_data[`BZ_DB_W:1];
-      br_beat_reg    <= next_beat_reg;
-      br_release_reg <= wj_data[0] && next_beat_reg;
+    if (buffer_read_load) begin
+      buffer_read_hid_reg     <= write_job_data[WRITE_JOB_W-1-:`BZ_HID_W];
+      buffer_read_line_reg    <= write_job_data[`BZ_DB_W:1];
+      buffer_read_beat_reg    <= next_beat_reg;
+      buffer_read_release_reg <= write_job_data[0] && next_beat_reg;
     end
   end
 
   // A write whose line stays with its writer is reported after the second read of the line
   // instead of at issue, because the writer may clear or hand on the line once it is told.
-  reg                  kept_valid_reg;
-  reg  [`BZ_HID_W-1:0] kept_hid_reg;
-  wire                 kept_read = br_fire && br_beat_reg && !br_release_reg;
+  reg kept_valid_reg;
+  reg [`BZ_HID_W-1:0] kept_hid_reg;
+  wire kept_read = buffer_read_fire && buffer_read_beat_reg && !buffer_read_release_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -409,7 +409,7 @@ module bz_mp_write #(
 
   always @(posedge clk) begin
     if (kept_read) begin
-      kept_hid_reg <= br_hid_reg;
+      kept_hid_reg <= buffer_read_hid_reg;
     end
   end
 
@@ -417,29 +417,29 @@ module bz_mp_write #(
   assign wr_read_hid   = kept_hid_reg;
 
   // write data fifo, its head drives the w channel
-  wire [WF_W-1:0] wf_out;
+  wire [W_FIFO_W-1:0] w_fifo_out;
   // space is reserved before each read, so the fifo always takes the data
   /* verilator lint_off UNUSEDSIGNAL */
-  wire            wf_in_ready;
+  wire                w_fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bz_ram_fifo #(
-      .WIDTH(WF_W),
-      .DEPTH(WF_DEPTH)
-  ) u_wf (
+      .WIDTH(W_FIFO_W),
+      .DEPTH(W_FIFO_DEPTH)
+  ) u_w_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (br_rvalid),
-      .in_ready (wf_in_ready),
-      .in_data  ({read_last_reg, br_strb, br_data}),
+      .in_valid (buffer_read_rvalid),
+      .in_ready (w_fifo_in_ready),
+      .in_data  ({read_last_reg, buffer_read_strb, buffer_read_data}),
       .out_valid(m_axi_wvalid),
       .out_ready(m_axi_wready),
-      .out_data (wf_out),
-      .count    (wf_count)
+      .out_data (w_fifo_out),
+      .count    (w_fifo_count)
   );
 
-  assign m_axi_wlast = wf_out[WF_W-1];
-  assign m_axi_wstrb = wf_out[`BZ_DATA_W+:`BZ_STRB_W];
-  assign m_axi_wdata = wf_out[`BZ_DATA_W-1:0];
+  assign m_axi_wlast = w_fifo_out[W_FIFO_W-1];
+  assign m_axi_wstrb = w_fifo_out[`BZ_DATA_W+:`BZ_STRB_W];
+  assign m_axi_wdata = w_fifo_out[`BZ_DATA_W-1:0];
 
 endmodule

@@ -3,7 +3,7 @@
 module bz_rb_chain #(
     parameter N      = `BZ_RB_N,
     parameter IDX_W  = `BZ_RB_W,
-    parameter LINE_W = `BZ_SLA_W,
+    parameter LINE_W = `BZ_SLICE_ADDR_W,
     parameter RCL_N  = `BZ_RCL_N,
     parameter RCL_W  = `BZ_RCL_BITS
 ) (
@@ -11,9 +11,9 @@ module bz_rb_chain #(
     input  wire                    rst_n,
     input  wire                    acc_valid,
     input  wire [       IDX_W-1:0] acc_idx,
-    input  wire [      LINE_W-1:0] acc_sla,
+    input  wire [      LINE_W-1:0] acc_slice_addr,
     input  wire [       RCL_N-1:0] rcl_valid,
-    input  wire [RCL_N*LINE_W-1:0] rcl_sla,
+    input  wire [RCL_N*LINE_W-1:0] rcl_slice_addr,
     input  wire                    rcl_done_valid,
     input  wire [       RCL_W-1:0] rcl_done_idx,
     input  wire                    free_valid,
@@ -33,8 +33,8 @@ module bz_rb_chain #(
   reg  [          N-1:0] tail_reg;
   reg  [   N*LINE_W-1:0] line_reg;
   reg  [    N*IDX_W-1:0] next_reg;
-  reg  [      RCL_N-1:0] blk_valid_reg;
-  reg  [RCL_N*IDX_W-1:0] blk_idx_reg;
+  reg  [      RCL_N-1:0] block_valid_reg;
+  reg  [RCL_N*IDX_W-1:0] block_idx_reg;
 
   wire [          N-1:0] acc_hot;
   wire [          N-1:0] free_hot;
@@ -69,10 +69,10 @@ module bz_rb_chain #(
   generate
     for (i = 0; i < N; i = i + 1) begin : g_cmp
       assign tail_hit[i] = live_reg[i] && tail_reg[i] && !free_hot[i] &&
-          (line_reg[i*LINE_W+:LINE_W] == acc_sla);
+          (line_reg[i*LINE_W+:LINE_W] == acc_slice_addr);
     end
     for (i = 0; i < RCL_N; i = i + 1) begin : g_rcl_cmp
-      assign rcl_hit[i] = rcl_valid[i] && !done_hot[i] && (rcl_sla[i*LINE_W+:LINE_W] == acc_sla);
+      assign rcl_hit[i] = rcl_valid[i] && !done_hot[i] && (rcl_slice_addr[i*LINE_W+:LINE_W] == acc_slice_addr);
     end
   endgenerate
 
@@ -89,19 +89,19 @@ module bz_rb_chain #(
   // successor of a finished head and head released by a recall
   assign suc_valid   = free_valid && !tail_reg[free_idx];
   assign suc_idx     = next_reg[free_idx*IDX_W+:IDX_W];
-  assign rel_valid   = rcl_done_valid && blk_valid_reg[rcl_done_idx];
-  assign rel_idx     = blk_idx_reg[rcl_done_idx*IDX_W+:IDX_W];
+  assign rel_valid   = rcl_done_valid && block_valid_reg[rcl_done_idx];
+  assign rel_idx     = block_idx_reg[rcl_done_idx*IDX_W+:IDX_W];
 
   // entry state
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_reg      <= {N{1'b0}};
-      tail_reg      <= {N{1'b0}};
-      blk_valid_reg <= {RCL_N{1'b0}};
+      live_reg        <= {N{1'b0}};
+      tail_reg        <= {N{1'b0}};
+      block_valid_reg <= {RCL_N{1'b0}};
     end else begin
-      live_reg      <= (live_reg & ~free_hot) | acc_hot;
-      tail_reg      <= (tail_reg & ~link_hot) | acc_hot;
-      blk_valid_reg <= (blk_valid_reg & ~done_hot) | block_hot;
+      live_reg        <= (live_reg & ~free_hot) | acc_hot;
+      tail_reg        <= (tail_reg & ~link_hot) | acc_hot;
+      block_valid_reg <= (block_valid_reg & ~done_hot) | block_hot;
     end
   end
 
@@ -109,11 +109,11 @@ module bz_rb_chain #(
   integer k;
   always @(posedge clk) begin
     for (k = 0; k < N; k = k + 1) begin
-      if (acc_hot[k]) line_reg[k*LINE_W+:LINE_W] <= acc_sla;
+      if (acc_hot[k]) line_reg[k*LINE_W+:LINE_W] <= acc_slice_addr;
       if (link_hot[k]) next_reg[k*IDX_W+:IDX_W] <= acc_idx;
     end
     for (k = 0; k < RCL_N; k = k + 1) begin
-      if (block_hot[k]) blk_idx_reg[k*IDX_W+:IDX_W] <= acc_idx;
+      if (block_hot[k]) block_idx_reg[k*IDX_W+:IDX_W] <= acc_idx;
     end
   end
 

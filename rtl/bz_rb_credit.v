@@ -17,19 +17,19 @@ module bz_rb_credit #(
     input  wire                 req_shared,
     input  wire                 req_more,
     input  wire [     SH_W-1:0] req_slot,
-    input  wire                 drn_valid,
-    input  wire                 drn_take,
-    input  wire [     SH_W-1:0] drn_slot,
+    input  wire                 drain_valid,
+    input  wire                 drain_take,
+    input  wire [     SH_W-1:0] drain_slot,
     input  wire                 free_valid,
     input  wire [    IDX_W-1:0] free_idx,
     input  wire                 free_credit,
-    input  wire                 crd_ret_valid,
-    input  wire [  AGENT_W-1:0] crd_ret_agent,
-    input  wire [  COUNT_W-1:0] crd_ret_count,
+    input  wire                 credit_ret_valid,
+    input  wire [  AGENT_W-1:0] credit_ret_agent,
+    input  wire [  COUNT_W-1:0] credit_ret_count,
     output wire                 pool_open,
-    output wire                 crd_valid,
-    input  wire                 crd_ready,
-    output wire [`BZ_RSP_W-1:0] crd_flit
+    output wire                 credit_valid,
+    input  wire                 credit_ready,
+    output wire [`BZ_RSP_W-1:0] credit_flit
 );
 
   localparam CNT_W = 3;
@@ -80,7 +80,7 @@ module bz_rb_credit #(
   wire [      AGENTS-1:0] rcred_clr;
   wire [      AGENTS-1:0] more_hot;
   wire [        SH_N-1:0] slot_req_hot;
-  wire [        SH_N-1:0] slot_drn_hot;
+  wire [        SH_N-1:0] slot_drain_hot;
   reg  [   `BZ_RSP_W-1:0] flit_next;
 
   // bit k is set when any bit below k is set, in log2(AGENTS) OR stages
@@ -103,7 +103,7 @@ module bz_rb_credit #(
 
   // a waiting drain request keeps the last pool entry from being granted, whether or not it is
   // taken in this cycle, so the grant does not wait for the source select
-  assign grant_ok  = (pool_reg > {{(POOL_W - 1) {1'b0}}, drn_valid});
+  assign grant_ok  = (pool_reg > {{(POOL_W - 1) {1'b0}}, drain_valid});
   assign pool_open = (pool_reg != {POOL_W{1'b0}});
 
   // round robin over reserved returns and grants, merged per agent, with a one-hot pick
@@ -118,7 +118,7 @@ module bz_rb_credit #(
   assign pick_high = want_high & ~below_any(want_high);
   assign pick_low  = want & ~below_any(want);
   assign pick      = (|want_high) ? pick_high : pick_low;
-  assign load      = (!out_valid_reg || crd_ready) && (|want);
+  assign load      = (!out_valid_reg || credit_ready) && (|want);
   assign win_grant = grant_ok && (|(pick & eligible));
   assign win_rcred = |(pick & rcred_reg);
 
@@ -148,7 +148,7 @@ module bz_rb_credit #(
 
   assign grant_hot = (load && grant_ok) ? (pick & eligible) : {AGENTS{1'b0}};
   assign done_hot = free_by_agent ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << free_owner) : {AGENTS{1'b0}};
-  assign ret_hot = crd_ret_valid ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << crd_ret_agent) :
+  assign ret_hot = credit_ret_valid ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << credit_ret_agent) :
       {AGENTS{1'b0}};
   assign more_hot = req_take ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << req_agent) : {AGENTS{1'b0}};
   assign rcred_set = free_reserved ? ({{(AGENTS - 1) {1'b0}}, 1'b1} << free_idx[AGENT_W-1:0]) :
@@ -156,12 +156,12 @@ module bz_rb_credit #(
   assign rcred_clr = load ? (pick & rcred_reg) : {AGENTS{1'b0}};
   assign slot_req_hot = (req_take && req_shared) ? ({{(SH_N - 1) {1'b0}}, 1'b1} << req_slot) :
       {SH_N{1'b0}};
-  assign slot_drn_hot = drn_take ? ({{(SH_N - 1) {1'b0}}, 1'b1} << drn_slot) : {SH_N{1'b0}};
+  assign slot_drain_hot = drain_take ? ({{(SH_N - 1) {1'b0}}, 1'b1} << drain_slot) : {SH_N{1'b0}};
 
   // pool and held counts are summed without the grant, which is decided late in the cycle
-  assign pool_base = pool_reg - {{(POOL_W - 1) {1'b0}}, drn_take} +
+  assign pool_base = pool_reg - {{(POOL_W - 1) {1'b0}}, drain_take} +
       {{(POOL_W - 1) {1'b0}}, pool_free} +
-      (crd_ret_valid ? {{(POOL_W - COUNT_W) {1'b0}}, crd_ret_count} : {POOL_W{1'b0}});
+      (credit_ret_valid ? {{(POOL_W - COUNT_W) {1'b0}}, credit_ret_count} : {POOL_W{1'b0}});
   assign pool_less = pool_base - 1'b1;
 
   // shared credits held per agent, granted and unused or in use
@@ -171,7 +171,7 @@ module bz_rb_credit #(
     held_next = held_reg;
     for (k = 0; k < AGENTS; k = k + 1) begin
       held_next[k*CNT_W+:CNT_W] = held_reg[k*CNT_W+:CNT_W] - {{(CNT_W - 1) {1'b0}}, done_hot[k]} -
-          (ret_hot[k] ? crd_ret_count : {CNT_W{1'b0}});
+          (ret_hot[k] ? credit_ret_count : {CNT_W{1'b0}});
       if (grant_hot[k]) held_next[k*CNT_W+:CNT_W] = held_next[k*CNT_W+:CNT_W] + 1'b1;
     end
   end
@@ -194,7 +194,7 @@ module bz_rb_credit #(
       if (load) begin
         rr_ptr_reg    <= winner + 1'b1;
         out_valid_reg <= 1'b1;
-      end else if (crd_ready) begin
+      end else if (credit_ready) begin
         out_valid_reg <= 1'b0;
       end
     end
@@ -211,13 +211,13 @@ module bz_rb_credit #(
       if (slot_req_hot[s]) begin
         owner_reg[s*AGENT_W+:AGENT_W] <= req_agent;
         owner_drain_reg[s] <= 1'b0;
-      end else if (slot_drn_hot[s]) begin
+      end else if (slot_drain_hot[s]) begin
         owner_drain_reg[s] <= 1'b1;
       end
     end
   end
 
-  assign crd_valid = out_valid_reg;
-  assign crd_flit  = out_flit_reg;
+  assign credit_valid = out_valid_reg;
+  assign credit_flit  = out_flit_reg;
 
 endmodule

@@ -3,7 +3,7 @@
 module bz_rb_dispatch #(
     parameter N      = `BZ_RB_N,
     parameter IDX_W  = `BZ_RB_W,
-    parameter LINE_W = `BZ_SLA_W,
+    parameter LINE_W = `BZ_SLICE_ADDR_W,
     parameter PL_W   = `BZ_PL_W
 ) (
     input  wire              clk,
@@ -14,17 +14,17 @@ module bz_rb_dispatch #(
     input  wire [ IDX_W-1:0] rel_idx,
     input  wire              acc_elig,
     input  wire [ IDX_W-1:0] acc_idx,
-    input  wire [LINE_W-1:0] acc_sla,
+    input  wire [LINE_W-1:0] acc_slice_addr,
     input  wire [  PL_W-1:0] acc_payload,
     output wire              rd_en,
     output wire [ IDX_W-1:0] rd_addr,
     input  wire [  PL_W-1:0] rd_data,
     input  wire [LINE_W-1:0] rd_line,
-    output wire              dsp_valid,
-    input  wire              dsp_ready,
-    output wire [ IDX_W-1:0] dsp_idx,
-    output wire [LINE_W-1:0] dsp_sla,
-    output wire [  PL_W-1:0] dsp_payload,
+    output wire              dispatch_valid,
+    input  wire              dispatch_ready,
+    output wire [ IDX_W-1:0] dispatch_idx,
+    output wire [LINE_W-1:0] dispatch_slice_addr,
+    output wire [  PL_W-1:0] dispatch_payload,
     output wire              queue_full
 );
 
@@ -40,7 +40,7 @@ module bz_rb_dispatch #(
 
   reg                head_valid_reg;
   reg  [  IDX_W-1:0] head_idx_reg;
-  reg  [ LINE_W-1:0] head_sla_reg;
+  reg  [ LINE_W-1:0] head_slice_addr_reg;
   reg  [   PL_W-1:0] head_pl_reg;
   reg                head_ram_reg;
 
@@ -68,7 +68,7 @@ module bz_rb_dispatch #(
 
   assign queue_empty = (count_reg == {CNT_W{1'b0}});
   assign queue_full  = (count_reg == DEPTH);
-  assign head_free   = !head_valid_reg || dsp_ready;
+  assign head_free   = !head_valid_reg || dispatch_ready;
   assign pop         = !queue_empty && head_free;
 
   // a newly eligible request goes straight to the head register when nothing is ahead of it
@@ -120,7 +120,7 @@ module bz_rb_dispatch #(
     end else if (bypass) begin
       head_valid_reg <= 1'b1;
       head_ram_reg   <= 1'b0;
-    end else if (dsp_ready) begin
+    end else if (dispatch_ready) begin
       head_valid_reg <= 1'b0;
       head_ram_reg   <= 1'b0;
     end else begin
@@ -134,17 +134,17 @@ module bz_rb_dispatch #(
       head_idx_reg <= front_idx;
     end else if (bypass) begin
       head_idx_reg <= acc_idx;
-      head_sla_reg <= acc_sla;
-      head_pl_reg  <= acc_payload;
+      head_slice_addr_reg <= acc_slice_addr;
+      head_pl_reg <= acc_payload;
     end else if (head_ram_reg) begin
-      head_sla_reg <= rd_line;
-      head_pl_reg  <= rd_data;
+      head_slice_addr_reg <= rd_line;
+      head_pl_reg <= rd_data;
     end
   end
 
-  assign dsp_valid   = head_valid_reg;
-  assign dsp_idx     = head_idx_reg;
-  assign dsp_sla     = head_ram_reg ? rd_line : head_sla_reg;
-  assign dsp_payload = head_ram_reg ? rd_data : head_pl_reg;
+  assign dispatch_valid      = head_valid_reg;
+  assign dispatch_idx        = head_idx_reg;
+  assign dispatch_slice_addr = head_ram_reg ? rd_line : head_slice_addr_reg;
+  assign dispatch_payload    = head_ram_reg ? rd_data : head_pl_reg;
 
 endmodule

@@ -1,78 +1,78 @@
 `include "bz_defs.vh"
 
 module bz_recall (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire [        `BZ_SLICE_W-1:0] slice_id,
-    input  wire                           vic_valid,
-    input  wire [       `BZ_RCL_BITS-1:0] vic_idx,
-    input  wire [          `BZ_SLA_W-1:0] vic_sla,
-    input  wire [           `BZ_ST_W-1:0] vic_state,
-    input  wire [          `BZ_SHR_W-1:0] vic_shr,
-    output wire [          `BZ_RCL_N-1:0] rcl_free,
-    output wire [          `BZ_RCL_N-1:0] rcl_valid,
-    output wire [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
-    output wire                           rcl_done_valid,
-    output wire [       `BZ_RCL_BITS-1:0] rcl_done_idx,
-    output wire                           rj_valid,
-    input  wire                           rj_ready,
-    output wire [          `BZ_HID_W-1:0] rj_hid,
-    output wire [           `BZ_LA_W-1:0] rj_la,
-    output wire [        `BZ_SNPOP_W-1:0] rj_op,
-    output wire                           rj_coarse,
-    output wire [        `BZ_AGENT_W-1:0] rj_ptr0,
-    output wire                           rj_ptr0_v,
-    output wire [        `BZ_AGENT_W-1:0] rj_ptr1,
-    output wire                           rj_ptr1_v,
-    output wire [         `BZ_GROUPS-1:0] rj_vec,
-    output wire [        `BZ_AGENT_W-1:0] rj_excl,
-    output wire                           rj_excl_v,
-    input  wire                           rcl_rsp_valid,
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire [               `BZ_SLICE_W-1:0] slice_id,
+    input  wire                                  victim_valid,
+    input  wire [              `BZ_RCL_BITS-1:0] victim_idx,
+    input  wire [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    input  wire [                  `BZ_ST_W-1:0] victim_state,
+    input  wire [             `BZ_SHARERS_W-1:0] victim_sharers,
+    output wire [                 `BZ_RCL_N-1:0] rcl_free,
+    output wire [                 `BZ_RCL_N-1:0] rcl_valid,
+    output wire [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
+    output wire                                  rcl_done_valid,
+    output wire [              `BZ_RCL_BITS-1:0] rcl_done_idx,
+    output wire                                  recall_job_valid,
+    input  wire                                  recall_job_ready,
+    output wire [                 `BZ_HID_W-1:0] recall_job_hid,
+    output wire [                  `BZ_LA_W-1:0] recall_job_la,
+    output wire [               `BZ_SNPOP_W-1:0] recall_job_op,
+    output wire                                  recall_job_coarse,
+    output wire [               `BZ_AGENT_W-1:0] recall_job_ptr0,
+    output wire                                  recall_job_ptr0_v,
+    output wire [               `BZ_AGENT_W-1:0] recall_job_ptr1,
+    output wire                                  recall_job_ptr1_v,
+    output wire [                `BZ_GROUPS-1:0] recall_job_vec,
+    output wire [               `BZ_AGENT_W-1:0] recall_job_excl,
+    output wire                                  recall_job_excl_v,
+    input  wire                                  rcl_rsp_valid,
     // only data_home of a snoop response matters here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [       `BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input  wire [          `BZ_RSP_W-1:0] rcl_rsp_flit,
+    input  wire [              `BZ_RCL_BITS-1:0] rcl_rsp_idx,
+    input  wire [                 `BZ_RSP_W-1:0] rcl_rsp_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [          `BZ_RCL_N-1:0] rcl_expect,
-    output wire                           rdb_valid,
-    input  wire                           rdb_ready,
-    output wire [          `BZ_HID_W-1:0] rdb_hid,
-    input  wire [           `BZ_DB_W-1:0] rdb_line,
-    input  wire                           dat_evt_valid,
-    input  wire [          `BZ_HID_W-1:0] dat_evt_hid,
+    output wire [                 `BZ_RCL_N-1:0] rcl_expect,
+    output wire                                  recall_db_line_valid,
+    input  wire                                  recall_db_line_ready,
+    output wire [                 `BZ_HID_W-1:0] recall_db_line_hid,
+    input  wire [                  `BZ_DB_W-1:0] recall_db_line_line,
+    input  wire                                  dat_evt_valid,
+    input  wire [                 `BZ_HID_W-1:0] dat_evt_hid,
     // a recall entry only counts the data events of its own HID
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [        `BZ_DATOP_W-1:0] dat_evt_op,
-    input  wire [        `BZ_AGENT_W-1:0] dat_evt_node,
-    input  wire                           dat_evt_last,
-    input  wire [       `BZ_DATA_W/2-1:0] dat_evt_data0,
+    input  wire [               `BZ_DATOP_W-1:0] dat_evt_op,
+    input  wire [               `BZ_AGENT_W-1:0] dat_evt_node,
+    input  wire                                  dat_evt_last,
+    input  wire [              `BZ_DATA_W/2-1:0] dat_evt_data0,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                           rrel_valid,
-    output wire [           `BZ_DB_W-1:0] rrel_line,
-    output wire                           rwr_valid,
-    input  wire                           rwr_ready,
-    output wire [          `BZ_HID_W-1:0] rwr_hid,
-    output wire [          `BZ_SLA_W-1:0] rwr_sla,
-    output wire [           `BZ_DB_W-1:0] rwr_line,
-    output wire                           rwr_release,
-    input  wire                           wr_acc_valid,
-    input  wire [          `BZ_HID_W-1:0] wr_acc_hid,
+    output wire                                  recall_release_valid,
+    output wire [                  `BZ_DB_W-1:0] recall_release_line,
+    output wire                                  recall_write_valid,
+    input  wire                                  recall_write_ready,
+    output wire [                 `BZ_HID_W-1:0] recall_write_hid,
+    output wire [          `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    output wire [                  `BZ_DB_W-1:0] recall_write_line,
+    output wire                                  recall_write_release,
+    input  wire                                  wr_acc_valid,
+    input  wire [                 `BZ_HID_W-1:0] wr_acc_hid,
     // the entry finishes once its write is accepted, so the write response is not awaited
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                           wr_done_valid,
-    input  wire [          `BZ_HID_W-1:0] wr_done_hid,
-    input  wire                           wr_done_err
+    input  wire                                  wr_done_valid,
+    input  wire [                 `BZ_HID_W-1:0] wr_done_hid,
+    input  wire                                  wr_done_err
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam RN = `BZ_RCL_N;
   localparam RW = `BZ_RCL_BITS;
-  localparam SW = `BZ_SLA_W;
+  localparam SW = `BZ_SLICE_ADDR_W;
   localparam CW = `BZ_SNPCNT_W;
   localparam DW = `BZ_DB_W;
   localparam STW = 4;
-  localparam BW = 2;
-  localparam [BW-1:0] LINE_BEATS = 2'd2;
+  localparam BUFFER_WRITE = 2;
+  localparam [BUFFER_WRITE-1:0] LINE_BEATS = 2'd2;
   localparam GROUP_BITS = $clog2(`BZ_GROUPS + 1);
 
   // entry states
@@ -86,71 +86,71 @@ module bz_recall (
   localparam [STW-1:0] S_RELEASE = 4'd7;
   localparam [STW-1:0] S_DONE = 4'd8;
 
-  reg  [      RN*STW-1:0] state_reg;
-  reg  [      RN*STW-1:0] state_next;
-  reg  [       RN*SW-1:0] sla_reg;
-  reg  [ RN*`BZ_ST_W-1:0] vstate_reg;
-  reg  [RN*`BZ_SHR_W-1:0] shr_reg;
-  reg  [       RN*CW-1:0] acks_reg;
-  reg  [       RN*DW-1:0] line_reg;
-  reg  [          RN-1:0] has_line_reg;
-  reg  [          RN-1:0] data_exp_reg;
-  reg  [       RN*BW-1:0] beats_reg;
+  reg  [          RN*STW-1:0] state_reg;
+  reg  [          RN*STW-1:0] state_next;
+  reg  [           RN*SW-1:0] slice_addr_reg;
+  reg  [     RN*`BZ_ST_W-1:0] vstate_reg;
+  reg  [RN*`BZ_SHARERS_W-1:0] sharers_reg;
+  reg  [           RN*CW-1:0] acks_reg;
+  reg  [           RN*DW-1:0] line_reg;
+  reg  [              RN-1:0] has_line_reg;
+  reg  [              RN-1:0] data_exp_reg;
+  reg  [ RN*BUFFER_WRITE-1:0] beats_reg;
 
-  reg  [          RW-1:0] rdb_ptr_reg;
-  reg  [          RW-1:0] job_ptr_reg;
-  reg  [          RW-1:0] wr_ptr_reg;
-  reg  [          RW-1:0] rel_ptr_reg;
-  reg  [          RW-1:0] done_ptr_reg;
+  reg  [              RW-1:0] recall_db_line_ptr_reg;
+  reg  [              RW-1:0] job_ptr_reg;
+  reg  [              RW-1:0] wr_ptr_reg;
+  reg  [              RW-1:0] rel_ptr_reg;
+  reg  [              RW-1:0] done_ptr_reg;
 
-  reg                     rdb_valid_reg;
-  reg  [          RW-1:0] rdb_idx_reg;
-  reg                     rj_valid_reg;
-  reg  [          RW-1:0] rj_idx_reg;
-  reg  [    `BZ_LA_W-1:0] rj_la_reg;
-  reg                     rj_coarse_reg;
-  reg                     rj_ptr0_v_reg;
-  reg                     rj_ptr1_v_reg;
-  reg  [          SW-1:0] rwr_sla_reg;
-  reg  [          DW-1:0] rwr_line_reg;
+  reg                         recall_db_line_valid_reg;
+  reg  [              RW-1:0] recall_db_line_idx_reg;
+  reg                         recall_job_valid_reg;
+  reg  [              RW-1:0] recall_job_idx_reg;
+  reg  [        `BZ_LA_W-1:0] recall_job_la_reg;
+  reg                         recall_job_coarse_reg;
+  reg                         recall_job_ptr0_v_reg;
+  reg                         recall_job_ptr1_v_reg;
+  reg  [              SW-1:0] recall_write_slice_addr_reg;
+  reg  [              DW-1:0] recall_write_line_reg;
   // the top sharer bit is not used by any form
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [   `BZ_SHR_W-1:0] rj_shr_reg;
+  reg  [   `BZ_SHARERS_W-1:0] recall_job_sharers_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                     rwr_valid_reg;
-  reg  [          RW-1:0] rwr_idx_reg;
-  reg                     rrel_valid_reg;
-  reg  [          DW-1:0] rrel_line_reg;
-  reg                     done_valid_reg;
-  reg  [          RW-1:0] done_idx_reg;
+  reg                         recall_write_valid_reg;
+  reg  [              RW-1:0] recall_write_idx_reg;
+  reg                         recall_release_valid_reg;
+  reg  [              DW-1:0] recall_release_line_reg;
+  reg                         done_valid_reg;
+  reg  [              RW-1:0] done_idx_reg;
 
-  wire [          RN-1:0] want_line;
-  wire [          RN-1:0] want_job;
-  wire [          RN-1:0] want_write;
-  wire [          RN-1:0] want_release;
-  wire [          RN-1:0] want_done;
-  wire [          RN-1:0] vic_hot;
-  wire [          RN-1:0] rsp_hot;
-  wire [          RN-1:0] dat_hot;
-  wire [          RN-1:0] acc_hot;
-  wire [          RN-1:0] data_in;
+  wire [              RN-1:0] want_line;
+  wire [              RN-1:0] want_job;
+  wire [              RN-1:0] want_write;
+  wire [              RN-1:0] want_release;
+  wire [              RN-1:0] want_done;
+  wire [              RN-1:0] victim_hot;
+  wire [              RN-1:0] rsp_hot;
+  wire [              RN-1:0] dat_hot;
+  wire [              RN-1:0] acc_hot;
+  wire [              RN-1:0] data_in;
 
-  wire                    rdb_load;
-  wire                    job_load;
-  wire                    wr_load;
-  wire                    rel_load;
-  wire                    done_load;
-  wire                    rdb_take;
-  wire [          RW-1:0] rdb_pick;
-  wire [          RW-1:0] job_pick;
-  wire [          RW-1:0] wr_pick;
-  wire [          RW-1:0] rel_pick;
-  wire [          RW-1:0] done_pick;
-  wire [          SW-1:0] job_sla;
-  wire [ `BZ_SLICE_W-1:0] job_low;
+  wire                        recall_db_line_load;
+  wire                        job_load;
+  wire                        wr_load;
+  wire                        rel_load;
+  wire                        done_load;
+  wire                        recall_db_line_take;
+  wire [              RW-1:0] recall_db_line_pick;
+  wire [              RW-1:0] job_pick;
+  wire [              RW-1:0] wr_pick;
+  wire [              RW-1:0] rel_pick;
+  wire [              RW-1:0] done_pick;
+  wire [              SW-1:0] job_slice_addr;
+  wire [     `BZ_SLICE_W-1:0] job_low;
 
-  wire [  GROUP_BITS-1:0] vic_groups;
-  wire [          CW-1:0] vic_snoops;
+  wire [      GROUP_BITS-1:0] victim_groups;
+  wire [              CW-1:0] victim_snoops;
 
   function automatic [RW-1:0] rr_pick;
     input [RN-1:0] req;
@@ -179,13 +179,13 @@ module bz_recall (
   endfunction
 
   function automatic [`BZ_SLICE_W-1:0] fold_line;
-    input [SW-1:0] sla;
+    input [SW-1:0] slice_addr;
     input [`BZ_SLICE_W-1:0] slice;
     integer k;
     begin
       fold_line = slice;
       for (k = 0; k < SW / `BZ_SLICE_W; k = k + 1) begin
-        fold_line = fold_line ^ sla[k*`BZ_SLICE_W+:`BZ_SLICE_W];
+        fold_line = fold_line ^ slice_addr[k*`BZ_SLICE_W+:`BZ_SLICE_W];
       end
     end
   endfunction
@@ -202,10 +202,10 @@ module bz_recall (
   endfunction
 
   // snoops owed by a new victim, one per pointer or four per marked group
-  assign vic_groups = count_groups(vic_shr[`BZ_SHR_VEC]);
-  assign vic_snoops = (vic_state == `BZ_ST_UNIQUE) ? {{(CW - 1) {1'b0}}, 1'b1} :
-      (vic_state == `BZ_ST_PTR) ? ({{(CW - 1) {1'b0}}, 1'b1} + {{(CW - 1) {1'b0}}, vic_shr[`BZ_SHR_PTR1_V]}) :
-      (vic_state == `BZ_ST_COARSE) ? ({{(CW - GROUP_BITS) {1'b0}}, vic_groups} << 2) : {CW{1'b0}};
+  assign victim_groups = count_groups(victim_sharers[`BZ_SHARERS_VEC]);
+  assign victim_snoops = (victim_state == `BZ_ST_UNIQUE) ? {{(CW - 1) {1'b0}}, 1'b1} :
+      (victim_state == `BZ_ST_PTR) ? ({{(CW - 1) {1'b0}}, 1'b1} + {{(CW - 1) {1'b0}}, victim_sharers[`BZ_SHARERS_PTR1_V]}) :
+      (victim_state == `BZ_ST_COARSE) ? ({{(CW - GROUP_BITS) {1'b0}}, victim_groups} << 2) : {CW{1'b0}};
 
   // per-entry requests and events
   genvar e;
@@ -219,33 +219,33 @@ module bz_recall (
       assign want_write[e]   = (st == S_WRITE);
       assign want_release[e] = (st == S_RELEASE);
       assign want_done[e]    = (st == S_DONE);
-      assign vic_hot[e]      = vic_valid && (vic_idx == IDX);
+      assign victim_hot[e]   = victim_valid && (victim_idx == IDX);
       assign rsp_hot[e]      = rcl_rsp_valid && (rcl_rsp_idx == IDX);
       assign dat_hot[e]      = dat_evt_valid && (dat_evt_hid == hid);
       assign acc_hot[e]      = wr_acc_valid && (wr_acc_hid == hid);
-      assign data_in[e]      = (beats_reg[e*BW+:BW] == LINE_BEATS);
+      assign data_in[e]      = (beats_reg[e*BUFFER_WRITE+:BUFFER_WRITE] == LINE_BEATS);
     end
   endgenerate
 
   // one grant per cycle for each shared port, round robin
-  assign rdb_pick  = rr_pick(want_line, rdb_ptr_reg);
-  assign job_pick  = rr_pick(want_job, job_ptr_reg);
-  assign wr_pick   = rr_pick(want_write, wr_ptr_reg);
-  assign rel_pick  = rr_pick(want_release, rel_ptr_reg);
+  assign recall_db_line_pick = rr_pick(want_line, recall_db_line_ptr_reg);
+  assign job_pick = rr_pick(want_job, job_ptr_reg);
+  assign wr_pick = rr_pick(want_write, wr_ptr_reg);
+  assign rel_pick = rr_pick(want_release, rel_ptr_reg);
   assign done_pick = rr_pick(want_done, done_ptr_reg);
 
-  assign rdb_take  = rdb_valid_reg && rdb_ready;
-  assign rdb_load  = (!rdb_valid_reg || rdb_ready) && (|want_line);
-  assign job_load  = (!rj_valid_reg || rj_ready) && (|want_job);
-  assign wr_load   = (!rwr_valid_reg || rwr_ready) && (|want_write);
-  assign rel_load  = |want_release;
+  assign recall_db_line_take = recall_db_line_valid_reg && recall_db_line_ready;
+  assign recall_db_line_load = (!recall_db_line_valid_reg || recall_db_line_ready) && (|want_line);
+  assign job_load = (!recall_job_valid_reg || recall_job_ready) && (|want_job);
+  assign wr_load = (!recall_write_valid_reg || recall_write_ready) && (|want_write);
+  assign rel_load = |want_release;
   assign done_load = |want_done;
 
   // snoop job line address, LA[3:0] rebuilt from the slice number
-  assign job_sla   = sla_reg[job_pick*SW+:SW];
-  assign job_low   = fold_line(job_sla, slice_id);
+  assign job_slice_addr = slice_addr_reg[job_pick*SW+:SW];
+  assign job_low = fold_line(job_slice_addr, slice_id);
   wire [`BZ_ST_W-1:0] job_state = vstate_reg[job_pick*`BZ_ST_W+:`BZ_ST_W];
-  wire [`BZ_SHR_W-1:0] job_shr = shr_reg[job_pick*`BZ_SHR_W+:`BZ_SHR_W];
+  wire [`BZ_SHARERS_W-1:0] job_sharers = sharers_reg[job_pick*`BZ_SHARERS_W+:`BZ_SHARERS_W];
 
   // entry state machines
   integer k;
@@ -256,17 +256,19 @@ module bz_recall (
         case (state_reg[k*STW+:STW])
           // only a unique owner can hold dirty data, so only its victim reserves a data-buffer line
           S_IDLE: begin
-            if (vic_hot[k]) begin
-              if (vic_snoops == {CW{1'b0}}) state_next[k*STW+:STW] = S_DONE;
-              else if (vic_state == `BZ_ST_UNIQUE) state_next[k*STW+:STW] = S_LINE;
+            if (victim_hot[k]) begin
+              if (victim_snoops == {CW{1'b0}}) state_next[k*STW+:STW] = S_DONE;
+              else if (victim_state == `BZ_ST_UNIQUE) state_next[k*STW+:STW] = S_LINE;
               else state_next[k*STW+:STW] = S_JOB;
             end
           end
           S_LINE: begin
-            if (rdb_load && rdb_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_LINE_REQ;
+            if (recall_db_line_load && recall_db_line_pick == k[RW-1:0])
+              state_next[k*STW+:STW] = S_LINE_REQ;
           end
           S_LINE_REQ: begin
-            if (rdb_take && rdb_idx_reg == k[RW-1:0]) state_next[k*STW+:STW] = S_JOB;
+            if (recall_db_line_take && recall_db_line_idx_reg == k[RW-1:0])
+              state_next[k*STW+:STW] = S_JOB;
           end
           S_JOB: begin
             if (job_load && job_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_ACK;
@@ -306,8 +308,8 @@ module bz_recall (
 
   always @* begin
     for (n = 0; n < RN; n = n + 1) begin
-      if (vic_hot[n] && state_reg[n*STW+:STW] == S_IDLE) begin
-        acks_next[n*CW+:CW] = vic_snoops;
+      if (victim_hot[n] && state_reg[n*STW+:STW] == S_IDLE) begin
+        acks_next[n*CW+:CW] = victim_snoops;
       end else if (rsp_hot[n]) begin
         acks_next[n*CW+:CW] = acks_reg[n*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
       end else begin
@@ -337,24 +339,25 @@ module bz_recall (
   integer m;
   always @(posedge clk) begin
     for (m = 0; m < RN; m = m + 1) begin
-      if (vic_hot[m] && state_reg[m*STW+:STW] == S_IDLE) begin
-        sla_reg[m*SW+:SW]                <= vic_sla;
-        vstate_reg[m*`BZ_ST_W+:`BZ_ST_W] <= vic_state;
-        shr_reg[m*`BZ_SHR_W+:`BZ_SHR_W]  <= vic_shr;
-        acks_reg[m*CW+:CW]               <= vic_snoops;
-        has_line_reg[m]                  <= 1'b0;
-        data_exp_reg[m]                  <= 1'b0;
-        beats_reg[m*BW+:BW]              <= {BW{1'b0}};
+      if (victim_hot[m] && state_reg[m*STW+:STW] == S_IDLE) begin
+        slice_addr_reg[m*SW+:SW]                    <= victim_slice_addr;
+        vstate_reg[m*`BZ_ST_W+:`BZ_ST_W]            <= victim_state;
+        sharers_reg[m*`BZ_SHARERS_W+:`BZ_SHARERS_W] <= victim_sharers;
+        acks_reg[m*CW+:CW]                          <= victim_snoops;
+        has_line_reg[m]                             <= 1'b0;
+        data_exp_reg[m]                             <= 1'b0;
+        beats_reg[m*BUFFER_WRITE+:BUFFER_WRITE]     <= {BUFFER_WRITE{1'b0}};
       end else begin
         if (rsp_hot[m]) begin
           acks_reg[m*CW+:CW] <= acks_reg[m*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
           if (rcl_rsp_flit[`BZ_RSP_DATA_HOME]) data_exp_reg[m] <= 1'b1;
         end
         // the two beats of a line arrive in either order, so the write waits for both
-        if (dat_hot[m] && !data_in[m]) beats_reg[m*BW+:BW] <= beats_reg[m*BW+:BW] + 1'b1;
-        if (rdb_take && rdb_idx_reg == m[RW-1:0]) begin
+        if (dat_hot[m] && !data_in[m])
+          beats_reg[m*BUFFER_WRITE+:BUFFER_WRITE] <= beats_reg[m*BUFFER_WRITE+:BUFFER_WRITE] + 1'b1;
+        if (recall_db_line_take && recall_db_line_idx_reg == m[RW-1:0]) begin
           has_line_reg[m]    <= 1'b1;
-          line_reg[m*DW+:DW] <= rdb_line;
+          line_reg[m*DW+:DW] <= recall_db_line_line;
         end
       end
     end
@@ -363,36 +366,36 @@ module bz_recall (
   // port registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdb_valid_reg  <= 1'b0;
-      rj_valid_reg   <= 1'b0;
-      rwr_valid_reg  <= 1'b0;
-      rrel_valid_reg <= 1'b0;
-      done_valid_reg <= 1'b0;
-      rdb_ptr_reg    <= {RW{1'b0}};
-      job_ptr_reg    <= {RW{1'b0}};
-      wr_ptr_reg     <= {RW{1'b0}};
-      rel_ptr_reg    <= {RW{1'b0}};
-      done_ptr_reg   <= {RW{1'b0}};
+      recall_db_line_valid_reg <= 1'b0;
+      recall_job_valid_reg     <= 1'b0;
+      recall_write_valid_reg   <= 1'b0;
+      recall_release_valid_reg <= 1'b0;
+      done_valid_reg           <= 1'b0;
+      recall_db_line_ptr_reg   <= {RW{1'b0}};
+      job_ptr_reg              <= {RW{1'b0}};
+      wr_ptr_reg               <= {RW{1'b0}};
+      rel_ptr_reg              <= {RW{1'b0}};
+      done_ptr_reg             <= {RW{1'b0}};
     end else begin
-      if (rdb_load) begin
-        rdb_valid_reg <= 1'b1;
-        rdb_ptr_reg   <= rdb_pick + 1'b1;
-      end else if (rdb_ready) begin
-        rdb_valid_reg <= 1'b0;
+      if (recall_db_line_load) begin
+        recall_db_line_valid_reg <= 1'b1;
+        recall_db_line_ptr_reg   <= recall_db_line_pick + 1'b1;
+      end else if (recall_db_line_ready) begin
+        recall_db_line_valid_reg <= 1'b0;
       end
       if (job_load) begin
-        rj_valid_reg <= 1'b1;
-        job_ptr_reg  <= job_pick + 1'b1;
-      end else if (rj_ready) begin
-        rj_valid_reg <= 1'b0;
+        recall_job_valid_reg <= 1'b1;
+        job_ptr_reg <= job_pick + 1'b1;
+      end else if (recall_job_ready) begin
+        recall_job_valid_reg <= 1'b0;
       end
       if (wr_load) begin
-        rwr_valid_reg <= 1'b1;
+        recall_write_valid_reg <= 1'b1;
         wr_ptr_reg    <= wr_pick + 1'b1;
-      end else if (rwr_ready) begin
-        rwr_valid_reg <= 1'b0;
+      end else if (recall_write_ready) begin
+        recall_write_valid_reg <= 1'b0;
       end
-      rrel_valid_reg <= rel_load;
+      recall_release_valid_reg <= rel_load;
       if (rel_load) rel_ptr_reg <= rel_pick + 1'b1;
       done_valid_reg <= done_load;
       if (done_load) done_ptr_reg <= done_pick + 1'b1;
@@ -400,55 +403,55 @@ module bz_recall (
   end
 
   always @(posedge clk) begin
-    if (rdb_load) rdb_idx_reg <= rdb_pick;
+    if (recall_db_line_load) recall_db_line_idx_reg <= recall_db_line_pick;
     if (job_load) begin
-      rj_idx_reg   <= job_pick;
-      rj_la_reg    <= {job_sla, job_low};
-      rj_coarse_reg <= (job_state == `BZ_ST_COARSE);
-      rj_ptr0_v_reg <= (job_state == `BZ_ST_UNIQUE) || (job_state == `BZ_ST_PTR);
-      rj_ptr1_v_reg <= (job_state == `BZ_ST_PTR) && job_shr[`BZ_SHR_PTR1_V];
-      rj_shr_reg    <= job_shr;
+      recall_job_idx_reg   <= job_pick;
+      recall_job_la_reg    <= {job_slice_addr, job_low};
+      recall_job_coarse_reg <= (job_state == `BZ_ST_COARSE);
+      recall_job_ptr0_v_reg <= (job_state == `BZ_ST_UNIQUE) || (job_state == `BZ_ST_PTR);
+      recall_job_ptr1_v_reg <= (job_state == `BZ_ST_PTR) && job_sharers[`BZ_SHARERS_PTR1_V];
+      recall_job_sharers_reg    <= job_sharers;
     end
     if (wr_load) begin
-      rwr_idx_reg  <= wr_pick;
-      rwr_sla_reg  <= sla_reg[wr_pick*SW+:SW];
-      rwr_line_reg <= line_reg[wr_pick*DW+:DW];
+      recall_write_idx_reg <= wr_pick;
+      recall_write_slice_addr_reg <= slice_addr_reg[wr_pick*SW+:SW];
+      recall_write_line_reg <= line_reg[wr_pick*DW+:DW];
     end
-    if (rel_load) rrel_line_reg <= line_reg[rel_pick*DW+:DW];
+    if (rel_load) recall_release_line_reg <= line_reg[rel_pick*DW+:DW];
     if (done_load) done_idx_reg <= done_pick;
   end
 
   // outputs
-  assign rcl_free       = rcl_free_reg;
-  assign rcl_valid      = rcl_valid_reg;
-  assign rcl_expect     = rcl_expect_reg;
-  assign rcl_sla        = sla_reg;
-  assign rcl_done_valid = done_valid_reg;
-  assign rcl_done_idx   = done_idx_reg;
+  assign rcl_free                = rcl_free_reg;
+  assign rcl_valid               = rcl_valid_reg;
+  assign rcl_expect              = rcl_expect_reg;
+  assign rcl_slice_addr          = slice_addr_reg;
+  assign rcl_done_valid          = done_valid_reg;
+  assign rcl_done_idx            = done_idx_reg;
 
-  assign rdb_valid      = rdb_valid_reg;
-  assign rdb_hid        = entry_hid(rdb_idx_reg);
+  assign recall_db_line_valid    = recall_db_line_valid_reg;
+  assign recall_db_line_hid      = entry_hid(recall_db_line_idx_reg);
 
-  assign rj_valid       = rj_valid_reg;
-  assign rj_hid         = entry_hid(rj_idx_reg);
-  assign rj_la          = rj_la_reg;
-  assign rj_op          = `BZ_SNP_RECALL;
-  assign rj_coarse      = rj_coarse_reg;
-  assign rj_ptr0        = rj_shr_reg[`BZ_SHR_PTR0];
-  assign rj_ptr0_v      = rj_ptr0_v_reg;
-  assign rj_ptr1        = rj_shr_reg[`BZ_SHR_PTR1];
-  assign rj_ptr1_v      = rj_ptr1_v_reg;
-  assign rj_vec         = rj_shr_reg[`BZ_SHR_VEC];
-  assign rj_excl        = {`BZ_AGENT_W{1'b0}};
-  assign rj_excl_v      = 1'b0;
+  assign recall_job_valid        = recall_job_valid_reg;
+  assign recall_job_hid          = entry_hid(recall_job_idx_reg);
+  assign recall_job_la           = recall_job_la_reg;
+  assign recall_job_op           = `BZ_SNP_RECALL;
+  assign recall_job_coarse       = recall_job_coarse_reg;
+  assign recall_job_ptr0         = recall_job_sharers_reg[`BZ_SHARERS_PTR0];
+  assign recall_job_ptr0_v       = recall_job_ptr0_v_reg;
+  assign recall_job_ptr1         = recall_job_sharers_reg[`BZ_SHARERS_PTR1];
+  assign recall_job_ptr1_v       = recall_job_ptr1_v_reg;
+  assign recall_job_vec          = recall_job_sharers_reg[`BZ_SHARERS_VEC];
+  assign recall_job_excl         = {`BZ_AGENT_W{1'b0}};
+  assign recall_job_excl_v       = 1'b0;
 
-  assign rwr_valid      = rwr_valid_reg;
-  assign rwr_hid        = entry_hid(rwr_idx_reg);
-  assign rwr_sla        = rwr_sla_reg;
-  assign rwr_line       = rwr_line_reg;
-  assign rwr_release    = 1'b1;
+  assign recall_write_valid      = recall_write_valid_reg;
+  assign recall_write_hid        = entry_hid(recall_write_idx_reg);
+  assign recall_write_slice_addr = recall_write_slice_addr_reg;
+  assign recall_write_line       = recall_write_line_reg;
+  assign recall_write_release    = 1'b1;
 
-  assign rrel_valid     = rrel_valid_reg;
-  assign rrel_line      = rrel_line_reg;
+  assign recall_release_valid    = recall_release_valid_reg;
+  assign recall_release_line     = recall_release_line_reg;
 
 endmodule

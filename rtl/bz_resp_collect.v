@@ -27,9 +27,9 @@ module bz_resp_collect (
     output reg  [   `BZ_RSP_W-1:0] rcl_rsp_flit,
 
     // returned shared credits
-    output reg                   crd_ret_valid,
-    output reg [`BZ_AGENT_W-1:0] crd_ret_agent,
-    output reg [            2:0] crd_ret_count,
+    output reg                   credit_ret_valid,
+    output reg [`BZ_AGENT_W-1:0] credit_ret_agent,
+    output reg [            2:0] credit_ret_count,
 
     // dropped flits
     output reg                   proto_err,
@@ -50,7 +50,7 @@ module bz_resp_collect (
   wire is_rcl = (hid >> `BZ_RCL_BITS) == RCL_TAG;
   wire is_snp_resp = op == `BZ_RSP_SNP_RESP;
   wire is_comp_ack = op == `BZ_RSP_COMP_ACK;
-  wire is_crd_ret = op == `BZ_RSP_CREDIT_RET;
+  wire is_credit_ret = op == `BZ_RSP_CREDIT_RET;
 
   // the event registered last cycle has not reached its tracker yet
   wire last_snp = evt_valid && !evt_ack && (evt_trk == trk) && exp_snp_last[trk];
@@ -60,37 +60,37 @@ module bz_resp_collect (
                                    ((is_snp_resp && exp_snp[trk] && !last_snp) ||
                                     (is_comp_ack && exp_ack[trk] && !last_ack));
   wire to_rcl = rsp_valid && is_rcl && is_snp_resp && rcl_expect[rcl];
-  wire to_crd = rsp_valid && is_crd_ret && (count != 3'd0);
+  wire to_credit = rsp_valid && is_credit_ret && (count != 3'd0);
 
   assign rsp_ready = 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      evt_valid     <= 1'b0;
-      rcl_rsp_valid <= 1'b0;
-      crd_ret_valid <= 1'b0;
-      proto_err     <= 1'b0;
+      evt_valid        <= 1'b0;
+      rcl_rsp_valid    <= 1'b0;
+      credit_ret_valid <= 1'b0;
+      proto_err        <= 1'b0;
     end else begin
-      evt_valid     <= to_trk;
-      rcl_rsp_valid <= to_rcl;
-      crd_ret_valid <= to_crd;
-      proto_err     <= rsp_valid && !to_trk && !to_rcl && !to_crd;
+      evt_valid        <= to_trk;
+      rcl_rsp_valid    <= to_rcl;
+      credit_ret_valid <= to_credit;
+      proto_err        <= rsp_valid && !to_trk && !to_rcl && !to_credit;
     end
   end
 
   always @(posedge clk) begin
     if (rsp_valid) begin
-      evt_trk        <= trk;
-      evt_ack        <= is_comp_ack;
-      evt_fwded      <= rsp_flit[`BZ_RSP_FWDED];
-      evt_data_home  <= rsp_flit[`BZ_RSP_DATA_HOME];
-      evt_wbb        <= rsp_flit[`BZ_RSP_WBB];
-      rcl_rsp_idx    <= rcl;
-      rcl_rsp_flit   <= rsp_flit;
-      crd_ret_agent  <= rsp_flit[`BZ_RSP_NODE];
-      crd_ret_count  <= count;
-      proto_err_node <= rsp_flit[`BZ_RSP_NODE];
-      proto_err_hid  <= hid;
+      evt_trk          <= trk;
+      evt_ack          <= is_comp_ack;
+      evt_fwded        <= rsp_flit[`BZ_RSP_FWDED];
+      evt_data_home    <= rsp_flit[`BZ_RSP_DATA_HOME];
+      evt_wbb          <= rsp_flit[`BZ_RSP_WBB];
+      rcl_rsp_idx      <= rcl;
+      rcl_rsp_flit     <= rsp_flit;
+      credit_ret_agent <= rsp_flit[`BZ_RSP_NODE];
+      credit_ret_count <= count;
+      proto_err_node   <= rsp_flit[`BZ_RSP_NODE];
+      proto_err_hid    <= hid;
     end
   end
 

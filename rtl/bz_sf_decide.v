@@ -1,31 +1,31 @@
 `include "bz_defs.vh"
 
 module bz_sf_decide (
-    input  wire [  `BZ_SFOP_W-1:0] op,
-    input  wire [    `BZ_OP_W-1:0] req_op,
-    input  wire [  `BZ_KIND_W-1:0] kind,
-    input  wire [ `BZ_AGENT_W-1:0] agent,
-    input  wire                    drained,
-    input  wire [  `BZ_GROUPS-1:0] mask,
-    input  wire                    hit,
-    input  wire [    `BZ_ST_W-1:0] state,
-    input  wire [   `BZ_SHR_W-1:0] shr,
-    output reg  [   `BZ_ACT_W-1:0] act,
-    output reg  [ `BZ_GRANT_W-1:0] grant,
-    output reg  [`BZ_SNPCNT_W-1:0] snp_cnt,
-    output reg  [    `BZ_ST_W-1:0] new_state,
-    output reg  [   `BZ_SHR_W-1:0] new_shr,
-    output reg  [    `BZ_ST_W-1:0] out_state,
-    output reg  [   `BZ_SHR_W-1:0] out_shr,
-    output wire                    keep,
-    output wire                    touch,
-    output wire                    write
+    input  wire [   `BZ_SFOP_W-1:0] op,
+    input  wire [     `BZ_OP_W-1:0] req_op,
+    input  wire [   `BZ_KIND_W-1:0] kind,
+    input  wire [  `BZ_AGENT_W-1:0] agent,
+    input  wire                     drained,
+    input  wire [   `BZ_GROUPS-1:0] mask,
+    input  wire                     hit,
+    input  wire [     `BZ_ST_W-1:0] state,
+    input  wire [`BZ_SHARERS_W-1:0] sharers,
+    output reg  [    `BZ_ACT_W-1:0] act,
+    output reg  [  `BZ_GRANT_W-1:0] grant,
+    output reg  [ `BZ_SNPCNT_W-1:0] snp_cnt,
+    output reg  [     `BZ_ST_W-1:0] new_state,
+    output reg  [`BZ_SHARERS_W-1:0] new_sharers,
+    output reg  [     `BZ_ST_W-1:0] out_state,
+    output reg  [`BZ_SHARERS_W-1:0] out_sharers,
+    output wire                     keep,
+    output wire                     touch,
+    output wire                     write
 );
 
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
   localparam GROUPS = `BZ_GROUPS;
-  localparam SHR_W = `BZ_SHR_W;
+  localparam SHARERS_W = `BZ_SHARERS_W;
   localparam CNT_W = `BZ_SNPCNT_W;
   localparam GROUP_SHIFT = AGENT_W - GROUP_W;
   localparam [CNT_W-1:0] CNT_ONE = 1;
@@ -53,10 +53,10 @@ module bz_sf_decide (
   assign is_ptr      = hit && (state == `BZ_ST_PTR);
   assign is_coarse   = hit && (state == `BZ_ST_COARSE);
   assign is_shared   = is_ptr || is_coarse;
-  assign owner       = shr[`BZ_SHR_PTR0];
-  assign ptr1        = shr[`BZ_SHR_PTR1];
-  assign ptr1_v      = shr[`BZ_SHR_PTR1_V];
-  assign vec         = shr[`BZ_SHR_VEC];
+  assign owner       = sharers[`BZ_SHARERS_PTR0];
+  assign ptr1        = sharers[`BZ_SHARERS_PTR1];
+  assign ptr1_v      = sharers[`BZ_SHARERS_PTR1_V];
+  assign vec         = sharers[`BZ_SHARERS_VEC];
   assign group_r     = agent[AGENT_W-1:GROUP_SHIFT];
   assign group_r_bit = {{(GROUPS - 1) {1'b0}}, 1'b1} << group_r;
   assign owner_is_r  = (owner == agent);
@@ -95,24 +95,24 @@ module bz_sf_decide (
   end
 
   // sharer field with R added
-  reg [ST_BITS-1:0] add_state;
-  reg [  SHR_W-1:0] add_shr;
+  reg [  ST_BITS-1:0] add_state;
+  reg [SHARERS_W-1:0] add_sharers;
 
   always @* begin
-    add_state = state;
-    add_shr   = shr;
+    add_state   = state;
+    add_sharers = sharers;
     if (is_unique) begin
       if (!owner_is_r) begin
-        add_state = `BZ_ST_PTR;
-        add_shr   = {{(SHR_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, agent, owner};
+        add_state   = `BZ_ST_PTR;
+        add_sharers = {{(SHARERS_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, agent, owner};
       end
     end else if (is_ptr) begin
       if (!ptr_names_r) begin
         if (!ptr1_v) begin
-          add_shr = {{(SHR_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, agent, owner};
+          add_sharers = {{(SHARERS_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, agent, owner};
         end else begin
           add_state = `BZ_ST_COARSE;
-          add_shr = {
+          add_sharers = {
             1'b0,
             group_r_bit | ({{(GROUPS - 1) {1'b0}}, 1'b1} << owner[AGENT_W-1:GROUP_SHIFT])
                            | ({{(GROUPS - 1) {1'b0}}, 1'b1} << ptr1[AGENT_W-1:GROUP_SHIFT])
@@ -120,44 +120,44 @@ module bz_sf_decide (
         end
       end
     end else if (is_coarse) begin
-      add_shr = {1'b0, vec | group_r_bit};
+      add_sharers = {1'b0, vec | group_r_bit};
     end
   end
 
   // sharer field with R removed where precise
-  reg [ST_BITS-1:0] rem_state;
-  reg [  SHR_W-1:0] rem_shr;
+  reg [  ST_BITS-1:0] rem_state;
+  reg [SHARERS_W-1:0] rem_sharers;
 
   always @* begin
-    rem_state = hit ? state : `BZ_ST_INV;
-    rem_shr   = hit ? shr : {SHR_W{1'b0}};
+    rem_state   = hit ? state : `BZ_ST_INV;
+    rem_sharers = hit ? sharers : {SHARERS_W{1'b0}};
     if (is_unique && owner_is_r) begin
-      rem_state = `BZ_ST_INV;
-      rem_shr   = {SHR_W{1'b0}};
+      rem_state   = `BZ_ST_INV;
+      rem_sharers = {SHARERS_W{1'b0}};
     end else if (is_ptr && ptr0_is_r) begin
       if (ptr1_v) begin
-        rem_shr = {{(SHR_W - AGENT_W) {1'b0}}, ptr1};
+        rem_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, ptr1};
       end else begin
-        rem_state = `BZ_ST_INV;
-        rem_shr   = {SHR_W{1'b0}};
+        rem_state   = `BZ_ST_INV;
+        rem_sharers = {SHARERS_W{1'b0}};
       end
     end else if (is_ptr && ptr1_is_r) begin
-      rem_shr = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+      rem_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, owner};
     end
   end
 
   // masked holders and the entry without them
-  wire [ GROUPS-1:0] owner_bit;
-  wire [ GROUPS-1:0] ptr1_bit;
-  wire               owner_masked;
-  wire               ptr1_masked;
-  wire [ GROUPS-1:0] vec_masked;
-  wire [ GROUPS-1:0] vec_left;
-  reg                drain_hit;
-  reg  [ST_BITS-1:0] drain_state;
-  reg  [  SHR_W-1:0] drain_shr;
-  reg  [ST_BITS-1:0] left_state;
-  reg  [  SHR_W-1:0] left_shr;
+  wire [   GROUPS-1:0] owner_bit;
+  wire [   GROUPS-1:0] ptr1_bit;
+  wire                 owner_masked;
+  wire                 ptr1_masked;
+  wire [   GROUPS-1:0] vec_masked;
+  wire [   GROUPS-1:0] vec_left;
+  reg                  drain_hit;
+  reg  [  ST_BITS-1:0] drain_state;
+  reg  [SHARERS_W-1:0] drain_sharers;
+  reg  [  ST_BITS-1:0] left_state;
+  reg  [SHARERS_W-1:0] left_sharers;
 
   assign owner_bit    = {{(GROUPS - 1) {1'b0}}, 1'b1} << owner[AGENT_W-1:GROUP_SHIFT];
   assign ptr1_bit     = {{(GROUPS - 1) {1'b0}}, 1'b1} << ptr1[AGENT_W-1:GROUP_SHIFT];
@@ -169,37 +169,37 @@ module bz_sf_decide (
   always @* begin
     drain_hit   = 1'b0;
     drain_state = state;
-    drain_shr   = {SHR_W{1'b0}};
+    drain_sharers   = {SHARERS_W{1'b0}};
     left_state  = `BZ_ST_INV;
-    left_shr    = {SHR_W{1'b0}};
+    left_sharers    = {SHARERS_W{1'b0}};
     if (is_unique) begin
       drain_hit = owner_masked;
-      drain_shr = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+      drain_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, owner};
       if (!owner_masked) begin
-        left_state = state;
-        left_shr   = shr;
+        left_state   = state;
+        left_sharers = sharers;
       end
     end else if (is_ptr) begin
       drain_hit = owner_masked || ptr1_masked;
       if (owner_masked && ptr1_masked) begin
-        drain_shr = {{(SHR_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, ptr1, owner};
+        drain_sharers = {{(SHARERS_W - 2 * AGENT_W - 1) {1'b0}}, 1'b1, ptr1, owner};
       end else if (owner_masked) begin
-        drain_shr = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+        drain_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, owner};
         if (ptr1_v) begin
-          left_state = `BZ_ST_PTR;
-          left_shr   = {{(SHR_W - AGENT_W) {1'b0}}, ptr1};
+          left_state   = `BZ_ST_PTR;
+          left_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, ptr1};
         end
       end else begin
-        drain_shr  = {{(SHR_W - AGENT_W) {1'b0}}, ptr1};
+        drain_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, ptr1};
         left_state = `BZ_ST_PTR;
-        left_shr   = {{(SHR_W - AGENT_W) {1'b0}}, owner};
+        left_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, owner};
       end
     end else if (is_coarse) begin
       drain_hit = |vec_masked;
-      drain_shr = {1'b0, vec_masked};
+      drain_sharers = {1'b0, vec_masked};
       if (|vec_left) begin
-        left_state = `BZ_ST_COARSE;
-        left_shr   = {1'b0, vec_left};
+        left_state   = `BZ_ST_COARSE;
+        left_sharers = {1'b0, vec_left};
       end
     end
   end
@@ -215,53 +215,53 @@ module bz_sf_decide (
   end
 
   // transaction table
-  wire [  SHR_W-1:0] unique_r_shr;
-  wire [ST_BITS-1:0] old_state;
-  wire [  SHR_W-1:0] old_shr;
+  wire [SHARERS_W-1:0] unique_r_sharers;
+  wire [  ST_BITS-1:0] old_state;
+  wire [SHARERS_W-1:0] old_sharers;
 
-  assign unique_r_shr = {{(SHR_W - AGENT_W) {1'b0}}, agent};
-  assign old_state    = hit ? state : `BZ_ST_INV;
-  assign old_shr      = hit ? shr : {SHR_W{1'b0}};
+  assign unique_r_sharers = {{(SHARERS_W - AGENT_W) {1'b0}}, agent};
+  assign old_state        = hit ? state : `BZ_ST_INV;
+  assign old_sharers      = hit ? sharers : {SHARERS_W{1'b0}};
 
   always @* begin
-    act       = `BZ_ACT_ERR;
-    grant     = `BZ_GRANT_COPY;
-    snp_cnt   = {CNT_W{1'b0}};
-    new_state = old_state;
-    new_shr   = old_shr;
-    out_state = old_state;
-    out_shr   = old_shr;
+    act         = `BZ_ACT_ERR;
+    grant       = `BZ_GRANT_COPY;
+    snp_cnt     = {CNT_W{1'b0}};
+    new_state   = old_state;
+    new_sharers = old_sharers;
+    out_state   = old_state;
+    out_sharers = old_sharers;
     if (op == `BZ_SFOP_REMOVE) begin
-      act       = `BZ_ACT_NONE;
-      new_state = rem_state;
-      new_shr   = rem_shr;
+      act         = `BZ_ACT_NONE;
+      new_state   = rem_state;
+      new_sharers = rem_sharers;
     end else if (drained) begin
       act = `BZ_ACT_ERR;
     end else begin
       case (req_op)
         `BZ_OP_RD_SHARED: begin
           if (is_unique && !owner_is_r) begin
-            act       = `BZ_ACT_FWD;
-            grant     = `BZ_GRANT_S;
-            snp_cnt   = CNT_ONE;
-            new_state = add_state;
-            new_shr   = add_shr;
+            act         = `BZ_ACT_FWD;
+            grant       = `BZ_GRANT_S;
+            snp_cnt     = CNT_ONE;
+            new_state   = add_state;
+            new_sharers = add_sharers;
           end else if (is_shared) begin
-            act       = `BZ_ACT_RD;
-            grant     = `BZ_GRANT_S;
-            new_state = add_state;
-            new_shr   = add_shr;
+            act         = `BZ_ACT_RD;
+            grant       = `BZ_GRANT_S;
+            new_state   = add_state;
+            new_sharers = add_sharers;
           end else begin
-            act       = `BZ_ACT_RD;
-            grant     = `BZ_GRANT_E;
-            new_state = `BZ_ST_UNIQUE;
-            new_shr   = unique_r_shr;
+            act         = `BZ_ACT_RD;
+            grant       = `BZ_GRANT_E;
+            new_state   = `BZ_ST_UNIQUE;
+            new_sharers = unique_r_sharers;
           end
         end
         `BZ_OP_RD_UNIQUE, `BZ_OP_UPGRADE: begin
-          grant     = `BZ_GRANT_E;
-          new_state = `BZ_ST_UNIQUE;
-          new_shr   = unique_r_shr;
+          grant       = `BZ_GRANT_E;
+          new_state   = `BZ_ST_UNIQUE;
+          new_sharers = unique_r_sharers;
           if (is_unique && !owner_is_r) begin
             act     = `BZ_ACT_FWD;
             snp_cnt = CNT_ONE;
@@ -285,25 +285,25 @@ module bz_sf_decide (
         end
         `BZ_OP_WRITEBACK: begin
           if (is_unique && owner_is_r) begin
-            act       = `BZ_ACT_SEND_DATA;
-            new_state = `BZ_ST_INV;
-            new_shr   = {SHR_W{1'b0}};
+            act         = `BZ_ACT_SEND_DATA;
+            new_state   = `BZ_ST_INV;
+            new_sharers = {SHARERS_W{1'b0}};
           end else begin
-            act       = `BZ_ACT_COMP;
-            new_state = rem_state;
-            new_shr   = rem_shr;
+            act         = `BZ_ACT_COMP;
+            new_state   = rem_state;
+            new_sharers = rem_sharers;
           end
         end
         `BZ_OP_EVICT: begin
-          act       = `BZ_ACT_COMP;
-          new_state = rem_state;
-          new_shr   = rem_shr;
+          act         = `BZ_ACT_COMP;
+          new_state   = rem_state;
+          new_sharers = rem_sharers;
         end
         `BZ_OP_ATOMIC: begin
-          act       = `BZ_ACT_RECALL_RD;
-          snp_cnt   = count_all;
-          new_state = `BZ_ST_INV;
-          new_shr   = {SHR_W{1'b0}};
+          act         = `BZ_ACT_RECALL_RD;
+          snp_cnt     = count_all;
+          new_state   = `BZ_ST_INV;
+          new_sharers = {SHARERS_W{1'b0}};
         end
         `BZ_OP_IO_READ: begin
           if (is_unique) begin
@@ -314,19 +314,19 @@ module bz_sf_decide (
           end
         end
         `BZ_OP_IO_WRITE, `BZ_OP_IO_WRITE_PART: begin
-          act       = `BZ_ACT_INV_WR;
-          snp_cnt   = count_all;
-          new_state = `BZ_ST_INV;
-          new_shr   = {SHR_W{1'b0}};
+          act         = `BZ_ACT_INV_WR;
+          snp_cnt     = count_all;
+          new_state   = `BZ_ST_INV;
+          new_sharers = {SHARERS_W{1'b0}};
         end
         `BZ_OP_DRAIN: begin
           act = `BZ_ACT_NONE;
           if (drain_hit) begin
-            act       = `BZ_ACT_DRAIN;
-            new_state = left_state;
-            new_shr   = left_shr;
-            out_state = drain_state;
-            out_shr   = drain_shr;
+            act         = `BZ_ACT_DRAIN;
+            new_state   = left_state;
+            new_sharers = left_sharers;
+            out_state   = drain_state;
+            out_sharers = drain_sharers;
             if (is_unique) begin
               snp_cnt = CNT_ONE;
             end else if (is_ptr) begin

@@ -2,29 +2,29 @@
 
 module bz_sf_outcome (
     // access in F2
-    input wire [  `BZ_SLA_W-1:0] sla,
+    input wire [`BZ_SLICE_ADDR_W-1:0] slice_addr,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the state fields are read
-    input wire [  `BZ_ROW_W-1:0] row,
+    input wire [       `BZ_ROW_W-1:0] row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                   any_err,
-    input wire                   hit_any,
-    input wire                   keep,
-    input wire                   waiter,
-    input wire                   way_block,
-    input wire                   rcl_block,
-    input wire [`BZ_SF_WAYS-1:0] busy_f1,
-    input wire                   younger_same_set,
+    input wire                        any_err,
+    input wire                        hit_any,
+    input wire                        keep,
+    input wire                        waiter,
+    input wire                        way_block,
+    input wire                        rcl_block,
+    input wire [     `BZ_SF_WAYS-1:0] busy_f1,
+    input wire                        younger_same_set,
 
     // recall entries and victims of older accesses
-    input wire [   `BZ_RCL_N-1:0] rcl_match,
-    input wire [   `BZ_RCL_N-1:0] rcl_free,
-    input wire                    f4_vic_valid,
-    input wire [`BZ_RCL_BITS-1:0] f4_vic_idx,
-    input wire [   `BZ_SLA_W-1:0] f4_vic_sla,
-    input wire                    f5_vic_valid,
-    input wire [`BZ_RCL_BITS-1:0] f5_vic_idx,
-    input wire [   `BZ_SLA_W-1:0] f5_vic_sla,
+    input wire [       `BZ_RCL_N-1:0] rcl_match,
+    input wire [       `BZ_RCL_N-1:0] rcl_free,
+    input wire                        f4_victim_valid,
+    input wire [    `BZ_RCL_BITS-1:0] f4_victim_idx,
+    input wire [`BZ_SLICE_ADDR_W-1:0] f4_victim_slice_addr,
+    input wire                        f5_victim_valid,
+    input wire [    `BZ_RCL_BITS-1:0] f5_victim_idx,
+    input wire [`BZ_SLICE_ADDR_W-1:0] f5_victim_slice_addr,
 
     // ways held or claimed by older accesses
     input wire                    f3_valid,
@@ -48,11 +48,11 @@ module bz_sf_outcome (
   localparam RCL_BITS = `BZ_RCL_BITS;
   localparam ENT_W = `BZ_ENT_W;
   localparam ST_W = `BZ_ST_W;
-  localparam ST_LSB = `BZ_SHR_W;
+  localparam ST_LSB = `BZ_SHARERS_W;
 
   wire [SET_BITS-1:0] set;
 
-  assign set = sla[SET_BITS-1:0];
+  assign set = slice_addr[SET_BITS-1:0];
 
   // lines under recall, including victims not yet in the recall entries
   wire                   vic4_match;
@@ -61,8 +61,8 @@ module bz_sf_outcome (
   reg     [RCL_BITS-1:0] rcl_match_idx;
   integer                match_index;
 
-  assign vic4_match = f4_vic_valid && (f4_vic_sla == sla);
-  assign vic5_match = f5_vic_valid && (f5_vic_sla == sla);
+  assign vic4_match = f4_victim_valid && (f4_victim_slice_addr == slice_addr);
+  assign vic5_match = f5_victim_valid && (f5_victim_slice_addr == slice_addr);
   assign line_match = (|rcl_match) || vic4_match || vic5_match;
 
   always @* begin
@@ -102,7 +102,7 @@ module bz_sf_outcome (
       .younger_same_set(younger_same_set),
       .rcl_free        (rcl_free),
       .older_claim_f3  (f3_valid && f3_alloc),
-      .older_claim_f4  (f4_vic_valid),
+      .older_claim_f4  (f4_victim_valid),
       .invalid_certain (invalid_certain),
       .way_certain     (way_certain),
       .rcl_certain     (rcl_certain)
@@ -122,7 +122,7 @@ module bz_sf_outcome (
     end else if (line_match) begin
       status = `BZ_SFST_WAIT_RCL_LINE;
       if (!(|rcl_match)) begin
-        rcl_idx = vic4_match ? f4_vic_idx : f5_vic_idx;
+        rcl_idx = vic4_match ? f4_victim_idx : f5_victim_idx;
       end
     end else if (alloc_need && (block_way || (!invalid_certain && !way_certain))) begin
       status = `BZ_SFST_WAIT_WAY;

@@ -1,81 +1,81 @@
 `include "bz_defs.vh"
 
 module bz_sf_pipe (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    output wire                           init_done,
-    input  wire                           lk_valid,
-    output wire                           lk_ready,
-    input  wire [         `BZ_SFOP_W-1:0] lk_op,
-    input  wire [          `BZ_HID_W-1:0] lk_hid,
-    input  wire [          `BZ_SLA_W-1:0] lk_sla,
-    input  wire [           `BZ_OP_W-1:0] lk_req_op,
-    input  wire [        `BZ_AGENT_W-1:0] lk_agent,
-    input  wire [         `BZ_KIND_W-1:0] lk_kind,
-    input  wire                           lk_waiter,
-    output wire                           f1_valid,
-    output wire [          `BZ_HID_W-1:0] f1_hid,
-    output wire [       `BZ_SET_BITS-1:0] f1_set,
-    input  wire                           f1_way_block,
-    input  wire                           f1_rcl_block,
-    output wire                           f2_valid,
-    output wire [          `BZ_HID_W-1:0] f2_hid,
-    output wire [       `BZ_SET_BITS-1:0] f2_set,
-    output wire                           f3_valid,
-    output wire [          `BZ_HID_W-1:0] f3_hid,
-    output wire [         `BZ_SFST_W-1:0] f3_status,
-    output wire [       `BZ_RCL_BITS-1:0] f3_rcl_idx,
-    output wire [          `BZ_ACT_W-1:0] f3_act,
-    output wire [        `BZ_GRANT_W-1:0] f3_grant,
-    output wire [           `BZ_ST_W-1:0] f3_state,
-    output wire [        `BZ_AGENT_W-1:0] f3_owner,
-    output wire [        `BZ_AGENT_W-1:0] f3_ptr1,
-    output wire                           f3_ptr1_v,
-    output wire [         `BZ_GROUPS-1:0] f3_vec,
-    output wire [       `BZ_SNPCNT_W-1:0] f3_snp_cnt,
-    output wire [       `BZ_SET_BITS-1:0] f3_set,
-    output wire [          `BZ_WAY_W-1:0] f3_way,
-    output wire                           f3_alloc,
-    input  wire                           rel_valid,
-    input  wire [          `BZ_HID_W-1:0] rel_hid,
-    input  wire [          `BZ_RCL_N-1:0] rcl_free,
-    input  wire [          `BZ_RCL_N-1:0] rcl_valid,
-    input  wire [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
-    output wire                           vic_valid,
-    output wire [       `BZ_RCL_BITS-1:0] vic_idx,
-    output wire [          `BZ_SLA_W-1:0] vic_sla,
-    output wire [           `BZ_ST_W-1:0] vic_state,
-    output wire [          `BZ_SHR_W-1:0] vic_shr,
-    output wire                           ecc_valid,
-    output wire                           ecc_double,
-    output wire [       `BZ_SET_BITS-1:0] ecc_set,
-    output wire [          `BZ_WAY_W-1:0] ecc_way,
-    input  wire                           inj_valid,
-    input  wire [          `BZ_ECC_W-1:0] inj_mask,
-    output wire                           inj_done,
-    input  wire                           scrub_enable,
-    input  wire [                   15:0] scrub_interval,
-    output wire [       `BZ_SET_BITS-1:0] scrub_set,
-    output wire                           scrub_pass,
-    input  wire                           drain_active,
-    input  wire [         `BZ_GROUPS-1:0] drain_mask,
-    input  wire                           walk_start,
-    output wire                           walk_end,
-    output wire [       `BZ_SET_BITS-1:0] walk_set,
-    output wire                           walk_hit_valid,
-    input  wire                           walk_hit_ready,
-    output wire [          `BZ_SLA_W-1:0] walk_hit_sla,
-    output wire                           coarse_evt,
-    output wire                           hit_evt,
-    output wire                           miss_evt,
-    output wire                           wait_way_evt,
-    output wire                           wait_rcl_evt
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    output wire                                  init_done,
+    input  wire                                  lookup_valid,
+    output wire                                  lookup_ready,
+    input  wire [                `BZ_SFOP_W-1:0] lookup_op,
+    input  wire [                 `BZ_HID_W-1:0] lookup_hid,
+    input  wire [          `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
+    input  wire [                  `BZ_OP_W-1:0] lookup_req_op,
+    input  wire [               `BZ_AGENT_W-1:0] lookup_agent,
+    input  wire [                `BZ_KIND_W-1:0] lookup_kind,
+    input  wire                                  lookup_waiter,
+    output wire                                  f1_valid,
+    output wire [                 `BZ_HID_W-1:0] f1_hid,
+    output wire [              `BZ_SET_BITS-1:0] f1_set,
+    input  wire                                  f1_way_block,
+    input  wire                                  f1_rcl_block,
+    output wire                                  f2_valid,
+    output wire [                 `BZ_HID_W-1:0] f2_hid,
+    output wire [              `BZ_SET_BITS-1:0] f2_set,
+    output wire                                  f3_valid,
+    output wire [                 `BZ_HID_W-1:0] f3_hid,
+    output wire [                `BZ_SFST_W-1:0] f3_status,
+    output wire [              `BZ_RCL_BITS-1:0] f3_rcl_idx,
+    output wire [                 `BZ_ACT_W-1:0] f3_act,
+    output wire [               `BZ_GRANT_W-1:0] f3_grant,
+    output wire [                  `BZ_ST_W-1:0] f3_state,
+    output wire [               `BZ_AGENT_W-1:0] f3_owner,
+    output wire [               `BZ_AGENT_W-1:0] f3_ptr1,
+    output wire                                  f3_ptr1_v,
+    output wire [                `BZ_GROUPS-1:0] f3_vec,
+    output wire [              `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    output wire [              `BZ_SET_BITS-1:0] f3_set,
+    output wire [                 `BZ_WAY_W-1:0] f3_way,
+    output wire                                  f3_alloc,
+    input  wire                                  rel_valid,
+    input  wire [                 `BZ_HID_W-1:0] rel_hid,
+    input  wire [                 `BZ_RCL_N-1:0] rcl_free,
+    input  wire [                 `BZ_RCL_N-1:0] rcl_valid,
+    input  wire [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
+    output wire                                  victim_valid,
+    output wire [              `BZ_RCL_BITS-1:0] victim_idx,
+    output wire [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    output wire [                  `BZ_ST_W-1:0] victim_state,
+    output wire [             `BZ_SHARERS_W-1:0] victim_sharers,
+    output wire                                  ecc_valid,
+    output wire                                  ecc_double,
+    output wire [              `BZ_SET_BITS-1:0] ecc_set,
+    output wire [                 `BZ_WAY_W-1:0] ecc_way,
+    input  wire                                  inj_valid,
+    input  wire [                 `BZ_ECC_W-1:0] inj_mask,
+    output wire                                  inj_done,
+    input  wire                                  scrub_enable,
+    input  wire [                          15:0] scrub_interval,
+    output wire [              `BZ_SET_BITS-1:0] scrub_set,
+    output wire                                  scrub_pass,
+    input  wire                                  drain_active,
+    input  wire [                `BZ_GROUPS-1:0] drain_mask,
+    input  wire                                  walk_start,
+    output wire                                  walk_end,
+    output wire [              `BZ_SET_BITS-1:0] walk_set,
+    output wire                                  walk_hit_valid,
+    input  wire                                  walk_hit_ready,
+    output wire [          `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
+    output wire                                  coarse_evt,
+    output wire                                  hit_evt,
+    output wire                                  miss_evt,
+    output wire                                  wait_way_evt,
+    output wire                                  wait_rcl_evt
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
   localparam BANK_BITS = `BZ_BANK_BITS;
   localparam ROW_AW = SET_BITS - BANK_BITS;
-  localparam SLA_W = `BZ_SLA_W;
+  localparam SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
   localparam TAG_W = `BZ_TAG_W;
   localparam HID_W = `BZ_HID_W;
   localparam WAYS = `BZ_SF_WAYS;
@@ -85,10 +85,10 @@ module bz_sf_pipe (
   localparam ECC_W = `BZ_ECC_W;
   localparam ROW_W = `BZ_ROW_W;
   localparam ST_W = `BZ_ST_W;
-  localparam SHR_W = `BZ_SHR_W;
+  localparam SHARERS_W = `BZ_SHARERS_W;
   localparam RCL_N = `BZ_RCL_N;
   localparam RCL_BITS = `BZ_RCL_BITS;
-  localparam ST_LSB = SHR_W;
+  localparam ST_LSB = SHARERS_W;
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
   localparam [SET_BITS-1:0] SET_LAST = {SET_BITS{1'b1}};
@@ -117,96 +117,96 @@ module bz_sf_pipe (
   reg  [   ROW_W-1:0] f4_row_reg;
 
   // F0: bank address; a read of the bank that F4 writes waits
-  wire [SET_BITS-1:0] lk_set;
-  wire [   TAG_W-1:0] lk_tag;
+  wire [SET_BITS-1:0] lookup_set;
+  wire [   TAG_W-1:0] lookup_tag;
   wire                bank_conflict;
-  wire                bg_conflict;
-  wire                lk_fire;
-  wire [   ECC_W-1:0] lk_tag_check;
-  wire                bg_fire;
-  wire                bg_walk;
-  wire [SET_BITS-1:0] bg_set;
-  wire [   WAY_W-1:0] bg_from;
+  wire                background_conflict;
+  wire                lookup_fire;
+  wire [   ECC_W-1:0] lookup_tag_check;
+  wire                background_fire;
+  wire                background_walk;
+  wire [SET_BITS-1:0] background_set;
+  wire [   WAY_W-1:0] background_from;
   wire                force_slot;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker only
   wire                scrub_fire;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lk_set = lk_sla[SET_BITS-1:0];
-  assign lk_tag = lk_sla[SLA_W-1:SET_BITS];
+  assign lookup_set = lookup_slice_addr[SET_BITS-1:0];
+  assign lookup_tag = lookup_slice_addr[SLICE_ADDR_W-1:SET_BITS];
 
   generate
     if (BANK_BITS == 0) begin : g_conflict_one
       assign bank_conflict = f4_wr_reg;
-      assign bg_conflict   = f4_wr_reg;
+      assign background_conflict = f4_wr_reg;
     end else begin : g_conflict_multi
-      assign bank_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == lk_set[BANK_BITS-1:0]);
-      assign bg_conflict   = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == bg_set[BANK_BITS-1:0]);
+      assign bank_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == lookup_set[BANK_BITS-1:0]);
+      assign background_conflict   = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == background_set[BANK_BITS-1:0]);
     end
   endgenerate
 
-  assign lk_ready = init_done_reg && !bank_conflict && !force_slot;
-  assign lk_fire  = lk_valid && lk_ready;
+  assign lookup_ready = init_done_reg && !bank_conflict && !force_slot;
+  assign lookup_fire  = lookup_valid && lookup_ready;
 
   // F0: scrub and drain walk reads in slots with no lookup, or in a forced slot
-  reg              f2_walk_reg;
-  reg  [WAY_W-1:0] f2_from_reg;
-  reg  [ROW_W-1:0] f2_row_reg;
-  reg  [SLA_W-1:0] f2_sla_reg;
-  reg              f2_valid_reg;
-  wire             any_err;
+  reg                     f2_walk_reg;
+  reg  [       WAY_W-1:0] f2_from_reg;
+  reg  [       ROW_W-1:0] f2_row_reg;
+  reg  [SLICE_ADDR_W-1:0] f2_slice_addr_reg;
+  reg                     f2_valid_reg;
+  wire                    any_err;
 
   bz_sf_walk u_walk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (init_done_reg),
-      .lk_valid      (lk_valid),
-      .bg_conflict   (bg_conflict),
-      .bg_fire       (bg_fire),
-      .bg_walk       (bg_walk),
-      .bg_set        (bg_set),
-      .bg_from       (bg_from),
-      .force_slot    (force_slot),
-      .scrub_enable  (scrub_enable),
-      .scrub_interval(scrub_interval),
-      .scrub_set     (scrub_set),
-      .res_valid     (f2_valid_reg && f2_walk_reg),
-      .res_set       (f2_sla_reg[SET_BITS-1:0]),
-      .res_from      (f2_from_reg),
-      .res_err       (any_err),
-      .res_row       (f2_row_reg),
-      .drain_mask    (drain_mask),
-      .walk_start    (walk_start),
-      .walk_end      (walk_end),
-      .walk_set      (walk_set),
-      .walk_hit_valid(walk_hit_valid),
-      .walk_hit_ready(walk_hit_ready),
-      .walk_hit_sla  (walk_hit_sla)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (init_done_reg),
+      .lookup_valid       (lookup_valid),
+      .background_conflict(background_conflict),
+      .background_fire    (background_fire),
+      .background_walk    (background_walk),
+      .background_set     (background_set),
+      .background_from    (background_from),
+      .force_slot         (force_slot),
+      .scrub_enable       (scrub_enable),
+      .scrub_interval     (scrub_interval),
+      .scrub_set          (scrub_set),
+      .res_valid          (f2_valid_reg && f2_walk_reg),
+      .res_set            (f2_slice_addr_reg[SET_BITS-1:0]),
+      .res_from           (f2_from_reg),
+      .res_err            (any_err),
+      .res_row            (f2_row_reg),
+      .drain_mask         (drain_mask),
+      .walk_start         (walk_start),
+      .walk_end           (walk_end),
+      .walk_set           (walk_set),
+      .walk_hit_valid     (walk_hit_valid),
+      .walk_hit_ready     (walk_hit_ready),
+      .walk_hit_slice_addr(walk_hit_slice_addr)
   );
 
-  assign scrub_fire = bg_fire && !bg_walk;
+  assign scrub_fire = background_fire && !background_walk;
 
   bz_sf_ecc_enc #(
       .DATA_W(DATA_W)
   ) u_tag_enc (
-      .data ({lk_tag, {(DATA_W - TAG_W) {1'b0}}}),
-      .check(lk_tag_check)
+      .data ({lookup_tag, {(DATA_W - TAG_W) {1'b0}}}),
+      .check(lookup_tag_check)
   );
 
   // F1 registers
-  reg                   f1_valid_reg;
-  reg [      HID_W-1:0] f1_hid_reg;
-  reg [      SLA_W-1:0] f1_sla_reg;
-  reg [ `BZ_SFOP_W-1:0] f1_op_reg;
-  reg [   `BZ_OP_W-1:0] f1_req_op_reg;
-  reg [`BZ_AGENT_W-1:0] f1_agent_reg;
-  reg [ `BZ_KIND_W-1:0] f1_kind_reg;
-  reg                   f1_waiter_reg;
-  reg [      ECC_W-1:0] f1_tag_check_reg;
-  reg                   f1_scrub_reg;
-  reg                   f1_walk_reg;
-  reg [      WAY_W-1:0] f1_from_reg;
+  reg                    f1_valid_reg;
+  reg [       HID_W-1:0] f1_hid_reg;
+  reg [SLICE_ADDR_W-1:0] f1_slice_addr_reg;
+  reg [  `BZ_SFOP_W-1:0] f1_op_reg;
+  reg [    `BZ_OP_W-1:0] f1_req_op_reg;
+  reg [ `BZ_AGENT_W-1:0] f1_agent_reg;
+  reg [  `BZ_KIND_W-1:0] f1_kind_reg;
+  reg                    f1_waiter_reg;
+  reg [       ECC_W-1:0] f1_tag_check_reg;
+  reg                    f1_scrub_reg;
+  reg                    f1_walk_reg;
+  reg [       WAY_W-1:0] f1_from_reg;
 
   // background reads (scrub and drain walk) are marked as scrub from here on
   always @(posedge clk) begin
@@ -215,31 +215,31 @@ module bz_sf_pipe (
       f1_scrub_reg <= 1'b0;
       f1_walk_reg  <= 1'b0;
     end else begin
-      f1_valid_reg <= lk_fire || bg_fire;
-      f1_scrub_reg <= bg_fire;
-      f1_walk_reg  <= bg_fire && bg_walk;
+      f1_valid_reg <= lookup_fire || background_fire;
+      f1_scrub_reg <= background_fire;
+      f1_walk_reg  <= background_fire && background_walk;
     end
   end
 
   always @(posedge clk) begin
-    if (lk_fire) begin
-      f1_hid_reg       <= lk_hid;
-      f1_sla_reg       <= lk_sla;
-      f1_op_reg        <= lk_op;
-      f1_req_op_reg    <= lk_req_op;
-      f1_agent_reg     <= lk_agent;
-      f1_kind_reg      <= lk_kind;
-      f1_waiter_reg    <= lk_waiter;
-      f1_tag_check_reg <= lk_tag_check;
-    end else if (bg_fire) begin
-      f1_sla_reg  <= {{TAG_W{1'b0}}, bg_set};
-      f1_from_reg <= bg_from;
+    if (lookup_fire) begin
+      f1_hid_reg        <= lookup_hid;
+      f1_slice_addr_reg <= lookup_slice_addr;
+      f1_op_reg         <= lookup_op;
+      f1_req_op_reg     <= lookup_req_op;
+      f1_agent_reg      <= lookup_agent;
+      f1_kind_reg       <= lookup_kind;
+      f1_waiter_reg     <= lookup_waiter;
+      f1_tag_check_reg  <= lookup_tag_check;
+    end else if (background_fire) begin
+      f1_slice_addr_reg <= {{TAG_W{1'b0}}, background_set};
+      f1_from_reg <= background_from;
     end
   end
 
   assign f1_valid = f1_valid_reg && !f1_scrub_reg;
   assign f1_hid   = f1_hid_reg;
-  assign f1_set   = f1_sla_reg[SET_BITS-1:0];
+  assign f1_set   = f1_slice_addr_reg[SET_BITS-1:0];
 
   // banks
   wire [ROW_W-1:0] bank_row;
@@ -247,8 +247,8 @@ module bz_sf_pipe (
   bz_sf_bank u_bank (
       .clk   (clk),
       .rst_n (rst_n),
-      .rd_en (lk_fire || bg_fire),
-      .rd_set((lk_valid && !force_slot) ? lk_set : bg_set),
+      .rd_en (lookup_fire || background_fire),
+      .rd_set((lookup_valid && !force_slot) ? lookup_set : background_set),
       .wr_en (f4_wr_reg),
       .wr_all(!init_done_reg),
       .wr_set(init_done_reg ? f4_set_reg : {init_row_reg, {BANK_BITS{1'b0}}}),
@@ -277,14 +277,14 @@ module bz_sf_pipe (
   assign f1_drained = drain_active && f1_copy_op && drain_mask[f1_agent_reg[AGENT_W-1-:GROUP_W]];
 
   bz_sf_compare u_compare (
-      .entries  (f1_row[WAYS*ENT_W-1:0]),
-      .tag      (f1_sla_reg[SLA_W-1:SET_BITS]),
-      .sla      (f1_sla_reg),
-      .rcl_valid(rcl_valid),
-      .rcl_sla  (rcl_sla),
-      .hit      (f1_hit),
-      .syndrome (f1_syndrome),
-      .rcl_match(f1_rcl_match)
+      .entries       (f1_row[WAYS*ENT_W-1:0]),
+      .tag           (f1_slice_addr_reg[SLICE_ADDR_W-1:SET_BITS]),
+      .slice_addr    (f1_slice_addr_reg),
+      .rcl_valid     (rcl_valid),
+      .rcl_slice_addr(rcl_slice_addr),
+      .hit           (f1_hit),
+      .syndrome      (f1_syndrome),
+      .rcl_match     (f1_rcl_match)
   );
 
   // F2 registers
@@ -318,48 +318,48 @@ module bz_sf_pipe (
 
   always @(posedge clk) begin
     if (f1_valid_reg) begin
-      f2_hid_reg       <= f1_hid_reg;
-      f2_sla_reg       <= f1_sla_reg;
-      f2_op_reg        <= f1_op_reg;
-      f2_req_op_reg    <= f1_req_op_reg;
-      f2_agent_reg     <= f1_agent_reg;
-      f2_kind_reg      <= f1_kind_reg;
-      f2_waiter_reg    <= f1_waiter_reg;
-      f2_tag_check_reg <= f1_tag_check_reg;
-      f2_row_reg       <= f1_row;
-      f2_syndrome_reg  <= f1_syndrome;
-      f2_hit_reg       <= f1_scrub_reg ? {WAYS{1'b0}} : f1_hit;
-      f2_rcl_match_reg <= f1_rcl_match;
-      f2_way_block_reg <= f1_way_block;
-      f2_rcl_block_reg <= f1_rcl_block;
-      f2_busy_reg      <= f1_busy;
-      f2_drained_reg   <= f1_drained;
-      f2_from_reg      <= f1_from_reg;
+      f2_hid_reg        <= f1_hid_reg;
+      f2_slice_addr_reg <= f1_slice_addr_reg;
+      f2_op_reg         <= f1_op_reg;
+      f2_req_op_reg     <= f1_req_op_reg;
+      f2_agent_reg      <= f1_agent_reg;
+      f2_kind_reg       <= f1_kind_reg;
+      f2_waiter_reg     <= f1_waiter_reg;
+      f2_tag_check_reg  <= f1_tag_check_reg;
+      f2_row_reg        <= f1_row;
+      f2_syndrome_reg   <= f1_syndrome;
+      f2_hit_reg        <= f1_scrub_reg ? {WAYS{1'b0}} : f1_hit;
+      f2_rcl_match_reg  <= f1_rcl_match;
+      f2_way_block_reg  <= f1_way_block;
+      f2_rcl_block_reg  <= f1_rcl_block;
+      f2_busy_reg       <= f1_busy;
+      f2_drained_reg    <= f1_drained;
+      f2_from_reg       <= f1_from_reg;
     end
   end
 
   // F3 and F4 registers used by F2
-  reg                 f3_valid_reg;
-  reg                 f3_fix_reg;
-  reg                 f3_alloc_reg;
-  reg                 f3_held_reg;
-  reg  [   WAY_W-1:0] f3_hit_way_reg;
-  reg  [SET_BITS-1:0] f3_set_reg;
-  reg                 f4_alloc_reg;
-  reg  [   WAY_W-1:0] f4_way_reg;
-  reg                 f4_vic_valid_reg;
-  reg  [RCL_BITS-1:0] f4_vic_idx_reg;
-  reg  [   SLA_W-1:0] f4_vic_sla_reg;
-  reg                 f5_vic_valid_reg;
-  reg  [RCL_BITS-1:0] f5_vic_idx_reg;
-  reg  [   SLA_W-1:0] f5_vic_sla_reg;
+  reg                     f3_valid_reg;
+  reg                     f3_fix_reg;
+  reg                     f3_alloc_reg;
+  reg                     f3_held_reg;
+  reg  [       WAY_W-1:0] f3_hit_way_reg;
+  reg  [    SET_BITS-1:0] f3_set_reg;
+  reg                     f4_alloc_reg;
+  reg  [       WAY_W-1:0] f4_way_reg;
+  reg                     f4_victim_valid_reg;
+  reg  [    RCL_BITS-1:0] f4_victim_idx_reg;
+  reg  [SLICE_ADDR_W-1:0] f4_victim_slice_addr_reg;
+  reg                     f5_victim_valid_reg;
+  reg  [    RCL_BITS-1:0] f5_victim_idx_reg;
+  reg  [SLICE_ADDR_W-1:0] f5_victim_slice_addr_reg;
 
   // F2: errors, correction and log
-  wire [SET_BITS-1:0] set2;
-  wire [   ROW_W-1:0] fixed_row;
-  wire                ecc_repeat;
+  wire [    SET_BITS-1:0] set2;
+  wire [       ROW_W-1:0] fixed_row;
+  wire                    ecc_repeat;
 
-  assign set2 = f2_sla_reg[SET_BITS-1:0];
+  assign set2 = f2_slice_addr_reg[SET_BITS-1:0];
   assign ecc_repeat = (f3_valid_reg && f3_fix_reg && (f3_set_reg == set2))
                     || (f4_wr_reg && f4_fix_reg && (f4_set_reg == set2));
 
@@ -395,22 +395,22 @@ module bz_sf_pipe (
 
   assign hit_any = |f2_hit_reg;
 
-  reg     [ST_W+SHR_W-1:0] hit_entry;
-  integer                  entry_index;
-  wire    [      ST_W-1:0] old_state;
-  wire    [     SHR_W-1:0] old_shr;
+  reg     [ST_W+SHARERS_W-1:0] hit_entry;
+  integer                      entry_index;
+  wire    [          ST_W-1:0] old_state;
+  wire    [     SHARERS_W-1:0] old_sharers;
 
   // one-hot select, a tag hits at most one valid way, so the decision does not wait for the encoder
   always @* begin
-    hit_entry = {(ST_W + SHR_W) {1'b0}};
+    hit_entry = {(ST_W + SHARERS_W) {1'b0}};
     for (entry_index = 0; entry_index < WAYS; entry_index = entry_index + 1) begin
       hit_entry = hit_entry
-                | (f2_row_reg[entry_index*ENT_W+:ST_W+SHR_W] & {(ST_W + SHR_W) {f2_hit_reg[entry_index]}});
+                | (f2_row_reg[entry_index*ENT_W+:ST_W+SHARERS_W] & {(ST_W + SHARERS_W) {f2_hit_reg[entry_index]}});
     end
   end
 
-  assign old_state = hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV;
-  assign old_shr   = hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}};
+  assign old_state   = hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV;
+  assign old_sharers = hit_any ? hit_entry[SHARERS_W-1:0] : {SHARERS_W{1'b0}};
 
   // F2: transaction table
   wire [`BZ_SFST_W-1:0] f2_status;
@@ -420,33 +420,33 @@ module bz_sf_pipe (
   wire [`BZ_SNPCNT_W-1:0] f2_snp_cnt;
   wire f2_alloc;
   wire [ST_W-1:0] new_state;
-  wire [SHR_W-1:0] new_shr;
+  wire [SHARERS_W-1:0] new_sharers;
   wire [ST_W-1:0] out_state;
-  wire [SHR_W-1:0] out_shr;
+  wire [SHARERS_W-1:0] out_sharers;
   wire keep;
   wire touch;
   wire write;
 
   bz_sf_decide u_decide (
-      .op       (f2_op_reg),
-      .req_op   (f2_req_op_reg),
-      .kind     (f2_kind_reg),
-      .agent    (f2_agent_reg),
-      .drained  (f2_drained_reg),
-      .mask     (drain_mask),
-      .hit      (hit_any),
-      .state    (old_state),
-      .shr      (old_shr),
-      .act      (f2_act),
-      .grant    (f2_grant),
-      .snp_cnt  (f2_snp_cnt),
-      .new_state(new_state),
-      .new_shr  (new_shr),
-      .out_state(out_state),
-      .out_shr  (out_shr),
-      .keep     (keep),
-      .touch    (touch),
-      .write    (write)
+      .op         (f2_op_reg),
+      .req_op     (f2_req_op_reg),
+      .kind       (f2_kind_reg),
+      .agent      (f2_agent_reg),
+      .drained    (f2_drained_reg),
+      .mask       (drain_mask),
+      .hit        (hit_any),
+      .state      (old_state),
+      .sharers    (old_sharers),
+      .act        (f2_act),
+      .grant      (f2_grant),
+      .snp_cnt    (f2_snp_cnt),
+      .new_state  (new_state),
+      .new_sharers(new_sharers),
+      .out_state  (out_state),
+      .out_sharers(out_sharers),
+      .keep       (keep),
+      .touch      (touch),
+      .write      (write)
   );
 
   // F2: lines under recall, can-allocate check and outcome
@@ -455,36 +455,36 @@ module bz_sf_pipe (
   wire            ok2;
 
   bz_sf_outcome u_outcome (
-      .sla             (f2_sla_reg),
-      .row             (f2_row_reg),
-      .any_err         (any_err),
-      .hit_any         (hit_any),
-      .keep            (keep),
-      .waiter          (f2_waiter_reg),
-      .way_block       (f2_way_block_reg),
-      .rcl_block       (f2_rcl_block_reg),
-      .busy_f1         (f2_busy_reg),
-      .younger_same_set(f1_valid_reg && !f1_scrub_reg && (f1_set == set2)),
-      .rcl_match       (f2_rcl_match_reg),
-      .rcl_free        (rcl_free),
-      .f4_vic_valid    (f4_vic_valid_reg),
-      .f4_vic_idx      (f4_vic_idx_reg),
-      .f4_vic_sla      (f4_vic_sla_reg),
-      .f5_vic_valid    (f5_vic_valid_reg),
-      .f5_vic_idx      (f5_vic_idx_reg),
-      .f5_vic_sla      (f5_vic_sla_reg),
-      .f3_valid        (f3_valid_reg),
-      .f3_held         (f3_held_reg),
-      .f3_alloc        (f3_alloc_reg),
-      .f3_hit_way      (f3_hit_way_reg),
-      .f3_set          (f3_set_reg),
-      .f4_alloc        (f4_alloc_reg),
-      .f4_way          (f4_way_reg),
-      .f4_set          (f4_set_reg),
-      .status          (f2_status),
-      .rcl_idx         (f2_rcl_idx),
-      .busy            (busy2),
-      .alloc_need      (alloc_need)
+      .slice_addr          (f2_slice_addr_reg),
+      .row                 (f2_row_reg),
+      .any_err             (any_err),
+      .hit_any             (hit_any),
+      .keep                (keep),
+      .waiter              (f2_waiter_reg),
+      .way_block           (f2_way_block_reg),
+      .rcl_block           (f2_rcl_block_reg),
+      .busy_f1             (f2_busy_reg),
+      .younger_same_set    (f1_valid_reg && !f1_scrub_reg && (f1_set == set2)),
+      .rcl_match           (f2_rcl_match_reg),
+      .rcl_free            (rcl_free),
+      .f4_victim_valid     (f4_victim_valid_reg),
+      .f4_victim_idx       (f4_victim_idx_reg),
+      .f4_victim_slice_addr(f4_victim_slice_addr_reg),
+      .f5_victim_valid     (f5_victim_valid_reg),
+      .f5_victim_idx       (f5_victim_idx_reg),
+      .f5_victim_slice_addr(f5_victim_slice_addr_reg),
+      .f3_valid            (f3_valid_reg),
+      .f3_held             (f3_held_reg),
+      .f3_alloc            (f3_alloc_reg),
+      .f3_hit_way          (f3_hit_way_reg),
+      .f3_set              (f3_set_reg),
+      .f4_alloc            (f4_alloc_reg),
+      .f4_way              (f4_way_reg),
+      .f4_set              (f4_set_reg),
+      .status              (f2_status),
+      .rcl_idx             (f2_rcl_idx),
+      .busy                (busy2),
+      .alloc_need          (alloc_need)
   );
 
   assign ok2      = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
@@ -501,7 +501,7 @@ module bz_sf_pipe (
   reg [   `BZ_ACT_W-1:0] res_act_reg;
   reg [ `BZ_GRANT_W-1:0] res_grant_reg;
   reg [        ST_W-1:0] res_state_reg;
-  reg [       SHR_W-1:0] res_shr_reg;
+  reg [   SHARERS_W-1:0] res_sharers_reg;
   reg [`BZ_SNPCNT_W-1:0] res_snp_cnt_reg;
   reg                    res_alloc_reg;
 
@@ -520,7 +520,7 @@ module bz_sf_pipe (
       res_act_reg     <= f2_act;
       res_grant_reg   <= f2_grant;
       res_state_reg   <= out_state;
-      res_shr_reg     <= out_shr;
+      res_sharers_reg <= out_sharers;
       res_snp_cnt_reg <= f2_snp_cnt;
       res_alloc_reg   <= f2_alloc;
     end
@@ -532,31 +532,31 @@ module bz_sf_pipe (
   assign f3_act     = res_act_reg;
   assign f3_grant   = res_grant_reg;
   assign f3_state   = res_state_reg;
-  assign f3_owner   = res_shr_reg[`BZ_SHR_PTR0];
-  assign f3_ptr1    = res_shr_reg[`BZ_SHR_PTR1];
-  assign f3_ptr1_v  = res_shr_reg[`BZ_SHR_PTR1_V];
-  assign f3_vec     = res_shr_reg[`BZ_SHR_VEC];
+  assign f3_owner   = res_sharers_reg[`BZ_SHARERS_PTR0];
+  assign f3_ptr1    = res_sharers_reg[`BZ_SHARERS_PTR1];
+  assign f3_ptr1_v  = res_sharers_reg[`BZ_SHARERS_PTR1_V];
+  assign f3_vec     = res_sharers_reg[`BZ_SHARERS_VEC];
   assign f3_snp_cnt = res_snp_cnt_reg;
   assign f3_alloc   = res_alloc_reg;
 
   // F3 registers
-  reg             f3_write_reg;
-  reg             f3_hit_reg;
-  reg             f3_touch_reg;
-  reg [ WAYS-1:0] f3_busy_reg;
-  reg [HID_W-1:0] f3_hid_reg;
-  reg [TAG_W-1:0] f3_tag_reg;
-  reg [ECC_W-1:0] f3_tag_check_reg;
-  reg [ ST_W-1:0] f3_new_state_reg;
-  reg [SHR_W-1:0] f3_new_shr_reg;
-  reg [ROW_W-1:0] f3_row_reg;
-  reg             f3_scrub_reg;
-  reg             f3_walk_reg;
-  reg             coarse_reg;
-  reg             hit_evt_reg;
-  reg             miss_evt_reg;
-  reg             wait_way_evt_reg;
-  reg             wait_rcl_evt_reg;
+  reg                 f3_write_reg;
+  reg                 f3_hit_reg;
+  reg                 f3_touch_reg;
+  reg [     WAYS-1:0] f3_busy_reg;
+  reg [    HID_W-1:0] f3_hid_reg;
+  reg [    TAG_W-1:0] f3_tag_reg;
+  reg [    ECC_W-1:0] f3_tag_check_reg;
+  reg [     ST_W-1:0] f3_new_state_reg;
+  reg [SHARERS_W-1:0] f3_new_sharers_reg;
+  reg [    ROW_W-1:0] f3_row_reg;
+  reg                 f3_scrub_reg;
+  reg                 f3_walk_reg;
+  reg                 coarse_reg;
+  reg                 hit_evt_reg;
+  reg                 miss_evt_reg;
+  reg                 wait_way_evt_reg;
+  reg                 wait_rcl_evt_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -594,15 +594,15 @@ module bz_sf_pipe (
   // the newest row of the set goes on with the access
   always @(posedge clk) begin
     if (f2_valid_reg) begin
-      f3_hid_reg       <= f2_hid_reg;
-      f3_set_reg       <= set2;
-      f3_tag_reg       <= f2_sla_reg[SLA_W-1:SET_BITS];
-      f3_tag_check_reg <= f2_tag_check_reg;
-      f3_hit_reg       <= hit_any;
-      f3_hit_way_reg   <= hit_way;
-      f3_new_state_reg <= new_state;
-      f3_new_shr_reg   <= new_shr;
-      f3_busy_reg      <= busy2;
+      f3_hid_reg         <= f2_hid_reg;
+      f3_set_reg         <= set2;
+      f3_tag_reg         <= f2_slice_addr_reg[SLICE_ADDR_W-1:SET_BITS];
+      f3_tag_check_reg   <= f2_tag_check_reg;
+      f3_hit_reg         <= hit_any;
+      f3_hit_way_reg     <= hit_way;
+      f3_new_state_reg   <= new_state;
+      f3_new_sharers_reg <= new_sharers;
+      f3_busy_reg        <= busy2;
       if (f4_wr_reg && (f4_set_reg == set2)) begin
         f3_row_reg <= f4_row_reg;
       end else if (any_err) begin
@@ -646,16 +646,16 @@ module bz_sf_pipe (
   );
 
   // F3: victim, new entry, pseudo-LRU update, encode
-  wire [ROW_W-1:0] row3;
-  wire [ WAYS-1:0] younger_hit;
-  wire [ WAYS-1:0] busy3;
-  wire [ WAYS-1:0] f4_hold_bit;
-  wire [ROW_W-1:0] new_row;
-  wire             victim_valid;
-  wire [TAG_W-1:0] victim_tag;
-  wire [ ST_W-1:0] victim_state;
-  wire [SHR_W-1:0] victim_shr;
-  wire             inj_apply;
+  wire [    ROW_W-1:0] row3;
+  wire [     WAYS-1:0] younger_hit;
+  wire [     WAYS-1:0] busy3;
+  wire [     WAYS-1:0] f4_hold_bit;
+  wire [    ROW_W-1:0] new_row;
+  wire                 evict_valid;
+  wire [    TAG_W-1:0] victim_tag;
+  wire [     ST_W-1:0] evict_state;
+  wire [SHARERS_W-1:0] evict_sharers;
+  wire                 inj_apply;
 
   assign row3        = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
   assign younger_hit = (f2_valid_reg && (set2 == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
@@ -664,25 +664,25 @@ module bz_sf_pipe (
   assign inj_apply   = inj_valid && f3_valid_reg && f3_touch_reg;
 
   bz_sf_update u_update (
-      .row_in      (row3),
-      .fix         (f3_fix_reg),
-      .hit         (f3_hit_reg),
-      .hit_way     (f3_hit_way_reg),
-      .alloc       (f3_alloc_reg),
-      .touch       (f3_touch_reg),
-      .tag         (f3_tag_reg),
-      .tag_check   (f3_tag_check_reg),
-      .new_state   (f3_new_state_reg),
-      .new_shr     (f3_new_shr_reg),
-      .inj_mask    (inj_apply ? inj_mask : {ECC_W{1'b0}}),
-      .busy        (busy3 | younger_hit),
-      .row_out     (new_row),
-      .way         (way3),
-      .way_found   (way3_found),
-      .victim_valid(victim_valid),
-      .victim_tag  (victim_tag),
-      .victim_state(victim_state),
-      .victim_shr  (victim_shr)
+      .row_in       (row3),
+      .fix          (f3_fix_reg),
+      .hit          (f3_hit_reg),
+      .hit_way      (f3_hit_way_reg),
+      .alloc        (f3_alloc_reg),
+      .touch        (f3_touch_reg),
+      .tag          (f3_tag_reg),
+      .tag_check    (f3_tag_check_reg),
+      .new_state    (f3_new_state_reg),
+      .new_sharers  (f3_new_sharers_reg),
+      .inj_mask     (inj_apply ? inj_mask : {ECC_W{1'b0}}),
+      .busy         (busy3 | younger_hit),
+      .row_out      (new_row),
+      .way          (way3),
+      .way_found    (way3_found),
+      .evict_valid  (evict_valid),
+      .victim_tag   (victim_tag),
+      .evict_state  (evict_state),
+      .evict_sharers(evict_sharers)
   );
 
   // the control block drops the armed level in the cycle after inj_done, so one entry gets the mask
@@ -703,7 +703,7 @@ module bz_sf_pipe (
   reg     [RCL_BITS-1:0] rcl_pick;
   integer                pick_index;
 
-  assign rcl_open = rcl_free & ~({{(RCL_N - 1) {1'b0}}, f4_vic_valid_reg} << f4_vic_idx_reg);
+  assign rcl_open = rcl_free & ~({{(RCL_N - 1) {1'b0}}, f4_victim_valid_reg} << f4_victim_idx_reg);
 
   always @* begin
     rcl_pick = {RCL_BITS{1'b0}};
@@ -715,54 +715,54 @@ module bz_sf_pipe (
   end
 
   // F4 registers
-  reg [ ST_W-1:0] f4_vic_state_reg;
-  reg [SHR_W-1:0] f4_vic_shr_reg;
+  reg [ST_W-1:0] f4_victim_state_reg;
+  reg [SHARERS_W-1:0] f4_victim_sharers_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f4_wr_reg        <= 1'b0;
-      f4_fix_reg       <= 1'b0;
-      f4_vic_valid_reg <= 1'b0;
-      f4_alloc_reg     <= 1'b0;
-      f5_vic_valid_reg <= 1'b0;
+      f4_wr_reg           <= 1'b0;
+      f4_fix_reg          <= 1'b0;
+      f4_victim_valid_reg <= 1'b0;
+      f4_alloc_reg        <= 1'b0;
+      f5_victim_valid_reg <= 1'b0;
     end else begin
-      f4_wr_reg        <= f3_valid_reg && (f3_fix_reg || f3_write_reg);
-      f4_fix_reg       <= f3_valid_reg && f3_fix_reg;
-      f4_vic_valid_reg <= f3_valid_reg && f3_alloc_reg && victim_valid;
-      f4_alloc_reg     <= f3_valid_reg && f3_alloc_reg;
-      f5_vic_valid_reg <= f4_vic_valid_reg;
+      f4_wr_reg           <= f3_valid_reg && (f3_fix_reg || f3_write_reg);
+      f4_fix_reg          <= f3_valid_reg && f3_fix_reg;
+      f4_victim_valid_reg <= f3_valid_reg && f3_alloc_reg && evict_valid;
+      f4_alloc_reg        <= f3_valid_reg && f3_alloc_reg;
+      f5_victim_valid_reg <= f4_victim_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (f3_valid_reg) begin
-      f4_set_reg       <= f3_set_reg;
-      f4_row_reg       <= new_row;
-      f4_way_reg       <= way3;
-      f4_vic_idx_reg   <= rcl_pick;
-      f4_vic_sla_reg   <= {victim_tag, f3_set_reg};
-      f4_vic_state_reg <= victim_state;
-      f4_vic_shr_reg   <= victim_shr;
+      f4_set_reg               <= f3_set_reg;
+      f4_row_reg               <= new_row;
+      f4_way_reg               <= way3;
+      f4_victim_idx_reg        <= rcl_pick;
+      f4_victim_slice_addr_reg <= {victim_tag, f3_set_reg};
+      f4_victim_state_reg      <= evict_state;
+      f4_victim_sharers_reg    <= evict_sharers;
     end
   end
 
   always @(posedge clk) begin
-    if (f4_vic_valid_reg) begin
-      f5_vic_idx_reg <= f4_vic_idx_reg;
-      f5_vic_sla_reg <= f4_vic_sla_reg;
+    if (f4_victim_valid_reg) begin
+      f5_victim_idx_reg <= f4_victim_idx_reg;
+      f5_victim_slice_addr_reg <= f4_victim_slice_addr_reg;
     end
   end
 
   // F4: write and victim hand-off
-  assign vic_valid = f4_vic_valid_reg;
-  assign vic_idx   = f4_vic_idx_reg;
-  assign vic_sla   = f4_vic_sla_reg;
-  assign vic_state = f4_vic_state_reg;
-  assign vic_shr   = f4_vic_shr_reg;
+  assign victim_valid = f4_victim_valid_reg;
+  assign victim_idx = f4_victim_idx_reg;
+  assign victim_slice_addr = f4_victim_slice_addr_reg;
+  assign victim_state = f4_victim_state_reg;
+  assign victim_sharers = f4_victim_sharers_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // hold table contents are read by the bound checker only, the top sharer bit is always zero
-  wire unused_held = |{held_valid, held_set, held_way, res_shr_reg[SHR_W-1]};
+  wire unused_held = |{held_valid, held_set, held_way, res_sharers_reg[SHARERS_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

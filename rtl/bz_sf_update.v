@@ -1,25 +1,25 @@
 `include "bz_defs.vh"
 
 module bz_sf_update (
-    input  wire [  `BZ_ROW_W-1:0] row_in,
-    input  wire                   fix,
-    input  wire                   hit,
-    input  wire [  `BZ_WAY_W-1:0] hit_way,
-    input  wire                   alloc,
-    input  wire                   touch,
-    input  wire [  `BZ_TAG_W-1:0] tag,
-    input  wire [  `BZ_ECC_W-1:0] tag_check,
-    input  wire [   `BZ_ST_W-1:0] new_state,
-    input  wire [  `BZ_SHR_W-1:0] new_shr,
-    input  wire [  `BZ_ECC_W-1:0] inj_mask,
-    input  wire [`BZ_SF_WAYS-1:0] busy,
-    output wire [  `BZ_ROW_W-1:0] row_out,
-    output wire [  `BZ_WAY_W-1:0] way,
-    output wire                   way_found,
-    output wire                   victim_valid,
-    output wire [  `BZ_TAG_W-1:0] victim_tag,
-    output wire [   `BZ_ST_W-1:0] victim_state,
-    output wire [  `BZ_SHR_W-1:0] victim_shr
+    input  wire [    `BZ_ROW_W-1:0] row_in,
+    input  wire                     fix,
+    input  wire                     hit,
+    input  wire [    `BZ_WAY_W-1:0] hit_way,
+    input  wire                     alloc,
+    input  wire                     touch,
+    input  wire [    `BZ_TAG_W-1:0] tag,
+    input  wire [    `BZ_ECC_W-1:0] tag_check,
+    input  wire [     `BZ_ST_W-1:0] new_state,
+    input  wire [`BZ_SHARERS_W-1:0] new_sharers,
+    input  wire [    `BZ_ECC_W-1:0] inj_mask,
+    input  wire [  `BZ_SF_WAYS-1:0] busy,
+    output wire [    `BZ_ROW_W-1:0] row_out,
+    output wire [    `BZ_WAY_W-1:0] way,
+    output wire                     way_found,
+    output wire                     evict_valid,
+    output wire [    `BZ_TAG_W-1:0] victim_tag,
+    output wire [     `BZ_ST_W-1:0] evict_state,
+    output wire [`BZ_SHARERS_W-1:0] evict_sharers
 );
 
   localparam WAYS = `BZ_SF_WAYS;
@@ -29,10 +29,10 @@ module bz_sf_update (
   localparam DATA_W = `BZ_ENT_DATA_W;
   localparam TAG_W = `BZ_TAG_W;
   localparam ST_W = `BZ_ST_W;
-  localparam SHR_W = `BZ_SHR_W;
+  localparam SHARERS_W = `BZ_SHARERS_W;
   localparam ECC_W = `BZ_ECC_W;
-  localparam ST_LSB = SHR_W;
-  localparam TAG_LSB = SHR_W + ST_W;
+  localparam ST_LSB = SHARERS_W;
+  localparam TAG_LSB = SHARERS_W + ST_W;
   localparam ROW_BITS = WAYS * ENT_W;
   localparam PLRU_LSB = WAYS * ENT_W;
 
@@ -65,7 +65,7 @@ module bz_sf_update (
       wire            ptr1_v;
 
       assign state     = row_in[w*ENT_W+ST_LSB+:ST_W];
-      assign ptr1_v    = row_in[w*ENT_W+`BZ_SHR_PTR1_V];
+      assign ptr1_v    = row_in[w*ENT_W+`BZ_SHARERS_PTR1_V];
       assign valid[w]  = (state != `BZ_ST_INV);
       assign single[w] = (state == `BZ_ST_UNIQUE) || ((state == `BZ_ST_PTR) && !ptr1_v);
     end
@@ -90,10 +90,10 @@ module bz_sf_update (
   wire [DATA_W-1:0] victim_entry;
 
   assign victim_entry = row_in[victim_way*ENT_W+:DATA_W];
-  assign victim_valid = alloc && !hit && valid[victim_way];
-  assign victim_tag   = victim_entry[TAG_LSB+:TAG_W];
-  assign victim_state = victim_entry[ST_LSB+:ST_W];
-  assign victim_shr   = victim_entry[SHR_W-1:0];
+  assign evict_valid = alloc && !hit && valid[victim_way];
+  assign victim_tag = victim_entry[TAG_LSB+:TAG_W];
+  assign evict_state = victim_entry[ST_LSB+:ST_W];
+  assign evict_sharers = victim_entry[SHARERS_W-1:0];
 
   // new entry, with the tag's share of the check bits computed before F0
   wire [ECC_W-1:0] rest_check;
@@ -102,11 +102,11 @@ module bz_sf_update (
   bz_sf_ecc_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
-      .data ({{TAG_W{1'b0}}, new_state, new_shr}),
+      .data ({{TAG_W{1'b0}}, new_state, new_sharers}),
       .check(rest_check)
   );
 
-  assign new_entry = {tag_check ^ rest_check ^ inj_mask, tag, new_state, new_shr};
+  assign new_entry = {tag_check ^ rest_check ^ inj_mask, tag, new_state, new_sharers};
 
   // new row
   wire write_entry;

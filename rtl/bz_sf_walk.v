@@ -6,14 +6,14 @@ module bz_sf_walk #(
     input wire clk,
     input wire rst_n,
     input wire init_done,
-    input wire lk_valid,
+    input wire lookup_valid,
 
     // background read slot
-    input  wire                    bg_conflict,
-    output wire                    bg_fire,
-    output wire                    bg_walk,
-    output wire [`BZ_SET_BITS-1:0] bg_set,
-    output wire [   `BZ_WAY_W-1:0] bg_from,
+    input  wire                    background_conflict,
+    output wire                    background_fire,
+    output wire                    background_walk,
+    output wire [`BZ_SET_BITS-1:0] background_set,
+    output wire [   `BZ_WAY_W-1:0] background_from,
     output wire                    force_slot,
 
     // scrub
@@ -33,12 +33,12 @@ module bz_sf_walk #(
     input wire [  `BZ_GROUPS-1:0] drain_mask,
 
     // drain engine
-    input  wire                    walk_start,
-    output wire                    walk_end,
-    output wire [`BZ_SET_BITS-1:0] walk_set,
-    output wire                    walk_hit_valid,
-    input  wire                    walk_hit_ready,
-    output wire [   `BZ_SLA_W-1:0] walk_hit_sla
+    input  wire                        walk_start,
+    output wire                        walk_end,
+    output wire [    `BZ_SET_BITS-1:0] walk_set,
+    output wire                        walk_hit_valid,
+    input  wire                        walk_hit_ready,
+    output wire [`BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
@@ -54,41 +54,41 @@ module bz_sf_walk #(
   localparam [STARVE_W-1:0] STARVE_MAX = STARVE_LIMIT - 1;
 
   // scrub cursor and spacing
-  reg  [ SET_BITS-1:0] scrub_set_reg;
-  reg  [    GAP_W-1:0] scrub_gap_reg;
+  reg  [        SET_BITS-1:0] scrub_set_reg;
+  reg  [           GAP_W-1:0] scrub_gap_reg;
 
   // walk issue cursor, expected result and hit register
-  reg                  run_reg;
-  reg  [ SET_BITS-1:0] issue_set_reg;
-  reg  [    WAY_W-1:0] issue_way_reg;
-  reg                  issue_all_reg;
-  reg  [ SET_BITS-1:0] expect_set_reg;
-  reg  [    WAY_W-1:0] expect_way_reg;
-  reg                  expect_done_reg;
-  reg                  end_reg;
-  reg                  hit_valid_reg;
-  reg  [`BZ_SLA_W-1:0] hit_sla_reg;
+  reg                         run_reg;
+  reg  [        SET_BITS-1:0] issue_set_reg;
+  reg  [           WAY_W-1:0] issue_way_reg;
+  reg                         issue_all_reg;
+  reg  [        SET_BITS-1:0] expect_set_reg;
+  reg  [           WAY_W-1:0] expect_way_reg;
+  reg                         expect_done_reg;
+  reg                         end_reg;
+  reg                         hit_valid_reg;
+  reg  [`BZ_SLICE_ADDR_W-1:0] hit_slice_addr_reg;
 
   // slot arbitration
-  reg                  last_walk_reg;
-  reg  [ STARVE_W-1:0] starve_reg;
-  reg                  force_reg;
+  reg                         last_walk_reg;
+  reg  [        STARVE_W-1:0] starve_reg;
+  reg                         force_reg;
 
-  wire                 scrub_want;
-  wire                 walk_want;
-  wire                 want;
-  wire                 pick_walk;
+  wire                        scrub_want;
+  wire                        walk_want;
+  wire                        want;
+  wire                        pick_walk;
 
-  assign scrub_want = scrub_enable && (scrub_gap_reg == {GAP_W{1'b0}});
-  assign walk_want  = run_reg && !issue_all_reg && !hit_valid_reg;
-  assign want       = init_done && (scrub_want || walk_want);
-  assign pick_walk  = walk_want && (!scrub_want || !last_walk_reg);
+  assign scrub_want      = scrub_enable && (scrub_gap_reg == {GAP_W{1'b0}});
+  assign walk_want       = run_reg && !issue_all_reg && !hit_valid_reg;
+  assign want            = init_done && (scrub_want || walk_want);
+  assign pick_walk       = walk_want && (!scrub_want || !last_walk_reg);
 
-  // a forced slot drops lk_ready for one cycle, so the read goes even when a lookup is offered
-  assign bg_fire    = want && (!lk_valid || force_reg) && !bg_conflict;
-  assign bg_walk    = pick_walk;
-  assign bg_set     = pick_walk ? issue_set_reg : scrub_set_reg;
-  assign bg_from    = pick_walk ? issue_way_reg : {WAY_W{1'b0}};
+  // a forced slot drops lookup_ready for one cycle, so the read goes even when a lookup is offered
+  assign background_fire = want && (!lookup_valid || force_reg) && !background_conflict;
+  assign background_walk = pick_walk;
+  assign background_set  = pick_walk ? issue_set_reg : scrub_set_reg;
+  assign background_from = pick_walk ? issue_way_reg : {WAY_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -96,13 +96,13 @@ module bz_sf_walk #(
       starve_reg    <= {STARVE_W{1'b0}};
       force_reg     <= 1'b0;
     end else begin
-      if (bg_fire) last_walk_reg <= pick_walk;
-      if (bg_fire || !want) begin
+      if (background_fire) last_walk_reg <= pick_walk;
+      if (background_fire || !want) begin
         starve_reg <= {STARVE_W{1'b0}};
       end else if (starve_reg != STARVE_MAX) begin
         starve_reg <= starve_reg + {{(STARVE_W - 1) {1'b0}}, 1'b1};
       end
-      force_reg <= want && !bg_fire && (starve_reg == STARVE_MAX);
+      force_reg <= want && !background_fire && (starve_reg == STARVE_MAX);
     end
   end
 
@@ -111,7 +111,7 @@ module bz_sf_walk #(
     if (!rst_n) begin
       scrub_set_reg <= {SET_BITS{1'b0}};
       scrub_gap_reg <= {GAP_W{1'b0}};
-    end else if (bg_fire && !pick_walk) begin
+    end else if (background_fire && !pick_walk) begin
       scrub_set_reg <= scrub_set_reg + SET_ONE;
       scrub_gap_reg <= scrub_interval;
     end else if (scrub_gap_reg != {GAP_W{1'b0}}) begin
@@ -122,7 +122,7 @@ module bz_sf_walk #(
   // entries that name a masked agent
   localparam ENT_W = `BZ_ENT_W;
   localparam ST_W = `BZ_ST_W;
-  localparam ST_LSB = `BZ_SHR_W;
+  localparam ST_LSB = `BZ_SHARERS_W;
   localparam GROUPS = `BZ_GROUPS;
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
@@ -134,15 +134,15 @@ module bz_sf_walk #(
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_match
       wire [  ST_W-1:0] entry_state;
-      wire [GROUPS-1:0] entry_shr;
+      wire [GROUPS-1:0] entry_sharers;
       wire [GROUPS-1:0] entry_groups;
 
       assign entry_state = res_row[w*ENT_W+ST_LSB+:ST_W];
-      assign entry_shr = res_row[w*ENT_W+:GROUPS];
-      assign entry_groups = (entry_state == `BZ_ST_COARSE) ? entry_shr[`BZ_SHR_VEC]
-                          : (({{(GROUPS - 1) {1'b0}}, 1'b1} << entry_shr[AGENT_W-1-:GROUP_W])
-                          | ({{(GROUPS - 1) {1'b0}}, entry_shr[`BZ_SHR_PTR1_V] && (entry_state == `BZ_ST_PTR)}
-                             << entry_shr[2*AGENT_W-1-:GROUP_W]));
+      assign entry_sharers = res_row[w*ENT_W+:GROUPS];
+      assign entry_groups = (entry_state == `BZ_ST_COARSE) ? entry_sharers[`BZ_SHARERS_VEC]
+                          : (({{(GROUPS - 1) {1'b0}}, 1'b1} << entry_sharers[AGENT_W-1-:GROUP_W])
+                          | ({{(GROUPS - 1) {1'b0}}, entry_sharers[`BZ_SHARERS_PTR1_V] && (entry_state == `BZ_ST_PTR)}
+                             << entry_sharers[2*AGENT_W-1-:GROUP_W]));
       assign res_match[w] = (entry_state != `BZ_ST_INV) && (|(entry_groups & drain_mask));
       assign res_tags[w*TAG_W+:TAG_W] = res_row[w*ENT_W+ST_LSB+ST_W+:TAG_W];
     end
@@ -232,7 +232,7 @@ module bz_sf_walk #(
           issue_set_reg <= redirect_set;
           issue_way_reg <= redirect_way;
           issue_all_reg <= 1'b0;
-        end else if (bg_fire && pick_walk) begin
+        end else if (background_fire && pick_walk) begin
           issue_set_reg <= issue_set_reg + SET_ONE;
           issue_way_reg <= {WAY_W{1'b0}};
           issue_all_reg <= (issue_set_reg == SET_LAST);
@@ -258,15 +258,15 @@ module bz_sf_walk #(
 
   always @(posedge clk) begin
     if (hit_load) begin
-      hit_sla_reg <= {res_tags[found_way*TAG_W+:TAG_W], res_set};
+      hit_slice_addr_reg <= {res_tags[found_way*TAG_W+:TAG_W], res_set};
     end
   end
 
-  assign force_slot     = force_reg;
-  assign scrub_set      = scrub_set_reg;
-  assign walk_end       = end_reg;
-  assign walk_set       = expect_set_reg;
-  assign walk_hit_valid = hit_valid_reg;
-  assign walk_hit_sla   = hit_sla_reg;
+  assign force_slot          = force_reg;
+  assign scrub_set           = scrub_set_reg;
+  assign walk_end            = end_reg;
+  assign walk_set            = expect_set_reg;
+  assign walk_hit_valid      = hit_valid_reg;
+  assign walk_hit_slice_addr = hit_slice_addr_reg;
 
 endmodule

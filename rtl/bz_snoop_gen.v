@@ -22,19 +22,19 @@ module bz_snoop_gen (
     input  wire [  `BZ_TXN_W-1:0] job_fwd_txn,
 
     // recall jobs
-    input  wire                   rj_valid,
-    output wire                   rj_ready,
-    input  wire [  `BZ_HID_W-1:0] rj_hid,
-    input  wire [   `BZ_LA_W-1:0] rj_la,
-    input  wire [`BZ_SNPOP_W-1:0] rj_op,
-    input  wire                   rj_coarse,
-    input  wire [`BZ_AGENT_W-1:0] rj_ptr0,
-    input  wire                   rj_ptr0_v,
-    input  wire [`BZ_AGENT_W-1:0] rj_ptr1,
-    input  wire                   rj_ptr1_v,
-    input  wire [ `BZ_GROUPS-1:0] rj_vec,
-    input  wire [`BZ_AGENT_W-1:0] rj_excl,
-    input  wire                   rj_excl_v,
+    input  wire                   recall_job_valid,
+    output wire                   recall_job_ready,
+    input  wire [  `BZ_HID_W-1:0] recall_job_hid,
+    input  wire [   `BZ_LA_W-1:0] recall_job_la,
+    input  wire [`BZ_SNPOP_W-1:0] recall_job_op,
+    input  wire                   recall_job_coarse,
+    input  wire [`BZ_AGENT_W-1:0] recall_job_ptr0,
+    input  wire                   recall_job_ptr0_v,
+    input  wire [`BZ_AGENT_W-1:0] recall_job_ptr1,
+    input  wire                   recall_job_ptr1_v,
+    input  wire [ `BZ_GROUPS-1:0] recall_job_vec,
+    input  wire [`BZ_AGENT_W-1:0] recall_job_excl,
+    input  wire                   recall_job_excl_v,
 
     // one snoop per cycle to the mesh, with the link credits of the snoop channel
     output wire                 snp_valid,
@@ -46,9 +46,9 @@ module bz_snoop_gen (
   localparam DEPTH = 4;
   localparam PTR_W = 2;
   localparam A = `BZ_AGENTS;
-  localparam CRD_W = `BZ_LINK_CRD_W;
-  localparam [CRD_W-1:0] CRD_ZERO = {CRD_W{1'b0}};
-  localparam [CRD_W-1:0] CRD_ONE = {{(CRD_W - 1) {1'b0}}, 1'b1};
+  localparam CREDIT_W = `BZ_LINK_CREDIT_W;
+  localparam [CREDIT_W-1:0] CREDIT_ZERO = {CREDIT_W{1'b0}};
+  localparam [CREDIT_W-1:0] CREDIT_ONE = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
 
   // job record fields, low to high
   localparam F_HID = 0;
@@ -66,31 +66,31 @@ module bz_snoop_gen (
   localparam F_FWD_TXN = F_FWD_TGT + `BZ_AGENT_W;
   localparam JOB_W = F_FWD_TXN + `BZ_TXN_W;
 
-  reg  [    JOB_W-1:0] fifo_mem                                  [0:DEPTH-1];
+  reg  [    JOB_W-1:0] fifo_mem                                                   [0:DEPTH-1];
   reg  [    PTR_W-1:0] wr_ptr_reg;
   reg  [    PTR_W-1:0] rd_ptr_reg;
   reg  [      PTR_W:0] count_reg;
   reg  [      PTR_W:0] count_next;
-  reg                  rj_first_reg;
+  reg                  recall_job_first_reg;
   reg  [        A-1:0] sent_reg;
   reg                  job_ready_reg;
-  reg                  rj_ready_reg;
+  reg                  recall_job_ready_reg;
   reg                  snp_valid_reg;
   reg  [`BZ_SNP_W-1:0] snp_flit_reg;
-  reg  [    CRD_W-1:0] crd_reg;
-  reg  [    CRD_W-1:0] crd_next;
-  reg                  crd_ok_reg;
+  reg  [ CREDIT_W-1:0] credit_reg;
+  reg  [ CREDIT_W-1:0] credit_next;
+  reg                  credit_ok_reg;
   reg                  stall_reg;
 
   wire                 empty = count_reg == {(PTR_W + 1) {1'b0}};
 
   // readies are registered, one of the two per cycle
-  wire                 take_rj = rj_valid && rj_ready_reg;
+  wire                 take_recall_job = recall_job_valid && recall_job_ready_reg;
   wire                 take_job = job_valid && job_ready_reg;
-  wire                 take = take_rj || take_job;
+  wire                 take = take_recall_job || take_job;
 
   assign job_ready = job_ready_reg;
-  assign rj_ready  = rj_ready_reg;
+  assign recall_job_ready = recall_job_ready_reg;
 
   wire [JOB_W-1:0] job_rec = {
     job_fwd_txn,
@@ -108,26 +108,26 @@ module bz_snoop_gen (
     job_hid
   };
 
-  wire [JOB_W-1:0] rj_rec = {
+  wire [JOB_W-1:0] recall_job_rec = {
     {`BZ_TXN_W{1'b0}},
     {`BZ_AGENT_W{1'b0}},
-    rj_excl_v,
-    rj_excl,
-    rj_vec,
-    rj_ptr1_v,
-    rj_ptr1,
-    rj_ptr0_v,
-    rj_ptr0,
-    rj_coarse,
-    rj_op,
-    rj_la,
-    rj_hid
+    recall_job_excl_v,
+    recall_job_excl,
+    recall_job_vec,
+    recall_job_ptr1_v,
+    recall_job_ptr1,
+    recall_job_ptr0_v,
+    recall_job_ptr0,
+    recall_job_coarse,
+    recall_job_op,
+    recall_job_la,
+    recall_job_hid
   };
 
   // The head job, or with an empty queue the job taken in this cycle, is
   // expanded into its target agents and the next snoop goes to the output
   // register.
-  wire [JOB_W-1:0] in_rec = take_rj ? rj_rec : job_rec;
+  wire [JOB_W-1:0] in_rec = take_recall_job ? recall_job_rec : job_rec;
   wire [JOB_W-1:0] src = empty ? in_rec : fifo_mem[rd_ptr_reg];
   wire [A-1:0] src_sent = empty ? {A{1'b0}} : sent_reg;
   wire src_valid = !empty || take;
@@ -175,7 +175,7 @@ module bz_snoop_gen (
 
   // the output register is the port register, loaded only with a link credit in hand
   wire src_last = (targets & ~pick) == {A{1'b0}};
-  wire out_free = crd_ok_reg;
+  wire out_free = credit_ok_reg;
   wire send = src_valid && found && out_free;
   wire done = src_valid && (!found || (out_free && src_last));
   wire pop = !empty && done;
@@ -204,9 +204,9 @@ module bz_snoop_gen (
     case ({
       snp_credit, send
     })
-      2'b10:   crd_next = crd_reg + CRD_ONE;
-      2'b01:   crd_next = crd_reg - CRD_ONE;
-      default: crd_next = crd_reg;
+      2'b10:   credit_next = credit_reg + CREDIT_ONE;
+      2'b01:   credit_next = credit_reg - CREDIT_ONE;
+      default: credit_next = credit_reg;
     endcase
   end
 
@@ -223,9 +223,9 @@ module bz_snoop_gen (
   end
 
   // the next ready goes to a waiting requester, alternating when both wait
-  wire rj_wait = rj_valid && !take_rj;
+  wire recall_job_wait = recall_job_valid && !take_recall_job;
   wire job_wait = job_valid && !take_job;
-  wire give_rj = rj_wait && (!job_wait || rj_first_reg);
+  wire give_recall_job = recall_job_wait && (!job_wait || recall_job_first_reg);
   wire space_next = count_next != DEPTH[PTR_W:0];
 
   always @* begin
@@ -240,17 +240,17 @@ module bz_snoop_gen (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_reg    <= {PTR_W{1'b0}};
-      rd_ptr_reg    <= {PTR_W{1'b0}};
-      count_reg     <= {(PTR_W + 1) {1'b0}};
-      rj_first_reg  <= 1'b0;
-      sent_reg      <= {A{1'b0}};
-      job_ready_reg <= 1'b0;
-      rj_ready_reg  <= 1'b0;
-      snp_valid_reg <= 1'b0;
-      crd_reg       <= CRD_ZERO;
-      crd_ok_reg    <= 1'b0;
-      stall_reg     <= 1'b0;
+      wr_ptr_reg           <= {PTR_W{1'b0}};
+      rd_ptr_reg           <= {PTR_W{1'b0}};
+      count_reg            <= {(PTR_W + 1) {1'b0}};
+      recall_job_first_reg <= 1'b0;
+      sent_reg             <= {A{1'b0}};
+      job_ready_reg        <= 1'b0;
+      recall_job_ready_reg <= 1'b0;
+      snp_valid_reg        <= 1'b0;
+      credit_reg           <= CREDIT_ZERO;
+      credit_ok_reg        <= 1'b0;
+      stall_reg            <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -258,18 +258,18 @@ module bz_snoop_gen (
       if (pop) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
-      count_reg     <= count_next;
-      job_ready_reg <= space_next && !give_rj;
-      rj_ready_reg  <= space_next && give_rj;
-      if (take_job && rj_valid) begin
-        rj_first_reg <= 1'b1;
-      end else if (take_rj) begin
-        rj_first_reg <= 1'b0;
+      count_reg            <= count_next;
+      job_ready_reg        <= space_next && !give_recall_job;
+      recall_job_ready_reg <= space_next && give_recall_job;
+      if (take_job && recall_job_valid) begin
+        recall_job_first_reg <= 1'b1;
+      end else if (take_recall_job) begin
+        recall_job_first_reg <= 1'b0;
       end
       snp_valid_reg <= send;
-      crd_reg       <= crd_next;
-      crd_ok_reg    <= crd_next != CRD_ZERO;
-      stall_reg     <= src_valid && found && !crd_ok_reg;
+      credit_reg    <= credit_next;
+      credit_ok_reg <= credit_next != CREDIT_ZERO;
+      stall_reg     <= src_valid && found && !credit_ok_reg;
       // a job taken into an empty queue keeps the snoop it sent at once
       if (pop || (empty && !push)) begin
         sent_reg <= {A{1'b0}};

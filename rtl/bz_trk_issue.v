@@ -6,25 +6,25 @@ module bz_trk_issue (
     input wire [    `BZ_OP_W-1:0] req_op,
     input wire [  `BZ_KIND_W-1:0] req_kind,
 
-    output wire                    d_fwd,
-    output wire                    d_tdb,
-    output wire                    d_fixed,
-    output wire                    d_job,
-    output wire [ `BZ_SNPOP_W-1:0] d_snp_op,
-    output wire                    d_excl,
-    output wire                    d_rd,
-    output wire                    d_rd_buf,
-    output wire                    d_tro,
-    output wire                    d_ack,
-    output wire                    d_rsp,
-    output wire                    d_rsp_sd,
-    output wire                    d_rsp_final,
-    output wire                    d_rsp_err,
-    output wire                    d_dat,
-    output wire                    d_io_wr,
-    output wire                    d_copy,
-    output wire                    d_atomic,
-    output wire [`BZ_SNPCNT_W-1:0] d_acks
+    output wire                    issue_fwd,
+    output wire                    issue_take_db_line,
+    output wire                    issue_fixed,
+    output wire                    issue_job,
+    output wire [ `BZ_SNPOP_W-1:0] issue_snp_op,
+    output wire                    issue_excl,
+    output wire                    issue_rd,
+    output wire                    issue_rd_buf,
+    output wire                    issue_send_data,
+    output wire                    issue_ack,
+    output wire                    issue_rsp,
+    output wire                    issue_rsp_sd,
+    output wire                    issue_rsp_final,
+    output wire                    issue_rsp_err,
+    output wire                    issue_dat,
+    output wire                    issue_io_wr,
+    output wire                    issue_copy,
+    output wire                    issue_atomic,
+    output wire [`BZ_SNPCNT_W-1:0] issue_acks
 );
 
   wire any_snoop;
@@ -71,29 +71,29 @@ module bz_trk_issue (
   end
 
   // a forward for unique never brings data home, every other forward may
-  assign d_fwd = act_fwd;
-  assign d_job = act_fwd || act_copy ||
+  assign issue_fwd = act_fwd;
+  assign issue_job = act_fwd || act_copy ||
                  ((act_inv_rd || act_inv_comp || act_inv_wr || act_recall_rd || act_drain) && any_snoop);
-  assign d_snp_op = act_fwd ? fwd_op : act_copy ? `BZ_SNP_COPY :
+  assign issue_snp_op = act_fwd ? fwd_op : act_copy ? `BZ_SNP_COPY :
                     (act_recall_rd || act_drain) ? `BZ_SNP_RECALL : `BZ_SNP_INV;
-  assign d_excl = agent && !act_fwd && !act_recall_rd;
-  assign d_rd_buf = (act_inv_rd && any_snoop) || (act_rd && !agent) || act_copy || act_recall_rd;
-  assign d_rd = act_rd || act_inv_rd;
-  assign d_tro = act_inv_rd && any_snoop;
-  assign d_tdb = (act_fwd && !fwd_unique) || d_rd_buf || act_send_data || act_inv_wr || act_drain;
-  assign d_fixed = act_inv_wr;
-  assign d_ack = agent && (act_rd || act_fwd || act_inv_rd || act_inv_comp || act_recall_rd);
-  assign d_rsp = !no_reply && !(act_rd || act_fwd || act_inv_rd);
-  assign d_rsp_sd = act_send_data || act_recall_rd;
-  assign d_rsp_final = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||
+  assign issue_excl = agent && !act_fwd && !act_recall_rd;
+  assign issue_rd_buf = (act_inv_rd && any_snoop) || (act_rd && !agent) || act_copy || act_recall_rd;
+  assign issue_rd = act_rd || act_inv_rd;
+  assign issue_send_data = act_inv_rd && any_snoop;
+  assign issue_take_db_line = (act_fwd && !fwd_unique) || issue_rd_buf || act_send_data || act_inv_wr || act_drain;
+  assign issue_fixed = act_inv_wr;
+  assign issue_ack = agent && (act_rd || act_fwd || act_inv_rd || act_inv_comp || act_recall_rd);
+  assign issue_rsp = !no_reply && !(act_rd || act_fwd || act_inv_rd);
+  assign issue_rsp_sd = act_send_data || act_recall_rd;
+  assign issue_rsp_final = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||
                          act_recall_rd || no_reply);
-  assign d_rsp_err = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||
+  assign issue_rsp_err = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||
                        act_recall_rd || act_comp || no_reply);
-  assign d_dat = act_send_data;
-  assign d_io_wr = act_inv_wr;
-  assign d_copy = act_copy;
-  assign d_atomic = act_recall_rd;
-  assign d_acks = (act_fwd || act_copy) ? {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1} :
+  assign issue_dat = act_send_data;
+  assign issue_io_wr = act_inv_wr;
+  assign issue_copy = act_copy;
+  assign issue_atomic = act_recall_rd;
+  assign issue_acks = (act_fwd || act_copy) ? {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1} :
                   (act_inv_rd || act_inv_comp || act_inv_wr || act_recall_rd || act_drain) ?
                   f3_snp_cnt : {`BZ_SNPCNT_W{1'b0}};
 

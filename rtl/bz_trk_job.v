@@ -8,12 +8,12 @@ module bz_trk_job #(
     input wire rst_n,
 
     // per-tracker requests and state
-    input  wire [            N-1:0] rq_job,
-    input  wire [            N-1:0] e_fwd,
-    input  wire [N*`BZ_AGENT_W-1:0] e_src,
-    input  wire [  N*`BZ_TXN_W-1:0] e_txn,
-    output wire [            N-1:0] g_job,
-    output wire                     p_job,
+    input  wire [            N-1:0] request_job,
+    input  wire [            N-1:0] entry_fwd,
+    input  wire [N*`BZ_AGENT_W-1:0] entry_src,
+    input  wire [  N*`BZ_TXN_W-1:0] entry_txn,
+    output wire [            N-1:0] granted_job,
+    output wire                     any_job,
     output wire                     job_slot,
 
     // line addresses written at dispatch
@@ -22,18 +22,18 @@ module bz_trk_job #(
     input wire [`BZ_LA_W-1:0] line_wr_la,
 
     // snoop targets decided at f2 and applied at f3, and a job straight from f3
-    input wire                   f3_lookup,
-    input wire                   f3_fire_job,
-    input wire [         TB-1:0] f3_idx,
-    input wire [   `BZ_LA_W-1:0] f3_line,
-    input wire                   d_job,
-    input wire                   d_fwd,
-    input wire [`BZ_SNPOP_W-1:0] d_snp_op,
-    input wire                   d_excl,
-    input wire [   `BZ_ST_W-1:0] f3_state,
-    input wire [  `BZ_SHR_W-2:0] f3_shr,
-    input wire [`BZ_AGENT_W-1:0] f3s_src_reg,
-    input wire [  `BZ_TXN_W-1:0] f3s_txn_reg,
+    input wire                     f3_lookup,
+    input wire                     f3_fire_job,
+    input wire [           TB-1:0] f3_idx,
+    input wire [     `BZ_LA_W-1:0] f3_line,
+    input wire                     issue_job,
+    input wire                     issue_fwd,
+    input wire [  `BZ_SNPOP_W-1:0] issue_snp_op,
+    input wire                     issue_excl,
+    input wire [     `BZ_ST_W-1:0] f3_state,
+    input wire [`BZ_SHARERS_W-2:0] f3_sharers,
+    input wire [  `BZ_AGENT_W-1:0] f3s_src_reg,
+    input wire [    `BZ_TXN_W-1:0] f3s_txn_reg,
 
     // snoop generator
     output wire                   job_valid,
@@ -53,8 +53,8 @@ module bz_trk_job #(
     output wire [  `BZ_TXN_W-1:0] job_fwd_txn
 );
 
-  wire [ N-1:0] g_job_raw;
-  wire [TB-1:0] i_job;
+  wire [ N-1:0] granted_job_raw;
+  wire [TB-1:0] chosen_job;
 
   function automatic [`BZ_HID_W-1:0] hid_of;
     input [TB-1:0] idx;
@@ -67,44 +67,44 @@ module bz_trk_job #(
       .N(N),
       .W(TB)
   ) u_rr_job (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rq_job),
-      .advance(job_slot),
-      .gnt    (g_job_raw),
-      .gnt_idx(i_job),
-      .any    (p_job)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (request_job),
+      .advance  (job_slot),
+      .grant    (granted_job_raw),
+      .grant_idx(chosen_job),
+      .any      (any_job)
   );
 
   // snoop job, with the target fields kept per tracker in a register file written at f3
   localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 4 + `BZ_GROUPS;
 
-  wire job_arb = p_job && job_slot && !f3_fire_job;
-  wire [TB-1:0] job_sel = f3_fire_job ? f3_idx : i_job;
-  wire job_fwd_n = f3_fire_job ? d_fwd : e_fwd[i_job];
-  wire [`BZ_AGENT_W-1:0] job_src = f3_fire_job ? f3s_src_reg : e_src[i_job*`BZ_AGENT_W+:`BZ_AGENT_W];
-  wire [`BZ_TXN_W-1:0] job_txn = f3_fire_job ? f3s_txn_reg : e_txn[i_job*`BZ_TXN_W+:`BZ_TXN_W];
+  wire job_arb = any_job && job_slot && !f3_fire_job;
+  wire [TB-1:0] job_sel = f3_fire_job ? f3_idx : chosen_job;
+  wire job_fwd_n = f3_fire_job ? issue_fwd : entry_fwd[chosen_job];
+  wire [`BZ_AGENT_W-1:0] job_src = f3_fire_job ? f3s_src_reg : entry_src[chosen_job*`BZ_AGENT_W+:`BZ_AGENT_W];
+  wire [`BZ_TXN_W-1:0] job_txn = f3_fire_job ? f3s_txn_reg : entry_txn[chosen_job*`BZ_TXN_W+:`BZ_TXN_W];
   reg job_valid_reg;
   reg [TB-1:0] job_idx_reg;
   reg [`BZ_AGENT_W-1:0] job_excl_reg;
   reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
   reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
-  wire f3_coarse = !d_fwd && (f3_state == `BZ_ST_COARSE);
+  wire f3_coarse = !issue_fwd && (f3_state == `BZ_ST_COARSE);
   wire [JF_W-1:0] f3_job_fields;
   wire [JF_W-1:0] job_fields;
 
   assign job_slot = !job_valid_reg || job_ready;
-  assign g_job = g_job_raw & {N{job_arb}};
+  assign granted_job = granted_job_raw & {N{job_arb}};
 
   assign f3_job_fields = {
-    d_snp_op,
-    d_excl,
+    issue_snp_op,
+    issue_excl,
     f3_coarse,
-    f3_shr[`BZ_SHR_PTR0],
-    d_fwd || (f3_state != `BZ_ST_COARSE),
-    f3_shr[`BZ_SHR_PTR1],
-    !d_fwd && (f3_state == `BZ_ST_PTR) && f3_shr[`BZ_SHR_PTR1_V],
-    f3_coarse ? f3_shr[`BZ_SHR_VEC] : {`BZ_GROUPS{1'b0}}
+    f3_sharers[`BZ_SHARERS_PTR0],
+    issue_fwd || (f3_state != `BZ_ST_COARSE),
+    f3_sharers[`BZ_SHARERS_PTR1],
+    !issue_fwd && (f3_state == `BZ_ST_PTR) && f3_sharers[`BZ_SHARERS_PTR1_V],
+    f3_coarse ? f3_sharers[`BZ_SHARERS_VEC] : {`BZ_GROUPS{1'b0}}
   };
 
   always @(posedge clk) begin
@@ -130,7 +130,7 @@ module bz_trk_job #(
       .wr_idx (alloc_idx_reg),
       .wr_line(line_wr_la),
       .rd_en  (job_arb),
-      .rd_idx (i_job),
+      .rd_idx (chosen_job),
       .ld_en  (f3_fire_job),
       .ld_line(f3_line),
       .line   (job_la)
@@ -140,11 +140,11 @@ module bz_trk_job #(
       .LINE_W(JF_W)
   ) u_job_fields (
       .clk    (clk),
-      .wr_en  (f3_lookup && d_job),
+      .wr_en  (f3_lookup && issue_job),
       .wr_idx (f3_idx),
       .wr_line(f3_job_fields),
       .rd_en  (job_arb),
-      .rd_idx (i_job),
+      .rd_idx (chosen_job),
       .ld_en  (f3_fire_job),
       .ld_line(f3_job_fields),
       .line   (job_fields)

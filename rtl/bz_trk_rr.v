@@ -6,8 +6,8 @@ module bz_trk_rr #(
     input  wire         rst_n,
     input  wire [N-1:0] req,
     input  wire         advance,
-    output reg  [N-1:0] gnt,
-    output reg  [W-1:0] gnt_idx,
+    output reg  [N-1:0] grant,
+    output reg  [W-1:0] grant_idx,
     output wire         any
 );
 
@@ -23,22 +23,22 @@ module bz_trk_rr #(
 
   // requesters above the last grant first, then from the bottom
   always @* begin
-    masked  = req & above_reg;
-    gnt     = {N{1'b0}};
-    gnt_idx = {W{1'b0}};
-    found   = 1'b0;
+    masked    = req & above_reg;
+    grant     = {N{1'b0}};
+    grant_idx = {W{1'b0}};
+    found     = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
       if (masked[i] && !found) begin
-        gnt[i]  = 1'b1;
-        gnt_idx = i[W-1:0];
-        found   = 1'b1;
+        grant[i] = 1'b1;
+        grant_idx = i[W-1:0];
+        found = 1'b1;
       end
     end
     for (i = 0; i < N; i = i + 1) begin
       if (req[i] && !found) begin
-        gnt[i]  = 1'b1;
-        gnt_idx = i[W-1:0];
-        found   = 1'b1;
+        grant[i] = 1'b1;
+        grant_idx = i[W-1:0];
+        found = 1'b1;
       end
     end
   end
@@ -47,7 +47,7 @@ module bz_trk_rr #(
     run = 1'b0;
     for (j = 0; j < N; j = j + 1) begin
       above_next[j] = run;
-      run           = run | gnt[j];
+      run           = run | grant[j];
     end
   end
 

@@ -3,22 +3,22 @@
 module bz_atomic_chk (
     input logic                              clk,
     input logic                              rst_n,
-    input logic                              ats_valid,
-    input logic                              ats_ready,
-    input logic [             `BZ_HID_W-1:0] ats_hid,
-    input logic                              aex_valid,
-    input logic                              aex_ready,
-    input logic [             `BZ_HID_W-1:0] aex_hid,
-    input logic                              ares_valid,
-    input logic                              ares_ready,
-    input logic [             `BZ_HID_W-1:0] ares_hid,
-    input logic                              atr_valid,
-    input logic                              atr_ready,
-    input logic                              atr_rvalid,
-    input logic                              atw_valid,
-    input logic                              atw_ready,
-    input logic [            `BZ_DATA_W-1:0] atw_data,
-    input logic [            `BZ_STRB_W-1:0] atw_strb,
+    input logic                              atomic_send_valid,
+    input logic                              atomic_send_ready,
+    input logic [             `BZ_HID_W-1:0] atomic_send_hid,
+    input logic                              atomic_exec_valid,
+    input logic                              atomic_exec_ready,
+    input logic [             `BZ_HID_W-1:0] atomic_exec_hid,
+    input logic                              atomic_result_valid,
+    input logic                              atomic_result_ready,
+    input logic [             `BZ_HID_W-1:0] atomic_result_hid,
+    input logic                              atomic_read_valid,
+    input logic                              atomic_read_ready,
+    input logic                              atomic_read_rvalid,
+    input logic                              atomic_write_valid,
+    input logic                              atomic_write_ready,
+    input logic [            `BZ_DATA_W-1:0] atomic_write_data,
+    input logic [            `BZ_STRB_W-1:0] atomic_write_strb,
     input logic                              adat_valid,
     input logic                              adat_ready,
     input logic [             `BZ_DAT_W-1:0] adat_flit,
@@ -76,15 +76,15 @@ module bz_atomic_chk (
   a_slots_unique :
   assert property (slots_unique())
   else chk_fail("a_slots_unique");
-  a_ats_new :
-  assert property (ats_valid && ats_ready |-> !has_slot(ats_hid))
-  else chk_fail("a_ats_new");
-  a_aex_slot :
-  assert property (aex_valid && aex_ready |-> has_slot(aex_hid))
-  else chk_fail("a_aex_slot");
-  a_ares_slot :
-  assert property (ares_valid && ares_ready |-> has_slot(ares_hid))
-  else chk_fail("a_ares_slot");
+  a_atomic_send_new :
+  assert property (atomic_send_valid && atomic_send_ready |-> !has_slot(atomic_send_hid))
+  else chk_fail("a_atomic_send_new");
+  a_atomic_exec_slot :
+  assert property (atomic_exec_valid && atomic_exec_ready |-> has_slot(atomic_exec_hid))
+  else chk_fail("a_atomic_exec_slot");
+  a_atomic_result_slot :
+  assert property (atomic_result_valid && atomic_result_ready |-> has_slot(atomic_result_hid))
+  else chk_fail("a_atomic_result_slot");
 
   // a slot is freed only once its AtomicData is in, so a late operand never finds a reused slot
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -94,29 +94,35 @@ module bz_atomic_chk (
   end
 
   // the execute port never waits, and an operation starts only with its operand in
-  a_aex_open :
-  assert property (aex_valid |-> aex_ready)
-  else chk_fail("a_aex_open");
-  a_aex_once :
-  assert property (aex_valid && aex_ready |-> !(|(wait_reg & slot_sel(aex_hid))))
-  else chk_fail("a_aex_once");
+  a_atomic_exec_open :
+  assert property (atomic_exec_valid |-> atomic_exec_ready)
+  else chk_fail("a_atomic_exec_open");
+  a_atomic_exec_once :
+  assert property (atomic_exec_valid && atomic_exec_ready |-> !(|(wait_reg & slot_sel(
+      atomic_exec_hid
+  ))))
+  else chk_fail("a_atomic_exec_once");
   a_wait_slot :
   assert property ((wait_reg & ~slot_valid_reg) == '0)
   else chk_fail("a_wait_slot");
   a_start_operand :
   assert property (start |-> wait_reg[start_slot] && slot_data_reg[start_slot])
   else chk_fail("a_start_operand");
-  a_ares_executed :
-  assert property (ares_valid && ares_ready |-> !(|(wait_reg & slot_sel(ares_hid))))
-  else chk_fail("a_ares_executed");
+  a_atomic_result_executed :
+  assert property (atomic_result_valid && atomic_result_ready |-> !(|(wait_reg & slot_sel(
+      atomic_result_hid
+  ))))
+  else chk_fail("a_atomic_result_executed");
 
   // the result port never waits, and a result whose AtomicData is owed blocks only itself
-  a_ares_open :
-  assert property (ares_valid |-> ares_ready)
-  else chk_fail("a_ares_open");
-  a_ares_parked :
-  assert property (ares_valid && ares_ready |-> !(|(park_reg & slot_sel(ares_hid))))
-  else chk_fail("a_ares_parked");
+  a_atomic_result_open :
+  assert property (atomic_result_valid |-> atomic_result_ready)
+  else chk_fail("a_atomic_result_open");
+  a_atomic_result_parked :
+  assert property (atomic_result_valid && atomic_result_ready |-> !(|(park_reg & slot_sel(
+      atomic_result_hid
+  ))))
+  else chk_fail("a_atomic_result_parked");
   a_res_operand :
   assert property (res_fire |-> slot_data_reg[done_slot])
   else chk_fail("a_res_operand");
@@ -142,18 +148,26 @@ module bz_atomic_chk (
   end
 
   // handshakes toward the data buffer and the egress
-  a_atr_stable :
-  assert property (atr_valid && !atr_ready |=> atr_valid)
-  else chk_fail("a_atr_stable");
-  a_atr_rvalid :
-  assert property (atr_rvalid |-> $past(atr_valid && atr_ready))
-  else chk_fail("a_atr_rvalid");
-  a_atw_stable :
-  assert property (atw_valid && !atw_ready |=> atw_valid && $stable(atw_data) && $stable(atw_strb))
-  else chk_fail("a_atw_stable");
-  a_atw_strobes :
-  assert property (atw_valid |-> $countones(atw_strb) == 4 || $countones(atw_strb) == 8)
-  else chk_fail("a_atw_strobes");
+  a_atomic_read_stable :
+  assert property (atomic_read_valid && !atomic_read_ready |=> atomic_read_valid)
+  else chk_fail("a_atomic_read_stable");
+  a_atomic_read_rvalid :
+  assert property (atomic_read_rvalid |-> $past(atomic_read_valid && atomic_read_ready))
+  else chk_fail("a_atomic_read_rvalid");
+  a_atomic_write_stable :
+  assert property (atomic_write_valid && !atomic_write_ready |=> atomic_write_valid && $stable(
+      atomic_write_data
+  ) && $stable(
+      atomic_write_strb
+  ))
+  else chk_fail("a_atomic_write_stable");
+  a_atomic_write_strobes :
+  assert property (atomic_write_valid |-> $countones(
+      atomic_write_strb
+  ) == 4 || $countones(
+      atomic_write_strb
+  ) == 8)
+  else chk_fail("a_atomic_write_strobes");
   a_adat_stable :
   assert property (adat_valid && !adat_ready |=> adat_valid && $stable(adat_flit))
   else chk_fail("a_adat_stable");
@@ -167,34 +181,34 @@ module bz_atomic_chk (
 endmodule
 
 bind bz_atomic bz_atomic_chk u_bz_atomic_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ats_valid     (ats_valid),
-    .ats_ready     (ats_ready),
-    .ats_hid       (ats_hid),
-    .aex_valid     (aex_valid),
-    .aex_ready     (aex_ready),
-    .aex_hid       (aex_hid),
-    .ares_valid    (ares_valid),
-    .ares_ready    (ares_ready),
-    .ares_hid      (ares_hid),
-    .atr_valid     (atr_valid),
-    .atr_ready     (atr_ready),
-    .atr_rvalid    (atr_rvalid),
-    .atw_valid     (atw_valid),
-    .atw_ready     (atw_ready),
-    .atw_data      (atw_data),
-    .atw_strb      (atw_strb),
-    .adat_valid    (adat_valid),
-    .adat_ready    (adat_ready),
-    .adat_flit     (adat_flit),
-    .slot_valid_reg(slot_valid_reg),
-    .slot_data_reg (slot_data_reg),
-    .slot_hid_reg  (slot_hid_reg),
-    .park_reg      (park_reg),
-    .res_fire      (res_fire),
-    .done_slot     (done_slot),
-    .wait_reg      (wait_reg),
-    .start         (start),
-    .start_slot    (start_slot)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .atomic_send_valid  (atomic_send_valid),
+    .atomic_send_ready  (atomic_send_ready),
+    .atomic_send_hid    (atomic_send_hid),
+    .atomic_exec_valid  (atomic_exec_valid),
+    .atomic_exec_ready  (atomic_exec_ready),
+    .atomic_exec_hid    (atomic_exec_hid),
+    .atomic_result_valid(atomic_result_valid),
+    .atomic_result_ready(atomic_result_ready),
+    .atomic_result_hid  (atomic_result_hid),
+    .atomic_read_valid  (atomic_read_valid),
+    .atomic_read_ready  (atomic_read_ready),
+    .atomic_read_rvalid (atomic_read_rvalid),
+    .atomic_write_valid (atomic_write_valid),
+    .atomic_write_ready (atomic_write_ready),
+    .atomic_write_data  (atomic_write_data),
+    .atomic_write_strb  (atomic_write_strb),
+    .adat_valid         (adat_valid),
+    .adat_ready         (adat_ready),
+    .adat_flit          (adat_flit),
+    .slot_valid_reg     (slot_valid_reg),
+    .slot_data_reg      (slot_data_reg),
+    .slot_hid_reg       (slot_hid_reg),
+    .park_reg           (park_reg),
+    .res_fire           (res_fire),
+    .done_slot          (done_slot),
+    .wait_reg           (wait_reg),
+    .start              (start),
+    .start_slot         (start_slot)
 );

@@ -6,63 +6,63 @@ module bz_data_buf_chk #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   tdb_valid,
-    input logic                   tdb_ready,
-    input logic                   tdb_fixed,
-    input logic [   `BZ_DB_W-1:0] tdb_fixed_line,
-    input logic [   `BZ_DB_W-1:0] tdb_line,
-    input logic                   rdb_valid,
-    input logic                   rdb_ready,
-    input logic [   `BZ_DB_W-1:0] rdb_line,
+    input logic                   take_db_line_valid,
+    input logic                   take_db_line_ready,
+    input logic                   take_db_line_fixed,
+    input logic [   `BZ_DB_W-1:0] take_db_line_fixed_line,
+    input logic [   `BZ_DB_W-1:0] take_db_line_line,
+    input logic                   recall_db_line_valid,
+    input logic                   recall_db_line_ready,
+    input logic [   `BZ_DB_W-1:0] recall_db_line_line,
     input logic                   dat_valid,
     input logic                   dat_ready,
     input logic [  `BZ_DAT_W-1:0] dat_flit,
-    input logic                   tro_valid,
-    input logic                   tro_ready,
-    input logic [   `BZ_DB_W-1:0] tro_line,
-    input logic [  `BZ_DAT_W-1:0] tro_hdr,
+    input logic                   send_data_valid,
+    input logic                   send_data_ready,
+    input logic [   `BZ_DB_W-1:0] send_data_line,
+    input logic [  `BZ_DAT_W-1:0] send_data_hdr,
     input logic                   rel_valid,
     input logic [   `BZ_DB_W-1:0] rel_line,
-    input logic                   rrel_valid,
-    input logic [   `BZ_DB_W-1:0] rrel_line,
+    input logic                   recall_release_valid,
+    input logic [   `BZ_DB_W-1:0] recall_release_line,
     input logic                   m_dat_valid,
     input logic                   m_dat_ready,
     input logic [  `BZ_DAT_W-1:0] m_dat_flit,
-    input logic                   bw_valid,
-    input logic                   bw_ready,
-    input logic [   `BZ_DB_W-1:0] bw_line,
-    input logic                   bw_beat,
-    input logic [ `BZ_DATA_W-1:0] bw_data,
-    input logic                   br_valid,
-    input logic                   br_ready,
-    input logic [   `BZ_DB_W-1:0] br_line,
-    input logic                   br_beat,
-    input logic                   br_release,
-    input logic                   br_rvalid,
-    input logic                   iow_valid,
-    input logic                   iow_ready,
-    input logic [   `BZ_DB_W-1:0] iow_line,
-    input logic                   iow_beat,
-    input logic [ `BZ_DATA_W-1:0] iow_data,
-    input logic [ `BZ_STRB_W-1:0] iow_strb,
-    input logic                   ioclr_valid,
-    input logic [   `BZ_DB_W-1:0] ioclr_line,
-    input logic                   ior_valid,
-    input logic                   ior_ready,
-    input logic [   `BZ_DB_W-1:0] ior_line,
-    input logic                   ior_rvalid,
-    input logic                   iorel_valid,
-    input logic [   `BZ_DB_W-1:0] iorel_line,
-    input logic                   atr_valid,
-    input logic                   atr_ready,
-    input logic [   `BZ_DB_W-1:0] atr_line,
-    input logic                   atr_rvalid,
-    input logic                   atw_valid,
-    input logic                   atw_ready,
-    input logic [   `BZ_DB_W-1:0] atw_line,
-    input logic                   atw_beat,
-    input logic [ `BZ_DATA_W-1:0] atw_data,
-    input logic [ `BZ_STRB_W-1:0] atw_strb,
+    input logic                   buffer_write_valid,
+    input logic                   buffer_write_ready,
+    input logic [   `BZ_DB_W-1:0] buffer_write_line,
+    input logic                   buffer_write_beat,
+    input logic [ `BZ_DATA_W-1:0] buffer_write_data,
+    input logic                   buffer_read_valid,
+    input logic                   buffer_read_ready,
+    input logic [   `BZ_DB_W-1:0] buffer_read_line,
+    input logic                   buffer_read_beat,
+    input logic                   buffer_read_release,
+    input logic                   buffer_read_rvalid,
+    input logic                   io_write_valid,
+    input logic                   io_write_ready,
+    input logic [   `BZ_DB_W-1:0] io_write_line,
+    input logic                   io_write_beat,
+    input logic [ `BZ_DATA_W-1:0] io_write_data,
+    input logic [ `BZ_STRB_W-1:0] io_write_strb,
+    input logic                   io_clear_valid,
+    input logic [   `BZ_DB_W-1:0] io_clear_line,
+    input logic                   io_read_valid,
+    input logic                   io_read_ready,
+    input logic [   `BZ_DB_W-1:0] io_read_line,
+    input logic                   io_read_rvalid,
+    input logic                   io_release_valid,
+    input logic [   `BZ_DB_W-1:0] io_release_line,
+    input logic                   atomic_read_valid,
+    input logic                   atomic_read_ready,
+    input logic [   `BZ_DB_W-1:0] atomic_read_line,
+    input logic                   atomic_read_rvalid,
+    input logic                   atomic_write_valid,
+    input logic                   atomic_write_ready,
+    input logic [   `BZ_DB_W-1:0] atomic_write_line,
+    input logic                   atomic_write_beat,
+    input logic [ `BZ_DATA_W-1:0] atomic_write_data,
+    input logic [ `BZ_STRB_W-1:0] atomic_write_strb,
     input logic [     `BZ_DB_W:0] free_lines,
     input logic [      LINES-1:0] free_reg,
     input logic [      LINES-1:0] dat_match,
@@ -88,52 +88,52 @@ module bz_data_buf_chk #(
       dat_valid && !dat_ready |=> dat_valid && $stable(
       dat_flit
   ));
-  a_tro_hold :
+  a_send_data_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tro_valid && !tro_ready |=> tro_valid && $stable(
-      tro_line
+      send_data_valid && !send_data_ready |=> send_data_valid && $stable(
+      send_data_line
   ) && $stable(
-      tro_hdr
+      send_data_hdr
   ));
-  a_bw_hold :
+  a_buffer_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bw_valid && !bw_ready |=> bw_valid && $stable(
-      bw_line
+      buffer_write_valid && !buffer_write_ready |=> buffer_write_valid && $stable(
+      buffer_write_line
   ) && $stable(
-      bw_beat
+      buffer_write_beat
   ) && $stable(
-      bw_data
+      buffer_write_data
   ));
-  a_br_hold :
+  a_buffer_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      br_valid && !br_ready |=> br_valid && $stable(
-      br_line
+      buffer_read_valid && !buffer_read_ready |=> buffer_read_valid && $stable(
+      buffer_read_line
   ) && $stable(
-      br_beat
+      buffer_read_beat
   ) && $stable(
-      br_release
+      buffer_read_release
   ));
-  a_iow_hold :
+  a_io_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iow_valid && !iow_ready |=> iow_valid && $stable(
-      iow_line
+      io_write_valid && !io_write_ready |=> io_write_valid && $stable(
+      io_write_line
   ) && $stable(
-      iow_beat
+      io_write_beat
   ) && $stable(
-      iow_data
+      io_write_data
   ) && $stable(
-      iow_strb
+      io_write_strb
   ));
-  a_atw_hold :
+  a_atomic_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      atw_valid && !atw_ready |=> atw_valid && $stable(
-      atw_line
+      atomic_write_valid && !atomic_write_ready |=> atomic_write_valid && $stable(
+      atomic_write_line
   ) && $stable(
-      atw_beat
+      atomic_write_beat
   ) && $stable(
-      atw_data
+      atomic_write_data
   ) && $stable(
-      atw_strb
+      atomic_write_strb
   ));
   a_m_dat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,39 +143,41 @@ module bz_data_buf_chk #(
 
   // inbound data and fills are taken within a bound, their space was reserved
   int dat_wait;
-  int bw_wait;
+  int buffer_write_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dat_wait <= 0;
-      bw_wait  <= 0;
+      buffer_write_wait <= 0;
     end else begin
       dat_wait <= (dat_valid && !dat_ready) ? dat_wait + 1 : 0;
-      bw_wait  <= (bw_valid && !bw_ready) ? bw_wait + 1 : 0;
+      buffer_write_wait <= (buffer_write_valid && !buffer_write_ready) ? buffer_write_wait + 1 : 0;
     end
   end
 
   a_dat_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) dat_wait < ACCEPT_BOUND);
-  a_bw_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) bw_wait < ACCEPT_BOUND);
+  a_buffer_write_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_write_wait < ACCEPT_BOUND);
 
   // reads return exactly one cycle after their transfer
-  a_br_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) br_valid && br_ready |=> br_rvalid);
-  a_br_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> $past(br_valid && br_ready));
-  a_ior_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ior_valid && ior_ready |=> ior_rvalid);
-  a_ior_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) ior_rvalid |-> $past(
-      ior_valid && ior_ready
+  a_buffer_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_valid && buffer_read_ready |=> buffer_read_rvalid);
+  a_buffer_read_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_rvalid |-> $past(
+      buffer_read_valid && buffer_read_ready
   ));
-  a_atr_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) atr_valid && atr_ready |=> atr_rvalid);
-  a_atr_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) atr_rvalid |-> $past(
-      atr_valid && atr_ready
+  a_io_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) io_read_valid && io_read_ready |=> io_read_rvalid);
+  a_io_read_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) io_read_rvalid |-> $past(
+      io_read_valid && io_read_ready
+  ));
+  a_atomic_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_read_valid && atomic_read_ready |=> atomic_read_rvalid);
+  a_atomic_read_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_read_rvalid |-> $past(
+      atomic_read_valid && atomic_read_ready
   ));
 
   // one write and one read of the line store per cycle
@@ -185,46 +187,46 @@ module bz_data_buf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_grant));
 
   // reservations and releases name lines in the right state
-  a_tdb_free :
+  a_take_db_line_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tdb_valid && tdb_ready && !tdb_fixed |-> free_reg[tdb_line]);
-  a_tdb_fixed_set_aside :
+      take_db_line_valid && take_db_line_ready && !take_db_line_fixed |-> free_reg[take_db_line_line]);
+  a_take_db_line_fixed_set_aside :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tdb_valid && tdb_ready && tdb_fixed |-> int'(tdb_fixed_line) >= POOL);
-  a_rdb_free :
+      take_db_line_valid && take_db_line_ready && take_db_line_fixed |-> int'(take_db_line_fixed_line) >= POOL);
+  a_recall_db_line_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdb_valid && rdb_ready |-> free_reg[rdb_line]);
+      recall_db_line_valid && recall_db_line_ready |-> free_reg[recall_db_line_line]);
   a_two_takes_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tdb_valid && tdb_ready && rdb_valid && rdb_ready |-> tdb_line != rdb_line);
+      take_db_line_valid && take_db_line_ready && recall_db_line_valid && recall_db_line_ready |-> take_db_line_line != recall_db_line_line);
   a_recall_line_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) tdb_ready |-> free_lines > 2);
+  assert property (@(posedge clk) disable iff (!rst_n) take_db_line_ready |-> free_lines > 2);
   a_rel_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !free_reg[rel_line]);
-  a_rrel_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) rrel_valid |-> !free_reg[rrel_line]);
-  a_iorel_pool :
+  a_recall_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_release_valid |-> !free_reg[recall_release_line]);
+  a_io_release_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iorel_valid |-> int'(iorel_line) < POOL && !free_reg[iorel_line]);
+      io_release_valid |-> int'(io_release_line) < POOL && !free_reg[io_release_line]);
   a_rel_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid && rrel_valid |-> rel_line != rrel_line);
-  a_br_release_distinct :
+      rel_valid && recall_release_valid |-> rel_line != recall_release_line);
+  a_buffer_read_release_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      br_valid && br_ready && br_release |->
-          !(rel_valid && rel_line == br_line) && !(rrel_valid && rrel_line == br_line));
-  a_tro_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) tro_valid |-> !free_reg[tro_line]);
-  a_bw_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) bw_valid |-> !free_reg[bw_line]);
-  a_br_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) br_valid |-> !free_reg[br_line]);
+      buffer_read_valid && buffer_read_ready && buffer_read_release |->
+          !(rel_valid && rel_line == buffer_read_line) && !(recall_release_valid && recall_release_line == buffer_read_line));
+  a_send_data_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) send_data_valid |-> !free_reg[send_data_line]);
+  a_buffer_write_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_write_valid |-> !free_reg[buffer_write_line]);
+  a_buffer_read_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_valid |-> !free_reg[buffer_read_line]);
   a_set_aside_never_free :
   assert property (@(posedge clk) disable iff (!rst_n) (free_reg >> POOL) == '0);
-  a_iow_set_aside :
-  assert property (@(posedge clk) disable iff (!rst_n) iow_valid |-> int'(iow_line) >= POOL);
-  a_ioclr_set_aside :
-  assert property (@(posedge clk) disable iff (!rst_n) ioclr_valid |-> int'(ioclr_line) >= POOL);
+  a_io_write_set_aside :
+  assert property (@(posedge clk) disable iff (!rst_n) io_write_valid |-> int'(io_write_line) >= POOL);
+  a_io_clear_set_aside :
+  assert property (@(posedge clk) disable iff (!rst_n) io_clear_valid |-> int'(io_clear_line) >= POOL);
 
   // one line per home id
   a_hid_one_line :
@@ -254,12 +256,12 @@ module bz_data_buf_chk #(
       dat_valid && dat_ready && (|dat_match) &&
           dat_flit[`BZ_DAT_OP] != `BZ_DAT_ATOMIC_DATA |->
           wr_en && wr_half == {dat_line_seen, dat_flit[`BZ_DAT_BEAT]});
-  a_iow_strobes :
+  a_io_write_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iow_valid && iow_ready |-> wr_en && wr_half == {iow_line, iow_beat} && wr_be == iow_strb);
-  a_atw_strobes :
+      io_write_valid && io_write_ready |-> wr_en && wr_half == {io_write_line, io_write_beat} && wr_be == io_write_strb);
+  a_atomic_write_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      atw_valid && atw_ready |-> wr_en && wr_half == {atw_line, atw_beat} && wr_be == atw_strb);
+      atomic_write_valid && atomic_write_ready |-> wr_en && wr_half == {atomic_write_line, atomic_write_beat} && wr_be == atomic_write_strb);
   a_dat_evt_last_field :
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_valid && dat_ready && (|dat_match) |=> dat_evt_valid &&
@@ -285,78 +287,78 @@ bind bz_data_buf bz_data_buf_chk #(
     .LINES(LINES),
     .POOL (POOL)
 ) u_data_buf_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tdb_valid     (tdb_valid),
-    .tdb_ready     (tdb_ready),
-    .tdb_fixed     (tdb_fixed),
-    .tdb_fixed_line(tdb_fixed_line),
-    .tdb_line      (tdb_line),
-    .rdb_valid     (rdb_valid),
-    .rdb_ready     (rdb_ready),
-    .rdb_line      (rdb_line),
-    .dat_valid     (dat_valid),
-    .dat_ready     (dat_ready),
-    .dat_flit      (dat_flit),
-    .tro_valid     (tro_valid),
-    .tro_ready     (tro_ready),
-    .tro_line      (tro_line),
-    .tro_hdr       (tro_hdr),
-    .rel_valid     (rel_valid),
-    .rel_line      (rel_line),
-    .rrel_valid    (rrel_valid),
-    .rrel_line     (rrel_line),
-    .m_dat_valid   (m_dat_valid),
-    .m_dat_ready   (m_dat_ready),
-    .m_dat_flit    (m_dat_flit),
-    .bw_valid      (bw_valid),
-    .bw_ready      (bw_ready),
-    .bw_line       (bw_line),
-    .bw_beat       (bw_beat),
-    .bw_data       (bw_data),
-    .br_valid      (br_valid),
-    .br_ready      (br_ready),
-    .br_line       (br_line),
-    .br_beat       (br_beat),
-    .br_release    (br_release),
-    .br_rvalid     (br_rvalid),
-    .iow_valid     (iow_valid),
-    .iow_ready     (iow_ready),
-    .iow_line      (iow_line),
-    .iow_beat      (iow_beat),
-    .iow_data      (iow_data),
-    .iow_strb      (iow_strb),
-    .ioclr_valid   (ioclr_valid),
-    .ioclr_line    (ioclr_line),
-    .ior_valid     (ior_valid),
-    .ior_ready     (ior_ready),
-    .ior_line      (ior_line),
-    .ior_rvalid    (ior_rvalid),
-    .iorel_valid   (iorel_valid),
-    .iorel_line    (iorel_line),
-    .atr_valid     (atr_valid),
-    .atr_ready     (atr_ready),
-    .atr_line      (atr_line),
-    .atr_rvalid    (atr_rvalid),
-    .atw_valid     (atw_valid),
-    .atw_ready     (atw_ready),
-    .atw_line      (atw_line),
-    .atw_beat      (atw_beat),
-    .atw_data      (atw_data),
-    .atw_strb      (atw_strb),
-    .free_lines    (free_lines),
-    .free_reg      (u_lines.free_reg),
-    .dat_match     (dat_match),
-    .out_in_ready  (out_in_ready),
-    .out_push      (out_pending_reg),
-    .wr_grant      (wr_grant),
-    .rd_grant      (rd_grant),
-    .wr_en         (wr_en),
-    .wr_half       (wr_half),
-    .wr_be         (wr_be),
-    .dat_evt_valid (dat_evt_valid),
-    .dat_evt_last  (dat_evt_last),
-    .dat_err       (dat_err),
-    .dat_err_node  (dat_err_node),
-    .dat_err_hid   (dat_err_hid)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .take_db_line_valid     (take_db_line_valid),
+    .take_db_line_ready     (take_db_line_ready),
+    .take_db_line_fixed     (take_db_line_fixed),
+    .take_db_line_fixed_line(take_db_line_fixed_line),
+    .take_db_line_line      (take_db_line_line),
+    .recall_db_line_valid   (recall_db_line_valid),
+    .recall_db_line_ready   (recall_db_line_ready),
+    .recall_db_line_line    (recall_db_line_line),
+    .dat_valid              (dat_valid),
+    .dat_ready              (dat_ready),
+    .dat_flit               (dat_flit),
+    .send_data_valid        (send_data_valid),
+    .send_data_ready        (send_data_ready),
+    .send_data_line         (send_data_line),
+    .send_data_hdr          (send_data_hdr),
+    .rel_valid              (rel_valid),
+    .rel_line               (rel_line),
+    .recall_release_valid   (recall_release_valid),
+    .recall_release_line    (recall_release_line),
+    .m_dat_valid            (m_dat_valid),
+    .m_dat_ready            (m_dat_ready),
+    .m_dat_flit             (m_dat_flit),
+    .buffer_write_valid     (buffer_write_valid),
+    .buffer_write_ready     (buffer_write_ready),
+    .buffer_write_line      (buffer_write_line),
+    .buffer_write_beat      (buffer_write_beat),
+    .buffer_write_data      (buffer_write_data),
+    .buffer_read_valid      (buffer_read_valid),
+    .buffer_read_ready      (buffer_read_ready),
+    .buffer_read_line       (buffer_read_line),
+    .buffer_read_beat       (buffer_read_beat),
+    .buffer_read_release    (buffer_read_release),
+    .buffer_read_rvalid     (buffer_read_rvalid),
+    .io_write_valid         (io_write_valid),
+    .io_write_ready         (io_write_ready),
+    .io_write_line          (io_write_line),
+    .io_write_beat          (io_write_beat),
+    .io_write_data          (io_write_data),
+    .io_write_strb          (io_write_strb),
+    .io_clear_valid         (io_clear_valid),
+    .io_clear_line          (io_clear_line),
+    .io_read_valid          (io_read_valid),
+    .io_read_ready          (io_read_ready),
+    .io_read_line           (io_read_line),
+    .io_read_rvalid         (io_read_rvalid),
+    .io_release_valid       (io_release_valid),
+    .io_release_line        (io_release_line),
+    .atomic_read_valid      (atomic_read_valid),
+    .atomic_read_ready      (atomic_read_ready),
+    .atomic_read_line       (atomic_read_line),
+    .atomic_read_rvalid     (atomic_read_rvalid),
+    .atomic_write_valid     (atomic_write_valid),
+    .atomic_write_ready     (atomic_write_ready),
+    .atomic_write_line      (atomic_write_line),
+    .atomic_write_beat      (atomic_write_beat),
+    .atomic_write_data      (atomic_write_data),
+    .atomic_write_strb      (atomic_write_strb),
+    .free_lines             (free_lines),
+    .free_reg               (u_lines.free_reg),
+    .dat_match              (dat_match),
+    .out_in_ready           (out_in_ready),
+    .out_push               (out_pending_reg),
+    .wr_grant               (wr_grant),
+    .rd_grant               (rd_grant),
+    .wr_en                  (wr_en),
+    .wr_half                (wr_half),
+    .wr_be                  (wr_be),
+    .dat_evt_valid          (dat_evt_valid),
+    .dat_evt_last           (dat_evt_last),
+    .dat_err                (dat_err),
+    .dat_err_node           (dat_err_node),
+    .dat_err_hid            (dat_err_hid)
 );

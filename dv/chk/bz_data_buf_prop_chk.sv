@@ -10,26 +10,26 @@ module bz_data_buf_prop_chk #(
     input logic [    LINES-1:0] closing,
     input logic [    LINES-1:0] take_vec,
     input logic [   `BZ_DB_W:0] free_count,
-    input logic                 tdb_pool_take,
-    input logic                 rdb_take,
-    input logic [ `BZ_DB_W-1:0] tdb_line,
-    input logic [ `BZ_DB_W-1:0] rdb_line,
+    input logic                 take_db_line_pool_take,
+    input logic                 recall_db_line_take,
+    input logic [ `BZ_DB_W-1:0] take_db_line_line,
+    input logic [ `BZ_DB_W-1:0] recall_db_line_line,
     input logic                 rel_valid,
     input logic [ `BZ_DB_W-1:0] rel_line,
-    input logic                 rrel_valid,
-    input logic [ `BZ_DB_W-1:0] rrel_line,
-    input logic                 br_free,
-    input logic [ `BZ_DB_W-1:0] br_line,
-    input logic                 iorel_valid,
-    input logic [ `BZ_DB_W-1:0] iorel_line,
-    input logic                 tro_push,
-    input logic [ `BZ_DB_W-1:0] tro_line,
-    input logic                 tdb_valid,
-    input logic [`BZ_HID_W-1:0] tdb_hid,
-    input logic                 rdb_valid,
-    input logic [`BZ_HID_W-1:0] rdb_hid,
+    input logic                 recall_release_valid,
+    input logic [ `BZ_DB_W-1:0] recall_release_line,
+    input logic                 buffer_read_free,
+    input logic [ `BZ_DB_W-1:0] buffer_read_line,
+    input logic                 io_release_valid,
+    input logic [ `BZ_DB_W-1:0] io_release_line,
+    input logic                 send_data_push,
+    input logic [ `BZ_DB_W-1:0] send_data_line,
+    input logic                 take_db_line_valid,
+    input logic [`BZ_HID_W-1:0] take_db_line_hid,
+    input logic                 recall_db_line_valid,
+    input logic [`BZ_HID_W-1:0] recall_db_line_hid,
     input logic [    LINES-1:0] owned,
-    input logic [`BZ_HID_W-1:0] owner        [LINES]
+    input logic [`BZ_HID_W-1:0] owner                 [LINES]
 );
 
   // lines handed out and not yet released
@@ -40,9 +40,9 @@ module bz_data_buf_prop_chk #(
   always_comb begin
     release_set = '0;
     if (rel_valid) release_set[rel_line] = 1'b1;
-    if (rrel_valid) release_set[rrel_line] = 1'b1;
-    if (br_free) release_set[br_line] = 1'b1;
-    if (iorel_valid) release_set[iorel_line] = 1'b1;
+    if (recall_release_valid) release_set[recall_release_line] = 1'b1;
+    if (buffer_read_free) release_set[buffer_read_line] = 1'b1;
+    if (io_release_valid) release_set[io_release_line] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -76,23 +76,23 @@ module bz_data_buf_prop_chk #(
   // requesters read out and release only held lines, each release once
   a_env_readout_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tro_push |-> int'(tro_line) >= POOL || held[tro_line]);
+      send_data_push |-> int'(send_data_line) >= POOL || held[send_data_line]);
   a_env_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!rel_valid || int'(rel_line) >= POOL || held[rel_line]) &&
-          (!rrel_valid || int'(rrel_line) >= POOL || held[rrel_line]) &&
-          (!br_free || int'(br_line) >= POOL || held[br_line]) &&
-          (!iorel_valid || int'(iorel_line) >= POOL || held[iorel_line]));
+          (!recall_release_valid || int'(recall_release_line) >= POOL || held[recall_release_line]) &&
+          (!buffer_read_free || int'(buffer_read_line) >= POOL || held[buffer_read_line]) &&
+          (!io_release_valid || int'(io_release_line) >= POOL || held[io_release_line]));
   a_env_hid_ranges :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!tdb_valid || int'(tdb_hid) < `BZ_TRK_N) && (!rdb_valid || int'(rdb_hid) >= `BZ_TRK_N));
+      (!take_db_line_valid || int'(take_db_line_hid) < `BZ_TRK_N) && (!recall_db_line_valid || int'(recall_db_line_hid) >= `BZ_TRK_N));
 
   // properties of the data-buffer proof
   a_line_taken_free :
   assert property (@(posedge clk) disable iff (!rst_n) (take_vec & ~free) == '0);
   a_takes_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(tdb_pool_take && rdb_take && tdb_line == rdb_line));
+      !(take_db_line_pool_take && recall_db_line_take && take_db_line_line == recall_db_line_line));
   a_free_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n) free_count == $countones(free));
   a_line_not_lost :
@@ -108,30 +108,30 @@ bind bz_db_lines bz_data_buf_prop_chk #(
     .LINES(LINES),
     .POOL (POOL)
 ) u_data_buf_prop_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .free         (free_reg),
-    .closing      (closing_reg),
-    .take_vec     (take_vec),
-    .free_count   (free_count_reg),
-    .tdb_pool_take(tdb_pool_take),
-    .rdb_take     (rdb_take),
-    .tdb_line     (tdb_line_reg),
-    .rdb_line     (rdb_line_reg),
-    .rel_valid    (rel_valid),
-    .rel_line     (rel_line),
-    .rrel_valid   (rrel_valid),
-    .rrel_line    (rrel_line),
-    .br_free      (br_free),
-    .br_line      (br_line),
-    .iorel_valid  (iorel_valid),
-    .iorel_line   (iorel_line),
-    .tro_push     (tro_push),
-    .tro_line     (tro_line),
-    .tdb_valid    (tdb_valid),
-    .tdb_hid      (tdb_hid),
-    .rdb_valid    (rdb_valid),
-    .rdb_hid      (rdb_hid),
-    .owned        (owned_reg),
-    .owner        (owner_reg)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .free                  (free_reg),
+    .closing               (closing_reg),
+    .take_vec              (take_vec),
+    .free_count            (free_count_reg),
+    .take_db_line_pool_take(take_db_line_pool_take),
+    .recall_db_line_take   (recall_db_line_take),
+    .take_db_line_line     (take_db_line_line_reg),
+    .recall_db_line_line   (recall_db_line_line_reg),
+    .rel_valid             (rel_valid),
+    .rel_line              (rel_line),
+    .recall_release_valid  (recall_release_valid),
+    .recall_release_line   (recall_release_line),
+    .buffer_read_free      (buffer_read_free),
+    .buffer_read_line      (buffer_read_line),
+    .io_release_valid      (io_release_valid),
+    .io_release_line       (io_release_line),
+    .send_data_push        (send_data_push),
+    .send_data_line        (send_data_line),
+    .take_db_line_valid    (take_db_line_valid),
+    .take_db_line_hid      (take_db_line_hid),
+    .recall_db_line_valid  (recall_db_line_valid),
+    .recall_db_line_hid    (recall_db_line_hid),
+    .owned                 (owned_reg),
+    .owner                 (owner_reg)
 );

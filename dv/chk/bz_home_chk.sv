@@ -3,44 +3,44 @@
 module bz_home_chk (
     input logic                clk,
     input logic                rst_n,
-    input logic                twr_valid,
-    input logic                twr_ready,
-    input logic [`BZ_DB_W-1:0] twr_line,
-    input logic                rwr_valid,
-    input logic                rwr_ready,
-    input logic [`BZ_DB_W-1:0] rwr_line,
-    input logic                br_valid,
-    input logic                br_ready,
-    input logic [`BZ_DB_W-1:0] br_line,
-    input logic                br_release,
-    input logic                tdb_valid,
-    input logic                tdb_ready,
-    input logic                tdb_fixed,
-    input logic [`BZ_DB_W-1:0] tdb_fixed_line,
-    input logic                tdb_rel_valid,
-    input logic [`BZ_DB_W-1:0] tdb_rel_line,
-    input logic                rrel_valid,
-    input logic [`BZ_DB_W-1:0] rrel_line,
-    input logic                iorel_valid,
-    input logic [`BZ_DB_W-1:0] iorel_line,
-    input logic                ioclr_valid,
-    input logic [`BZ_DB_W-1:0] ioclr_line,
-    input logic                iow_valid,
-    input logic                iow_ready,
-    input logic [`BZ_DB_W-1:0] iow_line,
-    input logic                bw_valid,
-    input logic                bw_ready,
-    input logic [`BZ_DB_W-1:0] bw_line,
-    input logic                atw_valid,
-    input logic                atw_ready,
-    input logic [`BZ_DB_W-1:0] atw_line
+    input logic                mem_write_valid,
+    input logic                mem_write_ready,
+    input logic [`BZ_DB_W-1:0] mem_write_line,
+    input logic                recall_write_valid,
+    input logic                recall_write_ready,
+    input logic [`BZ_DB_W-1:0] recall_write_line,
+    input logic                buffer_read_valid,
+    input logic                buffer_read_ready,
+    input logic [`BZ_DB_W-1:0] buffer_read_line,
+    input logic                buffer_read_release,
+    input logic                take_db_line_valid,
+    input logic                take_db_line_ready,
+    input logic                take_db_line_fixed,
+    input logic [`BZ_DB_W-1:0] take_db_line_fixed_line,
+    input logic                take_db_line_rel_valid,
+    input logic [`BZ_DB_W-1:0] take_db_line_rel_line,
+    input logic                recall_release_valid,
+    input logic [`BZ_DB_W-1:0] recall_release_line,
+    input logic                io_release_valid,
+    input logic [`BZ_DB_W-1:0] io_release_line,
+    input logic                io_clear_valid,
+    input logic [`BZ_DB_W-1:0] io_clear_line,
+    input logic                io_write_valid,
+    input logic                io_write_ready,
+    input logic [`BZ_DB_W-1:0] io_write_line,
+    input logic                buffer_write_valid,
+    input logic                buffer_write_ready,
+    input logic [`BZ_DB_W-1:0] buffer_write_line,
+    input logic                atomic_write_valid,
+    input logic                atomic_write_ready,
+    input logic [`BZ_DB_W-1:0] atomic_write_line
 );
 
   localparam int LINES = `BZ_DB_N;
 
-  wire twr_take = twr_valid && twr_ready;
-  wire rwr_take = rwr_valid && rwr_ready;
-  wire br_fire = br_valid && br_ready;
+  wire mem_write_take = mem_write_valid && mem_write_ready;
+  wire recall_write_take = recall_write_valid && recall_write_ready;
+  wire buffer_read_fire = buffer_read_valid && buffer_read_ready;
 
   // memory-port reads still owed per data-buffer line
   logic [1:0] owed[LINES];
@@ -50,8 +50,9 @@ module bz_home_chk (
       for (int l = 0; l < LINES; l++) owed[l] <= 2'd0;
     end else begin
       for (int l = 0; l < LINES; l++) begin
-        if ((twr_take && int'(twr_line) == l) || (rwr_take && int'(rwr_line) == l)) owed[l] <= 2'd2;
-        else if (br_fire && int'(br_line) == l) owed[l] <= owed[l] - 2'd1;
+        if ((mem_write_take && int'(mem_write_line) == l) || (recall_write_take && int'(recall_write_line) == l))
+          owed[l] <= 2'd2;
+        else if (buffer_read_fire && int'(buffer_read_line) == l) owed[l] <= owed[l] - 2'd1;
       end
     end
   end
@@ -59,64 +60,64 @@ module bz_home_chk (
   // handed over only when idle, read only when owed
   a_write_line_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!twr_take || owed[twr_line] == 2'd0) && (!rwr_take || owed[rwr_line] == 2'd0) &&
-      !(twr_take && rwr_take && twr_line == rwr_line));
+      (!mem_write_take || owed[mem_write_line] == 2'd0) && (!recall_write_take || owed[recall_write_line] == 2'd0) &&
+      !(mem_write_take && recall_write_take && mem_write_line == recall_write_line));
   a_read_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) br_fire |-> owed[br_line] != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_fire |-> owed[buffer_read_line] != 2'd0);
   a_release_on_last_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      br_fire && br_release |-> owed[br_line] == 2'd1);
+      buffer_read_fire && buffer_read_release |-> owed[buffer_read_line] == 2'd1);
 
   // no line is released, cleared, reserved or written while the memory port still reads it
   a_release_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!tdb_rel_valid || owed[tdb_rel_line] == 2'd0) && (!rrel_valid || owed[rrel_line] == 2'd0) &&
-      (!iorel_valid || owed[iorel_line] == 2'd0));
+      (!take_db_line_rel_valid || owed[take_db_line_rel_line] == 2'd0) && (!recall_release_valid || owed[recall_release_line] == 2'd0) &&
+      (!io_release_valid || owed[io_release_line] == 2'd0));
   a_clear_after_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) ioclr_valid |-> owed[ioclr_line] == 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) io_clear_valid |-> owed[io_clear_line] == 2'd0);
   a_reserve_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tdb_valid && tdb_ready && tdb_fixed |-> owed[tdb_fixed_line] == 2'd0);
+      take_db_line_valid && take_db_line_ready && take_db_line_fixed |-> owed[take_db_line_fixed_line] == 2'd0);
   a_write_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!(iow_valid && iow_ready) || owed[iow_line] == 2'd0) &&
-      (!(bw_valid && bw_ready) || owed[bw_line] == 2'd0) &&
-      (!(atw_valid && atw_ready) || owed[atw_line] == 2'd0));
+      (!(io_write_valid && io_write_ready) || owed[io_write_line] == 2'd0) &&
+      (!(buffer_write_valid && buffer_write_ready) || owed[buffer_write_line] == 2'd0) &&
+      (!(atomic_write_valid && atomic_write_ready) || owed[atomic_write_line] == 2'd0));
 
 endmodule
 
 bind bz_home bz_home_chk u_home_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .twr_valid     (twr_valid),
-    .twr_ready     (twr_ready),
-    .twr_line      (twr_line),
-    .rwr_valid     (rwr_valid),
-    .rwr_ready     (rwr_ready),
-    .rwr_line      (rwr_line),
-    .br_valid      (br_valid),
-    .br_ready      (br_ready),
-    .br_line       (br_line),
-    .br_release    (br_release),
-    .tdb_valid     (tdb_valid),
-    .tdb_ready     (tdb_ready),
-    .tdb_fixed     (tdb_fixed),
-    .tdb_fixed_line(tdb_fixed_line),
-    .tdb_rel_valid (tdb_rel_valid),
-    .tdb_rel_line  (tdb_rel_line),
-    .rrel_valid    (rrel_valid),
-    .rrel_line     (rrel_line),
-    .iorel_valid   (iorel_valid),
-    .iorel_line    (iorel_line),
-    .ioclr_valid   (ioclr_valid),
-    .ioclr_line    (ioclr_line),
-    .iow_valid     (iow_valid),
-    .iow_ready     (iow_ready),
-    .iow_line      (iow_line),
-    .bw_valid      (bw_valid),
-    .bw_ready      (bw_ready),
-    .bw_line       (bw_line),
-    .atw_valid     (atw_valid),
-    .atw_ready     (atw_ready),
-    .atw_line      (atw_line)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .mem_write_valid        (mem_write_valid),
+    .mem_write_ready        (mem_write_ready),
+    .mem_write_line         (mem_write_line),
+    .recall_write_valid     (recall_write_valid),
+    .recall_write_ready     (recall_write_ready),
+    .recall_write_line      (recall_write_line),
+    .buffer_read_valid      (buffer_read_valid),
+    .buffer_read_ready      (buffer_read_ready),
+    .buffer_read_line       (buffer_read_line),
+    .buffer_read_release    (buffer_read_release),
+    .take_db_line_valid     (take_db_line_valid),
+    .take_db_line_ready     (take_db_line_ready),
+    .take_db_line_fixed     (take_db_line_fixed),
+    .take_db_line_fixed_line(take_db_line_fixed_line),
+    .take_db_line_rel_valid (take_db_line_rel_valid),
+    .take_db_line_rel_line  (take_db_line_rel_line),
+    .recall_release_valid   (recall_release_valid),
+    .recall_release_line    (recall_release_line),
+    .io_release_valid       (io_release_valid),
+    .io_release_line        (io_release_line),
+    .io_clear_valid         (io_clear_valid),
+    .io_clear_line          (io_clear_line),
+    .io_write_valid         (io_write_valid),
+    .io_write_ready         (io_write_ready),
+    .io_write_line          (io_write_line),
+    .buffer_write_valid     (buffer_write_valid),
+    .buffer_write_ready     (buffer_write_ready),
+    .buffer_write_line      (buffer_write_line),
+    .atomic_write_valid     (atomic_write_valid),
+    .atomic_write_ready     (atomic_write_ready),
+    .atomic_write_line      (atomic_write_line)
 );

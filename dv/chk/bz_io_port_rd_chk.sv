@@ -20,11 +20,11 @@ module bz_io_port_rd_chk (
     input logic [ `BZ_IO_SLOTS-1:0] slot_error,
     input logic                     start,
     input logic [`BZ_IO_SLOT_W-1:0] start_slot,
-    input logic                     ior_valid,
-    input logic                     ior_ready,
-    input logic [     `BZ_DB_W-1:0] ior_line,
-    input logic                     ior_beat,
-    input logic [   `BZ_DATA_W-1:0] ior_data,
+    input logic                     io_read_valid,
+    input logic                     io_read_ready,
+    input logic [     `BZ_DB_W-1:0] io_read_line,
+    input logic                     io_read_beat,
+    input logic [   `BZ_DATA_W-1:0] io_read_data,
     input logic                     s_axi_rvalid,
     input logic                     s_axi_rready,
     input logic [   `BZ_IOID_W-1:0] s_axi_rid,
@@ -53,7 +53,7 @@ module bz_io_port_rd_chk (
   endfunction
 
   wire r_fire = s_axi_rvalid && s_axi_rready;
-  wire read_fire = ior_valid && ior_ready;
+  wire read_fire = io_read_valid && io_read_ready;
 
   // what each slot was given by AR and by the tracker
   logic [`BZ_IOID_W-1:0] slot_id[SLOTS];
@@ -135,12 +135,12 @@ module bz_io_port_rd_chk (
       end
       read_back <= read_fire;
       if (read_fire) begin
-        read_line[read_wr] <= ior_line;
-        read_half[read_wr] <= ior_beat;
+        read_line[read_wr] <= io_read_line;
+        read_half[read_wr] <= io_read_beat;
         read_wr <= read_wr + 1'b1;
       end
       if (read_back) begin
-        read_data[read_back_wr] <= ior_data;
+        read_data[read_back_wr] <= io_read_data;
         read_back_wr <= read_back_wr + 1'b1;
       end
     end
@@ -194,11 +194,11 @@ bind bz_io_port_rd bz_io_port_rd_chk u_io_port_rd_chk (
     .slot_error   (serr_reg),
     .start        (start),
     .start_slot   (start_slot),
-    .ior_valid    (ior_valid),
-    .ior_ready    (ior_ready),
-    .ior_line     (ior_line),
-    .ior_beat     (ior_beat),
-    .ior_data     (ior_data),
+    .io_read_valid(io_read_valid),
+    .io_read_ready(io_read_ready),
+    .io_read_line (io_read_line),
+    .io_read_beat (io_read_beat),
+    .io_read_data (io_read_data),
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
     .s_axi_rid    (s_axi_rid),

@@ -1,62 +1,62 @@
 `include "bz_defs.vh"
 
 module bz_mem_port_prop_chk #(
-    parameter PW_N = 16
+    parameter PENDING_WRITE_N = 16
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    m_axi_awvalid,
-    input logic                    m_axi_awready,
-    input logic [   `BZ_HID_W-1:0] m_axi_awid,
-    input logic                    m_axi_bvalid,
-    input logic                    m_axi_bready,
-    input logic [   `BZ_HID_W-1:0] m_axi_bid,
-    input logic                    m_axi_arvalid,
-    input logic                    m_axi_arready,
-    input logic [   `BZ_HID_W-1:0] m_axi_arid,
-    input logic                    m_axi_rvalid,
-    input logic                    m_axi_rready,
-    input logic [   `BZ_HID_W-1:0] m_axi_rid,
-    input logic                    m_axi_rlast,
-    input logic                    rd_valid,
-    input logic                    rd_ready,
-    input logic [   `BZ_HID_W-1:0] rd_hid,
-    input logic [   `BZ_SLA_W-1:0] rd_sla,
-    input logic                    rd_done_valid,
-    input logic [   `BZ_HID_W-1:0] rd_done_hid,
-    input logic                    twr_valid,
-    input logic                    twr_ready,
-    input logic [   `BZ_HID_W-1:0] twr_hid,
-    input logic [    `BZ_DB_W-1:0] twr_line,
-    input logic                    twr_release,
-    input logic                    rwr_valid,
-    input logic                    rwr_ready,
-    input logic [   `BZ_HID_W-1:0] rwr_hid,
-    input logic [    `BZ_DB_W-1:0] rwr_line,
-    input logic                    rwr_release,
-    input logic                    wr_acc_valid,
-    input logic [   `BZ_HID_W-1:0] wr_acc_hid,
-    input logic                    wr_read_valid,
-    input logic [   `BZ_HID_W-1:0] wr_read_hid,
-    input logic                    br_valid,
-    input logic                    br_ready,
-    input logic [    `BZ_DB_W-1:0] br_line,
-    input logic                    read_issue,
-    input logic [   `BZ_HID_W-1:0] read_hid,
-    input logic                    done_next,
-    input logic [   `BZ_HID_W-1:0] head_id,
-    input logic [        PW_N-1:0] pw_valid,
-    input logic [        PW_N-1:0] pw_busy,
-    input logic [        PW_N-1:0] pw_b_match,
-    input logic [   `BZ_HID_W-1:0] pw_hid       [PW_N],
-    input logic [   `BZ_SLA_W-1:0] pw_sla       [PW_N],
-    input logic                    write_issue,
-    input logic [$clog2(PW_N)-1:0] write_idx,
-    input logic [   `BZ_SLA_W-1:0] write_sla
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               m_axi_awvalid,
+    input logic                               m_axi_awready,
+    input logic [              `BZ_HID_W-1:0] m_axi_awid,
+    input logic                               m_axi_bvalid,
+    input logic                               m_axi_bready,
+    input logic [              `BZ_HID_W-1:0] m_axi_bid,
+    input logic                               m_axi_arvalid,
+    input logic                               m_axi_arready,
+    input logic [              `BZ_HID_W-1:0] m_axi_arid,
+    input logic                               m_axi_rvalid,
+    input logic                               m_axi_rready,
+    input logic [              `BZ_HID_W-1:0] m_axi_rid,
+    input logic                               m_axi_rlast,
+    input logic                               rd_valid,
+    input logic                               rd_ready,
+    input logic [              `BZ_HID_W-1:0] rd_hid,
+    input logic [       `BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
+    input logic                               rd_done_valid,
+    input logic [              `BZ_HID_W-1:0] rd_done_hid,
+    input logic                               mem_write_valid,
+    input logic                               mem_write_ready,
+    input logic [              `BZ_HID_W-1:0] mem_write_hid,
+    input logic [               `BZ_DB_W-1:0] mem_write_line,
+    input logic                               mem_write_release,
+    input logic                               recall_write_valid,
+    input logic                               recall_write_ready,
+    input logic [              `BZ_HID_W-1:0] recall_write_hid,
+    input logic [               `BZ_DB_W-1:0] recall_write_line,
+    input logic                               recall_write_release,
+    input logic                               wr_acc_valid,
+    input logic [              `BZ_HID_W-1:0] wr_acc_hid,
+    input logic                               wr_read_valid,
+    input logic [              `BZ_HID_W-1:0] wr_read_hid,
+    input logic                               buffer_read_valid,
+    input logic                               buffer_read_ready,
+    input logic [               `BZ_DB_W-1:0] buffer_read_line,
+    input logic                               read_issue,
+    input logic [              `BZ_HID_W-1:0] read_hid,
+    input logic                               done_next,
+    input logic [              `BZ_HID_W-1:0] head_id,
+    input logic [        PENDING_WRITE_N-1:0] pending_write_valid,
+    input logic [        PENDING_WRITE_N-1:0] pending_write_busy,
+    input logic [        PENDING_WRITE_N-1:0] pending_write_b_match,
+    input logic [              `BZ_HID_W-1:0] pending_write_hid       [PENDING_WRITE_N],
+    input logic [       `BZ_SLICE_ADDR_W-1:0] pending_write_slice_addr[PENDING_WRITE_N],
+    input logic                               write_issue,
+    input logic [$clog2(PENDING_WRITE_N)-1:0] write_idx,
+    input logic [       `BZ_SLICE_ADDR_W-1:0] write_slice_addr
 );
 
   localparam int IDS = 1 << `BZ_HID_W;
-  localparam int IDX_W = $clog2(PW_N);
+  localparam int IDX_W = $clog2(PENDING_WRITE_N);
 
   typedef enum logic [2:0] {
     R_IDLE,
@@ -74,7 +74,7 @@ module bz_mem_port_prop_chk #(
   wire rd_take = rd_valid && rd_ready;
 
   // address sent per table entry
-  logic [PW_N-1:0] aw_sent;
+  logic [PENDING_WRITE_N-1:0] aw_sent;
   int aw_match_count;
   logic id_clash;
   logic line_clash;
@@ -83,11 +83,14 @@ module bz_mem_port_prop_chk #(
     aw_match_count = 0;
     id_clash = 1'b0;
     line_clash = 1'b0;
-    for (int e = 0; e < PW_N; e++) begin
-      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid) aw_match_count++;
-      for (int f = 0; f < PW_N; f++) begin
-        if (e != f && pw_valid[e] && pw_valid[f] && pw_hid[e] == pw_hid[f]) id_clash = 1'b1;
-        if (e != f && pw_busy[e] && pw_busy[f] && pw_sla[e] == pw_sla[f]) line_clash = 1'b1;
+    for (int e = 0; e < PENDING_WRITE_N; e++) begin
+      if (pending_write_valid[e] && !aw_sent[e] && pending_write_hid[e] == m_axi_awid)
+        aw_match_count++;
+      for (int f = 0; f < PENDING_WRITE_N; f++) begin
+        if (e != f && pending_write_valid[e] && pending_write_valid[f] && pending_write_hid[e] == pending_write_hid[f])
+          id_clash = 1'b1;
+        if (e != f && pending_write_busy[e] && pending_write_busy[f] && pending_write_slice_addr[e] == pending_write_slice_addr[f])
+          line_clash = 1'b1;
       end
     end
   end
@@ -96,9 +99,11 @@ module bz_mem_port_prop_chk #(
     if (!rst_n) begin
       aw_sent <= '0;
     end else begin
-      for (int e = 0; e < PW_N; e++) begin
-        if (aw_fire && pw_valid[e] && pw_hid[e] == m_axi_awid) aw_sent[e] <= 1'b1;
-        if (b_fire && pw_valid[e] && pw_hid[e] == m_axi_bid) aw_sent[e] <= 1'b0;
+      for (int e = 0; e < PENDING_WRITE_N; e++) begin
+        if (aw_fire && pending_write_valid[e] && pending_write_hid[e] == m_axi_awid)
+          aw_sent[e] <= 1'b1;
+        if (b_fire && pending_write_valid[e] && pending_write_hid[e] == m_axi_bid)
+          aw_sent[e] <= 1'b0;
       end
       if (write_issue) aw_sent[write_idx] <= 1'b0;
     end
@@ -115,13 +120,13 @@ module bz_mem_port_prop_chk #(
   always_comb begin
     take_older = 1'b0;
     take_older_idx = '0;
-    for (int e = 0; e < PW_N; e++) begin
-      if (pw_valid[e] && pw_sla[e] == rd_sla && !(b_fire && pw_hid[e] == m_axi_bid)) begin
+    for (int e = 0; e < PENDING_WRITE_N; e++) begin
+      if (pending_write_valid[e] && pending_write_slice_addr[e] == rd_slice_addr && !(b_fire && pending_write_hid[e] == m_axi_bid)) begin
         take_older = 1'b1;
         take_older_idx = IDX_W'(e);
       end
     end
-    if (write_issue && write_sla == rd_sla) begin
+    if (write_issue && write_slice_addr == rd_slice_addr) begin
       take_older = 1'b1;
       take_older_idx = write_idx;
     end
@@ -137,7 +142,8 @@ module bz_mem_port_prop_chk #(
       end
     end else begin
       for (int h = 0; h < IDS; h++) begin
-        if (older_valid[h] && b_fire && pw_hid[older_idx[h]] == m_axi_bid) older_valid[h] <= 1'b0;
+        if (older_valid[h] && b_fire && pending_write_hid[older_idx[h]] == m_axi_bid)
+          older_valid[h] <= 1'b0;
       end
       if (rd_take) begin
         r_state[rd_hid] <= R_WAIT;
@@ -160,9 +166,9 @@ module bz_mem_port_prop_chk #(
 
   // writes handed over and not yet accepted, and the reads still owed per line
   localparam int LINES = 1 << `BZ_DB_W;
-  wire twr_take = twr_valid && twr_ready;
-  wire rwr_take = rwr_valid && rwr_ready;
-  wire br_fire = br_valid && br_ready;
+  wire mem_write_take = mem_write_valid && mem_write_ready;
+  wire recall_write_take = recall_write_valid && recall_write_ready;
+  wire buffer_read_fire = buffer_read_valid && buffer_read_ready;
   logic [IDS-1:0] wr_pend;
   logic [IDS-1:0] wr_keep;
   logic [`BZ_DB_W-1:0] wr_line[IDS];
@@ -175,19 +181,21 @@ module bz_mem_port_prop_chk #(
     end else begin
       if (wr_acc_valid) wr_pend[wr_acc_hid] <= 1'b0;
       if (wr_read_valid) wr_pend[wr_read_hid] <= 1'b0;
-      if (twr_take) begin
-        wr_pend[twr_hid] <= 1'b1;
-        wr_keep[twr_hid] <= !twr_release;
-        wr_line[twr_hid] <= twr_line;
+      if (mem_write_take) begin
+        wr_pend[mem_write_hid] <= 1'b1;
+        wr_keep[mem_write_hid] <= !mem_write_release;
+        wr_line[mem_write_hid] <= mem_write_line;
       end
-      if (rwr_take) begin
-        wr_pend[rwr_hid] <= 1'b1;
-        wr_keep[rwr_hid] <= !rwr_release;
-        wr_line[rwr_hid] <= rwr_line;
+      if (recall_write_take) begin
+        wr_pend[recall_write_hid] <= 1'b1;
+        wr_keep[recall_write_hid] <= !recall_write_release;
+        wr_line[recall_write_hid] <= recall_write_line;
       end
       for (int l = 0; l < LINES; l++) begin
-        if ((twr_take && int'(twr_line) == l) || (rwr_take && int'(rwr_line) == l)) owed[l] <= 2'd2;
-        else if (br_fire && int'(br_line) == l && owed[l] != 2'd0) owed[l] <= owed[l] - 2'd1;
+        if ((mem_write_take && int'(mem_write_line) == l) || (recall_write_take && int'(recall_write_line) == l))
+          owed[l] <= 2'd2;
+        else if (buffer_read_fire && int'(buffer_read_line) == l && owed[l] != 2'd0)
+          owed[l] <= owed[l] - 2'd1;
       end
     end
   end
@@ -201,11 +209,11 @@ module bz_mem_port_prop_chk #(
 
   a_env_write_line_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!twr_take || owed[twr_line] == 2'd0) && (!rwr_take || owed[rwr_line] == 2'd0) &&
-      !(twr_take && rwr_take && (twr_line == rwr_line || twr_hid == rwr_hid)));
+      (!mem_write_take || owed[mem_write_line] == 2'd0) && (!recall_write_take || owed[recall_write_line] == 2'd0) &&
+      !(mem_write_take && recall_write_take && (mem_write_line == recall_write_line || mem_write_hid == recall_write_hid)));
   a_env_write_id_accepted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!twr_take || !wr_pend[twr_hid]) && (!rwr_take || !wr_pend[rwr_hid]));
+      (!mem_write_take || !wr_pend[mem_write_hid]) && (!recall_write_take || !wr_pend[recall_write_hid]));
 
   // properties of the memory-port proofs
   a_kept_accept_after_reads :
@@ -223,7 +231,7 @@ module bz_mem_port_prop_chk #(
   a_write_address_once :
   assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> aw_match_count == 1);
   a_write_response_once :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> $onehot(pw_b_match));
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> $onehot(pending_write_b_match));
   // a read issued in the cycle it is taken is judged by the writes pending as it is taken
   wire read_now = rd_take && read_issue && read_hid == rd_hid;
 
@@ -242,56 +250,56 @@ module bz_mem_port_prop_chk #(
 endmodule
 
 bind bz_mem_port bz_mem_port_prop_chk #(
-    .PW_N(PW_N)
+    .PENDING_WRITE_N(PENDING_WRITE_N)
 ) u_mem_port_prop_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_axi_rid    (m_axi_rid),
-    .m_axi_rlast  (m_axi_rlast),
-    .rd_valid     (rd_valid),
-    .rd_ready     (rd_ready),
-    .rd_hid       (rd_hid),
-    .rd_sla       (rd_sla),
-    .rd_done_valid(rd_done_valid),
-    .rd_done_hid  (rd_done_hid),
-    .twr_valid    (twr_valid),
-    .twr_ready    (twr_ready),
-    .twr_hid      (twr_hid),
-    .twr_line     (twr_line),
-    .twr_release  (twr_release),
-    .rwr_valid    (rwr_valid),
-    .rwr_ready    (rwr_ready),
-    .rwr_hid      (rwr_hid),
-    .rwr_line     (rwr_line),
-    .rwr_release  (rwr_release),
-    .wr_acc_valid (wr_acc_valid),
-    .wr_acc_hid   (wr_acc_hid),
-    .wr_read_valid(wr_read_valid),
-    .wr_read_hid  (wr_read_hid),
-    .br_valid     (br_valid),
-    .br_ready     (br_ready),
-    .br_line      (br_line),
-    .read_issue   (issue),
-    .read_hid     (issue_hid),
-    .done_next    (done_next),
-    .head_id      (head_id_reg),
-    .pw_valid     (u_write.pw_valid_reg),
-    .pw_busy      (u_write.pw_busy),
-    .pw_b_match   (u_write.pw_b_match),
-    .pw_hid       (u_write.pw_hid_reg),
-    .pw_sla       (u_write.pw_sla_reg),
-    .write_issue  (u_write.issue),
-    .write_idx    (u_write.pw_free_idx),
-    .write_sla    (u_write.wq_sla)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .m_axi_awvalid           (m_axi_awvalid),
+    .m_axi_awready           (m_axi_awready),
+    .m_axi_awid              (m_axi_awid),
+    .m_axi_bvalid            (m_axi_bvalid),
+    .m_axi_bready            (m_axi_bready),
+    .m_axi_bid               (m_axi_bid),
+    .m_axi_arvalid           (m_axi_arvalid),
+    .m_axi_arready           (m_axi_arready),
+    .m_axi_arid              (m_axi_arid),
+    .m_axi_rvalid            (m_axi_rvalid),
+    .m_axi_rready            (m_axi_rready),
+    .m_axi_rid               (m_axi_rid),
+    .m_axi_rlast             (m_axi_rlast),
+    .rd_valid                (rd_valid),
+    .rd_ready                (rd_ready),
+    .rd_hid                  (rd_hid),
+    .rd_slice_addr           (rd_slice_addr),
+    .rd_done_valid           (rd_done_valid),
+    .rd_done_hid             (rd_done_hid),
+    .mem_write_valid         (mem_write_valid),
+    .mem_write_ready         (mem_write_ready),
+    .mem_write_hid           (mem_write_hid),
+    .mem_write_line          (mem_write_line),
+    .mem_write_release       (mem_write_release),
+    .recall_write_valid      (recall_write_valid),
+    .recall_write_ready      (recall_write_ready),
+    .recall_write_hid        (recall_write_hid),
+    .recall_write_line       (recall_write_line),
+    .recall_write_release    (recall_write_release),
+    .wr_acc_valid            (wr_acc_valid),
+    .wr_acc_hid              (wr_acc_hid),
+    .wr_read_valid           (wr_read_valid),
+    .wr_read_hid             (wr_read_hid),
+    .buffer_read_valid       (buffer_read_valid),
+    .buffer_read_ready       (buffer_read_ready),
+    .buffer_read_line        (buffer_read_line),
+    .read_issue              (issue),
+    .read_hid                (issue_hid),
+    .done_next               (done_next),
+    .head_id                 (head_id_reg),
+    .pending_write_valid     (u_write.pending_write_valid_reg),
+    .pending_write_busy      (u_write.pending_write_busy),
+    .pending_write_b_match   (u_write.pending_write_b_match),
+    .pending_write_hid       (u_write.pending_write_hid_reg),
+    .pending_write_slice_addr(u_write.pending_write_slice_addr_reg),
+    .write_issue             (u_write.issue),
+    .write_idx               (u_write.pending_write_free_idx),
+    .write_slice_addr        (u_write.write_queue_slice_addr)
 );

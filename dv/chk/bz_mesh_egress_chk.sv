@@ -7,23 +7,23 @@ module bz_mesh_egress_chk (
     input logic                 m_rsp_credit,
     input logic                 m_dat_valid,
     input logic                 m_dat_credit,
-    input logic                 trsp_valid,
-    input logic                 trsp_ready,
-    input logic [`BZ_RSP_W-1:0] trsp_flit,
-    input logic                 crsp_valid,
-    input logic                 crsp_ready,
-    input logic [`BZ_RSP_W-1:0] crsp_flit,
+    input logic                 tracker_rsp_valid,
+    input logic                 tracker_rsp_ready,
+    input logic [`BZ_RSP_W-1:0] tracker_rsp_flit,
+    input logic                 credit_rsp_valid,
+    input logic                 credit_rsp_ready,
+    input logic [`BZ_RSP_W-1:0] credit_rsp_flit,
     input logic                 str_valid,
     input logic                 str_ready,
     input logic [`BZ_DAT_W-1:0] str_flit,
-    input logic                 bdat_valid,
-    input logic                 bdat_ready,
-    input logic [`BZ_DAT_W-1:0] bdat_flit,
+    input logic                 buffer_dat_valid,
+    input logic                 buffer_dat_ready,
+    input logic [`BZ_DAT_W-1:0] buffer_dat_flit,
     input logic                 adat_valid,
     input logic                 adat_ready,
     input logic [`BZ_DAT_W-1:0] adat_flit,
-    input logic [          3:0] rsp_crd_reg,
-    input logic [          3:0] dat_crd_reg
+    input logic [          3:0] rsp_credit_reg,
+    input logic [          3:0] dat_credit_reg
 );
 
   int rsp_held;
@@ -44,33 +44,33 @@ module bz_mesh_egress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_rsp_valid |-> rsp_held > 0);
   a_dat_sent_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) m_dat_valid |-> dat_held > 0);
-  a_rsp_crd_max :
+  a_rsp_credit_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rsp_credit |-> rsp_crd_reg != `BZ_LINK_CRD_MAX);
-  a_dat_crd_max :
+      m_rsp_credit |-> rsp_credit_reg != `BZ_LINK_CREDIT_MAX);
+  a_dat_credit_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dat_credit |-> dat_crd_reg != `BZ_LINK_CRD_MAX);
+      m_dat_credit |-> dat_credit_reg != `BZ_LINK_CREDIT_MAX);
 
   // input streams hold until taken
-  a_trsp_hold :
+  a_tracker_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trsp_valid && !trsp_ready |=> trsp_valid && $stable(
-      trsp_flit
+      tracker_rsp_valid && !tracker_rsp_ready |=> tracker_rsp_valid && $stable(
+      tracker_rsp_flit
   ));
-  a_crsp_hold :
+  a_credit_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crsp_valid && !crsp_ready |=> crsp_valid && $stable(
-      crsp_flit
+      credit_rsp_valid && !credit_rsp_ready |=> credit_rsp_valid && $stable(
+      credit_rsp_flit
   ));
   a_str_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       str_valid && !str_ready |=> str_valid && $stable(
       str_flit
   ));
-  a_bdat_hold :
+  a_buffer_dat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bdat_valid && !bdat_ready |=> bdat_valid && $stable(
-      bdat_flit
+      buffer_dat_valid && !buffer_dat_ready |=> buffer_dat_valid && $stable(
+      buffer_dat_flit
   ));
 
   a_adat_hold :
@@ -81,50 +81,50 @@ module bz_mesh_egress_chk (
 
   // one grant per channel, and only with a link credit in hand
   a_rsp_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(trsp_ready && crsp_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(tracker_rsp_ready && credit_rsp_ready));
   a_dat_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {str_ready, bdat_ready, adat_ready}
+      {str_ready, buffer_dat_ready, adat_ready}
   ));
   a_rsp_ready_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trsp_ready || crsp_ready |-> rsp_crd_reg != '0);
+      tracker_rsp_ready || credit_rsp_ready |-> rsp_credit_reg != '0);
   a_dat_ready_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_ready || bdat_ready || adat_ready |-> dat_crd_reg != '0);
+      str_ready || buffer_dat_ready || adat_ready |-> dat_credit_reg != '0);
 
   // a started message keeps the data channel until its last beat
   a_dat_message_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_valid && str_ready && !str_flit[`BZ_DAT_LAST] |=> !bdat_ready && !adat_ready);
-  a_bdat_message_lock :
+      str_valid && str_ready && !str_flit[`BZ_DAT_LAST] |=> !buffer_dat_ready && !adat_ready);
+  a_buffer_dat_message_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bdat_valid && bdat_ready && !bdat_flit[`BZ_DAT_LAST] |=> !str_ready && !adat_ready);
+      buffer_dat_valid && buffer_dat_ready && !buffer_dat_flit[`BZ_DAT_LAST] |=> !str_ready && !adat_ready);
 
 endmodule
 
 bind bz_mesh_egress bz_mesh_egress_chk u_mesh_egress_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .m_rsp_valid (m_rsp_valid),
-    .m_rsp_credit(m_rsp_credit),
-    .m_dat_valid (m_dat_valid),
-    .m_dat_credit(m_dat_credit),
-    .trsp_valid  (trsp_valid),
-    .trsp_ready  (trsp_ready),
-    .trsp_flit   (trsp_flit),
-    .crsp_valid  (crsp_valid),
-    .crsp_ready  (crsp_ready),
-    .crsp_flit   (crsp_flit),
-    .str_valid   (str_valid),
-    .str_ready   (str_ready),
-    .str_flit    (str_flit),
-    .bdat_valid  (bdat_valid),
-    .bdat_ready  (bdat_ready),
-    .bdat_flit   (bdat_flit),
-    .adat_valid  (adat_valid),
-    .adat_ready  (adat_ready),
-    .adat_flit   (adat_flit),
-    .rsp_crd_reg (rsp_crd_reg),
-    .dat_crd_reg (dat_crd_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_rsp_valid      (m_rsp_valid),
+    .m_rsp_credit     (m_rsp_credit),
+    .m_dat_valid      (m_dat_valid),
+    .m_dat_credit     (m_dat_credit),
+    .tracker_rsp_valid(tracker_rsp_valid),
+    .tracker_rsp_ready(tracker_rsp_ready),
+    .tracker_rsp_flit (tracker_rsp_flit),
+    .credit_rsp_valid (credit_rsp_valid),
+    .credit_rsp_ready (credit_rsp_ready),
+    .credit_rsp_flit  (credit_rsp_flit),
+    .str_valid        (str_valid),
+    .str_ready        (str_ready),
+    .str_flit         (str_flit),
+    .buffer_dat_valid (buffer_dat_valid),
+    .buffer_dat_ready (buffer_dat_ready),
+    .buffer_dat_flit  (buffer_dat_flit),
+    .adat_valid       (adat_valid),
+    .adat_ready       (adat_ready),
+    .adat_flit        (adat_flit),
+    .rsp_credit_reg   (rsp_credit_reg),
+    .dat_credit_reg   (dat_credit_reg)
 );

@@ -53,11 +53,11 @@ module bz_mesh_ingress_chk (
 
   // never more credits than buffer space
   a_req_credit_max :
-  assert property (@(posedge clk) disable iff (!rst_n) req_held <= `BZ_LINK_CRD_REQ);
+  assert property (@(posedge clk) disable iff (!rst_n) req_held <= `BZ_LINK_CREDIT_REQ);
   a_rsp_credit_max :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_held <= `BZ_LINK_CRD_RSP);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_held <= `BZ_LINK_CREDIT_RSP);
   a_dat_credit_max :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_held <= `BZ_LINK_CRD_DAT);
+  assert property (@(posedge clk) disable iff (!rst_n) dat_held <= `BZ_LINK_CREDIT_DAT);
 
   // nothing advertised before the init walk ends
   a_credit_after_init :

@@ -3,14 +3,14 @@
 module bz_mp_write_chk (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  twr_valid,
-    input logic                  twr_ready,
-    input logic [ `BZ_HID_W-1:0] twr_hid,
-    input logic [  `BZ_DB_W-1:0] twr_line,
-    input logic                  rwr_valid,
-    input logic                  rwr_ready,
-    input logic [ `BZ_HID_W-1:0] rwr_hid,
-    input logic [  `BZ_DB_W-1:0] rwr_line,
+    input logic                  mem_write_valid,
+    input logic                  mem_write_ready,
+    input logic [ `BZ_HID_W-1:0] mem_write_hid,
+    input logic [  `BZ_DB_W-1:0] mem_write_line,
+    input logic                  recall_write_valid,
+    input logic                  recall_write_ready,
+    input logic [ `BZ_HID_W-1:0] recall_write_hid,
+    input logic [  `BZ_DB_W-1:0] recall_write_line,
     input logic                  issue,
     input logic                  pick_recall,
     input logic                  m_axi_awvalid,
@@ -21,23 +21,23 @@ module bz_mp_write_chk (
     input logic [`BZ_DATA_W-1:0] m_axi_wdata,
     input logic [`BZ_STRB_W-1:0] m_axi_wstrb,
     input logic                  m_axi_wlast,
-    input logic                  br_valid,
-    input logic                  br_ready,
-    input logic [  `BZ_DB_W-1:0] br_line,
-    input logic                  br_beat,
-    input logic                  br_rvalid,
-    input logic [`BZ_DATA_W-1:0] br_data,
-    input logic [`BZ_STRB_W-1:0] br_strb
+    input logic                  buffer_read_valid,
+    input logic                  buffer_read_ready,
+    input logic [  `BZ_DB_W-1:0] buffer_read_line,
+    input logic                  buffer_read_beat,
+    input logic                  buffer_read_rvalid,
+    input logic [`BZ_DATA_W-1:0] buffer_read_data,
+    input logic [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
   localparam int DEPTH = 16;
   localparam int PTR_W = 4;
 
-  wire twr_take = twr_valid && twr_ready;
-  wire rwr_take = rwr_valid && rwr_ready;
+  wire mem_write_take = mem_write_valid && mem_write_ready;
+  wire recall_write_take = recall_write_valid && recall_write_ready;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire w_fire = m_axi_wvalid && m_axi_wready;
-  wire br_fire = br_valid && br_ready;
+  wire buffer_read_fire = buffer_read_valid && buffer_read_ready;
 
   // what each requester handed over
   logic [`BZ_HID_W-1:0] t_hid;
@@ -46,13 +46,13 @@ module bz_mp_write_chk (
   logic [`BZ_DB_W-1:0] r_line;
 
   always_ff @(posedge clk) begin
-    if (twr_take) begin
-      t_hid  <= twr_hid;
-      t_line <= twr_line;
+    if (mem_write_take) begin
+      t_hid  <= mem_write_hid;
+      t_line <= mem_write_line;
     end
-    if (rwr_take) begin
-      r_hid  <= rwr_hid;
-      r_line <= rwr_line;
+    if (recall_write_take) begin
+      r_hid  <= recall_write_hid;
+      r_line <= recall_write_line;
     end
   end
 
@@ -94,14 +94,14 @@ module bz_mp_write_chk (
         read_w <= read_w + 1'b1;
         if (w_beat) job_w <= job_w + 1'b1;
       end
-      if (br_fire) begin
-        read_line[read_wr] <= br_line;
-        read_beat[read_wr] <= br_beat;
+      if (buffer_read_fire) begin
+        read_line[read_wr] <= buffer_read_line;
+        read_beat[read_wr] <= buffer_read_beat;
         read_wr <= read_wr + 1'b1;
       end
-      if (br_rvalid) begin
-        read_data[read_back] <= br_data;
-        read_strb[read_back] <= br_strb;
+      if (buffer_read_rvalid) begin
+        read_data[read_back] <= buffer_read_data;
+        read_strb[read_back] <= buffer_read_strb;
         read_back <= read_back + 1'b1;
       end
     end
@@ -109,9 +109,11 @@ module bz_mp_write_chk (
 
   // the data buffer answers every read in the next cycle, as the proof assumes
   a_env_read_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) br_fire |=> br_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_fire |=> buffer_read_rvalid);
   a_env_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> $past(br_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_rvalid |-> $past(
+      buffer_read_fire
+  ));
 
   // AW in issue order
   a_aw_issued :
@@ -130,7 +132,7 @@ module bz_mp_write_chk (
       w_fire |-> read_line[read_w] == job_line[job_w] && read_beat[read_w] == w_beat &&
           m_axi_wdata == read_data[read_w] && m_axi_wstrb == read_strb[read_w]);
   a_read_returns_once :
-  assert property (@(posedge clk) disable iff (!rst_n) br_rvalid |-> read_back != read_wr);
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_rvalid |-> read_back != read_wr);
   a_order_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
       PTR_W'(job_wr - job_w) < PTR_W'(DEPTH - 1) && PTR_W'(read_wr - read_w) < PTR_W'(DEPTH - 1));
@@ -138,31 +140,31 @@ module bz_mp_write_chk (
 endmodule
 
 bind bz_mp_write bz_mp_write_chk u_mp_write_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .twr_valid    (twr_valid),
-    .twr_ready    (twr_ready),
-    .twr_hid      (twr_hid),
-    .twr_line     (twr_line),
-    .rwr_valid    (rwr_valid),
-    .rwr_ready    (rwr_ready),
-    .rwr_hid      (rwr_hid),
-    .rwr_line     (rwr_line),
-    .issue        (issue),
-    .pick_recall  (pick_recall),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .br_valid     (br_valid),
-    .br_ready     (br_ready),
-    .br_line      (br_line),
-    .br_beat      (br_beat),
-    .br_rvalid    (br_rvalid),
-    .br_data      (br_data),
-    .br_strb      (br_strb)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .mem_write_valid   (mem_write_valid),
+    .mem_write_ready   (mem_write_ready),
+    .mem_write_hid     (mem_write_hid),
+    .mem_write_line    (mem_write_line),
+    .recall_write_valid(recall_write_valid),
+    .recall_write_ready(recall_write_ready),
+    .recall_write_hid  (recall_write_hid),
+    .recall_write_line (recall_write_line),
+    .issue             (issue),
+    .pick_recall       (pick_recall),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .buffer_read_valid (buffer_read_valid),
+    .buffer_read_ready (buffer_read_ready),
+    .buffer_read_line  (buffer_read_line),
+    .buffer_read_beat  (buffer_read_beat),
+    .buffer_read_rvalid(buffer_read_rvalid),
+    .buffer_read_data  (buffer_read_data),
+    .buffer_read_strb  (buffer_read_strb)
 );

@@ -1,51 +1,51 @@
 `include "bz_defs.vh"
 
 module bz_recall_chk (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [        `BZ_SLICE_W-1:0] slice_id,
-    input logic                           vic_valid,
-    input logic [       `BZ_RCL_BITS-1:0] vic_idx,
-    input logic [          `BZ_SLA_W-1:0] vic_sla,
-    input logic [           `BZ_ST_W-1:0] vic_state,
-    input logic [          `BZ_SHR_W-1:0] vic_shr,
-    input logic [          `BZ_RCL_N-1:0] rcl_free,
-    input logic [          `BZ_RCL_N-1:0] rcl_valid,
-    input logic [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
-    input logic                           rcl_done_valid,
-    input logic [       `BZ_RCL_BITS-1:0] rcl_done_idx,
-    input logic                           rj_valid,
-    input logic                           rj_ready,
-    input logic [          `BZ_HID_W-1:0] rj_hid,
-    input logic [           `BZ_LA_W-1:0] rj_la,
-    input logic [        `BZ_SNPOP_W-1:0] rj_op,
-    input logic                           rj_coarse,
-    input logic [        `BZ_AGENT_W-1:0] rj_ptr0,
-    input logic                           rj_ptr0_v,
-    input logic [        `BZ_AGENT_W-1:0] rj_ptr1,
-    input logic                           rj_ptr1_v,
-    input logic [         `BZ_GROUPS-1:0] rj_vec,
-    input logic                           rj_excl_v,
-    input logic                           rcl_rsp_valid,
-    input logic [       `BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input logic [          `BZ_RCL_N-1:0] rcl_expect,
-    input logic                           rdb_valid,
-    input logic                           rdb_ready,
-    input logic [          `BZ_HID_W-1:0] rdb_hid,
-    input logic [           `BZ_DB_W-1:0] rdb_line,
-    input logic                           dat_evt_valid,
-    input logic [          `BZ_HID_W-1:0] dat_evt_hid,
-    input logic                           dat_evt_last,
-    input logic                           rrel_valid,
-    input logic [           `BZ_DB_W-1:0] rrel_line,
-    input logic                           rwr_valid,
-    input logic                           rwr_ready,
-    input logic [          `BZ_HID_W-1:0] rwr_hid,
-    input logic [          `BZ_SLA_W-1:0] rwr_sla,
-    input logic [           `BZ_DB_W-1:0] rwr_line,
-    input logic                           rwr_release,
-    input logic                           wr_acc_valid,
-    input logic [          `BZ_HID_W-1:0] wr_acc_hid
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [               `BZ_SLICE_W-1:0] slice_id,
+    input logic                                  victim_valid,
+    input logic [              `BZ_RCL_BITS-1:0] victim_idx,
+    input logic [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    input logic [                  `BZ_ST_W-1:0] victim_state,
+    input logic [             `BZ_SHARERS_W-1:0] victim_sharers,
+    input logic [                 `BZ_RCL_N-1:0] rcl_free,
+    input logic [                 `BZ_RCL_N-1:0] rcl_valid,
+    input logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
+    input logic                                  rcl_done_valid,
+    input logic [              `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic                                  recall_job_valid,
+    input logic                                  recall_job_ready,
+    input logic [                 `BZ_HID_W-1:0] recall_job_hid,
+    input logic [                  `BZ_LA_W-1:0] recall_job_la,
+    input logic [               `BZ_SNPOP_W-1:0] recall_job_op,
+    input logic                                  recall_job_coarse,
+    input logic [               `BZ_AGENT_W-1:0] recall_job_ptr0,
+    input logic                                  recall_job_ptr0_v,
+    input logic [               `BZ_AGENT_W-1:0] recall_job_ptr1,
+    input logic                                  recall_job_ptr1_v,
+    input logic [                `BZ_GROUPS-1:0] recall_job_vec,
+    input logic                                  recall_job_excl_v,
+    input logic                                  rcl_rsp_valid,
+    input logic [              `BZ_RCL_BITS-1:0] rcl_rsp_idx,
+    input logic [                 `BZ_RCL_N-1:0] rcl_expect,
+    input logic                                  recall_db_line_valid,
+    input logic                                  recall_db_line_ready,
+    input logic [                 `BZ_HID_W-1:0] recall_db_line_hid,
+    input logic [                  `BZ_DB_W-1:0] recall_db_line_line,
+    input logic                                  dat_evt_valid,
+    input logic [                 `BZ_HID_W-1:0] dat_evt_hid,
+    input logic                                  dat_evt_last,
+    input logic                                  recall_release_valid,
+    input logic [                  `BZ_DB_W-1:0] recall_release_line,
+    input logic                                  recall_write_valid,
+    input logic                                  recall_write_ready,
+    input logic [                 `BZ_HID_W-1:0] recall_write_hid,
+    input logic [          `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    input logic [                  `BZ_DB_W-1:0] recall_write_line,
+    input logic                                  recall_write_release,
+    input logic                                  wr_acc_valid,
+    input logic [                 `BZ_HID_W-1:0] wr_acc_hid
 );
 
   localparam int RN = `BZ_RCL_N;
@@ -60,7 +60,7 @@ module bz_recall_chk (
   logic [RN-1:0] s_beat1;
   logic [RN-1:0] s_accepted;
   logic [`BZ_DB_W-1:0] s_line[RN];
-  logic [`BZ_SLA_W-1:0] s_sla[RN];
+  logic [`BZ_SLICE_ADDR_W-1:0] s_slice_addr[RN];
   logic [`BZ_ST_W-1:0] s_state[RN];
   int s_owed[RN];
   int s_acks[RN];
@@ -69,29 +69,30 @@ module bz_recall_chk (
     return hid[`BZ_HID_W-1] && (hid[`BZ_HID_W-2:RW] == '0);
   endfunction
 
-  function automatic int snoops_owed(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHR_W-1:0] shr);
+  function automatic int snoops_owed(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHARERS_W-1:0] sharers);
     case (st)
       `BZ_ST_UNIQUE: return 1;
-      `BZ_ST_PTR: return shr[`BZ_SHR_PTR1_V] ? 2 : 1;
-      `BZ_ST_COARSE: return 4 * $countones(shr[`BZ_SHR_VEC]);
+      `BZ_ST_PTR: return sharers[`BZ_SHARERS_PTR1_V] ? 2 : 1;
+      `BZ_ST_COARSE: return 4 * $countones(sharers[`BZ_SHARERS_VEC]);
       default: return 0;
     endcase
   endfunction
 
-  function automatic logic [3:0] low_bits(logic [`BZ_SLA_W-1:0] sla, logic [`BZ_SLICE_W-1:0] slice);
+  function automatic logic [3:0] low_bits(logic [`BZ_SLICE_ADDR_W-1:0] slice_addr,
+                                          logic [`BZ_SLICE_W-1:0] slice);
     logic [3:0] x = slice;
-    for (int g = 0; g < 9; g++) x ^= sla[g*4+:4];
+    for (int g = 0; g < 9; g++) x ^= slice_addr[g*4+:4];
     return x;
   endfunction
 
-  logic [RW-1:0] rj_idx;
-  logic [RW-1:0] rdb_idx;
-  logic [RW-1:0] rwr_idx;
+  logic [RW-1:0] recall_job_idx;
+  logic [RW-1:0] recall_db_line_idx;
+  logic [RW-1:0] recall_write_idx;
   logic [RW-1:0] dat_idx;
   logic [RW-1:0] acc_idx;
-  assign rj_idx  = rj_hid[RW-1:0];
-  assign rdb_idx = rdb_hid[RW-1:0];
-  assign rwr_idx = rwr_hid[RW-1:0];
+  assign recall_job_idx = recall_job_hid[RW-1:0];
+  assign recall_db_line_idx = recall_db_line_hid[RW-1:0];
+  assign recall_write_idx = recall_write_hid[RW-1:0];
   assign dat_idx = dat_evt_hid[RW-1:0];
   assign acc_idx = wr_acc_hid[RW-1:0];
 
@@ -100,23 +101,23 @@ module bz_recall_chk (
       s_busy <= '0;
     end else begin
       if (rcl_done_valid) s_busy[rcl_done_idx] <= 1'b0;
-      if (vic_valid) begin
-        s_busy[vic_idx] <= 1'b1;
-        s_job_sent[vic_idx] <= 1'b0;
-        s_line_held[vic_idx] <= 1'b0;
-        s_data[vic_idx] <= 1'b0;
-        s_beat0[vic_idx] <= 1'b0;
-        s_beat1[vic_idx] <= 1'b0;
-        s_accepted[vic_idx] <= 1'b0;
-        s_sla[vic_idx] <= vic_sla;
-        s_state[vic_idx] <= vic_state;
-        s_owed[vic_idx] <= snoops_owed(vic_state, vic_shr);
-        s_acks[vic_idx] <= 0;
+      if (victim_valid) begin
+        s_busy[victim_idx] <= 1'b1;
+        s_job_sent[victim_idx] <= 1'b0;
+        s_line_held[victim_idx] <= 1'b0;
+        s_data[victim_idx] <= 1'b0;
+        s_beat0[victim_idx] <= 1'b0;
+        s_beat1[victim_idx] <= 1'b0;
+        s_accepted[victim_idx] <= 1'b0;
+        s_slice_addr[victim_idx] <= victim_slice_addr;
+        s_state[victim_idx] <= victim_state;
+        s_owed[victim_idx] <= snoops_owed(victim_state, victim_sharers);
+        s_acks[victim_idx] <= 0;
       end
-      if (rj_valid && rj_ready) s_job_sent[rj_idx] <= 1'b1;
-      if (rdb_valid && rdb_ready) begin
-        s_line_held[rdb_idx] <= 1'b1;
-        s_line[rdb_idx] <= rdb_line;
+      if (recall_job_valid && recall_job_ready) s_job_sent[recall_job_idx] <= 1'b1;
+      if (recall_db_line_valid && recall_db_line_ready) begin
+        s_line_held[recall_db_line_idx] <= 1'b1;
+        s_line[recall_db_line_idx] <= recall_db_line_line;
       end
       if (rcl_rsp_valid) s_acks[rcl_rsp_idx] <= s_acks[rcl_rsp_idx] + 1;
       // last marks beat 1 of a line whatever the arrival order
@@ -125,13 +126,13 @@ module bz_recall_chk (
         else s_beat0[dat_idx] <= 1'b1;
         if (dat_evt_last ? s_beat0[dat_idx] : s_beat1[dat_idx]) s_data[dat_idx] <= 1'b1;
       end
-      if (rwr_valid && rwr_ready) begin
-        if (rwr_release) s_line_held[rwr_idx] <= 1'b0;
+      if (recall_write_valid && recall_write_ready) begin
+        if (recall_write_release) s_line_held[recall_write_idx] <= 1'b0;
       end
       if (wr_acc_valid && is_recall(wr_acc_hid)) s_accepted[acc_idx] <= 1'b1;
-      if (rrel_valid) begin
+      if (recall_release_valid) begin
         for (int e = 0; e < RN; e++)
-        if (s_line_held[e] && s_line[e] == rrel_line) s_line_held[e] <= 1'b0;
+        if (s_line_held[e] && s_line[e] == recall_release_line) s_line_held[e] <= 1'b0;
       end
     end
   end
@@ -141,51 +142,52 @@ module bz_recall_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rcl_free == ~rcl_valid);
   a_victim_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vic_valid |-> rcl_free[vic_idx] && (!s_busy[vic_idx] || (rcl_done_valid && rcl_done_idx == vic_idx)));
+      victim_valid |-> rcl_free[victim_idx] && (!s_busy[victim_idx] || (rcl_done_valid && rcl_done_idx == victim_idx)));
   generate
     for (genvar e = 0; e < RN; e++) begin : g_entry
-      a_sla :
+      a_slice_addr :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rcl_valid[e] |-> rcl_sla[e*`BZ_SLA_W+:`BZ_SLA_W] == s_sla[e]);
+          rcl_valid[e] |-> rcl_slice_addr[e*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == s_slice_addr[e]);
       a_valid_shadow :
       assert property (@(posedge clk) disable iff (!rst_n) rcl_valid[e] |-> s_busy[e]);
     end
   endgenerate
 
   // snoop job: SnpRecall to every holder, nothing excluded
-  a_rj_stable :
+  a_recall_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rj_valid && !rj_ready |=> rj_valid && $stable(
-      rj_hid
+      recall_job_valid && !recall_job_ready |=> recall_job_valid && $stable(
+      recall_job_hid
   ) && $stable(
-      rj_la
+      recall_job_la
   ) && $stable(
-      rj_coarse
+      recall_job_coarse
   ) && $stable(
-      rj_ptr0
+      recall_job_ptr0
   ) && $stable(
-      rj_ptr0_v
+      recall_job_ptr0_v
   ) && $stable(
-      rj_ptr1
+      recall_job_ptr1
   ) && $stable(
-      rj_ptr1_v
+      recall_job_ptr1_v
   ) && $stable(
-      rj_vec
+      recall_job_vec
   ));
-  a_rj_form :
+  a_recall_job_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rj_valid |-> rj_op == `BZ_SNP_RECALL && !rj_excl_v && is_recall(
-      rj_hid
-  ) && s_busy[rj_idx] && !s_job_sent[rj_idx] && rj_la == {s_sla[rj_idx], low_bits(
-      s_sla[rj_idx], slice_id
+      recall_job_valid |-> recall_job_op == `BZ_SNP_RECALL && !recall_job_excl_v && is_recall(
+      recall_job_hid
+  ) && s_busy[recall_job_idx] && !s_job_sent[recall_job_idx] &&
+      recall_job_la == {s_slice_addr[recall_job_idx], low_bits(
+      s_slice_addr[recall_job_idx], slice_id
   )});
-  a_rj_holders :
-  assert property (@(posedge clk) disable iff (!rst_n) rj_valid |-> (rj_coarse ? (4 * $countones(
-      rj_vec
-  )) : (int'(rj_ptr0_v) + int'(rj_ptr1_v))) == s_owed[rj_idx]);
-  a_rj_line_first :
+  a_recall_job_holders :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_job_valid |-> (recall_job_coarse ? (4 * $countones(
+      recall_job_vec
+  )) : (int'(recall_job_ptr0_v) + int'(recall_job_ptr1_v))) == s_owed[recall_job_idx]);
+  a_recall_job_line_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rj_valid && s_state[rj_idx] == `BZ_ST_UNIQUE |-> s_line_held[rj_idx]);
+      recall_job_valid && s_state[recall_job_idx] == `BZ_ST_UNIQUE |-> s_line_held[recall_job_idx]);
 
   // responses and data
   a_rsp_expected :
@@ -197,38 +199,40 @@ module bz_recall_chk (
       dat_evt_hid
   ) |-> s_busy[dat_idx] && s_job_sent[dat_idx] && s_line_held[dat_idx] &&
       !(dat_evt_last ? s_beat1[dat_idx] : s_beat0[dat_idx]));
-  a_rdb_stable :
+  a_recall_db_line_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdb_valid && !rdb_ready |=> rdb_valid && $stable(
-      rdb_hid
+      recall_db_line_valid && !recall_db_line_ready |=> recall_db_line_valid && $stable(
+      recall_db_line_hid
   ));
-  a_rdb_form :
-  assert property (@(posedge clk) disable iff (!rst_n) rdb_valid |-> is_recall(
-      rdb_hid
-  ) && s_busy[rdb_idx] && !s_line_held[rdb_idx]);
-  a_rwr_stable :
+  a_recall_db_line_form :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_db_line_valid |-> is_recall(
+      recall_db_line_hid
+  ) && s_busy[recall_db_line_idx] && !s_line_held[recall_db_line_idx]);
+  a_recall_write_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rwr_valid && !rwr_ready |=> rwr_valid && $stable(
-      rwr_hid
+      recall_write_valid && !recall_write_ready |=> recall_write_valid && $stable(
+      recall_write_hid
   ) && $stable(
-      rwr_sla
+      recall_write_slice_addr
   ) && $stable(
-      rwr_line
+      recall_write_line
   ));
-  a_rwr_form :
-  assert property (@(posedge clk) disable iff (!rst_n) rwr_valid |-> is_recall(
-      rwr_hid
-  ) && s_data[rwr_idx] && s_line_held[rwr_idx] && rwr_release && rwr_line == s_line[rwr_idx] &&
-      rwr_sla == s_sla[rwr_idx] && s_acks[rwr_idx] == s_owed[rwr_idx]);
-  logic rrel_owned;
+  a_recall_write_form :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_write_valid |-> is_recall(
+      recall_write_hid
+  ) && s_data[recall_write_idx] && s_line_held[recall_write_idx] && recall_write_release &&
+      recall_write_line == s_line[recall_write_idx] && recall_write_slice_addr ==
+      s_slice_addr[recall_write_idx] && s_acks[recall_write_idx] == s_owed[recall_write_idx]);
+  logic recall_release_owned;
   always_comb begin
-    rrel_owned = 1'b0;
+    recall_release_owned = 1'b0;
     for (int e = 0; e < RN; e++) begin
-      if (s_busy[e] && s_line_held[e] && !s_data[e] && s_line[e] == rrel_line) rrel_owned = 1'b1;
+      if (s_busy[e] && s_line_held[e] && !s_data[e] && s_line[e] == recall_release_line)
+        recall_release_owned = 1'b1;
     end
   end
-  a_rrel_form :
-  assert property (@(posedge clk) disable iff (!rst_n) rrel_valid |-> rrel_owned);
+  a_recall_release_form :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_release_valid |-> recall_release_owned);
 
   // completion: every ack in, dirty data written and accepted, the line given back
   a_done_complete :
@@ -240,49 +244,49 @@ module bz_recall_chk (
 endmodule
 
 bind bz_recall bz_recall_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slice_id      (slice_id),
-    .vic_valid     (vic_valid),
-    .vic_idx       (vic_idx),
-    .vic_sla       (vic_sla),
-    .vic_state     (vic_state),
-    .vic_shr       (vic_shr),
-    .rcl_free      (rcl_free),
-    .rcl_valid     (rcl_valid),
-    .rcl_sla       (rcl_sla),
-    .rcl_done_valid(rcl_done_valid),
-    .rcl_done_idx  (rcl_done_idx),
-    .rj_valid      (rj_valid),
-    .rj_ready      (rj_ready),
-    .rj_hid        (rj_hid),
-    .rj_la         (rj_la),
-    .rj_op         (rj_op),
-    .rj_coarse     (rj_coarse),
-    .rj_ptr0       (rj_ptr0),
-    .rj_ptr0_v     (rj_ptr0_v),
-    .rj_ptr1       (rj_ptr1),
-    .rj_ptr1_v     (rj_ptr1_v),
-    .rj_vec        (rj_vec),
-    .rj_excl_v     (rj_excl_v),
-    .rcl_rsp_valid (rcl_rsp_valid),
-    .rcl_rsp_idx   (rcl_rsp_idx),
-    .rcl_expect    (rcl_expect),
-    .rdb_valid     (rdb_valid),
-    .rdb_ready     (rdb_ready),
-    .rdb_hid       (rdb_hid),
-    .rdb_line      (rdb_line),
-    .dat_evt_valid (dat_evt_valid),
-    .dat_evt_hid   (dat_evt_hid),
-    .dat_evt_last  (dat_evt_last),
-    .rrel_valid    (rrel_valid),
-    .rrel_line     (rrel_line),
-    .rwr_valid     (rwr_valid),
-    .rwr_ready     (rwr_ready),
-    .rwr_hid       (rwr_hid),
-    .rwr_sla       (rwr_sla),
-    .rwr_line      (rwr_line),
-    .rwr_release   (rwr_release),
-    .wr_acc_valid  (wr_acc_valid),
-    .wr_acc_hid    (wr_acc_hid)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .slice_id               (slice_id),
+    .victim_valid           (victim_valid),
+    .victim_idx             (victim_idx),
+    .victim_slice_addr      (victim_slice_addr),
+    .victim_state           (victim_state),
+    .victim_sharers         (victim_sharers),
+    .rcl_free               (rcl_free),
+    .rcl_valid              (rcl_valid),
+    .rcl_slice_addr         (rcl_slice_addr),
+    .rcl_done_valid         (rcl_done_valid),
+    .rcl_done_idx           (rcl_done_idx),
+    .recall_job_valid       (recall_job_valid),
+    .recall_job_ready       (recall_job_ready),
+    .recall_job_hid         (recall_job_hid),
+    .recall_job_la          (recall_job_la),
+    .recall_job_op          (recall_job_op),
+    .recall_job_coarse      (recall_job_coarse),
+    .recall_job_ptr0        (recall_job_ptr0),
+    .recall_job_ptr0_v      (recall_job_ptr0_v),
+    .recall_job_ptr1        (recall_job_ptr1),
+    .recall_job_ptr1_v      (recall_job_ptr1_v),
+    .recall_job_vec         (recall_job_vec),
+    .recall_job_excl_v      (recall_job_excl_v),
+    .rcl_rsp_valid          (rcl_rsp_valid),
+    .rcl_rsp_idx            (rcl_rsp_idx),
+    .rcl_expect             (rcl_expect),
+    .recall_db_line_valid   (recall_db_line_valid),
+    .recall_db_line_ready   (recall_db_line_ready),
+    .recall_db_line_hid     (recall_db_line_hid),
+    .recall_db_line_line    (recall_db_line_line),
+    .dat_evt_valid          (dat_evt_valid),
+    .dat_evt_hid            (dat_evt_hid),
+    .dat_evt_last           (dat_evt_last),
+    .recall_release_valid   (recall_release_valid),
+    .recall_release_line    (recall_release_line),
+    .recall_write_valid     (recall_write_valid),
+    .recall_write_ready     (recall_write_ready),
+    .recall_write_hid       (recall_write_hid),
+    .recall_write_slice_addr(recall_write_slice_addr),
+    .recall_write_line      (recall_write_line),
+    .recall_write_release   (recall_write_release),
+    .wr_acc_valid           (wr_acc_valid),
+    .wr_acc_hid             (wr_acc_hid)
 );

@@ -1,46 +1,46 @@
 `include "bz_defs.vh"
 
 module bz_req_buffer_chk (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           init_done,
-    input logic                           in_valid,
-    input logic                           in_ready,
-    input logic [          `BZ_REQ_W-1:0] in_flit,
-    input logic                           io_valid,
-    input logic                           io_ready,
-    input logic                           drn_valid,
-    input logic                           drn_ready,
-    input logic [          `BZ_RCL_N-1:0] rcl_valid,
-    input logic [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla,
-    input logic                           rcl_done_valid,
-    input logic [       `BZ_RCL_BITS-1:0] rcl_done_idx,
-    input logic                           dsp_valid,
-    input logic                           dsp_ready,
-    input logic [           `BZ_RB_W-1:0] dsp_idx,
-    input logic [          `BZ_SLA_W-1:0] dsp_sla,
-    input logic [           `BZ_PL_W-1:0] dsp_payload,
-    input logic                           free_valid,
-    input logic [           `BZ_RB_W-1:0] free_idx,
-    input logic                           free_credit,
-    input logic                           crd_ret_valid,
-    input logic [        `BZ_AGENT_W-1:0] crd_ret_agent,
-    input logic [                    2:0] crd_ret_count,
-    input logic                           crd_valid,
-    input logic                           crd_ready,
-    input logic [          `BZ_RSP_W-1:0] crd_flit,
-    input logic                           acc_valid,
-    input logic [           `BZ_RB_W-1:0] acc_idx,
-    input logic [          `BZ_SLA_W-1:0] acc_sla,
-    input logic [           `BZ_PL_W-1:0] acc_payload,
-    input logic                           queue_full,
-    input logic [           `BZ_RB_N-1:0] live,
-    input logic                           acc_chained,
-    input logic                           acc_blocked,
-    input logic                           crd_load,
-    input logic [        `BZ_AGENT_W-1:0] crd_winner,
-    input logic                           crd_win_grant,
-    input logic                           pool_open
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  init_done,
+    input logic                                  in_valid,
+    input logic                                  in_ready,
+    input logic [                 `BZ_REQ_W-1:0] in_flit,
+    input logic                                  io_valid,
+    input logic                                  io_ready,
+    input logic                                  drain_valid,
+    input logic                                  drain_ready,
+    input logic [                 `BZ_RCL_N-1:0] rcl_valid,
+    input logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
+    input logic                                  rcl_done_valid,
+    input logic [              `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic                                  dispatch_valid,
+    input logic                                  dispatch_ready,
+    input logic [                  `BZ_RB_W-1:0] dispatch_idx,
+    input logic [          `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
+    input logic [                  `BZ_PL_W-1:0] dispatch_payload,
+    input logic                                  free_valid,
+    input logic [                  `BZ_RB_W-1:0] free_idx,
+    input logic                                  free_credit,
+    input logic                                  credit_ret_valid,
+    input logic [               `BZ_AGENT_W-1:0] credit_ret_agent,
+    input logic [                           2:0] credit_ret_count,
+    input logic                                  credit_valid,
+    input logic                                  credit_ready,
+    input logic [                 `BZ_RSP_W-1:0] credit_flit,
+    input logic                                  acc_valid,
+    input logic [                  `BZ_RB_W-1:0] acc_idx,
+    input logic [          `BZ_SLICE_ADDR_W-1:0] acc_slice_addr,
+    input logic [                  `BZ_PL_W-1:0] acc_payload,
+    input logic                                  queue_full,
+    input logic [                  `BZ_RB_N-1:0] live,
+    input logic                                  acc_chained,
+    input logic                                  acc_blocked,
+    input logic                                  credit_load,
+    input logic [               `BZ_AGENT_W-1:0] credit_winner,
+    input logic                                  credit_win_grant,
+    input logic                                  pool_open
 );
 
   localparam int N = `BZ_RB_N;
@@ -49,9 +49,9 @@ module bz_req_buffer_chk (
   // shadow of the entries
   logic [N-1:0] s_live;
   logic [N-1:0] s_disp;
-  logic [N-1:0] s_blk;
-  logic [`BZ_RCL_BITS-1:0] s_blk_idx[N];
-  logic [`BZ_SLA_W-1:0] s_line[N];
+  logic [N-1:0] s_block;
+  logic [`BZ_RCL_BITS-1:0] s_block_idx[N];
+  logic [`BZ_SLICE_ADDR_W-1:0] s_line[N];
   logic [`BZ_PL_W-1:0] s_pl[N];
   logic [N-1:0] s_older[N];
   logic [N-1:0] s_ready;
@@ -69,13 +69,13 @@ module bz_req_buffer_chk (
   logic [N-1:0] s_owner_agent;
   logic [`BZ_AGENT_W-1:0] s_owner[N];
 
-  logic dsp_fire;
-  logic crd_fire;
+  logic dispatch_fire;
+  logic credit_fire;
   logic req_fire;
-  logic drn_fire;
+  logic drain_fire;
   logic req_shared;
   logic [`BZ_AGENT_W-1:0] req_src;
-  logic [`BZ_AGENT_W-1:0] crd_node;
+  logic [`BZ_AGENT_W-1:0] credit_node;
   logic [N-1:0] older_line;
   logic [N-1:0] acc_older;
   logic acc_rcl_hit;
@@ -84,40 +84,40 @@ module bz_req_buffer_chk (
   // sources that are valid and have room, and how long each has waited
   logic mesh_want;
   logic io_want;
-  logic drn_want;
+  logic drain_want;
   logic io_fire;
   int unsigned mesh_wait;
   int unsigned io_wait;
-  int unsigned drn_wait;
+  int unsigned drain_wait;
 
-  assign dsp_fire   = dsp_valid && dsp_ready;
-  assign crd_fire   = crd_valid && crd_ready;
+  assign dispatch_fire   = dispatch_valid && dispatch_ready;
+  assign credit_fire   = credit_valid && credit_ready;
   assign req_fire   = in_valid && in_ready;
-  assign drn_fire   = drn_valid && drn_ready;
+  assign drain_fire   = drain_valid && drain_ready;
   assign req_shared = in_flit[`BZ_REQ_SHARED];
   assign req_src    = in_flit[`BZ_REQ_SRC];
-  assign crd_node   = crd_flit[`BZ_RSP_NODE];
+  assign credit_node   = credit_flit[`BZ_RSP_NODE];
   assign io_fire    = io_valid && io_ready;
   assign mesh_want  = init_done && in_valid;
   assign io_want    = init_done && io_valid && !(&live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N]);
-  assign drn_want   = init_done && drn_valid && pool_open;
+  assign drain_want   = init_done && drain_valid && pool_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mesh_wait <= 0;
-      io_wait   <= 0;
-      drn_wait  <= 0;
+      io_wait <= 0;
+      drain_wait <= 0;
     end else begin
       mesh_wait <= (mesh_want && !req_fire) ? mesh_wait + 1 : 0;
-      io_wait   <= (io_want && !io_fire) ? io_wait + 1 : 0;
-      drn_wait  <= (drn_want && !drn_fire) ? drn_wait + 1 : 0;
+      io_wait <= (io_want && !io_fire) ? io_wait + 1 : 0;
+      drain_wait <= (drain_want && !drain_fire) ? drain_wait + 1 : 0;
     end
   end
 
   // older live entries of the dispatched line
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      older_line[i] = s_live[i] && s_older[i][dsp_idx] && (s_line[i] == s_line[dsp_idx]);
+      older_line[i] = s_live[i] && s_older[i][dispatch_idx] && (s_line[i] == s_line[dispatch_idx]);
     end
   end
 
@@ -126,11 +126,11 @@ module bz_req_buffer_chk (
     acc_rcl_hit = 1'b0;
     acc_rcl_idx = '0;
     for (int i = 0; i < N; i++) begin
-      acc_older[i] = s_live[i] && !(free_valid && int'(free_idx) == i) && (s_line[i] == acc_sla);
+      acc_older[i] = s_live[i] && !(free_valid && int'(free_idx) == i) && (s_line[i] == acc_slice_addr);
     end
     for (int r = 0; r < `BZ_RCL_N; r++) begin
       if (rcl_valid[r] && !(rcl_done_valid && int'(rcl_done_idx) == r) &&
-          rcl_sla[r*`BZ_SLA_W+:`BZ_SLA_W] == acc_sla) begin
+          rcl_slice_addr[r*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == acc_slice_addr) begin
         acc_rcl_hit = 1'b1;
         acc_rcl_idx = r[`BZ_RCL_BITS-1:0];
       end
@@ -145,7 +145,7 @@ module bz_req_buffer_chk (
       for (int i = 0; i < N; i++) begin
         if (s_live[i] && s_older[i][j] && s_line[i] == s_line[j]) blocked_by_older = 1'b1;
       end
-      s_ready[j] = s_live[j] && !s_disp[j] && !s_blk[j] && !blocked_by_older;
+      s_ready[j] = s_live[j] && !s_disp[j] && !s_block[j] && !blocked_by_older;
     end
   end
 
@@ -153,7 +153,7 @@ module bz_req_buffer_chk (
     if (!rst_n) begin
       s_live <= '0;
       s_disp <= '0;
-      s_blk <= '0;
+      s_block <= '0;
       s_ready_q <= '0;
       for (int j = 0; j < N; j++) begin
         s_wait[j] <= 0;
@@ -163,7 +163,7 @@ module bz_req_buffer_chk (
       s_ready_q <= s_ready;
       for (int j = 0; j < N; j++) begin
         if (!s_ready[j]) s_wait[j] <= 0;
-        else if (dsp_fire && int'(dsp_idx) != j) s_wait[j] <= s_wait[j] + 1;
+        else if (dispatch_fire && int'(dispatch_idx) != j) s_wait[j] <= s_wait[j] + 1;
         if (free_valid && int'(free_idx) != j && s_live[j] && !s_disp[j] && s_line[free_idx] == s_line[j])
           s_done[j] <= s_done[j] + 1;
       end
@@ -171,19 +171,19 @@ module bz_req_buffer_chk (
         s_live[free_idx] <= 1'b0;
         s_disp[free_idx] <= 1'b0;
       end
-      if (dsp_fire) s_disp[dsp_idx] <= 1'b1;
+      if (dispatch_fire) s_disp[dispatch_idx] <= 1'b1;
       if (rcl_done_valid) begin
         for (int j = 0; j < N; j++) begin
-          if (s_blk[j] && s_blk_idx[j] == rcl_done_idx) s_blk[j] <= 1'b0;
+          if (s_block[j] && s_block_idx[j] == rcl_done_idx) s_block[j] <= 1'b0;
         end
       end
       if (acc_valid) begin
         s_live[acc_idx] <= 1'b1;
         s_disp[acc_idx] <= 1'b0;
-        s_line[acc_idx] <= acc_sla;
+        s_line[acc_idx] <= acc_slice_addr;
         s_pl[acc_idx] <= acc_payload;
-        s_blk[acc_idx] <= !(|acc_older) && acc_rcl_hit;
-        s_blk_idx[acc_idx] <= acc_rcl_idx;
+        s_block[acc_idx] <= !(|acc_older) && acc_rcl_hit;
+        s_block_idx[acc_idx] <= acc_rcl_idx;
         s_wait[acc_idx] <= 0;
         s_done[acc_idx] <= 0;
         for (int i = 0; i < N; i++)
@@ -208,16 +208,16 @@ module bz_req_buffer_chk (
       automatic int pool = s_pool;
       automatic int granted[A] = s_granted;
       automatic int in_use[A] = s_in_use;
-      if (crd_load && crd_win_grant) begin
+      if (credit_load && credit_win_grant) begin
         pool--;
-        granted[crd_winner]++;
+        granted[credit_winner]++;
       end
-      if (drn_fire) pool--;
-      if (crd_ret_valid) begin
-        pool += int'(crd_ret_count);
-        granted[crd_ret_agent] -= int'(crd_ret_count);
+      if (drain_fire) pool--;
+      if (credit_ret_valid) begin
+        pool += int'(credit_ret_count);
+        granted[credit_ret_agent] -= int'(credit_ret_count);
       end
-      if (crd_ret_valid) s_more[crd_ret_agent] <= 1'b0;
+      if (credit_ret_valid) s_more[credit_ret_agent] <= 1'b0;
       if (req_fire) begin
         s_more[req_src] <= in_flit[`BZ_REQ_MORE];
         if (req_shared) begin
@@ -235,9 +235,9 @@ module bz_req_buffer_chk (
         if (free_credit) s_rcred[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
         else s_res[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
       end
-      if (crd_fire && crd_flit[`BZ_RSP_RCRED]) begin
-        s_rcred[crd_node] <= 1'b0;
-        s_res[crd_node]   <= 1'b1;
+      if (credit_fire && credit_flit[`BZ_RSP_RCRED]) begin
+        s_rcred[credit_node] <= 1'b0;
+        s_res[credit_node]   <= 1'b1;
       end
       s_pool <= pool;
       s_granted <= granted;
@@ -254,13 +254,13 @@ module bz_req_buffer_chk (
 
   // per-line order: a request is dispatched only after every older request of its line completed
   a_line_order :
-  assert property (@(posedge clk) disable iff (!rst_n) dsp_fire |-> !(|older_line));
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_fire |-> !(|older_line));
 
   // one tracker per line at a time
   a_dispatch_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dsp_valid |-> s_live[dsp_idx] && !s_disp[dsp_idx] && !s_blk[dsp_idx] &&
-      dsp_sla == s_line[dsp_idx] && dsp_payload == s_pl[dsp_idx]);
+      dispatch_valid |-> s_live[dispatch_idx] && !s_disp[dispatch_idx] && !s_block[dispatch_idx] &&
+      dispatch_slice_addr == s_line[dispatch_idx] && dispatch_payload == s_pl[dispatch_idx]);
 
   // bounded dispatch: a request waits for at most N-1 completions of its line, then at most
   // N-1 other dispatches, and a request free to go is presented within two cycles
@@ -271,7 +271,7 @@ module bz_req_buffer_chk (
       a_done_bound :
       assert property (@(posedge clk) disable iff (!rst_n) s_done[j] < N);
       a_ready_dispatches :
-      assert property (@(posedge clk) disable iff (!rst_n) s_ready_q[j] && s_ready[j] |-> dsp_valid);
+      assert property (@(posedge clk) disable iff (!rst_n) s_ready_q[j] && s_ready[j] |-> dispatch_valid);
     end
   endgenerate
 
@@ -289,16 +289,16 @@ module bz_req_buffer_chk (
   a_accept_idle :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !s_live[acc_idx]);
   a_accept_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req_fire, io_fire, drn_fire}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req_fire, io_fire, drain_fire}));
   a_free_not_accept :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid && free_valid |-> acc_idx != free_idx);
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_full);
   a_in_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done && !io_fire && !drn_fire |-> in_ready);
+      init_done && !io_fire && !drain_fire |-> in_ready);
   a_accept_any :
-  assert property (@(posedge clk) disable iff (!rst_n) mesh_want || io_want || drn_want |-> acc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) mesh_want || io_want || drain_want |-> acc_valid);
 
   // fair acceptance: a source that stays valid with room is taken within three cycles
   a_mesh_fair :
@@ -306,29 +306,29 @@ module bz_req_buffer_chk (
   a_io_fair :
   assert property (@(posedge clk) disable iff (!rst_n) io_want && io_wait >= 2 |-> io_fire);
   a_drain_fair :
-  assert property (@(posedge clk) disable iff (!rst_n) drn_want && drn_wait >= 2 |-> drn_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) drain_want && drain_wait >= 2 |-> drain_fire);
   a_no_accept_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !acc_valid);
 
   // handshakes
-  a_dsp_stable :
+  a_dispatch_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dsp_valid && !dsp_ready |=> dsp_valid && $stable(
-      dsp_idx
+      dispatch_valid && !dispatch_ready |=> dispatch_valid && $stable(
+      dispatch_idx
   ) && $stable(
-      dsp_sla
+      dispatch_slice_addr
   ) && $stable(
-      dsp_payload
+      dispatch_payload
   ));
-  a_crd_stable :
+  a_credit_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_valid && !crd_ready |=> crd_valid && $stable(
-      crd_flit
+      credit_valid && !credit_ready |=> credit_valid && $stable(
+      credit_flit
   ));
-  a_crd_opcode :
+  a_credit_opcode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_valid |-> crd_flit[`BZ_RSP_OP] == `BZ_RSP_CREDIT &&
-      (crd_flit[`BZ_RSP_RCRED] || crd_flit[`BZ_RSP_GRANT]));
+      credit_valid |-> credit_flit[`BZ_RSP_OP] == `BZ_RSP_CREDIT &&
+      (credit_flit[`BZ_RSP_RCRED] || credit_flit[`BZ_RSP_GRANT]));
 
   // credits
   a_req_reserved_credit :
@@ -337,62 +337,62 @@ module bz_req_buffer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) req_fire && req_shared |-> s_granted[req_src] > 0);
   a_return_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_ret_valid |-> crd_ret_count != 0 && s_granted[crd_ret_agent] >= int'(crd_ret_count));
+      credit_ret_valid |-> credit_ret_count != 0 && s_granted[credit_ret_agent] >= int'(credit_ret_count));
   a_grant_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_load && crd_win_grant |-> s_more[crd_winner] && s_pool > int'(drn_valid) &&
-      s_granted[crd_winner] + s_in_use[crd_winner] < `BZ_SH_MAX_PER_AGENT);
+      credit_load && credit_win_grant |-> s_more[credit_winner] && s_pool > int'(drain_valid) &&
+      s_granted[credit_winner] + s_in_use[credit_winner] < `BZ_SH_MAX_PER_AGENT);
   a_rcred_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_fire && crd_flit[`BZ_RSP_RCRED] |-> s_rcred[crd_node] && !s_res[crd_node]);
+      credit_fire && credit_flit[`BZ_RSP_RCRED] |-> s_rcred[credit_node] && !s_res[credit_node]);
   a_free_credit_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid && free_credit |-> int'(free_idx) < A);
   a_pool_range :
   assert property (@(posedge clk) disable iff (!rst_n) s_pool >= 0 && s_pool <= `BZ_RB_SH_N);
   a_drain_room :
-  assert property (@(posedge clk) disable iff (!rst_n) drn_fire |-> s_pool > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) drain_fire |-> s_pool > 0);
 
 endmodule
 
 bind bz_req_buffer bz_req_buffer_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .in_valid      (in_valid),
-    .in_ready      (in_ready),
-    .in_flit       (in_flit),
-    .io_valid      (io_valid),
-    .io_ready      (io_ready),
-    .drn_valid     (drn_valid),
-    .drn_ready     (drn_ready),
-    .rcl_valid     (rcl_valid),
-    .rcl_sla       (rcl_sla),
-    .rcl_done_valid(rcl_done_valid),
-    .rcl_done_idx  (rcl_done_idx),
-    .dsp_valid     (dsp_valid),
-    .dsp_ready     (dsp_ready),
-    .dsp_idx       (dsp_idx),
-    .dsp_sla       (dsp_sla),
-    .dsp_payload   (dsp_payload),
-    .free_valid    (free_valid),
-    .free_idx      (free_idx),
-    .free_credit   (free_credit),
-    .crd_ret_valid (crd_ret_valid),
-    .crd_ret_agent (crd_ret_agent),
-    .crd_ret_count (crd_ret_count),
-    .crd_valid     (crd_valid),
-    .crd_ready     (crd_ready),
-    .crd_flit      (crd_flit),
-    .acc_valid     (acc_valid),
-    .acc_idx       (acc_idx),
-    .acc_sla       (acc_sla),
-    .acc_payload   (acc_payload),
-    .queue_full    (queue_full),
-    .live          (live),
-    .acc_chained   (acc_chained),
-    .acc_blocked   (acc_blocked),
-    .crd_load      (u_credit.load),
-    .crd_winner    (u_credit.winner),
-    .crd_win_grant (u_credit.win_grant),
-    .pool_open     (u_credit.pool_open)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .in_valid           (in_valid),
+    .in_ready           (in_ready),
+    .in_flit            (in_flit),
+    .io_valid           (io_valid),
+    .io_ready           (io_ready),
+    .drain_valid        (drain_valid),
+    .drain_ready        (drain_ready),
+    .rcl_valid          (rcl_valid),
+    .rcl_slice_addr     (rcl_slice_addr),
+    .rcl_done_valid     (rcl_done_valid),
+    .rcl_done_idx       (rcl_done_idx),
+    .dispatch_valid     (dispatch_valid),
+    .dispatch_ready     (dispatch_ready),
+    .dispatch_idx       (dispatch_idx),
+    .dispatch_slice_addr(dispatch_slice_addr),
+    .dispatch_payload   (dispatch_payload),
+    .free_valid         (free_valid),
+    .free_idx           (free_idx),
+    .free_credit        (free_credit),
+    .credit_ret_valid   (credit_ret_valid),
+    .credit_ret_agent   (credit_ret_agent),
+    .credit_ret_count   (credit_ret_count),
+    .credit_valid       (credit_valid),
+    .credit_ready       (credit_ready),
+    .credit_flit        (credit_flit),
+    .acc_valid          (acc_valid),
+    .acc_idx            (acc_idx),
+    .acc_slice_addr     (acc_slice_addr),
+    .acc_payload        (acc_payload),
+    .queue_full         (queue_full),
+    .live               (live),
+    .acc_chained        (acc_chained),
+    .acc_blocked        (acc_blocked),
+    .credit_load        (u_credit.load),
+    .credit_winner      (u_credit.winner),
+    .credit_win_grant   (u_credit.win_grant),
+    .pool_open          (u_credit.pool_open)
 );

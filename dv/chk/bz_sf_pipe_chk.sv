@@ -4,15 +4,15 @@ module bz_sf_pipe_chk (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              init_done,
-    input logic                              lk_valid,
-    input logic                              lk_ready,
-    input logic [            `BZ_SFOP_W-1:0] lk_op,
-    input logic [             `BZ_HID_W-1:0] lk_hid,
-    input logic [             `BZ_SLA_W-1:0] lk_sla,
-    input logic [              `BZ_OP_W-1:0] lk_req_op,
-    input logic [           `BZ_AGENT_W-1:0] lk_agent,
-    input logic [            `BZ_KIND_W-1:0] lk_kind,
-    input logic                              lk_waiter,
+    input logic                              lookup_valid,
+    input logic                              lookup_ready,
+    input logic [            `BZ_SFOP_W-1:0] lookup_op,
+    input logic [             `BZ_HID_W-1:0] lookup_hid,
+    input logic [      `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
+    input logic [              `BZ_OP_W-1:0] lookup_req_op,
+    input logic [           `BZ_AGENT_W-1:0] lookup_agent,
+    input logic [            `BZ_KIND_W-1:0] lookup_kind,
+    input logic                              lookup_waiter,
     input logic                              f1_valid,
     input logic [             `BZ_HID_W-1:0] f1_hid,
     input logic                              rel_valid,
@@ -25,9 +25,9 @@ module bz_sf_pipe_chk (
     input logic [             `BZ_ACT_W-1:0] f2_act,
     input logic [             `BZ_RCL_N-1:0] rcl_free,
     input logic [             `BZ_RCL_N-1:0] rcl_valid,
-    input logic                              vic_valid,
-    input logic [          `BZ_RCL_BITS-1:0] vic_idx,
-    input logic [              `BZ_ST_W-1:0] vic_state,
+    input logic                              victim_valid,
+    input logic [          `BZ_RCL_BITS-1:0] victim_idx,
+    input logic [              `BZ_ST_W-1:0] victim_state,
     input logic                              bank_conflict,
     input logic                              f2_valid_reg,
     input logic                              any_err,
@@ -37,7 +37,7 @@ module bz_sf_pipe_chk (
     input logic                              f3_hit_reg,
     input logic                              way3_found,
     input logic [             `BZ_WAY_W-1:0] way3,
-    input logic                              victim_valid,
+    input logic                              evict_valid,
     input logic [           `BZ_SF_WAYS-1:0] younger_hit,
     input logic [             `BZ_RCL_N-1:0] rcl_open,
     input logic [             `BZ_TRK_N-1:0] held_valid,
@@ -72,23 +72,25 @@ module bz_sf_pipe_chk (
   endfunction
 
   // lookup handshake
-  a_lk_stable :
-  assert property (lk_valid && !lk_ready |=> lk_valid && $stable(
-      {lk_op, lk_hid, lk_sla, lk_req_op, lk_agent, lk_kind, lk_waiter}
+  a_lookup_stable :
+  assert property (lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      {lookup_op, lookup_hid, lookup_slice_addr, lookup_req_op, lookup_agent, lookup_kind, lookup_waiter}
   ))
-  else chk_fail("a_lk_stable");
-  a_lk_known :
-  assert property (lk_valid |-> !$isunknown({lk_op, lk_hid, lk_sla, lk_req_op, lk_agent, lk_kind}))
-  else chk_fail("a_lk_known");
-  a_lk_init :
-  assert property (!init_done |-> !lk_ready)
-  else chk_fail("a_lk_init");
-  a_lk_bank :
-  assert property (lk_valid && lk_ready |-> !bank_conflict)
-  else chk_fail("a_lk_bank");
-  a_f1_from_lk :
-  assert property (f1_valid |-> $past(lk_valid && lk_ready))
-  else chk_fail("a_f1_from_lk");
+  else chk_fail("a_lookup_stable");
+  a_lookup_known :
+  assert property (lookup_valid |-> !$isunknown(
+      {lookup_op, lookup_hid, lookup_slice_addr, lookup_req_op, lookup_agent, lookup_kind}
+  ))
+  else chk_fail("a_lookup_known");
+  a_lookup_init :
+  assert property (!init_done |-> !lookup_ready)
+  else chk_fail("a_lookup_init");
+  a_lookup_bank :
+  assert property (lookup_valid && lookup_ready |-> !bank_conflict)
+  else chk_fail("a_lookup_bank");
+  a_f1_from_lookup :
+  assert property (f1_valid |-> $past(lookup_valid && lookup_ready))
+  else chk_fail("a_f1_from_lookup");
 
   // init walk
   int unsigned init_cycles;
@@ -103,7 +105,7 @@ module bz_sf_pipe_chk (
   assert property ($rose(init_done) |-> init_cycles == ROWS)
   else chk_fail("a_init_len");
   a_init_quiet :
-  assert property (!init_done |-> !f1_valid && !f2_valid && !vic_valid)
+  assert property (!init_done |-> !f1_valid && !f2_valid && !victim_valid)
   else chk_fail("a_init_quiet");
 
   // F2 outcome
@@ -129,19 +131,19 @@ module bz_sf_pipe_chk (
   assert property (f3_valid_reg && f3_alloc_reg |-> way3_found)
   else chk_fail("a_alloc_found");
   a_alloc_rcl :
-  assert property (f3_valid_reg && f3_alloc_reg && victim_valid |-> |rcl_open)
+  assert property (f3_valid_reg && f3_alloc_reg && evict_valid |-> |rcl_open)
   else chk_fail("a_alloc_rcl");
   a_victim_not_hit :
   assert property (f3_valid_reg && f3_alloc_reg && !f3_hit_reg |-> !younger_hit[way3])
   else chk_fail("a_victim_not_hit");
 
   // victim hand-off
-  a_vic_free :
-  assert property (vic_valid |-> rcl_free[vic_idx] && !rcl_valid[vic_idx])
-  else chk_fail("a_vic_free");
-  a_vic_state :
-  assert property (vic_valid |-> vic_state != `BZ_ST_INV)
-  else chk_fail("a_vic_state");
+  a_victim_free :
+  assert property (victim_valid |-> rcl_free[victim_idx] && !rcl_valid[victim_idx])
+  else chk_fail("a_victim_free");
+  a_victim_state :
+  assert property (victim_valid |-> victim_state != `BZ_ST_INV)
+  else chk_fail("a_victim_state");
 
   // no way held by two trackers
   function automatic bit held_twice();
@@ -206,7 +208,7 @@ module bz_sf_pipe_chk (
     end
   end
   a_scrub_slot :
-  assert property (scrub_fire |-> init_done && scrub_enable && (!lk_valid || !lk_ready))
+  assert property (scrub_fire |-> init_done && scrub_enable && (!lookup_valid || !lookup_ready))
   else chk_fail("a_scrub_slot");
   a_scrub_gap :
   assert property (scrub_fire && scrub_seen |-> scrub_since > scrub_gap)
@@ -228,55 +230,55 @@ module bz_sf_pipe_chk (
 endmodule
 
 bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .lk_valid      (lk_valid),
-    .lk_ready      (lk_ready),
-    .lk_op         (lk_op),
-    .lk_hid        (lk_hid),
-    .lk_sla        (lk_sla),
-    .lk_req_op     (lk_req_op),
-    .lk_agent      (lk_agent),
-    .lk_kind       (lk_kind),
-    .lk_waiter     (lk_waiter),
-    .f1_valid      (f1_valid),
-    .f1_hid        (f1_hid),
-    .rel_valid     (rel_valid),
-    .rel_hid       (rel_hid),
-    .f2_hid        (f2_hid),
-    .f3_hid_reg    (f3_hid_reg),
-    .f2_valid      (f2_valid),
-    .f2_status     (f2_status),
-    .f2_alloc      (f2_alloc),
-    .f2_act        (f2_act),
-    .rcl_free      (rcl_free),
-    .rcl_valid     (rcl_valid),
-    .vic_valid     (vic_valid),
-    .vic_idx       (vic_idx),
-    .vic_state     (vic_state),
-    .bank_conflict (bank_conflict),
-    .f2_valid_reg  (f2_valid_reg),
-    .any_err       (any_err),
-    .f2_hit_reg    (f2_hit_reg),
-    .f3_valid_reg  (f3_valid_reg),
-    .f3_alloc_reg  (f3_alloc_reg),
-    .f3_hit_reg    (f3_hit_reg),
-    .way3_found    (way3_found),
-    .way3          (way3),
-    .victim_valid  (victim_valid),
-    .younger_hit   (younger_hit),
-    .rcl_open      (rcl_open),
-    .held_valid    (held_valid),
-    .held_set      (held_set),
-    .held_way      (held_way),
-    .f3_scrub_reg  (f3_scrub_reg),
-    .f3_write_reg  (f3_write_reg),
-    .f3_touch_reg  (f3_touch_reg),
-    .scrub_fire    (scrub_fire),
-    .scrub_enable  (scrub_enable),
-    .scrub_interval(scrub_interval),
-    .inj_valid     (inj_valid),
-    .inj_done      (inj_done),
-    .f2_drained_reg(f2_drained_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_done        (init_done),
+    .lookup_valid     (lookup_valid),
+    .lookup_ready     (lookup_ready),
+    .lookup_op        (lookup_op),
+    .lookup_hid       (lookup_hid),
+    .lookup_slice_addr(lookup_slice_addr),
+    .lookup_req_op    (lookup_req_op),
+    .lookup_agent     (lookup_agent),
+    .lookup_kind      (lookup_kind),
+    .lookup_waiter    (lookup_waiter),
+    .f1_valid         (f1_valid),
+    .f1_hid           (f1_hid),
+    .rel_valid        (rel_valid),
+    .rel_hid          (rel_hid),
+    .f2_hid           (f2_hid),
+    .f3_hid_reg       (f3_hid_reg),
+    .f2_valid         (f2_valid),
+    .f2_status        (f2_status),
+    .f2_alloc         (f2_alloc),
+    .f2_act           (f2_act),
+    .rcl_free         (rcl_free),
+    .rcl_valid        (rcl_valid),
+    .victim_valid     (victim_valid),
+    .victim_idx       (victim_idx),
+    .victim_state     (victim_state),
+    .bank_conflict    (bank_conflict),
+    .f2_valid_reg     (f2_valid_reg),
+    .any_err          (any_err),
+    .f2_hit_reg       (f2_hit_reg),
+    .f3_valid_reg     (f3_valid_reg),
+    .f3_alloc_reg     (f3_alloc_reg),
+    .f3_hit_reg       (f3_hit_reg),
+    .way3_found       (way3_found),
+    .way3             (way3),
+    .evict_valid      (evict_valid),
+    .younger_hit      (younger_hit),
+    .rcl_open         (rcl_open),
+    .held_valid       (held_valid),
+    .held_set         (held_set),
+    .held_way         (held_way),
+    .f3_scrub_reg     (f3_scrub_reg),
+    .f3_write_reg     (f3_write_reg),
+    .f3_touch_reg     (f3_touch_reg),
+    .scrub_fire       (scrub_fire),
+    .scrub_enable     (scrub_enable),
+    .scrub_interval   (scrub_interval),
+    .inj_valid        (inj_valid),
+    .inj_done         (inj_done),
+    .f2_drained_reg   (f2_drained_reg)
 );

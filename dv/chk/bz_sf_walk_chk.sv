@@ -1,17 +1,17 @@
 `include "bz_defs.vh"
 
 module bz_sf_walk_chk (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 want,
-    input logic                 bg_fire,
-    input logic                 force_slot,
-    input logic                 walk_hit_valid,
-    input logic                 walk_hit_ready,
-    input logic [`BZ_SLA_W-1:0] walk_hit_sla,
-    input logic                 walk_start,
-    input logic                 walk_end,
-    input logic                 run_reg
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        want,
+    input logic                        background_fire,
+    input logic                        force_slot,
+    input logic                        walk_hit_valid,
+    input logic                        walk_hit_ready,
+    input logic [`BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
+    input logic                        walk_start,
+    input logic                        walk_end,
+    input logic                        run_reg
 );
 
   default clocking cb @(posedge clk);
@@ -27,13 +27,15 @@ module bz_sf_walk_chk (
 
   // hit register toward the drain engine
   a_hit_stable :
-  assert property (walk_hit_valid && !walk_hit_ready |=> walk_hit_valid && $stable(walk_hit_sla))
+  assert property (walk_hit_valid && !walk_hit_ready |=> walk_hit_valid && $stable(
+      walk_hit_slice_addr
+  ))
   else chk_fail("a_hit_stable");
 
   // a due background read starts within 20 cycles
-  a_bg_bound :
-  assert property (want && !bg_fire [* 20] |-> 1'b0)
-  else chk_fail("a_bg_bound");
+  a_background_bound :
+  assert property (want && !background_fire [* 20] |-> 1'b0)
+  else chk_fail("a_background_bound");
 
   a_force_due :
   assert property (force_slot |-> $past(want))
@@ -47,15 +49,15 @@ module bz_sf_walk_chk (
 endmodule
 
 bind bz_sf_walk bz_sf_walk_chk u_bz_sf_walk_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .want          (want),
-    .bg_fire       (bg_fire),
-    .force_slot    (force_slot),
-    .walk_hit_valid(walk_hit_valid),
-    .walk_hit_ready(walk_hit_ready),
-    .walk_hit_sla  (walk_hit_sla),
-    .walk_start    (walk_start),
-    .walk_end      (walk_end),
-    .run_reg       (run_reg)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .want               (want),
+    .background_fire    (background_fire),
+    .force_slot         (force_slot),
+    .walk_hit_valid     (walk_hit_valid),
+    .walk_hit_ready     (walk_hit_ready),
+    .walk_hit_slice_addr(walk_hit_slice_addr),
+    .walk_start         (walk_start),
+    .walk_end           (walk_end),
+    .run_reg            (run_reg)
 );

@@ -8,14 +8,14 @@ module bz_snoop_gen_chk (
     input logic [  `BZ_HID_W-1:0] job_hid,
     input logic [   `BZ_LA_W-1:0] job_la,
     input logic [`BZ_SNPOP_W-1:0] job_op,
-    input logic                   rj_valid,
-    input logic                   rj_ready,
-    input logic [  `BZ_HID_W-1:0] rj_hid,
-    input logic [   `BZ_LA_W-1:0] rj_la,
+    input logic                   recall_job_valid,
+    input logic                   recall_job_ready,
+    input logic [  `BZ_HID_W-1:0] recall_job_hid,
+    input logic [   `BZ_LA_W-1:0] recall_job_la,
     input logic                   snp_valid,
     input logic [  `BZ_SNP_W-1:0] snp_flit,
     input logic                   snp_credit,
-    input logic [            3:0] crd_reg,
+    input logic [            3:0] credit_reg,
     input logic [            2:0] count_reg,
     input logic                   send,
     input logic [`BZ_AGENT_W-1:0] pick_idx,
@@ -38,9 +38,9 @@ module bz_snoop_gen_chk (
 
   a_snp_sent_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> snp_held > 0);
-  a_snp_crd_max :
+  a_snp_credit_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_credit |-> crd_reg != `BZ_LINK_CRD_MAX);
+      snp_credit |-> credit_reg != `BZ_LINK_CREDIT_MAX);
 
   // job streams hold until taken
   a_job_hold :
@@ -52,17 +52,18 @@ module bz_snoop_gen_chk (
   ) && $stable(
       job_op
   ));
-  a_rj_hold :
+  a_recall_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rj_valid && !rj_ready |=> rj_valid && $stable(
-      rj_hid
+      recall_job_valid && !recall_job_ready |=> recall_job_valid && $stable(
+      recall_job_hid
   ) && $stable(
-      rj_la
+      recall_job_la
   ));
 
   // one job enters per cycle and the fifo never overflows
   a_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(job_valid && job_ready && rj_valid && rj_ready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(job_valid && job_ready && recall_job_valid && recall_job_ready));
   a_depth :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 3'(DEPTH));
 
@@ -80,24 +81,24 @@ module bz_snoop_gen_chk (
 endmodule
 
 bind bz_snoop_gen bz_snoop_gen_chk u_bz_snoop_gen_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .job_valid(job_valid),
-    .job_ready(job_ready),
-    .job_hid  (job_hid),
-    .job_la   (job_la),
-    .job_op   (job_op),
-    .rj_valid (rj_valid),
-    .rj_ready (rj_ready),
-    .rj_hid   (rj_hid),
-    .rj_la    (rj_la),
-    .snp_valid(snp_valid),
-    .snp_flit (snp_flit),
-    .snp_credit(snp_credit),
-    .crd_reg  (crd_reg),
-    .count_reg(count_reg),
-    .send     (send),
-    .pick_idx (pick_idx),
-    .excluded (excluded),
-    .src_sent (src_sent)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_valid       (job_valid),
+    .job_ready       (job_ready),
+    .job_hid         (job_hid),
+    .job_la          (job_la),
+    .job_op          (job_op),
+    .recall_job_valid(recall_job_valid),
+    .recall_job_ready(recall_job_ready),
+    .recall_job_hid  (recall_job_hid),
+    .recall_job_la   (recall_job_la),
+    .snp_valid       (snp_valid),
+    .snp_flit        (snp_flit),
+    .snp_credit      (snp_credit),
+    .credit_reg      (credit_reg),
+    .count_reg       (count_reg),
+    .send            (send),
+    .pick_idx        (pick_idx),
+    .excluded        (excluded),
+    .src_sent        (src_sent)
 );

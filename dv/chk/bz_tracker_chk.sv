@@ -3,16 +3,16 @@
 module bz_tracker_chk (
     input logic                              clk,
     input logic                              rst_n,
-    input logic                              dsp_valid,
-    input logic                              dsp_ready,
-    input logic [              `BZ_RB_W-1:0] dsp_idx,
-    input logic [             `BZ_SLA_W-1:0] dsp_sla,
+    input logic                              dispatch_valid,
+    input logic                              dispatch_ready,
+    input logic [              `BZ_RB_W-1:0] dispatch_idx,
+    input logic [      `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
     input logic [          `BZ_TRK_BITS-1:0] alloc_idx,
-    input logic                              lk_valid,
-    input logic                              lk_ready,
-    input logic [            `BZ_SFOP_W-1:0] lk_op,
-    input logic [             `BZ_HID_W-1:0] lk_hid,
-    input logic [             `BZ_SLA_W-1:0] lk_sla,
+    input logic                              lookup_valid,
+    input logic                              lookup_ready,
+    input logic [            `BZ_SFOP_W-1:0] lookup_op,
+    input logic [             `BZ_HID_W-1:0] lookup_hid,
+    input logic [      `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
     input logic                              f2_valid,
     input logic [             `BZ_HID_W-1:0] f2_hid,
     input logic [            `BZ_SFST_W-1:0] f2_status,
@@ -26,13 +26,13 @@ module bz_tracker_chk (
     input logic                              rd_valid,
     input logic                              rd_ready,
     input logic [             `BZ_HID_W-1:0] rd_hid,
-    input logic [             `BZ_SLA_W-1:0] rd_sla,
+    input logic [      `BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
     input logic                              rd_to_buf,
     input logic [              `BZ_DB_W-1:0] rd_line,
-    input logic                              twr_valid,
-    input logic                              twr_ready,
-    input logic [             `BZ_HID_W-1:0] twr_hid,
-    input logic [              `BZ_DB_W-1:0] twr_line,
+    input logic                              mem_write_valid,
+    input logic                              mem_write_ready,
+    input logic [             `BZ_HID_W-1:0] mem_write_hid,
+    input logic [              `BZ_DB_W-1:0] mem_write_line,
     input logic                              job_valid,
     input logic                              job_ready,
     input logic [             `BZ_HID_W-1:0] job_hid,
@@ -41,13 +41,13 @@ module bz_tracker_chk (
     input logic                              rsp_valid,
     input logic                              rsp_ready,
     input logic [             `BZ_RSP_W-1:0] rsp_flit,
-    input logic                              tdb_valid,
-    input logic                              tdb_ready,
-    input logic [             `BZ_HID_W-1:0] tdb_hid,
-    input logic                              tro_valid,
-    input logic                              tro_ready,
-    input logic [              `BZ_DB_W-1:0] tro_line,
-    input logic [             `BZ_DAT_W-1:0] tro_hdr,
+    input logic                              take_db_line_valid,
+    input logic                              take_db_line_ready,
+    input logic [             `BZ_HID_W-1:0] take_db_line_hid,
+    input logic                              send_data_valid,
+    input logic                              send_data_ready,
+    input logic [              `BZ_DB_W-1:0] send_data_line,
+    input logic [             `BZ_DAT_W-1:0] send_data_hdr,
     input logic                              free_valid,
     input logic [              `BZ_RB_W-1:0] free_idx,
     input logic                              free_credit,
@@ -56,54 +56,54 @@ module bz_tracker_chk (
     input logic                              evt_ack,
     input logic [             `BZ_TRK_N-1:0] exp_snp,
     input logic [             `BZ_TRK_N-1:0] exp_ack,
-    input logic [             `BZ_TRK_N-1:0] e_vld,
-    input logic [             `BZ_TRK_N-1:0] e_way_v,
-    input logic [             `BZ_TRK_N-1:0] e_db_v,
-    input logic [             `BZ_TRK_N-1:0] e_lk_rm,
-    input logic [             `BZ_TRK_N-1:0] rq_lk,
-    input logic [ `BZ_TRK_N*`BZ_AGENT_W-1:0] e_src,
-    input logic [`BZ_TRK_N*`BZ_SET_BITS-1:0] e_set,
-    input logic [           `BZ_TRK_N*2-1:0] e_wcause,
-    input logic [`BZ_TRK_N*`BZ_TRK_BITS-1:0] e_wpos,
-    input logic                              drn_err_valid,
-    input logic [           `BZ_AGENT_W-1:0] drn_err_agent,
-    input logic [              `BZ_LA_W-1:0] drn_err_la
+    input logic [             `BZ_TRK_N-1:0] entry_vld,
+    input logic [             `BZ_TRK_N-1:0] entry_way_v,
+    input logic [             `BZ_TRK_N-1:0] entry_db_v,
+    input logic [             `BZ_TRK_N-1:0] entry_lookup_remove,
+    input logic [             `BZ_TRK_N-1:0] request_lookup,
+    input logic [ `BZ_TRK_N*`BZ_AGENT_W-1:0] entry_src,
+    input logic [`BZ_TRK_N*`BZ_SET_BITS-1:0] entry_set,
+    input logic [           `BZ_TRK_N*2-1:0] entry_wait_cause,
+    input logic [`BZ_TRK_N*`BZ_TRK_BITS-1:0] entry_wait_position,
+    input logic                              drain_err_valid,
+    input logic [           `BZ_AGENT_W-1:0] drain_err_agent,
+    input logic [              `BZ_LA_W-1:0] drain_err_la
 );
 
   localparam int N = `BZ_TRK_N;
   localparam int TB = `BZ_TRK_BITS;
   localparam int SB = `BZ_SET_BITS;
-  localparam logic [1:0] WC_WAY = 2'd1;
-  localparam logic [1:0] WC_RCL_ANY = 2'd2;
+  localparam logic [1:0] WAIT_CAUSE_WAY = 2'd1;
+  localparam logic [1:0] WAIT_CAUSE_RCL_ANY = 2'd2;
   localparam int STARVE = 16;
 
   // outgoing streams hold until taken
-  a_lk_hold :
+  a_lookup_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lk_valid && !lk_ready |=> lk_valid && $stable(
-      lk_hid
+      lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      lookup_hid
   ) && $stable(
-      lk_op
+      lookup_op
   ) && $stable(
-      lk_sla
+      lookup_slice_addr
   ));
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_hid
   ) && $stable(
-      rd_sla
+      rd_slice_addr
   ) && $stable(
       rd_to_buf
   ) && $stable(
       rd_line
   ));
-  a_twr_hold :
+  a_mem_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      twr_valid && !twr_ready |=> twr_valid && $stable(
-      twr_hid
+      mem_write_valid && !mem_write_ready |=> mem_write_valid && $stable(
+      mem_write_hid
   ) && $stable(
-      twr_line
+      mem_write_line
   ));
   a_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,23 +119,23 @@ module bz_tracker_chk (
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_flit
   ));
-  a_tdb_hold :
+  a_take_db_line_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tdb_valid && !tdb_ready |=> tdb_valid && $stable(
-      tdb_hid
+      take_db_line_valid && !take_db_line_ready |=> take_db_line_valid && $stable(
+      take_db_line_hid
   ));
-  a_tro_hold :
+  a_send_data_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tro_valid && !tro_ready |=> tro_valid && $stable(
-      tro_line
+      send_data_valid && !send_data_ready |=> send_data_valid && $stable(
+      send_data_line
   ) && $stable(
-      tro_hdr
+      send_data_hdr
   ));
 
   // one lookup in flight per tracker, and results only for lookups in flight (the f2 ports carry
   // the registered result that the tracker applies at f3)
   logic [N-1:0] fly;
-  wire lk_trk = lk_valid && lk_ready && !lk_hid[`BZ_HID_W-1];
+  wire lookup_trk = lookup_valid && lookup_ready && !lookup_hid[`BZ_HID_W-1];
   wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
 
   always_ff @(posedge clk) begin
@@ -145,17 +145,17 @@ module bz_tracker_chk (
       if (f2_trk) begin
         fly[f2_hid[TB-1:0]] <= 1'b0;
       end
-      if (lk_trk) begin
-        fly[lk_hid[TB-1:0]] <= 1'b1;
+      if (lookup_trk) begin
+        fly[lookup_hid[TB-1:0]] <= 1'b1;
       end
     end
   end
 
-  a_lk_once :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_trk |-> !fly[lk_hid[TB-1:0]]);
+  a_lookup_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_trk |-> !fly[lookup_hid[TB-1:0]]);
   a_f2_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      f2_trk |-> fly[f2_hid[TB-1:0]] && e_vld[f2_hid[TB-1:0]]);
+      f2_trk |-> fly[f2_hid[TB-1:0]] && entry_vld[f2_hid[TB-1:0]]);
 
   // the ack count of an invalidation equals the snoops the generator will send
   logic [  `BZ_AGENTS-1:0] inv_targets;
@@ -163,7 +163,7 @@ module bz_tracker_chk (
   logic [`BZ_SNPCNT_W-1:0] inv_count;
 
   always_comb begin
-    f2_src = e_src[f2_hid[TB-1:0]*`BZ_AGENT_W+:`BZ_AGENT_W];
+    f2_src = entry_src[f2_hid[TB-1:0]*`BZ_AGENT_W+:`BZ_AGENT_W];
     inv_targets = '0;
     if (f2_state == `BZ_ST_COARSE) begin
       for (int g = 0; g < `BZ_GROUPS; g++) begin
@@ -184,13 +184,13 @@ module bz_tracker_chk (
 
   a_inv_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      f2_trk && !e_lk_rm[f2_hid[TB-1:0]] && f2_status == `BZ_SFST_OK &&
+      f2_trk && !entry_lookup_remove[f2_hid[TB-1:0]] && f2_status == `BZ_SFST_OK &&
           (f2_act == `BZ_ACT_INV_RD || f2_act == `BZ_ACT_INV_COMP) |-> f2_snp_cnt == inv_count);
 
   // a tracker holds at most one data-buffer line, reserved ahead or on demand
-  a_tdb_one :
+  a_take_db_line_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tdb_valid && tdb_ready |-> !e_db_v[tdb_hid[TB-1:0]]);
+      take_db_line_valid && take_db_line_ready |-> !entry_db_v[take_db_line_hid[TB-1:0]]);
 
   // events reach only trackers that expect them
   a_evt_snp :
@@ -210,10 +210,10 @@ module bz_tracker_chk (
     pos_dup = 1'b0;
     for (int i = 0; i < N; i++) begin
       for (int j = i + 1; j < N; j++) begin
-        if (e_vld[i] && e_vld[j] && e_wcause[i*2+:2] == e_wcause[j*2+:2] &&
-            e_wpos[i*TB+:TB] == e_wpos[j*TB+:TB] &&
-            (e_wcause[i*2+:2] == WC_RCL_ANY ||
-             (e_wcause[i*2+:2] == WC_WAY && e_set[i*SB+:SB] == e_set[j*SB+:SB]))) begin
+        if (entry_vld[i] && entry_vld[j] && entry_wait_cause[i*2+:2] == entry_wait_cause[j*2+:2] &&
+            entry_wait_position[i*TB+:TB] == entry_wait_position[j*TB+:TB] &&
+            (entry_wait_cause[i*2+:2] == WAIT_CAUSE_RCL_ANY ||
+             (entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY && entry_set[i*SB+:SB] == entry_set[j*SB+:SB]))) begin
           pos_dup = 1'b1;
         end
       end
@@ -229,11 +229,11 @@ module bz_tracker_chk (
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      no_source[i] = e_vld[i] && e_wcause[i*2+:2] == WC_WAY && e_wpos[i*TB+:TB] == '0 &&
-                     !rq_lk[i] && !fly[i];
+      no_source[i] = entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY && entry_wait_position[i*TB+:TB] == '0 &&
+                     !request_lookup[i] && !fly[i];
       for (int j = 0; j < N; j++) begin
-        if (j != i && e_vld[j] && e_set[j*SB+:SB] == e_set[i*SB+:SB] &&
-            e_wcause[j*2+:2] != WC_WAY) begin
+        if (j != i && entry_vld[j] && entry_set[j*SB+:SB] == entry_set[i*SB+:SB] &&
+            entry_wait_cause[j*2+:2] != WAIT_CAUSE_WAY) begin
           no_source[i] = 1'b0;
         end
       end
@@ -258,23 +258,23 @@ module bz_tracker_chk (
   endgenerate
 
   // request-buffer entries as seen at the dispatch and free ports
-  logic [  `BZ_RB_N-1:0] rb_live;
-  logic [  `BZ_RB_W-1:0] trk_rb   [N];
-  logic [         N-1:0] trk_err;
-  logic [ `BZ_SLA_W-1:0] trk_line [N];
-  logic [        TB-1:0] f2_idx;
-  logic                  f2_err;
-  logic [`BZ_MHID_W-1:0] rsp_hid;
-  logic [        TB-1:0] rsp_trk;
-  logic [  `BZ_RB_W-1:0] rsp_rb;
-  logic                  rsp_fire;
+  logic [        `BZ_RB_N-1:0] rb_live;
+  logic [        `BZ_RB_W-1:0] trk_rb   [N];
+  logic [               N-1:0] trk_err;
+  logic [`BZ_SLICE_ADDR_W-1:0] trk_line [N];
+  logic [              TB-1:0] f2_idx;
+  logic                        f2_err;
+  logic [      `BZ_MHID_W-1:0] rsp_hid;
+  logic [              TB-1:0] rsp_trk;
+  logic [        `BZ_RB_W-1:0] rsp_rb;
+  logic                        rsp_fire;
 
   always_comb begin
-    f2_idx   = f2_hid[TB-1:0];
-    f2_err   = f2_trk && !e_lk_rm[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
-    rsp_hid  = rsp_flit[`BZ_RSP_HID];
-    rsp_trk  = rsp_hid[TB-1:0];
-    rsp_rb   = trk_rb[rsp_trk];
+    f2_idx = f2_hid[TB-1:0];
+    f2_err   = f2_trk && !entry_lookup_remove[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
+    rsp_hid = rsp_flit[`BZ_RSP_HID];
+    rsp_trk = rsp_hid[TB-1:0];
+    rsp_rb = trk_rb[rsp_trk];
     rsp_fire = rsp_valid && rsp_ready;
   end
 
@@ -286,11 +286,11 @@ module bz_tracker_chk (
       if (free_valid) begin
         rb_live[free_idx] <= 1'b0;
       end
-      if (dsp_valid && dsp_ready) begin
-        rb_live[dsp_idx]  <= 1'b1;
-        trk_rb[alloc_idx]   <= dsp_idx;
-        trk_line[alloc_idx] <= dsp_sla;
-        trk_err[alloc_idx]  <= 1'b0;
+      if (dispatch_valid && dispatch_ready) begin
+        rb_live[dispatch_idx] <= 1'b1;
+        trk_rb[alloc_idx] <= dispatch_idx;
+        trk_line[alloc_idx] <= dispatch_slice_addr;
+        trk_err[alloc_idx] <= 1'b0;
       end
       if (f2_err) begin
         trk_err[f2_idx] <= 1'b1;
@@ -308,18 +308,18 @@ module bz_tracker_chk (
           !rb_live[rsp_rb] || (free_valid && free_idx == rsp_rb));
 
   // a tracker reads its line only while the entry holds it
-  a_lk_line :
+  a_lookup_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lk_valid && !lk_hid[`BZ_HID_W-1] && e_vld[lk_hid[TB-1:0]] |-> rb_live[trk_rb[lk_hid[TB-1:0]]]);
+      lookup_valid && !lookup_hid[`BZ_HID_W-1] && entry_vld[lookup_hid[TB-1:0]] |-> rb_live[trk_rb[lookup_hid[TB-1:0]]]);
   a_rd_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && !rd_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[rd_hid[TB-1:0]]]);
   a_job_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid && !job_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[job_hid[TB-1:0]]]);
-  a_twr_line :
+  a_mem_write_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      twr_valid && !twr_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[twr_hid[TB-1:0]]]);
+      mem_write_valid && !mem_write_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[mem_write_hid[TB-1:0]]]);
 
   // an error action ends in Comp err=1 with the usual reserved credit, and is reported
   a_err_comp :
@@ -328,89 +328,89 @@ module bz_tracker_chk (
           rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && rsp_flit[`BZ_RSP_ERR] &&
           rsp_flit[`BZ_RSP_RCRED] == (rsp_rb < `BZ_RB_IO_BASE));
 
-  logic [`BZ_AGENT_W-1:0] err_src;
-  logic [  `BZ_SLA_W-1:0] err_line;
-  logic                   err_seen;
+  logic [     `BZ_AGENT_W-1:0] err_src;
+  logic [`BZ_SLICE_ADDR_W-1:0] err_line;
+  logic                        err_seen;
 
   always_ff @(posedge clk) begin
     err_seen <= rst_n && f2_err;
-    err_src  <= e_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
+    err_src  <= entry_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
     err_line <= trk_line[f2_idx];
   end
 
-  a_drn_err :
+  a_drain_err :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drn_err_valid == err_seen &&
-          (!err_seen || (drn_err_agent == err_src && drn_err_la[`BZ_LA_W-1-:`BZ_SLA_W] == err_line)));
+      drain_err_valid == err_seen &&
+          (!err_seen || (drain_err_agent == err_src && drain_err_la[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == err_line)));
 
 endmodule
 
 bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dsp_valid    (dsp_valid),
-    .dsp_ready    (dsp_ready),
-    .dsp_idx      (dsp_idx),
-    .dsp_sla      (dsp_sla),
-    .alloc_idx    (alloc_idx_reg),
-    .lk_valid     (lk_valid),
-    .lk_ready     (lk_ready),
-    .lk_op        (lk_op),
-    .lk_hid       (lk_hid),
-    .lk_sla       (lk_sla),
-    .f2_valid     (f3_valid),
-    .f2_hid       (f3_hid),
-    .f2_status    (f3_status),
-    .f2_act       (f3_act),
-    .f2_state     (f3_state),
-    .f2_owner     (f3_owner),
-    .f2_ptr1      (f3_ptr1),
-    .f2_ptr1_v    (f3_ptr1_v),
-    .f2_vec       (f3_vec),
-    .f2_snp_cnt   (f3_snp_cnt),
-    .rd_valid     (rd_valid),
-    .rd_ready     (rd_ready),
-    .rd_hid       (rd_hid),
-    .rd_sla       (rd_sla),
-    .rd_to_buf    (rd_to_buf),
-    .rd_line      (rd_line),
-    .twr_valid    (twr_valid),
-    .twr_ready    (twr_ready),
-    .twr_hid      (twr_hid),
-    .twr_line     (twr_line),
-    .job_valid    (job_valid),
-    .job_ready    (job_ready),
-    .job_hid      (job_hid),
-    .job_la       (job_la),
-    .job_op       (job_op),
-    .rsp_valid    (rsp_valid),
-    .rsp_ready    (rsp_ready),
-    .rsp_flit     (rsp_flit),
-    .tdb_valid    (tdb_valid),
-    .tdb_ready    (tdb_ready),
-    .tdb_hid      (tdb_hid),
-    .tro_valid    (tro_valid),
-    .tro_ready    (tro_ready),
-    .tro_line     (tro_line),
-    .tro_hdr      (tro_hdr),
-    .free_valid   (free_valid),
-    .free_idx     (free_idx),
-    .free_credit  (free_credit),
-    .evt_valid    (evt_valid),
-    .evt_trk      (evt_trk),
-    .evt_ack      (evt_ack),
-    .exp_snp      (exp_snp),
-    .exp_ack      (exp_ack),
-    .e_vld        (e_vld),
-    .e_way_v      (e_way_v),
-    .e_db_v       (e_db_v),
-    .e_lk_rm      (e_lk_rm),
-    .rq_lk        (rq_lk),
-    .e_src        (e_src),
-    .e_set        (e_set),
-    .e_wcause     (e_wcause),
-    .e_wpos       (e_wpos),
-    .drn_err_valid(drn_err_valid),
-    .drn_err_agent(drn_err_agent),
-    .drn_err_la   (drn_err_la)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .dispatch_valid     (dispatch_valid),
+    .dispatch_ready     (dispatch_ready),
+    .dispatch_idx       (dispatch_idx),
+    .dispatch_slice_addr(dispatch_slice_addr),
+    .alloc_idx          (alloc_idx_reg),
+    .lookup_valid       (lookup_valid),
+    .lookup_ready       (lookup_ready),
+    .lookup_op          (lookup_op),
+    .lookup_hid         (lookup_hid),
+    .lookup_slice_addr  (lookup_slice_addr),
+    .f2_valid           (f3_valid),
+    .f2_hid             (f3_hid),
+    .f2_status          (f3_status),
+    .f2_act             (f3_act),
+    .f2_state           (f3_state),
+    .f2_owner           (f3_owner),
+    .f2_ptr1            (f3_ptr1),
+    .f2_ptr1_v          (f3_ptr1_v),
+    .f2_vec             (f3_vec),
+    .f2_snp_cnt         (f3_snp_cnt),
+    .rd_valid           (rd_valid),
+    .rd_ready           (rd_ready),
+    .rd_hid             (rd_hid),
+    .rd_slice_addr      (rd_slice_addr),
+    .rd_to_buf          (rd_to_buf),
+    .rd_line            (rd_line),
+    .mem_write_valid    (mem_write_valid),
+    .mem_write_ready    (mem_write_ready),
+    .mem_write_hid      (mem_write_hid),
+    .mem_write_line     (mem_write_line),
+    .job_valid          (job_valid),
+    .job_ready          (job_ready),
+    .job_hid            (job_hid),
+    .job_la             (job_la),
+    .job_op             (job_op),
+    .rsp_valid          (rsp_valid),
+    .rsp_ready          (rsp_ready),
+    .rsp_flit           (rsp_flit),
+    .take_db_line_valid (take_db_line_valid),
+    .take_db_line_ready (take_db_line_ready),
+    .take_db_line_hid   (take_db_line_hid),
+    .send_data_valid    (send_data_valid),
+    .send_data_ready    (send_data_ready),
+    .send_data_line     (send_data_line),
+    .send_data_hdr      (send_data_hdr),
+    .free_valid         (free_valid),
+    .free_idx           (free_idx),
+    .free_credit        (free_credit),
+    .evt_valid          (evt_valid),
+    .evt_trk            (evt_trk),
+    .evt_ack            (evt_ack),
+    .exp_snp            (exp_snp),
+    .exp_ack            (exp_ack),
+    .entry_vld          (entry_vld),
+    .entry_way_v        (entry_way_v),
+    .entry_db_v         (entry_db_v),
+    .entry_lookup_remove(entry_lookup_remove),
+    .request_lookup     (request_lookup),
+    .entry_src          (entry_src),
+    .entry_set          (entry_set),
+    .entry_wait_cause   (entry_wait_cause),
+    .entry_wait_position(entry_wait_position),
+    .drain_err_valid    (drain_err_valid),
+    .drain_err_agent    (drain_err_agent),
+    .drain_err_la       (drain_err_la)
 );

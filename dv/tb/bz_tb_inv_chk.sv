@@ -123,7 +123,7 @@ module bz_tb_inv_chk (
   function automatic int outbound(string name, int credits, logic valid, logic credit);
     if (valid && credits <= 0) fail($sformatf("%s flit sent without a link credit", name));
     credits = credits - int'(valid) + int'(credit);
-    if (credits > `BZ_LINK_CRD_MAX) fail($sformatf("mesh holds more than %0d %s credits for the home", `BZ_LINK_CRD_MAX, name));
+    if (credits > `BZ_LINK_CREDIT_MAX) fail($sformatf("mesh holds more than %0d %s credits for the home", `BZ_LINK_CREDIT_MAX, name));
     return credits;
   endfunction
 
@@ -246,9 +246,9 @@ module bz_tb_inv_chk (
         init_cycles++;
       end
 
-      req_open    = inbound("REQ", req_open, s_req_valid, s_req_credit, `BZ_LINK_CRD_REQ);
-      rsp_open    = inbound("RSP in", rsp_open, s_rsp_valid, s_rsp_credit, `BZ_LINK_CRD_RSP);
-      dat_open    = inbound("DAT in", dat_open, s_dat_valid, s_dat_credit, `BZ_LINK_CRD_DAT);
+      req_open    = inbound("REQ", req_open, s_req_valid, s_req_credit, `BZ_LINK_CREDIT_REQ);
+      rsp_open    = inbound("RSP in", rsp_open, s_rsp_valid, s_rsp_credit, `BZ_LINK_CREDIT_RSP);
+      dat_open    = inbound("DAT in", dat_open, s_dat_valid, s_dat_credit, `BZ_LINK_CREDIT_DAT);
       snp_credits = outbound("SNP", snp_credits, m_snp_valid, m_snp_credit);
       rsp_credits = outbound("RSP out", rsp_credits, m_rsp_valid, m_rsp_credit);
       dat_credits = outbound("DAT out", dat_credits, m_dat_valid, m_dat_credit);

@@ -82,9 +82,9 @@ module bz_tb_mesh (
 
   function automatic int link_limit(int ch);
     case (ch)
-      CH_REQ:  return `BZ_LINK_CRD_REQ;
-      CH_RSP:  return `BZ_LINK_CRD_RSP;
-      default: return `BZ_LINK_CRD_DAT;
+      CH_REQ:  return `BZ_LINK_CREDIT_REQ;
+      CH_RSP:  return `BZ_LINK_CREDIT_RSP;
+      default: return `BZ_LINK_CREDIT_DAT;
     endcase
   endfunction
 
@@ -124,7 +124,7 @@ module bz_tb_mesh (
       end
       in_rr[c]       = 0;
       link_credit[c] = 0;
-      give_owed[c]   = `BZ_LINK_CRD_MAX;
+      give_owed[c]   = `BZ_LINK_CREDIT_MAX;
       home_held[c]   = 0;
     end
     for (int a = 0; a < N; a++) begin

@@ -55,7 +55,7 @@
         return result;
       end
       `BZ_ST_COARSE: begin
-        groups = entry[`BZ_SHR_VEC];
+        groups = entry[`BZ_SHARERS_VEC];
         for (int group = 0; group < `BZ_GROUPS; group++) if (drain_agents[4*group]) groups[group] = 1'b0;
         if (groups == '0) return ENTRY_INV;
         return make_coarse(groups);

@@ -22,7 +22,7 @@ class bz_tb_ref_model;
   typedef logic [AGENTS-1:0] agents_t;
 
   // filter entry as {state, sharers}
-  typedef logic [`BZ_ST_W+`BZ_SHR_W-1:0] entry_t;
+  typedef logic [`BZ_ST_W+`BZ_SHARERS_W-1:0] entry_t;
   localparam entry_t ENTRY_INV = '0;
 
   // request kinds
@@ -198,15 +198,15 @@ class bz_tb_ref_model;
   endfunction
 
   function automatic string entry_name(entry_t entry);
-    logic [`BZ_SHR_W-1:0] sharers;
-    sharers = entry[`BZ_SHR_W-1:0];
-    case (entry[`BZ_SHR_W+:`BZ_ST_W])
-      `BZ_ST_UNIQUE: return $sformatf("Unique %0d", sharers[`BZ_SHR_PTR0]);
+    logic [`BZ_SHARERS_W-1:0] sharers;
+    sharers = entry[`BZ_SHARERS_W-1:0];
+    case (entry[`BZ_SHARERS_W+:`BZ_ST_W])
+      `BZ_ST_UNIQUE: return $sformatf("Unique %0d", sharers[`BZ_SHARERS_PTR0]);
       `BZ_ST_PTR:
-      if (sharers[`BZ_SHR_PTR1_V])
-        return $sformatf("SharedPtr {%0d, %0d}", sharers[`BZ_SHR_PTR0], sharers[`BZ_SHR_PTR1]);
-      else return $sformatf("SharedPtr {%0d}", sharers[`BZ_SHR_PTR0]);
-      `BZ_ST_COARSE: return $sformatf("SharedCoarse %04h", sharers[`BZ_SHR_VEC]);
+      if (sharers[`BZ_SHARERS_PTR1_V])
+        return $sformatf("SharedPtr {%0d, %0d}", sharers[`BZ_SHARERS_PTR0], sharers[`BZ_SHARERS_PTR1]);
+      else return $sformatf("SharedPtr {%0d}", sharers[`BZ_SHARERS_PTR0]);
+      `BZ_ST_COARSE: return $sformatf("SharedCoarse %04h", sharers[`BZ_SHARERS_VEC]);
       default: return "Invalid";
     endcase
   endfunction
@@ -238,37 +238,37 @@ class bz_tb_ref_model;
 
   // filter entry arithmetic
   function automatic logic [`BZ_ST_W-1:0] entry_state(entry_t entry);
-    return entry[`BZ_SHR_W+:`BZ_ST_W];
+    return entry[`BZ_SHARERS_W+:`BZ_ST_W];
   endfunction
 
   function automatic int entry_ptr0(entry_t entry);
-    return int'(entry[`BZ_SHR_PTR0]);
+    return int'(entry[`BZ_SHARERS_PTR0]);
   endfunction
 
   function automatic int entry_ptr1(entry_t entry);
-    return int'(entry[`BZ_SHR_PTR1]);
+    return int'(entry[`BZ_SHARERS_PTR1]);
   endfunction
 
   function automatic bit entry_ptr1_valid(entry_t entry);
-    return entry[`BZ_SHR_PTR1_V];
+    return entry[`BZ_SHARERS_PTR1_V];
   endfunction
 
   function automatic entry_t make_unique(int agent);
     entry_t entry;
     entry = '0;
-    entry[`BZ_SHR_W+:`BZ_ST_W] = `BZ_ST_UNIQUE;
-    entry[`BZ_SHR_PTR0] = agent[`BZ_AGENT_W-1:0];
+    entry[`BZ_SHARERS_W+:`BZ_ST_W] = `BZ_ST_UNIQUE;
+    entry[`BZ_SHARERS_PTR0] = agent[`BZ_AGENT_W-1:0];
     return entry;
   endfunction
 
   function automatic entry_t make_ptr(int first, int second, bit second_valid);
     entry_t entry;
     entry = '0;
-    entry[`BZ_SHR_W+:`BZ_ST_W] = `BZ_ST_PTR;
-    entry[`BZ_SHR_PTR0] = first[`BZ_AGENT_W-1:0];
+    entry[`BZ_SHARERS_W+:`BZ_ST_W] = `BZ_ST_PTR;
+    entry[`BZ_SHARERS_PTR0] = first[`BZ_AGENT_W-1:0];
     if (second_valid) begin
-      entry[`BZ_SHR_PTR1] = second[`BZ_AGENT_W-1:0];
-      entry[`BZ_SHR_PTR1_V] = 1'b1;
+      entry[`BZ_SHARERS_PTR1] = second[`BZ_AGENT_W-1:0];
+      entry[`BZ_SHARERS_PTR1_V] = 1'b1;
     end
     return entry;
   endfunction
@@ -276,8 +276,8 @@ class bz_tb_ref_model;
   function automatic entry_t make_coarse(logic [`BZ_GROUPS-1:0] groups);
     entry_t entry;
     entry = '0;
-    entry[`BZ_SHR_W+:`BZ_ST_W] = `BZ_ST_COARSE;
-    entry[`BZ_SHR_VEC] = groups;
+    entry[`BZ_SHARERS_W+:`BZ_ST_W] = `BZ_ST_COARSE;
+    entry[`BZ_SHARERS_VEC] = groups;
     return entry;
   endfunction
 
@@ -321,7 +321,7 @@ class bz_tb_ref_model;
         if (!entry_ptr1_valid(entry)) return make_ptr(entry_ptr0(entry), agent, 1);
         return make_coarse(group_bit(entry_ptr0(entry)) | group_bit(entry_ptr1(entry)) | group_bit(agent));
       end
-      `BZ_ST_COARSE: return make_coarse(entry[`BZ_SHR_VEC] | group_bit(agent));
+      `BZ_ST_COARSE: return make_coarse(entry[`BZ_SHARERS_VEC] | group_bit(agent));
       default: return make_unique(agent);
     endcase
   endfunction

@@ -145,16 +145,16 @@ function automatic logic [`BZ_ROW_W-1:0] filter_row(int unsigned set);
 endfunction
 
 // holders named by a {state, sharers} entry
-function automatic logic [N-1:0] entry_holders(logic [`BZ_ST_W+`BZ_SHR_W-1:0] entry);
+function automatic logic [N-1:0] entry_holders(logic [`BZ_ST_W+`BZ_SHARERS_W-1:0] entry);
   logic [N-1:0] set;
-  logic [`BZ_SHR_W-1:0] sharers;
+  logic [`BZ_SHARERS_W-1:0] sharers;
   set = '0;
-  sharers = entry[`BZ_SHR_W-1:0];
-  case (entry[`BZ_SHR_W+:`BZ_ST_W])
-    `BZ_ST_UNIQUE: set[sharers[`BZ_SHR_PTR0]] = 1'b1;
+  sharers = entry[`BZ_SHARERS_W-1:0];
+  case (entry[`BZ_SHARERS_W+:`BZ_ST_W])
+    `BZ_ST_UNIQUE: set[sharers[`BZ_SHARERS_PTR0]] = 1'b1;
     `BZ_ST_PTR: begin
-      set[sharers[`BZ_SHR_PTR0]] = 1'b1;
-      if (sharers[`BZ_SHR_PTR1_V]) set[sharers[`BZ_SHR_PTR1]] = 1'b1;
+      set[sharers[`BZ_SHARERS_PTR0]] = 1'b1;
+      if (sharers[`BZ_SHARERS_PTR1_V]) set[sharers[`BZ_SHARERS_PTR1]] = 1'b1;
     end
     `BZ_ST_COARSE: for (int g = 0; g < `BZ_GROUPS; g++) if (sharers[g]) set[4*g+:4] = 4'hf;
     default: ;
@@ -189,10 +189,10 @@ function automatic void check_filter_rows(logic [15:0] mask, string what);
       logic [N-1:0] rtl;
       logic [N-1:0] model;
       d = row[`BZ_ENT_W*way+:`BZ_ENT_DATA_W];
-      if (d[`BZ_SHR_W+:`BZ_ST_W] == `BZ_ST_INV) continue;
+      if (d[`BZ_SHARERS_W+:`BZ_ST_W] == `BZ_ST_INV) continue;
       entries++;
-      la = line_from_upper({d[`BZ_ENT_DATA_W-1:`BZ_SHR_W+`BZ_ST_W], set[`BZ_SET_BITS-1:0]}, slice_id);
-      rtl = entry_holders(d[`BZ_SHR_W+`BZ_ST_W-1:0]);
+      la = line_from_upper({d[`BZ_ENT_DATA_W-1:`BZ_SHARERS_W+`BZ_ST_W], set[`BZ_SET_BITS-1:0]}, slice_id);
+      rtl = entry_holders(d[`BZ_SHARERS_W+`BZ_ST_W-1:0]);
       model = u_refmodel.predicted_holders(la);
       if ((rtl & masked) != '0) begin
         named++;
@@ -200,11 +200,11 @@ function automatic void check_filter_rows(logic [15:0] mask, string what);
           tb_error($sformatf("%s: filter set %h way %0d (line %h) names masked agents %h", what, set, way, la,
                              rtl & masked));
       end
-      if (!model_off && (rtl != model || int'(d[`BZ_SHR_W+:`BZ_ST_W]) != u_refmodel.predicted_state(la))) begin
+      if (!model_off && (rtl != model || int'(d[`BZ_SHARERS_W+:`BZ_ST_W]) != u_refmodel.predicted_state(la))) begin
         differ++;
         if (differ <= 8)
           tb_error($sformatf("%s: filter set %h way %0d line %h state %0d holders %h, model state %0d holders %h",
-                             what, set, way, la, d[`BZ_SHR_W+:`BZ_ST_W], rtl, u_refmodel.predicted_state(la),
+                             what, set, way, la, d[`BZ_SHARERS_W+:`BZ_ST_W], rtl, u_refmodel.predicted_state(la),
                              model));
       end
     end

@@ -140,16 +140,16 @@ function automatic logic [N-1:0] group_mask(logic [15:0] groups);
 endfunction
 
 // filter entry of a line read through the back door, -1 when no way holds it
-function automatic int proto_entry(logic [39:0] la, output logic [`BZ_ST_W+`BZ_SHR_W-1:0] entry);
+function automatic int proto_entry(logic [39:0] la, output logic [`BZ_ST_W+`BZ_SHARERS_W-1:0] entry);
   logic [`BZ_ROW_W-1:0] row;
   row   = filter_row(int'(la[`BZ_SET_BITS+3:4]));
   entry = '0;
   for (int way = 0; way < `BZ_SF_WAYS; way++) begin
     logic [`BZ_ENT_DATA_W-1:0] d;
     d = row[`BZ_ENT_W*way+:`BZ_ENT_DATA_W];
-    if (d[`BZ_SHR_W+:`BZ_ST_W] != `BZ_ST_INV &&
-        d[`BZ_ENT_DATA_W-1:`BZ_SHR_W+`BZ_ST_W] == la[39:`BZ_SET_BITS+4]) begin
-      entry = d[`BZ_SHR_W+`BZ_ST_W-1:0];
+    if (d[`BZ_SHARERS_W+:`BZ_ST_W] != `BZ_ST_INV &&
+        d[`BZ_ENT_DATA_W-1:`BZ_SHARERS_W+`BZ_ST_W] == la[39:`BZ_SET_BITS+4]) begin
+      entry = d[`BZ_SHARERS_W+`BZ_ST_W-1:0];
       return way;
     end
   end
@@ -159,18 +159,18 @@ endfunction
 // the filter entry has the given state and holders, and the model agrees
 function automatic void expect_entry(logic [39:0] la, logic [`BZ_ST_W-1:0] st, logic [N-1:0] holders,
                                      string what);
-  logic [`BZ_ST_W+`BZ_SHR_W-1:0] entry;
+  logic [`BZ_ST_W+`BZ_SHARERS_W-1:0] entry;
   int way;
   way = proto_entry(la, entry);
   if (st == `BZ_ST_INV) begin
     if (way >= 0)
       tb_error($sformatf("%s: line %h is in way %0d with state %0d, expected no entry", what, la, way,
-                         entry[`BZ_SHR_W+:`BZ_ST_W]));
+                         entry[`BZ_SHARERS_W+:`BZ_ST_W]));
   end else if (way < 0) begin
     tb_error($sformatf("%s: line %h has no filter entry, expected state %0d", what, la, st));
-  end else if (int'(entry[`BZ_SHR_W+:`BZ_ST_W]) != int'(st) || entry_holders(entry) != holders) begin
+  end else if (int'(entry[`BZ_SHARERS_W+:`BZ_ST_W]) != int'(st) || entry_holders(entry) != holders) begin
     tb_error($sformatf("%s: line %h entry state %0d holders %h, expected state %0d holders %h", what, la,
-                       entry[`BZ_SHR_W+:`BZ_ST_W], entry_holders(entry), st, holders));
+                       entry[`BZ_SHARERS_W+:`BZ_ST_W], entry_holders(entry), st, holders));
   end
   if (!model_off && (u_refmodel.predicted_state(la) != int'(st) ||
                      (st != `BZ_ST_INV && u_refmodel.predicted_holders(la) != holders)))
@@ -182,12 +182,12 @@ endfunction
 // The model keeps a recalled line's entry until the line is used again, because
 // the end of a recall is not visible at the ports, so only the filter is read.
 function automatic void expect_no_entry(logic [39:0] la, string what);
-  logic [`BZ_ST_W+`BZ_SHR_W-1:0] entry;
+  logic [`BZ_ST_W+`BZ_SHARERS_W-1:0] entry;
   int way;
   way = proto_entry(la, entry);
   if (way >= 0)
     tb_error($sformatf("%s: line %h is in way %0d with state %0d, expected no entry", what, la, way,
-                       entry[`BZ_SHR_W+:`BZ_ST_W]));
+                       entry[`BZ_SHARERS_W+:`BZ_ST_W]));
 endfunction
 
 function automatic void expect_no_memory_write(logic [39:0] la, longint since, string what);

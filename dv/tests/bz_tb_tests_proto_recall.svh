@@ -109,11 +109,11 @@ function automatic void plru_compare(int set, string what);
     logic [`BZ_ENT_DATA_W-1:0] d;
     bit valid;
     d = row[`BZ_ENT_W*way+:`BZ_ENT_DATA_W];
-    valid = d[`BZ_SHR_W+:`BZ_ST_W] != `BZ_ST_INV;
+    valid = d[`BZ_SHARERS_W+:`BZ_ST_W] != `BZ_ST_INV;
     if (valid != plru_way_valid(set, way) ||
-        (valid && d[`BZ_ENT_DATA_W-1:`BZ_SHR_W+`BZ_ST_W] != plru_line[set*16+way][39:`BZ_SET_BITS+4]))
+        (valid && d[`BZ_ENT_DATA_W-1:`BZ_SHARERS_W+`BZ_ST_W] != plru_line[set*16+way][39:`BZ_SET_BITS+4]))
       tb_error($sformatf("%s: set %h way %0d valid %0d tag %h, the model placed %0s", what, set, way, valid,
-                         d[`BZ_ENT_DATA_W-1:`BZ_SHR_W+`BZ_ST_W],
+                         d[`BZ_ENT_DATA_W-1:`BZ_SHARERS_W+`BZ_ST_W],
                          plru_way_valid(set, way) ? $sformatf("line %h", plru_line[set*16+way]) : "nothing"));
   end
 endfunction

@@ -3,51 +3,51 @@
 module bz_db_lines_fv (
     input wire clk,
 
-    input wire tdb_valid,
-    input wire [`BZ_HID_W-1:0] tdb_hid,
-    input wire tdb_fixed,
-    input wire [`BZ_DB_W-1:0] tdb_fixed_line,
-    input wire rdb_valid,
-    input wire [`BZ_HID_W-1:0] rdb_hid,
+    input wire take_db_line_valid,
+    input wire [`BZ_HID_W-1:0] take_db_line_hid,
+    input wire take_db_line_fixed,
+    input wire [`BZ_DB_W-1:0] take_db_line_fixed_line,
+    input wire recall_db_line_valid,
+    input wire [`BZ_HID_W-1:0] recall_db_line_hid,
     input wire dat_valid,
     input wire [`BZ_DAT_W-1:0] dat_flit,
-    input wire tro_valid,
-    input wire [`BZ_DB_W-1:0] tro_line,
-    input wire [`BZ_DAT_W-1:0] tro_hdr,
+    input wire send_data_valid,
+    input wire [`BZ_DB_W-1:0] send_data_line,
+    input wire [`BZ_DAT_W-1:0] send_data_hdr,
     input wire rel_valid,
     input wire [`BZ_DB_W-1:0] rel_line,
-    input wire rrel_valid,
-    input wire [`BZ_DB_W-1:0] rrel_line,
+    input wire recall_release_valid,
+    input wire [`BZ_DB_W-1:0] recall_release_line,
     input wire m_dat_ready,
-    input wire bw_valid,
-    input wire [`BZ_DB_W-1:0] bw_line,
-    input wire bw_beat,
-    input wire [`BZ_DATA_W-1:0] bw_data,
-    input wire bw_err,
-    input wire br_valid,
-    input wire [`BZ_DB_W-1:0] br_line,
-    input wire br_beat,
-    input wire br_release,
-    input wire iow_valid,
-    input wire [`BZ_DB_W-1:0] iow_line,
-    input wire iow_beat,
-    input wire [`BZ_DATA_W-1:0] iow_data,
-    input wire [`BZ_STRB_W-1:0] iow_strb,
-    input wire ioclr_valid,
-    input wire [`BZ_DB_W-1:0] ioclr_line,
-    input wire ior_valid,
-    input wire [`BZ_DB_W-1:0] ior_line,
-    input wire ior_beat,
-    input wire iorel_valid,
-    input wire [`BZ_DB_W-1:0] iorel_line,
-    input wire atr_valid,
-    input wire [`BZ_DB_W-1:0] atr_line,
-    input wire atr_beat,
-    input wire atw_valid,
-    input wire [`BZ_DB_W-1:0] atw_line,
-    input wire atw_beat,
-    input wire [`BZ_DATA_W-1:0] atw_data,
-    input wire [`BZ_STRB_W-1:0] atw_strb
+    input wire buffer_write_valid,
+    input wire [`BZ_DB_W-1:0] buffer_write_line,
+    input wire buffer_write_beat,
+    input wire [`BZ_DATA_W-1:0] buffer_write_data,
+    input wire buffer_write_err,
+    input wire buffer_read_valid,
+    input wire [`BZ_DB_W-1:0] buffer_read_line,
+    input wire buffer_read_beat,
+    input wire buffer_read_release,
+    input wire io_write_valid,
+    input wire [`BZ_DB_W-1:0] io_write_line,
+    input wire io_write_beat,
+    input wire [`BZ_DATA_W-1:0] io_write_data,
+    input wire [`BZ_STRB_W-1:0] io_write_strb,
+    input wire io_clear_valid,
+    input wire [`BZ_DB_W-1:0] io_clear_line,
+    input wire io_read_valid,
+    input wire [`BZ_DB_W-1:0] io_read_line,
+    input wire io_read_beat,
+    input wire io_release_valid,
+    input wire [`BZ_DB_W-1:0] io_release_line,
+    input wire atomic_read_valid,
+    input wire [`BZ_DB_W-1:0] atomic_read_line,
+    input wire atomic_read_beat,
+    input wire atomic_write_valid,
+    input wire [`BZ_DB_W-1:0] atomic_write_line,
+    input wire atomic_write_beat,
+    input wire [`BZ_DATA_W-1:0] atomic_write_data,
+    input wire [`BZ_STRB_W-1:0] atomic_write_strb
 );
 
   localparam LINES = `BZ_DB_N;
@@ -60,10 +60,10 @@ module bz_db_lines_fv (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  wire tdb_ready;
-  wire [DB_W-1:0] tdb_line;
-  wire rdb_ready;
-  wire [DB_W-1:0] rdb_line;
+  wire take_db_line_ready;
+  wire [DB_W-1:0] take_db_line_line;
+  wire recall_db_line_ready;
+  wire [DB_W-1:0] recall_db_line_line;
   wire dat_ready;
   wire dat_evt_valid;
   wire [`BZ_HID_W-1:0] dat_evt_hid;
@@ -74,105 +74,105 @@ module bz_db_lines_fv (
   wire dat_err;
   wire [`BZ_AGENT_W-1:0] dat_err_node;
   wire [`BZ_MHID_W-1:0] dat_err_hid;
-  wire tro_ready;
+  wire send_data_ready;
   wire m_dat_valid;
   wire [`BZ_DAT_W-1:0] m_dat_flit;
-  wire bw_ready;
-  wire br_ready;
-  wire br_rvalid;
-  wire [`BZ_DATA_W-1:0] br_data;
-  wire [`BZ_STRB_W-1:0] br_strb;
-  wire iow_ready;
-  wire ior_ready;
-  wire ior_rvalid;
-  wire [`BZ_DATA_W-1:0] ior_data;
-  wire atr_ready;
-  wire atr_rvalid;
-  wire [`BZ_DATA_W-1:0] atr_data;
-  wire atw_ready;
+  wire buffer_write_ready;
+  wire buffer_read_ready;
+  wire buffer_read_rvalid;
+  wire [`BZ_DATA_W-1:0] buffer_read_data;
+  wire [`BZ_STRB_W-1:0] buffer_read_strb;
+  wire io_write_ready;
+  wire io_read_ready;
+  wire io_read_rvalid;
+  wire [`BZ_DATA_W-1:0] io_read_data;
+  wire atomic_read_ready;
+  wire atomic_read_rvalid;
+  wire [`BZ_DATA_W-1:0] atomic_read_data;
+  wire atomic_write_ready;
   wire [DB_W:0] free_lines;
 
   bz_data_buf #(
       .IO_LINES(IO_LINES)
   ) u_buf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tdb_valid     (tdb_valid),
-      .tdb_ready     (tdb_ready),
-      .tdb_hid       (tdb_hid),
-      .tdb_fixed     (tdb_fixed),
-      .tdb_fixed_line(tdb_fixed_line),
-      .tdb_line      (tdb_line),
-      .rdb_valid     (rdb_valid),
-      .rdb_ready     (rdb_ready),
-      .rdb_hid       (rdb_hid),
-      .rdb_line      (rdb_line),
-      .dat_valid     (dat_valid),
-      .dat_ready     (dat_ready),
-      .dat_flit      (dat_flit),
-      .dat_evt_valid (dat_evt_valid),
-      .dat_evt_hid   (dat_evt_hid),
-      .dat_evt_op    (dat_evt_op),
-      .dat_evt_node  (dat_evt_node),
-      .dat_evt_last  (dat_evt_last),
-      .dat_evt_data0 (dat_evt_data0),
-      .dat_err       (dat_err),
-      .dat_err_node  (dat_err_node),
-      .dat_err_hid   (dat_err_hid),
-      .tro_valid     (tro_valid),
-      .tro_ready     (tro_ready),
-      .tro_line      (tro_line),
-      .tro_hdr       (tro_hdr),
-      .rel_valid     (rel_valid),
-      .rel_line      (rel_line),
-      .rrel_valid    (rrel_valid),
-      .rrel_line     (rrel_line),
-      .m_dat_valid   (m_dat_valid),
-      .m_dat_ready   (m_dat_ready),
-      .m_dat_flit    (m_dat_flit),
-      .bw_valid      (bw_valid),
-      .bw_ready      (bw_ready),
-      .bw_line       (bw_line),
-      .bw_beat       (bw_beat),
-      .bw_data       (bw_data),
-      .bw_err        (bw_err),
-      .br_valid      (br_valid),
-      .br_ready      (br_ready),
-      .br_line       (br_line),
-      .br_beat       (br_beat),
-      .br_release    (br_release),
-      .br_rvalid     (br_rvalid),
-      .br_data       (br_data),
-      .br_strb       (br_strb),
-      .iow_valid     (iow_valid),
-      .iow_ready     (iow_ready),
-      .iow_line      (iow_line),
-      .iow_beat      (iow_beat),
-      .iow_data      (iow_data),
-      .iow_strb      (iow_strb),
-      .ioclr_valid   (ioclr_valid),
-      .ioclr_line    (ioclr_line),
-      .ior_valid     (ior_valid),
-      .ior_ready     (ior_ready),
-      .ior_line      (ior_line),
-      .ior_beat      (ior_beat),
-      .ior_rvalid    (ior_rvalid),
-      .ior_data      (ior_data),
-      .iorel_valid   (iorel_valid),
-      .iorel_line    (iorel_line),
-      .atr_valid     (atr_valid),
-      .atr_ready     (atr_ready),
-      .atr_line      (atr_line),
-      .atr_beat      (atr_beat),
-      .atr_rvalid    (atr_rvalid),
-      .atr_data      (atr_data),
-      .atw_valid     (atw_valid),
-      .atw_ready     (atw_ready),
-      .atw_line      (atw_line),
-      .atw_beat      (atw_beat),
-      .atw_data      (atw_data),
-      .atw_strb      (atw_strb),
-      .free_lines    (free_lines)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .take_db_line_valid     (take_db_line_valid),
+      .take_db_line_ready     (take_db_line_ready),
+      .take_db_line_hid       (take_db_line_hid),
+      .take_db_line_fixed     (take_db_line_fixed),
+      .take_db_line_fixed_line(take_db_line_fixed_line),
+      .take_db_line_line      (take_db_line_line),
+      .recall_db_line_valid   (recall_db_line_valid),
+      .recall_db_line_ready   (recall_db_line_ready),
+      .recall_db_line_hid     (recall_db_line_hid),
+      .recall_db_line_line    (recall_db_line_line),
+      .dat_valid              (dat_valid),
+      .dat_ready              (dat_ready),
+      .dat_flit               (dat_flit),
+      .dat_evt_valid          (dat_evt_valid),
+      .dat_evt_hid            (dat_evt_hid),
+      .dat_evt_op             (dat_evt_op),
+      .dat_evt_node           (dat_evt_node),
+      .dat_evt_last           (dat_evt_last),
+      .dat_evt_data0          (dat_evt_data0),
+      .dat_err                (dat_err),
+      .dat_err_node           (dat_err_node),
+      .dat_err_hid            (dat_err_hid),
+      .send_data_valid        (send_data_valid),
+      .send_data_ready        (send_data_ready),
+      .send_data_line         (send_data_line),
+      .send_data_hdr          (send_data_hdr),
+      .rel_valid              (rel_valid),
+      .rel_line               (rel_line),
+      .recall_release_valid   (recall_release_valid),
+      .recall_release_line    (recall_release_line),
+      .m_dat_valid            (m_dat_valid),
+      .m_dat_ready            (m_dat_ready),
+      .m_dat_flit             (m_dat_flit),
+      .buffer_write_valid     (buffer_write_valid),
+      .buffer_write_ready     (buffer_write_ready),
+      .buffer_write_line      (buffer_write_line),
+      .buffer_write_beat      (buffer_write_beat),
+      .buffer_write_data      (buffer_write_data),
+      .buffer_write_err       (buffer_write_err),
+      .buffer_read_valid      (buffer_read_valid),
+      .buffer_read_ready      (buffer_read_ready),
+      .buffer_read_line       (buffer_read_line),
+      .buffer_read_beat       (buffer_read_beat),
+      .buffer_read_release    (buffer_read_release),
+      .buffer_read_rvalid     (buffer_read_rvalid),
+      .buffer_read_data       (buffer_read_data),
+      .buffer_read_strb       (buffer_read_strb),
+      .io_write_valid         (io_write_valid),
+      .io_write_ready         (io_write_ready),
+      .io_write_line          (io_write_line),
+      .io_write_beat          (io_write_beat),
+      .io_write_data          (io_write_data),
+      .io_write_strb          (io_write_strb),
+      .io_clear_valid         (io_clear_valid),
+      .io_clear_line          (io_clear_line),
+      .io_read_valid          (io_read_valid),
+      .io_read_ready          (io_read_ready),
+      .io_read_line           (io_read_line),
+      .io_read_beat           (io_read_beat),
+      .io_read_rvalid         (io_read_rvalid),
+      .io_read_data           (io_read_data),
+      .io_release_valid       (io_release_valid),
+      .io_release_line        (io_release_line),
+      .atomic_read_valid      (atomic_read_valid),
+      .atomic_read_ready      (atomic_read_ready),
+      .atomic_read_line       (atomic_read_line),
+      .atomic_read_beat       (atomic_read_beat),
+      .atomic_read_rvalid     (atomic_read_rvalid),
+      .atomic_read_data       (atomic_read_data),
+      .atomic_write_valid     (atomic_write_valid),
+      .atomic_write_ready     (atomic_write_ready),
+      .atomic_write_line      (atomic_write_line),
+      .atomic_write_beat      (atomic_write_beat),
+      .atomic_write_data      (atomic_write_data),
+      .atomic_write_strb      (atomic_write_strb),
+      .free_lines             (free_lines)
   );
 
   // design state
@@ -180,16 +180,16 @@ module bz_db_lines_fv (
   wire [LINES-1:0] closing = u_buf.u_lines.closing_reg;
   wire [LINES-1:0] take_vec = u_buf.u_lines.take_vec;
   wire [DB_W:0] free_count = u_buf.u_lines.free_count_reg;
-  wire tdb_pool_take = u_buf.u_lines.tdb_pool_take;
-  wire rdb_take = u_buf.u_lines.rdb_take;
-  wire br_free = u_buf.u_lines.br_free;
-  wire tro_push = tro_valid && tro_ready;
-  wire tj_pop = u_buf.tj_ready;
-  wire [DB_W-1:0] tj_line = u_buf.tj_line;
-  wire tj_head_valid = u_buf.u_tj.head_valid_reg;
-  wire [DB_W-1:0] tj_head_line = u_buf.u_tj.head_data_reg[DB_W+HDR_W-1-:DB_W];
-  wire tj_body_valid = u_buf.u_tj.body_count_reg != 0;
-  wire [DB_W-1:0] tj_body_line = u_buf.u_tj.body_mem[0][DB_W+HDR_W-1-:DB_W];
+  wire take_db_line_pool_take = u_buf.u_lines.take_db_line_pool_take;
+  wire recall_db_line_take = u_buf.u_lines.recall_db_line_take;
+  wire buffer_read_free = u_buf.u_lines.buffer_read_free;
+  wire send_data_push = send_data_valid && send_data_ready;
+  wire send_data_job_pop = u_buf.send_data_job_ready;
+  wire [DB_W-1:0] send_data_job_line = u_buf.send_data_job_line;
+  wire send_data_job_head_valid = u_buf.u_send_data_job.head_valid_reg;
+  wire [DB_W-1:0] send_data_job_head_line = u_buf.u_send_data_job.head_data_reg[DB_W+HDR_W-1-:DB_W];
+  wire send_data_job_body_valid = u_buf.u_send_data_job.body_count_reg != 0;
+  wire [DB_W-1:0] send_data_job_body_line = u_buf.u_send_data_job.body_mem[0][DB_W+HDR_W-1-:DB_W];
 
   wire [LINES-1:0] owned = u_buf.u_lines.owned_reg;
   reg [`BZ_HID_W-1:0] owner[0:LINES-1];
@@ -220,9 +220,9 @@ module bz_db_lines_fv (
   always @* begin
     release_set = {LINES{1'b0}};
     if (rel_valid) release_set[rel_line] = 1'b1;
-    if (rrel_valid) release_set[rrel_line] = 1'b1;
-    if (br_free) release_set[br_line] = 1'b1;
-    if (iorel_valid) release_set[iorel_line] = 1'b1;
+    if (recall_release_valid) release_set[recall_release_line] = 1'b1;
+    if (buffer_read_free) release_set[buffer_read_line] = 1'b1;
+    if (io_release_valid) release_set[io_release_line] = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -234,26 +234,27 @@ module bz_db_lines_fv (
   always @* begin
     if (rst_n) begin
       if (rel_valid) assume (rel_line >= POOL || held[rel_line]);
-      if (rrel_valid) assume (rrel_line >= POOL || held[rrel_line]);
-      if (br_free) assume (br_line >= POOL || held[br_line]);
-      if (iorel_valid) assume (iorel_line >= POOL || held[iorel_line]);
-      if (rel_valid && rrel_valid) assume (rel_line != rrel_line);
-      if (rel_valid && br_free) assume (rel_line != br_line);
-      if (rel_valid && iorel_valid) assume (rel_line != iorel_line);
-      if (rrel_valid && br_free) assume (rrel_line != br_line);
-      if (rrel_valid && iorel_valid) assume (rrel_line != iorel_line);
-      if (br_free && iorel_valid) assume (br_line != iorel_line);
-      if (tro_valid) assume (tro_line >= POOL || held[tro_line]);
-      if (tdb_valid && tdb_fixed) assume (tdb_fixed_line >= POOL);
-      if (ioclr_valid) assume (ioclr_line >= POOL);
-      if (tdb_valid) assume (tdb_hid < `BZ_TRK_N);
-      if (rdb_valid) assume (rdb_hid >= `BZ_TRK_N);
+      if (recall_release_valid) assume (recall_release_line >= POOL || held[recall_release_line]);
+      if (buffer_read_free) assume (buffer_read_line >= POOL || held[buffer_read_line]);
+      if (io_release_valid) assume (io_release_line >= POOL || held[io_release_line]);
+      if (rel_valid && recall_release_valid) assume (rel_line != recall_release_line);
+      if (rel_valid && buffer_read_free) assume (rel_line != buffer_read_line);
+      if (rel_valid && io_release_valid) assume (rel_line != io_release_line);
+      if (recall_release_valid && buffer_read_free)
+        assume (recall_release_line != buffer_read_line);
+      if (recall_release_valid && io_release_valid) assume (recall_release_line != io_release_line);
+      if (buffer_read_free && io_release_valid) assume (buffer_read_line != io_release_line);
+      if (send_data_valid) assume (send_data_line >= POOL || held[send_data_line]);
+      if (take_db_line_valid && take_db_line_fixed) assume (take_db_line_fixed_line >= POOL);
+      if (io_clear_valid) assume (io_clear_line >= POOL);
+      if (take_db_line_valid) assume (take_db_line_hid < `BZ_TRK_N);
+      if (recall_db_line_valid) assume (recall_db_line_hid >= `BZ_TRK_N);
     end
   end
 
   // properties
   reg [DB_W:0] free_popcount;
-  reg [DB_W:0] tj_count[0:LINES-1];
+  reg [DB_W:0] send_data_job_count[0:LINES-1];
   reg partition_ok;
   reg counts_ok;
   reg [DB_W:0] closing_idle;
@@ -270,10 +271,12 @@ module bz_db_lines_fv (
       end else begin
         if (free[l] || held[l] || closing[l]) partition_ok = 1'b0;
       end
-      tj_count[l] = {(DB_W + 1) {1'b0}};
-      if (tj_head_valid && tj_head_line == l) tj_count[l] = tj_count[l] + 1'b1;
-      if (tj_body_valid && tj_body_line == l) tj_count[l] = tj_count[l] + 1'b1;
-      if (tj_count[l] != {{(DB_W - 1) {1'b0}}, readout_count[l]}) counts_ok = 1'b0;
+      send_data_job_count[l] = {(DB_W + 1) {1'b0}};
+      if (send_data_job_head_valid && send_data_job_head_line == l)
+        send_data_job_count[l] = send_data_job_count[l] + 1'b1;
+      if (send_data_job_body_valid && send_data_job_body_line == l)
+        send_data_job_count[l] = send_data_job_count[l] + 1'b1;
+      if (send_data_job_count[l] != {{(DB_W - 1) {1'b0}}, readout_count[l]}) counts_ok = 1'b0;
       if (free[l] && readout_count[l] != 2'd0) counts_ok = 1'b0;
       if (closing[l] && readout_count[l] == 2'd0) closing_idle = closing_idle + 1'b1;
     end
@@ -282,7 +285,8 @@ module bz_db_lines_fv (
   always @* begin
     if (rst_n) begin
       line_taken_free : assert ((take_vec & ~free) == {LINES{1'b0}});
-      takes_differ : assert (!(tdb_pool_take && rdb_take && tdb_line == rdb_line));
+      takes_differ :
+      assert (!(take_db_line_pool_take && recall_db_line_take && take_db_line_line == recall_db_line_line));
       free_count_exact : assert (free_count == free_popcount);
       line_not_lost : assert (partition_ok);
       owner_unique : assert (!owner_clash);
@@ -294,15 +298,16 @@ module bz_db_lines_fv (
     if (rst_n) begin
       assert (counts_ok);
       assert (closing_idle <= 1);
-      assert (u_buf.u_tj.body_rd_reg == 0 && u_buf.u_tj.body_wr_reg == 0);
-      assert (u_buf.u_tj.body_count_reg <= 1);
-      if (tj_body_valid) assert (tj_head_valid);
-      if (u_buf.u_lines.rdb_ready_reg) assert (free_count >= 1);
-      if (u_buf.u_lines.tdb_ready_reg) assert (free_count >= 3);
-      assert (u_buf.u_tj.count_reg == tj_head_valid + u_buf.u_tj.body_count_reg);
-      if (u_buf.u_tj.in_ready_reg) assert (u_buf.u_tj.count_reg != 2);
-      if (free_count >= 1) assert (free[rdb_line]);
-      if (free_count >= 3) assert (free[tdb_line] && tdb_line != rdb_line);
+      assert (u_buf.u_send_data_job.body_rd_reg == 0 && u_buf.u_send_data_job.body_wr_reg == 0);
+      assert (u_buf.u_send_data_job.body_count_reg <= 1);
+      if (send_data_job_body_valid) assert (send_data_job_head_valid);
+      if (u_buf.u_lines.recall_db_line_ready_reg) assert (free_count >= 1);
+      if (u_buf.u_lines.take_db_line_ready_reg) assert (free_count >= 3);
+      assert (u_buf.u_send_data_job.count_reg == send_data_job_head_valid + u_buf.u_send_data_job.body_count_reg);
+      if (u_buf.u_send_data_job.in_ready_reg) assert (u_buf.u_send_data_job.count_reg != 2);
+      if (free_count >= 1) assert (free[recall_db_line_line]);
+      if (free_count >= 3)
+        assert (free[take_db_line_line] && take_db_line_line != recall_db_line_line);
     end
   end
 

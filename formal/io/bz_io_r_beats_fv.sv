@@ -21,12 +21,12 @@ module bz_io_r_beats_fv (
     input wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
     input wire [`BZ_DB_W-1:0] io_rdy_line,
     input wire io_rdy_err,
-    input wire ior_ready,
-    input wire [`BZ_DATA_W-1:0] ior_data,
+    input wire io_read_ready,
+    input wire [`BZ_DATA_W-1:0] io_read_data,
     input wire rb_room,
     input wire ent_valid,
     input wire [`BZ_IO_SLOT_W-1:0] ent_slot,
-    input wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot
+    input wire [`BZ_IO_SLOT_W-1:0] slice_addr_rd_slot
 );
 
   localparam SLOTS = `BZ_IO_SLOTS;
@@ -34,7 +34,7 @@ module bz_io_r_beats_fv (
   localparam ID_W = `BZ_IOID_W;
   localparam DB_W = `BZ_DB_W;
   localparam DATA_W = `BZ_DATA_W;
-  localparam BR_W = 6 + 3 + 8 + 6;
+  localparam BUFFER_READ_W = 6 + 3 + 8 + 6;
   localparam R_W = ID_W + DATA_W + 2 + 1;
   localparam CTX_W = ID_W + DB_W + 2;
   localparam [1:0] BURST_WRAP = 2'b10;
@@ -60,55 +60,55 @@ module bz_io_r_beats_fv (
   wire [1:0] s_axi_rresp;
   wire s_axi_rlast;
   wire s_axi_rvalid;
-  wire ior_valid;
-  wire [DB_W-1:0] ior_line;
-  wire ior_beat;
-  wire iorel_valid;
-  wire [DB_W-1:0] iorel_line;
+  wire io_read_valid;
+  wire [DB_W-1:0] io_read_line;
+  wire io_read_beat;
+  wire io_release_valid;
+  wire [DB_W-1:0] io_release_line;
   wire [SLOTS-1:0] rd_pend;
-  wire [`BZ_SLA_W-1:0] sla_rd_data;
+  wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data;
   wire ar_fire;
   wire ar_err;
   wire [`BZ_LA_W-1:0] ar_la;
 
   bz_io_port_rd u_rd (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .slice_id     (slice_id),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .io_rdy_valid (io_rdy_valid),
-      .io_rdy_slot  (io_rdy_slot),
-      .io_rdy_line  (io_rdy_line),
-      .io_rdy_err   (io_rdy_err),
-      .ior_valid    (ior_valid),
-      .ior_ready    (ior_ready),
-      .ior_line     (ior_line),
-      .ior_beat     (ior_beat),
-      .ior_data     (ior_data),
-      .iorel_valid  (iorel_valid),
-      .iorel_line   (iorel_line),
-      .rb_room      (rb_room),
-      .rd_pend      (rd_pend),
-      .ent_valid    (ent_valid),
-      .ent_slot     (ent_slot),
-      .sla_rd_slot  (sla_rd_slot),
-      .sla_rd_data  (sla_rd_data),
-      .ar_fire      (ar_fire),
-      .ar_err       (ar_err),
-      .ar_la        (ar_la)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .slice_id          (slice_id),
+      .s_axi_arid        (s_axi_arid),
+      .s_axi_araddr      (s_axi_araddr),
+      .s_axi_arlen       (s_axi_arlen),
+      .s_axi_arsize      (s_axi_arsize),
+      .s_axi_arburst     (s_axi_arburst),
+      .s_axi_arvalid     (s_axi_arvalid),
+      .s_axi_arready     (s_axi_arready),
+      .s_axi_rid         (s_axi_rid),
+      .s_axi_rdata       (s_axi_rdata),
+      .s_axi_rresp       (s_axi_rresp),
+      .s_axi_rlast       (s_axi_rlast),
+      .s_axi_rvalid      (s_axi_rvalid),
+      .s_axi_rready      (s_axi_rready),
+      .io_rdy_valid      (io_rdy_valid),
+      .io_rdy_slot       (io_rdy_slot),
+      .io_rdy_line       (io_rdy_line),
+      .io_rdy_err        (io_rdy_err),
+      .io_read_valid     (io_read_valid),
+      .io_read_ready     (io_read_ready),
+      .io_read_line      (io_read_line),
+      .io_read_beat      (io_read_beat),
+      .io_read_data      (io_read_data),
+      .io_release_valid  (io_release_valid),
+      .io_release_line   (io_release_line),
+      .rb_room           (rb_room),
+      .rd_pend           (rd_pend),
+      .ent_valid         (ent_valid),
+      .ent_slot          (ent_slot),
+      .slice_addr_rd_slot(slice_addr_rd_slot),
+      .slice_addr_rd_data(slice_addr_rd_data),
+      .ar_fire           (ar_fire),
+      .ar_err            (ar_err),
+      .ar_la             (ar_la)
   );
 
   // next address of a served burst, written apart from the design's beat unit
@@ -162,10 +162,10 @@ module bz_io_r_beats_fv (
 
   always @(posedge clk) begin
     if (!rst_n) rd_valid_reg <= 1'b0;
-    else rd_valid_reg <= ior_valid && ior_ready;
-    if (ior_valid && ior_ready) begin
-      rd_line_reg <= ior_line;
-      rd_half_reg <= ior_beat;
+    else rd_valid_reg <= io_read_valid && io_read_ready;
+    if (io_read_valid && io_read_ready) begin
+      rd_line_reg <= io_read_line;
+      rd_half_reg <= io_read_beat;
     end
   end
 
@@ -173,7 +173,7 @@ module bz_io_r_beats_fv (
   always @* begin
     if (rst_n) begin
       if (rd_valid_reg && rd_line_reg == watch_line && rd_half_reg == watch_half)
-        assume (ior_data == watch_data);
+        assume (io_read_data == watch_data);
       if (io_rdy_valid) assume (busy[io_rdy_slot] && !rdy[io_rdy_slot] && !serr[io_rdy_slot]);
     end
   end
@@ -337,10 +337,10 @@ module bz_io_r_beats_fv (
 
   // beats of the pipeline, r fifo first, then the returning read, then the read stage
   wire [11:0] ahead = first + {3'd0, w_popped} - popped;
-  wire [BR_W-1:0] w_row = {w_addr, w_size, w_len, w_mask};
+  wire [BUFFER_READ_W-1:0] w_row = {w_addr, w_size, w_len, w_mask};
   wire [8:0] eng_beats = eng_act ? {1'b0, eng_left} + 9'd1 : 9'd0;
-  wire [7:0] fetch_len = u_rd.u_burst.rd_data_reg[BR_W-10-:8];
-  wire [7:0] next_len = u_rd.next_row_reg[BR_W-10-:8];
+  wire [7:0] fetch_len = u_rd.u_burst.rd_data_reg[BUFFER_READ_W-10-:8];
+  wire [7:0] next_len = u_rd.next_row_reg[BUFFER_READ_W-10-:8];
   wire [8:0] feed_beats = fetch ? {1'b0, fetch_len} + 9'd1 : next_valid ? {1'b0, next_len} + 9'd1 : 9'd0;
   wire [2:0] fly_pos = {1'b0, r_count};
   wire [2:0] stage_pos = {1'b0, r_count} + {2'd0, fly};
@@ -363,7 +363,7 @@ module bz_io_r_beats_fv (
         assert (u_rd.u_r.in_ready_reg == (r_count != 2'd3));
         else assert (owed == 2'd0 && !fly && !stage_valid);
       assert (!(fetch && next_valid));
-      assert (u_rd.ior_valid_reg == (stage_valid && !stage_err));
+      assert (u_rd.io_read_valid_reg == (stage_valid && !stage_err));
       assert (rd_valid_reg == (fly && !fly_err));
       if (rd_valid_reg) assert (rd_line_reg == u_rd.fly_line_reg);
       if (start) assert (busy[start_slot]);
@@ -454,7 +454,8 @@ module bz_io_r_beats_fv (
             end else if (stage_valid && p == stage_pos) begin
               assert (u_rd.stage_id_reg == w_id && stage_err == w_err);
               assert (u_rd.stage_last_reg == (rel_number == {1'b0, w_len}));
-              if (!w_err) assert (u_rd.ior_line_reg == w_line && u_rd.ior_beat_reg == rel_addr[5]);
+              if (!w_err)
+                assert (u_rd.io_read_line_reg == w_line && u_rd.io_read_beat_reg == rel_addr[5]);
             end
           end
         end

@@ -18,12 +18,12 @@ module bz_io_rd_order_fv (
     input wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
     input wire [`BZ_DB_W-1:0] io_rdy_line,
     input wire io_rdy_err,
-    input wire ior_ready,
-    input wire [`BZ_DATA_W-1:0] ior_data,
+    input wire io_read_ready,
+    input wire [`BZ_DATA_W-1:0] io_read_data,
     input wire rb_room,
     input wire ent_valid,
     input wire [`BZ_IO_SLOT_W-1:0] ent_slot,
-    input wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot
+    input wire [`BZ_IO_SLOT_W-1:0] slice_addr_rd_slot
 );
 
   localparam SLOTS = `BZ_IO_SLOTS;
@@ -45,55 +45,55 @@ module bz_io_rd_order_fv (
   wire [1:0] s_axi_rresp;
   wire s_axi_rlast;
   wire s_axi_rvalid;
-  wire ior_valid;
-  wire [`BZ_DB_W-1:0] ior_line;
-  wire ior_beat;
-  wire iorel_valid;
-  wire [`BZ_DB_W-1:0] iorel_line;
+  wire io_read_valid;
+  wire [`BZ_DB_W-1:0] io_read_line;
+  wire io_read_beat;
+  wire io_release_valid;
+  wire [`BZ_DB_W-1:0] io_release_line;
   wire [SLOTS-1:0] rd_pend;
-  wire [`BZ_SLA_W-1:0] sla_rd_data;
+  wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data;
   wire ar_fire;
   wire ar_err;
   wire [`BZ_LA_W-1:0] ar_la;
 
   bz_io_port_rd u_rd (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .slice_id     (slice_id),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .io_rdy_valid (io_rdy_valid),
-      .io_rdy_slot  (io_rdy_slot),
-      .io_rdy_line  (io_rdy_line),
-      .io_rdy_err   (io_rdy_err),
-      .ior_valid    (ior_valid),
-      .ior_ready    (ior_ready),
-      .ior_line     (ior_line),
-      .ior_beat     (ior_beat),
-      .ior_data     (ior_data),
-      .iorel_valid  (iorel_valid),
-      .iorel_line   (iorel_line),
-      .rb_room      (rb_room),
-      .rd_pend      (rd_pend),
-      .ent_valid    (ent_valid),
-      .ent_slot     (ent_slot),
-      .sla_rd_slot  (sla_rd_slot),
-      .sla_rd_data  (sla_rd_data),
-      .ar_fire      (ar_fire),
-      .ar_err       (ar_err),
-      .ar_la        (ar_la)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .slice_id          (slice_id),
+      .s_axi_arid        (s_axi_arid),
+      .s_axi_araddr      (s_axi_araddr),
+      .s_axi_arlen       (s_axi_arlen),
+      .s_axi_arsize      (s_axi_arsize),
+      .s_axi_arburst     (s_axi_arburst),
+      .s_axi_arvalid     (s_axi_arvalid),
+      .s_axi_arready     (s_axi_arready),
+      .s_axi_rid         (s_axi_rid),
+      .s_axi_rdata       (s_axi_rdata),
+      .s_axi_rresp       (s_axi_rresp),
+      .s_axi_rlast       (s_axi_rlast),
+      .s_axi_rvalid      (s_axi_rvalid),
+      .s_axi_rready      (s_axi_rready),
+      .io_rdy_valid      (io_rdy_valid),
+      .io_rdy_slot       (io_rdy_slot),
+      .io_rdy_line       (io_rdy_line),
+      .io_rdy_err        (io_rdy_err),
+      .io_read_valid     (io_read_valid),
+      .io_read_ready     (io_read_ready),
+      .io_read_line      (io_read_line),
+      .io_read_beat      (io_read_beat),
+      .io_read_data      (io_read_data),
+      .io_release_valid  (io_release_valid),
+      .io_release_line   (io_release_line),
+      .rb_room           (rb_room),
+      .rd_pend           (rd_pend),
+      .ent_valid         (ent_valid),
+      .ent_slot          (ent_slot),
+      .slice_addr_rd_slot(slice_addr_rd_slot),
+      .slice_addr_rd_data(slice_addr_rd_data),
+      .ar_fire           (ar_fire),
+      .ar_err            (ar_err),
+      .ar_la             (ar_la)
   );
 
   // design state

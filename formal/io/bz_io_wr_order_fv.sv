@@ -19,12 +19,12 @@ module bz_io_wr_order_fv (
 
     input wire io_acq_valid,
     input wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
-    input wire io_cmt_valid,
-    input wire [`BZ_IO_SLOT_W-1:0] io_cmt_slot,
-    input wire iow_ready,
+    input wire io_commit_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
+    input wire io_write_ready,
     input wire ent_valid,
     input wire [`BZ_IO_SLOT_W-1:0] ent_slot,
-    input wire [`BZ_IO_SLOT_W-1:0] sla_rd_slot
+    input wire [`BZ_IO_SLOT_W-1:0] slice_addr_rd_slot
 );
 
   localparam SLOTS = `BZ_IO_SLOTS;
@@ -45,63 +45,63 @@ module bz_io_wr_order_fv (
   wire [ID_W-1:0] s_axi_bid;
   wire [1:0] s_axi_bresp;
   wire s_axi_bvalid;
-  wire [SLOTS-1:0] io_cmt_ok;
-  wire iow_valid;
-  wire [`BZ_DB_W-1:0] iow_line;
-  wire iow_beat;
-  wire [`BZ_DATA_W-1:0] iow_data;
-  wire [`BZ_STRB_W-1:0] iow_strb;
-  wire ioclr_valid;
-  wire [`BZ_DB_W-1:0] ioclr_line;
+  wire [SLOTS-1:0] io_commit_ok;
+  wire io_write_valid;
+  wire [`BZ_DB_W-1:0] io_write_line;
+  wire io_write_beat;
+  wire [`BZ_DATA_W-1:0] io_write_data;
+  wire [`BZ_STRB_W-1:0] io_write_strb;
+  wire io_clear_valid;
+  wire [`BZ_DB_W-1:0] io_clear_line;
   wire [SLOTS-1:0] wr_wait;
   wire [SLOTS-1:0] wr_full;
-  wire [`BZ_SLA_W-1:0] sla_rd_data;
+  wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data;
   wire aw_fire;
   wire aw_err;
   wire [`BZ_LA_W-1:0] aw_la;
 
   bz_io_port_wr u_wr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .slice_id     (slice_id),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .io_acq_valid (io_acq_valid),
-      .io_acq_slot  (io_acq_slot),
-      .io_cmt_valid (io_cmt_valid),
-      .io_cmt_slot  (io_cmt_slot),
-      .io_cmt_ok    (io_cmt_ok),
-      .iow_valid    (iow_valid),
-      .iow_ready    (iow_ready),
-      .iow_line     (iow_line),
-      .iow_beat     (iow_beat),
-      .iow_data     (iow_data),
-      .iow_strb     (iow_strb),
-      .ioclr_valid  (ioclr_valid),
-      .ioclr_line   (ioclr_line),
-      .wr_wait      (wr_wait),
-      .wr_full      (wr_full),
-      .ent_valid    (ent_valid),
-      .ent_slot     (ent_slot),
-      .sla_rd_slot  (sla_rd_slot),
-      .sla_rd_data  (sla_rd_data),
-      .aw_fire      (aw_fire),
-      .aw_err       (aw_err),
-      .aw_la        (aw_la)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .slice_id          (slice_id),
+      .s_axi_awid        (s_axi_awid),
+      .s_axi_awaddr      (s_axi_awaddr),
+      .s_axi_awlen       (s_axi_awlen),
+      .s_axi_awsize      (s_axi_awsize),
+      .s_axi_awburst     (s_axi_awburst),
+      .s_axi_awvalid     (s_axi_awvalid),
+      .s_axi_awready     (s_axi_awready),
+      .s_axi_wdata       (s_axi_wdata),
+      .s_axi_wstrb       (s_axi_wstrb),
+      .s_axi_wvalid      (s_axi_wvalid),
+      .s_axi_wready      (s_axi_wready),
+      .s_axi_bid         (s_axi_bid),
+      .s_axi_bresp       (s_axi_bresp),
+      .s_axi_bvalid      (s_axi_bvalid),
+      .s_axi_bready      (s_axi_bready),
+      .io_acq_valid      (io_acq_valid),
+      .io_acq_slot       (io_acq_slot),
+      .io_commit_valid   (io_commit_valid),
+      .io_commit_slot    (io_commit_slot),
+      .io_commit_ok      (io_commit_ok),
+      .io_write_valid    (io_write_valid),
+      .io_write_ready    (io_write_ready),
+      .io_write_line     (io_write_line),
+      .io_write_beat     (io_write_beat),
+      .io_write_data     (io_write_data),
+      .io_write_strb     (io_write_strb),
+      .io_clear_valid    (io_clear_valid),
+      .io_clear_line     (io_clear_line),
+      .wr_wait           (wr_wait),
+      .wr_full           (wr_full),
+      .ent_valid         (ent_valid),
+      .ent_slot          (ent_slot),
+      .slice_addr_rd_slot(slice_addr_rd_slot),
+      .slice_addr_rd_data(slice_addr_rd_data),
+      .aw_fire           (aw_fire),
+      .aw_err            (aw_err),
+      .aw_la             (aw_la)
   );
 
   // design state

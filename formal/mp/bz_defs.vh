@@ -1,7 +1,7 @@
 // proof size: 12-bit slice line addresses
 `include "bz_defs_full.vh"
-`undef BZ_SLA_W
-`define BZ_SLA_W 12
+`undef BZ_SLICE_ADDR_W
+`define BZ_SLICE_ADDR_W 12
 `undef BZ_LA_W
 `define BZ_LA_W 16
 `undef BZ_PA_W

@@ -1,23 +1,23 @@
 `include "bz_defs.vh"
 
 module bz_mp_w_order_fv #(
-    parameter PW_N = 16
+    parameter PENDING_WRITE_N = 16
 ) (
     input wire clk,
     input wire [`BZ_SLICE_W-1:0] slice_id,
 
-    input wire twr_valid,
-    input wire [`BZ_HID_W-1:0] twr_hid,
-    input wire [`BZ_SLA_W-1:0] twr_sla,
-    input wire [`BZ_DB_W-1:0] twr_line,
-    input wire twr_release,
-    input wire rwr_valid,
-    input wire [`BZ_HID_W-1:0] rwr_hid,
-    input wire [`BZ_SLA_W-1:0] rwr_sla,
-    input wire [`BZ_DB_W-1:0] rwr_line,
-    input wire rwr_release,
+    input wire mem_write_valid,
+    input wire [`BZ_HID_W-1:0] mem_write_hid,
+    input wire [`BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr,
+    input wire [`BZ_DB_W-1:0] mem_write_line,
+    input wire mem_write_release,
+    input wire recall_write_valid,
+    input wire [`BZ_HID_W-1:0] recall_write_hid,
+    input wire [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    input wire [`BZ_DB_W-1:0] recall_write_line,
+    input wire recall_write_release,
 
-    input wire [`BZ_SLA_W-1:0] chk_sla,
+    input wire [`BZ_SLICE_ADDR_W-1:0] chk_slice_addr,
     input wire watch_sel,
     input wire [`BZ_DB_W-1:0] watch_line_in,
     input wire watch_beat_in,
@@ -30,17 +30,17 @@ module bz_mp_w_order_fv #(
     input wire [1:0] m_axi_bresp,
     input wire m_axi_bvalid,
 
-    input wire br_ready,
-    input wire br_rvalid,
-    input wire [`BZ_DATA_W-1:0] br_data,
-    input wire [`BZ_STRB_W-1:0] br_strb
+    input wire buffer_read_ready,
+    input wire buffer_read_rvalid,
+    input wire [`BZ_DATA_W-1:0] buffer_read_data,
+    input wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
   localparam HID_W = `BZ_HID_W;
-  localparam SLA_W = `BZ_SLA_W;
+  localparam SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
   localparam DB_W = `BZ_DB_W;
-  localparam WF_W = `BZ_DATA_W + `BZ_STRB_W + 1;
-  localparam WJ_W = HID_W + DB_W + 1;
+  localparam W_FIFO_W = `BZ_DATA_W + `BZ_STRB_W + 1;
+  localparam WRITE_JOB_W = HID_W + DB_W + 1;
 
   // reset in the first cycle, the watched half-line and its contents are fixed after it
   reg rst_n = 1'b0;
@@ -59,8 +59,8 @@ module bz_mp_w_order_fv #(
     end
   end
 
-  wire twr_ready;
-  wire rwr_ready;
+  wire mem_write_ready;
+  wire recall_write_ready;
   wire wr_acc_valid;
   wire [HID_W-1:0] wr_acc_hid;
   wire wr_read_valid;
@@ -70,9 +70,9 @@ module bz_mp_w_order_fv #(
   wire wr_done_err;
   wire [`BZ_LA_W-1:0] wr_done_la;
   wire wr_err_valid;
-  wire [PW_N-1:0] chk_match;
-  wire [PW_N-1:0] pw_pending;
-  wire [PW_N*SLA_W-1:0] pw_sla_flat;
+  wire [PENDING_WRITE_N-1:0] chk_match;
+  wire [PENDING_WRITE_N-1:0] pending_write_pending;
+  wire [PENDING_WRITE_N*SLICE_ADDR_W-1:0] pending_write_slice_addr_flat;
   wire [HID_W-1:0] m_axi_awid;
   wire [`BZ_PA_W-1:0] m_axi_awaddr;
   wire [7:0] m_axi_awlen;
@@ -84,72 +84,72 @@ module bz_mp_w_order_fv #(
   wire m_axi_wlast;
   wire m_axi_wvalid;
   wire m_axi_bready;
-  wire br_valid;
-  wire [DB_W-1:0] br_line;
-  wire br_beat;
-  wire br_release;
+  wire buffer_read_valid;
+  wire [DB_W-1:0] buffer_read_line;
+  wire buffer_read_beat;
+  wire buffer_read_release;
 
   bz_mp_write #(
-      .PW_N(PW_N)
+      .PENDING_WRITE_N(PENDING_WRITE_N)
   ) u_write (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slice_id     (slice_id),
-      .twr_valid    (twr_valid),
-      .twr_ready    (twr_ready),
-      .twr_hid      (twr_hid),
-      .twr_sla      (twr_sla),
-      .twr_line     (twr_line),
-      .twr_release  (twr_release),
-      .rwr_valid    (rwr_valid),
-      .rwr_ready    (rwr_ready),
-      .rwr_hid      (rwr_hid),
-      .rwr_sla      (rwr_sla),
-      .rwr_line     (rwr_line),
-      .rwr_release  (rwr_release),
-      .wr_acc_valid (wr_acc_valid),
-      .wr_acc_hid   (wr_acc_hid),
-      .wr_read_valid(wr_read_valid),
-      .wr_read_hid  (wr_read_hid),
-      .wr_done_valid(wr_done_valid),
-      .wr_done_hid  (wr_done_hid),
-      .wr_done_err  (wr_done_err),
-      .wr_done_la   (wr_done_la),
-      .wr_err_valid (wr_err_valid),
-      .chk_sla      (chk_sla),
-      .chk_match    (chk_match),
-      .pw_pending   (pw_pending),
-      .pw_hold      ({PW_N{1'b0}}),
-      .pw_sla_flat  (pw_sla_flat),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .br_valid     (br_valid),
-      .br_ready     (br_ready),
-      .br_line      (br_line),
-      .br_beat      (br_beat),
-      .br_release   (br_release),
-      .br_rvalid    (br_rvalid),
-      .br_data      (br_data),
-      .br_strb      (br_strb)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .slice_id                     (slice_id),
+      .mem_write_valid              (mem_write_valid),
+      .mem_write_ready              (mem_write_ready),
+      .mem_write_hid                (mem_write_hid),
+      .mem_write_slice_addr         (mem_write_slice_addr),
+      .mem_write_line               (mem_write_line),
+      .mem_write_release            (mem_write_release),
+      .recall_write_valid           (recall_write_valid),
+      .recall_write_ready           (recall_write_ready),
+      .recall_write_hid             (recall_write_hid),
+      .recall_write_slice_addr      (recall_write_slice_addr),
+      .recall_write_line            (recall_write_line),
+      .recall_write_release         (recall_write_release),
+      .wr_acc_valid                 (wr_acc_valid),
+      .wr_acc_hid                   (wr_acc_hid),
+      .wr_read_valid                (wr_read_valid),
+      .wr_read_hid                  (wr_read_hid),
+      .wr_done_valid                (wr_done_valid),
+      .wr_done_hid                  (wr_done_hid),
+      .wr_done_err                  (wr_done_err),
+      .wr_done_la                   (wr_done_la),
+      .wr_err_valid                 (wr_err_valid),
+      .chk_slice_addr               (chk_slice_addr),
+      .chk_match                    (chk_match),
+      .pending_write_pending        (pending_write_pending),
+      .pending_write_hold           ({PENDING_WRITE_N{1'b0}}),
+      .pending_write_slice_addr_flat(pending_write_slice_addr_flat),
+      .m_axi_awid                   (m_axi_awid),
+      .m_axi_awaddr                 (m_axi_awaddr),
+      .m_axi_awlen                  (m_axi_awlen),
+      .m_axi_awsize                 (m_axi_awsize),
+      .m_axi_awburst                (m_axi_awburst),
+      .m_axi_awvalid                (m_axi_awvalid),
+      .m_axi_awready                (m_axi_awready),
+      .m_axi_wdata                  (m_axi_wdata),
+      .m_axi_wstrb                  (m_axi_wstrb),
+      .m_axi_wlast                  (m_axi_wlast),
+      .m_axi_wvalid                 (m_axi_wvalid),
+      .m_axi_wready                 (m_axi_wready),
+      .m_axi_bid                    (m_axi_bid),
+      .m_axi_bresp                  (m_axi_bresp),
+      .m_axi_bvalid                 (m_axi_bvalid),
+      .m_axi_bready                 (m_axi_bready),
+      .buffer_read_valid            (buffer_read_valid),
+      .buffer_read_ready            (buffer_read_ready),
+      .buffer_read_line             (buffer_read_line),
+      .buffer_read_beat             (buffer_read_beat),
+      .buffer_read_release          (buffer_read_release),
+      .buffer_read_rvalid           (buffer_read_rvalid),
+      .buffer_read_data             (buffer_read_data),
+      .buffer_read_strb             (buffer_read_strb)
   );
 
-  wire twr_take = twr_valid && twr_ready;
-  wire rwr_take = rwr_valid && rwr_ready;
-  wire br_fire = br_valid && br_ready;
+  wire mem_write_take = mem_write_valid && mem_write_ready;
+  wire recall_write_take = recall_write_valid && recall_write_ready;
+  wire buffer_read_fire = buffer_read_valid && buffer_read_ready;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire w_fire = m_axi_wvalid && m_axi_wready;
 
@@ -160,10 +160,10 @@ module bz_mp_w_order_fv #(
   wire r_valid = u_write.r_valid_reg;
   wire aw_valid = u_write.aw_valid_reg;
   wire [HID_W-1:0] aw_id = u_write.aw_id_reg;
-  wire br_valid_reg = u_write.br_valid_reg;
-  wire [HID_W-1:0] br_hid_reg = u_write.br_hid_reg;
-  wire [DB_W-1:0] br_line_reg = u_write.br_line_reg;
-  wire br_beat_reg = u_write.br_beat_reg;
+  wire buffer_read_valid_reg = u_write.buffer_read_valid_reg;
+  wire [HID_W-1:0] buffer_read_hid_reg = u_write.buffer_read_hid_reg;
+  wire [DB_W-1:0] buffer_read_line_reg = u_write.buffer_read_line_reg;
+  wire buffer_read_beat_reg = u_write.buffer_read_beat_reg;
   wire next_beat = u_write.next_beat_reg;
   wire read_pending = u_write.read_pending_reg;
   wire read_last = u_write.read_last_reg;
@@ -177,11 +177,11 @@ module bz_mp_w_order_fv #(
     if (!rst_n) begin
       rd_valid_reg <= 1'b0;
     end else begin
-      rd_valid_reg <= br_fire;
+      rd_valid_reg <= buffer_read_fire;
     end
-    if (br_fire) begin
-      rd_line_reg <= br_line;
-      rd_beat_reg <= br_beat;
+    if (buffer_read_fire) begin
+      rd_line_reg <= buffer_read_line;
+      rd_beat_reg <= buffer_read_beat;
     end
   end
 
@@ -195,8 +195,10 @@ module bz_mp_w_order_fv #(
       reg [1:0] count_reg;
       always @(posedge clk) begin
         if (!rst_n) count_reg <= 2'd0;
-        else if ((twr_take && twr_line == g) || (rwr_take && rwr_line == g)) count_reg <= 2'd2;
-        else if (br_fire && br_line == g && count_reg != 2'd0) count_reg <= count_reg - 2'd1;
+        else if ((mem_write_take && mem_write_line == g) || (recall_write_take && recall_write_line == g))
+          count_reg <= 2'd2;
+        else if (buffer_read_fire && buffer_read_line == g && count_reg != 2'd0)
+          count_reg <= count_reg - 2'd1;
       end
       assign owed[2*g+:2] = count_reg;
     end
@@ -204,13 +206,14 @@ module bz_mp_w_order_fv #(
 
   always @* begin
     if (rst_n) begin
-      assume (br_rvalid == rd_valid_reg);
+      assume (buffer_read_rvalid == rd_valid_reg);
       if (rd_valid_reg && rd_line_reg == watch_line && rd_beat_reg == watch_beat)
-        assume (br_data == watch_data && br_strb == watch_strb);
-      if (twr_take) assume (owed[2*twr_line+:2] == 2'd0);
-      if (rwr_take) assume (owed[2*rwr_line+:2] == 2'd0);
-      if (twr_take && rwr_take) assume (twr_line != rwr_line && twr_hid != rwr_hid);
-      if (m_axi_bvalid) assume (u_write.pw_b_match != {PW_N{1'b0}});
+        assume (buffer_read_data == watch_data && buffer_read_strb == watch_strb);
+      if (mem_write_take) assume (owed[2*mem_write_line+:2] == 2'd0);
+      if (recall_write_take) assume (owed[2*recall_write_line+:2] == 2'd0);
+      if (mem_write_take && recall_write_take)
+        assume (mem_write_line != recall_write_line && mem_write_hid != recall_write_hid);
+      if (m_axi_bvalid) assume (u_write.pending_write_b_match != {PENDING_WRITE_N{1'b0}});
     end
   end
 
@@ -221,13 +224,13 @@ module bz_mp_w_order_fv #(
   reg [ DB_W-1:0] r_line;
 
   always @(posedge clk) begin
-    if (twr_take) begin
-      t_hid  <= twr_hid;
-      t_line <= twr_line;
+    if (mem_write_take) begin
+      t_hid  <= mem_write_hid;
+      t_line <= mem_write_line;
     end
-    if (rwr_take) begin
-      r_hid  <= rwr_hid;
-      r_line <= rwr_line;
+    if (recall_write_take) begin
+      r_hid  <= recall_write_hid;
+      r_line <= recall_write_line;
     end
   end
 
@@ -289,30 +292,30 @@ module bz_mp_w_order_fv #(
   end
 
   // entries of the job fifo, head first
-  wire [1:0] wj_rd_1 = (u_write.u_wj.body_rd_reg == 2'd2) ? 2'd0 : u_write.u_wj.body_rd_reg + 2'd1;
-  wire [1:0] wj_rd_2 = (wj_rd_1 == 2'd2) ? 2'd0 : wj_rd_1 + 2'd1;
-  wire [WJ_W-1:0] wj_entry[0:3];
-  assign wj_entry[0] = u_write.u_wj.head_data_reg;
-  assign wj_entry[1] = u_write.u_wj.body_mem[u_write.u_wj.body_rd_reg];
-  assign wj_entry[2] = u_write.u_wj.body_mem[wj_rd_1];
-  assign wj_entry[3] = u_write.u_wj.body_mem[wj_rd_2];
-  wire wj_head = u_write.u_wj.head_valid_reg;
-  wire [2:0] wj_count = u_write.u_wj.count_reg;
-  wire [2:0] wj_body_count = u_write.u_wj.body_count_reg;
-  wire [1:0] wj_rd = u_write.u_wj.body_rd_reg;
-  wire [1:0] wj_wr = u_write.u_wj.body_wr_reg;
+  wire [1:0] write_job_rd_1 = (u_write.u_write_job.body_rd_reg == 2'd2) ? 2'd0 : u_write.u_write_job.body_rd_reg + 2'd1;
+  wire [1:0] write_job_rd_2 = (write_job_rd_1 == 2'd2) ? 2'd0 : write_job_rd_1 + 2'd1;
+  wire [WRITE_JOB_W-1:0] write_job_entry[0:3];
+  assign write_job_entry[0] = u_write.u_write_job.head_data_reg;
+  assign write_job_entry[1] = u_write.u_write_job.body_mem[u_write.u_write_job.body_rd_reg];
+  assign write_job_entry[2] = u_write.u_write_job.body_mem[write_job_rd_1];
+  assign write_job_entry[3] = u_write.u_write_job.body_mem[write_job_rd_2];
+  wire write_job_head = u_write.u_write_job.head_valid_reg;
+  wire [2:0] write_job_count = u_write.u_write_job.count_reg;
+  wire [2:0] write_job_body_count = u_write.u_write_job.body_count_reg;
+  wire [1:0] write_job_rd = u_write.u_write_job.body_rd_reg;
+  wire [1:0] write_job_wr = u_write.u_write_job.body_wr_reg;
 
   // entries of the w fifo, head first
-  wire wf_head = u_write.u_wf.head_valid_reg;
-  wire wf_next = u_write.u_wf.next_valid_reg;
-  wire [1:0] wf_rows = u_write.u_wf.rows_reg;
-  wire [1:0] wf_count = u_write.u_wf.count_reg;
-  wire [WF_W-1:0] wf_row = u_write.u_wf.u_ram.mem[0];
-  reg [WF_W-1:0] wf_entry[0:2];
+  wire w_fifo_head = u_write.u_w_fifo.head_valid_reg;
+  wire w_fifo_next = u_write.u_w_fifo.next_valid_reg;
+  wire [1:0] w_fifo_rows = u_write.u_w_fifo.rows_reg;
+  wire [1:0] w_fifo_count = u_write.u_w_fifo.count_reg;
+  wire [W_FIFO_W-1:0] w_fifo_row = u_write.u_w_fifo.u_ram.mem[0];
+  reg [W_FIFO_W-1:0] w_fifo_entry[0:2];
   always @* begin
-    wf_entry[0] = wf_head ? u_write.u_wf.head_data_reg : wf_next ? u_write.u_wf.u_ram.rd_data_reg : wf_row;
-    wf_entry[1] = (wf_head && wf_next) ? u_write.u_wf.u_ram.rd_data_reg : wf_row;
-    wf_entry[2] = wf_row;
+    w_fifo_entry[0] = w_fifo_head ? u_write.u_w_fifo.head_data_reg : w_fifo_next ? u_write.u_w_fifo.u_ram.rd_data_reg : w_fifo_row;
+    w_fifo_entry[1] = (w_fifo_head && w_fifo_next) ? u_write.u_w_fifo.u_ram.rd_data_reg : w_fifo_row;
+    w_fifo_entry[2] = w_fifo_row;
   end
 
   // the second cycle after reset, when the registered readies have settled
@@ -320,49 +323,49 @@ module bz_mp_w_order_fv #(
   always @(posedge clk) live <= rst_n;
 
   // beats queued behind the w fifo
-  wire [4:0] owed_beats = {3'd0, wf_count} + {4'd0, read_pending} + {4'd0, br_valid_reg} +
-      {1'b0, wj_count, 1'b0} - {4'd0, next_beat};
+  wire [4:0] owed_beats = {3'd0, w_fifo_count} + {4'd0, read_pending} + {4'd0, buffer_read_valid_reg} +
+      {1'b0, write_job_count, 1'b0} - {4'd0, next_beat};
   wire [4:0] ahead = beat_number - w_count;
-  wire [4:0] after_wf = ahead - {3'd0, wf_count};
-  wire [4:0] after_read = after_wf - {4'd0, read_pending};
-  wire [4:0] after_br = after_read - {4'd0, br_valid_reg};
-  wire [4:0] job_beat = after_br + {4'd0, next_beat};
-  wire [WJ_W-1:0] job = wj_entry[job_beat[2:1]];
+  wire [4:0] after_w_fifo = ahead - {3'd0, w_fifo_count};
+  wire [4:0] after_read = after_w_fifo - {4'd0, read_pending};
+  wire [4:0] after_buffer_read = after_read - {4'd0, buffer_read_valid_reg};
+  wire [4:0] job_beat = after_buffer_read + {4'd0, next_beat};
+  wire [WRITE_JOB_W-1:0] job = write_job_entry[job_beat[2:1]];
   integer e;
 
   // inductive strengthening
   always @* begin
     if (rst_n) begin
       // fifo bookkeeping
-      assert (wj_count == {2'd0, wj_head} + wj_body_count);
-      assert (wj_body_count <= 3'd3 && (wj_head || wj_body_count == 3'd0));
-      assert (wj_rd < 2'd3 && wj_wr < 2'd3);
-      assert ({1'b0, wj_wr} == ({1'b0, wj_rd} + wj_body_count[1:0]) % 3);
-      if (u_write.u_wj.in_ready_reg) assert (wj_count != 3'd4);
-      assert ({1'b0, wf_count} == {2'd0, wf_head} + {2'd0, wf_next} + {1'b0, wf_rows});
-      assert (wf_rows <= 2'd1 && wf_count <= 2'd3);
-      assert (u_write.u_wf.rd_ptr_reg == 1'b0 && u_write.u_wf.wr_ptr_reg == 1'b0);
-      assert ({1'b0, wf_count} + {2'd0, read_pending} + {2'd0, br_valid_reg} <= 3'd3);
+      assert (write_job_count == {2'd0, write_job_head} + write_job_body_count);
+      assert (write_job_body_count <= 3'd3 && (write_job_head || write_job_body_count == 3'd0));
+      assert (write_job_rd < 2'd3 && write_job_wr < 2'd3);
+      assert ({1'b0, write_job_wr} == ({1'b0, write_job_rd} + write_job_body_count[1:0]) % 3);
+      if (u_write.u_write_job.in_ready_reg) assert (write_job_count != 3'd4);
+      assert ({1'b0, w_fifo_count} == {2'd0, w_fifo_head} + {2'd0, w_fifo_next} + {1'b0, w_fifo_rows});
+      assert (w_fifo_rows <= 2'd1 && w_fifo_count <= 2'd3);
+      assert (u_write.u_w_fifo.rd_ptr_reg == 1'b0 && u_write.u_w_fifo.wr_ptr_reg == 1'b0);
+      assert ({1'b0, w_fifo_count} + {2'd0, read_pending} + {2'd0, buffer_read_valid_reg} <= 3'd3);
       if (live)
-        assert (u_write.u_wf.in_ready_reg == (wf_count != 2'd3));
-        else assert (wf_count == 2'd0 && !read_pending && !br_valid_reg && !next_beat);
-      if (t_valid) assert (!u_write.twr_ready_reg);
-      if (r_valid) assert (!u_write.rwr_ready_reg);
+        assert (u_write.u_w_fifo.in_ready_reg == (w_fifo_count != 2'd3));
+        else assert (w_fifo_count == 2'd0 && !read_pending && !buffer_read_valid_reg && !next_beat);
+      if (t_valid) assert (!u_write.mem_write_ready_reg);
+      if (r_valid) assert (!u_write.recall_write_ready_reg);
       if (t_valid) assert (u_write.t_hid_reg == t_hid && u_write.t_line_reg == t_line);
       if (r_valid) assert (u_write.r_hid_reg == r_hid && u_write.r_line_reg == r_line);
 
       // counts and beat order
       assert (rd_valid_reg == read_pending);
       if (read_pending) assert (read_last == rd_beat_reg);
-      if (br_valid_reg) assert (br_beat_reg == !next_beat);
-      if (next_beat) assert (wj_count != 3'd0);
+      if (buffer_read_valid_reg) assert (buffer_read_beat_reg == !next_beat);
+      if (next_beat) assert (write_job_count != 3'd0);
       assert ({issue_count, 1'b0} - w_count == owed_beats);
       assert (issue_count - aw_count == {3'd0, aw_valid});
       for (e = 0; e < 3; e = e + 1) begin
-        if (e < wf_count) assert (wf_entry[e][WF_W-1] == (w_count[0] ^ e[0]));
+        if (e < w_fifo_count) assert (w_fifo_entry[e][W_FIFO_W-1] == (w_count[0] ^ e[0]));
       end
-      if (read_pending) assert (rd_beat_reg == (w_count[0] ^ wf_count[0]));
-      assert (next_beat == (w_count[0] ^ wf_count[0] ^ read_pending ^ br_valid_reg));
+      if (read_pending) assert (rd_beat_reg == (w_count[0] ^ w_fifo_count[0]));
+      assert (next_beat == (w_count[0] ^ w_fifo_count[0] ^ read_pending ^ buffer_read_valid_reg));
 
       // the followed write
       if (watched) begin
@@ -376,16 +379,16 @@ module bz_mp_w_order_fv #(
         assert (w_done == ahead[4]);
         if (!w_done) begin
           assert (ahead < owed_beats);
-          if (ahead < {3'd0, wf_count}) begin
-            assert (wf_entry[ahead[1:0]][WF_W-1] == watch_beat);
+          if (ahead < {3'd0, w_fifo_count}) begin
+            assert (w_fifo_entry[ahead[1:0]][W_FIFO_W-1] == watch_beat);
             if (line == watch_line)
-              assert (wf_entry[ahead[1:0]][WF_W-2:0] == {watch_strb, watch_data});
-          end else if (read_pending && after_wf == 5'd0) begin
+              assert (w_fifo_entry[ahead[1:0]][W_FIFO_W-2:0] == {watch_strb, watch_data});
+          end else if (read_pending && after_w_fifo == 5'd0) begin
             assert (rd_line_reg == line && rd_beat_reg == watch_beat);
-          end else if (br_valid_reg && after_read == 5'd0) begin
-            assert (br_line_reg == line && br_beat_reg == watch_beat && br_hid_reg == hid);
+          end else if (buffer_read_valid_reg && after_read == 5'd0) begin
+            assert (buffer_read_line_reg == line && buffer_read_beat_reg == watch_beat && buffer_read_hid_reg == hid);
           end else begin
-            assert (job[WJ_W-1-:HID_W] == hid && job[DB_W:1] == line);
+            assert (job[WRITE_JOB_W-1-:HID_W] == hid && job[DB_W:1] == line);
           end
         end
       end

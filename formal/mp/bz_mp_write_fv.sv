@@ -1,26 +1,26 @@
 `include "bz_defs.vh"
 
 module bz_mp_write_fv #(
-    parameter PW_N = 16,
-    parameter PW_IDX_W = 4
+    parameter PENDING_WRITE_N = 16,
+    parameter PENDING_WRITE_IDX_W = 4
 ) (
     input wire clk,
     input wire [`BZ_SLICE_W-1:0] slice_id,
 
-    input wire twr_valid,
-    input wire [`BZ_HID_W-1:0] twr_hid,
-    input wire [`BZ_SLA_W-1:0] twr_sla,
-    input wire [`BZ_DB_W-1:0] twr_line,
-    input wire twr_release,
-    input wire rwr_valid,
-    input wire [`BZ_HID_W-1:0] rwr_hid,
-    input wire [`BZ_SLA_W-1:0] rwr_sla,
-    input wire [`BZ_DB_W-1:0] rwr_line,
-    input wire rwr_release,
+    input wire mem_write_valid,
+    input wire [`BZ_HID_W-1:0] mem_write_hid,
+    input wire [`BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr,
+    input wire [`BZ_DB_W-1:0] mem_write_line,
+    input wire mem_write_release,
+    input wire recall_write_valid,
+    input wire [`BZ_HID_W-1:0] recall_write_hid,
+    input wire [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    input wire [`BZ_DB_W-1:0] recall_write_line,
+    input wire recall_write_release,
 
-    input wire [`BZ_SLA_W-1:0] chk_sla,
-    input wire [PW_N-1:0] hold_set,
-    input wire [PW_N-1:0] hold_clear,
+    input wire [`BZ_SLICE_ADDR_W-1:0] chk_slice_addr,
+    input wire [ PENDING_WRITE_N-1:0] hold_set,
+    input wire [ PENDING_WRITE_N-1:0] hold_clear,
 
     input wire m_axi_awready,
     input wire m_axi_wready,
@@ -28,39 +28,39 @@ module bz_mp_write_fv #(
     input wire [1:0] m_axi_bresp,
     input wire m_axi_bvalid,
 
-    input wire br_ready,
-    input wire br_rvalid,
-    input wire [`BZ_DATA_W-1:0] br_data,
-    input wire [`BZ_STRB_W-1:0] br_strb
+    input wire buffer_read_ready,
+    input wire buffer_read_rvalid,
+    input wire [`BZ_DATA_W-1:0] buffer_read_data,
+    input wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
   localparam HID_W = `BZ_HID_W;
-  localparam SLA_W = `BZ_SLA_W;
+  localparam SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
   // the read side holds an entry only after parking a read on it, and it
   // parks only on an entry whose write is pending
-  reg  [PW_N-1:0] hold_reg;
-  wire [PW_N-1:0] pw_valid = u_write.pw_valid_reg;
+  reg  [PENDING_WRITE_N-1:0] hold_reg;
+  wire [PENDING_WRITE_N-1:0] pending_write_valid = u_write.pending_write_valid_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) hold_reg <= {PW_N{1'b0}};
-    else hold_reg <= (hold_reg & ~hold_clear) | (hold_set & pw_valid);
+    if (!rst_n) hold_reg <= {PENDING_WRITE_N{1'b0}};
+    else hold_reg <= (hold_reg & ~hold_clear) | (hold_set & pending_write_valid);
   end
 
-  wire twr_ready;
-  wire rwr_ready;
+  wire mem_write_ready;
+  wire recall_write_ready;
   wire wr_acc_valid;
   wire [HID_W-1:0] wr_acc_hid;
   wire wr_done_valid;
   wire [HID_W-1:0] wr_done_hid;
   wire wr_done_err;
   wire [`BZ_LA_W-1:0] wr_done_la;
-  wire [PW_N-1:0] chk_match;
-  wire [PW_N-1:0] pw_pending;
-  wire [PW_N*SLA_W-1:0] pw_sla_flat;
+  wire [PENDING_WRITE_N-1:0] chk_match;
+  wire [PENDING_WRITE_N-1:0] pending_write_pending;
+  wire [PENDING_WRITE_N*SLICE_ADDR_W-1:0] pending_write_slice_addr_flat;
   wire [HID_W-1:0] m_axi_awid;
   wire [`BZ_PA_W-1:0] m_axi_awaddr;
   wire [7:0] m_axi_awlen;
@@ -72,94 +72,97 @@ module bz_mp_write_fv #(
   wire m_axi_wlast;
   wire m_axi_wvalid;
   wire m_axi_bready;
-  wire br_valid;
-  wire [`BZ_DB_W-1:0] br_line;
-  wire br_beat;
-  wire br_release;
+  wire buffer_read_valid;
+  wire [`BZ_DB_W-1:0] buffer_read_line;
+  wire buffer_read_beat;
+  wire buffer_read_release;
 
   bz_mp_write #(
-      .PW_N(PW_N)
+      .PENDING_WRITE_N(PENDING_WRITE_N)
   ) u_write (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slice_id     (slice_id),
-      .twr_valid    (twr_valid),
-      .twr_ready    (twr_ready),
-      .twr_hid      (twr_hid),
-      .twr_sla      (twr_sla),
-      .twr_line     (twr_line),
-      .twr_release  (twr_release),
-      .rwr_valid    (rwr_valid),
-      .rwr_ready    (rwr_ready),
-      .rwr_hid      (rwr_hid),
-      .rwr_sla      (rwr_sla),
-      .rwr_line     (rwr_line),
-      .rwr_release  (rwr_release),
-      .wr_acc_valid (wr_acc_valid),
-      .wr_acc_hid   (wr_acc_hid),
-      .wr_done_valid(wr_done_valid),
-      .wr_done_hid  (wr_done_hid),
-      .wr_done_err  (wr_done_err),
-      .wr_done_la   (wr_done_la),
-      .chk_sla      (chk_sla),
-      .chk_match    (chk_match),
-      .pw_pending   (pw_pending),
-      .pw_hold      (hold_reg),
-      .pw_sla_flat  (pw_sla_flat),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .br_valid     (br_valid),
-      .br_ready     (br_ready),
-      .br_line      (br_line),
-      .br_beat      (br_beat),
-      .br_release   (br_release),
-      .br_rvalid    (br_rvalid),
-      .br_data      (br_data),
-      .br_strb      (br_strb)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .slice_id                     (slice_id),
+      .mem_write_valid              (mem_write_valid),
+      .mem_write_ready              (mem_write_ready),
+      .mem_write_hid                (mem_write_hid),
+      .mem_write_slice_addr         (mem_write_slice_addr),
+      .mem_write_line               (mem_write_line),
+      .mem_write_release            (mem_write_release),
+      .recall_write_valid           (recall_write_valid),
+      .recall_write_ready           (recall_write_ready),
+      .recall_write_hid             (recall_write_hid),
+      .recall_write_slice_addr      (recall_write_slice_addr),
+      .recall_write_line            (recall_write_line),
+      .recall_write_release         (recall_write_release),
+      .wr_acc_valid                 (wr_acc_valid),
+      .wr_acc_hid                   (wr_acc_hid),
+      .wr_done_valid                (wr_done_valid),
+      .wr_done_hid                  (wr_done_hid),
+      .wr_done_err                  (wr_done_err),
+      .wr_done_la                   (wr_done_la),
+      .chk_slice_addr               (chk_slice_addr),
+      .chk_match                    (chk_match),
+      .pending_write_pending        (pending_write_pending),
+      .pending_write_hold           (hold_reg),
+      .pending_write_slice_addr_flat(pending_write_slice_addr_flat),
+      .m_axi_awid                   (m_axi_awid),
+      .m_axi_awaddr                 (m_axi_awaddr),
+      .m_axi_awlen                  (m_axi_awlen),
+      .m_axi_awsize                 (m_axi_awsize),
+      .m_axi_awburst                (m_axi_awburst),
+      .m_axi_awvalid                (m_axi_awvalid),
+      .m_axi_awready                (m_axi_awready),
+      .m_axi_wdata                  (m_axi_wdata),
+      .m_axi_wstrb                  (m_axi_wstrb),
+      .m_axi_wlast                  (m_axi_wlast),
+      .m_axi_wvalid                 (m_axi_wvalid),
+      .m_axi_wready                 (m_axi_wready),
+      .m_axi_bid                    (m_axi_bid),
+      .m_axi_bresp                  (m_axi_bresp),
+      .m_axi_bvalid                 (m_axi_bvalid),
+      .m_axi_bready                 (m_axi_bready),
+      .buffer_read_valid            (buffer_read_valid),
+      .buffer_read_ready            (buffer_read_ready),
+      .buffer_read_line             (buffer_read_line),
+      .buffer_read_beat             (buffer_read_beat),
+      .buffer_read_release          (buffer_read_release),
+      .buffer_read_rvalid           (buffer_read_rvalid),
+      .buffer_read_data             (buffer_read_data),
+      .buffer_read_strb             (buffer_read_strb)
   );
 
   // design state
-  wire [PW_N-1:0] pw_busy = u_write.pw_busy;
-  wire [PW_N-1:0] b_match = u_write.pw_b_match;
+  wire [PENDING_WRITE_N-1:0] pending_write_busy = u_write.pending_write_busy;
+  wire [PENDING_WRITE_N-1:0] b_match = u_write.pending_write_b_match;
   wire write_issue = u_write.issue;
-  wire [PW_IDX_W-1:0] write_idx = u_write.pw_free_idx;
+  wire [PENDING_WRITE_IDX_W-1:0] write_idx = u_write.pending_write_free_idx;
   wire aw_valid = u_write.aw_valid_reg;
   wire [HID_W-1:0] aw_id = u_write.aw_id_reg;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
-  reg [HID_W-1:0] pw_hid[0:PW_N-1];
+  reg [HID_W-1:0] pending_write_hid[0:PENDING_WRITE_N-1];
   integer n;
   always @* begin
-    for (n = 0; n < PW_N; n = n + 1) pw_hid[n] = u_write.pw_hid_reg[n];
+    for (n = 0; n < PENDING_WRITE_N; n = n + 1)
+    pending_write_hid[n] = u_write.pending_write_hid_reg[n];
   end
 
   // address sent per table entry
-  reg [PW_N-1:0] aw_sent;
+  reg [PENDING_WRITE_N-1:0] aw_sent;
   integer e;
   integer f;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_sent <= {PW_N{1'b0}};
+      aw_sent <= {PENDING_WRITE_N{1'b0}};
     end else begin
-      for (e = 0; e < PW_N; e = e + 1) begin
-        if (aw_fire && pw_valid[e] && pw_hid[e] == m_axi_awid) aw_sent[e] <= 1'b1;
-        if (b_fire && pw_valid[e] && pw_hid[e] == m_axi_bid) aw_sent[e] <= 1'b0;
+      for (e = 0; e < PENDING_WRITE_N; e = e + 1) begin
+        if (aw_fire && pending_write_valid[e] && pending_write_hid[e] == m_axi_awid)
+          aw_sent[e] <= 1'b1;
+        if (b_fire && pending_write_valid[e] && pending_write_hid[e] == m_axi_bid)
+          aw_sent[e] <= 1'b0;
       end
       if (write_issue) aw_sent[write_idx] <= 1'b0;
     end
@@ -169,8 +172,8 @@ module bz_mp_write_fv #(
   reg b_known;
   always @* begin
     b_known = 1'b0;
-    for (e = 0; e < PW_N; e = e + 1) begin
-      if (pw_valid[e] && aw_sent[e] && pw_hid[e] == m_axi_bid) b_known = 1'b1;
+    for (e = 0; e < PENDING_WRITE_N; e = e + 1) begin
+      if (pending_write_valid[e] && aw_sent[e] && pending_write_hid[e] == m_axi_bid) b_known = 1'b1;
     end
   end
 
@@ -190,14 +193,15 @@ module bz_mp_write_fv #(
     b_match_count = 5'd0;
     id_clash = 1'b0;
     line_clash = 1'b0;
-    for (e = 0; e < PW_N; e = e + 1) begin
-      if (pw_valid[e] && !aw_sent[e]) aw_unsent_count = aw_unsent_count + 5'd1;
-      if (pw_valid[e] && !aw_sent[e] && pw_hid[e] == m_axi_awid)
+    for (e = 0; e < PENDING_WRITE_N; e = e + 1) begin
+      if (pending_write_valid[e] && !aw_sent[e]) aw_unsent_count = aw_unsent_count + 5'd1;
+      if (pending_write_valid[e] && !aw_sent[e] && pending_write_hid[e] == m_axi_awid)
         aw_match_count = aw_match_count + 5'd1;
       if (b_match[e]) b_match_count = b_match_count + 5'd1;
-      for (f = 0; f < PW_N; f = f + 1) begin
-        if (e != f && pw_valid[e] && pw_valid[f] && pw_hid[e] == pw_hid[f]) id_clash = 1'b1;
-        if (e != f && pw_busy[e] && pw_busy[f] && pw_sla_flat[e*SLA_W+:SLA_W] == pw_sla_flat[f*SLA_W+:SLA_W])
+      for (f = 0; f < PENDING_WRITE_N; f = f + 1) begin
+        if (e != f && pending_write_valid[e] && pending_write_valid[f] && pending_write_hid[e] == pending_write_hid[f])
+          id_clash = 1'b1;
+        if (e != f && pending_write_busy[e] && pending_write_busy[f] && pending_write_slice_addr_flat[e*SLICE_ADDR_W+:SLICE_ADDR_W] == pending_write_slice_addr_flat[f*SLICE_ADDR_W+:SLICE_ADDR_W])
           line_clash = 1'b1;
       end
     end
@@ -216,9 +220,10 @@ module bz_mp_write_fv #(
   // inductive strengthening
   always @* begin
     if (rst_n) begin
-      for (e = 0; e < PW_N; e = e + 1) begin
-        if (pw_valid[e] && !aw_sent[e]) assert (aw_valid && aw_id == pw_hid[e]);
-        if (aw_sent[e]) assert (pw_valid[e]);
+      for (e = 0; e < PENDING_WRITE_N; e = e + 1) begin
+        if (pending_write_valid[e] && !aw_sent[e])
+          assert (aw_valid && aw_id == pending_write_hid[e]);
+        if (aw_sent[e]) assert (pending_write_valid[e]);
       end
       assert (aw_unsent_count == (aw_valid ? 5'd1 : 5'd0));
     end

@@ -13,7 +13,7 @@ module bz_rb_order_fv #(
     input wire             rcl_done_pick,
     input wire             free_req,
     input wire [IDX_W-1:0] free_pick,
-    input wire             dsp_ready
+    input wire             dispatch_ready
 );
 
   // reset in the first cycle
@@ -22,7 +22,7 @@ module bz_rb_order_fv #(
 
   // a free recall entry may start on any line, a busy one may finish
   reg [RCL_N-1:0] rcl_valid_reg;
-  reg [RCL_N-1:0] rcl_sla_reg;
+  reg [RCL_N-1:0] rcl_slice_addr_reg;
   wire            rcl_done_valid = rst_n && rcl_done_req && (rcl_done_pick < RCL_N) && rcl_valid_reg[rcl_done_pick];
 
   integer r;
@@ -34,7 +34,7 @@ module bz_rb_order_fv #(
       for (r = 0; r < RCL_N; r = r + 1) begin
         if (rcl_start[r] && !rcl_valid_reg[r]) begin
           rcl_valid_reg[r] <= 1'b1;
-          rcl_sla_reg[r]   <= rcl_start_line[r];
+          rcl_slice_addr_reg[r] <= rcl_start_line[r];
         end
       end
     end
@@ -43,8 +43,8 @@ module bz_rb_order_fv #(
   // ghost state
   reg [N-1:0] g_live;
   reg [N-1:0] g_disp;
-  reg [N-1:0] g_blk;
-  reg [N-1:0] g_blk_idx;
+  reg [N-1:0] g_block;
+  reg [N-1:0] g_block_idx;
   reg [N-1:0] g_line;
   reg [N-1:0] g_older[0:N-1];
   reg [2:0] g_wait[0:N-1];
@@ -68,10 +68,10 @@ module bz_rb_order_fv #(
   wire [IDX_W-1:0] rel_idx;
   wire rd_en;
   wire [IDX_W-1:0] rd_addr;
-  wire dsp_valid;
-  wire [IDX_W-1:0] dsp_idx;
-  wire dsp_sla;
-  wire dsp_payload;
+  wire dispatch_valid;
+  wire [IDX_W-1:0] dispatch_idx;
+  wire dispatch_slice_addr;
+  wire dispatch_payload;
   wire queue_full;
   reg rd_line_q;
 
@@ -91,9 +91,9 @@ module bz_rb_order_fv #(
       .rst_n         (rst_n),
       .acc_valid     (acc_valid),
       .acc_idx       (acc_pick),
-      .acc_sla       (acc_line),
+      .acc_slice_addr(acc_line),
       .rcl_valid     (rcl_valid_reg),
-      .rcl_sla       (rcl_sla_reg),
+      .rcl_slice_addr(rcl_slice_addr_reg),
       .rcl_done_valid(rcl_done_valid),
       .rcl_done_idx  (rcl_done_pick),
       .free_valid    (free_valid),
@@ -115,29 +115,29 @@ module bz_rb_order_fv #(
       .LINE_W(1),
       .PL_W  (1)
   ) u_dispatch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .suc_valid  (suc_valid),
-      .suc_idx    (suc_idx),
-      .rel_valid  (rel_valid),
-      .rel_idx    (rel_idx),
-      .acc_elig   (acc_elig),
-      .acc_idx    (acc_pick),
-      .acc_sla    (acc_line),
-      .acc_payload(1'b0),
-      .rd_en      (rd_en),
-      .rd_addr    (rd_addr),
-      .rd_data    (1'b0),
-      .rd_line    (rd_line_q),
-      .dsp_valid  (dsp_valid),
-      .dsp_ready  (dsp_ready),
-      .dsp_idx    (dsp_idx),
-      .dsp_sla    (dsp_sla),
-      .dsp_payload(dsp_payload),
-      .queue_full (queue_full)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .suc_valid          (suc_valid),
+      .suc_idx            (suc_idx),
+      .rel_valid          (rel_valid),
+      .rel_idx            (rel_idx),
+      .acc_elig           (acc_elig),
+      .acc_idx            (acc_pick),
+      .acc_slice_addr     (acc_line),
+      .acc_payload        (1'b0),
+      .rd_en              (rd_en),
+      .rd_addr            (rd_addr),
+      .rd_data            (1'b0),
+      .rd_line            (rd_line_q),
+      .dispatch_valid     (dispatch_valid),
+      .dispatch_ready     (dispatch_ready),
+      .dispatch_idx       (dispatch_idx),
+      .dispatch_slice_addr(dispatch_slice_addr),
+      .dispatch_payload   (dispatch_payload),
+      .queue_full         (queue_full)
   );
 
-  wire            dsp_fire = dsp_valid && dsp_ready;
+  wire            dispatch_fire = dispatch_valid && dispatch_ready;
 
   // request j may go once no older request of its line is live and no recall holds it
   integer         i;
@@ -152,7 +152,7 @@ module bz_rb_order_fv #(
       for (i = 0; i < N; i = i + 1) begin
         if (g_live[i] && g_older[i][j] && g_line[i] == g_line[j]) older_live[j] = 1'b1;
       end
-      g_ready[j] = g_live[j] && !g_disp[j] && !g_blk[j] && !older_live[j];
+      g_ready[j] = g_live[j] && !g_disp[j] && !g_block[j] && !older_live[j];
     end
     for (i = 0; i < N; i = i + 1) begin
       acc_older[i] = g_live[i] && !(free_valid && free_pick == i) && g_line[i] == acc_line;
@@ -160,7 +160,7 @@ module bz_rb_order_fv #(
     acc_rcl = 1'b0;
     acc_rcl_idx = 1'b0;
     for (i = 0; i < RCL_N; i = i + 1) begin
-      if (rcl_valid_reg[i] && !(rcl_done_valid && rcl_done_pick == i) && rcl_sla_reg[i] == acc_line) begin
+      if (rcl_valid_reg[i] && !(rcl_done_valid && rcl_done_pick == i) && rcl_slice_addr_reg[i] == acc_line) begin
         acc_rcl = 1'b1;
         acc_rcl_idx = i;
       end
@@ -173,7 +173,7 @@ module bz_rb_order_fv #(
     if (!rst_n) begin
       g_live <= {N{1'b0}};
       g_disp <= {N{1'b0}};
-      g_blk <= {N{1'b0}};
+      g_block <= {N{1'b0}};
       g_ready_q <= {N{1'b0}};
       for (q = 0; q < N; q = q + 1) begin
         g_wait[q] <= 3'd0;
@@ -183,23 +183,24 @@ module bz_rb_order_fv #(
       g_ready_q <= g_ready;
       for (q = 0; q < N; q = q + 1) begin
         if (!g_ready[q]) g_wait[q] <= 3'd0;
-        else if (dsp_fire && dsp_idx != q && g_wait[q] != 3'd7) g_wait[q] <= g_wait[q] + 3'd1;
+        else if (dispatch_fire && dispatch_idx != q && g_wait[q] != 3'd7)
+          g_wait[q] <= g_wait[q] + 3'd1;
         if (free_valid && free_pick != q && g_live[q] && !g_disp[q] && g_line[free_pick] == g_line[q] &&
             g_done[q] != 3'd7)
           g_done[q] <= g_done[q] + 3'd1;
-        if (rcl_done_valid && g_blk[q] && g_blk_idx[q] == rcl_done_pick) g_blk[q] <= 1'b0;
+        if (rcl_done_valid && g_block[q] && g_block_idx[q] == rcl_done_pick) g_block[q] <= 1'b0;
       end
       if (free_valid) begin
         g_live[free_pick] <= 1'b0;
         g_disp[free_pick] <= 1'b0;
       end
-      if (dsp_fire) g_disp[dsp_idx] <= 1'b1;
+      if (dispatch_fire) g_disp[dispatch_idx] <= 1'b1;
       if (acc_valid) begin
         g_live[acc_pick] <= 1'b1;
         g_disp[acc_pick] <= 1'b0;
         g_line[acc_pick] <= acc_line;
-        g_blk[acc_pick] <= !(|acc_older) && acc_rcl;
-        g_blk_idx[acc_pick] <= acc_rcl_idx;
+        g_block[acc_pick] <= !(|acc_older) && acc_rcl;
+        g_block_idx[acc_pick] <= acc_rcl_idx;
         g_wait[acc_pick] <= 3'd0;
         g_done[acc_pick] <= 3'd0;
         for (p = 0; p < N; p = p + 1)
@@ -221,7 +222,7 @@ module bz_rb_order_fv #(
     for (k = 0; k < N; k = k + 1) begin
       if (g_done[k] >= N) done_bounded = 1'b0;
       if (g_wait[k] >= N) wait_bounded = 1'b0;
-      if (g_ready_q[k] && g_ready[k] && !dsp_valid) ready_presented = 1'b0;
+      if (g_ready_q[k] && g_ready[k] && !dispatch_valid) ready_presented = 1'b0;
     end
   end
 
@@ -229,10 +230,10 @@ module bz_rb_order_fv #(
   // then at most N-1 other dispatches, and the queue presents a request within two cycles
   always @* begin
     if (rst_n) begin
-      arrival_order : assert (!dsp_fire || !older_live[dsp_idx]);
+      arrival_order : assert (!dispatch_fire || !older_live[dispatch_idx]);
       dispatch_matches_request :
-      assert (!dsp_valid || (g_live[dsp_idx] && !g_disp[dsp_idx] && !g_blk[dsp_idx] &&
-                             dsp_sla == g_line[dsp_idx]));
+      assert (!dispatch_valid || (g_live[dispatch_idx] && !g_disp[dispatch_idx] && !g_block[dispatch_idx] &&
+                             dispatch_slice_addr == g_line[dispatch_idx]));
       completions_bounded : assert (done_bounded);
       dispatches_bounded : assert (wait_bounded);
       ready_presented_in_two_cycles : assert (ready_presented);
@@ -245,15 +246,15 @@ module bz_rb_order_fv #(
   wire [N-1:0] c_tail = u_chain.tail_reg;
   wire [N-1:0] c_line = u_chain.line_reg;
   wire [N*IDX_W-1:0] c_next = u_chain.next_reg;
-  wire [RCL_N-1:0] c_blk_v = u_chain.blk_valid_reg;
-  wire [RCL_N*IDX_W-1:0] c_blk_idx = u_chain.blk_idx_reg;
+  wire [RCL_N-1:0] c_block_v = u_chain.block_valid_reg;
+  wire [RCL_N*IDX_W-1:0] c_block_idx = u_chain.block_idx_reg;
   wire [N*IDX_W-1:0] q_slot = u_dispatch.slot_reg;
   wire [IDX_W-1:0] q_rd = u_dispatch.rd_ptr_reg;
   wire [IDX_W-1:0] q_wr = u_dispatch.wr_ptr_reg;
   wire [IDX_W:0] q_count = u_dispatch.count_reg;
   wire q_head_v = u_dispatch.head_valid_reg;
   wire [IDX_W-1:0] q_head = u_dispatch.head_idx_reg;
-  wire q_head_sla = dsp_sla;
+  wire q_head_slice_addr = dispatch_slice_addr;
 
   reg [N-1:0] younger_live;
   reg [N-1:0] in_queue;
@@ -291,7 +292,7 @@ module bz_rb_order_fv #(
       assert (c_live == g_live);
       assert (q_count <= N);
       assert (q_wr == (q_rd + q_count) % N);
-      if (q_head_v) assert (q_head_sla == g_line[q_head]);
+      if (q_head_v) assert (q_head_slice_addr == g_line[q_head]);
       for (a = 0; a < N; a = a + 1) begin
         assert (g_done[a] < N && g_wait[a] < N);
         if (g_live[a]) begin
@@ -302,18 +303,18 @@ module bz_rb_order_fv #(
           assert (!(in_queue[a] && in_head[a]));
           if (g_ready[a]) assert (g_wait[a] + ahead[a] < N);
           if (!g_disp[a]) assert (g_done[a] + older_cnt[a] < N);
-          if (g_disp[a]) assert (!older_live[a] && !g_blk[a]);
-          if (g_blk[a]) begin
+          if (g_disp[a]) assert (!older_live[a] && !g_block[a]);
+          if (g_block[a]) begin
             assert (!g_disp[a] && !older_live[a]);
-            assert (c_blk_v[g_blk_idx[a]] && c_blk_idx[g_blk_idx[a]*IDX_W+:IDX_W] == a);
-            assert (rcl_valid_reg[g_blk_idx[a]] && rcl_sla_reg[g_blk_idx[a]] == g_line[a]);
+            assert (c_block_v[g_block_idx[a]] && c_block_idx[g_block_idx[a]*IDX_W+:IDX_W] == a);
+            assert (rcl_valid_reg[g_block_idx[a]] && rcl_slice_addr_reg[g_block_idx[a]] == g_line[a]);
           end
           if (!c_tail[a]) begin
             assert (g_live[c_next[a*IDX_W+:IDX_W]] && g_line[c_next[a*IDX_W+:IDX_W]] == g_line[a]);
             assert (g_older[a][c_next[a*IDX_W+:IDX_W]] && c_next[a*IDX_W+:IDX_W] != a);
           end
         end else begin
-          assert (!in_queue[a] && !in_head[a] && !g_disp[a] && !g_blk[a]);
+          assert (!in_queue[a] && !in_head[a] && !g_disp[a] && !g_block[a]);
         end
         for (b = 0; b < N; b = b + 1) begin
           if (a != b && g_live[a] && g_live[b]) assert (g_older[a][b] != g_older[b][a]);
@@ -328,8 +329,8 @@ module bz_rb_order_fv #(
         end
       end
       for (a = 0; a < RCL_N; a = a + 1) begin
-        if (c_blk_v[a]) begin
-          assert (g_blk[c_blk_idx[a*IDX_W+:IDX_W]] && g_blk_idx[c_blk_idx[a*IDX_W+:IDX_W]] == a);
+        if (c_block_v[a]) begin
+          assert (g_block[c_block_idx[a*IDX_W+:IDX_W]] && g_block_idx[c_block_idx[a*IDX_W+:IDX_W]] == a);
         end
       end
     end

@@ -16,10 +16,10 @@
 // address
 `define BZ_PA_W 46
 `define BZ_LA_W 40
-`define BZ_SLA_W 36
+`define BZ_SLICE_ADDR_W 36
 `define BZ_OFF_W 6
 `define BZ_SLICE_W 4
-`define BZ_TAG_W (`BZ_SLA_W - `BZ_SET_BITS)
+`define BZ_TAG_W (`BZ_SLICE_ADDR_W - `BZ_SET_BITS)
 
 // agents and identifiers
 `define BZ_AGENTS 64
@@ -182,16 +182,16 @@
 `define BZ_ST_UNIQUE 2'd1
 `define BZ_ST_PTR 2'd2
 `define BZ_ST_COARSE 2'd3
-`define BZ_SHR_W 17
-`define BZ_SHR_PTR0 5:0
-`define BZ_SHR_PTR1 11:6
-`define BZ_SHR_PTR1_V 12
-`define BZ_SHR_VEC 15:0
+`define BZ_SHARERS_W 17
+`define BZ_SHARERS_PTR0 5:0
+`define BZ_SHARERS_PTR1 11:6
+`define BZ_SHARERS_PTR1_V 12
+`define BZ_SHARERS_VEC 15:0
 `define BZ_SF_WAYS 16
 `define BZ_WAY_W 4
 `define BZ_PLRU_W 15
 `define BZ_ECC_W 7
-`define BZ_ENT_DATA_W (`BZ_TAG_W + `BZ_ST_W + `BZ_SHR_W)
+`define BZ_ENT_DATA_W (`BZ_TAG_W + `BZ_ST_W + `BZ_SHARERS_W)
 `define BZ_ENT_W (`BZ_ENT_DATA_W + `BZ_ECC_W)
 `define BZ_ROW_W (`BZ_SF_WAYS * `BZ_ENT_W + `BZ_PLRU_W)
 
@@ -233,11 +233,11 @@
 `define BZ_AXI_RESP_SLVERR 2'b10
 
 // link credits
-`define BZ_LINK_CRD_REQ 8
-`define BZ_LINK_CRD_RSP 8
-`define BZ_LINK_CRD_DAT 4
-`define BZ_LINK_CRD_W 4
-`define BZ_LINK_CRD_MAX 15
+`define BZ_LINK_CREDIT_REQ 8
+`define BZ_LINK_CREDIT_RSP 8
+`define BZ_LINK_CREDIT_DAT 4
+`define BZ_LINK_CREDIT_W 4
+`define BZ_LINK_CREDIT_MAX 15
 
 // i/o port
 `define BZ_IO_SLOTS 8

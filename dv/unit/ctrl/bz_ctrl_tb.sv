@@ -97,12 +97,12 @@ module bz_ctrl_tb;
   logic walk_end = 1'b0;
   logic walk_hit_valid = 1'b0;
   logic walk_hit_ready;
-  logic [35:0] walk_hit_sla = '0;
-  logic drn_valid;
-  logic drn_ready = 1'b0;
-  logic [35:0] drn_sla;
-  logic [28:0] drn_payload;
-  logic drn_fin_valid = 1'b0;
+  logic [35:0] walk_hit_slice_addr = '0;
+  logic drain_valid;
+  logic drain_ready = 1'b0;
+  logic [35:0] drain_slice_addr;
+  logic [28:0] drain_payload;
+  logic drain_fin_valid = 1'b0;
   wire walk_to_ctrl = use_engine ? eng_walk : drain_walk;
   wire done_to_ctrl = use_engine ? eng_done : drain_done;
 
@@ -121,12 +121,12 @@ module bz_ctrl_tb;
       .walk_end      (walk_end),
       .walk_hit_valid(walk_hit_valid),
       .walk_hit_ready(walk_hit_ready),
-      .walk_hit_sla  (walk_hit_sla),
-      .drn_valid     (drn_valid),
-      .drn_ready     (drn_ready),
-      .drn_sla       (drn_sla),
-      .drn_payload   (drn_payload),
-      .drn_fin_valid (drn_fin_valid)
+      .walk_hit_slice_addr  (walk_hit_slice_addr),
+      .drain_valid     (drain_valid),
+      .drain_ready     (drain_ready),
+      .drain_slice_addr       (drain_slice_addr),
+      .drain_payload   (drain_payload),
+      .drain_fin_valid (drain_fin_valid)
   );
   logic ecc_valid = 1'b0;
   logic ecc_double = 1'b0;
@@ -143,9 +143,9 @@ module bz_ctrl_tb;
   logic [1:0] req_err_code = '0;
   logic [AGENT_W-1:0] req_err_agent = '0;
   logic [LA_W-1:0] req_err_la = '0;
-  logic drn_err_valid = 1'b0;
-  logic [AGENT_W-1:0] drn_err_agent = '0;
-  logic [LA_W-1:0] drn_err_la = '0;
+  logic drain_err_valid = 1'b0;
+  logic [AGENT_W-1:0] drain_err_agent = '0;
+  logic [LA_W-1:0] drain_err_la = '0;
   logic rsp_err_valid = 1'b0;
   logic [AGENT_W-1:0] rsp_err_agent = '0;
   logic [MHID_W-1:0] rsp_err_hid = '0;
@@ -154,12 +154,12 @@ module bz_ctrl_tb;
   logic [MHID_W-1:0] dat_err_hid = '0;
   logic io_err_valid = 1'b0;
   logic [LA_W-1:0] io_err_la = '0;
-  logic mrd_err_valid = 1'b0;
-  logic [HID_W-1:0] mrd_err_hid = '0;
-  logic [LA_W-1:0] mrd_err_la = '0;
-  logic mwr_err_valid = 1'b0;
-  logic [HID_W-1:0] mwr_err_hid = '0;
-  logic [LA_W-1:0] mwr_err_la = '0;
+  logic mem_read_err_valid = 1'b0;
+  logic [HID_W-1:0] mem_read_err_hid = '0;
+  logic [LA_W-1:0] mem_read_err_la = '0;
+  logic mem_write_err_valid = 1'b0;
+  logic [HID_W-1:0] mem_write_err_hid = '0;
+  logic [LA_W-1:0] mem_write_err_la = '0;
   logic [EVENT_N-1:0] evt = '0;
 
   always #5 clk = ~clk;
@@ -201,9 +201,9 @@ module bz_ctrl_tb;
       .req_err_code  (req_err_code),
       .req_err_agent (req_err_agent),
       .req_err_la    (req_err_la),
-      .drn_err_valid (drn_err_valid),
-      .drn_err_agent (drn_err_agent),
-      .drn_err_la    (drn_err_la),
+      .drain_err_valid (drain_err_valid),
+      .drain_err_agent (drain_err_agent),
+      .drain_err_la    (drain_err_la),
       .rsp_err_valid (rsp_err_valid),
       .rsp_err_agent (rsp_err_agent),
       .rsp_err_hid   (rsp_err_hid),
@@ -212,12 +212,12 @@ module bz_ctrl_tb;
       .dat_err_hid   (dat_err_hid),
       .io_err_valid  (io_err_valid),
       .io_err_la     (io_err_la),
-      .mrd_err_valid (mrd_err_valid),
-      .mrd_err_hid   (mrd_err_hid),
-      .mrd_err_la    (mrd_err_la),
-      .mwr_err_valid (mwr_err_valid),
-      .mwr_err_hid   (mwr_err_hid),
-      .mwr_err_la    (mwr_err_la),
+      .mem_read_err_valid (mem_read_err_valid),
+      .mem_read_err_hid   (mem_read_err_hid),
+      .mem_read_err_la    (mem_read_err_la),
+      .mem_write_err_valid (mem_write_err_valid),
+      .mem_write_err_hid   (mem_write_err_hid),
+      .mem_write_err_la    (mem_write_err_la),
       .evt           (evt)
   );
 
@@ -488,9 +488,9 @@ module bz_ctrl_tb;
       src_agent[req_err_code] = req_err_agent;
       src_la[req_err_code] = req_err_la;
     end
-    src_v[4] = drn_err_valid;
-    src_agent[4] = drn_err_agent;
-    src_la[4] = drn_err_la;
+    src_v[4] = drain_err_valid;
+    src_agent[4] = drain_err_agent;
+    src_la[4] = drain_err_la;
     src_v[5] = rsp_err_valid;
     src_agent[5] = rsp_err_agent;
     src_hid[5] = rsp_err_hid;
@@ -499,12 +499,12 @@ module bz_ctrl_tb;
     src_hid[6] = dat_err_hid;
     src_v[7] = io_err_valid;
     src_la[7] = io_err_la;
-    src_v[8] = mrd_err_valid;
-    src_hid[8] = 7'(mrd_err_hid);
-    src_la[8] = mrd_err_la;
-    src_v[9] = mwr_err_valid;
-    src_hid[9] = 7'(mwr_err_hid);
-    src_la[9] = mwr_err_la;
+    src_v[8] = mem_read_err_valid;
+    src_hid[8] = 7'(mem_read_err_hid);
+    src_la[8] = mem_read_err_la;
+    src_v[9] = mem_write_err_valid;
+    src_hid[9] = 7'(mem_write_err_hid);
+    src_la[9] = mem_write_err_la;
     src_n = 0;
     first = 0;
     for (int k = 9; k >= 1; k--) begin
@@ -637,12 +637,12 @@ module bz_ctrl_tb;
     scrub_pass = 0;
     drain_done = 0;
     req_err_valid = 0;
-    drn_err_valid = 0;
+    drain_err_valid = 0;
     rsp_err_valid = 0;
     dat_err_valid = 0;
     io_err_valid = 0;
-    mrd_err_valid = 0;
-    mwr_err_valid = 0;
+    mem_read_err_valid = 0;
+    mem_write_err_valid = 0;
     evt = '0;
   endtask
 
@@ -853,9 +853,9 @@ module bz_ctrl_tb;
     req_err_code  = 2'd1;
     cycles(1);
     req_err_valid = 0;
-    drn_err_valid = 1;
+    drain_err_valid = 1;
     cycles(1);
-    drn_err_valid = 0;
+    drain_err_valid = 0;
     rd_expect(A_INT_STATUS, 1 << I_REQ);
     wr(A_INT_STATUS, '1);
     dat_err_valid = 1;
@@ -863,9 +863,9 @@ module bz_ctrl_tb;
     dat_err_valid = 0;
     rd_expect(A_INT_STATUS, 1 << I_PROTO);
     wr(A_INT_STATUS, '1);
-    mwr_err_valid = 1;
+    mem_write_err_valid = 1;
     cycles(1);
-    mwr_err_valid = 0;
+    mem_write_err_valid = 0;
     rd_expect(A_INT_STATUS, 1 << I_MEM);
     wr(A_INT_STATUS, '1);
     io_err_valid = 1;
@@ -879,9 +879,9 @@ module bz_ctrl_tb;
       wr(A_INT_STATUS, 32'h10);
       begin
         cycles(1);
-        mrd_err_valid = 1;
+        mem_read_err_valid = 1;
         cycles(1);
-        mrd_err_valid = 0;
+        mem_read_err_valid = 0;
       end
     join
     rd_expect(A_INT_STATUS, 32'h10);
@@ -985,9 +985,9 @@ module bz_ctrl_tb;
           req_err_la = la;
         end
         4: begin
-          drn_err_valid = 1;
-          drn_err_agent = ag;
-          drn_err_la = la;
+          drain_err_valid = 1;
+          drain_err_agent = ag;
+          drain_err_la = la;
         end
         5: begin
           rsp_err_valid = 1;
@@ -1004,14 +1004,14 @@ module bz_ctrl_tb;
           io_err_la = la;
         end
         8: begin
-          mrd_err_valid = 1;
-          mrd_err_hid = HID_W'(hid);
-          mrd_err_la = la;
+          mem_read_err_valid = 1;
+          mem_read_err_hid = HID_W'(hid);
+          mem_read_err_la = la;
         end
         default: begin
-          mwr_err_valid = 1;
-          mwr_err_hid = HID_W'(hid);
-          mwr_err_la = la;
+          mem_write_err_valid = 1;
+          mem_write_err_hid = HID_W'(hid);
+          mem_write_err_la = la;
         end
       endcase
       cycles(1);
@@ -1037,8 +1037,8 @@ module bz_ctrl_tb;
     cycles(1);
     clear_inputs();
     rd_expect(A_PERR_LOG, 32'h8011_02A5);
-    mrd_err_valid = 1;
-    mrd_err_la = 40'hAB_CDEF_0123;
+    mem_read_err_valid = 1;
+    mem_read_err_la = 40'hAB_CDEF_0123;
     cycles(1);
     clear_inputs();
     rd_expect(A_PERR_LOG, 32'hC011_02A5);
@@ -1046,7 +1046,7 @@ module bz_ctrl_tb;
 
     // several at once: the lowest cause is taken and the rest overflow
     wr(A_PERR_LOG, 0);
-    mwr_err_valid = 1;
+    mem_write_err_valid = 1;
     io_err_valid = 1;
     io_err_la = 40'h12_3456_789A;
     dat_err_valid = 1;
@@ -1058,8 +1058,8 @@ module bz_ctrl_tb;
     rd_expect(A_PERR_LO, 0);
     wr(A_PERR_LOG, 0);
     io_err_valid  = 1;
-    mwr_err_valid = 1;
-    mwr_err_hid   = HID_W'(5);
+    mem_write_err_valid = 1;
+    mem_write_err_hid   = HID_W'(5);
     cycles(1);
     clear_inputs();
     rd_expect(A_PERR_LOG, 32'hC000_0007);
@@ -1258,7 +1258,7 @@ module bz_ctrl_tb;
   int eng_entered;
   int eng_walk_starts;
   int eng_evts;
-  logic [35:0] eng_sla[$];
+  logic [35:0] eng_slice_addr[$];
   int eng_fin_at[$];
 
   always @(posedge clk) begin
@@ -1270,23 +1270,23 @@ module bz_ctrl_tb;
         eng_live++;
         if (eng_live > eng_live_max) eng_live_max = eng_live;
       end
-      if (drn_valid && drn_ready) begin
-        eng_sla.push_back(drn_sla);
+      if (drain_valid && drain_ready) begin
+        eng_slice_addr.push_back(drain_slice_addr);
         eng_entered++;
         eng_fin_at.push_back(cyc + $urandom_range(2, 30));
-        if (drn_payload != {2'd2, 23'd0, 4'd11}) fail($sformatf("drain payload %h", drn_payload));
+        if (drain_payload != {2'd2, 23'd0, 4'd11}) fail($sformatf("drain payload %h", drain_payload));
       end
-      if (drn_fin_valid) eng_live--;
+      if (drain_fin_valid) eng_live--;
     end
   end
 
   always @(negedge clk) begin
     if (use_engine) begin
-      drn_ready = $urandom_range(0, 2) != 0;
-      drn_fin_valid = 1'b0;
+      drain_ready = $urandom_range(0, 2) != 0;
+      drain_fin_valid = 1'b0;
       if (eng_fin_at.size() > 0 && eng_fin_at[0] <= cyc) begin
         void'(eng_fin_at.pop_front());
-        drn_fin_valid = 1'b1;
+        drain_fin_valid = 1'b1;
       end
     end
   end
@@ -1302,7 +1302,7 @@ module bz_ctrl_tb;
     eng_entered = 0;
     eng_walk_starts = 0;
     eng_evts = 0;
-    eng_sla.delete();
+    eng_slice_addr.delete();
     eng_fin_at.delete();
     wr(A_INT_MASK, 32'h0);
     wr(A_DRAIN_MASK, 32'h0004);
@@ -1334,7 +1334,7 @@ module bz_ctrl_tb;
     for (int i = 0; i < 12; i++) begin
       @(negedge clk);
       walk_hit_valid = 1'b1;
-      walk_hit_sla = 36'(64'h1000 + i * 17);
+      walk_hit_slice_addr = 36'(64'h1000 + i * 17);
       n = 0;
       do begin
         @(posedge clk);
@@ -1387,8 +1387,8 @@ module bz_ctrl_tb;
     expect_eq("requests entered", eng_entered, 12);
     expect_eq("drain events", eng_evts, 12);
     expect_eq("most live drain requests", eng_live_max, 4);
-    for (int i = 0; i < 12 && i < eng_sla.size(); i++)
-      expect_eq($sformatf("drain line %0d", i), int'(eng_sla[i]), 'h1000 + i * 17);
+    for (int i = 0; i < 12 && i < eng_slice_addr.size(); i++)
+      expect_eq($sformatf("drain line %0d", i), int'(eng_slice_addr[i]), 'h1000 + i * 17);
 
     // the mask is read-only while active, STOP ends the drain
     wr(A_DRAIN_MASK, 32'h0001);
@@ -1629,9 +1629,9 @@ module bz_ctrl_tb;
       req_err_code = 2'($urandom_range(1, 3));
       req_err_agent = 6'($urandom);
       req_err_la = {$urandom, $urandom};
-      drn_err_valid = $urandom_range(0, 31) == 0;
-      drn_err_agent = 6'($urandom);
-      drn_err_la = {$urandom, $urandom};
+      drain_err_valid = $urandom_range(0, 31) == 0;
+      drain_err_agent = 6'($urandom);
+      drain_err_la = {$urandom, $urandom};
       rsp_err_valid = $urandom_range(0, 31) == 0;
       rsp_err_agent = 6'($urandom);
       rsp_err_hid = 7'($urandom);
@@ -1640,12 +1640,12 @@ module bz_ctrl_tb;
       dat_err_hid = 7'($urandom);
       io_err_valid = $urandom_range(0, 31) == 0;
       io_err_la = {$urandom, $urandom};
-      mrd_err_valid = $urandom_range(0, 31) == 0;
-      mrd_err_hid = HID_W'($urandom);
-      mrd_err_la = {$urandom, $urandom};
-      mwr_err_valid = $urandom_range(0, 31) == 0;
-      mwr_err_hid = HID_W'($urandom);
-      mwr_err_la = {$urandom, $urandom};
+      mem_read_err_valid = $urandom_range(0, 31) == 0;
+      mem_read_err_hid = HID_W'($urandom);
+      mem_read_err_la = {$urandom, $urandom};
+      mem_write_err_valid = $urandom_range(0, 31) == 0;
+      mem_write_err_hid = HID_W'($urandom);
+      mem_write_err_la = {$urandom, $urandom};
       evt = {$urandom, $urandom};
       if ($urandom_range(0, 499) == 0) init_done = 1;
       cycles(1);

@@ -28,16 +28,16 @@ module bz_db_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // dut ports
-  logic tdb_valid = 1'b0;
-  logic tdb_ready;
-  logic [`BZ_HID_W-1:0] tdb_hid = '0;
-  logic tdb_fixed = 1'b0;
-  logic [`BZ_DB_W-1:0] tdb_fixed_line = '0;
-  logic [`BZ_DB_W-1:0] tdb_line;
-  logic rdb_valid = 1'b0;
-  logic rdb_ready;
-  logic [`BZ_HID_W-1:0] rdb_hid = '0;
-  logic [`BZ_DB_W-1:0] rdb_line;
+  logic take_db_line_valid = 1'b0;
+  logic take_db_line_ready;
+  logic [`BZ_HID_W-1:0] take_db_line_hid = '0;
+  logic take_db_line_fixed = 1'b0;
+  logic [`BZ_DB_W-1:0] take_db_line_fixed_line = '0;
+  logic [`BZ_DB_W-1:0] take_db_line_line;
+  logic recall_db_line_valid = 1'b0;
+  logic recall_db_line_ready;
+  logic [`BZ_HID_W-1:0] recall_db_line_hid = '0;
+  logic [`BZ_DB_W-1:0] recall_db_line_line;
   logic dat_valid = 1'b0;
   logic dat_ready;
   logic [`BZ_DAT_W-1:0] dat_flit = '0;
@@ -50,142 +50,142 @@ module bz_db_tb;
   logic dat_err;
   logic [`BZ_AGENT_W-1:0] dat_err_node;
   logic [`BZ_MHID_W-1:0] dat_err_hid;
-  logic tro_valid = 1'b0;
-  logic tro_ready;
-  logic [`BZ_DB_W-1:0] tro_line = '0;
-  logic [`BZ_DAT_W-1:0] tro_hdr = '0;
+  logic send_data_valid = 1'b0;
+  logic send_data_ready;
+  logic [`BZ_DB_W-1:0] send_data_line = '0;
+  logic [`BZ_DAT_W-1:0] send_data_hdr = '0;
   logic rel_valid = 1'b0;
   logic [`BZ_DB_W-1:0] rel_line = '0;
-  logic rrel_valid = 1'b0;
-  logic [`BZ_DB_W-1:0] rrel_line = '0;
+  logic recall_release_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] recall_release_line = '0;
   logic m_dat_valid;
   logic m_dat_ready = 1'b1;
   logic [`BZ_DAT_W-1:0] m_dat_flit;
-  logic bw_valid = 1'b0;
-  logic bw_ready;
-  logic [`BZ_DB_W-1:0] bw_line = '0;
-  logic bw_beat = 1'b0;
-  beat_t bw_data = '0;
-  logic bw_err = 1'b0;
-  logic br_valid = 1'b0;
-  logic br_ready;
-  logic [`BZ_DB_W-1:0] br_line = '0;
-  logic br_beat = 1'b0;
-  logic br_release = 1'b0;
-  logic br_rvalid;
-  beat_t br_data;
-  strb_t br_strb;
-  logic iow_valid = 1'b0;
-  logic iow_ready;
-  logic [`BZ_DB_W-1:0] iow_line = '0;
-  logic iow_beat = 1'b0;
-  beat_t iow_data = '0;
-  strb_t iow_strb = '0;
-  logic ioclr_valid = 1'b0;
-  logic [`BZ_DB_W-1:0] ioclr_line = '0;
-  logic ior_valid = 1'b0;
-  logic ior_ready;
-  logic [`BZ_DB_W-1:0] ior_line = '0;
-  logic ior_beat = 1'b0;
-  logic ior_rvalid;
-  beat_t ior_data;
-  logic iorel_valid = 1'b0;
-  logic [`BZ_DB_W-1:0] iorel_line = '0;
-  logic atr_valid = 1'b0;
-  logic atr_ready;
-  logic [`BZ_DB_W-1:0] atr_line = '0;
-  logic atr_beat = 1'b0;
-  logic atr_rvalid;
-  beat_t atr_data;
-  logic atw_valid = 1'b0;
-  logic atw_ready;
-  logic [`BZ_DB_W-1:0] atw_line = '0;
-  logic atw_beat = 1'b0;
-  beat_t atw_data = '0;
-  strb_t atw_strb = '0;
+  logic buffer_write_valid = 1'b0;
+  logic buffer_write_ready;
+  logic [`BZ_DB_W-1:0] buffer_write_line = '0;
+  logic buffer_write_beat = 1'b0;
+  beat_t buffer_write_data = '0;
+  logic buffer_write_err = 1'b0;
+  logic buffer_read_valid = 1'b0;
+  logic buffer_read_ready;
+  logic [`BZ_DB_W-1:0] buffer_read_line = '0;
+  logic buffer_read_beat = 1'b0;
+  logic buffer_read_release = 1'b0;
+  logic buffer_read_rvalid;
+  beat_t buffer_read_data;
+  strb_t buffer_read_strb;
+  logic io_write_valid = 1'b0;
+  logic io_write_ready;
+  logic [`BZ_DB_W-1:0] io_write_line = '0;
+  logic io_write_beat = 1'b0;
+  beat_t io_write_data = '0;
+  strb_t io_write_strb = '0;
+  logic io_clear_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] io_clear_line = '0;
+  logic io_read_valid = 1'b0;
+  logic io_read_ready;
+  logic [`BZ_DB_W-1:0] io_read_line = '0;
+  logic io_read_beat = 1'b0;
+  logic io_read_rvalid;
+  beat_t io_read_data;
+  logic io_release_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] io_release_line = '0;
+  logic atomic_read_valid = 1'b0;
+  logic atomic_read_ready;
+  logic [`BZ_DB_W-1:0] atomic_read_line = '0;
+  logic atomic_read_beat = 1'b0;
+  logic atomic_read_rvalid;
+  beat_t atomic_read_data;
+  logic atomic_write_valid = 1'b0;
+  logic atomic_write_ready;
+  logic [`BZ_DB_W-1:0] atomic_write_line = '0;
+  logic atomic_write_beat = 1'b0;
+  beat_t atomic_write_data = '0;
+  strb_t atomic_write_strb = '0;
   logic [`BZ_DB_W:0] free_lines;
 
   bz_data_buf #(
       .IO_LINES(IO_LINES)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tdb_valid     (tdb_valid),
-      .tdb_ready     (tdb_ready),
-      .tdb_hid       (tdb_hid),
-      .tdb_fixed     (tdb_fixed),
-      .tdb_fixed_line(tdb_fixed_line),
-      .tdb_line      (tdb_line),
-      .rdb_valid     (rdb_valid),
-      .rdb_ready     (rdb_ready),
-      .rdb_hid       (rdb_hid),
-      .rdb_line      (rdb_line),
-      .dat_valid     (dat_valid),
-      .dat_ready     (dat_ready),
-      .dat_flit      (dat_flit),
-      .dat_evt_valid (dat_evt_valid),
-      .dat_evt_hid   (dat_evt_hid),
-      .dat_evt_op    (dat_evt_op),
-      .dat_evt_node  (dat_evt_node),
-      .dat_evt_last  (dat_evt_last),
-      .dat_evt_data0 (dat_evt_data0),
-      .dat_err       (dat_err),
-      .dat_err_node  (dat_err_node),
-      .dat_err_hid   (dat_err_hid),
-      .tro_valid     (tro_valid),
-      .tro_ready     (tro_ready),
-      .tro_line      (tro_line),
-      .tro_hdr       (tro_hdr),
-      .rel_valid     (rel_valid),
-      .rel_line      (rel_line),
-      .rrel_valid    (rrel_valid),
-      .rrel_line     (rrel_line),
-      .m_dat_valid   (m_dat_valid),
-      .m_dat_ready   (m_dat_ready),
-      .m_dat_flit    (m_dat_flit),
-      .bw_valid      (bw_valid),
-      .bw_ready      (bw_ready),
-      .bw_line       (bw_line),
-      .bw_beat       (bw_beat),
-      .bw_data       (bw_data),
-      .bw_err        (bw_err),
-      .br_valid      (br_valid),
-      .br_ready      (br_ready),
-      .br_line       (br_line),
-      .br_beat       (br_beat),
-      .br_release    (br_release),
-      .br_rvalid     (br_rvalid),
-      .br_data       (br_data),
-      .br_strb       (br_strb),
-      .iow_valid     (iow_valid),
-      .iow_ready     (iow_ready),
-      .iow_line      (iow_line),
-      .iow_beat      (iow_beat),
-      .iow_data      (iow_data),
-      .iow_strb      (iow_strb),
-      .ioclr_valid   (ioclr_valid),
-      .ioclr_line    (ioclr_line),
-      .ior_valid     (ior_valid),
-      .ior_ready     (ior_ready),
-      .ior_line      (ior_line),
-      .ior_beat      (ior_beat),
-      .ior_rvalid    (ior_rvalid),
-      .ior_data      (ior_data),
-      .iorel_valid   (iorel_valid),
-      .iorel_line    (iorel_line),
-      .atr_valid     (atr_valid),
-      .atr_ready     (atr_ready),
-      .atr_line      (atr_line),
-      .atr_beat      (atr_beat),
-      .atr_rvalid    (atr_rvalid),
-      .atr_data      (atr_data),
-      .atw_valid     (atw_valid),
-      .atw_ready     (atw_ready),
-      .atw_line      (atw_line),
-      .atw_beat      (atw_beat),
-      .atw_data      (atw_data),
-      .atw_strb      (atw_strb),
-      .free_lines    (free_lines)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .take_db_line_valid     (take_db_line_valid),
+      .take_db_line_ready     (take_db_line_ready),
+      .take_db_line_hid       (take_db_line_hid),
+      .take_db_line_fixed     (take_db_line_fixed),
+      .take_db_line_fixed_line(take_db_line_fixed_line),
+      .take_db_line_line      (take_db_line_line),
+      .recall_db_line_valid   (recall_db_line_valid),
+      .recall_db_line_ready   (recall_db_line_ready),
+      .recall_db_line_hid     (recall_db_line_hid),
+      .recall_db_line_line    (recall_db_line_line),
+      .dat_valid              (dat_valid),
+      .dat_ready              (dat_ready),
+      .dat_flit               (dat_flit),
+      .dat_evt_valid          (dat_evt_valid),
+      .dat_evt_hid            (dat_evt_hid),
+      .dat_evt_op             (dat_evt_op),
+      .dat_evt_node           (dat_evt_node),
+      .dat_evt_last           (dat_evt_last),
+      .dat_evt_data0          (dat_evt_data0),
+      .dat_err                (dat_err),
+      .dat_err_node           (dat_err_node),
+      .dat_err_hid            (dat_err_hid),
+      .send_data_valid        (send_data_valid),
+      .send_data_ready        (send_data_ready),
+      .send_data_line         (send_data_line),
+      .send_data_hdr          (send_data_hdr),
+      .rel_valid              (rel_valid),
+      .rel_line               (rel_line),
+      .recall_release_valid   (recall_release_valid),
+      .recall_release_line    (recall_release_line),
+      .m_dat_valid            (m_dat_valid),
+      .m_dat_ready            (m_dat_ready),
+      .m_dat_flit             (m_dat_flit),
+      .buffer_write_valid     (buffer_write_valid),
+      .buffer_write_ready     (buffer_write_ready),
+      .buffer_write_line      (buffer_write_line),
+      .buffer_write_beat      (buffer_write_beat),
+      .buffer_write_data      (buffer_write_data),
+      .buffer_write_err       (buffer_write_err),
+      .buffer_read_valid      (buffer_read_valid),
+      .buffer_read_ready      (buffer_read_ready),
+      .buffer_read_line       (buffer_read_line),
+      .buffer_read_beat       (buffer_read_beat),
+      .buffer_read_release    (buffer_read_release),
+      .buffer_read_rvalid     (buffer_read_rvalid),
+      .buffer_read_data       (buffer_read_data),
+      .buffer_read_strb       (buffer_read_strb),
+      .io_write_valid         (io_write_valid),
+      .io_write_ready         (io_write_ready),
+      .io_write_line          (io_write_line),
+      .io_write_beat          (io_write_beat),
+      .io_write_data          (io_write_data),
+      .io_write_strb          (io_write_strb),
+      .io_clear_valid         (io_clear_valid),
+      .io_clear_line          (io_clear_line),
+      .io_read_valid          (io_read_valid),
+      .io_read_ready          (io_read_ready),
+      .io_read_line           (io_read_line),
+      .io_read_beat           (io_read_beat),
+      .io_read_rvalid         (io_read_rvalid),
+      .io_read_data           (io_read_data),
+      .io_release_valid       (io_release_valid),
+      .io_release_line        (io_release_line),
+      .atomic_read_valid      (atomic_read_valid),
+      .atomic_read_ready      (atomic_read_ready),
+      .atomic_read_line       (atomic_read_line),
+      .atomic_read_beat       (atomic_read_beat),
+      .atomic_read_rvalid     (atomic_read_rvalid),
+      .atomic_read_data       (atomic_read_data),
+      .atomic_write_valid     (atomic_write_valid),
+      .atomic_write_ready     (atomic_write_ready),
+      .atomic_write_line      (atomic_write_line),
+      .atomic_write_beat      (atomic_write_beat),
+      .atomic_write_data      (atomic_write_data),
+      .atomic_write_strb      (atomic_write_strb),
+      .free_lines             (free_lines)
   );
 
   // error bookkeeping
@@ -252,16 +252,16 @@ module bz_db_tb;
   task automatic take_tracker(int hid, bit fixed, int fixed_line, output int line);
     int n = 0;
     @(negedge clk);
-    tdb_valid = 1'b1;
-    tdb_hid = hid[`BZ_HID_W-1:0];
-    tdb_fixed = fixed;
-    tdb_fixed_line = fixed_line[`BZ_DB_W-1:0];
-    while (!tdb_ready && n < TIMEOUT) begin
+    take_db_line_valid = 1'b1;
+    take_db_line_hid = hid[`BZ_HID_W-1:0];
+    take_db_line_fixed = fixed;
+    take_db_line_fixed_line = fixed_line[`BZ_DB_W-1:0];
+    while (!take_db_line_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
     if (n >= TIMEOUT) fail("tracker line never granted");
-    line = fixed ? fixed_line : int'(tdb_line);
+    line = fixed ? fixed_line : int'(take_db_line_line);
     if (!fixed) begin
       if (!ref_free[line]) fail($sformatf("tracker got line %0d, which is not free", line));
       if (line >= POOL) fail($sformatf("tracker got set-aside line %0d", line));
@@ -272,22 +272,22 @@ module bz_db_tb;
     end
     @(posedge clk);
     @(negedge clk);
-    tdb_valid = 1'b0;
-    tdb_fixed = 1'b0;
+    take_db_line_valid = 1'b0;
+    take_db_line_fixed = 1'b0;
   endtask
 
   task automatic take_recall(int hid, output int line);
     int n = 0;
     int low = -1;
     @(negedge clk);
-    rdb_valid = 1'b1;
-    rdb_hid   = hid[`BZ_HID_W-1:0];
-    while (!rdb_ready && n < TIMEOUT) begin
+    recall_db_line_valid = 1'b1;
+    recall_db_line_hid   = hid[`BZ_HID_W-1:0];
+    while (!recall_db_line_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
     if (n >= TIMEOUT) fail("recall line never granted");
-    line = int'(rdb_line);
+    line = int'(recall_db_line_line);
     for (int l = POOL - 1; l >= 0; l--) if (ref_free[l]) low = l;
     if (line != low) fail($sformatf("recall got line %0d, the lowest free is %0d", line, low));
     ref_free[line] = 1'b0;
@@ -295,7 +295,7 @@ module bz_db_tb;
     ref_clear(line);
     @(posedge clk);
     @(negedge clk);
-    rdb_valid = 1'b0;
+    recall_db_line_valid = 1'b0;
   endtask
 
   task automatic release_line(int line, int how);
@@ -306,12 +306,12 @@ module bz_db_tb;
         rel_line  = line[`BZ_DB_W-1:0];
       end
       1: begin
-        rrel_valid = 1'b1;
-        rrel_line  = line[`BZ_DB_W-1:0];
+        recall_release_valid = 1'b1;
+        recall_release_line  = line[`BZ_DB_W-1:0];
       end
       default: begin
-        iorel_valid = 1'b1;
-        iorel_line  = line[`BZ_DB_W-1:0];
+        io_release_valid = 1'b1;
+        io_release_line  = line[`BZ_DB_W-1:0];
       end
     endcase
     @(posedge clk);
@@ -320,9 +320,9 @@ module bz_db_tb;
       ref_free_count++;
     end
     @(negedge clk);
-    rel_valid   = 1'b0;
-    rrel_valid  = 1'b0;
-    iorel_valid = 1'b0;
+    rel_valid = 1'b0;
+    recall_release_valid = 1'b0;
+    io_release_valid = 1'b0;
   endtask
 
   task automatic send_dat(int hid, int beat, beat_t data, logic [1:0] op, bit known, int line);
@@ -357,11 +357,11 @@ module bz_db_tb;
   task automatic send_fill(int line, int beat, beat_t data);
     int n = 0;
     @(negedge clk);
-    bw_valid = 1'b1;
-    bw_line  = line[`BZ_DB_W-1:0];
-    bw_beat  = beat[0];
-    bw_data  = data;
-    while (!bw_ready && n < TIMEOUT) begin
+    buffer_write_valid = 1'b1;
+    buffer_write_line  = line[`BZ_DB_W-1:0];
+    buffer_write_beat  = beat[0];
+    buffer_write_data  = data;
+    while (!buffer_write_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
@@ -369,18 +369,18 @@ module bz_db_tb;
     @(posedge clk);
     ref_write(line, beat, data, '1, B_FILL);
     @(negedge clk);
-    bw_valid = 1'b0;
+    buffer_write_valid = 1'b0;
   endtask
 
-  task automatic send_iow(int line, int beat, beat_t data, strb_t strb);
+  task automatic send_io_write(int line, int beat, beat_t data, strb_t strb);
     int n = 0;
     @(negedge clk);
-    iow_valid = 1'b1;
-    iow_line  = line[`BZ_DB_W-1:0];
-    iow_beat  = beat[0];
-    iow_data  = data;
-    iow_strb  = strb;
-    while (!iow_ready && n < TIMEOUT) begin
+    io_write_valid = 1'b1;
+    io_write_line  = line[`BZ_DB_W-1:0];
+    io_write_beat  = beat[0];
+    io_write_data  = data;
+    io_write_strb  = strb;
+    while (!io_write_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
@@ -388,18 +388,18 @@ module bz_db_tb;
     @(posedge clk);
     ref_write(line, beat, data, strb, B_IO);
     @(negedge clk);
-    iow_valid = 1'b0;
+    io_write_valid = 1'b0;
   endtask
 
-  task automatic send_atw(int line, int beat, beat_t data, strb_t strb);
+  task automatic send_atomic_write(int line, int beat, beat_t data, strb_t strb);
     int n = 0;
     @(negedge clk);
-    atw_valid = 1'b1;
-    atw_line  = line[`BZ_DB_W-1:0];
-    atw_beat  = beat[0];
-    atw_data  = data;
-    atw_strb  = strb;
-    while (!atw_ready && n < TIMEOUT) begin
+    atomic_write_valid = 1'b1;
+    atomic_write_line  = line[`BZ_DB_W-1:0];
+    atomic_write_beat  = beat[0];
+    atomic_write_data  = data;
+    atomic_write_strb  = strb;
+    while (!atomic_write_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
@@ -407,17 +407,17 @@ module bz_db_tb;
     @(posedge clk);
     for (int b = 0; b < 32; b++) if (strb[b]) ref_byte[line][beat*32+b] = data[b*8+:8];
     @(negedge clk);
-    atw_valid = 1'b0;
+    atomic_write_valid = 1'b0;
   endtask
 
   task automatic clear_io(int line);
     @(negedge clk);
-    ioclr_valid = 1'b1;
-    ioclr_line  = line[`BZ_DB_W-1:0];
+    io_clear_valid = 1'b1;
+    io_clear_line  = line[`BZ_DB_W-1:0];
     @(posedge clk);
     ref_clear(line);
     @(negedge clk);
-    ioclr_valid = 1'b0;
+    io_clear_valid = 1'b0;
   endtask
 
   // the three reads: 0 memory write, 1 i/o, 2 atomic; data one cycle later
@@ -428,23 +428,23 @@ module bz_db_tb;
     @(negedge clk);
     case (port)
       0: begin
-        br_valid   = 1'b1;
-        br_line    = line[`BZ_DB_W-1:0];
-        br_beat    = beat[0];
-        br_release = release_it;
+        buffer_read_valid   = 1'b1;
+        buffer_read_line    = line[`BZ_DB_W-1:0];
+        buffer_read_beat    = beat[0];
+        buffer_read_release = release_it;
       end
       1: begin
-        ior_valid = 1'b1;
-        ior_line  = line[`BZ_DB_W-1:0];
-        ior_beat  = beat[0];
+        io_read_valid = 1'b1;
+        io_read_line  = line[`BZ_DB_W-1:0];
+        io_read_beat  = beat[0];
       end
       default: begin
-        atr_valid = 1'b1;
-        atr_line  = line[`BZ_DB_W-1:0];
-        atr_beat  = beat[0];
+        atomic_read_valid = 1'b1;
+        atomic_read_line  = line[`BZ_DB_W-1:0];
+        atomic_read_beat  = beat[0];
       end
     endcase
-    while (!(port == 0 ? br_ready : port == 1 ? ior_ready : atr_ready) && n < TIMEOUT) begin
+    while (!(port == 0 ? buffer_read_ready : port == 1 ? io_read_ready : atomic_read_ready) && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
@@ -456,28 +456,35 @@ module bz_db_tb;
     end
     @(negedge clk);
     case (port)
-      0: br_valid = 1'b0;
-      1: ior_valid = 1'b0;
-      default: atr_valid = 1'b0;
+      0: buffer_read_valid = 1'b0;
+      1: io_read_valid = 1'b0;
+      default: atomic_read_valid = 1'b0;
     endcase
     case (port)
       0: begin
-        if (!br_rvalid) fail($sformatf("%s: no write data one cycle after the read", what));
-        if (br_strb != exp_strb)
+        if (!buffer_read_rvalid)
+          fail($sformatf("%s: no write data one cycle after the read", what));
+        if (buffer_read_strb != exp_strb)
           fail($sformatf(
-               "%s: line %0d beat %0d strobes %h, expected %h", what, line, beat, br_strb, exp_strb
+               "%s: line %0d beat %0d strobes %h, expected %h",
+               what,
+               line,
+               beat,
+               buffer_read_strb,
+               exp_strb
                ));
-        if (masked(br_data, exp_strb) != masked(exp_data, exp_strb))
+        if (masked(buffer_read_data, exp_strb) != masked(exp_data, exp_strb))
           fail($sformatf("%s: line %0d beat %0d write data", what, line, beat));
       end
       1: begin
-        if (!ior_rvalid) fail($sformatf("%s: no I/O data one cycle after the read", what));
-        if (masked(ior_data, exp_strb) != masked(exp_data, exp_strb))
+        if (!io_read_rvalid) fail($sformatf("%s: no I/O data one cycle after the read", what));
+        if (masked(io_read_data, exp_strb) != masked(exp_data, exp_strb))
           fail($sformatf("%s: line %0d beat %0d I/O data", what, line, beat));
       end
       default: begin
-        if (!atr_rvalid) fail($sformatf("%s: no atomic data one cycle after the read", what));
-        if (masked(atr_data, exp_strb) != masked(exp_data, exp_strb))
+        if (!atomic_read_rvalid)
+          fail($sformatf("%s: no atomic data one cycle after the read", what));
+        if (masked(atomic_read_data, exp_strb) != masked(exp_data, exp_strb))
           fail($sformatf("%s: line %0d beat %0d atomic data", what, line, beat));
       end
     endcase
@@ -505,11 +512,11 @@ module bz_db_tb;
   task automatic read_out(int line);
     int n = 0;
     @(negedge clk);
-    tro_valid = 1'b1;
-    tro_line = line[`BZ_DB_W-1:0];
-    tro_hdr = '0;
-    tro_hdr[`BZ_DAT_HID] = 7'h2a;
-    while (!tro_ready && n < TIMEOUT) begin
+    send_data_valid = 1'b1;
+    send_data_line = line[`BZ_DB_W-1:0];
+    send_data_hdr = '0;
+    send_data_hdr[`BZ_DAT_HID] = 7'h2a;
+    while (!send_data_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
@@ -519,7 +526,7 @@ module bz_db_tb;
       out_data_q.push_back(ref_beat(line, b));
     end
     @(negedge clk);
-    tro_valid = 1'b0;
+    send_data_valid = 1'b0;
   endtask
 
   task automatic wait_out();
@@ -562,13 +569,13 @@ module bz_db_tb;
       lines.push_back(l);
     end
     repeat (4) @(negedge clk);
-    if (tdb_ready) fail("tracker ready with two lines free");
+    if (take_db_line_ready) fail("tracker ready with two lines free");
     for (int k = 0; k < 2; k++) begin
       take_recall(`BZ_TRK_N + k, l);
       lines.push_back(l);
     end
     check_count("pool empty");
-    if (rdb_ready) fail("recall ready with no line free");
+    if (recall_db_line_ready) fail("recall ready with no line free");
     foreach (lines[k]) release_line(lines[k], k % 2);
     check_count("all released");
   endtask
@@ -608,16 +615,16 @@ module bz_db_tb;
     send_fill(l, 1, rand_beat());
     m_dat_ready = 1'b0;
     @(negedge clk);
-    while (!tro_ready && n < TIMEOUT) begin
+    while (!send_data_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
     end
 
     // read-out and release in one cycle
-    tro_valid = 1'b1;
-    tro_line = l[`BZ_DB_W-1:0];
-    tro_hdr = '0;
-    tro_hdr[`BZ_DAT_HID] = 7'h2a;
+    send_data_valid = 1'b1;
+    send_data_line = l[`BZ_DB_W-1:0];
+    send_data_hdr = '0;
+    send_data_hdr[`BZ_DAT_HID] = 7'h2a;
     rel_valid = 1'b1;
     rel_line = l[`BZ_DB_W-1:0];
     @(posedge clk);
@@ -626,7 +633,7 @@ module bz_db_tb;
       out_data_q.push_back(ref_beat(l, b));
     end
     @(negedge clk);
-    tro_valid = 1'b0;
+    send_data_valid = 1'b0;
     rel_valid = 1'b0;
     check_count("release in the read-out cycle");
 
@@ -668,9 +675,9 @@ module bz_db_tb;
     strb_t s1 = strb_t'($urandom) | 32'h8000_0001;
     // partial i/o write, then the dirty copy comes back and is merged under the mask
     clear_io(io);
-    send_iow(io, 0, rand_beat(), s0);
-    send_iow(io, 1, rand_beat(), s1);
-    send_iow(io, 1, rand_beat(), 32'h0000_ff00);
+    send_io_write(io, 0, rand_beat(), s0);
+    send_io_write(io, 1, rand_beat(), s1);
+    send_io_write(io, 1, rand_beat(), 32'h0000_ff00);
     read_beat(0, io, 0, 1'b0, "strobed write before the dirty copy");
     take_tracker(9, 1'b1, io, l);
     if (l != io) fail("fixed line not answered");
@@ -681,7 +688,7 @@ module bz_db_tb;
     check_count("set-aside line kept");
     // the line is used again after a clear, without a dirty copy
     clear_io(io);
-    send_iow(io, 0, rand_beat(), 32'h0000_00f0);
+    send_io_write(io, 0, rand_beat(), 32'h0000_00f0);
     read_beat(0, io, 0, 1'b0, "strobes of a reused line");
     read_beat(0, io, 1, 1'b0, "empty half of a reused line");
   endtask
@@ -702,7 +709,7 @@ module bz_db_tb;
     send_dat(40, 0, rand_beat(), `BZ_DAT_WB_DATA, 1'b0, 0);
     read_beat(2, a, 0, 1'b0, "line kept after operand");
     // atomic result written under its strobes
-    send_atw(a, 1, rand_beat(), 32'h0000_00ff);
+    send_atomic_write(a, 1, rand_beat(), 32'h0000_00ff);
     read_beat(2, a, 1, 1'b0, "atomic result");
     read_beat(0, a, 0, 1'b0, "atomic line to memory, beat 0");
     read_beat(0, a, 1, 1'b1, "atomic line to memory, beat 1");
@@ -749,7 +756,7 @@ module bz_db_tb;
         send_dat(31, 0, rand_beat(), `BZ_DAT_WB_DATA, 1'b1, b);
       end
       begin
-        for (int k = 0; k < 4; k++) send_iow(io, k % 2, rand_beat(), strb_t'($urandom));
+        for (int k = 0; k < 4; k++) send_io_write(io, k % 2, rand_beat(), strb_t'($urandom));
       end
     join
     fork
@@ -769,16 +776,16 @@ module bz_db_tb;
   semaphore port_lock[11];
   bit random_stall = 1'b0;
 
-  localparam int P_TDB = 0;
-  localparam int P_RDB = 1;
+  localparam int P_TAKE_DB_LINE = 0;
+  localparam int P_RECALL_DB_LINE = 1;
   localparam int P_DAT = 2;
   localparam int P_FILL = 3;
-  localparam int P_IOW = 4;
-  localparam int P_ATW = 5;
-  localparam int P_BR = 6;
-  localparam int P_IOR = 7;
-  localparam int P_ATR = 8;
-  localparam int P_TRO = 9;
+  localparam int P_IO_WRITE = 4;
+  localparam int P_ATOMIC_WRITE = 5;
+  localparam int P_BUFFER_READ = 6;
+  localparam int P_IO_READ = 7;
+  localparam int P_ATOMIC_READ = 8;
+  localparam int P_SEND_DATA = 9;
   localparam int P_REL = 10;
 
   always @(negedge clk) begin
@@ -799,9 +806,9 @@ module bz_db_tb;
     )) begin
       automatic int port = $urandom_range(2);
       automatic int beat = $urandom_range(1);
-      lock(P_BR + port);
+      lock(P_BUFFER_READ + port);
       read_beat(port, line, beat, 1'b0, "random read");
-      unlock(P_BR + port);
+      unlock(P_BUFFER_READ + port);
     end
   endtask
 
@@ -809,9 +816,9 @@ module bz_db_tb;
     repeat (rounds) begin
       int l;
       int order = $urandom_range(3);
-      lock(P_TDB);
+      lock(P_TAKE_DB_LINE);
       take_tracker(hid, 1'b0, 0, l);
-      unlock(P_TDB);
+      unlock(P_TAKE_DB_LINE);
       for (int b = 0; b < 2; b++) begin
         automatic int beat = (order[0]) ? 1 - b : b;
         if (order[1] || b == 0) begin
@@ -827,24 +834,24 @@ module bz_db_tb;
       end
       random_reads(l);
       if ($urandom_range(1)) begin
-        lock(P_ATW);
-        send_atw(l, $urandom_range(1), rand_beat(), strb_t'($urandom));
-        unlock(P_ATW);
+        lock(P_ATOMIC_WRITE);
+        send_atomic_write(l, $urandom_range(1), rand_beat(), strb_t'($urandom));
+        unlock(P_ATOMIC_WRITE);
       end
       if ($urandom_range(1)) begin
-        lock(P_TRO);
+        lock(P_SEND_DATA);
         read_out(l);
-        unlock(P_TRO);
+        unlock(P_SEND_DATA);
       end
       random_reads(l);
       case ($urandom_range(
           2
       ))
         0: begin
-          lock(P_BR);
+          lock(P_BUFFER_READ);
           read_beat(0, l, 0, 1'b0, "random write-out");
           read_beat(0, l, 1, 1'b1, "random write-out with release");
-          unlock(P_BR);
+          unlock(P_BUFFER_READ);
         end
         1: begin
           lock(P_REL);
@@ -863,18 +870,18 @@ module bz_db_tb;
   task automatic recall_worker(int hid, int rounds);
     repeat (rounds) begin
       int l;
-      lock(P_RDB);
+      lock(P_RECALL_DB_LINE);
       take_recall(hid, l);
-      unlock(P_RDB);
+      unlock(P_RECALL_DB_LINE);
       for (int b = 0; b < 2; b++) begin
         lock(P_DAT);
         send_dat(hid, 1 - b, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, l);
         unlock(P_DAT);
       end
-      lock(P_BR);
+      lock(P_BUFFER_READ);
       read_beat(0, l, 0, 1'b0, "recall write-out");
       read_beat(0, l, 1, 1'b1, "recall write-out with release");
-      unlock(P_BR);
+      unlock(P_BUFFER_READ);
     end
   endtask
 
@@ -885,24 +892,24 @@ module bz_db_tb;
       repeat ($urandom_range(
           1, 4
       )) begin
-        lock(P_IOW);
-        send_iow(io, $urandom_range(1), rand_beat(), strb_t'($urandom) & strb_t'($urandom));
-        unlock(P_IOW);
+        lock(P_IO_WRITE);
+        send_io_write(io, $urandom_range(1), rand_beat(), strb_t'($urandom) & strb_t'($urandom));
+        unlock(P_IO_WRITE);
       end
       if ($urandom_range(1)) begin
-        lock(P_TDB);
+        lock(P_TAKE_DB_LINE);
         take_tracker(hid, 1'b1, io, l);
-        unlock(P_TDB);
+        unlock(P_TAKE_DB_LINE);
         for (int b = 0; b < 2; b++) begin
           lock(P_DAT);
           send_dat(hid, b, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, io);
           unlock(P_DAT);
         end
       end
-      lock(P_BR);
+      lock(P_BUFFER_READ);
       read_beat(0, io, 0, 1'b0, "i/o write-out beat 0");
       read_beat(0, io, 1, 1'b0, "i/o write-out beat 1");
-      unlock(P_BR);
+      unlock(P_BUFFER_READ);
     end
   endtask
 

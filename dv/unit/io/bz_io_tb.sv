@@ -12,7 +12,7 @@ module bz_io_tb;
 
   typedef logic [511:0] line_t;
   typedef logic [`BZ_LA_W-1:0] la_t;
-  typedef logic [`BZ_SLA_W-1:0] sla_t;
+  typedef logic [`BZ_SLICE_ADDR_W-1:0] slice_addr_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -57,34 +57,34 @@ module bz_io_tb;
 
   logic io_valid;
   logic io_ready = 1'b0;
-  logic [`BZ_SLA_W-1:0] io_sla;
+  logic [`BZ_SLICE_ADDR_W-1:0] io_slice_addr;
   logic [`BZ_PL_W-1:0] io_payload;
   logic io_acq_valid = 1'b0;
   logic [`BZ_IO_SLOT_W-1:0] io_acq_slot = '0;
-  logic io_cmt_valid = 1'b0;
-  logic [`BZ_IO_SLOT_W-1:0] io_cmt_slot = '0;
+  logic io_commit_valid = 1'b0;
+  logic [`BZ_IO_SLOT_W-1:0] io_commit_slot = '0;
   logic io_rdy_valid = 1'b0;
   logic [`BZ_IO_SLOT_W-1:0] io_rdy_slot = '0;
   logic [`BZ_DB_W-1:0] io_rdy_line = '0;
   logic io_rdy_err = 1'b0;
-  logic [`BZ_IO_SLOTS-1:0] io_cmt_ok;
+  logic [`BZ_IO_SLOTS-1:0] io_commit_ok;
 
-  logic iow_valid;
-  logic iow_ready = 1'b0;
-  logic [`BZ_DB_W-1:0] iow_line;
-  logic iow_beat;
-  logic [`BZ_DATA_W-1:0] iow_data;
-  logic [`BZ_STRB_W-1:0] iow_strb;
-  logic ioclr_valid;
-  logic [`BZ_DB_W-1:0] ioclr_line;
-  logic ior_valid;
-  logic ior_ready = 1'b0;
-  logic [`BZ_DB_W-1:0] ior_line;
-  logic ior_beat;
-  logic ior_rvalid = 1'b0;
-  logic [`BZ_DATA_W-1:0] ior_data = '0;
-  logic iorel_valid;
-  logic [`BZ_DB_W-1:0] iorel_line;
+  logic io_write_valid;
+  logic io_write_ready = 1'b0;
+  logic [`BZ_DB_W-1:0] io_write_line;
+  logic io_write_beat;
+  logic [`BZ_DATA_W-1:0] io_write_data;
+  logic [`BZ_STRB_W-1:0] io_write_strb;
+  logic io_clear_valid;
+  logic [`BZ_DB_W-1:0] io_clear_line;
+  logic io_read_valid;
+  logic io_read_ready = 1'b0;
+  logic [`BZ_DB_W-1:0] io_read_line;
+  logic io_read_beat;
+  logic io_read_rvalid = 1'b0;
+  logic [`BZ_DATA_W-1:0] io_read_data = '0;
+  logic io_release_valid;
+  logic [`BZ_DB_W-1:0] io_release_line;
   logic io_err_valid;
   logic [`BZ_LA_W-1:0] io_err_la;
   logic evt_io_read;
@@ -126,33 +126,33 @@ module bz_io_tb;
       .s_axi_rready (s_axi_rready),
       .io_valid     (io_valid),
       .io_ready     (io_ready),
-      .io_sla       (io_sla),
+      .io_slice_addr       (io_slice_addr),
       .io_payload   (io_payload),
       .io_acq_valid (io_acq_valid),
       .io_acq_slot  (io_acq_slot),
-      .io_cmt_valid (io_cmt_valid),
-      .io_cmt_slot  (io_cmt_slot),
+      .io_commit_valid (io_commit_valid),
+      .io_commit_slot  (io_commit_slot),
       .io_rdy_valid (io_rdy_valid),
       .io_rdy_slot  (io_rdy_slot),
       .io_rdy_line  (io_rdy_line),
       .io_rdy_err   (io_rdy_err),
-      .io_cmt_ok    (io_cmt_ok),
-      .iow_valid    (iow_valid),
-      .iow_ready    (iow_ready),
-      .iow_line     (iow_line),
-      .iow_beat     (iow_beat),
-      .iow_data     (iow_data),
-      .iow_strb     (iow_strb),
-      .ioclr_valid  (ioclr_valid),
-      .ioclr_line   (ioclr_line),
-      .ior_valid    (ior_valid),
-      .ior_ready    (ior_ready),
-      .ior_line     (ior_line),
-      .ior_beat     (ior_beat),
-      .ior_rvalid   (ior_rvalid),
-      .ior_data     (ior_data),
-      .iorel_valid  (iorel_valid),
-      .iorel_line   (iorel_line),
+      .io_commit_ok    (io_commit_ok),
+      .io_write_valid    (io_write_valid),
+      .io_write_ready    (io_write_ready),
+      .io_write_line     (io_write_line),
+      .io_write_beat     (io_write_beat),
+      .io_write_data     (io_write_data),
+      .io_write_strb     (io_write_strb),
+      .io_clear_valid  (io_clear_valid),
+      .io_clear_line   (io_clear_line),
+      .io_read_valid    (io_read_valid),
+      .io_read_ready    (io_read_ready),
+      .io_read_line     (io_read_line),
+      .io_read_beat     (io_read_beat),
+      .io_read_rvalid   (io_read_rvalid),
+      .io_read_data     (io_read_data),
+      .io_release_valid  (io_release_valid),
+      .io_release_line   (io_release_line),
       .io_err_valid (io_err_valid),
       .io_err_la    (io_err_la),
       .evt_io_read  (evt_io_read),
@@ -172,8 +172,8 @@ module bz_io_tb;
 
   // knobs
   int rb_ready_pct = 70;
-  int iow_ready_pct = 70;
-  int ior_ready_pct = 70;
+  int io_write_ready_pct = 70;
+  int io_read_ready_pct = 70;
   int bready_pct = 80;
   int rready_pct = 80;
   int aw_gap_pct = 30;
@@ -271,7 +271,7 @@ module bz_io_tb;
   line_t t_bytes[MAXT];
   logic [63:0] t_mask[MAXT];
   bit t_acq[MAXT];
-  bit t_cmt[MAXT];
+  bit t_commit[MAXT];
   bit t_done[MAXT];
   int n_txn = 0;
 
@@ -313,7 +313,7 @@ module bz_io_tb;
     t_bytes[u] = '0;
     t_mask[u] = '0;
     t_acq[u] = 1'b0;
-    t_cmt[u] = 1'b0;
+    t_commit[u] = 1'b0;
     t_done[u] = 1'b0;
     for (int n = 0; n <= len; n++) begin
       wbeat_t b;
@@ -482,7 +482,7 @@ module bz_io_tb;
           if (s_axi_bresp != want)
             fail($sformatf(
                  "B of write %0d id %0d resp %0d, expected %0d", u, s_axi_bid, s_axi_bresp, want));
-          if (!t_err[u] && !t_cmt[u]) fail($sformatf("B of write %0d before its commit", u));
+          if (!t_err[u] && !t_commit[u]) fail($sformatf("B of write %0d before its commit", u));
           t_done[u] = 1'b1;
           b_count++;
         end
@@ -558,45 +558,45 @@ module bz_io_tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      iow_ready  <= 1'b0;
-      ior_ready  <= 1'b0;
-      ior_rvalid <= 1'b0;
+      io_write_ready  <= 1'b0;
+      io_read_ready  <= 1'b0;
+      io_read_rvalid <= 1'b0;
       for (int l = 0; l < `BZ_DB_N; l++) begin
         db_held[l] = 1'b0;
         db_mask[l] = '0;
       end
     end else begin
-      ior_rvalid <= 1'b0;
-      if (ioclr_valid) begin
-        if (ioclr_line < `BZ_DB_IO_BASE) fail($sformatf("ioclr of pool line %0d", ioclr_line));
-        db_mask[ioclr_line] = '0;
-        if (good_aw.size() == 0) fail("ioclr without an accepted write");
-        else slot_uid[ioclr_line-`BZ_DB_IO_BASE] = good_aw.pop_front();
+      io_read_rvalid <= 1'b0;
+      if (io_clear_valid) begin
+        if (io_clear_line < `BZ_DB_IO_BASE) fail($sformatf("io_clear of pool line %0d", io_clear_line));
+        db_mask[io_clear_line] = '0;
+        if (good_aw.size() == 0) fail("io_clear without an accepted write");
+        else slot_uid[io_clear_line-`BZ_DB_IO_BASE] = good_aw.pop_front();
       end
-      if (iow_valid && iow_ready) begin
-        if (iow_line < `BZ_DB_IO_BASE) fail($sformatf("iow into pool line %0d", iow_line));
+      if (io_write_valid && io_write_ready) begin
+        if (io_write_line < `BZ_DB_IO_BASE) fail($sformatf("io_write into pool line %0d", io_write_line));
         for (int l = 0; l < 32; l++) begin
-          if (iow_strb[l]) begin
-            db_data[iow_line][(iow_beat*32+l)*8+:8] = iow_data[l*8+:8];
-            db_mask[iow_line][iow_beat*32+l] = 1'b1;
+          if (io_write_strb[l]) begin
+            db_data[io_write_line][(io_write_beat*32+l)*8+:8] = io_write_data[l*8+:8];
+            db_mask[io_write_line][io_write_beat*32+l] = 1'b1;
           end
         end
       end
-      if (ior_valid && ior_ready) begin
-        if (!db_held[ior_line]) fail($sformatf("ior of line %0d not handed to the port", ior_line));
-        ior_rvalid <= 1'b1;
-        ior_data   <= db_data[ior_line][ior_beat*256+:256];
+      if (io_read_valid && io_read_ready) begin
+        if (!db_held[io_read_line]) fail($sformatf("io_read of line %0d not handed to the port", io_read_line));
+        io_read_rvalid <= 1'b1;
+        io_read_data   <= db_data[io_read_line][io_read_beat*256+:256];
       end
-      if (debug && iorel_valid) $display("[%0d] iorel %0d", cycle, iorel_line);
+      if (debug && io_release_valid) $display("[%0d] io_release %0d", cycle, io_release_line);
       if (debug && io_rdy_valid)
         $display("[%0d] io_rdy slot %0d line %0d", cycle, io_rdy_slot, io_rdy_line);
-      if (iorel_valid) begin
-        if (!db_held[iorel_line])
-          fail($sformatf("iorel of line %0d not handed to the port", iorel_line));
-        db_held[iorel_line] = 1'b0;
+      if (io_release_valid) begin
+        if (!db_held[io_release_line])
+          fail($sformatf("io_release of line %0d not handed to the port", io_release_line));
+        db_held[io_release_line] = 1'b0;
       end
-      iow_ready <= $urandom_range(99) < iow_ready_pct;
-      ior_ready <= $urandom_range(99) < ior_ready_pct;
+      io_write_ready <= $urandom_range(99) < io_write_ready_pct;
+      io_read_ready <= $urandom_range(99) < io_read_ready_pct;
     end
   end
 
@@ -605,32 +605,32 @@ module bz_io_tb;
   // wait chains do, and a write acquires its line only when it is at the head.
   int rb_used = 0;
   int seq_next = 0;
-  sla_t act_sla[int];
+  slice_addr_t act_slice_addr[int];
   int acq_q[$];
-  int cmt_q[$];
+  int commit_q[$];
   int rdy_q[$];
   int entered_w = 0;
   int entered_r = 0;
   int finished = 0;
 
-  function automatic bit line_head(int seq, sla_t sla);
-    foreach (act_sla[k]) if (k < seq && act_sla[k] == sla) return 0;
+  function automatic bit line_head(int seq, slice_addr_t slice_addr);
+    foreach (act_slice_addr[k]) if (k < seq && act_slice_addr[k] == slice_addr) return 0;
     return 1;
   endfunction
 
-  function automatic la_t la_of(sla_t sla);
+  function automatic la_t la_of(slice_addr_t slice_addr);
     la_t la;
-    la[`BZ_LA_W-1:4] = sla;
+    la[`BZ_LA_W-1:4] = slice_addr;
     la[3:0] = 4'h0;
     la[3:0] = slice_of(la) ^ slice_id;
     return la;
   endfunction
 
   task automatic run_write(int seq, int slot, int u, int my_epoch);
-    sla_t sla = act_sla[seq];
-    la_t  la = la_of(sla);
+    slice_addr_t slice_addr = act_slice_addr[seq];
+    la_t  la = la_of(slice_addr);
     while (!line_head(
-        seq, sla
+        seq, slice_addr
     )) begin
       @(posedge clk);
       if (epoch != my_epoch) return;
@@ -645,7 +645,7 @@ module bz_io_tb;
     end
     repeat ($urandom_range(trk_delay_max)) @(posedge clk);
     if (debug) $display("[%0d] write %0d slot %0d acquired", cycle, u, slot);
-    while (!io_cmt_ok[slot]) begin
+    while (!io_commit_ok[slot]) begin
       @(posedge clk);
       if (epoch != my_epoch) return;
     end
@@ -655,8 +655,8 @@ module bz_io_tb;
     for (int i = 0; i < aw_ord[t_id[u]].size(); i++) begin
       automatic int p = aw_ord[t_id[u]][i];
       if (p == u) break;
-      if (!t_err[p] && !t_cmt[p])
-        fail($sformatf("io_cmt_ok for write %0d before write %0d of its id committed", u, p));
+      if (!t_err[p] && !t_commit[p])
+        fail($sformatf("io_commit_ok for write %0d before write %0d of its id committed", u, p));
     end
     begin
       automatic line_t v = mem_get(la);
@@ -664,17 +664,17 @@ module bz_io_tb;
       for (int k = 0; k < 64; k++) if (m[k]) v[k*8+:8] = db_data[`BZ_DB_IO_BASE+slot][k*8+:8];
       mem[la] = v;
     end
-    t_cmt[u] = 1'b1;
-    cmt_q.push_back(slot);
-    act_sla.delete(seq);
+    t_commit[u] = 1'b1;
+    commit_q.push_back(slot);
+    act_slice_addr.delete(seq);
   endtask
 
   task automatic run_read(int seq, int slot, int my_epoch);
-    sla_t sla = act_sla[seq];
-    la_t  la = la_of(sla);
+    slice_addr_t slice_addr = act_slice_addr[seq];
+    la_t  la = la_of(slice_addr);
     int   line = -1;
     while (!line_head(
-        seq, sla
+        seq, slice_addr
     )) begin
       @(posedge clk);
       if (epoch != my_epoch) return;
@@ -688,7 +688,7 @@ module bz_io_tb;
     db_held[line] = 1'b1;
     db_data[line] = mem_get(la);
     rdy_q.push_back((line << 4) | (mem_err_line.exists(la) << 3) | slot);
-    act_sla.delete(seq);
+    act_slice_addr.delete(seq);
   endtask
 
   always @(posedge clk) begin
@@ -704,9 +704,9 @@ module bz_io_tb;
         if (io_payload[`BZ_PL_KIND] != `BZ_KIND_IO || io_payload[`BZ_PL_ERR] != `BZ_ERR_NONE ||
             io_payload[`BZ_PL_TXN] != '0 || io_payload[9:7] != '0)
           fail($sformatf("entry payload %h", io_payload));
-        act_sla[seq] = io_sla;
+        act_slice_addr[seq] = io_slice_addr;
         if (debug)
-          $display("[%0d] entry %0d op %0d slot %0d line %h", cycle, seq, op, slot, io_sla);
+          $display("[%0d] entry %0d op %0d slot %0d line %h", cycle, seq, op, slot, io_slice_addr);
         if (op == `BZ_OP_IO_READ) begin
           automatic int ms = epoch;
           entered_r++;
@@ -717,8 +717,8 @@ module bz_io_tb;
           automatic int u = slot_uid[slot];
           automatic int ms = epoch;
           entered_w++;
-          if (io_sla != t_addr[u][`BZ_PA_W-1:10])
-            fail($sformatf("write %0d entered with line %h", u, io_sla));
+          if (io_slice_addr != t_addr[u][`BZ_PA_W-1:10])
+            fail($sformatf("write %0d entered with line %h", u, io_slice_addr));
           if ((op == `BZ_OP_IO_WRITE) != (&t_mask[u]))
             fail($sformatf("write %0d entered as op %0d with mask %h", u, op, t_mask[u]));
           if (db_mask[`BZ_DB_IO_BASE+slot] != t_mask[u])
@@ -749,11 +749,11 @@ module bz_io_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       io_acq_valid <= 1'b0;
-      io_cmt_valid <= 1'b0;
+      io_commit_valid <= 1'b0;
       io_rdy_valid <= 1'b0;
     end else begin
       io_acq_valid <= 1'b0;
-      io_cmt_valid <= 1'b0;
+      io_commit_valid <= 1'b0;
       io_rdy_valid <= 1'b0;
       if (acq_q.size() > 0) begin
         automatic int s = acq_q.pop_front();
@@ -761,9 +761,9 @@ module bz_io_tb;
         io_acq_slot  <= 3'(s);
         t_acq[slot_uid[s]] = 1'b1;
       end
-      if (cmt_q.size() > 0) begin
-        io_cmt_valid <= 1'b1;
-        io_cmt_slot  <= 3'(cmt_q.pop_front());
+      if (commit_q.size() > 0) begin
+        io_commit_valid <= 1'b1;
+        io_commit_slot  <= 3'(commit_q.pop_front());
         rb_used--;
         finished++;
       end
@@ -785,7 +785,7 @@ module bz_io_tb;
   bit was_reset = 1'b0;
   always @(posedge clk) begin
     if (rst_seen && (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid || s_axi_rvalid ||
-                     io_valid || iow_valid || ior_valid || ioclr_valid || iorel_valid || io_err_valid))
+                     io_valid || io_write_valid || io_read_valid || io_clear_valid || io_release_valid || io_err_valid))
       fail("valid or ready output high after a reset edge");
     if (was_reset && !init_seen && (s_axi_awready || s_axi_wready || s_axi_arready))
       fail("slave ready high before init_done");
@@ -811,9 +811,9 @@ module bz_io_tb;
     end
     good_aw.delete();
     err_la_q.delete();
-    act_sla.delete();
+    act_slice_addr.delete();
     acq_q.delete();
-    cmt_q.delete();
+    commit_q.delete();
     rdy_q.delete();
     mem_err_line.delete();
     rb_used = 0;
@@ -1040,7 +1040,7 @@ module bz_io_tb;
       // with both response channels held, the tracker side must still finish every entry it got
       if (rb_used != 0)
         fail($sformatf("%0d entries still live in the tracker model behind held B and R", rb_used));
-      if (act_sla.size() != 0) fail("tracker work waiting behind held B and R");
+      if (act_slice_addr.size() != 0) fail("tracker work waiting behind held B and R");
       if (s_axi_awready && aw_q.size() > 0) fail("AW still accepted with every response held");
       hold_b = 1'b0;
       hold_r = 1'b0;
@@ -1134,13 +1134,13 @@ module bz_io_tb;
   task automatic t_rate();
     la_t la[64];
     int  saved_rb = rb_ready_pct;
-    int  saved_iow = iow_ready_pct;
-    int  saved_ior = ior_ready_pct;
+    int  saved_io_write = io_write_ready_pct;
+    int  saved_io_read = io_read_ready_pct;
     int  saved_delay = trk_delay_max;
     start_test("io_unit_burst_rate");
     rb_ready_pct  = 100;
-    iow_ready_pct = 100;
-    ior_ready_pct = 100;
+    io_write_ready_pct = 100;
+    io_read_ready_pct = 100;
     trk_delay_max = 0;
     for (int i = 0; i < 64; i++) la[i] = make_la(1000 + i, 0);
     repeat (5) @(posedge clk);
@@ -1158,7 +1158,7 @@ module bz_io_tb;
     // r channel held until every read has its line, then opened
     hold_r = 1'b1;
     for (int i = 0; i < `BZ_IO_SLOTS; i++) void'(gen_read(4'(i + 8), {la[i], 6'd0}, 1, 5, INCR));
-    while (ar_q.size() > 0 || rb_used != 0 || act_sla.size() != 0) @(posedge clk);
+    while (ar_q.size() > 0 || rb_used != 0 || act_slice_addr.size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
     rate_start();
     hold_r = 1'b0;
@@ -1176,8 +1176,8 @@ module bz_io_tb;
     rate_check("R, streamed", 128, rate_r_beats, rate_r_first, rate_r_last, 0);
 
     rb_ready_pct  = saved_rb;
-    iow_ready_pct = saved_iow;
-    ior_ready_pct = saved_ior;
+    io_write_ready_pct = saved_io_write;
+    io_read_ready_pct = saved_io_read;
     trk_delay_max = saved_delay;
     finish_test();
   endtask
@@ -1193,13 +1193,13 @@ module bz_io_tb;
     if (only == "" || only == "io_unit_memerr") t_memerr();
     if (only == "" || only == "io_unit_order") t_order("io_unit_order", 600, 0);
     rb_ready_pct  = 30;
-    iow_ready_pct = 40;
-    ior_ready_pct = 40;
+    io_write_ready_pct = 40;
+    io_read_ready_pct = 40;
     trk_delay_max = 60;
     if (only == "" || only == "io_unit_order_slow") t_order("io_unit_order_slow", 400, 0);
     rb_ready_pct = 90;
-    iow_ready_pct = 90;
-    ior_ready_pct = 90;
+    io_write_ready_pct = 90;
+    io_read_ready_pct = 90;
     bready_pct = 100;
     rready_pct = 100;
     aw_gap_pct = 0;

@@ -8,7 +8,7 @@ module bz_mp_tb;
   localparam int TIMEOUT = 200000;
 
   typedef logic [511:0] line_t;
-  typedef logic [`BZ_SLA_W-1:0] sla_t;
+  typedef logic [`BZ_SLICE_ADDR_W-1:0] slice_addr_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,7 +53,7 @@ module bz_mp_tb;
   logic rd_valid = 1'b0;
   logic rd_ready;
   logic [`BZ_HID_W-1:0] rd_hid = '0;
-  logic [`BZ_SLA_W-1:0] rd_sla = '0;
+  logic [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr = '0;
   logic rd_to_buf = 1'b0;
   logic [`BZ_DB_W-1:0] rd_line = '0;
   logic [`BZ_AGENT_W-1:0] rd_tgt = '0;
@@ -65,18 +65,18 @@ module bz_mp_tb;
   logic [`BZ_LA_W-1:0] rd_done_la;
   logic rd_err_valid;
 
-  logic twr_valid = 1'b0;
-  logic twr_ready;
-  logic [`BZ_HID_W-1:0] twr_hid = '0;
-  logic [`BZ_SLA_W-1:0] twr_sla = '0;
-  logic [`BZ_DB_W-1:0] twr_line = '0;
-  logic twr_release = 1'b0;
-  logic rwr_valid = 1'b0;
-  logic rwr_ready;
-  logic [`BZ_HID_W-1:0] rwr_hid = '0;
-  logic [`BZ_SLA_W-1:0] rwr_sla = '0;
-  logic [`BZ_DB_W-1:0] rwr_line = '0;
-  logic rwr_release = 1'b0;
+  logic mem_write_valid = 1'b0;
+  logic mem_write_ready;
+  logic [`BZ_HID_W-1:0] mem_write_hid = '0;
+  logic [`BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr = '0;
+  logic [`BZ_DB_W-1:0] mem_write_line = '0;
+  logic mem_write_release = 1'b0;
+  logic recall_write_valid = 1'b0;
+  logic recall_write_ready;
+  logic [`BZ_HID_W-1:0] recall_write_hid = '0;
+  logic [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr = '0;
+  logic [`BZ_DB_W-1:0] recall_write_line = '0;
+  logic recall_write_release = 1'b0;
   logic wr_acc_valid;
   logic [`BZ_HID_W-1:0] wr_acc_hid;
   logic wr_read_valid;
@@ -91,20 +91,20 @@ module bz_mp_tb;
   logic str_ready = 1'b0;
   logic [`BZ_DAT_W-1:0] str_flit;
 
-  logic bw_valid;
-  logic bw_ready = 1'b0;
-  logic [`BZ_DB_W-1:0] bw_line;
-  logic bw_beat;
-  logic [`BZ_DATA_W-1:0] bw_data;
-  logic bw_err;
-  logic br_valid;
-  logic br_ready = 1'b0;
-  logic [`BZ_DB_W-1:0] br_line;
-  logic br_beat;
-  logic br_release;
-  logic br_rvalid = 1'b0;
-  logic [`BZ_DATA_W-1:0] br_data = '0;
-  logic [`BZ_STRB_W-1:0] br_strb = '0;
+  logic buffer_write_valid;
+  logic buffer_write_ready = 1'b0;
+  logic [`BZ_DB_W-1:0] buffer_write_line;
+  logic buffer_write_beat;
+  logic [`BZ_DATA_W-1:0] buffer_write_data;
+  logic buffer_write_err;
+  logic buffer_read_valid;
+  logic buffer_read_ready = 1'b0;
+  logic [`BZ_DB_W-1:0] buffer_read_line;
+  logic buffer_read_beat;
+  logic buffer_read_release;
+  logic buffer_read_rvalid = 1'b0;
+  logic [`BZ_DATA_W-1:0] buffer_read_data = '0;
+  logic [`BZ_STRB_W-1:0] buffer_read_strb = '0;
 
   bz_mem_port u_dut (
       .clk          (clk),
@@ -142,7 +142,7 @@ module bz_mp_tb;
       .rd_valid     (rd_valid),
       .rd_ready     (rd_ready),
       .rd_hid       (rd_hid),
-      .rd_sla       (rd_sla),
+      .rd_slice_addr       (rd_slice_addr),
       .rd_to_buf    (rd_to_buf),
       .rd_line      (rd_line),
       .rd_tgt       (rd_tgt),
@@ -153,18 +153,18 @@ module bz_mp_tb;
       .rd_done_err  (rd_done_err),
       .rd_done_la   (rd_done_la),
       .rd_err_valid (rd_err_valid),
-      .twr_valid    (twr_valid),
-      .twr_ready    (twr_ready),
-      .twr_hid      (twr_hid),
-      .twr_sla      (twr_sla),
-      .twr_line     (twr_line),
-      .twr_release  (twr_release),
-      .rwr_valid    (rwr_valid),
-      .rwr_ready    (rwr_ready),
-      .rwr_hid      (rwr_hid),
-      .rwr_sla      (rwr_sla),
-      .rwr_line     (rwr_line),
-      .rwr_release  (rwr_release),
+      .mem_write_valid    (mem_write_valid),
+      .mem_write_ready    (mem_write_ready),
+      .mem_write_hid      (mem_write_hid),
+      .mem_write_slice_addr      (mem_write_slice_addr),
+      .mem_write_line     (mem_write_line),
+      .mem_write_release  (mem_write_release),
+      .recall_write_valid    (recall_write_valid),
+      .recall_write_ready    (recall_write_ready),
+      .recall_write_hid      (recall_write_hid),
+      .recall_write_slice_addr      (recall_write_slice_addr),
+      .recall_write_line     (recall_write_line),
+      .recall_write_release  (recall_write_release),
       .wr_acc_valid (wr_acc_valid),
       .wr_acc_hid   (wr_acc_hid),
       .wr_read_valid(wr_read_valid),
@@ -177,20 +177,20 @@ module bz_mp_tb;
       .str_valid    (str_valid),
       .str_ready    (str_ready),
       .str_flit     (str_flit),
-      .bw_valid     (bw_valid),
-      .bw_ready     (bw_ready),
-      .bw_line      (bw_line),
-      .bw_beat      (bw_beat),
-      .bw_data      (bw_data),
-      .bw_err       (bw_err),
-      .br_valid     (br_valid),
-      .br_ready     (br_ready),
-      .br_line      (br_line),
-      .br_beat      (br_beat),
-      .br_release   (br_release),
-      .br_rvalid    (br_rvalid),
-      .br_data      (br_data),
-      .br_strb      (br_strb)
+      .buffer_write_valid     (buffer_write_valid),
+      .buffer_write_ready     (buffer_write_ready),
+      .buffer_write_line      (buffer_write_line),
+      .buffer_write_beat      (buffer_write_beat),
+      .buffer_write_data      (buffer_write_data),
+      .buffer_write_err       (buffer_write_err),
+      .buffer_read_valid     (buffer_read_valid),
+      .buffer_read_ready     (buffer_read_ready),
+      .buffer_read_line      (buffer_read_line),
+      .buffer_read_beat      (buffer_read_beat),
+      .buffer_read_release   (buffer_read_release),
+      .buffer_read_rvalid    (buffer_read_rvalid),
+      .buffer_read_data      (buffer_read_data),
+      .buffer_read_strb      (buffer_read_strb)
   );
 
   // error bookkeeping
@@ -210,10 +210,10 @@ module bz_mp_tb;
     return s;
   endfunction
 
-  function automatic line_t initial_line(sla_t sla);
+  function automatic line_t initial_line(slice_addr_t slice_addr);
     line_t v;
     for (int w = 0; w < 16; w++)
-    v[w*32+:32] = sla[31:0] * 32'h9e3779b1 + w * 32'h01000193 + 32'h5a5a;
+    v[w*32+:32] = slice_addr[31:0] * 32'h9e3779b1 + w * 32'h01000193 + 32'h5a5a;
     return v;
   endfunction
 
@@ -230,8 +230,8 @@ module bz_mp_tb;
   int w_rate = 100;
   int b_rate = 100;
   int str_rate = 100;
-  int bw_rate = 100;
-  int br_rate = 100;
+  int buffer_write_rate = 100;
+  int buffer_read_rate = 100;
   int req_rate = 100;
   int lat_min = 10;
   int lat_max = 10;
@@ -239,8 +239,8 @@ module bz_mp_tb;
   int b_lat_max = 5;
   bit b_hold = 1'b0;
   bit r_interleave = 1'b0;
-  bit [1:0] rd_err_cfg[sla_t];
-  bit wr_err_cfg[sla_t];
+  bit [1:0] rd_err_cfg[slice_addr_t];
+  bit wr_err_cfg[slice_addr_t];
 
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
@@ -251,22 +251,22 @@ module bz_mp_tb;
   endfunction
 
   // reference state: memory in the order writes were accepted
-  line_t ref_mem[sla_t];
-  line_t mem[sla_t];
-  sla_t written[$];
+  line_t ref_mem[slice_addr_t];
+  line_t mem[slice_addr_t];
+  slice_addr_t written[$];
 
-  function automatic line_t ref_line(sla_t sla);
-    return ref_mem.exists(sla) ? ref_mem[sla] : initial_line(sla);
+  function automatic line_t ref_line(slice_addr_t slice_addr);
+    return ref_mem.exists(slice_addr) ? ref_mem[slice_addr] : initial_line(slice_addr);
   endfunction
 
-  function automatic line_t mem_line(sla_t sla);
-    return mem.exists(sla) ? mem[sla] : initial_line(sla);
+  function automatic line_t mem_line(slice_addr_t slice_addr);
+    return mem.exists(slice_addr) ? mem[slice_addr] : initial_line(slice_addr);
   endfunction
 
   // request queues toward the dut
   typedef struct {
     int   hid;
-    sla_t sla;
+    slice_addr_t slice_addr;
     bit   to_buf;
     int   line;
     int   tgt;
@@ -276,19 +276,19 @@ module bz_mp_tb;
 
   typedef struct {
     int   hid;
-    sla_t sla;
+    slice_addr_t slice_addr;
     int   line;
     bit   release_line;
   } wr_req_t;
 
   rd_req_t rd_q [$];
-  wr_req_t twr_q[$];
-  wr_req_t rwr_q[$];
+  wr_req_t mem_write_q[$];
+  wr_req_t recall_write_q[$];
 
   // expected state per home id
   typedef struct {
     bit    busy;
-    sla_t  sla;
+    slice_addr_t  slice_addr;
     bit    to_buf;
     int    line;
     int    tgt;
@@ -305,7 +305,7 @@ module bz_mp_tb;
     bit    acc;
     bit    b_seen;
     bit    b_err;
-    sla_t  sla;
+    slice_addr_t  slice_addr;
     int    line;
     bit    release_line;
     line_t data;
@@ -320,7 +320,7 @@ module bz_mp_tb;
   int db_reads[LINES];
 
   // per-line discipline of the requesters: one operation in flight per line
-  bit line_busy[sla_t];
+  bit line_busy[slice_addr_t];
   bit rd_issued[HIDS];
   bit wr_issued[HIDS];
 
@@ -346,7 +346,7 @@ module bz_mp_tb;
     if (rd_q.size() > 0 && (rd_valid || chance(req_rate))) begin
       rd_valid  <= 1'b1;
       rd_hid    <= rd_q[0].hid[`BZ_HID_W-1:0];
-      rd_sla    <= rd_q[0].sla;
+      rd_slice_addr    <= rd_q[0].slice_addr;
       rd_to_buf <= rd_q[0].to_buf;
       rd_line   <= rd_q[0].line[`BZ_DB_W-1:0];
       rd_tgt    <= rd_q[0].tgt[`BZ_AGENT_W-1:0];
@@ -355,23 +355,23 @@ module bz_mp_tb;
     end else begin
       rd_valid <= 1'b0;
     end
-    if (twr_q.size() > 0 && (twr_valid || chance(req_rate))) begin
-      twr_valid   <= 1'b1;
-      twr_hid     <= twr_q[0].hid[`BZ_HID_W-1:0];
-      twr_sla     <= twr_q[0].sla;
-      twr_line    <= twr_q[0].line[`BZ_DB_W-1:0];
-      twr_release <= twr_q[0].release_line;
+    if (mem_write_q.size() > 0 && (mem_write_valid || chance(req_rate))) begin
+      mem_write_valid   <= 1'b1;
+      mem_write_hid     <= mem_write_q[0].hid[`BZ_HID_W-1:0];
+      mem_write_slice_addr     <= mem_write_q[0].slice_addr;
+      mem_write_line    <= mem_write_q[0].line[`BZ_DB_W-1:0];
+      mem_write_release <= mem_write_q[0].release_line;
     end else begin
-      twr_valid <= 1'b0;
+      mem_write_valid <= 1'b0;
     end
-    if (rwr_q.size() > 0 && (rwr_valid || chance(req_rate))) begin
-      rwr_valid   <= 1'b1;
-      rwr_hid     <= rwr_q[0].hid[`BZ_HID_W-1:0];
-      rwr_sla     <= rwr_q[0].sla;
-      rwr_line    <= rwr_q[0].line[`BZ_DB_W-1:0];
-      rwr_release <= rwr_q[0].release_line;
+    if (recall_write_q.size() > 0 && (recall_write_valid || chance(req_rate))) begin
+      recall_write_valid   <= 1'b1;
+      recall_write_hid     <= recall_write_q[0].hid[`BZ_HID_W-1:0];
+      recall_write_slice_addr     <= recall_write_q[0].slice_addr;
+      recall_write_line    <= recall_write_q[0].line[`BZ_DB_W-1:0];
+      recall_write_release <= recall_write_q[0].release_line;
     end else begin
-      rwr_valid <= 1'b0;
+      recall_write_valid <= 1'b0;
     end
   end
 
@@ -380,7 +380,7 @@ module bz_mp_tb;
     wr_exp[w.hid].busy = 1'b1;
     wr_exp[w.hid].acc = 1'b0;
     wr_exp[w.hid].b_seen = 1'b0;
-    wr_exp[w.hid].sla = w.sla;
+    wr_exp[w.hid].slice_addr = w.slice_addr;
     wr_exp[w.hid].line = w.line;
     wr_exp[w.hid].release_line = w.release_line;
     wr_exp[w.hid].data = db[w.line];
@@ -392,25 +392,25 @@ module bz_mp_tb;
       if (debug) $display("[%0d] rd take hid %0d", cycle, r.hid);
       if (rd_exp[r.hid].busy) fail($sformatf("read hid %0d issued twice", r.hid));
       rd_exp[r.hid].busy = 1'b1;
-      rd_exp[r.hid].sla = r.sla;
+      rd_exp[r.hid].slice_addr = r.slice_addr;
       rd_exp[r.hid].to_buf = r.to_buf;
       rd_exp[r.hid].line = r.line;
       rd_exp[r.hid].tgt = r.tgt;
       rd_exp[r.hid].txn = r.txn;
       rd_exp[r.hid].grant = r.grant;
-      rd_exp[r.hid].data = ref_line(r.sla);
-      rd_exp[r.hid].errm = rd_err_cfg.exists(r.sla) ? rd_err_cfg[r.sla] : 2'b00;
+      rd_exp[r.hid].data = ref_line(r.slice_addr);
+      rd_exp[r.hid].errm = rd_err_cfg.exists(r.slice_addr) ? rd_err_cfg[r.slice_addr] : 2'b00;
       rd_exp[r.hid].beats = 0;
       rd_exp[r.hid].acc_cycle = cycle;
     end
-    if (rst_n && twr_valid && twr_ready) write_taken(twr_q.pop_front());
-    if (rst_n && rwr_valid && rwr_ready) write_taken(rwr_q.pop_front());
+    if (rst_n && mem_write_valid && mem_write_ready) write_taken(mem_write_q.pop_front());
+    if (rst_n && recall_write_valid && recall_write_ready) write_taken(recall_write_q.pop_front());
   end
 
   // axi slave: out-of-order reads and writes, write visible at its b
   typedef struct {
     int    id;
-    sla_t  sla;
+    slice_addr_t  slice_addr;
     longint ready;
     line_t data;
     bit [1:0] errm;
@@ -419,7 +419,7 @@ module bz_mp_tb;
 
   typedef struct {
     int    id;
-    sla_t  sla;
+    slice_addr_t  slice_addr;
     line_t data;
     logic [63:0] strb;
     int    beats;
@@ -437,11 +437,11 @@ module bz_mp_tb;
   wjob_t aw_q[$];
   wjob_t b_q[$];
   wbeat_t w_beats[$];
-  int w_out[sla_t];
+  int w_out[slice_addr_t];
   int r_sel = -1;
   int b_sel = -1;
 
-  function automatic sla_t sla_of(logic [`BZ_PA_W-1:0] addr);
+  function automatic slice_addr_t slice_addr_of(logic [`BZ_PA_W-1:0] addr);
     logic [`BZ_LA_W-1:0] la = addr[`BZ_PA_W-1:`BZ_OFF_W];
     if (addr[`BZ_OFF_W-1:0] != '0) fail("address not line aligned");
     if (slice_of(la) != slice_id) fail($sformatf("address %h does not hash to the slice", addr));
@@ -453,13 +453,13 @@ module bz_mp_tb;
     if (rst_n && m_axi_arvalid && m_axi_arready) begin
       rjob_t j;
       j.id  = int'(m_axi_arid);
-      j.sla = sla_of(m_axi_araddr);
+      j.slice_addr = slice_addr_of(m_axi_araddr);
       if (m_axi_arlen != 8'd1 || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01)
         fail("AR burst shape");
-      if (w_out.exists(j.sla) && w_out[j.sla] > 0)
-        fail($sformatf("AR id %0d to line %h with a write outstanding", j.id, j.sla));
-      j.data  = mem_line(j.sla);
-      j.errm  = rd_err_cfg.exists(j.sla) ? rd_err_cfg[j.sla] : 2'b00;
+      if (w_out.exists(j.slice_addr) && w_out[j.slice_addr] > 0)
+        fail($sformatf("AR id %0d to line %h with a write outstanding", j.id, j.slice_addr));
+      j.data  = mem_line(j.slice_addr);
+      j.errm  = rd_err_cfg.exists(j.slice_addr) ? rd_err_cfg[j.slice_addr] : 2'b00;
       j.ready = cycle + latency(lat_min, lat_max);
       j.beat  = 0;
       r_wait.push_back(j);
@@ -470,12 +470,12 @@ module bz_mp_tb;
     if (rst_n && m_axi_awvalid && m_axi_awready) begin
       wjob_t j;
       j.id  = int'(m_axi_awid);
-      j.sla = sla_of(m_axi_awaddr);
+      j.slice_addr = slice_addr_of(m_axi_awaddr);
       if (m_axi_awlen != 8'd1 || m_axi_awsize != 3'd5 || m_axi_awburst != 2'b01)
         fail("AW burst shape");
-      if (w_out.exists(j.sla) && w_out[j.sla] > 0)
-        fail($sformatf("AW id %0d to line %h with a write outstanding", j.id, j.sla));
-      w_out[j.sla] = w_out.exists(j.sla) ? w_out[j.sla] + 1 : 1;
+      if (w_out.exists(j.slice_addr) && w_out[j.slice_addr] > 0)
+        fail($sformatf("AW id %0d to line %h with a write outstanding", j.id, j.slice_addr));
+      w_out[j.slice_addr] = w_out.exists(j.slice_addr) ? w_out[j.slice_addr] + 1 : 1;
       j.beats = 0;
       j.data = '0;
       j.strb = '0;
@@ -513,13 +513,13 @@ module bz_mp_tb;
     end
     if (rst_n && m_axi_bvalid && m_axi_bready) begin
       automatic wjob_t j = b_q[b_sel];
-      automatic line_t old = mem_line(j.sla);
+      automatic line_t old = mem_line(j.slice_addr);
       for (int k = 0; k < 64; k++) if (j.strb[k]) old[k*8+:8] = j.data[k*8+:8];
-      mem[j.sla] = old;
-      w_out[j.sla]--;
+      mem[j.slice_addr] = old;
+      w_out[j.slice_addr]--;
       if (!wr_exp[j.id].busy) fail($sformatf("B for id %0d without a write", j.id));
       wr_exp[j.id].b_seen = 1'b1;
-      wr_exp[j.id].b_err  = wr_err_cfg.exists(j.sla);
+      wr_exp[j.id].b_err  = wr_err_cfg.exists(j.slice_addr);
       b_q.delete(b_sel);
       b_sel = -1;
     end
@@ -589,59 +589,59 @@ module bz_mp_tb;
     if (b_sel >= 0) begin
       m_axi_bvalid <= 1'b1;
       m_axi_bid    <= b_q[b_sel].id[`BZ_HID_W-1:0];
-      m_axi_bresp  <= wr_err_cfg.exists(b_q[b_sel].sla) ? 2'b10 : 2'b00;
+      m_axi_bresp  <= wr_err_cfg.exists(b_q[b_sel].slice_addr) ? 2'b10 : 2'b00;
     end else begin
       m_axi_bvalid <= 1'b0;
     end
   end
 
   // data buffer model: reads answer one cycle later, fills land in lines
-  bit br_pending = 1'b0;
-  int br_pending_line;
-  int br_pending_beat;
+  bit buffer_read_pending = 1'b0;
+  int buffer_read_pending_line;
+  int buffer_read_pending_beat;
 
   always @(posedge clk) begin
-    if (rst_n && br_valid && br_ready) begin
-      automatic int l = int'(br_line);
+    if (rst_n && buffer_read_valid && buffer_read_ready) begin
+      automatic int l = int'(buffer_read_line);
       if (!db_busy[l]) fail($sformatf("write-out read of free line %0d", l));
-      if (br_release && !br_beat) fail("release on beat 0");
-      if (br_release) db_reads[l] = -1;
+      if (buffer_read_release && !buffer_read_beat) fail("release on beat 0");
+      if (buffer_read_release) db_reads[l] = -1;
       else if (db_reads[l] >= 0) db_reads[l]++;
-      br_pending = 1'b1;
-      br_pending_line = l;
-      br_pending_beat = int'(br_beat);
+      buffer_read_pending = 1'b1;
+      buffer_read_pending_line = l;
+      buffer_read_pending_beat = int'(buffer_read_beat);
     end else begin
-      br_pending = 1'b0;
+      buffer_read_pending = 1'b0;
     end
-    if (rst_n && bw_valid && bw_ready) begin
-      automatic int l = int'(bw_line);
+    if (rst_n && buffer_write_valid && buffer_write_ready) begin
+      automatic int l = int'(buffer_write_line);
       automatic int h = -1;
       for (int k = 0; k < HIDS; k++)
       if (rd_exp[k].busy && rd_exp[k].to_buf && rd_exp[k].line == l) h = k;
       if (h < 0) begin
         fail($sformatf("fill of line %0d that no read expects", l));
       end else begin
-        automatic bit exp_err = rd_exp[h].errm[0] || (bw_beat && rd_exp[h].errm[1]);
-        if (int'(bw_beat) != rd_exp[h].beats) fail($sformatf("fill beat order, hid %0d", h));
-        if (bw_data != rd_exp[h].data[bw_beat*256+:256]) fail($sformatf("fill data, hid %0d", h));
-        if (bw_err != exp_err) fail($sformatf("fill err, hid %0d", h));
-        db[l][bw_beat*256+:256] = bw_data;
+        automatic bit exp_err = rd_exp[h].errm[0] || (buffer_write_beat && rd_exp[h].errm[1]);
+        if (int'(buffer_write_beat) != rd_exp[h].beats) fail($sformatf("fill beat order, hid %0d", h));
+        if (buffer_write_data != rd_exp[h].data[buffer_write_beat*256+:256]) fail($sformatf("fill data, hid %0d", h));
+        if (buffer_write_err != exp_err) fail($sformatf("fill err, hid %0d", h));
+        db[l][buffer_write_beat*256+:256] = buffer_write_data;
         rd_exp[h].beats++;
       end
     end
   end
 
   always @(negedge clk) begin
-    br_ready  <= chance(br_rate);
-    bw_ready  <= chance(bw_rate);
+    buffer_read_ready  <= chance(buffer_read_rate);
+    buffer_write_ready  <= chance(buffer_write_rate);
     str_ready <= chance(str_rate);
-    if (br_pending) begin
-      br_rvalid <= 1'b1;
-      br_data   <= db[br_pending_line][br_pending_beat*256+:256];
-      br_strb   <= '1;
+    if (buffer_read_pending) begin
+      buffer_read_rvalid <= 1'b1;
+      buffer_read_data   <= db[buffer_read_pending_line][buffer_read_pending_beat*256+:256];
+      buffer_read_strb   <= '1;
     end else begin
-      br_rvalid <= 1'b0;
-      br_data   <= random_line();
+      buffer_read_rvalid <= 1'b0;
+      buffer_read_data   <= random_line();
     end
   end
 
@@ -688,12 +688,12 @@ module bz_mp_tb;
         if (rd_exp[h].beats != 2) fail($sformatf("read done before both beats, hid %0d", h));
         if (rd_done_err != (rd_exp[h].errm != 2'b00)) fail($sformatf("read done err, hid %0d", h));
         if (rd_err_valid != (rd_exp[h].errm != 2'b00)) fail($sformatf("read error pulse, hid %0d", h));
-        if (rd_done_la[`BZ_LA_W-1-:`BZ_SLA_W] != rd_exp[h].sla || slice_of(rd_done_la) != slice_id)
+        if (rd_done_la[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] != rd_exp[h].slice_addr || slice_of(rd_done_la) != slice_id)
           fail($sformatf("read done line address %h, hid %0d", rd_done_la, h));
         if (rd_exp[h].to_buf) db_busy[rd_exp[h].line] = 1'b0;
         rd_exp[h].busy = 1'b0;
         rd_issued[h]   = 1'b0;
-        line_busy.delete(rd_exp[h].sla);
+        line_busy.delete(rd_exp[h].slice_addr);
         reads_done++;
       end
     end
@@ -727,7 +727,7 @@ module bz_mp_tb;
       end else begin
         if (wr_done_err != wr_exp[h].b_err) fail($sformatf("write done err, hid %0d", h));
         if (wr_err_valid != wr_exp[h].b_err) fail($sformatf("write error pulse, hid %0d", h));
-        if (wr_done_la[`BZ_LA_W-1-:`BZ_SLA_W] != wr_exp[h].sla || slice_of(wr_done_la) != slice_id)
+        if (wr_done_la[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] != wr_exp[h].slice_addr || slice_of(wr_done_la) != slice_id)
           fail($sformatf("write done line address %h, hid %0d", wr_done_la, h));
         if (wr_exp[h].release_line && db_reads[wr_exp[h].line] != -1)
           fail($sformatf("line %0d of hid %0d never released", wr_exp[h].line, h));
@@ -743,9 +743,9 @@ module bz_mp_tb;
   // requester helpers
   function automatic void accept_write(int h);
     wr_exp[h].acc = 1'b1;
-    ref_mem[wr_exp[h].sla] = wr_exp[h].data;
-    written.push_back(wr_exp[h].sla);
-    line_busy.delete(wr_exp[h].sla);
+    ref_mem[wr_exp[h].slice_addr] = wr_exp[h].data;
+    written.push_back(wr_exp[h].slice_addr);
+    line_busy.delete(wr_exp[h].slice_addr);
     writes_acc++;
   endfunction
 
@@ -764,10 +764,10 @@ module bz_mp_tb;
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic issue_read(int hid, sla_t sla, bit to_buf);
+  task automatic issue_read(int hid, slice_addr_t slice_addr, bit to_buf);
     rd_req_t r;
     r.hid = hid;
-    r.sla = sla;
+    r.slice_addr = slice_addr;
     r.to_buf = to_buf;
     r.line = 0;
     if (to_buf) begin
@@ -782,15 +782,15 @@ module bz_mp_tb;
     r.tgt = $urandom_range(`BZ_AGENTS - 1);
     r.txn = $urandom_range(15);
     r.grant = $urandom_range(3);
-    line_busy[sla] = 1'b1;
+    line_busy[slice_addr] = 1'b1;
     rd_issued[hid] = 1'b1;
     rd_q.push_back(r);
   endtask
 
-  task automatic issue_write(int hid, sla_t sla, bit release_line, bit recall);
+  task automatic issue_write(int hid, slice_addr_t slice_addr, bit release_line, bit recall);
     wr_req_t w;
     w.hid = hid;
-    w.sla = sla;
+    w.slice_addr = slice_addr;
     w.release_line = release_line;
     w.line = free_db_line();
     while (w.line < 0) begin
@@ -800,14 +800,14 @@ module bz_mp_tb;
     db_busy[w.line] = 1'b1;
     db_reads[w.line] = 0;
     db[w.line] = random_line();
-    line_busy[sla] = 1'b1;
+    line_busy[slice_addr] = 1'b1;
     wr_issued[hid] = 1'b1;
-    if (recall) rwr_q.push_back(w);
-    else twr_q.push_back(w);
+    if (recall) recall_write_q.push_back(w);
+    else mem_write_q.push_back(w);
   endtask
 
   function automatic bit idle();
-    if (rd_q.size() || twr_q.size() || rwr_q.size()) return 1'b0;
+    if (rd_q.size() || mem_write_q.size() || recall_write_q.size()) return 1'b0;
     for (int h = 0; h < HIDS; h++) if (rd_exp[h].busy || wr_exp[h].busy) return 1'b0;
     return 1'b1;
   endfunction
@@ -844,10 +844,10 @@ module bz_mp_tb;
     end
   endfunction
 
-  function automatic sla_t rand_sla(int range);
-    sla_t s;
+  function automatic slice_addr_t rand_slice_addr(int range);
+    slice_addr_t s;
     s = {$urandom, $urandom};
-    if (range > 0) s = sla_t'($urandom_range(range - 1)) + sla_t'(36'h123_4560);
+    if (range > 0) s = slice_addr_t'($urandom_range(range - 1)) + slice_addr_t'(36'h123_4560);
     return s;
   endfunction
 
@@ -858,8 +858,8 @@ module bz_mp_tb;
     w_rate   = pct;
     b_rate   = pct;
     str_rate = pct;
-    bw_rate  = pct;
-    br_rate  = pct;
+    buffer_write_rate  = pct;
+    buffer_read_rate  = pct;
     req_rate = pct;
   endfunction
 
@@ -878,7 +878,7 @@ module bz_mp_tb;
   endtask
 
   task automatic t_read_basic();
-    for (int k = 0; k < 8; k++) issue_read(k, rand_sla(0), 1'b0);
+    for (int k = 0; k < 8; k++) issue_read(k, rand_slice_addr(0), 1'b0);
     wait_idle(TIMEOUT);
     if (reads_done != 8) fail($sformatf("%0d of 8 reads done", reads_done));
   endtask
@@ -887,7 +887,7 @@ module bz_mp_tb;
     longint acc;
     longint ar;
     wait_cycles(4);
-    issue_read(3, rand_sla(0), 1'b0);
+    issue_read(3, rand_slice_addr(0), 1'b0);
     while (!(rd_valid && rd_ready)) @(posedge clk);
     acc = cycle;
     while (!m_axi_arvalid) @(posedge clk);
@@ -899,15 +899,15 @@ module bz_mp_tb;
 
   task automatic t_read_to_buf();
     set_rates(70);
-    for (int k = 0; k < 12; k++) issue_read(k, rand_sla(0), 1'b1);
+    for (int k = 0; k < 12; k++) issue_read(k, rand_slice_addr(0), 1'b1);
     wait_idle(TIMEOUT);
     set_rates(100);
   endtask
 
   task automatic t_write_basic();
     set_rates(70);
-    for (int k = 0; k < 6; k++) issue_write(k, rand_sla(0), k[0], 1'b0);
-    for (int k = 0; k < 6; k++) issue_write(recall_hid(k), rand_sla(0), 1'b1, 1'b1);
+    for (int k = 0; k < 6; k++) issue_write(k, rand_slice_addr(0), k[0], 1'b0);
+    for (int k = 0; k < 6; k++) issue_write(recall_hid(k), rand_slice_addr(0), 1'b1, 1'b1);
     wait_idle(TIMEOUT);
     check_memory();
     set_rates(100);
@@ -916,26 +916,26 @@ module bz_mp_tb;
   // with the buffer read port held, a kept-line write enters the table but is not accepted
   task automatic t_kept_accept();
     set_rates(100);
-    br_rate = 0;
-    issue_write(3, rand_sla(0), 1'b0, 1'b0);
-    issue_write(4, rand_sla(0), 1'b1, 1'b0);
+    buffer_read_rate = 0;
+    issue_write(3, rand_slice_addr(0), 1'b0, 1'b0);
+    issue_write(4, rand_slice_addr(0), 1'b1, 1'b0);
     wait_cycles(40);
     if (!wr_exp[4].acc) fail("released-line write not accepted at issue");
     if (wr_exp[3].acc) fail("kept-line write accepted before its line was read");
-    br_rate = 100;
+    buffer_read_rate = 100;
     wait_idle(TIMEOUT);
     check_memory();
   endtask
 
   task automatic t_raw();
-    sla_t   s = rand_sla(0);
+    slice_addr_t   s = rand_slice_addr(0);
     longint b_cycle;
     b_lat_min = 120;
     b_lat_max = 120;
     issue_write(5, s, 1'b1, 1'b0);
     wait_acc(5);
     issue_read(6, s, 1'b0);
-    issue_read(7, rand_sla(0), 1'b0);
+    issue_read(7, rand_slice_addr(0), 1'b0);
     wait_hid_read(6);
     if (!wr_exp[5].b_seen && wr_exp[5].busy) fail("read finished before the write response");
     wait_idle(TIMEOUT);
@@ -944,9 +944,9 @@ module bz_mp_tb;
   endtask
 
   task automatic t_pass();
-    sla_t s = rand_sla(0);
-    sla_t o = rand_sla(0);
-    while (o == s) o = rand_sla(0);
+    slice_addr_t s = rand_slice_addr(0);
+    slice_addr_t o = rand_slice_addr(0);
+    while (o == s) o = rand_slice_addr(0);
     b_lat_min = 120;
     b_lat_max = 120;
     issue_write(5, s, 1'b1, 1'b0);
@@ -966,11 +966,11 @@ module bz_mp_tb;
 
   // two reads held by same-line writes must not hold a read of a third line
   task automatic t_two_parked();
-    sla_t s1 = rand_sla(0);
-    sla_t s2 = rand_sla(0);
-    sla_t o = rand_sla(0);
-    while (s2 == s1) s2 = rand_sla(0);
-    while (o == s1 || o == s2) o = rand_sla(0);
+    slice_addr_t s1 = rand_slice_addr(0);
+    slice_addr_t s2 = rand_slice_addr(0);
+    slice_addr_t o = rand_slice_addr(0);
+    while (s2 == s1) s2 = rand_slice_addr(0);
+    while (o == s1 || o == s2) o = rand_slice_addr(0);
     b_lat_min = 150;
     b_lat_max = 150;
     issue_write(5, s1, 1'b1, 1'b0);
@@ -990,7 +990,7 @@ module bz_mp_tb;
   endtask
 
   task automatic t_waw();
-    sla_t s = rand_sla(0);
+    slice_addr_t s = rand_slice_addr(0);
     b_lat_min = 60;
     b_lat_max = 60;
     issue_write(8, s, 1'b1, 1'b0);
@@ -1007,7 +1007,7 @@ module bz_mp_tb;
   task automatic t_table_full();
     int acc_before = writes_acc;
     b_hold = 1'b1;
-    for (int k = 0; k < 20; k++) issue_write(k + 10, rand_sla(0), 1'b1, 1'b0);
+    for (int k = 0; k < 20; k++) issue_write(k + 10, rand_slice_addr(0), 1'b1, 1'b0);
     wait_cycles(300);
     if (writes_acc - acc_before != TABLE_N)
       fail($sformatf(
@@ -1028,7 +1028,7 @@ module bz_mp_tb;
     b_lat_max = 60;
     set_rates(80);
     r_interleave = 1'b1;
-    for (int k = 0; k < 48; k++) issue_read(k, rand_sla(0), k % 5 == 0);
+    for (int k = 0; k < 48; k++) issue_read(k, rand_slice_addr(0), k % 5 == 0);
     wait_idle(TIMEOUT);
     r_interleave = 1'b0;
     set_rates(100);
@@ -1051,7 +1051,7 @@ module bz_mp_tb;
     ar_count  = 0;
     wait_cycles(2);
     low_before = rready_low;
-    for (int k = 0; k < n; k++) issue_read(k, rand_sla(0), 1'b0);
+    for (int k = 0; k < n; k++) issue_read(k, rand_slice_addr(0), 1'b0);
     wait_idle(TIMEOUT);
     if (last_ar - first_ar + 1 != n)
       fail($sformatf("%0d AR in %0d cycles", n, last_ar - first_ar + 1));
@@ -1072,10 +1072,10 @@ module bz_mp_tb;
   endtask
 
   task automatic t_errors();
-    sla_t s0 = rand_sla(0);
-    sla_t s1 = rand_sla(0);
-    sla_t s2 = rand_sla(0);
-    sla_t s3 = rand_sla(0);
+    slice_addr_t s0 = rand_slice_addr(0);
+    slice_addr_t s1 = rand_slice_addr(0);
+    slice_addr_t s2 = rand_slice_addr(0);
+    slice_addr_t s3 = rand_slice_addr(0);
     rd_err_cfg[s0] = 2'b01;
     rd_err_cfg[s1] = 2'b10;
     rd_err_cfg[s2] = 2'b10;
@@ -1100,11 +1100,11 @@ module bz_mp_tb;
     for (int k = 0; k < ops; k++) begin
       int   kind = $urandom_range(9);
       int   hid;
-      sla_t s;
+      slice_addr_t s;
       int   tries = 0;
       // pick a line with nothing in flight from a small pool to force collisions
       do begin
-        s = rand_sla(24);
+        s = rand_slice_addr(24);
         tries++;
         if (tries > 50) begin
           @(posedge clk);

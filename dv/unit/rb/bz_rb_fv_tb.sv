@@ -12,7 +12,7 @@ module bz_rb_fv_tb;
   logic rcl_done_pick = 1'b0;
   logic free_req = 1'b0;
   logic [1:0] free_pick = '0;
-  logic dsp_ready = 1'b0;
+  logic dispatch_ready = 1'b0;
   int cycles;
   int dispatched;
 
@@ -29,7 +29,7 @@ module bz_rb_fv_tb;
       .rcl_done_pick (rcl_done_pick),
       .free_req      (free_req),
       .free_pick     (free_pick),
-      .dsp_ready     (dsp_ready)
+      .dispatch_ready(dispatch_ready)
   );
 
   initial begin
@@ -46,9 +46,9 @@ module bz_rb_fv_tb;
       rcl_done_pick <= 1'($urandom);
       free_req <= ($urandom_range(0, 2) == 0);
       free_pick <= 2'($urandom);
-      dsp_ready <= ($urandom_range(0, 2) != 0);
+      dispatch_ready <= ($urandom_range(0, 2) != 0);
       cycles++;
-      if (u_fv.dsp_valid && u_fv.dsp_ready) dispatched++;
+      if (u_fv.dispatch_valid && u_fv.dispatch_ready) dispatched++;
     end
     $display("  order_wrapper: %0d cycles, %0d dispatched", cycles, dispatched);
     if (dispatched > cycles / 50) $display("PASS order_wrapper");

@@ -15,114 +15,114 @@ module bz_rb_tb;
   logic [`BZ_ERR_W-1:0] in_err = '0;
   logic io_valid = 1'b0;
   logic io_ready;
-  logic [`BZ_SLA_W-1:0] io_sla = '0;
+  logic [`BZ_SLICE_ADDR_W-1:0] io_slice_addr = '0;
   logic [`BZ_PL_W-1:0] io_payload = '0;
-  logic drn_valid = 1'b0;
-  logic drn_ready;
-  logic [`BZ_SLA_W-1:0] drn_sla = '0;
-  logic [`BZ_PL_W-1:0] drn_payload = '0;
+  logic drain_valid = 1'b0;
+  logic drain_ready;
+  logic [`BZ_SLICE_ADDR_W-1:0] drain_slice_addr = '0;
+  logic [`BZ_PL_W-1:0] drain_payload = '0;
   logic [`BZ_RCL_N-1:0] rcl_valid = '0;
-  logic [`BZ_RCL_N*`BZ_SLA_W-1:0] rcl_sla = '0;
+  logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr = '0;
   logic rcl_done_valid = 1'b0;
   logic [`BZ_RCL_BITS-1:0] rcl_done_idx = '0;
-  logic dsp_valid;
-  logic dsp_ready = 1'b0;
-  logic [`BZ_RB_W-1:0] dsp_idx;
-  logic [`BZ_SLA_W-1:0] dsp_sla;
-  logic [`BZ_PL_W-1:0] dsp_payload;
+  logic dispatch_valid;
+  logic dispatch_ready = 1'b0;
+  logic [`BZ_RB_W-1:0] dispatch_idx;
+  logic [`BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr;
+  logic [`BZ_PL_W-1:0] dispatch_payload;
   logic free_valid = 1'b0;
   logic [`BZ_RB_W-1:0] free_idx = '0;
   logic free_credit = 1'b0;
-  logic crd_ret_valid = 1'b0;
-  logic [`BZ_AGENT_W-1:0] crd_ret_agent = '0;
-  logic [2:0] crd_ret_count = '0;
-  logic crd_valid;
-  logic crd_ready = 1'b0;
-  logic [`BZ_RSP_W-1:0] crd_flit;
+  logic credit_ret_valid = 1'b0;
+  logic [`BZ_AGENT_W-1:0] credit_ret_agent = '0;
+  logic [2:0] credit_ret_count = '0;
+  logic credit_valid;
+  logic credit_ready = 1'b0;
+  logic [`BZ_RSP_W-1:0] credit_flit;
   logic [`BZ_RB_N-1:0] rb_live;
 
   always #5 clk = ~clk;
 
   bz_req_buffer u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (init_done),
-      .in_valid      (in_valid),
-      .in_ready      (in_ready),
-      .in_flit       (in_flit),
-      .in_err        (in_err),
-      .io_valid      (io_valid),
-      .io_ready      (io_ready),
-      .io_sla        (io_sla),
-      .io_payload    (io_payload),
-      .drn_valid     (drn_valid),
-      .drn_ready     (drn_ready),
-      .drn_sla       (drn_sla),
-      .drn_payload   (drn_payload),
-      .rcl_valid     (rcl_valid),
-      .rcl_sla       (rcl_sla),
-      .rcl_done_valid(rcl_done_valid),
-      .rcl_done_idx  (rcl_done_idx),
-      .dsp_valid     (dsp_valid),
-      .dsp_ready     (dsp_ready),
-      .dsp_idx       (dsp_idx),
-      .dsp_sla       (dsp_sla),
-      .dsp_payload   (dsp_payload),
-      .free_valid    (free_valid),
-      .free_idx      (free_idx),
-      .free_credit   (free_credit),
-      .crd_ret_valid (crd_ret_valid),
-      .crd_ret_agent (crd_ret_agent),
-      .crd_ret_count (crd_ret_count),
-      .crd_valid     (crd_valid),
-      .crd_ready     (crd_ready),
-      .crd_flit      (crd_flit),
-      .rb_live       (rb_live)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (init_done),
+      .in_valid           (in_valid),
+      .in_ready           (in_ready),
+      .in_flit            (in_flit),
+      .in_err             (in_err),
+      .io_valid           (io_valid),
+      .io_ready           (io_ready),
+      .io_slice_addr      (io_slice_addr),
+      .io_payload         (io_payload),
+      .drain_valid        (drain_valid),
+      .drain_ready        (drain_ready),
+      .drain_slice_addr   (drain_slice_addr),
+      .drain_payload      (drain_payload),
+      .rcl_valid          (rcl_valid),
+      .rcl_slice_addr     (rcl_slice_addr),
+      .rcl_done_valid     (rcl_done_valid),
+      .rcl_done_idx       (rcl_done_idx),
+      .dispatch_valid     (dispatch_valid),
+      .dispatch_ready     (dispatch_ready),
+      .dispatch_idx       (dispatch_idx),
+      .dispatch_slice_addr(dispatch_slice_addr),
+      .dispatch_payload   (dispatch_payload),
+      .free_valid         (free_valid),
+      .free_idx           (free_idx),
+      .free_credit        (free_credit),
+      .credit_ret_valid   (credit_ret_valid),
+      .credit_ret_agent   (credit_ret_agent),
+      .credit_ret_count   (credit_ret_count),
+      .credit_valid       (credit_valid),
+      .credit_ready       (credit_ready),
+      .credit_flit        (credit_flit),
+      .rb_live            (rb_live)
   );
 
   // stimulus items and reference model records
   typedef struct {
-    logic [`BZ_SLA_W-1:0] sla;
-    logic [`BZ_OP_W-1:0]  op;
-    logic [5:0]           off;
-    logic [`BZ_ERR_W-1:0] err;
-    int                   more;
+    logic [`BZ_SLICE_ADDR_W-1:0] slice_addr;
+    logic [`BZ_OP_W-1:0]         op;
+    logic [5:0]                  off;
+    logic [`BZ_ERR_W-1:0]        err;
+    int                          more;
   } item_t;
 
   typedef struct {
-    longint               seq;
-    logic [`BZ_SLA_W-1:0] sla;
-    logic [`BZ_PL_W-1:0]  pl;
-    int                   kind;
-    int                   agent;
-    bit                   shared;
-    bit                   blocked;
-    int                   blk;
-    bit                   disp;
-    int                   idx;
-    int                   ready_cnt;
-    longint               t_acc;
+    longint                      seq;
+    logic [`BZ_SLICE_ADDR_W-1:0] slice_addr;
+    logic [`BZ_PL_W-1:0]         pl;
+    int                          kind;
+    int                          agent;
+    bit                          shared;
+    bit                          blocked;
+    int                          block;
+    bit                          disp;
+    int                          idx;
+    int                          ready_cnt;
+    longint                      t_acc;
   } rec_t;
 
   // knobs
   int n_trk;
   int lat_min;
   int lat_max;
-  int dsp_stall;
-  int crd_stall;
+  int dispatch_stall;
+  int credit_stall;
   int send_pct;
   int fc_pct;
   bit io_on;
-  bit drn_on;
+  bit drain_on;
   int io_pct;
-  int drn_pct;
+  int drain_pct;
   bit rcl_rand;
   bit hold_return;
   bit stim_on;
   bit init_go;
   int rcl_on_send;
   int n_lines;
-  logic [`BZ_SLA_W-1:0] line_base;
+  logic [`BZ_SLICE_ADDR_W-1:0] line_base;
 
   // agent state
   bit res[A];
@@ -137,7 +137,7 @@ module bz_rb_tb;
 
   // recall state driven by tests
   bit rcl_v[`BZ_RCL_N];
-  logic [`BZ_SLA_W-1:0] rcl_line[`BZ_RCL_N];
+  logic [`BZ_SLICE_ADDR_W-1:0] rcl_line[`BZ_RCL_N];
   int rcl_done_req;
   int rcl_left[`BZ_RCL_N];
 
@@ -159,10 +159,10 @@ module bz_rb_tb;
   int n_grants;
   int n_rcred;
   int n_io;
-  int n_drn;
+  int n_drain;
   int io_tag;
-  int drn_tag;
-  int drn_out;
+  int drain_tag;
+  int drain_out;
   int order_log[$];
 
   // source arbiter model: the source taken last goes to the back of mesh, i/o, drain
@@ -193,8 +193,8 @@ module bz_rb_tb;
     rcl_done_req = -1;
     rcl_on_send  = -1;
     recs.delete();
-    drn_out  = 0;
-    arb_last = 2;
+    drain_out = 0;
+    arb_last  = 2;
     for (int c = 0; c < 3; c++) arb_wait[c] = 0;
   endfunction
 
@@ -202,8 +202,8 @@ module bz_rb_tb;
   function automatic int pool_room();
     int room = `BZ_RB_SH_N - pool_used();
     if (in_valid && in_flit[`BZ_REQ_SHARED]) room--;
-    if (crd_ret_valid) room -= int'(crd_ret_count);
-    if (crd_valid && crd_flit[`BZ_RSP_GRANT]) room--;
+    if (credit_ret_valid) room -= int'(credit_ret_count);
+    if (credit_valid && credit_flit[`BZ_RSP_GRANT]) room--;
     return room;
   endfunction
 
@@ -216,10 +216,10 @@ module bz_rb_tb;
     foreach (recs[i]) if (recs[i].kind == `BZ_KIND_IO) io_live++;
     want[0] = init_done && in_valid;
     want[1] = init_done && io_valid && (io_live < `BZ_RB_IO_N);
-    want[2] = init_done && drn_valid && (pool_room() > 0);
+    want[2] = init_done && drain_valid && (pool_room() > 0);
     took[0] = in_valid && in_ready;
     took[1] = io_valid && io_ready;
-    took[2] = drn_valid && drn_ready;
+    took[2] = drain_valid && drain_ready;
     for (int s = 1; s <= 3 && pred < 0; s++) if (want[(arb_last+s)%3]) pred = (arb_last + s) % 3;
     for (int c = 0; c < 3; c++) begin
       if (took[c] != (pred == c))
@@ -245,7 +245,7 @@ module bz_rb_tb;
 
   function automatic int older_live(int k);
     for (int i = 0; i < recs.size(); i++) begin
-      if (i != k && recs[i].sla == recs[k].sla && recs[i].seq < recs[k].seq) return 1;
+      if (i != k && recs[i].slice_addr == recs[k].slice_addr && recs[i].seq < recs[k].seq) return 1;
     end
     return 0;
   endfunction
@@ -273,12 +273,12 @@ module bz_rb_tb;
   endfunction
 
   // arrival of an accepted request
-  function automatic void arrive(logic [`BZ_SLA_W-1:0] sla, logic [`BZ_PL_W-1:0] pl, int kind,
-                                 int agent, bit shared);
+  function automatic void arrive(logic [`BZ_SLICE_ADDR_W-1:0] slice_addr, logic [`BZ_PL_W-1:0] pl,
+                                 int kind, int agent, bit shared);
     rec_t r;
     bit   chained = 1'b0;
     r.seq = seq_ctr++;
-    r.sla = sla;
+    r.slice_addr = slice_addr;
     r.pl = pl;
     r.kind = kind;
     r.agent = agent;
@@ -288,14 +288,14 @@ module bz_rb_tb;
     r.ready_cnt = 0;
     r.t_acc = cyc;
     r.blocked = 1'b0;
-    r.blk = -1;
-    foreach (recs[i]) if (recs[i].sla == sla) chained = 1'b1;
+    r.block = -1;
+    foreach (recs[i]) if (recs[i].slice_addr == slice_addr) chained = 1'b1;
     if (!chained) begin
       for (int q = 0; q < `BZ_RCL_N; q++) begin
         if (rcl_valid[q] && !(rcl_done_valid && rcl_done_idx == q) &&
-            rcl_sla[q*`BZ_SLA_W+:`BZ_SLA_W] == sla) begin
+            rcl_slice_addr[q*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == slice_addr) begin
           r.blocked = 1'b1;
-          r.blk = q;
+          r.block   = q;
         end
       end
     end
@@ -304,11 +304,11 @@ module bz_rb_tb;
     if (chained) n_chained++;
     if (r.blocked) n_blocked++;
     if (kind == `BZ_KIND_IO) n_io++;
-    if (kind == `BZ_KIND_DRAIN) n_drn++;
+    if (kind == `BZ_KIND_DRAIN) n_drain++;
   endfunction
 
-  function automatic logic [`BZ_SLA_W-1:0] pick_line();
-    return line_base + `BZ_SLA_W'($urandom_range(0, n_lines - 1));
+  function automatic logic [`BZ_SLICE_ADDR_W-1:0] pick_line();
+    return line_base + `BZ_SLICE_ADDR_W'($urandom_range(0, n_lines - 1));
   endfunction
 
   // reference model and drivers, one step per clock edge
@@ -318,20 +318,20 @@ module bz_rb_tb;
       init_done <= 1'b0;
       in_valid <= 1'b0;
       io_valid <= 1'b0;
-      drn_valid <= 1'b0;
+      drain_valid <= 1'b0;
       free_valid <= 1'b0;
-      crd_ret_valid <= 1'b0;
+      credit_ret_valid <= 1'b0;
       rcl_done_valid <= 1'b0;
       rcl_valid <= '0;
-      dsp_ready <= 1'b0;
-      crd_ready <= 1'b0;
+      dispatch_ready <= 1'b0;
+      credit_ready <= 1'b0;
     end else begin
       int k;
       check_arbiter();
       init_done <= init_go;
       // dispatch owed for two cycles
       foreach (recs[i]) begin
-        if (recs[i].ready_cnt >= 2 && !dsp_valid)
+        if (recs[i].ready_cnt >= 2 && !dispatch_valid)
           fail($sformatf("request seq %0d ready but nothing dispatched", recs[i].seq));
       end
 
@@ -345,7 +345,7 @@ module bz_rb_tb;
             else if (free_credit) rcred_owed[recs[k].agent]++;
             else res[recs[k].agent] = 1'b1;
           end
-          if (recs[k].kind == `BZ_KIND_DRAIN) drn_out--;
+          if (recs[k].kind == `BZ_KIND_DRAIN) drain_out--;
           recs.delete(k);
           n_free++;
         end
@@ -362,42 +362,43 @@ module bz_rb_tb;
         pl[`BZ_PL_ASIZE] = in_flit[`BZ_REQ_ASIZE];
         pl[`BZ_PL_ERR] = in_err;
         pl[`BZ_PL_KIND] = `BZ_KIND_AGENT;
-        arrive(la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLA_W], pl, `BZ_KIND_AGENT, int'(in_flit[`BZ_REQ_SRC]),
-               in_flit[`BZ_REQ_SHARED]);
+        arrive(la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W], pl, `BZ_KIND_AGENT,
+               int'(in_flit[`BZ_REQ_SRC]), in_flit[`BZ_REQ_SHARED]);
       end
       if (io_valid && io_ready) begin
-        arrive(io_sla, io_payload, `BZ_KIND_IO, -1, 1'b0);
+        arrive(io_slice_addr, io_payload, `BZ_KIND_IO, -1, 1'b0);
         io_valid <= 1'b0;
       end
-      if (drn_valid && drn_ready) begin
-        arrive(drn_sla, drn_payload, `BZ_KIND_DRAIN, -1, 1'b0);
-        drn_valid <= 1'b0;
+      if (drain_valid && drain_ready) begin
+        arrive(drain_slice_addr, drain_payload, `BZ_KIND_DRAIN, -1, 1'b0);
+        drain_valid <= 1'b0;
       end
       if (rcl_done_valid) begin
         foreach (recs[i])
-        if (recs[i].blocked && recs[i].blk == int'(rcl_done_idx)) recs[i].blocked = 1'b0;
+        if (recs[i].blocked && recs[i].block == int'(rcl_done_idx)) recs[i].blocked = 1'b0;
       end
 
       // dispatch check
-      if (dsp_valid && dsp_ready) begin
-        k = find_rec_pl(dsp_payload);
-        if (k < 0) fail($sformatf("dispatch of unknown payload %h idx %0d", dsp_payload, dsp_idx));
+      if (dispatch_valid && dispatch_ready) begin
+        k = find_rec_pl(dispatch_payload);
+        if (k < 0)
+          fail($sformatf("dispatch of unknown payload %h idx %0d", dispatch_payload, dispatch_idx));
         else begin
-          if (recs[k].sla != dsp_sla) fail("dispatch line mismatch");
+          if (recs[k].slice_addr != dispatch_slice_addr) fail("dispatch line mismatch");
           if (recs[k].blocked) fail("dispatch of a request blocked on a recall");
           if (older_live(k))
             fail($sformatf("dispatch of seq %0d ahead of an older request of its line", recs[k].seq
                  ));
-          if (find_rec_idx(int'(dsp_idx)) >= 0) fail("dispatch into an entry in use");
-          if (recs[k].kind == `BZ_KIND_AGENT && !recs[k].shared && int'(dsp_idx) != recs[k].agent)
+          if (find_rec_idx(int'(dispatch_idx)) >= 0) fail("dispatch into an entry in use");
+          if (recs[k].kind == `BZ_KIND_AGENT && !recs[k].shared && int'(dispatch_idx) != recs[k].agent)
             fail("reserved request not in its agent entry");
           if ((recs[k].shared || recs[k].kind == `BZ_KIND_DRAIN) &&
-              (dsp_idx < `BZ_RB_SH_BASE || dsp_idx >= `BZ_RB_SH_BASE + `BZ_RB_SH_N))
+              (dispatch_idx < `BZ_RB_SH_BASE || dispatch_idx >= `BZ_RB_SH_BASE + `BZ_RB_SH_N))
             fail("shared request outside the pool");
-          if (recs[k].kind == `BZ_KIND_IO && (dsp_idx < `BZ_RB_IO_BASE || dsp_idx >= `BZ_RB_SH_BASE))
+          if (recs[k].kind == `BZ_KIND_IO && (dispatch_idx < `BZ_RB_IO_BASE || dispatch_idx >= `BZ_RB_SH_BASE))
             fail("i/o request outside the i/o entries");
           recs[k].disp = 1'b1;
-          recs[k].idx  = int'(dsp_idx);
+          recs[k].idx  = int'(dispatch_idx);
           n_disp++;
           order_log.push_back(int'(recs[k].seq));
           begin
@@ -405,7 +406,7 @@ module bz_rb_tb;
             for (int t = 0; t < TRK_MAX && !placed; t++) begin
               if (!trk_busy[t]) begin
                 trk_busy[t] = 1'b1;
-                trk_idx[t] = int'(dsp_idx);
+                trk_idx[t] = int'(dispatch_idx);
                 trk_left[t] = $urandom_range(lat_min, lat_max);
                 placed = 1'b1;
               end
@@ -416,10 +417,10 @@ module bz_rb_tb;
       end
 
       // credit flits
-      if (crd_valid && crd_ready) begin
-        automatic int a = int'(crd_flit[`BZ_RSP_NODE]);
-        if (crd_flit[`BZ_RSP_OP] != `BZ_RSP_CREDIT) fail("credit flit opcode");
-        if (crd_flit[`BZ_RSP_GRANT]) begin
+      if (credit_valid && credit_ready) begin
+        automatic int a = int'(credit_flit[`BZ_RSP_NODE]);
+        if (credit_flit[`BZ_RSP_OP] != `BZ_RSP_CREDIT) fail("credit flit opcode");
+        if (credit_flit[`BZ_RSP_GRANT]) begin
           if (granted[a] + in_use[a] >= `BZ_SH_MAX_PER_AGENT)
             fail($sformatf("agent %0d granted past its limit", a));
           granted[a]++;
@@ -427,7 +428,7 @@ module bz_rb_tb;
           n_grants++;
           if (pool_used() > `BZ_RB_SH_N) fail("pool over-granted");
         end
-        if (crd_flit[`BZ_RSP_RCRED]) begin
+        if (credit_flit[`BZ_RSP_RCRED]) begin
           if (rcred_owed[a] == 0 || res[a])
             fail($sformatf("reserved credit to agent %0d not owed", a));
           else begin
@@ -466,9 +467,9 @@ module bz_rb_tb;
       begin
         automatic int idle = 0;
         for (int t = 0; t < n_trk; t++) if (!trk_busy[t]) idle++;
-        dsp_ready <= (idle > 0) && ($urandom_range(0, 99) >= dsp_stall);
+        dispatch_ready <= (idle > 0) && ($urandom_range(0, 99) >= dispatch_stall);
       end
-      crd_ready <= ($urandom_range(0, 99) >= crd_stall);
+      credit_ready   <= ($urandom_range(0, 99) >= credit_stall);
 
       // recalls
       rcl_done_valid <= 1'b0;
@@ -489,7 +490,7 @@ module bz_rb_tb;
               rcl_v[q] = 1'b0;
             end
           end else if (stim_on && $urandom_range(0, 99) < 3) begin
-            automatic logic [`BZ_SLA_W-1:0] l = pick_line();
+            automatic logic [`BZ_SLICE_ADDR_W-1:0] l = pick_line();
             automatic bit dup = 1'b0;
             for (int p = 0; p < `BZ_RCL_N; p++) if (rcl_v[p] && rcl_line[p] == l) dup = 1'b1;
             if (!dup) begin
@@ -502,19 +503,19 @@ module bz_rb_tb;
       end
       for (int q = 0; q < `BZ_RCL_N; q++) begin
         rcl_valid[q] <= rcl_v[q];
-        rcl_sla[q*`BZ_SLA_W+:`BZ_SLA_W] <= rcl_line[q];
+        rcl_slice_addr[q*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] <= rcl_line[q];
       end
 
       // credit returns from idle agents
-      crd_ret_valid <= 1'b0;
+      credit_ret_valid <= 1'b0;
       if (!hold_return) begin
         automatic bit sent = 1'b0;
         for (int a = 0; a < A && !sent; a++) begin
           if (pend[a].size() == 0 && granted[a] > 0) begin
             sent = 1'b1;
-            crd_ret_valid <= 1'b1;
-            crd_ret_agent <= `BZ_AGENT_W'(a);
-            crd_ret_count <= 3'(granted[a]);
+            credit_ret_valid <= 1'b1;
+            credit_ret_agent <= `BZ_AGENT_W'(a);
+            credit_ret_count <= 3'(granted[a]);
             granted[a] = 0;
           end
         end
@@ -542,7 +543,7 @@ module bz_rb_tb;
             f[`BZ_REQ_SRC] = `BZ_AGENT_W'(a);
             f[`BZ_REQ_TXN] = `BZ_TXN_W'(txn_ctr[a]);
             txn_ctr[a] = (txn_ctr[a] + 1) % 16;
-            f[`BZ_REQ_LA] = {it.sla, 4'h0};
+            f[`BZ_REQ_LA] = {it.slice_addr, 4'h0};
             f[`BZ_REQ_OFF] = it.off;
             f[`BZ_REQ_SHARED] = sh;
             f[`BZ_REQ_MORE] = (it.more >= 0) ? it.more[0] : (pend[a].size() > 0);
@@ -569,32 +570,32 @@ module bz_rb_tb;
         p[`BZ_PL_KIND] = `BZ_KIND_IO;
         io_tag = (io_tag + 1) % 64;
         io_valid <= 1'b1;
-        io_sla <= pick_line();
+        io_slice_addr <= pick_line();
         io_payload <= p;
       end
-      if (stim_on && drn_on && (!drn_valid || drn_ready) && drn_out < 4 && $urandom_range(
+      if (stim_on && drain_on && (!drain_valid || drain_ready) && drain_out < 4 && $urandom_range(
               0, 99
-          ) < drn_pct) begin
+          ) < drain_pct) begin
         automatic logic [`BZ_PL_W-1:0] p = '0;
         p[`BZ_PL_OP] = `BZ_OP_DRAIN;
-        p[`BZ_PL_SRC] = `BZ_AGENT_W'(drn_tag);
+        p[`BZ_PL_SRC] = `BZ_AGENT_W'(drain_tag);
         p[`BZ_PL_KIND] = `BZ_KIND_DRAIN;
-        drn_tag = (drn_tag + 1) % 64;
-        drn_out++;
-        drn_valid <= 1'b1;
-        drn_sla <= pick_line();
-        drn_payload <= p;
+        drain_tag = (drain_tag + 1) % 64;
+        drain_out++;
+        drain_valid <= 1'b1;
+        drain_slice_addr <= pick_line();
+        drain_payload <= p;
       end
     end
   end
 
   // test helpers
-  task automatic push_req(int a, logic [`BZ_SLA_W-1:0] sla, int more = -1);
+  task automatic push_req(int a, logic [`BZ_SLICE_ADDR_W-1:0] slice_addr, int more = -1);
     item_t it;
-    it.sla  = sla;
-    it.op   = `BZ_OP_W'($urandom_range(0, 6));
-    it.off  = 6'($urandom_range(0, 63));
-    it.err  = ($urandom_range(0, 9) == 0) ? `BZ_ERR_SLICE : `BZ_ERR_NONE;
+    it.slice_addr = slice_addr;
+    it.op = `BZ_OP_W'($urandom_range(0, 6));
+    it.off = 6'($urandom_range(0, 63));
+    it.err = ($urandom_range(0, 9) == 0) ? `BZ_ERR_SLICE : `BZ_ERR_NONE;
     it.more = more;
     pend[a].push_back(it);
   endtask
@@ -620,14 +621,14 @@ module bz_rb_tb;
     n_trk = 8;
     lat_min = 1;
     lat_max = 20;
-    dsp_stall = 0;
-    crd_stall = 0;
+    dispatch_stall = 0;
+    credit_stall = 0;
     send_pct = 100;
     fc_pct = 50;
     io_on = 1'b0;
-    drn_on = 1'b0;
+    drain_on = 1'b0;
     io_pct = 10;
-    drn_pct = 5;
+    drain_pct = 5;
     rcl_rand = 1'b0;
     hold_return = 1'b0;
     stim_on = 1'b1;
@@ -646,8 +647,8 @@ module bz_rb_tb;
     int waited = 0;
     stim_on = 1'b0;
     n_trk = (n_trk == 0) ? 8 : n_trk;
-    dsp_stall = 0;
-    while ((pending_total() > 0 || drn_valid || io_valid || (rcl_v.or() != 0)) && waited < limit) begin
+    dispatch_stall = 0;
+    while ((pending_total() > 0 || drain_valid || io_valid || (rcl_v.or() != 0)) && waited < limit) begin
       if (!rcl_rand) begin
         for (int q = 0; q < `BZ_RCL_N; q++) if (rcl_v[q] && rcl_done_req < 0) rcl_done_req = q;
       end
@@ -670,8 +671,8 @@ module bz_rb_tb;
     push_req(3, 36'h0_0000_0042);
     cycles(2);
     @(negedge clk);
-    if (!dsp_valid) fail("first request not presented one cycle after acceptance");
-    else if (dsp_idx != 3 || dsp_sla != 36'h0_0000_0042)
+    if (!dispatch_valid) fail("first request not presented one cycle after acceptance");
+    else if (dispatch_idx != 3 || dispatch_slice_addr != 36'h0_0000_0042)
       fail("first request presented with wrong entry or line");
     cycles(5);
     // unloaded latency with an idle buffer
@@ -679,7 +680,7 @@ module bz_rb_tb;
     @(posedge clk);
     while (!in_valid) @(posedge clk);
     @(negedge clk);
-    if (!dsp_valid || dsp_idx != 9)
+    if (!dispatch_valid || dispatch_idx != 9)
       fail("unloaded request not at dispatch in the cycle after acceptance");
     drain_all(2000);
   endtask
@@ -859,7 +860,7 @@ module bz_rb_tb;
     push_req(0, 36'h0_0000_0999);
     cycles(2);
     @(negedge clk);
-    if (!dsp_valid || dsp_idx != 0) fail("no dispatch right after reset and init");
+    if (!dispatch_valid || dispatch_idx != 0) fail("no dispatch right after reset and init");
     for (int a = 0; a < A; a++) for (int j = 0; j < 2; j++) push_req(a, pick_line());
     drain_all(20000);
   endtask
@@ -868,14 +869,14 @@ module bz_rb_tb;
     int quiet = 0;
     int window = 90;
     defaults();
-    n_trk   = 24;
+    n_trk = 24;
     lat_min = 1;
     lat_max = 6;
     n_lines = 16;
-    io_on   = 1'b1;
-    drn_on  = 1'b1;
-    io_pct  = 100;
-    drn_pct = 100;
+    io_on = 1'b1;
+    drain_on = 1'b1;
+    io_pct = 100;
+    drain_pct = 100;
     stim_on = 1'b0;
     do_reset(5);
     // one reserved request per agent keeps the mesh input valid through the window
@@ -910,12 +911,12 @@ module bz_rb_tb;
     n_trk = 12;
     lat_min = 0;
     lat_max = 60;
-    dsp_stall = 20;
-    crd_stall = 30;
+    dispatch_stall = 20;
+    credit_stall = 30;
     send_pct = 70;
     n_lines = 10;
     io_on = 1'b1;
-    drn_on = 1'b1;
+    drain_on = 1'b1;
     rcl_rand = 1'b1;
     do_reset(5);
     for (int c = 0; c < seed_cycles; c += 50) begin
@@ -940,7 +941,7 @@ module bz_rb_tb;
     seq_ctr = 0;
     send_ptr = 0;
     io_tag = 0;
-    drn_tag = 0;
+    drain_tag = 0;
     n_acc = 0;
     n_disp = 0;
     n_free = 0;
@@ -949,7 +950,7 @@ module bz_rb_tb;
     n_grants = 0;
     n_rcred = 0;
     n_io = 0;
-    n_drn = 0;
+    n_drain = 0;
     for (int c = 0; c < 3; c++) begin
       arb_wait_max[c] = 0;
       arb_taken[c] = 0;
@@ -977,7 +978,7 @@ module bz_rb_tb;
     endcase
     $display(
         "  %s: %0d accepted (%0d chained, %0d behind a recall, %0d i/o, %0d drain), %0d dispatched, %0d freed",
-        test, n_acc, n_chained, n_blocked, n_io, n_drn, n_disp, n_free);
+        test, n_acc, n_chained, n_blocked, n_io, n_drain, n_disp, n_free);
     $display("  %0d grants, %0d reserved credit flits, %0d cycles", n_grants, n_rcred, cyc);
     if (errors == 0) $display("PASS %s", test);
     else $display("FAIL %s (%0d errors)", test, errors);

@@ -9,126 +9,126 @@ module bz_rcl_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [`BZ_SLICE_W-1:0] slice_id = 4'h5;
-  logic vic_valid = 1'b0;
-  logic [RW-1:0] vic_idx = '0;
-  logic [`BZ_SLA_W-1:0] vic_sla = '0;
-  logic [`BZ_ST_W-1:0] vic_state = '0;
-  logic [`BZ_SHR_W-1:0] vic_shr = '0;
+  logic victim_valid = 1'b0;
+  logic [RW-1:0] victim_idx = '0;
+  logic [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr = '0;
+  logic [`BZ_ST_W-1:0] victim_state = '0;
+  logic [`BZ_SHARERS_W-1:0] victim_sharers = '0;
   logic [RN-1:0] rcl_free;
   logic [RN-1:0] rcl_valid;
-  logic [RN*`BZ_SLA_W-1:0] rcl_sla;
+  logic [RN*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr;
   logic rcl_done_valid;
   logic [RW-1:0] rcl_done_idx;
-  logic rj_valid;
-  logic rj_ready = 1'b0;
-  logic [`BZ_HID_W-1:0] rj_hid;
-  logic [`BZ_LA_W-1:0] rj_la;
-  logic [`BZ_SNPOP_W-1:0] rj_op;
-  logic rj_coarse;
-  logic [`BZ_AGENT_W-1:0] rj_ptr0;
-  logic rj_ptr0_v;
-  logic [`BZ_AGENT_W-1:0] rj_ptr1;
-  logic rj_ptr1_v;
-  logic [`BZ_GROUPS-1:0] rj_vec;
-  logic [`BZ_AGENT_W-1:0] rj_excl;
-  logic rj_excl_v;
+  logic recall_job_valid;
+  logic recall_job_ready = 1'b0;
+  logic [`BZ_HID_W-1:0] recall_job_hid;
+  logic [`BZ_LA_W-1:0] recall_job_la;
+  logic [`BZ_SNPOP_W-1:0] recall_job_op;
+  logic recall_job_coarse;
+  logic [`BZ_AGENT_W-1:0] recall_job_ptr0;
+  logic recall_job_ptr0_v;
+  logic [`BZ_AGENT_W-1:0] recall_job_ptr1;
+  logic recall_job_ptr1_v;
+  logic [`BZ_GROUPS-1:0] recall_job_vec;
+  logic [`BZ_AGENT_W-1:0] recall_job_excl;
+  logic recall_job_excl_v;
   logic rcl_rsp_valid = 1'b0;
   logic [RW-1:0] rcl_rsp_idx = '0;
   logic [`BZ_RSP_W-1:0] rcl_rsp_flit = '0;
   logic [RN-1:0] rcl_expect;
-  logic rdb_valid;
-  logic rdb_ready = 1'b0;
-  logic [`BZ_HID_W-1:0] rdb_hid;
-  logic [`BZ_DB_W-1:0] rdb_line = '0;
+  logic recall_db_line_valid;
+  logic recall_db_line_ready = 1'b0;
+  logic [`BZ_HID_W-1:0] recall_db_line_hid;
+  logic [`BZ_DB_W-1:0] recall_db_line_line = '0;
   logic dat_evt_valid = 1'b0;
   logic [`BZ_HID_W-1:0] dat_evt_hid = '0;
   logic dat_evt_last = 1'b0;
-  logic rrel_valid;
-  logic [`BZ_DB_W-1:0] rrel_line;
-  logic rwr_valid;
-  logic rwr_ready = 1'b0;
-  logic [`BZ_HID_W-1:0] rwr_hid;
-  logic [`BZ_SLA_W-1:0] rwr_sla;
-  logic [`BZ_DB_W-1:0] rwr_line;
-  logic rwr_release;
+  logic recall_release_valid;
+  logic [`BZ_DB_W-1:0] recall_release_line;
+  logic recall_write_valid;
+  logic recall_write_ready = 1'b0;
+  logic [`BZ_HID_W-1:0] recall_write_hid;
+  logic [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr;
+  logic [`BZ_DB_W-1:0] recall_write_line;
+  logic recall_write_release;
   logic wr_acc_valid = 1'b0;
   logic [`BZ_HID_W-1:0] wr_acc_hid = '0;
 
   always #5 clk = ~clk;
 
   bz_recall u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slice_id      (slice_id),
-      .vic_valid     (vic_valid),
-      .vic_idx       (vic_idx),
-      .vic_sla       (vic_sla),
-      .vic_state     (vic_state),
-      .vic_shr       (vic_shr),
-      .rcl_free      (rcl_free),
-      .rcl_valid     (rcl_valid),
-      .rcl_sla       (rcl_sla),
-      .rcl_done_valid(rcl_done_valid),
-      .rcl_done_idx  (rcl_done_idx),
-      .rj_valid      (rj_valid),
-      .rj_ready      (rj_ready),
-      .rj_hid        (rj_hid),
-      .rj_la         (rj_la),
-      .rj_op         (rj_op),
-      .rj_coarse     (rj_coarse),
-      .rj_ptr0       (rj_ptr0),
-      .rj_ptr0_v     (rj_ptr0_v),
-      .rj_ptr1       (rj_ptr1),
-      .rj_ptr1_v     (rj_ptr1_v),
-      .rj_vec        (rj_vec),
-      .rj_excl       (rj_excl),
-      .rj_excl_v     (rj_excl_v),
-      .rcl_rsp_valid (rcl_rsp_valid),
-      .rcl_rsp_idx   (rcl_rsp_idx),
-      .rcl_rsp_flit  (rcl_rsp_flit),
-      .rcl_expect    (rcl_expect),
-      .rdb_valid     (rdb_valid),
-      .rdb_ready     (rdb_ready),
-      .rdb_hid       (rdb_hid),
-      .rdb_line      (rdb_line),
-      .dat_evt_valid (dat_evt_valid),
-      .dat_evt_hid   (dat_evt_hid),
-      .dat_evt_op    (`BZ_DAT_SNP_DATA),
-      .dat_evt_node  ('0),
-      .dat_evt_last  (dat_evt_last),
-      .dat_evt_data0 ('0),
-      .rrel_valid    (rrel_valid),
-      .rrel_line     (rrel_line),
-      .rwr_valid     (rwr_valid),
-      .rwr_ready     (rwr_ready),
-      .rwr_hid       (rwr_hid),
-      .rwr_sla       (rwr_sla),
-      .rwr_line      (rwr_line),
-      .rwr_release   (rwr_release),
-      .wr_acc_valid  (wr_acc_valid),
-      .wr_acc_hid    (wr_acc_hid),
-      .wr_done_valid (1'b0),
-      .wr_done_hid   ('0),
-      .wr_done_err   (1'b0)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slice_id               (slice_id),
+      .victim_valid           (victim_valid),
+      .victim_idx             (victim_idx),
+      .victim_slice_addr      (victim_slice_addr),
+      .victim_state           (victim_state),
+      .victim_sharers         (victim_sharers),
+      .rcl_free               (rcl_free),
+      .rcl_valid              (rcl_valid),
+      .rcl_slice_addr         (rcl_slice_addr),
+      .rcl_done_valid         (rcl_done_valid),
+      .rcl_done_idx           (rcl_done_idx),
+      .recall_job_valid       (recall_job_valid),
+      .recall_job_ready       (recall_job_ready),
+      .recall_job_hid         (recall_job_hid),
+      .recall_job_la          (recall_job_la),
+      .recall_job_op          (recall_job_op),
+      .recall_job_coarse      (recall_job_coarse),
+      .recall_job_ptr0        (recall_job_ptr0),
+      .recall_job_ptr0_v      (recall_job_ptr0_v),
+      .recall_job_ptr1        (recall_job_ptr1),
+      .recall_job_ptr1_v      (recall_job_ptr1_v),
+      .recall_job_vec         (recall_job_vec),
+      .recall_job_excl        (recall_job_excl),
+      .recall_job_excl_v      (recall_job_excl_v),
+      .rcl_rsp_valid          (rcl_rsp_valid),
+      .rcl_rsp_idx            (rcl_rsp_idx),
+      .rcl_rsp_flit           (rcl_rsp_flit),
+      .rcl_expect             (rcl_expect),
+      .recall_db_line_valid   (recall_db_line_valid),
+      .recall_db_line_ready   (recall_db_line_ready),
+      .recall_db_line_hid     (recall_db_line_hid),
+      .recall_db_line_line    (recall_db_line_line),
+      .dat_evt_valid          (dat_evt_valid),
+      .dat_evt_hid            (dat_evt_hid),
+      .dat_evt_op             (`BZ_DAT_SNP_DATA),
+      .dat_evt_node           ('0),
+      .dat_evt_last           (dat_evt_last),
+      .dat_evt_data0          ('0),
+      .recall_release_valid   (recall_release_valid),
+      .recall_release_line    (recall_release_line),
+      .recall_write_valid     (recall_write_valid),
+      .recall_write_ready     (recall_write_ready),
+      .recall_write_hid       (recall_write_hid),
+      .recall_write_slice_addr(recall_write_slice_addr),
+      .recall_write_line      (recall_write_line),
+      .recall_write_release   (recall_write_release),
+      .wr_acc_valid           (wr_acc_valid),
+      .wr_acc_hid             (wr_acc_hid),
+      .wr_done_valid          (1'b0),
+      .wr_done_hid            ('0),
+      .wr_done_err            (1'b0)
   );
 
   // model of one victim
   typedef struct {
-    bit                   busy;
-    logic [`BZ_SLA_W-1:0] sla;
-    logic [`BZ_ST_W-1:0]  st;
-    logic [`BZ_SHR_W-1:0] shr;
-    bit                   dirty;
-    int                   owed;
-    bit                   job;
-    int                   rsp_sent;
-    int                   line;
-    bit                   writes;
-    bit                   released;
-    longint               t_start;
-    longint               rsp_at;
-    longint               beat_at[2];
-  } vic_t;
+    bit                          busy;
+    logic [`BZ_SLICE_ADDR_W-1:0] slice_addr;
+    logic [`BZ_ST_W-1:0]         st;
+    logic [`BZ_SHARERS_W-1:0]    sharers;
+    bit                          dirty;
+    int                          owed;
+    bit                          job;
+    int                          rsp_sent;
+    int                          line;
+    bit                          writes;
+    bit                          released;
+    longint                      t_start;
+    longint                      rsp_at;
+    longint                      beat_at[2];
+  } victim_t;
 
   // pending events of the agents, data buffer and memory port
   typedef struct {
@@ -149,19 +149,19 @@ module bz_rcl_tb;
   localparam int ORD_DATA_FIRST = 2;
   localparam int ORD_DATA_AFTER = 3;
 
-  vic_t v[RN];
+  victim_t v[RN];
   evt_t evq[$];
   bit line_used[DBN];
   longint cyc;
   int errors;
-  int n_vic;
+  int n_victim;
   int n_done;
   int n_dirty;
   int n_writes;
   int n_rel;
   int n_snoops;
   int rdy_pct;
-  int vic_pct;
+  int victim_pct;
   int max_lat;
   int n_beat1_first;
   int n_data_first;
@@ -180,11 +180,11 @@ module bz_rcl_tb;
     return {1'b1, {(`BZ_HID_W - 1 - RW) {1'b0}}, RW'(idx)};
   endfunction
 
-  function automatic int owed_of(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHR_W-1:0] shr);
+  function automatic int owed_of(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHARERS_W-1:0] sharers);
     int n = 0;
     if (st == `BZ_ST_UNIQUE) n = 1;
-    else if (st == `BZ_ST_PTR) n = 1 + int'(shr[`BZ_SHR_PTR1_V]);
-    else if (st == `BZ_ST_COARSE) for (int g = 0; g < `BZ_GROUPS; g++) n += shr[g] ? 4 : 0;
+    else if (st == `BZ_ST_PTR) n = 1 + int'(sharers[`BZ_SHARERS_PTR1_V]);
+    else if (st == `BZ_ST_COARSE) for (int g = 0; g < `BZ_GROUPS; g++) n += sharers[g] ? 4 : 0;
     return n;
   endfunction
 
@@ -198,53 +198,55 @@ module bz_rcl_tb;
   always @(posedge clk) begin
     cyc++;
     if (!rst_n) begin
-      vic_valid <= 1'b0;
-      rj_ready <= 1'b0;
-      rdb_ready <= 1'b0;
-      rwr_ready <= 1'b0;
+      victim_valid <= 1'b0;
+      recall_job_ready <= 1'b0;
+      recall_db_line_ready <= 1'b0;
+      recall_write_ready <= 1'b0;
       rcl_rsp_valid <= 1'b0;
       dat_evt_valid <= 1'b0;
       wr_acc_valid <= 1'b0;
     end else begin
       // observe the cycle that ends
-      if (vic_valid) begin
-        v[vic_idx].busy = 1'b1;
-        v[vic_idx].sla = vic_sla;
-        v[vic_idx].st = vic_state;
-        v[vic_idx].shr = vic_shr;
-        v[vic_idx].owed = owed_of(vic_state, vic_shr);
-        v[vic_idx].dirty = (vic_state == `BZ_ST_UNIQUE) && ($urandom_range(0, 99) < dirty_pct);
-        v[vic_idx].job = 1'b0;
-        v[vic_idx].rsp_sent = 0;
-        v[vic_idx].line = -1;
-        v[vic_idx].writes = 1'b0;
-        v[vic_idx].released = 1'b0;
-        v[vic_idx].t_start = cyc;
-        v[vic_idx].rsp_at = -1;
-        v[vic_idx].beat_at[0] = -1;
-        v[vic_idx].beat_at[1] = -1;
-        n_vic++;
-        if (v[vic_idx].dirty) n_dirty++;
+      if (victim_valid) begin
+        v[victim_idx].busy = 1'b1;
+        v[victim_idx].slice_addr = victim_slice_addr;
+        v[victim_idx].st = victim_state;
+        v[victim_idx].sharers = victim_sharers;
+        v[victim_idx].owed = owed_of(victim_state, victim_sharers);
+        v[victim_idx].dirty = (victim_state == `BZ_ST_UNIQUE) &&
+            ($urandom_range(0, 99) < dirty_pct);
+        v[victim_idx].job = 1'b0;
+        v[victim_idx].rsp_sent = 0;
+        v[victim_idx].line = -1;
+        v[victim_idx].writes = 1'b0;
+        v[victim_idx].released = 1'b0;
+        v[victim_idx].t_start = cyc;
+        v[victim_idx].rsp_at = -1;
+        v[victim_idx].beat_at[0] = -1;
+        v[victim_idx].beat_at[1] = -1;
+        n_victim++;
+        if (v[victim_idx].dirty) n_dirty++;
       end
-      if (rdb_valid && rdb_ready) begin
-        automatic int i = int'(rdb_hid[RW-1:0]);
+      if (recall_db_line_valid && recall_db_line_ready) begin
+        automatic int i = int'(recall_db_line_hid[RW-1:0]);
         if (!v[i].busy || v[i].line >= 0) fail("line reserved for an idle entry or twice");
         if (v[i].st != `BZ_ST_UNIQUE)
           fail("line reserved for a victim that cannot hold dirty data");
-        v[i].line = int'(rdb_line);
-        line_used[rdb_line] = 1'b1;
+        v[i].line = int'(recall_db_line_line);
+        line_used[recall_db_line_line] = 1'b1;
       end
-      if (rj_valid && rj_ready) begin
-        automatic int i = int'(rj_hid[RW-1:0]);
+      if (recall_job_valid && recall_job_ready) begin
+        automatic int i = int'(recall_job_hid[RW-1:0]);
         automatic int n = 0;
         if (!v[i].busy || v[i].job) fail("snoop job for an idle entry or twice");
         if (v[i].st == `BZ_ST_UNIQUE && v[i].line < 0)
           fail("job sent before a data-buffer line was held");
-        if (rj_la[`BZ_LA_W-1:4] != v[i].sla) fail("job line address");
-        if (rj_coarse) for (int g = 0; g < `BZ_GROUPS; g++) n += rj_vec[g] ? 4 : 0;
-        else n = int'(rj_ptr0_v) + int'(rj_ptr1_v);
+        if (recall_job_la[`BZ_LA_W-1:4] != v[i].slice_addr) fail("job line address");
+        if (recall_job_coarse) for (int g = 0; g < `BZ_GROUPS; g++) n += recall_job_vec[g] ? 4 : 0;
+        else n = int'(recall_job_ptr0_v) + int'(recall_job_ptr1_v);
         if (n != v[i].owed) fail($sformatf("job owes %0d snoops, model %0d", n, v[i].owed));
-        if (rj_op != `BZ_SNP_RECALL || rj_excl_v) fail("job is not a recall of every holder");
+        if (recall_job_op != `BZ_SNP_RECALL || recall_job_excl_v)
+          fail("job is not a recall of every holder");
         v[i].job = 1'b1;
         n_snoops += n;
         // the agents answer each snoop, the owner of a dirty line also sends both data beats
@@ -268,8 +270,8 @@ module bz_rcl_tb;
         end
       end
       // the write reads the data buffer, so both beats must be in before it is offered
-      if (rwr_valid) begin
-        automatic int i = int'(rwr_hid[RW-1:0]);
+      if (recall_write_valid) begin
+        automatic int i = int'(recall_write_hid[RW-1:0]);
         if (v[i].beat_at[0] < 0 || v[i].beat_at[1] < 0)
           fail($sformatf(
                "write of entry %0d offered with beat 0 %0s and beat 1 %0s",
@@ -289,14 +291,14 @@ module bz_rcl_tb;
         end
       end
       if (rcl_rsp_valid) v[rcl_rsp_idx].rsp_at = cyc;
-      if (rwr_valid && rwr_ready) begin
-        automatic int   i = int'(rwr_hid[RW-1:0]);
+      if (recall_write_valid && recall_write_ready) begin
+        automatic int   i = int'(recall_write_hid[RW-1:0]);
         automatic evt_t e;
         if (!v[i].dirty || v[i].writes) fail("write of a clean victim or twice");
-        if (rwr_sla != v[i].sla || int'(rwr_line) != v[i].line || !rwr_release)
+        if (recall_write_slice_addr != v[i].slice_addr || int'(recall_write_line) != v[i].line || !recall_write_release)
           fail("write address, line or release");
         v[i].writes = 1'b1;
-        line_used[rwr_line] = 1'b0;
+        line_used[recall_write_line] = 1'b0;
         n_writes++;
         e.t = cyc + $urandom_range(0, 6);
         e.kind = EV_ACC;
@@ -305,14 +307,15 @@ module bz_rcl_tb;
         e.last = 1'b0;
         evq.push_back(e);
       end
-      if (rrel_valid) begin
+      if (recall_release_valid) begin
         automatic int owner = -1;
-        for (int i = 0; i < RN; i++) if (v[i].busy && v[i].line == int'(rrel_line)) owner = i;
+        for (int i = 0; i < RN; i++)
+        if (v[i].busy && v[i].line == int'(recall_release_line)) owner = i;
         if (owner < 0) fail("release of a line no entry holds");
         else begin
           if (v[owner].dirty) fail("dirty data dropped");
           v[owner].released = 1'b1;
-          line_used[rrel_line] = 1'b0;
+          line_used[recall_release_line] = 1'b0;
           n_rel++;
         end
       end
@@ -371,34 +374,34 @@ module bz_rcl_tb;
           end
         end
       end
-      rj_ready  <= ($urandom_range(0, 99) < rdy_pct);
-      rwr_ready <= ($urandom_range(0, 99) < rdy_pct);
+      recall_job_ready   <= ($urandom_range(0, 99) < rdy_pct);
+      recall_write_ready <= ($urandom_range(0, 99) < rdy_pct);
       begin
         automatic int l = free_line();
-        rdb_ready <= (l >= 0) && ($urandom_range(0, 99) < rdy_pct);
-        if (l >= 0) rdb_line <= `BZ_DB_W'(l);
+        recall_db_line_ready <= (l >= 0) && ($urandom_range(0, 99) < rdy_pct);
+        if (l >= 0) recall_db_line_line <= `BZ_DB_W'(l);
       end
-      vic_valid <= 1'b0;
-      if (stim_on && $urandom_range(0, 99) < vic_pct) begin
+      victim_valid <= 1'b0;
+      if (stim_on && $urandom_range(0, 99) < victim_pct) begin
         automatic int c[$];
         for (int i = 0; i < RN; i++)
-        if (rcl_free[i] && !v[i].busy && !(vic_valid && vic_idx == i)) c.push_back(i);
+        if (rcl_free[i] && !v[i].busy && !(victim_valid && victim_idx == i)) c.push_back(i);
         if (c.size() > 0) begin
           automatic int i = c[$urandom_range(0, c.size()-1)];
           automatic int kind = unique_only ? 0 : $urandom_range(0, 2);
-          automatic logic [`BZ_SHR_W-1:0] shr = `BZ_SHR_W'($urandom);
-          vic_valid <= 1'b1;
-          vic_idx   <= RW'(i);
-          vic_sla   <= {$urandom, 4'($urandom)};
+          automatic logic [`BZ_SHARERS_W-1:0] sharers = `BZ_SHARERS_W'($urandom);
+          victim_valid <= 1'b1;
+          victim_idx <= RW'(i);
+          victim_slice_addr <= {$urandom, 4'($urandom)};
           if (kind == 0) begin
-            vic_state <= `BZ_ST_UNIQUE;
+            victim_state <= `BZ_ST_UNIQUE;
           end else if (kind == 1) begin
-            vic_state <= `BZ_ST_PTR;
+            victim_state <= `BZ_ST_PTR;
           end else begin
-            vic_state <= `BZ_ST_COARSE;
-            if ($urandom_range(0, 3) == 0) shr[`BZ_SHR_VEC] = '1;
+            victim_state <= `BZ_ST_COARSE;
+            if ($urandom_range(0, 3) == 0) sharers[`BZ_SHARERS_VEC] = '1;
           end
-          vic_shr <= shr;
+          victim_sharers <= sharers;
         end
       end
     end
@@ -416,9 +419,9 @@ module bz_rcl_tb;
     return 1'b1;
   endfunction
 
-  task automatic run(int n, int rdy, int vic);
+  task automatic run(int n, int rdy, int victim);
     rdy_pct = rdy;
-    vic_pct = vic;
+    victim_pct = victim;
     stim_on = 1'b1;
     repeat (n) @(posedge clk);
     stim_on = 1'b0;
@@ -430,7 +433,7 @@ module bz_rcl_tb;
   initial begin
     cyc = 0;
     errors = 0;
-    n_vic = 0;
+    n_victim = 0;
     n_done = 0;
     n_dirty = 0;
     n_writes = 0;
@@ -445,7 +448,7 @@ module bz_rcl_tb;
     unique_only = 1'b0;
     stim_on = 1'b0;
     rdy_pct = 100;
-    vic_pct = 0;
+    victim_pct = 0;
     for (int i = 0; i < RN; i++) v[i].busy = 1'b0;
     for (int l = 0; l < DBN; l++) line_used[l] = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "rcl_random";
@@ -492,14 +495,14 @@ module bz_rcl_tb;
     if (v[i].busy) fail($sformatf("recall entry %0d never finished", i));
     for (int l = 0; l < DBN; l++)
     if (line_used[l]) fail($sformatf("data-buffer line %0d leaked", l));
-    if (n_done != n_vic) fail($sformatf("%0d victims, %0d done", n_vic, n_done));
+    if (n_done != n_victim) fail($sformatf("%0d victims, %0d done", n_victim, n_done));
     if (n_writes != n_dirty) fail($sformatf("%0d dirty victims, %0d writes", n_dirty, n_writes));
     $display(
         "  %s: %0d victims (%0d dirty), %0d snoops, %0d writes, %0d releases, longest recall %0d cycles",
-        test, n_vic, n_dirty, n_snoops, n_writes, n_rel, max_lat);
+        test, n_victim, n_dirty, n_snoops, n_writes, n_rel, max_lat);
     $display("  %s: lines with beat 1 first %0d, data before the response %0d, after it %0d", test,
              n_beat1_first, n_data_first, n_data_after);
-    if (errors == 0 && n_vic > 0) $display("PASS %s", test);
+    if (errors == 0 && n_victim > 0) $display("PASS %s", test);
     else $display("FAIL %s (%0d errors)", test, errors);
     $finish;
   end

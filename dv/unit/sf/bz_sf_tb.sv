@@ -11,14 +11,14 @@ module bz_sf_tb;
   localparam int SETS = 1 << SET_BITS;
   localparam int WAYS = `BZ_SF_WAYS;
   localparam int TAG_W = `BZ_TAG_W;
-  localparam int SLA_W = `BZ_SLA_W;
+  localparam int SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
   localparam int HID_W = `BZ_HID_W;
   localparam int TRK_N = `BZ_TRK_N;
   localparam int RCL_N = `BZ_RCL_N;
   localparam int ENT_W = `BZ_ENT_W;
   localparam int DATA_W = `BZ_ENT_DATA_W;
   localparam int ROW_W = `BZ_ROW_W;
-  localparam int SHR_W = `BZ_SHR_W;
+  localparam int SHARERS_W = `BZ_SHARERS_W;
   localparam int ST_INV = 0;
   localparam int ST_UNIQUE = 1;
   localparam int ST_PTR = 2;
@@ -36,15 +36,15 @@ module bz_sf_tb;
 
   // device under test
   logic                       init_done;
-  logic                       lk_valid = 1'b0;
-  logic                       lk_ready;
-  logic [   `BZ_SFOP_W-1:0]   lk_op = '0;
-  logic [        HID_W-1:0]   lk_hid = '0;
-  logic [        SLA_W-1:0]   lk_sla = '0;
-  logic [     `BZ_OP_W-1:0]   lk_req_op = '0;
-  logic [  `BZ_AGENT_W-1:0]   lk_agent = '0;
-  logic [   `BZ_KIND_W-1:0]   lk_kind = '0;
-  logic                       lk_waiter = 1'b0;
+  logic                       lookup_valid = 1'b0;
+  logic                       lookup_ready;
+  logic [   `BZ_SFOP_W-1:0]   lookup_op = '0;
+  logic [        HID_W-1:0]   lookup_hid = '0;
+  logic [        SLICE_ADDR_W-1:0]   lookup_slice_addr = '0;
+  logic [     `BZ_OP_W-1:0]   lookup_req_op = '0;
+  logic [  `BZ_AGENT_W-1:0]   lookup_agent = '0;
+  logic [   `BZ_KIND_W-1:0]   lookup_kind = '0;
+  logic                       lookup_waiter = 1'b0;
   logic                       f1_valid;
   logic [        HID_W-1:0]   f1_hid;
   logic [     SET_BITS-1:0]   f1_set;
@@ -72,12 +72,12 @@ module bz_sf_tb;
   logic [        HID_W-1:0]   rel_hid = '0;
   logic [        RCL_N-1:0]   rcl_free;
   logic [        RCL_N-1:0]   rcl_valid;
-  logic [RCL_N*SLA_W-1:0]     rcl_sla;
-  logic                       vic_valid;
-  logic [ `BZ_RCL_BITS-1:0]   vic_idx;
-  logic [        SLA_W-1:0]   vic_sla;
-  logic [     `BZ_ST_W-1:0]   vic_state;
-  logic [        SHR_W-1:0]   vic_shr;
+  logic [RCL_N*SLICE_ADDR_W-1:0]     rcl_slice_addr;
+  logic                       victim_valid;
+  logic [ `BZ_RCL_BITS-1:0]   victim_idx;
+  logic [        SLICE_ADDR_W-1:0]   victim_slice_addr;
+  logic [     `BZ_ST_W-1:0]   victim_state;
+  logic [        SHARERS_W-1:0]   victim_sharers;
   logic                       ecc_valid;
   logic                       ecc_double;
   logic [     SET_BITS-1:0]   ecc_set;
@@ -96,7 +96,7 @@ module bz_sf_tb;
   logic [     SET_BITS-1:0]   walk_set;
   logic                       walk_hit_valid;
   logic                       walk_hit_ready = 1'b0;
-  logic [        SLA_W-1:0]   walk_hit_sla;
+  logic [        SLICE_ADDR_W-1:0]   walk_hit_slice_addr;
   logic                       coarse_evt;
   logic                       hit_evt;
   logic                       miss_evt;
@@ -107,15 +107,15 @@ module bz_sf_tb;
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (init_done),
-      .lk_valid      (lk_valid),
-      .lk_ready      (lk_ready),
-      .lk_op         (lk_op),
-      .lk_hid        (lk_hid),
-      .lk_sla        (lk_sla),
-      .lk_req_op     (lk_req_op),
-      .lk_agent      (lk_agent),
-      .lk_kind       (lk_kind),
-      .lk_waiter     (lk_waiter),
+      .lookup_valid      (lookup_valid),
+      .lookup_ready      (lookup_ready),
+      .lookup_op         (lookup_op),
+      .lookup_hid        (lookup_hid),
+      .lookup_slice_addr        (lookup_slice_addr),
+      .lookup_req_op     (lookup_req_op),
+      .lookup_agent      (lookup_agent),
+      .lookup_kind       (lookup_kind),
+      .lookup_waiter     (lookup_waiter),
       .f1_valid      (f1_valid),
       .f1_hid        (f1_hid),
       .f1_set        (f1_set),
@@ -143,12 +143,12 @@ module bz_sf_tb;
       .rel_hid       (rel_hid),
       .rcl_free      (rcl_free),
       .rcl_valid     (rcl_valid),
-      .rcl_sla       (rcl_sla),
-      .vic_valid     (vic_valid),
-      .vic_idx       (vic_idx),
-      .vic_sla       (vic_sla),
-      .vic_state     (vic_state),
-      .vic_shr       (vic_shr),
+      .rcl_slice_addr       (rcl_slice_addr),
+      .victim_valid     (victim_valid),
+      .victim_idx       (victim_idx),
+      .victim_slice_addr       (victim_slice_addr),
+      .victim_state     (victim_state),
+      .victim_sharers       (victim_sharers),
       .ecc_valid     (ecc_valid),
       .ecc_double    (ecc_double),
       .ecc_set       (ecc_set),
@@ -167,7 +167,7 @@ module bz_sf_tb;
       .walk_set      (walk_set),
       .walk_hit_valid(walk_hit_valid),
       .walk_hit_ready(walk_hit_ready),
-      .walk_hit_sla  (walk_hit_sla),
+      .walk_hit_slice_addr  (walk_hit_slice_addr),
       .coarse_evt    (coarse_evt),
       .hit_evt       (hit_evt),
       .miss_evt      (miss_evt),
@@ -189,7 +189,7 @@ module bz_sf_tb;
   // reference model: filter contents
   int          m_state [SETS][WAYS];
   logic [TAG_W-1:0] m_tag [SETS][WAYS];
-  logic [SHR_W-1:0] m_shr [SETS][WAYS];
+  logic [SHARERS_W-1:0] m_sharers [SETS][WAYS];
   logic [14:0] m_plru  [SETS];
   bit          m_touched[SETS];
 
@@ -200,7 +200,7 @@ module bz_sf_tb;
 
   // recall entries, played by the testbench
   bit          r_busy  [RCL_N];
-  logic [SLA_W-1:0] r_sla [RCL_N];
+  logic [SLICE_ADDR_W-1:0] r_slice_addr [RCL_N];
   int          r_timer [RCL_N];
   int          rcl_min_time = 4;
   int          rcl_max_time = 30;
@@ -210,7 +210,7 @@ module bz_sf_tb;
     for (int r = 0; r < RCL_N; r++) begin
       rcl_free[r] = !r_busy[r];
       rcl_valid[r] = r_busy[r];
-      rcl_sla[r*SLA_W+:SLA_W] = r_sla[r];
+      rcl_slice_addr[r*SLICE_ADDR_W+:SLICE_ADDR_W] = r_slice_addr[r];
     end
   end
 
@@ -299,7 +299,7 @@ module bz_sf_tb;
   typedef struct {
     bit valid;
     int hid;
-    logic [SLA_W-1:0] sla;
+    logic [SLICE_ADDR_W-1:0] slice_addr;
     int set;
     logic [TAG_W-1:0] tag;
     int op;
@@ -322,11 +322,11 @@ module bz_sf_tb;
     bit touch;
     bit write;
     int new_state;
-    logic [SHR_W-1:0] new_shr;
-    bit vic;
-    logic [SLA_W-1:0] vic_sla;
-    int vic_state;
-    logic [SHR_W-1:0] vic_shr;
+    logic [SHARERS_W-1:0] new_sharers;
+    bit victim;
+    logic [SLICE_ADDR_W-1:0] victim_slice_addr;
+    int victim_state;
+    logic [SHARERS_W-1:0] victim_sharers;
     int way;
     logic [WAYS-1:0] busy;
     logic [WAYS-1:0] busy2;
@@ -342,9 +342,9 @@ module bz_sf_tb;
   logic [TAG_W-1:0] b_tag[WAYS];
 
   // victim handed off in the previous cycle
-  bit          lv_valid;
-  logic [SLA_W-1:0] lv_sla;
-  int          lv_idx;
+  bit          last_victim_valid;
+  logic [SLICE_ADDR_W-1:0] last_victim_slice_addr;
+  int          last_victim_idx;
 
   // transaction table, written from the specification
   typedef struct {
@@ -352,9 +352,9 @@ module bz_sf_tb;
     int grant;
     int cnt;
     int state;
-    logic [SHR_W-1:0] shr;
+    logic [SHARERS_W-1:0] sharers;
     int ost;
-    logic [SHR_W-1:0] oshr;
+    logic [SHARERS_W-1:0] oshr;
   } dec_t;
 
   function automatic int grp(int a);
@@ -367,8 +367,8 @@ module bz_sf_tb;
     return n;
   endfunction
 
-  function automatic logic [SHR_W-1:0] shr_ptr(int p0, int p1, bit v1);
-    logic [SHR_W-1:0] s = '0;
+  function automatic logic [SHARERS_W-1:0] sharers_ptr(int p0, int p1, bit v1);
+    logic [SHARERS_W-1:0] s = '0;
     s[5:0] = p0[5:0];
     if (v1) begin
       s[11:6] = p1[5:0];
@@ -377,29 +377,29 @@ module bz_sf_tb;
     return s;
   endfunction
 
-  function automatic logic [SHR_W-1:0] shr_vec(logic [15:0] v);
-    logic [SHR_W-1:0] s = '0;
+  function automatic logic [SHARERS_W-1:0] sharers_vec(logic [15:0] v);
+    logic [SHARERS_W-1:0] s = '0;
     s[15:0] = v;
     return s;
   endfunction
 
   function automatic dec_t decide(int op, int req_op, int kind, int r, bit hit, int st,
-                                  logic [SHR_W-1:0] shr, bit drained = 0);
+                                  logic [SHARERS_W-1:0] sharers, bit drained = 0);
     dec_t d;
-    int p0 = shr[5:0];
-    int p1 = shr[11:6];
-    bit v1 = shr[12];
-    logic [15:0] vec = shr[15:0];
+    int p0 = sharers[5:0];
+    int p1 = sharers[11:6];
+    bit v1 = sharers[12];
+    logic [15:0] vec = sharers[15:0];
     bit agent_req = (kind == `BZ_KIND_AGENT);
     int all_cnt = 0;
     int oth_cnt = 0;
     int add_st;
-    logic [SHR_W-1:0] add_shr;
+    logic [SHARERS_W-1:0] add_sharers;
     int rem_st;
-    logic [SHR_W-1:0] rem_shr;
+    logic [SHARERS_W-1:0] rem_sharers;
     if (!hit) begin
       st  = ST_INV;
-      shr = '0;
+      sharers = '0;
     end
     // snoop counts
     case (st)
@@ -421,51 +421,51 @@ module bz_sf_tb;
     endcase
     // requester added
     add_st  = st;
-    add_shr = shr;
+    add_sharers = sharers;
     if (st == ST_UNIQUE && p0 != r) begin
       add_st  = ST_PTR;
-      add_shr = shr_ptr(p0, r, 1);
+      add_sharers = sharers_ptr(p0, r, 1);
     end else if (st == ST_PTR && !(p0 == r || (v1 && p1 == r))) begin
-      if (!v1) add_shr = shr_ptr(p0, r, 1);
+      if (!v1) add_sharers = sharers_ptr(p0, r, 1);
       else begin
         logic [15:0] nv = '0;
         nv[grp(p0)] = 1'b1;
         nv[grp(p1)] = 1'b1;
         nv[grp(r)]  = 1'b1;
         add_st  = ST_COARSE;
-        add_shr = shr_vec(nv);
+        add_sharers = sharers_vec(nv);
       end
     end else if (st == ST_COARSE) begin
       logic [15:0] nv = vec;
       nv[grp(r)] = 1'b1;
-      add_shr = shr_vec(nv);
+      add_sharers = sharers_vec(nv);
     end
     // requester removed where precise
     rem_st  = st;
-    rem_shr = shr;
+    rem_sharers = sharers;
     if (st == ST_UNIQUE && p0 == r) begin
       rem_st  = ST_INV;
-      rem_shr = '0;
+      rem_sharers = '0;
     end else if (st == ST_PTR && p0 == r) begin
-      if (v1) rem_shr = shr_ptr(p1, 0, 0);
+      if (v1) rem_sharers = sharers_ptr(p1, 0, 0);
       else begin
         rem_st  = ST_INV;
-        rem_shr = '0;
+        rem_sharers = '0;
       end
     end else if (st == ST_PTR && v1 && p1 == r) begin
-      rem_shr = shr_ptr(p0, 0, 0);
+      rem_sharers = sharers_ptr(p0, 0, 0);
     end
     d.act   = `BZ_ACT_ERR;
     d.grant = `BZ_GRANT_COPY;
     d.cnt   = 0;
     d.state = st;
-    d.shr   = shr;
+    d.sharers   = sharers;
     d.ost   = st;
-    d.oshr  = shr;
+    d.oshr  = sharers;
     if (op == `BZ_SFOP_REMOVE) begin
       d.act   = `BZ_ACT_NONE;
       d.state = rem_st;
-      d.shr   = rem_shr;
+      d.sharers   = rem_sharers;
       return d;
     end
     // copy request of a drained agent: error, no change
@@ -474,19 +474,19 @@ module bz_sf_tb;
       `BZ_OP_RD_SHARED: begin
         if (st == ST_UNIQUE && p0 != r) begin
           d.act = `BZ_ACT_FWD; d.grant = `BZ_GRANT_S; d.cnt = 1;
-          d.state = add_st; d.shr = add_shr;
+          d.state = add_st; d.sharers = add_sharers;
         end else if (st == ST_PTR || st == ST_COARSE) begin
           d.act = `BZ_ACT_RD; d.grant = `BZ_GRANT_S;
-          d.state = add_st; d.shr = add_shr;
+          d.state = add_st; d.sharers = add_sharers;
         end else begin
           d.act = `BZ_ACT_RD; d.grant = `BZ_GRANT_E;
-          d.state = ST_UNIQUE; d.shr = shr_ptr(r, 0, 0);
+          d.state = ST_UNIQUE; d.sharers = sharers_ptr(r, 0, 0);
         end
       end
       `BZ_OP_RD_UNIQUE, `BZ_OP_UPGRADE: begin
         d.grant = `BZ_GRANT_E;
         d.state = ST_UNIQUE;
-        d.shr   = shr_ptr(r, 0, 0);
+        d.sharers   = sharers_ptr(r, 0, 0);
         if (st == ST_UNIQUE && p0 != r) begin
           d.act = `BZ_ACT_FWD; d.cnt = 1;
         end else if (req_op == `BZ_OP_UPGRADE && st == ST_PTR && (p0 == r || (v1 && p1 == r))) begin
@@ -504,16 +504,16 @@ module bz_sf_tb;
       end
       `BZ_OP_WRITEBACK: begin
         if (st == ST_UNIQUE && p0 == r) begin
-          d.act = `BZ_ACT_SEND_DATA; d.state = ST_INV; d.shr = '0;
+          d.act = `BZ_ACT_SEND_DATA; d.state = ST_INV; d.sharers = '0;
         end else begin
-          d.act = `BZ_ACT_COMP; d.state = rem_st; d.shr = rem_shr;
+          d.act = `BZ_ACT_COMP; d.state = rem_st; d.sharers = rem_sharers;
         end
       end
       `BZ_OP_EVICT: begin
-        d.act = `BZ_ACT_COMP; d.state = rem_st; d.shr = rem_shr;
+        d.act = `BZ_ACT_COMP; d.state = rem_st; d.sharers = rem_sharers;
       end
       `BZ_OP_ATOMIC: begin
-        d.act = `BZ_ACT_RECALL_RD; d.cnt = all_cnt; d.state = ST_INV; d.shr = '0;
+        d.act = `BZ_ACT_RECALL_RD; d.cnt = all_cnt; d.state = ST_INV; d.sharers = '0;
       end
       `BZ_OP_IO_READ: begin
         if (st == ST_UNIQUE) begin
@@ -521,7 +521,7 @@ module bz_sf_tb;
         end else d.act = `BZ_ACT_RD;
       end
       `BZ_OP_IO_WRITE, `BZ_OP_IO_WRITE_PART: begin
-        d.act = `BZ_ACT_INV_WR; d.cnt = all_cnt; d.state = ST_INV; d.shr = '0;
+        d.act = `BZ_ACT_INV_WR; d.cnt = all_cnt; d.state = ST_INV; d.sharers = '0;
       end
       // drain: snoop the masked holders, keep the others
       `BZ_OP_DRAIN: begin
@@ -537,20 +537,20 @@ module bz_sf_tb;
             foreach (held[i]) if (drain_mask[grp(held[i])]) snooped.push_back(held[i]);
             d.act = `BZ_ACT_DRAIN;
             d.cnt = snooped.size();
-            d.oshr = shr_ptr(snooped[0], snooped.size() > 1 ? snooped[1] : 0, snooped.size() > 1);
+            d.oshr = sharers_ptr(snooped[0], snooped.size() > 1 ? snooped[1] : 0, snooped.size() > 1);
             if (left.size() == 0) begin
-              d.state = ST_INV; d.shr = '0;
+              d.state = ST_INV; d.sharers = '0;
             end else begin
-              d.state = st; d.shr = shr_ptr(left[0], 0, 0);
+              d.state = st; d.sharers = sharers_ptr(left[0], 0, 0);
             end
           end
         end else if (st == ST_COARSE && (vec & drain_mask) != 0) begin
           d.act = `BZ_ACT_DRAIN;
           d.cnt = 4 * popc16(vec & drain_mask);
-          d.oshr = shr_vec(vec & drain_mask);
+          d.oshr = sharers_vec(vec & drain_mask);
           if ((vec & ~drain_mask) == 0) begin
-            d.state = ST_INV; d.shr = '0;
-          end else d.shr = shr_vec(vec & ~drain_mask);
+            d.state = ST_INV; d.sharers = '0;
+          end else d.sharers = sharers_vec(vec & ~drain_mask);
         end
       end
       default: d.act = `BZ_ACT_ERR;
@@ -693,13 +693,13 @@ module bz_sf_tb;
       logic [ROW_W-1:0] row = ram_row(s);
       for (int w = 0; w < WAYS; w++) begin
         logic [ENT_W-1:0] e = row[w*ENT_W+:ENT_W];
-        int st = e[SHR_W+:2];
+        int st = e[SHARERS_W+:2];
         if (e[ENT_W-1:DATA_W] != spec_check(e[DATA_W-1:0]))
           fail($sformatf("set %0d way %0d check bits %h, expected %h", s, w, e[ENT_W-1:DATA_W],
                          spec_check(e[DATA_W-1:0])));
         if (st != m_state[s][w]) fail($sformatf("set %0d way %0d state %0d, model %0d", s, w, st,
                                                 m_state[s][w]));
-        else if (st != ST_INV && (e[SHR_W+2+:TAG_W] != m_tag[s][w] || e[SHR_W-1:0] != m_shr[s][w]))
+        else if (st != ST_INV && (e[SHARERS_W+2+:TAG_W] != m_tag[s][w] || e[SHARERS_W-1:0] != m_sharers[s][w]))
           fail($sformatf("set %0d way %0d entry differs from the model", s, w));
       end
       if (row[ROW_W-1-:15] != m_plru[s])
@@ -710,7 +710,7 @@ module bz_sf_tb;
   // lookup jobs
   typedef struct {
     int hid;
-    logic [SLA_W-1:0] sla;
+    logic [SLICE_ADDR_W-1:0] slice_addr;
     int op;
     int req_op;
     int agent;
@@ -743,22 +743,22 @@ module bz_sf_tb;
   bit t_alloc[TRK_N];
   int t_rcl_idx[TRK_N];
   int t_rel_at[TRK_N];
-  int t_vic_state[TRK_N];
-  bit t_vic[TRK_N];
+  int t_victim_state[TRK_N];
+  bit t_victim[TRK_N];
   int t_way[TRK_N];
 
-  function automatic logic [SLA_W-1:0] make_sla(int set, int tag);
-    logic [SLA_W-1:0] s;
+  function automatic logic [SLICE_ADDR_W-1:0] make_slice_addr(int set, int tag);
+    logic [SLICE_ADDR_W-1:0] s;
     s[SET_BITS-1:0] = set[SET_BITS-1:0];
-    s[SLA_W-1:SET_BITS] = TAG_W'(tag);
+    s[SLICE_ADDR_W-1:SET_BITS] = TAG_W'(tag);
     return s;
   endfunction
 
-  task automatic lookup(int hid, logic [SLA_W-1:0] sla, int req_op, int agent, int hold = -1,
+  task automatic lookup(int hid, logic [SLICE_ADDR_W-1:0] slice_addr, int req_op, int agent, int hold = -1,
                         int gap = 1, int op = `BZ_SFOP_LOOKUP, int kind = `BZ_KIND_AGENT);
     job_t j;
     j.hid = hid;
-    j.sla = sla;
+    j.slice_addr = slice_addr;
     j.op = op;
     j.req_op = req_op;
     j.agent = agent;
@@ -789,14 +789,14 @@ module bz_sf_tb;
         end
       end
     end
-    lk_valid  = drv_busy;
-    lk_op     = drv_job.op[`BZ_SFOP_W-1:0];
-    lk_hid    = drv_job.hid[HID_W-1:0];
-    lk_sla    = drv_job.sla;
-    lk_req_op = drv_job.req_op[`BZ_OP_W-1:0];
-    lk_agent  = drv_job.agent[5:0];
-    lk_kind   = drv_job.kind[1:0];
-    lk_waiter = drv_job.waiter;
+    lookup_valid  = drv_busy;
+    lookup_op     = drv_job.op[`BZ_SFOP_W-1:0];
+    lookup_hid    = drv_job.hid[HID_W-1:0];
+    lookup_slice_addr    = drv_job.slice_addr;
+    lookup_req_op = drv_job.req_op[`BZ_OP_W-1:0];
+    lookup_agent  = drv_job.agent[5:0];
+    lookup_kind   = drv_job.kind[1:0];
+    lookup_waiter = drv_job.waiter;
     f1_way_block = ($urandom % 100) < block_pct;
     f1_rcl_block = ($urandom % 100) < block_pct;
     rel_valid = 1'b0;
@@ -866,7 +866,7 @@ module bz_sf_tb;
     int line_idx = 0;
     dec_t d;
     int old_st;
-    logic [SHR_W-1:0] old_shr;
+    logic [SHARERS_W-1:0] old_sharers;
     if (!a.valid) return;
     // the row F2 decides on
     for (int w = 0; w < WAYS; w++) begin
@@ -883,25 +883,25 @@ module bz_sf_tb;
       end
     end
     old_st  = a.hit ? m_state[a.set][a.hit_way] : ST_INV;
-    old_shr = a.hit ? m_shr[a.set][a.hit_way] : '0;
+    old_sharers = a.hit ? m_sharers[a.set][a.hit_way] : '0;
     // a line taken as a victim meanwhile waits for its recall, its old entry is not compared
-    d = decide(a.op, a.req_op, a.kind, a.agent, a.hit, old_st, old_shr, a.drained);
+    d = decide(a.op, a.req_op, a.kind, a.agent, a.hit, old_st, old_sharers, a.drained);
     a.keep = (d.state != ST_INV) && d.act != `BZ_ACT_ERR;
     a.write = (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
     a.touch = (a.op != `BZ_SFOP_REMOVE) && (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
     a.alloc_need = !a.hit && a.keep;
     a.new_state = d.state;
-    a.new_shr = d.shr;
+    a.new_sharers = d.sharers;
     // recall lines
     line_match = a.rcl_match;
     line_idx = a.rcl_idx;
-    if (!line_match && r4.valid && r4.vic && r4.vic_sla == a.sla) begin
+    if (!line_match && r4.valid && r4.victim && r4.victim_slice_addr == a.slice_addr) begin
       line_match = 1;
-      line_idx = vic_idx;
+      line_idx = victim_idx;
     end
-    if (!line_match && lv_valid && lv_sla == a.sla) begin
+    if (!line_match && last_victim_valid && last_victim_slice_addr == a.slice_addr) begin
       line_match = 1;
-      line_idx = lv_idx;
+      line_idx = last_victim_idx;
     end
     // can-allocate: holds read at F1, plus those made since by older accesses of the set
     busy = a.busy;
@@ -917,7 +917,7 @@ module bz_sf_tb;
     c_same = (r3.valid && r3.ok && r3.alloc_need && r3.set == a.set) ? 1 : 0;
     y = (r1.valid && r1.set == a.set) ? 1 : 0;
     for (int r = 0; r < RCL_N; r++) rcl_open += r_busy[r] ? 0 : 1;
-    claims = ((r3.valid && r3.ok && r3.alloc_need) ? 1 : 0) + ((r4.valid && r4.vic) ? 1 : 0);
+    claims = ((r3.valid && r3.ok && r3.alloc_need) ? 1 : 0) + ((r4.valid && r4.victim) ? 1 : 0);
     inv_certain = inv_free > c_same;
     // the access two behind the fixing one read its row before the write-back and missed the bypass
     a.err = (e_pending && a.set == e_set) || (e_fix_cyc == cyc - 1 && a.set == e_fix_set);
@@ -939,16 +939,16 @@ module bz_sf_tb;
     x3_a = a;
     x3_d = d;
     x3_line_idx = line_idx;
-    if (trace) $display("  [%0d] F2 hid %0d sla %h set %0d op %0d/%0d ag %0d hit %0d/%0d st %0d keep %0d rclm %0d lv %0d/%h r4vic %0d/%h",
-                        cyc, a.hid, a.sla, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
-                        a.status, a.keep, a.rcl_match, lv_valid, lv_sla, r4.vic, r4.vic_sla);
+    if (trace) $display("  [%0d] F2 hid %0d slice_addr %h set %0d op %0d/%0d ag %0d hit %0d/%0d st %0d keep %0d rclm %0d last_victim %0d/%h r4vic %0d/%h",
+                        cyc, a.hid, a.slice_addr, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
+                        a.status, a.keep, a.rcl_match, last_victim_valid, last_victim_slice_addr, r4.victim, r4.victim_slice_addr);
     status_count[a.status]++;
     if (a.ok && a.drained) drained_errs++;
     t_status[a.hid] = a.status;
     t_act[a.hid] = d.act;
     t_alloc[a.hid] = a.ok && a.keep;
     t_rcl_idx[a.hid] = line_idx;
-    t_vic[a.hid] = 0;
+    t_victim[a.hid] = 0;
     t_way[a.hid] = a.hit ? a.hit_way : -1;
     r2 = a;
   endtask
@@ -967,7 +967,7 @@ module bz_sf_tb;
       if (e_pending && e_set == b.set) begin
         if (e_double) begin
           m_state[b.set][e_way] = ST_INV;
-          m_shr[b.set][e_way] = '0;
+          m_sharers[b.set][e_way] = '0;
         end
         e_pending = 0;
         e_fix_cyc = cyc;
@@ -992,7 +992,7 @@ module bz_sf_tb;
       for (int w = 0; w < WAYS; w++) begin
         m_inv[w] = elig[w] && m_state[b.set][w] == ST_INV;
         m_single[w] = elig[w] && (m_state[b.set][w] == ST_UNIQUE
-                                  || (m_state[b.set][w] == ST_PTR && !m_shr[b.set][w][12]));
+                                  || (m_state[b.set][w] == ST_PTR && !m_sharers[b.set][w][12]));
       end
       if (elig == '0) begin
         fail("allocation with no eligible way");
@@ -1006,12 +1006,12 @@ module bz_sf_tb;
         fail($sformatf("set %0d victim way %0d, expected %0d", b.set, dut.way3, way));
       if (trace) $display("  [%0d] F3 hid %0d set %0d way %0d dut %0d elig %h", cyc, b.hid, b.set, way, dut.way3, elig);
       if (m_state[b.set][way] != ST_INV) begin
-        b.vic = 1;
-        b.vic_sla = make_sla(b.set, int'(m_tag[b.set][way]));
-        b.vic_state = m_state[b.set][way];
-        b.vic_shr = m_shr[b.set][way];
-        t_vic[b.hid] = 1;
-        t_vic_state[b.hid] = b.vic_state;
+        b.victim = 1;
+        b.victim_slice_addr = make_slice_addr(b.set, int'(m_tag[b.set][way]));
+        b.victim_state = m_state[b.set][way];
+        b.victim_sharers = m_sharers[b.set][way];
+        t_victim[b.hid] = 1;
+        t_victim_state[b.hid] = b.victim_state;
       end
       m_hold_v[b.hid] = 1;
       m_hold_set[b.hid] = b.set;
@@ -1027,7 +1027,7 @@ module bz_sf_tb;
     b.way = way;
     m_state[b.set][way] = b.new_state;
     m_tag[b.set][way] = b.tag;
-    m_shr[b.set][way] = b.new_shr;
+    m_sharers[b.set][way] = b.new_sharers;
     m_touched[b.set] = 1;
     if (b.touch) m_plru[b.set] = plru_touch(m_plru[b.set], way);
     if (b.touch && inj_valid) begin
@@ -1051,7 +1051,7 @@ module bz_sf_tb;
       fail("scrub error log differs from the planted error");
     if (e_double) begin
       m_state[e_set][e_way] = ST_INV;
-      m_shr[e_set][e_way] = '0;
+      m_sharers[e_set][e_way] = '0;
     end
     e_pending = 0;
     e_fix_cyc = cyc;
@@ -1061,21 +1061,21 @@ module bz_sf_tb;
 
   task automatic f4_step();
     rec_t c = r4;
-    lv_valid = 0;
-    if (vic_valid !== (c.valid && c.vic)) begin
-      fail($sformatf("vic_valid %0d, expected %0d", vic_valid, c.valid && c.vic));
+    last_victim_valid = 0;
+    if (victim_valid !== (c.valid && c.victim)) begin
+      fail($sformatf("victim_valid %0d, expected %0d", victim_valid, c.valid && c.victim));
     end
-    if (vic_valid) begin
-      if (c.valid && c.vic && (vic_sla != c.vic_sla || vic_state != c.vic_state[1:0]
-                               || vic_shr != c.vic_shr))
+    if (victim_valid) begin
+      if (c.valid && c.victim && (victim_slice_addr != c.victim_slice_addr || victim_state != c.victim_state[1:0]
+                               || victim_sharers != c.victim_sharers))
         fail("victim hand-off differs from the model");
-      if (r_busy[vic_idx]) fail($sformatf("victim to busy recall entry %0d", vic_idx));
-      r_busy[vic_idx] = 1;
-      r_sla[vic_idx] = vic_sla;
-      r_timer[vic_idx] = rcl_min_time + ($urandom % (rcl_max_time - rcl_min_time + 1));
-      lv_valid = 1;
-      lv_sla = vic_sla;
-      lv_idx = vic_idx;
+      if (r_busy[victim_idx]) fail($sformatf("victim to busy recall entry %0d", victim_idx));
+      r_busy[victim_idx] = 1;
+      r_slice_addr[victim_idx] = victim_slice_addr;
+      r_timer[victim_idx] = rcl_min_time + ($urandom % (rcl_max_time - rcl_min_time + 1));
+      last_victim_valid = 1;
+      last_victim_slice_addr = victim_slice_addr;
+      last_victim_idx = victim_idx;
     end
   endtask
 
@@ -1090,7 +1090,7 @@ module bz_sf_tb;
                    && (r1.req_op == `BZ_OP_RD_SHARED || r1.req_op == `BZ_OP_RD_UNIQUE
                        || r1.req_op == `BZ_OP_UPGRADE);
       for (int r = RCL_N - 1; r >= 0; r--) begin
-        if (r_busy[r] && r_sla[r] == r1.sla) begin
+        if (r_busy[r] && r_slice_addr[r] == r1.slice_addr) begin
           r1.rcl_match = 1;
           r1.rcl_idx = r;
         end
@@ -1127,7 +1127,7 @@ module bz_sf_tb;
     f4_step();
     // recall entries finish
     for (int r = 0; r < RCL_N; r++) begin
-      if (r_busy[r] && !(lv_valid && lv_idx == r)) begin
+      if (r_busy[r] && !(last_victim_valid && last_victim_idx == r)) begin
         if (r_timer[r] <= 0) r_busy[r] = 0;
         else r_timer[r]--;
       end
@@ -1139,12 +1139,12 @@ module bz_sf_tb;
     r3 = r2;
     r2 = r1;
     r1 = empty_rec;
-    if (lk_valid && lk_ready) begin
+    if (lookup_valid && lookup_ready) begin
       r1.valid = 1;
       r1.hid = drv_job.hid;
-      r1.sla = drv_job.sla;
-      r1.set = drv_job.sla[SET_BITS-1:0];
-      r1.tag = drv_job.sla[SLA_W-1:SET_BITS];
+      r1.slice_addr = drv_job.slice_addr;
+      r1.set = drv_job.slice_addr[SET_BITS-1:0];
+      r1.tag = drv_job.slice_addr[SLICE_ADDR_W-1:SET_BITS];
       r1.op = drv_job.op;
       r1.req_op = drv_job.req_op;
       r1.agent = drv_job.agent;
@@ -1155,7 +1155,7 @@ module bz_sf_tb;
       if (q.size() > 0) next_issue = cyc + 1 + q[0].gap;
       else next_issue = cyc + 2;
     end
-    if (!init_done && lk_ready) fail("lk_ready before init_done");
+    if (!init_done && lookup_ready) fail("lookup_ready before init_done");
   endtask
 
   task automatic job_outcome(rec_t a);
@@ -1188,7 +1188,7 @@ module bz_sf_tb;
       for (int w = 0; w < WAYS; w++) begin
         m_state[s][w] = ST_INV;
         m_tag[s][w] = '0;
-        m_shr[s][w] = '0;
+        m_sharers[s][w] = '0;
       end
     end
     for (int t = 0; t < TRK_N; t++) begin
@@ -1198,7 +1198,7 @@ module bz_sf_tb;
     end
     for (int r = 0; r < RCL_N; r++) begin
       r_busy[r] = 0;
-      r_sla[r] = '0;
+      r_slice_addr[r] = '0;
       r_timer[r] = 0;
     end
     r1 = empty_rec;
@@ -1223,7 +1223,7 @@ module bz_sf_tb;
     scrub_interval = 0;
     drain_active = 0;
     drain_mask = '0;
-    lv_valid = 0;
+    last_victim_valid = 0;
     b_time = -10;
     auto_retry = 0;
     block_pct = 0;
@@ -1247,7 +1247,7 @@ module bz_sf_tb;
     while (!init_done) begin
       @(negedge clk);
       n++;
-      if (lk_ready && !init_done) fail("lk_ready during the init walk");
+      if (lookup_ready && !init_done) fail("lookup_ready during the init walk");
       if (n > 1000) begin
         fail("init walk never ends");
         break;
@@ -1298,7 +1298,7 @@ module bz_sf_tb;
   // fill one set with 16 unique lines, agents a0.., holds released
   task automatic fill_set(int set, int tag0, int agent0);
     for (int w = 0; w < WAYS; w++) begin
-      lookup(w, make_sla(set, tag0 + w), `BZ_OP_RD_SHARED, agent0 + w, 2, 3);
+      lookup(w, make_slice_addr(set, tag0 + w), `BZ_OP_RD_SHARED, agent0 + w, 2, 3);
     end
     drain();
     release_all();
@@ -1308,7 +1308,7 @@ module bz_sf_tb;
   task automatic test_init();
     start("init");
     // a lookup held during the walk is taken only afterwards
-    lookup(0, make_sla(5, 7), `BZ_OP_RD_SHARED, 1, 0);
+    lookup(0, make_slice_addr(5, 7), `BZ_OP_RD_SHARED, 1, 0);
     drain();
     expect_eq("status", t_status[0], `BZ_SFST_OK);
     expect_eq("act", t_act[0], `BZ_ACT_RD);
@@ -1316,7 +1316,7 @@ module bz_sf_tb;
   endtask
 
   task automatic test_hit_miss();
-    logic [SLA_W-1:0] l = make_sla(33, 1234);
+    logic [SLICE_ADDR_W-1:0] l = make_slice_addr(33, 1234);
     start("hit_miss_alloc");
     lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
     drain();
@@ -1325,7 +1325,7 @@ module bz_sf_tb;
     lookup(1, l, `BZ_OP_RD_ONCE, 2, 0, 8);
     drain();
     expect_eq("hit act", t_act[1], `BZ_ACT_FWD);
-    lookup(2, make_sla(33, 99), `BZ_OP_RD_ONCE, 3, 0, 8);
+    lookup(2, make_slice_addr(33, 99), `BZ_OP_RD_ONCE, 3, 0, 8);
     drain();
     expect_eq("miss without allocation", t_alloc[2], 0);
     lookup(3, l, `BZ_OP_WRITEBACK, 1, 0, 8);
@@ -1338,7 +1338,7 @@ module bz_sf_tb;
   endtask
 
   task automatic test_pointer_coarse();
-    logic [SLA_W-1:0] l = make_sla(100, 77);
+    logic [SLICE_ADDR_W-1:0] l = make_slice_addr(100, 77);
     start("pointer_coarse");
     lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
     drain();
@@ -1363,7 +1363,7 @@ module bz_sf_tb;
   endtask
 
   task automatic test_removal();
-    logic [SLA_W-1:0] l = make_sla(200, 5);
+    logic [SLICE_ADDR_W-1:0] l = make_slice_addr(200, 5);
     start("removal_precise");
     lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
     lookup(1, l, `BZ_OP_RD_SHARED, 2, 0, 8);
@@ -1380,12 +1380,12 @@ module bz_sf_tb;
     drain();
     expect_eq("coarse kept", m_state[200][0], ST_COARSE);
     expect_eq("remove act", t_act[6], `BZ_ACT_NONE);
-    lookup(7, make_sla(201, 5), `BZ_OP_RD_UNIQUE, 3, 0, 8);
+    lookup(7, make_slice_addr(201, 5), `BZ_OP_RD_UNIQUE, 3, 0, 8);
     drain();
-    lookup(8, make_sla(201, 5), 0, 4, 0, 8, `BZ_SFOP_REMOVE);
+    lookup(8, make_slice_addr(201, 5), 0, 4, 0, 8, `BZ_SFOP_REMOVE);
     drain();
     expect_eq("other agent not removed", m_state[201][0], ST_UNIQUE);
-    lookup(9, make_sla(201, 5), 0, 3, 0, 8, `BZ_SFOP_REMOVE);
+    lookup(9, make_slice_addr(201, 5), 0, 3, 0, 8, `BZ_SFOP_REMOVE);
     drain();
     expect_eq("owner removed", m_state[201][0], ST_INV);
     finish("removal_precise");
@@ -1395,16 +1395,16 @@ module bz_sf_tb;
     int order[16] = '{0, 8, 4, 12, 2, 10, 6, 14, 1, 9, 5, 13, 3, 11, 7, 15};
     start("plru_order");
     for (int w = 0; w < WAYS; w++) begin
-      lookup(w, make_sla(300, 40 + w), `BZ_OP_RD_SHARED, w, 0, 8);
+      lookup(w, make_slice_addr(300, 40 + w), `BZ_OP_RD_SHARED, w, 0, 8);
       drain();
       expect_eq($sformatf("way of allocation %0d", w), t_way[w], order[w]);
     end
     release_all();
     // touch ways 3 and 11, then the next victim follows the tree
-    lookup(20, make_sla(300, 40 + 3), `BZ_OP_RD_ONCE, 50, 0, 8);
-    lookup(21, make_sla(300, 40 + 11), `BZ_OP_RD_ONCE, 50, 0, 8);
+    lookup(20, make_slice_addr(300, 40 + 3), `BZ_OP_RD_ONCE, 50, 0, 8);
+    lookup(21, make_slice_addr(300, 40 + 11), `BZ_OP_RD_ONCE, 50, 0, 8);
     drain();
-    lookup(22, make_sla(300, 999), `BZ_OP_RD_SHARED, 50, 0, 8);
+    lookup(22, make_slice_addr(300, 999), `BZ_OP_RD_SHARED, 50, 0, 8);
     drain();
     finish("plru_order");
   endtask
@@ -1413,32 +1413,32 @@ module bz_sf_tb;
     start("victim_preference");
     fill_set(400, 100, 0);
     // evict two lines: an invalid way comes first
-    lookup(20, make_sla(400, 103), `BZ_OP_EVICT, 3, 0, 8);
+    lookup(20, make_slice_addr(400, 103), `BZ_OP_EVICT, 3, 0, 8);
     drain();
-    lookup(21, make_sla(400, 500), `BZ_OP_RD_SHARED, 40, 0, 8);
+    lookup(21, make_slice_addr(400, 500), `BZ_OP_RD_SHARED, 40, 0, 8);
     drain();
-    expect_eq("invalid way taken", t_vic[21], 0);
+    expect_eq("invalid way taken", t_victim[21], 0);
     release_all();
     // make ways of agents 0..7 two-pointer; single holders come next
     for (int w = 0; w < 8; w++) begin
-      if (w != 3) lookup(w, make_sla(400, 100 + w), `BZ_OP_RD_SHARED, 60, 0, 4);
+      if (w != 3) lookup(w, make_slice_addr(400, 100 + w), `BZ_OP_RD_SHARED, 60, 0, 4);
     end
     drain();
     release_all();
-    lookup(22, make_sla(400, 501), `BZ_OP_RD_SHARED, 41, 0, 8);
+    lookup(22, make_slice_addr(400, 501), `BZ_OP_RD_SHARED, 41, 0, 8);
     drain();
-    expect_eq("victim class single", t_vic[22] && t_vic_state[22] == ST_UNIQUE, 1);
+    expect_eq("victim class single", t_victim[22] && t_victim_state[22] == ST_UNIQUE, 1);
     release_all();
     // all lines shared by two: any way
     for (int w = 0; w < WAYS; w++) begin
-      if (m_state[400][w] == ST_UNIQUE) lookup(30 + w, make_sla(400, int'(m_tag[400][w])),
+      if (m_state[400][w] == ST_UNIQUE) lookup(30 + w, make_slice_addr(400, int'(m_tag[400][w])),
                                                `BZ_OP_RD_SHARED, 62, 0, 4);
     end
     drain();
     release_all();
-    lookup(23, make_sla(400, 502), `BZ_OP_RD_SHARED, 42, 0, 8);
+    lookup(23, make_slice_addr(400, 502), `BZ_OP_RD_SHARED, 42, 0, 8);
     drain();
-    expect_eq("victim class any", t_vic[23] && t_vic_state[23] == ST_PTR, 1);
+    expect_eq("victim class any", t_victim[23] && t_victim_state[23] == ST_PTR, 1);
     finish("victim_preference");
   endtask
 
@@ -1448,19 +1448,19 @@ module bz_sf_tb;
     for (int d = 1; d <= 4; d++) begin
       int set = 500 + d;
       fill_set(set, 10, 0);
-      lookup(20, make_sla(set, 15), `BZ_OP_EVICT, 5, 0, 8);
+      lookup(20, make_slice_addr(set, 15), `BZ_OP_EVICT, 5, 0, 8);
       drain();
       repeat (40) @(negedge clk);
-      lookup(21, make_sla(set, 700), `BZ_OP_RD_SHARED, 40, 0, 4);
-      lookup(22, make_sla(set, 701), `BZ_OP_RD_UNIQUE, 41, 0, d);
-      lookup(23, make_sla(set, 10), `BZ_OP_RD_ONCE, 42, 0, 1);
+      lookup(21, make_slice_addr(set, 700), `BZ_OP_RD_SHARED, 40, 0, 4);
+      lookup(22, make_slice_addr(set, 701), `BZ_OP_RD_UNIQUE, 41, 0, d);
+      lookup(23, make_slice_addr(set, 10), `BZ_OP_RD_ONCE, 42, 0, 1);
       drain();
       expect_eq($sformatf("spacing %0d first", d), t_status[21], `BZ_SFST_OK);
       if (t_status[22] == `BZ_SFST_OK && t_way[21] == t_way[22]) fail("two misses in one way");
       release_all();
       repeat (40) @(negedge clk);
-      lookup(24, make_sla(set, 700), `BZ_OP_RD_ONCE, 50, 0, 8);
-      lookup(25, make_sla(set, 701), `BZ_OP_RD_ONCE, 50, 0, 8);
+      lookup(24, make_slice_addr(set, 700), `BZ_OP_RD_ONCE, 50, 0, 8);
+      lookup(25, make_slice_addr(set, 701), `BZ_OP_RD_ONCE, 50, 0, 8);
       drain();
       expect_eq($sformatf("spacing %0d first line kept", d), t_act[24], `BZ_ACT_FWD);
       if (t_status[22] == `BZ_SFST_OK) expect_eq($sformatf("spacing %0d second line kept", d),
@@ -1479,8 +1479,8 @@ module bz_sf_tb;
       fill_set(set, 10, 0);
       repeat (40) @(negedge clk);
       v = plru_pick(m_plru[set], 16'hffff);
-      lookup(20, make_sla(set, 900), `BZ_OP_RD_SHARED, 40, 0, 4);
-      lookup(21, make_sla(set, int'(m_tag[set][v])), `BZ_OP_RD_SHARED, 41, 0, d);
+      lookup(20, make_slice_addr(set, 900), `BZ_OP_RD_SHARED, 40, 0, 4);
+      lookup(21, make_slice_addr(set, int'(m_tag[set][v])), `BZ_OP_RD_SHARED, 41, 0, d);
       drain();
       if (d == 1) expect_eq("spacing 1 excludes the hit way", t_status[21], `BZ_SFST_OK);
       else begin
@@ -1494,14 +1494,14 @@ module bz_sf_tb;
 
   task automatic test_wait_way();
     start("wait_way_all_busy");
-    for (int w = 0; w < WAYS; w++) lookup(w, make_sla(700, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+    for (int w = 0; w < WAYS; w++) lookup(w, make_slice_addr(700, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
     drain();
-    lookup(20, make_sla(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    lookup(20, make_slice_addr(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
     drain();
     expect_eq("all busy", t_status[20], `BZ_SFST_WAIT_WAY);
     free_way(5);
     repeat (4) @(negedge clk);
-    lookup(20, make_sla(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    lookup(20, make_slice_addr(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
     drain();
     expect_eq("after a release", t_status[20], `BZ_SFST_OK);
     release_all();
@@ -1510,18 +1510,18 @@ module bz_sf_tb;
 
   task automatic test_can_alloc();
     start("can_allocate_younger_hit");
-    for (int w = 0; w < WAYS; w++) lookup(w, make_sla(800, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+    for (int w = 0; w < WAYS; w++) lookup(w, make_slice_addr(800, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
     drain();
     free_way(7);
     repeat (4) @(negedge clk);
-    lookup(20, make_sla(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
-    lookup(21, make_sla(800, 17), `BZ_OP_RD_ONCE, 31, 0, 1);
+    lookup(20, make_slice_addr(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    lookup(21, make_slice_addr(800, 17), `BZ_OP_RD_ONCE, 31, 0, 1);
     drain();
     expect_eq("miss with a younger hit", t_status[20], `BZ_SFST_WAIT_WAY);
     expect_eq("younger hit", t_status[21], `BZ_SFST_OK);
     free_way(21);
     repeat (4) @(negedge clk);
-    lookup(20, make_sla(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+    lookup(20, make_slice_addr(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
     drain();
     expect_eq("miss alone", t_status[20], `BZ_SFST_OK);
     release_all();
@@ -1533,7 +1533,7 @@ module bz_sf_tb;
     int set = 900;
     int w;
     start(name);
-    lookup(0, make_sla(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
+    lookup(0, make_slice_addr(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
     drain();
     w = model_find(set, TAG_W'(44));
     ram_flip(set, w * ENT_W + 7);
@@ -1542,14 +1542,14 @@ module bz_sf_tb;
     e_set = set;
     e_way = w;
     e_double = dbl;
-    lookup(1, make_sla(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
+    lookup(1, make_slice_addr(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
     expect_eq("status", t_status[1], `BZ_SFST_RETRY);
     expect_eq("log pulses", ecc_pulses, 1);
     expect_eq("log double", ecc_last_double, dbl);
     expect_eq("log set", ecc_last_set, set % SETS);
     expect_eq("log way", ecc_last_way, w);
-    lookup(1, make_sla(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
+    lookup(1, make_slice_addr(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
     expect_eq("replay", t_status[1], `BZ_SFST_OK);
     expect_eq("replay act", t_act[1], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
@@ -1563,24 +1563,24 @@ module bz_sf_tb;
     int w;
     start(name);
     arm_inject(dbl ? 7'b0010010 : 7'b0000100);
-    lookup(0, make_sla(set, 3), `BZ_OP_RD_ONCE, 3, 0, 8);
+    lookup(0, make_slice_addr(set, 3), `BZ_OP_RD_ONCE, 3, 0, 8);
     drain();
     expect_eq("pulses after a miss without entry", inj_pulses, 0);
     expect_eq("armed after a miss without entry", inj_valid, 1);
-    lookup(1, make_sla(set, 4), `BZ_OP_RD_SHARED, 4, 0, 8);
+    lookup(1, make_slice_addr(set, 4), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
     expect_eq("pulses after an allocation", inj_pulses, 1);
     expect_eq("armed after an allocation", inj_valid, 0);
     w = model_find(set, TAG_W'(4));
-    lookup(2, make_sla(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
+    lookup(2, make_slice_addr(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
     drain();
     expect_eq("next lookup of the set", t_status[2], `BZ_SFST_RETRY);
     expect_eq("log pulses", ecc_pulses, 1);
     expect_eq("log double", ecc_last_double, dbl);
     expect_eq("log set", ecc_last_set, set % SETS);
     expect_eq("log way", ecc_last_way, w);
-    lookup(2, make_sla(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
-    lookup(3, make_sla(set, 4), `BZ_OP_RD_SHARED, 6, 0, 8);
+    lookup(2, make_slice_addr(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
+    lookup(3, make_slice_addr(set, 4), `BZ_OP_RD_SHARED, 6, 0, 8);
     drain();
     expect_eq("replay", t_status[2], `BZ_SFST_OK);
     expect_eq("injected line", t_act[3], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
@@ -1606,10 +1606,10 @@ module bz_sf_tb;
     expect_eq("pending error fixed", e_pending, 0);
     expect_eq("pulses after scrub", inj_pulses, 0);
     expect_eq("armed after scrub", inj_valid, 1);
-    lookup(0, make_sla(set, 8), `BZ_OP_RD_UNIQUE, 8, 0, 8);
+    lookup(0, make_slice_addr(set, 8), `BZ_OP_RD_UNIQUE, 8, 0, 8);
     drain();
     expect_eq("pulses after lookup", inj_pulses, 1);
-    lookup(1, make_sla(set, 8), `BZ_OP_RD_SHARED, 9, 0, 8);
+    lookup(1, make_slice_addr(set, 8), `BZ_OP_RD_SHARED, 9, 0, 8);
     drain();
     expect_eq("error seen", t_status[1], `BZ_SFST_RETRY);
     expect_eq("log pulses", ecc_pulses, 2);
@@ -1622,8 +1622,8 @@ module bz_sf_tb;
     int set = 1200;
     int w;
     start(name);
-    lookup(0, make_sla(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
-    lookup(1, make_sla(set, 45), `BZ_OP_RD_UNIQUE, 7, 0, 8);
+    lookup(0, make_slice_addr(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
+    lookup(1, make_slice_addr(set, 45), `BZ_OP_RD_UNIQUE, 7, 0, 8);
     drain();
     w = model_find(set, TAG_W'(44));
     ram_flip(set, w * ENT_W + 7);
@@ -1642,8 +1642,8 @@ module bz_sf_tb;
     expect_eq("log set", ecc_last_set, set % SETS);
     expect_eq("log way", ecc_last_way, w);
     expect_eq("fixed", e_pending, 0);
-    lookup(2, make_sla(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
-    lookup(3, make_sla(set, 45), `BZ_OP_RD_SHARED, 4, 0, 8);
+    lookup(2, make_slice_addr(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
+    lookup(3, make_slice_addr(set, 45), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
     expect_eq("line after scrub", t_act[2], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
     expect_eq("other line", t_act[3], `BZ_ACT_FWD);
@@ -1687,8 +1687,8 @@ module bz_sf_tb;
 
   // copy requests of drained agents fail, write-backs and evicts are served
   task automatic test_drain();
-    logic [SLA_W-1:0] l1 = make_sla(1300, 5);
-    logic [SLA_W-1:0] l2 = make_sla(1301, 6);
+    logic [SLICE_ADDR_W-1:0] l1 = make_slice_addr(1300, 5);
+    logic [SLICE_ADDR_W-1:0] l2 = make_slice_addr(1301, 6);
     start("drain_copy_error");
     lookup(0, l1, `BZ_OP_RD_UNIQUE, 9, 0, 8);
     lookup(1, l2, `BZ_OP_RD_UNIQUE, 20, 0, 8);
@@ -1697,7 +1697,7 @@ module bz_sf_tb;
     drain_mask = 16'h0004;
     drain_active = 1;
     lookup(2, l2, `BZ_OP_RD_SHARED, 10, 0, 8);
-    lookup(3, make_sla(1302, 7), `BZ_OP_RD_UNIQUE, 8, 0, 8);
+    lookup(3, make_slice_addr(1302, 7), `BZ_OP_RD_UNIQUE, 8, 0, 8);
     lookup(4, l2, `BZ_OP_UPGRADE, 11, 0, 8);
     lookup(5, l1, `BZ_OP_RD_SHARED, 20, 0, 8);
     drain();
@@ -1725,14 +1725,14 @@ module bz_sf_tb;
 
   // drain lookups: pointer, coarse and unique entries, and entries naming no masked agent
   task automatic test_drain_decide();
-    logic [SLA_W-1:0] lu = make_sla(1400, 1);
-    logic [SLA_W-1:0] lp1 = make_sla(1401, 2);
-    logic [SLA_W-1:0] lp2 = make_sla(1402, 3);
-    logic [SLA_W-1:0] lpb = make_sla(1403, 4);
-    logic [SLA_W-1:0] lc = make_sla(1404, 5);
-    logic [SLA_W-1:0] lcm = make_sla(1405, 6);
-    logic [SLA_W-1:0] ln = make_sla(1406, 7);
-    logic [SLA_W-1:0] lmiss = make_sla(1407, 8);
+    logic [SLICE_ADDR_W-1:0] lu = make_slice_addr(1400, 1);
+    logic [SLICE_ADDR_W-1:0] lp1 = make_slice_addr(1401, 2);
+    logic [SLICE_ADDR_W-1:0] lp2 = make_slice_addr(1402, 3);
+    logic [SLICE_ADDR_W-1:0] lpb = make_slice_addr(1403, 4);
+    logic [SLICE_ADDR_W-1:0] lc = make_slice_addr(1404, 5);
+    logic [SLICE_ADDR_W-1:0] lcm = make_slice_addr(1405, 6);
+    logic [SLICE_ADDR_W-1:0] ln = make_slice_addr(1406, 7);
+    logic [SLICE_ADDR_W-1:0] lmiss = make_slice_addr(1407, 8);
     start("drain_decide");
     // agents 8 to 11 are cluster 2, the drained one
     lookup(0, lu, `BZ_OP_RD_UNIQUE, 9, 0, 4);
@@ -1770,13 +1770,13 @@ module bz_sf_tb;
     expect_eq("unique act", t_act[20], `BZ_ACT_DRAIN);
     expect_eq("unique removed", model_find(1400, TAG_W'(1)), -1);
     expect_eq("first pointer act", t_act[21], `BZ_ACT_DRAIN);
-    expect_eq("first pointer left", m_shr[1401][model_find(1401, TAG_W'(2))][5:0], 20);
+    expect_eq("first pointer left", m_sharers[1401][model_find(1401, TAG_W'(2))][5:0], 20);
     expect_eq("second pointer act", t_act[22], `BZ_ACT_DRAIN);
-    expect_eq("second pointer left", m_shr[1402][model_find(1402, TAG_W'(3))][12:0], 20);
+    expect_eq("second pointer left", m_sharers[1402][model_find(1402, TAG_W'(3))][12:0], 20);
     expect_eq("both pointers act", t_act[23], `BZ_ACT_DRAIN);
     expect_eq("both pointers removed", model_find(1403, TAG_W'(4)), -1);
     expect_eq("coarse act", t_act[24], `BZ_ACT_DRAIN);
-    expect_eq("coarse left", m_shr[1404][model_find(1404, TAG_W'(5))][15:0], 16'h0420);
+    expect_eq("coarse left", m_sharers[1404][model_find(1404, TAG_W'(5))][15:0], 16'h0420);
     expect_eq("coarse of the mask only", t_act[25], `BZ_ACT_DRAIN);
     expect_eq("coarse removed", model_find(1405, TAG_W'(6)), -1);
     expect_eq("no masked agent", t_act[26], `BZ_ACT_NONE);
@@ -1789,7 +1789,7 @@ module bz_sf_tb;
   endtask
 
   // drain walk: hits collected at the port, compared with the model's masked entries
-  logic [SLA_W-1:0] wk_hits[$];
+  logic [SLICE_ADDR_W-1:0] wk_hits[$];
   int wk_ready_pct = 100;
   int wk_reads;
   int wk_last;
@@ -1800,7 +1800,7 @@ module bz_sf_tb;
 
   // walk reads are seen entering F1, which the ports do not show
   always @(posedge clk) begin
-    if (walk_hit_valid && walk_hit_ready) wk_hits.push_back(walk_hit_sla);
+    if (walk_hit_valid && walk_hit_ready) wk_hits.push_back(walk_hit_slice_addr);
     if (wk_watch && dut.f1_walk_reg) begin
       if (wk_reads > 0 && cyc - wk_last > wk_max_gap) wk_max_gap = cyc - wk_last;
       wk_reads++;
@@ -1828,18 +1828,18 @@ module bz_sf_tb;
   endtask
 
   function automatic void walk_compare();
-    logic [SLA_W-1:0] want[$];
+    logic [SLICE_ADDR_W-1:0] want[$];
     for (int st = 0; st < n_sets; st++) begin
       for (int w = 0; w < WAYS; w++) begin
         bit named = 0;
-        logic [SHR_W-1:0] sh = m_shr[st][w];
+        logic [SHARERS_W-1:0] sh = m_sharers[st][w];
         case (m_state[st][w])
           ST_UNIQUE: named = drain_mask[grp(sh[5:0])];
           ST_PTR: named = drain_mask[grp(sh[5:0])] || (sh[12] && drain_mask[grp(sh[11:6])]);
           ST_COARSE: named = (sh[15:0] & drain_mask) != 0;
           default: ;
         endcase
-        if (named) want.push_back(make_sla(st, int'(m_tag[st][w])));
+        if (named) want.push_back(make_slice_addr(st, int'(m_tag[st][w])));
       end
     end
     if (wk_hits.size() != want.size())
@@ -1858,20 +1858,20 @@ module bz_sf_tb;
     // hids stay below the layout tracker count
     for (int i = 0; i < 24; i++) begin
       int st = (i * 37) % SETS;
-      lookup(0, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, (i % 3 == 0) ? 20 : 8 + (i % 4), 0, 3);
-      lookup(1, make_sla(st, 200 + i), `BZ_OP_RD_SHARED, 30 + (i % 8), 0, 3);
+      lookup(0, make_slice_addr(st, 100 + i), `BZ_OP_RD_SHARED, (i % 3 == 0) ? 20 : 8 + (i % 4), 0, 3);
+      lookup(1, make_slice_addr(st, 200 + i), `BZ_OP_RD_SHARED, 30 + (i % 8), 0, 3);
       drain();
       release_all();
     end
     for (int i = 0; i < 6; i++) begin
       int st = (i * 37) % SETS;
-      lookup(0, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 44, 0, 3);
+      lookup(0, make_slice_addr(st, 100 + i), `BZ_OP_RD_SHARED, 44, 0, 3);
       drain();
-      lookup(1, make_sla(st, 100 + i), `BZ_OP_RD_SHARED, 50, 0, 3);
+      lookup(1, make_slice_addr(st, 100 + i), `BZ_OP_RD_SHARED, 50, 0, 3);
       drain();
       release_all();
     end
-    lookup(2, make_sla(SETS - 1, 7), `BZ_OP_RD_UNIQUE, 9, 0, 3);
+    lookup(2, make_slice_addr(SETS - 1, 7), `BZ_OP_RD_UNIQUE, 9, 0, 3);
     drain();
     release_all();
     @(negedge clk);
@@ -1886,13 +1886,13 @@ module bz_sf_tb;
   endtask
 
   // a lookup offered in every cycle: the walk and the scrub still get a slot within the bound
-  task automatic test_bg_load(bit with_walk, bit with_scrub);
+  task automatic test_background_load(bit with_walk, bit with_scrub);
     int cycles;
     int bound = (with_walk && with_scrub) ? 40 : 20;
     string name = !with_walk ? "scrub_under_load"
                 : with_scrub ? "walk_and_scrub_under_load" : "walk_under_load";
     start(name);
-    lookup(0, make_sla(3, 9), `BZ_OP_RD_UNIQUE, 9, 0, 3);
+    lookup(0, make_slice_addr(3, 9), `BZ_OP_RD_UNIQUE, 9, 0, 3);
     drain();
     release_all();
     @(negedge clk);
@@ -1903,7 +1903,7 @@ module bz_sf_tb;
     end
     // read-once misses allocate and write nothing, so no lookup waits for a bank
     for (int i = 0; i < 3000; i++) begin
-      lookup(i % TRK_N, make_sla(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
+      lookup(i % TRK_N, make_slice_addr(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
     end
     sc_min_gap = 1 << 30;
     sc_max_gap = 0;
@@ -1921,7 +1921,7 @@ module bz_sf_tb;
         while (q.size() > 0 && n < 40000) begin
           @(negedge clk);
           n++;
-          busy += lk_valid;
+          busy += lookup_valid;
         end
         if (busy < n - 4) fail($sformatf("lookup offered in %0d of %0d cycles", busy, n));
         if (!with_walk && with_scrub && sc_max_gap > bound)
@@ -1953,19 +1953,19 @@ module bz_sf_tb;
     start("miss_with_younger_f0_hit");
     for (int d = 1; d <= 4; d++) begin
       int set = 820 + d;
-      for (int w = 0; w < WAYS; w++) lookup(w, make_sla(set, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+      for (int w = 0; w < WAYS; w++) lookup(w, make_slice_addr(set, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
       drain();
       free_way(7);
       repeat (4) @(negedge clk);
-      lookup(20, make_sla(set, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
-      lookup(21, make_sla(set, 17), `BZ_OP_RD_ONCE, 31, 0, d);
+      lookup(20, make_slice_addr(set, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
+      lookup(21, make_slice_addr(set, 17), `BZ_OP_RD_ONCE, 31, 0, d);
       drain();
       if (d == 1) begin
         expect_eq("spacing 1 miss", t_status[20], `BZ_SFST_WAIT_WAY);
         expect_eq("spacing 1 hit", t_status[21], `BZ_SFST_OK);
       end else begin
         expect_eq($sformatf("spacing %0d miss", d), t_status[20], `BZ_SFST_OK);
-        expect_eq($sformatf("spacing %0d miss victim", d), t_vic[20], 1);
+        expect_eq($sformatf("spacing %0d miss victim", d), t_victim[20], 1);
         expect_eq($sformatf("spacing %0d hit", d), t_status[21], `BZ_SFST_WAIT_RCL_LINE);
       end
       release_all();
@@ -1976,7 +1976,7 @@ module bz_sf_tb;
 
   // a tracker that finishes while its lookup is in F3 holds nothing afterwards
   task automatic test_rel_f3();
-    logic [SLA_W-1:0] l = make_sla(900, 5);
+    logic [SLICE_ADDR_W-1:0] l = make_slice_addr(900, 5);
     int unsigned f3_base = dut.u_bz_sf_pipe_chk.rel_f3_count;
     start("release_in_f3");
     // removal after a forward, the entry keeps the requester
@@ -1991,15 +1991,15 @@ module bz_sf_tb;
     expect_eq("entry kept", m_state[900][0] != ST_INV, 1);
     expect_eq("hold after the removal", dut.u_hold.held_valid[1], 0);
     // an allocation finished in F3 leaves its way free for a victim
-    lookup(2, make_sla(901, 5), `BZ_OP_RD_SHARED, 7, REL_F3, 8);
+    lookup(2, make_slice_addr(901, 5), `BZ_OP_RD_SHARED, 7, REL_F3, 8);
     drain();
     expect_eq("allocation", t_alloc[2], 1);
     expect_eq("hold after the allocation", dut.u_hold.held_valid[2], 0);
-    for (int w = 0; w < WAYS; w++) lookup(4 + w, make_sla(901, 20 + w), `BZ_OP_RD_SHARED, w, -1, 2);
+    for (int w = 0; w < WAYS; w++) lookup(4 + w, make_slice_addr(901, 20 + w), `BZ_OP_RD_SHARED, w, -1, 2);
     drain();
     for (int w = 0; w < WAYS; w++)
       expect_eq($sformatf("status of fill %0d", w), t_status[4+w], `BZ_SFST_OK);
-    expect_eq("victims", t_vic[4+WAYS-1], 1);
+    expect_eq("victims", t_victim[4+WAYS-1], 1);
     expect_eq("releases in F3", int'(dut.u_bz_sf_pipe_chk.rel_f3_count - f3_base), 2);
     release_all();
     finish("release_in_f3");
@@ -2013,7 +2013,7 @@ module bz_sf_tb;
                             int hold_max, bit one_bank = 0, bit scrub = 0);
     int sets[8];
     int end_cyc;
-    bit line_busy[logic [SLA_W-1:0]];
+    bit line_busy[logic [SLICE_ADDR_W-1:0]];
     if (only != "" && only != name) return;
     start(name);
     void'($urandom(seed + run_seed - 1));
@@ -2032,7 +2032,7 @@ module bz_sf_tb;
       @(negedge clk);
       if (scrub) begin
         int s = sets[$urandom % n_sets];
-        bit quiet = !e_pending && !(drv_busy && drv_job.sla[SET_BITS-1:0] == s)
+        bit quiet = !e_pending && !(drv_busy && drv_job.slice_addr[SET_BITS-1:0] == s)
                        && !(r1.valid && r1.set == s) && !(r2.valid && r2.set == s)
                        && !(r3.valid && r3.set == s) && !(r4.valid && r4.set == s);
         int ahead = (s - int'(scrub_set) + SETS) % SETS;
@@ -2055,9 +2055,9 @@ module bz_sf_tb;
       if (q.size() < 4 && ($urandom % 2) == 0) begin
         int hid = $urandom % TRK_N;
         if (!t_active[hid] && t_rel_at[hid] < 0) begin
-          logic [SLA_W-1:0] l = make_sla(sets[$urandom % n_sets], 1 + $urandom % n_tags);
+          logic [SLICE_ADDR_W-1:0] l = make_slice_addr(sets[$urandom % n_sets], 1 + $urandom % n_tags);
           bit taken = 0;
-          for (int t = 0; t < TRK_N; t++) if (t_active[t] && t_job[t].sla == l) taken = 1;
+          for (int t = 0; t < TRK_N; t++) if (t_active[t] && t_job[t].slice_addr == l) taken = 1;
           if (!taken) begin
             int k = $urandom % 100;
             int rop;
@@ -2131,9 +2131,9 @@ module bz_sf_tb;
     test_drain_decide();
     test_walk(100);
     test_walk(30);
-    test_bg_load(1, 0);
-    test_bg_load(1, 1);
-    test_bg_load(0, 1);
+    test_background_load(1, 0);
+    test_background_load(1, 1);
+    test_background_load(0, 1);
     test_f0_hit();
     test_rel_f3();
   endtask
@@ -2152,9 +2152,9 @@ module bz_sf_tb;
     if ($test$plusargs("walk_tests")) begin
       test_walk(100);
       test_walk(30);
-      test_bg_load(1, 0);
-      test_bg_load(1, 1);
-      test_bg_load(0, 1);
+      test_background_load(1, 0);
+      test_background_load(1, 1);
+      test_background_load(0, 1);
     end
     test_random("random_few_sets", 11, 2, 40, 20000, 0, 40);
     test_random("random_blocks", 12, 4, 30, 20000, 10, 40);
