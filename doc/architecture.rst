@@ -221,7 +221,7 @@ corrected row is written back, the error is logged and the access runs again.
 An access writes its row at F4 whenever it hits, allocates or corrects an
 error. A miss that takes no way leaves the row alone, and the pipeline model writes
 only where the hardware does. A read and a write to one bank in the same cycle conflict and the write
-wins. The lookup port then drops ``lk_ready``, the F0 read is lost and the
+wins. The lookup port then drops ``lookup_ready``, the F0 read is lost and the
 tracker offers the access again in the next cycle.
 
 Same-set bypass
@@ -288,7 +288,7 @@ port keeps its ready signals low until it has finished.
 
 The scrub and the drain walk share one background read slot in bz_sf_walk. A
 background read takes an F0 slot with no lookup offered. When a due read has
-waited 16 cycles, a registered force bit drops ``lk_ready`` for one cycle and
+waited 16 cycles, a registered force bit drops ``lookup_ready`` for one cycle and
 the read takes that slot, so the lookup port's ready still comes from a
 flip-flop and the F0 bank conflict check. Scrub and walk reads alternate when
 both are due.
@@ -388,24 +388,24 @@ whose finish register also carries the hand-over or completion pulse.
        the filter first, and the tracker finishes only after the memory port
        has read both halves of the line (``wr_read``).
    * - I/O full or partial write
-     - ``io_acq`` at F3, the write's set-aside line taken with ``tdb_fixed``,
+     - ``io_acq`` at F3, the write's set-aside line taken with ``take_db_line_fixed``,
        SnpInv to every holder, so dirty data merges under the line's byte
        mask. Once every SnpResp and announced SnpData has arrived and
-       ``io_cmt_ok`` is set for the slot, the line is written to memory
-       without release. ``io_cmt`` leaves at finish, after the memory port has
+       ``io_commit_ok`` is set for the slot, the line is written to memory
+       without release. ``io_commit`` leaves at finish, after the memory port has
        read both halves of the line (``wr_read``).
    * - Atomic
-     - a pool line and an operand slot (``ats``), then SendData to R and
+     - a pool line and an operand slot (``atomic_send``), then SendData to R and
        SnpRecall to every holder, R included. A memory read follows only when
-       no SnpData came back. ``aex`` starts the operation, the line is written
-       to memory after ``aex_done``, and ``ares`` asks for the CompData once
+       no SnpData came back. ``atomic_exec`` starts the operation, the line is written
+       to memory after ``atomic_exec_done``, and ``atomic_result`` asks for the CompData once
        the write has been accepted. A failed memory read skips the operation
        and the write, and the CompData carries err = 1. The tracker finishes at
        the CompAck.
    * - drain
      - with ``BZ_ACT_DRAIN`` a pool line and SnpRecall to the masked holders
        the filter returned, dirty data written to memory. ``BZ_ACT_NONE``
-       finishes at once. Either way ``drn_fin`` pulses at finish.
+       finishes at once. Either way ``drain_fin`` pulses at finish.
 
 A tracker that cannot proceed records one wait cause and is woken only by the
 matching event.
@@ -480,11 +480,11 @@ only one waiting keeps its grant and streams one transfer per cycle.
    * - port
      - requesters
    * - write
-     - inbound data (``dat``), memory fills (``bw``), I/O write beats
-       (``iow``), atomic results (``atw``)
+     - inbound data (``dat``), memory fills (``buffer_write``), I/O write beats
+       (``io_write``), atomic results (``atomic_write``)
    * - read
-     - read-outs to the mesh (``tro``), memory write data (``br``), I/O reads
-       (``ior``), atomic operands (``atr``)
+     - read-outs to the mesh (``send_data``), memory write data (``buffer_read``), I/O reads
+       (``io_read``), atomic operands (``atomic_read``)
 
 A read returns its half-line in the cycle after the transfer. Read-outs to the
 mesh pass a three-entry output FIFO, and a read-out is read only when space for
@@ -520,15 +520,15 @@ entry takes the lowest free line while one is free, and a tracker takes the
 highest while three are free, so the recall engine finds a line even when both
 take one in the same cycle. A release waits until the queued read-outs of its
 line have been read, counting a read-out queued in the same cycle. A tracker
-reserves a set-aside line with ``tdb_fixed``, which makes its HID the owner of
+reserves a set-aside line with ``take_db_line_fixed``, which makes its HID the owner of
 the line so that a dirty copy for that HID lands there. The ownership ends with
-``ioclr``, a release of the line, or a new reservation by the same HID. The last
+``io_clear``, a release of the line, or a new reservation by the same HID. The last
 case also covers recall entries. A recall entry is freed once the memory port
 accepts its write, while the line still waits for the port to read it, and the
 entry's next reservation ends the ownership of that line. Without this, inbound
 data for the recall HID would match two lines. A finishing I/O write releases
 its set-aside line, which only ends the ownership, so data that arrives later
-for that HID is reported as unexpected. The ``tdb_line`` answer is the
+for that HID is reported as unexpected. The ``take_db_line_line`` answer is the
 registered pool line in every case, and a tracker that reserved a set-aside line
 uses the line it named.
 

@@ -763,8 +763,9 @@ of LA::
    slice(LA) = LA[3:0] ^ LA[7:4] ^ LA[11:8] ^ ... ^ LA[39:36]
 
 A request whose slice is not the ``slice_id`` strap is a wrong-slice error.
-Inside the slice a line is named by SLA = LA[39:4], and LA[3:0] is rebuilt from
-the strap and the XOR of the nine groups of SLA.
+Inside the slice a line is named by its slice address SLA = LA[39:4]
+(``slice_addr`` in the RTL), and LA[3:0] is rebuilt from the strap and the XOR
+of the nine groups of SLA.
 
 .. list-table::
    :header-rows: 1

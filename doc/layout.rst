@@ -40,7 +40,7 @@ Because the port delays are taken from an ideal clock edge while the unit's
 own registers and RAMs see the clock after its insertion delay, an input that
 feeds a register or a RAM write port directly fails hold by up to about 210 ps
 before repair. The write FIFO of the memory port takes 256 data bits from its
-input ``br_data`` in this way, and the repair of 1,530 such endpoints stopped
+input ``buffer_read_data`` in this way, and the repair of 1,530 such endpoints stopped
 at the default cap of new buffers. ``syn/repair_limit.tcl`` therefore raises
 that cap to half of the instance count in the timing repair after clock-tree
 synthesis and after global routing. Where such an input comes from a register

@@ -250,7 +250,7 @@ so they hold for every write, burst and data value.
      - a release names a held or a set-aside line, no line is released twice
        in a cycle, no read-out of a line is queued in its release cycle,
        read-outs name held or set-aside lines, reservations with
-       ``tdb_fixed`` and ``ioclr`` name set-aside lines, tracker home ids lie
+       ``take_db_line_fixed`` and ``io_clear`` name set-aside lines, tracker home ids lie
        below 64 and recall home ids from 64, and a recall id takes a line only
        while it owns none
      - k-induction, depth 3, yices

@@ -47,7 +47,7 @@ type
     cause : cause_t;
     write : boolean;
     way : way_t;
-    vic : line_t;
+    victim : line_t;
     ev_set : boolean;
     ev_rcl : boolean;
     ev_line : boolean;
@@ -70,7 +70,7 @@ var
   bank : array [set_t] of row_r;
   pipe : array [stage_t] of access_r;
   -- victim written in the last cycle
-  wvic : line_t;
+  victim_written : line_t;
   trk : array [trk_t] of tracker_r;
   rcl : array [rcl_t] of recall_r;
 
@@ -189,7 +189,7 @@ begin
   for s : stage_t do
     access_clear(pipe[s]);
   endfor;
-  undefine wvic;
+  undefine victim_written;
   for t : trk_t do
     tracker_idle(t);
   endfor;
@@ -270,7 +270,7 @@ procedure step();
     rcl_certain : boolean;
     found : boolean;
     rcl_start : array [rcl_t] of recall_r;
-    vic_now : line_t;
+    victim_now : line_t;
     t : trk_t;
   begin
     for s : stage_t do
@@ -278,7 +278,7 @@ procedure step();
     endfor;
     conflict := pipe[4].valid & pipe[4].write;
     rcl_start := rcl;
-    undefine vic_now;
+    undefine victim_now;
 
     -- hold table as registered at the start of the cycle
     for y : set_t do
@@ -300,18 +300,18 @@ procedure step();
         bank[x] := a.row;
       endif;
       t := a.trk;
-      if !isundefined(a.vic) then
+      if !isundefined(a.victim) then
         found := false;
         for r : rcl_t do
           if !found & !rcl[r].act then
             rcl[r].act := true;
-            rcl[r].line := a.vic;
+            rcl[r].line := a.victim;
             found := true;
           endif;
         endfor;
         assert found "victim without a free recall entry";
         cover "victim moves to a recall entry" true;
-        vic_now := a.vic;
+        victim_now := a.victim;
       endif;
       switch a.result
       case R_HIT:
@@ -408,7 +408,7 @@ procedure step();
         endfor;
         assert found "a miss that read memory found no way";
         if row.way[v].valid then
-          a.vic := row.way[v].tag;
+          a.victim := row.way[v].tag;
         endif;
         a.way := v;
         row.way[v].valid := true;
@@ -432,13 +432,13 @@ procedure step();
       a := pipe[2];
       x := set_of(a.line);
       if a.rclm
-         | (pipe[4].valid & !isundefined(pipe[4].vic) & pipe[4].vic = a.line)
-         | (!isundefined(wvic) & wvic = a.line) then
+         | (pipe[4].valid & !isundefined(pipe[4].victim) & pipe[4].victim = a.line)
+         | (!isundefined(victim_written) & victim_written = a.line) then
         cover "F2 finds its line in a recall entry" a.rclm;
         cover "F2 finds its line as the victim in F4"
-          pipe[4].valid & !isundefined(pipe[4].vic) & pipe[4].vic = a.line;
+          pipe[4].valid & !isundefined(pipe[4].victim) & pipe[4].victim = a.line;
         cover "F2 finds its line as the victim just written"
-          !a.rclm & !isundefined(wvic) & wvic = a.line;
+          !a.rclm & !isundefined(victim_written) & victim_written = a.line;
         a.result := R_WAIT;
         a.cause := W_LINE;
         undefine a.hit;
@@ -481,7 +481,7 @@ procedure step();
             older := 1;
           endif;
         endif;
-        if pipe[4].valid & !isundefined(pipe[4].vic) then
+        if pipe[4].valid & !isundefined(pipe[4].victim) then
           claims := claims + 1;
         endif;
         if same_set(1, x) then
@@ -533,10 +533,10 @@ procedure step();
       endif;
     endif;
 
-    if isundefined(vic_now) then
-      undefine wvic;
+    if isundefined(victim_now) then
+      undefine victim_written;
     else
-      wvic := vic_now;
+      victim_written := victim_now;
     endif;
     for s : stage_t do
       pipe[s] := nxt[s];
@@ -611,7 +611,7 @@ invariant "every held line is in the filter or a recall entry"
     held[l] ->
       (newest_has(l)
        | in_recall(l)
-       | (pipe[4].valid & !isundefined(pipe[4].vic) & pipe[4].vic = l)
+       | (pipe[4].valid & !isundefined(pipe[4].victim) & pipe[4].victim = l)
        | (pipe[3].valid & pipe[3].line = l & pipe[3].result = R_ALLOC))
   endforall;
 

@@ -203,7 +203,9 @@ unit, and `db` was added to `dv/mutants_enabled.txt` with it. The
 drawn line of M26 (the reset of the read-out counters) moved to `bz_db_lines.v`
 when the data buffer was split, and the row now applies to the nearest of the
 four equal lines left in `bz_data_buf.v`, the reset of the valid-half, fill and
-error bits at line 493.
+error bits at line 493. The old and new text of every row follows its line through
+the renaming of short signal names to whole words, which changed no logic, so
+every row kept its fault.
 
 The test column names the make target that judges a row. A top-level row adds a
 colon and the top-level tests that catch it. Its run builds the testbench once
@@ -280,7 +282,7 @@ Each line gives the item and its reason.
 
 - Clock target missed after the third attempt. `make synth` at full size gives a worst setup slack of -184 ps at the slow corner against the 1,876 ps period (total -5.56 ns) on commit 5ef1421, against -654 ps and -292 ns on commit 248ea5d before the third attempt. That attempt registered the F2 decision at the filter's boundary, so the tracker applies it at F3, and took the cycle back after the tracker: a read taken into an empty memory-port queue is checked against the pending writes as it is taken and goes straight to the AR register, and the snoop generator's output register drives the snoop channel. The worst paths now start at the request buffer's line register file and cross the dispatch head's line net (73 loads, about 0.39 ns), the tracker's lookup select and the filter's bank-conflict compare into its lookup ready, and end in the tracker's lookup arbiter. That ready reaches the tracker without a register, which breaks the rule that every signal between units leaves a flip-flop. After it, the registered filter action fans out to every tracker entry (a net of 129 loads). The netlist is timed before placement without buffering. Hold shows -2 ps at the fast corner before clock-tree synthesis (total -513 ps).
 - `make pnr` has been run for part of the units only (`doc/layout.rst`). The layout size synthesizes to 158,197 cells (`make synth-layout` on commit 88ed692), past the whole-block limit of 40,000 cells, so each unit of `bz_home` is laid out on its own, and paths between units are timed only against the port budgets of the constraints. The response collector, the drain engine, the mesh egress and the snoop generator pass every check. The mesh ingress stops in clock-tree synthesis because its hold repair reaches the cap on new buffers, and the atomic unit, on its RTL from before the merge of commit 0704e9c, misses hold at the fast corner by 3.8 ps. The memory port was stopped unfinished in detailed routing with 4 router violations left, a run of the rewritten atomic unit was stopped unfinished, and the recall entries, control block, I/O port, data buffer, trackers, request buffer and filter pipeline have not been run.
-- Unit inputs that are written into a RAM without a register fail hold in the unit flows by up to 213 ps before repair (`s_dat_flit` into the data FIFO of the mesh ingress, `br_data` into the W FIFO of the memory port), because their minimum input delay of 5% of the period is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The memory port needed 6,726 hold buffers after clock-tree synthesis (12.1% more area), and the mesh ingress stopped at the cap on new buffers. `syn/repair_limit.tcl` raises that cap from the default 20% to 50% of the instance count. The mesh data input of the block has the same structure and the same port constraints, so a layout of the whole block would meet the same repair at its ports.
+- Unit inputs that are written into a RAM without a register fail hold in the unit flows by up to 213 ps before repair (`s_dat_flit` into the data FIFO of the mesh ingress, `buffer_read_data` into the W FIFO of the memory port), because their minimum input delay of 5% of the period is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The memory port needed 6,726 hold buffers after clock-tree synthesis (12.1% more area), and the mesh ingress stopped at the cap on new buffers. `syn/repair_limit.tcl` raises that cap from the default 20% to 50% of the instance count. The mesh data input of the block has the same structure and the same port constraints, so a layout of the whole block would meet the same repair at its ports.
 - `make gate` checks the exit from reset with idle inputs and one CONFIG read only. Its RAM stand-ins start with random rows rather than X, like the project's RAM model, so an X read from a RAM row that was never written is not seen. It runs the synthesized netlist, not the netlist after placement and clock-tree synthesis.
 - `make gate-top` has not been run. Its first steps were tried on the layout-size netlist only, where a Verilator lint of the flattened netlist took 1,157 s and 5.4 GB, and the full-size build did not fit in the time of this run (`doc/layout.rst`). The drain tests that read the filter rows through the RAM wrappers fail in that build, because the netlist keeps no wrapper.
 - The I/O reference model places an I/O transaction in its line's order from the first output that only it can own, so its order checks are inferred. I/O reads of one line whose outputs cannot be told apart are checked against the line values of every place that one of them took, and two I/O writes that snoop the same holders are told apart only by the bytes of their memory writes. One check does not depend on the placement: a read whose AR follows the B response of a write to its line must return a value that the line held from that write's memory write on. The AXI write of a transaction can follow the first outputs of the next transaction under the same HID (interface specification, Memory port), so the model keeps held outputs undecided across a memory write of another line. An atomic's memory read is not ordered against its SendData (interface specification, Atomics), so the model holds an atomic's SendData and AtomicData together with a finished read under its HID that an earlier I/O read of the line may own. A second read under the HID gives the first to the I/O read, and the atomic's memory write or result gives it to the atomic. The model places I/O requests only from the outputs of the slice, never from the times at which the I/O port accepted them, so a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught. Where the outputs of a tracker could belong to more than one waiting request of its line, the model takes the first candidate and corrects the choice only when a later output contradicts it. The scoreboard bounds an agent's ReadOnce by the line values since its request, so a ReadOnce sent after an I/O write's B whose memory write comes later is not held to that write by the scoreboard's own check. `io_read_after_b` checks that case directly.
