@@ -151,18 +151,154 @@ with every live entry and with the eight recall entries, 104 compares in all.
   a new chain and is marked blocked on that recall entry.
 * Otherwise the line is stable and the request heads a new chain.
 
-A chain head that is not blocked enters the dispatch queue, a FIFO. The queue
-front's payload and line are read from the RAMs a cycle ahead into the head
-register, or a newly eligible request is written there directly when the queue
-is empty. A free tracker takes the head, one per cycle, and the head register
-drives the filter lookup of that request in the same cycle. The tracker's free
+Requests enter from three sources, the mesh, the I/O port and the drain engine,
+one per cycle. The readies ``in_ready``, ``io_ready`` and ``drain_ready`` are
+flip-flops, and at most one of them is high in a cycle. The turn for the next
+cycle is decided from the sources that are valid and not taken in this cycle.
+Such a source waits if it will have room in the next cycle (a free I/O entry,
+or a pool entry for a drain request), and the waiting sources take turns
+round robin after the source taken last. The mesh has the turn in every cycle
+in which no source waits, so a mesh request at an idle buffer is taken in the
+cycle it arrives, as before. An I/O or drain request that arrives at an idle
+buffer is taken one cycle later than with the combinational readies it
+replaces. A source that stays valid with room waits at most two cycles. The
+readies rise one cycle after ``init_done``.
+
+A chain head that is not blocked enters the dispatch queue, a FIFO. The head
+register is loaded from the queue front or, when the queue is empty and the
+head is free, from the request accepted in that cycle. It is a register in
+every cycle, so ``dispatch_valid``, ``dispatch_idx``, ``dispatch_slice_addr``
+and ``dispatch_payload`` leave flip-flops. The queue reads the payload and line
+RAMs one cycle ahead, at the entry that will be at its front in the next
+cycle, and the head register takes the RAM output when it pops that entry.
+The read address is chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - front in the next cycle
+     - read in this cycle
+   * - an entry already in the queue
+     - the slot at the read pointer, or the next slot when the queue pops
+   * - a successor of a freed head, or a head released by a recall, pushed
+       into a queue that will be empty
+     - the pushed index, taken from the link or block registers of the freed
+       entry or of the finished recall entry
+   * - a request accepted in this cycle, pushed into a queue that will be
+       empty
+     - none, the request's line and payload go into the forward register
+
+A request cannot be read in the cycle in which it is written, so a request
+that reaches an empty queue behind a stalled head is kept in the forward
+register (line, payload and a select bit) and popped from there. The queue
+pops whenever it holds an entry and the head is free, exactly as before the
+read-ahead, so no case costs a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - event, with a free tracker
+     - head valid
+     - cycles added
+   * - tracker free in cycle T, successor of its line
+     - T + 2
+     - 0
+   * - recall entry finishes in cycle T, head blocked on it
+     - T + 2
+     - 0
+   * - request accepted in cycle T, queue empty, head free
+     - T + 1
+     - 0
+   * - request accepted in cycle T behind a stalled head, queue empty, head
+       taken in T + 1
+     - T + 2
+     - 0
+   * - I/O or drain request valid in cycle T at an idle buffer
+     - T + 2
+     - 1
+
+``make test-rb`` measures the first two rows (``handover`` and
+``recall_release``), the middle rows in back-to-back streams with the queue
+empty, filled and draining (``dispatch_b2b``), and the last row for every
+combination of the three sources (``sources``).
+
+A free tracker takes the head, one per cycle, and the head register drives
+the filter lookup of that request in the same cycle. The tracker's free
 arrives from a register, so the request buffer frees the entry, links the
 successor and pushes it into the dispatch queue in the cycle after the tracker
 decided. When a recall entry finishes, the head blocked on it enters the
-queue. The live-entry vector is sent out from its register for the drain
-engine. A request's place in its chain is fixed at acceptance, so no
-request ever joins a chain at dispatch and none can be overtaken by a younger
-request for its line.
+queue. A request's place in its chain is fixed at acceptance, so no request
+ever joins a chain at dispatch and none can be overtaken by a younger request
+for its line.
+
+The head register is kept in copies, each loaded in the same cycle with the
+same enable and data and reset with it. The main copy (line, payload and
+index) drives the lookup path and the tracker logic that is not per entry.
+Each group of eight trackers has a copy of its own of the set, the payload
+and the index, which its entries take at allocation and compare, so no head
+bit drives more than one group. Each group copy is an instance of
+bz_rb_head_copy, which carries the ``keep_hierarchy`` attribute, because
+Yosys merges identical flip-flops within a module and a ``keep`` attribute on
+the register does not stop it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - port
+     - width per group
+     - contents
+   * - ``dispatch_idx_group``
+     - ``BZ_RB_W`` (7)
+     - buffer index of the head
+   * - ``dispatch_set_group``
+     - ``BZ_SET_BITS`` (12, 8 at layout size)
+     - ``dispatch_slice_addr[BZ_SET_BITS-1:0]``
+   * - ``dispatch_payload_group``
+     - ``BZ_PL_W`` (29)
+     - payload of the head
+
+Group g occupies bits (g + 1) * W - 1 down to g * W of each port and serves
+trackers 8g to 8g + 7. There are ``BZ_TRK_GROUPS`` groups, 8 at full size and
+2 at layout size. At full size the copies take 384 flip-flops, the forward
+register 66 and the ready registers 3.
+
+The outputs of the request buffer all leave flip-flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 30 32
+
+   * - output
+     - to
+     - leaves
+   * - ``in_ready``, ``io_ready``, ``drain_ready``
+     - mesh ingress, I/O port, drain engine
+     - turn registers
+   * - ``dispatch_valid``, ``dispatch_idx``, ``dispatch_slice_addr``,
+       ``dispatch_payload``
+     - tracker
+     - head register
+   * - ``dispatch_idx_group``, ``dispatch_set_group``,
+       ``dispatch_payload_group``
+     - tracker
+     - head register copies
+   * - ``credit_valid``, ``credit_flit``
+     - mesh egress
+     - credit output register
+   * - ``rb_live``
+     - drain engine
+     - live-entry register
+   * - ``chain_append``
+     - control block
+     - event register
+
+Inside the unit, the RAM read address of a pushed successor starts at the
+tracker's free register and passes the 96-way select of the link registers,
+and the pop decision starts at the tracker's ready register. Both end at the
+RAM address in the same cycle and return to no other unit.
 
 These are the Eager Wake-up rules of the reference thesis on software coherence
 schemes (Buffering Strategy section). A request is buffered only while an older

@@ -127,9 +127,12 @@ Unit, formal and model runs
      - request buffer and recall engine: line compare against live entries
        and recall entries, wait chains, dispatch queue, reserved and shared
        credits, grant round robin, CreditReturn, 4-per-agent limit,
-       round-robin acceptance of mesh, I/O and drain requests
+       round-robin acceptance of mesh, I/O and drain requests with registered
+       readies, cycles of a hand-over and of a release by a recall,
+       back-to-back dispatch
      - chain length 1 to 8, blocked head released by recall, pool empty,
-       agent at 4 credits
+       agent at 4 credits, queue empty, filled and draining, a request behind
+       a stalled head, every combination of the three sources
      - in the suite
    * - ``make test-mp``
      - memory port: same-line read-after-write and write-after-write,

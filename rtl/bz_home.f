@@ -24,6 +24,7 @@ rtl/bz_ram_fifo.v
 rtl/bz_rb_chain.v
 rtl/bz_rb_credit.v
 rtl/bz_rb_dispatch.v
+rtl/bz_rb_head_copy.v
 rtl/bz_recall.v
 rtl/bz_req_buffer.v
 rtl/bz_resp_collect.v

@@ -27,6 +27,7 @@ module bz_rb_credit #(
     input  wire [  AGENT_W-1:0] credit_ret_agent,
     input  wire [  COUNT_W-1:0] credit_ret_count,
     output wire                 pool_open,
+    output wire                 pool_open_next,
     output wire                 credit_valid,
     input  wire                 credit_ready,
     output wire [`BZ_RSP_W-1:0] credit_flit
@@ -44,6 +45,7 @@ module bz_rb_credit #(
   reg  [AGENTS*CNT_W-1:0] held_reg;
   reg  [AGENTS*CNT_W-1:0] held_next;
   reg  [      POOL_W-1:0] pool_reg;
+  wire [      POOL_W-1:0] pool_next;
   wire [      POOL_W-1:0] pool_base;
   wire [      POOL_W-1:0] pool_less;
   reg  [SH_N*AGENT_W-1:0] owner_reg;
@@ -163,6 +165,11 @@ module bz_rb_credit #(
       {{(POOL_W - 1) {1'b0}}, pool_free} +
       (credit_ret_valid ? {{(POOL_W - COUNT_W) {1'b0}}, credit_ret_count} : {POOL_W{1'b0}});
   assign pool_less = pool_base - 1'b1;
+  assign pool_next = (load && win_grant) ? pool_less : pool_base;
+
+  // Room in the next cycle is taken before the grant, which is exact for a drain request that waits
+  // because such a request keeps the last pool entry from being granted.
+  assign pool_open_next = (pool_base != {POOL_W{1'b0}});
 
   // shared credits held per agent, granted and unused or in use
   // a request that uses a granted credit leaves the count unchanged
@@ -190,7 +197,7 @@ module bz_rb_credit #(
       more_reg  <= (more_reg & ~more_hot & ~ret_hot) | (req_more ? more_hot : {AGENTS{1'b0}});
       rcred_reg <= (rcred_reg & ~rcred_clr) | rcred_set;
       held_reg  <= held_next;
-      pool_reg  <= (load && win_grant) ? pool_less : pool_base;
+      pool_reg  <= pool_next;
       if (load) begin
         rr_ptr_reg    <= winner + 1'b1;
         out_valid_reg <= 1'b1;

@@ -25,6 +25,10 @@ module bz_rb_dispatch #(
     output wire [ IDX_W-1:0] dispatch_idx,
     output wire [LINE_W-1:0] dispatch_slice_addr,
     output wire [  PL_W-1:0] dispatch_payload,
+    output wire              head_load,
+    output wire [ IDX_W-1:0] head_idx_next,
+    output wire [LINE_W-1:0] head_slice_addr_next,
+    output wire [  PL_W-1:0] head_payload_next,
     output wire              queue_full
 );
 
@@ -42,7 +46,10 @@ module bz_rb_dispatch #(
   reg  [  IDX_W-1:0] head_idx_reg;
   reg  [ LINE_W-1:0] head_slice_addr_reg;
   reg  [   PL_W-1:0] head_pl_reg;
-  reg                head_ram_reg;
+
+  reg                front_fwd_reg;
+  reg  [ LINE_W-1:0] fwd_slice_addr_reg;
+  reg  [   PL_W-1:0] fwd_pl_reg;
 
   wire               head_free;
   wire               queue_empty;
@@ -50,6 +57,11 @@ module bz_rb_dispatch #(
   wire               bypass;
   wire               acc_push;
   wire [  IDX_W-1:0] front_idx;
+  wire [  IDX_W-1:0] second_idx;
+  wire               next_in_queue;
+  wire               next_from_acc;
+  wire [ LINE_W-1:0] front_slice_addr;
+  wire [   PL_W-1:0] front_pl;
   wire [  PTR_W-1:0] pos_rel;
   wire [  PTR_W-1:0] pos_acc;
   wire [  PTR_W-1:0] wr_ptr_next;
@@ -67,25 +79,31 @@ module bz_rb_dispatch #(
   endfunction
 
   assign queue_empty = (count_reg == {CNT_W{1'b0}});
-  assign queue_full  = (count_reg == DEPTH);
-  assign head_free   = !head_valid_reg || dispatch_ready;
-  assign pop         = !queue_empty && head_free;
+  assign queue_full = (count_reg == DEPTH);
+  assign head_free = !head_valid_reg || dispatch_ready;
+  assign pop = !queue_empty && head_free;
 
   // a newly eligible request goes straight to the head register when nothing is ahead of it
-  assign bypass      = acc_elig && queue_empty && !suc_valid && !rel_valid && head_free;
-  assign acc_push    = acc_elig && !bypass;
-  assign push_count  = {1'b0, suc_valid} + {1'b0, rel_valid} + {1'b0, acc_push};
+  assign bypass = acc_elig && queue_empty && !suc_valid && !rel_valid && head_free;
+  assign acc_push = acc_elig && !bypass;
+  assign push_count = {1'b0, suc_valid} + {1'b0, rel_valid} + {1'b0, acc_push};
 
   // queue slots for up to three pushes per cycle, in the order successor, released head, new request
-  assign pos_rel     = ptr_add(wr_ptr_reg, {1'b0, suc_valid});
-  assign pos_acc     = ptr_add(wr_ptr_reg, {1'b0, suc_valid} + {1'b0, rel_valid});
+  assign pos_rel = ptr_add(wr_ptr_reg, {1'b0, suc_valid});
+  assign pos_acc = ptr_add(wr_ptr_reg, {1'b0, suc_valid} + {1'b0, rel_valid});
   assign wr_ptr_next = ptr_add(wr_ptr_reg, push_count);
 
-  assign front_idx   = slot_reg[rd_ptr_reg*IDX_W+:IDX_W];
+  assign front_idx = slot_reg[rd_ptr_reg*IDX_W+:IDX_W];
+  assign second_idx = slot_reg[ptr_add(rd_ptr_reg, 2'd1)*IDX_W+:IDX_W];
 
-  // read ahead of the payload and line for the queue front
-  assign rd_en       = !queue_empty;
-  assign rd_addr     = front_idx;
+  // read ahead for the entry at the front in the next cycle
+  // A successor or released head that becomes the front is read in its push cycle, with the index
+  // from the link registers. A new request cannot be read in the cycle it is written, so it is
+  // taken from the forward register instead.
+  assign next_in_queue = (count_reg > {{(CNT_W - 1) {1'b0}}, pop});
+  assign next_from_acc = !next_in_queue && !suc_valid && !rel_valid && acc_push;
+  assign rd_en = next_in_queue || suc_valid || rel_valid;
+  assign rd_addr = next_in_queue ? (pop ? second_idx : front_idx) : suc_valid ? suc_idx : rel_idx;
 
   integer k;
   always @(posedge clk) begin
@@ -109,42 +127,57 @@ module bz_rb_dispatch #(
     end
   end
 
-  // head register
+  // forward register for a new request that becomes the front as it is written
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_valid_reg <= 1'b0;
-      head_ram_reg   <= 1'b0;
-    end else if (pop) begin
-      head_valid_reg <= 1'b1;
-      head_ram_reg   <= 1'b1;
-    end else if (bypass) begin
-      head_valid_reg <= 1'b1;
-      head_ram_reg   <= 1'b0;
-    end else if (dispatch_ready) begin
-      head_valid_reg <= 1'b0;
-      head_ram_reg   <= 1'b0;
+      front_fwd_reg <= 1'b0;
     end else begin
-      head_ram_reg <= 1'b0;
+      front_fwd_reg <= next_from_acc;
     end
   end
 
-  // the ram output is only valid in the cycle after the read, so a stalled head keeps its own copy
   always @(posedge clk) begin
-    if (pop) begin
-      head_idx_reg <= front_idx;
-    end else if (bypass) begin
-      head_idx_reg <= acc_idx;
-      head_slice_addr_reg <= acc_slice_addr;
-      head_pl_reg <= acc_payload;
-    end else if (head_ram_reg) begin
-      head_slice_addr_reg <= rd_line;
-      head_pl_reg <= rd_data;
+    if (next_from_acc) begin
+      fwd_slice_addr_reg <= acc_slice_addr;
+      fwd_pl_reg <= acc_payload;
+    end
+  end
+
+  assign front_slice_addr     = front_fwd_reg ? fwd_slice_addr_reg : rd_line;
+  assign front_pl             = front_fwd_reg ? fwd_pl_reg : rd_data;
+
+  // head register, loaded from the queue front or from the request accepted in this cycle
+  assign head_load            = pop || bypass;
+  assign head_idx_next        = pop ? front_idx : acc_idx;
+  assign head_slice_addr_next = pop ? front_slice_addr : acc_slice_addr;
+  assign head_payload_next    = pop ? front_pl : acc_payload;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+    end else if (head_load) begin
+      head_valid_reg <= 1'b1;
+    end else if (dispatch_ready) begin
+      head_valid_reg <= 1'b0;
+    end
+  end
+
+  // the group copies in bz_req_buffer reset and load with these fields
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_idx_reg        <= {IDX_W{1'b0}};
+      head_slice_addr_reg <= {LINE_W{1'b0}};
+      head_pl_reg         <= {PL_W{1'b0}};
+    end else if (head_load) begin
+      head_idx_reg        <= head_idx_next;
+      head_slice_addr_reg <= head_slice_addr_next;
+      head_pl_reg         <= head_payload_next;
     end
   end
 
   assign dispatch_valid      = head_valid_reg;
   assign dispatch_idx        = head_idx_reg;
-  assign dispatch_slice_addr = head_ram_reg ? rd_line : head_slice_addr_reg;
-  assign dispatch_payload    = head_ram_reg ? rd_data : head_pl_reg;
+  assign dispatch_slice_addr = head_slice_addr_reg;
+  assign dispatch_payload    = head_pl_reg;
 
 endmodule

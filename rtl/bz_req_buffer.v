@@ -3,41 +3,44 @@
 module bz_req_buffer #(
     parameter COUNT_W = 3
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    input  wire                                  init_done,
-    input  wire                                  in_valid,
-    output wire                                  in_ready,
-    input  wire [                 `BZ_REQ_W-1:0] in_flit,
-    input  wire [                 `BZ_ERR_W-1:0] in_err,
-    input  wire                                  io_valid,
-    output wire                                  io_ready,
-    input  wire [          `BZ_SLICE_ADDR_W-1:0] io_slice_addr,
-    input  wire [                  `BZ_PL_W-1:0] io_payload,
-    input  wire                                  drain_valid,
-    output wire                                  drain_ready,
-    input  wire [          `BZ_SLICE_ADDR_W-1:0] drain_slice_addr,
-    input  wire [                  `BZ_PL_W-1:0] drain_payload,
-    input  wire [                 `BZ_RCL_N-1:0] rcl_valid,
-    input  wire [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    input  wire                                  rcl_done_valid,
-    input  wire [              `BZ_RCL_BITS-1:0] rcl_done_idx,
-    output wire                                  dispatch_valid,
-    input  wire                                  dispatch_ready,
-    output wire [                  `BZ_RB_W-1:0] dispatch_idx,
-    output wire [          `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
-    output wire [                  `BZ_PL_W-1:0] dispatch_payload,
-    input  wire                                  free_valid,
-    input  wire [                  `BZ_RB_W-1:0] free_idx,
-    input  wire                                  free_credit,
-    input  wire                                  credit_ret_valid,
-    input  wire [               `BZ_AGENT_W-1:0] credit_ret_agent,
-    input  wire [                   COUNT_W-1:0] credit_ret_count,
-    output wire                                  credit_valid,
-    input  wire                                  credit_ready,
-    output wire [                 `BZ_RSP_W-1:0] credit_flit,
-    output wire [                  `BZ_RB_N-1:0] rb_live,
-    output reg                                   chain_append
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   init_done,
+    input  wire                                   in_valid,
+    output wire                                   in_ready,
+    input  wire [                  `BZ_REQ_W-1:0] in_flit,
+    input  wire [                  `BZ_ERR_W-1:0] in_err,
+    input  wire                                   io_valid,
+    output wire                                   io_ready,
+    input  wire [           `BZ_SLICE_ADDR_W-1:0] io_slice_addr,
+    input  wire [                   `BZ_PL_W-1:0] io_payload,
+    input  wire                                   drain_valid,
+    output wire                                   drain_ready,
+    input  wire [           `BZ_SLICE_ADDR_W-1:0] drain_slice_addr,
+    input  wire [                   `BZ_PL_W-1:0] drain_payload,
+    input  wire [                  `BZ_RCL_N-1:0] rcl_valid,
+    input  wire [ `BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
+    input  wire                                   rcl_done_valid,
+    input  wire [               `BZ_RCL_BITS-1:0] rcl_done_idx,
+    output wire                                   dispatch_valid,
+    input  wire                                   dispatch_ready,
+    output wire [                   `BZ_RB_W-1:0] dispatch_idx,
+    output wire [           `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
+    output wire [                   `BZ_PL_W-1:0] dispatch_payload,
+    output wire [    `BZ_TRK_GROUPS*`BZ_RB_W-1:0] dispatch_idx_group,
+    output wire [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] dispatch_set_group,
+    output wire [    `BZ_TRK_GROUPS*`BZ_PL_W-1:0] dispatch_payload_group,
+    input  wire                                   free_valid,
+    input  wire [                   `BZ_RB_W-1:0] free_idx,
+    input  wire                                   free_credit,
+    input  wire                                   credit_ret_valid,
+    input  wire [                `BZ_AGENT_W-1:0] credit_ret_agent,
+    input  wire [                    COUNT_W-1:0] credit_ret_count,
+    output wire                                   credit_valid,
+    input  wire                                   credit_ready,
+    output wire [                  `BZ_RSP_W-1:0] credit_flit,
+    output wire [                   `BZ_RB_N-1:0] rb_live,
+    output reg                                    chain_append
 );
 
   localparam SH_W = $clog2(`BZ_RB_SH_N);
@@ -49,27 +52,40 @@ module bz_req_buffer #(
   localparam [1:0] SRC_DRAIN = 2'd2;
 
   wire [                 `BZ_RB_N-1:0] live;
-  // line addresses, chain outcome and queue level are read by the bound checker only
+  // line addresses, chain outcome, queue level and pool state are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BZ_RB_N*`BZ_SLICE_ADDR_W-1:0] line_flat;
   wire                                 acc_chained;
   wire                                 acc_blocked;
   wire                                 queue_full;
+  wire                                 pool_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [              `BZ_RB_SH_N-1:0] pool_idle;
   wire [              `BZ_RB_IO_N-1:0] io_idle;
   wire [                     SH_W-1:0] pool_slot;
   wire [                     IO_W-1:0] io_slot;
-  wire                                 pool_open;
-
-  wire                                 mesh_want;
-  wire                                 io_want;
-  wire                                 drain_want;
-  reg                                  mesh_win;
-  reg                                  io_win;
-  reg                                  drain_win;
+  wire                                 pool_open_next;
+  wire [              `BZ_RB_IO_N-1:0] io_take_hot;
+  // only the low bits of an offset in range are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 `BZ_RB_W-1:0] free_io_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                 free_io;
+  wire [              `BZ_RB_IO_N-1:0] free_io_hot;
+  wire [              `BZ_RB_IO_N-1:0] io_idle_next;
+  wire                                 mesh_wait;
+  wire                                 io_wait;
+  wire                                 drain_wait;
+  wire                                 none_wait;
+  wire [                          1:0] last_src_next;
+  reg                                  mesh_turn;
+  reg                                  io_turn;
+  reg                                  drain_turn;
   reg  [                          1:0] last_src_reg;
+  reg                                  in_ready_reg;
+  reg                                  io_ready_reg;
+  reg                                  drain_ready_reg;
 
   wire                                 req_take;
   wire                                 io_take;
@@ -97,6 +113,14 @@ module bz_req_buffer #(
   wire [                 `BZ_RB_W-1:0] rd_addr;
   wire [                 `BZ_PL_W-1:0] rd_data;
   wire [         `BZ_SLICE_ADDR_W-1:0] rd_line;
+
+  wire                                 head_load;
+  wire [                 `BZ_RB_W-1:0] head_idx_next;
+  // the copies take the set bits only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         `BZ_SLICE_ADDR_W-1:0] head_slice_addr_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                 `BZ_PL_W-1:0] head_payload_next;
 
   function automatic [SH_W-1:0] first_pool;
     input [`BZ_RB_SH_N-1:0] vec;
@@ -136,55 +160,68 @@ module bz_req_buffer #(
   assign pool_slot = first_pool(pool_idle);
   assign io_slot = first_io(io_idle);
 
-  // source select, round robin over mesh, i/o and drain
-  // The source taken last goes to the back, and a source that stays valid with room waits at most
-  // two cycles. Every mesh request arrives with a credit and the dispatch queue holds every entry,
-  // so the mesh input is held back only in a cycle where another source is taken.
-  assign mesh_want = init_done && in_valid;
-  assign io_want = init_done && io_valid && (|io_idle);
-  assign drain_want = init_done && drain_valid && pool_open;
+  // source turn, decided a cycle ahead so that the readies leave flip-flops
+  // A source that is valid and not taken in this cycle waits, and the waiting sources take turns
+  // round robin after the source taken last. The mesh has the turn in every cycle in which no source
+  // waits. Every mesh request arrives with a credit and the dispatch queue holds every entry, so the
+  // mesh needs no room check.
+  assign req_take = in_valid && in_ready_reg;
+  assign io_take = io_valid && io_ready_reg;
+  assign drain_take = drain_valid && drain_ready_reg;
+
+  assign io_take_hot = io_take ? ({{(`BZ_RB_IO_N - 1) {1'b0}}, 1'b1} << io_slot) : {`BZ_RB_IO_N{1'b0}};
+  assign free_io_offset = free_idx - IO_BASE;
+  assign free_io = free_valid && (free_idx >= IO_BASE) && (free_idx < SH_BASE);
+  assign free_io_hot = free_io ? ({{(`BZ_RB_IO_N - 1) {1'b0}}, 1'b1} << free_io_offset[IO_W-1:0]) :
+      {`BZ_RB_IO_N{1'b0}};
+  assign io_idle_next = (io_idle & ~io_take_hot) | free_io_hot;
+
+  assign mesh_wait = in_valid && !req_take;
+  assign io_wait = io_valid && !io_take && (|io_idle_next);
+  assign drain_wait = drain_valid && !drain_take && pool_open_next;
+  assign none_wait = !mesh_wait && !io_wait && !drain_wait;
+  assign last_src_next = req_take ? SRC_MESH : io_take ? SRC_IO : drain_take ? SRC_DRAIN : last_src_reg;
 
   always @* begin
-    mesh_win = 1'b0;
-    io_win = 1'b0;
-    drain_win = 1'b0;
-    case (last_src_reg)
+    mesh_turn  = 1'b0;
+    io_turn    = 1'b0;
+    drain_turn = 1'b0;
+    case (last_src_next)
       SRC_MESH: begin
-        io_win = io_want;
-        drain_win = drain_want && !io_want;
-        mesh_win = mesh_want && !io_want && !drain_want;
+        io_turn = io_wait;
+        drain_turn = drain_wait && !io_wait;
+        mesh_turn = mesh_wait && !io_wait && !drain_wait;
       end
       SRC_IO: begin
-        drain_win = drain_want;
-        mesh_win = mesh_want && !drain_want;
-        io_win = io_want && !drain_want && !mesh_want;
+        drain_turn = drain_wait;
+        mesh_turn = mesh_wait && !drain_wait;
+        io_turn = io_wait && !drain_wait && !mesh_wait;
       end
       default: begin
-        mesh_win = mesh_want;
-        io_win = io_want && !mesh_want;
-        drain_win = drain_want && !mesh_want && !io_want;
+        mesh_turn = mesh_wait;
+        io_turn = io_wait && !mesh_wait;
+        drain_turn = drain_wait && !mesh_wait && !io_wait;
       end
     endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_src_reg <= SRC_DRAIN;
-    end else if (mesh_win) begin
-      last_src_reg <= SRC_MESH;
-    end else if (io_win) begin
-      last_src_reg <= SRC_IO;
-    end else if (drain_win) begin
-      last_src_reg <= SRC_DRAIN;
+      last_src_reg    <= SRC_DRAIN;
+      in_ready_reg    <= 1'b0;
+      io_ready_reg    <= 1'b0;
+      drain_ready_reg <= 1'b0;
+    end else begin
+      last_src_reg    <= last_src_next;
+      in_ready_reg    <= init_done && (mesh_turn || none_wait);
+      io_ready_reg    <= init_done && io_turn;
+      drain_ready_reg <= init_done && drain_turn;
     end
   end
 
-  assign in_ready    = init_done && !io_win && !drain_win;
-  assign io_ready    = init_done && (|io_idle) && !mesh_win && !drain_win;
-  assign drain_ready = init_done && pool_open && !mesh_win && !io_win;
-  assign req_take    = mesh_win;
-  assign io_take     = io_win;
-  assign drain_take  = drain_win;
+  assign in_ready    = in_ready_reg;
+  assign io_ready    = io_ready_reg;
+  assign drain_ready = drain_ready_reg;
 
   assign req_shared  = in_flit[`BZ_REQ_SHARED];
   assign req_agent   = in_flit[`BZ_REQ_SRC];
@@ -277,27 +314,49 @@ module bz_req_buffer #(
 
   // dispatch queue
   bz_rb_dispatch u_dispatch (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .suc_valid          (suc_valid),
-      .suc_idx            (suc_idx),
-      .rel_valid          (rel_valid),
-      .rel_idx            (rel_idx),
-      .acc_elig           (acc_elig),
-      .acc_idx            (acc_idx),
-      .acc_slice_addr     (acc_slice_addr),
-      .acc_payload        (acc_payload),
-      .rd_en              (rd_en),
-      .rd_addr            (rd_addr),
-      .rd_data            (rd_data),
-      .rd_line            (rd_line),
-      .dispatch_valid     (dispatch_valid),
-      .dispatch_ready     (dispatch_ready),
-      .dispatch_idx       (dispatch_idx),
-      .dispatch_slice_addr(dispatch_slice_addr),
-      .dispatch_payload   (dispatch_payload),
-      .queue_full         (queue_full)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .suc_valid           (suc_valid),
+      .suc_idx             (suc_idx),
+      .rel_valid           (rel_valid),
+      .rel_idx             (rel_idx),
+      .acc_elig            (acc_elig),
+      .acc_idx             (acc_idx),
+      .acc_slice_addr      (acc_slice_addr),
+      .acc_payload         (acc_payload),
+      .rd_en               (rd_en),
+      .rd_addr             (rd_addr),
+      .rd_data             (rd_data),
+      .rd_line             (rd_line),
+      .dispatch_valid      (dispatch_valid),
+      .dispatch_ready      (dispatch_ready),
+      .dispatch_idx        (dispatch_idx),
+      .dispatch_slice_addr (dispatch_slice_addr),
+      .dispatch_payload    (dispatch_payload),
+      .head_load           (head_load),
+      .head_idx_next       (head_idx_next),
+      .head_slice_addr_next(head_slice_addr_next),
+      .head_payload_next   (head_payload_next),
+      .queue_full          (queue_full)
   );
+
+  // copies of the head register, one per tracker group
+  genvar g;
+  generate
+    for (g = 0; g < `BZ_TRK_GROUPS; g = g + 1) begin : g_head
+      bz_rb_head_copy u_copy (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .load        (head_load),
+          .idx_next    (head_idx_next),
+          .set_next    (head_slice_addr_next[`BZ_SET_BITS-1:0]),
+          .payload_next(head_payload_next),
+          .idx         (dispatch_idx_group[g*`BZ_RB_W+:`BZ_RB_W]),
+          .set         (dispatch_set_group[g*`BZ_SET_BITS+:`BZ_SET_BITS]),
+          .payload     (dispatch_payload_group[g*`BZ_PL_W+:`BZ_PL_W])
+      );
+    end
+  endgenerate
 
   // request credits and shared grants
   bz_rb_credit #(
@@ -320,6 +379,7 @@ module bz_req_buffer #(
       .credit_ret_agent(credit_ret_agent),
       .credit_ret_count(credit_ret_count),
       .pool_open       (pool_open),
+      .pool_open_next  (pool_open_next),
       .credit_valid    (credit_valid),
       .credit_ready    (credit_ready),
       .credit_flit     (credit_flit)

@@ -1,46 +1,54 @@
 `include "bz_defs.vh"
 
 module bz_req_buffer_chk (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  init_done,
-    input logic                                  in_valid,
-    input logic                                  in_ready,
-    input logic [                 `BZ_REQ_W-1:0] in_flit,
-    input logic                                  io_valid,
-    input logic                                  io_ready,
-    input logic                                  drain_valid,
-    input logic                                  drain_ready,
-    input logic [                 `BZ_RCL_N-1:0] rcl_valid,
-    input logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    input logic                                  rcl_done_valid,
-    input logic [              `BZ_RCL_BITS-1:0] rcl_done_idx,
-    input logic                                  dispatch_valid,
-    input logic                                  dispatch_ready,
-    input logic [                  `BZ_RB_W-1:0] dispatch_idx,
-    input logic [          `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
-    input logic [                  `BZ_PL_W-1:0] dispatch_payload,
-    input logic                                  free_valid,
-    input logic [                  `BZ_RB_W-1:0] free_idx,
-    input logic                                  free_credit,
-    input logic                                  credit_ret_valid,
-    input logic [               `BZ_AGENT_W-1:0] credit_ret_agent,
-    input logic [                           2:0] credit_ret_count,
-    input logic                                  credit_valid,
-    input logic                                  credit_ready,
-    input logic [                 `BZ_RSP_W-1:0] credit_flit,
-    input logic                                  acc_valid,
-    input logic [                  `BZ_RB_W-1:0] acc_idx,
-    input logic [          `BZ_SLICE_ADDR_W-1:0] acc_slice_addr,
-    input logic [                  `BZ_PL_W-1:0] acc_payload,
-    input logic                                  queue_full,
-    input logic [                  `BZ_RB_N-1:0] live,
-    input logic                                  acc_chained,
-    input logic                                  acc_blocked,
-    input logic                                  credit_load,
-    input logic [               `BZ_AGENT_W-1:0] credit_winner,
-    input logic                                  credit_win_grant,
-    input logic                                  pool_open
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   init_done,
+    input logic                                   in_valid,
+    input logic                                   in_ready,
+    input logic [                  `BZ_REQ_W-1:0] in_flit,
+    input logic                                   io_valid,
+    input logic                                   io_ready,
+    input logic                                   drain_valid,
+    input logic                                   drain_ready,
+    input logic [                  `BZ_RCL_N-1:0] rcl_valid,
+    input logic [ `BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
+    input logic                                   rcl_done_valid,
+    input logic [               `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic                                   dispatch_valid,
+    input logic                                   dispatch_ready,
+    input logic [                   `BZ_RB_W-1:0] dispatch_idx,
+    input logic [           `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
+    input logic [                   `BZ_PL_W-1:0] dispatch_payload,
+    input logic [    `BZ_TRK_GROUPS*`BZ_RB_W-1:0] dispatch_idx_group,
+    input logic [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] dispatch_set_group,
+    input logic [    `BZ_TRK_GROUPS*`BZ_PL_W-1:0] dispatch_payload_group,
+    input logic                                   pop,
+    input logic [                   `BZ_RB_W-1:0] front_idx,
+    input logic                                   front_fwd,
+    input logic                                   rd_en,
+    input logic [                   `BZ_RB_W-1:0] rd_addr,
+    input logic                                   free_valid,
+    input logic [                   `BZ_RB_W-1:0] free_idx,
+    input logic                                   free_credit,
+    input logic                                   credit_ret_valid,
+    input logic [                `BZ_AGENT_W-1:0] credit_ret_agent,
+    input logic [                            2:0] credit_ret_count,
+    input logic                                   credit_valid,
+    input logic                                   credit_ready,
+    input logic [                  `BZ_RSP_W-1:0] credit_flit,
+    input logic                                   acc_valid,
+    input logic [                   `BZ_RB_W-1:0] acc_idx,
+    input logic [           `BZ_SLICE_ADDR_W-1:0] acc_slice_addr,
+    input logic [                   `BZ_PL_W-1:0] acc_payload,
+    input logic                                   queue_full,
+    input logic [                   `BZ_RB_N-1:0] live,
+    input logic                                   acc_chained,
+    input logic                                   acc_blocked,
+    input logic                                   credit_load,
+    input logic [                `BZ_AGENT_W-1:0] credit_winner,
+    input logic                                   credit_win_grant,
+    input logic                                   pool_open
 );
 
   localparam int N = `BZ_RB_N;
@@ -86,6 +94,7 @@ module bz_req_buffer_chk (
   logic io_want;
   logic drain_want;
   logic io_fire;
+  logic io_room;
   int unsigned mesh_wait;
   int unsigned io_wait;
   int unsigned drain_wait;
@@ -99,7 +108,8 @@ module bz_req_buffer_chk (
   assign credit_node   = credit_flit[`BZ_RSP_NODE];
   assign io_fire    = io_valid && io_ready;
   assign mesh_want  = init_done && in_valid;
-  assign io_want    = init_done && io_valid && !(&live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N]);
+  assign io_room    = !(&live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N]);
+  assign io_want    = init_done && io_valid && io_room;
   assign drain_want   = init_done && drain_valid && pool_open;
 
   always_ff @(posedge clk) begin
@@ -294,11 +304,33 @@ module bz_req_buffer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid && free_valid |-> acc_idx != free_idx);
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_full);
+
+  // registered readies: exactly one source has the turn, the mesh whenever no other source
+  // waited with room, and a ready never goes to a source without room
+  a_ready_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({in_ready, io_ready, drain_ready}));
+  a_ready_any :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      init_done
+  ) |-> $onehot(
+      {in_ready, io_ready, drain_ready}
+  ));
   a_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_done && !io_fire && !drain_fire |-> in_ready);
-  a_accept_any :
-  assert property (@(posedge clk) disable iff (!rst_n) mesh_want || io_want || drain_want |-> acc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      init_done
+  ) && !($past(
+      io_valid && !io_fire
+  ) && io_room) && !($past(
+      drain_valid && !drain_fire
+  ) && pool_open) |-> in_ready);
+  a_io_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) io_ready |-> io_room);
+  a_drain_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_ready |-> pool_open);
 
   // fair acceptance: a source that stays valid with room is taken within three cycles
   a_mesh_fair :
@@ -319,7 +351,44 @@ module bz_req_buffer_chk (
       dispatch_slice_addr
   ) && $stable(
       dispatch_payload
+  ) && $stable(
+      dispatch_idx_group
+  ) && $stable(
+      dispatch_set_group
+  ) && $stable(
+      dispatch_payload_group
   ));
+
+  // head copies equal the head register in every cycle out of reset
+  generate
+    for (genvar g = 0; g < `BZ_TRK_GROUPS; g++) begin : g_copy
+      a_copy_idx :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dispatch_idx_group[g*`BZ_RB_W+:`BZ_RB_W] == dispatch_idx);
+      a_copy_set :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dispatch_set_group[g*`BZ_SET_BITS+:`BZ_SET_BITS] == dispatch_slice_addr[`BZ_SET_BITS-1:0]);
+      a_copy_payload :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dispatch_payload_group[g*`BZ_PL_W+:`BZ_PL_W] == dispatch_payload);
+    end
+  endgenerate
+
+  // the queue pops only a front read in the previous cycle, or one accepted in the previous cycle
+  // and held in the forward register
+  a_pop_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> $past(
+      rst_n
+  ) && (front_fwd ? $past(
+      acc_valid
+  ) && $past(
+      acc_idx
+  ) == front_idx : $past(
+      rd_en
+  ) && $past(
+      rd_addr
+  ) == front_idx));
+
   a_credit_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_valid && !credit_ready |=> credit_valid && $stable(
@@ -355,44 +424,52 @@ module bz_req_buffer_chk (
 endmodule
 
 bind bz_req_buffer bz_req_buffer_chk u_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .init_done          (init_done),
-    .in_valid           (in_valid),
-    .in_ready           (in_ready),
-    .in_flit            (in_flit),
-    .io_valid           (io_valid),
-    .io_ready           (io_ready),
-    .drain_valid        (drain_valid),
-    .drain_ready        (drain_ready),
-    .rcl_valid          (rcl_valid),
-    .rcl_slice_addr     (rcl_slice_addr),
-    .rcl_done_valid     (rcl_done_valid),
-    .rcl_done_idx       (rcl_done_idx),
-    .dispatch_valid     (dispatch_valid),
-    .dispatch_ready     (dispatch_ready),
-    .dispatch_idx       (dispatch_idx),
-    .dispatch_slice_addr(dispatch_slice_addr),
-    .dispatch_payload   (dispatch_payload),
-    .free_valid         (free_valid),
-    .free_idx           (free_idx),
-    .free_credit        (free_credit),
-    .credit_ret_valid   (credit_ret_valid),
-    .credit_ret_agent   (credit_ret_agent),
-    .credit_ret_count   (credit_ret_count),
-    .credit_valid       (credit_valid),
-    .credit_ready       (credit_ready),
-    .credit_flit        (credit_flit),
-    .acc_valid          (acc_valid),
-    .acc_idx            (acc_idx),
-    .acc_slice_addr     (acc_slice_addr),
-    .acc_payload        (acc_payload),
-    .queue_full         (queue_full),
-    .live               (live),
-    .acc_chained        (acc_chained),
-    .acc_blocked        (acc_blocked),
-    .credit_load        (u_credit.load),
-    .credit_winner      (u_credit.winner),
-    .credit_win_grant   (u_credit.win_grant),
-    .pool_open          (u_credit.pool_open)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .init_done             (init_done),
+    .in_valid              (in_valid),
+    .in_ready              (in_ready),
+    .in_flit               (in_flit),
+    .io_valid              (io_valid),
+    .io_ready              (io_ready),
+    .drain_valid           (drain_valid),
+    .drain_ready           (drain_ready),
+    .rcl_valid             (rcl_valid),
+    .rcl_slice_addr        (rcl_slice_addr),
+    .rcl_done_valid        (rcl_done_valid),
+    .rcl_done_idx          (rcl_done_idx),
+    .dispatch_valid        (dispatch_valid),
+    .dispatch_ready        (dispatch_ready),
+    .dispatch_idx          (dispatch_idx),
+    .dispatch_slice_addr   (dispatch_slice_addr),
+    .dispatch_payload      (dispatch_payload),
+    .dispatch_idx_group    (dispatch_idx_group),
+    .dispatch_set_group    (dispatch_set_group),
+    .dispatch_payload_group(dispatch_payload_group),
+    .pop                   (u_dispatch.pop),
+    .front_idx             (u_dispatch.front_idx),
+    .front_fwd             (u_dispatch.front_fwd_reg),
+    .rd_en                 (rd_en),
+    .rd_addr               (rd_addr),
+    .free_valid            (free_valid),
+    .free_idx              (free_idx),
+    .free_credit           (free_credit),
+    .credit_ret_valid      (credit_ret_valid),
+    .credit_ret_agent      (credit_ret_agent),
+    .credit_ret_count      (credit_ret_count),
+    .credit_valid          (credit_valid),
+    .credit_ready          (credit_ready),
+    .credit_flit           (credit_flit),
+    .acc_valid             (acc_valid),
+    .acc_idx               (acc_idx),
+    .acc_slice_addr        (acc_slice_addr),
+    .acc_payload           (acc_payload),
+    .queue_full            (queue_full),
+    .live                  (live),
+    .acc_chained           (acc_chained),
+    .acc_blocked           (acc_blocked),
+    .credit_load           (u_credit.load),
+    .credit_winner         (u_credit.winner),
+    .credit_win_grant      (u_credit.win_grant),
+    .pool_open             (u_credit.pool_open)
 );

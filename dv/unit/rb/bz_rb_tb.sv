@@ -30,6 +30,9 @@ module bz_rb_tb;
   logic [`BZ_RB_W-1:0] dispatch_idx;
   logic [`BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr;
   logic [`BZ_PL_W-1:0] dispatch_payload;
+  logic [`BZ_TRK_GROUPS*`BZ_RB_W-1:0] dispatch_idx_group;
+  logic [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] dispatch_set_group;
+  logic [`BZ_TRK_GROUPS*`BZ_PL_W-1:0] dispatch_payload_group;
   logic free_valid = 1'b0;
   logic [`BZ_RB_W-1:0] free_idx = '0;
   logic free_credit = 1'b0;
@@ -44,40 +47,43 @@ module bz_rb_tb;
   always #5 clk = ~clk;
 
   bz_req_buffer u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .init_done          (init_done),
-      .in_valid           (in_valid),
-      .in_ready           (in_ready),
-      .in_flit            (in_flit),
-      .in_err             (in_err),
-      .io_valid           (io_valid),
-      .io_ready           (io_ready),
-      .io_slice_addr      (io_slice_addr),
-      .io_payload         (io_payload),
-      .drain_valid        (drain_valid),
-      .drain_ready        (drain_ready),
-      .drain_slice_addr   (drain_slice_addr),
-      .drain_payload      (drain_payload),
-      .rcl_valid          (rcl_valid),
-      .rcl_slice_addr     (rcl_slice_addr),
-      .rcl_done_valid     (rcl_done_valid),
-      .rcl_done_idx       (rcl_done_idx),
-      .dispatch_valid     (dispatch_valid),
-      .dispatch_ready     (dispatch_ready),
-      .dispatch_idx       (dispatch_idx),
-      .dispatch_slice_addr(dispatch_slice_addr),
-      .dispatch_payload   (dispatch_payload),
-      .free_valid         (free_valid),
-      .free_idx           (free_idx),
-      .free_credit        (free_credit),
-      .credit_ret_valid   (credit_ret_valid),
-      .credit_ret_agent   (credit_ret_agent),
-      .credit_ret_count   (credit_ret_count),
-      .credit_valid       (credit_valid),
-      .credit_ready       (credit_ready),
-      .credit_flit        (credit_flit),
-      .rb_live            (rb_live)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .in_valid              (in_valid),
+      .in_ready              (in_ready),
+      .in_flit               (in_flit),
+      .in_err                (in_err),
+      .io_valid              (io_valid),
+      .io_ready              (io_ready),
+      .io_slice_addr         (io_slice_addr),
+      .io_payload            (io_payload),
+      .drain_valid           (drain_valid),
+      .drain_ready           (drain_ready),
+      .drain_slice_addr      (drain_slice_addr),
+      .drain_payload         (drain_payload),
+      .rcl_valid             (rcl_valid),
+      .rcl_slice_addr        (rcl_slice_addr),
+      .rcl_done_valid        (rcl_done_valid),
+      .rcl_done_idx          (rcl_done_idx),
+      .dispatch_valid        (dispatch_valid),
+      .dispatch_ready        (dispatch_ready),
+      .dispatch_idx          (dispatch_idx),
+      .dispatch_slice_addr   (dispatch_slice_addr),
+      .dispatch_payload      (dispatch_payload),
+      .dispatch_idx_group    (dispatch_idx_group),
+      .dispatch_set_group    (dispatch_set_group),
+      .dispatch_payload_group(dispatch_payload_group),
+      .free_valid            (free_valid),
+      .free_idx              (free_idx),
+      .free_credit           (free_credit),
+      .credit_ret_valid      (credit_ret_valid),
+      .credit_ret_agent      (credit_ret_agent),
+      .credit_ret_count      (credit_ret_count),
+      .credit_valid          (credit_valid),
+      .credit_ready          (credit_ready),
+      .credit_flit           (credit_flit),
+      .rb_live               (rb_live)
   );
 
   // stimulus items and reference model records
@@ -119,6 +125,8 @@ module bz_rb_tb;
   bit rcl_rand;
   bit hold_return;
   bit stim_on;
+  bit io_inject;
+  bit drain_inject;
   bit init_go;
   int rcl_on_send;
   int n_lines;
@@ -167,6 +175,8 @@ module bz_rb_tb;
 
   // source arbiter model: the source taken last goes to the back of mesh, i/o, drain
   int arb_last;
+  bit arb_waited[3];
+  bit arb_init_q;
   int arb_wait[3];
   int arb_wait_max[3];
   int arb_taken[3];
@@ -193,9 +203,13 @@ module bz_rb_tb;
     rcl_done_req = -1;
     rcl_on_send  = -1;
     recs.delete();
-    drain_out = 0;
-    arb_last  = 2;
-    for (int c = 0; c < 3; c++) arb_wait[c] = 0;
+    drain_out  = 0;
+    arb_last   = 2;
+    arb_init_q = 1'b0;
+    for (int c = 0; c < 3; c++) begin
+      arb_wait[c]   = 0;
+      arb_waited[c] = 1'b0;
+    end
   endfunction
 
   // pool entries neither granted nor in use, as the home sees them in this cycle
@@ -207,40 +221,58 @@ module bz_rb_tb;
     return room;
   endfunction
 
-  // predict the accepted source from the valid inputs and compare
+  // predict the source turn from the previous cycle and compare with the registered readies
+  // A source that was valid and not taken in the previous cycle waits if it has room now. The
+  // waiting sources take turns after the source taken last, and the mesh has the turn when none
+  // waits.
   function automatic void check_arbiter();
     bit want[3];
     bit took[3];
+    bit wait_room[3];
+    bit ready[3];
     int io_live = 0;
     int pred = -1;
     foreach (recs[i]) if (recs[i].kind == `BZ_KIND_IO) io_live++;
     want[0] = init_done && in_valid;
     want[1] = init_done && io_valid && (io_live < `BZ_RB_IO_N);
     want[2] = init_done && drain_valid && (pool_room() > 0);
-    took[0] = in_valid && in_ready;
-    took[1] = io_valid && io_ready;
-    took[2] = drain_valid && drain_ready;
-    for (int s = 1; s <= 3 && pred < 0; s++) if (want[(arb_last+s)%3]) pred = (arb_last + s) % 3;
+    wait_room[0] = arb_waited[0];
+    wait_room[1] = arb_waited[1] && (io_live < `BZ_RB_IO_N);
+    wait_room[2] = arb_waited[2] && (pool_room() > 0);
+    for (int s = 1; s <= 3 && pred < 0; s++)
+    if (wait_room[(arb_last+s)%3]) pred = (arb_last + s) % 3;
+    if (pred < 0) pred = 0;
+    if (!arb_init_q) pred = -1;
+    ready[0] = in_ready;
+    ready[1] = io_ready;
+    ready[2] = drain_ready;
+    took[0]  = in_valid && in_ready;
+    took[1]  = io_valid && io_ready;
+    took[2]  = drain_valid && drain_ready;
     for (int c = 0; c < 3; c++) begin
-      if (took[c] != (pred == c))
+      if (ready[c] != (pred == c))
         fail($sformatf(
-             "source %0d %s, model expects source %0d (wants %0d%0d%0d, last %0d)",
+             "ready of source %0d is %0d, model gives the turn to source %0d (waited %0d%0d%0d, last %0d)",
              c,
-             took[c] ? "taken" : "not taken",
+             ready[c],
              pred,
-             want[0],
-             want[1],
-             want[2],
+             arb_waited[0],
+             arb_waited[1],
+             arb_waited[2],
              arb_last
              ));
+    end
+    for (int c = 0; c < 3; c++) begin
       if (took[c]) arb_last = c;
       if (want[c] && !took[c]) arb_wait[c]++;
       else arb_wait[c] = 0;
       if (arb_wait[c] > arb_wait_max[c]) arb_wait_max[c] = arb_wait[c];
       if (took[c]) arb_taken[c]++;
     end
-    if (in_ready != (init_done && !took[1] && !took[2]))
-      fail("in_ready low with no other source taken");
+    arb_waited[0] = in_valid && !took[0];
+    arb_waited[1] = io_valid && !took[1];
+    arb_waited[2] = drain_valid && !took[2];
+    arb_init_q = init_done;
   endfunction
 
   function automatic int older_live(int k);
@@ -563,8 +595,11 @@ module bz_rb_tb;
       end
 
       // i/o and drain requests
-      if (stim_on && io_on && (!io_valid || io_ready) && $urandom_range(0, 99) < io_pct) begin
+      if ((!io_valid || io_ready) && (io_inject || (stim_on && io_on && $urandom_range(
+              0, 99
+          ) < io_pct))) begin
         automatic logic [`BZ_PL_W-1:0] p = '0;
+        io_inject = 1'b0;
         p[`BZ_PL_OP] = `BZ_OP_IO_READ;
         p[`BZ_PL_SRC] = `BZ_AGENT_W'(io_tag);
         p[`BZ_PL_KIND] = `BZ_KIND_IO;
@@ -573,10 +608,12 @@ module bz_rb_tb;
         io_slice_addr <= pick_line();
         io_payload <= p;
       end
-      if (stim_on && drain_on && (!drain_valid || drain_ready) && drain_out < 4 && $urandom_range(
+      if ((!drain_valid || drain_ready) && (drain_inject || (stim_on && drain_on && drain_out < 4 &&
+                                                            $urandom_range(
               0, 99
-          ) < drain_pct) begin
+          ) < drain_pct))) begin
         automatic logic [`BZ_PL_W-1:0] p = '0;
+        drain_inject = 1'b0;
         p[`BZ_PL_OP] = `BZ_OP_DRAIN;
         p[`BZ_PL_SRC] = `BZ_AGENT_W'(drain_tag);
         p[`BZ_PL_KIND] = `BZ_KIND_DRAIN;
@@ -586,6 +623,50 @@ module bz_rb_tb;
         drain_slice_addr <= pick_line();
         drain_payload <= p;
       end
+    end
+  end
+
+  // monitor: cycle of each transfer, for the timing tests
+  localparam int HANDOVER_CYCLES = 2;
+  localparam int RELEASE_CYCLES = 2;
+  longint mon_cyc;
+  bit src_pend[3];
+  longint src_start[3];
+  longint src_lat[3];
+  longint src_take[3];
+  longint acc_cyc[int];
+  longint fire_cyc[$];
+  int fire_idx[$];
+
+  always @(posedge clk) begin
+    bit valid[3];
+    bit take [3];
+    mon_cyc++;
+    if (rst_n) begin
+      valid[0] = in_valid;
+      valid[1] = io_valid;
+      valid[2] = drain_valid;
+      take[0]  = in_valid && in_ready;
+      take[1]  = io_valid && io_ready;
+      take[2]  = drain_valid && drain_ready;
+      for (int c = 0; c < 3; c++) begin
+        if (valid[c] && !src_pend[c]) begin
+          src_pend[c]  = 1'b1;
+          src_start[c] = mon_cyc;
+        end
+        if (take[c]) begin
+          src_pend[c] = 1'b0;
+          src_lat[c]  = mon_cyc - src_start[c];
+          src_take[c] = mon_cyc;
+        end
+      end
+      if (take[0] && !in_flit[`BZ_REQ_SHARED]) acc_cyc[int'(in_flit[`BZ_REQ_SRC])] = mon_cyc;
+      if (dispatch_valid && dispatch_ready) begin
+        fire_cyc.push_back(mon_cyc);
+        fire_idx.push_back(int'(dispatch_idx));
+      end
+    end else begin
+      for (int c = 0; c < 3; c++) src_pend[c] = 1'b0;
     end
   end
 
@@ -632,6 +713,8 @@ module bz_rb_tb;
     rcl_rand = 1'b0;
     hold_return = 1'b0;
     stim_on = 1'b1;
+    io_inject = 1'b0;
+    drain_inject = 1'b0;
     n_lines = 4;
     line_base = 36'h0_1234_5600;
   endtask
@@ -669,7 +752,7 @@ module bz_rb_tb;
     do_reset(20);
     // request in the first cycle of init_done
     push_req(3, 36'h0_0000_0042);
-    cycles(2);
+    do @(negedge clk); while (!(in_valid && in_ready));
     @(negedge clk);
     if (!dispatch_valid) fail("first request not presented one cycle after acceptance");
     else if (dispatch_idx != 3 || dispatch_slice_addr != 36'h0_0000_0042)
@@ -858,7 +941,7 @@ module bz_rb_tb;
     do_reset(40);
     // access in the first cycle after init
     push_req(0, 36'h0_0000_0999);
-    cycles(2);
+    do @(negedge clk); while (!(in_valid && in_ready));
     @(negedge clk);
     if (!dispatch_valid || dispatch_idx != 0) fail("no dispatch right after reset and init");
     for (int a = 0; a < A; a++) for (int j = 0; j < 2; j++) push_req(a, pick_line());
@@ -934,11 +1017,243 @@ module bz_rb_tb;
     drain_all(50000);
   endtask
 
+  // cycles from the free of a head, or the end of its recall, to its successor at the head register
+  task automatic event_gap(bit by_free, int from, int next, output int gap);
+    int t = 0;
+    int t_event = -1;
+    gap = -1;
+    while (gap < 0 && t < 1000) begin
+      @(posedge clk);
+      t++;
+      if (t_event < 0 && by_free && free_valid && int'(free_idx) == from) t_event = t;
+      if (t_event < 0 && !by_free && rcl_done_valid && int'(rcl_done_idx) == from) t_event = t;
+      if (t_event >= 0 && dispatch_valid && int'(dispatch_idx) == next) gap = t - t_event;
+    end
+  endtask
+
+  task automatic t_handover();
+    int gap;
+    int worst = 0;
+    defaults();
+    n_trk   = 8;
+    lat_min = 8;
+    lat_max = 8;
+    do_reset(5);
+    for (int r = 0; r < 6; r++) begin
+      automatic int head = 2 * r + 1;
+      automatic int next = 2 * r + 2;
+      push_req(head, 36'h0_0000_0c00 + r);
+      cycles(3);
+      push_req(next, 36'h0_0000_0c00 + r);
+      // in odd rounds a request of another line arrives behind the pair
+      if (r % 2 == 1) push_req(40 + r, 36'h0_0000_0d00 + r);
+      event_gap(1'b1, head, next, gap);
+      if (gap != HANDOVER_CYCLES)
+        fail($sformatf(
+             "successor at the head %0d cycles after the free, expected %0d", gap, HANDOVER_CYCLES
+             ));
+      if (gap > worst) worst = gap;
+      cycles(20);
+    end
+    $display("  hand-over: successor at the head %0d cycles after the free of its predecessor",
+             worst);
+    drain_all(2000);
+  endtask
+
+  task automatic t_recall_release();
+    int gap;
+    defaults();
+    n_trk   = 8;
+    lat_min = 8;
+    lat_max = 8;
+    do_reset(5);
+    for (int r = 0; r < 4; r++) begin
+      automatic int q = (3 * r + 2) % `BZ_RCL_N;
+      automatic logic [`BZ_SLICE_ADDR_W-1:0] l = 36'h0_0000_0e00 + r;
+      rcl_v[q] = 1'b1;
+      rcl_line[q] = l;
+      cycles(3);
+      push_req(10 + r, l);
+      cycles(3);
+      push_req(20 + r, l);
+      cycles(30);
+      if (dispatch_valid && int'(dispatch_idx) == 10 + r)
+        fail("head presented while its line is recalled");
+      @(negedge clk);
+      rcl_done_req = q;
+      event_gap(1'b0, q, 10 + r, gap);
+      if (gap != RELEASE_CYCLES)
+        fail($sformatf(
+             "released head at the head register %0d cycles after the recall ended, expected %0d",
+             gap,
+             RELEASE_CYCLES
+             ));
+      // its successor follows as a normal hand-over
+      event_gap(1'b1, 10 + r, 20 + r, gap);
+      if (gap != HANDOVER_CYCLES)
+        fail($sformatf(
+             "successor of a released head %0d cycles after the free, expected %0d",
+             gap,
+             HANDOVER_CYCLES
+             ));
+      cycles(20);
+    end
+    $display("  recall release: head at the head register %0d cycles after the recall ended",
+             RELEASE_CYCLES);
+    drain_all(2000);
+  endtask
+
+  // every request of distinct lines goes in the cycle after its acceptance or in the cycle after
+  // the dispatch ahead of it, whichever is later
+  task automatic check_b2b(string what, int first_agent, int count);
+    longint prev = -1;
+    int seen = 0;
+    for (int i = 0; i < fire_idx.size(); i++) begin
+      automatic int a = fire_idx[i];
+      automatic longint expect_cyc;
+      if (a < first_agent || a >= first_agent + count) continue;
+      if (!acc_cyc.exists(a)) begin
+        fail($sformatf("%s: entry %0d dispatched without an acceptance", what, a));
+        continue;
+      end
+      expect_cyc = acc_cyc[a] + 1;
+      if (prev >= 0 && prev + 1 > expect_cyc) expect_cyc = prev + 1;
+      if (seen > 0 && fire_cyc[i] != expect_cyc)
+        fail($sformatf(
+             "%s: entry %0d dispatched at %0d, expected %0d", what, a, fire_cyc[i], expect_cyc));
+      prev = fire_cyc[i];
+      seen++;
+    end
+    if (seen != count) fail($sformatf("%s: %0d of %0d dispatched", what, seen, count));
+  endtask
+
+  task automatic t_dispatch_b2b();
+    defaults();
+    n_trk   = 64;
+    lat_min = 400;
+    lat_max = 400;
+    do_reset(5);
+    // queue empty: every request goes through the bypass
+    fire_cyc.delete();
+    fire_idx.delete();
+    for (int a = 0; a < 12; a++) push_req(a, 36'h0_0000_1000 + a);
+    cycles(40);
+    check_b2b("empty queue", 0, 12);
+    // queue full of waiting requests, then trackers free
+    n_trk = 0;
+    cycles(3);
+    for (int a = 12; a < 24; a++) push_req(a, 36'h0_0000_1000 + a);
+    cycles(40);
+    fire_cyc.delete();
+    fire_idx.delete();
+    n_trk = 64;
+    cycles(40);
+    check_b2b("non-empty queue", 12, 12);
+    // queue draining while requests keep arriving, every other cycle, until the bypass takes over
+    n_trk = 0;
+    cycles(3);
+    for (int a = 24; a < 28; a++) push_req(a, 36'h0_0000_1000 + a);
+    cycles(20);
+    fire_cyc.delete();
+    fire_idx.delete();
+    n_trk = 64;
+    for (int a = 28; a < 40; a++) begin
+      push_req(a, 36'h0_0000_1000 + a);
+      cycles(2);
+    end
+    cycles(20);
+    check_b2b("draining queue", 24, 16);
+    // a request that reaches an empty queue behind a stalled head goes in the cycle after the head
+    for (int r = 0; r < 4; r++) begin
+      n_trk = 0;
+      cycles(3);
+      push_req(40 + 2 * r, 36'h0_0000_2000 + r);
+      cycles(10);
+      fire_cyc.delete();
+      fire_idx.delete();
+      push_req(41 + 2 * r, 36'h0_0000_2100 + r);
+      do
+      @(negedge clk);
+      while (!(in_valid && in_ready && int'(in_flit[`BZ_REQ_SRC]) == 41 + 2 * r));
+      repeat (r) @(negedge clk);
+      n_trk = 64;
+      cycles(10);
+      check_b2b("behind a stalled head", 40 + 2 * r, 2);
+    end
+    drain_all(3000);
+  endtask
+
+  // the three sources arriving together in every combination at an idle buffer
+  task automatic t_sources();
+    int line = 0;
+    defaults();
+    n_trk   = 16;
+    lat_min = 2;
+    lat_max = 6;
+    do_reset(5);
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int mask = 1; mask < 8; mask++) begin
+        int last;
+        int turn;
+        int pending;
+        longint expect_take[3];
+        longint start;
+        cycles(30);
+        @(negedge clk);
+        last = arb_last;
+        if (mask[0]) push_req((pass * 8 + mask) % A, 36'h0_0000_3000 + line++);
+        if (mask[1]) io_inject = 1'b1;
+        if (mask[2]) drain_inject = 1'b1;
+        cycles(12);
+        // nothing waited before, so the mesh has the turn in the first cycle
+        start = -1;
+        for (int c = 0; c < 3; c++)
+        if (mask[c] && (start < 0 || src_start[c] < start)) start = src_start[c];
+        for (int c = 0; c < 3; c++)
+        if (mask[c] && src_start[c] != start) fail($sformatf("source %0d valid late", c));
+        pending = mask;
+        turn = 0;
+        for (int t = 0; pending != 0 && t < 10; t++) begin
+          if (pending[turn]) begin
+            expect_take[turn] = start + t;
+            pending[turn] = 1'b0;
+            last = turn;
+          end
+          turn = 0;
+          for (int s = 1; s <= 3; s++) begin
+            if (pending[(last+s)%3]) begin
+              turn = (last + s) % 3;
+              break;
+            end
+          end
+        end
+        for (int c = 0; c < 3; c++) begin
+          if (mask[c] && src_take[c] != expect_take[c])
+            fail($sformatf(
+                 "sources %0b: source %0d taken after %0d cycles, expected %0d",
+                 mask,
+                 c,
+                 src_take[c] - start,
+                 expect_take[c] - start
+                 ));
+        end
+        if (pass == 0 && mask == 2)
+          $display("  i/o request at an idle buffer taken after %0d cycle", src_lat[1]);
+        if (pass == 0 && mask == 4)
+          $display("  drain request at an idle buffer taken after %0d cycle", src_lat[2]);
+        if (pass == 0 && mask == 1)
+          $display("  mesh request at an idle buffer taken after %0d cycles", src_lat[0]);
+      end
+    end
+    drain_all(3000);
+  endtask
+
   string test;
   initial begin
     errors = 0;
     cyc = 0;
     seq_ctr = 0;
+    mon_cyc = 0;
     send_ptr = 0;
     io_tag = 0;
     drain_tag = 0;
@@ -974,6 +1289,10 @@ module bz_rb_tb;
       "reset_mid": t_reset_mid();
       "fair": t_fair();
       "random": t_random(20000);
+      "handover": t_handover();
+      "recall_release": t_recall_release();
+      "dispatch_b2b": t_dispatch_b2b();
+      "sources": t_sources();
       default: fail({"unknown test ", test});
     endcase
     $display(
