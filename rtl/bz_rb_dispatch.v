@@ -79,31 +79,22 @@ module bz_rb_dispatch #(
   endfunction
 
   assign queue_empty = (count_reg == {CNT_W{1'b0}});
-  assign queue_full = (count_reg == DEPTH);
-  assign head_free = !head_valid_reg || dispatch_ready;
-  assign pop = !queue_empty && head_free;
+  assign queue_full  = (count_reg == DEPTH);
+  assign head_free   = !head_valid_reg || dispatch_ready;
+  assign pop         = !queue_empty && head_free;
 
   // a newly eligible request goes straight to the head register when nothing is ahead of it
-  assign bypass = acc_elig && queue_empty && !suc_valid && !rel_valid && head_free;
-  assign acc_push = acc_elig && !bypass;
-  assign push_count = {1'b0, suc_valid} + {1'b0, rel_valid} + {1'b0, acc_push};
+  assign bypass      = acc_elig && queue_empty && !suc_valid && !rel_valid && head_free;
+  assign acc_push    = acc_elig && !bypass;
+  assign push_count  = {1'b0, suc_valid} + {1'b0, rel_valid} + {1'b0, acc_push};
 
   // queue slots for up to three pushes per cycle, in the order successor, released head, new request
-  assign pos_rel = ptr_add(wr_ptr_reg, {1'b0, suc_valid});
-  assign pos_acc = ptr_add(wr_ptr_reg, {1'b0, suc_valid} + {1'b0, rel_valid});
+  assign pos_rel     = ptr_add(wr_ptr_reg, {1'b0, suc_valid});
+  assign pos_acc     = ptr_add(wr_ptr_reg, {1'b0, suc_valid} + {1'b0, rel_valid});
   assign wr_ptr_next = ptr_add(wr_ptr_reg, push_count);
 
-  assign front_idx = slot_reg[rd_ptr_reg*IDX_W+:IDX_W];
-  assign second_idx = slot_reg[ptr_add(rd_ptr_reg, 2'd1)*IDX_W+:IDX_W];
-
-  // read ahead for the entry at the front in the next cycle
-  // A successor or released head that becomes the front is read in its push cycle, with the index
-  // from the link registers. A new request cannot be read in the cycle it is written, so it is
-  // taken from the forward register instead.
-  assign next_in_queue = (count_reg > {{(CNT_W - 1) {1'b0}}, pop});
-  assign next_from_acc = !next_in_queue && !suc_valid && !rel_valid && acc_push;
-  assign rd_en = next_in_queue || suc_valid || rel_valid;
-  assign rd_addr = next_in_queue ? (pop ? second_idx : front_idx) : suc_valid ? suc_idx : rel_idx;
+  assign front_idx   = slot_reg[rd_ptr_reg*IDX_W+:IDX_W];
+  assign second_idx  = slot_reg[ptr_add(rd_ptr_reg, 2'd1)*IDX_W+:IDX_W];
 
   integer k;
   always @(posedge clk) begin
@@ -127,6 +118,15 @@ module bz_rb_dispatch #(
     end
   end
 
+  // read ahead for the entry at the front in the next cycle
+  // A successor or released head that becomes the front is read in its push cycle, with the index
+  // from the link registers. A new request cannot be read in the cycle it is written, so it is
+  // taken from the forward register instead.
+  assign next_in_queue = (count_reg > {{(CNT_W - 1) {1'b0}}, pop});
+  assign next_from_acc = !next_in_queue && !suc_valid && !rel_valid && acc_push;
+  assign rd_en = next_in_queue || suc_valid || rel_valid;
+  assign rd_addr = next_in_queue ? (pop ? second_idx : front_idx) : suc_valid ? suc_idx : rel_idx;
+
   // forward register for a new request that becomes the front as it is written
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -147,7 +147,10 @@ module bz_rb_dispatch #(
   assign front_pl             = front_fwd_reg ? fwd_pl_reg : rd_data;
 
   // head register, loaded from the queue front or from the request accepted in this cycle
-  assign head_load            = pop || bypass;
+  // The fields load in every cycle in which the head is free, whether or not a request comes, so
+  // that the line compare behind the bypass reaches only the valid bit and not the enables of the
+  // head register and its copies.
+  assign head_load            = head_free;
   assign head_idx_next        = pop ? front_idx : acc_idx;
   assign head_slice_addr_next = pop ? front_slice_addr : acc_slice_addr;
   assign head_payload_next    = pop ? front_pl : acc_payload;
@@ -155,7 +158,7 @@ module bz_rb_dispatch #(
   always @(posedge clk) begin
     if (!rst_n) begin
       head_valid_reg <= 1'b0;
-    end else if (head_load) begin
+    end else if (pop || bypass) begin
       head_valid_reg <= 1'b1;
     end else if (dispatch_ready) begin
       head_valid_reg <= 1'b0;
