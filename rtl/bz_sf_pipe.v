@@ -1,75 +1,82 @@
 `include "bz_defs.vh"
 
 module bz_sf_pipe (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    output wire                                  init_done,
-    input  wire                                  lookup_valid,
-    output wire                                  lookup_ready,
-    input  wire [                `BZ_SFOP_W-1:0] lookup_op,
-    input  wire [                 `BZ_HID_W-1:0] lookup_hid,
-    input  wire [          `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
-    input  wire [                  `BZ_OP_W-1:0] lookup_req_op,
-    input  wire [               `BZ_AGENT_W-1:0] lookup_agent,
-    input  wire [                `BZ_KIND_W-1:0] lookup_kind,
-    input  wire                                  lookup_waiter,
-    output wire                                  f1_valid,
-    output wire [                 `BZ_HID_W-1:0] f1_hid,
-    output wire [              `BZ_SET_BITS-1:0] f1_set,
-    input  wire                                  f1_way_block,
-    input  wire                                  f1_rcl_block,
-    output wire                                  f2_valid,
-    output wire [                 `BZ_HID_W-1:0] f2_hid,
-    output wire [              `BZ_SET_BITS-1:0] f2_set,
-    output wire                                  f3_valid,
-    output wire [                 `BZ_HID_W-1:0] f3_hid,
-    output wire [                `BZ_SFST_W-1:0] f3_status,
-    output wire [              `BZ_RCL_BITS-1:0] f3_rcl_idx,
-    output wire [                 `BZ_ACT_W-1:0] f3_act,
-    output wire [               `BZ_GRANT_W-1:0] f3_grant,
-    output wire [                  `BZ_ST_W-1:0] f3_state,
-    output wire [               `BZ_AGENT_W-1:0] f3_owner,
-    output wire [               `BZ_AGENT_W-1:0] f3_ptr1,
-    output wire                                  f3_ptr1_v,
-    output wire [                `BZ_GROUPS-1:0] f3_vec,
-    output wire [              `BZ_SNPCNT_W-1:0] f3_snp_cnt,
-    output wire [              `BZ_SET_BITS-1:0] f3_set,
-    output wire [                 `BZ_WAY_W-1:0] f3_way,
-    output wire                                  f3_alloc,
-    input  wire                                  rel_valid,
-    input  wire [                 `BZ_HID_W-1:0] rel_hid,
-    input  wire [                 `BZ_RCL_N-1:0] rcl_free,
-    input  wire [                 `BZ_RCL_N-1:0] rcl_valid,
-    input  wire [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    output wire                                  victim_valid,
-    output wire [              `BZ_RCL_BITS-1:0] victim_idx,
-    output wire [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
-    output wire [                  `BZ_ST_W-1:0] victim_state,
-    output wire [             `BZ_SHARERS_W-1:0] victim_sharers,
-    output wire                                  ecc_valid,
-    output wire                                  ecc_double,
-    output wire [              `BZ_SET_BITS-1:0] ecc_set,
-    output wire [                 `BZ_WAY_W-1:0] ecc_way,
-    input  wire                                  inj_valid,
-    input  wire [                 `BZ_ECC_W-1:0] inj_mask,
-    output wire                                  inj_done,
-    input  wire                                  scrub_enable,
-    input  wire [                          15:0] scrub_interval,
-    output wire [              `BZ_SET_BITS-1:0] scrub_set,
-    output wire                                  scrub_pass,
-    input  wire                                  drain_active,
-    input  wire [                `BZ_GROUPS-1:0] drain_mask,
-    input  wire                                  walk_start,
-    output wire                                  walk_end,
-    output wire [              `BZ_SET_BITS-1:0] walk_set,
-    output wire                                  walk_hit_valid,
-    input  wire                                  walk_hit_ready,
-    output wire [          `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
-    output wire                                  coarse_evt,
-    output wire                                  hit_evt,
-    output wire                                  miss_evt,
-    output wire                                  wait_way_evt,
-    output wire                                  wait_rcl_evt
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    output wire                                   init_done,
+    input  wire                                   lookup_valid,
+    output wire                                   lookup_ready,
+    input  wire [                 `BZ_SFOP_W-1:0] lookup_op,
+    input  wire [                  `BZ_HID_W-1:0] lookup_hid,
+    input  wire [           `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
+    input  wire [                   `BZ_OP_W-1:0] lookup_req_op,
+    input  wire [                `BZ_AGENT_W-1:0] lookup_agent,
+    input  wire [                 `BZ_KIND_W-1:0] lookup_kind,
+    input  wire                                   lookup_waiter,
+    output wire                                   lookup_held,
+    output wire                                   f1_valid,
+    output wire [                  `BZ_HID_W-1:0] f1_hid,
+    output wire [               `BZ_SET_BITS-1:0] f1_set,
+    input  wire                                   f1_way_block,
+    input  wire                                   f1_rcl_block,
+    output wire                                   f2_valid,
+    output wire [                  `BZ_HID_W-1:0] f2_hid,
+    output wire [               `BZ_SET_BITS-1:0] f2_set,
+    output wire                                   f3_valid,
+    output wire [                  `BZ_HID_W-1:0] f3_hid,
+    output wire [                 `BZ_SFST_W-1:0] f3_status,
+    output wire [               `BZ_RCL_BITS-1:0] f3_rcl_idx,
+    output wire [                  `BZ_ACT_W-1:0] f3_act,
+    output wire [                `BZ_GRANT_W-1:0] f3_grant,
+    output wire [                   `BZ_ST_W-1:0] f3_state,
+    output wire [                `BZ_AGENT_W-1:0] f3_owner,
+    output wire [                `BZ_AGENT_W-1:0] f3_ptr1,
+    output wire                                   f3_ptr1_v,
+    output wire [                 `BZ_GROUPS-1:0] f3_vec,
+    output wire [               `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    output wire [               `BZ_SET_BITS-1:0] f3_set,
+    output wire [                  `BZ_WAY_W-1:0] f3_way,
+    output wire                                   f3_alloc,
+    output wire [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
+    output wire [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group,
+    output wire [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    output wire [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
+    output wire [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    output wire [             `BZ_TRK_GROUPS-1:0] f3_alloc_group,
+    input  wire                                   rel_valid,
+    input  wire [                  `BZ_HID_W-1:0] rel_hid,
+    input  wire [                  `BZ_RCL_N-1:0] rcl_free,
+    input  wire [                  `BZ_RCL_N-1:0] rcl_valid,
+    input  wire [ `BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
+    output wire                                   victim_valid,
+    output wire [               `BZ_RCL_BITS-1:0] victim_idx,
+    output wire [           `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    output wire [                   `BZ_ST_W-1:0] victim_state,
+    output wire [              `BZ_SHARERS_W-1:0] victim_sharers,
+    output wire                                   ecc_valid,
+    output wire                                   ecc_double,
+    output wire [               `BZ_SET_BITS-1:0] ecc_set,
+    output wire [                  `BZ_WAY_W-1:0] ecc_way,
+    input  wire                                   inj_valid,
+    input  wire [                  `BZ_ECC_W-1:0] inj_mask,
+    output wire                                   inj_done,
+    input  wire                                   scrub_enable,
+    input  wire [                           15:0] scrub_interval,
+    output wire [               `BZ_SET_BITS-1:0] scrub_set,
+    output wire                                   scrub_pass,
+    input  wire                                   drain_active,
+    input  wire [                 `BZ_GROUPS-1:0] drain_mask,
+    input  wire                                   walk_start,
+    output wire                                   walk_end,
+    output wire [               `BZ_SET_BITS-1:0] walk_set,
+    output wire                                   walk_hit_valid,
+    input  wire                                   walk_hit_ready,
+    output wire [           `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
+    output wire                                   coarse_evt,
+    output wire                                   hit_evt,
+    output wire                                   miss_evt,
+    output wire                                   wait_way_evt,
+    output wire                                   wait_rcl_evt
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
@@ -116,18 +123,22 @@ module bz_sf_pipe (
   reg  [SET_BITS-1:0] f4_set_reg;
   reg  [   ROW_W-1:0] f4_row_reg;
 
-  // F0: bank address; a read of the bank that F4 writes waits
+  // F0: bank address from a forced background read, the hold, a new lookup or a background read
   wire [SET_BITS-1:0] lookup_set;
   wire [   TAG_W-1:0] lookup_tag;
-  wire                bank_conflict;
-  wire                background_conflict;
-  wire                lookup_fire;
   wire [   ECC_W-1:0] lookup_tag_check;
+  wire                lookup_take;
+  wire                lookup_conflict;
+  wire                hold_conflict;
+  wire                hold_read;
+  wire                hold_next;
+  wire                background_conflict;
   wire                background_fire;
   wire                background_walk;
   wire [SET_BITS-1:0] background_set;
   wire [   WAY_W-1:0] background_from;
   wire                force_slot;
+  wire                force_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker only
   wire                scrub_fire;
@@ -136,18 +147,60 @@ module bz_sf_pipe (
   assign lookup_set = lookup_slice_addr[SET_BITS-1:0];
   assign lookup_tag = lookup_slice_addr[SLICE_ADDR_W-1:SET_BITS];
 
+  // F0 hold: a taken lookup whose bank F4 writes reads in a later cycle
+  reg                    lookup_ready_reg;
+  reg                    lookup_hold_valid_reg;
+  reg [       HID_W-1:0] hold_hid_reg;
+  reg [SLICE_ADDR_W-1:0] hold_slice_addr_reg;
+  reg [  `BZ_SFOP_W-1:0] hold_op_reg;
+  reg [    `BZ_OP_W-1:0] hold_req_op_reg;
+  reg [ `BZ_AGENT_W-1:0] hold_agent_reg;
+  reg [  `BZ_KIND_W-1:0] hold_kind_reg;
+  reg                    hold_waiter_reg;
+  reg [       ECC_W-1:0] hold_tag_check_reg;
+
   generate
     if (BANK_BITS == 0) begin : g_conflict_one
-      assign bank_conflict = f4_wr_reg;
+      assign lookup_conflict = f4_wr_reg;
+      assign hold_conflict = f4_wr_reg;
       assign background_conflict = f4_wr_reg;
     end else begin : g_conflict_multi
-      assign bank_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == lookup_set[BANK_BITS-1:0]);
-      assign background_conflict   = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == background_set[BANK_BITS-1:0]);
+      assign lookup_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == lookup_set[BANK_BITS-1:0]);
+      assign hold_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == hold_slice_addr_reg[BANK_BITS-1:0]);
+      assign background_conflict = f4_wr_reg && (f4_set_reg[BANK_BITS-1:0] == background_set[BANK_BITS-1:0]);
     end
   endgenerate
 
-  assign lookup_ready = init_done_reg && !bank_conflict && !force_slot;
-  assign lookup_fire  = lookup_valid && lookup_ready;
+  // a forced read whose own bank is written leaves the slot to the held lookup and stays forced
+  assign lookup_take = lookup_valid && lookup_ready_reg;
+  assign hold_read = lookup_hold_valid_reg && !hold_conflict && (!force_slot || background_conflict);
+  assign hold_next = lookup_hold_valid_reg ? !hold_read : (lookup_take && lookup_conflict);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_ready_reg      <= 1'b0;
+      lookup_hold_valid_reg <= 1'b0;
+    end else begin
+      lookup_ready_reg      <= init_done_reg && !hold_next && !force_next;
+      lookup_hold_valid_reg <= hold_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lookup_take) begin
+      hold_hid_reg        <= lookup_hid;
+      hold_slice_addr_reg <= lookup_slice_addr;
+      hold_op_reg         <= lookup_op;
+      hold_req_op_reg     <= lookup_req_op;
+      hold_agent_reg      <= lookup_agent;
+      hold_kind_reg       <= lookup_kind;
+      hold_waiter_reg     <= lookup_waiter;
+      hold_tag_check_reg  <= lookup_tag_check;
+    end
+  end
+
+  assign lookup_ready = lookup_ready_reg;
+  assign lookup_held  = lookup_hold_valid_reg;
 
   // F0: scrub and drain walk reads in slots with no lookup, or in a forced slot
   reg                     f2_walk_reg;
@@ -161,13 +214,14 @@ module bz_sf_pipe (
       .clk                (clk),
       .rst_n              (rst_n),
       .init_done          (init_done_reg),
-      .lookup_valid       (lookup_valid),
+      .lookup_present     (lookup_hold_valid_reg || lookup_take),
       .background_conflict(background_conflict),
       .background_fire    (background_fire),
       .background_walk    (background_walk),
       .background_set     (background_set),
       .background_from    (background_from),
       .force_slot         (force_slot),
+      .force_next         (force_next),
       .scrub_enable       (scrub_enable),
       .scrub_interval     (scrub_interval),
       .scrub_set          (scrub_set),
@@ -196,6 +250,7 @@ module bz_sf_pipe (
 
   // F1 registers
   reg                    f1_valid_reg;
+  reg                    f1_lookup_reg;
   reg [       HID_W-1:0] f1_hid_reg;
   reg [SLICE_ADDR_W-1:0] f1_slice_addr_reg;
   reg [  `BZ_SFOP_W-1:0] f1_op_reg;
@@ -211,18 +266,30 @@ module bz_sf_pipe (
   // background reads (scrub and drain walk) are marked as scrub from here on
   always @(posedge clk) begin
     if (!rst_n) begin
-      f1_valid_reg <= 1'b0;
-      f1_scrub_reg <= 1'b0;
-      f1_walk_reg  <= 1'b0;
+      f1_valid_reg  <= 1'b0;
+      f1_lookup_reg <= 1'b0;
+      f1_scrub_reg  <= 1'b0;
+      f1_walk_reg   <= 1'b0;
     end else begin
-      f1_valid_reg <= lookup_fire || background_fire;
-      f1_scrub_reg <= background_fire;
-      f1_walk_reg  <= background_fire && background_walk;
+      f1_valid_reg  <= (lookup_take && !lookup_conflict) || hold_read || background_fire;
+      f1_lookup_reg <= (lookup_take && !lookup_conflict) || hold_read;
+      f1_scrub_reg  <= background_fire;
+      f1_walk_reg   <= background_fire && background_walk;
     end
   end
 
+  // every taken lookup is written here, and only the valid bit looks at the bank compare
   always @(posedge clk) begin
-    if (lookup_fire) begin
+    if (hold_read) begin
+      f1_hid_reg        <= hold_hid_reg;
+      f1_slice_addr_reg <= hold_slice_addr_reg;
+      f1_op_reg         <= hold_op_reg;
+      f1_req_op_reg     <= hold_req_op_reg;
+      f1_agent_reg      <= hold_agent_reg;
+      f1_kind_reg       <= hold_kind_reg;
+      f1_waiter_reg     <= hold_waiter_reg;
+      f1_tag_check_reg  <= hold_tag_check_reg;
+    end else if (lookup_take) begin
       f1_hid_reg        <= lookup_hid;
       f1_slice_addr_reg <= lookup_slice_addr;
       f1_op_reg         <= lookup_op;
@@ -237,18 +304,23 @@ module bz_sf_pipe (
     end
   end
 
-  assign f1_valid = f1_valid_reg && !f1_scrub_reg;
+  assign f1_valid = f1_lookup_reg;
   assign f1_hid   = f1_hid_reg;
   assign f1_set   = f1_slice_addr_reg[SET_BITS-1:0];
 
-  // banks
-  wire [ROW_W-1:0] bank_row;
+  // banks, the macro drops a read of the bank it writes
+  wire [   ROW_W-1:0] bank_row;
+  wire [SET_BITS-1:0] bank_rd_set;
+
+  assign bank_rd_set = (force_slot && !background_conflict) ? background_set :
+                       lookup_hold_valid_reg ? hold_slice_addr_reg[SET_BITS-1:0] :
+                       lookup_take ? lookup_set : background_set;
 
   bz_sf_bank u_bank (
       .clk   (clk),
       .rst_n (rst_n),
-      .rd_en (lookup_fire || background_fire),
-      .rd_set((lookup_valid && !force_slot) ? lookup_set : background_set),
+      .rd_en (lookup_take || hold_read || background_fire),
+      .rd_set(bank_rd_set),
       .wr_en (f4_wr_reg),
       .wr_all(!init_done_reg),
       .wr_set(init_done_reg ? f4_set_reg : {init_row_reg, {BANK_BITS{1'b0}}}),
@@ -302,17 +374,20 @@ module bz_sf_pipe (
   reg                   f2_rcl_block_reg;
   reg [       WAYS-1:0] f2_busy_reg;
   reg                   f2_scrub_reg;
+  reg                   f2_lookup_reg;
   reg                   f2_drained_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f2_valid_reg <= 1'b0;
-      f2_scrub_reg <= 1'b0;
-      f2_walk_reg  <= 1'b0;
+      f2_valid_reg  <= 1'b0;
+      f2_lookup_reg <= 1'b0;
+      f2_scrub_reg  <= 1'b0;
+      f2_walk_reg   <= 1'b0;
     end else begin
-      f2_valid_reg <= f1_valid_reg;
-      f2_scrub_reg <= f1_valid_reg && f1_scrub_reg;
-      f2_walk_reg  <= f1_valid_reg && f1_walk_reg;
+      f2_valid_reg  <= f1_valid_reg;
+      f2_lookup_reg <= f1_lookup_reg;
+      f2_scrub_reg  <= f1_valid_reg && f1_scrub_reg;
+      f2_walk_reg   <= f1_valid_reg && f1_walk_reg;
     end
   end
 
@@ -489,7 +564,7 @@ module bz_sf_pipe (
 
   assign ok2      = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
 
-  assign f2_valid = f2_valid_reg && !f2_scrub_reg;
+  assign f2_valid = f2_lookup_reg;
   assign f2_hid   = f2_hid_reg;
   assign f2_set   = set2;
   assign f2_alloc = ok2 && keep;
@@ -525,6 +600,29 @@ module bz_sf_pipe (
       res_alloc_reg   <= f2_alloc;
     end
   end
+
+  // one copy of the decision per tracker group
+  genvar g;
+  generate
+    for (g = 0; g < `BZ_TRK_GROUPS; g = g + 1) begin : g_res_copy
+      bz_copy_reg #(
+          .WIDTH(`BZ_SFST_W + RCL_BITS + `BZ_ACT_W + `BZ_GRANT_W + `BZ_SNPCNT_W + 1)
+      ) u_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .en(f2_valid),
+          .d({f2_status, f2_rcl_idx, f2_act, f2_grant, f2_snp_cnt, f2_alloc}),
+          .q({
+            f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W],
+            f3_rcl_idx_group[g*RCL_BITS+:RCL_BITS],
+            f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W],
+            f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W],
+            f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
+            f3_alloc_group[g]
+          })
+      );
+    end
+  endgenerate
 
   assign f3_valid   = res_valid_reg;
   assign f3_status  = res_status_reg;
@@ -656,12 +754,14 @@ module bz_sf_pipe (
   wire [     ST_W-1:0] evict_state;
   wire [SHARERS_W-1:0] evict_sharers;
   wire                 inj_apply;
+  reg                  inj_done_reg;
+  reg                  scrub_pass_reg;
 
   assign row3        = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
   assign younger_hit = (f2_valid_reg && (set2 == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
   assign f4_hold_bit = {{(WAYS - 1) {1'b0}}, f4_alloc_reg} << f4_way_reg;
   assign busy3       = f3_busy_reg | ((f4_set_reg == f3_set_reg) ? f4_hold_bit : {WAYS{1'b0}});
-  assign inj_apply   = inj_valid && f3_valid_reg && f3_touch_reg;
+  assign inj_apply   = inj_valid && !inj_done_reg && f3_valid_reg && f3_touch_reg;
 
   bz_sf_update u_update (
       .row_in       (row3),
@@ -685,11 +785,19 @@ module bz_sf_pipe (
       .evict_sharers(evict_sharers)
   );
 
-  // the control block drops the armed level in the cycle after inj_done, so one entry gets the mask
-  assign inj_done = inj_apply;
+  // the arm is still high in the cycle of inj_done, so the pulse itself blocks a second injection
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_done_reg   <= 1'b0;
+      scrub_pass_reg <= 1'b0;
+    end else begin
+      inj_done_reg   <= inj_apply;
+      scrub_pass_reg <= f3_valid_reg && f3_scrub_reg && !f3_walk_reg && (f3_set_reg == SET_LAST);
+    end
+  end
 
-  // scrub pass ends with the last set at F3
-  assign scrub_pass = f3_valid_reg && f3_scrub_reg && !f3_walk_reg && (f3_set_reg == SET_LAST);
+  assign inj_done = inj_done_reg;
+  assign scrub_pass = scrub_pass_reg;
   assign coarse_evt = coarse_reg;
 
   // filter events leave registers, a cycle after F2

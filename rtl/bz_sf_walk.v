@@ -6,7 +6,7 @@ module bz_sf_walk #(
     input wire clk,
     input wire rst_n,
     input wire init_done,
-    input wire lookup_valid,
+    input wire lookup_present,
 
     // background read slot
     input  wire                    background_conflict,
@@ -15,6 +15,7 @@ module bz_sf_walk #(
     output wire [`BZ_SET_BITS-1:0] background_set,
     output wire [   `BZ_WAY_W-1:0] background_from,
     output wire                    force_slot,
+    output wire                    force_next,
 
     // scrub
     input  wire                    scrub_enable,
@@ -84,10 +85,11 @@ module bz_sf_walk #(
   assign want            = init_done && (scrub_want || walk_want);
   assign pick_walk       = walk_want && (!scrub_want || !last_walk_reg);
 
-  // a forced slot drops lookup_ready for one cycle, so the read goes even when a lookup is offered
-  assign background_fire = want && (!lookup_valid || force_reg) && !background_conflict;
+  // the filter keeps lookup_ready low in a forced slot, so a forced read never meets a new lookup
+  assign background_fire = want && (!lookup_present || force_reg) && !background_conflict;
   assign background_walk = pick_walk;
   assign background_set  = pick_walk ? issue_set_reg : scrub_set_reg;
+  assign force_next      = want && !background_fire && (starve_reg == STARVE_MAX);
   assign background_from = pick_walk ? issue_way_reg : {WAY_W{1'b0}};
 
   always @(posedge clk) begin
@@ -102,7 +104,7 @@ module bz_sf_walk #(
       end else if (starve_reg != STARVE_MAX) begin
         starve_reg <= starve_reg + {{(STARVE_W - 1) {1'b0}}, 1'b1};
       end
-      force_reg <= want && !background_fire && (starve_reg == STARVE_MAX);
+      force_reg <= force_next;
     end
   end
 

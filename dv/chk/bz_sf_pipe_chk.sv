@@ -1,57 +1,83 @@
 `include "bz_defs.vh"
 
 module bz_sf_pipe_chk (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              init_done,
-    input logic                              lookup_valid,
-    input logic                              lookup_ready,
-    input logic [            `BZ_SFOP_W-1:0] lookup_op,
-    input logic [             `BZ_HID_W-1:0] lookup_hid,
-    input logic [      `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
-    input logic [              `BZ_OP_W-1:0] lookup_req_op,
-    input logic [           `BZ_AGENT_W-1:0] lookup_agent,
-    input logic [            `BZ_KIND_W-1:0] lookup_kind,
-    input logic                              lookup_waiter,
-    input logic                              f1_valid,
-    input logic [             `BZ_HID_W-1:0] f1_hid,
-    input logic                              rel_valid,
-    input logic [             `BZ_HID_W-1:0] rel_hid,
-    input logic [             `BZ_HID_W-1:0] f2_hid,
-    input logic [             `BZ_HID_W-1:0] f3_hid_reg,
-    input logic                              f2_valid,
-    input logic [            `BZ_SFST_W-1:0] f2_status,
-    input logic                              f2_alloc,
-    input logic [             `BZ_ACT_W-1:0] f2_act,
-    input logic [             `BZ_RCL_N-1:0] rcl_free,
-    input logic [             `BZ_RCL_N-1:0] rcl_valid,
-    input logic                              victim_valid,
-    input logic [          `BZ_RCL_BITS-1:0] victim_idx,
-    input logic [              `BZ_ST_W-1:0] victim_state,
-    input logic                              bank_conflict,
-    input logic                              f2_valid_reg,
-    input logic                              any_err,
-    input logic [           `BZ_SF_WAYS-1:0] f2_hit_reg,
-    input logic                              f3_valid_reg,
-    input logic                              f3_alloc_reg,
-    input logic                              f3_hit_reg,
-    input logic                              way3_found,
-    input logic [             `BZ_WAY_W-1:0] way3,
-    input logic                              evict_valid,
-    input logic [           `BZ_SF_WAYS-1:0] younger_hit,
-    input logic [             `BZ_RCL_N-1:0] rcl_open,
-    input logic [             `BZ_TRK_N-1:0] held_valid,
-    input logic [`BZ_TRK_N*`BZ_SET_BITS-1:0] held_set,
-    input logic [   `BZ_TRK_N*`BZ_WAY_W-1:0] held_way,
-    input logic                              f3_scrub_reg,
-    input logic                              f3_write_reg,
-    input logic                              f3_touch_reg,
-    input logic                              scrub_fire,
-    input logic                              scrub_enable,
-    input logic [                      15:0] scrub_interval,
-    input logic                              inj_valid,
-    input logic                              inj_done,
-    input logic                              f2_drained_reg
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   init_done,
+    input logic                                   lookup_valid,
+    input logic                                   lookup_ready,
+    input logic [                 `BZ_SFOP_W-1:0] lookup_op,
+    input logic [                  `BZ_HID_W-1:0] lookup_hid,
+    input logic [           `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
+    input logic [                   `BZ_OP_W-1:0] lookup_req_op,
+    input logic [                `BZ_AGENT_W-1:0] lookup_agent,
+    input logic [                 `BZ_KIND_W-1:0] lookup_kind,
+    input logic                                   lookup_waiter,
+    input logic                                   f1_valid,
+    input logic [                  `BZ_HID_W-1:0] f1_hid,
+    input logic                                   rel_valid,
+    input logic [                  `BZ_HID_W-1:0] rel_hid,
+    input logic [                  `BZ_HID_W-1:0] f2_hid,
+    input logic [                  `BZ_HID_W-1:0] f3_hid_reg,
+    input logic                                   f2_valid,
+    input logic [                 `BZ_SFST_W-1:0] f2_status,
+    input logic                                   f2_alloc,
+    input logic [                  `BZ_ACT_W-1:0] f2_act,
+    input logic [                  `BZ_RCL_N-1:0] rcl_free,
+    input logic [                  `BZ_RCL_N-1:0] rcl_valid,
+    input logic                                   victim_valid,
+    input logic [               `BZ_RCL_BITS-1:0] victim_idx,
+    input logic [                   `BZ_ST_W-1:0] victim_state,
+    input logic                                   lookup_take,
+    input logic                                   lookup_conflict,
+    input logic                                   lookup_hold_valid_reg,
+    input logic [                  `BZ_HID_W-1:0] hold_hid_reg,
+    input logic                                   hold_read,
+    input logic                                   hold_conflict,
+    input logic                                   force_slot,
+    input logic                                   force_next,
+    input logic                                   background_fire,
+    input logic                                   background_conflict,
+    input logic                                   f1_lookup_reg,
+    input logic                                   f1_valid_reg,
+    input logic                                   f1_scrub_reg,
+    input logic                                   f2_lookup_reg,
+    input logic                                   f2_scrub_reg,
+    input logic [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
+    input logic [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group,
+    input logic [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    input logic [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
+    input logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    input logic [             `BZ_TRK_GROUPS-1:0] f3_alloc_group,
+    input logic [                 `BZ_SFST_W-1:0] f3_status,
+    input logic [               `BZ_RCL_BITS-1:0] f3_rcl_idx,
+    input logic [                  `BZ_ACT_W-1:0] f3_act,
+    input logic [                `BZ_GRANT_W-1:0] f3_grant,
+    input logic [               `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input logic                                   f3_alloc,
+    input logic                                   f2_valid_reg,
+    input logic                                   any_err,
+    input logic [                `BZ_SF_WAYS-1:0] f2_hit_reg,
+    input logic                                   f3_valid_reg,
+    input logic                                   f3_alloc_reg,
+    input logic                                   f3_hit_reg,
+    input logic                                   way3_found,
+    input logic [                  `BZ_WAY_W-1:0] way3,
+    input logic                                   evict_valid,
+    input logic [                `BZ_SF_WAYS-1:0] younger_hit,
+    input logic [                  `BZ_RCL_N-1:0] rcl_open,
+    input logic [                  `BZ_TRK_N-1:0] held_valid,
+    input logic [     `BZ_TRK_N*`BZ_SET_BITS-1:0] held_set,
+    input logic [        `BZ_TRK_N*`BZ_WAY_W-1:0] held_way,
+    input logic                                   f3_scrub_reg,
+    input logic                                   f3_write_reg,
+    input logic                                   f3_touch_reg,
+    input logic                                   scrub_fire,
+    input logic                                   scrub_enable,
+    input logic [                           15:0] scrub_interval,
+    input logic                                   inj_valid,
+    input logic                                   inj_done,
+    input logic                                   f2_drained_reg
 );
 
   localparam int TRK_N = `BZ_TRK_N;
@@ -85,12 +111,73 @@ module bz_sf_pipe_chk (
   a_lookup_init :
   assert property (!init_done |-> !lookup_ready)
   else chk_fail("a_lookup_init");
-  a_lookup_bank :
-  assert property (lookup_valid && lookup_ready |-> !bank_conflict)
-  else chk_fail("a_lookup_bank");
   a_f1_from_lookup :
-  assert property (f1_valid |-> $past(lookup_valid && lookup_ready))
+  assert property (f1_valid |-> $past((lookup_take && !lookup_conflict) || hold_read))
   else chk_fail("a_f1_from_lookup");
+
+  // F0 hold and registered ready
+  a_hold_enter :
+  assert property (lookup_take && lookup_conflict |=> lookup_hold_valid_reg)
+  else chk_fail("a_hold_enter");
+  a_hold_no_take :
+  assert property (lookup_hold_valid_reg || force_slot |-> !lookup_ready)
+  else chk_fail("a_hold_no_take");
+  a_ready_next :
+  assert property ((lookup_hold_valid_reg && !hold_read) || (lookup_take && lookup_conflict) || force_next
+      |=> !lookup_ready)
+  else chk_fail("a_ready_next");
+  a_hold_bound :
+  assert property (lookup_hold_valid_reg [* 6] |-> 1'b0)
+  else chk_fail("a_hold_bound");
+  a_hold_forced :
+  assert property (hold_read && force_slot |-> background_conflict)
+  else chk_fail("a_hold_forced");
+  a_hold_conflict :
+  assert property (hold_read |-> !hold_conflict)
+  else chk_fail("a_hold_conflict");
+  a_one_source :
+  assert property ($onehot0({lookup_take && !lookup_conflict, hold_read, background_fire}))
+  else chk_fail("a_one_source");
+  a_forced_first :
+  assert property (force_slot && !background_conflict |-> background_fire)
+  else chk_fail("a_forced_first");
+  a_stage_valid :
+  assert property ((f1_valid == (f1_valid_reg && !f1_scrub_reg)) && (f2_valid == (f2_valid_reg && !f2_scrub_reg)))
+  else chk_fail("a_stage_valid");
+
+  // lookups read the macro in the order they were taken
+  logic [`BZ_HID_W-1:0] take_fifo[$];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_fifo.delete();
+    end else begin
+      if (hold_read) begin
+        if (take_fifo.size() == 0 || take_fifo[0] != hold_hid_reg) chk_fail("a_take_order");
+        else void'(take_fifo.pop_front());
+      end else if (lookup_take && !lookup_conflict && take_fifo.size() != 0) begin
+        chk_fail("a_take_order");
+      end
+      if (lookup_take && lookup_conflict) take_fifo.push_back(lookup_hid);
+    end
+  end
+
+  // every copy of the F2 decision equals the shared register once both have been loaded, because
+  // neither is reset
+  bit res_loaded = 1'b0;
+  always_ff @(posedge clk) if (rst_n && f2_valid) res_loaded <= 1'b1;
+
+  for (genvar g = 0; g < `BZ_TRK_GROUPS; g++) begin : g_copy
+    a_copy_equal :
+    assert property (res_loaded |-> {
+      f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W],
+      f3_rcl_idx_group[g*`BZ_RCL_BITS+:`BZ_RCL_BITS],
+      f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W],
+      f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W],
+      f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
+      f3_alloc_group[g]
+    } == {f3_status, f3_rcl_idx, f3_act, f3_grant, f3_snp_cnt, f3_alloc})
+    else chk_fail("a_copy_equal");
+  end
 
   // init walk
   int unsigned init_cycles;
@@ -208,7 +295,7 @@ module bz_sf_pipe_chk (
     end
   end
   a_scrub_slot :
-  assert property (scrub_fire |-> init_done && scrub_enable && (!lookup_valid || !lookup_ready))
+  assert property (scrub_fire |-> init_done && scrub_enable && !lookup_take && (!lookup_hold_valid_reg || force_slot))
   else chk_fail("a_scrub_slot");
   a_scrub_gap :
   assert property (scrub_fire && scrub_seen |-> scrub_since > scrub_gap)
@@ -219,8 +306,11 @@ module bz_sf_pipe_chk (
 
   // injection
   a_inj_armed :
-  assert property (inj_done |-> inj_valid && f3_valid_reg && !f3_scrub_reg)
+  assert property (inj_done |-> $past(inj_valid && f3_valid_reg && !f3_scrub_reg))
   else chk_fail("a_inj_armed");
+  a_inj_once :
+  assert property (inj_done |=> !inj_done)
+  else chk_fail("a_inj_once");
 
   // drained copy requests
   a_drained_err :
@@ -230,55 +320,81 @@ module bz_sf_pipe_chk (
 endmodule
 
 bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .init_done        (init_done),
-    .lookup_valid     (lookup_valid),
-    .lookup_ready     (lookup_ready),
-    .lookup_op        (lookup_op),
-    .lookup_hid       (lookup_hid),
-    .lookup_slice_addr(lookup_slice_addr),
-    .lookup_req_op    (lookup_req_op),
-    .lookup_agent     (lookup_agent),
-    .lookup_kind      (lookup_kind),
-    .lookup_waiter    (lookup_waiter),
-    .f1_valid         (f1_valid),
-    .f1_hid           (f1_hid),
-    .rel_valid        (rel_valid),
-    .rel_hid          (rel_hid),
-    .f2_hid           (f2_hid),
-    .f3_hid_reg       (f3_hid_reg),
-    .f2_valid         (f2_valid),
-    .f2_status        (f2_status),
-    .f2_alloc         (f2_alloc),
-    .f2_act           (f2_act),
-    .rcl_free         (rcl_free),
-    .rcl_valid        (rcl_valid),
-    .victim_valid     (victim_valid),
-    .victim_idx       (victim_idx),
-    .victim_state     (victim_state),
-    .bank_conflict    (bank_conflict),
-    .f2_valid_reg     (f2_valid_reg),
-    .any_err          (any_err),
-    .f2_hit_reg       (f2_hit_reg),
-    .f3_valid_reg     (f3_valid_reg),
-    .f3_alloc_reg     (f3_alloc_reg),
-    .f3_hit_reg       (f3_hit_reg),
-    .way3_found       (way3_found),
-    .way3             (way3),
-    .evict_valid      (evict_valid),
-    .younger_hit      (younger_hit),
-    .rcl_open         (rcl_open),
-    .held_valid       (held_valid),
-    .held_set         (held_set),
-    .held_way         (held_way),
-    .f3_scrub_reg     (f3_scrub_reg),
-    .f3_write_reg     (f3_write_reg),
-    .f3_touch_reg     (f3_touch_reg),
-    .scrub_fire       (scrub_fire),
-    .scrub_enable     (scrub_enable),
-    .scrub_interval   (scrub_interval),
-    .inj_valid        (inj_valid),
-    .inj_done         (inj_done),
-    .f2_drained_reg   (f2_drained_reg)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .init_done            (init_done),
+    .lookup_valid         (lookup_valid),
+    .lookup_ready         (lookup_ready),
+    .lookup_op            (lookup_op),
+    .lookup_hid           (lookup_hid),
+    .lookup_slice_addr    (lookup_slice_addr),
+    .lookup_req_op        (lookup_req_op),
+    .lookup_agent         (lookup_agent),
+    .lookup_kind          (lookup_kind),
+    .lookup_waiter        (lookup_waiter),
+    .f1_valid             (f1_valid),
+    .f1_hid               (f1_hid),
+    .rel_valid            (rel_valid),
+    .rel_hid              (rel_hid),
+    .f2_hid               (f2_hid),
+    .f3_hid_reg           (f3_hid_reg),
+    .f2_valid             (f2_valid),
+    .f2_status            (f2_status),
+    .f2_alloc             (f2_alloc),
+    .f2_act               (f2_act),
+    .rcl_free             (rcl_free),
+    .rcl_valid            (rcl_valid),
+    .victim_valid         (victim_valid),
+    .victim_idx           (victim_idx),
+    .victim_state         (victim_state),
+    .lookup_take          (lookup_take),
+    .lookup_conflict      (lookup_conflict),
+    .lookup_hold_valid_reg(lookup_hold_valid_reg),
+    .hold_hid_reg         (hold_hid_reg),
+    .hold_read            (hold_read),
+    .hold_conflict        (hold_conflict),
+    .force_slot           (force_slot),
+    .force_next           (force_next),
+    .background_fire      (background_fire),
+    .background_conflict  (background_conflict),
+    .f1_lookup_reg        (f1_lookup_reg),
+    .f1_valid_reg         (f1_valid_reg),
+    .f1_scrub_reg         (f1_scrub_reg),
+    .f2_lookup_reg        (f2_lookup_reg),
+    .f2_scrub_reg         (f2_scrub_reg),
+    .f3_status_group      (f3_status_group),
+    .f3_rcl_idx_group     (f3_rcl_idx_group),
+    .f3_act_group         (f3_act_group),
+    .f3_grant_group       (f3_grant_group),
+    .f3_snp_cnt_group     (f3_snp_cnt_group),
+    .f3_alloc_group       (f3_alloc_group),
+    .f3_status            (f3_status),
+    .f3_rcl_idx           (f3_rcl_idx),
+    .f3_act               (f3_act),
+    .f3_grant             (f3_grant),
+    .f3_snp_cnt           (f3_snp_cnt),
+    .f3_alloc             (f3_alloc),
+    .f2_valid_reg         (f2_valid_reg),
+    .any_err              (any_err),
+    .f2_hit_reg           (f2_hit_reg),
+    .f3_valid_reg         (f3_valid_reg),
+    .f3_alloc_reg         (f3_alloc_reg),
+    .f3_hit_reg           (f3_hit_reg),
+    .way3_found           (way3_found),
+    .way3                 (way3),
+    .evict_valid          (evict_valid),
+    .younger_hit          (younger_hit),
+    .rcl_open             (rcl_open),
+    .held_valid           (held_valid),
+    .held_set             (held_set),
+    .held_way             (held_way),
+    .f3_scrub_reg         (f3_scrub_reg),
+    .f3_write_reg         (f3_write_reg),
+    .f3_touch_reg         (f3_touch_reg),
+    .scrub_fire           (scrub_fire),
+    .scrub_enable         (scrub_enable),
+    .scrub_interval       (scrub_interval),
+    .inj_valid            (inj_valid),
+    .inj_done             (inj_done),
+    .f2_drained_reg       (f2_drained_reg)
 );

@@ -30,6 +30,8 @@
 `define BZ_HID_W (`BZ_TRK_BITS + 1)
 `define BZ_MHID_W 7
 `define BZ_TRK_N (1 << `BZ_TRK_BITS)
+`define BZ_TRK_GROUP_BITS 3
+`define BZ_TRK_GROUPS (1 << (`BZ_TRK_BITS - `BZ_TRK_GROUP_BITS))
 `define BZ_RCL_N 8
 `define BZ_RCL_BITS 3
 

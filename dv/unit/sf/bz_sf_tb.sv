@@ -68,6 +68,13 @@ module bz_sf_tb;
   logic [     SET_BITS-1:0]   f3_set;
   logic [    `BZ_WAY_W-1:0]   f3_way;
   logic                       f3_alloc;
+  logic                       lookup_held;
+  logic [`BZ_TRK_GROUPS*`BZ_SFST_W-1:0]   f3_status_group;
+  logic [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group;
+  logic [`BZ_TRK_GROUPS*`BZ_ACT_W-1:0]    f3_act_group;
+  logic [`BZ_TRK_GROUPS*`BZ_GRANT_W-1:0]  f3_grant_group;
+  logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group;
+  logic [`BZ_TRK_GROUPS-1:0]              f3_alloc_group;
   logic                       rel_valid = 1'b0;
   logic [        HID_W-1:0]   rel_hid = '0;
   logic [        RCL_N-1:0]   rcl_free;
@@ -139,6 +146,13 @@ module bz_sf_tb;
       .f3_set        (f3_set),
       .f3_way        (f3_way),
       .f3_alloc      (f3_alloc),
+      .lookup_held   (lookup_held),
+      .f3_status_group(f3_status_group),
+      .f3_rcl_idx_group(f3_rcl_idx_group),
+      .f3_act_group  (f3_act_group),
+      .f3_grant_group(f3_grant_group),
+      .f3_snp_cnt_group(f3_snp_cnt_group),
+      .f3_alloc_group(f3_alloc_group),
       .rel_valid     (rel_valid),
       .rel_hid       (rel_hid),
       .rcl_free      (rcl_free),
@@ -228,6 +242,7 @@ module bz_sf_tb;
   int          ecc_last_set;
   int          ecc_last_way;
   bit          m_inj_done;
+  bit          m_inj_last;
   int          inj_pulses;
 
   // injection arm kept as the control block keeps it: set by a register write, dropped after inj_done
@@ -289,7 +304,7 @@ module bz_sf_tb;
       // the pass ends when the read of the last set reaches F3
       if (scrub_pass) begin
         sc_passes++;
-        if (cyc - sc_wrap_cyc != 2) fail("scrub pass pulse not two cycles after the wrap");
+        if (cyc - sc_wrap_cyc != 3) fail("scrub pass pulse not three cycles after the wrap");
       end
       sc_prev_set <= scrub_set;
     end
@@ -1030,7 +1045,7 @@ module bz_sf_tb;
     m_sharers[b.set][way] = b.new_sharers;
     m_touched[b.set] = 1;
     if (b.touch) m_plru[b.set] = plru_touch(m_plru[b.set], way);
-    if (b.touch && inj_valid) begin
+    if (b.touch && inj_valid && !m_inj_last) begin
       m_inj_done = 1;
       e_pending = 1;
       e_set = b.set;
@@ -1079,6 +1094,8 @@ module bz_sf_tb;
     end
   endtask
 
+  rec_t f4_now;
+
   task automatic model_step();
     // F1 samples
     if (r1.valid) begin
@@ -1097,6 +1114,8 @@ module bz_sf_tb;
       end
       if (f1_valid !== 1'b1 || f1_hid != r1.hid[HID_W-1:0] || f1_set != r1.set[SET_BITS-1:0])
         fail("f1 outputs differ");
+    end else if (f1_valid !== 1'b0) begin
+      fail("f1_valid with no lookup in F1 of the model");
     end
     if (ecc_valid) begin
       if (trace) $display("  [%0d] error log set %0d way %0d double %0d", cyc, ecc_set, ecc_way,
@@ -1106,12 +1125,14 @@ module bz_sf_tb;
       ecc_last_set = ecc_set;
       ecc_last_way = ecc_way;
     end
+    // inj_done leaves a register, a cycle after the write that took the mask
+    m_inj_last = m_inj_done;
     m_inj_done = 0;
     f3_check();
     f2_step();
     f3_step();
-    if (inj_done !== m_inj_done)
-      fail($sformatf("inj_done %0d, expected %0d", inj_done, m_inj_done));
+    if (inj_done !== m_inj_last)
+      fail($sformatf("inj_done %0d, expected %0d", inj_done, m_inj_last));
     if (inj_done) inj_pulses++;
     // a scrub read that found the pending error fixes it like a lookup at F3
     if (ecc_valid && e_pending && ecc_set == e_set[SET_BITS-1:0]) scrub_fix();
@@ -1135,27 +1156,94 @@ module bz_sf_tb;
     // tracker outcomes
     if (r2.valid) job_outcome(r2);
     // shift
+    f4_now = r4;
     r4 = r3;
     r3 = r2;
     r2 = r1;
     r1 = empty_rec;
-    if (lookup_valid && lookup_ready) begin
-      r1.valid = 1;
-      r1.hid = drv_job.hid;
-      r1.slice_addr = drv_job.slice_addr;
-      r1.set = drv_job.slice_addr[SET_BITS-1:0];
-      r1.tag = drv_job.slice_addr[SLICE_ADDR_W-1:SET_BITS];
-      r1.op = drv_job.op;
-      r1.req_op = drv_job.req_op;
-      r1.agent = drv_job.agent;
-      r1.kind = drv_job.kind;
-      r1.waiter = drv_job.waiter;
+    f0_step();
+    if (!init_done && lookup_ready) fail("lookup_ready before init_done");
+  endtask
+
+  // F0: the lookup taken in this cycle reads its bank unless F4 writes it, and then waits in the
+  // hold. The slot goes to a forced background read, the hold, a new lookup, in that order. The
+  // background slot (force bit, set) is the walk block's and is taken here as given.
+  bit   f0_hold_v = 0;
+  rec_t f0_hold;
+  int   f0_hold_since;
+  bit   m_ready = 0;
+  bit   f0_fresh = 1;
+  int   held_cycles = 0;
+  int   ready_low_cycles = 0;
+  int   hold_max = 0;
+  int   hold_forced = 0;
+  int   hold_forced_own = 0;
+  int   init_rise_cyc = -1;
+  int   first_take_cyc = -1;
+
+  function automatic int bank_of(int set);
+    return set & ((1 << BANK_BITS) - 1);
+  endfunction
+
+  task automatic f0_step();
+    bit lookup_wr = f4_now.valid && (f4_now.err || (f4_now.ok && f4_now.write));
+    bit f4_wr;
+    int f4_set;
+    bit force_now = dut.u_walk.force_reg;
+    bit background_conflict;
+    bit hold_read;
+    bit take = lookup_valid && lookup_ready;
+    bit conflict;
+    rec_t n = empty_rec;
+    // a background access in F4 writes only to correct an error, and is not in the model pipeline
+    if (f4_now.valid && dut.f4_wr_reg !== lookup_wr) fail("F4 write differs from the model");
+    f4_wr = f4_now.valid ? lookup_wr : dut.f4_wr_reg;
+    f4_set = f4_now.valid ? f4_now.set : int'(dut.f4_set_reg);
+    background_conflict = f4_wr && bank_of(f4_set) == bank_of(int'(dut.u_walk.background_set));
+    // the model is cleared a cycle ahead of the reset it stands for
+    if (init_done && !f0_fresh && lookup_ready !== m_ready)
+      fail($sformatf("lookup_ready %0d, model %0d", lookup_ready, m_ready));
+    if (lookup_held !== f0_hold_v) fail($sformatf("lookup_held %0d, model %0d", lookup_held, f0_hold_v));
+    if (init_done && !lookup_ready) ready_low_cycles++;
+    if (init_done && init_rise_cyc < 0) init_rise_cyc = cyc;
+    if (take && first_take_cyc < 0) first_take_cyc = cyc;
+    if (f0_hold_v) held_cycles++;
+    hold_read = f0_hold_v && !(f4_wr && bank_of(f0_hold.set) == bank_of(f4_set))
+                && (!force_now || background_conflict);
+    if (f0_hold_v && force_now) begin
+      hold_forced++;
+      if (background_conflict) hold_forced_own++;
+    end
+    if (take) begin
+      n.valid = 1;
+      n.hid = drv_job.hid;
+      n.slice_addr = drv_job.slice_addr;
+      n.set = drv_job.slice_addr[SET_BITS-1:0];
+      n.tag = drv_job.slice_addr[SLICE_ADDR_W-1:SET_BITS];
+      n.op = drv_job.op;
+      n.req_op = drv_job.req_op;
+      n.agent = drv_job.agent;
+      n.kind = drv_job.kind;
+      n.waiter = drv_job.waiter;
       drv_busy = 0;
       issued++;
       if (q.size() > 0) next_issue = cyc + 1 + q[0].gap;
       else next_issue = cyc + 2;
     end
-    if (!init_done && lookup_ready) fail("lookup_ready before init_done");
+    conflict = take && f4_wr && bank_of(n.set) == bank_of(f4_set);
+    if (hold_read) begin
+      r1 = f0_hold;
+      if (cyc - f0_hold_since > hold_max) hold_max = cyc - f0_hold_since;
+      f0_hold_v = 0;
+    end else if (take && conflict) begin
+      f0_hold = n;
+      f0_hold_v = 1;
+      f0_hold_since = cyc;
+    end else if (take) begin
+      r1 = n;
+    end
+    m_ready = init_done && !f0_hold_v && !dut.u_walk.force_next;
+    f0_fresh = 0;
   endtask
 
   task automatic job_outcome(rec_t a);
@@ -1206,6 +1294,12 @@ module bz_sf_tb;
     r3 = empty_rec;
     r4 = empty_rec;
     x3_valid = 0;
+    f0_hold_v = 0;
+    m_ready = 0;
+    f0_fresh = 1;
+    init_rise_cyc = -1;
+    first_take_cyc = -1;
+    m_inj_done = 0;
     q.delete();
     drv_busy = 0;
     e_pending = 0;
@@ -2005,6 +2099,207 @@ module bz_sf_tb;
     finish("release_in_f3");
   endtask
 
+
+  // F0 hold: counters of held and not-ready cycles and of holds that met a forced slot
+  task automatic hold_count_clear();
+    // lookup_ready rises a cycle after init_done
+    @(negedge clk);
+    held_cycles = 0;
+    ready_low_cycles = 0;
+    hold_max = 0;
+    hold_forced = 0;
+    hold_forced_own = 0;
+  endtask
+
+  // set s of bank b, with the bank bits at the bottom
+  function automatic int bank_set(int b, int row);
+    return (row << BANK_BITS) | b;
+  endfunction
+
+  // a lookup offered four cycles after a write of its bank waits one cycle in the hold
+  task automatic test_hold_bank();
+    start("hold_bank_write");
+    for (int same = 0; same < 2; same++) begin
+      int sw = bank_set(5, 10 + same);
+      int sb = same ? sw : bank_set(5, 40);
+      hold_count_clear();
+      lookup(0, make_slice_addr(sw, 100), `BZ_OP_RD_SHARED, 1, 0, 8);
+      lookup(1, make_slice_addr(sb, 101), `BZ_OP_RD_SHARED, 2, 0, 4);
+      drain();
+      expect_eq("first status", t_status[0], `BZ_SFST_OK);
+      expect_eq("held status", t_status[1], `BZ_SFST_OK);
+      expect_eq("held cycles", held_cycles, 1);
+      expect_eq("cycles with lookup_ready low", ready_low_cycles, 1);
+      expect_eq("longest hold", hold_max, 1);
+      if (same && t_way[0] == t_way[1]) fail("two misses in one way");
+      release_all();
+    end
+    finish("hold_bank_write");
+  endtask
+
+  // same-set pairs taken d cycles apart, the younger held by a write of its bank at its take (the
+  // gap of a job counts cycles between takes)
+  task automatic test_hold_spacing();
+    start("hold_same_set_spacing");
+    for (int d = 1; d <= 4; d++) begin
+      int set = bank_set(3, 20 + d);
+      int other = bank_set(3, 60 + d);
+      hold_count_clear();
+      if (d < 4) begin
+        lookup(10, make_slice_addr(other, 300 + d), `BZ_OP_RD_SHARED, 9, 0, 8);
+        lookup(11, make_slice_addr(set, 400 + d), `BZ_OP_RD_SHARED, 10, 0, 4 - d);
+      end else begin
+        lookup(11, make_slice_addr(set, 400 + d), `BZ_OP_RD_SHARED, 10, 0, 8);
+      end
+      lookup(12, make_slice_addr(set, 500 + d), `BZ_OP_RD_UNIQUE, 11, 0, d);
+      drain();
+      expect_eq($sformatf("spacing %0d older", d), t_status[11], `BZ_SFST_OK);
+      expect_eq($sformatf("spacing %0d younger", d), t_status[12], `BZ_SFST_OK);
+      if (t_way[11] == t_way[12]) fail($sformatf("spacing %0d: two misses in one way", d));
+      // at spacing 3 the older access writes the bank in the cycle after the first write
+      expect_eq($sformatf("spacing %0d held cycles", d), held_cycles, d == 3 ? 2 : 1);
+      release_all();
+      // both lines are found again
+      lookup(13, make_slice_addr(set, 400 + d), `BZ_OP_RD_ONCE, 20, 0, 8);
+      lookup(14, make_slice_addr(set, 500 + d), `BZ_OP_RD_ONCE, 20, 0, 8);
+      drain();
+      expect_eq($sformatf("spacing %0d older kept", d), t_act[13], `BZ_ACT_FWD);
+      expect_eq($sformatf("spacing %0d younger kept", d), t_act[14], `BZ_ACT_FWD);
+      release_all();
+    end
+    finish("hold_same_set_spacing");
+  endtask
+
+  // writes of the bank in two and three cycles in a row keep the lookup held as long
+  task automatic test_hold_repeat();
+    start("hold_repeated_writes");
+    for (int n = 2; n <= 3; n++) begin
+      hold_count_clear();
+      for (int i = 0; i < n; i++)
+        lookup(i, make_slice_addr(bank_set(7, 30 + 4 * n + i), 600 + i), `BZ_OP_RD_SHARED, i, 0, i == 0 ? 8 : 0);
+      lookup(8, make_slice_addr(bank_set(7, 90 + n), 700), `BZ_OP_RD_SHARED, 8, 0, 5 - n);
+      drain();
+      for (int i = 0; i < n; i++) expect_eq($sformatf("write %0d", i), t_status[i], `BZ_SFST_OK);
+      expect_eq($sformatf("%0d writes: held lookup", n), t_status[8], `BZ_SFST_OK);
+      expect_eq($sformatf("%0d writes: held cycles", n), held_cycles, n);
+      expect_eq($sformatf("%0d writes: longest hold", n), hold_max, n);
+      expect_eq($sformatf("%0d writes: lookup_ready low", n), ready_low_cycles, n);
+      release_all();
+    end
+    finish("hold_repeated_writes");
+  endtask
+
+  // a background read forced 16 cycles after it became due, with a lookup held in that cycle. The
+  // lookups start in the cycle the read becomes due, so the force comes 16 cycles later. With
+  // own_write the forced read meets a write of its own bank, and the held lookup reads instead.
+  task automatic test_hold_forced(bit walk, bit own_write);
+    string source = walk ? "walk" : "scrub";
+    string suffix = own_write ? "_own_bank" : "";
+    string name = {"hold_meets_forced_", source, suffix};
+    int bg_bank;
+    start(name);
+    hold_count_clear();
+    bg_bank = walk ? 0 : bank_of(int'(scrub_set));
+    @(negedge clk);
+    for (int i = 0; i < 16; i++) begin
+      int set = bank_set(bg_bank == 9 ? 10 : 9, 100 + i);
+      int op = `BZ_OP_RD_ONCE;
+      if (i == 11) set = bank_set(5, 50);
+      if (i == 12 && own_write) set = bank_set(bg_bank, 51);
+      if (i == 15) set = bank_set(5, 52);
+      if (i == 11 || i == 15 || (i == 12 && own_write)) op = `BZ_OP_RD_SHARED;
+      lookup(i, make_slice_addr(set, 800 + i), op, i, 0, 0);
+      q[q.size()-1].not_before = cyc + 2;
+      t_job[i].not_before = cyc + 2;
+    end
+    if (walk) walk_start = 1;
+    @(negedge clk);
+    walk_start = 0;
+    if (!walk) begin
+      scrub_interval = 0;
+      scrub_enable = 1;
+    end
+    drain();
+    scrub_enable = 0;
+    for (int i = 0; i < 16; i++) expect_eq($sformatf("lookup %0d", i), t_status[i], `BZ_SFST_OK);
+    expect_eq("holds meeting a forced slot", hold_forced, 1);
+    expect_eq("forced reads meeting their own bank", hold_forced_own, own_write ? 1 : 0);
+    expect_eq("held cycles", held_cycles, own_write ? 1 : 2);
+    expect_eq("lookup_ready low", ready_low_cycles, 2);
+    if (walk) begin
+      int cycles;
+      while (!walk_end && cycles < 40000) begin
+        @(negedge clk);
+        cycles++;
+      end
+    end
+    release_all();
+    finish(name);
+  endtask
+
+  // reset with a lookup in the hold, and with a lookup taken at the reset edge
+  task automatic reset_now();
+    int n = 0;
+    rst_n = 1'b0;
+    model_clear();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done && n < 1000) begin
+      @(negedge clk);
+      n++;
+      if (lookup_held) fail("lookup held during the init walk");
+    end
+  endtask
+
+  task automatic test_hold_reset();
+    int n;
+    start("hold_reset");
+    lookup(0, make_slice_addr(bank_set(2, 5), 900), `BZ_OP_RD_SHARED, 1, 0, 8);
+    lookup(1, make_slice_addr(bank_set(2, 6), 901), `BZ_OP_RD_SHARED, 2, 0, 4);
+    n = 0;
+    while (!lookup_held && n < 100) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!lookup_held) fail("no lookup reached the hold");
+    reset_now();
+    lookup(2, make_slice_addr(bank_set(2, 6), 901), `BZ_OP_RD_SHARED, 2, 0, 1);
+    drain();
+    expect_eq("lookup after a reset with the hold full", t_status[2], `BZ_SFST_OK);
+    expect_eq("line taken after that reset", t_act[2], `BZ_ACT_RD);
+    // a lookup taken at the reset edge leaves nothing in F1 or the hold
+    lookup(3, make_slice_addr(bank_set(4, 7), 902), `BZ_OP_RD_SHARED, 3, 0, 1);
+    n = 0;
+    while (!(lookup_valid && lookup_ready) && n < 100) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!(lookup_valid && lookup_ready)) fail("no lookup taken before the reset");
+    reset_now();
+    lookup(4, make_slice_addr(bank_set(4, 7), 902), `BZ_OP_RD_SHARED, 4, 0, 1);
+    drain();
+    expect_eq("lookup after a reset at a take", t_status[4], `BZ_SFST_OK);
+    expect_eq("line of the lost take is not in the filter", t_act[4], `BZ_ACT_RD);
+    release_all();
+    finish("hold_reset");
+  endtask
+
+  // a lookup offered through the init walk is taken in the first cycle lookup_ready is high, one
+  // cycle after init_done
+  task automatic test_first_lookup();
+    start("first_lookup_after_init");
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_clear();
+    lookup(0, make_slice_addr(bank_set(1, 3), 77), `BZ_OP_RD_SHARED, 1, 0, 1);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    drain(2000);
+    expect_eq("first lookup status", t_status[0], `BZ_SFST_OK);
+    expect_eq("first take after init_done", first_take_cyc - init_rise_cyc, 1);
+    finish("first_lookup_after_init");
+  endtask
+
   // random lookups against the model
   string only = "";
   int run_seed = 1;
@@ -2136,6 +2431,15 @@ module bz_sf_tb;
     test_background_load(0, 1);
     test_f0_hit();
     test_rel_f3();
+    test_hold_bank();
+    test_hold_spacing();
+    test_hold_repeat();
+    test_hold_forced(0, 0);
+    test_hold_forced(0, 1);
+    test_hold_forced(1, 0);
+    test_hold_forced(1, 1);
+    test_hold_reset();
+    test_first_lookup();
   endtask
 
   initial begin
