@@ -6,13 +6,22 @@ module bz_tracker (
     input wire [`BZ_SLICE_W-1:0] slice_id,
 
     // dispatch from the request buffer
-    input  wire                        dispatch_valid,
-    output wire                        dispatch_ready,
-    input  wire [        `BZ_RB_W-1:0] dispatch_idx,
-    input  wire [`BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
+    input  wire                                   dispatch_valid,
+    output wire                                   dispatch_ready,
+    // the entries take the index from the group copies
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                   `BZ_RB_W-1:0] dispatch_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [           `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
     // offset and atomic fields are for atomics
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [        `BZ_PL_W-1:0] dispatch_payload,
+    input  wire [                   `BZ_PL_W-1:0] dispatch_payload,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    `BZ_TRK_GROUPS*`BZ_RB_W-1:0] dispatch_idx_group,
+    input  wire [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] dispatch_set_group,
+    // offset and atomic fields of the group copies are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `BZ_TRK_GROUPS*`BZ_PL_W-1:0] dispatch_payload_group,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output wire                free_valid,
@@ -29,6 +38,7 @@ module bz_tracker (
     output wire [     `BZ_AGENT_W-1:0] lookup_agent,
     output wire [      `BZ_KIND_W-1:0] lookup_kind,
     output wire                        lookup_waiter,
+    input  wire                        lookup_held,
 
     output wire f1_way_block,
     output wire f1_rcl_block,
@@ -37,19 +47,28 @@ module bz_tracker (
     input wire [   `BZ_HID_W-1:0] f2_hid,
     input wire [`BZ_SET_BITS-1:0] f2_set,
 
-    input wire                    f3_valid,
-    input wire [   `BZ_HID_W-1:0] f3_hid,
-    input wire [  `BZ_SFST_W-1:0] f3_status,
-    input wire [`BZ_RCL_BITS-1:0] f3_rcl_idx,
-    input wire [   `BZ_ACT_W-1:0] f3_act,
-    input wire [ `BZ_GRANT_W-1:0] f3_grant,
-    input wire [    `BZ_ST_W-1:0] f3_state,
-    input wire [ `BZ_AGENT_W-1:0] f3_owner,
-    input wire [ `BZ_AGENT_W-1:0] f3_ptr1,
-    input wire                    f3_ptr1_v,
-    input wire [  `BZ_GROUPS-1:0] f3_vec,
-    input wire [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
-    input wire                    f3_alloc,
+    input wire                                   f3_valid,
+    input wire [                  `BZ_HID_W-1:0] f3_hid,
+    input wire [                 `BZ_SFST_W-1:0] f3_status,
+    input wire [               `BZ_RCL_BITS-1:0] f3_rcl_idx,
+    input wire [                  `BZ_ACT_W-1:0] f3_act,
+    input wire [                `BZ_GRANT_W-1:0] f3_grant,
+    input wire [                   `BZ_ST_W-1:0] f3_state,
+    input wire [                `BZ_AGENT_W-1:0] f3_owner,
+    input wire [                `BZ_AGENT_W-1:0] f3_ptr1,
+    input wire                                   f3_ptr1_v,
+    input wire [                 `BZ_GROUPS-1:0] f3_vec,
+    input wire [               `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    // the groups take their own copies of the allocate flag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                                   f3_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
+    input wire [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group,
+    input wire [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    input wire [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
+    input wire [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    input wire [             `BZ_TRK_GROUPS-1:0] f3_alloc_group,
 
     output wire                 rel_valid,
     output wire [`BZ_HID_W-1:0] rel_hid,
@@ -193,11 +212,11 @@ module bz_tracker (
   localparam TB = `BZ_TRK_BITS;
   localparam SB = `BZ_SET_BITS;
   localparam LA_W = `BZ_LA_W;
-  localparam [1:0] WAIT_CAUSE_NONE = 2'd0;
   localparam [1:0] WAIT_CAUSE_WAY = 2'd1;
   localparam [1:0] WAIT_CAUSE_RCL_ANY = 2'd2;
-  localparam [1:0] WAIT_CAUSE_RCL_LINE = 2'd3;
   localparam HIST = 4;
+  localparam GROUPS = `BZ_TRK_GROUPS;
+  localparam GN = 1 << `BZ_TRK_GROUP_BITS;
 
   // tracker state
   wire [            N-1:0] entry_vld;
@@ -362,8 +381,7 @@ module bz_tracker (
   wire [     `BZ_AGENT_W-1:0] lookup_owner;
   wire                        dl_shown = !lookup_valid_reg && dispatch_fire && dispatch_lookable;
   wire                        dl_stay = dl_shown && !lookup_ready;
-  wire                        lookup_slot = lookup_valid_reg ? lookup_ready : !dl_stay;
-  wire                        lookup_load = any_lookup && lookup_slot;
+  wire                        lookup_load = any_lookup && lookup_ready;
 
   assign lookup_valid = lookup_valid_reg || dl_shown;
   assign lookup_hid = lookup_valid_reg ? lookup_hid_reg : hid_of(alloc_idx_reg);
@@ -374,10 +392,6 @@ module bz_tracker (
                      (lookup_op_reg == `BZ_SFOP_REMOVE) ? lookup_owner : lookup_agent_reg;
   assign lookup_kind = lookup_valid_reg ? lookup_kind_reg : dispatch_payload[`BZ_PL_KIND];
   assign lookup_waiter = lookup_valid_reg && lookup_waiter_reg;
-
-  wire lookup_fire = lookup_valid && lookup_ready;
-  wire [TB-1:0] lookup_idx = lookup_hid[TB-1:0];
-  wire [SB-1:0] lookup_set = lookup_slice_addr[SB-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -423,13 +437,13 @@ module bz_tracker (
 
   assign granted_lookup = granted_lookup_raw & {N{lookup_load}};
 
-
   // state of the waiter groups one cycle ahead: only the tracker in f3 changes its cause
   wire [N-1:0] mem_way;
   wire [N-1:0] mem_rcl;
   wire [  1:0] f3_next_wait_cause;
 
   genvar t;
+  genvar g;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_member
       assign mem_way[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_WAY);
@@ -437,19 +451,73 @@ module bz_tracker (
     end
   endgenerate
 
-  // f1 blocks for younger accesses, decided as the access enters f0
+  // f1 blocks for younger accesses, decided in every cycle for the access that may read the bank:
+  // the lookup held in the filter, otherwise the one offered
   wire [TB-1:0] f3_idx = f3_hid[TB-1:0];
   wire f3_trk = f3_valid && !f3_hid[`BZ_HID_W-1];
   reg [N-1:0] f3_sel_reg;
-  wire [N-1:0] lookup_self = {{(N - 1) {1'b0}}, !lookup_hid[`BZ_HID_W-1]} << lookup_idx;
-  wire [N-1:0] lookup_set_hit;
   reg [SB-1:0] f3s_set_reg;
+  reg [N-1:0] lookup_self_reg;
+  reg [N-1:0] held_self_reg;
+  reg [SB-1:0] held_set_reg;
+  wire [N-1:0] offer_self = lookup_valid_reg ? lookup_self_reg : alloc_sel_reg;
+  wire [N-1:0] cand_self = lookup_held ? held_self_reg : offer_self;
+  wire [SB-1:0] offer_set = lookup_valid_reg ? lookup_line[SB-1:0] : dispatch_slice_addr[SB-1:0];
+  wire [SB-1:0] cand_set = lookup_held ? held_set_reg : offer_set;
+  wire [GROUPS*SB-1:0] lookup_set_group;
+  wire [GROUPS*SB-1:0] held_set_group;
+  wire [GROUPS*SB-1:0] offer_set_group;
+  wire [N-1:0] cand_set_hit;
   reg f1_way_block_reg;
   reg f1_rcl_block_reg;
 
+  // the lookup register's tracker as a one-hot select, and the set of the lookup held in the filter
+  always @(posedge clk) begin
+    if (dl_stay) begin
+      lookup_self_reg <= alloc_sel_reg;
+    end else if (lookup_load) begin
+      lookup_self_reg <= granted_lookup_raw;
+    end
+    if (!lookup_held) begin
+      held_self_reg <= offer_self;
+      held_set_reg  <= offer_set;
+    end
+  end
+
+  // each group compares its own entries with its own copies of these sets
   generate
-    for (t = 0; t < N; t = t + 1) begin : g_lookup_set
-      assign lookup_set_hit[t] = entry_set[t*SB+:SB] == lookup_set;
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_cand
+      wire [SB-1:0] lookup_set_next = dl_stay ? dispatch_set_group[g*SB+:SB] : entry_set[chosen_lookup*SB+:SB];
+      wire [SB-1:0] group_set;
+
+      bz_copy_reg #(
+          .WIDTH(SB)
+      ) u_lookup_set (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (dl_stay || lookup_load),
+          .d    (lookup_set_next),
+          .q    (lookup_set_group[g*SB+:SB])
+      );
+
+      assign offer_set_group[g*SB+:SB] = lookup_valid_reg ? lookup_set_group[g*SB+:SB] :
+                                                            dispatch_set_group[g*SB+:SB];
+
+      bz_copy_reg #(
+          .WIDTH(SB)
+      ) u_held_set (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (!lookup_held),
+          .d    (offer_set_group[g*SB+:SB]),
+          .q    (held_set_group[g*SB+:SB])
+      );
+
+      assign group_set = lookup_held ? held_set_group[g*SB+:SB] : offer_set_group[g*SB+:SB];
+
+      for (t = g * GN; t < (g + 1) * GN; t = t + 1) begin : g_hit
+        assign cand_set_hit[t] = entry_set[t*SB+:SB] == group_set;
+      end
     end
   endgenerate
 
@@ -457,11 +525,9 @@ module bz_tracker (
   wire f3_joins_rcl = f3_trk && (f3_next_wait_cause == WAIT_CAUSE_RCL_ANY);
 
   always @(posedge clk) begin
-    if (lookup_fire) begin
-      f1_way_block_reg <= |(mem_way & lookup_set_hit & ~lookup_self & ~f3_sel_reg) ||
-                          (f3_joins_way && (f3s_set_reg == lookup_set));
-      f1_rcl_block_reg <= |(mem_rcl & ~lookup_self & ~f3_sel_reg) || f3_joins_rcl;
-    end
+    f1_way_block_reg <= |(mem_way & cand_set_hit & ~cand_self & ~f3_sel_reg) ||
+                        (f3_joins_way && (f3s_set_reg == cand_set));
+    f1_rcl_block_reg <= |(mem_rcl & ~cand_self & ~f3_sel_reg) || f3_joins_rcl;
   end
 
   assign f1_way_block = f1_way_block_reg;
@@ -527,18 +593,28 @@ module bz_tracker (
   wire f2_leave_hit = leave_valid && ((f2_wait_cause == WAIT_CAUSE_WAY) || (f2_wait_cause == WAIT_CAUSE_RCL_ANY)) && (f2_wait_cause == leave_cause) &&
                    ((f2_wait_cause == WAIT_CAUSE_RCL_ANY) || (f2_e_set == f3s_set_reg));
 
+  // f2 read-out, loaded into the shared f3 registers and into one copy per group
+  wire [`BZ_OP_W-1:0] f3s_op_next = entry_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
+  wire [TB-1:0] f3s_wait_position_next = (f2_leave_hit && (f2_wait_position > leave_pos)) ? f2_wait_position - 1'b1 :
+                                                                                          f2_wait_position;
+  wire f3s_lookup_remove_next = entry_lookup_remove[f2_idx];
+  wire [`BZ_KIND_W-1:0] f3s_kind_next = entry_kind[f2_idx*`BZ_KIND_W+:`BZ_KIND_W];
+  wire [TB-1:0] f3s_cnt_way_next = f2_cnt_way + {{(TB - 1) {1'b0}}, f3_joins_way && (f3s_set_reg == f2_set)};
+  wire [TB-1:0] f3s_cnt_rcl_next = f2_cnt_rcl + {{(TB - 1) {1'b0}}, f3_joins_rcl};
+  wire f3s_line_busy_next = entry_db_v[f2_idx] || entry_take_db_line_sent[f2_idx] || f2_spec;
+
   always @(posedge clk) begin
-    f3s_op_reg <= entry_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
+    f3s_op_reg <= f3s_op_next;
     f3s_set_reg <= f2_e_set;
     f3s_wait_cause_reg <= f2_wait_cause;
-    f3s_wait_position_reg      <= (f2_leave_hit && (f2_wait_position > leave_pos)) ? f2_wait_position - 1'b1 : f2_wait_position;
-    f3s_lookup_remove_reg <= entry_lookup_remove[f2_idx];
+    f3s_wait_position_reg <= f3s_wait_position_next;
+    f3s_lookup_remove_reg <= f3s_lookup_remove_next;
     f3s_src_reg <= entry_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
     f3s_txn_reg <= entry_txn[f2_idx*`BZ_TXN_W+:`BZ_TXN_W];
-    f3s_kind_reg <= entry_kind[f2_idx*`BZ_KIND_W+:`BZ_KIND_W];
-    f3s_cnt_way_reg <= f2_cnt_way + {{(TB - 1) {1'b0}}, f3_joins_way && (f3s_set_reg == f2_set)};
-    f3s_cnt_rcl_reg <= f2_cnt_rcl + {{(TB - 1) {1'b0}}, f3_joins_rcl};
-    f3s_line_busy_reg <= entry_db_v[f2_idx] || entry_take_db_line_sent[f2_idx] || f2_spec;
+    f3s_kind_reg <= f3s_kind_next;
+    f3s_cnt_way_reg <= f3s_cnt_way_next;
+    f3s_cnt_rcl_reg <= f3s_cnt_rcl_next;
+    f3s_line_busy_reg <= f3s_line_busy_next;
   end
 
   wire [LA_W-1:0] f3_line;
@@ -555,111 +631,11 @@ module bz_tracker (
       .line   (f3_line)
   );
 
-  // f3 result, from the registered filter decision and entry read-out only
-  wire f3_ok = f3_status == `BZ_SFST_OK;
-  wire f3_lookup = f3_trk && !f3s_lookup_remove_reg && f3_ok;
   // the top sharer bit is spare in both forms
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BZ_SHARERS_W-1:0]      f3_sharers = (f3_state == `BZ_ST_COARSE) ? {{(`BZ_SHARERS_W - `BZ_GROUPS) {1'b0}}, f3_vec} :
                                      {{(`BZ_SHARERS_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f3_ptr1_v, f3_ptr1, f3_owner};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // a remove lookup names the owner that the filter returned at f3
-
-  bz_trk_line_rd #(
-      .LINE_W(`BZ_AGENT_W)
-  ) u_owner_lookup (
-      .clk    (clk),
-      .wr_en  (f3_lookup),
-      .wr_idx (f3_idx),
-      .wr_line(f3_owner),
-      .rd_en  (lookup_load),
-      .rd_idx (chosen_lookup),
-      .ld_en  (1'b0),
-      .ld_line({`BZ_AGENT_W{1'b0}}),
-      .line   (lookup_owner)
-  );
-  wire issue_fwd;
-  wire issue_take_db_line;
-  wire issue_job;
-  wire issue_rd;
-  wire issue_rd_buf;
-  wire issue_ack;
-  wire issue_rsp;
-  wire issue_rsp_sd;
-  wire issue_rsp_final;
-  wire issue_rsp_err;
-  wire issue_dat;
-  wire issue_fixed;
-  wire [`BZ_SNPOP_W-1:0] issue_snp_op;
-  wire issue_excl;
-  wire issue_send_data;
-  wire issue_io_wr;
-  wire issue_copy;
-  wire issue_atomic;
-  wire [`BZ_SNPCNT_W-1:0] issue_acks;
-
-  bz_trk_issue u_issue (
-      .f3_act            (f3_act),
-      .f3_snp_cnt        (f3_snp_cnt),
-      .req_op            (f3s_op_reg),
-      .req_kind          (f3s_kind_reg),
-      .issue_fwd         (issue_fwd),
-      .issue_take_db_line(issue_take_db_line),
-      .issue_job         (issue_job),
-      .issue_rd          (issue_rd),
-      .issue_rd_buf      (issue_rd_buf),
-      .issue_ack         (issue_ack),
-      .issue_rsp         (issue_rsp),
-      .issue_rsp_sd      (issue_rsp_sd),
-      .issue_rsp_final   (issue_rsp_final),
-      .issue_rsp_err     (issue_rsp_err),
-      .issue_dat         (issue_dat),
-      .issue_fixed       (issue_fixed),
-      .issue_snp_op      (issue_snp_op),
-      .issue_excl        (issue_excl),
-      .issue_send_data   (issue_send_data),
-      .issue_io_wr       (issue_io_wr),
-      .issue_copy        (issue_copy),
-      .issue_atomic      (issue_atomic),
-      .issue_acks        (issue_acks)
-  );
-
-  // wait causes: leave, join position and wake-ups missed in flight
-  reg [1:0] f3_cause;
-  always @* begin
-    case (f3_status)
-      `BZ_SFST_WAIT_WAY:      f3_cause = WAIT_CAUSE_WAY;
-      `BZ_SFST_WAIT_RCL_ANY:  f3_cause = WAIT_CAUSE_RCL_ANY;
-      `BZ_SFST_WAIT_RCL_LINE: f3_cause = WAIT_CAUSE_RCL_LINE;
-      default:                f3_cause = WAIT_CAUSE_NONE;
-    endcase
-  end
-
-  wire f3_is_wait = f3_cause != WAIT_CAUSE_NONE;
-  wire f3_e_member = (f3s_wait_cause_reg == WAIT_CAUSE_WAY) || (f3s_wait_cause_reg == WAIT_CAUSE_RCL_ANY);
-
-  assign f3_next_wait_cause = f3s_lookup_remove_reg ? f3s_wait_cause_reg :
-                      f3_ok ? WAIT_CAUSE_NONE : f3_is_wait ? f3_cause : f3s_wait_cause_reg;
-  assign leave_valid = f3_trk && !f3s_lookup_remove_reg && f3_e_member &&
-                    (f3_ok || (f3_is_wait && (f3_cause != f3s_wait_cause_reg)));
-  assign leave_cause = f3s_wait_cause_reg;
-  assign leave_pos = f3s_wait_position_reg;
-
-  // allocation terms decoded once for all entries
-  wire dispatch_agent = dispatch_payload[`BZ_PL_KIND] == `BZ_KIND_AGENT;
-  wire alloc_go = !dispatch_lookable;
-  wire alloc_lookup_need = dispatch_lookable && lookup_valid_reg;
-  wire alloc_lookup_fly = dispatch_lookable && !lookup_valid_reg;
-  wire alloc_rsp_need = !dispatch_lookable && dispatch_agent;
-  wire alloc_reserve = dispatch_agent && !dispatch_payload[`BZ_PL_SHARED];
-
-  // status terms gated per entry, so no status bit fans out to every entry
-  wire [N-1:0] f3_ok_sel = f3_sel_reg & {N{f3_ok}};
-  wire [N-1:0] f3_wait_sel = f3_sel_reg & {N{f3_is_wait}};
-
-  wire [TB-1:0] join_pos = (f3_cause == WAIT_CAUSE_WAY) ? f3s_cnt_way_reg : f3s_cnt_rcl_reg;
-  wire [TB-1:0] eff_pos = (f3_cause == f3s_wait_cause_reg) ? f3s_wait_position_reg : join_pos;
 
   // any tracker finishing in a set wakes that set, because a younger access counted as a way
   // claim may finish without ever holding a way
@@ -671,26 +647,6 @@ module bz_tracker (
   reg [HIST*SB-1:0] hist_rel_set_reg;
   reg [HIST-1:0] hist_rcl_reg;
   reg [HIST*`BZ_RCL_BITS-1:0] hist_rcl_idx_reg;
-  reg seen_way;
-  reg seen_rcl_any;
-  reg seen_rcl_line;
-  integer h;
-
-  always @* begin
-    seen_way      = rel_now && (rel_now_set == f3s_set_reg);
-    seen_rcl_any  = rcl_done_valid;
-    seen_rcl_line = rcl_done_valid && (rcl_done_idx == f3_rcl_idx);
-    for (h = 0; h < HIST; h = h + 1) begin
-      seen_way = seen_way || (hist_rel_reg[h] && (hist_rel_set_reg[h*SB+:SB] == f3s_set_reg));
-      seen_rcl_any = seen_rcl_any || hist_rcl_reg[h];
-      seen_rcl_line = seen_rcl_line ||
-                      (hist_rcl_reg[h] && (hist_rcl_idx_reg[h*`BZ_RCL_BITS+:`BZ_RCL_BITS] == f3_rcl_idx));
-    end
-  end
-
-  wire f3_wake = ((f3_cause == WAIT_CAUSE_WAY) && seen_way && (eff_pos == {TB{1'b0}})) ||
-                 ((f3_cause == WAIT_CAUSE_RCL_ANY) && seen_rcl_any && (eff_pos == {TB{1'b0}})) ||
-                 ((f3_cause == WAIT_CAUSE_RCL_LINE) && seen_rcl_line);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -707,7 +663,7 @@ module bz_tracker (
     hist_rcl_idx_reg <= {hist_rcl_idx_reg[(HIST-1)*`BZ_RCL_BITS-1:0], rcl_done_idx};
   end
 
-  // f3 commands go straight into a free output register when no older request waits for it
+  // f3 result for the ports, from the shared copies of the decision and the read-out
   wire take_db_line_slot;
   wire job_slot;
   wire rd_slot;
@@ -715,9 +671,103 @@ module bz_tracker (
   reg [TB-1:0] take_db_line_idx_reg;
   wire take_db_line_take = take_db_line_valid_reg && take_db_line_ready;
   wire line_now = f3_trk && take_db_line_take && (take_db_line_idx_reg == f3_idx);
-  wire f3_fire_take_db_line = f3_lookup && issue_take_db_line && !f3s_line_busy_reg && take_db_line_slot && !any_take_db_line;
-  wire f3_fire_rd = f3_lookup && issue_rd && (!issue_rd_buf || line_now) && rd_slot && !any_rd;
-  wire f3_fire_job = f3_lookup && issue_job && (!issue_take_db_line || line_now) && job_slot && !any_job;
+  wire f3_lookup;
+  wire f3_fire_take_db_line;
+  wire f3_fire_rd;
+  wire f3_fire_job;
+  wire issue_fwd;
+  wire issue_job;
+  wire issue_rd_buf;
+  wire issue_fixed;
+  wire [`BZ_SNPOP_W-1:0] issue_snp_op;
+  wire issue_excl;
+  wire issue_io_wr;
+
+  // the per-entry terms come from the group copies
+  /* verilator lint_off PINCONNECTEMPTY */
+  bz_trk_result #(
+      .TB  (TB),
+      .SB  (SB),
+      .HIST(HIST)
+  ) u_result (
+      .f3_trk              (f3_trk),
+      .f3_status           (f3_status),
+      .f3_rcl_idx          (f3_rcl_idx),
+      .f3_act              (f3_act),
+      .f3_snp_cnt          (f3_snp_cnt),
+      .f3s_op              (f3s_op_reg),
+      .f3s_kind            (f3s_kind_reg),
+      .f3s_set             (f3s_set_reg),
+      .f3s_wait_cause      (f3s_wait_cause_reg),
+      .f3s_wait_position   (f3s_wait_position_reg),
+      .f3s_cnt_way         (f3s_cnt_way_reg),
+      .f3s_cnt_rcl         (f3s_cnt_rcl_reg),
+      .f3s_lookup_remove   (f3s_lookup_remove_reg),
+      .f3s_line_busy       (f3s_line_busy_reg),
+      .rel_now             (rel_now),
+      .rel_now_set         (rel_now_set),
+      .rcl_done_valid      (rcl_done_valid),
+      .rcl_done_idx        (rcl_done_idx),
+      .hist_rel            (hist_rel_reg),
+      .hist_rel_set        (hist_rel_set_reg),
+      .hist_rcl            (hist_rcl_reg),
+      .hist_rcl_idx        (hist_rcl_idx_reg),
+      .take_db_line_slot   (take_db_line_slot),
+      .any_take_db_line    (any_take_db_line),
+      .line_now            (line_now),
+      .rd_slot             (rd_slot),
+      .any_rd              (any_rd),
+      .job_slot            (job_slot),
+      .any_job             (any_job),
+      .f3_ok               (),
+      .f3_is_wait          (),
+      .f3_cause            (),
+      .f3_lookup           (f3_lookup),
+      .f3_next_wait_cause  (f3_next_wait_cause),
+      .leave_valid         (leave_valid),
+      .leave_cause         (leave_cause),
+      .leave_pos           (leave_pos),
+      .join_pos            (),
+      .f3_wake             (),
+      .f3_fire_take_db_line(f3_fire_take_db_line),
+      .f3_fire_rd          (f3_fire_rd),
+      .f3_fire_job         (f3_fire_job),
+      .issue_fwd           (issue_fwd),
+      .issue_take_db_line  (),
+      .issue_job           (issue_job),
+      .issue_rd            (),
+      .issue_rd_buf        (issue_rd_buf),
+      .issue_ack           (),
+      .issue_rsp           (),
+      .issue_rsp_sd        (),
+      .issue_rsp_final     (),
+      .issue_rsp_err       (),
+      .issue_dat           (),
+      .issue_fixed         (issue_fixed),
+      .issue_snp_op        (issue_snp_op),
+      .issue_excl          (issue_excl),
+      .issue_send_data     (),
+      .issue_io_wr         (issue_io_wr),
+      .issue_copy          (),
+      .issue_atomic        (),
+      .issue_acks          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // a remove lookup names the owner that the filter returned at f3
+  bz_trk_line_rd #(
+      .LINE_W(`BZ_AGENT_W)
+  ) u_owner_lookup (
+      .clk    (clk),
+      .wr_en  (f3_lookup),
+      .wr_idx (f3_idx),
+      .wr_line(f3_owner),
+      .rd_en  (lookup_load),
+      .rd_idx (chosen_lookup),
+      .ld_en  (1'b0),
+      .ld_line({`BZ_AGENT_W{1'b0}}),
+      .line   (lookup_owner)
+  );
 
   // while few trackers are busy, a read that may be forwarded reserves its data-buffer line at
   // f2, so a forward with data home leaves straight from f3
@@ -761,137 +811,309 @@ module bz_tracker (
   wire [N-1:0] atomic_exec_done_vec = {{(N - 1) {1'b0}}, atomic_exec_done_valid && !atomic_exec_done_hid[`BZ_HID_W-1]} <<
                               atomic_exec_done_hid[TB-1:0];
   wire [N-1:0] atomic_send_done_vec;
+
+  // tracker groups: the f3 result, its read-out and the dispatch head each come from the group's
+  // own copies, decoded once per group
+  localparam F3S_W = `BZ_OP_W + `BZ_KIND_W + SB + 2 + 3 * TB + 2;
+  wire [GROUPS*F3S_W-1:0] f3s_group;
+
   generate
-    for (t = 0; t < N; t = t + 1) begin : g_trk
-      bz_trk_entry u_entry (
-          .clk                  (clk),
-          .rst_n                (rst_n),
-          .alloc                (alloc_vec[t]),
-          .alloc_go             (alloc_go),
-          .alloc_lookup_need    (alloc_lookup_need),
-          .alloc_lookup_fly     (alloc_lookup_fly),
-          .alloc_rsp_need       (alloc_rsp_need),
-          .alloc_reserve        (alloc_reserve),
-          .alloc_rb_idx         (dispatch_idx),
-          .alloc_op             (dispatch_op),
-          .alloc_src            (dispatch_payload[`BZ_PL_SRC]),
-          .alloc_txn            (dispatch_payload[`BZ_PL_TXN]),
-          .alloc_kind           (dispatch_payload[`BZ_PL_KIND]),
-          .alloc_set            (dispatch_slice_addr[SB-1:0]),
-          .grant_lookup         (granted_lookup[t]),
-          .grant_take_db_line   (granted_take_db_line[t]),
-          .grant_job            (granted_job[t]),
-          .grant_rd             (granted_rd[t]),
-          .grant_rsp            (granted_rsp[t]),
-          .grant_send_data      (granted_send_data[t]),
-          .grant_mem_write      (granted_mem_write[t]),
-          .grant_book           (granted_book[t]),
-          .grant_spec           (spec_vec[t]),
-          .grant_atomic_send    (granted_atomic_send[t]),
-          .grant_atomic_exec    (granted_atomic_exec[t]),
-          .grant_atomic_result  (granted_atomic_result[t]),
-          .atomic_send_done     (atomic_send_done_vec[t]),
-          .atomic_exec_done     (atomic_exec_done_vec[t]),
-          .take_db_line_done    (take_db_line_done_vec[t]),
-          .take_db_line_line    (take_db_line_line),
-          .f3_sel               (f3_sel_reg[t]),
-          .f3_ok                (f3_ok_sel[t]),
-          .f3_wait              (f3_wait_sel[t]),
-          .f3_cause             (f3_cause),
-          .f3_rcl_idx           (f3_rcl_idx),
-          .f3_alloc             (f3_alloc),
-          .f3_grant             (f3_grant),
-          .f3_acks              (issue_acks),
-          .issue_fwd            (issue_fwd),
-          .issue_take_db_line   (issue_take_db_line),
-          .issue_job            (issue_job),
-          .issue_rd             (issue_rd),
-          .issue_rd_buf         (issue_rd_buf),
-          .issue_ack            (issue_ack),
-          .issue_rsp            (issue_rsp),
-          .issue_rsp_sd         (issue_rsp_sd),
-          .issue_rsp_final      (issue_rsp_final),
-          .issue_rsp_err        (issue_rsp_err),
-          .issue_dat            (issue_dat),
-          .issue_fixed          (issue_fixed),
-          .issue_send_data      (issue_send_data),
-          .issue_io_wr          (issue_io_wr),
-          .issue_copy           (issue_copy),
-          .issue_atomic         (issue_atomic),
-          .f3_fire_take_db_line (f3_fire_take_db_line),
-          .f3_fire_job          (f3_fire_job),
-          .f3_fire_rd           (f3_fire_rd),
-          .f3_pos               (join_pos),
-          .f3_wake              (f3_wake),
-          .f3_trk_set           (f3s_set_reg),
-          .f2_set               (f2_set),
-          .leave_valid          (leave_valid),
-          .leave_cause          (leave_cause),
-          .leave_pos            (leave_pos),
-          .rel_ev_valid         (rel_now),
-          .rel_ev_set           (rel_now_set),
-          .rcl_done_valid       (rcl_done_valid),
-          .rcl_done_idx         (rcl_done_idx),
-          .evt_sel              (evt_vec[t]),
-          .evt_ack              (evt_ack),
-          .evt_fwded            (evt_fwded),
-          .evt_data_home        (evt_data_home),
-          .evt_wbb              (evt_wbb),
-          .dat_sel              (dat_vec[t]),
-          .rd_done_sel          (rd_done_vec[t]),
-          .rd_done_err          (rd_done_err),
-          .wr_acc_sel           (wr_acc_vec[t]),
-          .io_commit_ok         (io_commit_ok),
-          .request_lookup       (request_lookup[t]),
-          .request_take_db_line (request_take_db_line[t]),
-          .request_job          (request_job[t]),
-          .request_rd           (request_rd[t]),
-          .request_rsp          (request_rsp[t]),
-          .request_send_data    (request_send_data[t]),
-          .request_mem_write    (request_mem_write[t]),
-          .request_atomic_send  (request_atomic_send[t]),
-          .request_atomic_exec  (request_atomic_exec[t]),
-          .request_atomic_result(request_atomic_result[t]),
-          .request_book         (request_book[t]),
-          .vld                  (entry_vld[t]),
-          .rb_idx               (entry_rb_idx[t*`BZ_RB_W+:`BZ_RB_W]),
-          .op                   (entry_op[t*`BZ_OP_W+:`BZ_OP_W]),
-          .src                  (entry_src[t*`BZ_AGENT_W+:`BZ_AGENT_W]),
-          .txn                  (entry_txn[t*`BZ_TXN_W+:`BZ_TXN_W]),
-          .kind                 (entry_kind[t*`BZ_KIND_W+:`BZ_KIND_W]),
-          .set                  (entry_set[t*SB+:SB]),
-          .grant                (entry_grant[t*`BZ_GRANT_W+:`BZ_GRANT_W]),
-          .db_line              (entry_db_line[t*`BZ_DB_W+:`BZ_DB_W]),
-          .db_v                 (entry_db_v[t]),
-          .way_v                (entry_way_v[t]),
-          .fwd                  (entry_fwd[t]),
-          .rd_buf               (entry_rd_buf[t]),
-          .rd_err               (entry_rd_err[t]),
-          .rsp_sd               (entry_rsp_sd[t]),
-          .rsp_err              (entry_rsp_err[t]),
-          .rsp_final            (entry_rsp_final[t]),
-          .rsp_rcred            (entry_rsp_rcred[t]),
-          .rsp_need             (entry_rsp_need[t]),
-          .take_db_line_sent    (entry_take_db_line_sent[t]),
-          .spec_rel             (entry_spec_rel[t]),
-          .fixed                (entry_fixed[t]),
-          .mem_write_keep       (entry_mem_write_keep[t]),
-          .io_rd                (entry_io_rd[t]),
-          .io_wr                (entry_io_wr[t]),
-          .drain                (entry_drain[t]),
-          .rb_done              (entry_rb_done[t]),
-          .free_credit          (entry_free_credit[t]),
-          .lookup_remove        (entry_lookup_remove[t]),
-          .waiter               (entry_waiter[t]),
-          .wait_cause           (entry_wait_cause[t*2+:2]),
-          .wait_position        (entry_wait_position[t*TB+:TB]),
-          .block_way            (entry_block_way[t]),
-          .block_rcl            (entry_block_rcl[t]),
-          .cnt_way              (entry_cnt_way[t]),
-          .exp_snp              (exp_snp[t]),
-          .exp_snp_last         (exp_snp_last[t]),
-          .exp_ack              (exp_ack[t])
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      wire [  `BZ_SFST_W-1:0] group_status = f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W];
+      wire [`BZ_RCL_BITS-1:0] group_rcl_idx = f3_rcl_idx_group[g*`BZ_RCL_BITS+:`BZ_RCL_BITS];
+      wire [   `BZ_ACT_W-1:0] group_act = f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W];
+      wire [ `BZ_GRANT_W-1:0] group_grant = f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W];
+      wire [`BZ_SNPCNT_W-1:0] group_snp_cnt = f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W];
+      wire                    group_alloc = f3_alloc_group[g];
+      wire [    `BZ_OP_W-1:0] group_op;
+      wire [  `BZ_KIND_W-1:0] group_kind;
+      wire [          SB-1:0] group_set;
+      wire [             1:0] group_wait_cause;
+      wire [          TB-1:0] group_wait_position;
+      wire [          TB-1:0] group_cnt_way;
+      wire [          TB-1:0] group_cnt_rcl;
+      wire                    group_lookup_remove;
+      wire                    group_line_busy;
+
+      bz_copy_reg #(
+          .WIDTH(F3S_W)
+      ) u_f3s (
+          .clk(clk),
+          .rst_n(rst_n),
+          .en(1'b1),
+          .d({
+            f3s_op_next,
+            f3s_kind_next,
+            f2_e_set,
+            f2_wait_cause,
+            f3s_wait_position_next,
+            f3s_cnt_way_next,
+            f3s_cnt_rcl_next,
+            f3s_lookup_remove_next,
+            f3s_line_busy_next
+          }),
+          .q(f3s_group[g*F3S_W+:F3S_W])
       );
+
+      assign {
+        group_op,
+        group_kind,
+        group_set,
+        group_wait_cause,
+        group_wait_position,
+        group_cnt_way,
+        group_cnt_rcl,
+        group_lookup_remove,
+        group_line_busy
+      } = f3s_group[g*F3S_W+:F3S_W];
+
+      wire                    group_ok;
+      wire                    group_is_wait;
+      wire [             1:0] group_cause;
+      wire                    group_leave_valid;
+      wire [             1:0] group_leave_cause;
+      wire [          TB-1:0] group_leave_pos;
+      wire [          TB-1:0] group_join_pos;
+      wire                    group_wake;
+      wire                    group_fire_take_db_line;
+      wire                    group_fire_rd;
+      wire                    group_fire_job;
+      wire                    group_issue_fwd;
+      wire                    group_issue_take_db_line;
+      wire                    group_issue_job;
+      wire                    group_issue_rd;
+      wire                    group_issue_rd_buf;
+      wire                    group_issue_ack;
+      wire                    group_issue_rsp;
+      wire                    group_issue_rsp_sd;
+      wire                    group_issue_rsp_final;
+      wire                    group_issue_rsp_err;
+      wire                    group_issue_dat;
+      wire                    group_issue_fixed;
+      wire                    group_issue_send_data;
+      wire                    group_issue_io_wr;
+      wire                    group_issue_copy;
+      wire                    group_issue_atomic;
+      wire [`BZ_SNPCNT_W-1:0] group_issue_acks;
+
+      // the port terms come from the shared copy
+      /* verilator lint_off PINCONNECTEMPTY */
+      bz_trk_result #(
+          .TB  (TB),
+          .SB  (SB),
+          .HIST(HIST)
+      ) u_result (
+          .f3_trk              (f3_trk),
+          .f3_status           (group_status),
+          .f3_rcl_idx          (group_rcl_idx),
+          .f3_act              (group_act),
+          .f3_snp_cnt          (group_snp_cnt),
+          .f3s_op              (group_op),
+          .f3s_kind            (group_kind),
+          .f3s_set             (group_set),
+          .f3s_wait_cause      (group_wait_cause),
+          .f3s_wait_position   (group_wait_position),
+          .f3s_cnt_way         (group_cnt_way),
+          .f3s_cnt_rcl         (group_cnt_rcl),
+          .f3s_lookup_remove   (group_lookup_remove),
+          .f3s_line_busy       (group_line_busy),
+          .rel_now             (rel_now),
+          .rel_now_set         (rel_now_set),
+          .rcl_done_valid      (rcl_done_valid),
+          .rcl_done_idx        (rcl_done_idx),
+          .hist_rel            (hist_rel_reg),
+          .hist_rel_set        (hist_rel_set_reg),
+          .hist_rcl            (hist_rcl_reg),
+          .hist_rcl_idx        (hist_rcl_idx_reg),
+          .take_db_line_slot   (take_db_line_slot),
+          .any_take_db_line    (any_take_db_line),
+          .line_now            (line_now),
+          .rd_slot             (rd_slot),
+          .any_rd              (any_rd),
+          .job_slot            (job_slot),
+          .any_job             (any_job),
+          .f3_ok               (group_ok),
+          .f3_is_wait          (group_is_wait),
+          .f3_cause            (group_cause),
+          .f3_lookup           (),
+          .f3_next_wait_cause  (),
+          .leave_valid         (group_leave_valid),
+          .leave_cause         (group_leave_cause),
+          .leave_pos           (group_leave_pos),
+          .join_pos            (group_join_pos),
+          .f3_wake             (group_wake),
+          .f3_fire_take_db_line(group_fire_take_db_line),
+          .f3_fire_rd          (group_fire_rd),
+          .f3_fire_job         (group_fire_job),
+          .issue_fwd           (group_issue_fwd),
+          .issue_take_db_line  (group_issue_take_db_line),
+          .issue_job           (group_issue_job),
+          .issue_rd            (group_issue_rd),
+          .issue_rd_buf        (group_issue_rd_buf),
+          .issue_ack           (group_issue_ack),
+          .issue_rsp           (group_issue_rsp),
+          .issue_rsp_sd        (group_issue_rsp_sd),
+          .issue_rsp_final     (group_issue_rsp_final),
+          .issue_rsp_err       (group_issue_rsp_err),
+          .issue_dat           (group_issue_dat),
+          .issue_fixed         (group_issue_fixed),
+          .issue_snp_op        (),
+          .issue_excl          (),
+          .issue_send_data     (group_issue_send_data),
+          .issue_io_wr         (group_issue_io_wr),
+          .issue_copy          (group_issue_copy),
+          .issue_atomic        (group_issue_atomic),
+          .issue_acks          (group_issue_acks)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      // allocation terms of the group, from its copy of the dispatch head
+      wire [`BZ_PL_W-1:0] group_payload = dispatch_payload_group[g*`BZ_PL_W+:`BZ_PL_W];
+      wire group_lookable;
+
+      bz_trk_lookable u_lookable (
+          .payload(group_payload),
+          .ok     (group_lookable)
+      );
+
+      wire group_agent = group_payload[`BZ_PL_KIND] == `BZ_KIND_AGENT;
+      wire alloc_go = !group_lookable;
+      wire alloc_lookup_need = group_lookable && lookup_valid_reg;
+      wire alloc_lookup_fly = group_lookable && !lookup_valid_reg;
+      wire alloc_rsp_need = !group_lookable && group_agent;
+      wire alloc_reserve = group_agent && !group_payload[`BZ_PL_SHARED];
+
+      for (t = g * GN; t < (g + 1) * GN; t = t + 1) begin : g_trk
+        bz_trk_entry u_entry (
+            .clk                  (clk),
+            .rst_n                (rst_n),
+            .alloc                (alloc_vec[t]),
+            .alloc_go             (alloc_go),
+            .alloc_lookup_need    (alloc_lookup_need),
+            .alloc_lookup_fly     (alloc_lookup_fly),
+            .alloc_rsp_need       (alloc_rsp_need),
+            .alloc_reserve        (alloc_reserve),
+            .alloc_rb_idx         (dispatch_idx_group[g*`BZ_RB_W+:`BZ_RB_W]),
+            .alloc_op             (group_payload[`BZ_PL_OP]),
+            .alloc_src            (group_payload[`BZ_PL_SRC]),
+            .alloc_txn            (group_payload[`BZ_PL_TXN]),
+            .alloc_kind           (group_payload[`BZ_PL_KIND]),
+            .alloc_set            (dispatch_set_group[g*SB+:SB]),
+            .grant_lookup         (granted_lookup[t]),
+            .grant_take_db_line   (granted_take_db_line[t]),
+            .grant_job            (granted_job[t]),
+            .grant_rd             (granted_rd[t]),
+            .grant_rsp            (granted_rsp[t]),
+            .grant_send_data      (granted_send_data[t]),
+            .grant_mem_write      (granted_mem_write[t]),
+            .grant_book           (granted_book[t]),
+            .grant_spec           (spec_vec[t]),
+            .grant_atomic_send    (granted_atomic_send[t]),
+            .grant_atomic_exec    (granted_atomic_exec[t]),
+            .grant_atomic_result  (granted_atomic_result[t]),
+            .atomic_send_done     (atomic_send_done_vec[t]),
+            .atomic_exec_done     (atomic_exec_done_vec[t]),
+            .take_db_line_done    (take_db_line_done_vec[t]),
+            .take_db_line_line    (take_db_line_line),
+            .f3_sel               (f3_sel_reg[t]),
+            .f3_ok                (f3_sel_reg[t] && group_ok),
+            .f3_wait              (f3_sel_reg[t] && group_is_wait),
+            .f3_cause             (group_cause),
+            .f3_rcl_idx           (group_rcl_idx),
+            .f3_alloc             (group_alloc),
+            .f3_grant             (group_grant),
+            .f3_acks              (group_issue_acks),
+            .issue_fwd            (group_issue_fwd),
+            .issue_take_db_line   (group_issue_take_db_line),
+            .issue_job            (group_issue_job),
+            .issue_rd             (group_issue_rd),
+            .issue_rd_buf         (group_issue_rd_buf),
+            .issue_ack            (group_issue_ack),
+            .issue_rsp            (group_issue_rsp),
+            .issue_rsp_sd         (group_issue_rsp_sd),
+            .issue_rsp_final      (group_issue_rsp_final),
+            .issue_rsp_err        (group_issue_rsp_err),
+            .issue_dat            (group_issue_dat),
+            .issue_fixed          (group_issue_fixed),
+            .issue_send_data      (group_issue_send_data),
+            .issue_io_wr          (group_issue_io_wr),
+            .issue_copy           (group_issue_copy),
+            .issue_atomic         (group_issue_atomic),
+            .f3_fire_take_db_line (group_fire_take_db_line),
+            .f3_fire_job          (group_fire_job),
+            .f3_fire_rd           (group_fire_rd),
+            .f3_pos               (group_join_pos),
+            .f3_wake              (group_wake),
+            .f3_trk_set           (group_set),
+            .f2_set               (f2_set),
+            .leave_valid          (group_leave_valid),
+            .leave_cause          (group_leave_cause),
+            .leave_pos            (group_leave_pos),
+            .rel_ev_valid         (rel_now),
+            .rel_ev_set           (rel_now_set),
+            .rcl_done_valid       (rcl_done_valid),
+            .rcl_done_idx         (rcl_done_idx),
+            .evt_sel              (evt_vec[t]),
+            .evt_ack              (evt_ack),
+            .evt_fwded            (evt_fwded),
+            .evt_data_home        (evt_data_home),
+            .evt_wbb              (evt_wbb),
+            .dat_sel              (dat_vec[t]),
+            .rd_done_sel          (rd_done_vec[t]),
+            .rd_done_err          (rd_done_err),
+            .wr_acc_sel           (wr_acc_vec[t]),
+            .io_commit_ok         (io_commit_ok),
+            .request_lookup       (request_lookup[t]),
+            .request_take_db_line (request_take_db_line[t]),
+            .request_job          (request_job[t]),
+            .request_rd           (request_rd[t]),
+            .request_rsp          (request_rsp[t]),
+            .request_send_data    (request_send_data[t]),
+            .request_mem_write    (request_mem_write[t]),
+            .request_atomic_send  (request_atomic_send[t]),
+            .request_atomic_exec  (request_atomic_exec[t]),
+            .request_atomic_result(request_atomic_result[t]),
+            .request_book         (request_book[t]),
+            .vld                  (entry_vld[t]),
+            .rb_idx               (entry_rb_idx[t*`BZ_RB_W+:`BZ_RB_W]),
+            .op                   (entry_op[t*`BZ_OP_W+:`BZ_OP_W]),
+            .src                  (entry_src[t*`BZ_AGENT_W+:`BZ_AGENT_W]),
+            .txn                  (entry_txn[t*`BZ_TXN_W+:`BZ_TXN_W]),
+            .kind                 (entry_kind[t*`BZ_KIND_W+:`BZ_KIND_W]),
+            .set                  (entry_set[t*SB+:SB]),
+            .grant                (entry_grant[t*`BZ_GRANT_W+:`BZ_GRANT_W]),
+            .db_line              (entry_db_line[t*`BZ_DB_W+:`BZ_DB_W]),
+            .db_v                 (entry_db_v[t]),
+            .way_v                (entry_way_v[t]),
+            .fwd                  (entry_fwd[t]),
+            .rd_buf               (entry_rd_buf[t]),
+            .rd_err               (entry_rd_err[t]),
+            .rsp_sd               (entry_rsp_sd[t]),
+            .rsp_err              (entry_rsp_err[t]),
+            .rsp_final            (entry_rsp_final[t]),
+            .rsp_rcred            (entry_rsp_rcred[t]),
+            .rsp_need             (entry_rsp_need[t]),
+            .take_db_line_sent    (entry_take_db_line_sent[t]),
+            .spec_rel             (entry_spec_rel[t]),
+            .fixed                (entry_fixed[t]),
+            .mem_write_keep       (entry_mem_write_keep[t]),
+            .io_rd                (entry_io_rd[t]),
+            .io_wr                (entry_io_wr[t]),
+            .drain                (entry_drain[t]),
+            .rb_done              (entry_rb_done[t]),
+            .free_credit          (entry_free_credit[t]),
+            .lookup_remove        (entry_lookup_remove[t]),
+            .waiter               (entry_waiter[t]),
+            .wait_cause           (entry_wait_cause[t*2+:2]),
+            .wait_position        (entry_wait_position[t*TB+:TB]),
+            .block_way            (entry_block_way[t]),
+            .block_rcl            (entry_block_rcl[t]),
+            .cnt_way              (entry_cnt_way[t]),
+            .exp_snp              (exp_snp[t]),
+            .exp_snp_last         (exp_snp_last[t]),
+            .exp_ack              (exp_ack[t])
+        );
+      end
     end
   endgenerate
 

@@ -258,7 +258,6 @@ module bz_trk_entry (
       wait_position_reg      <= {`BZ_TRK_BITS{1'b0}};
       way_v_reg              <= 1'b0;
       fwd_reg                <= 1'b0;
-      acks_reg               <= {`BZ_SNPCNT_W{1'b0}};
       take_db_line_need_reg  <= 1'b0;
       take_db_line_sent_reg  <= 1'b0;
       spec_rel_reg           <= 1'b0;
@@ -277,7 +276,6 @@ module bz_trk_entry (
       dat_cnt_reg            <= 2'd0;
       mem_write_need_reg     <= 1'b0;
       wacc_pend_reg          <= 1'b0;
-      ack_need_reg           <= 1'b0;
       fixed_reg              <= 1'b0;
       keep_reg               <= 1'b0;
       dat_wait_reg           <= 1'b0;
@@ -318,7 +316,6 @@ module bz_trk_entry (
           wait_position_reg     <= {`BZ_TRK_BITS{1'b0}};
           way_v_reg             <= f3_alloc;
           fwd_reg               <= issue_fwd;
-          acks_reg              <= f3_acks;
           take_db_line_need_reg <= issue_take_db_line;
           if (f3_fire_take_db_line) begin
             take_db_line_sent_reg <= 1'b1;
@@ -328,7 +325,6 @@ module bz_trk_entry (
           rd_buf_reg             <= issue_rd_buf;
           rd_pend_reg            <= f3_fire_rd;
           send_data_need_reg     <= issue_send_data;
-          ack_need_reg           <= issue_ack;
           rsp_need_reg           <= issue_rsp;
           rsp_sd_reg             <= issue_rsp_sd;
           rsp_final_reg          <= issue_rsp_final;
@@ -362,7 +358,6 @@ module bz_trk_entry (
 
       // snoop responses and acks
       if (snp_evt) begin
-        acks_reg <= acks_reg - 1'b1;
         if (evt_data_home) begin
           dat_wait_reg <= 1'b1;
           if (is_drain) begin
@@ -394,9 +389,6 @@ module bz_trk_entry (
             lookup_remove_reg <= 1'b1;
           end
         end
-      end
-      if (ack_evt) begin
-        ack_need_reg <= 1'b0;
       end
       if (dat_sel && (dat_cnt_reg != DAT_FULL)) begin
         dat_cnt_reg <= dat_cnt_reg + 1'b1;
@@ -482,6 +474,51 @@ module bz_trk_entry (
           db_v_reg <= 1'b0;
         end
       end
+    end
+  end
+
+  // ack count and completion ack, with the expectations to the response collector kept as
+  // registers of their next values
+  reg  [`BZ_SNPCNT_W-1:0] acks_next;
+  reg                     ack_need_next;
+  reg                     exp_snp_reg;
+  reg                     exp_snp_last_reg;
+  reg                     exp_ack_reg;
+  wire                    vld_next = !grant_fin && (alloc || vld_reg);
+
+  always @* begin
+    acks_next     = acks_reg;
+    ack_need_next = ack_need_reg;
+    if (grant_fin) begin
+      acks_next     = {`BZ_SNPCNT_W{1'b0}};
+      ack_need_next = 1'b0;
+    end else if (!alloc && vld_reg) begin
+      if (f3_sel && !lookup_remove_reg && f3_ok) begin
+        acks_next     = f3_acks;
+        ack_need_next = issue_ack;
+      end
+      if (snp_evt) begin
+        acks_next = acks_reg - 1'b1;
+      end
+      if (ack_evt) begin
+        ack_need_next = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acks_reg         <= {`BZ_SNPCNT_W{1'b0}};
+      ack_need_reg     <= 1'b0;
+      exp_snp_reg      <= 1'b0;
+      exp_snp_last_reg <= 1'b0;
+      exp_ack_reg      <= 1'b0;
+    end else begin
+      acks_reg         <= acks_next;
+      ack_need_reg     <= ack_need_next;
+      exp_snp_reg      <= vld_next && (acks_next != {`BZ_SNPCNT_W{1'b0}});
+      exp_snp_last_reg <= acks_next == {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1};
+      exp_ack_reg      <= vld_next && ack_need_next;
     end
   end
 
@@ -580,8 +617,8 @@ module bz_trk_entry (
   assign block_way = vld_reg && (wait_cause_reg == WAIT_CAUSE_WAY) && (set_reg == f2_set);
   assign block_rcl = vld_reg && (wait_cause_reg == WAIT_CAUSE_RCL_ANY);
   assign cnt_way = vld_reg && (wait_cause_reg == WAIT_CAUSE_WAY) && f3_set_hit;
-  assign exp_snp = vld_reg && (acks_reg != {`BZ_SNPCNT_W{1'b0}});
-  assign exp_snp_last = acks_reg == {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1};
-  assign exp_ack = vld_reg && ack_need_reg;
+  assign exp_snp = exp_snp_reg;
+  assign exp_snp_last = exp_snp_last_reg;
+  assign exp_ack = exp_ack_reg;
 
 endmodule
