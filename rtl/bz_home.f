@@ -1,4 +1,5 @@
 rtl/bz_atomic.v
+rtl/bz_copy_reg.v
 rtl/bz_ctrl.v
 rtl/bz_ctrl_counter.v
 rtl/bz_ctrl_events.v
@@ -53,4 +54,5 @@ rtl/bz_trk_lookable.v
 rtl/bz_trk_mem.v
 rtl/bz_trk_popcount.v
 rtl/bz_trk_resp.v
+rtl/bz_trk_result.v
 rtl/bz_trk_rr.v
