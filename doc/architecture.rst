@@ -197,7 +197,9 @@ the request's tag is computed before F0.
    * - stage
      - work
    * - F0
-     - bank address to the macro, lost when F4 writes the same bank
+     - bank address to the macro from the hold, a newly taken lookup or a
+       background read, and a taken lookup whose bank F4 writes goes into
+       the hold
    * - F1
      - row out of the macro, bank select, raw 16-way tag compare and the 16
        syndromes side by side, bypass from an older same-set access in F4,
@@ -219,10 +221,102 @@ A nonzero syndrome cancels the access at F2 before it sends anything. The
 corrected row is written back, the error is logged and the access runs again.
 
 An access writes its row at F4 whenever it hits, allocates or corrects an
-error. A miss that takes no way leaves the row alone, and the pipeline model writes
-only where the hardware does. A read and a write to one bank in the same cycle conflict and the write
-wins. The lookup port then drops ``lookup_ready``, the F0 read is lost and the
-tracker offers the access again in the next cycle.
+error. A miss that takes no way leaves the row alone, and the pipeline model
+writes only where the hardware does. A read and a write to one bank in the
+same cycle conflict and the write wins. The read is then lost and the access
+reads again from the hold, as described under Lookup entry.
+
+Lookup entry
+~~~~~~~~~~~~
+
+The lookup port's ready (``lookup_ready``) is a flip-flop in the filter. While
+it is high the filter takes every lookup that the tracker offers, whatever its
+bank. A taken lookup reads its bank in the same cycle unless F4 writes that
+bank, and in that case it enters the F0 hold, one register of the lookup
+fields (home ID, line, operation, request operation, agent, kind, waiter flag
+and the check-bit share of the tag). The agent field carries the owner of a
+remove lookup, because the tracker puts that owner on ``lookup_agent``. The
+hold and the F1 registers are loaded on every take, and only their valid bits
+look at the bank compare. The macro ignores a read of the bank it writes, so
+the compare never reaches the macro enable or the tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - signal
+     - meaning
+   * - ``lookup_ready``
+     - registered, high when the hold will be empty, no forced background
+       slot is due and the init walk has finished
+   * - ``lookup_take``
+     - ``lookup_valid`` and ``lookup_ready``
+   * - ``lookup_conflict``
+     - F4 writes the bank of the taken lookup in this cycle
+   * - ``lookup_hold_valid_reg``
+     - a lookup waits in the hold, also sent to the tracker as
+       ``lookup_held``
+   * - ``hold_conflict``
+     - F4 writes the bank of the held lookup in this cycle
+   * - ``hold_read``
+     - the held lookup reads its bank in this cycle
+
+The F0 read slot goes to one source in each cycle, in this order: a forced
+background read, the held lookup, a newly taken lookup, an unforced background
+read. A forced read that meets an F4 write of its own bank cannot read, so in
+that cycle the held lookup reads if its bank is free, and the force stays for
+the next cycle. A forced slot and a full hold both keep ``lookup_ready`` low,
+so a lookup is taken only in a cycle in which it is the oldest request for
+the slot. The ready for the next cycle is
+
+* low while ``init_done`` is low,
+* low when the hold will be full in the next cycle, that is a held lookup that
+  does not read or a taken lookup that conflicts,
+* low when the background slot is forced in the next cycle (the D input of the
+  force register),
+* high otherwise.
+
+Every input of the ready register is a filter register, apart from the bank
+bits and valid of the lookup being taken, which end there. Nothing that the
+tracker or request buffer computes in a cycle returns to them in that cycle.
+
+A held lookup is older than every lookup offered after it, and no lookup is
+taken while it waits, so lookups read the macro in the order they were taken.
+A held lookup reads at the latest in the fifth cycle after it was taken. Only
+the accesses in F1 to F3 at the take can write its bank in the following three
+cycles, and a forced slot takes at most one of the cycles in which its bank is
+free, because the scrub and the drain walk share one starve count that
+restarts after every background read. The checker asserts this bound
+(``a_hold_bound``) and the order of reads (``a_take_order``).
+
+The hold is a second cycle in F0, not a stage of its own. An access counts its
+position from the cycle in which its read is not lost, so the same-set bypass
+rules, the can-allocate claims and the victim exclusions apply unchanged from
+that cycle. A held lookup is a younger access still in F0 in the sense of the
+can-allocate rule, and it finds the row that the F4 write it met has just
+written in the macro, so the write it met needs no bypass. The wake-up history
+of the tracker counts back from F3, so it covers the cycle of the read and the
+later cycles. An event before the read is seen by the access itself, because
+its row is read and its busy ways are queried after that event.
+
+An access cancelled at F2 by an ECC error returns to the tracker with a retry
+status and runs again through the tracker's lookup register, so the F0 slot
+has no replay source of its own.
+
+At full size a lookup meets the F4 write of its bank only when an access that
+read the same bank four cycles earlier writes its row. With lookups back to
+back on random sets this is one lookup in 16 at most, and each costs one cycle
+of the port, as the refusal did before. At layout size there is one bank and
+every F4 write takes the F0 slot. A stream of lookups that all write (hits and
+allocations) then reads four lookups, loses four cycles to their writes and
+reads the next four, 0.5 lookups per cycle, which is the rate without the
+hold.
+
+After reset the hold valid bit and ``lookup_ready`` are low, and
+``lookup_ready`` rises in the cycle after ``init_done``. A lookup taken in the
+cycle in which reset is asserted leaves nothing behind, because the hold and F1
+valid bits are reset at the same clock edge, and its tracker and buffer entry
+are reset with them.
 
 Same-set bypass
 ~~~~~~~~~~~~~~~
@@ -286,12 +380,15 @@ After reset a walk writes every row as Invalid with zero check bits, all banks
 in parallel, in 256 cycles. The mesh ingress gives no link credit and the I/O
 port keeps its ready signals low until it has finished.
 
-The scrub and the drain walk share one background read slot in bz_sf_walk. A
-background read takes an F0 slot with no lookup offered. When a due read has
-waited 16 cycles, a registered force bit drops ``lookup_ready`` for one cycle and
-the read takes that slot, so the lookup port's ready still comes from a
-flip-flop and the F0 bank conflict check. Scrub and walk reads alternate when
-both are due.
+The scrub and the drain walk share one background read slot and one starve
+count in bz_sf_walk. A background read takes an F0 slot in which no lookup is
+held or taken. When a due read has waited 16 cycles, a registered force bit
+reserves the next slot, and ``lookup_ready`` is low in that cycle because its
+register looks at the D input of the force bit. The forced read goes ahead of
+a held lookup, which then reads in a later cycle. A forced read whose own bank
+F4 writes keeps the slot reserved for one more cycle and leaves the slot of
+that cycle to the held lookup. Scrub and walk reads alternate when both are
+due.
 
 The drain walk reads a set from a start way and reports at F2 the first way at
 or after it whose entry names a masked agent. Its tag goes to a hit register
@@ -310,17 +407,26 @@ and way, snoop counts, data-buffer line, wait cause and state. The free tracker
 is chosen a cycle ahead, so the dispatch handshake uses a registered ready.
 The choice is kept both as an index and as a one-hot select, and the
 allocation terms an entry needs from the dispatch head (lookup pending or in
-flight, error response, reservation) are decoded once in the tracker.
+flight, error response, reservation) are decoded once per tracker group.
 The line address is written at allocation into 64-entry 1R1W register files,
 one for each port that sends it, and the snoop targets decided at F2 go into
 another. No 96-to-1 line select is left in the tracker.
 
-Every output of the tracker leaves a register. Each port (lookup, data-buffer
-line, memory read, memory write, snoop job, response, data read-out) has an
-output register loaded by its own 64-way round-robin arbiter whenever the
-register is empty or being taken. A port that carries the line address reads
-its register file with the arbiter's choice and shows the RAM output in the
-next cycle, keeping a copy while the receiver stalls.
+Every output of the tracker leaves a register, except the lookup port in the
+cycle of a dispatch (see Unit outputs). Each port (lookup, data-buffer line,
+memory read, memory write, snoop job, response, data read-out) has an output
+register loaded by its own 64-way round-robin arbiter whenever the register is
+empty or being taken. A port that carries the line address reads its register
+file with the arbiter's choice and shows the RAM output in the next cycle,
+keeping a copy while the receiver stalls. The lookup arbiter loads its
+register only in a cycle in which ``lookup_ready`` is high, so the arbiter,
+the lookup register and the grant to the entries depend on no signal of the
+filter other than that register.
+
+The 64 trackers form eight groups of eight (two groups at layout size). Every
+term that the F3 result, the allocation or the lookup blocks send to the
+entries is decoded once per group from register copies that serve only that
+group, so no such net drives more than eight entries and their decode.
 
 .. list-table::
    :header-rows: 1
@@ -330,25 +436,84 @@ next cycle, keeping a copy while the receiver stalls.
      - tracker work
    * - F0
      - a pending lookup from the lookup register goes first, otherwise the
-       dispatch head looks up for the tracker it is given, and a head
-       lookup that meets a bank conflict is moved into the lookup register.
-       The blocks for younger accesses are decided here from the waiter
-       groups as they will stand at F1.
+       dispatch head looks up for the tracker it is given, and a head lookup
+       offered while ``lookup_ready`` is low is moved into the lookup
+       register. The blocks for younger accesses are registered in every
+       cycle for the access that may read the bank, from the waiter groups
+       as they will stand at F1. That access is the held lookup while
+       ``lookup_held`` is high, and the offered lookup otherwise. Each group
+       compares its own eight entries with its own copy of that access's
+       set: the dispatch head's set (``dispatch_set_group``), the set of the
+       lookup register, copied per group from the set flip-flops of the
+       chosen tracker when the register is loaded, or the set of the held
+       lookup, copied per group in every cycle in which no lookup is held.
+       The tracker of the access is excluded through a one-hot select kept
+       beside the lookup register and the held copy.
    * - F2
      - the entry named by the F2 home ID is read out (operation, set, wait
        cause and position, remove flag, requester) together with its line,
        and the way and recall-entry waiter counts of its group are taken.
        Both counts allow for the one tracker whose result is in F3 in the
        same cycle, because only that tracker can change its cause. The F2
-       home ID is also registered as a one-hot F3 select.
+       home ID is also registered as a one-hot F3 select. The read-out goes
+       into one copy of the F3 registers per group and one for the ports.
    * - F3
-     - the filter decision arrives from the filter's result register and its
-       status is decoded once, and the selected entry takes its own gated OK
-       and wait terms, so the raw status bits never reach the entries. The
+     - the filter decision arrives from the filter's result registers, one
+       copy per group and one for the ports. Each group decodes its status
+       and action, join position and wake-up term once from its copies
+       (bz_trk_result), and the selected entry takes its own gated OK and
+       wait terms, so the raw status bits never reach the entries. The
        result is applied to the entry, and a memory read, data-buffer
        request or snoop job is loaded straight into its output register when
        that register is free and no older request waits for it. Otherwise
        the entry records the need and its arbiter serves it later.
+
+Register copies of high-fanout nets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each copy is loaded with the same enable and data as the register it copies
+and carries the same reset, so no copy differs from its original in any cycle
+after both have been loaded. Copies of registers without a reset (the F2
+decision, the F3 read-out and the sets) are loaded in every cycle or together
+with their original, and every consumer is gated by a valid or select bit
+that is reset (``f3_valid``, the one-hot F3 select, ``lookup_held`` and the
+lookup register's valid bit). The checkers assert that every copy equals its
+original in every cycle out of reset, once the original has been loaded.
+Every copy is an instance of bz_copy_reg, which carries the
+``keep_hierarchy`` attribute, because Yosys ``opt_merge`` merges flip-flops
+with equal inputs even when the register carries a ``keep`` attribute.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - register
+     - unit
+     - copies
+     - consumers of one copy
+   * - dispatch head set, payload fields, buffer index
+     - request buffer
+     - 1 + one per group
+     - the lookup path, or the allocation fields and set compares of eight
+       entries
+   * - F2 decision (status, action, grant, recall index, allocate flag,
+       snoop count)
+     - filter
+     - 1 + one per group
+     - the port logic of the tracker, or the decode of one group
+   * - F3 read-out (operation, kind, set, wait cause and position, waiter
+       counts, remove flag, line-busy flag)
+     - tracker
+     - 1 + one per group
+     - the port logic, or the decode of one group
+   * - set of the lookup register, set of the held lookup
+     - tracker
+     - 1 + one per group
+     - the filter port, or the block compares of one group
+
+The F2 decision fields toward the snoop targets (state, owner, pointer, vector)
+have one consumer and keep a single register. The flip-flops that the copies
+and the hold add are in the Flip-flops table.
 
 A single bookkeeping arbiter takes the trackers that have finished and those
 whose final Comp is ready. A finished tracker's entry free, way release,
@@ -689,6 +854,92 @@ checkers and the reference model assert: one writer or many readers per line,
 a filter covering every line held, and every accepted request completing
 exactly once with no write lost.
 
+Unit outputs
+------------
+
+Every signal between units leaves a flip-flop, or the clocked read port of a
+register file where this document says so. The table lists every output of
+the request buffer, the filter and the trackers that reaches another unit.
+"Register file" means the output of a 1R1W register file read in the previous
+cycle, shown through the copy that the port keeps while the receiver stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 22 38
+
+   * - output
+     - to
+     - leaves
+     - reason
+   * - ``in_ready``, ``io_ready``, ``drain_ready``
+     - mesh ingress, I/O port, drain engine
+     - flip-flop
+     - the source turn is decided a cycle ahead (see Request buffer)
+   * - ``dispatch_valid``, ``dispatch_idx``, ``dispatch_slice_addr``,
+       ``dispatch_payload``, group copies
+     - tracker
+     - flip-flop
+     -
+   * - ``credit_valid``, ``credit_flit``, ``free_*`` credit returns,
+       ``rb_live``, ``chain_append``
+     - mesh egress, drain engine, control block
+     - flip-flop
+     -
+   * - ``lookup_ready``, ``lookup_held``
+     - tracker
+     - flip-flop
+     -
+   * - ``init_done``, ``f1_valid``, ``f1_hid``, ``f1_set``, ``f2_valid``,
+       ``f2_hid``, ``f2_set``, ``f3_*`` result fields and group copies,
+       ``victim_*``, ``ecc_*``, ``scrub_set``, ``scrub_pass``, ``walk_end``,
+       ``walk_set``, ``walk_hit_valid``, ``walk_hit_slice_addr``, event
+       pulses
+     - tracker, recall engine, control block, drain engine
+     - flip-flop
+     - ``f1_valid`` and ``f2_valid`` are the registered lookup-valid bits of
+       their stages, and ``scrub_pass`` is registered one cycle after the
+       last set reaches F3, which only delays the pass count
+   * - ``inj_done``
+     - control block
+     - flip-flop
+     - registered one cycle after the write that took the mask. The arm is
+       still high in that cycle, so the registered pulse itself keeps a
+       second entry from taking the mask, and no low cycle of ``inj_valid``
+       is needed between two injections. An arm written in the cycle of
+       ``inj_done`` stays armed, as before. An arm written in the cycle of
+       the write that takes the mask is cleared by ``inj_done`` in the next
+       cycle, where it used to stay armed.
+   * - ``lookup_valid``, ``lookup_slice_addr`` and the other lookup fields
+     - filter
+     - lookup register (line and remove owner from register files), or the
+       dispatch head register in the request buffer through a 2-to-1 select
+     - the head looks up in the cycle of its dispatch (cycle 2 of the
+       latency budget), and a register here would cost a cycle that the
+       7-cycle limit does not have. The path starts at the head register in
+       the request buffer and ends at the filter's hold, F1 and ready
+       registers, and no ready returns along it.
+   * - ``f1_way_block``, ``f1_rcl_block``
+     - filter
+     - flip-flop
+     - registered in every cycle for the access that may read the bank
+   * - ``rd_slice_addr``, ``mem_write_slice_addr``, ``job_la``
+     - memory port, snoop generator
+     - register file
+     - the valid and other fields of these ports leave flip-flops
+   * - ``exp_snp``, ``exp_snp_last``, ``exp_ack``
+     - response collector
+     - flip-flop
+     - entry registers loaded with the next state of the ack count and the
+       completion-ack flag
+   * - ``free_valid``, ``free_idx``, ``rel_*``, the other ``rd_*``,
+       ``mem_write_*`` and ``job_*`` fields, ``take_db_line_*``,
+       ``send_data_*``, ``io_*``, ``atomic_*``, ``rsp_*``, ``drain_*``,
+       ``trk_live``
+     - request buffer, filter, memory port, snoop generator, data buffer,
+       I/O port, atomic unit, mesh egress, drain engine
+     - flip-flop
+     -
+
 Budgets
 -------
 
@@ -705,16 +956,19 @@ Latency
      - request flit valid at ``s_req``, taken by the ingress register
    * - 1
      - line compare, buffer write, dispatch-queue bypass into the head
-       register
+       register and its copies
    * - 2
-     - tracker allocation, F0 from the head register
+     - tracker allocation, lookup taken with the registered
+       ``lookup_ready``, F0 from the head register
    * - 3
      - F1
    * - 4
-     - F2 decision into the filter's result register, entry read-out,
-       data-buffer line reserved for a read that may be forwarded
+     - F2 decision into the filter's result registers and their copies,
+       entry read-out into the F3 registers and their copies, data-buffer
+       line reserved for a read that may be forwarded
    * - 5
-     - F3, result applied, command into the tracker's output register
+     - F3, result applied from the copies of the group, command into the
+       tracker's output register
    * - 6
      - read taken by the memory port, same-line check and AR register, or
        job taken by the snoop generator and expanded into its output register
@@ -723,12 +977,21 @@ Latency
 
 The unloaded path takes the full 7-cycle limit (``make test-top``,
 ``tgt_latency``: 7 cycles to AR valid and 7 cycles to the forwarded snoop).
-The cycle that the registered F2 decision adds is taken back after the
+The registered ready adds no cycle, because the filter takes the lookup in the
+cycle it is offered, and the hold is used only when F4 writes the bank, which
+cannot happen on an unloaded path. A lookup that meets a forced slot in cycle
+2 would take 8 cycles, but a force needs 16 cycles with a due background read
+and a lookup in every one of them, so it does not occur on an unloaded path.
+The copies are loaded in the cycle in which the single register was loaded
+before. The cycle that the registered F2 decision adds is taken back after the
 tracker. A read taken into an empty memory-port queue is checked against the
 pending writes in the cycle it is taken and goes straight into the AR
 register, and the snoop generator's output register drives the snoop channel
 itself, so no egress register follows it. A ReadShared forwarded from its
-owner meets the limit only because its data-buffer line is reserved at F2.
+owner meets the limit only because its data-buffer line is reserved at F2:
+the tracker loads the request into its data-buffer output register
+(``take_db_line_valid``) in cycle 4, the data buffer answers in cycle 5, and
+the snoop job leaves F3 in that cycle with the line.
 F1 holds the macro clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
 (about 0.45 ns). SECDED correction (about 1.1 ns) is off this path, because F2
 acts only on a row whose syndromes are all zero.
@@ -742,6 +1005,12 @@ first data flit, one more beat, 10 to the agent, 10 for the completion ack and
 2 to free, about 130 cycles. The R channel and the data egress run at 0.9
 flits per cycle in that test, so the R skid buffer and the egress keep their
 grant on the stream and pass one beat per cycle.
+
+A lookup that meets an F4 write of its bank costs the port one cycle, as
+described under Lookup entry. At full size this is at most one lookup in 16,
+against the one lookup per line and the retries that the ``tgt_throughput``
+run needs at 0.45 lines per cycle. A forced background read costs the port one
+cycle, and one more when it meets a write of its own bank.
 
 Flip-flops
 ~~~~~~~~~~

@@ -5,8 +5,9 @@ The plan of the slice was reviewed before design work by working concrete cases
 through it: operations meeting on the same state, full queues, errors and
 resets in mid-operation, and recomputed budgets. Every fault found is listed
 with its failing case and the change that removed it. DR-1 to DR-12 come from
-the first pass over the plan and DR-13 to DR-18 from a second pass over the
-fixed plan. Top-level tests run under ``make test-top`` and are named
+the first pass over the plan, DR-13 to DR-18 from a second pass over the
+fixed plan, and DR-19 and DR-20 from the review of the registered lookup entry
+of the Architecture document. Top-level tests run under ``make test-top`` and are named
 drNN_short_name and tgt_name. The filter pipeline unit tests run under
 ``make test-sf`` and the request buffer unit tests under ``make test-rb``.
 ``make formal-rb`` proves per-line arrival order and bounded dispatch of the
@@ -228,3 +229,35 @@ run and with what result.
      - bz_pipe, test-sf (miss with a younger hit at spacings 1 to 4),
        dr18_can_allocate
      - bz_pipe and test-sf pass. dr18_can_allocate passes.
+   * - DR-19
+     - Lookup B of bank k is taken while F4 writes bank k and enters the hold.
+       In the next cycle a forced scrub read of bank j meets the F4 write of
+       bank j, and accesses of bank j that read in the three cycles after it
+       write again. The forced slot keeps B from reading although bank k is
+       free, three F0 slots pass with no read, and ``lookup_ready`` is low for
+       five cycles.
+     - lost cycles
+     - In a cycle in which the forced read meets a write of its own bank, the
+       held lookup reads if its bank is free and the force stays for the next
+       cycle.
+     - test-sf (hold_meets_forced_scrub_own_bank,
+       hold_meets_forced_walk_own_bank, hold_meets_forced_scrub,
+       hold_meets_forced_walk), a_hold_bound and a_hold_forced in the filter
+       checker
+     - The four test-sf cases pass: with the own-bank write the held lookup
+       waits one cycle and ``lookup_ready`` is low for two.
+   * - DR-20
+     - The head of a wait chain finishes and the dispatch queue is empty. Its
+       successor is pushed into the queue in the cycle after the tracker
+       decided, but its payload and line exist only in the request buffer's
+       RAMs, so with the read-ahead it is read one cycle after the push and
+       popped one cycle later. Every hand-over in a chain, and every head
+       released by a recall, reaches a tracker two cycles later than before.
+     - lost cycles
+     - The RAM read of a successor, or of a head released by a recall, is
+       issued in the push cycle from the link flip-flops of the freed entry,
+       so a hand-over costs at most one cycle more than before. The Request
+       buffer section states the cost.
+     - test-rb hand-over and recall-release cases, tgt_fairness,
+       tgt_fairness_recall
+     - Request-buffer part, see the Request buffer section for the cases run.

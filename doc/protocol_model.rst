@@ -142,7 +142,9 @@ stages, bypasses and stalls of the hardware.
      - work in the model
    * - F0
      - Bank read, which is lost when F4 writes in the same cycle. The access
-       then stays in F0 and reads again in the next cycle.
+       then stays in F0 (the hold of the filter) and reads again in the next
+       cycle. A new access enters F0 only in a cycle in which F0 is free,
+       which is the registered ready of the hardware.
    * - F1
      - Row out. An older access of the same set that writes in F4 replaces the
        macro row with its new row. Tag compare, compare with the recall
@@ -269,7 +271,11 @@ What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Oldest-first service of waiters is not modelled, and neither are the blocks
-that hold back new allocations while older waiters exist. Ready trackers enter
+that hold back new allocations while older waiters exist, nor the tracker's
+choice of the held or the offered lookup for those blocks. The forced
+background slot is left out. It delays a held lookup by at most one cycle,
+because a forced read that meets a write of its own bank leaves the slot to the
+held lookup. Ready trackers enter
 F0 in any order, which includes the oldest-first order, so the safety results
 hold for it, but starvation is not checked. Victim choice
 does not prefer single-holder entries, because holders are not modelled. ECC,
