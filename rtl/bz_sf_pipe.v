@@ -609,7 +609,6 @@ module bz_sf_pipe (
           .WIDTH(`BZ_SFST_W + RCL_BITS + `BZ_ACT_W + `BZ_GRANT_W + `BZ_SNPCNT_W + 1)
       ) u_copy (
           .clk(clk),
-          .rst_n(rst_n),
           .en(f2_valid),
           .d({f2_status, f2_rcl_idx, f2_act, f2_grant, f2_snp_cnt, f2_alloc}),
           .q({

@@ -493,11 +493,10 @@ module bz_tracker (
       bz_copy_reg #(
           .WIDTH(SB)
       ) u_lookup_set (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (dl_stay || lookup_load),
-          .d    (lookup_set_next),
-          .q    (lookup_set_group[g*SB+:SB])
+          .clk(clk),
+          .en (dl_stay || lookup_load),
+          .d  (lookup_set_next),
+          .q  (lookup_set_group[g*SB+:SB])
       );
 
       assign offer_set_group[g*SB+:SB] = lookup_valid_reg ? lookup_set_group[g*SB+:SB] :
@@ -506,11 +505,10 @@ module bz_tracker (
       bz_copy_reg #(
           .WIDTH(SB)
       ) u_held_set (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .en   (!lookup_held),
-          .d    (offer_set_group[g*SB+:SB]),
-          .q    (held_set_group[g*SB+:SB])
+          .clk(clk),
+          .en (!lookup_held),
+          .d  (offer_set_group[g*SB+:SB]),
+          .q  (held_set_group[g*SB+:SB])
       );
 
       assign group_set = lookup_held ? held_set_group[g*SB+:SB] : offer_set_group[g*SB+:SB];
@@ -839,7 +837,6 @@ module bz_tracker (
           .WIDTH(F3S_W)
       ) u_f3s (
           .clk(clk),
-          .rst_n(rst_n),
           .en(1'b1),
           .d({
             f3s_op_next,
