@@ -267,6 +267,15 @@ run ran out. The data buffer was started before the cap on hold buffers was
 set, and that run was stopped in floorplanning. A run of the rewritten atomic
 unit on commit 0704e9c was stopped unfinished in detailed routing.
 
+Full-size timing
+----------------
+
+The worst setup paths of the full-size netlist (``make synth``) start at the
+request buffer's line register file and cross the line net of the dispatch head (73 loads, about 0.39 ns), the
+tracker's lookup select and the filter's bank-conflict compare into the
+filter's lookup ready, and end in the tracker's lookup arbiter. That ready
+reaches the tracker without a register. The registered filter action that
+follows it fans out to every tracker entry, a net of 129 loads.
 
 Gate-level reset test
 ---------------------

@@ -74,8 +74,11 @@ A memory write can leave the memory port after its tracker has started the
 next transaction, so a memory write of another line leaves the held outputs
 of its HID undecided. The specification does not order an atomic's memory
 read against its SendData, and the RTL can issue the read well before
-SendData. A held memory read is therefore given to the atomic at its
-SendData, also when an I/O read of the line ran just before on the same HID.
+SendData. When an atomic's SendData leaves on a HID that holds a finished
+memory read of its line, and an I/O read of the line that ran just before on
+the same HID could own that read, the model holds the SendData and AtomicData
+with it. A second memory read under the HID gives the first one to the I/O
+read, and the atomic's memory write or result gives it to the atomic.
 
 The reference model also follows the drain as software programs it over APB.
 It refuses the copy requests of masked agents accepted after START, allows
@@ -99,6 +102,66 @@ initialization has ended. The checker bound to ``bz_home`` counts the
 memory-port reads owed on every data-buffer line, from the hand-over of a write
 to its two reads, and asserts that no line with a read owed is released,
 cleared by a new I/O write, reserved as a set-aside line or written.
+
+Limits of the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model places I/O requests only from the outputs of the slice, never from
+the cycle in which the I/O port accepted them, so its I/O order checks are
+inferred, and a slice that served an atomic ahead of an I/O read accepted much
+earlier would not be caught. Where the outputs of a tracker could belong to
+more than one waiting request of its line, the model takes the first candidate
+and corrects the choice only when a later output contradicts it. The split of
+held outputs between I/O transactions and other requests under one HID depends
+on each kind of output settling the held HID in the right order. A check
+reports a HID taken by one transaction while another still holds it, so a
+wrong split shows where it happens. Two such faults of the model
+were found on seeds 3033 and 3040 of ``rnd_io_atomic_mix`` and fixed, and
+both seeds stay in ``dv/tests/top.list``. The scoreboard bounds an agent's ReadOnce by the line
+values since its request, so a ReadOnce sent after an I/O write's B whose
+memory write comes later is not held to that write by the scoreboard.
+``io_read_after_b`` checks that case at the ports.
+
+An atomic's memory read must follow every SnpResp and must not follow an
+announcement of dirty data, but the model lets a read issued in the same cycle
+as the last SnpResp pass. ``atomic_late_snoop_answers`` checks that case at the
+ports, with clean holders and a non-holder answering last. A shared grant may
+count a pool entry as free while its request owes only a final Comp and no
+CompAck (interface specification, Request credits), so a missing Comp is caught
+only by the check at the end of the test that every request completed. The
+model closes a victim recall only when its recall entry or its line is used
+again, so ``check_filter_rows`` after a recall that nothing has reused counts
+the victim line as still held, and ``reg_counters`` leaves that comparison out
+after its drain. A data-buffer line released with memory-port reads still owed
+is reported by the bound assertion ``a_release_after_reads`` of
+``bz_home_chk`` and not by the model. On RTL that had this fault,
+``io_reset_mid_traffic`` failed on that assertion alone on seeds 302, 1129 and
+1209.
+
+A test prints PASS when an assertion failed but the run went on (as with
+``+verilator+error+limit``), so an assertion failure counts only because it
+stops the run by default. The reset output check of the testbench top
+(``check_reset_outputs``) looks only at cycles in which reset was also low at
+the previous edge, so it misses the last cycle of each reset and every
+one-cycle reset, which the reset tests check at every edge. Scoreboard state is
+shared by processes of one clock edge in two places, the history index taken
+at an agent's read request against another agent's store and the history mark
+of an I/O read at its AR against an I/O write that the model commits in the
+same edge. The order in which Verilator runs them changes only how strict a
+check is, not the stimulus. Stops of ``atomic_rand`` and
+``dr07_drain_masked_traffic`` on ``a_held_once`` and of
+``io_reset_mid_traffic`` in the model were seen only in coverage builds, before
+every process drew from its own random stream. They are taken to be runs of other stimulus on older RTL, which was not rerun.
+
+The six target and stream tests (``tgt_throughput``,
+``tgt_throughput_scrub``, ``tgt_fairness``, ``tgt_fairness_recall``,
+``drain_stream``, ``scrub_stream``) use fixed mesh and memory latencies and
+gave the same run on each of 40 seeds, so their seeds add no stimulus.
+``drain_stream`` sizes its walk bound from the drain-request event count, so a
+count that is too high loosens the walk check instead of failing it, and
+``drain_request_count`` checks the count itself. It checks that the counter
+stays at zero without a drain and that one drain counts exactly one request per
+filter entry that the model names for the masked cluster.
 
 Unit, formal and model runs
 ---------------------------
@@ -1306,3 +1369,78 @@ Every RTL file reaches 100% of its lines and branches except those below.
      - 70/71
      - 105/105
      - a victim with no snoop to send (line 260)
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults of the RTL. These are deliberate
+test bugs, applied only to a copy of the tree and never to the RTL that is
+shipped. Each row gives the unit, the class (control or data), the file, the
+drawn line, the old and the new text and the make target that judges it.
+
+``make mutants-draw`` (``scripts/mutants.sh draw``) drew the table once,
+before any run. It shuffles the candidate lines of ``rtl/`` with ``shuf`` on a
+fixed random source, takes as many control lines as data lines, and gives each
+line the first fault of a fixed operator list that applies. The ASAP7 macro
+tilings, ``bz_home.v``, code under ```ifndef SYNTHESIS`` and code under
+```ifdef BZ_ASAP7`` are not drawn. A row leaves the table only when it does
+not build or its line is gone, and ``scripts/mutants.sh add`` then draws new
+rows after the last id. Rows M03, M04, M07, M08, M15, M19 to M23, M25, M28 to
+M30, M36 and M39 left because their lines were rewritten, and rows M31 to M46
+were added. M46 was drawn before simulation and ASAP7 code were left out, and
+stays. Leaving that code out changed the candidate list, so a draw from an
+earlier table state would not repeat its earlier rows.
+
+A row is applied to the line that holds its old text nearest to its drawn line,
+because edits move lines. The drawn line of M26 moved to ``bz_db_lines.v``
+when the data buffer was split, and the row now applies to the nearest of the
+four equal lines left in ``bz_data_buf.v``, the reset of the valid-half, fill
+and error bits. The old and new text of every row follow its line through the
+renaming of short signal names to whole words, which changed no logic, so
+every row kept its fault.
+
+The test column names the make target that judges a row. A top-level row names
+the top-level tests that catch it after a colon. Its run builds the testbench
+once with the flags of ``make test-top`` and runs only those tests, up to the
+first failure (``make test-top-mutant``, which runs the 14 short tests of
+``dv/mutant.list`` when no tests are named). A row marked ``eqy`` is judged by
+an eqy proof of its module at full size against the unmutated module
+(``formal/eqy/mutant.eqy.in``), and a proof that fails or runs past
+``EQY_TIMEOUT`` (900 seconds) is an error. Only a failing test or a failed
+bound assertion kills a row, and the cycle watchdog of the testbench counts as
+a failing test. A build error, a wall-clock time-out or a simulator crash is an
+error of the run. The unit test targets and ``make test-top-mutant`` print
+such runs as TIMEOUT and CRASH apart from FAIL, and a unit row whose run
+printed TIMEOUT or CRASH but no FAIL is an error even where earlier tests of
+the run passed. A row that survives fails ``make mutants`` unless it is waived.
+
+``make mutants`` runs the rows of the units in ``dv/mutants_enabled.txt``,
+which lists every unit. ``MUTANT_JOBS`` sets how many rows run side by side
+(the number of cores by default), ``MUTANT_BUILD_JOBS`` the jobs of each row's
+build (4 by default), and ``MUTANT_IDS`` restricts a run to the listed rows.
+Each row works in a copy of the tree under ``build/mutants``, and only its
+logs are kept once it is judged.
+
+Two rows are waived in ``dv/mutants_waived.txt``. M33 sets bit 16 of the
+sharer field, which is spare in both the pointer and the coarse form and which
+no unit reads. M17 presets three history bits of the recall-done wake in
+reset. They shift out in the first three cycles after reset, and no request,
+drain or scrub can start before the filter initialization ends, so no lookup
+waits on them. The tracker alone is not equivalent with that reset value, so
+eqy cannot prove the row.
+
+Three rows are proved equivalent by eqy. M05 and M12 set defaults in the snoop
+generator that the next lines overwrite in full at full size. At layout size
+the tracker HID has 5 bits, so M05 would set bits 6:5 of the HID of every
+snoop, which the interface specification requires to be zero, and no top-level
+test runs at layout size. M46 changes the simulation-only random fill of the
+RAM model, and its extra pass writes a row out of range that is discarded, so
+only the order of later random numbers changes and ``test-sf`` passes. eqy
+reads the module as synthesis does and proves it equivalent.
+
+Two rows are killed by tests written for them. M31 raises the miss event in
+reset, and the filter unit test checks that no lookup event is raised before
+initialization ends. M35 makes the drain-request event count in nearly every
+cycle. The earlier tests read that counter only as a lower bound (``dr17_idle_credit_return``) or to size the walk bound
+(``drain_stream``), so ``drain_request_count`` was written for it. M35 was
+not run against the earlier tests, which were read instead.
