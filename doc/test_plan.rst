@@ -103,8 +103,8 @@ memory-port reads owed on every data-buffer line, from the hand-over of a write
 to its two reads, and asserts that no line with a read owed is released,
 cleared by a new I/O write, reserved as a set-aside line or written.
 
-Limits of the reference model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Limits
+~~~~~~
 
 The model places I/O requests only from the outputs of the slice, never from
 the cycle in which the I/O port accepted them, so its I/O order checks are
@@ -115,10 +115,10 @@ and corrects the choice only when a later output contradicts it. The split of
 held outputs between I/O transactions and other requests under one HID depends
 on each kind of output settling the held HID in the right order. A check
 reports a HID taken by one transaction while another still holds it, so a
-wrong split shows where it happens. Two such faults of the model
-were found on seeds 3033 and 3040 of ``rnd_io_atomic_mix`` and fixed, and
-both seeds stay in ``dv/tests/top.list``. The scoreboard bounds an agent's ReadOnce by the line
-values since its request, so a ReadOnce sent after an I/O write's B whose
+wrong split shows where it happens. Two such faults of the model were found
+on seeds 3033 and 3040 of ``rnd_io_atomic_mix`` and fixed, and both seeds stay
+in ``dv/tests/top.list``. The scoreboard bounds an agent's ReadOnce by the
+line values since its request, so a ReadOnce sent after an I/O write's B whose
 memory write comes later is not held to that write by the scoreboard.
 ``io_read_after_b`` checks that case at the ports.
 
@@ -151,17 +151,18 @@ same edge. The order in which Verilator runs them changes only how strict a
 check is, not the stimulus. Stops of ``atomic_rand`` and
 ``dr07_drain_masked_traffic`` on ``a_held_once`` and of
 ``io_reset_mid_traffic`` in the model were seen only in coverage builds, before
-every process drew from its own random stream. They are taken to be runs of other stimulus on older RTL, which was not rerun.
+every process drew from its own random stream. They are taken to be runs of
+other stimulus on older RTL, which was not rerun.
 
 The six target and stream tests (``tgt_throughput``,
 ``tgt_throughput_scrub``, ``tgt_fairness``, ``tgt_fairness_recall``,
 ``drain_stream``, ``scrub_stream``) use fixed mesh and memory latencies and
 gave the same run on each of 40 seeds, so their seeds add no stimulus.
 ``drain_stream`` sizes its walk bound from the drain-request event count, so a
-count that is too high loosens the walk check instead of failing it, and
-``drain_request_count`` checks the count itself. It checks that the counter
-stays at zero without a drain and that one drain counts exactly one request per
-filter entry that the model names for the masked cluster.
+count that is too high loosens the walk check instead of failing it.
+``drain_request_count`` checks the count itself, which must stay at zero
+without a drain and grow in one drain by exactly one request per filter entry
+that the model names for the masked cluster.
 
 Unit, formal and model runs
 ---------------------------
@@ -1432,15 +1433,16 @@ eqy cannot prove the row.
 Three rows are proved equivalent by eqy. M05 and M12 set defaults in the snoop
 generator that the next lines overwrite in full at full size. At layout size
 the tracker HID has 5 bits, so M05 would set bits 6:5 of the HID of every
-snoop, which the interface specification requires to be zero, and no top-level
-test runs at layout size. M46 changes the simulation-only random fill of the
+snoop, which the interface specification requires to be zero. No top-level
+test runs at layout size, so this difference is not tested. M46 changes the simulation-only random fill of the
 RAM model, and its extra pass writes a row out of range that is discarded, so
 only the order of later random numbers changes and ``test-sf`` passes. eqy
 reads the module as synthesis does and proves it equivalent.
 
-Two rows are killed by tests written for them. M31 raises the miss event in
+Two rows are killed by checks written for them. M31 raises the miss event in
 reset, and the filter unit test checks that no lookup event is raised before
 initialization ends. M35 makes the drain-request event count in nearly every
-cycle. The earlier tests read that counter only as a lower bound (``dr17_idle_credit_return``) or to size the walk bound
-(``drain_stream``), so ``drain_request_count`` was written for it. M35 was
-not run against the earlier tests, which were read instead.
+cycle. The earlier tests read that counter only as a lower bound
+(``dr17_idle_credit_return``) or to size the walk bound (``drain_stream``), so
+``drain_request_count`` was written for it. M35 was not run against the
+earlier tests, which were read instead.

@@ -196,8 +196,8 @@ Each line gives the item and its reason.
 - Unit inputs that are written into a RAM without a register (`s_dat_flit` in the mesh ingress, `buffer_read_data` in the memory port) fail hold by up to 213 ps before repair, because their minimum input delay is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The block input `s_dat_flit` has this structure too, so a layout of the whole block would need the same repair at its port (`doc/layout.rst`).
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis. Its RAM stand-ins start with random rows, like the project's RAM model, so an X read from a row that was never written is not seen.
 - No synthesized netlist has passed a top-level test, because `make gate-top` has not been run. Its full-size build did not fit in the time available (`doc/layout.rst`).
-- The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`).
-- The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is listed under the limits of the reference model in `doc/test_plan.rst` with the test or assertion that covers it, where one exists.
+- The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
+- The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is described under Testbench, Limits in `doc/test_plan.rst`, with the test or assertion that covers it where one exists.
 - I/O reads reach only 0.083 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.286, and where a write's time from AW to B goes has not been measured.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer. A tighter bound would lower the I/O read rate in the same proportion, so it was not made.
 - `drain_stream` requires the unmasked agents to keep 60/64 of the 0.45 target during a drain, a threshold of the test's own, because the specification gives no throughput figure for a drain under load.
