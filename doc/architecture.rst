@@ -223,6 +223,10 @@ read-ahead, so no case costs a cycle.
 ``recall_release``), the middle rows in back-to-back streams with the queue
 empty, filled and draining (``dispatch_b2b``), and the last row for every
 combination of the three sources (``sources``).
+At the top level, the 63 hand-overs of ``tgt_fairness`` give a longest wait of
+3,019 cycles and the chain released by a recall in ``tgt_fairness_recall`` one
+of 3,083 cycles (``make test-top``), the same figures as with the head
+register loaded from the RAM output.
 
 A free tracker takes the head, one per cycle, and the head register drives
 the filter lookup of that request in the same cycle. The tracker's free
