@@ -1159,7 +1159,11 @@ The limit is 30,000 flip-flops outside the macros. Queues, per-ID contexts,
 tracker line addresses and snoop targets, the request buffer's payload and
 second line copy, and the data buffer's lines and pool byte masks sit in
 register-file macros behind the RAM wrappers. The table gives the counts that
-``make synth`` reports at full size.
+``make synth`` reports at full size on commit e8442d2. Against the count of
+commit 5ef1421 (27,430) the filter gained 231 flip-flops, 160 of them in the
+copies of the F2 decision and most of the rest in the hold, the trackers 832,
+512 of them in the copies and 192 in the expectation registers, and the
+request buffer 452 (Request buffer).
 
 .. list-table::
    :header-rows: 1
@@ -1172,13 +1176,13 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - mesh egress
      - 334
    * - request buffer
-     - 5,662
+     - 6,114
    * - filter pipeline
-     - 4,219
+     - 4,450
    * - recall entries
      - 753
    * - trackers
-     - 7,755
+     - 8,587
    * - snoop generator
      - 541
    * - response collector
@@ -1190,13 +1194,31 @@ register-file macros behind the RAM wrappers. The table gives the counts that
    * - I/O port
      - 2,144
    * - atomic unit
-     - 459
+     - 564
    * - drain engine
      - 218
    * - control block
      - 854
    * - total
-     - 27,325
+     - 28,945
+
+Clock
+~~~~~
+
+``make synth`` on commit e8442d2 meets the 1,876 ps clock at the slow corner
+with a worst setup slack of +172 ps and no negative slack on any path, timed on
+the synthesized netlist before placement and with ideal clocks. The worst paths
+run from the data FIFO of the mesh ingress through the data buffer's line
+compare into the write mask of its register file. The path from the dispatch
+head through the tracker's lookup select into the filter's ready, hold and F1
+registers, the four-way F0 source select in front of the macro address, and the
+group set compares into the block registers end at none of the ten worst
+endpoints that ``make synth`` lists, so their slack is above the +174 ps of the
+tenth. The F3 update of the filter was the worst path of a run on commit
+dd060d8, before the request buffer's copies were in, at +151 ps. At the fast corner the
+hold slack is -2 ps (total -516 ps) before clock-tree synthesis, on paths from
+the tracker's memory read register and the atomic unit into register-file
+inputs, which the flow repairs only after clock-tree synthesis.
 
 Protocol models
 ---------------

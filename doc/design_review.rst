@@ -128,11 +128,12 @@ run and with what result.
      - tgt_latency, make synth timing of the filter stages
      - tgt_latency passes with 7 cycles to AR and to the forwarded snoop
        (limit 7) with the F2 decision registered at the filter's boundary and
-       the cycle taken back in the memory port and the snoop generator. make
-       synth at full size misses the clock: worst setup slack -184 ps at the
-       slow corner, on a path from the request buffer's dispatch head through
-       the filter's lookup ready into the tracker's lookup arbiter (see the
-       README known issues).
+       the cycle taken back in the memory port and the snoop generator, and
+       still passes with the registered lookup ready. make synth at full size
+       on commit e8442d2 meets the clock with a worst setup slack of +172 ps
+       at the slow corner, after the lookup ready became a register and the
+       F2 decision, F3 read-out and dispatch head got one copy per tracker
+       group (Architecture, Clock).
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
        allowed at 0.45 lines per cycle, less than the queueing on the R and
@@ -255,9 +256,10 @@ run and with what result.
        released by a recall, reaches a tracker two cycles later than before.
      - lost cycles
      - The RAM read of a successor, or of a head released by a recall, is
-       issued in the push cycle from the link flip-flops of the freed entry,
-       so a hand-over costs at most one cycle more than before. The Request
-       buffer section states the cost.
-     - test-rb hand-over and recall-release cases, tgt_fairness,
+       issued in the push cycle from the link or block registers of the freed
+       entry, so the head is valid two cycles after the free, as before the
+       read-ahead. The Request buffer section gives the cost of every case.
+     - test-rb (handover, recall_release), tgt_fairness,
        tgt_fairness_recall
-     - Request-buffer part, see the Request buffer section for the cases run.
+     - handover and recall_release pass under test-rb with no cycle added.
+       tgt_fairness and tgt_fairness_recall pass.

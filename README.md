@@ -189,8 +189,7 @@ in the filter and one 128 x 64 register file per 64 bits of width elsewhere.
 
 Each line gives the item and its reason.
 
-- `make synth` misses the 1,876 ps clock at the slow corner, on paths from the request buffer's dispatch head through the filter's lookup ready into the tracker's lookup arbiter (`doc/layout.rst`). That ready reaches the tracker without a register, which breaks the rule that every signal between units leaves a flip-flop.
-- The full-size netlist shows -2 ps of hold slack at the fast corner (total -513 ps), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
+- The full-size netlist shows -2 ps of hold slack at the fast corner (total -516 ps in `make synth` on commit e8442d2), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
 - `make pnr` passes for 4 of the 14 units only. The mesh ingress stops in clock-tree synthesis at the cap on hold buffers, the atomic unit (before its rewrite) misses hold by 3.8 ps, the memory port was stopped in detailed routing with 4 router violations left, and the other seven units have not been run for lack of time (`doc/layout.rst`).
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own.
 - Unit inputs that are written into a RAM without a register (`s_dat_flit` in the mesh ingress, `buffer_read_data` in the memory port) fail hold by up to 213 ps before repair, because their minimum input delay is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The block input `s_dat_flit` has this structure too, so a layout of the whole block would need the same repair at its port (`doc/layout.rst`).
@@ -211,6 +210,7 @@ Each line gives the item and its reason.
 - `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, because the specification does not say when SCRUB_STATUS is updated.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
+- An ECC_INJ write that arms an injection in the cycle in which the filter writes the previous mask into an entry is cleared by `inj_done` in the next cycle, because `inj_done` leaves a register. The specification does not say which of the two wins, and no test writes ECC_INJ in that cycle.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model leaves out oldest-first service of waiters and never reaches a wait for a free recall entry at its sizes. It applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3 (`doc/protocol_model.rst`).
