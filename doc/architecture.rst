@@ -588,7 +588,9 @@ group, so no such net drives more than eight entries and their decode.
        chosen tracker when the register is loaded, or the set of the held
        lookup, copied per group in every cycle in which no lookup is held.
        The tracker of the access is excluded through a one-hot select kept
-       beside the lookup register and the held copy.
+       beside the lookup register and the held copy. The tracker checker
+       recomputes both blocks from the full-width lookup port and its own
+       record of the held lookup (``a_block_ref``).
    * - F2
      - the entry named by the F2 home ID is read out (operation, set, wait
        cause and position, remove flag, requester) together with its line,

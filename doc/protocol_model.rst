@@ -272,7 +272,8 @@ What the pipeline model leaves out
 
 Oldest-first service of waiters is not modelled, and neither are the blocks
 that hold back new allocations while older waiters exist, nor the tracker's
-choice of the held or the offered lookup for those blocks. The forced
+choice of the held or the offered lookup for those blocks, which the tracker
+checker asserts in the top-level runs instead (``a_block_ref``). The forced
 background slot is left out. It delays a held lookup by at most one cycle,
 because a forced read that meets a write of its own bank leaves the slot to the
 held lookup. Ready trackers enter

@@ -69,6 +69,13 @@ module bz_tracker_chk (
     input logic [`BZ_AGENT_W-1:0] drain_err_agent,
     input logic [`BZ_LA_W-1:0] drain_err_la,
     input logic lookup_load,
+    input logic lookup_held,
+    input logic f1_way_block,
+    input logic f1_rcl_block,
+    input logic [`BZ_TRK_N-1:0] f3_sel_reg,
+    input logic [`BZ_SET_BITS-1:0] f3s_set_reg,
+    input logic f3_joins_way,
+    input logic f3_joins_rcl,
     input logic lookup_valid_reg,
     input logic [`BZ_HID_W-1:0] lookup_hid_reg,
     input logic [`BZ_SLICE_ADDR_W-1:0] lookup_line,
@@ -355,6 +362,49 @@ module bz_tracker_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_valid_reg |-> lookup_self_reg == (N'(1) << lookup_hid_reg[TB-1:0]));
 
+  // blocks for younger accesses, recomputed from the full-width lookup port and the checker's own
+  // record of the lookup held in the filter
+  logic [`BZ_HID_W-1:0] held_hid_chk;
+  logic [       SB-1:0] held_set_chk;
+  logic [`BZ_HID_W-1:0] cand_hid_chk;
+  logic [       SB-1:0] cand_set_chk;
+  logic [        N-1:0] cand_self_chk;
+  logic [        N-1:0] cand_way_chk;
+  logic                 way_block_chk;
+  logic                 rcl_block_chk;
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid && lookup_ready) begin
+      held_hid_chk <= lookup_hid;
+      held_set_chk <= lookup_slice_addr[SB-1:0];
+    end
+  end
+
+  always_comb begin
+    cand_hid_chk  = lookup_held ? held_hid_chk : lookup_hid;
+    cand_set_chk  = lookup_held ? held_set_chk : lookup_slice_addr[SB-1:0];
+    cand_self_chk = N'(!cand_hid_chk[`BZ_HID_W-1]) << cand_hid_chk[TB-1:0];
+    for (int i = 0; i < N; i++) begin
+      cand_way_chk[i] = entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY &&
+                        entry_set[i*SB+:SB] == cand_set_chk;
+    end
+    way_block_chk = |(cand_way_chk & ~cand_self_chk & ~f3_sel_reg) || (f3_joins_way && f3s_set_reg == cand_set_chk);
+    rcl_block_chk = f3_joins_rcl;
+    for (int i = 0; i < N; i++) begin
+      if (entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_RCL_ANY && !cand_self_chk[i] && !f3_sel_reg[i])
+        rcl_block_chk = 1'b1;
+    end
+  end
+
+  a_block_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_held || (lookup_valid && lookup_ready) |=>
+      f1_way_block == $past(
+      way_block_chk
+  ) && f1_rcl_block == $past(
+      rcl_block_chk
+  ));
+
   // every group copy equals its shared register
   for (genvar g = 0; g < `BZ_TRK_GROUPS; g++) begin : g_copy
     a_copy_lookup_set :
@@ -446,6 +496,13 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .drain_err_agent(drain_err_agent),
     .drain_err_la(drain_err_la),
     .lookup_load(lookup_load),
+    .lookup_held(lookup_held),
+    .f1_way_block(f1_way_block),
+    .f1_rcl_block(f1_rcl_block),
+    .f3_sel_reg(f3_sel_reg),
+    .f3s_set_reg(f3s_set_reg),
+    .f3_joins_way(f3_joins_way),
+    .f3_joins_rcl(f3_joins_rcl),
     .lookup_valid_reg(lookup_valid_reg),
     .lookup_hid_reg(lookup_hid_reg),
     .lookup_line(lookup_line),
