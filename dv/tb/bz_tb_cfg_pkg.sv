@@ -3,6 +3,7 @@
 package bz_tb_cfg_pkg;
 
   localparam int AGENTS = `BZ_AGENTS;
+  localparam int SETS = 1 << `BZ_SET_BITS;
 
   typedef enum int {
     MODE_IDLE,
@@ -164,10 +165,13 @@ package bz_tb_cfg_pkg;
     return line_from_upper(36'(index + 36'h0_0010_0000), slice_id);
   endfunction
 
+  // set numbers wrap at the filter's set count
   function automatic logic [39:0] line_in_set(int unsigned set, int unsigned k);
-    logic [23:0] tag;
-    tag = 24'(k + 24'h00_0200);
-    return line_from_upper({tag, set[11:0]}, slice_id);
+    logic [`BZ_TAG_W-1:0] tag;
+    logic [`BZ_SET_BITS-1:0] index;
+    tag = `BZ_TAG_W'(k + 24'h00_0200);
+    index = `BZ_SET_BITS'(set % SETS);
+    return line_from_upper({tag, index}, slice_id);
   endfunction
 
   function automatic logic [39:0] line_other_slice(longint unsigned index);

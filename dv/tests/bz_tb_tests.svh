@@ -68,7 +68,7 @@ endtask
 task automatic random_traffic(int lines, int ops, int bp, bit few_sets, longint base);
   footprint.delete();
   for (int i = 0; i < lines; i++) begin
-    if (few_sets) footprint.push_back(line_in_set(32'h155 + 32'h100 * (i % 2), i / 2 + int'(base)));
+    if (few_sets) footprint.push_back(line_in_set(32'h155 + SETS / 16 * (i % 2), i / 2 + int'(base)));
     else footprint.push_back(line_of_slice(base + longint'(i)));
   end
   mesh_bp_pct     = bp;

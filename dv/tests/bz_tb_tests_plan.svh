@@ -110,7 +110,7 @@ task automatic test_reset_idle_pulse();
   op(6, CMD_RD_SHARED, fresh);
   expect_grant(6, `BZ_GRANT_S, "ReadShared of the injected entry");
   expect_reg(12'h020, 32'h0000_0001, "ECC_COUNT after the injected entry was read");
-  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, fresh[`BZ_SET_BITS+3:4]}, "ECC_LAST of the injected entry");
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, set_of(fresh)}, "ECC_LAST of the injected entry");
   expect_reg(12'h040, 32'h0000_0001, "INT_STATUS after the corrected error");
   irq_expect(1, "ECC_SBE under the mask written during initialization");
 

@@ -2,7 +2,7 @@ localparam longint PLAN2_BASE = 64'h3_8000;
 
 // memory reads, AtomicData and CompData of one watched line
 logic [39:0]          watch_line = '1;
-logic [`BZ_HID_W-1:0] watch_hid;
+logic [`BZ_MHID_W-1:0] watch_hid;
 int                   watch_reads;
 longint               watch_fail_cycle;
 longint               watch_atomic_data_cycle;

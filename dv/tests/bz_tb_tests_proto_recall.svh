@@ -213,7 +213,7 @@ task automatic recall_miss(int set, int steer_way, int requester, logic [39:0] f
 endtask
 
 task automatic test_recall_victim();
-  int set = 32'h510;
+  int set = 32'h510 % SETS;
   logic [39:0] line[24];
   string kind;
   bit seen[string];

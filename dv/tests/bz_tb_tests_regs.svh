@@ -451,7 +451,7 @@ task automatic test_reg_access();
   op(11, CMD_RD_SHARED, lx);
   expect_grant(11, `BZ_GRANT_S, "lookup of a corrected entry");
   expect_reg(12'h020, 32'h0000_0001, "ECC_COUNT after a corrected error");
-  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, lx[`BZ_SET_BITS+3:4]}, "ECC_LAST after a corrected error");
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, set_of(lx)}, "ECC_LAST after a corrected error");
   apb_wr(12'h020, 32'hFFFF_FFFF);
   expect_reg(12'h020, 32'h0, "ECC_COUNT after a write");
   apb_rd(12'h024, data);
@@ -853,7 +853,7 @@ task automatic test_scrub();
   repeat (20) @(posedge clk);
   apb_rd(12'h020, data);
   if (data != 32'h0001_0001) tb_error($sformatf("ECC_COUNT %h after a pass over one single and one double error", data));
-  expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, double_line[`BZ_SET_BITS+3:4]},
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, set_of(double_line)},
              "ECC_LAST after the scrub met both errors");
   apb_rd(12'h040, data);
   if (data[1:0] != 2'b11) tb_error($sformatf("INT_STATUS %h after the scrub met both errors", data));
@@ -868,7 +868,7 @@ task automatic test_scrub();
   apb_wr(12'h028, 32'h8000_0001);
   op(23, CMD_RD_SHARED, line_of_slice(REGS_BASE + 402));
   op(24, CMD_RD_SHARED, line_of_slice(REGS_BASE + 402));
-  expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, double_line[`BZ_SET_BITS+3:4]},
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, set_of(double_line)},
              "ECC_LAST keeps the double-bit record");
   expect_reg(12'h020, 32'h0001_0002, "ECC_COUNT after a third error");
   op(25, CMD_RD_UNIQUE, single_line);
@@ -1000,7 +1000,7 @@ task automatic test_rst_apb();
   op(62, CMD_RD_SHARED, la);
   expect_grant(62, `BZ_GRANT_S, "ReadShared of the entry injected after the reset");
   expect_reg(12'h020, 32'h0000_0001, "ECC_COUNT after the injection armed during initialization");
-  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, la[`BZ_SET_BITS+3:4]}, "ECC_LAST of that injection");
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd0, 4'd0, set_of(la)}, "ECC_LAST of that injection");
   apb_wr(12'h020, 32'h0);
   apb_wr(12'h024, 32'h0);
   apb_wr(12'h028, 32'h0);
@@ -1422,7 +1422,7 @@ task automatic test_err_ecc();
     singles++;
     expect_grant(3, `BZ_GRANT_S, $sformatf("lookup of an entry with c%0d flipped", c));
     expect_reg(12'h020, {16'(doubles), 16'(singles)}, $sformatf("ECC_COUNT after c%0d", c));
-    expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd8, 4'd0, 12'(32'h900 + 32'(c))},
+    expect_reg(12'h024, {1'b1, 6'd0, 1'b0, 4'd0, 4'd8, 4'd0, 12'((32'h900 + 32'(c)) % SETS)},
                $sformatf("ECC_LAST after c%0d", c));
     op(4, CMD_RD_UNIQUE, second);
     expect_grant(4, `BZ_GRANT_E, $sformatf("ReadUnique after c%0d was corrected", c));
@@ -1446,7 +1446,7 @@ task automatic test_err_ecc();
     op(5 + p, CMD_EVICT, la);
     doubles++;
     expect_no_data(5 + p, 0, $sformatf("Evict of an entry with check bits %b flipped", mask));
-    expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, 12'(32'h920 + 32'(p))},
+    expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, 12'((32'h920 + 32'(p)) % SETS)},
                $sformatf("ECC_LAST after check bits %b", mask));
     expect_reg(12'h020, {16'(doubles), 16'(singles)}, $sformatf("ECC_COUNT after check bits %b", mask));
     irq_expect(1, "double-bit error");
