@@ -78,7 +78,7 @@ UNIT_BINS := $(SF_BUILD)/obj/Vbz_sf_tb $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/
   $(MP_DIR)/obj/Vbz_mp_tb $(DB_DIR)/obj/Vbz_db_tb $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb \
   $(IO_DIR)/obj/Vbz_io_tb
 
-test: $(UNIT_TESTS) test-top
+test: $(UNIT_TESTS) test-top test-top-layout
 
 # elaboration checks
 elab:
@@ -127,7 +127,7 @@ model:
 
 # mutants: the table is drawn once (mutants-draw) and committed before any run
 # the unmutated builds go first to fill the compiler cache
-mutants: | test-top-build $(UNIT_BINS)
+mutants: | test-top-build test-top-layout-build $(UNIT_BINS)
 	scripts/mutants.sh run
 
 mutants-draw:
@@ -163,20 +163,16 @@ gate: $(GATE_NETLIST)
 	$(VVP) -n $(BUILD)/gate/bz_gate_tb.vvp $(GATE_ARGS) | tee $(BUILD)/gate/gate.log
 	grep -q '^gate: PASS' $(BUILD)/gate/gate.log
 
-# full-size netlist in the top-level testbench, every cell replaced by its liberty function
-GATE_FULL_NETLIST ?= $(BUILD)/syn/full/results/asap7/bz_home/base/1_2_yosys.v
+# layout-size netlist in the layout-size top-level testbench, every cell replaced by its liberty function
 GATE_TOP_DIR := $(BUILD)/gate_top
 GATE_TOP_TEST ?= rs_flows
-GATE_TOP_TIMEOUT ?= 1800
-GATE_TOP_SEED = $(shell awk '$$1 == "$(GATE_TOP_TEST)" { print $$2 }' $(TOP_LIST))
+GATE_TOP_TIMEOUT ?= 3600
+GATE_TOP_SEED = $(shell awk '$$1 == "$(GATE_TOP_TEST)" { print $$2 }' $(TOP_LAYOUT_LIST))
 GATE_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 GATE_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
-GATE_TOP_VFLAGS = $(subst $(TOP_DIR)/,$(GATE_TOP_DIR)/,$(TOP_VFLAGS)) -DBZ_GATE_NETLIST
+GATE_TOP_VFLAGS = $(TOP_VFLAGS_COMMON) --Mdir $(GATE_TOP_DIR)/obj -DBZ_SIZE_LAYOUT -DBZ_GATE_NETLIST
 
-$(GATE_FULL_NETLIST):
-	$(MAKE) -C syn synth
-
-$(GATE_TOP_DIR)/bz_home_cells.v: $(GATE_FULL_NETLIST)
+$(GATE_TOP_DIR)/bz_home_cells.v: $(GATE_NETLIST)
 	mkdir -p $(GATE_TOP_DIR)
 	$(YOSYS) -q -l $(GATE_TOP_DIR)/cells.log -p "$(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  $(foreach m,$(GATE_MACROS),read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib;) \
@@ -184,16 +180,15 @@ $(GATE_TOP_DIR)/bz_home_cells.v: $(GATE_FULL_NETLIST)
 
 gate-top-build: $(GATE_TOP_DIR)/obj/Vbz_tb_top
 
+# the bound checkers attach to RTL modules, so they are left out
 $(GATE_TOP_DIR)/obj/Vbz_tb_top: $(GATE_TOP_DIR)/bz_home_cells.v $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) \
   $(TOP_VLT) dv/gate/bz_gate.vlt dv/gate/bz_gate_macros.v rtl/bz_ram_1rw.v
 	( $(VERILATOR) $(GATE_TOP_VFLAGS) $(TOP_VLT) dv/gate/bz_gate.vlt $(GATE_TOP_DIR)/bz_home_cells.v rtl/bz_ram_1rw.v \
-	  dv/gate/bz_gate_macros.v $(TOP_TB) \
-	  && cd $(GATE_TOP_DIR)/obj && awk '$(TOP_INITIAL_AWK)' *.cpp > initial.mk \
-	  && make -f Vbz_tb_top.mk -f initial.mk -j $(JOBS) ) > $(GATE_TOP_DIR)/build.log 2>&1 \
+	  dv/gate/bz_gate_macros.v $(TOP_TB) && $(call VL_MAKE,$(GATE_TOP_DIR)/obj,Vbz_tb_top) ) > $(GATE_TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GATE_TOP_DIR)/build.log; exit 1; }
 
 gate-top: gate-top-build
-	[[ -n "$(GATE_TOP_SEED)" ]] || { echo "FAIL gate-top: $(GATE_TOP_TEST) not in $(TOP_LIST)"; exit 1; }
+	[[ -n "$(GATE_TOP_SEED)" ]] || { echo "FAIL gate-top: $(GATE_TOP_TEST) not in $(TOP_LAYOUT_LIST)"; exit 1; }
 	rc=0; timeout $(GATE_TOP_TIMEOUT) $(GATE_TOP_DIR)/obj/Vbz_tb_top +TEST=$(GATE_TOP_TEST) +SEED=$(GATE_TOP_SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(GATE_TOP_SEED) > $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log 2>&1 || rc=$$?; \
 	if [[ $$rc == 0 ]] && grep -q "^TEST $(GATE_TOP_TEST) PASS" $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log; then \

@@ -7,11 +7,16 @@ TOP_TB := dv/tb/bz_tb_sb_pkg.sv dv/tb/bz_tb_cfg_pkg.sv dv/tb/bz_tb_agent.sv dv/t
   dv/tb/bz_tb_inv_chk.sv dv/tb/bz_tb_top.sv $(if $(TOP_COVER),dv/tb/bz_tb_cover.sv)
 TOP_CHK := $(wildcard dv/chk/*.sv)
 TOP_VLT := rtl/lint.vlt dv/tb/bz_tb.vlt
-TOP_VFLAGS := $(if $(TOP_COVER),--coverage-line --coverage-user) --main --exe --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
-  --unroll-count 8 -j $(JOBS) $(VL_GROUPS) --Mdir $(TOP_DIR)/obj --top-module bz_tb_top
+TOP_VFLAGS_COMMON := --main --exe --timing --assert -O2 --x-assign unique --x-initial unique $(RTL_INC) -Idv/tb -Idv/tests \
+  --unroll-count 8 -j $(JOBS) $(VL_GROUPS) --top-module bz_tb_top
+TOP_VFLAGS := $(if $(TOP_COVER),--coverage-line --coverage-user) $(TOP_VFLAGS_COMMON) --Mdir $(TOP_DIR)/obj
 TOP_TIMEOUT ?= 900
 
-.PHONY: test-top test-top-build
+# the same testbench at the layout size, with its own short list
+TOP_LAYOUT_DIR := $(BUILD)/top_layout
+TOP_LAYOUT_LIST := dv/tests/top_layout.list
+
+.PHONY: test-top test-top-build test-top-layout test-top-layout-build
 
 test-top-build: $(TOP_DIR)/obj/Vbz_tb_top
 
@@ -26,3 +31,15 @@ $(TOP_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TO
 # one line per test in list order, then the totals; JOBS tests run at once
 test-top: test-top-build
 	@scripts/top_tests.sh $(TOP_DIR)/obj/Vbz_tb_top $(TOP_LIST) $(TOP_KNOWN) $(TOP_DIR) $(JOBS) $(TOP_TIMEOUT)
+
+test-top-layout-build: $(TOP_LAYOUT_DIR)/obj/Vbz_tb_top
+
+$(TOP_LAYOUT_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TOP_CHK) $(TOP_VLT) $(RTL_F) $(LAYOUT_F) \
+  $(wildcard rtl/*.v rtl/include/*.vh)
+	mkdir -p $(TOP_LAYOUT_DIR)
+	( $(VERILATOR) $(TOP_VFLAGS_COMMON) --Mdir $(TOP_LAYOUT_DIR)/obj $(TOP_VLT) -f $(LAYOUT_F) $(TOP_CHK) $(TOP_TB) \
+	  && $(call VL_MAKE,$(TOP_LAYOUT_DIR)/obj,Vbz_tb_top) ) > $(TOP_LAYOUT_DIR)/build.log 2>&1 \
+	  || { tail -40 $(TOP_LAYOUT_DIR)/build.log; exit 1; }
+
+test-top-layout: test-top-layout-build
+	@scripts/top_tests.sh $(TOP_LAYOUT_DIR)/obj/Vbz_tb_top $(TOP_LAYOUT_LIST) $(TOP_KNOWN) $(TOP_LAYOUT_DIR) $(JOBS) $(TOP_TIMEOUT)
