@@ -3,20 +3,20 @@
 MUTANT_LIST ?= dv/mutant.list
 MUTANT_FIRST ?= 0
 
-.PHONY: test-top-mutant
+.PHONY: test-top-mutant test-top-layout-mutant
 
 # A wall-clock time-out and a simulator crash are printed as TIMEOUT and CRASH, apart from
 # FAIL, because neither counts as a kill. The cycle watchdog of the testbench ends in FAIL.
-test-top-mutant:
-	$(MAKE) test-top-build
+# $(call MUTANT_RUN,build directory)
+define MUTANT_RUN
 	@pass=0; fail=0; other=0; \
 	while read -r t seed; do \
 	  case "$$t" in ''|\#*) continue ;; esac; \
 	  if grep -q "^$$t " $(TOP_KNOWN); then \
 	    echo "ERROR $$t is a known issue and cannot judge a mutant"; other=$$((other + 1)); continue; \
 	  fi; \
-	  log=$(TOP_DIR)/$$t.log; rc=0; \
-	  timeout $(TOP_TIMEOUT) $(TOP_DIR)/obj/Vbz_tb_top +TEST=$$t +SEED=$$seed +verilator+rand+reset+2 \
+	  log=$(1)/$$t.log; rc=0; \
+	  timeout $(TOP_TIMEOUT) $(1)/obj/Vbz_tb_top +TEST=$$t +SEED=$$seed +verilator+rand+reset+2 \
 	    +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^TEST $$t PASS" $$log; then \
 	    echo "PASS $$t"; pass=$$((pass + 1)); \
@@ -31,3 +31,13 @@ test-top-mutant:
 	done < $(MUTANT_LIST); \
 	echo "$$pass passed, $$fail failed, $$other neither"; \
 	test $$fail -eq 0 -a $$other -eq 0
+endef
+
+test-top-mutant:
+	$(MAKE) test-top-build
+	$(call MUTANT_RUN,$(TOP_DIR))
+
+# the same at the layout size, for rows that only the layout size shows
+test-top-layout-mutant:
+	$(MAKE) test-top-layout-build
+	$(call MUTANT_RUN,$(TOP_LAYOUT_DIR))

@@ -172,22 +172,24 @@ judge_one() {
     return
   fi
 
-  # a top-level row may name its tests after a colon, and only those run
-  local target=${tst%%:*} names="" args=() t seed
+  # a top-level row may name its tests after a colon, and only those run, with their seeds from the
+  # list of the build that the target names
+  local target=${tst%%:*} names="" args=() t seed list=dv/tests/top.list
   [[ $tst == *:* ]] && names=${tst#*:}
+  [[ $target == test-top-layout-mutant ]] && list=dv/tests/top_layout.list
   if [[ -n $names ]]; then
     : >"$dir/tests.list"
     for t in ${names//,/ }; do
-      seed=$(awk -v t="$t" '$1 == t { print $2 }' dv/tests/top.list)
+      seed=$(awk -v t="$t" '$1 == t { print $2 }' "$list")
       if [[ -z $seed ]]; then
-        echo "$id ERROR test $t is not in dv/tests/top.list"
+        echo "$id ERROR test $t is not in $list"
         return
       fi
       echo "$t $seed" >>"$dir/tests.list"
     done
     args+=(MUTANT_LIST="$dir/tests.list")
   fi
-  [[ $target == test-top-mutant ]] && args+=(MUTANT_FIRST=1)
+  [[ $target == test-top*-mutant ]] && args+=(MUTANT_FIRST=1)
 
   # Only a failing test or a failed bound assertion kills a row. A wall-clock time-out (TIMEOUT), a
   # crash (CRASH) or a build error is an error of the run, also where earlier tests of a unit run passed.
@@ -200,7 +202,7 @@ judge_one() {
     else
       echo "$id SURVIVED $unit $f:$at ($tst, $((SECONDS - start)) s)"
     fi
-  elif [[ $target == test-top-mutant ]]; then
+  elif [[ $target == test-top*-mutant ]]; then
     if grep -q '^FAIL ' "$dir/log"; then
       echo "$id killed $unit $f:$at by $(grep -m1 '^FAIL ' "$dir/log" | cut -d' ' -f2) ($((SECONDS - start)) s)"
     else
