@@ -1138,6 +1138,56 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - planned
 
+Layout size
+-----------
+
+``make test-top-layout`` builds the top-level testbench a second time at the
+layout size (``BZ_SIZE_LAYOUT``: 16 trackers, 5-bit HIDs, 256 filter sets in
+one bank) and runs the short list ``dv/tests/top_layout.list``, with each test
+on its seed of ``dv/tests/top.list``. ``make test`` runs it beside the
+full-size list. The reference model, the invariant checker, the memory model
+and the tests take the tracker count, HID width and set count from
+``rtl/include/bz_defs.vh``. A test names a set by its full-size number, and
+``line_in_set`` takes that number modulo the set count, so set 0x510 is set
+0x10 at the layout size. The list catches faults that only the layout size
+shows, such as row M05 of ``dv/mutants.tsv``, which sets bits 6:5 of the
+zero-extended HID of every snoop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 10
+
+   * - test
+     - what the layout size adds
+     - status
+   * - ``rs_flows``, ``ru_flows``, ``wb_evict_flows``
+     - read, invalidation and write-back flows with 5-bit HIDs in the 7-bit
+       flit fields
+     - in the suite
+   * - ``fwd_copy_home``, ``dr13_wbb_surrender``
+     - forwarding from an owner and a chain behind a write-back buffer
+     - in the suite
+   * - ``recall_victim``, ``atomic_recall``
+     - victim choice and recall in a 256-set filter, and an atomic meeting a
+       victim recall
+     - in the suite
+   * - ``dr05_rand_few_sets``
+     - random traffic on two sets of the one bank
+     - in the suite
+   * - ``dr02_all_trackers_same_line``, ``tgt_fairness``
+     - 64 agents on one line with 16 trackers, served in acceptance order
+     - in the suite
+   * - ``io_read_flows``
+     - I/O reads with tracker HIDs as AXI IDs of 5 bits
+     - in the suite
+   * - ``ctrl_regs``
+     - CONFIG with SET_BITS 8, TRK_BITS 4 and LAYOUT 1
+     - in the suite
+
+The throughput tests (``tgt_throughput``, ``tgt_throughput_scrub``,
+``drain_stream`` and ``scrub_stream``) are left out, because their 0.45 lines
+per cycle needs the 64 trackers of the full size.
+
 Coverage
 --------
 
