@@ -297,9 +297,11 @@ On commit 2749677, with the netlist of ``make synth-layout`` on commit 88ed692
 (before the atomic unit was rewritten), ``make gate`` printed ``gate: PASS, 19
 control outputs (17 unknown before reset) known in every cycle from reset to
 edge 601, reset 1 cycles, first credit at edge 257``. ``make synth-layout`` and
-``make gate`` on commit 0704e9c, whose RTL is that of this tree, gave a netlist
-of 157,738 cells (4,139 in the atomic unit) and printed the same line. Compiling the netlist
-took about 2 minutes and the run about 2 minutes. The check was also seen to
+``make gate`` on commit 0704e9c gave a netlist of 157,738 cells (4,139 in the
+atomic unit) and printed the same line. ``make synth-layout`` on commit 305f140
+gave 159,279 cells in 1,278 s with ``CORES=2``, and ``make gate`` on that
+netlist printed the same line again, after 151 s for the compile and the run
+together. The check was also seen to
 fail on an X forced onto ``s_apb_pready`` for one cycle, in a run of the same
 testbench on the RTL that is not part of the target.
 
