@@ -1454,7 +1454,9 @@ The test column names the make target that judges a row. A top-level row names
 the top-level tests that catch it after a colon. Its run builds the testbench
 once with the flags of ``make test-top`` and runs only those tests, up to the
 first failure (``make test-top-mutant``, which runs the 14 short tests of
-``dv/mutant.list`` when no tests are named). A row marked ``eqy`` is judged by
+``dv/mutant.list`` when no tests are named). A row named
+``make test-top-layout-mutant`` does the same with the layout-size build and
+takes the seeds of its tests from ``dv/tests/top_layout.list``. A row marked ``eqy`` is judged by
 an eqy proof of its module at full size against the unmutated module
 (``formal/eqy/mutant.eqy.in``), and a proof that fails or runs past
 ``EQY_TIMEOUT`` (900 seconds) is an error. Only a failing test or a failed
@@ -1480,14 +1482,19 @@ drain or scrub can start before the filter initialization ends, so no lookup
 waits on them. The tracker alone is not equivalent with that reset value, so
 eqy cannot prove the row.
 
-Three rows are proved equivalent by eqy. M05 and M12 set defaults in the snoop
-generator that the next lines overwrite in full at full size. At layout size
-the tracker HID has 5 bits, so M05 would set bits 6:5 of the HID of every
-snoop, which the interface specification requires to be zero. No top-level
-test runs at layout size, so this difference is not tested. M46 changes the simulation-only random fill of the
+Two rows are proved equivalent by eqy. M12 sets a default in the snoop
+generator that the next lines overwrite in full. M46 changes the simulation-only random fill of the
 RAM model, and its extra pass writes a row out of range that is discarded, so
 only the order of later random numbers changes and ``test-sf`` passes. eqy
 reads the module as synthesis does and proves it equivalent.
+
+M05 sets the default of the snoop HID in the snoop generator to all ones. The
+next lines overwrite it in full at full size, but at layout size the tracker
+HID has 5 bits, so bits 6:5 of the HID of every snoop stay set, which the
+interface specification requires to be zero. The row is therefore judged at
+layout size (``make test-top-layout-mutant``), where ``rs_flows`` kills it
+through the reference model (a SnpFwdShared carrying HID 96). Applied to a
+copy of the tree, it failed every test of ``dv/tests/top_layout.list``.
 
 Two rows are killed by checks written for them. M31 raises the miss event in
 reset, and the filter unit test checks that no lookup event is raised before
