@@ -1465,7 +1465,7 @@ task automatic test_err_ecc();
   op(21, CMD_RD_SHARED, line_of_slice(REGS_BASE + 1001));
   singles++;
   expect_reg(12'h020, {16'(doubles), 16'(singles)}, "ECC_COUNT after the delayed injection");
-  expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, 12'(32'h920 + 32'd3)},
+  expect_reg(12'h024, {1'b1, 6'd0, 1'b1, 4'd0, 4'd0, 4'd0, 12'((32'h920 + 32'd3) % SETS)},
              "ECC_LAST keeps the double-bit record");
 
   // traffic after the fatal interrupt, with the status still set
