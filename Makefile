@@ -180,11 +180,12 @@ $(GATE_TOP_DIR)/bz_home_cells.v: $(GATE_NETLIST)
 
 gate-top-build: $(GATE_TOP_DIR)/obj/Vbz_tb_top
 
-# the bound checkers attach to RTL modules, so they are left out
+# The bound checkers attach to RTL modules, so they are left out. The flattened netlist gives about
+# 170 MB of C++, whose first fifth took 20 minutes at -Os with two jobs, so every file is compiled at -O0.
 $(GATE_TOP_DIR)/obj/Vbz_tb_top: $(GATE_TOP_DIR)/bz_home_cells.v $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.svh) \
   $(TOP_VLT) dv/gate/bz_gate.vlt dv/gate/bz_gate_macros.v rtl/bz_ram_1rw.v
 	( $(VERILATOR) $(GATE_TOP_VFLAGS) $(TOP_VLT) dv/gate/bz_gate.vlt $(GATE_TOP_DIR)/bz_home_cells.v rtl/bz_ram_1rw.v \
-	  dv/gate/bz_gate_macros.v $(TOP_TB) && $(call VL_MAKE,$(GATE_TOP_DIR)/obj,Vbz_tb_top) ) > $(GATE_TOP_DIR)/build.log 2>&1 \
+	  dv/gate/bz_gate_macros.v $(TOP_TB) && $(call VL_MAKE,$(GATE_TOP_DIR)/obj,Vbz_tb_top,OPT_FAST=-O0) ) > $(GATE_TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GATE_TOP_DIR)/build.log; exit 1; }
 
 gate-top: gate-top-build

@@ -314,22 +314,51 @@ together. The check was also seen to
 fail on an X forced onto ``s_apb_pready`` for one cycle, in a run of the same
 testbench on the RTL that is not part of the target.
 
-Full-size netlist in the top-level testbench
---------------------------------------------
+Layout-size netlist in the top-level testbench
+----------------------------------------------
 
-The top-level testbench is built at full size only, so the layout-size netlist
-cannot run a top-level test. ``make gate-top`` takes the full-size netlist of
-``make synth`` instead, replaces every cell by the function of its TT liberty
-model and flattens it with Yosys, and builds the top-level testbench around it
-with the macro stand-ins above and without the bound checkers, which attach to
-RTL modules. It then runs one test (``GATE_TOP_TEST``, ``rs_flows`` by default)
-on its seed from ``dv/tests/top.list``. The filter back door of the drain
-tests reads RAM wrappers that the netlist does not keep, so those tests fail
-in this build.
+``make gate-top`` runs one top-level test on the layout-size netlist of
+``make synth-layout``, the netlist that ``make gate`` simulates. Yosys
+replaces every cell by the function of its TT liberty model and flattens the
+netlist (``build/gate_top/bz_home_cells.v``), and Verilator builds the
+layout-size top-level testbench (``make test-top-layout``) around it with the
+macro stand-ins above. The bound checkers are left out, because they attach to
+RTL modules, so the run is judged by the reference model, the scoreboard and
+the invariant checker of the testbench. The test is ``GATE_TOP_TEST``
+(``rs_flows`` by default) on its seed from ``dv/tests/top_layout.list``. The
+filter back door of the drain and protocol tests reads RAM wrappers that the
+netlist does not keep, so those tests fail in this build.
 
-``make gate-top`` has not been run. Only its first two steps were tried, on the
-layout-size netlist: the cell replacement and flattening took about 4 minutes,
-and a Verilator lint of the flattened netlist alone passed after 1,157 s of
-wall time (324 s of CPU on a loaded machine) with 5.4 GB of memory. The
-full-size netlist is about 1.6 times larger, so the build did not fit in the
-time left, and a run of ``make synth`` for its netlist was stopped unfinished.
+The netlist was that of ``make synth-layout`` on commit 305f140, from before
+the renaming of signal names in commit 3fdd9b1, and the testbench that of
+commit 3729eb9. ``make gate-top`` printed ``PASS gate-top rs_flows``. The
+steps took the times below on the 8-core machine at a load average of 25 to 33.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - step
+     - result
+   * - cell replacement and flattening (Yosys)
+     - 344 s, a 69 MB netlist
+   * - Verilator
+     - 671 s wall, 542 s of CPU on two threads, 5.8 GB, 139 C++ files of
+       167 MB
+   * - C++ compile, two jobs
+     - 36 files (36 MB) at ``-Os`` in about 21 minutes, not counting a
+       23-minute pause for other builds, then the other 103 at ``-O0`` in
+       744 s over two runs
+   * - ``rs_flows``, seed 1
+     - PASS after 1,006 cycles, 3.5 s, 27 MB
+
+The compile was started at ``-Os``, and at that rate the other 132 MB would
+have needed about 75 more minutes, so it was stopped and finished at ``-O0``,
+which the target now uses for every file. The first ``-O0`` run stopped after
+346 s on the precompiled header built at ``-Os``, and the second, with that
+header rebuilt, took 398 s. A build of ``make gate-top`` at ``-O0`` from the
+start has not been timed. The same binary ran the 12 tests of
+``dv/tests/top_layout.list`` outside the target (``scripts/top_tests.sh``).
+Eleven passed, ``tgt_fairness`` with the same longest wait as the RTL (3,019
+cycles) and ``dr05_rand_few_sets`` (12,172 cycles) in 112 s, and
+``recall_victim`` failed at its filter back door.
