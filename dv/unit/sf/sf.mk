@@ -1,7 +1,7 @@
 # filter pipeline unit tests
 SF_BUILD := $(BUILD)/sf
 SF_RTL := rtl/bz_ram_1rw.v $(wildcard rtl/bz_sf_*.v)
-SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/chk/bz_sf_walk_chk.sv dv/unit/sf/bz_sf_tb.sv
+SF_TB := dv/chk/bz_sf_pipe_chk.sv dv/chk/bz_sf_walk_chk.sv dv/chk/bz_sf_update_prop_chk.sv dv/unit/sf/bz_sf_tb.sv
 SF_SEED ?= 1
 SF_TIMEOUT ?= 900
 # the testbench model makes one large C++ file: split it and compile without optimization

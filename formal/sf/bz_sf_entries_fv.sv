@@ -1,0 +1,258 @@
+`include "bz_defs.vh"
+
+module bz_sf_entries_fv (
+    input wire                   clk,
+    input wire                   access,
+    input wire                   ok,
+    input wire                   fix,
+    input wire [ `BZ_SFOP_W-1:0] op,
+    input wire [   `BZ_OP_W-1:0] req_op,
+    input wire [ `BZ_KIND_W-1:0] kind,
+    input wire [`BZ_AGENT_W-1:0] agent,
+    input wire                   drained,
+    input wire [ `BZ_GROUPS-1:0] mask,
+    input wire [  `BZ_TAG_W-1:0] tag,
+    input wire [  `BZ_ECC_W-1:0] tag_check,
+    input wire [  `BZ_ECC_W-1:0] inj_mask,
+    input wire [`BZ_SF_WAYS-1:0] busy
+);
+
+  localparam WAYS = `BZ_SF_WAYS;
+  localparam WAY_W = `BZ_WAY_W;
+  localparam ENT_W = `BZ_ENT_W;
+  localparam ROW_W = `BZ_ROW_W;
+  localparam TAG_W = `BZ_TAG_W;
+  localparam ST_W = `BZ_ST_W;
+  localparam SHR_W = `BZ_SHR_W;
+  localparam AGENT_W = `BZ_AGENT_W;
+  localparam ST_LSB = SHR_W;
+  localparam TAG_LSB = SHR_W + ST_W;
+
+  // sharer field as the filter states define it
+  function entry_formed;
+    input [ST_W-1:0] state;
+    input [SHR_W-1:0] shr;
+    begin
+      case (state)
+        `BZ_ST_INV: entry_formed = (shr == {SHR_W{1'b0}});
+        `BZ_ST_UNIQUE: entry_formed = (shr[SHR_W-1:AGENT_W] == {(SHR_W - AGENT_W) {1'b0}});
+        `BZ_ST_PTR:
+        entry_formed = (shr[SHR_W-1:`BZ_SHR_PTR1_V+1] == {(SHR_W - `BZ_SHR_PTR1_V - 1) {1'b0}}) &&
+            (shr[`BZ_SHR_PTR1_V] ? (shr[`BZ_SHR_PTR1] != shr[`BZ_SHR_PTR0]) :
+                                   (shr[`BZ_SHR_PTR1] == {AGENT_W{1'b0}}));
+        default: entry_formed = !shr[SHR_W-1] && (shr[`BZ_SHR_VEC] != {`BZ_GROUPS{1'b0}});
+      endcase
+    end
+  endfunction
+
+  function entry_names;
+    input [ST_W-1:0] state;
+    input [SHR_W-1:0] shr;
+    input [AGENT_W-1:0] who;
+    begin
+      case (state)
+        `BZ_ST_INV: entry_names = 1'b0;
+        `BZ_ST_UNIQUE: entry_names = (shr[`BZ_SHR_PTR0] == who);
+        `BZ_ST_PTR:
+        entry_names = (shr[`BZ_SHR_PTR0] == who) || (shr[`BZ_SHR_PTR1_V] && (shr[`BZ_SHR_PTR1] == who));
+        default: entry_names = shr[who[AGENT_W-1-:`BZ_GROUP_W]];
+      endcase
+    end
+  endfunction
+
+  reg rst_n = 1'b0;
+  always @(posedge clk) rst_n <= 1'b1;
+
+  // the row of one set, all Invalid with zero check bits after the init walk
+  reg [ROW_W-1:0] row_reg;
+
+  // accesses to a set are applied one at a time, so each compares with the row left by the last
+  wire [WAYS-1:0] hit;
+  wire [WAYS*`BZ_ECC_W-1:0] syndrome;
+  wire [`BZ_RCL_N-1:0] rcl_match;
+
+  bz_sf_compare u_compare (
+      .entries  (row_reg[WAYS*ENT_W-1:0]),
+      .tag      (tag),
+      .sla      ({`BZ_SLA_W{1'b0}}),
+      .rcl_valid({`BZ_RCL_N{1'b0}}),
+      .rcl_sla  ({(`BZ_RCL_N * `BZ_SLA_W) {1'b0}}),
+      .hit      (hit),
+      .syndrome (syndrome),
+      .rcl_match(rcl_match)
+  );
+
+  // hit way and entry as the pipeline selects them
+  reg [WAY_W-1:0] hit_way;
+  reg [ST_W+SHR_W-1:0] hit_entry;
+  integer h;
+  always @* begin
+    hit_way   = {WAY_W{1'b0}};
+    hit_entry = {(ST_W + SHR_W) {1'b0}};
+    for (h = WAYS - 1; h >= 0; h = h - 1) begin
+      if (hit[h]) hit_way = h;
+    end
+    for (h = 0; h < WAYS; h = h + 1) begin
+      hit_entry = hit_entry | (row_reg[h*ENT_W+:ST_W+SHR_W] & {(ST_W + SHR_W) {hit[h]}});
+    end
+  end
+
+  wire hit_any = |hit;
+
+  wire [`BZ_ACT_W-1:0] act;
+  wire [`BZ_GRANT_W-1:0] grant;
+  wire [`BZ_SNPCNT_W-1:0] snp_cnt;
+  wire [ST_W-1:0] new_state;
+  wire [SHR_W-1:0] new_shr;
+  wire [ST_W-1:0] out_state;
+  wire [SHR_W-1:0] out_shr;
+  wire keep;
+  wire touch;
+  wire write;
+
+  bz_sf_decide u_decide (
+      .op       (op),
+      .req_op   (req_op),
+      .kind     (kind),
+      .agent    (agent),
+      .drained  (drained),
+      .mask     (mask),
+      .hit      (hit_any),
+      .state    (hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV),
+      .shr      (hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}}),
+      .act      (act),
+      .grant    (grant),
+      .snp_cnt  (snp_cnt),
+      .new_state(new_state),
+      .new_shr  (new_shr),
+      .out_state(out_state),
+      .out_shr  (out_shr),
+      .keep     (keep),
+      .touch    (touch),
+      .write    (write)
+  );
+
+  wire alloc = access && ok && !hit_any && keep;
+  wire [ROW_W-1:0] row_out;
+  wire [WAY_W-1:0] way;
+  wire way_found;
+  wire victim_valid;
+  wire [TAG_W-1:0] victim_tag;
+  wire [ST_W-1:0] victim_state;
+  wire [SHR_W-1:0] victim_shr;
+
+  bz_sf_update u_update (
+      .row_in      (row_reg),
+      .fix         (access && fix),
+      .hit         (hit_any),
+      .hit_way     (hit_way),
+      .alloc       (alloc),
+      .touch       (access && ok && touch),
+      .tag         (tag),
+      .tag_check   (tag_check),
+      .new_state   (new_state),
+      .new_shr     (new_shr),
+      .inj_mask    (inj_mask),
+      .busy        (busy),
+      .row_out     (row_out),
+      .way         (way),
+      .way_found   (way_found),
+      .victim_valid(victim_valid),
+      .victim_tag  (victim_tag),
+      .victim_state(victim_state),
+      .victim_shr  (victim_shr)
+  );
+
+  // the row is written when the access corrects it, hits or allocates
+  wire wr = access && (fix || (ok && write));
+
+  always @(posedge clk) begin
+    if (!rst_n) row_reg <= {ROW_W{1'b0}};
+    else if (wr) row_reg <= row_out;
+  end
+
+  // an access with an ECC error is retried, and a miss goes ahead only with a way certain for it
+  always @* begin
+    if (rst_n) begin
+      if (access && fix) assume (!ok);
+      if (alloc) assume (way_found);
+    end
+  end
+
+  // entries of the written row and of the stored row
+  reg [ST_W-1:0] out_st[0:WAYS-1];
+  reg [SHR_W-1:0] out_sh[0:WAYS-1];
+  reg [TAG_W-1:0] out_tag[0:WAYS-1];
+  reg [ST_W-1:0] reg_st[0:WAYS-1];
+  reg [SHR_W-1:0] reg_sh[0:WAYS-1];
+  reg [TAG_W-1:0] reg_tag[0:WAYS-1];
+  reg out_alone;
+  reg out_formed;
+  reg out_duplicate;
+  reg [WAY_W:0] out_count;
+  reg out_at_way;
+  reg out_names;
+  reg reg_formed;
+  reg reg_duplicate;
+  integer a;
+  integer b;
+  always @* begin
+    out_alone = 1'b1;
+    out_formed = 1'b1;
+    out_duplicate = 1'b0;
+    out_count = {(WAY_W + 1) {1'b0}};
+    out_at_way = 1'b0;
+    out_names = 1'b0;
+    reg_formed = 1'b1;
+    reg_duplicate = 1'b0;
+    for (a = 0; a < WAYS; a = a + 1) begin
+      out_st[a]  = row_out[a*ENT_W+ST_LSB+:ST_W];
+      out_sh[a]  = row_out[a*ENT_W+:SHR_W];
+      out_tag[a] = row_out[a*ENT_W+TAG_LSB+:TAG_W];
+      reg_st[a]  = row_reg[a*ENT_W+ST_LSB+:ST_W];
+      reg_sh[a]  = row_reg[a*ENT_W+:SHR_W];
+      reg_tag[a] = row_reg[a*ENT_W+TAG_LSB+:TAG_W];
+    end
+    for (a = 0; a < WAYS; a = a + 1) begin
+      if (out_st[a] == `BZ_ST_UNIQUE && out_sh[a][SHR_W-1:AGENT_W] != {(SHR_W - AGENT_W) {1'b0}})
+        out_alone = 1'b0;
+      if (!entry_formed(out_st[a], out_sh[a])) out_formed = 1'b0;
+      if (!entry_formed(reg_st[a], reg_sh[a])) reg_formed = 1'b0;
+      if (out_st[a] != `BZ_ST_INV && out_tag[a] == tag) begin
+        out_count = out_count + 1'b1;
+        if (way == a) out_at_way = 1'b1;
+        if (entry_names(out_st[a], out_sh[a], agent)) out_names = 1'b1;
+      end
+      for (b = a + 1; b < WAYS; b = b + 1) begin
+        if (out_st[a] != `BZ_ST_INV && out_st[b] != `BZ_ST_INV && out_tag[a] == out_tag[b])
+          out_duplicate = 1'b1;
+        if (reg_st[a] != `BZ_ST_INV && reg_st[b] != `BZ_ST_INV && reg_tag[a] == reg_tag[b])
+          reg_duplicate = 1'b1;
+      end
+    end
+  end
+
+  // a read for a copy by an agent
+  wire copy_read = access && ok && (op == `BZ_SFOP_LOOKUP) && !drained && (kind == `BZ_KIND_AGENT) &&
+      ((req_op == `BZ_OP_RD_SHARED) || (req_op == `BZ_OP_RD_UNIQUE) || (req_op == `BZ_OP_UPGRADE));
+
+  // properties of every row written
+  always @* begin
+    if (rst_n && wr) begin
+      owner_alone : assert (out_alone);
+      sharers_well_formed : assert (out_formed);
+      no_duplicate_line : assert (!out_duplicate);
+      alloc_one_entry : assert (!alloc || (out_count == 1 && out_at_way));
+      requester_covered : assert (!copy_read || out_names);
+    end
+  end
+
+  // inductive strengthening: the stored row obeys the same rules
+  always @* begin
+    if (rst_n) begin
+      assert (reg_formed);
+      assert (!reg_duplicate);
+    end
+  end
+
+endmodule
