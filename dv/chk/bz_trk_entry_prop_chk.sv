@@ -1,0 +1,169 @@
+`include "bz_defs.vh"
+
+module bz_trk_entry_prop_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    alloc,
+    input logic                    vld,
+    input logic                    lk_fly,
+    input logic                    lk_rm,
+    input logic                    f3_sel,
+    input logic                    f3_ok,
+    input logic [   `BZ_ACT_W-1:0] f3_act,
+    input logic [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input logic [  `BZ_KIND_W-1:0] kind,
+    input logic [`BZ_SNPCNT_W-1:0] acks,
+    input logic                    evt_sel,
+    input logic                    evt_ack,
+    input logic                    exp_snp,
+    input logic                    exp_ack,
+    input logic [            10:0] requests,
+    input logic [            10:0] grants,
+    input logic                    gnt_spec,
+    input logic                    tdb_sent,
+    input logic                    db_v,
+    input logic                    tdb_done,
+    input logic                    rd_done_sel,
+    input logic                    rd_pend,
+    input logic                    wr_acc_sel,
+    input logic                    wacc_pend,
+    input logic                    ats_done,
+    input logic                    ats_sent,
+    input logic                    aex_done,
+    input logic                    aex_pend,
+    input logic                    gnt_book,
+    input logic                    spec_rel,
+    input logic                    rsp_need,
+    input logic                    rb_done,
+    input logic                    way_v
+);
+
+  localparam int CNT_W = `BZ_SNPCNT_W;
+
+  // snoops sent and CompAck owed by the lookup result, from the snoop and CompAck rules
+  logic             act_one;
+  logic             act_count;
+  logic [CNT_W-1:0] snoops;
+  logic             comp_ack;
+  logic             result;
+  logic             release_grant;
+  logic             finish;
+  logic             line_use;
+
+  assign act_one = f3_act == `BZ_ACT_FWD || f3_act == `BZ_ACT_COPY;
+  assign act_count = f3_act == `BZ_ACT_INV_RD || f3_act == `BZ_ACT_INV_COMP ||
+      f3_act == `BZ_ACT_INV_WR || f3_act == `BZ_ACT_RECALL_RD || f3_act == `BZ_ACT_DRAIN;
+  assign snoops = act_one ? CNT_W'(1) : act_count ? f3_snp_cnt : '0;
+  assign comp_ack = kind == `BZ_KIND_AGENT &&
+      (f3_act == `BZ_ACT_RD || f3_act == `BZ_ACT_FWD || f3_act == `BZ_ACT_INV_RD ||
+       f3_act == `BZ_ACT_INV_COMP || f3_act == `BZ_ACT_RECALL_RD);
+  assign result = f3_sel && !lk_rm && f3_ok;
+  assign release_grant = gnt_book && !spec_rel;
+  assign finish = release_grant && !rsp_need;
+  // lookup, data-buffer line, snoop job, memory read, read-out, memory write and atomic requests,
+  // or a held way
+  assign line_use = |requests[8:1] || way_v;
+
+  logic [CNT_W-1:0] sent;
+  logic [CNT_W-1:0] owed;
+  logic             ack_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish) begin
+      sent     <= '0;
+      owed     <= '0;
+      ack_owed <= 1'b0;
+    end else begin
+      if (result) begin
+        sent     <= snoops;
+        owed     <= snoops;
+        ack_owed <= comp_ack;
+      end else if (evt_sel && !evt_ack) begin
+        owed <= owed - 1'b1;
+      end
+      if (evt_sel && evt_ack) ack_owed <= 1'b0;
+    end
+  end
+
+  // what the entry proof takes from the tracker and its neighbours
+  a_env_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !vld);
+  a_env_result_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) f3_sel |-> vld && lk_fly);
+  a_env_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (grants & ~requests) == '0);
+  a_env_spec_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_spec |-> lk_fly && !tdb_sent && !db_v);
+  a_env_event_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_sel |-> (evt_ack ? exp_ack : exp_snp));
+  a_env_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!tdb_done || tdb_sent) && (!rd_done_sel || rd_pend) && (!wr_acc_sel || wacc_pend) &&
+          (!ats_done || ats_sent) && (!aex_done || aex_pend));
+
+  // properties of the acknowledgement proof
+  a_ack_count_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) acks <= sent);
+  a_ack_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) acks == owed);
+  a_release_acks_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) release_grant |-> owed == '0);
+  a_release_comp_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) release_grant |-> !ack_owed);
+  a_line_use_ends_at_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_done |-> !line_use);
+
+endmodule
+
+// the action and snoop count of a lookup result are shared by all entries of the tracker
+bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc(alloc),
+    .vld(vld_reg),
+    .lk_fly(lk_fly_reg),
+    .lk_rm(lk_rm_reg),
+    .f3_sel(f3_sel),
+    .f3_ok(f3_ok),
+    .f3_act(bz_tracker.f3_act),
+    .f3_snp_cnt(bz_tracker.f3_snp_cnt),
+    .kind(kind_reg),
+    .acks(acks_reg),
+    .evt_sel(evt_sel),
+    .evt_ack(evt_ack),
+    .exp_snp(exp_snp),
+    .exp_ack(exp_ack),
+    .requests({
+      rq_book, rq_ares, rq_lk, rq_tdb, rq_job, rq_rd, rq_tro, rq_twr, rq_ats, rq_aex, rq_rsp
+    }),
+    .grants({
+      gnt_book,
+      gnt_ares,
+      gnt_lk,
+      gnt_tdb,
+      gnt_job,
+      gnt_rd,
+      gnt_tro,
+      gnt_twr,
+      gnt_ats,
+      gnt_aex,
+      gnt_rsp
+    }),
+    .gnt_spec(gnt_spec),
+    .tdb_sent(tdb_sent_reg),
+    .db_v(db_v_reg),
+    .tdb_done(tdb_done),
+    .rd_done_sel(rd_done_sel),
+    .rd_pend(rd_pend_reg),
+    .wr_acc_sel(wr_acc_sel),
+    .wacc_pend(wacc_pend_reg),
+    .ats_done(ats_done),
+    .ats_sent(ats_sent_reg),
+    .aex_done(aex_done),
+    .aex_pend(aex_pend_reg),
+    .gnt_book(gnt_book),
+    .spec_rel(spec_rel_reg),
+    .rsp_need(rsp_need_reg),
+    .rb_done(rb_done_reg),
+    .way_v(way_v_reg)
+);
