@@ -165,7 +165,9 @@ Unit, formal and model runs
      - SymbiYosys proofs of request-buffer order and bounded dispatch,
        memory-port write accounting, W order and same-line read order,
        data-buffer line accounting, I/O write and read order and the R beats
-       of an I/O burst, listed under Formal proofs (``make formal-rb`` runs the request-buffer proof alone)
+       of an I/O burst, filter entry ownership and coverage, and the
+       tracker's acknowledgement count, completion and line release, listed
+       under Formal proofs (``make formal-rb`` runs the request-buffer proof alone)
      - not applicable
      - in the suite
    * - ``make model`` (bz_msg, bz_msg_4agent)
@@ -267,6 +269,23 @@ so they hold for every write, burst and data value.
      - a ready command names a busy slot without a decode error that is not
        yet ready, the data buffer returns each read in the next cycle
      - k-induction, depth 3, bitwuzla
+   * - ``bz_sf_entries``
+     - ``bz_sf_compare``, ``bz_sf_decide`` and ``bz_sf_update`` on the row of
+       one set, 4 ways, 3-bit tags
+     - accesses to the set are applied one at a time to its newest row, an
+       access with an ECC error is retried and never goes ahead, a miss goes
+       ahead only with a way available for it, and lookups, busy ways and
+       the other outcomes are free
+     - k-induction, depth 6, yices
+   * - ``bz_trk_acks``
+     - ``bz_trk_entry`` and ``bz_trk_issue``, one entry at the shipped size
+     - a free entry is allocated with the allocation terms the tracker
+       decodes, the filter answers only a lookup in flight, the port arbiters
+       grant only requesting entries, a speculative line reservation goes to
+       an entry with its lookup in flight and no line, the response collector
+       passes a SnpResp or CompAck only to an entry that expects one, and
+       each completion report answers a request the entry has made
+     - k-induction, depth 6, yices
 
 .. list-table::
    :header-rows: 1
@@ -370,10 +389,43 @@ so they hold for every write, burst and data value.
      - beat k of a served burst carries the half-line of the burst's line that
        holds its k-th address, INCR or wrapping, as the wrapper computes it
        apart from ``bz_io_port_beat``
+   * - ``owner_alone``
+     - ``bz_sf_entries``
+     - a Unique entry of a written row names its owner and no other holder
+   * - ``sharers_well_formed``
+     - ``bz_sf_entries``
+     - every entry of a written row has the sharer field of its state, with
+       unused bits zero, a second pointer only when valid and unlike the
+       first, and a coarse vector with a group marked
+   * - ``no_duplicate_line``
+     - ``bz_sf_entries``
+     - no line has two valid entries in a written row
+   * - ``alloc_one_entry``
+     - ``bz_sf_entries``
+     - a miss granted a way leaves exactly one entry for its line, in that way
+   * - ``requester_covered``
+     - ``bz_sf_entries``
+     - a ReadShared, ReadUnique or Upgrade of an agent leaves the entry of its
+       line naming the requester
+   * - ``ack_count_no_wrap``, ``ack_count_exact``
+     - ``bz_trk_acks``
+     - the ack count never exceeds the snoops sent for the lookup result and
+       equals them less the SnpResps received
+   * - ``release_acks_zero``, ``release_comp_ack``
+     - ``bz_trk_acks``
+     - the bookkeeping grant that frees the request ahead of a final Comp or
+       finishes the tracker comes only with no SnpResp owed and, for an agent
+       answered with CompData or with the Comp of an Upgrade, after its CompAck
+   * - ``line_use_ends_at_free``
+     - ``bz_trk_acks``
+     - once its request is freed, an entry asks for no lookup, data-buffer
+       line, snoop job, memory read or write, read-out or atomic step and
+       holds no way
 
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
-``bz_io_port_prop_chk`` and ``bz_io_port_rd_chk`` in ``dv/chk``), which keeps
+``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk`` and
+``bz_trk_entry_prop_chk`` in ``dv/chk``), which keeps
 its ghost state for every id and line at the shipped size. The simulation
 checkers of W order and R beats compare each beat with the data the data
 buffer returned for the read that the beat names, instead of a followed
@@ -381,8 +433,14 @@ half-line. The assumptions of the proofs on the memory, the requesters, the
 data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
 cycle, which the I/O port takes for granted and has no signal to check. The
-unit tests ``make test-mp``, ``make test-db`` and ``make test-io`` and
-``make test-top`` run these checkers. The request-buffer properties run in
+unit tests ``make test-mp``, ``make test-db``, ``make test-io`` and
+``make test-sf`` and ``make test-top`` run these checkers. The tracker has no
+unit testbench, so ``bz_trk_entry_prop_chk`` runs in ``make test-top`` only.
+``bz_sf_update_prop_chk`` is bound in ``bz_sf_pipe`` to the ports of the update
+stage and checks at F3 every row that F4 writes. It also asserts the pipeline
+rule that the filter proof models (``a_env_newest_row``): the row seen at F3
+holds the line in the way the lookup hit, and nowhere after a miss. The
+request-buffer properties run in
 simulation through the proof wrapper itself (``order_wrapper`` in
 ``make test-rb``).
 
@@ -405,6 +463,29 @@ there, only that a served burst steps through its addresses as the
 specification's INCR and WRAP rules give them. The data-buffer proof lets a requester queue a read-out
 of a line in its release cycle and lets a recall home id take a line while it
 still owns another.
+
+The filter proof replaces the overlap of the pipeline by its rule from the
+design (Same-set bypass) that every access works on the newest row of its
+set. That rule is asserted in simulation (``a_env_newest_row``) and checked
+by the pipeline model and by ``make test-sf`` at spacings 1 to 4, but it is
+not proved. An ECC error is modelled only as a retried access that leaves the
+row as it was, so a corrected or cleared entry is not covered, and neither
+are the recall entries. The proof also passes at 8 ways with 3-bit tags, in
+144 seconds with the machine loaded, and at 16 ways with 3-bit tags and at
+the shipped size it was still undecided after 300 and 600 seconds, so
+``make formal`` runs it at 4 ways.
+
+The tracker proof covers one entry with its action decode. The arbiters,
+port registers and register files of ``bz_tracker`` are left out, so a
+request already granted and waiting in a port register when the entry frees
+its request is not covered by ``line_use_ends_at_free``. That one tracker at
+a time holds a line is proved only in two parts that no proof joins: the
+request buffer dispatches a request only when no older request of its line
+is live (``arrival_order``), and an entry uses its line only until it frees
+its request. The whole is asserted in ``make test-top`` by
+``bz_tracker_line_chk`` (``a_line_held_once``), which requires that a request
+is handed to a tracker only when no request handed over earlier and not yet
+freed has its line.
 
 Features
 --------
