@@ -26,30 +26,30 @@ module bz_sf_update_prop_chk (
   localparam int ENT_W = `BZ_ENT_W;
   localparam int TAG_W = `BZ_TAG_W;
   localparam int ST_W = `BZ_ST_W;
-  localparam int SHR_W = `BZ_SHR_W;
+  localparam int SHARERS_W = `BZ_SHARERS_W;
   localparam int AGENT_W = `BZ_AGENT_W;
-  localparam int ST_LSB = SHR_W;
-  localparam int TAG_LSB = SHR_W + ST_W;
+  localparam int ST_LSB = SHARERS_W;
+  localparam int TAG_LSB = SHARERS_W + ST_W;
 
-  function automatic logic entry_formed(logic [ST_W-1:0] state, logic [SHR_W-1:0] shr);
+  function automatic logic entry_formed(logic [ST_W-1:0] state, logic [SHARERS_W-1:0] sharers);
     case (state)
-      `BZ_ST_INV: return shr == '0;
-      `BZ_ST_UNIQUE: return shr[SHR_W-1:AGENT_W] == '0;
+      `BZ_ST_INV: return sharers == '0;
+      `BZ_ST_UNIQUE: return sharers[SHARERS_W-1:AGENT_W] == '0;
       `BZ_ST_PTR:
-      return shr[SHR_W-1:`BZ_SHR_PTR1_V+1] == '0 &&
-          (shr[`BZ_SHR_PTR1_V] ? shr[`BZ_SHR_PTR1] != shr[`BZ_SHR_PTR0] : shr[`BZ_SHR_PTR1] == '0);
-      default: return !shr[SHR_W-1] && shr[`BZ_SHR_VEC] != '0;
+      return sharers[SHARERS_W-1:`BZ_SHARERS_PTR1_V+1] == '0 &&
+          (sharers[`BZ_SHARERS_PTR1_V] ? sharers[`BZ_SHARERS_PTR1] != sharers[`BZ_SHARERS_PTR0] : sharers[`BZ_SHARERS_PTR1] == '0);
+      default: return !sharers[SHARERS_W-1] && sharers[`BZ_SHARERS_VEC] != '0;
     endcase
   endfunction
 
-  function automatic logic entry_names(logic [ST_W-1:0] state, logic [SHR_W-1:0] shr,
+  function automatic logic entry_names(logic [ST_W-1:0] state, logic [SHARERS_W-1:0] sharers,
                                        logic [AGENT_W-1:0] who);
-    logic [`BZ_GROUPS-1:0] vec = shr[`BZ_SHR_VEC];
+    logic [`BZ_GROUPS-1:0] vec = sharers[`BZ_SHARERS_VEC];
     case (state)
       `BZ_ST_INV: return 1'b0;
-      `BZ_ST_UNIQUE: return shr[`BZ_SHR_PTR0] == who;
+      `BZ_ST_UNIQUE: return sharers[`BZ_SHARERS_PTR0] == who;
       `BZ_ST_PTR:
-      return shr[`BZ_SHR_PTR0] == who || (shr[`BZ_SHR_PTR1_V] && shr[`BZ_SHR_PTR1] == who);
+      return sharers[`BZ_SHARERS_PTR0] == who || (sharers[`BZ_SHARERS_PTR1_V] && sharers[`BZ_SHARERS_PTR1] == who);
       default: return vec[who[AGENT_W-1-:`BZ_GROUP_W]];
     endcase
   endfunction
@@ -98,21 +98,21 @@ module bz_sf_update_prop_chk (
     out_at_way = 1'b0;
     out_names = 1'b0;
     for (int a = 0; a < WAYS; a++) begin
-      logic [ ST_W-1:0] in_st;
+      logic [ST_W-1:0] in_st;
       logic [TAG_W-1:0] in_tag;
-      logic [ ST_W-1:0] st;
-      logic [SHR_W-1:0] sh;
+      logic [ST_W-1:0] st;
+      logic [SHARERS_W-1:0] sh;
       logic [TAG_W-1:0] tg;
       in_st = row_in[a*ENT_W+ST_LSB+:ST_W];
       in_tag = row_in[a*ENT_W+TAG_LSB+:TAG_W];
       st = row_out[a*ENT_W+ST_LSB+:ST_W];
-      sh = row_out[a*ENT_W+:SHR_W];
+      sh = row_out[a*ENT_W+:SHARERS_W];
       tg = row_out[a*ENT_W+TAG_LSB+:TAG_W];
       if (in_st != `BZ_ST_INV && in_tag == tag) begin
         in_line = 1'b1;
         if (int'(hit_way) == a) in_at_hit = 1'b1;
       end
-      if (st == `BZ_ST_UNIQUE && sh[SHR_W-1:AGENT_W] != '0) out_alone = 1'b0;
+      if (st == `BZ_ST_UNIQUE && sh[SHARERS_W-1:AGENT_W] != '0) out_alone = 1'b0;
       if (!entry_formed(st, sh)) out_formed = 1'b0;
       if (st != `BZ_ST_INV && tg == tag) begin
         out_count++;

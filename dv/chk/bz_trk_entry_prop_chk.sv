@@ -5,8 +5,8 @@ module bz_trk_entry_prop_chk (
     input logic                    rst_n,
     input logic                    alloc,
     input logic                    vld,
-    input logic                    lk_fly,
-    input logic                    lk_rm,
+    input logic                    lookup_fly,
+    input logic                    lookup_remove,
     input logic                    f3_sel,
     input logic                    f3_ok,
     input logic [   `BZ_ACT_W-1:0] f3_act,
@@ -19,19 +19,19 @@ module bz_trk_entry_prop_chk (
     input logic                    exp_ack,
     input logic [            10:0] requests,
     input logic [            10:0] grants,
-    input logic                    gnt_spec,
-    input logic                    tdb_sent,
+    input logic                    grant_spec,
+    input logic                    take_db_line_sent,
     input logic                    db_v,
-    input logic                    tdb_done,
+    input logic                    take_db_line_done,
     input logic                    rd_done_sel,
     input logic                    rd_pend,
     input logic                    wr_acc_sel,
     input logic                    wacc_pend,
-    input logic                    ats_done,
-    input logic                    ats_sent,
-    input logic                    aex_done,
-    input logic                    aex_pend,
-    input logic                    gnt_book,
+    input logic                    atomic_send_done,
+    input logic                    atomic_send_sent,
+    input logic                    atomic_exec_done,
+    input logic                    atomic_exec_pend,
+    input logic                    grant_book,
     input logic                    spec_rel,
     input logic                    rsp_need,
     input logic                    rb_done,
@@ -57,8 +57,8 @@ module bz_trk_entry_prop_chk (
   assign comp_ack = kind == `BZ_KIND_AGENT &&
       (f3_act == `BZ_ACT_RD || f3_act == `BZ_ACT_FWD || f3_act == `BZ_ACT_INV_RD ||
        f3_act == `BZ_ACT_INV_COMP || f3_act == `BZ_ACT_RECALL_RD);
-  assign result = f3_sel && !lk_rm && f3_ok;
-  assign release_grant = gnt_book && !spec_rel;
+  assign result = f3_sel && !lookup_remove && f3_ok;
+  assign release_grant = grant_book && !spec_rel;
   assign finish = release_grant && !rsp_need;
   // lookup, data-buffer line, snoop job, memory read, read-out, memory write and atomic requests,
   // or a held way
@@ -89,17 +89,17 @@ module bz_trk_entry_prop_chk (
   a_env_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !vld);
   a_env_result_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) f3_sel |-> vld && lk_fly);
+  assert property (@(posedge clk) disable iff (!rst_n) f3_sel |-> vld && lookup_fly);
   a_env_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (grants & ~requests) == '0);
   a_env_spec_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_spec |-> lk_fly && !tdb_sent && !db_v);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_spec |-> lookup_fly && !take_db_line_sent && !db_v);
   a_env_event_expected :
   assert property (@(posedge clk) disable iff (!rst_n) evt_sel |-> (evt_ack ? exp_ack : exp_snp));
   a_env_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!tdb_done || tdb_sent) && (!rd_done_sel || rd_pend) && (!wr_acc_sel || wacc_pend) &&
-          (!ats_done || ats_sent) && (!aex_done || aex_pend));
+      (!take_db_line_done || take_db_line_sent) && (!rd_done_sel || rd_pend) && (!wr_acc_sel || wacc_pend) &&
+          (!atomic_send_done || atomic_send_sent) && (!atomic_exec_done || atomic_exec_pend));
 
   // properties of the acknowledgement proof
   a_ack_count_no_wrap :
@@ -121,8 +121,8 @@ bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
     .rst_n(rst_n),
     .alloc(alloc),
     .vld(vld_reg),
-    .lk_fly(lk_fly_reg),
-    .lk_rm(lk_rm_reg),
+    .lookup_fly(lookup_fly_reg),
+    .lookup_remove(lookup_remove_reg),
     .f3_sel(f3_sel),
     .f3_ok(f3_ok),
     .f3_act(bz_tracker.f3_act),
@@ -134,34 +134,44 @@ bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
     .exp_snp(exp_snp),
     .exp_ack(exp_ack),
     .requests({
-      rq_book, rq_ares, rq_lk, rq_tdb, rq_job, rq_rd, rq_tro, rq_twr, rq_ats, rq_aex, rq_rsp
+      request_book,
+      request_atomic_result,
+      request_lookup,
+      request_take_db_line,
+      request_job,
+      request_rd,
+      request_send_data,
+      request_mem_write,
+      request_atomic_send,
+      request_atomic_exec,
+      request_rsp
     }),
     .grants({
-      gnt_book,
-      gnt_ares,
-      gnt_lk,
-      gnt_tdb,
-      gnt_job,
-      gnt_rd,
-      gnt_tro,
-      gnt_twr,
-      gnt_ats,
-      gnt_aex,
-      gnt_rsp
+      grant_book,
+      grant_atomic_result,
+      grant_lookup,
+      grant_take_db_line,
+      grant_job,
+      grant_rd,
+      grant_send_data,
+      grant_mem_write,
+      grant_atomic_send,
+      grant_atomic_exec,
+      grant_rsp
     }),
-    .gnt_spec(gnt_spec),
-    .tdb_sent(tdb_sent_reg),
+    .grant_spec(grant_spec),
+    .take_db_line_sent(take_db_line_sent_reg),
     .db_v(db_v_reg),
-    .tdb_done(tdb_done),
+    .take_db_line_done(take_db_line_done),
     .rd_done_sel(rd_done_sel),
     .rd_pend(rd_pend_reg),
     .wr_acc_sel(wr_acc_sel),
     .wacc_pend(wacc_pend_reg),
-    .ats_done(ats_done),
-    .ats_sent(ats_sent_reg),
-    .aex_done(aex_done),
-    .aex_pend(aex_pend_reg),
-    .gnt_book(gnt_book),
+    .atomic_send_done(atomic_send_done),
+    .atomic_send_sent(atomic_send_sent_reg),
+    .atomic_exec_done(atomic_exec_done),
+    .atomic_exec_pend(atomic_exec_pend_reg),
+    .grant_book(grant_book),
     .spec_rel(spec_rel_reg),
     .rsp_need(rsp_need_reg),
     .rb_done(rb_done_reg),

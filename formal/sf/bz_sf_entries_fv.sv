@@ -23,39 +23,41 @@ module bz_sf_entries_fv (
   localparam ROW_W = `BZ_ROW_W;
   localparam TAG_W = `BZ_TAG_W;
   localparam ST_W = `BZ_ST_W;
-  localparam SHR_W = `BZ_SHR_W;
+  localparam SHARERS_W = `BZ_SHARERS_W;
   localparam AGENT_W = `BZ_AGENT_W;
-  localparam ST_LSB = SHR_W;
-  localparam TAG_LSB = SHR_W + ST_W;
+  localparam ST_LSB = SHARERS_W;
+  localparam TAG_LSB = SHARERS_W + ST_W;
 
   // sharer field as the filter states define it
   function entry_formed;
     input [ST_W-1:0] state;
-    input [SHR_W-1:0] shr;
+    input [SHARERS_W-1:0] sharers;
     begin
       case (state)
-        `BZ_ST_INV: entry_formed = (shr == {SHR_W{1'b0}});
-        `BZ_ST_UNIQUE: entry_formed = (shr[SHR_W-1:AGENT_W] == {(SHR_W - AGENT_W) {1'b0}});
+        `BZ_ST_INV: entry_formed = (sharers == {SHARERS_W{1'b0}});
+        `BZ_ST_UNIQUE:
+        entry_formed = (sharers[SHARERS_W-1:AGENT_W] == {(SHARERS_W - AGENT_W) {1'b0}});
         `BZ_ST_PTR:
-        entry_formed = (shr[SHR_W-1:`BZ_SHR_PTR1_V+1] == {(SHR_W - `BZ_SHR_PTR1_V - 1) {1'b0}}) &&
-            (shr[`BZ_SHR_PTR1_V] ? (shr[`BZ_SHR_PTR1] != shr[`BZ_SHR_PTR0]) :
-                                   (shr[`BZ_SHR_PTR1] == {AGENT_W{1'b0}}));
-        default: entry_formed = !shr[SHR_W-1] && (shr[`BZ_SHR_VEC] != {`BZ_GROUPS{1'b0}});
+        entry_formed = (sharers[SHARERS_W-1:`BZ_SHARERS_PTR1_V+1] == {(SHARERS_W - `BZ_SHARERS_PTR1_V - 1) {1'b0}}) &&
+            (sharers[`BZ_SHARERS_PTR1_V] ? (sharers[`BZ_SHARERS_PTR1] != sharers[`BZ_SHARERS_PTR0]) :
+                                   (sharers[`BZ_SHARERS_PTR1] == {AGENT_W{1'b0}}));
+        default:
+        entry_formed = !sharers[SHARERS_W-1] && (sharers[`BZ_SHARERS_VEC] != {`BZ_GROUPS{1'b0}});
       endcase
     end
   endfunction
 
   function entry_names;
     input [ST_W-1:0] state;
-    input [SHR_W-1:0] shr;
+    input [SHARERS_W-1:0] sharers;
     input [AGENT_W-1:0] who;
     begin
       case (state)
         `BZ_ST_INV: entry_names = 1'b0;
-        `BZ_ST_UNIQUE: entry_names = (shr[`BZ_SHR_PTR0] == who);
+        `BZ_ST_UNIQUE: entry_names = (sharers[`BZ_SHARERS_PTR0] == who);
         `BZ_ST_PTR:
-        entry_names = (shr[`BZ_SHR_PTR0] == who) || (shr[`BZ_SHR_PTR1_V] && (shr[`BZ_SHR_PTR1] == who));
-        default: entry_names = shr[who[AGENT_W-1-:`BZ_GROUP_W]];
+        entry_names = (sharers[`BZ_SHARERS_PTR0] == who) || (sharers[`BZ_SHARERS_PTR1_V] && (sharers[`BZ_SHARERS_PTR1] == who));
+        default: entry_names = sharers[who[AGENT_W-1-:`BZ_GROUP_W]];
       endcase
     end
   endfunction
@@ -72,28 +74,28 @@ module bz_sf_entries_fv (
   wire [`BZ_RCL_N-1:0] rcl_match;
 
   bz_sf_compare u_compare (
-      .entries  (row_reg[WAYS*ENT_W-1:0]),
-      .tag      (tag),
-      .sla      ({`BZ_SLA_W{1'b0}}),
-      .rcl_valid({`BZ_RCL_N{1'b0}}),
-      .rcl_sla  ({(`BZ_RCL_N * `BZ_SLA_W) {1'b0}}),
-      .hit      (hit),
-      .syndrome (syndrome),
-      .rcl_match(rcl_match)
+      .entries       (row_reg[WAYS*ENT_W-1:0]),
+      .tag           (tag),
+      .slice_addr    ({`BZ_SLICE_ADDR_W{1'b0}}),
+      .rcl_valid     ({`BZ_RCL_N{1'b0}}),
+      .rcl_slice_addr({(`BZ_RCL_N * `BZ_SLICE_ADDR_W) {1'b0}}),
+      .hit           (hit),
+      .syndrome      (syndrome),
+      .rcl_match     (rcl_match)
   );
 
   // hit way and entry as the pipeline selects them
   reg [WAY_W-1:0] hit_way;
-  reg [ST_W+SHR_W-1:0] hit_entry;
+  reg [ST_W+SHARERS_W-1:0] hit_entry;
   integer h;
   always @* begin
     hit_way   = {WAY_W{1'b0}};
-    hit_entry = {(ST_W + SHR_W) {1'b0}};
+    hit_entry = {(ST_W + SHARERS_W) {1'b0}};
     for (h = WAYS - 1; h >= 0; h = h - 1) begin
       if (hit[h]) hit_way = h;
     end
     for (h = 0; h < WAYS; h = h + 1) begin
-      hit_entry = hit_entry | (row_reg[h*ENT_W+:ST_W+SHR_W] & {(ST_W + SHR_W) {hit[h]}});
+      hit_entry = hit_entry | (row_reg[h*ENT_W+:ST_W+SHARERS_W] & {(ST_W + SHARERS_W) {hit[h]}});
     end
   end
 
@@ -103,64 +105,64 @@ module bz_sf_entries_fv (
   wire [`BZ_GRANT_W-1:0] grant;
   wire [`BZ_SNPCNT_W-1:0] snp_cnt;
   wire [ST_W-1:0] new_state;
-  wire [SHR_W-1:0] new_shr;
+  wire [SHARERS_W-1:0] new_sharers;
   wire [ST_W-1:0] out_state;
-  wire [SHR_W-1:0] out_shr;
+  wire [SHARERS_W-1:0] out_sharers;
   wire keep;
   wire touch;
   wire write;
 
   bz_sf_decide u_decide (
-      .op       (op),
-      .req_op   (req_op),
-      .kind     (kind),
-      .agent    (agent),
-      .drained  (drained),
-      .mask     (mask),
-      .hit      (hit_any),
-      .state    (hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV),
-      .shr      (hit_any ? hit_entry[SHR_W-1:0] : {SHR_W{1'b0}}),
-      .act      (act),
-      .grant    (grant),
-      .snp_cnt  (snp_cnt),
-      .new_state(new_state),
-      .new_shr  (new_shr),
-      .out_state(out_state),
-      .out_shr  (out_shr),
-      .keep     (keep),
-      .touch    (touch),
-      .write    (write)
+      .op         (op),
+      .req_op     (req_op),
+      .kind       (kind),
+      .agent      (agent),
+      .drained    (drained),
+      .mask       (mask),
+      .hit        (hit_any),
+      .state      (hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV),
+      .sharers    (hit_any ? hit_entry[SHARERS_W-1:0] : {SHARERS_W{1'b0}}),
+      .act        (act),
+      .grant      (grant),
+      .snp_cnt    (snp_cnt),
+      .new_state  (new_state),
+      .new_sharers(new_sharers),
+      .out_state  (out_state),
+      .out_sharers(out_sharers),
+      .keep       (keep),
+      .touch      (touch),
+      .write      (write)
   );
 
   wire alloc = access && ok && !hit_any && keep;
   wire [ROW_W-1:0] row_out;
   wire [WAY_W-1:0] way;
   wire way_found;
-  wire victim_valid;
+  wire evict_valid;
   wire [TAG_W-1:0] victim_tag;
-  wire [ST_W-1:0] victim_state;
-  wire [SHR_W-1:0] victim_shr;
+  wire [ST_W-1:0] evict_state;
+  wire [SHARERS_W-1:0] evict_sharers;
 
   bz_sf_update u_update (
-      .row_in      (row_reg),
-      .fix         (access && fix),
-      .hit         (hit_any),
-      .hit_way     (hit_way),
-      .alloc       (alloc),
-      .touch       (access && ok && touch),
-      .tag         (tag),
-      .tag_check   (tag_check),
-      .new_state   (new_state),
-      .new_shr     (new_shr),
-      .inj_mask    (inj_mask),
-      .busy        (busy),
-      .row_out     (row_out),
-      .way         (way),
-      .way_found   (way_found),
-      .victim_valid(victim_valid),
-      .victim_tag  (victim_tag),
-      .victim_state(victim_state),
-      .victim_shr  (victim_shr)
+      .row_in       (row_reg),
+      .fix          (access && fix),
+      .hit          (hit_any),
+      .hit_way      (hit_way),
+      .alloc        (alloc),
+      .touch        (access && ok && touch),
+      .tag          (tag),
+      .tag_check    (tag_check),
+      .new_state    (new_state),
+      .new_sharers  (new_sharers),
+      .inj_mask     (inj_mask),
+      .busy         (busy),
+      .row_out      (row_out),
+      .way          (way),
+      .way_found    (way_found),
+      .evict_valid  (evict_valid),
+      .victim_tag   (victim_tag),
+      .evict_state  (evict_state),
+      .evict_sharers(evict_sharers)
   );
 
   // the row is written when the access corrects it, hits or allocates
@@ -181,10 +183,10 @@ module bz_sf_entries_fv (
 
   // entries of the written row and of the stored row
   reg [ST_W-1:0] out_st[0:WAYS-1];
-  reg [SHR_W-1:0] out_sh[0:WAYS-1];
+  reg [SHARERS_W-1:0] out_sh[0:WAYS-1];
   reg [TAG_W-1:0] out_tag[0:WAYS-1];
   reg [ST_W-1:0] reg_st[0:WAYS-1];
-  reg [SHR_W-1:0] reg_sh[0:WAYS-1];
+  reg [SHARERS_W-1:0] reg_sh[0:WAYS-1];
   reg [TAG_W-1:0] reg_tag[0:WAYS-1];
   reg out_alone;
   reg out_formed;
@@ -207,14 +209,14 @@ module bz_sf_entries_fv (
     reg_duplicate = 1'b0;
     for (a = 0; a < WAYS; a = a + 1) begin
       out_st[a]  = row_out[a*ENT_W+ST_LSB+:ST_W];
-      out_sh[a]  = row_out[a*ENT_W+:SHR_W];
+      out_sh[a]  = row_out[a*ENT_W+:SHARERS_W];
       out_tag[a] = row_out[a*ENT_W+TAG_LSB+:TAG_W];
       reg_st[a]  = row_reg[a*ENT_W+ST_LSB+:ST_W];
-      reg_sh[a]  = row_reg[a*ENT_W+:SHR_W];
+      reg_sh[a]  = row_reg[a*ENT_W+:SHARERS_W];
       reg_tag[a] = row_reg[a*ENT_W+TAG_LSB+:TAG_W];
     end
     for (a = 0; a < WAYS; a = a + 1) begin
-      if (out_st[a] == `BZ_ST_UNIQUE && out_sh[a][SHR_W-1:AGENT_W] != {(SHR_W - AGENT_W) {1'b0}})
+      if (out_st[a] == `BZ_ST_UNIQUE && out_sh[a][SHARERS_W-1:AGENT_W] != {(SHARERS_W - AGENT_W) {1'b0}})
         out_alone = 1'b0;
       if (!entry_formed(out_st[a], out_sh[a])) out_formed = 1'b0;
       if (!entry_formed(reg_st[a], reg_sh[a])) reg_formed = 1'b0;
