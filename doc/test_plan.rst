@@ -471,8 +471,8 @@ by the pipeline model and by ``make test-sf`` at spacings 1 to 4, but it is
 not proved. An ECC error is modelled only as a retried access that leaves the
 row as it was, so a corrected or cleared entry is not covered, and neither
 are the recall entries. The proof also passes at 8 ways with 3-bit tags, in
-144 seconds with the machine loaded, and at 16 ways with 3-bit tags and at
-the shipped size it was still undecided after 300 and 600 seconds, so
+144 seconds with the machine loaded. At 16 ways with 3-bit tags it was still
+undecided after 300 seconds, and at the shipped size after 600 seconds, so
 ``make formal`` runs it at 4 ways.
 
 The tracker proof covers one entry with its action decode. The arbiters,
