@@ -15,9 +15,9 @@ RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O
 
 .PHONY: test-rb formal-rb lint-rb elab-rb
 
-$(RB_DIR)/obj/Vbz_rb_tb: $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/unit/rb/bz_rb_tb.sv
+$(RB_DIR)/obj/Vbz_rb_tb: $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/chk/bz_rb_progress_chk.sv dv/unit/rb/bz_rb_tb.sv
 	mkdir -p $(RB_DIR)
-	( $(VERILATOR) $(RB_VFLAGS) $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/unit/rb/bz_rb_tb.sv \
+	( $(VERILATOR) $(RB_VFLAGS) $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/chk/bz_rb_progress_chk.sv dv/unit/rb/bz_rb_tb.sv \
 	  && $(call VL_MAKE,$(RB_DIR)/obj,Vbz_rb_tb) ) > $(RB_DIR)/build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/build.log; exit 1; }
 
@@ -26,7 +26,7 @@ $(RB_DIR)/fv_obj/Vbz_rb_fv_tb: rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v formal/rb/
 	( $(VERILATOR) $(RB_FV_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/fv_obj,Vbz_rb_fv_tb) ) > $(RB_DIR)/fv_build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/fv_build.log; exit 1; }
 
-$(RB_DIR)/rcl_obj/Vbz_rcl_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/unit/rb/bz_rcl_tb.sv
+$(RB_DIR)/rcl_obj/Vbz_rcl_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/chk/bz_recall_prop_chk.sv dv/unit/rb/bz_rcl_tb.sv
 	mkdir -p $(RB_DIR)
 	( $(VERILATOR) $(RB_RCL_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/rcl_obj,Vbz_rcl_tb) ) > $(RB_DIR)/rcl_build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/rcl_build.log; exit 1; }
