@@ -162,10 +162,11 @@ Unit, formal and model runs
      - every register, reset in mid-traffic
      - in the suite
    * - ``make formal``
-     - SymbiYosys proofs of request-buffer order and bounded dispatch,
+     - SymbiYosys proofs of request-buffer order, bounded dispatch and
+       wake-up, recall-entry accounting,
        memory-port write accounting, W order and same-line read order,
        data-buffer line accounting, I/O write and read order and the R beats
-       of an I/O burst, listed under Formal proofs (``make formal-rb`` runs the request-buffer proof alone)
+       of an I/O burst, listed under Formal proofs (``make formal-rb`` runs the request-buffer proofs alone)
      - not applicable
      - in the suite
    * - ``make model`` (bz_msg, bz_msg_4agent)
@@ -220,6 +221,21 @@ so they hold for every write, burst and data value.
      - recall entries start and finish at any time, a dispatched request frees
        at any time
      - k-induction, depth 3, yices
+   * - ``bz_rb_progress``
+     - as ``bz_rb_order``, whose wrapper it contains
+     - as ``bz_rb_order``
+     - k-induction, depth 3, yices
+   * - ``bz_rcl_entries``
+     - ``bz_recall`` at the shipped size (8 entries)
+     - a victim takes an entry that ``rcl_free`` shows free, a snoop response
+       names an entry whose job has left and that still owes acks, and sets
+       ``data_home`` only for a unique victim, data beats come once each, only
+       for a unique victim whose job has left and that holds a data-buffer
+       line, and never together with or after a response without
+       ``data_home``, the data buffer hands out no line that an entry holds,
+       and a write accept names a recall id whose write has left and is not
+       yet accepted
+     - k-induction, depth 2, yices
    * - ``bz_mp_write``
      - ``bz_mp_write``, 16 table entries as shipped, 12-bit slice line
        addresses
@@ -290,6 +306,48 @@ so they hold for every write, burst and data value.
      - ``bz_rb_order``
      - a request ready for two cycles is offered for dispatch, and the
        dispatch queue never fills
+   * - ``buffered_only_while_transient``
+     - ``bz_rb_progress``
+     - a new request is chained exactly when a live request of its line
+       exists, and goes to the dispatch queue at once exactly when neither a
+       live request nor a recall entry holds its line
+   * - ``stable_waiter_resumed``, ``oldest_waiter_resumed_only``
+     - ``bz_rb_progress``
+     - a waiting request is handed to the dispatch queue in the cycle its line
+       becomes stable (its last older request of the line frees or its
+       recall entry finishes), and no request is handed over while an older
+       request of its line is live or a recall entry holds it
+   * - ``resumed_never_rebuffered``
+     - ``bz_rb_progress``
+     - a request is handed to the dispatch queue once and is never chained,
+       blocked or handed over again before it is dispatched
+   * - ``resumed_dispatched_in_bound``
+     - ``bz_rb_progress``
+     - a request handed to the dispatch queue is dispatched before more than
+       N cycles with ``dsp_ready`` have passed in which it was not dispatched
+   * - ``recall_job_once``, ``dirty_job_line_held``
+     - ``bz_rcl_entries``
+     - each victim with holders sends exactly one snoop job, and a unique
+       victim's job leaves only once its entry holds a data-buffer line
+   * - ``drain_line_once``, ``drain_write_once``
+     - ``bz_rcl_entries``
+     - only a unique victim takes a data-buffer line, once, and its memory
+       write leaves at most once, after both data beats and every ack, with
+       the victim's line address and data-buffer line, and releases that line
+   * - ``clean_line_release_once``
+     - ``bz_rcl_entries``
+     - a data-buffer line given back without a write is held by a busy entry
+       that received no data
+   * - ``recall_done_once``
+     - ``bz_rcl_entries``
+     - an entry reports done once per victim, after its job and every ack,
+       with dirty data written and accepted and its data-buffer line given
+       back
+   * - ``entry_not_reused_while_owed``, ``victim_covered_while_owed``
+     - ``bz_rcl_entries``
+     - from its victim to its done report an entry is never shown free, and
+       it is shown valid with the victim's line address, so requests of that
+       line are held
    * - ``write_id_unique``
      - ``bz_mp_write``, ``bz_mp_order``
      - at most one write per home id is outstanding on the AXI master
@@ -373,7 +431,8 @@ so they hold for every write, burst and data value.
 
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
-``bz_io_port_prop_chk`` and ``bz_io_port_rd_chk`` in ``dv/chk``), which keeps
+``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_recall_prop_chk`` and
+``bz_rb_progress_chk`` in ``dv/chk``), which keeps
 its ghost state for every id and line at the shipped size. The simulation
 checkers of W order and R beats compare each beat with the data the data
 buffer returned for the read that the beat names, instead of a followed
@@ -381,10 +440,11 @@ half-line. The assumptions of the proofs on the memory, the requesters, the
 data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
 cycle, which the I/O port takes for granted and has no signal to check. The
-unit tests ``make test-mp``, ``make test-db`` and ``make test-io`` and
-``make test-top`` run these checkers. The request-buffer properties run in
-simulation through the proof wrapper itself (``order_wrapper`` in
-``make test-rb``).
+unit tests ``make test-mp``, ``make test-db``, ``make test-io`` and
+``make test-rb`` run these checkers, and so does ``make test-top``. The properties of
+``bz_rb_order`` also run in simulation through the proof wrapper itself
+(``order_wrapper`` in ``make test-rb``). In ``bz_rb_progress_chk`` the bound
+of ``resumed_dispatched_in_bound`` is the shipped N of 96.
 
 The kept-line proof is unbounded. Its induction is strengthened by the count
 of reads each pipeline place still owes its line, which must equal the reads
@@ -393,7 +453,7 @@ held in exactly one place until its accept report.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
-is the only progress property. Line addresses are cut to 12 bits in the
+and its dispatch bound after wake-up are the only progress properties. Line addresses are cut to 12 bits in the
 memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
 the memory port and five for the data buffer. The I/O order proofs also pass at the
@@ -405,6 +465,17 @@ there, only that a served burst steps through its addresses as the
 specification's INCR and WRAP rules give them. The data-buffer proof lets a requester queue a read-out
 of a line in its release cycle and lets a recall home id take a line while it
 still owns another.
+
+The dispatch bound after wake-up counts cycles with ``dsp_ready`` instead of
+clock cycles, because ``dsp_ready`` follows the free trackers, and how long a
+tracker is held depends on agents and memory outside the request buffer. A
+bound in clock cycles from acceptance to completion is therefore not proved.
+The wait of requests queued on one line is measured in simulation by
+``tgt_fairness`` and ``tgt_fairness_recall`` (``make test-top``), which check
+that the requests of one line complete in acceptance order and print the
+maximum wait, and by the cycle watchdog of every top-level test. The
+recall-entry proof does not show that an entry reaches its done report, which
+waits on snoop responses and the memory port.
 
 Features
 --------

@@ -52,9 +52,6 @@ module bz_rb_progress_fv #(
   wire dsp_fire = dsp_valid && dsp_ready;
   wire [N-1:0] g_ready = u_order.g_ready;
   wire [N-1:0] g_disp = u_order.g_disp;
-  wire [N-1:0] in_queue = u_order.in_queue;
-  wire [N-1:0] in_head = u_order.in_head;
-  wire head_valid = u_order.q_head_v;
 
   // requests handed to the dispatch queue by the chains, and taken out by dispatch
   wire [N-1:0] one = {{(N - 1) {1'b0}}, 1'b1};
@@ -110,6 +107,9 @@ module bz_rb_progress_fv #(
 
   // inductive strengthening: the resumed requests are those in the queue or its head, and each
   // has at most N grants left to wait through
+  wire [N-1:0] in_queue = u_order.in_queue;
+  wire [N-1:0] in_head = u_order.in_head;
+  wire head_valid = u_order.q_head_v;
   reg [IDX_W:0] left[0:N-1];
   integer a;
   always @* begin
