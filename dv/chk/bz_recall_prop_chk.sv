@@ -183,17 +183,20 @@ module bz_recall_prop_chk (
 
   // properties of the recall-entry proof
   a_recall_job_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rj_fire |-> is_recall(rj_hid) && g_busy[rj_idx] && !g_job[rj_idx] && g_owed[rj_idx] != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) rj_fire |-> is_recall(
+      rj_hid
+  ) && g_busy[rj_idx] && !g_job[rj_idx] && g_owed[rj_idx] != 0);
   a_dirty_job_line_held :
   assert property (@(posedge clk) disable iff (!rst_n) rj_fire && g_unique[rj_idx] |-> g_held[rj_idx]);
   a_drain_line_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rdb_fire |-> is_recall(rdb_hid) && g_busy[rdb_idx] && g_unique[rdb_idx] && !g_taken[rdb_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) rdb_fire |-> is_recall(
+      rdb_hid
+  ) && g_busy[rdb_idx] && g_unique[rdb_idx] && !g_taken[rdb_idx]);
   a_drain_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rwr_fire |-> is_recall(rwr_hid) && g_busy[rwr_idx] && g_beat0[rwr_idx] && g_beat1[rwr_idx] &&
-      !g_written[rwr_idx] && g_held[rwr_idx] && rwr_release && g_acks[rwr_idx] == g_owed[rwr_idx] &&
+  assert property (@(posedge clk) disable iff (!rst_n) rwr_fire |-> is_recall(
+      rwr_hid
+  ) && g_busy[rwr_idx] && g_beat0[rwr_idx] && g_beat1[rwr_idx] && !g_written[rwr_idx] &&
+      g_held[rwr_idx] && rwr_release && g_acks[rwr_idx] == g_owed[rwr_idx] &&
       rwr_line == g_line[rwr_idx] && rwr_sla == g_sla[rwr_idx]);
   a_clean_line_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)

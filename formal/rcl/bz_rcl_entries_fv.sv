@@ -2,29 +2,29 @@
 
 module bz_rcl_entries_fv (
     input wire                    clk,
-    input wire [`BZ_SLICE_W-1:0]  slice_id,
+    input wire [ `BZ_SLICE_W-1:0] slice_id,
     input wire                    vic_valid,
     input wire [`BZ_RCL_BITS-1:0] vic_idx,
-    input wire [`BZ_SLA_W-1:0]    vic_sla,
-    input wire [`BZ_ST_W-1:0]     vic_state,
-    input wire [`BZ_SHR_W-1:0]    vic_shr,
+    input wire [   `BZ_SLA_W-1:0] vic_sla,
+    input wire [    `BZ_ST_W-1:0] vic_state,
+    input wire [   `BZ_SHR_W-1:0] vic_shr,
     input wire                    rj_ready,
     input wire                    rcl_rsp_valid,
     input wire [`BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input wire [`BZ_RSP_W-1:0]    rcl_rsp_flit,
+    input wire [   `BZ_RSP_W-1:0] rcl_rsp_flit,
     input wire                    rdb_ready,
-    input wire [`BZ_DB_W-1:0]     rdb_line,
+    input wire [    `BZ_DB_W-1:0] rdb_line,
     input wire                    dat_evt_valid,
-    input wire [`BZ_HID_W-1:0]    dat_evt_hid,
-    input wire [`BZ_DATOP_W-1:0]  dat_evt_op,
-    input wire [`BZ_AGENT_W-1:0]  dat_evt_node,
+    input wire [   `BZ_HID_W-1:0] dat_evt_hid,
+    input wire [ `BZ_DATOP_W-1:0] dat_evt_op,
+    input wire [ `BZ_AGENT_W-1:0] dat_evt_node,
     input wire                    dat_evt_last,
     input wire [`BZ_DATA_W/2-1:0] dat_evt_data0,
     input wire                    rwr_ready,
     input wire                    wr_acc_valid,
-    input wire [`BZ_HID_W-1:0]    wr_acc_hid,
+    input wire [   `BZ_HID_W-1:0] wr_acc_hid,
     input wire                    wr_done_valid,
-    input wire [`BZ_HID_W-1:0]    wr_done_hid,
+    input wire [   `BZ_HID_W-1:0] wr_done_hid,
     input wire                    wr_done_err
 );
 
@@ -198,7 +198,7 @@ module bz_rcl_entries_fv (
   integer f;
   always @* begin
     rdb_line_held = 1'b0;
-    sla_covered = 1'b1;
+    sla_covered   = 1'b1;
     for (f = 0; f < RN; f = f + 1) begin
       rrel_hit[f] = g_busy[f] && g_held[f] && g_line[f] == rrel_line;
       if (g_busy[f] && g_held[f] && g_line[f] == rdb_line) rdb_line_held = 1'b1;
@@ -220,7 +220,8 @@ module bz_rcl_entries_fv (
         assume (g_busy[dat_idx] && g_job[dat_idx] && g_held[dat_idx] && !g_no_data[dat_idx]);
         assume (dat_evt_last ? !g_beat1[dat_idx] : !g_beat0[dat_idx]);
       end
-      if (acc_recall) assume ((g_written[acc_idx] || (rwr_fire && rwr_idx == acc_idx)) && !g_accepted[acc_idx]);
+      if (acc_recall)
+        assume ((g_written[acc_idx] || (rwr_fire && rwr_idx == acc_idx)) && !g_accepted[acc_idx]);
       if (rdb_fire) assume (!rdb_line_held);
     end
   end
@@ -283,16 +284,22 @@ module bz_rcl_entries_fv (
   always @* begin
     if (rst_n) begin
       recall_job_once :
-      assert (!rj_fire || (is_recall(rj_hid) && g_busy[rj_idx] && !g_job[rj_idx] && g_owed[rj_idx] != 0));
+      assert (!rj_fire || (is_recall(
+          rj_hid
+      ) && g_busy[rj_idx] && !g_job[rj_idx] && g_owed[rj_idx] != 0));
       dirty_job_line_held : assert (!rj_fire || !g_unique[rj_idx] || g_held[rj_idx]);
       drain_line_once :
-      assert (!rdb_fire || (is_recall(rdb_hid) && g_busy[rdb_idx] && g_unique[rdb_idx] && !g_taken[rdb_idx]));
+      assert (!rdb_fire || (is_recall(
+          rdb_hid
+      ) && g_busy[rdb_idx] && g_unique[rdb_idx] && !g_taken[rdb_idx]));
       drain_write_once :
-      assert (!rwr_fire || (is_recall(rwr_hid) && g_busy[rwr_idx] && g_beat0[rwr_idx] && g_beat1[rwr_idx] &&
-                            !g_written[rwr_idx] && g_held[rwr_idx] && rwr_release &&
-                            g_acks[rwr_idx] == g_owed[rwr_idx] && rwr_line == g_line[rwr_idx] &&
-                            rwr_sla == g_sla[rwr_idx]));
-      clean_line_release_once : assert (!rrel_valid || (rrel_hit != 0 && (rrel_hit & (g_beat0 | g_beat1)) == 0));
+      assert (!rwr_fire || (is_recall(
+          rwr_hid
+      ) && g_busy[rwr_idx] && g_beat0[rwr_idx] && g_beat1[rwr_idx] && !g_written[rwr_idx] &&
+          g_held[rwr_idx] && rwr_release && g_acks[rwr_idx] == g_owed[rwr_idx] &&
+          rwr_line == g_line[rwr_idx] && rwr_sla == g_sla[rwr_idx]));
+      clean_line_release_once :
+      assert (!rrel_valid || (rrel_hit != 0 && (rrel_hit & (g_beat0 | g_beat1)) == 0));
       recall_done_once :
       assert (!rcl_done_valid || (g_busy[rcl_done_idx] && g_acks[rcl_done_idx] == g_owed[rcl_done_idx] &&
                                   g_job[rcl_done_idx] == (g_owed[rcl_done_idx] != 0) &&
@@ -391,7 +398,8 @@ module bz_rcl_entries_fv (
           end
           if (st[a] == S_WRITE) assert (!g_written[a] && g_held[a]);
           if (st[a] == S_ACCEPT) assert (g_held[a] == !g_written[a]);
-          if (st[a] == S_RELEASE) assert (g_held[a] && !g_beat0[a] && !g_beat1[a] && !(rrel_v && rrel_l == g_line[a]));
+          if (st[a] == S_RELEASE)
+            assert (g_held[a] && !g_beat0[a] && !g_beat1[a] && !(rrel_v && rrel_l == g_line[a]));
           if (st[a] == S_DONE || st[a] == S_IDLE) begin
             assert (g_written[a] == (g_beat0[a] && g_beat1[a]) && g_accepted[a] == g_written[a]);
             assert (!g_held[a] || (st[a] == S_DONE && rrel_v && rrel_l == g_line[a]));
@@ -404,7 +412,8 @@ module bz_rcl_entries_fv (
           assert (!(rwr_v && rwr_i == a) && !(done_v && done_i == a));
         end
         for (b = 0; b < RN; b = b + 1) begin
-          if (a != b && g_busy[a] && g_busy[b] && g_held[a] && g_held[b]) assert (g_line[a] != g_line[b]);
+          if (a != b && g_busy[a] && g_busy[b] && g_held[a] && g_held[b])
+            assert (g_line[a] != g_line[b]);
         end
       end
     end
