@@ -40,7 +40,7 @@ Because the port delays are taken from an ideal clock edge while the unit's
 own registers and RAMs see the clock after its insertion delay, an input that
 feeds a register or a RAM write port directly fails hold by up to about 210 ps
 before repair. The write FIFO of the memory port takes 256 data bits from its
-input ``br_data`` in this way, and the repair of 1,530 such endpoints stopped
+input ``buffer_read_data`` in this way, and the repair of 1,530 such endpoints stopped
 at the default cap of new buffers. ``syn/repair_limit.tcl`` therefore raises
 that cap to half of the instance count in the timing repair after clock-tree
 synthesis and after global routing. Where such an input comes from a register
@@ -267,6 +267,15 @@ run ran out. The data buffer was started before the cap on hold buffers was
 set, and that run was stopped in floorplanning. A run of the rewritten atomic
 unit on commit 0704e9c was stopped unfinished in detailed routing.
 
+Full-size timing
+----------------
+
+The worst setup paths of the full-size netlist (``make synth``) start at the
+request buffer's line register file and cross the line net of the dispatch head (73 loads, about 0.39 ns), the
+tracker's lookup select and the filter's bank-conflict compare into the
+filter's lookup ready, and end in the tracker's lookup arbiter. That ready
+reaches the tracker without a register. The registered filter action that
+follows it fans out to every tracker entry, a net of 129 loads.
 
 Gate-level reset test
 ---------------------
