@@ -388,7 +388,7 @@ so they hold for every write, burst and data value.
    * - ``resumed_dispatched_in_bound``
      - ``bz_rb_progress``
      - a request handed to the dispatch queue is dispatched before more than
-       N cycles with ``dsp_ready`` have passed in which it was not dispatched
+       N cycles with ``dispatch_ready`` have passed in which it was not dispatched
    * - ``recall_job_once``, ``dirty_job_line_held``
      - ``bz_rcl_entries``
      - each victim with holders sends exactly one snoop job, and a unique
@@ -505,10 +505,11 @@ data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
 cycle, which the I/O port takes for granted and has no signal to check. The
 unit tests ``make test-mp``, ``make test-db``, ``make test-io`` and
-``make test-rb`` run these checkers, and so does ``make test-top``. The properties of
-``bz_rb_order`` also run in simulation through the proof wrapper itself
-(``order_wrapper`` in ``make test-rb``). In ``bz_rb_progress_chk`` the bound
-of ``resumed_dispatched_in_bound`` is the shipped N of 96.
+``make test-rb`` run these checkers, and so does ``make test-top``. The
+properties of ``bz_rb_order`` also run in simulation through the proof
+wrapper itself (``order_wrapper`` in ``make test-rb``). In
+``bz_rb_progress_chk`` the bound of ``resumed_dispatched_in_bound`` is the
+shipped N of 96.
 
 The kept-line proof is unbounded. Its induction is strengthened by the count
 of reads each pipeline place still owes its line, which must equal the reads
@@ -517,7 +518,8 @@ held in exactly one place until its accept report.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
-and its dispatch bound after wake-up are the only progress properties. Line addresses are cut to 12 bits in the
+and its dispatch bound after wake-up are the only progress properties.
+Line addresses are cut to 12 bits in the
 memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
 the memory port and five for the data buffer. The I/O order proofs also pass at the
@@ -530,9 +532,9 @@ specification's INCR and WRAP rules give them. The data-buffer proof lets a requ
 of a line in its release cycle and lets a recall home id take a line while it
 still owns another.
 
-The dispatch bound after wake-up counts cycles with ``dsp_ready`` instead of
-clock cycles, because ``dsp_ready`` follows the free trackers, and how long a
-tracker is held depends on agents and memory outside the request buffer. A
+The dispatch bound after wake-up counts cycles with ``dispatch_ready`` instead
+of clock cycles, because ``dispatch_ready`` follows the free trackers, and how
+long a tracker is held depends on agents and memory outside the request buffer. A
 bound in clock cycles from acceptance to completion is therefore not proved.
 The wait of requests queued on one line is measured in simulation by
 ``tgt_fairness`` and ``tgt_fairness_recall`` (``make test-top``), which check

@@ -13,7 +13,7 @@ module bz_rb_progress_fv #(
     input wire             rcl_done_pick,
     input wire             free_req,
     input wire [IDX_W-1:0] free_pick,
-    input wire             dsp_ready
+    input wire             dispatch_ready
 );
 
   localparam CNT_W = 4;
@@ -34,7 +34,7 @@ module bz_rb_progress_fv #(
       .rcl_done_pick (rcl_done_pick),
       .free_req      (free_req),
       .free_pick     (free_pick),
-      .dsp_ready     (dsp_ready)
+      .dispatch_ready(dispatch_ready)
   );
 
   wire rst_n = u_order.rst_n;
@@ -47,9 +47,9 @@ module bz_rb_progress_fv #(
   wire [IDX_W-1:0] suc_idx = u_order.suc_idx;
   wire rel_valid = u_order.rel_valid;
   wire [IDX_W-1:0] rel_idx = u_order.rel_idx;
-  wire dsp_valid = u_order.dsp_valid;
-  wire [IDX_W-1:0] dsp_idx = u_order.dsp_idx;
-  wire dsp_fire = dsp_valid && dsp_ready;
+  wire dispatch_valid = u_order.dispatch_valid;
+  wire [IDX_W-1:0] dispatch_idx = u_order.dispatch_idx;
+  wire dispatch_fire = dispatch_valid && dispatch_ready;
   wire [N-1:0] g_ready = u_order.g_ready;
   wire [N-1:0] g_disp = u_order.g_disp;
 
@@ -58,7 +58,7 @@ module bz_rb_progress_fv #(
   wire [N-1:0] suc_hot = suc_valid ? one << suc_idx : {N{1'b0}};
   wire [N-1:0] rel_hot = rel_valid ? one << rel_idx : {N{1'b0}};
   wire [N-1:0] acc_hot = acc_elig ? one << acc_pick : {N{1'b0}};
-  wire [N-1:0] dsp_hot = dsp_fire ? one << dsp_idx : {N{1'b0}};
+  wire [N-1:0] dispatch_hot = dispatch_fire ? one << dispatch_idx : {N{1'b0}};
   wire [N-1:0] push_hot = suc_hot | rel_hot | acc_hot;
   wire push_distinct = (suc_hot & rel_hot) == 0 && (suc_hot & acc_hot) == 0 && (rel_hot & acc_hot) == 0;
 
@@ -71,10 +71,10 @@ module bz_rb_progress_fv #(
       g_resumed <= {N{1'b0}};
       for (q = 0; q < N; q = q + 1) g_grants[q] <= {CNT_W{1'b0}};
     end else begin
-      g_resumed <= (g_resumed & ~dsp_hot) | push_hot;
+      g_resumed <= (g_resumed & ~dispatch_hot) | push_hot;
       for (q = 0; q < N; q = q + 1) begin
         if (push_hot[q]) g_grants[q] <= {CNT_W{1'b0}};
-        else if (g_resumed[q] && dsp_ready && !dsp_hot[q] && g_grants[q] != {CNT_W{1'b1}})
+        else if (g_resumed[q] && dispatch_ready && !dispatch_hot[q] && g_grants[q] != {CNT_W{1'b1}})
           g_grants[q] <= g_grants[q] + 1'b1;
       end
     end
@@ -93,7 +93,7 @@ module bz_rb_progress_fv #(
   // Eager Wake-up: a request waits in a chain only while an older request or a recall holds its
   // line, the oldest waiter is handed to dispatch in the cycle its line becomes stable and no
   // other waiter before it, a handed-over request is never handed over again, and it leaves
-  // after at most N cycles with dsp_ready in which another request or nothing leaves.
+  // after at most N cycles with dispatch_ready in which another request or nothing leaves.
   always @* begin
     if (rst_n) begin
       buffered_only_while_transient :

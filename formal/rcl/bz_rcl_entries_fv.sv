@@ -1,36 +1,36 @@
 `include "bz_defs.vh"
 
 module bz_rcl_entries_fv (
-    input wire                    clk,
-    input wire [ `BZ_SLICE_W-1:0] slice_id,
-    input wire                    vic_valid,
-    input wire [`BZ_RCL_BITS-1:0] vic_idx,
-    input wire [   `BZ_SLA_W-1:0] vic_sla,
-    input wire [    `BZ_ST_W-1:0] vic_state,
-    input wire [   `BZ_SHR_W-1:0] vic_shr,
-    input wire                    rj_ready,
-    input wire                    rcl_rsp_valid,
-    input wire [`BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input wire [   `BZ_RSP_W-1:0] rcl_rsp_flit,
-    input wire                    rdb_ready,
-    input wire [    `BZ_DB_W-1:0] rdb_line,
-    input wire                    dat_evt_valid,
-    input wire [   `BZ_HID_W-1:0] dat_evt_hid,
-    input wire [ `BZ_DATOP_W-1:0] dat_evt_op,
-    input wire [ `BZ_AGENT_W-1:0] dat_evt_node,
-    input wire                    dat_evt_last,
-    input wire [`BZ_DATA_W/2-1:0] dat_evt_data0,
-    input wire                    rwr_ready,
-    input wire                    wr_acc_valid,
-    input wire [   `BZ_HID_W-1:0] wr_acc_hid,
-    input wire                    wr_done_valid,
-    input wire [   `BZ_HID_W-1:0] wr_done_hid,
-    input wire                    wr_done_err
+    input wire                        clk,
+    input wire [     `BZ_SLICE_W-1:0] slice_id,
+    input wire                        victim_valid,
+    input wire [    `BZ_RCL_BITS-1:0] victim_idx,
+    input wire [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    input wire [        `BZ_ST_W-1:0] victim_state,
+    input wire [   `BZ_SHARERS_W-1:0] victim_sharers,
+    input wire                        recall_job_ready,
+    input wire                        rcl_rsp_valid,
+    input wire [    `BZ_RCL_BITS-1:0] rcl_rsp_idx,
+    input wire [       `BZ_RSP_W-1:0] rcl_rsp_flit,
+    input wire                        recall_db_line_ready,
+    input wire [        `BZ_DB_W-1:0] recall_db_line_line,
+    input wire                        dat_evt_valid,
+    input wire [       `BZ_HID_W-1:0] dat_evt_hid,
+    input wire [     `BZ_DATOP_W-1:0] dat_evt_op,
+    input wire [     `BZ_AGENT_W-1:0] dat_evt_node,
+    input wire                        dat_evt_last,
+    input wire [    `BZ_DATA_W/2-1:0] dat_evt_data0,
+    input wire                        recall_write_ready,
+    input wire                        wr_acc_valid,
+    input wire [       `BZ_HID_W-1:0] wr_acc_hid,
+    input wire                        wr_done_valid,
+    input wire [       `BZ_HID_W-1:0] wr_done_hid,
+    input wire                        wr_done_err
 );
 
   localparam RN = `BZ_RCL_N;
   localparam RW = `BZ_RCL_BITS;
-  localparam SW = `BZ_SLA_W;
+  localparam SW = `BZ_SLICE_ADDR_W;
   localparam CW = `BZ_SNPCNT_W;
   localparam DW = `BZ_DB_W;
   localparam HW = `BZ_HID_W;
@@ -52,100 +52,100 @@ module bz_rcl_entries_fv (
 
   wire [RN-1:0] rcl_free;
   wire [RN-1:0] rcl_valid;
-  wire [RN*SW-1:0] rcl_sla;
+  wire [RN*SW-1:0] rcl_slice_addr;
   wire rcl_done_valid;
   wire [RW-1:0] rcl_done_idx;
-  wire rj_valid;
-  wire [HW-1:0] rj_hid;
-  wire [`BZ_LA_W-1:0] rj_la;
-  wire [`BZ_SNPOP_W-1:0] rj_op;
-  wire rj_coarse;
-  wire [`BZ_AGENT_W-1:0] rj_ptr0;
-  wire rj_ptr0_v;
-  wire [`BZ_AGENT_W-1:0] rj_ptr1;
-  wire rj_ptr1_v;
-  wire [`BZ_GROUPS-1:0] rj_vec;
-  wire [`BZ_AGENT_W-1:0] rj_excl;
-  wire rj_excl_v;
+  wire recall_job_valid;
+  wire [HW-1:0] recall_job_hid;
+  wire [`BZ_LA_W-1:0] recall_job_la;
+  wire [`BZ_SNPOP_W-1:0] recall_job_op;
+  wire recall_job_coarse;
+  wire [`BZ_AGENT_W-1:0] recall_job_ptr0;
+  wire recall_job_ptr0_v;
+  wire [`BZ_AGENT_W-1:0] recall_job_ptr1;
+  wire recall_job_ptr1_v;
+  wire [`BZ_GROUPS-1:0] recall_job_vec;
+  wire [`BZ_AGENT_W-1:0] recall_job_excl;
+  wire recall_job_excl_v;
   wire [RN-1:0] rcl_expect;
-  wire rdb_valid;
-  wire [HW-1:0] rdb_hid;
-  wire rrel_valid;
-  wire [DW-1:0] rrel_line;
-  wire rwr_valid;
-  wire [HW-1:0] rwr_hid;
-  wire [SW-1:0] rwr_sla;
-  wire [DW-1:0] rwr_line;
-  wire rwr_release;
+  wire recall_db_line_valid;
+  wire [HW-1:0] recall_db_line_hid;
+  wire recall_release_valid;
+  wire [DW-1:0] recall_release_line;
+  wire recall_write_valid;
+  wire [HW-1:0] recall_write_hid;
+  wire [SW-1:0] recall_write_slice_addr;
+  wire [DW-1:0] recall_write_line;
+  wire recall_write_release;
 
   bz_recall u_recall (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slice_id      (slice_id),
-      .vic_valid     (vic_valid),
-      .vic_idx       (vic_idx),
-      .vic_sla       (vic_sla),
-      .vic_state     (vic_state),
-      .vic_shr       (vic_shr),
-      .rcl_free      (rcl_free),
-      .rcl_valid     (rcl_valid),
-      .rcl_sla       (rcl_sla),
-      .rcl_done_valid(rcl_done_valid),
-      .rcl_done_idx  (rcl_done_idx),
-      .rj_valid      (rj_valid),
-      .rj_ready      (rj_ready),
-      .rj_hid        (rj_hid),
-      .rj_la         (rj_la),
-      .rj_op         (rj_op),
-      .rj_coarse     (rj_coarse),
-      .rj_ptr0       (rj_ptr0),
-      .rj_ptr0_v     (rj_ptr0_v),
-      .rj_ptr1       (rj_ptr1),
-      .rj_ptr1_v     (rj_ptr1_v),
-      .rj_vec        (rj_vec),
-      .rj_excl       (rj_excl),
-      .rj_excl_v     (rj_excl_v),
-      .rcl_rsp_valid (rcl_rsp_valid),
-      .rcl_rsp_idx   (rcl_rsp_idx),
-      .rcl_rsp_flit  (rcl_rsp_flit),
-      .rcl_expect    (rcl_expect),
-      .rdb_valid     (rdb_valid),
-      .rdb_ready     (rdb_ready),
-      .rdb_hid       (rdb_hid),
-      .rdb_line      (rdb_line),
-      .dat_evt_valid (dat_evt_valid),
-      .dat_evt_hid   (dat_evt_hid),
-      .dat_evt_op    (dat_evt_op),
-      .dat_evt_node  (dat_evt_node),
-      .dat_evt_last  (dat_evt_last),
-      .dat_evt_data0 (dat_evt_data0),
-      .rrel_valid    (rrel_valid),
-      .rrel_line     (rrel_line),
-      .rwr_valid     (rwr_valid),
-      .rwr_ready     (rwr_ready),
-      .rwr_hid       (rwr_hid),
-      .rwr_sla       (rwr_sla),
-      .rwr_line      (rwr_line),
-      .rwr_release   (rwr_release),
-      .wr_acc_valid  (wr_acc_valid),
-      .wr_acc_hid    (wr_acc_hid),
-      .wr_done_valid (wr_done_valid),
-      .wr_done_hid   (wr_done_hid),
-      .wr_done_err   (wr_done_err)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slice_id               (slice_id),
+      .victim_valid           (victim_valid),
+      .victim_idx             (victim_idx),
+      .victim_slice_addr      (victim_slice_addr),
+      .victim_state           (victim_state),
+      .victim_sharers         (victim_sharers),
+      .rcl_free               (rcl_free),
+      .rcl_valid              (rcl_valid),
+      .rcl_slice_addr         (rcl_slice_addr),
+      .rcl_done_valid         (rcl_done_valid),
+      .rcl_done_idx           (rcl_done_idx),
+      .recall_job_valid       (recall_job_valid),
+      .recall_job_ready       (recall_job_ready),
+      .recall_job_hid         (recall_job_hid),
+      .recall_job_la          (recall_job_la),
+      .recall_job_op          (recall_job_op),
+      .recall_job_coarse      (recall_job_coarse),
+      .recall_job_ptr0        (recall_job_ptr0),
+      .recall_job_ptr0_v      (recall_job_ptr0_v),
+      .recall_job_ptr1        (recall_job_ptr1),
+      .recall_job_ptr1_v      (recall_job_ptr1_v),
+      .recall_job_vec         (recall_job_vec),
+      .recall_job_excl        (recall_job_excl),
+      .recall_job_excl_v      (recall_job_excl_v),
+      .rcl_rsp_valid          (rcl_rsp_valid),
+      .rcl_rsp_idx            (rcl_rsp_idx),
+      .rcl_rsp_flit           (rcl_rsp_flit),
+      .rcl_expect             (rcl_expect),
+      .recall_db_line_valid   (recall_db_line_valid),
+      .recall_db_line_ready   (recall_db_line_ready),
+      .recall_db_line_hid     (recall_db_line_hid),
+      .recall_db_line_line    (recall_db_line_line),
+      .dat_evt_valid          (dat_evt_valid),
+      .dat_evt_hid            (dat_evt_hid),
+      .dat_evt_op             (dat_evt_op),
+      .dat_evt_node           (dat_evt_node),
+      .dat_evt_last           (dat_evt_last),
+      .dat_evt_data0          (dat_evt_data0),
+      .recall_release_valid   (recall_release_valid),
+      .recall_release_line    (recall_release_line),
+      .recall_write_valid     (recall_write_valid),
+      .recall_write_ready     (recall_write_ready),
+      .recall_write_hid       (recall_write_hid),
+      .recall_write_slice_addr(recall_write_slice_addr),
+      .recall_write_line      (recall_write_line),
+      .recall_write_release   (recall_write_release),
+      .wr_acc_valid           (wr_acc_valid),
+      .wr_acc_hid             (wr_acc_hid),
+      .wr_done_valid          (wr_done_valid),
+      .wr_done_hid            (wr_done_hid),
+      .wr_done_err            (wr_done_err)
   );
 
   // snoops owed by a victim, one per pointer and four per group
   function automatic [CW-1:0] owed_of;
     input [`BZ_ST_W-1:0] st;
-    input [`BZ_SHR_W-1:0] shr;
+    input [`BZ_SHARERS_W-1:0] sharers;
     integer g;
     begin
       owed_of = {CW{1'b0}};
       if (st == `BZ_ST_UNIQUE) owed_of = 1;
-      if (st == `BZ_ST_PTR) owed_of = shr[`BZ_SHR_PTR1_V] ? 2 : 1;
+      if (st == `BZ_ST_PTR) owed_of = sharers[`BZ_SHARERS_PTR1_V] ? 2 : 1;
       if (st == `BZ_ST_COARSE) begin
         for (g = 0; g < `BZ_GROUPS; g = g + 1) begin
-          if (shr[g]) owed_of = owed_of + 4;
+          if (sharers[g]) owed_of = owed_of + 4;
         end
       end
     end
@@ -158,12 +158,12 @@ module bz_rcl_entries_fv (
     end
   endfunction
 
-  wire rj_fire = rj_valid && rj_ready;
-  wire rdb_fire = rdb_valid && rdb_ready;
-  wire rwr_fire = rwr_valid && rwr_ready;
-  wire [RW-1:0] rj_idx = rj_hid[RW-1:0];
-  wire [RW-1:0] rdb_idx = rdb_hid[RW-1:0];
-  wire [RW-1:0] rwr_idx = rwr_hid[RW-1:0];
+  wire recall_job_fire = recall_job_valid && recall_job_ready;
+  wire recall_db_line_fire = recall_db_line_valid && recall_db_line_ready;
+  wire recall_write_fire = recall_write_valid && recall_write_ready;
+  wire [RW-1:0] recall_job_idx = recall_job_hid[RW-1:0];
+  wire [RW-1:0] recall_db_line_idx = recall_db_line_hid[RW-1:0];
+  wire [RW-1:0] recall_write_idx = recall_write_hid[RW-1:0];
   wire [RW-1:0] dat_idx = dat_evt_hid[RW-1:0];
   wire [RW-1:0] acc_idx = wr_acc_hid[RW-1:0];
   wire dat_recall = dat_evt_valid && is_recall(dat_evt_hid);
@@ -173,7 +173,7 @@ module bz_rcl_entries_fv (
   // ghost state of each victim
   reg [RN-1:0] g_busy;
   reg [RN-1:0] g_unique;
-  reg [RN-1:0] g_job;
+  reg [RN-1:0] granted_job;
   reg [RN-1:0] g_taken;
   reg [RN-1:0] g_held;
   reg [RN-1:0] g_beat0;
@@ -182,7 +182,7 @@ module bz_rcl_entries_fv (
   reg [RN-1:0] g_no_data;
   reg [RN-1:0] g_written;
   reg [RN-1:0] g_accepted;
-  reg [SW-1:0] g_sla[0:RN-1];
+  reg [SW-1:0] g_slice_addr[0:RN-1];
   reg [DW-1:0] g_line[0:RN-1];
   reg [CW-1:0] g_owed[0:RN-1];
   reg [CW-1:0] g_acks[0:RN-1];
@@ -192,17 +192,18 @@ module bz_rcl_entries_fv (
   wire [RN-1:0] owed = g_busy & ~done_hot;
 
   // the released line belongs to the entry that holds it
-  reg [RN-1:0] rrel_hit;
-  reg rdb_line_held;
-  reg sla_covered;
+  reg [RN-1:0] recall_release_hit;
+  reg recall_db_line_line_held;
+  reg slice_addr_covered;
   integer f;
   always @* begin
-    rdb_line_held = 1'b0;
-    sla_covered   = 1'b1;
+    recall_db_line_line_held = 1'b0;
+    slice_addr_covered = 1'b1;
     for (f = 0; f < RN; f = f + 1) begin
-      rrel_hit[f] = g_busy[f] && g_held[f] && g_line[f] == rrel_line;
-      if (g_busy[f] && g_held[f] && g_line[f] == rdb_line) rdb_line_held = 1'b1;
-      if (owed[f] && rcl_sla[f*SW+:SW] != g_sla[f]) sla_covered = 1'b0;
+      recall_release_hit[f] = g_busy[f] && g_held[f] && g_line[f] == recall_release_line;
+      if (g_busy[f] && g_held[f] && g_line[f] == recall_db_line_line)
+        recall_db_line_line_held = 1'b1;
+      if (owed[f] && rcl_slice_addr[f*SW+:SW] != g_slice_addr[f]) slice_addr_covered = 1'b0;
     end
   end
 
@@ -210,19 +211,19 @@ module bz_rcl_entries_fv (
   // data buffer hands out a line no entry holds, and the memory port accepts a write it was given
   always @* begin
     if (rst_n) begin
-      if (vic_valid) assume (rcl_free[vic_idx]);
+      if (victim_valid) assume (rcl_free[victim_idx]);
       if (rcl_rsp_valid) begin
-        assume (g_busy[rcl_rsp_idx] && g_job[rcl_rsp_idx] && g_acks[rcl_rsp_idx] < g_owed[rcl_rsp_idx]);
+        assume (g_busy[rcl_rsp_idx] && granted_job[rcl_rsp_idx] && g_acks[rcl_rsp_idx] < g_owed[rcl_rsp_idx]);
         assume (!rsp_data || g_unique[rcl_rsp_idx]);
         assume (rsp_data || !(g_beat0[rcl_rsp_idx] || g_beat1[rcl_rsp_idx] || (dat_recall && dat_idx == rcl_rsp_idx)));
       end
       if (dat_recall) begin
-        assume (g_busy[dat_idx] && g_job[dat_idx] && g_held[dat_idx] && !g_no_data[dat_idx]);
+        assume (g_busy[dat_idx] && granted_job[dat_idx] && g_held[dat_idx] && !g_no_data[dat_idx]);
         assume (dat_evt_last ? !g_beat1[dat_idx] : !g_beat0[dat_idx]);
       end
       if (acc_recall)
-        assume ((g_written[acc_idx] || (rwr_fire && rwr_idx == acc_idx)) && !g_accepted[acc_idx]);
-      if (rdb_fire) assume (!rdb_line_held);
+        assume ((g_written[acc_idx] || (recall_write_fire && recall_write_idx == acc_idx)) && !g_accepted[acc_idx]);
+      if (recall_db_line_fire) assume (!recall_db_line_line_held);
     end
   end
 
@@ -230,10 +231,10 @@ module bz_rcl_entries_fv (
   reg [RN-1:0] held_next;
   always @* begin
     held_next = g_held;
-    if (rrel_valid) held_next = held_next & ~rrel_hit;
-    if (rwr_fire && rwr_release) held_next[rwr_idx] = 1'b0;
-    if (rdb_fire) held_next[rdb_idx] = 1'b1;
-    if (vic_valid) held_next[vic_idx] = 1'b0;
+    if (recall_release_valid) held_next = held_next & ~recall_release_hit;
+    if (recall_write_fire && recall_write_release) held_next[recall_write_idx] = 1'b0;
+    if (recall_db_line_fire) held_next[recall_db_line_idx] = 1'b1;
+    if (victim_valid) held_next[victim_idx] = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -242,10 +243,10 @@ module bz_rcl_entries_fv (
       g_held <= {RN{1'b0}};
     end else begin
       if (rcl_done_valid) g_busy[rcl_done_idx] <= 1'b0;
-      if (rj_fire) g_job[rj_idx] <= 1'b1;
-      if (rdb_fire) begin
-        g_taken[rdb_idx] <= 1'b1;
-        g_line[rdb_idx]  <= rdb_line;
+      if (recall_job_fire) granted_job[recall_job_idx] <= 1'b1;
+      if (recall_db_line_fire) begin
+        g_taken[recall_db_line_idx] <= 1'b1;
+        g_line[recall_db_line_idx]  <= recall_db_line_line;
       end
       if (rcl_rsp_valid) begin
         g_acks[rcl_rsp_idx] <= g_acks[rcl_rsp_idx] + 1'b1;
@@ -256,23 +257,23 @@ module bz_rcl_entries_fv (
         if (dat_evt_last) g_beat1[dat_idx] <= 1'b1;
         else g_beat0[dat_idx] <= 1'b1;
       end
-      if (rwr_fire) g_written[rwr_idx] <= 1'b1;
+      if (recall_write_fire) g_written[recall_write_idx] <= 1'b1;
       if (acc_recall) g_accepted[acc_idx] <= 1'b1;
       g_held <= held_next;
-      if (vic_valid) begin
-        g_busy[vic_idx]      <= 1'b1;
-        g_unique[vic_idx]    <= vic_state == `BZ_ST_UNIQUE;
-        g_job[vic_idx]       <= 1'b0;
-        g_taken[vic_idx]     <= 1'b0;
-        g_beat0[vic_idx]     <= 1'b0;
-        g_beat1[vic_idx]     <= 1'b0;
-        g_data_home[vic_idx] <= 1'b0;
-        g_no_data[vic_idx]   <= 1'b0;
-        g_written[vic_idx]   <= 1'b0;
-        g_accepted[vic_idx]  <= 1'b0;
-        g_sla[vic_idx]       <= vic_sla;
-        g_owed[vic_idx]      <= owed_of(vic_state, vic_shr);
-        g_acks[vic_idx]      <= {CW{1'b0}};
+      if (victim_valid) begin
+        g_busy[victim_idx]       <= 1'b1;
+        g_unique[victim_idx]     <= victim_state == `BZ_ST_UNIQUE;
+        granted_job[victim_idx]  <= 1'b0;
+        g_taken[victim_idx]      <= 1'b0;
+        g_beat0[victim_idx]      <= 1'b0;
+        g_beat1[victim_idx]      <= 1'b0;
+        g_data_home[victim_idx]  <= 1'b0;
+        g_no_data[victim_idx]    <= 1'b0;
+        g_written[victim_idx]    <= 1'b0;
+        g_accepted[victim_idx]   <= 1'b0;
+        g_slice_addr[victim_idx] <= victim_slice_addr;
+        g_owed[victim_idx]       <= owed_of(victim_state, victim_sharers);
+        g_acks[victim_idx]       <= {CW{1'b0}};
       end
     end
   end
@@ -284,30 +285,33 @@ module bz_rcl_entries_fv (
   always @* begin
     if (rst_n) begin
       recall_job_once :
-      assert (!rj_fire || (is_recall(
-          rj_hid
-      ) && g_busy[rj_idx] && !g_job[rj_idx] && g_owed[rj_idx] != 0));
-      dirty_job_line_held : assert (!rj_fire || !g_unique[rj_idx] || g_held[rj_idx]);
+      assert (!recall_job_fire || (is_recall(
+          recall_job_hid
+      ) && g_busy[recall_job_idx] && !granted_job[recall_job_idx] && g_owed[recall_job_idx] != 0));
+      dirty_job_line_held :
+      assert (!recall_job_fire || !g_unique[recall_job_idx] || g_held[recall_job_idx]);
       drain_line_once :
-      assert (!rdb_fire || (is_recall(
-          rdb_hid
-      ) && g_busy[rdb_idx] && g_unique[rdb_idx] && !g_taken[rdb_idx]));
+      assert (!recall_db_line_fire || (is_recall(
+          recall_db_line_hid
+      ) && g_busy[recall_db_line_idx] && g_unique[recall_db_line_idx] &&
+          !g_taken[recall_db_line_idx]));
       drain_write_once :
-      assert (!rwr_fire || (is_recall(
-          rwr_hid
-      ) && g_busy[rwr_idx] && g_beat0[rwr_idx] && g_beat1[rwr_idx] && !g_written[rwr_idx] &&
-          g_held[rwr_idx] && rwr_release && g_acks[rwr_idx] == g_owed[rwr_idx] &&
-          rwr_line == g_line[rwr_idx] && rwr_sla == g_sla[rwr_idx]));
+      assert (!recall_write_fire || (is_recall(
+          recall_write_hid
+      ) && g_busy[recall_write_idx] && g_beat0[recall_write_idx] && g_beat1[recall_write_idx] &&
+          !g_written[recall_write_idx] && g_held[recall_write_idx] && recall_write_release &&
+          g_acks[recall_write_idx] == g_owed[recall_write_idx] && recall_write_line ==
+          g_line[recall_write_idx] && recall_write_slice_addr == g_slice_addr[recall_write_idx]));
       clean_line_release_once :
-      assert (!rrel_valid || (rrel_hit != 0 && (rrel_hit & (g_beat0 | g_beat1)) == 0));
+      assert (!recall_release_valid || (recall_release_hit != 0 && (recall_release_hit & (g_beat0 | g_beat1)) == 0));
       recall_done_once :
       assert (!rcl_done_valid || (g_busy[rcl_done_idx] && g_acks[rcl_done_idx] == g_owed[rcl_done_idx] &&
-                                  g_job[rcl_done_idx] == (g_owed[rcl_done_idx] != 0) &&
+                                  granted_job[rcl_done_idx] == (g_owed[rcl_done_idx] != 0) &&
                                   g_taken[rcl_done_idx] == g_unique[rcl_done_idx] && !g_held[rcl_done_idx] &&
                                   g_written[rcl_done_idx] == (g_beat0[rcl_done_idx] && g_beat1[rcl_done_idx]) &&
                                   g_accepted[rcl_done_idx] == g_written[rcl_done_idx]));
       entry_not_reused_while_owed : assert ((rcl_free & owed) == 0);
-      victim_covered_while_owed : assert ((owed & ~rcl_valid) == 0 && sla_covered);
+      victim_covered_while_owed : assert ((owed & ~rcl_valid) == 0 && slice_addr_covered);
     end
   end
 
@@ -319,14 +323,14 @@ module bz_rcl_entries_fv (
   wire [RN*`BZ_ST_W-1:0] vstate_flat = u_recall.vstate_reg;
   wire [RN-1:0] has_line = u_recall.has_line_reg;
   wire [RN-1:0] data_exp = u_recall.data_exp_reg;
-  wire rdb_v = u_recall.rdb_valid_reg;
-  wire [RW-1:0] rdb_i = u_recall.rdb_idx_reg;
-  wire rj_v = u_recall.rj_valid_reg;
-  wire [RW-1:0] rj_i = u_recall.rj_idx_reg;
-  wire rwr_v = u_recall.rwr_valid_reg;
-  wire [RW-1:0] rwr_i = u_recall.rwr_idx_reg;
-  wire rrel_v = u_recall.rrel_valid_reg;
-  wire [DW-1:0] rrel_l = u_recall.rrel_line_reg;
+  wire recall_db_line_v = u_recall.recall_db_line_valid_reg;
+  wire [RW-1:0] recall_db_line_i = u_recall.recall_db_line_idx_reg;
+  wire recall_job_v = u_recall.recall_job_valid_reg;
+  wire [RW-1:0] recall_job_i = u_recall.recall_job_idx_reg;
+  wire recall_write_v = u_recall.recall_write_valid_reg;
+  wire [RW-1:0] recall_write_i = u_recall.recall_write_idx_reg;
+  wire recall_release_v = u_recall.recall_release_valid_reg;
+  wire [DW-1:0] recall_release_l = u_recall.recall_release_line_reg;
   wire done_v = u_recall.done_valid_reg;
   wire [RW-1:0] done_i = u_recall.done_idx_reg;
 
@@ -344,13 +348,13 @@ module bz_rcl_entries_fv (
   always @* begin
     if (rst_n) begin
       assert (rcl_free == ~rcl_valid);
-      if (rdb_v) assert (st[rdb_i] == S_LINE_REQ);
-      if (rj_v) assert (st[rj_i] == S_ACK && !g_job[rj_i]);
-      if (rwr_v) begin
-        assert (st[rwr_i] == S_ACCEPT && !g_written[rwr_i]);
-        assert (u_recall.rwr_line_reg == g_line[rwr_i] && u_recall.rwr_sla_reg == g_sla[rwr_i]);
+      if (recall_db_line_v) assert (st[recall_db_line_i] == S_LINE_REQ);
+      if (recall_job_v) assert (st[recall_job_i] == S_ACK && !granted_job[recall_job_i]);
+      if (recall_write_v) begin
+        assert (st[recall_write_i] == S_ACCEPT && !g_written[recall_write_i]);
+        assert (u_recall.recall_write_line_reg == g_line[recall_write_i] && u_recall.recall_write_slice_addr_reg == g_slice_addr[recall_write_i]);
       end
-      if (rrel_v) assert (rrel_hit != 0);
+      if (recall_release_v) assert (recall_release_hit != 0);
       if (done_v) assert (st[done_i] == S_IDLE && g_busy[done_i]);
       for (a = 0; a < RN; a = a + 1) begin
         assert (rcl_valid[a] == (st[a] != S_IDLE));
@@ -358,7 +362,7 @@ module bz_rcl_entries_fv (
         if (st[a] != S_IDLE) assert (g_busy[a]);
         if (st[a] == S_IDLE && g_busy[a]) assert (done_v && done_i == a);
         if (g_busy[a]) begin
-          assert (u_recall.sla_reg[a*SW+:SW] == g_sla[a]);
+          assert (u_recall.slice_addr_reg[a*SW+:SW] == g_slice_addr[a]);
           assert (g_unique[a] == (vstate_flat[a*`BZ_ST_W+:`BZ_ST_W] == `BZ_ST_UNIQUE));
           assert (g_acks[a] <= g_owed[a]);
           assert (has_line[a] == g_taken[a]);
@@ -366,7 +370,7 @@ module bz_rcl_entries_fv (
           assert (!g_taken[a] || g_unique[a]);
           assert (!g_held[a] || g_taken[a]);
           assert (!g_held[a] || line_flat[a*DW+:DW] == g_line[a]);
-          assert (!(g_beat0[a] || g_beat1[a]) || (g_job[a] && g_taken[a] && !g_no_data[a]));
+          assert (!(g_beat0[a] || g_beat1[a]) || (granted_job[a] && g_taken[a] && !g_no_data[a]));
           assert (!(g_data_home[a] && g_no_data[a]));
           assert (!(g_data_home[a] || g_no_data[a]) || g_acks[a] != 0);
           assert (!g_data_home[a] || g_unique[a]);
@@ -374,42 +378,42 @@ module bz_rcl_entries_fv (
           if (st[a] == S_RELEASE || (st[a] == S_DONE && g_held[a])) assert (g_no_data[a]);
           assert (!g_written[a] || (g_beat0[a] && g_beat1[a] && !g_held[a]));
           assert (!g_accepted[a] || g_written[a]);
-          assert (g_job[a] || g_acks[a] == 0);
+          assert (granted_job[a] || g_acks[a] == 0);
           if (st[a] != S_IDLE && st[a] <= S_ACK) begin
             assert (acks_flat[a*CW+:CW] == g_owed[a] - g_acks[a]);
             assert (data_exp[a] == g_data_home[a]);
             assert (beats[a] == g_beat0[a] + g_beat1[a]);
           end
           if (st[a] == S_LINE || st[a] == S_LINE_REQ) begin
-            assert (g_unique[a] && !g_taken[a] && !g_job[a] && (rdb_v && rdb_i == a) == (st[a] == S_LINE_REQ));
+            assert (g_unique[a] && !g_taken[a] && !granted_job[a] && (recall_db_line_v && recall_db_line_i == a) == (st[a] == S_LINE_REQ));
           end
           if (st[a] == S_JOB || st[a] == S_ACK) begin
             assert (g_owed[a] != 0 && (!g_unique[a] || g_held[a]) && !g_written[a]);
           end
-          if (st[a] == S_JOB) assert (!g_job[a] && !(rj_v && rj_i == a));
-          if (st[a] == S_ACK) assert ((rj_v && rj_i == a) == !g_job[a]);
+          if (st[a] == S_JOB) assert (!granted_job[a] && !(recall_job_v && recall_job_i == a));
+          if (st[a] == S_ACK) assert ((recall_job_v && recall_job_i == a) == !granted_job[a]);
           if (st[a] >= S_WRITE || st[a] == S_IDLE) begin
-            assert (g_job[a] == (g_owed[a] != 0) && g_acks[a] == g_owed[a]);
+            assert (granted_job[a] == (g_owed[a] != 0) && g_acks[a] == g_owed[a]);
             assert (g_taken[a] == g_unique[a]);
           end
           if (st[a] == S_WRITE || st[a] == S_ACCEPT) begin
             assert (g_unique[a] && g_beat0[a] && g_beat1[a] && !g_accepted[a]);
-            assert ((rwr_v && rwr_i == a) == (st[a] == S_ACCEPT && !g_written[a]));
+            assert ((recall_write_v && recall_write_i == a) == (st[a] == S_ACCEPT && !g_written[a]));
           end
           if (st[a] == S_WRITE) assert (!g_written[a] && g_held[a]);
           if (st[a] == S_ACCEPT) assert (g_held[a] == !g_written[a]);
           if (st[a] == S_RELEASE)
-            assert (g_held[a] && !g_beat0[a] && !g_beat1[a] && !(rrel_v && rrel_l == g_line[a]));
+            assert (g_held[a] && !g_beat0[a] && !g_beat1[a] && !(recall_release_v && recall_release_l == g_line[a]));
           if (st[a] == S_DONE || st[a] == S_IDLE) begin
             assert (g_written[a] == (g_beat0[a] && g_beat1[a]) && g_accepted[a] == g_written[a]);
-            assert (!g_held[a] || (st[a] == S_DONE && rrel_v && rrel_l == g_line[a]));
+            assert (!g_held[a] || (st[a] == S_DONE && recall_release_v && recall_release_l == g_line[a]));
             assert (!g_held[a] || !(g_beat0[a] || g_beat1[a]));
           end
         end
-        if (rrel_v && rrel_hit[a]) assert (st[a] == S_DONE);
+        if (recall_release_v && recall_release_hit[a]) assert (st[a] == S_DONE);
         if (!g_busy[a]) begin
-          assert (st[a] == S_IDLE && !g_held[a] && !(rj_v && rj_i == a) && !(rdb_v && rdb_i == a));
-          assert (!(rwr_v && rwr_i == a) && !(done_v && done_i == a));
+          assert (st[a] == S_IDLE && !g_held[a] && !(recall_job_v && recall_job_i == a) && !(recall_db_line_v && recall_db_line_i == a));
+          assert (!(recall_write_v && recall_write_i == a) && !(done_v && done_i == a));
         end
         for (b = 0; b < RN; b = b + 1) begin
           if (a != b && g_busy[a] && g_busy[b] && g_held[a] && g_held[b])
