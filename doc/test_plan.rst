@@ -383,16 +383,17 @@ so they hold for every write, burst and data value.
        request of its line is live or a recall entry holds it
    * - ``resumed_never_rebuffered``
      - ``bz_rb_progress``
-     - a request is handed to the dispatch queue once and is never chained,
-       blocked or handed over again before it is dispatched
+     - a request is handed to the dispatch queue at most once before it is
+       dispatched, and a dispatched request is never handed over again
    * - ``resumed_dispatched_in_bound``
      - ``bz_rb_progress``
      - a request handed to the dispatch queue is dispatched before more than
        N cycles with ``dispatch_ready`` have passed in which it was not dispatched
    * - ``recall_job_once``, ``dirty_job_line_held``
      - ``bz_rcl_entries``
-     - each victim with holders sends exactly one snoop job, and a unique
-       victim's job leaves only once its entry holds a data-buffer line
+     - a snoop job leaves at most once per victim and only for a victim with
+       holders, and a unique victim's job leaves only once its entry holds a
+       data-buffer line
    * - ``drain_line_once``, ``drain_write_once``
      - ``bz_rcl_entries``
      - only a unique victim takes a data-buffer line, once, and its memory
