@@ -226,12 +226,13 @@ Unit, formal and model runs
      - every register, reset in mid-traffic
      - in the suite
    * - ``make formal``
-     - SymbiYosys proofs of request-buffer order and bounded dispatch,
+     - SymbiYosys proofs of request-buffer order, bounded dispatch and
+       wake-up, recall-entry accounting,
        memory-port write accounting, W order and same-line read order,
        data-buffer line accounting, I/O write and read order and the R beats
        of an I/O burst, filter entry ownership and coverage, and the
        tracker's acknowledgement count, completion and line release, listed
-       under Formal proofs (``make formal-rb`` runs the request-buffer proof alone)
+       under Formal proofs (``make formal-rb`` runs the request-buffer proofs alone)
      - not applicable
      - in the suite
    * - ``make model`` (bz_msg, bz_msg_4agent)
@@ -286,6 +287,21 @@ so they hold for every write, burst and data value.
      - recall entries start and finish at any time, a dispatched request frees
        at any time
      - k-induction, depth 3, yices
+   * - ``bz_rb_progress``
+     - as ``bz_rb_order``, whose wrapper it contains
+     - as ``bz_rb_order``
+     - k-induction, depth 3, yices
+   * - ``bz_rcl_entries``
+     - ``bz_recall`` at the shipped size (8 entries)
+     - a victim takes an entry that ``rcl_free`` shows free, a snoop response
+       names an entry whose job has left and that still owes acks, and sets
+       ``data_home`` only for a unique victim, data beats come once each, only
+       for a unique victim whose job has left and that holds a data-buffer
+       line, and never together with or after a response without
+       ``data_home``, the data buffer hands out no line that an entry holds,
+       and a write accept names a recall id whose write has left and is not
+       yet accepted
+     - k-induction, depth 2, yices
    * - ``bz_mp_write``
      - ``bz_mp_write``, 16 table entries as shipped, 12-bit slice line
        addresses
@@ -373,6 +389,49 @@ so they hold for every write, burst and data value.
      - ``bz_rb_order``
      - a request ready for two cycles is offered for dispatch, and the
        dispatch queue never fills
+   * - ``buffered_only_while_transient``
+     - ``bz_rb_progress``
+     - a new request is chained exactly when a live request of its line
+       exists, and goes to the dispatch queue at once exactly when neither a
+       live request nor a recall entry holds its line
+   * - ``stable_waiter_resumed``, ``oldest_waiter_resumed_only``
+     - ``bz_rb_progress``
+     - a waiting request is handed to the dispatch queue in the cycle its line
+       becomes stable (its last older request of the line frees or its
+       recall entry finishes), and no request is handed over while an older
+       request of its line is live or a recall entry holds it
+   * - ``resumed_never_rebuffered``
+     - ``bz_rb_progress``
+     - a request is handed to the dispatch queue at most once before it is
+       dispatched, and a dispatched request is never handed over again
+   * - ``resumed_dispatched_in_bound``
+     - ``bz_rb_progress``
+     - a request handed to the dispatch queue is dispatched before more than
+       N cycles with ``dispatch_ready`` have passed in which it was not dispatched
+   * - ``recall_job_once``, ``dirty_job_line_held``
+     - ``bz_rcl_entries``
+     - a snoop job leaves at most once per victim and only for a victim with
+       holders, and a unique victim's job leaves only once its entry holds a
+       data-buffer line
+   * - ``drain_line_once``, ``drain_write_once``
+     - ``bz_rcl_entries``
+     - only a unique victim takes a data-buffer line, once, and its memory
+       write leaves at most once, after both data beats and every ack, with
+       the victim's line address and data-buffer line, and releases that line
+   * - ``clean_line_release_once``
+     - ``bz_rcl_entries``
+     - a data-buffer line given back without a write is held by a busy entry
+       that received no data
+   * - ``recall_done_once``
+     - ``bz_rcl_entries``
+     - an entry reports done once per victim, after its job and every ack,
+       with dirty data written and accepted and its data-buffer line given
+       back
+   * - ``entry_not_reused_while_owed``, ``victim_covered_while_owed``
+     - ``bz_rcl_entries``
+     - from its victim to its done report an entry is never shown free, and
+       it is shown valid with the victim's line address, so requests of that
+       line are held
    * - ``write_id_unique``
      - ``bz_mp_write``, ``bz_mp_order``
      - at most one write per home id is outstanding on the AXI master
@@ -488,8 +547,9 @@ so they hold for every write, burst and data value.
 
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
-``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk`` and
-``bz_trk_entry_prop_chk`` in ``dv/chk``), which keeps
+``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk``,
+``bz_trk_entry_prop_chk``, ``bz_recall_prop_chk`` and ``bz_rb_progress_chk``
+in ``dv/chk``), which keeps
 its ghost state for every id and line at the shipped size. The simulation
 checkers of W order and R beats compare each beat with the data the data
 buffer returned for the read that the beat names, instead of a followed
@@ -498,15 +558,17 @@ data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
 cycle, which the I/O port takes for granted and has no signal to check. The
 unit tests ``make test-mp``, ``make test-db``, ``make test-io`` and
-``make test-sf`` and ``make test-top`` run these checkers. The tracker has no
-unit testbench, so ``bz_trk_entry_prop_chk`` runs in ``make test-top`` only.
+``make test-rb`` and ``make test-sf`` run these checkers, and so does
+``make test-top``. The tracker has no unit testbench, so
+``bz_trk_entry_prop_chk`` runs in ``make test-top`` only.
 ``bz_sf_update_prop_chk`` is bound in ``bz_sf_pipe`` to the ports of the update
 stage and checks at F3 every row that F4 writes. It also asserts the pipeline
 rule that the filter proof models (``a_env_newest_row``): the row seen at F3
 holds the line in the way the lookup hit, and nowhere after a miss. The
-request-buffer properties run in
-simulation through the proof wrapper itself (``order_wrapper`` in
-``make test-rb``).
+properties of ``bz_rb_order`` also run in simulation through the proof
+wrapper itself (``order_wrapper`` in ``make test-rb``). In
+``bz_rb_progress_chk`` the bound of ``resumed_dispatched_in_bound`` is the
+shipped N of 96.
 
 The kept-line proof is unbounded. Its induction is strengthened by the count
 of reads each pipeline place still owes its line, which must equal the reads
@@ -515,7 +577,8 @@ held in exactly one place until its accept report.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
-is the only progress property. Line addresses are cut to 12 bits in the
+and its dispatch bound after wake-up are the only progress properties.
+Line addresses are cut to 12 bits in the
 memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
 the memory port and five for the data buffer. The I/O order proofs also pass at the
@@ -550,6 +613,17 @@ its request. The whole is asserted in ``make test-top`` by
 ``bz_tracker_line_chk`` (``a_line_held_once``), which requires that a request
 is handed to a tracker only when no request handed over earlier and not yet
 freed has its line.
+
+The dispatch bound after wake-up counts cycles with ``dispatch_ready`` instead
+of clock cycles, because ``dispatch_ready`` follows the free trackers, and how
+long a tracker is held depends on agents and memory outside the request buffer. A
+bound in clock cycles from acceptance to completion is therefore not proved.
+The wait of requests queued on one line is measured in simulation by
+``tgt_fairness`` and ``tgt_fairness_recall`` (``make test-top``), which check
+that the requests of one line complete in acceptance order and print the
+maximum wait, and by the cycle watchdog of every top-level test. The
+recall-entry proof does not show that an entry reaches its done report, which
+waits on snoop responses and the memory port.
 
 Features
 --------
