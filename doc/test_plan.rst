@@ -557,7 +557,7 @@ half-line. The assumptions of the proofs on the memory, the requesters, the
 data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
 cycle, which the I/O port takes for granted and has no signal to check. The
-unit tests ``make test-mp``, ``make test-db``, ``make test-io`` and
+unit tests ``make test-mp``, ``make test-db``, ``make test-io``,
 ``make test-rb`` and ``make test-sf`` run these checkers, and so does
 ``make test-top``. The tracker has no unit testbench, so
 ``bz_trk_entry_prop_chk`` runs in ``make test-top`` only.
