@@ -229,10 +229,13 @@ Unit, formal and model runs
      - every register, reset in mid-traffic
      - in the suite
    * - ``make formal``
-     - SymbiYosys proofs of request-buffer order and bounded dispatch,
+     - SymbiYosys proofs of request-buffer order, bounded dispatch and
+       wake-up, recall-entry accounting,
        memory-port write accounting, W order and same-line read order,
        data-buffer line accounting, I/O write and read order and the R beats
-       of an I/O burst, listed under Formal proofs (``make formal-rb`` runs the request-buffer proof alone)
+       of an I/O burst, filter entry ownership and coverage, and the
+       tracker's acknowledgement count, completion and line release, listed
+       under Formal proofs (``make formal-rb`` runs the request-buffer proofs alone)
      - not applicable
      - in the suite
    * - ``make model`` (bz_msg, bz_msg_4agent)
@@ -287,6 +290,21 @@ so they hold for every write, burst and data value.
      - recall entries start and finish at any time, a dispatched request frees
        at any time
      - k-induction, depth 3, yices
+   * - ``bz_rb_progress``
+     - as ``bz_rb_order``, whose wrapper it contains
+     - as ``bz_rb_order``
+     - k-induction, depth 3, yices
+   * - ``bz_rcl_entries``
+     - ``bz_recall`` at the shipped size (8 entries)
+     - a victim takes an entry that ``rcl_free`` shows free, a snoop response
+       names an entry whose job has left and that still owes acks, and sets
+       ``data_home`` only for a unique victim, data beats come once each, only
+       for a unique victim whose job has left and that holds a data-buffer
+       line, and never together with or after a response without
+       ``data_home``, the data buffer hands out no line that an entry holds,
+       and a write accept names a recall id whose write has left and is not
+       yet accepted
+     - k-induction, depth 2, yices
    * - ``bz_mp_write``
      - ``bz_mp_write``, 16 table entries as shipped, 12-bit slice line
        addresses
@@ -334,6 +352,23 @@ so they hold for every write, burst and data value.
      - a ready command names a busy slot without a decode error that is not
        yet ready, the data buffer returns each read in the next cycle
      - k-induction, depth 3, bitwuzla
+   * - ``bz_sf_entries``
+     - ``bz_sf_compare``, ``bz_sf_decide`` and ``bz_sf_update`` on the row of
+       one set, 4 ways, 3-bit tags
+     - accesses to the set are applied one at a time to its newest row, an
+       access with an ECC error is retried and never goes ahead, a miss goes
+       ahead only with a way available for it, and lookups, busy ways and
+       the other outcomes are free
+     - k-induction, depth 6, yices
+   * - ``bz_trk_acks``
+     - ``bz_trk_entry`` and ``bz_trk_issue``, one entry at the shipped size
+     - a free entry is allocated with the allocation terms the tracker
+       decodes, the filter answers only a lookup in flight, the port arbiters
+       grant only requesting entries, a speculative line reservation goes to
+       an entry with its lookup in flight and no line, the response collector
+       passes a SnpResp or CompAck only to an entry that expects one, and
+       each completion report answers a request the entry has made
+     - k-induction, depth 6, yices
 
 .. list-table::
    :header-rows: 1
@@ -357,6 +392,49 @@ so they hold for every write, burst and data value.
      - ``bz_rb_order``
      - a request ready for two cycles is offered for dispatch, and the
        dispatch queue never fills
+   * - ``buffered_only_while_transient``
+     - ``bz_rb_progress``
+     - a new request is chained exactly when a live request of its line
+       exists, and goes to the dispatch queue at once exactly when neither a
+       live request nor a recall entry holds its line
+   * - ``stable_waiter_resumed``, ``oldest_waiter_resumed_only``
+     - ``bz_rb_progress``
+     - a waiting request is handed to the dispatch queue in the cycle its line
+       becomes stable (its last older request of the line frees or its
+       recall entry finishes), and no request is handed over while an older
+       request of its line is live or a recall entry holds it
+   * - ``resumed_never_rebuffered``
+     - ``bz_rb_progress``
+     - a request is handed to the dispatch queue at most once before it is
+       dispatched, and a dispatched request is never handed over again
+   * - ``resumed_dispatched_in_bound``
+     - ``bz_rb_progress``
+     - a request handed to the dispatch queue is dispatched before more than
+       N cycles with ``dispatch_ready`` have passed in which it was not dispatched
+   * - ``recall_job_once``, ``dirty_job_line_held``
+     - ``bz_rcl_entries``
+     - a snoop job leaves at most once per victim and only for a victim with
+       holders, and a unique victim's job leaves only once its entry holds a
+       data-buffer line
+   * - ``drain_line_once``, ``drain_write_once``
+     - ``bz_rcl_entries``
+     - only a unique victim takes a data-buffer line, once, and its memory
+       write leaves at most once, after both data beats and every ack, with
+       the victim's line address and data-buffer line, and releases that line
+   * - ``clean_line_release_once``
+     - ``bz_rcl_entries``
+     - a data-buffer line given back without a write is held by a busy entry
+       that received no data
+   * - ``recall_done_once``
+     - ``bz_rcl_entries``
+     - an entry reports done once per victim, after its job and every ack,
+       with dirty data written and accepted and its data-buffer line given
+       back
+   * - ``entry_not_reused_while_owed``, ``victim_covered_while_owed``
+     - ``bz_rcl_entries``
+     - from its victim to its done report an entry is never shown free, and
+       it is shown valid with the victim's line address, so requests of that
+       line are held
    * - ``write_id_unique``
      - ``bz_mp_write``, ``bz_mp_order``
      - at most one write per home id is outstanding on the AXI master
@@ -437,10 +515,44 @@ so they hold for every write, burst and data value.
      - beat k of a served burst carries the half-line of the burst's line that
        holds its k-th address, INCR or wrapping, as the wrapper computes it
        apart from ``bz_io_port_beat``
+   * - ``owner_alone``
+     - ``bz_sf_entries``
+     - a Unique entry of a written row names its owner and no other holder
+   * - ``sharers_well_formed``
+     - ``bz_sf_entries``
+     - every entry of a written row has the sharer field of its state, with
+       unused bits zero, a second pointer only when valid and unlike the
+       first, and a coarse vector with a group marked
+   * - ``no_duplicate_line``
+     - ``bz_sf_entries``
+     - no line has two valid entries in a written row
+   * - ``alloc_one_entry``
+     - ``bz_sf_entries``
+     - a miss granted a way leaves exactly one entry for its line, in that way
+   * - ``requester_covered``
+     - ``bz_sf_entries``
+     - a ReadShared, ReadUnique or Upgrade of an agent leaves the entry of its
+       line naming the requester
+   * - ``ack_count_no_wrap``, ``ack_count_exact``
+     - ``bz_trk_acks``
+     - the ack count never exceeds the snoops sent for the lookup result and
+       equals them less the SnpResps received
+   * - ``release_acks_zero``, ``release_comp_ack``
+     - ``bz_trk_acks``
+     - the bookkeeping grant that frees the request ahead of a final Comp or
+       finishes the tracker comes only with no SnpResp owed and, for an agent
+       answered with CompData or with the Comp of an Upgrade, after its CompAck
+   * - ``line_use_ends_at_free``
+     - ``bz_trk_acks``
+     - once its request is freed, an entry asks for no lookup, data-buffer
+       line, snoop job, memory read or write, read-out or atomic step and
+       holds no way
 
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
-``bz_io_port_prop_chk`` and ``bz_io_port_rd_chk`` in ``dv/chk``), which keeps
+``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk``,
+``bz_trk_entry_prop_chk``, ``bz_recall_prop_chk`` and ``bz_rb_progress_chk``
+in ``dv/chk``), which keeps
 its ghost state for every id and line at the shipped size. The simulation
 checkers of W order and R beats compare each beat with the data the data
 buffer returned for the read that the beat names, instead of a followed
@@ -448,10 +560,18 @@ half-line. The assumptions of the proofs on the memory, the requesters, the
 data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
 cycle, which the I/O port takes for granted and has no signal to check. The
-unit tests ``make test-mp``, ``make test-db`` and ``make test-io`` and
-``make test-top`` run these checkers. The request-buffer properties run in
-simulation through the proof wrapper itself (``order_wrapper`` in
-``make test-rb``).
+unit tests ``make test-mp``, ``make test-db``, ``make test-io``,
+``make test-rb`` and ``make test-sf`` run these checkers, and so does
+``make test-top``. The tracker has no unit testbench, so
+``bz_trk_entry_prop_chk`` runs in ``make test-top`` only.
+``bz_sf_update_prop_chk`` is bound in ``bz_sf_pipe`` to the ports of the update
+stage and checks at F3 every row that F4 writes. It also asserts the pipeline
+rule that the filter proof models (``a_env_newest_row``): the row seen at F3
+holds the line in the way the lookup hit, and nowhere after a miss. The
+properties of ``bz_rb_order`` also run in simulation through the proof
+wrapper itself (``order_wrapper`` in ``make test-rb``). In
+``bz_rb_progress_chk`` the bound of ``resumed_dispatched_in_bound`` is the
+shipped N of 96.
 
 The kept-line proof is unbounded. Its induction is strengthened by the count
 of reads each pipeline place still owes its line, which must equal the reads
@@ -460,7 +580,8 @@ held in exactly one place until its accept report.
 
 The proofs state safety only. That an accepted read or write is eventually
 answered is not proved for any unit, and the request buffer's bounded dispatch
-is the only progress property. Line addresses are cut to 12 bits in the
+and its dispatch bound after wake-up are the only progress properties.
+Line addresses are cut to 12 bits in the
 memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
 the memory port and five for the data buffer. The I/O order proofs also pass at the
@@ -472,6 +593,40 @@ there, only that a served burst steps through its addresses as the
 specification's INCR and WRAP rules give them. The data-buffer proof lets a requester queue a read-out
 of a line in its release cycle and lets a recall home id take a line while it
 still owns another.
+
+The filter proof replaces the overlap of the pipeline by its rule from the
+design (Same-set bypass) that every access works on the newest row of its
+set. That rule is asserted in simulation (``a_env_newest_row``) and checked
+by the pipeline model and by ``make test-sf`` at spacings 1 to 4, but it is
+not proved. An ECC error is modelled only as a retried access that leaves the
+row as it was, so a corrected or cleared entry is not covered, and neither
+are the recall entries. The proof also passes at 8 ways with 3-bit tags, in
+144 seconds with the machine loaded. At 16 ways with 3-bit tags it was still
+undecided after 300 seconds, and at the shipped size after 600 seconds, so
+``make formal`` runs it at 4 ways.
+
+The tracker proof covers one entry with its action decode. The arbiters,
+port registers and register files of ``bz_tracker`` are left out, so a
+request already granted and waiting in a port register when the entry frees
+its request is not covered by ``line_use_ends_at_free``. That one tracker at
+a time holds a line is proved only in two parts that no proof joins: the
+request buffer dispatches a request only when no older request of its line
+is live (``arrival_order``), and an entry uses its line only until it frees
+its request. The whole is asserted in ``make test-top`` by
+``bz_tracker_line_chk`` (``a_line_held_once``), which requires that a request
+is handed to a tracker only when no request handed over earlier and not yet
+freed has its line.
+
+The dispatch bound after wake-up counts cycles with ``dispatch_ready`` instead
+of clock cycles, because ``dispatch_ready`` follows the free trackers, and how
+long a tracker is held depends on agents and memory outside the request buffer. A
+bound in clock cycles from acceptance to completion is therefore not proved.
+The wait of requests queued on one line is measured in simulation by
+``tgt_fairness`` and ``tgt_fairness_recall`` (``make test-top``), which check
+that the requests of one line complete in acceptance order and print the
+maximum wait, and by the cycle watchdog of every top-level test. The
+recall-entry proof does not show that an entry reaches its done report, which
+waits on snoop responses and the memory port.
 
 Features
 --------
@@ -1205,6 +1360,56 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - planned
 
+Layout size
+-----------
+
+``make test-top-layout`` builds the top-level testbench a second time at the
+layout size (``BZ_SIZE_LAYOUT``: 16 trackers, 5-bit HIDs, 256 filter sets in
+one bank) and runs the short list ``dv/tests/top_layout.list``, with each test
+on its seed of ``dv/tests/top.list``. ``make test`` runs it beside the
+full-size list. The reference model, the invariant checker, the memory model
+and the tests take the tracker count, HID width and set count from
+``rtl/include/bz_defs.vh``. A test names a set by its full-size number, and
+``line_in_set`` takes that number modulo the set count, so set 0x510 is set
+0x10 at the layout size. The list catches faults that only the layout size
+shows, such as row M05 of ``dv/mutants.tsv``, which sets bits 6:5 of the
+zero-extended HID of every snoop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 10
+
+   * - test
+     - what the layout size adds
+     - status
+   * - ``rs_flows``, ``ru_flows``, ``wb_evict_flows``
+     - read, invalidation and write-back flows with 5-bit HIDs in the 7-bit
+       flit fields
+     - in the suite
+   * - ``fwd_copy_home``, ``dr13_wbb_surrender``
+     - forwarding from an owner and a chain behind a write-back buffer
+     - in the suite
+   * - ``recall_victim``, ``atomic_recall``
+     - victim choice and recall in a 256-set filter, and an atomic meeting a
+       victim recall
+     - in the suite
+   * - ``dr05_rand_few_sets``
+     - random traffic on two sets of the one bank
+     - in the suite
+   * - ``dr02_all_trackers_same_line``, ``tgt_fairness``
+     - 64 agents on one line with 16 trackers, served in acceptance order
+     - in the suite
+   * - ``io_read_flows``
+     - I/O reads with tracker HIDs as AXI IDs of 5 bits
+     - in the suite
+   * - ``ctrl_regs``
+     - CONFIG with SET_BITS 8, TRK_BITS 4 and LAYOUT 1
+     - in the suite
+
+The throughput tests (``tgt_throughput``, ``tgt_throughput_scrub``,
+``drain_stream`` and ``scrub_stream``) are left out, because their 0.45 lines
+per cycle needs the 64 trackers of the full size.
+
 Coverage
 --------
 
@@ -1407,7 +1612,9 @@ The test column names the make target that judges a row. A top-level row names
 the top-level tests that catch it after a colon. Its run builds the testbench
 once with the flags of ``make test-top`` and runs only those tests, up to the
 first failure (``make test-top-mutant``, which runs the 14 short tests of
-``dv/mutant.list`` when no tests are named). A row marked ``eqy`` is judged by
+``dv/mutant.list`` when no tests are named). A row named
+``make test-top-layout-mutant`` does the same with the layout-size build and
+takes the seeds of its tests from ``dv/tests/top_layout.list``. A row marked ``eqy`` is judged by
 an eqy proof of its module at full size against the unmutated module
 (``formal/eqy/mutant.eqy.in``), and a proof that fails or runs past
 ``EQY_TIMEOUT`` (900 seconds) is an error. Only a failing test or a failed
@@ -1433,14 +1640,19 @@ drain or scrub can start before the filter initialization ends, so no lookup
 waits on them. The tracker alone is not equivalent with that reset value, so
 eqy cannot prove the row.
 
-Three rows are proved equivalent by eqy. M05 and M12 set defaults in the snoop
-generator that the next lines overwrite in full at full size. At layout size
-the tracker HID has 5 bits, so M05 would set bits 6:5 of the HID of every
-snoop, which the interface specification requires to be zero. No top-level
-test runs at layout size, so this difference is not tested. M46 changes the simulation-only random fill of the
+Two rows are proved equivalent by eqy. M12 sets a default in the snoop
+generator that the next lines overwrite in full. M46 changes the simulation-only random fill of the
 RAM model, and its extra pass writes a row out of range that is discarded, so
 only the order of later random numbers changes and ``test-sf`` passes. eqy
 reads the module as synthesis does and proves it equivalent.
+
+M05 sets the default of the snoop HID in the snoop generator to all ones. The
+next lines overwrite it in full at full size, but at layout size the tracker
+HID has 5 bits, so bits 6:5 of the HID of every snoop stay set, which the
+interface specification requires to be zero. The row is therefore judged at
+layout size (``make test-top-layout-mutant``), where ``rs_flows`` kills it
+through the reference model (a SnpFwdShared carrying HID 96). Applied to a
+copy of the tree, it failed every test of ``dv/tests/top_layout.list``.
 
 Two rows are killed by checks written for them. M31 raises the miss event in
 reset, and the filter unit test checks that no lookup event is raised before
