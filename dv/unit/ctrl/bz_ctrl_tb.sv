@@ -411,14 +411,14 @@ module bz_ctrl_tb;
       sum = {1'b0, m_cnt[c]} + 49'(m_inc[c]);
       if (sum > {1'b0, CNT_MAX}) wrap_any = 1;
       m_cnt[c] = sum[47:0];
-      m_inc[c] = (int'(m_evsel[c]) < EVENT_N) ? m_occ_d[m_evsel[c]] : 0;
+      m_inc[c] = (int'(m_evsel[c]) < EVENT_N) ? m_occ_d[int'(m_evsel[c])] : 0;
     end
-    for (int e = 0; e < EVENT_N; e++) occ[e] = evt[e];
+    for (int e = 0; e < EVENT_N; e++) occ[e] = int'(evt[e]);
     occ[0] = 0;
     occ[EV_CYCLE] = 1;
     occ[EV_PROTO] = int'(rsp_err_valid) + int'(dat_err_valid);
-    occ[EV_ECC_SINGLE] = sbe;
-    occ[EV_ECC_DOUBLE] = dbe;
+    occ[EV_ECC_SINGLE] = int'(sbe);
+    occ[EV_ECC_DOUBLE] = int'(dbe);
     for (int e = 0; e < EVENT_N; e++) m_occ_d[e] = occ[e];
     if (wr && is_counter(w, n, slot)) begin
       case (slot)
@@ -484,9 +484,9 @@ module bz_ctrl_tb;
       src_la[k] = '0;
     end
     if (req_err_valid && req_err_code != 0) begin
-      src_v[req_err_code] = 1;
-      src_agent[req_err_code] = req_err_agent;
-      src_la[req_err_code] = req_err_la;
+      src_v[int'(req_err_code)] = 1;
+      src_agent[int'(req_err_code)] = req_err_agent;
+      src_la[int'(req_err_code)] = req_err_la;
     end
     src_v[4] = drain_err_valid;
     src_agent[4] = drain_err_agent;
@@ -972,7 +972,7 @@ module bz_ctrl_tb;
     init_done = 1;
     do_reset();
     for (int cause = 1; cause <= 9; cause++) begin
-      la  = {$urandom, $urandom};
+      la  = LA_W'({$urandom, $urandom});
       ag  = 6'($urandom);
       hid = 7'($urandom);
       if (cause >= 8) hid = 7'(HID_W'(hid));
@@ -1093,7 +1093,7 @@ module bz_ctrl_tb;
       exp[n] = 0;
     end
     for (int i = 0; i < 500; i++) begin
-      evt = {$urandom, $urandom};
+      evt = EVENT_N'({$urandom, $urandom});
       for (int n = 0; n < COUNTERS; n++) exp[n] += evt[2+n*3];
       cycles(1);
     end
@@ -1608,7 +1608,7 @@ module bz_ctrl_tb;
     logic [11:0] a;
     for (int i = 0; i < ops; i++) begin
       a = pick_addr();
-      apb($urandom_range(0, 1), a, pick_data(a), d, err);
+      apb(1'($urandom_range(0, 1)), a, pick_data(a), d, err);
       if ($urandom_range(0, 3) == 0) cycles($urandom_range(1, 4));
     end
   endtask
@@ -1616,22 +1616,22 @@ module bz_ctrl_tb;
   task automatic random_inputs(int n);
     for (int i = 0; i < n; i++) begin
       ecc_valid = $urandom_range(0, 15) == 0;
-      ecc_double = $urandom_range(0, 1);
+      ecc_double = 1'($urandom_range(0, 1));
       ecc_set = SET_W'($urandom);
       ecc_way = WAY_W'($urandom);
       inj_done = $urandom_range(0, 15) == 0;
       scrub_pass = $urandom_range(0, 15) == 0;
       scrub_set = SET_W'($urandom);
       drain_done = $urandom_range(0, 31) == 0;
-      drain_walk = $urandom_range(0, 1);
+      drain_walk = 1'($urandom_range(0, 1));
       drain_walk_set = SET_W'($urandom);
       req_err_valid = $urandom_range(0, 31) == 0;
       req_err_code = 2'($urandom_range(1, 3));
       req_err_agent = 6'($urandom);
-      req_err_la = {$urandom, $urandom};
+      req_err_la = LA_W'({$urandom, $urandom});
       drain_err_valid = $urandom_range(0, 31) == 0;
       drain_err_agent = 6'($urandom);
-      drain_err_la = {$urandom, $urandom};
+      drain_err_la = LA_W'({$urandom, $urandom});
       rsp_err_valid = $urandom_range(0, 31) == 0;
       rsp_err_agent = 6'($urandom);
       rsp_err_hid = 7'($urandom);
@@ -1639,14 +1639,14 @@ module bz_ctrl_tb;
       dat_err_agent = 6'($urandom);
       dat_err_hid = 7'($urandom);
       io_err_valid = $urandom_range(0, 31) == 0;
-      io_err_la = {$urandom, $urandom};
+      io_err_la = LA_W'({$urandom, $urandom});
       mem_read_err_valid = $urandom_range(0, 31) == 0;
       mem_read_err_hid = HID_W'($urandom);
-      mem_read_err_la = {$urandom, $urandom};
+      mem_read_err_la = LA_W'({$urandom, $urandom});
       mem_write_err_valid = $urandom_range(0, 31) == 0;
       mem_write_err_hid = HID_W'($urandom);
-      mem_write_err_la = {$urandom, $urandom};
-      evt = {$urandom, $urandom};
+      mem_write_err_la = LA_W'({$urandom, $urandom});
+      evt = EVENT_N'({$urandom, $urandom});
       if ($urandom_range(0, 499) == 0) init_done = 1;
       cycles(1);
     end

@@ -7,25 +7,26 @@ CTRL_DIR := $(BUILD)/ctrl
 CTRL_TIMEOUT ?= 600
 CTRL_RTL := $(RTL_DIR)/bz_ctrl.v $(RTL_DIR)/bz_ctrl_counter.v $(RTL_DIR)/bz_drain.v
 CTRL_DV := dv/chk/bz_ctrl_chk.sv dv/chk/bz_drain_chk.sv dv/unit/ctrl/bz_ctrl_tb.sv
-CTRL_DEPS := $(CTRL_RTL) $(CTRL_DV) $(RTL_DIR)/include/bz_defs.vh
+CTRL_VLT := $(RTL_DIR)/lint.vlt dv/unit/ctrl/bz_ctrl_tb.vlt
+CTRL_DEPS := $(CTRL_RTL) $(CTRL_DV) $(CTRL_VLT) $(RTL_DIR)/include/bz_defs.vh
 CTRL_TESTS := reset_values access_rw unmapped int_irq ecc_log perr_log counters drain drain_engine inj_scrub \
   first_access init_window counter_hold reset_mid random
 CTRL_LAYOUT_TESTS := reset_values ecc_log drain drain_engine init_window random
-CTRL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style -I$(RTL_DIR)/include -j $(JOBS) --top-module bz_ctrl_tb
+CTRL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
+  -I$(RTL_DIR)/include -j $(JOBS) --top-module bz_ctrl_tb
 CTRL_RUN := +verilator+rand+reset+2 +verilator+seed+11
 
 .PHONY: test-ctrl lint-ctrl
 
 $(CTRL_DIR)/obj/Vbz_ctrl_tb: $(CTRL_DEPS)
 	mkdir -p $(CTRL_DIR)
-	( $(VERILATOR) $(CTRL_VFLAGS) --Mdir $(CTRL_DIR)/obj $(CTRL_RTL) $(CTRL_DV) \
+	( $(VERILATOR) $(CTRL_VFLAGS) --Mdir $(CTRL_DIR)/obj $(CTRL_VLT) $(CTRL_RTL) $(CTRL_DV) \
 	  && $(call VL_MAKE,$(CTRL_DIR)/obj,Vbz_ctrl_tb) ) > $(CTRL_DIR)/build.log 2>&1 \
 	  || { tail -40 $(CTRL_DIR)/build.log; exit 1; }
 
 $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb: $(CTRL_DEPS)
 	mkdir -p $(CTRL_DIR)
-	( $(VERILATOR) $(CTRL_VFLAGS) -DBZ_SIZE_LAYOUT --Mdir $(CTRL_DIR)/obj_layout $(CTRL_RTL) $(CTRL_DV) \
+	( $(VERILATOR) $(CTRL_VFLAGS) -DBZ_SIZE_LAYOUT --Mdir $(CTRL_DIR)/obj_layout $(CTRL_VLT) $(CTRL_RTL) $(CTRL_DV) \
 	  && $(call VL_MAKE,$(CTRL_DIR)/obj_layout,Vbz_ctrl_tb) ) > $(CTRL_DIR)/build_layout.log 2>&1 \
 	  || { tail -40 $(CTRL_DIR)/build_layout.log; exit 1; }
 
