@@ -826,19 +826,19 @@ module bz_db_tb;
           send_fill(l, beat, rand_beat());
           unlock(P_FILL);
         end
-        if (!order[1] || $urandom_range(1)) begin
+        if (!order[1] || $urandom_range(1) != 0) begin
           lock(P_DAT);
           send_dat(hid, beat, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, l);
           unlock(P_DAT);
         end
       end
       random_reads(l);
-      if ($urandom_range(1)) begin
+      if ($urandom_range(1) != 0) begin
         lock(P_ATOMIC_WRITE);
         send_atomic_write(l, $urandom_range(1), rand_beat(), strb_t'($urandom));
         unlock(P_ATOMIC_WRITE);
       end
-      if ($urandom_range(1)) begin
+      if ($urandom_range(1) != 0) begin
         lock(P_SEND_DATA);
         read_out(l);
         unlock(P_SEND_DATA);
@@ -896,7 +896,7 @@ module bz_db_tb;
         send_io_write(io, $urandom_range(1), rand_beat(), strb_t'($urandom) & strb_t'($urandom));
         unlock(P_IO_WRITE);
       end
-      if ($urandom_range(1)) begin
+      if ($urandom_range(1) != 0) begin
         lock(P_TAKE_DB_LINE);
         take_tracker(hid, 1'b1, io, l);
         unlock(P_TAKE_DB_LINE);
@@ -933,7 +933,8 @@ module bz_db_tb;
 
   initial begin
     int e;
-    int seed = 20261221;
+    int seed;
+    seed = 20261221;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
     for (int l = 0; l < LINES; l++) begin

@@ -2,14 +2,14 @@ DB_DIR := $(BUILD)/db
 DB_TIMEOUT ?= 300
 DB_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_ram_1r1w_be.v rtl/bz_db_grant.v rtl/bz_db_lines.v rtl/bz_data_buf.v
 DB_SRC := $(DB_RTL) dv/chk/bz_data_buf_chk.sv dv/chk/bz_data_buf_prop_chk.sv dv/unit/db/bz_db_tb.sv
-DB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(DB_DIR)/obj --top-module bz_db_tb
+DB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
+  $(RTL_INC) -j $(JOBS) --Mdir $(DB_DIR)/obj --top-module bz_db_tb
 
 .PHONY: test-db
 
-$(DB_DIR)/obj/Vbz_db_tb: $(DB_SRC) rtl/include/bz_defs.vh
+$(DB_DIR)/obj/Vbz_db_tb: $(DB_SRC) rtl/lint.vlt rtl/include/bz_defs.vh
 	mkdir -p $(DB_DIR)
-	( $(VERILATOR) $(DB_VFLAGS) $(DB_SRC) && $(call VL_MAKE,$(DB_DIR)/obj,Vbz_db_tb) ) > $(DB_DIR)/build.log 2>&1 \
+	( $(VERILATOR) $(DB_VFLAGS) rtl/lint.vlt $(DB_SRC) && $(call VL_MAKE,$(DB_DIR)/obj,Vbz_db_tb) ) > $(DB_DIR)/build.log 2>&1 \
 	  || { tail -40 $(DB_DIR)/build.log; exit 1; }
 
 # the testbench prints one line per test and the totals; a run that ends early is a failure, and one
