@@ -229,7 +229,7 @@ module bz_io_tb;
     longint aligned = (longint'(start) / bytes) * bytes;
     longint a;
     if (burst == WRAP) begin
-      automatic longint total = bytes * (len + 1);
+      automatic longint total = bytes * (longint'(len) + 1);
       automatic longint lower = (longint'(start) / total) * total;
       a = longint'(start) + n * bytes;
       if (a >= lower + total) a -= total;
@@ -247,7 +247,7 @@ module bz_io_tb;
     if (size > 5) return 1;
     if (burst == FIXED || burst == 2'b11) return 1;
     bytes = 64'd1 << size;
-    total = bytes * (len + 1);
+    total = bytes * (longint'(len) + 1);
     if (burst == INCR) begin
       automatic longint first = (longint'(addr) / bytes) * bytes;
       if ((first + total - 1) / 64 != longint'(addr) / 64) return 1;
@@ -514,7 +514,7 @@ module bz_io_tb;
           automatic int  u = r_uid;
           automatic la_t la = t_addr[u][`BZ_PA_W-1:6];
           automatic bit  merr = !t_err[u] && mem_err_line.exists(la);
-          if (s_axi_rlast != (r_beat == t_len[u]))
+          if (s_axi_rlast != (r_beat == int'(t_len[u])))
             fail($sformatf("read %0d beat %0d rlast %0d", u, r_beat, s_axi_rlast));
           if (t_err[u] || merr) begin
             if (s_axi_rresp != `BZ_AXI_RESP_SLVERR)
@@ -526,7 +526,7 @@ module bz_io_tb;
             automatic line_t v = exp_get(la);
             if (s_axi_rresp != `BZ_AXI_RESP_OKAY)
               fail($sformatf("read %0d beat %0d not OKAY", u, r_beat));
-            beat_span(t_addr[u], t_size[u], t_len[u], t_burst[u], r_beat, off, lo, hi);
+            beat_span(t_addr[u], int'(t_size[u]), int'(t_len[u]), t_burst[u], r_beat, off, lo, hi);
             for (int l = lo; l <= hi; l++) begin
               if (s_axi_rdata[l*8+:8] != v[((off/32)*32+l)*8+:8])
                 fail($sformatf(
@@ -833,14 +833,15 @@ module bz_io_tb;
   endtask
 
   function automatic bit all_done();
-    if (aw_q.size() || w_q.size() || ar_q.size() || r_uid >= 0 || rb_used != 0) return 0;
-    for (int i = 0; i < IDS; i++) if (exp_b[i].size() || exp_r[i].size()) return 0;
+    if (aw_q.size() != 0 || w_q.size() != 0 || ar_q.size() != 0 || r_uid >= 0 || rb_used != 0)
+      return 0;
+    for (int i = 0; i < IDS; i++) if (exp_b[i].size() != 0 || exp_r[i].size() != 0) return 0;
     return 1;
   endfunction
 
   task automatic drain(string what);
     longint start = cycle;
-    while (!all_done() && cycle - start < TIMEOUT) @(posedge clk);
+    while (!all_done() && cycle - start < longint'(TIMEOUT)) @(posedge clk);
     if (!all_done()) fail($sformatf("%s: traffic did not finish in %0d cycles", what, TIMEOUT));
     repeat (20) @(posedge clk);
   endtask
@@ -1007,12 +1008,12 @@ module bz_io_tb;
       int len, size;
       logic [1:0] b;
       automatic int id = $urandom_range(IDS - 1);
-      if ($urandom_range(1)) begin
+      if ($urandom_range(1) != 0) begin
         if ($urandom_range(9) == 0)
           void'(gen_write(
               4'(id),
               {
-                make_la(600 + t, $urandom_range(1)), 6'd0
+                make_la(600 + t, 1'($urandom_range(1))), 6'd0
               },
               1,
               5,
@@ -1055,7 +1056,7 @@ module bz_io_tb;
     start_test("io_unit_memerr");
     for (int i = 0; i < 4; i++) begin
       la[i] = make_la(700 + i, 0);
-      if (i & 1) mem_err_line[la[i]] = 1'b1;
+      if ((i & 1) != 0) mem_err_line[la[i]] = 1'b1;
     end
     for (int i = 0; i < 4; i++) begin
       void'(gen_read(4'd5, {la[i], 6'd0}, 1, 5, INCR));
@@ -1073,7 +1074,7 @@ module bz_io_tb;
       int len, size;
       logic [1:0] b;
       rand_shape(make_la(800 + t, 0), a, len, size, b);
-      if (t & 1) void'(gen_write(4'(t % 5), a, len, size, b, 1));
+      if ((t & 1) != 0) void'(gen_write(4'(t % 5), a, len, size, b, 1));
       else void'(gen_read(4'(t % 3), a, len, size, b));
     end
     repeat (150 + $urandom_range(100)) @(posedge clk);
@@ -1124,7 +1125,7 @@ module bz_io_tb;
     $display("%s: %0d beats in %0d cycles, %0.3f beats per cycle", what, got, span,
              real'(got) / real'(span));
     if (got != beats) fail($sformatf("%s: %0d beats, expected %0d", what, got, beats));
-    else if (exact && span != beats)
+    else if (exact && span != longint'(beats))
       fail($sformatf("%s: %0d beats took %0d cycles, expected one beat per cycle", what, beats, span));
   endtask
 

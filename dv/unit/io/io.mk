@@ -4,15 +4,15 @@ IO_RTL := rtl/bz_ram_1r1w.v rtl/bz_fifo.v rtl/bz_io_port_dec.v rtl/bz_io_port_be
   rtl/bz_io_port.v
 IO_SRC := $(IO_RTL) dv/chk/bz_io_port_chk.sv dv/chk/bz_io_port_prop_chk.sv dv/chk/bz_io_port_rd_chk.sv \
   dv/unit/io/bz_io_tb.sv
-IO_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(IO_DIR)/obj --top-module bz_io_tb
+IO_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
+  $(RTL_INC) -j $(JOBS) --Mdir $(IO_DIR)/obj --top-module bz_io_tb
 IO_SEED ?= 11
 
 .PHONY: test-io lint-io
 
-$(IO_DIR)/obj/Vbz_io_tb: $(IO_SRC) rtl/include/bz_defs.vh
+$(IO_DIR)/obj/Vbz_io_tb: $(IO_SRC) rtl/lint.vlt rtl/include/bz_defs.vh
 	mkdir -p $(IO_DIR)
-	( $(VERILATOR) $(IO_VFLAGS) $(IO_SRC) && $(call VL_MAKE,$(IO_DIR)/obj,Vbz_io_tb) ) > $(IO_DIR)/build.log 2>&1 \
+	( $(VERILATOR) $(IO_VFLAGS) rtl/lint.vlt $(IO_SRC) && $(call VL_MAKE,$(IO_DIR)/obj,Vbz_io_tb) ) > $(IO_DIR)/build.log 2>&1 \
 	  || { tail -40 $(IO_DIR)/build.log; exit 1; }
 
 # the testbench prints one line per test and the totals; a run that ends early is a failure, and one
