@@ -460,7 +460,7 @@ module bz_mp_tb;
         fail($sformatf("AR id %0d to line %h with a write outstanding", j.id, j.slice_addr));
       j.data  = mem_line(j.slice_addr);
       j.errm  = rd_err_cfg.exists(j.slice_addr) ? rd_err_cfg[j.slice_addr] : 2'b00;
-      j.ready = cycle + latency(lat_min, lat_max);
+      j.ready = cycle + longint'(latency(lat_min, lat_max));
       j.beat  = 0;
       r_wait.push_back(j);
       ar_count++;
@@ -501,7 +501,7 @@ module bz_mp_tb;
       aw_q[0].beats++;
       if (aw_q[0].beats == 2) begin
         automatic wjob_t j = aw_q.pop_front();
-        j.ready = cycle + latency(b_lat_min, b_lat_max);
+        j.ready = cycle + longint'(latency(b_lat_min, b_lat_max));
         b_q.push_back(j);
       end
     end
@@ -641,7 +641,7 @@ module bz_mp_tb;
       buffer_read_strb   <= '1;
     end else begin
       buffer_read_rvalid <= 1'b0;
-      buffer_read_data   <= random_line();
+      buffer_read_data   <= `BZ_DATA_W'(random_line());
     end
   end
 
@@ -807,7 +807,7 @@ module bz_mp_tb;
   endtask
 
   function automatic bit idle();
-    if (rd_q.size() || mem_write_q.size() || recall_write_q.size()) return 1'b0;
+    if (rd_q.size() != 0 || mem_write_q.size() != 0 || recall_write_q.size() != 0) return 1'b0;
     for (int h = 0; h < HIDS; h++) if (rd_exp[h].busy || wr_exp[h].busy) return 1'b0;
     return 1'b1;
   endfunction
@@ -846,7 +846,7 @@ module bz_mp_tb;
 
   function automatic slice_addr_t rand_slice_addr(int range);
     slice_addr_t s;
-    s = {$urandom, $urandom};
+    s = slice_addr_t'({$urandom, $urandom});
     if (range > 0) s = slice_addr_t'($urandom_range(range - 1)) + slice_addr_t'(36'h123_4560);
     return s;
   endfunction
@@ -1053,7 +1053,7 @@ module bz_mp_tb;
     low_before = rready_low;
     for (int k = 0; k < n; k++) issue_read(k, rand_slice_addr(0), 1'b0);
     wait_idle(TIMEOUT);
-    if (last_ar - first_ar + 1 != n)
+    if (last_ar - first_ar + 1 != longint'(n))
       fail($sformatf("%0d AR in %0d cycles", n, last_ar - first_ar + 1));
     if (last_str - first_str + 1 != 2 * n)
       fail($sformatf("%0d data beats in %0d cycles", 2 * n, last_str - first_str + 1));
@@ -1129,7 +1129,7 @@ module bz_mp_tb;
         end while (wr_issued[hid]);
         if ($urandom_range(19) == 0) wr_err_cfg[s] = 1'b1;
         else wr_err_cfg.delete(s);
-        issue_write(hid, s, $urandom_range(1), recall);
+        issue_write(hid, s, 1'($urandom_range(1)), recall);
       end
       if ($urandom_range(3) == 0) @(posedge clk);
     end

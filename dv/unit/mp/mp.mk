@@ -3,14 +3,14 @@ MP_TIMEOUT ?= 600
 MP_RTL := rtl/bz_fifo.v rtl/bz_ram_1r1w.v rtl/bz_ram_fifo.v rtl/bz_mp_write.v rtl/bz_mem_port.v
 MP_SRC := $(MP_RTL) dv/chk/bz_mem_port_chk.sv dv/chk/bz_mem_port_prop_chk.sv dv/chk/bz_mp_write_chk.sv \
   dv/unit/mp/bz_mp_tb.sv
-MP_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(MP_DIR)/obj --top-module bz_mp_tb
+MP_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
+  $(RTL_INC) -j $(JOBS) --Mdir $(MP_DIR)/obj --top-module bz_mp_tb
 
 .PHONY: test-mp lint-mp
 
-$(MP_DIR)/obj/Vbz_mp_tb: $(MP_SRC) rtl/include/bz_defs.vh
+$(MP_DIR)/obj/Vbz_mp_tb: $(MP_SRC) rtl/lint.vlt rtl/include/bz_defs.vh
 	mkdir -p $(MP_DIR)
-	( $(VERILATOR) $(MP_VFLAGS) $(MP_SRC) && $(call VL_MAKE,$(MP_DIR)/obj,Vbz_mp_tb) ) > $(MP_DIR)/build.log 2>&1 \
+	( $(VERILATOR) $(MP_VFLAGS) rtl/lint.vlt $(MP_SRC) && $(call VL_MAKE,$(MP_DIR)/obj,Vbz_mp_tb) ) > $(MP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(MP_DIR)/build.log; exit 1; }
 
 # the testbench prints one line per test and the totals; a run that ends early is a failure, and one
