@@ -83,7 +83,8 @@ module bz_rb_tb;
       .credit_valid          (credit_valid),
       .credit_ready          (credit_ready),
       .credit_flit           (credit_flit),
-      .rb_live               (rb_live)
+      .rb_live               (rb_live),
+      .chain_append          ()
   );
 
   // stimulus items and reference model records
@@ -275,7 +276,7 @@ module bz_rb_tb;
     arb_init_q = init_done;
   endfunction
 
-  function automatic int older_live(int k);
+  function automatic bit older_live(int k);
     for (int i = 0; i < recs.size(); i++) begin
       if (i != k && recs[i].slice_addr == recs[k].slice_addr && recs[i].seq < recs[k].seq) return 1;
     end

@@ -252,7 +252,7 @@ module bz_rcl_tb;
         // the agents answer each snoop, the owner of a dirty line also sends both data beats
         for (int s = 0; s < n; s++) begin
           automatic evt_t e;
-          e.t = cyc + $urandom_range(2, 30);
+          e.t = cyc + longint'($urandom_range(2, 30));
           e.kind = EV_RSP;
           e.idx = i;
           e.data_home = v[i].dirty;
@@ -260,10 +260,10 @@ module bz_rcl_tb;
           evq.push_back(e);
           if (v[i].dirty) begin
             e.kind = EV_DAT;
-            e.t = cyc + $urandom_range(2, 30);
+            e.t = cyc + longint'($urandom_range(2, 30));
             e.last = 1'($urandom_range(0, 1));
             evq.push_back(e);
-            e.t = e.t + $urandom_range(0, 12);
+            e.t = e.t + longint'($urandom_range(0, 12));
             e.last = !e.last;
             evq.push_back(e);
           end
@@ -300,7 +300,7 @@ module bz_rcl_tb;
         v[i].writes = 1'b1;
         line_used[recall_write_line] = 1'b0;
         n_writes++;
-        e.t = cyc + $urandom_range(0, 6);
+        e.t = cyc + longint'($urandom_range(0, 6));
         e.kind = EV_ACC;
         e.idx = i;
         e.data_home = 1'b0;
@@ -326,7 +326,7 @@ module bz_rcl_tb;
           fail($sformatf("done after %0d of %0d acks", v[i].rsp_sent, v[i].owed));
         if (v[i].dirty && !v[i].writes) fail("done before the dirty data was written");
         if (!v[i].dirty && v[i].line >= 0 && !v[i].released) fail("done with its line still held");
-        if (cyc - v[i].t_start > max_lat) max_lat = int'(cyc - v[i].t_start);
+        if (cyc - v[i].t_start > longint'(max_lat)) max_lat = int'(cyc - v[i].t_start);
         for (int k = 0; k < evq.size(); k++)
         if (evq[k].idx == i) fail("done with events outstanding");
         v[i].busy = 1'b0;
@@ -385,7 +385,7 @@ module bz_rcl_tb;
       if (stim_on && $urandom_range(0, 99) < victim_pct) begin
         automatic int c[$];
         for (int i = 0; i < RN; i++)
-        if (rcl_free[i] && !v[i].busy && !(victim_valid && victim_idx == i)) c.push_back(i);
+        if (rcl_free[i] && !v[i].busy && !(victim_valid && int'(victim_idx) == i)) c.push_back(i);
         if (c.size() > 0) begin
           automatic int i = c[$urandom_range(0, c.size()-1)];
           automatic int kind = unique_only ? 0 : $urandom_range(0, 2);

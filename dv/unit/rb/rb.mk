@@ -4,14 +4,18 @@ RB_RAM := rtl/bz_ram_1r1w.v
 RB_RTL := rtl/bz_req_buffer.v rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v rtl/bz_rb_head_copy.v rtl/bz_rb_credit.v $(RB_RAM)
 RB_TESTS := first_access credit_reserved credit_shared chain_one_line trackers_busy recall_block \
   interleaved reset_mid fair random handover recall_release dispatch_b2b sources
-RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb
+RB_VLT := rtl/lint.vlt dv/unit/rb/bz_rb_tb.vlt
+RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
+  $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb $(RB_VLT)
 RB_SBY := $(wildcard formal/rb/*.sby)
 RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall rcl_beat_swap rcl_data_first rcl_data_after
-RB_RCL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
-  -Wno-style $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
-RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -j $(JOBS) \
+RB_RCL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
+  $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
+RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 $(RTL_INC) -j $(JOBS) \
   --Mdir $(RB_DIR)/fv_obj --top-module bz_rb_fv_tb
+
+# the waiver files reach the main bench through its flags and the other two through $^
+$(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb: $(RB_VLT)
 
 .PHONY: test-rb formal-rb lint-rb elab-rb
 
