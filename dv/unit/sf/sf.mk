@@ -31,7 +31,7 @@ $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/
 	$(call VL_MAKE,$(SF_BUILD)/obj,Vbz_sf_tb,$(SF_MAKE))
 
 # random and walk tests at layout size (not part of test-sf); the other directed tests use full-size
-# trackers and sets and are compiled but not run, hence -Wno-SELRANGE
+# trackers and sets and are compiled but not run, hence the SELRANGE waiver in bz_sf_layout.vlt
 .PHONY: test-sf-layout
 
 test-sf-layout: $(SF_BUILD)/obj_layout/Vbz_sf_tb
@@ -39,9 +39,9 @@ test-sf-layout: $(SF_BUILD)/obj_layout/Vbz_sf_tb
 	  +verilator+error+limit+100000 +random_only +walk_tests \
 	  | tee $(SF_BUILD)/test-sf-layout.log
 
-$(SF_BUILD)/obj_layout/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
+$(SF_BUILD)/obj_layout/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk dv/unit/sf/bz_sf_layout.vlt
 	mkdir -p $(SF_BUILD)
 	$(VERILATOR) --main --exe --timing --assert --x-assign unique --x-initial unique -O1 \
-	  $(SF_VFLAGS) -j $(JOBS) $(RTL_INC) +define+BZ_SIZE_LAYOUT -Wno-SELRANGE --top-module bz_sf_tb \
-	  --Mdir $(SF_BUILD)/obj_layout -o Vbz_sf_tb $(SF_RTL) $(SF_TB)
+	  $(SF_VFLAGS) -j $(JOBS) $(RTL_INC) +define+BZ_SIZE_LAYOUT --top-module bz_sf_tb \
+	  --Mdir $(SF_BUILD)/obj_layout -o Vbz_sf_tb dv/unit/sf/bz_sf_layout.vlt $(SF_RTL) $(SF_TB)
 	$(call VL_MAKE,$(SF_BUILD)/obj_layout,Vbz_sf_tb,$(SF_MAKE))
