@@ -17,6 +17,11 @@ module bz_ram_asap7_1r1w #(
   localparam MACRO_ADDR_W = 7;
   localparam MACRO_W = 64;
   localparam COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
+
+  // Arrays of up to four rows and 128 bits are built from flip-flops, because
+  // each would take whole 128-row macros. Wider shallow arrays stay in macros
+  // to keep the flip-flop count under its limit.
+  localparam FLOPS = (DEPTH <= 4) && (WIDTH <= 128);
   localparam TOTAL_W = COLUMNS * MACRO_W;
 
   wire [TOTAL_W-1:0] wide_wdata;
@@ -37,7 +42,33 @@ module bz_ram_asap7_1r1w #(
       assign wide_wmask[TOTAL_W-1:WIDTH] = {(TOTAL_W - WIDTH) {1'b0}};
     end
 
-    if (DEPTH <= MACRO_DEPTH) begin : g_regfile
+    if (FLOPS) begin : g_flops
+      reg     [WIDTH-1:0] row_reg     [0:DEPTH-1];
+      reg     [WIDTH-1:0] rd_data_reg;
+      integer             b;
+
+      always @(posedge clk) begin
+        if (wr_en) begin
+          for (b = 0; b < WIDTH; b = b + 1) begin
+            if (wr_mask[b]) begin
+              row_reg[wr_addr][b] <= wr_data[b];
+            end
+          end
+        end
+      end
+
+      // a read of the row being written returns the old contents
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_data_reg <= row_reg[rd_addr];
+        end
+      end
+
+      assign wide_rdata[WIDTH-1:0] = rd_data_reg;
+      if (TOTAL_W > WIDTH) begin : g_pad_read
+        assign wide_rdata[TOTAL_W-1:WIDTH] = {(TOTAL_W - WIDTH) {1'b0}};
+      end
+    end else if (DEPTH <= MACRO_DEPTH) begin : g_regfile
       wire [MACRO_ADDR_W-1:0] macro_waddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
       wire [MACRO_ADDR_W-1:0] macro_raddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
 
