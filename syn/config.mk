@@ -35,6 +35,8 @@ export MACRO_PLACE_HALO = 2 2
 # the mesh units carry more port bits than the die edge takes at two tracks apart
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
-export PRE_CTS_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
+export PRE_CTS_TCL = $(BZ_ROOT)/syn/unit_inputs.tcl
+# The last hold repair works on global-route parasitics while the check reads
+# the extracted ones, so the repair keeps a margin.
+export HOLD_SLACK_MARGIN = 10
 

@@ -14,3 +14,10 @@ set_input_delay -max [expr $clk_period * 0.30] -clock clk $in_ports
 set_input_delay -min [expr $clk_period * 0.05] -clock clk $in_ports
 set_output_delay -max [expr $clk_period * 0.30] -clock clk [all_outputs]
 set_output_delay -min [expr $clk_period * 0.05] -clock clk [all_outputs]
+
+# A unit input that another unit drives is launched by a register whose clock
+# comes from the same block clock tree, which brings it at about the insertion
+# delay of this unit's own registers. After clock-tree synthesis,
+# syn/unit_inputs.tcl therefore raises the minimum delay of such inputs to the
+# earliest clock arrival inside the unit, and never lowers it below 5%. The
+# inputs of bz_home keep the delays above.
