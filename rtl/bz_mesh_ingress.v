@@ -125,15 +125,36 @@ module bz_mesh_ingress (
       .count    (rsp_count)
   );
 
+  // Data flits are registered before their fifo, so that the block input
+  // does not write the register file directly and need hold buffers on every
+  // bit. The register adds a cycle and no credit, because a flit in it is
+  // always taken by the fifo in the next cycle.
+  reg                 dat_in_valid_reg;
+  reg [`BZ_DAT_W-1:0] dat_in_flit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_in_valid_reg <= 1'b0;
+    end else begin
+      dat_in_valid_reg <= s_dat_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_dat_valid) begin
+      dat_in_flit_reg <= s_dat_flit;
+    end
+  end
+
   bz_ram_fifo #(
       .WIDTH(`BZ_DAT_W),
       .DEPTH(`BZ_LINK_CRD_DAT)
   ) u_dat_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_dat_valid),
+      .in_valid (dat_in_valid_reg),
       .in_ready (fifo_in_ready[CH_DAT]),
-      .in_data  (s_dat_flit),
+      .in_data  (dat_in_flit_reg),
       .out_valid(dat_valid),
       .out_ready(dat_ready),
       .out_data (dat_flit),

@@ -10,6 +10,7 @@ module bz_mesh_ingress_chk (
     input logic                 s_rsp_credit,
     input logic                 s_dat_valid,
     input logic                 s_dat_credit,
+    input logic                 dat_in_valid,
     input logic [          2:0] fifo_in_ready,
     input logic                 req_valid,
     input logic                 req_ready,
@@ -70,7 +71,7 @@ module bz_mesh_ingress_chk (
   a_rsp_fifo_space :
   assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid |-> fifo_in_ready[1]);
   a_dat_fifo_space :
-  assert property (@(posedge clk) disable iff (!rst_n) s_dat_valid |-> fifo_in_ready[2]);
+  assert property (@(posedge clk) disable iff (!rst_n) dat_in_valid |-> fifo_in_ready[2]);
 
   // output streams hold until taken
   a_req_hold :
@@ -103,6 +104,7 @@ bind bz_mesh_ingress bz_mesh_ingress_chk u_mesh_ingress_chk (
     .s_rsp_credit (s_rsp_credit),
     .s_dat_valid  (s_dat_valid),
     .s_dat_credit (s_dat_credit),
+    .dat_in_valid (dat_in_valid_reg),
     .fifo_in_ready(fifo_in_ready),
     .req_valid    (req_valid),
     .req_ready    (req_ready),
