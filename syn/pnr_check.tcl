@@ -41,6 +41,8 @@ puts "routed nets: [expr {$nets - $unrouted}] of $nets"
 
 report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 -digits 1
 report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 -digits 1
+report_design_area
 foreach {corner delay name} {WC max setup BC min hold} {
   puts "worst $name slack $corner: [format %.1f [sta::worst_slack -scene $corner -$delay]]"
+  puts "total negative $name slack $corner: [format %.1f [sta::total_negative_slack -scene $corner -$delay]]"
 }

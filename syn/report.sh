@@ -25,17 +25,26 @@ if [[ ${2:-} == unit ]]; then
   [[ -n $cells ]] || fail "cell count missing in $stat"
   routed=$(sed -n 's/^routed nets: //p' "$check")
   setup=$(sed -n 's/^worst setup slack WC: //p' "$check")
+  tns=$(sed -n 's/^total negative setup slack WC: //p' "$check")
   hold=$(sed -n 's/^worst hold slack BC: //p' "$check")
-  [[ -n $routed && -n $setup && -n $hold ]] || fail "routed nets or slack missing in $check"
+  area=$(sed -n 's/^Design area \([0-9.]*\) um^2 \([0-9.]*\)% utilization.*/\1 um2, utilization \2%/p' "$check")
+  [[ -n $routed && -n $setup && -n $tns && -n $hold && -n $area ]] ||
+    fail "routed nets, slack or area missing in $check"
   violations=$(grep -c "violation type" "$drc" || true)
+  # hold buffers of the repairs after clock-tree synthesis and global routing, peak memory of any step
+  logs=$1/logs/asap7/$design/base
+  buffers=$(cat "$logs"/4_1_cts.log "$logs"/5_1_grt.log | awk '/Inserted [0-9]+ hold buffers/ { n += $4 } END { print n + 0 }')
+  memory=$(cat "$logs"/*.log | awk '/Peak memory: [0-9]+KB/ { sub(/.*Peak memory: /, ""); kb = $1 + 0; if (kb > m) m = kb }
+    END { if (m == "") exit 1; printf "%.1f", m / 1048576 }') || fail "no peak memory in $logs"
   # a unit passes with every net routed, no router violation and no negative slack
   verdict=pass
   read -r done_nets _ all_nets <<<"$routed"
   if [[ $done_nets != "$all_nets" || $violations != 0 || $setup == -* || $hold == -* ]]; then
     verdict=FAIL
   fi
-  echo "$design: $verdict, $cells cells, routed nets $routed, router drc violations $violations," \
-    "worst setup slack WC $setup ps, worst hold slack BC $hold ps, $4 s"
+  echo "$design: $verdict, $cells cells, area $area, routed nets $routed, router drc violations $violations," \
+    "worst setup slack WC $setup ps, total $tns ps, worst hold slack BC $hold ps, $buffers hold buffers," \
+    "$4 s, peak memory $memory GB"
   [[ $verdict == pass ]]
   exit
 fi
