@@ -36,17 +36,34 @@ where a signal between units leaves a flip-flop, which the F2 status of the
 filter does not (see the known issues of the README). A unit without a clock
 port is timed against a virtual clock of the same period.
 
-Because the port delays are taken from an ideal clock edge while the unit's
-own registers and RAMs see the clock after its insertion delay, an input that
-feeds a register or a RAM write port directly fails hold by up to about 210 ps
-before repair. The write FIFO of the memory port takes 256 data bits from its
-input ``br_data`` in this way, and the repair of 1,530 such endpoints stopped
-at the default cap of new buffers. ``syn/repair_limit.tcl`` therefore raises
-that cap to half of the instance count in the timing repair after clock-tree
-synthesis and after global routing. Where such an input comes from a register
-of another unit on the same clock tree, the buffers are a cost of the unit
-boundary only. The mesh ingress writes the block input ``s_dat_flit`` into its
-data FIFO in the same way, so there they are a cost of the design.
+The port delays are taken from an ideal clock edge, while the unit's own
+registers and RAMs see the clock after its insertion delay. For a block input
+this is the stated budget, but a unit input that another unit drives is
+launched by a register on the same block clock tree, whose clock arrives at
+about the insertion delay of this unit's own registers. Timed from the ideal
+edge, such an input failed hold by up to 210 ps wherever it was written
+straight into a register or a RAM, and the repair needed thousands of buffers
+(1,728 failing endpoints in the data buffer, 1,530 in the memory port). After
+clock-tree synthesis, ``syn/unit_inputs.tcl`` therefore raises the minimum
+delay of every unit input that is not an input of ``bz_home`` to the earliest
+clock arrival at any register or macro clock pin of the unit, and never below
+5% of the period. It prints the value in the log of that step
+(``unit_inputs:``). The maximum delays and the delays of the block inputs
+(``rst_n``, ``slice_id``, the mesh inbound channels, the AXI and APB ports and
+the outbound credit returns) are unchanged.
+
+The mesh ingress takes the block input ``s_dat_flit`` into a register before
+its data FIFO, so that the block input no longer writes the register file and
+the head register of the FIFO directly. The register adds one cycle to inbound
+data and needs no credit, because a flit in it always enters the FIFO in the
+next cycle. The request and response FIFOs of the ingress still take their
+block inputs directly, because a register in front of the request FIFO would
+add a cycle to the request-to-AXI latency target.
+
+The last hold repair of the flow works on the parasitics of global routing, and
+the check reads those extracted from the routed wires. The repair therefore
+keeps a hold margin of 10 ps (``HOLD_SLACK_MARGIN``). The repairs run with the
+flow's default cap on new buffers.
 
 The die of a unit is sized from its cells at 40% core utilization, which
 leaves the mesh units with more port bits than the die edge takes at the

@@ -1,10 +1,9 @@
 # minimum delay of unit inputs driven by other units, see constraints.sdc
-set bz_block_inputs {rst_n slice_id s_req_* s_rsp_* s_dat_* snp_credit m_rsp_credit m_dat_credit \
+set ::bz_block_inputs {rst_n slice_id s_req_* s_rsp_* s_dat_* snp_credit m_rsp_credit m_dat_credit \
   m_axi_* s_axi_* s_apb_*}
 
 rename repair_timing_helper bz_repair_timing_helper
 proc repair_timing_helper {args} {
-  global bz_block_inputs
   set inputs {}
   if {$::env(DESIGN_NAME) ne "bz_home"} {
     foreach port [all_inputs] {
@@ -13,7 +12,7 @@ proc repair_timing_helper {args} {
         continue
       }
       set block 0
-      foreach pattern $bz_block_inputs {
+      foreach pattern $::bz_block_inputs {
         if {[string match $pattern $name]} {
           set block 1
         }
