@@ -38,5 +38,5 @@ export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(BZ_ROOT)/syn/unit_inputs.tcl
 # The last hold repair works on global-route parasitics while the check reads
 # the extracted ones, so the repair keeps a margin.
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 5
 

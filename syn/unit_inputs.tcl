@@ -39,8 +39,8 @@ proc repair_timing_helper {args} {
     puts [format "unit_inputs: %d ports driven by other units, clock insertion %.1f ps at %d sinks,\
       minimum input delay %.1f ps" [llength $inputs] $insertion [llength $sinks] $delay]
   }
-  # The mesh ingress writes the block inputs of its request and response
-  # channels straight into FIFO register files, whose hold time is 50 ps, and
-  # every bit needs about 100 ps of buffers, more than the default cap allows.
-  bz_repair_timing_helper -max_buffer_percent 50 {*}$args
+  # The block inputs of the mesh ingress reach registers and register files
+  # whose clock arrives up to 70 ps after the stated minimum input delay, and
+  # their hold repair needs far more buffers than the default cap allows.
+  bz_repair_timing_helper -max_buffer_percent 100 {*}$args
 }
