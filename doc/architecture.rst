@@ -69,7 +69,8 @@ Units
    * - bz_mesh_ingress
      - inbound REQ, RSP and DAT flits, link credits, opcode, slice and
        alignment decode
-     - flit FIFOs (8, 8, 4) in register files behind a head register
+     - flit FIFOs (8, 8, 4) in register files behind a head register, data
+       flits registered in front of their FIFO
      - built
    * - bz_mesh_egress
      - outbound RSP and DAT flits, credit counters, arbitration
@@ -118,7 +119,7 @@ Units
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
-     - two 4-entry register files
+     - two 4-entry register files, flip-flops in the ASAP7 build
      - built
    * - bz_drain
      - drain sequence, drain requests, done condition
@@ -130,7 +131,7 @@ Units
      - built
    * - bz_ram_*
      - RAM wrappers with simulation models and macro mapping
-     - macros
+     - macros, flip-flops for arrays of up to four rows and 128 bits
      - built
 
 A unit past about 600 lines of logic is split into more modules under its own
@@ -579,7 +580,10 @@ and ``m_axi_wstrb`` comes from the data buffer.
 The flit FIFOs of the mesh ingress, the W FIFO and the read-out FIFO of the data
 buffer keep their head in a register and the entries behind it in a register
 file (bz_ram_fifo). An entry that arrives while the FIFO is empty goes straight
-to the head register, so these FIFOs add no cycle to an unloaded path.
+to the head register, so these FIFOs add no cycle to an unloaded path. Inbound
+data flits are the exception: the ingress registers ``s_dat_flit`` before its
+data FIFO, so that the block input does not write the register file directly,
+and inbound data takes one cycle more. No latency target covers inbound data.
 
 I/O port
 --------
@@ -748,9 +752,9 @@ Flip-flops
 
 The limit is 30,000 flip-flops outside the macros. Queues, per-ID contexts,
 tracker line addresses and snoop targets, the request buffer's payload and
-second line copy, and the data buffer's lines and pool byte masks sit in
-register-file macros behind the RAM wrappers. The table gives the counts that
-``make synth`` reports at full size.
+second line copy, and the data buffer's lines sit in register-file macros
+behind the RAM wrappers (see RAM mapping below). The table gives the counts
+that ``make synth`` reports at full size.
 
 .. list-table::
    :header-rows: 1
@@ -788,6 +792,75 @@ register-file macros behind the RAM wrappers. The table gives the counts that
      - 854
    * - total
      - 27,325
+
+RAM mapping
+~~~~~~~~~~~
+
+Every RAM is a bz_ram_* wrapper, whose simulation model is a plain array with
+a registered read. In the ASAP7 build the wrapper maps the array onto the
+PDK's macros. A one-port array of 256 rows takes 256 x 256 fakeram macros and
+the narrowest macro that holds the rest of the row, and one of 64 rows takes
+64 x 256 macros. A two-port array of up to 128 rows takes one 128 x 64
+register file (fakeregfile) per 64 bits of width, with the pad bits never
+written or read. A two-port array of at most four rows and at most 128 bits is
+built from flip-flops instead (rows and read register), because it would use
+four of the 128 rows of every macro.
+
+The other two-port arrays are under 4,096 bits as well, but built from
+flip-flops they would take their rows plus a read register, 29,763 flip-flops
+at full size, which the limit cannot hold. They keep their macros for that
+reason. The table lists every array at full size, with the layout size in
+parentheses where it differs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - rows x bits
+     - mapping
+   * - filter bank (bz_sf_bank), 16 (1) banks
+     - 256 x 815 (256 x 879)
+     - 3 fakeram 256 x 256 and one 256 x 64 (256 x 128) per bank
+   * - data buffer lines (bz_data_buf)
+     - 64 x 256
+     - 4 register files, bit mask from the byte enables
+   * - data buffer output FIFO rows (bz_data_buf)
+     - 1 x 280
+     - 5 register files
+   * - mesh ingress request FIFO rows
+     - 6 x 68
+     - 2 register files
+   * - mesh ingress response FIFO rows
+     - 6 x 30
+     - 1 register file
+   * - mesh ingress data FIFO rows
+     - 2 x 280
+     - 5 register files
+   * - request buffer payload and line copy
+     - 96 x 29, 96 x 36
+     - 1 register file each
+   * - tracker line copies (lookup, F3, job, memory read, memory write)
+     - 64 x 36 to 64 x 40 (16 rows)
+     - 1 register file each
+   * - tracker job fields, atomic-execute fields, lookup owner
+     - 64 x 35, 64 x 10, 64 x 6 (16 rows)
+     - 1 register file each
+   * - memory port read context and line address
+     - 72 x 17, 72 x 40 (24 rows)
+     - 1 register file each
+   * - memory port W FIFO rows
+     - 1 x 289
+     - 5 register files
+   * - I/O port read burst shapes, read and write line addresses, write queue
+     - 8 x 23, 8 x 36, 8 x 36, 8 x 27
+     - 1 register file each
+   * - atomic unit operands and old values
+     - 4 x 128, 4 x 64
+     - flip-flops
+
+The full size has 102 macros: 64 in the filter, 9 in the data buffer, 8 in the
+mesh ingress, 8 in the trackers, 7 in the memory port, 4 in the I/O port and 2
+in the request buffer. The layout size has 42, with one filter bank of 4.
 
 Protocol models
 ---------------
