@@ -99,7 +99,11 @@ line:
 
 A unit that fails any row, whose flow stops, or whose check cannot run is
 reported as failed, and ``make pnr`` then exits with an error after the other
-units have run.
+units have run. The summary line also gives the cell count of the unit's
+synthesis, the placed area and utilization of the final database, the total
+negative setup slack at the slow corner, the hold buffers inserted by the
+repairs after clock-tree synthesis and after global routing, the wall time of
+the flow and the peak memory of its largest step.
 
 Results
 -------
