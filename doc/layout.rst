@@ -60,10 +60,17 @@ next cycle. The request and response FIFOs of the ingress still take their
 block inputs directly, because a register in front of the request FIFO would
 add a cycle to the request-to-AXI latency target.
 
+The ingress request and response FIFOs and the data register still take block
+inputs, whose minimum delay of 94 ps is shorter than the clock insertion delay
+of the unit (112 to 161 ps at the fast corner). The hold repair after clock-tree
+synthesis therefore inserts about 2,800 buffers in the ingress, more than the
+flow's default cap of new buffers allows, and ``syn/unit_inputs.tcl`` raises
+that cap to the instance count of the unit in this repair. The repair after
+global routing keeps the default cap.
+
 The last hold repair of the flow works on the parasitics of global routing, and
 the check reads those extracted from the routed wires. The repair therefore
-keeps a hold margin of 10 ps (``HOLD_SLACK_MARGIN``). The repairs run with the
-flow's default cap on new buffers.
+keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``).
 
 The die of a unit is sized from its cells at 40% core utilization, which
 leaves the mesh units with more port bits than the die edge takes at the
