@@ -115,185 +115,100 @@ the flow and the peak memory of its largest step.
 Results
 -------
 
-The table gives every unit of ``bz_home`` with its cell count in the
-whole-block synthesis of ``make synth-layout`` on commit 88ed692 and, for the
-units that were run, the figures of ``make pnr``. The atomic unit was rewritten
-by the merge of commit 0704e9c, so its row and the block cell counts describe
-the RTL before that merge. Every other unit's RTL is unchanged since. The unit cell count is that
-of the unit's own synthesis, which keeps logic that the whole-block synthesis
-removes behind constant or unused ports. The run time is the wall time of the
-flow on a shared machine with 3 cores per flow and two flows at once.
+The table gives the figures of ``make pnr`` for every unit, each from its own
+run of ``make pnr UNIT=<module>`` on the commit in the last column, whose RTL
+of that unit (with the RAM wrappers it uses) is the RTL of this tree. The cell
+count is that of the unit's own synthesis, which keeps logic that the
+whole-block synthesis removes behind constant or unused ports. The area is
+that of the placed standard cells and macros, and the utilization is that area
+over the core. The run time is the wall time of the flow on a shared machine
+whose load stayed between 20 and 30 runnable processes on 8 cores, with one or
+two cores per flow and up to six flows at once, so the times are several times
+those of an idle machine.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - cells in the block
      - result
-     - cells of the unit
+     - cells
+     - area (um2)
+     - utilization
      - routed nets
      - router violations
-     - worst setup slack WC
-     - worst hold slack BC
+     - setup WNS, WC
+     - setup TNS, WC
+     - hold WNS, BC
+     - hold buffers
      - run time
+     - peak memory
      - commit
-   * - ``bz_resp_collect``
-     - 35
-     - pass
-     - 283
-     - 486 of 486
-     - 0
-     - 973.7 ps
-     - 50.4 ps
-     - 640 s
-     - 88ed692
-   * - ``bz_drain``
-     - 170
-     - pass
-     - 685
-     - 1,139 of 1,139
-     - 0
-     - 991.6 ps
-     - 49.5 ps
-     - 890 s
-     - 88ed692
-   * - ``bz_mesh_egress``
-     - 2,230
-     - pass
-     - 2,232
-     - 4,406 of 4,406
-     - 0
-     - 769.6 ps
-     - 46.7 ps
-     - 2,708 s
-     - c21058d
-   * - ``bz_mesh_ingress``
-     - 2,499
-     - failed in clock-tree synthesis, hold repair stopped at the buffer cap
-     -
-     -
-     -
-     -
-     -
-     - 363 s
-     - c21058d
-   * - ``bz_atomic``
-     - 3,432
-     - failed, negative hold slack
-     - 3,582
-     - 5,537 of 5,537
-     - 0
-     - 868.9 ps
-     - -3.8 ps
-     - 1,187 s
-     - c21058d
-   * - ``bz_snoop_gen``
-     - 3,778
-     - pass
-     - 3,855
-     - 4,126 of 4,126
-     - 0
-     - 175.8 ps
-     - 49.4 ps
-     - 601 s
-     - 56e4517
-   * - ``bz_recall``
-     - 5,416
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bz_ctrl``
-     - 7,435
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bz_io_port``
-     - 12,402
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bz_mem_port``
-     - 12,961
-     - stopped unfinished in detailed routing with 4 router violations left, after six iterations of the router (commit 93ae99f)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bz_data_buf``
-     - 12,667
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bz_tracker``
-     - 21,117
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bz_req_buffer``
-     - 34,400
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bz_sf_pipe``
-     - 38,584
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+ROWS
 
-The response collector and the drain engine were run before the pin spacing
-and the cap on hold buffers were set (commits c21058d and 93ae99f) and were not
-run again. The mesh ingress writes ``s_dat_flit`` straight into the register
-file of its data FIFO. Its hold repair after clock-tree synthesis found 791
-endpoints failing by up to 213 ps and stopped at the cap, after 2,331 buffers,
-with -99 ps of hold slack left. The atomic unit met
-every check except hold at the fast corner, where its worst path runs from the
-slot register ``ex_slot_reg`` to the read address of the operand register file
-and fails by 3.8 ps. The hold repairs of the flow left this path, whose
-clock reaches the register file 10 ps after the slot register, and the macro's
-hold time of 50 ps is the same at both corners. Why the repair did not reach
-it was not examined. Units marked not run
-were not started, or were stopped unfinished, before the time set for this
-run ran out. The data buffer was started before the cap on hold buffers was
-set, and that run was stopped in floorplanning. A run of the rewritten atomic
-unit on commit 0704e9c was stopped unfinished in detailed routing.
+The hold repair after clock-tree synthesis found and fixed the following, with
+the minimum delay that ``syn/unit_inputs.tcl`` gave the inputs driven by other
+units. The worst endpoint is the first one the repair reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - clock insertion, earliest sink
+     - minimum delay of inputs from other units
+     - failing endpoints
+     - worst endpoint before repair
+     - buffers
+   * - ``bz_mesh_ingress``
+     - 111.5 ps
+     - 111.5 ps
+     - 791
+     - request FIFO register file, block input ``s_req_flit``, -125.1 ps
+     - 2,769
+   * - ``bz_atomic``
+     - 91.7 ps
+     - 93.8 ps
+     - 651
+     - ``field_reg``, -39.8 ps
+     - 187
+   * - ``bz_ctrl``
+     - 82.7 ps
+     - 93.8 ps
+     - 43
+     - ``occ_reg``, -35.2 ps
+     - 85
+   * - ``bz_io_port``
+     - 136.2 ps
+     - 136.2 ps
+     - 1,728
+     - read burst register file, block inputs ``s_axi_ar*``, -155.4 ps
+     - 3,170
+   * - ``bz_mem_port``
+     - 171.8 ps
+     - 171.8 ps
+     - 1,394
+     - R spare register, block input ``m_axi_rdata``, -179.0 ps
+     - 4,849
+   * - ``bz_data_buf``
+     - 170.2 ps
+     - 170.2 ps
+     - 880
+     - ``owned_reg`` of the line table, a register with reset, -132.0 ps
+     - 2,615
+
+In the mesh ingress, the I/O port and the memory port the worst endpoints sit
+behind block inputs, whose minimum delay of 94 ps is shorter than the clock
+insertion delay of these units, and many of them are register-file write
+ports, whose hold time is 50 ps. These buffers are a cost of the stated port
+delays and of the macro model. Which inputs the data buffer's endpoints are
+reached from was not traced. Before the
+change of the minimum delay of inputs from other units, the data buffer's
+repair found 1,728 endpoints failing by up to 185 ps, and the memory port's
+1,530, most of them behind ``buffer_read_data``.
+
+Runs that did not finish are listed as unfinished with the step they had
+reached. Earlier runs of the recall entries, the control block and the data
+buffer on commit 305f140, with the constraints before this change, were stopped
+in detailed routing and in clock-tree synthesis and gave no result.
 
 Full-size timing
 ----------------
