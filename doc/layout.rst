@@ -77,7 +77,7 @@ leaves the mesh units with more port bits than the die edge takes at the
 default pin spacing of two tracks (1,363 pins against 1,224 places for the
 mesh egress). Pins are therefore placed one track apart. The data buffer is
 sized at 30%, because at 40% the wires between its 256-bit data ports and its
-RAM overflowed global routing (50 overflowed edges of 1 track each) and the
+RAM overflowed global routing (a total overflow of 50 tracks) and the
 flow stopped there.
 
 Checks
