@@ -29,12 +29,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
+# The wires between the data buffer's many 256-bit ports and its RAM overflowed
+# global routing at 40%, so that unit gets more area.
+export CORE_UTILIZATION = $(if $(filter bz_data_buf,$(BZ_UNIT)),30,40)
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 # the mesh units carry more port bits than the die edge takes at two tracks apart
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
-export PRE_CTS_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(BZ_ROOT)/syn/repair_limit.tcl
+export PRE_CTS_TCL = $(BZ_ROOT)/syn/unit_inputs.tcl
+# The last hold repair works on global-route parasitics while the check reads
+# the extracted ones, so the repair keeps a margin.
+export HOLD_SLACK_MARGIN = 5
 
