@@ -18,10 +18,10 @@ module bz_ram_asap7_1r1w #(
   localparam MACRO_W = 64;
   localparam COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
 
-  // Arrays of up to four rows and 128 bits are built from flip-flops, because
-  // each would take whole 128-row macros. Wider shallow arrays stay in macros
-  // to keep the flip-flop count under its limit.
-  localparam FLOPS = (DEPTH <= 4) && (WIDTH <= 128);
+  // An array of up to four rows and one macro column is built from flip-flops,
+  // because it would take a whole 128-row macro. Wider shallow arrays stay in
+  // macros to keep the flip-flop count under its limit.
+  localparam FLOPS = (DEPTH <= 4) && (WIDTH <= MACRO_W);
   localparam TOTAL_W = COLUMNS * MACRO_W;
 
   wire [TOTAL_W-1:0] wide_wdata;
