@@ -119,7 +119,8 @@ Units
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
-     - two 4-entry register files, flip-flops in the ASAP7 build
+     - two 4-entry register files, the old values in flip-flops in the ASAP7
+       build
      - built
    * - bz_drain
      - drain sequence, drain requests, done condition
@@ -131,7 +132,7 @@ Units
      - built
    * - bz_ram_*
      - RAM wrappers with simulation models and macro mapping
-     - macros, flip-flops for arrays of up to four rows and 128 bits
+     - macros, flip-flops for arrays of up to four rows and 64 bits
      - built
 
 A unit past about 600 lines of logic is split into more modules under its own
@@ -1234,12 +1235,12 @@ PDK's macros. A one-port array of 256 rows takes 256 x 256 fakeram macros and
 the narrowest macro that holds the rest of the row, and one of 64 rows takes
 64 x 256 macros. A two-port array of up to 128 rows takes one 128 x 64
 register file (fakeregfile) per 64 bits of width, with the pad bits never
-written or read. A two-port array of at most four rows and at most 128 bits is
-built from flip-flops instead (rows and read register), because it would use
-four of the 128 rows of every macro.
+written or read. A two-port array of at most four rows and at most 64 bits (one
+macro column) is built from flip-flops instead (rows and read register),
+because it would use four of the 128 rows of its macro.
 
 The other two-port arrays are under 4,096 bits as well, but built from
-flip-flops they would take their rows plus a read register, 29,763 flip-flops
+flip-flops they would take their rows plus a read register, 30,403 flip-flops
 at full size, which the limit cannot hold. They keep their macros for that
 reason. The table lists every array at full size, with the layout size in
 parentheses where it differs.
@@ -1286,13 +1287,17 @@ parentheses where it differs.
    * - I/O port read burst shapes, read and write line addresses, write queue
      - 8 x 23, 8 x 36, 8 x 36, 8 x 27
      - 1 register file each
-   * - atomic unit operands and old values
-     - 4 x 128, 4 x 64
+   * - atomic unit operands
+     - 4 x 128
+     - 2 register files
+   * - atomic unit old values
+     - 4 x 64
      - flip-flops
 
-The full size has 102 macros: 64 in the filter, 9 in the data buffer, 8 in the
-mesh ingress, 8 in the trackers, 7 in the memory port, 4 in the I/O port and 2
-in the request buffer. The layout size has 42, with one filter bank of 4.
+The full size has 104 macros: 64 in the filter, 9 in the data buffer, 8 in the
+mesh ingress, 8 in the trackers, 7 in the memory port, 4 in the I/O port, 2 in
+the request buffer and 2 in the atomic unit. The layout size has 44, with one
+filter bank of 4.
 
 Protocol models
 ---------------
