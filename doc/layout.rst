@@ -120,7 +120,13 @@ Results
 
 The table gives the figures of ``make pnr`` for every unit, each from its own
 run of ``make pnr UNIT=<module>`` on the commit in the last column, whose RTL
-of that unit (with the RAM wrappers it uses) is the RTL of this tree. The cell
+of that unit (with the RAM wrappers it uses) is the RTL of this tree. The
+trackers, the request buffer and the filter pipeline ran on the RTL of commit
+25ee776 with the flow and RAM mapping of commit cf345ad, whose RAM wrapper
+maps their arrays as this tree does. The hold buffers of an unfinished run
+are those of the repair after clock-tree synthesis. Runs still going when this
+table was written continue in ``build/pnr/<module>/`` of their copies of the
+tree, and a unit that is listed as unfinished or queued has no result yet. The cell
 count is that of the unit's own synthesis, which keeps logic that the
 whole-block synthesis removes behind constant or unused ports. The area is
 that of the placed standard cells and macros, and the utilization is that area
@@ -146,7 +152,216 @@ those of an idle machine.
      - run time
      - peak memory
      - commit
-ROWS
+   * - ``bz_resp_collect``
+     - pass
+     - 283
+     - 45
+     - 53%
+     - 484 of 484
+     - 0
+     - 974.8 ps
+     - 0.0 ps
+     - 50.5 ps
+     - 0
+     - 934 s
+     - 0.9 GB
+     - 1d30da8
+   * - ``bz_drain``
+     - unfinished, in detailed routing
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1d30da8
+   * - ``bz_mesh_egress``
+     - not started, queued behind the control block
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1d30da8
+   * - ``bz_mesh_ingress``
+     - unfinished, in detailed routing
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 2,769
+     -
+     -
+     - 1d30da8
+   * - ``bz_atomic``
+     - unfinished, in floorplanning (second run, after the RAM mapping change)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - aae0cca
+   * - ``bz_snoop_gen``
+     - not started, queued behind the control block
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1d30da8
+   * - ``bz_recall``
+     - not started, queued behind the control block
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1d30da8
+   * - ``bz_ctrl``
+     - unfinished, in detailed routing
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 85
+     -
+     -
+     - 1d30da8
+   * - ``bz_io_port``
+     - unfinished, in detailed routing
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 3,170
+     -
+     -
+     - 1d30da8
+   * - ``bz_mem_port``
+     - unfinished, in detailed routing
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 4,849
+     -
+     -
+     - 1d30da8
+   * - ``bz_data_buf``
+     - failed in global routing at 40% utilization, a total overflow of 50 tracks (first attempt)
+     - 12,719
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 2,615
+     - 6,290 s
+     - 0.8 GB
+     - 1d30da8
+   * - ``bz_data_buf``
+     - unfinished, in placement (second attempt, 30% utilization)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 4289be4
+   * - ``bz_tracker``
+     - unfinished, in global routing
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 25ee776
+   * - ``bz_req_buffer``
+     - stopped in global routing to save memory, queued again behind the trackers
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 25ee776
+   * - ``bz_sf_pipe``
+     - not started, queued behind the request buffer
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 25ee776
 
 The hold repair after clock-tree synthesis found and fixed the following, with
 the minimum delay that ``syn/unit_inputs.tcl`` gave the inputs driven by other
@@ -167,7 +382,7 @@ units. The worst endpoint is the first one the repair reported.
      - 791
      - request FIFO register file, block input ``s_req_flit``, -125.1 ps
      - 2,769
-   * - ``bz_atomic``
+   * - ``bz_atomic`` (commit 1d30da8, operands in flip-flops)
      - 91.7 ps
      - 93.8 ps
      - 651
