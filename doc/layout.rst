@@ -321,7 +321,7 @@ those of an idle machine.
      -
      - 4289be4
    * - ``bz_tracker``
-     - unfinished, in global routing
+     - unfinished, in detailed routing
      -
      -
      -
