@@ -1178,7 +1178,7 @@ in the expectation registers) and 452 in the request buffer (Request buffer).
    * - unit
      - flip-flops
    * - mesh ingress
-     - 439
+     - 720
    * - mesh egress
      - 334
    * - request buffer
@@ -1200,31 +1200,29 @@ in the expectation registers) and 452 in the request buffer (Request buffer).
    * - I/O port
      - 2,144
    * - atomic unit
-     - 564
+     - 884
    * - drain engine
      - 218
    * - control block
      - 854
    * - total
-     - 28,945
+     - 29,546
 
 Clock
 ~~~~~
 
-``make synth`` on commit e8442d2 meets the 1,876 ps clock at the slow corner
-with a worst setup slack of +172 ps and no negative slack on any path, timed on
-the synthesized netlist before placement and with ideal clocks. The worst paths
-run from the data FIFO of the mesh ingress through the data buffer's line
-compare into the write mask of its register file. The path from the dispatch
-head through the tracker's lookup select into the filter's ready, hold and F1
-registers, the four-way F0 source select in front of the macro address, and the
-group set compares into the block registers end at none of the ten worst
-endpoints that ``make synth`` lists, so their slack is above the +174 ps of the
-tenth. The F3 update of the filter was the worst path of a run on commit
-dd060d8, before the request buffer's copies were in, at +151 ps. At the fast corner the
-hold slack is -2 ps (total -516 ps) before clock-tree synthesis, on paths from
-the tracker's memory read register and the atomic unit into register-file
-inputs, which the flow repairs only after clock-tree synthesis.
+``make synth`` meets the 1,876 ps clock at the slow corner with a worst setup
+slack of +106 ps and no negative slack on any path, timed on the synthesized
+netlist before placement and with ideal clocks. The worst path runs from the
+filter's F2 line register through its fan-out into the tracker's F3 copy
+registers. The path from the dispatch head through the tracker's lookup select
+into the filter's ready, hold and F1 registers, the four-way F0 source select
+in front of the macro address, and the group set compares into the block
+registers are not among the worst endpoints that ``make synth`` lists. At the
+fast corner the hold slack is -2 ps (total -885 ps) before clock-tree
+synthesis, on paths from the tracker's memory read register and the atomic
+unit into register-file inputs, which the flow repairs only after clock-tree
+synthesis.
 
 RAM mapping
 ~~~~~~~~~~~

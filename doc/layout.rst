@@ -124,9 +124,9 @@ of that unit (with the RAM wrappers it uses) is the RTL of this tree. The
 trackers, the request buffer and the filter pipeline ran on the RTL of commit
 25ee776 with the flow and RAM mapping of commit cf345ad, whose RAM wrapper
 maps their arrays as this tree does. The hold buffers of an unfinished run
-are those of the repair after clock-tree synthesis. Runs still going when this
-table was written continue in ``build/pnr/<module>/`` of their copies of the
-tree, and a unit that is listed as unfinished or queued has no result yet. The cell
+are those of the repair after clock-tree synthesis. Runs listed as stopped
+were ended before they reached a result, when the time set for these runs ran
+out, and units listed as not run were not started. The cell
 count is that of the unit's own synthesis, which keeps logic that the
 whole-block synthesis removes behind constant or unused ports. The area is
 that of the placed standard cells and macros, and the utilization is that area
@@ -167,21 +167,21 @@ those of an idle machine.
      - 0.9 GB
      - 1d30da8
    * - ``bz_drain``
-     - unfinished, in detailed routing
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - 1d30da8
+     - pass
+     - 685
+     - 141
+     - 51%
+     - 1,142 of 1,142
+     - 0
+     - 992.8 ps
+     - 0.0 ps
+     - 48.6 ps
+     - 122
+     - 1,447 s
+     - 1.2 GB
+     - 978a1d5
    * - ``bz_mesh_egress``
-     - not started, queued behind the control block
+     - not run
      -
      -
      -
@@ -195,7 +195,7 @@ those of an idle machine.
      -
      - 1d30da8
    * - ``bz_mesh_ingress``
-     - unfinished, in detailed routing
+     - stopped unfinished in detailed routing
      -
      -
      -
@@ -209,7 +209,7 @@ those of an idle machine.
      -
      - 1d30da8
    * - ``bz_atomic``
-     - unfinished, in floorplanning (second run, after the RAM mapping change)
+     - stopped unfinished in floorplanning (second run, after the RAM mapping change)
      -
      -
      -
@@ -223,7 +223,7 @@ those of an idle machine.
      -
      - aae0cca
    * - ``bz_snoop_gen``
-     - not started, queued behind the control block
+     - not run
      -
      -
      -
@@ -237,7 +237,7 @@ those of an idle machine.
      -
      - 1d30da8
    * - ``bz_recall``
-     - not started, queued behind the control block
+     - not run
      -
      -
      -
@@ -251,7 +251,7 @@ those of an idle machine.
      -
      - 1d30da8
    * - ``bz_ctrl``
-     - unfinished, in detailed routing
+     - stopped unfinished in detailed routing
      -
      -
      -
@@ -265,7 +265,7 @@ those of an idle machine.
      -
      - 1d30da8
    * - ``bz_io_port``
-     - unfinished, in detailed routing
+     - stopped unfinished in detailed routing
      -
      -
      -
@@ -279,7 +279,7 @@ those of an idle machine.
      -
      - 1d30da8
    * - ``bz_mem_port``
-     - unfinished, in detailed routing
+     - stopped unfinished in detailed routing
      -
      -
      -
@@ -307,7 +307,7 @@ those of an idle machine.
      - 0.8 GB
      - 1d30da8
    * - ``bz_data_buf``
-     - unfinished, in placement (second attempt, 30% utilization)
+     - stopped unfinished in placement (second attempt, 30% utilization)
      -
      -
      -
@@ -321,7 +321,7 @@ those of an idle machine.
      -
      - 4289be4
    * - ``bz_tracker``
-     - unfinished, in detailed routing
+     - stopped unfinished in detailed routing
      -
      -
      -
@@ -335,7 +335,7 @@ those of an idle machine.
      -
      - 25ee776
    * - ``bz_req_buffer``
-     - stopped in global routing to save memory, queued again behind the trackers
+     - stopped in global routing to save memory, not run again
      -
      -
      -
@@ -349,7 +349,7 @@ those of an idle machine.
      -
      - 25ee776
    * - ``bz_sf_pipe``
-     - not started, queued behind the request buffer
+     - not run
      -
      -
      -
@@ -471,7 +471,10 @@ edge 601, reset 1 cycles, first credit at edge 257``. ``make synth-layout`` and
 atomic unit) and printed the same line. ``make synth-layout`` on commit 305f140
 gave 159,279 cells in 1,278 s with ``CORES=2``, and ``make gate`` on that
 netlist printed the same line again, after 151 s for the compile and the run
-together. The check was also seen to
+together. ``make synth-layout`` on the RTL of commit 55d0ff8, which has the
+registered lookup entry, gave 163,400 cells and 21,295 flip-flops in 12
+minutes with ``CORES=3``, and ``make gate`` on that netlist printed the same
+line. The check was also seen to
 fail on an X forced onto ``s_apb_pready`` for one cycle, in a run of the same
 testbench on the RTL that is not part of the target.
 
@@ -523,3 +526,12 @@ start has not been timed. The same binary ran the 12 tests of
 Eleven passed, ``tgt_fairness`` with the same longest wait as the RTL (3,019
 cycles) and ``dr05_rand_few_sets`` (12,172 cycles) in 112 s, and
 ``recall_victim`` failed at its filter back door.
+
+``make gate-top`` was run again on the netlist of ``make synth-layout`` on the
+RTL of commit 55d0ff8 and printed ``PASS gate-top rs_flows``. Cell
+replacement, Verilator and the C++ compile at ``-O0`` took about 13 minutes
+together with three jobs, and the test 2 s. The tree differs from that RTL in
+the register in front of the mesh ingress data FIFO and in the flip-flop
+mapping of the atomic unit's 4 x 64 array, so no netlist of this tree has run
+a top-level test. A run on this tree was started and stopped unfinished in
+synthesis for lack of time.

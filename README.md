@@ -72,7 +72,7 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 |---|---|
 | `rtl/` | RTL, `bz_home.f` (full size) and `bz_home_layout.f` (layout size) |
 | `rtl/include/bz_defs.vh` | widths, encodings and flit formats for both sizes |
-| `dv/tb/`, `dv/tests/` | top-level testbench, reference model, test lists and known issues |
+| `dv/tb/`, `dv/tests/` | top-level testbench, reference model, test lists of both sizes and known issues |
 | `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer, I/O port and control block |
 | `dv/chk/` | bound assertion checkers |
 | `dv/gate/` | gate-level reset test and RAM stand-ins for the ASAP7 macros |
@@ -114,17 +114,17 @@ build compiles only the files that its change touches.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests (`test-top`, `JOBS` tests at a time), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason |
+| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 12 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
-| `make formal` | SymbiYosys proofs of request-buffer order, memory-port write accounting, read order, late accept report and W channel, data-buffer line accounting, I/O response order and the R beats of a burst, one line per property |
+| `make formal` | SymbiYosys proofs of request-buffer order, wake-up and dispatch bound, recall-entry accounting, filter entry ownership and coverage, the tracker entry's acknowledgement count, completion and line release, memory-port write accounting, read order, late accept report and W channel, data-buffer line accounting, I/O response order and the R beats of a burst, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof (`doc/test_plan.rst`) |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
 | `make synth-layout` | the same synthesis and counts at the layout size (outside CI) |
 | `make pnr` | layout-size flow unit by unit to routed units, each checked for unrouted nets, router violations and slack at both corners (outside CI, `doc/layout.rst`) |
 | `make gate` | layout-size netlist from X in Icarus, every control output known after reset (outside CI) |
-| `make gate-top` | full-size netlist, cells replaced by their liberty functions, in one top-level test (outside CI) |
+| `make gate-top` | layout-size netlist of `make synth-layout`, cells replaced by their liberty functions, in the layout-size top-level testbench running `rs_flows` (outside CI) |
 
 ## Measured results
 
@@ -136,75 +136,77 @@ build compiles only the files that its change touches.
 | same, memory latency 60 to 140 cycles | reported only | 0.453 | `make test-top` (`tgt_throughput_jitter`) |
 | same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
-| same, line under recall | no request overtaken | none overtaken, longest wait 3,083 cycles | `make test-top` (`tgt_fairness_recall`) |
+| same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
-| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 9,970 cycles, DONE after 10,282, unmasked agents 0.457 lines per cycle | `make test-top` (`drain_stream`) |
+| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 9,990 cycles, DONE after 10,302, unmasked agents 0.457 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.286 lines per cycle, reads 0.083 | `make test-top` (`io_bandwidth`) |
-| RTL lines covered, unit and top-level runs merged | at least 90% | 99.7% (1,548 of 1,552) | `make coverage` |
-| RTL branches covered, unit and top-level runs merged | at least 90% | 99.6% (2,266 of 2,275) | `make coverage` |
+| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
+| RTL lines covered, unit and top-level runs merged | at least 90% | 99.8% (1,572 of 1,575) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,419 of 2,427) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 99 of 99 | `make coverage` |
 | mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived, none survived | `make mutants` |
 | `.ci/run` on a clean clone, 8 cores, nothing else running | about half an hour | 708 s, 153 top-level tests | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 27,430 | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack -184 ps, total -5.56 ns | `make synth` |
-| hold, fast corner | no negative slack | -2 ps before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 4 of 14 units pass (response collector, drain engine, mesh egress, snoop generator), mesh ingress and atomic unit fail, memory port stopped with 4 router violations left, 7 not run | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 | `make gate` |
+| flip-flops outside macros, full size | under 30,000 | 29,546 | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +106 ps, total 0 | `make synth` |
+| hold, fast corner | no negative slack | -2 ps (total -885 ps) before clock-tree synthesis | `make synth` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 2 of 14 units pass (response collector, drain engine), the data buffer failed global routing on its first attempt, the other 11 stopped unfinished or not run (`doc/layout.rst`) | `make pnr` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (RTL of the registered lookup entry before the last two changes, `doc/layout.rst`) | `make gate` |
+| layout-size netlist in a top-level test | the test passes | `rs_flows` passes (same netlist as the row above) | `make gate-top` |
+| proved properties | every property proved | 60 of 60 | `make formal` |
 
 `make synth` times the synthesized netlist before placement, without buffering
 and with ideal clocks. It prints the flip-flops and cells of every unit and the
 number of macros of the whole block, and `make synth-layout` prints the same
 at the layout size. Cells are counted by the instance names that synthesis
 keeps, and the logic of a small unit that synthesis flattens into the top level
-is counted under `bz_home`. The layout-size cell counts by unit come from an
-earlier `make synth-layout` run and were not rerun on the RTL of this tree. The
-macro columns are counted from the RTL. They give the macros that the ASAP7 RAM
+is counted under `bz_home`. The macro columns are counted from the RTL. They give the macros that the ASAP7 RAM
 wrappers (`rtl/bz_ram_asap7_1rw.v`, `rtl/bz_ram_asap7_1r1w.v`) place for the
 RAM instances of each unit, which are 256 x 256, 256 x 128 and 256 x 64 SRAMs
-in the filter and one 128 x 64 register file per 64 bits of width elsewhere.
+in the filter and one 128 x 64 register file per 64 bits of width elsewhere,
+except that an array of up to four rows and 64 bits is built from flip-flops.
 
-| unit | flip-flops, full size | cells, full size | cells, layout size | macros, full size | macros, layout size |
-|---|---|---|---|---|---|
-| mesh ingress (`u_ingress`) | 439 | 2,483 | 2,499 | 8 | 8 |
-| mesh egress (`u_egress`) | 334 | 1,972 | 2,222 | 0 | 0 |
-| request buffer (`u_req_buffer`) | 5,662 | 34,844 | 34,634 | 2 | 2 |
-| filter pipeline (`u_sf_pipe`) | 4,219 | 67,720 | 38,437 | 64 | 4 |
-| recall entries (`u_recall`) | 753 | 5,386 | 5,457 | 0 | 0 |
-| trackers (`u_tracker`) | 7,755 | 88,551 | 21,048 | 8 | 8 |
-| snoop generator (`u_snoop_gen`) | 541 | 4,113 | 3,824 | 0 | 0 |
-| response collector (`u_resp_collect`) | 35 | 35 | 35 | 0 | 0 |
-| data buffer (`u_data_buf`) | 1,644 | 13,594 | 12,885 | 9 | 9 |
-| memory port (`u_mem_port`) | 2,268 | 14,899 | 12,825 | 7 | 7 |
-| I/O port (`u_io_port`) | 2,144 | 12,294 | 12,297 | 4 | 4 |
-| atomic unit (`u_atomic`) | 564 | 4,178 | 3,432 | 3 | 3 |
-| drain engine (`u_drain`) | 218 | 860 | 170 | 0 | 0 |
-| control block (`u_ctrl`) | 854 | 7,680 | 7,435 | 0 | 0 |
-| top level (flattened logic) (`bz_home`) | 0 | 965 | 1,071 | 0 | 0 |
-| total | 27,430 | 259,574 | 158,271 | 105 | 45 |
+| unit | flip-flops, full size | cells, full size | macros, full size | macros, layout size |
+|---|---|---|---|---|
+| mesh ingress (`u_ingress`) | 720 | 3,390 | 8 | 8 |
+| mesh egress (`u_egress`) | 334 | 1,972 | 0 | 0 |
+| request buffer (`u_req_buffer`) | 6,114 | 38,001 | 2 | 2 |
+| filter pipeline (`u_sf_pipe`) | 4,450 | 67,823 | 64 | 4 |
+| recall entries (`u_recall`) | 753 | 5,472 | 0 | 0 |
+| trackers (`u_tracker`) | 8,587 | 97,304 | 8 | 8 |
+| snoop generator (`u_snoop_gen`) | 541 | 4,113 | 0 | 0 |
+| response collector (`u_resp_collect`) | 35 | 35 | 0 | 0 |
+| data buffer (`u_data_buf`) | 1,644 | 13,602 | 9 | 9 |
+| memory port (`u_mem_port`) | 2,268 | 14,125 | 7 | 7 |
+| I/O port (`u_io_port`) | 2,144 | 12,349 | 4 | 4 |
+| atomic unit (`u_atomic`) | 884 | 5,595 | 2 | 2 |
+| drain engine (`u_drain`) | 218 | 860 | 0 | 0 |
+| control block (`u_ctrl`) | 854 | 7,375 | 0 | 0 |
+| top level (flattened logic) (`bz_home`) | 0 | 531 | 0 | 0 |
+| total | 29,546 | 272,547 | 104 | 44 |
 
 ## Known issues
 
 Each line gives the item and its reason.
 
-- The full-size netlist shows -2 ps of hold slack at the fast corner (total -516 ps in `make synth` on commit e8442d2), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
-- `make pnr` passes for 4 of the 14 units only. The mesh ingress stops in clock-tree synthesis at the cap on hold buffers, the atomic unit (before its rewrite) misses hold by 3.8 ps, the memory port was stopped in detailed routing with 4 router violations left, and the other seven units have not been run for lack of time (`doc/layout.rst`).
+- The full-size netlist shows -2 ps of hold slack at the fast corner (total -885 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
+- `make pnr` has not passed every unit. Of the 14 units, the response collector and the drain engine pass. The data buffer failed global routing at 40% utilization on its first attempt, and its second attempt at 30% and the runs of the other units were stopped unfinished when the time set for them ran out (`doc/layout.rst`).
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own.
-- Unit inputs that are written into a RAM without a register (`s_dat_flit` in the mesh ingress, `buffer_read_data` in the memory port) fail hold by up to 213 ps before repair, because their minimum input delay is taken from the ideal clock edge while the RAM sees the clock after the unit's insertion delay. The block input `s_dat_flit` has this structure too, so a layout of the whole block would need the same repair at its port (`doc/layout.rst`).
+- Block inputs that feed a register or a register file directly (the mesh, AXI and APB inputs) need hundreds to thousands of hold buffers in the unit flows (2,769 in the mesh ingress, 4,849 in the memory port), because their stated minimum input delay (94 ps) is shorter than the units' clock insertion delay (112 to 172 ps), so `syn/unit_inputs.tcl` keeps the buffer cap of the hold repair raised. Inputs that other units drive get a minimum delay derived from the insertion delay instead, with the reason in `syn/constraints.sdc` (`doc/layout.rst`).
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis. Its RAM stand-ins start with random rows, like the project's RAM model, so an X read from a row that was never written is not seen.
-- No synthesized netlist has passed a top-level test, because `make gate-top` has not been run. Its full-size build did not fit in the time available (`doc/layout.rst`).
+- No netlist of this tree has run a top-level test. `make gate-top` passed `rs_flows` on the layout-size netlist of an RTL that differs from this tree only in the register in front of the mesh ingress data FIFO and the flip-flop mapping of the atomic unit's 4 x 64 array, and a run on this tree was stopped unfinished for lack of time (`doc/layout.rst`).
 - The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
 - The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is described under Testbench, Limits in `doc/test_plan.rst`, with the test or assertion that covers it where one exists.
-- I/O reads reach only 0.083 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.286, and where a write's time from AW to B goes has not been measured.
+- I/O reads reach only 0.082 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.255, down from 0.286 before the request buffer's readies were registered, because an I/O request is now taken at most every other cycle while the mesh holds the turn, and where a write's time from AW to B goes has not been measured.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer. A tighter bound would lower the I/O read rate in the same proportion, so it was not made.
 - `drain_stream` requires the unmasked agents to keep 60/64 of the 0.45 target during a drain, a threshold of the test's own, because the specification gives no throughput figure for a drain under load.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
-- The atomic unit runs one operation at a time, and its two four-entry register files take three 128-row macros, whose area has not been measured. Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start.
-- The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided, no proof covers the recall entries or the tracker's acknowledgement count, and progress is proved only for the request buffer's dispatch. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
+- The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start.
+- The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided. That one tracker at a time holds a line is proved only in two parts (request-buffer order and the tracker entry's line release) and asserted whole in simulation. Progress is proved only for the request buffer, as a dispatch bound counted in cycles with `dispatch_ready`, so the wait from acceptance to completion is measured only by `tgt_fairness` and `tgt_fairness_recall`, and the recall-entry proof does not show that an entry finishes. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
 - Cover points exist only for the top-level rows whose cases the ports and the reference model can show, because the other rows need state inside the slice. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
-- The top-level testbench runs at full size only, so the layout-size difference of mutant M05 (bits 6:5 of the snoop HID set) and any other layout-only fault go untested at the top level.
+- The layout-size list holds 12 tests. In one run of the whole full-size list at the layout size, nine other tests failed on full-size assumptions of their own (the 0.45 throughput tests, the every-tracker-busy count of `reg_counters`, the walk timing of three drain tests, and the scenario of `dr16_wait_cause_change`, which is not reached at 16 trackers). These have not been analysed further.
+- In the filter unit testbench, the reference model takes the force bit, background set and background write flag of the scrub and walk slots from the design, so it checks the hold, the ready and F1 but is not an independent model of the background slots.
 - CI time depends on the load of the machine, because `make ci` runs up to six phases at once with `JOBS` cores each and so loads the machine well past its core count by itself.
 - No test checks that a write-back-buffer answer to a snoop other than SnpFwdShared, SnpFwdOnce and SnpCopy makes no second lookup, and `err_protocol` checks the PERR_LOG HID of causes 5 and 6 only for SnpResp, CompAck and data other than CompData. These checks have not been written.
 - `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, because the specification does not say when SCRUB_STATUS is updated.
