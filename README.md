@@ -146,8 +146,8 @@ build compiles only the files that its change touches.
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.8% (1,572 of 1,575) | `make coverage` |
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,419 of 2,427) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 99 of 99 | `make coverage` |
-| mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived, none survived | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, nothing else running | about half an hour | 708 s, 153 top-level tests | `make ci` |
+| mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,114 s with a full-size synthesis and five layout runs beside it, 153 full-size and 12 layout-size top-level tests | `make ci` |
 | flip-flops outside macros, full size | under 30,000 | 29,546 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +106 ps, total 0 | `make synth` |
 | hold, fast corner | no negative slack | -2 ps (total -885 ps) before clock-tree synthesis | `make synth` |
