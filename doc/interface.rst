@@ -2033,6 +2033,11 @@ allocates no entry, and scrub writes, leave the injection armed. The error is
 detected at the next read of that set. A mask with one bit set makes a
 single-bit error and a mask with two bits set a double-bit error.
 
+A write with ARM = 1 arms a new injection even when the injection armed before
+it is made in the access phase of that write. The earlier injection uses the
+earlier mask, and the new one is made on a later entry. A write with ARM = 0
+does not withdraw an injection made in its access phase.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 16 10 62
