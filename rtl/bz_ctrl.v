@@ -193,6 +193,7 @@ module bz_ctrl #(
   reg                         last_valid_reg;
   reg  [       `BZ_ECC_W-1:0] inj_mask_reg;
   reg                         inj_arm_reg;
+  reg                         inj_written_reg;
 
   // error log
   reg  [         CAUSE_W-1:0] perr_cause_reg;
@@ -440,6 +441,7 @@ module bz_ctrl #(
       last_valid_reg  <= 1'b0;
       inj_mask_reg    <= {`BZ_ECC_W{1'b0}};
       inj_arm_reg     <= 1'b0;
+      inj_written_reg <= 1'b0;
     end else begin
       ecc_single_reg <= ecc_single_base +
           {{(ECC_CNT_W - 1) {1'b0}}, ecc_single_hit && !(&ecc_single_base)};
@@ -457,11 +459,13 @@ module bz_ctrl #(
         last_valid_reg  <= 1'b0;
       end
 
-      // a new arm written in the cycle of an injection stays armed
+      // inj_done in the cycle after a write reports an injection made with the
+      // arm from before the write, so it leaves the new arm set
+      inj_written_reg <= wr_ecc_inj;
       if (wr_ecc_inj) begin
         inj_mask_reg <= s_apb_pwdata[`BZ_ECC_W-1:0];
         inj_arm_reg  <= s_apb_pwdata[INJ_ARM_BIT];
-      end else if (inj_done) begin
+      end else if (inj_done && !inj_written_reg) begin
         inj_arm_reg <= 1'b0;
       end
     end

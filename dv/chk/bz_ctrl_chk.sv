@@ -28,16 +28,19 @@ module bz_ctrl_chk #(
     input logic [      `BZ_MHID_W-1:0] perr_hid,
     input logic [        `BZ_LA_W-1:0] perr_la,
     input logic [       ECC_CNT_W-1:0] ecc_single,
-    input logic [       ECC_CNT_W-1:0] ecc_double
+    input logic [       ECC_CNT_W-1:0] ecc_double,
+    input logic                        inj_arm
 );
 
   localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_ECC_COUNT = 'h020;
+  localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_ECC_INJ = 'h028;
   localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_PERR_LOG = 'h030;
   localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_INT_STATUS = 'h040;
   localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_CNT_LO = 'h104;
   localparam logic [`BZ_APB_ADDR_W-1:0] ADDR_CNT_HI = 'h108;
   localparam int CNT_STRIDE = 'h10;
   localparam int MAX_STEP = 3;
+  localparam int INJ_ARM_BIT = 31;
 
   logic live_q;
   logic access;
@@ -46,6 +49,8 @@ module bz_ctrl_chk #(
   logic [INT_N-1:0] clear_vec;
   logic perr_clear;
   logic ecc_clear;
+  logic inj_write;
+  logic arm_write;
 
   // previous-cycle copies, used instead of $past
   logic setup_q;
@@ -61,6 +66,9 @@ module bz_ctrl_chk #(
   logic ecc_clear_q;
   logic [ECC_CNT_W-1:0] ecc_single_q;
   logic [ECC_CNT_W-1:0] ecc_double_q;
+  logic inj_write_q;
+  logic arm_write_q;
+  logic arm_write_q2;
 
   assign access     = s_apb_psel && s_apb_penable;
   assign write      = access && s_apb_pwrite;
@@ -68,6 +76,8 @@ module bz_ctrl_chk #(
   assign clear_vec  = (write && word == ADDR_INT_STATUS) ? s_apb_pwdata[INT_N-1:0] : '0;
   assign perr_clear = write && word == ADDR_PERR_LOG;
   assign ecc_clear  = write && word == ADDR_ECC_COUNT;
+  assign inj_write  = rst_n && write && s_apb_pready && word == ADDR_ECC_INJ;
+  assign arm_write  = inj_write && s_apb_pwdata[INJ_ARM_BIT];
 
   always_ff @(posedge clk) begin
     live_q       <= rst_n;
@@ -84,6 +94,9 @@ module bz_ctrl_chk #(
     ecc_clear_q  <= ecc_clear;
     ecc_single_q <= ecc_single;
     ecc_double_q <= ecc_double;
+    inj_write_q  <= inj_write;
+    arm_write_q  <= arm_write;
+    arm_write_q2 <= arm_write_q;
   end
 
   // apb protocol, no wait states
@@ -148,6 +161,13 @@ module bz_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !live_q)
       !ecc_clear_q |-> ecc_single >= ecc_single_q && ecc_double >= ecc_double_q);
 
+  // an arm is set after its write and survives the report of an earlier injection
+  a_inj_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_write_q |-> inj_arm);
+  a_inj_arm_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !live_q)
+      arm_write_q2 && !inj_write_q |-> inj_arm);
+
   // counters move up by at most one step, or wrap, unless written
   for (genvar n = 0; n < COUNTERS; n++) begin : g_cnt
     logic [COUNT_W-1:0] value;
@@ -201,5 +221,6 @@ bind bz_ctrl bz_ctrl_chk u_bz_ctrl_chk (
     .perr_hid     (perr_hid_reg),
     .perr_la      (perr_la_reg),
     .ecc_single   (ecc_single_reg),
-    .ecc_double   (ecc_double_reg)
+    .ecc_double   (ecc_double_reg),
+    .inj_arm      (inj_arm_reg)
 );
