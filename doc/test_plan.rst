@@ -222,6 +222,8 @@ Unit, formal and model runs
    * - ``make test-ctrl``
      - control block: register access, interrupts, error and ECC logs,
        counters, drain registers, injection and scrub control, at both sizes,
+       an ECC_INJ write with the report of the earlier injection in its
+       access phase and one and two cycles after it,
        and the drain engine with the test playing the request buffer, walk,
        trackers and recall entries (wait for requests live at START, at most
        four drain requests, DONE after the recall entries live at the end of

@@ -247,6 +247,8 @@ module bz_ctrl_tb;
   bit m_last_valid;
   logic [6:0] m_inj_mask;
   bit m_inj_arm;
+  int m_inj_seq;
+  int m_inj_seq_shown;
   logic [3:0] m_perr_cause;
   logic [5:0] m_perr_agent;
   logic [6:0] m_perr_hid;
@@ -331,6 +333,8 @@ module bz_ctrl_tb;
     m_last_valid = 0;
     m_inj_mask = '0;
     m_inj_arm = 0;
+    m_inj_seq = 0;
+    m_inj_seq_shown = 0;
     m_perr_cause = '0;
     m_perr_agent = '0;
     m_perr_hid = '0;
@@ -375,6 +379,7 @@ module bz_ctrl_tb;
     logic [5:0] src_agent[10];
     logic [6:0] src_hid[10];
     logic [39:0] src_la[10];
+    bit inj_report;
     bit start;
     bit stop;
     bit done_set;
@@ -469,10 +474,16 @@ module bz_ctrl_tb;
       m_last_double = ecc_double;
       m_last_valid = 1;
     end
+
+    // inj_done reports an injection made with the arm shown in the cycle before,
+    // and every write starts a new arm
+    inj_report = inj_done && m_inj_seq_shown == m_inj_seq;
+    m_inj_seq_shown = m_inj_seq;
     if (wr && w == A_ECC_INJ) begin
       m_inj_mask = pwdata[6:0];
       m_inj_arm  = pwdata[31];
-    end else if (inj_done) begin
+      m_inj_seq++;
+    end else if (inj_report) begin
       m_inj_arm = 0;
     end
 
@@ -1459,6 +1470,65 @@ module bz_ctrl_tb;
     expect_eq("scrub off", scrub_enable, 0);
   endtask
 
+  // reports of an earlier injection around the access phase of a new arm
+  task automatic t_inj_report();
+    init_done = 1;
+    do_reset();
+    for (int k = 0; k < 3; k++) begin
+      wr(A_ECC_INJ, 32'h8000_0003);
+      cycles(2);
+      fork
+        wr(A_ECC_INJ, 32'h8000_0006);
+        begin
+          cycles(k + 1);
+          inj_done = 1;
+          cycles(1);
+          inj_done = 0;
+        end
+      join
+      cycles(1);
+
+      // a report two cycles after the access phase is of the new arm
+      rd_expect(A_ECC_INJ, (k < 2) ? 32'h8000_0006 : 32'h0000_0006);
+      expect_eq($sformatf("inj_valid, report %0d cycles after the write", k), inj_valid, k < 2);
+      expect_eq($sformatf("inj_mask, report %0d cycles after the write", k), inj_mask, 7'h06);
+      wr(A_ECC_INJ, 32'h0);
+    end
+
+    // the new arm kept over the report is cleared by its own report
+    wr(A_ECC_INJ, 32'h8000_0003);
+    fork
+      wr(A_ECC_INJ, 32'h8000_0018);
+      begin
+        cycles(2);
+        inj_done = 1;
+        cycles(1);
+        inj_done = 0;
+      end
+    join
+    expect_eq("inj_valid after the earlier report", inj_valid, 1);
+    cycles(1);
+    inj_done = 1;
+    cycles(1);
+    inj_done = 0;
+    expect_eq("inj_valid after its own report", inj_valid, 0);
+    rd_expect(A_ECC_INJ, 32'h0000_0018);
+
+    // a write of ARM = 0 with the earlier report right after it
+    wr(A_ECC_INJ, 32'h8000_0003);
+    fork
+      wr(A_ECC_INJ, 32'h0000_0005);
+      begin
+        cycles(2);
+        inj_done = 1;
+        cycles(1);
+        inj_done = 0;
+      end
+    join
+    rd_expect(A_ECC_INJ, 32'h0000_0005);
+    expect_eq("inj_valid after ARM = 0", inj_valid, 0);
+  endtask
+
   task automatic t_first_access();
     init_done = 0;
     do_reset();
@@ -1726,6 +1796,7 @@ module bz_ctrl_tb;
       "drain": t_drain();
       "drain_engine": t_drain_engine();
       "inj_scrub": t_inj_scrub();
+      "inj_report": t_inj_report();
       "first_access": t_first_access();
       "init_window": t_init_window();
       "counter_hold": t_counter_hold();
