@@ -25,7 +25,7 @@ module bz_ram_1rw #(
       .rdata(rdata)
   );
 `else
-  reg [WIDTH-1:0] mem      [0:DEPTH-1];
+  reg [WIDTH-1:0] mem       [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 
   assign rdata = rdata_reg;
