@@ -16,17 +16,21 @@ module bz_ctrl_events #(
     input wire wait_rcl_evt,
     input wire victim_valid,
 
-    // mesh outbound
-    input wire                 m_snp_valid,
-    input wire [`BZ_SNP_W-1:0] m_snp_flit,
-    input wire                 m_rsp_valid,
-    input wire [`BZ_RSP_W-1:0] m_rsp_flit,
-    input wire                 m_dat_valid,
-    input wire [`BZ_DAT_W-1:0] m_dat_flit,
+    // mesh outbound, opcode and flag fields only
+    input wire                   m_snp_valid,
+    input wire [`BZ_SNPOP_W-1:0] m_snp_op,
+    input wire                   m_rsp_valid,
+    input wire [`BZ_RSPOP_W-1:0] m_rsp_op,
+    input wire                   m_rsp_grant,
+    input wire                   m_rsp_err,
+    input wire                   m_dat_valid,
+    input wire [`BZ_DATOP_W-1:0] m_dat_op,
+    input wire                   m_dat_last,
 
     // mesh inbound responses
-    input wire                 rsp_fire,
-    input wire [`BZ_RSP_W-1:0] rsp_flit,
+    input wire                   rsp_fire,
+    input wire [`BZ_RSPOP_W-1:0] rsp_op,
+    input wire                   rsp_wbb,
 
     // memory
     input wire ar_fire,
@@ -73,11 +77,8 @@ module bz_ctrl_events #(
   localparam EV_DRAIN = 32;
   localparam EV_LINK_STALL = 33;
 
-  wire [`BZ_SNPOP_W-1:0] snp_op = m_snp_flit[`BZ_SNP_OP];
-  wire [`BZ_RSPOP_W-1:0] out_rsp_op = m_rsp_flit[`BZ_RSP_OP];
-  wire [`BZ_RSPOP_W-1:0] in_rsp_op = rsp_flit[`BZ_RSP_OP];
-  wire forward = (snp_op == `BZ_SNP_FWD_SHARED) || (snp_op == `BZ_SNP_FWD_UNIQUE) ||
-      (snp_op == `BZ_SNP_FWD_ONCE);
+  wire forward = (m_snp_op == `BZ_SNP_FWD_SHARED) || (m_snp_op == `BZ_SNP_FWD_UNIQUE) ||
+      (m_snp_op == `BZ_SNP_FWD_ONCE);
 
   // codes 0x00, 0x01 and 0x1d to 0x1f are counted inside bz_ctrl
   reg [EVENT_N-1:0] evt_comb;
@@ -101,16 +102,15 @@ module bz_ctrl_events #(
     evt_comb[EV_VICTIM] = victim_valid;
     evt_comb[EV_SNOOP] = m_snp_valid;
     evt_comb[EV_FORWARD] = m_snp_valid && forward;
-    evt_comb[EV_WBB] = rsp_fire && (in_rsp_op == `BZ_RSP_SNP_RESP) && rsp_flit[`BZ_RSP_WBB];
+    evt_comb[EV_WBB] = rsp_fire && (rsp_op == `BZ_RSP_SNP_RESP) && rsp_wbb;
     evt_comb[EV_COARSE] = coarse_evt;
     evt_comb[EV_AXI_RD] = ar_fire;
     evt_comb[EV_AXI_WR] = aw_fire;
-    evt_comb[EV_COMP_DATA] = m_dat_valid && (m_dat_flit[`BZ_DAT_OP] == `BZ_DAT_COMP_DATA) &&
-        m_dat_flit[`BZ_DAT_LAST];
+    evt_comb[EV_COMP_DATA] = m_dat_valid && (m_dat_op == `BZ_DAT_COMP_DATA) && m_dat_last;
     evt_comb[EV_WAIT_WAY] = wait_way_evt;
     evt_comb[EV_WAIT_RCL] = wait_rcl_evt;
-    evt_comb[EV_GRANT] = m_rsp_valid && (out_rsp_op == `BZ_RSP_CREDIT) && m_rsp_flit[`BZ_RSP_GRANT];
-    evt_comb[EV_ERR_RSP] = m_rsp_valid && (out_rsp_op == `BZ_RSP_COMP) && m_rsp_flit[`BZ_RSP_ERR];
+    evt_comb[EV_GRANT] = m_rsp_valid && (m_rsp_op == `BZ_RSP_CREDIT) && m_rsp_grant;
+    evt_comb[EV_ERR_RSP] = m_rsp_valid && (m_rsp_op == `BZ_RSP_COMP) && m_rsp_err;
     evt_comb[EV_DRAIN] = drain_evt;
     evt_comb[EV_LINK_STALL] = link_stall;
   end

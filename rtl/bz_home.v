@@ -275,13 +275,10 @@ module bz_home (
   wire                                   walk_hit_valid;
   wire                                   walk_hit_ready;
   wire [           `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // drain requests reach the request buffer once the tracker runs them
   wire                                   drain_valid;
   wire                                   drain_ready;
   wire [           `BZ_SLICE_ADDR_W-1:0] drain_slice_addr;
   wire [                   `BZ_PL_W-1:0] drain_payload;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                    EVENT_N-1:0] ctrl_evt;
   wire                                   in_req_fire = in_req_valid && in_req_ready;
 
@@ -1154,13 +1151,17 @@ module bz_home (
       .wait_rcl_evt (wait_rcl_evt),
       .victim_valid (victim_valid),
       .m_snp_valid  (m_snp_valid),
-      .m_snp_flit   (m_snp_flit),
+      .m_snp_op     (m_snp_flit[`BZ_SNP_OP]),
       .m_rsp_valid  (m_rsp_valid),
-      .m_rsp_flit   (m_rsp_flit),
+      .m_rsp_op     (m_rsp_flit[`BZ_RSP_OP]),
+      .m_rsp_grant  (m_rsp_flit[`BZ_RSP_GRANT]),
+      .m_rsp_err    (m_rsp_flit[`BZ_RSP_ERR]),
       .m_dat_valid  (m_dat_valid),
-      .m_dat_flit   (m_dat_flit),
+      .m_dat_op     (m_dat_flit[`BZ_DAT_OP]),
+      .m_dat_last   (m_dat_flit[`BZ_DAT_LAST]),
       .rsp_fire     (in_rsp_valid && in_rsp_ready),
-      .rsp_flit     (in_rsp_flit),
+      .rsp_op       (in_rsp_flit[`BZ_RSP_OP]),
+      .rsp_wbb      (in_rsp_flit[`BZ_RSP_WBB]),
       .ar_fire      (m_axi_arvalid && m_axi_arready),
       .aw_fire      (m_axi_awvalid && m_axi_awready),
       .io_ar_fire   (evt_io_read),
