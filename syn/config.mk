@@ -30,9 +30,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The wires between the data buffer's many 256-bit ports and its RAM overflowed
-# global routing at 40%, so that unit gets more area. The event decoder has 464
-# port bits on about 1,000 cells, and at 40% its die edge takes only 300 pins.
-export CORE_UTILIZATION = $(if $(filter bz_data_buf,$(BZ_UNIT)),30,$(if $(filter bz_ctrl_events,$(BZ_UNIT)),25,40))
+# global routing at 40%, so that unit gets more area.
+export CORE_UTILIZATION = $(if $(filter bz_data_buf,$(BZ_UNIT)),30,40)
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 # the mesh units carry more port bits than the die edge takes at two tracks apart
