@@ -23,14 +23,18 @@ proc repair_timing_helper {args} {
     }
   }
 
-  if {[llength $inputs]} {
-    # earliest clock arrival at a register or macro clock pin
-    set sinks [get_pins -hierarchical -filter "is_register_clock==1"]
+  # earliest clock arrival at a register or macro clock pin
+  set sinks [get_pins -quiet -hierarchical -filter "is_register_clock==1"]
+  if {[llength $inputs] && ![llength $sinks]} {
+    # A unit without registers (the event decoder) has only port-to-port paths,
+    # so its inputs keep the stated delays.
+    puts "unit_inputs: [llength $inputs] ports driven by other units, no register, minimum input delays unchanged"
+  } elseif {[llength $inputs]} {
     set insertion 1e30
     foreach pin $sinks {
       set insertion [expr {min($insertion, [get_property $pin arrival_min_rise])}]
     }
-    if {![llength $sinks] || $insertion <= 0} {
+    if {$insertion <= 0} {
       error "unit_inputs: no propagated clock at the register clock pins"
     }
     set floor [expr {[get_property [get_clocks clk] period] * 0.05}]
