@@ -36,6 +36,11 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 # the mesh units carry more port bits than the die edge takes at two tracks apart
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# The pin placer left the clock pin near a corner of several units, where its
+# wire to the root buffer added up to 39 ps to the clock insertion delay and so
+# to the hold repair behind every block input. It is kept at the middle of the
+# bottom edge instead.
+export PRE_IO_PLACEMENT_TCL = $(BZ_ROOT)/syn/clock_pin.tcl
 export TNS_END_PERCENT = 100
 export PRE_CTS_TCL = $(BZ_ROOT)/syn/unit_inputs.tcl
 # The last hold repair works on global-route parasitics while the check reads
