@@ -20,9 +20,9 @@ modules and ``CORES`` sets the threads of each flow, for example
 empty directory ``build/pnr/<module>/``, which holds the flow's own tree, the
 flow log ``flow.log``, the check log ``check.log`` and ``summary.txt``.
 
-The units are the modules instantiated in ``bz_home``. The event decoder
-``bz_ctrl_events`` has no register, and synthesis merges it into the glue logic
-of ``bz_home`` (1,071 cells), which belongs to no unit and is not laid out.
+The units are the modules instantiated in ``bz_home``, 15 of them. The event
+decoder ``bz_ctrl_events`` is one, although it has no register. The glue logic
+of ``bz_home`` belongs to no unit and is not laid out.
 
 Constraints
 -----------
@@ -50,7 +50,8 @@ clock arrival at any register or macro clock pin of the unit, and never below
 5% of the period. It prints the value in the log of that step
 (``unit_inputs:``). The maximum delays and the delays of the block inputs
 (``rst_n``, ``slice_id``, the mesh inbound channels, the AXI and APB ports and
-the outbound credit returns) are unchanged.
+the outbound credit returns) are unchanged, and so are the delays of a unit
+without registers (the event decoder), which has only port-to-port paths.
 
 The mesh ingress takes the block input ``s_dat_flit`` into a register before
 its data FIFO, so that the block input no longer writes the register file and
@@ -62,9 +63,9 @@ add a cycle to the request-to-AXI latency target.
 
 The ingress request and response FIFOs and the data register still take block
 inputs, whose minimum delay of 94 ps is shorter than the clock insertion delay
-of the unit (112 to 161 ps at the fast corner). The hold repair after clock-tree
-synthesis therefore inserts about 2,800 buffers in the ingress, more than the
-flow's default cap of new buffers allows, and ``syn/unit_inputs.tcl`` raises
+of the unit (94 to 161 ps at the fast corner). The hold repair after clock-tree
+synthesis therefore inserts 2,300 to 2,800 buffers in the ingress, more than
+the flow's default cap of new buffers allows, and ``syn/unit_inputs.tcl`` raises
 that cap to the instance count of the unit in this repair. The repair after
 global routing keeps the default cap.
 
@@ -75,10 +76,22 @@ keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``).
 The die of a unit is sized from its cells at 40% core utilization, which
 leaves the mesh units with more port bits than the die edge takes at the
 default pin spacing of two tracks (1,363 pins against 1,224 places for the
-mesh egress). Pins are therefore placed one track apart. The data buffer is
-sized at 30%, because at 40% the wires between its 256-bit data ports and its
-RAM overflowed global routing (a total overflow of 50 tracks) and the
-flow stopped there.
+mesh egress). Pins are therefore placed one track apart. The data buffer keeps
+two tracks, because at one track the pin placer packed 1,672 of its 2,755 pins
+on its left edge, where global routing overflowed. It is sized at 30%.
+
+The pin placer put the clock pin near a corner of several units (the memory
+port, the data buffer, the mesh ingress). In the clock-tree reports of the
+memory port, the I/O port, the data buffer, the mesh ingress and the trackers,
+the wire from there to the root buffer in the middle of the unit took 24 to
+39 ps at the fast corner, and its slow edge made the root buffer take 26 to
+63 ps. All of this is clock insertion delay that the hold repair behind the
+block inputs has to make up. ``syn/clock_pin.tcl`` therefore keeps the clock
+pin within 1 um of the middle of the bottom edge. Placement and clock-tree
+synthesis of the mesh ingress from the floorplan of an earlier run, once with
+each pin position, gave an earliest clock arrival of 93.7 ps instead of
+111.5 ps and 2,324 hold buffers instead of 2,769. The first attempts below ran
+before this change.
 
 Checks
 ------
@@ -118,22 +131,18 @@ the flow and the peak memory of its largest step.
 Results
 -------
 
-The table gives the figures of ``make pnr`` for every unit, each from its own
-run of ``make pnr UNIT=<module>`` on the commit in the last column, whose RTL
-of that unit (with the RAM wrappers it uses) is the RTL of this tree. The
-trackers, the request buffer and the filter pipeline ran on the RTL of commit
-25ee776 with the flow and RAM mapping of commit cf345ad, whose RAM wrapper
-maps their arrays as this tree does. The hold buffers of an unfinished run
-are those of the repair after clock-tree synthesis. Runs listed as stopped
-were ended before they reached a result, when the time set for these runs ran
-out, and units listed as not run were not started. The cell
-count is that of the unit's own synthesis, which keeps logic that the
-whole-block synthesis removes behind constant or unused ports. The area is
-that of the placed standard cells and macros, and the utilization is that area
-over the core. The run time is the wall time of the flow on a shared machine
-whose load stayed between 20 and 30 runnable processes on 8 cores, with one or
-two cores per flow and up to six flows at once, so the times are several times
-those of an idle machine.
+The table gives the figures of ``make pnr`` for every unit, from the run on the
+commit in the last column, whose RTL of that unit (with the RAM wrappers it
+uses) is the RTL of this tree. The cell count is that of the unit's own
+synthesis, which keeps logic that the whole-block synthesis removes behind
+constant or unused ports. The area is that of the placed standard cells and
+macros, and the utilization is that area over the core. The run time is the
+wall time of the flow on a shared machine that ran six to nine flows at once
+on 8 cores, with two threads each, so the times are several times those of an
+idle machine. A run that had not finished when the table was written is listed
+as unfinished with the step it had reached, and its hold buffers are those of
+the repair after clock-tree synthesis. A unit listed as not started was queued
+behind other units of the same ``make pnr`` and had not begun.
 
 .. list-table::
    :header-rows: 1
@@ -180,8 +189,22 @@ those of an idle machine.
      - 1,447 s
      - 1.2 GB
      - 978a1d5
+   * - ``bz_ctrl_events``
+     - pass (second attempt)
+     - 47
+     - 6
+     - 70%
+     - 106 of 106
+     - 0
+     - 616.2 ps
+     - 0.0 ps
+     - 187.6 ps
+     - 0
+     - 289 s
+     - 0.9 GB
+     - 519bf91
    * - ``bz_mesh_egress``
-     - not run
+     - unfinished in detailed routing (second attempt)
      -
      -
      -
@@ -193,9 +216,9 @@ those of an idle machine.
      -
      -
      -
-     - 1d30da8
+     - 05e5186
    * - ``bz_mesh_ingress``
-     - stopped unfinished in detailed routing
+     - not started
      -
      -
      -
@@ -204,26 +227,26 @@ those of an idle machine.
      -
      -
      -
-     - 2,769
      -
      -
-     - 1d30da8
+     -
+     - 02053f3
    * - ``bz_atomic``
-     - stopped unfinished in floorplanning (second run, after the RAM mapping change)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - aae0cca
+     - pass (run resumed from global routing, see below)
+     - 5,467
+     - 1,411
+     - 43%
+     - 7,028 of 7,028
+     - 0
+     - 589.6 ps
+     - 0.0 ps
+     - 6.9 ps
+     - 598
+     - 5,146 s
+     - 2.9 GB
+     - 978a1d5
    * - ``bz_snoop_gen``
-     - not run
+     - not started
      -
      -
      -
@@ -235,9 +258,9 @@ those of an idle machine.
      -
      -
      -
-     - 1d30da8
+     - 02053f3
    * - ``bz_recall``
-     - not run
+     - not started
      -
      -
      -
@@ -249,9 +272,10 @@ those of an idle machine.
      -
      -
      -
-     - 1d30da8
+     - 02053f3
    * - ``bz_ctrl``
-     - stopped unfinished in detailed routing
+     - unfinished in detailed routing
+     - 7,294
      -
      -
      -
@@ -259,13 +283,12 @@ those of an idle machine.
      -
      -
      -
+     - 130
      -
-     - 85
      -
-     -
-     - 1d30da8
+     - dda83d8
    * - ``bz_io_port``
-     - stopped unfinished in detailed routing
+     - not started
      -
      -
      -
@@ -274,13 +297,13 @@ those of an idle machine.
      -
      -
      -
-     - 3,170
      -
      -
-     - 1d30da8
+     -
+     - 02053f3
    * - ``bz_mem_port``
-     - stopped unfinished in detailed routing
-     -
+     - unfinished in detailed routing
+     - 13,931
      -
      -
      -
@@ -291,9 +314,9 @@ those of an idle machine.
      - 4,849
      -
      -
-     - 1d30da8
+     - 02053f3
    * - ``bz_data_buf``
-     - failed in global routing at 40% utilization, a total overflow of 50 tracks (first attempt)
+     - unfinished in clock-tree synthesis (second attempt, 30% utilization, pins two tracks apart)
      - 12,719
      -
      -
@@ -302,26 +325,13 @@ those of an idle machine.
      -
      -
      -
-     - 2,615
-     - 6,290 s
-     - 0.8 GB
-     - 1d30da8
-   * - ``bz_data_buf``
-     - stopped unfinished in placement (second attempt, 30% utilization)
      -
      -
      -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - 4289be4
+     - 05e5186
    * - ``bz_tracker``
-     - stopped unfinished in detailed routing
+     - unfinished in detailed routing
+     - 22,600
      -
      -
      -
@@ -329,13 +339,13 @@ those of an idle machine.
      -
      -
      -
+     - 702
      -
      -
-     -
-     -
-     - 25ee776
+     - 02053f3
    * - ``bz_req_buffer``
-     - stopped in global routing to save memory, not run again
+     - unfinished in global routing
+     - 36,683
      -
      -
      -
@@ -343,13 +353,13 @@ those of an idle machine.
      -
      -
      -
+     - 131
      -
      -
-     -
-     -
-     - 25ee776
+     - 02053f3
    * - ``bz_sf_pipe``
-     - not run
+     - unfinished in global routing
+     - 38,156
      -
      -
      -
@@ -357,15 +367,49 @@ those of an idle machine.
      -
      -
      -
+     - 1,584
      -
      -
-     -
-     -
-     - 25ee776
+     - 02053f3
+
+The first attempts ran on commit 02053f3, and the control block on commit
+dda83d8, which holds its fix of the ECC_INJ arm. A unit that failed was run a
+second time on this branch with the change below.
+
+- The data buffer failed in global routing again at 30% utilization, with a
+  total overflow of 14 tracks (50 at 40%) at 19% use of the routing resources.
+  Every overflowing cell of the routing grid lies within 6 um of the left die
+  edge, where the pin placer, with pins one track apart, had packed 1,672 of
+  the unit's 2,755 pins. At 40% the overflow sat at the die edge as well. The
+  second attempt places the data buffer's pins two tracks apart.
+- The event decoder stopped in clock-tree synthesis on commit e5125bc, because
+  ``syn/unit_inputs.tcl`` found no register clock pin to take the insertion
+  delay from and stopped the flow. Its inputs now keep the stated delays, and
+  the second attempt passed. A run on the RTL before its ports were narrowed
+  stopped in pin placement, with 464 pins for 300 places.
+- The mesh egress was queued behind the data buffer and the control block, and
+  its run was stopped 8 s into synthesis together with that queue, so the
+  second attempt is its first complete run.
+
+The atomic unit's figures come from a run of commit 978a1d5, whose RTL and flow
+for this unit equal those of 02053f3. That run was stopped in detailed routing
+and was resumed from its global-routing database, and ``syn/pnr_check.tcl`` and
+``syn/report.sh`` were run on the result as ``make pnr`` runs them. Its run
+time is the sum of the flow's steps. The worst hold path of the unit runs from
+``ex_slot_reg`` to the read address of the operand register file, the path that
+failed by 3.8 ps in an earlier run without a hold margin. Its slack was 14.1 ps
+on the parasitics of global routing, which the last hold repair works on, and
+6.9 ps in the check. In the routed unit the register file's clock arrives
+13.7 ps after that of the slot register instead of 10.1 ps, and the data path
+is 3.6 ps faster, so the estimate was 7.2 ps optimistic on this path. A path
+that the estimate places less than that above zero fails in the check, which
+is the cause of the earlier failure. The margin of 5 ps is smaller than this
+error.
 
 The hold repair after clock-tree synthesis found and fixed the following, with
 the minimum delay that ``syn/unit_inputs.tcl`` gave the inputs driven by other
-units. The worst endpoint is the first one the repair reported.
+units. The worst endpoint is the first one the repair reported. A row without
+a commit is that of the unit's run in the table above.
 
 .. list-table::
    :header-rows: 1
@@ -376,25 +420,31 @@ units. The worst endpoint is the first one the repair reported.
      - failing endpoints
      - worst endpoint before repair
      - buffers
-   * - ``bz_mesh_ingress``
+   * - ``bz_mesh_ingress`` (commit 978a1d5)
      - 111.5 ps
      - 111.5 ps
      - 791
      - request FIFO register file, block input ``s_req_flit``, -125.1 ps
      - 2,769
-   * - ``bz_atomic`` (commit 1d30da8, operands in flip-flops)
-     - 91.7 ps
+   * - ``bz_mesh_ingress`` (clock pin at the middle of an edge)
+     - 93.7 ps
      - 93.8 ps
-     - 651
-     - ``field_reg``, -39.8 ps
-     - 187
+     - 772
+     - request FIFO register file, block input ``s_req_flit``, -102.3 ps
+     - 2,324
+   * - ``bz_atomic`` (commit 978a1d5)
+     - 101.1 ps
+     - 101.1 ps
+     - 282
+     - operand register file, input ``dat_evt_data0``, -93.4 ps
+     - 598
    * - ``bz_ctrl``
-     - 82.7 ps
+     - 83.6 ps
      - 93.8 ps
-     - 43
-     - ``occ_reg``, -35.2 ps
-     - 85
-   * - ``bz_io_port``
+     - 88
+     - ``occ_reg``, -42.9 ps
+     - 130
+   * - ``bz_io_port`` (commit 1d30da8)
      - 136.2 ps
      - 136.2 ps
      - 1,728
@@ -406,27 +456,43 @@ units. The worst endpoint is the first one the repair reported.
      - 1,394
      - R spare register, block input ``m_axi_rdata``, -179.0 ps
      - 4,849
-   * - ``bz_data_buf``
-     - 170.2 ps
-     - 170.2 ps
-     - 880
-     - ``owned_reg`` of the line table, a register with reset, -132.0 ps
-     - 2,615
+   * - ``bz_data_buf`` (30% utilization)
+     - 168.2 ps
+     - 168.2 ps
+     - 1,129
+     - line register file, write data, -143.6 ps
+     - 3,411
+   * - ``bz_tracker``
+     - 177.6 ps
+     - 177.6 ps
+     - 1,231
+     - atomic field register file, write data, -163.2 ps
+     - 702
+   * - ``bz_req_buffer``
+     - 190.4 ps
+     - 190.4 ps
+     - 413
+     - ``u_credit/held_reg``, -162.4 ps
+     - 131
+   * - ``bz_sf_pipe``
+     - 192.0 ps
+     - 192.0 ps
+     - 725
+     - ``u_walk/scrub_gap_reg``, -227.8 ps
+     - 1,584
 
 In the mesh ingress, the I/O port and the memory port the worst endpoints sit
 behind block inputs, whose minimum delay of 94 ps is shorter than the clock
-insertion delay of these units, and many of them are register-file write
-ports, whose hold time is 50 ps. These buffers are a cost of the stated port
-delays and of the macro model. Which inputs the data buffer's endpoints are
-reached from was not traced. Before the
-change of the minimum delay of inputs from other units, the data buffer's
-repair found 1,728 endpoints failing by up to 185 ps, and the memory port's
-1,530, most of them behind ``buffer_read_data``.
-
-Runs that did not finish are listed as unfinished with the step they had
-reached. Earlier runs of the recall entries, the control block and the data
-buffer on commit 305f140, with the constraints before this change, were stopped
-in detailed routing and in clock-tree synthesis and gave no result.
+insertion delay of these units. In the data buffer and the trackers they are
+register-file write ports behind inputs from other units. The clock of these
+macros arrives well after the earliest sink that the minimum delay of those
+inputs is taken from, and their hold time is 50 ps. These buffers are a cost
+of the stated port delays and of the macro model. A register in front of such
+an input does not remove them, because its own data pin faces the same clock
+insertion delay. It saves only the difference between the hold time of a
+register-file write port and that of a flip-flop (about 10 ps at the fast
+corner), and the worst endpoint of the memory port is a flip-flop already
+(``spare_data_reg``), so no such register was added.
 
 Full-size timing
 ----------------
