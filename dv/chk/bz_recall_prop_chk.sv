@@ -89,6 +89,7 @@ module bz_recall_prop_chk (
   logic [RN-1:0] g_beat0;
   logic [RN-1:0] g_beat1;
   logic [RN-1:0] g_no_data;
+  logic [RN-1:0] g_data_home;
   logic [RN-1:0] g_written;
   logic [RN-1:0] g_accepted;
   logic [SW-1:0] g_slice_addr[RN];
@@ -136,7 +137,8 @@ module bz_recall_prop_chk (
       end
       if (rcl_rsp_valid) begin
         g_acks[rcl_rsp_idx] <= g_acks[rcl_rsp_idx] + 1;
-        if (!rsp_data) g_no_data[rcl_rsp_idx] <= 1'b1;
+        if (rsp_data) g_data_home[rcl_rsp_idx] <= 1'b1;
+        else g_no_data[rcl_rsp_idx] <= 1'b1;
       end
       if (dat_recall) begin
         if (dat_evt_last) g_beat1[dat_idx] <= 1'b1;
@@ -152,6 +154,7 @@ module bz_recall_prop_chk (
         g_beat0[victim_idx]      <= 1'b0;
         g_beat1[victim_idx]      <= 1'b0;
         g_no_data[victim_idx]    <= 1'b0;
+        g_data_home[victim_idx]  <= 1'b0;
         g_written[victim_idx]    <= 1'b0;
         g_accepted[victim_idx]   <= 1'b0;
         g_slice_addr[victim_idx] <= victim_slice_addr;
@@ -214,7 +217,86 @@ module bz_recall_prop_chk (
   a_victim_covered_while_owed :
   assert property (@(posedge clk) disable iff (!rst_n) (owed & ~rcl_valid) == '0 && slice_addr_covered);
 
+  // Entry progress. The recall-progress proof bounds the age of an entry by the longest stall of
+  // each port and the longest wait for an answer or an acceptance. Here those waits are measured
+  // as the run goes, and every entry's age is held to the bound they give.
+  logic line_stall;
+  logic job_stall;
+  logic write_stall;
+  logic [RN-1:0] rsp_owed;
+  logic [RN-1:0] arrival;
+  logic [RN-1:0] accept_owed;
+  logic [RN-1:0] accepted_now;
+  int line_run;
+  int job_run;
+  int write_run;
+  int line_wait;
+  int job_wait;
+  int write_wait;
+  int rsp_wait;
+  int accept_wait;
+  int age[RN];
+  int quiet[RN];
+  int accept_run[RN];
+  int age_limit[RN];
+
+  assign line_stall  = recall_db_line_valid && !recall_db_line_ready;
+  assign job_stall   = recall_job_valid && !recall_job_ready;
+  assign write_stall = recall_write_valid && !recall_write_ready;
+
+  always_comb begin
+    for (int e = 0; e < RN; e++) begin
+      arrival[e] = (rcl_rsp_valid && rcl_rsp_idx == RW'(e)) || (dat_recall && dat_idx == RW'(e));
+      rsp_owed[e] = g_busy[e] && granted_job[e] &&
+          (g_acks[e] < g_owed[e] || (g_data_home[e] && !(g_beat0[e] && g_beat1[e])));
+      accepted_now[e] = acc_recall && acc_idx == RW'(e);
+      accept_owed[e] = g_busy[e] && g_written[e] && !g_accepted[e];
+      age_limit[e] = (RN + 1) * (line_wait + job_wait + write_wait + 3) + accept_wait + RN + 2 +
+          (rsp_wait + 1) * (g_owed[e] + 2 * g_unique[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_run    <= 0;
+      job_run     <= 0;
+      write_run   <= 0;
+      line_wait   <= 0;
+      job_wait    <= 0;
+      write_wait  <= 0;
+      rsp_wait    <= 0;
+      accept_wait <= 0;
+      for (int e = 0; e < RN; e++) begin
+        age[e] <= 0;
+        quiet[e] <= 0;
+        accept_run[e] <= 0;
+      end
+    end else begin
+      line_run  <= line_stall ? line_run + 1 : 0;
+      job_run   <= job_stall ? job_run + 1 : 0;
+      write_run <= write_stall ? write_run + 1 : 0;
+      if (line_stall && line_run + 1 > line_wait) line_wait <= line_run + 1;
+      if (job_stall && job_run + 1 > job_wait) job_wait <= job_run + 1;
+      if (write_stall && write_run + 1 > write_wait) write_wait <= write_run + 1;
+      for (int e = 0; e < RN; e++) begin
+        if (victim_valid && victim_idx == RW'(e)) age[e] <= 0;
+        else if (g_busy[e]) age[e] <= age[e] + 1;
+        quiet[e] <= (rsp_owed[e] && !arrival[e]) ? quiet[e] + 1 : 0;
+        accept_run[e] <= (accept_owed[e] && !accepted_now[e]) ? accept_run[e] + 1 : 0;
+        if (rsp_owed[e] && !arrival[e] && quiet[e] + 1 > rsp_wait) rsp_wait <= quiet[e] + 1;
+        if (accept_owed[e] && !accepted_now[e] && accept_run[e] + 1 > accept_wait)
+          accept_wait <= accept_run[e] + 1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < RN; e++) begin : g_progress
+    a_entry_done_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) g_busy[e] |-> age[e] <= age_limit[e]);
+  end
+
 endmodule
+
 
 bind bz_recall bz_recall_prop_chk u_prop_chk (
     .clk                    (clk),
