@@ -30,7 +30,8 @@ module bz_atomic_chk (
     input logic [         `BZ_AT_SLOT_W-1:0] done_slot,
     input logic [          `BZ_AT_SLOTS-1:0] wait_reg,
     input logic                              start,
-    input logic [         `BZ_AT_SLOT_W-1:0] start_slot
+    input logic [         `BZ_AT_SLOT_W-1:0] start_slot,
+    input logic [                       2:0] state_reg
 );
 
   localparam int SLOTS = `BZ_AT_SLOTS;
@@ -147,6 +148,41 @@ module bz_atomic_chk (
     else chk_fail("a_res_leaves");
   end
 
+  // An operation with its operand in starts at once on an idle unit, and otherwise after at most
+  // the other slots, six cycles each, counted over the cycles in which the data buffer does not
+  // hold the unit back.
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_DATA = 3'd2;
+  localparam int OP_CYCLES = 6;
+  localparam int START_BOUND = OP_CYCLES * (SLOTS - 1);
+
+  logic [SLOTS-1:0] start_ready;
+  logic             unit_held;
+
+  assign start_ready = wait_reg & slot_data_reg;
+  assign unit_held = (atomic_read_valid && !atomic_read_ready) ||
+      (atomic_write_valid && !atomic_write_ready) || (state_reg == ST_DATA && !atomic_read_rvalid);
+
+  a_start_when_idle :
+  assert property (state_reg == ST_IDLE && start_ready != '0 |-> start)
+  else chk_fail("a_start_when_idle");
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_start
+    int unsigned start_count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !start_ready[s] || (start && start_slot == s)) begin
+        start_count <= 0;
+      end else if (!unit_held) begin
+        start_count <= start_count + 1;
+      end
+    end
+
+    a_start_in_bound :
+    assert property (start_count <= START_BOUND)
+    else chk_fail("a_start_in_bound");
+  end
+
   // handshakes toward the data buffer and the egress
   a_atomic_read_stable :
   assert property (atomic_read_valid && !atomic_read_ready |=> atomic_read_valid)
@@ -210,5 +246,6 @@ bind bz_atomic bz_atomic_chk u_bz_atomic_chk (
     .done_slot          (done_slot),
     .wait_reg           (wait_reg),
     .start              (start),
-    .start_slot         (start_slot)
+    .start_slot         (start_slot),
+    .state_reg          (state_reg)
 );
