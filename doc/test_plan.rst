@@ -230,8 +230,8 @@ Unit, formal and model runs
      - in the suite
    * - ``make formal``
      - SymbiYosys proofs of request-buffer order, bounded dispatch and
-       wake-up, recall-entry accounting,
-       memory-port write accounting, W order and same-line read order,
+       wake-up, recall-entry accounting and completion bound, atomic start
+       bound, memory-port write accounting, W order and same-line read order,
        data-buffer line accounting, I/O write and read order and the R beats
        of an I/O burst, filter entry ownership and coverage, and the
        tracker's acknowledgement count, completion and line release, listed
@@ -304,6 +304,18 @@ so they hold for every write, burst and data value.
        ``data_home``, the data buffer hands out no line that an entry holds,
        and a write accept names a recall id whose write has left and is not
        yet accepted
+     - k-induction, depth 2, yices
+   * - ``bz_rcl_progress``
+     - ``bz_recall``, 2 entries, with the ``bz_rcl_entries`` wrapper inside
+     - as ``bz_rcl_entries``, and the environment bounds of Recall-entry
+       progress below
+     - k-induction, depth 2, yices
+   * - ``bz_atm_start``
+     - ``bz_atomic`` at the shipped size (4 slots)
+     - the tracker reserves a slot under a home id that holds none, sends one
+       execute request per reservation, and sends the result only for a slot
+       whose operation has started and ended, never in the cycle of its
+       execute request, and the data buffer returns a read in the next cycle
      - k-induction, depth 2, yices
    * - ``bz_mp_write``
      - ``bz_mp_write``, 16 table entries as shipped, 12-bit slice line
@@ -435,6 +447,19 @@ so they hold for every write, burst and data value.
      - from its victim to its done report an entry is never shown free, and
        it is shown valid with the victim's line address, so requests of that
        line are held
+   * - ``entry_done_in_bound``
+     - ``bz_rcl_progress``
+     - an entry reports done within the bound of Recall-entry progress,
+       counted in clock cycles from its victim
+   * - ``start_when_idle``
+     - ``bz_atm_start``
+     - an idle atomic unit starts an operation in every cycle in which one has
+       its execute request and its AtomicData in
+   * - ``start_in_bound``
+     - ``bz_atm_start``
+     - an operation with its execute request and AtomicData in starts before
+       more than 18 cycles (six for each other slot) have passed in which the
+       data buffer did not hold the unit
    * - ``write_id_unique``
      - ``bz_mp_write``, ``bz_mp_order``
      - at most one write per home id is outstanding on the AXI master
@@ -551,8 +576,8 @@ so they hold for every write, burst and data value.
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
 ``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk``,
-``bz_trk_entry_prop_chk``, ``bz_recall_prop_chk`` and ``bz_rb_progress_chk``
-in ``dv/chk``), which keeps
+``bz_trk_entry_prop_chk``, ``bz_recall_prop_chk``, ``bz_atomic_chk`` and
+``bz_rb_progress_chk`` in ``dv/chk``), which keeps
 its ghost state for every id and line at the shipped size. The simulation
 checkers of W order and R beats compare each beat with the data the data
 buffer returned for the read that the beat names, instead of a followed
@@ -578,9 +603,11 @@ of reads each pipeline place still owes its line, which must equal the reads
 owed by the line's last hand-over, and by the rule that the followed write is
 held in exactly one place until its accept report.
 
-The proofs state safety only. That an accepted read or write is eventually
-answered is not proved for any unit, and the request buffer's bounded dispatch
-and its dispatch bound after wake-up are the only progress properties.
+Most proofs state safety only. That an accepted read or write is eventually
+answered is not proved for any unit. The progress properties are the request
+buffer's bounded dispatch and its dispatch bound after wake-up, the recall
+entry's completion bound and the atomic unit's start bound, and each holds only
+under the bounds it assumes for the units around it.
 Line addresses are cut to 12 bits in the
 memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
@@ -624,9 +651,130 @@ bound in clock cycles from acceptance to completion is therefore not proved.
 The wait of requests queued on one line is measured in simulation by
 ``tgt_fairness`` and ``tgt_fairness_recall`` (``make test-top``), which check
 that the requests of one line complete in acceptance order and print the
-maximum wait, and by the cycle watchdog of every top-level test. The
-recall-entry proof does not show that an entry reaches its done report, which
-waits on snoop responses and the memory port.
+maximum wait, and by the cycle watchdog of every top-level test.
+
+Recall-entry progress
+~~~~~~~~~~~~~~~~~~~~~
+
+``bz_rcl_progress`` counts the age of each entry from its victim and proves
+that it reports done before the age passes a limit. The limit follows from
+five bounds on the units around the entry, each an assumption of the
+wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 50 30
+
+   * - bound
+     - proof
+     - assumption
+     - given by
+   * - L
+     - 2
+     - ``recall_db_line_valid`` waits at most L cycles for
+       ``recall_db_line_ready``
+     - the data buffer, whose ready follows the pool's free count, so its wait
+       is that of the trackers and recall entries that hold pool lines
+   * - S
+     - 2
+     - ``recall_job_valid`` waits at most S cycles for ``recall_job_ready``
+     - the snoop generator, which emits one snoop per cycle when it holds a
+       link credit
+   * - R
+     - 2
+     - while an entry's job has left and a SnpResp, or a data beat announced
+       by ``data_home``, is still owed, at most R cycles pass without one
+     - the agents, which answer every snoop without waiting for their own
+       requests (Agent obligations), and the mesh
+   * - W
+     - 2
+     - ``recall_write_valid`` waits at most W cycles for
+       ``recall_write_ready``
+     - the memory port's holding register, which passes one write every other
+       cycle
+   * - A
+     - 2
+     - a write that has left is reported by ``wr_acc`` within A cycles
+     - the memory port, whose table of 16 writes frees as B responses arrive
+
+Each of the five shared ports of the unit (line request, snoop job, memory
+write, line release and done report) is granted round robin, so an entry
+waiting for one is granted within N grants, and each grant takes at most the
+port's bound plus one cycle. Its own request then waits at most the bound
+plus one cycle more, and each SnpResp and data beat comes within R + 1 cycles.
+With N entries, n snoops owed by the victim and u = 1 for a unique victim
+(which takes a line and may return two data beats), the limit is
+
+    (N + 1)(L + S + W + 3) + A + N + 2 + (R + 1)(n + 2u)
+
+cycles, which is 33 + 3(n + 2u) at the proof size. The induction is
+strengthened by the limit of each step of an entry, with the entries ahead of
+it in each round-robin order counted from the port's pointer.
+
+``a_entry_done_in_bound`` in ``bz_recall_prop_chk`` asserts the same limit in
+every top-level test at the shipped size of 8 entries. There the five bounds
+are not assumed but measured, as the longest such wait seen so far in the
+run, so the assertion checks that no entry outlives the limit that its
+environment's measured waits give.
+
+The proof runs with 2 entries, because the accounting proof alone takes 73
+seconds at 8. It does not prove the five bounds. In particular the wait for a
+data-buffer line depends on trackers and other recall entries giving their
+lines back, and the wait for SnpResps on agents and the mesh, so a bound in
+clock cycles for the whole slice still rests on the tracker's progress, which
+is not proved. A bounded run (``abc bmc3``, depth 48) with the limit lowered
+by one found no counterexample, so the limit may be loose by a few cycles.
+
+Atomic start
+~~~~~~~~~~~~
+
+The atomic unit runs one operation at a time. An operation takes six cycles
+in which the data buffer does not hold it (start, read request, read data,
+low half, high half, write), and a read or write request that waits for its
+grant, or read data that has not yet returned, holds the unit. An operation
+is ready once both its execute request and its AtomicData are in, and ready
+operations start round robin, so a ready operation waits for at most the
+other three slots. ``start_when_idle`` and ``start_in_bound`` prove this in
+``bz_atm_start``, and ``a_start_when_idle`` and ``a_start_in_bound`` in
+``bz_atomic_chk`` assert it in every top-level test. The induction is
+strengthened by the cycles left of the running operation and of the slots
+ahead in round-robin order. At 2 slots a bounded run with the bound lowered by
+one fails at step 12, so the bound is reached there.
+
+The wait from the execute request to the start is not bounded in clock
+cycles. It includes the wait for AtomicData, which the requester sends after
+SendData with no bound in the specification, and the held cycles, which are
+bounded by the round-robin grants of the data buffer's ports but not proved.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each progress property was run once against a deliberately planted one-line
+fault in a copy of the RTL, as a test of the property. The faults are not
+part of the product and are not in ``dv/mutants.tsv``. Each bounded run used
+the proof's wrapper without its strengthening assertions, with ``mode bmc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - property
+     - planted fault
+     - result
+   * - ``entry_done_in_bound``
+     - ``bz_recall``, ``S_ACK``: the entry leaves only with both data beats
+       in (``data_in`` instead of ``!data_exp_reg || data_in``), so an entry
+       whose SnpResps announced no data never leaves
+     - fails at step 39 (``abc bmc3``, depth 48)
+   * - ``start_when_idle``
+     - ``bz_atomic``, start search: the loop runs to ``SLOTS - 1`` instead of
+       ``SLOTS``, so the slot that started last is never searched
+     - fails at step 4 (``smtbmc``, depth 26)
+   * - ``start_in_bound``
+     - the same fault, run with ``start_when_idle`` left out and at 2 slots
+       (bound 6), because at 4 slots the bounded run had reached only step 19
+       when it was stopped after six minutes
+     - fails at step 11 (``smtbmc``, depth 16)
 
 Features
 --------
