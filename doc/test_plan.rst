@@ -719,13 +719,16 @@ are not assumed but measured, as the longest such wait seen so far in the
 run, so the assertion checks that no entry outlives the limit that its
 environment's measured waits give.
 
-The proof runs with 2 entries, because the accounting proof alone takes 73
-seconds at 8. It does not prove the five bounds. In particular the wait for a
+The proof runs with 2 entries, in 17 seconds in ``make formal``, where the
+accounting proof alone takes 46 seconds at 8. At 8 entries the progress
+induction was still undecided when stopped after 15 minutes. The proof does
+not prove the five bounds. In particular the wait for a
 data-buffer line depends on trackers and other recall entries giving their
 lines back, and the wait for SnpResps on agents and the mesh, so a bound in
 clock cycles for the whole slice still rests on the tracker's progress, which
 is not proved. A bounded run (``abc bmc3``, depth 48) with the limit lowered
-by one found no counterexample, so the limit may be loose by a few cycles.
+by one found no entry that reached it within 48 cycles of reset, so the limit
+may be loose by a few cycles.
 
 Atomic start
 ~~~~~~~~~~~~
