@@ -780,6 +780,16 @@ the proof's wrapper without its strengthening assertions, with ``mode bmc``.
        (bound 6), because at 4 slots the bounded run had reached only step 19
        when it was stopped after six minutes
      - fails at step 11 (``smtbmc``, depth 16)
+   * - ``a_entry_done_in_bound``
+     - the ``bz_recall`` fault above, in a full-size top-level build
+     - ``recall_victim`` fails on it at cycle 18229
+   * - ``a_start_when_idle``
+     - the ``bz_atomic`` fault above, in the same build
+     - ``atomic_ops`` fails on it at cycle 619
+
+``a_start_in_bound`` was not seen to fail in simulation, because
+``a_start_when_idle`` stops the test first on the same fault and no build
+without it was run.
 
 Features
 --------
