@@ -782,10 +782,10 @@ the proof's wrapper without its strengthening assertions, with ``mode bmc``.
      - fails at step 11 (``smtbmc``, depth 16)
    * - ``a_entry_done_in_bound``
      - the ``bz_recall`` fault above, in a full-size top-level build
-     - ``recall_victim`` fails on it at cycle 18229
+     - ``recall_victim`` fails on it at cycle 9114
    * - ``a_start_when_idle``
      - the ``bz_atomic`` fault above, in the same build
-     - ``atomic_ops`` fails on it at cycle 619
+     - ``atomic_ops`` fails on it at cycle 309
 
 ``a_start_in_bound`` was not seen to fail in simulation, because
 ``a_start_when_idle`` stops the test first on the same fault and no build
