@@ -10,18 +10,38 @@ SF_MAKE := OPT_FAST=-O0 OPT_SLOW=-O0
 
 .PHONY: test-sf
 
-# a wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL
-test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
-	@rc=0; \
-	timeout $(SF_TIMEOUT) $(SF_BUILD)/obj/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
-	  +verilator+error+limit+100000 +verilator+coverage+file+$(SF_BUILD)/test-sf.dat 2>&1 \
-	  | tee $(SF_BUILD)/test-sf.log || rc=$$?; \
+# The error limit lets the run go on past a failed assertion, so that every test reports. Every %Error
+# line fails the target and is counted against the test it fell in, printed or not, because only two of
+# the bound checkers keep a failure count that the testbench reads.
+SF_REPORT := /%Error/ { errors++; total++; if (total <= 10) print; next } \
+  /^-Info: .*ignored due to \+verilator\+error\+limit/ { next } \
+  /^PASS / && errors { $$0 = "FAIL " $$2 " (" errors " %Error lines)" } \
+  /^(PASS|FAIL) / { if ($$1 == "PASS") passed++; else failed++; errors = 0; print; next } \
+  /^[0-9]+ passed, [0-9]+ failed$$/ { totals = 1; next } \
+  { print } \
+  END { if (errors) { print "FAIL " run ": " errors " %Error lines after the last test"; failed++ } \
+    if (totals) printf "%d passed, %d failed, %d %%Error lines\n", passed, failed, total; \
+    exit !(totals && failed == 0 && total == 0) }
+
+# A wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL.
+# $(call SF_RUN,obj directory,run name,arguments)
+define SF_RUN
+	@rc=0; log=$(SF_BUILD)/$(2).log; \
+	timeout $(SF_TIMEOUT) $(SF_BUILD)/$(1)/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
+	  +verilator+error+limit+100000 +verilator+coverage+file+$(SF_BUILD)/$(2).dat $(3) > $$log 2>&1 || rc=$$?; \
+	ok=0; awk -v run=$(2) '$(SF_REPORT)' $$log || ok=$$?; \
 	if [ $$rc -eq 124 ]; then \
-	  echo "TIMEOUT test-sf after $(SF_TIMEOUT) s (see $(SF_BUILD)/test-sf.log)"; \
-	elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(SF_BUILD)/test-sf.log; then \
-	  echo "CRASH test-sf status $$rc (see $(SF_BUILD)/test-sf.log)"; \
+	  echo "TIMEOUT $(2) after $(SF_TIMEOUT) s (see $$log)"; \
+	elif [ $$rc -gt 128 ] && ! grep -q "%Error" $$log; then \
+	  echo "CRASH $(2) status $$rc (see $$log)"; \
+	elif ! grep -qE "^[0-9]+ passed, [0-9]+ failed$$" $$log; then \
+	  echo "FAIL $(2) ended early with status $$rc (see $$log)"; \
 	fi; \
-	exit $$rc
+	test $$rc -eq 0 -a $$ok -eq 0
+endef
+
+test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
+	$(call SF_RUN,obj,test-sf)
 
 $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
 	mkdir -p $(SF_BUILD)
@@ -30,14 +50,12 @@ $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/
 	  $(SF_RTL) $(SF_TB)
 	$(call VL_MAKE,$(SF_BUILD)/obj,Vbz_sf_tb,$(SF_MAKE))
 
-# random and walk tests at layout size (not part of test-sf); the other directed tests use full-size
+# random and walk tests at layout size, run by make test; the other directed tests use full-size
 # trackers and sets and are compiled but not run, hence the SELRANGE waiver in bz_sf_layout.vlt
 .PHONY: test-sf-layout
 
 test-sf-layout: $(SF_BUILD)/obj_layout/Vbz_sf_tb
-	$(SF_BUILD)/obj_layout/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
-	  +verilator+error+limit+100000 +random_only +walk_tests \
-	  | tee $(SF_BUILD)/test-sf-layout.log
+	$(call SF_RUN,obj_layout,test-sf-layout,+random_only +walk_tests)
 
 $(SF_BUILD)/obj_layout/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk dv/unit/sf/bz_sf_layout.vlt
 	mkdir -p $(SF_BUILD)
