@@ -41,7 +41,7 @@ RTL_F := rtl/bz_home.f
 LAYOUT_F := rtl/bz_home_layout.f
 VL_LINT := $(VERILATOR) --lint-only -Wall $(RTL_INC) rtl/lint.vlt --top-module bz_home
 
-.PHONY: all ci lint lint-full lint-layout test elab coverage coverage-top model mutants mutants-draw synth synth-layout pnr gate gate-top gate-top-build \
+.PHONY: all ci lint lint-full lint-layout lint-asap7 test elab coverage coverage-top model mutants mutants-draw synth synth-layout pnr gate gate-top gate-top-build \
   formal clean
 
 all: ci
@@ -52,8 +52,8 @@ ci:
 	$(MAKE) -k -j $(CI_PHASES) --output-sync=target --no-print-directory test-top-build coverage-top lint test elab \
 	  coverage formal mutants
 
-# lint, both shipped sizes
-lint: lint-full lint-layout
+# lint, both shipped sizes, each also as the ASAP7 build that make synth and make pnr read
+lint: lint-full lint-layout lint-asap7
 
 lint-full:
 	$(VL_LINT) -f $(RTL_F)
@@ -62,6 +62,17 @@ lint-full:
 lint-layout:
 	$(VL_LINT) -f $(LAYOUT_F)
 	$(SLANG) -q $(RTL_INC) -f $(LAYOUT_F) --top bz_home
+
+# The macros have no model that fits under the ASAP7 wrappers, because the gate-level stand-ins are
+# built on bz_ram_1rw, which then instantiates the wrapper again. Port stubs stand in for them.
+ASAP7_F := -DBZ_ASAP7 -DSYNTHESIS -f $(RTL_F) rtl/bz_ram_asap7_1rw.v rtl/bz_ram_asap7_1r1w.v syn/asap7_macro_stubs.v
+ASAP7_MACROS := fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_64x256 fakeregfile_128x64
+
+lint-asap7:
+	$(VL_LINT) syn/asap7_lint.vlt $(ASAP7_F)
+	$(VL_LINT) syn/asap7_lint.vlt -DBZ_SIZE_LAYOUT $(ASAP7_F)
+	$(SLANG) -q $(RTL_INC) $(ASAP7_F) --top bz_home
+	$(SLANG) -q $(RTL_INC) -DBZ_SIZE_LAYOUT $(ASAP7_F) --top bz_home
 
 # tests
 include dv/unit/sf/sf.mk
@@ -73,22 +84,30 @@ include dv/unit/io/io.mk
 include dv/dv.mk
 include dv/mutant.mk
 
-UNIT_TESTS := test-sf test-rb test-mp test-db test-ctrl test-io
+UNIT_TESTS := test-sf test-sf-layout test-rb test-mp test-db test-ctrl test-io
 UNIT_BINS := $(SF_BUILD)/obj/Vbz_sf_tb $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb \
   $(MP_DIR)/obj/Vbz_mp_tb $(DB_DIR)/obj/Vbz_db_tb $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb \
   $(IO_DIR)/obj/Vbz_io_tb
 
 test: $(UNIT_TESTS) test-top test-top-layout
 
-# elaboration checks
+# elaboration checks of both sizes, as simulated and as the ASAP7 build with the macros as black boxes
+# $(call ELAB,name,sources)
+ELAB = $(YOSYS) -q -l $(BUILD)/elab/$(1).log -p "read_slang $(RTL_INC) $(2) $(addprefix --blackboxed-module ,$(ASAP7_MACROS)) \
+  --top bz_home; hierarchy -top bz_home; proc; opt_clean; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/elab.log -p "read_slang $(RTL_INC) -f $(RTL_F) --top bz_home; hierarchy -top bz_home; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
-	@echo "elab: no latch, loop, undriven or multiply driven net in bz_home"
+	$(call ELAB,full,-f $(RTL_F))
+	$(call ELAB,layout,-f $(LAYOUT_F))
+	$(call ELAB,asap7,$(ASAP7_F))
+	$(call ELAB,asap7_layout,-DBZ_SIZE_LAYOUT $(ASAP7_F))
+	@echo "elab: no latch, loop, undriven or multiply driven net in bz_home at either size, as simulated or for ASAP7"
 
 # line, branch and cover-point coverage of the unit runs and of a second top-level build
-# the top-level tests are judged by make test only, so a failure in the coverage build does not stop
-# the report
+# a top-level test that fails in the coverage build does not stop the report, and scripts/coverage.sh
+# fails at its end unless the test is a known issue
 coverage: $(UNIT_TESTS) coverage-top
 	scripts/coverage.sh $(BUILD) $(BUILD)/coverage/top $(TOP_LIST)
 

@@ -16,7 +16,7 @@ CTRL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1
   -I$(RTL_DIR)/include -j $(JOBS) --top-module bz_ctrl_tb
 CTRL_RUN := +verilator+rand+reset+2 +verilator+seed+11
 
-.PHONY: test-ctrl lint-ctrl
+.PHONY: test-ctrl
 
 $(CTRL_DIR)/obj/Vbz_ctrl_tb: $(CTRL_DEPS)
 	mkdir -p $(CTRL_DIR)
@@ -52,7 +52,3 @@ test-ctrl: $(CTRL_DIR)/obj/Vbz_ctrl_tb $(CTRL_DIR)/obj_layout/Vbz_ctrl_tb
 	done; \
 	echo "$$pass passed, $$fail failed, $$late timed out or crashed"; \
 	test $$fail -eq 0 -a $$late -eq 0
-
-lint-ctrl:
-	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR)/include --top-module bz_ctrl $(CTRL_RTL)
-	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR)/include -DBZ_SIZE_LAYOUT --top-module bz_ctrl $(CTRL_RTL)

@@ -8,7 +8,7 @@ IO_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 -
   $(RTL_INC) -j $(JOBS) --Mdir $(IO_DIR)/obj --top-module bz_io_tb
 IO_SEED ?= 11
 
-.PHONY: test-io lint-io
+.PHONY: test-io
 
 $(IO_DIR)/obj/Vbz_io_tb: $(IO_SRC) rtl/lint.vlt rtl/include/bz_defs.vh
 	mkdir -p $(IO_DIR)
@@ -37,7 +37,3 @@ test-io: $(IO_DIR)/obj/Vbz_io_tb
 	fi; \
 	grep -E "^[0-9]+ passed, [0-9]+ failed" $(IO_DIR)/run.log; \
 	test $$rc -eq 0 && grep -qE "^[0-9]+ passed, 0 failed" $(IO_DIR)/run.log
-
-lint-io:
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_io_port $(IO_RTL)
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) -DBZ_SIZE_LAYOUT --top-module bz_io_port $(IO_RTL)

@@ -6,7 +6,7 @@ MP_SRC := $(MP_RTL) dv/chk/bz_mem_port_chk.sv dv/chk/bz_mem_port_prop_chk.sv dv/
 MP_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
   $(RTL_INC) -j $(JOBS) --Mdir $(MP_DIR)/obj --top-module bz_mp_tb
 
-.PHONY: test-mp lint-mp
+.PHONY: test-mp
 
 $(MP_DIR)/obj/Vbz_mp_tb: $(MP_SRC) rtl/lint.vlt rtl/include/bz_defs.vh
 	mkdir -p $(MP_DIR)
@@ -35,7 +35,3 @@ test-mp: $(MP_DIR)/obj/Vbz_mp_tb
 	fi; \
 	grep -E "^[0-9]+ passed, [0-9]+ failed" $(MP_DIR)/run.log; \
 	test $$rc -eq 0 && grep -qE "^[0-9]+ passed, 0 failed" $(MP_DIR)/run.log
-
-lint-mp:
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_mem_port $(MP_RTL)
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) -DBZ_SIZE_LAYOUT --top-module bz_mem_port $(MP_RTL)

@@ -17,7 +17,7 @@ RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O
 # the waiver files reach the main bench through its flags and the other two through $^
 $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb: $(RB_VLT)
 
-.PHONY: test-rb formal-rb lint-rb elab-rb
+.PHONY: test-rb formal-rb
 
 $(RB_DIR)/obj/Vbz_rb_tb: $(RB_RTL) dv/chk/bz_req_buffer_chk.sv dv/chk/bz_rb_progress_chk.sv dv/unit/rb/bz_rb_tb.sv
 	mkdir -p $(RB_DIR)
@@ -68,12 +68,6 @@ test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj
 	echo "$$pass passed, $$fail failed, $$late timed out or crashed"; \
 	test $$fail -eq 0 -a $$late -eq 0
 
-lint-rb:
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_req_buffer $(RB_RTL)
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) -DBZ_SIZE_LAYOUT --top-module bz_req_buffer $(RB_RTL)
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) --top-module bz_recall rtl/bz_recall.v
-	$(VERILATOR) --lint-only -Wall $(RTL_INC) -DBZ_SIZE_LAYOUT --top-module bz_recall rtl/bz_recall.v
-
 formal-rb:
 	@test -n "$(RB_SBY)" || { echo "FAIL formal-rb: no proof files"; exit 1; }
 	@mkdir -p $(RB_DIR)
@@ -89,14 +83,3 @@ formal-rb:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
-
-elab-rb:
-	mkdir -p $(RB_DIR)
-	for top in bz_req_buffer bz_recall; do \
-	  for size in "" -DBZ_SIZE_LAYOUT; do \
-	    $(YOSYS) -q -l $(RB_DIR)/elab_$$top$$size.log -p "read_slang $(RTL_INC) $$size $(RB_RTL) rtl/bz_recall.v --top $$top; \
-	      hierarchy -top $$top; proc; check -assert; \
-	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
-	  done; \
-	done
-	@echo "elab-rb: bz_req_buffer and bz_recall clean at both sizes"
