@@ -5,6 +5,7 @@ build=$1 top=$2 list=$3
 out=$build/coverage_report
 exclusions=dv/coverage_exclusions.txt
 known=dv/coverage_known_miss.txt
+top_known=dv/tests/known_issues.txt
 target=90
 
 fail() {
@@ -12,14 +13,15 @@ fail() {
   exit 1
 }
 
-[[ -f $exclusions && -f $known && -f $list ]] || fail "missing $exclusions, $known or $list"
+[[ -f $exclusions && -f $known && -f $top_known && -f $list ]] || fail "missing $exclusions, $known, $top_known or $list"
 bad=$(grep -Ev '^[[:space:]]*(#|$)|^rtl/[^ ]+\.v(:[0-9]+-[0-9]+)? +[^ ].*$' "$exclusions" || true)
 [[ -z $bad ]] || fail "unparsed line in $exclusions: $bad"
 bad=$(grep -Ev '^[[:space:]]*(#|$)|^(lines|branches) [0-9]+\.[0-9] +[^ ].*$|^cover [^ ]+ +[^ ].*$' "$known" || true)
 [[ -z $bad ]] || fail "unparsed line in $known: $bad"
 
-# data of every unit run and of every top-level test
+# data of every unit run and of every top-level test, and the tests of the coverage build that failed
 files=()
+failed=()
 for unit in sf rb mp db ctrl io; do
   found=$(find "$build/$unit" -maxdepth 1 -name '*.dat' 2>/dev/null)
   [[ -n $found ]] || fail "no coverage data in $build/$unit"
@@ -27,6 +29,7 @@ for unit in sf rb mp db ctrl io; do
 done
 while read -r t seed; do
   status=$(cat "$top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
+  [[ $status == pass ]] || grep -q "^$t " "$top_known" || failed+=("$t ($status)")
   if [[ -s $top/cov/$t.dat ]]; then
     files+=("$top/cov/$t.dat")
   else
@@ -150,4 +153,10 @@ while read -r point count; do
   fi
 done <<<"$points"
 echo "cover points: $hit of $total hit"
+
+# a test that fails only in the coverage build is a failure, although the report above goes on without it
+for t in "${failed[@]}"; do
+  echo "FAIL coverage build: $t"
+  status=1
+done
 exit $status

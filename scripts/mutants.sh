@@ -191,8 +191,9 @@ judge_one() {
   fi
   [[ $target == test-top*-mutant ]] && args+=(MUTANT_FIRST=1)
 
-  # Only a failing test or a failed bound assertion kills a row. A wall-clock time-out (TIMEOUT), a
-  # crash (CRASH) or a build error is an error of the run, also where earlier tests of a unit run passed.
+  # Only a failing test kills a row, and a failed bound assertion fails the test it fell in. A wall-clock
+  # time-out (TIMEOUT), a crash (CRASH) or a build error is an error of the run, also where earlier tests
+  # of a unit run passed.
   # A row that changes which signals the model keeps changes its precompiled header, and then every
   # file misses the compiler cache, so each row's build gets several jobs.
   local start=$SECONDS
@@ -215,7 +216,7 @@ judge_one() {
   elif grep -q '^CRASH ' "$dir/log"; then
     echo "$id ERROR simulator crash, no test failed, see $dir/log"
   elif grep -Eq '%Error: .*(Assertion failed|\$stop)' "$dir/log"; then
-    echo "$id killed $unit $f:$at by a bound assertion ($tst, $((SECONDS - start)) s)"
+    echo "$id ERROR an assertion failed but no test failed, see $dir/log"
   else
     echo "$id ERROR no test failed, see $dir/log"
   fi

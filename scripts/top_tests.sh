@@ -22,7 +22,7 @@ run_one() {
   elif [[ $rc -eq 0 ]]; then
     echo "no PASS line" >"$dir/$t.status"
   else
-    echo "exit status $rc" >"$dir/$t.status"
+    echo "exit status $rc$(grep -m1 -o '%Error: .*' "$dir/$t.log" | sed 's/^/, /')" >"$dir/$t.status"
   fi
 }
 export -f run_one
