@@ -165,6 +165,7 @@ pnr:
 	$(MAKE) -C syn pnr $(if $(UNIT),UNIT="$(UNIT)") $(if $(CORES),CORES=$(CORES))
 
 # layout-size netlist from reset in Icarus, with the platform's cell models and RAM stand-ins
+# Icarus goes on past a failed immediate assertion or $error and exits with status 0, so the log is read
 GATE_NETLIST ?= $(BUILD)/syn/layout_synth/results/asap7/bz_home/base/1_2_yosys.v
 FLOW_HOME ?= /opt/orfs/flow
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -181,6 +182,7 @@ gate: $(GATE_NETLIST)
 	  $(GATE_NETLIST) $(GATE_CELLS) rtl/bz_ram_1rw.v dv/gate/bz_gate_macros.v dv/gate/bz_gate_tb.v
 	$(VVP) -n $(BUILD)/gate/bz_gate_tb.vvp $(GATE_ARGS) | tee $(BUILD)/gate/gate.log
 	grep -q '^gate: PASS' $(BUILD)/gate/gate.log
+	@! grep -E '^(ERROR|FATAL): ' $(BUILD)/gate/gate.log || { echo "FAIL gate: an ERROR or FATAL line in the log"; exit 1; }
 
 # layout-size netlist in the layout-size top-level testbench, every cell replaced by its liberty function
 GATE_TOP_DIR := $(BUILD)/gate_top
