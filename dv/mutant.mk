@@ -18,7 +18,7 @@ define MUTANT_RUN
 	  log=$(1)/$$t.log; rc=0; \
 	  timeout $(TOP_TIMEOUT) $(1)/obj/Vbz_tb_top +TEST=$$t +SEED=$$seed +verilator+rand+reset+2 \
 	    +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "^TEST $$t PASS" $$log; then \
+	  if [ $$rc -eq 0 ] && grep -q "^TEST $$t PASS" $$log && ! grep -q "%Error" $$log; then \
 	    echo "PASS $$t"; pass=$$((pass + 1)); \
 	  elif [ $$rc -eq 124 ]; then \
 	    echo "TIMEOUT $$t after $(TOP_TIMEOUT) s (see $$log)"; other=$$((other + 1)); \

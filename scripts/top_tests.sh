@@ -15,10 +15,12 @@ run_one() {
   local t=$1 seed=$2 rc=0
   timeout "$limit" "$bin" +TEST="$t" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$dir/cov/$t.dat" >"$dir/$t.log" 2>&1 || rc=$?
-  if [[ $rc -eq 0 ]] && grep -q "^TEST $t PASS" "$dir/$t.log"; then
+  if [[ $rc -eq 0 ]] && grep -q "^TEST $t PASS" "$dir/$t.log" && ! grep -q '%Error' "$dir/$t.log"; then
     echo pass >"$dir/$t.status"
   elif [[ $rc -eq 124 ]]; then
     echo "timed out after $limit s" >"$dir/$t.status"
+  elif [[ $rc -eq 0 ]] && grep -q '%Error' "$dir/$t.log"; then
+    echo "exit status 0 after $(grep -m1 -o '%Error: .*' "$dir/$t.log")" >"$dir/$t.status"
   elif [[ $rc -eq 0 ]]; then
     echo "no PASS line" >"$dir/$t.status"
   else
