@@ -19,22 +19,26 @@ bad=$(grep -Ev '^[[:space:]]*(#|$)|^rtl/[^ ]+\.v(:[0-9]+-[0-9]+)? +[^ ].*$' "$ex
 bad=$(grep -Ev '^[[:space:]]*(#|$)|^(lines|branches) [0-9]+\.[0-9] +[^ ].*$|^cover [^ ]+ +[^ ].*$' "$known" || true)
 [[ -z $bad ]] || fail "unparsed line in $known: $bad"
 
-# data of every unit run and of every top-level test, and the tests of the coverage build that failed
+# data of every unit run and of every top-level test
+# a test that fails only in the coverage build fails the script, although the report goes on without it
+status=0
 files=()
-failed=()
 for unit in sf rb mp db ctrl io; do
   found=$(find "$build/$unit" -maxdepth 1 -name '*.dat' 2>/dev/null)
   [[ -n $found ]] || fail "no coverage data in $build/$unit"
   files+=($found)
 done
 while read -r t seed; do
-  status=$(cat "$top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
-  [[ $status == pass ]] || grep -q "^$t " "$top_known" || failed+=("$t ($status)")
+  result=$(cat "$top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
+  if [[ $result != pass ]] && ! grep -q "^$t " "$top_known"; then
+    echo "FAIL coverage build: $t ($result)"
+    status=1
+  fi
   if [[ -s $top/cov/$t.dat ]]; then
     files+=("$top/cov/$t.dat")
   else
-    [[ $status != pass ]] || fail "no coverage data from top-level test $t"
-    echo "note: $t ($status) left no coverage data"
+    [[ $result != pass ]] || fail "no coverage data from top-level test $t"
+    echo "note: $t ($result) left no coverage data"
   fi
 done < <(grep -Ev '^[[:space:]]*(#|$)' "$list")
 
@@ -110,8 +114,6 @@ for f in rtl/*.v; do
   fi
 done
 
-status=0
-
 # totals against the target, or against the figure of a listed miss
 check() {
   local metric=$1 figure=$2 floor reason
@@ -153,10 +155,4 @@ while read -r point count; do
   fi
 done <<<"$points"
 echo "cover points: $hit of $total hit"
-
-# a test that fails only in the coverage build is a failure, although the report above goes on without it
-for t in "${failed[@]}"; do
-  echo "FAIL coverage build: $t"
-  status=1
-done
 exit $status
