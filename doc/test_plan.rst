@@ -252,6 +252,33 @@ Unit, formal and model runs
      - spacings 1 to 4, every wait cause
      - in the suite
 
+A failed assertion of a bound checker, or any other %Error line, fails the
+test it falls in. The unit and top-level runs stop at the first one with exit
+status 1, and a top-level test with a %Error line fails even where it exits
+with status 0. ``make test-sf`` and ``make test-sf-layout`` raise Verilator's
+error limit so that every test reports, and count each %Error line against the
+test that was running, because the testbench reads the failure count of only
+two of its three checkers. A top-level test that fails in the coverage build
+fails ``make coverage`` unless it is a known issue, and ``make gate`` fails on
+an ERROR or FATAL line, because Icarus goes on past a failed immediate
+assertion. To test these runners, faults were planted deliberately in scratch
+copies of the tree: ``a_env_fix_no_entry`` of ``bz_sf_update_prop_chk``
+inverted, an assertion that fails after reset in one checker of each other
+unit testbench, one in ``bz_trk_entry_prop_chk`` that fails at the first
+tracker allocation, and a failing immediate assertion in the gate-level
+testbench. ``make test-sf`` then failed 8 of its 42 tests on 59 %Error lines,
+where the testbench itself printed 42 passed and exited with status 0.
+``make test-sf-layout`` failed 1 of 11 tests, and ``make test-rb``,
+``test-mp``, ``test-db``, ``test-ctrl`` and ``test-io`` failed every run.
+``make test-top`` and ``make test-top-mutant`` failed ``rs_flows`` and
+``ru_flows``, and ``make test-top-layout`` failed ``rs_flows``, each with exit
+status 1 and the assertion named. ``scripts/coverage.sh``, given those results
+in place of the coverage build, which was not built with the fault, failed
+both tests. Mutant row M33, waived on the product, was killed by
+``ecc_single`` in the copy with the inverted assertion, and ``make gate``
+failed although the testbench printed its PASS line. ``make gate-top`` was not
+run with a planted fault.
+
 Formal proofs
 -------------
 
@@ -1429,8 +1456,9 @@ agent, the mesh, the memory model, the I/O master and the test itself) has its
 own stream, and the reference model takes what the agents and the I/O master
 hand over in an edge only at the next edge, so a seed gives the same run in the
 build with coverage as in the one without. The top level is still built
-twice. The tests of the coverage build supply data only and ``make test``
-judges them. A test that stops on an assertion leaves no data file.
+twice. The tests of the coverage build supply data, and one that fails there
+also fails ``make coverage`` unless it is a known issue. A test that stops on
+an assertion leaves no data file.
 
 Verilator places a line point on every procedural block and case item and a
 branch point on both arms of every ``if`` and ``?:`` inside procedural code.
