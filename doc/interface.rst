@@ -1920,7 +1920,9 @@ DRAIN_MASK (0x010)
 DRAIN_CTRL (0x014)
 ~~~~~~~~~~~~~~~~~~
 
-Reads return zero.
+Reads return zero. START and STOP are each judged by their own condition in
+the table. A write with both bits set therefore acts as START when no drain is
+active, as STOP when DONE is 1, and otherwise has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -1973,7 +1975,8 @@ DRAIN_STATUS (0x018)
 ECC_COUNT (0x020)
 ~~~~~~~~~~~~~~~~~
 
-A write of any value clears both counts.
+A write of any value clears both counts. An error in the cycle of the write
+is counted after the clear, so that count reads 1.
 
 .. list-table::
    :header-rows: 1
@@ -1996,7 +1999,8 @@ ECC_LAST (0x024)
 ~~~~~~~~~~~~~~~~
 
 The register records the most recent filter error. A double-bit record is not
-overwritten by a single-bit error. A write of any value clears it.
+overwritten by a single-bit error. A write of any value clears it. An error in
+the cycle of the write is recorded instead, whatever the earlier record held.
 
 .. list-table::
    :header-rows: 1
@@ -2053,10 +2057,13 @@ single-bit error and a mask with two bits set a double-bit error.
 PERR_LOG (0x030)
 ~~~~~~~~~~~~~~~~
 
-The register captures the first error, by the cause codes of the error table,
-while VALID is 0. Later errors set OVERFLOW. A write of any value clears the
-register and both address registers. Which fields an error fills depends on its
-cause, and the other fields read 0.
+The register captures the first error while VALID is 0. Later errors set
+OVERFLOW. When several errors arrive in one cycle while VALID is 0, the one
+with the lowest cause code of the error table is captured and OVERFLOW is set
+with it. A write of any value clears the register and both address registers,
+and an error in the cycle of the write is captured as the first error after
+the clear. Which fields an error fills depends on its cause, and the other
+fields read 0.
 
 .. list-table::
    :header-rows: 1
@@ -2124,7 +2131,8 @@ INT_STATUS (0x040) and INT_MASK (0x044)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A status bit sets on its event whatever the mask and clears when 1 is written
-to it. A mask bit of 1 keeps its status bit from raising ``irq``. ``irq`` is
+to it. An event in the cycle of the clearing write leaves the bit set. A mask
+bit of 1 keeps its status bit from raising ``irq``. ``irq`` is
 high while any status bit with a zero mask bit is set, from the cycle after the
 status bit sets. INT_MASK resets to 0x00000001, so only corrected errors are
 masked.
@@ -2187,11 +2195,15 @@ SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
    * - SCRUB_STATUS [11:0]
      - SET
      - 0
-     - next set to scrub
+     - next set to scrub. SET moves to the following set (set 0 after the
+       last set) in the cycle after the one in which the scrub read of the
+       set it shows starts.
    * - SCRUB_STATUS [31:16]
      - PASSES
      - 0
-     - completed passes over all sets, saturating
+     - completed passes over all sets, saturating. PASSES increments five
+       cycles after the cycle in which the scrub read of the last set
+       starts.
 
 Event counters (0x100 to 0x178)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2199,6 +2211,9 @@ Event counters (0x100 to 0x178)
 Eight 48-bit counters each add the number of occurrences of their selected
 event in every cycle. A counter wraps from 2^48 - 1 to zero and sets
 INT_STATUS.CNT_WRAP. A write to CNT_LO or CNT_HI sets those bits of the counter.
+In a cycle in which the counter also counts, the occurrences are added first
+and the write then replaces the bits it covers, so the other bits keep any
+carry of that addition.
 
 Each counter has a holding register for bits [47:32], so that reading CNT_LO
 and then CNT_HI gives one consistent value. A read of CNT_LO copies bits
