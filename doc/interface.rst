@@ -974,7 +974,11 @@ access runs again. It is counted and logged, and it changes nothing else that
 the ports can see except latency. A double-bit error is logged with its set and
 way and raises the fatal interrupt. The entry is rewritten as Invalid with
 correct check bits and the access continues as if it had missed, so the
-coherence of that line is lost and software is told.
+coherence of that line is lost and software is told. A scrub or walk read that
+finds a double-bit error rewrites the entry as Invalid in the same way, also
+when a live transaction holds its way. That transaction runs on as its own
+lookup decided, and the way stays out of victim choice until it ends. The next
+lookup of the line then misses.
 
 A background scrub, enabled in ``SCRUB_CTRL``, reads one set at a time in set
 order, corrects and logs as above, and writes back only rows that had an
@@ -989,6 +993,18 @@ even when a lookup is offered in every cycle. When a scrub read and a walk read
 are both due they take turns, so each starts within 40 cycles. A walk read is due
 from the start of the walk until its last set has been read, except while an
 entry it has found waits to be entered as a drain request.
+
+A background read takes its place among the accesses of its set in the cycle
+in which it starts. It never hits, allocates or changes the pseudo-LRU tree. A
+background read that finds an error logs it and writes back the newest row of
+its set with the error corrected, so it never undoes the change of an access
+that started before it, and every access that starts after it finds the
+corrected row. A walk
+read finds the entries as left by the accesses of its set that started at least
+three cycles before it, and can miss the change of one that started one or two
+cycles before it. From the start of the walk no lookup can add a masked agent
+to an entry, so a change that is missed can only have removed one, and the
+drain request that follows from it has no effect.
 
 Transactions
 ------------
