@@ -16,9 +16,13 @@ this document disagree, this document decides which one is fixed.
 Sizes
 -----
 
-The slice is built at two sizes from one parameter set. The full size is used
-in simulation and by ``make synth``. The layout size is selected by the define
-``BZ_SIZE_LAYOUT`` and is used by ``make pnr``.
+The slice is built at two sizes from one parameter set. The full size is the
+size that is shipped. ``make synth`` synthesizes it, and the unit tests and
+``make test-top`` simulate it. The layout size is selected by the define
+``BZ_SIZE_LAYOUT``. ``make pnr`` lays it out and ``make synth-layout``
+synthesizes it. It is simulated by ``make test-top-layout`` and by the second
+build of ``make test-ctrl``, and its netlist by ``make gate`` and
+``make gate-top``.
 
 .. list-table::
    :header-rows: 1
@@ -1549,9 +1553,8 @@ completed, and every recall entry and every tracker that was live when the walk
 finished has finished. A transaction whose lookup came before the walk reached
 its set can still be snooping a masked agent when the walk ends, so DONE waits
 for it. ``INT_STATUS.DRAIN_DONE`` sets with it. The drain stays active, with
-its error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored
-while a drain is active or before initialization has ended, and ``DRAIN_MASK``
-cannot be written while a drain is active.
+its error responses, until software sets ``DRAIN_CTRL.STOP``. The conditions
+under which START and STOP are taken are given under DRAIN_CTRL.
 
 Ordering
 --------
@@ -2394,7 +2397,7 @@ which ``make synth`` reports. All run at full size.
    * - filter entry
      - 50 bits
      - Entry width at full size, 43 data bits and 7 check bits, checked by
-       ``sf_unit``.
+       ``make test-sf``.
    * - flip-flops
      - under 30,000
      - Flip-flops outside the RAM macros at full size, reported by
