@@ -161,9 +161,8 @@ Such a source waits if it will have room in the next cycle (a free I/O entry,
 or a pool entry for a drain request), and the waiting sources take turns
 round robin after the source taken last. The mesh has the turn in every cycle
 in which no source waits, so a mesh request at an idle buffer is taken in the
-cycle it arrives, as before. An I/O or drain request that arrives at an idle
-buffer is taken one cycle later than with the combinational readies it
-replaces. A source that stays valid with room waits at most two cycles. The
+cycle it arrives. An I/O or drain request that arrives at an idle buffer waits
+for the turn and is taken in the next cycle. A source that stays valid with room waits at most two cycles. The
 readies rise one cycle after ``init_done``.
 
 A chain head that is not blocked enters the dispatch queue, a FIFO. The head
@@ -194,8 +193,8 @@ The read address is chosen as follows.
 A request cannot be read in the cycle in which it is written, so a request
 that reaches an empty queue behind a stalled head is kept in the forward
 register (line, payload and a select bit) and popped from there. The queue
-pops whenever it holds an entry and the head is free, exactly as before the
-read-ahead, so no case costs a cycle.
+pops whenever it holds an entry and the head is free, so the read-ahead adds
+no cycle in any case.
 
 .. list-table::
    :header-rows: 1
@@ -227,8 +226,7 @@ empty, filled and draining (``dispatch_b2b``), and the last row for every
 combination of the three sources (``sources``).
 At the top level, the 63 hand-overs of ``tgt_fairness`` give a longest wait of
 3,019 cycles and the chain released by a recall in ``tgt_fairness_recall`` one
-of 3,083 cycles (``make test-top``), the same figures as with the head
-register loaded from the RAM output.
+of 3,084 cycles (``make test-top`` in the ``.ci/run`` of commit 978a1d5).
 
 A free tracker takes the head, one per cycle, and the head register drives
 the filter lookup of that request in the same cycle. The tracker's free
@@ -448,7 +446,7 @@ has no replay source of its own.
 At full size a lookup meets the F4 write of its bank only when an access that
 read the same bank four cycles earlier writes its row. With lookups back to
 back on random sets this is one lookup in 16 at most, and each costs one cycle
-of the port, as the refusal did before. At layout size there is one bank and
+of the port. At layout size there is one bank and
 every F4 write takes the F0 slot. A stream of lookups that all write (hits and
 allocations) then reads four lookups, loses four cycles to their writes and
 reads the next four, 0.5 lookups per cycle, which is the rate without the
@@ -1129,8 +1127,8 @@ cycle it is offered, and the hold is used only when F4 writes the bank, which
 cannot happen on an unloaded path. A lookup that meets a forced slot in cycle
 2 would take 8 cycles, but a force needs 16 cycles with a due background read
 and a lookup in every one of them, so it does not occur on an unloaded path.
-The copies are loaded in the cycle in which the single register was loaded
-before. The cycle that the registered F2 decision adds is taken back after the
+Every register copy is loaded in the same cycle as the register it copies, so
+the copies add no cycle. The cycle that the registered F2 decision adds is taken back after the
 tracker. A read taken into an empty memory-port queue is checked against the
 pending writes in the cycle it is taken and goes straight into the AR
 register, and the snoop generator's output register drives the snoop channel
