@@ -530,6 +530,18 @@ F4 writes keeps the slot reserved for one more cycle and leaves the slot of
 that cycle to the held lookup. Scrub and walk reads alternate when both are
 due.
 
+A background read runs through F1 to F4 like a lookup and takes the same
+bypasses, but its hit vector is cleared as it enters F2, so it never hits,
+allocates or touches the tree. It writes its row at F4 only when the row had an
+ECC error, and that row is built at F3 from the newest row of the set like any
+other write. A double-bit error that it finds makes the entry Invalid as at a
+lookup, and the hold table is left alone, so a tracker that holds the way keeps
+it busy until its release. The walk takes its result from the F2 row, which has
+no bypass from F3, so a walk read can miss the change of an access of its set
+that read one or two cycles before it. No lookup adds a masked agent while the
+walk runs, so such a row can only name a masked agent that has just been
+removed, and the drain request for it has no effect.
+
 The drain walk reads a set from a start way and reports at F2 the first way at
 or after it whose entry names a masked agent. Its tag goes to a hit register
 toward bz_drain, and the walk carries on from the next way of the same set.
@@ -550,10 +562,15 @@ allocation terms an entry needs from the dispatch head (lookup pending or in
 flight, error response, reservation) are decoded once per tracker group.
 The line address is written at allocation into 64-entry 1R1W register files,
 one for each port that sends it, and the snoop targets decided at F2 go into
-another. No 96-to-1 line select is left in the tracker.
+another, so the tracker has no 96-to-1 line select.
 
-Every output of the tracker leaves a register, except the lookup port in the
-cycle of a dispatch (see Unit outputs). Each port (lookup, data-buffer line,
+Every output of the tracker leaves a register except the lookup port in the
+cycle of a dispatch. In that cycle the request buffer's head register
+(``dispatch_valid``, ``dispatch_slice_addr``, ``dispatch_payload``) reaches
+``lookup_valid``, ``lookup_slice_addr``, ``lookup_kind``, ``lookup_agent`` and
+``lookup_req_op`` through a 2-to-1 select with no flip-flop, because the head
+looks up in the cycle of its dispatch and a register there would cost a cycle
+that the 7-cycle latency limit does not have (see Unit outputs). Each port (lookup, data-buffer line,
 memory read, memory write, snoop job, response, data read-out) has an output
 register loaded by its own 64-way round-robin arbiter whenever the register is
 empty or being taken. A port that carries the line address reads its register
