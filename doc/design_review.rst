@@ -130,10 +130,10 @@ run and with what result.
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on commit e8442d2 meets the clock with a worst setup slack of +172 ps
-       at the slow corner, after the lookup ready became a register and the
-       F2 decision, F3 read-out and dispatch head got one copy per tracker
-       group (Architecture, Clock).
+       on commit aae0cca meets the clock with a worst setup slack of +106 ps
+       at the slow corner, with the lookup ready a register and one copy of
+       the F2 decision, F3 read-out and dispatch head per tracker group
+       (Architecture, Clock).
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
        allowed at 0.45 lines per cycle, less than the queueing on the R and
@@ -143,7 +143,8 @@ run and with what result.
        cycle of the completion ack, dispatch payload read ahead.
      - tgt_throughput, tgt_throughput_jitter
      - tgt_throughput passes with 0.468 lines per cycle (limit 0.45) and
-       tgt_throughput_jitter reports 0.452. The R pass-through was later
+       tgt_throughput_jitter reports 0.453 (make test-top in the .ci/run of
+       commit 978a1d5). The R pass-through was later
        replaced by a two-entry skid buffer with a registered RREADY, which
        costs one cycle per fill and still meets the target.
    * - DR-11
@@ -153,8 +154,8 @@ run and with what result.
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit
-     - make synth counts 27,335 flip-flops outside macros at full size with
-       every unit in (limit 30,000), with queues, per-ID contexts, line
+     - make synth counts 29,546 flip-flops outside macros at full size on
+       commit aae0cca with every unit in (limit 30,000), with queues, per-ID contexts, line
        addresses and byte masks of pool lines in register-file macros.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
