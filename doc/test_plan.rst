@@ -151,8 +151,10 @@ same edge. The order in which Verilator runs them changes only how strict a
 check is, not the stimulus. Stops of ``atomic_rand`` and
 ``dr07_drain_masked_traffic`` on ``a_held_once`` and of
 ``io_reset_mid_traffic`` in the model were seen only in coverage builds, before
-every process drew from its own random stream. They are taken to be runs of
-other stimulus on older RTL, which was not rerun.
+every process drew from its own random stream, and their cause was not traced.
+In the coverage build of the ``.ci/run`` of commit 978a1d5 (``make coverage``),
+with every bound checker on, all three pass on their seeds of
+``dv/tests/top.list``.
 
 The six target and stream tests (``tgt_throughput``,
 ``tgt_throughput_scrub``, ``tgt_fairness``, ``tgt_fairness_recall``,
