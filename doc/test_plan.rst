@@ -1360,7 +1360,16 @@ conditions it states, and print the measured value beside the limit.
      - under 30,000 flip-flops outside macros and 50-bit filter entries, with
        the timing of the filter stages
      - not applicable
-     - planned
+     - run outside ``make test``
+
+``make synth`` on commit aae0cca counts 29,546 flip-flops outside the macros
+(limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
+setup slack of +106 ps. Its fast corner shows -2 ps of hold slack (total
+-885 ps) before clock-tree synthesis, which the full size has not been run
+through. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
+bits and 7 check bits at full size), and ``make test-sf`` checks the stored
+check bits of every entry against an independent encoder. No test compares the
+width itself with the limit of 50 bits.
 
 Layout size
 -----------
