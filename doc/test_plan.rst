@@ -1521,7 +1521,7 @@ not implemented, so whether those cases occur in a run is not counted.
 Results
 ~~~~~~~
 
-``make coverage`` in the ``.ci/run`` of commit 5ef1421 gives the figures
+``make coverage`` in the ``.ci/run`` of commit 978a1d5 gives the figures
 below.
 
 .. list-table::
@@ -1534,18 +1534,19 @@ below.
      - make target
    * - RTL lines, unit and top-level runs merged
      - 90%
-     - 99.7% (1,548 of 1,552)
+     - 99.8% (1,572 of 1,575)
      - ``make coverage``
    * - RTL branches, unit and top-level runs merged
      - 90%
-     - 99.6% (2,266 of 2,275)
+     - 99.7% (2,419 of 2,427)
      - ``make coverage``
    * - cover points of ``dv/tb/bz_tb_cover.sv`` hit
      - every point
      - 99 of 99
      - ``make coverage``
 
-Every RTL file reaches 100% of its lines and branches except those below.
+Every RTL file reaches 100% of its lines and branches in that run except those
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1555,40 +1556,34 @@ Every RTL file reaches 100% of its lines and branches except those below.
      - lines
      - branches
      - not reached
+   * - ``bz_atomic.v``
+     - 69/70
+     - 165/166
+     - the ``default`` arm of the state case (line 278) and the ``else`` arm
+       of line 260, a cycle in the data state without read data
+   * - ``bz_sf_walk.v``
+     - 44/46
+     - 60/60
+     - the last ``else`` of the expected-way update (lines 201 and 202), a
+       found entry while the hit register is full
+   * - ``bz_trk_at_ports.v``
+     - 25/25
+     - 18/20
+     - the ``else`` arms of lines 137 and 202
+   * - ``bz_trk_entry.v``
+     - 90/90
+     - 180/183
+     - the ``else`` arm of line 308 and the points of lines 310 and 311, a
+       removal lookup sent back
+   * - ``bz_trk_mem.v``
+     - 18/18
+     - 22/23
+     - one arm of the ``?:`` on line 123
    * - ``bz_trk_popcount.v``
      - 8/8
      - 2/3
      - the ``else`` arm of the bound check on line 21, which no shipped size
        reaches because the tracker count is a multiple of 8
-   * - ``bz_tracker.v``
-     - 84/84
-     - 102/103
-     - the decrement arm of the ``?:`` on line 534
-   * - ``bz_sf_walk.v``
-     - 44/46
-     - 60/60
-     - the last ``else`` of the expected-way update (lines 199 and 200)
-   * - ``bz_trk_at_ports.v``
-     - 25/25
-     - 18/20
-     - the ``else`` arms of lines 137 and 202
-   * - ``bz_trk_mem.v``
-     - 18/18
-     - 22/23
-     - a ``?:`` arm of line 123
-   * - ``bz_trk_entry.v``
-     - 87/87
-     - 159/162
-     - the ``else`` arm of line 310 (a removal lookup sent back) and two
-       other branch points
-   * - ``bz_atomic.v``
-     - 69/70
-     - 165/166
-     - the ``default`` state (line 278), the ``else`` arm of line 260
-   * - ``bz_recall.v``
-     - 70/71
-     - 105/105
-     - a victim with no snoop to send (line 260)
 
 Mutants
 -------
