@@ -1638,6 +1638,13 @@ build (4 by default), and ``MUTANT_IDS`` restricts a run to the listed rows.
 Each row works in a copy of the tree under ``build/mutants``, and only its
 logs are kept once it is judged.
 
+No row lies in the memory port, the I/O port or the atomic unit, so ``mp``
+and ``io`` in ``dv/mutants_enabled.txt`` select no row, and no mutant
+judges the tests of these units. The draws found lines there only for M20 in
+the memory port and M39 in the I/O port, which left when their lines were
+rewritten. The later draws fell on lines of other units, and a row is never
+drawn again for a unit.
+
 Two rows are waived in ``dv/mutants_waived.txt``. M33 sets bit 16 of the
 sharer field, which is spare in both the pointer and the coarse form and which
 no unit reads. M17 presets three history bits of the recall-done wake in
@@ -1667,3 +1674,140 @@ cycle. The earlier tests read that counter only as a lower bound
 (``dr17_idle_credit_return``) or to size the walk bound (``drain_stream``), so
 ``drain_request_count`` was written for it. M35 was not run against the
 earlier tests, which were read instead.
+
+``make mutants`` in the ``.ci/run`` of commit 978a1d5 kills 26 rows, proves 2
+equivalent and leaves 2 waived, with no survivor and no error. The line is the
+one the row was applied to in that tree, and a test without a make target is a
+top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 20 36
+
+   * - row
+     - applied at
+     - result
+     - killed by or judged by
+   * - M01
+     - ``bz_mesh_ingress.v:66``
+     - killed
+     - ``rs_flows``
+   * - M02
+     - ``bz_sf_decide.v:61``
+     - killed
+     - ``test-sf`` (``pointer_coarse``)
+   * - M05
+     - ``bz_snoop_gen.v:187``
+     - killed
+     - ``rs_flows`` at layout size
+   * - M06
+     - ``bz_ctrl_counter.v:56``
+     - killed
+     - ``test-ctrl`` (``reset_values``)
+   * - M09
+     - ``bz_ctrl.v:397``
+     - killed
+     - ``test-ctrl`` (``access_rw``)
+   * - M10
+     - ``bz_rb_dispatch.v:87``
+     - killed
+     - ``test-rb`` (``first_access``)
+   * - M11
+     - ``bz_sf_ecc_enc.v:20``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M12
+     - ``bz_snoop_gen.v:189``
+     - proved equivalent
+     - eqy
+   * - M13
+     - ``bz_sf_pipe.v:348``
+     - killed
+     - ``test-sf`` (``drain_copy_error``)
+   * - M14
+     - ``bz_rb_credit.v:182``
+     - killed
+     - ``test-rb`` (``credit_shared``)
+   * - M16
+     - ``bz_sf_alloc.v:60``
+     - killed
+     - ``test-sf`` (``wait_way_all_busy``)
+   * - M17
+     - ``bz_tracker.v:652``
+     - waived
+     - survived ``dr08_reset_mid_traffic`` and ``dr08_reset_first_cycle``
+   * - M18
+     - ``bz_sf_hold.v:57``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M24
+     - ``bz_ctrl.v:486``
+     - killed
+     - ``test-ctrl`` (``perr_log``)
+   * - M26
+     - ``bz_data_buf.v:493``
+     - killed
+     - ``wb_evict_flows``
+   * - M27
+     - ``bz_fifo.v:85``
+     - killed
+     - ``rand_small``
+   * - M31
+     - ``bz_sf_pipe.v:665``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M32
+     - ``bz_ctrl.v:447``
+     - killed
+     - ``test-ctrl`` (``reset_values``)
+   * - M33
+     - ``bz_sf_decide.v:199``
+     - waived
+     - survived ``test-sf``
+   * - M34
+     - ``bz_rb_dispatch.v:82``
+     - killed
+     - ``test-rb`` (``first_access``)
+   * - M35
+     - ``bz_drain.v:69``
+     - killed
+     - ``drain_request_count``
+   * - M37
+     - ``bz_trk_entry.v:290``
+     - killed
+     - ``rs_flows``
+   * - M38
+     - ``bz_mesh_egress.v:143``
+     - killed
+     - ``rs_flows``
+   * - M40
+     - ``bz_trk_entry.v:387``
+     - killed
+     - ``dr13_wbb_surrender``
+   * - M41
+     - ``bz_mesh_egress.v:131``
+     - killed
+     - ``wb_evict_flows``
+   * - M42
+     - ``bz_sf_hold.v:56``
+     - killed
+     - ``test-sf`` (``hit_miss_alloc``)
+   * - M43
+     - ``bz_recall.v:393``
+     - killed
+     - ``dr01_victim_in_flight``
+   * - M44
+     - ``bz_sf_ecc_fix.v:24``
+     - killed
+     - ``test-sf`` (``ecc_single``)
+   * - M45
+     - ``bz_db_grant.v:27``
+     - killed
+     - ``test-db`` (``release_waits``)
+   * - M46
+     - ``bz_ram_1r1w.v:57``
+     - proved equivalent
+     - eqy
+
+The whole ``.ci/run`` of that commit took 2,114 s with ``JOBS`` at 8
+(``make ci``).
