@@ -1003,12 +1003,11 @@ in which it starts. It never hits, allocates or changes the pseudo-LRU tree. A
 background read that finds an error logs it and writes back the newest row of
 its set with the error corrected, so it never undoes the change of an access
 that started before it, and every access that starts after it finds the
-corrected row. A walk
-read finds the entries as left by the accesses of its set that started at least
-three cycles before it, and can miss the change of one that started one or two
-cycles before it. From the start of the walk no lookup can add a masked agent
-to an entry, so a change that is missed can only have removed one, and the
-drain request that follows from it has no effect.
+corrected row. A walk read finds the entries as left by the accesses of its set
+that started at least three cycles before it, and can miss the change of one
+that started one or two cycles before it. From the start of the walk no lookup
+can add a masked agent to an entry, so a change that is missed can only have
+removed one, and the drain request that follows from it has no effect.
 
 Transactions
 ------------
@@ -2151,10 +2150,9 @@ INT_STATUS (0x040) and INT_MASK (0x044)
 
 A status bit sets on its event whatever the mask and clears when 1 is written
 to it. An event in the cycle of the clearing write leaves the bit set. A mask
-bit of 1 keeps its status bit from raising ``irq``. ``irq`` is
-high while any status bit with a zero mask bit is set, from the cycle after the
-status bit sets. INT_MASK resets to 0x00000001, so only corrected errors are
-masked.
+bit of 1 keeps its status bit from raising ``irq``. ``irq`` is high while any
+status bit with a zero mask bit is set, from the cycle after the status bit
+sets. INT_MASK resets to 0x00000001, so only corrected errors are masked.
 
 .. list-table::
    :header-rows: 1
