@@ -162,8 +162,8 @@ or a pool entry for a drain request), and the waiting sources take turns
 round robin after the source taken last. The mesh has the turn in every cycle
 in which no source waits, so a mesh request at an idle buffer is taken in the
 cycle it arrives. An I/O or drain request that arrives at an idle buffer waits
-for the turn and is taken in the next cycle. A source that stays valid with room waits at most two cycles. The
-readies rise one cycle after ``init_done``.
+for the turn and is taken in the next cycle. A source that stays valid with
+room waits at most two cycles. The readies rise one cycle after ``init_done``.
 
 A chain head that is not blocked enters the dispatch queue, a FIFO. The head
 register is loaded from the queue front or, when the queue is empty and the
@@ -570,15 +570,15 @@ cycle of a dispatch. In that cycle the request buffer's head register
 ``lookup_valid``, ``lookup_slice_addr``, ``lookup_kind``, ``lookup_agent`` and
 ``lookup_req_op`` through a 2-to-1 select with no flip-flop, because the head
 looks up in the cycle of its dispatch and a register there would cost a cycle
-that the 7-cycle latency limit does not have (see Unit outputs). Each port (lookup, data-buffer line,
-memory read, memory write, snoop job, response, data read-out) has an output
-register loaded by its own 64-way round-robin arbiter whenever the register is
-empty or being taken. A port that carries the line address reads its register
-file with the arbiter's choice and shows the RAM output in the next cycle,
-keeping a copy while the receiver stalls. The lookup arbiter loads its
-register only in a cycle in which ``lookup_ready`` is high, so the arbiter,
-the lookup register and the grant to the entries depend on no signal of the
-filter other than that register.
+that the 7-cycle latency limit does not have (see Unit outputs). Each port
+(lookup, data-buffer line, memory read, memory write, snoop job, response, data
+read-out) has an output register loaded by its own 64-way round-robin arbiter
+whenever the register is empty or being taken. A port that carries the line
+address reads its register file with the arbiter's choice and shows the RAM
+output in the next cycle, keeping a copy while the receiver stalls. The lookup
+arbiter loads its register only in a cycle in which ``lookup_ready`` is high,
+so the arbiter, the lookup register and the grant to the entries depend on no
+signal of the filter other than that register.
 
 The 64 trackers form eight groups of eight (two groups at layout size). Every
 term that the F3 result, the allocation or the lookup blocks send to the
@@ -1138,23 +1138,23 @@ Latency
      - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
 
 The unloaded path takes the full 7-cycle limit (``make test-top``,
-``tgt_latency``: 7 cycles to AR valid and 7 cycles to the forwarded snoop).
-The registered ready adds no cycle, because the filter takes the lookup in the
+``tgt_latency``: 7 cycles to AR valid and 7 cycles to the forwarded snoop). The
+registered ready adds no cycle, because the filter takes the lookup in the
 cycle it is offered, and the hold is used only when F4 writes the bank, which
-cannot happen on an unloaded path. A lookup that meets a forced slot in cycle
-2 would take 8 cycles, but a force needs 16 cycles with a due background read
-and a lookup in every one of them, so it does not occur on an unloaded path.
-Every register copy is loaded in the same cycle as the register it copies, so
-the copies add no cycle. The cycle that the registered F2 decision adds is taken back after the
-tracker. A read taken into an empty memory-port queue is checked against the
-pending writes in the cycle it is taken and goes straight into the AR
-register, and the snoop generator's output register drives the snoop channel
-itself, so no egress register follows it. A ReadShared forwarded from its
-owner meets the limit only because its data-buffer line is reserved at F2:
-the tracker loads the request into its data-buffer output register
+cannot happen on an unloaded path. A lookup that meets a forced slot in cycle 2
+would take 8 cycles, but a force needs 16 cycles with a due background read and
+a lookup in every one of them, so it does not occur on an unloaded path. Every
+register copy is loaded in the same cycle as the register it copies, so the
+copies add no cycle. The cycle that the registered F2 decision adds is taken
+back after the tracker. A read taken into an empty memory-port queue is checked
+against the pending writes in the cycle it is taken and goes straight into the
+AR register, and the snoop generator's output register drives the snoop channel
+itself, so no egress register follows it. A ReadShared forwarded from its owner
+meets the limit only because its data-buffer line is reserved at F2: the
+tracker loads the request into its data-buffer output register
 (``take_db_line_valid``) in cycle 4, the data buffer answers in cycle 5, and
-the snoop job leaves F3 in that cycle with the line.
-F1 holds the macro clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
+the snoop job leaves F3 in that cycle with the line. F1 holds the macro
+clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
 (about 0.45 ns). SECDED correction (about 1.1 ns) is off this path, because F2
 acts only on a row whose syndromes are all zero.
 

@@ -144,9 +144,9 @@ run and with what result.
      - tgt_throughput, tgt_throughput_jitter
      - tgt_throughput passes with 0.468 lines per cycle (limit 0.45) and
        tgt_throughput_jitter reports 0.453 (make test-top in the .ci/run of
-       commit 978a1d5). The R pass-through was later
-       replaced by a two-entry skid buffer with a registered RREADY, which
-       costs one cycle per fill and still meets the target.
+       commit 978a1d5). The R pass-through was later replaced by a
+       two-entry skid buffer with a registered RREADY, which costs one cycle
+       per fill and still meets the target.
    * - DR-11
      - A pending-write table for 72 writers and the byte-valid masks overran
        their shares of the flip-flop budget.
@@ -155,8 +155,9 @@ run and with what result.
        restated.
      - make synth flip-flop count by unit
      - make synth counts 29,546 flip-flops outside macros at full size on
-       commit aae0cca with every unit in (limit 30,000), with queues, per-ID contexts, line
-       addresses and byte masks of pool lines in register-file macros.
+       commit aae0cca with every unit in (limit 30,000), with queues, per-ID
+       contexts, line addresses and byte masks of pool lines in register-file
+       macros.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
        enters the request buffer on arrival, each ID holds a line that the
