@@ -2394,8 +2394,9 @@ which ``make synth`` reports. All run at full size.
        to CompData.
    * - filter entry
      - 50 bits
-     - Entry width at full size, 43 data bits and 7 check bits, checked by
-       ``make test-sf``.
+     - Entry width at full size, 43 data bits and 7 check bits.
+       ``make test-sf`` checks the stored check bits of every entry against
+       an independent encoder.
    * - flip-flops
      - under 30,000
      - Flip-flops outside the RAM macros at full size, reported by
