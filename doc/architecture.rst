@@ -1064,13 +1064,14 @@ cycle, shown through the copy that the port keeps while the receiver stalls.
    * - ``inj_done``
      - control block
      - flip-flop
-     - registered one cycle after the write that took the mask. The arm is
-       still high in that cycle, so the registered pulse itself keeps a
-       second entry from taking the mask, and no low cycle of ``inj_valid``
-       is needed between two injections. An arm written in the cycle of
-       ``inj_done`` stays armed, as before. An arm written in the cycle of
-       the write that takes the mask is cleared by ``inj_done`` in the next
-       cycle, where it used to stay armed.
+     - registered one cycle after the entry write that took the mask. The
+       arm is still high in that cycle, so the registered pulse itself keeps
+       a second entry from taking the mask, and no low cycle of ``inj_valid``
+       is needed between two injections. An ECC_INJ write in the cycle of the
+       entry write or in the cycle of ``inj_done`` keeps its own arm, because
+       that ``inj_done`` reports the injection of the earlier arm. The control
+       block registers the ECC_INJ write strobe for one cycle and ignores an
+       ``inj_done`` that arrives with it.
    * - ``lookup_valid``, ``lookup_slice_addr`` and the other lookup fields
      - filter
      - lookup register (line and remove owner from register files), or the
