@@ -51,10 +51,12 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
   WriteBack, Evict, I/O reads, I/O full and partial writes, atomics and drain
   requests, with invalidation ack counting, owner-to-requester forwarding with
   the dirty copy to home, the crossing write-back rules, and a hold on the line
-  until the requester's completion ack. Every tracker output leaves a register.
+  until the requester's completion ack. Every tracker output leaves a register
+  except the lookup port, which passes the dispatch head through to keep the
+  7-cycle latency.
 - Atomics at home (ADD, SMIN, SMAX, UMIN, UMAX, SWAP, CAS on 32 and 64 bits)
-  after a recall of every copy, in a pipelined atomic unit with four operand
-  slots.
+  after a recall of every copy, in an atomic unit with four operand slots that
+  runs one operation at a time.
 - AXI4 slave I/O port with eight write and eight read slots, writes visible in
   AW order per ID, snooping reads returned in AR order per ID, narrow, INCR and
   in-line WRAP bursts, and SLVERR for the bursts the specification rejects.
@@ -198,7 +200,7 @@ Each line gives the item and its reason.
 - No netlist of this tree has run a top-level test. `make gate-top` passed `rs_flows` on the layout-size netlist of an RTL that differs from this tree only in the register in front of the mesh ingress data FIFO and the flip-flop mapping of the atomic unit's 4 x 64 array, and a run on this tree was stopped unfinished for lack of time (`doc/layout.rst`).
 - The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
 - The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is described under Testbench, Limits in `doc/test_plan.rst`, with the test or assertion that covers it where one exists.
-- I/O reads reach only 0.082 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.255, down from 0.286 before the request buffer's readies were registered, because an I/O request is now taken at most every other cycle while the mesh holds the turn, and where a write's time from AW to B goes has not been measured.
+- I/O reads reach only 0.082 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.255, because an I/O request is taken at most every other cycle while the mesh holds the turn, and where a write's time from AW to B goes has not been measured.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer. A tighter bound would lower the I/O read rate in the same proportion, so it was not made.
 - `drain_stream` requires the unmasked agents to keep 60/64 of the 0.45 target during a drain, a threshold of the test's own, because the specification gives no throughput figure for a drain under load.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
@@ -209,10 +211,9 @@ Each line gives the item and its reason.
 - In the filter unit testbench, the reference model takes the force bit, background set and background write flag of the scrub and walk slots from the design, so it checks the hold, the ready and F1 but is not an independent model of the background slots.
 - CI time depends on the load of the machine, because `make ci` runs up to six phases at once with `JOBS` cores each and so loads the machine well past its core count by itself.
 - No test checks that a write-back-buffer answer to a snoop other than SnpFwdShared, SnpFwdOnce and SnpCopy makes no second lookup, and `err_protocol` checks the PERR_LOG HID of causes 5 and 6 only for SnpResp, CompAck and data other than CompData. These checks have not been written.
-- `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, because the specification does not say when SCRUB_STATUS is updated.
+- `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, although SCRUB_STATUS.SET changes in the cycle after the read starts, because the test's limit has not been tightened to that cycle and the spacing of its reads.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
-- An ECC_INJ write that arms an injection in the cycle in which the filter writes the previous mask into an entry is cleared by `inj_done` in the next cycle, because `inj_done` leaves a register. The specification does not say which of the two wins, and no test writes ECC_INJ in that cycle.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model leaves out oldest-first service of waiters and never reaches a wait for a free recall entry at its sizes. It applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3 (`doc/protocol_model.rst`).
