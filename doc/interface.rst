@@ -2052,8 +2052,10 @@ Writing ARM = 1 arms an injection. The mask is then XORed into check bits c0 to
 c6 of the entry that the next lookup hits or allocates, as that entry is
 written. ARM clears when the injection has been made. A lookup that hits or
 allocates no entry, and scrub writes, leave the injection armed. The error is
-detected at the next read of that set. A mask with one bit set makes a
-single-bit error and a mask with two bits set a double-bit error.
+detected by the first read of that set that starts three or more cycles after
+the injecting lookup. A read that starts in the two cycles after it may see the
+row without the error. A mask with one bit set makes a single-bit error and a
+mask with two bits set a double-bit error.
 
 A write with ARM = 1 arms a new injection even when the injection armed before
 it is made in the access phase of that write. The earlier injection uses the
