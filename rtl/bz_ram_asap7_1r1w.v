@@ -24,11 +24,10 @@ module bz_ram_asap7_1r1w #(
   localparam FLOPS = (DEPTH <= 4) && (WIDTH <= MACRO_W);
   localparam TOTAL_W = COLUMNS * MACRO_W;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the flip-flop form takes the write ports directly, and the pad bits of the last column are
-  // never written or read
   wire [TOTAL_W-1:0] wide_wdata;
   wire [TOTAL_W-1:0] wide_wmask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the pad bits of the last column are never written or read
   wire [TOTAL_W-1:0] wide_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
