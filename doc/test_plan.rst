@@ -748,8 +748,8 @@ are not assumed but measured, as the longest such wait seen so far in the
 run, so the assertion checks that no entry outlives the limit that its
 environment's measured waits give.
 
-The proof runs with 2 entries, in 17 seconds in ``make formal``, where the
-accounting proof alone takes 46 seconds at 8. At 8 entries the progress
+The proof runs with 2 entries, in about 20 seconds in ``make formal``, where the
+accounting proof alone takes 46 to 63 seconds at 8. At 8 entries the progress
 induction was still undecided when stopped after 15 minutes. The proof does
 not prove the five bounds. In particular the wait for a
 data-buffer line depends on trackers and other recall entries giving their
