@@ -966,10 +966,30 @@ task automatic test_ecc_inject();
   expect_reg(12'h020, 32'h0, "ECC_COUNT after a clear");
 endtask
 
+// one agent done with its commands while others may still be busy
+task automatic agent_op(int a, cmd_op_e cmd, logic [39:0] la);
+  int quiet;
+  int waited;
+  push(a, cmd, la);
+  quiet  = 0;
+  waited = 0;
+  while (quiet < 50) begin
+    @(posedge clk);
+    waited++;
+    if (agent_idle[a] && cmd_q[a].size() == 0) quiet++;
+    else quiet = 0;
+    if (waited > 20000) begin
+      tb_error($sformatf("agent %0d not idle after 20000 cycles", a));
+      return;
+    end
+  end
+endtask
+
 task automatic test_drain_copy_error();
   logic [39:0] dirty;
   logic [39:0] clean;
   logic [39:0] fresh;
+  logic [39:0] held;
   logic [511:0] value;
   logic [31:0] data;
   errors_expected = 1;
@@ -979,10 +999,19 @@ task automatic test_drain_copy_error();
   dirty = line_of_slice(352);
   clean = line_of_slice(353);
   fresh = line_of_slice(354);
+  held  = line_of_slice(355);
   op(9, CMD_RD_UNIQUE, dirty);
   op(9, CMD_STORE, dirty);
   value = last_value[dirty];
   op(9, CMD_RD_SHARED, clean);
+
+  // The walk starts only once the requests live at START have completed, so a ReadUnique
+  // held on a slow snoop keeps the walk from recalling the lines of agent 9 before its
+  // own WriteBack and Evict, whatever the set count.
+  op(20, CMD_RD_UNIQUE, held);
+  snoop_delay_extra[20] = 3000;
+  push(21, CMD_RD_UNIQUE, held);
+  repeat (40) @(posedge clk);
 
   apb_wr(12'h010, 32'h0000_0004);
   expect_reg(12'h010, 32'h0000_0004, "DRAIN_MASK");
@@ -990,14 +1019,20 @@ task automatic test_drain_copy_error();
   apb_rd(12'h018, data);
   if (!data[0]) tb_error($sformatf("DRAIN_STATUS %h after START", data));
 
-  op(9, CMD_RD_SHARED, fresh);
+  agent_op(9, CMD_RD_SHARED, fresh);
   expect_no_data(9, 1, "ReadShared from a drained agent");
   expect_state(9, fresh, ST_I, "ReadShared from a drained agent");
-  op(9, CMD_WRITEBACK, dirty);
+  agent_op(9, CMD_WRITEBACK, dirty);
   if (!last_result(9).data || last_result(9).err) tb_error("WriteBack from a drained agent not served");
   expect_memory(dirty, value, "WriteBack from a drained agent");
-  op(9, CMD_EVICT, clean);
+  agent_op(9, CMD_EVICT, clean);
   expect_no_data(9, 0, "Evict from a drained agent");
+  apb_rd(12'h018, data);
+  if (data[1] || data[2])
+    tb_error($sformatf("DRAIN_STATUS %h while a request live at START is still running", data));
+  snoop_delay_extra[20] = 0;
+  wait_idle();
+  if (!last_result(21).data || last_result(21).err) tb_error("ReadUnique live at START not served");
   op(4, CMD_RD_SHARED, fresh);
   expect_grant(4, `BZ_GRANT_E, "ReadShared outside the drain after a refused one");
   expect_value(4, mem_line(fresh), "ReadShared outside the drain");

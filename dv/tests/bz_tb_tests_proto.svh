@@ -567,8 +567,11 @@ task automatic test_drain_waits_io_snoop();
   int mark;
   mesh_fixed = 1;
   wait_home_ready();
-  io_line     = line_in_set(32'hf00, 0);
-  atomic_line = line_in_set(32'hf40, 0);
+
+  // The walk reads one set at a time from set 0, so lines in the last sets of either size are
+  // looked up by both requests before the walk can reach them.
+  io_line     = line_in_set(32'hff0, 0);
+  atomic_line = line_in_set(32'hff8, 0);
   pattern     = io_pattern(io_line, 5);
   io_own_modified(9, io_line, value);
   op(10, CMD_RD_SHARED, atomic_line);

@@ -1035,6 +1035,20 @@ always @(posedge clk) begin
                           request_shared[{m_rsp_flit[`BZ_RSP_NODE], m_rsp_flit[`BZ_RSP_TXN]}] : 1'b0);
 end
 
+// REQ_ERR alone, and DRAIN_DONE exactly when DRAIN_STATUS.DONE was set around the read, because
+// a drain running beside the errors can end its walk at any point of them
+task automatic expect_req_err_status(string what);
+  logic [31:0] first;
+  logic [31:0] data;
+  logic [31:0] last;
+  apb_rd(12'h018, first);
+  apb_rd(12'h040, data);
+  apb_rd(12'h018, last);
+  if ((data & ~32'h0000_0040) != 32'h0000_0004 || (first[2] && !data[6]) || (!last[2] && data[6]))
+    tb_error($sformatf("%s: register 040 reads %h, expected 00000004 and DRAIN_DONE as DONE (%h then %h)", what,
+                       data, first, last));
+endtask
+
 // request errors, each on a reserved and a shared credit, with logs and interrupt
 task automatic request_error(int a, int cause, logic [39:0] la, bit atomic, int code, string what);
   logic [31:0] data;
@@ -1072,7 +1086,7 @@ task automatic request_error(int a, int cause, logic [39:0] la, bit atomic, int 
                          credit, data, perr_value(cause, a, 0), cause, a));
     expect_reg(12'h034, la[31:0], {what, ", PERR_ADDR_LO"});
     expect_reg(12'h038, {24'd0, la[39:32]}, {what, ", PERR_ADDR_HI"});
-    expect_reg(12'h040, 32'h0000_0004, {what, ", INT_STATUS"});
+    expect_req_err_status({what, ", INT_STATUS"});
     irq_expect(1, what);
   end
   apb_wr(12'h030, 32'h0);
@@ -1105,8 +1119,9 @@ task automatic test_err_request();
   request_error(13, 1, bad, 0, 7, "opcode 7 to another slice");
   request_error(14, 2, bad, 1, atomic_arg(1, 1, 3), "misaligned atomic to another slice");
 
-  // a drained agent's copy requests
+  // a drained agent's copy requests, with DRAIN_DONE masked so that irq shows REQ_ERR alone
   named = u_refmodel.predicted_named_lines(cluster_agents(16'h0800));
+  apb_wr(12'h044, 32'h0000_0041);
   drain_start(16'h0800);
   request_error(44, 4, line_of_slice(REGS_BASE + 610), 0, 0, "ReadShared from a drained agent");
   request_error(45, 2, bad, 0, 0, "ReadShared from a drained agent to another slice");
@@ -1116,6 +1131,7 @@ task automatic test_err_request();
     drain_wait_done(16'h0800, "drain of cluster 11", took);
   end
   drain_stop("drain of cluster 11");
+  apb_wr(12'h044, 32'h0000_0001);
 
   // each error completed once and changed nothing
   read_count(0, count);
