@@ -528,12 +528,17 @@ task automatic reg_scenario(longint base, bit with_victim);
   push(10, CMD_RD_UNIQUE, line[4]);
   wait_idle();
 
-  // a full set and one more line, which hands a victim to a recall entry
+  // A full set and one more line, which hands a victim to a recall entry. The set is filled
+  // eight lines at a time, so that fewer requests are live than there are trackers at either
+  // size and event 0x0E stays at zero.
   if (with_victim) begin
     int unsigned set;
     set = 32'h600 + 32'((base / 64) % 64);
-    for (int k = 0; k < 16; k++) push(16 + k, CMD_RD_SHARED, line_in_set(set, 32'(base) + k));
-    wait_idle();
+    for (int half = 0; half < 2; half++) begin
+      for (int k = 8 * half; k < 8 * half + 8; k++)
+        push(16 + k, CMD_RD_SHARED, line_in_set(set, 32'(base) + k));
+      wait_idle();
+    end
     op(40, CMD_RD_SHARED, line_in_set(set, 32'(base) + 16));
   end
 endtask
