@@ -16,7 +16,7 @@ TOP_TIMEOUT ?= 900
 TOP_LAYOUT_DIR := $(BUILD)/top_layout
 TOP_LAYOUT_LIST := dv/tests/top_layout.list
 
-.PHONY: test-top test-top-build test-top-layout test-top-layout-build
+.PHONY: test-top test-top-build test-top-layout test-top-layout-build test-top-layout-all
 
 test-top-build: $(TOP_DIR)/obj/Vbz_tb_top
 
@@ -43,3 +43,8 @@ $(TOP_LAYOUT_DIR)/obj/Vbz_tb_top: $(TOP_TB) $(wildcard dv/tb/*.svh dv/tests/*.sv
 
 test-top-layout: test-top-layout-build
 	@scripts/top_tests.sh $(TOP_LAYOUT_DIR)/obj/Vbz_tb_top $(TOP_LAYOUT_LIST) $(TOP_KNOWN) $(TOP_LAYOUT_DIR) $(JOBS) $(TOP_TIMEOUT)
+
+# every test of the full-size list on the layout-size build, outside CI, where the tests of full-size
+# throughput and dr16_wait_cause_change fail as doc/test_plan.rst explains
+test-top-layout-all: test-top-layout-build
+	@scripts/top_tests.sh $(TOP_LAYOUT_DIR)/obj/Vbz_tb_top $(TOP_LIST) $(TOP_KNOWN) $(TOP_LAYOUT_DIR)/all $(JOBS) $(TOP_TIMEOUT)
