@@ -1373,7 +1373,10 @@ and the tests take the tracker count, HID width and set count from
 ``line_in_set`` takes that number modulo the set count, so set 0x510 is set
 0x10 at the layout size. The list catches faults that only the layout size
 shows, such as row M05 of ``dv/mutants.tsv``, which sets bits 6:5 of the
-zero-extended HID of every snoop.
+zero-extended HID of every snoop. The walk of a drain over 256 sets ends 16
+times sooner than at the full size, so a test that must act before the walk
+reaches a line either holds the walk back with a request that is live at START
+or places the line in the last sets.
 
 .. list-table::
    :header-rows: 1
@@ -1405,10 +1408,59 @@ zero-extended HID of every snoop.
    * - ``ctrl_regs``
      - CONFIG with SET_BITS 8, TRK_BITS 4 and LAYOUT 1
      - in the suite
+   * - ``reg_counters``
+     - event counters with 16 trackers, including cycles with every tracker
+       busy under the throughput stream
+     - in the suite
+   * - ``err_request``, ``err_mem``, ``err_protocol``
+     - PERR_LOG causes and HIDs, with a drain whose walk can end during the
+       requests of the drained agent
+     - in the suite
+   * - ``ecc_inject``, ``err_ecc``
+     - single and double errors and every check bit of the 54-bit entry
+     - in the suite
+   * - ``drain_one_cluster``, ``drain_copy_error``, ``drain_under_recall``,
+       ``drain_waits_io_snoop``, ``dr07_drain_masked_traffic``
+     - drain walk over 256 sets, with DONE waiting for recall entries, I/O
+       writes and atomics, and masked agents issuing during the walk
+     - in the suite
+   * - ``scrub``, ``scrub_enable_in_init``
+     - scrub passes over 256 sets within the bounds that the set count gives
+     - in the suite
+   * - ``b2b_tracker_reuse``, ``atomic_all_agents``, ``tgt_fairness_recall``
+     - all 16 trackers busy while requests wait for dispatch, and requests of
+       64 agents on one line, also while it is recalled
+     - in the suite
+   * - ``dr04_recall_entries_busy``, ``dr18_can_allocate``
+     - eight recall entries with HIDs 16 to 23 busy at once, and a miss with
+       one candidate way in a full set
+     - in the suite
+   * - ``dr08_reset_mid_traffic``, ``reset_pulse_mid_traffic``
+     - reset with the 16 trackers in use
+     - in the suite
 
-The throughput tests (``tgt_throughput``, ``tgt_throughput_scrub``,
-``drain_stream`` and ``scrub_stream``) are left out, because their 0.45 lines
-per cycle needs the 64 trackers of the full size.
+``make test-top-layout-all`` runs every test of ``dv/tests/top.list`` on the
+layout-size build, where every test passes except ``tgt_throughput``,
+``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream`` and
+``dr16_wait_cause_change``.
+``tgt_throughput`` is left out because the requirements set its 0.45 lines
+per cycle for the full size with 64 trackers, and 16 trackers deliver 0.117.
+``tgt_throughput_scrub`` is left out for the same target, which it misses at
+0.117 lines per cycle with the scrub running.
+``drain_stream`` is left out for the same target (0.115 lines per cycle for
+the unmasked agents), and its back-door check of the filter also fails there,
+because the stream overfills some of the 256 sets and the reference model
+keeps the four victims whose recall entries are never reused (Testbench,
+Limits).
+``scrub_stream`` is left out for the same target, although its scrub pass
+stays within its bound and corrects the injected error at the layout size.
+``tgt_throughput_jitter`` passes but is left out, because it only reports a
+throughput figure of the full size over the traffic of ``tgt_throughput``.
+``dr16_wait_cause_change`` is left out, because a lookup waits for a filter
+way only while the 16 ways of its set are held by 16 other transactions, each
+with its own tracker, so with 16 trackers no tracker is left to wait and event
+0x19 stays at zero. The other tests of ``dv/tests/top.list`` pass at the
+layout size and are left out of the list for its run time.
 
 Coverage
 --------
