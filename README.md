@@ -115,17 +115,18 @@ build compiles only the files that its change touches.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 12 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason |
-| `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
+| `make lint` | Verilator `-Wall` and slang on the full and the layout build, and on both sizes of the ASAP7 build that `make synth` and `make pnr` read (the ASAP7 RAM wrappers with port stubs of the macros, `syn/asap7_macro_stubs.v`) |
+| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 32 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
+| `make test-top-layout-all` | every test of `dv/tests/top.list` on the layout-size build (outside CI) |
+| `make elab` | Yosys elaboration of both sizes, each also as the ASAP7 build with the macros as black boxes, with no latch, loop, undriven or multiply driven net |
+| `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90%, and a top-level test that fails in the coverage build fails the target unless it is a known issue |
 | `make formal` | SymbiYosys proofs of request-buffer order, wake-up and dispatch bound, recall-entry accounting, filter entry ownership and coverage, the tracker entry's acknowledgement count, completion and line release, memory-port write accounting, read order, late accept report and W channel, data-buffer line accounting, I/O response order and the R beats of a burst, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof (`doc/test_plan.rst`) |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
 | `make synth-layout` | the same synthesis and counts at the layout size (outside CI) |
 | `make pnr` | layout-size flow unit by unit to routed units, each checked for unrouted nets, router violations and slack at both corners (outside CI, `doc/layout.rst`) |
-| `make gate` | layout-size netlist from X in Icarus, every control output known after reset (outside CI) |
+| `make gate` | layout-size netlist from X in Icarus, every control output known after reset, and an `ERROR` or `FATAL` line fails it (outside CI) |
 | `make gate-top` | layout-size netlist of `make synth-layout`, cells replaced by their liberty functions, in the layout-size top-level testbench running `rs_flows` (outside CI) |
 
 ## Measured results
@@ -207,7 +208,8 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start.
 - The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided. That one tracker at a time holds a line is proved only in two parts (request-buffer order and the tracker entry's line release) and asserted whole in simulation. Progress is proved only for the request buffer, as a dispatch bound counted in cycles with `dispatch_ready`, so the wait from acceptance to completion is measured only by `tgt_fairness` and `tgt_fairness_recall`, and the recall-entry proof does not show that an entry finishes. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
 - Cover points exist only for the top-level rows whose cases the ports and the reference model can show, because the other rows need state inside the slice. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
-- The layout-size list holds 12 tests. In one run of the whole full-size list at the layout size, nine other tests failed on full-size assumptions of their own (the 0.45 throughput tests, the every-tracker-busy count of `reg_counters`, the walk timing of three drain tests, and the scenario of `dr16_wait_cause_change`, which is not reached at 16 trackers). These have not been analysed further.
+- At the layout size (`make test-top-layout-all`), `tgt_throughput`, `tgt_throughput_scrub`, `drain_stream` and `scrub_stream` reach 0.117 lines per cycle with 16 trackers against 0.45, a target of the full size, and `dr16_wait_cause_change` cannot make a lookup wait for a filter way, because at 16 trackers every way of a full set is held by a tracker. They stay out of the layout-size list. `drain_stream` also fails there because the reference model keeps victims whose recall entries are never reused (`doc/test_plan.rst`, Layout size).
+- A top-level test listed in `dv/tests/known_issues.txt` that fails on a new assertion is reported as XFAIL, with the first `%Error` line in its status.
 - In the filter unit testbench, the reference model takes the force bit, background set and background write flag of the scrub and walk slots from the design, so it checks the hold, the ready and F1 but is not an independent model of the background slots.
 - CI time depends on the load of the machine, because `make ci` runs up to six phases at once with `JOBS` cores each and so loads the machine well past its core count by itself.
 - No test checks that a write-back-buffer answer to a snoop other than SnpFwdShared, SnpFwdOnce and SnpCopy makes no second lookup, and `err_protocol` checks the PERR_LOG HID of causes 5 and 6 only for SnpResp, CompAck and data other than CompData. These checks have not been written.
