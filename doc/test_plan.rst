@@ -937,6 +937,20 @@ Corner cases
        the I/O port.
      - snoop type x wbb
      - in the suite
+   * - ``wbb_every_snoop``
+     - every snoop type that the home sends meeting the owner's WriteBack
+       held in the mesh: SnpFwdShared, SnpFwdOnce, SnpFwdUnique, SnpCopy of
+       an I/O read, SnpInv of I/O full and partial writes and SnpRecall of an
+       atomic, a drain request and a victim recall. Each case checks the
+       answer with wbb = 1, the requester's data or I/O response, memory, the
+       WriteBack's Comp without data and the exact counts of events 0x0D,
+       0x0F, 0x10, 0x14 and 0x20. Only the answers to SnpFwdShared,
+       SnpFwdOnce and SnpCopy may add a second lookup. A later request then
+       shows the entry left: SnpInv to the requester alone after SnpFwdShared,
+       SnpFwdShared to the requester after SnpFwdUnique and no snoop after
+       the others.
+     - snoop type x wbb, second lookup or none
+     - in the suite
    * - ``wb_on_coarse``
      - a WriteBack held in the mesh after its buffer answered a forward,
        reaching the home once two more ReadShared have made the line
@@ -1259,6 +1273,15 @@ Errors
        Strays for the HID of a finished I/O write are sent one at a time.
      - every cause
      - in the suite
+   * - ``err_protocol_hid``
+     - every response opcode that is dropped (SnpResp and CompAck for a HID
+       that waits for none, Comp, SendData, Credit and the reserved opcodes 3
+       and 7) and every data opcode, each with HIDs 0, 5, the last tracker, a
+       recall entry, 100 and 127 from several agents. PERR_LOG must read
+       exactly cause 5 or 6 with the node and the 7-bit hid of the flit, and
+       the address registers zero. Every drop is counted by event 0x1D.
+     - every opcode x HID range
+     - in the suite
    * - ``err_io``
      - FIXED bursts, beats wider than 32 bytes, line-crossing bursts, WRAP
        bursts of an illegal length, alignment or region size, and wrong-slice
@@ -1288,6 +1311,18 @@ Errors
      - every check bit injected, fatal interrupt and traffic after a double
        error, and an injection left armed by a lookup that allocates nothing
      - every check bit, double error
+     - in the suite
+   * - ``ecc_inj_rearm``
+     - ECC_INJ armed with a single-bit mask ahead of a stream of 12
+       allocating lookups 3 cycles apart, and written again with ARM = 1 and
+       a double-bit mask at 40 offsets, one cycle apart, that span the cycle
+       of the first injection. ECC_INJ is read until ARM clears, and each
+       entry is then read again by its holder's Evict. ECC_COUNT and
+       ECC_LAST must show one injection for every arm: the second write
+       either replaces the mask before the first injection or, from the
+       cycle of the first injection on, injects into a later entry of the
+       stream.
+     - second write before, in and after the cycle of the first injection
      - in the suite
 
 Targets

@@ -1041,6 +1041,7 @@ end
 `include "bz_tb_tests_mutant.svh"
 `include "bz_tb_tests_plan3.svh"
 `include "bz_tb_tests_wrap.svh"
+`include "bz_tb_tests_checks.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1082,6 +1083,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_mutant)
 `BZ_TEST_GROUP(run_test_plan3)
 `BZ_TEST_GROUP(run_test_wrap)
+`BZ_TEST_GROUP(run_test_checks)
 
 task automatic run_test(string name);
   bit found;
