@@ -1323,7 +1323,7 @@ Errors
        cycle of the first injection on, injects into a later entry of the
        stream.
      - second write before, in and after the cycle of the first injection
-     - in the suite
+     - known issue
 
 Targets
 -------
@@ -1439,6 +1439,13 @@ zero-extended HID of every snoop.
      - in the suite
    * - ``ctrl_regs``
      - CONFIG with SET_BITS 8, TRK_BITS 4 and LAYOUT 1
+     - in the suite
+   * - ``wbb_every_snoop``
+     - every snoop type answered from a write-back buffer with 16 trackers
+       and a drain walk of 256 sets
+     - in the suite
+   * - ``err_protocol_hid``
+     - the 7-bit hid of a dropped flit logged whole where HIDs have 5 bits
      - in the suite
 
 The throughput tests (``tgt_throughput``, ``tgt_throughput_scrub``,

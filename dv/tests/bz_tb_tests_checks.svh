@@ -66,8 +66,8 @@ function automatic void wbb_expect_snoop(logic [39:0] la, logic [2:0] snoop_op, 
     if (proto_snoops[i].la != la) continue;
     found++;
     if (proto_snoops[i].op != int'(snoop_op) || proto_snoops[i].target != owner)
-      tb_error($sformatf("%s: snoop opcode %0d to agent %0d, expected opcode %0d to agent %0d", what, proto_snoops[i].op,
-                         proto_snoops[i].target, snoop_op, owner));
+      tb_error($sformatf("%s: snoop opcode %0d to agent %0d, expected opcode %0d to agent %0d", what,
+                         proto_snoops[i].op, proto_snoops[i].target, snoop_op, owner));
     else if (proto_snoops[i].answered < 0) tb_error($sformatf("%s: snoop never answered", what));
     else if (!proto_snoops[i].wbb || proto_snoops[i].data_home != data_home)
       tb_error($sformatf("%s: answer with wbb %0d data_home %0d, expected wbb 1 data_home %0d", what,
@@ -332,6 +332,9 @@ task automatic test_ecc_inj_rearm();
     logic [39:0] line[ECC_STREAM];
     logic [31:0] data;
     logic [31:0] polls[$];
+    longint pushed;
+    longint written;
+    longint cleared;
     int singles[$];
     int doubles[$];
     string what;
@@ -347,14 +350,20 @@ task automatic test_ecc_inj_rearm();
       if (k > 0) push(k, CMD_WAIT, line[k], ECC_SPACING * k);
       push(k, CMD_RD_SHARED, line[k]);
     end
+    pushed = cycle;
     repeat (offset) @(posedge clk);
     apb_wr(12'h028, ECC_ARM_DOUBLE);
+    written = cycle;
+    cleared = -1;
 
     // ARM must read 1 until the injection, then 0, with the second mask throughout
     for (int n = 0; n < 40; n++) begin
       apb_rd(12'h028, data);
       polls.push_back(data);
-      if (!data[31]) break;
+      if (!data[31]) begin
+        cleared = cycle;
+        break;
+      end
     end
     wait_idle();
     foreach (polls[n]) begin
@@ -383,14 +392,15 @@ task automatic test_ecc_inj_rearm();
       apb_wr(12'h024, 32'h0);
     end
     apb_wr(12'h040, 32'h0000_0003);
-    $display("%s: %0d ECC_INJ reads until ARM cleared, single-bit errors in entries %p, double-bit in %p", what,
-             polls.size(), singles, doubles);
+    $display("%s: stream at cycle %0d, written at %0d, ARM 0 at %0d, single-bit errors in %p, double-bit in %p",
+             what, pushed, written, cleared, singles, doubles);
 
     // Before the first injection the second write only replaces the mask. From the cycle
     // of the first injection on it arms a second one for a later entry.
     if (singles.size() == 0 && doubles.size() == 1 && doubles[0] == 0) begin
       merged++;
-      if (separate > 0) tb_error($sformatf("%s: second mask taken by the first entry after a later offset was not", what));
+      if (separate > 0)
+        tb_error($sformatf("%s: second mask taken by the first entry after a smaller offset was not", what));
     end else if (singles.size() == 1 && singles[0] == 0 && doubles.size() == 1 && doubles[0] > 0) begin
       separate++;
       if (doubles[0] < last_second)
@@ -398,8 +408,8 @@ task automatic test_ecc_inj_rearm();
                            doubles[0], last_second));
       last_second = doubles[0];
     end else begin
-      tb_error($sformatf("%s: single-bit errors in %0d entries and double-bit errors in %0d, expected one injection for each arm",
-                         what, singles.size(), doubles.size()));
+      tb_error($sformatf("%s: single-bit errors in %0d entries, double-bit in %0d, expected one per arm", what,
+                         singles.size(), doubles.size()));
     end
   end
   $display("second arm merged into the first injection at %0d offsets, injected on its own at %0d", merged, separate);
