@@ -1325,7 +1325,7 @@ Errors
        cycle of the first injection on, injects into a later entry of the
        stream.
      - second write before, in and after the cycle of the first injection
-     - known issue
+     - in the suite
 
 Targets
 -------
