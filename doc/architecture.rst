@@ -161,10 +161,9 @@ Such a source waits if it will have room in the next cycle (a free I/O entry,
 or a pool entry for a drain request), and the waiting sources take turns
 round robin after the source taken last. The mesh has the turn in every cycle
 in which no source waits, so a mesh request at an idle buffer is taken in the
-cycle it arrives, as before. An I/O or drain request that arrives at an idle
-buffer is taken one cycle later than with the combinational readies it
-replaces. A source that stays valid with room waits at most two cycles. The
-readies rise one cycle after ``init_done``.
+cycle it arrives. An I/O or drain request that arrives at an idle buffer waits
+for the turn and is taken in the next cycle. A source that stays valid with
+room waits at most two cycles. The readies rise one cycle after ``init_done``.
 
 A chain head that is not blocked enters the dispatch queue, a FIFO. The head
 register is loaded from the queue front or, when the queue is empty and the
@@ -194,8 +193,8 @@ The read address is chosen as follows.
 A request cannot be read in the cycle in which it is written, so a request
 that reaches an empty queue behind a stalled head is kept in the forward
 register (line, payload and a select bit) and popped from there. The queue
-pops whenever it holds an entry and the head is free, exactly as before the
-read-ahead, so no case costs a cycle.
+pops whenever it holds an entry and the head is free, so the read-ahead adds
+no cycle in any case.
 
 .. list-table::
    :header-rows: 1
@@ -227,8 +226,7 @@ empty, filled and draining (``dispatch_b2b``), and the last row for every
 combination of the three sources (``sources``).
 At the top level, the 63 hand-overs of ``tgt_fairness`` give a longest wait of
 3,019 cycles and the chain released by a recall in ``tgt_fairness_recall`` one
-of 3,083 cycles (``make test-top``), the same figures as with the head
-register loaded from the RAM output.
+of 3,084 cycles (``make test-top`` in the ``.ci/run`` of commit 978a1d5).
 
 A free tracker takes the head, one per cycle, and the head register drives
 the filter lookup of that request in the same cycle. The tracker's free
@@ -448,7 +446,7 @@ has no replay source of its own.
 At full size a lookup meets the F4 write of its bank only when an access that
 read the same bank four cycles earlier writes its row. With lookups back to
 back on random sets this is one lookup in 16 at most, and each costs one cycle
-of the port, as the refusal did before. At layout size there is one bank and
+of the port. At layout size there is one bank and
 every F4 write takes the F0 slot. A stream of lookups that all write (hits and
 allocations) then reads four lookups, loses four cycles to their writes and
 reads the next four, 0.5 lookups per cycle, which is the rate without the
@@ -532,6 +530,18 @@ F4 writes keeps the slot reserved for one more cycle and leaves the slot of
 that cycle to the held lookup. Scrub and walk reads alternate when both are
 due.
 
+A background read runs through F1 to F4 like a lookup and takes the same
+bypasses, but its hit vector is cleared as it enters F2, so it never hits,
+allocates or touches the tree. It writes its row at F4 only when the row had an
+ECC error, and that row is built at F3 from the newest row of the set like any
+other write. A double-bit error that it finds makes the entry Invalid as at a
+lookup, and the hold table is left alone, so a tracker that holds the way keeps
+it busy until its release. The walk takes its result from the F2 row, which has
+no bypass from F3, so a walk read can miss the change of an access of its set
+that read one or two cycles before it. No lookup adds a masked agent while the
+walk runs, so such a row can only name a masked agent that has just been
+removed, and the drain request for it has no effect.
+
 The drain walk reads a set from a start way and reports at F2 the first way at
 or after it whose entry names a masked agent. Its tag goes to a hit register
 toward bz_drain, and the walk carries on from the next way of the same set.
@@ -552,18 +562,23 @@ allocation terms an entry needs from the dispatch head (lookup pending or in
 flight, error response, reservation) are decoded once per tracker group.
 The line address is written at allocation into 64-entry 1R1W register files,
 one for each port that sends it, and the snoop targets decided at F2 go into
-another. No 96-to-1 line select is left in the tracker.
+another, so the tracker has no 96-to-1 line select.
 
-Every output of the tracker leaves a register, except the lookup port in the
-cycle of a dispatch (see Unit outputs). Each port (lookup, data-buffer line,
-memory read, memory write, snoop job, response, data read-out) has an output
-register loaded by its own 64-way round-robin arbiter whenever the register is
-empty or being taken. A port that carries the line address reads its register
-file with the arbiter's choice and shows the RAM output in the next cycle,
-keeping a copy while the receiver stalls. The lookup arbiter loads its
-register only in a cycle in which ``lookup_ready`` is high, so the arbiter,
-the lookup register and the grant to the entries depend on no signal of the
-filter other than that register.
+Every output of the tracker leaves a register except the lookup port in the
+cycle of a dispatch. In that cycle the request buffer's head register
+(``dispatch_valid``, ``dispatch_slice_addr``, ``dispatch_payload``) reaches
+``lookup_valid``, ``lookup_slice_addr``, ``lookup_kind``, ``lookup_agent`` and
+``lookup_req_op`` through a 2-to-1 select with no flip-flop, because the head
+looks up in the cycle of its dispatch and a register there would cost a cycle
+that the 7-cycle latency limit does not have (see Unit outputs). Each port
+(lookup, data-buffer line, memory read, memory write, snoop job, response, data
+read-out) has an output register loaded by its own 64-way round-robin arbiter
+whenever the register is empty or being taken. A port that carries the line
+address reads its register file with the arbiter's choice and shows the RAM
+output in the next cycle, keeping a copy while the receiver stalls. The lookup
+arbiter loads its register only in a cycle in which ``lookup_ready`` is high,
+so the arbiter, the lookup register and the grant to the entries depend on no
+signal of the filter other than that register.
 
 The 64 trackers form eight groups of eight (two groups at layout size). Every
 term that the F3 result, the allocation or the lookup blocks send to the
@@ -1049,13 +1064,14 @@ cycle, shown through the copy that the port keeps while the receiver stalls.
    * - ``inj_done``
      - control block
      - flip-flop
-     - registered one cycle after the write that took the mask. The arm is
-       still high in that cycle, so the registered pulse itself keeps a
-       second entry from taking the mask, and no low cycle of ``inj_valid``
-       is needed between two injections. An arm written in the cycle of
-       ``inj_done`` stays armed, as before. An arm written in the cycle of
-       the write that takes the mask is cleared by ``inj_done`` in the next
-       cycle, where it used to stay armed.
+     - registered one cycle after the entry write that took the mask. The
+       arm is still high in that cycle, so the registered pulse itself keeps
+       a second entry from taking the mask, and no low cycle of ``inj_valid``
+       is needed between two injections. An ECC_INJ write in the cycle of the
+       entry write or in the cycle of ``inj_done`` keeps its own arm, because
+       that ``inj_done`` reports the injection of the earlier arm. The control
+       block registers the ECC_INJ write strobe for one cycle and ignores an
+       ``inj_done`` that arrives with it.
    * - ``lookup_valid``, ``lookup_slice_addr`` and the other lookup fields
      - filter
      - lookup register (line and remove owner from register files), or the
@@ -1123,23 +1139,23 @@ Latency
      - ``m_axi_arvalid`` or ``m_snp_valid`` at the port
 
 The unloaded path takes the full 7-cycle limit (``make test-top``,
-``tgt_latency``: 7 cycles to AR valid and 7 cycles to the forwarded snoop).
-The registered ready adds no cycle, because the filter takes the lookup in the
+``tgt_latency``: 7 cycles to AR valid and 7 cycles to the forwarded snoop). The
+registered ready adds no cycle, because the filter takes the lookup in the
 cycle it is offered, and the hold is used only when F4 writes the bank, which
-cannot happen on an unloaded path. A lookup that meets a forced slot in cycle
-2 would take 8 cycles, but a force needs 16 cycles with a due background read
-and a lookup in every one of them, so it does not occur on an unloaded path.
-The copies are loaded in the cycle in which the single register was loaded
-before. The cycle that the registered F2 decision adds is taken back after the
-tracker. A read taken into an empty memory-port queue is checked against the
-pending writes in the cycle it is taken and goes straight into the AR
-register, and the snoop generator's output register drives the snoop channel
-itself, so no egress register follows it. A ReadShared forwarded from its
-owner meets the limit only because its data-buffer line is reserved at F2:
-the tracker loads the request into its data-buffer output register
+cannot happen on an unloaded path. A lookup that meets a forced slot in cycle 2
+would take 8 cycles, but a force needs 16 cycles with a due background read and
+a lookup in every one of them, so it does not occur on an unloaded path. Every
+register copy is loaded in the same cycle as the register it copies, so the
+copies add no cycle. The cycle that the registered F2 decision adds is taken
+back after the tracker. A read taken into an empty memory-port queue is checked
+against the pending writes in the cycle it is taken and goes straight into the
+AR register, and the snoop generator's output register drives the snoop channel
+itself, so no egress register follows it. A ReadShared forwarded from its owner
+meets the limit only because its data-buffer line is reserved at F2: the
+tracker loads the request into its data-buffer output register
 (``take_db_line_valid``) in cycle 4, the data buffer answers in cycle 5, and
-the snoop job leaves F3 in that cycle with the line.
-F1 holds the macro clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
+the snoop job leaves F3 in that cycle with the line. F1 holds the macro
+clock-to-output (0.22 ns), the bank select (about 0.3 ns) and the raw compare
 (about 0.45 ns). SECDED correction (about 1.1 ns) is off this path, because F2
 acts only on a row whose syndromes are all zero.
 
@@ -1213,16 +1229,20 @@ Clock
 
 ``make synth`` meets the 1,876 ps clock at the slow corner with a worst setup
 slack of +106 ps and no negative slack on any path, timed on the synthesized
-netlist before placement and with ideal clocks. The worst path runs from the
-filter's F2 line register through its fan-out into the tracker's F3 copy
-registers. The path from the dispatch head through the tracker's lookup select
+netlist before placement and with ideal clocks. The ten worst paths that it
+lists all start at a set bit of the filter's F2 line register
+(``f2_slice_addr_reg``), which is buffered onto a net of 66 loads in the
+trackers. They pass through the set compare of every tracker entry and the
+count of the entries that wait for a way in that set, and end in the way-count
+bits of the F3 copy registers of the eight tracker groups (+106 ps and
++163 ps). The path from the dispatch head through the tracker's lookup select
 into the filter's ready, hold and F1 registers, the four-way F0 source select
 in front of the macro address, and the group set compares into the block
-registers are not among the worst endpoints that ``make synth`` lists. At the
-fast corner the hold slack is -2 ps (total -885 ps) before clock-tree
-synthesis, on paths from the tracker's memory read register and the atomic
-unit into register-file inputs, which the flow repairs only after clock-tree
-synthesis.
+registers are not among them. At the fast corner the hold slack is -2 ps
+(total -885 ps) before clock-tree synthesis, on paths into register-file
+inputs from the tracker's memory read register, the memory port's write path
+and the data buffer's event register. The flow repairs hold only after
+clock-tree synthesis.
 
 RAM mapping
 ~~~~~~~~~~~

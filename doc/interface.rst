@@ -16,9 +16,13 @@ this document disagree, this document decides which one is fixed.
 Sizes
 -----
 
-The slice is built at two sizes from one parameter set. The full size is used
-in simulation and by ``make synth``. The layout size is selected by the define
-``BZ_SIZE_LAYOUT`` and is used by ``make pnr``.
+The slice is built at two sizes from one parameter set. The full size is the
+size that is shipped. ``make synth`` synthesizes it, and the unit tests and
+``make test-top`` simulate it. The layout size is selected by the define
+``BZ_SIZE_LAYOUT``. ``make pnr`` lays it out and ``make synth-layout``
+synthesizes it. It is simulated by ``make test-top-layout`` and by the second
+build of ``make test-ctrl``, and its netlist by ``make gate`` and
+``make gate-top``.
 
 .. list-table::
    :header-rows: 1
@@ -974,7 +978,11 @@ access runs again. It is counted and logged, and it changes nothing else that
 the ports can see except latency. A double-bit error is logged with its set and
 way and raises the fatal interrupt. The entry is rewritten as Invalid with
 correct check bits and the access continues as if it had missed, so the
-coherence of that line is lost and software is told.
+coherence of that line is lost and software is told. A scrub or walk read that
+finds a double-bit error rewrites the entry as Invalid in the same way, also
+when a live transaction holds its way. That transaction runs on as its own
+lookup decided, and the way stays out of victim choice until it ends. The next
+lookup of the line then misses.
 
 A background scrub, enabled in ``SCRUB_CTRL``, reads one set at a time in set
 order, corrects and logs as above, and writes back only rows that had an
@@ -989,6 +997,17 @@ even when a lookup is offered in every cycle. When a scrub read and a walk read
 are both due they take turns, so each starts within 40 cycles. A walk read is due
 from the start of the walk until its last set has been read, except while an
 entry it has found waits to be entered as a drain request.
+
+A background read takes its place among the accesses of its set in the cycle
+in which it starts. It never hits, allocates or changes the pseudo-LRU tree. A
+background read that finds an error logs it and writes back the newest row of
+its set with the error corrected, so it never undoes the change of an access
+that started before it, and every access that starts after it finds the
+corrected row. A walk read finds the entries as left by the accesses of its set
+that started at least three cycles before it, and can miss the change of one
+that started one or two cycles before it. From the start of the walk no lookup
+can add a masked agent to an entry, so a change that is missed can only have
+removed one, and the drain request that follows from it has no effect.
 
 Transactions
 ------------
@@ -1533,9 +1552,8 @@ completed, and every recall entry and every tracker that was live when the walk
 finished has finished. A transaction whose lookup came before the walk reached
 its set can still be snooping a masked agent when the walk ends, so DONE waits
 for it. ``INT_STATUS.DRAIN_DONE`` sets with it. The drain stays active, with
-its error responses, until software sets ``DRAIN_CTRL.STOP``. START is ignored
-while a drain is active or before initialization has ended, and ``DRAIN_MASK``
-cannot be written while a drain is active.
+its error responses, until software sets ``DRAIN_CTRL.STOP``. The conditions
+under which START and STOP are taken are given under DRAIN_CTRL.
 
 Ordering
 --------
@@ -1920,7 +1938,9 @@ DRAIN_MASK (0x010)
 DRAIN_CTRL (0x014)
 ~~~~~~~~~~~~~~~~~~
 
-Reads return zero.
+Reads return zero. START and STOP are each judged by their own condition in
+the table. A write with both bits set therefore acts as START when no drain is
+active, as STOP when DONE is 1, and otherwise has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -1973,7 +1993,8 @@ DRAIN_STATUS (0x018)
 ECC_COUNT (0x020)
 ~~~~~~~~~~~~~~~~~
 
-A write of any value clears both counts.
+A write of any value clears both counts. An error in the cycle of the write
+is counted after the clear, so that count reads 1.
 
 .. list-table::
    :header-rows: 1
@@ -1996,7 +2017,8 @@ ECC_LAST (0x024)
 ~~~~~~~~~~~~~~~~
 
 The register records the most recent filter error. A double-bit record is not
-overwritten by a single-bit error. A write of any value clears it.
+overwritten by a single-bit error. A write of any value clears it. An error in
+the cycle of the write is recorded instead, whatever the earlier record held.
 
 .. list-table::
    :header-rows: 1
@@ -2030,8 +2052,10 @@ Writing ARM = 1 arms an injection. The mask is then XORed into check bits c0 to
 c6 of the entry that the next lookup hits or allocates, as that entry is
 written. ARM clears when the injection has been made. A lookup that hits or
 allocates no entry, and scrub writes, leave the injection armed. The error is
-detected at the next read of that set. A mask with one bit set makes a
-single-bit error and a mask with two bits set a double-bit error.
+detected by the first read of that set that starts three or more cycles after
+the injecting lookup. A read that starts in the two cycles after it may see the
+row without the error. A mask with one bit set makes a single-bit error and a
+mask with two bits set a double-bit error.
 
 A write with ARM = 1 arms a new injection even when the injection armed before
 it is made in the access phase of that write. The earlier injection uses the
@@ -2058,10 +2082,13 @@ does not withdraw an injection made in its access phase.
 PERR_LOG (0x030)
 ~~~~~~~~~~~~~~~~
 
-The register captures the first error, by the cause codes of the error table,
-while VALID is 0. Later errors set OVERFLOW. A write of any value clears the
-register and both address registers. Which fields an error fills depends on its
-cause, and the other fields read 0.
+The register captures the first error while VALID is 0. Later errors set
+OVERFLOW. When several errors arrive in one cycle while VALID is 0, the one
+with the lowest cause code of the error table is captured and OVERFLOW is set
+with it. A write of any value clears the register and both address registers,
+and an error in the cycle of the write is captured as the first error after
+the clear. Which fields an error fills depends on its cause, and the other
+fields read 0.
 
 .. list-table::
    :header-rows: 1
@@ -2129,10 +2156,10 @@ INT_STATUS (0x040) and INT_MASK (0x044)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A status bit sets on its event whatever the mask and clears when 1 is written
-to it. A mask bit of 1 keeps its status bit from raising ``irq``. ``irq`` is
-high while any status bit with a zero mask bit is set, from the cycle after the
-status bit sets. INT_MASK resets to 0x00000001, so only corrected errors are
-masked.
+to it. An event in the cycle of the clearing write leaves the bit set. A mask
+bit of 1 keeps its status bit from raising ``irq``. ``irq`` is high while any
+status bit with a zero mask bit is set, from the cycle after the status bit
+sets. INT_MASK resets to 0x00000001, so only corrected errors are masked.
 
 .. list-table::
    :header-rows: 1
@@ -2192,11 +2219,15 @@ SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
    * - SCRUB_STATUS [11:0]
      - SET
      - 0
-     - next set to scrub
+     - next set to scrub. SET moves to the following set (set 0 after the
+       last set) in the cycle after the one in which the scrub read of the
+       set it shows starts.
    * - SCRUB_STATUS [31:16]
      - PASSES
      - 0
-     - completed passes over all sets, saturating
+     - completed passes over all sets, saturating. PASSES increments five
+       cycles after the cycle in which the scrub read of the last set
+       starts.
 
 Event counters (0x100 to 0x178)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2204,6 +2235,9 @@ Event counters (0x100 to 0x178)
 Eight 48-bit counters each add the number of occurrences of their selected
 event in every cycle. A counter wraps from 2^48 - 1 to zero and sets
 INT_STATUS.CNT_WRAP. A write to CNT_LO or CNT_HI sets those bits of the counter.
+In a cycle in which the counter also counts, the occurrences are added first
+and the write then replaces the bits it covers, so the other bits keep any
+carry of that addition.
 
 Each counter has a holding register for bits [47:32], so that reading CNT_LO
 and then CNT_HI gives one consistent value. A read of CNT_LO copies bits
@@ -2367,8 +2401,9 @@ which ``make synth`` reports. All run at full size.
        to CompData.
    * - filter entry
      - 50 bits
-     - Entry width at full size, 43 data bits and 7 check bits, checked by
-       ``sf_unit``.
+     - Entry width at full size, 43 data bits and 7 check bits.
+       ``make test-sf`` checks the stored check bits of every entry against
+       an independent encoder.
    * - flip-flops
      - under 30,000
      - Flip-flops outside the RAM macros at full size, reported by

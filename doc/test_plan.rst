@@ -151,8 +151,10 @@ same edge. The order in which Verilator runs them changes only how strict a
 check is, not the stimulus. Stops of ``atomic_rand`` and
 ``dr07_drain_masked_traffic`` on ``a_held_once`` and of
 ``io_reset_mid_traffic`` in the model were seen only in coverage builds, before
-every process drew from its own random stream. They are taken to be runs of
-other stimulus on older RTL, which was not rerun.
+every process drew from its own random stream, and their cause was not traced.
+In the coverage build of the ``.ci/run`` of commit 978a1d5 (``make coverage``),
+with every bound checker on, all three pass on their seeds of
+``dv/tests/top.list``.
 
 The six target and stream tests (``tgt_throughput``,
 ``tgt_throughput_scrub``, ``tgt_fairness``, ``tgt_fairness_recall``,
@@ -1395,7 +1397,16 @@ conditions it states, and print the measured value beside the limit.
      - under 30,000 flip-flops outside macros and 50-bit filter entries, with
        the timing of the filter stages
      - not applicable
-     - planned
+     - run outside ``make test``
+
+``make synth`` on commit aae0cca counts 29,546 flip-flops outside the macros
+(limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
+setup slack of +106 ps. Its fast corner shows -2 ps of hold slack (total
+-885 ps) before clock-tree synthesis, which the full size has not been run
+through. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
+bits and 7 check bits at full size), and ``make test-sf`` checks the stored
+check bits of every entry against an independent encoder. No test compares the
+width itself with the limit of 50 bits.
 
 Layout size
 -----------
@@ -1554,7 +1565,7 @@ not implemented, so whether those cases occur in a run is not counted.
 Results
 ~~~~~~~
 
-``make coverage`` in the ``.ci/run`` of commit 5ef1421 gives the figures
+``make coverage`` in the ``.ci/run`` of commit 978a1d5 gives the figures
 below.
 
 .. list-table::
@@ -1567,18 +1578,19 @@ below.
      - make target
    * - RTL lines, unit and top-level runs merged
      - 90%
-     - 99.7% (1,548 of 1,552)
+     - 99.8% (1,572 of 1,575)
      - ``make coverage``
    * - RTL branches, unit and top-level runs merged
      - 90%
-     - 99.6% (2,266 of 2,275)
+     - 99.7% (2,419 of 2,427)
      - ``make coverage``
    * - cover points of ``dv/tb/bz_tb_cover.sv`` hit
      - every point
      - 99 of 99
      - ``make coverage``
 
-Every RTL file reaches 100% of its lines and branches except those below.
+Every RTL file reaches 100% of its lines and branches in that run except those
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1588,40 +1600,34 @@ Every RTL file reaches 100% of its lines and branches except those below.
      - lines
      - branches
      - not reached
+   * - ``bz_atomic.v``
+     - 69/70
+     - 165/166
+     - the ``default`` arm of the state case (line 278) and the ``else`` arm
+       of line 260, a cycle in the data state without read data
+   * - ``bz_sf_walk.v``
+     - 44/46
+     - 60/60
+     - the last ``else`` of the expected-way update (lines 201 and 202), a
+       found entry while the hit register is full
+   * - ``bz_trk_at_ports.v``
+     - 25/25
+     - 18/20
+     - the ``else`` arms of lines 137 and 202
+   * - ``bz_trk_entry.v``
+     - 90/90
+     - 180/183
+     - the ``else`` arm of line 308 and the points of lines 310 and 311, a
+       removal lookup sent back
+   * - ``bz_trk_mem.v``
+     - 18/18
+     - 22/23
+     - one arm of the ``?:`` on line 123
    * - ``bz_trk_popcount.v``
      - 8/8
      - 2/3
      - the ``else`` arm of the bound check on line 21, which no shipped size
        reaches because the tracker count is a multiple of 8
-   * - ``bz_tracker.v``
-     - 84/84
-     - 102/103
-     - the decrement arm of the ``?:`` on line 534
-   * - ``bz_sf_walk.v``
-     - 44/46
-     - 60/60
-     - the last ``else`` of the expected-way update (lines 199 and 200)
-   * - ``bz_trk_at_ports.v``
-     - 25/25
-     - 18/20
-     - the ``else`` arms of lines 137 and 202
-   * - ``bz_trk_mem.v``
-     - 18/18
-     - 22/23
-     - a ``?:`` arm of line 123
-   * - ``bz_trk_entry.v``
-     - 87/87
-     - 159/162
-     - the ``else`` arm of line 310 (a removal lookup sent back) and two
-       other branch points
-   * - ``bz_atomic.v``
-     - 69/70
-     - 165/166
-     - the ``default`` state (line 278), the ``else`` arm of line 260
-   * - ``bz_recall.v``
-     - 70/71
-     - 105/105
-     - a victim with no snoop to send (line 260)
 
 Mutants
 -------
@@ -1676,6 +1682,13 @@ build (4 by default), and ``MUTANT_IDS`` restricts a run to the listed rows.
 Each row works in a copy of the tree under ``build/mutants``, and only its
 logs are kept once it is judged.
 
+No row lies in the memory port, the I/O port or the atomic unit, so ``mp``
+and ``io`` in ``dv/mutants_enabled.txt`` select no row, and no mutant
+judges the tests of these units. The draws found lines there only for M20 in
+the memory port and M39 in the I/O port, which left when their lines were
+rewritten. The later draws fell on lines of other units, and a row is never
+drawn again for a unit.
+
 Two rows are waived in ``dv/mutants_waived.txt``. M33 sets bit 16 of the
 sharer field, which is spare in both the pointer and the coarse form and which
 no unit reads. M17 presets three history bits of the recall-done wake in
@@ -1705,3 +1718,140 @@ cycle. The earlier tests read that counter only as a lower bound
 (``dr17_idle_credit_return``) or to size the walk bound (``drain_stream``), so
 ``drain_request_count`` was written for it. M35 was not run against the
 earlier tests, which were read instead.
+
+``make mutants`` in the ``.ci/run`` of commit 978a1d5 kills 26 rows, proves 2
+equivalent and leaves 2 waived, with no survivor and no error. The line is the
+one the row was applied to in that tree, and a test without a make target is a
+top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 20 36
+
+   * - row
+     - applied at
+     - result
+     - killed by or judged by
+   * - M01
+     - ``bz_mesh_ingress.v:66``
+     - killed
+     - ``rs_flows``
+   * - M02
+     - ``bz_sf_decide.v:61``
+     - killed
+     - ``test-sf`` (``pointer_coarse``)
+   * - M05
+     - ``bz_snoop_gen.v:187``
+     - killed
+     - ``rs_flows`` at layout size
+   * - M06
+     - ``bz_ctrl_counter.v:56``
+     - killed
+     - ``test-ctrl`` (``reset_values``)
+   * - M09
+     - ``bz_ctrl.v:397``
+     - killed
+     - ``test-ctrl`` (``access_rw``)
+   * - M10
+     - ``bz_rb_dispatch.v:87``
+     - killed
+     - ``test-rb`` (``first_access``)
+   * - M11
+     - ``bz_sf_ecc_enc.v:20``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M12
+     - ``bz_snoop_gen.v:189``
+     - proved equivalent
+     - eqy
+   * - M13
+     - ``bz_sf_pipe.v:348``
+     - killed
+     - ``test-sf`` (``drain_copy_error``)
+   * - M14
+     - ``bz_rb_credit.v:182``
+     - killed
+     - ``test-rb`` (``credit_shared``)
+   * - M16
+     - ``bz_sf_alloc.v:60``
+     - killed
+     - ``test-sf`` (``wait_way_all_busy``)
+   * - M17
+     - ``bz_tracker.v:652``
+     - waived
+     - survived ``dr08_reset_mid_traffic`` and ``dr08_reset_first_cycle``
+   * - M18
+     - ``bz_sf_hold.v:57``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M24
+     - ``bz_ctrl.v:486``
+     - killed
+     - ``test-ctrl`` (``perr_log``)
+   * - M26
+     - ``bz_data_buf.v:493``
+     - killed
+     - ``wb_evict_flows``
+   * - M27
+     - ``bz_fifo.v:85``
+     - killed
+     - ``rand_small``
+   * - M31
+     - ``bz_sf_pipe.v:665``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M32
+     - ``bz_ctrl.v:447``
+     - killed
+     - ``test-ctrl`` (``reset_values``)
+   * - M33
+     - ``bz_sf_decide.v:199``
+     - waived
+     - survived ``test-sf``
+   * - M34
+     - ``bz_rb_dispatch.v:82``
+     - killed
+     - ``test-rb`` (``first_access``)
+   * - M35
+     - ``bz_drain.v:69``
+     - killed
+     - ``drain_request_count``
+   * - M37
+     - ``bz_trk_entry.v:290``
+     - killed
+     - ``rs_flows``
+   * - M38
+     - ``bz_mesh_egress.v:143``
+     - killed
+     - ``rs_flows``
+   * - M40
+     - ``bz_trk_entry.v:387``
+     - killed
+     - ``dr13_wbb_surrender``
+   * - M41
+     - ``bz_mesh_egress.v:131``
+     - killed
+     - ``wb_evict_flows``
+   * - M42
+     - ``bz_sf_hold.v:56``
+     - killed
+     - ``test-sf`` (``hit_miss_alloc``)
+   * - M43
+     - ``bz_recall.v:393``
+     - killed
+     - ``dr01_victim_in_flight``
+   * - M44
+     - ``bz_sf_ecc_fix.v:24``
+     - killed
+     - ``test-sf`` (``ecc_single``)
+   * - M45
+     - ``bz_db_grant.v:27``
+     - killed
+     - ``test-db`` (``release_waits``)
+   * - M46
+     - ``bz_ram_1r1w.v:57``
+     - proved equivalent
+     - eqy
+
+The whole ``.ci/run`` of that commit took 2,114 s with ``JOBS`` at 8
+(``make ci``).
