@@ -1523,8 +1523,8 @@ or places the line in the last sets.
 
 ``make test-top-layout-all`` runs every test of ``dv/tests/top.list`` on the
 layout-size build, where every test passes except ``tgt_throughput``,
-``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream`` and
-``dr16_wait_cause_change``.
+``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream``,
+``dr16_wait_cause_change`` and ``ecc_inj_rearm``.
 ``tgt_throughput`` is left out because the requirements set its 0.45 lines
 per cycle for the full size with 64 trackers, and 16 trackers deliver 0.117.
 ``tgt_throughput_scrub`` is left out for the same target, which it misses at
@@ -1541,7 +1541,11 @@ throughput figure of the full size over the traffic of ``tgt_throughput``.
 ``dr16_wait_cause_change`` is left out, because a lookup waits for a filter
 way only while the 16 ways of its set are held by 16 other transactions, each
 with its own tracker, so with 16 trackers no tracker is left to wait and event
-0x19 stays at zero. The other tests of ``dv/tests/top.list`` pass at the
+0x19 stays at zero. ``ecc_inj_rearm`` finds one injection for every arm
+at the layout size too, but it expects every ECC_LAST record in way 0 of a
+set that the test has not used before. Its 480 sets wrap at 256, so from
+offset 22 on a set is used a second time, the entry is allocated in way 8 and
+the WAY check fails. The other tests of ``dv/tests/top.list`` pass at the
 layout size and are left out of the list for its run time.
 
 Coverage
