@@ -166,6 +166,75 @@ count that is too high loosens the walk check instead of failing it.
 without a drain and grow in one drain by exactly one request per filter entry
 that the model names for the masked cluster.
 
+Seed sweep
+~~~~~~~~~~
+
+The tests that draw their stimulus from the seed were also run on seeds that
+the lists do not use. The sweep runs outside CI and ``make test``, on the
+binaries of ``make test-top-build`` and ``make test-top-layout-build``, with the
+plusargs and the 900 s limit of ``scripts/top_tests.sh`` (``+SEED`` and
+``+verilator+seed`` both set to the seed, and ``+verilator+rand+reset+2``). The
+runs below were made on commit 02053f3, two at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 20 10 10
+
+   * - tests
+     - size
+     - seeds
+     - runs
+     - failed
+   * - ``rand_small``, ``rand_large``, ``dr05_rand_few_sets``, ``rand_long``,
+       ``atomic_rand``, ``atomic_rand_few_sets``, ``atomic_reset``,
+       ``rnd_io_mix``, ``rnd_io_atomic_mix``, ``io_stalls``,
+       ``dr07_drain_masked_traffic``, ``dr08_reset_mid_traffic``,
+       ``io_reset_mid_traffic``, ``reset_pulse_mid_traffic``,
+       ``fairness_random``
+     - full
+     - 7001 to 7026 or 7027
+     - 399
+     - 0
+   * - ``reset_at_dat_in``, ``reset_at_snoop_out``, ``reset_at_mem_read``,
+       ``reset_at_io_w``, ``reset_at_io_b_stall``, ``reset_at_io_r_stall``
+     - full
+     - 7001, and 7002 to 7026 in steps of 3
+     - 60
+     - 0
+   * - ``tgt_throughput_jitter``, ``drain_several``,
+       ``dr17_idle_credit_return``, ``rst_apb``, ``apb_b2b_load``,
+       ``err_ecc``, ``io_wrap_sizes``, ``dr15_io_write_data_late``
+     - full
+     - 7001 to 7008
+     - 64
+     - 0
+   * - ``dr05_rand_few_sets``
+     - layout
+     - 7001 to 7040
+     - 40
+     - 0
+   * - ``rand_small``, ``rand_large``, ``atomic_rand``,
+       ``atomic_rand_few_sets``, ``atomic_reset``, ``rnd_io_mix``,
+       ``rnd_io_atomic_mix``, ``dr08_reset_mid_traffic``,
+       ``io_reset_mid_traffic``, ``reset_pulse_mid_traffic``,
+       ``fairness_random``
+     - layout
+     - 7001 to 7016 or 7017
+     - 179
+     - 0
+
+After commit 37ea1d2 changed the control block and its event decoder, the
+full-size binary was built again and made 211 more runs, all passing. The
+tests of the first row other than ``rand_long`` ran on seeds 7101 to 7113, the
+six ``reset_at`` tests, ``rst_apb``, ``apb_b2b_load`` and ``err_ecc`` on 7101
+to 7103, ``rand_long`` on 7101 and ``reg_counters`` on its list seed. The
+layout-size binary was not built again for that commit.
+
+No run failed, timed out or stopped on an assertion, so the sweep added no row
+to the lists or to ``dv/tests/known_issues.txt``. The directed tests and the
+target tests with fixed latencies were not swept, and the other tests of
+``dv/tests/top_layout.list`` run only on their list seeds.
+
 Unit, formal and model runs
 ---------------------------
 
