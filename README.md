@@ -51,10 +51,12 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
   WriteBack, Evict, I/O reads, I/O full and partial writes, atomics and drain
   requests, with invalidation ack counting, owner-to-requester forwarding with
   the dirty copy to home, the crossing write-back rules, and a hold on the line
-  until the requester's completion ack. Every tracker output leaves a register.
+  until the requester's completion ack. Every tracker output leaves a register
+  except the lookup port, which passes the dispatch head through to keep the
+  7-cycle latency.
 - Atomics at home (ADD, SMIN, SMAX, UMIN, UMAX, SWAP, CAS on 32 and 64 bits)
-  after a recall of every copy, in a pipelined atomic unit with four operand
-  slots.
+  after a recall of every copy, in an atomic unit with four operand slots that
+  runs one operation at a time.
 - AXI4 slave I/O port with eight write and eight read slots, writes visible in
   AW order per ID, snooping reads returned in AR order per ID, narrow, INCR and
   in-line WRAP bursts, and SLVERR for the bursts the specification rejects.
@@ -113,17 +115,18 @@ build compiles only the files that its change touches.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full and the layout build |
-| `make test` | unit tests (`test-sf`, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 12 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason |
-| `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
-| `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90% |
+| `make lint` | Verilator `-Wall` and slang on the full and the layout build, and on both sizes of the ASAP7 build that `make synth` and `make pnr` read (the ASAP7 RAM wrappers with port stubs of the macros, `syn/asap7_macro_stubs.v`) |
+| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 32 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
+| `make test-top-layout-all` | every test of `dv/tests/top.list` on the layout-size build (outside CI) |
+| `make elab` | Yosys elaboration of both sizes, each also as the ASAP7 build with the macros as black boxes, with no latch, loop, undriven or multiply driven net |
+| `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90%, and a top-level test that fails in the coverage build fails the target unless it is a known issue |
 | `make formal` | SymbiYosys proofs of request-buffer order, wake-up and dispatch bound, recall-entry accounting, filter entry ownership and coverage, the tracker entry's acknowledgement count, completion and line release, memory-port write accounting, read order, late accept report and W channel, data-buffer line accounting, I/O response order and the R beats of a burst, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof (`doc/test_plan.rst`) |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
 | `make synth-layout` | the same synthesis and counts at the layout size (outside CI) |
 | `make pnr` | layout-size flow unit by unit to routed units, each checked for unrouted nets, router violations and slack at both corners (outside CI, `doc/layout.rst`) |
-| `make gate` | layout-size netlist from X in Icarus, every control output known after reset (outside CI) |
+| `make gate` | layout-size netlist from X in Icarus, every control output known after reset, and an `ERROR` or `FATAL` line fails it (outside CI) |
 | `make gate-top` | layout-size netlist of `make synth-layout`, cells replaced by their liberty functions, in the layout-size top-level testbench running `rs_flows` (outside CI) |
 
 ## Measured results
@@ -198,21 +201,21 @@ Each line gives the item and its reason.
 - No netlist of this tree has run a top-level test. `make gate-top` passed `rs_flows` on the layout-size netlist of an RTL that differs from this tree only in the register in front of the mesh ingress data FIFO and the flip-flop mapping of the atomic unit's 4 x 64 array, and a run on this tree was stopped unfinished for lack of time (`doc/layout.rst`).
 - The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
 - The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is described under Testbench, Limits in `doc/test_plan.rst`, with the test or assertion that covers it where one exists.
-- I/O reads reach only 0.082 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.255, down from 0.286 before the request buffer's readies were registered, because an I/O request is now taken at most every other cycle while the mesh holds the turn, and where a write's time from AW to B goes has not been measured.
+- I/O reads reach only 0.082 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.255, because an I/O request is taken at most every other cycle while the mesh holds the turn, and where a write's time from AW to B goes has not been measured.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer. A tighter bound would lower the I/O read rate in the same proportion, so it was not made.
 - `drain_stream` requires the unmasked agents to keep 60/64 of the 0.45 target during a drain, a threshold of the test's own, because the specification gives no throughput figure for a drain under load.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start.
 - The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided. That one tracker at a time holds a line is proved only in two parts (request-buffer order and the tracker entry's line release) and asserted whole in simulation. Progress is proved only for the request buffer, as a dispatch bound counted in cycles with `dispatch_ready`, so the wait from acceptance to completion is measured only by `tgt_fairness` and `tgt_fairness_recall`, and the recall-entry proof does not show that an entry finishes. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
 - Cover points exist only for the top-level rows whose cases the ports and the reference model can show, because the other rows need state inside the slice. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
-- The layout-size list holds 12 tests. In one run of the whole full-size list at the layout size, nine other tests failed on full-size assumptions of their own (the 0.45 throughput tests, the every-tracker-busy count of `reg_counters`, the walk timing of three drain tests, and the scenario of `dr16_wait_cause_change`, which is not reached at 16 trackers). These have not been analysed further.
+- At the layout size (`make test-top-layout-all`), `tgt_throughput`, `tgt_throughput_scrub`, `drain_stream` and `scrub_stream` reach 0.117 lines per cycle with 16 trackers against 0.45, a target of the full size, and `dr16_wait_cause_change` cannot make a lookup wait for a filter way, because at 16 trackers every way of a full set is held by a tracker. They stay out of the layout-size list. `drain_stream` also fails there because the reference model keeps victims whose recall entries are never reused (`doc/test_plan.rst`, Layout size).
+- A top-level test listed in `dv/tests/known_issues.txt` that fails on a new assertion is reported as XFAIL, with the first `%Error` line in its status.
 - In the filter unit testbench, the reference model takes the force bit, background set and background write flag of the scrub and walk slots from the design, so it checks the hold, the ready and F1 but is not an independent model of the background slots.
 - CI time depends on the load of the machine, because `make ci` runs up to six phases at once with `JOBS` cores each and so loads the machine well past its core count by itself.
 - No test checks that a write-back-buffer answer to a snoop other than SnpFwdShared, SnpFwdOnce and SnpCopy makes no second lookup, and `err_protocol` checks the PERR_LOG HID of causes 5 and 6 only for SnpResp, CompAck and data other than CompData. These checks have not been written.
-- `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, because the specification does not say when SCRUB_STATUS is updated.
+- `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, although SCRUB_STATUS.SET changes in the cycle after the read starts, because the test's limit has not been tightened to that cycle and the spacing of its reads.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
-- An ECC_INJ write that arms an injection in the cycle in which the filter writes the previous mask into an entry is cleared by `inj_done` in the next cycle, because `inj_done` leaves a register. The specification does not say which of the two wins, and no test writes ECC_INJ in that cycle.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model leaves out oldest-first service of waiters and never reaches a wait for a free recall entry at its sizes. It applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3 (`doc/protocol_model.rst`).
