@@ -173,8 +173,9 @@ The tests that draw their stimulus from the seed were also run on seeds that
 the lists do not use. The sweep runs outside CI and ``make test``, on the
 binaries of ``make test-top-build`` and ``make test-top-layout-build``, with the
 plusargs and the 900 s limit of ``scripts/top_tests.sh`` (``+SEED`` and
-``+verilator+seed`` both set to the seed, and ``+verilator+rand+reset+2``). The
-runs below were made on commit 02053f3, two at a time.
+``+verilator+seed`` both set to the seed, and ``+verilator+rand+reset+2``). A
+run passed only with exit status 0, its PASS line and no ``%Error`` in its log.
+The runs below were made on commit 02053f3, two at a time.
 
 .. list-table::
    :header-rows: 1
