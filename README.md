@@ -116,7 +116,7 @@ build compiles only the files that its change touches.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build, and on both sizes of the ASAP7 build that `make synth` and `make pnr` read (the ASAP7 RAM wrappers with port stubs of the macros, `syn/asap7_macro_stubs.v`) |
-| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 32 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
+| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 34 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
 | `make test-top-layout-all` | every test of `dv/tests/top.list` on the layout-size build (outside CI) |
 | `make elab` | Yosys elaboration of both sizes, each also as the ASAP7 build with the macros as black boxes, with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90%, and a top-level test that fails in the coverage build fails the target unless it is a known issue |
@@ -212,7 +212,6 @@ Each line gives the item and its reason.
 - A top-level test listed in `dv/tests/known_issues.txt` that fails on a new assertion is reported as XFAIL, with the first `%Error` line in its status.
 - In the filter unit testbench, the reference model takes the force bit, background set and background write flag of the scrub and walk slots from the design, so it checks the hold, the ready and F1 but is not an independent model of the background slots.
 - CI time depends on the load of the machine, because `make ci` runs up to six phases at once with `JOBS` cores each and so loads the machine well past its core count by itself.
-- No test checks that a write-back-buffer answer to a snoop other than SnpFwdShared, SnpFwdOnce and SnpCopy makes no second lookup, and `err_protocol` checks the PERR_LOG HID of causes 5 and 6 only for SnpResp, CompAck and data other than CompData. These checks have not been written.
 - `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, although SCRUB_STATUS.SET changes in the cycle after the read starts, because the test's limit has not been tightened to that cycle and the spacing of its reads.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
