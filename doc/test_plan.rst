@@ -166,6 +166,76 @@ count that is too high loosens the walk check instead of failing it.
 without a drain and grow in one drain by exactly one request per filter entry
 that the model names for the masked cluster.
 
+Seed sweep
+~~~~~~~~~~
+
+The tests that draw their stimulus from the seed were also run on seeds that
+the lists do not use. The sweep runs outside CI and ``make test``, on the
+binaries of ``make test-top-build`` and ``make test-top-layout-build``, with the
+plusargs and the 900 s limit of ``scripts/top_tests.sh`` (``+SEED`` and
+``+verilator+seed`` both set to the seed, and ``+verilator+rand+reset+2``). A
+run passed only with exit status 0, its PASS line and no ``%Error`` in its log.
+The runs below were made on commit 02053f3, two at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 20 10 10
+
+   * - tests
+     - size
+     - seeds
+     - runs
+     - failed
+   * - ``rand_small``, ``rand_large``, ``dr05_rand_few_sets``, ``rand_long``,
+       ``atomic_rand``, ``atomic_rand_few_sets``, ``atomic_reset``,
+       ``rnd_io_mix``, ``rnd_io_atomic_mix``, ``io_stalls``,
+       ``dr07_drain_masked_traffic``, ``dr08_reset_mid_traffic``,
+       ``io_reset_mid_traffic``, ``reset_pulse_mid_traffic``,
+       ``fairness_random``
+     - full
+     - 7001 to 7026 or 7027
+     - 399
+     - 0
+   * - ``reset_at_dat_in``, ``reset_at_snoop_out``, ``reset_at_mem_read``,
+       ``reset_at_io_w``, ``reset_at_io_b_stall``, ``reset_at_io_r_stall``
+     - full
+     - 7001, and 7002 to 7026 in steps of 3
+     - 60
+     - 0
+   * - ``tgt_throughput_jitter``, ``drain_several``,
+       ``dr17_idle_credit_return``, ``rst_apb``, ``apb_b2b_load``,
+       ``err_ecc``, ``io_wrap_sizes``, ``dr15_io_write_data_late``
+     - full
+     - 7001 to 7008
+     - 64
+     - 0
+   * - ``dr05_rand_few_sets``
+     - layout
+     - 7001 to 7040
+     - 40
+     - 0
+   * - ``rand_small``, ``rand_large``, ``atomic_rand``,
+       ``atomic_rand_few_sets``, ``atomic_reset``, ``rnd_io_mix``,
+       ``rnd_io_atomic_mix``, ``dr08_reset_mid_traffic``,
+       ``io_reset_mid_traffic``, ``reset_pulse_mid_traffic``,
+       ``fairness_random``
+     - layout
+     - 7001 to 7016 or 7017
+     - 179
+     - 0
+
+After commit 37ea1d2 changed the control block and its event decoder, the
+full-size binary was built again and made 211 more runs, all passing. The
+tests of the first row other than ``rand_long`` ran on seeds 7101 to 7113, the
+six ``reset_at`` tests, ``rst_apb``, ``apb_b2b_load`` and ``err_ecc`` on 7101
+to 7103, ``rand_long`` on 7101 and ``reg_counters`` on its list seed. The
+layout-size binary was not built again for that commit.
+
+No run failed, timed out or stopped on an assertion, so the sweep added no row
+to the lists or to ``dv/tests/known_issues.txt``. The directed tests and the
+target tests with fixed latencies were not swept, and the other tests of
+``dv/tests/top_layout.list`` run only on their list seeds.
+
 Unit, formal and model runs
 ---------------------------
 
@@ -1129,6 +1199,20 @@ Corner cases
        the I/O port.
      - snoop type x wbb
      - in the suite
+   * - ``wbb_every_snoop``
+     - every snoop type that the home sends meeting the owner's WriteBack
+       held in the mesh: SnpFwdShared, SnpFwdOnce, SnpFwdUnique, SnpCopy of
+       an I/O read, SnpInv of I/O full and partial writes and SnpRecall of an
+       atomic, a drain request and a victim recall. Each case checks the
+       answer with wbb = 1, the requester's data or I/O response, memory, the
+       WriteBack's Comp without data and the exact counts of events 0x0D,
+       0x0F, 0x10, 0x14 and 0x20. Only the answers to SnpFwdShared,
+       SnpFwdOnce and SnpCopy may add a second lookup. A later request then
+       shows the entry left: SnpInv to the requester alone after SnpFwdShared,
+       SnpFwdShared to the requester after SnpFwdUnique and no snoop after
+       the others.
+     - snoop type x wbb, second lookup or none
+     - in the suite
    * - ``wb_on_coarse``
      - a WriteBack held in the mesh after its buffer answered a forward,
        reaching the home once two more ReadShared have made the line
@@ -1451,6 +1535,15 @@ Errors
        Strays for the HID of a finished I/O write are sent one at a time.
      - every cause
      - in the suite
+   * - ``err_protocol_hid``
+     - every response opcode that is dropped (SnpResp and CompAck for a HID
+       that waits for none, Comp, SendData, Credit and the reserved opcodes 3
+       and 7) and every data opcode, each with HIDs 0, 5, the last tracker, a
+       recall entry, 100 and 127 from several agents. PERR_LOG must read
+       exactly cause 5 or 6 with the node and the 7-bit hid of the flit, and
+       the address registers zero. Every drop is counted by event 0x1D.
+     - every opcode x HID range
+     - in the suite
    * - ``err_io``
      - FIXED bursts, beats wider than 32 bytes, line-crossing bursts, WRAP
        bursts of an illegal length, alignment or region size, and wrong-slice
@@ -1480,6 +1573,18 @@ Errors
      - every check bit injected, fatal interrupt and traffic after a double
        error, and an injection left armed by a lookup that allocates nothing
      - every check bit, double error
+     - in the suite
+   * - ``ecc_inj_rearm``
+     - ECC_INJ armed with a single-bit mask ahead of a stream of 12
+       allocating lookups 3 cycles apart, and written again with ARM = 1 and
+       a double-bit mask at 40 offsets, one cycle apart, that span the cycle
+       of the first injection. ECC_INJ is read until ARM clears, and each
+       entry is then read again by its holder's Evict. ECC_COUNT and
+       ECC_LAST must show one injection for every arm: the second write
+       either replaces the mask before the first injection or, from the
+       cycle of the first injection on, injects into a later entry of the
+       stream.
+     - second write before, in and after the cycle of the first injection
      - in the suite
 
 Targets
@@ -1639,11 +1744,18 @@ or places the line in the last sets.
    * - ``dr08_reset_mid_traffic``, ``reset_pulse_mid_traffic``
      - reset with the 16 trackers in use
      - in the suite
+   * - ``wbb_every_snoop``
+     - every snoop type answered from a write-back buffer with 16 trackers
+       and a drain walk of 256 sets
+     - in the suite
+   * - ``err_protocol_hid``
+     - the 7-bit hid of a dropped flit logged whole where HIDs have 5 bits
+     - in the suite
 
 ``make test-top-layout-all`` runs every test of ``dv/tests/top.list`` on the
 layout-size build, where every test passes except ``tgt_throughput``,
-``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream`` and
-``dr16_wait_cause_change``.
+``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream``,
+``dr16_wait_cause_change`` and ``ecc_inj_rearm``.
 ``tgt_throughput`` is left out because the requirements set its 0.45 lines
 per cycle for the full size with 64 trackers, and 16 trackers deliver 0.117.
 ``tgt_throughput_scrub`` is left out for the same target, which it misses at
@@ -1660,7 +1772,11 @@ throughput figure of the full size over the traffic of ``tgt_throughput``.
 ``dr16_wait_cause_change`` is left out, because a lookup waits for a filter
 way only while the 16 ways of its set are held by 16 other transactions, each
 with its own tracker, so with 16 trackers no tracker is left to wait and event
-0x19 stays at zero. The other tests of ``dv/tests/top.list`` pass at the
+0x19 stays at zero. ``ecc_inj_rearm`` finds one injection for every arm
+at the layout size too, but it expects every ECC_LAST record in way 0 of a
+set that the test has not used before. Its 480 sets wrap at 256, so from
+offset 22 on a set is used a second time, the entry is allocated in way 8 and
+the WAY check fails. The other tests of ``dv/tests/top.list`` pass at the
 layout size and are left out of the list for its run time.
 
 Coverage
