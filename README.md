@@ -120,7 +120,7 @@ build compiles only the files that its change touches.
 | `make test-top-layout-all` | every test of `dv/tests/top.list` on the layout-size build (outside CI) |
 | `make elab` | Yosys elaboration of both sizes, each also as the ASAP7 build with the macros as black boxes, with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90%, and a top-level test that fails in the coverage build fails the target unless it is a known issue |
-| `make formal` | SymbiYosys proofs of request-buffer order, wake-up and dispatch bound, recall-entry accounting, filter entry ownership and coverage, the tracker entry's acknowledgement count, completion and line release, memory-port write accounting, read order, late accept report and W channel, data-buffer line accounting, I/O response order and the R beats of a burst, one line per property |
+| `make formal` | SymbiYosys proofs of request-buffer order, wake-up and dispatch bound, recall-entry accounting and completion bound, the atomic unit's start bound, filter entry ownership and coverage, the tracker entry's acknowledgement count, completion and line release, memory-port write accounting, read order, late accept report and W channel, data-buffer line accounting, I/O response order and the R beats of a burst, one line per property |
 | `make mutants` | the mutants of `dv/mutants.tsv`, each against its unit test, its top-level tests or its eqy proof (`doc/test_plan.rst`) |
 | `make model` | the protocol models under rumur (outside CI) |
 | `make synth` | full-size synthesis, flip-flops and cells by unit, and timing on ASAP7 (outside CI) |
@@ -157,7 +157,7 @@ build compiles only the files that its change touches.
 | units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 2 of 14 units pass (response collector, drain engine), the data buffer failed global routing on its first attempt, the other 11 stopped unfinished or not run (`doc/layout.rst`) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (RTL of the registered lookup entry before the last two changes, `doc/layout.rst`) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` passes (same netlist as the row above) | `make gate-top` |
-| proved properties | every property proved | 60 of 60 | `make formal` |
+| proved properties | every property proved | 63 of 63 | `make formal` |
 
 `make synth` times the synthesized netlist before placement, without buffering
 and with ideal clocks. It prints the flip-flops and cells of every unit and the
@@ -205,8 +205,8 @@ Each line gives the item and its reason.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer. A tighter bound would lower the I/O read rate in the same proportion, so it was not made.
 - `drain_stream` requires the unmasked agents to keep 60/64 of the 0.45 target during a drain, a threshold of the test's own, because the specification gives no throughput figure for a drain under load.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
-- The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_res_leaves`), but no assertion bounds the wait of an operation to start.
-- The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided. That one tracker at a time holds a line is proved only in two parts (request-buffer order and the tracker entry's line release) and asserted whole in simulation. Progress is proved only for the request buffer, as a dispatch bound counted in cycles with `dispatch_ready`, so the wait from acceptance to completion is measured only by `tgt_fairness` and `tgt_fairness_recall`, and the recall-entry proof does not show that an entry finishes. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
+- The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_res_leaves`), and an operation with its execute request and AtomicData in starts within 18 cycles in which the data buffer does not hold the unit (`start_in_bound` in `make formal`, `a_start_in_bound` in simulation). Its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants.
+- The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided. That one tracker at a time holds a line is proved only in two parts (request-buffer order and the tracker entry's line release) and asserted whole in simulation. Progress is proved for the request buffer, as a dispatch bound counted in cycles with `dispatch_ready`, for a recall entry (`entry_done_in_bound`, at 2 entries) and for the atomic unit's start, each under wait bounds that it assumes for the units around it. The recall bound rests on bounded waits for a data-buffer line, the SnpResps and the memory port, which are not proved, so the wait from acceptance to completion is measured only by `tgt_fairness` and `tgt_fairness_recall`. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
 - Cover points exist only for the top-level rows whose cases the ports and the reference model can show, because the other rows need state inside the slice. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - At the layout size (`make test-top-layout-all`), `tgt_throughput`, `tgt_throughput_scrub`, `drain_stream` and `scrub_stream` reach 0.117 lines per cycle with 16 trackers against 0.45, a target of the full size, and `dr16_wait_cause_change` cannot make a lookup wait for a filter way, because at 16 trackers every way of a full set is held by a tracker. They stay out of the layout-size list. `drain_stream` also fails there because the reference model keeps victims whose recall entries are never reused (`doc/test_plan.rst`, Layout size).
 - A top-level test listed in `dv/tests/known_issues.txt` that fails on a new assertion is reported as XFAIL, with the first `%Error` line in its status.
