@@ -151,8 +151,10 @@ same edge. The order in which Verilator runs them changes only how strict a
 check is, not the stimulus. Stops of ``atomic_rand`` and
 ``dr07_drain_masked_traffic`` on ``a_held_once`` and of
 ``io_reset_mid_traffic`` in the model were seen only in coverage builds, before
-every process drew from its own random stream. They are taken to be runs of
-other stimulus on older RTL, which was not rerun.
+every process drew from its own random stream, and their cause was not traced.
+In the coverage build of the ``.ci/run`` of commit 978a1d5 (``make coverage``),
+with every bound checker on, all three pass on their seeds of
+``dv/tests/top.list``.
 
 The six target and stream tests (``tgt_throughput``,
 ``tgt_throughput_scrub``, ``tgt_fairness``, ``tgt_fairness_recall``,
@@ -163,6 +165,76 @@ count that is too high loosens the walk check instead of failing it.
 ``drain_request_count`` checks the count itself, which must stay at zero
 without a drain and grow in one drain by exactly one request per filter entry
 that the model names for the masked cluster.
+
+Seed sweep
+~~~~~~~~~~
+
+The tests that draw their stimulus from the seed were also run on seeds that
+the lists do not use. The sweep runs outside CI and ``make test``, on the
+binaries of ``make test-top-build`` and ``make test-top-layout-build``, with the
+plusargs and the 900 s limit of ``scripts/top_tests.sh`` (``+SEED`` and
+``+verilator+seed`` both set to the seed, and ``+verilator+rand+reset+2``). A
+run passed only with exit status 0, its PASS line and no ``%Error`` in its log.
+The runs below were made on commit 02053f3, two at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 10 20 10 10
+
+   * - tests
+     - size
+     - seeds
+     - runs
+     - failed
+   * - ``rand_small``, ``rand_large``, ``dr05_rand_few_sets``, ``rand_long``,
+       ``atomic_rand``, ``atomic_rand_few_sets``, ``atomic_reset``,
+       ``rnd_io_mix``, ``rnd_io_atomic_mix``, ``io_stalls``,
+       ``dr07_drain_masked_traffic``, ``dr08_reset_mid_traffic``,
+       ``io_reset_mid_traffic``, ``reset_pulse_mid_traffic``,
+       ``fairness_random``
+     - full
+     - 7001 to 7026 or 7027
+     - 399
+     - 0
+   * - ``reset_at_dat_in``, ``reset_at_snoop_out``, ``reset_at_mem_read``,
+       ``reset_at_io_w``, ``reset_at_io_b_stall``, ``reset_at_io_r_stall``
+     - full
+     - 7001, and 7002 to 7026 in steps of 3
+     - 60
+     - 0
+   * - ``tgt_throughput_jitter``, ``drain_several``,
+       ``dr17_idle_credit_return``, ``rst_apb``, ``apb_b2b_load``,
+       ``err_ecc``, ``io_wrap_sizes``, ``dr15_io_write_data_late``
+     - full
+     - 7001 to 7008
+     - 64
+     - 0
+   * - ``dr05_rand_few_sets``
+     - layout
+     - 7001 to 7040
+     - 40
+     - 0
+   * - ``rand_small``, ``rand_large``, ``atomic_rand``,
+       ``atomic_rand_few_sets``, ``atomic_reset``, ``rnd_io_mix``,
+       ``rnd_io_atomic_mix``, ``dr08_reset_mid_traffic``,
+       ``io_reset_mid_traffic``, ``reset_pulse_mid_traffic``,
+       ``fairness_random``
+     - layout
+     - 7001 to 7016 or 7017
+     - 179
+     - 0
+
+After commit 37ea1d2 changed the control block and its event decoder, the
+full-size binary was built again and made 211 more runs, all passing. The
+tests of the first row other than ``rand_long`` ran on seeds 7101 to 7113, the
+six ``reset_at`` tests, ``rst_apb``, ``apb_b2b_load`` and ``err_ecc`` on 7101
+to 7103, ``rand_long`` on 7101 and ``reg_counters`` on its list seed. The
+layout-size binary was not built again for that commit.
+
+No run failed, timed out or stopped on an assertion, so the sweep added no row
+to the lists or to ``dv/tests/known_issues.txt``. The directed tests and the
+target tests with fixed latencies were not swept, and the other tests of
+``dv/tests/top_layout.list`` run only on their list seeds.
 
 Unit, formal and model runs
 ---------------------------
@@ -232,8 +304,8 @@ Unit, formal and model runs
      - in the suite
    * - ``make formal``
      - SymbiYosys proofs of request-buffer order, bounded dispatch and
-       wake-up, recall-entry accounting,
-       memory-port write accounting, W order and same-line read order,
+       wake-up, recall-entry accounting and completion bound, atomic start
+       bound, memory-port write accounting, W order and same-line read order,
        data-buffer line accounting, I/O write and read order and the R beats
        of an I/O burst, filter entry ownership and coverage, and the
        tracker's acknowledgement count, completion and line release, listed
@@ -251,6 +323,33 @@ Unit, formal and model runs
        wait causes and kept wake-ups, oldest-first service not modelled
      - spacings 1 to 4, every wait cause
      - in the suite
+
+A failed assertion of a bound checker, or any other %Error line, fails the
+test it falls in. The unit and top-level runs stop at the first one with exit
+status 1, and a top-level test with a %Error line fails even where it exits
+with status 0. ``make test-sf`` and ``make test-sf-layout`` raise Verilator's
+error limit so that every test reports, and count each %Error line against the
+test that was running, because the testbench reads the failure count of only
+two of its three checkers. A top-level test that fails in the coverage build
+fails ``make coverage`` unless it is a known issue, and ``make gate`` fails on
+an ERROR or FATAL line, because Icarus goes on past a failed immediate
+assertion. To test these runners, faults were planted deliberately in scratch
+copies of the tree: ``a_env_fix_no_entry`` of ``bz_sf_update_prop_chk``
+inverted, an assertion that fails after reset in one checker of each other
+unit testbench, one in ``bz_trk_entry_prop_chk`` that fails at the first
+tracker allocation, and a failing immediate assertion in the gate-level
+testbench. ``make test-sf`` then failed 8 of its 42 tests on 59 %Error lines,
+where the testbench itself printed 42 passed and exited with status 0.
+``make test-sf-layout`` failed 1 of 11 tests, and ``make test-rb``,
+``test-mp``, ``test-db``, ``test-ctrl`` and ``test-io`` failed every run.
+``make test-top`` and ``make test-top-mutant`` failed ``rs_flows`` and
+``ru_flows``, and ``make test-top-layout`` failed ``rs_flows``, each with exit
+status 1 and the assertion named. ``scripts/coverage.sh``, given those results
+in place of the coverage build, which was not built with the fault, failed
+both tests. Mutant row M33, waived on the product, was killed by
+``ecc_single`` in the copy with the inverted assertion, and ``make gate``
+failed although the testbench printed its PASS line. ``make gate-top`` was not
+run with a planted fault.
 
 Formal proofs
 -------------
@@ -306,6 +405,18 @@ so they hold for every write, burst and data value.
        ``data_home``, the data buffer hands out no line that an entry holds,
        and a write accept names a recall id whose write has left and is not
        yet accepted
+     - k-induction, depth 2, yices
+   * - ``bz_rcl_progress``
+     - ``bz_recall``, 2 entries, with the ``bz_rcl_entries`` wrapper inside
+     - as ``bz_rcl_entries``, and the environment bounds of Recall-entry
+       progress below
+     - k-induction, depth 2, yices
+   * - ``bz_atm_start``
+     - ``bz_atomic`` at the shipped size (4 slots)
+     - the tracker reserves a slot under a home id that holds none, sends one
+       execute request per reservation, and sends the result only for a slot
+       whose operation has started and ended, never in the cycle of its
+       execute request, and the data buffer returns a read in the next cycle
      - k-induction, depth 2, yices
    * - ``bz_mp_write``
      - ``bz_mp_write``, 16 table entries as shipped, 12-bit slice line
@@ -437,6 +548,19 @@ so they hold for every write, burst and data value.
      - from its victim to its done report an entry is never shown free, and
        it is shown valid with the victim's line address, so requests of that
        line are held
+   * - ``entry_done_in_bound``
+     - ``bz_rcl_progress``
+     - an entry reports done within the bound of Recall-entry progress,
+       counted in clock cycles from its victim
+   * - ``start_when_idle``
+     - ``bz_atm_start``
+     - an idle atomic unit starts an operation in every cycle in which one has
+       its execute request and its AtomicData in
+   * - ``start_in_bound``
+     - ``bz_atm_start``
+     - an operation with its execute request and AtomicData in starts before
+       more than 18 cycles (six for each other slot) have passed in which the
+       data buffer did not hold the unit
    * - ``write_id_unique``
      - ``bz_mp_write``, ``bz_mp_order``
      - at most one write per home id is outstanding on the AXI master
@@ -553,8 +677,8 @@ so they hold for every write, burst and data value.
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
 ``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk``,
-``bz_trk_entry_prop_chk``, ``bz_recall_prop_chk`` and ``bz_rb_progress_chk``
-in ``dv/chk``), which keeps
+``bz_trk_entry_prop_chk``, ``bz_recall_prop_chk``, ``bz_atomic_chk`` and
+``bz_rb_progress_chk`` in ``dv/chk``), which keeps
 its ghost state for every id and line at the shipped size. The simulation
 checkers of W order and R beats compare each beat with the data the data
 buffer returned for the read that the beat names, instead of a followed
@@ -580,9 +704,11 @@ of reads each pipeline place still owes its line, which must equal the reads
 owed by the line's last hand-over, and by the rule that the followed write is
 held in exactly one place until its accept report.
 
-The proofs state safety only. That an accepted read or write is eventually
-answered is not proved for any unit, and the request buffer's bounded dispatch
-and its dispatch bound after wake-up are the only progress properties.
+Most proofs state safety only. That an accepted read or write is eventually
+answered is not proved for any unit. The progress properties are the request
+buffer's bounded dispatch and its dispatch bound after wake-up, the recall
+entry's completion bound and the atomic unit's start bound, and each holds only
+under the bounds it assumes for the units around it.
 Line addresses are cut to 12 bits in the
 memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
 shipped sizes was still undecided when stopped, after about two minutes for
@@ -626,9 +752,143 @@ bound in clock cycles from acceptance to completion is therefore not proved.
 The wait of requests queued on one line is measured in simulation by
 ``tgt_fairness`` and ``tgt_fairness_recall`` (``make test-top``), which check
 that the requests of one line complete in acceptance order and print the
-maximum wait, and by the cycle watchdog of every top-level test. The
-recall-entry proof does not show that an entry reaches its done report, which
-waits on snoop responses and the memory port.
+maximum wait, and by the cycle watchdog of every top-level test.
+
+Recall-entry progress
+~~~~~~~~~~~~~~~~~~~~~
+
+``bz_rcl_progress`` counts the age of each entry from its victim and proves
+that it reports done before the age passes a limit. The limit follows from
+five bounds on the units around the entry, each an assumption of the
+wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 50 30
+
+   * - bound
+     - proof
+     - assumption
+     - given by
+   * - L
+     - 2
+     - ``recall_db_line_valid`` waits at most L cycles for
+       ``recall_db_line_ready``
+     - the data buffer, whose ready follows the pool's free count, so its wait
+       is that of the trackers and recall entries that hold pool lines
+   * - S
+     - 2
+     - ``recall_job_valid`` waits at most S cycles for ``recall_job_ready``
+     - the snoop generator, which emits one snoop per cycle when it holds a
+       link credit
+   * - R
+     - 2
+     - while an entry's job has left and a SnpResp, or a data beat announced
+       by ``data_home``, is still owed, at most R cycles pass without one
+     - the agents, which answer every snoop without waiting for their own
+       requests (Agent obligations), and the mesh
+   * - W
+     - 2
+     - ``recall_write_valid`` waits at most W cycles for
+       ``recall_write_ready``
+     - the memory port's holding register, which passes one write every other
+       cycle
+   * - A
+     - 2
+     - a write that has left is reported by ``wr_acc`` within A cycles
+     - the memory port, whose table of 16 writes frees as B responses arrive
+
+Each of the five shared ports of the unit (line request, snoop job, memory
+write, line release and done report) is granted round robin, so an entry
+waiting for one is granted within N grants, and each grant takes at most the
+port's bound plus one cycle. Its own request then waits at most the bound
+plus one cycle more, and each SnpResp and data beat comes within R + 1 cycles.
+With N entries, n snoops owed by the victim and u = 1 for a unique victim
+(which takes a line and may return two data beats), the limit is
+
+    (N + 1)(L + S + W + 3) + A + N + 2 + (R + 1)(n + 2u)
+
+cycles, which is 33 + 3(n + 2u) at the proof size. The induction is
+strengthened by the limit of each step of an entry, with the entries ahead of
+it in each round-robin order counted from the port's pointer.
+
+``a_entry_done_in_bound`` in ``bz_recall_prop_chk`` asserts the same limit in
+every top-level test at the shipped size of 8 entries. There the five bounds
+are not assumed but measured, as the longest such wait seen so far in the
+run, so the assertion checks that no entry outlives the limit that its
+environment's measured waits give.
+
+The proof runs with 2 entries, in about 20 seconds in ``make formal``, where the
+accounting proof alone takes 46 to 63 seconds at 8. At 8 entries the progress
+induction was still undecided when stopped after 15 minutes. The proof does
+not prove the five bounds. In particular the wait for a
+data-buffer line depends on trackers and other recall entries giving their
+lines back, and the wait for SnpResps on agents and the mesh, so a bound in
+clock cycles for the whole slice still rests on the tracker's progress, which
+is not proved. A bounded run (``abc bmc3``, depth 48) with the limit lowered
+by one found no entry that reached it within 48 cycles of reset, so the limit
+may be loose by a few cycles.
+
+Atomic start
+~~~~~~~~~~~~
+
+The atomic unit runs one operation at a time. An operation takes six cycles
+in which the data buffer does not hold it (start, read request, read data,
+low half, high half, write), and a read or write request that waits for its
+grant, or read data that has not yet returned, holds the unit. An operation
+is ready once both its execute request and its AtomicData are in, and ready
+operations start round robin, so a ready operation waits for at most the
+other three slots. ``start_when_idle`` and ``start_in_bound`` prove this in
+``bz_atm_start``, and ``a_start_when_idle`` and ``a_start_in_bound`` in
+``bz_atomic_chk`` assert it in every top-level test. The induction is
+strengthened by the cycles left of the running operation and of the slots
+ahead in round-robin order. At 2 slots a bounded run with the bound lowered by
+one fails at step 12, so the bound is reached there.
+
+The wait from the execute request to the start is not bounded in clock
+cycles. It includes the wait for AtomicData, which the requester sends after
+SendData with no bound in the specification, and the held cycles, which are
+bounded by the round-robin grants of the data buffer's ports but not proved.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each progress property was run once against a deliberately planted one-line
+fault in a copy of the RTL, as a test of the property. The faults are not
+part of the product and are not in ``dv/mutants.tsv``. Each bounded run used
+the proof's wrapper without its strengthening assertions, with ``mode bmc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - property
+     - planted fault
+     - result
+   * - ``entry_done_in_bound``
+     - ``bz_recall``, ``S_ACK``: the entry leaves only with both data beats
+       in (``data_in`` instead of ``!data_exp_reg || data_in``), so an entry
+       whose SnpResps announced no data never leaves
+     - fails at step 39 (``abc bmc3``, depth 48)
+   * - ``start_when_idle``
+     - ``bz_atomic``, start search: the loop runs to ``SLOTS - 1`` instead of
+       ``SLOTS``, so the slot that started last is never searched
+     - fails at step 4 (``smtbmc``, depth 26)
+   * - ``start_in_bound``
+     - the same fault, run with ``start_when_idle`` left out and at 2 slots
+       (bound 6), because at 4 slots the bounded run had reached only step 19
+       when it was stopped after six minutes
+     - fails at step 11 (``smtbmc``, depth 16)
+   * - ``a_entry_done_in_bound``
+     - the ``bz_recall`` fault above, in a full-size top-level build
+     - ``recall_victim`` fails on it at cycle 9114
+   * - ``a_start_when_idle``
+     - the ``bz_atomic`` fault above, in the same build
+     - ``atomic_ops`` fails on it at cycle 309
+
+``a_start_in_bound`` was not seen to fail in simulation, because
+``a_start_when_idle`` stops the test first on the same fault and no build
+without it was run.
 
 Features
 --------
@@ -938,6 +1198,20 @@ Corner cases
        which cannot hold a write-back buffer, so SnpInv meets one only from
        the I/O port.
      - snoop type x wbb
+     - in the suite
+   * - ``wbb_every_snoop``
+     - every snoop type that the home sends meeting the owner's WriteBack
+       held in the mesh: SnpFwdShared, SnpFwdOnce, SnpFwdUnique, SnpCopy of
+       an I/O read, SnpInv of I/O full and partial writes and SnpRecall of an
+       atomic, a drain request and a victim recall. Each case checks the
+       answer with wbb = 1, the requester's data or I/O response, memory, the
+       WriteBack's Comp without data and the exact counts of events 0x0D,
+       0x0F, 0x10, 0x14 and 0x20. Only the answers to SnpFwdShared,
+       SnpFwdOnce and SnpCopy may add a second lookup. A later request then
+       shows the entry left: SnpInv to the requester alone after SnpFwdShared,
+       SnpFwdShared to the requester after SnpFwdUnique and no snoop after
+       the others.
+     - snoop type x wbb, second lookup or none
      - in the suite
    * - ``wb_on_coarse``
      - a WriteBack held in the mesh after its buffer answered a forward,
@@ -1261,6 +1535,15 @@ Errors
        Strays for the HID of a finished I/O write are sent one at a time.
      - every cause
      - in the suite
+   * - ``err_protocol_hid``
+     - every response opcode that is dropped (SnpResp and CompAck for a HID
+       that waits for none, Comp, SendData, Credit and the reserved opcodes 3
+       and 7) and every data opcode, each with HIDs 0, 5, the last tracker, a
+       recall entry, 100 and 127 from several agents. PERR_LOG must read
+       exactly cause 5 or 6 with the node and the 7-bit hid of the flit, and
+       the address registers zero. Every drop is counted by event 0x1D.
+     - every opcode x HID range
+     - in the suite
    * - ``err_io``
      - FIXED bursts, beats wider than 32 bytes, line-crossing bursts, WRAP
        bursts of an illegal length, alignment or region size, and wrong-slice
@@ -1290,6 +1573,18 @@ Errors
      - every check bit injected, fatal interrupt and traffic after a double
        error, and an injection left armed by a lookup that allocates nothing
      - every check bit, double error
+     - in the suite
+   * - ``ecc_inj_rearm``
+     - ECC_INJ armed with a single-bit mask ahead of a stream of 12
+       allocating lookups 3 cycles apart, and written again with ARM = 1 and
+       a double-bit mask at 40 offsets, one cycle apart, that span the cycle
+       of the first injection. ECC_INJ is read until ARM clears, and each
+       entry is then read again by its holder's Evict. ECC_COUNT and
+       ECC_LAST must show one injection for every arm: the second write
+       either replaces the mask before the first injection or, from the
+       cycle of the first injection on, injects into a later entry of the
+       stream.
+     - second write before, in and after the cycle of the first injection
      - in the suite
 
 Targets
@@ -1360,7 +1655,16 @@ conditions it states, and print the measured value beside the limit.
      - under 30,000 flip-flops outside macros and 50-bit filter entries, with
        the timing of the filter stages
      - not applicable
-     - planned
+     - run outside ``make test``
+
+``make synth`` on commit aae0cca counts 29,546 flip-flops outside the macros
+(limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
+setup slack of +106 ps. Its fast corner shows -2 ps of hold slack (total
+-885 ps) before clock-tree synthesis, which the full size has not been run
+through. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
+bits and 7 check bits at full size), and ``make test-sf`` checks the stored
+check bits of every entry against an independent encoder. No test compares the
+width itself with the limit of 50 bits.
 
 Layout size
 -----------
@@ -1375,7 +1679,10 @@ and the tests take the tracker count, HID width and set count from
 ``line_in_set`` takes that number modulo the set count, so set 0x510 is set
 0x10 at the layout size. The list catches faults that only the layout size
 shows, such as row M05 of ``dv/mutants.tsv``, which sets bits 6:5 of the
-zero-extended HID of every snoop.
+zero-extended HID of every snoop. The walk of a drain over 256 sets ends 16
+times sooner than at the full size, so a test that must act before the walk
+reaches a line either holds the walk back with a request that is live at START
+or places the line in the last sets.
 
 .. list-table::
    :header-rows: 1
@@ -1407,10 +1714,70 @@ zero-extended HID of every snoop.
    * - ``ctrl_regs``
      - CONFIG with SET_BITS 8, TRK_BITS 4 and LAYOUT 1
      - in the suite
+   * - ``reg_counters``
+     - event counters with 16 trackers, including cycles with every tracker
+       busy under the throughput stream
+     - in the suite
+   * - ``err_request``, ``err_mem``, ``err_protocol``
+     - PERR_LOG causes and HIDs, with a drain whose walk can end during the
+       requests of the drained agent
+     - in the suite
+   * - ``ecc_inject``, ``err_ecc``
+     - single and double errors and every check bit of the 54-bit entry
+     - in the suite
+   * - ``drain_one_cluster``, ``drain_copy_error``, ``drain_under_recall``,
+       ``drain_waits_io_snoop``, ``dr07_drain_masked_traffic``
+     - drain walk over 256 sets, with DONE waiting for recall entries, I/O
+       writes and atomics, and masked agents issuing during the walk
+     - in the suite
+   * - ``scrub``, ``scrub_enable_in_init``
+     - scrub passes over 256 sets within the bounds that the set count gives
+     - in the suite
+   * - ``b2b_tracker_reuse``, ``atomic_all_agents``, ``tgt_fairness_recall``
+     - all 16 trackers busy while requests wait for dispatch, and requests of
+       64 agents on one line, also while it is recalled
+     - in the suite
+   * - ``dr04_recall_entries_busy``, ``dr18_can_allocate``
+     - eight recall entries with HIDs 16 to 23 busy at once, and a miss with
+       one candidate way in a full set
+     - in the suite
+   * - ``dr08_reset_mid_traffic``, ``reset_pulse_mid_traffic``
+     - reset with the 16 trackers in use
+     - in the suite
+   * - ``wbb_every_snoop``
+     - every snoop type answered from a write-back buffer with 16 trackers
+       and a drain walk of 256 sets
+     - in the suite
+   * - ``err_protocol_hid``
+     - the 7-bit hid of a dropped flit logged whole where HIDs have 5 bits
+     - in the suite
 
-The throughput tests (``tgt_throughput``, ``tgt_throughput_scrub``,
-``drain_stream`` and ``scrub_stream``) are left out, because their 0.45 lines
-per cycle needs the 64 trackers of the full size.
+``make test-top-layout-all`` runs every test of ``dv/tests/top.list`` on the
+layout-size build, where every test passes except ``tgt_throughput``,
+``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream``,
+``dr16_wait_cause_change`` and ``ecc_inj_rearm``.
+``tgt_throughput`` is left out because the requirements set its 0.45 lines
+per cycle for the full size with 64 trackers, and 16 trackers deliver 0.117.
+``tgt_throughput_scrub`` is left out for the same target, which it misses at
+0.117 lines per cycle with the scrub running.
+``drain_stream`` is left out for the same target (0.115 lines per cycle for
+the unmasked agents), and its back-door check of the filter also fails there,
+because the stream overfills some of the 256 sets and the reference model
+keeps the four victims whose recall entries are never reused (Testbench,
+Limits).
+``scrub_stream`` is left out for the same target, although its scrub pass
+stays within its bound and corrects the injected error at the layout size.
+``tgt_throughput_jitter`` passes but is left out, because it only reports a
+throughput figure of the full size over the traffic of ``tgt_throughput``.
+``dr16_wait_cause_change`` is left out, because a lookup waits for a filter
+way only while the 16 ways of its set are held by 16 other transactions, each
+with its own tracker, so with 16 trackers no tracker is left to wait and event
+0x19 stays at zero. ``ecc_inj_rearm`` finds one injection for every arm
+at the layout size too, but it expects every ECC_LAST record in way 0 of a
+set that the test has not used before. Its 480 sets wrap at 256, so from
+offset 22 on a set is used a second time, the entry is allocated in way 8 and
+the WAY check fails. The other tests of ``dv/tests/top.list`` pass at the
+layout size and are left out of the list for its run time.
 
 Coverage
 --------
@@ -1429,8 +1796,9 @@ agent, the mesh, the memory model, the I/O master and the test itself) has its
 own stream, and the reference model takes what the agents and the I/O master
 hand over in an edge only at the next edge, so a seed gives the same run in the
 build with coverage as in the one without. The top level is still built
-twice. The tests of the coverage build supply data only and ``make test``
-judges them. A test that stops on an assertion leaves no data file.
+twice. The tests of the coverage build supply data, and one that fails there
+also fails ``make coverage`` unless it is a known issue. A test that stops on
+an assertion leaves no data file.
 
 Verilator places a line point on every procedural block and case item and a
 branch point on both arms of every ``if`` and ``?:`` inside procedural code.
@@ -1512,7 +1880,7 @@ not implemented, so whether those cases occur in a run is not counted.
 Results
 ~~~~~~~
 
-``make coverage`` in the ``.ci/run`` of commit 5ef1421 gives the figures
+``make coverage`` in the ``.ci/run`` of commit 978a1d5 gives the figures
 below.
 
 .. list-table::
@@ -1525,18 +1893,19 @@ below.
      - make target
    * - RTL lines, unit and top-level runs merged
      - 90%
-     - 99.7% (1,548 of 1,552)
+     - 99.8% (1,572 of 1,575)
      - ``make coverage``
    * - RTL branches, unit and top-level runs merged
      - 90%
-     - 99.6% (2,266 of 2,275)
+     - 99.7% (2,419 of 2,427)
      - ``make coverage``
    * - cover points of ``dv/tb/bz_tb_cover.sv`` hit
      - every point
      - 99 of 99
      - ``make coverage``
 
-Every RTL file reaches 100% of its lines and branches except those below.
+Every RTL file reaches 100% of its lines and branches in that run except those
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1546,40 +1915,34 @@ Every RTL file reaches 100% of its lines and branches except those below.
      - lines
      - branches
      - not reached
+   * - ``bz_atomic.v``
+     - 69/70
+     - 165/166
+     - the ``default`` arm of the state case (line 278) and the ``else`` arm
+       of line 260, a cycle in the data state without read data
+   * - ``bz_sf_walk.v``
+     - 44/46
+     - 60/60
+     - the last ``else`` of the expected-way update (lines 201 and 202), a
+       found entry while the hit register is full
+   * - ``bz_trk_at_ports.v``
+     - 25/25
+     - 18/20
+     - the ``else`` arms of lines 137 and 202
+   * - ``bz_trk_entry.v``
+     - 90/90
+     - 180/183
+     - the ``else`` arm of line 308 and the points of lines 310 and 311, a
+       removal lookup sent back
+   * - ``bz_trk_mem.v``
+     - 18/18
+     - 22/23
+     - one arm of the ``?:`` on line 123
    * - ``bz_trk_popcount.v``
      - 8/8
      - 2/3
      - the ``else`` arm of the bound check on line 21, which no shipped size
        reaches because the tracker count is a multiple of 8
-   * - ``bz_tracker.v``
-     - 84/84
-     - 102/103
-     - the decrement arm of the ``?:`` on line 534
-   * - ``bz_sf_walk.v``
-     - 44/46
-     - 60/60
-     - the last ``else`` of the expected-way update (lines 199 and 200)
-   * - ``bz_trk_at_ports.v``
-     - 25/25
-     - 18/20
-     - the ``else`` arms of lines 137 and 202
-   * - ``bz_trk_mem.v``
-     - 18/18
-     - 22/23
-     - a ``?:`` arm of line 123
-   * - ``bz_trk_entry.v``
-     - 87/87
-     - 159/162
-     - the ``else`` arm of line 310 (a removal lookup sent back) and two
-       other branch points
-   * - ``bz_atomic.v``
-     - 69/70
-     - 165/166
-     - the ``default`` state (line 278), the ``else`` arm of line 260
-   * - ``bz_recall.v``
-     - 70/71
-     - 105/105
-     - a victim with no snoop to send (line 260)
 
 Mutants
 -------
@@ -1634,6 +1997,13 @@ build (4 by default), and ``MUTANT_IDS`` restricts a run to the listed rows.
 Each row works in a copy of the tree under ``build/mutants``, and only its
 logs are kept once it is judged.
 
+No row lies in the memory port, the I/O port or the atomic unit, so ``mp``
+and ``io`` in ``dv/mutants_enabled.txt`` select no row, and no mutant
+judges the tests of these units. The draws found lines there only for M20 in
+the memory port and M39 in the I/O port, which left when their lines were
+rewritten. The later draws fell on lines of other units, and a row is never
+drawn again for a unit.
+
 Two rows are waived in ``dv/mutants_waived.txt``. M33 sets bit 16 of the
 sharer field, which is spare in both the pointer and the coarse form and which
 no unit reads. M17 presets three history bits of the recall-done wake in
@@ -1663,3 +2033,140 @@ cycle. The earlier tests read that counter only as a lower bound
 (``dr17_idle_credit_return``) or to size the walk bound (``drain_stream``), so
 ``drain_request_count`` was written for it. M35 was not run against the
 earlier tests, which were read instead.
+
+``make mutants`` in the ``.ci/run`` of commit 978a1d5 kills 26 rows, proves 2
+equivalent and leaves 2 waived, with no survivor and no error. The line is the
+one the row was applied to in that tree, and a test without a make target is a
+top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 20 36
+
+   * - row
+     - applied at
+     - result
+     - killed by or judged by
+   * - M01
+     - ``bz_mesh_ingress.v:66``
+     - killed
+     - ``rs_flows``
+   * - M02
+     - ``bz_sf_decide.v:61``
+     - killed
+     - ``test-sf`` (``pointer_coarse``)
+   * - M05
+     - ``bz_snoop_gen.v:187``
+     - killed
+     - ``rs_flows`` at layout size
+   * - M06
+     - ``bz_ctrl_counter.v:56``
+     - killed
+     - ``test-ctrl`` (``reset_values``)
+   * - M09
+     - ``bz_ctrl.v:397``
+     - killed
+     - ``test-ctrl`` (``access_rw``)
+   * - M10
+     - ``bz_rb_dispatch.v:87``
+     - killed
+     - ``test-rb`` (``first_access``)
+   * - M11
+     - ``bz_sf_ecc_enc.v:20``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M12
+     - ``bz_snoop_gen.v:189``
+     - proved equivalent
+     - eqy
+   * - M13
+     - ``bz_sf_pipe.v:348``
+     - killed
+     - ``test-sf`` (``drain_copy_error``)
+   * - M14
+     - ``bz_rb_credit.v:182``
+     - killed
+     - ``test-rb`` (``credit_shared``)
+   * - M16
+     - ``bz_sf_alloc.v:60``
+     - killed
+     - ``test-sf`` (``wait_way_all_busy``)
+   * - M17
+     - ``bz_tracker.v:652``
+     - waived
+     - survived ``dr08_reset_mid_traffic`` and ``dr08_reset_first_cycle``
+   * - M18
+     - ``bz_sf_hold.v:57``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M24
+     - ``bz_ctrl.v:486``
+     - killed
+     - ``test-ctrl`` (``perr_log``)
+   * - M26
+     - ``bz_data_buf.v:493``
+     - killed
+     - ``wb_evict_flows``
+   * - M27
+     - ``bz_fifo.v:85``
+     - killed
+     - ``rand_small``
+   * - M31
+     - ``bz_sf_pipe.v:665``
+     - killed
+     - ``test-sf`` (``init``)
+   * - M32
+     - ``bz_ctrl.v:447``
+     - killed
+     - ``test-ctrl`` (``reset_values``)
+   * - M33
+     - ``bz_sf_decide.v:199``
+     - waived
+     - survived ``test-sf``
+   * - M34
+     - ``bz_rb_dispatch.v:82``
+     - killed
+     - ``test-rb`` (``first_access``)
+   * - M35
+     - ``bz_drain.v:69``
+     - killed
+     - ``drain_request_count``
+   * - M37
+     - ``bz_trk_entry.v:290``
+     - killed
+     - ``rs_flows``
+   * - M38
+     - ``bz_mesh_egress.v:143``
+     - killed
+     - ``rs_flows``
+   * - M40
+     - ``bz_trk_entry.v:387``
+     - killed
+     - ``dr13_wbb_surrender``
+   * - M41
+     - ``bz_mesh_egress.v:131``
+     - killed
+     - ``wb_evict_flows``
+   * - M42
+     - ``bz_sf_hold.v:56``
+     - killed
+     - ``test-sf`` (``hit_miss_alloc``)
+   * - M43
+     - ``bz_recall.v:393``
+     - killed
+     - ``dr01_victim_in_flight``
+   * - M44
+     - ``bz_sf_ecc_fix.v:24``
+     - killed
+     - ``test-sf`` (``ecc_single``)
+   * - M45
+     - ``bz_db_grant.v:27``
+     - killed
+     - ``test-db`` (``release_waits``)
+   * - M46
+     - ``bz_ram_1r1w.v:57``
+     - proved equivalent
+     - eqy
+
+The whole ``.ci/run`` of that commit took 2,114 s with ``JOBS`` at 8
+(``make ci``).

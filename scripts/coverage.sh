@@ -5,6 +5,7 @@ build=$1 top=$2 list=$3
 out=$build/coverage_report
 exclusions=dv/coverage_exclusions.txt
 known=dv/coverage_known_miss.txt
+top_known=dv/tests/known_issues.txt
 target=90
 
 fail() {
@@ -12,13 +13,15 @@ fail() {
   exit 1
 }
 
-[[ -f $exclusions && -f $known && -f $list ]] || fail "missing $exclusions, $known or $list"
+[[ -f $exclusions && -f $known && -f $top_known && -f $list ]] || fail "missing $exclusions, $known, $top_known or $list"
 bad=$(grep -Ev '^[[:space:]]*(#|$)|^rtl/[^ ]+\.v(:[0-9]+-[0-9]+)? +[^ ].*$' "$exclusions" || true)
 [[ -z $bad ]] || fail "unparsed line in $exclusions: $bad"
 bad=$(grep -Ev '^[[:space:]]*(#|$)|^(lines|branches) [0-9]+\.[0-9] +[^ ].*$|^cover [^ ]+ +[^ ].*$' "$known" || true)
 [[ -z $bad ]] || fail "unparsed line in $known: $bad"
 
 # data of every unit run and of every top-level test
+# a test that fails only in the coverage build fails the script, although the report goes on without it
+status=0
 files=()
 for unit in sf rb mp db ctrl io; do
   found=$(find "$build/$unit" -maxdepth 1 -name '*.dat' 2>/dev/null)
@@ -26,12 +29,16 @@ for unit in sf rb mp db ctrl io; do
   files+=($found)
 done
 while read -r t seed; do
-  status=$(cat "$top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
+  result=$(cat "$top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
+  if [[ $result != pass ]] && ! grep -q "^$t " "$top_known"; then
+    echo "FAIL coverage build: $t ($result)"
+    status=1
+  fi
   if [[ -s $top/cov/$t.dat ]]; then
     files+=("$top/cov/$t.dat")
   else
-    [[ $status != pass ]] || fail "no coverage data from top-level test $t"
-    echo "note: $t ($status) left no coverage data"
+    [[ $result != pass ]] || fail "no coverage data from top-level test $t"
+    echo "note: $t ($result) left no coverage data"
   fi
 done < <(grep -Ev '^[[:space:]]*(#|$)' "$list")
 
@@ -106,8 +113,6 @@ for f in rtl/*.v; do
     fail "no coverage data for $f"
   fi
 done
-
-status=0
 
 # totals against the target, or against the figure of a listed miss
 check() {
