@@ -213,7 +213,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     -
+     - 1
      -
      -
      - 05e5186
@@ -316,7 +316,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_data_buf``
-     - unfinished in clock-tree synthesis (second attempt, 30% utilization, pins two tracks apart)
+     - unfinished in global routing (second attempt, 30% utilization, pins two tracks apart)
      - 12,719
      -
      -
@@ -325,7 +325,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     -
+     - 3,034
      -
      -
      - 05e5186
@@ -420,6 +420,12 @@ a commit is that of the unit's run in the table above.
      - failing endpoints
      - worst endpoint before repair
      - buffers
+   * - ``bz_mesh_egress``
+     - 64.6 ps
+     - 93.8 ps
+     - 1
+     - ``m_rsp_flit``, -10.7 ps
+     - 1
    * - ``bz_mesh_ingress`` (commit 978a1d5)
      - 111.5 ps
      - 111.5 ps
@@ -456,12 +462,18 @@ a commit is that of the unit's run in the table above.
      - 1,394
      - R spare register, block input ``m_axi_rdata``, -179.0 ps
      - 4,849
-   * - ``bz_data_buf`` (30% utilization)
+   * - ``bz_data_buf`` (first attempt)
      - 168.2 ps
      - 168.2 ps
      - 1,129
      - line register file, write data, -143.6 ps
      - 3,411
+   * - ``bz_data_buf`` (second attempt)
+     - 148.2 ps
+     - 148.2 ps
+     - 813
+     - line register file, write data, -124.1 ps
+     - 3,034
    * - ``bz_tracker``
      - 177.6 ps
      - 177.6 ps
