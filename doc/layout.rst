@@ -76,9 +76,8 @@ keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``).
 The die of a unit is sized from its cells at 40% core utilization, which
 leaves the mesh units with more port bits than the die edge takes at the
 default pin spacing of two tracks (1,363 pins against 1,224 places for the
-mesh egress). Pins are therefore placed one track apart. The data buffer keeps
-two tracks, because at one track the pin placer packed 1,672 of its 2,755 pins
-on its left edge, where global routing overflowed. It is sized at 30%.
+mesh egress). Pins are therefore placed one track apart. The data buffer is
+sized at 30%, because its global routing overflowed at 40% (see Results).
 
 The pin placer put the clock pin near a corner of several units (the memory
 port, the data buffer, the mesh ingress). In the clock-tree reports of the
@@ -316,7 +315,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_data_buf``
-     - unfinished in global routing (second attempt, 30% utilization, pins two tracks apart)
+     - failed in global routing, total overflow of 14 tracks (first attempt, 30% utilization), 85 on the second attempt
      - 12,719
      -
      -
@@ -325,10 +324,10 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     - 3,034
-     -
-     -
-     - 05e5186
+     - 3,411
+     - 7,804 s
+     - 0.8 GB
+     - 02053f3
    * - ``bz_tracker``
      - unfinished in detailed routing
      - 22,600
@@ -379,9 +378,15 @@ second time on this branch with the change below.
 - The data buffer failed in global routing again at 30% utilization, with a
   total overflow of 14 tracks (50 at 40%) at 19% use of the routing resources.
   Every overflowing cell of the routing grid lies within 6 um of the left die
-  edge, where the pin placer, with pins one track apart, had packed 1,672 of
-  the unit's 2,755 pins. At 40% the overflow sat at the die edge as well. The
-  second attempt places the data buffer's pins two tracks apart.
+  edge, at the inner corners of the two rows of register files that the macro
+  placer put against that edge. The pin placer had packed 1,672 of the
+  unit's 2,755 pins on the same edge, one track apart, and the wires of the
+  pins beside the macros pass those corners. The second attempt placed the
+  pins two tracks apart, which filled the whole left edge, and global routing
+  failed with a total overflow of 85 tracks around the macro rows. The unit
+  has failed twice, the table gives its first attempt, and the pins are back
+  at one track. Keeping the pins or the macros off that part of the edge was
+  not tried.
 - The event decoder stopped in clock-tree synthesis on commit e5125bc, because
   ``syn/unit_inputs.tcl`` found no register clock pin to take the insertion
   delay from and stopped the flow. Its inputs now keep the stated delays, and
@@ -468,7 +473,7 @@ a commit is that of the unit's run in the table above.
      - 1,129
      - line register file, write data, -143.6 ps
      - 3,411
-   * - ``bz_data_buf`` (second attempt)
+   * - ``bz_data_buf`` (second attempt, pins two tracks apart, clock pin at the middle of an edge)
      - 148.2 ps
      - 148.2 ps
      - 813

@@ -33,10 +33,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(if $(filter bz_data_buf,$(BZ_UNIT)),30,40)
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
-# The mesh units carry more port bits than the die edge takes at two tracks
-# apart. The data buffer keeps two tracks, because at one its pins were packed
-# on the left edge (1,672 of 2,755), where global routing overflowed.
-export PLACE_PINS_ARGS = $(if $(filter bz_data_buf,$(BZ_UNIT)),,-min_distance 1 -min_distance_in_tracks)
+# the mesh units carry more port bits than the die edge takes at two tracks apart
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The pin placer left the clock pin near a corner of several units, where its
 # wire to the root buffer added up to 39 ps to the clock insertion delay and so
 # to the hold repair behind every block input. It is kept at the middle of the
