@@ -203,18 +203,18 @@ behind other units of the same ``make pnr`` and had not begun.
      - 0.9 GB
      - 519bf91
    * - ``bz_mesh_egress``
-     - unfinished in detailed routing (second attempt)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass (second attempt)
+     - 1,980
+     - 381
+     - 52%
+     - 3,902 of 3,902
+     - 0
+     - 743.2 ps
+     - 0.0 ps
+     - 50.5 ps
      - 1
-     -
-     -
+     - 2,677 s
+     - 3.3 GB
      - 05e5186
    * - ``bz_mesh_ingress``
      - not started
@@ -287,7 +287,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - dda83d8
    * - ``bz_io_port``
-     - not started
+     - unfinished in synthesis
      -
      -
      -
@@ -301,7 +301,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_mem_port``
-     - unfinished in detailed routing
+     - stopped in detailed routing when the machine ran out of memory
      - 13,931
      -
      -
@@ -311,8 +311,8 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      - 4,849
-     -
-     -
+     - 10,692 s
+     - 3.2 GB
      - 02053f3
    * - ``bz_data_buf``
      - failed in global routing, total overflow of 14 tracks (first attempt, 30% utilization), 85 on the second attempt
@@ -395,6 +395,13 @@ second time on this branch with the change below.
 - The mesh egress was queued behind the data buffer and the control block, and
   its run was stopped 8 s into synthesis together with that queue, so the
   second attempt is its first complete run.
+
+The memory port's first attempt was killed by the kernel after 10,692 s, when
+the machine ran out of memory, 19 minutes into detailed routing with no
+violation at 10% of the first iteration. The flow had found no hold violation
+after global routing. It was not run again, because a second attempt could
+not have finished in the time left. The I/O port, which follows it in the same
+``make pnr``, had only begun synthesis when the table was written.
 
 The atomic unit's figures come from a run of commit 978a1d5, whose RTL and flow
 for this unit equal those of 02053f3. That run was stopped in detailed routing
