@@ -71,7 +71,9 @@ global routing keeps the default cap.
 
 The last hold repair of the flow works on the parasitics of global routing, and
 the check reads those extracted from the routed wires. The repair therefore
-keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``).
+keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``). On one path of the atomic
+unit the estimate was 7.2 ps optimistic (see Results), so the margin does not
+cover every path.
 
 The die of a unit is sized from its cells at 40% core utilization, which
 leaves the mesh units with more port bits than the die edge takes at the
@@ -373,7 +375,7 @@ behind other units of the same ``make pnr`` and had not begun.
 
 The first attempts ran on commit 02053f3, and the control block on commit
 dda83d8, which holds its fix of the ECC_INJ arm. A unit that failed was run a
-second time on this branch with the change below.
+second time, on the commit in the table, with the change given below.
 
 - The data buffer failed in global routing again at 30% utilization, with a
   total overflow of 14 tracks (50 at 40%) at 19% use of the routing resources.
@@ -414,8 +416,8 @@ on the parasitics of global routing, which the last hold repair works on, and
 6.9 ps in the check. In the routed unit the register file's clock arrives
 13.7 ps after that of the slot register instead of 10.1 ps, and the data path
 is 3.6 ps faster, so the estimate was 7.2 ps optimistic on this path. A path
-that the estimate places less than that above zero fails in the check, which
-is the cause of the earlier failure. The margin of 5 ps is smaller than this
+that the estimate places less than that above zero can fail in the check,
+which is the cause of the earlier failure. The margin of 5 ps is smaller than this
 error.
 
 The hold repair after clock-tree synthesis found and fixed the following, with
