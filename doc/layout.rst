@@ -275,7 +275,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_ctrl``
-     - unfinished in detailed routing
+     - unfinished in detailed routing (second iteration)
      - 7,294
      -
      -
@@ -289,7 +289,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - dda83d8
    * - ``bz_io_port``
-     - unfinished in synthesis
+     - unfinished in floorplanning
      -
      -
      -
@@ -331,7 +331,7 @@ behind other units of the same ``make pnr`` and had not begun.
      - 0.8 GB
      - 02053f3
    * - ``bz_tracker``
-     - unfinished in detailed routing
+     - unfinished in detailed routing (first iteration)
      - 22,600
      -
      -
@@ -345,7 +345,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_req_buffer``
-     - unfinished in global routing
+     - unfinished in global routing (timing repair)
      - 36,683
      -
      -
@@ -359,7 +359,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_sf_pipe``
-     - unfinished in global routing
+     - unfinished in global routing (setup repair)
      - 38,156
      -
      -
@@ -403,7 +403,11 @@ the machine ran out of memory, 19 minutes into detailed routing with no
 violation at 10% of the first iteration. The flow had found no hold violation
 after global routing. It was not run again, because a second attempt could
 not have finished in the time left. The I/O port, which follows it in the same
-``make pnr``, had only begun synthesis when the table was written.
+``make pnr``, was in floorplanning when the table was written. The repair after
+global routing of the filter pipeline found 181 endpoints failing setup at the
+slow corner by up to 42.9 ps (the victim sharer and address registers), where
+clock-tree synthesis had left 13.1 ps of setup slack, and was still repairing
+them.
 
 The atomic unit's figures come from a run of commit 978a1d5, whose RTL and flow
 for this unit equal those of 02053f3. That run was stopped in detailed routing
