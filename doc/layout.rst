@@ -140,7 +140,11 @@ constant or unused ports. The area is that of the placed standard cells and
 macros, and the utilization is that area over the core. The run time is the
 wall time of the flow on a shared machine that ran six to nine flows at once
 on 8 cores, with two threads each, so the times are several times those of an
-idle machine. A run that had not finished when the table was written is listed
+idle machine. The rows of the response collector and the drain engine come
+from runs before the clock pin constraint (``syn/clock_pin.tcl``) and the
+change of ``syn/unit_inputs.tcl`` for units without registers, and the
+atomic unit's from a run before the clock pin constraint. A run that had not
+finished when the table was written is listed
 as unfinished with the step it had reached, and its hold buffers are those of
 the repair after clock-tree synthesis. A unit listed as not started was queued
 behind other units of the same ``make pnr`` and had not begun.
@@ -219,7 +223,7 @@ behind other units of the same ``make pnr`` and had not begun.
      - 3.3 GB
      - 05e5186
    * - ``bz_mesh_ingress``
-     - not started
+     - unfinished in global routing
      -
      -
      -
@@ -231,7 +235,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     - 02053f3
+     - aa24f10
    * - ``bz_atomic``
      - pass (run resumed from global routing, see below)
      - 5,467
@@ -247,7 +251,7 @@ behind other units of the same ``make pnr`` and had not begun.
      - 2.9 GB
      - 978a1d5
    * - ``bz_snoop_gen``
-     - not started
+     - unfinished in detailed routing
      -
      -
      -
@@ -259,9 +263,9 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     - 02053f3
+     - aa24f10
    * - ``bz_recall``
-     - not started
+     - unfinished in detailed routing
      -
      -
      -
@@ -273,7 +277,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     - 02053f3
+     - aa24f10
    * - ``bz_ctrl``
      - unfinished in detailed routing (second iteration)
      - 7,294
@@ -289,7 +293,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - dda83d8
    * - ``bz_io_port``
-     - unfinished in floorplanning
+     - stopped in floorplanning to free the machine
      -
      -
      -
@@ -402,8 +406,12 @@ The memory port's first attempt was killed by the kernel after 10,692 s, when
 the machine ran out of memory, 19 minutes into detailed routing with no
 violation at 10% of the first iteration. The flow had found no hold violation
 after global routing. It was not run again, because a second attempt could
-not have finished in the time left. The I/O port, which follows it in the same
-``make pnr``, was in floorplanning when the table was written. The repair after
+not have finished in the time left. The I/O port, which followed it in the
+same ``make pnr``, was stopped in floorplanning to free memory and cores for
+the other runs. The mesh ingress, the snoop generator and the recall entries
+were started at 15:15 on commit aa24f10, which has the clock pin constraint,
+one flow each with one thread, and had not finished when the table was
+written. The repair after
 global routing of the filter pipeline found 181 endpoints failing setup at the
 slow corner by up to 42.9 ps (the victim sharer and address registers), where
 clock-tree synthesis had left 13.1 ps of setup slack, and was still repairing
@@ -527,12 +535,17 @@ corner), and the worst endpoint of the memory port is a flip-flop already
 Full-size timing
 ----------------
 
-The worst setup paths of the full-size netlist (``make synth``) start at the
-request buffer's line register file and cross the line net of the dispatch head (73 loads, about 0.39 ns), the
-tracker's lookup select and the filter's bank-conflict compare into the
-filter's lookup ready, and end in the tracker's lookup arbiter. That ready
-reaches the tracker without a register. The registered filter action that
-follows it fans out to every tracker entry, a net of 129 loads.
+``make synth`` on commit aaa0f94 meets the 1,876 ps clock at the slow corner
+with a worst setup slack of +162.9 ps and no negative total, timed on the
+synthesized netlist before placement and with ideal clocks. The worst paths
+start at a set bit of the filter's F2 line register (``f2_slice_addr_reg``),
+which fans out into the trackers, pass through the set compare of the tracker
+entries and the count of the entries that wait for a way in that set, and end
+in the way-count bits of the F3 copy registers of the tracker groups
+(``u_f3s``). The filter's lookup ready leaves a flip-flop
+(``lookup_ready_reg``). At the fast corner the hold slack is -2.0 ps (total
+-883.8 ps) before clock-tree synthesis, which the full size has not been run
+through. The run took 5,337 s with ``CORES=2`` at a load average of 20 to 48.
 
 Gate-level reset test
 ---------------------
@@ -559,20 +572,17 @@ and ``s_apb_pslverr``. In reset cycles every one of them except
 the cycle of edge 257. The run prints one line that starts with
 ``gate: PASS`` or ``gate: FAIL``, and the target fails without a PASS line.
 
-On commit 2749677, with the netlist of ``make synth-layout`` on commit 88ed692
-(before the atomic unit was rewritten), ``make gate`` printed ``gate: PASS, 19
-control outputs (17 unknown before reset) known in every cycle from reset to
-edge 601, reset 1 cycles, first credit at edge 257``. ``make synth-layout`` and
-``make gate`` on commit 0704e9c gave a netlist of 157,738 cells (4,139 in the
-atomic unit) and printed the same line. ``make synth-layout`` on commit 305f140
-gave 159,279 cells in 1,278 s with ``CORES=2``, and ``make gate`` on that
-netlist printed the same line again, after 151 s for the compile and the run
-together. ``make synth-layout`` on the RTL of commit 55d0ff8, which has the
-registered lookup entry, gave 163,400 cells and 21,295 flip-flops in 12
-minutes with ``CORES=3``, and ``make gate`` on that netlist printed the same
-line. The check was also seen to
-fail on an X forced onto ``s_apb_pready`` for one cycle, in a run of the same
-testbench on the RTL that is not part of the target.
+``make synth-layout`` on commit aaa0f94 gave a netlist of 165,257 cells and
+21,897 flip-flops outside macros, with a worst setup slack of +202.5 ps at the
+slow corner and a hold slack of -2.0 ps (total -881.0 ps) at the fast corner
+before clock-tree synthesis, in 2,993 s with ``CORES=2`` at a load average of
+20 to 48. ``make gate`` on that netlist printed ``gate: PASS, 19 control
+outputs (17 unknown before reset) known in every cycle from reset to edge 601,
+reset 1 cycles, first credit at edge 257`` after 546 s for the compile and the
+run together. The check was also seen to fail on an X forced onto
+``s_apb_pready`` for one cycle, in a run of the same testbench on the RTL that
+is not part of the target, and on a failed immediate assertion planted in a
+scratch copy of ``bz_gate_tb.v``.
 
 Layout-size netlist in the top-level testbench
 ----------------------------------------------
@@ -589,45 +599,12 @@ the invariant checker of the testbench. The test is ``GATE_TOP_TEST``
 filter back door of the drain and protocol tests reads RAM wrappers that the
 netlist does not keep, so those tests fail in this build.
 
-The netlist was that of ``make synth-layout`` on commit 305f140, from before
-the renaming of signal names in commit 3fdd9b1, and the testbench that of
-commit 3729eb9. ``make gate-top`` printed ``PASS gate-top rs_flows``. The
-steps took the times below on the 8-core machine at a load average of 25 to 33.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 56
-
-   * - step
-     - result
-   * - cell replacement and flattening (Yosys)
-     - 344 s, a 69 MB netlist
-   * - Verilator
-     - 671 s wall, 542 s of CPU on two threads, 5.8 GB, 139 C++ files of
-       167 MB
-   * - C++ compile, two jobs
-     - 36 files (36 MB) at ``-Os`` in about 21 minutes, not counting a
-       23-minute pause for other builds, then the other 103 at ``-O0`` in
-       744 s over two runs
-   * - ``rs_flows``, seed 1
-     - PASS after 1,006 cycles, 3.5 s, 27 MB
-
-The compile was started at ``-Os``, and at that rate the other 132 MB would
-have needed about 75 more minutes, so it was stopped and finished at ``-O0``,
-which the target now uses for every file. The first ``-O0`` run stopped after
-346 s on the precompiled header built at ``-Os``, and the second, with that
-header rebuilt, took 398 s. A build of ``make gate-top`` at ``-O0`` from the
-start has not been timed. The same binary ran the 12 tests of
-``dv/tests/top_layout.list`` outside the target (``scripts/top_tests.sh``).
-Eleven passed, ``tgt_fairness`` with the same longest wait as the RTL (3,019
-cycles) and ``dr05_rand_few_sets`` (12,172 cycles) in 112 s, and
-``recall_victim`` failed at its filter back door.
-
-``make gate-top`` was run again on the netlist of ``make synth-layout`` on the
-RTL of commit 55d0ff8 and printed ``PASS gate-top rs_flows``. Cell
-replacement, Verilator and the C++ compile at ``-O0`` took about 13 minutes
-together with three jobs, and the test 2 s. The tree differs from that RTL in
-the register in front of the mesh ingress data FIFO and in the flip-flop
-mapping of the atomic unit's 4 x 64 array, so no netlist of this tree has run
-a top-level test. A run on this tree was started and stopped unfinished in
-synthesis for lack of time.
+``make gate-top`` was started on the netlist of ``make synth-layout`` on
+commit aaa0f94. Cell replacement and flattening took 8 minutes, and Verilator
+had not finished its build when this was written, so no top-level test has
+run on a netlist of this RTL. Earlier runs of ``make gate-top`` printed ``PASS
+gate-top rs_flows`` on the netlists of commits 305f140 and 55d0ff8, which
+differ from this RTL in the units changed since (the mesh ingress data-flit
+register, the flip-flop form of the atomic unit's 4 x 64 array, the control
+block's ECC_INJ arm and the event decoder's ports). Their build took about 13
+minutes with three jobs and 5.8 GB, and ``rs_flows`` 2 to 4 s.

@@ -147,16 +147,16 @@ build compiles only the files that its change touches.
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
 | RTL lines covered, unit and top-level runs merged | at least 90% | 99.8% (1,572 of 1,575) | `make coverage` |
-| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,419 of 2,427) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,423 of 2,431) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 99 of 99 | `make coverage` |
 | mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,114 s with a full-size synthesis and five layout runs beside it, 153 full-size and 12 layout-size top-level tests | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 29,546 | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +106 ps, total 0 | `make synth` |
-| hold, fast corner | no negative slack | -2 ps (total -885 ps) before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 2 of 14 units pass (response collector, drain engine), the data buffer failed global routing on its first attempt, the other 11 stopped unfinished or not run (`doc/layout.rst`) | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (RTL of the registered lookup entry before the last two changes, `doc/layout.rst`) | `make gate` |
-| layout-size netlist in a top-level test | the test passes | `rs_flows` passes (same netlist as the row above) | `make gate-top` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 3,987 s with a full-size synthesis, a layout-size synthesis and gate-level build and up to ten layout runs beside it (load average 20 to 48), 156 full-size and 34 layout-size top-level tests | `make ci` |
+| flip-flops outside macros, full size | under 30,000 | 29,547 | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 | `make synth` |
+| hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis | `make synth` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 5 of 15 units pass (response collector, drain engine, event decoder, mesh egress, atomic unit), the data buffer failed global routing on both attempts, the other 9 unfinished or not run (`doc/layout.rst`) | `make pnr` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 165,257 cells, 21,897 flip-flops) | `make gate` |
+| layout-size netlist in a top-level test | the test passes | not run on this RTL (build unfinished); `rs_flows` passed on the netlists of two earlier RTL versions (`doc/layout.rst`) | `make gate-top` |
 | proved properties | every property proved | 63 of 63 | `make formal` |
 
 `make synth` times the synthesized netlist before placement, without buffering
@@ -177,7 +177,7 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 | request buffer (`u_req_buffer`) | 6,114 | 38,001 | 2 | 2 |
 | filter pipeline (`u_sf_pipe`) | 4,450 | 67,823 | 64 | 4 |
 | recall entries (`u_recall`) | 753 | 5,472 | 0 | 0 |
-| trackers (`u_tracker`) | 8,587 | 97,304 | 8 | 8 |
+| trackers (`u_tracker`) | 8,587 | 97,305 | 8 | 8 |
 | snoop generator (`u_snoop_gen`) | 541 | 4,113 | 0 | 0 |
 | response collector (`u_resp_collect`) | 35 | 35 | 0 | 0 |
 | data buffer (`u_data_buf`) | 1,644 | 13,602 | 9 | 9 |
@@ -185,20 +185,21 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 | I/O port (`u_io_port`) | 2,144 | 12,349 | 4 | 4 |
 | atomic unit (`u_atomic`) | 884 | 5,595 | 2 | 2 |
 | drain engine (`u_drain`) | 218 | 860 | 0 | 0 |
-| control block (`u_ctrl`) | 854 | 7,375 | 0 | 0 |
-| top level (flattened logic) (`bz_home`) | 0 | 531 | 0 | 0 |
-| total | 29,546 | 272,547 | 104 | 44 |
+| control block (`u_ctrl`) | 855 | 7,365 | 0 | 0 |
+| top level (flattened logic) (`bz_home`) | 0 | 537 | 0 | 0 |
+| total | 29,547 | 272,544 | 104 | 44 |
 
 ## Known issues
 
 Each line gives the item and its reason.
 
-- The full-size netlist shows -2 ps of hold slack at the fast corner (total -885 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
-- `make pnr` has not passed every unit. Of the 14 units, the response collector and the drain engine pass. The data buffer failed global routing at 40% utilization on its first attempt, and its second attempt at 30% and the runs of the other units were stopped unfinished when the time set for them ran out (`doc/layout.rst`).
+- The full-size netlist shows -2 ps of hold slack at the fast corner (total -884 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
+- `make pnr` has not passed every unit. Of the 15 units, the response collector, the drain engine, the event decoder, the mesh egress and the atomic unit pass, the atomic unit on a run resumed from global routing. The data buffer failed global routing on both attempts, where its left-edge pins meet the register files placed against that edge. The memory port's run was killed in detailed routing when the machine ran out of memory. The control block, trackers, request buffer, filter pipeline, mesh ingress, snoop generator and recall entries had not finished when the time set for these runs ran out, and the I/O port's run was stopped in floorplanning to free the machine (`doc/layout.rst`).
+- The last hold repair of `make pnr` works on global-routing parasitics, which were 7.2 ps optimistic on the atomic unit's worst hold path, more than the repair's 5 ps margin, so a repaired path can still fail the routed check (`doc/layout.rst`).
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own.
-- Block inputs that feed a register or a register file directly (the mesh, AXI and APB inputs) need hundreds to thousands of hold buffers in the unit flows (2,769 in the mesh ingress, 4,849 in the memory port), because their stated minimum input delay (94 ps) is shorter than the units' clock insertion delay (112 to 172 ps), so `syn/unit_inputs.tcl` keeps the buffer cap of the hold repair raised. Inputs that other units drive get a minimum delay derived from the insertion delay instead, with the reason in `syn/constraints.sdc` (`doc/layout.rst`).
+- Block inputs that feed a register or a register file directly (the mesh, AXI and APB inputs) need hundreds to thousands of hold buffers in the unit flows (2,324 to 2,769 in the mesh ingress, 3,034 to 4,849 in the data buffer and the memory port), because their stated minimum input delay (94 ps) is shorter than the units' clock insertion delay (94 to 172 ps), so `syn/unit_inputs.tcl` keeps the buffer cap of the hold repair raised. Inputs that other units drive get a minimum delay derived from the insertion delay instead, with the reason in `syn/constraints.sdc` (`doc/layout.rst`).
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis. Its RAM stand-ins start with random rows, like the project's RAM model, so an X read from a row that was never written is not seen.
-- No netlist of this tree has run a top-level test. `make gate-top` passed `rs_flows` on the layout-size netlist of an RTL that differs from this tree only in the register in front of the mesh ingress data FIFO and the flip-flop mapping of the atomic unit's 4 x 64 array, and a run on this tree was stopped unfinished for lack of time (`doc/layout.rst`).
+- No netlist of this RTL has run a top-level test. `make gate-top` was started on the netlist of this RTL and had not finished its build when the time ran out. Earlier netlists passed `rs_flows`, and they differ from this RTL in the mesh ingress data-flit register, the atomic unit's 4 x 64 flip-flop array, the control block's ECC_INJ arm and the event decoder's ports (`doc/layout.rst`).
 - The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
 - The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is described under Testbench, Limits in `doc/test_plan.rst`, with the test or assertion that covers it where one exists.
 - I/O reads reach only 0.082 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.255, because an I/O request is taken at most every other cycle while the mesh holds the turn, and where a write's time from AW to B goes has not been measured.
@@ -216,5 +217,9 @@ Each line gives the item and its reason.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
+- `ecc_inj_rearm` expects the way of an empty set, but at the layout size its 480 sets wrap at 256 and a reused set allocates another way, so it stays out of the layout-size list. No top-level test writes ECC_INJ with ARM = 0 in the cycle of an injection.
+- A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed. The drain request then has no effect, but event 0x20 counts it, so `drain_request_count` could fail under traffic on a set during the walk. This was found by reading the RTL and has not been probed.
+- `make gate-top` does not fail on a `%Error` line in a run that exits 0. It passes no error limit, so such a run cannot happen today.
+- A release review found RTL names that are not whole words (for example `f3s_cnt_rcl_reg`, `eng_ctx`, `wacc_pend_reg`, `suc_idx` and the `rcl_` prefix), output registers without the `_reg` suffix in the response collector, widths without names in the I/O port, the atomic unit and the data buffer, and a FIFO of its own in the snoop generator. They were not changed, because a change to the RTL of a unit voids its layout run.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model leaves out oldest-first service of waiters and never reaches a wait for a free recall entry at its sizes. It applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3 (`doc/protocol_model.rst`).
