@@ -1220,26 +1220,26 @@ in the expectation registers) and 452 in the request buffer (Request buffer).
    * - drain engine
      - 218
    * - control block
-     - 854
+     - 855
    * - total
-     - 29,546
+     - 29,547
 
 Clock
 ~~~~~
 
-``make synth`` meets the 1,876 ps clock at the slow corner with a worst setup
-slack of +106 ps and no negative slack on any path, timed on the synthesized
-netlist before placement and with ideal clocks. The ten worst paths that it
-lists all start at a set bit of the filter's F2 line register
-(``f2_slice_addr_reg``), which is buffered onto a net of 66 loads in the
-trackers. They pass through the set compare of every tracker entry and the
-count of the entries that wait for a way in that set, and end in the way-count
-bits of the F3 copy registers of the eight tracker groups (+106 ps and
-+163 ps). The path from the dispatch head through the tracker's lookup select
-into the filter's ready, hold and F1 registers, the four-way F0 source select
-in front of the macro address, and the group set compares into the block
-registers are not among them. At the fast corner the hold slack is -2 ps
-(total -885 ps) before clock-tree synthesis, on paths into register-file
+``make synth`` on commit aaa0f94 meets the 1,876 ps clock at the slow corner
+with a worst setup slack of +162.9 ps and no negative slack on any path, timed
+on the synthesized netlist before placement and with ideal clocks. Eight of the
+ten worst paths that it lists start at a set bit of the filter's F2 line
+register (``f2_slice_addr_reg``), which fans out into the trackers. They pass
+through the set compare of every tracker entry and the count of the entries
+that wait for a way in that set, and end in the way-count bits of the F3 copy
+registers of the eight tracker groups. The other two (+179.1 ps) run from the
+filter's F4 set register to its F4 row register. The path from the dispatch
+head through the tracker's lookup select into the filter's ready, hold and F1
+registers, the four-way F0 source select in front of the macro address, and the
+group set compares into the block registers are not among them. At the fast corner the hold slack is -2 ps
+(total -884 ps) before clock-tree synthesis, on paths into register-file
 inputs from the tracker's memory read register, the memory port's write path
 and the data buffer's event register. The flow repairs hold only after
 clock-tree synthesis.

@@ -130,7 +130,7 @@ run and with what result.
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on commit aae0cca meets the clock with a worst setup slack of +106 ps
+       on commit aaa0f94 meets the clock with a worst setup slack of +163 ps
        at the slow corner, with the lookup ready a register and one copy of
        the F2 decision, F3 read-out and dispatch head per tracker group
        (Architecture, Clock).
@@ -154,8 +154,8 @@ run and with what result.
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit
-     - make synth counts 29,546 flip-flops outside macros at full size on
-       commit aae0cca with every unit in (limit 30,000), with queues, per-ID
+     - make synth counts 29,547 flip-flops outside macros at full size on
+       commit aaa0f94 with every unit in (limit 30,000), with queues, per-ID
        contexts, line addresses and byte masks of pool lines in register-file
        macros.
    * - DR-12

@@ -1657,10 +1657,10 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - run outside ``make test``
 
-``make synth`` on commit aae0cca counts 29,546 flip-flops outside the macros
+``make synth`` on commit aaa0f94 counts 29,547 flip-flops outside the macros
 (limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
-setup slack of +106 ps. Its fast corner shows -2 ps of hold slack (total
--885 ps) before clock-tree synthesis, which the full size has not been run
+setup slack of +162.9 ps. Its fast corner shows -2 ps of hold slack (total
+-884 ps) before clock-tree synthesis, which the full size has not been run
 through. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
 bits and 7 check bits at full size), and ``make test-sf`` checks the stored
 check bits of every entry against an independent encoder. No test compares the
