@@ -223,7 +223,7 @@ behind other units of the same ``make pnr`` and had not begun.
      - 3.3 GB
      - 05e5186
    * - ``bz_mesh_ingress``
-     - unfinished in global routing
+     - unfinished in detailed routing
      -
      -
      -
@@ -279,18 +279,18 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - aa24f10
    * - ``bz_ctrl``
-     - unfinished in detailed routing (second iteration)
+     - pass
      - 7,294
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 995
+     - 43%
+     - 8,061 of 8,061
+     - 0
+     - 608.1 ps
+     - 0.0 ps
+     - 48.2 ps
      - 130
-     -
-     -
+     - 9,769 s
+     - 2.8 GB
      - dda83d8
    * - ``bz_io_port``
      - stopped in floorplanning to free the machine
@@ -349,7 +349,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_req_buffer``
-     - unfinished in global routing (timing repair)
+     - unfinished in detailed routing
      - 36,683
      -
      -
@@ -363,7 +363,7 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 02053f3
    * - ``bz_sf_pipe``
-     - unfinished in global routing (setup repair)
+     - unfinished in detailed routing
      - 38,156
      -
      -
@@ -411,11 +411,13 @@ same ``make pnr``, was stopped in floorplanning to free memory and cores for
 the other runs. The mesh ingress, the snoop generator and the recall entries
 were started at 15:15 on commit aa24f10, which has the clock pin constraint,
 one flow each with one thread, and had not finished when the table was
-written. The repair after
+written. A complete run of the atomic unit on the same commit was in detailed
+routing then too. The control block ran on commit dda83d8, before the clock
+pin constraint. The repair after
 global routing of the filter pipeline found 181 endpoints failing setup at the
 slow corner by up to 42.9 ps (the victim sharer and address registers), where
-clock-tree synthesis had left 13.1 ps of setup slack, and was still repairing
-them.
+clock-tree synthesis had left 13.1 ps of setup slack, and repaired them to a
+worst setup slack of +1.6 ps before detailed routing.
 
 The atomic unit's figures come from a run of commit 978a1d5, whose RTL and flow
 for this unit equal those of 02053f3. That run was stopped in detailed routing
@@ -600,12 +602,8 @@ the invariant checker of the testbench. The test is ``GATE_TOP_TEST``
 filter back door of the drain and protocol tests reads RAM wrappers that the
 netlist does not keep, so those tests fail in this build.
 
-``make gate-top`` was started on the netlist of ``make synth-layout`` on
-commit aaa0f94. Cell replacement and flattening took 8 minutes, and Verilator
-had not finished its build when this was written, so no top-level test has
-run on a netlist of this RTL. Earlier runs of ``make gate-top`` printed ``PASS
-gate-top rs_flows`` on the netlists of commits 305f140 and 55d0ff8, which
-differ from this RTL in the units changed since (the mesh ingress data-flit
-register, the flip-flop form of the atomic unit's 4 x 64 array, the control
-block's ECC_INJ arm and the event decoder's ports). Their build took about 13
-minutes with three jobs and 5.8 GB, and ``rs_flows`` 2 to 4 s.
+``make gate-top`` on the netlist of ``make synth-layout`` on commit aaa0f94,
+the netlist of this RTL, printed ``PASS gate-top rs_flows``. Cell replacement
+and flattening, Verilator, the C++ compile at ``-O0`` with two jobs and the
+test took 2,866 s together at a load average of 14 to 48. Earlier runs printed
+the same line on the netlists of commits 305f140 and 55d0ff8.
