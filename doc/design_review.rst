@@ -99,14 +99,13 @@ run and with what result.
        line behind the walk and DONE sets while it holds the line.
      - data corruption, hang
      - Drain requests go through line order, copy requests from masked agents
-       get an error response from the start of the drain, and DONE waits until
-       nothing live names a masked agent.
+       get an error response from the start of the drain, and DONE waits for
+       every tracker and recall entry that is live when the walk ends.
      - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster,
        drain_chain, drain_waits_io_snoop
-     - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster and
-       drain_chain pass with the drain walk and DONE built.
-       drain_waits_io_snoop fails and is a known issue: DONE does not wait
-       for an I/O write or an atomic that still snoops a masked agent.
+     - drain_copy_error, dr07_drain_masked_traffic, drain_one_cluster,
+       drain_chain and drain_waits_io_snoop pass. The last checks that DONE
+       waits for an I/O write and an atomic that still snoop a masked agent.
    * - DR-8
      - The slice alone is reset while a memory read is outstanding, and the
        next read on that ID receives the old data. Agents still count their
@@ -115,7 +114,8 @@ run and with what result.
      - data corruption, hang
      - rst_n resets the whole coherence domain, and no inbound credit or AXI
        ready is given before the init walk has ended.
-     - dr08_reset_mid_traffic, dr08_reset_first_cycle, ready assertions
+     - dr08_reset_mid_traffic, dr08_reset_first_cycle,
+       dr08_io_first_cycle, ready assertions
      - dr08_reset_mid_traffic, dr08_reset_first_cycle and
        dr08_io_first_cycle pass.
    * - DR-9
@@ -130,8 +130,8 @@ run and with what result.
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on commit aaa0f94 meets the clock with a worst setup slack of +163 ps
-       at the slow corner, with the lookup ready a register and one copy of
+       on this RTL (commit aaa0f94) meets the clock with a worst setup slack
+       of +163 ps at the slow corner, with the lookup ready a register and one copy of
        the F2 decision, F3 read-out and dispatch head per tracker group
        (Architecture, Clock).
    * - DR-10
@@ -143,9 +143,8 @@ run and with what result.
        cycle of the completion ack, dispatch payload read ahead.
      - tgt_throughput, tgt_throughput_jitter
      - tgt_throughput passes with 0.468 lines per cycle (limit 0.45) and
-       tgt_throughput_jitter reports 0.453 (make test-top in the .ci/run of
-       commit 978a1d5). The R pass-through was later replaced by a
-       two-entry skid buffer with a registered RREADY, which costs one cycle
+       tgt_throughput_jitter reports 0.453 (make test-top). The R
+       pass-through was later replaced by a two-entry skid buffer with a registered RREADY, which costs one cycle
        per fill and still meets the target.
    * - DR-11
      - A pending-write table for 72 writers and the byte-valid masks overran
@@ -155,8 +154,8 @@ run and with what result.
        restated.
      - make synth flip-flop count by unit
      - make synth counts 29,547 flip-flops outside macros at full size on
-       commit aaa0f94 with every unit in (limit 30,000), with queues, per-ID
-       contexts, line addresses and byte masks of pool lines in register-file
+       this RTL (commit aaa0f94) with every unit in (limit 30,000), with
+       queues, per-ID contexts, line addresses and byte masks of pool lines in register-file
        macros.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
@@ -166,8 +165,8 @@ run and with what result.
      - A line write enters the request buffer only after the previous write
        of its ID holds its line.
      - dr12_io_crossed_writes
-     - dr12_io_crossed_writes passes: both IDs complete with their writes
-       in AW order per ID and no hang.
+     - dr12_io_crossed_writes passes. Both IDs complete with their writes
+       in AW order per ID.
    * - DR-13
      - An agent's write-back buffer answers a forward and keeps answering.
        A later group broadcast reaches it after the line has moved on and
@@ -247,7 +246,7 @@ run and with what result.
        hold_meets_forced_walk_own_bank, hold_meets_forced_scrub,
        hold_meets_forced_walk), a_hold_bound and a_hold_forced in the filter
        checker
-     - The four test-sf cases pass: with the own-bank write the held lookup
+     - The four test-sf cases pass. With the own-bank write the held lookup
        waits one cycle and ``lookup_ready`` is low for two.
    * - DR-20
      - The head of a wait chain finishes and the dispatch queue is empty. Its
