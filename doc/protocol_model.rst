@@ -283,7 +283,9 @@ does not prefer single-holder entries, because holders are not modelled. ECC,
 the replay after a corrected error, the init walk, the scrub, several banks
 (every F4 write conflicts with the F0 read), the request buffer and the
 messages of the transactions are left out. A tracker stands for a transaction
-that holds its way for any number of cycles. In ``bz_pipe_2set`` a set has one
+that holds its way for any number of cycles. The model passes a lookup's
+outcome to the tracker at F4, so it neither checks nor contradicts the tracker
+applying the registered F2 decision at F3. In ``bz_pipe_2set`` a set has one
 way, so the victim order is trivial there, and ``bz_pipe`` covers it.
 
 Running the models
@@ -351,9 +353,10 @@ which is why it was removed.
 Modelling decisions
 -------------------
 
-The models rest on the following points. The interface specification already
-states the agent rules in 1 to 4 and the removal in 5, and the others belong
-with it too.
+The models rest on the following points. Points 1 to 9 are stated in the
+interface specification (Transactions, Agent obligations, Write-back buffer and
+Replacement), and points 10 to 15 in the architecture (Filter pipeline and
+Trackers).
 
 #. An agent has at most one outstanding request per line, so it sends no
    request for a line while its own WriteBack or Evict of that line waits for
