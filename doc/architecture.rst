@@ -45,7 +45,7 @@ Block diagram
          +-----v--------+     +-------------+  bz_atomic               |
  AXI <---+ bz_mem_port  |<--->| bz_data_buf +------------------------->+
  master  +------+-------+     +-------------+                          |
-                +------------ R pass-through (fills) ----------------->+
+                +------------ R skid buffer (fills) ------------------>+
 
 Inbound data goes from the ingress to the data buffer. The atomic unit
 (bz_atomic) works on lines in the data buffer, and every RAM sits behind a
@@ -56,84 +56,70 @@ Units
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 50 20 12
+   :widths: 18 52 30
 
    * - module
      - job
      - storage
-     - status
    * - bz_home
      - top level, wiring only
      - none
-     - built
    * - bz_mesh_ingress
      - inbound REQ, RSP and DAT flits, link credits, opcode, slice and
        alignment decode
      - flit FIFOs (8, 8, 4) in register files behind a head register, data
        flits registered in front of their FIFO
-     - built
    * - bz_mesh_egress
      - outbound RSP and DAT flits, credit counters, arbitration
      - output registers
-     - built
    * - bz_req_buffer
      - 96 live requests, request credits, line compare, wait chains, dispatch
        queue
      - payload and a line copy in 1R1W RAMs, lines and links in flip-flops
-     - built
    * - bz_sf_pipe
      - filter lookup and update, SECDED, 16-way compare, pseudo-LRU,
        same-set bypass, transaction table, init walk, scrub
      - 1RW macros per bank
-     - built
    * - bz_recall
      - eight victims, back-invalidation, dirty data to memory
      - flip-flops
-     - built
    * - bz_tracker
      - 64 transaction state machines, wait causes and wake-ups
      - flip-flops, line addresses and snoop targets in 1R1W RAMs
-     - built
    * - bz_snoop_gen
      - pointer and group expansion into single snoops
      - job FIFO
-     - built
    * - bz_resp_collect
      - snoop responses, ack counts, completion acks, credit returns,
        crossing write-backs
      - flip-flops
-     - built
    * - bz_data_buf
      - 32 lines, byte-valid masks, strobe merge, read-outs to mesh and AXI
      - 64 x 256 register-file array with byte enables
-     - built
    * - bz_mem_port
-     - AXI4 master, same-line order, out-of-order returns, R pass-through
+     - AXI4 master, same-line order, out-of-order returns, R skid buffer
      - 16-entry pending-write table, read context per HID in register files
-     - built
    * - bz_io_port
      - AXI4 slave, per-ID write order, snooping reads, per-ID read order
      - 8 write and 8 read slots in flip-flops, line addresses and burst
        shapes in four 8-entry register files
-     - built
    * - bz_atomic
      - add, signed and unsigned min and max, swap, compare-swap on 32 and 64
        bits
-     - two 4-entry register files, the old values in flip-flops in the ASAP7
-       build
-     - built
+     - two 4-entry register-file wrappers, the old values in flip-flops in
+       the ASAP7 build
    * - bz_drain
      - drain sequence, drain requests, done condition
      - flip-flops
-     - built
    * - bz_ctrl
      - APB registers, ECC log, scrub control, event counters, interrupt
      - flip-flops
-     - built
+   * - bz_ctrl_events
+     - decode of the event codes from the flits and pulses of the other units
+     - none
    * - bz_ram_*
      - RAM wrappers with simulation models and macro mapping
      - macros, flip-flops for arrays of up to four rows and 64 bits
-     - built
 
 A unit past about 600 lines of logic is split into more modules under its own
 prefix.
@@ -226,7 +212,7 @@ empty, filled and draining (``dispatch_b2b``), and the last row for every
 combination of the three sources (``sources``).
 At the top level, the 63 hand-overs of ``tgt_fairness`` give a longest wait of
 3,019 cycles and the chain released by a recall in ``tgt_fairness_recall`` one
-of 3,084 cycles (``make test-top`` in the ``.ci/run`` of commit 978a1d5).
+of 3,084 cycles (``make test-top``).
 
 A free tracker takes the head, one per cycle, and the head register drives
 the filter lookup of that request in the same cycle. The tracker's free
@@ -490,8 +476,8 @@ the free recall entries, and takes off the claims of other accesses:
 
 A younger access still in F0 cannot take the way counted for the miss. If it
 hits the way that becomes the victim, its own F2 compare finds its line among
-the victims and it waits for that recall. The hardware is more cautious,
-whatever the older access found: an older allocation of the set in F3 counts
+the victims and it waits for that recall. The hardware is more cautious.
+Whatever the older access found, an older allocation of the set in F3 counts
 against both the invalid and the candidate ways, and an older allocation of
 any set in F3 counts against the recall entries. This can only make a miss
 wait where the rule above would let it go. A miss that has sent its read
@@ -564,8 +550,9 @@ The line address is written at allocation into 64-entry 1R1W register files,
 one for each port that sends it, and the snoop targets decided at F2 go into
 another, so the tracker has no 96-to-1 line select.
 
-Every output of the tracker leaves a register except the lookup port in the
-cycle of a dispatch. In that cycle the request buffer's head register
+Every output of the tracker leaves a register, or the read port of a register
+file as listed under Unit outputs, except the lookup port in the cycle of a
+dispatch. In that cycle the request buffer's head register
 (``dispatch_valid``, ``dispatch_slice_addr``, ``dispatch_payload``) reaches
 ``lookup_valid``, ``lookup_slice_addr``, ``lookup_kind``, ``lookup_agent`` and
 ``lookup_req_op`` through a 2-to-1 select with no flip-flop, because the head
@@ -904,7 +891,7 @@ The flit FIFOs of the mesh ingress, the W FIFO and the read-out FIFO of the data
 buffer keep their head in a register and the entries behind it in a register
 file (bz_ram_fifo). An entry that arrives while the FIFO is empty goes straight
 to the head register, so these FIFOs add no cycle to an unloaded path. Inbound
-data flits are the exception: the ingress registers ``s_dat_flit`` before its
+data flits are the exception. The ingress registers ``s_dat_flit`` before its
 data FIFO, so that the block input does not write the register file directly,
 and inbound data takes one cycle more. No latency target covers inbound data.
 
@@ -954,7 +941,7 @@ the slot of its HID. The execute port takes every request in the cycle it is
 offered and parks the line, operation, size and offset in the slot of its HID.
 An operation whose operand is in is started round robin among the slots, so an
 atomic whose memory read ended before its AtomicData arrived holds only its own
-slot. The unit runs one operation at a time: it reads the half-line
+slot. The unit runs one operation at a time. It reads the half-line
 from the data buffer, selects the lane, adds the low halves and compares the
 halves in one cycle, adds the high halves and selects the result in the next,
 and writes the value back under a byte mask to every lane of the beat. The old
@@ -970,8 +957,9 @@ after it is picked, from the output register. A failed read that waits for a
 late AtomicData therefore holds only its own slot, and the results behind it
 leave. The slot is freed when its CompData is sent, so a late
 operand never lands in the slot of a later atomic with the same HID. Operand,
-compare and old value sit in register files. The parked fields and flags are
-flip-flops, 26 for each slot.
+compare and old value sit in register-file wrappers, and the ASAP7 build
+maps the old values to flip-flops (RAM mapping). The parked fields and flags
+are flip-flops, 26 for each slot.
 
 The drain engine (bz_drain) waits for the requests that were live at START,
 starts the filter walk and enters a drain request for every entry that the walk
@@ -1019,9 +1007,10 @@ exactly once with no write lost.
 Unit outputs
 ------------
 
-Every signal between units leaves a flip-flop, or the clocked read port of a
-register file where this document says so. The table lists every output of
-the request buffer, the filter and the trackers that reaches another unit.
+A signal between units leaves a flip-flop, or the clocked read port of a
+register file where the table says so, with the exceptions given after the
+table. The table lists every output of the request buffer, the filter and the
+trackers that reaches another unit.
 "Register file" means the output of a 1R1W register file read in the previous
 cycle, shown through the copy that the port keeps while the receiver stalls.
 
@@ -1085,10 +1074,13 @@ cycle, shown through the copy that the port keeps while the receiver stalls.
      - filter
      - flip-flop
      - registered in every cycle for the access that may read the bank
-   * - ``rd_slice_addr``, ``mem_write_slice_addr``, ``job_la``
-     - memory port, snoop generator
+   * - ``rd_slice_addr``, ``mem_write_slice_addr``, ``job_la``, ``job_op``,
+       ``job_excl_v``, ``job_coarse``, ``job_ptr0``, ``job_ptr0_v``,
+       ``job_ptr1``, ``job_ptr1_v``, ``job_vec``, ``atomic_exec_aop``,
+       ``atomic_exec_size``, ``atomic_exec_off``
+     - memory port, snoop generator, atomic unit
      - register file
-     - the valid and other fields of these ports leave flip-flops
+     - the valid and the other fields of these ports leave flip-flops
    * - ``exp_snp``, ``exp_snp_last``, ``exp_ack``
      - response collector
      - flip-flop
@@ -1101,7 +1093,26 @@ cycle, shown through the copy that the port keeps while the receiver stalls.
      - request buffer, filter, memory port, snoop generator, data buffer,
        I/O port, atomic unit, mesh egress, drain engine
      - flip-flop
-     -
+     - ``take_db_line_fixed_line`` is the slot register plus the constant
+       base of the set-aside lines, which synthesis reduces to wires
+
+In the other units every output leaves a flip-flop or a RAM read port,
+except on the way into the control block.
+
+* The event decoder (bz_ctrl_events) has no register. Its inputs are unit
+  outputs and handshake terms that ``bz_home`` forms with AND gates (request,
+  response, dispatch, AR and AW transfers, and trackers full), two of which
+  take the block inputs ``m_axi_arready`` and ``m_axi_awready``. Its output
+  ``evt`` ends at the control block's occurrence register.
+* ``req_err_valid`` is formed in ``bz_home`` from the request transfer and the
+  error code of the mesh ingress.
+* ``drain_walk`` and ``drain_done`` of the drain engine are decodes of its state
+  register.
+
+A path from a unit register through the gates of ``bz_home`` and the event
+decoder into the control block crosses two unit boundaries and logic that no
+unit holds, so the port delays of the unit flows do not bound it. Only
+``make synth`` times it, as part of the whole block.
 
 Budgets
 -------
@@ -1151,7 +1162,7 @@ back after the tracker. A read taken into an empty memory-port queue is checked
 against the pending writes in the cycle it is taken and goes straight into the
 AR register, and the snoop generator's output register drives the snoop channel
 itself, so no egress register follows it. A ReadShared forwarded from its owner
-meets the limit only because its data-buffer line is reserved at F2: the
+meets the limit only because its data-buffer line is reserved at F2. The
 tracker loads the request into its data-buffer output register
 (``take_db_line_valid``) in cycle 4, the data buffer answers in cycle 5, and
 the snoop job leaves F3 in that cycle with the line. F1 holds the macro
@@ -1182,10 +1193,11 @@ The limit is 30,000 flip-flops outside the macros. Queues, per-ID contexts,
 tracker line addresses and snoop targets, the request buffer's payload and
 second line copy, and the data buffer's lines sit in register-file macros
 behind the RAM wrappers (see RAM mapping below). The table gives the counts
-that ``make synth`` reports at full size. The registered lookup entry costs
-231 flip-flops in the filter (160 of them in the copies of the F2 decision and
-most of the rest in the hold), 832 in the trackers (512 in the copies and 192
-in the expectation registers) and 452 in the request buffer (Request buffer).
+that ``make synth`` reports at full size. Registering the lookup entry raised
+the counts of ``make synth`` by 231 flip-flops in the filter (160 of them in
+the copies of the F2 decision and most of the rest in the hold), by 832 in the
+trackers (512 in the copies and 192 in the expectation registers) and by 452
+in the request buffer, whose new registers are listed under Request buffer.
 
 .. list-table::
    :header-rows: 1
@@ -1227,8 +1239,8 @@ in the expectation registers) and 452 in the request buffer (Request buffer).
 Clock
 ~~~~~
 
-``make synth`` on commit aaa0f94 meets the 1,876 ps clock at the slow corner
-with a worst setup slack of +162.9 ps and no negative slack on any path, timed
+``make synth`` on this RTL (commit aaa0f94) meets the 1,876 ps clock at the
+slow corner with a worst setup slack of +162.9 ps and no negative slack on any path, timed
 on the synthesized netlist before placement and with ideal clocks. Eight of the
 ten worst paths that it lists start at a set bit of the filter's F2 line
 register (``f2_slice_addr_reg``), which fans out into the trackers. They pass
