@@ -8,11 +8,11 @@ protocol models. Every test is self-checking, runs on a fixed seed from
 ``--x-initial unique``, ``+verilator+rand+reset+2``) and runs with every bound
 checker assertion enabled. A test that cannot run, crashes or times out fails.
 
-Tests marked planned are not yet written. They are part of this plan and join
-``make test`` when written. Tests marked in the suite are written and run by
-their make target, and a test that fails stays in the suite and is listed as
-a known issue. The protocol models and the proofs run outside ``make test``,
-under ``make model`` and ``make formal``.
+Every test in the tables below is in the suite and runs under its make
+target. A test that fails stays in the suite and is listed in
+``dv/tests/known_issues.txt``, which lists none for this RTL. The protocol
+models and the proofs run outside ``make test``, under ``make model`` and
+``make formal``.
 
 Testbench
 ---------
@@ -258,7 +258,8 @@ Unit, formal and model runs
        offered in every cycle against the background-read bound
      - every spacing x hit or miss, every victim class, every syndrome class,
        every drain outcome
-     - in the suite, 33 tests
+     - in the suite, 42 tests, and the 11 walk and random tests at layout
+       size in ``make test-sf-layout``
    * - ``make test-rb``
      - request buffer and recall engine: line compare against live entries
        and recall entries, wait chains, dispatch queue, reserved and shared
@@ -302,6 +303,15 @@ Unit, formal and model runs
        the walk, interrupt, STOP)
      - every register, reset in mid-traffic
      - in the suite
+   * - ``make test-io``
+     - I/O port, with the test playing the request buffer, the trackers and
+       the data buffer: full-line, narrow, unaligned and WRAP bursts, every
+       SLVERR burst shape, memory read errors, per-ID write and read order
+       under random traffic with fast and slow trackers, back-pressure on B
+       and R, reset in mid-traffic, and the beat rate of back-to-back
+       full-line bursts (``io_unit_burst_rate``)
+     - write slots full, W and R held until every burst is ready
+     - in the suite, 11 tests
    * - ``make formal``
      - SymbiYosys proofs of request-buffer order, bounded dispatch and
        wake-up, recall-entry accounting and completion bound, atomic start
@@ -692,8 +702,9 @@ unit tests ``make test-mp``, ``make test-db``, ``make test-io``,
 ``bz_trk_entry_prop_chk`` runs in ``make test-top`` only.
 ``bz_sf_update_prop_chk`` is bound in ``bz_sf_pipe`` to the ports of the update
 stage and checks at F3 every row that F4 writes. It also asserts the pipeline
-rule that the filter proof models (``a_env_newest_row``): the row seen at F3
-holds the line in the way the lookup hit, and nowhere after a miss. The
+rule that the filter proof models (``a_env_newest_row``), which requires the
+row seen at F3 to hold the line in the way the lookup hit, and nowhere after a
+miss. The
 properties of ``bz_rb_order`` also run in simulation through the proof
 wrapper itself (``order_wrapper`` in ``make test-rb``). In
 ``bz_rb_progress_chk`` the bound of ``resumed_dispatched_in_bound`` is the
@@ -737,7 +748,7 @@ The tracker proof covers one entry with its action decode. The arbiters,
 port registers and register files of ``bz_tracker`` are left out, so a
 request already granted and waiting in a port register when the entry frees
 its request is not covered by ``line_use_ends_at_free``. That one tracker at
-a time holds a line is proved only in two parts that no proof joins: the
+a time holds a line is proved only in two parts that no proof joins. The
 request buffer dispatches a request only when no older request of its line
 is live (``arrival_order``), and an entry uses its line only until it frees
 its request. The whole is asserted in ``make test-top`` by
@@ -866,12 +877,12 @@ the proof's wrapper without its strengthening assertions, with ``mode bmc``.
      - planted fault
      - result
    * - ``entry_done_in_bound``
-     - ``bz_recall``, ``S_ACK``: the entry leaves only with both data beats
-       in (``data_in`` instead of ``!data_exp_reg || data_in``), so an entry
+     - ``bz_recall`` in ``S_ACK`` leaves only with both data beats in
+       (``data_in`` instead of ``!data_exp_reg || data_in``), so an entry
        whose SnpResps announced no data never leaves
      - fails at step 39 (``abc bmc3``, depth 48)
    * - ``start_when_idle``
-     - ``bz_atomic``, start search: the loop runs to ``SLOTS - 1`` instead of
+     - the start search of ``bz_atomic`` runs to ``SLOTS - 1`` instead of
        ``SLOTS``, so the slot that started last is never searched
      - fails at step 4 (``smtbmc``, depth 26)
    * - ``start_in_bound``
@@ -937,8 +948,8 @@ Features
    * - ``credits``
      - reserved credit return in Comp and Credit, shared grants, round robin,
        4-per-agent limit, CreditReturn and more flag. Round robin is checked
-       by pairs: between two grants to one agent, every agent that stayed
-       eligible in the reference model gets a grant.
+       by pairs, so between two grants to one agent every agent that stayed
+       eligible in the reference model must get a grant.
      - each credit path, pool empty
      - in the suite
    * - ``recall_victim``
@@ -1163,9 +1174,9 @@ Features
      - request x state cross, chains of 2 or more, every snoop type
      - in the suite
    * - ``rnd_io_mix``, ``rnd_io_mix_201``, ``rnd_io_mix_301``,
-       ``rnd_io_mix_302``
+       ``rnd_io_mix_302``, ``rnd_io_mix_1006``, ``rnd_io_mix_2016``
      - random I/O reads and full, partial and narrow writes from six IDs mixed
-       with the 64 agents on 16 lines, with B, R and W pacing, on four seeds
+       with the 64 agents on 16 lines, with B, R and W pacing, on six seeds
      - I/O x agent on one line
      - in the suite
    * - ``rnd_io_atomic_mix`` and its reseeded runs
@@ -1580,7 +1591,7 @@ Errors
        a double-bit mask at 40 offsets, one cycle apart, that span the cycle
        of the first injection. ECC_INJ is read until ARM clears, and each
        entry is then read again by its holder's Evict. ECC_COUNT and
-       ECC_LAST must show one injection for every arm: the second write
+       ECC_LAST must show one injection for every arm. The second write
        either replaces the mask before the first injection or, from the
        cycle of the first injection on, injects into a later entry of the
        stream.
@@ -1657,8 +1668,8 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - run outside ``make test``
 
-``make synth`` on commit aaa0f94 counts 29,547 flip-flops outside the macros
-(limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
+``make synth`` on this RTL (commit aaa0f94) counts 29,547 flip-flops outside
+the macros (limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
 setup slack of +162.9 ps. Its fast corner shows -2 ps of hold slack (total
 -884 ps) before clock-tree synthesis, which the full size has not been run
 through. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
@@ -1756,8 +1767,9 @@ or places the line in the last sets.
 layout-size build, where every test passes except ``tgt_throughput``,
 ``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream``,
 ``dr16_wait_cause_change`` and ``ecc_inj_rearm``.
-``tgt_throughput`` is left out because the requirements set its 0.45 lines
-per cycle for the full size with 64 trackers, and 16 trackers deliver 0.117.
+``tgt_throughput`` is left out because the interface specification sets its
+0.45 lines per cycle for the full size with 64 trackers, and 16 trackers
+deliver 0.117.
 ``tgt_throughput_scrub`` is left out for the same target, which it misses at
 0.117 lines per cycle with the scrub running.
 ``drain_stream`` is left out for the same target (0.115 lines per cycle for
@@ -1880,8 +1892,8 @@ not implemented, so whether those cases occur in a run is not counted.
 Results
 ~~~~~~~
 
-``make coverage`` in the ``.ci/run`` of commit 978a1d5 gives the figures
-below.
+The latest ``make coverage``, in the ``.ci/run`` of this RTL, gives the
+figures below.
 
 .. list-table::
    :header-rows: 1
@@ -1897,15 +1909,17 @@ below.
      - ``make coverage``
    * - RTL branches, unit and top-level runs merged
      - 90%
-     - 99.7% (2,419 of 2,427)
+     - 99.7% (2,423 of 2,431)
      - ``make coverage``
    * - cover points of ``dv/tb/bz_tb_cover.sv`` hit
      - every point
      - 99 of 99
      - ``make coverage``
 
-Every RTL file reaches 100% of its lines and branches in that run except those
-below.
+The files below missed points in the run of commit 978a1d5, and every other
+RTL file reached 100% of its lines and branches there. None of them has
+changed since, and the latest run misses the same 3 lines and 8 branches, but
+its figures per file were not read.
 
 .. list-table::
    :header-rows: 1
@@ -2034,10 +2048,13 @@ cycle. The earlier tests read that counter only as a lower bound
 ``drain_request_count`` was written for it. M35 was not run against the
 earlier tests, which were read instead.
 
-``make mutants`` in the ``.ci/run`` of commit 978a1d5 kills 26 rows, proves 2
-equivalent and leaves 2 waived, with no survivor and no error. The line is the
-one the row was applied to in that tree, and a test without a make target is a
-top-level test.
+``make mutants`` in the ``.ci/run`` of this RTL kills 26 rows, proves 2
+equivalent and leaves 2 waived, with no survivor and no error. The table gives
+the line that each row is applied to in this RTL. The tests that killed the
+rows were read from the logs of the run of commit 978a1d5, which gave the same
+result, and a test without a make target is a top-level test. The control
+block and its testbench have changed since then, so the tests named for M09,
+M24 and M32 may differ in the latest run.
 
 .. list-table::
    :header-rows: 1
@@ -2064,7 +2081,7 @@ top-level test.
      - killed
      - ``test-ctrl`` (``reset_values``)
    * - M09
-     - ``bz_ctrl.v:397``
+     - ``bz_ctrl.v:398``
      - killed
      - ``test-ctrl`` (``access_rw``)
    * - M10
@@ -2100,7 +2117,7 @@ top-level test.
      - killed
      - ``test-sf`` (``init``)
    * - M24
-     - ``bz_ctrl.v:486``
+     - ``bz_ctrl.v:490``
      - killed
      - ``test-ctrl`` (``perr_log``)
    * - M26
@@ -2116,7 +2133,7 @@ top-level test.
      - killed
      - ``test-sf`` (``init``)
    * - M32
-     - ``bz_ctrl.v:447``
+     - ``bz_ctrl.v:449``
      - killed
      - ``test-ctrl`` (``reset_values``)
    * - M33
@@ -2167,6 +2184,3 @@ top-level test.
      - ``bz_ram_1r1w.v:57``
      - proved equivalent
      - eqy
-
-The whole ``.ci/run`` of that commit took 2,114 s with ``JOBS`` at 8
-(``make ci``).
