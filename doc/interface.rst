@@ -20,9 +20,9 @@ The slice is built at two sizes from one parameter set. The full size is the
 size that is shipped. ``make synth`` synthesizes it, and the unit tests and
 ``make test-top`` simulate it. The layout size is selected by the define
 ``BZ_SIZE_LAYOUT``. ``make pnr`` lays it out and ``make synth-layout``
-synthesizes it. It is simulated by ``make test-top-layout`` and by the second
-build of ``make test-ctrl``, and its netlist by ``make gate`` and
-``make gate-top``.
+synthesizes it. It is simulated by ``make test-top-layout``,
+``make test-sf-layout`` and the second build of ``make test-ctrl``, and its
+netlist by ``make gate`` and ``make gate-top``.
 
 .. list-table::
    :header-rows: 1
