@@ -213,7 +213,8 @@ gate-top: gate-top-build
 	[[ -n "$(GATE_TOP_SEED)" ]] || { echo "FAIL gate-top: $(GATE_TOP_TEST) not in $(TOP_LAYOUT_LIST)"; exit 1; }
 	rc=0; timeout $(GATE_TOP_TIMEOUT) $(GATE_TOP_DIR)/obj/Vbz_tb_top +TEST=$(GATE_TOP_TEST) +SEED=$(GATE_TOP_SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(GATE_TOP_SEED) > $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log 2>&1 || rc=$$?; \
-	if [[ $$rc == 0 ]] && grep -q "^TEST $(GATE_TOP_TEST) PASS" $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log; then \
+	if [[ $$rc == 0 ]] && grep -q "^TEST $(GATE_TOP_TEST) PASS" $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log \
+	  && ! grep -q "%Error" $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log; then \
 	  echo "PASS gate-top $(GATE_TOP_TEST)"; \
 	else \
 	  echo "FAIL gate-top $(GATE_TOP_TEST) (exit status $$rc, see $(GATE_TOP_DIR)/$(GATE_TOP_TEST).log)"; exit 1; \
