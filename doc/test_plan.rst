@@ -337,7 +337,7 @@ Unit, formal and model runs
 A failed assertion of a bound checker, or any other %Error line, fails the
 test it falls in. The unit and top-level runs stop at the first one with exit
 status 1, and a top-level test with a %Error line fails even where it exits
-with status 0. ``make test-sf`` and ``make test-sf-layout`` raise Verilator's
+with status 0, also in ``make gate-top``. ``make test-sf`` and ``make test-sf-layout`` raise Verilator's
 error limit so that every test reports, and count each %Error line against the
 test that was running, because the testbench reads the failure count of only
 two of its three checkers. A top-level test that fails in the coverage build
