@@ -2369,8 +2369,9 @@ counted.
 Performance targets
 -------------------
 
-Every target is measured by a test of ``make test``, except the flip-flop count,
-which ``make synth`` reports. All run at full size.
+Every target is measured by a test of ``make test`` at full size, except the
+flip-flop count, which ``make synth`` reports, and the entry width, which
+``rtl/include/bz_defs.vh`` sets and no test compares with its limit.
 
 .. list-table::
    :header-rows: 1
