@@ -720,9 +720,12 @@ answered is not proved for any unit. The progress properties are the request
 buffer's bounded dispatch and its dispatch bound after wake-up, the recall
 entry's completion bound and the atomic unit's start bound, and each holds only
 under the bounds it assumes for the units around it.
-Line addresses are cut to 12 bits in the
-memory-port write and read-order proofs and the data buffer to 8 lines, because induction at the
-shipped sizes was still undecided when stopped, after about two minutes for
+
+The runs at other sizes and the bounded runs given in this section were made
+with sby on edited copies of the proof files, outside ``make formal``. Line
+addresses are cut to 12 bits in the memory-port write and read-order proofs
+and the data buffer to 8 lines, because induction at the shipped sizes was
+still undecided when stopped, after about two minutes for
 the memory port and five for the data buffer. The I/O order proofs also pass at the
 shipped size (8 slots, 16 AXI ids) but take 198 and 231 seconds with the
 machine loaded, so ``make formal`` runs them at 4 slots and 4 ids. The error of a
