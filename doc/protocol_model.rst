@@ -316,7 +316,10 @@ Results
 
 Measured with ``make model`` (rumur 2025.02.02) and two verifier threads on
 the 8-core machine, while other jobs kept its load near 30. Run times vary with
-the load, and the state and rule counts are unchanged from the previous run. With
+the load, and the state and rule counts are unchanged from the previous run.
+The other runs given in this document (ReadOnce from agent 1, one recall
+entry, four lines in one set, ``REQ_DURING_WB`` and the removed fixes) were
+made with rumur on edited copies of the models, outside ``make model``. With
 ReadOnce from agent 1 as well, ``bz_msg`` explored 4,250,795 states in 305 s,
 which is why it was removed.
 
