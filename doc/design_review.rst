@@ -131,8 +131,8 @@ run and with what result.
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
        on this RTL (commit aaa0f94) meets the clock with a worst setup slack
-       of +163 ps at the slow corner, with the lookup ready a register and one copy of
-       the F2 decision, F3 read-out and dispatch head per tracker group
+       of +163 ps at the slow corner, with the lookup ready a register and one
+       copy of the F2 decision, F3 read-out and dispatch head per tracker group
        (Architecture, Clock).
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
@@ -144,8 +144,8 @@ run and with what result.
      - tgt_throughput, tgt_throughput_jitter
      - tgt_throughput passes with 0.468 lines per cycle (limit 0.45) and
        tgt_throughput_jitter reports 0.453 (make test-top). The R
-       pass-through was later replaced by a two-entry skid buffer with a registered RREADY, which costs one cycle
-       per fill and still meets the target.
+       pass-through was later replaced by a two-entry skid buffer with a
+       registered RREADY, which costs one cycle per fill and still meets the target.
    * - DR-11
      - A pending-write table for 72 writers and the byte-valid masks overran
        their shares of the flip-flop budget.
@@ -155,8 +155,8 @@ run and with what result.
      - make synth flip-flop count by unit
      - make synth counts 29,547 flip-flops outside macros at full size on
        this RTL (commit aaa0f94) with every unit in (limit 30,000), with
-       queues, per-ID contexts, line addresses and byte masks of pool lines in register-file
-       macros.
+       queues, per-ID contexts, line addresses and the data buffer's lines in
+       register-file macros.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
        enters the request buffer on arrival, each ID holds a line that the
