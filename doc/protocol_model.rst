@@ -314,9 +314,10 @@ from ``model/bz_msg.m`` by setting ``NAGENT`` to 4, and ``bz_pipe_2set`` from
 Results
 ~~~~~~~
 
-Measured with ``make model`` (rumur 2025.02.02) and two verifier threads on
-the 8-core machine, while other jobs kept its load near 30. Run times vary with
-the load, and the state and rule counts are unchanged from the previous run.
+Measured with ``make model`` (rumur 2025.02.02) on the models of this tree,
+with two verifier threads on the 8-core machine while other jobs kept its load
+near 30. Run times vary with the load, and the state and rule counts equal
+those of the earlier runs.
 The other runs given in this document (ReadOnce from agent 1, one recall
 entry, four lines in one set, ``REQ_DURING_WB`` and the removed fixes) were
 made with rumur on edited copies of the models, outside ``make model``. With
@@ -335,22 +336,22 @@ which is why it was removed.
    * - bz_msg
      - 3,305,073
      - 10,971,127
-     - 187 s
+     - 217 s
      - no error
    * - bz_msg_4agent
      - 2,121,794
      - 8,763,991
-     - 179 s
+     - 183 s
      - no error
    * - bz_pipe
      - 999,378
      - 2,385,852
-     - 47 s
+     - 44 s
      - no error
    * - bz_pipe_2set
      - 563,617
      - 1,351,488
-     - 20 s
+     - 18 s
      - no error
 
 Modelling decisions
