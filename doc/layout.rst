@@ -3,8 +3,8 @@ Bludenz-HN layout
 
 The slice is laid out with the stock OpenROAD flow on the ASAP7 platform at the
 layout size, which has 256 filter sets and 16 trackers (define
-``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 158,197 cells
-(``make synth-layout``), well past the 40,000 cells that one flow is expected
+``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 165,257 cells
+(``make synth-layout`` on commit aaa0f94), well past the 40,000 cells that one flow is expected
 to take, so ``make pnr`` lays out each unit of ``bz_home`` as a block of its
 own. Every unit is run from the same configuration (``syn/config.mk``) and the
 same constraints (``syn/constraints.sdc``). The configuration variable
@@ -32,9 +32,11 @@ maximum input delay of 30% of the period and a minimum of 5%, and every output
 port has a maximum output delay of 30% and a minimum of 5%, all against
 ``clk``. A unit port gets exactly the delays of a block port, so a path from
 a unit input to a unit output has 40% of the period. This budget holds only
-where a signal between units leaves a flip-flop, which the F2 status of the
-filter does not (see the known issues of the README). A unit without a clock
-port is timed against a virtual clock of the same period.
+where a signal between units leaves a flip-flop. The exceptions (the tracker's
+lookup port, the event decoder and its inputs formed in ``bz_home``,
+``req_err_valid`` and the drain engine's state decodes) are listed in the
+architecture, Unit outputs, and only ``make synth`` times their paths. A unit
+without a clock port is timed against a virtual clock of the same period.
 
 The port delays are taken from an ideal clock edge, while the unit's own
 registers and RAMs see the clock after its insertion delay. For a block input

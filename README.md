@@ -52,8 +52,8 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
   requests, with invalidation ack counting, owner-to-requester forwarding with
   the dirty copy to home, the crossing write-back rules, and a hold on the line
   until the requester's completion ack. Every tracker output leaves a register
-  except the lookup port, which passes the dispatch head through to keep the
-  7-cycle latency.
+  or a register-file read port except the lookup port, which passes the
+  dispatch head through to keep the 7-cycle latency.
 - Atomics at home (ADD, SMIN, SMAX, UMIN, UMAX, SWAP, CAS on 32 and 64 bits)
   after a recall of every copy, in an atomic unit with four operand slots that
   runs one operation at a time.
@@ -75,7 +75,7 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 | `rtl/` | RTL, `bz_home.f` (full size) and `bz_home_layout.f` (layout size) |
 | `rtl/include/bz_defs.vh` | widths, encodings and flit formats for both sizes |
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model, test lists of both sizes and known issues |
-| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer, I/O port and control block |
+| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer, I/O port and control block, and the recall-entry and drain-engine tests |
 | `dv/chk/` | bound assertion checkers |
 | `dv/gate/` | gate-level reset test and RAM stand-ins for the ASAP7 macros |
 | `formal/` | SymbiYosys proofs, their wrappers and RAM stand-ins |
@@ -140,7 +140,7 @@ build compiles only the files that its change touches.
 | same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
-| bits per filter entry | 50 | 50 | `make test-sf` (stored words checked against an independent encoder) |
+| bits per filter entry | 50 | 50 as defined (`BZ_ENT_W` in `rtl/include/bz_defs.vh`), not measured | none (`make test-sf` checks the stored words against an independent encoder of the same fields, not their count) |
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 9,990 cycles, DONE after 10,302, unmasked agents 0.457 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
@@ -197,6 +197,7 @@ Each line gives the item and its reason.
 - `make pnr` has not passed every unit. Of the 15 units, the response collector, the drain engine, the event decoder, the mesh egress, the atomic unit and the control block pass, the atomic unit on a run resumed from global routing. The data buffer failed global routing on both attempts, where its left-edge pins meet the register files placed against that edge. The memory port's run was killed in detailed routing when the machine ran out of memory. The trackers, request buffer, filter pipeline, mesh ingress, snoop generator and recall entries were in detailed routing when the time set for these runs ran out, and the I/O port's run was stopped in floorplanning to free the machine (`doc/layout.rst`).
 - The last hold repair of `make pnr` works on global-routing parasitics, which were 7.2 ps optimistic on the atomic unit's worst hold path, more than the repair's 5 ps margin, so a repaired path can still fail the routed check (`doc/layout.rst`).
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own.
+- The event decoder (fed by AND gates in `bz_home`, two of them from `m_axi_arready` and `m_axi_awready`), `req_err_valid` and the drain engine's `drain_walk` and `drain_done` do not leave a flip-flop, so the port delays of the unit flows do not bound their paths and only `make synth` times them (`doc/architecture.rst`, Unit outputs).
 - Block inputs that feed a register or a register file directly (the mesh, AXI and APB inputs) need hundreds to thousands of hold buffers in the unit flows (2,324 to 2,769 in the mesh ingress, 3,034 to 4,849 in the data buffer and the memory port), because their stated minimum input delay (94 ps) is shorter than the units' clock insertion delay (94 to 172 ps), so `syn/unit_inputs.tcl` keeps the buffer cap of the hold repair raised. Inputs that other units drive get a minimum delay derived from the insertion delay instead, with the reason in `syn/constraints.sdc` (`doc/layout.rst`).
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis. Its RAM stand-ins start with random rows, like the project's RAM model, so an X read from a row that was never written is not seen.
 - The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
