@@ -164,7 +164,9 @@ gave the same run on each of 40 seeds, so their seeds add no stimulus.
 count that is too high loosens the walk check instead of failing it.
 ``drain_request_count`` checks the count itself, which must stay at zero
 without a drain and grow in one drain by exactly one request per filter entry
-that the model names for the masked cluster.
+that the model names for the masked cluster. That holds only while no lookup
+removes a masked entry during the walk, as in that test. ``drain_race`` removes
+them during the walk and bounds the count from both sides instead.
 
 Seed sweep
 ~~~~~~~~~~
@@ -1113,6 +1115,16 @@ Features
      - SnpInv of an I/O write and SnpRecall of an atomic unanswered when the
        walk ends
      - in the suite
+   * - ``drain_race``
+     - a masked agent writing back and evicting, and other agents taking its
+       lines unique, while the walk passes its sets, in 24 timings; event
+       0x20 at least the drain SnpRecalls seen and at most the masked entries
+       the model names at START, one SnpRecall per untouched line, DONE and
+       no masked holder left
+     - a walk read that reports an entry a lookup has just removed (a drain
+       request without effect)
+     - in the suite, full size only; the run of its list seed saw 13 drain
+       requests without effect, of which one came from such a walk read
    * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
      - STOP before DONE, a second drain after STOP, START during
        initialization, with a zero mask and while active, DRAIN_MASK written

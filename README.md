@@ -218,7 +218,7 @@ Each line gives the item and its reason.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - `ecc_inj_rearm` expects the way of an empty set, but at the layout size its 480 sets wrap at 256 and a reused set allocates another way, so it stays out of the layout-size list. No top-level test writes ECC_INJ with ARM = 0 in the cycle of an injection.
-- A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed. The drain request then has no effect, but event 0x20 counts it, so `drain_request_count` could fail under traffic on a set during the walk. This was found by reading the RTL and has not been probed.
+- A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed. The drain request then has no effect, and event 0x20 counts it, so the count exceeds the entries drained. `drain_race` (`make test-top`) reached that race only once or twice in its runs and checks the count only between bounds, and it has not been run at the layout size.
 - A release review found RTL names that are not whole words (for example `f3s_cnt_rcl_reg`, `eng_ctx`, `wacc_pend_reg`, `suc_idx` and the `rcl_` prefix), output registers without the `_reg` suffix in the response collector, widths without names in the I/O port, the atomic unit and the data buffer, and a FIFO of its own in the snoop generator. They were not changed, because a change to the RTL of a unit voids its layout run.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model leaves out oldest-first service of waiters and never reaches a wait for a free recall entry at its sizes. It applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3 (`doc/protocol_model.rst`).
