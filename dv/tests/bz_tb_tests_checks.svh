@@ -312,7 +312,10 @@ endtask
 // ECC_INJ rewritten while a stream of allocating lookups takes the previous injection
 localparam int ECC_STREAM = 12;
 localparam int ECC_SPACING = 3;
-localparam int ECC_OFFSETS = 40;
+
+// Every line of the test takes a set of its own, so each lookup allocates way 0 of an empty set.
+// The layout size has room for 21 offsets.
+localparam int ECC_OFFSETS = SETS / ECC_STREAM < 40 ? SETS / ECC_STREAM : 40;
 localparam logic [31:0] ECC_ARM_SINGLE = 32'h8000_0001;
 localparam logic [31:0] ECC_ARM_DOUBLE = 32'h8000_0003;
 
