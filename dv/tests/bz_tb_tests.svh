@@ -1077,6 +1077,7 @@ end
 `include "bz_tb_tests_plan3.svh"
 `include "bz_tb_tests_wrap.svh"
 `include "bz_tb_tests_checks.svh"
+`include "bz_tb_tests_ecc_race.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1119,6 +1120,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_plan3)
 `BZ_TEST_GROUP(run_test_wrap)
 `BZ_TEST_GROUP(run_test_checks)
+`BZ_TEST_GROUP(run_test_ecc_race)
 
 task automatic run_test(string name);
   bit found;
