@@ -283,7 +283,9 @@ does not prefer single-holder entries, because holders are not modelled. ECC,
 the replay after a corrected error, the init walk, the scrub, several banks
 (every F4 write conflicts with the F0 read), the request buffer and the
 messages of the transactions are left out. A tracker stands for a transaction
-that holds its way for any number of cycles. In ``bz_pipe_2set`` a set has one
+that holds its way for any number of cycles. The model passes a lookup's
+outcome to the tracker at F4, so it neither checks nor contradicts the tracker
+applying the registered F2 decision at F3. In ``bz_pipe_2set`` a set has one
 way, so the victim order is trivial there, and ``bz_pipe`` covers it.
 
 Running the models
@@ -312,9 +314,13 @@ from ``model/bz_msg.m`` by setting ``NAGENT`` to 4, and ``bz_pipe_2set`` from
 Results
 ~~~~~~~
 
-Measured with ``make model`` (rumur 2025.02.02) and two verifier threads on
-the 8-core machine, while other jobs kept its load near 30. Run times vary with
-the load, and the state and rule counts are unchanged from the previous run. With
+Measured with ``make model`` (rumur 2025.02.02) on the models of this tree,
+with two verifier threads on the 8-core machine while other jobs kept its load
+near 30. Run times vary with the load, and the state and rule counts equal
+those of the earlier runs.
+The other runs given in this document (ReadOnce from agent 1, one recall
+entry, four lines in one set, ``REQ_DURING_WB`` and the removed fixes) were
+made with rumur on edited copies of the models, outside ``make model``. With
 ReadOnce from agent 1 as well, ``bz_msg`` explored 4,250,795 states in 305 s,
 which is why it was removed.
 
@@ -330,30 +336,31 @@ which is why it was removed.
    * - bz_msg
      - 3,305,073
      - 10,971,127
-     - 187 s
+     - 217 s
      - no error
    * - bz_msg_4agent
      - 2,121,794
      - 8,763,991
-     - 179 s
+     - 183 s
      - no error
    * - bz_pipe
      - 999,378
      - 2,385,852
-     - 47 s
+     - 44 s
      - no error
    * - bz_pipe_2set
      - 563,617
      - 1,351,488
-     - 20 s
+     - 18 s
      - no error
 
 Modelling decisions
 -------------------
 
-The models rest on the following points. The interface specification already
-states the agent rules in 1 to 4 and the removal in 5, and the others belong
-with it too.
+The models rest on the following points. Points 1 to 9 are stated in the
+interface specification (Transactions, Agent obligations, Write-back buffer and
+Replacement), and points 10 to 15 in the architecture (Filter pipeline and
+Trackers).
 
 #. An agent has at most one outstanding request per line, so it sends no
    request for a line while its own WriteBack or Evict of that line waits for
