@@ -1603,8 +1603,9 @@ Errors
    * - ``ecc_inj_rearm``
      - ECC_INJ armed with a single-bit mask ahead of a stream of 12
        allocating lookups 3 cycles apart, and written again with ARM = 1 and
-       a double-bit mask at 40 offsets, one cycle apart, that span the cycle
-       of the first injection. ECC_INJ is read until ARM clears, and each
+       a double-bit mask at 40 offsets at full size and 21 at the layout size,
+       one cycle apart, that span the cycle of the first injection, each
+       stream in a filter set of its own. ECC_INJ is read until ARM clears, and each
        entry is then read again by its holder's Evict. ECC_COUNT and
        ECC_LAST must show one injection for every arm. The second write
        either replaces the mask before the first injection or, from the
@@ -1612,6 +1613,14 @@ Errors
        stream.
      - second write before, in and after the cycle of the first injection
      - in the suite
+   * - ``ecc_inj_disarm_race``
+     - the cycle of an injection found from the ARM = 1 rule, then ECC_INJ
+       written with ARM = 0 from two cycles before that cycle to two cycles
+       after it. The errors that the Evicts find (ECC_COUNT, ECC_LAST,
+       INT_STATUS) and the ECC_INJ read-back must follow the rule that a
+       write takes effect at the edge that ends its access phase.
+     - ARM = 0 written before, in and after the injection cycle
+     - in the suite, both sizes
 
 Targets
 -------
@@ -1780,8 +1789,8 @@ or places the line in the last sets.
 
 ``make test-top-layout-all`` runs every test of ``dv/tests/top.list`` on the
 layout-size build, where every test passes except ``tgt_throughput``,
-``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream``,
-``dr16_wait_cause_change`` and ``ecc_inj_rearm``.
+``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream`` and
+``dr16_wait_cause_change``.
 ``tgt_throughput`` is left out because the interface specification sets its
 0.45 lines per cycle for the full size with 64 trackers, and 16 trackers
 deliver 0.117.
@@ -1799,12 +1808,9 @@ throughput figure of the full size over the traffic of ``tgt_throughput``.
 ``dr16_wait_cause_change`` is left out, because a lookup waits for a filter
 way only while the 16 ways of its set are held by 16 other transactions, each
 with its own tracker, so with 16 trackers no tracker is left to wait and event
-0x19 stays at zero. ``ecc_inj_rearm`` finds one injection for every arm
-at the layout size too, but it expects every ECC_LAST record in way 0 of a
-set that the test has not used before. Its 480 sets wrap at 256, so from
-offset 22 on a set is used a second time, the entry is allocated in way 8 and
-the WAY check fails. The other tests of ``dv/tests/top.list`` pass at the
-layout size and are left out of the list for its run time.
+0x19 stays at zero. The other tests of ``dv/tests/top.list`` passed at the
+layout size and are left out of the list for its run time, except
+``drain_race``, which was added later and has not been run at that size.
 
 Coverage
 --------

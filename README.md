@@ -116,7 +116,7 @@ build compiles only the files that its change touches.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build, and on both sizes of the ASAP7 build that `make synth` and `make pnr` read (the ASAP7 RAM wrappers with port stubs of the macros, `syn/asap7_macro_stubs.v`) |
-| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 34 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
+| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 36 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
 | `make test-top-layout-all` | every test of `dv/tests/top.list` on the layout-size build (outside CI) |
 | `make elab` | Yosys elaboration of both sizes, each also as the ASAP7 build with the macros as black boxes, with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90%, and a top-level test that fails in the coverage build fails the target unless it is a known issue |
@@ -217,7 +217,7 @@ Each line gives the item and its reason.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
-- `ecc_inj_rearm` expects the way of an empty set, but at the layout size its 480 sets wrap at 256 and a reused set allocates another way, so it stays out of the layout-size list. No top-level test writes ECC_INJ with ARM = 0 in the cycle of an injection.
+- The specification does not give the cycle in which ECC_INJ.ARM reads 0 after an injection. A read whose setup phase is in the cycle after the injection still returns ARM = 1, so `ecc_inj_disarm_race` finds the injection cycle from the write rules and checks only that ARM reads 1 up to it.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed. The drain request then has no effect, and event 0x20 counts it, so the count exceeds the entries drained. `drain_race` (`make test-top`) reached that race only once or twice in its runs and checks the count only between bounds, and it has not been run at the layout size.
 - A release review found RTL names that are not whole words (for example `f3s_cnt_rcl_reg`, `eng_ctx`, `wacc_pend_reg`, `suc_idx` and the `rcl_` prefix), output registers without the `_reg` suffix in the response collector, widths without names in the I/O port, the atomic unit and the data buffer, and a FIFO of its own in the snoop generator. They were not changed, because a change to the RTL of a unit voids its layout run.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
