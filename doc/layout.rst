@@ -73,9 +73,9 @@ global routing keeps the default cap.
 
 The last hold repair of the flow works on the parasitics of global routing, and
 the check reads those extracted from the routed wires. The repair therefore
-keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``). On one path of the atomic
-unit the estimate was 7.2 ps optimistic (see Results), so the margin does not
-cover every path.
+keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``). On paths from a register
+into a register file the estimate was up to 14.3 ps optimistic (see Hold
+estimate), so the margin does not cover every path.
 
 The die of a unit is sized from its cells at 40% core utilization, which
 leaves the mesh units with more port bits than the die edge takes at the
@@ -140,16 +140,19 @@ uses) is the RTL of this tree. The cell count is that of the unit's own
 synthesis, which keeps logic that the whole-block synthesis removes behind
 constant or unused ports. The area is that of the placed standard cells and
 macros, and the utilization is that area over the core. The run time is the
-wall time of the flow on a shared machine that ran six to nine flows at once
-on 8 cores, with two threads each, so the times are several times those of an
-idle machine. The rows of the response collector and the drain engine come
-from runs before the clock pin constraint (``syn/clock_pin.tcl``) and the
-change of ``syn/unit_inputs.tcl`` for units without registers, and the
-atomic unit's from a run before the clock pin constraint. A run that had not
-finished when the table was written is listed
-as unfinished with the step it had reached, and its hold buffers are those of
-the repair after clock-tree synthesis. A unit listed as not started was queued
-behind other units of the same ``make pnr`` and had not begun.
+wall time of the flow, or for a run resumed from its global-routing database
+the sum of the times of its steps, on a shared machine that ran five to ten
+flows at once on 8 cores, with two threads each, so the times are several times
+those of an idle machine.
+
+The runs on commits 9bc2a62, aa24f10 and 05e5186 used the configuration of
+this tree, which differs on the last two only in the pin spacing of the data
+buffer, a setting that no other unit reads. The rows of the event decoder
+(commit 519bf91) and of the units of commit 02053f3 come from runs before the
+clock pin constraint (``syn/clock_pin.tcl``), which does not apply to the
+event decoder, because it has no clock port. A unit that did not finish is listed
+with the hold buffers of its repair after clock-tree synthesis and, as its
+peak memory, the memory of the detailed router when it was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -173,29 +176,29 @@ behind other units of the same ``make pnr`` and had not begun.
      - 283
      - 45
      - 53%
-     - 484 of 484
+     - 485 of 485
      - 0
-     - 974.8 ps
+     - 953.3 ps
      - 0.0 ps
      - 50.5 ps
      - 0
-     - 934 s
-     - 0.9 GB
-     - 1d30da8
+     - 4,963 s
+     - 1.5 GB
+     - 9bc2a62
    * - ``bz_drain``
      - pass
      - 685
-     - 141
-     - 51%
-     - 1,142 of 1,142
+     - 142
+     - 52%
+     - 1,144 of 1,144
      - 0
-     - 992.8 ps
+     - 993.1 ps
      - 0.0 ps
-     - 48.6 ps
+     - 48.9 ps
      - 122
-     - 1,447 s
-     - 1.2 GB
-     - 978a1d5
+     - 908 s
+     - 1.7 GB
+     - 9bc2a62
    * - ``bz_ctrl_events``
      - pass (second attempt)
      - 47
@@ -225,77 +228,77 @@ behind other units of the same ``make pnr`` and had not begun.
      - 3.3 GB
      - 05e5186
    * - ``bz_mesh_ingress``
-     - unfinished in detailed routing
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass (resumed from global routing)
+     - 3,398
+     - 3,058
+     - 44%
+     - 7,904 of 7,904
+     - 0
+     - 795.5 ps
+     - 0.0 ps
+     - 6.6 ps
+     - 2,412
+     - 5,458 s
+     - 3.7 GB
      - aa24f10
    * - ``bz_atomic``
-     - pass (run resumed from global routing, see below)
+     - pass
      - 5,467
-     - 1,411
+     - 1,406
      - 43%
-     - 7,028 of 7,028
+     - 6,954 of 6,954
      - 0
-     - 589.6 ps
+     - 564.2 ps
      - 0.0 ps
-     - 6.9 ps
-     - 598
-     - 5,146 s
-     - 2.9 GB
-     - 978a1d5
+     - 7.0 ps
+     - 522
+     - 7,782 s
+     - 3.5 GB
+     - aa24f10
    * - ``bz_snoop_gen``
-     - unfinished in detailed routing
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass (resumed from global routing)
+     - 3,813
+     - 531
+     - 42%
+     - 4,067 of 4,067
+     - 0
+     - 149.0 ps
+     - 0.0 ps
+     - 51.4 ps
+     - 9
+     - 6,665 s
+     - 3.5 GB
      - aa24f10
    * - ``bz_recall``
-     - unfinished in detailed routing
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass (resumed from global routing)
+     - 5,388
+     - 786
+     - 43%
+     - 5,715 of 5,715
+     - 0
+     - 483.9 ps
+     - 0.0 ps
+     - 46.8 ps
+     - 6
+     - 7,072 s
+     - 2.8 GB
      - aa24f10
    * - ``bz_ctrl``
      - pass
      - 7,294
-     - 995
+     - 993
      - 43%
-     - 8,061 of 8,061
+     - 8,016 of 8,016
      - 0
-     - 608.1 ps
+     - 604.3 ps
      - 0.0 ps
-     - 48.2 ps
-     - 130
-     - 9,769 s
+     - 48.1 ps
+     - 86
+     - 2,815 s
      - 2.8 GB
-     - dda83d8
+     - 9bc2a62
    * - ``bz_io_port``
-     - stopped in floorplanning to free the machine
+     - unfinished in detailed routing
      -
      -
      -
@@ -307,10 +310,9 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     - 02053f3
+     - 9bc2a62
    * - ``bz_mem_port``
-     - stopped in detailed routing when the machine ran out of memory
-     - 13,931
+     - unfinished in detailed routing
      -
      -
      -
@@ -318,12 +320,13 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      -
      -
-     - 4,849
-     - 10,692 s
-     - 3.2 GB
-     - 02053f3
+     -
+     -
+     -
+     -
+     - 9bc2a62
    * - ``bz_data_buf``
-     - failed in global routing, total overflow of 14 tracks (first attempt, 30% utilization), 85 on the second attempt
+     - failed in global routing on three attempts, total overflow of 14 tracks on the first (given here), 85 and 1,577 on the others
      - 12,719
      -
      -
@@ -337,7 +340,7 @@ behind other units of the same ``make pnr`` and had not begun.
      - 0.8 GB
      - 02053f3
    * - ``bz_tracker``
-     - unfinished in detailed routing (first iteration)
+     - not finished, detailed routing stopped on both attempts (first pass at 40% on the second)
      - 22,600
      -
      -
@@ -348,10 +351,10 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 702
      -
-     -
+     - 6.5 GB
      - 02053f3
    * - ``bz_req_buffer``
-     - unfinished in detailed routing
+     - not finished, detailed routing stopped on both attempts (first pass at 70% on the second)
      - 36,683
      -
      -
@@ -362,10 +365,10 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 131
      -
-     -
+     - 11.0 GB
      - 02053f3
    * - ``bz_sf_pipe``
-     - unfinished in detailed routing
+     - not finished, detailed routing stopped on both attempts (first pass at 10% on the second)
      - 38,156
      -
      -
@@ -376,25 +379,52 @@ behind other units of the same ``make pnr`` and had not begun.
      -
      - 1,584
      -
-     -
+     - 9.4 GB
      - 02053f3
 
-The first attempts ran on commit 02053f3, and the control block on commit
-dda83d8, which holds its fix of the ECC_INJ arm. A unit that failed was run a
-second time, on the commit in the table, with the change given below.
+The detailed router needs far more memory than the other steps on the larger
+units. With two threads it held 6.2 GB at 40% of the first pass on the
+trackers, 9.6 GB at 70% on the request buffer and 4.8 GB at 10% on the filter
+pipeline (11.0 GB and 9.4 GB of resident memory when the last two were
+stopped), while their global routing took 1.0 to 1.7 GB. Each of the three
+units therefore needs most of a 24 GB machine for itself, and none of them
+finished.
 
-- The data buffer failed in global routing again at 30% utilization, with a
-  total overflow of 14 tracks (50 at 40%) at 19% use of the routing resources.
+- The trackers, the request buffer and the filter pipeline ran first on commit
+  02053f3 and were still in detailed routing when the time set for these runs
+  ran out. The second attempt resumed each of them from its global-routing
+  database of that run. The kernel stopped the trackers' router when the
+  machine ran out of memory, at 40% of the first pass with 1,244 violations
+  open. The request buffer (at 70% of the first pass, 3,951 violations open)
+  and the filter pipeline (at 10%) were stopped to keep the memory for the
+  other units. The repair after global routing of the filter pipeline found
+  181 endpoints failing setup at the slow corner by up to 42.9 ps (the victim
+  sharer and address registers), where clock-tree synthesis had left 13.1 ps
+  of setup slack, and repaired them to a worst setup slack of +1.6 ps before
+  detailed routing.
+- The data buffer failed in global routing on three attempts. The first, at
+  30% utilization with the pins one track apart, left a total overflow of 14
+  tracks at 19% use of the routing resources (a run at 40% before it left 50).
   Every overflowing cell of the routing grid lies within 6 um of the left die
   edge, at the inner corners of the two rows of register files that the macro
-  placer put against that edge. The pin placer had packed 1,672 of the
-  unit's 2,755 pins on the same edge, one track apart, and the wires of the
-  pins beside the macros pass those corners. The second attempt placed the
-  pins two tracks apart, which filled the whole left edge, and global routing
-  failed with a total overflow of 85 tracks around the macro rows. The unit
-  has failed twice, the table gives its first attempt, and the pins are back
-  at one track. Keeping the pins or the macros off that part of the edge was
-  not tried.
+  placer put against that edge, where the pin placer had packed 1,672 of the
+  unit's 2,755 pins. The second attempt placed the pins two tracks apart,
+  which filled the whole left edge, and left 85 tracks around the macro rows.
+  The third, on this tree's RTL with the clock pin constraint, kept every pin
+  off the left edge (``-exclude left:*``) and left 1,577 tracks on the layers
+  M2 to M7 at 26% use, after 2,841 hold buffers. The configuration keeps the
+  pins of the first attempt, and the table gives its figures. Moving the
+  macros away from the edge was not tried.
+- The memory port's first attempt, on commit 02053f3, was killed by the kernel
+  when the machine ran out of memory, 19 minutes into detailed routing. The
+  second attempt ran on this tree.
+- The I/O port's first attempt was stopped in floorplanning to free the machine
+  for other runs, and the row gives its second.
+- The mesh ingress, the snoop generator and the recall entries were in detailed
+  routing when the time set for their first runs ran out, and were resumed from
+  their global-routing databases. The mesh ingress was stopped once more by
+  the kernel at 70% of the first pass, when the machine ran out of memory, and
+  passed when resumed again from the same database.
 - The event decoder stopped in clock-tree synthesis on commit e5125bc, because
   ``syn/unit_inputs.tcl`` found no register clock pin to take the insertion
   delay from and stopped the flow. Its inputs now keep the stated delays, and
@@ -404,42 +434,55 @@ second time, on the commit in the table, with the change given below.
   its run was stopped 8 s into synthesis together with that queue, so the
   second attempt is its first complete run.
 
-The memory port's first attempt was killed by the kernel after 10,692 s, when
-the machine ran out of memory, 19 minutes into detailed routing with no
-violation at 10% of the first iteration. The flow had found no hold violation
-after global routing. It was not run again, because a second attempt could
-not have finished in the time left. The I/O port, which followed it in the
-same ``make pnr``, was stopped in floorplanning to free memory and cores for
-the other runs. The mesh ingress, the snoop generator and the recall entries
-were started at 15:15 on commit aa24f10, which has the clock pin constraint,
-one flow each with one thread, and had not finished when the table was
-written. A complete run of the atomic unit on the same commit was in detailed
-routing then too. The control block ran on commit dda83d8, before the clock
-pin constraint. The repair after
-global routing of the filter pipeline found 181 endpoints failing setup at the
-slow corner by up to 42.9 ps (the victim sharer and address registers), where
-clock-tree synthesis had left 13.1 ps of setup slack, and repaired them to a
-worst setup slack of +1.6 ps before detailed routing.
+Hold estimate
+~~~~~~~~~~~~~
 
-The atomic unit's figures come from a run of commit 978a1d5, whose RTL and flow
-for this unit equal those of 02053f3. That run was stopped in detailed routing
-and was resumed from its global-routing database, and ``syn/pnr_check.tcl`` and
-``syn/report.sh`` were run on the result as ``make pnr`` runs them. Its run
-time is the sum of the flow's steps. The worst hold path of the unit runs from
-``ex_slot_reg`` to the read address of the operand register file, the path that
-failed by 3.8 ps in an earlier run without a hold margin. Its slack was 14.1 ps
-on the parasitics of global routing, which the last hold repair works on, and
-6.9 ps in the check. In the routed unit the register file's clock arrives
-13.7 ps after that of the slot register instead of 10.1 ps, and the data path
-is 3.6 ps faster, so the estimate was 7.2 ps optimistic on this path. A path
-that the estimate places less than that above zero can fail in the check,
-which is the cause of the earlier failure. The margin of 5 ps is smaller than this
-error.
+The last hold repair of the flow works on the parasitics of global routing,
+and the check reads those extracted from the routed wires. The atomic unit
+passed with 7.0 ps of hold slack, but an earlier run without a hold margin
+failed by 3.8 ps, so the error of the estimate was measured on copies of the
+finished databases of the response collector, the drain engine, the event
+decoder, the mesh egress, the control block, the snoop generator, the recall
+entries and the atomic unit. The hold slack at the fast corner of every
+endpoint under 60 ps was timed once with the estimate of the global-routing
+step and once with the extracted parasitics of ``syn/pnr_check.tcl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - estimate minus extracted slack
+     - cause
+   * - register to register
+     - +0.4 to +5.6 ps
+     - the estimate's wire capacitance is 1.4 to 1.9 times the extracted one,
+       which delays launch and capture clock alike and the data path by 1.6
+       to 2.9 ps
+   * - block or unit input to register or RAM
+     - -16.5 to -0.1 ps
+     - the input delay is fixed, and the estimate's capture clock arrives 4.9
+       to 14.2 ps late
+   * - register to register file (atomic unit)
+     - +9.5 to +14.3 ps
+     - clock-tree synthesis builds one tree for the registers and one for the
+       register files, and the estimate delays the first by 13.9 ps but the
+       register-file clock pins by only 4.8 to 6.1 ps
+
+The 5 ps margin (``HOLD_SLACK_MARGIN``) does not cover the register-file paths.
+Repairing copies of the global-routing databases with a margin of 20 ps added
+136 buffers in the mesh ingress, 55 in the atomic unit and 40 or fewer in each
+of the other units tried, with no negative setup slack, but the filter
+pipeline, the request buffer and the I/O port were not tried, and no flow was
+run with it. The margin is not changed in this configuration, because a
+changed configuration would void the rows above.
 
 The hold repair after clock-tree synthesis found and fixed the following, with
 the minimum delay that ``syn/unit_inputs.tcl`` gave the inputs driven by other
-units. The worst endpoint is the first one the repair reported. A row without
-a commit is that of the unit's run in the table above.
+units. The worst endpoint is the first one the repair reported, and endpoints
+with a positive slack below the 5 ps margin count as failing. A row without a
+commit is that of the unit's run in the table above. The rows with a commit
+are earlier runs, which show the effect of the clock pin constraint and of the
+pin spacing of the data buffer.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +493,12 @@ a commit is that of the unit's run in the table above.
      - failing endpoints
      - worst endpoint before repair
      - buffers
+   * - ``bz_drain``
+     - 56.7 ps
+     - 93.8 ps
+     - 104
+     - ``drain_evt``, -5.9 ps
+     - 102
    * - ``bz_mesh_egress``
      - 64.6 ps
      - 93.8 ps
@@ -462,36 +511,66 @@ a commit is that of the unit's run in the table above.
      - 791
      - request FIFO register file, block input ``s_req_flit``, -125.1 ps
      - 2,769
-   * - ``bz_mesh_ingress`` (clock pin at the middle of an edge)
+   * - ``bz_mesh_ingress``
      - 93.7 ps
      - 93.8 ps
      - 772
      - request FIFO register file, block input ``s_req_flit``, -102.3 ps
      - 2,324
-   * - ``bz_atomic`` (commit 978a1d5)
-     - 101.1 ps
-     - 101.1 ps
-     - 282
-     - operand register file, input ``dat_evt_data0``, -93.4 ps
-     - 598
-   * - ``bz_ctrl``
+   * - ``bz_atomic``
+     - 91.6 ps
+     - 93.8 ps
+     - 286
+     - operand register file, write data, -83.6 ps
+     - 522
+   * - ``bz_snoop_gen``
+     - 70.7 ps
+     - 93.8 ps
+     - 21
+     - ``fifo_mem``, +1.5 ps
+     - 7
+   * - ``bz_recall``
+     - 69.2 ps
+     - 93.8 ps
+     - 6
+     - ``rcl_slice_addr``, +2.0 ps
+     - 6
+   * - ``bz_ctrl`` (commit dda83d8)
      - 83.6 ps
      - 93.8 ps
      - 88
      - ``occ_reg``, -42.9 ps
      - 130
+   * - ``bz_ctrl``
+     - 74.5 ps
+     - 93.8 ps
+     - 45
+     - ``occ_reg``, -28.7 ps
+     - 86
    * - ``bz_io_port`` (commit 1d30da8)
      - 136.2 ps
      - 136.2 ps
      - 1,728
      - read burst register file, block inputs ``s_axi_ar*``, -155.4 ps
      - 3,170
-   * - ``bz_mem_port``
+   * - ``bz_io_port``
+     - 116.5 ps
+     - 116.5 ps
+     - 1,638
+     - read burst register file, write data, -126.6 ps
+     - 2,275
+   * - ``bz_mem_port`` (commit 02053f3)
      - 171.8 ps
      - 171.8 ps
      - 1,394
      - R spare register, block input ``m_axi_rdata``, -179.0 ps
      - 4,849
+   * - ``bz_mem_port``
+     - 132.6 ps
+     - 132.6 ps
+     - 1,279
+     - line address register file, write data, -131.2 ps
+     - 3,722
    * - ``bz_data_buf`` (first attempt)
      - 168.2 ps
      - 168.2 ps
@@ -504,6 +583,12 @@ a commit is that of the unit's run in the table above.
      - 813
      - line register file, write data, -124.1 ps
      - 3,034
+   * - ``bz_data_buf`` (third attempt, pins off the left edge, clock pin at the middle of an edge)
+     - 149.1 ps
+     - 149.1 ps
+     - 719
+     - line register file, write data, -117.0 ps
+     - 2,841
    * - ``bz_tracker``
      - 177.6 ps
      - 177.6 ps
@@ -524,17 +609,18 @@ a commit is that of the unit's run in the table above.
      - 1,584
 
 In the mesh ingress, the I/O port and the memory port the worst endpoints sit
-behind block inputs, whose minimum delay of 94 ps is shorter than the clock
-insertion delay of these units. In the data buffer and the trackers they are
-register-file write ports behind inputs from other units. The clock of these
-macros arrives well after the earliest sink that the minimum delay of those
-inputs is taken from, and their hold time is 50 ps. These buffers are a cost
-of the stated port delays and of the macro model. A register in front of such
-an input does not remove them, because its own data pin faces the same clock
-insertion delay. It saves only the difference between the hold time of a
-register-file write port and that of a flip-flop (about 10 ps at the fast
-corner), and the worst endpoint of the memory port is a flip-flop already
-(``spare_data_reg``), so no such register was added.
+behind block inputs or inputs from other units, whose minimum delay is shorter
+than the clock insertion delay at the register files they write. In the data
+buffer and the trackers they are register-file write ports behind inputs from
+other units. The clock of these macros arrives well after the earliest sink
+that the minimum delay of those inputs is taken from, and their hold time is
+50 ps. These buffers are a cost of the stated port delays and of the macro
+model. A register in front of such an input does not remove them, because its
+own data pin faces the same clock insertion delay. It saves only the
+difference between the hold time of a register-file write port and that of a
+flip-flop (about 10 ps at the fast corner), and the worst endpoint of the
+memory port's first attempt is a flip-flop already (``spare_data_reg``), so no
+such register was added.
 
 Full-size timing
 ----------------

@@ -26,19 +26,19 @@ always @(posedge clk) begin
 end
 
 // Runs start 16 sets apart, so that any bank interleave of the filter is the same in every run.
-function automatic logic [39:0] race_line(int run, int k);
+function automatic logic [39:0] ecc_race_line(int run, int k);
   return line_of_slice(ECC_RACE_BASE + longint'(run * ECC_RACE_STRIDE + k));
 endfunction
 
 // arm a single-bit injection, then one allocating ReadShared per line
 task automatic race_start(int run, output longint pushed);
-  race_watch_line = race_line(run, 0);
+  race_watch_line = ecc_race_line(run, 0);
   race_req_cycle  = -1;
   apb_wr(12'h028, ECC_ARM_SINGLE);
   @(posedge clk);
   for (int k = 0; k < ECC_RACE_STREAM; k++) begin
-    if (k > 0) push(k, CMD_WAIT, race_line(run, k), ECC_SPACING * k);
-    push(k, CMD_RD_SHARED, race_line(run, k));
+    if (k > 0) push(k, CMD_WAIT, ecc_race_line(run, k), ECC_SPACING * k);
+    push(k, CMD_RD_SHARED, ecc_race_line(run, k));
   end
   pushed = cycle;
 endtask
@@ -56,7 +56,7 @@ task automatic race_entries(int run, string what, output logic [31:0] first, out
   expect_reg(12'h024, 32'h0, {what, ", ECC_LAST before the Evicts"});
   expect_reg(12'h040, 32'h0, {what, ", INT_STATUS before the Evicts"});
   for (int k = 0; k < ECC_RACE_STREAM; k++) begin
-    op(k, CMD_EVICT, race_line(run, k));
+    op(k, CMD_EVICT, ecc_race_line(run, k));
     apb_rd(12'h020, count);
     if (count == 32'h0) continue;
     seen = {seen, $sformatf(" entry %0d ECC_COUNT %h", k, count)};
@@ -64,7 +64,7 @@ task automatic race_entries(int run, string what, output logic [31:0] first, out
     else if (count == ECC_RACE_SINGLE) later_singles++;
     else if (count == ECC_RACE_DOUBLE) later_doubles++;
     else tb_error($sformatf("%s: ECC_COUNT reads %h after the Evict of entry %0d", what, count, k));
-    expect_reg(12'h024, {1'b1, 6'd0, count[31:16] != 16'd0, 4'd0, 4'd0, 4'd0, set_of(race_line(run, k))},
+    expect_reg(12'h024, {1'b1, 6'd0, count[31:16] != 16'd0, 4'd0, 4'd0, 4'd0, set_of(ecc_race_line(run, k))},
                $sformatf("%s, ECC_LAST after the Evict of entry %0d", what, k));
     expect_reg(12'h040, {30'd0, count[31:16] != 16'd0, count[15:0] != 16'd0},
                $sformatf("%s, INT_STATUS after the Evict of entry %0d", what, k));
