@@ -298,21 +298,21 @@ peak memory, the memory of the detailed router when it was stopped.
      - 2.8 GB
      - 9bc2a62
    * - ``bz_io_port``
-     - unfinished in detailed routing
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 12,332
+     - 3,170
+     - 45%
+     - 16,204 of 16,204
+     - 0
+     - 162.5 ps
+     - 0.0 ps
+     - 11.3 ps
+     - 2,275
+     - 11,487 s
+     - 5.2 GB
      - 9bc2a62
    * - ``bz_mem_port``
-     - unfinished in detailed routing
+     - unfinished in detailed routing (second attempt)
      -
      -
      -

@@ -154,7 +154,7 @@ build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 29,547 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 | `make synth` |
 | hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 6 of 15 units pass (response collector, drain engine, event decoder, mesh egress, atomic unit, control block), the data buffer failed global routing on both attempts, the memory port's run was killed for lack of memory, the other 7 unfinished (`doc/layout.rst`) | `make pnr` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 10 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, atomic unit, snoop generator, recall entries, control block, I/O port), the memory port's second attempt had not finished detailed routing when this was written, the data buffer failed global routing on three attempts, and the trackers, request buffer and filter pipeline did not finish detailed routing on two (`doc/layout.rst`) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 165,257 cells, 21,897 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` passes (same netlist as the row above) | `make gate-top` |
 | proved properties | every property proved | 63 of 63 | `make formal` |
@@ -194,11 +194,11 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 Each line gives the item and its reason.
 
 - The full-size netlist shows -2 ps of hold slack at the fast corner (total -884 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
-- `make pnr` has not passed every unit. Of the 15 units, the response collector, the drain engine, the event decoder, the mesh egress, the atomic unit and the control block pass, the atomic unit on a run resumed from global routing. The data buffer failed global routing on both attempts, where its left-edge pins meet the register files placed against that edge. The memory port's run was killed in detailed routing when the machine ran out of memory. The trackers, request buffer, filter pipeline, mesh ingress, snoop generator and recall entries were in detailed routing when the time set for these runs ran out, and the I/O port's run was stopped in floorplanning to free the machine (`doc/layout.rst`).
-- The last hold repair of `make pnr` works on global-routing parasitics, which were 7.2 ps optimistic on the atomic unit's worst hold path, more than the repair's 5 ps margin, so a repaired path can still fail the routed check (`doc/layout.rst`).
+- `make pnr` has not passed every unit. 10 of the 15 units pass. The memory port's second attempt had not finished detailed routing when this was written. The data buffer failed global routing on three attempts, with an overflow of 14 tracks at best, beside the register files that the macro placer puts against its left edge. The trackers, request buffer and filter pipeline did not finish detailed routing on two attempts, because their router needs 6 to over 11 GB with two threads and had to share the machine's 24 GB with other runs (`doc/layout.rst`).
+- The last hold repair of `make pnr` works on global-routing parasitics, which were up to 14.3 ps optimistic on paths from a register into a register file (atomic unit), more than the repair's 5 ps margin, so a repaired path can still fail the routed check. A 20 ps margin was tried only on copies of finished global-routing databases (`doc/layout.rst`, Hold estimate).
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own.
 - The event decoder (fed by AND gates in `bz_home`, two of them from `m_axi_arready` and `m_axi_awready`), `req_err_valid` and the drain engine's `drain_walk` and `drain_done` do not leave a flip-flop, so the port delays of the unit flows do not bound their paths and only `make synth` times them (`doc/architecture.rst`, Unit outputs).
-- Block inputs that feed a register or a register file directly (the mesh, AXI and APB inputs) need hundreds to thousands of hold buffers in the unit flows (2,324 to 2,769 in the mesh ingress, 3,034 to 4,849 in the data buffer and the memory port), because their stated minimum input delay (94 ps) is shorter than the units' clock insertion delay (94 to 172 ps), so `syn/unit_inputs.tcl` keeps the buffer cap of the hold repair raised. Inputs that other units drive get a minimum delay derived from the insertion delay instead, with the reason in `syn/constraints.sdc` (`doc/layout.rst`).
+- Block inputs that feed a register or a register file directly (the mesh, AXI and APB inputs) need hundreds to thousands of hold buffers in the unit flows (2,324 in the mesh ingress, 2,275 to 3,722 in the I/O port, the memory port and the data buffer), because their stated minimum input delay (94 ps) is shorter than the units' clock insertion delay (up to 149 ps on this configuration), so `syn/unit_inputs.tcl` keeps the buffer cap of the hold repair raised. Inputs that other units drive get a minimum delay derived from the insertion delay instead, with the reason in `syn/constraints.sdc` (`doc/layout.rst`).
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis. Its RAM stand-ins start with random rows, like the project's RAM model, so an X read from a row that was never written is not seen.
 - The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
 - The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is described under Testbench, Limits in `doc/test_plan.rst`, with the test or assertion that covers it where one exists.
