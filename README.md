@@ -150,7 +150,7 @@ build compiles only the files that its change touches.
 | RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,423 of 2,431) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 99 of 99 | `make coverage` |
 | mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 3,987 s with a full-size synthesis, a layout-size synthesis and gate-level build and up to ten layout runs beside it (load average 20 to 48), 156 full-size and 34 layout-size top-level tests | `make ci` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,859 s on commit b540737 with two to four layout runs beside it, 158 full-size and 36 layout-size top-level tests | `make ci` |
 | flip-flops outside macros, full size | under 30,000 | 29,547 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 | `make synth` |
 | hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis | `make synth` |
