@@ -298,7 +298,7 @@ peak memory, the memory of the detailed router when it was stopped.
      - 2.8 GB
      - 9bc2a62
    * - ``bz_io_port``
-     - pass
+     - pass (second attempt)
      - 12,332
      - 3,170
      - 45%
@@ -313,6 +313,7 @@ peak memory, the memory of the detailed router when it was stopped.
      - 9bc2a62
    * - ``bz_mem_port``
      - unfinished in detailed routing (second attempt)
+     - 13,931
      -
      -
      -
@@ -320,10 +321,9 @@ peak memory, the memory of the detailed router when it was stopped.
      -
      -
      -
+     - 3,770
      -
-     -
-     -
-     -
+     - 7.0 GB
      - 9bc2a62
    * - ``bz_data_buf``
      - failed in global routing on three attempts, total overflow of 14 tracks on the first (given here), 85 and 1,577 on the others
@@ -393,7 +393,7 @@ finished.
 - The trackers, the request buffer and the filter pipeline ran first on commit
   02053f3 and were still in detailed routing when the time set for these runs
   ran out. The second attempt resumed each of them from its global-routing
-  database of that run. The kernel stopped the trackers' router when the
+  database of that run. The kernel killed the trackers' router when the
   machine ran out of memory, at 40% of the first pass with 1,244 violations
   open. The request buffer (at 70% of the first pass, 3,951 violations open)
   and the filter pipeline (at 10%) were stopped to keep the memory for the
@@ -417,7 +417,9 @@ finished.
   macros away from the edge was not tried.
 - The memory port's first attempt, on commit 02053f3, was killed by the kernel
   when the machine ran out of memory, 19 minutes into detailed routing. The
-  second attempt ran on this tree.
+  second attempt, on this tree, repaired 48 hold endpoints after global routing
+  and was still in detailed routing when the table was written, in its third
+  optimization pass with 188 violations open at 80% of it and 7.0 GB in use.
 - The I/O port's first attempt was stopped in floorplanning to free the machine
   for other runs, and the row gives its second.
 - The mesh ingress, the snoop generator and the recall entries were in detailed

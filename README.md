@@ -154,7 +154,7 @@ build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 29,547 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 | `make synth` |
 | hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 10 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, atomic unit, snoop generator, recall entries, control block, I/O port), the memory port's second attempt had not finished detailed routing when this was written, the data buffer failed global routing on three attempts, and the trackers, request buffer and filter pipeline did not finish detailed routing on two (`doc/layout.rst`) | `make pnr` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 10 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, atomic unit, snoop generator, recall entries, control block, I/O port), the memory port did not finish detailed routing on two attempts, the data buffer failed global routing on three attempts, and the trackers, request buffer and filter pipeline did not finish detailed routing on two (`doc/layout.rst`) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 165,257 cells, 21,897 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` passes (same netlist as the row above) | `make gate-top` |
 | proved properties | every property proved | 63 of 63 | `make formal` |
@@ -194,7 +194,7 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 Each line gives the item and its reason.
 
 - The full-size netlist shows -2 ps of hold slack at the fast corner (total -884 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
-- `make pnr` has not passed every unit. 10 of the 15 units pass. The memory port's second attempt had not finished detailed routing when this was written. The data buffer failed global routing on three attempts, with an overflow of 14 tracks at best, beside the register files that the macro placer puts against its left edge. The trackers, request buffer and filter pipeline did not finish detailed routing on two attempts, because their router needs 6 to over 11 GB with two threads and had to share the machine's 24 GB with other runs (`doc/layout.rst`).
+- `make pnr` has not passed every unit. 10 of the 15 units pass. The memory port did not finish detailed routing on two attempts (the first killed when the machine ran out of memory, the second in its third optimization pass with 188 violations open when this was written). The data buffer failed global routing on three attempts, with an overflow of 14 tracks at best, beside the register files that the macro placer puts against its left edge. The trackers, request buffer and filter pipeline did not finish detailed routing on two attempts, because their router needs 6 to over 11 GB with two threads and had to share the machine's 24 GB with other runs (`doc/layout.rst`).
 - The last hold repair of `make pnr` works on global-routing parasitics, which were up to 14.3 ps optimistic on paths from a register into a register file (atomic unit), more than the repair's 5 ps margin, so a repaired path can still fail the routed check. A 20 ps margin was tried only on copies of finished global-routing databases (`doc/layout.rst`, Hold estimate).
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own.
 - The event decoder (fed by AND gates in `bz_home`, two of them from `m_axi_arready` and `m_axi_awready`), `req_err_valid` and the drain engine's `drain_walk` and `drain_done` do not leave a flip-flop, so the port delays of the unit flows do not bound their paths and only `make synth` times them (`doc/architecture.rst`, Unit outputs).
