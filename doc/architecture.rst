@@ -1070,7 +1070,7 @@ cycle, shown through the copy that the port keeps while the receiver stalls.
        7-cycle limit does not have. The path starts at the head register in
        the request buffer and ends at the filter's hold, F1 and ready
        registers, and no ready returns along it.
-   * - ``f1_way_block``, ``f1_rcl_block``
+   * - ``f1_way_block``, ``f1_recall_block``
      - filter
      - flip-flop
      - registered in every cycle for the access that may read the bank

@@ -535,7 +535,7 @@ pin spacing of the data buffer.
      - 69.2 ps
      - 93.8 ps
      - 6
-     - ``rcl_slice_addr``, +2.0 ps
+     - ``recall_slice_addr``, +2.0 ps
      - 6
    * - ``bz_ctrl`` (commit dda83d8)
      - 83.6 ps

@@ -407,9 +407,9 @@ so they hold for every write, burst and data value.
      - as ``bz_rb_order``, whose wrapper it contains
      - as ``bz_rb_order``
      - k-induction, depth 3, yices
-   * - ``bz_rcl_entries``
+   * - ``bz_recall_entries``
      - ``bz_recall`` at the shipped size (8 entries)
-     - a victim takes an entry that ``rcl_free`` shows free, a snoop response
+     - a victim takes an entry that ``recall_free`` shows free, a snoop response
        names an entry whose job has left and that still owes acks, and sets
        ``data_home`` only for a unique victim, data beats come once each, only
        for a unique victim whose job has left and that holds a data-buffer
@@ -418,9 +418,9 @@ so they hold for every write, burst and data value.
        and a write accept names a recall id whose write has left and is not
        yet accepted
      - k-induction, depth 2, yices
-   * - ``bz_rcl_progress``
-     - ``bz_recall``, 2 entries, with the ``bz_rcl_entries`` wrapper inside
-     - as ``bz_rcl_entries``, and the environment bounds of Recall-entry
+   * - ``bz_recall_progress``
+     - ``bz_recall``, 2 entries, with the ``bz_recall_entries`` wrapper inside
+     - as ``bz_recall_entries``, and the environment bounds of Recall-entry
        progress below
      - k-induction, depth 2, yices
    * - ``bz_atm_start``
@@ -537,31 +537,31 @@ so they hold for every write, burst and data value.
      - a request handed to the dispatch queue is dispatched before more than
        N cycles with ``dispatch_ready`` have passed in which it was not dispatched
    * - ``recall_job_once``, ``dirty_job_line_held``
-     - ``bz_rcl_entries``
+     - ``bz_recall_entries``
      - a snoop job leaves at most once per victim and only for a victim with
        holders, and a unique victim's job leaves only once its entry holds a
        data-buffer line
    * - ``drain_line_once``, ``drain_write_once``
-     - ``bz_rcl_entries``
+     - ``bz_recall_entries``
      - only a unique victim takes a data-buffer line, once, and its memory
        write leaves at most once, after both data beats and every ack, with
        the victim's line address and data-buffer line, and releases that line
    * - ``clean_line_release_once``
-     - ``bz_rcl_entries``
+     - ``bz_recall_entries``
      - a data-buffer line given back without a write is held by a busy entry
        that received no data
    * - ``recall_done_once``
-     - ``bz_rcl_entries``
+     - ``bz_recall_entries``
      - an entry reports done once per victim, after its job and every ack,
        with dirty data written and accepted and its data-buffer line given
        back
    * - ``entry_not_reused_while_owed``, ``victim_covered_while_owed``
-     - ``bz_rcl_entries``
+     - ``bz_recall_entries``
      - from its victim to its done report an entry is never shown free, and
        it is shown valid with the victim's line address, so requests of that
        line are held
    * - ``entry_done_in_bound``
-     - ``bz_rcl_progress``
+     - ``bz_recall_progress``
      - an entry reports done within the bound of Recall-entry progress,
        counted in clock cycles from its victim
    * - ``start_when_idle``
@@ -773,7 +773,7 @@ maximum wait, and by the cycle watchdog of every top-level test.
 Recall-entry progress
 ~~~~~~~~~~~~~~~~~~~~~
 
-``bz_rcl_progress`` counts the age of each entry from its victim and proves
+``bz_recall_progress`` counts the age of each entry from its victim and proves
 that it reports done before the age passes a limit. The limit follows from
 five bounds on the units around the entry, each an assumption of the
 wrapper.

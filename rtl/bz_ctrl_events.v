@@ -13,7 +13,7 @@ module bz_ctrl_events #(
     input wire hit_evt,
     input wire miss_evt,
     input wire wait_way_evt,
-    input wire wait_rcl_evt,
+    input wire wait_recall_evt,
     input wire victim_valid,
 
     // mesh outbound, opcode and flag fields only
@@ -71,7 +71,7 @@ module bz_ctrl_events #(
   localparam EV_AXI_WR = 23;
   localparam EV_COMP_DATA = 24;
   localparam EV_WAIT_WAY = 25;
-  localparam EV_WAIT_RCL = 26;
+  localparam EV_WAIT_RECALL = 26;
   localparam EV_GRANT = 27;
   localparam EV_ERR_RSP = 28;
   localparam EV_DRAIN = 32;
@@ -108,7 +108,7 @@ module bz_ctrl_events #(
     evt_comb[EV_AXI_WR] = aw_fire;
     evt_comb[EV_COMP_DATA] = m_dat_valid && (m_dat_op == `BZ_DAT_COMP_DATA) && m_dat_last;
     evt_comb[EV_WAIT_WAY] = wait_way_evt;
-    evt_comb[EV_WAIT_RCL] = wait_rcl_evt;
+    evt_comb[EV_WAIT_RECALL] = wait_recall_evt;
     evt_comb[EV_GRANT] = m_rsp_valid && (m_rsp_op == `BZ_RSP_CREDIT) && m_rsp_grant;
     evt_comb[EV_ERR_RSP] = m_rsp_valid && (m_rsp_op == `BZ_RSP_COMP) && m_rsp_err;
     evt_comb[EV_DRAIN] = drain_evt;

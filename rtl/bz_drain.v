@@ -14,9 +14,9 @@ module bz_drain #(
     output wire drain_evt,
 
     // requests live at the start, trackers and recall entries live at the end of the walk
-    input wire [ `BZ_RB_N-1:0] rb_live,
+    input wire [`BZ_RB_N-1:0] rb_live,
     input wire [`BZ_TRK_N-1:0] trk_live,
-    input wire [`BZ_RCL_N-1:0] rcl_valid,
+    input wire [`BZ_RECALL_N-1:0] recall_valid,
 
     // filter walk
     output wire                        walk_start,
@@ -51,7 +51,7 @@ module bz_drain #(
   reg  [        `BZ_RB_N-1:0] wait_live_reg;
   reg                         wait_any_reg;
   reg  [       `BZ_TRK_N-1:0] wait_trk_reg;
-  reg  [       `BZ_RCL_N-1:0] wait_rcl_reg;
+  reg  [    `BZ_RECALL_N-1:0] wait_recall_reg;
   reg                         start_reg;
   reg  [         COUNT_W-1:0] count_reg;
   reg                         drain_valid_reg;
@@ -75,12 +75,12 @@ module bz_drain #(
   // an entry refilled in the cycle it frees is waited for too, which only lengthens the wait
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
-      wait_live_reg <= {`BZ_RB_N{1'b0}};
-      wait_any_reg  <= 1'b0;
-      wait_trk_reg  <= {`BZ_TRK_N{1'b0}};
-      wait_rcl_reg  <= {`BZ_RCL_N{1'b0}};
-      start_reg     <= 1'b0;
+      state_reg       <= ST_IDLE;
+      wait_live_reg   <= {`BZ_RB_N{1'b0}};
+      wait_any_reg    <= 1'b0;
+      wait_trk_reg    <= {`BZ_TRK_N{1'b0}};
+      wait_recall_reg <= {`BZ_RECALL_N{1'b0}};
+      start_reg       <= 1'b0;
     end else begin
       start_reg <= 1'b0;
       case (state_reg)
@@ -108,13 +108,13 @@ module bz_drain #(
           if (walk_end) begin
             state_reg    <= ST_FINISH;
             wait_trk_reg <= trk_live;
-            wait_rcl_reg <= rcl_valid;
+            wait_recall_reg <= recall_valid;
           end
         end
         ST_FINISH: begin
           wait_trk_reg <= wait_trk_reg & trk_live;
-          wait_rcl_reg <= wait_rcl_reg & rcl_valid;
-          if ((count_reg == {COUNT_W{1'b0}}) && !drain_valid_reg && !(|wait_trk_reg) && !(|wait_rcl_reg)) begin
+          wait_recall_reg <= wait_recall_reg & recall_valid;
+          if ((count_reg == {COUNT_W{1'b0}}) && !drain_valid_reg && !(|wait_trk_reg) && !(|wait_recall_reg)) begin
             state_reg <= ST_DONE;
           end
         end

@@ -107,305 +107,305 @@ module bz_home (
   localparam EVENT_N = 34;
 
   // filter and init
-  wire                                   init_done;
+  wire                                      init_done;
 
   // ingress to request buffer, collector and data buffer
-  wire                                   in_req_valid;
-  wire                                   in_req_ready;
-  wire [                  `BZ_REQ_W-1:0] in_req_flit;
-  wire [                  `BZ_ERR_W-1:0] in_req_err;
-  wire                                   in_rsp_valid;
-  wire                                   in_rsp_ready;
-  wire [                  `BZ_RSP_W-1:0] in_rsp_flit;
-  wire                                   in_dat_valid;
-  wire                                   in_dat_ready;
-  wire [                  `BZ_DAT_W-1:0] in_dat_flit;
+  wire                                      in_req_valid;
+  wire                                      in_req_ready;
+  wire [                     `BZ_REQ_W-1:0] in_req_flit;
+  wire [                     `BZ_ERR_W-1:0] in_req_err;
+  wire                                      in_rsp_valid;
+  wire                                      in_rsp_ready;
+  wire [                     `BZ_RSP_W-1:0] in_rsp_flit;
+  wire                                      in_dat_valid;
+  wire                                      in_dat_ready;
+  wire [                     `BZ_DAT_W-1:0] in_dat_flit;
 
   // request buffer to trackers
-  wire                                   dispatch_valid;
-  wire                                   dispatch_ready;
-  wire [                   `BZ_RB_W-1:0] dispatch_idx;
-  wire [           `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr;
-  wire [                   `BZ_PL_W-1:0] dispatch_payload;
-  wire [    `BZ_TRK_GROUPS*`BZ_RB_W-1:0] dispatch_idx_group;
-  wire [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] dispatch_set_group;
-  wire [    `BZ_TRK_GROUPS*`BZ_PL_W-1:0] dispatch_payload_group;
-  wire                                   free_valid;
-  wire [                   `BZ_RB_W-1:0] free_idx;
-  wire                                   free_credit;
-  wire [                   `BZ_RB_N-1:0] rb_live;
-  wire                                   chain_append;
-  wire                                   link_stall;
+  wire                                      dispatch_valid;
+  wire                                      dispatch_ready;
+  wire [                      `BZ_RB_W-1:0] dispatch_idx;
+  wire [              `BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr;
+  wire [                      `BZ_PL_W-1:0] dispatch_payload;
+  wire [       `BZ_TRK_GROUPS*`BZ_RB_W-1:0] dispatch_idx_group;
+  wire [   `BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] dispatch_set_group;
+  wire [       `BZ_TRK_GROUPS*`BZ_PL_W-1:0] dispatch_payload_group;
+  wire                                      free_valid;
+  wire [                      `BZ_RB_W-1:0] free_idx;
+  wire                                      free_credit;
+  wire [                      `BZ_RB_N-1:0] rb_live;
+  wire                                      chain_append;
+  wire                                      link_stall;
 
   // credits
-  wire                                   credit_ret_valid;
-  wire [                `BZ_AGENT_W-1:0] credit_ret_agent;
-  wire [                            2:0] credit_ret_count;
-  wire                                   credit_valid;
-  wire                                   credit_ready;
-  wire [                  `BZ_RSP_W-1:0] credit_flit;
+  wire                                      credit_ret_valid;
+  wire [                   `BZ_AGENT_W-1:0] credit_ret_agent;
+  wire [                               2:0] credit_ret_count;
+  wire                                      credit_valid;
+  wire                                      credit_ready;
+  wire [                     `BZ_RSP_W-1:0] credit_flit;
 
   // filter lookups
-  wire                                   lookup_valid;
-  wire                                   lookup_ready;
-  wire [                 `BZ_SFOP_W-1:0] lookup_op;
-  wire [                  `BZ_HID_W-1:0] lookup_hid;
-  wire [           `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr;
-  wire [                   `BZ_OP_W-1:0] lookup_req_op;
-  wire [                `BZ_AGENT_W-1:0] lookup_agent;
-  wire [                 `BZ_KIND_W-1:0] lookup_kind;
-  wire                                   lookup_waiter;
-  wire                                   lookup_held;
+  wire                                      lookup_valid;
+  wire                                      lookup_ready;
+  wire [                    `BZ_SFOP_W-1:0] lookup_op;
+  wire [                     `BZ_HID_W-1:0] lookup_hid;
+  wire [              `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr;
+  wire [                      `BZ_OP_W-1:0] lookup_req_op;
+  wire [                   `BZ_AGENT_W-1:0] lookup_agent;
+  wire [                    `BZ_KIND_W-1:0] lookup_kind;
+  wire                                      lookup_waiter;
+  wire                                      lookup_held;
   // the f1 access is seen by the filter testbench only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                   f1_valid;
-  wire [                  `BZ_HID_W-1:0] f1_hid;
-  wire [               `BZ_SET_BITS-1:0] f1_set;
+  wire                                      f1_valid;
+  wire [                     `BZ_HID_W-1:0] f1_hid;
+  wire [                  `BZ_SET_BITS-1:0] f1_set;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                                   f1_way_block;
-  wire                                   f1_rcl_block;
-  wire                                   f2_valid;
-  wire [                  `BZ_HID_W-1:0] f2_hid;
-  wire [               `BZ_SET_BITS-1:0] f2_set;
-  wire                                   f3_valid;
-  wire [                  `BZ_HID_W-1:0] f3_hid;
-  wire [                 `BZ_SFST_W-1:0] f3_status;
-  wire [               `BZ_RCL_BITS-1:0] f3_rcl_idx;
-  wire [                  `BZ_ACT_W-1:0] f3_act;
-  wire [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group;
-  wire [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group;
-  wire [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group;
-  wire [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group;
-  wire [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group;
-  wire [             `BZ_TRK_GROUPS-1:0] f3_alloc_group;
-  wire [                `BZ_GRANT_W-1:0] f3_grant;
-  wire [                   `BZ_ST_W-1:0] f3_state;
-  wire [                `BZ_AGENT_W-1:0] f3_owner;
-  wire [                `BZ_AGENT_W-1:0] f3_ptr1;
-  wire                                   f3_ptr1_v;
-  wire [                 `BZ_GROUPS-1:0] f3_vec;
-  wire [               `BZ_SNPCNT_W-1:0] f3_snp_cnt;
+  wire                                      f1_way_block;
+  wire                                      f1_recall_block;
+  wire                                      f2_valid;
+  wire [                     `BZ_HID_W-1:0] f2_hid;
+  wire [                  `BZ_SET_BITS-1:0] f2_set;
+  wire                                      f3_valid;
+  wire [                     `BZ_HID_W-1:0] f3_hid;
+  wire [                    `BZ_SFST_W-1:0] f3_status;
+  wire [               `BZ_RECALL_BITS-1:0] f3_recall_idx;
+  wire [                     `BZ_ACT_W-1:0] f3_act;
+  wire [     `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group;
+  wire [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group;
+  wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group;
+  wire [    `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group;
+  wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group;
+  wire [                `BZ_TRK_GROUPS-1:0] f3_alloc_group;
+  wire [                   `BZ_GRANT_W-1:0] f3_grant;
+  wire [                      `BZ_ST_W-1:0] f3_state;
+  wire [                   `BZ_AGENT_W-1:0] f3_owner;
+  wire [                   `BZ_AGENT_W-1:0] f3_ptr1;
+  wire                                      f3_ptr1_v;
+  wire [                    `BZ_GROUPS-1:0] f3_vec;
+  wire [                  `BZ_SNPCNT_W-1:0] f3_snp_cnt;
   // way ownership is kept by the filter pipeline per home id
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               `BZ_SET_BITS-1:0] f3_set;
-  wire [                  `BZ_WAY_W-1:0] f3_way;
+  wire [                  `BZ_SET_BITS-1:0] f3_set;
+  wire [                     `BZ_WAY_W-1:0] f3_way;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                                   f3_alloc;
-  wire                                   rel_valid;
-  wire [                  `BZ_HID_W-1:0] rel_hid;
+  wire                                      f3_alloc;
+  wire                                      rel_valid;
+  wire [                     `BZ_HID_W-1:0] rel_hid;
 
   // recall entries
-  wire [                  `BZ_RCL_N-1:0] rcl_free;
-  wire [                  `BZ_RCL_N-1:0] rcl_valid;
-  wire [ `BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr;
-  wire                                   rcl_done_valid;
-  wire [               `BZ_RCL_BITS-1:0] rcl_done_idx;
-  wire                                   victim_valid;
-  wire [               `BZ_RCL_BITS-1:0] victim_idx;
-  wire [           `BZ_SLICE_ADDR_W-1:0] victim_slice_addr;
-  wire [                   `BZ_ST_W-1:0] victim_state;
-  wire [              `BZ_SHARERS_W-1:0] victim_sharers;
-  wire [                  `BZ_RCL_N-1:0] rcl_expect;
-  wire                                   rcl_rsp_valid;
-  wire [               `BZ_RCL_BITS-1:0] rcl_rsp_idx;
-  wire [                  `BZ_RSP_W-1:0] rcl_rsp_flit;
-  wire                                   recall_job_valid;
-  wire                                   recall_job_ready;
-  wire [                  `BZ_HID_W-1:0] recall_job_hid;
-  wire [                   `BZ_LA_W-1:0] recall_job_la;
-  wire [                `BZ_SNPOP_W-1:0] recall_job_op;
-  wire                                   recall_job_coarse;
-  wire [                `BZ_AGENT_W-1:0] recall_job_ptr0;
-  wire                                   recall_job_ptr0_v;
-  wire [                `BZ_AGENT_W-1:0] recall_job_ptr1;
-  wire                                   recall_job_ptr1_v;
-  wire [                 `BZ_GROUPS-1:0] recall_job_vec;
-  wire [                `BZ_AGENT_W-1:0] recall_job_excl;
-  wire                                   recall_job_excl_v;
-  wire                                   recall_db_line_valid;
-  wire                                   recall_db_line_ready;
-  wire [                  `BZ_HID_W-1:0] recall_db_line_hid;
-  wire [                   `BZ_DB_W-1:0] recall_db_line_line;
-  wire                                   recall_release_valid;
-  wire [                   `BZ_DB_W-1:0] recall_release_line;
-  wire                                   recall_write_valid;
-  wire                                   recall_write_ready;
-  wire [                  `BZ_HID_W-1:0] recall_write_hid;
-  wire [           `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr;
-  wire [                   `BZ_DB_W-1:0] recall_write_line;
-  wire                                   recall_write_release;
+  wire [                  `BZ_RECALL_N-1:0] recall_free;
+  wire [                  `BZ_RECALL_N-1:0] recall_valid;
+  wire [ `BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr;
+  wire                                      recall_done_valid;
+  wire [               `BZ_RECALL_BITS-1:0] recall_done_idx;
+  wire                                      victim_valid;
+  wire [               `BZ_RECALL_BITS-1:0] victim_idx;
+  wire [              `BZ_SLICE_ADDR_W-1:0] victim_slice_addr;
+  wire [                      `BZ_ST_W-1:0] victim_state;
+  wire [                 `BZ_SHARERS_W-1:0] victim_sharers;
+  wire [                  `BZ_RECALL_N-1:0] recall_expect;
+  wire                                      recall_rsp_valid;
+  wire [               `BZ_RECALL_BITS-1:0] recall_rsp_idx;
+  wire [                     `BZ_RSP_W-1:0] recall_rsp_flit;
+  wire                                      recall_job_valid;
+  wire                                      recall_job_ready;
+  wire [                     `BZ_HID_W-1:0] recall_job_hid;
+  wire [                      `BZ_LA_W-1:0] recall_job_la;
+  wire [                   `BZ_SNPOP_W-1:0] recall_job_op;
+  wire                                      recall_job_coarse;
+  wire [                   `BZ_AGENT_W-1:0] recall_job_ptr0;
+  wire                                      recall_job_ptr0_v;
+  wire [                   `BZ_AGENT_W-1:0] recall_job_ptr1;
+  wire                                      recall_job_ptr1_v;
+  wire [                    `BZ_GROUPS-1:0] recall_job_vec;
+  wire [                   `BZ_AGENT_W-1:0] recall_job_excl;
+  wire                                      recall_job_excl_v;
+  wire                                      recall_db_line_valid;
+  wire                                      recall_db_line_ready;
+  wire [                     `BZ_HID_W-1:0] recall_db_line_hid;
+  wire [                      `BZ_DB_W-1:0] recall_db_line_line;
+  wire                                      recall_release_valid;
+  wire [                      `BZ_DB_W-1:0] recall_release_line;
+  wire                                      recall_write_valid;
+  wire                                      recall_write_ready;
+  wire [                     `BZ_HID_W-1:0] recall_write_hid;
+  wire [              `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr;
+  wire [                      `BZ_DB_W-1:0] recall_write_line;
+  wire                                      recall_write_release;
 
   // error and event reporting
-  wire                                   ecc_valid;
-  wire                                   ecc_double;
-  wire [               `BZ_SET_BITS-1:0] ecc_set;
-  wire [                  `BZ_WAY_W-1:0] ecc_way;
-  wire                                   inj_valid;
-  wire [                  `BZ_ECC_W-1:0] inj_mask;
-  wire                                   coarse_evt;
-  wire                                   hit_evt;
-  wire                                   miss_evt;
-  wire                                   wait_way_evt;
-  wire                                   wait_rcl_evt;
-  wire                                   proto_err;
-  wire [                `BZ_AGENT_W-1:0] proto_err_node;
-  wire [                 `BZ_MHID_W-1:0] proto_err_hid;
-  wire                                   dat_err;
-  wire [                `BZ_AGENT_W-1:0] dat_err_node;
-  wire [                 `BZ_MHID_W-1:0] dat_err_hid;
-  wire [                   `BZ_LA_W-1:0] rd_done_la;
-  wire [                   `BZ_LA_W-1:0] wr_done_la;
-  wire                                   inj_done;
-  wire                                   drain_err_valid;
-  wire [                `BZ_AGENT_W-1:0] drain_err_agent;
-  wire [                   `BZ_LA_W-1:0] drain_err_la;
-  wire                                   scrub_enable;
-  wire [                           15:0] scrub_interval;
-  wire [               `BZ_SET_BITS-1:0] scrub_set;
-  wire                                   scrub_pass;
-  wire                                   drain_active;
-  wire                                   drain_start;
-  wire [                 `BZ_GROUPS-1:0] drain_mask;
-  wire                                   drain_walk;
-  wire                                   drain_done;
-  wire                                   drain_evt;
-  wire                                   walk_start;
-  wire                                   walk_end;
-  wire [               `BZ_SET_BITS-1:0] walk_set;
-  wire                                   walk_hit_valid;
-  wire                                   walk_hit_ready;
-  wire [           `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr;
-  wire                                   drain_valid;
-  wire                                   drain_ready;
-  wire [           `BZ_SLICE_ADDR_W-1:0] drain_slice_addr;
-  wire [                   `BZ_PL_W-1:0] drain_payload;
-  wire [                    EVENT_N-1:0] ctrl_evt;
-  wire                                   in_req_fire = in_req_valid && in_req_ready;
+  wire                                      ecc_valid;
+  wire                                      ecc_double;
+  wire [                  `BZ_SET_BITS-1:0] ecc_set;
+  wire [                     `BZ_WAY_W-1:0] ecc_way;
+  wire                                      inj_valid;
+  wire [                     `BZ_ECC_W-1:0] inj_mask;
+  wire                                      coarse_evt;
+  wire                                      hit_evt;
+  wire                                      miss_evt;
+  wire                                      wait_way_evt;
+  wire                                      wait_recall_evt;
+  wire                                      proto_err;
+  wire [                   `BZ_AGENT_W-1:0] proto_err_node;
+  wire [                    `BZ_MHID_W-1:0] proto_err_hid;
+  wire                                      dat_err;
+  wire [                   `BZ_AGENT_W-1:0] dat_err_node;
+  wire [                    `BZ_MHID_W-1:0] dat_err_hid;
+  wire [                      `BZ_LA_W-1:0] rd_done_la;
+  wire [                      `BZ_LA_W-1:0] wr_done_la;
+  wire                                      inj_done;
+  wire                                      drain_err_valid;
+  wire [                   `BZ_AGENT_W-1:0] drain_err_agent;
+  wire [                      `BZ_LA_W-1:0] drain_err_la;
+  wire                                      scrub_enable;
+  wire [                              15:0] scrub_interval;
+  wire [                  `BZ_SET_BITS-1:0] scrub_set;
+  wire                                      scrub_pass;
+  wire                                      drain_active;
+  wire                                      drain_start;
+  wire [                    `BZ_GROUPS-1:0] drain_mask;
+  wire                                      drain_walk;
+  wire                                      drain_done;
+  wire                                      drain_evt;
+  wire                                      walk_start;
+  wire                                      walk_end;
+  wire [                  `BZ_SET_BITS-1:0] walk_set;
+  wire                                      walk_hit_valid;
+  wire                                      walk_hit_ready;
+  wire [              `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr;
+  wire                                      drain_valid;
+  wire                                      drain_ready;
+  wire [              `BZ_SLICE_ADDR_W-1:0] drain_slice_addr;
+  wire [                      `BZ_PL_W-1:0] drain_payload;
+  wire [                       EVENT_N-1:0] ctrl_evt;
+  wire                                      in_req_fire = in_req_valid && in_req_ready;
 
   // memory port
-  wire                                   rd_valid;
-  wire                                   rd_ready;
-  wire [                  `BZ_HID_W-1:0] rd_hid;
-  wire [           `BZ_SLICE_ADDR_W-1:0] rd_slice_addr;
-  wire                                   rd_to_buf;
-  wire [                   `BZ_DB_W-1:0] rd_line;
-  wire [                `BZ_AGENT_W-1:0] rd_tgt;
-  wire [                  `BZ_TXN_W-1:0] rd_txn;
-  wire [                `BZ_GRANT_W-1:0] rd_grant;
-  wire                                   rd_done_valid;
-  wire [                  `BZ_HID_W-1:0] rd_done_hid;
-  wire                                   rd_done_err;
-  wire                                   rd_err_valid;
-  wire                                   mem_write_valid;
-  wire                                   mem_write_ready;
-  wire [                  `BZ_HID_W-1:0] mem_write_hid;
-  wire [           `BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr;
-  wire [                   `BZ_DB_W-1:0] mem_write_line;
-  wire                                   mem_write_release;
-  wire                                   wr_acc_valid;
-  wire [                  `BZ_HID_W-1:0] wr_acc_hid;
-  wire                                   wr_read_valid;
-  wire [                  `BZ_HID_W-1:0] wr_read_hid;
-  wire                                   wr_done_valid;
-  wire [                  `BZ_HID_W-1:0] wr_done_hid;
-  wire                                   wr_done_err;
-  wire                                   wr_err_valid;
-  wire                                   str_valid;
-  wire                                   str_ready;
-  wire [                  `BZ_DAT_W-1:0] str_flit;
+  wire                                      rd_valid;
+  wire                                      rd_ready;
+  wire [                     `BZ_HID_W-1:0] rd_hid;
+  wire [              `BZ_SLICE_ADDR_W-1:0] rd_slice_addr;
+  wire                                      rd_to_buf;
+  wire [                      `BZ_DB_W-1:0] rd_line;
+  wire [                   `BZ_AGENT_W-1:0] rd_tgt;
+  wire [                     `BZ_TXN_W-1:0] rd_txn;
+  wire [                   `BZ_GRANT_W-1:0] rd_grant;
+  wire                                      rd_done_valid;
+  wire [                     `BZ_HID_W-1:0] rd_done_hid;
+  wire                                      rd_done_err;
+  wire                                      rd_err_valid;
+  wire                                      mem_write_valid;
+  wire                                      mem_write_ready;
+  wire [                     `BZ_HID_W-1:0] mem_write_hid;
+  wire [              `BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr;
+  wire [                      `BZ_DB_W-1:0] mem_write_line;
+  wire                                      mem_write_release;
+  wire                                      wr_acc_valid;
+  wire [                     `BZ_HID_W-1:0] wr_acc_hid;
+  wire                                      wr_read_valid;
+  wire [                     `BZ_HID_W-1:0] wr_read_hid;
+  wire                                      wr_done_valid;
+  wire [                     `BZ_HID_W-1:0] wr_done_hid;
+  wire                                      wr_done_err;
+  wire                                      wr_err_valid;
+  wire                                      str_valid;
+  wire                                      str_ready;
+  wire [                     `BZ_DAT_W-1:0] str_flit;
 
   // data buffer
-  wire                                   take_db_line_valid;
-  wire                                   take_db_line_ready;
-  wire [                  `BZ_HID_W-1:0] take_db_line_hid;
-  wire [                   `BZ_DB_W-1:0] take_db_line_line;
-  wire                                   take_db_line_rel_valid;
-  wire [                   `BZ_DB_W-1:0] take_db_line_rel_line;
-  wire                                   send_data_valid;
-  wire                                   send_data_ready;
-  wire [                   `BZ_DB_W-1:0] send_data_line;
-  wire [                  `BZ_DAT_W-1:0] send_data_hdr;
-  wire                                   dat_evt_valid;
-  wire [                  `BZ_HID_W-1:0] dat_evt_hid;
-  wire [                `BZ_DATOP_W-1:0] dat_evt_op;
-  wire [                `BZ_AGENT_W-1:0] dat_evt_node;
-  wire                                   dat_evt_last;
-  wire [                          127:0] dat_evt_data0;
-  wire                                   buffer_dat_valid;
-  wire                                   buffer_dat_ready;
-  wire [                  `BZ_DAT_W-1:0] buffer_dat_flit;
-  wire                                   buffer_write_valid;
-  wire                                   buffer_write_ready;
-  wire [                   `BZ_DB_W-1:0] buffer_write_line;
-  wire                                   buffer_write_beat;
-  wire [                 `BZ_DATA_W-1:0] buffer_write_data;
-  wire                                   buffer_write_err;
-  wire                                   buffer_read_valid;
-  wire                                   buffer_read_ready;
-  wire [                   `BZ_DB_W-1:0] buffer_read_line;
-  wire                                   buffer_read_beat;
-  wire                                   buffer_read_release;
-  wire                                   buffer_read_rvalid;
-  wire [                 `BZ_DATA_W-1:0] buffer_read_data;
-  wire [                 `BZ_STRB_W-1:0] buffer_read_strb;
-  wire [                     `BZ_DB_W:0] db_free_lines;
+  wire                                      take_db_line_valid;
+  wire                                      take_db_line_ready;
+  wire [                     `BZ_HID_W-1:0] take_db_line_hid;
+  wire [                      `BZ_DB_W-1:0] take_db_line_line;
+  wire                                      take_db_line_rel_valid;
+  wire [                      `BZ_DB_W-1:0] take_db_line_rel_line;
+  wire                                      send_data_valid;
+  wire                                      send_data_ready;
+  wire [                      `BZ_DB_W-1:0] send_data_line;
+  wire [                     `BZ_DAT_W-1:0] send_data_hdr;
+  wire                                      dat_evt_valid;
+  wire [                     `BZ_HID_W-1:0] dat_evt_hid;
+  wire [                   `BZ_DATOP_W-1:0] dat_evt_op;
+  wire [                   `BZ_AGENT_W-1:0] dat_evt_node;
+  wire                                      dat_evt_last;
+  wire [                             127:0] dat_evt_data0;
+  wire                                      buffer_dat_valid;
+  wire                                      buffer_dat_ready;
+  wire [                     `BZ_DAT_W-1:0] buffer_dat_flit;
+  wire                                      buffer_write_valid;
+  wire                                      buffer_write_ready;
+  wire [                      `BZ_DB_W-1:0] buffer_write_line;
+  wire                                      buffer_write_beat;
+  wire [                    `BZ_DATA_W-1:0] buffer_write_data;
+  wire                                      buffer_write_err;
+  wire                                      buffer_read_valid;
+  wire                                      buffer_read_ready;
+  wire [                      `BZ_DB_W-1:0] buffer_read_line;
+  wire                                      buffer_read_beat;
+  wire                                      buffer_read_release;
+  wire                                      buffer_read_rvalid;
+  wire [                    `BZ_DATA_W-1:0] buffer_read_data;
+  wire [                    `BZ_STRB_W-1:0] buffer_read_strb;
+  wire [                        `BZ_DB_W:0] db_free_lines;
 
   // tracker and collector
-  wire                                   evt_valid;
-  wire [               `BZ_TRK_BITS-1:0] evt_trk;
-  wire                                   evt_ack;
-  wire                                   evt_fwded;
-  wire                                   evt_data_home;
-  wire                                   evt_wbb;
-  wire [                  `BZ_TRK_N-1:0] exp_snp;
-  wire [                  `BZ_TRK_N-1:0] exp_snp_last;
-  wire [                  `BZ_TRK_N-1:0] exp_ack;
-  wire                                   job_valid;
-  wire                                   job_ready;
-  wire [                  `BZ_HID_W-1:0] job_hid;
-  wire [                   `BZ_LA_W-1:0] job_la;
-  wire [                `BZ_SNPOP_W-1:0] job_op;
-  wire                                   job_coarse;
-  wire [                `BZ_AGENT_W-1:0] job_ptr0;
-  wire                                   job_ptr0_v;
-  wire [                `BZ_AGENT_W-1:0] job_ptr1;
-  wire                                   job_ptr1_v;
-  wire [                 `BZ_GROUPS-1:0] job_vec;
-  wire [                `BZ_AGENT_W-1:0] job_excl;
-  wire                                   job_excl_v;
-  wire [                `BZ_AGENT_W-1:0] job_fwd_tgt;
-  wire [                  `BZ_TXN_W-1:0] job_fwd_txn;
-  wire                                   tracker_rsp_valid;
-  wire                                   tracker_rsp_ready;
-  wire [                  `BZ_RSP_W-1:0] tracker_rsp_flit;
-  wire                                   snp_stall;
+  wire                                      evt_valid;
+  wire [                  `BZ_TRK_BITS-1:0] evt_trk;
+  wire                                      evt_ack;
+  wire                                      evt_fwded;
+  wire                                      evt_data_home;
+  wire                                      evt_wbb;
+  wire [                     `BZ_TRK_N-1:0] exp_snp;
+  wire [                     `BZ_TRK_N-1:0] exp_snp_last;
+  wire [                     `BZ_TRK_N-1:0] exp_ack;
+  wire                                      job_valid;
+  wire                                      job_ready;
+  wire [                     `BZ_HID_W-1:0] job_hid;
+  wire [                      `BZ_LA_W-1:0] job_la;
+  wire [                   `BZ_SNPOP_W-1:0] job_op;
+  wire                                      job_coarse;
+  wire [                   `BZ_AGENT_W-1:0] job_ptr0;
+  wire                                      job_ptr0_v;
+  wire [                   `BZ_AGENT_W-1:0] job_ptr1;
+  wire                                      job_ptr1_v;
+  wire [                    `BZ_GROUPS-1:0] job_vec;
+  wire [                   `BZ_AGENT_W-1:0] job_excl;
+  wire                                      job_excl_v;
+  wire [                   `BZ_AGENT_W-1:0] job_fwd_tgt;
+  wire [                     `BZ_TXN_W-1:0] job_fwd_txn;
+  wire                                      tracker_rsp_valid;
+  wire                                      tracker_rsp_ready;
+  wire [                     `BZ_RSP_W-1:0] tracker_rsp_flit;
+  wire                                      snp_stall;
 
   // i/o port
-  wire                                   io_valid;
-  wire                                   io_ready;
-  wire [           `BZ_SLICE_ADDR_W-1:0] io_slice_addr;
-  wire [                   `BZ_PL_W-1:0] io_payload;
-  wire [               `BZ_IO_SLOTS-1:0] io_commit_ok;
-  wire                                   io_write_valid;
-  wire                                   io_write_ready;
-  wire [                   `BZ_DB_W-1:0] io_write_line;
-  wire                                   io_write_beat;
-  wire [                 `BZ_DATA_W-1:0] io_write_data;
-  wire [                 `BZ_STRB_W-1:0] io_write_strb;
-  wire                                   io_clear_valid;
-  wire [                   `BZ_DB_W-1:0] io_clear_line;
-  wire                                   io_read_valid;
-  wire                                   io_read_ready;
-  wire                                   io_read_rvalid;
-  wire [                 `BZ_DATA_W-1:0] io_read_data;
-  wire [                   `BZ_DB_W-1:0] io_read_line;
-  wire                                   io_read_beat;
-  wire                                   io_release_valid;
-  wire [                   `BZ_DB_W-1:0] io_release_line;
-  wire                                   io_err_valid;
-  wire [                   `BZ_LA_W-1:0] io_err_la;
-  wire                                   evt_io_read;
-  wire                                   evt_io_write;
+  wire                                      io_valid;
+  wire                                      io_ready;
+  wire [              `BZ_SLICE_ADDR_W-1:0] io_slice_addr;
+  wire [                      `BZ_PL_W-1:0] io_payload;
+  wire [                  `BZ_IO_SLOTS-1:0] io_commit_ok;
+  wire                                      io_write_valid;
+  wire                                      io_write_ready;
+  wire [                      `BZ_DB_W-1:0] io_write_line;
+  wire                                      io_write_beat;
+  wire [                    `BZ_DATA_W-1:0] io_write_data;
+  wire [                    `BZ_STRB_W-1:0] io_write_strb;
+  wire                                      io_clear_valid;
+  wire [                      `BZ_DB_W-1:0] io_clear_line;
+  wire                                      io_read_valid;
+  wire                                      io_read_ready;
+  wire                                      io_read_rvalid;
+  wire [                    `BZ_DATA_W-1:0] io_read_data;
+  wire [                      `BZ_DB_W-1:0] io_read_line;
+  wire                                      io_read_beat;
+  wire                                      io_release_valid;
+  wire [                      `BZ_DB_W-1:0] io_release_line;
+  wire                                      io_err_valid;
+  wire [                      `BZ_LA_W-1:0] io_err_la;
+  wire                                      evt_io_read;
+  wire                                      evt_io_write;
 
   bz_mesh_ingress u_ingress (
       .clk         (clk),
@@ -449,10 +449,10 @@ module bz_home (
       .drain_ready           (drain_ready),
       .drain_slice_addr      (drain_slice_addr),
       .drain_payload         (drain_payload),
-      .rcl_valid             (rcl_valid),
-      .rcl_slice_addr        (rcl_slice_addr),
-      .rcl_done_valid        (rcl_done_valid),
-      .rcl_done_idx          (rcl_done_idx),
+      .recall_valid          (recall_valid),
+      .recall_slice_addr     (recall_slice_addr),
+      .recall_done_valid     (recall_done_valid),
+      .recall_done_idx       (recall_done_idx),
       .dispatch_valid        (dispatch_valid),
       .dispatch_ready        (dispatch_ready),
       .dispatch_idx          (dispatch_idx),
@@ -492,14 +492,14 @@ module bz_home (
       .f1_hid             (f1_hid),
       .f1_set             (f1_set),
       .f1_way_block       (f1_way_block),
-      .f1_rcl_block       (f1_rcl_block),
+      .f1_recall_block    (f1_recall_block),
       .f2_valid           (f2_valid),
       .f2_hid             (f2_hid),
       .f2_set             (f2_set),
       .f3_valid           (f3_valid),
       .f3_hid             (f3_hid),
       .f3_status          (f3_status),
-      .f3_rcl_idx         (f3_rcl_idx),
+      .f3_recall_idx      (f3_recall_idx),
       .f3_act             (f3_act),
       .f3_grant           (f3_grant),
       .f3_state           (f3_state),
@@ -512,16 +512,16 @@ module bz_home (
       .f3_way             (f3_way),
       .f3_alloc           (f3_alloc),
       .f3_status_group    (f3_status_group),
-      .f3_rcl_idx_group   (f3_rcl_idx_group),
+      .f3_recall_idx_group(f3_recall_idx_group),
       .f3_act_group       (f3_act_group),
       .f3_grant_group     (f3_grant_group),
       .f3_snp_cnt_group   (f3_snp_cnt_group),
       .f3_alloc_group     (f3_alloc_group),
       .rel_valid          (rel_valid),
       .rel_hid            (rel_hid),
-      .rcl_free           (rcl_free),
-      .rcl_valid          (rcl_valid),
-      .rcl_slice_addr     (rcl_slice_addr),
+      .recall_free        (recall_free),
+      .recall_valid       (recall_valid),
+      .recall_slice_addr  (recall_slice_addr),
       .victim_valid       (victim_valid),
       .victim_idx         (victim_idx),
       .victim_slice_addr  (victim_slice_addr),
@@ -550,7 +550,7 @@ module bz_home (
       .hit_evt            (hit_evt),
       .miss_evt           (miss_evt),
       .wait_way_evt       (wait_way_evt),
-      .wait_rcl_evt       (wait_rcl_evt)
+      .wait_recall_evt    (wait_recall_evt)
   );
 
   // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine
@@ -651,7 +651,7 @@ module bz_home (
       .drain_evt          (drain_evt),
       .rb_live            (rb_live),
       .trk_live           (trk_live),
-      .rcl_valid          (rcl_valid),
+      .recall_valid       (recall_valid),
       .walk_start         (walk_start),
       .walk_end           (walk_end),
       .walk_hit_valid     (walk_hit_valid),
@@ -690,14 +690,14 @@ module bz_home (
       .lookup_waiter          (lookup_waiter),
       .lookup_held            (lookup_held),
       .f1_way_block           (f1_way_block),
-      .f1_rcl_block           (f1_rcl_block),
+      .f1_recall_block        (f1_recall_block),
       .f2_valid               (f2_valid),
       .f2_hid                 (f2_hid),
       .f2_set                 (f2_set),
       .f3_valid               (f3_valid),
       .f3_hid                 (f3_hid),
       .f3_status              (f3_status),
-      .f3_rcl_idx             (f3_rcl_idx),
+      .f3_recall_idx          (f3_recall_idx),
       .f3_act                 (f3_act),
       .f3_grant               (f3_grant),
       .f3_state               (f3_state),
@@ -708,15 +708,15 @@ module bz_home (
       .f3_snp_cnt             (f3_snp_cnt),
       .f3_alloc               (f3_alloc),
       .f3_status_group        (f3_status_group),
-      .f3_rcl_idx_group       (f3_rcl_idx_group),
+      .f3_recall_idx_group    (f3_recall_idx_group),
       .f3_act_group           (f3_act_group),
       .f3_grant_group         (f3_grant_group),
       .f3_snp_cnt_group       (f3_snp_cnt_group),
       .f3_alloc_group         (f3_alloc_group),
       .rel_valid              (rel_valid),
       .rel_hid                (rel_hid),
-      .rcl_done_valid         (rcl_done_valid),
-      .rcl_done_idx           (rcl_done_idx),
+      .recall_done_valid      (recall_done_valid),
+      .recall_done_idx        (recall_done_idx),
       .rd_valid               (rd_valid),
       .rd_ready               (rd_ready),
       .rd_hid                 (rd_hid),
@@ -871,10 +871,10 @@ module bz_home (
       .evt_fwded       (evt_fwded),
       .evt_data_home   (evt_data_home),
       .evt_wbb         (evt_wbb),
-      .rcl_expect      (rcl_expect),
-      .rcl_rsp_valid   (rcl_rsp_valid),
-      .rcl_rsp_idx     (rcl_rsp_idx),
-      .rcl_rsp_flit    (rcl_rsp_flit),
+      .recall_expect   (recall_expect),
+      .recall_rsp_valid(recall_rsp_valid),
+      .recall_rsp_idx  (recall_rsp_idx),
+      .recall_rsp_flit (recall_rsp_flit),
       .credit_ret_valid(credit_ret_valid),
       .credit_ret_agent(credit_ret_agent),
       .credit_ret_count(credit_ret_count),
@@ -1091,9 +1091,9 @@ module bz_home (
       .victim_state           (victim_state),
       .victim_sharers         (victim_sharers),
       .recall_job_ready       (recall_job_ready),
-      .rcl_rsp_valid          (rcl_rsp_valid),
-      .rcl_rsp_idx            (rcl_rsp_idx),
-      .rcl_rsp_flit           (rcl_rsp_flit),
+      .recall_rsp_valid       (recall_rsp_valid),
+      .recall_rsp_idx         (recall_rsp_idx),
+      .recall_rsp_flit        (recall_rsp_flit),
       .recall_db_line_ready   (recall_db_line_ready),
       .recall_db_line_line    (recall_db_line_line),
       .dat_evt_valid          (dat_evt_valid),
@@ -1108,11 +1108,11 @@ module bz_home (
       .wr_done_valid          (wr_done_valid),
       .wr_done_hid            (wr_done_hid),
       .wr_done_err            (wr_done_err),
-      .rcl_free               (rcl_free),
-      .rcl_valid              (rcl_valid),
-      .rcl_slice_addr         (rcl_slice_addr),
-      .rcl_done_valid         (rcl_done_valid),
-      .rcl_done_idx           (rcl_done_idx),
+      .recall_free            (recall_free),
+      .recall_valid           (recall_valid),
+      .recall_slice_addr      (recall_slice_addr),
+      .recall_done_valid      (recall_done_valid),
+      .recall_done_idx        (recall_done_idx),
       .recall_job_valid       (recall_job_valid),
       .recall_job_hid         (recall_job_hid),
       .recall_job_la          (recall_job_la),
@@ -1125,7 +1125,7 @@ module bz_home (
       .recall_job_vec         (recall_job_vec),
       .recall_job_excl        (recall_job_excl),
       .recall_job_excl_v      (recall_job_excl_v),
-      .rcl_expect             (rcl_expect),
+      .recall_expect          (recall_expect),
       .recall_db_line_valid   (recall_db_line_valid),
       .recall_db_line_hid     (recall_db_line_hid),
       .recall_release_valid   (recall_release_valid),
@@ -1141,36 +1141,36 @@ module bz_home (
   bz_ctrl_events #(
       .EVENT_N(EVENT_N)
   ) u_ctrl_events (
-      .req_fire     (in_req_fire),
-      .req_op       (in_req_flit[`BZ_REQ_OP]),
-      .dispatch_fire(dispatch_valid && dispatch_ready),
-      .trackers_full(init_done && !dispatch_ready),
-      .hit_evt      (hit_evt),
-      .miss_evt     (miss_evt),
-      .wait_way_evt (wait_way_evt),
-      .wait_rcl_evt (wait_rcl_evt),
-      .victim_valid (victim_valid),
-      .m_snp_valid  (m_snp_valid),
-      .m_snp_op     (m_snp_flit[`BZ_SNP_OP]),
-      .m_rsp_valid  (m_rsp_valid),
-      .m_rsp_op     (m_rsp_flit[`BZ_RSP_OP]),
-      .m_rsp_grant  (m_rsp_flit[`BZ_RSP_GRANT]),
-      .m_rsp_err    (m_rsp_flit[`BZ_RSP_ERR]),
-      .m_dat_valid  (m_dat_valid),
-      .m_dat_op     (m_dat_flit[`BZ_DAT_OP]),
-      .m_dat_last   (m_dat_flit[`BZ_DAT_LAST]),
-      .rsp_fire     (in_rsp_valid && in_rsp_ready),
-      .rsp_op       (in_rsp_flit[`BZ_RSP_OP]),
-      .rsp_wbb      (in_rsp_flit[`BZ_RSP_WBB]),
-      .ar_fire      (m_axi_arvalid && m_axi_arready),
-      .aw_fire      (m_axi_awvalid && m_axi_awready),
-      .io_ar_fire   (evt_io_read),
-      .io_aw_fire   (evt_io_write),
-      .chain_append (chain_append),
-      .coarse_evt   (coarse_evt),
-      .drain_evt    (drain_evt),
-      .link_stall   (link_stall),
-      .evt          (ctrl_evt)
+      .req_fire       (in_req_fire),
+      .req_op         (in_req_flit[`BZ_REQ_OP]),
+      .dispatch_fire  (dispatch_valid && dispatch_ready),
+      .trackers_full  (init_done && !dispatch_ready),
+      .hit_evt        (hit_evt),
+      .miss_evt       (miss_evt),
+      .wait_way_evt   (wait_way_evt),
+      .wait_recall_evt(wait_recall_evt),
+      .victim_valid   (victim_valid),
+      .m_snp_valid    (m_snp_valid),
+      .m_snp_op       (m_snp_flit[`BZ_SNP_OP]),
+      .m_rsp_valid    (m_rsp_valid),
+      .m_rsp_op       (m_rsp_flit[`BZ_RSP_OP]),
+      .m_rsp_grant    (m_rsp_flit[`BZ_RSP_GRANT]),
+      .m_rsp_err      (m_rsp_flit[`BZ_RSP_ERR]),
+      .m_dat_valid    (m_dat_valid),
+      .m_dat_op       (m_dat_flit[`BZ_DAT_OP]),
+      .m_dat_last     (m_dat_flit[`BZ_DAT_LAST]),
+      .rsp_fire       (in_rsp_valid && in_rsp_ready),
+      .rsp_op         (in_rsp_flit[`BZ_RSP_OP]),
+      .rsp_wbb        (in_rsp_flit[`BZ_RSP_WBB]),
+      .ar_fire        (m_axi_arvalid && m_axi_arready),
+      .aw_fire        (m_axi_awvalid && m_axi_awready),
+      .io_ar_fire     (evt_io_read),
+      .io_aw_fire     (evt_io_write),
+      .chain_append   (chain_append),
+      .coarse_evt     (coarse_evt),
+      .drain_evt      (drain_evt),
+      .link_stall     (link_stall),
+      .evt            (ctrl_evt)
   );
 
   bz_ctrl #(

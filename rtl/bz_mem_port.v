@@ -92,7 +92,7 @@ module bz_mem_port (
     input  wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
-  localparam CTX_N = `BZ_TRK_N + `BZ_RCL_N;
+  localparam CTX_N = `BZ_TRK_N + `BZ_RECALL_N;
   localparam CTX_W = `BZ_DB_W + `BZ_AGENT_W + `BZ_TXN_W + `BZ_GRANT_W;
   localparam REQUEST_W = `BZ_HID_W + `BZ_LA_W;
   localparam NIBBLES = `BZ_SLICE_ADDR_W / 4;

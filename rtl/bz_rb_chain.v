@@ -1,66 +1,66 @@
 `include "bz_defs.vh"
 
 module bz_rb_chain #(
-    parameter N      = `BZ_RB_N,
-    parameter IDX_W  = `BZ_RB_W,
-    parameter LINE_W = `BZ_SLICE_ADDR_W,
-    parameter RCL_N  = `BZ_RCL_N,
-    parameter RCL_W  = `BZ_RCL_BITS
+    parameter N        = `BZ_RB_N,
+    parameter IDX_W    = `BZ_RB_W,
+    parameter LINE_W   = `BZ_SLICE_ADDR_W,
+    parameter RECALL_N = `BZ_RECALL_N,
+    parameter RECALL_W = `BZ_RECALL_BITS
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    acc_valid,
-    input  wire [       IDX_W-1:0] acc_idx,
-    input  wire [      LINE_W-1:0] acc_slice_addr,
-    input  wire [       RCL_N-1:0] rcl_valid,
-    input  wire [RCL_N*LINE_W-1:0] rcl_slice_addr,
-    input  wire                    rcl_done_valid,
-    input  wire [       RCL_W-1:0] rcl_done_idx,
-    input  wire                    free_valid,
-    input  wire [       IDX_W-1:0] free_idx,
-    output wire [           N-1:0] live,
-    output wire [    N*LINE_W-1:0] line_flat,
-    output wire                    acc_elig,
-    output wire                    acc_chained,
-    output wire                    acc_blocked,
-    output wire                    suc_valid,
-    output wire [       IDX_W-1:0] suc_idx,
-    output wire                    rel_valid,
-    output wire [       IDX_W-1:0] rel_idx
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       acc_valid,
+    input  wire [          IDX_W-1:0] acc_idx,
+    input  wire [         LINE_W-1:0] acc_slice_addr,
+    input  wire [       RECALL_N-1:0] recall_valid,
+    input  wire [RECALL_N*LINE_W-1:0] recall_slice_addr,
+    input  wire                       recall_done_valid,
+    input  wire [       RECALL_W-1:0] recall_done_idx,
+    input  wire                       free_valid,
+    input  wire [          IDX_W-1:0] free_idx,
+    output wire [              N-1:0] live,
+    output wire [       N*LINE_W-1:0] line_flat,
+    output wire                       acc_elig,
+    output wire                       acc_chained,
+    output wire                       acc_blocked,
+    output wire                       suc_valid,
+    output wire [          IDX_W-1:0] suc_idx,
+    output wire                       rel_valid,
+    output wire [          IDX_W-1:0] rel_idx
 );
 
-  reg  [          N-1:0] live_reg;
-  reg  [          N-1:0] tail_reg;
-  reg  [   N*LINE_W-1:0] line_reg;
-  reg  [    N*IDX_W-1:0] next_reg;
-  reg  [      RCL_N-1:0] block_valid_reg;
-  reg  [RCL_N*IDX_W-1:0] block_idx_reg;
+  reg  [             N-1:0] live_reg;
+  reg  [             N-1:0] tail_reg;
+  reg  [      N*LINE_W-1:0] line_reg;
+  reg  [       N*IDX_W-1:0] next_reg;
+  reg  [      RECALL_N-1:0] block_valid_reg;
+  reg  [RECALL_N*IDX_W-1:0] block_idx_reg;
 
-  wire [          N-1:0] acc_hot;
-  wire [          N-1:0] free_hot;
-  wire [      RCL_N-1:0] done_hot;
-  wire [          N-1:0] tail_hit;
-  wire [      RCL_N-1:0] rcl_hit;
-  wire                   chain_hit;
-  wire                   rcl_any;
-  wire [      RCL_W-1:0] rcl_idx;
-  wire [          N-1:0] link_hot;
-  wire [      RCL_N-1:0] block_hot;
+  wire [             N-1:0] acc_hot;
+  wire [             N-1:0] free_hot;
+  wire [      RECALL_N-1:0] done_hot;
+  wire [             N-1:0] tail_hit;
+  wire [      RECALL_N-1:0] recall_hit;
+  wire                      chain_hit;
+  wire                      recall_any;
+  wire [      RECALL_W-1:0] recall_idx;
+  wire [             N-1:0] link_hot;
+  wire [      RECALL_N-1:0] block_hot;
 
-  function automatic [RCL_W-1:0] encode_rcl;
-    input [RCL_N-1:0] vec;
+  function automatic [RECALL_W-1:0] encode_recall;
+    input [RECALL_N-1:0] vec;
     integer k;
     begin
-      encode_rcl = {RCL_W{1'b0}};
-      for (k = 0; k < RCL_N; k = k + 1) begin
-        if (vec[k]) encode_rcl = encode_rcl | k[RCL_W-1:0];
+      encode_recall = {RECALL_W{1'b0}};
+      for (k = 0; k < RECALL_N; k = k + 1) begin
+        if (vec[k]) encode_recall = encode_recall | k[RECALL_W-1:0];
       end
     end
   endfunction
 
   assign acc_hot = acc_valid ? ({{(N - 1) {1'b0}}, 1'b1} << acc_idx) : {N{1'b0}};
   assign free_hot = free_valid ? ({{(N - 1) {1'b0}}, 1'b1} << free_idx) : {N{1'b0}};
-  assign done_hot = rcl_done_valid ? ({{(RCL_N - 1) {1'b0}}, 1'b1} << rcl_done_idx) : {RCL_N{1'b0}};
+  assign done_hot = recall_done_valid ? ({{(RECALL_N - 1) {1'b0}}, 1'b1} << recall_done_idx) : {RECALL_N{1'b0}};
 
   // line compare against live entries and recall entries
   // an entry that frees in this cycle is left out, so a request never links behind a finished tail,
@@ -71,33 +71,33 @@ module bz_rb_chain #(
       assign tail_hit[i] = live_reg[i] && tail_reg[i] && !free_hot[i] &&
           (line_reg[i*LINE_W+:LINE_W] == acc_slice_addr);
     end
-    for (i = 0; i < RCL_N; i = i + 1) begin : g_rcl_cmp
-      assign rcl_hit[i] = rcl_valid[i] && !done_hot[i] && (rcl_slice_addr[i*LINE_W+:LINE_W] == acc_slice_addr);
+    for (i = 0; i < RECALL_N; i = i + 1) begin : g_recall_cmp
+      assign recall_hit[i] = recall_valid[i] && !done_hot[i] && (recall_slice_addr[i*LINE_W+:LINE_W] == acc_slice_addr);
     end
   endgenerate
 
-  assign chain_hit   = |tail_hit;
-  assign rcl_any     = |rcl_hit;
-  assign rcl_idx     = encode_rcl(rcl_hit);
+  assign chain_hit = |tail_hit;
+  assign recall_any = |recall_hit;
+  assign recall_idx = encode_recall(recall_hit);
 
   assign acc_chained = acc_valid && chain_hit;
-  assign acc_blocked = acc_valid && !chain_hit && rcl_any;
-  assign acc_elig    = acc_valid && !chain_hit && !rcl_any;
-  assign link_hot    = acc_valid ? tail_hit : {N{1'b0}};
-  assign block_hot   = acc_blocked ? ({{(RCL_N - 1) {1'b0}}, 1'b1} << rcl_idx) : {RCL_N{1'b0}};
+  assign acc_blocked = acc_valid && !chain_hit && recall_any;
+  assign acc_elig = acc_valid && !chain_hit && !recall_any;
+  assign link_hot = acc_valid ? tail_hit : {N{1'b0}};
+  assign block_hot   = acc_blocked ? ({{(RECALL_N - 1) {1'b0}}, 1'b1} << recall_idx) : {RECALL_N{1'b0}};
 
   // successor of a finished head and head released by a recall
-  assign suc_valid   = free_valid && !tail_reg[free_idx];
-  assign suc_idx     = next_reg[free_idx*IDX_W+:IDX_W];
-  assign rel_valid   = rcl_done_valid && block_valid_reg[rcl_done_idx];
-  assign rel_idx     = block_idx_reg[rcl_done_idx*IDX_W+:IDX_W];
+  assign suc_valid = free_valid && !tail_reg[free_idx];
+  assign suc_idx = next_reg[free_idx*IDX_W+:IDX_W];
+  assign rel_valid = recall_done_valid && block_valid_reg[recall_done_idx];
+  assign rel_idx = block_idx_reg[recall_done_idx*IDX_W+:IDX_W];
 
   // entry state
   always @(posedge clk) begin
     if (!rst_n) begin
       live_reg        <= {N{1'b0}};
       tail_reg        <= {N{1'b0}};
-      block_valid_reg <= {RCL_N{1'b0}};
+      block_valid_reg <= {RECALL_N{1'b0}};
     end else begin
       live_reg        <= (live_reg & ~free_hot) | acc_hot;
       tail_reg        <= (tail_reg & ~link_hot) | acc_hot;
@@ -112,7 +112,7 @@ module bz_rb_chain #(
       if (acc_hot[k]) line_reg[k*LINE_W+:LINE_W] <= acc_slice_addr;
       if (link_hot[k]) next_reg[k*IDX_W+:IDX_W] <= acc_idx;
     end
-    for (k = 0; k < RCL_N; k = k + 1) begin
+    for (k = 0; k < RECALL_N; k = k + 1) begin
       if (block_hot[k]) block_idx_reg[k*IDX_W+:IDX_W] <= acc_idx;
     end
   end

@@ -1,72 +1,72 @@
 `include "bz_defs.vh"
 
 module bz_recall (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
-    input  wire [               `BZ_SLICE_W-1:0] slice_id,
-    input  wire                                  victim_valid,
-    input  wire [              `BZ_RCL_BITS-1:0] victim_idx,
-    input  wire [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
-    input  wire [                  `BZ_ST_W-1:0] victim_state,
-    input  wire [             `BZ_SHARERS_W-1:0] victim_sharers,
-    output wire [                 `BZ_RCL_N-1:0] rcl_free,
-    output wire [                 `BZ_RCL_N-1:0] rcl_valid,
-    output wire [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    output wire                                  rcl_done_valid,
-    output wire [              `BZ_RCL_BITS-1:0] rcl_done_idx,
-    output wire                                  recall_job_valid,
-    input  wire                                  recall_job_ready,
-    output wire [                 `BZ_HID_W-1:0] recall_job_hid,
-    output wire [                  `BZ_LA_W-1:0] recall_job_la,
-    output wire [               `BZ_SNPOP_W-1:0] recall_job_op,
-    output wire                                  recall_job_coarse,
-    output wire [               `BZ_AGENT_W-1:0] recall_job_ptr0,
-    output wire                                  recall_job_ptr0_v,
-    output wire [               `BZ_AGENT_W-1:0] recall_job_ptr1,
-    output wire                                  recall_job_ptr1_v,
-    output wire [                `BZ_GROUPS-1:0] recall_job_vec,
-    output wire [               `BZ_AGENT_W-1:0] recall_job_excl,
-    output wire                                  recall_job_excl_v,
-    input  wire                                  rcl_rsp_valid,
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire [                  `BZ_SLICE_W-1:0] slice_id,
+    input  wire                                     victim_valid,
+    input  wire [              `BZ_RECALL_BITS-1:0] victim_idx,
+    input  wire [             `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    input  wire [                     `BZ_ST_W-1:0] victim_state,
+    input  wire [                `BZ_SHARERS_W-1:0] victim_sharers,
+    output wire [                 `BZ_RECALL_N-1:0] recall_free,
+    output wire [                 `BZ_RECALL_N-1:0] recall_valid,
+    output wire [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    output wire                                     recall_done_valid,
+    output wire [              `BZ_RECALL_BITS-1:0] recall_done_idx,
+    output wire                                     recall_job_valid,
+    input  wire                                     recall_job_ready,
+    output wire [                    `BZ_HID_W-1:0] recall_job_hid,
+    output wire [                     `BZ_LA_W-1:0] recall_job_la,
+    output wire [                  `BZ_SNPOP_W-1:0] recall_job_op,
+    output wire                                     recall_job_coarse,
+    output wire [                  `BZ_AGENT_W-1:0] recall_job_ptr0,
+    output wire                                     recall_job_ptr0_v,
+    output wire [                  `BZ_AGENT_W-1:0] recall_job_ptr1,
+    output wire                                     recall_job_ptr1_v,
+    output wire [                   `BZ_GROUPS-1:0] recall_job_vec,
+    output wire [                  `BZ_AGENT_W-1:0] recall_job_excl,
+    output wire                                     recall_job_excl_v,
+    input  wire                                     recall_rsp_valid,
     // only data_home of a snoop response matters here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [              `BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input  wire [                 `BZ_RSP_W-1:0] rcl_rsp_flit,
+    input  wire [              `BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input  wire [                    `BZ_RSP_W-1:0] recall_rsp_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [                 `BZ_RCL_N-1:0] rcl_expect,
-    output wire                                  recall_db_line_valid,
-    input  wire                                  recall_db_line_ready,
-    output wire [                 `BZ_HID_W-1:0] recall_db_line_hid,
-    input  wire [                  `BZ_DB_W-1:0] recall_db_line_line,
-    input  wire                                  dat_evt_valid,
-    input  wire [                 `BZ_HID_W-1:0] dat_evt_hid,
+    output wire [                 `BZ_RECALL_N-1:0] recall_expect,
+    output wire                                     recall_db_line_valid,
+    input  wire                                     recall_db_line_ready,
+    output wire [                    `BZ_HID_W-1:0] recall_db_line_hid,
+    input  wire [                     `BZ_DB_W-1:0] recall_db_line_line,
+    input  wire                                     dat_evt_valid,
+    input  wire [                    `BZ_HID_W-1:0] dat_evt_hid,
     // a recall entry only counts the data events of its own HID
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [               `BZ_DATOP_W-1:0] dat_evt_op,
-    input  wire [               `BZ_AGENT_W-1:0] dat_evt_node,
-    input  wire                                  dat_evt_last,
-    input  wire [              `BZ_DATA_W/2-1:0] dat_evt_data0,
+    input  wire [                  `BZ_DATOP_W-1:0] dat_evt_op,
+    input  wire [                  `BZ_AGENT_W-1:0] dat_evt_node,
+    input  wire                                     dat_evt_last,
+    input  wire [                 `BZ_DATA_W/2-1:0] dat_evt_data0,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                                  recall_release_valid,
-    output wire [                  `BZ_DB_W-1:0] recall_release_line,
-    output wire                                  recall_write_valid,
-    input  wire                                  recall_write_ready,
-    output wire [                 `BZ_HID_W-1:0] recall_write_hid,
-    output wire [          `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
-    output wire [                  `BZ_DB_W-1:0] recall_write_line,
-    output wire                                  recall_write_release,
-    input  wire                                  wr_acc_valid,
-    input  wire [                 `BZ_HID_W-1:0] wr_acc_hid,
+    output wire                                     recall_release_valid,
+    output wire [                     `BZ_DB_W-1:0] recall_release_line,
+    output wire                                     recall_write_valid,
+    input  wire                                     recall_write_ready,
+    output wire [                    `BZ_HID_W-1:0] recall_write_hid,
+    output wire [             `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    output wire [                     `BZ_DB_W-1:0] recall_write_line,
+    output wire                                     recall_write_release,
+    input  wire                                     wr_acc_valid,
+    input  wire [                    `BZ_HID_W-1:0] wr_acc_hid,
     // the entry finishes once its write is accepted, so the write response is not awaited
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                                  wr_done_valid,
-    input  wire [                 `BZ_HID_W-1:0] wr_done_hid,
-    input  wire                                  wr_done_err
+    input  wire                                     wr_done_valid,
+    input  wire [                    `BZ_HID_W-1:0] wr_done_hid,
+    input  wire                                     wr_done_err
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam RN = `BZ_RCL_N;
-  localparam RW = `BZ_RCL_BITS;
+  localparam RN = `BZ_RECALL_N;
+  localparam RW = `BZ_RECALL_BITS;
   localparam SW = `BZ_SLICE_ADDR_W;
   localparam CW = `BZ_SNPCNT_W;
   localparam DW = `BZ_DB_W;
@@ -220,7 +220,7 @@ module bz_recall (
       assign want_release[e] = (st == S_RELEASE);
       assign want_done[e]    = (st == S_DONE);
       assign victim_hot[e]   = victim_valid && (victim_idx == IDX);
-      assign rsp_hot[e]      = rcl_rsp_valid && (rcl_rsp_idx == IDX);
+      assign rsp_hot[e]      = recall_rsp_valid && (recall_rsp_idx == IDX);
       assign dat_hot[e]      = dat_evt_valid && (dat_evt_hid == hid);
       assign acc_hot[e]      = wr_acc_valid && (wr_acc_hid == hid);
       assign data_in[e]      = (beats_reg[e*BUFFER_WRITE+:BUFFER_WRITE] == LINE_BEATS);
@@ -299,9 +299,9 @@ module bz_recall (
   end
 
   // flags for other units are registered from the next state
-  reg [RN-1:0] rcl_free_reg;
-  reg [RN-1:0] rcl_valid_reg;
-  reg [RN-1:0] rcl_expect_reg;
+  reg [RN-1:0] recall_free_reg;
+  reg [RN-1:0] recall_valid_reg;
+  reg [RN-1:0] recall_expect_reg;
   reg [RN*CW-1:0] acks_next;
   integer n;
   integer q;
@@ -320,16 +320,16 @@ module bz_recall (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= {(RN * STW) {1'b0}};
-      rcl_free_reg   <= {RN{1'b1}};
-      rcl_valid_reg  <= {RN{1'b0}};
-      rcl_expect_reg <= {RN{1'b0}};
+      state_reg         <= {(RN * STW) {1'b0}};
+      recall_free_reg   <= {RN{1'b1}};
+      recall_valid_reg  <= {RN{1'b0}};
+      recall_expect_reg <= {RN{1'b0}};
     end else begin
       state_reg <= state_next;
       for (q = 0; q < RN; q = q + 1) begin
-        rcl_free_reg[q] <= (state_next[q*STW+:STW] == S_IDLE);
-        rcl_valid_reg[q] <= (state_next[q*STW+:STW] != S_IDLE);
-        rcl_expect_reg[q] <= (state_next[q*STW+:STW] == S_ACK) &&
+        recall_free_reg[q] <= (state_next[q*STW+:STW] == S_IDLE);
+        recall_valid_reg[q] <= (state_next[q*STW+:STW] != S_IDLE);
+        recall_expect_reg[q] <= (state_next[q*STW+:STW] == S_ACK) &&
             (acks_next[q*CW+:CW] != {CW{1'b0}});
       end
     end
@@ -350,7 +350,7 @@ module bz_recall (
       end else begin
         if (rsp_hot[m]) begin
           acks_reg[m*CW+:CW] <= acks_reg[m*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
-          if (rcl_rsp_flit[`BZ_RSP_DATA_HOME]) data_exp_reg[m] <= 1'b1;
+          if (recall_rsp_flit[`BZ_RSP_DATA_HOME]) data_exp_reg[m] <= 1'b1;
         end
         // the two beats of a line arrive in either order, so the write waits for both
         if (dat_hot[m] && !data_in[m])
@@ -422,12 +422,12 @@ module bz_recall (
   end
 
   // outputs
-  assign rcl_free                = rcl_free_reg;
-  assign rcl_valid               = rcl_valid_reg;
-  assign rcl_expect              = rcl_expect_reg;
-  assign rcl_slice_addr          = slice_addr_reg;
-  assign rcl_done_valid          = done_valid_reg;
-  assign rcl_done_idx            = done_idx_reg;
+  assign recall_free             = recall_free_reg;
+  assign recall_valid            = recall_valid_reg;
+  assign recall_expect           = recall_expect_reg;
+  assign recall_slice_addr       = slice_addr_reg;
+  assign recall_done_valid       = done_valid_reg;
+  assign recall_done_idx         = done_idx_reg;
 
   assign recall_db_line_valid    = recall_db_line_valid_reg;
   assign recall_db_line_hid      = entry_hid(recall_db_line_idx_reg);

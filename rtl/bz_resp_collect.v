@@ -21,10 +21,10 @@ module bz_resp_collect (
     output reg                     evt_wbb,
 
     // recall entries
-    input  wire [   `BZ_RCL_N-1:0] rcl_expect,
-    output reg                     rcl_rsp_valid,
-    output reg  [`BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    output reg  [   `BZ_RSP_W-1:0] rcl_rsp_flit,
+    input  wire [   `BZ_RECALL_N-1:0] recall_expect,
+    output reg                        recall_rsp_valid,
+    output reg  [`BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    output reg  [      `BZ_RSP_W-1:0] recall_rsp_flit,
 
     // returned shared credits
     output reg                   credit_ret_valid,
@@ -38,16 +38,16 @@ module bz_resp_collect (
 );
 
   localparam TB = `BZ_TRK_BITS;
-  localparam [`BZ_MHID_W-1:0] RCL_TAG = 1 << (`BZ_HID_W - 1 - `BZ_RCL_BITS);
+  localparam [`BZ_MHID_W-1:0] RECALL_TAG = 1 << (`BZ_HID_W - 1 - `BZ_RECALL_BITS);
 
   wire [`BZ_RSPOP_W-1:0] op = rsp_flit[`BZ_RSP_OP];
   wire [`BZ_MHID_W-1:0] hid = rsp_flit[`BZ_RSP_HID];
   wire [TB-1:0] trk = hid[TB-1:0];
-  wire [`BZ_RCL_BITS-1:0] rcl = hid[`BZ_RCL_BITS-1:0];
+  wire [`BZ_RECALL_BITS-1:0] recall = hid[`BZ_RECALL_BITS-1:0];
   wire [2:0] count = rsp_flit[`BZ_RSP_COUNT];
 
   wire is_trk = (hid >> TB) == {`BZ_MHID_W{1'b0}};
-  wire is_rcl = (hid >> `BZ_RCL_BITS) == RCL_TAG;
+  wire is_recall = (hid >> `BZ_RECALL_BITS) == RECALL_TAG;
   wire is_snp_resp = op == `BZ_RSP_SNP_RESP;
   wire is_comp_ack = op == `BZ_RSP_COMP_ACK;
   wire is_credit_ret = op == `BZ_RSP_CREDIT_RET;
@@ -59,7 +59,7 @@ module bz_resp_collect (
   wire                    to_trk = rsp_valid && is_trk &&
                                    ((is_snp_resp && exp_snp[trk] && !last_snp) ||
                                     (is_comp_ack && exp_ack[trk] && !last_ack));
-  wire to_rcl = rsp_valid && is_rcl && is_snp_resp && rcl_expect[rcl];
+  wire to_recall = rsp_valid && is_recall && is_snp_resp && recall_expect[recall];
   wire to_credit = rsp_valid && is_credit_ret && (count != 3'd0);
 
   assign rsp_ready = 1'b1;
@@ -67,14 +67,14 @@ module bz_resp_collect (
   always @(posedge clk) begin
     if (!rst_n) begin
       evt_valid        <= 1'b0;
-      rcl_rsp_valid    <= 1'b0;
+      recall_rsp_valid <= 1'b0;
       credit_ret_valid <= 1'b0;
       proto_err        <= 1'b0;
     end else begin
       evt_valid        <= to_trk;
-      rcl_rsp_valid    <= to_rcl;
+      recall_rsp_valid <= to_recall;
       credit_ret_valid <= to_credit;
-      proto_err        <= rsp_valid && !to_trk && !to_rcl && !to_credit;
+      proto_err        <= rsp_valid && !to_trk && !to_recall && !to_credit;
     end
   end
 
@@ -85,8 +85,8 @@ module bz_resp_collect (
       evt_fwded        <= rsp_flit[`BZ_RSP_FWDED];
       evt_data_home    <= rsp_flit[`BZ_RSP_DATA_HOME];
       evt_wbb          <= rsp_flit[`BZ_RSP_WBB];
-      rcl_rsp_idx      <= rcl;
-      rcl_rsp_flit     <= rsp_flit;
+      recall_rsp_idx   <= recall;
+      recall_rsp_flit  <= rsp_flit;
       credit_ret_agent <= rsp_flit[`BZ_RSP_NODE];
       credit_ret_count <= count;
       proto_err_node   <= rsp_flit[`BZ_RSP_NODE];

@@ -1,22 +1,22 @@
 `include "bz_defs.vh"
 
 module bz_sf_alloc (
-    input  wire [`BZ_SF_WAYS-1:0] valid,
-    input  wire [`BZ_SF_WAYS-1:0] busy,
-    input  wire                   older_same_set,
-    input  wire                   younger_same_set,
-    input  wire [  `BZ_RCL_N-1:0] rcl_free,
-    input  wire                   older_claim_f3,
-    input  wire                   older_claim_f4,
-    output wire                   invalid_certain,
-    output wire                   way_certain,
-    output wire                   rcl_certain
+    input  wire [ `BZ_SF_WAYS-1:0] valid,
+    input  wire [ `BZ_SF_WAYS-1:0] busy,
+    input  wire                    older_same_set,
+    input  wire                    younger_same_set,
+    input  wire [`BZ_RECALL_N-1:0] recall_free,
+    input  wire                    older_claim_f3,
+    input  wire                    older_claim_f4,
+    output wire                    invalid_certain,
+    output wire                    way_certain,
+    output wire                    recall_certain
 );
 
   localparam WAYS = `BZ_SF_WAYS;
-  localparam RCL_N = `BZ_RCL_N;
+  localparam RECALL_N = `BZ_RECALL_N;
   localparam CNT_W = `BZ_WAY_W + 1;
-  localparam RCL_CNT_W = `BZ_RCL_BITS + 1;
+  localparam RECALL_CNT_W = `BZ_RECALL_BITS + 1;
 
   function [CNT_W-1:0] count_ways;
     input [WAYS-1:0] mask;
@@ -29,13 +29,13 @@ module bz_sf_alloc (
     end
   endfunction
 
-  function [RCL_CNT_W-1:0] count_rcl;
-    input [RCL_N-1:0] mask;
+  function [RECALL_CNT_W-1:0] count_recall;
+    input [RECALL_N-1:0] mask;
     integer i;
     begin
-      count_rcl = {RCL_CNT_W{1'b0}};
-      for (i = 0; i < RCL_N; i = i + 1) begin
-        count_rcl = count_rcl + {{(RCL_CNT_W - 1) {1'b0}}, mask[i]};
+      count_recall = {RECALL_CNT_W{1'b0}};
+      for (i = 0; i < RECALL_N; i = i + 1) begin
+        count_recall = count_recall + {{(RECALL_CNT_W - 1) {1'b0}}, mask[i]};
       end
     end
   endfunction
@@ -45,19 +45,19 @@ module bz_sf_alloc (
   wire [CNT_W-1:0] any_free;
   wire [CNT_W-1:0] older_ways;
   wire [CNT_W-1:0] taken_ways;
-  wire [RCL_CNT_W-1:0] rcl_count;
-  wire [RCL_CNT_W-1:0] rcl_claims;
+  wire [RECALL_CNT_W-1:0] recall_count;
+  wire [RECALL_CNT_W-1:0] recall_claims;
 
   assign invalid_free = count_ways(~valid & ~busy);
   assign any_free = count_ways(~busy);
   assign older_ways = {{(CNT_W - 1) {1'b0}}, older_same_set};
   assign taken_ways = older_ways + {{(CNT_W - 1) {1'b0}}, younger_same_set};
-  assign rcl_count = count_rcl(rcl_free);
-  assign rcl_claims      = {{(RCL_CNT_W - 1) {1'b0}}, older_claim_f3}
-                         + {{(RCL_CNT_W - 1) {1'b0}}, older_claim_f4};
+  assign recall_count = count_recall(recall_free);
+  assign recall_claims      = {{(RECALL_CNT_W - 1) {1'b0}}, older_claim_f3}
+                         + {{(RECALL_CNT_W - 1) {1'b0}}, older_claim_f4};
 
   assign invalid_certain = (invalid_free > older_ways);
   assign way_certain = (any_free > taken_ways);
-  assign rcl_certain = (rcl_count > rcl_claims);
+  assign recall_certain = (recall_count > recall_claims);
 
 endmodule

@@ -1,14 +1,14 @@
 `include "bz_defs.vh"
 
 module bz_sf_compare (
-    input  wire [     `BZ_SF_WAYS*`BZ_ENT_W-1:0] entries,
-    input  wire [                 `BZ_TAG_W-1:0] tag,
-    input  wire [          `BZ_SLICE_ADDR_W-1:0] slice_addr,
-    input  wire [                 `BZ_RCL_N-1:0] rcl_valid,
-    input  wire [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    output wire [               `BZ_SF_WAYS-1:0] hit,
-    output wire [     `BZ_SF_WAYS*`BZ_ECC_W-1:0] syndrome,
-    output wire [                 `BZ_RCL_N-1:0] rcl_match
+    input  wire [        `BZ_SF_WAYS*`BZ_ENT_W-1:0] entries,
+    input  wire [                    `BZ_TAG_W-1:0] tag,
+    input  wire [             `BZ_SLICE_ADDR_W-1:0] slice_addr,
+    input  wire [                 `BZ_RECALL_N-1:0] recall_valid,
+    input  wire [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    output wire [                  `BZ_SF_WAYS-1:0] hit,
+    output wire [        `BZ_SF_WAYS*`BZ_ECC_W-1:0] syndrome,
+    output wire [                 `BZ_RECALL_N-1:0] recall_match
 );
 
   localparam WAYS = `BZ_SF_WAYS;
@@ -16,7 +16,7 @@ module bz_sf_compare (
   localparam ECC_W = `BZ_ECC_W;
   localparam TAG_W = `BZ_TAG_W;
   localparam SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
-  localparam RCL_N = `BZ_RCL_N;
+  localparam RECALL_N = `BZ_RECALL_N;
   localparam TAG_LSB = `BZ_SHARERS_W + `BZ_ST_W;
   localparam ST_LSB = `BZ_SHARERS_W;
 
@@ -39,8 +39,8 @@ module bz_sf_compare (
   // lines under recall
   genvar r;
   generate
-    for (r = 0; r < RCL_N; r = r + 1) begin : g_rcl
-      assign rcl_match[r] = rcl_valid[r] && (rcl_slice_addr[r*SLICE_ADDR_W+:SLICE_ADDR_W] == slice_addr);
+    for (r = 0; r < RECALL_N; r = r + 1) begin : g_recall
+      assign recall_match[r] = recall_valid[r] && (recall_slice_addr[r*SLICE_ADDR_W+:SLICE_ADDR_W] == slice_addr);
     end
   endgenerate
 

@@ -12,18 +12,18 @@ module bz_sf_outcome (
     input wire                        keep,
     input wire                        waiter,
     input wire                        way_block,
-    input wire                        rcl_block,
+    input wire                        recall_block,
     input wire [     `BZ_SF_WAYS-1:0] busy_f1,
     input wire                        younger_same_set,
 
     // recall entries and victims of older accesses
-    input wire [       `BZ_RCL_N-1:0] rcl_match,
-    input wire [       `BZ_RCL_N-1:0] rcl_free,
+    input wire [    `BZ_RECALL_N-1:0] recall_match,
+    input wire [    `BZ_RECALL_N-1:0] recall_free,
     input wire                        f4_victim_valid,
-    input wire [    `BZ_RCL_BITS-1:0] f4_victim_idx,
+    input wire [ `BZ_RECALL_BITS-1:0] f4_victim_idx,
     input wire [`BZ_SLICE_ADDR_W-1:0] f4_victim_slice_addr,
     input wire                        f5_victim_valid,
-    input wire [    `BZ_RCL_BITS-1:0] f5_victim_idx,
+    input wire [ `BZ_RECALL_BITS-1:0] f5_victim_idx,
     input wire [`BZ_SLICE_ADDR_W-1:0] f5_victim_slice_addr,
 
     // ways held or claimed by older accesses
@@ -36,16 +36,16 @@ module bz_sf_outcome (
     input wire [   `BZ_WAY_W-1:0] f4_way,
     input wire [`BZ_SET_BITS-1:0] f4_set,
 
-    output reg  [  `BZ_SFST_W-1:0] status,
-    output reg  [`BZ_RCL_BITS-1:0] rcl_idx,
-    output wire [ `BZ_SF_WAYS-1:0] busy,
-    output wire                    alloc_need
+    output reg  [     `BZ_SFST_W-1:0] status,
+    output reg  [`BZ_RECALL_BITS-1:0] recall_idx,
+    output wire [    `BZ_SF_WAYS-1:0] busy,
+    output wire                       alloc_need
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
   localparam WAYS = `BZ_SF_WAYS;
-  localparam RCL_N = `BZ_RCL_N;
-  localparam RCL_BITS = `BZ_RCL_BITS;
+  localparam RECALL_N = `BZ_RECALL_N;
+  localparam RECALL_BITS = `BZ_RECALL_BITS;
   localparam ENT_W = `BZ_ENT_W;
   localparam ST_W = `BZ_ST_W;
   localparam ST_LSB = `BZ_SHARERS_W;
@@ -55,21 +55,21 @@ module bz_sf_outcome (
   assign set = slice_addr[SET_BITS-1:0];
 
   // lines under recall, including victims not yet in the recall entries
-  wire                   vic4_match;
-  wire                   vic5_match;
-  wire                   line_match;
-  reg     [RCL_BITS-1:0] rcl_match_idx;
-  integer                match_index;
+  wire                      vic4_match;
+  wire                      vic5_match;
+  wire                      line_match;
+  reg     [RECALL_BITS-1:0] recall_match_idx;
+  integer                   match_index;
 
   assign vic4_match = f4_victim_valid && (f4_victim_slice_addr == slice_addr);
   assign vic5_match = f5_victim_valid && (f5_victim_slice_addr == slice_addr);
-  assign line_match = (|rcl_match) || vic4_match || vic5_match;
+  assign line_match = (|recall_match) || vic4_match || vic5_match;
 
   always @* begin
-    rcl_match_idx = {RCL_BITS{1'b0}};
-    for (match_index = RCL_N - 1; match_index >= 0; match_index = match_index - 1) begin
-      if (rcl_match[match_index]) begin
-        rcl_match_idx = match_index[RCL_BITS-1:0];
+    recall_match_idx = {RECALL_BITS{1'b0}};
+    for (match_index = RECALL_N - 1; match_index >= 0; match_index = match_index - 1) begin
+      if (recall_match[match_index]) begin
+        recall_match_idx = match_index[RECALL_BITS-1:0];
       end
     end
   end
@@ -80,7 +80,7 @@ module bz_sf_outcome (
   wire [WAYS-1:0] valid;
   wire            invalid_certain;
   wire            way_certain;
-  wire            rcl_certain;
+  wire            recall_certain;
 
   genvar w;
   generate
@@ -100,34 +100,34 @@ module bz_sf_outcome (
       .busy            (busy),
       .older_same_set  (f3_valid && f3_alloc && (f3_set == set)),
       .younger_same_set(younger_same_set),
-      .rcl_free        (rcl_free),
+      .recall_free     (recall_free),
       .older_claim_f3  (f3_valid && f3_alloc),
       .older_claim_f4  (f4_victim_valid),
       .invalid_certain (invalid_certain),
       .way_certain     (way_certain),
-      .rcl_certain     (rcl_certain)
+      .recall_certain  (recall_certain)
   );
 
   // outcome
   wire block_way;
-  wire block_rcl;
+  wire block_recall;
 
   assign block_way = !waiter && way_block;
-  assign block_rcl = !waiter && rcl_block;
+  assign block_recall = !waiter && recall_block;
 
   always @* begin
-    rcl_idx = rcl_match_idx;
+    recall_idx = recall_match_idx;
     if (any_err) begin
       status = `BZ_SFST_RETRY;
     end else if (line_match) begin
-      status = `BZ_SFST_WAIT_RCL_LINE;
-      if (!(|rcl_match)) begin
-        rcl_idx = vic4_match ? f4_victim_idx : f5_victim_idx;
+      status = `BZ_SFST_WAIT_RECALL_LINE;
+      if (!(|recall_match)) begin
+        recall_idx = vic4_match ? f4_victim_idx : f5_victim_idx;
       end
     end else if (alloc_need && (block_way || (!invalid_certain && !way_certain))) begin
       status = `BZ_SFST_WAIT_WAY;
-    end else if (alloc_need && !invalid_certain && (!rcl_certain || block_rcl)) begin
-      status = `BZ_SFST_WAIT_RCL_ANY;
+    end else if (alloc_need && !invalid_certain && (!recall_certain || block_recall)) begin
+      status = `BZ_SFST_WAIT_RECALL_ANY;
     end else begin
       status = `BZ_SFST_OK;
     end

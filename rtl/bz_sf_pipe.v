@@ -1,82 +1,82 @@
 `include "bz_defs.vh"
 
 module bz_sf_pipe (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    output wire                                   init_done,
-    input  wire                                   lookup_valid,
-    output wire                                   lookup_ready,
-    input  wire [                 `BZ_SFOP_W-1:0] lookup_op,
-    input  wire [                  `BZ_HID_W-1:0] lookup_hid,
-    input  wire [           `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
-    input  wire [                   `BZ_OP_W-1:0] lookup_req_op,
-    input  wire [                `BZ_AGENT_W-1:0] lookup_agent,
-    input  wire [                 `BZ_KIND_W-1:0] lookup_kind,
-    input  wire                                   lookup_waiter,
-    output wire                                   lookup_held,
-    output wire                                   f1_valid,
-    output wire [                  `BZ_HID_W-1:0] f1_hid,
-    output wire [               `BZ_SET_BITS-1:0] f1_set,
-    input  wire                                   f1_way_block,
-    input  wire                                   f1_rcl_block,
-    output wire                                   f2_valid,
-    output wire [                  `BZ_HID_W-1:0] f2_hid,
-    output wire [               `BZ_SET_BITS-1:0] f2_set,
-    output wire                                   f3_valid,
-    output wire [                  `BZ_HID_W-1:0] f3_hid,
-    output wire [                 `BZ_SFST_W-1:0] f3_status,
-    output wire [               `BZ_RCL_BITS-1:0] f3_rcl_idx,
-    output wire [                  `BZ_ACT_W-1:0] f3_act,
-    output wire [                `BZ_GRANT_W-1:0] f3_grant,
-    output wire [                   `BZ_ST_W-1:0] f3_state,
-    output wire [                `BZ_AGENT_W-1:0] f3_owner,
-    output wire [                `BZ_AGENT_W-1:0] f3_ptr1,
-    output wire                                   f3_ptr1_v,
-    output wire [                 `BZ_GROUPS-1:0] f3_vec,
-    output wire [               `BZ_SNPCNT_W-1:0] f3_snp_cnt,
-    output wire [               `BZ_SET_BITS-1:0] f3_set,
-    output wire [                  `BZ_WAY_W-1:0] f3_way,
-    output wire                                   f3_alloc,
-    output wire [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
-    output wire [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group,
-    output wire [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
-    output wire [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
-    output wire [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
-    output wire [             `BZ_TRK_GROUPS-1:0] f3_alloc_group,
-    input  wire                                   rel_valid,
-    input  wire [                  `BZ_HID_W-1:0] rel_hid,
-    input  wire [                  `BZ_RCL_N-1:0] rcl_free,
-    input  wire [                  `BZ_RCL_N-1:0] rcl_valid,
-    input  wire [ `BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    output wire                                   victim_valid,
-    output wire [               `BZ_RCL_BITS-1:0] victim_idx,
-    output wire [           `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
-    output wire [                   `BZ_ST_W-1:0] victim_state,
-    output wire [              `BZ_SHARERS_W-1:0] victim_sharers,
-    output wire                                   ecc_valid,
-    output wire                                   ecc_double,
-    output wire [               `BZ_SET_BITS-1:0] ecc_set,
-    output wire [                  `BZ_WAY_W-1:0] ecc_way,
-    input  wire                                   inj_valid,
-    input  wire [                  `BZ_ECC_W-1:0] inj_mask,
-    output wire                                   inj_done,
-    input  wire                                   scrub_enable,
-    input  wire [                           15:0] scrub_interval,
-    output wire [               `BZ_SET_BITS-1:0] scrub_set,
-    output wire                                   scrub_pass,
-    input  wire                                   drain_active,
-    input  wire [                 `BZ_GROUPS-1:0] drain_mask,
-    input  wire                                   walk_start,
-    output wire                                   walk_end,
-    output wire [               `BZ_SET_BITS-1:0] walk_set,
-    output wire                                   walk_hit_valid,
-    input  wire                                   walk_hit_ready,
-    output wire [           `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
-    output wire                                   coarse_evt,
-    output wire                                   hit_evt,
-    output wire                                   miss_evt,
-    output wire                                   wait_way_evt,
-    output wire                                   wait_rcl_evt
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    output wire                                      init_done,
+    input  wire                                      lookup_valid,
+    output wire                                      lookup_ready,
+    input  wire [                    `BZ_SFOP_W-1:0] lookup_op,
+    input  wire [                     `BZ_HID_W-1:0] lookup_hid,
+    input  wire [              `BZ_SLICE_ADDR_W-1:0] lookup_slice_addr,
+    input  wire [                      `BZ_OP_W-1:0] lookup_req_op,
+    input  wire [                   `BZ_AGENT_W-1:0] lookup_agent,
+    input  wire [                    `BZ_KIND_W-1:0] lookup_kind,
+    input  wire                                      lookup_waiter,
+    output wire                                      lookup_held,
+    output wire                                      f1_valid,
+    output wire [                     `BZ_HID_W-1:0] f1_hid,
+    output wire [                  `BZ_SET_BITS-1:0] f1_set,
+    input  wire                                      f1_way_block,
+    input  wire                                      f1_recall_block,
+    output wire                                      f2_valid,
+    output wire [                     `BZ_HID_W-1:0] f2_hid,
+    output wire [                  `BZ_SET_BITS-1:0] f2_set,
+    output wire                                      f3_valid,
+    output wire [                     `BZ_HID_W-1:0] f3_hid,
+    output wire [                    `BZ_SFST_W-1:0] f3_status,
+    output wire [               `BZ_RECALL_BITS-1:0] f3_recall_idx,
+    output wire [                     `BZ_ACT_W-1:0] f3_act,
+    output wire [                   `BZ_GRANT_W-1:0] f3_grant,
+    output wire [                      `BZ_ST_W-1:0] f3_state,
+    output wire [                   `BZ_AGENT_W-1:0] f3_owner,
+    output wire [                   `BZ_AGENT_W-1:0] f3_ptr1,
+    output wire                                      f3_ptr1_v,
+    output wire [                    `BZ_GROUPS-1:0] f3_vec,
+    output wire [                  `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    output wire [                  `BZ_SET_BITS-1:0] f3_set,
+    output wire [                     `BZ_WAY_W-1:0] f3_way,
+    output wire                                      f3_alloc,
+    output wire [     `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
+    output wire [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group,
+    output wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    output wire [    `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
+    output wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    output wire [                `BZ_TRK_GROUPS-1:0] f3_alloc_group,
+    input  wire                                      rel_valid,
+    input  wire [                     `BZ_HID_W-1:0] rel_hid,
+    input  wire [                  `BZ_RECALL_N-1:0] recall_free,
+    input  wire [                  `BZ_RECALL_N-1:0] recall_valid,
+    input  wire [ `BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    output wire                                      victim_valid,
+    output wire [               `BZ_RECALL_BITS-1:0] victim_idx,
+    output wire [              `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    output wire [                      `BZ_ST_W-1:0] victim_state,
+    output wire [                 `BZ_SHARERS_W-1:0] victim_sharers,
+    output wire                                      ecc_valid,
+    output wire                                      ecc_double,
+    output wire [                  `BZ_SET_BITS-1:0] ecc_set,
+    output wire [                     `BZ_WAY_W-1:0] ecc_way,
+    input  wire                                      inj_valid,
+    input  wire [                     `BZ_ECC_W-1:0] inj_mask,
+    output wire                                      inj_done,
+    input  wire                                      scrub_enable,
+    input  wire [                              15:0] scrub_interval,
+    output wire [                  `BZ_SET_BITS-1:0] scrub_set,
+    output wire                                      scrub_pass,
+    input  wire                                      drain_active,
+    input  wire [                    `BZ_GROUPS-1:0] drain_mask,
+    input  wire                                      walk_start,
+    output wire                                      walk_end,
+    output wire [                  `BZ_SET_BITS-1:0] walk_set,
+    output wire                                      walk_hit_valid,
+    input  wire                                      walk_hit_ready,
+    output wire [              `BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
+    output wire                                      coarse_evt,
+    output wire                                      hit_evt,
+    output wire                                      miss_evt,
+    output wire                                      wait_way_evt,
+    output wire                                      wait_recall_evt
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
@@ -93,8 +93,8 @@ module bz_sf_pipe (
   localparam ROW_W = `BZ_ROW_W;
   localparam ST_W = `BZ_ST_W;
   localparam SHARERS_W = `BZ_SHARERS_W;
-  localparam RCL_N = `BZ_RCL_N;
-  localparam RCL_BITS = `BZ_RCL_BITS;
+  localparam RECALL_N = `BZ_RECALL_N;
+  localparam RECALL_BITS = `BZ_RECALL_BITS;
   localparam ST_LSB = SHARERS_W;
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
@@ -332,7 +332,7 @@ module bz_sf_pipe (
   wire [     ROW_W-1:0] f1_row;
   wire [      WAYS-1:0] f1_hit;
   wire [WAYS*ECC_W-1:0] f1_syndrome;
-  wire [     RCL_N-1:0] f1_rcl_match;
+  wire [  RECALL_N-1:0] f1_recall_match;
 
   assign f1_row = (f4_wr_reg && (f4_set_reg == f1_set)) ? f4_row_reg : bank_row;
 
@@ -349,14 +349,14 @@ module bz_sf_pipe (
   assign f1_drained = drain_active && f1_copy_op && drain_mask[f1_agent_reg[AGENT_W-1-:GROUP_W]];
 
   bz_sf_compare u_compare (
-      .entries       (f1_row[WAYS*ENT_W-1:0]),
-      .tag           (f1_slice_addr_reg[SLICE_ADDR_W-1:SET_BITS]),
-      .slice_addr    (f1_slice_addr_reg),
-      .rcl_valid     (rcl_valid),
-      .rcl_slice_addr(rcl_slice_addr),
-      .hit           (f1_hit),
-      .syndrome      (f1_syndrome),
-      .rcl_match     (f1_rcl_match)
+      .entries          (f1_row[WAYS*ENT_W-1:0]),
+      .tag              (f1_slice_addr_reg[SLICE_ADDR_W-1:SET_BITS]),
+      .slice_addr       (f1_slice_addr_reg),
+      .recall_valid     (recall_valid),
+      .recall_slice_addr(recall_slice_addr),
+      .hit              (f1_hit),
+      .syndrome         (f1_syndrome),
+      .recall_match     (f1_recall_match)
   );
 
   // F2 registers
@@ -369,9 +369,9 @@ module bz_sf_pipe (
   reg [      ECC_W-1:0] f2_tag_check_reg;
   reg [ WAYS*ECC_W-1:0] f2_syndrome_reg;
   reg [       WAYS-1:0] f2_hit_reg;
-  reg [      RCL_N-1:0] f2_rcl_match_reg;
+  reg [   RECALL_N-1:0] f2_recall_match_reg;
   reg                   f2_way_block_reg;
-  reg                   f2_rcl_block_reg;
+  reg                   f2_recall_block_reg;
   reg [       WAYS-1:0] f2_busy_reg;
   reg                   f2_scrub_reg;
   reg                   f2_lookup_reg;
@@ -393,23 +393,23 @@ module bz_sf_pipe (
 
   always @(posedge clk) begin
     if (f1_valid_reg) begin
-      f2_hid_reg        <= f1_hid_reg;
-      f2_slice_addr_reg <= f1_slice_addr_reg;
-      f2_op_reg         <= f1_op_reg;
-      f2_req_op_reg     <= f1_req_op_reg;
-      f2_agent_reg      <= f1_agent_reg;
-      f2_kind_reg       <= f1_kind_reg;
-      f2_waiter_reg     <= f1_waiter_reg;
-      f2_tag_check_reg  <= f1_tag_check_reg;
-      f2_row_reg        <= f1_row;
-      f2_syndrome_reg   <= f1_syndrome;
-      f2_hit_reg        <= f1_scrub_reg ? {WAYS{1'b0}} : f1_hit;
-      f2_rcl_match_reg  <= f1_rcl_match;
-      f2_way_block_reg  <= f1_way_block;
-      f2_rcl_block_reg  <= f1_rcl_block;
-      f2_busy_reg       <= f1_busy;
-      f2_drained_reg    <= f1_drained;
-      f2_from_reg       <= f1_from_reg;
+      f2_hid_reg          <= f1_hid_reg;
+      f2_slice_addr_reg   <= f1_slice_addr_reg;
+      f2_op_reg           <= f1_op_reg;
+      f2_req_op_reg       <= f1_req_op_reg;
+      f2_agent_reg        <= f1_agent_reg;
+      f2_kind_reg         <= f1_kind_reg;
+      f2_waiter_reg       <= f1_waiter_reg;
+      f2_tag_check_reg    <= f1_tag_check_reg;
+      f2_row_reg          <= f1_row;
+      f2_syndrome_reg     <= f1_syndrome;
+      f2_hit_reg          <= f1_scrub_reg ? {WAYS{1'b0}} : f1_hit;
+      f2_recall_match_reg <= f1_recall_match;
+      f2_way_block_reg    <= f1_way_block;
+      f2_recall_block_reg <= f1_recall_block;
+      f2_busy_reg         <= f1_busy;
+      f2_drained_reg      <= f1_drained;
+      f2_from_reg         <= f1_from_reg;
     end
   end
 
@@ -423,10 +423,10 @@ module bz_sf_pipe (
   reg                     f4_alloc_reg;
   reg  [       WAY_W-1:0] f4_way_reg;
   reg                     f4_victim_valid_reg;
-  reg  [    RCL_BITS-1:0] f4_victim_idx_reg;
+  reg  [ RECALL_BITS-1:0] f4_victim_idx_reg;
   reg  [SLICE_ADDR_W-1:0] f4_victim_slice_addr_reg;
   reg                     f5_victim_valid_reg;
-  reg  [    RCL_BITS-1:0] f5_victim_idx_reg;
+  reg  [ RECALL_BITS-1:0] f5_victim_idx_reg;
   reg  [SLICE_ADDR_W-1:0] f5_victim_slice_addr_reg;
 
   // F2: errors, correction and log
@@ -489,7 +489,7 @@ module bz_sf_pipe (
 
   // F2: transaction table
   wire [`BZ_SFST_W-1:0] f2_status;
-  wire [RCL_BITS-1:0] f2_rcl_idx;
+  wire [RECALL_BITS-1:0] f2_recall_idx;
   wire [`BZ_ACT_W-1:0] f2_act;
   wire [`BZ_GRANT_W-1:0] f2_grant;
   wire [`BZ_SNPCNT_W-1:0] f2_snp_cnt;
@@ -537,11 +537,11 @@ module bz_sf_pipe (
       .keep                (keep),
       .waiter              (f2_waiter_reg),
       .way_block           (f2_way_block_reg),
-      .rcl_block           (f2_rcl_block_reg),
+      .recall_block        (f2_recall_block_reg),
       .busy_f1             (f2_busy_reg),
       .younger_same_set    (f1_valid_reg && !f1_scrub_reg && (f1_set == set2)),
-      .rcl_match           (f2_rcl_match_reg),
-      .rcl_free            (rcl_free),
+      .recall_match        (f2_recall_match_reg),
+      .recall_free         (recall_free),
       .f4_victim_valid     (f4_victim_valid_reg),
       .f4_victim_idx       (f4_victim_idx_reg),
       .f4_victim_slice_addr(f4_victim_slice_addr_reg),
@@ -557,7 +557,7 @@ module bz_sf_pipe (
       .f4_way              (f4_way_reg),
       .f4_set              (f4_set_reg),
       .status              (f2_status),
-      .rcl_idx             (f2_rcl_idx),
+      .recall_idx          (f2_recall_idx),
       .busy                (busy2),
       .alloc_need          (alloc_need)
   );
@@ -572,7 +572,7 @@ module bz_sf_pipe (
   // F2 decision registered toward the tracker
   reg                    res_valid_reg;
   reg [  `BZ_SFST_W-1:0] res_status_reg;
-  reg [    RCL_BITS-1:0] res_rcl_idx_reg;
+  reg [ RECALL_BITS-1:0] res_recall_idx_reg;
   reg [   `BZ_ACT_W-1:0] res_act_reg;
   reg [ `BZ_GRANT_W-1:0] res_grant_reg;
   reg [        ST_W-1:0] res_state_reg;
@@ -590,14 +590,14 @@ module bz_sf_pipe (
 
   always @(posedge clk) begin
     if (f2_valid) begin
-      res_status_reg  <= f2_status;
-      res_rcl_idx_reg <= f2_rcl_idx;
-      res_act_reg     <= f2_act;
-      res_grant_reg   <= f2_grant;
-      res_state_reg   <= out_state;
-      res_sharers_reg <= out_sharers;
-      res_snp_cnt_reg <= f2_snp_cnt;
-      res_alloc_reg   <= f2_alloc;
+      res_status_reg     <= f2_status;
+      res_recall_idx_reg <= f2_recall_idx;
+      res_act_reg        <= f2_act;
+      res_grant_reg      <= f2_grant;
+      res_state_reg      <= out_state;
+      res_sharers_reg    <= out_sharers;
+      res_snp_cnt_reg    <= f2_snp_cnt;
+      res_alloc_reg      <= f2_alloc;
     end
   end
 
@@ -606,14 +606,14 @@ module bz_sf_pipe (
   generate
     for (g = 0; g < `BZ_TRK_GROUPS; g = g + 1) begin : g_res_copy
       bz_copy_reg #(
-          .WIDTH(`BZ_SFST_W + RCL_BITS + `BZ_ACT_W + `BZ_GRANT_W + `BZ_SNPCNT_W + 1)
+          .WIDTH(`BZ_SFST_W + RECALL_BITS + `BZ_ACT_W + `BZ_GRANT_W + `BZ_SNPCNT_W + 1)
       ) u_copy (
           .clk(clk),
           .en(f2_valid),
-          .d({f2_status, f2_rcl_idx, f2_act, f2_grant, f2_snp_cnt, f2_alloc}),
+          .d({f2_status, f2_recall_idx, f2_act, f2_grant, f2_snp_cnt, f2_alloc}),
           .q({
             f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W],
-            f3_rcl_idx_group[g*RCL_BITS+:RCL_BITS],
+            f3_recall_idx_group[g*RECALL_BITS+:RECALL_BITS],
             f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W],
             f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W],
             f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
@@ -623,18 +623,18 @@ module bz_sf_pipe (
     end
   endgenerate
 
-  assign f3_valid   = res_valid_reg;
-  assign f3_status  = res_status_reg;
-  assign f3_rcl_idx = res_rcl_idx_reg;
-  assign f3_act     = res_act_reg;
-  assign f3_grant   = res_grant_reg;
-  assign f3_state   = res_state_reg;
-  assign f3_owner   = res_sharers_reg[`BZ_SHARERS_PTR0];
-  assign f3_ptr1    = res_sharers_reg[`BZ_SHARERS_PTR1];
-  assign f3_ptr1_v  = res_sharers_reg[`BZ_SHARERS_PTR1_V];
-  assign f3_vec     = res_sharers_reg[`BZ_SHARERS_VEC];
-  assign f3_snp_cnt = res_snp_cnt_reg;
-  assign f3_alloc   = res_alloc_reg;
+  assign f3_valid      = res_valid_reg;
+  assign f3_status     = res_status_reg;
+  assign f3_recall_idx = res_recall_idx_reg;
+  assign f3_act        = res_act_reg;
+  assign f3_grant      = res_grant_reg;
+  assign f3_state      = res_state_reg;
+  assign f3_owner      = res_sharers_reg[`BZ_SHARERS_PTR0];
+  assign f3_ptr1       = res_sharers_reg[`BZ_SHARERS_PTR1];
+  assign f3_ptr1_v     = res_sharers_reg[`BZ_SHARERS_PTR1_V];
+  assign f3_vec        = res_sharers_reg[`BZ_SHARERS_VEC];
+  assign f3_snp_cnt    = res_snp_cnt_reg;
+  assign f3_alloc      = res_alloc_reg;
 
   // F3 registers
   reg                 f3_write_reg;
@@ -653,23 +653,23 @@ module bz_sf_pipe (
   reg                 hit_evt_reg;
   reg                 miss_evt_reg;
   reg                 wait_way_evt_reg;
-  reg                 wait_rcl_evt_reg;
+  reg                 wait_recall_evt_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f3_valid_reg     <= 1'b0;
-      f3_scrub_reg     <= 1'b0;
-      f3_walk_reg      <= 1'b0;
-      coarse_reg       <= 1'b0;
-      hit_evt_reg      <= 1'b0;
-      miss_evt_reg     <= 1'b0;
-      wait_way_evt_reg <= 1'b0;
-      wait_rcl_evt_reg <= 1'b0;
-      f3_fix_reg       <= 1'b0;
-      f3_write_reg     <= 1'b0;
-      f3_alloc_reg     <= 1'b0;
-      f3_held_reg      <= 1'b0;
-      f3_touch_reg     <= 1'b0;
+      f3_valid_reg        <= 1'b0;
+      f3_scrub_reg        <= 1'b0;
+      f3_walk_reg         <= 1'b0;
+      coarse_reg          <= 1'b0;
+      hit_evt_reg         <= 1'b0;
+      miss_evt_reg        <= 1'b0;
+      wait_way_evt_reg    <= 1'b0;
+      wait_recall_evt_reg <= 1'b0;
+      f3_fix_reg          <= 1'b0;
+      f3_write_reg        <= 1'b0;
+      f3_alloc_reg        <= 1'b0;
+      f3_held_reg         <= 1'b0;
+      f3_touch_reg        <= 1'b0;
     end else begin
       f3_valid_reg <= f2_valid_reg;
       f3_scrub_reg <= f2_valid_reg && f2_scrub_reg;
@@ -678,8 +678,8 @@ module bz_sf_pipe (
       hit_evt_reg <= ok2 && (out_state != `BZ_ST_INV);
       miss_evt_reg <= ok2 && (out_state == `BZ_ST_INV);
       wait_way_evt_reg <= f2_valid && (f2_status == `BZ_SFST_WAIT_WAY);
-      wait_rcl_evt_reg <= f2_valid && ((f2_status == `BZ_SFST_WAIT_RCL_ANY)
-                                       || (f2_status == `BZ_SFST_WAIT_RCL_LINE));
+      wait_recall_evt_reg <= f2_valid && ((f2_status == `BZ_SFST_WAIT_RECALL_ANY)
+                                       || (f2_status == `BZ_SFST_WAIT_RECALL_LINE));
       f3_fix_reg <= f2_valid_reg && any_err;
       f3_write_reg <= ok2 && write;
       f3_alloc_reg <= ok2 && alloc_need;
@@ -803,20 +803,20 @@ module bz_sf_pipe (
   assign hit_evt = hit_evt_reg;
   assign miss_evt = miss_evt_reg;
   assign wait_way_evt = wait_way_evt_reg;
-  assign wait_rcl_evt = wait_rcl_evt_reg;
+  assign wait_recall_evt = wait_recall_evt_reg;
 
   // F3: free recall entry for a valid victim
-  wire    [   RCL_N-1:0] rcl_open;
-  reg     [RCL_BITS-1:0] rcl_pick;
-  integer                pick_index;
+  wire    [   RECALL_N-1:0] recall_open;
+  reg     [RECALL_BITS-1:0] recall_pick;
+  integer                   pick_index;
 
-  assign rcl_open = rcl_free & ~({{(RCL_N - 1) {1'b0}}, f4_victim_valid_reg} << f4_victim_idx_reg);
+  assign recall_open = recall_free & ~({{(RECALL_N - 1) {1'b0}}, f4_victim_valid_reg} << f4_victim_idx_reg);
 
   always @* begin
-    rcl_pick = {RCL_BITS{1'b0}};
-    for (pick_index = RCL_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (rcl_open[pick_index]) begin
-        rcl_pick = pick_index[RCL_BITS-1:0];
+    recall_pick = {RECALL_BITS{1'b0}};
+    for (pick_index = RECALL_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (recall_open[pick_index]) begin
+        recall_pick = pick_index[RECALL_BITS-1:0];
       end
     end
   end
@@ -846,7 +846,7 @@ module bz_sf_pipe (
       f4_set_reg               <= f3_set_reg;
       f4_row_reg               <= new_row;
       f4_way_reg               <= way3;
-      f4_victim_idx_reg        <= rcl_pick;
+      f4_victim_idx_reg        <= recall_pick;
       f4_victim_slice_addr_reg <= {victim_tag, f3_set_reg};
       f4_victim_state_reg      <= evict_state;
       f4_victim_sharers_reg    <= evict_sharers;

@@ -41,40 +41,40 @@ module bz_tracker (
     input  wire                        lookup_held,
 
     output wire f1_way_block,
-    output wire f1_rcl_block,
+    output wire f1_recall_block,
 
     input wire                    f2_valid,
     input wire [   `BZ_HID_W-1:0] f2_hid,
     input wire [`BZ_SET_BITS-1:0] f2_set,
 
-    input wire                                   f3_valid,
-    input wire [                  `BZ_HID_W-1:0] f3_hid,
-    input wire [                 `BZ_SFST_W-1:0] f3_status,
-    input wire [               `BZ_RCL_BITS-1:0] f3_rcl_idx,
-    input wire [                  `BZ_ACT_W-1:0] f3_act,
-    input wire [                `BZ_GRANT_W-1:0] f3_grant,
-    input wire [                   `BZ_ST_W-1:0] f3_state,
-    input wire [                `BZ_AGENT_W-1:0] f3_owner,
-    input wire [                `BZ_AGENT_W-1:0] f3_ptr1,
-    input wire                                   f3_ptr1_v,
-    input wire [                 `BZ_GROUPS-1:0] f3_vec,
-    input wire [               `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input wire                                      f3_valid,
+    input wire [                     `BZ_HID_W-1:0] f3_hid,
+    input wire [                    `BZ_SFST_W-1:0] f3_status,
+    input wire [               `BZ_RECALL_BITS-1:0] f3_recall_idx,
+    input wire [                     `BZ_ACT_W-1:0] f3_act,
+    input wire [                   `BZ_GRANT_W-1:0] f3_grant,
+    input wire [                      `BZ_ST_W-1:0] f3_state,
+    input wire [                   `BZ_AGENT_W-1:0] f3_owner,
+    input wire [                   `BZ_AGENT_W-1:0] f3_ptr1,
+    input wire                                      f3_ptr1_v,
+    input wire [                    `BZ_GROUPS-1:0] f3_vec,
+    input wire [                  `BZ_SNPCNT_W-1:0] f3_snp_cnt,
     // the groups take their own copies of the allocate flag
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire                                   f3_alloc,
+    input wire                                      f3_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
-    input wire [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group,
-    input wire [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
-    input wire [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
-    input wire [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
-    input wire [             `BZ_TRK_GROUPS-1:0] f3_alloc_group,
+    input wire [     `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
+    input wire [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group,
+    input wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    input wire [    `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
+    input wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    input wire [                `BZ_TRK_GROUPS-1:0] f3_alloc_group,
 
     output wire                 rel_valid,
     output wire [`BZ_HID_W-1:0] rel_hid,
 
-    input wire                    rcl_done_valid,
-    input wire [`BZ_RCL_BITS-1:0] rcl_done_idx,
+    input wire                       recall_done_valid,
+    input wire [`BZ_RECALL_BITS-1:0] recall_done_idx,
 
     // memory reads and writes
     output wire                        rd_valid,
@@ -213,7 +213,7 @@ module bz_tracker (
   localparam SB = `BZ_SET_BITS;
   localparam LA_W = `BZ_LA_W;
   localparam [1:0] WAIT_CAUSE_WAY = 2'd1;
-  localparam [1:0] WAIT_CAUSE_RCL_ANY = 2'd2;
+  localparam [1:0] WAIT_CAUSE_RECALL_ANY = 2'd2;
   localparam HIST = 4;
   localparam GROUPS = `BZ_TRK_GROUPS;
   localparam GN = 1 << `BZ_TRK_GROUP_BITS;
@@ -265,7 +265,7 @@ module bz_tracker (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            N-1:0] entry_rsp_final;
   wire [            N-1:0] entry_block_way;
-  wire [            N-1:0] entry_block_rcl;
+  wire [            N-1:0] entry_block_recall;
   wire [            N-1:0] entry_cnt_way;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -439,7 +439,7 @@ module bz_tracker (
 
   // state of the waiter groups one cycle ahead: only the tracker in f3 changes its cause
   wire [N-1:0] mem_way;
-  wire [N-1:0] mem_rcl;
+  wire [N-1:0] mem_recall;
   wire [  1:0] f3_next_wait_cause;
 
   genvar t;
@@ -447,7 +447,7 @@ module bz_tracker (
   generate
     for (t = 0; t < N; t = t + 1) begin : g_member
       assign mem_way[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_WAY);
-      assign mem_rcl[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_RCL_ANY);
+      assign mem_recall[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_RECALL_ANY);
     end
   endgenerate
 
@@ -469,7 +469,7 @@ module bz_tracker (
   wire [GROUPS*SB-1:0] offer_set_group;
   wire [N-1:0] cand_set_hit;
   reg f1_way_block_reg;
-  reg f1_rcl_block_reg;
+  reg f1_recall_block_reg;
 
   // the lookup register's tracker as a one-hot select, and the set of the lookup held in the filter
   always @(posedge clk) begin
@@ -520,16 +520,16 @@ module bz_tracker (
   endgenerate
 
   wire f3_joins_way = f3_trk && (f3_next_wait_cause == WAIT_CAUSE_WAY);
-  wire f3_joins_rcl = f3_trk && (f3_next_wait_cause == WAIT_CAUSE_RCL_ANY);
+  wire f3_joins_recall = f3_trk && (f3_next_wait_cause == WAIT_CAUSE_RECALL_ANY);
 
   always @(posedge clk) begin
     f1_way_block_reg <= |(mem_way & cand_set_hit & ~cand_self & ~f3_sel_reg) ||
                         (f3_joins_way && (f3s_set_reg == cand_set));
-    f1_rcl_block_reg <= |(mem_rcl & ~cand_self & ~f3_sel_reg) || f3_joins_rcl;
+    f1_recall_block_reg <= |(mem_recall & ~cand_self & ~f3_sel_reg) || f3_joins_recall;
   end
 
   assign f1_way_block = f1_way_block_reg;
-  assign f1_rcl_block = f1_rcl_block_reg;
+  assign f1_recall_block = f1_recall_block_reg;
 
   // f2: the entry whose result arrives next cycle is read out, and its group counts taken
   wire [TB-1:0] f2_idx = f2_hid[TB-1:0];
@@ -546,7 +546,7 @@ module bz_tracker (
   end
   wire [ N-1:0] f2_set_hit;
   wire [TB-1:0] f2_cnt_way;
-  wire [TB-1:0] f2_cnt_rcl;
+  wire [TB-1:0] f2_cnt_recall;
 
   generate
     for (t = 0; t < N; t = t + 1) begin : g_f2_set
@@ -565,9 +565,9 @@ module bz_tracker (
   bz_trk_popcount #(
       .N(N),
       .W(TB)
-  ) u_cnt_rcl (
-      .bits (mem_rcl & ~f2_self & ~f3_sel_reg),
-      .count(f2_cnt_rcl)
+  ) u_cnt_recall (
+      .bits (mem_recall & ~f2_self & ~f3_sel_reg),
+      .count(f2_cnt_recall)
   );
 
   wire f2_spec;
@@ -580,7 +580,7 @@ module bz_tracker (
   reg [`BZ_TXN_W-1:0] f3s_txn_reg;
   reg [`BZ_KIND_W-1:0] f3s_kind_reg;
   reg [TB-1:0] f3s_cnt_way_reg;
-  reg [TB-1:0] f3s_cnt_rcl_reg;
+  reg [TB-1:0] f3s_cnt_recall_reg;
   reg f3s_line_busy_reg;
   wire [TB-1:0] f2_wait_position = entry_wait_position[f2_idx*TB+:TB];
   wire [1:0] f2_wait_cause = entry_wait_cause[f2_idx*2+:2];
@@ -588,8 +588,8 @@ module bz_tracker (
   wire leave_valid;
   wire [1:0] leave_cause;
   wire [TB-1:0] leave_pos;
-  wire f2_leave_hit = leave_valid && ((f2_wait_cause == WAIT_CAUSE_WAY) || (f2_wait_cause == WAIT_CAUSE_RCL_ANY)) && (f2_wait_cause == leave_cause) &&
-                   ((f2_wait_cause == WAIT_CAUSE_RCL_ANY) || (f2_e_set == f3s_set_reg));
+  wire f2_leave_hit = leave_valid && ((f2_wait_cause == WAIT_CAUSE_WAY) || (f2_wait_cause == WAIT_CAUSE_RECALL_ANY)) && (f2_wait_cause == leave_cause) &&
+                   ((f2_wait_cause == WAIT_CAUSE_RECALL_ANY) || (f2_e_set == f3s_set_reg));
 
   // f2 read-out, loaded into the shared f3 registers and into one copy per group
   wire [`BZ_OP_W-1:0] f3s_op_next = entry_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
@@ -598,7 +598,7 @@ module bz_tracker (
   wire f3s_lookup_remove_next = entry_lookup_remove[f2_idx];
   wire [`BZ_KIND_W-1:0] f3s_kind_next = entry_kind[f2_idx*`BZ_KIND_W+:`BZ_KIND_W];
   wire [TB-1:0] f3s_cnt_way_next = f2_cnt_way + {{(TB - 1) {1'b0}}, f3_joins_way && (f3s_set_reg == f2_set)};
-  wire [TB-1:0] f3s_cnt_rcl_next = f2_cnt_rcl + {{(TB - 1) {1'b0}}, f3_joins_rcl};
+  wire [TB-1:0] f3s_cnt_recall_next = f2_cnt_recall + {{(TB - 1) {1'b0}}, f3_joins_recall};
   wire f3s_line_busy_next = entry_db_v[f2_idx] || entry_take_db_line_sent[f2_idx] || f2_spec;
 
   always @(posedge clk) begin
@@ -611,7 +611,7 @@ module bz_tracker (
     f3s_txn_reg <= entry_txn[f2_idx*`BZ_TXN_W+:`BZ_TXN_W];
     f3s_kind_reg <= f3s_kind_next;
     f3s_cnt_way_reg <= f3s_cnt_way_next;
-    f3s_cnt_rcl_reg <= f3s_cnt_rcl_next;
+    f3s_cnt_recall_reg <= f3s_cnt_recall_next;
     f3s_line_busy_reg <= f3s_line_busy_next;
   end
 
@@ -643,22 +643,22 @@ module bz_tracker (
   wire [SB-1:0] rel_now_set = fin_set;
   reg [HIST-1:0] hist_rel_reg;
   reg [HIST*SB-1:0] hist_rel_set_reg;
-  reg [HIST-1:0] hist_rcl_reg;
-  reg [HIST*`BZ_RCL_BITS-1:0] hist_rcl_idx_reg;
+  reg [HIST-1:0] hist_recall_reg;
+  reg [HIST*`BZ_RECALL_BITS-1:0] hist_recall_idx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hist_rel_reg <= {HIST{1'b0}};
-      hist_rcl_reg <= {HIST{1'b0}};
+      hist_recall_reg <= {HIST{1'b0}};
     end else begin
       hist_rel_reg <= {hist_rel_reg[HIST-2:0], rel_now};
-      hist_rcl_reg <= {hist_rcl_reg[HIST-2:0], rcl_done_valid};
+      hist_recall_reg <= {hist_recall_reg[HIST-2:0], recall_done_valid};
     end
   end
 
   always @(posedge clk) begin
     hist_rel_set_reg <= {hist_rel_set_reg[(HIST-1)*SB-1:0], rel_now_set};
-    hist_rcl_idx_reg <= {hist_rcl_idx_reg[(HIST-1)*`BZ_RCL_BITS-1:0], rcl_done_idx};
+    hist_recall_idx_reg <= {hist_recall_idx_reg[(HIST-1)*`BZ_RECALL_BITS-1:0], recall_done_idx};
   end
 
   // f3 result for the ports, from the shared copies of the decision and the read-out
@@ -690,7 +690,7 @@ module bz_tracker (
   ) u_result (
       .f3_trk              (f3_trk),
       .f3_status           (f3_status),
-      .f3_rcl_idx          (f3_rcl_idx),
+      .f3_recall_idx       (f3_recall_idx),
       .f3_act              (f3_act),
       .f3_snp_cnt          (f3_snp_cnt),
       .f3s_op              (f3s_op_reg),
@@ -699,17 +699,17 @@ module bz_tracker (
       .f3s_wait_cause      (f3s_wait_cause_reg),
       .f3s_wait_position   (f3s_wait_position_reg),
       .f3s_cnt_way         (f3s_cnt_way_reg),
-      .f3s_cnt_rcl         (f3s_cnt_rcl_reg),
+      .f3s_cnt_recall      (f3s_cnt_recall_reg),
       .f3s_lookup_remove   (f3s_lookup_remove_reg),
       .f3s_line_busy       (f3s_line_busy_reg),
       .rel_now             (rel_now),
       .rel_now_set         (rel_now_set),
-      .rcl_done_valid      (rcl_done_valid),
-      .rcl_done_idx        (rcl_done_idx),
+      .recall_done_valid   (recall_done_valid),
+      .recall_done_idx     (recall_done_idx),
       .hist_rel            (hist_rel_reg),
       .hist_rel_set        (hist_rel_set_reg),
-      .hist_rcl            (hist_rcl_reg),
-      .hist_rcl_idx        (hist_rcl_idx_reg),
+      .hist_recall         (hist_recall_reg),
+      .hist_recall_idx     (hist_recall_idx_reg),
       .take_db_line_slot   (take_db_line_slot),
       .any_take_db_line    (any_take_db_line),
       .line_now            (line_now),
@@ -817,21 +817,21 @@ module bz_tracker (
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      wire [  `BZ_SFST_W-1:0] group_status = f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W];
-      wire [`BZ_RCL_BITS-1:0] group_rcl_idx = f3_rcl_idx_group[g*`BZ_RCL_BITS+:`BZ_RCL_BITS];
-      wire [   `BZ_ACT_W-1:0] group_act = f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W];
-      wire [ `BZ_GRANT_W-1:0] group_grant = f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W];
+      wire [`BZ_SFST_W-1:0] group_status = f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W];
+      wire [`BZ_RECALL_BITS-1:0] group_recall_idx = f3_recall_idx_group[g*`BZ_RECALL_BITS+:`BZ_RECALL_BITS];
+      wire [`BZ_ACT_W-1:0] group_act = f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W];
+      wire [`BZ_GRANT_W-1:0] group_grant = f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W];
       wire [`BZ_SNPCNT_W-1:0] group_snp_cnt = f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W];
-      wire                    group_alloc = f3_alloc_group[g];
-      wire [    `BZ_OP_W-1:0] group_op;
-      wire [  `BZ_KIND_W-1:0] group_kind;
-      wire [          SB-1:0] group_set;
-      wire [             1:0] group_wait_cause;
-      wire [          TB-1:0] group_wait_position;
-      wire [          TB-1:0] group_cnt_way;
-      wire [          TB-1:0] group_cnt_rcl;
-      wire                    group_lookup_remove;
-      wire                    group_line_busy;
+      wire group_alloc = f3_alloc_group[g];
+      wire [`BZ_OP_W-1:0] group_op;
+      wire [`BZ_KIND_W-1:0] group_kind;
+      wire [SB-1:0] group_set;
+      wire [1:0] group_wait_cause;
+      wire [TB-1:0] group_wait_position;
+      wire [TB-1:0] group_cnt_way;
+      wire [TB-1:0] group_cnt_recall;
+      wire group_lookup_remove;
+      wire group_line_busy;
 
       bz_copy_reg #(
           .WIDTH(F3S_W)
@@ -845,7 +845,7 @@ module bz_tracker (
             f2_wait_cause,
             f3s_wait_position_next,
             f3s_cnt_way_next,
-            f3s_cnt_rcl_next,
+            f3s_cnt_recall_next,
             f3s_lookup_remove_next,
             f3s_line_busy_next
           }),
@@ -859,7 +859,7 @@ module bz_tracker (
         group_wait_cause,
         group_wait_position,
         group_cnt_way,
-        group_cnt_rcl,
+        group_cnt_recall,
         group_lookup_remove,
         group_line_busy
       } = f3s_group[g*F3S_W+:F3S_W];
@@ -902,7 +902,7 @@ module bz_tracker (
       ) u_result (
           .f3_trk              (f3_trk),
           .f3_status           (group_status),
-          .f3_rcl_idx          (group_rcl_idx),
+          .f3_recall_idx       (group_recall_idx),
           .f3_act              (group_act),
           .f3_snp_cnt          (group_snp_cnt),
           .f3s_op              (group_op),
@@ -911,17 +911,17 @@ module bz_tracker (
           .f3s_wait_cause      (group_wait_cause),
           .f3s_wait_position   (group_wait_position),
           .f3s_cnt_way         (group_cnt_way),
-          .f3s_cnt_rcl         (group_cnt_rcl),
+          .f3s_cnt_recall      (group_cnt_recall),
           .f3s_lookup_remove   (group_lookup_remove),
           .f3s_line_busy       (group_line_busy),
           .rel_now             (rel_now),
           .rel_now_set         (rel_now_set),
-          .rcl_done_valid      (rcl_done_valid),
-          .rcl_done_idx        (rcl_done_idx),
+          .recall_done_valid   (recall_done_valid),
+          .recall_done_idx     (recall_done_idx),
           .hist_rel            (hist_rel_reg),
           .hist_rel_set        (hist_rel_set_reg),
-          .hist_rcl            (hist_rcl_reg),
-          .hist_rcl_idx        (hist_rcl_idx_reg),
+          .hist_recall         (hist_recall_reg),
+          .hist_recall_idx     (hist_recall_idx_reg),
           .take_db_line_slot   (take_db_line_slot),
           .any_take_db_line    (any_take_db_line),
           .line_now            (line_now),
@@ -1016,7 +1016,7 @@ module bz_tracker (
             .f3_ok                (f3_sel_reg[t] && group_ok),
             .f3_wait              (f3_sel_reg[t] && group_is_wait),
             .f3_cause             (group_cause),
-            .f3_rcl_idx           (group_rcl_idx),
+            .f3_recall_idx        (group_recall_idx),
             .f3_alloc             (group_alloc),
             .f3_grant             (group_grant),
             .f3_acks              (group_issue_acks),
@@ -1048,8 +1048,8 @@ module bz_tracker (
             .leave_pos            (group_leave_pos),
             .rel_ev_valid         (rel_now),
             .rel_ev_set           (rel_now_set),
-            .rcl_done_valid       (rcl_done_valid),
-            .rcl_done_idx         (rcl_done_idx),
+            .recall_done_valid    (recall_done_valid),
+            .recall_done_idx      (recall_done_idx),
             .evt_sel              (evt_vec[t]),
             .evt_ack              (evt_ack),
             .evt_fwded            (evt_fwded),
@@ -1104,7 +1104,7 @@ module bz_tracker (
             .wait_cause           (entry_wait_cause[t*2+:2]),
             .wait_position        (entry_wait_position[t*TB+:TB]),
             .block_way            (entry_block_way[t]),
-            .block_rcl            (entry_block_rcl[t]),
+            .block_recall         (entry_block_recall[t]),
             .cnt_way              (entry_cnt_way[t]),
             .exp_snp              (exp_snp[t]),
             .exp_snp_last         (exp_snp_last[t]),

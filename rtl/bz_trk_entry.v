@@ -37,46 +37,46 @@ module bz_trk_entry (
     input wire                atomic_exec_done,
 
     // lookup result at f3
-    input wire                    f3_sel,
-    input wire                    f3_ok,
-    input wire                    f3_wait,
-    input wire [             1:0] f3_cause,
-    input wire [`BZ_RCL_BITS-1:0] f3_rcl_idx,
-    input wire                    f3_alloc,
-    input wire [ `BZ_GRANT_W-1:0] f3_grant,
-    input wire [`BZ_SNPCNT_W-1:0] f3_acks,
-    input wire                    issue_fwd,
-    input wire                    issue_take_db_line,
-    input wire                    issue_job,
-    input wire                    issue_rd,
-    input wire                    issue_rd_buf,
-    input wire                    issue_ack,
-    input wire                    issue_rsp,
-    input wire                    issue_rsp_sd,
-    input wire                    issue_rsp_final,
-    input wire                    issue_rsp_err,
-    input wire                    issue_dat,
-    input wire                    issue_fixed,
-    input wire                    issue_send_data,
-    input wire                    issue_io_wr,
-    input wire                    issue_copy,
-    input wire                    issue_atomic,
-    input wire                    f3_fire_take_db_line,
-    input wire                    f3_fire_job,
-    input wire                    f3_fire_rd,
-    input wire [`BZ_TRK_BITS-1:0] f3_pos,
-    input wire                    f3_wake,
-    input wire [`BZ_SET_BITS-1:0] f3_trk_set,
-    input wire [`BZ_SET_BITS-1:0] f2_set,
+    input wire                       f3_sel,
+    input wire                       f3_ok,
+    input wire                       f3_wait,
+    input wire [                1:0] f3_cause,
+    input wire [`BZ_RECALL_BITS-1:0] f3_recall_idx,
+    input wire                       f3_alloc,
+    input wire [    `BZ_GRANT_W-1:0] f3_grant,
+    input wire [   `BZ_SNPCNT_W-1:0] f3_acks,
+    input wire                       issue_fwd,
+    input wire                       issue_take_db_line,
+    input wire                       issue_job,
+    input wire                       issue_rd,
+    input wire                       issue_rd_buf,
+    input wire                       issue_ack,
+    input wire                       issue_rsp,
+    input wire                       issue_rsp_sd,
+    input wire                       issue_rsp_final,
+    input wire                       issue_rsp_err,
+    input wire                       issue_dat,
+    input wire                       issue_fixed,
+    input wire                       issue_send_data,
+    input wire                       issue_io_wr,
+    input wire                       issue_copy,
+    input wire                       issue_atomic,
+    input wire                       f3_fire_take_db_line,
+    input wire                       f3_fire_job,
+    input wire                       f3_fire_rd,
+    input wire [   `BZ_TRK_BITS-1:0] f3_pos,
+    input wire                       f3_wake,
+    input wire [   `BZ_SET_BITS-1:0] f3_trk_set,
+    input wire [   `BZ_SET_BITS-1:0] f2_set,
 
     // waiter bookkeeping
-    input wire                    leave_valid,
-    input wire [             1:0] leave_cause,
-    input wire [`BZ_TRK_BITS-1:0] leave_pos,
-    input wire                    rel_ev_valid,
-    input wire [`BZ_SET_BITS-1:0] rel_ev_set,
-    input wire                    rcl_done_valid,
-    input wire [`BZ_RCL_BITS-1:0] rcl_done_idx,
+    input wire                       leave_valid,
+    input wire [                1:0] leave_cause,
+    input wire [   `BZ_TRK_BITS-1:0] leave_pos,
+    input wire                       rel_ev_valid,
+    input wire [   `BZ_SET_BITS-1:0] rel_ev_set,
+    input wire                       recall_done_valid,
+    input wire [`BZ_RECALL_BITS-1:0] recall_done_idx,
 
     // events
     input wire evt_sel,
@@ -137,7 +137,7 @@ module bz_trk_entry (
     output wire [             1:0] wait_cause,
     output wire [`BZ_TRK_BITS-1:0] wait_position,
     output wire                    block_way,
-    output wire                    block_rcl,
+    output wire                    block_recall,
     output wire                    cnt_way,
     output wire                    exp_snp,
     output wire                    exp_snp_last,
@@ -146,93 +146,93 @@ module bz_trk_entry (
 
   localparam [1:0] WAIT_CAUSE_NONE = 2'd0;
   localparam [1:0] WAIT_CAUSE_WAY = 2'd1;
-  localparam [1:0] WAIT_CAUSE_RCL_ANY = 2'd2;
-  localparam [1:0] WAIT_CAUSE_RCL_LINE = 2'd3;
+  localparam [1:0] WAIT_CAUSE_RECALL_ANY = 2'd2;
+  localparam [1:0] WAIT_CAUSE_RECALL_LINE = 2'd3;
   localparam [1:0] DAT_FULL = 2'd2;
   localparam [`BZ_DB_W-1:0] IO_BASE = `BZ_DB_IO_BASE;
 
   // control
-  reg                     vld_reg;
-  reg                     go_reg;
-  reg                     lookup_need_reg;
-  reg                     lookup_fly_reg;
-  reg                     lookup_remove_reg;
-  reg  [             1:0] wait_cause_reg;
-  reg  [`BZ_TRK_BITS-1:0] wait_position_reg;
-  reg                     way_v_reg;
-  reg                     fwd_reg;
-  reg  [`BZ_SNPCNT_W-1:0] acks_reg;
-  reg                     take_db_line_need_reg;
-  reg                     take_db_line_sent_reg;
-  reg                     spec_rel_reg;
-  reg                     db_v_reg;
-  reg                     job_need_reg;
-  reg                     rd_need_reg;
-  reg                     rd_buf_reg;
-  reg                     rd_pend_reg;
-  reg                     rsp_need_reg;
-  reg                     rsp_sd_reg;
-  reg                     rsp_final_reg;
-  reg                     rsp_err_reg;
-  reg                     credit_sent_reg;
-  reg                     rb_done_reg;
-  reg                     send_data_need_reg;
-  reg  [             1:0] dat_cnt_reg;
-  reg                     mem_write_need_reg;
-  reg                     wacc_pend_reg;
-  reg                     ack_need_reg;
-  reg                     fixed_reg;
-  reg                     keep_reg;
-  reg                     dat_wait_reg;
-  reg                     copy_reg;
-  reg                     at_rd_reg;
-  reg                     atomic_send_need_reg;
-  reg                     atomic_send_sent_reg;
-  reg                     atomic_exec_need_reg;
-  reg                     atomic_exec_pend_reg;
-  reg                     atomic_result_need_reg;
+  reg                        vld_reg;
+  reg                        go_reg;
+  reg                        lookup_need_reg;
+  reg                        lookup_fly_reg;
+  reg                        lookup_remove_reg;
+  reg  [                1:0] wait_cause_reg;
+  reg  [   `BZ_TRK_BITS-1:0] wait_position_reg;
+  reg                        way_v_reg;
+  reg                        fwd_reg;
+  reg  [   `BZ_SNPCNT_W-1:0] acks_reg;
+  reg                        take_db_line_need_reg;
+  reg                        take_db_line_sent_reg;
+  reg                        spec_rel_reg;
+  reg                        db_v_reg;
+  reg                        job_need_reg;
+  reg                        rd_need_reg;
+  reg                        rd_buf_reg;
+  reg                        rd_pend_reg;
+  reg                        rsp_need_reg;
+  reg                        rsp_sd_reg;
+  reg                        rsp_final_reg;
+  reg                        rsp_err_reg;
+  reg                        credit_sent_reg;
+  reg                        rb_done_reg;
+  reg                        send_data_need_reg;
+  reg  [                1:0] dat_cnt_reg;
+  reg                        mem_write_need_reg;
+  reg                        wacc_pend_reg;
+  reg                        ack_need_reg;
+  reg                        fixed_reg;
+  reg                        keep_reg;
+  reg                        dat_wait_reg;
+  reg                        copy_reg;
+  reg                        at_rd_reg;
+  reg                        atomic_send_need_reg;
+  reg                        atomic_send_sent_reg;
+  reg                        atomic_exec_need_reg;
+  reg                        atomic_exec_pend_reg;
+  reg                        atomic_result_need_reg;
 
   // data
-  reg  [    `BZ_RB_W-1:0] rb_idx_reg;
-  reg  [    `BZ_OP_W-1:0] op_reg;
-  reg  [ `BZ_AGENT_W-1:0] src_reg;
-  reg  [   `BZ_TXN_W-1:0] txn_reg;
-  reg  [  `BZ_KIND_W-1:0] kind_reg;
-  reg                     reserve_reg;
-  reg  [`BZ_SET_BITS-1:0] set_reg;
-  reg  [ `BZ_GRANT_W-1:0] grant_reg;
-  reg  [    `BZ_DB_W-1:0] db_line_reg;
-  reg  [`BZ_RCL_BITS-1:0] wrcl_reg;
-  reg                     rd_err_reg;
+  reg  [       `BZ_RB_W-1:0] rb_idx_reg;
+  reg  [       `BZ_OP_W-1:0] op_reg;
+  reg  [    `BZ_AGENT_W-1:0] src_reg;
+  reg  [      `BZ_TXN_W-1:0] txn_reg;
+  reg  [     `BZ_KIND_W-1:0] kind_reg;
+  reg                        reserve_reg;
+  reg  [   `BZ_SET_BITS-1:0] set_reg;
+  reg  [    `BZ_GRANT_W-1:0] grant_reg;
+  reg  [       `BZ_DB_W-1:0] db_line_reg;
+  reg  [`BZ_RECALL_BITS-1:0] wait_recall_idx_reg;
+  reg                        rd_err_reg;
 
-  wire                    member;
-  wire                    f3_set_hit;
-  wire                    leave_hit;
-  wire                    wake;
-  wire                    snp_evt;
-  wire                    ack_evt;
-  wire                    grant_fin;
-  wire                    grant_free;
-  wire                    done;
-  wire                    f3_line_use;
-  wire                    io_ok;
-  wire                    data_in;
+  wire                       member;
+  wire                       f3_set_hit;
+  wire                       leave_hit;
+  wire                       wake;
+  wire                       snp_evt;
+  wire                       ack_evt;
+  wire                       grant_fin;
+  wire                       grant_free;
+  wire                       done;
+  wire                       f3_line_use;
+  wire                       io_ok;
+  wire                       data_in;
 
   // request kinds of the new transactions
-  wire                    is_io_rd = (kind_reg == `BZ_KIND_IO) && (op_reg == `BZ_OP_IO_READ);
-  wire                    is_io_wr = (kind_reg == `BZ_KIND_IO) && (op_reg != `BZ_OP_IO_READ);
-  wire                    is_atomic = (kind_reg == `BZ_KIND_AGENT) && (op_reg == `BZ_OP_ATOMIC);
-  wire                    is_drain = kind_reg == `BZ_KIND_DRAIN;
+  wire                       is_io_rd = (kind_reg == `BZ_KIND_IO) && (op_reg == `BZ_OP_IO_READ);
+  wire                       is_io_wr = (kind_reg == `BZ_KIND_IO) && (op_reg != `BZ_OP_IO_READ);
+  wire                       is_atomic = (kind_reg == `BZ_KIND_AGENT) && (op_reg == `BZ_OP_ATOMIC);
+  wire                       is_drain = kind_reg == `BZ_KIND_DRAIN;
 
   // waiter groups and wake-ups
-  assign member = (wait_cause_reg == WAIT_CAUSE_WAY) || (wait_cause_reg == WAIT_CAUSE_RCL_ANY);
+  assign member = (wait_cause_reg == WAIT_CAUSE_WAY) || (wait_cause_reg == WAIT_CAUSE_RECALL_ANY);
   assign f3_set_hit = set_reg == f3_trk_set;
   assign leave_hit = leave_valid && !f3_sel && member && (wait_cause_reg == leave_cause) &&
-                  ((wait_cause_reg == WAIT_CAUSE_RCL_ANY) || f3_set_hit);
+                  ((wait_cause_reg == WAIT_CAUSE_RECALL_ANY) || f3_set_hit);
   assign wake = ((wait_cause_reg == WAIT_CAUSE_WAY) && rel_ev_valid && (rel_ev_set == set_reg) &&
                  (wait_position_reg == {`BZ_TRK_BITS{1'b0}})) ||
-                ((wait_cause_reg == WAIT_CAUSE_RCL_ANY) && rcl_done_valid && (wait_position_reg == {`BZ_TRK_BITS{1'b0}})) ||
-                ((wait_cause_reg == WAIT_CAUSE_RCL_LINE) && rcl_done_valid && (rcl_done_idx == wrcl_reg)) ||
+                ((wait_cause_reg == WAIT_CAUSE_RECALL_ANY) && recall_done_valid && (wait_position_reg == {`BZ_TRK_BITS{1'b0}})) ||
+                ((wait_cause_reg == WAIT_CAUSE_RECALL_LINE) && recall_done_valid && (recall_done_idx == wait_recall_idx_reg)) ||
                 (leave_hit && (leave_pos == {`BZ_TRK_BITS{1'b0}}) &&
                  (wait_position_reg == {{(`BZ_TRK_BITS - 1) {1'b0}}, 1'b1}));
 
@@ -537,7 +537,7 @@ module bz_trk_entry (
       grant_reg <= f3_grant;
     end
     if (f3_sel && f3_wait) begin
-      wrcl_reg <= f3_rcl_idx;
+      wait_recall_idx_reg <= f3_recall_idx;
     end
     if (take_db_line_done) begin
       // the data buffer answers a set-aside reservation with a pool line number, so the set-aside
@@ -615,7 +615,7 @@ module bz_trk_entry (
   assign wait_cause = wait_cause_reg;
   assign wait_position = wait_position_reg;
   assign block_way = vld_reg && (wait_cause_reg == WAIT_CAUSE_WAY) && (set_reg == f2_set);
-  assign block_rcl = vld_reg && (wait_cause_reg == WAIT_CAUSE_RCL_ANY);
+  assign block_recall = vld_reg && (wait_cause_reg == WAIT_CAUSE_RECALL_ANY);
   assign cnt_way = vld_reg && (wait_cause_reg == WAIT_CAUSE_WAY) && f3_set_hit;
   assign exp_snp = exp_snp_reg;
   assign exp_snp_last = exp_snp_last_reg;

@@ -6,30 +6,30 @@ module bz_trk_result #(
     parameter HIST = 4
 ) (
     // f3 result and entry read-out, one copy
-    input wire                    f3_trk,
-    input wire [  `BZ_SFST_W-1:0] f3_status,
-    input wire [`BZ_RCL_BITS-1:0] f3_rcl_idx,
-    input wire [   `BZ_ACT_W-1:0] f3_act,
-    input wire [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
-    input wire [    `BZ_OP_W-1:0] f3s_op,
-    input wire [  `BZ_KIND_W-1:0] f3s_kind,
-    input wire [          SB-1:0] f3s_set,
-    input wire [             1:0] f3s_wait_cause,
-    input wire [          TB-1:0] f3s_wait_position,
-    input wire [          TB-1:0] f3s_cnt_way,
-    input wire [          TB-1:0] f3s_cnt_rcl,
-    input wire                    f3s_lookup_remove,
-    input wire                    f3s_line_busy,
+    input wire                       f3_trk,
+    input wire [     `BZ_SFST_W-1:0] f3_status,
+    input wire [`BZ_RECALL_BITS-1:0] f3_recall_idx,
+    input wire [      `BZ_ACT_W-1:0] f3_act,
+    input wire [   `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input wire [       `BZ_OP_W-1:0] f3s_op,
+    input wire [     `BZ_KIND_W-1:0] f3s_kind,
+    input wire [             SB-1:0] f3s_set,
+    input wire [                1:0] f3s_wait_cause,
+    input wire [             TB-1:0] f3s_wait_position,
+    input wire [             TB-1:0] f3s_cnt_way,
+    input wire [             TB-1:0] f3s_cnt_recall,
+    input wire                       f3s_lookup_remove,
+    input wire                       f3s_line_busy,
 
     // wake-up events and their history
-    input wire                         rel_now,
-    input wire [               SB-1:0] rel_now_set,
-    input wire                         rcl_done_valid,
-    input wire [     `BZ_RCL_BITS-1:0] rcl_done_idx,
-    input wire [             HIST-1:0] hist_rel,
-    input wire [          HIST*SB-1:0] hist_rel_set,
-    input wire [             HIST-1:0] hist_rcl,
-    input wire [HIST*`BZ_RCL_BITS-1:0] hist_rcl_idx,
+    input wire                            rel_now,
+    input wire [                  SB-1:0] rel_now_set,
+    input wire                            recall_done_valid,
+    input wire [     `BZ_RECALL_BITS-1:0] recall_done_idx,
+    input wire [                HIST-1:0] hist_rel,
+    input wire [             HIST*SB-1:0] hist_rel_set,
+    input wire [                HIST-1:0] hist_recall,
+    input wire [HIST*`BZ_RECALL_BITS-1:0] hist_recall_idx,
 
     // output registers of the ports
     input wire take_db_line_slot,
@@ -76,16 +76,16 @@ module bz_trk_result #(
 
   localparam [1:0] WAIT_CAUSE_NONE = 2'd0;
   localparam [1:0] WAIT_CAUSE_WAY = 2'd1;
-  localparam [1:0] WAIT_CAUSE_RCL_ANY = 2'd2;
-  localparam [1:0] WAIT_CAUSE_RCL_LINE = 2'd3;
+  localparam [1:0] WAIT_CAUSE_RECALL_ANY = 2'd2;
+  localparam [1:0] WAIT_CAUSE_RECALL_LINE = 2'd3;
 
   // status
   always @* begin
     case (f3_status)
-      `BZ_SFST_WAIT_WAY:      f3_cause = WAIT_CAUSE_WAY;
-      `BZ_SFST_WAIT_RCL_ANY:  f3_cause = WAIT_CAUSE_RCL_ANY;
-      `BZ_SFST_WAIT_RCL_LINE: f3_cause = WAIT_CAUSE_RCL_LINE;
-      default:                f3_cause = WAIT_CAUSE_NONE;
+      `BZ_SFST_WAIT_WAY:         f3_cause = WAIT_CAUSE_WAY;
+      `BZ_SFST_WAIT_RECALL_ANY:  f3_cause = WAIT_CAUSE_RECALL_ANY;
+      `BZ_SFST_WAIT_RECALL_LINE: f3_cause = WAIT_CAUSE_RECALL_LINE;
+      default:                   f3_cause = WAIT_CAUSE_NONE;
     endcase
   end
 
@@ -120,7 +120,7 @@ module bz_trk_result #(
   );
 
   // wait causes: leave, join position and wake-ups missed in flight
-  wire member = (f3s_wait_cause == WAIT_CAUSE_WAY) || (f3s_wait_cause == WAIT_CAUSE_RCL_ANY);
+  wire member = (f3s_wait_cause == WAIT_CAUSE_WAY) || (f3s_wait_cause == WAIT_CAUSE_RECALL_ANY);
   wire [TB-1:0] eff_pos;
 
   assign f3_next_wait_cause = f3s_lookup_remove ? f3s_wait_cause :
@@ -129,29 +129,29 @@ module bz_trk_result #(
                        (f3_ok || (f3_is_wait && (f3_cause != f3s_wait_cause)));
   assign leave_cause = f3s_wait_cause;
   assign leave_pos = f3s_wait_position;
-  assign join_pos = (f3_cause == WAIT_CAUSE_WAY) ? f3s_cnt_way : f3s_cnt_rcl;
+  assign join_pos = (f3_cause == WAIT_CAUSE_WAY) ? f3s_cnt_way : f3s_cnt_recall;
   assign eff_pos = (f3_cause == f3s_wait_cause) ? f3s_wait_position : join_pos;
 
   reg     seen_way;
-  reg     seen_rcl_any;
-  reg     seen_rcl_line;
+  reg     seen_recall_any;
+  reg     seen_recall_line;
   integer h;
 
   always @* begin
-    seen_way      = rel_now && (rel_now_set == f3s_set);
-    seen_rcl_any  = rcl_done_valid;
-    seen_rcl_line = rcl_done_valid && (rcl_done_idx == f3_rcl_idx);
+    seen_way         = rel_now && (rel_now_set == f3s_set);
+    seen_recall_any  = recall_done_valid;
+    seen_recall_line = recall_done_valid && (recall_done_idx == f3_recall_idx);
     for (h = 0; h < HIST; h = h + 1) begin
       seen_way = seen_way || (hist_rel[h] && (hist_rel_set[h*SB+:SB] == f3s_set));
-      seen_rcl_any = seen_rcl_any || hist_rcl[h];
-      seen_rcl_line = seen_rcl_line ||
-                      (hist_rcl[h] && (hist_rcl_idx[h*`BZ_RCL_BITS+:`BZ_RCL_BITS] == f3_rcl_idx));
+      seen_recall_any = seen_recall_any || hist_recall[h];
+      seen_recall_line = seen_recall_line ||
+                      (hist_recall[h] && (hist_recall_idx[h*`BZ_RECALL_BITS+:`BZ_RECALL_BITS] == f3_recall_idx));
     end
   end
 
   assign f3_wake = ((f3_cause == WAIT_CAUSE_WAY) && seen_way && (eff_pos == {TB{1'b0}})) ||
-                   ((f3_cause == WAIT_CAUSE_RCL_ANY) && seen_rcl_any && (eff_pos == {TB{1'b0}})) ||
-                   ((f3_cause == WAIT_CAUSE_RCL_LINE) && seen_rcl_line);
+                   ((f3_cause == WAIT_CAUSE_RECALL_ANY) && seen_recall_any && (eff_pos == {TB{1'b0}})) ||
+                   ((f3_cause == WAIT_CAUSE_RECALL_LINE) && seen_recall_line);
 
   // f3 commands go straight into a free output register when no older request waits for it
   assign f3_fire_take_db_line = f3_lookup && issue_take_db_line && !f3s_line_busy && take_db_line_slot &&

@@ -8,10 +8,10 @@ module bz_rb_progress_chk (
     input logic [          `BZ_SLICE_ADDR_W-1:0] acc_slice_addr,
     input logic                                  acc_elig,
     input logic                                  acc_chained,
-    input logic [                 `BZ_RCL_N-1:0] rcl_valid,
-    input logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    input logic                                  rcl_done_valid,
-    input logic [              `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic [                 `BZ_RECALL_N-1:0] recall_valid,
+    input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    input logic                                  recall_done_valid,
+    input logic [              `BZ_RECALL_BITS-1:0] recall_done_idx,
     input logic                                  suc_valid,
     input logic [                  `BZ_RB_W-1:0] suc_idx,
     input logic                                  rel_valid,
@@ -24,14 +24,14 @@ module bz_rb_progress_chk (
 );
 
   localparam int N = `BZ_RB_N;
-  localparam int RN = `BZ_RCL_N;
+  localparam int RN = `BZ_RECALL_N;
   localparam int SW = `BZ_SLICE_ADDR_W;
 
   // ghost of the entries: older live requests of the line still owed, recall holding the line
   logic [N-1:0] s_live;
   logic [N-1:0] s_disp;
   logic [N-1:0] s_block;
-  logic [`BZ_RCL_BITS-1:0] s_block_idx[N];
+  logic [`BZ_RECALL_BITS-1:0] s_block_idx[N];
   logic [SW-1:0] s_line[N];
   longint unsigned s_seq[N];
   int s_pred[N];
@@ -50,7 +50,7 @@ module bz_rb_progress_chk (
   logic [N-1:0] push_hot;
   logic push_distinct;
   int acc_older;
-  logic acc_rcl;
+  logic acc_recall;
   logic grants_bounded;
 
   assign dispatch_fire = dispatch_valid && dispatch_ready;
@@ -70,7 +70,7 @@ module bz_rb_progress_chk (
 
   always_comb begin
     acc_older = 0;
-    acc_rcl = 1'b0;
+    acc_recall = 1'b0;
     grants_bounded = 1'b1;
     for (int i = 0; i < N; i++) begin
       s_ready[i] = s_live[i] && !s_disp[i] && !s_block[i] && s_pred[i] == 0;
@@ -79,8 +79,8 @@ module bz_rb_progress_chk (
       if (s_resumed[i] && s_grants[i] > N) grants_bounded = 1'b0;
     end
     for (int r = 0; r < RN; r++) begin
-      if (rcl_valid[r] && !(rcl_done_valid && int'(rcl_done_idx) == r) && rcl_slice_addr[r*SW+:SW] == acc_slice_addr)
-        acc_rcl = 1'b1;
+      if (recall_valid[r] && !(recall_done_valid && int'(recall_done_idx) == r) && recall_slice_addr[r*SW+:SW] == acc_slice_addr)
+        acc_recall = 1'b1;
     end
   end
 
@@ -99,7 +99,7 @@ module bz_rb_progress_chk (
         if (free_valid && int'(free_idx) != j && s_live[j] && s_line[free_idx] == s_line[j] &&
             s_seq[free_idx] < s_seq[j])
           s_pred[j] <= s_pred[j] - 1;
-        if (rcl_done_valid && s_block[j] && s_block_idx[j] == rcl_done_idx) s_block[j] <= 1'b0;
+        if (recall_done_valid && s_block[j] && s_block_idx[j] == recall_done_idx) s_block[j] <= 1'b0;
       end
       if (free_valid) begin
         s_live[free_idx] <= 1'b0;
@@ -112,10 +112,10 @@ module bz_rb_progress_chk (
         s_line[acc_idx]  <= acc_slice_addr;
         s_seq[acc_idx]   <= seq;
         s_pred[acc_idx]  <= acc_older;
-        s_block[acc_idx] <= acc_older == 0 && acc_rcl;
+        s_block[acc_idx] <= acc_older == 0 && acc_recall;
         for (int r = 0; r < RN; r++) begin
-          if (rcl_valid[r] && !(rcl_done_valid && int'(rcl_done_idx) == r) && rcl_slice_addr[r*SW+:SW] == acc_slice_addr)
-            s_block_idx[acc_idx] <= r[`BZ_RCL_BITS-1:0];
+          if (recall_valid[r] && !(recall_done_valid && int'(recall_done_idx) == r) && recall_slice_addr[r*SW+:SW] == acc_slice_addr)
+            s_block_idx[acc_idx] <= r[`BZ_RECALL_BITS-1:0];
         end
         seq <= seq + 1;
       end
@@ -125,7 +125,7 @@ module bz_rb_progress_chk (
   // properties of the request-buffer progress proof
   a_buffered_only_while_transient :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid |-> acc_chained == (acc_older != 0) && acc_elig == !(acc_older != 0 || acc_rcl));
+      acc_valid |-> acc_chained == (acc_older != 0) && acc_elig == !(acc_older != 0 || acc_recall));
   a_stable_waiter_resumed :
   assert property (@(posedge clk) disable iff (!rst_n) (s_ready & ~s_resumed) == '0);
   a_oldest_waiter_resumed_only :
@@ -145,10 +145,10 @@ bind bz_req_buffer bz_rb_progress_chk u_progress_chk (
     .acc_slice_addr(acc_slice_addr),
     .acc_elig      (acc_elig),
     .acc_chained   (acc_chained),
-    .rcl_valid     (rcl_valid),
-    .rcl_slice_addr(rcl_slice_addr),
-    .rcl_done_valid(rcl_done_valid),
-    .rcl_done_idx  (rcl_done_idx),
+    .recall_valid     (recall_valid),
+    .recall_slice_addr(recall_slice_addr),
+    .recall_done_valid(recall_done_valid),
+    .recall_done_idx  (recall_done_idx),
     .suc_valid     (suc_valid),
     .suc_idx       (suc_idx),
     .rel_valid     (rel_valid),

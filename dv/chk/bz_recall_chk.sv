@@ -5,15 +5,15 @@ module bz_recall_chk (
     input logic                                  rst_n,
     input logic [               `BZ_SLICE_W-1:0] slice_id,
     input logic                                  victim_valid,
-    input logic [              `BZ_RCL_BITS-1:0] victim_idx,
+    input logic [              `BZ_RECALL_BITS-1:0] victim_idx,
     input logic [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input logic [                  `BZ_ST_W-1:0] victim_state,
     input logic [             `BZ_SHARERS_W-1:0] victim_sharers,
-    input logic [                 `BZ_RCL_N-1:0] rcl_free,
-    input logic [                 `BZ_RCL_N-1:0] rcl_valid,
-    input logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    input logic                                  rcl_done_valid,
-    input logic [              `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic [                 `BZ_RECALL_N-1:0] recall_free,
+    input logic [                 `BZ_RECALL_N-1:0] recall_valid,
+    input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    input logic                                  recall_done_valid,
+    input logic [              `BZ_RECALL_BITS-1:0] recall_done_idx,
     input logic                                  recall_job_valid,
     input logic                                  recall_job_ready,
     input logic [                 `BZ_HID_W-1:0] recall_job_hid,
@@ -26,9 +26,9 @@ module bz_recall_chk (
     input logic                                  recall_job_ptr1_v,
     input logic [                `BZ_GROUPS-1:0] recall_job_vec,
     input logic                                  recall_job_excl_v,
-    input logic                                  rcl_rsp_valid,
-    input logic [              `BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input logic [                 `BZ_RCL_N-1:0] rcl_expect,
+    input logic                                  recall_rsp_valid,
+    input logic [              `BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input logic [                 `BZ_RECALL_N-1:0] recall_expect,
     input logic                                  recall_db_line_valid,
     input logic                                  recall_db_line_ready,
     input logic [                 `BZ_HID_W-1:0] recall_db_line_hid,
@@ -48,8 +48,8 @@ module bz_recall_chk (
     input logic [                 `BZ_HID_W-1:0] wr_acc_hid
 );
 
-  localparam int RN = `BZ_RCL_N;
-  localparam int RW = `BZ_RCL_BITS;
+  localparam int RN = `BZ_RECALL_N;
+  localparam int RW = `BZ_RECALL_BITS;
 
   // shadow of each entry
   logic [RN-1:0] s_busy;
@@ -100,7 +100,7 @@ module bz_recall_chk (
     if (!rst_n) begin
       s_busy <= '0;
     end else begin
-      if (rcl_done_valid) s_busy[rcl_done_idx] <= 1'b0;
+      if (recall_done_valid) s_busy[recall_done_idx] <= 1'b0;
       if (victim_valid) begin
         s_busy[victim_idx] <= 1'b1;
         s_job_sent[victim_idx] <= 1'b0;
@@ -119,7 +119,7 @@ module bz_recall_chk (
         s_line_held[recall_db_line_idx] <= 1'b1;
         s_line[recall_db_line_idx] <= recall_db_line_line;
       end
-      if (rcl_rsp_valid) s_acks[rcl_rsp_idx] <= s_acks[rcl_rsp_idx] + 1;
+      if (recall_rsp_valid) s_acks[recall_rsp_idx] <= s_acks[recall_rsp_idx] + 1;
       // last marks beat 1 of a line whatever the arrival order
       if (dat_evt_valid && is_recall(dat_evt_hid)) begin
         if (dat_evt_last) s_beat1[dat_idx] <= 1'b1;
@@ -139,17 +139,17 @@ module bz_recall_chk (
 
   // entry status
   a_free_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rcl_free == ~rcl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) recall_free == ~recall_valid);
   a_victim_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      victim_valid |-> rcl_free[victim_idx] && (!s_busy[victim_idx] || (rcl_done_valid && rcl_done_idx == victim_idx)));
+      victim_valid |-> recall_free[victim_idx] && (!s_busy[victim_idx] || (recall_done_valid && recall_done_idx == victim_idx)));
   generate
     for (genvar e = 0; e < RN; e++) begin : g_entry
       a_slice_addr :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rcl_valid[e] |-> rcl_slice_addr[e*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == s_slice_addr[e]);
+          recall_valid[e] |-> recall_slice_addr[e*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == s_slice_addr[e]);
       a_valid_shadow :
-      assert property (@(posedge clk) disable iff (!rst_n) rcl_valid[e] |-> s_busy[e]);
+      assert property (@(posedge clk) disable iff (!rst_n) recall_valid[e] |-> s_busy[e]);
     end
   endgenerate
 
@@ -192,8 +192,8 @@ module bz_recall_chk (
   // responses and data
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcl_rsp_valid |-> rcl_expect[rcl_rsp_idx] && s_job_sent[rcl_rsp_idx] &&
-      s_acks[rcl_rsp_idx] < s_owed[rcl_rsp_idx]);
+      recall_rsp_valid |-> recall_expect[recall_rsp_idx] && s_job_sent[recall_rsp_idx] &&
+      s_acks[recall_rsp_idx] < s_owed[recall_rsp_idx]);
   a_beat_once :
   assert property (@(posedge clk) disable iff (!rst_n) dat_evt_valid && is_recall(
       dat_evt_hid
@@ -237,9 +237,9 @@ module bz_recall_chk (
   // completion: every ack in, dirty data written and accepted, the line given back
   a_done_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcl_done_valid |-> s_busy[rcl_done_idx] && s_acks[rcl_done_idx] == s_owed[rcl_done_idx] &&
-      (!s_data[rcl_done_idx] || s_accepted[rcl_done_idx]) && !s_line_held[rcl_done_idx] &&
-      !rcl_valid[rcl_done_idx]);
+      recall_done_valid |-> s_busy[recall_done_idx] && s_acks[recall_done_idx] == s_owed[recall_done_idx] &&
+      (!s_data[recall_done_idx] || s_accepted[recall_done_idx]) && !s_line_held[recall_done_idx] &&
+      !recall_valid[recall_done_idx]);
 
 endmodule
 
@@ -252,11 +252,11 @@ bind bz_recall bz_recall_chk u_chk (
     .victim_slice_addr      (victim_slice_addr),
     .victim_state           (victim_state),
     .victim_sharers         (victim_sharers),
-    .rcl_free               (rcl_free),
-    .rcl_valid              (rcl_valid),
-    .rcl_slice_addr         (rcl_slice_addr),
-    .rcl_done_valid         (rcl_done_valid),
-    .rcl_done_idx           (rcl_done_idx),
+    .recall_free               (recall_free),
+    .recall_valid              (recall_valid),
+    .recall_slice_addr         (recall_slice_addr),
+    .recall_done_valid         (recall_done_valid),
+    .recall_done_idx           (recall_done_idx),
     .recall_job_valid       (recall_job_valid),
     .recall_job_ready       (recall_job_ready),
     .recall_job_hid         (recall_job_hid),
@@ -269,9 +269,9 @@ bind bz_recall bz_recall_chk u_chk (
     .recall_job_ptr1_v      (recall_job_ptr1_v),
     .recall_job_vec         (recall_job_vec),
     .recall_job_excl_v      (recall_job_excl_v),
-    .rcl_rsp_valid          (rcl_rsp_valid),
-    .rcl_rsp_idx            (rcl_rsp_idx),
-    .rcl_expect             (rcl_expect),
+    .recall_rsp_valid          (recall_rsp_valid),
+    .recall_rsp_idx            (recall_rsp_idx),
+    .recall_expect             (recall_expect),
     .recall_db_line_valid   (recall_db_line_valid),
     .recall_db_line_ready   (recall_db_line_ready),
     .recall_db_line_hid     (recall_db_line_hid),

@@ -4,21 +4,21 @@ module bz_recall_prop_chk (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  victim_valid,
-    input logic [              `BZ_RCL_BITS-1:0] victim_idx,
+    input logic [              `BZ_RECALL_BITS-1:0] victim_idx,
     input logic [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input logic [                  `BZ_ST_W-1:0] victim_state,
     input logic [             `BZ_SHARERS_W-1:0] victim_sharers,
-    input logic [                 `BZ_RCL_N-1:0] rcl_free,
-    input logic [                 `BZ_RCL_N-1:0] rcl_valid,
-    input logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    input logic                                  rcl_done_valid,
-    input logic [              `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic [                 `BZ_RECALL_N-1:0] recall_free,
+    input logic [                 `BZ_RECALL_N-1:0] recall_valid,
+    input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    input logic                                  recall_done_valid,
+    input logic [              `BZ_RECALL_BITS-1:0] recall_done_idx,
     input logic                                  recall_job_valid,
     input logic                                  recall_job_ready,
     input logic [                 `BZ_HID_W-1:0] recall_job_hid,
-    input logic                                  rcl_rsp_valid,
-    input logic [              `BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input logic [                 `BZ_RSP_W-1:0] rcl_rsp_flit,
+    input logic                                  recall_rsp_valid,
+    input logic [              `BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input logic [                 `BZ_RSP_W-1:0] recall_rsp_flit,
     input logic                                  recall_db_line_valid,
     input logic                                  recall_db_line_ready,
     input logic [                 `BZ_HID_W-1:0] recall_db_line_hid,
@@ -38,8 +38,8 @@ module bz_recall_prop_chk (
     input logic [                 `BZ_HID_W-1:0] wr_acc_hid
 );
 
-  localparam int RN = `BZ_RCL_N;
-  localparam int RW = `BZ_RCL_BITS;
+  localparam int RN = `BZ_RECALL_N;
+  localparam int RW = `BZ_RECALL_BITS;
   localparam int SW = `BZ_SLICE_ADDR_W;
   localparam int HW = `BZ_HID_W;
 
@@ -73,7 +73,7 @@ module bz_recall_prop_chk (
   assign recall_write_fire   = recall_write_valid && recall_write_ready;
   assign dat_recall          = dat_evt_valid && is_recall(dat_evt_hid);
   assign acc_recall          = wr_acc_valid && is_recall(wr_acc_hid);
-  assign rsp_data            = rcl_rsp_flit[`BZ_RSP_DATA_HOME];
+  assign rsp_data            = recall_rsp_flit[`BZ_RSP_DATA_HOME];
   assign recall_job_idx      = recall_job_hid[RW-1:0];
   assign recall_db_line_idx  = recall_db_line_hid[RW-1:0];
   assign recall_write_idx    = recall_write_hid[RW-1:0];
@@ -106,7 +106,7 @@ module bz_recall_prop_chk (
 
   always_comb begin
     done_hot = '0;
-    if (rcl_done_valid) done_hot[rcl_done_idx] = 1'b1;
+    if (recall_done_valid) done_hot[recall_done_idx] = 1'b1;
     owed = g_busy & ~done_hot;
     recall_db_line_line_held = 1'b0;
     slice_addr_covered = 1'b1;
@@ -114,7 +114,7 @@ module bz_recall_prop_chk (
       recall_release_hit[e] = g_busy[e] && g_held[e] && g_line[e] == recall_release_line;
       if (g_busy[e] && g_held[e] && g_line[e] == recall_db_line_line)
         recall_db_line_line_held = 1'b1;
-      if (owed[e] && rcl_slice_addr[e*SW+:SW] != g_slice_addr[e]) slice_addr_covered = 1'b0;
+      if (owed[e] && recall_slice_addr[e*SW+:SW] != g_slice_addr[e]) slice_addr_covered = 1'b0;
     end
     held_next = g_held;
     if (recall_release_valid) held_next &= ~recall_release_hit;
@@ -129,16 +129,16 @@ module bz_recall_prop_chk (
       g_held <= '0;
     end else begin
       g_held <= held_next;
-      if (rcl_done_valid) g_busy[rcl_done_idx] <= 1'b0;
+      if (recall_done_valid) g_busy[recall_done_idx] <= 1'b0;
       if (recall_job_fire) granted_job[recall_job_idx] <= 1'b1;
       if (recall_db_line_fire) begin
         g_taken[recall_db_line_idx] <= 1'b1;
         g_line[recall_db_line_idx]  <= recall_db_line_line;
       end
-      if (rcl_rsp_valid) begin
-        g_acks[rcl_rsp_idx] <= g_acks[rcl_rsp_idx] + 1;
-        if (rsp_data) g_data_home[rcl_rsp_idx] <= 1'b1;
-        else g_no_data[rcl_rsp_idx] <= 1'b1;
+      if (recall_rsp_valid) begin
+        g_acks[recall_rsp_idx] <= g_acks[recall_rsp_idx] + 1;
+        if (rsp_data) g_data_home[recall_rsp_idx] <= 1'b1;
+        else g_no_data[recall_rsp_idx] <= 1'b1;
       end
       if (dat_recall) begin
         if (dat_evt_last) g_beat1[dat_idx] <= 1'b1;
@@ -166,15 +166,15 @@ module bz_recall_prop_chk (
 
   // assumptions of the recall-entry proof
   a_env_victim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> rcl_free[victim_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> recall_free[victim_idx]);
   a_env_response_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcl_rsp_valid |-> g_busy[rcl_rsp_idx] && granted_job[rcl_rsp_idx] && g_acks[rcl_rsp_idx] < g_owed[rcl_rsp_idx] &&
-      (!rsp_data || g_unique[rcl_rsp_idx]));
+      recall_rsp_valid |-> g_busy[recall_rsp_idx] && granted_job[recall_rsp_idx] && g_acks[recall_rsp_idx] < g_owed[recall_rsp_idx] &&
+      (!rsp_data || g_unique[recall_rsp_idx]));
   a_env_response_no_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcl_rsp_valid && !rsp_data |-> !g_beat0[rcl_rsp_idx] && !g_beat1[rcl_rsp_idx] &&
-      !(dat_recall && dat_idx == rcl_rsp_idx));
+      recall_rsp_valid && !rsp_data |-> !g_beat0[recall_rsp_idx] && !g_beat1[recall_rsp_idx] &&
+      !(dat_recall && dat_idx == recall_rsp_idx));
   a_env_beat_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_recall |-> g_busy[dat_idx] && granted_job[dat_idx] && g_held[dat_idx] && !g_no_data[dat_idx] &&
@@ -208,14 +208,14 @@ module bz_recall_prop_chk (
       recall_release_valid |-> recall_release_hit != '0 && (recall_release_hit & (g_beat0 | g_beat1)) == '0);
   a_recall_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcl_done_valid |-> g_busy[rcl_done_idx] && g_acks[rcl_done_idx] == g_owed[rcl_done_idx] &&
-      granted_job[rcl_done_idx] == (g_owed[rcl_done_idx] != 0) && g_taken[rcl_done_idx] == g_unique[rcl_done_idx] &&
-      !g_held[rcl_done_idx] && g_written[rcl_done_idx] == (g_beat0[rcl_done_idx] && g_beat1[rcl_done_idx]) &&
-      g_accepted[rcl_done_idx] == g_written[rcl_done_idx]);
+      recall_done_valid |-> g_busy[recall_done_idx] && g_acks[recall_done_idx] == g_owed[recall_done_idx] &&
+      granted_job[recall_done_idx] == (g_owed[recall_done_idx] != 0) && g_taken[recall_done_idx] == g_unique[recall_done_idx] &&
+      !g_held[recall_done_idx] && g_written[recall_done_idx] == (g_beat0[recall_done_idx] && g_beat1[recall_done_idx]) &&
+      g_accepted[recall_done_idx] == g_written[recall_done_idx]);
   a_entry_not_reused_while_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) (rcl_free & owed) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (recall_free & owed) == '0);
   a_victim_covered_while_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) (owed & ~rcl_valid) == '0 && slice_addr_covered);
+  assert property (@(posedge clk) disable iff (!rst_n) (owed & ~recall_valid) == '0 && slice_addr_covered);
 
   // Entry progress. The recall-progress proof bounds the age of an entry by the longest stall of
   // each port and the longest wait for an answer or an acceptance. Here those waits are measured
@@ -246,7 +246,7 @@ module bz_recall_prop_chk (
 
   always_comb begin
     for (int e = 0; e < RN; e++) begin
-      arrival[e] = (rcl_rsp_valid && rcl_rsp_idx == RW'(e)) || (dat_recall && dat_idx == RW'(e));
+      arrival[e] = (recall_rsp_valid && recall_rsp_idx == RW'(e)) || (dat_recall && dat_idx == RW'(e));
       rsp_owed[e] = g_busy[e] && granted_job[e] &&
           (g_acks[e] < g_owed[e] || (g_data_home[e] && !(g_beat0[e] && g_beat1[e])));
       accepted_now[e] = acc_recall && acc_idx == RW'(e);
@@ -306,17 +306,17 @@ bind bz_recall bz_recall_prop_chk u_prop_chk (
     .victim_slice_addr      (victim_slice_addr),
     .victim_state           (victim_state),
     .victim_sharers         (victim_sharers),
-    .rcl_free               (rcl_free),
-    .rcl_valid              (rcl_valid),
-    .rcl_slice_addr         (rcl_slice_addr),
-    .rcl_done_valid         (rcl_done_valid),
-    .rcl_done_idx           (rcl_done_idx),
+    .recall_free               (recall_free),
+    .recall_valid              (recall_valid),
+    .recall_slice_addr         (recall_slice_addr),
+    .recall_done_valid         (recall_done_valid),
+    .recall_done_idx           (recall_done_idx),
     .recall_job_valid       (recall_job_valid),
     .recall_job_ready       (recall_job_ready),
     .recall_job_hid         (recall_job_hid),
-    .rcl_rsp_valid          (rcl_rsp_valid),
-    .rcl_rsp_idx            (rcl_rsp_idx),
-    .rcl_rsp_flit           (rcl_rsp_flit),
+    .recall_rsp_valid          (recall_rsp_valid),
+    .recall_rsp_idx            (recall_rsp_idx),
+    .recall_rsp_flit           (recall_rsp_flit),
     .recall_db_line_valid   (recall_db_line_valid),
     .recall_db_line_ready   (recall_db_line_ready),
     .recall_db_line_hid     (recall_db_line_hid),

@@ -11,10 +11,10 @@ module bz_req_buffer_chk (
     input logic                                   io_ready,
     input logic                                   drain_valid,
     input logic                                   drain_ready,
-    input logic [                  `BZ_RCL_N-1:0] rcl_valid,
-    input logic [ `BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr,
-    input logic                                   rcl_done_valid,
-    input logic [               `BZ_RCL_BITS-1:0] rcl_done_idx,
+    input logic [                  `BZ_RECALL_N-1:0] recall_valid,
+    input logic [ `BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    input logic                                   recall_done_valid,
+    input logic [               `BZ_RECALL_BITS-1:0] recall_done_idx,
     input logic                                   dispatch_valid,
     input logic                                   dispatch_ready,
     input logic [                   `BZ_RB_W-1:0] dispatch_idx,
@@ -58,7 +58,7 @@ module bz_req_buffer_chk (
   logic [N-1:0] s_live;
   logic [N-1:0] s_disp;
   logic [N-1:0] s_block;
-  logic [`BZ_RCL_BITS-1:0] s_block_idx[N];
+  logic [`BZ_RECALL_BITS-1:0] s_block_idx[N];
   logic [`BZ_SLICE_ADDR_W-1:0] s_line[N];
   logic [`BZ_PL_W-1:0] s_pl[N];
   logic [N-1:0] s_older[N];
@@ -86,8 +86,8 @@ module bz_req_buffer_chk (
   logic [`BZ_AGENT_W-1:0] credit_node;
   logic [N-1:0] older_line;
   logic [N-1:0] acc_older;
-  logic acc_rcl_hit;
-  logic [`BZ_RCL_BITS-1:0] acc_rcl_idx;
+  logic acc_recall_hit;
+  logic [`BZ_RECALL_BITS-1:0] acc_recall_idx;
 
   // sources that are valid and have room, and how long each has waited
   logic mesh_want;
@@ -133,16 +133,16 @@ module bz_req_buffer_chk (
 
   // entries that stay live and share the accepted line
   always_comb begin
-    acc_rcl_hit = 1'b0;
-    acc_rcl_idx = '0;
+    acc_recall_hit = 1'b0;
+    acc_recall_idx = '0;
     for (int i = 0; i < N; i++) begin
       acc_older[i] = s_live[i] && !(free_valid && int'(free_idx) == i) && (s_line[i] == acc_slice_addr);
     end
-    for (int r = 0; r < `BZ_RCL_N; r++) begin
-      if (rcl_valid[r] && !(rcl_done_valid && int'(rcl_done_idx) == r) &&
-          rcl_slice_addr[r*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == acc_slice_addr) begin
-        acc_rcl_hit = 1'b1;
-        acc_rcl_idx = r[`BZ_RCL_BITS-1:0];
+    for (int r = 0; r < `BZ_RECALL_N; r++) begin
+      if (recall_valid[r] && !(recall_done_valid && int'(recall_done_idx) == r) &&
+          recall_slice_addr[r*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == acc_slice_addr) begin
+        acc_recall_hit = 1'b1;
+        acc_recall_idx = r[`BZ_RECALL_BITS-1:0];
       end
     end
   end
@@ -182,9 +182,9 @@ module bz_req_buffer_chk (
         s_disp[free_idx] <= 1'b0;
       end
       if (dispatch_fire) s_disp[dispatch_idx] <= 1'b1;
-      if (rcl_done_valid) begin
+      if (recall_done_valid) begin
         for (int j = 0; j < N; j++) begin
-          if (s_block[j] && s_block_idx[j] == rcl_done_idx) s_block[j] <= 1'b0;
+          if (s_block[j] && s_block_idx[j] == recall_done_idx) s_block[j] <= 1'b0;
         end
       end
       if (acc_valid) begin
@@ -192,8 +192,8 @@ module bz_req_buffer_chk (
         s_disp[acc_idx] <= 1'b0;
         s_line[acc_idx] <= acc_slice_addr;
         s_pl[acc_idx] <= acc_payload;
-        s_block[acc_idx] <= !(|acc_older) && acc_rcl_hit;
-        s_block_idx[acc_idx] <= acc_rcl_idx;
+        s_block[acc_idx] <= !(|acc_older) && acc_recall_hit;
+        s_block_idx[acc_idx] <= acc_recall_idx;
         s_wait[acc_idx] <= 0;
         s_done[acc_idx] <= 0;
         for (int i = 0; i < N; i++)
@@ -292,7 +292,7 @@ module bz_req_buffer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc_chained == (|acc_older));
   a_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid |-> acc_blocked == (!(|acc_older) && acc_rcl_hit));
+      acc_valid |-> acc_blocked == (!(|acc_older) && acc_recall_hit));
 
   a_free_dispatched :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> s_live[free_idx] && s_disp[free_idx]);
@@ -434,10 +434,10 @@ bind bz_req_buffer bz_req_buffer_chk u_chk (
     .io_ready              (io_ready),
     .drain_valid           (drain_valid),
     .drain_ready           (drain_ready),
-    .rcl_valid             (rcl_valid),
-    .rcl_slice_addr        (rcl_slice_addr),
-    .rcl_done_valid        (rcl_done_valid),
-    .rcl_done_idx          (rcl_done_idx),
+    .recall_valid             (recall_valid),
+    .recall_slice_addr        (recall_slice_addr),
+    .recall_done_valid        (recall_done_valid),
+    .recall_done_idx          (recall_done_idx),
     .dispatch_valid        (dispatch_valid),
     .dispatch_ready        (dispatch_ready),
     .dispatch_idx          (dispatch_idx),

@@ -23,10 +23,10 @@ module bz_sf_pipe_chk (
     input logic [                 `BZ_SFST_W-1:0] f2_status,
     input logic                                   f2_alloc,
     input logic [                  `BZ_ACT_W-1:0] f2_act,
-    input logic [                  `BZ_RCL_N-1:0] rcl_free,
-    input logic [                  `BZ_RCL_N-1:0] rcl_valid,
+    input logic [                  `BZ_RECALL_N-1:0] recall_free,
+    input logic [                  `BZ_RECALL_N-1:0] recall_valid,
     input logic                                   victim_valid,
-    input logic [               `BZ_RCL_BITS-1:0] victim_idx,
+    input logic [               `BZ_RECALL_BITS-1:0] victim_idx,
     input logic [                   `BZ_ST_W-1:0] victim_state,
     input logic                                   lookup_take,
     input logic                                   lookup_conflict,
@@ -44,13 +44,13 @@ module bz_sf_pipe_chk (
     input logic                                   f2_lookup_reg,
     input logic                                   f2_scrub_reg,
     input logic [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
-    input logic [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group,
+    input logic [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group,
     input logic [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
     input logic [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
     input logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
     input logic [             `BZ_TRK_GROUPS-1:0] f3_alloc_group,
     input logic [                 `BZ_SFST_W-1:0] f3_status,
-    input logic [               `BZ_RCL_BITS-1:0] f3_rcl_idx,
+    input logic [               `BZ_RECALL_BITS-1:0] f3_recall_idx,
     input logic [                  `BZ_ACT_W-1:0] f3_act,
     input logic [                `BZ_GRANT_W-1:0] f3_grant,
     input logic [               `BZ_SNPCNT_W-1:0] f3_snp_cnt,
@@ -65,7 +65,7 @@ module bz_sf_pipe_chk (
     input logic [                  `BZ_WAY_W-1:0] way3,
     input logic                                   evict_valid,
     input logic [                `BZ_SF_WAYS-1:0] younger_hit,
-    input logic [                  `BZ_RCL_N-1:0] rcl_open,
+    input logic [                  `BZ_RECALL_N-1:0] recall_open,
     input logic [                  `BZ_TRK_N-1:0] held_valid,
     input logic [     `BZ_TRK_N*`BZ_SET_BITS-1:0] held_set,
     input logic [        `BZ_TRK_N*`BZ_WAY_W-1:0] held_way,
@@ -170,12 +170,12 @@ module bz_sf_pipe_chk (
     a_copy_equal :
     assert property (res_loaded |-> {
       f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W],
-      f3_rcl_idx_group[g*`BZ_RCL_BITS+:`BZ_RCL_BITS],
+      f3_recall_idx_group[g*`BZ_RECALL_BITS+:`BZ_RECALL_BITS],
       f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W],
       f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W],
       f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
       f3_alloc_group[g]
-    } == {f3_status, f3_rcl_idx, f3_act, f3_grant, f3_snp_cnt, f3_alloc})
+    } == {f3_status, f3_recall_idx, f3_act, f3_grant, f3_snp_cnt, f3_alloc})
     else chk_fail("a_copy_equal");
   end
 
@@ -198,7 +198,7 @@ module bz_sf_pipe_chk (
   // F2 outcome
   a_status_known :
   assert property (f2_valid |-> f2_status inside {`BZ_SFST_OK, `BZ_SFST_WAIT_WAY,
-      `BZ_SFST_WAIT_RCL_ANY, `BZ_SFST_WAIT_RCL_LINE, `BZ_SFST_RETRY})
+      `BZ_SFST_WAIT_RECALL_ANY, `BZ_SFST_WAIT_RECALL_LINE, `BZ_SFST_RETRY})
   else chk_fail("a_status_known");
   a_alloc_ok :
   assert property (f2_alloc |-> f2_valid && f2_status == `BZ_SFST_OK)
@@ -217,16 +217,16 @@ module bz_sf_pipe_chk (
   a_alloc_found :
   assert property (f3_valid_reg && f3_alloc_reg |-> way3_found)
   else chk_fail("a_alloc_found");
-  a_alloc_rcl :
-  assert property (f3_valid_reg && f3_alloc_reg && evict_valid |-> |rcl_open)
-  else chk_fail("a_alloc_rcl");
+  a_alloc_recall :
+  assert property (f3_valid_reg && f3_alloc_reg && evict_valid |-> |recall_open)
+  else chk_fail("a_alloc_recall");
   a_victim_not_hit :
   assert property (f3_valid_reg && f3_alloc_reg && !f3_hit_reg |-> !younger_hit[way3])
   else chk_fail("a_victim_not_hit");
 
   // victim hand-off
   a_victim_free :
-  assert property (victim_valid |-> rcl_free[victim_idx] && !rcl_valid[victim_idx])
+  assert property (victim_valid |-> recall_free[victim_idx] && !recall_valid[victim_idx])
   else chk_fail("a_victim_free");
   a_victim_state :
   assert property (victim_valid |-> victim_state != `BZ_ST_INV)
@@ -342,8 +342,8 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .f2_status            (f2_status),
     .f2_alloc             (f2_alloc),
     .f2_act               (f2_act),
-    .rcl_free             (rcl_free),
-    .rcl_valid            (rcl_valid),
+    .recall_free             (recall_free),
+    .recall_valid            (recall_valid),
     .victim_valid         (victim_valid),
     .victim_idx           (victim_idx),
     .victim_state         (victim_state),
@@ -363,13 +363,13 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .f2_lookup_reg        (f2_lookup_reg),
     .f2_scrub_reg         (f2_scrub_reg),
     .f3_status_group      (f3_status_group),
-    .f3_rcl_idx_group     (f3_rcl_idx_group),
+    .f3_recall_idx_group     (f3_recall_idx_group),
     .f3_act_group         (f3_act_group),
     .f3_grant_group       (f3_grant_group),
     .f3_snp_cnt_group     (f3_snp_cnt_group),
     .f3_alloc_group       (f3_alloc_group),
     .f3_status            (f3_status),
-    .f3_rcl_idx           (f3_rcl_idx),
+    .f3_recall_idx           (f3_recall_idx),
     .f3_act               (f3_act),
     .f3_grant             (f3_grant),
     .f3_snp_cnt           (f3_snp_cnt),
@@ -384,7 +384,7 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .way3                 (way3),
     .evict_valid          (evict_valid),
     .younger_hit          (younger_hit),
-    .rcl_open             (rcl_open),
+    .recall_open             (recall_open),
     .held_valid           (held_valid),
     .held_set             (held_set),
     .held_way             (held_way),

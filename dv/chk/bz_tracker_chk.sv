@@ -71,11 +71,11 @@ module bz_tracker_chk (
     input logic lookup_load,
     input logic lookup_held,
     input logic f1_way_block,
-    input logic f1_rcl_block,
+    input logic f1_recall_block,
     input logic [`BZ_TRK_N-1:0] f3_sel_reg,
     input logic [`BZ_SET_BITS-1:0] f3s_set_reg,
     input logic f3_joins_way,
-    input logic f3_joins_rcl,
+    input logic f3_joins_recall,
     input logic lookup_valid_reg,
     input logic [`BZ_HID_W-1:0] lookup_hid_reg,
     input logic [`BZ_SLICE_ADDR_W-1:0] lookup_line,
@@ -91,7 +91,7 @@ module bz_tracker_chk (
   localparam int TB = `BZ_TRK_BITS;
   localparam int SB = `BZ_SET_BITS;
   localparam logic [1:0] WAIT_CAUSE_WAY = 2'd1;
-  localparam logic [1:0] WAIT_CAUSE_RCL_ANY = 2'd2;
+  localparam logic [1:0] WAIT_CAUSE_RECALL_ANY = 2'd2;
   localparam int STARVE = 16;
 
   // outgoing streams hold until taken
@@ -229,7 +229,7 @@ module bz_tracker_chk (
       for (int j = i + 1; j < N; j++) begin
         if (entry_vld[i] && entry_vld[j] && entry_wait_cause[i*2+:2] == entry_wait_cause[j*2+:2] &&
             entry_wait_position[i*TB+:TB] == entry_wait_position[j*TB+:TB] &&
-            (entry_wait_cause[i*2+:2] == WAIT_CAUSE_RCL_ANY ||
+            (entry_wait_cause[i*2+:2] == WAIT_CAUSE_RECALL_ANY ||
              (entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY && entry_set[i*SB+:SB] == entry_set[j*SB+:SB]))) begin
           pos_dup = 1'b1;
         end
@@ -371,7 +371,7 @@ module bz_tracker_chk (
   logic [        N-1:0] cand_self_chk;
   logic [        N-1:0] cand_way_chk;
   logic                 way_block_chk;
-  logic                 rcl_block_chk;
+  logic                 recall_block_chk;
 
   always_ff @(posedge clk) begin
     if (lookup_valid && lookup_ready) begin
@@ -389,10 +389,10 @@ module bz_tracker_chk (
                         entry_set[i*SB+:SB] == cand_set_chk;
     end
     way_block_chk = |(cand_way_chk & ~cand_self_chk & ~f3_sel_reg) || (f3_joins_way && f3s_set_reg == cand_set_chk);
-    rcl_block_chk = f3_joins_rcl;
+    recall_block_chk = f3_joins_recall;
     for (int i = 0; i < N; i++) begin
-      if (entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_RCL_ANY && !cand_self_chk[i] && !f3_sel_reg[i])
-        rcl_block_chk = 1'b1;
+      if (entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_RECALL_ANY && !cand_self_chk[i] && !f3_sel_reg[i])
+        recall_block_chk = 1'b1;
     end
   end
 
@@ -401,8 +401,8 @@ module bz_tracker_chk (
       lookup_held || (lookup_valid && lookup_ready) |=>
       f1_way_block == $past(
       way_block_chk
-  ) && f1_rcl_block == $past(
-      rcl_block_chk
+  ) && f1_recall_block == $past(
+      recall_block_chk
   ));
 
   // every group copy equals its shared register
@@ -498,11 +498,11 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .lookup_load(lookup_load),
     .lookup_held(lookup_held),
     .f1_way_block(f1_way_block),
-    .f1_rcl_block(f1_rcl_block),
+    .f1_recall_block(f1_recall_block),
     .f3_sel_reg(f3_sel_reg),
     .f3s_set_reg(f3s_set_reg),
     .f3_joins_way(f3_joins_way),
-    .f3_joins_rcl(f3_joins_rcl),
+    .f3_joins_recall(f3_joins_recall),
     .lookup_valid_reg(lookup_valid_reg),
     .lookup_hid_reg(lookup_hid_reg),
     .lookup_line(lookup_line),
@@ -518,7 +518,7 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
       f3s_wait_cause_reg,
       f3s_wait_position_reg,
       f3s_cnt_way_reg,
-      f3s_cnt_rcl_reg,
+      f3s_cnt_recall_reg,
       f3s_lookup_remove_reg,
       f3s_line_busy_reg
     })

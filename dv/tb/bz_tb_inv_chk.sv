@@ -74,7 +74,7 @@ module bz_tb_inv_chk (
 
   // the first inbound credits are seen at edge 258, after the cycle that starts at edge 257
   localparam int FIRST_CREDIT_EDGE = INIT_CYCLES + 2;
-  localparam int AXI_IDS = `BZ_TRK_N + `BZ_RCL_N;
+  localparam int AXI_IDS = `BZ_TRK_N + `BZ_RECALL_N;
   localparam int WRITES_MAX = 16;
 
   typedef logic [`BZ_LA_W-1:0] la_t;

@@ -12,7 +12,7 @@ class bz_tb_ref_model;
 
   localparam int AGENTS = `BZ_AGENTS;
   localparam int TRACKERS = `BZ_TRK_N;
-  localparam int RECALLS = `BZ_RCL_N;
+  localparam int RECALLS = `BZ_RECALL_N;
   localparam int POOL = `BZ_RB_SH_N;
   localparam int POOL_PER_AGENT = `BZ_SH_MAX_PER_AGENT;
   localparam int GRANT_WINDOW = 64;

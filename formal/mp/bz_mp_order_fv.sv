@@ -45,7 +45,7 @@ module bz_mp_order_fv (
     input wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
-  localparam CTX_N = `BZ_TRK_N + `BZ_RCL_N;
+  localparam CTX_N = `BZ_TRK_N + `BZ_RECALL_N;
   localparam PENDING_WRITE_N = 16;
   localparam PENDING_WRITE_IDX_W = 4;
   localparam HID_W = `BZ_HID_W;

@@ -1,16 +1,16 @@
 module bz_rb_order_fv #(
     parameter N     = 4,
     parameter IDX_W = 2,
-    parameter RCL_N = 2
+    parameter RECALL_N = 2
 ) (
     input wire             clk,
     input wire             acc_req,
     input wire [IDX_W-1:0] acc_pick,
     input wire             acc_line,
-    input wire [RCL_N-1:0] rcl_start,
-    input wire [RCL_N-1:0] rcl_start_line,
-    input wire             rcl_done_req,
-    input wire             rcl_done_pick,
+    input wire [RECALL_N-1:0] recall_start,
+    input wire [RECALL_N-1:0] recall_start_line,
+    input wire             recall_done_req,
+    input wire             recall_done_pick,
     input wire             free_req,
     input wire [IDX_W-1:0] free_pick,
     input wire             dispatch_ready
@@ -21,20 +21,20 @@ module bz_rb_order_fv #(
   always @(posedge clk) rst_n <= 1'b1;
 
   // a free recall entry may start on any line, a busy one may finish
-  reg [RCL_N-1:0] rcl_valid_reg;
-  reg [RCL_N-1:0] rcl_slice_addr_reg;
-  wire            rcl_done_valid = rst_n && rcl_done_req && (rcl_done_pick < RCL_N) && rcl_valid_reg[rcl_done_pick];
+  reg [RECALL_N-1:0] recall_valid_reg;
+  reg [RECALL_N-1:0] recall_slice_addr_reg;
+  wire            recall_done_valid = rst_n && recall_done_req && (recall_done_pick < RECALL_N) && recall_valid_reg[recall_done_pick];
 
   integer r;
   always @(posedge clk) begin
     if (!rst_n) begin
-      rcl_valid_reg <= {RCL_N{1'b0}};
+      recall_valid_reg <= {RECALL_N{1'b0}};
     end else begin
-      if (rcl_done_valid) rcl_valid_reg[rcl_done_pick] <= 1'b0;
-      for (r = 0; r < RCL_N; r = r + 1) begin
-        if (rcl_start[r] && !rcl_valid_reg[r]) begin
-          rcl_valid_reg[r] <= 1'b1;
-          rcl_slice_addr_reg[r] <= rcl_start_line[r];
+      if (recall_done_valid) recall_valid_reg[recall_done_pick] <= 1'b0;
+      for (r = 0; r < RECALL_N; r = r + 1) begin
+        if (recall_start[r] && !recall_valid_reg[r]) begin
+          recall_valid_reg[r] <= 1'b1;
+          recall_slice_addr_reg[r] <= recall_start_line[r];
         end
       end
     end
@@ -84,18 +84,18 @@ module bz_rb_order_fv #(
       .N     (N),
       .IDX_W (IDX_W),
       .LINE_W(1),
-      .RCL_N (RCL_N),
-      .RCL_W (1)
+      .RECALL_N (RECALL_N),
+      .RECALL_W (1)
   ) u_chain (
       .clk           (clk),
       .rst_n         (rst_n),
       .acc_valid     (acc_valid),
       .acc_idx       (acc_pick),
       .acc_slice_addr(acc_line),
-      .rcl_valid     (rcl_valid_reg),
-      .rcl_slice_addr(rcl_slice_addr_reg),
-      .rcl_done_valid(rcl_done_valid),
-      .rcl_done_idx  (rcl_done_pick),
+      .recall_valid     (recall_valid_reg),
+      .recall_slice_addr(recall_slice_addr_reg),
+      .recall_done_valid(recall_done_valid),
+      .recall_done_idx  (recall_done_pick),
       .free_valid    (free_valid),
       .free_idx      (free_pick),
       .live          (live),
@@ -148,8 +148,8 @@ module bz_rb_order_fv #(
   integer         j;
   reg     [N-1:0] older_live;
   reg     [N-1:0] acc_older;
-  reg             acc_rcl;
-  reg             acc_rcl_idx;
+  reg             acc_recall;
+  reg             acc_recall_idx;
   always @* begin
     for (j = 0; j < N; j = j + 1) begin
       older_live[j] = 1'b0;
@@ -161,12 +161,12 @@ module bz_rb_order_fv #(
     for (i = 0; i < N; i = i + 1) begin
       acc_older[i] = g_live[i] && !(free_valid && free_pick == i) && g_line[i] == acc_line;
     end
-    acc_rcl = 1'b0;
-    acc_rcl_idx = 1'b0;
-    for (i = 0; i < RCL_N; i = i + 1) begin
-      if (rcl_valid_reg[i] && !(rcl_done_valid && rcl_done_pick == i) && rcl_slice_addr_reg[i] == acc_line) begin
-        acc_rcl = 1'b1;
-        acc_rcl_idx = i;
+    acc_recall = 1'b0;
+    acc_recall_idx = 1'b0;
+    for (i = 0; i < RECALL_N; i = i + 1) begin
+      if (recall_valid_reg[i] && !(recall_done_valid && recall_done_pick == i) && recall_slice_addr_reg[i] == acc_line) begin
+        acc_recall = 1'b1;
+        acc_recall_idx = i;
       end
     end
   end
@@ -192,7 +192,7 @@ module bz_rb_order_fv #(
         if (free_valid && free_pick != q && g_live[q] && !g_disp[q] && g_line[free_pick] == g_line[q] &&
             g_done[q] != 3'd7)
           g_done[q] <= g_done[q] + 3'd1;
-        if (rcl_done_valid && g_block[q] && g_block_idx[q] == rcl_done_pick) g_block[q] <= 1'b0;
+        if (recall_done_valid && g_block[q] && g_block_idx[q] == recall_done_pick) g_block[q] <= 1'b0;
       end
       if (free_valid) begin
         g_live[free_pick] <= 1'b0;
@@ -203,8 +203,8 @@ module bz_rb_order_fv #(
         g_live[acc_pick] <= 1'b1;
         g_disp[acc_pick] <= 1'b0;
         g_line[acc_pick] <= acc_line;
-        g_block[acc_pick] <= !(|acc_older) && acc_rcl;
-        g_block_idx[acc_pick] <= acc_rcl_idx;
+        g_block[acc_pick] <= !(|acc_older) && acc_recall;
+        g_block_idx[acc_pick] <= acc_recall_idx;
         g_wait[acc_pick] <= 3'd0;
         g_done[acc_pick] <= 3'd0;
         for (p = 0; p < N; p = p + 1)
@@ -250,8 +250,8 @@ module bz_rb_order_fv #(
   wire [N-1:0] c_tail = u_chain.tail_reg;
   wire [N-1:0] c_line = u_chain.line_reg;
   wire [N*IDX_W-1:0] c_next = u_chain.next_reg;
-  wire [RCL_N-1:0] c_block_v = u_chain.block_valid_reg;
-  wire [RCL_N*IDX_W-1:0] c_block_idx = u_chain.block_idx_reg;
+  wire [RECALL_N-1:0] c_block_v = u_chain.block_valid_reg;
+  wire [RECALL_N*IDX_W-1:0] c_block_idx = u_chain.block_idx_reg;
   wire [N*IDX_W-1:0] q_slot = u_dispatch.slot_reg;
   wire [IDX_W-1:0] q_rd = u_dispatch.rd_ptr_reg;
   wire [IDX_W-1:0] q_wr = u_dispatch.wr_ptr_reg;
@@ -311,7 +311,7 @@ module bz_rb_order_fv #(
           if (g_block[a]) begin
             assert (!g_disp[a] && !older_live[a]);
             assert (c_block_v[g_block_idx[a]] && c_block_idx[g_block_idx[a]*IDX_W+:IDX_W] == a);
-            assert (rcl_valid_reg[g_block_idx[a]] && rcl_slice_addr_reg[g_block_idx[a]] == g_line[a]);
+            assert (recall_valid_reg[g_block_idx[a]] && recall_slice_addr_reg[g_block_idx[a]] == g_line[a]);
           end
           if (!c_tail[a]) begin
             assert (g_live[c_next[a*IDX_W+:IDX_W]] && g_line[c_next[a*IDX_W+:IDX_W]] == g_line[a]);
@@ -332,7 +332,7 @@ module bz_rb_order_fv #(
           end
         end
       end
-      for (a = 0; a < RCL_N; a = a + 1) begin
+      for (a = 0; a < RECALL_N; a = a + 1) begin
         if (c_block_v[a]) begin
           assert (g_block[c_block_idx[a*IDX_W+:IDX_W]] && g_block_idx[c_block_idx[a*IDX_W+:IDX_W]] == a);
         end

@@ -1,16 +1,16 @@
 module bz_rb_progress_fv #(
     parameter N     = 4,
     parameter IDX_W = 2,
-    parameter RCL_N = 2
+    parameter RECALL_N = 2
 ) (
     input wire             clk,
     input wire             acc_req,
     input wire [IDX_W-1:0] acc_pick,
     input wire             acc_line,
-    input wire [RCL_N-1:0] rcl_start,
-    input wire [RCL_N-1:0] rcl_start_line,
-    input wire             rcl_done_req,
-    input wire             rcl_done_pick,
+    input wire [RECALL_N-1:0] recall_start,
+    input wire [RECALL_N-1:0] recall_start_line,
+    input wire             recall_done_req,
+    input wire             recall_done_pick,
     input wire             free_req,
     input wire [IDX_W-1:0] free_pick,
     input wire             dispatch_ready
@@ -22,16 +22,16 @@ module bz_rb_progress_fv #(
   bz_rb_order_fv #(
       .N    (N),
       .IDX_W(IDX_W),
-      .RCL_N(RCL_N)
+      .RECALL_N(RECALL_N)
   ) u_order (
       .clk           (clk),
       .acc_req       (acc_req),
       .acc_pick      (acc_pick),
       .acc_line      (acc_line),
-      .rcl_start     (rcl_start),
-      .rcl_start_line(rcl_start_line),
-      .rcl_done_req  (rcl_done_req),
-      .rcl_done_pick (rcl_done_pick),
+      .recall_start     (recall_start),
+      .recall_start_line(recall_start_line),
+      .recall_done_req  (recall_done_req),
+      .recall_done_pick (recall_done_pick),
       .free_req      (free_req),
       .free_pick     (free_pick),
       .dispatch_ready(dispatch_ready)
@@ -42,7 +42,7 @@ module bz_rb_progress_fv #(
   wire acc_elig = u_order.acc_elig;
   wire acc_chained = u_order.acc_chained;
   wire [N-1:0] acc_older = u_order.acc_older;
-  wire acc_rcl = u_order.acc_rcl;
+  wire acc_recall = u_order.acc_recall;
   wire suc_valid = u_order.suc_valid;
   wire [IDX_W-1:0] suc_idx = u_order.suc_idx;
   wire rel_valid = u_order.rel_valid;
@@ -97,7 +97,7 @@ module bz_rb_progress_fv #(
   always @* begin
     if (rst_n) begin
       buffered_only_while_transient :
-      assert (!acc_valid || (acc_chained == (|acc_older) && acc_elig == !((|acc_older) || acc_rcl)));
+      assert (!acc_valid || (acc_chained == (|acc_older) && acc_elig == !((|acc_older) || acc_recall)));
       stable_waiter_resumed : assert ((g_ready & ~g_resumed) == 0);
       oldest_waiter_resumed_only : assert ((g_resumed & ~g_ready) == 0);
       resumed_never_rebuffered : assert (push_distinct && (push_hot & (g_resumed | g_disp)) == 0);

@@ -71,17 +71,17 @@ module bz_sf_entries_fv (
   // accesses to a set are applied one at a time, so each compares with the row left by the last
   wire [WAYS-1:0] hit;
   wire [WAYS*`BZ_ECC_W-1:0] syndrome;
-  wire [`BZ_RCL_N-1:0] rcl_match;
+  wire [`BZ_RECALL_N-1:0] recall_match;
 
   bz_sf_compare u_compare (
       .entries       (row_reg[WAYS*ENT_W-1:0]),
       .tag           (tag),
       .slice_addr    ({`BZ_SLICE_ADDR_W{1'b0}}),
-      .rcl_valid     ({`BZ_RCL_N{1'b0}}),
-      .rcl_slice_addr({(`BZ_RCL_N * `BZ_SLICE_ADDR_W) {1'b0}}),
+      .recall_valid     ({`BZ_RECALL_N{1'b0}}),
+      .recall_slice_addr({(`BZ_RECALL_N * `BZ_SLICE_ADDR_W) {1'b0}}),
       .hit           (hit),
       .syndrome      (syndrome),
-      .rcl_match     (rcl_match)
+      .recall_match     (recall_match)
   );
 
   // hit way and entry as the pipeline selects them

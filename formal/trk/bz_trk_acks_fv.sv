@@ -36,7 +36,7 @@ module bz_trk_acks_fv (
     input wire                    f3_ok,
     input wire                    f3_wait,
     input wire [             1:0] f3_cause,
-    input wire [`BZ_RCL_BITS-1:0] f3_rcl_idx,
+    input wire [`BZ_RECALL_BITS-1:0] f3_recall_idx,
     input wire                    f3_alloc,
     input wire [ `BZ_GRANT_W-1:0] f3_grant,
     input wire [   `BZ_ACT_W-1:0] f3_act,
@@ -54,8 +54,8 @@ module bz_trk_acks_fv (
     input wire [`BZ_TRK_BITS-1:0] leave_pos,
     input wire                    rel_ev_valid,
     input wire [`BZ_SET_BITS-1:0] rel_ev_set,
-    input wire                    rcl_done_valid,
-    input wire [`BZ_RCL_BITS-1:0] rcl_done_idx,
+    input wire                    recall_done_valid,
+    input wire [`BZ_RECALL_BITS-1:0] recall_done_idx,
 
     input wire                    evt_sel,
     input wire                    evt_ack,
@@ -170,7 +170,7 @@ module bz_trk_acks_fv (
   wire [1:0] wait_cause;
   wire [`BZ_TRK_BITS-1:0] wait_position;
   wire block_way;
-  wire block_rcl;
+  wire block_recall;
   wire cnt_way;
   wire exp_snp;
   wire exp_snp_last;
@@ -211,7 +211,7 @@ module bz_trk_acks_fv (
       .f3_ok                (f3_ok),
       .f3_wait              (f3_wait),
       .f3_cause             (f3_cause),
-      .f3_rcl_idx           (f3_rcl_idx),
+      .f3_recall_idx           (f3_recall_idx),
       .f3_alloc             (f3_alloc),
       .f3_grant             (f3_grant),
       .f3_acks              (issue_acks),
@@ -243,8 +243,8 @@ module bz_trk_acks_fv (
       .leave_pos            (leave_pos),
       .rel_ev_valid         (rel_ev_valid),
       .rel_ev_set           (rel_ev_set),
-      .rcl_done_valid       (rcl_done_valid),
-      .rcl_done_idx         (rcl_done_idx),
+      .recall_done_valid       (recall_done_valid),
+      .recall_done_idx         (recall_done_idx),
       .evt_sel              (evt_sel),
       .evt_ack              (evt_ack),
       .evt_fwded            (evt_fwded),
@@ -299,7 +299,7 @@ module bz_trk_acks_fv (
       .wait_cause           (wait_cause),
       .wait_position        (wait_position),
       .block_way            (block_way),
-      .block_rcl            (block_rcl),
+      .block_recall            (block_recall),
       .cnt_way              (cnt_way),
       .exp_snp              (exp_snp),
       .exp_snp_last         (exp_snp_last),

@@ -32,8 +32,8 @@
 `define BZ_TRK_N (1 << `BZ_TRK_BITS)
 `define BZ_TRK_GROUP_BITS 3
 `define BZ_TRK_GROUPS (1 << (`BZ_TRK_BITS - `BZ_TRK_GROUP_BITS))
-`define BZ_RCL_N 8
-`define BZ_RCL_BITS 3
+`define BZ_RECALL_N 8
+`define BZ_RECALL_BITS 3
 
 // request buffer
 `define BZ_RB_N 96
@@ -206,8 +206,8 @@
 `define BZ_SFST_W 3
 `define BZ_SFST_OK 3'd0
 `define BZ_SFST_WAIT_WAY 3'd1
-`define BZ_SFST_WAIT_RCL_ANY 3'd2
-`define BZ_SFST_WAIT_RCL_LINE 3'd3
+`define BZ_SFST_WAIT_RECALL_ANY 3'd2
+`define BZ_SFST_WAIT_RECALL_LINE 3'd3
 `define BZ_SFST_RETRY 3'd4
 
 // home action decided at F2

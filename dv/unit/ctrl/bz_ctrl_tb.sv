@@ -92,7 +92,7 @@ module bz_ctrl_tb;
   logic eng_evt;
   logic [95:0] rb_live = '0;
   logic [`BZ_TRK_N-1:0] trk_live = '0;
-  logic [7:0] rcl_valid = '0;
+  logic [7:0] recall_valid = '0;
   logic walk_start;
   logic walk_end = 1'b0;
   logic walk_hit_valid = 1'b0;
@@ -116,7 +116,7 @@ module bz_ctrl_tb;
       .drain_evt     (eng_evt),
       .rb_live       (rb_live),
       .trk_live      (trk_live),
-      .rcl_valid     (rcl_valid),
+      .recall_valid     (recall_valid),
       .walk_start    (walk_start),
       .walk_end      (walk_end),
       .walk_hit_valid(walk_hit_valid),
@@ -1359,7 +1359,7 @@ module bz_ctrl_tb;
       walk_hit_valid = 1'b0;
       cycles($urandom_range(0, 3));
     end
-    rcl_valid = 8'h24;
+    recall_valid = 8'h24;
     trk_live = '0;
     trk_live[15] = 1'b1;
     trk_live[11] = 1'b1;
@@ -1367,10 +1367,10 @@ module bz_ctrl_tb;
     walk_end = 1'b1;
     @(negedge clk);
     walk_end = 1'b0;
-    rcl_valid[5] = 1'b0;
+    recall_valid[5] = 1'b0;
     trk_live[15] = 1'b0;
     // a recall entry or tracker started after the walk is not waited for
-    rcl_valid[0] = 1'b1;
+    recall_valid[0] = 1'b1;
     trk_live[2] = 1'b1;
     n = 0;
     while ((eng_entered < 12 || eng_fin_at.size() > 0) && n < 2000) begin
@@ -1381,7 +1381,7 @@ module bz_ctrl_tb;
     rd(A_DRAIN_STATUS, d);
     expect_eq("done while a recall entry is live", d[2], 0);
     expect_eq("status walk after the walk", d[1], 0);
-    rcl_valid[2] = 1'b0;
+    recall_valid[2] = 1'b0;
     cycles(3);
     rd(A_DRAIN_STATUS, d);
     expect_eq("done while a tracker is live", d[2], 0);
@@ -1412,7 +1412,7 @@ module bz_ctrl_tb;
     expect_eq("engine idle", eng_done, 0);
     wr(A_DRAIN_MASK, 32'h0001);
     rd_expect(A_DRAIN_MASK, 32'h0001);
-    rcl_valid = '0;
+    recall_valid = '0;
     trk_live = '0;
     rb_live = '0;
     use_engine = 0;

@@ -2,7 +2,7 @@
 
 module bz_mp_tb;
 
-  localparam int HIDS = `BZ_TRK_N + `BZ_RCL_N;
+  localparam int HIDS = `BZ_TRK_N + `BZ_RECALL_N;
   localparam int LINES = `BZ_DB_N;
   localparam int TABLE_N = 16;
   localparam int TIMEOUT = 200000;
@@ -1124,7 +1124,7 @@ module bz_mp_tb;
       end else begin
         bit recall = (kind >= 8);
         do begin
-          hid = recall ? recall_hid($urandom_range(`BZ_RCL_N - 1)) : $urandom_range(`BZ_TRK_N - 1);
+          hid = recall ? recall_hid($urandom_range(`BZ_RECALL_N - 1)) : $urandom_range(`BZ_TRK_N - 1);
           if (wr_issued[hid]) @(posedge clk);
         end while (wr_issued[hid]);
         if ($urandom_range(19) == 0) wr_err_cfg[s] = 1'b1;

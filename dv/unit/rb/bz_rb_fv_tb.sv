@@ -6,10 +6,10 @@ module bz_rb_fv_tb;
   logic acc_req = 1'b0;
   logic [1:0] acc_pick = '0;
   logic acc_line = 1'b0;
-  logic [1:0] rcl_start = '0;
-  logic [1:0] rcl_start_line = '0;
-  logic rcl_done_req = 1'b0;
-  logic rcl_done_pick = 1'b0;
+  logic [1:0] recall_start = '0;
+  logic [1:0] recall_start_line = '0;
+  logic recall_done_req = 1'b0;
+  logic recall_done_pick = 1'b0;
   logic free_req = 1'b0;
   logic [1:0] free_pick = '0;
   logic dispatch_ready = 1'b0;
@@ -23,10 +23,10 @@ module bz_rb_fv_tb;
       .acc_req       (acc_req),
       .acc_pick      (acc_pick),
       .acc_line      (acc_line),
-      .rcl_start     (rcl_start),
-      .rcl_start_line(rcl_start_line),
-      .rcl_done_req  (rcl_done_req),
-      .rcl_done_pick (rcl_done_pick),
+      .recall_start     (recall_start),
+      .recall_start_line(recall_start_line),
+      .recall_done_req  (recall_done_req),
+      .recall_done_pick (recall_done_pick),
       .free_req      (free_req),
       .free_pick     (free_pick),
       .dispatch_ready(dispatch_ready)
@@ -40,10 +40,10 @@ module bz_rb_fv_tb;
       acc_req <= 1'($urandom_range(0, 1));
       acc_pick <= 2'($urandom);
       acc_line <= 1'($urandom);
-      rcl_start <= ($urandom_range(0, 9) == 0) ? 2'($urandom) : 2'b00;
-      rcl_start_line <= 2'($urandom);
-      rcl_done_req <= ($urandom_range(0, 5) == 0);
-      rcl_done_pick <= 1'($urandom);
+      recall_start <= ($urandom_range(0, 9) == 0) ? 2'($urandom) : 2'b00;
+      recall_start_line <= 2'($urandom);
+      recall_done_req <= ($urandom_range(0, 5) == 0);
+      recall_done_pick <= 1'($urandom);
       free_req <= ($urandom_range(0, 2) == 0);
       free_pick <= 2'($urandom);
       dispatch_ready <= ($urandom_range(0, 2) != 0);

@@ -21,10 +21,10 @@ module bz_rb_tb;
   logic drain_ready;
   logic [`BZ_SLICE_ADDR_W-1:0] drain_slice_addr = '0;
   logic [`BZ_PL_W-1:0] drain_payload = '0;
-  logic [`BZ_RCL_N-1:0] rcl_valid = '0;
-  logic [`BZ_RCL_N*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr = '0;
-  logic rcl_done_valid = 1'b0;
-  logic [`BZ_RCL_BITS-1:0] rcl_done_idx = '0;
+  logic [`BZ_RECALL_N-1:0] recall_valid = '0;
+  logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr = '0;
+  logic recall_done_valid = 1'b0;
+  logic [`BZ_RECALL_BITS-1:0] recall_done_idx = '0;
   logic dispatch_valid;
   logic dispatch_ready = 1'b0;
   logic [`BZ_RB_W-1:0] dispatch_idx;
@@ -62,10 +62,10 @@ module bz_rb_tb;
       .drain_ready           (drain_ready),
       .drain_slice_addr      (drain_slice_addr),
       .drain_payload         (drain_payload),
-      .rcl_valid             (rcl_valid),
-      .rcl_slice_addr        (rcl_slice_addr),
-      .rcl_done_valid        (rcl_done_valid),
-      .rcl_done_idx          (rcl_done_idx),
+      .recall_valid             (recall_valid),
+      .recall_slice_addr        (recall_slice_addr),
+      .recall_done_valid        (recall_done_valid),
+      .recall_done_idx          (recall_done_idx),
       .dispatch_valid        (dispatch_valid),
       .dispatch_ready        (dispatch_ready),
       .dispatch_idx          (dispatch_idx),
@@ -123,13 +123,13 @@ module bz_rb_tb;
   bit drain_on;
   int io_pct;
   int drain_pct;
-  bit rcl_rand;
+  bit recall_rand;
   bit hold_return;
   bit stim_on;
   bit io_inject;
   bit drain_inject;
   bit init_go;
-  int rcl_on_send;
+  int recall_on_send;
   int n_lines;
   logic [`BZ_SLICE_ADDR_W-1:0] line_base;
 
@@ -145,10 +145,10 @@ module bz_rb_tb;
   int send_ptr;
 
   // recall state driven by tests
-  bit rcl_v[`BZ_RCL_N];
-  logic [`BZ_SLICE_ADDR_W-1:0] rcl_line[`BZ_RCL_N];
-  int rcl_done_req;
-  int rcl_left[`BZ_RCL_N];
+  bit recall_v[`BZ_RECALL_N];
+  logic [`BZ_SLICE_ADDR_W-1:0] recall_line[`BZ_RECALL_N];
+  int recall_done_req;
+  int recall_left[`BZ_RECALL_N];
 
   // trackers
   bit trk_busy[TRK_MAX];
@@ -197,12 +197,12 @@ module bz_rb_tb;
       rcred_owed[a] = 0;
     end
     for (int t = 0; t < TRK_MAX; t++) trk_busy[t] = 1'b0;
-    for (int r = 0; r < `BZ_RCL_N; r++) begin
-      rcl_v[r] = 1'b0;
-      rcl_left[r] = 0;
+    for (int r = 0; r < `BZ_RECALL_N; r++) begin
+      recall_v[r] = 1'b0;
+      recall_left[r] = 0;
     end
-    rcl_done_req = -1;
-    rcl_on_send  = -1;
+    recall_done_req = -1;
+    recall_on_send  = -1;
     recs.delete();
     drain_out  = 0;
     arb_last   = 2;
@@ -324,9 +324,9 @@ module bz_rb_tb;
     r.block = -1;
     foreach (recs[i]) if (recs[i].slice_addr == slice_addr) chained = 1'b1;
     if (!chained) begin
-      for (int q = 0; q < `BZ_RCL_N; q++) begin
-        if (rcl_valid[q] && !(rcl_done_valid && rcl_done_idx == q) &&
-            rcl_slice_addr[q*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == slice_addr) begin
+      for (int q = 0; q < `BZ_RECALL_N; q++) begin
+        if (recall_valid[q] && !(recall_done_valid && recall_done_idx == q) &&
+            recall_slice_addr[q*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == slice_addr) begin
           r.blocked = 1'b1;
           r.block   = q;
         end
@@ -354,8 +354,8 @@ module bz_rb_tb;
       drain_valid <= 1'b0;
       free_valid <= 1'b0;
       credit_ret_valid <= 1'b0;
-      rcl_done_valid <= 1'b0;
-      rcl_valid <= '0;
+      recall_done_valid <= 1'b0;
+      recall_valid <= '0;
       dispatch_ready <= 1'b0;
       credit_ready <= 1'b0;
     end else begin
@@ -406,9 +406,9 @@ module bz_rb_tb;
         arrive(drain_slice_addr, drain_payload, `BZ_KIND_DRAIN, -1, 1'b0);
         drain_valid <= 1'b0;
       end
-      if (rcl_done_valid) begin
+      if (recall_done_valid) begin
         foreach (recs[i])
-        if (recs[i].blocked && recs[i].block == int'(rcl_done_idx)) recs[i].blocked = 1'b0;
+        if (recs[i].blocked && recs[i].block == int'(recall_done_idx)) recs[i].blocked = 1'b0;
       end
 
       // dispatch check
@@ -505,38 +505,38 @@ module bz_rb_tb;
       credit_ready   <= ($urandom_range(0, 99) >= credit_stall);
 
       // recalls
-      rcl_done_valid <= 1'b0;
-      if (rcl_done_req >= 0) begin
-        rcl_done_valid <= 1'b1;
-        rcl_done_idx   <= `BZ_RCL_BITS'(rcl_done_req);
-        rcl_v[rcl_done_req] = 1'b0;
-        rcl_done_req = -1;
-      end else if (rcl_rand) begin
+      recall_done_valid <= 1'b0;
+      if (recall_done_req >= 0) begin
+        recall_done_valid <= 1'b1;
+        recall_done_idx   <= `BZ_RECALL_BITS'(recall_done_req);
+        recall_v[recall_done_req] = 1'b0;
+        recall_done_req = -1;
+      end else if (recall_rand) begin
         automatic bit done = 1'b0;
-        for (int q = 0; q < `BZ_RCL_N; q++) begin
-          if (rcl_v[q]) begin
-            if (rcl_left[q] > 0) rcl_left[q]--;
+        for (int q = 0; q < `BZ_RECALL_N; q++) begin
+          if (recall_v[q]) begin
+            if (recall_left[q] > 0) recall_left[q]--;
             else if (!done) begin
               done = 1'b1;
-              rcl_done_valid <= 1'b1;
-              rcl_done_idx   <= `BZ_RCL_BITS'(q);
-              rcl_v[q] = 1'b0;
+              recall_done_valid <= 1'b1;
+              recall_done_idx   <= `BZ_RECALL_BITS'(q);
+              recall_v[q] = 1'b0;
             end
           end else if (stim_on && $urandom_range(0, 99) < 3) begin
             automatic logic [`BZ_SLICE_ADDR_W-1:0] l = pick_line();
             automatic bit dup = 1'b0;
-            for (int p = 0; p < `BZ_RCL_N; p++) if (rcl_v[p] && rcl_line[p] == l) dup = 1'b1;
+            for (int p = 0; p < `BZ_RECALL_N; p++) if (recall_v[p] && recall_line[p] == l) dup = 1'b1;
             if (!dup) begin
-              rcl_v[q] = 1'b1;
-              rcl_line[q] = l;
-              rcl_left[q] = $urandom_range(1, 40);
+              recall_v[q] = 1'b1;
+              recall_line[q] = l;
+              recall_left[q] = $urandom_range(1, 40);
             end
           end
         end
       end
-      for (int q = 0; q < `BZ_RCL_N; q++) begin
-        rcl_valid[q] <= rcl_v[q];
-        rcl_slice_addr[q*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] <= rcl_line[q];
+      for (int q = 0; q < `BZ_RECALL_N; q++) begin
+        recall_valid[q] <= recall_v[q];
+        recall_slice_addr[q*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] <= recall_line[q];
       end
 
       // credit returns from idle agents
@@ -585,11 +585,11 @@ module bz_rb_tb;
             in_valid <= 1'b1;
             in_flit  <= f;
             in_err   <= it.err;
-            if (rcl_on_send >= 0) begin
-              rcl_done_valid <= 1'b1;
-              rcl_done_idx   <= `BZ_RCL_BITS'(rcl_on_send);
-              rcl_v[rcl_on_send] = 1'b0;
-              rcl_on_send = -1;
+            if (recall_on_send >= 0) begin
+              recall_done_valid <= 1'b1;
+              recall_done_idx   <= `BZ_RECALL_BITS'(recall_on_send);
+              recall_v[recall_on_send] = 1'b0;
+              recall_on_send = -1;
             end
           end
         end
@@ -711,7 +711,7 @@ module bz_rb_tb;
     drain_on = 1'b0;
     io_pct = 10;
     drain_pct = 5;
-    rcl_rand = 1'b0;
+    recall_rand = 1'b0;
     hold_return = 1'b0;
     stim_on = 1'b1;
     io_inject = 1'b0;
@@ -732,9 +732,9 @@ module bz_rb_tb;
     stim_on = 1'b0;
     n_trk = (n_trk == 0) ? 8 : n_trk;
     dispatch_stall = 0;
-    while ((pending_total() > 0 || drain_valid || io_valid || (rcl_v.or() != 0)) && waited < limit) begin
-      if (!rcl_rand) begin
-        for (int q = 0; q < `BZ_RCL_N; q++) if (rcl_v[q] && rcl_done_req < 0) rcl_done_req = q;
+    while ((pending_total() > 0 || drain_valid || io_valid || (recall_v.or() != 0)) && waited < limit) begin
+      if (!recall_rand) begin
+        for (int q = 0; q < `BZ_RECALL_N; q++) if (recall_v[q] && recall_done_req < 0) recall_done_req = q;
       end
       cycles(1);
       waited++;
@@ -898,8 +898,8 @@ module bz_rb_tb;
   task automatic t_recall_block();
     defaults();
     do_reset(5);
-    rcl_v[3] = 1'b1;
-    rcl_line[3] = 36'h0_0000_0555;
+    recall_v[3] = 1'b1;
+    recall_line[3] = 36'h0_0000_0555;
     cycles(2);
     push_req(10, 36'h0_0000_0555);
     push_req(11, 36'h0_0000_0555);
@@ -907,14 +907,14 @@ module bz_rb_tb;
     cycles(40);
     if (n_disp != 1)
       fail($sformatf("%0d dispatched while the line is recalled, expected 1", n_disp));
-    rcl_done_req = 3;
+    recall_done_req = 3;
     cycles(40);
     if (n_disp != 3) fail($sformatf("%0d dispatched after the recall ended, expected 3", n_disp));
     // a request in the cycle the recall finishes is not blocked
-    rcl_v[5] = 1'b1;
-    rcl_line[5] = 36'h0_0000_0777;
+    recall_v[5] = 1'b1;
+    recall_line[5] = 36'h0_0000_0777;
     cycles(5);
-    rcl_on_send = 5;
+    recall_on_send = 5;
     push_req(13, 36'h0_0000_0777);
     cycles(40);
     if (n_disp != 4) fail("request arriving as its recall finished was lost");
@@ -935,7 +935,7 @@ module bz_rb_tb;
     defaults();
     n_lines = 6;
     io_on = 1'b1;
-    rcl_rand = 1'b1;
+    recall_rand = 1'b1;
     do_reset(5);
     for (int a = 0; a < A; a++) for (int j = 0; j < 3; j++) push_req(a, pick_line());
     cycles(157);
@@ -1001,7 +1001,7 @@ module bz_rb_tb;
     n_lines = 10;
     io_on = 1'b1;
     drain_on = 1'b1;
-    rcl_rand = 1'b1;
+    recall_rand = 1'b1;
     do_reset(5);
     for (int c = 0; c < seed_cycles; c += 50) begin
       for (int a = 0; a < A; a++) begin
@@ -1027,7 +1027,7 @@ module bz_rb_tb;
       @(posedge clk);
       t++;
       if (t_event < 0 && by_free && free_valid && int'(free_idx) == from) t_event = t;
-      if (t_event < 0 && !by_free && rcl_done_valid && int'(rcl_done_idx) == from) t_event = t;
+      if (t_event < 0 && !by_free && recall_done_valid && int'(recall_done_idx) == from) t_event = t;
       if (t_event >= 0 && dispatch_valid && int'(dispatch_idx) == next) gap = t - t_event;
     end
   endtask
@@ -1069,10 +1069,10 @@ module bz_rb_tb;
     lat_max = 8;
     do_reset(5);
     for (int r = 0; r < 4; r++) begin
-      automatic int q = (3 * r + 2) % `BZ_RCL_N;
+      automatic int q = (3 * r + 2) % `BZ_RECALL_N;
       automatic logic [`BZ_SLICE_ADDR_W-1:0] l = 36'h0_0000_0e00 + r;
-      rcl_v[q] = 1'b1;
-      rcl_line[q] = l;
+      recall_v[q] = 1'b1;
+      recall_line[q] = l;
       cycles(3);
       push_req(10 + r, l);
       cycles(3);
@@ -1081,7 +1081,7 @@ module bz_rb_tb;
       if (dispatch_valid && int'(dispatch_idx) == 10 + r)
         fail("head presented while its line is recalled");
       @(negedge clk);
-      rcl_done_req = q;
+      recall_done_req = q;
       event_gap(1'b0, q, 10 + r, gap);
       if (gap != RELEASE_CYCLES)
         fail($sformatf(

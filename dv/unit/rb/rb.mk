@@ -8,14 +8,14 @@ RB_VLT := rtl/lint.vlt dv/unit/rb/bz_rb_tb.vlt
 RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
   $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb $(RB_VLT)
 RB_SBY := $(wildcard formal/rb/*.sby)
-RB_RCL_TESTS := rcl_unloaded rcl_random rcl_stall rcl_beat_swap rcl_data_first rcl_data_after
-RB_RCL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
-  $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/rcl_obj --top-module bz_rcl_tb
+RB_RECALL_TESTS := recall_unloaded recall_random recall_stall recall_beat_swap recall_data_first recall_data_after
+RB_RECALL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
+  $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/recall_obj --top-module bz_recall_tb
 RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 $(RTL_INC) -j $(JOBS) \
   --Mdir $(RB_DIR)/fv_obj --top-module bz_rb_fv_tb
 
 # the waiver files reach the main bench through its flags and the other two through $^
-$(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb: $(RB_VLT)
+$(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/recall_obj/Vbz_recall_tb: $(RB_VLT)
 
 .PHONY: test-rb formal-rb
 
@@ -30,16 +30,16 @@ $(RB_DIR)/fv_obj/Vbz_rb_fv_tb: rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v formal/rb/
 	( $(VERILATOR) $(RB_FV_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/fv_obj,Vbz_rb_fv_tb) ) > $(RB_DIR)/fv_build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/fv_build.log; exit 1; }
 
-$(RB_DIR)/rcl_obj/Vbz_rcl_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/chk/bz_recall_prop_chk.sv dv/unit/rb/bz_rcl_tb.sv
+$(RB_DIR)/recall_obj/Vbz_recall_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/chk/bz_recall_prop_chk.sv dv/unit/rb/bz_recall_tb.sv
 	mkdir -p $(RB_DIR)
-	( $(VERILATOR) $(RB_RCL_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/rcl_obj,Vbz_rcl_tb) ) > $(RB_DIR)/rcl_build.log 2>&1 \
-	  || { tail -40 $(RB_DIR)/rcl_build.log; exit 1; }
+	( $(VERILATOR) $(RB_RECALL_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/recall_obj,Vbz_recall_tb) ) > $(RB_DIR)/recall_build.log 2>&1 \
+	  || { tail -40 $(RB_DIR)/recall_build.log; exit 1; }
 
 # a wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL
-test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/rcl_obj/Vbz_rcl_tb
+test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/recall_obj/Vbz_recall_tb
 	@pass=0; fail=0; late=0; \
-	for t in $(RB_TESTS) $(RB_RCL_TESTS); do \
-	  case $$t in rcl_*) bin=$(RB_DIR)/rcl_obj/Vbz_rcl_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
+	for t in $(RB_TESTS) $(RB_RECALL_TESTS); do \
+	  case $$t in recall_*) bin=$(RB_DIR)/recall_obj/Vbz_recall_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
 	  rc=0; \
 	  timeout $(RB_TIMEOUT) $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
 	    > $(RB_DIR)/$$t.log 2>&1 || rc=$$?; \

@@ -14,7 +14,7 @@ module bz_sf_tb;
   localparam int SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
   localparam int HID_W = `BZ_HID_W;
   localparam int TRK_N = `BZ_TRK_N;
-  localparam int RCL_N = `BZ_RCL_N;
+  localparam int RECALL_N = `BZ_RECALL_N;
   localparam int ENT_W = `BZ_ENT_W;
   localparam int DATA_W = `BZ_ENT_DATA_W;
   localparam int ROW_W = `BZ_ROW_W;
@@ -49,14 +49,14 @@ module bz_sf_tb;
   logic [        HID_W-1:0]   f1_hid;
   logic [     SET_BITS-1:0]   f1_set;
   logic                       f1_way_block = 1'b0;
-  logic                       f1_rcl_block = 1'b0;
+  logic                       f1_recall_block = 1'b0;
   logic                       f2_valid;
   logic [        HID_W-1:0]   f2_hid;
   logic [     SET_BITS-1:0]   f2_set;
   logic                       f3_valid;
   logic [        HID_W-1:0]   f3_hid;
   logic [   `BZ_SFST_W-1:0]   f3_status;
-  logic [ `BZ_RCL_BITS-1:0]   f3_rcl_idx;
+  logic [ `BZ_RECALL_BITS-1:0]   f3_recall_idx;
   logic [    `BZ_ACT_W-1:0]   f3_act;
   logic [  `BZ_GRANT_W-1:0]   f3_grant;
   logic [     `BZ_ST_W-1:0]   f3_state;
@@ -70,18 +70,18 @@ module bz_sf_tb;
   logic                       f3_alloc;
   logic                       lookup_held;
   logic [`BZ_TRK_GROUPS*`BZ_SFST_W-1:0]   f3_status_group;
-  logic [`BZ_TRK_GROUPS*`BZ_RCL_BITS-1:0] f3_rcl_idx_group;
+  logic [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group;
   logic [`BZ_TRK_GROUPS*`BZ_ACT_W-1:0]    f3_act_group;
   logic [`BZ_TRK_GROUPS*`BZ_GRANT_W-1:0]  f3_grant_group;
   logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group;
   logic [`BZ_TRK_GROUPS-1:0]              f3_alloc_group;
   logic                       rel_valid = 1'b0;
   logic [        HID_W-1:0]   rel_hid = '0;
-  logic [        RCL_N-1:0]   rcl_free;
-  logic [        RCL_N-1:0]   rcl_valid;
-  logic [RCL_N*SLICE_ADDR_W-1:0]     rcl_slice_addr;
+  logic [        RECALL_N-1:0]   recall_free;
+  logic [        RECALL_N-1:0]   recall_valid;
+  logic [RECALL_N*SLICE_ADDR_W-1:0]     recall_slice_addr;
   logic                       victim_valid;
-  logic [ `BZ_RCL_BITS-1:0]   victim_idx;
+  logic [ `BZ_RECALL_BITS-1:0]   victim_idx;
   logic [        SLICE_ADDR_W-1:0]   victim_slice_addr;
   logic [     `BZ_ST_W-1:0]   victim_state;
   logic [        SHARERS_W-1:0]   victim_sharers;
@@ -108,7 +108,7 @@ module bz_sf_tb;
   logic                       hit_evt;
   logic                       miss_evt;
   logic                       wait_way_evt;
-  logic                       wait_rcl_evt;
+  logic                       wait_recall_evt;
 
   bz_sf_pipe dut (
       .clk           (clk),
@@ -127,14 +127,14 @@ module bz_sf_tb;
       .f1_hid        (f1_hid),
       .f1_set        (f1_set),
       .f1_way_block  (f1_way_block),
-      .f1_rcl_block  (f1_rcl_block),
+      .f1_recall_block  (f1_recall_block),
       .f2_valid      (f2_valid),
       .f2_hid        (f2_hid),
       .f2_set        (f2_set),
       .f3_valid      (f3_valid),
       .f3_hid        (f3_hid),
       .f3_status     (f3_status),
-      .f3_rcl_idx    (f3_rcl_idx),
+      .f3_recall_idx    (f3_recall_idx),
       .f3_act        (f3_act),
       .f3_grant      (f3_grant),
       .f3_state      (f3_state),
@@ -148,16 +148,16 @@ module bz_sf_tb;
       .f3_alloc      (f3_alloc),
       .lookup_held   (lookup_held),
       .f3_status_group(f3_status_group),
-      .f3_rcl_idx_group(f3_rcl_idx_group),
+      .f3_recall_idx_group(f3_recall_idx_group),
       .f3_act_group  (f3_act_group),
       .f3_grant_group(f3_grant_group),
       .f3_snp_cnt_group(f3_snp_cnt_group),
       .f3_alloc_group(f3_alloc_group),
       .rel_valid     (rel_valid),
       .rel_hid       (rel_hid),
-      .rcl_free      (rcl_free),
-      .rcl_valid     (rcl_valid),
-      .rcl_slice_addr       (rcl_slice_addr),
+      .recall_free      (recall_free),
+      .recall_valid     (recall_valid),
+      .recall_slice_addr       (recall_slice_addr),
       .victim_valid     (victim_valid),
       .victim_idx       (victim_idx),
       .victim_slice_addr       (victim_slice_addr),
@@ -186,7 +186,7 @@ module bz_sf_tb;
       .hit_evt       (hit_evt),
       .miss_evt      (miss_evt),
       .wait_way_evt  (wait_way_evt),
-      .wait_rcl_evt  (wait_rcl_evt)
+      .wait_recall_evt  (wait_recall_evt)
   );
 
   // error bookkeeping
@@ -213,18 +213,18 @@ module bz_sf_tb;
   int          m_hold_way[TRK_N];
 
   // recall entries, played by the testbench
-  bit          r_busy  [RCL_N];
-  logic [SLICE_ADDR_W-1:0] r_slice_addr [RCL_N];
-  int          r_timer [RCL_N];
-  int          rcl_min_time = 4;
-  int          rcl_max_time = 30;
+  bit          r_busy  [RECALL_N];
+  logic [SLICE_ADDR_W-1:0] r_slice_addr [RECALL_N];
+  int          r_timer [RECALL_N];
+  int          recall_min_time = 4;
+  int          recall_max_time = 30;
 
   // the model updates them at the rising edge, the design sees them from the falling edge
   always @(negedge clk) begin
-    for (int r = 0; r < RCL_N; r++) begin
-      rcl_free[r] = !r_busy[r];
-      rcl_valid[r] = r_busy[r];
-      rcl_slice_addr[r*SLICE_ADDR_W+:SLICE_ADDR_W] = r_slice_addr[r];
+    for (int r = 0; r < RECALL_N; r++) begin
+      recall_free[r] = !r_busy[r];
+      recall_valid[r] = r_busy[r];
+      recall_slice_addr[r*SLICE_ADDR_W+:SLICE_ADDR_W] = r_slice_addr[r];
     end
   end
 
@@ -278,7 +278,7 @@ module bz_sf_tb;
 
   // no lookup runs before the init walk ends, so no lookup event either
   always @(posedge clk) begin
-    if (rst_n && !init_done && (hit_evt || miss_evt || wait_way_evt || wait_rcl_evt || coarse_evt))
+    if (rst_n && !init_done && (hit_evt || miss_evt || wait_way_evt || wait_recall_evt || coarse_evt))
       fail("filter event before init_done");
   end
 
@@ -324,9 +324,9 @@ module bz_sf_tb;
     bit waiter;
     bit drained;
     bit way_block;
-    bit rcl_block;
-    bit rcl_match;
-    int rcl_idx;
+    bit recall_block;
+    bit recall_match;
+    int recall_idx;
     int status;
     bit ok;
     bit err;
@@ -756,7 +756,7 @@ module bz_sf_tb;
   int t_status[TRK_N];
   int t_act[TRK_N];
   bit t_alloc[TRK_N];
-  int t_rcl_idx[TRK_N];
+  int t_recall_idx[TRK_N];
   int t_rel_at[TRK_N];
   int t_victim_state[TRK_N];
   bit t_victim[TRK_N];
@@ -813,7 +813,7 @@ module bz_sf_tb;
     lookup_kind   = drv_job.kind[1:0];
     lookup_waiter = drv_job.waiter;
     f1_way_block = ($urandom % 100) < block_pct;
-    f1_rcl_block = ($urandom % 100) < block_pct;
+    f1_recall_block = ($urandom % 100) < block_pct;
     rel_valid = 1'b0;
     for (int t = 0; t < TRK_N; t++) begin
       if (t_rel_at[t] >= 0 && t_rel_at[t] <= cyc + 1) begin
@@ -847,8 +847,8 @@ module bz_sf_tb;
       if (f3_status != a.status[2:0])
         fail($sformatf("hid %0d set %0d status %0d, expected %0d", a.hid, a.set, f3_status,
                        a.status));
-      else if (a.status == `BZ_SFST_WAIT_RCL_LINE && f3_rcl_idx != x3_line_idx[2:0])
-        fail($sformatf("rcl index %0d, expected %0d", f3_rcl_idx, x3_line_idx));
+      else if (a.status == `BZ_SFST_WAIT_RECALL_LINE && f3_recall_idx != x3_line_idx[2:0])
+        fail($sformatf("recall index %0d, expected %0d", f3_recall_idx, x3_line_idx));
       else if (a.ok) begin
         if (f3_act != d.act[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f3_act,
                                                  d.act));
@@ -874,7 +874,7 @@ module bz_sf_tb;
     int any_free = 0;
     int c_same;
     int y;
-    int rcl_open = 0;
+    int recall_open = 0;
     int claims;
     bit inv_certain;
     bit line_match;
@@ -908,8 +908,8 @@ module bz_sf_tb;
     a.new_state = d.state;
     a.new_sharers = d.sharers;
     // recall lines
-    line_match = a.rcl_match;
-    line_idx = a.rcl_idx;
+    line_match = a.recall_match;
+    line_idx = a.recall_idx;
     if (!line_match && r4.valid && r4.victim && r4.victim_slice_addr == a.slice_addr) begin
       line_match = 1;
       line_idx = victim_idx;
@@ -931,17 +931,17 @@ module bz_sf_tb;
     end
     c_same = (r3.valid && r3.ok && r3.alloc_need && r3.set == a.set) ? 1 : 0;
     y = (r1.valid && r1.set == a.set) ? 1 : 0;
-    for (int r = 0; r < RCL_N; r++) rcl_open += r_busy[r] ? 0 : 1;
+    for (int r = 0; r < RECALL_N; r++) recall_open += r_busy[r] ? 0 : 1;
     claims = ((r3.valid && r3.ok && r3.alloc_need) ? 1 : 0) + ((r4.valid && r4.victim) ? 1 : 0);
     inv_certain = inv_free > c_same;
     // the access two behind the fixing one read its row before the write-back and missed the bypass
     a.err = (e_pending && a.set == e_set) || (e_fix_cyc == cyc - 1 && a.set == e_fix_set);
     if (a.err) a.status = `BZ_SFST_RETRY;
-    else if (line_match) a.status = `BZ_SFST_WAIT_RCL_LINE;
+    else if (line_match) a.status = `BZ_SFST_WAIT_RECALL_LINE;
     else if (a.alloc_need && ((!a.waiter && a.way_block) || (!inv_certain && any_free <= c_same + y)))
       a.status = `BZ_SFST_WAIT_WAY;
-    else if (a.alloc_need && !inv_certain && (rcl_open <= claims || (!a.waiter && a.rcl_block)))
-      a.status = `BZ_SFST_WAIT_RCL_ANY;
+    else if (a.alloc_need && !inv_certain && (recall_open <= claims || (!a.waiter && a.recall_block)))
+      a.status = `BZ_SFST_WAIT_RECALL_ANY;
     else a.status = `BZ_SFST_OK;
     a.ok = (a.status == `BZ_SFST_OK);
     // compare the access at F2, and its decision from the result registers in the next cycle
@@ -956,13 +956,13 @@ module bz_sf_tb;
     x3_line_idx = line_idx;
     if (trace) $display("  [%0d] F2 hid %0d slice_addr %h set %0d op %0d/%0d ag %0d hit %0d/%0d st %0d keep %0d rclm %0d last_victim %0d/%h r4vic %0d/%h",
                         cyc, a.hid, a.slice_addr, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
-                        a.status, a.keep, a.rcl_match, last_victim_valid, last_victim_slice_addr, r4.victim, r4.victim_slice_addr);
+                        a.status, a.keep, a.recall_match, last_victim_valid, last_victim_slice_addr, r4.victim, r4.victim_slice_addr);
     status_count[a.status]++;
     if (a.ok && a.drained) drained_errs++;
     t_status[a.hid] = a.status;
     t_act[a.hid] = d.act;
     t_alloc[a.hid] = a.ok && a.keep;
-    t_rcl_idx[a.hid] = line_idx;
+    t_recall_idx[a.hid] = line_idx;
     t_victim[a.hid] = 0;
     t_way[a.hid] = a.hit ? a.hit_way : -1;
     r2 = a;
@@ -1087,7 +1087,7 @@ module bz_sf_tb;
       if (r_busy[victim_idx]) fail($sformatf("victim to busy recall entry %0d", victim_idx));
       r_busy[victim_idx] = 1;
       r_slice_addr[victim_idx] = victim_slice_addr;
-      r_timer[victim_idx] = rcl_min_time + ($urandom % (rcl_max_time - rcl_min_time + 1));
+      r_timer[victim_idx] = recall_min_time + ($urandom % (recall_max_time - recall_min_time + 1));
       last_victim_valid = 1;
       last_victim_slice_addr = victim_slice_addr;
       last_victim_idx = victim_idx;
@@ -1101,15 +1101,15 @@ module bz_sf_tb;
     if (r1.valid) begin
       r1.busy = model_busy(r1.set);
       r1.way_block = f1_way_block;
-      r1.rcl_block = f1_rcl_block;
-      r1.rcl_match = 0;
+      r1.recall_block = f1_recall_block;
+      r1.recall_match = 0;
       r1.drained = drain_active && drain_mask[grp(r1.agent)] && r1.op == `BZ_SFOP_LOOKUP
                    && (r1.req_op == `BZ_OP_RD_SHARED || r1.req_op == `BZ_OP_RD_UNIQUE
                        || r1.req_op == `BZ_OP_UPGRADE);
-      for (int r = RCL_N - 1; r >= 0; r--) begin
+      for (int r = RECALL_N - 1; r >= 0; r--) begin
         if (r_busy[r] && r_slice_addr[r] == r1.slice_addr) begin
-          r1.rcl_match = 1;
-          r1.rcl_idx = r;
+          r1.recall_match = 1;
+          r1.recall_idx = r;
         end
       end
       if (f1_valid !== 1'b1 || f1_hid != r1.hid[HID_W-1:0] || f1_set != r1.set[SET_BITS-1:0])
@@ -1147,7 +1147,7 @@ module bz_sf_tb;
     if (rel_valid) m_hold_v[rel_hid] = 0;
     f4_step();
     // recall entries finish
-    for (int r = 0; r < RCL_N; r++) begin
+    for (int r = 0; r < RECALL_N; r++) begin
       if (r_busy[r] && !(last_victim_valid && last_victim_idx == r)) begin
         if (r_timer[r] <= 0) r_busy[r] = 0;
         else r_timer[r]--;
@@ -1284,7 +1284,7 @@ module bz_sf_tb;
       t_active[t] = 0;
       t_rel_at[t] = -1;
     end
-    for (int r = 0; r < RCL_N; r++) begin
+    for (int r = 0; r < RECALL_N; r++) begin
       r_busy[r] = 0;
       r_slice_addr[r] = '0;
       r_timer[r] = 0;
@@ -1565,7 +1565,7 @@ module bz_sf_tb;
   endtask
 
   // a lookup of the line that an older miss makes its victim
-  task automatic test_rcl_line();
+  task automatic test_recall_line();
     start("victim_line_lookup");
     for (int d = 1; d <= 5; d++) begin
       int set = 600 + d;
@@ -1578,7 +1578,7 @@ module bz_sf_tb;
       drain();
       if (d == 1) expect_eq("spacing 1 excludes the hit way", t_status[21], `BZ_SFST_OK);
       else begin
-        expect_eq($sformatf("spacing %0d status", d), t_status[21], `BZ_SFST_WAIT_RCL_LINE);
+        expect_eq($sformatf("spacing %0d status", d), t_status[21], `BZ_SFST_WAIT_RECALL_LINE);
       end
       release_all();
       repeat (40) @(negedge clk);
@@ -2060,7 +2060,7 @@ module bz_sf_tb;
       end else begin
         expect_eq($sformatf("spacing %0d miss", d), t_status[20], `BZ_SFST_OK);
         expect_eq($sformatf("spacing %0d miss victim", d), t_victim[20], 1);
-        expect_eq($sformatf("spacing %0d hit", d), t_status[21], `BZ_SFST_WAIT_RCL_LINE);
+        expect_eq($sformatf("spacing %0d hit", d), t_status[21], `BZ_SFST_WAIT_RECALL_LINE);
       end
       release_all();
       repeat (40) @(negedge clk);
@@ -2399,7 +2399,7 @@ module bz_sf_tb;
     end
     $display("  %s: %0d lookups, ok %0d, wait way %0d, wait recall %0d, wait line %0d", name, issued,
              status_count[`BZ_SFST_OK], status_count[`BZ_SFST_WAIT_WAY],
-             status_count[`BZ_SFST_WAIT_RCL_ANY], status_count[`BZ_SFST_WAIT_RCL_LINE]);
+             status_count[`BZ_SFST_WAIT_RECALL_ANY], status_count[`BZ_SFST_WAIT_RECALL_LINE]);
     finish(name);
   endtask
 
@@ -2411,7 +2411,7 @@ module bz_sf_tb;
     test_plru();
     test_victim_pref();
     test_spacing();
-    test_rcl_line();
+    test_recall_line();
     test_wait_way();
     test_can_alloc();
     test_ecc(0);

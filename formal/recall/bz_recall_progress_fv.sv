@@ -1,17 +1,17 @@
 `include "bz_defs.vh"
 
-module bz_rcl_progress_fv (
+module bz_recall_progress_fv (
     input wire                        clk,
     input wire [     `BZ_SLICE_W-1:0] slice_id,
     input wire                        victim_valid,
-    input wire [    `BZ_RCL_BITS-1:0] victim_idx,
+    input wire [    `BZ_RECALL_BITS-1:0] victim_idx,
     input wire [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input wire [        `BZ_ST_W-1:0] victim_state,
     input wire [   `BZ_SHARERS_W-1:0] victim_sharers,
     input wire                        recall_job_ready,
-    input wire                        rcl_rsp_valid,
-    input wire [    `BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input wire [       `BZ_RSP_W-1:0] rcl_rsp_flit,
+    input wire                        recall_rsp_valid,
+    input wire [    `BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input wire [       `BZ_RSP_W-1:0] recall_rsp_flit,
     input wire                        recall_db_line_ready,
     input wire [        `BZ_DB_W-1:0] recall_db_line_line,
     input wire                        dat_evt_valid,
@@ -28,8 +28,8 @@ module bz_rcl_progress_fv (
     input wire                        wr_done_err
 );
 
-  localparam RN = `BZ_RCL_N;
-  localparam RW = `BZ_RCL_BITS;
+  localparam RN = `BZ_RECALL_N;
+  localparam RW = `BZ_RECALL_BITS;
   localparam CW = `BZ_SNPCNT_W;
   localparam TW = 10;
 
@@ -60,7 +60,7 @@ module bz_rcl_progress_fv (
   localparam [3:0] S_DONE = 4'd8;
 
   // the entries proof's environment, ghost and strengthening
-  bz_rcl_entries_fv u_entries (
+  bz_recall_entries_fv u_entries (
       .clk                 (clk),
       .slice_id            (slice_id),
       .victim_valid        (victim_valid),
@@ -69,9 +69,9 @@ module bz_rcl_progress_fv (
       .victim_state        (victim_state),
       .victim_sharers      (victim_sharers),
       .recall_job_ready    (recall_job_ready),
-      .rcl_rsp_valid       (rcl_rsp_valid),
-      .rcl_rsp_idx         (rcl_rsp_idx),
-      .rcl_rsp_flit        (rcl_rsp_flit),
+      .recall_rsp_valid       (recall_rsp_valid),
+      .recall_rsp_idx         (recall_rsp_idx),
+      .recall_rsp_flit        (recall_rsp_flit),
       .recall_db_line_ready(recall_db_line_ready),
       .recall_db_line_line (recall_db_line_line),
       .dat_evt_valid       (dat_evt_valid),
@@ -144,7 +144,7 @@ module bz_rcl_progress_fv (
       st[a] = st_flat[a*4+:4];
       owed_n[a] = u_entries.g_owed[a];
       acks_n[a] = u_entries.g_acks[a];
-      arrival[a] = (rcl_rsp_valid && rcl_rsp_idx == a) || (u_entries.dat_recall && u_entries.dat_idx == a);
+      arrival[a] = (recall_rsp_valid && recall_rsp_idx == a) || (u_entries.dat_recall && u_entries.dat_idx == a);
       rsp_owed[a] = g_busy[a] && granted_job[a] && st[a] == S_ACK &&
           (acks_n[a] != owed_n[a] || (g_data_home[a] && !(g_beat0[a] && g_beat1[a])));
       accepted_now[a] = u_entries.acc_recall && u_entries.acc_idx == a;

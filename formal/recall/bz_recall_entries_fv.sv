@@ -1,17 +1,17 @@
 `include "bz_defs.vh"
 
-module bz_rcl_entries_fv (
+module bz_recall_entries_fv (
     input wire                        clk,
     input wire [     `BZ_SLICE_W-1:0] slice_id,
     input wire                        victim_valid,
-    input wire [    `BZ_RCL_BITS-1:0] victim_idx,
+    input wire [    `BZ_RECALL_BITS-1:0] victim_idx,
     input wire [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input wire [        `BZ_ST_W-1:0] victim_state,
     input wire [   `BZ_SHARERS_W-1:0] victim_sharers,
     input wire                        recall_job_ready,
-    input wire                        rcl_rsp_valid,
-    input wire [    `BZ_RCL_BITS-1:0] rcl_rsp_idx,
-    input wire [       `BZ_RSP_W-1:0] rcl_rsp_flit,
+    input wire                        recall_rsp_valid,
+    input wire [    `BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input wire [       `BZ_RSP_W-1:0] recall_rsp_flit,
     input wire                        recall_db_line_ready,
     input wire [        `BZ_DB_W-1:0] recall_db_line_line,
     input wire                        dat_evt_valid,
@@ -28,8 +28,8 @@ module bz_rcl_entries_fv (
     input wire                        wr_done_err
 );
 
-  localparam RN = `BZ_RCL_N;
-  localparam RW = `BZ_RCL_BITS;
+  localparam RN = `BZ_RECALL_N;
+  localparam RW = `BZ_RECALL_BITS;
   localparam SW = `BZ_SLICE_ADDR_W;
   localparam CW = `BZ_SNPCNT_W;
   localparam DW = `BZ_DB_W;
@@ -50,11 +50,11 @@ module bz_rcl_entries_fv (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  wire [RN-1:0] rcl_free;
-  wire [RN-1:0] rcl_valid;
-  wire [RN*SW-1:0] rcl_slice_addr;
-  wire rcl_done_valid;
-  wire [RW-1:0] rcl_done_idx;
+  wire [RN-1:0] recall_free;
+  wire [RN-1:0] recall_valid;
+  wire [RN*SW-1:0] recall_slice_addr;
+  wire recall_done_valid;
+  wire [RW-1:0] recall_done_idx;
   wire recall_job_valid;
   wire [HW-1:0] recall_job_hid;
   wire [`BZ_LA_W-1:0] recall_job_la;
@@ -67,7 +67,7 @@ module bz_rcl_entries_fv (
   wire [`BZ_GROUPS-1:0] recall_job_vec;
   wire [`BZ_AGENT_W-1:0] recall_job_excl;
   wire recall_job_excl_v;
-  wire [RN-1:0] rcl_expect;
+  wire [RN-1:0] recall_expect;
   wire recall_db_line_valid;
   wire [HW-1:0] recall_db_line_hid;
   wire recall_release_valid;
@@ -87,11 +87,11 @@ module bz_rcl_entries_fv (
       .victim_slice_addr      (victim_slice_addr),
       .victim_state           (victim_state),
       .victim_sharers         (victim_sharers),
-      .rcl_free               (rcl_free),
-      .rcl_valid              (rcl_valid),
-      .rcl_slice_addr         (rcl_slice_addr),
-      .rcl_done_valid         (rcl_done_valid),
-      .rcl_done_idx           (rcl_done_idx),
+      .recall_free               (recall_free),
+      .recall_valid              (recall_valid),
+      .recall_slice_addr         (recall_slice_addr),
+      .recall_done_valid         (recall_done_valid),
+      .recall_done_idx           (recall_done_idx),
       .recall_job_valid       (recall_job_valid),
       .recall_job_ready       (recall_job_ready),
       .recall_job_hid         (recall_job_hid),
@@ -105,10 +105,10 @@ module bz_rcl_entries_fv (
       .recall_job_vec         (recall_job_vec),
       .recall_job_excl        (recall_job_excl),
       .recall_job_excl_v      (recall_job_excl_v),
-      .rcl_rsp_valid          (rcl_rsp_valid),
-      .rcl_rsp_idx            (rcl_rsp_idx),
-      .rcl_rsp_flit           (rcl_rsp_flit),
-      .rcl_expect             (rcl_expect),
+      .recall_rsp_valid          (recall_rsp_valid),
+      .recall_rsp_idx            (recall_rsp_idx),
+      .recall_rsp_flit           (recall_rsp_flit),
+      .recall_expect             (recall_expect),
       .recall_db_line_valid   (recall_db_line_valid),
       .recall_db_line_ready   (recall_db_line_ready),
       .recall_db_line_hid     (recall_db_line_hid),
@@ -168,7 +168,7 @@ module bz_rcl_entries_fv (
   wire [RW-1:0] acc_idx = wr_acc_hid[RW-1:0];
   wire dat_recall = dat_evt_valid && is_recall(dat_evt_hid);
   wire acc_recall = wr_acc_valid && is_recall(wr_acc_hid);
-  wire rsp_data = rcl_rsp_flit[`BZ_RSP_DATA_HOME];
+  wire rsp_data = recall_rsp_flit[`BZ_RSP_DATA_HOME];
 
   // ghost state of each victim
   reg [RN-1:0] g_busy;
@@ -188,7 +188,7 @@ module bz_rcl_entries_fv (
   reg [CW-1:0] g_acks[0:RN-1];
 
   // an entry owes its work from the victim to its completion report
-  wire [RN-1:0] done_hot = rcl_done_valid ? ({{(RN - 1) {1'b0}}, 1'b1} << rcl_done_idx) : {RN{1'b0}};
+  wire [RN-1:0] done_hot = recall_done_valid ? ({{(RN - 1) {1'b0}}, 1'b1} << recall_done_idx) : {RN{1'b0}};
   wire [RN-1:0] owed = g_busy & ~done_hot;
 
   // the released line belongs to the entry that holds it
@@ -203,7 +203,7 @@ module bz_rcl_entries_fv (
       recall_release_hit[f] = g_busy[f] && g_held[f] && g_line[f] == recall_release_line;
       if (g_busy[f] && g_held[f] && g_line[f] == recall_db_line_line)
         recall_db_line_line_held = 1'b1;
-      if (owed[f] && rcl_slice_addr[f*SW+:SW] != g_slice_addr[f]) slice_addr_covered = 1'b0;
+      if (owed[f] && recall_slice_addr[f*SW+:SW] != g_slice_addr[f]) slice_addr_covered = 1'b0;
     end
   end
 
@@ -211,11 +211,11 @@ module bz_rcl_entries_fv (
   // data buffer hands out a line no entry holds, and the memory port accepts a write it was given
   always @* begin
     if (rst_n) begin
-      if (victim_valid) assume (rcl_free[victim_idx]);
-      if (rcl_rsp_valid) begin
-        assume (g_busy[rcl_rsp_idx] && granted_job[rcl_rsp_idx] && g_acks[rcl_rsp_idx] < g_owed[rcl_rsp_idx]);
-        assume (!rsp_data || g_unique[rcl_rsp_idx]);
-        assume (rsp_data || !(g_beat0[rcl_rsp_idx] || g_beat1[rcl_rsp_idx] || (dat_recall && dat_idx == rcl_rsp_idx)));
+      if (victim_valid) assume (recall_free[victim_idx]);
+      if (recall_rsp_valid) begin
+        assume (g_busy[recall_rsp_idx] && granted_job[recall_rsp_idx] && g_acks[recall_rsp_idx] < g_owed[recall_rsp_idx]);
+        assume (!rsp_data || g_unique[recall_rsp_idx]);
+        assume (rsp_data || !(g_beat0[recall_rsp_idx] || g_beat1[recall_rsp_idx] || (dat_recall && dat_idx == recall_rsp_idx)));
       end
       if (dat_recall) begin
         assume (g_busy[dat_idx] && granted_job[dat_idx] && g_held[dat_idx] && !g_no_data[dat_idx]);
@@ -242,16 +242,16 @@ module bz_rcl_entries_fv (
       g_busy <= {RN{1'b0}};
       g_held <= {RN{1'b0}};
     end else begin
-      if (rcl_done_valid) g_busy[rcl_done_idx] <= 1'b0;
+      if (recall_done_valid) g_busy[recall_done_idx] <= 1'b0;
       if (recall_job_fire) granted_job[recall_job_idx] <= 1'b1;
       if (recall_db_line_fire) begin
         g_taken[recall_db_line_idx] <= 1'b1;
         g_line[recall_db_line_idx]  <= recall_db_line_line;
       end
-      if (rcl_rsp_valid) begin
-        g_acks[rcl_rsp_idx] <= g_acks[rcl_rsp_idx] + 1'b1;
-        if (rsp_data) g_data_home[rcl_rsp_idx] <= 1'b1;
-        else g_no_data[rcl_rsp_idx] <= 1'b1;
+      if (recall_rsp_valid) begin
+        g_acks[recall_rsp_idx] <= g_acks[recall_rsp_idx] + 1'b1;
+        if (rsp_data) g_data_home[recall_rsp_idx] <= 1'b1;
+        else g_no_data[recall_rsp_idx] <= 1'b1;
       end
       if (dat_recall) begin
         if (dat_evt_last) g_beat1[dat_idx] <= 1'b1;
@@ -305,13 +305,13 @@ module bz_rcl_entries_fv (
       clean_line_release_once :
       assert (!recall_release_valid || (recall_release_hit != 0 && (recall_release_hit & (g_beat0 | g_beat1)) == 0));
       recall_done_once :
-      assert (!rcl_done_valid || (g_busy[rcl_done_idx] && g_acks[rcl_done_idx] == g_owed[rcl_done_idx] &&
-                                  granted_job[rcl_done_idx] == (g_owed[rcl_done_idx] != 0) &&
-                                  g_taken[rcl_done_idx] == g_unique[rcl_done_idx] && !g_held[rcl_done_idx] &&
-                                  g_written[rcl_done_idx] == (g_beat0[rcl_done_idx] && g_beat1[rcl_done_idx]) &&
-                                  g_accepted[rcl_done_idx] == g_written[rcl_done_idx]));
-      entry_not_reused_while_owed : assert ((rcl_free & owed) == 0);
-      victim_covered_while_owed : assert ((owed & ~rcl_valid) == 0 && slice_addr_covered);
+      assert (!recall_done_valid || (g_busy[recall_done_idx] && g_acks[recall_done_idx] == g_owed[recall_done_idx] &&
+                                  granted_job[recall_done_idx] == (g_owed[recall_done_idx] != 0) &&
+                                  g_taken[recall_done_idx] == g_unique[recall_done_idx] && !g_held[recall_done_idx] &&
+                                  g_written[recall_done_idx] == (g_beat0[recall_done_idx] && g_beat1[recall_done_idx]) &&
+                                  g_accepted[recall_done_idx] == g_written[recall_done_idx]));
+      entry_not_reused_while_owed : assert ((recall_free & owed) == 0);
+      victim_covered_while_owed : assert ((owed & ~recall_valid) == 0 && slice_addr_covered);
     end
   end
 
@@ -347,7 +347,7 @@ module bz_rcl_entries_fv (
 
   always @* begin
     if (rst_n) begin
-      assert (rcl_free == ~rcl_valid);
+      assert (recall_free == ~recall_valid);
       if (recall_db_line_v) assert (st[recall_db_line_i] == S_LINE_REQ);
       if (recall_job_v) assert (st[recall_job_i] == S_ACK && !granted_job[recall_job_i]);
       if (recall_write_v) begin
@@ -357,7 +357,7 @@ module bz_rcl_entries_fv (
       if (recall_release_v) assert (recall_release_hit != 0);
       if (done_v) assert (st[done_i] == S_IDLE && g_busy[done_i]);
       for (a = 0; a < RN; a = a + 1) begin
-        assert (rcl_valid[a] == (st[a] != S_IDLE));
+        assert (recall_valid[a] == (st[a] != S_IDLE));
         assert (st[a] <= S_DONE);
         if (st[a] != S_IDLE) assert (g_busy[a]);
         if (st[a] == S_IDLE && g_busy[a]) assert (done_v && done_i == a);

@@ -1,9 +1,9 @@
 `include "bz_defs.vh"
 
-module bz_rcl_tb;
+module bz_recall_tb;
 
-  localparam int RN = `BZ_RCL_N;
-  localparam int RW = `BZ_RCL_BITS;
+  localparam int RN = `BZ_RECALL_N;
+  localparam int RW = `BZ_RECALL_BITS;
   localparam int DBN = `BZ_DB_N;
 
   logic clk = 1'b0;
@@ -14,11 +14,11 @@ module bz_rcl_tb;
   logic [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr = '0;
   logic [`BZ_ST_W-1:0] victim_state = '0;
   logic [`BZ_SHARERS_W-1:0] victim_sharers = '0;
-  logic [RN-1:0] rcl_free;
-  logic [RN-1:0] rcl_valid;
-  logic [RN*`BZ_SLICE_ADDR_W-1:0] rcl_slice_addr;
-  logic rcl_done_valid;
-  logic [RW-1:0] rcl_done_idx;
+  logic [RN-1:0] recall_free;
+  logic [RN-1:0] recall_valid;
+  logic [RN*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr;
+  logic recall_done_valid;
+  logic [RW-1:0] recall_done_idx;
   logic recall_job_valid;
   logic recall_job_ready = 1'b0;
   logic [`BZ_HID_W-1:0] recall_job_hid;
@@ -32,10 +32,10 @@ module bz_rcl_tb;
   logic [`BZ_GROUPS-1:0] recall_job_vec;
   logic [`BZ_AGENT_W-1:0] recall_job_excl;
   logic recall_job_excl_v;
-  logic rcl_rsp_valid = 1'b0;
-  logic [RW-1:0] rcl_rsp_idx = '0;
-  logic [`BZ_RSP_W-1:0] rcl_rsp_flit = '0;
-  logic [RN-1:0] rcl_expect;
+  logic recall_rsp_valid = 1'b0;
+  logic [RW-1:0] recall_rsp_idx = '0;
+  logic [`BZ_RSP_W-1:0] recall_rsp_flit = '0;
+  logic [RN-1:0] recall_expect;
   logic recall_db_line_valid;
   logic recall_db_line_ready = 1'b0;
   logic [`BZ_HID_W-1:0] recall_db_line_hid;
@@ -65,11 +65,11 @@ module bz_rcl_tb;
       .victim_slice_addr      (victim_slice_addr),
       .victim_state           (victim_state),
       .victim_sharers         (victim_sharers),
-      .rcl_free               (rcl_free),
-      .rcl_valid              (rcl_valid),
-      .rcl_slice_addr         (rcl_slice_addr),
-      .rcl_done_valid         (rcl_done_valid),
-      .rcl_done_idx           (rcl_done_idx),
+      .recall_free               (recall_free),
+      .recall_valid              (recall_valid),
+      .recall_slice_addr         (recall_slice_addr),
+      .recall_done_valid         (recall_done_valid),
+      .recall_done_idx           (recall_done_idx),
       .recall_job_valid       (recall_job_valid),
       .recall_job_ready       (recall_job_ready),
       .recall_job_hid         (recall_job_hid),
@@ -83,10 +83,10 @@ module bz_rcl_tb;
       .recall_job_vec         (recall_job_vec),
       .recall_job_excl        (recall_job_excl),
       .recall_job_excl_v      (recall_job_excl_v),
-      .rcl_rsp_valid          (rcl_rsp_valid),
-      .rcl_rsp_idx            (rcl_rsp_idx),
-      .rcl_rsp_flit           (rcl_rsp_flit),
-      .rcl_expect             (rcl_expect),
+      .recall_rsp_valid          (recall_rsp_valid),
+      .recall_rsp_idx            (recall_rsp_idx),
+      .recall_rsp_flit           (recall_rsp_flit),
+      .recall_expect             (recall_expect),
       .recall_db_line_valid   (recall_db_line_valid),
       .recall_db_line_ready   (recall_db_line_ready),
       .recall_db_line_hid     (recall_db_line_hid),
@@ -202,7 +202,7 @@ module bz_rcl_tb;
       recall_job_ready <= 1'b0;
       recall_db_line_ready <= 1'b0;
       recall_write_ready <= 1'b0;
-      rcl_rsp_valid <= 1'b0;
+      recall_rsp_valid <= 1'b0;
       dat_evt_valid <= 1'b0;
       wr_acc_valid <= 1'b0;
     end else begin
@@ -290,7 +290,7 @@ module bz_rcl_tb;
           else n_data_after++;
         end
       end
-      if (rcl_rsp_valid) v[rcl_rsp_idx].rsp_at = cyc;
+      if (recall_rsp_valid) v[recall_rsp_idx].rsp_at = cyc;
       if (recall_write_valid && recall_write_ready) begin
         automatic int   i = int'(recall_write_hid[RW-1:0]);
         automatic evt_t e;
@@ -319,8 +319,8 @@ module bz_rcl_tb;
           n_rel++;
         end
       end
-      if (rcl_done_valid) begin
-        automatic int i = int'(rcl_done_idx);
+      if (recall_done_valid) begin
+        automatic int i = int'(recall_done_idx);
         if (!v[i].busy) fail("done for an idle entry");
         if (v[i].rsp_sent != v[i].owed)
           fail($sformatf("done after %0d of %0d acks", v[i].rsp_sent, v[i].owed));
@@ -334,7 +334,7 @@ module bz_rcl_tb;
       end
 
       // drive the next cycle
-      rcl_rsp_valid <= 1'b0;
+      recall_rsp_valid <= 1'b0;
       dat_evt_valid <= 1'b0;
       wr_acc_valid  <= 1'b0;
       begin
@@ -348,9 +348,9 @@ module bz_rcl_tb;
               f[`BZ_RSP_OP] = `BZ_RSP_SNP_RESP;
               f[`BZ_RSP_HID] = `BZ_MHID_W'(hid_of(evq[k].idx));
               f[`BZ_RSP_DATA_HOME] = evq[k].data_home;
-              rcl_rsp_valid <= 1'b1;
-              rcl_rsp_idx   <= RW'(evq[k].idx);
-              rcl_rsp_flit  <= f;
+              recall_rsp_valid <= 1'b1;
+              recall_rsp_idx   <= RW'(evq[k].idx);
+              recall_rsp_flit  <= f;
               v[evq[k].idx].rsp_sent++;
               rsp_used = 1'b1;
               evq.delete(k);
@@ -385,7 +385,7 @@ module bz_rcl_tb;
       if (stim_on && $urandom_range(0, 99) < victim_pct) begin
         automatic int c[$];
         for (int i = 0; i < RN; i++)
-        if (rcl_free[i] && !v[i].busy && !(victim_valid && int'(victim_idx) == i)) c.push_back(i);
+        if (recall_free[i] && !v[i].busy && !(victim_valid && int'(victim_idx) == i)) c.push_back(i);
         if (c.size() > 0) begin
           automatic int i = c[$urandom_range(0, c.size()-1)];
           automatic int kind = unique_only ? 0 : $urandom_range(0, 2);
@@ -451,21 +451,21 @@ module bz_rcl_tb;
     victim_pct = 0;
     for (int i = 0; i < RN; i++) v[i].busy = 1'b0;
     for (int l = 0; l < DBN; l++) line_used[l] = 1'b0;
-    if (!$value$plusargs("test=%s", test)) test = "rcl_random";
+    if (!$value$plusargs("test=%s", test)) test = "recall_random";
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     case (test)
-      "rcl_unloaded": run(2000, 100, 2);
-      "rcl_random": run(30000, 60, 30);
-      "rcl_stall": begin
+      "recall_unloaded": run(2000, 100, 2);
+      "recall_random": run(30000, 60, 30);
+      "recall_stall": begin
         // data-buffer lines nearly all taken by others
         for (int l = 1; l < DBN; l++) line_used[l] = 1'b1;
         run(10000, 30, 50);
         for (int l = 1; l < DBN; l++) line_used[l] = 1'b0;
         repeat (400) @(posedge clk);
       end
-      "rcl_beat_swap": begin
+      "recall_beat_swap": begin
         order = ORD_BEAT1_FIRST;
         unique_only = 1'b1;
         dirty_pct = 100;
@@ -473,7 +473,7 @@ module bz_rcl_tb;
         if (n_beat1_first != n_dirty)
           fail($sformatf("%0d of %0d lines had beat 1 first", n_beat1_first, n_dirty));
       end
-      "rcl_data_first": begin
+      "recall_data_first": begin
         order = ORD_DATA_FIRST;
         unique_only = 1'b1;
         dirty_pct = 100;
@@ -481,7 +481,7 @@ module bz_rcl_tb;
         if (n_data_first != n_dirty)
           fail($sformatf("%0d of %0d lines ahead of the response", n_data_first, n_dirty));
       end
-      "rcl_data_after": begin
+      "recall_data_after": begin
         order = ORD_DATA_AFTER;
         unique_only = 1'b1;
         dirty_pct = 100;

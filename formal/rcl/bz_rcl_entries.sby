@@ -1,15 +1,0 @@
-[options]
-mode prove
-depth 2
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -I. bz_recall.v bz_rcl_entries_fv.sv --top bz_rcl_entries_fv
-prep -top bz_rcl_entries_fv
-
-[files]
-../../rtl/include/bz_defs.vh
-../../rtl/bz_recall.v
-bz_rcl_entries_fv.sv

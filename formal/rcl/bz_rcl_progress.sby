@@ -1,17 +1,0 @@
-[options]
-mode prove
-depth 2
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -I. bz_recall.v bz_rcl_entries_fv.sv bz_rcl_progress_fv.sv --top bz_rcl_progress_fv
-prep -top bz_rcl_progress_fv
-
-[files]
-bz_defs_full.vh ../../rtl/include/bz_defs.vh
-bz_defs.vh bz_defs_small.vh
-../../rtl/bz_recall.v
-bz_rcl_entries_fv.sv
-bz_rcl_progress_fv.sv

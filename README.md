@@ -219,6 +219,6 @@ Each line gives the item and its reason.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The specification does not give the cycle in which ECC_INJ.ARM reads 0 after an injection. A read whose setup phase is in the cycle after the injection still returns ARM = 1, so `ecc_inj_disarm_race` finds the injection cycle from the write rules and checks only that ARM reads 1 up to it.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed. The drain request then has no effect, and event 0x20 counts it, so the count exceeds the entries drained. `drain_race` (`make test-top`) reached that race only once or twice in its runs and checks the count only between bounds, and it has not been run at the layout size.
-- A release review found RTL names that are not whole words (for example `f3s_cnt_rcl_reg`, `eng_ctx`, `wacc_pend_reg`, `suc_idx` and the `rcl_` prefix), output registers without the `_reg` suffix in the response collector, widths without names in the I/O port, the atomic unit and the data buffer, and a FIFO of its own in the snoop generator. They were not changed, because a change to the RTL of a unit voids its layout run.
+- A release review found RTL names that are not whole words (for example `f3s_cnt_recall_reg`, `eng_ctx`, `wacc_pend_reg`, `suc_idx` and the `recall_` prefix), output registers without the `_reg` suffix in the response collector, widths without names in the I/O port, the atomic unit and the data buffer, and a FIFO of its own in the snoop generator. They were not changed, because a change to the RTL of a unit voids its layout run.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
 - The pipeline model leaves out oldest-first service of waiters and never reaches a wait for a free recall entry at its sizes. It applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3 (`doc/protocol_model.rst`).
