@@ -1,7 +1,8 @@
 `include "bz_defs.vh"
 
 module bz_data_buf #(
-    parameter IO_LINES = 0
+    parameter IO_LINES = 0,
+    parameter EVENT_DATA_W = 128
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,26 +25,26 @@ module bz_data_buf #(
     input  wire [`BZ_DAT_W-1:0] dat_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output wire                   dat_evt_valid,
-    output wire [  `BZ_HID_W-1:0] dat_evt_hid,
-    output wire [`BZ_DATOP_W-1:0] dat_evt_op,
-    output wire [`BZ_AGENT_W-1:0] dat_evt_node,
-    output wire                   dat_evt_last,
-    output wire [          127:0] dat_evt_data0,
-    output wire                   dat_err,
-    output wire [`BZ_AGENT_W-1:0] dat_err_node,
-    output wire [ `BZ_MHID_W-1:0] dat_err_hid,
+    output wire                    dat_evt_valid,
+    output wire [   `BZ_HID_W-1:0] dat_evt_hid,
+    output wire [ `BZ_DATOP_W-1:0] dat_evt_op,
+    output wire [ `BZ_AGENT_W-1:0] dat_evt_node,
+    output wire                    dat_evt_last,
+    output wire [EVENT_DATA_W-1:0] dat_evt_data0,
+    output wire                    dat_err,
+    output wire [ `BZ_AGENT_W-1:0] dat_err_node,
+    output wire [  `BZ_MHID_W-1:0] dat_err_hid,
 
     input  wire                 send_data_valid,
     output wire                 send_data_ready,
     input  wire [ `BZ_DB_W-1:0] send_data_line,
-    // only the header fields of send_data_hdr are used
+    // only the header fields of send_data_header are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`BZ_DAT_W-1:0] send_data_hdr,
+    input  wire [`BZ_DAT_W-1:0] send_data_header,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input wire                rel_valid,
-    input wire [`BZ_DB_W-1:0] rel_line,
+    input wire                release_valid,
+    input wire [`BZ_DB_W-1:0] release_line,
     input wire                recall_release_valid,
     input wire [`BZ_DB_W-1:0] recall_release_line,
 
@@ -101,27 +102,29 @@ module bz_data_buf #(
 
   localparam LINES = `BZ_DB_N;
   localparam POOL = LINES - IO_LINES;
-  localparam IO_N = (IO_LINES > 0) ? IO_LINES : 1;
-  localparam HALVES = 2 * LINES;
+  localparam MASK_LINES = (IO_LINES > 0) ? IO_LINES : 1;
+  localparam BEATS = 2;
+  localparam HALVES = BEATS * LINES;
   localparam ADDR_W = `BZ_DB_W + 1;
   localparam STRB = `BZ_STRB_W;
-  localparam HDR_W = `BZ_DAT_W - `BZ_DATA_W;
-  localparam SEND_DATA_JOB_W = `BZ_DB_W + HDR_W;
+  localparam HEADER_W = `BZ_DAT_W - `BZ_DATA_W;
+  localparam SEND_DATA_JOB_W = `BZ_DB_W + HEADER_W;
+  localparam SEND_DATA_JOB_DEPTH = 2;
   localparam OUT_DEPTH = 3;
   localparam OUT_COUNT_W = 2;
-  localparam [OUT_COUNT_W:0] OUT_DEPTH_CNT = OUT_DEPTH;
+  localparam [OUT_COUNT_W:0] OUT_DEPTH_COUNT = OUT_DEPTH;
   localparam [`BZ_DB_W-1:0] POOL_END = POOL[`BZ_DB_W-1:0];
 
   // port requesters
   localparam PORTS = 4;
-  localparam W_DAT = 0;
-  localparam W_FILL = 1;
-  localparam W_IO_WRITE = 2;
-  localparam W_ATOMIC_WRITE = 3;
-  localparam R_OUT = 0;
-  localparam R_MEM = 1;
-  localparam R_IO = 2;
-  localparam R_AT = 3;
+  localparam WR_DAT = 0;
+  localparam WR_FILL = 1;
+  localparam WR_IO = 2;
+  localparam WR_ATOMIC = 3;
+  localparam RD_OUT = 0;
+  localparam RD_MEM = 1;
+  localparam RD_IO = 2;
+  localparam RD_ATOMIC = 3;
 
   function automatic is_io;
     input [`BZ_DB_W-1:0] line;
@@ -142,18 +145,18 @@ module bz_data_buf #(
   endfunction
 
   // merge state: valid halves of pool lines, byte masks of set-aside lines
-  reg  [        LINES-1:0] err_reg;
-  reg  [       HALVES-1:0] half_valid_reg;
-  reg  [       HALVES-1:0] half_fill_reg;
-  reg  [2*IO_N*STRB - 1:0] io_mask_reg;
+  reg  [                LINES-1:0] err_reg;
+  reg  [               HALVES-1:0] half_valid_reg;
+  reg  [               HALVES-1:0] half_fill_reg;
+  reg  [BEATS*MASK_LINES*STRB-1:0] io_mask_reg;
 
   // port grants, registered one cycle ahead
-  wire [        PORTS-1:0] wr_request;
-  wire [        PORTS-1:0] rd_request;
-  wire [        PORTS-1:0] wr_grant;
-  wire [        PORTS-1:0] rd_grant;
-  wire [        PORTS-1:0] wr_fire;
-  wire [        PORTS-1:0] rd_fire;
+  wire [                PORTS-1:0] wr_request;
+  wire [                PORTS-1:0] rd_request;
+  wire [                PORTS-1:0] wr_grant;
+  wire [                PORTS-1:0] rd_grant;
+  wire [                PORTS-1:0] wr_fire;
+  wire [                PORTS-1:0] rd_fire;
 
   bz_db_grant u_wr_grant (
       .clk    (clk),
@@ -171,17 +174,17 @@ module bz_data_buf #(
       .fire   (rd_fire)
   );
 
-  assign dat_ready = wr_grant[W_DAT];
-  assign buffer_write_ready = wr_grant[W_FILL];
-  assign io_write_ready = wr_grant[W_IO_WRITE];
-  assign atomic_write_ready = wr_grant[W_ATOMIC_WRITE];
-  assign buffer_read_ready = rd_grant[R_MEM];
-  assign io_read_ready = rd_grant[R_IO];
-  assign atomic_read_ready = rd_grant[R_AT];
+  assign dat_ready = wr_grant[WR_DAT];
+  assign buffer_write_ready = wr_grant[WR_FILL];
+  assign io_write_ready = wr_grant[WR_IO];
+  assign atomic_write_ready = wr_grant[WR_ATOMIC];
+  assign buffer_read_ready = rd_grant[RD_MEM];
+  assign io_read_ready = rd_grant[RD_IO];
+  assign atomic_read_ready = rd_grant[RD_ATOMIC];
 
   // line state, owners and the free pool
   wire [`BZ_DATOP_W-1:0] dat_op = dat_flit[`BZ_DAT_OP];
-  wire [ `BZ_MHID_W-1:0] dat_mhid = dat_flit[`BZ_DAT_HID];
+  wire [ `BZ_MHID_W-1:0] dat_flit_hid = dat_flit[`BZ_DAT_HID];
   wire                   dat_beat = dat_flit[`BZ_DAT_BEAT];
   wire [ `BZ_DATA_W-1:0] dat_data = dat_flit[`BZ_DAT_DATA];
   wire [      LINES-1:0] dat_match;
@@ -205,11 +208,11 @@ module bz_data_buf #(
       .recall_db_line_ready   (recall_db_line_ready),
       .recall_db_line_hid     (recall_db_line_hid),
       .recall_db_line_line    (recall_db_line_line),
-      .rel_valid              (rel_valid),
-      .rel_line               (rel_line),
+      .release_valid          (release_valid),
+      .release_line           (release_line),
       .recall_release_valid   (recall_release_valid),
       .recall_release_line    (recall_release_line),
-      .buffer_read_free       (rd_fire[R_MEM] && buffer_read_release),
+      .buffer_read_free       (rd_fire[RD_MEM] && buffer_read_release),
       .buffer_read_line       (buffer_read_line),
       .io_release_valid       (io_release_valid),
       .io_release_line        (io_release_line),
@@ -219,7 +222,7 @@ module bz_data_buf #(
       .send_data_line         (send_data_line),
       .send_data_job_pop      (send_data_job_ready),
       .send_data_job_line     (send_data_job_line),
-      .dat_mhid               (dat_mhid),
+      .dat_flit_hid           (dat_flit_hid),
       .dat_match              (dat_match),
       .dat_line               (dat_line),
       .take_vec               (take_vec),
@@ -228,7 +231,7 @@ module bz_data_buf #(
 
   // Operand flits of atomics only raise the event, the line keeps the
   // memory or snoop data the operation will read.
-  wire dat_fire = wr_fire[W_DAT];
+  wire dat_fire = wr_fire[WR_DAT];
   wire dat_known = |dat_match;
   wire dat_drop = dat_fire && !dat_known;
   wire dat_taken = dat_fire && dat_known;
@@ -242,13 +245,13 @@ module bz_data_buf #(
   /* verilator lint_off PINCONNECTEMPTY */
   bz_fifo #(
       .WIDTH(SEND_DATA_JOB_W),
-      .DEPTH(2)
+      .DEPTH(SEND_DATA_JOB_DEPTH)
   ) u_send_data_job (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (send_data_valid),
       .in_ready (send_data_ready),
-      .in_data  ({send_data_line, send_data_hdr[HDR_W-1:0]}),
+      .in_data  ({send_data_line, send_data_header[HEADER_W-1:0]}),
       .out_valid(send_data_job_valid),
       .out_ready(send_data_job_ready),
       .out_data (send_data_job_data),
@@ -257,22 +260,22 @@ module bz_data_buf #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign send_data_job_line = send_data_job_data[SEND_DATA_JOB_W-1-:`BZ_DB_W];
-  wire [HDR_W-1:0] send_data_job_hdr = send_data_job_data[HDR_W-1:0];
+  wire [HEADER_W-1:0] send_data_job_header = send_data_job_data[HEADER_W-1:0];
   reg send_data_job_beat_reg;
   reg out_pending_reg;
   wire [OUT_COUNT_W-1:0] out_count;
-  wire out_space = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, out_pending_reg}) < OUT_DEPTH_CNT;
+  wire out_space = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, out_pending_reg}) < OUT_DEPTH_COUNT;
 
-  assign wr_request[W_DAT]          = dat_valid;
-  assign wr_request[W_FILL]         = buffer_write_valid;
-  assign wr_request[W_IO_WRITE]     = io_write_valid;
-  assign wr_request[W_ATOMIC_WRITE] = atomic_write_valid;
-  assign rd_request[R_OUT]          = send_data_job_valid && out_space;
-  assign rd_request[R_MEM]          = buffer_read_valid;
-  assign rd_request[R_IO]           = io_read_valid;
-  assign rd_request[R_AT]           = atomic_read_valid;
+  assign wr_request[WR_DAT]    = dat_valid;
+  assign wr_request[WR_FILL]   = buffer_write_valid;
+  assign wr_request[WR_IO]     = io_write_valid;
+  assign wr_request[WR_ATOMIC] = atomic_write_valid;
+  assign rd_request[RD_OUT]    = send_data_job_valid && out_space;
+  assign rd_request[RD_MEM]    = buffer_read_valid;
+  assign rd_request[RD_IO]     = io_read_valid;
+  assign rd_request[RD_ATOMIC] = atomic_read_valid;
 
-  assign send_data_job_ready        = rd_fire[R_OUT] && send_data_job_beat_reg;
+  assign send_data_job_ready   = rd_fire[RD_OUT] && send_data_job_beat_reg;
 
   // write port: byte enables keep what is already newer in the line
   reg [`BZ_DB_W-1:0] wr_line;
@@ -300,20 +303,20 @@ module bz_data_buf #(
     wr_strb = {STRB{1'b1}};
     wr_en   = dat_write;
     case (1'b1)
-      wr_fire[W_FILL]: begin
+      wr_fire[WR_FILL]: begin
         wr_line = buffer_write_line;
         wr_beat = buffer_write_beat;
         wr_data = buffer_write_data;
         wr_en   = 1'b1;
       end
-      wr_fire[W_IO_WRITE]: begin
+      wr_fire[WR_IO]: begin
         wr_line = io_write_line;
         wr_beat = io_write_beat;
         wr_data = io_write_data;
         wr_strb = io_write_strb;
         wr_en   = 1'b1;
       end
-      wr_fire[W_ATOMIC_WRITE]: begin
+      wr_fire[WR_ATOMIC]: begin
         wr_line = atomic_write_line;
         wr_beat = atomic_write_beat;
         wr_data = atomic_write_data;
@@ -326,11 +329,11 @@ module bz_data_buf #(
   end
 
   always @* begin
-    if (wr_fire[W_IO_WRITE] || wr_fire[W_ATOMIC_WRITE]) begin
+    if (wr_fire[WR_IO] || wr_fire[WR_ATOMIC]) begin
       wr_keep = {STRB{1'b0}};
     end else if (wr_io) begin
       wr_keep = wr_io_mask;
-    end else if (wr_fire[W_FILL]) begin
+    end else if (wr_fire[WR_FILL]) begin
       wr_keep = {STRB{wr_half_valid}};
     end else begin
       wr_keep = {STRB{wr_half_valid && !wr_half_fill}};
@@ -342,10 +345,10 @@ module bz_data_buf #(
 
   always @* begin
     case (1'b1)
-      rd_fire[R_MEM]: rd_addr = {buffer_read_line, buffer_read_beat};
-      rd_fire[R_IO]:  rd_addr = {io_read_line, io_read_beat};
-      rd_fire[R_AT]:  rd_addr = {atomic_read_line, atomic_read_beat};
-      default:        rd_addr = {send_data_job_line, send_data_job_beat_reg};
+      rd_fire[RD_MEM]:    rd_addr = {buffer_read_line, buffer_read_beat};
+      rd_fire[RD_IO]:     rd_addr = {io_read_line, io_read_beat};
+      rd_fire[RD_ATOMIC]: rd_addr = {atomic_read_line, atomic_read_beat};
+      default:            rd_addr = {send_data_job_line, send_data_job_beat_reg};
     endcase
   end
 
@@ -367,20 +370,20 @@ module bz_data_buf #(
   );
 
   // read results, one cycle after the read
-  reg               buffer_read_rvalid_reg;
-  reg               io_read_rvalid_reg;
-  reg               atomic_read_rvalid_reg;
-  reg  [  STRB-1:0] buffer_read_strb_reg;
-  reg  [ HDR_W-1:0] out_hdr_reg;
-  reg  [ HDR_W-1:0] out_hdr;
-  wire              buffer_read_io = is_io(buffer_read_line);
-  wire [`BZ_DB_W:0] buffer_read_io_row = io_row(buffer_read_line, buffer_read_beat);
+  reg                 buffer_read_rvalid_reg;
+  reg                 io_read_rvalid_reg;
+  reg                 atomic_read_rvalid_reg;
+  reg  [    STRB-1:0] buffer_read_strb_reg;
+  reg  [HEADER_W-1:0] out_header_reg;
+  reg  [HEADER_W-1:0] out_header;
+  wire                buffer_read_io = is_io(buffer_read_line);
+  wire [  `BZ_DB_W:0] buffer_read_io_row = io_row(buffer_read_line, buffer_read_beat);
 
   always @* begin
-    out_hdr               = send_data_job_hdr;
-    out_hdr[`BZ_DAT_BEAT] = send_data_job_beat_reg;
-    out_hdr[`BZ_DAT_LAST] = send_data_job_beat_reg;
-    out_hdr[`BZ_DAT_ERR]  = send_data_job_hdr[`BZ_DAT_ERR] || err_reg[send_data_job_line];
+    out_header               = send_data_job_header;
+    out_header[`BZ_DAT_BEAT] = send_data_job_beat_reg;
+    out_header[`BZ_DAT_LAST] = send_data_job_beat_reg;
+    out_header[`BZ_DAT_ERR]  = send_data_job_header[`BZ_DAT_ERR] || err_reg[send_data_job_line];
   end
 
   always @(posedge clk) begin
@@ -391,11 +394,11 @@ module bz_data_buf #(
       out_pending_reg        <= 1'b0;
       send_data_job_beat_reg <= 1'b0;
     end else begin
-      buffer_read_rvalid_reg <= rd_fire[R_MEM];
-      io_read_rvalid_reg <= rd_fire[R_IO];
-      atomic_read_rvalid_reg <= rd_fire[R_AT];
-      out_pending_reg <= rd_fire[R_OUT];
-      if (rd_fire[R_OUT]) begin
+      buffer_read_rvalid_reg <= rd_fire[RD_MEM];
+      io_read_rvalid_reg <= rd_fire[RD_IO];
+      atomic_read_rvalid_reg <= rd_fire[RD_ATOMIC];
+      out_pending_reg <= rd_fire[RD_OUT];
+      if (rd_fire[RD_OUT]) begin
         send_data_job_beat_reg <= !send_data_job_beat_reg;
       end
     end
@@ -403,12 +406,12 @@ module bz_data_buf #(
 
   // strobes of a set-aside line are its byte mask
   always @(posedge clk) begin
-    if (rd_fire[R_MEM]) begin
+    if (rd_fire[RD_MEM]) begin
       buffer_read_strb_reg <= buffer_read_io ? io_mask_reg[buffer_read_io_row*STRB+:STRB] :
           {STRB{half_valid_reg[{buffer_read_line, buffer_read_beat}]}};
     end
-    if (rd_fire[R_OUT]) begin
-      out_hdr_reg <= out_hdr;
+    if (rd_fire[RD_OUT]) begin
+      out_header_reg <= out_header;
     end
   end
 
@@ -433,7 +436,7 @@ module bz_data_buf #(
       .rst_n    (rst_n),
       .in_valid (out_pending_reg),
       .in_ready (out_in_ready),
-      .in_data  ({ram_rd_data, out_hdr_reg}),
+      .in_data  ({ram_rd_data, out_header_reg}),
       .out_valid(m_dat_valid),
       .out_ready(m_dat_ready),
       .out_data (m_dat_flit),
@@ -441,15 +444,15 @@ module bz_data_buf #(
   );
 
   // events
-  reg                   evt_valid_reg;
-  reg [  `BZ_HID_W-1:0] evt_hid_reg;
-  reg [`BZ_DATOP_W-1:0] evt_op_reg;
-  reg [`BZ_AGENT_W-1:0] evt_node_reg;
-  reg                   evt_last_reg;
-  reg [          127:0] evt_data0_reg;
-  reg                   err_pulse_reg;
-  reg [`BZ_AGENT_W-1:0] err_node_reg;
-  reg [ `BZ_MHID_W-1:0] err_hid_reg;
+  reg                    evt_valid_reg;
+  reg [   `BZ_HID_W-1:0] evt_hid_reg;
+  reg [ `BZ_DATOP_W-1:0] evt_op_reg;
+  reg [ `BZ_AGENT_W-1:0] evt_node_reg;
+  reg                    evt_last_reg;
+  reg [EVENT_DATA_W-1:0] evt_data0_reg;
+  reg                    err_pulse_reg;
+  reg [ `BZ_AGENT_W-1:0] err_node_reg;
+  reg [  `BZ_MHID_W-1:0] err_hid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -465,15 +468,15 @@ module bz_data_buf #(
   // last field only. Consumers count beats to see a message complete.
   always @(posedge clk) begin
     if (dat_taken) begin
-      evt_hid_reg   <= dat_mhid[`BZ_HID_W-1:0];
+      evt_hid_reg   <= dat_flit_hid[`BZ_HID_W-1:0];
       evt_op_reg    <= dat_op;
       evt_node_reg  <= dat_flit[`BZ_DAT_NODE];
       evt_last_reg  <= dat_flit[`BZ_DAT_LAST];
-      evt_data0_reg <= dat_data[127:0];
+      evt_data0_reg <= dat_data[EVENT_DATA_W-1:0];
     end
     if (dat_drop) begin
       err_node_reg <= dat_flit[`BZ_DAT_NODE];
-      err_hid_reg  <= dat_mhid;
+      err_hid_reg  <= dat_flit_hid;
     end
   end
 
@@ -497,9 +500,9 @@ module bz_data_buf #(
     end else begin
       for (t = 0; t < LINES; t = t + 1) begin
         if (take_vec[t]) begin
-          half_valid_reg[2*t+:2] <= 2'b00;
-          half_fill_reg[2*t+:2]  <= 2'b00;
-          err_reg[t]             <= 1'b0;
+          half_valid_reg[BEATS*t+:BEATS] <= {BEATS{1'b0}};
+          half_fill_reg[BEATS*t+:BEATS]  <= {BEATS{1'b0}};
+          err_reg[t]                     <= 1'b0;
         end
       end
       if (io_clear_valid) begin
@@ -507,13 +510,13 @@ module bz_data_buf #(
       end
       if (wr_en && !wr_io) begin
         half_valid_reg[wr_half] <= 1'b1;
-        if (wr_fire[W_FILL]) begin
+        if (wr_fire[WR_FILL]) begin
           half_fill_reg[wr_half] <= !wr_half_valid || wr_half_fill;
-        end else if (wr_fire[W_DAT]) begin
+        end else if (wr_fire[WR_DAT]) begin
           half_fill_reg[wr_half] <= 1'b0;
         end
       end
-      if (wr_fire[W_FILL] && buffer_write_err) begin
+      if (wr_fire[WR_FILL] && buffer_write_err) begin
         err_reg[buffer_write_line] <= 1'b1;
       end
     end
@@ -523,11 +526,11 @@ module bz_data_buf #(
   integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
-      io_mask_reg <= {(2 * IO_N * STRB) {1'b0}};
+      io_mask_reg <= {(BEATS * MASK_LINES * STRB) {1'b0}};
     end else begin
       for (i = 0; i < IO_LINES; i = i + 1) begin
         if (io_clear_valid && (io_clear_line == POOL_END + i[`BZ_DB_W-1:0])) begin
-          io_mask_reg[2*i*STRB+:2*STRB] <= {(2 * STRB) {1'b0}};
+          io_mask_reg[BEATS*i*STRB+:BEATS*STRB] <= {(BEATS * STRB) {1'b0}};
         end
       end
       if (wr_en && wr_io) begin

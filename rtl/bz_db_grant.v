@@ -1,19 +1,21 @@
-module bz_db_grant (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire [3:0] request,
-    output wire [3:0] grant,
-    output wire [3:0] fire
+module bz_db_grant #(
+    parameter PORTS = 4
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [PORTS-1:0] request,
+    output wire [PORTS-1:0] grant,
+    output wire [PORTS-1:0] fire
 );
 
-  localparam PORTS = 4;
+  localparam POINTER_W = 2;
 
-  reg     [PORTS-1:0] grant_reg;
-  reg     [      1:0] ptr_reg;
-  reg     [PORTS-1:0] grant_next;
-  wire    [PORTS-1:0] waiting = request & ~fire;
-  integer             k;
-  reg     [      1:0] cand;
+  reg     [    PORTS-1:0] grant_reg;
+  reg     [POINTER_W-1:0] pointer_reg;
+  reg     [    PORTS-1:0] grant_next;
+  wire    [    PORTS-1:0] waiting = request & ~fire;
+  integer                 k;
+  reg     [POINTER_W-1:0] candidate;
 
   assign grant = grant_reg;
   assign fire  = request & grant_reg;
@@ -22,12 +24,12 @@ module bz_db_grant (
   // otherwise stays where it is, so one requester streams at full rate.
   always @* begin
     grant_next = grant_reg;
-    cand       = 2'd0;
+    candidate  = {POINTER_W{1'b0}};
     if (waiting != {PORTS{1'b0}}) begin
       for (k = PORTS - 1; k >= 0; k = k - 1) begin
-        cand = ptr_reg + k[1:0];
-        if (waiting[cand]) begin
-          grant_next = {{(PORTS - 1) {1'b0}}, 1'b1} << cand;
+        candidate = pointer_reg + k[POINTER_W-1:0];
+        if (waiting[candidate]) begin
+          grant_next = {{(PORTS - 1) {1'b0}}, 1'b1} << candidate;
         end
       end
     end
@@ -35,16 +37,16 @@ module bz_db_grant (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      grant_reg <= {PORTS{1'b0}};
-      ptr_reg   <= 2'd0;
+      grant_reg   <= {PORTS{1'b0}};
+      pointer_reg <= {POINTER_W{1'b0}};
     end else begin
       grant_reg <= grant_next;
       case (1'b1)
-        fire[0]: ptr_reg <= 2'd1;
-        fire[1]: ptr_reg <= 2'd2;
-        fire[2]: ptr_reg <= 2'd3;
-        fire[3]: ptr_reg <= 2'd0;
-        default: ptr_reg <= ptr_reg;
+        fire[0]: pointer_reg <= 2'd1;
+        fire[1]: pointer_reg <= 2'd2;
+        fire[2]: pointer_reg <= 2'd3;
+        fire[3]: pointer_reg <= 2'd0;
+        default: pointer_reg <= pointer_reg;
       endcase
     end
   end

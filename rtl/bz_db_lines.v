@@ -17,8 +17,8 @@ module bz_db_lines #(
     input  wire [`BZ_HID_W-1:0] recall_db_line_hid,
     output wire [ `BZ_DB_W-1:0] recall_db_line_line,
 
-    input wire                rel_valid,
-    input wire [`BZ_DB_W-1:0] rel_line,
+    input wire                release_valid,
+    input wire [`BZ_DB_W-1:0] release_line,
     input wire                recall_release_valid,
     input wire [`BZ_DB_W-1:0] recall_release_line,
     input wire                buffer_read_free,
@@ -32,7 +32,7 @@ module bz_db_lines #(
     input wire                send_data_job_pop,
     input wire [`BZ_DB_W-1:0] send_data_job_line,
 
-    input  wire [`BZ_MHID_W-1:0] dat_mhid,
+    input  wire [`BZ_MHID_W-1:0] dat_flit_hid,
     output reg  [  `BZ_DB_N-1:0] dat_match,
     output reg  [  `BZ_DB_W-1:0] dat_line,
     output reg  [  `BZ_DB_N-1:0] take_vec,
@@ -42,6 +42,9 @@ module bz_db_lines #(
   localparam LINES = `BZ_DB_N;
   localparam POOL = LINES - IO_LINES;
   localparam COUNT_W = `BZ_DB_W + 1;
+  localparam READOUT_COUNT_W = 2;
+  localparam DUE_COUNT_W = 3;
+  localparam TAKE_COUNT_W = 2;
   localparam [COUNT_W-1:0] TRACKER_MIN = 3;
   localparam [COUNT_W-1:0] RECALL_MIN = 1;
   localparam [`BZ_DB_W-1:0] POOL_END = POOL[`BZ_DB_W-1:0];
@@ -54,23 +57,23 @@ module bz_db_lines #(
     end
   endfunction
 
-  reg     [    LINES-1:0] free_reg;
-  reg     [    LINES-1:0] owned_reg;
-  reg     [`BZ_HID_W-1:0] owner_reg                [0:LINES-1];
-  reg     [    LINES-1:0] closing_reg;
-  reg     [          1:0] readout_cnt_reg          [0:LINES-1];
-  reg     [  COUNT_W-1:0] free_count_reg;
-  reg                     take_db_line_ready_reg;
-  reg                     recall_db_line_ready_reg;
-  reg     [ `BZ_DB_W-1:0] take_db_line_line_reg;
-  reg     [ `BZ_DB_W-1:0] recall_db_line_line_reg;
-  reg     [    LINES-1:0] readout_busy;
-  integer                 l;
+  reg     [          LINES-1:0] free_reg;
+  reg     [          LINES-1:0] owned_reg;
+  reg     [      `BZ_HID_W-1:0] owner_reg                [0:LINES-1];
+  reg     [          LINES-1:0] closing_reg;
+  reg     [READOUT_COUNT_W-1:0] readout_count_reg        [0:LINES-1];
+  reg     [        COUNT_W-1:0] free_count_reg;
+  reg                           take_db_line_ready_reg;
+  reg                           recall_db_line_ready_reg;
+  reg     [       `BZ_DB_W-1:0] take_db_line_line_reg;
+  reg     [       `BZ_DB_W-1:0] recall_db_line_line_reg;
+  reg     [          LINES-1:0] readout_busy;
+  integer                       l;
 
   // a read-out queued in the cycle of a release holds the line too
   always @* begin
     for (l = 0; l < LINES; l = l + 1) begin
-      readout_busy[l] = (readout_cnt_reg[l] != 2'd0) || (send_data_push && (send_data_line == l[`BZ_DB_W-1:0]));
+      readout_busy[l] = (readout_count_reg[l] != {READOUT_COUNT_W{1'b0}}) || (send_data_push && (send_data_line == l[`BZ_DB_W-1:0]));
     end
   end
 
@@ -92,7 +95,7 @@ module bz_db_lines #(
     dat_line = {`BZ_DB_W{1'b0}};
     for (m = 0; m < LINES; m = m + 1) begin
       dat_match[m] = owned_reg[m] &&
-          (dat_mhid == {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, owner_reg[m]});
+          (dat_flit_hid == {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, owner_reg[m]});
       if (dat_match[m]) begin
         dat_line = m[`BZ_DB_W-1:0];
       end
@@ -100,25 +103,25 @@ module bz_db_lines #(
   end
 
   // line takes and releases
-  reg     [   LINES-1:0] release_vec;
-  reg     [   LINES-1:0] disown_vec;
-  reg     [   LINES-1:0] free_next;
-  reg     [   LINES-1:0] release_due;
-  reg     [   LINES-1:0] closing_next;
-  reg     [ COUNT_W-1:0] free_count_next;
-  reg     [         2:0] due_count;
-  reg     [         1:0] take_count;
-  reg     [`BZ_DB_W-1:0] low_next;
-  reg     [`BZ_DB_W-1:0] high_next;
-  integer                c;
+  reg     [       LINES-1:0] release_vec;
+  reg     [       LINES-1:0] disown_vec;
+  reg     [       LINES-1:0] free_next;
+  reg     [       LINES-1:0] release_due;
+  reg     [       LINES-1:0] closing_next;
+  reg     [     COUNT_W-1:0] free_count_next;
+  reg     [ DUE_COUNT_W-1:0] due_count;
+  reg     [TAKE_COUNT_W-1:0] take_count;
+  reg     [    `BZ_DB_W-1:0] low_next;
+  reg     [    `BZ_DB_W-1:0] high_next;
+  integer                    c;
 
   // a release counts now unless its line still has read-outs queued
-  function automatic [2:0] due_now;
+  function automatic [DUE_COUNT_W-1:0] due_now;
     input valid;
     input [`BZ_DB_W-1:0] line;
     input [LINES-1:0] busy;
     begin
-      due_now = {2'b00, valid && !is_io(line) && !busy[line]};
+      due_now = {{(DUE_COUNT_W - 1) {1'b0}}, valid && !is_io(line) && !busy[line]};
     end
   endfunction
 
@@ -132,8 +135,8 @@ module bz_db_lines #(
     if (recall_db_line_take) begin
       take_vec[recall_db_line_line_reg] = 1'b1;
     end
-    if (rel_valid) begin
-      release_vec[rel_line] = 1'b1;
+    if (release_valid) begin
+      release_vec[release_line] = 1'b1;
     end
     if (recall_release_valid) begin
       release_vec[recall_release_line] = 1'b1;
@@ -162,13 +165,14 @@ module bz_db_lines #(
     free_next = (free_reg & ~take_vec) | release_due;
 
     // at most one closing line finishes its read-outs per cycle
-    due_count = due_now(rel_valid, rel_line, readout_busy) +
+    due_count = due_now(release_valid, release_line, readout_busy) +
         due_now(recall_release_valid, recall_release_line, readout_busy) +
-        due_now(buffer_read_free, buffer_read_line, readout_busy) + due_now(
-        io_release_valid, io_release_line, readout_busy) + {2'b00, |(closing_reg & ~readout_busy)};
+        due_now(buffer_read_free, buffer_read_line, readout_busy) +
+        due_now(io_release_valid, io_release_line, readout_busy) +
+        {{(DUE_COUNT_W - 1) {1'b0}}, |(closing_reg & ~readout_busy)};
     take_count = {1'b0, take_db_line_pool_take} + {1'b0, recall_db_line_take};
-    free_count_next = free_count_reg + {{(COUNT_W - 3) {1'b0}}, due_count} -
-        {{(COUNT_W - 2) {1'b0}}, take_count};
+    free_count_next = free_count_reg + {{(COUNT_W - DUE_COUNT_W) {1'b0}}, due_count} -
+        {{(COUNT_W - TAKE_COUNT_W) {1'b0}}, take_count};
 
     // recall takes the lowest free line, trackers the highest
     low_next = {`BZ_DB_W{1'b0}};
@@ -233,7 +237,7 @@ module bz_db_lines #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < LINES; r = r + 1) begin
-        readout_cnt_reg[r] <= 2'd0;
+        readout_count_reg[r] <= {READOUT_COUNT_W{1'b0}};
       end
     end else begin
       for (r = 0; r < LINES; r = r + 1) begin
@@ -241,9 +245,9 @@ module bz_db_lines #(
           send_data_push && (send_data_line == r[`BZ_DB_W-1:0]),
           send_data_job_pop && (send_data_job_line == r[`BZ_DB_W-1:0])
         })
-          2'b10:   readout_cnt_reg[r] <= readout_cnt_reg[r] + 2'd1;
-          2'b01:   readout_cnt_reg[r] <= readout_cnt_reg[r] - 2'd1;
-          default: readout_cnt_reg[r] <= readout_cnt_reg[r];
+          2'b10:   readout_count_reg[r] <= readout_count_reg[r] + 1'b1;
+          2'b01:   readout_count_reg[r] <= readout_count_reg[r] - 1'b1;
+          default: readout_count_reg[r] <= readout_count_reg[r];
         endcase
       end
     end

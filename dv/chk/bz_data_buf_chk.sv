@@ -20,9 +20,9 @@ module bz_data_buf_chk #(
     input logic                   send_data_valid,
     input logic                   send_data_ready,
     input logic [   `BZ_DB_W-1:0] send_data_line,
-    input logic [  `BZ_DAT_W-1:0] send_data_hdr,
-    input logic                   rel_valid,
-    input logic [   `BZ_DB_W-1:0] rel_line,
+    input logic [  `BZ_DAT_W-1:0] send_data_header,
+    input logic                   release_valid,
+    input logic [   `BZ_DB_W-1:0] release_line,
     input logic                   recall_release_valid,
     input logic [   `BZ_DB_W-1:0] recall_release_line,
     input logic                   m_dat_valid,
@@ -93,7 +93,7 @@ module bz_data_buf_chk #(
       send_data_valid && !send_data_ready |=> send_data_valid && $stable(
       send_data_line
   ) && $stable(
-      send_data_hdr
+      send_data_header
   ));
   a_buffer_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,7 +202,7 @@ module bz_data_buf_chk #(
   a_recall_line_kept :
   assert property (@(posedge clk) disable iff (!rst_n) take_db_line_ready |-> free_lines > 2);
   a_rel_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !free_reg[rel_line]);
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !free_reg[release_line]);
   a_recall_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) recall_release_valid |-> !free_reg[recall_release_line]);
   a_io_release_pool :
@@ -210,11 +210,11 @@ module bz_data_buf_chk #(
       io_release_valid |-> int'(io_release_line) < POOL && !free_reg[io_release_line]);
   a_rel_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid && recall_release_valid |-> rel_line != recall_release_line);
+      release_valid && recall_release_valid |-> release_line != recall_release_line);
   a_buffer_read_release_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       buffer_read_valid && buffer_read_ready && buffer_read_release |->
-          !(rel_valid && rel_line == buffer_read_line) && !(recall_release_valid && recall_release_line == buffer_read_line));
+          !(release_valid && release_line == buffer_read_line) && !(recall_release_valid && recall_release_line == buffer_read_line));
   a_send_data_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) send_data_valid |-> !free_reg[send_data_line]);
   a_buffer_write_reserved :
@@ -303,9 +303,9 @@ bind bz_data_buf bz_data_buf_chk #(
     .send_data_valid        (send_data_valid),
     .send_data_ready        (send_data_ready),
     .send_data_line         (send_data_line),
-    .send_data_hdr          (send_data_hdr),
-    .rel_valid              (rel_valid),
-    .rel_line               (rel_line),
+    .send_data_header       (send_data_header),
+    .release_valid          (release_valid),
+    .release_line           (release_line),
     .recall_release_valid   (recall_release_valid),
     .recall_release_line    (recall_release_line),
     .m_dat_valid            (m_dat_valid),

@@ -14,8 +14,8 @@ module bz_data_buf_prop_chk #(
     input logic                 recall_db_line_take,
     input logic [ `BZ_DB_W-1:0] take_db_line_line,
     input logic [ `BZ_DB_W-1:0] recall_db_line_line,
-    input logic                 rel_valid,
-    input logic [ `BZ_DB_W-1:0] rel_line,
+    input logic                 release_valid,
+    input logic [ `BZ_DB_W-1:0] release_line,
     input logic                 recall_release_valid,
     input logic [ `BZ_DB_W-1:0] recall_release_line,
     input logic                 buffer_read_free,
@@ -39,7 +39,7 @@ module bz_data_buf_prop_chk #(
 
   always_comb begin
     release_set = '0;
-    if (rel_valid) release_set[rel_line] = 1'b1;
+    if (release_valid) release_set[release_line] = 1'b1;
     if (recall_release_valid) release_set[recall_release_line] = 1'b1;
     if (buffer_read_free) release_set[buffer_read_line] = 1'b1;
     if (io_release_valid) release_set[io_release_line] = 1'b1;
@@ -79,7 +79,7 @@ module bz_data_buf_prop_chk #(
       send_data_push |-> int'(send_data_line) >= POOL || held[send_data_line]);
   a_env_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!rel_valid || int'(rel_line) >= POOL || held[rel_line]) &&
+      (!release_valid || int'(release_line) >= POOL || held[release_line]) &&
           (!recall_release_valid || int'(recall_release_line) >= POOL || held[recall_release_line]) &&
           (!buffer_read_free || int'(buffer_read_line) >= POOL || held[buffer_read_line]) &&
           (!io_release_valid || int'(io_release_line) >= POOL || held[io_release_line]));
@@ -118,8 +118,8 @@ bind bz_db_lines bz_data_buf_prop_chk #(
     .recall_db_line_take   (recall_db_line_take),
     .take_db_line_line     (take_db_line_line_reg),
     .recall_db_line_line   (recall_db_line_line_reg),
-    .rel_valid             (rel_valid),
-    .rel_line              (rel_line),
+    .release_valid         (release_valid),
+    .release_line          (release_line),
     .recall_release_valid  (recall_release_valid),
     .recall_release_line   (recall_release_line),
     .buffer_read_free      (buffer_read_free),

@@ -13,9 +13,9 @@ module bz_db_lines_fv (
     input wire [`BZ_DAT_W-1:0] dat_flit,
     input wire send_data_valid,
     input wire [`BZ_DB_W-1:0] send_data_line,
-    input wire [`BZ_DAT_W-1:0] send_data_hdr,
-    input wire rel_valid,
-    input wire [`BZ_DB_W-1:0] rel_line,
+    input wire [`BZ_DAT_W-1:0] send_data_header,
+    input wire release_valid,
+    input wire [`BZ_DB_W-1:0] release_line,
     input wire recall_release_valid,
     input wire [`BZ_DB_W-1:0] recall_release_line,
     input wire m_dat_ready,
@@ -54,7 +54,7 @@ module bz_db_lines_fv (
   localparam IO_LINES = `BZ_DB_N - `BZ_DB_IO_BASE;
   localparam POOL = LINES - IO_LINES;
   localparam DB_W = `BZ_DB_W;
-  localparam HDR_W = `BZ_DAT_W - `BZ_DATA_W;
+  localparam HEADER_W = `BZ_DAT_W - `BZ_DATA_W;
   localparam [LINES-1:0] POOL_LINES = {{IO_LINES{1'b0}}, {POOL{1'b1}}};
 
   reg rst_n = 1'b0;
@@ -122,9 +122,9 @@ module bz_db_lines_fv (
       .send_data_valid        (send_data_valid),
       .send_data_ready        (send_data_ready),
       .send_data_line         (send_data_line),
-      .send_data_hdr          (send_data_hdr),
-      .rel_valid              (rel_valid),
-      .rel_line               (rel_line),
+      .send_data_header       (send_data_header),
+      .release_valid          (release_valid),
+      .release_line           (release_line),
       .recall_release_valid   (recall_release_valid),
       .recall_release_line    (recall_release_line),
       .m_dat_valid            (m_dat_valid),
@@ -187,9 +187,9 @@ module bz_db_lines_fv (
   wire send_data_job_pop = u_buf.send_data_job_ready;
   wire [DB_W-1:0] send_data_job_line = u_buf.send_data_job_line;
   wire send_data_job_head_valid = u_buf.u_send_data_job.head_valid_reg;
-  wire [DB_W-1:0] send_data_job_head_line = u_buf.u_send_data_job.head_data_reg[DB_W+HDR_W-1-:DB_W];
+  wire [DB_W-1:0] send_data_job_head_line = u_buf.u_send_data_job.head_data_reg[DB_W+HEADER_W-1-:DB_W];
   wire send_data_job_body_valid = u_buf.u_send_data_job.body_count_reg != 0;
-  wire [DB_W-1:0] send_data_job_body_line = u_buf.u_send_data_job.body_mem[0][DB_W+HDR_W-1-:DB_W];
+  wire [DB_W-1:0] send_data_job_body_line = u_buf.u_send_data_job.body_mem[0][DB_W+HEADER_W-1-:DB_W];
 
   wire [LINES-1:0] owned = u_buf.u_lines.owned_reg;
   reg [`BZ_HID_W-1:0] owner[0:LINES-1];
@@ -209,7 +209,7 @@ module bz_db_lines_fv (
   integer n;
   always @* begin
     for (n = 0; n < LINES; n = n + 1) begin
-      readout_count[n] = u_buf.u_lines.readout_cnt_reg[n];
+      readout_count[n] = u_buf.u_lines.readout_count_reg[n];
       owner[n] = u_buf.u_lines.owner_reg[n];
     end
   end
@@ -219,7 +219,7 @@ module bz_db_lines_fv (
   reg [LINES-1:0] release_set;
   always @* begin
     release_set = {LINES{1'b0}};
-    if (rel_valid) release_set[rel_line] = 1'b1;
+    if (release_valid) release_set[release_line] = 1'b1;
     if (recall_release_valid) release_set[recall_release_line] = 1'b1;
     if (buffer_read_free) release_set[buffer_read_line] = 1'b1;
     if (io_release_valid) release_set[io_release_line] = 1'b1;
@@ -233,13 +233,13 @@ module bz_db_lines_fv (
   // requesters read out and release only held lines, each release once
   always @* begin
     if (rst_n) begin
-      if (rel_valid) assume (rel_line >= POOL || held[rel_line]);
+      if (release_valid) assume (release_line >= POOL || held[release_line]);
       if (recall_release_valid) assume (recall_release_line >= POOL || held[recall_release_line]);
       if (buffer_read_free) assume (buffer_read_line >= POOL || held[buffer_read_line]);
       if (io_release_valid) assume (io_release_line >= POOL || held[io_release_line]);
-      if (rel_valid && recall_release_valid) assume (rel_line != recall_release_line);
-      if (rel_valid && buffer_read_free) assume (rel_line != buffer_read_line);
-      if (rel_valid && io_release_valid) assume (rel_line != io_release_line);
+      if (release_valid && recall_release_valid) assume (release_line != recall_release_line);
+      if (release_valid && buffer_read_free) assume (release_line != buffer_read_line);
+      if (release_valid && io_release_valid) assume (release_line != io_release_line);
       if (recall_release_valid && buffer_read_free)
         assume (recall_release_line != buffer_read_line);
       if (recall_release_valid && io_release_valid) assume (recall_release_line != io_release_line);

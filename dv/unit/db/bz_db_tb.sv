@@ -53,9 +53,9 @@ module bz_db_tb;
   logic send_data_valid = 1'b0;
   logic send_data_ready;
   logic [`BZ_DB_W-1:0] send_data_line = '0;
-  logic [`BZ_DAT_W-1:0] send_data_hdr = '0;
-  logic rel_valid = 1'b0;
-  logic [`BZ_DB_W-1:0] rel_line = '0;
+  logic [`BZ_DAT_W-1:0] send_data_header = '0;
+  logic release_valid = 1'b0;
+  logic [`BZ_DB_W-1:0] release_line = '0;
   logic recall_release_valid = 1'b0;
   logic [`BZ_DB_W-1:0] recall_release_line = '0;
   logic m_dat_valid;
@@ -135,9 +135,9 @@ module bz_db_tb;
       .send_data_valid        (send_data_valid),
       .send_data_ready        (send_data_ready),
       .send_data_line         (send_data_line),
-      .send_data_hdr          (send_data_hdr),
-      .rel_valid              (rel_valid),
-      .rel_line               (rel_line),
+      .send_data_header       (send_data_header),
+      .release_valid          (release_valid),
+      .release_line           (release_line),
       .recall_release_valid   (recall_release_valid),
       .recall_release_line    (recall_release_line),
       .m_dat_valid            (m_dat_valid),
@@ -298,12 +298,12 @@ module bz_db_tb;
     recall_db_line_valid = 1'b0;
   endtask
 
-  task automatic release_line(int line, int how);
+  task automatic return_line(int line, int how);
     @(negedge clk);
     case (how)
       0: begin
-        rel_valid = 1'b1;
-        rel_line  = line[`BZ_DB_W-1:0];
+        release_valid = 1'b1;
+        release_line  = line[`BZ_DB_W-1:0];
       end
       1: begin
         recall_release_valid = 1'b1;
@@ -320,7 +320,7 @@ module bz_db_tb;
       ref_free_count++;
     end
     @(negedge clk);
-    rel_valid = 1'b0;
+    release_valid = 1'b0;
     recall_release_valid = 1'b0;
     io_release_valid = 1'b0;
   endtask
@@ -514,8 +514,8 @@ module bz_db_tb;
     @(negedge clk);
     send_data_valid = 1'b1;
     send_data_line = line[`BZ_DB_W-1:0];
-    send_data_hdr = '0;
-    send_data_hdr[`BZ_DAT_HID] = 7'h2a;
+    send_data_header = '0;
+    send_data_header[`BZ_DAT_HID] = 7'h2a;
     while (!send_data_ready && n < TIMEOUT) begin
       @(negedge clk);
       n++;
@@ -576,7 +576,7 @@ module bz_db_tb;
     end
     check_count("pool empty");
     if (recall_db_line_ready) fail("recall ready with no line free");
-    foreach (lines[k]) release_line(lines[k], k % 2);
+    foreach (lines[k]) return_line(lines[k], k % 2);
     check_count("all released");
   endtask
 
@@ -594,7 +594,7 @@ module bz_db_tb;
     read_out(x);
     read_out(l);
     repeat (6) @(negedge clk);
-    release_line(l, 0);
+    return_line(l, 0);
     ref_free[l] = 1'b0;
     ref_free_count--;
     check_count("release behind a read-out");
@@ -603,7 +603,7 @@ module bz_db_tb;
     ref_free[l] = 1'b1;
     ref_free_count++;
     check_count("read-out done");
-    release_line(x, 1);
+    return_line(x, 1);
     check_count("second line");
   endtask
 
@@ -623,10 +623,10 @@ module bz_db_tb;
     // read-out and release in one cycle
     send_data_valid = 1'b1;
     send_data_line = l[`BZ_DB_W-1:0];
-    send_data_hdr = '0;
-    send_data_hdr[`BZ_DAT_HID] = 7'h2a;
-    rel_valid = 1'b1;
-    rel_line = l[`BZ_DB_W-1:0];
+    send_data_header = '0;
+    send_data_header[`BZ_DAT_HID] = 7'h2a;
+    release_valid = 1'b1;
+    release_line = l[`BZ_DB_W-1:0];
     @(posedge clk);
     for (int b = 0; b < 2; b++) begin
       out_expect.push_back(b);
@@ -634,7 +634,7 @@ module bz_db_tb;
     end
     @(negedge clk);
     send_data_valid = 1'b0;
-    rel_valid = 1'b0;
+    release_valid   = 1'b0;
     check_count("release in the read-out cycle");
 
     m_dat_ready = 1'b1;
@@ -655,7 +655,7 @@ module bz_db_tb;
     send_dat(hid, 0, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, first);
     send_dat(hid, 1, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, first);
     read_beat(0, first, 0, 1'b0, "first recall line, beat 0");
-    release_line(other, 1);
+    return_line(other, 1);
 
     // the entry takes a new line while its memory write still has a beat to read
     take_recall(hid, second);
@@ -720,7 +720,7 @@ module bz_db_tb;
     send_fill(b, 0, rand_beat());
     read_beat(1, b, 0, 1'b0, "i/o read beat 0");
     read_beat(1, b, 1, 1'b0, "i/o read beat 1");
-    release_line(b, 2);
+    return_line(b, 2);
     check_count("returned by the i/o port");
   endtask
 
@@ -735,7 +735,7 @@ module bz_db_tb;
     send_dat(20, 0, rand_beat(), `BZ_DAT_SNP_DATA, 1'b1, p);
     read_beat(0, io, 0, 1'b0, "set-aside line untouched");
     read_beat(2, p, 0, 1'b0, "dirty copy in the pool line");
-    release_line(p, 0);
+    return_line(p, 0);
   endtask
 
   task automatic t_mixed();
@@ -766,8 +766,8 @@ module bz_db_tb;
       read_beat(2, io, 0, 1'b0, "mixed atomic read");
     join
     wait_out();
-    release_line(a, 0);
-    release_line(b, 1);
+    return_line(a, 0);
+    return_line(b, 1);
     check_count("after mixed traffic");
   endtask
 
@@ -855,12 +855,12 @@ module bz_db_tb;
         end
         1: begin
           lock(P_REL);
-          release_line(l, 0);
+          return_line(l, 0);
           unlock(P_REL);
         end
         default: begin
           lock(P_REL);
-          release_line(l, 2);
+          return_line(l, 2);
           unlock(P_REL);
         end
       endcase
