@@ -1,44 +1,49 @@
 `include "bz_defs.vh"
 
-module bz_io_port (
+module bz_io_port #(
+    parameter AXI_LEN_W   = 8,
+    parameter AXI_SIZE_W  = 3,
+    parameter AXI_BURST_W = 2,
+    parameter AXI_RESP_W  = 2
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   init_done,
     input wire [`BZ_SLICE_W-1:0] slice_id,
 
     // axi4 slave
-    input  wire [`BZ_IOID_W-1:0] s_axi_awid,
-    input  wire [  `BZ_PA_W-1:0] s_axi_awaddr,
-    input  wire [           7:0] s_axi_awlen,
-    input  wire [           2:0] s_axi_awsize,
-    input  wire [           1:0] s_axi_awburst,
-    input  wire                  s_axi_awvalid,
-    output wire                  s_axi_awready,
-    input  wire [`BZ_DATA_W-1:0] s_axi_wdata,
-    input  wire [`BZ_STRB_W-1:0] s_axi_wstrb,
+    input  wire [ `BZ_IOID_W-1:0] s_axi_awid,
+    input  wire [   `BZ_PA_W-1:0] s_axi_awaddr,
+    input  wire [  AXI_LEN_W-1:0] s_axi_awlen,
+    input  wire [ AXI_SIZE_W-1:0] s_axi_awsize,
+    input  wire [AXI_BURST_W-1:0] s_axi_awburst,
+    input  wire                   s_axi_awvalid,
+    output wire                   s_axi_awready,
+    input  wire [ `BZ_DATA_W-1:0] s_axi_wdata,
+    input  wire [ `BZ_STRB_W-1:0] s_axi_wstrb,
     // beats are counted from awlen
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                  s_axi_wlast,
+    input  wire                   s_axi_wlast,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                  s_axi_wvalid,
-    output wire                  s_axi_wready,
-    output wire [`BZ_IOID_W-1:0] s_axi_bid,
-    output wire [           1:0] s_axi_bresp,
-    output wire                  s_axi_bvalid,
-    input  wire                  s_axi_bready,
-    input  wire [`BZ_IOID_W-1:0] s_axi_arid,
-    input  wire [  `BZ_PA_W-1:0] s_axi_araddr,
-    input  wire [           7:0] s_axi_arlen,
-    input  wire [           2:0] s_axi_arsize,
-    input  wire [           1:0] s_axi_arburst,
-    input  wire                  s_axi_arvalid,
-    output wire                  s_axi_arready,
-    output wire [`BZ_IOID_W-1:0] s_axi_rid,
-    output wire [`BZ_DATA_W-1:0] s_axi_rdata,
-    output wire [           1:0] s_axi_rresp,
-    output wire                  s_axi_rlast,
-    output wire                  s_axi_rvalid,
-    input  wire                  s_axi_rready,
+    input  wire                   s_axi_wvalid,
+    output wire                   s_axi_wready,
+    output wire [ `BZ_IOID_W-1:0] s_axi_bid,
+    output wire [ AXI_RESP_W-1:0] s_axi_bresp,
+    output wire                   s_axi_bvalid,
+    input  wire                   s_axi_bready,
+    input  wire [ `BZ_IOID_W-1:0] s_axi_arid,
+    input  wire [   `BZ_PA_W-1:0] s_axi_araddr,
+    input  wire [  AXI_LEN_W-1:0] s_axi_arlen,
+    input  wire [ AXI_SIZE_W-1:0] s_axi_arsize,
+    input  wire [AXI_BURST_W-1:0] s_axi_arburst,
+    input  wire                   s_axi_arvalid,
+    output wire                   s_axi_arready,
+    output wire [ `BZ_IOID_W-1:0] s_axi_rid,
+    output wire [ `BZ_DATA_W-1:0] s_axi_rdata,
+    output wire [ AXI_RESP_W-1:0] s_axi_rresp,
+    output wire                   s_axi_rlast,
+    output wire                   s_axi_rvalid,
+    input  wire                   s_axi_rready,
 
     // request buffer
     output wire                        io_valid,
@@ -47,8 +52,8 @@ module bz_io_port (
     output wire [        `BZ_PL_W-1:0] io_payload,
 
     // tracker
-    input  wire                     io_acq_valid,
-    input  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
+    input  wire                     io_acquire_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_acquire_slot,
     input  wire                     io_commit_valid,
     input  wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
     input  wire                     io_rdy_valid,
@@ -90,10 +95,11 @@ module bz_io_port (
   localparam USED_W = SLOT_W + 1;
   localparam [USED_W-1:0] ENTRIES = `BZ_RB_IO_N;
   localparam [USED_W-1:0] USED_ONE = 1;
+  localparam OPEN_DELAY = 2;
 
   wire [           SLOTS-1:0] wr_wait;
   wire [           SLOTS-1:0] wr_full;
-  wire [           SLOTS-1:0] rd_pend;
+  wire [           SLOTS-1:0] rd_pending;
   wire [`BZ_SLICE_ADDR_W-1:0] wr_slice_addr;
   wire [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr;
   wire                        aw_fire;
@@ -106,8 +112,8 @@ module bz_io_port (
   reg  [          USED_W-1:0] used_reg;
   reg                         turn_read_reg;
   reg                         prefer_read_reg;
-  reg  [          SLOT_W-1:0] wr_ptr_reg;
-  reg  [          SLOT_W-1:0] rd_ptr_reg;
+  reg  [          SLOT_W-1:0] wr_pointer_reg;
+  reg  [          SLOT_W-1:0] rd_pointer_reg;
   reg                         pick_reg;
   reg                         pick_write_reg;
   reg  [          SLOT_W-1:0] pick_slot_reg;
@@ -121,8 +127,8 @@ module bz_io_port (
   reg  [        `BZ_LA_W-1:0] err_held_la_reg;
   reg                         evt_read_reg;
   reg                         evt_write_reg;
-  reg  [                 1:0] open_reg;
-  wire                        port_open = open_reg[1];
+  reg  [      OPEN_DELAY-1:0] open_reg;
+  wire                        port_open = open_reg[OPEN_DELAY-1];
 
   function automatic [SLOT_W-1:0] next_set;
     input [SLOTS-1:0] vec;
@@ -148,11 +154,11 @@ module bz_io_port (
   wire pick_free = !pick_reg && (!offer_valid_reg || io_ready);
   wire wr_room = (used_reg + {{SLOT_W{1'b0}}, ar_fire}) < ENTRIES;
   wire wr_can = (|wr_wait) && wr_room;
-  wire rd_can = |rd_pend;
+  wire rd_can = |rd_pending;
   wire pick_read = pick_free && rd_can && (!wr_can || prefer_read_reg);
   wire pick_write = pick_free && wr_can && !pick_read;
-  wire [SLOT_W-1:0] wr_slot = next_set(wr_wait, wr_ptr_reg);
-  wire [SLOT_W-1:0] rd_slot = next_set(rd_pend, rd_ptr_reg);
+  wire [SLOT_W-1:0] wr_slot = next_set(wr_wait, wr_pointer_reg);
+  wire [SLOT_W-1:0] rd_slot = next_set(rd_pending, rd_pointer_reg);
   wire [USED_W-1:0] used_next = used_reg + {{SLOT_W{1'b0}}, ar_entry} +
       {{SLOT_W{1'b0}}, pick_write} - {{SLOT_W{1'b0}}, io_rdy_valid} -
       {{SLOT_W{1'b0}}, io_commit_valid};
@@ -162,7 +168,12 @@ module bz_io_port (
   wire reserve = (|wr_wait) && !turn_read_reg;
   wire rb_room = (used_next + (reserve ? USED_ONE : {USED_W{1'b0}})) < ENTRIES;
 
-  bz_io_port_wr u_wr (
+  bz_io_port_wr #(
+      .AXI_LEN_W  (AXI_LEN_W),
+      .AXI_SIZE_W (AXI_SIZE_W),
+      .AXI_BURST_W(AXI_BURST_W),
+      .AXI_RESP_W (AXI_RESP_W)
+  ) u_wr (
       .clk               (clk),
       .rst_n             (rst_n),
       .init_done         (port_open),
@@ -182,8 +193,8 @@ module bz_io_port (
       .s_axi_bresp       (s_axi_bresp),
       .s_axi_bvalid      (s_axi_bvalid),
       .s_axi_bready      (s_axi_bready),
-      .io_acq_valid      (io_acq_valid),
-      .io_acq_slot       (io_acq_slot),
+      .io_acquire_valid  (io_acquire_valid),
+      .io_acquire_slot   (io_acquire_slot),
       .io_commit_valid   (io_commit_valid),
       .io_commit_slot    (io_commit_slot),
       .io_commit_ok      (io_commit_ok),
@@ -197,8 +208,8 @@ module bz_io_port (
       .io_clear_line     (io_clear_line),
       .wr_wait           (wr_wait),
       .wr_full           (wr_full),
-      .ent_valid         (pick_write),
-      .ent_slot          (wr_slot),
+      .entry_valid       (pick_write),
+      .entry_slot        (wr_slot),
       .slice_addr_rd_slot(wr_slot),
       .slice_addr_rd_data(wr_slice_addr),
       .aw_fire           (aw_fire),
@@ -206,7 +217,12 @@ module bz_io_port (
       .aw_la             (aw_la)
   );
 
-  bz_io_port_rd u_rd (
+  bz_io_port_rd #(
+      .AXI_LEN_W  (AXI_LEN_W),
+      .AXI_SIZE_W (AXI_SIZE_W),
+      .AXI_BURST_W(AXI_BURST_W),
+      .AXI_RESP_W (AXI_RESP_W)
+  ) u_rd (
       .clk               (clk),
       .rst_n             (rst_n),
       .init_done         (port_open),
@@ -236,9 +252,9 @@ module bz_io_port (
       .io_release_valid  (io_release_valid),
       .io_release_line   (io_release_line),
       .rb_room           (rb_room),
-      .rd_pend           (rd_pend),
-      .ent_valid         (pick_read),
-      .ent_slot          (rd_slot),
+      .rd_pending        (rd_pending),
+      .entry_valid       (pick_read),
+      .entry_slot        (rd_slot),
       .slice_addr_rd_slot(rd_slot),
       .slice_addr_rd_data(rd_slice_addr),
       .ar_fire           (ar_fire),
@@ -250,9 +266,9 @@ module bz_io_port (
   // pulse, so that nothing enters through the slave before the mesh can send.
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_reg <= 2'b00;
+      open_reg <= {OPEN_DELAY{1'b0}};
     end else begin
-      open_reg <= {open_reg[0], init_done};
+      open_reg <= {open_reg[OPEN_DELAY-2:0], init_done};
     end
   end
 
@@ -262,8 +278,8 @@ module bz_io_port (
       used_reg        <= {USED_W{1'b0}};
       turn_read_reg   <= 1'b0;
       prefer_read_reg <= 1'b0;
-      wr_ptr_reg      <= {SLOT_W{1'b0}};
-      rd_ptr_reg      <= {SLOT_W{1'b0}};
+      wr_pointer_reg  <= {SLOT_W{1'b0}};
+      rd_pointer_reg  <= {SLOT_W{1'b0}};
       pick_reg        <= 1'b0;
       pick_write_reg  <= 1'b0;
       pick_slot_reg   <= {SLOT_W{1'b0}};
@@ -278,13 +294,13 @@ module bz_io_port (
       pick_reg <= pick_read || pick_write;
       if (pick_read) begin
         prefer_read_reg <= 1'b0;
-        rd_ptr_reg      <= rd_slot + 1'b1;
+        rd_pointer_reg  <= rd_slot + 1'b1;
         pick_write_reg  <= 1'b0;
         pick_slot_reg   <= rd_slot;
         pick_full_reg   <= 1'b0;
       end else if (pick_write) begin
         prefer_read_reg <= 1'b1;
-        wr_ptr_reg      <= wr_slot + 1'b1;
+        wr_pointer_reg  <= wr_slot + 1'b1;
         pick_write_reg  <= 1'b1;
         pick_slot_reg   <= wr_slot;
         pick_full_reg   <= wr_full[wr_slot];
@@ -304,7 +320,7 @@ module bz_io_port (
     end else begin
       payload[`BZ_PL_OP] = `BZ_OP_IO_WRITE_PART;
     end
-    payload[`BZ_PL_SRC]  = {{(6 - SLOT_W) {1'b0}}, pick_slot_reg};
+    payload[`BZ_PL_SRC]  = {{(`BZ_AGENT_W - SLOT_W) {1'b0}}, pick_slot_reg};
     payload[`BZ_PL_ERR]  = `BZ_ERR_NONE;
     payload[`BZ_PL_KIND] = `BZ_KIND_IO;
   end

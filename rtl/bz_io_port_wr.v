@@ -1,29 +1,34 @@
 `include "bz_defs.vh"
 
-module bz_io_port_wr (
+module bz_io_port_wr #(
+    parameter AXI_LEN_W   = 8,
+    parameter AXI_SIZE_W  = 3,
+    parameter AXI_BURST_W = 2,
+    parameter AXI_RESP_W  = 2
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   init_done,
     input wire [`BZ_SLICE_W-1:0] slice_id,
 
-    input  wire [`BZ_IOID_W-1:0] s_axi_awid,
-    input  wire [  `BZ_PA_W-1:0] s_axi_awaddr,
-    input  wire [           7:0] s_axi_awlen,
-    input  wire [           2:0] s_axi_awsize,
-    input  wire [           1:0] s_axi_awburst,
-    input  wire                  s_axi_awvalid,
-    output wire                  s_axi_awready,
-    input  wire [`BZ_DATA_W-1:0] s_axi_wdata,
-    input  wire [`BZ_STRB_W-1:0] s_axi_wstrb,
-    input  wire                  s_axi_wvalid,
-    output wire                  s_axi_wready,
-    output wire [`BZ_IOID_W-1:0] s_axi_bid,
-    output wire [           1:0] s_axi_bresp,
-    output wire                  s_axi_bvalid,
-    input  wire                  s_axi_bready,
+    input  wire [ `BZ_IOID_W-1:0] s_axi_awid,
+    input  wire [   `BZ_PA_W-1:0] s_axi_awaddr,
+    input  wire [  AXI_LEN_W-1:0] s_axi_awlen,
+    input  wire [ AXI_SIZE_W-1:0] s_axi_awsize,
+    input  wire [AXI_BURST_W-1:0] s_axi_awburst,
+    input  wire                   s_axi_awvalid,
+    output wire                   s_axi_awready,
+    input  wire [ `BZ_DATA_W-1:0] s_axi_wdata,
+    input  wire [ `BZ_STRB_W-1:0] s_axi_wstrb,
+    input  wire                   s_axi_wvalid,
+    output wire                   s_axi_wready,
+    output wire [ `BZ_IOID_W-1:0] s_axi_bid,
+    output wire [ AXI_RESP_W-1:0] s_axi_bresp,
+    output wire                   s_axi_bvalid,
+    input  wire                   s_axi_bready,
 
-    input  wire                     io_acq_valid,
-    input  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
+    input  wire                     io_acquire_valid,
+    input  wire [`BZ_IO_SLOT_W-1:0] io_acquire_slot,
     input  wire                     io_commit_valid,
     input  wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
     output wire [ `BZ_IO_SLOTS-1:0] io_commit_ok,
@@ -40,8 +45,8 @@ module bz_io_port_wr (
     // entry into the request buffer
     output wire [    `BZ_IO_SLOTS-1:0] wr_wait,
     output wire [    `BZ_IO_SLOTS-1:0] wr_full,
-    input  wire                        ent_valid,
-    input  wire [   `BZ_IO_SLOT_W-1:0] ent_slot,
+    input  wire                        entry_valid,
+    input  wire [   `BZ_IO_SLOT_W-1:0] entry_slot,
     input  wire [   `BZ_IO_SLOT_W-1:0] slice_addr_rd_slot,
     output wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data,
 
@@ -53,71 +58,72 @@ module bz_io_port_wr (
   localparam SLOTS = `BZ_IO_SLOTS;
   localparam SLOT_W = `BZ_IO_SLOT_W;
   localparam IDS = 1 << `BZ_IOID_W;
-  localparam COUNT_W = 7;
-  localparam [COUNT_W-1:0] LINE_BYTES = 64;
+  localparam COUNT_W = `BZ_OFF_W + 1;
+  localparam [COUNT_W-1:0] LINE_BYTES = 1 << `BZ_OFF_W;
   localparam [`BZ_DB_W-1:0] LINE_BASE = `BZ_DB_IO_BASE;
   // w queue row: slot, offset, size, beats left, wrap mask, error
-  localparam WRITE_QUEUE_W = SLOT_W + 6 + 3 + 8 + 6 + 1;
-  localparam WRITE_QUEUE_CNT_W = SLOT_W + 1;
+  localparam WRITE_QUEUE_W = SLOT_W + `BZ_OFF_W + AXI_SIZE_W + AXI_LEN_W + `BZ_OFF_W + 1;
+  localparam WRITE_QUEUE_COUNT_W = SLOT_W + 1;
+  localparam BEAT_BIT = `BZ_OFF_W - 1;
 
   // write slots
-  reg     [            SLOTS-1:0] busy_reg;
-  reg     [            SLOTS-1:0] err_reg;
-  reg     [            SLOTS-1:0] wdone_reg;
-  reg     [            SLOTS-1:0] full_reg;
-  reg     [            SLOTS-1:0] acq_reg;
-  reg     [            SLOTS-1:0] ent_reg;
-  reg     [            SLOTS-1:0] commit_reg;
-  reg     [            SLOTS-1:0] has_pred_reg;
-  reg     [       `BZ_IOID_W-1:0] id_reg                [0:SLOTS-1];
-  reg     [           SLOT_W-1:0] pred_reg              [0:SLOTS-1];
+  reg     [              SLOTS-1:0] busy_reg;
+  reg     [              SLOTS-1:0] err_reg;
+  reg     [              SLOTS-1:0] w_done_reg;
+  reg     [              SLOTS-1:0] full_reg;
+  reg     [              SLOTS-1:0] acquire_reg;
+  reg     [              SLOTS-1:0] entry_reg;
+  reg     [              SLOTS-1:0] commit_reg;
+  reg     [              SLOTS-1:0] has_predecessor_reg;
+  reg     [         `BZ_IOID_W-1:0] id_reg                [0:SLOTS-1];
+  reg     [             SLOT_W-1:0] predecessor_reg       [0:SLOTS-1];
 
   // last write of each id
-  reg     [              IDS-1:0] tail_v_reg;
-  reg     [           SLOT_W-1:0] tail_reg              [  0:IDS-1];
+  reg     [                IDS-1:0] tail_valid_reg;
+  reg     [             SLOT_W-1:0] tail_reg              [  0:IDS-1];
 
-  reg                             awready_reg;
-  reg                             wready_reg;
-  reg                             bvalid_reg;
-  reg     [       `BZ_IOID_W-1:0] bid_reg;
-  reg     [                  1:0] bresp_reg;
-  reg     [           SLOT_W-1:0] b_ptr_reg;
-  reg     [            SLOTS-1:0] commit_ok_reg;
-  reg                             clr_valid_reg;
-  reg     [         `BZ_DB_W-1:0] clr_line_reg;
+  reg                               awready_reg;
+  reg                               wready_reg;
+  reg                               bvalid_reg;
+  reg     [         `BZ_IOID_W-1:0] bid_reg;
+  reg     [         AXI_RESP_W-1:0] bresp_reg;
+  reg     [             SLOT_W-1:0] b_pointer_reg;
+  reg     [              SLOTS-1:0] commit_ok_reg;
+  reg                               clear_valid_reg;
+  reg     [           `BZ_DB_W-1:0] clear_line_reg;
 
   // w beat engine
-  reg     [WRITE_QUEUE_CNT_W-1:0] write_queue_count_reg;
-  reg     [           SLOT_W-1:0] write_queue_wr_reg;
-  reg     [           SLOT_W-1:0] write_queue_rd_reg;
-  reg                             fetch_reg;
-  reg                             next_valid_reg;
-  reg     [    WRITE_QUEUE_W-1:0] next_row_reg;
-  reg                             w_act_reg;
-  reg     [           SLOT_W-1:0] w_slot_reg;
-  reg     [                  5:0] w_addr_reg;
-  reg     [                  2:0] w_size_reg;
-  reg     [                  7:0] w_left_reg;
-  reg     [                  5:0] w_mask_reg;
-  reg                             w_err_reg;
+  reg     [WRITE_QUEUE_COUNT_W-1:0] write_queue_count_reg;
+  reg     [             SLOT_W-1:0] write_queue_wr_reg;
+  reg     [             SLOT_W-1:0] write_queue_rd_reg;
+  reg                               fetch_reg;
+  reg                               next_valid_reg;
+  reg     [      WRITE_QUEUE_W-1:0] next_row_reg;
+  reg                               w_active_reg;
+  reg     [             SLOT_W-1:0] w_slot_reg;
+  reg     [          `BZ_OFF_W-1:0] w_addr_reg;
+  reg     [         AXI_SIZE_W-1:0] w_size_reg;
+  reg     [          AXI_LEN_W-1:0] w_left_reg;
+  reg     [          `BZ_OFF_W-1:0] w_mask_reg;
+  reg                               w_err_reg;
 
-  reg                             io_write_valid_reg;
-  reg     [           SLOT_W-1:0] io_write_slot_reg;
-  reg     [         `BZ_DB_W-1:0] io_write_line_reg;
-  reg                             io_write_beat_reg;
-  reg                             io_write_last_reg;
-  reg     [       `BZ_DATA_W-1:0] io_write_data_reg;
-  reg     [       `BZ_STRB_W-1:0] io_write_strb_reg;
-  reg                             skid_valid_reg;
-  reg     [           SLOT_W-1:0] skid_slot_reg;
-  reg                             skid_beat_reg;
-  reg                             skid_last_reg;
-  reg     [       `BZ_DATA_W-1:0] skid_data_reg;
-  reg     [       `BZ_STRB_W-1:0] skid_strb_reg;
-  reg     [          COUNT_W-1:0] byte_count_reg;
+  reg                               io_write_valid_reg;
+  reg     [             SLOT_W-1:0] io_write_slot_reg;
+  reg     [           `BZ_DB_W-1:0] io_write_line_reg;
+  reg                               io_write_beat_reg;
+  reg                               io_write_last_reg;
+  reg     [         `BZ_DATA_W-1:0] io_write_data_reg;
+  reg     [         `BZ_STRB_W-1:0] io_write_strb_reg;
+  reg                               skid_valid_reg;
+  reg     [             SLOT_W-1:0] skid_slot_reg;
+  reg                               skid_beat_reg;
+  reg                               skid_last_reg;
+  reg     [         `BZ_DATA_W-1:0] skid_data_reg;
+  reg     [         `BZ_STRB_W-1:0] skid_strb_reg;
+  reg     [            COUNT_W-1:0] byte_count_reg;
 
-  integer                         s;
-  integer                         k;
+  integer                           s;
+  integer                           k;
 
   function automatic [SLOT_W-1:0] first_set;
     input [SLOTS-1:0] vec;
@@ -173,21 +179,25 @@ module bz_io_port_wr (
   endfunction
 
   // aw decode and slot choice
-  wire                        dec_err;
-  wire [        `BZ_LA_W-1:0] dec_la;
-  wire [`BZ_SLICE_ADDR_W-1:0] dec_slice_addr;
-  wire [                 5:0] dec_mask;
+  wire                        decode_err;
+  wire [        `BZ_LA_W-1:0] decode_la;
+  wire [`BZ_SLICE_ADDR_W-1:0] decode_slice_addr;
+  wire [       `BZ_OFF_W-1:0] decode_mask;
 
-  bz_io_port_dec u_aw_dec (
+  bz_io_port_dec #(
+      .AXI_LEN_W  (AXI_LEN_W),
+      .AXI_SIZE_W (AXI_SIZE_W),
+      .AXI_BURST_W(AXI_BURST_W)
+  ) u_aw_decode (
       .addr      (s_axi_awaddr),
       .len       (s_axi_awlen),
       .size      (s_axi_awsize),
       .burst     (s_axi_awburst),
       .slice_id  (slice_id),
-      .err       (dec_err),
-      .la        (dec_la),
-      .slice_addr(dec_slice_addr),
-      .wrap_mask (dec_mask)
+      .err       (decode_err),
+      .la        (decode_la),
+      .slice_addr(decode_slice_addr),
+      .wrap_mask (decode_mask)
   );
 
   wire              aw_take = s_axi_awvalid && awready_reg;
@@ -195,63 +205,67 @@ module bz_io_port_wr (
   wire [SLOT_W-1:0] aw_tail = tail_reg[s_axi_awid];
 
   assign aw_fire = aw_take;
-  assign aw_err  = dec_err;
-  assign aw_la   = dec_la;
+  assign aw_err  = decode_err;
+  assign aw_la   = decode_la;
 
   // b response choice
-  wire [ SLOTS-1:0] b_elig;
+  wire [ SLOTS-1:0] b_eligible;
   wire              b_load;
   wire [SLOT_W-1:0] b_slot;
   wire [ SLOTS-1:0] b_free;
 
-  assign b_elig = busy_reg & commit_reg & ~has_pred_reg;
-  assign b_load = (|b_elig) && (!bvalid_reg || s_axi_bready);
-  assign b_slot = next_set(b_elig, b_ptr_reg);
+  assign b_eligible = busy_reg & commit_reg & ~has_predecessor_reg;
+  assign b_load = (|b_eligible) && (!bvalid_reg || s_axi_bready);
+  assign b_slot = next_set(b_eligible, b_pointer_reg);
   assign b_free = b_load ? onehot(b_slot) : {SLOTS{1'b0}};
 
-  wire aw_pred = tail_v_reg[s_axi_awid] && !(b_load && (aw_tail == b_slot));
+  wire aw_predecessor = tail_valid_reg[s_axi_awid] && !(b_load && (aw_tail == b_slot));
 
   // entry and commit conditions
-  reg [SLOTS-1:0] pred_acq;
-  reg [SLOTS-1:0] pred_commit;
+  reg [SLOTS-1:0] predecessor_acquire;
+  reg [SLOTS-1:0] predecessor_commit;
 
   always @* begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      pred_acq[k] = !has_pred_reg[k] || acq_reg[pred_reg[k]];
-      pred_commit[k] = !has_pred_reg[k] || commit_reg[pred_reg[k]];
+      predecessor_acquire[k] = !has_predecessor_reg[k] || acquire_reg[predecessor_reg[k]];
+      predecessor_commit[k]  = !has_predecessor_reg[k] || commit_reg[predecessor_reg[k]];
     end
   end
 
-  assign wr_wait = busy_reg & ~err_reg & wdone_reg & ~ent_reg & pred_acq;
+  assign wr_wait = busy_reg & ~err_reg & w_done_reg & ~entry_reg & predecessor_acquire;
   assign wr_full = full_reg;
 
   // w queue in aw order, read one burst ahead of the beat engine
-  wire                     write_queue_empty = (write_queue_count_reg == {WRITE_QUEUE_CNT_W{1'b0}});
-  wire                     w_fire = s_axi_wvalid && wready_reg;
-  wire                     w_end = w_fire && (w_left_reg == 8'd0);
-  wire                     w_act_after = w_act_reg && !w_end;
-  wire                     feed_busy = fetch_reg || next_valid_reg;
-  wire                     w_load = !w_act_after && feed_busy;
-  wire                     fetch = !write_queue_empty && (!feed_busy || w_load);
+  wire write_queue_empty = (write_queue_count_reg == {WRITE_QUEUE_COUNT_W{1'b0}});
+  wire w_fire = s_axi_wvalid && wready_reg;
+  wire w_end = w_fire && (w_left_reg == {AXI_LEN_W{1'b0}});
+  wire w_active_after = w_active_reg && !w_end;
+  wire feed_busy = fetch_reg || next_valid_reg;
+  wire w_load = !w_active_after && feed_busy;
+  wire fetch = !write_queue_empty && (!feed_busy || w_load);
   wire [WRITE_QUEUE_W-1:0] write_queue_rd_data;
   wire [WRITE_QUEUE_W-1:0] w_row = next_valid_reg ? next_row_reg : write_queue_rd_data;
-  wire [       SLOT_W-1:0] row_slot = w_row[WRITE_QUEUE_W-1-:SLOT_W];
-  wire [              5:0] row_off = w_row[WRITE_QUEUE_W-SLOT_W-1-:6];
-  wire [              2:0] row_size = w_row[WRITE_QUEUE_W-SLOT_W-7-:3];
-  wire [              7:0] row_left = w_row[14:7];
-  wire [              5:0] row_mask = w_row[6:1];
-  wire                     row_err = w_row[0];
+  wire [SLOT_W-1:0] row_slot;
+  wire [`BZ_OFF_W-1:0] row_offset;
+  wire [AXI_SIZE_W-1:0] row_size;
+  wire [AXI_LEN_W-1:0] row_left;
+  wire [`BZ_OFF_W-1:0] row_mask;
+  wire row_err;
+
+  assign {row_slot, row_offset, row_size, row_left, row_mask, row_err} = w_row;
 
   bz_ram_1r1w #(
       .WIDTH (WRITE_QUEUE_W),
       .DEPTH (SLOTS),
       .ADDR_W(SLOT_W)
   ) u_write_queue (
-      .clk    (clk),
-      .wr_en  (aw_take),
+      .clk(clk),
+      .wr_en(aw_take),
       .wr_addr(write_queue_wr_reg),
-      .wr_data({aw_slot, s_axi_awaddr[5:0], s_axi_awsize, s_axi_awlen, dec_mask, dec_err}),
-      .rd_en  (fetch),
+      .wr_data({
+        aw_slot, s_axi_awaddr[`BZ_OFF_W-1:0], s_axi_awsize, s_axi_awlen, decode_mask, decode_err
+      }),
+      .rd_en(fetch),
       .rd_addr(write_queue_rd_reg),
       .rd_data(write_queue_rd_data)
   );
@@ -264,17 +278,19 @@ module bz_io_port_wr (
       .clk    (clk),
       .wr_en  (aw_take),
       .wr_addr(aw_slot),
-      .wr_data(dec_slice_addr),
-      .rd_en  (ent_valid),
+      .wr_data(decode_slice_addr),
+      .rd_en  (entry_valid),
       .rd_addr(slice_addr_rd_slot),
       .rd_data(slice_addr_rd_data)
   );
 
   // beat lanes and next address
   wire [`BZ_STRB_W-1:0] w_lanes;
-  wire [           5:0] w_next;
+  wire [ `BZ_OFF_W-1:0] w_next;
 
-  bz_io_port_beat u_w_beat (
+  bz_io_port_beat #(
+      .AXI_SIZE_W(AXI_SIZE_W)
+  ) u_w_beat (
       .addr     (w_addr_reg),
       .size     (w_size_reg),
       .wrap_mask(w_mask_reg),
@@ -292,22 +308,22 @@ module bz_io_port_wr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_queue_count_reg <= {WRITE_QUEUE_CNT_W{1'b0}};
+      write_queue_count_reg <= {WRITE_QUEUE_COUNT_W{1'b0}};
       write_queue_wr_reg    <= {SLOT_W{1'b0}};
       write_queue_rd_reg    <= {SLOT_W{1'b0}};
       fetch_reg             <= 1'b0;
       next_valid_reg        <= 1'b0;
-      w_act_reg             <= 1'b0;
+      w_active_reg          <= 1'b0;
       w_slot_reg            <= {SLOT_W{1'b0}};
-      w_addr_reg            <= 6'd0;
-      w_size_reg            <= 3'd0;
-      w_left_reg            <= 8'd0;
-      w_mask_reg            <= 6'd0;
+      w_addr_reg            <= {`BZ_OFF_W{1'b0}};
+      w_size_reg            <= {AXI_SIZE_W{1'b0}};
+      w_left_reg            <= {AXI_LEN_W{1'b0}};
+      w_mask_reg            <= {`BZ_OFF_W{1'b0}};
       w_err_reg             <= 1'b0;
       wready_reg            <= 1'b0;
     end else begin
-      write_queue_count_reg <= write_queue_count_reg + {{(WRITE_QUEUE_CNT_W - 1) {1'b0}}, aw_take} -
-          {{(WRITE_QUEUE_CNT_W - 1) {1'b0}}, fetch};
+      write_queue_count_reg <= write_queue_count_reg + {{(WRITE_QUEUE_COUNT_W - 1) {1'b0}}, aw_take} -
+          {{(WRITE_QUEUE_COUNT_W - 1) {1'b0}}, fetch};
       if (aw_take) begin
         write_queue_wr_reg <= write_queue_wr_reg + 1'b1;
       end
@@ -324,20 +340,20 @@ module bz_io_port_wr (
       end
 
       if (w_load) begin
-        w_act_reg  <= 1'b1;
+        w_active_reg <= 1'b1;
         w_slot_reg <= row_slot;
-        w_addr_reg <= row_off;
+        w_addr_reg <= row_offset;
         w_size_reg <= row_size;
         w_left_reg <= row_left;
         w_mask_reg <= row_mask;
-        w_err_reg  <= row_err;
+        w_err_reg <= row_err;
       end else if (w_fire) begin
-        w_act_reg  <= !w_end;
-        w_addr_reg <= w_next;
-        w_left_reg <= w_left_reg - 8'd1;
+        w_active_reg <= !w_end;
+        w_addr_reg   <= w_next;
+        w_left_reg   <= w_left_reg - 1'b1;
       end
 
-      wready_reg <= init_done && (w_act_after || feed_busy) && !skid_valid_after;
+      wready_reg <= init_done && (w_active_after || feed_busy) && !skid_valid_after;
     end
   end
 
@@ -375,15 +391,15 @@ module bz_io_port_wr (
     end else if (head_free && w_data) begin
       io_write_slot_reg <= w_slot_reg;
       io_write_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, w_slot_reg};
-      io_write_beat_reg <= w_addr_reg[5];
-      io_write_last_reg <= (w_left_reg == 8'd0);
+      io_write_beat_reg <= w_addr_reg[BEAT_BIT];
+      io_write_last_reg <= (w_left_reg == {AXI_LEN_W{1'b0}});
       io_write_data_reg <= s_axi_wdata;
       io_write_strb_reg <= s_axi_wstrb & w_lanes;
     end
     if (w_data && (skid_valid_reg || !head_free)) begin
       skid_slot_reg <= w_slot_reg;
-      skid_beat_reg <= w_addr_reg[5];
-      skid_last_reg <= (w_left_reg == 8'd0);
+      skid_beat_reg <= w_addr_reg[BEAT_BIT];
+      skid_last_reg <= (w_left_reg == {AXI_LEN_W{1'b0}});
       skid_data_reg <= s_axi_wdata;
       skid_strb_reg <= s_axi_wstrb & w_lanes;
     end
@@ -392,30 +408,30 @@ module bz_io_port_wr (
   // slot table
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg     <= {SLOTS{1'b0}};
-      err_reg      <= {SLOTS{1'b0}};
-      wdone_reg    <= {SLOTS{1'b0}};
-      full_reg     <= {SLOTS{1'b0}};
-      acq_reg      <= {SLOTS{1'b0}};
-      ent_reg      <= {SLOTS{1'b0}};
-      commit_reg   <= {SLOTS{1'b0}};
-      has_pred_reg <= {SLOTS{1'b0}};
-      tail_v_reg   <= {IDS{1'b0}};
+      busy_reg            <= {SLOTS{1'b0}};
+      err_reg             <= {SLOTS{1'b0}};
+      w_done_reg          <= {SLOTS{1'b0}};
+      full_reg            <= {SLOTS{1'b0}};
+      acquire_reg         <= {SLOTS{1'b0}};
+      entry_reg           <= {SLOTS{1'b0}};
+      commit_reg          <= {SLOTS{1'b0}};
+      has_predecessor_reg <= {SLOTS{1'b0}};
+      tail_valid_reg      <= {IDS{1'b0}};
     end else begin
       // completion of the last beat
       if (io_write_take && io_write_last_reg) begin
-        wdone_reg[io_write_slot_reg] <= 1'b1;
-        full_reg[io_write_slot_reg]  <= (byte_sum == LINE_BYTES);
+        w_done_reg[io_write_slot_reg] <= 1'b1;
+        full_reg[io_write_slot_reg]   <= (byte_sum == LINE_BYTES);
       end
       if (w_end && w_err_reg) begin
-        wdone_reg[w_slot_reg] <= 1'b1;
+        w_done_reg[w_slot_reg] <= 1'b1;
       end
 
-      if (io_acq_valid) begin
-        acq_reg[io_acq_slot] <= 1'b1;
+      if (io_acquire_valid) begin
+        acquire_reg[io_acquire_slot] <= 1'b1;
       end
-      if (ent_valid) begin
-        ent_reg[ent_slot] <= 1'b1;
+      if (entry_valid) begin
+        entry_reg[entry_slot] <= 1'b1;
       end
       if (io_commit_valid) begin
         commit_reg[io_commit_slot] <= 1'b1;
@@ -424,10 +440,10 @@ module bz_io_port_wr (
       // An error write passes on its predecessor's acquire, so a later write of the id still
       // waits for the last good write, and it commits in order once its beats are dropped.
       for (s = 0; s < SLOTS; s = s + 1) begin
-        if (busy_reg[s] && err_reg[s] && pred_acq[s]) begin
-          acq_reg[s] <= 1'b1;
+        if (busy_reg[s] && err_reg[s] && predecessor_acquire[s]) begin
+          acquire_reg[s] <= 1'b1;
         end
-        if (busy_reg[s] && err_reg[s] && wdone_reg[s] && pred_commit[s]) begin
+        if (busy_reg[s] && err_reg[s] && w_done_reg[s] && predecessor_commit[s]) begin
           commit_reg[s] <= 1'b1;
         end
       end
@@ -436,34 +452,34 @@ module bz_io_port_wr (
       if (b_load) begin
         busy_reg[b_slot] <= 1'b0;
         for (s = 0; s < SLOTS; s = s + 1) begin
-          if (has_pred_reg[s] && (pred_reg[s] == b_slot)) begin
-            has_pred_reg[s] <= 1'b0;
+          if (has_predecessor_reg[s] && (predecessor_reg[s] == b_slot)) begin
+            has_predecessor_reg[s] <= 1'b0;
           end
         end
         if (tail_reg[id_reg[b_slot]] == b_slot) begin
-          tail_v_reg[id_reg[b_slot]] <= 1'b0;
+          tail_valid_reg[id_reg[b_slot]] <= 1'b0;
         end
       end
 
       if (aw_take) begin
-        busy_reg[aw_slot]      <= 1'b1;
-        err_reg[aw_slot]       <= dec_err;
-        wdone_reg[aw_slot]     <= 1'b0;
-        full_reg[aw_slot]      <= 1'b0;
-        acq_reg[aw_slot]       <= 1'b0;
-        ent_reg[aw_slot]       <= 1'b0;
-        commit_reg[aw_slot]    <= 1'b0;
-        has_pred_reg[aw_slot]  <= aw_pred;
-        tail_v_reg[s_axi_awid] <= 1'b1;
+        busy_reg[aw_slot]            <= 1'b1;
+        err_reg[aw_slot]             <= decode_err;
+        w_done_reg[aw_slot]          <= 1'b0;
+        full_reg[aw_slot]            <= 1'b0;
+        acquire_reg[aw_slot]         <= 1'b0;
+        entry_reg[aw_slot]           <= 1'b0;
+        commit_reg[aw_slot]          <= 1'b0;
+        has_predecessor_reg[aw_slot] <= aw_predecessor;
+        tail_valid_reg[s_axi_awid]   <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (aw_take) begin
-      id_reg[aw_slot]      <= s_axi_awid;
-      pred_reg[aw_slot]    <= aw_tail;
-      tail_reg[s_axi_awid] <= aw_slot;
+      id_reg[aw_slot]          <= s_axi_awid;
+      predecessor_reg[aw_slot] <= aw_tail;
+      tail_reg[s_axi_awid]     <= aw_slot;
     end
   end
 
@@ -472,28 +488,28 @@ module bz_io_port_wr (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      awready_reg   <= 1'b0;
-      bvalid_reg    <= 1'b0;
-      bid_reg       <= {`BZ_IOID_W{1'b0}};
-      bresp_reg     <= `BZ_AXI_RESP_OKAY;
-      b_ptr_reg     <= {SLOT_W{1'b0}};
-      commit_ok_reg <= {SLOTS{1'b0}};
-      clr_valid_reg <= 1'b0;
-      clr_line_reg  <= {`BZ_DB_W{1'b0}};
+      awready_reg     <= 1'b0;
+      bvalid_reg      <= 1'b0;
+      bid_reg         <= {`BZ_IOID_W{1'b0}};
+      bresp_reg       <= `BZ_AXI_RESP_OKAY;
+      b_pointer_reg   <= {SLOT_W{1'b0}};
+      commit_ok_reg   <= {SLOTS{1'b0}};
+      clear_valid_reg <= 1'b0;
+      clear_line_reg  <= {`BZ_DB_W{1'b0}};
     end else begin
       awready_reg <= init_done && !(&busy_after);
       if (b_load) begin
         bvalid_reg <= 1'b1;
         bid_reg    <= id_reg[b_slot];
         bresp_reg  <= err_reg[b_slot] ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY;
-        b_ptr_reg  <= b_slot + 1'b1;
+        b_pointer_reg  <= b_slot + 1'b1;
       end else if (s_axi_bready) begin
         bvalid_reg <= 1'b0;
       end
-      commit_ok_reg <= busy_reg & ~err_reg & pred_commit;
-      clr_valid_reg <= aw_take && !dec_err;
+      commit_ok_reg   <= busy_reg & ~err_reg & predecessor_commit;
+      clear_valid_reg <= aw_take && !decode_err;
       if (aw_take) begin
-        clr_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, aw_slot};
+        clear_line_reg <= LINE_BASE + {{(`BZ_DB_W - SLOT_W) {1'b0}}, aw_slot};
       end
     end
   end
@@ -504,8 +520,8 @@ module bz_io_port_wr (
   assign s_axi_bid      = bid_reg;
   assign s_axi_bresp    = bresp_reg;
   assign io_commit_ok   = commit_ok_reg;
-  assign io_clear_valid = clr_valid_reg;
-  assign io_clear_line  = clr_line_reg;
+  assign io_clear_valid = clear_valid_reg;
+  assign io_clear_line  = clear_line_reg;
   assign io_write_valid = io_write_valid_reg;
   assign io_write_line  = io_write_line_reg;
   assign io_write_beat  = io_write_beat_reg;

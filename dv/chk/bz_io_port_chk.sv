@@ -201,8 +201,8 @@ bind bz_io_port bz_io_port_chk u_io_port_chk (
     .io_err_valid    (io_err_valid),
     .used_reg        (used_reg),
     .err_held_reg    (err_held_reg),
-    .r_push          (u_rd.fly_reg),
-    .r_push_err      (u_rd.fly_err_reg),
+    .r_push          (u_rd.return_valid_reg),
+    .r_push_err      (u_rd.return_err_reg),
     .r_push_ready    (u_rd.r_in_ready),
     .w_skid_valid    (u_wr.skid_valid_reg)
 );

@@ -24,8 +24,8 @@ module bz_io_r_beats_fv (
     input wire io_read_ready,
     input wire [`BZ_DATA_W-1:0] io_read_data,
     input wire rb_room,
-    input wire ent_valid,
-    input wire [`BZ_IO_SLOT_W-1:0] ent_slot,
+    input wire entry_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] entry_slot,
     input wire [`BZ_IO_SLOT_W-1:0] slice_addr_rd_slot
 );
 
@@ -34,9 +34,9 @@ module bz_io_r_beats_fv (
   localparam ID_W = `BZ_IOID_W;
   localparam DB_W = `BZ_DB_W;
   localparam DATA_W = `BZ_DATA_W;
-  localparam BUFFER_READ_W = 6 + 3 + 8 + 6;
+  localparam BURST_ROW_W = 6 + 3 + 8 + 6;
   localparam R_W = ID_W + DATA_W + 2 + 1;
-  localparam CTX_W = ID_W + DB_W + 2;
+  localparam CONTEXT_W = ID_W + DB_W + 2;
   localparam [1:0] BURST_WRAP = 2'b10;
 
   // reset in the first cycle, the watched half-line and its contents are fixed after it
@@ -65,7 +65,7 @@ module bz_io_r_beats_fv (
   wire io_read_beat;
   wire io_release_valid;
   wire [DB_W-1:0] io_release_line;
-  wire [SLOTS-1:0] rd_pend;
+  wire [SLOTS-1:0] rd_pending;
   wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data;
   wire ar_fire;
   wire ar_err;
@@ -101,9 +101,9 @@ module bz_io_r_beats_fv (
       .io_release_valid  (io_release_valid),
       .io_release_line   (io_release_line),
       .rb_room           (rb_room),
-      .rd_pend           (rd_pend),
-      .ent_valid         (ent_valid),
-      .ent_slot          (ent_slot),
+      .rd_pending        (rd_pending),
+      .entry_valid       (entry_valid),
+      .entry_slot        (entry_slot),
       .slice_addr_rd_slot(slice_addr_rd_slot),
       .slice_addr_rd_data(slice_addr_rd_data),
       .ar_fire           (ar_fire),
@@ -135,23 +135,23 @@ module bz_io_r_beats_fv (
   // design state
   wire ar_take = u_rd.ar_take;
   wire [SLOT_W-1:0] ar_slot = u_rd.ar_slot;
-  wire [5:0] dec_mask = u_rd.dec_mask;
+  wire [5:0] decode_mask = u_rd.decode_mask;
   wire start = u_rd.start;
   wire [SLOT_W-1:0] start_slot = u_rd.start_slot;
   wire [SLOTS-1:0] busy = u_rd.busy_reg;
   wire [SLOTS-1:0] rdy = u_rd.rdy_reg;
-  wire [SLOTS-1:0] serr = u_rd.serr_reg;
+  wire [SLOTS-1:0] decode_err = u_rd.decode_err_reg;
   wire fetch = u_rd.fetch_reg;
   wire next_valid = u_rd.next_valid_reg;
-  wire eng_load = u_rd.eng_load;
-  wire eng_act = u_rd.eng_act_reg;
-  wire [7:0] eng_left = u_rd.eng_left_reg;
+  wire engine_load = u_rd.engine_load;
+  wire engine_active = u_rd.engine_active_reg;
+  wire [7:0] engine_left = u_rd.engine_left_reg;
   wire beat = u_rd.beat;
   wire beat_last = u_rd.beat_last;
   wire stage_valid = u_rd.stage_valid_reg;
   wire stage_err = u_rd.stage_err_reg;
-  wire fly = u_rd.fly_reg;
-  wire fly_err = u_rd.fly_err_reg;
+  wire return_valid = u_rd.return_valid_reg;
+  wire return_err = u_rd.return_err_reg;
   wire [1:0] owed = u_rd.owed_reg;
   wire r_pop = s_axi_rvalid && s_axi_rready;
 
@@ -174,7 +174,7 @@ module bz_io_r_beats_fv (
     if (rst_n) begin
       if (rd_valid_reg && rd_line_reg == watch_line && rd_half_reg == watch_half)
         assume (io_read_data == watch_data);
-      if (io_rdy_valid) assume (busy[io_rdy_slot] && !rdy[io_rdy_slot] && !serr[io_rdy_slot]);
+      if (io_rdy_valid) assume (busy[io_rdy_slot] && !rdy[io_rdy_slot] && !decode_err[io_rdy_slot]);
     end
   end
 
@@ -185,9 +185,9 @@ module bz_io_r_beats_fv (
   reg [7:0] slot_len[0:SLOTS-1];
   reg [1:0] slot_burst[0:SLOTS-1];
   reg [5:0] slot_mask[0:SLOTS-1];
-  reg slot_serr[0:SLOTS-1];
+  reg slot_decode_err[0:SLOTS-1];
   reg [DB_W-1:0] slot_line[0:SLOTS-1];
-  reg slot_merr[0:SLOTS-1];
+  reg slot_memory_err[0:SLOTS-1];
 
   always @(posedge clk) begin
     if (ar_take) begin
@@ -196,13 +196,13 @@ module bz_io_r_beats_fv (
       slot_size[ar_slot] <= s_axi_arsize;
       slot_len[ar_slot] <= s_axi_arlen;
       slot_burst[ar_slot] <= s_axi_arburst;
-      slot_mask[ar_slot] <= dec_mask;
-      slot_serr[ar_slot] <= ar_err;
-      slot_merr[ar_slot] <= 1'b0;
+      slot_mask[ar_slot] <= decode_mask;
+      slot_decode_err[ar_slot] <= ar_err;
+      slot_memory_err[ar_slot] <= 1'b0;
     end
     if (io_rdy_valid) begin
       slot_line[io_rdy_slot] <= io_rdy_line;
-      slot_merr[io_rdy_slot] <= io_rdy_err;
+      slot_memory_err[io_rdy_slot] <= io_rdy_err;
     end
   end
 
@@ -239,12 +239,12 @@ module bz_io_r_beats_fv (
   reg [7:0] w_len;
   reg [1:0] w_burst;
   reg [5:0] w_mask;
-  reg w_serr;
-  reg w_merr;
+  reg w_decode_err;
+  reg w_memory_err;
   reg [DB_W-1:0] w_line;
   reg [8:0] w_issued;
   reg [8:0] w_popped;
-  wire w_err = w_serr || w_merr;
+  wire w_err = w_decode_err || w_memory_err;
   wire watch_r = watched && r_pop && popped - first == {3'd0, w_popped};
 
   always @(posedge clk) begin
@@ -262,16 +262,16 @@ module bz_io_r_beats_fv (
         w_len <= slot_len[start_slot];
         w_burst <= slot_burst[start_slot];
         w_mask <= slot_mask[start_slot];
-        w_serr <= slot_serr[start_slot];
-        w_merr <= slot_merr[start_slot];
+        w_decode_err <= slot_decode_err[start_slot];
+        w_memory_err <= slot_memory_err[start_slot];
         w_line <= slot_line[start_slot];
         w_issued <= 9'd0;
         w_popped <= 9'd0;
       end
     end else begin
       case (phase)
-        AT_FETCH: phase <= eng_load ? AT_ENGINE : AT_NEXT;
-        AT_NEXT:  if (eng_load) phase <= AT_ENGINE;
+        AT_FETCH: phase <= engine_load ? AT_ENGINE : AT_NEXT;
+        AT_NEXT:  if (engine_load) phase <= AT_ENGINE;
         AT_ENGINE: begin
           if (beat) w_issued <= w_issued + 9'd1;
           if (beat && beat_last) phase <= AT_SENT;
@@ -337,18 +337,18 @@ module bz_io_r_beats_fv (
 
   // beats of the pipeline, r fifo first, then the returning read, then the read stage
   wire [11:0] ahead = first + {3'd0, w_popped} - popped;
-  wire [BUFFER_READ_W-1:0] w_row = {w_addr, w_size, w_len, w_mask};
-  wire [8:0] eng_beats = eng_act ? {1'b0, eng_left} + 9'd1 : 9'd0;
-  wire [7:0] fetch_len = u_rd.u_burst.rd_data_reg[BUFFER_READ_W-10-:8];
-  wire [7:0] next_len = u_rd.next_row_reg[BUFFER_READ_W-10-:8];
+  wire [BURST_ROW_W-1:0] w_row = {w_addr, w_size, w_len, w_mask};
+  wire [8:0] engine_beats = engine_active ? {1'b0, engine_left} + 9'd1 : 9'd0;
+  wire [7:0] fetch_len = u_rd.u_burst.rd_data_reg[BURST_ROW_W-10-:8];
+  wire [7:0] next_len = u_rd.next_row_reg[BURST_ROW_W-10-:8];
   wire [8:0] feed_beats = fetch ? {1'b0, fetch_len} + 9'd1 : next_valid ? {1'b0, next_len} + 9'd1 : 9'd0;
-  wire [2:0] fly_pos = {1'b0, r_count};
-  wire [2:0] stage_pos = {1'b0, r_count} + {2'd0, fly};
+  wire [2:0] return_pos = {1'b0, r_count};
+  wire [2:0] stage_pos = {1'b0, r_count} + {2'd0, return_valid};
   integer p;
   integer s;
-  reg [11:0] rel;
-  reg [5:0] rel_addr;
-  reg [8:0] rel_number;
+  reg [11:0] relative;
+  reg [5:0] relative_addr;
+  reg [8:0] relative_number;
 
   // inductive strengthening
   always @* begin
@@ -357,33 +357,33 @@ module bz_io_r_beats_fv (
       assert (r_count == {1'b0, r_head} + r_body_count);
       assert (r_body_count <= 2'd2 && (r_head || r_body_count == 2'd0));
       assert (r_wr_ptr == (r_rd_ptr ^ r_body_count[0]));
-      assert ({1'b0, owed} == {1'b0, r_count} + {2'd0, stage_valid} + {2'd0, fly});
+      assert ({1'b0, owed} == {1'b0, r_count} + {2'd0, stage_valid} + {2'd0, return_valid});
       assert (owed <= 2'd3);
       if (live)
         assert (u_rd.u_r.in_ready_reg == (r_count != 2'd3));
-        else assert (owed == 2'd0 && !fly && !stage_valid);
+        else assert (owed == 2'd0 && !return_valid && !stage_valid);
       assert (!(fetch && next_valid));
       assert (u_rd.io_read_valid_reg == (stage_valid && !stage_err));
-      assert (rd_valid_reg == (fly && !fly_err));
-      if (rd_valid_reg) assert (rd_line_reg == u_rd.fly_line_reg);
+      assert (rd_valid_reg == (return_valid && !return_err));
+      if (rd_valid_reg) assert (rd_line_reg == u_rd.return_line_reg);
       if (start) assert (busy[start_slot]);
-      assert (started - popped == {10'd0, owed} + {3'd0, eng_beats} + {3'd0, feed_beats});
+      assert (started - popped == {10'd0, owed} + {3'd0, engine_beats} + {3'd0, feed_beats});
 
       // slots against what they were given
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (busy[s]) begin
-          assert (u_rd.id_reg[s] == slot_id[s] && serr[s] == slot_serr[s]);
+          assert (u_rd.id_reg[s] == slot_id[s] && decode_err[s] == slot_decode_err[s]);
           assert (u_rd.u_burst.mem[s] == {slot_addr[s], slot_size[s], slot_len[s], slot_mask[s]});
-          if (!slot_serr[s]) begin
+          if (!slot_decode_err[s]) begin
             assert (slot_burst[s] == BURST_WRAP || slot_burst[s] == 2'b01);
             assert (slot_size[s] <= 3'd5);
             assert ({1'b0, slot_mask[s]} == ((slot_burst[s] == BURST_WRAP) ?
                                    (((7'd1 + {1'b0, slot_len[s][5:0]}) << slot_size[s]) - 7'd1) : 7'h3f));
           end
-          if (serr[s]) assert (!rdy[s] && !u_rd.merr_reg[s]);
+          if (decode_err[s]) assert (!rdy[s] && !u_rd.memory_err_reg[s]);
           if (rdy[s])
-            assert (u_rd.line_reg[s] == slot_line[s] && u_rd.merr_reg[s] == slot_merr[s]);
-            else assert (!u_rd.merr_reg[s] && !slot_merr[s]);
+            assert (u_rd.line_reg[s] == slot_line[s] && u_rd.memory_err_reg[s] == slot_memory_err[s]);
+            else assert (!u_rd.memory_err_reg[s] && !slot_memory_err[s]);
         end
       end
 
@@ -391,37 +391,37 @@ module bz_io_r_beats_fv (
       if (watched) begin
         assert (w_popped <= {1'b0, w_len} && w_issued <= {1'b0, w_len} + 9'd1);
         assert (w_popped <= w_issued);
-        if (!w_serr) begin
+        if (!w_decode_err) begin
           assert (w_burst == BURST_WRAP || w_burst == 2'b01);
           assert (w_size <= 3'd5);
           assert ({1'b0, w_mask} == ((w_burst == BURST_WRAP) ?
                            (((7'd1 + {1'b0, w_len[5:0]}) << w_size) - 7'd1) : 7'h3f));
         end
-        if (w_serr) assert (!w_merr);
+        if (w_decode_err) assert (!w_memory_err);
         case (phase)
           AT_FETCH: begin
             assert (fetch && w_issued == 9'd0 && w_popped == 9'd0);
             assert (u_rd.u_burst.rd_data_reg == w_row);
             assert (u_rd.fetch_id_reg == w_id);
-            if (!w_serr) assert (u_rd.fetch_line_reg == w_line);
-            assert (u_rd.fetch_serr_reg == w_serr && u_rd.fetch_merr_reg == w_merr);
-            assert (ahead == {10'd0, owed} + {3'd0, eng_beats});
+            if (!w_decode_err) assert (u_rd.fetch_line_reg == w_line);
+            assert (u_rd.fetch_decode_err_reg == w_decode_err && u_rd.fetch_memory_err_reg == w_memory_err);
+            assert (ahead == {10'd0, owed} + {3'd0, engine_beats});
           end
           AT_NEXT: begin
             assert (next_valid && w_issued == 9'd0 && w_popped == 9'd0);
             assert (u_rd.next_row_reg == w_row);
-            assert (u_rd.next_ctx_reg[CTX_W-1-:ID_W] == w_id && u_rd.next_ctx_reg[1:0] == {w_serr, w_merr});
-            if (!w_serr) assert (u_rd.next_ctx_reg[DB_W+1:2] == w_line);
-            assert (ahead == {10'd0, owed} + {3'd0, eng_beats});
+            assert (u_rd.next_context_reg[CONTEXT_W-1-:ID_W] == w_id && u_rd.next_context_reg[1:0] == {w_decode_err, w_memory_err});
+            if (!w_decode_err) assert (u_rd.next_context_reg[DB_W+1:2] == w_line);
+            assert (ahead == {10'd0, owed} + {3'd0, engine_beats});
           end
           AT_ENGINE: begin
-            assert (eng_act && eng_left == w_len - w_issued[7:0] && w_issued <= {1'b0, w_len});
-            assert (u_rd.eng_id_reg == w_id);
-            if (!w_serr) assert (u_rd.eng_line_reg == w_line);
-            assert (u_rd.eng_serr_reg == w_serr && u_rd.eng_merr_reg == w_merr);
-            assert (u_rd.eng_size_reg == w_size && u_rd.eng_mask_reg == w_mask);
+            assert (engine_active && engine_left == w_len - w_issued[7:0] && w_issued <= {1'b0, w_len});
+            assert (u_rd.engine_id_reg == w_id);
+            if (!w_decode_err) assert (u_rd.engine_line_reg == w_line);
+            assert (u_rd.engine_decode_err_reg == w_decode_err && u_rd.engine_memory_err_reg == w_memory_err);
+            assert (u_rd.engine_size_reg == w_size && u_rd.engine_mask_reg == w_mask);
             if (!w_err)
-              assert (u_rd.eng_addr_reg == addr_at(
+              assert (u_rd.engine_addr_reg == addr_at(
                   w_issued - w_popped, w_addr, addr_1, addr_2, addr_3, addr_4
               ));
             assert (ahead <= {10'd0, owed});
@@ -436,26 +436,26 @@ module bz_io_r_beats_fv (
 
         // followed beats still in the pipeline
         for (p = 0; p < 3; p = p + 1) begin
-          rel = p - ahead;
-          rel_addr = addr_at(rel[2:0], w_addr, addr_1, addr_2, addr_3, addr_4);
-          rel_number = w_popped + rel[8:0];
-          if (p < owed && ahead <= p && rel_number <= {1'b0, w_len}) begin
+          relative = p - ahead;
+          relative_addr = addr_at(relative[2:0], w_addr, addr_1, addr_2, addr_3, addr_4);
+          relative_number = w_popped + relative[8:0];
+          if (p < owed && ahead <= p && relative_number <= {1'b0, w_len}) begin
             if (p < r_count) begin
               assert (r_entry[p][R_W-1-:ID_W] == w_id);
-              assert (r_entry[p][0] == (rel_number == {1'b0, w_len}));
+              assert (r_entry[p][0] == (relative_number == {1'b0, w_len}));
               assert (r_entry[p][2:1] == (w_err ? `BZ_AXI_RESP_SLVERR : `BZ_AXI_RESP_OKAY));
               if (w_err) assert (r_entry[p][DATA_W+2:3] == {DATA_W{1'b0}});
-              if (!w_err && w_line == watch_line && rel_addr[5] == watch_half)
+              if (!w_err && w_line == watch_line && relative_addr[5] == watch_half)
                 assert (r_entry[p][DATA_W+2:3] == watch_data);
-            end else if (fly && p == fly_pos) begin
-              assert (u_rd.fly_id_reg == w_id && fly_err == w_err);
-              assert (u_rd.fly_last_reg == (rel_number == {1'b0, w_len}));
-              if (!w_err) assert (rd_line_reg == w_line && rd_half_reg == rel_addr[5]);
+            end else if (return_valid && p == return_pos) begin
+              assert (u_rd.return_id_reg == w_id && return_err == w_err);
+              assert (u_rd.return_last_reg == (relative_number == {1'b0, w_len}));
+              if (!w_err) assert (rd_line_reg == w_line && rd_half_reg == relative_addr[5]);
             end else if (stage_valid && p == stage_pos) begin
               assert (u_rd.stage_id_reg == w_id && stage_err == w_err);
-              assert (u_rd.stage_last_reg == (rel_number == {1'b0, w_len}));
+              assert (u_rd.stage_last_reg == (relative_number == {1'b0, w_len}));
               if (!w_err)
-                assert (u_rd.io_read_line_reg == w_line && u_rd.io_read_beat_reg == rel_addr[5]);
+                assert (u_rd.io_read_line_reg == w_line && u_rd.io_read_beat_reg == relative_addr[5]);
             end
           end
         end

@@ -21,8 +21,8 @@ module bz_io_rd_order_fv (
     input wire io_read_ready,
     input wire [`BZ_DATA_W-1:0] io_read_data,
     input wire rb_room,
-    input wire ent_valid,
-    input wire [`BZ_IO_SLOT_W-1:0] ent_slot,
+    input wire entry_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] entry_slot,
     input wire [`BZ_IO_SLOT_W-1:0] slice_addr_rd_slot
 );
 
@@ -50,7 +50,7 @@ module bz_io_rd_order_fv (
   wire io_read_beat;
   wire io_release_valid;
   wire [`BZ_DB_W-1:0] io_release_line;
-  wire [SLOTS-1:0] rd_pend;
+  wire [SLOTS-1:0] rd_pending;
   wire [`BZ_SLICE_ADDR_W-1:0] slice_addr_rd_data;
   wire ar_fire;
   wire ar_err;
@@ -86,9 +86,9 @@ module bz_io_rd_order_fv (
       .io_release_valid  (io_release_valid),
       .io_release_line   (io_release_line),
       .rb_room           (rb_room),
-      .rd_pend           (rd_pend),
-      .ent_valid         (ent_valid),
-      .ent_slot          (ent_slot),
+      .rd_pending        (rd_pending),
+      .entry_valid       (entry_valid),
+      .entry_slot        (entry_slot),
       .slice_addr_rd_slot(slice_addr_rd_slot),
       .slice_addr_rd_data(slice_addr_rd_data),
       .ar_fire           (ar_fire),
@@ -98,21 +98,21 @@ module bz_io_rd_order_fv (
 
   // design state
   wire [SLOTS-1:0] busy = u_rd.busy_reg;
-  wire [SLOTS-1:0] has_pred = u_rd.has_pred_reg;
+  wire [SLOTS-1:0] has_predecessor = u_rd.has_predecessor_reg;
   wire ar_take = u_rd.ar_take;
   wire [SLOT_W-1:0] ar_slot = u_rd.ar_slot;
   wire start = u_rd.start;
   wire [SLOT_W-1:0] start_slot = u_rd.start_slot;
-  wire tail_valid = u_rd.tail_v_reg[watch];
+  wire tail_valid = u_rd.tail_valid_reg[watch];
   wire [SLOT_W-1:0] tail = u_rd.tail_reg[watch];
 
   reg [ID_W-1:0] slot_id[0:SLOTS-1];
-  reg [SLOT_W-1:0] pred[0:SLOTS-1];
+  reg [SLOT_W-1:0] predecessor[0:SLOTS-1];
   integer n;
   always @* begin
     for (n = 0; n < SLOTS; n = n + 1) begin
       slot_id[n] = u_rd.id_reg[n];
-      pred[n] = u_rd.pred_reg[n];
+      predecessor[n] = u_rd.predecessor_reg[n];
     end
   end
 
@@ -156,8 +156,8 @@ module bz_io_rd_order_fv (
       if (busy[s] && slot_id[s] == watch) begin
         watched_busy = watched_busy + 4'd1;
         if (seq[s] - start_count >= ar_count - start_count) chain_ok = 1'b0;
-        if (has_pred[s]) begin
-          if (!(busy[pred[s]] && slot_id[pred[s]] == watch && seq[pred[s]] == seq[s] - 4'd1))
+        if (has_predecessor[s]) begin
+          if (!(busy[predecessor[s]] && slot_id[predecessor[s]] == watch && seq[predecessor[s]] == seq[s] - 4'd1))
             chain_ok = 1'b0;
         end else if (seq[s] != start_count) begin
           chain_ok = 1'b0;

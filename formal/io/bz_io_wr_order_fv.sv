@@ -17,13 +17,13 @@ module bz_io_wr_order_fv (
     input wire s_axi_wvalid,
     input wire s_axi_bready,
 
-    input wire io_acq_valid,
-    input wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
+    input wire io_acquire_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] io_acquire_slot,
     input wire io_commit_valid,
     input wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
     input wire io_write_ready,
-    input wire ent_valid,
-    input wire [`BZ_IO_SLOT_W-1:0] ent_slot,
+    input wire entry_valid,
+    input wire [`BZ_IO_SLOT_W-1:0] entry_slot,
     input wire [`BZ_IO_SLOT_W-1:0] slice_addr_rd_slot
 );
 
@@ -80,8 +80,8 @@ module bz_io_wr_order_fv (
       .s_axi_bresp       (s_axi_bresp),
       .s_axi_bvalid      (s_axi_bvalid),
       .s_axi_bready      (s_axi_bready),
-      .io_acq_valid      (io_acq_valid),
-      .io_acq_slot       (io_acq_slot),
+      .io_acquire_valid  (io_acquire_valid),
+      .io_acquire_slot   (io_acquire_slot),
       .io_commit_valid   (io_commit_valid),
       .io_commit_slot    (io_commit_slot),
       .io_commit_ok      (io_commit_ok),
@@ -95,8 +95,8 @@ module bz_io_wr_order_fv (
       .io_clear_line     (io_clear_line),
       .wr_wait           (wr_wait),
       .wr_full           (wr_full),
-      .ent_valid         (ent_valid),
-      .ent_slot          (ent_slot),
+      .entry_valid       (entry_valid),
+      .entry_slot        (entry_slot),
       .slice_addr_rd_slot(slice_addr_rd_slot),
       .slice_addr_rd_data(slice_addr_rd_data),
       .aw_fire           (aw_fire),
@@ -106,21 +106,21 @@ module bz_io_wr_order_fv (
 
   // design state
   wire [SLOTS-1:0] busy = u_wr.busy_reg;
-  wire [SLOTS-1:0] has_pred = u_wr.has_pred_reg;
+  wire [SLOTS-1:0] has_predecessor = u_wr.has_predecessor_reg;
   wire aw_take = u_wr.aw_take;
   wire [SLOT_W-1:0] aw_slot = u_wr.aw_slot;
   wire b_load = u_wr.b_load;
   wire [SLOT_W-1:0] b_slot = u_wr.b_slot;
-  wire tail_valid = u_wr.tail_v_reg[watch];
+  wire tail_valid = u_wr.tail_valid_reg[watch];
   wire [SLOT_W-1:0] tail = u_wr.tail_reg[watch];
 
   reg [ID_W-1:0] slot_id[0:SLOTS-1];
-  reg [SLOT_W-1:0] pred[0:SLOTS-1];
+  reg [SLOT_W-1:0] predecessor[0:SLOTS-1];
   integer n;
   always @* begin
     for (n = 0; n < SLOTS; n = n + 1) begin
       slot_id[n] = u_wr.id_reg[n];
-      pred[n] = u_wr.pred_reg[n];
+      predecessor[n] = u_wr.predecessor_reg[n];
     end
   end
 
@@ -163,8 +163,8 @@ module bz_io_wr_order_fv (
       if (busy[s] && slot_id[s] == watch) begin
         watched_busy = watched_busy + 4'd1;
         if (seq[s] - b_count >= aw_count - b_count) chain_ok = 1'b0;
-        if (has_pred[s]) begin
-          if (!(busy[pred[s]] && slot_id[pred[s]] == watch && seq[pred[s]] == seq[s] - 4'd1))
+        if (has_predecessor[s]) begin
+          if (!(busy[predecessor[s]] && slot_id[predecessor[s]] == watch && seq[predecessor[s]] == seq[s] - 4'd1))
             chain_ok = 1'b0;
         end else if (seq[s] != b_count) begin
           chain_ok = 1'b0;

@@ -59,8 +59,8 @@ module bz_io_tb;
   logic io_ready = 1'b0;
   logic [`BZ_SLICE_ADDR_W-1:0] io_slice_addr;
   logic [`BZ_PL_W-1:0] io_payload;
-  logic io_acq_valid = 1'b0;
-  logic [`BZ_IO_SLOT_W-1:0] io_acq_slot = '0;
+  logic io_acquire_valid = 1'b0;
+  logic [`BZ_IO_SLOT_W-1:0] io_acquire_slot = '0;
   logic io_commit_valid = 1'b0;
   logic [`BZ_IO_SLOT_W-1:0] io_commit_slot = '0;
   logic io_rdy_valid = 1'b0;
@@ -128,8 +128,8 @@ module bz_io_tb;
       .io_ready     (io_ready),
       .io_slice_addr       (io_slice_addr),
       .io_payload   (io_payload),
-      .io_acq_valid (io_acq_valid),
-      .io_acq_slot  (io_acq_slot),
+      .io_acquire_valid (io_acquire_valid),
+      .io_acquire_slot  (io_acquire_slot),
       .io_commit_valid (io_commit_valid),
       .io_commit_slot  (io_commit_slot),
       .io_rdy_valid (io_rdy_valid),
@@ -748,17 +748,17 @@ module bz_io_tb;
   // tracker pulses, one of each kind per cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      io_acq_valid <= 1'b0;
+      io_acquire_valid <= 1'b0;
       io_commit_valid <= 1'b0;
       io_rdy_valid <= 1'b0;
     end else begin
-      io_acq_valid <= 1'b0;
+      io_acquire_valid <= 1'b0;
       io_commit_valid <= 1'b0;
       io_rdy_valid <= 1'b0;
       if (acq_q.size() > 0) begin
         automatic int s = acq_q.pop_front();
-        io_acq_valid <= 1'b1;
-        io_acq_slot  <= 3'(s);
+        io_acquire_valid <= 1'b1;
+        io_acquire_slot  <= 3'(s);
         t_acq[slot_uid[s]] = 1'b1;
       end
       if (commit_q.size() > 0) begin
