@@ -1,6 +1,8 @@
 `include "bz_defs.vh"
 
-module bz_atomic (
+module bz_atomic #(
+    parameter WORD_W = 64
+) (
     input wire clk,
     input wire rst_n,
 
@@ -13,7 +15,7 @@ module bz_atomic (
     input wire                   dat_evt_valid,
     input wire [  `BZ_HID_W-1:0] dat_evt_hid,
     input wire [`BZ_DATOP_W-1:0] dat_evt_op,
-    input wire [          127:0] dat_evt_data0,
+    input wire [   2*WORD_W-1:0] dat_evt_data0,
 
     // execute
     input  wire                 atomic_exec_valid,
@@ -24,7 +26,7 @@ module bz_atomic (
     input  wire                 atomic_exec_size,
     /* verilator lint_off UNUSEDSIGNAL */
     // bits [1:0] are zero for an aligned operand
-    input  wire [`BZ_OFF_W-1:0] atomic_exec_off,
+    input  wire [`BZ_OFF_W-1:0] atomic_exec_offset,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                 atomic_exec_done_valid,
     output wire [`BZ_HID_W-1:0] atomic_exec_done_hid,
@@ -44,25 +46,29 @@ module bz_atomic (
     output wire [`BZ_STRB_W-1:0] atomic_write_strb,
 
     // result flit
-    input  wire                 atomic_result_valid,
-    output wire                 atomic_result_ready,
-    input  wire [`BZ_HID_W-1:0] atomic_result_hid,
+    input  wire                            atomic_result_valid,
+    output wire                            atomic_result_ready,
+    input  wire [           `BZ_HID_W-1:0] atomic_result_hid,
     /* verilator lint_off UNUSEDSIGNAL */
     // op, hid, beat, last and state are set here
-    input  wire [         23:0] atomic_result_flit_hdr,
+    input  wire [`BZ_DAT_W-`BZ_DATA_W-1:0] atomic_result_header,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                 adat_valid,
-    input  wire                 adat_ready,
-    output wire [`BZ_DAT_W-1:0] adat_flit
+    output wire                            atomic_dat_valid,
+    input  wire                            atomic_dat_ready,
+    output wire [           `BZ_DAT_W-1:0] atomic_dat_flit
 );
 
   localparam SLOTS = `BZ_AT_SLOTS;
   localparam SLOT_W = `BZ_AT_SLOT_W;
   localparam HID_W = `BZ_HID_W;
-  localparam WORD_W = 64;
-  localparam HALF_W = 32;
+  localparam HALF_W = WORD_W / 2;
+  localparam WORD_BYTES = WORD_W / 8;
+  localparam HALF_BYTES = HALF_W / 8;
+  localparam WORD_LSB = 3;
+  localparam HALF_LSB = 2;
+  localparam BEAT_BIT = `BZ_OFF_W - 1;
   localparam LANES = `BZ_DATA_W / WORD_W;
-  localparam DATA_LSB = 24;
+  localparam DATA_LSB = `BZ_DAT_W - `BZ_DATA_W;
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
   localparam [STATE_W-1:0] ST_READ = 3'd1;
@@ -80,7 +86,7 @@ module bz_atomic (
   reg     [     SLOT_W-1:0] free_slot;
   reg     [     SLOT_W-1:0] data_slot;
   reg     [     SLOT_W-1:0] exec_slot;
-  reg     [     SLOT_W-1:0] res_slot;
+  reg     [     SLOT_W-1:0] result_slot;
   reg                       data_hit;
   integer                   slot_index;
 
@@ -89,15 +95,15 @@ module bz_atomic (
   wire                      atomic_result_take;
   wire    [      SLOTS-1:0] slot_valid_next;
   wire    [     SLOT_W-1:0] done_slot;
-  wire                      res_fire;
+  wire                      result_fire;
 
   // slot of each hid
   always @* begin
     free_slot = {SLOT_W{1'b0}};
     data_slot = {SLOT_W{1'b0}};
     exec_slot = {SLOT_W{1'b0}};
-    res_slot  = {SLOT_W{1'b0}};
-    data_hit  = 1'b0;
+    result_slot = {SLOT_W{1'b0}};
+    data_hit = 1'b0;
     for (slot_index = SLOTS - 1; slot_index >= 0; slot_index = slot_index - 1) begin
       if (!slot_valid_reg[slot_index]) begin
         free_slot = slot_index[SLOT_W-1:0];
@@ -110,7 +116,7 @@ module bz_atomic (
         exec_slot = slot_index[SLOT_W-1:0];
       end
       if (slot_valid_reg[slot_index] && (slot_hid_reg[slot_index*HID_W+:HID_W] == atomic_result_hid)) begin
-        res_slot = slot_index[SLOT_W-1:0];
+        result_slot = slot_index[SLOT_W-1:0];
       end
     end
   end
@@ -119,7 +125,7 @@ module bz_atomic (
   assign data_take = dat_evt_valid && (dat_evt_op == `BZ_DAT_ATOMIC_DATA) && data_hit;
   assign slot_valid_next = (slot_valid_reg
                          | ({{(SLOTS - 1) {1'b0}}, atomic_send_take} << free_slot))
-                         & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
+                         & ~({{(SLOTS - 1) {1'b0}}, result_fire} << done_slot);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -145,50 +151,50 @@ module bz_atomic (
   end
 
   // execute: one operation at a time, in the steps of the state register
-  localparam FIELD_W = `BZ_DB_W + `BZ_AOP_W + 1 + `BZ_OFF_W - 2;
+  localparam FIELD_W = `BZ_DB_W + `BZ_AOP_W + 1 + `BZ_OFF_W - HALF_LSB;
 
-  reg     [      STATE_W-1:0] state_reg;
-  reg     [       SLOT_W-1:0] ex_slot_reg;
-  reg     [        HID_W-1:0] ex_hid_reg;
-  reg     [     `BZ_DB_W-1:0] ex_line_reg;
-  reg     [    `BZ_AOP_W-1:0] ex_aop_reg;
-  reg                         ex_size_reg;
-  reg     [    `BZ_OFF_W-1:2] ex_off_reg;
-  reg                         atomic_exec_ready_reg;
-  reg     [        SLOTS-1:0] wait_reg;
-  reg     [SLOTS*FIELD_W-1:0] field_reg;
-  reg     [       SLOT_W-1:0] last_start_reg;
-  reg                         atomic_read_valid_reg;
-  reg                         atomic_write_valid_reg;
-  reg                         done_reg;
+  reg     [         STATE_W-1:0] state_reg;
+  reg     [          SLOT_W-1:0] execute_slot_reg;
+  reg     [           HID_W-1:0] execute_hid_reg;
+  reg     [        `BZ_DB_W-1:0] execute_line_reg;
+  reg     [       `BZ_AOP_W-1:0] execute_aop_reg;
+  reg                            execute_size_reg;
+  reg     [`BZ_OFF_W-1:HALF_LSB] execute_offset_reg;
+  reg                            atomic_exec_ready_reg;
+  reg     [           SLOTS-1:0] wait_reg;
+  reg     [   SLOTS*FIELD_W-1:0] field_reg;
+  reg     [          SLOT_W-1:0] last_start_reg;
+  reg                            atomic_read_valid_reg;
+  reg                            atomic_write_valid_reg;
+  reg                            done_reg;
 
   // old value, operand and compare value, upper halves zero for 32 bits
-  reg     [       WORD_W-1:0] old_reg;
-  reg     [       WORD_W-1:0] operand_reg;
-  reg     [       WORD_W-1:0] compare_reg;
+  reg     [          WORD_W-1:0] old_reg;
+  reg     [          WORD_W-1:0] operand_reg;
+  reg     [          WORD_W-1:0] compare_reg;
 
   // low halves and compares, then the result
-  reg     [       HALF_W-1:0] sum_low_reg;
-  reg                         carry_reg;
-  reg                         below_low_reg;
-  reg                         below_high_reg;
-  reg                         equal_high_reg;
-  reg                         match_low_reg;
-  reg                         match_high_reg;
-  reg     [       WORD_W-1:0] new_reg;
-  reg     [   `BZ_STRB_W-1:0] strb_reg;
+  reg     [          HALF_W-1:0] sum_low_reg;
+  reg                            carry_reg;
+  reg                            below_low_reg;
+  reg                            below_high_reg;
+  reg                            equal_high_reg;
+  reg                            match_low_reg;
+  reg                            match_high_reg;
+  reg     [          WORD_W-1:0] new_reg;
+  reg     [      `BZ_STRB_W-1:0] strb_reg;
 
-  wire                        atomic_exec_take;
-  wire                        atomic_read_take;
-  wire                        atomic_write_take;
-  wire    [     2*WORD_W-1:0] slot_rd_data;
-  wire    [        SLOTS-1:0] start_ready;
-  reg     [       SLOT_W-1:0] start_slot;
-  reg                         start_found;
-  reg     [       SLOT_W-1:0] start_step;
-  integer                     start_index;
-  wire                        start;
-  wire    [      FIELD_W-1:0] start_field;
+  wire                           atomic_exec_take;
+  wire                           atomic_read_take;
+  wire                           atomic_write_take;
+  wire    [        2*WORD_W-1:0] slot_rd_data;
+  wire    [           SLOTS-1:0] start_ready;
+  reg     [          SLOT_W-1:0] start_slot;
+  reg                            start_found;
+  reg     [          SLOT_W-1:0] start_step;
+  integer                        start_index;
+  wire                           start;
+  wire    [         FIELD_W-1:0] start_field;
 
   assign atomic_exec_take = atomic_exec_valid && atomic_exec_ready_reg;
   assign atomic_read_take = atomic_read_valid_reg && atomic_read_ready;
@@ -230,7 +236,10 @@ module bz_atomic (
   always @(posedge clk) begin
     if (atomic_exec_take) begin
       field_reg[exec_slot*FIELD_W+:FIELD_W] <= {
-        atomic_exec_line, atomic_exec_aop, atomic_exec_size, atomic_exec_off[`BZ_OFF_W-1:2]
+        atomic_exec_line,
+        atomic_exec_aop,
+        atomic_exec_size,
+        atomic_exec_offset[`BZ_OFF_W-1:HALF_LSB]
       };
     end
   end
@@ -282,9 +291,9 @@ module bz_atomic (
 
   always @(posedge clk) begin
     if (start) begin
-      ex_slot_reg <= start_slot;
-      ex_hid_reg <= slot_hid_reg[start_slot*HID_W+:HID_W];
-      {ex_line_reg, ex_aop_reg, ex_size_reg, ex_off_reg} <= start_field;
+      execute_slot_reg <= start_slot;
+      execute_hid_reg <= slot_hid_reg[start_slot*HID_W+:HID_W];
+      {execute_line_reg, execute_aop_reg, execute_size_reg, execute_offset_reg} <= start_field;
     end
   end
 
@@ -297,7 +306,7 @@ module bz_atomic (
       .wr_addr(data_slot),
       .wr_data(dat_evt_data0),
       .rd_en  (atomic_read_take),
-      .rd_addr(ex_slot_reg),
+      .rd_addr(execute_slot_reg),
       .rd_data(slot_rd_data)
   );
 
@@ -305,12 +314,12 @@ module bz_atomic (
   wire [WORD_W-1:0] lane_word;
   wire [HALF_W-1:0] lane_half;
 
-  assign lane_word = atomic_read_data[ex_off_reg[4:3]*WORD_W+:WORD_W];
-  assign lane_half = atomic_read_data[ex_off_reg[4:2]*HALF_W+:HALF_W];
+  assign lane_word = atomic_read_data[execute_offset_reg[BEAT_BIT-1:WORD_LSB]*WORD_W+:WORD_W];
+  assign lane_half = atomic_read_data[execute_offset_reg[BEAT_BIT-1:HALF_LSB]*HALF_W+:HALF_W];
 
   always @(posedge clk) begin
     if ((state_reg == ST_DATA) && atomic_read_rvalid) begin
-      if (ex_size_reg) begin
+      if (execute_size_reg) begin
         old_reg     <= lane_word;
         operand_reg <= slot_rd_data[WORD_W-1:0];
         compare_reg <= slot_rd_data[2*WORD_W-1:WORD_W];
@@ -352,13 +361,13 @@ module bz_atomic (
   assign sum_high     = old_reg[WORD_W-1:HALF_W] + operand_reg[WORD_W-1:HALF_W]
                       + {{(HALF_W - 1) {1'b0}}, carry_reg};
   assign below = below_high_reg || (equal_high_reg && below_low_reg);
-  assign old_sign = ex_size_reg ? old_reg[WORD_W-1] : old_reg[HALF_W-1];
-  assign operand_sign = ex_size_reg ? operand_reg[WORD_W-1] : operand_reg[HALF_W-1];
+  assign old_sign = execute_size_reg ? old_reg[WORD_W-1] : old_reg[HALF_W-1];
+  assign operand_sign = execute_size_reg ? operand_reg[WORD_W-1] : operand_reg[HALF_W-1];
   assign below_signed = (old_sign != operand_sign) ? old_sign : below;
   assign match = match_low_reg && match_high_reg;
 
   always @* begin
-    case (ex_aop_reg)
+    case (execute_aop_reg)
       `BZ_AOP_ADD:  result = {sum_high, sum_low_reg};
       `BZ_AOP_SMIN: result = below_signed ? old_reg : operand_reg;
       `BZ_AOP_SMAX: result = below_signed ? operand_reg : old_reg;
@@ -374,13 +383,15 @@ module bz_atomic (
   wire [`BZ_STRB_W-1:0] strb_word;
   wire [`BZ_STRB_W-1:0] strb_half;
 
-  assign strb_word = {{(`BZ_STRB_W - 8) {1'b0}}, 8'hFF} << {ex_off_reg[4:3], 3'b000};
-  assign strb_half = {{(`BZ_STRB_W - 4) {1'b0}}, 4'hF} << {ex_off_reg[4:2], 2'b00};
+  assign strb_word = {{(`BZ_STRB_W - WORD_BYTES) {1'b0}}, {WORD_BYTES{1'b1}}} <<
+      {execute_offset_reg[BEAT_BIT-1:WORD_LSB], {WORD_LSB{1'b0}}};
+  assign strb_half = {{(`BZ_STRB_W - HALF_BYTES) {1'b0}}, {HALF_BYTES{1'b1}}} <<
+      {execute_offset_reg[BEAT_BIT-1:HALF_LSB], {HALF_LSB{1'b0}}};
 
   always @(posedge clk) begin
     if (state_reg == ST_HIGH) begin
-      new_reg  <= ex_size_reg ? result : {result[HALF_W-1:0], result[HALF_W-1:0]};
-      strb_reg <= ex_size_reg ? strb_word : strb_half;
+      new_reg  <= execute_size_reg ? result : {result[HALF_W-1:0], result[HALF_W-1:0]};
+      strb_reg <= execute_size_reg ? strb_word : strb_half;
     end
   end
 
@@ -393,9 +404,9 @@ module bz_atomic (
   ) u_old (
       .clk    (clk),
       .wr_en  (state_reg == ST_HIGH),
-      .wr_addr(ex_slot_reg),
+      .wr_addr(execute_slot_reg),
       .wr_data(old_reg),
-      .rd_en  (res_fire),
+      .rd_en  (result_fire),
       .rd_addr(done_slot),
       .rd_data(old_rd_data)
   );
@@ -411,30 +422,30 @@ module bz_atomic (
   reg     [      SLOT_W-1:0] last_slot_reg;
   reg                        out_free_reg;
   reg                        atomic_result_ready_reg;
-  reg                        res_load_reg;
-  reg                        adat_valid_reg;
-  reg     [      NODE_W-1:0] adat_node_reg;
-  reg     [  `BZ_MHID_W-1:0] adat_hid_reg;
-  reg     [       TXN_W-1:0] adat_txn_reg;
-  reg                        adat_err_reg;
-  reg     [      WORD_W-1:0] adat_data_reg;
+  reg                        result_load_reg;
+  reg                        atomic_dat_valid_reg;
+  reg     [      NODE_W-1:0] atomic_dat_node_reg;
+  reg     [  `BZ_MHID_W-1:0] atomic_dat_hid_reg;
+  reg     [       TXN_W-1:0] atomic_dat_txn_reg;
+  reg                        atomic_dat_err_reg;
+  reg     [      WORD_W-1:0] atomic_dat_data_reg;
 
-  wire    [       SLOTS-1:0] res_ready;
-  wire                       res_direct;
+  wire    [       SLOTS-1:0] result_ready;
+  wire                       result_direct;
   reg     [      SLOT_W-1:0] pick_slot;
   reg                        pick_found;
   reg     [      SLOT_W-1:0] pick_step;
   integer                    pick_index;
 
   assign atomic_result_take = atomic_result_valid && atomic_result_ready_reg;
-  assign res_ready = park_reg & slot_data_reg;
+  assign result_ready = park_reg & slot_data_reg;
 
   always @* begin
     pick_slot  = last_slot_reg;
     pick_found = 1'b0;
     for (pick_index = 1; pick_index <= SLOTS; pick_index = pick_index + 1) begin
       pick_step = last_slot_reg + pick_index[SLOT_W-1:0];
-      if (!pick_found && res_ready[pick_step]) begin
+      if (!pick_found && result_ready[pick_step]) begin
         pick_slot  = pick_step;
         pick_found = 1'b1;
       end
@@ -445,9 +456,9 @@ module bz_atomic (
   // otherwise. A result whose memory read failed can arrive before its AtomicData. It keeps its
   // slot, so the late operand still lands there and never in the slot of a later atomic with the
   // same HID.
-  assign res_direct = atomic_result_take && slot_data_reg[res_slot] && !pick_found;
-  assign done_slot  = pick_found ? pick_slot : res_slot;
-  assign res_fire   = out_free_reg && (pick_found || res_direct);
+  assign result_direct = atomic_result_take && slot_data_reg[result_slot] && !pick_found;
+  assign done_slot = pick_found ? pick_slot : result_slot;
+  assign result_fire = out_free_reg && (pick_found || result_direct);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -455,53 +466,53 @@ module bz_atomic (
       last_slot_reg           <= {SLOT_W{1'b0}};
       out_free_reg            <= 1'b0;
       atomic_result_ready_reg <= 1'b0;
-      res_load_reg            <= 1'b0;
-      adat_valid_reg          <= 1'b0;
+      result_load_reg         <= 1'b0;
+      atomic_dat_valid_reg    <= 1'b0;
     end else begin
-      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, atomic_result_take && !(res_fire && res_direct)} << res_slot))
-                & ~({{(SLOTS - 1) {1'b0}}, res_fire} << done_slot);
-      if (res_fire) begin
+      park_reg <= (park_reg | ({{(SLOTS - 1) {1'b0}}, atomic_result_take && !(result_fire && result_direct)} << result_slot))
+                & ~({{(SLOTS - 1) {1'b0}}, result_fire} << done_slot);
+      if (result_fire) begin
         last_slot_reg <= done_slot;
       end
-      out_free_reg <= !res_fire && !res_load_reg && (!adat_valid_reg || adat_ready);
+      out_free_reg <= !result_fire && !result_load_reg && (!atomic_dat_valid_reg || atomic_dat_ready);
       atomic_result_ready_reg <= 1'b1;
-      res_load_reg <= res_fire;
-      if (res_load_reg) begin
-        adat_valid_reg <= 1'b1;
-      end else if (adat_ready) begin
-        adat_valid_reg <= 1'b0;
+      result_load_reg <= result_fire;
+      if (result_load_reg) begin
+        atomic_dat_valid_reg <= 1'b1;
+      end else if (atomic_dat_ready) begin
+        atomic_dat_valid_reg <= 1'b0;
       end
     end
   end
 
   // the flit hid is the slot hid, zero-extended as the tracker does
-  function automatic [`BZ_MHID_W-1:0] mhid_of;
+  function automatic [`BZ_MHID_W-1:0] flit_hid_of;
     input [HID_W-1:0] hid;
     begin
-      mhid_of            = {`BZ_MHID_W{1'b0}};
-      mhid_of[HID_W-1:0] = hid;
+      flit_hid_of            = {`BZ_MHID_W{1'b0}};
+      flit_hid_of[HID_W-1:0] = hid;
     end
   endfunction
 
   always @(posedge clk) begin
     if (atomic_result_take) begin
-      park_err_reg[res_slot]                 <= atomic_result_flit_hdr[`BZ_DAT_ERR];
-      park_node_reg[res_slot*NODE_W+:NODE_W] <= atomic_result_flit_hdr[`BZ_DAT_NODE];
-      park_txn_reg[res_slot*TXN_W+:TXN_W]    <= atomic_result_flit_hdr[`BZ_DAT_TXN];
+      park_err_reg[result_slot]                 <= atomic_result_header[`BZ_DAT_ERR];
+      park_node_reg[result_slot*NODE_W+:NODE_W] <= atomic_result_header[`BZ_DAT_NODE];
+      park_txn_reg[result_slot*TXN_W+:TXN_W]    <= atomic_result_header[`BZ_DAT_TXN];
     end
-    if (res_fire && res_direct) begin
-      adat_node_reg <= atomic_result_flit_hdr[`BZ_DAT_NODE];
-      adat_hid_reg  <= mhid_of(atomic_result_hid);
-      adat_txn_reg  <= atomic_result_flit_hdr[`BZ_DAT_TXN];
-      adat_err_reg  <= atomic_result_flit_hdr[`BZ_DAT_ERR];
-    end else if (res_fire) begin
-      adat_node_reg <= park_node_reg[done_slot*NODE_W+:NODE_W];
-      adat_hid_reg  <= mhid_of(slot_hid_reg[done_slot*HID_W+:HID_W]);
-      adat_txn_reg  <= park_txn_reg[done_slot*TXN_W+:TXN_W];
-      adat_err_reg  <= park_err_reg[done_slot];
+    if (result_fire && result_direct) begin
+      atomic_dat_node_reg <= atomic_result_header[`BZ_DAT_NODE];
+      atomic_dat_hid_reg  <= flit_hid_of(atomic_result_hid);
+      atomic_dat_txn_reg  <= atomic_result_header[`BZ_DAT_TXN];
+      atomic_dat_err_reg  <= atomic_result_header[`BZ_DAT_ERR];
+    end else if (result_fire) begin
+      atomic_dat_node_reg <= park_node_reg[done_slot*NODE_W+:NODE_W];
+      atomic_dat_hid_reg  <= flit_hid_of(slot_hid_reg[done_slot*HID_W+:HID_W]);
+      atomic_dat_txn_reg  <= park_txn_reg[done_slot*TXN_W+:TXN_W];
+      atomic_dat_err_reg  <= park_err_reg[done_slot];
     end
-    if (res_load_reg) begin
-      adat_data_reg <= adat_err_reg ? {WORD_W{1'b0}} : old_rd_data;
+    if (result_load_reg) begin
+      atomic_dat_data_reg <= atomic_dat_err_reg ? {WORD_W{1'b0}} : old_rd_data;
     end
   end
 
@@ -510,30 +521,30 @@ module bz_atomic (
   always @* begin
     flit                   = {`BZ_DAT_W{1'b0}};
     flit[`BZ_DAT_OP]       = `BZ_DAT_COMP_DATA;
-    flit[`BZ_DAT_NODE]     = adat_node_reg;
-    flit[`BZ_DAT_HID]      = adat_hid_reg;
-    flit[`BZ_DAT_TXN]      = adat_txn_reg;
+    flit[`BZ_DAT_NODE]     = atomic_dat_node_reg;
+    flit[`BZ_DAT_HID]      = atomic_dat_hid_reg;
+    flit[`BZ_DAT_TXN]      = atomic_dat_txn_reg;
     flit[`BZ_DAT_BEAT]     = 1'b0;
     flit[`BZ_DAT_LAST]     = 1'b1;
     flit[`BZ_DAT_STATE]    = `BZ_GRANT_COPY;
-    flit[`BZ_DAT_ERR]      = adat_err_reg;
-    flit[DATA_LSB+:WORD_W] = adat_data_reg;
+    flit[`BZ_DAT_ERR]      = atomic_dat_err_reg;
+    flit[DATA_LSB+:WORD_W] = atomic_dat_data_reg;
   end
 
   assign atomic_send_ready      = atomic_send_ready_reg;
   assign atomic_exec_ready      = atomic_exec_ready_reg;
   assign atomic_exec_done_valid = done_reg;
-  assign atomic_exec_done_hid   = ex_hid_reg;
+  assign atomic_exec_done_hid   = execute_hid_reg;
   assign atomic_read_valid      = atomic_read_valid_reg;
-  assign atomic_read_line       = ex_line_reg;
-  assign atomic_read_beat       = ex_off_reg[5];
+  assign atomic_read_line       = execute_line_reg;
+  assign atomic_read_beat       = execute_offset_reg[BEAT_BIT];
   assign atomic_write_valid     = atomic_write_valid_reg;
-  assign atomic_write_line      = ex_line_reg;
-  assign atomic_write_beat      = ex_off_reg[5];
+  assign atomic_write_line      = execute_line_reg;
+  assign atomic_write_beat      = execute_offset_reg[BEAT_BIT];
   assign atomic_write_data      = {(LANES) {new_reg}};
   assign atomic_write_strb      = strb_reg;
   assign atomic_result_ready    = atomic_result_ready_reg;
-  assign adat_valid             = adat_valid_reg;
-  assign adat_flit              = flit;
+  assign atomic_dat_valid       = atomic_dat_valid_reg;
+  assign atomic_dat_flit        = flit;
 
 endmodule

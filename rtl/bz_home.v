@@ -616,7 +616,7 @@ module bz_home (
       .atomic_exec_line      (atomic_exec_line),
       .atomic_exec_aop       (atomic_exec_aop),
       .atomic_exec_size      (atomic_exec_size),
-      .atomic_exec_off       (atomic_exec_off),
+      .atomic_exec_offset    (atomic_exec_off),
       .atomic_exec_done_valid(atomic_exec_done_valid),
       .atomic_exec_done_hid  (atomic_exec_done_hid),
       .atomic_read_valid     (atomic_read_valid),
@@ -634,10 +634,10 @@ module bz_home (
       .atomic_result_valid   (atomic_result_valid),
       .atomic_result_ready   (atomic_result_ready),
       .atomic_result_hid     (atomic_result_hid),
-      .atomic_result_flit_hdr(atomic_result_flit_hdr),
-      .adat_valid            (adat_valid),
-      .adat_ready            (adat_ready),
-      .adat_flit             (adat_flit)
+      .atomic_result_header  (atomic_result_flit_hdr),
+      .atomic_dat_valid      (adat_valid),
+      .atomic_dat_ready      (adat_ready),
+      .atomic_dat_flit       (adat_flit)
   );
 
   // drain engine

@@ -19,14 +19,14 @@ module bz_atomic_chk (
     input logic                              atomic_write_ready,
     input logic [            `BZ_DATA_W-1:0] atomic_write_data,
     input logic [            `BZ_STRB_W-1:0] atomic_write_strb,
-    input logic                              adat_valid,
-    input logic                              adat_ready,
-    input logic [             `BZ_DAT_W-1:0] adat_flit,
+    input logic                              atomic_dat_valid,
+    input logic                              atomic_dat_ready,
+    input logic [             `BZ_DAT_W-1:0] atomic_dat_flit,
     input logic [          `BZ_AT_SLOTS-1:0] slot_valid_reg,
     input logic [          `BZ_AT_SLOTS-1:0] slot_data_reg,
     input logic [`BZ_AT_SLOTS*`BZ_HID_W-1:0] slot_hid_reg,
     input logic [          `BZ_AT_SLOTS-1:0] park_reg,
-    input logic                              res_fire,
+    input logic                              result_fire,
     input logic [         `BZ_AT_SLOT_W-1:0] done_slot,
     input logic [          `BZ_AT_SLOTS-1:0] wait_reg,
     input logic                              start,
@@ -124,9 +124,9 @@ module bz_atomic_chk (
       atomic_result_hid
   ))))
   else chk_fail("a_atomic_result_parked");
-  a_res_operand :
-  assert property (res_fire |-> slot_data_reg[done_slot])
-  else chk_fail("a_res_operand");
+  a_result_operand :
+  assert property (result_fire |-> slot_data_reg[done_slot])
+  else chk_fail("a_result_operand");
 
   // A result with its operand in waits for at most the other slots, three cycles each, counted
   // over the cycles in which CompData is not held back by the egress.
@@ -136,16 +136,16 @@ module bz_atomic_chk (
     int unsigned wait_count;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || (res_fire && done_slot == s)) begin
+      if (!rst_n || (result_fire && done_slot == s)) begin
         wait_count <= 0;
-      end else if (park_reg[s] && slot_data_reg[s] && !(adat_valid && !adat_ready)) begin
+      end else if (park_reg[s] && slot_data_reg[s] && !(atomic_dat_valid && !atomic_dat_ready)) begin
         wait_count <= wait_count + 1;
       end
     end
 
-    a_res_leaves :
+    a_result_leaves :
     assert property (wait_count < RES_BOUND)
-    else chk_fail("a_res_leaves");
+    else chk_fail("a_result_leaves");
   end
 
   // An operation with its operand in starts at once on an idle unit, and otherwise after at most
@@ -204,15 +204,17 @@ module bz_atomic_chk (
       atomic_write_strb
   ) == 8)
   else chk_fail("a_atomic_write_strobes");
-  a_adat_stable :
-  assert property (adat_valid && !adat_ready |=> adat_valid && $stable(adat_flit))
-  else chk_fail("a_adat_stable");
-  a_adat_err_zero :
-  assert property (adat_valid && adat_flit[`BZ_DAT_ERR] |-> adat_flit[`BZ_DAT_DATA] == '0)
-  else chk_fail("a_adat_err_zero");
-  a_adat_single :
-  assert property (adat_valid |-> adat_flit[`BZ_DAT_LAST] && !adat_flit[`BZ_DAT_BEAT])
-  else chk_fail("a_adat_single");
+  a_atomic_dat_stable :
+  assert property (atomic_dat_valid && !atomic_dat_ready |=> atomic_dat_valid && $stable(
+      atomic_dat_flit
+  ))
+  else chk_fail("a_atomic_dat_stable");
+  a_atomic_dat_err_zero :
+  assert property (atomic_dat_valid && atomic_dat_flit[`BZ_DAT_ERR] |-> atomic_dat_flit[`BZ_DAT_DATA] == '0)
+  else chk_fail("a_atomic_dat_err_zero");
+  a_atomic_dat_single :
+  assert property (atomic_dat_valid |-> atomic_dat_flit[`BZ_DAT_LAST] && !atomic_dat_flit[`BZ_DAT_BEAT])
+  else chk_fail("a_atomic_dat_single");
 
 endmodule
 
@@ -235,14 +237,14 @@ bind bz_atomic bz_atomic_chk u_bz_atomic_chk (
     .atomic_write_ready (atomic_write_ready),
     .atomic_write_data  (atomic_write_data),
     .atomic_write_strb  (atomic_write_strb),
-    .adat_valid         (adat_valid),
-    .adat_ready         (adat_ready),
-    .adat_flit          (adat_flit),
+    .atomic_dat_valid   (atomic_dat_valid),
+    .atomic_dat_ready   (atomic_dat_ready),
+    .atomic_dat_flit    (atomic_dat_flit),
     .slot_valid_reg     (slot_valid_reg),
     .slot_data_reg      (slot_data_reg),
     .slot_hid_reg       (slot_hid_reg),
     .park_reg           (park_reg),
-    .res_fire           (res_fire),
+    .result_fire        (result_fire),
     .done_slot          (done_slot),
     .wait_reg           (wait_reg),
     .start              (start),

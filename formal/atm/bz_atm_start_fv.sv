@@ -13,14 +13,14 @@ module bz_atm_start_fv (
     input wire [   `BZ_DB_W-1:0] atomic_exec_line,
     input wire [  `BZ_AOP_W-1:0] atomic_exec_aop,
     input wire                   atomic_exec_size,
-    input wire [  `BZ_OFF_W-1:0] atomic_exec_off,
+    input wire [  `BZ_OFF_W-1:0] atomic_exec_offset,
     input wire                   atomic_read_ready,
     input wire [ `BZ_DATA_W-1:0] atomic_read_data,
     input wire                   atomic_write_ready,
     input wire                   atomic_result_valid,
     input wire [  `BZ_HID_W-1:0] atomic_result_hid,
-    input wire [           23:0] atomic_result_flit_hdr,
-    input wire                   adat_ready
+    input wire [           23:0] atomic_result_header,
+    input wire                   atomic_dat_ready
 );
 
   localparam SLOTS = `BZ_AT_SLOTS;
@@ -57,8 +57,8 @@ module bz_atm_start_fv (
   wire [`BZ_DATA_W-1:0] atomic_write_data;
   wire [`BZ_STRB_W-1:0] atomic_write_strb;
   wire atomic_result_ready;
-  wire adat_valid;
-  wire [`BZ_DAT_W-1:0] adat_flit;
+  wire atomic_dat_valid;
+  wire [`BZ_DAT_W-1:0] atomic_dat_flit;
 
   bz_atomic u_atomic (
       .clk                   (clk),
@@ -76,7 +76,7 @@ module bz_atm_start_fv (
       .atomic_exec_line      (atomic_exec_line),
       .atomic_exec_aop       (atomic_exec_aop),
       .atomic_exec_size      (atomic_exec_size),
-      .atomic_exec_off       (atomic_exec_off),
+      .atomic_exec_offset    (atomic_exec_offset),
       .atomic_exec_done_valid(atomic_exec_done_valid),
       .atomic_exec_done_hid  (atomic_exec_done_hid),
       .atomic_read_valid     (atomic_read_valid),
@@ -94,10 +94,10 @@ module bz_atm_start_fv (
       .atomic_result_valid   (atomic_result_valid),
       .atomic_result_ready   (atomic_result_ready),
       .atomic_result_hid     (atomic_result_hid),
-      .atomic_result_flit_hdr(atomic_result_flit_hdr),
-      .adat_valid            (adat_valid),
-      .adat_ready            (adat_ready),
-      .adat_flit             (adat_flit)
+      .atomic_result_header  (atomic_result_header),
+      .atomic_dat_valid      (atomic_dat_valid),
+      .atomic_dat_ready      (atomic_dat_ready),
+      .atomic_dat_flit       (atomic_dat_flit)
   );
 
   wire [SLOTS-1:0] slot_valid = u_atomic.slot_valid_reg;
@@ -106,7 +106,7 @@ module bz_atm_start_fv (
   wire [SLOTS-1:0] park = u_atomic.park_reg;
   wire [SLOTS-1:0] start_ready = u_atomic.start_ready;
   wire [2:0] state = u_atomic.state_reg;
-  wire [SLOT_W-1:0] ex_slot = u_atomic.ex_slot_reg;
+  wire [SLOT_W-1:0] execute_slot = u_atomic.execute_slot_reg;
   wire [SLOT_W-1:0] last_start = u_atomic.last_start_reg;
   wire start = u_atomic.start;
   wire [SLOT_W-1:0] start_slot = u_atomic.start_slot;
@@ -137,7 +137,7 @@ module bz_atm_start_fv (
   wire [SLOTS-1:0] send_hot = {{(SLOTS - 1) {1'b0}}, atomic_send_valid && atomic_send_ready} << u_atomic.free_slot;
   wire [SLOTS-1:0] exec_sel = slot_of(atomic_exec_hid, slot_valid, slot_hid);
   wire [SLOTS-1:0] result_sel = slot_of(atomic_result_hid, slot_valid, slot_hid);
-  wire [SLOTS-1:0] running = (state != ST_IDLE) ? {{(SLOTS - 1) {1'b0}}, 1'b1} << ex_slot : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] running = (state != ST_IDLE) ? {{(SLOTS - 1) {1'b0}}, 1'b1} << execute_slot : {SLOTS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -220,7 +220,7 @@ module bz_atm_start_fv (
       assert ((wait_slots & ~slot_valid) == 0 && (wait_slots & ~g_executed) == 0);
       assert ((g_resulted & wait_slots) == 0 && (g_resulted & running) == 0);
       assert ((park & ~g_resulted) == 0 && (park & ~slot_valid) == 0 && (g_executed & ~slot_valid & ~g_resulted) == 0);
-      if (state != ST_IDLE) assert (ex_slot == last_start && (wait_slots & running) == 0 && (running & slot_valid & g_executed) != 0);
+      if (state != ST_IDLE) assert (execute_slot == last_start && (wait_slots & running) == 0 && (running & slot_valid & g_executed) != 0);
       for (a = 0; a < SLOTS; a = a + 1) begin
         for (c = a + 1; c < SLOTS; c = c + 1) begin
           if (slot_valid[a] && slot_valid[c]) assert (slot_hid[a*HID_W+:HID_W] != slot_hid[c*HID_W+:HID_W]);

@@ -206,7 +206,7 @@ Each line gives the item and its reason.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer. A tighter bound would lower the I/O read rate in the same proportion, so it was not made.
 - `drain_stream` requires the unmasked agents to keep 60/64 of the 0.45 target during a drain, a threshold of the test's own, because the specification gives no throughput figure for a drain under load.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
-- The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_res_leaves`), and an operation with its execute request and AtomicData in starts within 18 cycles in which the data buffer does not hold the unit (`start_in_bound` in `make formal`, `a_start_in_bound` in simulation). Its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants.
+- The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_result_leaves`), and an operation with its execute request and AtomicData in starts within 18 cycles in which the data buffer does not hold the unit (`start_in_bound` in `make formal`, `a_start_in_bound` in simulation). Its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants.
 - The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided. That one tracker at a time holds a line is proved only in two parts (request-buffer order and the tracker entry's line release) and asserted whole in simulation. Progress is proved for the request buffer, as a dispatch bound counted in cycles with `dispatch_ready`, for a recall entry (`entry_done_in_bound`, at 2 entries) and for the atomic unit's start, each under wait bounds that it assumes for the units around it. The recall bound rests on bounded waits for a data-buffer line, the SnpResps and the memory port, which are not proved, so the wait from acceptance to completion is measured only by `tgt_fairness` and `tgt_fairness_recall`. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
 - Cover points exist only for the top-level rows whose cases the ports and the reference model can show, because the other rows need state inside the slice. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
 - At the layout size (`make test-top-layout-all`), `tgt_throughput`, `tgt_throughput_scrub`, `drain_stream` and `scrub_stream` reach 0.117 lines per cycle with 16 trackers against 0.45, a target of the full size, and `dr16_wait_cause_change` cannot make a lookup wait for a filter way, because at 16 trackers every way of a full set is held by a tracker. They stay out of the layout-size list. `drain_stream` also fails there because the reference model keeps victims whose recall entries are never reused (`doc/test_plan.rst`, Layout size).
