@@ -29,10 +29,19 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The data buffer's global routing overflowed at 40%, so that unit gets more area.
-export CORE_UTILIZATION = $(if $(filter bz_data_buf,$(BZ_UNIT)),30,40)
+# Global routing of the data buffer overflowed at 40%, and the detailed router
+# of the trackers, the request buffer and the filter pipeline still had 1,244 to
+# 3,951 violations open in its first pass at 40%, so these units get more area.
+BZ_SPARSE_UNITS = bz_data_buf bz_tracker bz_req_buffer bz_sf_pipe
+export CORE_UTILIZATION = $(if $(filter $(BZ_SPARSE_UNITS),$(BZ_UNIT)),30,40)
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# The macro placer put the register files of the data buffer against the left
+# edge, and the pin placer then packed most pins beside them, which overflowed
+# global routing at the inner corners of the macro rows. A fence for the macro
+# placer was tried and not kept to, so the macros are placed by a script, in
+# rows clear of every core edge.
+export MACRO_PLACEMENT_TCL = $(if $(filter bz_data_buf,$(BZ_UNIT)),$(BZ_ROOT)/syn/data_buf_macros.tcl)
 # the mesh units carry more port bits than the die edge takes at two tracks apart
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The pin placer left the clock pin near a corner of several units, where its
@@ -41,8 +50,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # bottom edge instead.
 export PRE_IO_PLACEMENT_TCL = $(BZ_ROOT)/syn/clock_pin.tcl
 export TNS_END_PERCENT = 100
-export PRE_CTS_TCL = $(BZ_ROOT)/syn/unit_inputs.tcl
-# The last hold repair works on global-route parasitics while the check reads
-# the extracted ones, so the repair keeps a margin.
-export HOLD_SLACK_MARGIN = 5
-
+export PRE_CTS_TCL = $(BZ_ROOT)/syn/port_latency.tcl
+# The last hold repair works on global-route parasitics, which were up to
+# 14.3 ps optimistic against the extracted ones, so it keeps a 20 ps margin.
+# The repair after clock-tree synthesis takes the same margin.
+export HOLD_SLACK_MARGIN = 20

@@ -9,15 +9,12 @@ if {[llength [get_ports -quiet clk]]} {
   set in_ports [all_inputs]
 }
 
-# ports face registers of the neighbouring mesh stop, memory controller and apb bridge
 set_input_delay -max [expr $clk_period * 0.30] -clock clk $in_ports
 set_input_delay -min [expr $clk_period * 0.05] -clock clk $in_ports
 set_output_delay -max [expr $clk_period * 0.30] -clock clk [all_outputs]
 set_output_delay -min [expr $clk_period * 0.05] -clock clk [all_outputs]
 
-# A unit input that another unit drives is launched by a register whose clock
-# comes from the same block clock tree, which brings it at about the insertion
-# delay of this unit's own registers. After clock-tree synthesis,
-# syn/unit_inputs.tcl therefore raises the minimum delay of such inputs to the
-# earliest clock arrival inside the unit, and never lowers it below 5%. The
-# inputs of bz_home keep the delays above.
+# The ports are driven and captured by registers of neighbouring units and
+# blocks on the same balanced clock tree, so after clock-tree synthesis
+# syn/port_latency.tcl moves every port delay from the ideal edge to the clock
+# arrival at the earliest or latest register of this unit, at each corner.

@@ -36,6 +36,10 @@ if [[ ${2:-} == unit ]]; then
   buffers=$(cat "$logs"/4_1_cts.log "$logs"/5_1_grt.log | awk '/Inserted [0-9]+ hold buffers/ { n += $4 } END { print n + 0 }')
   memory=$(cat "$logs"/*.log | awk '/Peak memory: [0-9]+KB/ { sub(/.*Peak memory: /, ""); kb = $1 + 0; if (kb > m) m = kb }
     END { if (m == "") exit 1; printf "%.1f", m / 1048576 }') || fail "no peak memory in $logs"
+  # clock arrival that the port delays start from, after clock-tree synthesis
+  latency=$(sed -n 's/^port_latency: .* at \([0-9.]*\) ps (BC) and \([0-9.]*\) ps (WC).*/\1 ps BC, \2 ps WC/p' "$logs"/4_1_cts.log)
+  grep -q '^port_latency: no register clock pin' "$logs"/4_1_cts.log && latency="ideal edge, no register"
+  [[ -n $latency ]] || fail "no port_latency line in $logs/4_1_cts.log"
   # a unit passes with every net routed, no router violation and no negative slack
   verdict=pass
   read -r done_nets _ all_nets <<<"$routed"
@@ -44,7 +48,7 @@ if [[ ${2:-} == unit ]]; then
   fi
   echo "$design: $verdict, $cells cells, area $area, routed nets $routed, router drc violations $violations," \
     "worst setup slack WC $setup ps, total $tns ps, worst hold slack BC $hold ps, $buffers hold buffers," \
-    "$4 s, peak memory $memory GB"
+    "port clock $latency, $4 s, peak memory $memory GB"
   [[ $verdict == pass ]]
   exit
 fi
