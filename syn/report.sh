@@ -40,6 +40,16 @@ if [[ ${2:-} == unit ]]; then
   latency=$(sed -n 's/^port_latency: .* at \([0-9.]*\) ps (BC) and \([0-9.]*\) ps (WC).*/\1 ps BC, \2 ps WC/p' "$logs"/4_1_cts.log)
   grep -q '^port_latency: no register clock pin' "$logs"/4_1_cts.log && latency="ideal edge, no register"
   [[ -n $latency ]] || fail "no port_latency line in $logs/4_1_cts.log"
+  # the final constraints carry the reference pin on every port delay
+  final_sdc=$1/results/asap7/$design/base/6_final.sdc
+  [[ -f $final_sdc ]] || fail "missing $final_sdc"
+  delays=$(grep -c '^set_\(input\|output\)_delay' "$final_sdc" || true)
+  referenced=$(grep -c '^set_\(input\|output\)_delay.* -reference_pin ' "$final_sdc" || true)
+  if [[ $latency == ideal* ]]; then
+    [[ $referenced == 0 ]] || fail "reference pins in $final_sdc of a unit without registers"
+  elif [[ $delays == 0 || $referenced != "$delays" ]]; then
+    fail "$referenced of $delays port delays in $final_sdc carry the reference pin"
+  fi
   # a unit passes with every net routed, no router violation and no negative slack
   verdict=pass
   read -r done_nets _ all_nets <<<"$routed"
