@@ -67,6 +67,14 @@ Ports
 All ports are synchronous to ``clk``. The slice has one clock domain and one
 reset. The target clock is 533 MHz (1.876 ns).
 
+The registers that drive and capture the ports outside the slice are on the
+same balanced clock tree as those inside it. The path outside the slice from
+such a register to an input, or from an output to such a register, takes at
+most 30% of the period and at least 5% of it. Inside the slice the same budget
+applies at every port between units, and the layout of a unit times it from
+the clock arrival at its own earliest register rather than from an ideal edge
+(``doc/layout.rst``, Constraints).
+
 Clock, reset and strap
 ~~~~~~~~~~~~~~~~~~~~~~
 

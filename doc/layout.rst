@@ -29,31 +29,57 @@ Constraints
 
 The clock ``clk`` has a period of 1,876 ps (533 MHz). Every input port has a
 maximum input delay of 30% of the period and a minimum of 5%, and every output
-port has a maximum output delay of 30% and a minimum of 5%, all against
-``clk``. A unit port gets exactly the delays of a block port, so a path from
-a unit input to a unit output has 40% of the period. This budget holds only
-where a signal between units leaves a flip-flop. The exceptions (the tracker's
-lookup port, the event decoder and its inputs formed in ``bz_home``,
-``req_err_valid`` and the drain engine's state decodes) are listed in the
-architecture, Unit outputs, and only ``make synth`` times their paths. A unit
-without a clock port is timed against a virtual clock of the same period.
+port has a maximum output delay of 30% and a minimum of 5%. A unit port gets
+exactly the delays of a block port, so a path from a unit input to a unit
+output has 40% of the period. This budget holds only where a signal between
+units leaves a flip-flop. The exceptions (the tracker's lookup port, the event
+decoder and its inputs formed in ``bz_home``, ``req_err_valid`` and the drain
+engine's state decodes) are listed in the architecture, Unit outputs, and only
+``make synth`` times their paths. A unit without a clock port is timed against
+a virtual clock of the same period.
 
-The port delays are taken from an ideal clock edge, while the unit's own
-registers and RAMs see the clock after its insertion delay. For a block input
-this is the stated budget, but a unit input that another unit drives is
-launched by a register on the same block clock tree, whose clock arrives at
-about the insertion delay of this unit's own registers. Timed from the ideal
-edge, such an input failed hold by up to 210 ps wherever it was written
-straight into a register or a RAM, and the repair needed thousands of buffers
-(1,728 failing endpoints in the data buffer, 1,530 in the memory port). After
-clock-tree synthesis, ``syn/unit_inputs.tcl`` therefore raises the minimum
-delay of every unit input that is not an input of ``bz_home`` to the earliest
-clock arrival at any register or macro clock pin of the unit, and never below
-5% of the period. It prints the value in the log of that step
-(``unit_inputs:``). The maximum delays and the delays of the block inputs
-(``rst_n``, ``slice_id``, the mesh inbound channels, the AXI and APB ports and
-the outbound credit returns) are unchanged, and so are the delays of a unit
-without registers (the event decoder), which has only port-to-port paths.
+Every port of a unit, a block port of ``bz_home`` included, is driven and
+captured by a register of a neighbouring unit or block on the same balanced
+clock tree, whose clock arrives at about the insertion delay of this unit's own
+registers. Up to clock-tree synthesis the port delays are taken from the ideal
+clock edge. Once the tree is built, ``syn/port_latency.tcl`` (run as
+``PRE_CTS_TCL``, ahead of the hold and setup repair of that step) finds the
+register or macro clock pin with the earliest clock arrival at the fast corner
+and takes every input and output delay, minimum and maximum, from the clock
+arrival at that pin (``-reference_pin``). The delay values stay those above.
+The step prints the pin and its arrival at both corners in its log
+(``port_latency:``). ``syn/report.sh`` quotes the two arrivals in the summary
+line and fails a unit whose ``6_final.sdc`` has a port delay without the
+reference pin. Before this change the ports were timed from the ideal edge, and
+the hold repair put thousands of buffers behind block inputs that write
+registers or register files directly (2,324 in the mesh ingress, 3,722 in the
+memory port).
+
+The clock insertion delay at the slow corner is about twice that at the fast
+corner, and the hold repair of the flow works on both corners. The flow's
+``cts`` target for the drain engine on commit e3359e1, with the earlier
+configuration, stopped its hold repair at the 5 ps margin at the slow corner,
+and its database, timed again in OpenSTA with its ``4_cts.sdc``, had a worst
+hold slack of 5.0 ps at the slow corner and 48.6 ps at the fast one. A source
+latency of a virtual clock cannot be set per corner in this OpenSTA, so one
+latency would either time the fast corner with the slow corner's clock or
+leave the slow corner's hold repair behind every input. The reference pin
+carries the arrival of each corner instead, and the constraint is written with
+the reference pin into ``4_cts.sdc``, which the later steps read and pass on
+to ``6_final.sdc`` and to ``syn/pnr_check.tcl``. OpenSTA keeps one reference
+pin per port, so the minimum and the maximum delays share the earliest pin.
+Against the other registers of the unit this is pessimistic for the input hold
+and the output setup checks and optimistic by the skew of the unit for the
+input setup and the output hold checks, which are still tighter than from the
+ideal edge. The event decoder has no register and keeps the delays from the
+ideal edge.
+
+``make pnr`` on commit c76f5e1 passed the response collector, the drain engine
+and the event decoder. The earliest register took the clock at 34.7 and
+56.7 ps at the fast corner and at 76.7 and 125.0 ps at the slow one in the
+first two, and no hold buffer was inserted in any of them, where the earlier
+configuration had inserted 102 in the drain engine. No larger unit was run
+with this configuration.
 
 The mesh ingress takes the block input ``s_dat_flit`` into a register before
 its data FIFO, so that the block input no longer writes the register file and
@@ -63,38 +89,57 @@ next cycle. The request and response FIFOs of the ingress still take their
 block inputs directly, because a register in front of the request FIFO would
 add a cycle to the request-to-AXI latency target.
 
-The ingress request and response FIFOs and the data register still take block
-inputs, whose minimum delay of 94 ps is shorter than the clock insertion delay
-of the unit (94 to 161 ps at the fast corner). The hold repair after clock-tree
-synthesis therefore inserts 2,300 to 2,800 buffers in the ingress, more than
-the flow's default cap of new buffers allows, and ``syn/unit_inputs.tcl`` raises
-that cap to the instance count of the unit in this repair. The repair after
-global routing keeps the default cap.
+The clock of a register file arrives later than that of the earliest register,
+and its write port holds for 50 ps, so the inputs that write register files
+still need hold buffers. ``syn/port_latency.tcl`` keeps the cap of new buffers
+of the repair after clock-tree synthesis at the instance count of the unit,
+because the mesh ingress needed more than the flow's default cap before this
+change. The repair after global routing keeps the default cap.
 
 The last hold repair of the flow works on the parasitics of global routing, and
-the check reads those extracted from the routed wires. The repair therefore
-keeps a hold margin of 5 ps (``HOLD_SLACK_MARGIN``). On paths from a register
+the check reads those extracted from the routed wires. On paths from a register
 into a register file the estimate was up to 14.3 ps optimistic (see Hold
-estimate), so the margin does not cover every path.
+estimate), so the repairs keep a hold margin of 20 ps (``HOLD_SLACK_MARGIN``).
+The flow passes the variable to every call of ``repair_timing``, which is the
+repair after clock-tree synthesis, the one after global routing and the
+setup-only repair of the floorplan step, where it has no effect. The margin
+therefore applies to both hold repairs.
 
-The die of a unit is sized from its cells at 40% core utilization, which
-leaves the mesh units with more port bits than the die edge takes at the
-default pin spacing of two tracks (1,363 pins against 1,224 places for the
-mesh egress). Pins are therefore placed one track apart. The data buffer is
-sized at 30%, because its global routing overflowed at 40% (see Results).
+The die of a unit is sized from its cells at 40% core utilization, which leaves
+the mesh units with more port bits than the die edge takes at the default pin
+spacing of two tracks (1,363 pins against 1,224 places for the mesh egress).
+Pins are therefore placed one track apart. The data buffer is sized at 30%,
+because its global routing overflowed at 40% (see Results). The trackers, the
+request buffer and the filter pipeline are sized at 30% as well, because their
+detailed routing still had 1,244, 3,951 and an unknown number of violations
+open in the first pass at 40%.
+
+The macro placer put the register files of the data buffer against the left die
+edge, and the pin placer then packed 1,672 of the unit's 2,755 pins along that
+edge, where global routing overflowed at the inner corners of the macro rows.
+For this unit ``syn/data_buf_macros.tcl`` (run as ``MACRO_PLACEMENT_TCL``)
+places the register files itself, one centred row per RAM with 8 um between
+neighbouring macros for the wires from their pins, and the rows keep about 16
+um from every core edge. The macro placer then finds every macro fixed and
+places none. A fence for the macro placer (``RTLMP_FENCE_*``, 15 um inside the
+core edges) was tried first, and the placer put the rows against the top and
+bottom edges regardless. Floorplanning with the script (the flow's
+``floorplan`` target) placed the output RAM's five register files between 69.1
+and 102.7 um and the line RAM's four between 17.5 and 51.1 um in a core from
+1.1 to 119.1 um, but the unit was not run further.
 
 The pin placer put the clock pin near a corner of several units (the memory
 port, the data buffer, the mesh ingress). In the clock-tree reports of the
 memory port, the I/O port, the data buffer, the mesh ingress and the trackers,
-the wire from there to the root buffer in the middle of the unit took 24 to
-39 ps at the fast corner, and its slow edge made the root buffer take 26 to
-63 ps. All of this is clock insertion delay that the hold repair behind the
-block inputs has to make up. ``syn/clock_pin.tcl`` therefore keeps the clock
-pin within 1 um of the middle of the bottom edge. Placement and clock-tree
+the wire from there to the root buffer in the middle of the unit took 24 to 39
+ps at the fast corner, and its slow edge made the root buffer take 26 to 63 ps.
+All of this is clock insertion delay that the hold repair behind the block
+inputs had to make up. ``syn/clock_pin.tcl`` therefore keeps the clock pin
+within 1 um of the middle of the bottom edge. Placement and clock-tree
 synthesis of the mesh ingress from the floorplan of an earlier run, once with
-each pin position, gave an earliest clock arrival of 93.7 ps instead of
-111.5 ps and 2,324 hold buffers instead of 2,769. The first attempts below ran
-before this change.
+each pin position, gave an earliest clock arrival of 93.7 ps instead of 111.5
+ps and 2,324 hold buffers instead of 2,769. The first attempts below ran before
+this change.
 
 Checks
 ------
