@@ -1,120 +1,125 @@
 `include "bz_defs.vh"
 
 module bz_rb_dispatch #(
-    parameter N      = `BZ_RB_N,
-    parameter IDX_W  = `BZ_RB_W,
-    parameter LINE_W = `BZ_SLICE_ADDR_W,
-    parameter PL_W   = `BZ_PL_W
+    parameter N         = `BZ_RB_N,
+    parameter IDX_W     = `BZ_RB_W,
+    parameter LINE_W    = `BZ_SLICE_ADDR_W,
+    parameter PAYLOAD_W = `BZ_PL_W
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              suc_valid,
-    input  wire [ IDX_W-1:0] suc_idx,
-    input  wire              rel_valid,
-    input  wire [ IDX_W-1:0] rel_idx,
-    input  wire              acc_elig,
-    input  wire [ IDX_W-1:0] acc_idx,
-    input  wire [LINE_W-1:0] acc_slice_addr,
-    input  wire [  PL_W-1:0] acc_payload,
-    output wire              rd_en,
-    output wire [ IDX_W-1:0] rd_addr,
-    input  wire [  PL_W-1:0] rd_data,
-    input  wire [LINE_W-1:0] rd_line,
-    output wire              dispatch_valid,
-    input  wire              dispatch_ready,
-    output wire [ IDX_W-1:0] dispatch_idx,
-    output wire [LINE_W-1:0] dispatch_slice_addr,
-    output wire [  PL_W-1:0] dispatch_payload,
-    output wire              head_load,
-    output wire [ IDX_W-1:0] head_idx_next,
-    output wire [LINE_W-1:0] head_slice_addr_next,
-    output wire [  PL_W-1:0] head_payload_next,
-    output wire              queue_full
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 successor_valid,
+    input  wire [    IDX_W-1:0] successor_idx,
+    input  wire                 release_valid,
+    input  wire [    IDX_W-1:0] release_idx,
+    input  wire                 accept_eligible,
+    input  wire [    IDX_W-1:0] accept_idx,
+    input  wire [   LINE_W-1:0] accept_slice_addr,
+    input  wire [PAYLOAD_W-1:0] accept_payload,
+    output wire                 rd_en,
+    output wire [    IDX_W-1:0] rd_addr,
+    input  wire [PAYLOAD_W-1:0] rd_data,
+    input  wire [   LINE_W-1:0] rd_line,
+    output wire                 dispatch_valid,
+    input  wire                 dispatch_ready,
+    output wire [    IDX_W-1:0] dispatch_idx,
+    output wire [   LINE_W-1:0] dispatch_slice_addr,
+    output wire [PAYLOAD_W-1:0] dispatch_payload,
+    output wire                 head_load,
+    output wire [    IDX_W-1:0] head_idx_next,
+    output wire [   LINE_W-1:0] head_slice_addr_next,
+    output wire [PAYLOAD_W-1:0] head_payload_next,
+    output wire                 queue_full
 );
 
-  localparam PTR_W = (N > 1) ? $clog2(N) : 1;
-  localparam CNT_W = $clog2(N + 1);
-  localparam [PTR_W:0] LAST = N - 1;
-  localparam [CNT_W-1:0] DEPTH = N;
+  localparam POINTER_W = (N > 1) ? $clog2(N) : 1;
+  localparam COUNT_W = $clog2(N + 1);
+  localparam [POINTER_W:0] LAST = N - 1;
+  localparam [COUNT_W-1:0] DEPTH = N;
 
-  reg  [N*IDX_W-1:0] slot_reg;
-  reg  [  PTR_W-1:0] rd_ptr_reg;
-  reg  [  PTR_W-1:0] wr_ptr_reg;
-  reg  [  CNT_W-1:0] count_reg;
+  reg  [  N*IDX_W-1:0] slot_reg;
+  reg  [POINTER_W-1:0] rd_pointer_reg;
+  reg  [POINTER_W-1:0] wr_pointer_reg;
+  reg  [  COUNT_W-1:0] count_reg;
 
-  reg                head_valid_reg;
-  reg  [  IDX_W-1:0] head_idx_reg;
-  reg  [ LINE_W-1:0] head_slice_addr_reg;
-  reg  [   PL_W-1:0] head_pl_reg;
+  reg                  head_valid_reg;
+  reg  [    IDX_W-1:0] head_idx_reg;
+  reg  [   LINE_W-1:0] head_slice_addr_reg;
+  reg  [PAYLOAD_W-1:0] head_payload_reg;
 
-  reg                front_fwd_reg;
-  reg  [ LINE_W-1:0] fwd_slice_addr_reg;
-  reg  [   PL_W-1:0] fwd_pl_reg;
+  reg                  front_forward_reg;
+  reg  [   LINE_W-1:0] forward_slice_addr_reg;
+  reg  [PAYLOAD_W-1:0] forward_payload_reg;
 
-  wire               head_free;
-  wire               queue_empty;
-  wire               pop;
-  wire               bypass;
-  wire               acc_push;
-  wire [  IDX_W-1:0] front_idx;
-  wire [  IDX_W-1:0] second_idx;
-  wire               next_in_queue;
-  wire               next_from_acc;
-  wire [ LINE_W-1:0] front_slice_addr;
-  wire [   PL_W-1:0] front_pl;
-  wire [  PTR_W-1:0] pos_rel;
-  wire [  PTR_W-1:0] pos_acc;
-  wire [  PTR_W-1:0] wr_ptr_next;
-  wire [        1:0] push_count;
+  wire                 head_free;
+  wire                 queue_empty;
+  wire                 pop;
+  wire                 bypass;
+  wire                 accept_push;
+  wire [    IDX_W-1:0] front_idx;
+  wire [    IDX_W-1:0] second_idx;
+  wire                 next_in_queue;
+  wire                 next_from_accept;
+  wire [   LINE_W-1:0] front_slice_addr;
+  wire [PAYLOAD_W-1:0] front_payload;
+  wire [POINTER_W-1:0] release_position;
+  wire [POINTER_W-1:0] accept_position;
+  wire [POINTER_W-1:0] wr_pointer_next;
+  wire [          1:0] push_count;
 
-  function automatic [PTR_W-1:0] ptr_add;
-    input [PTR_W-1:0] ptr;
+  function automatic [POINTER_W-1:0] pointer_add;
+    input [POINTER_W-1:0] pointer;
     input [1:0] step;
-    reg [PTR_W:0] sum;
+    reg [POINTER_W:0] sum;
     begin
-      sum = {1'b0, ptr} + {{(PTR_W - 1) {1'b0}}, step};
+      sum = {1'b0, pointer} + {{(POINTER_W - 1) {1'b0}}, step};
       if (sum > LAST) sum = sum - (LAST + 1'b1);
-      ptr_add = sum[PTR_W-1:0];
+      pointer_add = sum[POINTER_W-1:0];
     end
   endfunction
 
-  assign queue_empty = (count_reg == {CNT_W{1'b0}});
-  assign queue_full  = (count_reg == DEPTH);
-  assign head_free   = !head_valid_reg || dispatch_ready;
-  assign pop         = !queue_empty && head_free;
+  assign queue_empty = (count_reg == {COUNT_W{1'b0}});
+  assign queue_full = (count_reg == DEPTH);
+  assign head_free = !head_valid_reg || dispatch_ready;
+  assign pop = !queue_empty && head_free;
 
   // a newly eligible request goes straight to the head register when nothing is ahead of it
-  assign bypass      = acc_elig && queue_empty && !suc_valid && !rel_valid && head_free;
-  assign acc_push    = acc_elig && !bypass;
-  assign push_count  = {1'b0, suc_valid} + {1'b0, rel_valid} + {1'b0, acc_push};
+  assign bypass = accept_eligible && queue_empty && !successor_valid && !release_valid && head_free;
+  assign accept_push = accept_eligible && !bypass;
+  assign push_count = {1'b0, successor_valid} + {1'b0, release_valid} + {1'b0, accept_push};
 
   // queue slots for up to three pushes per cycle, in the order successor, released head, new request
-  assign pos_rel     = ptr_add(wr_ptr_reg, {1'b0, suc_valid});
-  assign pos_acc     = ptr_add(wr_ptr_reg, {1'b0, suc_valid} + {1'b0, rel_valid});
-  assign wr_ptr_next = ptr_add(wr_ptr_reg, push_count);
+  assign release_position = pointer_add(wr_pointer_reg, {1'b0, successor_valid});
+  assign accept_position = pointer_add(
+      wr_pointer_reg, {1'b0, successor_valid} + {1'b0, release_valid}
+  );
+  assign wr_pointer_next = pointer_add(wr_pointer_reg, push_count);
 
-  assign front_idx   = slot_reg[rd_ptr_reg*IDX_W+:IDX_W];
-  assign second_idx  = slot_reg[ptr_add(rd_ptr_reg, 2'd1)*IDX_W+:IDX_W];
+  assign front_idx = slot_reg[rd_pointer_reg*IDX_W+:IDX_W];
+  assign second_idx = slot_reg[pointer_add(rd_pointer_reg, 2'd1)*IDX_W+:IDX_W];
 
   integer k;
   always @(posedge clk) begin
     for (k = 0; k < N; k = k + 1) begin
-      if (suc_valid && (wr_ptr_reg == k[PTR_W-1:0])) slot_reg[k*IDX_W+:IDX_W] <= suc_idx;
-      if (rel_valid && (pos_rel == k[PTR_W-1:0])) slot_reg[k*IDX_W+:IDX_W] <= rel_idx;
-      if (acc_push && (pos_acc == k[PTR_W-1:0])) slot_reg[k*IDX_W+:IDX_W] <= acc_idx;
+      if (successor_valid && (wr_pointer_reg == k[POINTER_W-1:0]))
+        slot_reg[k*IDX_W+:IDX_W] <= successor_idx;
+      if (release_valid && (release_position == k[POINTER_W-1:0]))
+        slot_reg[k*IDX_W+:IDX_W] <= release_idx;
+      if (accept_push && (accept_position == k[POINTER_W-1:0]))
+        slot_reg[k*IDX_W+:IDX_W] <= accept_idx;
     end
   end
 
   // queue pointers
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      count_reg  <= {CNT_W{1'b0}};
+      rd_pointer_reg <= {POINTER_W{1'b0}};
+      wr_pointer_reg <= {POINTER_W{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
     end else begin
-      if (pop) rd_ptr_reg <= ptr_add(rd_ptr_reg, 2'd1);
-      wr_ptr_reg <= wr_ptr_next;
-      count_reg  <= count_reg + {{(CNT_W - 2) {1'b0}}, push_count} - {{(CNT_W - 1) {1'b0}}, pop};
+      if (pop) rd_pointer_reg <= pointer_add(rd_pointer_reg, 2'd1);
+      wr_pointer_reg <= wr_pointer_next;
+      count_reg <= count_reg + {{(COUNT_W - 2) {1'b0}}, push_count} - {{(COUNT_W - 1) {1'b0}}, pop};
     end
   end
 
@@ -122,38 +127,38 @@ module bz_rb_dispatch #(
   // A successor or released head that becomes the front is read in its push cycle, with the index
   // from the link registers. A new request cannot be read in the cycle it is written, so it is
   // taken from the forward register instead.
-  assign next_in_queue = (count_reg > {{(CNT_W - 1) {1'b0}}, pop});
-  assign next_from_acc = !next_in_queue && !suc_valid && !rel_valid && acc_push;
-  assign rd_en = next_in_queue || suc_valid || rel_valid;
-  assign rd_addr = next_in_queue ? (pop ? second_idx : front_idx) : suc_valid ? suc_idx : rel_idx;
+  assign next_in_queue = (count_reg > {{(COUNT_W - 1) {1'b0}}, pop});
+  assign next_from_accept = !next_in_queue && !successor_valid && !release_valid && accept_push;
+  assign rd_en = next_in_queue || successor_valid || release_valid;
+  assign rd_addr = next_in_queue ? (pop ? second_idx : front_idx) : successor_valid ? successor_idx : release_idx;
 
   // forward register for a new request that becomes the front as it is written
   always @(posedge clk) begin
     if (!rst_n) begin
-      front_fwd_reg <= 1'b0;
+      front_forward_reg <= 1'b0;
     end else begin
-      front_fwd_reg <= next_from_acc;
+      front_forward_reg <= next_from_accept;
     end
   end
 
   always @(posedge clk) begin
-    if (next_from_acc) begin
-      fwd_slice_addr_reg <= acc_slice_addr;
-      fwd_pl_reg <= acc_payload;
+    if (next_from_accept) begin
+      forward_slice_addr_reg <= accept_slice_addr;
+      forward_payload_reg <= accept_payload;
     end
   end
 
-  assign front_slice_addr     = front_fwd_reg ? fwd_slice_addr_reg : rd_line;
-  assign front_pl             = front_fwd_reg ? fwd_pl_reg : rd_data;
+  assign front_slice_addr     = front_forward_reg ? forward_slice_addr_reg : rd_line;
+  assign front_payload        = front_forward_reg ? forward_payload_reg : rd_data;
 
   // head register, loaded from the queue front or from the request accepted in this cycle
   // The fields load in every cycle in which the head is free, whether or not a request comes, so
   // that the line compare behind the bypass reaches only the valid bit and not the enables of the
   // head register and its copies.
   assign head_load            = head_free;
-  assign head_idx_next        = pop ? front_idx : acc_idx;
-  assign head_slice_addr_next = pop ? front_slice_addr : acc_slice_addr;
-  assign head_payload_next    = pop ? front_pl : acc_payload;
+  assign head_idx_next        = pop ? front_idx : accept_idx;
+  assign head_slice_addr_next = pop ? front_slice_addr : accept_slice_addr;
+  assign head_payload_next    = pop ? front_payload : accept_payload;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,17 +175,17 @@ module bz_rb_dispatch #(
     if (!rst_n) begin
       head_idx_reg        <= {IDX_W{1'b0}};
       head_slice_addr_reg <= {LINE_W{1'b0}};
-      head_pl_reg         <= {PL_W{1'b0}};
+      head_payload_reg    <= {PAYLOAD_W{1'b0}};
     end else if (head_load) begin
       head_idx_reg        <= head_idx_next;
       head_slice_addr_reg <= head_slice_addr_next;
-      head_pl_reg         <= head_payload_next;
+      head_payload_reg    <= head_payload_next;
     end
   end
 
   assign dispatch_valid      = head_valid_reg;
   assign dispatch_idx        = head_idx_reg;
   assign dispatch_slice_addr = head_slice_addr_reg;
-  assign dispatch_payload    = head_pl_reg;
+  assign dispatch_payload    = head_payload_reg;
 
 endmodule

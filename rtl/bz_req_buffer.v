@@ -33,37 +33,37 @@ module bz_req_buffer #(
     input  wire                                     free_valid,
     input  wire [                     `BZ_RB_W-1:0] free_idx,
     input  wire                                     free_credit,
-    input  wire                                     credit_ret_valid,
-    input  wire [                  `BZ_AGENT_W-1:0] credit_ret_agent,
-    input  wire [                      COUNT_W-1:0] credit_ret_count,
+    input  wire                                     credit_return_valid,
+    input  wire [                  `BZ_AGENT_W-1:0] credit_return_agent,
+    input  wire [                      COUNT_W-1:0] credit_return_count,
     output wire                                     credit_valid,
     input  wire                                     credit_ready,
     output wire [                    `BZ_RSP_W-1:0] credit_flit,
     output wire [                     `BZ_RB_N-1:0] rb_live,
-    output reg                                      chain_append
+    output wire                                     chain_append
 );
 
-  localparam SH_W = $clog2(`BZ_RB_SH_N);
+  localparam SHARED_W = $clog2(`BZ_RB_SH_N);
   localparam IO_W = $clog2(`BZ_RB_IO_N);
   localparam [`BZ_RB_W-1:0] IO_BASE = `BZ_RB_IO_BASE;
-  localparam [`BZ_RB_W-1:0] SH_BASE = `BZ_RB_SH_BASE;
-  localparam [1:0] SRC_MESH = 2'd0;
-  localparam [1:0] SRC_IO = 2'd1;
-  localparam [1:0] SRC_DRAIN = 2'd2;
+  localparam [`BZ_RB_W-1:0] SHARED_BASE = `BZ_RB_SH_BASE;
+  localparam [1:0] SOURCE_MESH = 2'd0;
+  localparam [1:0] SOURCE_IO = 2'd1;
+  localparam [1:0] SOURCE_DRAIN = 2'd2;
 
   wire [                 `BZ_RB_N-1:0] live;
   // line addresses, chain outcome, queue level and pool state are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BZ_RB_N*`BZ_SLICE_ADDR_W-1:0] line_flat;
-  wire                                 acc_chained;
-  wire                                 acc_blocked;
+  wire                                 accept_chained;
+  wire                                 accept_blocked;
   wire                                 queue_full;
   wire                                 pool_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [              `BZ_RB_SH_N-1:0] pool_idle;
   wire [              `BZ_RB_IO_N-1:0] io_idle;
-  wire [                     SH_W-1:0] pool_slot;
+  wire [                 SHARED_W-1:0] pool_slot;
   wire [                     IO_W-1:0] io_slot;
   wire                                 pool_open_next;
   wire [              `BZ_RB_IO_N-1:0] io_take_hot;
@@ -78,14 +78,15 @@ module bz_req_buffer #(
   wire                                 io_wait;
   wire                                 drain_wait;
   wire                                 none_wait;
-  wire [                          1:0] last_src_next;
+  wire [                          1:0] last_source_next;
   reg                                  mesh_turn;
   reg                                  io_turn;
   reg                                  drain_turn;
-  reg  [                          1:0] last_src_reg;
+  reg  [                          1:0] last_source_reg;
   reg                                  in_ready_reg;
   reg                                  io_ready_reg;
   reg                                  drain_ready_reg;
+  reg                                  chain_append_reg;
 
   wire                                 req_take;
   wire                                 io_take;
@@ -98,16 +99,16 @@ module bz_req_buffer #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [                 `BZ_PL_W-1:0] req_payload;
 
-  wire                                 acc_valid;
-  wire [                 `BZ_RB_W-1:0] acc_idx;
-  wire [         `BZ_SLICE_ADDR_W-1:0] acc_slice_addr;
-  wire [                 `BZ_PL_W-1:0] acc_payload;
-  wire                                 acc_elig;
+  wire                                 accept_valid;
+  wire [                 `BZ_RB_W-1:0] accept_idx;
+  wire [         `BZ_SLICE_ADDR_W-1:0] accept_slice_addr;
+  wire [                 `BZ_PL_W-1:0] accept_payload;
+  wire                                 accept_eligible;
 
-  wire                                 suc_valid;
-  wire [                 `BZ_RB_W-1:0] suc_idx;
-  wire                                 rel_valid;
-  wire [                 `BZ_RB_W-1:0] rel_idx;
+  wire                                 successor_valid;
+  wire [                 `BZ_RB_W-1:0] successor_idx;
+  wire                                 release_valid;
+  wire [                 `BZ_RB_W-1:0] release_idx;
 
   wire                                 rd_en;
   wire [                 `BZ_RB_W-1:0] rd_addr;
@@ -122,16 +123,16 @@ module bz_req_buffer #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                 `BZ_PL_W-1:0] head_payload_next;
 
-  function automatic [SH_W-1:0] first_pool;
-    input [`BZ_RB_SH_N-1:0] vec;
+  function automatic [SHARED_W-1:0] first_pool;
+    input [`BZ_RB_SH_N-1:0] vector;
     integer k;
     reg found;
     begin
-      first_pool = {SH_W{1'b0}};
+      first_pool = {SHARED_W{1'b0}};
       found = 1'b0;
       for (k = 0; k < `BZ_RB_SH_N; k = k + 1) begin
-        if (vec[k] && !found) begin
-          first_pool = k[SH_W-1:0];
+        if (vector[k] && !found) begin
+          first_pool = k[SHARED_W-1:0];
           found = 1'b1;
         end
       end
@@ -139,14 +140,14 @@ module bz_req_buffer #(
   endfunction
 
   function automatic [IO_W-1:0] first_io;
-    input [`BZ_RB_IO_N-1:0] vec;
+    input [`BZ_RB_IO_N-1:0] vector;
     integer k;
     reg found;
     begin
       first_io = {IO_W{1'b0}};
       found = 1'b0;
       for (k = 0; k < `BZ_RB_IO_N; k = k + 1) begin
-        if (vec[k] && !found) begin
+        if (vector[k] && !found) begin
           first_io = k[IO_W-1:0];
           found = 1'b1;
         end
@@ -171,7 +172,7 @@ module bz_req_buffer #(
 
   assign io_take_hot = io_take ? ({{(`BZ_RB_IO_N - 1) {1'b0}}, 1'b1} << io_slot) : {`BZ_RB_IO_N{1'b0}};
   assign free_io_offset = free_idx - IO_BASE;
-  assign free_io = free_valid && (free_idx >= IO_BASE) && (free_idx < SH_BASE);
+  assign free_io = free_valid && (free_idx >= IO_BASE) && (free_idx < SHARED_BASE);
   assign free_io_hot = free_io ? ({{(`BZ_RB_IO_N - 1) {1'b0}}, 1'b1} << free_io_offset[IO_W-1:0]) :
       {`BZ_RB_IO_N{1'b0}};
   assign io_idle_next = (io_idle & ~io_take_hot) | free_io_hot;
@@ -180,19 +181,19 @@ module bz_req_buffer #(
   assign io_wait = io_valid && !io_take && (|io_idle_next);
   assign drain_wait = drain_valid && !drain_take && pool_open_next;
   assign none_wait = !mesh_wait && !io_wait && !drain_wait;
-  assign last_src_next = req_take ? SRC_MESH : io_take ? SRC_IO : drain_take ? SRC_DRAIN : last_src_reg;
+  assign last_source_next = req_take ? SOURCE_MESH : io_take ? SOURCE_IO : drain_take ? SOURCE_DRAIN : last_source_reg;
 
   always @* begin
     mesh_turn  = 1'b0;
     io_turn    = 1'b0;
     drain_turn = 1'b0;
-    case (last_src_next)
-      SRC_MESH: begin
+    case (last_source_next)
+      SOURCE_MESH: begin
         io_turn = io_wait;
         drain_turn = drain_wait && !io_wait;
         mesh_turn = mesh_wait && !io_wait && !drain_wait;
       end
-      SRC_IO: begin
+      SOURCE_IO: begin
         drain_turn = drain_wait;
         mesh_turn = mesh_wait && !drain_wait;
         io_turn = io_wait && !drain_wait && !mesh_wait;
@@ -207,12 +208,12 @@ module bz_req_buffer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_src_reg    <= SRC_DRAIN;
+      last_source_reg    <= SOURCE_DRAIN;
       in_ready_reg    <= 1'b0;
       io_ready_reg    <= 1'b0;
       drain_ready_reg <= 1'b0;
     end else begin
-      last_src_reg    <= last_src_next;
+      last_source_reg    <= last_source_next;
       in_ready_reg    <= init_done && (mesh_turn || none_wait);
       io_ready_reg    <= init_done && io_turn;
       drain_ready_reg <= init_done && drain_turn;
@@ -240,21 +241,21 @@ module bz_req_buffer #(
     req_payload[`BZ_PL_KIND]   = `BZ_KIND_AGENT;
   end
 
-  assign acc_valid = req_take || io_take || drain_take;
-  assign acc_idx = req_take ? (req_shared ? (SH_BASE + {{(`BZ_RB_W - SH_W) {1'b0}}, pool_slot}) :
+  assign accept_valid = req_take || io_take || drain_take;
+  assign accept_idx = req_take ? (req_shared ? (SHARED_BASE + {{(`BZ_RB_W - SHARED_W) {1'b0}}, pool_slot}) :
                                             {{(`BZ_RB_W - `BZ_AGENT_W) {1'b0}}, req_agent}) :
       io_take ? (IO_BASE + {{(`BZ_RB_W - IO_W) {1'b0}}, io_slot}) :
-      (SH_BASE + {{(`BZ_RB_W - SH_W) {1'b0}}, pool_slot});
-  assign acc_slice_addr = req_take ? req_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W] : io_take ? io_slice_addr : drain_slice_addr;
-  assign acc_payload = req_take ? req_payload : io_take ? io_payload : drain_payload;
+      (SHARED_BASE + {{(`BZ_RB_W - SHARED_W) {1'b0}}, pool_slot});
+  assign accept_slice_addr = req_take ? req_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W] : io_take ? io_slice_addr : drain_slice_addr;
+  assign accept_payload = req_take ? req_payload : io_take ? io_payload : drain_payload;
 
   // line compare and wait chains
   bz_rb_chain u_chain (
       .clk              (clk),
       .rst_n            (rst_n),
-      .acc_valid        (acc_valid),
-      .acc_idx          (acc_idx),
-      .acc_slice_addr   (acc_slice_addr),
+      .accept_valid     (accept_valid),
+      .accept_idx       (accept_idx),
+      .accept_slice_addr(accept_slice_addr),
       .recall_valid     (recall_valid),
       .recall_slice_addr(recall_slice_addr),
       .recall_done_valid(recall_done_valid),
@@ -263,13 +264,13 @@ module bz_req_buffer #(
       .free_idx         (free_idx),
       .live             (live),
       .line_flat        (line_flat),
-      .acc_elig         (acc_elig),
-      .acc_chained      (acc_chained),
-      .acc_blocked      (acc_blocked),
-      .suc_valid        (suc_valid),
-      .suc_idx          (suc_idx),
-      .rel_valid        (rel_valid),
-      .rel_idx          (rel_idx)
+      .accept_eligible  (accept_eligible),
+      .accept_chained   (accept_chained),
+      .accept_blocked   (accept_blocked),
+      .successor_valid  (successor_valid),
+      .successor_idx    (successor_idx),
+      .release_valid    (release_valid),
+      .release_idx      (release_idx)
   );
 
   // payload store
@@ -279,9 +280,9 @@ module bz_req_buffer #(
       .ADDR_W(`BZ_RB_W)
   ) u_payload (
       .clk    (clk),
-      .wr_en  (acc_valid),
-      .wr_addr(acc_idx),
-      .wr_data(acc_payload),
+      .wr_en  (accept_valid),
+      .wr_addr(accept_idx),
+      .wr_data(accept_payload),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data)
@@ -293,22 +294,23 @@ module bz_req_buffer #(
       .ADDR_W(`BZ_RB_W)
   ) u_line (
       .clk    (clk),
-      .wr_en  (acc_valid),
-      .wr_addr(acc_idx),
-      .wr_data(acc_slice_addr),
+      .wr_en  (accept_valid),
+      .wr_addr(accept_idx),
+      .wr_data(accept_slice_addr),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_line)
   );
 
   assign rb_live = live;
+  assign chain_append = chain_append_reg;
 
   // event: a request appended behind a live request of its line
   always @(posedge clk) begin
     if (!rst_n) begin
-      chain_append <= 1'b0;
+      chain_append_reg <= 1'b0;
     end else begin
-      chain_append <= acc_chained;
+      chain_append_reg <= accept_chained;
     end
   end
 
@@ -316,14 +318,14 @@ module bz_req_buffer #(
   bz_rb_dispatch u_dispatch (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .suc_valid           (suc_valid),
-      .suc_idx             (suc_idx),
-      .rel_valid           (rel_valid),
-      .rel_idx             (rel_idx),
-      .acc_elig            (acc_elig),
-      .acc_idx             (acc_idx),
-      .acc_slice_addr      (acc_slice_addr),
-      .acc_payload         (acc_payload),
+      .successor_valid     (successor_valid),
+      .successor_idx       (successor_idx),
+      .release_valid       (release_valid),
+      .release_idx         (release_idx),
+      .accept_eligible     (accept_eligible),
+      .accept_idx          (accept_idx),
+      .accept_slice_addr   (accept_slice_addr),
+      .accept_payload      (accept_payload),
       .rd_en               (rd_en),
       .rd_addr             (rd_addr),
       .rd_data             (rd_data),
@@ -362,27 +364,27 @@ module bz_req_buffer #(
   bz_rb_credit #(
       .COUNT_W(COUNT_W)
   ) u_credit (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .req_take        (req_take),
-      .req_agent       (req_agent),
-      .req_shared      (req_shared),
-      .req_more        (in_flit[`BZ_REQ_MORE]),
-      .req_slot        (pool_slot),
-      .drain_valid     (drain_valid),
-      .drain_take      (drain_take),
-      .drain_slot      (pool_slot),
-      .free_valid      (free_valid),
-      .free_idx        (free_idx),
-      .free_credit     (free_credit),
-      .credit_ret_valid(credit_ret_valid),
-      .credit_ret_agent(credit_ret_agent),
-      .credit_ret_count(credit_ret_count),
-      .pool_open       (pool_open),
-      .pool_open_next  (pool_open_next),
-      .credit_valid    (credit_valid),
-      .credit_ready    (credit_ready),
-      .credit_flit     (credit_flit)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .req_take           (req_take),
+      .req_agent          (req_agent),
+      .req_shared         (req_shared),
+      .req_more           (in_flit[`BZ_REQ_MORE]),
+      .req_slot           (pool_slot),
+      .drain_valid        (drain_valid),
+      .drain_take         (drain_take),
+      .drain_slot         (pool_slot),
+      .free_valid         (free_valid),
+      .free_idx           (free_idx),
+      .free_credit        (free_credit),
+      .credit_return_valid(credit_return_valid),
+      .credit_return_agent(credit_return_agent),
+      .credit_return_count(credit_return_count),
+      .pool_open          (pool_open),
+      .pool_open_next     (pool_open_next),
+      .credit_valid       (credit_valid),
+      .credit_ready       (credit_ready),
+      .credit_flit        (credit_flit)
   );
 
 endmodule

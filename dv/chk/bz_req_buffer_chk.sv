@@ -25,26 +25,26 @@ module bz_req_buffer_chk (
     input logic [    `BZ_TRK_GROUPS*`BZ_PL_W-1:0] dispatch_payload_group,
     input logic                                   pop,
     input logic [                   `BZ_RB_W-1:0] front_idx,
-    input logic                                   front_fwd,
+    input logic                                   front_forward,
     input logic                                   rd_en,
     input logic [                   `BZ_RB_W-1:0] rd_addr,
     input logic                                   free_valid,
     input logic [                   `BZ_RB_W-1:0] free_idx,
     input logic                                   free_credit,
-    input logic                                   credit_ret_valid,
-    input logic [                `BZ_AGENT_W-1:0] credit_ret_agent,
-    input logic [                            2:0] credit_ret_count,
+    input logic                                   credit_return_valid,
+    input logic [                `BZ_AGENT_W-1:0] credit_return_agent,
+    input logic [                            2:0] credit_return_count,
     input logic                                   credit_valid,
     input logic                                   credit_ready,
     input logic [                  `BZ_RSP_W-1:0] credit_flit,
-    input logic                                   acc_valid,
-    input logic [                   `BZ_RB_W-1:0] acc_idx,
-    input logic [           `BZ_SLICE_ADDR_W-1:0] acc_slice_addr,
-    input logic [                   `BZ_PL_W-1:0] acc_payload,
+    input logic                                   accept_valid,
+    input logic [                   `BZ_RB_W-1:0] accept_idx,
+    input logic [           `BZ_SLICE_ADDR_W-1:0] accept_slice_addr,
+    input logic [                   `BZ_PL_W-1:0] accept_payload,
     input logic                                   queue_full,
     input logic [                   `BZ_RB_N-1:0] live,
-    input logic                                   acc_chained,
-    input logic                                   acc_blocked,
+    input logic                                   accept_chained,
+    input logic                                   accept_blocked,
     input logic                                   credit_load,
     input logic [                `BZ_AGENT_W-1:0] credit_winner,
     input logic                                   credit_win_grant,
@@ -55,27 +55,27 @@ module bz_req_buffer_chk (
   localparam int A = `BZ_AGENTS;
 
   // shadow of the entries
-  logic [N-1:0] s_live;
-  logic [N-1:0] s_disp;
-  logic [N-1:0] s_block;
-  logic [`BZ_RECALL_BITS-1:0] s_block_idx[N];
-  logic [`BZ_SLICE_ADDR_W-1:0] s_line[N];
-  logic [`BZ_PL_W-1:0] s_pl[N];
-  logic [N-1:0] s_older[N];
-  logic [N-1:0] s_ready;
-  logic [N-1:0] s_ready_q;
-  int unsigned s_wait[N];
-  int unsigned s_done[N];
+  logic [N-1:0] shadow_live;
+  logic [N-1:0] shadow_dispatched;
+  logic [N-1:0] shadow_block;
+  logic [`BZ_RECALL_BITS-1:0] shadow_block_idx[N];
+  logic [`BZ_SLICE_ADDR_W-1:0] shadow_line[N];
+  logic [`BZ_PL_W-1:0] shadow_payload[N];
+  logic [N-1:0] shadow_older[N];
+  logic [N-1:0] shadow_ready;
+  logic [N-1:0] shadow_was_ready;
+  int unsigned shadow_wait[N];
+  int unsigned shadow_done[N];
 
   // shadow of the credits
-  logic [A-1:0] s_res;
-  logic [A-1:0] s_more;
-  logic [A-1:0] s_rcred;
-  int s_granted[A];
-  int s_in_use[A];
-  int s_pool;
-  logic [N-1:0] s_owner_agent;
-  logic [`BZ_AGENT_W-1:0] s_owner[N];
+  logic [A-1:0] shadow_reserved;
+  logic [A-1:0] shadow_more;
+  logic [A-1:0] shadow_rcred;
+  int shadow_granted[A];
+  int shadow_in_use[A];
+  int shadow_pool;
+  logic [N-1:0] shadow_owner_agent;
+  logic [`BZ_AGENT_W-1:0] shadow_owner[N];
 
   logic dispatch_fire;
   logic credit_fire;
@@ -85,9 +85,9 @@ module bz_req_buffer_chk (
   logic [`BZ_AGENT_W-1:0] req_src;
   logic [`BZ_AGENT_W-1:0] credit_node;
   logic [N-1:0] older_line;
-  logic [N-1:0] acc_older;
-  logic acc_recall_hit;
-  logic [`BZ_RECALL_BITS-1:0] acc_recall_idx;
+  logic [N-1:0] accept_older;
+  logic accept_recall_hit;
+  logic [`BZ_RECALL_BITS-1:0] accept_recall_idx;
 
   // sources that are valid and have room, and how long each has waited
   logic mesh_want;
@@ -127,22 +127,22 @@ module bz_req_buffer_chk (
   // older live entries of the dispatched line
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      older_line[i] = s_live[i] && s_older[i][dispatch_idx] && (s_line[i] == s_line[dispatch_idx]);
+      older_line[i] = shadow_live[i] && shadow_older[i][dispatch_idx] && (shadow_line[i] == shadow_line[dispatch_idx]);
     end
   end
 
   // entries that stay live and share the accepted line
   always_comb begin
-    acc_recall_hit = 1'b0;
-    acc_recall_idx = '0;
+    accept_recall_hit = 1'b0;
+    accept_recall_idx = '0;
     for (int i = 0; i < N; i++) begin
-      acc_older[i] = s_live[i] && !(free_valid && int'(free_idx) == i) && (s_line[i] == acc_slice_addr);
+      accept_older[i] = shadow_live[i] && !(free_valid && int'(free_idx) == i) && (shadow_line[i] == accept_slice_addr);
     end
     for (int r = 0; r < `BZ_RECALL_N; r++) begin
       if (recall_valid[r] && !(recall_done_valid && int'(recall_done_idx) == r) &&
-          recall_slice_addr[r*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == acc_slice_addr) begin
-        acc_recall_hit = 1'b1;
-        acc_recall_idx = r[`BZ_RECALL_BITS-1:0];
+          recall_slice_addr[r*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W] == accept_slice_addr) begin
+        accept_recall_hit = 1'b1;
+        accept_recall_idx = r[`BZ_RECALL_BITS-1:0];
       end
     end
   end
@@ -153,52 +153,52 @@ module bz_req_buffer_chk (
       logic blocked_by_older;
       blocked_by_older = 1'b0;
       for (int i = 0; i < N; i++) begin
-        if (s_live[i] && s_older[i][j] && s_line[i] == s_line[j]) blocked_by_older = 1'b1;
+        if (shadow_live[i] && shadow_older[i][j] && shadow_line[i] == shadow_line[j]) blocked_by_older = 1'b1;
       end
-      s_ready[j] = s_live[j] && !s_disp[j] && !s_block[j] && !blocked_by_older;
+      shadow_ready[j] = shadow_live[j] && !shadow_dispatched[j] && !shadow_block[j] && !blocked_by_older;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_live <= '0;
-      s_disp <= '0;
-      s_block <= '0;
-      s_ready_q <= '0;
+      shadow_live <= '0;
+      shadow_dispatched <= '0;
+      shadow_block <= '0;
+      shadow_was_ready <= '0;
       for (int j = 0; j < N; j++) begin
-        s_wait[j] <= 0;
-        s_done[j] <= 0;
+        shadow_wait[j] <= 0;
+        shadow_done[j] <= 0;
       end
     end else begin
-      s_ready_q <= s_ready;
+      shadow_was_ready <= shadow_ready;
       for (int j = 0; j < N; j++) begin
-        if (!s_ready[j]) s_wait[j] <= 0;
-        else if (dispatch_fire && int'(dispatch_idx) != j) s_wait[j] <= s_wait[j] + 1;
-        if (free_valid && int'(free_idx) != j && s_live[j] && !s_disp[j] && s_line[free_idx] == s_line[j])
-          s_done[j] <= s_done[j] + 1;
+        if (!shadow_ready[j]) shadow_wait[j] <= 0;
+        else if (dispatch_fire && int'(dispatch_idx) != j) shadow_wait[j] <= shadow_wait[j] + 1;
+        if (free_valid && int'(free_idx) != j && shadow_live[j] && !shadow_dispatched[j] && shadow_line[free_idx] == shadow_line[j])
+          shadow_done[j] <= shadow_done[j] + 1;
       end
       if (free_valid) begin
-        s_live[free_idx] <= 1'b0;
-        s_disp[free_idx] <= 1'b0;
+        shadow_live[free_idx] <= 1'b0;
+        shadow_dispatched[free_idx] <= 1'b0;
       end
-      if (dispatch_fire) s_disp[dispatch_idx] <= 1'b1;
+      if (dispatch_fire) shadow_dispatched[dispatch_idx] <= 1'b1;
       if (recall_done_valid) begin
         for (int j = 0; j < N; j++) begin
-          if (s_block[j] && s_block_idx[j] == recall_done_idx) s_block[j] <= 1'b0;
+          if (shadow_block[j] && shadow_block_idx[j] == recall_done_idx) shadow_block[j] <= 1'b0;
         end
       end
-      if (acc_valid) begin
-        s_live[acc_idx] <= 1'b1;
-        s_disp[acc_idx] <= 1'b0;
-        s_line[acc_idx] <= acc_slice_addr;
-        s_pl[acc_idx] <= acc_payload;
-        s_block[acc_idx] <= !(|acc_older) && acc_recall_hit;
-        s_block_idx[acc_idx] <= acc_recall_idx;
-        s_wait[acc_idx] <= 0;
-        s_done[acc_idx] <= 0;
+      if (accept_valid) begin
+        shadow_live[accept_idx] <= 1'b1;
+        shadow_dispatched[accept_idx] <= 1'b0;
+        shadow_line[accept_idx] <= accept_slice_addr;
+        shadow_payload[accept_idx] <= accept_payload;
+        shadow_block[accept_idx] <= !(|accept_older) && accept_recall_hit;
+        shadow_block_idx[accept_idx] <= accept_recall_idx;
+        shadow_wait[accept_idx] <= 0;
+        shadow_done[accept_idx] <= 0;
         for (int i = 0; i < N; i++)
-        s_older[i][acc_idx] <= s_live[i] && !(free_valid && int'(free_idx) == i);
-        s_older[acc_idx] <= '0;
+        shadow_older[i][accept_idx] <= shadow_live[i] && !(free_valid && int'(free_idx) == i);
+        shadow_older[accept_idx] <= '0;
       end
     end
   end
@@ -206,59 +206,59 @@ module bz_req_buffer_chk (
   // credit shadow
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_res   <= '1;
-      s_more  <= '0;
-      s_rcred <= '0;
-      s_pool  <= `BZ_RB_SH_N;
+      shadow_reserved   <= '1;
+      shadow_more  <= '0;
+      shadow_rcred <= '0;
+      shadow_pool  <= `BZ_RB_SH_N;
       for (int a = 0; a < A; a++) begin
-        s_granted[a] <= 0;
-        s_in_use[a]  <= 0;
+        shadow_granted[a] <= 0;
+        shadow_in_use[a]  <= 0;
       end
     end else begin
-      automatic int pool = s_pool;
-      automatic int granted[A] = s_granted;
-      automatic int in_use[A] = s_in_use;
+      automatic int pool = shadow_pool;
+      automatic int granted[A] = shadow_granted;
+      automatic int in_use[A] = shadow_in_use;
       if (credit_load && credit_win_grant) begin
         pool--;
         granted[credit_winner]++;
       end
       if (drain_fire) pool--;
-      if (credit_ret_valid) begin
-        pool += int'(credit_ret_count);
-        granted[credit_ret_agent] -= int'(credit_ret_count);
+      if (credit_return_valid) begin
+        pool += int'(credit_return_count);
+        granted[credit_return_agent] -= int'(credit_return_count);
       end
-      if (credit_ret_valid) s_more[credit_ret_agent] <= 1'b0;
+      if (credit_return_valid) shadow_more[credit_return_agent] <= 1'b0;
       if (req_fire) begin
-        s_more[req_src] <= in_flit[`BZ_REQ_MORE];
+        shadow_more[req_src] <= in_flit[`BZ_REQ_MORE];
         if (req_shared) begin
           granted[req_src]--;
           in_use[req_src]++;
         end else begin
-          s_res[req_src] <= 1'b0;
+          shadow_reserved[req_src] <= 1'b0;
         end
       end
       if (free_valid && free_idx >= `BZ_RB_SH_BASE) begin
         pool++;
-        if (s_owner_agent[free_idx]) in_use[s_owner[free_idx]]--;
+        if (shadow_owner_agent[free_idx]) in_use[shadow_owner[free_idx]]--;
       end
       if (free_valid && int'(free_idx) < A) begin
-        if (free_credit) s_rcred[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
-        else s_res[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
+        if (free_credit) shadow_rcred[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
+        else shadow_reserved[free_idx[`BZ_AGENT_W-1:0]] <= 1'b1;
       end
       if (credit_fire && credit_flit[`BZ_RSP_RCRED]) begin
-        s_rcred[credit_node] <= 1'b0;
-        s_res[credit_node]   <= 1'b1;
+        shadow_rcred[credit_node] <= 1'b0;
+        shadow_reserved[credit_node]   <= 1'b1;
       end
-      s_pool <= pool;
-      s_granted <= granted;
-      s_in_use <= in_use;
+      shadow_pool <= pool;
+      shadow_granted <= granted;
+      shadow_in_use <= in_use;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (acc_valid) begin
-      s_owner_agent[acc_idx] <= req_fire && req_shared;
-      s_owner[acc_idx] <= req_src;
+    if (accept_valid) begin
+      shadow_owner_agent[accept_idx] <= req_fire && req_shared;
+      shadow_owner[accept_idx] <= req_src;
     end
   end
 
@@ -269,39 +269,39 @@ module bz_req_buffer_chk (
   // one tracker per line at a time
   a_dispatch_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dispatch_valid |-> s_live[dispatch_idx] && !s_disp[dispatch_idx] && !s_block[dispatch_idx] &&
-      dispatch_slice_addr == s_line[dispatch_idx] && dispatch_payload == s_pl[dispatch_idx]);
+      dispatch_valid |-> shadow_live[dispatch_idx] && !shadow_dispatched[dispatch_idx] && !shadow_block[dispatch_idx] &&
+      dispatch_slice_addr == shadow_line[dispatch_idx] && dispatch_payload == shadow_payload[dispatch_idx]);
 
   // bounded dispatch: a request waits for at most N-1 completions of its line, then at most
   // N-1 other dispatches, and a request free to go is presented within two cycles
   generate
     for (genvar j = 0; j < N; j++) begin : g_bound
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) s_wait[j] < N);
+      assert property (@(posedge clk) disable iff (!rst_n) shadow_wait[j] < N);
       a_done_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) s_done[j] < N);
+      assert property (@(posedge clk) disable iff (!rst_n) shadow_done[j] < N);
       a_ready_dispatches :
-      assert property (@(posedge clk) disable iff (!rst_n) s_ready_q[j] && s_ready[j] |-> dispatch_valid);
+      assert property (@(posedge clk) disable iff (!rst_n) shadow_was_ready[j] && shadow_ready[j] |-> dispatch_valid);
     end
   endgenerate
 
   // line compare at acceptance
   a_live_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) live == s_live);
+  assert property (@(posedge clk) disable iff (!rst_n) live == shadow_live);
   a_chained :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc_chained == (|acc_older));
+  assert property (@(posedge clk) disable iff (!rst_n) accept_valid |-> accept_chained == (|accept_older));
   a_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid |-> acc_blocked == (!(|acc_older) && acc_recall_hit));
+      accept_valid |-> accept_blocked == (!(|accept_older) && accept_recall_hit));
 
   a_free_dispatched :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> s_live[free_idx] && s_disp[free_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> shadow_live[free_idx] && shadow_dispatched[free_idx]);
   a_accept_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !s_live[acc_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) accept_valid |-> !shadow_live[accept_idx]);
   a_accept_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req_fire, io_fire, drain_fire}));
   a_free_not_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid && free_valid |-> acc_idx != free_idx);
+  assert property (@(posedge clk) disable iff (!rst_n) accept_valid && free_valid |-> accept_idx != free_idx);
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_full);
 
@@ -340,7 +340,7 @@ module bz_req_buffer_chk (
   a_drain_fair :
   assert property (@(posedge clk) disable iff (!rst_n) drain_want && drain_wait >= 2 |-> drain_fire);
   a_no_accept_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !acc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !accept_valid);
 
   // handshakes
   a_dispatch_stable :
@@ -379,10 +379,10 @@ module bz_req_buffer_chk (
   a_pop_fetched :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> $past(
       rst_n
-  ) && (front_fwd ? $past(
-      acc_valid
+  ) && (front_forward ? $past(
+      accept_valid
   ) && $past(
-      acc_idx
+      accept_idx
   ) == front_idx : $past(
       rd_en
   ) && $past(
@@ -401,25 +401,25 @@ module bz_req_buffer_chk (
 
   // credits
   a_req_reserved_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) req_fire && !req_shared |-> s_res[req_src]);
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire && !req_shared |-> shadow_reserved[req_src]);
   a_req_shared_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) req_fire && req_shared |-> s_granted[req_src] > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire && req_shared |-> shadow_granted[req_src] > 0);
   a_return_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_ret_valid |-> credit_ret_count != 0 && s_granted[credit_ret_agent] >= int'(credit_ret_count));
+      credit_return_valid |-> credit_return_count != 0 && shadow_granted[credit_return_agent] >= int'(credit_return_count));
   a_grant_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_load && credit_win_grant |-> s_more[credit_winner] && s_pool > int'(drain_valid) &&
-      s_granted[credit_winner] + s_in_use[credit_winner] < `BZ_SH_MAX_PER_AGENT);
+      credit_load && credit_win_grant |-> shadow_more[credit_winner] && shadow_pool > int'(drain_valid) &&
+      shadow_granted[credit_winner] + shadow_in_use[credit_winner] < `BZ_SH_MAX_PER_AGENT);
   a_rcred_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_fire && credit_flit[`BZ_RSP_RCRED] |-> s_rcred[credit_node] && !s_res[credit_node]);
+      credit_fire && credit_flit[`BZ_RSP_RCRED] |-> shadow_rcred[credit_node] && !shadow_reserved[credit_node]);
   a_free_credit_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid && free_credit |-> int'(free_idx) < A);
   a_pool_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pool >= 0 && s_pool <= `BZ_RB_SH_N);
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_pool >= 0 && shadow_pool <= `BZ_RB_SH_N);
   a_drain_room :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_fire |-> s_pool > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) drain_fire |-> shadow_pool > 0);
 
 endmodule
 
@@ -448,26 +448,26 @@ bind bz_req_buffer bz_req_buffer_chk u_chk (
     .dispatch_payload_group(dispatch_payload_group),
     .pop                   (u_dispatch.pop),
     .front_idx             (u_dispatch.front_idx),
-    .front_fwd             (u_dispatch.front_fwd_reg),
+    .front_forward             (u_dispatch.front_forward_reg),
     .rd_en                 (rd_en),
     .rd_addr               (rd_addr),
     .free_valid            (free_valid),
     .free_idx              (free_idx),
     .free_credit           (free_credit),
-    .credit_ret_valid      (credit_ret_valid),
-    .credit_ret_agent      (credit_ret_agent),
-    .credit_ret_count      (credit_ret_count),
+    .credit_return_valid      (credit_return_valid),
+    .credit_return_agent      (credit_return_agent),
+    .credit_return_count      (credit_return_count),
     .credit_valid          (credit_valid),
     .credit_ready          (credit_ready),
     .credit_flit           (credit_flit),
-    .acc_valid             (acc_valid),
-    .acc_idx               (acc_idx),
-    .acc_slice_addr        (acc_slice_addr),
-    .acc_payload           (acc_payload),
+    .accept_valid             (accept_valid),
+    .accept_idx               (accept_idx),
+    .accept_slice_addr        (accept_slice_addr),
+    .accept_payload           (accept_payload),
     .queue_full            (queue_full),
     .live                  (live),
-    .acc_chained           (acc_chained),
-    .acc_blocked           (acc_blocked),
+    .accept_chained           (accept_chained),
+    .accept_blocked           (accept_blocked),
     .credit_load           (u_credit.load),
     .credit_winner         (u_credit.winner),
     .credit_win_grant      (u_credit.win_grant),

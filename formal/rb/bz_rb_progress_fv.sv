@@ -4,9 +4,9 @@ module bz_rb_progress_fv #(
     parameter RECALL_N = 2
 ) (
     input wire             clk,
-    input wire             acc_req,
-    input wire [IDX_W-1:0] acc_pick,
-    input wire             acc_line,
+    input wire             accept_req,
+    input wire [IDX_W-1:0] accept_pick,
+    input wire             accept_line,
     input wire [RECALL_N-1:0] recall_start,
     input wire [RECALL_N-1:0] recall_start_line,
     input wire             recall_done_req,
@@ -16,7 +16,7 @@ module bz_rb_progress_fv #(
     input wire             dispatch_ready
 );
 
-  localparam CNT_W = 4;
+  localparam COUNT_W = 4;
 
   // the order proof's environment, ghost order and strengthening
   bz_rb_order_fv #(
@@ -25,9 +25,9 @@ module bz_rb_progress_fv #(
       .RECALL_N(RECALL_N)
   ) u_order (
       .clk           (clk),
-      .acc_req       (acc_req),
-      .acc_pick      (acc_pick),
-      .acc_line      (acc_line),
+      .accept_req       (accept_req),
+      .accept_pick      (accept_pick),
+      .accept_line      (accept_line),
       .recall_start     (recall_start),
       .recall_start_line(recall_start_line),
       .recall_done_req  (recall_done_req),
@@ -38,44 +38,44 @@ module bz_rb_progress_fv #(
   );
 
   wire rst_n = u_order.rst_n;
-  wire acc_valid = u_order.acc_valid;
-  wire acc_elig = u_order.acc_elig;
-  wire acc_chained = u_order.acc_chained;
-  wire [N-1:0] acc_older = u_order.acc_older;
-  wire acc_recall = u_order.acc_recall;
-  wire suc_valid = u_order.suc_valid;
-  wire [IDX_W-1:0] suc_idx = u_order.suc_idx;
-  wire rel_valid = u_order.rel_valid;
-  wire [IDX_W-1:0] rel_idx = u_order.rel_idx;
+  wire accept_valid = u_order.accept_valid;
+  wire accept_eligible = u_order.accept_eligible;
+  wire accept_chained = u_order.accept_chained;
+  wire [N-1:0] accept_older = u_order.accept_older;
+  wire accept_recall = u_order.accept_recall;
+  wire successor_valid = u_order.successor_valid;
+  wire [IDX_W-1:0] successor_idx = u_order.successor_idx;
+  wire release_valid = u_order.release_valid;
+  wire [IDX_W-1:0] release_idx = u_order.release_idx;
   wire dispatch_valid = u_order.dispatch_valid;
   wire [IDX_W-1:0] dispatch_idx = u_order.dispatch_idx;
   wire dispatch_fire = dispatch_valid && dispatch_ready;
-  wire [N-1:0] g_ready = u_order.g_ready;
-  wire [N-1:0] g_disp = u_order.g_disp;
+  wire [N-1:0] ghost_ready = u_order.ghost_ready;
+  wire [N-1:0] ghost_dispatched = u_order.ghost_dispatched;
 
   // requests handed to the dispatch queue by the chains, and taken out by dispatch
   wire [N-1:0] one = {{(N - 1) {1'b0}}, 1'b1};
-  wire [N-1:0] suc_hot = suc_valid ? one << suc_idx : {N{1'b0}};
-  wire [N-1:0] rel_hot = rel_valid ? one << rel_idx : {N{1'b0}};
-  wire [N-1:0] acc_hot = acc_elig ? one << acc_pick : {N{1'b0}};
+  wire [N-1:0] successor_hot = successor_valid ? one << successor_idx : {N{1'b0}};
+  wire [N-1:0] release_hot = release_valid ? one << release_idx : {N{1'b0}};
+  wire [N-1:0] accept_hot = accept_eligible ? one << accept_pick : {N{1'b0}};
   wire [N-1:0] dispatch_hot = dispatch_fire ? one << dispatch_idx : {N{1'b0}};
-  wire [N-1:0] push_hot = suc_hot | rel_hot | acc_hot;
-  wire push_distinct = (suc_hot & rel_hot) == 0 && (suc_hot & acc_hot) == 0 && (rel_hot & acc_hot) == 0;
+  wire [N-1:0] push_hot = successor_hot | release_hot | accept_hot;
+  wire push_distinct = (successor_hot & release_hot) == 0 && (successor_hot & accept_hot) == 0 && (release_hot & accept_hot) == 0;
 
   // ghost: resumed and not yet dispatched, and the tracker grants it has waited through
-  reg [N-1:0] g_resumed;
-  reg [CNT_W-1:0] g_grants[0:N-1];
+  reg [N-1:0] ghost_resumed;
+  reg [COUNT_W-1:0] ghost_grants[0:N-1];
   integer q;
   always @(posedge clk) begin
     if (!rst_n) begin
-      g_resumed <= {N{1'b0}};
-      for (q = 0; q < N; q = q + 1) g_grants[q] <= {CNT_W{1'b0}};
+      ghost_resumed <= {N{1'b0}};
+      for (q = 0; q < N; q = q + 1) ghost_grants[q] <= {COUNT_W{1'b0}};
     end else begin
-      g_resumed <= (g_resumed & ~dispatch_hot) | push_hot;
+      ghost_resumed <= (ghost_resumed & ~dispatch_hot) | push_hot;
       for (q = 0; q < N; q = q + 1) begin
-        if (push_hot[q]) g_grants[q] <= {CNT_W{1'b0}};
-        else if (g_resumed[q] && dispatch_ready && !dispatch_hot[q] && g_grants[q] != {CNT_W{1'b1}})
-          g_grants[q] <= g_grants[q] + 1'b1;
+        if (push_hot[q]) ghost_grants[q] <= {COUNT_W{1'b0}};
+        else if (ghost_resumed[q] && dispatch_ready && !dispatch_hot[q] && ghost_grants[q] != {COUNT_W{1'b1}})
+          ghost_grants[q] <= ghost_grants[q] + 1'b1;
       end
     end
   end
@@ -85,7 +85,7 @@ module bz_rb_progress_fv #(
   always @* begin
     grants_bounded = 1'b1;
     for (k = 0; k < N; k = k + 1) begin
-      if (g_resumed[k] && g_grants[k] > N) grants_bounded = 1'b0;
+      if (ghost_resumed[k] && ghost_grants[k] > N) grants_bounded = 1'b0;
     end
   end
 
@@ -97,10 +97,10 @@ module bz_rb_progress_fv #(
   always @* begin
     if (rst_n) begin
       buffered_only_while_transient :
-      assert (!acc_valid || (acc_chained == (|acc_older) && acc_elig == !((|acc_older) || acc_recall)));
-      stable_waiter_resumed : assert ((g_ready & ~g_resumed) == 0);
-      oldest_waiter_resumed_only : assert ((g_resumed & ~g_ready) == 0);
-      resumed_never_rebuffered : assert (push_distinct && (push_hot & (g_resumed | g_disp)) == 0);
+      assert (!accept_valid || (accept_chained == (|accept_older) && accept_eligible == !((|accept_older) || accept_recall)));
+      stable_waiter_resumed : assert ((ghost_ready & ~ghost_resumed) == 0);
+      oldest_waiter_resumed_only : assert ((ghost_resumed & ~ghost_ready) == 0);
+      resumed_never_rebuffered : assert (push_distinct && (push_hot & (ghost_resumed | ghost_dispatched)) == 0);
       resumed_dispatched_in_bound : assert (grants_bounded);
     end
   end
@@ -109,7 +109,7 @@ module bz_rb_progress_fv #(
   // has at most N grants left to wait through
   wire [N-1:0] in_queue = u_order.in_queue;
   wire [N-1:0] in_head = u_order.in_head;
-  wire head_valid = u_order.q_head_v;
+  wire head_valid = u_order.queue_head_valid;
   reg [IDX_W:0] left[0:N-1];
   integer a;
   always @* begin
@@ -120,9 +120,9 @@ module bz_rb_progress_fv #(
 
   always @* begin
     if (rst_n) begin
-      assert (g_resumed == (in_queue | in_head));
+      assert (ghost_resumed == (in_queue | in_head));
       for (a = 0; a < N; a = a + 1) begin
-        if (g_resumed[a]) assert ({1'b0, g_grants[a]} + left[a] <= N);
+        if (ghost_resumed[a]) assert ({1'b0, ghost_grants[a]} + left[a] <= N);
       end
     end
   end

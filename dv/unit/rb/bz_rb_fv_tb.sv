@@ -3,9 +3,9 @@
 module bz_rb_fv_tb;
 
   logic clk = 1'b0;
-  logic acc_req = 1'b0;
-  logic [1:0] acc_pick = '0;
-  logic acc_line = 1'b0;
+  logic accept_req = 1'b0;
+  logic [1:0] accept_pick = '0;
+  logic accept_line = 1'b0;
   logic [1:0] recall_start = '0;
   logic [1:0] recall_start_line = '0;
   logic recall_done_req = 1'b0;
@@ -20,9 +20,9 @@ module bz_rb_fv_tb;
 
   bz_rb_order_fv u_fv (
       .clk           (clk),
-      .acc_req       (acc_req),
-      .acc_pick      (acc_pick),
-      .acc_line      (acc_line),
+      .accept_req       (accept_req),
+      .accept_pick      (accept_pick),
+      .accept_line      (accept_line),
       .recall_start     (recall_start),
       .recall_start_line(recall_start_line),
       .recall_done_req  (recall_done_req),
@@ -37,9 +37,9 @@ module bz_rb_fv_tb;
     dispatched = 0;
     repeat (500000) begin
       @(negedge clk);
-      acc_req <= 1'($urandom_range(0, 1));
-      acc_pick <= 2'($urandom);
-      acc_line <= 1'($urandom);
+      accept_req <= 1'($urandom_range(0, 1));
+      accept_pick <= 2'($urandom);
+      accept_line <= 1'($urandom);
       recall_start <= ($urandom_range(0, 9) == 0) ? 2'($urandom) : 2'b00;
       recall_start_line <= 2'($urandom);
       recall_done_req <= ($urandom_range(0, 5) == 0);

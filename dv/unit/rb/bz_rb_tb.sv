@@ -36,9 +36,9 @@ module bz_rb_tb;
   logic free_valid = 1'b0;
   logic [`BZ_RB_W-1:0] free_idx = '0;
   logic free_credit = 1'b0;
-  logic credit_ret_valid = 1'b0;
-  logic [`BZ_AGENT_W-1:0] credit_ret_agent = '0;
-  logic [2:0] credit_ret_count = '0;
+  logic credit_return_valid = 1'b0;
+  logic [`BZ_AGENT_W-1:0] credit_return_agent = '0;
+  logic [2:0] credit_return_count = '0;
   logic credit_valid;
   logic credit_ready = 1'b0;
   logic [`BZ_RSP_W-1:0] credit_flit;
@@ -77,9 +77,9 @@ module bz_rb_tb;
       .free_valid            (free_valid),
       .free_idx              (free_idx),
       .free_credit           (free_credit),
-      .credit_ret_valid      (credit_ret_valid),
-      .credit_ret_agent      (credit_ret_agent),
-      .credit_ret_count      (credit_ret_count),
+      .credit_return_valid   (credit_return_valid),
+      .credit_return_agent   (credit_return_agent),
+      .credit_return_count   (credit_return_count),
       .credit_valid          (credit_valid),
       .credit_ready          (credit_ready),
       .credit_flit           (credit_flit),
@@ -217,7 +217,7 @@ module bz_rb_tb;
   function automatic int pool_room();
     int room = `BZ_RB_SH_N - pool_used();
     if (in_valid && in_flit[`BZ_REQ_SHARED]) room--;
-    if (credit_ret_valid) room -= int'(credit_ret_count);
+    if (credit_return_valid) room -= int'(credit_return_count);
     if (credit_valid && credit_flit[`BZ_RSP_GRANT]) room--;
     return room;
   endfunction
@@ -353,7 +353,7 @@ module bz_rb_tb;
       io_valid <= 1'b0;
       drain_valid <= 1'b0;
       free_valid <= 1'b0;
-      credit_ret_valid <= 1'b0;
+      credit_return_valid <= 1'b0;
       recall_done_valid <= 1'b0;
       recall_valid <= '0;
       dispatch_ready <= 1'b0;
@@ -540,15 +540,15 @@ module bz_rb_tb;
       end
 
       // credit returns from idle agents
-      credit_ret_valid <= 1'b0;
+      credit_return_valid <= 1'b0;
       if (!hold_return) begin
         automatic bit sent = 1'b0;
         for (int a = 0; a < A && !sent; a++) begin
           if (pend[a].size() == 0 && granted[a] > 0) begin
             sent = 1'b1;
-            credit_ret_valid <= 1'b1;
-            credit_ret_agent <= `BZ_AGENT_W'(a);
-            credit_ret_count <= 3'(granted[a]);
+            credit_return_valid <= 1'b1;
+            credit_return_agent <= `BZ_AGENT_W'(a);
+            credit_return_count <= 3'(granted[a]);
             granted[a] = 0;
           end
         end
