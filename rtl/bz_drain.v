@@ -30,16 +30,16 @@ module bz_drain #(
     input  wire                        drain_ready,
     output wire [`BZ_SLICE_ADDR_W-1:0] drain_slice_addr,
     output wire [        `BZ_PL_W-1:0] drain_payload,
-    input  wire                        drain_fin_valid
+    input  wire                        drain_finish_valid
 );
 
   localparam STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
-  localparam [STATE_W-1:0] ST_START = 3'd2;
-  localparam [STATE_W-1:0] ST_WALK = 3'd3;
-  localparam [STATE_W-1:0] ST_FINISH = 3'd4;
-  localparam [STATE_W-1:0] ST_DONE = 3'd5;
+  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_W-1:0] STATE_WAIT = 3'd1;
+  localparam [STATE_W-1:0] STATE_START = 3'd2;
+  localparam [STATE_W-1:0] STATE_WALK = 3'd3;
+  localparam [STATE_W-1:0] STATE_FINISH = 3'd4;
+  localparam [STATE_W-1:0] STATE_DONE = 3'd5;
   localparam COUNT_W = 3;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_MAX = LIVE_MAX;
@@ -68,14 +68,14 @@ module bz_drain #(
   assign hit_take = walk_hit_valid && ready_reg;
   assign drain_take = drain_valid_reg && drain_ready;
   assign count_next     = count_reg + (hit_take ? COUNT_ONE : {COUNT_W{1'b0}})
-                        - (drain_fin_valid ? COUNT_ONE : {COUNT_W{1'b0}});
+                        - (drain_finish_valid ? COUNT_ONE : {COUNT_W{1'b0}});
   assign drain_valid_next = hit_take || (drain_valid_reg && !drain_ready);
   assign wait_live_next = wait_live_reg & rb_live;
 
   // an entry refilled in the cycle it frees is waited for too, which only lengthens the wait
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg       <= ST_IDLE;
+      state_reg       <= STATE_IDLE;
       wait_live_reg   <= {`BZ_RB_N{1'b0}};
       wait_any_reg    <= 1'b0;
       wait_trk_reg    <= {`BZ_TRK_N{1'b0}};
@@ -84,44 +84,44 @@ module bz_drain #(
     end else begin
       start_reg <= 1'b0;
       case (state_reg)
-        ST_IDLE: begin
+        STATE_IDLE: begin
           if (drain_start) begin
-            state_reg     <= ST_WAIT;
+            state_reg     <= STATE_WAIT;
             wait_live_reg <= rb_live;
             wait_any_reg  <= 1'b1;
           end
         end
-        ST_WAIT: begin
+        STATE_WAIT: begin
           wait_live_reg <= wait_live_next;
           wait_any_reg  <= |wait_live_next;
           if (!wait_any_reg) begin
-            state_reg <= ST_START;
+            state_reg <= STATE_START;
             start_reg <= 1'b1;
           end
         end
-        ST_START: begin
-          state_reg <= ST_WALK;
+        STATE_START: begin
+          state_reg <= STATE_WALK;
         end
-        ST_WALK: begin
+        STATE_WALK: begin
           // every tracker live here is waited for, because one whose lookup has already
           // cleared the entry can still be snooping a masked agent that the walk no longer sees
           if (walk_end) begin
-            state_reg    <= ST_FINISH;
+            state_reg    <= STATE_FINISH;
             wait_trk_reg <= trk_live;
             wait_recall_reg <= recall_valid;
           end
         end
-        ST_FINISH: begin
+        STATE_FINISH: begin
           wait_trk_reg <= wait_trk_reg & trk_live;
           wait_recall_reg <= wait_recall_reg & recall_valid;
           if ((count_reg == {COUNT_W{1'b0}}) && !drain_valid_reg && !(|wait_trk_reg) && !(|wait_recall_reg)) begin
-            state_reg <= ST_DONE;
+            state_reg <= STATE_DONE;
           end
         end
         default: ;
       endcase
       if (!drain_active) begin
-        state_reg <= ST_IDLE;
+        state_reg <= STATE_IDLE;
       end
     end
   end
@@ -136,7 +136,7 @@ module bz_drain #(
     end else begin
       count_reg       <= count_next;
       drain_valid_reg <= drain_valid_next;
-      ready_reg       <= (state_reg == ST_WALK) && !drain_valid_next && (count_next < COUNT_MAX);
+      ready_reg       <= (state_reg == STATE_WALK) && !drain_valid_next && (count_next < COUNT_MAX);
       evt_reg         <= drain_take;
     end
   end
@@ -152,8 +152,8 @@ module bz_drain #(
   assign drain_valid      = drain_valid_reg;
   assign drain_slice_addr = drain_slice_addr_reg;
   assign drain_payload    = DRAIN_PAYLOAD;
-  assign drain_walk       = (state_reg == ST_START) || (state_reg == ST_WALK);
-  assign drain_done       = (state_reg == ST_DONE);
+  assign drain_walk       = (state_reg == STATE_START) || (state_reg == STATE_WALK);
+  assign drain_done       = (state_reg == STATE_DONE);
   assign drain_evt        = evt_reg;
 
 endmodule

@@ -661,7 +661,7 @@ module bz_home (
       .drain_ready        (drain_ready),
       .drain_slice_addr   (drain_slice_addr),
       .drain_payload      (drain_payload),
-      .drain_fin_valid    (drain_fin_valid)
+      .drain_finish_valid (drain_fin_valid)
   );
 
   bz_tracker u_tracker (

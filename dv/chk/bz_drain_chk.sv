@@ -9,7 +9,7 @@ module bz_drain_chk (
     input logic                        drain_valid,
     input logic                        drain_ready,
     input logic [`BZ_SLICE_ADDR_W-1:0] drain_slice_addr,
-    input logic                        drain_fin_valid,
+    input logic                        drain_finish_valid,
     input logic [                 2:0] count_reg
 );
 
@@ -33,9 +33,9 @@ module bz_drain_chk (
   a_live_max :
   assert property (count_reg <= 3'd4)
   else chk_fail("a_live_max");
-  a_fin_counted :
-  assert property (drain_fin_valid |-> count_reg != 3'd0)
-  else chk_fail("a_fin_counted");
+  a_finish_counted :
+  assert property (drain_finish_valid |-> count_reg != 3'd0)
+  else chk_fail("a_finish_counted");
   a_hit_room :
   assert property (walk_hit_valid && walk_hit_ready |-> count_reg < 3'd4 && !drain_valid)
   else chk_fail("a_hit_room");
@@ -48,14 +48,14 @@ module bz_drain_chk (
 endmodule
 
 bind bz_drain bz_drain_chk u_bz_drain_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .drain_done      (drain_done),
-    .walk_hit_valid  (walk_hit_valid),
-    .walk_hit_ready  (walk_hit_ready),
-    .drain_valid     (drain_valid),
-    .drain_ready     (drain_ready),
-    .drain_slice_addr(drain_slice_addr),
-    .drain_fin_valid (drain_fin_valid),
-    .count_reg       (count_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .drain_done        (drain_done),
+    .walk_hit_valid    (walk_hit_valid),
+    .walk_hit_ready    (walk_hit_ready),
+    .drain_valid       (drain_valid),
+    .drain_ready       (drain_ready),
+    .drain_slice_addr  (drain_slice_addr),
+    .drain_finish_valid(drain_finish_valid),
+    .count_reg         (count_reg)
 );
