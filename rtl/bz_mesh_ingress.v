@@ -29,9 +29,9 @@ module bz_mesh_ingress (
 );
 
   localparam CHANNELS = 3;
-  localparam CH_REQ = 0;
-  localparam CH_RSP = 1;
-  localparam CH_DAT = 2;
+  localparam CHANNEL_REQ = 0;
+  localparam CHANNEL_RSP = 1;
+  localparam CHANNEL_DAT = 2;
   localparam REQ_ENTRY_W = `BZ_REQ_W + `BZ_ERR_W;
   localparam NIBBLES = `BZ_LA_W / 4;
   localparam [`BZ_OFF_W-1:0] ALIGN_MASK_4B = 3;
@@ -52,7 +52,7 @@ module bz_mesh_ingress (
   // request decode in the arrival cycle
   wire    [   `BZ_OP_W-1:0] in_op = s_req_flit[`BZ_REQ_OP];
   wire    [   `BZ_LA_W-1:0] in_la = s_req_flit[`BZ_REQ_LA];
-  wire    [  `BZ_OFF_W-1:0] in_off = s_req_flit[`BZ_REQ_OFF];
+  wire    [  `BZ_OFF_W-1:0] in_offset = s_req_flit[`BZ_REQ_OFF];
   wire                      in_asize = s_req_flit[`BZ_REQ_ASIZE];
   wire    [  `BZ_AOP_W-1:0] in_aop = s_req_flit[`BZ_REQ_AOP];
   wire                      in_atomic = (in_op == `BZ_OP_ATOMIC);
@@ -71,9 +71,9 @@ module bz_mesh_ingress (
   // asize 0 is a 4-byte operand, 1 an 8-byte operand
   always @* begin
     if (in_asize) begin
-      in_misaligned = ((in_off & ALIGN_MASK_8B) != {`BZ_OFF_W{1'b0}});
+      in_misaligned = ((in_offset & ALIGN_MASK_8B) != {`BZ_OFF_W{1'b0}});
     end else begin
-      in_misaligned = ((in_off & ALIGN_MASK_4B) != {`BZ_OFF_W{1'b0}});
+      in_misaligned = ((in_offset & ALIGN_MASK_4B) != {`BZ_OFF_W{1'b0}});
     end
   end
 
@@ -99,7 +99,7 @@ module bz_mesh_ingress (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_req_valid),
-      .in_ready (fifo_in_ready[CH_REQ]),
+      .in_ready (fifo_in_ready[CHANNEL_REQ]),
       .in_data  ({in_err, s_req_flit}),
       .out_valid(req_valid),
       .out_ready(req_ready),
@@ -117,7 +117,7 @@ module bz_mesh_ingress (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_rsp_valid),
-      .in_ready (fifo_in_ready[CH_RSP]),
+      .in_ready (fifo_in_ready[CHANNEL_RSP]),
       .in_data  (s_rsp_flit),
       .out_valid(rsp_valid),
       .out_ready(rsp_ready),
@@ -153,7 +153,7 @@ module bz_mesh_ingress (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (dat_in_valid_reg),
-      .in_ready (fifo_in_ready[CH_DAT]),
+      .in_ready (fifo_in_ready[CHANNEL_DAT]),
       .in_data  (dat_in_flit_reg),
       .out_valid(dat_valid),
       .out_ready(dat_ready),
@@ -161,9 +161,9 @@ module bz_mesh_ingress (
       .count    (dat_count)
   );
 
-  assign fifo_pop[CH_REQ] = req_valid && req_ready;
-  assign fifo_pop[CH_RSP] = rsp_valid && rsp_ready;
-  assign fifo_pop[CH_DAT] = dat_valid && dat_ready;
+  assign fifo_pop[CHANNEL_REQ] = req_valid && req_ready;
+  assign fifo_pop[CHANNEL_RSP] = rsp_valid && rsp_ready;
+  assign fifo_pop[CHANNEL_DAT] = dat_valid && dat_ready;
 
   // link credits
   // The fifo depths are advertised once after the init walk, then every pop
@@ -181,8 +181,8 @@ module bz_mesh_ingress (
   genvar ch;
   generate
     for (ch = 0; ch < CHANNELS; ch = ch + 1) begin : g_credit
-      localparam [`BZ_LINK_CREDIT_W-1:0] DEPTH = (ch == CH_REQ) ? `BZ_LINK_CREDIT_REQ :
-                                              (ch == CH_RSP) ? `BZ_LINK_CREDIT_RSP :
+      localparam [`BZ_LINK_CREDIT_W-1:0] DEPTH = (ch == CHANNEL_REQ) ? `BZ_LINK_CREDIT_REQ :
+                                              (ch == CHANNEL_RSP) ? `BZ_LINK_CREDIT_RSP :
                                               `BZ_LINK_CREDIT_DAT;
       reg  [`BZ_LINK_CREDIT_W-1:0] owed_reg;
       wire                         give = (owed_reg != {`BZ_LINK_CREDIT_W{1'b0}}) || fifo_pop[ch];
@@ -201,8 +201,8 @@ module bz_mesh_ingress (
     end
   endgenerate
 
-  assign s_req_credit = credit_reg[CH_REQ];
-  assign s_rsp_credit = credit_reg[CH_RSP];
-  assign s_dat_credit = credit_reg[CH_DAT];
+  assign s_req_credit = credit_reg[CHANNEL_REQ];
+  assign s_rsp_credit = credit_reg[CHANNEL_RSP];
+  assign s_dat_credit = credit_reg[CHANNEL_DAT];
 
 endmodule
