@@ -1069,15 +1069,15 @@ module bz_home (
       .credit_rsp_valid (credit_valid),
       .credit_rsp_ready (credit_ready),
       .credit_rsp_flit  (credit_flit),
-      .str_valid        (str_valid),
-      .str_ready        (str_ready),
-      .str_flit         (str_flit),
+      .stream_valid     (str_valid),
+      .stream_ready     (str_ready),
+      .stream_flit      (str_flit),
       .buffer_dat_valid (buffer_dat_valid),
       .buffer_dat_ready (buffer_dat_ready),
       .buffer_dat_flit  (buffer_dat_flit),
-      .adat_valid       (adat_valid),
-      .adat_ready       (adat_ready),
-      .adat_flit        (adat_flit),
+      .atomic_dat_valid (adat_valid),
+      .atomic_dat_ready (adat_ready),
+      .atomic_dat_flit  (adat_flit),
       .link_stall       (link_stall)
   );
 

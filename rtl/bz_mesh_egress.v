@@ -18,17 +18,17 @@ module bz_mesh_egress (
     input  wire                 credit_rsp_valid,
     output wire                 credit_rsp_ready,
     input  wire [`BZ_RSP_W-1:0] credit_rsp_flit,
-    input  wire                 str_valid,
-    output wire                 str_ready,
-    input  wire [`BZ_DAT_W-1:0] str_flit,
+    input  wire                 stream_valid,
+    output wire                 stream_ready,
+    input  wire [`BZ_DAT_W-1:0] stream_flit,
     input  wire                 buffer_dat_valid,
     output wire                 buffer_dat_ready,
     input  wire [`BZ_DAT_W-1:0] buffer_dat_flit,
-    input  wire                 adat_valid,
-    output wire                 adat_ready,
-    input  wire [`BZ_DAT_W-1:0] adat_flit,
+    input  wire                 atomic_dat_valid,
+    output wire                 atomic_dat_ready,
+    input  wire [`BZ_DAT_W-1:0] atomic_dat_flit,
 
-    output reg link_stall
+    output wire link_stall
 );
 
   localparam CREDIT_W = `BZ_LINK_CREDIT_W;
@@ -36,9 +36,9 @@ module bz_mesh_egress (
   localparam [CREDIT_W-1:0] CREDIT_ONE = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
 
   localparam DAT_N = 3;
-  localparam D_STR = 0;
-  localparam D_BUF = 1;
-  localparam D_ATOM = 2;
+  localparam SOURCE_STREAM = 0;
+  localparam SOURCE_BUFFER = 1;
+  localparam SOURCE_ATOMIC = 2;
 
   reg  [ CREDIT_W-1:0] rsp_credit_reg;
   reg  [ CREDIT_W-1:0] dat_credit_reg;
@@ -52,6 +52,7 @@ module bz_mesh_egress (
 
   wire                 rsp_send;
   wire                 dat_send;
+  reg                  link_stall_reg;
 
   // Every ready is a register set one cycle ahead. It goes to one source per
   // channel and only when a link credit will be there. The snoop generator drives
@@ -99,39 +100,39 @@ module bz_mesh_egress (
   // two beats of a line leave back to back whenever the source has them.
   reg     [    DAT_N-1:0] dat_choice_reg;
   reg     [    DAT_N-1:0] dat_ready_reg;
-  reg     [          2:0] dat_ptr_reg;
-  wire    [    DAT_N-1:0] dat_valid_in = {adat_valid, buffer_dat_valid, str_valid};
+  reg     [          2:0] dat_pointer_reg;
+  wire    [    DAT_N-1:0] dat_valid_in = {atomic_dat_valid, buffer_dat_valid, stream_valid};
   wire    [    DAT_N-1:0] dat_fire = dat_valid_in & dat_ready_reg;
   wire    [    DAT_N-1:0] dat_waiting = dat_valid_in & ~dat_fire;
   reg     [    DAT_N-1:0] dat_choice_next;
   reg     [`BZ_DAT_W-1:0] dat_pick_flit;
   integer                 k;
-  reg     [          2:0] cand;
+  reg     [          2:0] candidate;
 
   always @* begin
     case (1'b1)
-      dat_fire[D_BUF]:  dat_pick_flit = buffer_dat_flit;
-      dat_fire[D_ATOM]: dat_pick_flit = adat_flit;
-      default:          dat_pick_flit = str_flit;
+      dat_fire[SOURCE_BUFFER]: dat_pick_flit = buffer_dat_flit;
+      dat_fire[SOURCE_ATOMIC]: dat_pick_flit = atomic_dat_flit;
+      default:                 dat_pick_flit = stream_flit;
     endcase
   end
 
-  assign str_ready = dat_ready_reg[D_STR];
-  assign buffer_dat_ready = dat_ready_reg[D_BUF];
-  assign adat_ready = dat_ready_reg[D_ATOM];
+  assign stream_ready = dat_ready_reg[SOURCE_STREAM];
+  assign buffer_dat_ready = dat_ready_reg[SOURCE_BUFFER];
+  assign atomic_dat_ready = dat_ready_reg[SOURCE_ATOMIC];
   assign dat_send = dat_fire != {DAT_N{1'b0}};
 
   always @* begin
     dat_choice_next = dat_choice_reg;
-    cand            = 3'd0;
+    candidate       = 3'd0;
     if (dat_send && !dat_pick_flit[`BZ_DAT_LAST]) begin
       dat_choice_next = dat_fire;
     end else if (dat_waiting != {DAT_N{1'b0}}) begin
       for (k = DAT_N - 1; k >= 0; k = k - 1) begin
-        cand = (dat_ptr_reg + k[1:0] >= DAT_N[1:0]) ? dat_ptr_reg + k[1:0] - DAT_N[1:0] :
-            dat_ptr_reg + k[1:0];
-        if (dat_waiting[cand[1:0]]) begin
-          dat_choice_next = {{(DAT_N - 1) {1'b0}}, 1'b1} << cand;
+        candidate = (dat_pointer_reg + k[1:0] >= DAT_N[1:0]) ? dat_pointer_reg + k[1:0] - DAT_N[1:0] :
+            dat_pointer_reg + k[1:0];
+        if (dat_waiting[candidate[1:0]]) begin
+          dat_choice_next = {{(DAT_N - 1) {1'b0}}, 1'b1} << candidate;
         end
       end
     end
@@ -139,17 +140,17 @@ module bz_mesh_egress (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dat_choice_reg <= {{(DAT_N - 1) {1'b0}}, 1'b1};
-      dat_ready_reg  <= {DAT_N{1'b0}};
-      dat_ptr_reg    <= 3'd0;
+      dat_choice_reg  <= {{(DAT_N - 1) {1'b0}}, 1'b1};
+      dat_ready_reg   <= {DAT_N{1'b0}};
+      dat_pointer_reg <= 3'd0;
     end else begin
       dat_choice_reg <= dat_choice_next;
       dat_ready_reg  <= dat_choice_next & {DAT_N{dat_credit_next != CREDIT_ZERO}};
       case (1'b1)
-        dat_fire[D_STR]:  dat_ptr_reg <= 3'd1;
-        dat_fire[D_BUF]:  dat_ptr_reg <= 3'd2;
-        dat_fire[D_ATOM]: dat_ptr_reg <= 3'd0;
-        default:          dat_ptr_reg <= dat_ptr_reg;
+        dat_fire[SOURCE_STREAM]: dat_pointer_reg <= 3'd1;
+        dat_fire[SOURCE_BUFFER]: dat_pointer_reg <= 3'd2;
+        dat_fire[SOURCE_ATOMIC]: dat_pointer_reg <= 3'd0;
+        default:                 dat_pointer_reg <= dat_pointer_reg;
       endcase
     end
   end
@@ -201,13 +202,15 @@ module bz_mesh_egress (
   // event: a flit waits while its channel has no link credit
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_stall <= 1'b0;
+      link_stall_reg <= 1'b0;
     end else begin
-      link_stall <= snp_stall ||
+      link_stall_reg <= snp_stall ||
           ((tracker_rsp_valid || credit_rsp_valid) && (rsp_credit_reg == CREDIT_ZERO)) ||
           ((|dat_valid_in) && (dat_credit_reg == CREDIT_ZERO));
     end
   end
+
+  assign link_stall = link_stall_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

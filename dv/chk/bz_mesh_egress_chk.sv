@@ -13,15 +13,15 @@ module bz_mesh_egress_chk (
     input logic                 credit_rsp_valid,
     input logic                 credit_rsp_ready,
     input logic [`BZ_RSP_W-1:0] credit_rsp_flit,
-    input logic                 str_valid,
-    input logic                 str_ready,
-    input logic [`BZ_DAT_W-1:0] str_flit,
+    input logic                 stream_valid,
+    input logic                 stream_ready,
+    input logic [`BZ_DAT_W-1:0] stream_flit,
     input logic                 buffer_dat_valid,
     input logic                 buffer_dat_ready,
     input logic [`BZ_DAT_W-1:0] buffer_dat_flit,
-    input logic                 adat_valid,
-    input logic                 adat_ready,
-    input logic [`BZ_DAT_W-1:0] adat_flit,
+    input logic                 atomic_dat_valid,
+    input logic                 atomic_dat_ready,
+    input logic [`BZ_DAT_W-1:0] atomic_dat_flit,
     input logic [          3:0] rsp_credit_reg,
     input logic [          3:0] dat_credit_reg
 );
@@ -62,10 +62,10 @@ module bz_mesh_egress_chk (
       credit_rsp_valid && !credit_rsp_ready |=> credit_rsp_valid && $stable(
       credit_rsp_flit
   ));
-  a_str_hold :
+  a_stream_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_valid && !str_ready |=> str_valid && $stable(
-      str_flit
+      stream_valid && !stream_ready |=> stream_valid && $stable(
+      stream_flit
   ));
   a_buffer_dat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,10 +73,10 @@ module bz_mesh_egress_chk (
       buffer_dat_flit
   ));
 
-  a_adat_hold :
+  a_atomic_dat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adat_valid && !adat_ready |=> adat_valid && $stable(
-      adat_flit
+      atomic_dat_valid && !atomic_dat_ready |=> atomic_dat_valid && $stable(
+      atomic_dat_flit
   ));
 
   // one grant per channel, and only with a link credit in hand
@@ -84,22 +84,22 @@ module bz_mesh_egress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(tracker_rsp_ready && credit_rsp_ready));
   a_dat_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {str_ready, buffer_dat_ready, adat_ready}
+      {stream_ready, buffer_dat_ready, atomic_dat_ready}
   ));
   a_rsp_ready_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       tracker_rsp_ready || credit_rsp_ready |-> rsp_credit_reg != '0);
   a_dat_ready_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_ready || buffer_dat_ready || adat_ready |-> dat_credit_reg != '0);
+      stream_ready || buffer_dat_ready || atomic_dat_ready |-> dat_credit_reg != '0);
 
   // a started message keeps the data channel until its last beat
   a_dat_message_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_valid && str_ready && !str_flit[`BZ_DAT_LAST] |=> !buffer_dat_ready && !adat_ready);
+      stream_valid && stream_ready && !stream_flit[`BZ_DAT_LAST] |=> !buffer_dat_ready && !atomic_dat_ready);
   a_buffer_dat_message_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_dat_valid && buffer_dat_ready && !buffer_dat_flit[`BZ_DAT_LAST] |=> !str_ready && !adat_ready);
+      buffer_dat_valid && buffer_dat_ready && !buffer_dat_flit[`BZ_DAT_LAST] |=> !stream_ready && !atomic_dat_ready);
 
 endmodule
 
@@ -116,15 +116,15 @@ bind bz_mesh_egress bz_mesh_egress_chk u_mesh_egress_chk (
     .credit_rsp_valid (credit_rsp_valid),
     .credit_rsp_ready (credit_rsp_ready),
     .credit_rsp_flit  (credit_rsp_flit),
-    .str_valid        (str_valid),
-    .str_ready        (str_ready),
-    .str_flit         (str_flit),
+    .stream_valid     (stream_valid),
+    .stream_ready     (stream_ready),
+    .stream_flit      (stream_flit),
     .buffer_dat_valid (buffer_dat_valid),
     .buffer_dat_ready (buffer_dat_ready),
     .buffer_dat_flit  (buffer_dat_flit),
-    .adat_valid       (adat_valid),
-    .adat_ready       (adat_ready),
-    .adat_flit        (adat_flit),
+    .atomic_dat_valid (atomic_dat_valid),
+    .atomic_dat_ready (atomic_dat_ready),
+    .atomic_dat_flit  (atomic_dat_flit),
     .rsp_credit_reg   (rsp_credit_reg),
     .dat_credit_reg   (dat_credit_reg)
 );
