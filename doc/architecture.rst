@@ -754,6 +754,9 @@ one snoop per cycle from an output register that drives the snoop channel. It
 keeps the link credits of that channel and loads the register only with a
 credit in hand. A job taken into an empty queue is expanded in the cycle it is
 taken, so a job taken in cycle t is valid at ``m_snp_valid`` in cycle t + 1.
+The queue is a four-entry register array inside the generator, not the
+shared ``bz_fifo``, because ``bz_fifo`` registers its head and would add a
+cycle to the 7-cycle latency of a snoop to an owned line.
 The response collector matches snoop responses and completion acks to trackers and recall entries by their HID, counts acks, and
 passes credit returns to the request buffer. A response that no unit expects is
 dropped and logged.

@@ -12,12 +12,12 @@ module bz_snoop_gen (
     input  wire [`BZ_SNPOP_W-1:0] job_op,
     input  wire                   job_coarse,
     input  wire [`BZ_AGENT_W-1:0] job_ptr0,
-    input  wire                   job_ptr0_v,
+    input  wire                   job_ptr0_valid,
     input  wire [`BZ_AGENT_W-1:0] job_ptr1,
-    input  wire                   job_ptr1_v,
-    input  wire [ `BZ_GROUPS-1:0] job_vec,
-    input  wire [`BZ_AGENT_W-1:0] job_excl,
-    input  wire                   job_excl_v,
+    input  wire                   job_ptr1_valid,
+    input  wire [ `BZ_GROUPS-1:0] job_vector,
+    input  wire [`BZ_AGENT_W-1:0] job_exclude,
+    input  wire                   job_exclude_valid,
     input  wire [`BZ_AGENT_W-1:0] job_fwd_tgt,
     input  wire [  `BZ_TXN_W-1:0] job_fwd_txn,
 
@@ -29,12 +29,12 @@ module bz_snoop_gen (
     input  wire [`BZ_SNPOP_W-1:0] recall_job_op,
     input  wire                   recall_job_coarse,
     input  wire [`BZ_AGENT_W-1:0] recall_job_ptr0,
-    input  wire                   recall_job_ptr0_v,
+    input  wire                   recall_job_ptr0_valid,
     input  wire [`BZ_AGENT_W-1:0] recall_job_ptr1,
-    input  wire                   recall_job_ptr1_v,
-    input  wire [ `BZ_GROUPS-1:0] recall_job_vec,
-    input  wire [`BZ_AGENT_W-1:0] recall_job_excl,
-    input  wire                   recall_job_excl_v,
+    input  wire                   recall_job_ptr1_valid,
+    input  wire [ `BZ_GROUPS-1:0] recall_job_vector,
+    input  wire [`BZ_AGENT_W-1:0] recall_job_exclude,
+    input  wire                   recall_job_exclude_valid,
 
     // one snoop per cycle to the mesh, with the link credits of the snoop channel
     output wire                 snp_valid,
@@ -44,35 +44,35 @@ module bz_snoop_gen (
 );
 
   localparam DEPTH = 4;
-  localparam PTR_W = 2;
-  localparam A = `BZ_AGENTS;
+  localparam POINTER_W = 2;
+  localparam AGENTS = `BZ_AGENTS;
   localparam CREDIT_W = `BZ_LINK_CREDIT_W;
   localparam [CREDIT_W-1:0] CREDIT_ZERO = {CREDIT_W{1'b0}};
   localparam [CREDIT_W-1:0] CREDIT_ONE = {{(CREDIT_W - 1) {1'b0}}, 1'b1};
 
   // job record fields, low to high
-  localparam F_HID = 0;
-  localparam F_LA = F_HID + `BZ_HID_W;
-  localparam F_OP = F_LA + `BZ_LA_W;
-  localparam F_COARSE = F_OP + `BZ_SNPOP_W;
-  localparam F_PTR0 = F_COARSE + 1;
-  localparam F_PTR0_V = F_PTR0 + `BZ_AGENT_W;
-  localparam F_PTR1 = F_PTR0_V + 1;
-  localparam F_PTR1_V = F_PTR1 + `BZ_AGENT_W;
-  localparam F_VEC = F_PTR1_V + 1;
-  localparam F_EXCL = F_VEC + `BZ_GROUPS;
-  localparam F_EXCL_V = F_EXCL + `BZ_AGENT_W;
-  localparam F_FWD_TGT = F_EXCL_V + 1;
-  localparam F_FWD_TXN = F_FWD_TGT + `BZ_AGENT_W;
-  localparam JOB_W = F_FWD_TXN + `BZ_TXN_W;
+  localparam FIELD_HID = 0;
+  localparam FIELD_LA = FIELD_HID + `BZ_HID_W;
+  localparam FIELD_OP = FIELD_LA + `BZ_LA_W;
+  localparam FIELD_COARSE = FIELD_OP + `BZ_SNPOP_W;
+  localparam FIELD_PTR0 = FIELD_COARSE + 1;
+  localparam FIELD_PTR0_VALID = FIELD_PTR0 + `BZ_AGENT_W;
+  localparam FIELD_PTR1 = FIELD_PTR0_VALID + 1;
+  localparam FIELD_PTR1_VALID = FIELD_PTR1 + `BZ_AGENT_W;
+  localparam FIELD_VECTOR = FIELD_PTR1_VALID + 1;
+  localparam FIELD_EXCLUDE = FIELD_VECTOR + `BZ_GROUPS;
+  localparam FIELD_EXCLUDE_VALID = FIELD_EXCLUDE + `BZ_AGENT_W;
+  localparam FIELD_FWD_TGT = FIELD_EXCLUDE_VALID + 1;
+  localparam FIELD_FWD_TXN = FIELD_FWD_TGT + `BZ_AGENT_W;
+  localparam JOB_W = FIELD_FWD_TXN + `BZ_TXN_W;
 
   reg  [    JOB_W-1:0] fifo_mem                                                   [0:DEPTH-1];
-  reg  [    PTR_W-1:0] wr_ptr_reg;
-  reg  [    PTR_W-1:0] rd_ptr_reg;
-  reg  [      PTR_W:0] count_reg;
-  reg  [      PTR_W:0] count_next;
+  reg  [POINTER_W-1:0] wr_pointer_reg;
+  reg  [POINTER_W-1:0] rd_pointer_reg;
+  reg  [  POINTER_W:0] count_reg;
+  reg  [  POINTER_W:0] count_next;
   reg                  recall_job_first_reg;
-  reg  [        A-1:0] sent_reg;
+  reg  [   AGENTS-1:0] sent_reg;
   reg                  job_ready_reg;
   reg                  recall_job_ready_reg;
   reg                  snp_valid_reg;
@@ -82,7 +82,7 @@ module bz_snoop_gen (
   reg                  credit_ok_reg;
   reg                  stall_reg;
 
-  wire                 empty = count_reg == {(PTR_W + 1) {1'b0}};
+  wire                 empty = count_reg == {(POINTER_W + 1) {1'b0}};
 
   // readies are registered, one of the two per cycle
   wire                 take_recall_job = recall_job_valid && recall_job_ready_reg;
@@ -92,15 +92,15 @@ module bz_snoop_gen (
   assign job_ready = job_ready_reg;
   assign recall_job_ready = recall_job_ready_reg;
 
-  wire [JOB_W-1:0] job_rec = {
+  wire [JOB_W-1:0] job_record = {
     job_fwd_txn,
     job_fwd_tgt,
-    job_excl_v,
-    job_excl,
-    job_vec,
-    job_ptr1_v,
+    job_exclude_valid,
+    job_exclude,
+    job_vector,
+    job_ptr1_valid,
     job_ptr1,
-    job_ptr0_v,
+    job_ptr0_valid,
     job_ptr0,
     job_coarse,
     job_op,
@@ -108,15 +108,15 @@ module bz_snoop_gen (
     job_hid
   };
 
-  wire [JOB_W-1:0] recall_job_rec = {
+  wire [JOB_W-1:0] recall_job_record = {
     {`BZ_TXN_W{1'b0}},
     {`BZ_AGENT_W{1'b0}},
-    recall_job_excl_v,
-    recall_job_excl,
-    recall_job_vec,
-    recall_job_ptr1_v,
+    recall_job_exclude_valid,
+    recall_job_exclude,
+    recall_job_vector,
+    recall_job_ptr1_valid,
     recall_job_ptr1,
-    recall_job_ptr0_v,
+    recall_job_ptr0_valid,
     recall_job_ptr0,
     recall_job_coarse,
     recall_job_op,
@@ -127,44 +127,44 @@ module bz_snoop_gen (
   // The head job, or with an empty queue the job taken in this cycle, is
   // expanded into its target agents and the next snoop goes to the output
   // register.
-  wire [JOB_W-1:0] in_rec = take_recall_job ? recall_job_rec : job_rec;
-  wire [JOB_W-1:0] src = empty ? in_rec : fifo_mem[rd_ptr_reg];
-  wire [A-1:0] src_sent = empty ? {A{1'b0}} : sent_reg;
-  wire src_valid = !empty || take;
-  wire src_coarse = src[F_COARSE];
-  wire [`BZ_AGENT_W-1:0] src_ptr0 = src[F_PTR0+:`BZ_AGENT_W];
-  wire [`BZ_AGENT_W-1:0] src_ptr1 = src[F_PTR1+:`BZ_AGENT_W];
-  wire [`BZ_GROUPS-1:0] src_vec = src[F_VEC+:`BZ_GROUPS];
-  wire [`BZ_AGENT_W-1:0] src_excl = src[F_EXCL+:`BZ_AGENT_W];
+  wire [JOB_W-1:0] in_record = take_recall_job ? recall_job_record : job_record;
+  wire [JOB_W-1:0] source = empty ? in_record : fifo_mem[rd_pointer_reg];
+  wire [AGENTS-1:0] source_sent = empty ? {AGENTS{1'b0}} : sent_reg;
+  wire source_valid = !empty || take;
+  wire source_coarse = source[FIELD_COARSE];
+  wire [`BZ_AGENT_W-1:0] source_ptr0 = source[FIELD_PTR0+:`BZ_AGENT_W];
+  wire [`BZ_AGENT_W-1:0] source_ptr1 = source[FIELD_PTR1+:`BZ_AGENT_W];
+  wire [`BZ_GROUPS-1:0] source_vector = source[FIELD_VECTOR+:`BZ_GROUPS];
+  wire [`BZ_AGENT_W-1:0] source_exclude = source[FIELD_EXCLUDE+:`BZ_AGENT_W];
 
-  reg [A-1:0] targets;
-  reg [A-1:0] pick;
+  reg [AGENTS-1:0] targets;
+  reg [AGENTS-1:0] pick;
   reg [`BZ_AGENT_W-1:0] pick_idx;
   reg found;
   integer g;
   integer i;
 
-  wire [A-1:0] one = {{(A - 1) {1'b0}}, 1'b1};
-  wire [A-1:0] ptr_targets = ({A{src[F_PTR0_V]}} & (one << src_ptr0)) |
-                             ({A{src[F_PTR1_V]}} & (one << src_ptr1));
-  wire [A-1:0] excluded = {A{src[F_EXCL_V]}} & (one << src_excl);
-  reg [A-1:0] group_targets;
+  wire [AGENTS-1:0] one = {{(AGENTS - 1) {1'b0}}, 1'b1};
+  wire [AGENTS-1:0] pointer_targets = ({AGENTS{source[FIELD_PTR0_VALID]}} & (one << source_ptr0)) |
+                                      ({AGENTS{source[FIELD_PTR1_VALID]}} & (one << source_ptr1));
+  wire [AGENTS-1:0] excluded = {AGENTS{source[FIELD_EXCLUDE_VALID]}} & (one << source_exclude);
+  reg [AGENTS-1:0] group_targets;
 
   always @* begin
     for (g = 0; g < `BZ_GROUPS; g = g + 1) begin
-      group_targets[g*`BZ_GROUP_W+:`BZ_GROUP_W] = {`BZ_GROUP_W{src_vec[g]}};
+      group_targets[g*`BZ_GROUP_W+:`BZ_GROUP_W] = {`BZ_GROUP_W{source_vector[g]}};
     end
   end
 
   always @* begin
-    targets = (src_coarse ? group_targets : ptr_targets) & ~excluded & ~src_sent;
+    targets = (source_coarse ? group_targets : pointer_targets) & ~excluded & ~source_sent;
   end
 
   always @* begin
-    pick     = {A{1'b0}};
+    pick     = {AGENTS{1'b0}};
     pick_idx = {`BZ_AGENT_W{1'b0}};
     found    = 1'b0;
-    for (i = 0; i < A; i = i + 1) begin
+    for (i = 0; i < AGENTS; i = i + 1) begin
       if (targets[i] && !found) begin
         pick[i]  = 1'b1;
         pick_idx = i[`BZ_AGENT_W-1:0];
@@ -174,10 +174,10 @@ module bz_snoop_gen (
   end
 
   // the output register is the port register, loaded only with a link credit in hand
-  wire src_last = (targets & ~pick) == {A{1'b0}};
+  wire source_last = (targets & ~pick) == {AGENTS{1'b0}};
   wire out_free = credit_ok_reg;
-  wire send = src_valid && found && out_free;
-  wire done = src_valid && (!found || (out_free && src_last));
+  wire send = source_valid && found && out_free;
+  wire done = source_valid && (!found || (out_free && source_last));
   wire pop = !empty && done;
   wire push = take && !(empty && done);
 
@@ -185,14 +185,14 @@ module bz_snoop_gen (
   reg [`BZ_MHID_W-1:0] mesh_hid;
   always @* begin
     mesh_hid                = {`BZ_MHID_W{1'b0}};
-    mesh_hid[`BZ_HID_W-1:0] = src[F_HID+:`BZ_HID_W];
+    mesh_hid[`BZ_HID_W-1:0] = source[FIELD_HID+:`BZ_HID_W];
     flit                    = {`BZ_SNP_W{1'b0}};
-    flit[`BZ_SNP_OP]        = src[F_OP+:`BZ_SNPOP_W];
+    flit[`BZ_SNP_OP]        = source[FIELD_OP+:`BZ_SNPOP_W];
     flit[`BZ_SNP_TGT]       = pick_idx;
     flit[`BZ_SNP_HID]       = mesh_hid;
-    flit[`BZ_SNP_LA]        = src[F_LA+:`BZ_LA_W];
-    flit[`BZ_SNP_FWD_TGT]   = src[F_FWD_TGT+:`BZ_AGENT_W];
-    flit[`BZ_SNP_FWD_TXN]   = src[F_FWD_TXN+:`BZ_TXN_W];
+    flit[`BZ_SNP_LA]        = source[FIELD_LA+:`BZ_LA_W];
+    flit[`BZ_SNP_FWD_TGT]   = source[FIELD_FWD_TGT+:`BZ_AGENT_W];
+    flit[`BZ_SNP_FWD_TXN]   = source[FIELD_FWD_TXN+:`BZ_TXN_W];
   end
 
   assign snp_valid = snp_valid_reg;
@@ -218,7 +218,7 @@ module bz_snoop_gen (
 
   always @(posedge clk) begin
     if (push) begin
-      fifo_mem[wr_ptr_reg] <= in_rec;
+      fifo_mem[wr_pointer_reg] <= in_record;
     end
   end
 
@@ -226,7 +226,7 @@ module bz_snoop_gen (
   wire recall_job_wait = recall_job_valid && !take_recall_job;
   wire job_wait = job_valid && !take_job;
   wire give_recall_job = recall_job_wait && (!job_wait || recall_job_first_reg);
-  wire space_next = count_next != DEPTH[PTR_W:0];
+  wire space_next = count_next != DEPTH[POINTER_W:0];
 
   always @* begin
     case ({
@@ -240,11 +240,11 @@ module bz_snoop_gen (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_reg           <= {PTR_W{1'b0}};
-      rd_ptr_reg           <= {PTR_W{1'b0}};
-      count_reg            <= {(PTR_W + 1) {1'b0}};
+      wr_pointer_reg       <= {POINTER_W{1'b0}};
+      rd_pointer_reg       <= {POINTER_W{1'b0}};
+      count_reg            <= {(POINTER_W + 1) {1'b0}};
       recall_job_first_reg <= 1'b0;
-      sent_reg             <= {A{1'b0}};
+      sent_reg             <= {AGENTS{1'b0}};
       job_ready_reg        <= 1'b0;
       recall_job_ready_reg <= 1'b0;
       snp_valid_reg        <= 1'b0;
@@ -253,10 +253,10 @@ module bz_snoop_gen (
       stall_reg            <= 1'b0;
     end else begin
       if (push) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+        wr_pointer_reg <= wr_pointer_reg + 1'b1;
       end
       if (pop) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+        rd_pointer_reg <= rd_pointer_reg + 1'b1;
       end
       count_reg            <= count_next;
       job_ready_reg        <= space_next && !give_recall_job;
@@ -269,12 +269,12 @@ module bz_snoop_gen (
       snp_valid_reg <= send;
       credit_reg    <= credit_next;
       credit_ok_reg <= credit_next != CREDIT_ZERO;
-      stall_reg     <= src_valid && found && !credit_ok_reg;
+      stall_reg     <= source_valid && found && !credit_ok_reg;
       // a job taken into an empty queue keeps the snoop it sent at once
       if (pop || (empty && !push)) begin
-        sent_reg <= {A{1'b0}};
+        sent_reg <= {AGENTS{1'b0}};
       end else if (send) begin
-        sent_reg <= src_sent | pick;
+        sent_reg <= source_sent | pick;
       end
     end
   end

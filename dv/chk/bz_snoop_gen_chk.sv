@@ -20,7 +20,7 @@ module bz_snoop_gen_chk (
     input logic                   send,
     input logic [`BZ_AGENT_W-1:0] pick_idx,
     input logic [ `BZ_AGENTS-1:0] excluded,
-    input logic [ `BZ_AGENTS-1:0] src_sent
+    input logic [ `BZ_AGENTS-1:0] source_sent
 );
 
   localparam int DEPTH = 4;
@@ -71,7 +71,7 @@ module bz_snoop_gen_chk (
   a_not_excluded :
   assert property (@(posedge clk) disable iff (!rst_n) send |-> !excluded[pick_idx]);
   a_not_twice :
-  assert property (@(posedge clk) disable iff (!rst_n) send |-> !src_sent[pick_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> !source_sent[pick_idx]);
   a_snoop_target :
   assert property (@(posedge clk) disable iff (!rst_n)
       send |=> snp_valid && snp_flit[`BZ_SNP_TGT] == $past(
@@ -100,5 +100,5 @@ bind bz_snoop_gen bz_snoop_gen_chk u_bz_snoop_gen_chk (
     .send            (send),
     .pick_idx        (pick_idx),
     .excluded        (excluded),
-    .src_sent        (src_sent)
+    .source_sent     (source_sent)
 );
