@@ -2062,6 +2062,12 @@ it is made in the access phase of that write. The earlier injection uses the
 earlier mask, and the new one is made on a later entry. A write with ARM = 0
 does not withdraw an injection made in its access phase.
 
+Unless ECC_INJ is written in the meantime, a read whose setup phase is in the
+cycle in which the injection is made or in the cycle after it still returns
+ARM = 1, and a read whose setup phase is two or more cycles after the injection
+returns ARM = 0. A write of ECC_INJ whose access phase is in either of those two
+cycles sets ARM to the written value, which the injection does not clear.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 16 10 62
