@@ -39,7 +39,7 @@ module bz_mem_port (
     output wire                        rd_ready,
     input  wire [       `BZ_HID_W-1:0] rd_hid,
     input  wire [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
-    input  wire                        rd_to_buf,
+    input  wire                        rd_to_buffer,
     input  wire [        `BZ_DB_W-1:0] rd_line,
     input  wire [     `BZ_AGENT_W-1:0] rd_tgt,
     input  wire [       `BZ_TXN_W-1:0] rd_txn,
@@ -62,8 +62,8 @@ module bz_mem_port (
     input  wire [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
     input  wire [        `BZ_DB_W-1:0] recall_write_line,
     input  wire                        recall_write_release,
-    output wire                        wr_acc_valid,
-    output wire [       `BZ_HID_W-1:0] wr_acc_hid,
+    output wire                        wr_accept_valid,
+    output wire [       `BZ_HID_W-1:0] wr_accept_hid,
     output wire                        wr_read_valid,
     output wire [       `BZ_HID_W-1:0] wr_read_hid,
     output wire                        wr_done_valid,
@@ -72,9 +72,9 @@ module bz_mem_port (
     output wire [        `BZ_LA_W-1:0] wr_done_la,
     output wire                        wr_err_valid,
 
-    output wire                 str_valid,
-    input  wire                 str_ready,
-    output wire [`BZ_DAT_W-1:0] str_flit,
+    output wire                 stream_valid,
+    input  wire                 stream_ready,
+    output wire [`BZ_DAT_W-1:0] stream_flit,
 
     output wire                  buffer_write_valid,
     input  wire                  buffer_write_ready,
@@ -92,8 +92,8 @@ module bz_mem_port (
     input  wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
-  localparam CTX_N = `BZ_TRK_N + `BZ_RECALL_N;
-  localparam CTX_W = `BZ_DB_W + `BZ_AGENT_W + `BZ_TXN_W + `BZ_GRANT_W;
+  localparam CONTEXT_N = `BZ_TRK_N + `BZ_RECALL_N;
+  localparam CONTEXT_W = `BZ_DB_W + `BZ_AGENT_W + `BZ_TXN_W + `BZ_GRANT_W;
   localparam REQUEST_W = `BZ_HID_W + `BZ_LA_W;
   localparam NIBBLES = `BZ_SLICE_ADDR_W / 4;
   localparam PENDING_WRITE_N = 16;
@@ -117,31 +117,31 @@ module bz_mem_port (
   // read context and line per home id, written when the read is taken
   wire                 rd_take = rd_valid && rd_ready;
   wire [ `BZ_LA_W-1:0] rd_la = line_address(rd_slice_addr, slice_id);
-  reg  [    CTX_N-1:0] to_buf_reg;
-  reg  [    CTX_N-1:0] rerr_reg;
-  wire                 ctx_rd_en;
-  wire [`BZ_HID_W-1:0] ctx_rd_addr;
-  wire [    CTX_W-1:0] ctx;
+  reg  [CONTEXT_N-1:0] to_buffer_reg;
+  reg  [CONTEXT_N-1:0] read_err_reg;
+  wire                 context_rd_en;
+  wire [`BZ_HID_W-1:0] context_rd_addr;
+  wire [CONTEXT_W-1:0] context_data;
   wire                 done_next;
   wire [`BZ_HID_W-1:0] done_hid_next;
 
   bz_ram_1r1w #(
-      .WIDTH (CTX_W),
-      .DEPTH (CTX_N),
+      .WIDTH (CONTEXT_W),
+      .DEPTH (CONTEXT_N),
       .ADDR_W(`BZ_HID_W)
-  ) u_ctx (
+  ) u_context (
       .clk    (clk),
       .wr_en  (rd_take),
       .wr_addr(rd_hid),
       .wr_data({rd_line, rd_tgt, rd_txn, rd_grant}),
-      .rd_en  (ctx_rd_en),
-      .rd_addr(ctx_rd_addr),
-      .rd_data(ctx)
+      .rd_en  (context_rd_en),
+      .rd_addr(context_rd_addr),
+      .rd_data(context_data)
   );
 
   bz_ram_1r1w #(
       .WIDTH (`BZ_LA_W),
-      .DEPTH (CTX_N),
+      .DEPTH (CONTEXT_N),
       .ADDR_W(`BZ_HID_W)
   ) u_la (
       .clk    (clk),
@@ -157,7 +157,7 @@ module bz_mem_port (
   wire request_valid;
   wire request_ready;
   wire [REQUEST_W-1:0] request_data;
-  wire byp_go;
+  wire bypass_go;
 
   // fill level unused
   /* verilator lint_off PINCONNECTEMPTY */
@@ -167,7 +167,7 @@ module bz_mem_port (
   ) u_request (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rd_valid && !byp_go),
+      .in_valid (rd_valid && !bypass_go),
       .in_ready (rd_ready),
       .in_data  ({rd_hid, rd_la}),
       .out_valid(request_valid),
@@ -184,7 +184,7 @@ module bz_mem_port (
   // table entry, one parked read per entry, and the queue moves on. It
   // issues once the write's response has come back. A read of a line with a
   // parked read waits behind it to keep same-line order.
-  wire [PENDING_WRITE_N-1:0] chk_match;
+  wire [PENDING_WRITE_N-1:0] check_match;
   wire [PENDING_WRITE_N-1:0] pending_write_pending;
   wire [PENDING_WRITE_N*`BZ_SLICE_ADDR_W-1:0] pending_write_slice_addr_flat;
   reg [PENDING_WRITE_N-1:0] park_reg;
@@ -208,16 +208,16 @@ module bz_mem_port (
 
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire park_go = (park_ready != {PENDING_WRITE_N{1'b0}}) && ar_free;
-  wire head_wait = |(chk_match & park_reg);
-  wire head_blocked = |(chk_match & pending_write_pending);
+  wire head_wait = |(check_match & park_reg);
+  wire head_blocked = |(check_match & pending_write_pending);
   wire head_park = request_valid && head_blocked && !head_wait;
   wire head_go = request_valid && !head_blocked && !head_wait && ar_free && !park_go;
   // A read taken while the queue is empty is checked against the table as it is taken and,
   // with no write of its line pending, goes straight into the AR register.
-  wire byp_block;
-  assign byp_go = rd_take && !request_valid && !byp_block && ar_free && !park_go;
+  wire bypass_block;
+  assign bypass_go = rd_take && !request_valid && !bypass_block && ar_free && !park_go;
 
-  wire issue = park_go || head_go || byp_go;
+  wire issue = park_go || head_go || bypass_go;
   wire [`BZ_SLICE_ADDR_W-1:0] go_slice_addr = pending_write_slice_addr_flat[go_idx*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W];
   wire [`BZ_HID_W-1:0] issue_hid = park_go ? park_hid_reg[go_idx] : request_valid ? request_hid : rd_hid;
   wire [`BZ_LA_W-1:0] issue_la = park_go ? line_address(
@@ -231,13 +231,13 @@ module bz_mem_port (
       park_reg <= {PENDING_WRITE_N{1'b0}};
     end else begin
       park_reg <= (park_reg & ~(park_go ? ({{(PENDING_WRITE_N - 1) {1'b0}}, 1'b1} << go_idx) : {PENDING_WRITE_N{1'b0}})) |
-          (head_park ? (chk_match & pending_write_pending) : {PENDING_WRITE_N{1'b0}});
+          (head_park ? (check_match & pending_write_pending) : {PENDING_WRITE_N{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     for (h = 0; h < PENDING_WRITE_N; h = h + 1) begin
-      if (head_park && chk_match[h]) begin
+      if (head_park && check_match[h]) begin
         park_hid_reg[h] <= request_hid;
       end
     end
@@ -269,22 +269,22 @@ module bz_mem_port (
   // the egress or the data buffer, and the context of its home id is read
   // from the RAM as the head is loaded.
   wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire r_err = (m_axi_rresp != `BZ_AXI_RESP_OKAY) || rerr_reg[m_axi_rid];
+  wire r_err = (m_axi_rresp != `BZ_AXI_RESP_OKAY) || read_err_reg[m_axi_rid];
   reg rready_reg;
-  reg head_str_reg;
-  reg head_buf_reg;
+  reg head_stream_reg;
+  reg head_buffer_reg;
   reg [`BZ_HID_W-1:0] head_id_reg;
   reg [`BZ_DATA_W-1:0] head_data_reg;
   reg head_err_reg;
   reg head_last_reg;
   reg spare_valid_reg;
-  reg spare_buf_reg;
+  reg spare_buffer_reg;
   reg [`BZ_HID_W-1:0] spare_id_reg;
   reg [`BZ_DATA_W-1:0] spare_data_reg;
   reg spare_err_reg;
   reg spare_last_reg;
-  wire head_valid = head_str_reg || head_buf_reg;
-  wire head_pop = (head_str_reg && str_ready) || (head_buf_reg && buffer_write_ready);
+  wire head_valid = head_stream_reg || head_buffer_reg;
+  wire head_pop = (head_stream_reg && stream_ready) || (head_buffer_reg && buffer_write_ready);
   wire head_free = !head_valid || head_pop;
   wire head_from_spare = head_free && spare_valid_reg;
   wire head_from_r = head_free && !spare_valid_reg && r_fire;
@@ -292,27 +292,27 @@ module bz_mem_port (
   wire spare_valid_next = (spare_valid_reg && !head_free) || spare_load;
 
   assign m_axi_rready = rready_reg;
-  assign ctx_rd_en    = head_from_spare || head_from_r;
-  assign ctx_rd_addr  = head_from_spare ? spare_id_reg : m_axi_rid;
+  assign context_rd_en    = head_from_spare || head_from_r;
+  assign context_rd_addr  = head_from_spare ? spare_id_reg : m_axi_rid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rready_reg      <= 1'b0;
-      head_str_reg    <= 1'b0;
-      head_buf_reg    <= 1'b0;
+      head_stream_reg <= 1'b0;
+      head_buffer_reg <= 1'b0;
       spare_valid_reg <= 1'b0;
     end else begin
       rready_reg      <= !spare_valid_next;
       spare_valid_reg <= spare_valid_next;
       if (head_from_spare) begin
-        head_str_reg <= !spare_buf_reg;
-        head_buf_reg <= spare_buf_reg;
+        head_stream_reg <= !spare_buffer_reg;
+        head_buffer_reg <= spare_buffer_reg;
       end else if (head_from_r) begin
-        head_str_reg <= !to_buf_reg[m_axi_rid];
-        head_buf_reg <= to_buf_reg[m_axi_rid];
+        head_stream_reg <= !to_buffer_reg[m_axi_rid];
+        head_buffer_reg <= to_buffer_reg[m_axi_rid];
       end else if (head_free) begin
-        head_str_reg <= 1'b0;
-        head_buf_reg <= 1'b0;
+        head_stream_reg <= 1'b0;
+        head_buffer_reg <= 1'b0;
       end
     end
   end
@@ -330,10 +330,10 @@ module bz_mem_port (
       head_last_reg <= m_axi_rlast;
     end
     if (spare_load) begin
-      spare_buf_reg  <= to_buf_reg[m_axi_rid];
-      spare_id_reg   <= m_axi_rid;
+      spare_buffer_reg <= to_buffer_reg[m_axi_rid];
+      spare_id_reg <= m_axi_rid;
       spare_data_reg <= m_axi_rdata;
-      spare_err_reg  <= r_err;
+      spare_err_reg <= r_err;
       spare_last_reg <= m_axi_rlast;
     end
   end
@@ -341,45 +341,45 @@ module bz_mem_port (
   // an error marks the failing beat and every later beat of the line
   always @(posedge clk) begin
     if (!rst_n) begin
-      rerr_reg <= {CTX_N{1'b0}};
+      read_err_reg <= {CONTEXT_N{1'b0}};
     end else begin
       if (rd_take) begin
-        rerr_reg[rd_hid] <= 1'b0;
+        read_err_reg[rd_hid] <= 1'b0;
       end
       if (r_fire && (m_axi_rresp != `BZ_AXI_RESP_OKAY)) begin
-        rerr_reg[m_axi_rid] <= 1'b1;
+        read_err_reg[m_axi_rid] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (rd_take) begin
-      to_buf_reg[rd_hid] <= rd_to_buf;
+      to_buffer_reg[rd_hid] <= rd_to_buffer;
     end
   end
 
   // context fields
-  wire [   `BZ_DB_W-1:0] ctx_line = ctx[CTX_W-1-:`BZ_DB_W];
-  wire [`BZ_AGENT_W-1:0] ctx_tgt = ctx[`BZ_TXN_W+`BZ_GRANT_W+:`BZ_AGENT_W];
-  wire [  `BZ_TXN_W-1:0] ctx_txn = ctx[`BZ_GRANT_W+:`BZ_TXN_W];
-  wire [`BZ_GRANT_W-1:0] ctx_grant = ctx[`BZ_GRANT_W-1:0];
-  wire [ `BZ_MHID_W-1:0] head_mhid = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, head_id_reg};
+  wire [   `BZ_DB_W-1:0] context_line = context_data[CONTEXT_W-1-:`BZ_DB_W];
+  wire [`BZ_AGENT_W-1:0] context_tgt = context_data[`BZ_TXN_W+`BZ_GRANT_W+:`BZ_AGENT_W];
+  wire [  `BZ_TXN_W-1:0] context_txn = context_data[`BZ_GRANT_W+:`BZ_TXN_W];
+  wire [`BZ_GRANT_W-1:0] context_grant = context_data[`BZ_GRANT_W-1:0];
+  wire [ `BZ_MHID_W-1:0] head_flit_hid = {{(`BZ_MHID_W - `BZ_HID_W) {1'b0}}, head_id_reg};
 
-  assign str_valid = head_str_reg;
-  assign str_flit = {
+  assign stream_valid = head_stream_reg;
+  assign stream_flit = {
     head_data_reg,
     head_err_reg,
-    ctx_grant,
+    context_grant,
     head_last_reg,
     head_last_reg,
-    ctx_txn,
-    head_mhid,
-    ctx_tgt,
+    context_txn,
+    head_flit_hid,
+    context_tgt,
     OP_COMP_DATA
   };
 
-  assign buffer_write_valid = head_buf_reg;
-  assign buffer_write_line = ctx_line;
+  assign buffer_write_valid = head_buffer_reg;
+  assign buffer_write_line = context_line;
   assign buffer_write_beat = head_last_reg;
   assign buffer_write_data = head_data_reg;
   assign buffer_write_err = head_err_reg;
@@ -434,8 +434,8 @@ module bz_mem_port (
       .recall_write_slice_addr      (recall_write_slice_addr),
       .recall_write_line            (recall_write_line),
       .recall_write_release         (recall_write_release),
-      .wr_acc_valid                 (wr_acc_valid),
-      .wr_acc_hid                   (wr_acc_hid),
+      .wr_accept_valid              (wr_accept_valid),
+      .wr_accept_hid                (wr_accept_hid),
       .wr_read_valid                (wr_read_valid),
       .wr_read_hid                  (wr_read_hid),
       .wr_done_valid                (wr_done_valid),
@@ -443,10 +443,10 @@ module bz_mem_port (
       .wr_done_err                  (wr_done_err),
       .wr_done_la                   (wr_done_la),
       .wr_err_valid                 (wr_err_valid),
-      .chk_slice_addr               (request_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W]),
-      .chk_match                    (chk_match),
-      .byp_slice_addr               (rd_slice_addr),
-      .byp_block                    (byp_block),
+      .check_slice_addr             (request_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W]),
+      .check_match                  (check_match),
+      .bypass_slice_addr            (rd_slice_addr),
+      .bypass_block                 (bypass_block),
       .pending_write_pending        (pending_write_pending),
       .pending_write_hold           (park_reg),
       .pending_write_slice_addr_flat(pending_write_slice_addr_flat),

@@ -20,8 +20,8 @@ module bz_mp_write #(
     input  wire [        `BZ_DB_W-1:0] recall_write_line,
     input  wire                        recall_write_release,
 
-    output wire                 wr_acc_valid,
-    output wire [`BZ_HID_W-1:0] wr_acc_hid,
+    output wire                 wr_accept_valid,
+    output wire [`BZ_HID_W-1:0] wr_accept_hid,
     output wire                 wr_read_valid,
     output wire [`BZ_HID_W-1:0] wr_read_hid,
     output wire                 wr_done_valid,
@@ -30,10 +30,10 @@ module bz_mp_write #(
     output wire [ `BZ_LA_W-1:0] wr_done_la,
     output wire                 wr_err_valid,
 
-    input  wire [                `BZ_SLICE_ADDR_W-1:0] chk_slice_addr,
-    output wire [                 PENDING_WRITE_N-1:0] chk_match,
-    input  wire [                `BZ_SLICE_ADDR_W-1:0] byp_slice_addr,
-    output wire                                        byp_block,
+    input  wire [                `BZ_SLICE_ADDR_W-1:0] check_slice_addr,
+    output wire [                 PENDING_WRITE_N-1:0] check_match,
+    input  wire [                `BZ_SLICE_ADDR_W-1:0] bypass_slice_addr,
+    output wire                                        bypass_block,
     output wire [                 PENDING_WRITE_N-1:0] pending_write_pending,
     input  wire [                 PENDING_WRITE_N-1:0] pending_write_hold,
     output wire [PENDING_WRITE_N*`BZ_SLICE_ADDR_W-1:0] pending_write_slice_addr_flat,
@@ -71,7 +71,7 @@ module bz_mp_write #(
   localparam W_FIFO_W = `BZ_DATA_W + `BZ_STRB_W + 1;
   localparam W_FIFO_DEPTH = 3;
   localparam W_FIFO_COUNT_W = 2;
-  localparam [W_FIFO_COUNT_W:0] W_FIFO_DEPTH_CNT = W_FIFO_DEPTH;
+  localparam [W_FIFO_COUNT_W:0] W_FIFO_DEPTH_COUNT = W_FIFO_DEPTH;
   localparam NIBBLES = `BZ_SLICE_ADDR_W / 4;
 
   function [`BZ_LA_W-1:0] line_address;
@@ -91,44 +91,44 @@ module bz_mp_write #(
   // One holding register per requester. The ready is registered, so a
   // requester can hand over a write every other cycle, the rate of the two
   // W beats of a line.
-  reg                  t_valid_reg;
-  reg  [`BZ_HID_W-1:0] t_hid_reg;
-  reg  [ `BZ_LA_W-1:0] t_la_reg;
-  reg  [ `BZ_DB_W-1:0] t_line_reg;
-  reg                  t_release_reg;
-  reg                  r_valid_reg;
-  reg  [`BZ_HID_W-1:0] r_hid_reg;
-  reg  [ `BZ_LA_W-1:0] r_la_reg;
-  reg  [ `BZ_DB_W-1:0] r_line_reg;
-  reg                  r_release_reg;
+  reg                  tracker_valid_reg;
+  reg  [`BZ_HID_W-1:0] tracker_hid_reg;
+  reg  [ `BZ_LA_W-1:0] tracker_la_reg;
+  reg  [ `BZ_DB_W-1:0] tracker_line_reg;
+  reg                  tracker_release_reg;
+  reg                  recall_valid_reg;
+  reg  [`BZ_HID_W-1:0] recall_hid_reg;
+  reg  [ `BZ_LA_W-1:0] recall_la_reg;
+  reg  [ `BZ_DB_W-1:0] recall_line_reg;
+  reg                  recall_release_reg;
   reg                  mem_write_ready_reg;
   reg                  recall_write_ready_reg;
   reg                  last_recall_reg;
-  wire                 t_take = mem_write_valid && mem_write_ready_reg;
-  wire                 r_take = recall_write_valid && recall_write_ready_reg;
-  wire                 pick_recall = r_valid_reg && (!t_valid_reg || !last_recall_reg);
-  wire                 write_queue_valid = t_valid_reg || r_valid_reg;
+  wire                 tracker_take = mem_write_valid && mem_write_ready_reg;
+  wire                 recall_take = recall_write_valid && recall_write_ready_reg;
+  wire                 pick_recall = recall_valid_reg && (!tracker_valid_reg || !last_recall_reg);
+  wire                 write_queue_valid = tracker_valid_reg || recall_valid_reg;
   wire                 write_queue_ready;
-  wire                 t_issue = write_queue_ready && !pick_recall;
-  wire                 r_issue = write_queue_ready && pick_recall;
-  wire                 t_valid_next = (t_valid_reg && !t_issue) || t_take;
-  wire                 r_valid_next = (r_valid_reg && !r_issue) || r_take;
+  wire                 tracker_issue = write_queue_ready && !pick_recall;
+  wire                 recall_issue = write_queue_ready && pick_recall;
+  wire                 tracker_valid_next = (tracker_valid_reg && !tracker_issue) || tracker_take;
+  wire                 recall_valid_next = (recall_valid_reg && !recall_issue) || recall_take;
 
   assign mem_write_ready = mem_write_ready_reg;
   assign recall_write_ready = recall_write_ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      t_valid_reg            <= 1'b0;
-      r_valid_reg            <= 1'b0;
+      tracker_valid_reg      <= 1'b0;
+      recall_valid_reg       <= 1'b0;
       mem_write_ready_reg    <= 1'b0;
       recall_write_ready_reg <= 1'b0;
       last_recall_reg        <= 1'b0;
     end else begin
-      t_valid_reg <= t_valid_next;
-      r_valid_reg <= r_valid_next;
-      mem_write_ready_reg <= !t_valid_next;
-      recall_write_ready_reg <= !r_valid_next;
+      tracker_valid_reg <= tracker_valid_next;
+      recall_valid_reg <= recall_valid_next;
+      mem_write_ready_reg <= !tracker_valid_next;
+      recall_write_ready_reg <= !recall_valid_next;
       if (write_queue_ready) begin
         last_recall_reg <= pick_recall;
       end
@@ -136,25 +136,25 @@ module bz_mp_write #(
   end
 
   always @(posedge clk) begin
-    if (t_take) begin
-      t_hid_reg     <= mem_write_hid;
-      t_la_reg      <= line_address(mem_write_slice_addr, slice_id);
-      t_line_reg    <= mem_write_line;
-      t_release_reg <= mem_write_release;
+    if (tracker_take) begin
+      tracker_hid_reg     <= mem_write_hid;
+      tracker_la_reg      <= line_address(mem_write_slice_addr, slice_id);
+      tracker_line_reg    <= mem_write_line;
+      tracker_release_reg <= mem_write_release;
     end
-    if (r_take) begin
-      r_hid_reg     <= recall_write_hid;
-      r_la_reg      <= line_address(recall_write_slice_addr, slice_id);
-      r_line_reg    <= recall_write_line;
-      r_release_reg <= recall_write_release;
+    if (recall_take) begin
+      recall_hid_reg     <= recall_write_hid;
+      recall_la_reg      <= line_address(recall_write_slice_addr, slice_id);
+      recall_line_reg    <= recall_write_line;
+      recall_release_reg <= recall_write_release;
     end
   end
 
-  wire [`BZ_HID_W-1:0] write_queue_hid = pick_recall ? r_hid_reg : t_hid_reg;
-  wire [`BZ_LA_W-1:0] write_queue_la = pick_recall ? r_la_reg : t_la_reg;
+  wire [`BZ_HID_W-1:0] write_queue_hid = pick_recall ? recall_hid_reg : tracker_hid_reg;
+  wire [`BZ_LA_W-1:0] write_queue_la = pick_recall ? recall_la_reg : tracker_la_reg;
   wire    [`BZ_SLICE_ADDR_W-1:0] write_queue_slice_addr = write_queue_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W];
-  wire [`BZ_DB_W-1:0] write_queue_line = pick_recall ? r_line_reg : t_line_reg;
-  wire write_queue_release = pick_recall ? r_release_reg : t_release_reg;
+  wire [`BZ_DB_W-1:0] write_queue_line = pick_recall ? recall_line_reg : tracker_line_reg;
+  wire write_queue_release = pick_recall ? recall_release_reg : tracker_release_reg;
 
   // pending-write table
   reg [PENDING_WRITE_N-1:0] pending_write_valid_reg;
@@ -162,8 +162,8 @@ module bz_mp_write #(
   reg [`BZ_SLICE_ADDR_W-1:0] pending_write_slice_addr_reg[0:PENDING_WRITE_N-1];
   reg [`BZ_HID_W-1:0] pending_write_hid_reg[0:PENDING_WRITE_N-1];
   reg [PENDING_WRITE_N-1:0] pending_write_write_queue_match;
-  reg [PENDING_WRITE_N-1:0] pending_write_chk_match;
-  reg [PENDING_WRITE_N-1:0] pending_write_byp_match;
+  reg [PENDING_WRITE_N-1:0] pending_write_check_match;
+  reg [PENDING_WRITE_N-1:0] pending_write_bypass_match;
   reg [PENDING_WRITE_N-1:0] pending_write_b_match;
   reg [PENDING_WRITE_N-1:0] pending_write_id_match;
   reg [PENDING_WRITE_IDX_W-1:0] pending_write_free_idx;
@@ -174,8 +174,8 @@ module bz_mp_write #(
   always @* begin
     for (e = 0; e < PENDING_WRITE_N; e = e + 1) begin
       pending_write_write_queue_match[e]  = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == write_queue_slice_addr);
-      pending_write_chk_match[e] = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == chk_slice_addr);
-      pending_write_byp_match[e] = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == byp_slice_addr);
+      pending_write_check_match[e] = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == check_slice_addr);
+      pending_write_bypass_match[e] = pending_write_busy[e] && (pending_write_slice_addr_reg[e] == bypass_slice_addr);
       pending_write_b_match[e]   = pending_write_valid_reg[e] && (pending_write_hid_reg[e] == m_axi_bid);
       pending_write_id_match[e]  = pending_write_valid_reg[e] && (pending_write_hid_reg[e] == write_queue_hid);
     end
@@ -201,13 +201,13 @@ module bz_mp_write #(
     end
   endgenerate
 
-  assign chk_match = pending_write_chk_match;
+  assign check_match = pending_write_check_match;
 
   // a read that skips the queue must not pass a write of its line in the table or in a
   // holding register, which may enter the table in this cycle
-  assign byp_block = (|pending_write_byp_match) ||
-                     (t_valid_reg && (t_la_reg[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == byp_slice_addr)) ||
-                     (r_valid_reg && (r_la_reg[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == byp_slice_addr));
+  assign bypass_block = (|pending_write_bypass_match) ||
+                     (tracker_valid_reg && (tracker_la_reg[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == bypass_slice_addr)) ||
+                     (recall_valid_reg && (recall_la_reg[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == bypass_slice_addr));
   assign pending_write_pending = pending_write_valid_reg;
 
   // responses are taken every cycle once reset is released
@@ -271,8 +271,8 @@ module bz_mp_write #(
   assign m_axi_awburst = `BZ_AXI_BURST_INCR;
 
   // accept and done pulses
-  reg                            acc_valid_reg;
-  reg     [       `BZ_HID_W-1:0] acc_hid_reg;
+  reg                            accept_valid_reg;
+  reg     [       `BZ_HID_W-1:0] accept_hid_reg;
   reg                            done_valid_reg;
   reg     [       `BZ_HID_W-1:0] done_hid_reg;
   reg                            done_err_reg;
@@ -291,19 +291,19 @@ module bz_mp_write #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_valid_reg  <= 1'b0;
+      accept_valid_reg <= 1'b0;
       done_valid_reg <= 1'b0;
-      err_valid_reg  <= 1'b0;
+      err_valid_reg <= 1'b0;
     end else begin
-      acc_valid_reg  <= issue && write_queue_release;
+      accept_valid_reg <= issue && write_queue_release;
       done_valid_reg <= b_fire;
-      err_valid_reg  <= b_fire && (m_axi_bresp != `BZ_AXI_RESP_OKAY);
+      err_valid_reg <= b_fire && (m_axi_bresp != `BZ_AXI_RESP_OKAY);
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
-      acc_hid_reg <= write_queue_hid;
+      accept_hid_reg <= write_queue_hid;
     end
     if (b_fire) begin
       done_hid_reg <= m_axi_bid;
@@ -312,8 +312,8 @@ module bz_mp_write #(
     end
   end
 
-  assign wr_acc_valid  = acc_valid_reg;
-  assign wr_acc_hid    = acc_hid_reg;
+  assign wr_accept_valid  = accept_valid_reg;
+  assign wr_accept_hid    = accept_hid_reg;
   assign wr_done_valid = done_valid_reg;
   assign wr_done_hid   = done_hid_reg;
   assign wr_done_err   = done_err_reg;
@@ -358,7 +358,7 @@ module bz_mp_write #(
   wire w_fifo_pop = m_axi_wvalid && m_axi_wready;
   wire [W_FIFO_COUNT_W:0] w_fifo_reserved = {1'b0, w_fifo_count} + {{W_FIFO_COUNT_W{1'b0}}, read_pending_reg} +
       {{W_FIFO_COUNT_W{1'b0}}, buffer_read_valid_reg} - {{W_FIFO_COUNT_W{1'b0}}, w_fifo_pop};
-  wire buffer_read_load = (!buffer_read_valid_reg || buffer_read_fire) && write_job_valid && (w_fifo_reserved < W_FIFO_DEPTH_CNT);
+  wire buffer_read_load = (!buffer_read_valid_reg || buffer_read_fire) && write_job_valid && (w_fifo_reserved < W_FIFO_DEPTH_COUNT);
 
   assign buffer_read_valid   = buffer_read_valid_reg;
   assign buffer_read_line    = buffer_read_line_reg;

@@ -47,9 +47,9 @@ module bz_mem_port_chk (
     input logic                        recall_write_ready,
     input logic [       `BZ_HID_W-1:0] recall_write_hid,
     input logic [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
-    input logic                        str_valid,
-    input logic                        str_ready,
-    input logic [       `BZ_DAT_W-1:0] str_flit,
+    input logic                        stream_valid,
+    input logic                        stream_ready,
+    input logic [       `BZ_DAT_W-1:0] stream_flit,
     input logic                        buffer_write_valid,
     input logic                        buffer_write_ready,
     input logic [        `BZ_DB_W-1:0] buffer_write_line,
@@ -66,7 +66,7 @@ module bz_mem_port_chk (
     input logic [                15:0] pending_write_valid,
     input logic [                15:0] pending_write_hold,
     input logic [                15:0] pending_write_b_match,
-    input logic [                15:0] pending_write_chk_match,
+    input logic [                15:0] pending_write_check_match,
     input logic                        request_valid,
     input logic                        request_ready,
     input logic                        head_go,
@@ -179,10 +179,10 @@ module bz_mem_port_chk (
   ));
 
   // output streams hold until taken
-  a_str_hold :
+  a_stream_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      str_valid && !str_ready |=> str_valid && $stable(
-      str_flit
+      stream_valid && !stream_ready |=> stream_valid && $stable(
+      stream_flit
   ));
   a_buffer_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,7 +216,7 @@ module bz_mem_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
   a_table_line_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      pending_write_chk_match
+      pending_write_check_match
   ) && $onehot0(
       pending_write_write_queue_match
   ));
@@ -225,14 +225,14 @@ module bz_mem_port_chk (
   a_issue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_queue_issue |-> (pending_write_valid | pending_write_hold) != '1);
   a_read_no_pending_line :
-  assert property (@(posedge clk) disable iff (!rst_n) head_go |-> pending_write_chk_match == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) head_go |-> pending_write_check_match == '0);
 
   // a parked read sits on a taken entry, and only a same-line read ever waits behind it
   a_park_on_taken_entry :
   assert property (@(posedge clk) disable iff (!rst_n) park == pending_write_hold);
   a_park_one_entry :
   assert property (@(posedge clk) disable iff (!rst_n) head_park |-> $onehot(
-      pending_write_chk_match & pending_write_valid
+      pending_write_check_match & pending_write_valid
   ));
   a_head_waits_same_line_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -293,9 +293,9 @@ bind bz_mem_port bz_mem_port_chk u_mem_port_chk (
     .recall_write_ready             (recall_write_ready),
     .recall_write_hid               (recall_write_hid),
     .recall_write_slice_addr        (recall_write_slice_addr),
-    .str_valid                      (str_valid),
-    .str_ready                      (str_ready),
-    .str_flit                       (str_flit),
+    .stream_valid                   (stream_valid),
+    .stream_ready                   (stream_ready),
+    .stream_flit                    (stream_flit),
     .buffer_write_valid             (buffer_write_valid),
     .buffer_write_ready             (buffer_write_ready),
     .buffer_write_line              (buffer_write_line),
@@ -312,7 +312,7 @@ bind bz_mem_port bz_mem_port_chk u_mem_port_chk (
     .pending_write_valid            (u_write.pending_write_valid_reg),
     .pending_write_hold             (u_write.pending_write_hold),
     .pending_write_b_match          (u_write.pending_write_b_match),
-    .pending_write_chk_match        (u_write.pending_write_chk_match),
+    .pending_write_check_match      (u_write.pending_write_check_match),
     .request_valid                  (request_valid),
     .request_ready                  (request_ready),
     .head_go                        (head_go),

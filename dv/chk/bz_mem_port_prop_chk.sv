@@ -34,8 +34,8 @@ module bz_mem_port_prop_chk #(
     input logic [              `BZ_HID_W-1:0] recall_write_hid,
     input logic [               `BZ_DB_W-1:0] recall_write_line,
     input logic                               recall_write_release,
-    input logic                               wr_acc_valid,
-    input logic [              `BZ_HID_W-1:0] wr_acc_hid,
+    input logic                               wr_accept_valid,
+    input logic [              `BZ_HID_W-1:0] wr_accept_hid,
     input logic                               wr_read_valid,
     input logic [              `BZ_HID_W-1:0] wr_read_hid,
     input logic                               buffer_read_valid,
@@ -179,7 +179,7 @@ module bz_mem_port_prop_chk #(
       wr_pend <= '0;
       for (int l = 0; l < LINES; l++) owed[l] <= 2'd0;
     end else begin
-      if (wr_acc_valid) wr_pend[wr_acc_hid] <= 1'b0;
+      if (wr_accept_valid) wr_pend[wr_accept_hid] <= 1'b0;
       if (wr_read_valid) wr_pend[wr_read_hid] <= 1'b0;
       if (mem_write_take) begin
         wr_pend[mem_write_hid] <= 1'b1;
@@ -222,7 +222,7 @@ module bz_mem_port_prop_chk #(
           owed[wr_line[wr_read_hid]] == 2'd0);
   a_released_accept_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_acc_valid |-> wr_pend[wr_acc_hid] && !wr_keep[wr_acc_hid]);
+      wr_accept_valid |-> wr_pend[wr_accept_hid] && !wr_keep[wr_accept_hid]);
 
   a_write_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !id_clash);
@@ -283,8 +283,8 @@ bind bz_mem_port bz_mem_port_prop_chk #(
     .recall_write_hid        (recall_write_hid),
     .recall_write_line       (recall_write_line),
     .recall_write_release    (recall_write_release),
-    .wr_acc_valid            (wr_acc_valid),
-    .wr_acc_hid              (wr_acc_hid),
+    .wr_accept_valid         (wr_accept_valid),
+    .wr_accept_hid           (wr_accept_hid),
     .wr_read_valid           (wr_read_valid),
     .wr_read_hid             (wr_read_hid),
     .buffer_read_valid       (buffer_read_valid),

@@ -40,19 +40,19 @@ module bz_mp_write_chk (
   wire buffer_read_fire = buffer_read_valid && buffer_read_ready;
 
   // what each requester handed over
-  logic [`BZ_HID_W-1:0] t_hid;
-  logic [`BZ_DB_W-1:0] t_line;
-  logic [`BZ_HID_W-1:0] r_hid;
-  logic [`BZ_DB_W-1:0] r_line;
+  logic [`BZ_HID_W-1:0] tracker_hid;
+  logic [`BZ_DB_W-1:0] tracker_line;
+  logic [`BZ_HID_W-1:0] recall_hid;
+  logic [`BZ_DB_W-1:0] recall_line;
 
   always_ff @(posedge clk) begin
     if (mem_write_take) begin
-      t_hid  <= mem_write_hid;
-      t_line <= mem_write_line;
+      tracker_hid  <= mem_write_hid;
+      tracker_line <= mem_write_line;
     end
     if (recall_write_take) begin
-      r_hid  <= recall_write_hid;
-      r_line <= recall_write_line;
+      recall_hid  <= recall_write_hid;
+      recall_line <= recall_write_line;
     end
   end
 
@@ -84,8 +84,8 @@ module bz_mp_write_chk (
       read_w <= '0;
     end else begin
       if (issue) begin
-        job_hid[job_wr] <= pick_recall ? r_hid : t_hid;
-        job_line[job_wr] <= pick_recall ? r_line : t_line;
+        job_hid[job_wr] <= pick_recall ? recall_hid : tracker_hid;
+        job_line[job_wr] <= pick_recall ? recall_line : tracker_line;
         job_wr <= job_wr + 1'b1;
       end
       if (aw_fire) job_aw <= job_aw + 1'b1;

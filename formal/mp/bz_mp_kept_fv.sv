@@ -17,7 +17,7 @@ module bz_mp_kept_fv #(
     input wire [`BZ_DB_W-1:0] recall_write_line,
     input wire recall_write_release,
 
-    input wire [`BZ_SLICE_ADDR_W-1:0] chk_slice_addr,
+    input wire [`BZ_SLICE_ADDR_W-1:0] check_slice_addr,
     input wire [`BZ_HID_W-1:0] hid_choice,
 
     input wire m_axi_awready,
@@ -42,8 +42,8 @@ module bz_mp_kept_fv #(
 
   wire mem_write_ready;
   wire recall_write_ready;
-  wire wr_acc_valid;
-  wire [HID_W-1:0] wr_acc_hid;
+  wire wr_accept_valid;
+  wire [HID_W-1:0] wr_accept_hid;
   wire wr_read_valid;
   wire [HID_W-1:0] wr_read_hid;
   wire wr_done_valid;
@@ -51,7 +51,7 @@ module bz_mp_kept_fv #(
   wire wr_done_err;
   wire [`BZ_LA_W-1:0] wr_done_la;
   wire wr_err_valid;
-  wire [PENDING_WRITE_N-1:0] chk_match;
+  wire [PENDING_WRITE_N-1:0] check_match;
   wire [PENDING_WRITE_N-1:0] pending_write_pending;
   wire [PENDING_WRITE_N*SLICE_ADDR_W-1:0] pending_write_slice_addr_flat;
   wire [HID_W-1:0] m_axi_awid;
@@ -88,8 +88,8 @@ module bz_mp_kept_fv #(
       .recall_write_slice_addr      (recall_write_slice_addr),
       .recall_write_line            (recall_write_line),
       .recall_write_release         (recall_write_release),
-      .wr_acc_valid                 (wr_acc_valid),
-      .wr_acc_hid                   (wr_acc_hid),
+      .wr_accept_valid              (wr_accept_valid),
+      .wr_accept_hid                (wr_accept_hid),
       .wr_read_valid                (wr_read_valid),
       .wr_read_hid                  (wr_read_hid),
       .wr_done_valid                (wr_done_valid),
@@ -97,8 +97,8 @@ module bz_mp_kept_fv #(
       .wr_done_err                  (wr_done_err),
       .wr_done_la                   (wr_done_la),
       .wr_err_valid                 (wr_err_valid),
-      .chk_slice_addr               (chk_slice_addr),
-      .chk_match                    (chk_match),
+      .check_slice_addr             (check_slice_addr),
+      .check_match                  (check_match),
       .pending_write_pending        (pending_write_pending),
       .pending_write_hold           ({PENDING_WRITE_N{1'b0}}),
       .pending_write_slice_addr_flat(pending_write_slice_addr_flat),
@@ -162,7 +162,7 @@ module bz_mp_kept_fv #(
     if (!rst_n) begin
       pend_reg <= 1'b0;
     end else begin
-      if ((wr_acc_valid && wr_acc_hid == hid) || (wr_read_valid && wr_read_hid == hid))
+      if ((wr_accept_valid && wr_accept_hid == hid) || (wr_read_valid && wr_read_hid == hid))
         pend_reg <= 1'b0;
       if (follow_mem_write || follow_recall_write) begin
         pend_reg <= 1'b1;
@@ -191,7 +191,7 @@ module bz_mp_kept_fv #(
       kept_accept_after_reads :
       assert (!(wr_read_valid && wr_read_hid == hid) || (pend_reg && keep_reg && owed_line == 2'd0));
       released_accept_once :
-      assert (!(wr_acc_valid && wr_acc_hid == hid) || (pend_reg && !keep_reg));
+      assert (!(wr_accept_valid && wr_accept_hid == hid) || (pend_reg && !keep_reg));
     end
   end
 
@@ -209,16 +209,16 @@ module bz_mp_kept_fv #(
   wire [2:0] write_job_body_count = u_write.u_write_job.body_count_reg;
   wire [1:0] write_job_rd = u_write.u_write_job.body_rd_reg;
   wire [1:0] write_job_wr = u_write.u_write_job.body_wr_reg;
-  wire t_valid = u_write.t_valid_reg;
-  wire r_valid = u_write.r_valid_reg;
+  wire t_valid = u_write.tracker_valid_reg;
+  wire r_valid = u_write.recall_valid_reg;
   wire buffer_read_valid_reg = u_write.buffer_read_valid_reg;
   wire next_beat = u_write.next_beat_reg;
 
   wire [4*LINES-1:0] left;
   generate
     for (g = 0; g < LINES; g = g + 1) begin : g_left
-      wire [3:0] held = ((t_valid && u_write.t_line_reg == g) ? 4'd2 : 4'd0) +
-          ((r_valid && u_write.r_line_reg == g) ? 4'd2 : 4'd0) +
+      wire [3:0] held = ((t_valid && u_write.tracker_line_reg == g) ? 4'd2 : 4'd0) +
+          ((r_valid && u_write.recall_line_reg == g) ? 4'd2 : 4'd0) +
           ((buffer_read_valid_reg && u_write.buffer_read_line_reg == g) ? 4'd1 : 4'd0);
       wire [3:0] queued = ((write_job_count > 4'd0 && write_job_entry[0][`BZ_DB_W:1] == g) ? (next_beat ? 4'd1 : 4'd2) : 4'd0) +
           ((write_job_count > 4'd1 && write_job_entry[1][`BZ_DB_W:1] == g) ? 4'd2 : 4'd0) +
@@ -234,9 +234,9 @@ module bz_mp_kept_fv #(
   integer l;
   always @* begin
     places = 4'd0;
-    if (t_valid && u_write.t_hid_reg == hid) places = places + 4'd1;
-    if (r_valid && u_write.r_hid_reg == hid) places = places + 4'd1;
-    if (u_write.acc_valid_reg && u_write.acc_hid_reg == hid) places = places + 4'd1;
+    if (t_valid && u_write.tracker_hid_reg == hid) places = places + 4'd1;
+    if (r_valid && u_write.recall_hid_reg == hid) places = places + 4'd1;
+    if (u_write.accept_valid_reg && u_write.accept_hid_reg == hid) places = places + 4'd1;
     for (e = 0; e < 4; e = e + 1) begin
       if (e < write_job_count && write_job_entry[e][WRITE_JOB_W-1-:HID_W] == hid && !write_job_entry[e][0])
         places = places + 4'd1;
@@ -265,12 +265,12 @@ module bz_mp_kept_fv #(
       assert ({2'd0, owed[2*l+:2]} == left[4*l+:4] && left[4*l+:4] <= 4'd2);
 
       // the followed write wherever it is
-      if (t_valid && u_write.t_hid_reg == hid)
-        assert (pend_reg && u_write.t_line_reg == line_reg && u_write.t_release_reg == !keep_reg);
-      if (r_valid && u_write.r_hid_reg == hid)
-        assert (pend_reg && u_write.r_line_reg == line_reg && u_write.r_release_reg == !keep_reg);
+      if (t_valid && u_write.tracker_hid_reg == hid)
+        assert (pend_reg && u_write.tracker_line_reg == line_reg && u_write.tracker_release_reg == !keep_reg);
+      if (r_valid && u_write.recall_hid_reg == hid)
+        assert (pend_reg && u_write.recall_line_reg == line_reg && u_write.recall_release_reg == !keep_reg);
       assert (places == {3'd0, pend_reg});
-      if (u_write.acc_valid_reg && u_write.acc_hid_reg == hid) assert (pend_reg && !keep_reg);
+      if (u_write.accept_valid_reg && u_write.accept_hid_reg == hid) assert (pend_reg && !keep_reg);
       for (e = 0; e < 4; e = e + 1) begin
         if (e < write_job_count && write_job_entry[e][WRITE_JOB_W-1-:HID_W] == hid && !write_job_entry[e][0])
           assert (pend_reg && keep_reg && write_job_entry[e][`BZ_DB_W:1] == line_reg);

@@ -20,7 +20,7 @@ module bz_mp_order_fv (
     input wire rd_valid,
     input wire [`BZ_HID_W-1:0] rd_hid,
     input wire [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
-    input wire rd_to_buf,
+    input wire rd_to_buffer,
     input wire [`BZ_DB_W-1:0] rd_line,
     input wire [`BZ_AGENT_W-1:0] rd_tgt,
     input wire [`BZ_TXN_W-1:0] rd_txn,
@@ -37,7 +37,7 @@ module bz_mp_order_fv (
     input wire [`BZ_DB_W-1:0] recall_write_line,
     input wire recall_write_release,
 
-    input wire str_ready,
+    input wire stream_ready,
     input wire buffer_write_ready,
     input wire buffer_read_ready,
     input wire buffer_read_rvalid,
@@ -45,7 +45,7 @@ module bz_mp_order_fv (
     input wire [`BZ_STRB_W-1:0] buffer_read_strb
 );
 
-  localparam CTX_N = `BZ_TRK_N + `BZ_RECALL_N;
+  localparam CONTEXT_N = `BZ_TRK_N + `BZ_RECALL_N;
   localparam PENDING_WRITE_N = 16;
   localparam PENDING_WRITE_IDX_W = 4;
   localparam HID_W = `BZ_HID_W;
@@ -86,14 +86,14 @@ module bz_mp_order_fv (
   wire [LA_W-1:0] rd_done_la;
   wire mem_write_ready;
   wire recall_write_ready;
-  wire wr_acc_valid;
-  wire [HID_W-1:0] wr_acc_hid;
+  wire wr_accept_valid;
+  wire [HID_W-1:0] wr_accept_hid;
   wire wr_done_valid;
   wire [HID_W-1:0] wr_done_hid;
   wire wr_done_err;
   wire [LA_W-1:0] wr_done_la;
-  wire str_valid;
-  wire [`BZ_DAT_W-1:0] str_flit;
+  wire stream_valid;
+  wire [`BZ_DAT_W-1:0] stream_flit;
   wire buffer_write_valid;
   wire [`BZ_DB_W-1:0] buffer_write_line;
   wire buffer_write_beat;
@@ -141,7 +141,7 @@ module bz_mp_order_fv (
       .rd_ready               (rd_ready),
       .rd_hid                 (rd_hid),
       .rd_slice_addr          (rd_slice_addr),
-      .rd_to_buf              (rd_to_buf),
+      .rd_to_buffer           (rd_to_buffer),
       .rd_line                (rd_line),
       .rd_tgt                 (rd_tgt),
       .rd_txn                 (rd_txn),
@@ -162,15 +162,15 @@ module bz_mp_order_fv (
       .recall_write_slice_addr(recall_write_slice_addr),
       .recall_write_line      (recall_write_line),
       .recall_write_release   (recall_write_release),
-      .wr_acc_valid           (wr_acc_valid),
-      .wr_acc_hid             (wr_acc_hid),
+      .wr_accept_valid        (wr_accept_valid),
+      .wr_accept_hid          (wr_accept_hid),
       .wr_done_valid          (wr_done_valid),
       .wr_done_hid            (wr_done_hid),
       .wr_done_err            (wr_done_err),
       .wr_done_la             (wr_done_la),
-      .str_valid              (str_valid),
-      .str_ready              (str_ready),
-      .str_flit               (str_flit),
+      .stream_valid           (stream_valid),
+      .stream_ready           (stream_ready),
+      .stream_flit            (stream_flit),
       .buffer_write_valid     (buffer_write_valid),
       .buffer_write_ready     (buffer_write_ready),
       .buffer_write_line      (buffer_write_line),
@@ -204,7 +204,7 @@ module bz_mp_order_fv (
   wire [HID_W+LA_W-1:0] request_head = u_port.u_request.head_data_reg;
   wire request_body_valid = u_port.u_request.body_count_reg != 0;
   wire [HID_W+LA_W-1:0] request_body = u_port.u_request.body_mem[0];
-  wire head_valid = u_port.head_str_reg || u_port.head_buf_reg;
+  wire head_valid = u_port.head_stream_reg || u_port.head_buffer_reg;
   wire [HID_W-1:0] head_id = u_port.head_id_reg;
   wire head_last = u_port.head_last_reg;
   wire spare_valid = u_port.spare_valid_reg;
@@ -259,8 +259,8 @@ module bz_mp_order_fv (
   always @* begin
     if (rst_n) begin
       if (m_axi_bvalid) assume (b_known);
-      if (m_axi_rvalid) assume (m_axi_rid < CTX_N);
-      if (rd_valid) assume (rd_hid < CTX_N);
+      if (m_axi_rvalid) assume (m_axi_rid < CONTEXT_N);
+      if (rd_valid) assume (rd_hid < CONTEXT_N);
     end
   end
 

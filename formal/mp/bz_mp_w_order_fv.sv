@@ -17,7 +17,7 @@ module bz_mp_w_order_fv #(
     input wire [`BZ_DB_W-1:0] recall_write_line,
     input wire recall_write_release,
 
-    input wire [`BZ_SLICE_ADDR_W-1:0] chk_slice_addr,
+    input wire [`BZ_SLICE_ADDR_W-1:0] check_slice_addr,
     input wire watch_sel,
     input wire [`BZ_DB_W-1:0] watch_line_in,
     input wire watch_beat_in,
@@ -61,8 +61,8 @@ module bz_mp_w_order_fv #(
 
   wire mem_write_ready;
   wire recall_write_ready;
-  wire wr_acc_valid;
-  wire [HID_W-1:0] wr_acc_hid;
+  wire wr_accept_valid;
+  wire [HID_W-1:0] wr_accept_hid;
   wire wr_read_valid;
   wire [HID_W-1:0] wr_read_hid;
   wire wr_done_valid;
@@ -70,7 +70,7 @@ module bz_mp_w_order_fv #(
   wire wr_done_err;
   wire [`BZ_LA_W-1:0] wr_done_la;
   wire wr_err_valid;
-  wire [PENDING_WRITE_N-1:0] chk_match;
+  wire [PENDING_WRITE_N-1:0] check_match;
   wire [PENDING_WRITE_N-1:0] pending_write_pending;
   wire [PENDING_WRITE_N*SLICE_ADDR_W-1:0] pending_write_slice_addr_flat;
   wire [HID_W-1:0] m_axi_awid;
@@ -107,8 +107,8 @@ module bz_mp_w_order_fv #(
       .recall_write_slice_addr      (recall_write_slice_addr),
       .recall_write_line            (recall_write_line),
       .recall_write_release         (recall_write_release),
-      .wr_acc_valid                 (wr_acc_valid),
-      .wr_acc_hid                   (wr_acc_hid),
+      .wr_accept_valid              (wr_accept_valid),
+      .wr_accept_hid                (wr_accept_hid),
       .wr_read_valid                (wr_read_valid),
       .wr_read_hid                  (wr_read_hid),
       .wr_done_valid                (wr_done_valid),
@@ -116,8 +116,8 @@ module bz_mp_w_order_fv #(
       .wr_done_err                  (wr_done_err),
       .wr_done_la                   (wr_done_la),
       .wr_err_valid                 (wr_err_valid),
-      .chk_slice_addr               (chk_slice_addr),
-      .chk_match                    (chk_match),
+      .check_slice_addr             (check_slice_addr),
+      .check_match                  (check_match),
       .pending_write_pending        (pending_write_pending),
       .pending_write_hold           ({PENDING_WRITE_N{1'b0}}),
       .pending_write_slice_addr_flat(pending_write_slice_addr_flat),
@@ -156,8 +156,8 @@ module bz_mp_w_order_fv #(
   // design state
   wire issue = u_write.issue;
   wire pick_recall = u_write.pick_recall;
-  wire t_valid = u_write.t_valid_reg;
-  wire r_valid = u_write.r_valid_reg;
+  wire t_valid = u_write.tracker_valid_reg;
+  wire r_valid = u_write.recall_valid_reg;
   wire aw_valid = u_write.aw_valid_reg;
   wire [HID_W-1:0] aw_id = u_write.aw_id_reg;
   wire buffer_read_valid_reg = u_write.buffer_read_valid_reg;
@@ -351,8 +351,8 @@ module bz_mp_w_order_fv #(
         else assert (w_fifo_count == 2'd0 && !read_pending && !buffer_read_valid_reg && !next_beat);
       if (t_valid) assert (!u_write.mem_write_ready_reg);
       if (r_valid) assert (!u_write.recall_write_ready_reg);
-      if (t_valid) assert (u_write.t_hid_reg == t_hid && u_write.t_line_reg == t_line);
-      if (r_valid) assert (u_write.r_hid_reg == r_hid && u_write.r_line_reg == r_line);
+      if (t_valid) assert (u_write.tracker_hid_reg == t_hid && u_write.tracker_line_reg == t_line);
+      if (r_valid) assert (u_write.recall_hid_reg == r_hid && u_write.recall_line_reg == r_line);
 
       // counts and beat order
       assert (rd_valid_reg == read_pending);

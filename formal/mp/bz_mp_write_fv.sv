@@ -18,7 +18,7 @@ module bz_mp_write_fv #(
     input wire [`BZ_DB_W-1:0] recall_write_line,
     input wire recall_write_release,
 
-    input wire [`BZ_SLICE_ADDR_W-1:0] chk_slice_addr,
+    input wire [`BZ_SLICE_ADDR_W-1:0] check_slice_addr,
     input wire [ PENDING_WRITE_N-1:0] hold_set,
     input wire [ PENDING_WRITE_N-1:0] hold_clear,
 
@@ -52,13 +52,13 @@ module bz_mp_write_fv #(
 
   wire mem_write_ready;
   wire recall_write_ready;
-  wire wr_acc_valid;
-  wire [HID_W-1:0] wr_acc_hid;
+  wire wr_accept_valid;
+  wire [HID_W-1:0] wr_accept_hid;
   wire wr_done_valid;
   wire [HID_W-1:0] wr_done_hid;
   wire wr_done_err;
   wire [`BZ_LA_W-1:0] wr_done_la;
-  wire [PENDING_WRITE_N-1:0] chk_match;
+  wire [PENDING_WRITE_N-1:0] check_match;
   wire [PENDING_WRITE_N-1:0] pending_write_pending;
   wire [PENDING_WRITE_N*SLICE_ADDR_W-1:0] pending_write_slice_addr_flat;
   wire [HID_W-1:0] m_axi_awid;
@@ -95,14 +95,14 @@ module bz_mp_write_fv #(
       .recall_write_slice_addr      (recall_write_slice_addr),
       .recall_write_line            (recall_write_line),
       .recall_write_release         (recall_write_release),
-      .wr_acc_valid                 (wr_acc_valid),
-      .wr_acc_hid                   (wr_acc_hid),
+      .wr_accept_valid              (wr_accept_valid),
+      .wr_accept_hid                (wr_accept_hid),
       .wr_done_valid                (wr_done_valid),
       .wr_done_hid                  (wr_done_hid),
       .wr_done_err                  (wr_done_err),
       .wr_done_la                   (wr_done_la),
-      .chk_slice_addr               (chk_slice_addr),
-      .chk_match                    (chk_match),
+      .check_slice_addr             (check_slice_addr),
+      .check_match                  (check_match),
       .pending_write_pending        (pending_write_pending),
       .pending_write_hold           (hold_reg),
       .pending_write_slice_addr_flat(pending_write_slice_addr_flat),

@@ -54,7 +54,7 @@ module bz_mp_tb;
   logic rd_ready;
   logic [`BZ_HID_W-1:0] rd_hid = '0;
   logic [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr = '0;
-  logic rd_to_buf = 1'b0;
+  logic rd_to_buffer = 1'b0;
   logic [`BZ_DB_W-1:0] rd_line = '0;
   logic [`BZ_AGENT_W-1:0] rd_tgt = '0;
   logic [`BZ_TXN_W-1:0] rd_txn = '0;
@@ -77,8 +77,8 @@ module bz_mp_tb;
   logic [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr = '0;
   logic [`BZ_DB_W-1:0] recall_write_line = '0;
   logic recall_write_release = 1'b0;
-  logic wr_acc_valid;
-  logic [`BZ_HID_W-1:0] wr_acc_hid;
+  logic wr_accept_valid;
+  logic [`BZ_HID_W-1:0] wr_accept_hid;
   logic wr_read_valid;
   logic [`BZ_HID_W-1:0] wr_read_hid;
   logic wr_done_valid;
@@ -87,9 +87,9 @@ module bz_mp_tb;
   logic wr_done_err;
   logic wr_err_valid;
 
-  logic str_valid;
-  logic str_ready = 1'b0;
-  logic [`BZ_DAT_W-1:0] str_flit;
+  logic stream_valid;
+  logic stream_ready = 1'b0;
+  logic [`BZ_DAT_W-1:0] stream_flit;
 
   logic buffer_write_valid;
   logic buffer_write_ready = 1'b0;
@@ -143,7 +143,7 @@ module bz_mp_tb;
       .rd_ready     (rd_ready),
       .rd_hid       (rd_hid),
       .rd_slice_addr       (rd_slice_addr),
-      .rd_to_buf    (rd_to_buf),
+      .rd_to_buffer (rd_to_buffer),
       .rd_line      (rd_line),
       .rd_tgt       (rd_tgt),
       .rd_txn       (rd_txn),
@@ -165,8 +165,8 @@ module bz_mp_tb;
       .recall_write_slice_addr      (recall_write_slice_addr),
       .recall_write_line     (recall_write_line),
       .recall_write_release  (recall_write_release),
-      .wr_acc_valid (wr_acc_valid),
-      .wr_acc_hid   (wr_acc_hid),
+      .wr_accept_valid(wr_accept_valid),
+      .wr_accept_hid(wr_accept_hid),
       .wr_read_valid(wr_read_valid),
       .wr_read_hid  (wr_read_hid),
       .wr_done_valid(wr_done_valid),
@@ -174,9 +174,9 @@ module bz_mp_tb;
       .wr_done_err  (wr_done_err),
       .wr_done_la   (wr_done_la),
       .wr_err_valid (wr_err_valid),
-      .str_valid    (str_valid),
-      .str_ready    (str_ready),
-      .str_flit     (str_flit),
+      .stream_valid (stream_valid),
+      .stream_ready (stream_ready),
+      .stream_flit  (stream_flit),
       .buffer_write_valid     (buffer_write_valid),
       .buffer_write_ready     (buffer_write_ready),
       .buffer_write_line      (buffer_write_line),
@@ -347,7 +347,7 @@ module bz_mp_tb;
       rd_valid  <= 1'b1;
       rd_hid    <= rd_q[0].hid[`BZ_HID_W-1:0];
       rd_slice_addr    <= rd_q[0].slice_addr;
-      rd_to_buf <= rd_q[0].to_buf;
+      rd_to_buffer <= rd_q[0].to_buf;
       rd_line   <= rd_q[0].line[`BZ_DB_W-1:0];
       rd_tgt    <= rd_q[0].tgt[`BZ_AGENT_W-1:0];
       rd_txn    <= rd_q[0].txn[`BZ_TXN_W-1:0];
@@ -634,7 +634,7 @@ module bz_mp_tb;
   always @(negedge clk) begin
     buffer_read_ready  <= chance(buffer_read_rate);
     buffer_write_ready  <= chance(buffer_write_rate);
-    str_ready <= chance(str_rate);
+    stream_ready <= chance(str_rate);
     if (buffer_read_pending) begin
       buffer_read_rvalid <= 1'b1;
       buffer_read_data   <= db[buffer_read_pending_line][buffer_read_pending_beat*256+:256];
@@ -647,26 +647,26 @@ module bz_mp_tb;
 
   // egress sink and completion checks
   always @(posedge clk) begin
-    if (rst_n && str_valid && str_ready) begin
-      automatic int h = int'(str_flit[`BZ_DAT_HID]);
+    if (rst_n && stream_valid && stream_ready) begin
+      automatic int h = int'(stream_flit[`BZ_DAT_HID]);
       str_beats++;
       if (first_str < 0) first_str = cycle;
       last_str = cycle;
-      if (prev_r_fire && str_flit[`BZ_DAT_DATA] == prev_r_data && int'(prev_r_id) == h)
+      if (prev_r_fire && stream_flit[`BZ_DAT_DATA] == prev_r_data && int'(prev_r_id) == h)
         pass_through_beats++;
       if (h >= HIDS || !rd_exp[h].busy || rd_exp[h].to_buf) begin
         fail($sformatf("CompData for hid %0d that expects none", h));
       end else begin
         automatic int b = rd_exp[h].beats;
         automatic bit exp_err = rd_exp[h].errm[0] || (b == 1 && rd_exp[h].errm[1]);
-        if (str_flit[`BZ_DAT_OP] != `BZ_DAT_COMP_DATA) fail("stream opcode");
-        if (int'(str_flit[`BZ_DAT_NODE]) != rd_exp[h].tgt) fail($sformatf("node, hid %0d", h));
-        if (int'(str_flit[`BZ_DAT_TXN]) != rd_exp[h].txn) fail($sformatf("txn, hid %0d", h));
-        if (int'(str_flit[`BZ_DAT_STATE]) != rd_exp[h].grant) fail($sformatf("state, hid %0d", h));
-        if (int'(str_flit[`BZ_DAT_BEAT]) != b) fail($sformatf("beat order, hid %0d", h));
-        if (int'(str_flit[`BZ_DAT_LAST]) != b) fail($sformatf("last, hid %0d", h));
-        if (str_flit[`BZ_DAT_ERR] != exp_err) fail($sformatf("err, hid %0d beat %0d", h, b));
-        if (str_flit[`BZ_DAT_DATA] != rd_exp[h].data[b*256+:256])
+        if (stream_flit[`BZ_DAT_OP] != `BZ_DAT_COMP_DATA) fail("stream opcode");
+        if (int'(stream_flit[`BZ_DAT_NODE]) != rd_exp[h].tgt) fail($sformatf("node, hid %0d", h));
+        if (int'(stream_flit[`BZ_DAT_TXN]) != rd_exp[h].txn) fail($sformatf("txn, hid %0d", h));
+        if (int'(stream_flit[`BZ_DAT_STATE]) != rd_exp[h].grant) fail($sformatf("state, hid %0d", h));
+        if (int'(stream_flit[`BZ_DAT_BEAT]) != b) fail($sformatf("beat order, hid %0d", h));
+        if (int'(stream_flit[`BZ_DAT_LAST]) != b) fail($sformatf("last, hid %0d", h));
+        if (stream_flit[`BZ_DAT_ERR] != exp_err) fail($sformatf("err, hid %0d beat %0d", h, b));
+        if (stream_flit[`BZ_DAT_DATA] != rd_exp[h].data[b*256+:256])
           fail($sformatf("data, hid %0d beat %0d", h, b));
         rd_exp[h].beats++;
       end
@@ -699,8 +699,8 @@ module bz_mp_tb;
     end
 
     // a released line is accepted at issue, a kept line once both halves have been read
-    if (rst_n && wr_acc_valid) begin
-      automatic int h = int'(wr_acc_hid);
+    if (rst_n && wr_accept_valid) begin
+      automatic int h = int'(wr_accept_hid);
       if (h >= HIDS || !wr_exp[h].busy || wr_exp[h].acc || !wr_exp[h].release_line) begin
         fail($sformatf("write accept for hid %0d", h));
       end else begin
