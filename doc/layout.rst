@@ -541,13 +541,13 @@ pin spacing of the data buffer.
      - 83.6 ps
      - 93.8 ps
      - 88
-     - ``occ_reg``, -42.9 ps
+     - ``occurrence_reg``, -42.9 ps
      - 130
    * - ``bz_ctrl``
      - 74.5 ps
      - 93.8 ps
      - 45
-     - ``occ_reg``, -28.7 ps
+     - ``occurrence_reg``, -28.7 ps
      - 86
    * - ``bz_io_port`` (commit 1d30da8)
      - 136.2 ps

@@ -87,9 +87,9 @@ module bz_ctrl #(
   localparam [ADDR_W-1:0] ADDR_INT_MASK = 'h044;
   localparam [ADDR_W-1:0] ADDR_SCRUB_CTRL = 'h050;
   localparam [ADDR_W-1:0] ADDR_SCRUB_STATUS = 'h054;
-  localparam [ADDR_W-1:0] ADDR_CNT_BASE = 'h100;
-  localparam [ADDR_W-1:0] ADDR_CNT_END = 'h180;
-  localparam CNT_STRIDE_LSB = 4;
+  localparam [ADDR_W-1:0] ADDR_COUNTER_BASE = 'h100;
+  localparam [ADDR_W-1:0] ADDR_COUNTER_END = 'h180;
+  localparam COUNTER_STRIDE_LSB = 4;
   localparam SLOT_LSB = 2;
   localparam SLOT_W = 2;
   localparam [SLOT_W-1:0] SLOT_EVSEL = 2'd0;
@@ -99,36 +99,36 @@ module bz_ctrl #(
   // fields
   localparam DATA_W = 32;
   localparam [DATA_W-1:0] ID_VALUE = 32'h425A_0100;
-  localparam CFG_SLICE_LSB = 0;
-  localparam CFG_SET_LSB = 8;
-  localparam CFG_TRK_LSB = 12;
-  localparam CFG_LAYOUT_BIT = 16;
-  localparam CFG_INIT_BIT = 31;
-  localparam CFG_SIZE_W = 4;
-  localparam [CFG_SIZE_W-1:0] CFG_SET_BITS = `BZ_SET_BITS;
-  localparam [CFG_SIZE_W-1:0] CFG_TRK_BITS = `BZ_TRK_BITS;
+  localparam CONFIG_SLICE_LSB = 0;
+  localparam CONFIG_SET_LSB = 8;
+  localparam CONFIG_TRK_LSB = 12;
+  localparam CONFIG_LAYOUT_BIT = 16;
+  localparam CONFIG_INIT_BIT = 31;
+  localparam CONFIG_SIZE_W = 4;
+  localparam [CONFIG_SIZE_W-1:0] CONFIG_SET_BITS = `BZ_SET_BITS;
+  localparam [CONFIG_SIZE_W-1:0] CONFIG_TRK_BITS = `BZ_TRK_BITS;
 `ifdef BZ_SIZE_LAYOUT
-  localparam CFG_LAYOUT = 1'b1;
+  localparam CONFIG_LAYOUT = 1'b1;
 `else
-  localparam CFG_LAYOUT = 1'b0;
+  localparam CONFIG_LAYOUT = 1'b0;
 `endif
-  localparam DCTRL_START_BIT = 0;
-  localparam DCTRL_STOP_BIT = 1;
-  localparam DSTAT_ACTIVE_BIT = 0;
-  localparam DSTAT_WALK_BIT = 1;
-  localparam DSTAT_DONE_BIT = 2;
-  localparam DSTAT_SET_LSB = 16;
-  localparam ECC_CNT_W = 16;
+  localparam DRAIN_CTRL_START_BIT = 0;
+  localparam DRAIN_CTRL_STOP_BIT = 1;
+  localparam DRAIN_STATUS_ACTIVE_BIT = 0;
+  localparam DRAIN_STATUS_WALK_BIT = 1;
+  localparam DRAIN_STATUS_DONE_BIT = 2;
+  localparam DRAIN_STATUS_SET_LSB = 16;
+  localparam ECC_COUNT_W = 16;
   localparam ECC_DOUBLE_LSB = 16;
   localparam LAST_WAY_LSB = 16;
   localparam LAST_DOUBLE_BIT = 24;
   localparam LAST_VALID_BIT = 31;
   localparam INJ_ARM_BIT = 31;
   localparam CAUSE_W = 4;
-  localparam PLOG_AGENT_LSB = 4;
-  localparam PLOG_HID_LSB = 16;
-  localparam PLOG_OVERFLOW_BIT = 30;
-  localparam PLOG_VALID_BIT = 31;
+  localparam PERR_LOG_AGENT_LSB = 4;
+  localparam PERR_LOG_HID_LSB = 16;
+  localparam PERR_LOG_OVERFLOW_BIT = 30;
+  localparam PERR_LOG_VALID_BIT = 31;
   localparam LA_LO_W = 32;
   localparam INT_N = 8;
   localparam SCRUB_ENABLE_BIT = 0;
@@ -161,130 +161,130 @@ module bz_ctrl #(
 
   // counters and the events made here
   localparam COUNTERS = 8;
-  localparam CNT_IDX_W = 3;
-  localparam OCC_W = 2;
-  localparam SEL_W = 8;
+  localparam COUNTER_IDX_W = 3;
+  localparam OCCURRENCE_W = 2;
+  localparam EVSEL_W = 8;
   localparam COUNT_W = 48;
   localparam HI_W = COUNT_W - DATA_W;
-  localparam EV_NONE = 'h00;
-  localparam EV_CYCLE = 'h01;
-  localparam EV_PROTO_ERR = 'h1D;
-  localparam EV_ECC_SINGLE = 'h1E;
-  localparam EV_ECC_DOUBLE = 'h1F;
-  localparam ERR_SRC_N = 7;
+  localparam EVENT_NONE = 'h00;
+  localparam EVENT_CYCLE = 'h01;
+  localparam EVENT_PROTO_ERR = 'h1D;
+  localparam EVENT_ECC_SINGLE = 'h1E;
+  localparam EVENT_ECC_DOUBLE = 'h1F;
+  localparam ERR_SOURCE_N = 7;
 
   // apb phase and read data
-  reg                         ready_reg;
-  reg                         slverr_reg;
-  reg  [          DATA_W-1:0] prdata_reg;
+  reg                             ready_reg;
+  reg                             slverr_reg;
+  reg  [              DATA_W-1:0] prdata_reg;
 
   // drain
-  reg  [      `BZ_GROUPS-1:0] drain_mask_reg;
-  reg                         drain_active_reg;
-  reg                         drain_done_reg;
-  reg                         drain_start_reg;
+  reg  [          `BZ_GROUPS-1:0] drain_mask_reg;
+  reg                             drain_active_reg;
+  reg                             drain_done_reg;
+  reg                             drain_start_reg;
 
   // filter errors
-  reg  [       ECC_CNT_W-1:0] ecc_single_reg;
-  reg  [       ECC_CNT_W-1:0] ecc_double_reg;
-  reg  [    `BZ_SET_BITS-1:0] last_set_reg;
-  reg  [       `BZ_WAY_W-1:0] last_way_reg;
-  reg                         last_double_reg;
-  reg                         last_valid_reg;
-  reg  [       `BZ_ECC_W-1:0] inj_mask_reg;
-  reg                         inj_arm_reg;
-  reg                         inj_written_reg;
+  reg  [         ECC_COUNT_W-1:0] ecc_single_reg;
+  reg  [         ECC_COUNT_W-1:0] ecc_double_reg;
+  reg  [        `BZ_SET_BITS-1:0] last_set_reg;
+  reg  [           `BZ_WAY_W-1:0] last_way_reg;
+  reg                             last_double_reg;
+  reg                             last_valid_reg;
+  reg  [           `BZ_ECC_W-1:0] inj_mask_reg;
+  reg                             inj_arm_reg;
+  reg                             inj_written_reg;
 
   // error log
-  reg  [         CAUSE_W-1:0] perr_cause_reg;
-  reg  [     `BZ_AGENT_W-1:0] perr_agent_reg;
-  reg  [      `BZ_MHID_W-1:0] perr_hid_reg;
-  reg  [        `BZ_LA_W-1:0] perr_la_reg;
-  reg                         perr_overflow_reg;
-  reg                         perr_valid_reg;
+  reg  [             CAUSE_W-1:0] perr_cause_reg;
+  reg  [         `BZ_AGENT_W-1:0] perr_agent_reg;
+  reg  [          `BZ_MHID_W-1:0] perr_hid_reg;
+  reg  [            `BZ_LA_W-1:0] perr_la_reg;
+  reg                             perr_overflow_reg;
+  reg                             perr_valid_reg;
 
   // interrupts
-  reg  [           INT_N-1:0] int_status_reg;
-  reg  [           INT_N-1:0] int_mask_reg;
-  reg                         irq_reg;
+  reg  [               INT_N-1:0] int_status_reg;
+  reg  [               INT_N-1:0] int_mask_reg;
+  reg                             irq_reg;
 
   // scrub
-  reg                         scrub_enable_reg;
-  reg  [         SCRUB_W-1:0] scrub_interval_reg;
-  reg  [         SCRUB_W-1:0] scrub_passes_reg;
+  reg                             scrub_enable_reg;
+  reg  [             SCRUB_W-1:0] scrub_interval_reg;
+  reg  [             SCRUB_W-1:0] scrub_passes_reg;
 
   // event occurrences, registered at the input
-  reg  [   EVENT_N*OCC_W-1:0] occ_reg;
-  reg  [   EVENT_N*OCC_W-1:0] occ_next;
+  reg  [EVENT_N*OCCURRENCE_W-1:0] occurrence_reg;
+  reg  [EVENT_N*OCCURRENCE_W-1:0] occurrence_next;
 
-  wire [          ADDR_W-1:0] addr;
-  wire                        setup;
-  wire                        access;
-  wire                        write;
-  wire                        read_setup;
-  reg                         addr_hit;
-  reg  [          DATA_W-1:0] read_data;
-  wire                        cnt_space;
-  wire [       CNT_IDX_W-1:0] cnt_idx;
-  wire [          SLOT_W-1:0] cnt_slot;
+  wire [              ADDR_W-1:0] addr;
+  wire                            setup;
+  wire                            access;
+  wire                            write;
+  wire                            read_setup;
+  reg                             addr_hit;
+  reg  [              DATA_W-1:0] read_data;
+  wire                            counter_space;
+  wire [       COUNTER_IDX_W-1:0] counter_idx;
+  wire [              SLOT_W-1:0] counter_slot;
 
-  wire                        wr_drain_mask;
-  wire                        wr_drain_ctrl;
-  wire                        wr_ecc_count;
-  wire                        wr_ecc_last;
-  wire                        wr_ecc_inj;
-  wire                        wr_perr_log;
-  wire                        wr_int_status;
-  wire                        wr_int_mask;
-  wire                        wr_scrub_ctrl;
-  wire [        COUNTERS-1:0] cnt_sel_write;
-  wire [        COUNTERS-1:0] cnt_lo_write;
-  wire [        COUNTERS-1:0] cnt_hi_write;
-  wire [        COUNTERS-1:0] cnt_lo_read;
-  wire [        COUNTERS-1:0] cnt_hi_read;
-  wire [        COUNTERS-1:0] cnt_sel_hot;
-  wire [        COUNTERS-1:0] cnt_wrap;
-  wire [  COUNTERS*SEL_W-1:0] evsel_flat;
-  wire [COUNTERS*COUNT_W-1:0] count_flat;
-  wire [   COUNTERS*HI_W-1:0] hi_data_flat;
+  wire                            wr_drain_mask;
+  wire                            wr_drain_ctrl;
+  wire                            wr_ecc_count;
+  wire                            wr_ecc_last;
+  wire                            wr_ecc_inj;
+  wire                            wr_perr_log;
+  wire                            wr_int_status;
+  wire                            wr_int_mask;
+  wire                            wr_scrub_ctrl;
+  wire [            COUNTERS-1:0] counter_evsel_write;
+  wire [            COUNTERS-1:0] counter_lo_write;
+  wire [            COUNTERS-1:0] counter_hi_write;
+  wire [            COUNTERS-1:0] counter_lo_read;
+  wire [            COUNTERS-1:0] counter_hi_read;
+  wire [            COUNTERS-1:0] counter_hit;
+  wire [            COUNTERS-1:0] counter_wrap;
+  wire [    COUNTERS*EVSEL_W-1:0] evsel_flat;
+  wire [    COUNTERS*COUNT_W-1:0] count_flat;
+  wire [       COUNTERS*HI_W-1:0] hi_data_flat;
 
-  wire                        start_take;
-  wire                        stop_take;
-  wire                        done_set;
-  wire                        ecc_single_hit;
-  wire                        ecc_double_hit;
-  wire [       ECC_CNT_W-1:0] ecc_single_base;
-  wire [       ECC_CNT_W-1:0] ecc_double_base;
-  wire                        last_keep_double;
-  wire                        last_update;
+  wire                            start_take;
+  wire                            stop_take;
+  wire                            done_set;
+  wire                            ecc_single_hit;
+  wire                            ecc_double_hit;
+  wire [         ECC_COUNT_W-1:0] ecc_single_base;
+  wire [         ECC_COUNT_W-1:0] ecc_double_base;
+  wire                            last_keep_double;
+  wire                            last_update;
 
-  wire                        req_err_hit;
-  wire [       ERR_SRC_N-1:0] err_src;
-  wire                        err_any;
-  wire                        err_multi;
-  reg  [         CAUSE_W-1:0] err_cause;
-  reg  [     `BZ_AGENT_W-1:0] err_agent;
-  reg  [      `BZ_MHID_W-1:0] err_hid;
-  reg  [        `BZ_LA_W-1:0] err_la;
-  wire                        perr_held;
+  wire                            req_err_hit;
+  wire [        ERR_SOURCE_N-1:0] err_source;
+  wire                            err_any;
+  wire                            err_multi;
+  reg  [             CAUSE_W-1:0] err_cause;
+  reg  [         `BZ_AGENT_W-1:0] err_agent;
+  reg  [          `BZ_MHID_W-1:0] err_hid;
+  reg  [            `BZ_LA_W-1:0] err_la;
+  wire                            perr_held;
 
-  wire [           INT_N-1:0] int_set;
-  wire [           INT_N-1:0] int_clear;
-  wire [           INT_N-1:0] int_status_next;
-  wire [           INT_N-1:0] int_mask_next;
+  wire [               INT_N-1:0] int_set;
+  wire [               INT_N-1:0] int_clear;
+  wire [               INT_N-1:0] int_status_next;
+  wire [               INT_N-1:0] int_mask_next;
 
   // apb phases, every transfer completes in its first access phase
-  assign addr        = {s_apb_paddr[ADDR_W-1:SLOT_LSB], {SLOT_LSB{1'b0}}};
-  assign setup       = s_apb_psel && !s_apb_penable;
-  assign access      = s_apb_psel && s_apb_penable && ready_reg;
-  assign write       = access && s_apb_pwrite;
-  assign read_setup  = setup && !s_apb_pwrite;
+  assign addr = {s_apb_paddr[ADDR_W-1:SLOT_LSB], {SLOT_LSB{1'b0}}};
+  assign setup = s_apb_psel && !s_apb_penable;
+  assign access = s_apb_psel && s_apb_penable && ready_reg;
+  assign write = access && s_apb_pwrite;
+  assign read_setup = setup && !s_apb_pwrite;
 
   // counter block decode
-  assign cnt_space   = (addr >= ADDR_CNT_BASE) && (addr < ADDR_CNT_END);
-  assign cnt_idx     = addr[CNT_STRIDE_LSB+:CNT_IDX_W];
-  assign cnt_slot    = addr[SLOT_LSB+:SLOT_W];
-  assign cnt_sel_hot = cnt_space ? ({{(COUNTERS - 1) {1'b0}}, 1'b1} << cnt_idx) : {COUNTERS{1'b0}};
+  assign counter_space = (addr >= ADDR_COUNTER_BASE) && (addr < ADDR_COUNTER_END);
+  assign counter_idx = addr[COUNTER_STRIDE_LSB+:COUNTER_IDX_W];
+  assign counter_slot = addr[SLOT_LSB+:SLOT_W];
+  assign counter_hit = counter_space ? ({{(COUNTERS - 1) {1'b0}}, 1'b1} << counter_idx) : {COUNTERS{1'b0}};
 
   // read data and decode
   always @* begin
@@ -293,23 +293,23 @@ module bz_ctrl #(
     case (addr)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_CONFIG: begin
-        read_data[CFG_SLICE_LSB+:`BZ_SLICE_W] = slice_id;
-        read_data[CFG_SET_LSB+:CFG_SIZE_W] = CFG_SET_BITS;
-        read_data[CFG_TRK_LSB+:CFG_SIZE_W] = CFG_TRK_BITS;
-        read_data[CFG_LAYOUT_BIT] = CFG_LAYOUT;
-        read_data[CFG_INIT_BIT] = init_done;
+        read_data[CONFIG_SLICE_LSB+:`BZ_SLICE_W] = slice_id;
+        read_data[CONFIG_SET_LSB+:CONFIG_SIZE_W] = CONFIG_SET_BITS;
+        read_data[CONFIG_TRK_LSB+:CONFIG_SIZE_W] = CONFIG_TRK_BITS;
+        read_data[CONFIG_LAYOUT_BIT] = CONFIG_LAYOUT;
+        read_data[CONFIG_INIT_BIT] = init_done;
       end
       ADDR_DRAIN_MASK: read_data[`BZ_GROUPS-1:0] = drain_mask_reg;
       ADDR_DRAIN_CTRL: read_data = {DATA_W{1'b0}};
       ADDR_DRAIN_STATUS: begin
-        read_data[DSTAT_ACTIVE_BIT] = drain_active_reg;
-        read_data[DSTAT_WALK_BIT] = drain_walk;
-        read_data[DSTAT_DONE_BIT] = drain_done_reg;
-        read_data[DSTAT_SET_LSB+:`BZ_SET_BITS] = drain_walk_set;
+        read_data[DRAIN_STATUS_ACTIVE_BIT] = drain_active_reg;
+        read_data[DRAIN_STATUS_WALK_BIT] = drain_walk;
+        read_data[DRAIN_STATUS_DONE_BIT] = drain_done_reg;
+        read_data[DRAIN_STATUS_SET_LSB+:`BZ_SET_BITS] = drain_walk_set;
       end
       ADDR_ECC_COUNT: begin
-        read_data[ECC_CNT_W-1:0] = ecc_single_reg;
-        read_data[ECC_DOUBLE_LSB+:ECC_CNT_W] = ecc_double_reg;
+        read_data[ECC_COUNT_W-1:0] = ecc_single_reg;
+        read_data[ECC_DOUBLE_LSB+:ECC_COUNT_W] = ecc_double_reg;
       end
       ADDR_ECC_LAST: begin
         read_data[`BZ_SET_BITS-1:0] = last_set_reg;
@@ -323,10 +323,10 @@ module bz_ctrl #(
       end
       ADDR_PERR_LOG: begin
         read_data[CAUSE_W-1:0] = perr_cause_reg;
-        read_data[PLOG_AGENT_LSB+:`BZ_AGENT_W] = perr_agent_reg;
-        read_data[PLOG_HID_LSB+:`BZ_MHID_W] = perr_hid_reg;
-        read_data[PLOG_OVERFLOW_BIT] = perr_overflow_reg;
-        read_data[PLOG_VALID_BIT] = perr_valid_reg;
+        read_data[PERR_LOG_AGENT_LSB+:`BZ_AGENT_W] = perr_agent_reg;
+        read_data[PERR_LOG_HID_LSB+:`BZ_MHID_W] = perr_hid_reg;
+        read_data[PERR_LOG_OVERFLOW_BIT] = perr_overflow_reg;
+        read_data[PERR_LOG_VALID_BIT] = perr_valid_reg;
       end
       ADDR_PERR_ADDR_LO: read_data = perr_la_reg[LA_LO_W-1:0];
       ADDR_PERR_ADDR_HI: read_data[`BZ_LA_W-LA_LO_W-1:0] = perr_la_reg[`BZ_LA_W-1:LA_LO_W];
@@ -342,19 +342,19 @@ module bz_ctrl #(
       end
       default: begin
         addr_hit = 1'b0;
-        if (cnt_space) begin
-          case (cnt_slot)
+        if (counter_space) begin
+          case (counter_slot)
             SLOT_EVSEL: begin
               addr_hit = 1'b1;
-              read_data[SEL_W-1:0] = evsel_flat[cnt_idx*SEL_W+:SEL_W];
+              read_data[EVSEL_W-1:0] = evsel_flat[counter_idx*EVSEL_W+:EVSEL_W];
             end
             SLOT_LO: begin
               addr_hit  = 1'b1;
-              read_data = count_flat[cnt_idx*COUNT_W+:DATA_W];
+              read_data = count_flat[counter_idx*COUNT_W+:DATA_W];
             end
             SLOT_HI: begin
               addr_hit = 1'b1;
-              read_data[HI_W-1:0] = hi_data_flat[cnt_idx*HI_W+:HI_W];
+              read_data[HI_W-1:0] = hi_data_flat[counter_idx*HI_W+:HI_W];
             end
             default: addr_hit = 1'b0;
           endcase
@@ -387,16 +387,16 @@ module bz_ctrl #(
   assign wr_int_status = write && (addr == ADDR_INT_STATUS);
   assign wr_int_mask = write && (addr == ADDR_INT_MASK);
   assign wr_scrub_ctrl = write && (addr == ADDR_SCRUB_CTRL);
-  assign cnt_sel_write = (write && cnt_slot == SLOT_EVSEL) ? cnt_sel_hot : {COUNTERS{1'b0}};
-  assign cnt_lo_write = (write && cnt_slot == SLOT_LO) ? cnt_sel_hot : {COUNTERS{1'b0}};
-  assign cnt_hi_write = (write && cnt_slot == SLOT_HI) ? cnt_sel_hot : {COUNTERS{1'b0}};
-  assign cnt_lo_read = (read_setup && cnt_slot == SLOT_LO) ? cnt_sel_hot : {COUNTERS{1'b0}};
-  assign cnt_hi_read = (read_setup && cnt_slot == SLOT_HI) ? cnt_sel_hot : {COUNTERS{1'b0}};
+  assign counter_evsel_write = (write && counter_slot == SLOT_EVSEL) ? counter_hit : {COUNTERS{1'b0}};
+  assign counter_lo_write = (write && counter_slot == SLOT_LO) ? counter_hit : {COUNTERS{1'b0}};
+  assign counter_hi_write = (write && counter_slot == SLOT_HI) ? counter_hit : {COUNTERS{1'b0}};
+  assign counter_lo_read = (read_setup && counter_slot == SLOT_LO) ? counter_hit : {COUNTERS{1'b0}};
+  assign counter_hi_read = (read_setup && counter_slot == SLOT_HI) ? counter_hit : {COUNTERS{1'b0}};
 
   // drain control
-  assign start_take = wr_drain_ctrl && s_apb_pwdata[DCTRL_START_BIT] && !drain_active_reg &&
+  assign start_take = wr_drain_ctrl && s_apb_pwdata[DRAIN_CTRL_START_BIT] && !drain_active_reg &&
       init_done && (|drain_mask_reg);
-  assign stop_take = wr_drain_ctrl && s_apb_pwdata[DCTRL_STOP_BIT] && drain_done_reg;
+  assign stop_take = wr_drain_ctrl && s_apb_pwdata[DRAIN_CTRL_STOP_BIT] && drain_done_reg;
 
   // a done left over from the previous drain is ignored while the start pulse is out
   assign done_set = drain_active_reg && !drain_done_reg && !drain_start_reg && drain_done;
@@ -426,15 +426,15 @@ module bz_ctrl #(
   // write is kept
   assign ecc_single_hit   = ecc_valid && !ecc_double;
   assign ecc_double_hit   = ecc_valid && ecc_double;
-  assign ecc_single_base  = wr_ecc_count ? {ECC_CNT_W{1'b0}} : ecc_single_reg;
-  assign ecc_double_base  = wr_ecc_count ? {ECC_CNT_W{1'b0}} : ecc_double_reg;
+  assign ecc_single_base  = wr_ecc_count ? {ECC_COUNT_W{1'b0}} : ecc_single_reg;
+  assign ecc_double_base  = wr_ecc_count ? {ECC_COUNT_W{1'b0}} : ecc_double_reg;
   assign last_keep_double = last_valid_reg && last_double_reg && !wr_ecc_last;
   assign last_update      = ecc_valid && (ecc_double || !last_keep_double);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ecc_single_reg  <= {ECC_CNT_W{1'b0}};
-      ecc_double_reg  <= {ECC_CNT_W{1'b0}};
+      ecc_single_reg  <= {ECC_COUNT_W{1'b0}};
+      ecc_double_reg  <= {ECC_COUNT_W{1'b0}};
       last_set_reg    <= {`BZ_SET_BITS{1'b0}};
       last_way_reg    <= {`BZ_WAY_W{1'b0}};
       last_double_reg <= 1'b0;
@@ -444,9 +444,9 @@ module bz_ctrl #(
       inj_written_reg <= 1'b0;
     end else begin
       ecc_single_reg <= ecc_single_base +
-          {{(ECC_CNT_W - 1) {1'b0}}, ecc_single_hit && !(&ecc_single_base)};
+          {{(ECC_COUNT_W - 1) {1'b0}}, ecc_single_hit && !(&ecc_single_base)};
       ecc_double_reg <= ecc_double_base +
-          {{(ECC_CNT_W - 1) {1'b0}}, ecc_double_hit && !(&ecc_double_base)};
+          {{(ECC_COUNT_W - 1) {1'b0}}, ecc_double_hit && !(&ecc_double_base)};
       if (last_update) begin
         last_set_reg    <= ecc_set;
         last_way_reg    <= ecc_way;
@@ -473,7 +473,7 @@ module bz_ctrl #(
 
   // error log sources in cause order, the lowest cause is captured
   assign req_err_hit = req_err_valid && (req_err_code != `BZ_ERR_NONE);
-  assign err_src = {
+  assign err_source = {
     mem_write_err_valid,
     mem_read_err_valid,
     io_err_valid,
@@ -482,8 +482,8 @@ module bz_ctrl #(
     drain_err_valid,
     req_err_hit
   };
-  assign err_any = |err_src;
-  assign err_multi = |(err_src & (err_src -{{(ERR_SRC_N - 1) {1'b0}}, 1'b1}));
+  assign err_any = |err_source;
+  assign err_multi = |(err_source & (err_source -{{(ERR_SOURCE_N - 1) {1'b0}}, 1'b1}));
 
   always @* begin
     err_cause = CAUSE_NONE;
@@ -561,7 +561,7 @@ module bz_ctrl #(
   assign int_set[INT_MEM_ERR] = mem_read_err_valid || mem_write_err_valid;
   assign int_set[INT_IO_ERR] = io_err_valid;
   assign int_set[INT_DRAIN_DONE] = done_set;
-  assign int_set[INT_CNT_WRAP] = |cnt_wrap;
+  assign int_set[INT_CNT_WRAP] = |counter_wrap;
   assign int_clear = wr_int_status ? s_apb_pwdata[INT_N-1:0] : {INT_N{1'b0}};
   assign int_status_next = (int_status_reg & ~int_clear) | int_set;
   assign int_mask_next = wr_int_mask ? s_apb_pwdata[INT_N-1:0] : int_mask_reg;
@@ -599,23 +599,27 @@ module bz_ctrl #(
   // event occurrences, the cycle, protocol and filter error events are made here
   integer e;
   always @* begin
-    occ_next = {(EVENT_N * OCC_W) {1'b0}};
+    occurrence_next = {(EVENT_N * OCCURRENCE_W) {1'b0}};
     for (e = 0; e < EVENT_N; e = e + 1) begin
-      occ_next[e*OCC_W] = evt[e];
+      occurrence_next[e*OCCURRENCE_W] = evt[e];
     end
-    occ_next[EV_NONE*OCC_W+:OCC_W] = {OCC_W{1'b0}};
-    occ_next[EV_CYCLE*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, 1'b1};
-    occ_next[EV_PROTO_ERR*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, rsp_err_valid} +
-        {{(OCC_W - 1) {1'b0}}, dat_err_valid};
-    occ_next[EV_ECC_SINGLE*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, ecc_single_hit};
-    occ_next[EV_ECC_DOUBLE*OCC_W+:OCC_W] = {{(OCC_W - 1) {1'b0}}, ecc_double_hit};
+    occurrence_next[EVENT_NONE*OCCURRENCE_W+:OCCURRENCE_W] = {OCCURRENCE_W{1'b0}};
+    occurrence_next[EVENT_CYCLE*OCCURRENCE_W+:OCCURRENCE_W] = {{(OCCURRENCE_W - 1) {1'b0}}, 1'b1};
+    occurrence_next[EVENT_PROTO_ERR*OCCURRENCE_W+:OCCURRENCE_W] = {{(OCCURRENCE_W - 1) {1'b0}}, rsp_err_valid} +
+        {{(OCCURRENCE_W - 1) {1'b0}}, dat_err_valid};
+    occurrence_next[EVENT_ECC_SINGLE*OCCURRENCE_W+:OCCURRENCE_W] = {
+      {(OCCURRENCE_W - 1) {1'b0}}, ecc_single_hit
+    };
+    occurrence_next[EVENT_ECC_DOUBLE*OCCURRENCE_W+:OCCURRENCE_W] = {
+      {(OCCURRENCE_W - 1) {1'b0}}, ecc_double_hit
+    };
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      occ_reg <= {(EVENT_N * OCC_W) {1'b0}};
+      occurrence_reg <= {(EVENT_N * OCCURRENCE_W) {1'b0}};
     end else begin
-      occ_reg <= occ_next;
+      occurrence_reg <= occurrence_next;
     end
   end
 
@@ -625,24 +629,24 @@ module bz_ctrl #(
     for (c = 0; c < COUNTERS; c = c + 1) begin : g_cnt
       bz_ctrl_counter #(
           .EVENT_N(EVENT_N),
-          .OCC_W  (OCC_W),
-          .SEL_W  (SEL_W),
+          .OCCURRENCE_W(OCCURRENCE_W),
+          .EVSEL_W(EVSEL_W),
           .COUNT_W(COUNT_W),
-          .DATA_W (DATA_W)
+          .DATA_W(DATA_W)
       ) u_counter (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .occ      (occ_reg),
-          .sel_write(cnt_sel_write[c]),
-          .lo_write (cnt_lo_write[c]),
-          .hi_write (cnt_hi_write[c]),
-          .wdata    (s_apb_pwdata),
-          .lo_read  (cnt_lo_read[c]),
-          .hi_read  (cnt_hi_read[c]),
-          .evsel    (evsel_flat[c*SEL_W+:SEL_W]),
-          .count    (count_flat[c*COUNT_W+:COUNT_W]),
-          .hi_data  (hi_data_flat[c*HI_W+:HI_W]),
-          .wrap     (cnt_wrap[c])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .occurrence (occurrence_reg),
+          .evsel_write(counter_evsel_write[c]),
+          .lo_write   (counter_lo_write[c]),
+          .hi_write   (counter_hi_write[c]),
+          .wdata      (s_apb_pwdata),
+          .lo_read    (counter_lo_read[c]),
+          .hi_read    (counter_hi_read[c]),
+          .evsel      (evsel_flat[c*EVSEL_W+:EVSEL_W]),
+          .count      (count_flat[c*COUNT_W+:COUNT_W]),
+          .hi_data    (hi_data_flat[c*HI_W+:HI_W]),
+          .wrap       (counter_wrap[c])
       );
     end
   endgenerate

@@ -2,59 +2,59 @@
 
 module bz_ctrl_counter #(
     parameter EVENT_N = 34,
-    parameter OCC_W   = 2,
-    parameter SEL_W   = 8,
+    parameter OCCURRENCE_W = 2,
+    parameter EVSEL_W = 8,
     parameter COUNT_W = 48,
-    parameter DATA_W  = 32
+    parameter DATA_W = 32
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [ EVENT_N*OCC_W-1:0] occ,
-    input  wire                      sel_write,
-    input  wire                      lo_write,
-    input  wire                      hi_write,
-    input  wire [        DATA_W-1:0] wdata,
-    input  wire                      lo_read,
-    input  wire                      hi_read,
-    output wire [         SEL_W-1:0] evsel,
-    output wire [       COUNT_W-1:0] count,
-    output wire [COUNT_W-DATA_W-1:0] hi_data,
-    output wire                      wrap
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire [EVENT_N*OCCURRENCE_W-1:0] occurrence,
+    input  wire                            evsel_write,
+    input  wire                            lo_write,
+    input  wire                            hi_write,
+    input  wire [              DATA_W-1:0] wdata,
+    input  wire                            lo_read,
+    input  wire                            hi_read,
+    output wire [             EVSEL_W-1:0] evsel,
+    output wire [             COUNT_W-1:0] count,
+    output wire [      COUNT_W-DATA_W-1:0] hi_data,
+    output wire                            wrap
 );
 
   localparam HALF_W = COUNT_W / 2;
   localparam HI_W = COUNT_W - DATA_W;
   localparam LO_SPILL_W = DATA_W - HALF_W;
-  localparam CODES = 1 << SEL_W;
-  localparam TAIL_W = OCC_W;
+  localparam CODES = 1 << EVSEL_W;
+  localparam TAIL_W = OCCURRENCE_W;
 
-  reg  [      SEL_W-1:0] evsel_reg;
-  reg  [      OCC_W-1:0] inc_reg;
-  reg  [     HALF_W-1:0] low_reg;
-  reg  [     HALF_W-1:0] high_reg;
-  reg  [       HI_W-1:0] hold_reg;
-  reg                    hold_valid_reg;
+  reg  [           EVSEL_W-1:0] evsel_reg;
+  reg  [      OCCURRENCE_W-1:0] increment_reg;
+  reg  [            HALF_W-1:0] low_reg;
+  reg  [            HALF_W-1:0] high_reg;
+  reg  [              HI_W-1:0] hold_reg;
+  reg                           hold_valid_reg;
 
-  wire [CODES*OCC_W-1:0] occ_wide;
-  wire [      OCC_W-1:0] occ_sel;
-  wire [       TAIL_W:0] low_tail;
-  wire                   carry;
-  wire [     HALF_W-1:0] low_sum;
-  wire [     HALF_W-1:0] high_sum;
-  reg  [     HALF_W-1:0] low_next;
-  reg  [     HALF_W-1:0] high_next;
+  wire [CODES*OCCURRENCE_W-1:0] occurrence_wide;
+  wire [      OCCURRENCE_W-1:0] occurrence_selected;
+  wire [              TAIL_W:0] low_tail;
+  wire                          carry;
+  wire [            HALF_W-1:0] low_sum;
+  wire [            HALF_W-1:0] high_sum;
+  reg  [            HALF_W-1:0] low_next;
+  reg  [            HALF_W-1:0] high_next;
 
   // occurrences of the selected event, codes past the list count nothing
-  assign occ_wide = {{((CODES - EVENT_N) * OCC_W) {1'b0}}, occ};
-  assign occ_sel  = occ_wide[evsel_reg*OCC_W+:OCC_W];
+  assign occurrence_wide     = {{((CODES - EVENT_N) * OCCURRENCE_W) {1'b0}}, occurrence};
+  assign occurrence_selected = occurrence_wide[evsel_reg*OCCURRENCE_W+:OCCURRENCE_W];
 
   // the carry into the high half comes from an and-tree on the low half rather
   // than from the low adder, so the two 24-bit adds run side by side
-  assign low_tail = {1'b0, low_reg[TAIL_W-1:0]} + {1'b0, inc_reg};
-  assign carry    = (&low_reg[HALF_W-1:TAIL_W]) && low_tail[TAIL_W];
-  assign low_sum  = low_reg + {{(HALF_W - OCC_W) {1'b0}}, inc_reg};
-  assign high_sum = high_reg + {{(HALF_W - 1) {1'b0}}, carry};
-  assign wrap     = carry && (&high_reg);
+  assign low_tail            = {1'b0, low_reg[TAIL_W-1:0]} + {1'b0, increment_reg};
+  assign carry               = (&low_reg[HALF_W-1:TAIL_W]) && low_tail[TAIL_W];
+  assign low_sum             = low_reg + {{(HALF_W - OCCURRENCE_W) {1'b0}}, increment_reg};
+  assign high_sum            = high_reg + {{(HALF_W - 1) {1'b0}}, carry};
+  assign wrap                = carry && (&high_reg);
 
   // software writes replace their bits after the add
   always @* begin
@@ -71,16 +71,16 @@ module bz_ctrl_counter #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      evsel_reg      <= {SEL_W{1'b0}};
-      inc_reg        <= {OCC_W{1'b0}};
+      evsel_reg      <= {EVSEL_W{1'b0}};
+      increment_reg  <= {OCCURRENCE_W{1'b0}};
       low_reg        <= {HALF_W{1'b0}};
       high_reg       <= {HALF_W{1'b0}};
       hold_reg       <= {HI_W{1'b0}};
       hold_valid_reg <= 1'b0;
     end else begin
-      if (sel_write) evsel_reg <= wdata[SEL_W-1:0];
-      inc_reg  <= occ_sel;
-      low_reg  <= low_next;
+      if (evsel_write) evsel_reg <= wdata[EVSEL_W-1:0];
+      increment_reg <= occurrence_selected;
+      low_reg <= low_next;
       high_reg <= high_next;
 
       // high bits held by a low read for the next high read

@@ -4,7 +4,7 @@ module bz_ctrl_chk #(
     parameter int COUNTERS = 8,
     parameter int COUNT_W  = 48,
     parameter int INT_N    = 8,
-    parameter int ECC_CNT_W = 16
+    parameter int ECC_COUNT_W = 16
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -21,14 +21,14 @@ module bz_ctrl_chk #(
     input logic [           INT_N-1:0] int_mask,
     input logic [           INT_N-1:0] int_set,
     input logic [COUNTERS*COUNT_W-1:0] count_flat,
-    input logic [        COUNTERS-1:0] cnt_wrap,
+    input logic [        COUNTERS-1:0] counter_wrap,
     input logic                        perr_valid,
     input logic [                 3:0] perr_cause,
     input logic [     `BZ_AGENT_W-1:0] perr_agent,
     input logic [      `BZ_MHID_W-1:0] perr_hid,
     input logic [        `BZ_LA_W-1:0] perr_la,
-    input logic [       ECC_CNT_W-1:0] ecc_single,
-    input logic [       ECC_CNT_W-1:0] ecc_double,
+    input logic [     ECC_COUNT_W-1:0] ecc_single,
+    input logic [     ECC_COUNT_W-1:0] ecc_double,
     input logic                        inj_arm
 );
 
@@ -64,8 +64,8 @@ module bz_ctrl_chk #(
   logic perr_clear_q;
   logic [3:0] perr_cause_q;
   logic ecc_clear_q;
-  logic [ECC_CNT_W-1:0] ecc_single_q;
-  logic [ECC_CNT_W-1:0] ecc_double_q;
+  logic [ECC_COUNT_W-1:0] ecc_single_q;
+  logic [ECC_COUNT_W-1:0] ecc_double_q;
   logic inj_write_q;
   logic arm_write_q;
   logic arm_write_q2;
@@ -183,7 +183,7 @@ module bz_ctrl_chk #(
     always_ff @(posedge clk) begin
       value_q   <= value;
       written_q <= cnt_written;
-      wrap_q    <= cnt_wrap[n];
+      wrap_q    <= counter_wrap[n];
     end
 
     a_cnt_monotonic :
@@ -193,7 +193,7 @@ module bz_ctrl_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !live_q)
         !written_q && wrap_q |-> value < COUNT_W'(MAX_STEP));
     a_cnt_wrap_source :
-    assert property (@(posedge clk) disable iff (!rst_n) cnt_wrap[n] |-> &value[COUNT_W-1:2]);
+    assert property (@(posedge clk) disable iff (!rst_n) counter_wrap[n] |-> &value[COUNT_W-1:2]);
   end
 
 endmodule
@@ -214,7 +214,7 @@ bind bz_ctrl bz_ctrl_chk u_bz_ctrl_chk (
     .int_mask     (int_mask_reg),
     .int_set      (int_set),
     .count_flat   (count_flat),
-    .cnt_wrap     (cnt_wrap),
+    .counter_wrap (counter_wrap),
     .perr_valid   (perr_valid_reg),
     .perr_cause   (perr_cause_reg),
     .perr_agent   (perr_agent_reg),
