@@ -16,28 +16,28 @@ module bz_fifo #(
 
   // the head is a register of its own, the body holds the rest
   localparam BODY_N = DEPTH - 1;
-  localparam PTR_W = (BODY_N > 1) ? $clog2(BODY_N) : 1;
-  localparam integer PTR_LAST = BODY_N - 1;
+  localparam POINTER_W = (BODY_N > 1) ? $clog2(BODY_N) : 1;
+  localparam integer POINTER_LAST = BODY_N - 1;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
-  reg                head_valid_reg;
-  reg  [  WIDTH-1:0] head_data_reg;
-  reg  [  WIDTH-1:0] body_mem       [0:BODY_N-1];
-  reg  [  PTR_W-1:0] body_rd_reg;
-  reg  [  PTR_W-1:0] body_wr_reg;
-  reg  [COUNT_W-1:0] body_count_reg;
-  reg  [COUNT_W-1:0] count_reg;
-  reg                in_ready_reg;
-  reg  [COUNT_W-1:0] count_next;
+  reg                  head_valid_reg;
+  reg  [    WIDTH-1:0] head_data_reg;
+  reg  [    WIDTH-1:0] body_mem       [0:BODY_N-1];
+  reg  [POINTER_W-1:0] body_rd_reg;
+  reg  [POINTER_W-1:0] body_wr_reg;
+  reg  [  COUNT_W-1:0] body_count_reg;
+  reg  [  COUNT_W-1:0] count_reg;
+  reg                  in_ready_reg;
+  reg  [  COUNT_W-1:0] count_next;
 
-  wire               push;
-  wire               pop;
-  wire               head_free;
-  wire               body_empty;
-  wire               body_pop;
-  wire               body_push;
-  wire               bypass;
+  wire                 push;
+  wire                 pop;
+  wire                 head_free;
+  wire                 body_empty;
+  wire                 body_pop;
+  wire                 body_push;
+  wire                 bypass;
 
   assign in_ready   = in_ready_reg;
   assign out_valid  = head_valid_reg;
@@ -78,14 +78,14 @@ module bz_fifo #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      body_rd_reg <= {PTR_W{1'b0}};
-      body_wr_reg <= {PTR_W{1'b0}};
+      body_rd_reg <= {POINTER_W{1'b0}};
+      body_wr_reg <= {POINTER_W{1'b0}};
     end else begin
       if (body_pop) begin
-        body_rd_reg <= (body_rd_reg == PTR_LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : body_rd_reg + 1'b1;
+        body_rd_reg <= (body_rd_reg == POINTER_LAST[POINTER_W-1:0]) ? {POINTER_W{1'b0}} : body_rd_reg + 1'b1;
       end
       if (body_push) begin
-        body_wr_reg <= (body_wr_reg == PTR_LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : body_wr_reg + 1'b1;
+        body_wr_reg <= (body_wr_reg == POINTER_LAST[POINTER_W-1:0]) ? {POINTER_W{1'b0}} : body_wr_reg + 1'b1;
       end
     end
   end

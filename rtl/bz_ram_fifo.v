@@ -17,31 +17,31 @@ module bz_ram_fifo #(
   // The head is a register, the next entry waits in the output register of
   // the RAM and the rest in the RAM rows.
   localparam ROWS = DEPTH - 2;
-  localparam PTR_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam POINTER_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer ROW_LAST = ROWS - 1;
-  localparam [PTR_W-1:0] PTR_LAST = ROW_LAST[PTR_W-1:0];
+  localparam [POINTER_W-1:0] POINTER_LAST = ROW_LAST[POINTER_W-1:0];
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
-  reg                head_valid_reg;
-  reg  [  WIDTH-1:0] head_data_reg;
-  reg                next_valid_reg;
-  reg  [  PTR_W-1:0] rd_ptr_reg;
-  reg  [  PTR_W-1:0] wr_ptr_reg;
-  reg  [COUNT_W-1:0] rows_reg;
-  reg  [COUNT_W-1:0] count_reg;
-  reg  [COUNT_W-1:0] count_next;
-  reg                in_ready_reg;
-  wire [  WIDTH-1:0] ram_rd_data;
+  reg                  head_valid_reg;
+  reg  [    WIDTH-1:0] head_data_reg;
+  reg                  next_valid_reg;
+  reg  [POINTER_W-1:0] rd_pointer_reg;
+  reg  [POINTER_W-1:0] wr_pointer_reg;
+  reg  [  COUNT_W-1:0] rows_reg;
+  reg  [  COUNT_W-1:0] count_reg;
+  reg  [  COUNT_W-1:0] count_next;
+  reg                  in_ready_reg;
+  wire [    WIDTH-1:0] ram_rd_data;
 
-  wire               push = in_valid && in_ready_reg;
-  wire               pop = head_valid_reg && out_ready;
-  wire               head_free = !head_valid_reg || pop;
-  wire               rows_empty = (rows_reg == {COUNT_W{1'b0}});
-  wire               head_from_next = head_free && next_valid_reg;
-  wire               bypass = head_free && !next_valid_reg && rows_empty && push;
-  wire               row_write = push && !bypass;
-  wire               row_read = (!next_valid_reg || head_from_next) && !rows_empty;
+  wire                 push = in_valid && in_ready_reg;
+  wire                 pop = head_valid_reg && out_ready;
+  wire                 head_free = !head_valid_reg || pop;
+  wire                 rows_empty = (rows_reg == {COUNT_W{1'b0}});
+  wire                 head_from_next = head_free && next_valid_reg;
+  wire                 bypass = head_free && !next_valid_reg && rows_empty && push;
+  wire                 row_write = push && !bypass;
+  wire                 row_read = (!next_valid_reg || head_from_next) && !rows_empty;
 
   assign in_ready  = in_ready_reg;
   assign out_valid = head_valid_reg;
@@ -51,14 +51,14 @@ module bz_ram_fifo #(
   bz_ram_1r1w #(
       .WIDTH (WIDTH),
       .DEPTH (ROWS),
-      .ADDR_W(PTR_W)
+      .ADDR_W(POINTER_W)
   ) u_ram (
       .clk    (clk),
       .wr_en  (row_write),
-      .wr_addr(wr_ptr_reg),
+      .wr_addr(wr_pointer_reg),
       .wr_data(in_data),
       .rd_en  (row_read),
-      .rd_addr(rd_ptr_reg),
+      .rd_addr(rd_pointer_reg),
       .rd_data(ram_rd_data)
   );
 
@@ -90,15 +90,15 @@ module bz_ram_fifo #(
   // rows, a row written in one cycle is read no earlier than the next
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      rows_reg   <= {COUNT_W{1'b0}};
+      rd_pointer_reg <= {POINTER_W{1'b0}};
+      wr_pointer_reg <= {POINTER_W{1'b0}};
+      rows_reg <= {COUNT_W{1'b0}};
     end else begin
       if (row_read) begin
-        rd_ptr_reg <= (rd_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+        rd_pointer_reg <= (rd_pointer_reg == POINTER_LAST) ? {POINTER_W{1'b0}} : rd_pointer_reg + 1'b1;
       end
       if (row_write) begin
-        wr_ptr_reg <= (wr_ptr_reg == PTR_LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+        wr_pointer_reg <= (wr_pointer_reg == POINTER_LAST) ? {POINTER_W{1'b0}} : wr_pointer_reg + 1'b1;
       end
       case ({
         row_write, row_read

@@ -31,7 +31,7 @@ module bz_mp_write_chk (
 );
 
   localparam int DEPTH = 16;
-  localparam int PTR_W = 4;
+  localparam int POINTER_W = 4;
 
   wire mem_write_take = mem_write_valid && mem_write_ready;
   wire recall_write_take = recall_write_valid && recall_write_ready;
@@ -59,9 +59,9 @@ module bz_mp_write_chk (
   // writes in issue order, one pointer for AW and one for W
   logic [`BZ_HID_W-1:0] job_hid[DEPTH];
   logic [`BZ_DB_W-1:0] job_line[DEPTH];
-  logic [PTR_W-1:0] job_wr;
-  logic [PTR_W-1:0] job_aw;
-  logic [PTR_W-1:0] job_w;
+  logic [POINTER_W-1:0] job_wr;
+  logic [POINTER_W-1:0] job_aw;
+  logic [POINTER_W-1:0] job_w;
   logic w_beat;
 
   // buffer reads in order, with their data once it returns
@@ -69,9 +69,9 @@ module bz_mp_write_chk (
   logic read_beat[DEPTH];
   logic [`BZ_DATA_W-1:0] read_data[DEPTH];
   logic [`BZ_STRB_W-1:0] read_strb[DEPTH];
-  logic [PTR_W-1:0] read_wr;
-  logic [PTR_W-1:0] read_back;
-  logic [PTR_W-1:0] read_w;
+  logic [POINTER_W-1:0] read_wr;
+  logic [POINTER_W-1:0] read_back;
+  logic [POINTER_W-1:0] read_w;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,7 +135,7 @@ module bz_mp_write_chk (
   assert property (@(posedge clk) disable iff (!rst_n) buffer_read_rvalid |-> read_back != read_wr);
   a_order_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
-      PTR_W'(job_wr - job_w) < PTR_W'(DEPTH - 1) && PTR_W'(read_wr - read_w) < PTR_W'(DEPTH - 1));
+      POINTER_W'(job_wr - job_w) < POINTER_W'(DEPTH - 1) && POINTER_W'(read_wr - read_w) < POINTER_W'(DEPTH - 1));
 
 endmodule
 

@@ -344,7 +344,7 @@ module bz_mp_w_order_fv #(
       if (u_write.u_write_job.in_ready_reg) assert (write_job_count != 3'd4);
       assert ({1'b0, w_fifo_count} == {2'd0, w_fifo_head} + {2'd0, w_fifo_next} + {1'b0, w_fifo_rows});
       assert (w_fifo_rows <= 2'd1 && w_fifo_count <= 2'd3);
-      assert (u_write.u_w_fifo.rd_ptr_reg == 1'b0 && u_write.u_w_fifo.wr_ptr_reg == 1'b0);
+      assert (u_write.u_w_fifo.rd_pointer_reg == 1'b0 && u_write.u_w_fifo.wr_pointer_reg == 1'b0);
       assert ({1'b0, w_fifo_count} + {2'd0, read_pending} + {2'd0, buffer_read_valid_reg} <= 3'd3);
       if (live)
         assert (u_write.u_w_fifo.in_ready_reg == (w_fifo_count != 2'd3));
