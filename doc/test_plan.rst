@@ -882,8 +882,8 @@ the proof's wrapper without its strengthening assertions, with ``mode bmc``.
      - planted fault
      - result
    * - ``entry_done_in_bound``
-     - ``bz_recall`` in ``S_ACK`` leaves only with both data beats in
-       (``data_in`` instead of ``!data_exp_reg || data_in``), so an entry
+     - ``bz_recall`` in ``STATE_ACK`` leaves only with both data beats in
+       (``data_in`` instead of ``!data_expect_reg || data_in``), so an entry
        whose SnpResps announced no data never leaves
      - fails at step 39 (``abc bmc3``, depth 48)
    * - ``start_when_idle``

@@ -21,12 +21,12 @@ module bz_recall (
     output wire [                  `BZ_SNPOP_W-1:0] recall_job_op,
     output wire                                     recall_job_coarse,
     output wire [                  `BZ_AGENT_W-1:0] recall_job_ptr0,
-    output wire                                     recall_job_ptr0_v,
+    output wire                                     recall_job_ptr0_valid,
     output wire [                  `BZ_AGENT_W-1:0] recall_job_ptr1,
-    output wire                                     recall_job_ptr1_v,
-    output wire [                   `BZ_GROUPS-1:0] recall_job_vec,
-    output wire [                  `BZ_AGENT_W-1:0] recall_job_excl,
-    output wire                                     recall_job_excl_v,
+    output wire                                     recall_job_ptr1_valid,
+    output wire [                   `BZ_GROUPS-1:0] recall_job_vector,
+    output wire [                  `BZ_AGENT_W-1:0] recall_job_exclude,
+    output wire                                     recall_job_exclude_valid,
     input  wire                                     recall_rsp_valid,
     // only data_home of a snoop response matters here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -55,8 +55,8 @@ module bz_recall (
     output wire [             `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
     output wire [                     `BZ_DB_W-1:0] recall_write_line,
     output wire                                     recall_write_release,
-    input  wire                                     wr_acc_valid,
-    input  wire [                    `BZ_HID_W-1:0] wr_acc_hid,
+    input  wire                                     wr_accept_valid,
+    input  wire [                    `BZ_HID_W-1:0] wr_accept_hid,
     // the entry finishes once its write is accepted, so the write response is not awaited
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                                     wr_done_valid,
@@ -65,186 +65,186 @@ module bz_recall (
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam RN = `BZ_RECALL_N;
-  localparam RW = `BZ_RECALL_BITS;
-  localparam SW = `BZ_SLICE_ADDR_W;
-  localparam CW = `BZ_SNPCNT_W;
-  localparam DW = `BZ_DB_W;
-  localparam STW = 4;
-  localparam BUFFER_WRITE = 2;
-  localparam [BUFFER_WRITE-1:0] LINE_BEATS = 2'd2;
+  localparam ENTRIES = `BZ_RECALL_N;
+  localparam INDEX_W = `BZ_RECALL_BITS;
+  localparam SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
+  localparam ACKS_W = `BZ_SNPCNT_W;
+  localparam LINE_W = `BZ_DB_W;
+  localparam STATE_W = 4;
+  localparam BEATS_W = 2;
+  localparam [BEATS_W-1:0] LINE_BEATS = 2'd2;
   localparam GROUP_BITS = $clog2(`BZ_GROUPS + 1);
 
   // entry states
-  localparam [STW-1:0] S_IDLE = 4'd0;
-  localparam [STW-1:0] S_LINE = 4'd1;
-  localparam [STW-1:0] S_LINE_REQ = 4'd2;
-  localparam [STW-1:0] S_JOB = 4'd3;
-  localparam [STW-1:0] S_ACK = 4'd4;
-  localparam [STW-1:0] S_WRITE = 4'd5;
-  localparam [STW-1:0] S_ACCEPT = 4'd6;
-  localparam [STW-1:0] S_RELEASE = 4'd7;
-  localparam [STW-1:0] S_DONE = 4'd8;
+  localparam [STATE_W-1:0] STATE_IDLE = 4'd0;
+  localparam [STATE_W-1:0] STATE_LINE = 4'd1;
+  localparam [STATE_W-1:0] STATE_LINE_REQ = 4'd2;
+  localparam [STATE_W-1:0] STATE_JOB = 4'd3;
+  localparam [STATE_W-1:0] STATE_ACK = 4'd4;
+  localparam [STATE_W-1:0] STATE_WRITE = 4'd5;
+  localparam [STATE_W-1:0] STATE_ACCEPT = 4'd6;
+  localparam [STATE_W-1:0] STATE_RELEASE = 4'd7;
+  localparam [STATE_W-1:0] STATE_DONE = 4'd8;
 
-  reg  [          RN*STW-1:0] state_reg;
-  reg  [          RN*STW-1:0] state_next;
-  reg  [           RN*SW-1:0] slice_addr_reg;
-  reg  [     RN*`BZ_ST_W-1:0] vstate_reg;
-  reg  [RN*`BZ_SHARERS_W-1:0] sharers_reg;
-  reg  [           RN*CW-1:0] acks_reg;
-  reg  [           RN*DW-1:0] line_reg;
-  reg  [              RN-1:0] has_line_reg;
-  reg  [              RN-1:0] data_exp_reg;
-  reg  [ RN*BUFFER_WRITE-1:0] beats_reg;
+  reg  [      ENTRIES*STATE_W-1:0] state_reg;
+  reg  [      ENTRIES*STATE_W-1:0] state_next;
+  reg  [ ENTRIES*SLICE_ADDR_W-1:0] slice_addr_reg;
+  reg  [     ENTRIES*`BZ_ST_W-1:0] victim_state_reg;
+  reg  [ENTRIES*`BZ_SHARERS_W-1:0] sharers_reg;
+  reg  [       ENTRIES*ACKS_W-1:0] acks_reg;
+  reg  [       ENTRIES*LINE_W-1:0] line_reg;
+  reg  [              ENTRIES-1:0] has_line_reg;
+  reg  [              ENTRIES-1:0] data_expect_reg;
+  reg  [      ENTRIES*BEATS_W-1:0] beats_reg;
 
-  reg  [              RW-1:0] recall_db_line_ptr_reg;
-  reg  [              RW-1:0] job_ptr_reg;
-  reg  [              RW-1:0] wr_ptr_reg;
-  reg  [              RW-1:0] rel_ptr_reg;
-  reg  [              RW-1:0] done_ptr_reg;
+  reg  [              INDEX_W-1:0] recall_db_line_pointer_reg;
+  reg  [              INDEX_W-1:0] job_pointer_reg;
+  reg  [              INDEX_W-1:0] wr_pointer_reg;
+  reg  [              INDEX_W-1:0] release_pointer_reg;
+  reg  [              INDEX_W-1:0] done_pointer_reg;
 
-  reg                         recall_db_line_valid_reg;
-  reg  [              RW-1:0] recall_db_line_idx_reg;
-  reg                         recall_job_valid_reg;
-  reg  [              RW-1:0] recall_job_idx_reg;
-  reg  [        `BZ_LA_W-1:0] recall_job_la_reg;
-  reg                         recall_job_coarse_reg;
-  reg                         recall_job_ptr0_v_reg;
-  reg                         recall_job_ptr1_v_reg;
-  reg  [              SW-1:0] recall_write_slice_addr_reg;
-  reg  [              DW-1:0] recall_write_line_reg;
+  reg                              recall_db_line_valid_reg;
+  reg  [              INDEX_W-1:0] recall_db_line_idx_reg;
+  reg                              recall_job_valid_reg;
+  reg  [              INDEX_W-1:0] recall_job_idx_reg;
+  reg  [             `BZ_LA_W-1:0] recall_job_la_reg;
+  reg                              recall_job_coarse_reg;
+  reg                              recall_job_ptr0_valid_reg;
+  reg                              recall_job_ptr1_valid_reg;
+  reg  [         SLICE_ADDR_W-1:0] recall_write_slice_addr_reg;
+  reg  [               LINE_W-1:0] recall_write_line_reg;
   // the top sharer bit is not used by any form
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [   `BZ_SHARERS_W-1:0] recall_job_sharers_reg;
+  reg  [        `BZ_SHARERS_W-1:0] recall_job_sharers_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                         recall_write_valid_reg;
-  reg  [              RW-1:0] recall_write_idx_reg;
-  reg                         recall_release_valid_reg;
-  reg  [              DW-1:0] recall_release_line_reg;
-  reg                         done_valid_reg;
-  reg  [              RW-1:0] done_idx_reg;
+  reg                              recall_write_valid_reg;
+  reg  [              INDEX_W-1:0] recall_write_idx_reg;
+  reg                              recall_release_valid_reg;
+  reg  [               LINE_W-1:0] recall_release_line_reg;
+  reg                              done_valid_reg;
+  reg  [              INDEX_W-1:0] done_idx_reg;
 
-  wire [              RN-1:0] want_line;
-  wire [              RN-1:0] want_job;
-  wire [              RN-1:0] want_write;
-  wire [              RN-1:0] want_release;
-  wire [              RN-1:0] want_done;
-  wire [              RN-1:0] victim_hot;
-  wire [              RN-1:0] rsp_hot;
-  wire [              RN-1:0] dat_hot;
-  wire [              RN-1:0] acc_hot;
-  wire [              RN-1:0] data_in;
+  wire [              ENTRIES-1:0] want_line;
+  wire [              ENTRIES-1:0] want_job;
+  wire [              ENTRIES-1:0] want_write;
+  wire [              ENTRIES-1:0] want_release;
+  wire [              ENTRIES-1:0] want_done;
+  wire [              ENTRIES-1:0] victim_hot;
+  wire [              ENTRIES-1:0] rsp_hot;
+  wire [              ENTRIES-1:0] dat_hot;
+  wire [              ENTRIES-1:0] accept_hot;
+  wire [              ENTRIES-1:0] data_in;
 
-  wire                        recall_db_line_load;
-  wire                        job_load;
-  wire                        wr_load;
-  wire                        rel_load;
-  wire                        done_load;
-  wire                        recall_db_line_take;
-  wire [              RW-1:0] recall_db_line_pick;
-  wire [              RW-1:0] job_pick;
-  wire [              RW-1:0] wr_pick;
-  wire [              RW-1:0] rel_pick;
-  wire [              RW-1:0] done_pick;
-  wire [              SW-1:0] job_slice_addr;
-  wire [     `BZ_SLICE_W-1:0] job_low;
+  wire                             recall_db_line_load;
+  wire                             job_load;
+  wire                             wr_load;
+  wire                             release_load;
+  wire                             done_load;
+  wire                             recall_db_line_take;
+  wire [              INDEX_W-1:0] recall_db_line_pick;
+  wire [              INDEX_W-1:0] job_pick;
+  wire [              INDEX_W-1:0] wr_pick;
+  wire [              INDEX_W-1:0] release_pick;
+  wire [              INDEX_W-1:0] done_pick;
+  wire [         SLICE_ADDR_W-1:0] job_slice_addr;
+  wire [          `BZ_SLICE_W-1:0] job_low;
 
-  wire [      GROUP_BITS-1:0] victim_groups;
-  wire [              CW-1:0] victim_snoops;
+  wire [           GROUP_BITS-1:0] victim_groups;
+  wire [               ACKS_W-1:0] victim_snoops;
 
-  function automatic [RW-1:0] rr_pick;
-    input [RN-1:0] req;
-    input [RW-1:0] ptr;
+  function automatic [INDEX_W-1:0] round_robin_pick;
+    input [ENTRIES-1:0] req;
+    input [INDEX_W-1:0] pointer;
     integer k;
     reg found;
-    reg [RW-1:0] cand;
+    reg [INDEX_W-1:0] candidate;
     begin
-      rr_pick = {RW{1'b0}};
-      found   = 1'b0;
-      for (k = 0; k < RN; k = k + 1) begin
-        cand = ptr + k[RW-1:0];
-        if (!found && req[cand]) begin
-          rr_pick = cand;
-          found   = 1'b1;
+      round_robin_pick = {INDEX_W{1'b0}};
+      found = 1'b0;
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        candidate = pointer + k[INDEX_W-1:0];
+        if (!found && req[candidate]) begin
+          round_robin_pick = candidate;
+          found = 1'b1;
         end
       end
     end
   endfunction
 
   function automatic [`BZ_HID_W-1:0] entry_hid;
-    input [RW-1:0] idx;
+    input [INDEX_W-1:0] idx;
     begin
-      entry_hid = {1'b1, {(`BZ_HID_W - 1 - RW) {1'b0}}, idx};
+      entry_hid = {1'b1, {(`BZ_HID_W - 1 - INDEX_W) {1'b0}}, idx};
     end
   endfunction
 
   function automatic [`BZ_SLICE_W-1:0] fold_line;
-    input [SW-1:0] slice_addr;
+    input [SLICE_ADDR_W-1:0] slice_addr;
     input [`BZ_SLICE_W-1:0] slice;
     integer k;
     begin
       fold_line = slice;
-      for (k = 0; k < SW / `BZ_SLICE_W; k = k + 1) begin
+      for (k = 0; k < SLICE_ADDR_W / `BZ_SLICE_W; k = k + 1) begin
         fold_line = fold_line ^ slice_addr[k*`BZ_SLICE_W+:`BZ_SLICE_W];
       end
     end
   endfunction
 
   function automatic [GROUP_BITS-1:0] count_groups;
-    input [`BZ_GROUPS-1:0] vec;
+    input [`BZ_GROUPS-1:0] vector;
     integer k;
     begin
       count_groups = {GROUP_BITS{1'b0}};
       for (k = 0; k < `BZ_GROUPS; k = k + 1) begin
-        count_groups = count_groups + {{(GROUP_BITS - 1) {1'b0}}, vec[k]};
+        count_groups = count_groups + {{(GROUP_BITS - 1) {1'b0}}, vector[k]};
       end
     end
   endfunction
 
   // snoops owed by a new victim, one per pointer or four per marked group
   assign victim_groups = count_groups(victim_sharers[`BZ_SHARERS_VEC]);
-  assign victim_snoops = (victim_state == `BZ_ST_UNIQUE) ? {{(CW - 1) {1'b0}}, 1'b1} :
-      (victim_state == `BZ_ST_PTR) ? ({{(CW - 1) {1'b0}}, 1'b1} + {{(CW - 1) {1'b0}}, victim_sharers[`BZ_SHARERS_PTR1_V]}) :
-      (victim_state == `BZ_ST_COARSE) ? ({{(CW - GROUP_BITS) {1'b0}}, victim_groups} << 2) : {CW{1'b0}};
+  assign victim_snoops = (victim_state == `BZ_ST_UNIQUE) ? {{(ACKS_W - 1) {1'b0}}, 1'b1} :
+      (victim_state == `BZ_ST_PTR) ? ({{(ACKS_W - 1) {1'b0}}, 1'b1} + {{(ACKS_W - 1) {1'b0}}, victim_sharers[`BZ_SHARERS_PTR1_V]}) :
+      (victim_state == `BZ_ST_COARSE) ? ({{(ACKS_W - GROUP_BITS) {1'b0}}, victim_groups} << 2) : {ACKS_W{1'b0}};
 
   // per-entry requests and events
   genvar e;
   generate
-    for (e = 0; e < RN; e = e + 1) begin : g_entry
-      localparam [RW-1:0] IDX = e;
-      wire [STW-1:0] st = state_reg[e*STW+:STW];
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      localparam [INDEX_W-1:0] IDX = e;
+      wire [  STATE_W-1:0] state = state_reg[e*STATE_W+:STATE_W];
       wire [`BZ_HID_W-1:0] hid = entry_hid(IDX);
-      assign want_line[e]    = (st == S_LINE);
-      assign want_job[e]     = (st == S_JOB);
-      assign want_write[e]   = (st == S_WRITE);
-      assign want_release[e] = (st == S_RELEASE);
-      assign want_done[e]    = (st == S_DONE);
+      assign want_line[e]    = (state == STATE_LINE);
+      assign want_job[e]     = (state == STATE_JOB);
+      assign want_write[e]   = (state == STATE_WRITE);
+      assign want_release[e] = (state == STATE_RELEASE);
+      assign want_done[e]    = (state == STATE_DONE);
       assign victim_hot[e]   = victim_valid && (victim_idx == IDX);
       assign rsp_hot[e]      = recall_rsp_valid && (recall_rsp_idx == IDX);
       assign dat_hot[e]      = dat_evt_valid && (dat_evt_hid == hid);
-      assign acc_hot[e]      = wr_acc_valid && (wr_acc_hid == hid);
-      assign data_in[e]      = (beats_reg[e*BUFFER_WRITE+:BUFFER_WRITE] == LINE_BEATS);
+      assign accept_hot[e]   = wr_accept_valid && (wr_accept_hid == hid);
+      assign data_in[e]      = (beats_reg[e*BEATS_W+:BEATS_W] == LINE_BEATS);
     end
   endgenerate
 
   // one grant per cycle for each shared port, round robin
-  assign recall_db_line_pick = rr_pick(want_line, recall_db_line_ptr_reg);
-  assign job_pick = rr_pick(want_job, job_ptr_reg);
-  assign wr_pick = rr_pick(want_write, wr_ptr_reg);
-  assign rel_pick = rr_pick(want_release, rel_ptr_reg);
-  assign done_pick = rr_pick(want_done, done_ptr_reg);
+  assign recall_db_line_pick = round_robin_pick(want_line, recall_db_line_pointer_reg);
+  assign job_pick = round_robin_pick(want_job, job_pointer_reg);
+  assign wr_pick = round_robin_pick(want_write, wr_pointer_reg);
+  assign release_pick = round_robin_pick(want_release, release_pointer_reg);
+  assign done_pick = round_robin_pick(want_done, done_pointer_reg);
 
   assign recall_db_line_take = recall_db_line_valid_reg && recall_db_line_ready;
   assign recall_db_line_load = (!recall_db_line_valid_reg || recall_db_line_ready) && (|want_line);
   assign job_load = (!recall_job_valid_reg || recall_job_ready) && (|want_job);
   assign wr_load = (!recall_write_valid_reg || recall_write_ready) && (|want_write);
-  assign rel_load = |want_release;
+  assign release_load = |want_release;
   assign done_load = |want_done;
 
   // snoop job line address, LA[3:0] rebuilt from the slice number
-  assign job_slice_addr = slice_addr_reg[job_pick*SW+:SW];
+  assign job_slice_addr = slice_addr_reg[job_pick*SLICE_ADDR_W+:SLICE_ADDR_W];
   assign job_low = fold_line(job_slice_addr, slice_id);
-  wire [`BZ_ST_W-1:0] job_state = vstate_reg[job_pick*`BZ_ST_W+:`BZ_ST_W];
+  wire [`BZ_ST_W-1:0] job_state = victim_state_reg[job_pick*`BZ_ST_W+:`BZ_ST_W];
   wire [`BZ_SHARERS_W-1:0] job_sharers = sharers_reg[job_pick*`BZ_SHARERS_W+:`BZ_SHARERS_W];
 
   // entry state machines
@@ -252,85 +252,85 @@ module bz_recall (
   always @* begin
     state_next = state_reg;
     begin
-      for (k = 0; k < RN; k = k + 1) begin
-        case (state_reg[k*STW+:STW])
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        case (state_reg[k*STATE_W+:STATE_W])
           // only a unique owner can hold dirty data, so only its victim reserves a data-buffer line
-          S_IDLE: begin
+          STATE_IDLE: begin
             if (victim_hot[k]) begin
-              if (victim_snoops == {CW{1'b0}}) state_next[k*STW+:STW] = S_DONE;
-              else if (victim_state == `BZ_ST_UNIQUE) state_next[k*STW+:STW] = S_LINE;
-              else state_next[k*STW+:STW] = S_JOB;
+              if (victim_snoops == {ACKS_W{1'b0}}) state_next[k*STATE_W+:STATE_W] = STATE_DONE;
+              else if (victim_state == `BZ_ST_UNIQUE) state_next[k*STATE_W+:STATE_W] = STATE_LINE;
+              else state_next[k*STATE_W+:STATE_W] = STATE_JOB;
             end
           end
-          S_LINE: begin
-            if (recall_db_line_load && recall_db_line_pick == k[RW-1:0])
-              state_next[k*STW+:STW] = S_LINE_REQ;
+          STATE_LINE: begin
+            if (recall_db_line_load && recall_db_line_pick == k[INDEX_W-1:0])
+              state_next[k*STATE_W+:STATE_W] = STATE_LINE_REQ;
           end
-          S_LINE_REQ: begin
-            if (recall_db_line_take && recall_db_line_idx_reg == k[RW-1:0])
-              state_next[k*STW+:STW] = S_JOB;
+          STATE_LINE_REQ: begin
+            if (recall_db_line_take && recall_db_line_idx_reg == k[INDEX_W-1:0])
+              state_next[k*STATE_W+:STATE_W] = STATE_JOB;
           end
-          S_JOB: begin
-            if (job_load && job_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_ACK;
+          STATE_JOB: begin
+            if (job_load && job_pick == k[INDEX_W-1:0]) state_next[k*STATE_W+:STATE_W] = STATE_ACK;
           end
-          S_ACK: begin
-            if (acks_reg[k*CW+:CW] == {CW{1'b0}} && (!data_exp_reg[k] || data_in[k])) begin
-              if (data_in[k]) state_next[k*STW+:STW] = S_WRITE;
-              else if (has_line_reg[k]) state_next[k*STW+:STW] = S_RELEASE;
-              else state_next[k*STW+:STW] = S_DONE;
+          STATE_ACK: begin
+            if (acks_reg[k*ACKS_W+:ACKS_W] == {ACKS_W{1'b0}} && (!data_expect_reg[k] || data_in[k])) begin
+              if (data_in[k]) state_next[k*STATE_W+:STATE_W] = STATE_WRITE;
+              else if (has_line_reg[k]) state_next[k*STATE_W+:STATE_W] = STATE_RELEASE;
+              else state_next[k*STATE_W+:STATE_W] = STATE_DONE;
             end
           end
-          S_WRITE: begin
-            if (wr_load && wr_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_ACCEPT;
+          STATE_WRITE: begin
+            if (wr_load && wr_pick == k[INDEX_W-1:0]) state_next[k*STATE_W+:STATE_W] = STATE_ACCEPT;
           end
-          S_ACCEPT: begin
-            if (acc_hot[k]) state_next[k*STW+:STW] = S_DONE;
+          STATE_ACCEPT: begin
+            if (accept_hot[k]) state_next[k*STATE_W+:STATE_W] = STATE_DONE;
           end
-          S_RELEASE: begin
-            if (rel_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_DONE;
+          STATE_RELEASE: begin
+            if (release_pick == k[INDEX_W-1:0]) state_next[k*STATE_W+:STATE_W] = STATE_DONE;
           end
-          S_DONE: begin
-            if (done_pick == k[RW-1:0]) state_next[k*STW+:STW] = S_IDLE;
+          STATE_DONE: begin
+            if (done_pick == k[INDEX_W-1:0]) state_next[k*STATE_W+:STATE_W] = STATE_IDLE;
           end
-          default: state_next[k*STW+:STW] = S_IDLE;
+          default: state_next[k*STATE_W+:STATE_W] = STATE_IDLE;
         endcase
       end
     end
   end
 
   // flags for other units are registered from the next state
-  reg [RN-1:0] recall_free_reg;
-  reg [RN-1:0] recall_valid_reg;
-  reg [RN-1:0] recall_expect_reg;
-  reg [RN*CW-1:0] acks_next;
+  reg [ENTRIES-1:0] recall_free_reg;
+  reg [ENTRIES-1:0] recall_valid_reg;
+  reg [ENTRIES-1:0] recall_expect_reg;
+  reg [ENTRIES*ACKS_W-1:0] acks_next;
   integer n;
   integer q;
 
   always @* begin
-    for (n = 0; n < RN; n = n + 1) begin
-      if (victim_hot[n] && state_reg[n*STW+:STW] == S_IDLE) begin
-        acks_next[n*CW+:CW] = victim_snoops;
+    for (n = 0; n < ENTRIES; n = n + 1) begin
+      if (victim_hot[n] && state_reg[n*STATE_W+:STATE_W] == STATE_IDLE) begin
+        acks_next[n*ACKS_W+:ACKS_W] = victim_snoops;
       end else if (rsp_hot[n]) begin
-        acks_next[n*CW+:CW] = acks_reg[n*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
+        acks_next[n*ACKS_W+:ACKS_W] = acks_reg[n*ACKS_W+:ACKS_W] - {{(ACKS_W - 1) {1'b0}}, 1'b1};
       end else begin
-        acks_next[n*CW+:CW] = acks_reg[n*CW+:CW];
+        acks_next[n*ACKS_W+:ACKS_W] = acks_reg[n*ACKS_W+:ACKS_W];
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg         <= {(RN * STW) {1'b0}};
-      recall_free_reg   <= {RN{1'b1}};
-      recall_valid_reg  <= {RN{1'b0}};
-      recall_expect_reg <= {RN{1'b0}};
+      state_reg         <= {(ENTRIES * STATE_W) {1'b0}};
+      recall_free_reg   <= {ENTRIES{1'b1}};
+      recall_valid_reg  <= {ENTRIES{1'b0}};
+      recall_expect_reg <= {ENTRIES{1'b0}};
     end else begin
       state_reg <= state_next;
-      for (q = 0; q < RN; q = q + 1) begin
-        recall_free_reg[q] <= (state_next[q*STW+:STW] == S_IDLE);
-        recall_valid_reg[q] <= (state_next[q*STW+:STW] != S_IDLE);
-        recall_expect_reg[q] <= (state_next[q*STW+:STW] == S_ACK) &&
-            (acks_next[q*CW+:CW] != {CW{1'b0}});
+      for (q = 0; q < ENTRIES; q = q + 1) begin
+        recall_free_reg[q] <= (state_next[q*STATE_W+:STATE_W] == STATE_IDLE);
+        recall_valid_reg[q] <= (state_next[q*STATE_W+:STATE_W] != STATE_IDLE);
+        recall_expect_reg[q] <= (state_next[q*STATE_W+:STATE_W] == STATE_ACK) &&
+            (acks_next[q*ACKS_W+:ACKS_W] != {ACKS_W{1'b0}});
       end
     end
   end
@@ -338,26 +338,26 @@ module bz_recall (
   // victim capture, ack count and data beats
   integer m;
   always @(posedge clk) begin
-    for (m = 0; m < RN; m = m + 1) begin
-      if (victim_hot[m] && state_reg[m*STW+:STW] == S_IDLE) begin
-        slice_addr_reg[m*SW+:SW]                    <= victim_slice_addr;
-        vstate_reg[m*`BZ_ST_W+:`BZ_ST_W]            <= victim_state;
-        sharers_reg[m*`BZ_SHARERS_W+:`BZ_SHARERS_W] <= victim_sharers;
-        acks_reg[m*CW+:CW]                          <= victim_snoops;
-        has_line_reg[m]                             <= 1'b0;
-        data_exp_reg[m]                             <= 1'b0;
-        beats_reg[m*BUFFER_WRITE+:BUFFER_WRITE]     <= {BUFFER_WRITE{1'b0}};
+    for (m = 0; m < ENTRIES; m = m + 1) begin
+      if (victim_hot[m] && state_reg[m*STATE_W+:STATE_W] == STATE_IDLE) begin
+        slice_addr_reg[m*SLICE_ADDR_W+:SLICE_ADDR_W] <= victim_slice_addr;
+        victim_state_reg[m*`BZ_ST_W+:`BZ_ST_W]       <= victim_state;
+        sharers_reg[m*`BZ_SHARERS_W+:`BZ_SHARERS_W]  <= victim_sharers;
+        acks_reg[m*ACKS_W+:ACKS_W]                   <= victim_snoops;
+        has_line_reg[m]                              <= 1'b0;
+        data_expect_reg[m]                           <= 1'b0;
+        beats_reg[m*BEATS_W+:BEATS_W]                <= {BEATS_W{1'b0}};
       end else begin
         if (rsp_hot[m]) begin
-          acks_reg[m*CW+:CW] <= acks_reg[m*CW+:CW] - {{(CW - 1) {1'b0}}, 1'b1};
-          if (recall_rsp_flit[`BZ_RSP_DATA_HOME]) data_exp_reg[m] <= 1'b1;
+          acks_reg[m*ACKS_W+:ACKS_W] <= acks_reg[m*ACKS_W+:ACKS_W] - {{(ACKS_W - 1) {1'b0}}, 1'b1};
+          if (recall_rsp_flit[`BZ_RSP_DATA_HOME]) data_expect_reg[m] <= 1'b1;
         end
         // the two beats of a line arrive in either order, so the write waits for both
         if (dat_hot[m] && !data_in[m])
-          beats_reg[m*BUFFER_WRITE+:BUFFER_WRITE] <= beats_reg[m*BUFFER_WRITE+:BUFFER_WRITE] + 1'b1;
-        if (recall_db_line_take && recall_db_line_idx_reg == m[RW-1:0]) begin
+          beats_reg[m*BEATS_W+:BEATS_W] <= beats_reg[m*BEATS_W+:BEATS_W] + 1'b1;
+        if (recall_db_line_take && recall_db_line_idx_reg == m[INDEX_W-1:0]) begin
           has_line_reg[m]    <= 1'b1;
-          line_reg[m*DW+:DW] <= recall_db_line_line;
+          line_reg[m*LINE_W+:LINE_W] <= recall_db_line_line;
         end
       end
     end
@@ -366,39 +366,39 @@ module bz_recall (
   // port registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      recall_db_line_valid_reg <= 1'b0;
-      recall_job_valid_reg     <= 1'b0;
-      recall_write_valid_reg   <= 1'b0;
-      recall_release_valid_reg <= 1'b0;
-      done_valid_reg           <= 1'b0;
-      recall_db_line_ptr_reg   <= {RW{1'b0}};
-      job_ptr_reg              <= {RW{1'b0}};
-      wr_ptr_reg               <= {RW{1'b0}};
-      rel_ptr_reg              <= {RW{1'b0}};
-      done_ptr_reg             <= {RW{1'b0}};
+      recall_db_line_valid_reg   <= 1'b0;
+      recall_job_valid_reg       <= 1'b0;
+      recall_write_valid_reg     <= 1'b0;
+      recall_release_valid_reg   <= 1'b0;
+      done_valid_reg             <= 1'b0;
+      recall_db_line_pointer_reg <= {INDEX_W{1'b0}};
+      job_pointer_reg            <= {INDEX_W{1'b0}};
+      wr_pointer_reg             <= {INDEX_W{1'b0}};
+      release_pointer_reg        <= {INDEX_W{1'b0}};
+      done_pointer_reg           <= {INDEX_W{1'b0}};
     end else begin
       if (recall_db_line_load) begin
-        recall_db_line_valid_reg <= 1'b1;
-        recall_db_line_ptr_reg   <= recall_db_line_pick + 1'b1;
+        recall_db_line_valid_reg   <= 1'b1;
+        recall_db_line_pointer_reg <= recall_db_line_pick + 1'b1;
       end else if (recall_db_line_ready) begin
         recall_db_line_valid_reg <= 1'b0;
       end
       if (job_load) begin
         recall_job_valid_reg <= 1'b1;
-        job_ptr_reg <= job_pick + 1'b1;
+        job_pointer_reg <= job_pick + 1'b1;
       end else if (recall_job_ready) begin
         recall_job_valid_reg <= 1'b0;
       end
       if (wr_load) begin
         recall_write_valid_reg <= 1'b1;
-        wr_ptr_reg    <= wr_pick + 1'b1;
+        wr_pointer_reg    <= wr_pick + 1'b1;
       end else if (recall_write_ready) begin
         recall_write_valid_reg <= 1'b0;
       end
-      recall_release_valid_reg <= rel_load;
-      if (rel_load) rel_ptr_reg <= rel_pick + 1'b1;
+      recall_release_valid_reg <= release_load;
+      if (release_load) release_pointer_reg <= release_pick + 1'b1;
       done_valid_reg <= done_load;
-      if (done_load) done_ptr_reg <= done_pick + 1'b1;
+      if (done_load) done_pointer_reg <= done_pick + 1'b1;
     end
   end
 
@@ -408,50 +408,50 @@ module bz_recall (
       recall_job_idx_reg   <= job_pick;
       recall_job_la_reg    <= {job_slice_addr, job_low};
       recall_job_coarse_reg <= (job_state == `BZ_ST_COARSE);
-      recall_job_ptr0_v_reg <= (job_state == `BZ_ST_UNIQUE) || (job_state == `BZ_ST_PTR);
-      recall_job_ptr1_v_reg <= (job_state == `BZ_ST_PTR) && job_sharers[`BZ_SHARERS_PTR1_V];
+      recall_job_ptr0_valid_reg <= (job_state == `BZ_ST_UNIQUE) || (job_state == `BZ_ST_PTR);
+      recall_job_ptr1_valid_reg <= (job_state == `BZ_ST_PTR) && job_sharers[`BZ_SHARERS_PTR1_V];
       recall_job_sharers_reg    <= job_sharers;
     end
     if (wr_load) begin
       recall_write_idx_reg <= wr_pick;
-      recall_write_slice_addr_reg <= slice_addr_reg[wr_pick*SW+:SW];
-      recall_write_line_reg <= line_reg[wr_pick*DW+:DW];
+      recall_write_slice_addr_reg <= slice_addr_reg[wr_pick*SLICE_ADDR_W+:SLICE_ADDR_W];
+      recall_write_line_reg <= line_reg[wr_pick*LINE_W+:LINE_W];
     end
-    if (rel_load) recall_release_line_reg <= line_reg[rel_pick*DW+:DW];
+    if (release_load) recall_release_line_reg <= line_reg[release_pick*LINE_W+:LINE_W];
     if (done_load) done_idx_reg <= done_pick;
   end
 
   // outputs
-  assign recall_free             = recall_free_reg;
-  assign recall_valid            = recall_valid_reg;
-  assign recall_expect           = recall_expect_reg;
-  assign recall_slice_addr       = slice_addr_reg;
-  assign recall_done_valid       = done_valid_reg;
-  assign recall_done_idx         = done_idx_reg;
+  assign recall_free              = recall_free_reg;
+  assign recall_valid             = recall_valid_reg;
+  assign recall_expect            = recall_expect_reg;
+  assign recall_slice_addr        = slice_addr_reg;
+  assign recall_done_valid        = done_valid_reg;
+  assign recall_done_idx          = done_idx_reg;
 
-  assign recall_db_line_valid    = recall_db_line_valid_reg;
-  assign recall_db_line_hid      = entry_hid(recall_db_line_idx_reg);
+  assign recall_db_line_valid     = recall_db_line_valid_reg;
+  assign recall_db_line_hid       = entry_hid(recall_db_line_idx_reg);
 
-  assign recall_job_valid        = recall_job_valid_reg;
-  assign recall_job_hid          = entry_hid(recall_job_idx_reg);
-  assign recall_job_la           = recall_job_la_reg;
-  assign recall_job_op           = `BZ_SNP_RECALL;
-  assign recall_job_coarse       = recall_job_coarse_reg;
-  assign recall_job_ptr0         = recall_job_sharers_reg[`BZ_SHARERS_PTR0];
-  assign recall_job_ptr0_v       = recall_job_ptr0_v_reg;
-  assign recall_job_ptr1         = recall_job_sharers_reg[`BZ_SHARERS_PTR1];
-  assign recall_job_ptr1_v       = recall_job_ptr1_v_reg;
-  assign recall_job_vec          = recall_job_sharers_reg[`BZ_SHARERS_VEC];
-  assign recall_job_excl         = {`BZ_AGENT_W{1'b0}};
-  assign recall_job_excl_v       = 1'b0;
+  assign recall_job_valid         = recall_job_valid_reg;
+  assign recall_job_hid           = entry_hid(recall_job_idx_reg);
+  assign recall_job_la            = recall_job_la_reg;
+  assign recall_job_op            = `BZ_SNP_RECALL;
+  assign recall_job_coarse        = recall_job_coarse_reg;
+  assign recall_job_ptr0          = recall_job_sharers_reg[`BZ_SHARERS_PTR0];
+  assign recall_job_ptr0_valid    = recall_job_ptr0_valid_reg;
+  assign recall_job_ptr1          = recall_job_sharers_reg[`BZ_SHARERS_PTR1];
+  assign recall_job_ptr1_valid    = recall_job_ptr1_valid_reg;
+  assign recall_job_vector        = recall_job_sharers_reg[`BZ_SHARERS_VEC];
+  assign recall_job_exclude       = {`BZ_AGENT_W{1'b0}};
+  assign recall_job_exclude_valid = 1'b0;
 
-  assign recall_write_valid      = recall_write_valid_reg;
-  assign recall_write_hid        = entry_hid(recall_write_idx_reg);
-  assign recall_write_slice_addr = recall_write_slice_addr_reg;
-  assign recall_write_line       = recall_write_line_reg;
-  assign recall_write_release    = 1'b1;
+  assign recall_write_valid       = recall_write_valid_reg;
+  assign recall_write_hid         = entry_hid(recall_write_idx_reg);
+  assign recall_write_slice_addr  = recall_write_slice_addr_reg;
+  assign recall_write_line        = recall_write_line_reg;
+  assign recall_write_release     = 1'b1;
 
-  assign recall_release_valid    = recall_release_valid_reg;
-  assign recall_release_line     = recall_release_line_reg;
+  assign recall_release_valid     = recall_release_valid_reg;
+  assign recall_release_line      = recall_release_line_reg;
 
 endmodule

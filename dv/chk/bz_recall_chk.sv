@@ -1,51 +1,51 @@
 `include "bz_defs.vh"
 
 module bz_recall_chk (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic [               `BZ_SLICE_W-1:0] slice_id,
-    input logic                                  victim_valid,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [                  `BZ_SLICE_W-1:0] slice_id,
+    input logic                                     victim_valid,
     input logic [              `BZ_RECALL_BITS-1:0] victim_idx,
-    input logic [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
-    input logic [                  `BZ_ST_W-1:0] victim_state,
-    input logic [             `BZ_SHARERS_W-1:0] victim_sharers,
+    input logic [             `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    input logic [                     `BZ_ST_W-1:0] victim_state,
+    input logic [                `BZ_SHARERS_W-1:0] victim_sharers,
     input logic [                 `BZ_RECALL_N-1:0] recall_free,
     input logic [                 `BZ_RECALL_N-1:0] recall_valid,
     input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
-    input logic                                  recall_done_valid,
+    input logic                                     recall_done_valid,
     input logic [              `BZ_RECALL_BITS-1:0] recall_done_idx,
-    input logic                                  recall_job_valid,
-    input logic                                  recall_job_ready,
-    input logic [                 `BZ_HID_W-1:0] recall_job_hid,
-    input logic [                  `BZ_LA_W-1:0] recall_job_la,
-    input logic [               `BZ_SNPOP_W-1:0] recall_job_op,
-    input logic                                  recall_job_coarse,
-    input logic [               `BZ_AGENT_W-1:0] recall_job_ptr0,
-    input logic                                  recall_job_ptr0_v,
-    input logic [               `BZ_AGENT_W-1:0] recall_job_ptr1,
-    input logic                                  recall_job_ptr1_v,
-    input logic [                `BZ_GROUPS-1:0] recall_job_vec,
-    input logic                                  recall_job_excl_v,
-    input logic                                  recall_rsp_valid,
+    input logic                                     recall_job_valid,
+    input logic                                     recall_job_ready,
+    input logic [                    `BZ_HID_W-1:0] recall_job_hid,
+    input logic [                     `BZ_LA_W-1:0] recall_job_la,
+    input logic [                  `BZ_SNPOP_W-1:0] recall_job_op,
+    input logic                                     recall_job_coarse,
+    input logic [                  `BZ_AGENT_W-1:0] recall_job_ptr0,
+    input logic                                     recall_job_ptr0_valid,
+    input logic [                  `BZ_AGENT_W-1:0] recall_job_ptr1,
+    input logic                                     recall_job_ptr1_valid,
+    input logic [                   `BZ_GROUPS-1:0] recall_job_vector,
+    input logic                                     recall_job_exclude_valid,
+    input logic                                     recall_rsp_valid,
     input logic [              `BZ_RECALL_BITS-1:0] recall_rsp_idx,
     input logic [                 `BZ_RECALL_N-1:0] recall_expect,
-    input logic                                  recall_db_line_valid,
-    input logic                                  recall_db_line_ready,
-    input logic [                 `BZ_HID_W-1:0] recall_db_line_hid,
-    input logic [                  `BZ_DB_W-1:0] recall_db_line_line,
-    input logic                                  dat_evt_valid,
-    input logic [                 `BZ_HID_W-1:0] dat_evt_hid,
-    input logic                                  dat_evt_last,
-    input logic                                  recall_release_valid,
-    input logic [                  `BZ_DB_W-1:0] recall_release_line,
-    input logic                                  recall_write_valid,
-    input logic                                  recall_write_ready,
-    input logic [                 `BZ_HID_W-1:0] recall_write_hid,
-    input logic [          `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
-    input logic [                  `BZ_DB_W-1:0] recall_write_line,
-    input logic                                  recall_write_release,
-    input logic                                  wr_acc_valid,
-    input logic [                 `BZ_HID_W-1:0] wr_acc_hid
+    input logic                                     recall_db_line_valid,
+    input logic                                     recall_db_line_ready,
+    input logic [                    `BZ_HID_W-1:0] recall_db_line_hid,
+    input logic [                     `BZ_DB_W-1:0] recall_db_line_line,
+    input logic                                     dat_evt_valid,
+    input logic [                    `BZ_HID_W-1:0] dat_evt_hid,
+    input logic                                     dat_evt_last,
+    input logic                                     recall_release_valid,
+    input logic [                     `BZ_DB_W-1:0] recall_release_line,
+    input logic                                     recall_write_valid,
+    input logic                                     recall_write_ready,
+    input logic [                    `BZ_HID_W-1:0] recall_write_hid,
+    input logic [             `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    input logic [                     `BZ_DB_W-1:0] recall_write_line,
+    input logic                                     recall_write_release,
+    input logic                                     wr_accept_valid,
+    input logic [                    `BZ_HID_W-1:0] wr_accept_hid
 );
 
   localparam int RN = `BZ_RECALL_N;
@@ -94,7 +94,7 @@ module bz_recall_chk (
   assign recall_db_line_idx = recall_db_line_hid[RW-1:0];
   assign recall_write_idx = recall_write_hid[RW-1:0];
   assign dat_idx = dat_evt_hid[RW-1:0];
-  assign acc_idx = wr_acc_hid[RW-1:0];
+  assign acc_idx = wr_accept_hid[RW-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,7 +129,7 @@ module bz_recall_chk (
       if (recall_write_valid && recall_write_ready) begin
         if (recall_write_release) s_line_held[recall_write_idx] <= 1'b0;
       end
-      if (wr_acc_valid && is_recall(wr_acc_hid)) s_accepted[acc_idx] <= 1'b1;
+      if (wr_accept_valid && is_recall(wr_accept_hid)) s_accepted[acc_idx] <= 1'b1;
       if (recall_release_valid) begin
         for (int e = 0; e < RN; e++)
         if (s_line_held[e] && s_line[e] == recall_release_line) s_line_held[e] <= 1'b0;
@@ -165,17 +165,17 @@ module bz_recall_chk (
   ) && $stable(
       recall_job_ptr0
   ) && $stable(
-      recall_job_ptr0_v
+      recall_job_ptr0_valid
   ) && $stable(
       recall_job_ptr1
   ) && $stable(
-      recall_job_ptr1_v
+      recall_job_ptr1_valid
   ) && $stable(
-      recall_job_vec
+      recall_job_vector
   ));
   a_recall_job_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-      recall_job_valid |-> recall_job_op == `BZ_SNP_RECALL && !recall_job_excl_v && is_recall(
+      recall_job_valid |-> recall_job_op == `BZ_SNP_RECALL && !recall_job_exclude_valid && is_recall(
       recall_job_hid
   ) && s_busy[recall_job_idx] && !s_job_sent[recall_job_idx] &&
       recall_job_la == {s_slice_addr[recall_job_idx], low_bits(
@@ -183,8 +183,8 @@ module bz_recall_chk (
   )});
   a_recall_job_holders :
   assert property (@(posedge clk) disable iff (!rst_n) recall_job_valid |-> (recall_job_coarse ? (4 * $countones(
-      recall_job_vec
-  )) : (int'(recall_job_ptr0_v) + int'(recall_job_ptr1_v))) == s_owed[recall_job_idx]);
+      recall_job_vector
+  )) : (int'(recall_job_ptr0_valid) + int'(recall_job_ptr1_valid))) == s_owed[recall_job_idx]);
   a_recall_job_line_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       recall_job_valid && s_state[recall_job_idx] == `BZ_ST_UNIQUE |-> s_line_held[recall_job_idx]);
@@ -244,49 +244,49 @@ module bz_recall_chk (
 endmodule
 
 bind bz_recall bz_recall_chk u_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .slice_id               (slice_id),
-    .victim_valid           (victim_valid),
-    .victim_idx             (victim_idx),
-    .victim_slice_addr      (victim_slice_addr),
-    .victim_state           (victim_state),
-    .victim_sharers         (victim_sharers),
-    .recall_free               (recall_free),
-    .recall_valid              (recall_valid),
-    .recall_slice_addr         (recall_slice_addr),
-    .recall_done_valid         (recall_done_valid),
-    .recall_done_idx           (recall_done_idx),
-    .recall_job_valid       (recall_job_valid),
-    .recall_job_ready       (recall_job_ready),
-    .recall_job_hid         (recall_job_hid),
-    .recall_job_la          (recall_job_la),
-    .recall_job_op          (recall_job_op),
-    .recall_job_coarse      (recall_job_coarse),
-    .recall_job_ptr0        (recall_job_ptr0),
-    .recall_job_ptr0_v      (recall_job_ptr0_v),
-    .recall_job_ptr1        (recall_job_ptr1),
-    .recall_job_ptr1_v      (recall_job_ptr1_v),
-    .recall_job_vec         (recall_job_vec),
-    .recall_job_excl_v      (recall_job_excl_v),
-    .recall_rsp_valid          (recall_rsp_valid),
-    .recall_rsp_idx            (recall_rsp_idx),
-    .recall_expect             (recall_expect),
-    .recall_db_line_valid   (recall_db_line_valid),
-    .recall_db_line_ready   (recall_db_line_ready),
-    .recall_db_line_hid     (recall_db_line_hid),
-    .recall_db_line_line    (recall_db_line_line),
-    .dat_evt_valid          (dat_evt_valid),
-    .dat_evt_hid            (dat_evt_hid),
-    .dat_evt_last           (dat_evt_last),
-    .recall_release_valid   (recall_release_valid),
-    .recall_release_line    (recall_release_line),
-    .recall_write_valid     (recall_write_valid),
-    .recall_write_ready     (recall_write_ready),
-    .recall_write_hid       (recall_write_hid),
-    .recall_write_slice_addr(recall_write_slice_addr),
-    .recall_write_line      (recall_write_line),
-    .recall_write_release   (recall_write_release),
-    .wr_acc_valid           (wr_acc_valid),
-    .wr_acc_hid             (wr_acc_hid)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .slice_id                (slice_id),
+    .victim_valid            (victim_valid),
+    .victim_idx              (victim_idx),
+    .victim_slice_addr       (victim_slice_addr),
+    .victim_state            (victim_state),
+    .victim_sharers          (victim_sharers),
+    .recall_free             (recall_free),
+    .recall_valid            (recall_valid),
+    .recall_slice_addr       (recall_slice_addr),
+    .recall_done_valid       (recall_done_valid),
+    .recall_done_idx         (recall_done_idx),
+    .recall_job_valid        (recall_job_valid),
+    .recall_job_ready        (recall_job_ready),
+    .recall_job_hid          (recall_job_hid),
+    .recall_job_la           (recall_job_la),
+    .recall_job_op           (recall_job_op),
+    .recall_job_coarse       (recall_job_coarse),
+    .recall_job_ptr0         (recall_job_ptr0),
+    .recall_job_ptr0_valid   (recall_job_ptr0_valid),
+    .recall_job_ptr1         (recall_job_ptr1),
+    .recall_job_ptr1_valid   (recall_job_ptr1_valid),
+    .recall_job_vector       (recall_job_vector),
+    .recall_job_exclude_valid(recall_job_exclude_valid),
+    .recall_rsp_valid        (recall_rsp_valid),
+    .recall_rsp_idx          (recall_rsp_idx),
+    .recall_expect           (recall_expect),
+    .recall_db_line_valid    (recall_db_line_valid),
+    .recall_db_line_ready    (recall_db_line_ready),
+    .recall_db_line_hid      (recall_db_line_hid),
+    .recall_db_line_line     (recall_db_line_line),
+    .dat_evt_valid           (dat_evt_valid),
+    .dat_evt_hid             (dat_evt_hid),
+    .dat_evt_last            (dat_evt_last),
+    .recall_release_valid    (recall_release_valid),
+    .recall_release_line     (recall_release_line),
+    .recall_write_valid      (recall_write_valid),
+    .recall_write_ready      (recall_write_ready),
+    .recall_write_hid        (recall_write_hid),
+    .recall_write_slice_addr (recall_write_slice_addr),
+    .recall_write_line       (recall_write_line),
+    .recall_write_release    (recall_write_release),
+    .wr_accept_valid         (wr_accept_valid),
+    .wr_accept_hid           (wr_accept_hid)
 );

@@ -1,41 +1,41 @@
 `include "bz_defs.vh"
 
 module bz_recall_prop_chk (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  victim_valid,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     victim_valid,
     input logic [              `BZ_RECALL_BITS-1:0] victim_idx,
-    input logic [          `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
-    input logic [                  `BZ_ST_W-1:0] victim_state,
-    input logic [             `BZ_SHARERS_W-1:0] victim_sharers,
+    input logic [             `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
+    input logic [                     `BZ_ST_W-1:0] victim_state,
+    input logic [                `BZ_SHARERS_W-1:0] victim_sharers,
     input logic [                 `BZ_RECALL_N-1:0] recall_free,
     input logic [                 `BZ_RECALL_N-1:0] recall_valid,
     input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
-    input logic                                  recall_done_valid,
+    input logic                                     recall_done_valid,
     input logic [              `BZ_RECALL_BITS-1:0] recall_done_idx,
-    input logic                                  recall_job_valid,
-    input logic                                  recall_job_ready,
-    input logic [                 `BZ_HID_W-1:0] recall_job_hid,
-    input logic                                  recall_rsp_valid,
+    input logic                                     recall_job_valid,
+    input logic                                     recall_job_ready,
+    input logic [                    `BZ_HID_W-1:0] recall_job_hid,
+    input logic                                     recall_rsp_valid,
     input logic [              `BZ_RECALL_BITS-1:0] recall_rsp_idx,
-    input logic [                 `BZ_RSP_W-1:0] recall_rsp_flit,
-    input logic                                  recall_db_line_valid,
-    input logic                                  recall_db_line_ready,
-    input logic [                 `BZ_HID_W-1:0] recall_db_line_hid,
-    input logic [                  `BZ_DB_W-1:0] recall_db_line_line,
-    input logic                                  dat_evt_valid,
-    input logic [                 `BZ_HID_W-1:0] dat_evt_hid,
-    input logic                                  dat_evt_last,
-    input logic                                  recall_release_valid,
-    input logic [                  `BZ_DB_W-1:0] recall_release_line,
-    input logic                                  recall_write_valid,
-    input logic                                  recall_write_ready,
-    input logic [                 `BZ_HID_W-1:0] recall_write_hid,
-    input logic [          `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
-    input logic [                  `BZ_DB_W-1:0] recall_write_line,
-    input logic                                  recall_write_release,
-    input logic                                  wr_acc_valid,
-    input logic [                 `BZ_HID_W-1:0] wr_acc_hid
+    input logic [                    `BZ_RSP_W-1:0] recall_rsp_flit,
+    input logic                                     recall_db_line_valid,
+    input logic                                     recall_db_line_ready,
+    input logic [                    `BZ_HID_W-1:0] recall_db_line_hid,
+    input logic [                     `BZ_DB_W-1:0] recall_db_line_line,
+    input logic                                     dat_evt_valid,
+    input logic [                    `BZ_HID_W-1:0] dat_evt_hid,
+    input logic                                     dat_evt_last,
+    input logic                                     recall_release_valid,
+    input logic [                     `BZ_DB_W-1:0] recall_release_line,
+    input logic                                     recall_write_valid,
+    input logic                                     recall_write_ready,
+    input logic [                    `BZ_HID_W-1:0] recall_write_hid,
+    input logic [             `BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr,
+    input logic [                     `BZ_DB_W-1:0] recall_write_line,
+    input logic                                     recall_write_release,
+    input logic                                     wr_accept_valid,
+    input logic [                    `BZ_HID_W-1:0] wr_accept_hid
 );
 
   localparam int RN = `BZ_RECALL_N;
@@ -72,13 +72,13 @@ module bz_recall_prop_chk (
   assign recall_db_line_fire = recall_db_line_valid && recall_db_line_ready;
   assign recall_write_fire   = recall_write_valid && recall_write_ready;
   assign dat_recall          = dat_evt_valid && is_recall(dat_evt_hid);
-  assign acc_recall          = wr_acc_valid && is_recall(wr_acc_hid);
+  assign acc_recall          = wr_accept_valid && is_recall(wr_accept_hid);
   assign rsp_data            = recall_rsp_flit[`BZ_RSP_DATA_HOME];
   assign recall_job_idx      = recall_job_hid[RW-1:0];
   assign recall_db_line_idx  = recall_db_line_hid[RW-1:0];
   assign recall_write_idx    = recall_write_hid[RW-1:0];
   assign dat_idx             = dat_evt_hid[RW-1:0];
-  assign acc_idx             = wr_acc_hid[RW-1:0];
+  assign acc_idx             = wr_accept_hid[RW-1:0];
 
   // ghost of each victim
   logic [RN-1:0] g_busy;
@@ -306,17 +306,17 @@ bind bz_recall bz_recall_prop_chk u_prop_chk (
     .victim_slice_addr      (victim_slice_addr),
     .victim_state           (victim_state),
     .victim_sharers         (victim_sharers),
-    .recall_free               (recall_free),
-    .recall_valid              (recall_valid),
-    .recall_slice_addr         (recall_slice_addr),
-    .recall_done_valid         (recall_done_valid),
-    .recall_done_idx           (recall_done_idx),
+    .recall_free            (recall_free),
+    .recall_valid           (recall_valid),
+    .recall_slice_addr      (recall_slice_addr),
+    .recall_done_valid      (recall_done_valid),
+    .recall_done_idx        (recall_done_idx),
     .recall_job_valid       (recall_job_valid),
     .recall_job_ready       (recall_job_ready),
     .recall_job_hid         (recall_job_hid),
-    .recall_rsp_valid          (recall_rsp_valid),
-    .recall_rsp_idx            (recall_rsp_idx),
-    .recall_rsp_flit           (recall_rsp_flit),
+    .recall_rsp_valid       (recall_rsp_valid),
+    .recall_rsp_idx         (recall_rsp_idx),
+    .recall_rsp_flit        (recall_rsp_flit),
     .recall_db_line_valid   (recall_db_line_valid),
     .recall_db_line_ready   (recall_db_line_ready),
     .recall_db_line_hid     (recall_db_line_hid),
@@ -332,6 +332,6 @@ bind bz_recall bz_recall_prop_chk u_prop_chk (
     .recall_write_slice_addr(recall_write_slice_addr),
     .recall_write_line      (recall_write_line),
     .recall_write_release   (recall_write_release),
-    .wr_acc_valid           (wr_acc_valid),
-    .wr_acc_hid             (wr_acc_hid)
+    .wr_accept_valid        (wr_accept_valid),
+    .wr_accept_hid          (wr_accept_hid)
 );

@@ -4,13 +4,13 @@ module bz_recall_entries_fv (
     input wire                        clk,
     input wire [     `BZ_SLICE_W-1:0] slice_id,
     input wire                        victim_valid,
-    input wire [    `BZ_RECALL_BITS-1:0] victim_idx,
+    input wire [ `BZ_RECALL_BITS-1:0] victim_idx,
     input wire [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input wire [        `BZ_ST_W-1:0] victim_state,
     input wire [   `BZ_SHARERS_W-1:0] victim_sharers,
     input wire                        recall_job_ready,
     input wire                        recall_rsp_valid,
-    input wire [    `BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input wire [ `BZ_RECALL_BITS-1:0] recall_rsp_idx,
     input wire [       `BZ_RSP_W-1:0] recall_rsp_flit,
     input wire                        recall_db_line_ready,
     input wire [        `BZ_DB_W-1:0] recall_db_line_line,
@@ -21,8 +21,8 @@ module bz_recall_entries_fv (
     input wire                        dat_evt_last,
     input wire [    `BZ_DATA_W/2-1:0] dat_evt_data0,
     input wire                        recall_write_ready,
-    input wire                        wr_acc_valid,
-    input wire [       `BZ_HID_W-1:0] wr_acc_hid,
+    input wire                        wr_accept_valid,
+    input wire [       `BZ_HID_W-1:0] wr_accept_hid,
     input wire                        wr_done_valid,
     input wire [       `BZ_HID_W-1:0] wr_done_hid,
     input wire                        wr_done_err
@@ -61,12 +61,12 @@ module bz_recall_entries_fv (
   wire [`BZ_SNPOP_W-1:0] recall_job_op;
   wire recall_job_coarse;
   wire [`BZ_AGENT_W-1:0] recall_job_ptr0;
-  wire recall_job_ptr0_v;
+  wire recall_job_ptr0_valid;
   wire [`BZ_AGENT_W-1:0] recall_job_ptr1;
-  wire recall_job_ptr1_v;
-  wire [`BZ_GROUPS-1:0] recall_job_vec;
-  wire [`BZ_AGENT_W-1:0] recall_job_excl;
-  wire recall_job_excl_v;
+  wire recall_job_ptr1_valid;
+  wire [`BZ_GROUPS-1:0] recall_job_vector;
+  wire [`BZ_AGENT_W-1:0] recall_job_exclude;
+  wire recall_job_exclude_valid;
   wire [RN-1:0] recall_expect;
   wire recall_db_line_valid;
   wire [HW-1:0] recall_db_line_hid;
@@ -79,59 +79,59 @@ module bz_recall_entries_fv (
   wire recall_write_release;
 
   bz_recall u_recall (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .slice_id               (slice_id),
-      .victim_valid           (victim_valid),
-      .victim_idx             (victim_idx),
-      .victim_slice_addr      (victim_slice_addr),
-      .victim_state           (victim_state),
-      .victim_sharers         (victim_sharers),
-      .recall_free               (recall_free),
-      .recall_valid              (recall_valid),
-      .recall_slice_addr         (recall_slice_addr),
-      .recall_done_valid         (recall_done_valid),
-      .recall_done_idx           (recall_done_idx),
-      .recall_job_valid       (recall_job_valid),
-      .recall_job_ready       (recall_job_ready),
-      .recall_job_hid         (recall_job_hid),
-      .recall_job_la          (recall_job_la),
-      .recall_job_op          (recall_job_op),
-      .recall_job_coarse      (recall_job_coarse),
-      .recall_job_ptr0        (recall_job_ptr0),
-      .recall_job_ptr0_v      (recall_job_ptr0_v),
-      .recall_job_ptr1        (recall_job_ptr1),
-      .recall_job_ptr1_v      (recall_job_ptr1_v),
-      .recall_job_vec         (recall_job_vec),
-      .recall_job_excl        (recall_job_excl),
-      .recall_job_excl_v      (recall_job_excl_v),
-      .recall_rsp_valid          (recall_rsp_valid),
-      .recall_rsp_idx            (recall_rsp_idx),
-      .recall_rsp_flit           (recall_rsp_flit),
-      .recall_expect             (recall_expect),
-      .recall_db_line_valid   (recall_db_line_valid),
-      .recall_db_line_ready   (recall_db_line_ready),
-      .recall_db_line_hid     (recall_db_line_hid),
-      .recall_db_line_line    (recall_db_line_line),
-      .dat_evt_valid          (dat_evt_valid),
-      .dat_evt_hid            (dat_evt_hid),
-      .dat_evt_op             (dat_evt_op),
-      .dat_evt_node           (dat_evt_node),
-      .dat_evt_last           (dat_evt_last),
-      .dat_evt_data0          (dat_evt_data0),
-      .recall_release_valid   (recall_release_valid),
-      .recall_release_line    (recall_release_line),
-      .recall_write_valid     (recall_write_valid),
-      .recall_write_ready     (recall_write_ready),
-      .recall_write_hid       (recall_write_hid),
-      .recall_write_slice_addr(recall_write_slice_addr),
-      .recall_write_line      (recall_write_line),
-      .recall_write_release   (recall_write_release),
-      .wr_acc_valid           (wr_acc_valid),
-      .wr_acc_hid             (wr_acc_hid),
-      .wr_done_valid          (wr_done_valid),
-      .wr_done_hid            (wr_done_hid),
-      .wr_done_err            (wr_done_err)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slice_id                (slice_id),
+      .victim_valid            (victim_valid),
+      .victim_idx              (victim_idx),
+      .victim_slice_addr       (victim_slice_addr),
+      .victim_state            (victim_state),
+      .victim_sharers          (victim_sharers),
+      .recall_free             (recall_free),
+      .recall_valid            (recall_valid),
+      .recall_slice_addr       (recall_slice_addr),
+      .recall_done_valid       (recall_done_valid),
+      .recall_done_idx         (recall_done_idx),
+      .recall_job_valid        (recall_job_valid),
+      .recall_job_ready        (recall_job_ready),
+      .recall_job_hid          (recall_job_hid),
+      .recall_job_la           (recall_job_la),
+      .recall_job_op           (recall_job_op),
+      .recall_job_coarse       (recall_job_coarse),
+      .recall_job_ptr0         (recall_job_ptr0),
+      .recall_job_ptr0_valid   (recall_job_ptr0_valid),
+      .recall_job_ptr1         (recall_job_ptr1),
+      .recall_job_ptr1_valid   (recall_job_ptr1_valid),
+      .recall_job_vector       (recall_job_vector),
+      .recall_job_exclude      (recall_job_exclude),
+      .recall_job_exclude_valid(recall_job_exclude_valid),
+      .recall_rsp_valid        (recall_rsp_valid),
+      .recall_rsp_idx          (recall_rsp_idx),
+      .recall_rsp_flit         (recall_rsp_flit),
+      .recall_expect           (recall_expect),
+      .recall_db_line_valid    (recall_db_line_valid),
+      .recall_db_line_ready    (recall_db_line_ready),
+      .recall_db_line_hid      (recall_db_line_hid),
+      .recall_db_line_line     (recall_db_line_line),
+      .dat_evt_valid           (dat_evt_valid),
+      .dat_evt_hid             (dat_evt_hid),
+      .dat_evt_op              (dat_evt_op),
+      .dat_evt_node            (dat_evt_node),
+      .dat_evt_last            (dat_evt_last),
+      .dat_evt_data0           (dat_evt_data0),
+      .recall_release_valid    (recall_release_valid),
+      .recall_release_line     (recall_release_line),
+      .recall_write_valid      (recall_write_valid),
+      .recall_write_ready      (recall_write_ready),
+      .recall_write_hid        (recall_write_hid),
+      .recall_write_slice_addr (recall_write_slice_addr),
+      .recall_write_line       (recall_write_line),
+      .recall_write_release    (recall_write_release),
+      .wr_accept_valid         (wr_accept_valid),
+      .wr_accept_hid           (wr_accept_hid),
+      .wr_done_valid           (wr_done_valid),
+      .wr_done_hid             (wr_done_hid),
+      .wr_done_err             (wr_done_err)
   );
 
   // snoops owed by a victim, one per pointer and four per group
@@ -165,9 +165,9 @@ module bz_recall_entries_fv (
   wire [RW-1:0] recall_db_line_idx = recall_db_line_hid[RW-1:0];
   wire [RW-1:0] recall_write_idx = recall_write_hid[RW-1:0];
   wire [RW-1:0] dat_idx = dat_evt_hid[RW-1:0];
-  wire [RW-1:0] acc_idx = wr_acc_hid[RW-1:0];
+  wire [RW-1:0] acc_idx = wr_accept_hid[RW-1:0];
   wire dat_recall = dat_evt_valid && is_recall(dat_evt_hid);
-  wire acc_recall = wr_acc_valid && is_recall(wr_acc_hid);
+  wire acc_recall = wr_accept_valid && is_recall(wr_accept_hid);
   wire rsp_data = recall_rsp_flit[`BZ_RSP_DATA_HOME];
 
   // ghost state of each victim
@@ -320,9 +320,9 @@ module bz_recall_entries_fv (
   wire [RN*CW-1:0] acks_flat = u_recall.acks_reg;
   wire [RN*DW-1:0] line_flat = u_recall.line_reg;
   wire [RN*2-1:0] beats_flat = u_recall.beats_reg;
-  wire [RN*`BZ_ST_W-1:0] vstate_flat = u_recall.vstate_reg;
+  wire [RN*`BZ_ST_W-1:0] vstate_flat = u_recall.victim_state_reg;
   wire [RN-1:0] has_line = u_recall.has_line_reg;
-  wire [RN-1:0] data_exp = u_recall.data_exp_reg;
+  wire [RN-1:0] data_exp = u_recall.data_expect_reg;
   wire recall_db_line_v = u_recall.recall_db_line_valid_reg;
   wire [RW-1:0] recall_db_line_i = u_recall.recall_db_line_idx_reg;
   wire recall_job_v = u_recall.recall_job_valid_reg;

@@ -4,13 +4,13 @@ module bz_recall_progress_fv (
     input wire                        clk,
     input wire [     `BZ_SLICE_W-1:0] slice_id,
     input wire                        victim_valid,
-    input wire [    `BZ_RECALL_BITS-1:0] victim_idx,
+    input wire [ `BZ_RECALL_BITS-1:0] victim_idx,
     input wire [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input wire [        `BZ_ST_W-1:0] victim_state,
     input wire [   `BZ_SHARERS_W-1:0] victim_sharers,
     input wire                        recall_job_ready,
     input wire                        recall_rsp_valid,
-    input wire [    `BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input wire [ `BZ_RECALL_BITS-1:0] recall_rsp_idx,
     input wire [       `BZ_RSP_W-1:0] recall_rsp_flit,
     input wire                        recall_db_line_ready,
     input wire [        `BZ_DB_W-1:0] recall_db_line_line,
@@ -21,8 +21,8 @@ module bz_recall_progress_fv (
     input wire                        dat_evt_last,
     input wire [    `BZ_DATA_W/2-1:0] dat_evt_data0,
     input wire                        recall_write_ready,
-    input wire                        wr_acc_valid,
-    input wire [       `BZ_HID_W-1:0] wr_acc_hid,
+    input wire                        wr_accept_valid,
+    input wire [       `BZ_HID_W-1:0] wr_accept_hid,
     input wire                        wr_done_valid,
     input wire [       `BZ_HID_W-1:0] wr_done_hid,
     input wire                        wr_done_err
@@ -69,9 +69,9 @@ module bz_recall_progress_fv (
       .victim_state        (victim_state),
       .victim_sharers      (victim_sharers),
       .recall_job_ready    (recall_job_ready),
-      .recall_rsp_valid       (recall_rsp_valid),
-      .recall_rsp_idx         (recall_rsp_idx),
-      .recall_rsp_flit        (recall_rsp_flit),
+      .recall_rsp_valid    (recall_rsp_valid),
+      .recall_rsp_idx      (recall_rsp_idx),
+      .recall_rsp_flit     (recall_rsp_flit),
       .recall_db_line_ready(recall_db_line_ready),
       .recall_db_line_line (recall_db_line_line),
       .dat_evt_valid       (dat_evt_valid),
@@ -81,8 +81,8 @@ module bz_recall_progress_fv (
       .dat_evt_last        (dat_evt_last),
       .dat_evt_data0       (dat_evt_data0),
       .recall_write_ready  (recall_write_ready),
-      .wr_acc_valid        (wr_acc_valid),
-      .wr_acc_hid          (wr_acc_hid),
+      .wr_accept_valid     (wr_accept_valid),
+      .wr_accept_hid       (wr_accept_hid),
       .wr_done_valid       (wr_done_valid),
       .wr_done_hid         (wr_done_hid),
       .wr_done_err         (wr_done_err)
@@ -107,11 +107,11 @@ module bz_recall_progress_fv (
   wire [RW-1:0] recall_job_i = u_entries.recall_job_i;
   wire recall_write_v = u_entries.recall_write_v;
   wire [RW-1:0] recall_write_i = u_entries.recall_write_i;
-  wire [RW-1:0] line_ptr = u_entries.u_recall.recall_db_line_ptr_reg;
-  wire [RW-1:0] job_ptr = u_entries.u_recall.job_ptr_reg;
-  wire [RW-1:0] wr_ptr = u_entries.u_recall.wr_ptr_reg;
-  wire [RW-1:0] rel_ptr = u_entries.u_recall.rel_ptr_reg;
-  wire [RW-1:0] done_ptr = u_entries.u_recall.done_ptr_reg;
+  wire [RW-1:0] line_ptr = u_entries.u_recall.recall_db_line_pointer_reg;
+  wire [RW-1:0] job_ptr = u_entries.u_recall.job_pointer_reg;
+  wire [RW-1:0] wr_ptr = u_entries.u_recall.wr_pointer_reg;
+  wire [RW-1:0] rel_ptr = u_entries.u_recall.release_pointer_reg;
+  wire [RW-1:0] done_ptr = u_entries.u_recall.done_pointer_reg;
 
   // stalls of the three handshake ports
   wire line_stall = recall_db_line_v && !recall_db_line_ready;

@@ -26,12 +26,12 @@ module bz_recall_tb;
   logic [`BZ_SNPOP_W-1:0] recall_job_op;
   logic recall_job_coarse;
   logic [`BZ_AGENT_W-1:0] recall_job_ptr0;
-  logic recall_job_ptr0_v;
+  logic recall_job_ptr0_valid;
   logic [`BZ_AGENT_W-1:0] recall_job_ptr1;
-  logic recall_job_ptr1_v;
-  logic [`BZ_GROUPS-1:0] recall_job_vec;
-  logic [`BZ_AGENT_W-1:0] recall_job_excl;
-  logic recall_job_excl_v;
+  logic recall_job_ptr1_valid;
+  logic [`BZ_GROUPS-1:0] recall_job_vector;
+  logic [`BZ_AGENT_W-1:0] recall_job_exclude;
+  logic recall_job_exclude_valid;
   logic recall_rsp_valid = 1'b0;
   logic [RW-1:0] recall_rsp_idx = '0;
   logic [`BZ_RSP_W-1:0] recall_rsp_flit = '0;
@@ -51,65 +51,65 @@ module bz_recall_tb;
   logic [`BZ_SLICE_ADDR_W-1:0] recall_write_slice_addr;
   logic [`BZ_DB_W-1:0] recall_write_line;
   logic recall_write_release;
-  logic wr_acc_valid = 1'b0;
-  logic [`BZ_HID_W-1:0] wr_acc_hid = '0;
+  logic wr_accept_valid = 1'b0;
+  logic [`BZ_HID_W-1:0] wr_accept_hid = '0;
 
   always #5 clk = ~clk;
 
   bz_recall u_dut (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .slice_id               (slice_id),
-      .victim_valid           (victim_valid),
-      .victim_idx             (victim_idx),
-      .victim_slice_addr      (victim_slice_addr),
-      .victim_state           (victim_state),
-      .victim_sharers         (victim_sharers),
-      .recall_free               (recall_free),
-      .recall_valid              (recall_valid),
-      .recall_slice_addr         (recall_slice_addr),
-      .recall_done_valid         (recall_done_valid),
-      .recall_done_idx           (recall_done_idx),
-      .recall_job_valid       (recall_job_valid),
-      .recall_job_ready       (recall_job_ready),
-      .recall_job_hid         (recall_job_hid),
-      .recall_job_la          (recall_job_la),
-      .recall_job_op          (recall_job_op),
-      .recall_job_coarse      (recall_job_coarse),
-      .recall_job_ptr0        (recall_job_ptr0),
-      .recall_job_ptr0_v      (recall_job_ptr0_v),
-      .recall_job_ptr1        (recall_job_ptr1),
-      .recall_job_ptr1_v      (recall_job_ptr1_v),
-      .recall_job_vec         (recall_job_vec),
-      .recall_job_excl        (recall_job_excl),
-      .recall_job_excl_v      (recall_job_excl_v),
-      .recall_rsp_valid          (recall_rsp_valid),
-      .recall_rsp_idx            (recall_rsp_idx),
-      .recall_rsp_flit           (recall_rsp_flit),
-      .recall_expect             (recall_expect),
-      .recall_db_line_valid   (recall_db_line_valid),
-      .recall_db_line_ready   (recall_db_line_ready),
-      .recall_db_line_hid     (recall_db_line_hid),
-      .recall_db_line_line    (recall_db_line_line),
-      .dat_evt_valid          (dat_evt_valid),
-      .dat_evt_hid            (dat_evt_hid),
-      .dat_evt_op             (`BZ_DAT_SNP_DATA),
-      .dat_evt_node           ('0),
-      .dat_evt_last           (dat_evt_last),
-      .dat_evt_data0          ('0),
-      .recall_release_valid   (recall_release_valid),
-      .recall_release_line    (recall_release_line),
-      .recall_write_valid     (recall_write_valid),
-      .recall_write_ready     (recall_write_ready),
-      .recall_write_hid       (recall_write_hid),
-      .recall_write_slice_addr(recall_write_slice_addr),
-      .recall_write_line      (recall_write_line),
-      .recall_write_release   (recall_write_release),
-      .wr_acc_valid           (wr_acc_valid),
-      .wr_acc_hid             (wr_acc_hid),
-      .wr_done_valid          (1'b0),
-      .wr_done_hid            ('0),
-      .wr_done_err            (1'b0)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slice_id                (slice_id),
+      .victim_valid            (victim_valid),
+      .victim_idx              (victim_idx),
+      .victim_slice_addr       (victim_slice_addr),
+      .victim_state            (victim_state),
+      .victim_sharers          (victim_sharers),
+      .recall_free             (recall_free),
+      .recall_valid            (recall_valid),
+      .recall_slice_addr       (recall_slice_addr),
+      .recall_done_valid       (recall_done_valid),
+      .recall_done_idx         (recall_done_idx),
+      .recall_job_valid        (recall_job_valid),
+      .recall_job_ready        (recall_job_ready),
+      .recall_job_hid          (recall_job_hid),
+      .recall_job_la           (recall_job_la),
+      .recall_job_op           (recall_job_op),
+      .recall_job_coarse       (recall_job_coarse),
+      .recall_job_ptr0         (recall_job_ptr0),
+      .recall_job_ptr0_valid   (recall_job_ptr0_valid),
+      .recall_job_ptr1         (recall_job_ptr1),
+      .recall_job_ptr1_valid   (recall_job_ptr1_valid),
+      .recall_job_vector       (recall_job_vector),
+      .recall_job_exclude      (recall_job_exclude),
+      .recall_job_exclude_valid(recall_job_exclude_valid),
+      .recall_rsp_valid        (recall_rsp_valid),
+      .recall_rsp_idx          (recall_rsp_idx),
+      .recall_rsp_flit         (recall_rsp_flit),
+      .recall_expect           (recall_expect),
+      .recall_db_line_valid    (recall_db_line_valid),
+      .recall_db_line_ready    (recall_db_line_ready),
+      .recall_db_line_hid      (recall_db_line_hid),
+      .recall_db_line_line     (recall_db_line_line),
+      .dat_evt_valid           (dat_evt_valid),
+      .dat_evt_hid             (dat_evt_hid),
+      .dat_evt_op              (`BZ_DAT_SNP_DATA),
+      .dat_evt_node            ('0),
+      .dat_evt_last            (dat_evt_last),
+      .dat_evt_data0           ('0),
+      .recall_release_valid    (recall_release_valid),
+      .recall_release_line     (recall_release_line),
+      .recall_write_valid      (recall_write_valid),
+      .recall_write_ready      (recall_write_ready),
+      .recall_write_hid        (recall_write_hid),
+      .recall_write_slice_addr (recall_write_slice_addr),
+      .recall_write_line       (recall_write_line),
+      .recall_write_release    (recall_write_release),
+      .wr_accept_valid         (wr_accept_valid),
+      .wr_accept_hid           (wr_accept_hid),
+      .wr_done_valid           (1'b0),
+      .wr_done_hid             ('0),
+      .wr_done_err             (1'b0)
   );
 
   // model of one victim
@@ -204,7 +204,7 @@ module bz_recall_tb;
       recall_write_ready <= 1'b0;
       recall_rsp_valid <= 1'b0;
       dat_evt_valid <= 1'b0;
-      wr_acc_valid <= 1'b0;
+      wr_accept_valid <= 1'b0;
     end else begin
       // observe the cycle that ends
       if (victim_valid) begin
@@ -242,10 +242,10 @@ module bz_recall_tb;
         if (v[i].st == `BZ_ST_UNIQUE && v[i].line < 0)
           fail("job sent before a data-buffer line was held");
         if (recall_job_la[`BZ_LA_W-1:4] != v[i].slice_addr) fail("job line address");
-        if (recall_job_coarse) for (int g = 0; g < `BZ_GROUPS; g++) n += recall_job_vec[g] ? 4 : 0;
-        else n = int'(recall_job_ptr0_v) + int'(recall_job_ptr1_v);
+        if (recall_job_coarse) for (int g = 0; g < `BZ_GROUPS; g++) n += recall_job_vector[g] ? 4 : 0;
+        else n = int'(recall_job_ptr0_valid) + int'(recall_job_ptr1_valid);
         if (n != v[i].owed) fail($sformatf("job owes %0d snoops, model %0d", n, v[i].owed));
-        if (recall_job_op != `BZ_SNP_RECALL || recall_job_excl_v)
+        if (recall_job_op != `BZ_SNP_RECALL || recall_job_exclude_valid)
           fail("job is not a recall of every holder");
         v[i].job = 1'b1;
         n_snoops += n;
@@ -336,7 +336,7 @@ module bz_recall_tb;
       // drive the next cycle
       recall_rsp_valid <= 1'b0;
       dat_evt_valid <= 1'b0;
-      wr_acc_valid  <= 1'b0;
+      wr_accept_valid  <= 1'b0;
       begin
         automatic bit rsp_used = 1'b0;
         automatic bit dat_used = 1'b0;
@@ -365,8 +365,8 @@ module bz_recall_tb;
               evq.delete(k);
               k--;
             end else if (evq[k].kind == EV_ACC && !acc_used) begin
-              wr_acc_valid <= 1'b1;
-              wr_acc_hid   <= hid_of(evq[k].idx);
+              wr_accept_valid <= 1'b1;
+              wr_accept_hid   <= hid_of(evq[k].idx);
               acc_used = 1'b1;
               evq.delete(k);
               k--;
