@@ -39,7 +39,7 @@ $(RB_DIR)/recall_obj/Vbz_recall_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/c
 test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/recall_obj/Vbz_recall_tb
 	@pass=0; fail=0; late=0; \
 	for t in $(RB_TESTS) $(RB_RECALL_TESTS); do \
-	  case $$t in recall_*) bin=$(RB_DIR)/recall_obj/Vbz_recall_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
+	  case " $(RB_RECALL_TESTS) " in *" $$t "*) bin=$(RB_DIR)/recall_obj/Vbz_recall_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
 	  rc=0; \
 	  timeout $(RB_TIMEOUT) $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
 	    > $(RB_DIR)/$$t.log 2>&1 || rc=$$?; \
