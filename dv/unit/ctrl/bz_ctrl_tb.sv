@@ -126,7 +126,7 @@ module bz_ctrl_tb;
       .drain_ready     (drain_ready),
       .drain_slice_addr       (drain_slice_addr),
       .drain_payload   (drain_payload),
-      .drain_fin_valid (drain_fin_valid)
+      .drain_finish_valid (drain_fin_valid)
   );
   logic ecc_valid = 1'b0;
   logic ecc_double = 1'b0;
