@@ -1765,6 +1765,11 @@ or places the line in the last sets.
      - drain walk over 256 sets, with DONE waiting for recall entries, I/O
        writes and atomics, and masked agents issuing during the walk
      - in the suite
+   * - ``drain_race``
+     - a masked agent's lines removed by its own write-backs and evictions
+       and by other agents' ReadUniques while the walk passes their sets,
+       with 16 trackers and the filter in one bank
+     - in the suite
    * - ``scrub``, ``scrub_enable_in_init``
      - scrub passes over 256 sets within the bounds that the set count gives
      - in the suite
@@ -1809,8 +1814,7 @@ throughput figure of the full size over the traffic of ``tgt_throughput``.
 way only while the 16 ways of its set are held by 16 other transactions, each
 with its own tracker, so with 16 trackers no tracker is left to wait and event
 0x19 stays at zero. The other tests of ``dv/tests/top.list`` passed at the
-layout size and are left out of the list for its run time, except
-``drain_race``, which was added later and has not been run at that size.
+layout size and are left out of the list for its run time.
 
 Coverage
 --------
