@@ -1453,9 +1453,12 @@ Reset
      - in the suite
    * - ``scrub_enable_in_init``
      - SCRUB_CTRL.ENABLE written in the first cycle after reset reads back as
-       written, the scrub makes no progress before INIT_DONE, its first read
-       is seen within the background-read bound of the cycle in which
-       INIT_DONE rises, and a whole pass follows
+       written, the scrub makes no progress before INIT_DONE, and a whole
+       pass follows. SCRUB_STATUS is read back to back, and the first read
+       whose setup phase is sampled at edge 277 or later must show progress,
+       because the first scrub read is due in the cycle that starts at edge
+       255, starts within the background-read bound of 20 cycles and moves
+       SET in the cycle after
      - ENABLE before INIT_DONE
      - in the suite
    * - ``reset_at_dat_in``, ``reset_at_snoop_out``, ``reset_at_mem_read``

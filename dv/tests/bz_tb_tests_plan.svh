@@ -291,10 +291,19 @@ task automatic test_scrub_enable_in_init();
     if (first_progress < 0) first_progress = apb_reads[i].setup_edge;
   end
 
-  // due in cycle 255, started within the background-read bound, seen a few cycles later
-  limit = 255 + int'(BACKGROUND_WAIT) + 10;
+  // The read is due in the cycle that starts at edge 255 and starts by the one at edge 275, and
+  // SET moves in the cycle after, so the first read whose setup phase is sampled at edge 277 or
+  // later must show it.
+  limit = -1;
+  foreach (apb_reads[i]) begin
+    if (apb_reads[i].addr == 12'h054 && apb_reads[i].setup_edge >= 255 + int'(BACKGROUND_WAIT) + 2) begin
+      limit = apb_reads[i].setup_edge;
+      break;
+    end
+  end
   $display("%0d SCRUB_STATUS reads, first progress seen by the read sampled at edge %0d (limit %0d)",
            apb_reads.size(), first_progress, limit);
+  if (limit < 0) tb_error($sformatf("no SCRUB_STATUS read sampled at edge %0d or later", 255 + BACKGROUND_WAIT + 2));
   if (first_progress < 0) tb_error("scrub enabled during initialization made no progress by edge 320");
   else if (first_progress > limit)
     tb_error($sformatf("scrub enabled during initialization first seen at edge %0d, limit %0d", first_progress, limit));
