@@ -27,7 +27,7 @@ always @(posedge clk) begin
 end
 `endif
 
-// line roles by way: 0 kept, 1 written back, 2 evicted, 3 taken unique by another agent
+// line roles by k modulo 4: 0 kept, 1 written back, 2 evicted, 3 taken unique by another agent
 function automatic logic [39:0] race_line(int variant, int set, int k);
   return line_in_set(RACE_FIRST_SET + RACE_SETS * variant + set, k);
 endfunction
@@ -54,85 +54,121 @@ task automatic race_fill(int variant);
   wait_idle(100000);
 endtask
 
-// Removals of a set run down from the top way, and cross the walk, which reads each set upward,
-// or run upward on the sets marked in race_upward.
-int race_upward = 0;
-
-function automatic int race_way(int set, int step);
-  if (race_upward[set]) return 1 + step + step / 3;
-  return 15 - step - step / 3;
+// The lines of a variant in the order in which the walk reads them. An empty set fills its ways
+// in pseudo-LRU order, so line k sits in the way whose number is k with its four bits reversed.
+function automatic logic [39:0] race_walk_line(int variant, int position);
+  logic [3:0] way;
+  way = 4'(position % 16);
+  return race_line(variant, position / 16, int'({way[0], way[1], way[2], way[3]}));
 endfunction
 
-task automatic race_takers(int variant, int delay, int set_gap, int line_gap);
-  for (int step = 0; step < 12; step++) begin
-    for (int set = 0; set < RACE_SETS; set++) begin
-      int k;
-      logic [39:0] la;
-      k  = race_way(set, step);
-      la = race_line(variant, set, k);
-      if (k % 4 == 3) begin
-        push(race_taker(set, k), CMD_WAIT, la, delay + set * set_gap + step * line_gap);
-        push(race_taker(set, k), CMD_RD_UNIQUE, la);
-      end
-    end
-  end
-endtask
+function automatic int race_walk_k(int position);
+  logic [3:0] way;
+  way = 4'(position % 16);
+  return int'({way[0], way[1], way[2], way[3]});
+endfunction
 
-// The masked agent's own write-backs and evictions are queued only when it can send them at
-// once and still holds the line. A command queued behind others could meet a drain SnpRecall
-// first, and the agent model reports an eviction of a line it no longer holds as an error.
-task automatic race_agent(int variant, int delay, int set_gap, int line_gap, output int sent, output int skipped);
+// drain SnpRecalls to the masked agent, in the order they leave the home
+bit race_anchor_on = 0;
+bit race_stop = 0;
+logic [39:0] race_anchor_line[$];
+longint race_anchor_cycle[$];
+
+always @(posedge clk) begin
+  if (rst_n && race_anchor_on && m_snp_valid && m_snp_flit[`BZ_SNP_OP] == `BZ_SNP_RECALL &&
+      int'(m_snp_flit[`BZ_SNP_TGT]) == RACE_AGENT) begin
+    race_anchor_line.push_back(m_snp_flit[`BZ_SNP_LA]);
+    race_anchor_cycle.push_back(cycle);
+  end
+end
+
+// With four drain requests live, the walk holds the next entry it finds and reads on only when
+// one of them completes. The masked agent answers at once, so the SnpRecall of the line at walk
+// position p comes a fixed time before the walk reads position p + lead, and that line is removed
+// a little earlier so that its lookup meets the read. A walk read that finds a removed entry moves
+// the later reads, so the delay after the SnpRecall is swept over the lines of a variant.
+task automatic race_remove(int variant, int lead, int first_spacing, int spacings, output int sent,
+                           output int skipped);
+  int position_of[logic [39:0]];
+  longint due[$];
+  int target[$];
+  bit planned[int];
+  int attempt;
   sent    = 0;
   skipped = 0;
-  for (int step = 0; step < 12; step++) begin
-    for (int set = 0; set < RACE_SETS; set++) begin
-      int k;
-      longint due;
+  attempt = 0;
+  for (int p = 0; p < 16 * RACE_SETS; p++) position_of[race_walk_line(variant, p)] = p;
+  while (!race_stop) begin
+    while (race_anchor_line.size() != 0) begin
       logic [39:0] la;
-      k   = race_way(set, step);
-      la  = race_line(variant, set, k);
-      due = drain_started + longint'(delay + set * set_gap + step * line_gap);
-      if (k % 4 == 3) continue;
-      while (cycle < due) @(posedge clk);
-      while (cmd_q[RACE_AGENT].size() != 0 || bz_tb_agent_pkg::models[RACE_AGENT].outstanding >= max_outstanding ||
-             (bz_tb_agent_pkg::models[RACE_AGENT].reserved_credit == 0 &&
-              bz_tb_agent_pkg::models[RACE_AGENT].shared_credit == 0))
-        @(posedge clk);
-      if (state_of(RACE_AGENT, la) == ST_I || recalls_of(la) != 0) begin
-        skipped++;
-        continue;
-      end
-      push(RACE_AGENT, k % 4 == 1 ? CMD_WRITEBACK : CMD_EVICT, la);
-      sent++;
+      longint when;
+      int p;
+      la   = race_anchor_line.pop_front();
+      when = race_anchor_cycle.pop_front();
+      if (!position_of.exists(la)) continue;
+      p = position_of[la] + lead;
+      if (p >= 16 * RACE_SETS || race_walk_k(p) % 4 == 0 || planned.exists(p)) continue;
+      planned[p] = 1;
+      due.push_back(when + longint'(first_spacing + (attempt + variant) % spacings));
+      target.push_back(p);
+      attempt++;
     end
+    for (int i = due.size() - 1; i >= 0; i--) begin
+      int k;
+      int p;
+      logic [39:0] la;
+      if (due[i] > cycle) continue;
+      p = target[i];
+      due.delete(i);
+      target.delete(i);
+      k  = race_walk_k(p);
+      la = race_walk_line(variant, p);
+      if (k % 4 == 3) begin
+        push(race_taker(p / 16, k), CMD_RD_UNIQUE, la);
+        sent++;
+      end else if (cmd_q[RACE_AGENT].size() == 0 &&
+                   bz_tb_agent_pkg::models[RACE_AGENT].outstanding < max_outstanding &&
+                   (bz_tb_agent_pkg::models[RACE_AGENT].reserved_credit != 0 ||
+                    bz_tb_agent_pkg::models[RACE_AGENT].shared_credit != 0) &&
+                   state_of(RACE_AGENT, la) != ST_I && recalls_of(la) == 0) begin
+        // queued only when it leaves at once and the line is still held, because a command
+        // behind others could meet a drain SnpRecall first and evict a line no longer held
+        push(RACE_AGENT, k % 4 == 1 ? CMD_WRITEBACK : CMD_EVICT, la);
+        sent++;
+      end else begin
+        skipped++;
+      end
+    end
+    @(posedge clk);
   end
 endtask
 
 task automatic test_drain_race();
-  int delay;
-  int set_gap;
-  int line_gap;
+  int lead;
+  int first_spacing;
+  int spacings;
   longint count;
   longint took;
   longint total_count;
   int total_recalled;
   int total_stale;
   int total_late;
+  int total_sent;
   int spread[int];
-  mesh_fixed  = 1;
-  mem_fixed   = 1;
-  mem_latency = 20;
-  delay       = 20;
-  set_gap     = 0;
-  line_gap    = 8;
-  void'($value$plusargs("RACE_DELAY=%d", delay));
-  void'($value$plusargs("RACE_SET_GAP=%d", set_gap));
-  void'($value$plusargs("RACE_LINE_GAP=%d", line_gap));
-  void'($value$plusargs("RACE_UPWARD=%d", race_upward));
+  mesh_fixed    = 1;
+  mem_fixed     = 1;
+  mem_latency   = 20;
+  lead          = 5;
+  first_spacing = 14;
+  spacings      = 10;
+  void'($value$plusargs("RACE_LEAD=%d", lead));
+  void'($value$plusargs("RACE_FIRST_SPACING=%d", first_spacing));
+  void'($value$plusargs("RACE_SPACINGS=%d", spacings));
   total_count     = 0;
   total_recalled  = 0;
   total_stale     = 0;
   total_late      = 0;
+  total_sent      = 0;
   wait_home_ready();
 
   for (int variant = 0; variant < RACE_VARIANTS; variant++) begin
@@ -147,7 +183,7 @@ task automatic test_drain_race();
     longint first_hit;
     longint last_hit;
     string what;
-    what = $sformatf("drain race %0d (traffic %0d cycles after START)", variant, delay + variant);
+    what = $sformatf("drain race %0d", variant);
     race_fill(variant);
     named = u_refmodel.predicted_named_lines(cluster_agents(RACE_MASK));
     if (named != 16 * RACE_SETS)
@@ -158,12 +194,19 @@ task automatic test_drain_race();
     race_hits.delete();
     count_event(7, 8'h20);
     race_watch = 1;
+    race_anchor_line.delete();
+    race_anchor_cycle.delete();
+    race_anchor_on = 1;
+    race_stop      = 0;
     drain_start(RACE_MASK);
-    race_takers(variant, delay + variant, set_gap, line_gap);
     fork
-      race_agent(variant, delay + variant, set_gap, line_gap, sent, skipped);
-      drain_wait_done(RACE_MASK, what, took);
+      race_remove(variant, lead, first_spacing, spacings, sent, skipped);
+      begin
+        drain_wait_done(RACE_MASK, what, took);
+        race_stop = 1;
+      end
     join
+    race_anchor_on = 0;
     wait_idle(200000);
     race_watch = 0;
     read_count(7, count);
@@ -217,11 +260,13 @@ task automatic test_drain_race();
     total_recalled  += recalled;
     total_stale     += stale;
     total_late      += late;
+    total_sent      += sent;
   end
 
   $display("drain race: %0d variants, %0d drain requests counted, %0d with effect, %0d without", RACE_VARIANTS,
            total_count, total_recalled, total_count - longint'(total_recalled));
-  $display("drain race: %0d stale walk hits, %0d removals after the walk read", total_stale, total_late);
+  $display("drain race: %0d removals sent, %0d stale walk hits, %0d removals after the walk read", total_sent,
+           total_stale, total_late);
   foreach (spread[gap]) $display("drain race: %0d hits %0d cycles after the removing lookup", spread[gap], gap);
   if (total_count == longint'(total_recalled)) tb_error("drain race: no drain request without effect, race not reached");
 endtask
