@@ -155,11 +155,26 @@ every process drew from its own random stream, and their cause was not traced.
 In the coverage build of the ``.ci/run`` of commit 978a1d5 (``make coverage``),
 with every bound checker on, all three pass on their seeds of
 ``dv/tests/top.list``.
+A test listed in ``dv/tests/known_issues.txt`` is reported as XFAIL whatever
+makes it fail, so a new assertion failure in such a test shows only as the
+first ``%Error`` line in its status.
+
+In the filter unit testbench, the model takes the force bit, the background
+set and the background write flag of the scrub and walk slots from the design.
+It checks the hold, the ready and F1 against them, but it is not an
+independent model of the background slots. The interface specification does
+not give the cycle in which ``ECC_INJ.ARM`` reads 0 after an injection, and a
+read whose setup phase is in the cycle after the injection still returns
+ARM = 1. ``ecc_inj_disarm_race`` therefore finds the injection cycle from the
+write rules and checks only that ARM reads 1 up to that cycle.
 
 The six target and stream tests (``tgt_throughput``,
 ``tgt_throughput_scrub``, ``tgt_fairness``, ``tgt_fairness_recall``,
 ``drain_stream``, ``scrub_stream``) use fixed mesh and memory latencies and
 gave the same run on each of 40 seeds, so their seeds add no stimulus.
+``drain_stream`` requires the unmasked agents to keep 60/64 of the 0.45 target
+during the drain. The threshold is the test's own, because the interface
+specification gives no throughput for a drain under load.
 ``drain_stream`` sizes its walk bound from the drain-request event count, so a
 count that is too high loosens the walk check instead of failing it.
 ``drain_request_count`` checks the count itself, which must stay at zero
@@ -167,6 +182,29 @@ without a drain and grow in one drain by exactly one request per filter entry
 that the model names for the masked cluster. That holds only while no lookup
 removes a masked entry during the walk, as in that test. ``drain_race`` removes
 them during the walk and bounds the count from both sides instead.
+A drain request without effect shows at the ports only in that count, so the
+test cannot tell one caused by a stale walk read from one whose line was
+removed after the walk read and before its own lookup. It separates the two
+for its log only, from the walk hits and lookups at the boundary of the filter
+pipeline. Its latencies are fixed, and seeds 1, 7001 and 7002 gave the same
+run as its list seed at the layout size, as did 7001 at full size. On the
+binaries of ``make test-top-build`` and ``make test-top-layout-build``, its
+list seed counts 369 drain requests without effect out of 1,426 at both sizes,
+and 147 of them at full size and 149 at the layout size are walk hits that
+came 4 to 6 cycles after the lookup that removed the entry. With its removals
+timed from START instead of from the drain SnpRecalls, the test reached such a
+walk hit once at full size and three times at the layout size.
+
+Cover points exist only for the rows whose cases the ports and the reference
+model can show, and Verilator's line and branch points sit in procedural code
+only, so neither the cases that need state inside the slice nor the continuous
+assignments are measured (Coverage). ``tgt_throughput``,
+``tgt_throughput_scrub``, ``drain_stream`` and ``scrub_stream`` are left out of
+``dv/tests/top_layout.list``, because 16 trackers reach about 0.117 lines per
+cycle against 0.45, a target of the full size, and ``tgt_throughput_jitter``
+because it only reports a full-size figure. ``dr16_wait_cause_change`` is left
+out because at 16 trackers every way of a full set is held by a tracker, so no
+lookup is left to wait for a way (Layout size).
 
 Seed sweep
 ~~~~~~~~~~
@@ -1117,14 +1155,17 @@ Features
      - in the suite
    * - ``drain_race``
      - a masked agent writing back and evicting, and other agents taking its
-       lines unique, while the walk passes its sets, in 24 timings; event
-       0x20 at least the drain SnpRecalls seen and at most the masked entries
-       the model names at START, one SnpRecall per untouched line, DONE and
-       no masked holder left
+       lines unique, while the walk passes its sets, in 24 variants. The
+       masked agent answers at once, so four drain requests are live and the
+       walk reads on only as each completes. Each removal is sent 14 to 23
+       cycles after the drain SnpRecall of the line five places earlier in
+       walk order, which lands its lookup around the walk read of its line.
+       Event 0x20 must be at least the drain SnpRecalls seen and at most the
+       masked entries the model names at START, with one SnpRecall per
+       untouched line, DONE and no masked holder left
      - a walk read that reports an entry a lookup has just removed (a drain
        request without effect)
-     - in the suite, full size only; the run of its list seed saw 13 drain
-       requests without effect, of which one came from such a walk read
+     - in the suite, both sizes
    * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
      - STOP before DONE, a second drain after STOP, START during
        initialization, with a zero mask and while active, DRAIN_MASK written
