@@ -15,13 +15,13 @@ module bz_sf_bank (
   localparam SET_BITS = `BZ_SET_BITS;
   localparam BANK_BITS = `BZ_BANK_BITS;
   localparam BANKS = 1 << BANK_BITS;
-  localparam ROW_AW = SET_BITS - BANK_BITS;
-  localparam ROWS = 1 << ROW_AW;
+  localparam ROW_ADDR_W = SET_BITS - BANK_BITS;
+  localparam ROWS = 1 << ROW_ADDR_W;
   localparam ROW_W = `BZ_ROW_W;
 
-  wire [ROW_AW-1:0] rd_addr;
-  wire [ROW_AW-1:0] wr_addr;
-  wire [ ROW_W-1:0] bank_rdata[0:BANKS-1];
+  wire [ROW_ADDR_W-1:0] rd_addr;
+  wire [ROW_ADDR_W-1:0] wr_addr;
+  wire [ROW_W-1:0] bank_rdata[0:BANKS-1];
 
   assign rd_addr = rd_set[SET_BITS-1:BANK_BITS];
   assign wr_addr = wr_set[SET_BITS-1:BANK_BITS];

@@ -12,22 +12,22 @@ module bz_sf_compare (
 );
 
   localparam WAYS = `BZ_SF_WAYS;
-  localparam ENT_W = `BZ_ENT_W;
+  localparam ENTRY_W = `BZ_ENT_W;
   localparam ECC_W = `BZ_ECC_W;
   localparam TAG_W = `BZ_TAG_W;
   localparam SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
   localparam RECALL_N = `BZ_RECALL_N;
   localparam TAG_LSB = `BZ_SHARERS_W + `BZ_ST_W;
-  localparam ST_LSB = `BZ_SHARERS_W;
+  localparam STATE_LSB = `BZ_SHARERS_W;
 
   // raw tag compare beside the syndromes
   genvar w;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_way
-      wire [ENT_W-1:0] entry;
+      wire [ENTRY_W-1:0] entry;
 
-      assign entry  = entries[w*ENT_W+:ENT_W];
-      assign hit[w] = (entry[ST_LSB+:`BZ_ST_W] != `BZ_ST_INV) && (entry[TAG_LSB+:TAG_W] == tag);
+      assign entry  = entries[w*ENTRY_W+:ENTRY_W];
+      assign hit[w] = (entry[STATE_LSB+:`BZ_ST_W] != `BZ_ST_INV) && (entry[TAG_LSB+:TAG_W] == tag);
 
       bz_sf_ecc_dec u_dec (
           .entry   (entry),

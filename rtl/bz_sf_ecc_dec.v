@@ -6,7 +6,7 @@ module bz_sf_ecc_dec (
 );
 
   localparam DATA_W = `BZ_ENT_DATA_W;
-  localparam HAM_W = `BZ_ECC_W - 1;
+  localparam HAMMING_W = `BZ_ECC_W - 1;
 
   wire [`BZ_ECC_W-1:0] check;
 
@@ -17,10 +17,10 @@ module bz_sf_ecc_dec (
       .check(check)
   );
 
-  wire [HAM_W-1:0] position;
+  wire [HAMMING_W-1:0] position;
 
   // syndrome bits c0..c5, then the parity of the whole stored word
-  assign position = check[HAM_W-1:0] ^ entry[DATA_W+:HAM_W];
-  assign syndrome = {check[HAM_W] ^ entry[DATA_W+HAM_W] ^ (^position), position};
+  assign position = check[HAMMING_W-1:0] ^ entry[DATA_W+:HAMMING_W];
+  assign syndrome = {check[HAMMING_W] ^ entry[DATA_W+HAMMING_W] ^ (^position), position};
 
 endmodule

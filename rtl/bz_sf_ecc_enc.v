@@ -7,21 +7,21 @@ module bz_sf_ecc_enc #(
     output wire [`BZ_ECC_W-1:0] check
 );
 
-  localparam HAM_W = `BZ_ECC_W - 1;
-  localparam POS_N = DATA_W + HAM_W;
+  localparam HAMMING_W = `BZ_ECC_W - 1;
+  localparam POSITIONS = DATA_W + HAMMING_W;
 
   function [`BZ_ECC_W-1:0] ecc_check;
     input [DATA_W-1:0] word;
     integer position;
     integer index;
     integer bit_index;
-    reg [HAM_W-1:0] hamming;
+    reg [HAMMING_W-1:0] hamming;
     begin
-      hamming = {HAM_W{1'b0}};
+      hamming = {HAMMING_W{1'b0}};
       index   = 0;
-      for (position = 1; position <= POS_N; position = position + 1) begin
+      for (position = 1; position <= POSITIONS; position = position + 1) begin
         if ((position & (position - 1)) != 0) begin
-          for (bit_index = 0; bit_index < HAM_W; bit_index = bit_index + 1) begin
+          for (bit_index = 0; bit_index < HAMMING_W; bit_index = bit_index + 1) begin
             if (((position >> bit_index) & 1) != 0) begin
               hamming[bit_index] = hamming[bit_index] ^ word[index];
             end

@@ -9,20 +9,20 @@ module bz_sf_ecc_fix (
 );
 
   localparam DATA_W = `BZ_ENT_DATA_W;
-  localparam HAM_W = `BZ_ECC_W - 1;
-  localparam POS_N = DATA_W + HAM_W;
-  localparam [HAM_W:0] POS_LAST = POS_N;
+  localparam HAMMING_W = `BZ_ECC_W - 1;
+  localparam POSITIONS = DATA_W + HAMMING_W;
+  localparam [HAMMING_W:0] POSITION_LAST = POSITIONS;
 
   function [DATA_W-1:0] flip_mask;
-    input [HAM_W-1:0] position_in;
+    input [HAMMING_W-1:0] position_in;
     integer position;
     integer index;
     begin
       flip_mask = {DATA_W{1'b0}};
       index     = 0;
-      for (position = 1; position <= POS_N; position = position + 1) begin
+      for (position = 1; position <= POSITIONS; position = position + 1) begin
         if ((position & (position - 1)) != 0) begin
-          if (position[HAM_W-1:0] == position_in) begin
+          if (position[HAMMING_W-1:0] == position_in) begin
             flip_mask[index] = 1'b1;
           end
           index = index + 1;
@@ -31,15 +31,15 @@ module bz_sf_ecc_fix (
     end
   endfunction
 
-  wire [    HAM_W-1:0] position;
+  wire [HAMMING_W-1:0] position;
   wire                 parity;
   wire [   DATA_W-1:0] data_fixed;
   wire [`BZ_ECC_W-1:0] check_fixed;
 
-  assign position = syndrome[HAM_W-1:0];
-  assign parity = syndrome[HAM_W];
-  assign single_err = parity && ({1'b0, position} <= POS_LAST);
-  assign double_err = (parity && !single_err) || (!parity && (position != {HAM_W{1'b0}}));
+  assign position = syndrome[HAMMING_W-1:0];
+  assign parity = syndrome[HAMMING_W];
+  assign single_err = parity && ({1'b0, position} <= POSITION_LAST);
+  assign double_err = (parity && !single_err) || (!parity && (position != {HAMMING_W{1'b0}}));
 
   assign data_fixed = data ^ flip_mask(position);
 

@@ -25,7 +25,7 @@ module bz_sf_ecc_row (
   localparam SET_BITS = `BZ_SET_BITS;
   localparam WAYS = `BZ_SF_WAYS;
   localparam WAY_W = `BZ_WAY_W;
-  localparam ENT_W = `BZ_ENT_W;
+  localparam ENTRY_W = `BZ_ENT_W;
   localparam DATA_W = `BZ_ENT_DATA_W;
   localparam ECC_W = `BZ_ECC_W;
   localparam ROW_W = `BZ_ROW_W;
@@ -45,16 +45,16 @@ module bz_sf_ecc_row (
       assign err_way[w] = |syndrome[w*ECC_W+:ECC_W];
 
       bz_sf_ecc_fix u_fix (
-          .data      (row[w*ENT_W+:DATA_W]),
+          .data      (row[w*ENTRY_W+:DATA_W]),
           .syndrome  (syndrome[w*ECC_W+:ECC_W]),
-          .fixed     (fixed_row[w*ENT_W+:ENT_W]),
+          .fixed     (fixed_row[w*ENTRY_W+:ENTRY_W]),
           .single_err(single_unused),
           .double_err(double_way[w])
       );
     end
   endgenerate
 
-  assign fixed_row[ROW_W-1:WAYS*ENT_W] = row[ROW_W-1:WAYS*ENT_W];
+  assign fixed_row[ROW_W-1:WAYS*ENTRY_W] = row[ROW_W-1:WAYS*ENTRY_W];
   assign any_err = |err_way;
 
   // error log, once per error (younger reads of the same row are repeats)

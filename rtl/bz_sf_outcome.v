@@ -46,24 +46,24 @@ module bz_sf_outcome (
   localparam WAYS = `BZ_SF_WAYS;
   localparam RECALL_N = `BZ_RECALL_N;
   localparam RECALL_BITS = `BZ_RECALL_BITS;
-  localparam ENT_W = `BZ_ENT_W;
-  localparam ST_W = `BZ_ST_W;
-  localparam ST_LSB = `BZ_SHARERS_W;
+  localparam ENTRY_W = `BZ_ENT_W;
+  localparam STATE_W = `BZ_ST_W;
+  localparam STATE_LSB = `BZ_SHARERS_W;
 
   wire [SET_BITS-1:0] set;
 
   assign set = slice_addr[SET_BITS-1:0];
 
   // lines under recall, including victims not yet in the recall entries
-  wire                      vic4_match;
-  wire                      vic5_match;
+  wire                      f4_victim_match;
+  wire                      f5_victim_match;
   wire                      line_match;
   reg     [RECALL_BITS-1:0] recall_match_idx;
   integer                   match_index;
 
-  assign vic4_match = f4_victim_valid && (f4_victim_slice_addr == slice_addr);
-  assign vic5_match = f5_victim_valid && (f5_victim_slice_addr == slice_addr);
-  assign line_match = (|recall_match) || vic4_match || vic5_match;
+  assign f4_victim_match = f4_victim_valid && (f4_victim_slice_addr == slice_addr);
+  assign f5_victim_match = f5_victim_valid && (f5_victim_slice_addr == slice_addr);
+  assign line_match = (|recall_match) || f4_victim_match || f5_victim_match;
 
   always @* begin
     recall_match_idx = {RECALL_BITS{1'b0}};
@@ -85,7 +85,7 @@ module bz_sf_outcome (
   genvar w;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_valid
-      assign valid[w] = (row[w*ENT_W+ST_LSB+:ST_W] != `BZ_ST_INV);
+      assign valid[w] = (row[w*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV);
     end
   endgenerate
 
@@ -122,7 +122,7 @@ module bz_sf_outcome (
     end else if (line_match) begin
       status = `BZ_SFST_WAIT_RECALL_LINE;
       if (!(|recall_match)) begin
-        recall_idx = vic4_match ? f4_victim_idx : f5_victim_idx;
+        recall_idx = f4_victim_match ? f4_victim_idx : f5_victim_idx;
       end
     end else if (alloc_need && (block_way || (!invalid_certain && !way_certain))) begin
       status = `BZ_SFST_WAIT_WAY;

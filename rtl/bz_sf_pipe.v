@@ -26,25 +26,25 @@ module bz_sf_pipe (
     output wire [                     `BZ_HID_W-1:0] f3_hid,
     output wire [                    `BZ_SFST_W-1:0] f3_status,
     output wire [               `BZ_RECALL_BITS-1:0] f3_recall_idx,
-    output wire [                     `BZ_ACT_W-1:0] f3_act,
+    output wire [                     `BZ_ACT_W-1:0] f3_action,
     output wire [                   `BZ_GRANT_W-1:0] f3_grant,
     output wire [                      `BZ_ST_W-1:0] f3_state,
     output wire [                   `BZ_AGENT_W-1:0] f3_owner,
-    output wire [                   `BZ_AGENT_W-1:0] f3_ptr1,
-    output wire                                      f3_ptr1_v,
-    output wire [                    `BZ_GROUPS-1:0] f3_vec,
-    output wire [                  `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    output wire [                   `BZ_AGENT_W-1:0] f3_pointer1,
+    output wire                                      f3_pointer1_valid,
+    output wire [                    `BZ_GROUPS-1:0] f3_vector,
+    output wire [                  `BZ_SNPCNT_W-1:0] f3_snp_count,
     output wire [                  `BZ_SET_BITS-1:0] f3_set,
     output wire [                     `BZ_WAY_W-1:0] f3_way,
     output wire                                      f3_alloc,
     output wire [     `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
     output wire [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group,
-    output wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    output wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_action_group,
     output wire [    `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
-    output wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    output wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_count_group,
     output wire [                `BZ_TRK_GROUPS-1:0] f3_alloc_group,
-    input  wire                                      rel_valid,
-    input  wire [                     `BZ_HID_W-1:0] rel_hid,
+    input  wire                                      release_valid,
+    input  wire [                     `BZ_HID_W-1:0] release_hid,
     input  wire [                  `BZ_RECALL_N-1:0] recall_free,
     input  wire [                  `BZ_RECALL_N-1:0] recall_valid,
     input  wire [ `BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
@@ -81,36 +81,36 @@ module bz_sf_pipe (
 
   localparam SET_BITS = `BZ_SET_BITS;
   localparam BANK_BITS = `BZ_BANK_BITS;
-  localparam ROW_AW = SET_BITS - BANK_BITS;
+  localparam ROW_ADDR_W = SET_BITS - BANK_BITS;
   localparam SLICE_ADDR_W = `BZ_SLICE_ADDR_W;
   localparam TAG_W = `BZ_TAG_W;
   localparam HID_W = `BZ_HID_W;
   localparam WAYS = `BZ_SF_WAYS;
   localparam WAY_W = `BZ_WAY_W;
-  localparam ENT_W = `BZ_ENT_W;
+  localparam ENTRY_W = `BZ_ENT_W;
   localparam DATA_W = `BZ_ENT_DATA_W;
   localparam ECC_W = `BZ_ECC_W;
   localparam ROW_W = `BZ_ROW_W;
-  localparam ST_W = `BZ_ST_W;
+  localparam STATE_W = `BZ_ST_W;
   localparam SHARERS_W = `BZ_SHARERS_W;
   localparam RECALL_N = `BZ_RECALL_N;
   localparam RECALL_BITS = `BZ_RECALL_BITS;
-  localparam ST_LSB = SHARERS_W;
+  localparam STATE_LSB = SHARERS_W;
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
   localparam [SET_BITS-1:0] SET_LAST = {SET_BITS{1'b1}};
-  localparam [ROW_AW-1:0] INIT_LAST = {ROW_AW{1'b1}};
+  localparam [ROW_ADDR_W-1:0] INIT_LAST = {ROW_ADDR_W{1'b1}};
 
   // init walk
-  reg [ROW_AW-1:0] init_row_reg;
-  reg              init_done_reg;
+  reg [ROW_ADDR_W-1:0] init_row_reg;
+  reg                  init_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_row_reg  <= {ROW_AW{1'b0}};
+      init_row_reg  <= {ROW_ADDR_W{1'b0}};
       init_done_reg <= 1'b0;
     end else if (!init_done_reg) begin
-      init_row_reg  <= init_row_reg + {{(ROW_AW - 1) {1'b0}}, 1'b1};
+      init_row_reg  <= init_row_reg + {{(ROW_ADDR_W - 1) {1'b0}}, 1'b1};
       init_done_reg <= (init_row_reg == INIT_LAST);
     end
   end
@@ -225,11 +225,11 @@ module bz_sf_pipe (
       .scrub_enable       (scrub_enable),
       .scrub_interval     (scrub_interval),
       .scrub_set          (scrub_set),
-      .res_valid          (f2_valid_reg && f2_walk_reg),
-      .res_set            (f2_slice_addr_reg[SET_BITS-1:0]),
-      .res_from           (f2_from_reg),
-      .res_err            (any_err),
-      .res_row            (f2_row_reg),
+      .result_valid       (f2_valid_reg && f2_walk_reg),
+      .result_set         (f2_slice_addr_reg[SET_BITS-1:0]),
+      .result_from        (f2_from_reg),
+      .result_err         (any_err),
+      .result_row         (f2_row_reg),
       .drain_mask         (drain_mask),
       .walk_start         (walk_start),
       .walk_end           (walk_end),
@@ -349,7 +349,7 @@ module bz_sf_pipe (
   assign f1_drained = drain_active && f1_copy_op && drain_mask[f1_agent_reg[AGENT_W-1-:GROUP_W]];
 
   bz_sf_compare u_compare (
-      .entries          (f1_row[WAYS*ENT_W-1:0]),
+      .entries          (f1_row[WAYS*ENTRY_W-1:0]),
       .tag              (f1_slice_addr_reg[SLICE_ADDR_W-1:SET_BITS]),
       .slice_addr       (f1_slice_addr_reg),
       .recall_valid     (recall_valid),
@@ -430,13 +430,13 @@ module bz_sf_pipe (
   reg  [SLICE_ADDR_W-1:0] f5_victim_slice_addr_reg;
 
   // F2: errors, correction and log
-  wire [    SET_BITS-1:0] set2;
+  wire [    SET_BITS-1:0] f2_access_set;
   wire [       ROW_W-1:0] fixed_row;
   wire                    ecc_repeat;
 
-  assign set2 = f2_slice_addr_reg[SET_BITS-1:0];
-  assign ecc_repeat = (f3_valid_reg && f3_fix_reg && (f3_set_reg == set2))
-                    || (f4_wr_reg && f4_fix_reg && (f4_set_reg == set2));
+  assign f2_access_set = f2_slice_addr_reg[SET_BITS-1:0];
+  assign ecc_repeat = (f3_valid_reg && f3_fix_reg && (f3_set_reg == f2_access_set))
+                    || (f4_wr_reg && f4_fix_reg && (f4_set_reg == f2_access_set));
 
   bz_sf_ecc_row u_ecc_row (
       .clk       (clk),
@@ -444,7 +444,7 @@ module bz_sf_pipe (
       .valid     (f2_valid_reg),
       .row       (f2_row_reg),
       .syndrome  (f2_syndrome_reg),
-      .set       (set2),
+      .set       (f2_access_set),
       .repeat_err(ecc_repeat),
       .fixed_row (fixed_row),
       .any_err   (any_err),
@@ -470,33 +470,33 @@ module bz_sf_pipe (
 
   assign hit_any = |f2_hit_reg;
 
-  reg     [ST_W+SHARERS_W-1:0] hit_entry;
-  integer                      entry_index;
-  wire    [          ST_W-1:0] old_state;
-  wire    [     SHARERS_W-1:0] old_sharers;
+  reg     [STATE_W+SHARERS_W-1:0] hit_entry;
+  integer                         entry_index;
+  wire    [          STATE_W-1:0] old_state;
+  wire    [        SHARERS_W-1:0] old_sharers;
 
   // one-hot select, a tag hits at most one valid way, so the decision does not wait for the encoder
   always @* begin
-    hit_entry = {(ST_W + SHARERS_W) {1'b0}};
+    hit_entry = {(STATE_W + SHARERS_W) {1'b0}};
     for (entry_index = 0; entry_index < WAYS; entry_index = entry_index + 1) begin
       hit_entry = hit_entry
-                | (f2_row_reg[entry_index*ENT_W+:ST_W+SHARERS_W] & {(ST_W + SHARERS_W) {f2_hit_reg[entry_index]}});
+                | (f2_row_reg[entry_index*ENTRY_W+:STATE_W+SHARERS_W] & {(STATE_W + SHARERS_W) {f2_hit_reg[entry_index]}});
     end
   end
 
-  assign old_state   = hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV;
+  assign old_state   = hit_any ? hit_entry[STATE_LSB+:STATE_W] : `BZ_ST_INV;
   assign old_sharers = hit_any ? hit_entry[SHARERS_W-1:0] : {SHARERS_W{1'b0}};
 
   // F2: transaction table
   wire [`BZ_SFST_W-1:0] f2_status;
   wire [RECALL_BITS-1:0] f2_recall_idx;
-  wire [`BZ_ACT_W-1:0] f2_act;
+  wire [`BZ_ACT_W-1:0] f2_action;
   wire [`BZ_GRANT_W-1:0] f2_grant;
-  wire [`BZ_SNPCNT_W-1:0] f2_snp_cnt;
+  wire [`BZ_SNPCNT_W-1:0] f2_snp_count;
   wire f2_alloc;
-  wire [ST_W-1:0] new_state;
+  wire [STATE_W-1:0] new_state;
   wire [SHARERS_W-1:0] new_sharers;
-  wire [ST_W-1:0] out_state;
+  wire [STATE_W-1:0] out_state;
   wire [SHARERS_W-1:0] out_sharers;
   wire keep;
   wire touch;
@@ -512,9 +512,9 @@ module bz_sf_pipe (
       .hit        (hit_any),
       .state      (old_state),
       .sharers    (old_sharers),
-      .act        (f2_act),
+      .action     (f2_action),
       .grant      (f2_grant),
-      .snp_cnt    (f2_snp_cnt),
+      .snp_count  (f2_snp_count),
       .new_state  (new_state),
       .new_sharers(new_sharers),
       .out_state  (out_state),
@@ -525,9 +525,9 @@ module bz_sf_pipe (
   );
 
   // F2: lines under recall, can-allocate check and outcome
-  wire [WAYS-1:0] busy2;
+  wire [WAYS-1:0] f2_busy;
   wire            alloc_need;
-  wire            ok2;
+  wire            f2_ok;
 
   bz_sf_outcome u_outcome (
       .slice_addr          (f2_slice_addr_reg),
@@ -539,7 +539,7 @@ module bz_sf_pipe (
       .way_block           (f2_way_block_reg),
       .recall_block        (f2_recall_block_reg),
       .busy_f1             (f2_busy_reg),
-      .younger_same_set    (f1_valid_reg && !f1_scrub_reg && (f1_set == set2)),
+      .younger_same_set    (f1_valid_reg && !f1_scrub_reg && (f1_set == f2_access_set)),
       .recall_match        (f2_recall_match_reg),
       .recall_free         (recall_free),
       .f4_victim_valid     (f4_victim_valid_reg),
@@ -558,46 +558,46 @@ module bz_sf_pipe (
       .f4_set              (f4_set_reg),
       .status              (f2_status),
       .recall_idx          (f2_recall_idx),
-      .busy                (busy2),
+      .busy                (f2_busy),
       .alloc_need          (alloc_need)
   );
 
-  assign ok2      = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
+  assign f2_ok    = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
 
   assign f2_valid = f2_lookup_reg;
   assign f2_hid   = f2_hid_reg;
-  assign f2_set   = set2;
-  assign f2_alloc = ok2 && keep;
+  assign f2_set   = f2_access_set;
+  assign f2_alloc = f2_ok && keep;
 
   // F2 decision registered toward the tracker
-  reg                    res_valid_reg;
-  reg [  `BZ_SFST_W-1:0] res_status_reg;
-  reg [ RECALL_BITS-1:0] res_recall_idx_reg;
-  reg [   `BZ_ACT_W-1:0] res_act_reg;
-  reg [ `BZ_GRANT_W-1:0] res_grant_reg;
-  reg [        ST_W-1:0] res_state_reg;
-  reg [   SHARERS_W-1:0] res_sharers_reg;
-  reg [`BZ_SNPCNT_W-1:0] res_snp_cnt_reg;
-  reg                    res_alloc_reg;
+  reg                    result_valid_reg;
+  reg [  `BZ_SFST_W-1:0] result_status_reg;
+  reg [ RECALL_BITS-1:0] result_recall_idx_reg;
+  reg [   `BZ_ACT_W-1:0] result_action_reg;
+  reg [ `BZ_GRANT_W-1:0] result_grant_reg;
+  reg [     STATE_W-1:0] result_state_reg;
+  reg [   SHARERS_W-1:0] result_sharers_reg;
+  reg [`BZ_SNPCNT_W-1:0] result_snp_count_reg;
+  reg                    result_alloc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      res_valid_reg <= 1'b0;
+      result_valid_reg <= 1'b0;
     end else begin
-      res_valid_reg <= f2_valid;
+      result_valid_reg <= f2_valid;
     end
   end
 
   always @(posedge clk) begin
     if (f2_valid) begin
-      res_status_reg     <= f2_status;
-      res_recall_idx_reg <= f2_recall_idx;
-      res_act_reg        <= f2_act;
-      res_grant_reg      <= f2_grant;
-      res_state_reg      <= out_state;
-      res_sharers_reg    <= out_sharers;
-      res_snp_cnt_reg    <= f2_snp_cnt;
-      res_alloc_reg      <= f2_alloc;
+      result_status_reg     <= f2_status;
+      result_recall_idx_reg <= f2_recall_idx;
+      result_action_reg     <= f2_action;
+      result_grant_reg      <= f2_grant;
+      result_state_reg      <= out_state;
+      result_sharers_reg    <= out_sharers;
+      result_snp_count_reg  <= f2_snp_count;
+      result_alloc_reg      <= f2_alloc;
     end
   end
 
@@ -610,31 +610,31 @@ module bz_sf_pipe (
       ) u_copy (
           .clk(clk),
           .en(f2_valid),
-          .d({f2_status, f2_recall_idx, f2_act, f2_grant, f2_snp_cnt, f2_alloc}),
+          .d({f2_status, f2_recall_idx, f2_action, f2_grant, f2_snp_count, f2_alloc}),
           .q({
             f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W],
             f3_recall_idx_group[g*RECALL_BITS+:RECALL_BITS],
-            f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W],
+            f3_action_group[g*`BZ_ACT_W+:`BZ_ACT_W],
             f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W],
-            f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
+            f3_snp_count_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
             f3_alloc_group[g]
           })
       );
     end
   endgenerate
 
-  assign f3_valid      = res_valid_reg;
-  assign f3_status     = res_status_reg;
-  assign f3_recall_idx = res_recall_idx_reg;
-  assign f3_act        = res_act_reg;
-  assign f3_grant      = res_grant_reg;
-  assign f3_state      = res_state_reg;
-  assign f3_owner      = res_sharers_reg[`BZ_SHARERS_PTR0];
-  assign f3_ptr1       = res_sharers_reg[`BZ_SHARERS_PTR1];
-  assign f3_ptr1_v     = res_sharers_reg[`BZ_SHARERS_PTR1_V];
-  assign f3_vec        = res_sharers_reg[`BZ_SHARERS_VEC];
-  assign f3_snp_cnt    = res_snp_cnt_reg;
-  assign f3_alloc      = res_alloc_reg;
+  assign f3_valid          = result_valid_reg;
+  assign f3_status         = result_status_reg;
+  assign f3_recall_idx     = result_recall_idx_reg;
+  assign f3_action         = result_action_reg;
+  assign f3_grant          = result_grant_reg;
+  assign f3_state          = result_state_reg;
+  assign f3_owner          = result_sharers_reg[`BZ_SHARERS_PTR0];
+  assign f3_pointer1       = result_sharers_reg[`BZ_SHARERS_PTR1];
+  assign f3_pointer1_valid = result_sharers_reg[`BZ_SHARERS_PTR1_V];
+  assign f3_vector         = result_sharers_reg[`BZ_SHARERS_VEC];
+  assign f3_snp_count      = result_snp_count_reg;
+  assign f3_alloc          = result_alloc_reg;
 
   // F3 registers
   reg                 f3_write_reg;
@@ -644,7 +644,7 @@ module bz_sf_pipe (
   reg [    HID_W-1:0] f3_hid_reg;
   reg [    TAG_W-1:0] f3_tag_reg;
   reg [    ECC_W-1:0] f3_tag_check_reg;
-  reg [     ST_W-1:0] f3_new_state_reg;
+  reg [  STATE_W-1:0] f3_new_state_reg;
   reg [SHARERS_W-1:0] f3_new_sharers_reg;
   reg [    ROW_W-1:0] f3_row_reg;
   reg                 f3_scrub_reg;
@@ -674,17 +674,17 @@ module bz_sf_pipe (
       f3_valid_reg <= f2_valid_reg;
       f3_scrub_reg <= f2_valid_reg && f2_scrub_reg;
       f3_walk_reg <= f2_valid_reg && f2_walk_reg;
-      coarse_reg <= ok2 && (old_state == `BZ_ST_PTR) && (new_state == `BZ_ST_COARSE);
-      hit_evt_reg <= ok2 && (out_state != `BZ_ST_INV);
-      miss_evt_reg <= ok2 && (out_state == `BZ_ST_INV);
+      coarse_reg <= f2_ok && (old_state == `BZ_ST_PTR) && (new_state == `BZ_ST_COARSE);
+      hit_evt_reg <= f2_ok && (out_state != `BZ_ST_INV);
+      miss_evt_reg <= f2_ok && (out_state == `BZ_ST_INV);
       wait_way_evt_reg <= f2_valid && (f2_status == `BZ_SFST_WAIT_WAY);
       wait_recall_evt_reg <= f2_valid && ((f2_status == `BZ_SFST_WAIT_RECALL_ANY)
                                        || (f2_status == `BZ_SFST_WAIT_RECALL_LINE));
       f3_fix_reg <= f2_valid_reg && any_err;
-      f3_write_reg <= ok2 && write;
-      f3_alloc_reg <= ok2 && alloc_need;
-      f3_held_reg <= ok2 && hit_any && keep;
-      f3_touch_reg <= ok2 && touch;
+      f3_write_reg <= f2_ok && write;
+      f3_alloc_reg <= f2_ok && alloc_need;
+      f3_held_reg <= f2_ok && hit_any && keep;
+      f3_touch_reg <= f2_ok && touch;
     end
   end
 
@@ -692,15 +692,15 @@ module bz_sf_pipe (
   always @(posedge clk) begin
     if (f2_valid_reg) begin
       f3_hid_reg         <= f2_hid_reg;
-      f3_set_reg         <= set2;
+      f3_set_reg         <= f2_access_set;
       f3_tag_reg         <= f2_slice_addr_reg[SLICE_ADDR_W-1:SET_BITS];
       f3_tag_check_reg   <= f2_tag_check_reg;
       f3_hit_reg         <= hit_any;
       f3_hit_way_reg     <= hit_way;
       f3_new_state_reg   <= new_state;
       f3_new_sharers_reg <= new_sharers;
-      f3_busy_reg        <= busy2;
-      if (f4_wr_reg && (f4_set_reg == set2)) begin
+      f3_busy_reg        <= f2_busy;
+      if (f4_wr_reg && (f4_set_reg == f2_access_set)) begin
         f3_row_reg <= f4_row_reg;
       end else if (any_err) begin
         f3_row_reg <= fixed_row;
@@ -715,55 +715,55 @@ module bz_sf_pipe (
   assign f3_way = f3_hit_way_reg;
 
   // hold table
-  wire [             WAY_W-1:0] way3;
-  wire                          way3_found;
+  wire [             WAY_W-1:0] f3_chosen_way;
+  wire                          f3_way_found;
   wire [         `BZ_TRK_N-1:0] held_valid;
   wire [`BZ_TRK_N*SET_BITS-1:0] held_set;
   wire [   `BZ_TRK_N*WAY_W-1:0] held_way;
 
   bz_sf_hold u_hold (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .hit_valid  (ok2 && hit_any),
-      .hit_keep   (keep),
-      .hit_hid    (f2_hid_reg),
-      .hit_set    (set2),
-      .hit_way    (hit_way),
-      .alloc_valid(f3_valid_reg && f3_alloc_reg && way3_found),
-      .alloc_hid  (f3_hid_reg),
-      .alloc_set  (f3_set_reg),
-      .alloc_way  (way3),
-      .rel_valid  (rel_valid),
-      .rel_hid    (rel_hid),
-      .query_set  (f1_set),
-      .query_busy (f1_busy),
-      .held_valid (held_valid),
-      .held_set   (held_set),
-      .held_way   (held_way)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hit_valid    (f2_ok && hit_any),
+      .hit_keep     (keep),
+      .hit_hid      (f2_hid_reg),
+      .hit_set      (f2_access_set),
+      .hit_way      (hit_way),
+      .alloc_valid  (f3_valid_reg && f3_alloc_reg && f3_way_found),
+      .alloc_hid    (f3_hid_reg),
+      .alloc_set    (f3_set_reg),
+      .alloc_way    (f3_chosen_way),
+      .release_valid(release_valid),
+      .release_hid  (release_hid),
+      .query_set    (f1_set),
+      .query_busy   (f1_busy),
+      .held_valid   (held_valid),
+      .held_set     (held_set),
+      .held_way     (held_way)
   );
 
   // F3: victim, new entry, pseudo-LRU update, encode
-  wire [    ROW_W-1:0] row3;
+  wire [    ROW_W-1:0] f3_row;
   wire [     WAYS-1:0] younger_hit;
-  wire [     WAYS-1:0] busy3;
+  wire [     WAYS-1:0] f3_busy;
   wire [     WAYS-1:0] f4_hold_bit;
   wire [    ROW_W-1:0] new_row;
   wire                 evict_valid;
   wire [    TAG_W-1:0] victim_tag;
-  wire [     ST_W-1:0] evict_state;
+  wire [  STATE_W-1:0] evict_state;
   wire [SHARERS_W-1:0] evict_sharers;
   wire                 inj_apply;
   reg                  inj_done_reg;
   reg                  scrub_pass_reg;
 
-  assign row3        = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
-  assign younger_hit = (f2_valid_reg && (set2 == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
+  assign f3_row      = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
+  assign younger_hit = (f2_valid_reg && (f2_access_set == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
   assign f4_hold_bit = {{(WAYS - 1) {1'b0}}, f4_alloc_reg} << f4_way_reg;
-  assign busy3       = f3_busy_reg | ((f4_set_reg == f3_set_reg) ? f4_hold_bit : {WAYS{1'b0}});
+  assign f3_busy     = f3_busy_reg | ((f4_set_reg == f3_set_reg) ? f4_hold_bit : {WAYS{1'b0}});
   assign inj_apply   = inj_valid && !inj_done_reg && f3_valid_reg && f3_touch_reg;
 
   bz_sf_update u_update (
-      .row_in       (row3),
+      .row_in       (f3_row),
       .fix          (f3_fix_reg),
       .hit          (f3_hit_reg),
       .hit_way      (f3_hit_way_reg),
@@ -774,10 +774,10 @@ module bz_sf_pipe (
       .new_state    (f3_new_state_reg),
       .new_sharers  (f3_new_sharers_reg),
       .inj_mask     (inj_apply ? inj_mask : {ECC_W{1'b0}}),
-      .busy         (busy3 | younger_hit),
+      .busy         (f3_busy | younger_hit),
       .row_out      (new_row),
-      .way          (way3),
-      .way_found    (way3_found),
+      .way          (f3_chosen_way),
+      .way_found    (f3_way_found),
       .evict_valid  (evict_valid),
       .victim_tag   (victim_tag),
       .evict_state  (evict_state),
@@ -822,7 +822,7 @@ module bz_sf_pipe (
   end
 
   // F4 registers
-  reg [ST_W-1:0] f4_victim_state_reg;
+  reg [  STATE_W-1:0] f4_victim_state_reg;
   reg [SHARERS_W-1:0] f4_victim_sharers_reg;
 
   always @(posedge clk) begin
@@ -845,7 +845,7 @@ module bz_sf_pipe (
     if (f3_valid_reg) begin
       f4_set_reg               <= f3_set_reg;
       f4_row_reg               <= new_row;
-      f4_way_reg               <= way3;
+      f4_way_reg               <= f3_chosen_way;
       f4_victim_idx_reg        <= recall_pick;
       f4_victim_slice_addr_reg <= {victim_tag, f3_set_reg};
       f4_victim_state_reg      <= evict_state;
@@ -869,7 +869,7 @@ module bz_sf_pipe (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // hold table contents are read by the bound checker only, the top sharer bit is always zero
-  wire unused_held = |{held_valid, held_set, held_way, res_sharers_reg[SHARERS_W-1]};
+  wire unused_held = |{held_valid, held_set, held_way, result_sharers_reg[SHARERS_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

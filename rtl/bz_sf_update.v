@@ -25,16 +25,16 @@ module bz_sf_update (
   localparam WAYS = `BZ_SF_WAYS;
   localparam WAY_W = `BZ_WAY_W;
   localparam PLRU_W = `BZ_PLRU_W;
-  localparam ENT_W = `BZ_ENT_W;
+  localparam ENTRY_W = `BZ_ENT_W;
   localparam DATA_W = `BZ_ENT_DATA_W;
   localparam TAG_W = `BZ_TAG_W;
-  localparam ST_W = `BZ_ST_W;
+  localparam STATE_W = `BZ_ST_W;
   localparam SHARERS_W = `BZ_SHARERS_W;
   localparam ECC_W = `BZ_ECC_W;
-  localparam ST_LSB = SHARERS_W;
-  localparam TAG_LSB = SHARERS_W + ST_W;
-  localparam ROW_BITS = WAYS * ENT_W;
-  localparam PLRU_LSB = WAYS * ENT_W;
+  localparam STATE_LSB = SHARERS_W;
+  localparam TAG_LSB = SHARERS_W + STATE_W;
+  localparam ROW_BITS = WAYS * ENTRY_W;
+  localparam PLRU_LSB = WAYS * ENTRY_W;
 
   function [PLRU_W-1:0] plru_touch;
     input [PLRU_W-1:0] bits;
@@ -61,13 +61,13 @@ module bz_sf_update (
   genvar w;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_class
-      wire [ST_W-1:0] state;
-      wire            ptr1_v;
+      wire [STATE_W-1:0] state;
+      wire               pointer1_valid;
 
-      assign state     = row_in[w*ENT_W+ST_LSB+:ST_W];
-      assign ptr1_v    = row_in[w*ENT_W+`BZ_SHARERS_PTR1_V];
-      assign valid[w]  = (state != `BZ_ST_INV);
-      assign single[w] = (state == `BZ_ST_UNIQUE) || ((state == `BZ_ST_PTR) && !ptr1_v);
+      assign state = row_in[w*ENTRY_W+STATE_LSB+:STATE_W];
+      assign pointer1_valid = row_in[w*ENTRY_W+`BZ_SHARERS_PTR1_V];
+      assign valid[w] = (state != `BZ_ST_INV);
+      assign single[w] = (state == `BZ_ST_UNIQUE) || ((state == `BZ_ST_PTR) && !pointer1_valid);
     end
   endgenerate
 
@@ -89,15 +89,15 @@ module bz_sf_update (
 
   wire [DATA_W-1:0] victim_entry;
 
-  assign victim_entry = row_in[victim_way*ENT_W+:DATA_W];
+  assign victim_entry = row_in[victim_way*ENTRY_W+:DATA_W];
   assign evict_valid = alloc && !hit && valid[victim_way];
   assign victim_tag = victim_entry[TAG_LSB+:TAG_W];
-  assign evict_state = victim_entry[ST_LSB+:ST_W];
+  assign evict_state = victim_entry[STATE_LSB+:STATE_W];
   assign evict_sharers = victim_entry[SHARERS_W-1:0];
 
   // new entry, with the tag's share of the check bits computed before F0
-  wire [ECC_W-1:0] rest_check;
-  wire [ENT_W-1:0] new_entry;
+  wire [  ECC_W-1:0] rest_check;
+  wire [ENTRY_W-1:0] new_entry;
 
   bz_sf_ecc_enc #(
       .DATA_W(DATA_W)
@@ -116,8 +116,8 @@ module bz_sf_update (
 
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_row
-      assign row_entries[w*ENT_W+:ENT_W] = (write_entry && (way == w)) ? new_entry
-                                                                         : row_in[w*ENT_W+:ENT_W];
+      assign row_entries[w*ENTRY_W+:ENTRY_W] = (write_entry && (way == w)) ? new_entry
+                                                                         : row_in[w*ENTRY_W+:ENTRY_W];
     end
   endgenerate
 

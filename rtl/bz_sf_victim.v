@@ -17,24 +17,24 @@ module bz_sf_victim (
   function [WAY_W-1:0] plru_pick;
     input [PLRU_W-1:0] bits;
     input [WAYS-1:0] mask;
-    reg [NODES-1:0] avail;
+    reg [NODES-1:0] available;
     integer node;
     integer level;
     reg right;
     begin
-      avail = {NODES{1'b0}};
+      available = {NODES{1'b0}};
       for (node = 0; node < WAYS; node = node + 1) begin
-        avail[PLRU_W+node] = mask[node];
+        available[PLRU_W+node] = mask[node];
       end
       for (node = PLRU_W - 1; node >= 0; node = node - 1) begin
-        avail[node] = avail[2*node+1] | avail[2*node+2];
+        available[node] = available[2*node+1] | available[2*node+2];
       end
       node = 0;
       for (level = 0; level < WAY_W; level = level + 1) begin
         right = bits[node];
-        if (right && !avail[2*node+2]) begin
+        if (right && !available[2*node+2]) begin
           right = 1'b0;
-        end else if (!right && !avail[2*node+1]) begin
+        end else if (!right && !available[2*node+1]) begin
           right = 1'b1;
         end
         node = 2 * node + 1 + (right ? 1 : 0);

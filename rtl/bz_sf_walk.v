@@ -23,13 +23,13 @@ module bz_sf_walk #(
     output wire [`BZ_SET_BITS-1:0] scrub_set,
 
     // drain walk result at F2
-    input wire                    res_valid,
-    input wire [`BZ_SET_BITS-1:0] res_set,
-    input wire [   `BZ_WAY_W-1:0] res_from,
-    input wire                    res_err,
+    input wire                    result_valid,
+    input wire [`BZ_SET_BITS-1:0] result_set,
+    input wire [   `BZ_WAY_W-1:0] result_from,
+    input wire                    result_err,
     /* verilator lint_off UNUSEDSIGNAL */
     // check bits and tree bits of the row are not read
-    input wire [   `BZ_ROW_W-1:0] res_row,
+    input wire [   `BZ_ROW_W-1:0] result_row,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  `BZ_GROUPS-1:0] drain_mask,
 
@@ -122,56 +122,56 @@ module bz_sf_walk #(
   end
 
   // entries that name a masked agent
-  localparam ENT_W = `BZ_ENT_W;
-  localparam ST_W = `BZ_ST_W;
-  localparam ST_LSB = `BZ_SHARERS_W;
+  localparam ENTRY_W = `BZ_ENT_W;
+  localparam STATE_W = `BZ_ST_W;
+  localparam STATE_LSB = `BZ_SHARERS_W;
   localparam GROUPS = `BZ_GROUPS;
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
 
-  wire [      WAYS-1:0] res_match;
-  wire [WAYS*TAG_W-1:0] res_tags;
+  wire [      WAYS-1:0] result_match;
+  wire [WAYS*TAG_W-1:0] result_tags;
 
   genvar w;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_match
-      wire [  ST_W-1:0] entry_state;
-      wire [GROUPS-1:0] entry_sharers;
-      wire [GROUPS-1:0] entry_groups;
+      wire [STATE_W-1:0] entry_state;
+      wire [ GROUPS-1:0] entry_sharers;
+      wire [ GROUPS-1:0] entry_groups;
 
-      assign entry_state = res_row[w*ENT_W+ST_LSB+:ST_W];
-      assign entry_sharers = res_row[w*ENT_W+:GROUPS];
+      assign entry_state = result_row[w*ENTRY_W+STATE_LSB+:STATE_W];
+      assign entry_sharers = result_row[w*ENTRY_W+:GROUPS];
       assign entry_groups = (entry_state == `BZ_ST_COARSE) ? entry_sharers[`BZ_SHARERS_VEC]
                           : (({{(GROUPS - 1) {1'b0}}, 1'b1} << entry_sharers[AGENT_W-1-:GROUP_W])
                           | ({{(GROUPS - 1) {1'b0}}, entry_sharers[`BZ_SHARERS_PTR1_V] && (entry_state == `BZ_ST_PTR)}
                              << entry_sharers[2*AGENT_W-1-:GROUP_W]));
-      assign res_match[w] = (entry_state != `BZ_ST_INV) && (|(entry_groups & drain_mask));
-      assign res_tags[w*TAG_W+:TAG_W] = res_row[w*ENT_W+ST_LSB+ST_W+:TAG_W];
+      assign result_match[w] = (entry_state != `BZ_ST_INV) && (|(entry_groups & drain_mask));
+      assign result_tags[w*TAG_W+:TAG_W] = result_row[w*ENTRY_W+STATE_LSB+STATE_W+:TAG_W];
     end
   endgenerate
 
   // first masked entry at or after the start way
   wire    [ WAYS-1:0] from_mask;
-  wire    [ WAYS-1:0] found_vec;
+  wire    [ WAYS-1:0] found_vector;
   wire                found;
   reg     [WAY_W-1:0] found_way;
   integer             way_index;
 
-  assign from_mask = {WAYS{1'b1}} << res_from;
-  assign found_vec = res_match & from_mask;
-  assign found     = |found_vec;
+  assign from_mask    = {WAYS{1'b1}} << result_from;
+  assign found_vector = result_match & from_mask;
+  assign found        = |found_vector;
 
   always @* begin
     found_way = {WAY_W{1'b0}};
     for (way_index = WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
-      if (found_vec[way_index]) begin
+      if (found_vector[way_index]) begin
         found_way = way_index[WAY_W-1:0];
       end
     end
   end
 
   // results of reads issued before a redirect do not match the expected position and are dropped
-  wire                res_take;
+  wire                result_take;
   wire                hit_free;
   wire                hit_load;
   wire                redirect;
@@ -181,21 +181,21 @@ module bz_sf_walk #(
   reg  [   WAY_W-1:0] expect_way_next;
   reg                 expect_done_next;
 
-  assign res_take = res_valid && run_reg && !expect_done_reg && (res_set == expect_set_reg)
-                  && (res_from == expect_way_reg);
+  assign result_take = result_valid && run_reg && !expect_done_reg && (result_set == expect_set_reg)
+                  && (result_from == expect_way_reg);
   assign hit_free = !hit_valid_reg || walk_hit_ready;
-  assign hit_load = res_take && !res_err && found && hit_free;
-  assign redirect = res_take && (res_err || found) && !expect_done_next;
+  assign hit_load = result_take && !result_err && found && hit_free;
+  assign redirect = result_take && (result_err || found) && !expect_done_next;
 
   always @* begin
     expect_set_next  = expect_set_reg;
     expect_way_next  = expect_way_reg;
     expect_done_next = expect_done_reg;
-    if (res_take && !res_err) begin
+    if (result_take && !result_err) begin
       if (!found || (hit_free && (found_way == WAY_LAST))) begin
-        expect_set_next  = res_set + SET_ONE;
+        expect_set_next  = result_set + SET_ONE;
         expect_way_next  = {WAY_W{1'b0}};
-        expect_done_next = (res_set == SET_LAST);
+        expect_done_next = (result_set == SET_LAST);
       end else if (hit_free) begin
         expect_way_next = found_way + WAY_ONE;
       end else begin
@@ -260,7 +260,7 @@ module bz_sf_walk #(
 
   always @(posedge clk) begin
     if (hit_load) begin
-      hit_slice_addr_reg <= {res_tags[found_way*TAG_W+:TAG_W], res_set};
+      hit_slice_addr_reg <= {result_tags[found_way*TAG_W+:TAG_W], result_set};
     end
   end
 

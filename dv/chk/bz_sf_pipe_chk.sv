@@ -15,14 +15,14 @@ module bz_sf_pipe_chk (
     input logic                                   lookup_waiter,
     input logic                                   f1_valid,
     input logic [                  `BZ_HID_W-1:0] f1_hid,
-    input logic                                   rel_valid,
-    input logic [                  `BZ_HID_W-1:0] rel_hid,
+    input logic                                   release_valid,
+    input logic [                  `BZ_HID_W-1:0] release_hid,
     input logic [                  `BZ_HID_W-1:0] f2_hid,
     input logic [                  `BZ_HID_W-1:0] f3_hid_reg,
     input logic                                   f2_valid,
     input logic [                 `BZ_SFST_W-1:0] f2_status,
     input logic                                   f2_alloc,
-    input logic [                  `BZ_ACT_W-1:0] f2_act,
+    input logic [                  `BZ_ACT_W-1:0] f2_action,
     input logic [                  `BZ_RECALL_N-1:0] recall_free,
     input logic [                  `BZ_RECALL_N-1:0] recall_valid,
     input logic                                   victim_valid,
@@ -45,15 +45,15 @@ module bz_sf_pipe_chk (
     input logic                                   f2_scrub_reg,
     input logic [  `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
     input logic [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group,
-    input logic [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    input logic [   `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_action_group,
     input logic [ `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
-    input logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    input logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_count_group,
     input logic [             `BZ_TRK_GROUPS-1:0] f3_alloc_group,
     input logic [                 `BZ_SFST_W-1:0] f3_status,
     input logic [               `BZ_RECALL_BITS-1:0] f3_recall_idx,
-    input logic [                  `BZ_ACT_W-1:0] f3_act,
+    input logic [                  `BZ_ACT_W-1:0] f3_action,
     input logic [                `BZ_GRANT_W-1:0] f3_grant,
-    input logic [               `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input logic [               `BZ_SNPCNT_W-1:0] f3_snp_count,
     input logic                                   f3_alloc,
     input logic                                   f2_valid_reg,
     input logic                                   any_err,
@@ -61,8 +61,8 @@ module bz_sf_pipe_chk (
     input logic                                   f3_valid_reg,
     input logic                                   f3_alloc_reg,
     input logic                                   f3_hit_reg,
-    input logic                                   way3_found,
-    input logic [                  `BZ_WAY_W-1:0] way3,
+    input logic                                   f3_way_found,
+    input logic [                  `BZ_WAY_W-1:0] f3_chosen_way,
     input logic                                   evict_valid,
     input logic [                `BZ_SF_WAYS-1:0] younger_hit,
     input logic [                  `BZ_RECALL_N-1:0] recall_open,
@@ -163,19 +163,19 @@ module bz_sf_pipe_chk (
 
   // every copy of the F2 decision equals the shared register once both have been loaded, because
   // neither is reset
-  bit res_loaded = 1'b0;
-  always_ff @(posedge clk) if (rst_n && f2_valid) res_loaded <= 1'b1;
+  bit result_loaded = 1'b0;
+  always_ff @(posedge clk) if (rst_n && f2_valid) result_loaded <= 1'b1;
 
   for (genvar g = 0; g < `BZ_TRK_GROUPS; g++) begin : g_copy
     a_copy_equal :
-    assert property (res_loaded |-> {
+    assert property (result_loaded |-> {
       f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W],
       f3_recall_idx_group[g*`BZ_RECALL_BITS+:`BZ_RECALL_BITS],
-      f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W],
+      f3_action_group[g*`BZ_ACT_W+:`BZ_ACT_W],
       f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W],
-      f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
+      f3_snp_count_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W],
       f3_alloc_group[g]
-    } == {f3_status, f3_recall_idx, f3_act, f3_grant, f3_snp_cnt, f3_alloc})
+    } == {f3_status, f3_recall_idx, f3_action, f3_grant, f3_snp_count, f3_alloc})
     else chk_fail("a_copy_equal");
   end
 
@@ -204,7 +204,7 @@ module bz_sf_pipe_chk (
   assert property (f2_alloc |-> f2_valid && f2_status == `BZ_SFST_OK)
   else chk_fail("a_alloc_ok");
   a_alloc_act :
-  assert property (f2_alloc |-> f2_act != `BZ_ACT_ERR)
+  assert property (f2_alloc |-> f2_action != `BZ_ACT_ERR)
   else chk_fail("a_alloc_act");
   a_hit_onehot :
   assert property (f2_valid_reg && !any_err |-> $onehot0(f2_hit_reg))
@@ -215,13 +215,13 @@ module bz_sf_pipe_chk (
 
   // F3 allocation
   a_alloc_found :
-  assert property (f3_valid_reg && f3_alloc_reg |-> way3_found)
+  assert property (f3_valid_reg && f3_alloc_reg |-> f3_way_found)
   else chk_fail("a_alloc_found");
   a_alloc_recall :
   assert property (f3_valid_reg && f3_alloc_reg && evict_valid |-> |recall_open)
   else chk_fail("a_alloc_recall");
   a_victim_not_hit :
-  assert property (f3_valid_reg && f3_alloc_reg && !f3_hit_reg |-> !younger_hit[way3])
+  assert property (f3_valid_reg && f3_alloc_reg && !f3_hit_reg |-> !younger_hit[f3_chosen_way])
   else chk_fail("a_victim_not_hit");
 
   // victim hand-off
@@ -254,27 +254,27 @@ module bz_sf_pipe_chk (
   end
 
   // a tracker releases only after its lookup has passed F2, and then holds no way
-  a_rel_quiet :
-  assert property (rel_valid && !rel_hid[`BZ_TRK_BITS] |->
-      !(f1_valid && f1_hid == rel_hid) && !(f2_valid && f2_hid == rel_hid))
-  else chk_fail("a_rel_quiet");
+  a_release_quiet :
+  assert property (release_valid && !release_hid[`BZ_TRK_BITS] |->
+      !(f1_valid && f1_hid == release_hid) && !(f2_valid && f2_hid == release_hid))
+  else chk_fail("a_release_quiet");
 
-  logic                    rel_last;
-  logic [`BZ_TRK_BITS-1:0] rel_last_trk;
+  logic                    release_last;
+  logic [`BZ_TRK_BITS-1:0] release_last_tracker;
   always_ff @(posedge clk) begin
-    rel_last     <= rst_n && rel_valid && !rel_hid[`BZ_TRK_BITS];
-    rel_last_trk <= rel_hid[`BZ_TRK_BITS-1:0];
+    release_last     <= rst_n && release_valid && !release_hid[`BZ_TRK_BITS];
+    release_last_tracker <= release_hid[`BZ_TRK_BITS-1:0];
   end
-  a_rel_clears :
-  assert property (rel_last |-> !held_valid[rel_last_trk])
-  else chk_fail("a_rel_clears");
+  a_release_clears :
+  assert property (release_last |-> !held_valid[release_last_tracker])
+  else chk_fail("a_release_clears");
 
   // releases while the own lookup is in F3, counted for the testbenches
-  int unsigned rel_f3_count = 0;
+  int unsigned release_f3_count = 0;
   always_ff @(posedge clk) begin
-    if (rst_n && rel_valid && !rel_hid[`BZ_TRK_BITS] && f3_valid_reg && !f3_scrub_reg
-        && f3_hid_reg == rel_hid)
-      rel_f3_count <= rel_f3_count + 1;
+    if (rst_n && release_valid && !release_hid[`BZ_TRK_BITS] && f3_valid_reg && !f3_scrub_reg
+        && f3_hid_reg == release_hid)
+      release_f3_count <= release_f3_count + 1;
   end
 
   // scrub reads take idle slots only, spaced by the interval, and change nothing but errors
@@ -314,7 +314,7 @@ module bz_sf_pipe_chk (
 
   // drained copy requests
   a_drained_err :
-  assert property (f2_valid && f2_drained_reg |-> f2_act == `BZ_ACT_ERR && !f2_alloc)
+  assert property (f2_valid && f2_drained_reg |-> f2_action == `BZ_ACT_ERR && !f2_alloc)
   else chk_fail("a_drained_err");
 
 endmodule
@@ -334,14 +334,14 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .lookup_waiter        (lookup_waiter),
     .f1_valid             (f1_valid),
     .f1_hid               (f1_hid),
-    .rel_valid            (rel_valid),
-    .rel_hid              (rel_hid),
+    .release_valid            (release_valid),
+    .release_hid              (release_hid),
     .f2_hid               (f2_hid),
     .f3_hid_reg           (f3_hid_reg),
     .f2_valid             (f2_valid),
     .f2_status            (f2_status),
     .f2_alloc             (f2_alloc),
-    .f2_act               (f2_act),
+    .f2_action               (f2_action),
     .recall_free             (recall_free),
     .recall_valid            (recall_valid),
     .victim_valid         (victim_valid),
@@ -364,15 +364,15 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .f2_scrub_reg         (f2_scrub_reg),
     .f3_status_group      (f3_status_group),
     .f3_recall_idx_group     (f3_recall_idx_group),
-    .f3_act_group         (f3_act_group),
+    .f3_action_group         (f3_action_group),
     .f3_grant_group       (f3_grant_group),
-    .f3_snp_cnt_group     (f3_snp_cnt_group),
+    .f3_snp_count_group     (f3_snp_count_group),
     .f3_alloc_group       (f3_alloc_group),
     .f3_status            (f3_status),
     .f3_recall_idx           (f3_recall_idx),
-    .f3_act               (f3_act),
+    .f3_action               (f3_action),
     .f3_grant             (f3_grant),
-    .f3_snp_cnt           (f3_snp_cnt),
+    .f3_snp_count           (f3_snp_count),
     .f3_alloc             (f3_alloc),
     .f2_valid_reg         (f2_valid_reg),
     .any_err              (any_err),
@@ -380,8 +380,8 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .f3_valid_reg         (f3_valid_reg),
     .f3_alloc_reg         (f3_alloc_reg),
     .f3_hit_reg           (f3_hit_reg),
-    .way3_found           (way3_found),
-    .way3                 (way3),
+    .f3_way_found           (f3_way_found),
+    .f3_chosen_way                 (f3_chosen_way),
     .evict_valid          (evict_valid),
     .younger_hit          (younger_hit),
     .recall_open             (recall_open),

@@ -23,15 +23,15 @@ module bz_sf_update_prop_chk (
 );
 
   localparam int WAYS = `BZ_SF_WAYS;
-  localparam int ENT_W = `BZ_ENT_W;
+  localparam int ENTRY_W = `BZ_ENT_W;
   localparam int TAG_W = `BZ_TAG_W;
-  localparam int ST_W = `BZ_ST_W;
+  localparam int STATE_W = `BZ_ST_W;
   localparam int SHARERS_W = `BZ_SHARERS_W;
   localparam int AGENT_W = `BZ_AGENT_W;
-  localparam int ST_LSB = SHARERS_W;
-  localparam int TAG_LSB = SHARERS_W + ST_W;
+  localparam int STATE_LSB = SHARERS_W;
+  localparam int TAG_LSB = SHARERS_W + STATE_W;
 
-  function automatic logic entry_formed(logic [ST_W-1:0] state, logic [SHARERS_W-1:0] sharers);
+  function automatic logic entry_formed(logic [STATE_W-1:0] state, logic [SHARERS_W-1:0] sharers);
     case (state)
       `BZ_ST_INV: return sharers == '0;
       `BZ_ST_UNIQUE: return sharers[SHARERS_W-1:AGENT_W] == '0;
@@ -42,15 +42,15 @@ module bz_sf_update_prop_chk (
     endcase
   endfunction
 
-  function automatic logic entry_names(logic [ST_W-1:0] state, logic [SHARERS_W-1:0] sharers,
+  function automatic logic entry_names(logic [STATE_W-1:0] state, logic [SHARERS_W-1:0] sharers,
                                        logic [AGENT_W-1:0] who);
-    logic [`BZ_GROUPS-1:0] vec = sharers[`BZ_SHARERS_VEC];
+    logic [`BZ_GROUPS-1:0] vector = sharers[`BZ_SHARERS_VEC];
     case (state)
       `BZ_ST_INV: return 1'b0;
       `BZ_ST_UNIQUE: return sharers[`BZ_SHARERS_PTR0] == who;
       `BZ_ST_PTR:
       return sharers[`BZ_SHARERS_PTR0] == who || (sharers[`BZ_SHARERS_PTR1_V] && sharers[`BZ_SHARERS_PTR1] == who);
-      default: return vec[who[AGENT_W-1-:`BZ_GROUP_W]];
+      default: return vector[who[AGENT_W-1-:`BZ_GROUP_W]];
     endcase
   endfunction
 
@@ -98,30 +98,30 @@ module bz_sf_update_prop_chk (
     out_at_way = 1'b0;
     out_names = 1'b0;
     for (int a = 0; a < WAYS; a++) begin
-      logic [ST_W-1:0] in_st;
+      logic [STATE_W-1:0] in_state;
       logic [TAG_W-1:0] in_tag;
-      logic [ST_W-1:0] st;
-      logic [SHARERS_W-1:0] sh;
-      logic [TAG_W-1:0] tg;
-      in_st = row_in[a*ENT_W+ST_LSB+:ST_W];
-      in_tag = row_in[a*ENT_W+TAG_LSB+:TAG_W];
-      st = row_out[a*ENT_W+ST_LSB+:ST_W];
-      sh = row_out[a*ENT_W+:SHARERS_W];
-      tg = row_out[a*ENT_W+TAG_LSB+:TAG_W];
-      if (in_st != `BZ_ST_INV && in_tag == tag) begin
+      logic [STATE_W-1:0] out_state;
+      logic [SHARERS_W-1:0] out_sharers;
+      logic [TAG_W-1:0] out_tag;
+      in_state = row_in[a*ENTRY_W+STATE_LSB+:STATE_W];
+      in_tag = row_in[a*ENTRY_W+TAG_LSB+:TAG_W];
+      out_state = row_out[a*ENTRY_W+STATE_LSB+:STATE_W];
+      out_sharers = row_out[a*ENTRY_W+:SHARERS_W];
+      out_tag = row_out[a*ENTRY_W+TAG_LSB+:TAG_W];
+      if (in_state != `BZ_ST_INV && in_tag == tag) begin
         in_line = 1'b1;
         if (int'(hit_way) == a) in_at_hit = 1'b1;
       end
-      if (st == `BZ_ST_UNIQUE && sh[SHARERS_W-1:AGENT_W] != '0) out_alone = 1'b0;
-      if (!entry_formed(st, sh)) out_formed = 1'b0;
-      if (st != `BZ_ST_INV && tg == tag) begin
+      if (out_state == `BZ_ST_UNIQUE && out_sharers[SHARERS_W-1:AGENT_W] != '0) out_alone = 1'b0;
+      if (!entry_formed(out_state, out_sharers)) out_formed = 1'b0;
+      if (out_state != `BZ_ST_INV && out_tag == tag) begin
         out_count++;
         if (int'(way) == a) out_at_way = 1'b1;
-        if (entry_names(st, sh, agent)) out_names = 1'b1;
+        if (entry_names(out_state, out_sharers, agent)) out_names = 1'b1;
       end
       for (int b = a + 1; b < WAYS; b++) begin
-        if (st != `BZ_ST_INV && row_out[b*ENT_W+ST_LSB+:ST_W] != `BZ_ST_INV &&
-            tg == row_out[b*ENT_W+TAG_LSB+:TAG_W])
+        if (out_state != `BZ_ST_INV && row_out[b*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV &&
+            out_tag == row_out[b*ENTRY_W+TAG_LSB+:TAG_W])
           out_duplicate = 1'b1;
       end
     end

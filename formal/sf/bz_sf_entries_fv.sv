@@ -19,18 +19,18 @@ module bz_sf_entries_fv (
 
   localparam WAYS = `BZ_SF_WAYS;
   localparam WAY_W = `BZ_WAY_W;
-  localparam ENT_W = `BZ_ENT_W;
+  localparam ENTRY_W = `BZ_ENT_W;
   localparam ROW_W = `BZ_ROW_W;
   localparam TAG_W = `BZ_TAG_W;
-  localparam ST_W = `BZ_ST_W;
+  localparam STATE_W = `BZ_ST_W;
   localparam SHARERS_W = `BZ_SHARERS_W;
   localparam AGENT_W = `BZ_AGENT_W;
-  localparam ST_LSB = SHARERS_W;
-  localparam TAG_LSB = SHARERS_W + ST_W;
+  localparam STATE_LSB = SHARERS_W;
+  localparam TAG_LSB = SHARERS_W + STATE_W;
 
   // sharer field as the filter states define it
   function entry_formed;
-    input [ST_W-1:0] state;
+    input [STATE_W-1:0] state;
     input [SHARERS_W-1:0] sharers;
     begin
       case (state)
@@ -48,7 +48,7 @@ module bz_sf_entries_fv (
   endfunction
 
   function entry_names;
-    input [ST_W-1:0] state;
+    input [STATE_W-1:0] state;
     input [SHARERS_W-1:0] sharers;
     input [AGENT_W-1:0] who;
     begin
@@ -74,7 +74,7 @@ module bz_sf_entries_fv (
   wire [`BZ_RECALL_N-1:0] recall_match;
 
   bz_sf_compare u_compare (
-      .entries       (row_reg[WAYS*ENT_W-1:0]),
+      .entries       (row_reg[WAYS*ENTRY_W-1:0]),
       .tag           (tag),
       .slice_addr    ({`BZ_SLICE_ADDR_W{1'b0}}),
       .recall_valid     ({`BZ_RECALL_N{1'b0}}),
@@ -86,27 +86,27 @@ module bz_sf_entries_fv (
 
   // hit way and entry as the pipeline selects them
   reg [WAY_W-1:0] hit_way;
-  reg [ST_W+SHARERS_W-1:0] hit_entry;
+  reg [STATE_W+SHARERS_W-1:0] hit_entry;
   integer h;
   always @* begin
     hit_way   = {WAY_W{1'b0}};
-    hit_entry = {(ST_W + SHARERS_W) {1'b0}};
+    hit_entry = {(STATE_W + SHARERS_W) {1'b0}};
     for (h = WAYS - 1; h >= 0; h = h - 1) begin
       if (hit[h]) hit_way = h;
     end
     for (h = 0; h < WAYS; h = h + 1) begin
-      hit_entry = hit_entry | (row_reg[h*ENT_W+:ST_W+SHARERS_W] & {(ST_W + SHARERS_W) {hit[h]}});
+      hit_entry = hit_entry | (row_reg[h*ENTRY_W+:STATE_W+SHARERS_W] & {(STATE_W + SHARERS_W) {hit[h]}});
     end
   end
 
   wire hit_any = |hit;
 
-  wire [`BZ_ACT_W-1:0] act;
+  wire [`BZ_ACT_W-1:0] action;
   wire [`BZ_GRANT_W-1:0] grant;
-  wire [`BZ_SNPCNT_W-1:0] snp_cnt;
-  wire [ST_W-1:0] new_state;
+  wire [`BZ_SNPCNT_W-1:0] snp_count;
+  wire [STATE_W-1:0] new_state;
   wire [SHARERS_W-1:0] new_sharers;
-  wire [ST_W-1:0] out_state;
+  wire [STATE_W-1:0] out_state;
   wire [SHARERS_W-1:0] out_sharers;
   wire keep;
   wire touch;
@@ -120,11 +120,11 @@ module bz_sf_entries_fv (
       .drained    (drained),
       .mask       (mask),
       .hit        (hit_any),
-      .state      (hit_any ? hit_entry[ST_LSB+:ST_W] : `BZ_ST_INV),
+      .state      (hit_any ? hit_entry[STATE_LSB+:STATE_W] : `BZ_ST_INV),
       .sharers    (hit_any ? hit_entry[SHARERS_W-1:0] : {SHARERS_W{1'b0}}),
-      .act        (act),
+      .action        (action),
       .grant      (grant),
-      .snp_cnt    (snp_cnt),
+      .snp_count    (snp_count),
       .new_state  (new_state),
       .new_sharers(new_sharers),
       .out_state  (out_state),
@@ -140,7 +140,7 @@ module bz_sf_entries_fv (
   wire way_found;
   wire evict_valid;
   wire [TAG_W-1:0] victim_tag;
-  wire [ST_W-1:0] evict_state;
+  wire [STATE_W-1:0] evict_state;
   wire [SHARERS_W-1:0] evict_sharers;
 
   bz_sf_update u_update (
@@ -182,11 +182,11 @@ module bz_sf_entries_fv (
   end
 
   // entries of the written row and of the stored row
-  reg [ST_W-1:0] out_st[0:WAYS-1];
-  reg [SHARERS_W-1:0] out_sh[0:WAYS-1];
+  reg [STATE_W-1:0] out_entry_state[0:WAYS-1];
+  reg [SHARERS_W-1:0] out_entry_sharers[0:WAYS-1];
   reg [TAG_W-1:0] out_tag[0:WAYS-1];
-  reg [ST_W-1:0] reg_st[0:WAYS-1];
-  reg [SHARERS_W-1:0] reg_sh[0:WAYS-1];
+  reg [STATE_W-1:0] reg_entry_state[0:WAYS-1];
+  reg [SHARERS_W-1:0] reg_entry_sharers[0:WAYS-1];
   reg [TAG_W-1:0] reg_tag[0:WAYS-1];
   reg out_alone;
   reg out_formed;
@@ -208,27 +208,27 @@ module bz_sf_entries_fv (
     reg_formed = 1'b1;
     reg_duplicate = 1'b0;
     for (a = 0; a < WAYS; a = a + 1) begin
-      out_st[a]  = row_out[a*ENT_W+ST_LSB+:ST_W];
-      out_sh[a]  = row_out[a*ENT_W+:SHARERS_W];
-      out_tag[a] = row_out[a*ENT_W+TAG_LSB+:TAG_W];
-      reg_st[a]  = row_reg[a*ENT_W+ST_LSB+:ST_W];
-      reg_sh[a]  = row_reg[a*ENT_W+:SHARERS_W];
-      reg_tag[a] = row_reg[a*ENT_W+TAG_LSB+:TAG_W];
+      out_entry_state[a]  = row_out[a*ENTRY_W+STATE_LSB+:STATE_W];
+      out_entry_sharers[a]  = row_out[a*ENTRY_W+:SHARERS_W];
+      out_tag[a] = row_out[a*ENTRY_W+TAG_LSB+:TAG_W];
+      reg_entry_state[a]  = row_reg[a*ENTRY_W+STATE_LSB+:STATE_W];
+      reg_entry_sharers[a]  = row_reg[a*ENTRY_W+:SHARERS_W];
+      reg_tag[a] = row_reg[a*ENTRY_W+TAG_LSB+:TAG_W];
     end
     for (a = 0; a < WAYS; a = a + 1) begin
-      if (out_st[a] == `BZ_ST_UNIQUE && out_sh[a][SHARERS_W-1:AGENT_W] != {(SHARERS_W - AGENT_W) {1'b0}})
+      if (out_entry_state[a] == `BZ_ST_UNIQUE && out_entry_sharers[a][SHARERS_W-1:AGENT_W] != {(SHARERS_W - AGENT_W) {1'b0}})
         out_alone = 1'b0;
-      if (!entry_formed(out_st[a], out_sh[a])) out_formed = 1'b0;
-      if (!entry_formed(reg_st[a], reg_sh[a])) reg_formed = 1'b0;
-      if (out_st[a] != `BZ_ST_INV && out_tag[a] == tag) begin
+      if (!entry_formed(out_entry_state[a], out_entry_sharers[a])) out_formed = 1'b0;
+      if (!entry_formed(reg_entry_state[a], reg_entry_sharers[a])) reg_formed = 1'b0;
+      if (out_entry_state[a] != `BZ_ST_INV && out_tag[a] == tag) begin
         out_count = out_count + 1'b1;
         if (way == a) out_at_way = 1'b1;
-        if (entry_names(out_st[a], out_sh[a], agent)) out_names = 1'b1;
+        if (entry_names(out_entry_state[a], out_entry_sharers[a], agent)) out_names = 1'b1;
       end
       for (b = a + 1; b < WAYS; b = b + 1) begin
-        if (out_st[a] != `BZ_ST_INV && out_st[b] != `BZ_ST_INV && out_tag[a] == out_tag[b])
+        if (out_entry_state[a] != `BZ_ST_INV && out_entry_state[b] != `BZ_ST_INV && out_tag[a] == out_tag[b])
           out_duplicate = 1'b1;
-        if (reg_st[a] != `BZ_ST_INV && reg_st[b] != `BZ_ST_INV && reg_tag[a] == reg_tag[b])
+        if (reg_entry_state[a] != `BZ_ST_INV && reg_entry_state[b] != `BZ_ST_INV && reg_tag[a] == reg_tag[b])
           reg_duplicate = 1'b1;
       end
     end

@@ -57,26 +57,26 @@ module bz_sf_tb;
   logic [        HID_W-1:0]   f3_hid;
   logic [   `BZ_SFST_W-1:0]   f3_status;
   logic [ `BZ_RECALL_BITS-1:0]   f3_recall_idx;
-  logic [    `BZ_ACT_W-1:0]   f3_act;
+  logic [    `BZ_ACT_W-1:0]   f3_action;
   logic [  `BZ_GRANT_W-1:0]   f3_grant;
   logic [     `BZ_ST_W-1:0]   f3_state;
   logic [  `BZ_AGENT_W-1:0]   f3_owner;
-  logic [  `BZ_AGENT_W-1:0]   f3_ptr1;
-  logic                       f3_ptr1_v;
-  logic [   `BZ_GROUPS-1:0]   f3_vec;
-  logic [ `BZ_SNPCNT_W-1:0]   f3_snp_cnt;
+  logic [  `BZ_AGENT_W-1:0]   f3_pointer1;
+  logic                       f3_pointer1_valid;
+  logic [   `BZ_GROUPS-1:0]   f3_vector;
+  logic [ `BZ_SNPCNT_W-1:0]   f3_snp_count;
   logic [     SET_BITS-1:0]   f3_set;
   logic [    `BZ_WAY_W-1:0]   f3_way;
   logic                       f3_alloc;
   logic                       lookup_held;
   logic [`BZ_TRK_GROUPS*`BZ_SFST_W-1:0]   f3_status_group;
   logic [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group;
-  logic [`BZ_TRK_GROUPS*`BZ_ACT_W-1:0]    f3_act_group;
+  logic [`BZ_TRK_GROUPS*`BZ_ACT_W-1:0]    f3_action_group;
   logic [`BZ_TRK_GROUPS*`BZ_GRANT_W-1:0]  f3_grant_group;
-  logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group;
+  logic [`BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_count_group;
   logic [`BZ_TRK_GROUPS-1:0]              f3_alloc_group;
-  logic                       rel_valid = 1'b0;
-  logic [        HID_W-1:0]   rel_hid = '0;
+  logic                       release_valid = 1'b0;
+  logic [        HID_W-1:0]   release_hid = '0;
   logic [        RECALL_N-1:0]   recall_free;
   logic [        RECALL_N-1:0]   recall_valid;
   logic [RECALL_N*SLICE_ADDR_W-1:0]     recall_slice_addr;
@@ -135,26 +135,26 @@ module bz_sf_tb;
       .f3_hid        (f3_hid),
       .f3_status     (f3_status),
       .f3_recall_idx    (f3_recall_idx),
-      .f3_act        (f3_act),
+      .f3_action     (f3_action),
       .f3_grant      (f3_grant),
       .f3_state      (f3_state),
       .f3_owner      (f3_owner),
-      .f3_ptr1       (f3_ptr1),
-      .f3_ptr1_v     (f3_ptr1_v),
-      .f3_vec        (f3_vec),
-      .f3_snp_cnt    (f3_snp_cnt),
+      .f3_pointer1   (f3_pointer1),
+      .f3_pointer1_valid(f3_pointer1_valid),
+      .f3_vector     (f3_vector),
+      .f3_snp_count  (f3_snp_count),
       .f3_set        (f3_set),
       .f3_way        (f3_way),
       .f3_alloc      (f3_alloc),
       .lookup_held   (lookup_held),
       .f3_status_group(f3_status_group),
       .f3_recall_idx_group(f3_recall_idx_group),
-      .f3_act_group  (f3_act_group),
+      .f3_action_group(f3_action_group),
       .f3_grant_group(f3_grant_group),
-      .f3_snp_cnt_group(f3_snp_cnt_group),
+      .f3_snp_count_group(f3_snp_count_group),
       .f3_alloc_group(f3_alloc_group),
-      .rel_valid     (rel_valid),
-      .rel_hid       (rel_hid),
+      .release_valid (release_valid),
+      .release_hid   (release_hid),
       .recall_free      (recall_free),
       .recall_valid     (recall_valid),
       .recall_slice_addr       (recall_slice_addr),
@@ -814,11 +814,11 @@ module bz_sf_tb;
     lookup_waiter = drv_job.waiter;
     f1_way_block = ($urandom % 100) < block_pct;
     f1_recall_block = ($urandom % 100) < block_pct;
-    rel_valid = 1'b0;
+    release_valid = 1'b0;
     for (int t = 0; t < TRK_N; t++) begin
       if (t_rel_at[t] >= 0 && t_rel_at[t] <= cyc + 1) begin
-        rel_valid = 1'b1;
-        rel_hid = t[HID_W-1:0];
+        release_valid = 1'b1;
+        release_hid = t[HID_W-1:0];
         t_rel_at[t] = -1;
         break;
       end
@@ -850,14 +850,14 @@ module bz_sf_tb;
       else if (a.status == `BZ_SFST_WAIT_RECALL_LINE && f3_recall_idx != x3_line_idx[2:0])
         fail($sformatf("recall index %0d, expected %0d", f3_recall_idx, x3_line_idx));
       else if (a.ok) begin
-        if (f3_act != d.act[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f3_act,
+        if (f3_action != d.act[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f3_action,
                                                  d.act));
         if (f3_grant != d.grant[1:0]) fail($sformatf("grant %0d, expected %0d", f3_grant, d.grant));
-        if (f3_snp_cnt != d.cnt[6:0]) fail($sformatf("snoop count %0d, expected %0d", f3_snp_cnt,
+        if (f3_snp_count != d.cnt[6:0]) fail($sformatf("snoop count %0d, expected %0d", f3_snp_count,
                                                      d.cnt));
         if (f3_state != d.ost[1:0]) fail($sformatf("old state %0d, expected %0d", f3_state,
                                                    d.ost));
-        if ({f3_ptr1_v, f3_ptr1, f3_owner} != d.oshr[12:0] || f3_vec != d.oshr[15:0])
+        if ({f3_pointer1_valid, f3_pointer1, f3_owner} != d.oshr[12:0] || f3_vector != d.oshr[15:0])
           fail("old sharers differ");
         if (f3_set != a.set[SET_BITS-1:0]) fail("f3_set differs");
         if (f3_alloc != a.keep) fail($sformatf("f3_alloc %0d, expected %0d", f3_alloc, a.keep));
@@ -1017,9 +1017,9 @@ module bz_sf_tb;
       else if (m_single != '0) way = plru_pick(m_plru[b.set], m_single);
       else way = plru_pick(m_plru[b.set], elig);
       if (!(dut.f3_valid_reg && dut.f3_alloc_reg)) fail("allocation missing at F3");
-      else if (dut.way3 != way[3:0])
-        fail($sformatf("set %0d victim way %0d, expected %0d", b.set, dut.way3, way));
-      if (trace) $display("  [%0d] F3 hid %0d set %0d way %0d dut %0d elig %h", cyc, b.hid, b.set, way, dut.way3, elig);
+      else if (dut.f3_chosen_way != way[3:0])
+        fail($sformatf("set %0d victim way %0d, expected %0d", b.set, dut.f3_chosen_way, way));
+      if (trace) $display("  [%0d] F3 hid %0d set %0d way %0d dut %0d elig %h", cyc, b.hid, b.set, way, dut.f3_chosen_way, elig);
       if (m_state[b.set][way] != ST_INV) begin
         b.victim = 1;
         b.victim_slice_addr = make_slice_addr(b.set, int'(m_tag[b.set][way]));
@@ -1144,7 +1144,7 @@ module bz_sf_tb;
       end else m_hold_v[r2.hid] = 0;
     end
     // a release outlasts the holds of its cycle
-    if (rel_valid) m_hold_v[rel_hid] = 0;
+    if (release_valid) m_hold_v[release_hid] = 0;
     f4_step();
     // recall entries finish
     for (int r = 0; r < RECALL_N; r++) begin
@@ -1265,7 +1265,7 @@ module bz_sf_tb;
   endtask
 
   always @(posedge clk) begin
-    if (rel_valid) t_active[rel_hid] <= 1'b0;
+    if (release_valid) t_active[release_hid] <= 1'b0;
   end
 
   // test control
@@ -2071,7 +2071,7 @@ module bz_sf_tb;
   // a tracker that finishes while its lookup is in F3 holds nothing afterwards
   task automatic test_rel_f3();
     logic [SLICE_ADDR_W-1:0] l = make_slice_addr(900, 5);
-    int unsigned f3_base = dut.u_bz_sf_pipe_chk.rel_f3_count;
+    int unsigned f3_base = dut.u_bz_sf_pipe_chk.release_f3_count;
     start("release_in_f3");
     // removal after a forward, the entry keeps the requester
     lookup(0, l, `BZ_OP_RD_UNIQUE, 3, 0, 8);
@@ -2094,7 +2094,7 @@ module bz_sf_tb;
     for (int w = 0; w < WAYS; w++)
       expect_eq($sformatf("status of fill %0d", w), t_status[4+w], `BZ_SFST_OK);
     expect_eq("victims", t_victim[4+WAYS-1], 1);
-    expect_eq("releases in F3", int'(dut.u_bz_sf_pipe_chk.rel_f3_count - f3_base), 2);
+    expect_eq("releases in F3", int'(dut.u_bz_sf_pipe_chk.release_f3_count - f3_base), 2);
     release_all();
     finish("release_in_f3");
   endtask
