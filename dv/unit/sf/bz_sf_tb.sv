@@ -27,12 +27,12 @@ module bz_sf_tb;
   // clock, reset and time
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int cyc = 0;
-  int n_sets = SETS;
+  int cycle = 0;
+  int set_count = SETS;
   bit trace = 0;
 
   always #1 clk = ~clk;
-  always @(posedge clk) cyc <= cyc + 1;
+  always @(posedge clk) cycle <= cycle + 1;
 
   // device under test
   logic                       init_done;
@@ -196,53 +196,53 @@ module bz_sf_tb;
   int failed = 0;
 
   function automatic void fail(string msg);
-    if (test_errors < 8) $display("  error at cycle %0d: %s", cyc, msg);
+    if (test_errors < 8) $display("  error at cycle %0d: %s", cycle, msg);
     test_errors++;
   endfunction
 
   // reference model: filter contents
-  int          m_state [SETS][WAYS];
-  logic [TAG_W-1:0] m_tag [SETS][WAYS];
-  logic [SHARERS_W-1:0] m_sharers [SETS][WAYS];
-  logic [14:0] m_plru  [SETS];
-  bit          m_touched[SETS];
+  int          model_state [SETS][WAYS];
+  logic [TAG_W-1:0] model_tag [SETS][WAYS];
+  logic [SHARERS_W-1:0] model_sharers [SETS][WAYS];
+  logic [14:0] model_plru  [SETS];
+  bit          model_touched[SETS];
 
   // reference model: ways held by trackers
-  bit          m_hold_v  [TRK_N];
-  int          m_hold_set[TRK_N];
-  int          m_hold_way[TRK_N];
+  bit          model_hold_valid  [TRK_N];
+  int          model_hold_set[TRK_N];
+  int          model_hold_way[TRK_N];
 
   // recall entries, played by the testbench
-  bit          r_busy  [RECALL_N];
-  logic [SLICE_ADDR_W-1:0] r_slice_addr [RECALL_N];
-  int          r_timer [RECALL_N];
+  bit          recall_entry_busy  [RECALL_N];
+  logic [SLICE_ADDR_W-1:0] recall_entry_slice_addr [RECALL_N];
+  int          recall_entry_timer [RECALL_N];
   int          recall_min_time = 4;
   int          recall_max_time = 30;
 
   // the model updates them at the rising edge, the design sees them from the falling edge
   always @(negedge clk) begin
     for (int r = 0; r < RECALL_N; r++) begin
-      recall_free[r] = !r_busy[r];
-      recall_valid[r] = r_busy[r];
-      recall_slice_addr[r*SLICE_ADDR_W+:SLICE_ADDR_W] = r_slice_addr[r];
+      recall_free[r] = !recall_entry_busy[r];
+      recall_valid[r] = recall_entry_busy[r];
+      recall_slice_addr[r*SLICE_ADDR_W+:SLICE_ADDR_W] = recall_entry_slice_addr[r];
     end
   end
 
   // ecc errors the testbench has made
-  bit          e_pending;
-  int          e_set;
-  int          e_way;
-  bit          e_double;
-  int          e_fix_cyc = -10;
+  bit          error_pending;
+  int          error_set;
+  int          error_way;
+  bit          error_double;
+  int          error_fix_cycle = -10;
   int          scrub_fixes;
   int          drained_errs;
-  int          e_fix_set;
+  int          error_fix_set;
   int          ecc_pulses;
   bit          ecc_last_double;
   int          ecc_last_set;
   int          ecc_last_way;
-  bit          m_inj_done;
-  bit          m_inj_last;
+  bit          model_inj_done;
+  bit          model_inj_last;
   int          inj_pulses;
 
   // injection arm kept as the control block keeps it: set by a register write, dropped after inj_done
@@ -266,15 +266,15 @@ module bz_sf_tb;
   endtask
 
   // scrub progress seen at the ports
-  int          sc_reads;
-  int          sc_passes;
-  int          sc_last;
-  int          sc_min_gap;
-  int          sc_max_gap;
-  int          sc_prev_set;
-  int          sc_gap;
-  int          sc_wrap_cyc;
-  int          sc_wrap_reads;
+  int          scrub_reads;
+  int          scrub_passes;
+  int          scrub_last;
+  int          scrub_min_gap;
+  int          scrub_max_gap;
+  int          scrub_prev_set;
+  int          scrub_gap;
+  int          scrub_wrap_cycle;
+  int          scrub_wrap_reads;
 
   // no lookup runs before the init walk ends, so no lookup event either
   always @(posedge clk) begin
@@ -283,30 +283,30 @@ module bz_sf_tb;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) sc_prev_set <= 0;
+    if (!rst_n) scrub_prev_set <= 0;
     else begin
-      if (scrub_set != sc_prev_set[SET_BITS-1:0]) begin
-        sc_gap = cyc - sc_last;
-        if (scrub_set != SET_BITS'(sc_prev_set + 1))
-          fail($sformatf("scrub set %0d after %0d", scrub_set, sc_prev_set));
+      if (scrub_set != scrub_prev_set[SET_BITS-1:0]) begin
+        scrub_gap = cycle - scrub_last;
+        if (scrub_set != SET_BITS'(scrub_prev_set + 1))
+          fail($sformatf("scrub set %0d after %0d", scrub_set, scrub_prev_set));
         if (!init_done) fail("scrub before init_done");
-        if (sc_reads > 0) begin
-          if (sc_gap < sc_min_gap) sc_min_gap = sc_gap;
-          if (sc_gap > sc_max_gap) sc_max_gap = sc_gap;
+        if (scrub_reads > 0) begin
+          if (scrub_gap < scrub_min_gap) scrub_min_gap = scrub_gap;
+          if (scrub_gap > scrub_max_gap) scrub_max_gap = scrub_gap;
         end
-        sc_reads++;
-        sc_last = cyc;
+        scrub_reads++;
+        scrub_last = cycle;
         if (scrub_set == 0) begin
-          sc_wrap_cyc = cyc;
-          if (sc_wrap_reads == 0) sc_wrap_reads = sc_reads;
+          scrub_wrap_cycle = cycle;
+          if (scrub_wrap_reads == 0) scrub_wrap_reads = scrub_reads;
         end
       end
       // the pass ends when the read of the last set reaches F3
       if (scrub_pass) begin
-        sc_passes++;
-        if (cyc - sc_wrap_cyc != 3) fail("scrub pass pulse not three cycles after the wrap");
+        scrub_passes++;
+        if (cycle - scrub_wrap_cycle != 3) fail("scrub pass pulse not three cycles after the wrap");
       end
-      sc_prev_set <= scrub_set;
+      scrub_prev_set <= scrub_set;
     end
   end
 
@@ -344,17 +344,17 @@ module bz_sf_tb;
     logic [SHARERS_W-1:0] victim_sharers;
     int way;
     logic [WAYS-1:0] busy;
-    logic [WAYS-1:0] busy2;
-  } rec_t;
+    logic [WAYS-1:0] f2_busy;
+  } stage_record_t;
 
-  rec_t r1, r2, r3, r4;
-  rec_t empty_rec;
+  stage_record_t f1_record, f2_record, f3_record, f4_record;
+  stage_record_t empty_rec;
 
   // row as F2 sees it: the set before the F3 step of the previous cycle
-  int          b_time = -10;
-  int          b_set;
-  int          b_state[WAYS];
-  logic [TAG_W-1:0] b_tag[WAYS];
+  int          f2_view_time = -10;
+  int          f2_view_set;
+  int          f2_view_state[WAYS];
+  logic [TAG_W-1:0] f2_view_tag[WAYS];
 
   // victim handed off in the previous cycle
   bit          last_victim_valid;
@@ -363,54 +363,54 @@ module bz_sf_tb;
 
   // transaction table, written from the specification
   typedef struct {
-    int act;
+    int action;
     int grant;
-    int cnt;
+    int snoop_count;
     int state;
     logic [SHARERS_W-1:0] sharers;
-    int ost;
-    logic [SHARERS_W-1:0] oshr;
-  } dec_t;
+    int out_state;
+    logic [SHARERS_W-1:0] out_sharers;
+  } decision_t;
 
-  function automatic int grp(int a);
+  function automatic int group_of(int a);
     return a / 4;
   endfunction
 
-  function automatic int popc16(logic [15:0] v);
+  function automatic int count_ones16(logic [15:0] v);
     int n = 0;
     for (int i = 0; i < 16; i++) n += v[i];
     return n;
   endfunction
 
-  function automatic logic [SHARERS_W-1:0] sharers_ptr(int p0, int p1, bit v1);
+  function automatic logic [SHARERS_W-1:0] sharers_pointers(int pointer0, int pointer1, bit pointer1_valid);
     logic [SHARERS_W-1:0] s = '0;
-    s[5:0] = p0[5:0];
-    if (v1) begin
-      s[11:6] = p1[5:0];
+    s[5:0] = pointer0[5:0];
+    if (pointer1_valid) begin
+      s[11:6] = pointer1[5:0];
       s[12] = 1'b1;
     end
     return s;
   endfunction
 
-  function automatic logic [SHARERS_W-1:0] sharers_vec(logic [15:0] v);
+  function automatic logic [SHARERS_W-1:0] sharers_vector(logic [15:0] v);
     logic [SHARERS_W-1:0] s = '0;
     s[15:0] = v;
     return s;
   endfunction
 
-  function automatic dec_t decide(int op, int req_op, int kind, int r, bit hit, int st,
+  function automatic decision_t decide(int op, int req_op, int kind, int r, bit hit, int st,
                                   logic [SHARERS_W-1:0] sharers, bit drained = 0);
-    dec_t d;
-    int p0 = sharers[5:0];
-    int p1 = sharers[11:6];
-    bit v1 = sharers[12];
+    decision_t d;
+    int pointer0 = sharers[5:0];
+    int pointer1 = sharers[11:6];
+    bit pointer1_valid = sharers[12];
     logic [15:0] vec = sharers[15:0];
     bit agent_req = (kind == `BZ_KIND_AGENT);
-    int all_cnt = 0;
-    int oth_cnt = 0;
-    int add_st;
+    int count_all = 0;
+    int count_others = 0;
+    int add_state;
     logic [SHARERS_W-1:0] add_sharers;
-    int rem_st;
+    int remove_state;
     logic [SHARERS_W-1:0] rem_sharers;
     if (!hit) begin
       st  = ST_INV;
@@ -419,67 +419,67 @@ module bz_sf_tb;
     // snoop counts
     case (st)
       ST_UNIQUE: begin
-        all_cnt = 1;
-        oth_cnt = (agent_req && p0 == r) ? 0 : 1;
+        count_all = 1;
+        count_others = (agent_req && pointer0 == r) ? 0 : 1;
       end
       ST_PTR: begin
-        all_cnt = v1 ? 2 : 1;
-        oth_cnt = all_cnt;
-        if (agent_req && p0 == r) oth_cnt--;
-        if (agent_req && v1 && p1 == r) oth_cnt--;
+        count_all = pointer1_valid ? 2 : 1;
+        count_others = count_all;
+        if (agent_req && pointer0 == r) count_others--;
+        if (agent_req && pointer1_valid && pointer1 == r) count_others--;
       end
       ST_COARSE: begin
-        all_cnt = 4 * popc16(vec);
-        oth_cnt = all_cnt - ((agent_req && vec[grp(r)]) ? 1 : 0);
+        count_all = 4 * count_ones16(vec);
+        count_others = count_all - ((agent_req && vec[group_of(r)]) ? 1 : 0);
       end
       default: ;
     endcase
     // requester added
-    add_st  = st;
+    add_state  = st;
     add_sharers = sharers;
-    if (st == ST_UNIQUE && p0 != r) begin
-      add_st  = ST_PTR;
-      add_sharers = sharers_ptr(p0, r, 1);
-    end else if (st == ST_PTR && !(p0 == r || (v1 && p1 == r))) begin
-      if (!v1) add_sharers = sharers_ptr(p0, r, 1);
+    if (st == ST_UNIQUE && pointer0 != r) begin
+      add_state  = ST_PTR;
+      add_sharers = sharers_pointers(pointer0, r, 1);
+    end else if (st == ST_PTR && !(pointer0 == r || (pointer1_valid && pointer1 == r))) begin
+      if (!pointer1_valid) add_sharers = sharers_pointers(pointer0, r, 1);
       else begin
-        logic [15:0] nv = '0;
-        nv[grp(p0)] = 1'b1;
-        nv[grp(p1)] = 1'b1;
-        nv[grp(r)]  = 1'b1;
-        add_st  = ST_COARSE;
-        add_sharers = sharers_vec(nv);
+        logic [15:0] new_vector = '0;
+        new_vector[group_of(pointer0)] = 1'b1;
+        new_vector[group_of(pointer1)] = 1'b1;
+        new_vector[group_of(r)]  = 1'b1;
+        add_state  = ST_COARSE;
+        add_sharers = sharers_vector(new_vector);
       end
     end else if (st == ST_COARSE) begin
-      logic [15:0] nv = vec;
-      nv[grp(r)] = 1'b1;
-      add_sharers = sharers_vec(nv);
+      logic [15:0] new_vector = vec;
+      new_vector[group_of(r)] = 1'b1;
+      add_sharers = sharers_vector(new_vector);
     end
     // requester removed where precise
-    rem_st  = st;
+    remove_state  = st;
     rem_sharers = sharers;
-    if (st == ST_UNIQUE && p0 == r) begin
-      rem_st  = ST_INV;
+    if (st == ST_UNIQUE && pointer0 == r) begin
+      remove_state  = ST_INV;
       rem_sharers = '0;
-    end else if (st == ST_PTR && p0 == r) begin
-      if (v1) rem_sharers = sharers_ptr(p1, 0, 0);
+    end else if (st == ST_PTR && pointer0 == r) begin
+      if (pointer1_valid) rem_sharers = sharers_pointers(pointer1, 0, 0);
       else begin
-        rem_st  = ST_INV;
+        remove_state  = ST_INV;
         rem_sharers = '0;
       end
-    end else if (st == ST_PTR && v1 && p1 == r) begin
-      rem_sharers = sharers_ptr(p0, 0, 0);
+    end else if (st == ST_PTR && pointer1_valid && pointer1 == r) begin
+      rem_sharers = sharers_pointers(pointer0, 0, 0);
     end
-    d.act   = `BZ_ACT_ERR;
+    d.action   = `BZ_ACT_ERR;
     d.grant = `BZ_GRANT_COPY;
-    d.cnt   = 0;
+    d.snoop_count   = 0;
     d.state = st;
     d.sharers   = sharers;
-    d.ost   = st;
-    d.oshr  = sharers;
+    d.out_state   = st;
+    d.out_sharers  = sharers;
     if (op == `BZ_SFOP_REMOVE) begin
-      d.act   = `BZ_ACT_NONE;
-      d.state = rem_st;
+      d.action   = `BZ_ACT_NONE;
+      d.state = remove_state;
       d.sharers   = rem_sharers;
       return d;
     end
@@ -487,88 +487,88 @@ module bz_sf_tb;
     if (drained) return d;
     case (req_op)
       `BZ_OP_RD_SHARED: begin
-        if (st == ST_UNIQUE && p0 != r) begin
-          d.act = `BZ_ACT_FWD; d.grant = `BZ_GRANT_S; d.cnt = 1;
-          d.state = add_st; d.sharers = add_sharers;
+        if (st == ST_UNIQUE && pointer0 != r) begin
+          d.action = `BZ_ACT_FWD; d.grant = `BZ_GRANT_S; d.snoop_count = 1;
+          d.state = add_state; d.sharers = add_sharers;
         end else if (st == ST_PTR || st == ST_COARSE) begin
-          d.act = `BZ_ACT_RD; d.grant = `BZ_GRANT_S;
-          d.state = add_st; d.sharers = add_sharers;
+          d.action = `BZ_ACT_RD; d.grant = `BZ_GRANT_S;
+          d.state = add_state; d.sharers = add_sharers;
         end else begin
-          d.act = `BZ_ACT_RD; d.grant = `BZ_GRANT_E;
-          d.state = ST_UNIQUE; d.sharers = sharers_ptr(r, 0, 0);
+          d.action = `BZ_ACT_RD; d.grant = `BZ_GRANT_E;
+          d.state = ST_UNIQUE; d.sharers = sharers_pointers(r, 0, 0);
         end
       end
       `BZ_OP_RD_UNIQUE, `BZ_OP_UPGRADE: begin
         d.grant = `BZ_GRANT_E;
         d.state = ST_UNIQUE;
-        d.sharers   = sharers_ptr(r, 0, 0);
-        if (st == ST_UNIQUE && p0 != r) begin
-          d.act = `BZ_ACT_FWD; d.cnt = 1;
-        end else if (req_op == `BZ_OP_UPGRADE && st == ST_PTR && (p0 == r || (v1 && p1 == r))) begin
-          d.act = `BZ_ACT_INV_COMP; d.cnt = oth_cnt;
+        d.sharers   = sharers_pointers(r, 0, 0);
+        if (st == ST_UNIQUE && pointer0 != r) begin
+          d.action = `BZ_ACT_FWD; d.snoop_count = 1;
+        end else if (req_op == `BZ_OP_UPGRADE && st == ST_PTR && (pointer0 == r || (pointer1_valid && pointer1 == r))) begin
+          d.action = `BZ_ACT_INV_COMP; d.snoop_count = count_others;
         end else if (st == ST_PTR || st == ST_COARSE) begin
-          d.act = `BZ_ACT_INV_RD; d.cnt = oth_cnt;
+          d.action = `BZ_ACT_INV_RD; d.snoop_count = count_others;
         end else begin
-          d.act = `BZ_ACT_RD;
+          d.action = `BZ_ACT_RD;
         end
       end
       `BZ_OP_RD_ONCE: begin
-        if (st == ST_UNIQUE && p0 != r) begin
-          d.act = `BZ_ACT_FWD; d.cnt = 1;
-        end else d.act = `BZ_ACT_RD;
+        if (st == ST_UNIQUE && pointer0 != r) begin
+          d.action = `BZ_ACT_FWD; d.snoop_count = 1;
+        end else d.action = `BZ_ACT_RD;
       end
       `BZ_OP_WRITEBACK: begin
-        if (st == ST_UNIQUE && p0 == r) begin
-          d.act = `BZ_ACT_SEND_DATA; d.state = ST_INV; d.sharers = '0;
+        if (st == ST_UNIQUE && pointer0 == r) begin
+          d.action = `BZ_ACT_SEND_DATA; d.state = ST_INV; d.sharers = '0;
         end else begin
-          d.act = `BZ_ACT_COMP; d.state = rem_st; d.sharers = rem_sharers;
+          d.action = `BZ_ACT_COMP; d.state = remove_state; d.sharers = rem_sharers;
         end
       end
       `BZ_OP_EVICT: begin
-        d.act = `BZ_ACT_COMP; d.state = rem_st; d.sharers = rem_sharers;
+        d.action = `BZ_ACT_COMP; d.state = remove_state; d.sharers = rem_sharers;
       end
       `BZ_OP_ATOMIC: begin
-        d.act = `BZ_ACT_RECALL_RD; d.cnt = all_cnt; d.state = ST_INV; d.sharers = '0;
+        d.action = `BZ_ACT_RECALL_RD; d.snoop_count = count_all; d.state = ST_INV; d.sharers = '0;
       end
       `BZ_OP_IO_READ: begin
         if (st == ST_UNIQUE) begin
-          d.act = `BZ_ACT_COPY; d.cnt = 1;
-        end else d.act = `BZ_ACT_RD;
+          d.action = `BZ_ACT_COPY; d.snoop_count = 1;
+        end else d.action = `BZ_ACT_RD;
       end
       `BZ_OP_IO_WRITE, `BZ_OP_IO_WRITE_PART: begin
-        d.act = `BZ_ACT_INV_WR; d.cnt = all_cnt; d.state = ST_INV; d.sharers = '0;
+        d.action = `BZ_ACT_INV_WR; d.snoop_count = count_all; d.state = ST_INV; d.sharers = '0;
       end
       // drain: snoop the masked holders, keep the others
       `BZ_OP_DRAIN: begin
         int held[$];
         int left[$];
-        d.act = `BZ_ACT_NONE;
+        d.action = `BZ_ACT_NONE;
         if (st == ST_UNIQUE || st == ST_PTR) begin
-          held.push_back(p0);
-          if (st == ST_PTR && v1) held.push_back(p1);
-          foreach (held[i]) if (!drain_mask[grp(held[i])]) left.push_back(held[i]);
+          held.push_back(pointer0);
+          if (st == ST_PTR && pointer1_valid) held.push_back(pointer1);
+          foreach (held[i]) if (!drain_mask[group_of(held[i])]) left.push_back(held[i]);
           if (left.size() != held.size()) begin
             int snooped[$];
-            foreach (held[i]) if (drain_mask[grp(held[i])]) snooped.push_back(held[i]);
-            d.act = `BZ_ACT_DRAIN;
-            d.cnt = snooped.size();
-            d.oshr = sharers_ptr(snooped[0], snooped.size() > 1 ? snooped[1] : 0, snooped.size() > 1);
+            foreach (held[i]) if (drain_mask[group_of(held[i])]) snooped.push_back(held[i]);
+            d.action = `BZ_ACT_DRAIN;
+            d.snoop_count = snooped.size();
+            d.out_sharers = sharers_pointers(snooped[0], snooped.size() > 1 ? snooped[1] : 0, snooped.size() > 1);
             if (left.size() == 0) begin
               d.state = ST_INV; d.sharers = '0;
             end else begin
-              d.state = st; d.sharers = sharers_ptr(left[0], 0, 0);
+              d.state = st; d.sharers = sharers_pointers(left[0], 0, 0);
             end
           end
         end else if (st == ST_COARSE && (vec & drain_mask) != 0) begin
-          d.act = `BZ_ACT_DRAIN;
-          d.cnt = 4 * popc16(vec & drain_mask);
-          d.oshr = sharers_vec(vec & drain_mask);
+          d.action = `BZ_ACT_DRAIN;
+          d.snoop_count = 4 * count_ones16(vec & drain_mask);
+          d.out_sharers = sharers_vector(vec & drain_mask);
           if ((vec & ~drain_mask) == 0) begin
             d.state = ST_INV; d.sharers = '0;
-          end else d.sharers = sharers_vec(vec & ~drain_mask);
+          end else d.sharers = sharers_vector(vec & ~drain_mask);
         end
       end
-      default: d.act = `BZ_ACT_ERR;
+      default: d.action = `BZ_ACT_ERR;
     endcase
     return d;
   endfunction
@@ -620,7 +620,7 @@ module bz_sf_tb;
 
   function automatic int model_find(int set, logic [TAG_W-1:0] tag);
     for (int w = 0; w < WAYS; w++) begin
-      if (m_state[set][w] != ST_INV && m_tag[set][w] == tag) return w;
+      if (model_state[set][w] != ST_INV && model_tag[set][w] == tag) return w;
     end
     return -1;
   endfunction
@@ -628,13 +628,13 @@ module bz_sf_tb;
   function automatic logic [WAYS-1:0] model_busy(int set);
     logic [WAYS-1:0] b = '0;
     for (int t = 0; t < TRK_N; t++) begin
-      if (m_hold_v[t] && m_hold_set[t] == set) b[m_hold_way[t]] = 1'b1;
+      if (model_hold_valid[t] && model_hold_set[t] == set) b[model_hold_way[t]] = 1'b1;
     end
     return b;
   endfunction
 
   // extended Hamming code of the specification, written independently
-  function automatic logic [6:0] spec_check(logic [DATA_W-1:0] d);
+  function automatic logic [6:0] reference_check(logic [DATA_W-1:0] d);
     logic [6:0] c = '0;
     int k = 0;
     int pos = 1;
@@ -704,21 +704,21 @@ module bz_sf_tb;
 
   // the whole ram against the model, with every check word
   task automatic check_ram();
-    for (int s = 0; s < n_sets; s++) begin
+    for (int s = 0; s < set_count; s++) begin
       logic [ROW_W-1:0] row = ram_row(s);
       for (int w = 0; w < WAYS; w++) begin
         logic [ENT_W-1:0] e = row[w*ENT_W+:ENT_W];
         int st = e[SHARERS_W+:2];
-        if (e[ENT_W-1:DATA_W] != spec_check(e[DATA_W-1:0]))
+        if (e[ENT_W-1:DATA_W] != reference_check(e[DATA_W-1:0]))
           fail($sformatf("set %0d way %0d check bits %h, expected %h", s, w, e[ENT_W-1:DATA_W],
-                         spec_check(e[DATA_W-1:0])));
-        if (st != m_state[s][w]) fail($sformatf("set %0d way %0d state %0d, model %0d", s, w, st,
-                                                m_state[s][w]));
-        else if (st != ST_INV && (e[SHARERS_W+2+:TAG_W] != m_tag[s][w] || e[SHARERS_W-1:0] != m_sharers[s][w]))
+                         reference_check(e[DATA_W-1:0])));
+        if (st != model_state[s][w]) fail($sformatf("set %0d way %0d state %0d, model %0d", s, w, st,
+                                                model_state[s][w]));
+        else if (st != ST_INV && (e[SHARERS_W+2+:TAG_W] != model_tag[s][w] || e[SHARERS_W-1:0] != model_sharers[s][w]))
           fail($sformatf("set %0d way %0d entry differs from the model", s, w));
       end
-      if (row[ROW_W-1-:15] != m_plru[s])
-        fail($sformatf("set %0d tree %h, model %h", s, row[ROW_W-1-:15], m_plru[s]));
+      if (row[ROW_W-1-:15] != model_plru[s])
+        fail($sformatf("set %0d tree %h, model %h", s, row[ROW_W-1-:15], model_plru[s]));
     end
   endtask
 
@@ -751,16 +751,16 @@ module bz_sf_tb;
   int status_count[8];
 
   // tracker state seen by the testbench
-  bit t_active[TRK_N];
-  job_t t_job[TRK_N];
-  int t_status[TRK_N];
-  int t_act[TRK_N];
-  bit t_alloc[TRK_N];
-  int t_recall_idx[TRK_N];
-  int t_rel_at[TRK_N];
-  int t_victim_state[TRK_N];
-  bit t_victim[TRK_N];
-  int t_way[TRK_N];
+  bit tracker_active[TRK_N];
+  job_t tracker_job[TRK_N];
+  int tracker_status[TRK_N];
+  int tracker_action[TRK_N];
+  bit tracker_alloc[TRK_N];
+  int tracker_recall_idx[TRK_N];
+  int tracker_release_at[TRK_N];
+  int tracker_victim_state[TRK_N];
+  bit tracker_victim[TRK_N];
+  int tracker_way[TRK_N];
 
   function automatic logic [SLICE_ADDR_W-1:0] make_slice_addr(int set, int tag);
     logic [SLICE_ADDR_W-1:0] s;
@@ -782,21 +782,21 @@ module bz_sf_tb;
     j.hold = hold;
     j.not_before = 0;
     j.gap = gap;
-    t_active[hid] = 1;
-    t_job[hid] = j;
-    t_status[hid] = -1;
+    tracker_active[hid] = 1;
+    tracker_job[hid] = j;
+    tracker_status[hid] = -1;
     q.push_back(j);
   endtask
 
   task automatic free_way(int hid);
-    t_rel_at[hid] = cyc + 1;
+    tracker_release_at[hid] = cycle + 1;
   endtask
 
   // driver: lookups, releases and recall entries change at the falling edge
   always @(negedge clk) begin
     if (!drv_busy) begin
       for (int i = 0; i < q.size(); i++) begin
-        if (q[i].not_before <= cyc + 1 && cyc + 1 >= next_issue) begin
+        if (q[i].not_before <= cycle + 1 && cycle + 1 >= next_issue) begin
           drv_job = q[i];
           q.delete(i);
           drv_busy = 1;
@@ -816,10 +816,10 @@ module bz_sf_tb;
     f1_recall_block = ($urandom % 100) < block_pct;
     release_valid = 1'b0;
     for (int t = 0; t < TRK_N; t++) begin
-      if (t_rel_at[t] >= 0 && t_rel_at[t] <= cyc + 1) begin
+      if (tracker_release_at[t] >= 0 && tracker_release_at[t] <= cycle + 1) begin
         release_valid = 1'b1;
         release_hid = t[HID_W-1:0];
-        t_rel_at[t] = -1;
+        tracker_release_at[t] = -1;
         break;
       end
     end
@@ -832,13 +832,13 @@ module bz_sf_tb;
 
   // the F2 decision, checked at the result registers one cycle later
   bit   x3_valid = 0;
-  rec_t x3_a;
-  dec_t x3_d;
+  stage_record_t x3_a;
+  decision_t x3_d;
   int   x3_line_idx;
 
   task automatic f3_check();
-    rec_t a = x3_a;
-    dec_t d = x3_d;
+    stage_record_t a = x3_a;
+    decision_t d = x3_d;
     if (!x3_valid) return;
     x3_valid = 0;
     if (!f3_valid) fail("f3_valid missing");
@@ -850,14 +850,14 @@ module bz_sf_tb;
       else if (a.status == `BZ_SFST_WAIT_RECALL_LINE && f3_recall_idx != x3_line_idx[2:0])
         fail($sformatf("recall index %0d, expected %0d", f3_recall_idx, x3_line_idx));
       else if (a.ok) begin
-        if (f3_action != d.act[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f3_action,
-                                                 d.act));
+        if (f3_action != d.action[3:0]) fail($sformatf("hid %0d act %0d, expected %0d", a.hid, f3_action,
+                                                 d.action));
         if (f3_grant != d.grant[1:0]) fail($sformatf("grant %0d, expected %0d", f3_grant, d.grant));
-        if (f3_snp_count != d.cnt[6:0]) fail($sformatf("snoop count %0d, expected %0d", f3_snp_count,
-                                                     d.cnt));
-        if (f3_state != d.ost[1:0]) fail($sformatf("old state %0d, expected %0d", f3_state,
-                                                   d.ost));
-        if ({f3_pointer1_valid, f3_pointer1, f3_owner} != d.oshr[12:0] || f3_vector != d.oshr[15:0])
+        if (f3_snp_count != d.snoop_count[6:0]) fail($sformatf("snoop count %0d, expected %0d", f3_snp_count,
+                                                     d.snoop_count));
+        if (f3_state != d.out_state[1:0]) fail($sformatf("old state %0d, expected %0d", f3_state,
+                                                   d.out_state));
+        if ({f3_pointer1_valid, f3_pointer1, f3_owner} != d.out_sharers[12:0] || f3_vector != d.out_sharers[15:0])
           fail("old sharers differ");
         if (f3_set != a.set[SET_BITS-1:0]) fail("f3_set differs");
         if (f3_alloc != a.keep) fail($sformatf("f3_alloc %0d, expected %0d", f3_alloc, a.keep));
@@ -867,7 +867,7 @@ module bz_sf_tb;
   endtask
 
   task automatic f2_step();
-    rec_t a = r2;
+    stage_record_t a = f2_record;
     logic [WAYS-1:0] busy;
     logic [WAYS-1:0] valid_view = '0;
     int inv_free = 0;
@@ -879,17 +879,17 @@ module bz_sf_tb;
     bit inv_certain;
     bit line_match;
     int line_idx = 0;
-    dec_t d;
+    decision_t d;
     int old_st;
     logic [SHARERS_W-1:0] old_sharers;
     if (!a.valid) return;
     // the row F2 decides on
     for (int w = 0; w < WAYS; w++) begin
-      int st = m_state[a.set][w];
-      logic [TAG_W-1:0] tg = m_tag[a.set][w];
-      if (b_time == cyc - 1 && b_set == a.set) begin
-        st = b_state[w];
-        tg = b_tag[w];
+      int st = model_state[a.set][w];
+      logic [TAG_W-1:0] tg = model_tag[a.set][w];
+      if (f2_view_time == cycle - 1 && f2_view_set == a.set) begin
+        st = f2_view_state[w];
+        tg = f2_view_tag[w];
       end
       valid_view[w] = (st != ST_INV);
       if (st != ST_INV && tg == a.tag) begin
@@ -897,20 +897,20 @@ module bz_sf_tb;
         a.hit_way = w;
       end
     end
-    old_st  = a.hit ? m_state[a.set][a.hit_way] : ST_INV;
-    old_sharers = a.hit ? m_sharers[a.set][a.hit_way] : '0;
+    old_st  = a.hit ? model_state[a.set][a.hit_way] : ST_INV;
+    old_sharers = a.hit ? model_sharers[a.set][a.hit_way] : '0;
     // a line taken as a victim meanwhile waits for its recall, its old entry is not compared
     d = decide(a.op, a.req_op, a.kind, a.agent, a.hit, old_st, old_sharers, a.drained);
-    a.keep = (d.state != ST_INV) && d.act != `BZ_ACT_ERR;
-    a.write = (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
-    a.touch = (a.op != `BZ_SFOP_REMOVE) && (d.act != `BZ_ACT_ERR) && (a.hit || a.keep);
+    a.keep = (d.state != ST_INV) && d.action != `BZ_ACT_ERR;
+    a.write = (d.action != `BZ_ACT_ERR) && (a.hit || a.keep);
+    a.touch = (a.op != `BZ_SFOP_REMOVE) && (d.action != `BZ_ACT_ERR) && (a.hit || a.keep);
     a.alloc_need = !a.hit && a.keep;
     a.new_state = d.state;
     a.new_sharers = d.sharers;
     // recall lines
     line_match = a.recall_match;
     line_idx = a.recall_idx;
-    if (!line_match && r4.valid && r4.victim && r4.victim_slice_addr == a.slice_addr) begin
+    if (!line_match && f4_record.valid && f4_record.victim && f4_record.victim_slice_addr == a.slice_addr) begin
       line_match = 1;
       line_idx = victim_idx;
     end
@@ -920,22 +920,22 @@ module bz_sf_tb;
     end
     // can-allocate: holds read at F1, plus those made since by older accesses of the set
     busy = a.busy;
-    if (r3.valid && r3.ok && r3.hit && r3.keep && r3.set == a.set) busy[r3.hit_way] = 1'b1;
-    if (r4.valid && r4.ok && r4.alloc_need && r4.set == a.set) busy[r4.way] = 1'b1;
-    a.busy2 = busy;
+    if (f3_record.valid && f3_record.ok && f3_record.hit && f3_record.keep && f3_record.set == a.set) busy[f3_record.hit_way] = 1'b1;
+    if (f4_record.valid && f4_record.ok && f4_record.alloc_need && f4_record.set == a.set) busy[f4_record.way] = 1'b1;
+    a.f2_busy = busy;
     for (int w = 0; w < WAYS; w++) begin
       if (!busy[w]) begin
         any_free++;
         if (!valid_view[w]) inv_free++;
       end
     end
-    c_same = (r3.valid && r3.ok && r3.alloc_need && r3.set == a.set) ? 1 : 0;
-    y = (r1.valid && r1.set == a.set) ? 1 : 0;
-    for (int r = 0; r < RECALL_N; r++) recall_open += r_busy[r] ? 0 : 1;
-    claims = ((r3.valid && r3.ok && r3.alloc_need) ? 1 : 0) + ((r4.valid && r4.victim) ? 1 : 0);
+    c_same = (f3_record.valid && f3_record.ok && f3_record.alloc_need && f3_record.set == a.set) ? 1 : 0;
+    y = (f1_record.valid && f1_record.set == a.set) ? 1 : 0;
+    for (int r = 0; r < RECALL_N; r++) recall_open += recall_entry_busy[r] ? 0 : 1;
+    claims = ((f3_record.valid && f3_record.ok && f3_record.alloc_need) ? 1 : 0) + ((f4_record.valid && f4_record.victim) ? 1 : 0);
     inv_certain = inv_free > c_same;
     // the access two behind the fixing one read its row before the write-back and missed the bypass
-    a.err = (e_pending && a.set == e_set) || (e_fix_cyc == cyc - 1 && a.set == e_fix_set);
+    a.err = (error_pending && a.set == error_set) || (error_fix_cycle == cycle - 1 && a.set == error_fix_set);
     if (a.err) a.status = `BZ_SFST_RETRY;
     else if (line_match) a.status = `BZ_SFST_WAIT_RECALL_LINE;
     else if (a.alloc_need && ((!a.waiter && a.way_block) || (!inv_certain && any_free <= c_same + y)))
@@ -955,83 +955,83 @@ module bz_sf_tb;
     x3_d = d;
     x3_line_idx = line_idx;
     if (trace) $display("  [%0d] F2 hid %0d slice_addr %h set %0d op %0d/%0d ag %0d hit %0d/%0d st %0d keep %0d rclm %0d last_victim %0d/%h r4vic %0d/%h",
-                        cyc, a.hid, a.slice_addr, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
-                        a.status, a.keep, a.recall_match, last_victim_valid, last_victim_slice_addr, r4.victim, r4.victim_slice_addr);
+                        cycle, a.hid, a.slice_addr, a.set, a.op, a.req_op, a.agent, a.hit, a.hit_way,
+                        a.status, a.keep, a.recall_match, last_victim_valid, last_victim_slice_addr, f4_record.victim, f4_record.victim_slice_addr);
     status_count[a.status]++;
     if (a.ok && a.drained) drained_errs++;
-    t_status[a.hid] = a.status;
-    t_act[a.hid] = d.act;
-    t_alloc[a.hid] = a.ok && a.keep;
-    t_recall_idx[a.hid] = line_idx;
-    t_victim[a.hid] = 0;
-    t_way[a.hid] = a.hit ? a.hit_way : -1;
-    r2 = a;
+    tracker_status[a.hid] = a.status;
+    tracker_action[a.hid] = d.action;
+    tracker_alloc[a.hid] = a.ok && a.keep;
+    tracker_recall_idx[a.hid] = line_idx;
+    tracker_victim[a.hid] = 0;
+    tracker_way[a.hid] = a.hit ? a.hit_way : -1;
+    f2_record = a;
   endtask
 
   task automatic f3_step();
-    rec_t b = r3;
+    stage_record_t b = f3_record;
     int way;
     if (!b.valid) return;
     if (b.err) begin
-      b_time = cyc;
-      b_set = b.set;
+      f2_view_time = cycle;
+      f2_view_set = b.set;
       for (int w = 0; w < WAYS; w++) begin
-        b_state[w] = m_state[b.set][w];
-        b_tag[w] = m_tag[b.set][w];
+        f2_view_state[w] = model_state[b.set][w];
+        f2_view_tag[w] = model_tag[b.set][w];
       end
-      if (e_pending && e_set == b.set) begin
-        if (e_double) begin
-          m_state[b.set][e_way] = ST_INV;
-          m_sharers[b.set][e_way] = '0;
+      if (error_pending && error_set == b.set) begin
+        if (error_double) begin
+          model_state[b.set][error_way] = ST_INV;
+          model_sharers[b.set][error_way] = '0;
         end
-        e_pending = 0;
-        e_fix_cyc = cyc;
-        e_fix_set = b.set;
+        error_pending = 0;
+        error_fix_cycle = cycle;
+        error_fix_set = b.set;
       end
-      r3 = b;
+      f3_record = b;
       return;
     end
     if (!(b.ok && b.write)) return;
-    b_time = cyc;
-    b_set = b.set;
+    f2_view_time = cycle;
+    f2_view_set = b.set;
     for (int w = 0; w < WAYS; w++) begin
-      b_state[w] = m_state[b.set][w];
-      b_tag[w] = m_tag[b.set][w];
+      f2_view_state[w] = model_state[b.set][w];
+      f2_view_tag[w] = model_tag[b.set][w];
     end
     if (b.alloc_need) begin
-      logic [WAYS-1:0] elig = ~b.busy2;
-      logic [WAYS-1:0] m_inv = '0;
-      logic [WAYS-1:0] m_single = '0;
-      if (r2.valid && r2.set == b.set && r2.hit) elig[r2.hit_way] = 1'b0;
-      if (r4.valid && r4.ok && r4.alloc_need && r4.set == b.set) elig[r4.way] = 1'b0;
+      logic [WAYS-1:0] elig = ~b.f2_busy;
+      logic [WAYS-1:0] model_invalid = '0;
+      logic [WAYS-1:0] model_single = '0;
+      if (f2_record.valid && f2_record.set == b.set && f2_record.hit) elig[f2_record.hit_way] = 1'b0;
+      if (f4_record.valid && f4_record.ok && f4_record.alloc_need && f4_record.set == b.set) elig[f4_record.way] = 1'b0;
       for (int w = 0; w < WAYS; w++) begin
-        m_inv[w] = elig[w] && m_state[b.set][w] == ST_INV;
-        m_single[w] = elig[w] && (m_state[b.set][w] == ST_UNIQUE
-                                  || (m_state[b.set][w] == ST_PTR && !m_sharers[b.set][w][12]));
+        model_invalid[w] = elig[w] && model_state[b.set][w] == ST_INV;
+        model_single[w] = elig[w] && (model_state[b.set][w] == ST_UNIQUE
+                                  || (model_state[b.set][w] == ST_PTR && !model_sharers[b.set][w][12]));
       end
       if (elig == '0) begin
         fail("allocation with no eligible way");
         return;
       end
-      if (m_inv != '0) way = plru_pick(m_plru[b.set], m_inv);
-      else if (m_single != '0) way = plru_pick(m_plru[b.set], m_single);
-      else way = plru_pick(m_plru[b.set], elig);
+      if (model_invalid != '0) way = plru_pick(model_plru[b.set], model_invalid);
+      else if (model_single != '0) way = plru_pick(model_plru[b.set], model_single);
+      else way = plru_pick(model_plru[b.set], elig);
       if (!(dut.f3_valid_reg && dut.f3_alloc_reg)) fail("allocation missing at F3");
       else if (dut.f3_chosen_way != way[3:0])
         fail($sformatf("set %0d victim way %0d, expected %0d", b.set, dut.f3_chosen_way, way));
-      if (trace) $display("  [%0d] F3 hid %0d set %0d way %0d dut %0d elig %h", cyc, b.hid, b.set, way, dut.f3_chosen_way, elig);
-      if (m_state[b.set][way] != ST_INV) begin
+      if (trace) $display("  [%0d] F3 hid %0d set %0d way %0d dut %0d elig %h", cycle, b.hid, b.set, way, dut.f3_chosen_way, elig);
+      if (model_state[b.set][way] != ST_INV) begin
         b.victim = 1;
-        b.victim_slice_addr = make_slice_addr(b.set, int'(m_tag[b.set][way]));
-        b.victim_state = m_state[b.set][way];
-        b.victim_sharers = m_sharers[b.set][way];
-        t_victim[b.hid] = 1;
-        t_victim_state[b.hid] = b.victim_state;
+        b.victim_slice_addr = make_slice_addr(b.set, int'(model_tag[b.set][way]));
+        b.victim_state = model_state[b.set][way];
+        b.victim_sharers = model_sharers[b.set][way];
+        tracker_victim[b.hid] = 1;
+        tracker_victim_state[b.hid] = b.victim_state;
       end
-      m_hold_v[b.hid] = 1;
-      m_hold_set[b.hid] = b.set;
-      m_hold_way[b.hid] = way;
-      t_way[b.hid] = way;
+      model_hold_valid[b.hid] = 1;
+      model_hold_set[b.hid] = b.set;
+      model_hold_way[b.hid] = way;
+      tracker_way[b.hid] = way;
     end else begin
       way = model_find(b.set, b.tag);
       if (way < 0) begin
@@ -1040,42 +1040,42 @@ module bz_sf_tb;
       end
     end
     b.way = way;
-    m_state[b.set][way] = b.new_state;
-    m_tag[b.set][way] = b.tag;
-    m_sharers[b.set][way] = b.new_sharers;
-    m_touched[b.set] = 1;
-    if (b.touch) m_plru[b.set] = plru_touch(m_plru[b.set], way);
-    if (b.touch && inj_valid && !m_inj_last) begin
-      m_inj_done = 1;
-      e_pending = 1;
-      e_set = b.set;
-      e_way = way;
-      e_double = ($countones(inj_mask) != 1);
+    model_state[b.set][way] = b.new_state;
+    model_tag[b.set][way] = b.tag;
+    model_sharers[b.set][way] = b.new_sharers;
+    model_touched[b.set] = 1;
+    if (b.touch) model_plru[b.set] = plru_touch(model_plru[b.set], way);
+    if (b.touch && inj_valid && !model_inj_last) begin
+      model_inj_done = 1;
+      error_pending = 1;
+      error_set = b.set;
+      error_way = way;
+      error_double = ($countones(inj_mask) != 1);
     end
-    r3 = b;
+    f3_record = b;
   endtask
 
   task automatic scrub_fix();
-    b_time = cyc;
-    b_set = e_set;
+    f2_view_time = cycle;
+    f2_view_set = error_set;
     for (int w = 0; w < WAYS; w++) begin
-      b_state[w] = m_state[e_set][w];
-      b_tag[w] = m_tag[e_set][w];
+      f2_view_state[w] = model_state[error_set][w];
+      f2_view_tag[w] = model_tag[error_set][w];
     end
-    if (ecc_double != e_double || ecc_way != e_way[`BZ_WAY_W-1:0])
+    if (ecc_double != error_double || ecc_way != error_way[`BZ_WAY_W-1:0])
       fail("scrub error log differs from the planted error");
-    if (e_double) begin
-      m_state[e_set][e_way] = ST_INV;
-      m_sharers[e_set][e_way] = '0;
+    if (error_double) begin
+      model_state[error_set][error_way] = ST_INV;
+      model_sharers[error_set][error_way] = '0;
     end
-    e_pending = 0;
-    e_fix_cyc = cyc;
-    e_fix_set = e_set;
+    error_pending = 0;
+    error_fix_cycle = cycle;
+    error_fix_set = error_set;
     scrub_fixes++;
   endtask
 
   task automatic f4_step();
-    rec_t c = r4;
+    stage_record_t c = f4_record;
     last_victim_valid = 0;
     if (victim_valid !== (c.valid && c.victim)) begin
       fail($sformatf("victim_valid %0d, expected %0d", victim_valid, c.valid && c.victim));
@@ -1084,41 +1084,41 @@ module bz_sf_tb;
       if (c.valid && c.victim && (victim_slice_addr != c.victim_slice_addr || victim_state != c.victim_state[1:0]
                                || victim_sharers != c.victim_sharers))
         fail("victim hand-off differs from the model");
-      if (r_busy[victim_idx]) fail($sformatf("victim to busy recall entry %0d", victim_idx));
-      r_busy[victim_idx] = 1;
-      r_slice_addr[victim_idx] = victim_slice_addr;
-      r_timer[victim_idx] = recall_min_time + ($urandom % (recall_max_time - recall_min_time + 1));
+      if (recall_entry_busy[victim_idx]) fail($sformatf("victim to busy recall entry %0d", victim_idx));
+      recall_entry_busy[victim_idx] = 1;
+      recall_entry_slice_addr[victim_idx] = victim_slice_addr;
+      recall_entry_timer[victim_idx] = recall_min_time + ($urandom % (recall_max_time - recall_min_time + 1));
       last_victim_valid = 1;
       last_victim_slice_addr = victim_slice_addr;
       last_victim_idx = victim_idx;
     end
   endtask
 
-  rec_t f4_now;
+  stage_record_t f4_now;
 
   task automatic model_step();
     // F1 samples
-    if (r1.valid) begin
-      r1.busy = model_busy(r1.set);
-      r1.way_block = f1_way_block;
-      r1.recall_block = f1_recall_block;
-      r1.recall_match = 0;
-      r1.drained = drain_active && drain_mask[grp(r1.agent)] && r1.op == `BZ_SFOP_LOOKUP
-                   && (r1.req_op == `BZ_OP_RD_SHARED || r1.req_op == `BZ_OP_RD_UNIQUE
-                       || r1.req_op == `BZ_OP_UPGRADE);
+    if (f1_record.valid) begin
+      f1_record.busy = model_busy(f1_record.set);
+      f1_record.way_block = f1_way_block;
+      f1_record.recall_block = f1_recall_block;
+      f1_record.recall_match = 0;
+      f1_record.drained = drain_active && drain_mask[group_of(f1_record.agent)] && f1_record.op == `BZ_SFOP_LOOKUP
+                   && (f1_record.req_op == `BZ_OP_RD_SHARED || f1_record.req_op == `BZ_OP_RD_UNIQUE
+                       || f1_record.req_op == `BZ_OP_UPGRADE);
       for (int r = RECALL_N - 1; r >= 0; r--) begin
-        if (r_busy[r] && r_slice_addr[r] == r1.slice_addr) begin
-          r1.recall_match = 1;
-          r1.recall_idx = r;
+        if (recall_entry_busy[r] && recall_entry_slice_addr[r] == f1_record.slice_addr) begin
+          f1_record.recall_match = 1;
+          f1_record.recall_idx = r;
         end
       end
-      if (f1_valid !== 1'b1 || f1_hid != r1.hid[HID_W-1:0] || f1_set != r1.set[SET_BITS-1:0])
+      if (f1_valid !== 1'b1 || f1_hid != f1_record.hid[HID_W-1:0] || f1_set != f1_record.set[SET_BITS-1:0])
         fail("f1 outputs differ");
     end else if (f1_valid !== 1'b0) begin
       fail("f1_valid with no lookup in F1 of the model");
     end
     if (ecc_valid) begin
-      if (trace) $display("  [%0d] error log set %0d way %0d double %0d", cyc, ecc_set, ecc_way,
+      if (trace) $display("  [%0d] error log set %0d way %0d double %0d", cycle, ecc_set, ecc_way,
                           ecc_double);
       ecc_pulses++;
       ecc_last_double = ecc_double;
@@ -1126,41 +1126,41 @@ module bz_sf_tb;
       ecc_last_way = ecc_way;
     end
     // inj_done leaves a register, a cycle after the write that took the mask
-    m_inj_last = m_inj_done;
-    m_inj_done = 0;
+    model_inj_last = model_inj_done;
+    model_inj_done = 0;
     f3_check();
     f2_step();
     f3_step();
-    if (inj_done !== m_inj_last)
-      fail($sformatf("inj_done %0d, expected %0d", inj_done, m_inj_last));
+    if (inj_done !== model_inj_last)
+      fail($sformatf("inj_done %0d, expected %0d", inj_done, model_inj_last));
     if (inj_done) inj_pulses++;
     // a scrub read that found the pending error fixes it like a lookup at F3
-    if (ecc_valid && e_pending && ecc_set == e_set[SET_BITS-1:0]) scrub_fix();
-    if (r2.valid && r2.ok && r2.hit) begin
-      if (r2.keep) begin
-        m_hold_v[r2.hid] = 1;
-        m_hold_set[r2.hid] = r2.set;
-        m_hold_way[r2.hid] = r2.hit_way;
-      end else m_hold_v[r2.hid] = 0;
+    if (ecc_valid && error_pending && ecc_set == error_set[SET_BITS-1:0]) scrub_fix();
+    if (f2_record.valid && f2_record.ok && f2_record.hit) begin
+      if (f2_record.keep) begin
+        model_hold_valid[f2_record.hid] = 1;
+        model_hold_set[f2_record.hid] = f2_record.set;
+        model_hold_way[f2_record.hid] = f2_record.hit_way;
+      end else model_hold_valid[f2_record.hid] = 0;
     end
     // a release outlasts the holds of its cycle
-    if (release_valid) m_hold_v[release_hid] = 0;
+    if (release_valid) model_hold_valid[release_hid] = 0;
     f4_step();
     // recall entries finish
     for (int r = 0; r < RECALL_N; r++) begin
-      if (r_busy[r] && !(last_victim_valid && last_victim_idx == r)) begin
-        if (r_timer[r] <= 0) r_busy[r] = 0;
-        else r_timer[r]--;
+      if (recall_entry_busy[r] && !(last_victim_valid && last_victim_idx == r)) begin
+        if (recall_entry_timer[r] <= 0) recall_entry_busy[r] = 0;
+        else recall_entry_timer[r]--;
       end
     end
     // tracker outcomes
-    if (r2.valid) job_outcome(r2);
+    if (f2_record.valid) job_outcome(f2_record);
     // shift
-    f4_now = r4;
-    r4 = r3;
-    r3 = r2;
-    r2 = r1;
-    r1 = empty_rec;
+    f4_now = f4_record;
+    f4_record = f3_record;
+    f3_record = f2_record;
+    f2_record = f1_record;
+    f1_record = empty_rec;
     f0_step();
     if (!init_done && lookup_ready) fail("lookup_ready before init_done");
   endtask
@@ -1169,17 +1169,17 @@ module bz_sf_tb;
   // hold. The slot goes to a forced background read, the hold, a new lookup, in that order. The
   // background slot (force bit, set) is the walk block's and is taken here as given.
   bit   f0_hold_v = 0;
-  rec_t f0_hold;
+  stage_record_t f0_hold;
   int   f0_hold_since;
-  bit   m_ready = 0;
+  bit   model_ready = 0;
   bit   f0_fresh = 1;
   int   held_cycles = 0;
   int   ready_low_cycles = 0;
   int   hold_max = 0;
   int   hold_forced = 0;
   int   hold_forced_own = 0;
-  int   init_rise_cyc = -1;
-  int   first_take_cyc = -1;
+  int   init_rise_cycle = -1;
+  int   first_take_cycle = -1;
 
   function automatic int bank_of(int set);
     return set & ((1 << BANK_BITS) - 1);
@@ -1194,19 +1194,19 @@ module bz_sf_tb;
     bit hold_read;
     bit take = lookup_valid && lookup_ready;
     bit conflict;
-    rec_t n = empty_rec;
+    stage_record_t n = empty_rec;
     // a background access in F4 writes only to correct an error, and is not in the model pipeline
     if (f4_now.valid && dut.f4_wr_reg !== lookup_wr) fail("F4 write differs from the model");
     f4_wr = f4_now.valid ? lookup_wr : dut.f4_wr_reg;
     f4_set = f4_now.valid ? f4_now.set : int'(dut.f4_set_reg);
     background_conflict = f4_wr && bank_of(f4_set) == bank_of(int'(dut.u_walk.background_set));
     // the model is cleared a cycle ahead of the reset it stands for
-    if (init_done && !f0_fresh && lookup_ready !== m_ready)
-      fail($sformatf("lookup_ready %0d, model %0d", lookup_ready, m_ready));
+    if (init_done && !f0_fresh && lookup_ready !== model_ready)
+      fail($sformatf("lookup_ready %0d, model %0d", lookup_ready, model_ready));
     if (lookup_held !== f0_hold_v) fail($sformatf("lookup_held %0d, model %0d", lookup_held, f0_hold_v));
     if (init_done && !lookup_ready) ready_low_cycles++;
-    if (init_done && init_rise_cyc < 0) init_rise_cyc = cyc;
-    if (take && first_take_cyc < 0) first_take_cyc = cyc;
+    if (init_done && init_rise_cycle < 0) init_rise_cycle = cycle;
+    if (take && first_take_cycle < 0) first_take_cycle = cycle;
     if (f0_hold_v) held_cycles++;
     hold_read = f0_hold_v && !(f4_wr && bank_of(f0_hold.set) == bank_of(f4_set))
                 && (!force_now || background_conflict);
@@ -1227,98 +1227,98 @@ module bz_sf_tb;
       n.waiter = drv_job.waiter;
       drv_busy = 0;
       issued++;
-      if (q.size() > 0) next_issue = cyc + 1 + q[0].gap;
-      else next_issue = cyc + 2;
+      if (q.size() > 0) next_issue = cycle + 1 + q[0].gap;
+      else next_issue = cycle + 2;
     end
     conflict = take && f4_wr && bank_of(n.set) == bank_of(f4_set);
     if (hold_read) begin
-      r1 = f0_hold;
-      if (cyc - f0_hold_since > hold_max) hold_max = cyc - f0_hold_since;
+      f1_record = f0_hold;
+      if (cycle - f0_hold_since > hold_max) hold_max = cycle - f0_hold_since;
       f0_hold_v = 0;
     end else if (take && conflict) begin
       f0_hold = n;
       f0_hold_v = 1;
-      f0_hold_since = cyc;
+      f0_hold_since = cycle;
     end else if (take) begin
-      r1 = n;
+      f1_record = n;
     end
-    m_ready = init_done && !f0_hold_v && !dut.u_walk.force_next;
+    model_ready = init_done && !f0_hold_v && !dut.u_walk.force_next;
     f0_fresh = 0;
   endtask
 
-  task automatic job_outcome(rec_t a);
-    job_t j = t_job[a.hid];
+  task automatic job_outcome(stage_record_t a);
+    job_t j = tracker_job[a.hid];
     if (a.ok) begin
       completed++;
-      if (a.keep && j.hold == REL_F3) t_rel_at[a.hid] = cyc + 2;
-      else if (a.keep && j.hold >= 0) t_rel_at[a.hid] = cyc + 3 + j.hold;
-      if (!a.keep) t_active[a.hid] = 0;
+      if (a.keep && j.hold == REL_F3) tracker_release_at[a.hid] = cycle + 2;
+      else if (a.keep && j.hold >= 0) tracker_release_at[a.hid] = cycle + 3 + j.hold;
+      if (!a.keep) tracker_active[a.hid] = 0;
     end else if (auto_retry) begin
       j.waiter = (a.status != `BZ_SFST_RETRY);
-      j.not_before = cyc + 1 + ($urandom % retry_max);
+      j.not_before = cycle + 1 + ($urandom % retry_max);
       j.gap = 1;
-      t_job[a.hid] = j;
+      tracker_job[a.hid] = j;
       q.push_back(j);
     end else begin
-      t_active[a.hid] = 0;
+      tracker_active[a.hid] = 0;
     end
   endtask
 
   always @(posedge clk) begin
-    if (release_valid) t_active[release_hid] <= 1'b0;
+    if (release_valid) tracker_active[release_hid] <= 1'b0;
   end
 
   // test control
   task automatic model_clear();
-    for (int s = 0; s < n_sets; s++) begin
-      m_plru[s] = '0;
-      m_touched[s] = 0;
+    for (int s = 0; s < set_count; s++) begin
+      model_plru[s] = '0;
+      model_touched[s] = 0;
       for (int w = 0; w < WAYS; w++) begin
-        m_state[s][w] = ST_INV;
-        m_tag[s][w] = '0;
-        m_sharers[s][w] = '0;
+        model_state[s][w] = ST_INV;
+        model_tag[s][w] = '0;
+        model_sharers[s][w] = '0;
       end
     end
     for (int t = 0; t < TRK_N; t++) begin
-      m_hold_v[t] = 0;
-      t_active[t] = 0;
-      t_rel_at[t] = -1;
+      model_hold_valid[t] = 0;
+      tracker_active[t] = 0;
+      tracker_release_at[t] = -1;
     end
     for (int r = 0; r < RECALL_N; r++) begin
-      r_busy[r] = 0;
-      r_slice_addr[r] = '0;
-      r_timer[r] = 0;
+      recall_entry_busy[r] = 0;
+      recall_entry_slice_addr[r] = '0;
+      recall_entry_timer[r] = 0;
     end
-    r1 = empty_rec;
-    r2 = empty_rec;
-    r3 = empty_rec;
-    r4 = empty_rec;
+    f1_record = empty_rec;
+    f2_record = empty_rec;
+    f3_record = empty_rec;
+    f4_record = empty_rec;
     x3_valid = 0;
     f0_hold_v = 0;
-    m_ready = 0;
+    model_ready = 0;
     f0_fresh = 1;
-    init_rise_cyc = -1;
-    first_take_cyc = -1;
-    m_inj_done = 0;
+    init_rise_cycle = -1;
+    first_take_cycle = -1;
+    model_inj_done = 0;
     q.delete();
     drv_busy = 0;
-    e_pending = 0;
+    error_pending = 0;
     inj_pulses = 0;
     ecc_pulses = 0;
-    sc_reads = 0;
-    sc_passes = 0;
+    scrub_reads = 0;
+    scrub_passes = 0;
     scrub_fixes = 0;
     drained_errs = 0;
-    sc_wrap_cyc = -10;
-    sc_wrap_reads = 0;
-    sc_min_gap = 1 << 30;
-    sc_max_gap = 0;
+    scrub_wrap_cycle = -10;
+    scrub_wrap_reads = 0;
+    scrub_min_gap = 1 << 30;
+    scrub_max_gap = 0;
     scrub_enable = 0;
     scrub_interval = 0;
     drain_active = 0;
     drain_mask = '0;
     last_victim_valid = 0;
-    b_time = -10;
+    f2_view_time = -10;
     auto_retry = 0;
     block_pct = 0;
     for (int i = 0; i < 8; i++) status_count[i] = 0;
@@ -1352,7 +1352,7 @@ module bz_sf_tb;
 
   task automatic drain(int limit = 20000);
     int n = 0;
-    while ((q.size() > 0 || drv_busy || r1.valid || r2.valid || r3.valid || r4.valid) && n < limit) begin
+    while ((q.size() > 0 || drv_busy || f1_record.valid || f2_record.valid || f3_record.valid || f4_record.valid) && n < limit) begin
       @(negedge clk);
       n++;
     end
@@ -1384,7 +1384,7 @@ module bz_sf_tb;
   // release every held way
   task automatic release_all();
     for (int t = 0; t < TRK_N; t++) begin
-      if (m_hold_v[t]) free_way(t);
+      if (model_hold_valid[t]) free_way(t);
     end
     repeat (TRK_N + 4) @(negedge clk);
   endtask
@@ -1404,8 +1404,8 @@ module bz_sf_tb;
     // a lookup held during the walk is taken only afterwards
     lookup(0, make_slice_addr(5, 7), `BZ_OP_RD_SHARED, 1, 0);
     drain();
-    expect_eq("status", t_status[0], `BZ_SFST_OK);
-    expect_eq("act", t_act[0], `BZ_ACT_RD);
+    expect_eq("status", tracker_status[0], `BZ_SFST_OK);
+    expect_eq("act", tracker_action[0], `BZ_ACT_RD);
     finish("init");
   endtask
 
@@ -1414,20 +1414,20 @@ module bz_sf_tb;
     start("hit_miss_alloc");
     lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
     drain();
-    expect_eq("miss act", t_act[0], `BZ_ACT_RD);
-    expect_eq("miss alloc", t_alloc[0], 1);
+    expect_eq("miss act", tracker_action[0], `BZ_ACT_RD);
+    expect_eq("miss alloc", tracker_alloc[0], 1);
     lookup(1, l, `BZ_OP_RD_ONCE, 2, 0, 8);
     drain();
-    expect_eq("hit act", t_act[1], `BZ_ACT_FWD);
+    expect_eq("hit act", tracker_action[1], `BZ_ACT_FWD);
     lookup(2, make_slice_addr(33, 99), `BZ_OP_RD_ONCE, 3, 0, 8);
     drain();
-    expect_eq("miss without allocation", t_alloc[2], 0);
+    expect_eq("miss without allocation", tracker_alloc[2], 0);
     lookup(3, l, `BZ_OP_WRITEBACK, 1, 0, 8);
     drain();
-    expect_eq("write-back act", t_act[3], `BZ_ACT_SEND_DATA);
+    expect_eq("write-back act", tracker_action[3], `BZ_ACT_SEND_DATA);
     lookup(4, l, `BZ_OP_RD_SHARED, 5, 0, 8);
     drain();
-    expect_eq("miss after write-back", t_act[4], `BZ_ACT_RD);
+    expect_eq("miss after write-back", tracker_action[4], `BZ_ACT_RD);
     finish("hit_miss_alloc");
   endtask
 
@@ -1438,21 +1438,21 @@ module bz_sf_tb;
     drain();
     lookup(1, l, `BZ_OP_RD_SHARED, 9, 0, 8);
     drain();
-    expect_eq("forward", t_act[1], `BZ_ACT_FWD);
+    expect_eq("forward", tracker_action[1], `BZ_ACT_FWD);
     lookup(2, l, `BZ_OP_RD_SHARED, 9, 0, 8);
     drain();
-    expect_eq("listed sharer", t_act[2], `BZ_ACT_RD);
+    expect_eq("listed sharer", tracker_action[2], `BZ_ACT_RD);
     lookup(3, l, `BZ_OP_RD_SHARED, 20, 0, 8);
     drain();
-    expect_eq("third sharer state", m_state[100][0], ST_COARSE);
+    expect_eq("third sharer state", model_state[100][0], ST_COARSE);
     lookup(4, l, `BZ_OP_UPGRADE, 9, 0, 8);
     drain();
-    expect_eq("upgrade on coarse", t_act[4], `BZ_ACT_INV_RD);
+    expect_eq("upgrade on coarse", tracker_action[4], `BZ_ACT_INV_RD);
     lookup(5, l, `BZ_OP_RD_SHARED, 30, 0, 8);
     drain();
     lookup(6, l, `BZ_OP_UPGRADE, 30, 0, 8);
     drain();
-    expect_eq("upgrade on pointers", t_act[6], `BZ_ACT_INV_COMP);
+    expect_eq("upgrade on pointers", tracker_action[6], `BZ_ACT_INV_COMP);
     finish("pointer_coarse");
   endtask
 
@@ -1464,24 +1464,24 @@ module bz_sf_tb;
     drain();
     lookup(2, l, `BZ_OP_EVICT, 1, 0, 8);
     drain();
-    expect_eq("pointer removed", m_state[200][0], ST_PTR);
+    expect_eq("pointer removed", model_state[200][0], ST_PTR);
     lookup(3, l, `BZ_OP_RD_SHARED, 7, 0, 8);
     lookup(4, l, `BZ_OP_RD_SHARED, 8, 0, 8);
     drain();
-    expect_eq("coarse", m_state[200][0], ST_COARSE);
+    expect_eq("coarse", model_state[200][0], ST_COARSE);
     lookup(5, l, `BZ_OP_EVICT, 7, 0, 8);
     lookup(6, l, 0, 8, 0, 8, `BZ_SFOP_REMOVE);
     drain();
-    expect_eq("coarse kept", m_state[200][0], ST_COARSE);
-    expect_eq("remove act", t_act[6], `BZ_ACT_NONE);
+    expect_eq("coarse kept", model_state[200][0], ST_COARSE);
+    expect_eq("remove act", tracker_action[6], `BZ_ACT_NONE);
     lookup(7, make_slice_addr(201, 5), `BZ_OP_RD_UNIQUE, 3, 0, 8);
     drain();
     lookup(8, make_slice_addr(201, 5), 0, 4, 0, 8, `BZ_SFOP_REMOVE);
     drain();
-    expect_eq("other agent not removed", m_state[201][0], ST_UNIQUE);
+    expect_eq("other agent not removed", model_state[201][0], ST_UNIQUE);
     lookup(9, make_slice_addr(201, 5), 0, 3, 0, 8, `BZ_SFOP_REMOVE);
     drain();
-    expect_eq("owner removed", m_state[201][0], ST_INV);
+    expect_eq("owner removed", model_state[201][0], ST_INV);
     finish("removal_precise");
   endtask
 
@@ -1491,7 +1491,7 @@ module bz_sf_tb;
     for (int w = 0; w < WAYS; w++) begin
       lookup(w, make_slice_addr(300, 40 + w), `BZ_OP_RD_SHARED, w, 0, 8);
       drain();
-      expect_eq($sformatf("way of allocation %0d", w), t_way[w], order[w]);
+      expect_eq($sformatf("way of allocation %0d", w), tracker_way[w], order[w]);
     end
     release_all();
     // touch ways 3 and 11, then the next victim follows the tree
@@ -1511,7 +1511,7 @@ module bz_sf_tb;
     drain();
     lookup(21, make_slice_addr(400, 500), `BZ_OP_RD_SHARED, 40, 0, 8);
     drain();
-    expect_eq("invalid way taken", t_victim[21], 0);
+    expect_eq("invalid way taken", tracker_victim[21], 0);
     release_all();
     // make ways of agents 0..7 two-pointer; single holders come next
     for (int w = 0; w < 8; w++) begin
@@ -1521,18 +1521,18 @@ module bz_sf_tb;
     release_all();
     lookup(22, make_slice_addr(400, 501), `BZ_OP_RD_SHARED, 41, 0, 8);
     drain();
-    expect_eq("victim class single", t_victim[22] && t_victim_state[22] == ST_UNIQUE, 1);
+    expect_eq("victim class single", tracker_victim[22] && tracker_victim_state[22] == ST_UNIQUE, 1);
     release_all();
     // all lines shared by two: any way
     for (int w = 0; w < WAYS; w++) begin
-      if (m_state[400][w] == ST_UNIQUE) lookup(30 + w, make_slice_addr(400, int'(m_tag[400][w])),
+      if (model_state[400][w] == ST_UNIQUE) lookup(30 + w, make_slice_addr(400, int'(model_tag[400][w])),
                                                `BZ_OP_RD_SHARED, 62, 0, 4);
     end
     drain();
     release_all();
     lookup(23, make_slice_addr(400, 502), `BZ_OP_RD_SHARED, 42, 0, 8);
     drain();
-    expect_eq("victim class any", t_victim[23] && t_victim_state[23] == ST_PTR, 1);
+    expect_eq("victim class any", tracker_victim[23] && tracker_victim_state[23] == ST_PTR, 1);
     finish("victim_preference");
   endtask
 
@@ -1549,16 +1549,16 @@ module bz_sf_tb;
       lookup(22, make_slice_addr(set, 701), `BZ_OP_RD_UNIQUE, 41, 0, d);
       lookup(23, make_slice_addr(set, 10), `BZ_OP_RD_ONCE, 42, 0, 1);
       drain();
-      expect_eq($sformatf("spacing %0d first", d), t_status[21], `BZ_SFST_OK);
-      if (t_status[22] == `BZ_SFST_OK && t_way[21] == t_way[22]) fail("two misses in one way");
+      expect_eq($sformatf("spacing %0d first", d), tracker_status[21], `BZ_SFST_OK);
+      if (tracker_status[22] == `BZ_SFST_OK && tracker_way[21] == tracker_way[22]) fail("two misses in one way");
       release_all();
       repeat (40) @(negedge clk);
       lookup(24, make_slice_addr(set, 700), `BZ_OP_RD_ONCE, 50, 0, 8);
       lookup(25, make_slice_addr(set, 701), `BZ_OP_RD_ONCE, 50, 0, 8);
       drain();
-      expect_eq($sformatf("spacing %0d first line kept", d), t_act[24], `BZ_ACT_FWD);
-      if (t_status[22] == `BZ_SFST_OK) expect_eq($sformatf("spacing %0d second line kept", d),
-                                                   t_act[25], `BZ_ACT_FWD);
+      expect_eq($sformatf("spacing %0d first line kept", d), tracker_action[24], `BZ_ACT_FWD);
+      if (tracker_status[22] == `BZ_SFST_OK) expect_eq($sformatf("spacing %0d second line kept", d),
+                                                   tracker_action[25], `BZ_ACT_FWD);
       release_all();
     end
     finish("same_set_spacing");
@@ -1572,13 +1572,13 @@ module bz_sf_tb;
       int v;
       fill_set(set, 10, 0);
       repeat (40) @(negedge clk);
-      v = plru_pick(m_plru[set], 16'hffff);
+      v = plru_pick(model_plru[set], 16'hffff);
       lookup(20, make_slice_addr(set, 900), `BZ_OP_RD_SHARED, 40, 0, 4);
-      lookup(21, make_slice_addr(set, int'(m_tag[set][v])), `BZ_OP_RD_SHARED, 41, 0, d);
+      lookup(21, make_slice_addr(set, int'(model_tag[set][v])), `BZ_OP_RD_SHARED, 41, 0, d);
       drain();
-      if (d == 1) expect_eq("spacing 1 excludes the hit way", t_status[21], `BZ_SFST_OK);
+      if (d == 1) expect_eq("spacing 1 excludes the hit way", tracker_status[21], `BZ_SFST_OK);
       else begin
-        expect_eq($sformatf("spacing %0d status", d), t_status[21], `BZ_SFST_WAIT_RECALL_LINE);
+        expect_eq($sformatf("spacing %0d status", d), tracker_status[21], `BZ_SFST_WAIT_RECALL_LINE);
       end
       release_all();
       repeat (40) @(negedge clk);
@@ -1592,12 +1592,12 @@ module bz_sf_tb;
     drain();
     lookup(20, make_slice_addr(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
     drain();
-    expect_eq("all busy", t_status[20], `BZ_SFST_WAIT_WAY);
+    expect_eq("all busy", tracker_status[20], `BZ_SFST_WAIT_WAY);
     free_way(5);
     repeat (4) @(negedge clk);
     lookup(20, make_slice_addr(700, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
     drain();
-    expect_eq("after a release", t_status[20], `BZ_SFST_OK);
+    expect_eq("after a release", tracker_status[20], `BZ_SFST_OK);
     release_all();
     finish("wait_way_all_busy");
   endtask
@@ -1611,13 +1611,13 @@ module bz_sf_tb;
     lookup(20, make_slice_addr(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
     lookup(21, make_slice_addr(800, 17), `BZ_OP_RD_ONCE, 31, 0, 1);
     drain();
-    expect_eq("miss with a younger hit", t_status[20], `BZ_SFST_WAIT_WAY);
-    expect_eq("younger hit", t_status[21], `BZ_SFST_OK);
+    expect_eq("miss with a younger hit", tracker_status[20], `BZ_SFST_WAIT_WAY);
+    expect_eq("younger hit", tracker_status[21], `BZ_SFST_OK);
     free_way(21);
     repeat (4) @(negedge clk);
     lookup(20, make_slice_addr(800, 99), `BZ_OP_RD_SHARED, 30, 0, 4);
     drain();
-    expect_eq("miss alone", t_status[20], `BZ_SFST_OK);
+    expect_eq("miss alone", tracker_status[20], `BZ_SFST_OK);
     release_all();
     finish("can_allocate_younger_hit");
   endtask
@@ -1632,21 +1632,21 @@ module bz_sf_tb;
     w = model_find(set, TAG_W'(44));
     ram_flip(set, w * ENT_W + 7);
     if (dbl) ram_flip(set, w * ENT_W + 20);
-    e_pending = 1;
-    e_set = set;
-    e_way = w;
-    e_double = dbl;
+    error_pending = 1;
+    error_set = set;
+    error_way = w;
+    error_double = dbl;
     lookup(1, make_slice_addr(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
-    expect_eq("status", t_status[1], `BZ_SFST_RETRY);
+    expect_eq("status", tracker_status[1], `BZ_SFST_RETRY);
     expect_eq("log pulses", ecc_pulses, 1);
     expect_eq("log double", ecc_last_double, dbl);
     expect_eq("log set", ecc_last_set, set % SETS);
     expect_eq("log way", ecc_last_way, w);
     lookup(1, make_slice_addr(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
-    expect_eq("replay", t_status[1], `BZ_SFST_OK);
-    expect_eq("replay act", t_act[1], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
+    expect_eq("replay", tracker_status[1], `BZ_SFST_OK);
+    expect_eq("replay act", tracker_action[1], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
     finish(name);
   endtask
 
@@ -1668,7 +1668,7 @@ module bz_sf_tb;
     w = model_find(set, TAG_W'(4));
     lookup(2, make_slice_addr(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
     drain();
-    expect_eq("next lookup of the set", t_status[2], `BZ_SFST_RETRY);
+    expect_eq("next lookup of the set", tracker_status[2], `BZ_SFST_RETRY);
     expect_eq("log pulses", ecc_pulses, 1);
     expect_eq("log double", ecc_last_double, dbl);
     expect_eq("log set", ecc_last_set, set % SETS);
@@ -1676,8 +1676,8 @@ module bz_sf_tb;
     lookup(2, make_slice_addr(set, 5), `BZ_OP_RD_SHARED, 5, 0, 8);
     lookup(3, make_slice_addr(set, 4), `BZ_OP_RD_SHARED, 6, 0, 8);
     drain();
-    expect_eq("replay", t_status[2], `BZ_SFST_OK);
-    expect_eq("injected line", t_act[3], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
+    expect_eq("replay", tracker_status[2], `BZ_SFST_OK);
+    expect_eq("injected line", tracker_action[3], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
     expect_eq("pulses at the end", inj_pulses, 1);
     finish(name);
   endtask
@@ -1687,17 +1687,17 @@ module bz_sf_tb;
     int set = 960;
     start("injection_not_scrub");
     ram_flip(set, 3 * ENT_W + 11);
-    e_pending = 1;
-    e_set = set;
-    e_way = 3;
-    e_double = 0;
+    error_pending = 1;
+    error_set = set;
+    error_way = 3;
+    error_double = 0;
     arm_inject(7'b0000001);
     scrub_enable = 1;
-    while (sc_passes == 0 && cyc < 20000) @(negedge clk);
+    while (scrub_passes == 0 && cycle < 20000) @(negedge clk);
     scrub_enable = 0;
-    expect_eq("scrub pass", sc_passes, 1);
+    expect_eq("scrub pass", scrub_passes, 1);
     expect_eq("scrub log", ecc_pulses, 1);
-    expect_eq("pending error fixed", e_pending, 0);
+    expect_eq("pending error fixed", error_pending, 0);
     expect_eq("pulses after scrub", inj_pulses, 0);
     expect_eq("armed after scrub", inj_valid, 1);
     lookup(0, make_slice_addr(set, 8), `BZ_OP_RD_UNIQUE, 8, 0, 8);
@@ -1705,7 +1705,7 @@ module bz_sf_tb;
     expect_eq("pulses after lookup", inj_pulses, 1);
     lookup(1, make_slice_addr(set, 8), `BZ_OP_RD_SHARED, 9, 0, 8);
     drain();
-    expect_eq("error seen", t_status[1], `BZ_SFST_RETRY);
+    expect_eq("error seen", tracker_status[1], `BZ_SFST_RETRY);
     expect_eq("log pulses", ecc_pulses, 2);
     finish("injection_not_scrub");
   endtask
@@ -1722,25 +1722,25 @@ module bz_sf_tb;
     w = model_find(set, TAG_W'(44));
     ram_flip(set, w * ENT_W + 7);
     if (dbl) ram_flip(set, w * ENT_W + 20);
-    e_pending = 1;
-    e_set = set;
-    e_way = w;
-    e_double = dbl;
+    error_pending = 1;
+    error_set = set;
+    error_way = w;
+    error_double = dbl;
     scrub_interval = 0;
     scrub_enable = 1;
-    while (sc_passes == 0 && cyc < 30000) @(negedge clk);
+    while (scrub_passes == 0 && cycle < 30000) @(negedge clk);
     scrub_enable = 0;
     repeat (8) @(negedge clk);
     expect_eq("log pulses", ecc_pulses, 1);
     expect_eq("log double", ecc_last_double, dbl);
     expect_eq("log set", ecc_last_set, set % SETS);
     expect_eq("log way", ecc_last_way, w);
-    expect_eq("fixed", e_pending, 0);
+    expect_eq("fixed", error_pending, 0);
     lookup(2, make_slice_addr(set, 44), `BZ_OP_RD_SHARED, 4, 0, 8);
     lookup(3, make_slice_addr(set, 45), `BZ_OP_RD_SHARED, 4, 0, 8);
     drain();
-    expect_eq("line after scrub", t_act[2], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
-    expect_eq("other line", t_act[3], `BZ_ACT_FWD);
+    expect_eq("line after scrub", tracker_action[2], dbl ? `BZ_ACT_RD : `BZ_ACT_FWD);
+    expect_eq("other line", tracker_action[3], `BZ_ACT_FWD);
     finish(name);
   endtask
 
@@ -1752,29 +1752,29 @@ module bz_sf_tb;
     start("scrub_pass");
     scrub_interval = iv;
     scrub_enable = 1;
-    while (sc_passes == 0 && cyc < 40000) @(negedge clk);
-    expect_eq("reads in the first pass", sc_wrap_reads, SETS);
-    expect_eq("smallest spacing", sc_min_gap, iv + 1);
-    expect_eq("largest spacing", sc_max_gap, iv + 1);
+    while (scrub_passes == 0 && cycle < 40000) @(negedge clk);
+    expect_eq("reads in the first pass", scrub_wrap_reads, SETS);
+    expect_eq("smallest spacing", scrub_min_gap, iv + 1);
+    expect_eq("largest spacing", scrub_max_gap, iv + 1);
     // a longer interval
     scrub_interval = 5;
     repeat (2 * (iv + 1)) @(negedge clk);
-    sc_min_gap = 1 << 30;
-    sc_max_gap = 0;
-    reads0 = sc_reads;
+    scrub_min_gap = 1 << 30;
+    scrub_max_gap = 0;
+    reads0 = scrub_reads;
     repeat (300) @(negedge clk);
-    expect_eq("spacing 5 smallest", sc_min_gap, 6);
-    expect_eq("spacing 5 largest", sc_max_gap, 6);
-    expect_eq("reads at spacing 5", sc_reads - reads0, 50);
+    expect_eq("spacing 5 smallest", scrub_min_gap, 6);
+    expect_eq("spacing 5 largest", scrub_max_gap, 6);
+    expect_eq("reads at spacing 5", scrub_reads - reads0, 50);
     // disabled: the set stays
     scrub_enable = 0;
     repeat (8) @(negedge clk);
     set0 = scrub_set;
-    reads0 = sc_reads;
+    reads0 = scrub_reads;
     repeat (100) @(negedge clk);
-    expect_eq("reads while disabled", sc_reads - reads0, 0);
+    expect_eq("reads while disabled", scrub_reads - reads0, 0);
     expect_eq("set while disabled", scrub_set, set0);
-    expect_eq("passes", sc_passes, 1);
+    expect_eq("passes", scrub_passes, 1);
     expect_eq("log pulses", ecc_pulses, 0);
     finish("scrub_pass");
   endtask
@@ -1795,25 +1795,25 @@ module bz_sf_tb;
     lookup(4, l2, `BZ_OP_UPGRADE, 11, 0, 8);
     lookup(5, l1, `BZ_OP_RD_SHARED, 20, 0, 8);
     drain();
-    expect_eq("read shared", t_act[2], `BZ_ACT_ERR);
-    expect_eq("read unique", t_act[3], `BZ_ACT_ERR);
-    expect_eq("read unique alloc", t_alloc[3], 0);
-    expect_eq("upgrade", t_act[4], `BZ_ACT_ERR);
-    expect_eq("unmasked agent", t_act[5], `BZ_ACT_FWD);
+    expect_eq("read shared", tracker_action[2], `BZ_ACT_ERR);
+    expect_eq("read unique", tracker_action[3], `BZ_ACT_ERR);
+    expect_eq("read unique alloc", tracker_alloc[3], 0);
+    expect_eq("upgrade", tracker_action[4], `BZ_ACT_ERR);
+    expect_eq("unmasked agent", tracker_action[5], `BZ_ACT_FWD);
     lookup(6, l1, `BZ_OP_WRITEBACK, 9, 0, 8);
     lookup(7, l2, `BZ_OP_RD_ONCE, 10, 0, 8);
     lookup(8, l1, `BZ_OP_EVICT, 20, 0, 8);
     drain();
-    expect_eq("write-back", t_act[6], `BZ_ACT_COMP);
-    expect_eq("read once", t_act[7], `BZ_ACT_FWD);
-    expect_eq("evict", t_act[8], `BZ_ACT_COMP);
+    expect_eq("write-back", tracker_action[6], `BZ_ACT_COMP);
+    expect_eq("read once", tracker_action[7], `BZ_ACT_FWD);
+    expect_eq("evict", tracker_action[8], `BZ_ACT_COMP);
     expect_eq("line removed", model_find(1300, TAG_W'(5)), -1);
-    expect_eq("untouched line", m_state[1301][model_find(1301, TAG_W'(6))], ST_UNIQUE);
+    expect_eq("untouched line", model_state[1301][model_find(1301, TAG_W'(6))], ST_UNIQUE);
     @(negedge clk);
     drain_active = 0;
     lookup(9, l2, `BZ_OP_RD_SHARED, 10, 0, 8);
     drain();
-    expect_eq("after the drain", t_act[9], `BZ_ACT_FWD);
+    expect_eq("after the drain", tracker_action[9], `BZ_ACT_FWD);
     finish("drain_copy_error");
   endtask
 
@@ -1846,7 +1846,7 @@ module bz_sf_tb;
     lookup(14, ln, `BZ_OP_RD_SHARED, 21, 0, 4);
     drain();
     release_all();
-    expect_eq("coarse entry", m_state[1404][model_find(1404, TAG_W'(5))], ST_COARSE);
+    expect_eq("coarse entry", model_state[1404][model_find(1404, TAG_W'(5))], ST_COARSE);
     @(negedge clk);
     drain_mask = 16'h0004;
     drain_active = 1;
@@ -1861,21 +1861,21 @@ module bz_sf_tb;
     drain();
     release_all();
     // the model compares every field at F2, these name the expected outcome once more
-    expect_eq("unique act", t_act[20], `BZ_ACT_DRAIN);
+    expect_eq("unique act", tracker_action[20], `BZ_ACT_DRAIN);
     expect_eq("unique removed", model_find(1400, TAG_W'(1)), -1);
-    expect_eq("first pointer act", t_act[21], `BZ_ACT_DRAIN);
-    expect_eq("first pointer left", m_sharers[1401][model_find(1401, TAG_W'(2))][5:0], 20);
-    expect_eq("second pointer act", t_act[22], `BZ_ACT_DRAIN);
-    expect_eq("second pointer left", m_sharers[1402][model_find(1402, TAG_W'(3))][12:0], 20);
-    expect_eq("both pointers act", t_act[23], `BZ_ACT_DRAIN);
+    expect_eq("first pointer act", tracker_action[21], `BZ_ACT_DRAIN);
+    expect_eq("first pointer left", model_sharers[1401][model_find(1401, TAG_W'(2))][5:0], 20);
+    expect_eq("second pointer act", tracker_action[22], `BZ_ACT_DRAIN);
+    expect_eq("second pointer left", model_sharers[1402][model_find(1402, TAG_W'(3))][12:0], 20);
+    expect_eq("both pointers act", tracker_action[23], `BZ_ACT_DRAIN);
     expect_eq("both pointers removed", model_find(1403, TAG_W'(4)), -1);
-    expect_eq("coarse act", t_act[24], `BZ_ACT_DRAIN);
-    expect_eq("coarse left", m_sharers[1404][model_find(1404, TAG_W'(5))][15:0], 16'h0420);
-    expect_eq("coarse of the mask only", t_act[25], `BZ_ACT_DRAIN);
+    expect_eq("coarse act", tracker_action[24], `BZ_ACT_DRAIN);
+    expect_eq("coarse left", model_sharers[1404][model_find(1404, TAG_W'(5))][15:0], 16'h0420);
+    expect_eq("coarse of the mask only", tracker_action[25], `BZ_ACT_DRAIN);
     expect_eq("coarse removed", model_find(1405, TAG_W'(6)), -1);
-    expect_eq("no masked agent", t_act[26], `BZ_ACT_NONE);
-    expect_eq("miss", t_act[27], `BZ_ACT_NONE);
-    expect_eq("miss without allocation", t_alloc[27], 0);
+    expect_eq("no masked agent", tracker_action[26], `BZ_ACT_NONE);
+    expect_eq("miss", tracker_action[27], `BZ_ACT_NONE);
+    expect_eq("miss without allocation", tracker_alloc[27], 0);
     expect_eq("miss left invalid", model_find(1407, TAG_W'(8)), -1);
     @(negedge clk);
     drain_active = 0;
@@ -1896,9 +1896,9 @@ module bz_sf_tb;
   always @(posedge clk) begin
     if (walk_hit_valid && walk_hit_ready) wk_hits.push_back(walk_hit_slice_addr);
     if (wk_watch && dut.f1_walk_reg) begin
-      if (wk_reads > 0 && cyc - wk_last > wk_max_gap) wk_max_gap = cyc - wk_last;
+      if (wk_reads > 0 && cycle - wk_last > wk_max_gap) wk_max_gap = cycle - wk_last;
       wk_reads++;
-      wk_last = cyc;
+      wk_last = cycle;
     end
   end
 
@@ -1923,17 +1923,17 @@ module bz_sf_tb;
 
   function automatic void walk_compare();
     logic [SLICE_ADDR_W-1:0] want[$];
-    for (int st = 0; st < n_sets; st++) begin
+    for (int st = 0; st < set_count; st++) begin
       for (int w = 0; w < WAYS; w++) begin
         bit named = 0;
-        logic [SHARERS_W-1:0] sh = m_sharers[st][w];
-        case (m_state[st][w])
-          ST_UNIQUE: named = drain_mask[grp(sh[5:0])];
-          ST_PTR: named = drain_mask[grp(sh[5:0])] || (sh[12] && drain_mask[grp(sh[11:6])]);
+        logic [SHARERS_W-1:0] sh = model_sharers[st][w];
+        case (model_state[st][w])
+          ST_UNIQUE: named = drain_mask[group_of(sh[5:0])];
+          ST_PTR: named = drain_mask[group_of(sh[5:0])] || (sh[12] && drain_mask[group_of(sh[11:6])]);
           ST_COARSE: named = (sh[15:0] & drain_mask) != 0;
           default: ;
         endcase
-        if (named) want.push_back(make_slice_addr(st, int'(m_tag[st][w])));
+        if (named) want.push_back(make_slice_addr(st, int'(model_tag[st][w])));
       end
     end
     if (wk_hits.size() != want.size())
@@ -1999,9 +1999,9 @@ module bz_sf_tb;
     for (int i = 0; i < 3000; i++) begin
       lookup(i % TRK_N, make_slice_addr(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
     end
-    sc_min_gap = 1 << 30;
-    sc_max_gap = 0;
-    sc_reads = 0;
+    scrub_min_gap = 1 << 30;
+    scrub_max_gap = 0;
+    scrub_reads = 0;
     fork
       if (with_walk) walk_run(40000, cycles);
       else begin
@@ -2018,24 +2018,24 @@ module bz_sf_tb;
           busy += lookup_valid;
         end
         if (busy < n - 4) fail($sformatf("lookup offered in %0d of %0d cycles", busy, n));
-        if (!with_walk && with_scrub && sc_max_gap > bound)
-          fail($sformatf("scrub read gap %0d cycles under load, bound %0d", sc_max_gap, bound));
-        if (!with_walk && sc_reads < 100) fail($sformatf("only %0d scrub reads", sc_reads));
-        if (!with_walk) $display("  %s: scrub reads %0d in %0d cycles", name, sc_reads, n);
+        if (!with_walk && with_scrub && scrub_max_gap > bound)
+          fail($sformatf("scrub read gap %0d cycles under load, bound %0d", scrub_max_gap, bound));
+        if (!with_walk && scrub_reads < 100) fail($sformatf("only %0d scrub reads", scrub_reads));
+        if (!with_walk) $display("  %s: scrub reads %0d in %0d cycles", name, scrub_reads, n);
         if (with_walk) wait (0);
       end
     join_any
     disable fork;
     if (wk_max_gap > bound) fail($sformatf("walk read gap %0d cycles, bound %0d", wk_max_gap, bound));
-    if (with_scrub && sc_max_gap > bound)
-      fail($sformatf("scrub read gap %0d cycles, bound %0d", sc_max_gap, bound));
+    if (with_scrub && scrub_max_gap > bound)
+      fail($sformatf("scrub read gap %0d cycles, bound %0d", scrub_max_gap, bound));
     if (with_walk && wk_reads < 50) fail($sformatf("only %0d walk reads", wk_reads));
     if (with_walk && cycles > bound * (SETS + 3 * wk_hits.size()) + 8)
       fail($sformatf("walk took %0d cycles, bound %0d", cycles,
                      bound * (SETS + 3 * wk_hits.size()) + 8));
     if (with_walk) $display("  %s: walk of %0d sets took %0d cycles", name, SETS, cycles);
     $display("  %s: walk reads %0d, largest gaps walk %0d scrub %0d", name, wk_reads, wk_max_gap,
-             with_scrub ? sc_max_gap : 0);
+             with_scrub ? scrub_max_gap : 0);
     scrub_enable = 0;
     q.delete();
     finish(name);
@@ -2055,12 +2055,12 @@ module bz_sf_tb;
       lookup(21, make_slice_addr(set, 17), `BZ_OP_RD_ONCE, 31, 0, d);
       drain();
       if (d == 1) begin
-        expect_eq("spacing 1 miss", t_status[20], `BZ_SFST_WAIT_WAY);
-        expect_eq("spacing 1 hit", t_status[21], `BZ_SFST_OK);
+        expect_eq("spacing 1 miss", tracker_status[20], `BZ_SFST_WAIT_WAY);
+        expect_eq("spacing 1 hit", tracker_status[21], `BZ_SFST_OK);
       end else begin
-        expect_eq($sformatf("spacing %0d miss", d), t_status[20], `BZ_SFST_OK);
-        expect_eq($sformatf("spacing %0d miss victim", d), t_victim[20], 1);
-        expect_eq($sformatf("spacing %0d hit", d), t_status[21], `BZ_SFST_WAIT_RECALL_LINE);
+        expect_eq($sformatf("spacing %0d miss", d), tracker_status[20], `BZ_SFST_OK);
+        expect_eq($sformatf("spacing %0d miss victim", d), tracker_victim[20], 1);
+        expect_eq($sformatf("spacing %0d hit", d), tracker_status[21], `BZ_SFST_WAIT_RECALL_LINE);
       end
       release_all();
       repeat (40) @(negedge clk);
@@ -2078,22 +2078,22 @@ module bz_sf_tb;
     drain();
     lookup(1, l, `BZ_OP_RD_SHARED, 4, -1, 8);
     drain();
-    expect_eq("forward", t_act[1], `BZ_ACT_FWD);
+    expect_eq("forward", tracker_action[1], `BZ_ACT_FWD);
     lookup(1, l, 0, 3, REL_F3, 8, `BZ_SFOP_REMOVE);
     drain();
-    expect_eq("removal", t_status[1], `BZ_SFST_OK);
-    expect_eq("entry kept", m_state[900][0] != ST_INV, 1);
+    expect_eq("removal", tracker_status[1], `BZ_SFST_OK);
+    expect_eq("entry kept", model_state[900][0] != ST_INV, 1);
     expect_eq("hold after the removal", dut.u_hold.held_valid[1], 0);
     // an allocation finished in F3 leaves its way free for a victim
     lookup(2, make_slice_addr(901, 5), `BZ_OP_RD_SHARED, 7, REL_F3, 8);
     drain();
-    expect_eq("allocation", t_alloc[2], 1);
+    expect_eq("allocation", tracker_alloc[2], 1);
     expect_eq("hold after the allocation", dut.u_hold.held_valid[2], 0);
     for (int w = 0; w < WAYS; w++) lookup(4 + w, make_slice_addr(901, 20 + w), `BZ_OP_RD_SHARED, w, -1, 2);
     drain();
     for (int w = 0; w < WAYS; w++)
-      expect_eq($sformatf("status of fill %0d", w), t_status[4+w], `BZ_SFST_OK);
-    expect_eq("victims", t_victim[4+WAYS-1], 1);
+      expect_eq($sformatf("status of fill %0d", w), tracker_status[4+w], `BZ_SFST_OK);
+    expect_eq("victims", tracker_victim[4+WAYS-1], 1);
     expect_eq("releases in F3", int'(dut.u_bz_sf_pipe_chk.release_f3_count - f3_base), 2);
     release_all();
     finish("release_in_f3");
@@ -2126,12 +2126,12 @@ module bz_sf_tb;
       lookup(0, make_slice_addr(sw, 100), `BZ_OP_RD_SHARED, 1, 0, 8);
       lookup(1, make_slice_addr(sb, 101), `BZ_OP_RD_SHARED, 2, 0, 4);
       drain();
-      expect_eq("first status", t_status[0], `BZ_SFST_OK);
-      expect_eq("held status", t_status[1], `BZ_SFST_OK);
+      expect_eq("first status", tracker_status[0], `BZ_SFST_OK);
+      expect_eq("held status", tracker_status[1], `BZ_SFST_OK);
       expect_eq("held cycles", held_cycles, 1);
       expect_eq("cycles with lookup_ready low", ready_low_cycles, 1);
       expect_eq("longest hold", hold_max, 1);
-      if (same && t_way[0] == t_way[1]) fail("two misses in one way");
+      if (same && tracker_way[0] == tracker_way[1]) fail("two misses in one way");
       release_all();
     end
     finish("hold_bank_write");
@@ -2153,9 +2153,9 @@ module bz_sf_tb;
       end
       lookup(12, make_slice_addr(set, 500 + d), `BZ_OP_RD_UNIQUE, 11, 0, d);
       drain();
-      expect_eq($sformatf("spacing %0d older", d), t_status[11], `BZ_SFST_OK);
-      expect_eq($sformatf("spacing %0d younger", d), t_status[12], `BZ_SFST_OK);
-      if (t_way[11] == t_way[12]) fail($sformatf("spacing %0d: two misses in one way", d));
+      expect_eq($sformatf("spacing %0d older", d), tracker_status[11], `BZ_SFST_OK);
+      expect_eq($sformatf("spacing %0d younger", d), tracker_status[12], `BZ_SFST_OK);
+      if (tracker_way[11] == tracker_way[12]) fail($sformatf("spacing %0d: two misses in one way", d));
       // at spacing 3 the older access writes the bank in the cycle after the first write
       expect_eq($sformatf("spacing %0d held cycles", d), held_cycles, d == 3 ? 2 : 1);
       release_all();
@@ -2163,8 +2163,8 @@ module bz_sf_tb;
       lookup(13, make_slice_addr(set, 400 + d), `BZ_OP_RD_ONCE, 20, 0, 8);
       lookup(14, make_slice_addr(set, 500 + d), `BZ_OP_RD_ONCE, 20, 0, 8);
       drain();
-      expect_eq($sformatf("spacing %0d older kept", d), t_act[13], `BZ_ACT_FWD);
-      expect_eq($sformatf("spacing %0d younger kept", d), t_act[14], `BZ_ACT_FWD);
+      expect_eq($sformatf("spacing %0d older kept", d), tracker_action[13], `BZ_ACT_FWD);
+      expect_eq($sformatf("spacing %0d younger kept", d), tracker_action[14], `BZ_ACT_FWD);
       release_all();
     end
     finish("hold_same_set_spacing");
@@ -2179,8 +2179,8 @@ module bz_sf_tb;
         lookup(i, make_slice_addr(bank_set(7, 30 + 4 * n + i), 600 + i), `BZ_OP_RD_SHARED, i, 0, i == 0 ? 8 : 0);
       lookup(8, make_slice_addr(bank_set(7, 90 + n), 700), `BZ_OP_RD_SHARED, 8, 0, 5 - n);
       drain();
-      for (int i = 0; i < n; i++) expect_eq($sformatf("write %0d", i), t_status[i], `BZ_SFST_OK);
-      expect_eq($sformatf("%0d writes: held lookup", n), t_status[8], `BZ_SFST_OK);
+      for (int i = 0; i < n; i++) expect_eq($sformatf("write %0d", i), tracker_status[i], `BZ_SFST_OK);
+      expect_eq($sformatf("%0d writes: held lookup", n), tracker_status[8], `BZ_SFST_OK);
       expect_eq($sformatf("%0d writes: held cycles", n), held_cycles, n);
       expect_eq($sformatf("%0d writes: longest hold", n), hold_max, n);
       expect_eq($sformatf("%0d writes: lookup_ready low", n), ready_low_cycles, n);
@@ -2209,8 +2209,8 @@ module bz_sf_tb;
       if (i == 15) set = bank_set(5, 52);
       if (i == 11 || i == 15 || (i == 12 && own_write)) op = `BZ_OP_RD_SHARED;
       lookup(i, make_slice_addr(set, 800 + i), op, i, 0, 0);
-      q[q.size()-1].not_before = cyc + 2;
-      t_job[i].not_before = cyc + 2;
+      q[q.size()-1].not_before = cycle + 2;
+      tracker_job[i].not_before = cycle + 2;
     end
     if (walk) walk_start = 1;
     @(negedge clk);
@@ -2221,7 +2221,7 @@ module bz_sf_tb;
     end
     drain();
     scrub_enable = 0;
-    for (int i = 0; i < 16; i++) expect_eq($sformatf("lookup %0d", i), t_status[i], `BZ_SFST_OK);
+    for (int i = 0; i < 16; i++) expect_eq($sformatf("lookup %0d", i), tracker_status[i], `BZ_SFST_OK);
     expect_eq("holds meeting a forced slot", hold_forced, 1);
     expect_eq("forced reads meeting their own bank", hold_forced_own, own_write ? 1 : 0);
     expect_eq("held cycles", held_cycles, own_write ? 1 : 2);
@@ -2265,8 +2265,8 @@ module bz_sf_tb;
     reset_now();
     lookup(2, make_slice_addr(bank_set(2, 6), 901), `BZ_OP_RD_SHARED, 2, 0, 1);
     drain();
-    expect_eq("lookup after a reset with the hold full", t_status[2], `BZ_SFST_OK);
-    expect_eq("line taken after that reset", t_act[2], `BZ_ACT_RD);
+    expect_eq("lookup after a reset with the hold full", tracker_status[2], `BZ_SFST_OK);
+    expect_eq("line taken after that reset", tracker_action[2], `BZ_ACT_RD);
     // a lookup taken at the reset edge leaves nothing in F1 or the hold
     lookup(3, make_slice_addr(bank_set(4, 7), 902), `BZ_OP_RD_SHARED, 3, 0, 1);
     n = 0;
@@ -2278,8 +2278,8 @@ module bz_sf_tb;
     reset_now();
     lookup(4, make_slice_addr(bank_set(4, 7), 902), `BZ_OP_RD_SHARED, 4, 0, 1);
     drain();
-    expect_eq("lookup after a reset at a take", t_status[4], `BZ_SFST_OK);
-    expect_eq("line of the lost take is not in the filter", t_act[4], `BZ_ACT_RD);
+    expect_eq("lookup after a reset at a take", tracker_status[4], `BZ_SFST_OK);
+    expect_eq("line of the lost take is not in the filter", tracker_action[4], `BZ_ACT_RD);
     release_all();
     finish("hold_reset");
   endtask
@@ -2295,8 +2295,8 @@ module bz_sf_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     drain(2000);
-    expect_eq("first lookup status", t_status[0], `BZ_SFST_OK);
-    expect_eq("first take after init_done", first_take_cyc - init_rise_cyc, 1);
+    expect_eq("first lookup status", tracker_status[0], `BZ_SFST_OK);
+    expect_eq("first take after init_done", first_take_cycle - init_rise_cycle, 1);
     finish("first_lookup_after_init");
   endtask
 
@@ -2304,10 +2304,10 @@ module bz_sf_tb;
   string only = "";
   int run_seed = 1;
 
-  task automatic test_random(string name, int seed, int n_sets, int n_tags, int cycles, int blocks,
+  task automatic test_random(string name, int seed, int set_count, int tag_count, int cycles, int blocks,
                             int hold_max, bit one_bank = 0, bit scrub = 0);
     int sets[8];
-    int end_cyc;
+    int end_cycle;
     bit line_busy[logic [SLICE_ADDR_W-1:0]];
     if (only != "" && only != name) return;
     start(name);
@@ -2315,32 +2315,32 @@ module bz_sf_tb;
     issued = 0;
     auto_retry = 1;
     block_pct = blocks;
-    for (int i = 0; i < n_sets; i++) sets[i] = one_bank ? (5 + 16 * i) % SETS : (i * 37 + 3) % SETS;
-    end_cyc = cyc + cycles;
+    for (int i = 0; i < set_count; i++) sets[i] = one_bank ? (5 + 16 * i) % SETS : (i * 37 + 3) % SETS;
+    end_cycle = cycle + cycles;
     if (scrub) begin
       // errors in two sets without traffic, then scrub at the highest rate
       ram_flip(SETS - 5, 3 * ENT_W + 9);
       ram_flip(SETS - 6, 9 * ENT_W + 44);
       scrub_enable = 1;
     end
-    while (cyc < end_cyc) begin
+    while (cycle < end_cycle) begin
       @(negedge clk);
       if (scrub) begin
-        int s = sets[$urandom % n_sets];
-        bit quiet = !e_pending && !(drv_busy && drv_job.slice_addr[SET_BITS-1:0] == s)
-                       && !(r1.valid && r1.set == s) && !(r2.valid && r2.set == s)
-                       && !(r3.valid && r3.set == s) && !(r4.valid && r4.set == s);
+        int s = sets[$urandom % set_count];
+        bit quiet = !error_pending && !(drv_busy && drv_job.slice_addr[SET_BITS-1:0] == s)
+                       && !(f1_record.valid && f1_record.set == s) && !(f2_record.valid && f2_record.set == s)
+                       && !(f3_record.valid && f3_record.set == s) && !(f4_record.valid && f4_record.set == s);
         int ahead = (s - int'(scrub_set) + SETS) % SETS;
         // a single-bit error in a traffic set now and then, found by a lookup or the scrub,
         // often just before the scrub reaches the set
         if (quiet && (($urandom % 400) == 0 || (ahead < 3 && ($urandom % 2) == 0))) begin
           int w = $urandom % WAYS;
           ram_flip(s, w * ENT_W + $urandom % ENT_W);
-          e_pending = 1;
-          e_set = s;
-          e_way = w;
-          e_double = 0;
-          if (trace) $display("  [%0d] error planted in set %0d way %0d", cyc, s, w);
+          error_pending = 1;
+          error_set = s;
+          error_way = w;
+          error_double = 0;
+          if (trace) $display("  [%0d] error planted in set %0d way %0d", cycle, s, w);
         end
         if (($urandom % 2000) == 0) begin
           drain_active = !drain_active;
@@ -2349,10 +2349,10 @@ module bz_sf_tb;
       end
       if (q.size() < 4 && ($urandom % 2) == 0) begin
         int hid = $urandom % TRK_N;
-        if (!t_active[hid] && t_rel_at[hid] < 0) begin
-          logic [SLICE_ADDR_W-1:0] l = make_slice_addr(sets[$urandom % n_sets], 1 + $urandom % n_tags);
+        if (!tracker_active[hid] && tracker_release_at[hid] < 0) begin
+          logic [SLICE_ADDR_W-1:0] l = make_slice_addr(sets[$urandom % set_count], 1 + $urandom % tag_count);
           bit taken = 0;
-          for (int t = 0; t < TRK_N; t++) if (t_active[t] && t_job[t].slice_addr == l) taken = 1;
+          for (int t = 0; t < TRK_N; t++) if (tracker_active[t] && tracker_job[t].slice_addr == l) taken = 1;
           if (!taken) begin
             int k = $urandom % 100;
             int rop;
@@ -2388,14 +2388,14 @@ module bz_sf_tb;
     drain();
     release_all();
     if (scrub) begin
-      int p = sc_passes;
-      while (sc_passes < p + 1 && cyc < end_cyc + 4 * SETS) @(negedge clk);
+      int p = scrub_passes;
+      while (scrub_passes < p + 1 && cycle < end_cycle + 4 * SETS) @(negedge clk);
       scrub_enable = 0;
       drain();
-      if (sc_passes == p) fail("no scrub pass after the traffic");
-      if (e_pending) fail("planted error never found");
+      if (scrub_passes == p) fail("no scrub pass after the traffic");
+      if (error_pending) fail("planted error never found");
       $display("  %s: %0d scrub reads, %0d passes, %0d error logs, %0d found by the scrub, %0d drained",
-               name, sc_reads, sc_passes, ecc_pulses, scrub_fixes, drained_errs);
+               name, scrub_reads, scrub_passes, ecc_pulses, scrub_fixes, drained_errs);
     end
     $display("  %s: %0d lookups, ok %0d, wait way %0d, wait recall %0d, wait line %0d", name, issued,
              status_count[`BZ_SFST_OK], status_count[`BZ_SFST_WAIT_WAY],
@@ -2449,7 +2449,7 @@ module bz_sf_tb;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     empty_rec = '{default: 0};
-    for (int t = 0; t < TRK_N; t++) t_rel_at[t] = -1;
+    for (int t = 0; t < TRK_N; t++) tracker_release_at[t] = -1;
     void'($value$plusargs("test=%s", only));
     if (!$test$plusargs("random_only") && only == "") directed_tests();
     // the walk tests use sets of every size and also run in the layout build
