@@ -209,14 +209,14 @@ module bz_tracker (
 
 
   localparam N = `BZ_TRK_N;
-  localparam TB = `BZ_TRK_BITS;
-  localparam SB = `BZ_SET_BITS;
+  localparam IDX_W = `BZ_TRK_BITS;
+  localparam SET_W = `BZ_SET_BITS;
   localparam LA_W = `BZ_LA_W;
   localparam [1:0] WAIT_CAUSE_WAY = 2'd1;
   localparam [1:0] WAIT_CAUSE_RECALL_ANY = 2'd2;
-  localparam HIST = 4;
+  localparam HISTORY = 4;
   localparam GROUPS = `BZ_TRK_GROUPS;
-  localparam GN = 1 << `BZ_TRK_GROUP_BITS;
+  localparam GROUP_SIZE = 1 << `BZ_TRK_GROUP_BITS;
 
   // tracker state
   wire [            N-1:0] entry_vld;
@@ -241,32 +241,32 @@ module bz_tracker (
   wire [N*`BZ_AGENT_W-1:0] entry_src;
   wire [  N*`BZ_TXN_W-1:0] entry_txn;
   wire [ N*`BZ_KIND_W-1:0] entry_kind;
-  wire [         N*SB-1:0] entry_set;
+  wire [      N*SET_W-1:0] entry_set;
   wire [N*`BZ_GRANT_W-1:0] entry_grant;
   wire [   N*`BZ_DB_W-1:0] entry_db_line;
-  wire [            N-1:0] entry_db_v;
-  wire [            N-1:0] entry_way_v;
+  wire [            N-1:0] entry_db_valid;
+  wire [            N-1:0] entry_way_valid;
   wire [            N-1:0] entry_fwd;
-  wire [            N-1:0] entry_rd_buf;
+  wire [            N-1:0] entry_rd_buffer;
   wire [            N-1:0] entry_rd_err;
-  wire [            N-1:0] entry_rsp_sd;
+  wire [            N-1:0] entry_rsp_send_data;
   wire [            N-1:0] entry_rsp_err;
   wire [            N-1:0] entry_rsp_rcred;
   wire [            N-1:0] entry_rsp_need;
   wire [            N-1:0] entry_take_db_line_sent;
-  wire [            N-1:0] entry_spec_rel;
+  wire [            N-1:0] entry_speculative_release;
   wire [            N-1:0] entry_rb_done;
   wire [            N-1:0] entry_free_credit;
   wire [            N-1:0] entry_lookup_remove;
   wire [            N-1:0] entry_waiter;
   wire [          N*2-1:0] entry_wait_cause;
-  wire [         N*TB-1:0] entry_wait_position;
+  wire [      N*IDX_W-1:0] entry_wait_position;
   // per-entry block and count outputs are replaced by the group vectors below
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            N-1:0] entry_rsp_final;
   wire [            N-1:0] entry_block_way;
   wire [            N-1:0] entry_block_recall;
-  wire [            N-1:0] entry_cnt_way;
+  wire [            N-1:0] entry_count_way;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // port grants
@@ -283,8 +283,8 @@ module bz_tracker (
   wire [            N-1:0] granted_atomic_result;
   wire [            N-1:0] granted_lookup_raw;
   wire [            N-1:0] granted_take_db_line_raw;
-  wire [           TB-1:0] chosen_lookup;
-  wire [           TB-1:0] chosen_take_db_line;
+  wire [        IDX_W-1:0] chosen_lookup;
+  wire [        IDX_W-1:0] chosen_take_db_line;
   wire                     any_lookup;
   wire                     any_take_db_line;
   wire                     any_job;
@@ -305,54 +305,54 @@ module bz_tracker (
   endfunction
 
   function automatic [`BZ_HID_W-1:0] hid_of;
-    input [TB-1:0] idx;
+    input [IDX_W-1:0] idx;
     begin
       hid_of = {1'b0, idx};
     end
   endfunction
 
-  function automatic [TB-1:0] first_of;
-    input [N-1:0] vec;
+  function automatic [IDX_W-1:0] first_of;
+    input [N-1:0] vector;
     integer k;
     begin
-      first_of = {TB{1'b0}};
+      first_of = {IDX_W{1'b0}};
       for (k = N - 1; k >= 0; k = k - 1) begin
-        if (vec[k]) first_of = k[TB-1:0];
+        if (vector[k]) first_of = k[IDX_W-1:0];
       end
     end
   endfunction
 
   function [N-1:0] first_hot;
-    input [N-1:0] vec;
+    input [N-1:0] vector;
     integer k;
     begin
       first_hot = {N{1'b0}};
       for (k = N - 1; k >= 0; k = k - 1) begin
-        if (vec[k]) first_hot = {{(N - 1) {1'b0}}, 1'b1} << k;
+        if (vector[k]) first_hot = {{(N - 1) {1'b0}}, 1'b1} << k;
       end
     end
   endfunction
 
   // allocation, the free tracker is chosen a cycle ahead
-  reg  [TB-1:0] alloc_idx_reg;
-  reg  [ N-1:0] alloc_sel_reg;
-  reg           alloc_ok_reg;
-  wire          dispatch_lookable;
-  wire          dispatch_fire = dispatch_valid && alloc_ok_reg;
-  wire [ N-1:0] alloc_vec = alloc_sel_reg & {N{dispatch_fire}};
-  wire [ N-1:0] idle_vec = ~entry_vld & ~alloc_vec;
+  reg  [IDX_W-1:0] alloc_idx_reg;
+  reg  [    N-1:0] alloc_select_reg;
+  reg              alloc_ok_reg;
+  wire             dispatch_lookable;
+  wire             dispatch_fire = dispatch_valid && alloc_ok_reg;
+  wire [    N-1:0] alloc_vector = alloc_select_reg & {N{dispatch_fire}};
+  wire [    N-1:0] idle_vector = ~entry_vld & ~alloc_vector;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_ok_reg <= 1'b0;
     end else begin
-      alloc_ok_reg <= |idle_vec;
+      alloc_ok_reg <= |idle_vector;
     end
   end
 
   always @(posedge clk) begin
-    alloc_idx_reg <= first_of(idle_vec);
-    alloc_sel_reg <= first_hot(idle_vec);
+    alloc_idx_reg <= first_of(idle_vector);
+    alloc_select_reg <= first_hot(idle_vector);
   end
 
   bz_trk_lookable u_lookable (
@@ -365,25 +365,25 @@ module bz_tracker (
   assign dispatch_ready = alloc_ok_reg;
 
   // line addresses, one copy per reading port
-  wire                        line_wr = dispatch_fire;
-  wire [            LA_W-1:0] line_wr_la = la_of(dispatch_slice_addr, slice_id);
+  wire line_wr = dispatch_fire;
+  wire [LA_W-1:0] line_wr_la = la_of(dispatch_slice_addr, slice_id);
 
   // lookup port: a pending lookup from the output register goes first, otherwise the dispatch
   // head looks up straight from the request buffer for the tracker it is given
-  reg                         lookup_valid_reg;
-  reg  [       `BZ_HID_W-1:0] lookup_hid_reg;
-  reg  [      `BZ_SFOP_W-1:0] lookup_op_reg;
-  reg  [        `BZ_OP_W-1:0] lookup_req_op_reg;
-  reg  [     `BZ_AGENT_W-1:0] lookup_agent_reg;
-  reg  [      `BZ_KIND_W-1:0] lookup_kind_reg;
-  reg                         lookup_waiter_reg;
+  reg lookup_valid_reg;
+  reg [`BZ_HID_W-1:0] lookup_hid_reg;
+  reg [`BZ_SFOP_W-1:0] lookup_op_reg;
+  reg [`BZ_OP_W-1:0] lookup_req_op_reg;
+  reg [`BZ_AGENT_W-1:0] lookup_agent_reg;
+  reg [`BZ_KIND_W-1:0] lookup_kind_reg;
+  reg lookup_waiter_reg;
   wire [`BZ_SLICE_ADDR_W-1:0] lookup_line;
-  wire [     `BZ_AGENT_W-1:0] lookup_owner;
-  wire                        dl_shown = !lookup_valid_reg && dispatch_fire && dispatch_lookable;
-  wire                        dl_stay = dl_shown && !lookup_ready;
-  wire                        lookup_load = any_lookup && lookup_ready;
+  wire [`BZ_AGENT_W-1:0] lookup_owner;
+  wire dispatch_lookup_shown = !lookup_valid_reg && dispatch_fire && dispatch_lookable;
+  wire dispatch_lookup_stay = dispatch_lookup_shown && !lookup_ready;
+  wire lookup_load = any_lookup && lookup_ready;
 
-  assign lookup_valid = lookup_valid_reg || dl_shown;
+  assign lookup_valid = lookup_valid_reg || dispatch_lookup_shown;
   assign lookup_hid = lookup_valid_reg ? lookup_hid_reg : hid_of(alloc_idx_reg);
   assign lookup_op = lookup_valid_reg ? lookup_op_reg : `BZ_SFOP_LOOKUP;
   assign lookup_slice_addr = lookup_valid_reg ? lookup_line : dispatch_slice_addr;
@@ -396,7 +396,7 @@ module bz_tracker (
   always @(posedge clk) begin
     if (!rst_n) begin
       lookup_valid_reg <= 1'b0;
-    end else if (lookup_load || dl_stay) begin
+    end else if (lookup_load || dispatch_lookup_stay) begin
       lookup_valid_reg <= 1'b1;
     end else if (lookup_ready) begin
       lookup_valid_reg <= 1'b0;
@@ -404,7 +404,7 @@ module bz_tracker (
   end
 
   always @(posedge clk) begin
-    if (dl_stay) begin
+    if (dispatch_lookup_stay) begin
       lookup_hid_reg    <= hid_of(alloc_idx_reg);
       lookup_op_reg     <= `BZ_SFOP_LOOKUP;
       lookup_req_op_reg <= dispatch_op;
@@ -424,57 +424,57 @@ module bz_tracker (
   bz_trk_line_rd #(
       .LINE_W(`BZ_SLICE_ADDR_W)
   ) u_line_lookup (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(dispatch_slice_addr),
-      .rd_en  (lookup_load),
-      .rd_idx (chosen_lookup),
-      .ld_en  (dl_stay),
-      .ld_line(dispatch_slice_addr),
-      .line   (lookup_line)
+      .clk      (clk),
+      .wr_en    (line_wr),
+      .wr_idx   (alloc_idx_reg),
+      .wr_line  (dispatch_slice_addr),
+      .rd_en    (lookup_load),
+      .rd_idx   (chosen_lookup),
+      .load_en  (dispatch_lookup_stay),
+      .load_line(dispatch_slice_addr),
+      .line     (lookup_line)
   );
 
   assign granted_lookup = granted_lookup_raw & {N{lookup_load}};
 
   // state of the waiter groups one cycle ahead: only the tracker in f3 changes its cause
-  wire [N-1:0] mem_way;
-  wire [N-1:0] mem_recall;
+  wire [N-1:0] member_way;
+  wire [N-1:0] member_recall;
   wire [  1:0] f3_next_wait_cause;
 
   genvar t;
   genvar g;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_member
-      assign mem_way[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_WAY);
-      assign mem_recall[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_RECALL_ANY);
+      assign member_way[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_WAY);
+      assign member_recall[t] = entry_vld[t] && (entry_wait_cause[t*2+:2] == WAIT_CAUSE_RECALL_ANY);
     end
   endgenerate
 
   // f1 blocks for younger accesses, decided in every cycle for the access that may read the bank:
   // the lookup held in the filter, otherwise the one offered
-  wire [TB-1:0] f3_idx = f3_hid[TB-1:0];
-  wire f3_trk = f3_valid && !f3_hid[`BZ_HID_W-1];
-  reg [N-1:0] f3_sel_reg;
-  reg [SB-1:0] f3s_set_reg;
+  wire [IDX_W-1:0] f3_idx = f3_hid[IDX_W-1:0];
+  wire f3_tracker = f3_valid && !f3_hid[`BZ_HID_W-1];
+  reg [N-1:0] f3_select_reg;
+  reg [SET_W-1:0] f3_entry_set_reg;
   reg [N-1:0] lookup_self_reg;
   reg [N-1:0] held_self_reg;
-  reg [SB-1:0] held_set_reg;
-  wire [N-1:0] offer_self = lookup_valid_reg ? lookup_self_reg : alloc_sel_reg;
-  wire [N-1:0] cand_self = lookup_held ? held_self_reg : offer_self;
-  wire [SB-1:0] offer_set = lookup_valid_reg ? lookup_line[SB-1:0] : dispatch_slice_addr[SB-1:0];
-  wire [SB-1:0] cand_set = lookup_held ? held_set_reg : offer_set;
-  wire [GROUPS*SB-1:0] lookup_set_group;
-  wire [GROUPS*SB-1:0] held_set_group;
-  wire [GROUPS*SB-1:0] offer_set_group;
-  wire [N-1:0] cand_set_hit;
+  reg [SET_W-1:0] held_set_reg;
+  wire [N-1:0] offer_self = lookup_valid_reg ? lookup_self_reg : alloc_select_reg;
+  wire [N-1:0] candidate_self = lookup_held ? held_self_reg : offer_self;
+  wire [SET_W-1:0] offer_set = lookup_valid_reg ? lookup_line[SET_W-1:0] : dispatch_slice_addr[SET_W-1:0];
+  wire [SET_W-1:0] candidate_set = lookup_held ? held_set_reg : offer_set;
+  wire [GROUPS*SET_W-1:0] lookup_set_group;
+  wire [GROUPS*SET_W-1:0] held_set_group;
+  wire [GROUPS*SET_W-1:0] offer_set_group;
+  wire [N-1:0] candidate_set_hit;
   reg f1_way_block_reg;
   reg f1_recall_block_reg;
 
   // the lookup register's tracker as a one-hot select, and the set of the lookup held in the filter
   always @(posedge clk) begin
-    if (dl_stay) begin
-      lookup_self_reg <= alloc_sel_reg;
+    if (dispatch_lookup_stay) begin
+      lookup_self_reg <= alloc_select_reg;
     end else if (lookup_load) begin
       lookup_self_reg <= granted_lookup_raw;
     end
@@ -486,147 +486,147 @@ module bz_tracker (
 
   // each group compares its own entries with its own copies of these sets
   generate
-    for (g = 0; g < GROUPS; g = g + 1) begin : g_cand
-      wire [SB-1:0] lookup_set_next = dl_stay ? dispatch_set_group[g*SB+:SB] : entry_set[chosen_lookup*SB+:SB];
-      wire [SB-1:0] group_set;
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_candidate
+      wire [SET_W-1:0] lookup_set_next = dispatch_lookup_stay ? dispatch_set_group[g*SET_W+:SET_W] : entry_set[chosen_lookup*SET_W+:SET_W];
+      wire [SET_W-1:0] group_set;
 
       bz_copy_reg #(
-          .WIDTH(SB)
+          .WIDTH(SET_W)
       ) u_lookup_set (
           .clk(clk),
-          .en (dl_stay || lookup_load),
+          .en (dispatch_lookup_stay || lookup_load),
           .d  (lookup_set_next),
-          .q  (lookup_set_group[g*SB+:SB])
+          .q  (lookup_set_group[g*SET_W+:SET_W])
       );
 
-      assign offer_set_group[g*SB+:SB] = lookup_valid_reg ? lookup_set_group[g*SB+:SB] :
-                                                            dispatch_set_group[g*SB+:SB];
+      assign offer_set_group[g*SET_W+:SET_W] = lookup_valid_reg ? lookup_set_group[g*SET_W+:SET_W] :
+                                                            dispatch_set_group[g*SET_W+:SET_W];
 
       bz_copy_reg #(
-          .WIDTH(SB)
+          .WIDTH(SET_W)
       ) u_held_set (
           .clk(clk),
           .en (!lookup_held),
-          .d  (offer_set_group[g*SB+:SB]),
-          .q  (held_set_group[g*SB+:SB])
+          .d  (offer_set_group[g*SET_W+:SET_W]),
+          .q  (held_set_group[g*SET_W+:SET_W])
       );
 
-      assign group_set = lookup_held ? held_set_group[g*SB+:SB] : offer_set_group[g*SB+:SB];
+      assign group_set = lookup_held ? held_set_group[g*SET_W+:SET_W] : offer_set_group[g*SET_W+:SET_W];
 
-      for (t = g * GN; t < (g + 1) * GN; t = t + 1) begin : g_hit
-        assign cand_set_hit[t] = entry_set[t*SB+:SB] == group_set;
+      for (t = g * GROUP_SIZE; t < (g + 1) * GROUP_SIZE; t = t + 1) begin : g_hit
+        assign candidate_set_hit[t] = entry_set[t*SET_W+:SET_W] == group_set;
       end
     end
   endgenerate
 
-  wire f3_joins_way = f3_trk && (f3_next_wait_cause == WAIT_CAUSE_WAY);
-  wire f3_joins_recall = f3_trk && (f3_next_wait_cause == WAIT_CAUSE_RECALL_ANY);
+  wire f3_joins_way = f3_tracker && (f3_next_wait_cause == WAIT_CAUSE_WAY);
+  wire f3_joins_recall = f3_tracker && (f3_next_wait_cause == WAIT_CAUSE_RECALL_ANY);
 
   always @(posedge clk) begin
-    f1_way_block_reg <= |(mem_way & cand_set_hit & ~cand_self & ~f3_sel_reg) ||
-                        (f3_joins_way && (f3s_set_reg == cand_set));
-    f1_recall_block_reg <= |(mem_recall & ~cand_self & ~f3_sel_reg) || f3_joins_recall;
+    f1_way_block_reg <= |(member_way & candidate_set_hit & ~candidate_self & ~f3_select_reg) ||
+                        (f3_joins_way && (f3_entry_set_reg == candidate_set));
+    f1_recall_block_reg <= |(member_recall & ~candidate_self & ~f3_select_reg) || f3_joins_recall;
   end
 
   assign f1_way_block = f1_way_block_reg;
   assign f1_recall_block = f1_recall_block_reg;
 
   // f2: the entry whose result arrives next cycle is read out, and its group counts taken
-  wire [TB-1:0] f2_idx = f2_hid[TB-1:0];
-  wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
-  wire [N-1:0] f2_self = {{(N - 1) {1'b0}}, f2_trk} << f2_idx;
+  wire [IDX_W-1:0] f2_idx = f2_hid[IDX_W-1:0];
+  wire f2_tracker = f2_valid && !f2_hid[`BZ_HID_W-1];
+  wire [N-1:0] f2_self = {{(N - 1) {1'b0}}, f2_tracker} << f2_idx;
 
   // the f3 entry select is registered from f2 so that no entry decodes f3_hid
   always @(posedge clk) begin
     if (!rst_n) begin
-      f3_sel_reg <= {N{1'b0}};
+      f3_select_reg <= {N{1'b0}};
     end else begin
-      f3_sel_reg <= f2_self;
+      f3_select_reg <= f2_self;
     end
   end
-  wire [ N-1:0] f2_set_hit;
-  wire [TB-1:0] f2_cnt_way;
-  wire [TB-1:0] f2_cnt_recall;
+  wire [N-1:0] f2_set_hit;
+  wire [IDX_W-1:0] f2_count_way;
+  wire [IDX_W-1:0] f2_count_recall;
 
   generate
     for (t = 0; t < N; t = t + 1) begin : g_f2_set
-      assign f2_set_hit[t] = entry_set[t*SB+:SB] == f2_set;
+      assign f2_set_hit[t] = entry_set[t*SET_W+:SET_W] == f2_set;
     end
   endgenerate
 
   bz_trk_popcount #(
       .N(N),
-      .W(TB)
-  ) u_cnt_way (
-      .bits (mem_way & f2_set_hit & ~f2_self & ~f3_sel_reg),
-      .count(f2_cnt_way)
+      .W(IDX_W)
+  ) u_count_way (
+      .bits (member_way & f2_set_hit & ~f2_self & ~f3_select_reg),
+      .count(f2_count_way)
   );
 
   bz_trk_popcount #(
       .N(N),
-      .W(TB)
-  ) u_cnt_recall (
-      .bits (mem_recall & ~f2_self & ~f3_sel_reg),
-      .count(f2_cnt_recall)
+      .W(IDX_W)
+  ) u_count_recall (
+      .bits (member_recall & ~f2_self & ~f3_select_reg),
+      .count(f2_count_recall)
   );
 
-  wire f2_spec;
-  wire [N-1:0] spec_vec = {{(N - 1) {1'b0}}, f2_spec} << f2_idx;
-  reg [`BZ_OP_W-1:0] f3s_op_reg;
-  reg [1:0] f3s_wait_cause_reg;
-  reg [TB-1:0] f3s_wait_position_reg;
-  reg f3s_lookup_remove_reg;
-  reg [`BZ_AGENT_W-1:0] f3s_src_reg;
-  reg [`BZ_TXN_W-1:0] f3s_txn_reg;
-  reg [`BZ_KIND_W-1:0] f3s_kind_reg;
-  reg [TB-1:0] f3s_cnt_way_reg;
-  reg [TB-1:0] f3s_cnt_recall_reg;
-  reg f3s_line_busy_reg;
-  wire [TB-1:0] f2_wait_position = entry_wait_position[f2_idx*TB+:TB];
+  wire f2_speculative;
+  wire [N-1:0] speculative_vector = {{(N - 1) {1'b0}}, f2_speculative} << f2_idx;
+  reg [`BZ_OP_W-1:0] f3_entry_op_reg;
+  reg [1:0] f3_entry_wait_cause_reg;
+  reg [IDX_W-1:0] f3_entry_wait_position_reg;
+  reg f3_entry_lookup_remove_reg;
+  reg [`BZ_AGENT_W-1:0] f3_entry_src_reg;
+  reg [`BZ_TXN_W-1:0] f3_entry_txn_reg;
+  reg [`BZ_KIND_W-1:0] f3_entry_kind_reg;
+  reg [IDX_W-1:0] f3_entry_count_way_reg;
+  reg [IDX_W-1:0] f3_entry_count_recall_reg;
+  reg f3_entry_line_busy_reg;
+  wire [IDX_W-1:0] f2_wait_position = entry_wait_position[f2_idx*IDX_W+:IDX_W];
   wire [1:0] f2_wait_cause = entry_wait_cause[f2_idx*2+:2];
-  wire [SB-1:0] f2_e_set = entry_set[f2_idx*SB+:SB];
+  wire [SET_W-1:0] f2_entry_set = entry_set[f2_idx*SET_W+:SET_W];
   wire leave_valid;
   wire [1:0] leave_cause;
-  wire [TB-1:0] leave_pos;
+  wire [IDX_W-1:0] leave_position;
   wire f2_leave_hit = leave_valid && ((f2_wait_cause == WAIT_CAUSE_WAY) || (f2_wait_cause == WAIT_CAUSE_RECALL_ANY)) && (f2_wait_cause == leave_cause) &&
-                   ((f2_wait_cause == WAIT_CAUSE_RECALL_ANY) || (f2_e_set == f3s_set_reg));
+                   ((f2_wait_cause == WAIT_CAUSE_RECALL_ANY) || (f2_entry_set == f3_entry_set_reg));
 
   // f2 read-out, loaded into the shared f3 registers and into one copy per group
-  wire [`BZ_OP_W-1:0] f3s_op_next = entry_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
-  wire [TB-1:0] f3s_wait_position_next = (f2_leave_hit && (f2_wait_position > leave_pos)) ? f2_wait_position - 1'b1 :
+  wire [`BZ_OP_W-1:0] f3_entry_op_next = entry_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
+  wire [IDX_W-1:0] f3_entry_wait_position_next = (f2_leave_hit && (f2_wait_position > leave_position)) ? f2_wait_position - 1'b1 :
                                                                                           f2_wait_position;
-  wire f3s_lookup_remove_next = entry_lookup_remove[f2_idx];
-  wire [`BZ_KIND_W-1:0] f3s_kind_next = entry_kind[f2_idx*`BZ_KIND_W+:`BZ_KIND_W];
-  wire [TB-1:0] f3s_cnt_way_next = f2_cnt_way + {{(TB - 1) {1'b0}}, f3_joins_way && (f3s_set_reg == f2_set)};
-  wire [TB-1:0] f3s_cnt_recall_next = f2_cnt_recall + {{(TB - 1) {1'b0}}, f3_joins_recall};
-  wire f3s_line_busy_next = entry_db_v[f2_idx] || entry_take_db_line_sent[f2_idx] || f2_spec;
+  wire f3_entry_lookup_remove_next = entry_lookup_remove[f2_idx];
+  wire [`BZ_KIND_W-1:0] f3_entry_kind_next = entry_kind[f2_idx*`BZ_KIND_W+:`BZ_KIND_W];
+  wire [IDX_W-1:0] f3_entry_count_way_next = f2_count_way + {{(IDX_W - 1) {1'b0}}, f3_joins_way && (f3_entry_set_reg == f2_set)};
+  wire [IDX_W-1:0] f3_entry_count_recall_next = f2_count_recall + {{(IDX_W - 1) {1'b0}}, f3_joins_recall};
+  wire f3_entry_line_busy_next = entry_db_valid[f2_idx] || entry_take_db_line_sent[f2_idx] || f2_speculative;
 
   always @(posedge clk) begin
-    f3s_op_reg <= f3s_op_next;
-    f3s_set_reg <= f2_e_set;
-    f3s_wait_cause_reg <= f2_wait_cause;
-    f3s_wait_position_reg <= f3s_wait_position_next;
-    f3s_lookup_remove_reg <= f3s_lookup_remove_next;
-    f3s_src_reg <= entry_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
-    f3s_txn_reg <= entry_txn[f2_idx*`BZ_TXN_W+:`BZ_TXN_W];
-    f3s_kind_reg <= f3s_kind_next;
-    f3s_cnt_way_reg <= f3s_cnt_way_next;
-    f3s_cnt_recall_reg <= f3s_cnt_recall_next;
-    f3s_line_busy_reg <= f3s_line_busy_next;
+    f3_entry_op_reg <= f3_entry_op_next;
+    f3_entry_set_reg <= f2_entry_set;
+    f3_entry_wait_cause_reg <= f2_wait_cause;
+    f3_entry_wait_position_reg <= f3_entry_wait_position_next;
+    f3_entry_lookup_remove_reg <= f3_entry_lookup_remove_next;
+    f3_entry_src_reg <= entry_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
+    f3_entry_txn_reg <= entry_txn[f2_idx*`BZ_TXN_W+:`BZ_TXN_W];
+    f3_entry_kind_reg <= f3_entry_kind_next;
+    f3_entry_count_way_reg <= f3_entry_count_way_next;
+    f3_entry_count_recall_reg <= f3_entry_count_recall_next;
+    f3_entry_line_busy_reg <= f3_entry_line_busy_next;
   end
 
   wire [LA_W-1:0] f3_line;
 
   bz_trk_line_rd u_line_f3 (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(line_wr_la),
-      .rd_en  (f2_trk),
-      .rd_idx (f2_idx),
-      .ld_en  (1'b0),
-      .ld_line({LA_W{1'b0}}),
-      .line   (f3_line)
+      .clk      (clk),
+      .wr_en    (line_wr),
+      .wr_idx   (alloc_idx_reg),
+      .wr_line  (line_wr_la),
+      .rd_en    (f2_tracker),
+      .rd_idx   (f2_idx),
+      .load_en  (1'b0),
+      .load_line({LA_W{1'b0}}),
+      .line     (f3_line)
   );
 
   // the top sharer bit is spare in both forms
@@ -637,28 +637,30 @@ module bz_tracker (
 
   // any tracker finishing in a set wakes that set, because a younger access counted as a way
   // claim may finish without ever holding a way
-  wire fin_valid;
-  wire [SB-1:0] fin_set;
-  wire rel_now = fin_valid;
-  wire [SB-1:0] rel_now_set = fin_set;
-  reg [HIST-1:0] hist_rel_reg;
-  reg [HIST*SB-1:0] hist_rel_set_reg;
-  reg [HIST-1:0] hist_recall_reg;
-  reg [HIST*`BZ_RECALL_BITS-1:0] hist_recall_idx_reg;
+  wire finish_valid;
+  wire [SET_W-1:0] finish_set;
+  wire release_now = finish_valid;
+  wire [SET_W-1:0] release_now_set = finish_set;
+  reg [HISTORY-1:0] history_release_reg;
+  reg [HISTORY*SET_W-1:0] history_release_set_reg;
+  reg [HISTORY-1:0] history_recall_reg;
+  reg [HISTORY*`BZ_RECALL_BITS-1:0] history_recall_idx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hist_rel_reg <= {HIST{1'b0}};
-      hist_recall_reg <= {HIST{1'b0}};
+      history_release_reg <= {HISTORY{1'b0}};
+      history_recall_reg  <= {HISTORY{1'b0}};
     end else begin
-      hist_rel_reg <= {hist_rel_reg[HIST-2:0], rel_now};
-      hist_recall_reg <= {hist_recall_reg[HIST-2:0], recall_done_valid};
+      history_release_reg <= {history_release_reg[HISTORY-2:0], release_now};
+      history_recall_reg  <= {history_recall_reg[HISTORY-2:0], recall_done_valid};
     end
   end
 
   always @(posedge clk) begin
-    hist_rel_set_reg <= {hist_rel_set_reg[(HIST-1)*SB-1:0], rel_now_set};
-    hist_recall_idx_reg <= {hist_recall_idx_reg[(HIST-1)*`BZ_RECALL_BITS-1:0], recall_done_idx};
+    history_release_set_reg <= {history_release_set_reg[(HISTORY-1)*SET_W-1:0], release_now_set};
+    history_recall_idx_reg <= {
+      history_recall_idx_reg[(HISTORY-1)*`BZ_RECALL_BITS-1:0], recall_done_idx
+    };
   end
 
   // f3 result for the ports, from the shared copies of the decision and the read-out
@@ -666,89 +668,89 @@ module bz_tracker (
   wire job_slot;
   wire rd_slot;
   reg take_db_line_valid_reg;
-  reg [TB-1:0] take_db_line_idx_reg;
+  reg [IDX_W-1:0] take_db_line_idx_reg;
   wire take_db_line_take = take_db_line_valid_reg && take_db_line_ready;
-  wire line_now = f3_trk && take_db_line_take && (take_db_line_idx_reg == f3_idx);
+  wire line_now = f3_tracker && take_db_line_take && (take_db_line_idx_reg == f3_idx);
   wire f3_lookup;
   wire f3_fire_take_db_line;
   wire f3_fire_rd;
   wire f3_fire_job;
   wire issue_fwd;
   wire issue_job;
-  wire issue_rd_buf;
+  wire issue_rd_buffer;
   wire issue_fixed;
   wire [`BZ_SNPOP_W-1:0] issue_snp_op;
-  wire issue_excl;
+  wire issue_exclude;
   wire issue_io_wr;
 
   // the per-entry terms come from the group copies
   /* verilator lint_off PINCONNECTEMPTY */
   bz_trk_result #(
-      .TB  (TB),
-      .SB  (SB),
-      .HIST(HIST)
+      .IDX_W  (IDX_W),
+      .SET_W  (SET_W),
+      .HISTORY(HISTORY)
   ) u_result (
-      .f3_trk              (f3_trk),
-      .f3_status           (f3_status),
-      .f3_recall_idx       (f3_recall_idx),
-      .f3_act              (f3_act),
-      .f3_snp_cnt          (f3_snp_cnt),
-      .f3s_op              (f3s_op_reg),
-      .f3s_kind            (f3s_kind_reg),
-      .f3s_set             (f3s_set_reg),
-      .f3s_wait_cause      (f3s_wait_cause_reg),
-      .f3s_wait_position   (f3s_wait_position_reg),
-      .f3s_cnt_way         (f3s_cnt_way_reg),
-      .f3s_cnt_recall      (f3s_cnt_recall_reg),
-      .f3s_lookup_remove   (f3s_lookup_remove_reg),
-      .f3s_line_busy       (f3s_line_busy_reg),
-      .rel_now             (rel_now),
-      .rel_now_set         (rel_now_set),
-      .recall_done_valid   (recall_done_valid),
-      .recall_done_idx     (recall_done_idx),
-      .hist_rel            (hist_rel_reg),
-      .hist_rel_set        (hist_rel_set_reg),
-      .hist_recall         (hist_recall_reg),
-      .hist_recall_idx     (hist_recall_idx_reg),
-      .take_db_line_slot   (take_db_line_slot),
-      .any_take_db_line    (any_take_db_line),
-      .line_now            (line_now),
-      .rd_slot             (rd_slot),
-      .any_rd              (any_rd),
-      .job_slot            (job_slot),
-      .any_job             (any_job),
-      .f3_ok               (),
-      .f3_is_wait          (),
-      .f3_cause            (),
-      .f3_lookup           (f3_lookup),
-      .f3_next_wait_cause  (f3_next_wait_cause),
-      .leave_valid         (leave_valid),
-      .leave_cause         (leave_cause),
-      .leave_pos           (leave_pos),
-      .join_pos            (),
-      .f3_wake             (),
-      .f3_fire_take_db_line(f3_fire_take_db_line),
-      .f3_fire_rd          (f3_fire_rd),
-      .f3_fire_job         (f3_fire_job),
-      .issue_fwd           (issue_fwd),
-      .issue_take_db_line  (),
-      .issue_job           (issue_job),
-      .issue_rd            (),
-      .issue_rd_buf        (issue_rd_buf),
-      .issue_ack           (),
-      .issue_rsp           (),
-      .issue_rsp_sd        (),
-      .issue_rsp_final     (),
-      .issue_rsp_err       (),
-      .issue_dat           (),
-      .issue_fixed         (issue_fixed),
-      .issue_snp_op        (issue_snp_op),
-      .issue_excl          (issue_excl),
-      .issue_send_data     (),
-      .issue_io_wr         (issue_io_wr),
-      .issue_copy          (),
-      .issue_atomic        (),
-      .issue_acks          ()
+      .f3_tracker            (f3_tracker),
+      .f3_status             (f3_status),
+      .f3_recall_idx         (f3_recall_idx),
+      .f3_act                (f3_act),
+      .f3_snp_cnt            (f3_snp_cnt),
+      .f3_entry_op           (f3_entry_op_reg),
+      .f3_entry_kind         (f3_entry_kind_reg),
+      .f3_entry_set          (f3_entry_set_reg),
+      .f3_entry_wait_cause   (f3_entry_wait_cause_reg),
+      .f3_entry_wait_position(f3_entry_wait_position_reg),
+      .f3_entry_count_way    (f3_entry_count_way_reg),
+      .f3_entry_count_recall (f3_entry_count_recall_reg),
+      .f3_entry_lookup_remove(f3_entry_lookup_remove_reg),
+      .f3_entry_line_busy    (f3_entry_line_busy_reg),
+      .release_now           (release_now),
+      .release_now_set       (release_now_set),
+      .recall_done_valid     (recall_done_valid),
+      .recall_done_idx       (recall_done_idx),
+      .history_release       (history_release_reg),
+      .history_release_set   (history_release_set_reg),
+      .history_recall        (history_recall_reg),
+      .history_recall_idx    (history_recall_idx_reg),
+      .take_db_line_slot     (take_db_line_slot),
+      .any_take_db_line      (any_take_db_line),
+      .line_now              (line_now),
+      .rd_slot               (rd_slot),
+      .any_rd                (any_rd),
+      .job_slot              (job_slot),
+      .any_job               (any_job),
+      .f3_ok                 (),
+      .f3_is_wait            (),
+      .f3_cause              (),
+      .f3_lookup             (f3_lookup),
+      .f3_next_wait_cause    (f3_next_wait_cause),
+      .leave_valid           (leave_valid),
+      .leave_cause           (leave_cause),
+      .leave_position        (leave_position),
+      .join_position         (),
+      .f3_wake               (),
+      .f3_fire_take_db_line  (f3_fire_take_db_line),
+      .f3_fire_rd            (f3_fire_rd),
+      .f3_fire_job           (f3_fire_job),
+      .issue_fwd             (issue_fwd),
+      .issue_take_db_line    (),
+      .issue_job             (issue_job),
+      .issue_rd              (),
+      .issue_rd_buffer       (issue_rd_buffer),
+      .issue_ack             (),
+      .issue_rsp             (),
+      .issue_rsp_send_data   (),
+      .issue_rsp_final       (),
+      .issue_rsp_err         (),
+      .issue_dat             (),
+      .issue_fixed           (issue_fixed),
+      .issue_snp_op          (issue_snp_op),
+      .issue_exclude         (issue_exclude),
+      .issue_send_data       (),
+      .issue_io_wr           (issue_io_wr),
+      .issue_copy            (),
+      .issue_atomic          (),
+      .issue_acks            ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -756,64 +758,64 @@ module bz_tracker (
   bz_trk_line_rd #(
       .LINE_W(`BZ_AGENT_W)
   ) u_owner_lookup (
-      .clk    (clk),
-      .wr_en  (f3_lookup),
-      .wr_idx (f3_idx),
-      .wr_line(f3_owner),
-      .rd_en  (lookup_load),
-      .rd_idx (chosen_lookup),
-      .ld_en  (1'b0),
-      .ld_line({`BZ_AGENT_W{1'b0}}),
-      .line   (lookup_owner)
+      .clk      (clk),
+      .wr_en    (f3_lookup),
+      .wr_idx   (f3_idx),
+      .wr_line  (f3_owner),
+      .rd_en    (lookup_load),
+      .rd_idx   (chosen_lookup),
+      .load_en  (1'b0),
+      .load_line({`BZ_AGENT_W{1'b0}}),
+      .line     (lookup_owner)
   );
 
   // while few trackers are busy, a read that may be forwarded reserves its data-buffer line at
   // f2, so a forward with data home leaves straight from f3
-  wire [TB-1:0] busy_cnt;
+  wire [IDX_W-1:0] busy_count;
   reg light_reg;
   wire [`BZ_OP_W-1:0] f2_op = entry_op[f2_idx*`BZ_OP_W+:`BZ_OP_W];
 
   bz_trk_popcount #(
       .N(N),
-      .W(TB)
-  ) u_cnt_busy (
+      .W(IDX_W)
+  ) u_count_busy (
       .bits (entry_vld),
-      .count(busy_cnt)
+      .count(busy_count)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       light_reg <= 1'b0;
     end else begin
-      light_reg <= busy_cnt < (N / 4);
+      light_reg <= busy_count < (N / 4);
     end
   end
 
-  assign f2_spec = f2_trk && light_reg && !entry_lookup_remove[f2_idx] && !entry_db_v[f2_idx] && !entry_take_db_line_sent[f2_idx] &&
+  assign f2_speculative = f2_tracker && light_reg && !entry_lookup_remove[f2_idx] && !entry_db_valid[f2_idx] && !entry_take_db_line_sent[f2_idx] &&
                    ((f2_op == `BZ_OP_RD_SHARED) || (f2_op == `BZ_OP_RD_ONCE)) &&
                    take_db_line_slot && !any_take_db_line && !f3_fire_take_db_line;
 
   // per-tracker event selects
-  wire [N-1:0] take_db_line_done_vec = {{(N - 1) {1'b0}}, take_db_line_take} << take_db_line_idx_reg;
-  wire [N-1:0] evt_vec = {{(N - 1) {1'b0}}, evt_valid} << evt_trk;
+  wire [N-1:0] take_db_line_done_vector = {{(N - 1) {1'b0}}, take_db_line_take} << take_db_line_idx_reg;
+  wire [N-1:0] evt_vector = {{(N - 1) {1'b0}}, evt_valid} << evt_trk;
   wire         dat_mine = dat_evt_valid && !dat_evt_hid[`BZ_HID_W-1] &&
                           ((dat_evt_op == `BZ_DAT_SNP_DATA) || (dat_evt_op == `BZ_DAT_WB_DATA));
-  wire [N-1:0] dat_vec = {{(N - 1) {1'b0}}, dat_mine} << dat_evt_hid[TB-1:0];
-  wire [N-1:0] rd_done_vec = {{(N - 1) {1'b0}}, rd_done_valid && !rd_done_hid[`BZ_HID_W-1]} <<
-                             rd_done_hid[TB-1:0];
+  wire [N-1:0] dat_vector = {{(N - 1) {1'b0}}, dat_mine} << dat_evt_hid[IDX_W-1:0];
+  wire [N-1:0] rd_done_vector = {{(N - 1) {1'b0}}, rd_done_valid && !rd_done_hid[`BZ_HID_W-1]} <<
+                             rd_done_hid[IDX_W-1:0];
   // a write that keeps its line is accepted at wr_read, every other write at wr_acc
-  wire [N-1:0] wr_acc_vec = ({{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<
-                             wr_acc_hid[TB-1:0]) |
+  wire [N-1:0] wr_accept_vector = ({{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<
+                             wr_acc_hid[IDX_W-1:0]) |
                             ({{(N - 1) {1'b0}}, wr_read_valid && !wr_read_hid[`BZ_HID_W-1]} <<
-                             wr_read_hid[TB-1:0]);
-  wire [N-1:0] atomic_exec_done_vec = {{(N - 1) {1'b0}}, atomic_exec_done_valid && !atomic_exec_done_hid[`BZ_HID_W-1]} <<
-                              atomic_exec_done_hid[TB-1:0];
-  wire [N-1:0] atomic_send_done_vec;
+                             wr_read_hid[IDX_W-1:0]);
+  wire [N-1:0] atomic_exec_done_vector = {{(N - 1) {1'b0}}, atomic_exec_done_valid && !atomic_exec_done_hid[`BZ_HID_W-1]} <<
+                              atomic_exec_done_hid[IDX_W-1:0];
+  wire [N-1:0] atomic_send_done_vector;
 
   // tracker groups: the f3 result, its read-out and the dispatch head each come from the group's
   // own copies, decoded once per group
-  localparam F3S_W = `BZ_OP_W + `BZ_KIND_W + SB + 2 + 3 * TB + 2;
-  wire [GROUPS*F3S_W-1:0] f3s_group;
+  localparam F3_ENTRY_W = `BZ_OP_W + `BZ_KIND_W + SET_W + 2 + 3 * IDX_W + 2;
+  wire [GROUPS*F3_ENTRY_W-1:0] f3_entry_group;
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
@@ -821,35 +823,35 @@ module bz_tracker (
       wire [`BZ_RECALL_BITS-1:0] group_recall_idx = f3_recall_idx_group[g*`BZ_RECALL_BITS+:`BZ_RECALL_BITS];
       wire [`BZ_ACT_W-1:0] group_act = f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W];
       wire [`BZ_GRANT_W-1:0] group_grant = f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W];
-      wire [`BZ_SNPCNT_W-1:0] group_snp_cnt = f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W];
+      wire [`BZ_SNPCNT_W-1:0] group_snp_count = f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W];
       wire group_alloc = f3_alloc_group[g];
       wire [`BZ_OP_W-1:0] group_op;
       wire [`BZ_KIND_W-1:0] group_kind;
-      wire [SB-1:0] group_set;
+      wire [SET_W-1:0] group_set;
       wire [1:0] group_wait_cause;
-      wire [TB-1:0] group_wait_position;
-      wire [TB-1:0] group_cnt_way;
-      wire [TB-1:0] group_cnt_recall;
+      wire [IDX_W-1:0] group_wait_position;
+      wire [IDX_W-1:0] group_count_way;
+      wire [IDX_W-1:0] group_count_recall;
       wire group_lookup_remove;
       wire group_line_busy;
 
       bz_copy_reg #(
-          .WIDTH(F3S_W)
-      ) u_f3s (
+          .WIDTH(F3_ENTRY_W)
+      ) u_f3_entry (
           .clk(clk),
           .en(1'b1),
           .d({
-            f3s_op_next,
-            f3s_kind_next,
-            f2_e_set,
+            f3_entry_op_next,
+            f3_entry_kind_next,
+            f2_entry_set,
             f2_wait_cause,
-            f3s_wait_position_next,
-            f3s_cnt_way_next,
-            f3s_cnt_recall_next,
-            f3s_lookup_remove_next,
-            f3s_line_busy_next
+            f3_entry_wait_position_next,
+            f3_entry_count_way_next,
+            f3_entry_count_recall_next,
+            f3_entry_lookup_remove_next,
+            f3_entry_line_busy_next
           }),
-          .q(f3s_group[g*F3S_W+:F3S_W])
+          .q(f3_entry_group[g*F3_ENTRY_W+:F3_ENTRY_W])
       );
 
       assign {
@@ -858,19 +860,19 @@ module bz_tracker (
         group_set,
         group_wait_cause,
         group_wait_position,
-        group_cnt_way,
-        group_cnt_recall,
+        group_count_way,
+        group_count_recall,
         group_lookup_remove,
         group_line_busy
-      } = f3s_group[g*F3S_W+:F3S_W];
+      } = f3_entry_group[g*F3_ENTRY_W+:F3_ENTRY_W];
 
       wire                    group_ok;
       wire                    group_is_wait;
       wire [             1:0] group_cause;
       wire                    group_leave_valid;
       wire [             1:0] group_leave_cause;
-      wire [          TB-1:0] group_leave_pos;
-      wire [          TB-1:0] group_join_pos;
+      wire [       IDX_W-1:0] group_leave_position;
+      wire [       IDX_W-1:0] group_join_position;
       wire                    group_wake;
       wire                    group_fire_take_db_line;
       wire                    group_fire_rd;
@@ -879,10 +881,10 @@ module bz_tracker (
       wire                    group_issue_take_db_line;
       wire                    group_issue_job;
       wire                    group_issue_rd;
-      wire                    group_issue_rd_buf;
+      wire                    group_issue_rd_buffer;
       wire                    group_issue_ack;
       wire                    group_issue_rsp;
-      wire                    group_issue_rsp_sd;
+      wire                    group_issue_rsp_send_data;
       wire                    group_issue_rsp_final;
       wire                    group_issue_rsp_err;
       wire                    group_issue_dat;
@@ -896,71 +898,71 @@ module bz_tracker (
       // the port terms come from the shared copy
       /* verilator lint_off PINCONNECTEMPTY */
       bz_trk_result #(
-          .TB  (TB),
-          .SB  (SB),
-          .HIST(HIST)
+          .IDX_W  (IDX_W),
+          .SET_W  (SET_W),
+          .HISTORY(HISTORY)
       ) u_result (
-          .f3_trk              (f3_trk),
-          .f3_status           (group_status),
-          .f3_recall_idx       (group_recall_idx),
-          .f3_act              (group_act),
-          .f3_snp_cnt          (group_snp_cnt),
-          .f3s_op              (group_op),
-          .f3s_kind            (group_kind),
-          .f3s_set             (group_set),
-          .f3s_wait_cause      (group_wait_cause),
-          .f3s_wait_position   (group_wait_position),
-          .f3s_cnt_way         (group_cnt_way),
-          .f3s_cnt_recall      (group_cnt_recall),
-          .f3s_lookup_remove   (group_lookup_remove),
-          .f3s_line_busy       (group_line_busy),
-          .rel_now             (rel_now),
-          .rel_now_set         (rel_now_set),
-          .recall_done_valid   (recall_done_valid),
-          .recall_done_idx     (recall_done_idx),
-          .hist_rel            (hist_rel_reg),
-          .hist_rel_set        (hist_rel_set_reg),
-          .hist_recall         (hist_recall_reg),
-          .hist_recall_idx     (hist_recall_idx_reg),
-          .take_db_line_slot   (take_db_line_slot),
-          .any_take_db_line    (any_take_db_line),
-          .line_now            (line_now),
-          .rd_slot             (rd_slot),
-          .any_rd              (any_rd),
-          .job_slot            (job_slot),
-          .any_job             (any_job),
-          .f3_ok               (group_ok),
-          .f3_is_wait          (group_is_wait),
-          .f3_cause            (group_cause),
-          .f3_lookup           (),
-          .f3_next_wait_cause  (),
-          .leave_valid         (group_leave_valid),
-          .leave_cause         (group_leave_cause),
-          .leave_pos           (group_leave_pos),
-          .join_pos            (group_join_pos),
-          .f3_wake             (group_wake),
-          .f3_fire_take_db_line(group_fire_take_db_line),
-          .f3_fire_rd          (group_fire_rd),
-          .f3_fire_job         (group_fire_job),
-          .issue_fwd           (group_issue_fwd),
-          .issue_take_db_line  (group_issue_take_db_line),
-          .issue_job           (group_issue_job),
-          .issue_rd            (group_issue_rd),
-          .issue_rd_buf        (group_issue_rd_buf),
-          .issue_ack           (group_issue_ack),
-          .issue_rsp           (group_issue_rsp),
-          .issue_rsp_sd        (group_issue_rsp_sd),
-          .issue_rsp_final     (group_issue_rsp_final),
-          .issue_rsp_err       (group_issue_rsp_err),
-          .issue_dat           (group_issue_dat),
-          .issue_fixed         (group_issue_fixed),
-          .issue_snp_op        (),
-          .issue_excl          (),
-          .issue_send_data     (group_issue_send_data),
-          .issue_io_wr         (group_issue_io_wr),
-          .issue_copy          (group_issue_copy),
-          .issue_atomic        (group_issue_atomic),
-          .issue_acks          (group_issue_acks)
+          .f3_tracker            (f3_tracker),
+          .f3_status             (group_status),
+          .f3_recall_idx         (group_recall_idx),
+          .f3_act                (group_act),
+          .f3_snp_cnt            (group_snp_count),
+          .f3_entry_op           (group_op),
+          .f3_entry_kind         (group_kind),
+          .f3_entry_set          (group_set),
+          .f3_entry_wait_cause   (group_wait_cause),
+          .f3_entry_wait_position(group_wait_position),
+          .f3_entry_count_way    (group_count_way),
+          .f3_entry_count_recall (group_count_recall),
+          .f3_entry_lookup_remove(group_lookup_remove),
+          .f3_entry_line_busy    (group_line_busy),
+          .release_now           (release_now),
+          .release_now_set       (release_now_set),
+          .recall_done_valid     (recall_done_valid),
+          .recall_done_idx       (recall_done_idx),
+          .history_release       (history_release_reg),
+          .history_release_set   (history_release_set_reg),
+          .history_recall        (history_recall_reg),
+          .history_recall_idx    (history_recall_idx_reg),
+          .take_db_line_slot     (take_db_line_slot),
+          .any_take_db_line      (any_take_db_line),
+          .line_now              (line_now),
+          .rd_slot               (rd_slot),
+          .any_rd                (any_rd),
+          .job_slot              (job_slot),
+          .any_job               (any_job),
+          .f3_ok                 (group_ok),
+          .f3_is_wait            (group_is_wait),
+          .f3_cause              (group_cause),
+          .f3_lookup             (),
+          .f3_next_wait_cause    (),
+          .leave_valid           (group_leave_valid),
+          .leave_cause           (group_leave_cause),
+          .leave_position        (group_leave_position),
+          .join_position         (group_join_position),
+          .f3_wake               (group_wake),
+          .f3_fire_take_db_line  (group_fire_take_db_line),
+          .f3_fire_rd            (group_fire_rd),
+          .f3_fire_job           (group_fire_job),
+          .issue_fwd             (group_issue_fwd),
+          .issue_take_db_line    (group_issue_take_db_line),
+          .issue_job             (group_issue_job),
+          .issue_rd              (group_issue_rd),
+          .issue_rd_buffer       (group_issue_rd_buffer),
+          .issue_ack             (group_issue_ack),
+          .issue_rsp             (group_issue_rsp),
+          .issue_rsp_send_data   (group_issue_rsp_send_data),
+          .issue_rsp_final       (group_issue_rsp_final),
+          .issue_rsp_err         (group_issue_rsp_err),
+          .issue_dat             (group_issue_dat),
+          .issue_fixed           (group_issue_fixed),
+          .issue_snp_op          (),
+          .issue_exclude         (),
+          .issue_send_data       (group_issue_send_data),
+          .issue_io_wr           (group_issue_io_wr),
+          .issue_copy            (group_issue_copy),
+          .issue_atomic          (group_issue_atomic),
+          .issue_acks            (group_issue_acks)
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
@@ -976,139 +978,139 @@ module bz_tracker (
       wire group_agent = group_payload[`BZ_PL_KIND] == `BZ_KIND_AGENT;
       wire alloc_go = !group_lookable;
       wire alloc_lookup_need = group_lookable && lookup_valid_reg;
-      wire alloc_lookup_fly = group_lookable && !lookup_valid_reg;
+      wire alloc_lookup_in_flight = group_lookable && !lookup_valid_reg;
       wire alloc_rsp_need = !group_lookable && group_agent;
       wire alloc_reserve = group_agent && !group_payload[`BZ_PL_SHARED];
 
-      for (t = g * GN; t < (g + 1) * GN; t = t + 1) begin : g_trk
+      for (t = g * GROUP_SIZE; t < (g + 1) * GROUP_SIZE; t = t + 1) begin : g_tracker
         bz_trk_entry u_entry (
-            .clk                  (clk),
-            .rst_n                (rst_n),
-            .alloc                (alloc_vec[t]),
-            .alloc_go             (alloc_go),
-            .alloc_lookup_need    (alloc_lookup_need),
-            .alloc_lookup_fly     (alloc_lookup_fly),
-            .alloc_rsp_need       (alloc_rsp_need),
-            .alloc_reserve        (alloc_reserve),
-            .alloc_rb_idx         (dispatch_idx_group[g*`BZ_RB_W+:`BZ_RB_W]),
-            .alloc_op             (group_payload[`BZ_PL_OP]),
-            .alloc_src            (group_payload[`BZ_PL_SRC]),
-            .alloc_txn            (group_payload[`BZ_PL_TXN]),
-            .alloc_kind           (group_payload[`BZ_PL_KIND]),
-            .alloc_set            (dispatch_set_group[g*SB+:SB]),
-            .grant_lookup         (granted_lookup[t]),
-            .grant_take_db_line   (granted_take_db_line[t]),
-            .grant_job            (granted_job[t]),
-            .grant_rd             (granted_rd[t]),
-            .grant_rsp            (granted_rsp[t]),
-            .grant_send_data      (granted_send_data[t]),
-            .grant_mem_write      (granted_mem_write[t]),
-            .grant_book           (granted_book[t]),
-            .grant_spec           (spec_vec[t]),
-            .grant_atomic_send    (granted_atomic_send[t]),
-            .grant_atomic_exec    (granted_atomic_exec[t]),
-            .grant_atomic_result  (granted_atomic_result[t]),
-            .atomic_send_done     (atomic_send_done_vec[t]),
-            .atomic_exec_done     (atomic_exec_done_vec[t]),
-            .take_db_line_done    (take_db_line_done_vec[t]),
-            .take_db_line_line    (take_db_line_line),
-            .f3_sel               (f3_sel_reg[t]),
-            .f3_ok                (f3_sel_reg[t] && group_ok),
-            .f3_wait              (f3_sel_reg[t] && group_is_wait),
-            .f3_cause             (group_cause),
-            .f3_recall_idx        (group_recall_idx),
-            .f3_alloc             (group_alloc),
-            .f3_grant             (group_grant),
-            .f3_acks              (group_issue_acks),
-            .issue_fwd            (group_issue_fwd),
-            .issue_take_db_line   (group_issue_take_db_line),
-            .issue_job            (group_issue_job),
-            .issue_rd             (group_issue_rd),
-            .issue_rd_buf         (group_issue_rd_buf),
-            .issue_ack            (group_issue_ack),
-            .issue_rsp            (group_issue_rsp),
-            .issue_rsp_sd         (group_issue_rsp_sd),
-            .issue_rsp_final      (group_issue_rsp_final),
-            .issue_rsp_err        (group_issue_rsp_err),
-            .issue_dat            (group_issue_dat),
-            .issue_fixed          (group_issue_fixed),
-            .issue_send_data      (group_issue_send_data),
-            .issue_io_wr          (group_issue_io_wr),
-            .issue_copy           (group_issue_copy),
-            .issue_atomic         (group_issue_atomic),
-            .f3_fire_take_db_line (group_fire_take_db_line),
-            .f3_fire_job          (group_fire_job),
-            .f3_fire_rd           (group_fire_rd),
-            .f3_pos               (group_join_pos),
-            .f3_wake              (group_wake),
-            .f3_trk_set           (group_set),
-            .f2_set               (f2_set),
-            .leave_valid          (group_leave_valid),
-            .leave_cause          (group_leave_cause),
-            .leave_pos            (group_leave_pos),
-            .rel_ev_valid         (rel_now),
-            .rel_ev_set           (rel_now_set),
-            .recall_done_valid    (recall_done_valid),
-            .recall_done_idx      (recall_done_idx),
-            .evt_sel              (evt_vec[t]),
-            .evt_ack              (evt_ack),
-            .evt_fwded            (evt_fwded),
-            .evt_data_home        (evt_data_home),
-            .evt_wbb              (evt_wbb),
-            .dat_sel              (dat_vec[t]),
-            .rd_done_sel          (rd_done_vec[t]),
-            .rd_done_err          (rd_done_err),
-            .wr_acc_sel           (wr_acc_vec[t]),
-            .io_commit_ok         (io_commit_ok),
-            .request_lookup       (request_lookup[t]),
-            .request_take_db_line (request_take_db_line[t]),
-            .request_job          (request_job[t]),
-            .request_rd           (request_rd[t]),
-            .request_rsp          (request_rsp[t]),
-            .request_send_data    (request_send_data[t]),
-            .request_mem_write    (request_mem_write[t]),
-            .request_atomic_send  (request_atomic_send[t]),
-            .request_atomic_exec  (request_atomic_exec[t]),
-            .request_atomic_result(request_atomic_result[t]),
-            .request_book         (request_book[t]),
-            .vld                  (entry_vld[t]),
-            .rb_idx               (entry_rb_idx[t*`BZ_RB_W+:`BZ_RB_W]),
-            .op                   (entry_op[t*`BZ_OP_W+:`BZ_OP_W]),
-            .src                  (entry_src[t*`BZ_AGENT_W+:`BZ_AGENT_W]),
-            .txn                  (entry_txn[t*`BZ_TXN_W+:`BZ_TXN_W]),
-            .kind                 (entry_kind[t*`BZ_KIND_W+:`BZ_KIND_W]),
-            .set                  (entry_set[t*SB+:SB]),
-            .grant                (entry_grant[t*`BZ_GRANT_W+:`BZ_GRANT_W]),
-            .db_line              (entry_db_line[t*`BZ_DB_W+:`BZ_DB_W]),
-            .db_v                 (entry_db_v[t]),
-            .way_v                (entry_way_v[t]),
-            .fwd                  (entry_fwd[t]),
-            .rd_buf               (entry_rd_buf[t]),
-            .rd_err               (entry_rd_err[t]),
-            .rsp_sd               (entry_rsp_sd[t]),
-            .rsp_err              (entry_rsp_err[t]),
-            .rsp_final            (entry_rsp_final[t]),
-            .rsp_rcred            (entry_rsp_rcred[t]),
-            .rsp_need             (entry_rsp_need[t]),
-            .take_db_line_sent    (entry_take_db_line_sent[t]),
-            .spec_rel             (entry_spec_rel[t]),
-            .fixed                (entry_fixed[t]),
-            .mem_write_keep       (entry_mem_write_keep[t]),
-            .io_rd                (entry_io_rd[t]),
-            .io_wr                (entry_io_wr[t]),
-            .drain                (entry_drain[t]),
-            .rb_done              (entry_rb_done[t]),
-            .free_credit          (entry_free_credit[t]),
-            .lookup_remove        (entry_lookup_remove[t]),
-            .waiter               (entry_waiter[t]),
-            .wait_cause           (entry_wait_cause[t*2+:2]),
-            .wait_position        (entry_wait_position[t*TB+:TB]),
-            .block_way            (entry_block_way[t]),
-            .block_recall         (entry_block_recall[t]),
-            .cnt_way              (entry_cnt_way[t]),
-            .exp_snp              (exp_snp[t]),
-            .exp_snp_last         (exp_snp_last[t]),
-            .exp_ack              (exp_ack[t])
+            .clk                   (clk),
+            .rst_n                 (rst_n),
+            .alloc                 (alloc_vector[t]),
+            .alloc_go              (alloc_go),
+            .alloc_lookup_need     (alloc_lookup_need),
+            .alloc_lookup_in_flight(alloc_lookup_in_flight),
+            .alloc_rsp_need        (alloc_rsp_need),
+            .alloc_reserve         (alloc_reserve),
+            .alloc_rb_idx          (dispatch_idx_group[g*`BZ_RB_W+:`BZ_RB_W]),
+            .alloc_op              (group_payload[`BZ_PL_OP]),
+            .alloc_src             (group_payload[`BZ_PL_SRC]),
+            .alloc_txn             (group_payload[`BZ_PL_TXN]),
+            .alloc_kind            (group_payload[`BZ_PL_KIND]),
+            .alloc_set             (dispatch_set_group[g*SET_W+:SET_W]),
+            .grant_lookup          (granted_lookup[t]),
+            .grant_take_db_line    (granted_take_db_line[t]),
+            .grant_job             (granted_job[t]),
+            .grant_rd              (granted_rd[t]),
+            .grant_rsp             (granted_rsp[t]),
+            .grant_send_data       (granted_send_data[t]),
+            .grant_mem_write       (granted_mem_write[t]),
+            .grant_book            (granted_book[t]),
+            .grant_speculative     (speculative_vector[t]),
+            .grant_atomic_send     (granted_atomic_send[t]),
+            .grant_atomic_exec     (granted_atomic_exec[t]),
+            .grant_atomic_result   (granted_atomic_result[t]),
+            .atomic_send_done      (atomic_send_done_vector[t]),
+            .atomic_exec_done      (atomic_exec_done_vector[t]),
+            .take_db_line_done     (take_db_line_done_vector[t]),
+            .take_db_line_line     (take_db_line_line),
+            .f3_select             (f3_select_reg[t]),
+            .f3_ok                 (f3_select_reg[t] && group_ok),
+            .f3_wait               (f3_select_reg[t] && group_is_wait),
+            .f3_cause              (group_cause),
+            .f3_recall_idx         (group_recall_idx),
+            .f3_alloc              (group_alloc),
+            .f3_grant              (group_grant),
+            .f3_acks               (group_issue_acks),
+            .issue_fwd             (group_issue_fwd),
+            .issue_take_db_line    (group_issue_take_db_line),
+            .issue_job             (group_issue_job),
+            .issue_rd              (group_issue_rd),
+            .issue_rd_buffer       (group_issue_rd_buffer),
+            .issue_ack             (group_issue_ack),
+            .issue_rsp             (group_issue_rsp),
+            .issue_rsp_send_data   (group_issue_rsp_send_data),
+            .issue_rsp_final       (group_issue_rsp_final),
+            .issue_rsp_err         (group_issue_rsp_err),
+            .issue_dat             (group_issue_dat),
+            .issue_fixed           (group_issue_fixed),
+            .issue_send_data       (group_issue_send_data),
+            .issue_io_wr           (group_issue_io_wr),
+            .issue_copy            (group_issue_copy),
+            .issue_atomic          (group_issue_atomic),
+            .f3_fire_take_db_line  (group_fire_take_db_line),
+            .f3_fire_job           (group_fire_job),
+            .f3_fire_rd            (group_fire_rd),
+            .f3_position           (group_join_position),
+            .f3_wake               (group_wake),
+            .f3_tracker_set        (group_set),
+            .f2_set                (f2_set),
+            .leave_valid           (group_leave_valid),
+            .leave_cause           (group_leave_cause),
+            .leave_position        (group_leave_position),
+            .release_event_valid   (release_now),
+            .release_event_set     (release_now_set),
+            .recall_done_valid     (recall_done_valid),
+            .recall_done_idx       (recall_done_idx),
+            .evt_select            (evt_vector[t]),
+            .evt_ack               (evt_ack),
+            .evt_fwded             (evt_fwded),
+            .evt_data_home         (evt_data_home),
+            .evt_wbb               (evt_wbb),
+            .dat_select            (dat_vector[t]),
+            .rd_done_select        (rd_done_vector[t]),
+            .rd_done_err           (rd_done_err),
+            .wr_accept_select      (wr_accept_vector[t]),
+            .io_commit_ok          (io_commit_ok),
+            .request_lookup        (request_lookup[t]),
+            .request_take_db_line  (request_take_db_line[t]),
+            .request_job           (request_job[t]),
+            .request_rd            (request_rd[t]),
+            .request_rsp           (request_rsp[t]),
+            .request_send_data     (request_send_data[t]),
+            .request_mem_write     (request_mem_write[t]),
+            .request_atomic_send   (request_atomic_send[t]),
+            .request_atomic_exec   (request_atomic_exec[t]),
+            .request_atomic_result (request_atomic_result[t]),
+            .request_book          (request_book[t]),
+            .vld                   (entry_vld[t]),
+            .rb_idx                (entry_rb_idx[t*`BZ_RB_W+:`BZ_RB_W]),
+            .op                    (entry_op[t*`BZ_OP_W+:`BZ_OP_W]),
+            .src                   (entry_src[t*`BZ_AGENT_W+:`BZ_AGENT_W]),
+            .txn                   (entry_txn[t*`BZ_TXN_W+:`BZ_TXN_W]),
+            .kind                  (entry_kind[t*`BZ_KIND_W+:`BZ_KIND_W]),
+            .set                   (entry_set[t*SET_W+:SET_W]),
+            .grant                 (entry_grant[t*`BZ_GRANT_W+:`BZ_GRANT_W]),
+            .db_line               (entry_db_line[t*`BZ_DB_W+:`BZ_DB_W]),
+            .db_valid              (entry_db_valid[t]),
+            .way_valid             (entry_way_valid[t]),
+            .fwd                   (entry_fwd[t]),
+            .rd_buffer             (entry_rd_buffer[t]),
+            .rd_err                (entry_rd_err[t]),
+            .rsp_send_data         (entry_rsp_send_data[t]),
+            .rsp_err               (entry_rsp_err[t]),
+            .rsp_final             (entry_rsp_final[t]),
+            .rsp_rcred             (entry_rsp_rcred[t]),
+            .rsp_need              (entry_rsp_need[t]),
+            .take_db_line_sent     (entry_take_db_line_sent[t]),
+            .speculative_release   (entry_speculative_release[t]),
+            .fixed                 (entry_fixed[t]),
+            .mem_write_keep        (entry_mem_write_keep[t]),
+            .io_rd                 (entry_io_rd[t]),
+            .io_wr                 (entry_io_wr[t]),
+            .drain                 (entry_drain[t]),
+            .rb_done               (entry_rb_done[t]),
+            .free_credit           (entry_free_credit[t]),
+            .lookup_remove         (entry_lookup_remove[t]),
+            .waiter                (entry_waiter[t]),
+            .wait_cause            (entry_wait_cause[t*2+:2]),
+            .wait_position         (entry_wait_position[t*IDX_W+:IDX_W]),
+            .block_way             (entry_block_way[t]),
+            .block_recall          (entry_block_recall[t]),
+            .count_way             (entry_count_way[t]),
+            .exp_snp               (exp_snp[t]),
+            .exp_snp_last          (exp_snp_last[t]),
+            .exp_ack               (exp_ack[t])
         );
       end
     end
@@ -1117,7 +1119,7 @@ module bz_tracker (
   // port arbiters, each ending in its output register
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_lookup (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -1130,7 +1132,7 @@ module bz_tracker (
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_take_db_line (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -1148,8 +1150,8 @@ module bz_tracker (
 
 
   // data-buffer reservation
-  reg [TB-1:0] take_db_line_pick;
-  wire take_db_line_load = f3_fire_take_db_line || (any_take_db_line && take_db_line_slot) || f2_spec;
+  reg [IDX_W-1:0] take_db_line_pick;
+  wire take_db_line_load = f3_fire_take_db_line || (any_take_db_line && take_db_line_slot) || f2_speculative;
 
   assign take_db_line_slot = !take_db_line_valid_reg || take_db_line_ready;
   assign granted_take_db_line = granted_take_db_line_raw & {N{any_take_db_line && take_db_line_slot}};
@@ -1169,15 +1171,15 @@ module bz_tracker (
   localparam [`BZ_DB_W-1:0] IO_BASE = `BZ_DB_IO_BASE;
   reg take_db_line_fixed_reg;
   reg [`BZ_IO_SLOT_W-1:0] take_db_line_slot_reg;
-  wire take_db_line_fixed_n = f3_fire_take_db_line ? issue_fixed : any_take_db_line ? entry_fixed[chosen_take_db_line] : 1'b0;
-  wire [`BZ_IO_SLOT_W-1:0] take_db_line_slot_n = f3_fire_take_db_line ? f3s_src_reg[`BZ_IO_SLOT_W-1:0] :
+  wire take_db_line_fixed_next = f3_fire_take_db_line ? issue_fixed : any_take_db_line ? entry_fixed[chosen_take_db_line] : 1'b0;
+  wire [`BZ_IO_SLOT_W-1:0] take_db_line_slot_next = f3_fire_take_db_line ? f3_entry_src_reg[`BZ_IO_SLOT_W-1:0] :
                                         entry_src[chosen_take_db_line*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
 
   always @(posedge clk) begin
     if (take_db_line_load) begin
       take_db_line_idx_reg   <= take_db_line_pick;
-      take_db_line_fixed_reg <= take_db_line_fixed_n;
-      take_db_line_slot_reg  <= take_db_line_slot_n;
+      take_db_line_fixed_reg <= take_db_line_fixed_next;
+      take_db_line_slot_reg  <= take_db_line_slot_next;
     end
   end
 
@@ -1187,14 +1189,14 @@ module bz_tracker (
   assign take_db_line_fixed_line = IO_BASE + {{(`BZ_DB_W - `BZ_IO_SLOT_W) {1'b0}}, take_db_line_slot_reg};
   // memory reads and writes
   bz_trk_mem #(
-      .N (N),
-      .TB(TB)
+      .N(N),
+      .IDX_W(IDX_W)
   ) u_mem (
       .clk                 (clk),
       .rst_n               (rst_n),
       .request_rd          (request_rd),
       .request_mem_write   (request_mem_write),
-      .entry_rd_buf        (entry_rd_buf),
+      .entry_rd_buffer     (entry_rd_buffer),
       .entry_mem_write_keep(entry_mem_write_keep),
       .entry_db_line       (entry_db_line),
       .entry_src           (entry_src),
@@ -1209,10 +1211,10 @@ module bz_tracker (
       .dispatch_slice_addr (dispatch_slice_addr),
       .f3_fire_rd          (f3_fire_rd),
       .f3_idx              (f3_idx),
-      .issue_rd_buf        (issue_rd_buf),
+      .issue_rd_buffer     (issue_rd_buffer),
       .take_db_line_line   (take_db_line_line),
-      .f3s_src_reg         (f3s_src_reg),
-      .f3s_txn_reg         (f3s_txn_reg),
+      .f3_entry_src_reg    (f3_entry_src_reg),
+      .f3_entry_txn_reg    (f3_entry_txn_reg),
       .f3_grant            (f3_grant),
       .f3_slice_addr       (f3_line[LA_W-1-:`BZ_SLICE_ADDR_W]),
       .rd_valid            (rd_valid),
@@ -1235,122 +1237,122 @@ module bz_tracker (
 
   // snoop jobs
   bz_trk_job #(
-      .N (N),
-      .TB(TB)
+      .N(N),
+      .IDX_W(IDX_W)
   ) u_job (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .request_job  (request_job),
-      .entry_fwd    (entry_fwd),
-      .entry_src    (entry_src),
-      .entry_txn    (entry_txn),
-      .granted_job  (granted_job),
-      .any_job      (any_job),
-      .job_slot     (job_slot),
-      .line_wr      (line_wr),
-      .alloc_idx_reg(alloc_idx_reg),
-      .line_wr_la   (line_wr_la),
-      .f3_lookup    (f3_lookup),
-      .f3_fire_job  (f3_fire_job),
-      .f3_idx       (f3_idx),
-      .f3_line      (f3_line),
-      .issue_job    (issue_job),
-      .issue_fwd    (issue_fwd),
-      .issue_snp_op (issue_snp_op),
-      .issue_excl   (issue_excl),
-      .f3_state     (f3_state),
-      .f3_sharers   (f3_sharers[`BZ_SHARERS_W-2:0]),
-      .f3s_src_reg  (f3s_src_reg),
-      .f3s_txn_reg  (f3s_txn_reg),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job_hid      (job_hid),
-      .job_la       (job_la),
-      .job_op       (job_op),
-      .job_coarse   (job_coarse),
-      .job_ptr0     (job_ptr0),
-      .job_ptr0_v   (job_ptr0_v),
-      .job_ptr1     (job_ptr1),
-      .job_ptr1_v   (job_ptr1_v),
-      .job_vec      (job_vec),
-      .job_excl     (job_excl),
-      .job_excl_v   (job_excl_v),
-      .job_fwd_tgt  (job_fwd_tgt),
-      .job_fwd_txn  (job_fwd_txn)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .request_job     (request_job),
+      .entry_fwd       (entry_fwd),
+      .entry_src       (entry_src),
+      .entry_txn       (entry_txn),
+      .granted_job     (granted_job),
+      .any_job         (any_job),
+      .job_slot        (job_slot),
+      .line_wr         (line_wr),
+      .alloc_idx_reg   (alloc_idx_reg),
+      .line_wr_la      (line_wr_la),
+      .f3_lookup       (f3_lookup),
+      .f3_fire_job     (f3_fire_job),
+      .f3_idx          (f3_idx),
+      .f3_line         (f3_line),
+      .issue_job       (issue_job),
+      .issue_fwd       (issue_fwd),
+      .issue_snp_op    (issue_snp_op),
+      .issue_exclude   (issue_exclude),
+      .f3_state        (f3_state),
+      .f3_sharers      (f3_sharers[`BZ_SHARERS_W-2:0]),
+      .f3_entry_src_reg(f3_entry_src_reg),
+      .f3_entry_txn_reg(f3_entry_txn_reg),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job_hid         (job_hid),
+      .job_la          (job_la),
+      .job_op          (job_op),
+      .job_coarse      (job_coarse),
+      .job_ptr0        (job_ptr0),
+      .job_ptr0_v      (job_ptr0_v),
+      .job_ptr1        (job_ptr1),
+      .job_ptr1_v      (job_ptr1_v),
+      .job_vec         (job_vec),
+      .job_excl        (job_excl),
+      .job_excl_v      (job_excl_v),
+      .job_fwd_tgt     (job_fwd_tgt),
+      .job_fwd_txn     (job_fwd_txn)
   );
 
 
   // home responses and data-buffer read-out
   bz_trk_resp #(
-      .N (N),
-      .TB(TB)
+      .N(N),
+      .IDX_W(IDX_W)
   ) u_resp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .request_rsp      (request_rsp),
-      .request_send_data(request_send_data),
-      .entry_rsp_sd     (entry_rsp_sd),
-      .entry_rsp_err    (entry_rsp_err),
-      .entry_rsp_rcred  (entry_rsp_rcred),
-      .entry_rd_err     (entry_rd_err),
-      .entry_src        (entry_src),
-      .entry_txn        (entry_txn),
-      .entry_grant      (entry_grant),
-      .entry_db_line    (entry_db_line),
-      .granted_rsp      (granted_rsp),
-      .granted_send_data(granted_send_data),
-      .rsp_valid        (rsp_valid),
-      .rsp_ready        (rsp_ready),
-      .rsp_flit         (rsp_flit),
-      .send_data_valid  (send_data_valid),
-      .send_data_ready  (send_data_ready),
-      .send_data_line   (send_data_line),
-      .send_data_hdr    (send_data_hdr)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .request_rsp        (request_rsp),
+      .request_send_data  (request_send_data),
+      .entry_rsp_send_data(entry_rsp_send_data),
+      .entry_rsp_err      (entry_rsp_err),
+      .entry_rsp_rcred    (entry_rsp_rcred),
+      .entry_rd_err       (entry_rd_err),
+      .entry_src          (entry_src),
+      .entry_txn          (entry_txn),
+      .entry_grant        (entry_grant),
+      .entry_db_line      (entry_db_line),
+      .granted_rsp        (granted_rsp),
+      .granted_send_data  (granted_send_data),
+      .rsp_valid          (rsp_valid),
+      .rsp_ready          (rsp_ready),
+      .rsp_flit           (rsp_flit),
+      .send_data_valid    (send_data_valid),
+      .send_data_ready    (send_data_ready),
+      .send_data_line     (send_data_line),
+      .send_data_hdr      (send_data_hdr)
   );
 
 
 
   // entry free, releases and completion pulses
   bz_trk_book #(
-      .N (N),
-      .TB(TB),
-      .SB(SB)
+      .N(N),
+      .IDX_W(IDX_W),
+      .SET_W(SET_W)
   ) u_book (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .request_book          (request_book),
-      .entry_spec_rel        (entry_spec_rel),
-      .entry_rsp_need        (entry_rsp_need),
-      .entry_rb_done         (entry_rb_done),
-      .entry_way_v           (entry_way_v),
-      .entry_db_v            (entry_db_v),
-      .entry_io_rd           (entry_io_rd),
-      .entry_io_wr           (entry_io_wr),
-      .entry_fixed           (entry_fixed),
-      .entry_drain           (entry_drain),
-      .entry_free_credit     (entry_free_credit),
-      .entry_rd_err          (entry_rd_err),
-      .entry_rb_idx          (entry_rb_idx),
-      .entry_db_line         (entry_db_line),
-      .entry_set             (entry_set),
-      .entry_src             (entry_src),
-      .granted_book          (granted_book),
-      .free_valid            (free_valid),
-      .free_idx              (free_idx),
-      .free_credit           (free_credit),
-      .rel_valid             (rel_valid),
-      .rel_hid               (rel_hid),
-      .take_db_line_rel_valid(take_db_line_rel_valid),
-      .take_db_line_rel_line (take_db_line_rel_line),
-      .io_rdy_valid          (io_rdy_valid),
-      .io_rdy_slot           (io_rdy_slot),
-      .io_rdy_line           (io_rdy_line),
-      .io_rdy_err            (io_rdy_err),
-      .io_commit_valid       (io_commit_valid),
-      .io_commit_slot        (io_commit_slot),
-      .drain_fin_valid       (drain_fin_valid),
-      .fin_valid             (fin_valid),
-      .fin_set               (fin_set)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .request_book             (request_book),
+      .entry_speculative_release(entry_speculative_release),
+      .entry_rsp_need           (entry_rsp_need),
+      .entry_rb_done            (entry_rb_done),
+      .entry_way_valid          (entry_way_valid),
+      .entry_db_valid           (entry_db_valid),
+      .entry_io_rd              (entry_io_rd),
+      .entry_io_wr              (entry_io_wr),
+      .entry_fixed              (entry_fixed),
+      .entry_drain              (entry_drain),
+      .entry_free_credit        (entry_free_credit),
+      .entry_rd_err             (entry_rd_err),
+      .entry_rb_idx             (entry_rb_idx),
+      .entry_db_line            (entry_db_line),
+      .entry_set                (entry_set),
+      .entry_src                (entry_src),
+      .granted_book             (granted_book),
+      .free_valid               (free_valid),
+      .free_idx                 (free_idx),
+      .free_credit              (free_credit),
+      .rel_valid                (rel_valid),
+      .rel_hid                  (rel_hid),
+      .take_db_line_rel_valid   (take_db_line_rel_valid),
+      .take_db_line_rel_line    (take_db_line_rel_line),
+      .io_rdy_valid             (io_rdy_valid),
+      .io_rdy_slot              (io_rdy_slot),
+      .io_rdy_line              (io_rdy_line),
+      .io_rdy_err               (io_rdy_err),
+      .io_commit_valid          (io_commit_valid),
+      .io_commit_slot           (io_commit_slot),
+      .drain_fin_valid          (drain_fin_valid),
+      .finish_valid             (finish_valid),
+      .finish_set               (finish_set)
   );
 
   assign trk_live = entry_vld;
@@ -1368,7 +1370,7 @@ module bz_tracker (
   end
 
   always @(posedge clk) begin
-    io_acq_slot_reg <= f3s_src_reg[`BZ_IO_SLOT_W-1:0];
+    io_acq_slot_reg <= f3_entry_src_reg[`BZ_IO_SLOT_W-1:0];
   end
 
   assign io_acq_valid = io_acq_valid_reg;
@@ -1376,9 +1378,9 @@ module bz_tracker (
 
   // atomic unit ports
   bz_trk_at_ports #(
-      .N (N),
-      .TB(TB)
-  ) u_at_ports (
+      .N(N),
+      .IDX_W(IDX_W)
+  ) u_atomic_ports (
       .clk(clk),
       .rst_n(rst_n),
       .request_atomic_send(request_atomic_send),
@@ -1391,7 +1393,7 @@ module bz_tracker (
       .granted_atomic_send(granted_atomic_send),
       .granted_atomic_exec(granted_atomic_exec),
       .granted_atomic_result(granted_atomic_result),
-      .atomic_send_done_vec(atomic_send_done_vec),
+      .atomic_send_done_vector(atomic_send_done_vector),
       .line_wr(line_wr),
       .alloc_idx_reg(alloc_idx_reg),
       .alloc_fields({
@@ -1424,7 +1426,7 @@ module bz_tracker (
   end
 
   always @(posedge clk) begin
-    drain_err_agent <= f3s_src_reg;
+    drain_err_agent <= f3_entry_src_reg;
     drain_err_la    <= f3_line;
   end
 

@@ -1,8 +1,8 @@
 `include "bz_defs.vh"
 
 module bz_trk_at_ports #(
-    parameter N  = `BZ_TRK_N,
-    parameter TB = `BZ_TRK_BITS
+    parameter N = `BZ_TRK_N,
+    parameter IDX_W = `BZ_TRK_BITS
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,11 +18,11 @@ module bz_trk_at_ports #(
     output wire [            N-1:0] granted_atomic_send,
     output wire [            N-1:0] granted_atomic_exec,
     output wire [            N-1:0] granted_atomic_result,
-    output wire [            N-1:0] atomic_send_done_vec,
+    output wire [            N-1:0] atomic_send_done_vector,
 
     // operation, size and offset written at dispatch
     input wire                         line_wr,
-    input wire [               TB-1:0] alloc_idx_reg,
+    input wire [            IDX_W-1:0] alloc_idx_reg,
     input wire [`BZ_AOP_W+`BZ_OFF_W:0] alloc_fields,
 
     // atomic unit
@@ -45,31 +45,31 @@ module bz_trk_at_ports #(
   wire [N-1:0] granted_atomic_send_raw;
   wire [N-1:0] granted_atomic_exec_raw;
   wire [N-1:0] granted_atomic_result_raw;
-  wire [TB-1:0] chosen_atomic_send;
-  wire [TB-1:0] chosen_atomic_exec;
-  wire [TB-1:0] chosen_atomic_result;
+  wire [IDX_W-1:0] chosen_atomic_send;
+  wire [IDX_W-1:0] chosen_atomic_exec;
+  wire [IDX_W-1:0] chosen_atomic_result;
   wire any_atomic_send;
   wire any_atomic_exec;
   wire any_atomic_result;
   reg atomic_send_valid_reg;
-  reg [TB-1:0] atomic_send_idx_reg;
+  reg [IDX_W-1:0] atomic_send_idx_reg;
 
   function automatic [`BZ_MHID_W-1:0] mhid_of;
-    input [TB-1:0] idx;
+    input [IDX_W-1:0] idx;
     begin
-      mhid_of         = {`BZ_MHID_W{1'b0}};
-      mhid_of[TB-1:0] = idx;
+      mhid_of            = {`BZ_MHID_W{1'b0}};
+      mhid_of[IDX_W-1:0] = idx;
     end
   endfunction
 
   function automatic [`BZ_HID_W-1:0] hid_of;
-    input [TB-1:0] idx;
+    input [IDX_W-1:0] idx;
     begin
       hid_of = {1'b0, idx};
     end
   endfunction
 
-  assign atomic_send_done_vec = {{(N - 1) {1'b0}}, atomic_send_valid_reg && atomic_send_ready} << atomic_send_idx_reg;
+  assign atomic_send_done_vector = {{(N - 1) {1'b0}}, atomic_send_valid_reg && atomic_send_ready} << atomic_send_idx_reg;
 
   // atomic operand slot
   wire atomic_send_slot = !atomic_send_valid_reg || atomic_send_ready;
@@ -77,7 +77,7 @@ module bz_trk_at_ports #(
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_atomic_send (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -108,17 +108,17 @@ module bz_trk_at_ports #(
   assign atomic_send_hid   = hid_of(atomic_send_idx_reg);
 
   // atomic execute, with operation, size and offset kept per tracker from dispatch
-  localparam AF_W = `BZ_AOP_W + 1 + `BZ_OFF_W;
+  localparam ATOMIC_FIELDS_W = `BZ_AOP_W + 1 + `BZ_OFF_W;
   reg atomic_exec_valid_reg;
-  reg [TB-1:0] atomic_exec_idx_reg;
+  reg [IDX_W-1:0] atomic_exec_idx_reg;
   reg [`BZ_DB_W-1:0] atomic_exec_line_reg;
-  wire [AF_W-1:0] atomic_exec_fields;
+  wire [ATOMIC_FIELDS_W-1:0] atomic_exec_fields;
   wire atomic_exec_slot = !atomic_exec_valid_reg || atomic_exec_ready;
   wire atomic_exec_load = any_atomic_exec && atomic_exec_slot;
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_atomic_exec (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -147,17 +147,17 @@ module bz_trk_at_ports #(
   end
 
   bz_trk_line_rd #(
-      .LINE_W(AF_W)
+      .LINE_W(ATOMIC_FIELDS_W)
   ) u_atomic_exec_fields (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(alloc_fields),
-      .rd_en  (atomic_exec_load),
-      .rd_idx (chosen_atomic_exec),
-      .ld_en  (1'b0),
-      .ld_line({AF_W{1'b0}}),
-      .line   (atomic_exec_fields)
+      .clk      (clk),
+      .wr_en    (line_wr),
+      .wr_idx   (alloc_idx_reg),
+      .wr_line  (alloc_fields),
+      .rd_en    (atomic_exec_load),
+      .rd_idx   (chosen_atomic_exec),
+      .load_en  (1'b0),
+      .load_line({ATOMIC_FIELDS_W{1'b0}}),
+      .line     (atomic_exec_fields)
   );
 
   assign atomic_exec_valid = atomic_exec_valid_reg;
@@ -167,7 +167,7 @@ module bz_trk_at_ports #(
 
   // atomic result, sent once the memory write has been accepted
   reg atomic_result_valid_reg;
-  reg [TB-1:0] atomic_result_idx_reg;
+  reg [IDX_W-1:0] atomic_result_idx_reg;
   reg [23:0] atomic_result_hdr_reg;
   reg [23:0] atomic_result_hdr_next;
   wire atomic_result_slot = !atomic_result_valid_reg || atomic_result_ready;
@@ -175,7 +175,7 @@ module bz_trk_at_ports #(
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_atomic_result (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -1,20 +1,20 @@
 `include "bz_defs.vh"
 
 module bz_trk_book #(
-    parameter N  = `BZ_TRK_N,
-    parameter TB = `BZ_TRK_BITS,
-    parameter SB = `BZ_SET_BITS
+    parameter N = `BZ_TRK_N,
+    parameter IDX_W = `BZ_TRK_BITS,
+    parameter SET_W = `BZ_SET_BITS
 ) (
     input wire clk,
     input wire rst_n,
 
     // per-tracker requests and state
     input  wire [            N-1:0] request_book,
-    input  wire [            N-1:0] entry_spec_rel,
+    input  wire [            N-1:0] entry_speculative_release,
     input  wire [            N-1:0] entry_rsp_need,
     input  wire [            N-1:0] entry_rb_done,
-    input  wire [            N-1:0] entry_way_v,
-    input  wire [            N-1:0] entry_db_v,
+    input  wire [            N-1:0] entry_way_valid,
+    input  wire [            N-1:0] entry_db_valid,
     input  wire [            N-1:0] entry_io_rd,
     input  wire [            N-1:0] entry_io_wr,
     input  wire [            N-1:0] entry_fixed,
@@ -23,7 +23,7 @@ module bz_trk_book #(
     input  wire [            N-1:0] entry_rd_err,
     input  wire [   N*`BZ_RB_W-1:0] entry_rb_idx,
     input  wire [   N*`BZ_DB_W-1:0] entry_db_line,
-    input  wire [         N*SB-1:0] entry_set,
+    input  wire [      N*SET_W-1:0] entry_set,
     input  wire [N*`BZ_AGENT_W-1:0] entry_src,
     output wire [            N-1:0] granted_book,
 
@@ -42,18 +42,18 @@ module bz_trk_book #(
     output wire                     io_commit_valid,
     output wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
     output wire                     drain_fin_valid,
-    output wire                     fin_valid,
-    output wire [           SB-1:0] fin_set
+    output wire                     finish_valid,
+    output wire [        SET_W-1:0] finish_set
 );
 
-  reg fin_valid_reg;
-  reg [SB-1:0] fin_set_reg;
+  reg finish_valid_reg;
+  reg [SET_W-1:0] finish_set_reg;
   wire [N-1:0] granted_book_raw;
-  wire [TB-1:0] chosen_book;
+  wire [IDX_W-1:0] chosen_book;
   wire any_book;
 
   function automatic [`BZ_HID_W-1:0] hid_of;
-    input [TB-1:0] idx;
+    input [IDX_W-1:0] idx;
     begin
       hid_of = {1'b0, idx};
     end
@@ -65,7 +65,7 @@ module bz_trk_book #(
   reg [`BZ_RB_W-1:0] free_idx_reg;
   reg free_credit_reg;
   reg rel_valid_reg;
-  reg [TB-1:0] rel_idx_reg;
+  reg [IDX_W-1:0] release_idx_reg;
   reg take_db_line_rel_valid_reg;
   reg [`BZ_DB_W-1:0] take_db_line_rel_line_reg;
   reg io_rdy_valid_reg;
@@ -73,15 +73,15 @@ module bz_trk_book #(
   reg io_commit_valid_reg;
   reg [`BZ_IO_SLOT_W-1:0] io_slot_reg;
   reg drain_fin_valid_reg;
-  wire book_spec = entry_spec_rel[chosen_book];
-  wire book_early = !book_spec && entry_rsp_need[chosen_book];
-  wire book_fin = !book_spec && !entry_rsp_need[chosen_book];
+  wire book_speculative = entry_speculative_release[chosen_book];
+  wire book_early = !book_speculative && entry_rsp_need[chosen_book];
+  wire book_finish = !book_speculative && !entry_rsp_need[chosen_book];
 
   assign granted_book = granted_book_raw;
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_book (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -97,31 +97,31 @@ module bz_trk_book #(
       free_valid_reg             <= 1'b0;
       rel_valid_reg              <= 1'b0;
       take_db_line_rel_valid_reg <= 1'b0;
-      fin_valid_reg              <= 1'b0;
+      finish_valid_reg           <= 1'b0;
       io_rdy_valid_reg           <= 1'b0;
       io_commit_valid_reg        <= 1'b0;
       drain_fin_valid_reg        <= 1'b0;
     end else begin
-      free_valid_reg <= any_book && (book_early || (book_fin && !entry_rb_done[chosen_book]));
+      free_valid_reg <= any_book && (book_early || (book_finish && !entry_rb_done[chosen_book]));
       // the way is released with the entry ahead of a final Comp, because the next request of
       // the line may hit that way before the Comp leaves
-      rel_valid_reg <= any_book && !book_spec && entry_way_v[chosen_book];
+      rel_valid_reg <= any_book && !book_speculative && entry_way_valid[chosen_book];
       // a finished i/o write gives up its set-aside line, so stray data for its home id is an error
       take_db_line_rel_valid_reg <= any_book && !book_early &&
-          ((entry_db_v[chosen_book] && !(book_fin && entry_io_rd[chosen_book])) ||
-           (book_fin && entry_io_wr[chosen_book] && entry_fixed[chosen_book]));
-      fin_valid_reg <= any_book && book_fin;
-      io_rdy_valid_reg <= any_book && book_fin && entry_io_rd[chosen_book];
-      io_commit_valid_reg <= any_book && book_fin && entry_io_wr[chosen_book];
-      drain_fin_valid_reg <= any_book && book_fin && entry_drain[chosen_book];
+          ((entry_db_valid[chosen_book] && !(book_finish && entry_io_rd[chosen_book])) ||
+           (book_finish && entry_io_wr[chosen_book] && entry_fixed[chosen_book]));
+      finish_valid_reg <= any_book && book_finish;
+      io_rdy_valid_reg <= any_book && book_finish && entry_io_rd[chosen_book];
+      io_commit_valid_reg <= any_book && book_finish && entry_io_wr[chosen_book];
+      drain_fin_valid_reg <= any_book && book_finish && entry_drain[chosen_book];
     end
   end
   always @(posedge clk) begin
     free_idx_reg              <= entry_rb_idx[chosen_book*`BZ_RB_W+:`BZ_RB_W];
-    free_credit_reg           <= book_fin && entry_free_credit[chosen_book];
-    rel_idx_reg               <= chosen_book;
+    free_credit_reg           <= book_finish && entry_free_credit[chosen_book];
+    release_idx_reg           <= chosen_book;
     take_db_line_rel_line_reg <= entry_db_line[chosen_book*`BZ_DB_W+:`BZ_DB_W];
-    fin_set_reg               <= entry_set[chosen_book*SB+:SB];
+    finish_set_reg            <= entry_set[chosen_book*SET_W+:SET_W];
     io_rdy_err_reg            <= entry_rd_err[chosen_book];
     io_slot_reg               <= entry_src[chosen_book*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
   end
@@ -129,11 +129,11 @@ module bz_trk_book #(
   assign free_idx = free_idx_reg;
   assign free_credit = free_credit_reg;
   assign rel_valid = rel_valid_reg;
-  assign rel_hid = hid_of(rel_idx_reg);
+  assign rel_hid = hid_of(release_idx_reg);
   assign take_db_line_rel_valid = take_db_line_rel_valid_reg;
   assign take_db_line_rel_line = take_db_line_rel_line_reg;
-  assign fin_valid = fin_valid_reg;
-  assign fin_set = fin_set_reg;
+  assign finish_valid = finish_valid_reg;
+  assign finish_set = finish_set_reg;
 
   // an i/o read hands its line to the i/o port as it finishes, an i/o write has committed
   assign io_rdy_valid = io_rdy_valid_reg;

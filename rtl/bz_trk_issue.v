@@ -11,13 +11,13 @@ module bz_trk_issue (
     output wire                    issue_fixed,
     output wire                    issue_job,
     output wire [ `BZ_SNPOP_W-1:0] issue_snp_op,
-    output wire                    issue_excl,
+    output wire                    issue_exclude,
     output wire                    issue_rd,
-    output wire                    issue_rd_buf,
+    output wire                    issue_rd_buffer,
     output wire                    issue_send_data,
     output wire                    issue_ack,
     output wire                    issue_rsp,
-    output wire                    issue_rsp_sd,
+    output wire                    issue_rsp_send_data,
     output wire                    issue_rsp_final,
     output wire                    issue_rsp_err,
     output wire                    issue_dat,
@@ -76,15 +76,15 @@ module bz_trk_issue (
                  ((act_inv_rd || act_inv_comp || act_inv_wr || act_recall_rd || act_drain) && any_snoop);
   assign issue_snp_op = act_fwd ? fwd_op : act_copy ? `BZ_SNP_COPY :
                     (act_recall_rd || act_drain) ? `BZ_SNP_RECALL : `BZ_SNP_INV;
-  assign issue_excl = agent && !act_fwd && !act_recall_rd;
-  assign issue_rd_buf = (act_inv_rd && any_snoop) || (act_rd && !agent) || act_copy || act_recall_rd;
+  assign issue_exclude = agent && !act_fwd && !act_recall_rd;
+  assign issue_rd_buffer = (act_inv_rd && any_snoop) || (act_rd && !agent) || act_copy || act_recall_rd;
   assign issue_rd = act_rd || act_inv_rd;
   assign issue_send_data = act_inv_rd && any_snoop;
-  assign issue_take_db_line = (act_fwd && !fwd_unique) || issue_rd_buf || act_send_data || act_inv_wr || act_drain;
+  assign issue_take_db_line = (act_fwd && !fwd_unique) || issue_rd_buffer || act_send_data || act_inv_wr || act_drain;
   assign issue_fixed = act_inv_wr;
   assign issue_ack = agent && (act_rd || act_fwd || act_inv_rd || act_inv_comp || act_recall_rd);
   assign issue_rsp = !no_reply && !(act_rd || act_fwd || act_inv_rd);
-  assign issue_rsp_sd = act_send_data || act_recall_rd;
+  assign issue_rsp_send_data = act_send_data || act_recall_rd;
   assign issue_rsp_final = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||
                          act_recall_rd || no_reply);
   assign issue_rsp_err = !(act_rd || act_fwd || act_inv_rd || act_inv_comp || act_send_data ||

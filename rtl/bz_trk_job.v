@@ -1,8 +1,8 @@
 `include "bz_defs.vh"
 
 module bz_trk_job #(
-    parameter N  = `BZ_TRK_N,
-    parameter TB = `BZ_TRK_BITS
+    parameter N = `BZ_TRK_N,
+    parameter IDX_W = `BZ_TRK_BITS
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,22 +18,22 @@ module bz_trk_job #(
 
     // line addresses written at dispatch
     input wire                line_wr,
-    input wire [      TB-1:0] alloc_idx_reg,
+    input wire [   IDX_W-1:0] alloc_idx_reg,
     input wire [`BZ_LA_W-1:0] line_wr_la,
 
     // snoop targets decided at f2 and applied at f3, and a job straight from f3
     input wire                     f3_lookup,
     input wire                     f3_fire_job,
-    input wire [           TB-1:0] f3_idx,
+    input wire [        IDX_W-1:0] f3_idx,
     input wire [     `BZ_LA_W-1:0] f3_line,
     input wire                     issue_job,
     input wire                     issue_fwd,
     input wire [  `BZ_SNPOP_W-1:0] issue_snp_op,
-    input wire                     issue_excl,
+    input wire                     issue_exclude,
     input wire [     `BZ_ST_W-1:0] f3_state,
     input wire [`BZ_SHARERS_W-2:0] f3_sharers,
-    input wire [  `BZ_AGENT_W-1:0] f3s_src_reg,
-    input wire [    `BZ_TXN_W-1:0] f3s_txn_reg,
+    input wire [  `BZ_AGENT_W-1:0] f3_entry_src_reg,
+    input wire [    `BZ_TXN_W-1:0] f3_entry_txn_reg,
 
     // snoop generator
     output wire                   job_valid,
@@ -53,11 +53,11 @@ module bz_trk_job #(
     output wire [  `BZ_TXN_W-1:0] job_fwd_txn
 );
 
-  wire [ N-1:0] granted_job_raw;
-  wire [TB-1:0] chosen_job;
+  wire [N-1:0] granted_job_raw;
+  wire [IDX_W-1:0] chosen_job;
 
   function automatic [`BZ_HID_W-1:0] hid_of;
-    input [TB-1:0] idx;
+    input [IDX_W-1:0] idx;
     begin
       hid_of = {1'b0, idx};
     end
@@ -65,7 +65,7 @@ module bz_trk_job #(
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_job (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -77,28 +77,28 @@ module bz_trk_job #(
   );
 
   // snoop job, with the target fields kept per tracker in a register file written at f3
-  localparam JF_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 4 + `BZ_GROUPS;
+  localparam JOB_FIELDS_W = `BZ_SNPOP_W + 2 * `BZ_AGENT_W + 4 + `BZ_GROUPS;
 
-  wire job_arb = any_job && job_slot && !f3_fire_job;
-  wire [TB-1:0] job_sel = f3_fire_job ? f3_idx : chosen_job;
-  wire job_fwd_n = f3_fire_job ? issue_fwd : entry_fwd[chosen_job];
-  wire [`BZ_AGENT_W-1:0] job_src = f3_fire_job ? f3s_src_reg : entry_src[chosen_job*`BZ_AGENT_W+:`BZ_AGENT_W];
-  wire [`BZ_TXN_W-1:0] job_txn = f3_fire_job ? f3s_txn_reg : entry_txn[chosen_job*`BZ_TXN_W+:`BZ_TXN_W];
+  wire job_arbiter = any_job && job_slot && !f3_fire_job;
+  wire [IDX_W-1:0] job_select = f3_fire_job ? f3_idx : chosen_job;
+  wire job_fwd_next = f3_fire_job ? issue_fwd : entry_fwd[chosen_job];
+  wire [`BZ_AGENT_W-1:0] job_src = f3_fire_job ? f3_entry_src_reg : entry_src[chosen_job*`BZ_AGENT_W+:`BZ_AGENT_W];
+  wire [`BZ_TXN_W-1:0] job_txn = f3_fire_job ? f3_entry_txn_reg : entry_txn[chosen_job*`BZ_TXN_W+:`BZ_TXN_W];
   reg job_valid_reg;
-  reg [TB-1:0] job_idx_reg;
+  reg [IDX_W-1:0] job_idx_reg;
   reg [`BZ_AGENT_W-1:0] job_excl_reg;
   reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
   reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
   wire f3_coarse = !issue_fwd && (f3_state == `BZ_ST_COARSE);
-  wire [JF_W-1:0] f3_job_fields;
-  wire [JF_W-1:0] job_fields;
+  wire [JOB_FIELDS_W-1:0] f3_job_fields;
+  wire [JOB_FIELDS_W-1:0] job_fields;
 
   assign job_slot = !job_valid_reg || job_ready;
-  assign granted_job = granted_job_raw & {N{job_arb}};
+  assign granted_job = granted_job_raw & {N{job_arbiter}};
 
   assign f3_job_fields = {
     issue_snp_op,
-    issue_excl,
+    issue_exclude,
     f3_coarse,
     f3_sharers[`BZ_SHARERS_PTR0],
     issue_fwd || (f3_state != `BZ_ST_COARSE),
@@ -111,43 +111,43 @@ module bz_trk_job #(
     if (!rst_n) begin
       job_valid_reg <= 1'b0;
     end else if (job_slot) begin
-      job_valid_reg <= f3_fire_job || job_arb;
+      job_valid_reg <= f3_fire_job || job_arbiter;
     end
   end
 
   always @(posedge clk) begin
-    if (f3_fire_job || job_arb) begin
-      job_idx_reg     <= job_sel;
+    if (f3_fire_job || job_arbiter) begin
+      job_idx_reg     <= job_select;
       job_excl_reg    <= job_src;
-      job_fwd_tgt_reg <= job_fwd_n ? job_src : {`BZ_AGENT_W{1'b0}};
-      job_fwd_txn_reg <= job_fwd_n ? job_txn : {`BZ_TXN_W{1'b0}};
+      job_fwd_tgt_reg <= job_fwd_next ? job_src : {`BZ_AGENT_W{1'b0}};
+      job_fwd_txn_reg <= job_fwd_next ? job_txn : {`BZ_TXN_W{1'b0}};
     end
   end
 
   bz_trk_line_rd u_line_job (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(line_wr_la),
-      .rd_en  (job_arb),
-      .rd_idx (chosen_job),
-      .ld_en  (f3_fire_job),
-      .ld_line(f3_line),
-      .line   (job_la)
+      .clk      (clk),
+      .wr_en    (line_wr),
+      .wr_idx   (alloc_idx_reg),
+      .wr_line  (line_wr_la),
+      .rd_en    (job_arbiter),
+      .rd_idx   (chosen_job),
+      .load_en  (f3_fire_job),
+      .load_line(f3_line),
+      .line     (job_la)
   );
 
   bz_trk_line_rd #(
-      .LINE_W(JF_W)
+      .LINE_W(JOB_FIELDS_W)
   ) u_job_fields (
-      .clk    (clk),
-      .wr_en  (f3_lookup && issue_job),
-      .wr_idx (f3_idx),
-      .wr_line(f3_job_fields),
-      .rd_en  (job_arb),
-      .rd_idx (chosen_job),
-      .ld_en  (f3_fire_job),
-      .ld_line(f3_job_fields),
-      .line   (job_fields)
+      .clk      (clk),
+      .wr_en    (f3_lookup && issue_job),
+      .wr_idx   (f3_idx),
+      .wr_line  (f3_job_fields),
+      .rd_en    (job_arbiter),
+      .rd_idx   (chosen_job),
+      .load_en  (f3_fire_job),
+      .load_line(f3_job_fields),
+      .line     (job_fields)
   );
   assign {job_op, job_excl_v, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} =
       job_fields;

@@ -11,8 +11,8 @@ module bz_trk_line_rd #(
     input  wire [LINE_W-1:0] wr_line,
     input  wire              rd_en,
     input  wire [ IDX_W-1:0] rd_idx,
-    input  wire              ld_en,
-    input  wire [LINE_W-1:0] ld_line,
+    input  wire              load_en,
+    input  wire [LINE_W-1:0] load_line,
     output wire [LINE_W-1:0] line
 );
 
@@ -37,8 +37,8 @@ module bz_trk_line_rd #(
   // the macro output is good for one cycle only, so a stalled port keeps its own copy
   always @(posedge clk) begin
     fresh_reg <= rd_en;
-    if (ld_en) begin
-      hold_reg <= ld_line;
+    if (load_en) begin
+      hold_reg <= load_line;
     end else if (fresh_reg) begin
       hold_reg <= ram_line;
     end

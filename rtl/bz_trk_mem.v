@@ -1,8 +1,8 @@
 `include "bz_defs.vh"
 
 module bz_trk_mem #(
-    parameter N  = `BZ_TRK_N,
-    parameter TB = `BZ_TRK_BITS
+    parameter N = `BZ_TRK_N,
+    parameter IDX_W = `BZ_TRK_BITS
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,7 +10,7 @@ module bz_trk_mem #(
     // per-tracker requests and state
     input  wire [            N-1:0] request_rd,
     input  wire [            N-1:0] request_mem_write,
-    input  wire [            N-1:0] entry_rd_buf,
+    input  wire [            N-1:0] entry_rd_buffer,
     input  wire [            N-1:0] entry_mem_write_keep,
     input  wire [   N*`BZ_DB_W-1:0] entry_db_line,
     input  wire [N*`BZ_AGENT_W-1:0] entry_src,
@@ -23,16 +23,16 @@ module bz_trk_mem #(
 
     // line addresses written at dispatch
     input wire                        line_wr,
-    input wire [              TB-1:0] alloc_idx_reg,
+    input wire [           IDX_W-1:0] alloc_idx_reg,
     input wire [`BZ_SLICE_ADDR_W-1:0] dispatch_slice_addr,
 
     // memory read straight from f3
     input wire                        f3_fire_rd,
-    input wire [              TB-1:0] f3_idx,
-    input wire                        issue_rd_buf,
+    input wire [           IDX_W-1:0] f3_idx,
+    input wire                        issue_rd_buffer,
     input wire [        `BZ_DB_W-1:0] take_db_line_line,
-    input wire [     `BZ_AGENT_W-1:0] f3s_src_reg,
-    input wire [       `BZ_TXN_W-1:0] f3s_txn_reg,
+    input wire [     `BZ_AGENT_W-1:0] f3_entry_src_reg,
+    input wire [       `BZ_TXN_W-1:0] f3_entry_txn_reg,
     input wire [     `BZ_GRANT_W-1:0] f3_grant,
     input wire [`BZ_SLICE_ADDR_W-1:0] f3_slice_addr,
 
@@ -56,13 +56,13 @@ module bz_trk_mem #(
 
   wire [N-1:0] granted_rd_raw;
   wire [N-1:0] granted_mem_write_raw;
-  wire [TB-1:0] chosen_rd;
-  wire [TB-1:0] chosen_mem_write;
+  wire [IDX_W-1:0] chosen_rd;
+  wire [IDX_W-1:0] chosen_mem_write;
   wire any_mem_write;
   wire mem_write_slot;
 
   function automatic [`BZ_HID_W-1:0] hid_of;
-    input [TB-1:0] idx;
+    input [IDX_W-1:0] idx;
     begin
       hid_of = {1'b0, idx};
     end
@@ -70,7 +70,7 @@ module bz_trk_mem #(
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_rd (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -83,7 +83,7 @@ module bz_trk_mem #(
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_mem_write (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -96,39 +96,39 @@ module bz_trk_mem #(
 
   // memory read
   reg                         rd_valid_reg;
-  reg  [              TB-1:0] rd_idx_reg;
+  reg  [           IDX_W-1:0] rd_idx_reg;
   reg                         rd_to_buf_reg;
   reg  [        `BZ_DB_W-1:0] rd_line_reg;
   reg  [     `BZ_AGENT_W-1:0] rd_tgt_reg;
   reg  [       `BZ_TXN_W-1:0] rd_txn_reg;
   reg  [     `BZ_GRANT_W-1:0] rd_grant_reg;
   wire [`BZ_SLICE_ADDR_W-1:0] rd_la;
-  wire                        rd_arb = any_rd && rd_slot;
+  wire                        rd_arbiter = any_rd && rd_slot;
 
   assign rd_slot = !rd_valid_reg || rd_ready;
-  assign granted_rd = granted_rd_raw & {N{rd_arb}};
+  assign granted_rd = granted_rd_raw & {N{rd_arbiter}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_valid_reg <= 1'b0;
     end else if (rd_slot) begin
-      rd_valid_reg <= f3_fire_rd || rd_arb;
+      rd_valid_reg <= f3_fire_rd || rd_arbiter;
     end
   end
 
   always @(posedge clk) begin
     if (f3_fire_rd) begin
       rd_idx_reg    <= f3_idx;
-      rd_to_buf_reg <= issue_rd_buf;
-      rd_line_reg   <= issue_rd_buf ? take_db_line_line : {`BZ_DB_W{1'b0}};
-      rd_tgt_reg    <= f3s_src_reg;
-      rd_txn_reg    <= f3s_txn_reg;
+      rd_to_buf_reg <= issue_rd_buffer;
+      rd_line_reg   <= issue_rd_buffer ? take_db_line_line : {`BZ_DB_W{1'b0}};
+      rd_tgt_reg    <= f3_entry_src_reg;
+      rd_txn_reg    <= f3_entry_txn_reg;
       rd_grant_reg  <= f3_grant;
-    end else if (rd_arb) begin
+    end else if (rd_arbiter) begin
       rd_idx_reg <= chosen_rd;
-      rd_to_buf_reg <= entry_rd_buf[chosen_rd];
+      rd_to_buf_reg <= entry_rd_buffer[chosen_rd];
       // a streamed read carries no line
-      rd_line_reg   <= entry_rd_buf[chosen_rd] ? entry_db_line[chosen_rd*`BZ_DB_W+:`BZ_DB_W] : {`BZ_DB_W{1'b0}};
+      rd_line_reg   <= entry_rd_buffer[chosen_rd] ? entry_db_line[chosen_rd*`BZ_DB_W+:`BZ_DB_W] : {`BZ_DB_W{1'b0}};
       rd_tgt_reg <= entry_src[chosen_rd*`BZ_AGENT_W+:`BZ_AGENT_W];
       rd_txn_reg <= entry_txn[chosen_rd*`BZ_TXN_W+:`BZ_TXN_W];
       rd_grant_reg <= entry_grant[chosen_rd*`BZ_GRANT_W+:`BZ_GRANT_W];
@@ -138,15 +138,15 @@ module bz_trk_mem #(
   bz_trk_line_rd #(
       .LINE_W(`BZ_SLICE_ADDR_W)
   ) u_line_rd (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(dispatch_slice_addr),
-      .rd_en  (rd_arb && !f3_fire_rd),
-      .rd_idx (chosen_rd),
-      .ld_en  (f3_fire_rd),
-      .ld_line(f3_slice_addr),
-      .line   (rd_la)
+      .clk      (clk),
+      .wr_en    (line_wr),
+      .wr_idx   (alloc_idx_reg),
+      .wr_line  (dispatch_slice_addr),
+      .rd_en    (rd_arbiter && !f3_fire_rd),
+      .rd_idx   (chosen_rd),
+      .load_en  (f3_fire_rd),
+      .load_line(f3_slice_addr),
+      .line     (rd_la)
   );
 
   assign rd_valid = rd_valid_reg;
@@ -160,7 +160,7 @@ module bz_trk_mem #(
 
   // memory write of a data-buffer line
   reg mem_write_valid_reg;
-  reg [TB-1:0] mem_write_idx_reg;
+  reg [IDX_W-1:0] mem_write_idx_reg;
   reg [`BZ_DB_W-1:0] mem_write_line_reg;
   reg mem_write_release_reg;
   wire [`BZ_SLICE_ADDR_W-1:0] mem_write_la;
@@ -188,15 +188,15 @@ module bz_trk_mem #(
   bz_trk_line_rd #(
       .LINE_W(`BZ_SLICE_ADDR_W)
   ) u_line_mem_write (
-      .clk    (clk),
-      .wr_en  (line_wr),
-      .wr_idx (alloc_idx_reg),
-      .wr_line(dispatch_slice_addr),
-      .rd_en  (mem_write_load),
-      .rd_idx (chosen_mem_write),
-      .ld_en  (1'b0),
-      .ld_line({`BZ_SLICE_ADDR_W{1'b0}}),
-      .line   (mem_write_la)
+      .clk      (clk),
+      .wr_en    (line_wr),
+      .wr_idx   (alloc_idx_reg),
+      .wr_line  (dispatch_slice_addr),
+      .rd_en    (mem_write_load),
+      .rd_idx   (chosen_mem_write),
+      .load_en  (1'b0),
+      .load_line({`BZ_SLICE_ADDR_W{1'b0}}),
+      .line     (mem_write_la)
   );
 
   assign mem_write_valid = mem_write_valid_reg;

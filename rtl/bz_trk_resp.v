@@ -1,8 +1,8 @@
 `include "bz_defs.vh"
 
 module bz_trk_resp #(
-    parameter N  = `BZ_TRK_N,
-    parameter TB = `BZ_TRK_BITS
+    parameter N = `BZ_TRK_N,
+    parameter IDX_W = `BZ_TRK_BITS
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,7 +10,7 @@ module bz_trk_resp #(
     // per-tracker requests and state
     input  wire [            N-1:0] request_rsp,
     input  wire [            N-1:0] request_send_data,
-    input  wire [            N-1:0] entry_rsp_sd,
+    input  wire [            N-1:0] entry_rsp_send_data,
     input  wire [            N-1:0] entry_rsp_err,
     input  wire [            N-1:0] entry_rsp_rcred,
     input  wire [            N-1:0] entry_rd_err,
@@ -33,24 +33,24 @@ module bz_trk_resp #(
 
   wire [N-1:0] granted_rsp_raw;
   wire [N-1:0] granted_send_data_raw;
-  wire [TB-1:0] chosen_rsp;
-  wire [TB-1:0] chosen_send_data;
+  wire [IDX_W-1:0] chosen_rsp;
+  wire [IDX_W-1:0] chosen_send_data;
   wire any_rsp;
   wire any_send_data;
   wire rsp_slot;
   wire send_data_slot;
 
   function automatic [`BZ_MHID_W-1:0] mhid_of;
-    input [TB-1:0] idx;
+    input [IDX_W-1:0] idx;
     begin
-      mhid_of         = {`BZ_MHID_W{1'b0}};
-      mhid_of[TB-1:0] = idx;
+      mhid_of            = {`BZ_MHID_W{1'b0}};
+      mhid_of[IDX_W-1:0] = idx;
     end
   endfunction
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_rsp (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -63,7 +63,7 @@ module bz_trk_resp #(
 
   bz_trk_rr #(
       .N(N),
-      .W(TB)
+      .W(IDX_W)
   ) u_rr_send_data (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -85,12 +85,12 @@ module bz_trk_resp #(
   assign granted_rsp = granted_rsp_raw & {N{rsp_load}};
 
   always @* begin
-    rsp_flit_next                = {`BZ_RSP_W{1'b0}};
-    rsp_flit_next[`BZ_RSP_OP]    = entry_rsp_sd[chosen_rsp] ? `BZ_RSP_SEND_DATA : `BZ_RSP_COMP;
-    rsp_flit_next[`BZ_RSP_NODE]  = entry_src[chosen_rsp*`BZ_AGENT_W+:`BZ_AGENT_W];
-    rsp_flit_next[`BZ_RSP_HID]   = mhid_of(chosen_rsp);
-    rsp_flit_next[`BZ_RSP_TXN]   = entry_txn[chosen_rsp*`BZ_TXN_W+:`BZ_TXN_W];
-    rsp_flit_next[`BZ_RSP_ERR]   = entry_rsp_err[chosen_rsp];
+    rsp_flit_next = {`BZ_RSP_W{1'b0}};
+    rsp_flit_next[`BZ_RSP_OP] = entry_rsp_send_data[chosen_rsp] ? `BZ_RSP_SEND_DATA : `BZ_RSP_COMP;
+    rsp_flit_next[`BZ_RSP_NODE] = entry_src[chosen_rsp*`BZ_AGENT_W+:`BZ_AGENT_W];
+    rsp_flit_next[`BZ_RSP_HID] = mhid_of(chosen_rsp);
+    rsp_flit_next[`BZ_RSP_TXN] = entry_txn[chosen_rsp*`BZ_TXN_W+:`BZ_TXN_W];
+    rsp_flit_next[`BZ_RSP_ERR] = entry_rsp_err[chosen_rsp];
     rsp_flit_next[`BZ_RSP_RCRED] = entry_rsp_rcred[chosen_rsp];
   end
 

@@ -57,8 +57,8 @@ module bz_tracker_chk (
     input logic [`BZ_TRK_N-1:0] exp_snp,
     input logic [`BZ_TRK_N-1:0] exp_ack,
     input logic [`BZ_TRK_N-1:0] entry_vld,
-    input logic [`BZ_TRK_N-1:0] entry_way_v,
-    input logic [`BZ_TRK_N-1:0] entry_db_v,
+    input logic [`BZ_TRK_N-1:0] entry_way_valid,
+    input logic [`BZ_TRK_N-1:0] entry_db_valid,
     input logic [`BZ_TRK_N-1:0] entry_lookup_remove,
     input logic [`BZ_TRK_N-1:0] request_lookup,
     input logic [`BZ_TRK_N*`BZ_AGENT_W-1:0] entry_src,
@@ -72,8 +72,8 @@ module bz_tracker_chk (
     input logic lookup_held,
     input logic f1_way_block,
     input logic f1_recall_block,
-    input logic [`BZ_TRK_N-1:0] f3_sel_reg,
-    input logic [`BZ_SET_BITS-1:0] f3s_set_reg,
+    input logic [`BZ_TRK_N-1:0] f3_select_reg,
+    input logic [`BZ_SET_BITS-1:0] f3_entry_set_reg,
     input logic f3_joins_way,
     input logic f3_joins_recall,
     input logic lookup_valid_reg,
@@ -83,13 +83,13 @@ module bz_tracker_chk (
     input logic [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] lookup_set_group,
     input logic [`BZ_SET_BITS-1:0] held_set_reg,
     input logic [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] held_set_group,
-    input logic [(`BZ_OP_W+`BZ_KIND_W+`BZ_SET_BITS+2+3*`BZ_TRK_BITS+2)*`BZ_TRK_GROUPS-1:0] f3s_group,
-    input logic [`BZ_OP_W+`BZ_KIND_W+`BZ_SET_BITS+2+3*`BZ_TRK_BITS+1:0] f3s_shared
+    input logic [(`BZ_OP_W+`BZ_KIND_W+`BZ_SET_BITS+2+3*`BZ_TRK_BITS+2)*`BZ_TRK_GROUPS-1:0] f3_entry_group,
+    input logic [`BZ_OP_W+`BZ_KIND_W+`BZ_SET_BITS+2+3*`BZ_TRK_BITS+1:0] f3_entry_shared
 );
 
   localparam int N = `BZ_TRK_N;
-  localparam int TB = `BZ_TRK_BITS;
-  localparam int SB = `BZ_SET_BITS;
+  localparam int IDX_W = `BZ_TRK_BITS;
+  localparam int SET_W = `BZ_SET_BITS;
   localparam logic [1:0] WAIT_CAUSE_WAY = 2'd1;
   localparam logic [1:0] WAIT_CAUSE_RECALL_ANY = 2'd2;
   localparam int STARVE = 16;
@@ -151,63 +151,63 @@ module bz_tracker_chk (
 
   // one lookup in flight per tracker, and results only for lookups in flight (the f2 ports carry
   // the registered result that the tracker applies at f3)
-  logic [N-1:0] fly;
-  wire lookup_trk = lookup_valid && lookup_ready && !lookup_hid[`BZ_HID_W-1];
-  wire f2_trk = f2_valid && !f2_hid[`BZ_HID_W-1];
+  logic [N-1:0] in_flight;
+  wire lookup_tracker = lookup_valid && lookup_ready && !lookup_hid[`BZ_HID_W-1];
+  wire f2_tracker = f2_valid && !f2_hid[`BZ_HID_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fly <= '0;
+      in_flight <= '0;
     end else begin
-      if (f2_trk) begin
-        fly[f2_hid[TB-1:0]] <= 1'b0;
+      if (f2_tracker) begin
+        in_flight[f2_hid[IDX_W-1:0]] <= 1'b0;
       end
-      if (lookup_trk) begin
-        fly[lookup_hid[TB-1:0]] <= 1'b1;
+      if (lookup_tracker) begin
+        in_flight[lookup_hid[IDX_W-1:0]] <= 1'b1;
       end
     end
   end
 
   a_lookup_once :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_trk |-> !fly[lookup_hid[TB-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_tracker |-> !in_flight[lookup_hid[IDX_W-1:0]]);
   a_f2_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      f2_trk |-> fly[f2_hid[TB-1:0]] && entry_vld[f2_hid[TB-1:0]]);
+      f2_tracker |-> in_flight[f2_hid[IDX_W-1:0]] && entry_vld[f2_hid[IDX_W-1:0]]);
 
   // the ack count of an invalidation equals the snoops the generator will send
-  logic [  `BZ_AGENTS-1:0] inv_targets;
+  logic [  `BZ_AGENTS-1:0] invalidation_targets;
   logic [ `BZ_AGENT_W-1:0] f2_src;
-  logic [`BZ_SNPCNT_W-1:0] inv_count;
+  logic [`BZ_SNPCNT_W-1:0] invalidation_count;
 
   always_comb begin
-    f2_src = entry_src[f2_hid[TB-1:0]*`BZ_AGENT_W+:`BZ_AGENT_W];
-    inv_targets = '0;
+    f2_src = entry_src[f2_hid[IDX_W-1:0]*`BZ_AGENT_W+:`BZ_AGENT_W];
+    invalidation_targets = '0;
     if (f2_state == `BZ_ST_COARSE) begin
       for (int g = 0; g < `BZ_GROUPS; g++) begin
-        inv_targets[g*`BZ_GROUP_W+:`BZ_GROUP_W] = {`BZ_GROUP_W{f2_vec[g]}};
+        invalidation_targets[g*`BZ_GROUP_W+:`BZ_GROUP_W] = {`BZ_GROUP_W{f2_vec[g]}};
       end
     end else begin
-      inv_targets[f2_owner] = 1'b1;
+      invalidation_targets[f2_owner] = 1'b1;
       if (f2_state == `BZ_ST_PTR && f2_ptr1_v) begin
-        inv_targets[f2_ptr1] = 1'b1;
+        invalidation_targets[f2_ptr1] = 1'b1;
       end
     end
-    inv_targets[f2_src] = 1'b0;
-    inv_count = '0;
+    invalidation_targets[f2_src] = 1'b0;
+    invalidation_count = '0;
     for (int a = 0; a < `BZ_AGENTS; a++) begin
-      inv_count = inv_count + `BZ_SNPCNT_W'(inv_targets[a]);
+      invalidation_count = invalidation_count + `BZ_SNPCNT_W'(invalidation_targets[a]);
     end
   end
 
-  a_inv_count :
+  a_invalidation_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      f2_trk && !entry_lookup_remove[f2_hid[TB-1:0]] && f2_status == `BZ_SFST_OK &&
-          (f2_act == `BZ_ACT_INV_RD || f2_act == `BZ_ACT_INV_COMP) |-> f2_snp_cnt == inv_count);
+      f2_tracker && !entry_lookup_remove[f2_hid[IDX_W-1:0]] && f2_status == `BZ_SFST_OK &&
+          (f2_act == `BZ_ACT_INV_RD || f2_act == `BZ_ACT_INV_COMP) |-> f2_snp_cnt == invalidation_count);
 
   // a tracker holds at most one data-buffer line, reserved ahead or on demand
   a_take_db_line_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_db_line_valid && take_db_line_ready |-> !entry_db_v[take_db_line_hid[TB-1:0]]);
+      take_db_line_valid && take_db_line_ready |-> !entry_db_valid[take_db_line_hid[IDX_W-1:0]]);
 
   // events reach only trackers that expect them
   a_evt_snp :
@@ -221,35 +221,35 @@ module bz_tracker_chk (
       free_valid && free_credit |-> free_idx < `BZ_RB_IO_BASE);
 
   // waiter positions are unique within their group
-  logic pos_dup;
+  logic position_duplicate;
 
   always_comb begin
-    pos_dup = 1'b0;
+    position_duplicate = 1'b0;
     for (int i = 0; i < N; i++) begin
       for (int j = i + 1; j < N; j++) begin
         if (entry_vld[i] && entry_vld[j] && entry_wait_cause[i*2+:2] == entry_wait_cause[j*2+:2] &&
-            entry_wait_position[i*TB+:TB] == entry_wait_position[j*TB+:TB] &&
+            entry_wait_position[i*IDX_W+:IDX_W] == entry_wait_position[j*IDX_W+:IDX_W] &&
             (entry_wait_cause[i*2+:2] == WAIT_CAUSE_RECALL_ANY ||
-             (entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY && entry_set[i*SB+:SB] == entry_set[j*SB+:SB]))) begin
-          pos_dup = 1'b1;
+             (entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY && entry_set[i*SET_W+:SET_W] == entry_set[j*SET_W+:SET_W]))) begin
+          position_duplicate = 1'b1;
         end
       end
     end
   end
 
-  a_pos_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !pos_dup);
+  a_position_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !position_duplicate);
 
   // the oldest way waiter of a set never waits long with no other tracker of its set to wake it
   logic [N-1:0] no_source;
-  int starve_cnt[N];
+  int starve_count[N];
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      no_source[i] = entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY && entry_wait_position[i*TB+:TB] == '0 &&
-                     !request_lookup[i] && !fly[i];
+      no_source[i] = entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY && entry_wait_position[i*IDX_W+:IDX_W] == '0 &&
+                     !request_lookup[i] && !in_flight[i];
       for (int j = 0; j < N; j++) begin
-        if (j != i && entry_vld[j] && entry_set[j*SB+:SB] == entry_set[i*SB+:SB] &&
+        if (j != i && entry_vld[j] && entry_set[j*SET_W+:SET_W] == entry_set[i*SET_W+:SET_W] &&
             entry_wait_cause[j*2+:2] != WAIT_CAUSE_WAY) begin
           no_source[i] = 1'b0;
         end
@@ -260,9 +260,9 @@ module bz_tracker_chk (
   always_ff @(posedge clk) begin
     for (int i = 0; i < N; i++) begin
       if (!rst_n || !no_source[i]) begin
-        starve_cnt[i] <= 0;
-      end else if (starve_cnt[i] < STARVE) begin
-        starve_cnt[i] <= starve_cnt[i] + 1;
+        starve_count[i] <= 0;
+      end else if (starve_count[i] < STARVE) begin
+        starve_count[i] <= starve_count[i] + 1;
       end
     end
   end
@@ -270,47 +270,47 @@ module bz_tracker_chk (
   generate
     for (genvar k = 0; k < N; k++) begin : g_starve
       a_way_source :
-      assert property (@(posedge clk) disable iff (!rst_n) starve_cnt[k] < STARVE);
+      assert property (@(posedge clk) disable iff (!rst_n) starve_count[k] < STARVE);
     end
   endgenerate
 
   // request-buffer entries as seen at the dispatch and free ports
   logic [        `BZ_RB_N-1:0] rb_live;
-  logic [        `BZ_RB_W-1:0] trk_rb   [N];
-  logic [               N-1:0] trk_err;
-  logic [`BZ_SLICE_ADDR_W-1:0] trk_line [N];
-  logic [              TB-1:0] f2_idx;
+  logic [        `BZ_RB_W-1:0] tracker_rb  [N];
+  logic [               N-1:0] tracker_err;
+  logic [`BZ_SLICE_ADDR_W-1:0] tracker_line[N];
+  logic [           IDX_W-1:0] f2_idx;
   logic                        f2_err;
   logic [      `BZ_MHID_W-1:0] rsp_hid;
-  logic [              TB-1:0] rsp_trk;
+  logic [           IDX_W-1:0] rsp_tracker;
   logic [        `BZ_RB_W-1:0] rsp_rb;
   logic                        rsp_fire;
 
   always_comb begin
-    f2_idx = f2_hid[TB-1:0];
-    f2_err   = f2_trk && !entry_lookup_remove[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
+    f2_idx = f2_hid[IDX_W-1:0];
+    f2_err   = f2_tracker && !entry_lookup_remove[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
     rsp_hid = rsp_flit[`BZ_RSP_HID];
-    rsp_trk = rsp_hid[TB-1:0];
-    rsp_rb = trk_rb[rsp_trk];
+    rsp_tracker = rsp_hid[IDX_W-1:0];
+    rsp_rb = tracker_rb[rsp_tracker];
     rsp_fire = rsp_valid && rsp_ready;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rb_live <= '0;
-      trk_err <= '0;
+      tracker_err <= '0;
     end else begin
       if (free_valid) begin
         rb_live[free_idx] <= 1'b0;
       end
       if (dispatch_valid && dispatch_ready) begin
-        rb_live[dispatch_idx] <= 1'b1;
-        trk_rb[alloc_idx] <= dispatch_idx;
-        trk_line[alloc_idx] <= dispatch_slice_addr;
-        trk_err[alloc_idx] <= 1'b0;
+        rb_live[dispatch_idx]   <= 1'b1;
+        tracker_rb[alloc_idx]   <= dispatch_idx;
+        tracker_line[alloc_idx] <= dispatch_slice_addr;
+        tracker_err[alloc_idx]  <= 1'b0;
       end
       if (f2_err) begin
-        trk_err[f2_idx] <= 1'b1;
+        tracker_err[f2_idx] <= 1'b1;
       end
     end
   end
@@ -327,21 +327,21 @@ module bz_tracker_chk (
   // a tracker reads its line only while the entry holds it
   a_lookup_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup_hid[`BZ_HID_W-1] && entry_vld[lookup_hid[TB-1:0]] |-> rb_live[trk_rb[lookup_hid[TB-1:0]]]);
+      lookup_valid && !lookup_hid[`BZ_HID_W-1] && entry_vld[lookup_hid[IDX_W-1:0]] |-> rb_live[tracker_rb[lookup_hid[IDX_W-1:0]]]);
   a_rd_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[rd_hid[TB-1:0]]]);
+      rd_valid && !rd_hid[`BZ_HID_W-1] |-> rb_live[tracker_rb[rd_hid[IDX_W-1:0]]]);
   a_job_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[job_hid[TB-1:0]]]);
+      job_valid && !job_hid[`BZ_HID_W-1] |-> rb_live[tracker_rb[job_hid[IDX_W-1:0]]]);
   a_mem_write_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_write_valid && !mem_write_hid[`BZ_HID_W-1] |-> rb_live[trk_rb[mem_write_hid[TB-1:0]]]);
+      mem_write_valid && !mem_write_hid[`BZ_HID_W-1] |-> rb_live[tracker_rb[mem_write_hid[IDX_W-1:0]]]);
 
   // an error action ends in Comp err=1 with the usual reserved credit, and is reported
   a_err_comp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_fire && trk_err[rsp_trk] |->
+      rsp_fire && tracker_err[rsp_tracker] |->
           rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && rsp_flit[`BZ_RSP_ERR] &&
           rsp_flit[`BZ_RSP_RCRED] == (rsp_rb < `BZ_RB_IO_BASE));
 
@@ -352,7 +352,7 @@ module bz_tracker_chk (
   always_ff @(posedge clk) begin
     err_seen <= rst_n && f2_err;
     err_src  <= entry_src[f2_idx*`BZ_AGENT_W+:`BZ_AGENT_W];
-    err_line <= trk_line[f2_idx];
+    err_line <= tracker_line[f2_idx];
   end
 
   // the lookup arbiter loads its register only with the registered ready
@@ -360,39 +360,39 @@ module bz_tracker_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lookup_load |-> lookup_ready);
   a_lookup_self :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid_reg |-> lookup_self_reg == (N'(1) << lookup_hid_reg[TB-1:0]));
+      lookup_valid_reg |-> lookup_self_reg == (N'(1) << lookup_hid_reg[IDX_W-1:0]));
 
   // blocks for younger accesses, recomputed from the full-width lookup port and the checker's own
   // record of the lookup held in the filter
-  logic [`BZ_HID_W-1:0] held_hid_chk;
-  logic [       SB-1:0] held_set_chk;
-  logic [`BZ_HID_W-1:0] cand_hid_chk;
-  logic [       SB-1:0] cand_set_chk;
-  logic [        N-1:0] cand_self_chk;
-  logic [        N-1:0] cand_way_chk;
-  logic                 way_block_chk;
-  logic                 recall_block_chk;
+  logic [`BZ_HID_W-1:0] held_hid_check;
+  logic [    SET_W-1:0] held_set_check;
+  logic [`BZ_HID_W-1:0] candidate_hid_check;
+  logic [    SET_W-1:0] candidate_set_check;
+  logic [        N-1:0] candidate_self_check;
+  logic [        N-1:0] candidate_way_check;
+  logic                 way_block_check;
+  logic                 recall_block_check;
 
   always_ff @(posedge clk) begin
     if (lookup_valid && lookup_ready) begin
-      held_hid_chk <= lookup_hid;
-      held_set_chk <= lookup_slice_addr[SB-1:0];
+      held_hid_check <= lookup_hid;
+      held_set_check <= lookup_slice_addr[SET_W-1:0];
     end
   end
 
   always_comb begin
-    cand_hid_chk  = lookup_held ? held_hid_chk : lookup_hid;
-    cand_set_chk  = lookup_held ? held_set_chk : lookup_slice_addr[SB-1:0];
-    cand_self_chk = N'(!cand_hid_chk[`BZ_HID_W-1]) << cand_hid_chk[TB-1:0];
+    candidate_hid_check  = lookup_held ? held_hid_check : lookup_hid;
+    candidate_set_check  = lookup_held ? held_set_check : lookup_slice_addr[SET_W-1:0];
+    candidate_self_check = N'(!candidate_hid_check[`BZ_HID_W-1]) << candidate_hid_check[IDX_W-1:0];
     for (int i = 0; i < N; i++) begin
-      cand_way_chk[i] = entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY &&
-                        entry_set[i*SB+:SB] == cand_set_chk;
+      candidate_way_check[i] = entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_WAY &&
+                        entry_set[i*SET_W+:SET_W] == candidate_set_check;
     end
-    way_block_chk = |(cand_way_chk & ~cand_self_chk & ~f3_sel_reg) || (f3_joins_way && f3s_set_reg == cand_set_chk);
-    recall_block_chk = f3_joins_recall;
+    way_block_check = |(candidate_way_check & ~candidate_self_check & ~f3_select_reg) || (f3_joins_way && f3_entry_set_reg == candidate_set_check);
+    recall_block_check = f3_joins_recall;
     for (int i = 0; i < N; i++) begin
-      if (entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_RECALL_ANY && !cand_self_chk[i] && !f3_sel_reg[i])
-        recall_block_chk = 1'b1;
+      if (entry_vld[i] && entry_wait_cause[i*2+:2] == WAIT_CAUSE_RECALL_ANY && !candidate_self_check[i] && !f3_select_reg[i])
+        recall_block_check = 1'b1;
     end
   end
 
@@ -400,24 +400,24 @@ module bz_tracker_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_held || (lookup_valid && lookup_ready) |=>
       f1_way_block == $past(
-      way_block_chk
+      way_block_check
   ) && f1_recall_block == $past(
-      recall_block_chk
+      recall_block_check
   ));
 
   // every group copy equals its shared register
   for (genvar g = 0; g < `BZ_TRK_GROUPS; g++) begin : g_copy
     a_copy_lookup_set :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lookup_valid_reg |-> lookup_set_group[g*SB+:SB] == lookup_line[SB-1:0]);
+        lookup_valid_reg |-> lookup_set_group[g*SET_W+:SET_W] == lookup_line[SET_W-1:0]);
     a_copy_held_set :
-    assert property (@(posedge clk) disable iff (!rst_n) held_set_group[g*SB+:SB] == held_set_reg);
-    a_copy_f3s :
-    assert property (@(posedge clk) disable iff (!rst_n) f3s_group[g*$bits(
-        f3s_shared
+    assert property (@(posedge clk) disable iff (!rst_n) held_set_group[g*SET_W+:SET_W] == held_set_reg);
+    a_copy_f3_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) f3_entry_group[g*$bits(
+        f3_entry_shared
     )+:$bits(
-        f3s_shared
-    )] == f3s_shared);
+        f3_entry_shared
+    )] == f3_entry_shared);
   end
 
   a_drain_err :
@@ -484,8 +484,8 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .exp_snp(exp_snp),
     .exp_ack(exp_ack),
     .entry_vld(entry_vld),
-    .entry_way_v(entry_way_v),
-    .entry_db_v(entry_db_v),
+    .entry_way_valid(entry_way_valid),
+    .entry_db_valid(entry_db_valid),
     .entry_lookup_remove(entry_lookup_remove),
     .request_lookup(request_lookup),
     .entry_src(entry_src),
@@ -499,8 +499,8 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .lookup_held(lookup_held),
     .f1_way_block(f1_way_block),
     .f1_recall_block(f1_recall_block),
-    .f3_sel_reg(f3_sel_reg),
-    .f3s_set_reg(f3s_set_reg),
+    .f3_select_reg(f3_select_reg),
+    .f3_entry_set_reg(f3_entry_set_reg),
     .f3_joins_way(f3_joins_way),
     .f3_joins_recall(f3_joins_recall),
     .lookup_valid_reg(lookup_valid_reg),
@@ -510,16 +510,16 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .lookup_set_group(lookup_set_group),
     .held_set_reg(held_set_reg),
     .held_set_group(held_set_group),
-    .f3s_group(f3s_group),
-    .f3s_shared({
-      f3s_op_reg,
-      f3s_kind_reg,
-      f3s_set_reg,
-      f3s_wait_cause_reg,
-      f3s_wait_position_reg,
-      f3s_cnt_way_reg,
-      f3s_cnt_recall_reg,
-      f3s_lookup_remove_reg,
-      f3s_line_busy_reg
+    .f3_entry_group(f3_entry_group),
+    .f3_entry_shared({
+      f3_entry_op_reg,
+      f3_entry_kind_reg,
+      f3_entry_set_reg,
+      f3_entry_wait_cause_reg,
+      f3_entry_wait_position_reg,
+      f3_entry_count_way_reg,
+      f3_entry_count_recall_reg,
+      f3_entry_lookup_remove_reg,
+      f3_entry_line_busy_reg
     })
 );

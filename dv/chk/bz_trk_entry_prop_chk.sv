@@ -5,68 +5,68 @@ module bz_trk_entry_prop_chk (
     input logic                    rst_n,
     input logic                    alloc,
     input logic                    vld,
-    input logic                    lookup_fly,
+    input logic                    lookup_in_flight,
     input logic                    lookup_remove,
-    input logic                    f3_sel,
+    input logic                    f3_select,
     input logic                    f3_ok,
     input logic [   `BZ_ACT_W-1:0] f3_act,
     input logic [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
     input logic [  `BZ_KIND_W-1:0] kind,
     input logic [`BZ_SNPCNT_W-1:0] acks,
-    input logic                    evt_sel,
+    input logic                    evt_select,
     input logic                    evt_ack,
     input logic                    exp_snp,
     input logic                    exp_ack,
     input logic [            10:0] requests,
     input logic [            10:0] grants,
-    input logic                    grant_spec,
+    input logic                    grant_speculative,
     input logic                    take_db_line_sent,
-    input logic                    db_v,
+    input logic                    db_valid,
     input logic                    take_db_line_done,
-    input logic                    rd_done_sel,
-    input logic                    rd_pend,
-    input logic                    wr_acc_sel,
-    input logic                    wacc_pend,
+    input logic                    rd_done_select,
+    input logic                    rd_pending,
+    input logic                    wr_accept_select,
+    input logic                    wr_accept_pending,
     input logic                    atomic_send_done,
     input logic                    atomic_send_sent,
     input logic                    atomic_exec_done,
-    input logic                    atomic_exec_pend,
+    input logic                    atomic_exec_pending,
     input logic                    grant_book,
-    input logic                    spec_rel,
+    input logic                    speculative_release,
     input logic                    rsp_need,
     input logic                    rb_done,
-    input logic                    way_v
+    input logic                    way_valid
 );
 
-  localparam int CNT_W = `BZ_SNPCNT_W;
+  localparam int COUNT_W = `BZ_SNPCNT_W;
 
   // snoops sent and CompAck owed by the lookup result, from the snoop and CompAck rules
-  logic             act_one;
-  logic             act_count;
-  logic [CNT_W-1:0] snoops;
-  logic             comp_ack;
-  logic             result;
-  logic             release_grant;
-  logic             finish;
-  logic             line_use;
+  logic               act_one;
+  logic               act_count;
+  logic [COUNT_W-1:0] snoops;
+  logic               comp_ack;
+  logic               result;
+  logic               release_grant;
+  logic               finish;
+  logic               line_use;
 
   assign act_one = f3_act == `BZ_ACT_FWD || f3_act == `BZ_ACT_COPY;
   assign act_count = f3_act == `BZ_ACT_INV_RD || f3_act == `BZ_ACT_INV_COMP ||
       f3_act == `BZ_ACT_INV_WR || f3_act == `BZ_ACT_RECALL_RD || f3_act == `BZ_ACT_DRAIN;
-  assign snoops = act_one ? CNT_W'(1) : act_count ? f3_snp_cnt : '0;
+  assign snoops = act_one ? COUNT_W'(1) : act_count ? f3_snp_cnt : '0;
   assign comp_ack = kind == `BZ_KIND_AGENT &&
       (f3_act == `BZ_ACT_RD || f3_act == `BZ_ACT_FWD || f3_act == `BZ_ACT_INV_RD ||
        f3_act == `BZ_ACT_INV_COMP || f3_act == `BZ_ACT_RECALL_RD);
-  assign result = f3_sel && !lookup_remove && f3_ok;
-  assign release_grant = grant_book && !spec_rel;
+  assign result = f3_select && !lookup_remove && f3_ok;
+  assign release_grant = grant_book && !speculative_release;
   assign finish = release_grant && !rsp_need;
   // lookup, data-buffer line, snoop job, memory read, read-out, memory write and atomic requests,
   // or a held way
-  assign line_use = |requests[8:1] || way_v;
+  assign line_use = |requests[8:1] || way_valid;
 
-  logic [CNT_W-1:0] sent;
-  logic [CNT_W-1:0] owed;
-  logic             ack_owed;
+  logic [COUNT_W-1:0] sent;
+  logic [COUNT_W-1:0] owed;
+  logic               ack_owed;
 
   always_ff @(posedge clk) begin
     if (!rst_n || finish) begin
@@ -78,10 +78,10 @@ module bz_trk_entry_prop_chk (
         sent     <= snoops;
         owed     <= snoops;
         ack_owed <= comp_ack;
-      end else if (evt_sel && !evt_ack) begin
+      end else if (evt_select && !evt_ack) begin
         owed <= owed - 1'b1;
       end
-      if (evt_sel && evt_ack) ack_owed <= 1'b0;
+      if (evt_select && evt_ack) ack_owed <= 1'b0;
     end
   end
 
@@ -89,17 +89,17 @@ module bz_trk_entry_prop_chk (
   a_env_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !vld);
   a_env_result_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) f3_sel |-> vld && lookup_fly);
+  assert property (@(posedge clk) disable iff (!rst_n) f3_select |-> vld && lookup_in_flight);
   a_env_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (grants & ~requests) == '0);
-  a_env_spec_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_spec |-> lookup_fly && !take_db_line_sent && !db_v);
+  a_env_speculative_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_speculative |-> lookup_in_flight && !take_db_line_sent && !db_valid);
   a_env_event_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_sel |-> (evt_ack ? exp_ack : exp_snp));
+  assert property (@(posedge clk) disable iff (!rst_n) evt_select |-> (evt_ack ? exp_ack : exp_snp));
   a_env_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!take_db_line_done || take_db_line_sent) && (!rd_done_sel || rd_pend) && (!wr_acc_sel || wacc_pend) &&
-          (!atomic_send_done || atomic_send_sent) && (!atomic_exec_done || atomic_exec_pend));
+      (!take_db_line_done || take_db_line_sent) && (!rd_done_select || rd_pending) && (!wr_accept_select || wr_accept_pending) &&
+          (!atomic_send_done || atomic_send_sent) && (!atomic_exec_done || atomic_exec_pending));
 
   // properties of the acknowledgement proof
   a_ack_count_no_wrap :
@@ -121,15 +121,15 @@ bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
     .rst_n(rst_n),
     .alloc(alloc),
     .vld(vld_reg),
-    .lookup_fly(lookup_fly_reg),
+    .lookup_in_flight(lookup_in_flight_reg),
     .lookup_remove(lookup_remove_reg),
-    .f3_sel(f3_sel),
+    .f3_select(f3_select),
     .f3_ok(f3_ok),
     .f3_act(bz_tracker.f3_act),
     .f3_snp_cnt(bz_tracker.f3_snp_cnt),
     .kind(kind_reg),
     .acks(acks_reg),
-    .evt_sel(evt_sel),
+    .evt_select(evt_select),
     .evt_ack(evt_ack),
     .exp_snp(exp_snp),
     .exp_ack(exp_ack),
@@ -159,21 +159,21 @@ bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
       grant_atomic_exec,
       grant_rsp
     }),
-    .grant_spec(grant_spec),
+    .grant_speculative(grant_speculative),
     .take_db_line_sent(take_db_line_sent_reg),
-    .db_v(db_v_reg),
+    .db_valid(db_valid_reg),
     .take_db_line_done(take_db_line_done),
-    .rd_done_sel(rd_done_sel),
-    .rd_pend(rd_pend_reg),
-    .wr_acc_sel(wr_acc_sel),
-    .wacc_pend(wacc_pend_reg),
+    .rd_done_select(rd_done_select),
+    .rd_pending(rd_pending_reg),
+    .wr_accept_select(wr_accept_select),
+    .wr_accept_pending(wr_accept_pending_reg),
     .atomic_send_done(atomic_send_done),
     .atomic_send_sent(atomic_send_sent_reg),
     .atomic_exec_done(atomic_exec_done),
-    .atomic_exec_pend(atomic_exec_pend_reg),
+    .atomic_exec_pending(atomic_exec_pending_reg),
     .grant_book(grant_book),
-    .spec_rel(spec_rel_reg),
+    .speculative_release(speculative_release_reg),
     .rsp_need(rsp_need_reg),
     .rb_done(rb_done_reg),
-    .way_v(way_v_reg)
+    .way_valid(way_valid_reg)
 );

@@ -23,7 +23,7 @@ module bz_trk_acks_fv (
     input wire                grant_send_data,
     input wire                grant_mem_write,
     input wire                grant_book,
-    input wire                grant_spec,
+    input wire                grant_speculative,
     input wire                grant_atomic_send,
     input wire                grant_atomic_exec,
     input wire                grant_atomic_result,
@@ -32,7 +32,7 @@ module bz_trk_acks_fv (
     input wire                atomic_send_done,
     input wire                atomic_exec_done,
 
-    input wire                    f3_sel,
+    input wire                    f3_select,
     input wire                    f3_ok,
     input wire                    f3_wait,
     input wire [             1:0] f3_cause,
@@ -44,32 +44,32 @@ module bz_trk_acks_fv (
     input wire                    f3_fire_take_db_line,
     input wire                    f3_fire_job,
     input wire                    f3_fire_rd,
-    input wire [`BZ_TRK_BITS-1:0] f3_pos,
+    input wire [`BZ_TRK_BITS-1:0] f3_position,
     input wire                    f3_wake,
-    input wire [`BZ_SET_BITS-1:0] f3_trk_set,
+    input wire [`BZ_SET_BITS-1:0] f3_tracker_set,
     input wire [`BZ_SET_BITS-1:0] f2_set,
 
     input wire                    leave_valid,
     input wire [             1:0] leave_cause,
-    input wire [`BZ_TRK_BITS-1:0] leave_pos,
-    input wire                    rel_ev_valid,
-    input wire [`BZ_SET_BITS-1:0] rel_ev_set,
+    input wire [`BZ_TRK_BITS-1:0] leave_position,
+    input wire                    release_event_valid,
+    input wire [`BZ_SET_BITS-1:0] release_event_set,
     input wire                    recall_done_valid,
     input wire [`BZ_RECALL_BITS-1:0] recall_done_idx,
 
-    input wire                    evt_sel,
+    input wire                    evt_select,
     input wire                    evt_ack,
     input wire                    evt_fwded,
     input wire                    evt_data_home,
     input wire                    evt_wbb,
-    input wire                    dat_sel,
-    input wire                    rd_done_sel,
+    input wire                    dat_select,
+    input wire                    rd_done_select,
     input wire                    rd_done_err,
-    input wire                    wr_acc_sel,
+    input wire                    wr_accept_select,
     input wire [`BZ_IO_SLOTS-1:0] io_commit_ok
 );
 
-  localparam CNT_W = `BZ_SNPCNT_W;
+  localparam COUNT_W = `BZ_SNPCNT_W;
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
@@ -77,7 +77,7 @@ module bz_trk_acks_fv (
   // allocation terms as the tracker decodes them from the dispatch head
   wire alloc_go = !alloc_lookable;
   wire alloc_lookup_need = alloc_lookable && alloc_port_busy;
-  wire alloc_lookup_fly = alloc_lookable && !alloc_port_busy;
+  wire alloc_lookup_in_flight = alloc_lookable && !alloc_port_busy;
   wire alloc_rsp_need = !alloc_lookable && alloc_agent;
 
   wire [`BZ_OP_W-1:0] op;
@@ -87,20 +87,20 @@ module bz_trk_acks_fv (
   wire issue_fixed;
   wire issue_job;
   wire [`BZ_SNPOP_W-1:0] issue_snp_op;
-  wire issue_excl;
+  wire issue_exclude;
   wire issue_rd;
-  wire issue_rd_buf;
+  wire issue_rd_buffer;
   wire issue_send_data;
   wire issue_ack;
   wire issue_rsp;
-  wire issue_rsp_sd;
+  wire issue_rsp_send_data;
   wire issue_rsp_final;
   wire issue_rsp_err;
   wire issue_dat;
   wire issue_io_wr;
   wire issue_copy;
   wire issue_atomic;
-  wire [CNT_W-1:0] issue_acks;
+  wire [COUNT_W-1:0] issue_acks;
 
   bz_trk_issue u_issue (
       .f3_act            (f3_act),
@@ -112,13 +112,13 @@ module bz_trk_acks_fv (
       .issue_fixed       (issue_fixed),
       .issue_job         (issue_job),
       .issue_snp_op      (issue_snp_op),
-      .issue_excl        (issue_excl),
+      .issue_exclude        (issue_exclude),
       .issue_rd          (issue_rd),
-      .issue_rd_buf      (issue_rd_buf),
+      .issue_rd_buffer      (issue_rd_buffer),
       .issue_send_data   (issue_send_data),
       .issue_ack         (issue_ack),
       .issue_rsp         (issue_rsp),
-      .issue_rsp_sd      (issue_rsp_sd),
+      .issue_rsp_send_data      (issue_rsp_send_data),
       .issue_rsp_final   (issue_rsp_final),
       .issue_rsp_err     (issue_rsp_err),
       .issue_dat         (issue_dat),
@@ -146,18 +146,18 @@ module bz_trk_acks_fv (
   wire [`BZ_SET_BITS-1:0] set;
   wire [`BZ_GRANT_W-1:0] grant;
   wire [`BZ_DB_W-1:0] db_line;
-  wire db_v;
-  wire way_v;
+  wire db_valid;
+  wire way_valid;
   wire fwd;
-  wire rd_buf;
+  wire rd_buffer;
   wire rd_err;
-  wire rsp_sd;
+  wire rsp_send_data;
   wire rsp_err;
   wire rsp_final;
   wire rsp_rcred;
   wire rsp_need;
   wire take_db_line_sent;
-  wire spec_rel;
+  wire speculative_release;
   wire fixed;
   wire mem_write_keep;
   wire io_rd;
@@ -171,7 +171,7 @@ module bz_trk_acks_fv (
   wire [`BZ_TRK_BITS-1:0] wait_position;
   wire block_way;
   wire block_recall;
-  wire cnt_way;
+  wire count_way;
   wire exp_snp;
   wire exp_snp_last;
   wire exp_ack;
@@ -182,7 +182,7 @@ module bz_trk_acks_fv (
       .alloc                (alloc),
       .alloc_go             (alloc_go),
       .alloc_lookup_need    (alloc_lookup_need),
-      .alloc_lookup_fly     (alloc_lookup_fly),
+      .alloc_lookup_in_flight     (alloc_lookup_in_flight),
       .alloc_rsp_need       (alloc_rsp_need),
       .alloc_reserve        (alloc_reserve),
       .alloc_rb_idx         (alloc_rb_idx),
@@ -199,7 +199,7 @@ module bz_trk_acks_fv (
       .grant_send_data      (grant_send_data),
       .grant_mem_write      (grant_mem_write),
       .grant_book           (grant_book),
-      .grant_spec           (grant_spec),
+      .grant_speculative           (grant_speculative),
       .grant_atomic_send    (grant_atomic_send),
       .grant_atomic_exec    (grant_atomic_exec),
       .grant_atomic_result  (grant_atomic_result),
@@ -207,7 +207,7 @@ module bz_trk_acks_fv (
       .take_db_line_line    (take_db_line_line),
       .atomic_send_done     (atomic_send_done),
       .atomic_exec_done     (atomic_exec_done),
-      .f3_sel               (f3_sel),
+      .f3_select               (f3_select),
       .f3_ok                (f3_ok),
       .f3_wait              (f3_wait),
       .f3_cause             (f3_cause),
@@ -219,10 +219,10 @@ module bz_trk_acks_fv (
       .issue_take_db_line   (issue_take_db_line),
       .issue_job            (issue_job),
       .issue_rd             (issue_rd),
-      .issue_rd_buf         (issue_rd_buf),
+      .issue_rd_buffer         (issue_rd_buffer),
       .issue_ack            (issue_ack),
       .issue_rsp            (issue_rsp),
-      .issue_rsp_sd         (issue_rsp_sd),
+      .issue_rsp_send_data         (issue_rsp_send_data),
       .issue_rsp_final      (issue_rsp_final),
       .issue_rsp_err        (issue_rsp_err),
       .issue_dat            (issue_dat),
@@ -234,26 +234,26 @@ module bz_trk_acks_fv (
       .f3_fire_take_db_line (f3_fire_take_db_line),
       .f3_fire_job          (f3_fire_job),
       .f3_fire_rd           (f3_fire_rd),
-      .f3_pos               (f3_pos),
+      .f3_position               (f3_position),
       .f3_wake              (f3_wake),
-      .f3_trk_set           (f3_trk_set),
+      .f3_tracker_set           (f3_tracker_set),
       .f2_set               (f2_set),
       .leave_valid          (leave_valid),
       .leave_cause          (leave_cause),
-      .leave_pos            (leave_pos),
-      .rel_ev_valid         (rel_ev_valid),
-      .rel_ev_set           (rel_ev_set),
+      .leave_position            (leave_position),
+      .release_event_valid         (release_event_valid),
+      .release_event_set           (release_event_set),
       .recall_done_valid       (recall_done_valid),
       .recall_done_idx         (recall_done_idx),
-      .evt_sel              (evt_sel),
+      .evt_select              (evt_select),
       .evt_ack              (evt_ack),
       .evt_fwded            (evt_fwded),
       .evt_data_home        (evt_data_home),
       .evt_wbb              (evt_wbb),
-      .dat_sel              (dat_sel),
-      .rd_done_sel          (rd_done_sel),
+      .dat_select              (dat_select),
+      .rd_done_select          (rd_done_select),
       .rd_done_err          (rd_done_err),
-      .wr_acc_sel           (wr_acc_sel),
+      .wr_accept_select           (wr_accept_select),
       .io_commit_ok         (io_commit_ok),
       .request_lookup       (request_lookup),
       .request_take_db_line (request_take_db_line),
@@ -275,18 +275,18 @@ module bz_trk_acks_fv (
       .set                  (set),
       .grant                (grant),
       .db_line              (db_line),
-      .db_v                 (db_v),
-      .way_v                (way_v),
+      .db_valid                 (db_valid),
+      .way_valid                (way_valid),
       .fwd                  (fwd),
-      .rd_buf               (rd_buf),
+      .rd_buffer               (rd_buffer),
       .rd_err               (rd_err),
-      .rsp_sd               (rsp_sd),
+      .rsp_send_data               (rsp_send_data),
       .rsp_err              (rsp_err),
       .rsp_final            (rsp_final),
       .rsp_rcred            (rsp_rcred),
       .rsp_need             (rsp_need),
       .take_db_line_sent    (take_db_line_sent),
-      .spec_rel             (spec_rel),
+      .speculative_release             (speculative_release),
       .fixed                (fixed),
       .mem_write_keep       (mem_write_keep),
       .io_rd                (io_rd),
@@ -300,14 +300,14 @@ module bz_trk_acks_fv (
       .wait_position        (wait_position),
       .block_way            (block_way),
       .block_recall            (block_recall),
-      .cnt_way              (cnt_way),
+      .count_way              (count_way),
       .exp_snp              (exp_snp),
       .exp_snp_last         (exp_snp_last),
       .exp_ack              (exp_ack)
   );
 
-  wire [CNT_W-1:0] acks = u_entry.acks_reg;
-  wire lookup_fly = u_entry.lookup_fly_reg;
+  wire [COUNT_W-1:0] acks = u_entry.acks_reg;
+  wire lookup_in_flight = u_entry.lookup_in_flight_reg;
   wire lookup_need = u_entry.lookup_need_reg;
 
   // a free entry is allocated, the filter answers a lookup in flight, the port arbiters grant only
@@ -343,16 +343,16 @@ module bz_trk_acks_fv (
   always @* begin
     if (rst_n) begin
       if (alloc) assume (!vld);
-      if (f3_sel) assume (vld && lookup_fly);
+      if (f3_select) assume (vld && lookup_in_flight);
       assume ((grants & ~requests) == 11'd0);
-      if (evt_sel && !evt_ack) assume (exp_snp);
-      if (evt_sel && evt_ack) assume (exp_ack);
-      if (grant_spec) assume (lookup_fly && !take_db_line_sent && !db_v);
+      if (evt_select && !evt_ack) assume (exp_snp);
+      if (evt_select && evt_ack) assume (exp_ack);
+      if (grant_speculative) assume (lookup_in_flight && !take_db_line_sent && !db_valid);
       if (take_db_line_done) assume (take_db_line_sent);
-      if (rd_done_sel) assume (u_entry.rd_pend_reg);
-      if (wr_acc_sel) assume (u_entry.wacc_pend_reg);
+      if (rd_done_select) assume (u_entry.rd_pending_reg);
+      if (wr_accept_select) assume (u_entry.wr_accept_pending_reg);
       if (atomic_send_done) assume (u_entry.atomic_send_sent_reg);
-      if (atomic_exec_done) assume (u_entry.atomic_exec_pend_reg);
+      if (atomic_exec_done) assume (u_entry.atomic_exec_pending_reg);
     end
   end
 
@@ -362,74 +362,74 @@ module bz_trk_acks_fv (
   wire act_one = (f3_act == `BZ_ACT_FWD) || (f3_act == `BZ_ACT_COPY);
   wire act_count = (f3_act == `BZ_ACT_INV_RD) || (f3_act == `BZ_ACT_INV_COMP) ||
       (f3_act == `BZ_ACT_INV_WR) || (f3_act == `BZ_ACT_RECALL_RD) || (f3_act == `BZ_ACT_DRAIN);
-  wire [CNT_W-1:0] snoops = act_one ? {{(CNT_W - 1) {1'b0}}, 1'b1} : act_count ? f3_snp_cnt : {CNT_W{1'b0}};
+  wire [COUNT_W-1:0] snoops = act_one ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : act_count ? f3_snp_cnt : {COUNT_W{1'b0}};
   wire comp_ack = (kind == `BZ_KIND_AGENT) &&
       ((f3_act == `BZ_ACT_RD) || (f3_act == `BZ_ACT_FWD) || (f3_act == `BZ_ACT_INV_RD) ||
        (f3_act == `BZ_ACT_INV_COMP) || (f3_act == `BZ_ACT_RECALL_RD));
-  wire result = f3_sel && !lookup_remove && f3_ok;
+  wire result = f3_select && !lookup_remove && f3_ok;
 
   // the bookkeeping grant frees the request ahead of a final Comp or finishes the tracker
-  wire release_grant = grant_book && !spec_rel;
+  wire release_grant = grant_book && !speculative_release;
   wire finish = release_grant && !rsp_need;
 
   // ghost state
-  reg [CNT_W-1:0] g_sent;
-  reg [CNT_W-1:0] g_owed;
-  reg g_ack_owed;
+  reg [COUNT_W-1:0] ghost_sent;
+  reg [COUNT_W-1:0] ghost_owed;
+  reg ghost_ack_owed;
 
   always @(posedge clk) begin
     if (!rst_n || finish) begin
-      g_sent     <= {CNT_W{1'b0}};
-      g_owed     <= {CNT_W{1'b0}};
-      g_ack_owed <= 1'b0;
+      ghost_sent     <= {COUNT_W{1'b0}};
+      ghost_owed     <= {COUNT_W{1'b0}};
+      ghost_ack_owed <= 1'b0;
     end else begin
       if (result) begin
-        g_sent     <= snoops;
-        g_owed     <= snoops;
-        g_ack_owed <= comp_ack;
-      end else if (evt_sel && !evt_ack) begin
-        g_owed <= g_owed - 1'b1;
+        ghost_sent     <= snoops;
+        ghost_owed     <= snoops;
+        ghost_ack_owed <= comp_ack;
+      end else if (evt_select && !evt_ack) begin
+        ghost_owed <= ghost_owed - 1'b1;
       end
-      if (evt_sel && evt_ack) g_ack_owed <= 1'b0;
+      if (evt_select && evt_ack) ghost_ack_owed <= 1'b0;
     end
   end
 
   // properties
   always @* begin
     if (rst_n) begin
-      ack_count_no_wrap : assert (acks <= g_sent);
-      ack_count_exact : assert (acks == g_owed);
-      release_acks_zero : assert (!release_grant || g_owed == {CNT_W{1'b0}});
-      release_comp_ack : assert (!release_grant || !g_ack_owed);
+      ack_count_no_wrap : assert (acks <= ghost_sent);
+      ack_count_exact : assert (acks == ghost_owed);
+      release_acks_zero : assert (!release_grant || ghost_owed == {COUNT_W{1'b0}});
+      release_comp_ack : assert (!release_grant || !ghost_ack_owed);
       line_use_ends_at_free :
-      assert (!rb_done || !(request_lookup || request_take_db_line || request_job || request_rd || request_send_data || request_mem_write || request_atomic_send || request_atomic_exec || way_v));
+      assert (!rb_done || !(request_lookup || request_take_db_line || request_job || request_rd || request_send_data || request_mem_write || request_atomic_send || request_atomic_exec || way_valid));
     end
   end
 
   // inductive strengthening
   always @* begin
     if (rst_n) begin
-      assert (g_owed <= g_sent);
-      assert (u_entry.ack_need_reg == g_ack_owed);
-      if (!vld) assert (g_sent == {CNT_W{1'b0}} && !g_ack_owed);
+      assert (ghost_owed <= ghost_sent);
+      assert (u_entry.ack_need_reg == ghost_ack_owed);
+      if (!vld) assert (ghost_sent == {COUNT_W{1'b0}} && !ghost_ack_owed);
       if (!vld)
-        assert (u_entry.wait_cause_reg == 2'd0 && !u_entry.go_reg && !lookup_need && !lookup_fly && !lookup_remove);
-      if (!vld) assert (!spec_rel && !fwd && !u_entry.copy_reg);
-      assert (!(lookup_need && lookup_fly));
+        assert (u_entry.wait_cause_reg == 2'd0 && !u_entry.go_reg && !lookup_need && !lookup_in_flight && !lookup_remove);
+      if (!vld) assert (!speculative_release && !fwd && !u_entry.copy_reg);
+      assert (!(lookup_need && lookup_in_flight));
       if (u_entry.go_reg) assert (u_entry.wait_cause_reg == 2'd0);
       if (lookup_remove)
-        assert (u_entry.go_reg && g_owed == {CNT_W{1'b0}} && (lookup_need || lookup_fly));
+        assert (u_entry.go_reg && ghost_owed == {COUNT_W{1'b0}} && (lookup_need || lookup_in_flight));
       if (rb_done) begin
-        assert (vld && u_entry.go_reg && u_entry.wait_cause_reg == 2'd0 && !lookup_need && !lookup_fly && !lookup_remove);
-        assert (!u_entry.take_db_line_need_reg && !take_db_line_sent && !spec_rel && !u_entry.job_need_reg);
-        assert (!u_entry.rd_need_reg && !u_entry.rd_pend_reg && !u_entry.send_data_need_reg);
-        assert (!u_entry.mem_write_need_reg && !u_entry.wacc_pend_reg && !u_entry.at_rd_reg);
-        assert (!u_entry.atomic_send_need_reg && !u_entry.atomic_exec_need_reg && !u_entry.atomic_exec_pend_reg);
-        assert (!u_entry.atomic_result_need_reg && !way_v && g_owed == {CNT_W{1'b0}} && !g_ack_owed);
+        assert (vld && u_entry.go_reg && u_entry.wait_cause_reg == 2'd0 && !lookup_need && !lookup_in_flight && !lookup_remove);
+        assert (!u_entry.take_db_line_need_reg && !take_db_line_sent && !speculative_release && !u_entry.job_need_reg);
+        assert (!u_entry.rd_need_reg && !u_entry.rd_pending_reg && !u_entry.send_data_need_reg);
+        assert (!u_entry.mem_write_need_reg && !u_entry.wr_accept_pending_reg && !u_entry.atomic_rd_reg);
+        assert (!u_entry.atomic_send_need_reg && !u_entry.atomic_exec_need_reg && !u_entry.atomic_exec_pending_reg);
+        assert (!u_entry.atomic_result_need_reg && !way_valid && ghost_owed == {COUNT_W{1'b0}} && !ghost_ack_owed);
       end
-      if (fwd || u_entry.copy_reg) assert (g_sent == {{(CNT_W - 1) {1'b0}}, 1'b1});
-      if (!u_entry.go_reg) assert (g_sent == {CNT_W{1'b0}} && !g_ack_owed);
-      if (lookup_fly || lookup_need) assert (lookup_remove || !u_entry.go_reg);
+      if (fwd || u_entry.copy_reg) assert (ghost_sent == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+      if (!u_entry.go_reg) assert (ghost_sent == {COUNT_W{1'b0}} && !ghost_ack_owed);
+      if (lookup_in_flight || lookup_need) assert (lookup_remove || !u_entry.go_reg);
     end
   end
 
