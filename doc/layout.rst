@@ -634,7 +634,7 @@ worst paths start at a set bit of the filter's F2 line register (``f2_slice_addr
 which fans out into the trackers, pass through the set compare of the tracker
 entries and the count of the entries that wait for a way in that set, and end
 in the way-count bits of the F3 copy registers of the tracker groups
-(``u_f3s``), and the other two of the ten it lists run from the filter's F4 set
+(``u_f3_entry``), and the other two of the ten it lists run from the filter's F4 set
 register to its F4 row register. The filter's lookup ready leaves a flip-flop
 (``lookup_ready_reg``). At the fast corner the hold slack is -2.0 ps (total
 -883.8 ps) before clock-tree synthesis, which the full size has not been run
