@@ -202,9 +202,9 @@ module bz_tracker (
     output wire [`BZ_TRK_N-1:0] trk_live,
 
     // requests answered with an error for a drained cluster
-    output reg                   drain_err_valid,
-    output reg [`BZ_AGENT_W-1:0] drain_err_agent,
-    output reg [   `BZ_LA_W-1:0] drain_err_la
+    output wire                   drain_err_valid,
+    output wire [`BZ_AGENT_W-1:0] drain_err_agent,
+    output wire [   `BZ_LA_W-1:0] drain_err_la
 );
 
 
@@ -1417,17 +1417,25 @@ module bz_tracker (
 
 
   // drained-cluster errors for the log
+  reg                   drain_err_valid_reg;
+  reg [`BZ_AGENT_W-1:0] drain_err_agent_reg;
+  reg [   `BZ_LA_W-1:0] drain_err_la_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      drain_err_valid <= 1'b0;
+      drain_err_valid_reg <= 1'b0;
     end else begin
-      drain_err_valid <= f3_lookup && (f3_act == `BZ_ACT_ERR);
+      drain_err_valid_reg <= f3_lookup && (f3_act == `BZ_ACT_ERR);
     end
   end
 
   always @(posedge clk) begin
-    drain_err_agent <= f3_entry_src_reg;
-    drain_err_la    <= f3_line;
+    drain_err_agent_reg <= f3_entry_src_reg;
+    drain_err_la_reg    <= f3_line;
   end
+
+  assign drain_err_valid = drain_err_valid_reg;
+  assign drain_err_agent = drain_err_agent_reg;
+  assign drain_err_la    = drain_err_la_reg;
 
 endmodule
