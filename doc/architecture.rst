@@ -1078,13 +1078,13 @@ cycle, shown through the copy that the port keeps while the receiver stalls.
      - flip-flop
      - registered in every cycle for the access that may read the bank
    * - ``rd_slice_addr``, ``mem_write_slice_addr``, ``job_la``, ``job_op``,
-       ``job_excl_v``, ``job_coarse``, ``job_ptr0``, ``job_ptr0_v``,
-       ``job_ptr1``, ``job_ptr1_v``, ``job_vec``, ``atomic_exec_aop``,
-       ``atomic_exec_size``, ``atomic_exec_off``
+       ``job_exclude_valid``, ``job_coarse``, ``job_ptr0``, ``job_ptr0_valid``,
+       ``job_ptr1``, ``job_ptr1_valid``, ``job_vector``, ``atomic_exec_aop``,
+       ``atomic_exec_size``, ``atomic_exec_offset``
      - memory port, snoop generator, atomic unit
      - register file
      - the valid and the other fields of these ports leave flip-flops
-   * - ``exp_snp``, ``exp_snp_last``, ``exp_ack``
+   * - ``expect_snp``, ``expect_snp_last``, ``expect_ack``
      - response collector
      - flip-flop
      - entry registers loaded with the next state of the ack count and the

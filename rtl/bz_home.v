@@ -138,9 +138,9 @@ module bz_home (
   wire                                      link_stall;
 
   // credits
-  wire                                      credit_ret_valid;
-  wire [                   `BZ_AGENT_W-1:0] credit_ret_agent;
-  wire [                               2:0] credit_ret_count;
+  wire                                      credit_return_valid;
+  wire [                   `BZ_AGENT_W-1:0] credit_return_agent;
+  wire [                               2:0] credit_return_count;
   wire                                      credit_valid;
   wire                                      credit_ready;
   wire [                     `BZ_RSP_W-1:0] credit_flit;
@@ -171,28 +171,28 @@ module bz_home (
   wire [                     `BZ_HID_W-1:0] f3_hid;
   wire [                    `BZ_SFST_W-1:0] f3_status;
   wire [               `BZ_RECALL_BITS-1:0] f3_recall_idx;
-  wire [                     `BZ_ACT_W-1:0] f3_act;
+  wire [                     `BZ_ACT_W-1:0] f3_action;
   wire [     `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group;
   wire [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group;
-  wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group;
+  wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_action_group;
   wire [    `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group;
-  wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group;
+  wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_count_group;
   wire [                `BZ_TRK_GROUPS-1:0] f3_alloc_group;
   wire [                   `BZ_GRANT_W-1:0] f3_grant;
   wire [                      `BZ_ST_W-1:0] f3_state;
   wire [                   `BZ_AGENT_W-1:0] f3_owner;
-  wire [                   `BZ_AGENT_W-1:0] f3_ptr1;
-  wire                                      f3_ptr1_v;
-  wire [                    `BZ_GROUPS-1:0] f3_vec;
-  wire [                  `BZ_SNPCNT_W-1:0] f3_snp_cnt;
+  wire [                   `BZ_AGENT_W-1:0] f3_pointer1;
+  wire                                      f3_pointer1_valid;
+  wire [                    `BZ_GROUPS-1:0] f3_vector;
+  wire [                  `BZ_SNPCNT_W-1:0] f3_snp_count;
   // way ownership is kept by the filter pipeline per home id
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                  `BZ_SET_BITS-1:0] f3_set;
   wire [                     `BZ_WAY_W-1:0] f3_way;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                      f3_alloc;
-  wire                                      rel_valid;
-  wire [                     `BZ_HID_W-1:0] rel_hid;
+  wire                                      release_valid;
+  wire [                     `BZ_HID_W-1:0] release_hid;
 
   // recall entries
   wire [                  `BZ_RECALL_N-1:0] recall_free;
@@ -216,12 +216,12 @@ module bz_home (
   wire [                   `BZ_SNPOP_W-1:0] recall_job_op;
   wire                                      recall_job_coarse;
   wire [                   `BZ_AGENT_W-1:0] recall_job_ptr0;
-  wire                                      recall_job_ptr0_v;
+  wire                                      recall_job_ptr0_valid;
   wire [                   `BZ_AGENT_W-1:0] recall_job_ptr1;
-  wire                                      recall_job_ptr1_v;
-  wire [                    `BZ_GROUPS-1:0] recall_job_vec;
-  wire [                   `BZ_AGENT_W-1:0] recall_job_excl;
-  wire                                      recall_job_excl_v;
+  wire                                      recall_job_ptr1_valid;
+  wire [                    `BZ_GROUPS-1:0] recall_job_vector;
+  wire [                   `BZ_AGENT_W-1:0] recall_job_exclude;
+  wire                                      recall_job_exclude_valid;
   wire                                      recall_db_line_valid;
   wire                                      recall_db_line_ready;
   wire [                     `BZ_HID_W-1:0] recall_db_line_hid;
@@ -287,7 +287,7 @@ module bz_home (
   wire                                      rd_ready;
   wire [                     `BZ_HID_W-1:0] rd_hid;
   wire [              `BZ_SLICE_ADDR_W-1:0] rd_slice_addr;
-  wire                                      rd_to_buf;
+  wire                                      rd_to_buffer;
   wire [                      `BZ_DB_W-1:0] rd_line;
   wire [                   `BZ_AGENT_W-1:0] rd_tgt;
   wire [                     `BZ_TXN_W-1:0] rd_txn;
@@ -302,29 +302,29 @@ module bz_home (
   wire [              `BZ_SLICE_ADDR_W-1:0] mem_write_slice_addr;
   wire [                      `BZ_DB_W-1:0] mem_write_line;
   wire                                      mem_write_release;
-  wire                                      wr_acc_valid;
-  wire [                     `BZ_HID_W-1:0] wr_acc_hid;
+  wire                                      wr_accept_valid;
+  wire [                     `BZ_HID_W-1:0] wr_accept_hid;
   wire                                      wr_read_valid;
   wire [                     `BZ_HID_W-1:0] wr_read_hid;
   wire                                      wr_done_valid;
   wire [                     `BZ_HID_W-1:0] wr_done_hid;
   wire                                      wr_done_err;
   wire                                      wr_err_valid;
-  wire                                      str_valid;
-  wire                                      str_ready;
-  wire [                     `BZ_DAT_W-1:0] str_flit;
+  wire                                      stream_valid;
+  wire                                      stream_ready;
+  wire [                     `BZ_DAT_W-1:0] stream_flit;
 
   // data buffer
   wire                                      take_db_line_valid;
   wire                                      take_db_line_ready;
   wire [                     `BZ_HID_W-1:0] take_db_line_hid;
   wire [                      `BZ_DB_W-1:0] take_db_line_line;
-  wire                                      take_db_line_rel_valid;
-  wire [                      `BZ_DB_W-1:0] take_db_line_rel_line;
+  wire                                      take_db_line_release_valid;
+  wire [                      `BZ_DB_W-1:0] take_db_line_release_line;
   wire                                      send_data_valid;
   wire                                      send_data_ready;
   wire [                      `BZ_DB_W-1:0] send_data_line;
-  wire [                     `BZ_DAT_W-1:0] send_data_hdr;
+  wire [                     `BZ_DAT_W-1:0] send_data_header;
   wire                                      dat_evt_valid;
   wire [                     `BZ_HID_W-1:0] dat_evt_hid;
   wire [                   `BZ_DATOP_W-1:0] dat_evt_op;
@@ -357,9 +357,9 @@ module bz_home (
   wire                                      evt_fwded;
   wire                                      evt_data_home;
   wire                                      evt_wbb;
-  wire [                     `BZ_TRK_N-1:0] exp_snp;
-  wire [                     `BZ_TRK_N-1:0] exp_snp_last;
-  wire [                     `BZ_TRK_N-1:0] exp_ack;
+  wire [                     `BZ_TRK_N-1:0] expect_snp;
+  wire [                     `BZ_TRK_N-1:0] expect_snp_last;
+  wire [                     `BZ_TRK_N-1:0] expect_ack;
   wire                                      job_valid;
   wire                                      job_ready;
   wire [                     `BZ_HID_W-1:0] job_hid;
@@ -367,12 +367,12 @@ module bz_home (
   wire [                   `BZ_SNPOP_W-1:0] job_op;
   wire                                      job_coarse;
   wire [                   `BZ_AGENT_W-1:0] job_ptr0;
-  wire                                      job_ptr0_v;
+  wire                                      job_ptr0_valid;
   wire [                   `BZ_AGENT_W-1:0] job_ptr1;
-  wire                                      job_ptr1_v;
-  wire [                    `BZ_GROUPS-1:0] job_vec;
-  wire [                   `BZ_AGENT_W-1:0] job_excl;
-  wire                                      job_excl_v;
+  wire                                      job_ptr1_valid;
+  wire [                    `BZ_GROUPS-1:0] job_vector;
+  wire [                   `BZ_AGENT_W-1:0] job_exclude;
+  wire                                      job_exclude_valid;
   wire [                   `BZ_AGENT_W-1:0] job_fwd_tgt;
   wire [                     `BZ_TXN_W-1:0] job_fwd_txn;
   wire                                      tracker_rsp_valid;
@@ -464,9 +464,9 @@ module bz_home (
       .free_valid            (free_valid),
       .free_idx              (free_idx),
       .free_credit           (free_credit),
-      .credit_return_valid   (credit_ret_valid),
-      .credit_return_agent   (credit_ret_agent),
-      .credit_return_count   (credit_ret_count),
+      .credit_return_valid   (credit_return_valid),
+      .credit_return_agent   (credit_return_agent),
+      .credit_return_count   (credit_return_count),
       .credit_valid          (credit_valid),
       .credit_ready          (credit_ready),
       .credit_flit           (credit_flit),
@@ -500,25 +500,25 @@ module bz_home (
       .f3_hid             (f3_hid),
       .f3_status          (f3_status),
       .f3_recall_idx      (f3_recall_idx),
-      .f3_action          (f3_act),
+      .f3_action          (f3_action),
       .f3_grant           (f3_grant),
       .f3_state           (f3_state),
       .f3_owner           (f3_owner),
-      .f3_pointer1        (f3_ptr1),
-      .f3_pointer1_valid  (f3_ptr1_v),
-      .f3_vector          (f3_vec),
-      .f3_snp_count       (f3_snp_cnt),
+      .f3_pointer1        (f3_pointer1),
+      .f3_pointer1_valid  (f3_pointer1_valid),
+      .f3_vector          (f3_vector),
+      .f3_snp_count       (f3_snp_count),
       .f3_set             (f3_set),
       .f3_way             (f3_way),
       .f3_alloc           (f3_alloc),
       .f3_status_group    (f3_status_group),
       .f3_recall_idx_group(f3_recall_idx_group),
-      .f3_action_group    (f3_act_group),
+      .f3_action_group    (f3_action_group),
       .f3_grant_group     (f3_grant_group),
-      .f3_snp_count_group (f3_snp_cnt_group),
+      .f3_snp_count_group (f3_snp_count_group),
       .f3_alloc_group     (f3_alloc_group),
-      .release_valid      (rel_valid),
-      .release_hid        (rel_hid),
+      .release_valid      (release_valid),
+      .release_hid        (release_hid),
       .recall_free        (recall_free),
       .recall_valid       (recall_valid),
       .recall_slice_addr  (recall_slice_addr),
@@ -556,8 +556,8 @@ module bz_home (
   // tracker ends of the set-aside lines, i/o port, atomic unit and drain engine
   wire                     take_db_line_fixed;
   wire [     `BZ_DB_W-1:0] take_db_line_fixed_line;
-  wire                     io_acq_valid;
-  wire [`BZ_IO_SLOT_W-1:0] io_acq_slot;
+  wire                     io_acquire_valid;
+  wire [`BZ_IO_SLOT_W-1:0] io_acquire_slot;
   wire                     io_commit_valid;
   wire [`BZ_IO_SLOT_W-1:0] io_commit_slot;
   wire                     io_rdy_valid;
@@ -571,11 +571,11 @@ module bz_home (
   wire [     `BZ_DB_W-1:0] atomic_exec_line;
   wire [    `BZ_AOP_W-1:0] atomic_exec_aop;
   wire                     atomic_exec_size;
-  wire [    `BZ_OFF_W-1:0] atomic_exec_off;
+  wire [    `BZ_OFF_W-1:0] atomic_exec_offset;
   wire                     atomic_result_valid;
   wire [    `BZ_HID_W-1:0] atomic_result_hid;
-  wire [             23:0] atomic_result_flit_hdr;
-  wire                     drain_fin_valid;
+  wire [             23:0] atomic_result_header;
+  wire                     drain_finish_valid;
   wire [    `BZ_TRK_N-1:0] trk_live;
 
   // atomics
@@ -596,9 +596,9 @@ module bz_home (
   wire [   `BZ_DATA_W-1:0] atomic_write_data;
   wire [   `BZ_STRB_W-1:0] atomic_write_strb;
   wire                     atomic_result_ready;
-  wire                     adat_valid;
-  wire                     adat_ready;
-  wire [    `BZ_DAT_W-1:0] adat_flit;
+  wire                     atomic_dat_valid;
+  wire                     atomic_dat_ready;
+  wire [    `BZ_DAT_W-1:0] atomic_dat_flit;
 
   bz_atomic u_atomic (
       .clk                   (clk),
@@ -616,7 +616,7 @@ module bz_home (
       .atomic_exec_line      (atomic_exec_line),
       .atomic_exec_aop       (atomic_exec_aop),
       .atomic_exec_size      (atomic_exec_size),
-      .atomic_exec_offset    (atomic_exec_off),
+      .atomic_exec_offset    (atomic_exec_offset),
       .atomic_exec_done_valid(atomic_exec_done_valid),
       .atomic_exec_done_hid  (atomic_exec_done_hid),
       .atomic_read_valid     (atomic_read_valid),
@@ -634,10 +634,10 @@ module bz_home (
       .atomic_result_valid   (atomic_result_valid),
       .atomic_result_ready   (atomic_result_ready),
       .atomic_result_hid     (atomic_result_hid),
-      .atomic_result_header  (atomic_result_flit_hdr),
-      .atomic_dat_valid      (adat_valid),
-      .atomic_dat_ready      (adat_ready),
-      .atomic_dat_flit       (adat_flit)
+      .atomic_result_header  (atomic_result_header),
+      .atomic_dat_valid      (atomic_dat_valid),
+      .atomic_dat_ready      (atomic_dat_ready),
+      .atomic_dat_flit       (atomic_dat_flit)
   );
 
   // drain engine
@@ -661,162 +661,162 @@ module bz_home (
       .drain_ready        (drain_ready),
       .drain_slice_addr   (drain_slice_addr),
       .drain_payload      (drain_payload),
-      .drain_finish_valid (drain_fin_valid)
+      .drain_finish_valid (drain_finish_valid)
   );
 
   bz_tracker u_tracker (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .slice_id               (slice_id),
-      .dispatch_valid         (dispatch_valid),
-      .dispatch_ready         (dispatch_ready),
-      .dispatch_idx           (dispatch_idx),
-      .dispatch_slice_addr    (dispatch_slice_addr),
-      .dispatch_payload       (dispatch_payload),
-      .dispatch_idx_group     (dispatch_idx_group),
-      .dispatch_set_group     (dispatch_set_group),
-      .dispatch_payload_group (dispatch_payload_group),
-      .free_valid             (free_valid),
-      .free_idx               (free_idx),
-      .free_credit            (free_credit),
-      .lookup_valid           (lookup_valid),
-      .lookup_ready           (lookup_ready),
-      .lookup_op              (lookup_op),
-      .lookup_hid             (lookup_hid),
-      .lookup_slice_addr      (lookup_slice_addr),
-      .lookup_req_op          (lookup_req_op),
-      .lookup_agent           (lookup_agent),
-      .lookup_kind            (lookup_kind),
-      .lookup_waiter          (lookup_waiter),
-      .lookup_held            (lookup_held),
-      .f1_way_block           (f1_way_block),
-      .f1_recall_block        (f1_recall_block),
-      .f2_valid               (f2_valid),
-      .f2_hid                 (f2_hid),
-      .f2_set                 (f2_set),
-      .f3_valid               (f3_valid),
-      .f3_hid                 (f3_hid),
-      .f3_status              (f3_status),
-      .f3_recall_idx          (f3_recall_idx),
-      .f3_act                 (f3_act),
-      .f3_grant               (f3_grant),
-      .f3_state               (f3_state),
-      .f3_owner               (f3_owner),
-      .f3_ptr1                (f3_ptr1),
-      .f3_ptr1_v              (f3_ptr1_v),
-      .f3_vec                 (f3_vec),
-      .f3_snp_cnt             (f3_snp_cnt),
-      .f3_alloc               (f3_alloc),
-      .f3_status_group        (f3_status_group),
-      .f3_recall_idx_group    (f3_recall_idx_group),
-      .f3_act_group           (f3_act_group),
-      .f3_grant_group         (f3_grant_group),
-      .f3_snp_cnt_group       (f3_snp_cnt_group),
-      .f3_alloc_group         (f3_alloc_group),
-      .rel_valid              (rel_valid),
-      .rel_hid                (rel_hid),
-      .recall_done_valid      (recall_done_valid),
-      .recall_done_idx        (recall_done_idx),
-      .rd_valid               (rd_valid),
-      .rd_ready               (rd_ready),
-      .rd_hid                 (rd_hid),
-      .rd_slice_addr          (rd_slice_addr),
-      .rd_to_buf              (rd_to_buf),
-      .rd_line                (rd_line),
-      .rd_tgt                 (rd_tgt),
-      .rd_txn                 (rd_txn),
-      .rd_grant               (rd_grant),
-      .rd_done_valid          (rd_done_valid),
-      .rd_done_hid            (rd_done_hid),
-      .rd_done_err            (rd_done_err),
-      .mem_write_valid        (mem_write_valid),
-      .mem_write_ready        (mem_write_ready),
-      .mem_write_hid          (mem_write_hid),
-      .mem_write_slice_addr   (mem_write_slice_addr),
-      .mem_write_line         (mem_write_line),
-      .mem_write_release      (mem_write_release),
-      .wr_acc_valid           (wr_acc_valid),
-      .wr_acc_hid             (wr_acc_hid),
-      .wr_read_valid          (wr_read_valid),
-      .wr_read_hid            (wr_read_hid),
-      .wr_done_valid          (wr_done_valid),
-      .wr_done_hid            (wr_done_hid),
-      .wr_done_err            (wr_done_err),
-      .job_valid              (job_valid),
-      .job_ready              (job_ready),
-      .job_hid                (job_hid),
-      .job_la                 (job_la),
-      .job_op                 (job_op),
-      .job_coarse             (job_coarse),
-      .job_ptr0               (job_ptr0),
-      .job_ptr0_v             (job_ptr0_v),
-      .job_ptr1               (job_ptr1),
-      .job_ptr1_v             (job_ptr1_v),
-      .job_vec                (job_vec),
-      .job_excl               (job_excl),
-      .job_excl_v             (job_excl_v),
-      .job_fwd_tgt            (job_fwd_tgt),
-      .job_fwd_txn            (job_fwd_txn),
-      .rsp_valid              (tracker_rsp_valid),
-      .rsp_ready              (tracker_rsp_ready),
-      .rsp_flit               (tracker_rsp_flit),
-      .take_db_line_valid     (take_db_line_valid),
-      .take_db_line_ready     (take_db_line_ready),
-      .take_db_line_hid       (take_db_line_hid),
-      .take_db_line_fixed     (take_db_line_fixed),
-      .take_db_line_fixed_line(take_db_line_fixed_line),
-      .take_db_line_line      (take_db_line_line),
-      .take_db_line_rel_valid (take_db_line_rel_valid),
-      .take_db_line_rel_line  (take_db_line_rel_line),
-      .send_data_valid        (send_data_valid),
-      .send_data_ready        (send_data_ready),
-      .send_data_line         (send_data_line),
-      .send_data_hdr          (send_data_hdr),
-      .dat_evt_valid          (dat_evt_valid),
-      .dat_evt_hid            (dat_evt_hid),
-      .dat_evt_op             (dat_evt_op),
-      .dat_evt_node           (dat_evt_node),
-      .dat_evt_last           (dat_evt_last),
-      .dat_evt_data0          (dat_evt_data0),
-      .evt_valid              (evt_valid),
-      .evt_trk                (evt_trk),
-      .evt_ack                (evt_ack),
-      .evt_fwded              (evt_fwded),
-      .evt_data_home          (evt_data_home),
-      .evt_wbb                (evt_wbb),
-      .exp_snp                (exp_snp),
-      .exp_snp_last           (exp_snp_last),
-      .exp_ack                (exp_ack),
-      .drain_err_valid        (drain_err_valid),
-      .drain_err_agent        (drain_err_agent),
-      .io_acq_valid           (io_acq_valid),
-      .io_acq_slot            (io_acq_slot),
-      .io_commit_valid        (io_commit_valid),
-      .io_commit_slot         (io_commit_slot),
-      .io_rdy_valid           (io_rdy_valid),
-      .io_rdy_slot            (io_rdy_slot),
-      .io_rdy_line            (io_rdy_line),
-      .io_rdy_err             (io_rdy_err),
-      .io_commit_ok           (io_commit_ok),
-      .atomic_send_valid      (atomic_send_valid),
-      .atomic_send_ready      (atomic_send_ready),
-      .atomic_send_hid        (atomic_send_hid),
-      .atomic_exec_valid      (atomic_exec_valid),
-      .atomic_exec_ready      (atomic_exec_ready),
-      .atomic_exec_hid        (atomic_exec_hid),
-      .atomic_exec_line       (atomic_exec_line),
-      .atomic_exec_aop        (atomic_exec_aop),
-      .atomic_exec_size       (atomic_exec_size),
-      .atomic_exec_off        (atomic_exec_off),
-      .atomic_exec_done_valid (atomic_exec_done_valid),
-      .atomic_exec_done_hid   (atomic_exec_done_hid),
-      .atomic_result_valid    (atomic_result_valid),
-      .atomic_result_ready    (atomic_result_ready),
-      .atomic_result_hid      (atomic_result_hid),
-      .atomic_result_flit_hdr (atomic_result_flit_hdr),
-      .drain_fin_valid        (drain_fin_valid),
-      .trk_live               (trk_live),
-      .drain_err_la           (drain_err_la)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .slice_id                  (slice_id),
+      .dispatch_valid            (dispatch_valid),
+      .dispatch_ready            (dispatch_ready),
+      .dispatch_idx              (dispatch_idx),
+      .dispatch_slice_addr       (dispatch_slice_addr),
+      .dispatch_payload          (dispatch_payload),
+      .dispatch_idx_group        (dispatch_idx_group),
+      .dispatch_set_group        (dispatch_set_group),
+      .dispatch_payload_group    (dispatch_payload_group),
+      .free_valid                (free_valid),
+      .free_idx                  (free_idx),
+      .free_credit               (free_credit),
+      .lookup_valid              (lookup_valid),
+      .lookup_ready              (lookup_ready),
+      .lookup_op                 (lookup_op),
+      .lookup_hid                (lookup_hid),
+      .lookup_slice_addr         (lookup_slice_addr),
+      .lookup_req_op             (lookup_req_op),
+      .lookup_agent              (lookup_agent),
+      .lookup_kind               (lookup_kind),
+      .lookup_waiter             (lookup_waiter),
+      .lookup_held               (lookup_held),
+      .f1_way_block              (f1_way_block),
+      .f1_recall_block           (f1_recall_block),
+      .f2_valid                  (f2_valid),
+      .f2_hid                    (f2_hid),
+      .f2_set                    (f2_set),
+      .f3_valid                  (f3_valid),
+      .f3_hid                    (f3_hid),
+      .f3_status                 (f3_status),
+      .f3_recall_idx             (f3_recall_idx),
+      .f3_action                 (f3_action),
+      .f3_grant                  (f3_grant),
+      .f3_state                  (f3_state),
+      .f3_owner                  (f3_owner),
+      .f3_pointer1               (f3_pointer1),
+      .f3_pointer1_valid         (f3_pointer1_valid),
+      .f3_vector                 (f3_vector),
+      .f3_snp_count              (f3_snp_count),
+      .f3_alloc                  (f3_alloc),
+      .f3_status_group           (f3_status_group),
+      .f3_recall_idx_group       (f3_recall_idx_group),
+      .f3_action_group           (f3_action_group),
+      .f3_grant_group            (f3_grant_group),
+      .f3_snp_count_group        (f3_snp_count_group),
+      .f3_alloc_group            (f3_alloc_group),
+      .release_valid             (release_valid),
+      .release_hid               (release_hid),
+      .recall_done_valid         (recall_done_valid),
+      .recall_done_idx           (recall_done_idx),
+      .rd_valid                  (rd_valid),
+      .rd_ready                  (rd_ready),
+      .rd_hid                    (rd_hid),
+      .rd_slice_addr             (rd_slice_addr),
+      .rd_to_buffer              (rd_to_buffer),
+      .rd_line                   (rd_line),
+      .rd_tgt                    (rd_tgt),
+      .rd_txn                    (rd_txn),
+      .rd_grant                  (rd_grant),
+      .rd_done_valid             (rd_done_valid),
+      .rd_done_hid               (rd_done_hid),
+      .rd_done_err               (rd_done_err),
+      .mem_write_valid           (mem_write_valid),
+      .mem_write_ready           (mem_write_ready),
+      .mem_write_hid             (mem_write_hid),
+      .mem_write_slice_addr      (mem_write_slice_addr),
+      .mem_write_line            (mem_write_line),
+      .mem_write_release         (mem_write_release),
+      .wr_accept_valid           (wr_accept_valid),
+      .wr_accept_hid             (wr_accept_hid),
+      .wr_read_valid             (wr_read_valid),
+      .wr_read_hid               (wr_read_hid),
+      .wr_done_valid             (wr_done_valid),
+      .wr_done_hid               (wr_done_hid),
+      .wr_done_err               (wr_done_err),
+      .job_valid                 (job_valid),
+      .job_ready                 (job_ready),
+      .job_hid                   (job_hid),
+      .job_la                    (job_la),
+      .job_op                    (job_op),
+      .job_coarse                (job_coarse),
+      .job_ptr0                  (job_ptr0),
+      .job_ptr0_valid            (job_ptr0_valid),
+      .job_ptr1                  (job_ptr1),
+      .job_ptr1_valid            (job_ptr1_valid),
+      .job_vector                (job_vector),
+      .job_exclude               (job_exclude),
+      .job_exclude_valid         (job_exclude_valid),
+      .job_fwd_tgt               (job_fwd_tgt),
+      .job_fwd_txn               (job_fwd_txn),
+      .rsp_valid                 (tracker_rsp_valid),
+      .rsp_ready                 (tracker_rsp_ready),
+      .rsp_flit                  (tracker_rsp_flit),
+      .take_db_line_valid        (take_db_line_valid),
+      .take_db_line_ready        (take_db_line_ready),
+      .take_db_line_hid          (take_db_line_hid),
+      .take_db_line_fixed        (take_db_line_fixed),
+      .take_db_line_fixed_line   (take_db_line_fixed_line),
+      .take_db_line_line         (take_db_line_line),
+      .take_db_line_release_valid(take_db_line_release_valid),
+      .take_db_line_release_line (take_db_line_release_line),
+      .send_data_valid           (send_data_valid),
+      .send_data_ready           (send_data_ready),
+      .send_data_line            (send_data_line),
+      .send_data_header          (send_data_header),
+      .dat_evt_valid             (dat_evt_valid),
+      .dat_evt_hid               (dat_evt_hid),
+      .dat_evt_op                (dat_evt_op),
+      .dat_evt_node              (dat_evt_node),
+      .dat_evt_last              (dat_evt_last),
+      .dat_evt_data0             (dat_evt_data0),
+      .evt_valid                 (evt_valid),
+      .evt_trk                   (evt_trk),
+      .evt_ack                   (evt_ack),
+      .evt_fwded                 (evt_fwded),
+      .evt_data_home             (evt_data_home),
+      .evt_wbb                   (evt_wbb),
+      .expect_snp                (expect_snp),
+      .expect_snp_last           (expect_snp_last),
+      .expect_ack                (expect_ack),
+      .drain_err_valid           (drain_err_valid),
+      .drain_err_agent           (drain_err_agent),
+      .io_acquire_valid          (io_acquire_valid),
+      .io_acquire_slot           (io_acquire_slot),
+      .io_commit_valid           (io_commit_valid),
+      .io_commit_slot            (io_commit_slot),
+      .io_rdy_valid              (io_rdy_valid),
+      .io_rdy_slot               (io_rdy_slot),
+      .io_rdy_line               (io_rdy_line),
+      .io_rdy_err                (io_rdy_err),
+      .io_commit_ok              (io_commit_ok),
+      .atomic_send_valid         (atomic_send_valid),
+      .atomic_send_ready         (atomic_send_ready),
+      .atomic_send_hid           (atomic_send_hid),
+      .atomic_exec_valid         (atomic_exec_valid),
+      .atomic_exec_ready         (atomic_exec_ready),
+      .atomic_exec_hid           (atomic_exec_hid),
+      .atomic_exec_line          (atomic_exec_line),
+      .atomic_exec_aop           (atomic_exec_aop),
+      .atomic_exec_size          (atomic_exec_size),
+      .atomic_exec_offset        (atomic_exec_offset),
+      .atomic_exec_done_valid    (atomic_exec_done_valid),
+      .atomic_exec_done_hid      (atomic_exec_done_hid),
+      .atomic_result_valid       (atomic_result_valid),
+      .atomic_result_ready       (atomic_result_ready),
+      .atomic_result_hid         (atomic_result_hid),
+      .atomic_result_header      (atomic_result_header),
+      .drain_finish_valid        (drain_finish_valid),
+      .trk_live                  (trk_live),
+      .drain_err_la              (drain_err_la)
   );
 
   bz_snoop_gen u_snoop_gen (
@@ -829,12 +829,12 @@ module bz_home (
       .job_op                  (job_op),
       .job_coarse              (job_coarse),
       .job_ptr0                (job_ptr0),
-      .job_ptr0_valid          (job_ptr0_v),
+      .job_ptr0_valid          (job_ptr0_valid),
       .job_ptr1                (job_ptr1),
-      .job_ptr1_valid          (job_ptr1_v),
-      .job_vector              (job_vec),
-      .job_exclude             (job_excl),
-      .job_exclude_valid       (job_excl_v),
+      .job_ptr1_valid          (job_ptr1_valid),
+      .job_vector              (job_vector),
+      .job_exclude             (job_exclude),
+      .job_exclude_valid       (job_exclude_valid),
       .job_fwd_tgt             (job_fwd_tgt),
       .job_fwd_txn             (job_fwd_txn),
       .recall_job_valid        (recall_job_valid),
@@ -844,12 +844,12 @@ module bz_home (
       .recall_job_op           (recall_job_op),
       .recall_job_coarse       (recall_job_coarse),
       .recall_job_ptr0         (recall_job_ptr0),
-      .recall_job_ptr0_valid   (recall_job_ptr0_v),
+      .recall_job_ptr0_valid   (recall_job_ptr0_valid),
       .recall_job_ptr1         (recall_job_ptr1),
-      .recall_job_ptr1_valid   (recall_job_ptr1_v),
-      .recall_job_vector       (recall_job_vec),
-      .recall_job_exclude      (recall_job_excl),
-      .recall_job_exclude_valid(recall_job_excl_v),
+      .recall_job_ptr1_valid   (recall_job_ptr1_valid),
+      .recall_job_vector       (recall_job_vector),
+      .recall_job_exclude      (recall_job_exclude),
+      .recall_job_exclude_valid(recall_job_exclude_valid),
       .snp_valid               (m_snp_valid),
       .snp_flit                (m_snp_flit),
       .snp_credit              (m_snp_credit),
@@ -862,9 +862,9 @@ module bz_home (
       .rsp_valid          (in_rsp_valid),
       .rsp_ready          (in_rsp_ready),
       .rsp_flit           (in_rsp_flit),
-      .expect_snp         (exp_snp),
-      .expect_snp_last    (exp_snp_last),
-      .expect_ack         (exp_ack),
+      .expect_snp         (expect_snp),
+      .expect_snp_last    (expect_snp_last),
+      .expect_ack         (expect_ack),
       .evt_valid          (evt_valid),
       .evt_trk            (evt_trk),
       .evt_ack            (evt_ack),
@@ -875,9 +875,9 @@ module bz_home (
       .recall_rsp_valid   (recall_rsp_valid),
       .recall_rsp_idx     (recall_rsp_idx),
       .recall_rsp_flit    (recall_rsp_flit),
-      .credit_return_valid(credit_ret_valid),
-      .credit_return_agent(credit_ret_agent),
-      .credit_return_count(credit_ret_count),
+      .credit_return_valid(credit_return_valid),
+      .credit_return_agent(credit_return_agent),
+      .credit_return_count(credit_return_count),
       .proto_err          (proto_err),
       .proto_err_node     (proto_err_node),
       .proto_err_hid      (proto_err_hid)
@@ -913,9 +913,9 @@ module bz_home (
       .send_data_valid        (send_data_valid),
       .send_data_ready        (send_data_ready),
       .send_data_line         (send_data_line),
-      .send_data_header       (send_data_hdr),
-      .release_valid          (take_db_line_rel_valid),
-      .release_line           (take_db_line_rel_line),
+      .send_data_header       (send_data_header),
+      .release_valid          (take_db_line_release_valid),
+      .release_line           (take_db_line_release_line),
       .recall_release_valid   (recall_release_valid),
       .recall_release_line    (recall_release_line),
       .m_dat_valid            (buffer_dat_valid),
@@ -1003,7 +1003,7 @@ module bz_home (
       .rd_ready               (rd_ready),
       .rd_hid                 (rd_hid),
       .rd_slice_addr          (rd_slice_addr),
-      .rd_to_buffer           (rd_to_buf),
+      .rd_to_buffer           (rd_to_buffer),
       .rd_line                (rd_line),
       .rd_tgt                 (rd_tgt),
       .rd_txn                 (rd_txn),
@@ -1025,8 +1025,8 @@ module bz_home (
       .recall_write_slice_addr(recall_write_slice_addr),
       .recall_write_line      (recall_write_line),
       .recall_write_release   (recall_write_release),
-      .wr_accept_valid        (wr_acc_valid),
-      .wr_accept_hid          (wr_acc_hid),
+      .wr_accept_valid        (wr_accept_valid),
+      .wr_accept_hid          (wr_accept_hid),
       .wr_read_valid          (wr_read_valid),
       .wr_read_hid            (wr_read_hid),
       .wr_done_valid          (wr_done_valid),
@@ -1034,9 +1034,9 @@ module bz_home (
       .wr_done_err            (wr_done_err),
       .wr_done_la             (wr_done_la),
       .wr_err_valid           (wr_err_valid),
-      .stream_valid           (str_valid),
-      .stream_ready           (str_ready),
-      .stream_flit            (str_flit),
+      .stream_valid           (stream_valid),
+      .stream_ready           (stream_ready),
+      .stream_flit            (stream_flit),
       .buffer_write_valid     (buffer_write_valid),
       .buffer_write_ready     (buffer_write_ready),
       .buffer_write_line      (buffer_write_line),
@@ -1069,15 +1069,15 @@ module bz_home (
       .credit_rsp_valid (credit_valid),
       .credit_rsp_ready (credit_ready),
       .credit_rsp_flit  (credit_flit),
-      .stream_valid     (str_valid),
-      .stream_ready     (str_ready),
-      .stream_flit      (str_flit),
+      .stream_valid     (stream_valid),
+      .stream_ready     (stream_ready),
+      .stream_flit      (stream_flit),
       .buffer_dat_valid (buffer_dat_valid),
       .buffer_dat_ready (buffer_dat_ready),
       .buffer_dat_flit  (buffer_dat_flit),
-      .atomic_dat_valid (adat_valid),
-      .atomic_dat_ready (adat_ready),
-      .atomic_dat_flit  (adat_flit),
+      .atomic_dat_valid (atomic_dat_valid),
+      .atomic_dat_ready (atomic_dat_ready),
+      .atomic_dat_flit  (atomic_dat_flit),
       .link_stall       (link_stall)
   );
 
@@ -1103,8 +1103,8 @@ module bz_home (
       .dat_evt_last            (dat_evt_last),
       .dat_evt_data0           (dat_evt_data0),
       .recall_write_ready      (recall_write_ready),
-      .wr_accept_valid         (wr_acc_valid),
-      .wr_accept_hid           (wr_acc_hid),
+      .wr_accept_valid         (wr_accept_valid),
+      .wr_accept_hid           (wr_accept_hid),
       .wr_done_valid           (wr_done_valid),
       .wr_done_hid             (wr_done_hid),
       .wr_done_err             (wr_done_err),
@@ -1119,12 +1119,12 @@ module bz_home (
       .recall_job_op           (recall_job_op),
       .recall_job_coarse       (recall_job_coarse),
       .recall_job_ptr0         (recall_job_ptr0),
-      .recall_job_ptr0_valid   (recall_job_ptr0_v),
+      .recall_job_ptr0_valid   (recall_job_ptr0_valid),
       .recall_job_ptr1         (recall_job_ptr1),
-      .recall_job_ptr1_valid   (recall_job_ptr1_v),
-      .recall_job_vector       (recall_job_vec),
-      .recall_job_exclude      (recall_job_excl),
-      .recall_job_exclude_valid(recall_job_excl_v),
+      .recall_job_ptr1_valid   (recall_job_ptr1_valid),
+      .recall_job_vector       (recall_job_vector),
+      .recall_job_exclude      (recall_job_exclude),
+      .recall_job_exclude_valid(recall_job_exclude_valid),
       .recall_expect           (recall_expect),
       .recall_db_line_valid    (recall_db_line_valid),
       .recall_db_line_hid      (recall_db_line_hid),
@@ -1269,8 +1269,8 @@ module bz_home (
       .io_ready        (io_ready),
       .io_slice_addr   (io_slice_addr),
       .io_payload      (io_payload),
-      .io_acquire_valid(io_acq_valid),
-      .io_acquire_slot (io_acq_slot),
+      .io_acquire_valid(io_acquire_valid),
+      .io_acquire_slot (io_acquire_slot),
       .io_commit_valid (io_commit_valid),
       .io_commit_slot  (io_commit_slot),
       .io_rdy_valid    (io_rdy_valid),

@@ -51,27 +51,27 @@ module bz_tracker (
     input wire [                     `BZ_HID_W-1:0] f3_hid,
     input wire [                    `BZ_SFST_W-1:0] f3_status,
     input wire [               `BZ_RECALL_BITS-1:0] f3_recall_idx,
-    input wire [                     `BZ_ACT_W-1:0] f3_act,
+    input wire [                     `BZ_ACT_W-1:0] f3_action,
     input wire [                   `BZ_GRANT_W-1:0] f3_grant,
     input wire [                      `BZ_ST_W-1:0] f3_state,
     input wire [                   `BZ_AGENT_W-1:0] f3_owner,
-    input wire [                   `BZ_AGENT_W-1:0] f3_ptr1,
-    input wire                                      f3_ptr1_v,
-    input wire [                    `BZ_GROUPS-1:0] f3_vec,
-    input wire [                  `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input wire [                   `BZ_AGENT_W-1:0] f3_pointer1,
+    input wire                                      f3_pointer1_valid,
+    input wire [                    `BZ_GROUPS-1:0] f3_vector,
+    input wire [                  `BZ_SNPCNT_W-1:0] f3_snp_count,
     // the groups take their own copies of the allocate flag
     /* verilator lint_off UNUSEDSIGNAL */
     input wire                                      f3_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [     `BZ_TRK_GROUPS*`BZ_SFST_W-1:0] f3_status_group,
     input wire [`BZ_TRK_GROUPS*`BZ_RECALL_BITS-1:0] f3_recall_idx_group,
-    input wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_act_group,
+    input wire [      `BZ_TRK_GROUPS*`BZ_ACT_W-1:0] f3_action_group,
     input wire [    `BZ_TRK_GROUPS*`BZ_GRANT_W-1:0] f3_grant_group,
-    input wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_cnt_group,
+    input wire [   `BZ_TRK_GROUPS*`BZ_SNPCNT_W-1:0] f3_snp_count_group,
     input wire [                `BZ_TRK_GROUPS-1:0] f3_alloc_group,
 
-    output wire                 rel_valid,
-    output wire [`BZ_HID_W-1:0] rel_hid,
+    output wire                 release_valid,
+    output wire [`BZ_HID_W-1:0] release_hid,
 
     input wire                       recall_done_valid,
     input wire [`BZ_RECALL_BITS-1:0] recall_done_idx,
@@ -81,7 +81,7 @@ module bz_tracker (
     input  wire                        rd_ready,
     output wire [       `BZ_HID_W-1:0] rd_hid,
     output wire [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
-    output wire                        rd_to_buf,
+    output wire                        rd_to_buffer,
     output wire [        `BZ_DB_W-1:0] rd_line,
     output wire [     `BZ_AGENT_W-1:0] rd_tgt,
     output wire [       `BZ_TXN_W-1:0] rd_txn,
@@ -98,8 +98,8 @@ module bz_tracker (
     output wire [        `BZ_DB_W-1:0] mem_write_line,
     output wire                        mem_write_release,
 
-    input wire                 wr_acc_valid,
-    input wire [`BZ_HID_W-1:0] wr_acc_hid,
+    input wire                 wr_accept_valid,
+    input wire [`BZ_HID_W-1:0] wr_accept_hid,
     input wire                 wr_read_valid,
     input wire [`BZ_HID_W-1:0] wr_read_hid,
     // write errors are logged by the control unit
@@ -117,12 +117,12 @@ module bz_tracker (
     output wire [`BZ_SNPOP_W-1:0] job_op,
     output wire                   job_coarse,
     output wire [`BZ_AGENT_W-1:0] job_ptr0,
-    output wire                   job_ptr0_v,
+    output wire                   job_ptr0_valid,
     output wire [`BZ_AGENT_W-1:0] job_ptr1,
-    output wire                   job_ptr1_v,
-    output wire [ `BZ_GROUPS-1:0] job_vec,
-    output wire [`BZ_AGENT_W-1:0] job_excl,
-    output wire                   job_excl_v,
+    output wire                   job_ptr1_valid,
+    output wire [ `BZ_GROUPS-1:0] job_vector,
+    output wire [`BZ_AGENT_W-1:0] job_exclude,
+    output wire                   job_exclude_valid,
     output wire [`BZ_AGENT_W-1:0] job_fwd_tgt,
     output wire [  `BZ_TXN_W-1:0] job_fwd_txn,
 
@@ -139,13 +139,13 @@ module bz_tracker (
     output wire [ `BZ_DB_W-1:0] take_db_line_fixed_line,
     input  wire [ `BZ_DB_W-1:0] take_db_line_line,
 
-    output wire                take_db_line_rel_valid,
-    output wire [`BZ_DB_W-1:0] take_db_line_rel_line,
+    output wire                take_db_line_release_valid,
+    output wire [`BZ_DB_W-1:0] take_db_line_release_line,
 
     output wire                 send_data_valid,
     input  wire                 send_data_ready,
     output wire [ `BZ_DB_W-1:0] send_data_line,
-    output wire [`BZ_DAT_W-1:0] send_data_hdr,
+    output wire [`BZ_DAT_W-1:0] send_data_header,
 
     input wire                   dat_evt_valid,
     input wire [  `BZ_HID_W-1:0] dat_evt_hid,
@@ -164,13 +164,13 @@ module bz_tracker (
     input  wire                    evt_fwded,
     input  wire                    evt_data_home,
     input  wire                    evt_wbb,
-    output wire [   `BZ_TRK_N-1:0] exp_snp,
-    output wire [   `BZ_TRK_N-1:0] exp_snp_last,
-    output wire [   `BZ_TRK_N-1:0] exp_ack,
+    output wire [   `BZ_TRK_N-1:0] expect_snp,
+    output wire [   `BZ_TRK_N-1:0] expect_snp_last,
+    output wire [   `BZ_TRK_N-1:0] expect_ack,
 
     // i/o port
-    output wire                     io_acq_valid,
-    output wire [`BZ_IO_SLOT_W-1:0] io_acq_slot,
+    output wire                     io_acquire_valid,
+    output wire [`BZ_IO_SLOT_W-1:0] io_acquire_slot,
     output wire                     io_commit_valid,
     output wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
     output wire                     io_rdy_valid,
@@ -189,16 +189,16 @@ module bz_tracker (
     output wire [ `BZ_DB_W-1:0] atomic_exec_line,
     output wire [`BZ_AOP_W-1:0] atomic_exec_aop,
     output wire                 atomic_exec_size,
-    output wire [`BZ_OFF_W-1:0] atomic_exec_off,
+    output wire [`BZ_OFF_W-1:0] atomic_exec_offset,
     input  wire                 atomic_exec_done_valid,
     input  wire [`BZ_HID_W-1:0] atomic_exec_done_hid,
     output wire                 atomic_result_valid,
     input  wire                 atomic_result_ready,
     output wire [`BZ_HID_W-1:0] atomic_result_hid,
-    output wire [         23:0] atomic_result_flit_hdr,
+    output wire [         23:0] atomic_result_header,
 
     // drain engine
-    output wire                 drain_fin_valid,
+    output wire                 drain_finish_valid,
     output wire [`BZ_TRK_N-1:0] trk_live,
 
     // requests answered with an error for a drained cluster
@@ -631,8 +631,8 @@ module bz_tracker (
 
   // the top sharer bit is spare in both forms
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BZ_SHARERS_W-1:0]      f3_sharers = (f3_state == `BZ_ST_COARSE) ? {{(`BZ_SHARERS_W - `BZ_GROUPS) {1'b0}}, f3_vec} :
-                                     {{(`BZ_SHARERS_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f3_ptr1_v, f3_ptr1, f3_owner};
+  wire [`BZ_SHARERS_W-1:0]      f3_sharers = (f3_state == `BZ_ST_COARSE) ? {{(`BZ_SHARERS_W - `BZ_GROUPS) {1'b0}}, f3_vector} :
+                                     {{(`BZ_SHARERS_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f3_pointer1_valid, f3_pointer1, f3_owner};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // any tracker finishing in a set wakes that set, because a younger access counted as a way
@@ -693,8 +693,8 @@ module bz_tracker (
       .f3_tracker            (f3_tracker),
       .f3_status             (f3_status),
       .f3_recall_idx         (f3_recall_idx),
-      .f3_act                (f3_act),
-      .f3_snp_cnt            (f3_snp_cnt),
+      .f3_action             (f3_action),
+      .f3_snp_count          (f3_snp_count),
       .f3_entry_op           (f3_entry_op_reg),
       .f3_entry_kind         (f3_entry_kind_reg),
       .f3_entry_set          (f3_entry_set_reg),
@@ -804,8 +804,8 @@ module bz_tracker (
   wire [N-1:0] rd_done_vector = {{(N - 1) {1'b0}}, rd_done_valid && !rd_done_hid[`BZ_HID_W-1]} <<
                              rd_done_hid[IDX_W-1:0];
   // a write that keeps its line is accepted at wr_read, every other write at wr_acc
-  wire [N-1:0] wr_accept_vector = ({{(N - 1) {1'b0}}, wr_acc_valid && !wr_acc_hid[`BZ_HID_W-1]} <<
-                             wr_acc_hid[IDX_W-1:0]) |
+  wire [N-1:0] wr_accept_vector = ({{(N - 1) {1'b0}}, wr_accept_valid && !wr_accept_hid[`BZ_HID_W-1]} <<
+                             wr_accept_hid[IDX_W-1:0]) |
                             ({{(N - 1) {1'b0}}, wr_read_valid && !wr_read_hid[`BZ_HID_W-1]} <<
                              wr_read_hid[IDX_W-1:0]);
   wire [N-1:0] atomic_exec_done_vector = {{(N - 1) {1'b0}}, atomic_exec_done_valid && !atomic_exec_done_hid[`BZ_HID_W-1]} <<
@@ -821,9 +821,9 @@ module bz_tracker (
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
       wire [`BZ_SFST_W-1:0] group_status = f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W];
       wire [`BZ_RECALL_BITS-1:0] group_recall_idx = f3_recall_idx_group[g*`BZ_RECALL_BITS+:`BZ_RECALL_BITS];
-      wire [`BZ_ACT_W-1:0] group_act = f3_act_group[g*`BZ_ACT_W+:`BZ_ACT_W];
+      wire [`BZ_ACT_W-1:0] group_act = f3_action_group[g*`BZ_ACT_W+:`BZ_ACT_W];
       wire [`BZ_GRANT_W-1:0] group_grant = f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W];
-      wire [`BZ_SNPCNT_W-1:0] group_snp_count = f3_snp_cnt_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W];
+      wire [`BZ_SNPCNT_W-1:0] group_snp_count = f3_snp_count_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W];
       wire group_alloc = f3_alloc_group[g];
       wire [`BZ_OP_W-1:0] group_op;
       wire [`BZ_KIND_W-1:0] group_kind;
@@ -905,8 +905,8 @@ module bz_tracker (
           .f3_tracker            (f3_tracker),
           .f3_status             (group_status),
           .f3_recall_idx         (group_recall_idx),
-          .f3_act                (group_act),
-          .f3_snp_cnt            (group_snp_count),
+          .f3_action             (group_act),
+          .f3_snp_count          (group_snp_count),
           .f3_entry_op           (group_op),
           .f3_entry_kind         (group_kind),
           .f3_entry_set          (group_set),
@@ -1108,9 +1108,9 @@ module bz_tracker (
             .block_way             (entry_block_way[t]),
             .block_recall          (entry_block_recall[t]),
             .count_way             (entry_count_way[t]),
-            .exp_snp               (exp_snp[t]),
-            .exp_snp_last          (exp_snp_last[t]),
-            .exp_ack               (exp_ack[t])
+            .expect_snp            (expect_snp[t]),
+            .expect_snp_last       (expect_snp_last[t]),
+            .expect_ack            (expect_ack[t])
         );
       end
     end
@@ -1221,7 +1221,7 @@ module bz_tracker (
       .rd_ready            (rd_ready),
       .rd_hid              (rd_hid),
       .rd_slice_addr       (rd_slice_addr),
-      .rd_to_buf           (rd_to_buf),
+      .rd_to_buffer        (rd_to_buffer),
       .rd_line             (rd_line),
       .rd_tgt              (rd_tgt),
       .rd_txn              (rd_txn),
@@ -1240,45 +1240,45 @@ module bz_tracker (
       .N(N),
       .IDX_W(IDX_W)
   ) u_job (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .request_job     (request_job),
-      .entry_fwd       (entry_fwd),
-      .entry_src       (entry_src),
-      .entry_txn       (entry_txn),
-      .granted_job     (granted_job),
-      .any_job         (any_job),
-      .job_slot        (job_slot),
-      .line_wr         (line_wr),
-      .alloc_idx_reg   (alloc_idx_reg),
-      .line_wr_la      (line_wr_la),
-      .f3_lookup       (f3_lookup),
-      .f3_fire_job     (f3_fire_job),
-      .f3_idx          (f3_idx),
-      .f3_line         (f3_line),
-      .issue_job       (issue_job),
-      .issue_fwd       (issue_fwd),
-      .issue_snp_op    (issue_snp_op),
-      .issue_exclude   (issue_exclude),
-      .f3_state        (f3_state),
-      .f3_sharers      (f3_sharers[`BZ_SHARERS_W-2:0]),
-      .f3_entry_src_reg(f3_entry_src_reg),
-      .f3_entry_txn_reg(f3_entry_txn_reg),
-      .job_valid       (job_valid),
-      .job_ready       (job_ready),
-      .job_hid         (job_hid),
-      .job_la          (job_la),
-      .job_op          (job_op),
-      .job_coarse      (job_coarse),
-      .job_ptr0        (job_ptr0),
-      .job_ptr0_v      (job_ptr0_v),
-      .job_ptr1        (job_ptr1),
-      .job_ptr1_v      (job_ptr1_v),
-      .job_vec         (job_vec),
-      .job_excl        (job_excl),
-      .job_excl_v      (job_excl_v),
-      .job_fwd_tgt     (job_fwd_tgt),
-      .job_fwd_txn     (job_fwd_txn)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .request_job      (request_job),
+      .entry_fwd        (entry_fwd),
+      .entry_src        (entry_src),
+      .entry_txn        (entry_txn),
+      .granted_job      (granted_job),
+      .any_job          (any_job),
+      .job_slot         (job_slot),
+      .line_wr          (line_wr),
+      .alloc_idx_reg    (alloc_idx_reg),
+      .line_wr_la       (line_wr_la),
+      .f3_lookup        (f3_lookup),
+      .f3_fire_job      (f3_fire_job),
+      .f3_idx           (f3_idx),
+      .f3_line          (f3_line),
+      .issue_job        (issue_job),
+      .issue_fwd        (issue_fwd),
+      .issue_snp_op     (issue_snp_op),
+      .issue_exclude    (issue_exclude),
+      .f3_state         (f3_state),
+      .f3_sharers       (f3_sharers[`BZ_SHARERS_W-2:0]),
+      .f3_entry_src_reg (f3_entry_src_reg),
+      .f3_entry_txn_reg (f3_entry_txn_reg),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_hid          (job_hid),
+      .job_la           (job_la),
+      .job_op           (job_op),
+      .job_coarse       (job_coarse),
+      .job_ptr0         (job_ptr0),
+      .job_ptr0_valid   (job_ptr0_valid),
+      .job_ptr1         (job_ptr1),
+      .job_ptr1_valid   (job_ptr1_valid),
+      .job_vector       (job_vector),
+      .job_exclude      (job_exclude),
+      .job_exclude_valid(job_exclude_valid),
+      .job_fwd_tgt      (job_fwd_tgt),
+      .job_fwd_txn      (job_fwd_txn)
   );
 
 
@@ -1307,7 +1307,7 @@ module bz_tracker (
       .send_data_valid    (send_data_valid),
       .send_data_ready    (send_data_ready),
       .send_data_line     (send_data_line),
-      .send_data_hdr      (send_data_hdr)
+      .send_data_header   (send_data_header)
   );
 
 
@@ -1318,63 +1318,63 @@ module bz_tracker (
       .IDX_W(IDX_W),
       .SET_W(SET_W)
   ) u_book (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .request_book             (request_book),
-      .entry_speculative_release(entry_speculative_release),
-      .entry_rsp_need           (entry_rsp_need),
-      .entry_rb_done            (entry_rb_done),
-      .entry_way_valid          (entry_way_valid),
-      .entry_db_valid           (entry_db_valid),
-      .entry_io_rd              (entry_io_rd),
-      .entry_io_wr              (entry_io_wr),
-      .entry_fixed              (entry_fixed),
-      .entry_drain              (entry_drain),
-      .entry_free_credit        (entry_free_credit),
-      .entry_rd_err             (entry_rd_err),
-      .entry_rb_idx             (entry_rb_idx),
-      .entry_db_line            (entry_db_line),
-      .entry_set                (entry_set),
-      .entry_src                (entry_src),
-      .granted_book             (granted_book),
-      .free_valid               (free_valid),
-      .free_idx                 (free_idx),
-      .free_credit              (free_credit),
-      .rel_valid                (rel_valid),
-      .rel_hid                  (rel_hid),
-      .take_db_line_rel_valid   (take_db_line_rel_valid),
-      .take_db_line_rel_line    (take_db_line_rel_line),
-      .io_rdy_valid             (io_rdy_valid),
-      .io_rdy_slot              (io_rdy_slot),
-      .io_rdy_line              (io_rdy_line),
-      .io_rdy_err               (io_rdy_err),
-      .io_commit_valid          (io_commit_valid),
-      .io_commit_slot           (io_commit_slot),
-      .drain_fin_valid          (drain_fin_valid),
-      .finish_valid             (finish_valid),
-      .finish_set               (finish_set)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .request_book              (request_book),
+      .entry_speculative_release (entry_speculative_release),
+      .entry_rsp_need            (entry_rsp_need),
+      .entry_rb_done             (entry_rb_done),
+      .entry_way_valid           (entry_way_valid),
+      .entry_db_valid            (entry_db_valid),
+      .entry_io_rd               (entry_io_rd),
+      .entry_io_wr               (entry_io_wr),
+      .entry_fixed               (entry_fixed),
+      .entry_drain               (entry_drain),
+      .entry_free_credit         (entry_free_credit),
+      .entry_rd_err              (entry_rd_err),
+      .entry_rb_idx              (entry_rb_idx),
+      .entry_db_line             (entry_db_line),
+      .entry_set                 (entry_set),
+      .entry_src                 (entry_src),
+      .granted_book              (granted_book),
+      .free_valid                (free_valid),
+      .free_idx                  (free_idx),
+      .free_credit               (free_credit),
+      .release_valid             (release_valid),
+      .release_hid               (release_hid),
+      .take_db_line_release_valid(take_db_line_release_valid),
+      .take_db_line_release_line (take_db_line_release_line),
+      .io_rdy_valid              (io_rdy_valid),
+      .io_rdy_slot               (io_rdy_slot),
+      .io_rdy_line               (io_rdy_line),
+      .io_rdy_err                (io_rdy_err),
+      .io_commit_valid           (io_commit_valid),
+      .io_commit_slot            (io_commit_slot),
+      .drain_finish_valid        (drain_finish_valid),
+      .finish_valid              (finish_valid),
+      .finish_set                (finish_set)
   );
 
   assign trk_live = entry_vld;
 
   // an i/o write has its tracker and its lookup result
-  reg io_acq_valid_reg;
-  reg [`BZ_IO_SLOT_W-1:0] io_acq_slot_reg;
+  reg io_acquire_valid_reg;
+  reg [`BZ_IO_SLOT_W-1:0] io_acquire_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      io_acq_valid_reg <= 1'b0;
+      io_acquire_valid_reg <= 1'b0;
     end else begin
-      io_acq_valid_reg <= f3_lookup && issue_io_wr;
+      io_acquire_valid_reg <= f3_lookup && issue_io_wr;
     end
   end
 
   always @(posedge clk) begin
-    io_acq_slot_reg <= f3_entry_src_reg[`BZ_IO_SLOT_W-1:0];
+    io_acquire_slot_reg <= f3_entry_src_reg[`BZ_IO_SLOT_W-1:0];
   end
 
-  assign io_acq_valid = io_acq_valid_reg;
-  assign io_acq_slot  = io_acq_slot_reg;
+  assign io_acquire_valid = io_acquire_valid_reg;
+  assign io_acquire_slot  = io_acquire_slot_reg;
 
   // atomic unit ports
   bz_trk_at_ports #(
@@ -1408,11 +1408,11 @@ module bz_tracker (
       .atomic_exec_line(atomic_exec_line),
       .atomic_exec_aop(atomic_exec_aop),
       .atomic_exec_size(atomic_exec_size),
-      .atomic_exec_off(atomic_exec_off),
+      .atomic_exec_offset(atomic_exec_offset),
       .atomic_result_valid(atomic_result_valid),
       .atomic_result_ready(atomic_result_ready),
       .atomic_result_hid(atomic_result_hid),
-      .atomic_result_flit_hdr(atomic_result_flit_hdr)
+      .atomic_result_header(atomic_result_header)
   );
 
 
@@ -1425,7 +1425,7 @@ module bz_tracker (
     if (!rst_n) begin
       drain_err_valid_reg <= 1'b0;
     end else begin
-      drain_err_valid_reg <= f3_lookup && (f3_act == `BZ_ACT_ERR);
+      drain_err_valid_reg <= f3_lookup && (f3_action == `BZ_ACT_ERR);
     end
   end
 

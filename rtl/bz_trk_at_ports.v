@@ -35,11 +35,11 @@ module bz_trk_at_ports #(
     output wire [ `BZ_DB_W-1:0] atomic_exec_line,
     output wire [`BZ_AOP_W-1:0] atomic_exec_aop,
     output wire                 atomic_exec_size,
-    output wire [`BZ_OFF_W-1:0] atomic_exec_off,
+    output wire [`BZ_OFF_W-1:0] atomic_exec_offset,
     output wire                 atomic_result_valid,
     input  wire                 atomic_result_ready,
     output wire [`BZ_HID_W-1:0] atomic_result_hid,
-    output wire [         23:0] atomic_result_flit_hdr
+    output wire [         23:0] atomic_result_header
 );
 
   wire [N-1:0] granted_atomic_send_raw;
@@ -163,7 +163,7 @@ module bz_trk_at_ports #(
   assign atomic_exec_valid = atomic_exec_valid_reg;
   assign atomic_exec_hid = hid_of(atomic_exec_idx_reg);
   assign atomic_exec_line = atomic_exec_line_reg;
-  assign {atomic_exec_aop, atomic_exec_size, atomic_exec_off} = atomic_exec_fields;
+  assign {atomic_exec_aop, atomic_exec_size, atomic_exec_offset} = atomic_exec_fields;
 
   // atomic result, sent once the memory write has been accepted
   reg atomic_result_valid_reg;
@@ -211,7 +211,7 @@ module bz_trk_at_ports #(
     end
   end
 
-  assign atomic_result_valid    = atomic_result_valid_reg;
-  assign atomic_result_hid      = hid_of(atomic_result_idx_reg);
-  assign atomic_result_flit_hdr = atomic_result_hdr_reg;
+  assign atomic_result_valid  = atomic_result_valid_reg;
+  assign atomic_result_hid    = hid_of(atomic_result_idx_reg);
+  assign atomic_result_header = atomic_result_hdr_reg;
 endmodule

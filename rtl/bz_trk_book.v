@@ -31,17 +31,17 @@ module bz_trk_book #(
     output wire                     free_valid,
     output wire [     `BZ_RB_W-1:0] free_idx,
     output wire                     free_credit,
-    output wire                     rel_valid,
-    output wire [    `BZ_HID_W-1:0] rel_hid,
-    output wire                     take_db_line_rel_valid,
-    output wire [     `BZ_DB_W-1:0] take_db_line_rel_line,
+    output wire                     release_valid,
+    output wire [    `BZ_HID_W-1:0] release_hid,
+    output wire                     take_db_line_release_valid,
+    output wire [     `BZ_DB_W-1:0] take_db_line_release_line,
     output wire                     io_rdy_valid,
     output wire [`BZ_IO_SLOT_W-1:0] io_rdy_slot,
     output wire [     `BZ_DB_W-1:0] io_rdy_line,
     output wire                     io_rdy_err,
     output wire                     io_commit_valid,
     output wire [`BZ_IO_SLOT_W-1:0] io_commit_slot,
-    output wire                     drain_fin_valid,
+    output wire                     drain_finish_valid,
     output wire                     finish_valid,
     output wire [        SET_W-1:0] finish_set
 );
@@ -64,15 +64,15 @@ module bz_trk_book #(
   reg free_valid_reg;
   reg [`BZ_RB_W-1:0] free_idx_reg;
   reg free_credit_reg;
-  reg rel_valid_reg;
+  reg release_valid_reg;
   reg [IDX_W-1:0] release_idx_reg;
-  reg take_db_line_rel_valid_reg;
-  reg [`BZ_DB_W-1:0] take_db_line_rel_line_reg;
+  reg take_db_line_release_valid_reg;
+  reg [`BZ_DB_W-1:0] take_db_line_release_line_reg;
   reg io_rdy_valid_reg;
   reg io_rdy_err_reg;
   reg io_commit_valid_reg;
   reg [`BZ_IO_SLOT_W-1:0] io_slot_reg;
-  reg drain_fin_valid_reg;
+  reg drain_finish_valid_reg;
   wire book_speculative = entry_speculative_release[chosen_book];
   wire book_early = !book_speculative && entry_rsp_need[chosen_book];
   wire book_finish = !book_speculative && !entry_rsp_need[chosen_book];
@@ -94,54 +94,54 @@ module bz_trk_book #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_valid_reg             <= 1'b0;
-      rel_valid_reg              <= 1'b0;
-      take_db_line_rel_valid_reg <= 1'b0;
-      finish_valid_reg           <= 1'b0;
-      io_rdy_valid_reg           <= 1'b0;
-      io_commit_valid_reg        <= 1'b0;
-      drain_fin_valid_reg        <= 1'b0;
+      free_valid_reg                 <= 1'b0;
+      release_valid_reg              <= 1'b0;
+      take_db_line_release_valid_reg <= 1'b0;
+      finish_valid_reg               <= 1'b0;
+      io_rdy_valid_reg               <= 1'b0;
+      io_commit_valid_reg            <= 1'b0;
+      drain_finish_valid_reg         <= 1'b0;
     end else begin
       free_valid_reg <= any_book && (book_early || (book_finish && !entry_rb_done[chosen_book]));
       // the way is released with the entry ahead of a final Comp, because the next request of
       // the line may hit that way before the Comp leaves
-      rel_valid_reg <= any_book && !book_speculative && entry_way_valid[chosen_book];
+      release_valid_reg <= any_book && !book_speculative && entry_way_valid[chosen_book];
       // a finished i/o write gives up its set-aside line, so stray data for its home id is an error
-      take_db_line_rel_valid_reg <= any_book && !book_early &&
+      take_db_line_release_valid_reg <= any_book && !book_early &&
           ((entry_db_valid[chosen_book] && !(book_finish && entry_io_rd[chosen_book])) ||
            (book_finish && entry_io_wr[chosen_book] && entry_fixed[chosen_book]));
       finish_valid_reg <= any_book && book_finish;
       io_rdy_valid_reg <= any_book && book_finish && entry_io_rd[chosen_book];
       io_commit_valid_reg <= any_book && book_finish && entry_io_wr[chosen_book];
-      drain_fin_valid_reg <= any_book && book_finish && entry_drain[chosen_book];
+      drain_finish_valid_reg <= any_book && book_finish && entry_drain[chosen_book];
     end
   end
   always @(posedge clk) begin
-    free_idx_reg              <= entry_rb_idx[chosen_book*`BZ_RB_W+:`BZ_RB_W];
-    free_credit_reg           <= book_finish && entry_free_credit[chosen_book];
-    release_idx_reg           <= chosen_book;
-    take_db_line_rel_line_reg <= entry_db_line[chosen_book*`BZ_DB_W+:`BZ_DB_W];
-    finish_set_reg            <= entry_set[chosen_book*SET_W+:SET_W];
-    io_rdy_err_reg            <= entry_rd_err[chosen_book];
-    io_slot_reg               <= entry_src[chosen_book*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
+    free_idx_reg                  <= entry_rb_idx[chosen_book*`BZ_RB_W+:`BZ_RB_W];
+    free_credit_reg               <= book_finish && entry_free_credit[chosen_book];
+    release_idx_reg               <= chosen_book;
+    take_db_line_release_line_reg <= entry_db_line[chosen_book*`BZ_DB_W+:`BZ_DB_W];
+    finish_set_reg                <= entry_set[chosen_book*SET_W+:SET_W];
+    io_rdy_err_reg                <= entry_rd_err[chosen_book];
+    io_slot_reg                   <= entry_src[chosen_book*`BZ_AGENT_W+:`BZ_IO_SLOT_W];
   end
   assign free_valid = free_valid_reg;
   assign free_idx = free_idx_reg;
   assign free_credit = free_credit_reg;
-  assign rel_valid = rel_valid_reg;
-  assign rel_hid = hid_of(release_idx_reg);
-  assign take_db_line_rel_valid = take_db_line_rel_valid_reg;
-  assign take_db_line_rel_line = take_db_line_rel_line_reg;
+  assign release_valid = release_valid_reg;
+  assign release_hid = hid_of(release_idx_reg);
+  assign take_db_line_release_valid = take_db_line_release_valid_reg;
+  assign take_db_line_release_line = take_db_line_release_line_reg;
   assign finish_valid = finish_valid_reg;
   assign finish_set = finish_set_reg;
 
   // an i/o read hands its line to the i/o port as it finishes, an i/o write has committed
   assign io_rdy_valid = io_rdy_valid_reg;
   assign io_rdy_slot = io_slot_reg;
-  assign io_rdy_line = take_db_line_rel_line_reg;
+  assign io_rdy_line = take_db_line_release_line_reg;
   assign io_rdy_err = io_rdy_err_reg;
   assign io_commit_valid = io_commit_valid_reg;
   assign io_commit_slot = io_slot_reg;
-  assign drain_fin_valid = drain_fin_valid_reg;
+  assign drain_finish_valid = drain_finish_valid_reg;
 
 endmodule

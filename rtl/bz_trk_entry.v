@@ -139,9 +139,9 @@ module bz_trk_entry (
     output wire                    block_way,
     output wire                    block_recall,
     output wire                    count_way,
-    output wire                    exp_snp,
-    output wire                    exp_snp_last,
-    output wire                    exp_ack
+    output wire                    expect_snp,
+    output wire                    expect_snp_last,
+    output wire                    expect_ack
 );
 
   localparam [1:0] WAIT_CAUSE_NONE = 2'd0;
@@ -481,9 +481,9 @@ module bz_trk_entry (
   // registers of their next values
   reg  [`BZ_SNPCNT_W-1:0] acks_next;
   reg                     ack_need_next;
-  reg                     exp_snp_reg;
-  reg                     exp_snp_last_reg;
-  reg                     exp_ack_reg;
+  reg                     expect_snp_reg;
+  reg                     expect_snp_last_reg;
+  reg                     expect_ack_reg;
   wire                    vld_next = !grant_finish && (alloc || vld_reg);
 
   always @* begin
@@ -508,17 +508,17 @@ module bz_trk_entry (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acks_reg         <= {`BZ_SNPCNT_W{1'b0}};
-      ack_need_reg     <= 1'b0;
-      exp_snp_reg      <= 1'b0;
-      exp_snp_last_reg <= 1'b0;
-      exp_ack_reg      <= 1'b0;
+      acks_reg            <= {`BZ_SNPCNT_W{1'b0}};
+      ack_need_reg        <= 1'b0;
+      expect_snp_reg      <= 1'b0;
+      expect_snp_last_reg <= 1'b0;
+      expect_ack_reg      <= 1'b0;
     end else begin
-      acks_reg         <= acks_next;
-      ack_need_reg     <= ack_need_next;
-      exp_snp_reg      <= vld_next && (acks_next != {`BZ_SNPCNT_W{1'b0}});
-      exp_snp_last_reg <= acks_next == {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1};
-      exp_ack_reg      <= vld_next && ack_need_next;
+      acks_reg            <= acks_next;
+      ack_need_reg        <= ack_need_next;
+      expect_snp_reg      <= vld_next && (acks_next != {`BZ_SNPCNT_W{1'b0}});
+      expect_snp_last_reg <= acks_next == {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1};
+      expect_ack_reg      <= vld_next && ack_need_next;
     end
   end
 
@@ -617,8 +617,8 @@ module bz_trk_entry (
   assign block_way = vld_reg && (wait_cause_reg == WAIT_CAUSE_WAY) && (set_reg == f2_set);
   assign block_recall = vld_reg && (wait_cause_reg == WAIT_CAUSE_RECALL_ANY);
   assign count_way = vld_reg && (wait_cause_reg == WAIT_CAUSE_WAY) && f3_set_hit;
-  assign exp_snp = exp_snp_reg;
-  assign exp_snp_last = exp_snp_last_reg;
-  assign exp_ack = exp_ack_reg;
+  assign expect_snp = expect_snp_reg;
+  assign expect_snp_last = expect_snp_last_reg;
+  assign expect_ack = expect_ack_reg;
 
 endmodule

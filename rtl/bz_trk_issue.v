@@ -1,8 +1,8 @@
 `include "bz_defs.vh"
 
 module bz_trk_issue (
-    input wire [   `BZ_ACT_W-1:0] f3_act,
-    input wire [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input wire [   `BZ_ACT_W-1:0] f3_action,
+    input wire [`BZ_SNPCNT_W-1:0] f3_snp_count,
     input wire [    `BZ_OP_W-1:0] req_op,
     input wire [  `BZ_KIND_W-1:0] req_kind,
 
@@ -44,18 +44,18 @@ module bz_trk_issue (
   wire no_reply;
   reg [`BZ_SNPOP_W-1:0] fwd_op;
 
-  assign any_snoop = f3_snp_cnt != {`BZ_SNPCNT_W{1'b0}};
-  assign act_rd = f3_act == `BZ_ACT_RD;
-  assign act_fwd = f3_act == `BZ_ACT_FWD;
-  assign act_inv_rd = f3_act == `BZ_ACT_INV_RD;
-  assign act_inv_comp = f3_act == `BZ_ACT_INV_COMP;
-  assign act_send_data = f3_act == `BZ_ACT_SEND_DATA;
-  assign act_comp = f3_act == `BZ_ACT_COMP;
-  assign act_none = f3_act == `BZ_ACT_NONE;
-  assign act_recall_rd = f3_act == `BZ_ACT_RECALL_RD;
-  assign act_inv_wr = f3_act == `BZ_ACT_INV_WR;
-  assign act_copy = f3_act == `BZ_ACT_COPY;
-  assign act_drain = f3_act == `BZ_ACT_DRAIN;
+  assign any_snoop = f3_snp_count != {`BZ_SNPCNT_W{1'b0}};
+  assign act_rd = f3_action == `BZ_ACT_RD;
+  assign act_fwd = f3_action == `BZ_ACT_FWD;
+  assign act_inv_rd = f3_action == `BZ_ACT_INV_RD;
+  assign act_inv_comp = f3_action == `BZ_ACT_INV_COMP;
+  assign act_send_data = f3_action == `BZ_ACT_SEND_DATA;
+  assign act_comp = f3_action == `BZ_ACT_COMP;
+  assign act_none = f3_action == `BZ_ACT_NONE;
+  assign act_recall_rd = f3_action == `BZ_ACT_RECALL_RD;
+  assign act_inv_wr = f3_action == `BZ_ACT_INV_WR;
+  assign act_copy = f3_action == `BZ_ACT_COPY;
+  assign act_drain = f3_action == `BZ_ACT_DRAIN;
   assign fwd_unique = (req_op == `BZ_OP_RD_UNIQUE) || (req_op == `BZ_OP_UPGRADE);
   assign agent = req_kind == `BZ_KIND_AGENT;
 
@@ -95,6 +95,6 @@ module bz_trk_issue (
   assign issue_atomic = act_recall_rd;
   assign issue_acks = (act_fwd || act_copy) ? {{(`BZ_SNPCNT_W - 1) {1'b0}}, 1'b1} :
                   (act_inv_rd || act_inv_comp || act_inv_wr || act_recall_rd || act_drain) ?
-                  f3_snp_cnt : {`BZ_SNPCNT_W{1'b0}};
+                  f3_snp_count : {`BZ_SNPCNT_W{1'b0}};
 
 endmodule

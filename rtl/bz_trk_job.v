@@ -43,12 +43,12 @@ module bz_trk_job #(
     output wire [`BZ_SNPOP_W-1:0] job_op,
     output wire                   job_coarse,
     output wire [`BZ_AGENT_W-1:0] job_ptr0,
-    output wire                   job_ptr0_v,
+    output wire                   job_ptr0_valid,
     output wire [`BZ_AGENT_W-1:0] job_ptr1,
-    output wire                   job_ptr1_v,
-    output wire [ `BZ_GROUPS-1:0] job_vec,
-    output wire [`BZ_AGENT_W-1:0] job_excl,
-    output wire                   job_excl_v,
+    output wire                   job_ptr1_valid,
+    output wire [ `BZ_GROUPS-1:0] job_vector,
+    output wire [`BZ_AGENT_W-1:0] job_exclude,
+    output wire                   job_exclude_valid,
     output wire [`BZ_AGENT_W-1:0] job_fwd_tgt,
     output wire [  `BZ_TXN_W-1:0] job_fwd_txn
 );
@@ -86,7 +86,7 @@ module bz_trk_job #(
   wire [`BZ_TXN_W-1:0] job_txn = f3_fire_job ? f3_entry_txn_reg : entry_txn[chosen_job*`BZ_TXN_W+:`BZ_TXN_W];
   reg job_valid_reg;
   reg [IDX_W-1:0] job_idx_reg;
-  reg [`BZ_AGENT_W-1:0] job_excl_reg;
+  reg [`BZ_AGENT_W-1:0] job_exclude_reg;
   reg [`BZ_AGENT_W-1:0] job_fwd_tgt_reg;
   reg [`BZ_TXN_W-1:0] job_fwd_txn_reg;
   wire f3_coarse = !issue_fwd && (f3_state == `BZ_ST_COARSE);
@@ -118,7 +118,7 @@ module bz_trk_job #(
   always @(posedge clk) begin
     if (f3_fire_job || job_arbiter) begin
       job_idx_reg     <= job_select;
-      job_excl_reg    <= job_src;
+      job_exclude_reg <= job_src;
       job_fwd_tgt_reg <= job_fwd_next ? job_src : {`BZ_AGENT_W{1'b0}};
       job_fwd_txn_reg <= job_fwd_next ? job_txn : {`BZ_TXN_W{1'b0}};
     end
@@ -149,11 +149,11 @@ module bz_trk_job #(
       .load_line(f3_job_fields),
       .line     (job_fields)
   );
-  assign {job_op, job_excl_v, job_coarse, job_ptr0, job_ptr0_v, job_ptr1, job_ptr1_v, job_vec} =
+  assign {job_op, job_exclude_valid, job_coarse, job_ptr0, job_ptr0_valid, job_ptr1, job_ptr1_valid, job_vector} =
       job_fields;
   assign job_valid = job_valid_reg;
   assign job_hid = hid_of(job_idx_reg);
-  assign job_excl = job_excl_reg;
+  assign job_exclude = job_exclude_reg;
   assign job_fwd_tgt = job_fwd_tgt_reg;
   assign job_fwd_txn = job_fwd_txn_reg;
 

@@ -41,7 +41,7 @@ module bz_trk_mem #(
     input  wire                        rd_ready,
     output wire [       `BZ_HID_W-1:0] rd_hid,
     output wire [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
-    output wire                        rd_to_buf,
+    output wire                        rd_to_buffer,
     output wire [        `BZ_DB_W-1:0] rd_line,
     output wire [     `BZ_AGENT_W-1:0] rd_tgt,
     output wire [       `BZ_TXN_W-1:0] rd_txn,
@@ -97,7 +97,7 @@ module bz_trk_mem #(
   // memory read
   reg                         rd_valid_reg;
   reg  [           IDX_W-1:0] rd_idx_reg;
-  reg                         rd_to_buf_reg;
+  reg                         rd_to_buffer_reg;
   reg  [        `BZ_DB_W-1:0] rd_line_reg;
   reg  [     `BZ_AGENT_W-1:0] rd_tgt_reg;
   reg  [       `BZ_TXN_W-1:0] rd_txn_reg;
@@ -119,14 +119,14 @@ module bz_trk_mem #(
   always @(posedge clk) begin
     if (f3_fire_rd) begin
       rd_idx_reg    <= f3_idx;
-      rd_to_buf_reg <= issue_rd_buffer;
+      rd_to_buffer_reg <= issue_rd_buffer;
       rd_line_reg   <= issue_rd_buffer ? take_db_line_line : {`BZ_DB_W{1'b0}};
       rd_tgt_reg    <= f3_entry_src_reg;
       rd_txn_reg    <= f3_entry_txn_reg;
       rd_grant_reg  <= f3_grant;
     end else if (rd_arbiter) begin
       rd_idx_reg <= chosen_rd;
-      rd_to_buf_reg <= entry_rd_buffer[chosen_rd];
+      rd_to_buffer_reg <= entry_rd_buffer[chosen_rd];
       // a streamed read carries no line
       rd_line_reg   <= entry_rd_buffer[chosen_rd] ? entry_db_line[chosen_rd*`BZ_DB_W+:`BZ_DB_W] : {`BZ_DB_W{1'b0}};
       rd_tgt_reg <= entry_src[chosen_rd*`BZ_AGENT_W+:`BZ_AGENT_W];
@@ -152,7 +152,7 @@ module bz_trk_mem #(
   assign rd_valid = rd_valid_reg;
   assign rd_hid = hid_of(rd_idx_reg);
   assign rd_slice_addr = rd_la;
-  assign rd_to_buf = rd_to_buf_reg;
+  assign rd_to_buffer = rd_to_buffer_reg;
   assign rd_line = rd_line_reg;
   assign rd_tgt = rd_tgt_reg;
   assign rd_txn = rd_txn_reg;

@@ -28,7 +28,7 @@ module bz_trk_resp #(
     output wire                 send_data_valid,
     input  wire                 send_data_ready,
     output wire [ `BZ_DB_W-1:0] send_data_line,
-    output wire [`BZ_DAT_W-1:0] send_data_hdr
+    output wire [`BZ_DAT_W-1:0] send_data_header
 );
 
   wire [N-1:0] granted_rsp_raw;
@@ -114,21 +114,21 @@ module bz_trk_resp #(
   // data-buffer read-out as CompData
   reg send_data_valid_reg;
   reg [`BZ_DB_W-1:0] send_data_line_reg;
-  reg [`BZ_DAT_W-1:0] send_data_hdr_reg;
-  reg [`BZ_DAT_W-1:0] send_data_hdr_next;
+  reg [`BZ_DAT_W-1:0] send_data_header_reg;
+  reg [`BZ_DAT_W-1:0] send_data_header_next;
   wire send_data_load = any_send_data && send_data_slot;
 
   assign send_data_slot = !send_data_valid_reg || send_data_ready;
   assign granted_send_data = granted_send_data_raw & {N{send_data_load}};
 
   always @* begin
-    send_data_hdr_next                = {`BZ_DAT_W{1'b0}};
-    send_data_hdr_next[`BZ_DAT_OP]    = `BZ_DAT_COMP_DATA;
-    send_data_hdr_next[`BZ_DAT_NODE]  = entry_src[chosen_send_data*`BZ_AGENT_W+:`BZ_AGENT_W];
-    send_data_hdr_next[`BZ_DAT_HID]   = mhid_of(chosen_send_data);
-    send_data_hdr_next[`BZ_DAT_TXN]   = entry_txn[chosen_send_data*`BZ_TXN_W+:`BZ_TXN_W];
-    send_data_hdr_next[`BZ_DAT_STATE] = entry_grant[chosen_send_data*`BZ_GRANT_W+:`BZ_GRANT_W];
-    send_data_hdr_next[`BZ_DAT_ERR]   = entry_rd_err[chosen_send_data];
+    send_data_header_next                = {`BZ_DAT_W{1'b0}};
+    send_data_header_next[`BZ_DAT_OP]    = `BZ_DAT_COMP_DATA;
+    send_data_header_next[`BZ_DAT_NODE]  = entry_src[chosen_send_data*`BZ_AGENT_W+:`BZ_AGENT_W];
+    send_data_header_next[`BZ_DAT_HID]   = mhid_of(chosen_send_data);
+    send_data_header_next[`BZ_DAT_TXN]   = entry_txn[chosen_send_data*`BZ_TXN_W+:`BZ_TXN_W];
+    send_data_header_next[`BZ_DAT_STATE] = entry_grant[chosen_send_data*`BZ_GRANT_W+:`BZ_GRANT_W];
+    send_data_header_next[`BZ_DAT_ERR]   = entry_rd_err[chosen_send_data];
   end
 
   always @(posedge clk) begin
@@ -141,13 +141,13 @@ module bz_trk_resp #(
 
   always @(posedge clk) begin
     if (send_data_load) begin
-      send_data_line_reg <= entry_db_line[chosen_send_data*`BZ_DB_W+:`BZ_DB_W];
-      send_data_hdr_reg  <= send_data_hdr_next;
+      send_data_line_reg   <= entry_db_line[chosen_send_data*`BZ_DB_W+:`BZ_DB_W];
+      send_data_header_reg <= send_data_header_next;
     end
   end
 
-  assign send_data_valid = send_data_valid_reg;
-  assign send_data_line  = send_data_line_reg;
-  assign send_data_hdr   = send_data_hdr_reg;
+  assign send_data_valid  = send_data_valid_reg;
+  assign send_data_line   = send_data_line_reg;
+  assign send_data_header = send_data_header_reg;
 
 endmodule

@@ -9,8 +9,8 @@ module bz_trk_result #(
     input wire                       f3_tracker,
     input wire [     `BZ_SFST_W-1:0] f3_status,
     input wire [`BZ_RECALL_BITS-1:0] f3_recall_idx,
-    input wire [      `BZ_ACT_W-1:0] f3_act,
-    input wire [   `BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input wire [      `BZ_ACT_W-1:0] f3_action,
+    input wire [   `BZ_SNPCNT_W-1:0] f3_snp_count,
     input wire [       `BZ_OP_W-1:0] f3_entry_op,
     input wire [     `BZ_KIND_W-1:0] f3_entry_kind,
     input wire [          SET_W-1:0] f3_entry_set,
@@ -94,8 +94,8 @@ module bz_trk_result #(
   assign f3_lookup = f3_tracker && !f3_entry_lookup_remove && f3_ok;
 
   bz_trk_issue u_issue (
-      .f3_act             (f3_act),
-      .f3_snp_cnt         (f3_snp_cnt),
+      .f3_action          (f3_action),
+      .f3_snp_count       (f3_snp_count),
       .req_op             (f3_entry_op),
       .req_kind           (f3_entry_kind),
       .issue_fwd          (issue_fwd),

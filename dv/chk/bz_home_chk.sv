@@ -17,8 +17,8 @@ module bz_home_chk (
     input logic                take_db_line_ready,
     input logic                take_db_line_fixed,
     input logic [`BZ_DB_W-1:0] take_db_line_fixed_line,
-    input logic                take_db_line_rel_valid,
-    input logic [`BZ_DB_W-1:0] take_db_line_rel_line,
+    input logic                take_db_line_release_valid,
+    input logic [`BZ_DB_W-1:0] take_db_line_release_line,
     input logic                recall_release_valid,
     input logic [`BZ_DB_W-1:0] recall_release_line,
     input logic                io_release_valid,
@@ -71,7 +71,7 @@ module bz_home_chk (
   // no line is released, cleared, reserved or written while the memory port still reads it
   a_release_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!take_db_line_rel_valid || owed[take_db_line_rel_line] == 2'd0) && (!recall_release_valid || owed[recall_release_line] == 2'd0) &&
+      (!take_db_line_release_valid || owed[take_db_line_release_line] == 2'd0) && (!recall_release_valid || owed[recall_release_line] == 2'd0) &&
       (!io_release_valid || owed[io_release_line] == 2'd0));
   a_clear_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n) io_clear_valid |-> owed[io_clear_line] == 2'd0);
@@ -103,8 +103,8 @@ bind bz_home bz_home_chk u_home_chk (
     .take_db_line_ready     (take_db_line_ready),
     .take_db_line_fixed     (take_db_line_fixed),
     .take_db_line_fixed_line(take_db_line_fixed_line),
-    .take_db_line_rel_valid (take_db_line_rel_valid),
-    .take_db_line_rel_line  (take_db_line_rel_line),
+    .take_db_line_release_valid (take_db_line_release_valid),
+    .take_db_line_release_line  (take_db_line_release_line),
     .recall_release_valid   (recall_release_valid),
     .recall_release_line    (recall_release_line),
     .io_release_valid       (io_release_valid),

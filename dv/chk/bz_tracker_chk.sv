@@ -27,7 +27,7 @@ module bz_tracker_chk (
     input logic rd_ready,
     input logic [`BZ_HID_W-1:0] rd_hid,
     input logic [`BZ_SLICE_ADDR_W-1:0] rd_slice_addr,
-    input logic rd_to_buf,
+    input logic rd_to_buffer,
     input logic [`BZ_DB_W-1:0] rd_line,
     input logic mem_write_valid,
     input logic mem_write_ready,
@@ -47,15 +47,15 @@ module bz_tracker_chk (
     input logic send_data_valid,
     input logic send_data_ready,
     input logic [`BZ_DB_W-1:0] send_data_line,
-    input logic [`BZ_DAT_W-1:0] send_data_hdr,
+    input logic [`BZ_DAT_W-1:0] send_data_header,
     input logic free_valid,
     input logic [`BZ_RB_W-1:0] free_idx,
     input logic free_credit,
     input logic evt_valid,
     input logic [`BZ_TRK_BITS-1:0] evt_trk,
     input logic evt_ack,
-    input logic [`BZ_TRK_N-1:0] exp_snp,
-    input logic [`BZ_TRK_N-1:0] exp_ack,
+    input logic [`BZ_TRK_N-1:0] expect_snp,
+    input logic [`BZ_TRK_N-1:0] expect_ack,
     input logic [`BZ_TRK_N-1:0] entry_vld,
     input logic [`BZ_TRK_N-1:0] entry_way_valid,
     input logic [`BZ_TRK_N-1:0] entry_db_valid,
@@ -111,7 +111,7 @@ module bz_tracker_chk (
   ) && $stable(
       rd_slice_addr
   ) && $stable(
-      rd_to_buf
+      rd_to_buffer
   ) && $stable(
       rd_line
   ));
@@ -146,7 +146,7 @@ module bz_tracker_chk (
       send_data_valid && !send_data_ready |=> send_data_valid && $stable(
       send_data_line
   ) && $stable(
-      send_data_hdr
+      send_data_header
   ));
 
   // one lookup in flight per tracker, and results only for lookups in flight (the f2 ports carry
@@ -211,9 +211,9 @@ module bz_tracker_chk (
 
   // events reach only trackers that expect them
   a_evt_snp :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ack |-> exp_snp[evt_trk]);
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ack |-> expect_snp[evt_trk]);
   a_evt_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ack |-> exp_ack[evt_trk]);
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && evt_ack |-> expect_ack[evt_trk]);
 
   // a credit goes back through the buffer only for reserved entries
   a_free_credit :
@@ -443,18 +443,18 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .f2_valid(f3_valid),
     .f2_hid(f3_hid),
     .f2_status(f3_status),
-    .f2_act(f3_act),
+    .f2_act(f3_action),
     .f2_state(f3_state),
     .f2_owner(f3_owner),
-    .f2_ptr1(f3_ptr1),
-    .f2_ptr1_v(f3_ptr1_v),
-    .f2_vec(f3_vec),
-    .f2_snp_cnt(f3_snp_cnt),
+    .f2_ptr1(f3_pointer1),
+    .f2_ptr1_v(f3_pointer1_valid),
+    .f2_vec(f3_vector),
+    .f2_snp_cnt(f3_snp_count),
     .rd_valid(rd_valid),
     .rd_ready(rd_ready),
     .rd_hid(rd_hid),
     .rd_slice_addr(rd_slice_addr),
-    .rd_to_buf(rd_to_buf),
+    .rd_to_buffer(rd_to_buffer),
     .rd_line(rd_line),
     .mem_write_valid(mem_write_valid),
     .mem_write_ready(mem_write_ready),
@@ -474,15 +474,15 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .send_data_valid(send_data_valid),
     .send_data_ready(send_data_ready),
     .send_data_line(send_data_line),
-    .send_data_hdr(send_data_hdr),
+    .send_data_header(send_data_header),
     .free_valid(free_valid),
     .free_idx(free_idx),
     .free_credit(free_credit),
     .evt_valid(evt_valid),
     .evt_trk(evt_trk),
     .evt_ack(evt_ack),
-    .exp_snp(exp_snp),
-    .exp_ack(exp_ack),
+    .expect_snp(expect_snp),
+    .expect_ack(expect_ack),
     .entry_vld(entry_vld),
     .entry_way_valid(entry_way_valid),
     .entry_db_valid(entry_db_valid),

@@ -9,14 +9,14 @@ module bz_trk_entry_prop_chk (
     input logic                    lookup_remove,
     input logic                    f3_select,
     input logic                    f3_ok,
-    input logic [   `BZ_ACT_W-1:0] f3_act,
-    input logic [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input logic [   `BZ_ACT_W-1:0] f3_action,
+    input logic [`BZ_SNPCNT_W-1:0] f3_snp_count,
     input logic [  `BZ_KIND_W-1:0] kind,
     input logic [`BZ_SNPCNT_W-1:0] acks,
     input logic                    evt_select,
     input logic                    evt_ack,
-    input logic                    exp_snp,
-    input logic                    exp_ack,
+    input logic                    expect_snp,
+    input logic                    expect_ack,
     input logic [            10:0] requests,
     input logic [            10:0] grants,
     input logic                    grant_speculative,
@@ -50,13 +50,13 @@ module bz_trk_entry_prop_chk (
   logic               finish;
   logic               line_use;
 
-  assign act_one = f3_act == `BZ_ACT_FWD || f3_act == `BZ_ACT_COPY;
-  assign act_count = f3_act == `BZ_ACT_INV_RD || f3_act == `BZ_ACT_INV_COMP ||
-      f3_act == `BZ_ACT_INV_WR || f3_act == `BZ_ACT_RECALL_RD || f3_act == `BZ_ACT_DRAIN;
-  assign snoops = act_one ? COUNT_W'(1) : act_count ? f3_snp_cnt : '0;
+  assign act_one = f3_action == `BZ_ACT_FWD || f3_action == `BZ_ACT_COPY;
+  assign act_count = f3_action == `BZ_ACT_INV_RD || f3_action == `BZ_ACT_INV_COMP ||
+      f3_action == `BZ_ACT_INV_WR || f3_action == `BZ_ACT_RECALL_RD || f3_action == `BZ_ACT_DRAIN;
+  assign snoops = act_one ? COUNT_W'(1) : act_count ? f3_snp_count : '0;
   assign comp_ack = kind == `BZ_KIND_AGENT &&
-      (f3_act == `BZ_ACT_RD || f3_act == `BZ_ACT_FWD || f3_act == `BZ_ACT_INV_RD ||
-       f3_act == `BZ_ACT_INV_COMP || f3_act == `BZ_ACT_RECALL_RD);
+      (f3_action == `BZ_ACT_RD || f3_action == `BZ_ACT_FWD || f3_action == `BZ_ACT_INV_RD ||
+       f3_action == `BZ_ACT_INV_COMP || f3_action == `BZ_ACT_RECALL_RD);
   assign result = f3_select && !lookup_remove && f3_ok;
   assign release_grant = grant_book && !speculative_release;
   assign finish = release_grant && !rsp_need;
@@ -95,7 +95,7 @@ module bz_trk_entry_prop_chk (
   a_env_speculative_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) grant_speculative |-> lookup_in_flight && !take_db_line_sent && !db_valid);
   a_env_event_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_select |-> (evt_ack ? exp_ack : exp_snp));
+  assert property (@(posedge clk) disable iff (!rst_n) evt_select |-> (evt_ack ? expect_ack : expect_snp));
   a_env_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!take_db_line_done || take_db_line_sent) && (!rd_done_select || rd_pending) && (!wr_accept_select || wr_accept_pending) &&
@@ -125,14 +125,14 @@ bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
     .lookup_remove(lookup_remove_reg),
     .f3_select(f3_select),
     .f3_ok(f3_ok),
-    .f3_act(bz_tracker.f3_act),
-    .f3_snp_cnt(bz_tracker.f3_snp_cnt),
+    .f3_action(bz_tracker.f3_action),
+    .f3_snp_count(bz_tracker.f3_snp_count),
     .kind(kind_reg),
     .acks(acks_reg),
     .evt_select(evt_select),
     .evt_ack(evt_ack),
-    .exp_snp(exp_snp),
-    .exp_ack(exp_ack),
+    .expect_snp(expect_snp),
+    .expect_ack(expect_ack),
     .requests({
       request_book,
       request_atomic_result,

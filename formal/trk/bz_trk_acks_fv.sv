@@ -39,8 +39,8 @@ module bz_trk_acks_fv (
     input wire [`BZ_RECALL_BITS-1:0] f3_recall_idx,
     input wire                    f3_alloc,
     input wire [ `BZ_GRANT_W-1:0] f3_grant,
-    input wire [   `BZ_ACT_W-1:0] f3_act,
-    input wire [`BZ_SNPCNT_W-1:0] f3_snp_cnt,
+    input wire [   `BZ_ACT_W-1:0] f3_action,
+    input wire [`BZ_SNPCNT_W-1:0] f3_snp_count,
     input wire                    f3_fire_take_db_line,
     input wire                    f3_fire_job,
     input wire                    f3_fire_rd,
@@ -103,8 +103,8 @@ module bz_trk_acks_fv (
   wire [COUNT_W-1:0] issue_acks;
 
   bz_trk_issue u_issue (
-      .f3_act            (f3_act),
-      .f3_snp_cnt        (f3_snp_cnt),
+      .f3_action            (f3_action),
+      .f3_snp_count        (f3_snp_count),
       .req_op            (op),
       .req_kind          (kind),
       .issue_fwd         (issue_fwd),
@@ -172,9 +172,9 @@ module bz_trk_acks_fv (
   wire block_way;
   wire block_recall;
   wire count_way;
-  wire exp_snp;
-  wire exp_snp_last;
-  wire exp_ack;
+  wire expect_snp;
+  wire expect_snp_last;
+  wire expect_ack;
 
   bz_trk_entry u_entry (
       .clk                  (clk),
@@ -301,9 +301,9 @@ module bz_trk_acks_fv (
       .block_way            (block_way),
       .block_recall            (block_recall),
       .count_way              (count_way),
-      .exp_snp              (exp_snp),
-      .exp_snp_last         (exp_snp_last),
-      .exp_ack              (exp_ack)
+      .expect_snp              (expect_snp),
+      .expect_snp_last         (expect_snp_last),
+      .expect_ack              (expect_ack)
   );
 
   wire [COUNT_W-1:0] acks = u_entry.acks_reg;
@@ -345,8 +345,8 @@ module bz_trk_acks_fv (
       if (alloc) assume (!vld);
       if (f3_select) assume (vld && lookup_in_flight);
       assume ((grants & ~requests) == 11'd0);
-      if (evt_select && !evt_ack) assume (exp_snp);
-      if (evt_select && evt_ack) assume (exp_ack);
+      if (evt_select && !evt_ack) assume (expect_snp);
+      if (evt_select && evt_ack) assume (expect_ack);
       if (grant_speculative) assume (lookup_in_flight && !take_db_line_sent && !db_valid);
       if (take_db_line_done) assume (take_db_line_sent);
       if (rd_done_select) assume (u_entry.rd_pending_reg);
@@ -359,13 +359,13 @@ module bz_trk_acks_fv (
   // snoops sent and CompAck owed by the lookup result, as the specification gives them: a forward
   // or copy snoops one owner, an invalidation, recall or drain snoops the filter's count, and the
   // requesting agent acknowledges every CompData and the Comp of an upgrade
-  wire act_one = (f3_act == `BZ_ACT_FWD) || (f3_act == `BZ_ACT_COPY);
-  wire act_count = (f3_act == `BZ_ACT_INV_RD) || (f3_act == `BZ_ACT_INV_COMP) ||
-      (f3_act == `BZ_ACT_INV_WR) || (f3_act == `BZ_ACT_RECALL_RD) || (f3_act == `BZ_ACT_DRAIN);
-  wire [COUNT_W-1:0] snoops = act_one ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : act_count ? f3_snp_cnt : {COUNT_W{1'b0}};
+  wire act_one = (f3_action == `BZ_ACT_FWD) || (f3_action == `BZ_ACT_COPY);
+  wire act_count = (f3_action == `BZ_ACT_INV_RD) || (f3_action == `BZ_ACT_INV_COMP) ||
+      (f3_action == `BZ_ACT_INV_WR) || (f3_action == `BZ_ACT_RECALL_RD) || (f3_action == `BZ_ACT_DRAIN);
+  wire [COUNT_W-1:0] snoops = act_one ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : act_count ? f3_snp_count : {COUNT_W{1'b0}};
   wire comp_ack = (kind == `BZ_KIND_AGENT) &&
-      ((f3_act == `BZ_ACT_RD) || (f3_act == `BZ_ACT_FWD) || (f3_act == `BZ_ACT_INV_RD) ||
-       (f3_act == `BZ_ACT_INV_COMP) || (f3_act == `BZ_ACT_RECALL_RD));
+      ((f3_action == `BZ_ACT_RD) || (f3_action == `BZ_ACT_FWD) || (f3_action == `BZ_ACT_INV_RD) ||
+       (f3_action == `BZ_ACT_INV_COMP) || (f3_action == `BZ_ACT_RECALL_RD));
   wire result = f3_select && !lookup_remove && f3_ok;
 
   // the bookkeeping grant frees the request ahead of a final Comp or finishes the tracker
