@@ -1658,12 +1658,29 @@ Errors
      - second write before, in and after the cycle of the first injection
      - in the suite
    * - ``ecc_inj_disarm_race``
-     - the cycle of an injection found from the ARM = 1 rule, then ECC_INJ
-       written with ARM = 0 from two cycles before that cycle to two cycles
-       after it. The errors that the Evicts find (ECC_COUNT, ECC_LAST,
-       INT_STATUS) and the ECC_INJ read-back must follow the rule that a
-       write takes effect at the edge that ends its access phase.
-     - ARM = 0 written before, in and after the injection cycle
+     - ECC_INJ armed ahead of a stream of 6 allocating lookups 3 cycles
+       apart and read back to back in two runs one cycle apart, so every
+       cycle of the stream is the setup phase of a read. The cycle of the
+       injection is found from the ARM = 1 rule by rewrites at the five
+       cycles up to the last read of ARM = 1. Reads set up in the injection
+       cycle or the cycle after it must return ARM = 1 and every later read
+       ARM = 0. ECC_INJ is then written with ARM = 0 from two cycles before
+       the injection to two cycles after it, with ARM = 1 in the injection
+       cycle and the two cycles after it, and read again from the next
+       cycle, or from one cycle later so that a read is set up two cycles
+       after the injection. A rewritten mask taken by the injection must
+       clear ARM on the same rule. A write in the injection cycle or the
+       cycle after it must read back as written, and ARM = 1 must then
+       hold up to two cycles after the write and the cycle after the
+       request flit of the entry that takes the second injection. The
+       errors that the Evicts find (ECC_COUNT, ECC_LAST, INT_STATUS) must
+       follow the rule that a write takes effect at the edge that ends its
+       access phase. The cycle in which the second injection clears ARM is
+       printed but not checked, because the interface specification gives
+       no lookup latency. The stream has fixed mesh and memory latencies,
+       so every seed gives the same run.
+     - reads set up in the injection cycle and the two cycles after it,
+       ARM = 0 and ARM = 1 written in the same three cycles
      - in the suite, both sizes
 
 Targets
