@@ -162,11 +162,10 @@ first ``%Error`` line in its status.
 In the filter unit testbench, the model takes the force bit, the background
 set and the background write flag of the scrub and walk slots from the design.
 It checks the hold, the ready and F1 against them, but it is not an
-independent model of the background slots. The interface specification does
-not give the cycle in which ``ECC_INJ.ARM`` reads 0 after an injection, and a
-read whose setup phase is in the cycle after the injection still returns
-ARM = 1. ``ecc_inj_disarm_race`` therefore finds the injection cycle from the
-write rules and checks only that ARM reads 1 up to that cycle.
+independent model of the background slots. The interface specification gives
+no lookup latency, so ``ecc_inj_disarm_race`` finds the injection cycle from
+the ARM = 1 write rule, and the cycle in which a second injection clears ARM is
+bounded from below but not checked.
 
 The six target and stream tests (``tgt_throughput``,
 ``tgt_throughput_scrub``, ``tgt_fairness``, ``tgt_fairness_recall``,
@@ -1654,7 +1653,9 @@ Errors
        ECC_LAST must show one injection for every arm. The second write
        either replaces the mask before the first injection or, from the
        cycle of the first injection on, injects into a later entry of the
-       stream.
+       stream. ARM must read 1 up to the cycle after the first injection and
+       0 from the next when the mask was replaced, and 1 up to two cycles
+       after a write that arms a second injection.
      - second write before, in and after the cycle of the first injection
      - in the suite
    * - ``ecc_inj_disarm_race``

@@ -319,10 +319,21 @@ localparam int ECC_OFFSETS = SETS / ECC_STREAM < 40 ? SETS / ECC_STREAM : 40;
 localparam logic [31:0] ECC_ARM_SINGLE = 32'h8000_0001;
 localparam logic [31:0] ECC_ARM_DOUBLE = 32'h8000_0003;
 
+longint ecc_rearm_access = -1;
+
+// access phase of every ECC_INJ transfer
+always @(posedge clk)
+  if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_paddr == 12'h028) ecc_rearm_access = cycle;
+
 task automatic test_ecc_inj_rearm();
   int merged;
   int separate;
   int last_second;
+  longint injection;
+  longint written_at[ECC_OFFSETS];
+  longint armed_until[ECC_OFFSETS];
+  longint cleared_from[ECC_OFFSETS];
+  bit separate_at[ECC_OFFSETS];
   mesh_fixed = 1;
   mem_fixed = 1;
   mem_latency = 40;
@@ -330,6 +341,7 @@ task automatic test_ecc_inj_rearm();
   merged = 0;
   separate = 0;
   last_second = -1;
+  injection = -1;
 
   for (int offset = 0; offset < ECC_OFFSETS; offset++) begin
     logic [39:0] line[ECC_STREAM];
@@ -358,13 +370,19 @@ task automatic test_ecc_inj_rearm();
     apb_wr(12'h028, ECC_ARM_DOUBLE);
     written = cycle;
     cleared = -1;
+    written_at[offset]   = ecc_rearm_access - pushed;
+    armed_until[offset]  = -1;
+    cleared_from[offset] = -1;
+    separate_at[offset]  = 0;
 
     // ARM must read 1 until the injection, then 0, with the second mask throughout
     for (int n = 0; n < 40; n++) begin
       apb_rd(12'h028, data);
       polls.push_back(data);
+      if (data[31]) armed_until[offset] = ecc_rearm_access - 1 - pushed;
       if (!data[31]) begin
         cleared = cycle;
+        cleared_from[offset] = ecc_rearm_access - 1 - pushed;
         break;
       end
     end
@@ -406,6 +424,8 @@ task automatic test_ecc_inj_rearm();
         tb_error($sformatf("%s: second mask taken by the first entry after a smaller offset was not", what));
     end else if (singles.size() == 1 && singles[0] == 0 && doubles.size() == 1 && doubles[0] > 0) begin
       separate++;
+      separate_at[offset] = 1;
+      if (injection < 0) injection = written_at[offset];
       if (doubles[0] < last_second)
         tb_error($sformatf("%s: second injection in entry %0d, before entry %0d of a smaller offset", what,
                            doubles[0], last_second));
@@ -416,8 +436,23 @@ task automatic test_ecc_inj_rearm();
     end
   end
   $display("second arm merged into the first injection at %0d offsets, injected on its own at %0d", merged, separate);
-  if (merged == 0 || separate == 0)
+  if (merged == 0 || separate == 0) begin
     tb_error("the offsets did not span the cycle of the first injection");
+    return;
+  end
+
+  // A mask replaced before the first injection is taken by it, so ARM reads 1 up to the cycle
+  // after the injection and 0 from the next. A write from the injection cycle on is not cleared
+  // by it and arms an injection made at the earliest in the cycle after the write.
+  $display("first injection in cycle %0d of the stream", injection);
+  for (int offset = 0; offset < ECC_OFFSETS; offset++) begin
+    bit wrong;
+    if (separate_at[offset]) wrong = cleared_from[offset] >= 0 && cleared_from[offset] <= written_at[offset] + 2;
+    else wrong = cleared_from[offset] < injection + 2 || armed_until[offset] > injection + 1;
+    if (wrong)
+      tb_error($sformatf("ECC_INJ rewritten in cycle %0d of the stream: ARM last read as 1 in cycle %0d, 0 in %0d",
+                         written_at[offset], armed_until[offset], cleared_from[offset]));
+  end
 endtask
 
 task automatic run_test_checks(string name, output bit found);
