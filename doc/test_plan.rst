@@ -192,7 +192,14 @@ list seed counts 369 drain requests without effect out of 1,426 at both sizes,
 and 147 of them at full size and 149 at the layout size are walk hits that
 came 4 to 6 cycles after the lookup that removed the entry. With its removals
 timed from START instead of from the drain SnpRecalls, the test reached such a
-walk hit once at full size and three times at the layout size.
+walk hit once at full size and three times at the layout size. The
+specification orders a walk read after the accesses of its set that started at
+least three cycles before it, and an access starts with its bank read, which
+is not seen at the ports. At the boundary of the filter pipeline, 5 of the
+walk hits at full size and 13 at the layout size came 6 cycles after the
+removing lookup was accepted. A lookup accepted while its bank is written is
+held and read later, so these hits can follow such a hold, but the log does
+not show the bank read and the rule is not checked by any test.
 
 Cover points exist only for the rows whose cases the ports and the reference
 model can show, and Verilator's line and branch points sit in procedural code
