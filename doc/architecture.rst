@@ -1089,7 +1089,7 @@ cycle, shown through the copy that the port keeps while the receiver stalls.
      - flip-flop
      - entry registers loaded with the next state of the ack count and the
        completion-ack flag
-   * - ``free_valid``, ``free_idx``, ``rel_*``, the other ``rd_*``,
+   * - ``free_valid``, ``free_idx``, ``release_*``, the other ``rd_*``,
        ``mem_write_*`` and ``job_*`` fields, ``take_db_line_*``,
        ``send_data_*``, ``io_*``, ``atomic_*``, ``rsp_*``, ``drain_*``,
        ``trk_live``
