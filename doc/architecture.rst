@@ -1242,7 +1242,7 @@ in the request buffer, whose new registers are listed under Request buffer.
 Clock
 ~~~~~
 
-``make synth`` on this RTL (commit aaa0f94) meets the 1,876 ps clock at the
+``make synth`` on commit aaa0f94, the RTL before the names of this tree, meets the 1,876 ps clock at the
 slow corner with a worst setup slack of +162.9 ps and no negative slack on any path, timed
 on the synthesized netlist before placement and with ideal clocks. Eight of the
 ten worst paths that it lists start at a set bit of the filter's F2 line

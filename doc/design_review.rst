@@ -130,7 +130,7 @@ run and with what result.
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on this RTL (commit aaa0f94) meets the clock with a worst setup slack
+       on commit aaa0f94 (the RTL before the names of this tree) meets the clock with a worst setup slack
        of +163 ps at the slow corner, with the lookup ready a register and one
        copy of the F2 decision, F3 read-out and dispatch head per tracker group
        (Architecture, Clock).
@@ -154,7 +154,7 @@ run and with what result.
        restated.
      - make synth flip-flop count by unit
      - make synth counts 29,547 flip-flops outside macros at full size on
-       this RTL (commit aaa0f94) with every unit in (limit 30,000), with
+       commit aaa0f94 (the RTL before the names of this tree) with every unit in (limit 30,000), with
        queues, per-ID contexts, line addresses and the data buffer's lines in
        register-file macros.
    * - DR-12

@@ -3,8 +3,8 @@ Bludenz-HN layout
 
 The slice is laid out with the stock OpenROAD flow on the ASAP7 platform at the
 layout size, which has 256 filter sets and 16 trackers (define
-``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 165,257 cells
-(``make synth-layout`` on commit aaa0f94), well past the 40,000 cells that one flow is expected
+``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 165,169 cells
+(``make synth-layout`` on commit 446a545), well past the 40,000 cells that one flow is expected
 to take, so ``make pnr`` lays out each unit of ``bz_home`` as a block of its
 own. Every unit is run from the same configuration (``syn/config.mk``) and the
 same constraints (``syn/constraints.sdc``). The configuration variable
@@ -74,12 +74,11 @@ input setup and the output hold checks, which are still tighter than from the
 ideal edge. The event decoder has no register and keeps the delays from the
 ideal edge.
 
-``make pnr`` on commit c76f5e1 passed the response collector, the drain engine
-and the event decoder. The earliest register took the clock at 34.7 and
-56.7 ps at the fast corner and at 76.7 and 125.0 ps at the slow one in the
-first two, and no hold buffer was inserted in any of them, where the earlier
-configuration had inserted 102 in the drain engine. No larger unit was run
-with this configuration.
+With the port delays taken from the ideal edge and a 5 ps hold margin, the
+hold repair after clock-tree synthesis had inserted 2,324 buffers in the mesh
+ingress, 702 in the trackers and 1,584 in the filter pipeline. With this
+configuration and its 20 ps margin, the two hold repairs together inserted
+1,558, 19 and 554 (Results).
 
 The mesh ingress takes the block input ``s_dat_flit`` into a register before
 its data FIFO, so that the block input no longer writes the register file and
@@ -515,159 +514,12 @@ step and once with the extracted parasitics of ``syn/pnr_check.tcl``.
        register files, and the estimate delays the first by 13.9 ps but the
        register-file clock pins by only 4.8 to 6.1 ps
 
-The 5 ps margin (``HOLD_SLACK_MARGIN``) does not cover the register-file paths.
-Repairing copies of the global-routing databases with a margin of 20 ps added
-136 buffers in the mesh ingress, 55 in the atomic unit and 40 or fewer in each
-of the other units tried, with no negative setup slack, but the filter
-pipeline, the request buffer and the I/O port were not tried, and no flow was
-run with it. The margin is not changed in this configuration, because a
-changed configuration would void the rows above.
-
-The hold repair after clock-tree synthesis found and fixed the following, with
-the minimum delay that ``syn/unit_inputs.tcl`` gave the inputs driven by other
-units. The worst endpoint is the first one the repair reported, and endpoints
-with a positive slack below the 5 ps margin count as failing. A row without a
-commit is that of the unit's run in the table above. The rows with a commit
-are earlier runs, which show the effect of the clock pin constraint and of the
-pin spacing of the data buffer.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - clock insertion, earliest sink
-     - minimum delay of inputs from other units
-     - failing endpoints
-     - worst endpoint before repair
-     - buffers
-   * - ``bz_drain``
-     - 56.7 ps
-     - 93.8 ps
-     - 104
-     - ``drain_evt``, -5.9 ps
-     - 102
-   * - ``bz_mesh_egress``
-     - 64.6 ps
-     - 93.8 ps
-     - 1
-     - ``m_rsp_flit``, -10.7 ps
-     - 1
-   * - ``bz_mesh_ingress`` (commit 978a1d5)
-     - 111.5 ps
-     - 111.5 ps
-     - 791
-     - request FIFO register file, block input ``s_req_flit``, -125.1 ps
-     - 2,769
-   * - ``bz_mesh_ingress``
-     - 93.7 ps
-     - 93.8 ps
-     - 772
-     - request FIFO register file, block input ``s_req_flit``, -102.3 ps
-     - 2,324
-   * - ``bz_atomic``
-     - 91.6 ps
-     - 93.8 ps
-     - 286
-     - operand register file, write data, -83.6 ps
-     - 522
-   * - ``bz_snoop_gen``
-     - 70.7 ps
-     - 93.8 ps
-     - 21
-     - ``fifo_mem``, +1.5 ps
-     - 7
-   * - ``bz_recall``
-     - 69.2 ps
-     - 93.8 ps
-     - 6
-     - ``recall_slice_addr``, +2.0 ps
-     - 6
-   * - ``bz_ctrl`` (commit dda83d8)
-     - 83.6 ps
-     - 93.8 ps
-     - 88
-     - ``occurrence_reg``, -42.9 ps
-     - 130
-   * - ``bz_ctrl``
-     - 74.5 ps
-     - 93.8 ps
-     - 45
-     - ``occurrence_reg``, -28.7 ps
-     - 86
-   * - ``bz_io_port`` (commit 1d30da8)
-     - 136.2 ps
-     - 136.2 ps
-     - 1,728
-     - read burst register file, block inputs ``s_axi_ar*``, -155.4 ps
-     - 3,170
-   * - ``bz_io_port``
-     - 116.5 ps
-     - 116.5 ps
-     - 1,638
-     - read burst register file, write data, -126.6 ps
-     - 2,275
-   * - ``bz_mem_port`` (commit 02053f3)
-     - 171.8 ps
-     - 171.8 ps
-     - 1,394
-     - R spare register, block input ``m_axi_rdata``, -179.0 ps
-     - 4,849
-   * - ``bz_mem_port``
-     - 132.6 ps
-     - 132.6 ps
-     - 1,279
-     - line address register file, write data, -131.2 ps
-     - 3,722
-   * - ``bz_data_buf`` (first attempt)
-     - 168.2 ps
-     - 168.2 ps
-     - 1,129
-     - line register file, write data, -143.6 ps
-     - 3,411
-   * - ``bz_data_buf`` (second attempt, pins two tracks apart, clock pin at the middle of an edge)
-     - 148.2 ps
-     - 148.2 ps
-     - 813
-     - line register file, write data, -124.1 ps
-     - 3,034
-   * - ``bz_data_buf`` (third attempt, pins off the left edge, clock pin at the middle of an edge)
-     - 149.1 ps
-     - 149.1 ps
-     - 719
-     - line register file, write data, -117.0 ps
-     - 2,841
-   * - ``bz_tracker``
-     - 177.6 ps
-     - 177.6 ps
-     - 1,231
-     - atomic field register file, write data, -163.2 ps
-     - 702
-   * - ``bz_req_buffer``
-     - 190.4 ps
-     - 190.4 ps
-     - 413
-     - ``u_credit/held_reg``, -162.4 ps
-     - 131
-   * - ``bz_sf_pipe``
-     - 192.0 ps
-     - 192.0 ps
-     - 725
-     - ``u_walk/scrub_gap_reg``, -227.8 ps
-     - 1,584
-
-In the mesh ingress, the I/O port and the memory port the worst endpoints sit
-behind block inputs or inputs from other units, whose minimum delay is shorter
-than the clock insertion delay at the register files they write. In the data
-buffer and the trackers they are register-file write ports behind inputs from
-other units. The clock of these macros arrives well after the earliest sink
-that the minimum delay of those inputs is taken from, and their hold time is
-50 ps. These buffers are a cost of the stated port delays and of the macro
-model. A register in front of such an input does not remove them, because its
-own data pin faces the same clock insertion delay. It saves only the
-difference between the hold time of a register-file write port and that of a
-flip-flop (about 10 ps at the fast corner), and the worst endpoint of the
-memory port's first attempt is a flip-flop already (``spare_data_reg``), so no
-such register was added.
+These runs were made with the earlier 5 ps margin (``HOLD_SLACK_MARGIN``),
+which does not cover the register-file paths. Repairing copies of the
+global-routing databases with a margin of 20 ps had added 136 buffers in the
+mesh ingress, 55 in the atomic unit and 40 or fewer in each of the other units
+tried, with no negative setup slack, so the configuration of this tree keeps
+20 ps in both hold repairs (Constraints).
 
 Full-size timing
 ----------------
@@ -684,6 +536,8 @@ register to its F4 row register. The filter's lookup ready leaves a flip-flop
 (``lookup_ready_reg``). At the fast corner the hold slack is -2.0 ps (total
 -883.8 ps) before clock-tree synthesis, which the full size has not been run
 through. The run took 5,337 s with ``CORES=2`` at a load average of 20 to 48.
+``make synth`` was not run on the RTL of this tree, whose units were proved
+equal to those of commit aaa0f94 by eqy at the layout size.
 
 Gate-level reset test
 ---------------------
@@ -710,14 +564,14 @@ and ``s_apb_pslverr``. In reset cycles every one of them except
 the cycle of edge 257. The run prints one line that starts with
 ``gate: PASS`` or ``gate: FAIL``, and the target fails without a PASS line.
 
-``make synth-layout`` on commit aaa0f94 gave a netlist of 165,257 cells and
-21,897 flip-flops outside macros, with a worst setup slack of +202.5 ps at the
-slow corner and a hold slack of -2.0 ps (total -881.0 ps) at the fast corner
-before clock-tree synthesis, in 2,993 s with ``CORES=2`` at a load average of
-20 to 48. ``make gate`` on that netlist printed ``gate: PASS, 19 control
-outputs (17 unknown before reset) known in every cycle from reset to edge 601,
-reset 1 cycles, first credit at edge 257`` after 546 s for the compile and the
-run together. The check was also seen to fail on an X forced onto
+``make synth-layout`` on the RTL of this tree (commit 446a545) gave a netlist
+of 165,169 cells and 21,897 flip-flops outside macros, with a worst setup slack
+of +217.0 ps at the slow corner and a hold slack of -2.0 ps (total -880.7 ps)
+at the fast corner before clock-tree synthesis. ``make gate`` on that netlist
+printed ``gate: PASS, 19 control outputs (17 unknown before reset) known in
+every cycle from reset to edge 601, reset 1 cycles, first credit at edge 257``.
+The same lines came from the netlist of commit aaa0f94 (165,257 cells) before
+the names of this tree. The check was also seen to fail on an X forced onto
 ``s_apb_pready`` for one cycle, in a run of the same testbench on the RTL that
 is not part of the target, and on a failed immediate assertion planted in a
 scratch copy of ``bz_gate_tb.v``.
@@ -738,7 +592,8 @@ filter back door of the drain and protocol tests reads RAM wrappers that the
 netlist does not keep, so those tests fail in this build.
 
 ``make gate-top`` on the netlist of ``make synth-layout`` on commit aaa0f94,
-the netlist of this RTL, printed ``PASS gate-top rs_flows``. Cell replacement
+printed ``PASS gate-top rs_flows``. Cell replacement
 and flattening, Verilator, the C++ compile at ``-O0`` with two jobs and the
 test took 2,866 s together at a load average of 14 to 48. Earlier runs printed
-the same line on the netlists of commits 305f140 and 55d0ff8.
+the same line on the netlists of commits 305f140 and 55d0ff8. ``make gate-top`` was not run on the
+netlist of this tree.

@@ -1761,7 +1761,7 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - run outside ``make test``
 
-``make synth`` on this RTL (commit aaa0f94) counts 29,547 flip-flops outside
+``make synth`` on commit aaa0f94, the RTL before the names of this tree, counts 29,547 flip-flops outside
 the macros (limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
 setup slack of +162.9 ps. Its fast corner shows -2 ps of hold slack (total
 -884 ps) before clock-tree synthesis, which the full size has not been run
@@ -2142,13 +2142,13 @@ cycle. The earlier tests read that counter only as a lower bound
 ``drain_request_count`` was written for it. M35 was not run against the
 earlier tests, which were read instead.
 
-``make mutants`` in the ``.ci/run`` of this RTL kills 26 rows, proves 2
-equivalent and leaves 2 waived, with no survivor and no error. The table gives
-the line that each row is applied to in this RTL. The tests that killed the
-rows were read from the logs of the run of commit 978a1d5, which gave the same
-result, and a test without a make target is a top-level test. The control
-block and its testbench have changed since then, so the tests named for M09,
-M24 and M32 may differ in the latest run.
+``make mutants`` in the ``.ci/run`` of commit 0809127 killed 23 rows, proved 2
+equivalent and left 2 waived, with no survivor. The builds of M11, M35 and M44
+were killed by the kernel when the machine ran out of memory beside the layout
+runs, which is an error of the run, and the three rows were killed by their
+tests when run again on the same tree (``MUTANT_IDS``). The table gives the line
+that each row is applied to in this RTL and the test that killed it in those
+runs, and a test without a make target is a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -2205,7 +2205,7 @@ M24 and M32 may differ in the latest run.
    * - M17
      - ``bz_tracker.v:652``
      - waived
-     - survived ``dr08_reset_mid_traffic`` and ``dr08_reset_first_cycle``
+     - ``dr08_reset_mid_traffic``, ``dr08_reset_first_cycle``
    * - M18
      - ``bz_sf_hold.v:57``
      - killed
@@ -2215,7 +2215,7 @@ M24 and M32 may differ in the latest run.
      - killed
      - ``test-ctrl`` (``perr_log``)
    * - M26
-     - ``bz_data_buf.v:493``
+     - ``bz_data_buf.v:496``
      - killed
      - ``wb_evict_flows``
    * - M27
@@ -2233,7 +2233,7 @@ M24 and M32 may differ in the latest run.
    * - M33
      - ``bz_sf_decide.v:199``
      - waived
-     - survived ``test-sf``
+     - ``test-sf``
    * - M34
      - ``bz_rb_dispatch.v:82``
      - killed
@@ -2247,7 +2247,7 @@ M24 and M32 may differ in the latest run.
      - killed
      - ``rs_flows``
    * - M38
-     - ``bz_mesh_egress.v:143``
+     - ``bz_mesh_egress.v:144``
      - killed
      - ``rs_flows``
    * - M40
@@ -2255,7 +2255,7 @@ M24 and M32 may differ in the latest run.
      - killed
      - ``dr13_wbb_surrender``
    * - M41
-     - ``bz_mesh_egress.v:131``
+     - ``bz_mesh_egress.v:132``
      - killed
      - ``wb_evict_flows``
    * - M42
@@ -2271,7 +2271,7 @@ M24 and M32 may differ in the latest run.
      - killed
      - ``test-sf`` (``ecc_single``)
    * - M45
-     - ``bz_db_grant.v:27``
+     - ``bz_db_grant.v:29``
      - killed
      - ``test-db`` (``release_waits``)
    * - M46
