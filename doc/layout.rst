@@ -178,25 +178,24 @@ the flow and the peak memory of its largest step.
 Results
 -------
 
-The table gives the figures of ``make pnr`` for every unit, from the run on the
-commit in the last column, whose RTL of that unit (with the RAM wrappers it
-uses) is the RTL of this tree. The cell count is that of the unit's own
-synthesis, which keeps logic that the whole-block synthesis removes behind
-constant or unused ports. The area is that of the placed standard cells and
-macros, and the utilization is that area over the core. The run time is the
-wall time of the flow, or for a run resumed from its global-routing database
-the sum of the times of its steps, on a shared machine that ran five to ten
-flows at once on 8 cores, with two threads each, so the times are several times
-those of an idle machine.
-
-The runs on commits 9bc2a62, aa24f10 and 05e5186 used the configuration of
-this tree, which differs on the last two only in the pin spacing of the data
-buffer, a setting that no other unit reads. The rows of the event decoder
-(commit 519bf91) and of the units of commit 02053f3 come from runs before the
-clock pin constraint (``syn/clock_pin.tcl``), which does not apply to the
-event decoder, because it has no clock port. A unit that did not finish is listed
-with the hold buffers of its repair after clock-tree synthesis and, as its
-peak memory, the memory of the detailed router when it was stopped.
+Every row below comes from the configuration of this tree (the ``syn/``
+files) and from the RTL of this tree. Each unit was run from a copy of one of
+the commits 84f501b, ec6c68a, 0f1c6e6, 2d8fbbf and 446a545, and in each of
+them the RTL of that unit, its submodules, the RAM wrappers, ``rtl/include``
+and ``syn/`` are those of commit 446a545, whose RTL this tree has. The runs
+called the flow's Makefile with the variables of ``make pnr-unit``
+(``BZ_SIZE=layout``, ``BZ_UNIT``), stage by stage, and then
+``syn/pnr_check.tcl`` and ``syn/report.sh`` as ``make pnr-unit`` does. The
+smaller units ran with two threads each. The trackers, the request buffer and
+the filter pipeline ran to global routing with three or four threads, and then
+detailed routing and the last steps one at a time with eight threads, each
+resumed from its own global-routing database, because their detailed router
+needs 11 to 18 GB. The run time is the sum of the wall times of the steps on a
+machine that ran up to eight flows and the test suite at once, so it is several
+times that of an idle machine. The hold buffers are those of the hold repairs
+after clock-tree synthesis and after global routing, and the port clock is the
+arrival of the clock at the register that ``syn/port_latency.tcl`` took the
+port delays from, at the fast and at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -212,9 +211,9 @@ peak memory, the memory of the detailed router when it was stopped.
      - setup TNS, WC
      - hold WNS, BC
      - hold buffers
+     - port clock, BC / WC
      - run time
      - peak memory
-     - commit
    * - ``bz_resp_collect``
      - pass
      - 283
@@ -222,29 +221,29 @@ peak memory, the memory of the detailed router when it was stopped.
      - 53%
      - 485 of 485
      - 0
-     - 953.3 ps
+     - 878.6 ps
      - 0.0 ps
      - 50.5 ps
      - 0
-     - 4,963 s
-     - 1.5 GB
-     - 9bc2a62
+     - 34.7 / 76.7 ps
+     - 1,351 s
+     - 1.6 GB
    * - ``bz_drain``
      - pass
      - 685
-     - 142
-     - 52%
-     - 1,144 of 1,144
+     - 133
+     - 48%
+     - 1,022 of 1,022
      - 0
-     - 993.1 ps
+     - 906.1 ps
      - 0.0 ps
-     - 48.9 ps
-     - 122
-     - 908 s
+     - 49.0 ps
+     - 0
+     - 56.7 / 125.0 ps
+     - 664 s
      - 1.7 GB
-     - 9bc2a62
    * - ``bz_ctrl_events``
-     - pass (second attempt)
+     - pass
      - 47
      - 6
      - 70%
@@ -254,110 +253,109 @@ peak memory, the memory of the detailed router when it was stopped.
      - 0.0 ps
      - 187.6 ps
      - 0
-     - 289 s
+     - ideal edge
+     - 173 s
      - 0.9 GB
-     - 519bf91
    * - ``bz_mesh_egress``
-     - pass (second attempt)
-     - 1,980
-     - 381
-     - 52%
-     - 3,902 of 3,902
-     - 0
-     - 743.2 ps
-     - 0.0 ps
-     - 50.5 ps
-     - 1
-     - 2,677 s
-     - 3.3 GB
-     - 05e5186
-   * - ``bz_mesh_ingress``
-     - pass (resumed from global routing)
-     - 3,398
-     - 3,058
-     - 44%
-     - 7,904 of 7,904
-     - 0
-     - 795.5 ps
-     - 0.0 ps
-     - 6.6 ps
-     - 2,412
-     - 5,458 s
-     - 3.7 GB
-     - aa24f10
-   * - ``bz_atomic``
      - pass
-     - 5,467
-     - 1,406
-     - 43%
-     - 6,954 of 6,954
+     - 1,945
+     - 380
+     - 52%
+     - 3,863 of 3,863
      - 0
-     - 564.2 ps
+     - 661.2 ps
      - 0.0 ps
-     - 7.0 ps
-     - 522
-     - 7,782 s
-     - 3.5 GB
-     - aa24f10
+     - 51.6 ps
+     - 0
+     - 64.4 / 133.6 ps
+     - 2,931 s
+     - 3.3 GB
+   * - ``bz_mesh_ingress``
+     - pass
+     - 3,398
+     - 2,995
+     - 44%
+     - 7,050 of 7,050
+     - 0
+     - 722.7 ps
+     - 0.0 ps
+     - 20.7 ps
+     - 1,558
+     - 93.7 / 154.5 ps
+     - 3,839 s
+     - 3.3 GB
+   * - ``bz_atomic``
+     - not finished, in detailed routing when this was written (pass 3 of the router at 10%, 119 violations open)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``bz_snoop_gen``
-     - pass (resumed from global routing)
+     - pass
      - 3,813
      - 531
      - 42%
-     - 4,067 of 4,067
+     - 4,060 of 4,060
      - 0
-     - 149.0 ps
+     - 64.1 ps
      - 0.0 ps
      - 51.4 ps
-     - 9
-     - 6,665 s
+     - 0
+     - 70.7 / 144.2 ps
+     - 3,596 s
      - 3.5 GB
-     - aa24f10
    * - ``bz_recall``
-     - pass (resumed from global routing)
+     - pass
      - 5,388
      - 786
      - 43%
-     - 5,715 of 5,715
+     - 5,707 of 5,707
      - 0
-     - 483.9 ps
+     - 388.3 ps
      - 0.0 ps
-     - 46.8 ps
-     - 6
-     - 7,072 s
-     - 2.8 GB
-     - aa24f10
+     - 49.8 ps
+     - 0
+     - 69.1 / 128.6 ps
+     - 1,730 s
+     - 2.4 GB
    * - ``bz_ctrl``
-     - pass
-     - 7,294
-     - 993
-     - 43%
-     - 8,016 of 8,016
-     - 0
-     - 604.3 ps
-     - 0.0 ps
-     - 48.1 ps
-     - 86
-     - 2,815 s
-     - 2.8 GB
-     - 9bc2a62
+     - not finished, in detailed routing when this was written (pass 3 of the router at 10%, 207 violations open)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``bz_io_port``
-     - pass (second attempt)
-     - 12,332
-     - 3,170
-     - 45%
-     - 16,204 of 16,204
-     - 0
-     - 162.5 ps
-     - 0.0 ps
-     - 11.3 ps
-     - 2,275
-     - 11,487 s
-     - 5.2 GB
-     - 9bc2a62
+     - not finished, in detailed routing when this was written (pass 1 of the router at 50%, 588 violations open)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``bz_mem_port``
-     - unfinished in detailed routing (second attempt)
-     - 13,931
+     - not finished, in detailed routing when this was written (pass 1 of the router at 10%, 0 violations open)
      -
      -
      -
@@ -365,13 +363,13 @@ peak memory, the memory of the detailed router when it was stopped.
      -
      -
      -
-     - 3,770
      -
-     - 7.0 GB
-     - 9bc2a62
+     -
+     -
+     -
+     -
    * - ``bz_data_buf``
-     - failed in global routing on three attempts, total overflow of 14 tracks on the first (given here), 85 and 1,577 on the others
-     - 12,719
+     - not finished, in detailed routing when this was written (pass 1 of the router at 60%, 1,877 violations open)
      -
      -
      -
@@ -379,106 +377,91 @@ peak memory, the memory of the detailed router when it was stopped.
      -
      -
      -
-     - 3,411
-     - 7,804 s
-     - 0.8 GB
-     - 02053f3
+     -
+     -
+     -
+     -
+     -
    * - ``bz_tracker``
-     - not finished, detailed routing stopped on both attempts (first pass at 40% on the second)
-     - 22,600
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - 702
-     -
-     - 6.5 GB
-     - 02053f3
+     - pass
+     - 22,702
+     - 5,173
+     - 31%
+     - 23,912 of 23,912
+     - 0
+     - 120.1 ps
+     - 0.0 ps
+     - 35.1 ps
+     - 19
+     - 169.2 / 280.6 ps
+     - 2,345 s
+     - 11.4 GB
    * - ``bz_req_buffer``
-     - not finished, detailed routing stopped on both attempts (first pass at 70% on the second)
-     - 36,683
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - 131
-     -
-     - 11.0 GB
-     - 02053f3
+     - fail
+     - 37,310
+     - 6,247
+     - 32%
+     - 38,616 of 38,616
+     - 0
+     - -31.9 ps
+     - -5992.8 ps
+     - 46.7 ps
+     - 0
+     - 173.7 / 288.5 ps
+     - 5,002 s
+     - 14.5 GB
    * - ``bz_sf_pipe``
-     - not finished, detailed routing stopped on both attempts (first pass at 10% on the second)
+     - fail
      - 38,156
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - 1,584
-     -
-     - 9.4 GB
-     - 02053f3
+     - 14,908
+     - 31%
+     - 39,807 of 39,807
+     - 0
+     - -10.6 ps
+     - -20.2 ps
+     - 27.7 ps
+     - 554
+     - 292.6 / 451.3 ps
+     - 3,854 s
+     - 17.6 GB
 
-The detailed router needs far more memory than the other steps on the larger
-units. With two threads it held 6.2 GB at 40% of the first pass on the
-trackers, 9.6 GB at 70% on the request buffer and 4.8 GB at 10% on the filter
-pipeline (11.0 GB and 9.4 GB of resident memory when the last two were
-stopped), while their global routing took 1.0 to 1.7 GB. Each of the three
-units therefore needs most of a 24 GB machine for itself, and none of them
-finished.
+- The request buffer misses setup at the slow corner by 31.9 ps (total
+  -5,992.8 ps). The five worst paths that the check lists start at the I/O
+  request input ``io_valid`` and run through the line compare of the wait
+  chains into the slot registers of the dispatch queue (``u_dispatch``), about
+  1.4 ns of logic after the 30% input delay. The earlier configuration timed
+  the input from the ideal edge and the capturing register from its clock
+  arrival, which credited the insertion delay of about 275 ps to these paths.
+  Global routing estimated -78.2 ps, and the repairs after clock-tree synthesis
+  and global routing left the paths short. The fix is in the RTL (a register
+  on the I/O request path, or a shorter compare) and has not been made.
+- The filter pipeline misses setup at the slow corner by 10.6 ps (total
+  -20.2 ps) on three endpoints: two paths from the F3 set register
+  (``f3_set``) into the victim address register (``victim_slice_addr``), and one
+  from the drain mask input into the drain walk's hit address register
+  (``walk_hit_slice_addr``, -6.1 ps). Global routing had estimated +0.9 ps. The
+  earlier run on commit 02053f3 had repaired the victim paths from -42.9 ps to
+  +1.6 ps after global routing. Its detailed router took 17.6 GB with eight
+  threads, and a first start of it beside the other flows was killed by the
+  kernel when the machine ran out of memory.
+- The data buffer's global routing left no overflow with its register files
+  placed in rows clear of the core edges by ``syn/data_buf_macros.tcl``, where
+  three earlier attempts with the macro placer's rows had overflowed. Its
+  detailed router was killed by the kernel once when the machine ran out of
+  memory beside the trackers, and stopped once to keep the memory for the
+  filter pipeline, and was resumed from its global-routing
+  database.
+- The atomic unit, control block, I/O port, memory port and data buffer were still in detailed routing when
+  this was written. Their flows ran with two threads beside the three largest
+  units, and were paused while those needed the memory, so they give no
+  result on this configuration yet.
 
-- The trackers, the request buffer and the filter pipeline ran first on commit
-  02053f3 and were still in detailed routing when the time set for these runs
-  ran out. The second attempt resumed each of them from its global-routing
-  database of that run. The kernel killed the trackers' router when the
-  machine ran out of memory, at 40% of the first pass with 1,244 violations
-  open. The request buffer (at 70% of the first pass, 3,951 violations open)
-  and the filter pipeline (at 10%) were stopped to keep the memory for the
-  other units. The repair after global routing of the filter pipeline found
-  181 endpoints failing setup at the slow corner by up to 42.9 ps (the victim
-  sharer and address registers), where clock-tree synthesis had left 13.1 ps
-  of setup slack, and repaired them to a worst setup slack of +1.6 ps before
-  detailed routing.
-- The data buffer failed in global routing on three attempts. The first, at
-  30% utilization with the pins one track apart, left a total overflow of 14
-  tracks at 19% use of the routing resources (a run at 40% before it left 50).
-  Every overflowing cell of the routing grid lies within 6 um of the left die
-  edge, at the inner corners of the two rows of register files that the macro
-  placer put against that edge, where the pin placer had packed 1,672 of the
-  unit's 2,755 pins. The second attempt placed the pins two tracks apart,
-  which filled the whole left edge, and left 85 tracks around the macro rows.
-  The third, on this tree's RTL with the clock pin constraint, kept every pin
-  off the left edge (``-exclude left:*``) and left 1,577 tracks on the layers
-  M2 to M7 at 26% use, after 2,841 hold buffers. The configuration keeps the
-  pins of the first attempt, and the table gives its figures. Moving the
-  macros away from the edge was not tried.
-- The memory port's first attempt, on commit 02053f3, was killed by the kernel
-  when the machine ran out of memory, 19 minutes into detailed routing. The
-  second attempt, on this tree, repaired 48 hold endpoints after global routing
-  and was still in detailed routing when the table was written, in its third
-  optimization pass with 188 violations open at 80% of it and 7.0 GB in use.
-- The I/O port's first attempt was stopped in floorplanning to free the machine
-  for other runs, and the row gives its second.
-- The mesh ingress, the snoop generator and the recall entries were in detailed
-  routing when the time set for their first runs ran out, and were resumed from
-  their global-routing databases. The mesh ingress was stopped once more by
-  the kernel at 70% of the first pass, when the machine ran out of memory, and
-  passed when resumed again from the same database.
-- The event decoder stopped in clock-tree synthesis on commit e5125bc, because
-  ``syn/unit_inputs.tcl`` found no register clock pin to take the insertion
-  delay from and stopped the flow. Its inputs now keep the stated delays, and
-  the second attempt passed. A run on the RTL before its ports were narrowed
-  stopped in pin placement, with 464 pins for 300 places.
-- The mesh egress was queued behind the data buffer and the control block, and
-  its run was stopped 8 s into synthesis together with that queue, so the
-  second attempt is its first complete run.
+Every row is the first attempt of its unit on this configuration. With the
+earlier configuration (port delays from the ideal edge, a 5 ps hold margin,
+every unit but the data buffer at 40%), 10 of the 15 units had passed on the
+RTL before the names of this tree, the memory port and the three largest units
+had not finished detailed routing, and the data buffer had failed global routing
+with an overflow of 14 tracks at best.
 
 Hold estimate
 ~~~~~~~~~~~~~

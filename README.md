@@ -146,18 +146,20 @@ build compiles only the files that its change touches.
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
-| RTL lines covered, unit and top-level runs merged | at least 90% | 99.8% (1,572 of 1,575) | `make coverage` |
-| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,423 of 2,431) | `make coverage` |
+| RTL lines covered, unit and top-level runs merged | at least 90% | 99.9% (1,572 of 1,573) | `make coverage` |
+| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,430 of 2,438) | `make coverage` |
 | cover points of the top-level test plan rows | every point hit | 99 of 99 | `make coverage` |
-| mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,859 s on commit b540737 with two to four layout runs beside it, 158 full-size and 36 layout-size top-level tests | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 29,547 | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 | `make synth` |
-| hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 10 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, atomic unit, snoop generator, recall entries, control block, I/O port), the memory port did not finish detailed routing on two attempts, the data buffer failed global routing on three attempts, and the trackers, request buffer and filter pipeline did not finish detailed routing on two (`doc/layout.rst`) | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 165,257 cells, 21,897 flip-flops) | `make gate` |
-| layout-size netlist in a top-level test | the test passes | `rs_flows` passes (same netlist as the row above) | `make gate-top` |
+| mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived, none survived (M11, M35 and M44 from a second run, see the row below) | `make mutants` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,814 s on commit 0809127, held to three cores beside the layout runs. Lint, the unit tests, 158 full-size and 37 layout-size top-level tests, elab, coverage and formal passed, and make mutants failed on three rows whose builds the kernel killed for lack of memory, each killed by its test when run again (row above) | `make ci` |
+| flip-flops outside macros, full size | under 30,000 | 29,547 (RTL of commit aaa0f94) | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 (RTL of commit aaa0f94) | `make synth` |
+| hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis (RTL of commit aaa0f94) | `make synth` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 8 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, snoop generator, recall entries, trackers), the request buffer misses setup by 31.9 ps, the filter pipeline by 10.6 ps and the atomic unit, control block, I/O port, memory port and data buffer were still in detailed routing when this was written, all on the first attempt with this configuration (`doc/layout.rst`) | `make pnr` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 165,169 cells, 21,897 flip-flops) | `make gate` |
+| layout-size netlist in a top-level test | the test passes | `rs_flows` passes on the netlist of commit aaa0f94, not run on this RTL | `make gate-top` |
 | proved properties | every property proved | 63 of 63 | `make formal` |
+
+The figures of `make synth` and `make gate-top` come from the RTL of commit aaa0f94, before the names of this tree, and were not measured again. Each unit of this RTL was proved equal to that RTL by eqy at the layout size, and `make synth-layout` on this RTL gives 165,169 cells, 21,897 flip-flops, a worst setup slack of +217.0 ps and a hold slack of -2.0 ps before clock-tree synthesis.
 
 `make synth` times the synthesized netlist before placement, without buffering
 and with ideal clocks. It prints the flip-flops and cells of every unit and the
@@ -193,32 +195,20 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 
 Each line gives the item and its reason.
 
+- `make pnr` passes 8 of the 15 units on the configuration of this tree, each on its first attempt there. The request buffer misses setup by 31.9 ps on paths from its I/O request input through the wait-chain line compare into the dispatch queue, and the filter pipeline by 10.6 ps on paths into its victim address register, because these paths need more of the cycle than the port delays and the repairs leave, so they need RTL changes, which have not been made. The atomic unit, control block, I/O port, memory port and data buffer were still in detailed routing when this was written, because the three largest units took the machine's memory first, one at a time (`doc/layout.rst`, Results).
+- The mesh ingress still needs 1,558 hold buffers in `make pnr` (the I/O port, memory port and data buffer 17 to 23), because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
+- Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
+- `make synth` and `make gate-top` were not run on the RTL of this tree, because the layout runs took the machine's memory and time, so their figures are those of commit aaa0f94, whose units the RTL of this tree was proved equal to at the layout size only.
 - The full-size netlist shows -2 ps of hold slack at the fast corner (total -884 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
-- `make pnr` has not passed every unit. 10 of the 15 units pass. The memory port did not finish detailed routing on two attempts (the first killed when the machine ran out of memory, the second in its third optimization pass with 188 violations open when this was written). The data buffer failed global routing on three attempts, with an overflow of 14 tracks at best, beside the register files that the macro placer puts against its left edge. The trackers, request buffer and filter pipeline did not finish detailed routing on two attempts, because their router needs 6 to over 11 GB with two threads and had to share the machine's 24 GB with other runs (`doc/layout.rst`).
-- The last hold repair of `make pnr` works on global-routing parasitics, which were up to 14.3 ps optimistic on paths from a register into a register file (atomic unit), more than the repair's 5 ps margin, so a repaired path can still fail the routed check. A 20 ps margin was tried only on copies of finished global-routing databases (`doc/layout.rst`, Hold estimate).
-- Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own.
-- The event decoder (fed by AND gates in `bz_home`, two of them from `m_axi_arready` and `m_axi_awready`), `req_err_valid` and the drain engine's `drain_walk` and `drain_done` do not leave a flip-flop, so the port delays of the unit flows do not bound their paths and only `make synth` times them (`doc/architecture.rst`, Unit outputs).
-- Block inputs that feed a register or a register file directly (the mesh, AXI and APB inputs) need hundreds to thousands of hold buffers in the unit flows (2,324 in the mesh ingress, 2,275 to 3,722 in the I/O port, the memory port and the data buffer), because their stated minimum input delay (94 ps) is shorter than the units' clock insertion delay (up to 149 ps on this configuration), so `syn/unit_inputs.tcl` keeps the buffer cap of the hold repair raised. Inputs that other units drive get a minimum delay derived from the insertion delay instead, with the reason in `syn/constraints.sdc` (`doc/layout.rst`).
-- `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis. Its RAM stand-ins start with random rows, like the project's RAM model, so an X read from a row that was never written is not seen.
-- The reference model places an I/O transaction in its line's order only from the outputs of the slice, so its I/O order checks are inferred, and a slice that served an atomic ahead of an I/O read accepted much earlier would not be caught (`doc/test_plan.rst`, Testbench).
-- The reference model and the testbench have narrower gaps (an atomic's memory read in the cycle of the last SnpResp, a missing final Comp, victim recalls that nothing reuses, a data-buffer line released with reads owed, the last cycle of a reset in the general output check). Each is described under Testbench, Limits in `doc/test_plan.rst`, with the test or assertion that covers it where one exists.
-- I/O reads reach only 0.082 lines per cycle in `io_bandwidth` (`make test-top`), although the port moves one R beat per cycle, because the eight I/O entries of the request buffer each complete one read per memory latency (100 cycles in the test). Writes reach 0.255, because an I/O request is taken at most every other cycle while the mesh holds the turn, and where a write's time from AW to B goes has not been measured.
-- With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer. A tighter bound would lower the I/O read rate in the same proportion, so it was not made.
-- `drain_stream` requires the unmasked agents to keep 60/64 of the 0.45 target during a drain, a threshold of the test's own, because the specification gives no throughput figure for a drain under load.
+- `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis, and its RAM stand-ins start with random rows, so an X read from a row that was never written is not seen.
+- I/O reads reach 0.082 lines per cycle and writes 0.255 in `io_bandwidth` (`make test-top`), because the eight I/O entries of the request buffer each complete one read per memory latency and an I/O request is taken at most every other cycle while the mesh holds the turn.
+- With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer, because a tighter bound would lower the I/O read rate in the same proportion.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
-- The atomic unit runs one operation at a time. Its 4 x 64 array is built from flip-flops and its 4 x 128 array takes two 128-row register files, because flip-flops for both would pass the limit of 30,000 (`doc/architecture.rst`, RAM mapping). Results are bounded by a bound assertion (`a_result_leaves`), and an operation with its execute request and AtomicData in starts within 18 cycles in which the data buffer does not hold the unit (`start_in_bound` in `make formal`, `a_start_in_bound` in simulation). Its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants.
-- The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided. That one tracker at a time holds a line is proved only in two parts (request-buffer order and the tracker entry's line release) and asserted whole in simulation. Progress is proved for the request buffer, as a dispatch bound counted in cycles with `dispatch_ready`, for a recall entry (`entry_done_in_bound`, at 2 entries) and for the atomic unit's start, each under wait bounds that it assumes for the units around it. The recall bound rests on bounded waits for a data-buffer line, the SnpResps and the memory port, which are not proved, so the wait from acceptance to completion is measured only by `tgt_fairness` and `tgt_fairness_recall`. `bz_io_r_beats` takes a burst's error from the port's own decoder, so it does not prove which bursts are rejected (`doc/test_plan.rst`).
-- Cover points exist only for the top-level rows whose cases the ports and the reference model can show, because the other rows need state inside the slice. Coverage counts Verilator's line and branch points, which sit in procedural code only, so continuous assignments are not measured.
-- At the layout size (`make test-top-layout-all`), `tgt_throughput`, `tgt_throughput_scrub`, `drain_stream` and `scrub_stream` reach 0.117 lines per cycle with 16 trackers against 0.45, a target of the full size, and `dr16_wait_cause_change` cannot make a lookup wait for a filter way, because at 16 trackers every way of a full set is held by a tracker. They stay out of the layout-size list. `drain_stream` also fails there because the reference model keeps victims whose recall entries are never reused (`doc/test_plan.rst`, Layout size).
-- A top-level test listed in `dv/tests/known_issues.txt` that fails on a new assertion is reported as XFAIL, with the first `%Error` line in its status.
-- In the filter unit testbench, the reference model takes the force bit, background set and background write flag of the scrub and walk slots from the design, so it checks the hold, the ready and F1 but is not an independent model of the background slots.
-- CI time depends on the load of the machine, because `make ci` runs up to six phases at once with `JOBS` cores each and so loads the machine well past its core count by itself.
-- `scrub_enable_in_init` allows 10 cycles beyond the 20-cycle start bound for the first scrub read, although SCRUB_STATUS.SET changes in the cycle after the read starts, because the test's limit has not been tightened to that cycle and the spacing of its reads.
-- Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a SnpFwdShared, SnpFwdOnce or SnpCopy from its write-back buffer, so hits plus misses can exceed the number of requests looked up.
-- An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase. The specification therefore requires the APB requester to be reset with the slice or to abandon the transfer.
+- The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
+- Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
+- A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
+- An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
-- The specification does not give the cycle in which ECC_INJ.ARM reads 0 after an injection. A read whose setup phase is in the cycle after the injection still returns ARM = 1, so `ecc_inj_disarm_race` finds the injection cycle from the write rules and checks only that ARM reads 1 up to it.
-- A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed. The drain request then has no effect, and event 0x20 counts it, so the count exceeds the entries drained. `drain_race` (`make test-top`) reached that race only once or twice in its runs and checks the count only between bounds, and it has not been run at the layout size.
-- A release review found RTL names that are not whole words (for example `f3s_cnt_recall_reg`, `eng_ctx`, `wacc_pend_reg`, `suc_idx` and the `recall_` prefix), output registers without the `_reg` suffix in the response collector, widths without names in the I/O port, the atomic unit and the data buffer, and a FIFO of its own in the snoop generator. They were not changed, because a change to the RTL of a unit voids its layout run.
-- The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (found by the pipeline model, see `doc/protocol_model.rst`). The shipped size has eight.
-- The pipeline model leaves out oldest-first service of waiters and never reaches a wait for a free recall entry at its sizes. It applies a lookup's result at F4, so it neither checks nor contradicts the tracker applying the registered F2 decision at F3 (`doc/protocol_model.rst`).
+- The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (`doc/protocol_model.rst`). The shipped size has eight.
+- The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided, and progress is proved only for the request buffer's dispatch, one recall entry and the atomic unit's start, each under wait bounds that it assumes for the units around it (`doc/test_plan.rst`, Formal proofs).
+- The limits of the testbench and the reference model, among them the checks that no test makes, are listed in `doc/test_plan.rst` (Testbench, Limits).
