@@ -285,19 +285,19 @@ port delays from, at the fast and at the slow corner.
      - 3,839 s
      - 3.3 GB
    * - ``bz_atomic``
-     - not finished, in detailed routing when this was written (pass 3 of the router at 10%, 119 violations open)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 5,467
+     - 1,368
+     - 42%
+     - 6,434 of 6,434
+     - 0
+     - 438.7 ps
+     - 0.0 ps
+     - 27.6 ps
+     - 2
+     - 91.6 / 165.8 ps
+     - 4,716 s
+     - 3.5 GB
    * - ``bz_snoop_gen``
      - pass
      - 3,813
@@ -327,21 +327,21 @@ port delays from, at the fast and at the slow corner.
      - 1,730 s
      - 2.4 GB
    * - ``bz_ctrl``
-     - not finished, in detailed routing when this was written (pass 3 of the router at 10%, 207 violations open)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 7,294
+     - 984
+     - 42%
+     - 7,926 of 7,926
+     - 0
+     - 424.2 ps
+     - 0.0 ps
+     - 50.8 ps
+     - 0
+     - 72.7 / 137.6 ps
+     - 4,700 s
+     - 3.3 GB
    * - ``bz_io_port``
-     - not finished, in detailed routing when this was written (pass 1 of the router at 50%, 588 violations open)
+     - not finished, in detailed routing when this was written (pass 2 of the router at 30%, 2,138 violations open)
      -
      -
      -
@@ -355,7 +355,7 @@ port delays from, at the fast and at the slow corner.
      -
      -
    * - ``bz_mem_port``
-     - not finished, in detailed routing when this was written (pass 1 of the router at 10%, 0 violations open)
+     - not finished, in detailed routing when this was written (pass 1 of the router at 80%, 3,071 violations open)
      -
      -
      -
@@ -369,7 +369,7 @@ port delays from, at the fast and at the slow corner.
      -
      -
    * - ``bz_data_buf``
-     - not finished, in detailed routing when this was written (pass 1 of the router at 60%, 1,877 violations open)
+     - not finished, in detailed routing when this was written (pass 2 of the router at 60%, 2,920 violations open)
      -
      -
      -
@@ -451,7 +451,7 @@ port delays from, at the fast and at the slow corner.
   memory beside the trackers, and stopped once to keep the memory for the
   filter pipeline, and was resumed from its global-routing
   database.
-- The atomic unit, control block, I/O port, memory port and data buffer were still in detailed routing when
+- The I/O port, memory port and data buffer were still in detailed routing when
   this was written. Their flows ran with two threads beside the three largest
   units, and were paused while those needed the memory, so they give no
   result on this configuration yet.
