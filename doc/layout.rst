@@ -341,21 +341,21 @@ port delays from, at the fast and at the slow corner.
      - 4,700 s
      - 3.3 GB
    * - ``bz_io_port``
-     - not finished, in detailed routing when this was written (pass 2 of the router at 30%, 2,138 violations open)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 12,287
+     - 3,003
+     - 42%
+     - 13,929 of 13,929
+     - 0
+     - 151.3 ps
+     - 0.0 ps
+     - 25.0 ps
+     - 18
+     - 114.5 / 203.3 ps
+     - 5,508 s
+     - 5.9 GB
    * - ``bz_mem_port``
-     - not finished, in detailed routing when this was written (pass 1 of the router at 80%, 3,071 violations open)
+     - not finished, in detailed routing when this was written (pass 3 of the router at 80%, 732 violations open)
      -
      -
      -
@@ -369,19 +369,19 @@ port delays from, at the fast and at the slow corner.
      -
      -
    * - ``bz_data_buf``
-     - not finished, in detailed routing when this was written (pass 2 of the router at 60%, 2,920 violations open)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - fail
+     - 12,807
+     - 4,525
+     - 33%
+     - 16,765 of 16,765
+     - 0
+     - -34.6 ps
+     - -1846.4 ps
+     - 36.6 ps
+     - 23
+     - 129.5 / 222.0 ps
+     - 5,634 s
+     - 7.6 GB
    * - ``bz_tracker``
      - pass
      - 22,702
@@ -449,9 +449,14 @@ port delays from, at the fast and at the slow corner.
   three earlier attempts with the macro placer's rows had overflowed. Its
   detailed router was killed by the kernel once when the machine ran out of
   memory beside the trackers, and stopped once to keep the memory for the
-  filter pipeline, and was resumed from its global-routing
-  database.
-- The I/O port, memory port and data buffer were still in detailed routing when
+  filter pipeline, and the row is that of the run resumed from its
+  global-routing database. It is routed clean but misses setup at the slow
+  corner by 34.6 ps (total -1,846.4 ps), on paths from the inbound data flit
+  input (``dat_flit``) into the write port of the line register file
+  (``u_ram``), which need more than the 70% of the cycle that the input delay
+  leaves. The fix is in the RTL (a register on the inbound data path) and has
+  not been made.
+- The memory port was still in detailed routing when
   this was written. Their flows ran with two threads beside the three largest
   units, and were paused while those needed the memory, so they give no
   result on this configuration yet.

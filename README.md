@@ -154,7 +154,7 @@ build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 29,547 (RTL of commit aaa0f94) | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 (RTL of commit aaa0f94) | `make synth` |
 | hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis (RTL of commit aaa0f94) | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 10 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, atomic unit, snoop generator, recall entries, control block, trackers), the request buffer misses setup by 31.9 ps, the filter pipeline by 10.6 ps and the I/O port, memory port and data buffer were still in detailed routing when this was written, all on the first attempt with this configuration (`doc/layout.rst`) | `make pnr` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 11 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, atomic unit, snoop generator, recall entries, control block, I/O port, trackers), the request buffer misses setup by 31.9 ps, the filter pipeline by 10.6 ps, the data buffer by 34.6 ps and the memory port was still in detailed routing when this was written, all on the first attempt with this configuration (`doc/layout.rst`) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 165,169 cells, 21,897 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` passes on the netlist of commit aaa0f94, not run on this RTL | `make gate-top` |
 | proved properties | every property proved | 63 of 63 | `make formal` |
@@ -195,7 +195,7 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 
 Each line gives the item and its reason.
 
-- `make pnr` passes 10 of the 15 units on the configuration of this tree, each on its first attempt there. The request buffer misses setup by 31.9 ps on paths from its I/O request input through the wait-chain line compare into the dispatch queue, and the filter pipeline by 10.6 ps on paths into its victim address register, because these paths need more of the cycle than the port delays and the repairs leave, so they need RTL changes, which have not been made. The I/O port, memory port and data buffer were still in detailed routing when this was written, because the three largest units took the machine's memory first, one at a time (`doc/layout.rst`, Results).
+- `make pnr` passes 11 of the 15 units on the configuration of this tree, each on its first attempt there. The request buffer misses setup by 31.9 ps on paths from its I/O request input through the wait-chain line compare into the dispatch queue, the filter pipeline by 10.6 ps on paths into its victim address register, and the data buffer by 34.6 ps on paths from its inbound data flit input into its line register file, because these paths need more of the cycle than the port delays and the repairs leave, so they need RTL changes, which have not been made. The memory port was still in detailed routing when this was written, because the three largest units took the machine's memory first, one at a time (`doc/layout.rst`, Results).
 - The mesh ingress still needs 1,558 hold buffers in `make pnr` (the I/O port, memory port and data buffer 17 to 23), because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
 - `make synth` and `make gate-top` were not run on the RTL of this tree, because the layout runs took the machine's memory and time, so their figures are those of commit aaa0f94, whose units the RTL of this tree was proved equal to at the layout size only.
