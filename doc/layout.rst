@@ -456,10 +456,10 @@ port delays from, at the fast and at the slow corner.
   (``u_ram``), which need more than the 70% of the cycle that the input delay
   leaves. The fix is in the RTL (a register on the inbound data path) and has
   not been made.
-- The memory port was still in detailed routing when
-  this was written. Their flows ran with two threads beside the three largest
-  units, and were paused while those needed the memory, so they give no
-  result on this configuration yet.
+- The memory port was still in detailed routing when this was written, in
+  the third pass of the router with 732 violations open. Its flow ran with two
+  threads beside the three largest units and was paused while those needed the
+  memory, so it gives no result on this configuration yet.
 
 Every row is the first attempt of its unit on this configuration. With the
 earlier configuration (port delays from the ideal edge, a 5 ps hold margin,
