@@ -39,7 +39,8 @@ module bz_sf_outcome (
     output reg  [     `BZ_SFST_W-1:0] status,
     output reg  [`BZ_RECALL_BITS-1:0] recall_idx,
     output wire [    `BZ_SF_WAYS-1:0] busy,
-    output wire                       alloc_need
+    output wire                       alloc_need,
+    output wire                       line_match
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
@@ -57,7 +58,6 @@ module bz_sf_outcome (
   // lines under recall, including victims not yet in the recall entries
   wire                      f4_victim_match;
   wire                      f5_victim_match;
-  wire                      line_match;
   reg     [RECALL_BITS-1:0] recall_match_idx;
   integer                   match_index;
 

@@ -527,7 +527,9 @@ module bz_sf_pipe (
   // F2: lines under recall, can-allocate check and outcome
   wire [WAYS-1:0] f2_busy;
   wire            alloc_need;
+  wire            f2_line_match;
   wire            f2_ok;
+  wire            f2_hit_ok;
 
   bz_sf_outcome u_outcome (
       .slice_addr          (f2_slice_addr_reg),
@@ -559,10 +561,15 @@ module bz_sf_pipe (
       .status              (f2_status),
       .recall_idx          (f2_recall_idx),
       .busy                (f2_busy),
-      .alloc_need          (alloc_need)
+      .alloc_need          (alloc_need),
+      .line_match          (f2_line_match)
   );
 
   assign f2_ok    = f2_valid_reg && !f2_scrub_reg && (f2_status == `BZ_SFST_OK);
+
+  // A hit needs no way, so its outcome is OK exactly when the row is clean and the line is not
+  // under recall. The hold table takes this form to keep the transaction table off its path.
+  assign f2_hit_ok = f2_valid_reg && !f2_scrub_reg && hit_any && !any_err && !f2_line_match;
 
   assign f2_valid = f2_lookup_reg;
   assign f2_hid   = f2_hid_reg;
@@ -683,7 +690,7 @@ module bz_sf_pipe (
       f3_fix_reg <= f2_valid_reg && any_err;
       f3_write_reg <= f2_ok && write;
       f3_alloc_reg <= f2_ok && alloc_need;
-      f3_held_reg <= f2_ok && hit_any && keep;
+      f3_held_reg <= f2_hit_ok && keep;
       f3_touch_reg <= f2_ok && touch;
     end
   end
@@ -710,6 +717,32 @@ module bz_sf_pipe (
     end
   end
 
+  // The same-set compares of F3 with F2 and F4 are made a cycle ahead from the next set of each
+  // stage, because a compare at F3 sat in front of the victim choice.
+  wire [SET_BITS-1:0] f2_set_next;
+  wire [SET_BITS-1:0] f3_set_next;
+  wire [SET_BITS-1:0] f4_set_next;
+  reg                 f2_f3_same_set_reg;
+  reg                 f3_f4_same_set_reg;
+  reg                 f3_row_bypass_reg;
+
+  assign f2_set_next = f1_valid_reg ? f1_set : f2_access_set;
+  assign f3_set_next = f2_valid_reg ? f2_access_set : f3_set_reg;
+  assign f4_set_next = f3_valid_reg ? f3_set_reg : f4_set_reg;
+
+  always @(posedge clk) begin
+    f2_f3_same_set_reg <= (f2_set_next == f3_set_next);
+    f3_f4_same_set_reg <= (f3_set_next == f4_set_next);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f3_row_bypass_reg <= 1'b0;
+    end else begin
+      f3_row_bypass_reg <= f3_valid_reg && (f3_fix_reg || f3_write_reg) && (f3_set_next == f4_set_next);
+    end
+  end
+
   assign f3_hid = f3_hid_reg;
   assign f3_set = f3_set_reg;
   assign f3_way = f3_hit_way_reg;
@@ -724,7 +757,7 @@ module bz_sf_pipe (
   bz_sf_hold u_hold (
       .clk          (clk),
       .rst_n        (rst_n),
-      .hit_valid    (f2_ok && hit_any),
+      .hit_valid    (f2_hit_ok),
       .hit_keep     (keep),
       .hit_hid      (f2_hid_reg),
       .hit_set      (f2_access_set),
@@ -756,10 +789,10 @@ module bz_sf_pipe (
   reg                  inj_done_reg;
   reg                  scrub_pass_reg;
 
-  assign f3_row      = (f4_wr_reg && (f4_set_reg == f3_set_reg)) ? f4_row_reg : f3_row_reg;
-  assign younger_hit = (f2_valid_reg && (f2_access_set == f3_set_reg)) ? f2_hit_reg : {WAYS{1'b0}};
+  assign f3_row      = f3_row_bypass_reg ? f4_row_reg : f3_row_reg;
+  assign younger_hit = (f2_valid_reg && f2_f3_same_set_reg) ? f2_hit_reg : {WAYS{1'b0}};
   assign f4_hold_bit = {{(WAYS - 1) {1'b0}}, f4_alloc_reg} << f4_way_reg;
-  assign f3_busy     = f3_busy_reg | ((f4_set_reg == f3_set_reg) ? f4_hold_bit : {WAYS{1'b0}});
+  assign f3_busy     = f3_busy_reg | (f3_f4_same_set_reg ? f4_hold_bit : {WAYS{1'b0}});
   assign inj_apply   = inj_valid && !inj_done_reg && f3_valid_reg && f3_touch_reg;
 
   bz_sf_update u_update (

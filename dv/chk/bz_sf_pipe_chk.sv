@@ -77,7 +77,17 @@ module bz_sf_pipe_chk (
     input logic [                           15:0] scrub_interval,
     input logic                                   inj_valid,
     input logic                                   inj_done,
-    input logic                                   f2_drained_reg
+    input logic                                   f2_drained_reg,
+    input logic [               `BZ_SET_BITS-1:0] f2_access_set,
+    input logic [               `BZ_SET_BITS-1:0] f3_set_reg,
+    input logic [               `BZ_SET_BITS-1:0] f4_set_reg,
+    input logic                                   f4_wr_reg,
+    input logic                                   f2_f3_same_set_reg,
+    input logic                                   f3_f4_same_set_reg,
+    input logic                                   f3_row_bypass_reg,
+    input logic                                   f2_ok,
+    input logic                                   f2_hit_ok,
+    input logic                                   hit_any
 );
 
   localparam int TRK_N = `BZ_TRK_N;
@@ -212,6 +222,22 @@ module bz_sf_pipe_chk (
   a_retry_on_err :
   assert property (f2_valid_reg && any_err |-> f2_status == `BZ_SFST_RETRY)
   else chk_fail("a_retry_on_err");
+
+  // same-set flags registered a cycle ahead, equal to the compares they replace
+  a_same_set_f2_f3 :
+  assert property (f2_f3_same_set_reg == (f2_access_set == f3_set_reg))
+  else chk_fail("a_same_set_f2_f3");
+  a_same_set_f3_f4 :
+  assert property (f3_f4_same_set_reg == (f3_set_reg == f4_set_reg))
+  else chk_fail("a_same_set_f3_f4");
+  a_row_bypass :
+  assert property (f3_row_bypass_reg == (f4_wr_reg && (f3_set_reg == f4_set_reg)))
+  else chk_fail("a_row_bypass");
+
+  // hit outcome of the hold table
+  a_hit_ok :
+  assert property (f2_hit_ok == (f2_ok && hit_any))
+  else chk_fail("a_hit_ok");
 
   // F3 allocation
   a_alloc_found :
@@ -396,5 +422,15 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .scrub_interval       (scrub_interval),
     .inj_valid            (inj_valid),
     .inj_done             (inj_done),
-    .f2_drained_reg       (f2_drained_reg)
+    .f2_drained_reg       (f2_drained_reg),
+    .f2_access_set        (f2_access_set),
+    .f3_set_reg           (f3_set_reg),
+    .f4_set_reg           (f4_set_reg),
+    .f4_wr_reg            (f4_wr_reg),
+    .f2_f3_same_set_reg   (f2_f3_same_set_reg),
+    .f3_f4_same_set_reg   (f3_f4_same_set_reg),
+    .f3_row_bypass_reg    (f3_row_bypass_reg),
+    .f2_ok                (f2_ok),
+    .f2_hit_ok            (f2_hit_ok),
+    .hit_any              (hit_any)
 );
