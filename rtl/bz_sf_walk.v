@@ -129,8 +129,15 @@ module bz_sf_walk #(
   localparam AGENT_W = `BZ_AGENT_W;
   localparam GROUP_W = `BZ_GROUP_W;
 
+  // The drain mask is held from the START write until the drain is stopped, which comes after the
+  // walk ends, so the walk compares with a registered copy to keep the input off the hit path.
+  reg  [    GROUPS-1:0] mask_reg;
   wire [      WAYS-1:0] result_match;
   wire [WAYS*TAG_W-1:0] result_tags;
+
+  always @(posedge clk) begin
+    mask_reg <= drain_mask;
+  end
 
   genvar w;
   generate
@@ -145,7 +152,7 @@ module bz_sf_walk #(
                           : (({{(GROUPS - 1) {1'b0}}, 1'b1} << entry_sharers[AGENT_W-1-:GROUP_W])
                           | ({{(GROUPS - 1) {1'b0}}, entry_sharers[`BZ_SHARERS_PTR1_V] && (entry_state == `BZ_ST_PTR)}
                              << entry_sharers[2*AGENT_W-1-:GROUP_W]));
-      assign result_match[w] = (entry_state != `BZ_ST_INV) && (|(entry_groups & drain_mask));
+      assign result_match[w] = (entry_state != `BZ_ST_INV) && (|(entry_groups & mask_reg));
       assign result_tags[w*TAG_W+:TAG_W] = result_row[w*ENTRY_W+STATE_LSB+STATE_W+:TAG_W];
     end
   endgenerate

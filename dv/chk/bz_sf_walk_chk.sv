@@ -11,7 +11,9 @@ module bz_sf_walk_chk (
     input logic [`BZ_SLICE_ADDR_W-1:0] walk_hit_slice_addr,
     input logic                        walk_start,
     input logic                        walk_end,
-    input logic                        run_reg
+    input logic                        run_reg,
+    input logic [        `BZ_GROUPS-1:0] drain_mask,
+    input logic [        `BZ_GROUPS-1:0] mask_reg
 );
 
   default clocking cb @(posedge clk);
@@ -41,6 +43,11 @@ module bz_sf_walk_chk (
   assert property (force_slot |-> $past(want))
   else chk_fail("a_force_due");
 
+  // the registered mask equals the input while the walk runs
+  a_mask_held :
+  assert property (run_reg |-> mask_reg == drain_mask)
+  else chk_fail("a_mask_held");
+
   // one end pulse per walk
   a_end_running :
   assert property (walk_end |-> !run_reg && $past(run_reg))
@@ -59,5 +66,7 @@ bind bz_sf_walk bz_sf_walk_chk u_bz_sf_walk_chk (
     .walk_hit_slice_addr(walk_hit_slice_addr),
     .walk_start         (walk_start),
     .walk_end           (walk_end),
-    .run_reg            (run_reg)
+    .run_reg            (run_reg),
+    .drain_mask         (drain_mask),
+    .mask_reg           (mask_reg)
 );
