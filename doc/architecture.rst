@@ -454,11 +454,23 @@ its row from an older access of the same set in F4 or from the write that such
 an access has just made. Together these cover accesses one to four cycles
 apart, and the pipeline model checks every spacing.
 
+The set compares that F3 needs against F2 and F4 are made one cycle early and
+registered, because at F3 they would sit in front of the victim choice. Each
+flag compares the sets that the two stages will hold in the next cycle, which
+for a stage is the set of the stage before it when that stage is valid and its
+own set otherwise. The flags therefore equal the compares in every cycle. They
+select the F4 row for the F3 bypass, the F4 allocation among the busy ways and
+the way hit by a younger access in F2. The checker asserts the equality
+(``a_same_set_f2_f3``, ``a_same_set_f3_f4`` and ``a_row_bypass``).
+
 Busy ways and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A way is busy from its F1 hit, or from its F3 allocation, until its tracker
-releases it. A tracker frees no earlier than the cycle after its access has
+releases it. A hit enters the hold table when its F2 outcome is OK. A hit needs
+no way, so this is the case exactly when its row has no ECC error and its line
+is not under recall, and the hold table takes this form so that the
+transaction table is not on its path (``a_hit_ok``). A tracker frees no earlier than the cycle after its access has
 left F4, so two accesses for one line are never in the pipeline together.
 Victim choice at F3 excludes busy ways and the way hit by a younger access of
 the same set in F2.
@@ -536,6 +548,12 @@ the position it expects next (set and start way), and a result at any other
 position is dropped, so the reads issued ahead of a hit, of a row with an ECC
 error or of a hit that finds the hit register full are simply issued again.
 Only one position per set and way is ever accepted, so no entry is skipped.
+
+The walk compares the entries with a registered copy of the drain mask, which
+keeps the mask input off the path into the hit register. The control block
+ignores writes to the mask while a drain is active, and a drain is stopped only
+after DONE, which follows the end of the walk. The copy therefore equals the
+input while the walk runs, and the walk checker asserts this (``a_mask_held``).
 
 Trackers
 --------
