@@ -20,10 +20,7 @@ module bz_data_buf #(
 
     input  wire                 dat_valid,
     output wire                 dat_ready,
-    // txn, state and err carry nothing on inbound data
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`BZ_DAT_W-1:0] dat_flit,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire                    dat_evt_valid,
     output wire [   `BZ_HID_W-1:0] dat_evt_hid,
@@ -157,24 +154,58 @@ module bz_data_buf #(
   wire [                PORTS-1:0] rd_grant;
   wire [                PORTS-1:0] wr_fire;
   wire [                PORTS-1:0] rd_fire;
+  wire [                PORTS-1:0] wr_grant_next;
 
   bz_db_grant u_wr_grant (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(wr_request),
-      .grant  (wr_grant),
-      .fire   (wr_fire)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (wr_request),
+      .grant     (wr_grant),
+      .fire      (wr_fire),
+      .grant_next(wr_grant_next)
   );
 
+  // next read grant unused
+  /* verilator lint_off PINCONNECTEMPTY */
   bz_db_grant u_rd_grant (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(rd_request),
-      .grant  (rd_grant),
-      .fire   (rd_fire)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (rd_request),
+      .grant     (rd_grant),
+      .fire      (rd_fire),
+      .grant_next()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign dat_ready = wr_grant[WR_DAT];
+  // Inbound flits wait one cycle in a register, which keeps the mesh inputs
+  // off the register-file pins. The ready is loaded from the next write
+  // grant, and a stream still moves one flit per cycle.
+  reg                  dat_valid_reg;
+  reg                  dat_ready_reg;
+  // txn, state and err carry nothing on inbound data
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [`BZ_DAT_W-1:0] dat_flit_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 dat_load = dat_valid && dat_ready_reg;
+  wire                 dat_valid_next = dat_load || (dat_valid_reg && !wr_fire[WR_DAT]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_valid_reg <= 1'b0;
+      dat_ready_reg <= 1'b0;
+    end else begin
+      dat_valid_reg <= dat_valid_next;
+      dat_ready_reg <= !dat_valid_next || wr_grant_next[WR_DAT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_load) begin
+      dat_flit_reg <= dat_flit;
+    end
+  end
+
+  assign dat_ready = dat_ready_reg;
   assign buffer_write_ready = wr_grant[WR_FILL];
   assign io_write_ready = wr_grant[WR_IO];
   assign atomic_write_ready = wr_grant[WR_ATOMIC];
@@ -183,10 +214,10 @@ module bz_data_buf #(
   assign atomic_read_ready = rd_grant[RD_ATOMIC];
 
   // line state, owners and the free pool
-  wire [`BZ_DATOP_W-1:0] dat_op = dat_flit[`BZ_DAT_OP];
-  wire [ `BZ_MHID_W-1:0] dat_flit_hid = dat_flit[`BZ_DAT_HID];
-  wire                   dat_beat = dat_flit[`BZ_DAT_BEAT];
-  wire [ `BZ_DATA_W-1:0] dat_data = dat_flit[`BZ_DAT_DATA];
+  wire [`BZ_DATOP_W-1:0] dat_op = dat_flit_reg[`BZ_DAT_OP];
+  wire [ `BZ_MHID_W-1:0] dat_flit_hid = dat_flit_reg[`BZ_DAT_HID];
+  wire                   dat_beat = dat_flit_reg[`BZ_DAT_BEAT];
+  wire [ `BZ_DATA_W-1:0] dat_data = dat_flit_reg[`BZ_DAT_DATA];
   wire [      LINES-1:0] dat_match;
   wire [   `BZ_DB_W-1:0] dat_line;
   wire [      LINES-1:0] take_vec;
@@ -266,7 +297,7 @@ module bz_data_buf #(
   wire [OUT_COUNT_W-1:0] out_count;
   wire out_space = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, out_pending_reg}) < OUT_DEPTH_COUNT;
 
-  assign wr_request[WR_DAT]    = dat_valid;
+  assign wr_request[WR_DAT]    = dat_valid_reg;
   assign wr_request[WR_FILL]   = buffer_write_valid;
   assign wr_request[WR_IO]     = io_write_valid;
   assign wr_request[WR_ATOMIC] = atomic_write_valid;
@@ -470,12 +501,12 @@ module bz_data_buf #(
     if (dat_taken) begin
       evt_hid_reg   <= dat_flit_hid[`BZ_HID_W-1:0];
       evt_op_reg    <= dat_op;
-      evt_node_reg  <= dat_flit[`BZ_DAT_NODE];
-      evt_last_reg  <= dat_flit[`BZ_DAT_LAST];
+      evt_node_reg  <= dat_flit_reg[`BZ_DAT_NODE];
+      evt_last_reg  <= dat_flit_reg[`BZ_DAT_LAST];
       evt_data0_reg <= dat_data[EVENT_DATA_W-1:0];
     end
     if (dat_drop) begin
-      err_node_reg <= dat_flit[`BZ_DAT_NODE];
+      err_node_reg <= dat_flit_reg[`BZ_DAT_NODE];
       err_hid_reg  <= dat_flit_hid;
     end
   end

@@ -5,14 +5,14 @@ module bz_db_grant #(
     input  wire             rst_n,
     input  wire [PORTS-1:0] request,
     output wire [PORTS-1:0] grant,
-    output wire [PORTS-1:0] fire
+    output wire [PORTS-1:0] fire,
+    output reg  [PORTS-1:0] grant_next
 );
 
   localparam POINTER_W = 2;
 
   reg     [    PORTS-1:0] grant_reg;
   reg     [POINTER_W-1:0] pointer_reg;
-  reg     [    PORTS-1:0] grant_next;
   wire    [    PORTS-1:0] waiting = request & ~fire;
   integer                 k;
   reg     [POINTER_W-1:0] candidate;

@@ -17,6 +17,8 @@ module bz_data_buf_chk #(
     input logic                   dat_valid,
     input logic                   dat_ready,
     input logic [  `BZ_DAT_W-1:0] dat_flit,
+    input logic                   dat_valid_reg,
+    input logic [  `BZ_DAT_W-1:0] dat_flit_reg,
     input logic                   send_data_valid,
     input logic                   send_data_ready,
     input logic [   `BZ_DB_W-1:0] send_data_line,
@@ -81,6 +83,7 @@ module bz_data_buf_chk #(
 );
 
   localparam int ACCEPT_BOUND = 8;
+  localparam int WR_DAT = 0;
 
   // input streams hold until taken
   a_dat_hold :
@@ -230,7 +233,28 @@ module bz_data_buf_chk #(
 
   // one line per home id
   a_hid_one_line :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_valid |-> $onehot0(dat_match));
+  assert property (@(posedge clk) disable iff (!rst_n) dat_valid_reg |-> $onehot0(dat_match));
+
+  // a taken flit waits in the input register until the write port takes it
+  logic dat_fire;
+  assign dat_fire = dat_valid_reg && wr_grant[WR_DAT];
+
+  a_dat_stage_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_valid && dat_ready |=> dat_valid_reg && dat_flit_reg == $past(
+      dat_flit
+  ));
+  a_dat_stage_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_valid_reg && !dat_fire |=> dat_valid_reg && $stable(
+      dat_flit_reg
+  ));
+  a_dat_stage_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dat_valid && dat_ready) && (!dat_valid_reg || dat_fire) |=> !dat_valid_reg);
+  a_dat_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> dat_ready == (!dat_valid_reg || wr_grant[WR_DAT]));
 
   // free count matches the free vector
   a_free_count :
@@ -253,9 +277,9 @@ module bz_data_buf_chk #(
 
   a_dat_beat_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_valid && dat_ready && (|dat_match) &&
-          dat_flit[`BZ_DAT_OP] != `BZ_DAT_ATOMIC_DATA |->
-          wr_en && wr_half == {dat_line_seen, dat_flit[`BZ_DAT_BEAT]});
+      dat_fire && (|dat_match) &&
+          dat_flit_reg[`BZ_DAT_OP] != `BZ_DAT_ATOMIC_DATA |->
+          wr_en && wr_half == {dat_line_seen, dat_flit_reg[`BZ_DAT_BEAT]});
   a_io_write_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
       io_write_valid && io_write_ready |-> wr_en && wr_half == {io_write_line, io_write_beat} && wr_be == io_write_strb);
@@ -264,21 +288,26 @@ module bz_data_buf_chk #(
       atomic_write_valid && atomic_write_ready |-> wr_en && wr_half == {atomic_write_line, atomic_write_beat} && wr_be == atomic_write_strb);
   a_dat_evt_last_field :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_valid && dat_ready && (|dat_match) |=> dat_evt_valid &&
-          dat_evt_last == $past(
-      dat_flit[`BZ_DAT_LAST]
+      dat_fire && (|dat_match) |=> dat_evt_valid && dat_evt_last == $past(
+      dat_flit_reg[`BZ_DAT_LAST]
+  ));
+  a_dat_evt_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_evt_valid |-> $past(
+      dat_fire && (|dat_match)
   ));
   c_dat_keeps_bytes :
   cover property (@(posedge clk) disable iff (!rst_n)
-      dat_valid && dat_ready && wr_en && wr_be != '0 && wr_be != '1);
+      dat_fire && wr_en && wr_be != '0 && wr_be != '1);
+  c_dat_waits_for_port :
+  cover property (@(posedge clk) disable iff (!rst_n) dat_valid_reg && !wr_grant[WR_DAT]);
 
   // a dropped flit reports its own node and hid
   a_dat_err_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_valid && dat_ready && !(|dat_match) |=> dat_err && dat_err_node == $past(
-      dat_flit[`BZ_DAT_NODE]
+      dat_fire && !(|dat_match) |=> dat_err && dat_err_node == $past(
+      dat_flit_reg[`BZ_DAT_NODE]
   ) && dat_err_hid == $past(
-      dat_flit[`BZ_DAT_HID]
+      dat_flit_reg[`BZ_DAT_HID]
   ));
 
 endmodule
@@ -300,6 +329,8 @@ bind bz_data_buf bz_data_buf_chk #(
     .dat_valid              (dat_valid),
     .dat_ready              (dat_ready),
     .dat_flit               (dat_flit),
+    .dat_valid_reg          (dat_valid_reg),
+    .dat_flit_reg           (dat_flit_reg),
     .send_data_valid        (send_data_valid),
     .send_data_ready        (send_data_ready),
     .send_data_line         (send_data_line),

@@ -7,6 +7,7 @@ module bz_db_tb;
   localparam int IO_LINES = LINES - IO_BASE;
   localparam int POOL = IO_BASE;
   localparam int TIMEOUT = 2000;
+  localparam int EVENT_BOUND = 8;
 
   typedef logic [`BZ_DATA_W-1:0] beat_t;
   typedef logic [`BZ_STRB_W-1:0] strb_t;
@@ -345,6 +346,13 @@ module bz_db_tb;
     if (known && op != `BZ_DAT_ATOMIC_DATA) ref_write(line, beat, data, '1, B_DIRTY);
     @(negedge clk);
     dat_valid = 1'b0;
+
+    // the flit waits in the input register for the write port
+    n = 0;
+    while (!(known ? dat_evt_valid : dat_err) && n < EVENT_BOUND) begin
+      @(negedge clk);
+      n++;
+    end
     if (known) begin
       if (!dat_evt_valid || dat_evt_hid != hid[`BZ_HID_W-1:0] || dat_evt_op != op ||
           dat_evt_last != beat[0] || dat_evt_data0 != data[127:0])
@@ -724,6 +732,51 @@ module bz_db_tb;
     check_count("returned by the i/o port");
   endtask
 
+  task automatic t_dat_stage();
+    int a;
+    beat_t d[2];
+    take_tracker(13, 1'b0, 0, a);
+
+    // a dirty beat and a fill of the same half offered in one cycle
+    fork
+      send_fill(a, 0, rand_beat());
+      send_dat(13, 0, rand_beat(), `BZ_DAT_WB_DATA, 1'b1, a);
+    join
+    read_beat(2, a, 0, 1'b0, "dirty and fill of one half at once");
+
+    // the last writer keeps the grant, so two beats stream one per cycle
+    send_dat(13, 1, rand_beat(), `BZ_DAT_WB_DATA, 1'b1, a);
+    d[0] = rand_beat();
+    d[1] = rand_beat();
+    @(negedge clk);
+    for (int b = 0; b < 2; b++) begin
+      dat_valid = 1'b1;
+      dat_flit = '0;
+      dat_flit[`BZ_DAT_OP] = `BZ_DAT_WB_DATA;
+      dat_flit[`BZ_DAT_HID] = 7'd13;
+      dat_flit[`BZ_DAT_BEAT] = b[0];
+      dat_flit[`BZ_DAT_LAST] = b[0];
+      dat_flit[`BZ_DAT_DATA] = d[b];
+      if (!dat_ready) fail($sformatf("stream not taken at beat %0d", b));
+      @(posedge clk);
+      ref_write(a, b, d[b], '1, B_DIRTY);
+      @(negedge clk);
+      if (dat_evt_valid != (b == 1)) fail($sformatf("event one cycle early or late at beat %0d", b));
+    end
+    dat_valid = 1'b0;
+    if (!dat_evt_valid || dat_evt_last != 1'b0 || dat_evt_data0 != d[0][127:0])
+      fail("event of beat 0 two cycles after its transfer");
+    @(negedge clk);
+    if (!dat_evt_valid || dat_evt_last != 1'b1 || dat_evt_data0 != d[1][127:0])
+      fail("event of beat 1 two cycles after its transfer");
+
+    // a read in the cycle after the event returns the new data
+    read_beat(2, a, 1, 1'b0, "read right after the last event");
+    read_beat(0, a, 0, 1'b0, "streamed beat 0 to memory");
+    read_beat(0, a, 1, 1'b1, "streamed beat 1 to memory");
+    check_count("streamed line released");
+  endtask
+
   task automatic t_owner_moves();
     int io = IO_BASE + 5;
     int l;
@@ -965,6 +1018,9 @@ module bz_db_tb;
     e = errors;
     t_fill_and_dirty();
     report("fill_and_dirty: dirty data over memory data, operands, atomic and I/O reads", e);
+    e = errors;
+    t_dat_stage();
+    report("dat_stage: inbound flits through the input register, a fill in the same cycle, a stream", e);
     e = errors;
     t_owner_moves();
     report("owner_moves: a new reservation ends the set-aside ownership", e);
