@@ -804,6 +804,17 @@ A read returns its half-line in the cycle after the transfer. Read-outs to the
 mesh pass a three-entry output FIFO, and a read-out is read only when space for
 it is reserved.
 
+An inbound data flit is first taken into an input register, which is the
+``dat`` requester of the write port. The home-ID lookup, the merge and the line
+write all start from this register, and no mesh input reaches the pins of the
+register files in the cycle it arrives. The flit is written at the earliest in
+the cycle after its transfer, and its data event (``dat_evt_valid``) or drop
+report (``dat_err``) follows in the cycle after the write. A reader that acts
+on the event therefore finds the data in the line. The ready of the register is
+loaded from the next write grant of the arbiter. It is high while the register
+is empty or is being written, and a stream that keeps the grant moves one flit
+per cycle.
+
 A pool line only ever receives whole beats, so each of its halves keeps two
 bits, valid and filled from memory. A set-aside line keeps a byte mask per half.
 The byte enables of a write keep what is newer in the line.
