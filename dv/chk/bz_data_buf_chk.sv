@@ -253,8 +253,9 @@ module bz_data_buf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dat_valid && dat_ready) && (!dat_valid_reg || dat_fire) |=> !dat_valid_reg);
   a_dat_ready_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> dat_ready == (!dat_valid_reg || wr_grant[WR_DAT]));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> dat_ready == (!dat_valid_reg || wr_grant[WR_DAT]));
 
   // free count matches the free vector
   a_free_count :

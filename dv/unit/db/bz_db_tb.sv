@@ -761,7 +761,8 @@ module bz_db_tb;
       @(posedge clk);
       ref_write(a, b, d[b], '1, B_DIRTY);
       @(negedge clk);
-      if (dat_evt_valid != (b == 1)) fail($sformatf("event one cycle early or late at beat %0d", b));
+      if (dat_evt_valid != (b == 1))
+        fail($sformatf("event one cycle early or late at beat %0d", b));
     end
     dat_valid = 1'b0;
     if (!dat_evt_valid || dat_evt_last != 1'b0 || dat_evt_data0 != d[0][127:0])
@@ -1020,7 +1021,7 @@ module bz_db_tb;
     report("fill_and_dirty: dirty data over memory data, operands, atomic and I/O reads", e);
     e = errors;
     t_dat_stage();
-    report("dat_stage: inbound flits through the input register, a fill in the same cycle, a stream", e);
+    report("dat_stage: the inbound register, a fill in the same cycle, a stream", e);
     e = errors;
     t_owner_moves();
     report("owner_moves: a new reservation ends the set-aside ownership", e);
