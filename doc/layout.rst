@@ -355,19 +355,19 @@ port delays from, at the fast and at the slow corner.
      - 5,508 s
      - 5.9 GB
    * - ``bz_mem_port``
-     - not finished, in detailed routing when this was written (pass 3 of the router at 80%, 732 violations open)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass
+     - 13,931
+     - 4,210
+     - 42%
+     - 16,389 of 16,389
+     - 0
+     - 276.7 ps
+     - 0.0 ps
+     - 24.5 ps
+     - 17
+     - 132.6 / 221.1 ps
+     - 4,536 s
+     - 8.5 GB
    * - ``bz_data_buf``
      - fail
      - 12,807
@@ -456,10 +456,9 @@ port delays from, at the fast and at the slow corner.
   (``u_ram``), which need more than the 70% of the cycle that the input delay
   leaves. The fix is in the RTL (a register on the inbound data path) and has
   not been made.
-- The memory port was still in detailed routing when this was written, in
-  the third pass of the router with 732 violations open. Its flow ran with two
-  threads beside the three largest units and was paused while those needed the
-  memory, so it gives no result on this configuration yet.
+- The memory port's detailed routing was stopped in its third pass when the
+  machine was needed elsewhere, and the row is that of the run resumed from its
+  global-routing database with eight threads.
 
 Every row is the first attempt of its unit on this configuration. With the
 earlier configuration (port delays from the ideal edge, a 5 ps hold margin,
