@@ -12,6 +12,7 @@ module bz_rb_dispatch #(
     input  wire [    IDX_W-1:0] successor_idx,
     input  wire                 release_valid,
     input  wire [    IDX_W-1:0] release_idx,
+    input  wire                 accept_valid,
     input  wire                 accept_eligible,
     input  wire [    IDX_W-1:0] accept_idx,
     input  wire [   LINE_W-1:0] accept_slice_addr,
@@ -65,7 +66,9 @@ module bz_rb_dispatch #(
   wire [POINTER_W-1:0] release_position;
   wire [POINTER_W-1:0] accept_position;
   wire [POINTER_W-1:0] wr_pointer_next;
-  wire [          1:0] push_count;
+  wire [          1:0] resume_count;
+  wire [  COUNT_W-1:0] count_kept;
+  wire                 forward_load;
 
   function automatic [POINTER_W-1:0] pointer_add;
     input [POINTER_W-1:0] pointer;
@@ -86,14 +89,14 @@ module bz_rb_dispatch #(
   // a newly eligible request goes straight to the head register when nothing is ahead of it
   assign bypass = accept_eligible && queue_empty && !successor_valid && !release_valid && head_free;
   assign accept_push = accept_eligible && !bypass;
-  assign push_count = {1'b0, successor_valid} + {1'b0, release_valid} + {1'b0, accept_push};
+  assign resume_count = {1'b0, successor_valid} + {1'b0, release_valid};
 
   // queue slots for up to three pushes per cycle, in the order successor, released head, new request
+  // Every accepted request is written at its position, pushed or not, because a slot past the count
+  // is never read and the accepted entry is not live, so that slot is free. The line compare then
+  // reaches only the count and the write pointer, each through a final select.
   assign release_position = pointer_add(wr_pointer_reg, {1'b0, successor_valid});
-  assign accept_position = pointer_add(
-      wr_pointer_reg, {1'b0, successor_valid} + {1'b0, release_valid}
-  );
-  assign wr_pointer_next = pointer_add(wr_pointer_reg, push_count);
+  assign accept_position = pointer_add(wr_pointer_reg, resume_count);
 
   assign front_idx = slot_reg[rd_pointer_reg*IDX_W+:IDX_W];
   assign second_idx = slot_reg[pointer_add(rd_pointer_reg, 2'd1)*IDX_W+:IDX_W];
@@ -105,12 +108,15 @@ module bz_rb_dispatch #(
         slot_reg[k*IDX_W+:IDX_W] <= successor_idx;
       if (release_valid && (release_position == k[POINTER_W-1:0]))
         slot_reg[k*IDX_W+:IDX_W] <= release_idx;
-      if (accept_push && (accept_position == k[POINTER_W-1:0]))
+      if (accept_valid && (accept_position == k[POINTER_W-1:0]))
         slot_reg[k*IDX_W+:IDX_W] <= accept_idx;
     end
   end
 
   // queue pointers
+  assign count_kept = count_reg + {{(COUNT_W - 2) {1'b0}}, resume_count} - {{(COUNT_W - 1) {1'b0}}, pop};
+  assign wr_pointer_next = accept_push ? pointer_add(accept_position, 2'd1) : accept_position;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_pointer_reg <= {POINTER_W{1'b0}};
@@ -119,16 +125,18 @@ module bz_rb_dispatch #(
     end else begin
       if (pop) rd_pointer_reg <= pointer_add(rd_pointer_reg, 2'd1);
       wr_pointer_reg <= wr_pointer_next;
-      count_reg <= count_reg + {{(COUNT_W - 2) {1'b0}}, push_count} - {{(COUNT_W - 1) {1'b0}}, pop};
+      count_reg <= accept_push ? count_kept + {{(COUNT_W - 1) {1'b0}}, 1'b1} : count_kept;
     end
   end
 
   // read ahead for the entry at the front in the next cycle
   // A successor or released head that becomes the front is read in its push cycle, with the index
   // from the link registers. A new request cannot be read in the cycle it is written, so it is
-  // taken from the forward register instead.
+  // taken from the forward register instead, which loads with every request accepted while nothing
+  // else can become the front.
   assign next_in_queue = (count_reg > {{(COUNT_W - 1) {1'b0}}, pop});
-  assign next_from_accept = !next_in_queue && !successor_valid && !release_valid && accept_push;
+  assign forward_load = accept_valid && !next_in_queue && !successor_valid && !release_valid;
+  assign next_from_accept = forward_load && accept_push;
   assign rd_en = next_in_queue || successor_valid || release_valid;
   assign rd_addr = next_in_queue ? (pop ? second_idx : front_idx) : successor_valid ? successor_idx : release_idx;
 
@@ -142,7 +150,7 @@ module bz_rb_dispatch #(
   end
 
   always @(posedge clk) begin
-    if (next_from_accept) begin
+    if (forward_load) begin
       forward_slice_addr_reg <= accept_slice_addr;
       forward_payload_reg <= accept_payload;
     end

@@ -99,6 +99,9 @@ module bz_req_buffer #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [                 `BZ_PL_W-1:0] req_payload;
 
+  wire [                 `BZ_RB_W-1:0] req_idx;
+  wire [                 `BZ_RB_W-1:0] io_idx;
+  wire [                 `BZ_RB_W-1:0] drain_idx;
   wire                                 accept_valid;
   wire [                 `BZ_RB_W-1:0] accept_idx;
   wire [         `BZ_SLICE_ADDR_W-1:0] accept_slice_addr;
@@ -241,13 +244,21 @@ module bz_req_buffer #(
     req_payload[`BZ_PL_KIND]   = `BZ_KIND_AGENT;
   end
 
+  // accepted request
+  // The index, line and payload are selected by the ready registers, which are one-hot, and the
+  // valids enter only as accept_valid after the line compare. This keeps the source valids, which
+  // arrive late from the neighbouring units, off the compare.
   assign accept_valid = req_take || io_take || drain_take;
-  assign accept_idx = req_take ? (req_shared ? (SHARED_BASE + {{(`BZ_RB_W - SHARED_W) {1'b0}}, pool_slot}) :
-                                            {{(`BZ_RB_W - `BZ_AGENT_W) {1'b0}}, req_agent}) :
-      io_take ? (IO_BASE + {{(`BZ_RB_W - IO_W) {1'b0}}, io_slot}) :
-      (SHARED_BASE + {{(`BZ_RB_W - SHARED_W) {1'b0}}, pool_slot});
-  assign accept_slice_addr = req_take ? req_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W] : io_take ? io_slice_addr : drain_slice_addr;
-  assign accept_payload = req_take ? req_payload : io_take ? io_payload : drain_payload;
+  assign req_idx = req_shared ? (SHARED_BASE + {{(`BZ_RB_W - SHARED_W) {1'b0}}, pool_slot}) :
+      {{(`BZ_RB_W - `BZ_AGENT_W) {1'b0}}, req_agent};
+  assign io_idx = IO_BASE + {{(`BZ_RB_W - IO_W) {1'b0}}, io_slot};
+  assign drain_idx = SHARED_BASE + {{(`BZ_RB_W - SHARED_W) {1'b0}}, pool_slot};
+  assign accept_idx = ({`BZ_RB_W{in_ready_reg}} & req_idx) | ({`BZ_RB_W{io_ready_reg}} & io_idx) |
+      ({`BZ_RB_W{drain_ready_reg}} & drain_idx);
+  assign accept_slice_addr = ({`BZ_SLICE_ADDR_W{in_ready_reg}} & req_la[`BZ_LA_W-1:`BZ_LA_W-`BZ_SLICE_ADDR_W]) |
+      ({`BZ_SLICE_ADDR_W{io_ready_reg}} & io_slice_addr) | ({`BZ_SLICE_ADDR_W{drain_ready_reg}} & drain_slice_addr);
+  assign accept_payload = ({`BZ_PL_W{in_ready_reg}} & req_payload) | ({`BZ_PL_W{io_ready_reg}} & io_payload) |
+      ({`BZ_PL_W{drain_ready_reg}} & drain_payload);
 
   // line compare and wait chains
   bz_rb_chain u_chain (
@@ -322,6 +333,7 @@ module bz_req_buffer #(
       .successor_idx       (successor_idx),
       .release_valid       (release_valid),
       .release_idx         (release_idx),
+      .accept_valid        (accept_valid),
       .accept_eligible     (accept_eligible),
       .accept_idx          (accept_idx),
       .accept_slice_addr   (accept_slice_addr),

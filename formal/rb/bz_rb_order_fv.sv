@@ -121,6 +121,7 @@ module bz_rb_order_fv #(
       .successor_idx             (successor_idx),
       .release_valid           (release_valid),
       .release_idx             (release_idx),
+      .accept_valid               (accept_valid),
       .accept_eligible            (accept_eligible),
       .accept_idx             (accept_pick),
       .accept_slice_addr      (accept_line),
