@@ -151,6 +151,17 @@ cycle it arrives. An I/O or drain request that arrives at an idle buffer waits
 for the turn and is taken in the next cycle. A source that stays valid with
 room waits at most two cycles. The readies rise one cycle after ``init_done``.
 
+Because the readies are one-hot, the index, line and payload of the accepted
+request are selected by the ready registers and not by the transfers. The
+source valids arrive late from the neighbouring units, so they enter only after
+the line compare, where they qualify the compare result, the entry updates and
+the RAM writes. The dispatch queue writes every accepted request into the slot
+behind its other pushes, whether or not the request is pushed, and loads the
+forward register with it whenever it could become the front. That slot is
+free, because the queue holds only live entries and the accepted entry is not
+live. The compare result then reaches only the head valid bit, the forward
+select bit, the queue count and the write pointer.
+
 A chain head that is not blocked enters the dispatch queue, a FIFO. The head
 register is loaded from the queue front or, when the queue is empty and the
 head is free, from the request accepted in that cycle. It is a register in

@@ -245,9 +245,8 @@ module bz_req_buffer #(
   end
 
   // accepted request
-  // The index, line and payload are selected by the ready registers, which are one-hot, and the
-  // valids enter only as accept_valid after the line compare. This keeps the source valids, which
-  // arrive late from the neighbouring units, off the compare.
+  // The one-hot ready registers select the index, line and payload, and the source valids, which
+  // arrive late from the neighbouring units, enter only after the line compare as accept_valid.
   assign accept_valid = req_take || io_take || drain_take;
   assign req_idx = req_shared ? (SHARED_BASE + {{(`BZ_RB_W - SHARED_W) {1'b0}}, pool_slot}) :
       {{(`BZ_RB_W - `BZ_AGENT_W) {1'b0}}, req_agent};

@@ -9,8 +9,12 @@ module bz_req_buffer_chk (
     input logic [                  `BZ_REQ_W-1:0] in_flit,
     input logic                                   io_valid,
     input logic                                   io_ready,
+    input logic [           `BZ_SLICE_ADDR_W-1:0] io_slice_addr,
+    input logic [                   `BZ_PL_W-1:0] io_payload,
     input logic                                   drain_valid,
     input logic                                   drain_ready,
+    input logic [           `BZ_SLICE_ADDR_W-1:0] drain_slice_addr,
+    input logic [                   `BZ_PL_W-1:0] drain_payload,
     input logic [                  `BZ_RECALL_N-1:0] recall_valid,
     input logic [ `BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
     input logic                                   recall_done_valid,
@@ -83,6 +87,7 @@ module bz_req_buffer_chk (
   logic drain_fire;
   logic req_shared;
   logic [`BZ_AGENT_W-1:0] req_src;
+  logic [`BZ_LA_W-1:0] req_la;
   logic [`BZ_AGENT_W-1:0] credit_node;
   logic [N-1:0] older_line;
   logic [N-1:0] accept_older;
@@ -105,6 +110,7 @@ module bz_req_buffer_chk (
   assign drain_fire   = drain_valid && drain_ready;
   assign req_shared = in_flit[`BZ_REQ_SHARED];
   assign req_src    = in_flit[`BZ_REQ_SRC];
+  assign req_la     = in_flit[`BZ_REQ_LA];
   assign credit_node   = credit_flit[`BZ_RSP_NODE];
   assign io_fire    = io_valid && io_ready;
   assign mesh_want  = init_done && in_valid;
@@ -300,6 +306,23 @@ module bz_req_buffer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) accept_valid |-> !shadow_live[accept_idx]);
   a_accept_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req_fire, io_fire, drain_fire}));
+
+  // the accepted index, line and payload are those of the source that transfers
+  a_accept_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_valid == (req_fire || io_fire || drain_fire));
+  a_accept_mesh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_fire |-> accept_slice_addr == req_la[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] &&
+      accept_payload[`BZ_PL_SRC] == req_src && accept_payload[`BZ_PL_TXN] == in_flit[`BZ_REQ_TXN] &&
+      (req_shared ? accept_idx >= `BZ_RB_SH_BASE && accept_idx < `BZ_RB_N : accept_idx == `BZ_RB_W'(req_src)));
+  a_accept_io :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      io_fire |-> accept_slice_addr == io_slice_addr && accept_payload == io_payload &&
+      accept_idx >= `BZ_RB_IO_BASE && accept_idx < `BZ_RB_SH_BASE);
+  a_accept_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_fire |-> accept_slice_addr == drain_slice_addr && accept_payload == drain_payload &&
+      accept_idx >= `BZ_RB_SH_BASE && accept_idx < `BZ_RB_N);
   a_free_not_accept :
   assert property (@(posedge clk) disable iff (!rst_n) accept_valid && free_valid |-> accept_idx != free_idx);
   a_queue_room :
@@ -432,8 +455,12 @@ bind bz_req_buffer bz_req_buffer_chk u_chk (
     .in_flit               (in_flit),
     .io_valid              (io_valid),
     .io_ready              (io_ready),
+    .io_slice_addr         (io_slice_addr),
+    .io_payload            (io_payload),
     .drain_valid           (drain_valid),
     .drain_ready           (drain_ready),
+    .drain_slice_addr      (drain_slice_addr),
+    .drain_payload         (drain_payload),
     .recall_valid             (recall_valid),
     .recall_slice_addr        (recall_slice_addr),
     .recall_done_valid        (recall_done_valid),
