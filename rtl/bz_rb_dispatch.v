@@ -63,7 +63,11 @@ module bz_rb_dispatch #(
   wire                 next_from_accept;
   wire [   LINE_W-1:0] front_slice_addr;
   wire [PAYLOAD_W-1:0] front_payload;
-  wire [POINTER_W-1:0] release_position;
+  wire [        N-1:0] slot_first_hot;
+  wire [        N-1:0] slot_second_hot;
+  wire [        N-1:0] slot_third_hot;
+  wire [        N-1:0] release_slot_hot;
+  wire [        N-1:0] accept_slot_hot;
   wire [POINTER_W-1:0] accept_position;
   wire [POINTER_W-1:0] wr_pointer_next;
   wire [          1:0] resume_count;
@@ -92,10 +96,17 @@ module bz_rb_dispatch #(
   assign resume_count = {1'b0, successor_valid} + {1'b0, release_valid};
 
   // queue slots for up to three pushes per cycle, in the order successor, released head, new request
-  // Every accepted request is written at its position, pushed or not, because a slot past the count
-  // is never read and the accepted entry is not live, so that slot is free. The line compare then
-  // reaches only the count and the write pointer, each through a final select.
-  assign release_position = pointer_add(wr_pointer_reg, {1'b0, successor_valid});
+  // The successor and release valids arrive late from the tracker's free, so they pick among the
+  // write-pointer decode and its rotations instead of passing an adder and a compare. Every accepted
+  // request is written at its slot, pushed or not, because a slot past the count is never read and
+  // the accepted entry is not live, so that slot is free. The line compare then reaches only the
+  // count and the write pointer, each through a final select.
+  assign slot_first_hot = {{(N - 1) {1'b0}}, 1'b1} << wr_pointer_reg;
+  assign slot_second_hot = {slot_first_hot[N-2:0], slot_first_hot[N-1]};
+  assign slot_third_hot = {slot_second_hot[N-2:0], slot_second_hot[N-1]};
+  assign release_slot_hot = successor_valid ? slot_second_hot : slot_first_hot;
+  assign accept_slot_hot = (successor_valid && release_valid) ? slot_third_hot :
+      (successor_valid || release_valid) ? slot_second_hot : slot_first_hot;
   assign accept_position = pointer_add(wr_pointer_reg, resume_count);
 
   assign front_idx = slot_reg[rd_pointer_reg*IDX_W+:IDX_W];
@@ -104,12 +115,9 @@ module bz_rb_dispatch #(
   integer k;
   always @(posedge clk) begin
     for (k = 0; k < N; k = k + 1) begin
-      if (successor_valid && (wr_pointer_reg == k[POINTER_W-1:0]))
-        slot_reg[k*IDX_W+:IDX_W] <= successor_idx;
-      if (release_valid && (release_position == k[POINTER_W-1:0]))
-        slot_reg[k*IDX_W+:IDX_W] <= release_idx;
-      if (accept_valid && (accept_position == k[POINTER_W-1:0]))
-        slot_reg[k*IDX_W+:IDX_W] <= accept_idx;
+      if (successor_valid && slot_first_hot[k]) slot_reg[k*IDX_W+:IDX_W] <= successor_idx;
+      if (release_valid && release_slot_hot[k]) slot_reg[k*IDX_W+:IDX_W] <= release_idx;
+      if (accept_valid && accept_slot_hot[k]) slot_reg[k*IDX_W+:IDX_W] <= accept_idx;
     end
   end
 
