@@ -68,7 +68,11 @@ module bz_rb_dispatch #(
   wire [        N-1:0] slot_third_hot;
   wire [        N-1:0] release_slot_hot;
   wire [        N-1:0] accept_slot_hot;
+  wire [POINTER_W-1:0] wr_pointer_plus_one;
+  wire [POINTER_W-1:0] wr_pointer_plus_two;
+  wire [POINTER_W-1:0] wr_pointer_plus_three;
   wire [POINTER_W-1:0] accept_position;
+  wire [POINTER_W-1:0] accept_position_after;
   wire [POINTER_W-1:0] wr_pointer_next;
   wire [          1:0] resume_count;
   wire [  COUNT_W-1:0] count_kept;
@@ -96,18 +100,24 @@ module bz_rb_dispatch #(
   assign resume_count = {1'b0, successor_valid} + {1'b0, release_valid};
 
   // queue slots for up to three pushes per cycle, in the order successor, released head, new request
-  // The successor and release valids arrive late from the tracker's free, so they pick among the
-  // write-pointer decode and its rotations instead of passing an adder and a compare. Every accepted
-  // request is written at its slot, pushed or not, because a slot past the count is never read and
-  // the accepted entry is not live, so that slot is free. The line compare then reaches only the
-  // count and the write pointer, each through a final select.
+  // The successor and release valids arrive late from the tracker's free, so they only select among
+  // slots and pointers worked out ahead from the write pointer. An accepted request is written at its
+  // slot whether or not it is pushed. That slot lies past the count and is free, because the accepted
+  // entry is not live, and the line compare then reaches only the final selects of count and pointer.
   assign slot_first_hot = {{(N - 1) {1'b0}}, 1'b1} << wr_pointer_reg;
   assign slot_second_hot = {slot_first_hot[N-2:0], slot_first_hot[N-1]};
   assign slot_third_hot = {slot_second_hot[N-2:0], slot_second_hot[N-1]};
   assign release_slot_hot = successor_valid ? slot_second_hot : slot_first_hot;
   assign accept_slot_hot = (successor_valid && release_valid) ? slot_third_hot :
       (successor_valid || release_valid) ? slot_second_hot : slot_first_hot;
-  assign accept_position = pointer_add(wr_pointer_reg, resume_count);
+
+  assign wr_pointer_plus_one = pointer_add(wr_pointer_reg, 2'd1);
+  assign wr_pointer_plus_two = pointer_add(wr_pointer_reg, 2'd2);
+  assign wr_pointer_plus_three = pointer_add(wr_pointer_reg, 2'd3);
+  assign accept_position = (successor_valid && release_valid) ? wr_pointer_plus_two :
+      (successor_valid || release_valid) ? wr_pointer_plus_one : wr_pointer_reg;
+  assign accept_position_after = (successor_valid && release_valid) ? wr_pointer_plus_three :
+      (successor_valid || release_valid) ? wr_pointer_plus_two : wr_pointer_plus_one;
 
   assign front_idx = slot_reg[rd_pointer_reg*IDX_W+:IDX_W];
   assign second_idx = slot_reg[pointer_add(rd_pointer_reg, 2'd1)*IDX_W+:IDX_W];
@@ -123,7 +133,7 @@ module bz_rb_dispatch #(
 
   // queue pointers
   assign count_kept = count_reg + {{(COUNT_W - 2) {1'b0}}, resume_count} - {{(COUNT_W - 1) {1'b0}}, pop};
-  assign wr_pointer_next = accept_push ? pointer_add(accept_position, 2'd1) : accept_position;
+  assign wr_pointer_next = accept_push ? accept_position_after : accept_position;
 
   always @(posedge clk) begin
     if (!rst_n) begin
