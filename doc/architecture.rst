@@ -936,7 +936,9 @@ file (bz_ram_fifo). An entry that arrives while the FIFO is empty goes straight
 to the head register, so these FIFOs add no cycle to an unloaded path. Inbound
 data flits are the exception. The ingress registers ``s_dat_flit`` before its
 data FIFO, so that the block input does not write the register file directly,
-and inbound data takes one cycle more. No latency target covers inbound data.
+and the data buffer takes the flit into its own input register before the
+line lookup (Data buffer), so inbound data takes two cycles more. No latency
+target covers inbound data.
 
 I/O port
 --------
