@@ -14,9 +14,12 @@ set core_ly [ord::dbu_to_microns [$core yMin]]
 set core_ux [ord::dbu_to_microns [$core xMax]]
 set core_uy [ord::dbu_to_microns [$core yMax]]
 
-# Every macro keeps its pins on its left side and an 8 um channel there, and
-# the rows stay clear of the core edges, where the pin placer puts the ports.
-set gap_x 8
+# Every macro keeps its pins on its left side and a channel there, and the
+# rows stay clear of the core edges, where the pin placer puts the ports. The
+# channel is two M5 strap pitches wide, because after the 2 um halos an 8 um
+# channel could fall between two straps and leave its standard-cell rows
+# without a ground connection.
+set gap_x 10.8
 set gap_y 18
 set row_height 0
 foreach row [dict keys $rows] {
