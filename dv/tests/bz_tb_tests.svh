@@ -1079,6 +1079,7 @@ end
 `include "bz_tb_tests_checks.svh"
 `include "bz_tb_tests_drain_race.svh"
 `include "bz_tb_tests_ecc_race.svh"
+`include "bz_tb_tests_io_order.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1169,6 +1170,15 @@ task automatic run_test(string name);
     "rand_large_102": test_random(1024, 60, 10, 0);
     "dr05_rand_few_sets_103": test_random(48, 48, 10, 1);
     "rand_long": test_random(256, 220, 10, 0);
+    "io_order_same_line": run_io_order("io_order_same_line");
+    "io_order_same_id": run_io_order("io_order_same_id");
+    "io_order_drain": run_io_order("io_order_drain");
+    "io_order_recall": run_io_order("io_order_recall");
+    "io_order_entries_full": run_io_order("io_order_entries_full");
+    "rnd_io_order_full": run_io_order("rnd_io_order_full");
+    "io_order_first_cycle": run_io_order("io_order_first_cycle");
+    "io_order_latency": run_io_order("io_order_latency");
+    "rnd_io_order_mix": run_io_order("rnd_io_order_mix");
     default: found = 0;
   endcase
   if (!found) begin
