@@ -1348,6 +1348,86 @@ Corner cases
        released at 10 percent
      - every I/O entry waiting on a response
      - in the suite
+   * - ``io_order_same_line``
+     - an I/O access and a mesh request offered 0 to 20 cycles apart, so that
+       they reach the ports in one cycle and a few cycles apart in either
+       order: a full write beside a ReadUnique, a partial write beside a
+       ReadShared and a ReadOnce of a modified line, a read and a full write
+       beside the owner's WriteBack, a read beside a ReadUnique and store, and
+       a write or read beside a ReadUnique of the next line. Each outcome must
+       be one that the two orders give, a reader of the older value must hold
+       no copy after the write, and the line is read back after every B
+     - eight pairs x offset of -1, 0 and +1 cycles between the ports
+     - in the suite
+   * - ``io_order_same_id``
+     - four back-to-back writes of one AWID to a line and the next, full and
+       partial, with the first line invalid, modified, exclusive or written
+       back at the same time, beside a ReadUnique and a ReadShared. Every read
+       returns the line after a prefix of the writes in AW order and no older
+       than the last B before it, a read offered right after a B sees that
+       write, and an agent that sees the write to the next line sees the
+       earlier writes of the AWID on the first
+     - line state x full or partial strobes
+     - in the suite
+   * - ``io_order_drain``
+     - an I/O write live in the request buffer at START keeps WALK and DONE
+       low until its snoop is answered, then I/O writes and reads of one AWID
+       per line and unmasked ReadOnce requests run on the drained lines while
+       the walk passes them, each read checked against the AW order, and the
+       filter rows checked at DONE
+     - I/O request live at START, I/O beside drain requests
+     - in the suite
+   * - ``io_order_recall``
+     - an I/O write, an I/O read, a ReadUnique and a ReadShared or ReadOnce
+       queued in three orders on a line whose victim recall is held. Nothing
+       of the line is snooped or answered before the recall answer, and every
+       read fits the order of the write
+     - arrival order of the four requests
+     - in the suite
+   * - ``io_order_entries_full``
+     - eight writes of eight AWIDs, and then eight reads, held in the request
+       buffer by slow snoop answers while 48 agents stream reads. An AR, and
+       then a write's snoop, must wait for the first answer, and the waits are
+       printed
+     - every I/O request-buffer entry held by writes, then by reads
+     - in the suite
+   * - ``rnd_io_order_full``, ``rnd_io_order_full_912``
+     - 240 random I/O bursts from eight IDs with reads of lines held by slow
+       owners keeping the I/O entries busy, beside the mesh stream. Every burst
+       must complete, and the longest waits are printed, because the
+       interface specification gives no bound for them
+     - every I/O entry busy with the mesh at full rate
+     - in the suite
+   * - ``io_order_entry_turns``
+     - four writes and four reads held by slow snoop answers free the eight
+       I/O entries 120 cycles apart while four more writes with all their
+       data and four more reads wait. The waiting writes (seen by their
+       snoops) and reads (seen by their AR handshakes) must take the freed
+       entries in turn while both kinds wait
+     - one entry free at a time, both kinds waiting
+     - in the suite
+   * - ``io_order_first_cycle``
+     - an I/O write and two reads offered in the first cycle after reset and
+       in the cycle after the first credit pulse, beside mesh requests of the
+       same line sent on the first credit. No AW or AR is accepted before the
+       cycle after the first credit pulse, and the outcomes fit either order
+     - first cycle after reset, first cycle after initialization
+     - in the suite
+   * - ``io_order_latency``
+     - the unloaded miss and forward latency of at most 7 cycles, measured
+       with the I/O port idle after bursts on other lines. The latency with
+       I/O bursts running on other lines is printed only, because the limit
+       holds without other traffic
+     - idle after I/O traffic, I/O busy on other lines
+     - in the suite
+   * - ``rnd_io_order_mix``, ``rnd_io_order_mix_910``,
+       ``rnd_io_order_mix_911``
+     - random agent traffic at full issue rate on eight lines with random I/O
+       from few IDs, and four lines written by one AWID each and read by I/O
+       reads and agent ReadOnce requests, each read checked against the AW
+       order of its line
+     - I/O x agent on one line, one writer per tracked line
+     - in the suite
 
 Design review cases
 -------------------

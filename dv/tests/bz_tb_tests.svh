@@ -1179,6 +1179,7 @@ task automatic run_test(string name);
     "io_order_first_cycle": run_io_order("io_order_first_cycle");
     "io_order_latency": run_io_order("io_order_latency");
     "rnd_io_order_mix": run_io_order("rnd_io_order_mix");
+    "io_order_entry_turns": run_io_order("io_order_entry_turns");
     default: found = 0;
   endcase
   if (!found) begin

@@ -441,8 +441,10 @@ task automatic test_io_order_drain();
   status = '0;
   while (!status[2] && rounds < 40 && cycle - drain_started < drain_limit) begin
     while (u_io.outstanding() > 16) @(posedge clk);
+    // line i is written from round 2i on, so masked holders remain while the walk runs
     foreach (lines[i]) begin
-      void'(ord_write(i % 4, lines[i], io_pattern(lines[i], 100 * rounds + i), rounds % 2 == 0 ? io_bytes(3 * i + rounds % 9, 12) : '1));
+      if (rounds >= 2 * i)
+        void'(ord_write(i % 4, lines[i], io_pattern(lines[i], 100 * rounds + i), rounds % 2 == 0 ? io_bytes(3 * i + rounds % 9, 12) : '1));
       reads.push_back(io_read(4 + i % 4, lines[i]));
       if (rounds % 2 == 0) push(24 + i, CMD_RD_ONCE, lines[i]);
     end
@@ -737,8 +739,7 @@ task automatic test_io_order_first_cycle();
     bz_tb_io_pkg::bz_tb_io_txn stale_read;
     la   = line_of_slice(45313 + 2 * round);
     lb   = line_of_slice(45314 + 2 * round);
-    what = $sformatf("round %0d, I/O offered %s", round, round % 2 == 0 ? "in the first cycle after reset" :
-                     "with the first credit pulse");
+    what = $sformatf("round %0d, I/O offered in the first cycle after %s", round, round % 2 == 0 ? "reset" : "the first credit pulse");
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     push(2 + round, round % 2 == 0 ? CMD_RD_UNIQUE : CMD_RD_SHARED, la);
@@ -919,6 +920,100 @@ task automatic test_rnd_io_order_mix();
            reader_ops);
 endtask
 
+// Entries free one at a time while writes and reads both wait, and the two kinds take them in turn.
+task automatic test_io_order_entry_turns();
+  logic [39:0] held[8];
+  logic [39:0] write_lines[4];
+  logic [39:0] read_lines[4];
+  logic [511:0] value;
+  longint taken[$];
+  bit kinds[$];
+  int mark;
+  int repeats;
+  string order;
+  bz_tb_io_pkg::bz_tb_io_txn slow[$];
+  bz_tb_io_pkg::bz_tb_io_txn writes[4];
+  bz_tb_io_pkg::bz_tb_io_txn reads[4];
+  mesh_fixed = 1;
+  wait_home_ready();
+  for (int i = 0; i < 8; i++) begin
+    held[i] = line_of_slice(46848 + i);
+    io_own_modified(i, held[i], value);
+    ord_start(held[i], value);
+  end
+  for (int i = 0; i < 4; i++) begin
+    write_lines[i] = line_of_slice(46864 + i);
+    read_lines[i]  = line_of_slice(46872 + i);
+    io_own_modified(8 + i, write_lines[i], value);
+    ord_start(write_lines[i], value);
+  end
+
+  // four writes and four reads hold the eight entries and free them 120 cycles apart
+  for (int i = 0; i < 8; i++) snoop_delay_extra[i] = 400 + 120 * i;
+  mark = proto_snoops.size();
+  for (int i = 0; i < 8; i += 2) slow.push_back(ord_write(i / 2, held[i], io_pattern(held[i], 11 + i), io_bytes(i, 20)));
+  for (int i = 0; i < 8; i += 2) while (proto_targets(held[i], `BZ_SNP_INV, mark) == '0) @(posedge clk);
+  for (int i = 1; i < 8; i += 2) slow.push_back(io_read(i / 2, held[i]));
+  for (int i = 1; i < 8; i += 2) while (proto_targets(held[i], `BZ_SNP_COPY, mark) == '0) @(posedge clk);
+
+  // then four writes with all their data and four reads wait
+  for (int i = 0; i < 4; i++) writes[i] = ord_write(4 + i, write_lines[i], io_pattern(write_lines[i], 21 + i));
+  for (int i = 0; i < 4; i++) reads[i] = io_read(4 + i, read_lines[i]);
+  io_wait_all(20000);
+  wait_idle();
+  for (int i = 0; i < 8; i++) snoop_delay_extra[i] = 0;
+
+  // a write takes its entry when its snoop leaves, a read when its AR is accepted
+  for (int i = 0; i < 4; i++) begin
+    longint at;
+    at = io_order_first_snoop(write_lines[i], mark);
+    if (at < 0) tb_error($sformatf("waiting write to line %h was never snooped", write_lines[i]));
+    taken.push_back(at);
+    kinds.push_back(1);
+    taken.push_back(reads[i].accepted);
+    kinds.push_back(0);
+  end
+  for (int i = 0; i < taken.size(); i++) begin
+    for (int j = i + 1; j < taken.size(); j++) begin
+      if (taken[j] < taken[i]) begin
+        longint t;
+        bit k;
+        t = taken[i];
+        taken[i] = taken[j];
+        taken[j] = t;
+        k = kinds[i];
+        kinds[i] = kinds[j];
+        kinds[j] = k;
+      end
+    end
+  end
+  order   = "";
+  repeats = 0;
+  foreach (taken[i]) begin
+    order = {order, $sformatf(" %s@%0d", kinds[i] ? "W" : "R", taken[i])};
+    // a repeat counts only while the other kind still had a request waiting
+    if (i > 0 && kinds[i] == kinds[i-1]) begin
+      bit other_waits;
+      other_waits = 0;
+      for (int j = i + 1; j < taken.size(); j++) if (kinds[j] != kinds[i]) other_waits = 1;
+      if (other_waits) repeats++;
+    end
+  end
+  $display("entries taken by the waiting writes (W) and reads (R):%s", order);
+  if (repeats > 0)
+    tb_error($sformatf("waiting reads and writes did not take the freed entries in turn (%0d repeats):%s", repeats, order));
+
+  foreach (slow[i]) expect_io_resp(slow[i], `BZ_AXI_RESP_OKAY, "request holding an entry");
+  foreach (slow[i]) if (!slow[i].write) ord_check_io(slow[i], "read holding an entry");
+  for (int i = 0; i < 4; i++) begin
+    expect_io_resp(writes[i], `BZ_AXI_RESP_OKAY, "write waiting for an entry");
+    expect_io_resp(reads[i], `BZ_AXI_RESP_OKAY, "read waiting for an entry");
+    expect_io_read(reads[i], mem_line(read_lines[i]), "read waiting for an entry");
+    io_order_final(write_lines[i], ord_final(write_lines[i]), 40, "write waiting for an entry");
+  end
+  for (int i = 0; i < 8; i += 2) io_order_final(held[i], ord_final(held[i]), 40, "write holding an entry");
+endtask
+
 // each test runs from an initial block of its own, so that no dispatch function holds them all
 event  io_order_go;
 string io_order_name;
@@ -992,6 +1087,14 @@ initial begin
   @(io_order_go);
   if (io_order_name == "rnd_io_order_mix") begin
     test_rnd_io_order_mix();
+    io_order_busy = 0;
+  end
+end
+
+initial begin
+  @(io_order_go);
+  if (io_order_name == "io_order_entry_turns") begin
+    test_io_order_entry_turns();
     io_order_busy = 0;
   end
 end
