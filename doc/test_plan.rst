@@ -1400,10 +1400,11 @@ Corner cases
      - in the suite
    * - ``io_order_entry_turns``
      - four writes and four reads held by slow snoop answers free the eight
-       I/O entries 120 cycles apart while four more writes with all their
-       data and four more reads wait. The waiting writes (seen by their
-       snoops) and reads (seen by their AR handshakes) must take the freed
-       entries in turn while both kinds wait
+       I/O entries about 120 cycles apart while four more writes with all
+       their data and four more reads wait, all of them to lines whose owners
+       answer late, so that every waiter keeps the entry it takes. The
+       waiting writes (seen by their snoops) and reads (seen by their AR
+       handshakes) must take the freed entries in turn while both kinds wait
      - one entry free at a time, both kinds waiting
      - in the suite
    * - ``io_order_first_cycle``

@@ -928,6 +928,7 @@ task automatic test_io_order_entry_turns();
   logic [511:0] value;
   longint taken[$];
   bit kinds[$];
+  longint start;
   int mark;
   int repeats;
   string order;
@@ -946,13 +947,22 @@ task automatic test_io_order_entry_turns();
     read_lines[i]  = line_of_slice(46872 + i);
     io_own_modified(8 + i, write_lines[i], value);
     ord_start(write_lines[i], value);
+    io_own_modified(12 + i, read_lines[i], value);
+    ord_start(read_lines[i], value);
   end
 
-  // four writes and four reads hold the eight entries and free them 120 cycles apart
-  for (int i = 0; i < 8; i++) snoop_delay_extra[i] = 400 + 120 * i;
-  mark = proto_snoops.size();
+  // Requests that take a freed entry meet slow owners too and keep it, so every entry is
+  // freed by one of the eight held requests and taken by exactly one waiter.
+  for (int i = 8; i < 16; i++) snoop_delay_extra[i] = 3000;
+
+  // Four writes and four reads hold the eight entries and free them about 120 cycles apart.
+  // The reads are issued later, so their owners answer that much sooner.
+  for (int i = 0; i < 8; i += 2) snoop_delay_extra[i] = 400 + 120 * i;
+  mark  = proto_snoops.size();
+  start = cycle;
   for (int i = 0; i < 8; i += 2) slow.push_back(ord_write(i / 2, held[i], io_pattern(held[i], 11 + i), io_bytes(i, 20)));
   for (int i = 0; i < 8; i += 2) while (proto_targets(held[i], `BZ_SNP_INV, mark) == '0) @(posedge clk);
+  for (int i = 1; i < 8; i += 2) snoop_delay_extra[i] = 400 + 120 * i - int'(cycle - start);
   for (int i = 1; i < 8; i += 2) slow.push_back(io_read(i / 2, held[i]));
   for (int i = 1; i < 8; i += 2) while (proto_targets(held[i], `BZ_SNP_COPY, mark) == '0) @(posedge clk);
 
@@ -961,7 +971,7 @@ task automatic test_io_order_entry_turns();
   for (int i = 0; i < 4; i++) reads[i] = io_read(4 + i, read_lines[i]);
   io_wait_all(20000);
   wait_idle();
-  for (int i = 0; i < 8; i++) snoop_delay_extra[i] = 0;
+  for (int i = 0; i < 16; i++) snoop_delay_extra[i] = 0;
 
   // a write takes its entry when its snoop leaves, a read when its AR is accepted
   for (int i = 0; i < 4; i++) begin
@@ -1000,6 +1010,9 @@ task automatic test_io_order_entry_turns();
     end
   end
   $display("entries taken by the waiting writes (W) and reads (R):%s", order);
+  order = "";
+  for (int i = 0; i < 8; i++) order = {order, $sformatf(" %s@%0d", i % 2 == 0 ? "W" : "R", proto_last_answer(held[i], i % 2 == 0 ? `BZ_SNP_INV : `BZ_SNP_COPY, mark))};
+  $display("snoop answers of the writes (W) and reads (R) holding the entries:%s", order);
   if (repeats > 0)
     tb_error($sformatf("waiting reads and writes did not take the freed entries in turn (%0d repeats):%s", repeats, order));
 
@@ -1008,7 +1021,7 @@ task automatic test_io_order_entry_turns();
   for (int i = 0; i < 4; i++) begin
     expect_io_resp(writes[i], `BZ_AXI_RESP_OKAY, "write waiting for an entry");
     expect_io_resp(reads[i], `BZ_AXI_RESP_OKAY, "read waiting for an entry");
-    expect_io_read(reads[i], mem_line(read_lines[i]), "read waiting for an entry");
+    ord_check_io(reads[i], "read waiting for an entry");
     io_order_final(write_lines[i], ord_final(write_lines[i]), 40, "write waiting for an entry");
   end
   for (int i = 0; i < 8; i += 2) io_order_final(held[i], ord_final(held[i]), 40, "write holding an entry");
