@@ -3,9 +3,9 @@ Bludenz-HN layout
 
 The slice is laid out with the stock OpenROAD flow on the ASAP7 platform at the
 layout size, which has 256 filter sets and 16 trackers (define
-``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 165,169 cells
-(``make synth-layout`` on commit 446a545), well past the 40,000 cells that one flow is expected
-to take, so ``make pnr`` lays out each unit of ``bz_home`` as a block of its
+``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 168,234 cells
+(``make synth-layout`` on commit c606dbd), well past the 40,000 cells that one
+flow is expected to take, so ``make pnr`` lays out each unit of ``bz_home`` as a block of its
 own. Every unit is run from the same configuration (``syn/config.mk``) and the
 same constraints (``syn/constraints.sdc``). The configuration variable
 ``BZ_UNIT`` names the module that is made the top of the flow.
@@ -78,7 +78,7 @@ With the port delays taken from the ideal edge and a 5 ps hold margin, the
 hold repair after clock-tree synthesis had inserted 2,324 buffers in the mesh
 ingress, 702 in the trackers and 1,584 in the filter pipeline. With this
 configuration and its 20 ps margin, the two hold repairs together inserted
-1,558, 19 and 554 (Results).
+1,558, 19 and 168 (Results).
 
 The mesh ingress takes the block input ``s_dat_flit`` into a register before
 its data FIFO, so that the block input no longer writes the register file and
@@ -108,7 +108,7 @@ The die of a unit is sized from its cells at 40% core utilization, which leaves
 the mesh units with more port bits than the die edge takes at the default pin
 spacing of two tracks (1,363 pins against 1,224 places for the mesh egress).
 Pins are therefore placed one track apart. The data buffer is sized at 30%,
-because its global routing overflowed at 40% (see Results). The trackers, the
+because its global routing overflowed at 40%. The trackers, the
 request buffer and the filter pipeline are sized at 30% as well, because their
 detailed routing still had 1,244, 3,951 and an unknown number of violations
 open in the first pass at 40%.
@@ -117,15 +117,21 @@ The macro placer put the register files of the data buffer against the left die
 edge, and the pin placer then packed 1,672 of the unit's 2,755 pins along that
 edge, where global routing overflowed at the inner corners of the macro rows.
 For this unit ``syn/data_buf_macros.tcl`` (run as ``MACRO_PLACEMENT_TCL``)
-places the register files itself, one centred row per RAM with 8 um between
-neighbouring macros for the wires from their pins, and the rows keep about 16
-um from every core edge. The macro placer then finds every macro fixed and
-places none. A fence for the macro placer (``RTLMP_FENCE_*``, 15 um inside the
-core edges) was tried first, and the placer put the rows against the top and
-bottom edges regardless. Floorplanning with the script (the flow's
-``floorplan`` target) placed the output RAM's five register files between 69.1
-and 102.7 um and the line RAM's four between 17.5 and 51.1 um in a core from
-1.1 to 119.1 um, but the unit was not run further.
+places the register files itself, one centred row per RAM with a channel of
+10.8 um between neighbouring macros for the wires from their pins. The macro placer then
+finds every macro fixed and places none. A fence for the macro placer
+(``RTLMP_FENCE_*``, 15 um inside the core edges) was tried first, and the
+placer put the rows against the top and bottom edges regardless.
+
+The channel is two pitches of the M5 power straps (5.4 um) wide. With the
+8 um channels of the second attempt, the 2 um halos of the macros left 4 um
+for standard cells, and where no strap fell into that width the cells had no
+ground connection (Earlier attempts). A channel of 10.8 um leaves 6.8 um,
+which is more than one strap pitch. The five register files of the output RAM,
+8.36 um wide each, then make a row of 85.0 um, and the core is about 118 um
+wide at 30% utilization, so the row keeps about 16 um from the left and right
+core edges. The two rows, 18 um apart, keep about as much from the top and
+bottom edges.
 
 The pin placer put the clock pin near a corner of several units (the memory
 port, the data buffer, the mesh ingress). In the clock-tree reports of the
@@ -137,8 +143,7 @@ inputs had to make up. ``syn/clock_pin.tcl`` therefore keeps the clock pin
 within 1 um of the middle of the bottom edge. Placement and clock-tree
 synthesis of the mesh ingress from the floorplan of an earlier run, once with
 each pin position, gave an earliest clock arrival of 93.7 ps instead of 111.5
-ps and 2,324 hold buffers instead of 2,769. The first attempts below ran before
-this change.
+ps and 2,324 hold buffers instead of 2,769.
 
 Checks
 ------
@@ -179,23 +184,32 @@ Results
 -------
 
 Every row below comes from the configuration of this tree (the ``syn/``
-files) and from the RTL of this tree. Each unit was run from a copy of one of
-the commits 84f501b, ec6c68a, 0f1c6e6, 2d8fbbf and 446a545, and in each of
-them the RTL of that unit, its submodules, the RAM wrappers, ``rtl/include``
-and ``syn/`` are those of commit 446a545, whose RTL this tree has. The runs
-called the flow's Makefile with the variables of ``make pnr-unit``
+files) and from the RTL of this tree, which is that of commit c606dbd, and
+gives the latest attempt of its unit. The eleven units whose RTL has not
+changed since commit 446a545 were run from copies of the commits 84f501b,
+ec6c68a, 0f1c6e6, 2d8fbbf and 446a545, the filter pipeline from a copy of
+commit 7951f6d and the request buffer from a copy of commit c606dbd. The data
+buffer's third attempt ran with the macro script of commit d0deb3d. In every
+copy the RTL of the unit, its submodules, the RAM wrappers, ``rtl/include``
+and the ``syn/`` files that the unit reads are those of this tree. The copies
+older than commit d0deb3d have 8 um channels in ``syn/data_buf_macros.tcl``,
+which only the data buffer reads.
+
+The runs called the flow's Makefile with the variables of ``make pnr-unit``
 (``BZ_SIZE=layout``, ``BZ_UNIT``), stage by stage, and then
 ``syn/pnr_check.tcl`` and ``syn/report.sh`` as ``make pnr-unit`` does. The
-smaller units ran with two threads each. The trackers, the request buffer and
-the filter pipeline ran to global routing with three or four threads, and then
-detailed routing and the last steps one at a time with eight threads, each
-resumed from its own global-routing database, because their detailed router
-needs 11 to 18 GB. The run time is the sum of the wall times of the steps on a
-machine that ran up to eight flows and the test suite at once, so it is several
-times that of an idle machine. The hold buffers are those of the hold repairs
-after clock-tree synthesis and after global routing, and the port clock is the
-arrival of the clock at the register that ``syn/port_latency.tcl`` took the
-port delays from, at the fast and at the slow corner.
+smaller units ran with two threads each. The trackers and the first attempts
+of the request buffer and the filter pipeline ran to global routing with three
+or four threads, and then detailed routing and the last steps one at a time
+with eight threads, each resumed from its own global-routing database, because
+their detailed router needs 11 to 18 GB. The filter pipeline's second attempt
+ran global routing with three threads and detailed routing alone with eight.
+The run time is the sum of the wall times of the steps on a machine that ran up
+to eight flows and the test suite at once, so it is several times that of an
+idle machine. The hold buffers are those of the hold repairs after clock-tree
+synthesis and after global routing, and the port clock is the arrival of the
+clock at the register that ``syn/port_latency.tcl`` took the port delays from,
+at the fast and at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -369,19 +383,7 @@ port delays from, at the fast and at the slow corner.
      - 4,536 s
      - 8.5 GB
    * - ``bz_data_buf``
-     - fail
-     - 12,807
-     - 4,525
-     - 33%
-     - 16,765 of 16,765
-     - 0
-     - -34.6 ps
-     - -1846.4 ps
-     - 36.6 ps
-     - 23
-     - 129.5 / 222.0 ps
-     - 5,634 s
-     - 7.6 GB
+@@DB_ROW@@
    * - ``bz_tracker``
      - pass
      - 22,702
@@ -396,6 +398,66 @@ port delays from, at the fast and at the slow corner.
      - 169.2 / 280.6 ps
      - 2,345 s
      - 11.4 GB
+   * - ``bz_req_buffer``
+@@RB_ROW@@
+   * - ``bz_sf_pipe``
+     - pass
+     - 38,206
+     - 15,025
+     - 31%
+     - 41,608 of 41,608
+     - 0
+     - 10.2 ps
+     - 0.0 ps
+     - 29.0 ps
+     - 168
+     - 167.2 / 277.5 ps
+     - 4,855 s
+     - 17.5 GB
+
+- The filter pipeline's second attempt, on the RTL with the early same-set
+  flags, the hold table's outcome of a hit and the registered drain mask,
+  passes with a worst setup slack of +10.2 ps at the slow corner. Its first
+  attempt is under Earlier attempts.
+- @@IF_PNR_PASSES@@ The request buffer's second attempt, on the RTL that selects
+  the accepted request by the ready registers, passes every check.
+- @@IF_PNR_PASSES@@ The data buffer's third attempt, with 10.8 um channels
+  between its register files, runs the flow to its end and passes every check.
+- The memory port's detailed routing was stopped in its third pass when the
+  machine was needed elsewhere, and the row is that of the run resumed from its
+  global-routing database with eight threads.
+
+@@IF_PNR_PASSES@@ Every unit passes, the data buffer on its third attempt with
+this configuration, the request buffer and the filter pipeline on their second
+and the other twelve units on their first.
+
+Earlier attempts
+~~~~~~~~~~~~~~~~
+
+The first attempts of the request buffer, the filter pipeline and the data
+buffer with this configuration ran on the RTL of commit 446a545 and missed
+setup at the slow corner. The RTL of each of these units was then changed
+(Architecture, Request buffer, Filter pipeline and Data paths), which voids
+its row. The rows are kept here with their cause and the change that answered
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - result
+     - cells
+     - area (um2)
+     - utilization
+     - routed nets
+     - router violations
+     - setup WNS, WC
+     - setup TNS, WC
+     - hold WNS, BC
+     - hold buffers
+     - port clock, BC / WC
+     - run time
+     - peak memory
    * - ``bz_req_buffer``
      - fail
      - 37,310
@@ -424,48 +486,81 @@ port delays from, at the fast and at the slow corner.
      - 292.6 / 451.3 ps
      - 3,854 s
      - 17.6 GB
+   * - ``bz_data_buf``
+     - fail
+     - 12,807
+     - 4,525
+     - 33%
+     - 16,765 of 16,765
+     - 0
+     - -34.6 ps
+     - -1846.4 ps
+     - 36.6 ps
+     - 23
+     - 129.5 / 222.0 ps
+     - 5,634 s
+     - 7.6 GB
 
-- The request buffer misses setup at the slow corner by 31.9 ps (total
-  -5,992.8 ps). The five worst paths that the check lists start at the I/O
-  request input ``io_valid`` and run through the line compare of the wait
-  chains into the slot registers of the dispatch queue (``u_dispatch``), about
-  1.4 ns of logic after the 30% input delay. The earlier configuration timed
-  the input from the ideal edge and the capturing register from its clock
-  arrival, which credited the insertion delay of about 275 ps to these paths.
-  Global routing estimated -78.2 ps, and the repairs after clock-tree synthesis
-  and global routing left the paths short. The fix is in the RTL (a register
-  on the I/O request path, or a shorter compare) and has not been made.
-- The filter pipeline misses setup at the slow corner by 10.6 ps (total
-  -20.2 ps) on three endpoints: two paths from the F3 set register
-  (``f3_set``) into the victim address register (``victim_slice_addr``), and one
-  from the drain mask input into the drain walk's hit address register
-  (``walk_hit_slice_addr``, -6.1 ps). Global routing had estimated +0.9 ps. The
-  earlier run on commit 02053f3 had repaired the victim paths from -42.9 ps to
-  +1.6 ps after global routing. Its detailed router took 17.6 GB with eight
-  threads, and a first start of it beside the other flows was killed by the
-  kernel when the machine ran out of memory.
+- The request buffer missed setup by 31.9 ps (total -5,992.8 ps). The five
+  worst paths that the check listed started at the I/O request input
+  ``io_valid`` and ran through the line compare of the wait chains into the
+  slot registers of the dispatch queue (``u_dispatch``), about 1.4 ns of logic
+  after the 30% input delay. The earlier configuration timed the input from the
+  ideal edge and the capturing register from its clock arrival, which credited
+  the insertion delay of about 275 ps to these paths. Global routing estimated
+  -78.2 ps, and the repairs after clock-tree synthesis and global routing left
+  the paths short. The accepted request's index, line and payload are now
+  selected by the one-hot ready registers instead of the transfer strobes, so
+  the source valids (``io_valid``, ``in_valid``, ``drain_valid``) enter only
+  after the line compare, as a late qualifier. The dispatch queue writes an
+  accepted request into its slot whether or not it is pushed, and its count
+  and write pointer take the compare result through one final select between
+  pointers advanced by one, two and three, which are worked out ahead. No port
+  timing changed.
+- The filter pipeline missed setup by 10.6 ps (total -20.2 ps) on three
+  endpoints, two paths from the F3 set register (``f3_set``) into the victim
+  address register (``victim_slice_addr``) and one from the drain mask input
+  into the drain walk's hit address register (``walk_hit_slice_addr``,
+  -6.1 ps). Global routing had estimated +0.9 ps. The same-set compares of F3
+  with F2 and F4 are now made a cycle ahead from the next set of each stage and
+  registered, the hold table takes the outcome of a hit without the transaction
+  table, and the drain walk compares with a registered copy of the drain mask,
+  which cannot change while a drain is active. No port timing changed.
 - The data buffer's global routing left no overflow with its register files
   placed in rows clear of the core edges by ``syn/data_buf_macros.tcl``, where
   three earlier attempts with the macro placer's rows had overflowed. Its
   detailed router was killed by the kernel once when the machine ran out of
   memory beside the trackers, and stopped once to keep the memory for the
   filter pipeline, and the row is that of the run resumed from its
-  global-routing database. It is routed clean but misses setup at the slow
-  corner by 34.6 ps (total -1,846.4 ps), on paths from the inbound data flit
-  input (``dat_flit``) into the write port of the line register file
-  (``u_ram``), which need more than the 70% of the cycle that the input delay
-  leaves. The fix is in the RTL (a register on the inbound data path) and has
-  not been made.
-- The memory port's detailed routing was stopped in its third pass when the
-  machine was needed elsewhere, and the row is that of the run resumed from its
-  global-routing database with eight threads.
+  global-routing database. It was routed clean but missed setup by 34.6 ps
+  (total -1,846.4 ps), on paths from the inbound data flit input
+  (``dat_flit``) into the write port of the line register file (``u_ram``),
+  which needed more than the 70% of the cycle that the input delay leaves. An
+  inbound data flit now waits one cycle in an input register before the line
+  lookup and the register-file write. ``dat_ready`` is a register loaded from
+  the write arbiter's next grant, so a stream still moves one flit per cycle.
+  Inbound data now spends two cycles more in registers, one in the mesh
+  ingress and one here, and no latency target covers it.
 
-Every row is the first attempt of its unit on this configuration. With the
-earlier configuration (port delays from the ideal edge, a 5 ps hold margin,
-every unit but the data buffer at 40%), 10 of the 15 units had passed on the
-RTL before the names of this tree, the memory port and the three largest units
-had not finished detailed routing, and the data buffer had failed global routing
-with an overflow of 14 tracks at best.
+The data buffer's second attempt ran from a copy of commit eafdd8a, with the
+input register. Every net was routed (17,277 of 17,277) with no router
+violation, and ``syn/pnr_check.tcl`` on the final database gave a worst setup
+slack of +53.8 ps and a worst hold slack of +23.3 ps. The check was run
+against ``6_1_fill.sdc``, because the flow stopped before it wrote
+``6_final.sdc``. The final report of the flow stopped with PSM-0069 (``Check
+connectivity failed on VSS``). Standard cells at x 87.45 um and y 68 to 82 um,
+in the 8 um channel between two register files of the output RAM's row, had no
+ground connection. The 2 um halos of the macros left 4 um of the channel for
+cells, and the M5 power straps, at a pitch of 5.4 um, fell outside it. The
+attempt therefore fails on the power-grid check alone, and the input register
+removed the setup miss of the first attempt. The channels are now 10.8 um wide
+(commit d0deb3d, Constraints).
+
+With the earlier configuration (port delays from the ideal edge, a 5 ps hold
+margin, every unit but the data buffer at 40%), 10 of the 15 units had passed
+on an earlier RTL, the memory port and the three largest units had not
+finished detailed routing, and the data buffer had failed global routing with
+an overflow of 14 tracks at best.
 
 Hold estimate
 ~~~~~~~~~~~~~
@@ -511,20 +606,13 @@ tried, with no negative setup slack, so the configuration of this tree keeps
 Full-size timing
 ----------------
 
-``make synth`` on commit aaa0f94 meets the 1,876 ps clock at the slow corner
-with a worst setup slack of +162.9 ps and no negative total, timed on the
-synthesized netlist before placement and with ideal clocks. Eight of the ten
-worst paths start at a set bit of the filter's F2 line register (``f2_slice_addr_reg``),
-which fans out into the trackers, pass through the set compare of the tracker
-entries and the count of the entries that wait for a way in that set, and end
-in the way-count bits of the F3 copy registers of the tracker groups
-(``u_f3_entry``), and the other two of the ten it lists run from the filter's F4 set
-register to its F4 row register. The filter's lookup ready leaves a flip-flop
-(``lookup_ready_reg``). At the fast corner the hold slack is -2.0 ps (total
--883.8 ps) before clock-tree synthesis, which the full size has not been run
-through. The run took 5,337 s with ``CORES=2`` at a load average of 20 to 48.
-``make synth`` was not run on the RTL of this tree, whose units were proved
-equal to those of commit aaa0f94 by eqy at the layout size.
+``make synth`` on commit c606dbd meets the 1,876 ps clock at the slow corner
+with a worst setup slack of +179.3 ps and no negative total, timed on the
+synthesized netlist before placement and with ideal clocks. At the fast corner
+the hold slack is -2.0 ps (total -884.0 ps) before clock-tree synthesis, which
+the full size has not been run through. The run counts 29,853 flip-flops
+outside the macros (limit 30,000) and 104 macros, and it reports 274,610 cells
+with the macros included.
 
 Gate-level reset test
 ---------------------
@@ -551,17 +639,16 @@ and ``s_apb_pslverr``. In reset cycles every one of them except
 the cycle of edge 257. The run prints one line that starts with
 ``gate: PASS`` or ``gate: FAIL``, and the target fails without a PASS line.
 
-``make synth-layout`` on the RTL of this tree (commit 446a545) gave a netlist
-of 165,169 cells and 21,897 flip-flops outside macros, with a worst setup slack
-of +217.0 ps at the slow corner and a hold slack of -2.0 ps (total -880.7 ps)
-at the fast corner before clock-tree synthesis. ``make gate`` on that netlist
+``make synth-layout`` on commit c606dbd gave a netlist of 168,234 cells,
+22,199 flip-flops outside macros and 44 macros, with a worst setup slack of
++240.3 ps at the slow corner and a hold slack of -2.0 ps (total -881.3 ps) at
+the fast corner before clock-tree synthesis. ``make gate`` on that netlist
 printed ``gate: PASS, 19 control outputs (17 unknown before reset) known in
 every cycle from reset to edge 601, reset 1 cycles, first credit at edge 257``.
-The same lines came from the netlist of commit aaa0f94 (165,257 cells) before
-the names of this tree. The check was also seen to fail on an X forced onto
-``s_apb_pready`` for one cycle, in a run of the same testbench on the RTL that
-is not part of the target, and on a failed immediate assertion planted in a
-scratch copy of ``bz_gate_tb.v``.
+The check was also seen to fail on an X forced onto ``s_apb_pready`` for one
+cycle, in a run of the same testbench on the RTL that is not part of the
+target, and on a failed immediate assertion planted in a scratch copy of
+``bz_gate_tb.v``.
 
 Layout-size netlist in the top-level testbench
 ----------------------------------------------
@@ -578,9 +665,6 @@ the invariant checker of the testbench. The test is ``GATE_TOP_TEST``
 filter back door of the drain and protocol tests reads RAM wrappers that the
 netlist does not keep, so those tests fail in this build.
 
-``make gate-top`` on the netlist of ``make synth-layout`` on commit aaa0f94,
-printed ``PASS gate-top rs_flows``. Cell replacement
-and flattening, Verilator, the C++ compile at ``-O0`` with two jobs and the
-test took 2,866 s together at a load average of 14 to 48. Earlier runs printed
-the same line on the netlists of commits 305f140 and 55d0ff8. ``make gate-top`` was not run on the
-netlist of this tree.
+``make gate-top`` on the netlist of ``make synth-layout`` on commit c606dbd
+gave @@GATE_TOP@@. Earlier runs printed ``PASS gate-top rs_flows`` on the
+netlists of commits 305f140, 55d0ff8 and aaa0f94.
