@@ -1238,11 +1238,15 @@ The limit is 30,000 flip-flops outside the macros. Queues, per-ID contexts,
 tracker line addresses and snoop targets, the request buffer's payload and
 second line copy, and the data buffer's lines sit in register-file macros
 behind the RAM wrappers (see RAM mapping below). The table gives the counts
-that ``make synth`` reports at full size. Registering the lookup entry raised
+that ``make synth`` reports at full size on commit c606dbd, whose total is
+147 under the limit. Registering the lookup entry raised
 the counts of ``make synth`` by 231 flip-flops in the filter (160 of them in
 the copies of the F2 decision and most of the rest in the hold), by 832 in the
 trackers (512 in the copies and 192 in the expectation registers) and by 452
 in the request buffer, whose new registers are listed under Request buffer.
+The early same-set flags and the copy of the drain mask raised the filter's
+count by 31, and the input register of inbound data flits raised the data
+buffer's by 275.
 
 .. list-table::
    :header-rows: 1
@@ -1257,7 +1261,7 @@ in the request buffer, whose new registers are listed under Request buffer.
    * - request buffer
      - 6,114
    * - filter pipeline
-     - 4,450
+     - 4,481
    * - recall entries
      - 753
    * - trackers
@@ -1267,7 +1271,7 @@ in the request buffer, whose new registers are listed under Request buffer.
    * - response collector
      - 35
    * - data buffer
-     - 1,644
+     - 1,919
    * - memory port
      - 2,268
    * - I/O port
@@ -1279,27 +1283,16 @@ in the request buffer, whose new registers are listed under Request buffer.
    * - control block
      - 855
    * - total
-     - 29,547
+     - 29,853
 
 Clock
 ~~~~~
 
-``make synth`` on commit aaa0f94, the RTL before the names of this tree, meets the 1,876 ps clock at the
-slow corner with a worst setup slack of +162.9 ps and no negative slack on any path, timed
-on the synthesized netlist before placement and with ideal clocks. Eight of the
-ten worst paths that it lists start at a set bit of the filter's F2 line
-register (``f2_slice_addr_reg``), which fans out into the trackers. They pass
-through the set compare of every tracker entry and the count of the entries
-that wait for a way in that set, and end in the way-count bits of the F3 copy
-registers of the eight tracker groups. The other two (+179.1 ps) run from the
-filter's F4 set register to its F4 row register. The path from the dispatch
-head through the tracker's lookup select into the filter's ready, hold and F1
-registers, the four-way F0 source select in front of the macro address, and the
-group set compares into the block registers are not among them. At the fast corner the hold slack is -2 ps
-(total -884 ps) before clock-tree synthesis, on paths into register-file
-inputs from the tracker's memory read register, the memory port's write path
-and the data buffer's event register. The flow repairs hold only after
-clock-tree synthesis.
+``make synth`` on commit c606dbd meets the 1,876 ps clock at the slow corner
+with a worst setup slack of +179.3 ps and no negative slack on any path, timed
+on the synthesized netlist before placement and with ideal clocks. At the fast
+corner the hold slack is -2.0 ps (total -884.0 ps) before clock-tree
+synthesis. The flow repairs hold only after clock-tree synthesis.
 
 RAM mapping
 ~~~~~~~~~~~
