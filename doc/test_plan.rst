@@ -1842,10 +1842,10 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - run outside ``make test``
 
-``make synth`` on commit aaa0f94, the RTL before the names of this tree, counts 29,547 flip-flops outside
-the macros (limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
-setup slack of +162.9 ps. Its fast corner shows -2 ps of hold slack (total
--884 ps) before clock-tree synthesis, which the full size has not been run
+``make synth`` on commit c606dbd counts 29,853 flip-flops outside the macros
+(limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
+setup slack of +179.3 ps. Its fast corner shows -2.0 ps of hold slack (total
+-884.0 ps) before clock-tree synthesis, which the full size has not been run
 through. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
 bits and 7 check bits at full size), and ``make test-sf`` checks the stored
 check bits of every entry against an independent encoder. No test compares the
@@ -2223,13 +2223,9 @@ cycle. The earlier tests read that counter only as a lower bound
 ``drain_request_count`` was written for it. M35 was not run against the
 earlier tests, which were read instead.
 
-``make mutants`` in the ``.ci/run`` of commit 0809127 killed 23 rows, proved 2
-equivalent and left 2 waived, with no survivor. The builds of M11, M35 and M44
-were killed by the kernel when the machine ran out of memory beside the layout
-runs, which is an error of the run, and the three rows were killed by their
-tests when run again on the same tree (``MUTANT_IDS``). The table gives the line
-that each row is applied to in this RTL and the test that killed it in those
-runs, and a test without a make target is a top-level test.
+``make mutants`` on the RTL of this tree gave @@MUTANTS@@. The table gives the
+line that each row is applied to in this RTL and the test that killed it, and
+a test without a make target is a top-level test.
 
 .. list-table::
    :header-rows: 1
