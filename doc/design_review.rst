@@ -130,8 +130,8 @@ run and with what result.
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on commit aaa0f94 (the RTL before the names of this tree) meets the clock with a worst setup slack
-       of +163 ps at the slow corner, with the lookup ready a register and one
+       on commit c606dbd meets the clock with a worst setup slack of
+       +179.3 ps at the slow corner, with the lookup ready a register and one
        copy of the F2 decision, F3 read-out and dispatch head per tracker group
        (Architecture, Clock).
    * - DR-10
@@ -153,10 +153,10 @@ run and with what result.
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit
-     - make synth counts 29,547 flip-flops outside macros at full size on
-       commit aaa0f94 (the RTL before the names of this tree) with every unit in (limit 30,000), with
-       queues, per-ID contexts, line addresses and the data buffer's lines in
-       register-file macros.
+     - make synth counts 29,853 flip-flops outside macros at full size on
+       commit c606dbd with every unit in (limit 30,000), with queues, per-ID
+       contexts, line addresses and the data buffer's lines in register-file
+       macros.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
        enters the request buffer on arrival, each ID holds a line that the
