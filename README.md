@@ -68,6 +68,8 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 - APB control block: identification, ECC and error logs, interrupt, scrub,
   drain and eight 48-bit event counters (register header `sw/bz_regs.h`).
 
+@@RELEASE@@
+
 ## Directories
 
 | path | contents |
@@ -116,7 +118,7 @@ build compiles only the files that its change touches.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build, and on both sizes of the ASAP7 build that `make synth` and `make pnr` read (the ASAP7 RAM wrappers with port stubs of the macros, `syn/asap7_macro_stubs.v`) |
-| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the 37 tests of `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
+| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the short list `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
 | `make test-top-layout-all` | every test of `dv/tests/top.list` on the layout-size build (outside CI) |
 | `make elab` | Yosys elaboration of both sizes, each also as the ASAP7 build with the macros as black boxes, with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90%, and a top-level test that fails in the coverage build fails the target unless it is a known issue |
@@ -146,27 +148,31 @@ build compiles only the files that its change touches.
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
-| RTL lines covered, unit and top-level runs merged | at least 90% | 99.9% (1,572 of 1,573) | `make coverage` |
-| RTL branches covered, unit and top-level runs merged | at least 90% | 99.7% (2,430 of 2,438) | `make coverage` |
-| cover points of the top-level test plan rows | every point hit | 99 of 99 | `make coverage` |
-| mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived, none survived (M11, M35 and M44 from a second run, see the row below) | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,814 s on commit 0809127, held to three cores beside the layout runs. Lint, the unit tests, 158 full-size and 37 layout-size top-level tests, elab, coverage and formal passed, and make mutants failed on three rows whose builds the kernel killed for lack of memory, each killed by its test when run again (row above) | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 29,547 (RTL of commit aaa0f94) | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +163 ps, total 0 (RTL of commit aaa0f94) | `make synth` |
-| hold, fast corner | no negative slack | -2 ps (total -884 ps) before clock-tree synthesis (RTL of commit aaa0f94) | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 11 of 15 units pass (response collector, drain engine, event decoder, mesh egress, mesh ingress, atomic unit, snoop generator, recall entries, control block, I/O port, trackers), the request buffer misses setup by 31.9 ps, the filter pipeline by 10.6 ps, the data buffer by 34.6 ps and the memory port was still in detailed routing when this was written, all on the first attempt with this configuration (`doc/layout.rst`) | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 165,169 cells, 21,897 flip-flops) | `make gate` |
-| layout-size netlist in a top-level test | the test passes | `rs_flows` passes on the netlist of commit aaa0f94, not run on this RTL | `make gate-top` |
+| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | @@TESTS@@ | `make test-top`, `make test-top-layout` |
+| RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | @@COVERAGE@@ | `make coverage` |
+| mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | @@MUTANTS@@ | `make mutants` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | @@CI@@ | `make ci` |
+| flip-flops outside macros, full size | under 30,000 | 29,853 | `make synth` |
+| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +179.3 ps, total 0 | `make synth` |
+| hold, fast corner | no negative slack | -2.0 ps (total -884.0 ps) before clock-tree synthesis | `make synth` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | @@IF_PNR_PASSES@@ 15 of 15 units pass, the request buffer, the filter pipeline and the data buffer after RTL changes that removed the setup misses of their first attempts (the data buffer on its third attempt with this configuration, the other two on their second) and the other units on their first (`doc/layout.rst`) | `make pnr` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 168,234 cells, 22,199 flip-flops) | `make gate` |
+| layout-size netlist in a top-level test | the test passes | @@GATE_TOP@@ | `make gate-top` |
 | proved properties | every property proved | 63 of 63 | `make formal` |
 
-The figures of `make synth` and `make gate-top` come from the RTL of commit aaa0f94, before the names of this tree, and were not measured again. Each unit of this RTL was proved equal to that RTL by eqy at the layout size, and `make synth-layout` on this RTL gives 165,169 cells, 21,897 flip-flops, a worst setup slack of +217.0 ps and a hold slack of -2.0 ps before clock-tree synthesis.
+The figures of `make synth`, `make gate` and `make gate-top` come from commit
+c606dbd, whose RTL this tree has. `make synth-layout` on that commit gives 168,234 cells, 22,199 flip-flops, 44 macros, a worst setup slack
+of +240.3 ps and a hold slack of -2.0 ps (total -881.3 ps) before clock-tree
+synthesis.
 
 `make synth` times the synthesized netlist before placement, without buffering
 and with ideal clocks. It prints the flip-flops and cells of every unit and the
 number of macros of the whole block, and `make synth-layout` prints the same
 at the layout size. Cells are counted by the instance names that synthesis
 keeps, and the logic of a small unit that synthesis flattens into the top level
-is counted under `bz_home`. The macro columns are counted from the RTL. They give the macros that the ASAP7 RAM
+is counted under `bz_home`. The report's total of 274,610 cells includes the
+104 macros, which the cells column leaves out. The macro columns are counted
+from the RTL. They give the macros that the ASAP7 RAM
 wrappers (`rtl/bz_ram_asap7_1rw.v`, `rtl/bz_ram_asap7_1r1w.v`) place for the
 RAM instances of each unit, which are 256 x 256, 256 x 128 and 256 x 64 SRAMs
 in the filter and one 128 x 64 register file per 64 bits of width elsewhere,
@@ -175,31 +181,30 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 | unit | flip-flops, full size | cells, full size | macros, full size | macros, layout size |
 |---|---|---|---|---|
 | mesh ingress (`u_ingress`) | 720 | 3,390 | 8 | 8 |
-| mesh egress (`u_egress`) | 334 | 1,972 | 0 | 0 |
-| request buffer (`u_req_buffer`) | 6,114 | 38,001 | 2 | 2 |
-| filter pipeline (`u_sf_pipe`) | 4,450 | 67,823 | 64 | 4 |
+| mesh egress (`u_egress`) | 334 | 1,973 | 0 | 0 |
+| request buffer (`u_req_buffer`) | 6,114 | 39,154 | 2 | 2 |
+| filter pipeline (`u_sf_pipe`) | 4,481 | 67,970 | 64 | 4 |
 | recall entries (`u_recall`) | 753 | 5,472 | 0 | 0 |
-| trackers (`u_tracker`) | 8,587 | 97,305 | 8 | 8 |
+| trackers (`u_tracker`) | 8,587 | 96,633 | 8 | 8 |
 | snoop generator (`u_snoop_gen`) | 541 | 4,113 | 0 | 0 |
 | response collector (`u_resp_collect`) | 35 | 35 | 0 | 0 |
-| data buffer (`u_data_buf`) | 1,644 | 13,602 | 9 | 9 |
-| memory port (`u_mem_port`) | 2,268 | 14,125 | 7 | 7 |
-| I/O port (`u_io_port`) | 2,144 | 12,349 | 4 | 4 |
-| atomic unit (`u_atomic`) | 884 | 5,595 | 2 | 2 |
+| data buffer (`u_data_buf`) | 1,919 | 14,432 | 9 | 9 |
+| memory port (`u_mem_port`) | 2,268 | 14,645 | 7 | 7 |
+| I/O port (`u_io_port`) | 2,144 | 12,296 | 4 | 4 |
+| atomic unit (`u_atomic`) | 884 | 5,590 | 2 | 2 |
 | drain engine (`u_drain`) | 218 | 860 | 0 | 0 |
-| control block (`u_ctrl`) | 855 | 7,365 | 0 | 0 |
+| control block (`u_ctrl`) | 855 | 7,406 | 0 | 0 |
 | top level (flattened logic) (`bz_home`) | 0 | 537 | 0 | 0 |
-| total | 29,547 | 272,544 | 104 | 44 |
+| total | 29,853 | 274,506 | 104 | 44 |
 
 ## Known issues
 
 Each line gives the item and its reason.
 
-- `make pnr` passes 11 of the 15 units on the configuration of this tree, each on its first attempt there. The request buffer misses setup by 31.9 ps on paths from its I/O request input through the wait-chain line compare into the dispatch queue, the filter pipeline by 10.6 ps on paths into its victim address register, and the data buffer by 34.6 ps on paths from its inbound data flit input into its line register file, because these paths need more of the cycle than the port delays and the repairs leave, so they need RTL changes, which have not been made. The memory port was still in detailed routing when this was written, because the three largest units took the machine's memory first, one at a time (`doc/layout.rst`, Results).
-- The mesh ingress still needs 1,558 hold buffers in `make pnr` (the I/O port, memory port and data buffer 17 to 23), because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
+- `make pnr` was not run from start to end on this tree. The row of each unit in `doc/layout.rst` comes from the flow run stage by stage on a copy of an earlier commit, in which the RTL of the unit and the `syn/` files that it reads equal those of this tree. The largest units ran detailed routing alone, some of them resumed from their global-routing databases, because their detailed router needs 11 to 18 GB and the machine ran several flows at once (`doc/layout.rst`, Results).
+- The mesh ingress still needs 1,558 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
-- `make synth` and `make gate-top` were not run on the RTL of this tree, because the layout runs took the machine's memory and time, so their figures are those of commit aaa0f94, whose units the RTL of this tree was proved equal to at the layout size only.
-- The full-size netlist shows -2 ps of hold slack at the fast corner (total -884 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
+- The full-size netlist shows -2.0 ps of hold slack at the fast corner (total -884.0 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis, and its RAM stand-ins start with random rows, so an X read from a row that was never written is not seen.
 - I/O reads reach 0.082 lines per cycle and writes 0.255 in `io_bandwidth` (`make test-top`), because the eight I/O entries of the request buffer each complete one read per memory latency and an I/O request is taken at most every other cycle while the mesh holds the turn.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer, because a tighter bound would lower the I/O read rate in the same proportion.
