@@ -5,10 +5,11 @@ The slice is laid out with the stock OpenROAD flow on the ASAP7 platform at the
 layout size, which has 256 filter sets and 16 trackers (define
 ``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 168,234 cells
 (``make synth-layout`` on commit c606dbd), well past the 40,000 cells that one
-flow is expected to take, so ``make pnr`` lays out each unit of ``bz_home`` as a block of its
-own. Every unit is run from the same configuration (``syn/config.mk``) and the
-same constraints (``syn/constraints.sdc``). The configuration variable
-``BZ_UNIT`` names the module that is made the top of the flow.
+flow is expected to take, so ``make pnr`` lays out each unit of ``bz_home`` as
+a block of its own. Every unit is run from the same configuration
+(``syn/config.mk``) and the same constraints (``syn/constraints.sdc``). The
+configuration variable ``BZ_UNIT`` names the module that is made the top of the
+flow.
 
 Running the flow
 ----------------
@@ -108,20 +109,20 @@ The die of a unit is sized from its cells at 40% core utilization, which leaves
 the mesh units with more port bits than the die edge takes at the default pin
 spacing of two tracks (1,363 pins against 1,224 places for the mesh egress).
 Pins are therefore placed one track apart. The data buffer is sized at 30%,
-because its global routing overflowed at 40%. The trackers, the
-request buffer and the filter pipeline are sized at 30% as well, because their
-detailed routing still had 1,244, 3,951 and an unknown number of violations
-open in the first pass at 40%.
+because its global routing overflowed at 40%. The trackers, the request buffer
+and the filter pipeline are sized at 30% as well, because their detailed
+routing still had 1,244, 3,951 and an unknown number of violations open in the
+first pass at 40%.
 
 The macro placer put the register files of the data buffer against the left die
 edge, and the pin placer then packed 1,672 of the unit's 2,755 pins along that
 edge, where global routing overflowed at the inner corners of the macro rows.
 For this unit ``syn/data_buf_macros.tcl`` (run as ``MACRO_PLACEMENT_TCL``)
 places the register files itself, one centred row per RAM with a channel of
-10.8 um between neighbouring macros for the wires from their pins. The macro placer then
-finds every macro fixed and places none. A fence for the macro placer
-(``RTLMP_FENCE_*``, 15 um inside the core edges) was tried first, and the
-placer put the rows against the top and bottom edges regardless.
+10.8 um between neighbouring macros for the wires from their pins. The macro
+placer then finds every macro fixed and places none. A fence for the macro
+placer (``RTLMP_FENCE_*``, 15 um inside the core edges) was tried first, and
+the placer put the rows against the top and bottom edges regardless.
 
 The channel is two pitches of the M5 power straps (5.4 um) wide. With the
 8 um channels of the second attempt, the 2 um halos of the macros left 4 um
