@@ -400,7 +400,19 @@ at the fast and at the slow corner.
      - 2,345 s
      - 11.4 GB
    * - ``bz_req_buffer``
-@@RB_ROW@@
+     - pass
+     - 37,734
+     - 6,097
+     - 31%
+     - 37,672 of 37,672
+     - 0
+     - 56.8 ps
+     - 0.0 ps
+     - 51.4 ps
+     - 0
+     - 193.3 / 306.8 ps
+     - 3,020 s
+     - 15.5 GB
    * - ``bz_sf_pipe``
      - pass
      - 38,206
@@ -420,8 +432,9 @@ at the fast and at the slow corner.
   flags, the hold table's outcome of a hit and the registered drain mask,
   passes with a worst setup slack of +10.2 ps at the slow corner. Its first
   attempt is under Earlier attempts.
-- @@IF_PNR_PASSES@@ The request buffer's second attempt, on the RTL that selects
-  the accepted request by the ready registers, passes every check.
+- The request buffer's second attempt, on the RTL that selects the accepted
+  request by the ready registers, passes with a worst setup slack of +56.8 ps
+  at the slow corner and needs no hold buffer.
 - @@IF_PNR_PASSES@@ The data buffer's third attempt, with 10.8 um channels
   between its register files, runs the flow to its end and passes every check.
 - The memory port's detailed routing was stopped in its third pass when the
