@@ -1079,6 +1079,7 @@ end
 `include "bz_tb_tests_checks.svh"
 `include "bz_tb_tests_drain_race.svh"
 `include "bz_tb_tests_ecc_race.svh"
+`include "bz_tb_tests_data_path.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1169,6 +1170,22 @@ task automatic run_test(string name);
     "rand_large_102": test_random(1024, 60, 10, 0);
     "dr05_rand_few_sets_103": test_random(48, 48, 10, 1);
     "rand_long": test_random(256, 220, 10, 0);
+    "data_writeback_read_shared": test_data_writeback_read(int'(CMD_RD_SHARED), 8400, "WriteBack then ReadShared");
+    "data_writeback_read_unique": test_data_writeback_read(int'(CMD_RD_UNIQUE), 8500, "WriteBack then ReadUnique");
+    "data_writeback_read_once": test_data_writeback_read(int'(CMD_RD_ONCE), 8600, "WriteBack then ReadOnce");
+    "data_writeback_io_read": test_data_writeback_read(-1, 8700, "WriteBack then I/O read");
+    "data_copy_home_io_partial": test_data_copy_home_io_partial();
+    "data_copy_home_next_reader": test_data_copy_home_next(0, 9300);
+    "data_copy_home_io_read": test_data_copy_home_next(1, 9500);
+    "data_io_partial_strobes": test_data_io_partial_strobes();
+    "data_back_to_back_lines": test_data_back_to_back(0);
+    "data_interleaved_beats": test_data_back_to_back(1);
+    "data_atomic_writeback_same_line": test_data_atomic_writeback_same_line();
+    "data_atomic_writeback_other_lines": test_data_atomic_writeback_other_lines();
+    "data_atomic_operand_late": test_data_atomic_operand_late();
+    "data_io_read_snoop_copy": test_data_io_read_snoop_copy();
+    "data_buffer_full": test_data_buffer_full();
+    "data_random_dense": test_data_random_dense();
     default: found = 0;
   endcase
   if (!found) begin
