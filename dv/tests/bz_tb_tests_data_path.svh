@@ -719,7 +719,7 @@ task automatic test_data_atomic_operand_late();
       expect_state(i, lines[i], ST_I, step);
     end
   end
-  data_expect_offsets('{-1, 1}, "AtomicData against the dirty line");
+  data_expect_offsets('{1}, "AtomicData against the dirty line");
 endtask
 
 // I/O reads answered by SnpCopy with the owner's line
@@ -757,6 +757,7 @@ task automatic test_data_io_read_snoop_copy();
       op(i, CMD_STORE, lines[i]);
       t = io_read(i, lines[i]);
       io_wait_all();
+      wait_idle();
       expect_io_read(t, last_value[lines[i]], {step, ", after a second store"});
     end
   end
