@@ -11,6 +11,7 @@ longint data_run_max;
 longint data_last_cycle;
 longint data_beat1_first;
 longint data_interleaved;
+longint data_send_data;
 bit [1:0] data_open[int];
 longint data_line_cycles[$];
 longint data_atomic_cycles[$];
@@ -31,12 +32,14 @@ function automatic void data_stats_clear();
   data_last_cycle  = -2;
   data_beat1_first = 0;
   data_interleaved = 0;
+  data_send_data   = 0;
   data_open.delete();
   data_line_cycles.delete();
   data_atomic_cycles.delete();
 endfunction
 
 always @(posedge clk) begin
+  if (rst_n && m_rsp_valid && m_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_SEND_DATA) data_send_data++;
   if (!rst_n) begin
     data_open.delete();
     data_run = 0;
@@ -848,6 +851,7 @@ task automatic test_data_buffer_full();
     for (int i = 0; i < 8; i++) push(56 + i, CMD_RD_UNIQUE, fresh[i]);
     repeat (1500) @(posedge clk);
     stalled_flits = data_flits;
+    $display("round %0d: %0d SendData for 32 WriteBacks while the memory was stalled", round, data_send_data);
     mem_bp_pct = round == 2 ? 30 : 0;
     io_wait_all(60000);
     wait_idle(100000);
@@ -859,6 +863,10 @@ task automatic test_data_buffer_full();
     if (stalled_flits == 0) tb_error($sformatf("round %0d: no data flit reached the home while the memory was stalled",
                                                round));
 
+    for (int i = 0; i < 8; i++) begin
+      data_expect_done(56 + i, CMD_RD_UNIQUE, fresh[i], "ReadUnique miss while the memory was stalled");
+      expect_value(56 + i, mem_line(fresh[i]), "ReadUnique miss while the memory was stalled");
+    end
     for (int k = 0; k < owners.size(); k++) begin
       int a;
       logic [511:0] expect_line;
@@ -879,10 +887,6 @@ task automatic test_data_buffer_full();
       op(56 + k % 8, CMD_RD_ONCE, lines[k]);
       expect_value(56 + k % 8, expect_line, {what, ", next reader"});
       expect_memory(lines[k], expect_line, what);
-    end
-    for (int i = 0; i < 8; i++) begin
-      data_expect_done(56 + i, CMD_RD_UNIQUE, fresh[i], "ReadUnique miss while the memory was stalled");
-      expect_value(56 + i, mem_line(fresh[i]), "ReadUnique miss while the memory was stalled");
     end
   end
 endtask
