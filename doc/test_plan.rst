@@ -1348,6 +1348,112 @@ Corner cases
        released at 10 percent
      - every I/O entry waiting on a response
      - in the suite
+   * - ``data_writeback_read_shared``
+     - a WriteBack from a modified owner and a ReadShared of the line from
+       another agent, the read sent from 4 cycles before to 59 cycles after
+       the WriteBack, so that it reaches the home in the cycle of the last
+       WbData beat and in the cycles around it (fixed mesh, 64 spacings).
+       The reader, a later reader and the memory must hold the written line.
+     - read before and after the WriteBack in home order, read in the cycle
+       of the last data beat and the cycle after it
+     - in the suite
+   * - ``data_writeback_read_unique``
+     - the same with ReadUnique, which takes the line in M from the
+       write-back buffer when it comes first
+     - as ``data_writeback_read_shared``
+     - in the suite
+   * - ``data_writeback_read_once``
+     - the same with ReadOnce
+     - as ``data_writeback_read_shared``
+     - in the suite
+   * - ``data_writeback_io_read``
+     - the same with an I/O read, its AR handshake placed against the last
+       WbData beat
+     - as ``data_writeback_read_shared``
+     - in the suite
+   * - ``data_copy_home_io_partial``
+     - a ReadShared forwarded by a modified owner, which sends its copy to
+       the home, and an I/O partial write of the line issued from 4 cycles
+       before to 59 cycles after it, with strobes at the beat boundary,
+       single bytes, alternating bytes and sparse masks. The merged line
+       must reach a later I/O read, a later reader and memory.
+     - write before and after the forward in home order, last W beat in the
+       cycle of the last SnpData beat and the cycle after it
+     - in the suite
+   * - ``data_copy_home_next_reader``
+     - a ReadShared forwarded with the copy to home, followed at 64 spacings
+       by a ReadShared, a ReadUnique or a ReadOnce of another agent, which
+       must read the owner's line, as must a later reader and memory
+     - each request in the cycle of the last SnpData beat and the cycle
+       after it
+     - in the suite
+   * - ``data_copy_home_io_read``
+     - the same with an I/O read as the second access
+     - AR in the cycle of the last SnpData beat and the cycle after it
+     - in the suite
+   * - ``data_io_partial_strobes``
+     - I/O partial writes to lines modified at agents, with the strobes of
+       ``data_copy_home_io_partial``, all-zero strobes and all-one strobes,
+       one at a time and eight at once from eight IDs, with the mesh fixed
+       and reordering. Each merged line is read by an I/O read after B, by
+       an agent and from memory.
+     - strobe pattern x one or eight writes in flight
+     - in the suite
+   * - ``data_back_to_back_lines``
+     - sixteen modified lines sent to the home in one burst: sixteen
+       WriteBacks at once, and rounds that mix WriteBacks, forwards with the
+       copy to home, I/O partial writes and I/O reads answered by SnpCopy.
+       The test requires two data flits in consecutive cycles at the home.
+     - back-to-back data flits of different transactions
+     - in the suite
+   * - ``data_interleaved_beats``
+     - the same with the mesh reordering flits, so that beats of different
+       lines interleave and beat 1 arrives first. The test requires both.
+     - interleaved beats, beat 1 first
+     - in the suite
+   * - ``data_atomic_writeback_same_line``
+     - an atomic and the owner's WriteBack of its line at 64 spacings, every
+       operation, both sizes and offsets in both beats, with the AtomicData
+       held 0 to 3 cycles. The old value, memory and a later reader are
+       compared with the test's own computation of the operation.
+     - AtomicData within one cycle of the dirty line's last beat
+     - in the suite
+   * - ``data_atomic_writeback_other_lines``
+     - eight atomics (half on modified lines) and eight WriteBacks of other
+       lines launched together for eight rounds, with the AtomicData held 0
+       to 5 cycles
+     - AtomicData next to a flit of line data
+     - in the suite
+   * - ``data_atomic_operand_late``
+     - an atomic on a line at home whose AtomicData is held 0 to 63 cycles
+       against a memory read of 30 cycles, and an atomic on a modified line
+       with the AtomicData or the owner's answer held up to 32 cycles
+     - AtomicData after the last memory beat, before and after the dirty
+       line's last beat
+     - in the suite
+   * - ``data_io_read_snoop_copy``
+     - I/O reads of modified lines with the owner answering SnpCopy after 0
+       to 31 cycles and read again after a second store, of exclusive lines,
+       and eight reads at once whose SnpData beats interleave
+     - owner in M and in E, eight SnpData lines interleaved
+     - in the suite
+   * - ``data_buffer_full``
+     - with the memory stalled for 1,500 cycles, 32 WriteBacks, 8 forwards
+       with the copy to home, 8 I/O partial writes of modified lines and 8
+       ReadUnique misses are launched together, 56 lines of data for the 32
+       lines of the data buffer, and then the memory is released. Every line
+       is read back by an agent, through I/O after the partial writes and
+       from memory. Three rounds, the last two with the mesh reordering.
+     - more lines of data in flight than the data buffer holds
+     - in the suite
+   * - ``data_random_dense``, ``data_random_dense_937``,
+       ``data_random_dense_938``
+     - random agent traffic with 85 percent stores and 8 percent atomics on
+       12 lines, a mesh of 1 to 3 cycles and 240 I/O bursts on the same
+       lines (whole-line and narrow reads, partial and full writes), on
+       three seeds
+     - data flits back to back at the home
+     - in the suite
 
 Design review cases
 -------------------
