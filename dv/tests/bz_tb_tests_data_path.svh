@@ -148,6 +148,20 @@ function automatic void data_report(string what);
 endfunction
 
 // helpers
+
+// The agent's own store repeats one 64-bit word, so both beats of its line are equal and a
+// beat written with the other beat's data would go unseen. A second store of a line whose
+// every byte differs is made here the way the agent stores, while the line is idle.
+function automatic void data_store(int a, logic [39:0] la, logic [511:0] value);
+  if (state_of(a, la) != ST_M || bz_tb_agent_pkg::models[a].line_busy(la)) begin
+    tb_error($sformatf("agent %0d cannot store to %h in state %0d", a, la, state_of(a, la)));
+    return;
+  end
+  bz_tb_agent_pkg::models[a].cache_data[la] = value;
+  last_value[la] = value;
+  bz_tb_sb_pkg::sb_store(a, la, value);
+endfunction
+
 task automatic data_own(int owners[$], logic [39:0] lines[$], output logic [511:0] values[$]);
   foreach (owners[i]) begin
     push(owners[i], CMD_RD_UNIQUE, lines[i]);
@@ -157,6 +171,7 @@ task automatic data_own(int owners[$], logic [39:0] lines[$], output logic [511:
   values.delete();
   foreach (lines[i]) begin
     expect_state(owners[i], lines[i], ST_M, "owner before the access");
+    data_store(owners[i], lines[i], io_pattern(lines[i], 7000 + owners[i]));
     values.push_back(last_value[lines[i]]);
   end
 endtask
@@ -758,6 +773,7 @@ task automatic test_data_io_read_snoop_copy();
 
       // the owner writes again and the next read sees it
       op(i, CMD_STORE, lines[i]);
+      data_store(i, lines[i], io_pattern(lines[i], 7100 + 8 * batch + i));
       t = io_read(i, lines[i]);
       io_wait_all();
       wait_idle();
