@@ -1354,6 +1354,8 @@ Corner cases
        the WriteBack, so that it reaches the home in the cycle of the last
        WbData beat and in the cycles around it (fixed mesh, 64 spacings).
        The reader, a later reader and the memory must hold the written line.
+       In this test and the other data-path tests the owner stores a line
+       whose two beats differ, which the agent's own store does not give.
      - read before and after the WriteBack in home order, read in the cycle
        of the last data beat and the cycle after it
      - in the suite
