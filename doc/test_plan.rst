@@ -1428,6 +1428,7 @@ Corner cases
        reads and agent ReadOnce requests, each read checked against the AW
        order of its line
      - I/O x agent on one line, one writer per tracked line
+     - in the suite
    * - ``data_writeback_read_shared``
      - a WriteBack from a modified owner and a ReadShared of the line from
        another agent, the read sent from 4 cycles before to 59 cycles after
