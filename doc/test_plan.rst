@@ -138,6 +138,13 @@ is reported by the bound assertion ``a_release_after_reads`` of
 ``io_reset_mid_traffic`` failed on that assertion alone on seeds 302, 1129 and
 1209.
 
+The agent model stores a line made of one 64-bit word repeated, so both beats
+of a dirty line are equal, and a fault that writes one beat of a line into the
+other half is not seen by a test that uses the agent's own stores. The
+data-path tests (``data_writeback_read_shared`` and the rest of that group)
+follow each owner's store with a store of a line whose bytes all differ. Other
+tests do not.
+
 A test prints PASS when an assertion failed but the run went on (as with
 ``+verilator+error+limit``), so an assertion failure counts only because it
 stops the run by default. The reset output check of the testbench top
