@@ -1079,6 +1079,7 @@ end
 `include "bz_tb_tests_checks.svh"
 `include "bz_tb_tests_drain_race.svh"
 `include "bz_tb_tests_ecc_race.svh"
+`include "bz_tb_tests_victim.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1169,6 +1170,14 @@ task automatic run_test(string name);
     "rand_large_102": test_random(1024, 60, 10, 0);
     "dr05_rand_few_sets_103": test_random(48, 48, 10, 1);
     "rand_long": test_random(256, 220, 10, 0);
+    "sf_victim_b2b": run_victim_test("sf_victim_b2b");
+    "sf_victim_bypass": run_victim_test("sf_victim_bypass");
+    "sf_victim_low_bits": run_victim_test("sf_victim_low_bits");
+    "sf_victim_all_busy": run_victim_test("sf_victim_all_busy");
+    "sf_victim_random": run_victim_test("sf_victim_random");
+    "sf_drain_groups": run_victim_test("sf_drain_groups");
+    "sf_drain_first_cycle": run_victim_test("sf_drain_first_cycle");
+    "sf_drain_random": run_victim_test("sf_drain_random");
     default: found = 0;
   endcase
   if (!found) begin
