@@ -7,6 +7,7 @@ typedef struct {
   bit          may_end;
   bit          after_valid;
   bit          after_single;
+  logic [N-1:0] after_holders;
 } vic_item_t;
 
 // filter model of the sets a burst uses, saved before the burst and restored for every trial
@@ -16,6 +17,9 @@ bit           vic_saved_valid[int];
 bit           vic_single[int];
 bit           vic_saved_single[int];
 logic [N-1:0] vic_holders[logic [39:0]];
+logic [N-1:0] vic_trial_holders[logic [39:0]];
+logic [N-1:0] vic_seen_targets[logic [39:0]];
+int           vic_seen_count[logic [39:0]];
 logic [511:0] vic_value[logic [39:0]];
 bit           vic_dirty[logic [39:0]];
 int           vic_next_k[int];
@@ -169,6 +173,7 @@ function automatic int vic_take(vic_item_t item, logic [15:0] busy, output logic
     if (item.cmd == CMD_EVICT) begin
       plru_valid[set*16+way] = item.after_valid;
       vic_single[set*16+way] = item.after_single;
+      vic_trial_holders[item.la] = item.after_holders;
     end
     return way;
   end
@@ -227,12 +232,15 @@ function automatic bit vic_same_order(int first[$], int second[$]);
   return 1;
 endfunction
 
-// The burst in one lookup order, with the Evicts named in ended already finished for the
-// lookups after them. Leaves the model in the state that order gives.
-function automatic bit vic_try(vic_item_t items[$], int order[$], int ended, logic [39:0] seen[$], int sets[$],
+// The burst in one lookup order. An Evict finishes at its decision, so its way is busy
+// only for the lookups before position ends[item] of the order. Leaves the model in the
+// state that order gives.
+function automatic bit vic_try(vic_item_t items[$], int order[$], int ends[$], logic [39:0] seen[$], int sets[$],
                                output logic [39:0] predicted[$]);
   logic [15:0] busy[int];
+  int taken[int];
   vic_restore();
+  vic_trial_holders = vic_holders;
   predicted.delete();
   foreach (sets[i]) busy[sets[i]] = '0;
   foreach (order[i]) begin
@@ -240,43 +248,70 @@ function automatic bit vic_try(vic_item_t items[$], int order[$], int ended, log
     int way;
     logic [39:0] victim;
     bit evicts;
+    foreach (items[k]) begin
+      if (items[k].may_end && ends[k] == i && taken.exists(k))
+        busy[plru_set(items[k].la)][taken[k]] = 1'b0;
+    end
     set = plru_set(items[order[i]].la);
     way = vic_take(items[order[i]], busy[set], victim, evicts);
     if (way == -2) return 0;
-    if (way >= 0 && !(items[order[i]].may_end && ended[order[i]])) busy[set][way] = 1'b1;
-    if (evicts) predicted.push_back(victim);
+    if (way >= 0) begin
+      busy[set][way] = 1'b1;
+      taken[order[i]] = way;
+    end
+    if (evicts) begin
+      if (!vic_seen_targets.exists(victim) || vic_seen_targets[victim] != vic_trial_holders[victim] ||
+          vic_seen_count[victim] != $countones(vic_trial_holders[victim]))
+        return 0;
+      predicted.push_back(victim);
+    end
   end
   if (!vic_same_lines(predicted, seen)) return 0;
   foreach (sets[i]) if (!vic_row_matches(sets[i])) return 0;
   return 1;
 endfunction
 
-// every choice of finished Evicts for one order
+// every place in the order at which each Evict may have finished
 function automatic bit vic_try_ended(vic_item_t items[$], int order[$], logic [39:0] seen[$], int sets[$],
-                                     output int ended, output logic [39:0] predicted[$]);
-  int releasable;
-  releasable = 0;
-  foreach (items[i]) if (items[i].may_end) releasable[i] = 1'b1;
-  for (int mask = 0; mask < (1 << items.size()); mask++) begin
-    if ((mask & ~releasable) != 0) continue;
-    ended = mask;
-    if (vic_try(items, order, mask, seen, sets, predicted)) return 1;
+                                     output int ends[$], output logic [39:0] predicted[$]);
+  int position[int];
+  int movable[$];
+  int n;
+  n = order.size();
+  ends.delete();
+  foreach (order[i]) position[order[i]] = i;
+  foreach (items[k]) begin
+    ends.push_back(n);
+    if (items[k].may_end) begin
+      movable.push_back(k);
+      ends[k] = position[k] + 1;
+    end
   end
-  return 0;
+  forever begin
+    int m;
+    if (vic_try(items, order, ends, seen, sets, predicted)) return 1;
+    m = 0;
+    while (m < movable.size() && ends[movable[m]] == n) begin
+      ends[movable[m]] = position[movable[m]] + 1;
+      m++;
+    end
+    if (m == movable.size()) return 0;
+    ends[movable[m]]++;
+  end
 endfunction
 
 // The lookup order of requests for different lines is free, so every order is tried after
 // the order of acceptance at s_req.
 function automatic bit vic_search(vic_item_t items[$], int first[$], logic [39:0] seen[$], int sets[$],
-                                  output int order[$], output int ended, output logic [39:0] predicted[$]);
+                                  output int order[$], output int ends[$], output logic [39:0] predicted[$]);
   int count[$];
   int n;
   int i;
   order = first;
-  if (vic_try_ended(items, order, seen, sets, ended, predicted)) return 1;
+  if (vic_try_ended(items, order, seen, sets, ends, predicted)) return 1;
   n = order.size();
   for (int k = 0; k < n; k++) count.push_back(0);
-  i = 0;
+  i = 1;
   while (i < n) begin
     if (count[i] < i) begin
       int swap;
@@ -285,9 +320,9 @@ function automatic bit vic_search(vic_item_t items[$], int first[$], logic [39:0
       swap         = order[other];
       order[other] = order[i];
       order[i]     = swap;
-      if (vic_try_ended(items, order, seen, sets, ended, predicted)) return 1;
+      if (vic_try_ended(items, order, seen, sets, ends, predicted)) return 1;
       count[i]++;
-      i = 0;
+      i = 1;
     end else begin
       count[i] = 0;
       i++;
@@ -302,7 +337,8 @@ task automatic vic_burst(vic_item_t items[$], string what);
   int sets[$];
   int first[$];
   int order[$];
-  int ended;
+  int ends[$];
+  int finished;
   longint accepted[int];
   logic [39:0] seen[$];
   logic [39:0] predicted[$];
@@ -332,6 +368,7 @@ task automatic vic_burst(vic_item_t items[$], string what);
       items[i].after_valid  = st != int'(`BZ_ST_INV);
       items[i].after_single = st == int'(`BZ_ST_UNIQUE) ||
           (st == int'(`BZ_ST_PTR) && $countones(u_refmodel.predicted_holders(items[i].la)) == 1);
+      items[i].after_holders = u_refmodel.predicted_holders(items[i].la);
     end
   end
 
@@ -348,21 +385,36 @@ task automatic vic_burst(vic_item_t items[$], string what);
   first.sort() with (accepted[item]);
 
   // victims seen at the ports: SnpRecall from recall entries
+  vic_seen_targets.delete();
+  vic_seen_count.delete();
   for (int j = mark; j < proto_snoops.size(); j++) begin
-    if (proto_snoops[j].op == int'(`BZ_SNP_RECALL) && proto_snoops[j].hid >= `BZ_TRK_N &&
-        !vic_line_in(seen, proto_snoops[j].la))
-      seen.push_back(proto_snoops[j].la);
+    logic [39:0] la;
+    if (proto_snoops[j].op != int'(`BZ_SNP_RECALL)) continue;
+    la = proto_snoops[j].la;
+    if (!vic_seen_targets.exists(la)) begin
+      vic_seen_targets[la] = '0;
+      vic_seen_count[la] = 0;
+    end
+    vic_seen_targets[la][proto_snoops[j].target] = 1'b1;
+    vic_seen_count[la]++;
+    if (proto_snoops[j].hid >= `BZ_TRK_N && !vic_line_in(seen, la)) seen.push_back(la);
   end
 
-  found = vic_search(items, first, seen, sets, order, ended, predicted);
+  found = vic_search(items, first, seen, sets, order, ends, predicted);
   order_text = "";
+  finished = 0;
   foreach (order[i]) begin
     order_text = {order_text, $sformatf(" %s %h (+%0d)", cmd_name(items[order[i]].cmd), items[order[i]].la,
                                         accepted[order[i]] - accepted[first[0]])};
-    if (items[order[i]].may_end && ended[order[i]]) order_text = {order_text, " finished"};
+    if (items[order[i]].may_end && ends[order[i]] < order.size()) begin
+      order_text = {order_text, $sformatf(" ended before lookup %0d", ends[order[i]])};
+      finished++;
+    end
   end
   if (!found) begin
-    void'(vic_try(items, first, 0, seen, sets, expected));
+    ends.delete();
+    foreach (items[k]) ends.push_back(items.size());
+    void'(vic_try(items, first, ends, seen, sets, expected));
     tb_error($sformatf("%s: no lookup order explains the outcome. In acceptance order%s the rule recalls%s, the ports show%s",
                        what, order_text, vic_lines_text(expected), vic_lines_text(seen)));
     foreach (sets[i]) plru_compare(sets[i], {what, ", ways the acceptance order gives"});
@@ -370,10 +422,9 @@ task automatic vic_burst(vic_item_t items[$], string what);
     return;
   end
   if (!vic_same_order(order, first)) vic_reordered++;
-  if (ended != 0) vic_released++;
-  $display("%s: lookups%s%s, victims%s", what, order_text,
-           vic_same_order(order, first) ? "" : " (not the acceptance order)",
-           vic_lines_text(predicted));
+  if (finished != 0) vic_released++;
+  if (!vic_same_order(order, first)) order_text = {order_text, ", not in acceptance order"};
+  $display("%s: lookups%s, victims%s", what, order_text, vic_lines_text(predicted));
 
   // each victim recalled from its holders alone, dirty data in memory
   foreach (predicted[i]) begin
@@ -386,9 +437,9 @@ task automatic vic_burst(vic_item_t items[$], string what);
     count = 0;
     for (int j = mark; j < proto_snoops.size(); j++)
       if (proto_snoops[j].la == v && proto_snoops[j].op == int'(`BZ_SNP_RECALL)) count++;
-    if (targets != vic_holders[v] || count != $countones(vic_holders[v]))
+    if (targets != vic_trial_holders[v] || count != $countones(vic_trial_holders[v]))
       tb_error($sformatf("%s: victim %h got %0d SnpRecall to %h, expected one to each of %h", what, v, count,
-                         targets, vic_holders[v]));
+                         targets, vic_trial_holders[v]));
     for (int a = 0; a < N; a++) if (vic_holders[v][a]) expect_state(a, v, ST_I, {what, ", victim holder"});
     if (vic_dirty[v]) expect_memory(v, vic_value[v], {what, ", recalled dirty line"});
     else expect_no_memory_write(v, start, {what, ", clean victim"});
@@ -417,6 +468,7 @@ function automatic vic_item_t vic_item(int agent, cmd_op_e cmd, logic [39:0] la,
   item.may_end      = cmd == CMD_EVICT;
   item.after_valid  = 1;
   item.after_single = 0;
+  item.after_holders = '0;
   return item;
 endfunction
 
@@ -530,6 +582,7 @@ task automatic test_sf_victim_bypass();
       int set;
       logic [39:0] la;
       int owner;
+      string what;
       set = (base + 6 + 2 * spacing + kind) % SETS;
       forms.delete();
       for (int k = 0; k < 16; k++) forms.push_back(k == 9 ? (kind == 0 ? VIC_EXCLUSIVE : VIC_TWO_POINTERS) :
@@ -543,8 +596,9 @@ task automatic test_sf_victim_bypass();
       items.push_back(vic_item(owner, CMD_EVICT, la));
       items.push_back(vic_miss(set, spacing));
       items.push_back(vic_miss(set, spacing + 1));
-      vic_burst(items, $sformatf("set %h, Evict of a %s line %0d cycles ahead of a miss", set,
-                                 kind == 0 ? "unique" : "two-pointer", spacing));
+      if (kind == 0) what = $sformatf("set %h, Evict of a unique line %0d cycles ahead of a miss", set, spacing);
+      else what = $sformatf("set %h, Evict of a two-pointer line %0d cycles ahead of a miss", set, spacing);
+      vic_burst(items, what);
     end
   end
   vic_report("same-set bypass");
