@@ -1348,6 +1348,93 @@ Corner cases
        released at 10 percent
      - every I/O entry waiting on a response
      - in the suite
+   * - ``sf_victim_b2b``
+     - a set holding modified, exclusive, one-pointer, two-pointer and coarse
+       lines, then 2 to 7 requests sent in one cycle, so that they reach
+       ``s_req`` in consecutive cycles and every miss of the burst needs a
+       victim. The test predicts each victim with its own model of the
+       replacement rule, in which the ways taken earlier in the burst are
+       busy, and checks the SnpRecall of each victim to exactly its holders,
+       the recalled dirty line in memory, no memory write for a clean victim,
+       the ways of the set through the back door and the victim count of
+       event 0x11. A burst is first predicted in acceptance order and then in
+       every other lookup order, because the order of lookups for different
+       lines is free.
+     - burst of 2 to 7, ReadOnce hit inside a burst, tree steered to a single
+       holder
+     - in the suite, both sizes
+   * - ``sf_victim_bypass``
+     - back-to-back lookups of one set where the first changes what the
+       second chooses from: a set with one Invalid way and misses 0 to 3
+       cycles apart, a set with one single-holder way, a ReadOnce hit that
+       turns the tree one or two cycles ahead of a miss, and an Evict that
+       empties a unique way or narrows a two-pointer way 0 to 4 cycles
+       ahead of two misses. An Evict ends soon after its lookup, so its way
+       can be in use for some of the later lookups and free for the others,
+       and the test accepts every such split.
+     - Invalid, single-holder and tree bypass, Evict 0 to 4 cycles ahead
+     - in the suite, both sizes
+   * - ``sf_victim_low_bits``
+     - bursts of 4 to 6 misses spread over sets whose indices share their four
+       low bits (the same bank at full size), each set predicted on its own
+     - two, three and four sets in one burst
+     - in the suite, both sizes
+   * - ``sf_victim_all_busy``
+     - every way of a full set held by 14 ReadOnce reads of memory and two
+       forwards of different length, with two misses waiting. The older
+       waiter must take the way of the forward that ends first and recall
+       its line from both holders, the other waiter the second way, and
+       neither may read memory before its way is free. The test is not in
+       ``dv/tests/top_layout.list``, because its 18 requests need more than
+       the 16 trackers of the layout size.
+     - forward ending first in way 14 and in way 15
+     - in the suite
+   * - ``sf_victim_random``
+     - 30 random rounds over three sets sharing their low bits, with random
+       forms, ReadOnce and ReadShared hits, Evicts and WriteBacks between
+       bursts, and bursts of up to six misses, ReadOnce hits and Evicts
+       0 to 2 cycles apart, each checked as in ``sf_victim_b2b``
+     - every victim class under random spacing
+     - in the suite, both sizes
+   * - ``sf_drain_groups``
+     - a drain of cluster 5 over four sets of pointer, two-pointer, coarse and
+       unique entries of that cluster and of its neighbours (agents 19 and
+       24), with no other traffic. Exactly one drain request per entry naming
+       the cluster, one SnpRecall to each masked holder and none for the
+       other entries. Then a drain of clusters 0, 5, 8 and 9 whose mask is
+       written while unmasked agents miss in the same full sets and the
+       masked agents evict and write back some of their lines as the walk
+       runs. Every masked holder is snooped once, by the drain or by a victim
+       recall, no drain request snoops a line without a masked holder, event
+       0x20 lies between the lines drained and the entries named at START,
+       and every filter row matches the model.
+     - one and four clusters, victim recalls and removals in the walked sets
+     - in the suite, both sizes
+   * - ``sf_drain_first_cycle``
+     - DRAIN_MASK written during initialization, a START that completes at
+       edge 254 ignored and one that completes at edge 258, after the first
+       credit pulse, taken. Agents around cluster 5 fill twelve sets from the
+       first credit while the walk runs, and event 0x20 must stay at zero.
+       The copy requests of the cluster get Comp with err = 1. A second drain
+       of the same entries with the cluster added finds each of them once.
+     - first START after initialization, walk with no masked entry
+     - in the suite, both sizes
+   * - ``sf_drain_random``
+     - three drains of one to three random clusters over four sets of random
+       holders each, with misses and removals during the walk, checked as
+       the second drain of ``sf_drain_groups``
+     - random masks and entry forms
+     - in the suite, both sizes
+   * - ``sf_victim_evict_class``
+     - an Evict that leaves its way Invalid and one that leaves a single
+       pointer, each 1, 2 and 3 cycles at ``s_req`` ahead of a miss, in sets
+       with no other Invalid or single-holder way and the tree turned away
+       from the Evict's way. Both Evicts must get their Comp equally late, so
+       their ways are in use for the same lookups, and the miss must take the
+       single-holder way whenever it takes the Invalid one and pass over
+       both otherwise.
+     - Evict 1, 2 and 3 cycles ahead, way emptied or narrowed
+     - in the suite, both sizes
 
 Design review cases
 -------------------

@@ -1178,6 +1178,7 @@ task automatic run_test(string name);
     "sf_drain_groups": run_victim_test("sf_drain_groups");
     "sf_drain_first_cycle": run_victim_test("sf_drain_first_cycle");
     "sf_drain_random": run_victim_test("sf_drain_random");
+    "sf_victim_evict_class": run_victim_test("sf_victim_evict_class");
     default: found = 0;
   endcase
   if (!found) begin

@@ -604,6 +604,73 @@ task automatic test_sf_victim_bypass();
   vic_report("same-set bypass");
 endtask
 
+// An Evict that empties its way and one that leaves a single pointer, each 1 to 3 cycles ahead
+// of a miss. The two Evicts run for the same time, so their ways are in use for the same
+// lookups, and the miss must take the single-holder way whenever it takes the Invalid one.
+task automatic test_sf_victim_evict_class();
+  int base = 32'h5e1 % SETS;
+  int forms[$];
+  mesh_fixed  = 1;
+  mem_fixed   = 1;
+  mem_latency = 100;
+  wait_home_ready();
+  for (int gap = 1; gap < 4; gap++) begin
+    bit took[2];
+    longint comp[2];
+    for (int kind = 0; kind < 2; kind++) begin
+      int set;
+      int way;
+      int owner;
+      int requester;
+      logic [39:0] la;
+      logic [39:0] fresh;
+      logic [`BZ_ST_W+`BZ_SHARERS_W-1:0] entry;
+      longint evicted;
+      longint missed;
+      string left;
+      string outcome;
+      set = (base + 2 * gap + kind) % SETS;
+      forms.delete();
+      for (int k = 0; k < 16; k++) forms.push_back(k == 9 ? (kind == 0 ? VIC_EXCLUSIVE : VIC_TWO_POINTERS) :
+                                                   k % 2 == 0 ? VIC_TWO_POINTERS : VIC_COARSE);
+      vic_fill(set, forms, 0);
+      la  = line_in_set(set, 9);
+      way = plru_find(set, la);
+      owner = -1;
+      for (int a = 0; a < 48; a++) if (owner < 0 && state_of(a, la) != ST_I) owner = a;
+      plru_steer(set, way, 47);
+      fresh     = vic_fresh(set);
+      requester = vic_requester();
+      push(owner, CMD_EVICT, la);
+      push(requester, CMD_WAIT, fresh, gap);
+      push(requester, CMD_RD_SHARED, fresh);
+      wait_idle(100000);
+      evicted    = accept_cycle[{6'(owner), 4'(last_result(owner).txn)}];
+      missed     = accept_cycle[{6'(requester), 4'(last_result(requester).txn)}];
+      comp[kind] = last_result(owner).done - evicted;
+      took[kind] = proto_entry(fresh, entry) == way;
+      left = "one pointer";
+      if (kind == 0) left = "no holder";
+      outcome = "not taken";
+      if (took[kind]) outcome = "taken";
+      $display("set %h: Evict leaving %s, miss %0d cycles behind at s_req, Comp %0d cycles after the Evict, way %0d %s",
+               set, left, missed - evicted, comp[kind], way, outcome);
+      if (missed - evicted != gap)
+        tb_error($sformatf("test setup: miss accepted %0d cycles after the Evict, expected %0d", missed - evicted, gap));
+      if (kind == 1 && took[kind] && proto_targets(la, `BZ_SNP_RECALL, 0) != u_refmodel.predicted_holders(la))
+        tb_error($sformatf("set %h: narrowed line %h recalled from %h", set, la, proto_targets(la, `BZ_SNP_RECALL, 0)));
+    end
+    if (comp[0] != comp[1])
+      tb_error($sformatf("test setup: the two Evicts got Comp %0d and %0d cycles after their request", comp[0], comp[1]));
+    else if (took[0] && !took[1])
+      tb_error($sformatf({"miss %0d cycles behind an Evict: the way was taken when the Evict left it Invalid and passed ",
+                          "over when it left one pointer, although both Evicts ran for %0d cycles"}, gap, comp[0]));
+    else if (!took[0] && took[1])
+      tb_error($sformatf({"miss %0d cycles behind an Evict: the way was passed over when the Evict left it Invalid and ",
+                          "taken when it left one pointer, although both Evicts ran for %0d cycles"}, gap, comp[0]));
+  end
+endtask
+
 // sets that share their low bits, looked up in turn
 task automatic test_sf_victim_low_bits();
   int base = 32'h4c7 % SETS;
@@ -1232,6 +1299,14 @@ initial begin
   @(victim_test_go);
   if (victim_test_name == "sf_drain_random") begin
     test_sf_drain_random();
+    victim_test_busy = 0;
+  end
+end
+
+initial begin
+  @(victim_test_go);
+  if (victim_test_name == "sf_victim_evict_class") begin
+    test_sf_victim_evict_class();
     victim_test_busy = 0;
   end
 end
