@@ -36,16 +36,6 @@ localparam int VIC_ONE_POINTER = 2;
 localparam int VIC_TWO_POINTERS = 3;
 localparam int VIC_COARSE = 4;
 
-function automatic string vic_form_name(int form);
-  case (form)
-    VIC_MODIFIED: return "modified";
-    VIC_EXCLUSIVE: return "exclusive";
-    VIC_ONE_POINTER: return "one pointer";
-    VIC_TWO_POINTERS: return "two pointers";
-    default: return "coarse";
-  endcase
-endfunction
-
 // a line never used before in the set
 function automatic logic [39:0] vic_fresh(int set);
   if (!vic_next_k.exists(set)) vic_next_k[set] = 16;
@@ -59,8 +49,7 @@ function automatic int vic_requester();
   return 48 + vic_next_agent;
 endfunction
 
-// Places one line with the given form through serial requests, so the
-// pseudo-LRU model follows every lookup.
+// one line of the given form, every lookup followed by the tree model
 task automatic vic_place(logic [39:0] la, int form, int first, int second, int third);
   case (form)
     VIC_MODIFIED: begin
@@ -232,9 +221,8 @@ function automatic bit vic_same_order(int first[$], int second[$]);
   return 1;
 endfunction
 
-// The burst in one lookup order. An Evict finishes at its decision, so its way is busy
-// only for the lookups before position ends[item] of the order. Leaves the model in the
-// state that order gives.
+// The burst in one lookup order, where an Evict's way is in use only for the lookups
+// before position ends[item]. Leaves the model in the state that order gives.
 function automatic bit vic_try(vic_item_t items[$], int order[$], int ends[$], logic [39:0] seen[$], int sets[$],
                                output logic [39:0] predicted[$]);
   logic [15:0] busy[int];
