@@ -1434,7 +1434,7 @@ Corner cases
        single-holder way whenever it takes the Invalid one and pass over
        both otherwise.
      - Evict 1, 2 and 3 cycles ahead, way emptied or narrowed
-     - in the suite, both sizes
+     - in the suite, both sizes, a known issue of this RTL
 
 Design review cases
 -------------------
