@@ -924,11 +924,6 @@ function automatic int vic_unmasked_reader(logic [15:0] mask, logic [39:0] la, i
   return vic_unmasked_agent(mask, salt);
 endfunction
 
-// a request of the agent for the line is queued or outstanding
-function automatic bit models_busy(int a, logic [39:0] la);
-  return cmd_q[a].size() != 0 || bz_tb_agent_pkg::models[a].line_busy(la);
-endfunction
-
 // One drain over the given lines. With traffic, unmasked agents miss in the same sets while the
 // walk runs and the masked agents evict or write back some of their lines.
 task automatic vic_drain_round(vic_hold_t lines[$], int sets[$], logic [15:0] mask, bit traffic, string what);
@@ -965,15 +960,17 @@ task automatic vic_drain_round(vic_hold_t lines[$], int sets[$], logic [15:0] ma
   apb_wr(12'h010, {16'd0, mask});
   drain_start(mask);
   if (traffic) begin
-    // The masked holders let go of some lines as the walk runs. A copy the drain has already
-    // recalled is left alone.
+    // The masked holders let go of some lines as the walk runs. Their snoop answers wait three
+    // cycles, so a copy that an idle agent holds when its removal is pushed is still held when
+    // the agent sends it.
+    for (int a = 0; a < N; a++) if (masked[a]) snoop_delay_extra[a] = 3;
     foreach (lines[i]) begin
       if (i % 3 != 1) continue;
       repeat (6) @(posedge clk);
       for (int k = 0; k < lines[i].count; k++) begin
         int a;
         a = lines[i].agents[k];
-        if (!masked[a] || models_busy(a, lines[i].la)) continue;
+        if (!masked[a] || !agent_idle[a] || cmd_q[a].size() != 0) continue;
         if (state_of(a, lines[i].la) inside {ST_S, ST_E}) begin
           push(a, CMD_EVICT, lines[i].la);
           touched.push_back(lines[i].la);
@@ -990,6 +987,7 @@ task automatic vic_drain_round(vic_hold_t lines[$], int sets[$], logic [15:0] ma
   end
   drain_wait_done(mask, what, took);
   wait_idle(300000);
+  for (int a = 0; a < N; a++) snoop_delay_extra[a] = 0;
   if (traffic) for (int a = 0; a < N; a++) mode[a] = MODE_DIRECTED;
   read_count(7, drains);
 
