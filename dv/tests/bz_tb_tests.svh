@@ -1081,6 +1081,7 @@ end
 `include "bz_tb_tests_ecc_race.svh"
 `include "bz_tb_tests_io_order.svh"
 `include "bz_tb_tests_data_path.svh"
+`include "bz_tb_tests_victim.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1197,6 +1198,15 @@ task automatic run_test(string name);
     "data_io_read_snoop_copy": test_data_io_read_snoop_copy();
     "data_buffer_full": test_data_buffer_full();
     "data_random_dense": test_data_random_dense();
+    "sf_victim_b2b": run_victim_test("sf_victim_b2b");
+    "sf_victim_bypass": run_victim_test("sf_victim_bypass");
+    "sf_victim_low_bits": run_victim_test("sf_victim_low_bits");
+    "sf_victim_all_busy": run_victim_test("sf_victim_all_busy");
+    "sf_victim_random": run_victim_test("sf_victim_random");
+    "sf_drain_groups": run_victim_test("sf_drain_groups");
+    "sf_drain_first_cycle": run_victim_test("sf_drain_first_cycle");
+    "sf_drain_random": run_victim_test("sf_drain_random");
+    "sf_victim_evict_class": run_victim_test("sf_victim_evict_class");
     default: found = 0;
   endcase
   if (!found) begin
