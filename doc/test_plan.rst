@@ -10,7 +10,8 @@ checker assertion enabled. A test that cannot run, crashes or times out fails.
 
 Every test in the tables below is in the suite and runs under its make
 target. A test that fails stays in the suite and is listed in
-``dv/tests/known_issues.txt``, which lists none for this RTL. The protocol
+``dv/tests/known_issues.txt``, which lists ``sf_victim_evict_class`` for this
+RTL. The protocol
 models and the proofs run outside ``make test``, under ``make model`` and
 ``make formal``.
 
@@ -137,6 +138,13 @@ is reported by the bound assertion ``a_release_after_reads`` of
 ``bz_home_chk`` and not by the model. On RTL that had this fault,
 ``io_reset_mid_traffic`` failed on that assertion alone on seeds 302, 1129 and
 1209.
+
+The agent model stores a line made of one 64-bit word repeated, so both beats
+of a dirty line are equal, and a fault that writes one beat of a line into the
+other half is not seen by a test that uses the agent's own stores. The
+data-path tests (``data_writeback_read_shared`` and the rest of that group)
+follow each owner's store with a store of a line whose bytes all differ. Other
+tests do not.
 
 A test prints PASS when an assertion failed but the run went on (as with
 ``+verilator+error+limit``), so an assertion failure counts only because it
@@ -1429,6 +1437,201 @@ Corner cases
        order of its line
      - I/O x agent on one line, one writer per tracked line
      - in the suite
+   * - ``data_writeback_read_shared``
+     - a WriteBack from a modified owner and a ReadShared of the line from
+       another agent, the read sent from 4 cycles before to 59 cycles after
+       the WriteBack, so that it reaches the home in the cycle of the last
+       WbData beat and in the cycles around it (fixed mesh, 64 spacings).
+       The reader, a later reader and the memory must hold the written line.
+       In this test and the other data-path tests the owner stores a line
+       whose two beats differ, which the agent's own store does not give.
+     - read before and after the WriteBack in home order, read in the cycle
+       of the last data beat and the cycle after it
+     - in the suite
+   * - ``data_writeback_read_unique``
+     - the same with ReadUnique, which takes the line in M from the
+       write-back buffer when it comes first
+     - as ``data_writeback_read_shared``
+     - in the suite
+   * - ``data_writeback_read_once``
+     - the same with ReadOnce
+     - as ``data_writeback_read_shared``
+     - in the suite
+   * - ``data_writeback_io_read``
+     - the same with an I/O read, its AR handshake placed against the last
+       WbData beat
+     - as ``data_writeback_read_shared``
+     - in the suite
+   * - ``data_copy_home_io_partial``
+     - a ReadShared forwarded by a modified owner, which sends its copy to
+       the home, and an I/O partial write of the line issued from 4 cycles
+       before to 59 cycles after it, with strobes at the beat boundary,
+       single bytes, alternating bytes and sparse masks. The merged line
+       must reach a later I/O read, a later reader and memory.
+     - write before and after the forward in home order, last W beat in the
+       cycle of the last SnpData beat and the cycle after it
+     - in the suite
+   * - ``data_copy_home_next_reader``
+     - a ReadShared forwarded with the copy to home, followed at 64 spacings
+       by a ReadShared, a ReadUnique or a ReadOnce of another agent, which
+       must read the owner's line, as must a later reader and memory
+     - each request in the cycle of the last SnpData beat and the cycle
+       after it
+     - in the suite
+   * - ``data_copy_home_io_read``
+     - the same with an I/O read as the second access
+     - AR in the cycle of the last SnpData beat and the cycle after it
+     - in the suite
+   * - ``data_io_partial_strobes``
+     - I/O partial writes to lines modified at agents, with the strobes of
+       ``data_copy_home_io_partial``, all-zero strobes and all-one strobes,
+       one at a time and eight at once from eight IDs, with the mesh fixed
+       and reordering. Each merged line is read by an I/O read after B, by
+       an agent and from memory.
+     - strobe pattern x one or eight writes in flight
+     - in the suite
+   * - ``data_back_to_back_lines``
+     - sixteen modified lines sent to the home in one burst: sixteen
+       WriteBacks at once, and rounds that mix WriteBacks, forwards with the
+       copy to home, I/O partial writes and I/O reads answered by SnpCopy.
+       The test requires two data flits in consecutive cycles at the home.
+     - back-to-back data flits of different transactions
+     - in the suite
+   * - ``data_interleaved_beats``
+     - the same with the mesh reordering flits, so that beats of different
+       lines interleave and beat 1 arrives first. The test requires both.
+     - interleaved beats, beat 1 first
+     - in the suite
+   * - ``data_atomic_writeback_same_line``
+     - an atomic and the owner's WriteBack of its line at 64 spacings, every
+       operation, both sizes and offsets in both beats, with the AtomicData
+       held 0 to 3 cycles. The old value, memory and a later reader are
+       compared with the test's own computation of the operation.
+     - AtomicData within one cycle of the dirty line's last beat
+     - in the suite
+   * - ``data_atomic_writeback_other_lines``
+     - eight atomics (half on modified lines) and eight WriteBacks of other
+       lines launched together for eight rounds, with the AtomicData held 0
+       to 5 cycles
+     - AtomicData next to a flit of line data
+     - in the suite
+   * - ``data_atomic_operand_late``
+     - an atomic on a line at home whose AtomicData is held 0 to 63 cycles
+       against a memory read of 30 cycles, and an atomic on a modified line
+       with the AtomicData or the owner's answer held up to 32 cycles
+     - AtomicData after the last memory beat, before and after the dirty
+       line's last beat
+     - in the suite
+   * - ``data_io_read_snoop_copy``
+     - I/O reads of modified lines with the owner answering SnpCopy after 0
+       to 31 cycles and read again after a second store, of exclusive lines,
+       and eight reads at once whose SnpData beats interleave
+     - owner in M and in E, eight SnpData lines interleaved
+     - in the suite
+   * - ``data_buffer_full``
+     - with the memory stalled for 1,500 cycles, 32 WriteBacks, 8 forwards
+       with the copy to home, 8 I/O partial writes of modified lines and 8
+       ReadUnique misses are launched together, 56 lines of data for the 32
+       lines of the data buffer, and then the memory is released. Every line
+       is read back by an agent, through I/O after the partial writes and
+       from memory. Three rounds, the last two with the mesh reordering.
+     - more lines of data in flight than the data buffer holds
+     - in the suite
+   * - ``data_random_dense``, ``data_random_dense_937``,
+       ``data_random_dense_938``
+     - random agent traffic with 85 percent stores and 8 percent atomics on
+       12 lines, a mesh of 1 to 3 cycles and 240 I/O bursts on the same
+       lines (whole-line and narrow reads, partial and full writes), on
+       three seeds
+     - data flits back to back at the home
+     - in the suite
+   * - ``sf_victim_b2b``
+     - a set holding modified, exclusive, one-pointer, two-pointer and coarse
+       lines, then 2 to 7 requests sent in one cycle, so that they reach
+       ``s_req`` in consecutive cycles and every miss of the burst needs a
+       victim. The test predicts each victim with its own model of the
+       replacement rule, in which the ways taken earlier in the burst are
+       busy, and checks the SnpRecall of each victim to exactly its holders,
+       the recalled dirty line in memory, no memory write for a clean victim,
+       the ways of the set through the back door and the victim count of
+       event 0x11. A burst is first predicted in acceptance order and then in
+       every other lookup order, because the order of lookups for different
+       lines is free.
+     - burst of 2 to 7, ReadOnce hit inside a burst, tree steered to a single
+       holder
+     - in the suite, both sizes
+   * - ``sf_victim_bypass``
+     - back-to-back lookups of one set where the first changes what the
+       second chooses from: a set with one Invalid way and misses 0 to 3
+       cycles apart, a set with one single-holder way, a ReadOnce hit that
+       turns the tree one or two cycles ahead of a miss, and an Evict that
+       empties a unique way or narrows a two-pointer way 0 to 4 cycles
+       ahead of two misses. An Evict ends soon after its lookup, so its way
+       can be in use for some of the later lookups and free for the others,
+       and the test accepts every such split.
+     - Invalid, single-holder and tree bypass, Evict 0 to 4 cycles ahead
+     - in the suite, both sizes
+   * - ``sf_victim_low_bits``
+     - bursts of 4 to 6 misses spread over sets whose indices share their four
+       low bits (the same bank at full size), each set predicted on its own
+     - two, three and four sets in one burst
+     - in the suite, both sizes
+   * - ``sf_victim_all_busy``
+     - every way of a full set held by 14 ReadOnce reads of memory and two
+       forwards of different length, with two misses waiting. The older
+       waiter must take the way of the forward that ends first and recall
+       its line from both holders, the other waiter the second way, and
+       neither may read memory before its way is free. The test is not in
+       ``dv/tests/top_layout.list``, because its 18 requests need more than
+       the 16 trackers of the layout size.
+     - forward ending first in way 14 and in way 15
+     - in the suite
+   * - ``sf_victim_random``
+     - 30 random rounds over three sets sharing their low bits, with random
+       forms, ReadOnce and ReadShared hits, Evicts and WriteBacks between
+       bursts, and bursts of up to six misses, ReadOnce hits and Evicts
+       0 to 2 cycles apart, each checked as in ``sf_victim_b2b``
+     - every victim class under random spacing
+     - in the suite, both sizes
+   * - ``sf_drain_groups``
+     - a drain of cluster 5 over four sets of pointer, two-pointer, coarse and
+       unique entries of that cluster and of its neighbours (agents 19 and
+       24), with no other traffic. Exactly one drain request per entry naming
+       the cluster, one SnpRecall to each masked holder and none for the
+       other entries. Then a drain of clusters 0, 5, 8 and 9 whose mask is
+       written while unmasked agents miss in the same full sets and the
+       masked agents evict and write back some of their lines as the walk
+       runs. Every masked holder is snooped once, by the drain or by a victim
+       recall, no drain request snoops a line without a masked holder, event
+       0x20 lies between the lines drained and the entries named at START,
+       and every filter row matches the model.
+     - one and four clusters, victim recalls and removals in the walked sets
+     - in the suite, both sizes
+   * - ``sf_drain_first_cycle``
+     - DRAIN_MASK written during initialization, a START that completes at
+       edge 254 ignored and one that completes at edge 258, after the first
+       credit pulse, taken. Agents around cluster 5 fill twelve sets from the
+       first credit while the walk runs, and event 0x20 must stay at zero.
+       The copy requests of the cluster get Comp with err = 1. A second drain
+       of the same entries with the cluster added finds each of them once.
+     - first START after initialization, walk with no masked entry
+     - in the suite, both sizes
+   * - ``sf_drain_random``
+     - three drains of one to three random clusters over four sets of random
+       holders each, with misses and removals during the walk, checked as
+       the second drain of ``sf_drain_groups``
+     - random masks and entry forms
+     - in the suite, both sizes
+   * - ``sf_victim_evict_class``
+     - an Evict that leaves its way Invalid and one that leaves a single
+       pointer, each 1, 2 and 3 cycles at ``s_req`` ahead of a miss, in sets
+       with no other Invalid or single-holder way and the tree turned away
+       from the Evict's way. Both Evicts must get their Comp equally late, so
+       their ways are in use for the same lookups, and the miss must take the
+       single-holder way whenever it takes the Invalid one and pass over
+       both otherwise.
+     - Evict 1, 2 and 3 cycles ahead, way emptied or narrowed
+     - in the suite, both sizes, a known issue of this RTL
 
 Design review cases
 -------------------
