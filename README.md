@@ -202,7 +202,7 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 Each line gives the item and its reason.
 
 - `make pnr` was not run from start to end on this tree. The row of each unit in `doc/layout.rst` comes from the flow run stage by stage on a copy of an earlier commit, in which the RTL of the unit and the `syn/` files that it reads equal those of this tree. The largest units ran detailed routing alone, some of them resumed from their global-routing databases, because their detailed router needs 11 to 18 GB and the machine ran several flows at once (`doc/layout.rst`, Results).
-- `sf_victim_evict_class` (`make test-top`, `make test-top-layout`) fails and is listed in `dv/tests/known_issues.txt`. A miss one to three cycles behind an Evict of its set takes the way that the Evict left Invalid, but passes over a way that the Evict left with one pointer until four cycles after it, where the Replacement section of the specification treats the two ways alike. The chosen victim is always a way that no transaction holds, so coherence is not affected, but for those three cycles the choice differs from the specification's class order. The cause was not traced, and the filter pipeline was not changed, because a change would void its layout row.
+- `sf_victim_evict_class` (`make test-top`, `make test-top-layout`) fails and is listed in `dv/tests/known_issues.txt`. A miss one to three cycles behind an Evict of its set takes the way that the Evict left Invalid, but passes over a way that the Evict left with one pointer until four cycles after it, where the Replacement section of the specification treats the two ways alike. The recall then goes to another line of the set, and the reference model, scoreboard and invariant checks find no error in the test, but for those three cycles the choice differs from the specification's class order. The cause was not traced, and the filter pipeline was not changed, because a change would void its layout row.
 - The mesh ingress still needs 1,558 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
 - The full-size netlist shows -2.0 ps of hold slack at the fast corner (total -884.0 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
