@@ -680,5 +680,5 @@ filter back door of the drain and protocol tests reads RAM wrappers that the
 netlist does not keep, so those tests fail in this build.
 
 ``make gate-top`` on the netlist of ``make synth-layout`` on commit c606dbd
-gave @@GATE_TOP@@. Earlier runs printed ``PASS gate-top rs_flows`` on the
+printed ``PASS gate-top rs_flows``. Earlier runs printed ``PASS gate-top rs_flows`` on the
 netlists of commits 305f140, 55d0ff8 and aaa0f94.
