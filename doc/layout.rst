@@ -384,7 +384,19 @@ at the fast and at the slow corner.
      - 4,536 s
      - 8.5 GB
    * - ``bz_data_buf``
-@@DB_ROW@@
+     - pass
+     - 13,665
+     - 4,661
+     - 32%
+     - 17,329 of 17,329
+     - 0
+     - 60.4 ps
+     - 0.0 ps
+     - 19.8 ps
+     - 63
+     - 130.7 / 226.1 ps
+     - 1,899 s
+     - 9.0 GB
    * - ``bz_tracker``
      - pass
      - 22,702
@@ -435,13 +447,15 @@ at the fast and at the slow corner.
 - The request buffer's second attempt, on the RTL that selects the accepted
   request by the ready registers, passes with a worst setup slack of +56.8 ps
   at the slow corner and needs no hold buffer.
-- @@IF_PNR_PASSES@@ The data buffer's third attempt, with 10.8 um channels
-  between its register files, runs the flow to its end and passes every check.
+- The data buffer's third attempt, with 10.8 um channels between its register
+  files, runs the flow to its end and passes with a worst setup slack of
+  +60.4 ps at the slow corner and a hold slack of 19.8 ps after 63 hold
+  buffers.
 - The memory port's detailed routing was stopped in its third pass when the
   machine was needed elsewhere, and the row is that of the run resumed from its
   global-routing database with eight threads.
 
-@@IF_PNR_PASSES@@ Every unit passes, the data buffer on its third attempt with
+Every unit passes, the data buffer on its third attempt with
 this configuration, the request buffer and the filter pipeline on their second
 and the other twelve units on their first.
 

@@ -155,7 +155,7 @@ build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 29,853 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +179.3 ps, total 0 | `make synth` |
 | hold, fast corner | no negative slack | -2.0 ps (total -884.0 ps) before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | @@IF_PNR_PASSES@@ 15 of 15 units pass, the request buffer, the filter pipeline and the data buffer after RTL changes that removed the setup misses of their first attempts (the data buffer on its third attempt with this configuration, the other two on their second) and the other units on their first (`doc/layout.rst`) | `make pnr` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 15 of 15 units pass, the request buffer, the filter pipeline and the data buffer after RTL changes that removed the setup misses of their first attempts (the data buffer on its third attempt with this configuration, the other two on their second) and the other units on their first (`doc/layout.rst`) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 168,234 cells, 22,199 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` passes on the netlist of this RTL (commit c606dbd) | `make gate-top` |
 | proved properties | every property proved | 63 of 63 | `make formal` |
