@@ -186,11 +186,11 @@ Results
 
 Every row below comes from the configuration of this tree (the ``syn/``
 files) and from the RTL of this tree, which is that of commit c606dbd, and
-gives the latest attempt of its unit. The eleven units whose RTL has not
+gives the latest attempt of its unit. The twelve units whose RTL has not
 changed since commit 446a545 were run from copies of the commits 84f501b,
 ec6c68a, 0f1c6e6, 2d8fbbf and 446a545, the filter pipeline from a copy of
-commit 7951f6d and the request buffer from a copy of commit c606dbd. The data
-buffer's third attempt ran with the macro script of commit d0deb3d. In every
+commit 7951f6d, the request buffer from a copy of commit c606dbd and the data
+buffer's third attempt from a copy of commit d0deb3d. In every
 copy the RTL of the unit, its submodules, the RAM wrappers, ``rtl/include``
 and the ``syn/`` files that the unit reads are those of this tree. The copies
 older than commit d0deb3d have 8 um channels in ``syn/data_buf_macros.tcl``,
@@ -203,8 +203,10 @@ smaller units ran with two threads each. The trackers and the first attempts
 of the request buffer and the filter pipeline ran to global routing with three
 or four threads, and then detailed routing and the last steps one at a time
 with eight threads, each resumed from its own global-routing database, because
-their detailed router needs 11 to 18 GB. The filter pipeline's second attempt
-ran global routing with three threads and detailed routing alone with eight.
+their detailed router needs 11 to 18 GB. The second attempts of the filter
+pipeline and the request buffer ran to global routing with three threads and
+the data buffer's third attempt with two, and each then ran detailed routing
+alone with eight.
 The run time is the sum of the wall times of the steps on a machine that ran up
 to eight flows and the test suite at once, so it is several times that of an
 idle machine. The hold buffers are those of the hold repairs after clock-tree
