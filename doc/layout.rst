@@ -206,7 +206,7 @@ with eight threads, each resumed from its own global-routing database, because
 their detailed router needs 11 to 18 GB. The second attempts of the filter
 pipeline and the request buffer ran to global routing with three threads and
 the data buffer's third attempt with two, and each then ran detailed routing
-alone with eight.
+with eight as the only detailed router on the machine.
 The run time is the sum of the wall times of the steps on a machine that ran up
 to eight flows and the test suite at once, so it is several times that of an
 idle machine. The hold buffers are those of the hold repairs after clock-tree
