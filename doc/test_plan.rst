@@ -2426,9 +2426,10 @@ cycle. The earlier tests read that counter only as a lower bound
 ``drain_request_count`` was written for it. M35 was not run against the
 earlier tests, which were read instead.
 
-``make mutants`` on the RTL of this tree gave @@MUTANTS@@. The table gives the
-line that each row is applied to in this RTL and the test that killed it, and
-a test without a make target is a top-level test.
+``make mutants`` on the RTL of this tree, in the ``.ci/run`` of commit
+f08f46f, gave 26 killed, 2 proved equivalent, 2 waived and none survived. The
+table gives the line that each row is applied to in this RTL and the test that
+killed it in that run, and a test without a make target is a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -2459,7 +2460,7 @@ a test without a make target is a top-level test.
      - killed
      - ``test-ctrl`` (``access_rw``)
    * - M10
-     - ``bz_rb_dispatch.v:87``
+     - ``bz_rb_dispatch.v:98``
      - killed
      - ``test-rb`` (``first_access``)
    * - M11
@@ -2495,7 +2496,7 @@ a test without a make target is a top-level test.
      - killed
      - ``test-ctrl`` (``perr_log``)
    * - M26
-     - ``bz_data_buf.v:496``
+     - ``bz_data_buf.v:527``
      - killed
      - ``wb_evict_flows``
    * - M27
@@ -2503,7 +2504,7 @@ a test without a make target is a top-level test.
      - killed
      - ``rand_small``
    * - M31
-     - ``bz_sf_pipe.v:665``
+     - ``bz_sf_pipe.v:672``
      - killed
      - ``test-sf`` (``init``)
    * - M32
@@ -2515,7 +2516,7 @@ a test without a make target is a top-level test.
      - waived
      - ``test-sf``
    * - M34
-     - ``bz_rb_dispatch.v:82``
+     - ``bz_rb_dispatch.v:93``
      - killed
      - ``test-rb`` (``first_access``)
    * - M35
