@@ -71,9 +71,10 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 ## Release
 
 This tree is release 1.0 of Bludenz-HN. It has every feature listed above,
-meets every target of the measured results below, and passes `make pnr` in
-every unit at the layout size with `make synth`, `make synth-layout`,
-`make gate` and `make gate-top` run on its RTL. The one failing test,
+meets the latency, throughput, fairness, entry-width and flip-flop targets
+(Measured results), meets the clock in `make synth`, and passes `make pnr` in
+every unit at the layout size, with `make synth-layout`, `make gate` and
+`make gate-top` run on its RTL. The one failing test,
 `sf_victim_evict_class`, concerns which way a miss takes as its victim in the
 three cycles after an Evict of its set and is listed with the other known
 issues, none of which is a known data corruption or hang.
