@@ -1290,9 +1290,15 @@ Clock
 
 ``make synth`` on commit c606dbd meets the 1,876 ps clock at the slow corner
 with a worst setup slack of +179.3 ps and no negative slack on any path, timed
-on the synthesized netlist before placement and with ideal clocks. At the fast
-corner the hold slack is -2.0 ps (total -884.0 ps) before clock-tree
-synthesis. The flow repairs hold only after clock-tree synthesis.
+on the synthesized netlist before placement and with ideal clocks. The worst
+path runs from the block input ``s_axi_arlen`` to the I/O port's
+``s_axi_arready`` register. The next nine (+207.7 ps and more) start at a set
+bit of the filter's F2 line register (``f2_slice_addr_reg``), pass through the
+set compares of the tracker entries and end in the F3 copy registers of the
+tracker groups. At the fast corner the hold slack is -2.0 ps (total -884.0 ps)
+before clock-tree synthesis, on paths from the tracker's memory read register
+into the memory port's context register file. The flow repairs hold only after
+clock-tree synthesis.
 
 RAM mapping
 ~~~~~~~~~~~
