@@ -160,7 +160,7 @@ build compiles only the files that its change touches.
 | top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 197 of 198 full-size and 44 of 45 layout-size tests pass, and `sf_victim_evict_class` fails at both sizes as a listed known issue (Known issues) | `make test-top`, `make test-top-layout` |
 | RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,580 of 1,581), branches 99.7% (2,453 of 2,461), 99 of 99 cover points | `make coverage` |
 | mutants of `dv/mutants.tsv` (30 rows) | every row killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,610 s on commit f08f46f, held to four cores beside a layout run and a gate-level build. Lint, the unit tests, the top-level tests (one known issue), elab, coverage, formal and mutants passed | `make ci` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 869 s on commit b875fb6 with eight cores and nothing else running, and 1,610 s on commit f08f46f, held to four cores beside a layout run and a gate-level build. In both, lint, the unit tests, the top-level tests (one known issue), elab, coverage, formal and mutants passed | `make ci` |
 | flip-flops outside macros, full size | under 30,000 | 29,853 | `make synth` |
 | clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +179.3 ps, total 0 | `make synth` |
 | hold, fast corner | no negative slack | -2.0 ps (total -884.0 ps) before clock-tree synthesis | `make synth` |
