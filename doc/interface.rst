@@ -2495,9 +2495,16 @@ c6 of the entry that the next lookup hits or allocates, as that entry is
 written. ARM clears when the injection has been made. A lookup that hits or
 allocates no entry, and scrub writes, leave the injection armed. The error is
 detected by the first read of that set that starts three or more cycles after
-the injecting lookup. A read that starts in the two cycles after it may see the
-row without the error. A mask with one bit set makes a single-bit error and a
-mask with two bits set a double-bit error.
+the injecting lookup, unless an access that starts in the two cycles after it
+rewrites that entry, which removes the error. A read that starts in the two
+cycles after it may see the row without the error. A mask with one bit set
+makes a single-bit error and a mask with two bits set a double-bit error.
+
+A mask with three or more bits set is decoded by the syndrome table like any
+stored error. It can therefore be corrected into another entry, also one that
+names an agent twice, has an unused sharer bit set or has the tag of another
+entry of its set. The home keeps serving such an entry, and the coherence of
+the lines that it names can then be lost.
 
 A write with ARM = 1 arms a new injection even when the injection armed before
 it is made in the access phase of that write. The earlier injection uses the
