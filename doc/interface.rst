@@ -1048,7 +1048,9 @@ in which it starts. It never hits, allocates or changes the pseudo-LRU tree. A
 background read that finds an error logs it and writes back the newest row of
 its set with the error corrected, so it never undoes the change of an access
 that started before it, and every access that starts after it finds the
-corrected row. A walk read finds the entries as left by the accesses of its set
+corrected row. A scrub read finds the corrections of every access of its set
+that started before it, so an error that a lookup has corrected is not counted
+again. A walk read finds the entries as left by the accesses of its set
 that started at least three cycles before it, and can miss the change of one
 that started one or two cycles before it. From the start of the walk no lookup
 can add a masked agent to an entry, so a change that is missed can only have
@@ -2674,7 +2676,9 @@ SCRUB_CTRL (0x050) and SCRUB_STATUS (0x054)
      - two scrub reads start at least INTERVAL + 1 cycles apart, so 0 lets
        the scrub take every idle slot. A scrub read is due INTERVAL + 1
        cycles after the previous one started, and the background-read bound
-       of the snoop filter applies from then.
+       of the snoop filter applies from then. The wait after a scrub read
+       uses the INTERVAL in force when that read started, so a new value
+       applies from the next read.
    * - SCRUB_STATUS [11:0]
      - SET
      - 0
