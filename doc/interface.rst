@@ -1499,7 +1499,9 @@ An AR is accepted when one of the eight read slots is free and an I/O
 request-buffer entry is free, and the read is offered to the request buffer at
 once, so reads of one ARID enter the request buffer in AR order. It runs as an
 I/O read transaction. A read with an error takes a read slot
-but no request-buffer entry. A write that waits for an entry keeps the last free
+but no request-buffer entry. A read slot is freed when the port starts to send
+the read's burst, so with RREADY low more reads than slots can be accepted.
+How many is not specified. A write that waits for an entry keeps the last free
 entry from new reads, except directly after another write has entered, so
 reads and writes take entries in turn.
 
@@ -2614,9 +2616,10 @@ INT_STATUS (0x040) and INT_MASK (0x044)
 
 A status bit sets on its event whatever the mask and clears when 1 is written
 to it. An event in the cycle of the clearing write leaves the bit set. A mask
-bit of 1 keeps its status bit from raising ``irq``. ``irq`` is high while any
-status bit with a zero mask bit is set, from the cycle after the status bit
-sets. INT_MASK resets to 0x00000001, so only corrected errors are masked.
+bit of 1 keeps its status bit from raising ``irq``. ``irq`` is high in every
+cycle in which INT_STATUS reads a bit as set whose INT_MASK bit is 0, and low
+in every other cycle. INT_MASK resets to 0x00000001, so only corrected errors
+are masked.
 
 .. list-table::
    :header-rows: 1
