@@ -2738,7 +2738,8 @@ Event counters (0x100 to 0x178)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Eight 48-bit counters each add the number of occurrences of their selected
-event in every cycle. A counter wraps from 2^48 - 1 to zero and sets
+event in every cycle. A count shows an occurrence a few cycles after it, and
+the lag is not specified. A counter wraps from 2^48 - 1 to zero and sets
 INT_STATUS.CNT_WRAP. A write to CNT_LO or CNT_HI sets those bits of the counter.
 In a cycle in which the counter also counts, the occurrences are added first
 and the write then replaces the bits it covers, so the other bits keep any
@@ -2831,7 +2832,8 @@ bits, and CNT_HI read after a write to CNT_LO or CNT_HI returns the live bits.
    * - 0x18
      - CompData sent by the home, atomic results and sync values included (counted on the flit with last = 1)
    * - 0x19
-     - tracker starts waiting for a filter way
+     - lookup of a tracker sent back to wait for a filter way, counted each
+       time, so a waiter that is woken and has to wait again counts again
    * - 0x1A
      - tracker starts waiting for a recall entry or for its line's recall
    * - 0x1B
