@@ -1654,8 +1654,14 @@ RAM mapping
 ~~~~~~~~~~~
 
 Every RAM is a bz_ram_* wrapper, whose simulation model is a plain array with
-a registered read. In the ASAP7 build the wrapper maps the array onto the
-PDK's macros. A one-port array of 256 rows takes 256 x 256 fakeram macros and
+a registered read. The read data changes only at a read and keeps its value in
+every other cycle, also in a cycle in which a one-port array is written. A
+two-port read of the row written in the same cycle returns the old contents.
+In the ASAP7 build the wrapper maps the array onto the PDK's macros, and a
+two-port array is written under a bit mask in which a wr_mask bit of 1 writes
+its bit. bz_ram_1r1w sets every mask bit, and bz_ram_1r1w_be sets the eight
+bits of each byte from its byte enable. A one-port array of 256 rows takes
+256 x 256 fakeram macros and
 the narrowest macro that holds the rest of the row, and one of 64 rows takes
 64 x 256 macros. A two-port array of up to 128 rows takes one 128 x 64
 register file (fakeregfile) per 64 bits of width, with the pad bits never
