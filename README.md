@@ -233,7 +233,7 @@ Each line gives the item and its reason.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
 - The full-size netlist shows -2.0 ps of hold slack at the fast corner (total -923.6 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis, and its RAM stand-ins start with random rows, so an X read from a row that was never written is not seen.
-- I/O reads reach 0.082 lines per cycle and writes 0.255 in `io_bandwidth` (`make test-top`), because the eight I/O entries of the request buffer each complete one read per memory latency and an I/O request is taken at most every other cycle while the mesh holds the turn.
+- I/O reads reach 0.082 lines per cycle and writes 0.255 in `io_bandwidth` (`make test-top`), with a memory read latency drawn for each read from 20 to 140 cycles (AR handshake to first R beat), because the eight I/O entries of the request buffer each complete one read per memory latency and an I/O request is taken at most every other cycle while the mesh holds the turn.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer, because a tighter bound would lower the I/O read rate in the same proportion.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
