@@ -853,8 +853,10 @@ a free entry for it is taken within three cycles.
 The home grants shared credits one at a time, each with a Credit response with
 grant = 1. Grants go round robin among the agents whose most recent request had
 more = 1 and that have not sent a CreditReturn since that request. When a
-request and a CreditReturn of one agent are taken in the same cycle, the
-request's more bit decides. A grant is made only while the pool has a free
+CreditReturn of an agent reaches ``s_rsp`` in the same cycle as a request of
+that agent with more = 1 reaches ``s_req``, or later but before the agent has
+received a response to that request, either can be taken first, so whether the
+agent stays eligible is then not specified. A grant is made only while the pool has a free
 entry that is not already granted and only to an agent that holds fewer than
 four shared credits. While a drain request waits for a pool entry, the last
 free entry is kept for it and no grant takes it.
@@ -1458,8 +1460,8 @@ beats with SLVERR and zero data. Both take their turn in the order of their ID
 like any other burst, and neither enters the request buffer.
 
 The port owns request-buffer entries 64 to 71, shared by reads and writes, and
-eight data-buffer lines set aside for writes. The slave ready signals rise at
-the earliest in the cycle after the first inbound credit pulse.
+eight data-buffer lines set aside for writes. The slave ready signals rise as
+Reset and initialization states.
 
 Writes
 ~~~~~~
@@ -2083,8 +2085,9 @@ At the ports the initialization ends with the first inbound credit pulse.
 cycle that starts at edge 257, two cycles after INIT_DONE rises, giving the
 buffer credits of the link credit table one per cycle. The mesh can send its
 first flit in the cycle that starts at edge 258, which is the earliest cycle in
-which the slice accepts anything on the mesh. The ``s_axi`` ready signals rise
-no earlier than the first credit pulse.
+which the slice accepts anything on the mesh. ``s_axi_awready``,
+``s_axi_wready`` and ``s_axi_arready`` rise no earlier than the cycle after the
+first credit pulse, which starts at edge 258.
 
 The first access after initialization sees an empty filter. A ReadShared to any
 line then reads memory and gets CompData E.
