@@ -39,6 +39,12 @@ engine's state decodes) are listed in the architecture, Unit outputs, and only
 ``make synth`` times their paths. A unit without a clock port is timed against
 a virtual clock of the same period.
 
+Each port also sees the neighbouring unit or block. Every input is driven by a
+BUFx2 of the platform (``set_driving_cell``), and every output carries a load
+of 3.97 fF (``set_load``), which is the input of a BUFx2 (0.51 fF) behind 20 um
+of signal wire at the platform's 0.173 fF/um. The flow keeps both in every
+constraint file that it writes, ``6_final.sdc`` included.
+
 Every port of a unit, a block port of ``bz_home`` included, is driven and
 captured by a register of a neighbouring unit or block on the same balanced
 clock tree, whose clock arrives at about the insertion delay of this unit's own
@@ -166,18 +172,18 @@ line:
    * - router DRC violations
      - ``5_route_drc.rpt`` of the detailed router
      - none
-   * - worst setup slack, slow corner (WC, SS libraries)
+   * - worst setup slack, slow corner (WC, SS libraries) and fast corner (BC, FF libraries)
      - ``pnr_check.tcl``
-     - not negative
-   * - worst hold slack, fast corner (BC, FF libraries)
+     - not negative at either corner
+   * - worst hold slack, slow and fast corners
      - ``pnr_check.tcl``
-     - not negative
+     - not negative at either corner
 
 A unit that fails any row, whose flow stops, or whose check cannot run is
 reported as failed, and ``make pnr`` then exits with an error after the other
 units have run. The summary line also gives the cell count of the unit's
 synthesis, the placed area and utilization of the final database, the total
-negative setup slack at the slow corner, the hold buffers inserted by the
+negative setup and hold slack at each corner, the hold buffers inserted by the
 repairs after clock-tree synthesis and after global routing, the wall time of
 the flow and the peak memory of its largest step.
 

@@ -39,10 +39,14 @@ foreach inst [$block getInsts] {
 puts "placed instances: $cells"
 puts "routed nets: [expr {$nets - $unrouted}] of $nets"
 
-report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 -digits 1
-report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 -digits 1
+foreach corner {WC BC} {
+  report_checks -path_delay max -scenes $corner -group_path_count 5 -endpoint_path_count 1 -digits 1
+  report_checks -path_delay min -scenes $corner -group_path_count 5 -endpoint_path_count 1 -digits 1
+}
 report_design_area
-foreach {corner delay name} {WC max setup BC min hold} {
-  puts "worst $name slack $corner: [format %.1f [sta::worst_slack -scene $corner -$delay]]"
-  puts "total negative $name slack $corner: [format %.1f [sta::total_negative_slack -scene $corner -$delay]]"
+foreach {delay name} {max setup min hold} {
+  foreach corner {WC BC} {
+    puts "worst $name slack $corner: [format %.1f [sta::worst_slack -scene $corner -$delay]]"
+    puts "total negative $name slack $corner: [format %.1f [sta::total_negative_slack -scene $corner -$delay]]"
+  }
 }

@@ -24,12 +24,18 @@ if [[ ${2:-} == unit ]]; then
   cells=$(awk '$1 ~ /^[0-9]+$/ && $NF == "cells" { print $1; exit }' <<<"$section")
   [[ -n $cells ]] || fail "cell count missing in $stat"
   routed=$(sed -n 's/^routed nets: //p' "$check")
-  setup=$(sed -n 's/^worst setup slack WC: //p' "$check")
-  tns=$(sed -n 's/^total negative setup slack WC: //p' "$check")
-  hold=$(sed -n 's/^worst hold slack BC: //p' "$check")
   area=$(sed -n 's/^Design area \([0-9.]*\) um^2 \([0-9.]*\)% utilization.*/\1 um2, utilization \2%/p' "$check")
-  [[ -n $routed && -n $setup && -n $tns && -n $hold && -n $area ]] ||
-    fail "routed nets, slack or area missing in $check"
+  [[ -n $routed && -n $area ]] || fail "routed nets or area missing in $check"
+  # setup and hold, worst and total, at both corners
+  declare -A slack
+  for name in setup hold; do
+    for corner in WC BC; do
+      slack[$name$corner]=$(sed -n "s/^worst $name slack $corner: //p" "$check")
+      slack[${name}tns$corner]=$(sed -n "s/^total negative $name slack $corner: //p" "$check")
+      [[ ${slack[$name$corner]} =~ ^-?[0-9.]+$ && ${slack[${name}tns$corner]} =~ ^-?[0-9.]+$ ]] ||
+        fail "worst or total $name slack at $corner missing in $check"
+    done
+  done
   violations=$(grep -c "violation type" "$drc" || true)
   # hold buffers of the repairs after clock-tree synthesis and global routing, peak memory of any step
   logs=$1/logs/asap7/$design/base
@@ -53,12 +59,14 @@ if [[ ${2:-} == unit ]]; then
   # a unit passes with every net routed, no router violation and no negative slack
   verdict=pass
   read -r done_nets _ all_nets <<<"$routed"
-  if [[ $done_nets != "$all_nets" || $violations != 0 || $setup == -* || $hold == -* ]]; then
-    verdict=FAIL
-  fi
+  [[ $done_nets == "$all_nets" && $violations == 0 ]] || verdict=FAIL
+  for value in "${slack[@]}"; do
+    [[ $value == -* ]] && verdict=FAIL
+  done
   echo "$design: $verdict, $cells cells, area $area, routed nets $routed, router drc violations $violations," \
-    "worst setup slack WC $setup ps, total $tns ps, worst hold slack BC $hold ps, $buffers hold buffers," \
-    "port clock $latency, $4 s, peak memory $memory GB"
+    "setup WC ${slack[setupWC]} ps (total ${slack[setuptnsWC]}), setup BC ${slack[setupBC]} ps (total ${slack[setuptnsBC]})," \
+    "hold WC ${slack[holdWC]} ps (total ${slack[holdtnsWC]}), hold BC ${slack[holdBC]} ps (total ${slack[holdtnsBC]})," \
+    "$buffers hold buffers, port clock $latency, $4 s, peak memory $memory GB"
   [[ $verdict == pass ]]
   exit
 fi

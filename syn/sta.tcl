@@ -69,14 +69,17 @@ foreach block [lsort [dict keys $block_flops]] {
 close $report
 puts "flip-flops outside macros: $total, macros: $macros"
 
-# timing at the slow and fast corners
+# setup and hold at the slow and fast corners
 set digits 1
-report_checks -path_delay max -scenes WC -group_path_count 10 -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits $digits >> $::env(BZ_REPORT)
-report_checks -path_delay min -scenes BC -group_path_count 10 -endpoint_path_count 1 \
-  -digits $digits >> $::env(BZ_REPORT)
-foreach {corner delay} {WC max BC min} {
-  puts "$corner $delay"
-  report_checks -path_delay $delay -scenes $corner -format slack_only -digits $digits
-  report_tns -$delay -digits $digits
+foreach corner {WC BC} {
+  report_checks -path_delay max -scenes $corner -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout cap slew} -digits $digits >> $::env(BZ_REPORT)
+  report_checks -path_delay min -scenes $corner -group_path_count 10 -endpoint_path_count 1 \
+    -digits $digits >> $::env(BZ_REPORT)
+}
+foreach {delay name} {max setup min hold} {
+  foreach corner {WC BC} {
+    puts "worst $name slack $corner: [format %.1f [sta::worst_slack -scene $corner -$delay]]"
+    puts "total negative $name slack $corner: [format %.1f [sta::total_negative_slack -scene $corner -$delay]]"
+  }
 }
