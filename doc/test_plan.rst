@@ -9,8 +9,8 @@ protocol models. Every test is self-checking, runs on a fixed seed from
 checker assertion enabled. A test that cannot run, crashes or times out fails.
 
 Every test in the tables below is in the suite and runs under its make
-target. A test that fails stays in the suite and is listed in
-``dv/tests/known_issues.txt``, which is empty for this RTL. The protocol
+target. A test that fails stays in the suite, and its row of the test list
+is listed in ``dv/tests/known_issues.txt`` with its seed and reason. The protocol
 models and the proofs run outside ``make test``, under ``make model`` and
 ``make formal``.
 
@@ -200,9 +200,16 @@ every process drew from its own random stream, and their cause was not traced.
 In the coverage build of the ``.ci/run`` of commit 978a1d5 (``make coverage``),
 with every bound checker on, all three pass on their seeds of
 ``dv/tests/top.list``.
-A test listed in ``dv/tests/known_issues.txt`` is reported as XFAIL whatever
-makes it fail, so a new assertion failure in such a test shows only as the
-first ``%Error`` line in its status.
+A line of ``dv/tests/known_issues.txt`` names one row of a test list by its
+test and seed, followed by the reason. ``scripts/top_tests.sh`` reports a
+listed row as XFAIL whatever makes it fail, so a new assertion failure on that
+row shows only as the first ``%Error`` line in its status. The same test on
+another seed is not covered by the line and fails as usual. Each row keeps
+its own log, status and coverage file, named by test and seed
+(``build/top/sync_sweep_mem_err.972.log``), so a test can be listed on
+several seeds. A line of the known-issue file that is neither a comment nor a
+test, seed and reason fails ``make test-top`` and ``make coverage``, as does a
+row given twice in a list.
 
 In the filter unit testbench, the model takes the force bit, the background
 set and the background write flag of the scrub and walk slots from the design.
@@ -1821,7 +1828,7 @@ model.
        STARTs. Reads left on lists that a failed cancel read stranded are
        cancelled by a drain of every cluster at the end.
      - failed read x operation, cause 5, stranded list
-     - in the suite, full size (known issue)
+     - in the suite, full size, seed 972 a known issue
 
 Random sweep
 ~~~~~~~~~~~~
@@ -1851,7 +1858,8 @@ Both tests were run at full size on the binary of ``make test-top-build``,
 with the plusargs of ``scripts/top_tests.sh``, on seeds 966, 967 and 970 to
 974. ``sync_sweep_mix`` passed on all seven seeds in 33 s to 44 s of wall time
 each, with fourteen runs sharing the machine. ``sync_sweep_mem_err`` passed on
-six seeds in 43 s to 46 s and failed on seed 972, so it stays listed in
+six seeds in 43 s to 46 s and failed on seed 972. Seed 972 runs as a row of
+its own in ``dv/tests/top.list`` and is listed in
 ``dv/tests/known_issues.txt``. On that seed the reference model reports a
 memory read of a line as not owed by the ReadUnique waiting on it, and the
 cause was not traced. The layout-size runs were not made.
@@ -2892,7 +2900,9 @@ once with the flags of ``make test-top`` and runs only those tests, up to the
 first failure (``make test-top-mutant``, which runs the 14 short tests of
 ``dv/mutant.list`` when no tests are named). A row named
 ``make test-top-layout-mutant`` does the same with the layout-size build and
-takes the seeds of its tests from ``dv/tests/top_layout.list``. A row marked ``eqy`` is judged by
+takes the seeds of its tests from ``dv/tests/top_layout.list``. A named test
+must have exactly one row in the list of its size, and a row listed as a known
+issue is an error of the run, because it cannot judge a mutant. A row marked ``eqy`` is judged by
 an eqy proof of its module at full size against the unmutated module
 (``formal/eqy/mutant.eqy.in``), and a proof that fails or runs past
 ``EQY_TIMEOUT`` (900 seconds) is an error. Only a failing test or a failed

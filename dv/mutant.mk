@@ -12,10 +12,10 @@ define MUTANT_RUN
 	@pass=0; fail=0; other=0; \
 	while read -r t seed; do \
 	  case "$$t" in ''|\#*) continue ;; esac; \
-	  if grep -q "^$$t " $(TOP_KNOWN); then \
-	    echo "ERROR $$t is a known issue and cannot judge a mutant"; other=$$((other + 1)); continue; \
+	  if [ -n "$$(awk -v t=$$t -v s=$$seed '$$1 == t && $$2 == s' $(TOP_KNOWN))" ]; then \
+	    echo "ERROR $$t $$seed is a known issue and cannot judge a mutant"; other=$$((other + 1)); continue; \
 	  fi; \
-	  log=$(1)/$$t.log; rc=0; \
+	  log=$(1)/$$t.$$seed.log; rc=0; \
 	  timeout $(TOP_TIMEOUT) $(1)/obj/Vbz_tb_top +TEST=$$t +SEED=$$seed +verilator+rand+reset+2 \
 	    +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q "^TEST $$t PASS" $$log && ! grep -q "%Error" $$log; then \

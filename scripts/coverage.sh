@@ -18,6 +18,10 @@ bad=$(grep -Ev '^[[:space:]]*(#|$)|^rtl/[^ ]+\.v(:[0-9]+-[0-9]+)? +[^ ].*$' "$ex
 [[ -z $bad ]] || fail "unparsed line in $exclusions: $bad"
 bad=$(grep -Ev '^[[:space:]]*(#|$)|^(lines|branches) [0-9]+\.[0-9] +[^ ].*$|^cover [^ ]+ +[^ ].*$' "$known" || true)
 [[ -z $bad ]] || fail "unparsed line in $known: $bad"
+bad=$(grep -Ev '^[[:space:]]*(#|$)|^[A-Za-z0-9_]+ [0-9]+ +[^ ].*$' "$top_known" || true)
+[[ -z $bad ]] || fail "unparsed line in $top_known: $bad"
+twice=$(grep -Ev '^[[:space:]]*(#|$)' "$list" | sort | uniq -d || true)
+[[ -z $twice ]] || fail "row given twice in $list: $twice"
 
 # The top-level build's failure is ignored by make coverage, so results of an older build would still
 # be found here. They count only when the build is newer than its sources and the results newer still.
@@ -37,17 +41,17 @@ for unit in sf rb mp db ctrl io sync; do
   files+=($found)
 done
 while read -r t seed; do
-  result=$(cat "$top/$t.status" 2>/dev/null) || fail "no result of top-level test $t"
-  [[ $top/$t.status -nt $bin ]] || fail "result of top-level test $t is older than $bin"
-  if [[ $result != pass ]] && ! grep -q "^$t " "$top_known"; then
-    echo "FAIL coverage build: $t ($result)"
+  result=$(cat "$top/$t.$seed.status" 2>/dev/null) || fail "no result of top-level test $t $seed"
+  [[ $top/$t.$seed.status -nt $bin ]] || fail "result of top-level test $t $seed is older than $bin"
+  if [[ $result != pass && -z $(awk -v t="$t" -v s="$seed" '$1 == t && $2 == s' "$top_known") ]]; then
+    echo "FAIL coverage build: $t $seed ($result)"
     status=1
   fi
-  if [[ -s $top/cov/$t.dat ]]; then
-    files+=("$top/cov/$t.dat")
+  if [[ -s $top/cov/$t.$seed.dat ]]; then
+    files+=("$top/cov/$t.$seed.dat")
   else
-    [[ $result != pass ]] || fail "no coverage data from top-level test $t"
-    echo "note: $t ($result) left no coverage data"
+    [[ $result != pass ]] || fail "no coverage data from top-level test $t $seed"
+    echo "note: $t $seed ($result) left no coverage data"
   fi
 done < <(grep -Ev '^[[:space:]]*(#|$)' "$list")
 

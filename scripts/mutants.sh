@@ -209,8 +209,8 @@ judge_one() {
     : >"$dir/tests.list"
     for t in ${names//,/ }; do
       seed=$(awk -v t="$t" '$1 == t { print $2 }' "$list")
-      if [[ -z $seed ]]; then
-        echo "$id ERROR test $t is not in $list"
+      if [[ ! $seed =~ ^[0-9]+$ ]]; then
+        echo "$id ERROR test $t is not in $list exactly once"
         return
       fi
       echo "$t $seed" >>"$dir/tests.list"
