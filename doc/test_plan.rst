@@ -270,10 +270,15 @@ and it hands the outputs back when that operation's SendData appears under the
 cancel's HID. A waiting SyncRead, SyncTake or SyncClear sends no SendData, so a
 run in which one of them went first is reported as an error. A memory read
 that a waiting request of another kind, such as a ReadShared, could also own
-goes to that request, and moves to the cancel when the cancel's value or its
+goes to that request. It moves to the cancel when the cancel's value or its
 memory write of the unlinked word appears before any other output of that
-request. A cancel that runs after its read was resumed has no effect, and the
-model takes its SnpRecall for a drain request's unless it snoops an agent
+request, or when a second memory read under the request's HID follows the
+return of the first, because such a request reads memory once. The second read
+is the only sign of a cancel without effect on a line with no holder, whose
+memory read is its only output. For the same reason a request that wrongly
+read memory twice on a line with a cancel to come would pass as that cancel
+followed by the request. A cancel that runs after its read was resumed has no
+effect, and the model takes its SnpRecall for a drain request's unless it snoops an agent
 outside the mask or the cancel reads memory. The drain may have found the
 resumed read's table entry already cleared and entered no cancel for it, so
 the memory read or returned dirty line of such a cancel moves to the next
@@ -1828,7 +1833,7 @@ model.
        STARTs. Reads left on lists that a failed cancel read stranded are
        cancelled by a drain of every cluster at the end.
      - failed read x operation, cause 5, stranded list
-     - in the suite, full size, seed 972 a known issue
+     - in the suite, full size
 
 Random sweep
 ~~~~~~~~~~~~
@@ -1858,11 +1863,19 @@ Both tests were run at full size on the binary of ``make test-top-build``,
 with the plusargs of ``scripts/top_tests.sh``, on seeds 966, 967 and 970 to
 974. ``sync_sweep_mix`` passed on all seven seeds in 33 s to 44 s of wall time
 each, with fourteen runs sharing the machine. ``sync_sweep_mem_err`` passed on
-six seeds in 43 s to 46 s and failed on seed 972. Seed 972 runs as a row of
-its own in ``dv/tests/top.list`` and is listed in
-``dv/tests/known_issues.txt``. On that seed the reference model reports a
-memory read of a line as not owed by the ReadUnique waiting on it, and the
-cause was not traced. The layout-size runs were not made.
+six seeds in 43 s to 46 s and failed on seed 972 with a reference model error,
+which was traced to the model. On that seed the third drain (clusters 0x2810)
+found the read of agent 55 deferred on word 4 of line 0x00010125ec and entered
+its sync cancel. A SyncWrite of that word ahead of the cancel in home order
+resumed the read in cycle 37722, so the cancel had no effect. It ran in cycle
+38872 on the line, then Invalid, and its memory read under HID 1 was its only
+output. The model gave that read to the ReadUnique of agent 26 waiting next on
+the line, which then ran under the same HID and made its own read in cycle
+38979, reported by the model as not owed. The interface specification allows
+this order (Cancel, and a sync cancel meeting a resume walk under Ordering), so
+the model was changed as described under Limits and seed 972 now
+passes. It stays in ``dv/tests/top.list`` as a row of its own. The layout-size
+runs were not made.
 
 ``sync_prod_cons`` and ``sync_prod_cons_hot`` passed on seeds 7101 to 7120
 each (40 runs), with the plusargs of ``scripts/top_tests.sh``, on a binary of

@@ -1235,6 +1235,12 @@ class bz_tb_ref_model;
     sync_cancel_read(la, id_axi);
     head_output(la);
     id = line_head(la);
+
+    // A cancel without effect shows no output but its memory read, which went to the waiting request.
+    // A second read under that request's HID after the first has returned shows that the first was the cancel's.
+    if (id >= 0 && reqs[id].active && reqs[id].rd_seen && reqs[id].hid_valid && reqs[id].hid == id_axi &&
+        !read_of_id.exists(id_axi) && sync_cancel_unswap(la, sync_cancel_candidate(la, 0), id_axi))
+      id = line_head(la);
     if (id < 0 || !reqs[id].active || !reqs[id].rd_owed || reqs[id].rd_seen) begin
       if (id >= 0 && reqs[id].active)
         model_error($sformatf("memory read ID %0d of line %010h not owed by %s (%s, filter %s)", id_axi, la, req_name(id),
