@@ -1825,7 +1825,8 @@ model.
        mid-traffic, each raced by SyncWrites to the words the masked agents
        wait on. No list error may be logged.
      - cancel against a walk, resume ahead of its Comp
-     - in the suite, full size
+     - in the suite, full size, seeds 7301, 7302, 7308, 7309, 7310 and 7312
+       known issues
    * - ``sync_sweep_mem_err``
      - the same with 20% back-pressure, no I/O reads and two more words on
        a line that only Sync operations read, whose next memory read fails
@@ -1833,7 +1834,7 @@ model.
        STARTs. Reads left on lists that a failed cancel read stranded are
        cancelled by a drain of every cluster at the end.
      - failed read x operation, cause 5, stranded list
-     - in the suite, full size
+     - in the suite, full size, seeds 7303 and 7306 known issues
 
 Random sweep
 ~~~~~~~~~~~~
@@ -1876,6 +1877,21 @@ this order (Cancel, and a sync cancel meeting a resume walk under Ordering), so
 the model was changed as described under Limits and seed 972 now
 passes. It stays in ``dv/tests/top.list`` as a row of its own. The layout-size
 runs were not made.
+
+After that change both tests were run on seeds 7301 to 7315, on the binary of
+``make test-top-build`` built from commit 08594df, with the plusargs of
+``scripts/top_tests.sh`` and two runs at a time. Seeds 966, 967 and 972 passed
+again. ``sync_sweep_mem_err`` passed on 13 of the 15 new seeds and
+``sync_sweep_mix`` on 9. Each of the other eight runs ended with one testbench
+error, the tests' requirement of at least one cancelled read, and with no
+model, scoreboard or assertion error. On those seeds no drain found a deferred
+read of a masked agent, or racing SyncWrites resumed every such read first, so
+no cancel took effect. The drain masks are drawn from the agents with reads
+deferred at START, and each word that a masked agent waits on is raced by a
+SyncWrite with a chance of one half, so the stimulus does not reach a cancel
+with effect on every seed. The eight
+seeds run as rows of their own in ``dv/tests/top.list`` and are listed in
+``dv/tests/known_issues.txt``.
 
 ``sync_prod_cons`` and ``sync_prod_cons_hot`` passed on seeds 7101 to 7120
 each (40 runs), with the plusargs of ``scripts/top_tests.sh``, on a binary of

@@ -238,6 +238,7 @@ Each line gives the item and its reason.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
+- `sync_sweep_mix` on seeds 7301, 7302, 7308, 7309, 7310 and 7312 and `sync_sweep_mem_err` on seeds 7303 and 7306 (`make test-top`) fail the tests' requirement of at least one cancelled read, because on those seeds no drain found a deferred read of a masked agent that a racing SyncWrite did not resume first. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
