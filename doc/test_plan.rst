@@ -9,8 +9,8 @@ protocol models. Every test is self-checking, runs on a fixed seed from
 checker assertion enabled. A test that cannot run, crashes or times out fails.
 
 Every test in the tables below is in the suite and runs under its make
-target. A test that fails stays in the suite and is listed in
-``dv/tests/known_issues.txt``, which is empty for this RTL. The protocol
+target. A test that fails stays in the suite, and its row of the test list
+is listed in ``dv/tests/known_issues.txt`` with its seed and reason. The protocol
 models and the proofs run outside ``make test``, under ``make model`` and
 ``make formal``.
 
@@ -200,9 +200,16 @@ every process drew from its own random stream, and their cause was not traced.
 In the coverage build of the ``.ci/run`` of commit 978a1d5 (``make coverage``),
 with every bound checker on, all three pass on their seeds of
 ``dv/tests/top.list``.
-A test listed in ``dv/tests/known_issues.txt`` is reported as XFAIL whatever
-makes it fail, so a new assertion failure in such a test shows only as the
-first ``%Error`` line in its status.
+A line of ``dv/tests/known_issues.txt`` names one row of a test list by its
+test and seed, followed by the reason. ``scripts/top_tests.sh`` reports a
+listed row as XFAIL whatever makes it fail, so a new assertion failure on that
+row shows only as the first ``%Error`` line in its status. The same test on
+another seed is not covered by the line and fails as usual. Each row keeps
+its own log, status and coverage file, named by test and seed
+(``build/top/sync_sweep_mem_err.972.log``), so a test can be listed on
+several seeds. A line of the known-issue file that is neither a comment nor a
+test, seed and reason fails ``make test-top`` and ``make coverage``, as does a
+row given twice in a list.
 
 In the filter unit testbench, the model takes the force bit, the background
 set and the background write flag of the scrub and walk slots from the design.
@@ -263,10 +270,15 @@ and it hands the outputs back when that operation's SendData appears under the
 cancel's HID. A waiting SyncRead, SyncTake or SyncClear sends no SendData, so a
 run in which one of them went first is reported as an error. A memory read
 that a waiting request of another kind, such as a ReadShared, could also own
-goes to that request, and moves to the cancel when the cancel's value or its
+goes to that request. It moves to the cancel when the cancel's value or its
 memory write of the unlinked word appears before any other output of that
-request. A cancel that runs after its read was resumed has no effect, and the
-model takes its SnpRecall for a drain request's unless it snoops an agent
+request, or when a second memory read under the request's HID follows the
+return of the first, because such a request reads memory once. The second read
+is the only sign of a cancel without effect on a line with no holder, whose
+memory read is its only output. For the same reason a request that wrongly
+read memory twice on a line with a cancel to come would pass as that cancel
+followed by the request. A cancel that runs after its read was resumed has no
+effect, and the model takes its SnpRecall for a drain request's unless it snoops an agent
 outside the mask or the cancel reads memory. The drain may have found the
 resumed read's table entry already cleared and entered no cancel for it, so
 the memory read or returned dirty line of such a cancel moves to the next
@@ -1813,7 +1825,8 @@ model.
        mid-traffic, each raced by SyncWrites to the words the masked agents
        wait on. No list error may be logged.
      - cancel against a walk, resume ahead of its Comp
-     - in the suite, full size
+     - in the suite, full size, seeds 7301, 7302, 7308, 7309, 7310 and 7312
+       known issues
    * - ``sync_sweep_mem_err``
      - the same with 20% back-pressure, no I/O reads and two more words on
        a line that only Sync operations read, whose next memory read fails
@@ -1821,7 +1834,7 @@ model.
        STARTs. Reads left on lists that a failed cancel read stranded are
        cancelled by a drain of every cluster at the end.
      - failed read x operation, cause 5, stranded list
-     - in the suite, full size (known issue)
+     - in the suite, full size, seeds 7303 and 7306 known issues
 
 Random sweep
 ~~~~~~~~~~~~
@@ -1851,10 +1864,34 @@ Both tests were run at full size on the binary of ``make test-top-build``,
 with the plusargs of ``scripts/top_tests.sh``, on seeds 966, 967 and 970 to
 974. ``sync_sweep_mix`` passed on all seven seeds in 33 s to 44 s of wall time
 each, with fourteen runs sharing the machine. ``sync_sweep_mem_err`` passed on
-six seeds in 43 s to 46 s and failed on seed 972, so it stays listed in
-``dv/tests/known_issues.txt``. On that seed the reference model reports a
-memory read of a line as not owed by the ReadUnique waiting on it, and the
-cause was not traced. The layout-size runs were not made.
+six seeds in 43 s to 46 s and failed on seed 972 with a reference model error,
+which was traced to the model. On that seed the third drain (clusters 0x2810)
+found the read of agent 55 deferred on word 4 of line 0x00010125ec and entered
+its sync cancel. A SyncWrite of that word ahead of the cancel in home order
+resumed the read in cycle 37722, so the cancel had no effect. It ran in cycle
+38872 on the line, then Invalid, and its memory read under HID 1 was its only
+output. The model gave that read to the ReadUnique of agent 26 waiting next on
+the line, which then ran under the same HID and made its own read in cycle
+38979, reported by the model as not owed. The interface specification allows
+this order (Cancel, and a sync cancel meeting a resume walk under Ordering), so
+the model was changed as described under Limits and seed 972 now
+passes. It stays in ``dv/tests/top.list`` as a row of its own. The layout-size
+runs were not made.
+
+After that change both tests were run on seeds 7301 to 7315, on the binary of
+``make test-top-build`` built from commit 08594df, with the plusargs of
+``scripts/top_tests.sh`` and two runs at a time. Seeds 966, 967 and 972 passed
+again. ``sync_sweep_mem_err`` passed on 13 of the 15 new seeds and
+``sync_sweep_mix`` on 9. Each of the other eight runs ended with one testbench
+error, the tests' requirement of at least one cancelled read, and with no
+model, scoreboard or assertion error. On those seeds no drain found a deferred
+read of a masked agent, or racing SyncWrites resumed every such read first, so
+no cancel took effect. The drain masks are drawn from the agents with reads
+deferred at START, and each word that a masked agent waits on is raced by a
+SyncWrite with a chance of one half, so the stimulus does not reach a cancel
+with effect on every seed. The eight
+seeds run as rows of their own in ``dv/tests/top.list`` and are listed in
+``dv/tests/known_issues.txt``.
 
 ``sync_prod_cons`` and ``sync_prod_cons_hot`` passed on seeds 7101 to 7120
 each (40 runs), with the plusargs of ``scripts/top_tests.sh``, on a binary of
@@ -2892,7 +2929,9 @@ once with the flags of ``make test-top`` and runs only those tests, up to the
 first failure (``make test-top-mutant``, which runs the 14 short tests of
 ``dv/mutant.list`` when no tests are named). A row named
 ``make test-top-layout-mutant`` does the same with the layout-size build and
-takes the seeds of its tests from ``dv/tests/top_layout.list``. A row marked ``eqy`` is judged by
+takes the seeds of its tests from ``dv/tests/top_layout.list``. A named test
+must have exactly one row in the list of its size, and a row listed as a known
+issue is an error of the run, because it cannot judge a mutant. A row marked ``eqy`` is judged by
 an eqy proof of its module at full size against the unmutated module
 (``formal/eqy/mutant.eqy.in``), and a proof that fails or runs past
 ``EQY_TIMEOUT`` (900 seconds) is an error. Only a failing test or a failed
