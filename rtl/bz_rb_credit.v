@@ -108,7 +108,7 @@ module bz_rb_credit #(
   assign grant_ok  = (pool_reg > {{(POOL_W - 1) {1'b0}}, drain_valid});
   assign pool_open = (pool_reg != {POOL_W{1'b0}});
 
-  // round robin over reserved returns and grants, merged per agent, with a one-hot pick
+  // reserved returns and grants merged per agent, one-hot pick from the grant pointer
   generate
     for (a = 0; a < AGENTS; a = a + 1) begin : g_mask
       assign high_mask[a] = (a >= round_robin_pointer_reg);
@@ -199,10 +199,14 @@ module bz_rb_credit #(
       held_reg  <= held_next;
       pool_reg  <= pool_next;
       if (load) begin
-        round_robin_pointer_reg    <= winner + 1'b1;
         out_valid_reg <= 1'b1;
       end else if (credit_ready) begin
         out_valid_reg <= 1'b0;
+      end
+      // Only a grant moves the pointer. Reserved returns go on while the pool is full, and moving
+      // on them would restart the grant rotation at an agent that was just granted.
+      if (load && win_grant) begin
+        round_robin_pointer_reg <= winner + 1'b1;
       end
     end
   end

@@ -261,6 +261,30 @@ module bz_req_buffer_chk (
     end
   end
 
+  // grant rotation: the agents eligible in every cycle since each agent's last grant and not
+  // granted since then
+  logic [A-1:0] shadow_eligible;
+  logic [A-1:0] shadow_waiting  [A];
+
+  always_comb begin
+    for (int a = 0; a < A; a++)
+    shadow_eligible[a] = shadow_more[a] && shadow_granted[a] + shadow_in_use[a] < `BZ_SH_MAX_PER_AGENT;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int a = 0; a < A; a++) shadow_waiting[a] <= '0;
+    end else begin
+      for (int a = 0; a < A; a++) begin
+        shadow_waiting[a] <= shadow_waiting[a] & shadow_eligible;
+        if (credit_load && credit_win_grant) shadow_waiting[a][credit_winner] <= 1'b0;
+      end
+      if (credit_load && credit_win_grant) begin
+        shadow_waiting[credit_winner] <= shadow_eligible & ~(A'(1) << credit_winner);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (accept_valid) begin
       shadow_owner_agent[accept_idx] <= req_fire && req_shared;
@@ -434,6 +458,9 @@ module bz_req_buffer_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_load && credit_win_grant |-> shadow_more[credit_winner] && shadow_pool > int'(drain_valid) &&
       shadow_granted[credit_winner] + shadow_in_use[credit_winner] < `BZ_SH_MAX_PER_AGENT);
+  a_grant_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_load && credit_win_grant |-> (shadow_waiting[credit_winner] & shadow_eligible) == '0);
   a_rcred_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_fire && credit_flit[`BZ_RSP_RCRED] |-> shadow_rcred[credit_node] && !shadow_reserved[credit_node]);

@@ -144,6 +144,14 @@ module bz_rb_tb;
   int rcred_owed[A];
   int send_pointer;
 
+  // grant rotation model
+  bit rotation_on;
+  int rotation_grants;
+  logic [A-1:0] rule_more;
+  logic [A-1:0] rule_eligible;
+  logic [A-1:0] rule_eligible_before;
+  logic [A-1:0] rule_waiting[A];
+
   // recall state driven by tests
   bit recall_active[`BZ_RECALL_N];
   logic [`BZ_SLICE_ADDR_W-1:0] recall_line[`BZ_RECALL_N];
@@ -205,6 +213,10 @@ module bz_rb_tb;
     recall_on_send  = -1;
     records.delete();
     drain_out  = 0;
+    rule_more = '0;
+    rule_eligible = '0;
+    rule_eligible_before = '0;
+    for (int a = 0; a < A; a++) rule_waiting[a] = '0;
     arbiter_last   = 2;
     arbiter_was_init = 1'b0;
     for (int c = 0; c < 3; c++) begin
@@ -338,6 +350,39 @@ module bz_rb_tb;
     if (r.blocked) blocked_count++;
     if (kind == `BZ_KIND_IO) io_count++;
     if (kind == `BZ_KIND_DRAIN) drain_count++;
+  endfunction
+
+  // grant rotation
+  // rule_waiting[g] holds the agents that stayed eligible since the last grant to g and have had
+  // no grant since, and the next grant to g must find it empty. A grant is seen one cycle after
+  // the home decides it, so an agent counts as eligible only with room for one credit more than
+  // it is known to hold, and only if it was eligible in both cycles before the grant.
+  function automatic void check_rotation();
+    logic [A-1:0] eligible;
+    if (in_valid && in_ready) rule_more[in_flit[`BZ_REQ_SRC]] = in_flit[`BZ_REQ_MORE];
+    if (credit_return_valid) rule_more[credit_return_agent] = 1'b0;
+    for (int w = 0; w < A; w++) rule_waiting[w] &= rule_eligible;
+    if (credit_valid && credit_ready && credit_flit[`BZ_RSP_GRANT]) begin
+      automatic int g = int'(credit_flit[`BZ_RSP_NODE]);
+      if (rotation_on) begin
+        rotation_grants++;
+        if (rule_waiting[g] != '0) begin
+          automatic string passed = "";
+          for (int b = 0; b < A; b++)
+          if (rule_waiting[g][b]) passed = {passed, $sformatf(" %0d", b)};
+          fail($sformatf(
+               "agent %0d granted again before agents%s, eligible since its last grant", g, passed
+               ));
+        end
+      end
+      for (int w = 0; w < A; w++) rule_waiting[w][g] = 1'b0;
+      rule_waiting[g] = rule_eligible & rule_eligible_before;
+      rule_waiting[g][g] = 1'b0;
+    end
+    for (int a = 0; a < A; a++)
+    eligible[a] = rule_more[a] && (granted[a] + in_use[a] + 1 < `BZ_SH_MAX_PER_AGENT);
+    rule_eligible_before = rule_eligible;
+    rule_eligible = eligible;
   endfunction
 
   function automatic logic [`BZ_SLICE_ADDR_W-1:0] pick_line();
@@ -549,7 +594,8 @@ module bz_rb_tb;
             credit_return_valid <= 1'b1;
             credit_return_agent <= `BZ_AGENT_W'(a);
             credit_return_count <= 3'(granted[a]);
-            granted[a] = 0;
+            granted[a]   = 0;
+            rule_more[a] = 1'b0;
           end
         end
       end
@@ -624,6 +670,8 @@ module bz_rb_tb;
         drain_slice_addr <= pick_line();
         drain_payload <= p;
       end
+
+      check_rotation();
     end
   end
 
@@ -1249,6 +1297,30 @@ module bz_rb_tb;
     drain_all(3000);
   endtask
 
+  // Twelve agents read eight lines each with a long tracker latency. The pool fills in the first
+  // grants, reserved credits come back in Credit flits while it stays full, and grants resume as
+  // pool entries free.
+  task automatic test_credit_rotation();
+    int agents[12] = '{3, 8, 11, 16, 20, 27, 31, 36, 42, 49, 55, 60};
+    defaults();
+    tracker_count = 64;
+    latency_min = 2000;
+    latency_max = 3000;
+    free_credit_percent = 100;
+    hold_return = 1'b1;
+    do_reset(5);
+    rotation_on = 1'b1;
+    foreach (agents[i])
+      for (int j = 0; j < 8; j++) push_req(agents[i], 36'h0_0070_0000 + agents[i] * 16 + j);
+    while (pending_total() > 0 && cycle < 40000) cycles(100);
+    rotation_on = 1'b0;
+    $display("  rotation: %0d grants checked", rotation_grants);
+    if (rotation_grants <= `BZ_RB_SH_N)
+      fail($sformatf("only %0d grants, the pool never refilled", rotation_grants));
+    hold_return = 1'b0;
+    drain_all(20000);
+  endtask
+
   string test;
   initial begin
     errors = 0;
@@ -1256,6 +1328,8 @@ module bz_rb_tb;
     next_sequence = 0;
     monitor_cycle = 0;
     send_pointer = 0;
+    rotation_on = 1'b0;
+    rotation_grants = 0;
     io_tag = 0;
     drain_tag = 0;
     accept_count = 0;
@@ -1283,6 +1357,7 @@ module bz_rb_tb;
       "first_access": test_first_access();
       "credit_reserved": test_credit_reserved();
       "credit_shared": test_credit_shared();
+      "credit_rotation": test_credit_rotation();
       "chain_one_line": test_chain_one_line();
       "trackers_busy": test_trackers_busy();
       "recall_block": test_recall_block();
