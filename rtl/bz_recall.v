@@ -150,6 +150,7 @@ module bz_recall (
   wire [          `BZ_SLICE_W-1:0] job_low;
 
   wire [           GROUP_BITS-1:0] victim_groups;
+  wire                             victim_second;
   wire [               ACKS_W-1:0] victim_snoops;
 
   function automatic [INDEX_W-1:0] round_robin_pick;
@@ -201,10 +202,14 @@ module bz_recall (
     end
   endfunction
 
-  // snoops owed by a new victim, one per pointer or four per marked group
+  // snoops owed by a new victim, one per agent that the snoop generator targets
+  // A miscorrected entry can name one agent in both pointers, and the generator sends that agent a
+  // single snoop, so the second pointer counts only when it differs from the first.
   assign victim_groups = count_groups(victim_sharers[`BZ_SHARERS_VEC]);
+  assign victim_second = victim_sharers[`BZ_SHARERS_PTR1_V] &&
+      (victim_sharers[`BZ_SHARERS_PTR1] != victim_sharers[`BZ_SHARERS_PTR0]);
   assign victim_snoops = (victim_state == `BZ_ST_UNIQUE) ? {{(ACKS_W - 1) {1'b0}}, 1'b1} :
-      (victim_state == `BZ_ST_PTR) ? ({{(ACKS_W - 1) {1'b0}}, 1'b1} + {{(ACKS_W - 1) {1'b0}}, victim_sharers[`BZ_SHARERS_PTR1_V]}) :
+      (victim_state == `BZ_ST_PTR) ? ({{(ACKS_W - 1) {1'b0}}, 1'b1} + {{(ACKS_W - 1) {1'b0}}, victim_second}) :
       (victim_state == `BZ_ST_COARSE) ? ({{(ACKS_W - GROUP_BITS) {1'b0}}, victim_groups} << 2) : {ACKS_W{1'b0}};
 
   // per-entry requests and events

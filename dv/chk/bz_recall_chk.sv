@@ -69,13 +69,32 @@ module bz_recall_chk (
     return hid[`BZ_HID_W-1] && (hid[`BZ_HID_W-2:RW] == '0);
   endfunction
 
+  // agents named by an entry or a job, each snooped once
+  function automatic int holders(logic coarse, logic ptr0_valid, logic [`BZ_AGENT_W-1:0] ptr0,
+                                 logic ptr1_valid, logic [`BZ_AGENT_W-1:0] ptr1,
+                                 logic [`BZ_GROUPS-1:0] vector);
+    logic [`BZ_AGENTS-1:0] agents;
+    agents = '0;
+    if (coarse) begin
+      for (int a = 0; a < `BZ_AGENTS; a++) agents[a] = vector[a/`BZ_GROUP_W];
+    end else begin
+      if (ptr0_valid) agents[ptr0] = 1'b1;
+      if (ptr1_valid) agents[ptr1] = 1'b1;
+    end
+    return $countones(agents);
+  endfunction
+
+  // a miscorrected entry can hold equal pointers or spare sharer bits
   function automatic int snoops_owed(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHARERS_W-1:0] sharers);
-    case (st)
-      `BZ_ST_UNIQUE: return 1;
-      `BZ_ST_PTR: return sharers[`BZ_SHARERS_PTR1_V] ? 2 : 1;
-      `BZ_ST_COARSE: return 4 * $countones(sharers[`BZ_SHARERS_VEC]);
-      default: return 0;
-    endcase
+    if (st == `BZ_ST_INV) return 0;
+    return holders(
+        st == `BZ_ST_COARSE,
+        st != `BZ_ST_COARSE,
+        sharers[`BZ_SHARERS_PTR0],
+        st == `BZ_ST_PTR && sharers[`BZ_SHARERS_PTR1_V],
+        sharers[`BZ_SHARERS_PTR1],
+        sharers[`BZ_SHARERS_VEC]
+    );
   endfunction
 
   function automatic logic [3:0] low_bits(logic [`BZ_SLICE_ADDR_W-1:0] slice_addr,
@@ -182,9 +201,14 @@ module bz_recall_chk (
       s_slice_addr[recall_job_idx], slice_id
   )});
   a_recall_job_holders :
-  assert property (@(posedge clk) disable iff (!rst_n) recall_job_valid |-> (recall_job_coarse ? (4 * $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) recall_job_valid |-> holders(
+      recall_job_coarse,
+      recall_job_ptr0_valid,
+      recall_job_ptr0,
+      recall_job_ptr1_valid,
+      recall_job_ptr1,
       recall_job_vector
-  )) : (int'(recall_job_ptr0_valid) + int'(recall_job_ptr1_valid))) == s_owed[recall_job_idx]);
+  ) == s_owed[recall_job_idx]);
   a_recall_job_line_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       recall_job_valid && s_state[recall_job_idx] == `BZ_ST_UNIQUE |-> s_line_held[recall_job_idx]);

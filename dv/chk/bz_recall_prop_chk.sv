@@ -47,13 +47,32 @@ module bz_recall_prop_chk (
     return hid[HW-1] && (hid[HW-2:RW] == '0);
   endfunction
 
+  // agents named by an entry or a job, each snooped once
+  function automatic int holders(logic coarse, logic ptr0_valid, logic [`BZ_AGENT_W-1:0] ptr0,
+                                 logic ptr1_valid, logic [`BZ_AGENT_W-1:0] ptr1,
+                                 logic [`BZ_GROUPS-1:0] vector);
+    logic [`BZ_AGENTS-1:0] agents;
+    agents = '0;
+    if (coarse) begin
+      for (int a = 0; a < `BZ_AGENTS; a++) agents[a] = vector[a/`BZ_GROUP_W];
+    end else begin
+      if (ptr0_valid) agents[ptr0] = 1'b1;
+      if (ptr1_valid) agents[ptr1] = 1'b1;
+    end
+    return $countones(agents);
+  endfunction
+
+  // a miscorrected entry can hold equal pointers or spare sharer bits
   function automatic int owed_of(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHARERS_W-1:0] sharers);
-    case (st)
-      `BZ_ST_UNIQUE: return 1;
-      `BZ_ST_PTR: return sharers[`BZ_SHARERS_PTR1_V] ? 2 : 1;
-      `BZ_ST_COARSE: return 4 * $countones(sharers[`BZ_SHARERS_VEC]);
-      default: return 0;
-    endcase
+    if (st == `BZ_ST_INV) return 0;
+    return holders(
+        st == `BZ_ST_COARSE,
+        st != `BZ_ST_COARSE,
+        sharers[`BZ_SHARERS_PTR0],
+        st == `BZ_ST_PTR && sharers[`BZ_SHARERS_PTR1_V],
+        sharers[`BZ_SHARERS_PTR1],
+        sharers[`BZ_SHARERS_VEC]
+    );
   endfunction
 
   logic recall_job_fire;

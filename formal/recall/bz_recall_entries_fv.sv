@@ -134,7 +134,7 @@ module bz_recall_entries_fv (
       .wr_done_err             (wr_done_err)
   );
 
-  // snoops owed by a victim, one per pointer and four per group
+  // snoops owed by a victim, one per distinct pointer and four per group
   function automatic [CW-1:0] owed_of;
     input [`BZ_ST_W-1:0] st;
     input [`BZ_SHARERS_W-1:0] sharers;
@@ -142,7 +142,8 @@ module bz_recall_entries_fv (
     begin
       owed_of = {CW{1'b0}};
       if (st == `BZ_ST_UNIQUE) owed_of = 1;
-      if (st == `BZ_ST_PTR) owed_of = sharers[`BZ_SHARERS_PTR1_V] ? 2 : 1;
+      if (st == `BZ_ST_PTR)
+        owed_of = (sharers[`BZ_SHARERS_PTR1_V] && (sharers[`BZ_SHARERS_PTR1] != sharers[`BZ_SHARERS_PTR0])) ? 2 : 1;
       if (st == `BZ_ST_COARSE) begin
         for (g = 0; g < `BZ_GROUPS; g = g + 1) begin
           if (sharers[g]) owed_of = owed_of + 4;

@@ -54,6 +54,17 @@ module bz_recall_tb;
   logic wr_accept_valid = 1'b0;
   logic [`BZ_HID_W-1:0] wr_accept_hid = '0;
 
+  // the snoop generator takes the jobs in the tests that count its snoops
+  bit through_generator = 1'b0;
+  logic job_ready_to_recall;
+  logic generator_job_ready;
+  logic snp_valid;
+  logic [`BZ_SNP_W-1:0] snp_flit;
+  logic snp_credit = 1'b0;
+  int credits_owed;
+
+  assign job_ready_to_recall = through_generator ? generator_job_ready : recall_job_ready;
+
   always #5 clk = ~clk;
 
   bz_recall u_dut (
@@ -71,7 +82,7 @@ module bz_recall_tb;
       .recall_done_valid       (recall_done_valid),
       .recall_done_idx         (recall_done_idx),
       .recall_job_valid        (recall_job_valid),
-      .recall_job_ready        (recall_job_ready),
+      .recall_job_ready        (job_ready_to_recall),
       .recall_job_hid          (recall_job_hid),
       .recall_job_la           (recall_job_la),
       .recall_job_op           (recall_job_op),
@@ -112,6 +123,43 @@ module bz_recall_tb;
       .wr_done_err             (1'b0)
   );
 
+  bz_snoop_gen u_snoop_gen (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .job_valid               (1'b0),
+      .job_ready               (),
+      .job_hid                 ('0),
+      .job_la                  ('0),
+      .job_op                  ('0),
+      .job_coarse              (1'b0),
+      .job_ptr0                ('0),
+      .job_ptr0_valid          (1'b0),
+      .job_ptr1                ('0),
+      .job_ptr1_valid          (1'b0),
+      .job_vector              ('0),
+      .job_exclude             ('0),
+      .job_exclude_valid       (1'b0),
+      .job_fwd_tgt             ('0),
+      .job_fwd_txn             ('0),
+      .recall_job_valid        (recall_job_valid && through_generator),
+      .recall_job_ready        (generator_job_ready),
+      .recall_job_hid          (recall_job_hid),
+      .recall_job_la           (recall_job_la),
+      .recall_job_op           (recall_job_op),
+      .recall_job_coarse       (recall_job_coarse),
+      .recall_job_ptr0         (recall_job_ptr0),
+      .recall_job_ptr0_valid   (recall_job_ptr0_valid),
+      .recall_job_ptr1         (recall_job_ptr1),
+      .recall_job_ptr1_valid   (recall_job_ptr1_valid),
+      .recall_job_vector       (recall_job_vector),
+      .recall_job_exclude      (recall_job_exclude),
+      .recall_job_exclude_valid(recall_job_exclude_valid),
+      .snp_valid               (snp_valid),
+      .snp_flit                (snp_flit),
+      .snp_credit              (snp_credit),
+      .snp_stall               ()
+  );
+
   // model of one victim
   typedef struct {
     bit                          busy;
@@ -120,6 +168,7 @@ module bz_recall_tb;
     logic [`BZ_SHARERS_W-1:0]    sharers;
     bit                          dirty;
     int                          owed;
+    int                          snooped;
     bit                          job;
     int                          rsp_sent;
     int                          line;
@@ -170,6 +219,9 @@ module bz_recall_tb;
   int dirty_pct;
   bit unique_only;
   bit stim_on;
+  bit odd_sharers;
+  int n_equal_pointers;
+  int n_spare_bits;
 
   function automatic void fail(string msg);
     errors++;
@@ -180,12 +232,49 @@ module bz_recall_tb;
     return {1'b1, {(`BZ_HID_W - 1 - RW) {1'b0}}, RW'(idx)};
   endfunction
 
-  function automatic int owed_of(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHARERS_W-1:0] sharers);
+  // every agent that an entry names is snooped once
+  function automatic int holders(logic coarse, logic ptr0_valid, logic [`BZ_AGENT_W-1:0] ptr0,
+                                 logic ptr1_valid, logic [`BZ_AGENT_W-1:0] ptr1,
+                                 logic [`BZ_GROUPS-1:0] vector);
+    bit named [`BZ_AGENTS];
     int n = 0;
-    if (st == `BZ_ST_UNIQUE) n = 1;
-    else if (st == `BZ_ST_PTR) n = 1 + int'(sharers[`BZ_SHARERS_PTR1_V]);
-    else if (st == `BZ_ST_COARSE) for (int g = 0; g < `BZ_GROUPS; g++) n += sharers[g] ? 4 : 0;
+    for (int a = 0; a < `BZ_AGENTS; a++) named[a] = coarse && vector[a/`BZ_GROUP_W];
+    if (!coarse && ptr0_valid) named[ptr0] = 1'b1;
+    if (!coarse && ptr1_valid) named[ptr1] = 1'b1;
+    foreach (named[a]) n += int'(named[a]);
     return n;
+  endfunction
+
+  function automatic int owed_of(logic [`BZ_ST_W-1:0] st, logic [`BZ_SHARERS_W-1:0] sharers);
+    if (st == `BZ_ST_INV) return 0;
+    return holders(
+        st == `BZ_ST_COARSE,
+        1'b1,
+        sharers[`BZ_SHARERS_PTR0],
+        st == `BZ_ST_PTR && sharers[`BZ_SHARERS_PTR1_V],
+        sharers[`BZ_SHARERS_PTR1],
+        sharers[`BZ_SHARERS_VEC]
+    );
+  endfunction
+
+  // the agent answers one snoop, and the owner of a dirty line also sends both data beats
+  function automatic void answer(int i);
+    evt_t e;
+    e.t = cyc + longint'($urandom_range(2, 30));
+    e.kind = EV_RSP;
+    e.idx = i;
+    e.data_home = v[i].dirty;
+    e.last = 1'b0;
+    evq.push_back(e);
+    if (v[i].dirty) begin
+      e.kind = EV_DAT;
+      e.t = cyc + longint'($urandom_range(2, 30));
+      e.last = 1'($urandom_range(0, 1));
+      evq.push_back(e);
+      e.t = e.t + longint'($urandom_range(0, 12));
+      e.last = !e.last;
+      evq.push_back(e);
+    end
   endfunction
 
   function automatic int free_line();
@@ -213,6 +302,11 @@ module bz_recall_tb;
         v[victim_idx].st = victim_state;
         v[victim_idx].sharers = victim_sharers;
         v[victim_idx].owed = owed_of(victim_state, victim_sharers);
+        v[victim_idx].snooped = 0;
+        if (victim_state == `BZ_ST_PTR && victim_sharers[`BZ_SHARERS_PTR1_V] &&
+            victim_sharers[`BZ_SHARERS_PTR1] == victim_sharers[`BZ_SHARERS_PTR0])
+          n_equal_pointers++;
+        if (victim_state != `BZ_ST_INV && victim_sharers[`BZ_SHARERS_W-1]) n_spare_bits++;
         v[victim_idx].dirty = (victim_state == `BZ_ST_UNIQUE) &&
             ($urandom_range(0, 99) < dirty_pct);
         v[victim_idx].job = 1'b0;
@@ -235,39 +329,44 @@ module bz_recall_tb;
         v[i].line = int'(recall_db_line_line);
         line_used[recall_db_line_line] = 1'b1;
       end
-      if (recall_job_valid && recall_job_ready) begin
+      if (recall_job_valid && job_ready_to_recall) begin
         automatic int i = int'(recall_job_hid[RW-1:0]);
-        automatic int n = 0;
+        automatic int n;
         if (!v[i].busy || v[i].job) fail("snoop job for an idle entry or twice");
         if (v[i].st == `BZ_ST_UNIQUE && v[i].line < 0)
           fail("job sent before a data-buffer line was held");
         if (recall_job_la[`BZ_LA_W-1:4] != v[i].slice_addr) fail("job line address");
-        if (recall_job_coarse) for (int g = 0; g < `BZ_GROUPS; g++) n += recall_job_vector[g] ? 4 : 0;
-        else n = int'(recall_job_ptr0_valid) + int'(recall_job_ptr1_valid);
-        if (n != v[i].owed) fail($sformatf("job owes %0d snoops, model %0d", n, v[i].owed));
+        n = holders(
+          recall_job_coarse,
+          recall_job_ptr0_valid,
+          recall_job_ptr0,
+          recall_job_ptr1_valid,
+          recall_job_ptr1,
+          recall_job_vector
+        );
+        if (n != v[i].owed) fail($sformatf("job names %0d agents, model %0d", n, v[i].owed));
         if (recall_job_op != `BZ_SNP_RECALL || recall_job_exclude_valid)
           fail("job is not a recall of every holder");
         v[i].job = 1'b1;
-        n_snoops += n;
-        // the agents answer each snoop, the owner of a dirty line also sends both data beats
-        for (int s = 0; s < n; s++) begin
-          automatic evt_t e;
-          e.t = cyc + longint'($urandom_range(2, 30));
-          e.kind = EV_RSP;
-          e.idx = i;
-          e.data_home = v[i].dirty;
-          e.last = 1'b0;
-          evq.push_back(e);
-          if (v[i].dirty) begin
-            e.kind = EV_DAT;
-            e.t = cyc + longint'($urandom_range(2, 30));
-            e.last = 1'($urandom_range(0, 1));
-            evq.push_back(e);
-            e.t = e.t + longint'($urandom_range(0, 12));
-            e.last = !e.last;
-            evq.push_back(e);
-          end
+        if (!through_generator) begin
+          n_snoops += n;
+          for (int s = 0; s < n; s++) answer(i);
         end
+      end
+      // with the snoop generator in place the agents answer the snoops it sends
+      if (through_generator && snp_valid) begin
+        automatic logic [`BZ_MHID_W-1:0] hid = snp_flit[`BZ_SNP_HID];
+        automatic int i = int'(hid[RW-1:0]);
+        if (hid != `BZ_MHID_W'(hid_of(i)) || !v[i].busy || !v[i].job)
+          fail($sformatf("snoop with hid %0h for no recall job", snp_flit[`BZ_SNP_HID]));
+        else begin
+          v[i].snooped++;
+          n_snoops++;
+          if (v[i].snooped > v[i].owed)
+            fail($sformatf("entry %0d snooped %0d times, model %0d", i, v[i].snooped, v[i].owed));
+          answer(i);
+        end
+        credits_owed++;
       end
       // the write reads the data buffer, so both beats must be in before it is offered
       if (recall_write_valid) begin
@@ -324,6 +423,8 @@ module bz_recall_tb;
         if (!v[i].busy) fail("done for an idle entry");
         if (v[i].rsp_sent != v[i].owed)
           fail($sformatf("done after %0d of %0d acks", v[i].rsp_sent, v[i].owed));
+        if (through_generator && v[i].snooped != v[i].owed)
+          fail($sformatf("done after %0d of %0d snoops", v[i].snooped, v[i].owed));
         if (v[i].dirty && !v[i].writes) fail("done before the dirty data was written");
         if (!v[i].dirty && v[i].line >= 0 && !v[i].released) fail("done with its line still held");
         if (cyc - v[i].t_start > longint'(max_lat)) max_lat = int'(cyc - v[i].t_start);
@@ -374,7 +475,9 @@ module bz_recall_tb;
           end
         end
       end
-      recall_job_ready   <= ($urandom_range(0, 99) < rdy_pct);
+      recall_job_ready <= ($urandom_range(0, 99) < rdy_pct);
+      snp_credit <= (credits_owed > 0);
+      if (credits_owed > 0) credits_owed--;
       recall_write_ready <= ($urandom_range(0, 99) < rdy_pct);
       begin
         automatic int l = free_line();
@@ -401,6 +504,12 @@ module bz_recall_tb;
             victim_state <= `BZ_ST_COARSE;
             if ($urandom_range(0, 3) == 0) sharers[`BZ_SHARERS_VEC] = '1;
           end
+          // pointers and spare bits that only a miscorrected entry holds
+          if (odd_sharers && kind == 1 && $urandom_range(0, 1) == 0) begin
+            sharers[`BZ_SHARERS_PTR1]   = sharers[`BZ_SHARERS_PTR0];
+            sharers[`BZ_SHARERS_PTR1_V] = 1'b1;
+          end
+          if (odd_sharers) sharers[`BZ_SHARERS_W-1] = 1'($urandom_range(0, 1));
           victim_sharers <= sharers;
         end
       end
@@ -447,6 +556,10 @@ module bz_recall_tb;
     dirty_pct = 50;
     unique_only = 1'b0;
     stim_on = 1'b0;
+    odd_sharers = 1'b0;
+    n_equal_pointers = 0;
+    n_spare_bits = 0;
+    credits_owed = `BZ_LINK_CREDIT_MAX;
     rdy_pct = 100;
     victim_pct = 0;
     for (int i = 0; i < RN; i++) v[i].busy = 1'b0;
@@ -480,6 +593,15 @@ module bz_recall_tb;
         run(5000, 70, 20);
         if (n_data_first != n_dirty)
           fail($sformatf("%0d of %0d lines ahead of the response", n_data_first, n_dirty));
+      end
+      "recall_snoop_count": begin
+        through_generator = 1'b1;
+        odd_sharers = 1'b1;
+        run(20000, 60, 30);
+        $display("  %s: %0d victims with equal pointers, %0d with the spare sharer bit", test,
+                 n_equal_pointers, n_spare_bits);
+        if (n_equal_pointers == 0 || n_spare_bits == 0)
+          fail("no victim with equal pointers or the spare bit");
       end
       "recall_data_after": begin
         order = ORD_DATA_AFTER;

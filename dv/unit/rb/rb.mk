@@ -8,7 +8,8 @@ RB_VLT := rtl/lint.vlt dv/unit/rb/bz_rb_tb.vlt
 RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
   $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb $(RB_VLT)
 RB_SBY := $(wildcard formal/rb/*.sby)
-RB_RECALL_TESTS := recall_unloaded recall_random recall_stall recall_beat_swap recall_data_first recall_data_after
+RB_RECALL_TESTS := recall_unloaded recall_random recall_stall recall_beat_swap recall_data_first recall_data_after \
+  recall_snoop_count
 RB_RECALL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
   $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/recall_obj --top-module bz_recall_tb
 RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 $(RTL_INC) -j $(JOBS) \
@@ -30,7 +31,8 @@ $(RB_DIR)/fv_obj/Vbz_rb_fv_tb: rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v formal/rb/
 	( $(VERILATOR) $(RB_FV_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/fv_obj,Vbz_rb_fv_tb) ) > $(RB_DIR)/fv_build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/fv_build.log; exit 1; }
 
-$(RB_DIR)/recall_obj/Vbz_recall_tb: rtl/bz_recall.v dv/chk/bz_recall_chk.sv dv/chk/bz_recall_prop_chk.sv dv/unit/rb/bz_recall_tb.sv
+$(RB_DIR)/recall_obj/Vbz_recall_tb: rtl/bz_recall.v rtl/bz_snoop_gen.v dv/chk/bz_recall_chk.sv dv/chk/bz_recall_prop_chk.sv \
+  dv/chk/bz_snoop_gen_chk.sv dv/unit/rb/bz_recall_tb.sv
 	mkdir -p $(RB_DIR)
 	( $(VERILATOR) $(RB_RECALL_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/recall_obj,Vbz_recall_tb) ) > $(RB_DIR)/recall_build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/recall_build.log; exit 1; }
