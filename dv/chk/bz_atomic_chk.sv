@@ -112,9 +112,11 @@ module bz_atomic_chk (
   else chk_fail("a_atomic_result_slot");
 
   // a slot is freed only once its AtomicData is in, so a late operand never finds a reused slot
+  // A fall caused by a reset at the previous edge is left out, because the property is disabled
+  // only while rst_n is low.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     a_free_with_operand :
-    assert property ($fell(slot_valid_reg[s]) |-> $past(slot_data_reg[s]))
+    assert property ($past(rst_n) && $fell(slot_valid_reg[s]) |-> $past(slot_data_reg[s]))
     else chk_fail("a_free_with_operand");
   end
 
