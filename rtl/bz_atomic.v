@@ -394,19 +394,19 @@ module bz_atomic #(
     end
   end
 
-  // the skip flag is read only with its sync operation, which every start reloads
   always @(posedge clk) begin
     if (start) begin
       execute_slot_reg <= start_slot;
-      execute_skip_reg <= slot_skip_reg[start_slot];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       execute_sync_reg <= 1'b0;
+      execute_skip_reg <= 1'b0;
     end else if (start) begin
       execute_sync_reg <= slot_sync_reg[start_slot];
+      execute_skip_reg <= slot_skip_reg[start_slot];
     end
   end
 

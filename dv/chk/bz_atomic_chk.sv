@@ -273,6 +273,10 @@ module bz_atomic_chk (
   a_sync_done_expected :
   assert property (sync_done_valid |-> sync_busy && state_reg == ST_WAIT)
   else chk_fail("a_sync_done_expected");
+  // the skip flag toward the sync unit is control state and leaves reset clear
+  a_sync_rd_err_reset :
+  assert property ($past(!rst_n) |-> !sync_op_rd_err)
+  else chk_fail("a_sync_rd_err_reset");
   a_sync_op_from_sync :
   assert property (sync_op_valid |-> execute_sync_reg && state_reg == ST_SYNC)
   else chk_fail("a_sync_op_from_sync");
