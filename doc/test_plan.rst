@@ -2850,8 +2850,8 @@ Mutants
 test bugs, applied only to a copy of the tree and never to the RTL that is
 shipped. Each row gives the unit, the class (control or data), the file, the
 drawn line, the old and the new text and the make target that judges it. Rows
-M01 to M46 are the 30 faults of release 1.0, and rows M47 to M58 (M54 has
-left) are faults on lines that the synchronization words changed or added.
+M01 to M46 are the 30 faults of release 1.0, and rows M47 to M58 are 12 faults
+on lines that the synchronization words changed or added.
 
 ``make mutants-draw`` (``scripts/mutants.sh draw``) drew the table once,
 before any run. It shuffles the candidate lines of ``rtl/`` with ``shuf`` on a
@@ -2938,7 +2938,7 @@ layout size (``make test-top-layout-mutant``), where ``rs_flows`` kills it
 through the reference model (a SnpFwdShared carrying HID 96). Applied to a
 copy of the tree, it failed every test of ``dv/tests/top_layout.list``.
 
-Two rows are killed by checks written for them. M31 raises the miss event in
+M31 and M35 are killed by checks written for them. M31 raises the miss event in
 reset, and the filter unit test checks that no lookup event is raised before
 initialization ends. M35 makes the drain-request event count in nearly every
 cycle. The earlier tests read that counter only as a lower bound
@@ -2954,23 +2954,26 @@ checker (``a_refuse_mask``) catches in the first cycle after reset. M51 and
 M53 end the sync unit runs through the bound checker of ``bz_sync``
 (``a_cancel_answer_only`` and ``a_dat_stable``).
 
-Row M54 left the table because its line is gone. It preset
-``execute_skip_reg`` of the atomic unit in reset, and it survived every test,
-because the register drives ``sync_op_rd_err`` to ``bz_sync``, which reads it
-only while it holds a Sync operation, and every start loads the register
-before ``sync_op_valid`` is raised. eqy could not prove it, because the output
-of ``bz_atomic`` alone differs in the first cycle after reset. The register is
-now a field of the execute slot without a reset, like ``execute_slot_reg``, so
-the line no longer exists.
+M54 presets ``execute_skip_reg`` of the atomic unit in reset. The register
+drives ``sync_op_rd_err`` to ``bz_sync``, which reads it only while it holds a
+Sync operation, and every start loads the register before ``sync_op_valid`` is
+raised, so no test that drives the ports of ``bz_home`` can tell the row from
+the RTL, and it survived the run of commit 4866402. eqy cannot prove it
+equivalent either, because the output of ``bz_atomic`` alone differs in the
+first cycle after reset. The register is control state and is reset, so M54 is
+killed by a check written for it, ``a_sync_rd_err_reset`` in
+``bz_atomic_chk``, which requires ``sync_op_rd_err`` to be low in the first
+cycle after reset.
 
 In the ``.ci/run`` of commit f08f46f, ``make mutants`` gave 26 killed, 2
 proved equivalent, 2 waived and none survived for rows M01 to M46. At commit
 4866402, with rows M47 to M58 added, ``make mutants`` (``MUTANT_JOBS=2``) gave 37 killed,
-2 proved equivalent, 1 survived (M54), 2 waived and no errors. M54 has left
-the table since, so the 41 rows are 37 killed, 2 proved equivalent and 2
-waived. The table gives the line that each row is applied to in this RTL and
-the test that killed it in that run, and a test without a make target is a
-top-level test. A sync unit row that stopped at a bound assertion names the
+2 proved equivalent, 1 survived (M54), 2 waived and no errors. The 42 rows
+have not been run together since. At commit 18cc410, single-row runs
+(``MUTANT_IDS``, ``MUTANT_JOBS=1``) killed M10, M14, M34, M43 and M54. The
+table gives the line that each row is applied to in this RTL and the test that
+killed it in its last run, and a test without a make target is a top-level
+test. A sync unit row that stopped at a bound assertion names the
 assertion.
 
 .. list-table::
@@ -3086,7 +3089,7 @@ assertion.
      - killed
      - ``test-sf`` (``hit_miss_alloc``)
    * - M43
-     - ``bz_recall.v:393``
+     - ``bz_recall.v:398``
      - killed
      - ``dr01_victim_in_flight``
    * - M44
@@ -3129,6 +3132,10 @@ assertion.
      - ``bz_sync.v:294``
      - killed
      - ``test-sync`` (``a_dat_stable``)
+   * - M54
+     - ``bz_atomic.v:406``
+     - killed
+     - ``rs_flows`` (``a_sync_rd_err_reset``)
    * - M55
      - ``bz_drain.v:234``
      - killed
