@@ -112,9 +112,11 @@ module bz_atomic_chk (
   else chk_fail("a_atomic_result_slot");
 
   // a slot is freed only once its AtomicData is in, so a late operand never finds a reused slot
+  // A fall caused by a reset at the previous edge is left out, because the property is disabled
+  // only while rst_n is low.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     a_free_with_operand :
-    assert property ($fell(slot_valid_reg[s]) |-> $past(slot_data_reg[s]))
+    assert property ($past(rst_n) && $fell(slot_valid_reg[s]) |-> $past(slot_data_reg[s]))
     else chk_fail("a_free_with_operand");
   end
 
@@ -271,6 +273,10 @@ module bz_atomic_chk (
   a_sync_done_expected :
   assert property (sync_done_valid |-> sync_busy && state_reg == ST_WAIT)
   else chk_fail("a_sync_done_expected");
+  // the skip flag toward the sync unit is control state and leaves reset clear
+  a_sync_rd_err_reset :
+  assert property ($past(!rst_n) |-> !sync_op_rd_err)
+  else chk_fail("a_sync_rd_err_reset");
   a_sync_op_from_sync :
   assert property (sync_op_valid |-> execute_sync_reg && state_reg == ST_SYNC)
   else chk_fail("a_sync_op_from_sync");
