@@ -317,7 +317,10 @@ for that line. Live requests, recall entries and the filter together cover
 every line that any agent holds in every cycle.
 
 Shared request credits are granted round robin among agents whose last request
-had more set. Drain requests take pool entries ahead of new grants, at most
+had more set. The Credit responses that return reserved credits are picked
+from the same pointer, but only a grant moves it, because those returns go on
+while the pool is full and would otherwise restart the rotation at an agent
+that was just granted. Drain requests take pool entries ahead of new grants, at most
 four at a time. A pool entry
 returns to the pool when its request completes, and agents that go idle return
 unused shared credits, so no idle agent can sit on pool entries.
