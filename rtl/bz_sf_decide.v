@@ -10,6 +10,7 @@ module bz_sf_decide (
     input  wire                     hit,
     input  wire [     `BZ_ST_W-1:0] state,
     input  wire [`BZ_SHARERS_W-1:0] sharers,
+    input  wire                     pointers_same,
     output reg  [    `BZ_ACT_W-1:0] action,
     output reg  [  `BZ_GRANT_W-1:0] grant,
     output reg  [ `BZ_SNPCNT_W-1:0] snp_count,
@@ -78,6 +79,10 @@ module bz_sf_decide (
     end
   end
 
+  // The snoop generator sends one snoop per target agent, so a second pointer equal to the first,
+  // which only a miscorrected entry holds, is not counted again.
+  wire pointer1_counted = pointer1_valid && !pointers_same;
+
   always @* begin
     count_all    = {COUNT_W{1'b0}};
     count_others = {COUNT_W{1'b0}};
@@ -85,9 +90,9 @@ module bz_sf_decide (
       count_all    = COUNT_ONE;
       count_others = (exclude_requester && owner_is_requester) ? {COUNT_W{1'b0}} : COUNT_ONE;
     end else if (is_shared_ptr) begin
-      count_all = pointer1_valid ? (COUNT_ONE + COUNT_ONE) : COUNT_ONE;
-      count_others = count_all - ((exclude_requester && pointer0_is_requester) ? COUNT_ONE : {COUNT_W{1'b0}})
-                     - ((exclude_requester && pointer1_is_requester) ? COUNT_ONE : {COUNT_W{1'b0}});
+      count_all = pointer1_counted ? (COUNT_ONE + COUNT_ONE) : COUNT_ONE;
+      count_others = {{(COUNT_W - 1) {1'b0}}, !(exclude_requester && pointer0_is_requester)}
+                   + {{(COUNT_W - 1) {1'b0}}, pointer1_counted && !(exclude_requester && pointer1_is_requester)};
     end else if (is_coarse) begin
       count_all = vector_count << 2;
       count_others = count_all - ((exclude_requester && |(vector & requester_group_bit)) ? COUNT_ONE : {COUNT_W{1'b0}});
@@ -331,7 +336,7 @@ module bz_sf_decide (
             if (is_unique) begin
               snp_count = COUNT_ONE;
             end else if (is_shared_ptr) begin
-              snp_count = (owner_masked && pointer1_masked) ? (COUNT_ONE + COUNT_ONE) : COUNT_ONE;
+              snp_count = (owner_masked && pointer1_masked && !pointers_same) ? (COUNT_ONE + COUNT_ONE) : COUNT_ONE;
             end else begin
               snp_count = masked_groups << 2;
             end

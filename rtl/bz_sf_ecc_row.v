@@ -14,12 +14,13 @@ module bz_sf_ecc_row (
     input wire [         `BZ_SET_BITS-1:0] set,
     input wire                             repeat_err,
 
-    output wire [   `BZ_ROW_W-1:0] fixed_row,
-    output wire                    any_err,
-    output wire                    ecc_valid,
-    output wire                    ecc_double,
-    output wire [`BZ_SET_BITS-1:0] ecc_set,
-    output wire [   `BZ_WAY_W-1:0] ecc_way
+    output wire [`BZ_SF_WAYS*`BZ_ENT_W-1:0] fixed_row,
+    output wire [          `BZ_SF_WAYS-1:0] err_way,
+    output wire                             any_err,
+    output wire                             ecc_valid,
+    output wire                             ecc_double,
+    output wire [         `BZ_SET_BITS-1:0] ecc_set,
+    output wire [            `BZ_WAY_W-1:0] ecc_way
 );
 
   localparam SET_BITS = `BZ_SET_BITS;
@@ -28,10 +29,8 @@ module bz_sf_ecc_row (
   localparam ENTRY_W = `BZ_ENT_W;
   localparam DATA_W = `BZ_ENT_DATA_W;
   localparam ECC_W = `BZ_ECC_W;
-  localparam ROW_W = `BZ_ROW_W;
 
   // correction of every way
-  wire [WAYS-1:0] err_way;
   wire [WAYS-1:0] double_way;
 
   genvar w;
@@ -54,7 +53,6 @@ module bz_sf_ecc_row (
     end
   endgenerate
 
-  assign fixed_row[ROW_W-1:WAYS*ENTRY_W] = row[ROW_W-1:WAYS*ENTRY_W];
   assign any_err = |err_way;
 
   // error log, once per error (younger reads of the same row are repeats)

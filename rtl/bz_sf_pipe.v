@@ -359,6 +359,16 @@ module bz_sf_pipe (
       .recall_match     (f1_recall_match)
   );
 
+  // F1: entries whose two pointers name one agent, kept off the F2 snoop count path
+  wire [WAYS-1:0] f1_pointers_same;
+
+  genvar p;
+  generate
+    for (p = 0; p < WAYS; p = p + 1) begin : g_pointers_same
+      assign f1_pointers_same[p] = f1_row[p*ENTRY_W+AGENT_W+:AGENT_W] == f1_row[p*ENTRY_W+:AGENT_W];
+    end
+  endgenerate
+
   // F2 registers
   reg [      HID_W-1:0] f2_hid_reg;
   reg [ `BZ_SFOP_W-1:0] f2_op_reg;
@@ -369,6 +379,7 @@ module bz_sf_pipe (
   reg [      ECC_W-1:0] f2_tag_check_reg;
   reg [ WAYS*ECC_W-1:0] f2_syndrome_reg;
   reg [       WAYS-1:0] f2_hit_reg;
+  reg [       WAYS-1:0] f2_pointers_same_reg;
   reg [   RECALL_N-1:0] f2_recall_match_reg;
   reg                   f2_way_block_reg;
   reg                   f2_recall_block_reg;
@@ -393,23 +404,24 @@ module bz_sf_pipe (
 
   always @(posedge clk) begin
     if (f1_valid_reg) begin
-      f2_hid_reg          <= f1_hid_reg;
-      f2_slice_addr_reg   <= f1_slice_addr_reg;
-      f2_op_reg           <= f1_op_reg;
-      f2_req_op_reg       <= f1_req_op_reg;
-      f2_agent_reg        <= f1_agent_reg;
-      f2_kind_reg         <= f1_kind_reg;
-      f2_waiter_reg       <= f1_waiter_reg;
-      f2_tag_check_reg    <= f1_tag_check_reg;
-      f2_row_reg          <= f1_row;
-      f2_syndrome_reg     <= f1_syndrome;
-      f2_hit_reg          <= f1_scrub_reg ? {WAYS{1'b0}} : f1_hit;
-      f2_recall_match_reg <= f1_recall_match;
-      f2_way_block_reg    <= f1_way_block;
-      f2_recall_block_reg <= f1_recall_block;
-      f2_busy_reg         <= f1_busy;
-      f2_drained_reg      <= f1_drained;
-      f2_from_reg         <= f1_from_reg;
+      f2_hid_reg           <= f1_hid_reg;
+      f2_slice_addr_reg    <= f1_slice_addr_reg;
+      f2_op_reg            <= f1_op_reg;
+      f2_req_op_reg        <= f1_req_op_reg;
+      f2_agent_reg         <= f1_agent_reg;
+      f2_kind_reg          <= f1_kind_reg;
+      f2_waiter_reg        <= f1_waiter_reg;
+      f2_tag_check_reg     <= f1_tag_check_reg;
+      f2_row_reg           <= f1_row;
+      f2_syndrome_reg      <= f1_syndrome;
+      f2_hit_reg           <= f1_scrub_reg ? {WAYS{1'b0}} : f1_hit;
+      f2_pointers_same_reg <= f1_pointers_same;
+      f2_recall_match_reg  <= f1_recall_match;
+      f2_way_block_reg     <= f1_way_block;
+      f2_recall_block_reg  <= f1_recall_block;
+      f2_busy_reg          <= f1_busy;
+      f2_drained_reg       <= f1_drained;
+      f2_from_reg          <= f1_from_reg;
     end
   end
 
@@ -423,6 +435,7 @@ module bz_sf_pipe (
   reg  [    SET_BITS-1:0] f3_set_reg;
   reg                     f4_alloc_reg;
   reg                     f4_held_reg;
+  reg                     f4_entry_reg;
   reg  [       WAY_W-1:0] f4_way_reg;
   reg                     f4_victim_valid_reg;
   reg  [ RECALL_BITS-1:0] f4_victim_idx_reg;
@@ -433,7 +446,8 @@ module bz_sf_pipe (
 
   // F2: errors, correction and log
   wire [    SET_BITS-1:0] f2_access_set;
-  wire [       ROW_W-1:0] fixed_row;
+  wire [WAYS*ENTRY_W-1:0] fixed_row;
+  wire [        WAYS-1:0] f2_err_way;
   wire                    ecc_repeat;
 
   assign f2_access_set = f2_slice_addr_reg[SET_BITS-1:0];
@@ -449,6 +463,7 @@ module bz_sf_pipe (
       .set       (f2_access_set),
       .repeat_err(ecc_repeat),
       .fixed_row (fixed_row),
+      .err_way   (f2_err_way),
       .any_err   (any_err),
       .ecc_valid (ecc_valid),
       .ecc_double(ecc_double),
@@ -489,6 +504,8 @@ module bz_sf_pipe (
   assign old_state   = hit_any ? hit_entry[STATE_LSB+:STATE_W] : `BZ_ST_INV;
   assign old_sharers = hit_any ? hit_entry[SHARERS_W-1:0] : {SHARERS_W{1'b0}};
 
+  wire hit_pointers_same = |(f2_hit_reg & f2_pointers_same_reg);
+
   // F2: transaction table
   wire [`BZ_SFST_W-1:0] f2_status;
   wire [RECALL_BITS-1:0] f2_recall_idx;
@@ -505,25 +522,26 @@ module bz_sf_pipe (
   wire write;
 
   bz_sf_decide u_decide (
-      .op         (f2_op_reg),
-      .req_op     (f2_req_op_reg),
-      .kind       (f2_kind_reg),
-      .agent      (f2_agent_reg),
-      .drained    (f2_drained_reg),
-      .mask       (drain_mask),
-      .hit        (hit_any),
-      .state      (old_state),
-      .sharers    (old_sharers),
-      .action     (f2_action),
-      .grant      (f2_grant),
-      .snp_count  (f2_snp_count),
-      .new_state  (new_state),
-      .new_sharers(new_sharers),
-      .out_state  (out_state),
-      .out_sharers(out_sharers),
-      .keep       (keep),
-      .touch      (touch),
-      .write      (write)
+      .op           (f2_op_reg),
+      .req_op       (f2_req_op_reg),
+      .kind         (f2_kind_reg),
+      .agent        (f2_agent_reg),
+      .drained      (f2_drained_reg),
+      .mask         (drain_mask),
+      .hit          (hit_any),
+      .state        (old_state),
+      .sharers      (old_sharers),
+      .pointers_same(hit_pointers_same),
+      .action       (f2_action),
+      .grant        (f2_grant),
+      .snp_count    (f2_snp_count),
+      .new_state    (new_state),
+      .new_sharers  (new_sharers),
+      .out_state    (out_state),
+      .out_sharers  (out_sharers),
+      .keep         (keep),
+      .touch        (touch),
+      .write        (write)
   );
 
   // F2: lines under recall, can-allocate check and outcome
@@ -699,6 +717,7 @@ module bz_sf_pipe (
   reg [  STATE_W-1:0] f3_new_state_reg;
   reg [SHARERS_W-1:0] f3_new_sharers_reg;
   reg [    ROW_W-1:0] f3_row_reg;
+  reg [     WAYS-1:0] f3_keep_fixed_reg;
   reg                 f3_scrub_reg;
   reg                 f3_walk_reg;
   reg                 coarse_reg;
@@ -742,7 +761,16 @@ module bz_sf_pipe (
     end
   end
 
-  // the newest row of the set goes on with the access
+  // F2: erroneous ways that the write in F4 has not rewritten since this access read its row
+  wire            f2_f4_write;
+  wire [WAYS-1:0] f4_entry_way;
+  wire [WAYS-1:0] f2_keep_fixed;
+
+  assign f2_f4_write   = f4_wr_reg && (f4_set_reg == f2_access_set);
+  assign f4_entry_way  = {{(WAYS - 1) {1'b0}}, f4_entry_reg} << f4_way_reg;
+  assign f2_keep_fixed = f2_err_way & ~(f2_f4_write ? f4_entry_way : {WAYS{1'b0}});
+
+  // the newest row of the set goes on with the access, with its errors corrected
   always @(posedge clk) begin
     if (f2_valid_reg) begin
       f3_hid_reg         <= f2_hid_reg;
@@ -754,13 +782,27 @@ module bz_sf_pipe (
       f3_new_state_reg   <= new_state;
       f3_new_sharers_reg <= new_sharers;
       f3_busy_reg        <= f2_busy & ~f2_freed;
-      if (f4_wr_reg && (f4_set_reg == f2_access_set)) begin
-        f3_row_reg <= f4_row_reg;
-      end else if (any_err) begin
-        f3_row_reg <= fixed_row;
-      end else begin
-        f3_row_reg <= f2_row_reg;
-      end
+      f3_keep_fixed_reg  <= f2_keep_fixed;
+    end
+  end
+
+  wire [ROW_W-1:0] f3_row_next;
+
+  genvar e;
+  generate
+    for (e = 0; e < WAYS; e = e + 1) begin : g_f3_row
+      assign f3_row_next[e*ENTRY_W+:ENTRY_W] = f2_keep_fixed[e] ? fixed_row[e*ENTRY_W+:ENTRY_W]
+                                             : f2_f4_write ? f4_row_reg[e*ENTRY_W+:ENTRY_W]
+                                             : f2_row_reg[e*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
+  assign f3_row_next[ROW_W-1:WAYS*ENTRY_W] = f2_f4_write ? f4_row_reg[ROW_W-1:WAYS*ENTRY_W]
+                                                         : f2_row_reg[ROW_W-1:WAYS*ENTRY_W];
+
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      f3_row_reg <= f3_row_next;
     end
   end
 
@@ -866,8 +908,17 @@ module bz_sf_pipe (
   assign f3_busy     = f3_busy_reg | (f3_f4_same_set_reg ? f4_hold_bit : {WAYS{1'b0}});
   assign inj_apply   = inj_valid && !inj_done_reg && f3_valid_reg && f3_touch_reg;
 
+  // a correcting access keeps its corrected entries unless the write in F4 rewrote them
+  wire [WAYS-1:0] f3_rewritten;
+  wire [WAYS-1:0] f3_keep_fixed;
+
+  assign f3_rewritten  = f3_f4_same_set_reg ? f4_entry_way : {WAYS{1'b0}};
+  assign f3_keep_fixed = f3_fix_reg ? (f3_keep_fixed_reg & ~f3_rewritten) : {WAYS{1'b0}};
+
   bz_sf_update u_update (
       .row_in       (f3_row),
+      .row_fixed    (f3_row_reg[WAYS*ENTRY_W-1:0]),
+      .keep_fixed   (f3_keep_fixed),
       .fix          (f3_fix_reg),
       .hit          (f3_hit_reg),
       .hit_way      (f3_hit_way_reg),
@@ -933,6 +984,7 @@ module bz_sf_pipe (
     if (!rst_n) begin
       f4_wr_reg           <= 1'b0;
       f4_fix_reg          <= 1'b0;
+      f4_entry_reg        <= 1'b0;
       f4_victim_valid_reg <= 1'b0;
       f4_alloc_reg        <= 1'b0;
       f4_held_reg         <= 1'b0;
@@ -940,6 +992,7 @@ module bz_sf_pipe (
     end else begin
       f4_wr_reg           <= f3_valid_reg && (f3_fix_reg || f3_write_reg);
       f4_fix_reg          <= f3_valid_reg && f3_fix_reg;
+      f4_entry_reg        <= f3_valid_reg && f3_write_reg && (f3_hit_reg || f3_alloc_reg);
       f4_victim_valid_reg <= f3_valid_reg && f3_alloc_reg && evict_valid;
       f4_alloc_reg        <= f3_valid_reg && f3_alloc_reg;
       // an allocation whose tracker releases in the same cycle holds nothing

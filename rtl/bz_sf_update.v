@@ -1,25 +1,27 @@
 `include "bz_defs.vh"
 
 module bz_sf_update (
-    input  wire [    `BZ_ROW_W-1:0] row_in,
-    input  wire                     fix,
-    input  wire                     hit,
-    input  wire [    `BZ_WAY_W-1:0] hit_way,
-    input  wire                     alloc,
-    input  wire                     touch,
-    input  wire [    `BZ_TAG_W-1:0] tag,
-    input  wire [    `BZ_ECC_W-1:0] tag_check,
-    input  wire [     `BZ_ST_W-1:0] new_state,
-    input  wire [`BZ_SHARERS_W-1:0] new_sharers,
-    input  wire [    `BZ_ECC_W-1:0] inj_mask,
-    input  wire [  `BZ_SF_WAYS-1:0] busy,
-    output wire [    `BZ_ROW_W-1:0] row_out,
-    output wire [    `BZ_WAY_W-1:0] way,
-    output wire                     way_found,
-    output wire                     evict_valid,
-    output wire [    `BZ_TAG_W-1:0] victim_tag,
-    output wire [     `BZ_ST_W-1:0] evict_state,
-    output wire [`BZ_SHARERS_W-1:0] evict_sharers
+    input  wire [            `BZ_ROW_W-1:0] row_in,
+    input  wire [`BZ_SF_WAYS*`BZ_ENT_W-1:0] row_fixed,
+    input  wire [          `BZ_SF_WAYS-1:0] keep_fixed,
+    input  wire                             fix,
+    input  wire                             hit,
+    input  wire [            `BZ_WAY_W-1:0] hit_way,
+    input  wire                             alloc,
+    input  wire                             touch,
+    input  wire [            `BZ_TAG_W-1:0] tag,
+    input  wire [            `BZ_ECC_W-1:0] tag_check,
+    input  wire [             `BZ_ST_W-1:0] new_state,
+    input  wire [        `BZ_SHARERS_W-1:0] new_sharers,
+    input  wire [            `BZ_ECC_W-1:0] inj_mask,
+    input  wire [          `BZ_SF_WAYS-1:0] busy,
+    output wire [            `BZ_ROW_W-1:0] row_out,
+    output wire [            `BZ_WAY_W-1:0] way,
+    output wire                             way_found,
+    output wire                             evict_valid,
+    output wire [            `BZ_TAG_W-1:0] victim_tag,
+    output wire [             `BZ_ST_W-1:0] evict_state,
+    output wire [        `BZ_SHARERS_W-1:0] evict_sharers
 );
 
   localparam WAYS = `BZ_SF_WAYS;
@@ -111,13 +113,19 @@ module bz_sf_update (
   // new row
   wire write_entry;
   wire [ROW_BITS-1:0] row_entries;
+  wire [ROW_BITS-1:0] row_kept;
 
   assign write_entry = !fix && (hit || alloc);
 
+  // A corrected entry that no newer access has rewritten is taken from the corrected row, because
+  // the newest row still carries the error. The select sits on the data side of the entry mux, away
+  // from the victim choice.
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_row
+      assign row_kept[w*ENTRY_W+:ENTRY_W] = keep_fixed[w] ? row_fixed[w*ENTRY_W+:ENTRY_W]
+                                                          : row_in[w*ENTRY_W+:ENTRY_W];
       assign row_entries[w*ENTRY_W+:ENTRY_W] = (write_entry && (way == w)) ? new_entry
-                                                                         : row_in[w*ENTRY_W+:ENTRY_W];
+                                                                         : row_kept[w*ENTRY_W+:ENTRY_W];
     end
   endgenerate
 

@@ -87,7 +87,14 @@ module bz_sf_pipe_chk (
     input logic [                  `BZ_SF_WAYS:0] f3_row_bypass_copy,
     input logic                                   f2_ok,
     input logic                                   f2_hit_ok,
-    input logic                                   hit_any
+    input logic                                   hit_any,
+    input logic [               `BZ_SNPCNT_W-1:0] f2_snp_count,
+    input logic [                 `BZ_KIND_W-1:0] f2_kind,
+    input logic [                `BZ_AGENT_W-1:0] f2_agent,
+    input logic [                   `BZ_ST_W-1:0] f2_out_state,
+    input logic [              `BZ_SHARERS_W-1:0] f2_out_sharers,
+    input logic                                   f4_fix_reg,
+    input logic [                  `BZ_ROW_W-1:0] f4_row_reg
 );
 
   localparam int TRK_N = `BZ_TRK_N;
@@ -109,7 +116,7 @@ module bz_sf_pipe_chk (
 
   // lookup handshake
   a_lookup_stable :
-  assert property (lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+  assert property (rst_n && lookup_valid && !lookup_ready |=> lookup_valid && $stable(
       {lookup_op, lookup_hid, lookup_slice_addr, lookup_req_op, lookup_agent, lookup_kind, lookup_waiter}
   ))
   else chk_fail("a_lookup_stable");
@@ -122,18 +129,22 @@ module bz_sf_pipe_chk (
   assert property (!init_done |-> !lookup_ready)
   else chk_fail("a_lookup_init");
   a_f1_from_lookup :
-  assert property (f1_valid |-> $past((lookup_take && !lookup_conflict) || hold_read))
+  assert property ($past(
+      rst_n
+  ) && f1_valid |-> $past(
+      (lookup_take && !lookup_conflict) || hold_read
+  ))
   else chk_fail("a_f1_from_lookup");
 
   // F0 hold and registered ready
   a_hold_enter :
-  assert property (lookup_take && lookup_conflict |=> lookup_hold_valid_reg)
+  assert property (rst_n && lookup_take && lookup_conflict |=> lookup_hold_valid_reg)
   else chk_fail("a_hold_enter");
   a_hold_no_take :
   assert property (lookup_hold_valid_reg || force_slot |-> !lookup_ready)
   else chk_fail("a_hold_no_take");
   a_ready_next :
-  assert property ((lookup_hold_valid_reg && !hold_read) || (lookup_take && lookup_conflict) || force_next
+  assert property (rst_n && ((lookup_hold_valid_reg && !hold_read) || (lookup_take && lookup_conflict) || force_next)
       |=> !lookup_ready)
   else chk_fail("a_ready_next");
   a_hold_bound :
@@ -196,10 +207,10 @@ module bz_sf_pipe_chk (
     else if (!init_done) init_cycles <= init_cycles + 1;
   end
   a_init_stays :
-  assert property (init_done |=> init_done)
+  assert property (rst_n && init_done |=> init_done)
   else chk_fail("a_init_stays");
   a_init_len :
-  assert property ($rose(init_done) |-> init_cycles == ROWS)
+  assert property ($past(rst_n) && $rose(init_done) |-> init_cycles == ROWS)
   else chk_fail("a_init_len");
   a_init_quiet :
   assert property (!init_done |-> !f1_valid && !f2_valid && !victim_valid)
@@ -332,16 +343,92 @@ module bz_sf_pipe_chk (
 
   // injection
   a_inj_armed :
-  assert property (inj_done |-> $past(inj_valid && f3_valid_reg && !f3_scrub_reg))
+  assert property ($past(rst_n) && inj_done |-> $past(inj_valid && f3_valid_reg && !f3_scrub_reg))
   else chk_fail("a_inj_armed");
   a_inj_once :
-  assert property (inj_done |=> !inj_done)
+  assert property (rst_n && inj_done |=> !inj_done)
   else chk_fail("a_inj_once");
 
   // drained copy requests
   a_drained_err :
   assert property (f2_valid && f2_drained_reg |-> f2_action == `BZ_ACT_ERR && !f2_alloc)
   else chk_fail("a_drained_err");
+
+  // Every ack counted is a snoop sent. The snoop generator sends one snoop to each agent of its
+  // target set, which the tracker builds from the decided entry: pointers of a pointer entry (the
+  // second only in SharedPtr), groups of a coarse one, the requester left out of an agent's
+  // invalidation.
+  function automatic int snoop_targets(logic [`BZ_ST_W-1:0] state,
+                                       logic [`BZ_SHARERS_W-1:0] sharers, logic exclude,
+                                       logic [`BZ_AGENT_W-1:0] requester);
+    logic [`BZ_AGENTS-1:0] targets = '0;
+    if (state == `BZ_ST_INV) return 0;
+    if (state == `BZ_ST_COARSE) begin
+      for (int a = 0; a < `BZ_AGENTS; a++) targets[a] = sharers[a/`BZ_GROUP_W];
+    end else begin
+      targets[sharers[`BZ_SHARERS_PTR0]] = 1'b1;
+      if (state == `BZ_ST_PTR && sharers[`BZ_SHARERS_PTR1_V])
+        targets[sharers[`BZ_SHARERS_PTR1]] = 1'b1;
+    end
+    if (exclude) targets[requester] = 1'b0;
+    return $countones(targets);
+  endfunction
+
+  logic snoop_action;
+  logic snoop_exclude;
+
+  assign snoop_action = f2_action inside {`BZ_ACT_INV_RD, `BZ_ACT_INV_COMP, `BZ_ACT_INV_WR, `BZ_ACT_RECALL_RD,
+                                          `BZ_ACT_DRAIN};
+  assign snoop_exclude = f2_kind == `BZ_KIND_AGENT && f2_action != `BZ_ACT_RECALL_RD;
+
+  a_snoop_count_targets :
+  assert property (f2_valid && f2_status == `BZ_SFST_OK && snoop_action |->
+      int'(f2_snp_count) == snoop_targets(
+      f2_out_state, f2_out_sharers, snoop_exclude, f2_agent
+  ))
+  else chk_fail("a_snoop_count_targets");
+
+  // A correcting access writes back its row with no error left in it. An injection made in the
+  // three cycles before the write can still be in the row, because the correcting access read its
+  // row before that injection was written.
+  function automatic logic [`BZ_ECC_W-1:0] reference_check(logic [`BZ_ENT_DATA_W-1:0] data);
+    logic [`BZ_ECC_W-1:0] check = '0;
+    int position = 1;
+    int index = 0;
+    while (index < `BZ_ENT_DATA_W) begin
+      if ((position & (position - 1)) != 0) begin
+        for (int i = 0; i < `BZ_ECC_W - 1; i++) if (position[i]) check[i] ^= data[index];
+        index++;
+      end
+      position++;
+    end
+    check[`BZ_ECC_W-1] = ^{data, check[`BZ_ECC_W-2:0]};
+    return check;
+  endfunction
+
+  function automatic logic row_clean(logic [`BZ_ROW_W-1:0] row);
+    for (int w = 0; w < `BZ_SF_WAYS; w++) begin
+      logic [`BZ_ENT_W-1:0] entry = row[w*`BZ_ENT_W+:`BZ_ENT_W];
+      if (entry[`BZ_ENT_W-1:`BZ_ENT_DATA_W] != reference_check(entry[`BZ_ENT_DATA_W-1:0]))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic [2:0] inj_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) inj_recent <= '0;
+    else inj_recent <= {inj_recent[1:0], inj_done};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && f4_wr_reg && f4_fix_reg && !inj_done && inj_recent == '0) begin
+      a_fix_clean :
+      assert (row_clean(f4_row_reg))
+      else chk_fail("a_fix_clean");
+    end
+  end
 
 endmodule
 
@@ -432,5 +519,12 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .f3_row_bypass_copy   (f3_row_bypass_copy),
     .f2_ok                (f2_ok),
     .f2_hit_ok            (f2_hit_ok),
-    .hit_any              (hit_any)
+    .hit_any              (hit_any),
+    .f2_snp_count         (f2_snp_count),
+    .f2_kind              (f2_kind_reg),
+    .f2_agent             (f2_agent_reg),
+    .f2_out_state         (out_state),
+    .f2_out_sharers       (out_sharers),
+    .f4_fix_reg           (f4_fix_reg),
+    .f4_row_reg           (f4_row_reg)
 );

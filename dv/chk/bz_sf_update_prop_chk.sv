@@ -12,6 +12,7 @@ module bz_sf_update_prop_chk (
     input logic [`BZ_AGENT_W-1:0] f2_agent,
     input logic                   f2_drained,
     input logic [  `BZ_ROW_W-1:0] row_in,
+    input logic [`BZ_SF_WAYS-1:0] keep_fixed,
     input logic                   fix,
     input logic                   hit,
     input logic [  `BZ_WAY_W-1:0] hit_way,
@@ -78,6 +79,21 @@ module bz_sf_update_prop_chk (
       kind == `BZ_KIND_AGENT &&
       (req_op == `BZ_OP_RD_SHARED || req_op == `BZ_OP_RD_UNIQUE || req_op == `BZ_OP_UPGRADE);
 
+  function automatic logic entry_alone(logic [STATE_W-1:0] state, logic [SHARERS_W-1:0] sharers);
+    return state != `BZ_ST_UNIQUE || sharers[SHARERS_W-1:AGENT_W] == '0;
+  endfunction
+
+  function automatic logic row_duplicate(logic [`BZ_ROW_W-1:0] row);
+    for (int a = 0; a < WAYS; a++) begin
+      for (int b = a + 1; b < WAYS; b++) begin
+        if (row[a*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV && row[b*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV &&
+            row[a*ENTRY_W+TAG_LSB+:TAG_W] == row[b*ENTRY_W+TAG_LSB+:TAG_W])
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // entries of the row in and out
   logic in_line;
   logic in_at_hit;
@@ -88,43 +104,46 @@ module bz_sf_update_prop_chk (
   logic out_at_way;
   logic out_names;
 
+  // A miscorrected entry (a legal ECC_INJ mask can make one) is no well-formed input, so the entry
+  // rules are checked where the entry read was well formed, and a corrected entry is exempt.
   always_comb begin
     in_line = 1'b0;
     in_at_hit = 1'b0;
     out_alone = 1'b1;
     out_formed = 1'b1;
-    out_duplicate = 1'b0;
     out_count = 0;
     out_at_way = 1'b0;
     out_names = 1'b0;
     for (int a = 0; a < WAYS; a++) begin
       logic [STATE_W-1:0] in_state;
+      logic [SHARERS_W-1:0] in_sharers;
       logic [TAG_W-1:0] in_tag;
       logic [STATE_W-1:0] out_state;
       logic [SHARERS_W-1:0] out_sharers;
       logic [TAG_W-1:0] out_tag;
+      logic corrected;
       in_state = row_in[a*ENTRY_W+STATE_LSB+:STATE_W];
+      in_sharers = row_in[a*ENTRY_W+:SHARERS_W];
       in_tag = row_in[a*ENTRY_W+TAG_LSB+:TAG_W];
       out_state = row_out[a*ENTRY_W+STATE_LSB+:STATE_W];
       out_sharers = row_out[a*ENTRY_W+:SHARERS_W];
       out_tag = row_out[a*ENTRY_W+TAG_LSB+:TAG_W];
+      corrected = fix && keep_fixed[a];
       if (in_state != `BZ_ST_INV && in_tag == tag) begin
         in_line = 1'b1;
         if (int'(hit_way) == a) in_at_hit = 1'b1;
       end
-      if (out_state == `BZ_ST_UNIQUE && out_sharers[SHARERS_W-1:AGENT_W] != '0) out_alone = 1'b0;
-      if (!entry_formed(out_state, out_sharers)) out_formed = 1'b0;
+      if (!entry_alone(out_state, out_sharers) && entry_alone(in_state, in_sharers) && !corrected)
+        out_alone = 1'b0;
+      if (!entry_formed(out_state, out_sharers) && entry_formed(in_state, in_sharers) && !corrected)
+        out_formed = 1'b0;
       if (out_state != `BZ_ST_INV && out_tag == tag) begin
         out_count++;
         if (int'(way) == a) out_at_way = 1'b1;
         if (entry_names(out_state, out_sharers, agent)) out_names = 1'b1;
       end
-      for (int b = a + 1; b < WAYS; b++) begin
-        if (out_state != `BZ_ST_INV && row_out[b*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV &&
-            out_tag == row_out[b*ENTRY_W+TAG_LSB+:TAG_W])
-          out_duplicate = 1'b1;
-      end
     end
+    out_duplicate = row_duplicate(row_out) && !row_duplicate(row_in) && !fix;
   end
 
   // the pipeline rules the proof takes as given: the row of a set is the newest one, so the line is
@@ -138,7 +157,7 @@ module bz_sf_update_prop_chk (
   a_env_alloc_way :
   assert property (@(posedge clk) disable iff (!rst_n) f3_valid && alloc |-> way_found);
 
-  // properties of the filter-entry proof
+  // properties of the filter-entry proof, the entry rules in the form above
   a_owner_alone :
   assert property (@(posedge clk) disable iff (!rst_n) wr |-> out_alone);
   a_sharers_well_formed :
@@ -165,6 +184,7 @@ bind bz_sf_pipe bz_sf_update_prop_chk u_sf_update_prop_chk (
     .f2_agent  (u_decide.agent),
     .f2_drained(u_decide.drained),
     .row_in    (u_update.row_in),
+    .keep_fixed(u_update.keep_fixed),
     .fix       (u_update.fix),
     .hit       (u_update.hit),
     .hit_way   (u_update.hit_way),

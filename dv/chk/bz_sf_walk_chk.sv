@@ -12,6 +12,9 @@ module bz_sf_walk_chk (
     input logic                        walk_start,
     input logic                        walk_end,
     input logic                        run_reg,
+    input logic                        scrub_want,
+    input logic                        walk_want,
+    input logic                        pick_walk,
     input logic [        `BZ_GROUPS-1:0] drain_mask,
     input logic [        `BZ_GROUPS-1:0] mask_reg
 );
@@ -29,18 +32,26 @@ module bz_sf_walk_chk (
 
   // hit register toward the drain engine
   a_hit_stable :
-  assert property (walk_hit_valid && !walk_hit_ready |=> walk_hit_valid && $stable(
+  assert property (rst_n && walk_hit_valid && !walk_hit_ready |=> walk_hit_valid && $stable(
       walk_hit_slice_addr
   ))
   else chk_fail("a_hit_stable");
 
-  // a due background read starts within 20 cycles
+  // a due background read starts within 20 cycles, so it waits at most 20
   a_background_bound :
-  assert property (want && !background_fire [* 20] |-> 1'b0)
+  assert property (want && !background_fire [* 21] |-> 1'b0)
   else chk_fail("a_background_bound");
 
+  // with the scrub and the walk both due, each starts within 40 cycles
+  a_scrub_bound :
+  assert property (want && scrub_want && !(background_fire && !pick_walk) [* 41] |-> 1'b0)
+  else chk_fail("a_scrub_bound");
+  a_walk_bound :
+  assert property (want && walk_want && !(background_fire && pick_walk) [* 41] |-> 1'b0)
+  else chk_fail("a_walk_bound");
+
   a_force_due :
-  assert property (force_slot |-> $past(want))
+  assert property ($past(rst_n) && force_slot |-> $past(want))
   else chk_fail("a_force_due");
 
   // the registered mask equals the input while the walk runs
@@ -50,7 +61,7 @@ module bz_sf_walk_chk (
 
   // one end pulse per walk
   a_end_running :
-  assert property (walk_end |-> !run_reg && $past(run_reg))
+  assert property ($past(rst_n) && walk_end |-> !run_reg && $past(run_reg))
   else chk_fail("a_end_running");
 
 endmodule
@@ -67,6 +78,9 @@ bind bz_sf_walk bz_sf_walk_chk u_bz_sf_walk_chk (
     .walk_start         (walk_start),
     .walk_end           (walk_end),
     .run_reg            (run_reg),
+    .scrub_want         (scrub_want),
+    .walk_want          (walk_want),
+    .pick_walk          (pick_walk),
     .drain_mask         (drain_mask),
     .mask_reg           (mask_reg)
 );

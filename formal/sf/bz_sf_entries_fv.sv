@@ -1,20 +1,22 @@
 `include "bz_defs.vh"
 
 module bz_sf_entries_fv (
-    input wire                   clk,
-    input wire                   access,
-    input wire                   ok,
-    input wire                   fix,
-    input wire [ `BZ_SFOP_W-1:0] op,
-    input wire [   `BZ_OP_W-1:0] req_op,
-    input wire [ `BZ_KIND_W-1:0] kind,
-    input wire [`BZ_AGENT_W-1:0] agent,
-    input wire                   drained,
-    input wire [ `BZ_GROUPS-1:0] mask,
-    input wire [  `BZ_TAG_W-1:0] tag,
-    input wire [  `BZ_ECC_W-1:0] tag_check,
-    input wire [  `BZ_ECC_W-1:0] inj_mask,
-    input wire [`BZ_SF_WAYS-1:0] busy
+    input wire                     clk,
+    input wire                     access,
+    input wire                     ok,
+    input wire                     fix,
+    input wire [   `BZ_SFOP_W-1:0] op,
+    input wire [     `BZ_OP_W-1:0] req_op,
+    input wire [   `BZ_KIND_W-1:0] kind,
+    input wire [  `BZ_AGENT_W-1:0] agent,
+    input wire                     drained,
+    input wire [   `BZ_GROUPS-1:0] mask,
+    input wire [    `BZ_TAG_W-1:0] tag,
+    input wire [    `BZ_ECC_W-1:0] tag_check,
+    input wire [    `BZ_ECC_W-1:0] inj_mask,
+    input wire [  `BZ_SF_WAYS-1:0] busy,
+    input wire [     `BZ_ST_W-1:0] free_state,
+    input wire [`BZ_SHARERS_W-1:0] free_sharers
 );
 
   localparam WAYS = `BZ_SF_WAYS;
@@ -122,6 +124,7 @@ module bz_sf_entries_fv (
       .hit        (hit_any),
       .state      (hit_any ? hit_entry[STATE_LSB+:STATE_W] : `BZ_ST_INV),
       .sharers    (hit_any ? hit_entry[SHARERS_W-1:0] : {SHARERS_W{1'b0}}),
+      .pointers_same(hit_entry[`BZ_SHARERS_PTR1] == hit_entry[`BZ_SHARERS_PTR0]),
       .action        (action),
       .grant      (grant),
       .snp_count    (snp_count),
@@ -145,6 +148,8 @@ module bz_sf_entries_fv (
 
   bz_sf_update u_update (
       .row_in       (row_reg),
+      .row_fixed    (row_reg[WAYS*ENTRY_W-1:0]),
+      .keep_fixed   ({WAYS{1'b0}}),
       .fix          (access && fix),
       .hit          (hit_any),
       .hit_way      (hit_way),
@@ -246,6 +251,70 @@ module bz_sf_entries_fv (
       no_duplicate_line : assert (!out_duplicate);
       alloc_one_entry : assert (!alloc || (out_count == 1 && out_at_way));
       requester_covered : assert (!copy_read || out_names);
+    end
+  end
+
+  // Any entry, a miscorrected one included, gets one ack counted for each snoop that the snoop
+  // generator sends to the target set the tracker builds from the decided entry.
+  wire [`BZ_ACT_W-1:0] any_action;
+  wire [`BZ_SNPCNT_W-1:0] any_snp_count;
+  wire [STATE_W-1:0] any_out_state;
+  wire [SHARERS_W-1:0] any_out_sharers;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bz_sf_decide u_decide_any (
+      .op           (op),
+      .req_op       (req_op),
+      .kind         (kind),
+      .agent        (agent),
+      .drained      (drained),
+      .mask         (mask),
+      .hit          (1'b1),
+      .state        (free_state),
+      .sharers      (free_sharers),
+      .pointers_same(free_sharers[`BZ_SHARERS_PTR1] == free_sharers[`BZ_SHARERS_PTR0]),
+      .action       (any_action),
+      .grant        (),
+      .snp_count    (any_snp_count),
+      .new_state    (),
+      .new_sharers  (),
+      .out_state    (any_out_state),
+      .out_sharers  (any_out_sharers),
+      .keep         (),
+      .touch        (),
+      .write        ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  reg [`BZ_AGENTS-1:0] any_targets;
+  reg [`BZ_SNPCNT_W-1:0] any_target_count;
+  integer t;
+  always @* begin
+    any_targets = {`BZ_AGENTS{1'b0}};
+    if (any_out_state == `BZ_ST_COARSE) begin
+      for (t = 0; t < `BZ_AGENTS; t = t + 1) any_targets[t] = any_out_sharers[t/`BZ_GROUP_W];
+    end else if (any_out_state != `BZ_ST_INV) begin
+      any_targets[any_out_sharers[`BZ_SHARERS_PTR0]] = 1'b1;
+      if (any_out_state == `BZ_ST_PTR && any_out_sharers[`BZ_SHARERS_PTR1_V])
+        any_targets[any_out_sharers[`BZ_SHARERS_PTR1]] = 1'b1;
+    end
+    if (kind == `BZ_KIND_AGENT && any_action != `BZ_ACT_RECALL_RD) any_targets[agent] = 1'b0;
+    any_target_count = {`BZ_SNPCNT_W{1'b0}};
+    for (t = 0; t < `BZ_AGENTS; t = t + 1) any_target_count = any_target_count + any_targets[t];
+  end
+
+  wire any_snoop_action = (any_action == `BZ_ACT_INV_RD) || (any_action == `BZ_ACT_INV_COMP) ||
+      (any_action == `BZ_ACT_INV_WR) || (any_action == `BZ_ACT_RECALL_RD) || (any_action == `BZ_ACT_DRAIN);
+
+  // mesh requests come from agents, I/O requests from the I/O port, drain requests and sync cancels
+  // from the drain engine
+  wire legal_kind = (req_op <= `BZ_OP_MESH_MAX) ? (kind == `BZ_KIND_AGENT) :
+      ((req_op == `BZ_OP_DRAIN) || (req_op == `BZ_OP_SYNC_CANCEL)) ? (kind == `BZ_KIND_DRAIN) :
+      (kind == `BZ_KIND_IO);
+
+  always @* begin
+    if (any_snoop_action && legal_kind) begin
+      snoop_count_targets : assert (any_snp_count == any_target_count);
     end
   end
 

@@ -233,6 +233,8 @@ module bz_sf_tb;
   int          error_set;
   int          error_way;
   bit          error_double;
+  int          error_flip = -1;
+  int          error_from = 0;
   int          error_fix_cycle = -10;
   int          scrub_fixes;
   int          drained_errs;
@@ -398,6 +400,23 @@ module bz_sf_tb;
     return s;
   endfunction
 
+  // agents that an invalidation or recall of the entry snoops: every pointer (the second only in
+  // SharedPtr) or every agent of a marked group, each once, without the requester when excluded
+  function automatic int snoop_targets(int st, logic [SHARERS_W-1:0] sharers, bit exclude, int r);
+    bit snooped[64];
+    int n = 0;
+    for (int a = 0; a < 64; a++) snooped[a] = 0;
+    if (st == ST_COARSE) begin
+      for (int a = 0; a < 64; a++) snooped[a] = sharers[group_of(a)];
+    end else if (st == ST_UNIQUE || st == ST_PTR) begin
+      snooped[sharers[5:0]] = 1;
+      if (st == ST_PTR && sharers[12]) snooped[sharers[11:6]] = 1;
+    end
+    if (exclude) snooped[r] = 0;
+    foreach (snooped[a]) n += snooped[a];
+    return n;
+  endfunction
+
   function automatic decision_t decide(int op, int req_op, int kind, int r, bit hit, int st,
                                   logic [SHARERS_W-1:0] sharers, bit drained = 0);
     decision_t d;
@@ -416,24 +435,9 @@ module bz_sf_tb;
       st  = ST_INV;
       sharers = '0;
     end
-    // snoop counts
-    case (st)
-      ST_UNIQUE: begin
-        count_all = 1;
-        count_others = (agent_req && pointer0 == r) ? 0 : 1;
-      end
-      ST_PTR: begin
-        count_all = pointer1_valid ? 2 : 1;
-        count_others = count_all;
-        if (agent_req && pointer0 == r) count_others--;
-        if (agent_req && pointer1_valid && pointer1 == r) count_others--;
-      end
-      ST_COARSE: begin
-        count_all = 4 * count_ones16(vec);
-        count_others = count_all - ((agent_req && vec[group_of(r)]) ? 1 : 0);
-      end
-      default: ;
-    endcase
+    // snoop counts, one ack for each agent snooped
+    count_all = snoop_targets(st, sharers, 0, r);
+    count_others = snoop_targets(st, sharers, agent_req, r);
     // requester added
     add_state  = st;
     add_sharers = sharers;
@@ -552,7 +556,7 @@ module bz_sf_tb;
             int snooped[$];
             foreach (held[i]) if (drain_mask[group_of(held[i])]) snooped.push_back(held[i]);
             d.action = `BZ_ACT_DRAIN;
-            d.snoop_count = snooped.size();
+            d.snoop_count = (snooped.size() == 2 && snooped[0] == snooped[1]) ? 1 : snooped.size();
             d.out_sharers = sharers_pointers(snooped[0], snooped.size() > 1 ? snooped[1] : 0, snooped.size() > 1);
             if (left.size() == 0) begin
               d.state = ST_INV; d.sharers = '0;
@@ -962,7 +966,10 @@ module bz_sf_tb;
     claims = ((f3_record.valid && f3_record.ok && f3_record.alloc_need) ? 1 : 0) + ((f4_record.valid && f4_record.victim) ? 1 : 0);
     inv_certain = inv_free > c_same;
     // the access two behind the fixing one read its row before the write-back and missed the bypass
-    a.err = (error_pending && a.set == error_set) || (error_fix_cycle == cycle - 1 && a.set == error_fix_set);
+    // an injected error reaches the reads of its set that start three or more cycles after the
+    // injecting lookup
+    a.err = (error_pending && a.set == error_set && cycle >= error_from)
+            || (error_fix_cycle == cycle - 1 && a.set == error_fix_set);
     if (a.err) a.status = `BZ_SFST_RETRY;
     else if (line_match) a.status = `BZ_SFST_WAIT_RECALL_LINE;
     else if (a.alloc_need && ((!a.waiter && a.way_block) || (!inv_certain && any_free <= c_same + y)))
@@ -1006,11 +1013,8 @@ module bz_sf_tb;
         f2_view_state[w] = model_state[b.set][w];
         f2_view_tag[w] = model_tag[b.set][w];
       end
-      if (error_pending && error_set == b.set) begin
-        if (error_double) begin
-          model_state[b.set][error_way] = ST_INV;
-          model_sharers[b.set][error_way] = '0;
-        end
+      if (error_pending && error_set == b.set && cycle >= error_from + 1) begin
+        apply_correction();
         error_pending = 0;
         error_fix_cycle = cycle;
         error_fix_set = b.set;
@@ -1075,13 +1079,47 @@ module bz_sf_tb;
     model_touched[b.set] = 1;
     if (b.touch) model_plru[b.set] = plru_touch(model_plru[b.set], way);
     if (b.touch && inj_valid && !model_inj_last) begin
+      int outcome = ecc_outcome(inj_mask, error_flip);
       model_inj_done = 1;
-      error_pending = 1;
+      error_pending = (outcome != ECC_NONE);
       error_set = b.set;
       error_way = way;
-      error_double = ($countones(inj_mask) != 1);
+      error_double = (outcome == ECC_DOUBLE);
+      error_from = cycle + 2;
     end
     f3_record = b;
+  endtask
+
+  // outcome of the syndrome table for the check bits an injection flips: s is the mask's c0 to c5,
+  // p its parity, and a single error at a data position flips that data bit
+  localparam int ECC_NONE = 0;
+  localparam int ECC_SINGLE = 1;
+  localparam int ECC_DOUBLE = 2;
+
+  function automatic int ecc_outcome(logic [6:0] mask, output int flip);
+    int position = mask[5:0];
+    int index = -1;
+    flip = -1;
+    if (mask == '0) return ECC_NONE;
+    if (^mask == 1'b0) return ECC_DOUBLE;
+    if (position > DATA_W + 6) return ECC_DOUBLE;
+    for (int q = 1; q <= position; q++) if ((q & (q - 1)) != 0) index++;
+    if (position != 0 && (position & (position - 1)) != 0) flip = index;
+    return ECC_SINGLE;
+  endfunction
+
+  // the corrected entry of the pending error: Invalid after a double error, the data bit that the
+  // syndrome names flipped after a miscorrected single error
+  task automatic apply_correction();
+    if (error_double) begin
+      model_state[error_set][error_way] = ST_INV;
+      model_sharers[error_set][error_way] = '0;
+    end else if (error_flip >= 0) begin
+      if (error_flip < SHARERS_W) model_sharers[error_set][error_way][error_flip] ^= 1'b1;
+      else if (error_flip < SHARERS_W + 2) model_state[error_set][error_way] ^= 1 << (error_flip - SHARERS_W);
+      else model_tag[error_set][error_way][error_flip - SHARERS_W - 2] ^= 1'b1;
+    end
+    error_flip = -1;
   endtask
 
   task automatic scrub_fix();
@@ -1093,10 +1131,7 @@ module bz_sf_tb;
     end
     if (ecc_double != error_double || ecc_way != error_way[`BZ_WAY_W-1:0])
       fail("scrub error log differs from the planted error");
-    if (error_double) begin
-      model_state[error_set][error_way] = ST_INV;
-      model_sharers[error_set][error_way] = '0;
-    end
+    apply_correction();
     error_pending = 0;
     error_fix_cycle = cycle;
     error_fix_set = error_set;
@@ -1335,6 +1370,8 @@ module bz_sf_tb;
     q.delete();
     drv_busy = 0;
     error_pending = 0;
+    error_flip = -1;
+    error_from = 0;
     inj_pulses = 0;
     ecc_pulses = 0;
     scrub_reads = 0;
@@ -2329,6 +2366,219 @@ module bz_sf_tb;
     finish("sync_decide");
   endtask
 
+  // a line's entry read back miscorrected: the injecting lookup writes the entry with the mask, and
+  // the next lookup of the set finds the error, is sent back and is made again
+  task automatic inject_line(int hid, logic [SLICE_ADDR_W-1:0] line, int req_op, int agent,
+                             logic [`BZ_ECC_W-1:0] mask);
+    arm_inject(mask);
+    lookup(hid, line, req_op, agent, 0, 8);
+    drain();
+    expect_eq("injections", inj_pulses, 1);
+    inj_pulses = 0;
+  endtask
+
+  task automatic lookup_after_error(int hid, logic [SLICE_ADDR_W-1:0] line, int req_op, int agent,
+                                    int kind = `BZ_KIND_AGENT);
+    int pulses = ecc_pulses;
+    lookup(hid, line, req_op, agent, 0, 8, `BZ_SFOP_LOOKUP, kind);
+    drain();
+    expect_eq("lookup that finds the error", tracker_status[hid], `BZ_SFST_RETRY);
+    expect_eq("error logs", ecc_pulses - pulses, 1);
+    lookup(hid, line, req_op, agent, 0, 8, `BZ_SFOP_LOOKUP, kind);
+    drain();
+    expect_eq("lookup made again", tracker_status[hid], `BZ_SFST_OK);
+  endtask
+
+  task automatic checked_lookup(int hid, logic [SLICE_ADDR_W-1:0] line, int req_op, int agent,
+                                int kind = `BZ_KIND_AGENT);
+    lookup(hid, line, req_op, agent, 0, 8, `BZ_SFOP_LOOKUP, kind);
+    drain();
+    expect_eq("status", tracker_status[hid], `BZ_SFST_OK);
+  endtask
+
+  // ECC_INJ.MASK 0x0B flips c0, c1 and c3. The syndrome 11 with odd parity names d[6], bit 0 of the
+  // second pointer, so SharedPtr {P, P + 1} reads back as {P, P}, and every count is one ack per
+  // agent that the snoops reach.
+  task automatic test_miscorrect_pointers();
+    logic [SLICE_ADDR_W-1:0] line;
+    start("miscorrect_same_pointers");
+    // ReadUnique from agent 40: SnpInv to agent 8 only
+    line = make_slice_addr(700, 5);
+    checked_lookup(0, line, `BZ_OP_RD_SHARED, 8);
+    inject_line(1, line, `BZ_OP_RD_SHARED, 9, 7'h0B);
+    lookup_after_error(2, line, `BZ_OP_RD_UNIQUE, 40);
+    expect_eq("read unique act", dut_action[2], `BZ_ACT_INV_RD);
+    expect_eq("read unique snoops", dut_snoops[2], 1);
+    // ReadUnique from the agent both pointers name: no snoop
+    line = make_slice_addr(701, 5);
+    checked_lookup(3, line, `BZ_OP_RD_SHARED, 16);
+    inject_line(4, line, `BZ_OP_RD_SHARED, 17, 7'h0B);
+    lookup_after_error(5, line, `BZ_OP_RD_UNIQUE, 16);
+    expect_eq("own read unique snoops", dut_snoops[5], 0);
+    // Upgrade from that agent
+    line = make_slice_addr(702, 5);
+    checked_lookup(6, line, `BZ_OP_RD_SHARED, 20);
+    inject_line(7, line, `BZ_OP_RD_SHARED, 21, 7'h0B);
+    lookup_after_error(8, line, `BZ_OP_UPGRADE, 20);
+    expect_eq("upgrade act", dut_action[8], `BZ_ACT_INV_COMP);
+    expect_eq("upgrade snoops", dut_snoops[8], 0);
+    // atomic: one recall snoop
+    line = make_slice_addr(703, 5);
+    checked_lookup(9, line, `BZ_OP_RD_SHARED, 24);
+    inject_line(10, line, `BZ_OP_RD_SHARED, 25, 7'h0B);
+    lookup_after_error(11, line, `BZ_OP_ATOMIC, 33);
+    expect_eq("atomic snoops", dut_snoops[11], 1);
+    // sync operation from the holder: one recall snoop, the requester included
+    line = make_slice_addr(704, 5);
+    checked_lookup(12, line, `BZ_OP_RD_SHARED, 28);
+    inject_line(13, line, `BZ_OP_RD_SHARED, 29, 7'h0B);
+    lookup_after_error(14, line, `BZ_OP_SYNC, 28);
+    expect_eq("sync snoops", dut_snoops[14], 1);
+    // I/O write: one invalidation
+    line = make_slice_addr(705, 5);
+    checked_lookup(15, line, `BZ_OP_RD_SHARED, 44);
+    inject_line(16, line, `BZ_OP_RD_SHARED, 45, 7'h0B);
+    lookup_after_error(17, line, `BZ_OP_IO_WRITE, 0, `BZ_KIND_IO);
+    expect_eq("i/o write snoops", dut_snoops[17], 1);
+    // drain request and sync cancel of the holder's cluster: one recall snoop each
+    drain_mask = 16'h0008;
+    line = make_slice_addr(706, 5);
+    checked_lookup(18, line, `BZ_OP_RD_SHARED, 12);
+    inject_line(19, line, `BZ_OP_RD_SHARED, 13, 7'h0B);
+    lookup_after_error(20, line, `BZ_OP_DRAIN, 0, `BZ_KIND_DRAIN);
+    expect_eq("drain act", dut_action[20], `BZ_ACT_DRAIN);
+    expect_eq("drain snoops", dut_snoops[20], 1);
+    line = make_slice_addr(707, 5);
+    checked_lookup(21, line, `BZ_OP_RD_SHARED, 14);
+    inject_line(22, line, `BZ_OP_RD_SHARED, 15, 7'h0B);
+    lookup_after_error(23, line, `BZ_OP_SYNC_CANCEL, 14, `BZ_KIND_DRAIN);
+    expect_eq("sync cancel snoops", dut_snoops[23], 1);
+    drain_mask = '0;
+    release_all();
+    finish("miscorrect_same_pointers");
+  endtask
+
+  // ECC_INJ.MASK 0x16 flips c1, c2 and c4, whose syndrome 22 names d[16], the sharer bit that no
+  // state uses. Unique, SharedPtr and SharedCoarse entries carry it until a lookup rewrites them.
+  task automatic test_miscorrect_unused();
+    logic [SLICE_ADDR_W-1:0] line;
+    start("miscorrect_unused_bit");
+    // Unique 5: ReadOnce keeps the entry, ReadShared adds, ReadUnique snoops both
+    line = make_slice_addr(720, 1);
+    inject_line(0, line, `BZ_OP_RD_SHARED, 5, 7'h16);
+    lookup_after_error(1, line, `BZ_OP_RD_ONCE, 9);
+    expect_eq("read once act", dut_action[1], `BZ_ACT_FWD);
+    checked_lookup(2, line, `BZ_OP_RD_SHARED, 6);
+    checked_lookup(3, line, `BZ_OP_RD_UNIQUE, 7);
+    expect_eq("unique entry, read unique snoops", dut_snoops[3], 2);
+    // SharedPtr {5, 6}: a listed sharer keeps the entry
+    line = make_slice_addr(721, 1);
+    checked_lookup(4, line, `BZ_OP_RD_SHARED, 5);
+    inject_line(5, line, `BZ_OP_RD_SHARED, 6, 7'h16);
+    lookup_after_error(6, line, `BZ_OP_RD_SHARED, 5);
+    checked_lookup(7, line, `BZ_OP_RD_UNIQUE, 7);
+    expect_eq("pointer entry, read unique snoops", dut_snoops[7], 2);
+    // SharedCoarse of groups 1 and 2
+    line = make_slice_addr(722, 1);
+    checked_lookup(8, line, `BZ_OP_RD_SHARED, 5);
+    checked_lookup(9, line, `BZ_OP_RD_SHARED, 6);
+    inject_line(10, line, `BZ_OP_RD_SHARED, 9, 7'h16);
+    lookup_after_error(11, line, `BZ_OP_RD_ONCE, 40);
+    checked_lookup(12, line, `BZ_OP_RD_SHARED, 4);
+    checked_lookup(13, line, `BZ_OP_RD_UNIQUE, 7);
+    expect_eq("coarse entry, read unique snoops", dut_snoops[13], 7);
+    release_all();
+    finish("miscorrect_unused_bit");
+  endtask
+
+  // Eight lines of a set held in S, then lookups of n of them in consecutive cycles with an injection
+  // armed. The fourth lookup reads the first one's row through the F4 bypass and finds the error
+  // while the second one's write is in F4. The error is counted once and the row written back
+  // corrected.
+  task automatic test_ecc_behind_writes();
+    start("ecc_behind_writes");
+    for (int n = 4; n <= 6; n++) begin
+      int set = 800 + 17 * n;
+      int pulses;
+      for (int l = 0; l < 8; l++) lookup(l, make_slice_addr(set, 10 + l), `BZ_OP_RD_SHARED, 2 * l, 0, 3);
+      drain();
+      for (int l = 0; l < 8; l++) lookup(8 + l, make_slice_addr(set, 10 + l), `BZ_OP_RD_SHARED, 2 * l + 1, 0, 3);
+      drain();
+      release_all();
+      pulses = ecc_pulses;
+      arm_inject(7'b0000100);
+      for (int i = 0; i < n; i++) begin
+        lookup(20 + i, make_slice_addr(set, 10 + i), `BZ_OP_RD_SHARED, 40 + i, 0, (i == 0) ? 4 : 0);
+      end
+      drain();
+      expect_eq("injections", inj_pulses, 1);
+      inj_pulses = 0;
+      for (int i = 0; i < n; i++) begin
+        if (tracker_status[20 + i] == `BZ_SFST_RETRY)
+          lookup(20 + i, make_slice_addr(set, 10 + i), `BZ_OP_RD_SHARED, 40 + i, 0, 8);
+      end
+      drain();
+      for (int i = 0; i < n; i++) expect_eq($sformatf("lookup %0d of %0d", i, n), tracker_status[20 + i], `BZ_SFST_OK);
+      expect_eq($sformatf("errors counted with %0d lookups", n), ecc_pulses - pulses, 1);
+      release_all();
+    end
+    finish("ecc_behind_writes");
+  endtask
+
+  // A lookup offered in every cycle, and four allocating lookups of the scrub's bank taken in the
+  // last four cycles of the starve count, whose writes meet the forced read: the scrub read then
+  // waits 20 cycles, the longest wait the bound allows.
+  task automatic test_background_wait();
+    int rounds = 0;
+    int round_cycle = -100;
+    int n = 0;
+    start("background_wait_twenty");
+    scrub_interval = 0;
+    scrub_enable = 1;
+    for (int i = 0; i < 3000; i++) begin
+      lookup(i % 56, make_slice_addr(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
+    end
+    repeat (4) @(negedge clk);
+    scrub_reads = 0;
+    scrub_min_gap = 1 << 30;
+    scrub_max_gap = 0;
+    while (q.size() > 0 && n < 3000 && !(rounds == 12 && cycle > round_cycle + 60)) begin
+      @(negedge clk);
+      n++;
+      if (rounds < 12 && dut.u_walk.starve_reg == 11 && cycle > round_cycle + 30) begin
+        int bank = int'(scrub_set) % (1 << BANK_BITS);
+        for (int j = 3; j >= 0; j--) begin
+          job_t w;
+          w.hid = 56 + 4 * (rounds % 2) + j;
+          w.slice_addr = make_slice_addr(bank + (1 << BANK_BITS) * (20 + 4 * rounds + j), 500 + j);
+          w.op = `BZ_SFOP_LOOKUP;
+          w.req_op = `BZ_OP_RD_SHARED;
+          w.agent = 40 + j;
+          w.kind = `BZ_KIND_AGENT;
+          w.waiter = 0;
+          w.hold = 0;
+          w.not_before = cycle + 2;
+          w.gap = 0;
+          tracker_active[w.hid] = 1;
+          tracker_job[w.hid] = w;
+          tracker_status[w.hid] = -1;
+          q.push_front(w);
+        end
+        rounds++;
+        round_cycle = cycle;
+      end
+    end
+    q.delete();
+    scrub_enable = 0;
+    expect_eq("rounds", rounds, 12);
+    // with INTERVAL 0 a scrub read is due from the cycle after the one before it started
+    if (scrub_max_gap - 1 > 20) fail($sformatf("scrub read waited %0d cycles, bound 20", scrub_max_gap - 1));
+    expect_eq("longest scrub wait", scrub_max_gap - 1, 20);
+    $display("  background_wait_twenty: %0d scrub reads, longest wait %0d cycles", scrub_reads, scrub_max_gap - 1);
+    release_all();
+    finish("background_wait_twenty");
+  endtask
+
   // F0 hold: counters of held and not-ready cycles and of holds that met a forced slot
   task automatic hold_count_clear();
     // lookup_ready rises a cycle after init_done
@@ -2671,6 +2921,10 @@ module bz_sf_tb;
     test_hold_forced(1, 1);
     test_hold_reset();
     test_first_lookup();
+    test_miscorrect_pointers();
+    test_miscorrect_unused();
+    test_ecc_behind_writes();
+    test_background_wait();
   endtask
 
   initial begin
