@@ -965,9 +965,9 @@ module bz_sf_tb;
     for (int r = 0; r < RECALL_N; r++) recall_open += recall_entry_busy[r] ? 0 : 1;
     claims = ((f3_record.valid && f3_record.ok && f3_record.alloc_need) ? 1 : 0) + ((f4_record.valid && f4_record.victim) ? 1 : 0);
     inv_certain = inv_free > c_same;
-    // the access two behind the fixing one read its row before the write-back and missed the bypass
     // an injected error reaches the reads of its set that start three or more cycles after the
-    // injecting lookup
+    // injecting lookup, and the access two behind the fixing one read its row before the write-back
+    // and missed the bypass
     a.err = (error_pending && a.set == error_set && cycle >= error_from)
             || (error_fix_cycle == cycle - 1 && a.set == error_fix_set);
     if (a.err) a.status = `BZ_SFST_RETRY;
