@@ -2293,6 +2293,57 @@ Errors
      - reads set up in the injection cycle and the two cycles after it,
        ARM = 0 and ARM = 1 written in the same three cycles
      - in the suite, both sizes
+   * - ``ecc_miscorrect_pointer_pair_read_unique``,
+       ``ecc_miscorrect_pointer_pair_drain``,
+       ``ecc_miscorrect_pointer_pair_atomic``,
+       ``ecc_miscorrect_pointer_pair_recall``
+     - Agent 8 owns a line, and ECC_INJ is armed with MASK 0x0B (c0, c1 and
+       c3) before agent 9's ReadShared writes SharedPtr {8, 9}. The syndrome
+       of the three flipped bits names d[6], so the next read of the set
+       corrects the entry to SharedPtr {8, 8}. Agent 9 drops its copy and the
+       reference model is given the corrected entry, because the code allows
+       the coherence of a miscorrected line to be lost. A ReadUnique from
+       agent 40, a drain of cluster 2, an atomic from agent 40, or a miss
+       that recalls the line from its full set must then complete with one
+       snoop to agent 8, and a later ReadShared of the line must be served.
+       ECC_COUNT, ECC_LAST and INT_STATUS must show one corrected error in
+       the way of the line.
+     - miscorrected pointer pair met by a ReadUnique, a drain request, an
+       atomic and a victim recall
+     - in the suite, fails on this RTL
+   * - ``ecc_miscorrect_unused_sharer_bit``
+     - MASK 0x16 (c1, c2 and c4) names d[16], a sharer bit that no state
+       uses. It is injected into a Unique, a SharedPtr and a SharedCoarse
+       entry, each in a set of its own, and a ReadUnique and a ReadShared of
+       the line must then be served as if the bit were clear, with one
+       corrected error logged.
+     - Unique, SharedPtr and SharedCoarse entry
+     - in the suite, fails on this RTL
+   * - ``ecc_single_error_back_to_back``
+     - Eight lines of a set are held in S by two agents each. ECC_INJ is
+       armed and 3 to 8 ReadShared of those lines from other agents reach
+       the request port in consecutive cycles, so the first makes the
+       injection and the others read the set right behind its write. The
+       injection is c0 for every count of lookups, each other check bit with
+       four lookups, and MASK 0x0E and 0x4F, whose syndromes name the group
+       bits d[9] and d[10], with four and eight lookups. ECC_COUNT and event
+       0x1E may count at most one error after the burst, because a lookup
+       that starts within two cycles of the injecting one may miss the
+       error, and exactly one after a later ReadOnce of the set. ECC_LAST
+       must then name the way of the first line, and every way of the set
+       must hold check bits that match its data through the back door. After
+       a data-bit correction the model is given the entry with the extra
+       group, and a ReadUnique of the line must snoop it.
+     - 3 to 8 lookups, every check bit, two data bits
+     - in the suite, fails on this RTL
+   * - ``ecc_single_error_scrub_behind``
+     - as ``ecc_single_error_back_to_back`` with four lookups and c0, and the
+       scrub at INTERVAL 0 started 0 to 30 sets short of the set as the
+       requests are pushed, so that its read of the set falls before, among
+       and right behind the lookups. The cycles between which SCRUB_STATUS
+       passes the set are printed.
+     - scrub read of the set around the burst
+     - in the suite, fails on this RTL
 
 Synchronization word errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1080,6 +1080,7 @@ end
 `include "bz_tb_tests_drain_race.svh"
 `include "bz_tb_tests_sync_err.svh"
 `include "bz_tb_tests_ecc_race.svh"
+`include "bz_tb_tests_ecc_credit.svh"
 `include "bz_tb_tests_io_order.svh"
 `include "bz_tb_tests_data_path.svh"
 `include "bz_tb_tests_victim.svh"
@@ -1131,6 +1132,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_drain_race)
 `BZ_TEST_GROUP(run_test_sync_err)
 `BZ_TEST_GROUP(run_test_ecc_race)
+`BZ_TEST_GROUP(run_test_ecc_credit)
 `BZ_TEST_GROUP(run_test_sync_flow)
 `BZ_TEST_GROUP(run_test_sync_more)
 `BZ_TEST_GROUP(run_test_sync_sweep)
