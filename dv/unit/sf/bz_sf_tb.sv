@@ -922,7 +922,7 @@ module bz_sf_tb;
         tg = f2_view_tag[w];
       end
       valid_view[w] = (st != ST_INV);
-      if (st != ST_INV && tg == a.tag) begin
+      if (st != ST_INV && tg == a.tag && !a.hit) begin
         a.hit = 1;
         a.hit_way = w;
       end
@@ -2491,6 +2491,21 @@ module bz_sf_tb;
     finish("miscorrect_unused_bit");
   endtask
 
+  // ECC_INJ.MASK 0x19 flips c0, c3 and c4, whose syndrome 25 names d[19], bit 0 of the tag, so a
+  // line with tag 5 reads back as a second entry of the line with tag 4. Both entries are Unique 8,
+  // and a ReadShared of the line is served from the first of its ways.
+  task automatic test_miscorrect_tag();
+    logic [SLICE_ADDR_W-1:0] line = make_slice_addr(730, 4);
+    start("miscorrect_tag_bit");
+    checked_lookup(0, line, `BZ_OP_RD_SHARED, 8);
+    inject_line(1, make_slice_addr(730, 5), `BZ_OP_RD_SHARED, 8, 7'h19);
+    lookup_after_error(2, make_slice_addr(730, 6), `BZ_OP_RD_ONCE, 3);
+    checked_lookup(3, line, `BZ_OP_RD_SHARED, 9);
+    expect_eq("line held twice, read shared act", dut_action[3], `BZ_ACT_FWD);
+    release_all();
+    finish("miscorrect_tag_bit");
+  endtask
+
   // Eight lines of a set held in S, then lookups of n of them in consecutive cycles with an injection
   // armed. The fourth lookup reads the first one's row through the F4 bypass and finds the error
   // while the second one's write is in F4. The error is counted once and the row written back
@@ -2923,6 +2938,7 @@ module bz_sf_tb;
     test_first_lookup();
     test_miscorrect_pointers();
     test_miscorrect_unused();
+    test_miscorrect_tag();
     test_ecc_behind_writes();
     test_background_wait();
   endtask
