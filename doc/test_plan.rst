@@ -1351,6 +1351,42 @@ Features
        at least 0.45 lines per cycle beside it
      - error found by the scrub
      - in the suite
+   * - ``scrub_bound_hot_set``
+     - 64 agents run random traffic on 50 lines of one set for 30,000
+       cycles, with every agent issuing in every cycle it can, up to 16
+       requests outstanding, no mesh or memory back-pressure and a memory
+       latency of 10 to 20 cycles, so that lookups of the set come in most
+       cycles and victims and recalls never stop. The scrub runs at
+       INTERVAL 0 and a single-bit injection is armed every 700 cycles on
+       the next check bit, once the previous one has been made.
+       SCRUB_STATUS is read back to back, and no value of SET may be read
+       over a span of more than 20 cycles, which follows from the
+       background-read bound of 20 cycles and SET moving in the cycle after
+       each scrub read starts. ECC_COUNT must show no double-bit error and
+       between 1 and the number of injections made single-bit errors. The
+       count is not held to the number of injections, because an injected
+       entry that is rewritten within two cycles of its injection may never
+       be read with the error.
+     - scrub read delayed by lookups in every cycle
+     - in the suite, fails on this RTL
+   * - ``credit_grant_round_robin_after_full``
+     - Twelve agents each send eight ReadShared of lines of their own with a
+       memory latency of 2,500 cycles and random mesh latency, so the pool
+       of 24 fills within the first grants and entries return only as reads
+       complete. The test runs three rounds, with agents 3, 8, 11, 16, 19,
+       24, 27, 32, 40, 45, 51 and 58 moved by five in each. A monitor at the
+       mesh ports takes an agent as eligible in a cycle only when the
+       interface specification makes it eligible whatever the delays inside
+       the home: its last request seen 16 or more cycles earlier had
+       more = 1, no request with more = 0 and no CreditReturn followed, and
+       it holds fewer than four shared credits even if its CreditReturns and
+       the CompAcks of its shared requests take 32 cycles to be taken.
+       Between two grants to one agent, every agent eligible throughout,
+       from 64 cycles before the first grant, must get a grant within 64
+       cycles after the second, because a Credit can leave the port that
+       long after the grant is made.
+     - grants after the pool has been full
+     - in the suite, fails on this RTL
    * - ``rand_small``, ``rand_large``, ``rand_long`` and reseeded runs
      - random mix of agent requests on small and large line sets, with mesh
        and memory back-pressure

@@ -429,6 +429,7 @@ endtask
 // shared-credit round robin after the pool has been full
 localparam int GRANT_AGENTS = 12;
 localparam int GRANT_READS = 8;
+localparam int GRANT_ROUNDS = 3;
 localparam int GRANT_TAKE = 16;
 localparam int GRANT_FREE = 32;
 localparam int GRANT_SEND = 64;
@@ -552,31 +553,25 @@ task automatic grant_check(int agents[GRANT_AGENTS]);
   $display("round robin: %0d pairs of grants checked over %0d cycles, %0d agents passed over", pairs, span, errors);
 endtask
 
-task automatic test_grant_round_robin();
+// Each round moves the twelve agents by five and uses lines of its own.
+task automatic grant_round(int round);
   int agents[GRANT_AGENTS] = '{3, 8, 11, 16, 19, 24, 27, 32, 40, 45, 51, 58};
-  int stagger;
-  int shift;
-  int fixed;
-  int latency;
-  int outstanding;
-  if (!$value$plusargs("GRANT_STAGGER=%d", stagger)) stagger = 0;
-  if (!$value$plusargs("GRANT_SHIFT=%d", shift)) shift = 0;
-  if (!$value$plusargs("GRANT_FIXED=%d", fixed)) fixed = 0;
-  if (!$value$plusargs("GRANT_LAT=%d", latency)) latency = 2500;
-  if (!$value$plusargs("GRANT_OUT=%d", outstanding)) outstanding = 16;
-  foreach (agents[i]) agents[i] = (agents[i] + shift) % N;
-  mesh_fixed = fixed != 0;
-  mem_fixed = 1;
-  mem_latency = latency;
-  max_outstanding = outstanding;
-  wait_home_ready();
+  foreach (agents[i]) agents[i] = (agents[i] + 5 * round) % N;
+  for (int a = 0; a < N; a++) begin
+    grant_at[a].delete();
+    grant_return_at[a].delete();
+    grant_return_count[a].delete();
+    grant_request_at[a].delete();
+    grant_request_more[a].delete();
+    grant_done_at[a].delete();
+    for (int t = 0; t < 16; t++) grant_open[a][t] = 0;
+  end
   grant_start = cycle;
   grant_watch = 1;
-  foreach (agents[i]) begin
-    if (stagger > 0) push(agents[i], CMD_WAIT, '0, i * stagger);
+  foreach (agents[i])
     for (int k = 0; k < GRANT_READS; k++)
-      push(agents[i], CMD_RD_SHARED, line_of_slice(GRANT_BASE + longint'(agents[i] * GRANT_READS + k)));
-  end
+      push(agents[i], CMD_RD_SHARED,
+           line_of_slice(GRANT_BASE + longint'((round * N + agents[i]) * GRANT_READS + k)));
   wait_idle(60000);
   grant_watch = 0;
   grant_end = cycle;
@@ -584,9 +579,17 @@ task automatic test_grant_round_robin();
     string text;
     text = "";
     foreach (grant_at[agents[i]][g]) text = {text, $sformatf(" %0d", grant_at[agents[i]][g] - grant_start)};
-    $display("agent %0d grants at%s", agents[i], text);
+    $display("round %0d: agent %0d grants at%s", round, agents[i], text);
   end
   grant_check(agents);
+endtask
+
+task automatic test_grant_round_robin();
+  mem_fixed = 1;
+  mem_latency = 2500;
+  max_outstanding = 16;
+  wait_home_ready();
+  for (int round = 0; round < GRANT_ROUNDS; round++) grant_round(round);
 endtask
 
 // background reads under lookups of one hot set
@@ -606,20 +609,13 @@ task automatic test_scrub_bound_hot_set();
   int last_set;
   int injections;
   int bit_index;
-  int knob;
-  if (!$value$plusargs("HOT_BP=%d", knob)) knob = 10;
-  mesh_bp_pct = knob;
-  mem_bp_pct = knob;
-  if (!$value$plusargs("HOT_SNOOP=%d", knob)) knob = 20;
-  snoop_delay_max = knob;
-  if (!$value$plusargs("HOT_MEMLO=%d", knob)) knob = 20;
-  mem_lat_min = knob;
-  if (!$value$plusargs("HOT_MEMHI=%d", knob)) knob = 90;
-  mem_lat_max = knob;
-  if (!$value$plusargs("HOT_ISSUE=%d", knob)) knob = 30;
-  issue_pct = knob;
-  if (!$value$plusargs("HOT_OUT=%d", knob)) knob = 4;
-  max_outstanding = knob;
+  mesh_bp_pct = 0;
+  mem_bp_pct = 0;
+  snoop_delay_max = 2;
+  mem_lat_min = 10;
+  mem_lat_max = 20;
+  issue_pct = 100;
+  max_outstanding = 16;
   wait_home_ready();
   footprint.delete();
   for (int k = 0; k < HOT_LINES; k++) footprint.push_back(line_in_set(HOT_SET % SETS, k));
