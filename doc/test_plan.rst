@@ -2667,6 +2667,23 @@ or places the line in the last sets.
    * - ``ecc_inject``, ``err_ecc``
      - single and double errors and every check bit of the 54-bit entry
      - in the suite
+   * - ``ecc_miscorrect_pointer_pair_read_unique``,
+       ``ecc_miscorrect_pointer_pair_drain``,
+       ``ecc_miscorrect_pointer_pair_atomic``,
+       ``ecc_miscorrect_pointer_pair_recall``,
+       ``ecc_miscorrect_unused_sharer_bit``
+     - miscorrected 54-bit entries, whose code places d[6] and d[16] at the
+       same positions as at the full size, with a drain walk of 256 sets and
+       a recall in the one bank
+     - in the suite, fails on this RTL
+   * - ``ecc_single_error_back_to_back``, ``ecc_single_error_scrub_behind``
+     - lookups of one set right behind the injecting one, in the bank that
+       every access of the filter uses, and a scrub pass of 256 sets
+     - in the suite, fails on this RTL
+   * - ``credit_grant_round_robin_after_full``
+     - shared-credit round robin with 16 trackers, where requests of the
+       pool also wait for a tracker
+     - in the suite, fails on this RTL
    * - ``drain_one_cluster``, ``drain_copy_error``, ``drain_under_recall``,
        ``drain_waits_io_snoop``, ``dr07_drain_masked_traffic``
      - drain walk over 256 sets, with DONE waiting for recall entries, I/O
@@ -2713,6 +2730,11 @@ or places the line in the last sets.
 layout-size build, where every test passes except ``tgt_throughput``,
 ``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream`` and
 ``dr16_wait_cause_change``.
+The tests marked in the tables above as failing on this RTL fail there as
+well, except ``scrub_bound_hot_set``. That test is left out of the layout list,
+because on its seed at the layout size the longest span of one SET value was 18
+cycles, ECC_COUNT matched its 42 injections and the test passed, so it shows no
+fault there.
 ``tgt_throughput`` is left out because the interface specification sets its
 0.45 lines per cycle for the full size with 64 trackers, and 16 trackers
 deliver 0.117.
