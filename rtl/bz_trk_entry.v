@@ -572,7 +572,10 @@ module bz_trk_entry (
   assign request_atomic_send = vld_reg && atomic_send_need_reg && !atomic_send_sent_reg;
   assign request_atomic_exec = vld_reg && atomic_exec_need_reg && !atomic_rd_reg && !atomic_send_need_reg && db_valid_reg &&
                   !rd_need_reg && !rd_pending_reg && (acks_reg == {`BZ_SNPCNT_W{1'b0}}) && data_in;
-  assign request_atomic_result = vld_reg && atomic_result_need_reg && !atomic_exec_need_reg && !atomic_exec_pending_reg && !atomic_rd_reg &&
+  // a failed read skips the operation, so the result also waits for the operand slot and SendData,
+  // and the atomic unit then parks it in that slot until AtomicData is in
+  assign request_atomic_result = vld_reg && atomic_result_need_reg && !atomic_send_need_reg && !rsp_need_reg &&
+                   !atomic_exec_need_reg && !atomic_exec_pending_reg && !atomic_rd_reg &&
                    !rd_need_reg && !rd_pending_reg && !mem_write_need_reg && !wr_accept_pending_reg &&
                    (acks_reg == {`BZ_SNPCNT_W{1'b0}});
 

@@ -35,6 +35,7 @@ module bz_trk_entry_prop_chk (
     input logic                    grant_book,
     input logic                    speculative_release,
     input logic                    rsp_need,
+    input logic                    rsp_send_data,
     input logic                    rb_done,
     input logic                    way_valid
 );
@@ -68,12 +69,16 @@ module bz_trk_entry_prop_chk (
   logic [COUNT_W-1:0] sent;
   logic [COUNT_W-1:0] owed;
   logic               ack_owed;
+  logic               slot_held;
+  logic               send_data_granted;
 
   always_ff @(posedge clk) begin
     if (!rst_n || finish) begin
-      sent     <= '0;
-      owed     <= '0;
-      ack_owed <= 1'b0;
+      sent              <= '0;
+      owed              <= '0;
+      ack_owed          <= 1'b0;
+      slot_held         <= 1'b0;
+      send_data_granted <= 1'b0;
     end else begin
       if (result) begin
         sent     <= snoops;
@@ -83,6 +88,8 @@ module bz_trk_entry_prop_chk (
         owed <= owed - 1'b1;
       end
       if (evt_select && evt_ack) ack_owed <= 1'b0;
+      if (atomic_send_done) slot_held <= 1'b1;
+      if (grants[0] && rsp_send_data) send_data_granted <= 1'b1;
     end
   end
 
@@ -113,6 +120,8 @@ module bz_trk_entry_prop_chk (
   assert property (@(posedge clk) disable iff (!rst_n) release_grant |-> !ack_owed);
   a_line_use_ends_at_free :
   assert property (@(posedge clk) disable iff (!rst_n) rb_done |-> !line_use);
+  a_result_after_send_data :
+  assert property (@(posedge clk) disable iff (!rst_n) requests[9] |-> slot_held && send_data_granted);
 
 endmodule
 
@@ -176,6 +185,7 @@ bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
     .grant_book(grant_book),
     .speculative_release(speculative_release_reg),
     .rsp_need(rsp_need_reg),
+    .rsp_send_data(rsp_send_data_reg),
     .rb_done(rb_done_reg),
     .way_valid(way_valid_reg)
 );

@@ -72,6 +72,7 @@ module bz_trk_sync_chk (
   logic [N-1:0] write_accepted;
   logic [N-1:0] send_data_sent;
   logic [N-1:0] comp_sent;
+  logic [N-1:0] slot_taken;
   logic [N-1:0] vld_q;
   logic port_comp;
   logic port_err;
@@ -134,6 +135,7 @@ module bz_trk_sync_chk (
       write_accepted <= '0;
       send_data_sent <= '0;
       comp_sent <= '0;
+      slot_taken <= '0;
     end else begin
       if (dat_evt_valid && !dat_evt_hid[`BZ_HID_W-1] && dat_evt_op == `BZ_DAT_SNP_DATA)
         dirty[dat_evt_hid[IDX_W-1:0]] <= 1'b1;
@@ -152,6 +154,7 @@ module bz_trk_sync_chk (
         write_accepted[wr_accept_hid[IDX_W-1:0]] <= 1'b1;
       if (load_send_data) send_data_sent[rsp_load_idx] <= 1'b1;
       if (load_comp) comp_sent[rsp_load_idx] <= 1'b1;
+      if (send_take) slot_taken[send_idx] <= 1'b1;
       // a new transaction starts clean
       if (dispatch_fire) begin
         dirty[alloc_idx] <= 1'b0;
@@ -162,6 +165,7 @@ module bz_trk_sync_chk (
         write_accepted[alloc_idx] <= 1'b0;
         send_data_sent[alloc_idx] <= 1'b0;
         comp_sent[alloc_idx] <= 1'b0;
+        slot_taken[alloc_idx] <= 1'b0;
       end
     end
   end
@@ -215,6 +219,15 @@ module bz_trk_sync_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && port_comp |-> rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && rsp_flit[`BZ_RSP_ERR] == port_err &&
       rsp_flit[`BZ_RSP_DEFERRED] == port_deferred);
+
+  // an atomic asks for its result only once it holds its operand slot and its SendData has gone to
+  // the port, also after a failed read, so the atomic unit parks the result in its own slot
+  wire result_take = atomic_result_valid && atomic_result_ready && !atomic_result_hid[`BZ_HID_W-1];
+  wire [IDX_W-1:0] result_idx = atomic_result_hid[IDX_W-1:0];
+
+  a_atomic_result_after_send_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_take && atomic_op[result_idx] |-> slot_taken[result_idx] && send_data_sent[result_idx]);
 
   // no CompAck is awaited and no atomic result asked for
   a_sync_no_ack :

@@ -349,8 +349,9 @@ module bz_trk_acks_fv (
       if (wr_accept_select) assume (u_entry.wr_accept_pending_reg);
       if (atomic_send_done) assume (u_entry.atomic_send_sent_reg);
       if (atomic_exec_done) assume (u_entry.atomic_exec_pending_reg);
-      // the operand flag comes with the slot handshake, and never for a cancel
+      // the operand flag comes with the slot handshake, never for a cancel and always for an atomic
       if (atomic_send_operand) assume (atomic_send_done && kind == `BZ_KIND_AGENT);
+      if (atomic_send_done && kind == `BZ_KIND_AGENT && op == `BZ_OP_ATOMIC) assume (atomic_send_operand);
     end
   end
 
@@ -379,6 +380,8 @@ module bz_trk_acks_fv (
   reg ghost_recall;
   reg ghost_exec_granted;
   reg ghost_exec_done;
+  reg ghost_slot;
+  reg ghost_send_data;
 
   always @(posedge clk) begin
     if (!rst_n || finish) begin
@@ -388,10 +391,14 @@ module bz_trk_acks_fv (
       ghost_recall       <= 1'b0;
       ghost_exec_granted <= 1'b0;
       ghost_exec_done    <= 1'b0;
+      ghost_slot         <= 1'b0;
+      ghost_send_data    <= 1'b0;
     end else begin
       if (result) ghost_recall <= f3_action == `BZ_ACT_RECALL_RD;
       if (grant_atomic_exec) ghost_exec_granted <= 1'b1;
       if (atomic_exec_done) ghost_exec_done <= 1'b1;
+      if (atomic_send_done) ghost_slot <= 1'b1;
+      if (grant_rsp && rsp_send_data) ghost_send_data <= 1'b1;
       if (result) begin
         ghost_sent     <= snoops;
         ghost_owed     <= snoops;
@@ -416,6 +423,7 @@ module bz_trk_acks_fv (
       sync_comp_after_write :
       assert (!(request_rsp && rsp_final && sync && ghost_recall) || (ghost_exec_done && !u_entry.mem_write_need_reg && !u_entry.wr_accept_pending_reg));
       sync_no_result : assert (!((sync || cancel) && request_atomic_result));
+      result_after_send_data : assert (!request_atomic_result || (ghost_slot && ghost_send_data));
       cancel_silent : assert (!(vld && cancel && request_rsp));
     end
   end
@@ -452,6 +460,12 @@ module bz_trk_acks_fv (
       if (u_entry.atomic_exec_need_reg || u_entry.atomic_rd_reg || u_entry.atomic_send_need_reg) assert (ghost_recall && u_entry.go_reg);
       if (sync && ghost_recall && !ghost_exec_done) assert (!rsp_final && (u_entry.atomic_exec_need_reg || u_entry.atomic_exec_pending_reg));
       if (u_entry.atomic_result_need_reg) assert (vld && kind == `BZ_KIND_AGENT && op == `BZ_OP_ATOMIC);
+      if (u_entry.atomic_result_need_reg && !u_entry.atomic_send_need_reg) assert (ghost_slot);
+      if (u_entry.atomic_result_need_reg && !u_entry.atomic_send_need_reg && !rsp_need) assert (ghost_send_data);
+      if (u_entry.atomic_result_need_reg) assert (rsp_send_data);
+      if (u_entry.atomic_result_need_reg && u_entry.atomic_send_need_reg) assert (!rsp_need);
+      if (u_entry.atomic_send_sent_reg) assert (u_entry.atomic_send_need_reg);
+      if (!vld) assert (!ghost_slot && !ghost_send_data);
       if (vld && cancel) assert (!rsp_need);
       if (!vld) assert (!ghost_recall && !ghost_exec_granted && !ghost_exec_done);
     end
