@@ -104,25 +104,23 @@ module bz_trk_resp #(
   wire [`BZ_TXN_W-1:0] rsp_txn;
   wire rsp_load = any_rsp && rsp_slot;
 
-  wire rsp_stall = rsp_valid_reg && !rsp_ready;
-
   assign rsp_slot = !rsp_valid_reg || rsp_ready;
   assign granted_rsp = granted_rsp_raw & {N{rsp_load}};
 
-  // the deferred bit is read again in every cycle the port waits, so it needs no copy, and it
-  // counts only in the final Comp of a Sync, because other trackers leave stale bits behind
-  bz_ram_1r1w #(
-      .WIDTH (1),
-      .DEPTH (N),
-      .ADDR_W(IDX_W)
+  // a final Comp can wait here after its tracker has taken a new word operation, so the deferred bit
+  // is kept from the load, and it counts only in the final Comp of a Sync (others leave stale bits)
+  bz_trk_line_rd #(
+      .LINE_W(1)
   ) u_deferred_rsp (
-      .clk    (clk),
-      .wr_en  (exec_done_valid),
-      .wr_addr(exec_done_idx),
-      .wr_data(exec_done_deferred),
-      .rd_en  (rsp_load || rsp_stall),
-      .rd_addr(rsp_stall ? rsp_idx_reg : chosen_rsp),
-      .rd_data(rsp_deferred)
+      .clk      (clk),
+      .wr_en    (exec_done_valid),
+      .wr_idx   (exec_done_idx),
+      .wr_line  (exec_done_deferred),
+      .rd_en    (rsp_load),
+      .rd_idx   (chosen_rsp),
+      .load_en  (1'b0),
+      .load_line(1'b0),
+      .line     (rsp_deferred)
   );
 
   bz_trk_line_rd #(

@@ -42,6 +42,8 @@ module bz_tracker_chk (
     input logic rsp_valid,
     input logic rsp_ready,
     input logic [`BZ_RSP_W-1:0] rsp_flit,
+    input logic rsp_load,
+    input logic [`BZ_TRK_BITS-1:0] rsp_load_idx,
     input logic take_db_line_valid,
     input logic take_db_line_ready,
     input logic [`BZ_HID_W-1:0] take_db_line_hid,
@@ -285,23 +287,28 @@ module bz_tracker_chk (
 
   // request-buffer entries as seen at the dispatch and free ports
   logic [        `BZ_RB_N-1:0] rb_live;
-  logic [        `BZ_RB_W-1:0] tracker_rb  [N];
+  logic [        `BZ_RB_W-1:0] tracker_rb     [N];
   logic [               N-1:0] tracker_err;
-  logic [`BZ_SLICE_ADDR_W-1:0] tracker_line[N];
+  logic [`BZ_SLICE_ADDR_W-1:0] tracker_line   [N];
   logic [           IDX_W-1:0] f2_idx;
   logic                        f2_err;
-  logic [      `BZ_MHID_W-1:0] rsp_hid;
-  logic [           IDX_W-1:0] rsp_tracker;
   logic [        `BZ_RB_W-1:0] rsp_rb;
+  logic                        rsp_err_action;
   logic                        rsp_fire;
 
   always_comb begin
     f2_idx = f2_hid[IDX_W-1:0];
     f2_err   = f2_tracker && !entry_lookup_remove[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
-    rsp_hid = rsp_flit[`BZ_RSP_HID];
-    rsp_tracker = rsp_hid[IDX_W-1:0];
-    rsp_rb = tracker_rb[rsp_tracker];
     rsp_fire = rsp_valid && rsp_ready;
+  end
+
+  // the response register keeps its flit after the tracker may have finished and taken the next
+  // request, so the entry and error action are recorded as the tracker hands the flit over
+  always_ff @(posedge clk) begin
+    if (rsp_load) begin
+      rsp_rb <= tracker_rb[rsp_load_idx];
+      rsp_err_action <= tracker_err[rsp_load_idx];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -350,7 +357,7 @@ module bz_tracker_chk (
   // an error action ends in Comp err=1 with the usual reserved credit, and is reported
   a_err_comp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_fire && tracker_err[rsp_tracker] |->
+      rsp_fire && rsp_err_action |->
           rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && rsp_flit[`BZ_RSP_ERR] &&
           rsp_flit[`BZ_RSP_RCRED] == (rsp_rb < `BZ_RB_IO_BASE));
 
@@ -478,6 +485,8 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .rsp_valid(rsp_valid),
     .rsp_ready(rsp_ready),
     .rsp_flit(rsp_flit),
+    .rsp_load(u_resp.rsp_load),
+    .rsp_load_idx(u_resp.chosen_rsp),
     .take_db_line_valid(take_db_line_valid),
     .take_db_line_ready(take_db_line_ready),
     .take_db_line_hid(take_db_line_hid),
