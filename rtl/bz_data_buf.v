@@ -142,7 +142,7 @@ module bz_data_buf #(
   endfunction
 
   // merge state: valid halves of pool lines, byte masks of set-aside lines
-  reg  [                LINES-1:0] err_reg;
+  reg  [               HALVES-1:0] err_reg;
   reg  [               HALVES-1:0] half_valid_reg;
   reg  [               HALVES-1:0] half_fill_reg;
   reg  [BEATS*MASK_LINES*STRB-1:0] io_mask_reg;
@@ -410,11 +410,13 @@ module bz_data_buf #(
   wire                buffer_read_io = is_io(buffer_read_line);
   wire [  `BZ_DB_W:0] buffer_read_io_row = io_row(buffer_read_line, buffer_read_beat);
 
+  wire [  ADDR_W-1:0] out_half = {send_data_job_line, send_data_job_beat_reg};
+
   always @* begin
     out_header               = send_data_job_header;
     out_header[`BZ_DAT_BEAT] = send_data_job_beat_reg;
     out_header[`BZ_DAT_LAST] = send_data_job_beat_reg;
-    out_header[`BZ_DAT_ERR]  = send_data_job_header[`BZ_DAT_ERR] || err_reg[send_data_job_line];
+    out_header[`BZ_DAT_ERR]  = send_data_job_header[`BZ_DAT_ERR] || err_reg[out_half];
   end
 
   always @(posedge clk) begin
@@ -521,23 +523,23 @@ module bz_data_buf #(
   assign dat_err_node  = err_node_reg;
   assign dat_err_hid   = err_hid_reg;
 
-  // valid halves and fill errors start clear when a pool line is handed out
+  // valid halves and fill errors, both kept per half, start clear when a pool line is handed out
   integer t;
   always @(posedge clk) begin
     if (!rst_n) begin
       half_valid_reg <= {HALVES{1'b0}};
       half_fill_reg  <= {HALVES{1'b0}};
-      err_reg        <= {LINES{1'b0}};
+      err_reg        <= {HALVES{1'b0}};
     end else begin
       for (t = 0; t < LINES; t = t + 1) begin
         if (take_vec[t]) begin
           half_valid_reg[BEATS*t+:BEATS] <= {BEATS{1'b0}};
           half_fill_reg[BEATS*t+:BEATS]  <= {BEATS{1'b0}};
-          err_reg[t]                     <= 1'b0;
+          err_reg[BEATS*t+:BEATS]        <= {BEATS{1'b0}};
         end
       end
       if (io_clear_valid) begin
-        err_reg[io_clear_line] <= 1'b0;
+        err_reg[BEATS*io_clear_line+:BEATS] <= {BEATS{1'b0}};
       end
       if (wr_en && !wr_io) begin
         half_valid_reg[wr_half] <= 1'b1;
@@ -548,7 +550,7 @@ module bz_data_buf #(
         end
       end
       if (wr_fire[WR_FILL] && buffer_write_err) begin
-        err_reg[buffer_write_line] <= 1'b1;
+        err_reg[{buffer_write_line, buffer_write_beat}] <= 1'b1;
       end
     end
   end

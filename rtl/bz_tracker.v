@@ -1314,7 +1314,6 @@ module bz_tracker (
       .entry_rsp_send_data(entry_rsp_send_data),
       .entry_rsp_err      (entry_rsp_err),
       .entry_rsp_rcred    (entry_rsp_rcred),
-      .entry_rd_err       (entry_rd_err),
       .entry_grant        (entry_grant),
       .entry_rsp_sync     (entry_rsp_sync),
       .exec_done_valid    (atomic_exec_done_valid && !atomic_exec_done_hid[`BZ_HID_W-1]),

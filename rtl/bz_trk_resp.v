@@ -13,7 +13,6 @@ module bz_trk_resp #(
     input wire [            N-1:0] entry_rsp_send_data,
     input wire [            N-1:0] entry_rsp_err,
     input wire [            N-1:0] entry_rsp_rcred,
-    input wire [            N-1:0] entry_rd_err,
     input wire [N*`BZ_GRANT_W-1:0] entry_grant,
     input wire [            N-1:0] entry_rsp_sync,
 
@@ -174,7 +173,6 @@ module bz_trk_resp #(
 
   reg [IDX_W-1:0] send_data_idx_reg;
   reg [`BZ_GRANT_W-1:0] send_data_grant_reg;
-  reg send_data_err_reg;
   reg [`BZ_DAT_W-1:0] send_data_header_out;
   wire [`BZ_AGENT_W-1:0] send_data_src;
   wire [`BZ_TXN_W-1:0] send_data_txn;
@@ -211,6 +209,7 @@ module bz_trk_resp #(
       .line     (send_data_line)
   );
 
+  // the data buffer sets err per beat from the memory fills of the line
   always @* begin
     send_data_header_out                = {`BZ_DAT_W{1'b0}};
     send_data_header_out[`BZ_DAT_OP]    = `BZ_DAT_COMP_DATA;
@@ -218,7 +217,6 @@ module bz_trk_resp #(
     send_data_header_out[`BZ_DAT_HID]   = mhid_of(send_data_idx_reg);
     send_data_header_out[`BZ_DAT_TXN]   = send_data_txn;
     send_data_header_out[`BZ_DAT_STATE] = send_data_grant_reg;
-    send_data_header_out[`BZ_DAT_ERR]   = send_data_err_reg;
   end
 
   always @(posedge clk) begin
@@ -234,7 +232,6 @@ module bz_trk_resp #(
 
       send_data_idx_reg   <= chosen_send_data;
       send_data_grant_reg <= entry_grant[chosen_send_data*`BZ_GRANT_W+:`BZ_GRANT_W];
-      send_data_err_reg   <= entry_rd_err[chosen_send_data];
     end
   end
 

@@ -35,6 +35,7 @@ module bz_data_buf_chk #(
     input logic [   `BZ_DB_W-1:0] buffer_write_line,
     input logic                   buffer_write_beat,
     input logic [ `BZ_DATA_W-1:0] buffer_write_data,
+    input logic                   buffer_write_err,
     input logic                   buffer_read_valid,
     input logic                   buffer_read_ready,
     input logic [   `BZ_DB_W-1:0] buffer_read_line,
@@ -79,7 +80,12 @@ module bz_data_buf_chk #(
     input logic                   dat_evt_last,
     input logic                   dat_err,
     input logic [`BZ_AGENT_W-1:0] dat_err_node,
-    input logic [ `BZ_MHID_W-1:0] dat_err_hid
+    input logic [ `BZ_MHID_W-1:0] dat_err_hid,
+    input logic [      LINES-1:0] take_vec,
+    input logic                   out_read,
+    input logic [     `BZ_DB_W:0] out_half,
+    input logic                   out_job_err,
+    input logic                   out_err
 );
 
   localparam int ACCEPT_BOUND = 8;
@@ -311,6 +317,25 @@ module bz_data_buf_chk #(
       dat_flit_reg[`BZ_DAT_HID]
   ));
 
+  // a read-out beat is marked err only for a failed fill of its own half since the line was taken
+  logic [2*LINES-1:0] fill_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_failed <= '0;
+    end else begin
+      for (int i = 0; i < LINES; i++) begin
+        if (take_vec[i] || (io_clear_valid && int'(io_clear_line) == i))
+          fill_failed[2*i+:2] <= 2'b00;
+      end
+      if (buffer_write_valid && buffer_write_ready && buffer_write_err)
+        fill_failed[{buffer_write_line, buffer_write_beat}] <= 1'b1;
+    end
+  end
+
+  a_out_err_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) out_read |-> out_err == (out_job_err || fill_failed[out_half]));
+
 endmodule
 
 bind bz_data_buf bz_data_buf_chk #(
@@ -348,6 +373,7 @@ bind bz_data_buf bz_data_buf_chk #(
     .buffer_write_line      (buffer_write_line),
     .buffer_write_beat      (buffer_write_beat),
     .buffer_write_data      (buffer_write_data),
+    .buffer_write_err       (buffer_write_err),
     .buffer_read_valid      (buffer_read_valid),
     .buffer_read_ready      (buffer_read_ready),
     .buffer_read_line       (buffer_read_line),
@@ -392,5 +418,10 @@ bind bz_data_buf bz_data_buf_chk #(
     .dat_evt_last           (dat_evt_last),
     .dat_err                (dat_err),
     .dat_err_node           (dat_err_node),
-    .dat_err_hid            (dat_err_hid)
+    .dat_err_hid            (dat_err_hid),
+    .take_vec               (take_vec),
+    .out_read               (rd_fire[RD_OUT]),
+    .out_half               (out_half),
+    .out_job_err            (send_data_job_header[`BZ_DAT_ERR]),
+    .out_err                (out_header[`BZ_DAT_ERR])
 );
