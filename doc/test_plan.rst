@@ -104,7 +104,10 @@ mix Sync operations on a list of words into the traffic (``sync_pct``, zero by
 default), and the agents' stores and atomics then leave those words alone. The
 mesh model can hold the responses to one agent for a set number of cycles
 (``rsp_hold``), so that a resume reaches the agent ahead of the Comp of its
-deferral.
+deferral. It can also bound the credits that it gives the home on each
+outbound channel (``out_credit_limit``), counting those the home holds and
+those riding on flits not yet delivered, so that responses wait in the home
+for a credit.
 
 The reference model runs a Sync operation, and a drain's sync cancel, through
 the recall, memory read and dirty-line checks of an atomic. It keeps its own
@@ -1413,6 +1416,16 @@ Corner cases
        SharedCoarse, completes with Comp and no data
      - WriteBack on SharedCoarse
      - in the suite
+   * - ``evict_read_one_rsp_credit``
+     - the mesh gives the home one RSP credit at a time. Twelve agents hold a
+       line in S and, in three rounds, each sends Evict and then ReadShared
+       of it, so the Comps of the Evicts wait for the credit while their
+       trackers take later requests. Every request must complete exactly
+       once, each Comp and Credit must carry the rcred and grant that the
+       reference model expects, and every agent must end with its reserved
+       credit and no shared credit.
+     - Comp held for a credit while its tracker is reused
+     - in the suite, fails on this RTL (``a_rcred_free``)
    * - ``read_behind_writeback``
      - an agent writes a line, writes it back and wants it again at once
        while the mesh holds the WriteBack flit back. No request for the line
@@ -2126,11 +2139,32 @@ Reset
        paused at random, BREADY held low or RREADY held low
      - reset meeting a W beat, a B response and R data waiting on their ready
      - in the suite
+   * - ``atomic_reset_one_edge``
+     - Atomic ADD to an Invalid line, then rst_n sampled low at exactly one
+       edge, 8 to 23 edges after the edge that sampled the request flit, one
+       reset for each distance. After each reset the first inbound credit must
+       come at edge 258, the line must read as memory holds it, and atomics on
+       it and on another line must return their old values. Random traffic
+       with atomics follows the last reset.
+     - reset of one edge behind an atomic
+     - in the suite, fails on this RTL (``a_free_with_operand``)
+   * - ``reset_one_edge_held``
+     - resets of one edge while an Evict's Comp waits for an RSP credit that
+       the mesh holds back, while a sync read is deferred, while the Comp of
+       a deferral waits for a credit, and 8, 12, 16 and 20 edges after the
+       request of a SyncWrite to an empty word. After each reset the line
+       must read as Invalid, SyncClear must set the word to zero, the
+       agent's next sync read must be deferred and resumed, and a new
+       SyncWrite must fill the word.
+     - reset of one edge with a Comp held, a read deferred or a SyncWrite
+       waiting for its value
+     - in the suite, fails on this RTL (``a_free_with_operand``)
 
-``rst_apb``, the four tests after it and the ``reset_at_*`` tests check
-every valid, ready and credit output, ``irq`` and PREADY in the cycle after
-every edge that samples ``rst_n`` low, the last one included, so a reset of
-one cycle is checked too. PREADY is not checked in the
+``rst_apb``, the four tests after it, the ``reset_at_*`` tests,
+``atomic_reset_one_edge`` and ``reset_one_edge_held`` check every valid,
+ready and credit output, ``irq`` and PREADY in the cycle after every edge
+that samples ``rst_n`` low, the last one included, so a reset of one cycle
+is checked too. PREADY is not checked in the
 setup phase of a transfer. Every CONFIG read is checked against the edge that
 sampled its setup phase, which must be edge 256 or later for INIT_DONE to read
 1.
@@ -2196,6 +2230,19 @@ Errors
        data
      - failed read
      - in the suite
+   * - ``atomic_read_err_order``
+     - agents 27 down to 20 send Atomic ADD (64 bits, offset 8) to eight
+       Invalid lines, so that the requests reach the home in consecutive
+       cycles, with a fixed mesh latency of 10 cycles, memory latency 20 to
+       60 and AtomicData sent at once. The memory read of agent 20's atomic,
+       the last one, fails on both beats, and because only four atomics hold
+       an operand slot at a time, the read can fail before its SendData
+       leaves. Its CompData must follow its AtomicData and carry the HID of
+       its SendData, err = 1 and a zero data field, memory must keep the
+       line, and the other seven atomics must return their old values. Eight
+       rounds.
+     - failed read among atomics waiting for their operands
+     - in the suite, fails on this RTL (``a_atomic_result_slot``)
    * - ``lookup_count_wbb``
      - exact counts of events 0x0D, 0x0F, 0x10 and 0x14 where owners answer
        SnpFwdShared, SnpFwdOnce and SnpCopy from their write-back buffers,
@@ -2235,6 +2282,23 @@ Errors
    * - ``err_axi_read``
      - AXI read error on an agent fill, CompData err = 1
      - read error on a fill
+     - in the suite
+   * - ``read_unique_beat_err``
+     - ReadUnique of a line held in SharedPtr by two other agents, of a line
+       held in a coarse vector and of a line in SharedPtr by one of its two
+       sharers, whose memory read returns beat 0 with OKAY and beat 1 with
+       SLVERR. Beat 0 must carry err = 0 and the memory's data, and beat 1
+       err = 1.
+     - good beat before a failed one, sharers invalidated
+     - in the suite, fails on this RTL
+   * - ``mem_beat_err_paths``
+     - the same beat errors on ReadShared of an Invalid line and of a line in
+       SharedPtr, ReadUnique and ReadOnce of an Invalid line, ReadOnce of a
+       shared line, and atomics on an Invalid and a shared line. A
+       ReadShared whose beat 0 fails must carry err = 1 on both beats, and
+       the atomics must return CompData with err = 1 and zero data and leave
+       memory unchanged.
+     - good beat before a failed one on every other read path
      - in the suite
    * - ``err_mem``
      - AXI read errors on I/O reads and atomics, and AXI write errors of a
@@ -2433,6 +2497,15 @@ Registers are read over APB and ``irq`` is sampled at the port.
        around the take is resumed in full by the next SyncWrite.
      - cancel ahead of its Comp, alone and in mid-list
      - in the suite, both sizes
+   * - ``sync_comp_held_deferred``
+     - the mesh stops giving RSP credits and the home spends those it holds.
+       A read of an empty word is deferred with its Comp waiting for a
+       credit, 300 cycles later six reads of full words on other lines end
+       with their values sent on DAT, and 600 cycles later the credits
+       return. The Comp of the deferral must carry err = 0 and deferred = 1,
+       and a SyncWrite then resumes the read.
+     - Comp of a deferral held while other word operations end
+     - in the suite, fails on this RTL (``a_sync_comp_fields``)
 
 Resume walk cause 3 (64 entries without the tail) is not reached by any
 test. Only a list with a loop can reach it, and the links that a store can

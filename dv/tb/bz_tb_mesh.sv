@@ -83,6 +83,9 @@ module bz_tb_mesh (
   // cycles that responses to an agent are held in the mesh, set by tests
   int     rsp_hold[N];
 
+  // most outbound credits out at once per channel (held by the home or riding on its flits), set by tests
+  int     out_credit_limit[3];
+
   function automatic int link_limit(int ch);
     case (ch)
       CH_REQ:  return `BZ_LINK_CREDIT_REQ;
@@ -140,6 +143,7 @@ module bz_tb_mesh (
   initial begin
     reset_all();
     foreach (rsp_hold[a]) rsp_hold[a] = 0;
+    foreach (out_credit_limit[c]) out_credit_limit[c] = `BZ_LINK_CREDIT_MAX;
   end
 
   function automatic string describe();
@@ -337,7 +341,8 @@ module bz_tb_mesh (
       m_rsp_credit <= 1'b0;
       m_dat_credit <= 1'b0;
       for (int c = 0; c < 3; c++) begin
-        if (give_owed[c] > 0 && !(!mesh_fixed && chance(mesh_bp_pct, RNG_MESH))) begin
+        if (give_owed[c] > 0 && `BZ_LINK_CREDIT_MAX - give_owed[c] < out_credit_limit[c] &&
+            !(!mesh_fixed && chance(mesh_bp_pct, RNG_MESH))) begin
           give_owed[c]--;
           home_held[c]++;
           case (c)

@@ -1086,6 +1086,7 @@ end
 `include "bz_tb_tests_sync_flow.svh"
 `include "bz_tb_tests_sync_more.svh"
 `include "bz_tb_tests_sync_sweep.svh"
+`include "bz_tb_tests_rsp_err.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1134,6 +1135,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_sync_flow)
 `BZ_TEST_GROUP(run_test_sync_more)
 `BZ_TEST_GROUP(run_test_sync_sweep)
+`BZ_TEST_GROUP(run_test_rsp_err)
 
 task automatic run_test(string name);
   bit found;
