@@ -13,7 +13,6 @@ module bz_trk_resp #(
     input wire [            N-1:0] entry_rsp_send_data,
     input wire [            N-1:0] entry_rsp_err,
     input wire [            N-1:0] entry_rsp_rcred,
-    input wire [            N-1:0] entry_rd_err,
     input wire [N*`BZ_GRANT_W-1:0] entry_grant,
     input wire [            N-1:0] entry_rsp_sync,
 
@@ -104,25 +103,23 @@ module bz_trk_resp #(
   wire [`BZ_TXN_W-1:0] rsp_txn;
   wire rsp_load = any_rsp && rsp_slot;
 
-  wire rsp_stall = rsp_valid_reg && !rsp_ready;
-
   assign rsp_slot = !rsp_valid_reg || rsp_ready;
   assign granted_rsp = granted_rsp_raw & {N{rsp_load}};
 
-  // the deferred bit is read again in every cycle the port waits, so it needs no copy, and it
-  // counts only in the final Comp of a Sync, because other trackers leave stale bits behind
-  bz_ram_1r1w #(
-      .WIDTH (1),
-      .DEPTH (N),
-      .ADDR_W(IDX_W)
+  // a final Comp can wait here after its tracker has taken a new word operation, so the deferred bit
+  // is kept from the load, and it counts only in the final Comp of a Sync (others leave stale bits)
+  bz_trk_line_rd #(
+      .LINE_W(1)
   ) u_deferred_rsp (
-      .clk    (clk),
-      .wr_en  (exec_done_valid),
-      .wr_addr(exec_done_idx),
-      .wr_data(exec_done_deferred),
-      .rd_en  (rsp_load || rsp_stall),
-      .rd_addr(rsp_stall ? rsp_idx_reg : chosen_rsp),
-      .rd_data(rsp_deferred)
+      .clk      (clk),
+      .wr_en    (exec_done_valid),
+      .wr_idx   (exec_done_idx),
+      .wr_line  (exec_done_deferred),
+      .rd_en    (rsp_load),
+      .rd_idx   (chosen_rsp),
+      .load_en  (1'b0),
+      .load_line(1'b0),
+      .line     (rsp_deferred)
   );
 
   bz_trk_line_rd #(
@@ -176,7 +173,6 @@ module bz_trk_resp #(
 
   reg [IDX_W-1:0] send_data_idx_reg;
   reg [`BZ_GRANT_W-1:0] send_data_grant_reg;
-  reg send_data_err_reg;
   reg [`BZ_DAT_W-1:0] send_data_header_out;
   wire [`BZ_AGENT_W-1:0] send_data_src;
   wire [`BZ_TXN_W-1:0] send_data_txn;
@@ -213,6 +209,7 @@ module bz_trk_resp #(
       .line     (send_data_line)
   );
 
+  // the data buffer sets err per beat from the memory fills of the line
   always @* begin
     send_data_header_out                = {`BZ_DAT_W{1'b0}};
     send_data_header_out[`BZ_DAT_OP]    = `BZ_DAT_COMP_DATA;
@@ -220,7 +217,6 @@ module bz_trk_resp #(
     send_data_header_out[`BZ_DAT_HID]   = mhid_of(send_data_idx_reg);
     send_data_header_out[`BZ_DAT_TXN]   = send_data_txn;
     send_data_header_out[`BZ_DAT_STATE] = send_data_grant_reg;
-    send_data_header_out[`BZ_DAT_ERR]   = send_data_err_reg;
   end
 
   always @(posedge clk) begin
@@ -236,7 +232,6 @@ module bz_trk_resp #(
 
       send_data_idx_reg   <= chosen_send_data;
       send_data_grant_reg <= entry_grant[chosen_send_data*`BZ_GRANT_W+:`BZ_GRANT_W];
-      send_data_err_reg   <= entry_rd_err[chosen_send_data];
     end
   end
 
