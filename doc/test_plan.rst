@@ -3210,7 +3210,7 @@ assertion.
      - killed
      - ``rs_flows``
    * - M02
-     - ``bz_sf_decide.v:61``
+     - ``bz_sf_decide.v:62``
      - killed
      - ``test-sf`` (``pointer_coarse``)
    * - M05
@@ -3262,7 +3262,7 @@ assertion.
      - killed
      - ``test-ctrl`` (``perr_log``)
    * - M26
-     - ``bz_data_buf.v:527``
+     - ``bz_data_buf.v:529``
      - killed
      - ``wb_evict_flows``
    * - M27
@@ -3270,7 +3270,7 @@ assertion.
      - killed
      - ``rand_small``
    * - M31
-     - ``bz_sf_pipe.v:717``
+     - ``bz_sf_pipe.v:736``
      - killed
      - ``test-sf`` (``init``)
    * - M32
@@ -3278,7 +3278,7 @@ assertion.
      - killed
      - ``test-ctrl`` (``reset_values``)
    * - M33
-     - ``bz_sf_decide.v:199``
+     - ``bz_sf_decide.v:204``
      - waived
      - ``test-sf``
    * - M34
@@ -3338,7 +3338,7 @@ assertion.
      - killed
      - ``rs_flows``
    * - M50
-     - ``bz_sf_pipe.v:670``
+     - ``bz_sf_pipe.v:688``
      - killed
      - ``test-sf`` (``victim_after_rewrite``)
    * - M51
@@ -3370,6 +3370,6 @@ assertion.
      - killed
      - ``rs_flows``
    * - M58
-     - ``bz_sf_pipe.v:582``
+     - ``bz_sf_pipe.v:600``
      - killed
      - ``test-sf`` (``victim_after_rewrite``)
