@@ -474,6 +474,14 @@ its row from an older access of the same set in F4 or from the write that such
 an access has just made. Together these cover accesses one to four cycles
 apart, and the pipeline model checks every spacing.
 
+An access whose row had a correctable error carries the corrected entries into
+F3 way by way. A way takes its corrected entry unless the F4 write of the same
+set has just rewritten that way, and every other way takes the F4 row or its
+own row as before. Without this the F4 row, which older accesses carried
+through the bypasses with the error still in it, would be written back, and the
+retry would count the error again. The scrub and walk write-backs go through
+the same select.
+
 The set compares that F3 needs against F2 and F4 are made one cycle early and
 registered, because at F3 they would sit in front of the victim choice. Each
 flag compares the sets that the two stages will hold in the next cycle, which
