@@ -84,10 +84,9 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 Release 1.0 of Bludenz-HN had every feature listed above except the
 synchronization words. This tree adds them with their specification, model,
 tests, proofs and mutants, and the ID register reads version 1.1
-(0x425A0101). It is not stated as release 1.1, because the filter pipeline
-still misses setup in `make pnr` after two attempts on its changed RTL (best
--5.2 ps, Known issues). Every other unit passes `make pnr`, and the other
-seven units changed since release 1.0 pass it on the RTL of this tree.
+(0x425A0101). It is not stated as release 1.1, because `make synth` has not
+been run on this RTL and `make pnr` has passed only 12 of the 16 units on it
+(Measured results, Known issues).
 
 ## Directories
 
@@ -157,36 +156,36 @@ build compiles only the files that its change touches.
 | request flit to AXI read address, unloaded miss | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | request flit to forwarded snoop, owned line | at most 7 cycles | 7 cycles | `make test-top` (`tgt_latency`) |
 | 64 agents reading distinct missing lines, 100-cycle memory, 20,000 cycles | at least 0.45 lines per cycle | 0.468 | `make test-top` (`tgt_throughput`) |
-| same, memory latency 60 to 140 cycles | reported only | 0.453 | `make test-top` (`tgt_throughput_jitter`) |
+| same, memory latency 60 to 140 cycles | reported only | 0.452 | `make test-top` (`tgt_throughput_jitter`) |
 | same as the 0.45 row, scrub enabled at interval 0 | at least 0.45 lines per cycle | 0.467 | `make test-top` (`tgt_throughput_scrub`) |
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 as defined (`BZ_ENT_W` in `rtl/include/bz_defs.vh`), not measured | none (`make test-sf` checks the stored words against an independent encoder of the same fields, not their count) |
 | background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
-| drain of one cluster under the throughput stream | walk within the bound of the Drain section (89,848 cycles here) | walk 9,990 cycles, DONE after 10,302, unmasked agents 0.457 lines per cycle | `make test-top` (`drain_stream`) |
+| drain of one cluster under the throughput stream | walk within the bound of the Drain section (87,448 cycles here) | walk 9,390 cycles, DONE after 9,702, unmasked agents 0.460 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
-| I/O write and read bandwidth, 512 full lines each | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
-| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 218 of 218 full-size and 57 of 57 layout-size tests pass on their list seeds, among them `sync_sweep_mem_err`, which is listed as a known issue for another seed (Known issues) | `make test-top`, `make test-top-layout` |
-| RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,864 of 1,865), branches 99.7% (2,656 of 2,664), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
-| mutants of `dv/mutants.tsv` (41 rows, 30 of release 1.0 and 11 on lines of the synchronization words) | every row killed or proved equivalent, at most two waived | 37 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,454 s on commit f626a86, held to five cores beside a layout run, a full-size synthesis and a gate-level build. Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 28,717 | `make synth` |
-| clock, slow corner | 1.876 ns (533 MHz), no negative slack | worst setup slack +117.8 ps, total 0 | `make synth` |
-| hold, fast corner | no negative slack | -2.0 ps (total -923.6 ps) before clock-tree synthesis | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 15 of 16 units pass. The eight units changed since release 1.0 ran on this RTL, and all pass except the filter pipeline, which misses setup at the slow corner by 17.8 ps on this RTL and by 5.2 ps on its first attempt after the victim choice change. The other eight units keep their release 1.0 rows, whose RTL equals this tree's (`doc/layout.rst`) | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of this RTL, 169,551 cells, 22,294 flip-flops) | `make gate` |
-| layout-size netlist in a top-level test | the test passes | `sync_stale_word` passes on the netlist of this RTL, and `rs_flows` and `sync_stale_word` on that of commit 09da634 | `make gate-top` |
-| proved properties | every property proved | 71 of 71 | `make formal` |
+| I/O write and read bandwidth, 512 full lines each, memory read latency 20 to 140 cycles | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
+| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 235 of 237 full-size and 65 of 65 layout-size rows pass on their seeds, and the two that fail are listed known issues (Known issues) | `make test-top`, `make test-top-layout` |
+| RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,858 of 1,859), branches 99.7% (2,680 of 2,688), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
+| mutants of `dv/mutants.tsv` (42 rows, 30 of release 1.0 and 12 on lines of the synchronization words) | every row killed or proved equivalent, at most two waived | 38 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,687 s on commit 4fdca93, beside a layout run. Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
+| flip-flops outside macros, full size | under 30,000 | 28,717 on commit 4c1c2ea, not run on this RTL | `make synth` |
+| clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +117.8 ps, total 0, on commit 4c1c2ea (fast corner not reported then), not run on this RTL | `make synth` |
+| hold at the slow and fast corners | no negative slack | fast corner -2.0 ps (total -923.6 ps) before clock-tree synthesis on commit 4c1c2ea (slow corner not reported then), not run on this RTL | `make synth` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 12 of 16 units pass on this RTL and configuration. The request buffer's detailed router was killed when the machine ran out of memory, and the trackers, the data buffer and the filter pipeline have not been run to the end (`doc/layout.rst`) | `make pnr` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of commit 4c1c2ea, 169,551 cells, 22,294 flip-flops), not run on this RTL | `make gate` |
+| layout-size netlist in a top-level test | the test passes | `sync_stale_word` passes on the netlist of commit 4c1c2ea, and `rs_flows` and `sync_stale_word` on that of commit 09da634, not run on this RTL | `make gate-top` |
+| proved properties | every property proved | 73 of 73 | `make formal` |
 
-The figures of `make synth`, `make synth-layout` and `make gate` come from
-commit 4c1c2ea, whose RTL is this tree's. `make synth-layout` on that commit
-gives 169,551 cells, 22,294 flip-flops, 57 macros, a worst setup slack of
-+248.1 ps and a hold slack of -2.0 ps (total -927.9 ps) before clock-tree
-synthesis. `make gate-top` with `GATE_TOP_TEST=sync_stale_word` passed on the
-netlist of commit 4c1c2ea, and both tests passed on that of commit 09da634,
-whose RTL differs from this tree's only in the reset of the atomic unit's skip
-flag.
+The figures of `make synth`, `make synth-layout`, `make gate` and `make
+gate-top` come from commit 4c1c2ea, whose RTL differs from this tree's in the
+filter pipeline, the trackers, the data buffer, the request buffer, the recall
+entries and the atomic unit, and whose constraints had no driving cell or
+output load. None of these targets has been run on this RTL. `make
+synth-layout` on that commit gave 169,551 cells, 22,294 flip-flops, 57 macros,
+a worst setup slack of +248.1 ps and a hold slack of -2.0 ps (total -927.9 ps)
+before clock-tree synthesis. The per-unit table below is from that commit.
 
 `make synth` times the synthesized netlist before placement, without buffering
 and with ideal clocks. It prints the flip-flops and cells of every unit and the
@@ -225,11 +224,11 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 
 Each line gives the item and its reason.
 
-- `make pnr` of the filter pipeline misses setup at the slow corner on both attempts after the victim choice change, by 5.2 ps on commit 34eb973 and by 17.8 ps on this RTL, on its one-cycle path from the bypassed F3 row through the victim choice to the victim address (`doc/layout.rst`, Units changed after release 1.0).
-- The rows of `doc/layout.rst` for the units that have not changed since release 1.0 come from the flow run stage by stage on copies of earlier commits, in which the RTL of the unit and the `syn/` files that it reads equal those of this tree, because their detailed router needs up to 18 GB and the machine ran several flows at once (`doc/layout.rst`, Results).
+- `make pnr` has not passed the request buffer, the trackers, the data buffer or the filter pipeline on this RTL and configuration. The request buffer's detailed router was killed by the kernel at 13.5 GB when the machine ran out of memory beside a CI run, the filter pipeline was run to global routing only, and the trackers and the data buffer were not run, because their detailed routers need most of the machine and the session ran out of time (`doc/layout.rst`, Results).
+- `make synth`, `make synth-layout`, `make gate` and `make gate-top` have not been run on this RTL, so the flip-flop count, the full-size timing at both corners and the gate-level results are those of commit 4c1c2ea (Measured results).
 - A deferred read on a list that the home has given up after a list error, or on the list of a word that SyncClear empties, stays in the table, and its agent's sync reads are refused, until a drain of its cluster cancels it (`doc/interface.rst`, Errors of the list).
 - The cover point of sync error cause 3 (a resume walk of 64 entries without the TAIL) is never hit, because only a list with a loop reaches it and no sequence at the ports builds one (`dv/coverage_known_miss.txt`).
-- The mesh ingress still needs 1,538 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
+- The mesh ingress still needs 1,524 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
 - The full-size netlist shows -2.0 ps of hold slack at the fast corner (total -923.6 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis, and its RAM stand-ins start with random rows, so an X read from a row that was never written is not seen.
@@ -238,7 +237,10 @@ Each line gives the item and its reason.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
-- `sync_sweep_mix` on seeds 7301, 7302, 7308, 7309, 7310 and 7312 and `sync_sweep_mem_err` on seeds 7303 and 7306 (`make test-top`) fail the tests' requirement of at least one cancelled read, because on those seeds no drain found a deferred read of a masked agent that a racing SyncWrite did not resume first. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
+- `sync_sweep_mix` on seeds 7302 and 7309 (`make test-top`) fails the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
+- With the scrub and the drain walk both due and a lookup offered in every cycle, each can wait 20 cycles, lose one cycle to the other's read and wait 20 more, so a background read can start 41 cycles after it is due, one more than the Snoop filter section allows. A probe of the filter unit testbench outside the suite measured it, no test in the suite reaches it, and the checkers `a_scrub_bound` and `a_walk_bound` fire where a run does.
+- The request buffer can take a waiting I/O request four cycles after it is offered, one more than the three cycles that Request credits allows, when a cycle goes to the mesh turn with no mesh request there. `make test-rb` shows it in the `random` test on seeds 11 and 12, which the suite does not run (it runs seed 7), and the checker `a_drain_fair` also fails that test on seeds 5 and 19 by counting the first cycle after initialization.
+- When an ECC miscorrection of a tag bit duplicates a line in its set, the lookup decides on both entries but holds only the first way, so the other copy can become a victim while a transaction uses the line. Whether that can hang a transaction was not checked.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
