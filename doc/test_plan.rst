@@ -1874,8 +1874,7 @@ model.
        mid-traffic, each raced by SyncWrites to the words the masked agents
        wait on. No list error may be logged.
      - cancel against a walk, resume ahead of its Comp
-     - in the suite, full size, seeds 7301, 7302, 7308, 7309, 7310 and 7312
-       known issues
+     - in the suite, full size, seeds 7302 and 7309 known issues
    * - ``sync_sweep_mem_err``
      - the same with 20% back-pressure, no I/O reads and two more words on
        a line that only Sync operations read, whose next memory read fails
@@ -1883,7 +1882,7 @@ model.
        STARTs. Reads left on lists that a failed cancel read stranded are
        cancelled by a drain of every cluster at the end.
      - failed read x operation, cause 5, stranded list
-     - in the suite, full size, seeds 7303 and 7306 known issues
+     - in the suite, full size
 
 Random sweep
 ~~~~~~~~~~~~
@@ -1939,8 +1938,10 @@ no cancel took effect. The drain masks are drawn from the agents with reads
 deferred at START, and each word that a masked agent waits on is raced by a
 SyncWrite with a chance of one half, so the stimulus does not reach a cancel
 with effect on every seed. The eight
-seeds run as rows of their own in ``dv/tests/top.list`` and are listed in
-``dv/tests/known_issues.txt``.
+seeds run as rows of their own in ``dv/tests/top.list``. On the RTL of commit
+4fdca93 six of them pass in ``make test-top`` and ``make coverage``, and only
+``sync_sweep_mix`` seeds 7302 and 7309 still fail that requirement and are
+listed in ``dv/tests/known_issues.txt``.
 
 ``sync_prod_cons`` and ``sync_prod_cons_hot`` passed on seeds 7101 to 7120
 each (40 runs), with the plusargs of ``scripts/top_tests.sh``, on a binary of
