@@ -637,11 +637,13 @@ size, offset, sync flag and word operation, requester, txn ID and line from one
 register file written at allocation, and the data-buffer line from another.
 The operand flag of the slot port (set for an atomic and a SyncWrite) is
 written at allocation, and the deferred bit of a Sync's Comp is written from
-``atomic_exec_done_deferred`` and read by the response port. These four
+``atomic_exec_done_deferred`` and read by the response port. The other three
 register files are read again in every cycle in which their port waits, so
-their outputs are valid whenever the port's valid is high and the ports keep
+their outputs are valid whenever the port's valid is high and those ports keep
 no copy. A tracker's rows are not written while it has a request at one of
-these ports.
+them. The deferred bit is read once, when the response is loaded, and kept
+with it, because a final Comp can still wait for a link credit after its
+tracker has taken a new Sync whose word operation rewrites that row.
 
 Every output of the tracker leaves a register, or the read port of a register
 file as listed under Unit outputs, except the lookup port in the cycle of a
@@ -922,8 +924,10 @@ loaded from the next write grant of the arbiter. It is high while the register
 is empty or is being written, and a stream that keeps the grant moves one flit
 per cycle.
 
-A pool line only ever receives whole beats, so each of its halves keeps two
-bits, valid and filled from memory. A set-aside line keeps a byte mask per half.
+A pool line only ever receives whole beats, so each of its halves keeps three
+bits, valid, filled from memory and fill error. The fill error marks the
+CompData beat read out of that half, so a good beat ahead of a failed one
+leaves with err = 0. A set-aside line keeps a byte mask per half.
 The byte enables of a write keep what is newer in the line.
 
 .. list-table::
@@ -1074,8 +1078,9 @@ halves in one cycle, adds the high halves and selects the result in the next,
 and writes the value back under a byte mask to every lane of the beat. The old
 value is kept in a second register file until the tracker asks for the CompData
 flit, after the memory write has been accepted. A tracker whose memory read
-failed skips the operation and asks for CompData at once, possibly before
-AtomicData has arrived. The result port takes every request in the cycle it is
+failed skips the operation and asks for CompData once it holds its operand
+slot and its SendData has been sent, and the result is parked in that slot
+until AtomicData has arrived. The result port takes every request in the cycle it is
 offered. A request whose operand is in is sent at once when the output is free
 and no parked request is ready. Any other request is parked in the slot of its
 HID with the node, txn and error bit of the flit, and a parked request whose

@@ -190,6 +190,215 @@ the flow and the peak memory of its largest step.
 Results
 -------
 
+The table below gives the units laid out on the RTL and configuration of this
+tree, with the driving cell and output load of Constraints and setup and hold
+judged at both corners. Every total negative slack was 0.0 ps. The runs used
+``make pnr-unit`` with three threads (two for the event decoder and the
+response collector), up to three flows at once beside the test suite, on
+copies of commits 8a4b6d2 and 39a53f2 and, for the recall entries and the
+atomic unit, of commit 80c8578 with the RTL of those two units from commit
+18cc410. In each copy the RTL of the unit and its submodules and the ``syn/``
+files equal those of this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - result
+     - cells
+     - area (um2)
+     - utilization
+     - routed nets
+     - router violations
+     - setup WNS, WC
+     - setup WNS, BC
+     - hold WNS, WC
+     - hold WNS, BC
+     - hold buffers
+     - run time
+     - peak memory
+   * - ``bz_ctrl_events``
+     - pass
+     - 51
+     - 6
+     - 63%
+     - 111 of 111
+     - 0
+     - 589.9 ps
+     - 676.1 ps
+     - 200.1 ps
+     - 193.6 ps
+     - 0
+     - 174 s
+     - 0.9 GB
+   * - ``bz_resp_collect``
+     - pass
+     - 283
+     - 45
+     - 53%
+     - 485 of 485
+     - 0
+     - 872.3 ps
+     - 1116.3 ps
+     - 104.5 ps
+     - 50.5 ps
+     - 0
+     - 302 s
+     - 2.0 GB
+   * - ``bz_drain``
+     - pass
+     - 1,392
+     - 238
+     - 46%
+     - 1,928 of 1,928
+     - 0
+     - 828.4 ps
+     - 1091.2 ps
+     - 100.6 ps
+     - 50.8 ps
+     - 0
+     - 1,357 s
+     - 2.0 GB
+   * - ``bz_sync``
+     - pass
+     - 2,218
+     - 621
+     - 43%
+     - 2,797 of 2,797
+     - 0
+     - 391.1 ps
+     - 886.3 ps
+     - 99.0 ps
+     - 41.1 ps
+     - 0
+     - 1,502 s
+     - 2.1 GB
+   * - ``bz_mesh_egress``
+     - pass
+     - 1,945
+     - 380
+     - 52%
+     - 3,865 of 3,865
+     - 0
+     - 622.3 ps
+     - 982.5 ps
+     - 104.0 ps
+     - 51.5 ps
+     - 0
+     - 2,043 s
+     - 2.1 GB
+   * - ``bz_mesh_ingress``
+     - pass
+     - 3,400
+     - 2,993
+     - 44%
+     - 7,021 of 7,021
+     - 0
+     - 601.1 ps
+     - 990.0 ps
+     - 77.0 ps
+     - 22.5 ps
+     - 1,524
+     - 2,755 s
+     - 3.7 GB
+   * - ``bz_snoop_gen``
+     - pass
+     - 3,813
+     - 531
+     - 42%
+     - 4,063 of 4,063
+     - 0
+     - 46.8 ps
+     - 706.9 ps
+     - 103.7 ps
+     - 51.4 ps
+     - 0
+     - 1,095 s
+     - 3.8 GB
+   * - ``bz_recall``
+     - pass
+     - 5,433
+     - 766
+     - 43%
+     - 5,746 of 5,746
+     - 0
+     - 361.1 ps
+     - 881.0 ps
+     - 100.3 ps
+     - 49.6 ps
+     - 0
+     - 1,188 s
+     - 3.6 GB
+   * - ``bz_atomic``
+     - pass
+     - 5,552
+     - 1,677
+     - 43%
+     - 7,190 of 7,190
+     - 0
+     - 379.8 ps
+     - 900.5 ps
+     - 90.5 ps
+     - 17.6 ps
+     - 59
+     - 1,361 s
+     - 3.2 GB
+   * - ``bz_ctrl``
+     - pass
+     - 8,111
+     - 1,092
+     - 42%
+     - 8,854 of 8,854
+     - 0
+     - 387.7 ps
+     - 885.5 ps
+     - 103.8 ps
+     - 51.1 ps
+     - 0
+     - 1,409 s
+     - 3.3 GB
+   * - ``bz_io_port``
+     - pass
+     - 12,287
+     - 3,004
+     - 42%
+     - 13,932 of 13,932
+     - 0
+     - 104.4 ps
+     - 751.5 ps
+     - 82.8 ps
+     - 16.5 ps
+     - 19
+     - 1,919 s
+     - 5.3 GB
+   * - ``bz_mem_port``
+     - pass
+     - 13,931
+     - 4,209
+     - 42%
+     - 16,380 of 16,380
+     - 0
+     - 234.3 ps
+     - 824.5 ps
+     - 62.7 ps
+     - 24.9 ps
+     - 6
+     - 3,151 s
+     - 6.8 GB
+
+The other four units have no row on this configuration. The request buffer
+(RTL of commit 2bde2ad, equal to this tree's) ran to detailed routing, where
+the kernel killed its router at 13.5 GB after 49 minutes, at the 30th
+iteration of the first pass, when the machine ran out of memory beside a CI
+run. The filter pipeline (same commit) was run to global routing only, in
+910 s. The trackers and the data buffer were not run. The rows below, from
+``Results on the earlier constraints`` on, come from the configuration before
+the driving cell and output load were added, with setup judged at the slow
+corner and hold at the fast corner only, and are void for this tree.
+
+Results on the earlier constraints
+----------------------------------
+
 The table below is that of release 1.0. Every row comes from the
 configuration of this tree (the ``syn/`` files) and from the RTL of release
 1.0, which is that of commit c606dbd, and gives the latest attempt of its
