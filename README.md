@@ -166,7 +166,7 @@ build compiles only the files that its change touches.
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each, memory read latency 20 to 140 cycles | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
-| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 235 of 237 full-size and 65 of 65 layout-size rows pass on their seeds, and the two that fail are listed known issues (Known issues) | `make test-top`, `make test-top-layout` |
+| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 241 of 243 full-size rows (`make test-top` on commit 4fdca93, with `scrub_bound_hot_set` on seed 1413 run alone on that build) and 65 of 65 layout-size rows pass on their seeds, and the two that fail are listed known issues (Known issues) | `make test-top`, `make test-top-layout` |
 | RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,858 of 1,859), branches 99.7% (2,680 of 2,688), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
 | mutants of `dv/mutants.tsv` (42 rows, 30 of release 1.0 and 12 on lines of the synchronization words) | every row killed or proved equivalent, at most two waived | 38 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
 | `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,687 s on commit 4fdca93, beside a layout run. Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
