@@ -13,12 +13,15 @@ named drNN_short_name, tgt_name and, for the synchronization words,
 sync_short_name. The filter pipeline unit tests run under ``make test-sf`` and
 the request buffer unit tests under ``make test-rb``. ``make formal-rb``
 proves per-line arrival order and bounded dispatch of the request buffer by
-k-induction of depth 3 at 4 entries, 2 lines and 2 recall entries. ``make
+k-induction of depth 3 at 4 entries, 2 lines and 2 recall entries, and
+``make formal``, which ``make ci`` runs, holds the same two proofs. ``make
 model`` runs the message model (bz_msg, bz_msg_4agent), the pipeline model
 (bz_pipe, bz_pipe_2set) and the synchronization words model (bz_sync,
-bz_sync_memerr). The status column says what has been run and with what
-result, and the sync tests named there pass in ``make test-top`` on commit
-f626a86.
+bz_sync_memerr) outside ``make ci``, and ``make synth`` runs outside it as
+well. The status column says what has been run and with what result. Every
+top-level test named there is a row of ``dv/tests/top.list`` that
+``dv/tests/known_issues.txt`` does not list, and passes in ``make test-top``
+on commit 4fdca93.
 
 .. list-table::
    :header-rows: 1
@@ -52,9 +55,10 @@ f626a86.
      - A live request holds its line until it completes. Chains link live
        requests of one line in arrival order, and heads enter a FIFO dispatch
        queue when their line is stable or their recall ends.
+     - formal-rb, test-rb, dr02_all_trackers_same_line, dr02_recall_chain,
+       tgt_fairness_recall (fairness with the line under recall)
      - formal-rb, test-rb, dr02_all_trackers_same_line, dr02_recall_chain
-     - formal-rb, test-rb, dr02_all_trackers_same_line and dr02_recall_chain
-       pass.
+       and tgt_fairness_recall pass.
    * - DR-3
      - With all trackers busy, a request reaching dispatch finds its line held
        and is appended behind a younger request for the same line.
@@ -72,11 +76,21 @@ f626a86.
      - One recorded wait cause per tracker, woken by its matching event.
        Wake-ups during a failed attempt are kept, and waiters are served
        oldest first.
-     - bz_pipe, bz_pipe_2set, dr04_all_ways_busy, dr04_recall_entries_busy,
-       tgt_fairness_recall
+     - bz_pipe, bz_pipe_2set, dr04_all_ways_busy (way in the set),
+       dr04_recall_entries_busy (any recall entry), dr04_wait_recall_line
+       (recall of its own line), dr16_wait_cause_change (oldest first),
+       tgt_fairness_recall, and the assertion ``a_way_source`` of
+       ``bz_tracker_chk`` in every top-level test
      - bz_pipe and bz_pipe_2set pass, oldest-first service not modelled.
-       dr04_all_ways_busy, dr04_recall_entries_busy and tgt_fairness_recall
-       pass.
+       dr04_all_ways_busy, dr04_recall_entries_busy, dr04_wait_recall_line,
+       dr16_wait_cause_change and tgt_fairness_recall pass.
+       ``a_way_source`` checks only the way cause: the oldest way waiter of a
+       set may not wait 16 cycles while no other tracker of its set can free
+       a way. No assertion checks that a tracker waiting for a recall entry
+       or for the recall of its own line has a pending wake-up source. Those
+       waits end only through the recall entries, whose completion is
+       bounded by ``a_entry_done_in_bound``, and through the cycle watchdog
+       of every test.
    * - DR-5
      - Two back-to-back misses in a set with one invalid way both install in
        that way. One entry is lost while its line is held, and a later
@@ -95,8 +109,9 @@ f626a86.
        goes home except on a forward for unique, the home removes the agent,
        and the WriteBack completes without data.
      - bz_msg, bz_msg_4agent, dr06_wb_crossing_rs, dr06_wb_crossing_ru,
-       dr06_wb_crossing_ro
-     - Model runs and the three top-level tests pass.
+       dr06_wb_crossing_ro, dr06_wb_crossing_inv (SnpCopy of an I/O read and
+       the other snoops of the I/O port), wbb_every_snoop
+     - Model runs and the five top-level tests pass.
    * - DR-7
      - The drain recall of a line overtakes a masked agent's own fill of it,
        so the agent installs an uncovered copy. Or a masked agent reads a
@@ -119,7 +134,11 @@ f626a86.
      - rst_n resets the whole coherence domain, and no inbound credit or AXI
        ready is given before the init walk has ended.
      - dr08_reset_mid_traffic, dr08_reset_first_cycle,
-       dr08_io_first_cycle, ready assertions
+       dr08_io_first_cycle, and in every test the assertions
+       ``a_ready_after_init`` and ``a_reset_outputs_low`` of
+       ``bz_io_port_chk`` (AWREADY, WREADY and ARREADY low in reset and
+       until the init walk ends) and ``a_credit_after_init`` of
+       ``bz_mesh_ingress_chk`` (no inbound credit before the walk ends)
      - dr08_reset_mid_traffic, dr08_reset_first_cycle and
        dr08_io_first_cycle pass.
    * - DR-9
@@ -129,15 +148,16 @@ f626a86.
      - Raw compare beside the syndromes in F1, action only on a clean row in
        F2, correction by write-back and replay, victim choice and encode in
        F3.
-     - tgt_latency, make synth timing of the filter stages
+     - tgt_latency, make synth timing of the filter stages (outside make ci)
      - tgt_latency passes with 7 cycles to AR and to the forwarded snoop
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on commit c606dbd meets the clock with a worst setup slack of
-       +179.3 ps at the slow corner, with the lookup ready a register and one
+       on commit 4c1c2ea meets the clock with a worst setup slack of
+       +117.8 ps at the slow corner, with the lookup ready a register and one
        copy of the F2 decision, F3 read-out and dispatch head per tracker group
-       (Architecture, Clock).
+       (Architecture, Clock), and gave +179.3 ps on commit c606dbd. make synth
+       has not been run on the RTL of this tree.
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
        allowed at 0.45 lines per cycle, less than the queueing on the R and
@@ -147,7 +167,7 @@ f626a86.
        cycle of the completion ack, dispatch payload read ahead.
      - tgt_throughput, tgt_throughput_jitter
      - tgt_throughput passes with 0.468 lines per cycle (limit 0.45) and
-       tgt_throughput_jitter reports 0.453 (make test-top). The R
+       tgt_throughput_jitter reports 0.452 (make test-top). The R
        pass-through was later replaced by a two-entry skid buffer with a
        registered RREADY, which costs one cycle per fill and still meets the target.
    * - DR-11
@@ -156,11 +176,13 @@ f626a86.
      - missed target
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
-     - make synth flip-flop count by unit
-     - make synth counts 29,853 flip-flops outside macros at full size on
-       commit c606dbd with every unit in (limit 30,000), with queues, per-ID
+     - make synth flip-flop count by unit (outside make ci)
+     - make synth counts 28,717 flip-flops outside macros at full size on
+       commit 4c1c2ea with every unit in (limit 30,000), with queues, per-ID
        contexts, line addresses and the data buffer's lines in register-file
-       macros.
+       macros, and counted 29,853 on commit c606dbd, before the
+       synchronization words. make synth has not been run on the RTL of this
+       tree.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
        enters the request buffer on arrival, each ID holds a line that the

@@ -10,9 +10,9 @@ checker assertion enabled. A test that cannot run, crashes or times out fails.
 
 Every test in the tables below is in the suite and runs under its make
 target. A test that fails stays in the suite, and its row of the test list
-is listed in ``dv/tests/known_issues.txt`` with its seed and reason. The protocol
-models and the proofs run outside ``make test``, under ``make model`` and
-``make formal``.
+is listed in ``dv/tests/known_issues.txt`` with its seed and reason. The proofs
+run outside ``make test``, under ``make formal``, which ``make ci`` runs beside
+it. The protocol models run under ``make model``, outside ``make ci``.
 
 Testbench
 ---------
@@ -458,13 +458,33 @@ Unit, formal and model runs
        full-line bursts (``io_unit_burst_rate``)
      - write slots full, W and R held until every burst is ready
      - in the suite, 11 tests
+   * - ``make test-sync``
+     - deferred-read table and word operations of ``bz_sync``, with the test
+       playing the atomic unit, which hands over each word operation with the
+       old word from the test's memory, the egress of the value flits and the
+       drain engine with its refusal mask and cancel reads: reads and
+       takes of a full word and a refused write, lists with resume walks and
+       takes at the head, in mid-list and at the tail, cancels of every list
+       position and without effect, failing deferral, walk and cancel
+       checks, SyncClear cases, refusals and failed memory reads, cancel
+       reads during walks with and without value flits held back, reset in
+       mid-walk, random operations on corrupted lists, and the grant of a
+       cancel read to an idle engine (10 tests). The same tests run again
+       with a walk bound of four entries (``-GWALK_MAX=4``), so that a walk
+       also stops at the bound, and a second testbench runs ``bz_sync``
+       beside ``bz_atomic`` with a data-buffer model (``atomic_full``,
+       ``atomic_defer_resume``, ``atomic_read_fail``)
+     - list error causes 1 to 5 counted and printed, walk stopped at its
+       bound
+     - in the suite, 23 tests in three runs
    * - ``make formal``
      - SymbiYosys proofs of request-buffer order, bounded dispatch and
        wake-up, recall-entry accounting and completion bound, atomic start
        bound, memory-port write accounting, W order and same-line read order,
        data-buffer line accounting, I/O write and read order and the R beats
-       of an I/O burst, filter entry ownership and coverage, the tracker's
-       acknowledgement count, completion, line release and Sync Comp order,
+       of an I/O burst, filter entry ownership and coverage and the snoop
+       count of a lookup, the tracker's acknowledgement count, completion,
+       line release, Sync Comp order and atomic result after SendData,
        and one value per entry of the deferred-read table, listed under
        Formal proofs (``make formal-rb`` and ``make formal-sync`` run the
        request-buffer and sync proofs alone)
@@ -480,6 +500,20 @@ Unit, formal and model runs
      - filter pipeline model cycle by cycle with its stages, bypasses, claims,
        wait causes and kept wake-ups, oldest-first service not modelled
      - spacings 1 to 4, every wait cause
+     - in the suite
+   * - ``make model`` (bz_sync, bz_sync_memerr)
+     - synchronization words model with three agents, one line holding a
+       sync word and another word, the deferred-read table, resume walks,
+       SyncClear, a drain with its sync cancel and dirty lines recalled from
+       agent 0, checking one Comp per operation and at most one value per
+       read, values, soundness of the list, current copies, no lost dirty
+       line, that every deferred read can end, and deadlock. In
+       ``bz_sync_memerr`` a memory read of any sync operation without dirty
+       data can fail, and agent 0 makes no ordinary request
+       (Protocol models, Synchronization words model)
+     - every overtaking of a Comp, walks of two, a take in mid-list, cancels
+       at every list position, failed reads and the corrupted-list paths
+       in ``bz_sync_memerr``
      - in the suite
 
 A failed assertion of a bound checker, or any other %Error line, fails the
@@ -518,7 +552,10 @@ then the totals. A proof that ends in an error, runs past
 ``FORMAL_TIMEOUT`` (600 seconds by default) or stays undecided fails every
 property it holds, and the target fails. On the RTL of commit 09da634,
 ``make formal`` proved 71 of 71 properties in 16 proofs in 110 seconds, the
-longest proof taking 23 seconds.
+longest proof taking 23 seconds. Two properties were added after that run,
+``snoop_count_targets`` of ``bz_sf_entries`` and ``result_after_send_data``
+of ``bz_trk_acks``, so the 16 proofs now hold 73, and ``make formal`` passed
+in the ``.ci/run`` of commit 4fdca93, which holds both.
 
 A proof wrapper (``formal/<unit>/*_fv.sv``) instantiates the unit, at a
 reduced size where the proof needs one, leaves its inputs free within the assumptions below and keeps the ghost
@@ -826,6 +863,11 @@ so they hold for every write, burst and data value.
      - ``bz_sf_entries``
      - a ReadShared, ReadUnique or Upgrade of an agent leaves the entry of its
        line naming the requester
+   * - ``snoop_count_targets``
+     - ``bz_sf_entries``
+     - the snoop count of every action that snoops equals the agents that the
+       entry names (every agent of a marked group for a coarse entry), less
+       the requesting agent unless the action is a recall
    * - ``ack_count_no_wrap``, ``ack_count_exact``
      - ``bz_trk_acks``
      - the ack count never exceeds the snoops sent for the lookup result and
@@ -853,6 +895,10 @@ so they hold for every write, burst and data value.
      - ``bz_trk_acks``
      - a Sync operation or sync cancel never asks for an atomic result, and a
        sync cancel sends no response flit
+   * - ``result_after_send_data``
+     - ``bz_trk_acks``
+     - an entry asks for an atomic result only once it holds an operand slot
+       of the atomic unit and its SendData has been granted
    * - ``set_only_invalid``
      - ``bz_sync_entry``
      - a deferred-read table entry is set only while it is invalid
@@ -868,6 +914,7 @@ so they hold for every write, burst and data value.
 Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
 ``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk``,
+``bz_sf_pipe_chk`` (``a_snoop_count_targets``),
 ``bz_trk_entry_prop_chk``, ``bz_trk_sync_chk``, ``bz_recall_prop_chk``,
 ``bz_atomic_chk``, ``bz_sync_chk`` and ``bz_rb_progress_chk`` in
 ``dv/chk``), which keeps
@@ -879,9 +926,11 @@ data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
 cycle, which the I/O port takes for granted and has no signal to check. The
 unit tests ``make test-mp``, ``make test-db``, ``make test-io``,
-``make test-rb`` and ``make test-sf`` run these checkers, and so does
+``make test-rb``, ``make test-sf`` and ``make test-sync`` (``bz_sync_chk``,
+and ``bz_atomic_chk`` beside the atomic unit) run these checkers, and so does
 ``make test-top``. The tracker has no unit testbench, so
-``bz_trk_entry_prop_chk`` runs in ``make test-top`` only.
+``bz_trk_entry_prop_chk`` and ``bz_trk_sync_chk`` run in ``make test-top``
+only.
 ``bz_sf_update_prop_chk`` is bound in ``bz_sf_pipe`` to the ports of the update
 stage and checks at F3 every row that F4 writes. It also asserts the pipeline
 rule that the filter proof models (``a_env_newest_row``), which requires the
@@ -1308,6 +1357,16 @@ Features
      - a walk read that reports an entry a lookup has just removed (a drain
        request without effect)
      - in the suite, both sizes
+   * - ``drain_request_count``
+     - the drain-request event (0x20) on counter 7 stays at zero while ten
+       lines, one per set, are taken by agents of cluster 2 alone, by one of
+       them with an agent of another cluster and by other agents alone, with
+       no drain. One drain of cluster 2 with no other traffic must then count
+       exactly the filter entries that the reference model names for the
+       cluster at START, reach DONE and leave every filter row as the model
+       gives it. Written to kill mutant row M35.
+     - drain request event without a drain and in one drain
+     - in the suite
    * - ``drain_stop_restart``, ``drain_start_ignored``, ``drain_reset``
      - STOP before DONE, a second drain after STOP, START during
        initialization, with a zero mask and while active, DRAIN_MASK written
@@ -1383,7 +1442,7 @@ Features
        entry that is rewritten within two cycles of its injection may never
        be read with the error.
      - scrub read delayed by lookups in every cycle
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``credit_grant_round_robin_after_full``
      - Twelve agents each send eight ReadShared of lines of their own with a
        memory latency of 2,500 cycles and random mesh latency, so the pool
@@ -1401,7 +1460,7 @@ Features
        cycles after the second, because a Credit can leave the port that
        long after the grant is made.
      - grants after the pool has been full
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``rand_small``, ``rand_large``, ``rand_long`` and reseeded runs
      - random mix of agent requests on small and large line sets, with mesh
        and memory back-pressure
@@ -1473,7 +1532,7 @@ Corner cases
        reference model expects, and every agent must end with its reserved
        credit and no shared credit.
      - Comp held for a credit while its tracker is reused
-     - in the suite, fails on this RTL (``a_rcred_free``)
+     - in the suite
    * - ``read_behind_writeback``
      - an agent writes a line, writes it back and wants it again at once
        while the mesh holds the WriteBack flit back. No request for the line
@@ -2077,8 +2136,8 @@ review table.
      - a request that waits for its own line's recall
      - line match at F2, request 0 to 11 cycles behind the miss
      - in the suite
-   * - ``dr05_rand_few_sets``
-     - random traffic concentrated on a few sets
+   * - ``dr05_rand_few_sets``, ``dr05_rand_few_sets_103``
+     - random traffic concentrated on a few sets, on two seeds
      - same-set accesses at spacings 1 to 4
      - in the suite
    * - ``drain_copy_error``
@@ -2221,7 +2280,7 @@ Reset
        it and on another line must return their old values. Random traffic
        with atomics follows the last reset.
      - reset of one edge behind an atomic
-     - in the suite, fails on this RTL (``a_free_with_operand``)
+     - in the suite
    * - ``reset_one_edge_held``
      - resets of one edge while an Evict's Comp waits for an RSP credit that
        the mesh holds back, while a sync read is deferred, while the Comp of
@@ -2232,7 +2291,7 @@ Reset
        SyncWrite must fill the word.
      - reset of one edge with a Comp held, a read deferred or a SyncWrite
        waiting for its value
-     - in the suite, fails on this RTL (``a_free_with_operand``)
+     - in the suite
 
 ``rst_apb``, the four tests after it, the ``reset_at_*`` tests,
 ``atomic_reset_one_edge`` and ``reset_one_edge_held`` check every valid,
@@ -2316,7 +2375,7 @@ Errors
        line, and the other seven atomics must return their old values. Eight
        rounds.
      - failed read among atomics waiting for their operands
-     - in the suite, fails on this RTL (``a_atomic_result_slot``)
+     - in the suite
    * - ``lookup_count_wbb``
      - exact counts of events 0x0D, 0x0F, 0x10 and 0x14 where owners answer
        SnpFwdShared, SnpFwdOnce and SnpCopy from their write-back buffers,
@@ -2364,7 +2423,7 @@ Errors
        SLVERR. Beat 0 must carry err = 0 and the memory's data, and beat 1
        err = 1.
      - good beat before a failed one, sharers invalidated
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``mem_beat_err_paths``
      - the same beat errors on ReadShared of an Invalid line and of a line in
        SharedPtr, ReadUnique and ReadOnce of an Invalid line, ReadOnce of a
@@ -2448,7 +2507,7 @@ Errors
        the way of the line.
      - miscorrected pointer pair met by a ReadUnique, a drain request, an
        atomic and a victim recall
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``ecc_miscorrect_unused_sharer_bit``
      - MASK 0x16 (c1, c2 and c4) names d[16], a sharer bit that no state
        uses. It is injected into a Unique, a SharedPtr and a SharedCoarse
@@ -2456,7 +2515,7 @@ Errors
        the line must then be served as if the bit were clear, with one
        corrected error logged.
      - Unique, SharedPtr and SharedCoarse entry
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach
@@ -2473,7 +2532,7 @@ Errors
        a data-bit correction the model is given the entry with the extra
        group, and a ReadUnique of the line must snoop it.
      - 3 to 8 lookups, every check bit, two data bits
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``ecc_single_error_scrub_behind``
      - as ``ecc_single_error_back_to_back`` with four lookups and c0, and the
        scrub at INTERVAL 0 started 0 to 30 sets short of the set as the
@@ -2481,7 +2540,7 @@ Errors
        and right behind the lookups. The cycles between which SCRUB_STATUS
        passes the set are printed.
      - scrub read of the set around the burst
-     - in the suite, fails on this RTL
+     - in the suite
 
 Synchronization word errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2630,7 +2689,7 @@ Registers are read over APB and ``irq`` is sampled at the port.
        return. The Comp of the deferral must carry err = 0 and deferred = 1,
        and a SyncWrite then resumes the read.
      - Comp of a deferral held while other word operations end
-     - in the suite, fails on this RTL (``a_sync_comp_fields``)
+     - in the suite
 
 Resume walk cause 3 (64 entries without the tail) is not reached by any
 test. Only a list with a loop can reach it, and the links that a store can
@@ -2710,11 +2769,15 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - run outside ``make test``
 
-``make synth`` on commit c606dbd counts 29,853 flip-flops outside the macros
+``make synth`` on commit 4c1c2ea counts 28,717 flip-flops outside the macros
 (limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
-setup slack of +179.3 ps. Its fast corner shows -2.0 ps of hold slack (total
--884.0 ps) before clock-tree synthesis, which the full size has not been run
-through. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
+setup slack of +117.8 ps. Its fast corner shows -2.0 ps of hold slack (total
+-923.6 ps) before clock-tree synthesis, which the full size has not been run
+through. On commit c606dbd, before the synchronization words, it gave 29,853
+flip-flops and +179.3 ps. ``make synth`` has not been run on the RTL of this
+tree, which differs from that of commit 4c1c2ea in the filter pipeline, the
+trackers, the data buffer, the request buffer, the recall entries and the
+atomic unit. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
 bits and 7 check bits at full size), and ``make test-sf`` checks the stored
 check bits of every entry against an independent encoder. No test compares the
 width itself with the limit of 50 bits.
@@ -2778,6 +2841,11 @@ or places the line in the last sets.
    * - ``ecc_inject``, ``err_ecc``
      - single and double errors and every check bit of the 54-bit entry
      - in the suite
+   * - ``ecc_inj_rearm``, ``ecc_inj_disarm_race``
+     - ECC_INJ rewritten around the cycle of an injection with the filter in
+       one bank, ``ecc_inj_rearm`` at the 21 offsets whose streams each find a
+       filter set of their own among 256
+     - in the suite
    * - ``ecc_miscorrect_pointer_pair_read_unique``,
        ``ecc_miscorrect_pointer_pair_drain``,
        ``ecc_miscorrect_pointer_pair_atomic``,
@@ -2786,15 +2854,15 @@ or places the line in the last sets.
      - miscorrected 54-bit entries, whose code places d[6] and d[16] at the
        same positions as at the full size, with a drain walk of 256 sets and
        a recall in the one bank
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``ecc_single_error_back_to_back``, ``ecc_single_error_scrub_behind``
      - lookups of one set right behind the injecting one, in the bank that
        every access of the filter uses, and a scrub pass of 256 sets
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``credit_grant_round_robin_after_full``
      - shared-credit round robin with 16 trackers, where requests of the
        pool also wait for a tracker
-     - in the suite, fails on this RTL
+     - in the suite
    * - ``drain_one_cluster``, ``drain_copy_error``, ``drain_under_recall``,
        ``drain_waits_io_snoop``, ``dr07_drain_masked_traffic``
      - drain walk over 256 sets, with DONE waiting for recall entries, I/O
@@ -2823,6 +2891,17 @@ or places the line in the last sets.
      - every snoop type answered from a write-back buffer with 16 trackers
        and a drain walk of 256 sets
      - in the suite
+   * - ``sf_victim_b2b``, ``sf_victim_bypass``, ``sf_victim_low_bits``,
+       ``sf_victim_random``, ``sf_victim_evict_class``
+     - victim choice of bursts and back-to-back lookups predicted way by way
+       with 16 trackers and the filter in one bank, where an F4 write holds
+       the lookup behind it, so every set of a burst shares the bank
+     - in the suite
+   * - ``sf_drain_groups``, ``sf_drain_first_cycle``, ``sf_drain_random``
+     - drain walks of 256 sets over entries of masked and unmasked clusters,
+       with misses and removals in the walked sets and a START in the first
+       cycles after initialization
+     - in the suite
    * - ``err_protocol_hid``
      - the 7-bit hid of a dropped flit logged whole where HIDs have 5 bits
      - in the suite
@@ -2838,14 +2917,23 @@ or places the line in the last sets.
      - in the suite
 
 ``make test-top-layout-all`` runs every test of ``dv/tests/top.list`` on the
-layout-size build, where every test passes except ``tgt_throughput``,
-``tgt_throughput_scrub``, ``drain_stream``, ``scrub_stream`` and
-``dr16_wait_cause_change``.
-The tests marked in the tables above as failing on this RTL fail there as
-well, except ``scrub_bound_hot_set``. That test is left out of the layout list,
-because on its seed at the layout size the longest span of one SET value was 18
-cycles, ECC_COUNT matched its 42 injections and the test passed, so it shows no
-fault there.
+layout-size build. In its last run every test passed except
+``tgt_throughput``, ``tgt_throughput_scrub``, ``drain_stream``,
+``scrub_stream`` and ``dr16_wait_cause_change``, and except the tests below.
+That run was made before the RTL fixes for the faults that the
+``ecc_miscorrect_*`` and ``ecc_single_error_*`` tests,
+``credit_grant_round_robin_after_full``, ``evict_read_one_rsp_credit``, the
+one-edge reset tests, ``atomic_read_err_order``, ``read_unique_beat_err`` and
+``sync_comp_held_deferred`` were written for, and those tests failed there as
+they did at full size. Those in ``dv/tests/top_layout.list`` pass in
+``make test-top-layout`` on this RTL, and ``evict_read_one_rsp_credit``,
+``atomic_reset_one_edge``, ``reset_one_edge_held``,
+``atomic_read_err_order``, ``read_unique_beat_err``,
+``sync_comp_held_deferred`` and ``scrub_bound_hot_set`` have not been run at
+the layout size since. ``scrub_bound_hot_set`` is left out of the layout list,
+because on its earlier seed 1412 at the layout size the longest span of one
+SET value was 18 cycles, ECC_COUNT matched its 42 injections and the test
+passed, so it showed no fault there.
 ``tgt_throughput`` is left out because the interface specification sets its
 0.45 lines per cycle for the full size with 64 trackers, and 16 trackers
 deliver 0.117.
@@ -2870,11 +2958,12 @@ Coverage
 --------
 
 Every unit test build carries Verilator line coverage (``--coverage-line``,
-from ``COVERAGE_FLAGS`` in the Makefile). ``make coverage`` runs ``make test``,
-builds the top-level testbench a second time with line coverage and the cover
-points of ``dv/tb/bz_tb_cover.sv`` (``--coverage-user``, make variable
-``TOP_COVER``), runs the top-level list on it and merges the data files of
-every run with ``verilator_coverage``. The cover module is bound to
+from ``COVERAGE_FLAGS`` in the Makefile). ``make coverage`` runs the unit
+tests of ``make test``, builds the top-level testbench a second time with line
+coverage and the cover points of ``dv/tb/bz_tb_cover.sv`` (``--coverage-user``,
+make variable ``TOP_COVER``), runs the full-size top-level list on it and
+merges the data files of every run with ``verilator_coverage``. The layout-size
+top-level build adds no data. The cover module is bound to
 ``bz_home`` and reads its ports and, from the reference model, the filter
 state, the drain state and the figures of the sync lists and list errors.
 
