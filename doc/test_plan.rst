@@ -404,8 +404,30 @@ Unit, formal and model runs
        SyncCancel equal to the Atomic
      - every spacing x hit or miss, every victim class, every syndrome class,
        every drain outcome, rewritten way freed or held at the choice
-     - in the suite, 44 tests, and the 11 walk and random tests at layout
-       size in ``make test-sf-layout``
+     - in the suite, 49 tests in the main run, the listed known issue
+       ``walk_and_scrub_wait_forty`` run alone (next row), and the 11 walk
+       and random tests at layout size in ``make test-sf-layout``
+   * - ``make test-sf`` (``walk_and_scrub_wait_forty``)
+     - scrub at INTERVAL 0 and a drain walk whose mask names no agent that
+       an entry holds, both due, with a lookup offered in every cycle. After
+       each scrub read, four allocating lookups of the bank that the walk
+       reads next and, 21 cycles later, four of the bank that the scrub
+       reads next are taken, so that their F4 writes meet each forced slot.
+       The wait of every scrub and walk read but the first walk read is
+       measured at the ports, from the moves of ``scrub_set`` and
+       ``walk_set``, each read being due from the cycle after the one in
+       which the read before it started, and checked against the 40 cycles
+       of the Snoop filter section
+     - both reads waiting for each other (the longest wait of each above 20
+       cycles, or the test fails as missing its case), no walk hit, a lookup
+       offered in every cycle
+     - in the suite, and fails on this tree: in 24 rounds, all 24 measured
+       scrub reads and 23 of the 25 measured walk reads start 41 cycles
+       after they are due, and ``a_scrub_bound`` (24 times) and
+       ``a_walk_bound`` (23 times) fire. It is a listed known
+       issue (``dv/unit/known_issues.txt``, seed 1): ``make test-sf`` leaves
+       it out of its main run, runs it alone and prints XFAIL, or XPASS once
+       it passes, and neither fails the target
    * - ``make test-rb``
      - request buffer and recall engine: line compare against live entries
        and recall entries, wait chains, dispatch queue, reserved and shared

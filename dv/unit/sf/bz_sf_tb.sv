@@ -1396,9 +1396,20 @@ module bz_sf_tb;
   int unsigned chk_base;
   int unsigned walk_chk_base;
 
+  // +test=NAME runs that test alone and +skip=NAME,NAME leaves tests out. make test-sf leaves the
+  // tests listed in dv/unit/known_issues.txt out of its main run and runs each of them alone.
+  string only = "";
+  bit skip_names[string];
+
+  function automatic bit selected(string name);
+    return (only == "" || only == name) && !skip_names.exists(name);
+  endfunction
+
   task automatic start(string name);
     int n;
     test_errors = 0;
+    // every test asks selected() with the name it starts under
+    if (!selected(name)) fail($sformatf("test %s started although not selected", name));
     chk_base = dut.u_bz_sf_pipe_chk.fail_count;
     walk_chk_base = dut.u_walk.u_bz_sf_walk_chk.fail_count;
     model_clear();
@@ -1469,6 +1480,7 @@ module bz_sf_tb;
 
   // tests
   task automatic test_init();
+    if (!selected("init")) return;
     start("init");
     // a lookup held during the walk is taken only afterwards
     lookup(0, make_slice_addr(5, 7), `BZ_OP_RD_SHARED, 1, 0);
@@ -1480,6 +1492,7 @@ module bz_sf_tb;
 
   task automatic test_hit_miss();
     logic [SLICE_ADDR_W-1:0] l = make_slice_addr(33, 1234);
+    if (!selected("hit_miss_alloc")) return;
     start("hit_miss_alloc");
     lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
     drain();
@@ -1502,6 +1515,7 @@ module bz_sf_tb;
 
   task automatic test_pointer_coarse();
     logic [SLICE_ADDR_W-1:0] l = make_slice_addr(100, 77);
+    if (!selected("pointer_coarse")) return;
     start("pointer_coarse");
     lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
     drain();
@@ -1527,6 +1541,7 @@ module bz_sf_tb;
 
   task automatic test_removal();
     logic [SLICE_ADDR_W-1:0] l = make_slice_addr(200, 5);
+    if (!selected("removal_precise")) return;
     start("removal_precise");
     lookup(0, l, `BZ_OP_RD_SHARED, 1, 0, 8);
     lookup(1, l, `BZ_OP_RD_SHARED, 2, 0, 8);
@@ -1556,6 +1571,7 @@ module bz_sf_tb;
 
   task automatic test_plru();
     int order[16] = '{0, 8, 4, 12, 2, 10, 6, 14, 1, 9, 5, 13, 3, 11, 7, 15};
+    if (!selected("plru_order")) return;
     start("plru_order");
     for (int w = 0; w < WAYS; w++) begin
       lookup(w, make_slice_addr(300, 40 + w), `BZ_OP_RD_SHARED, w, 0, 8);
@@ -1573,6 +1589,7 @@ module bz_sf_tb;
   endtask
 
   task automatic test_victim_pref();
+    if (!selected("victim_preference")) return;
     start("victim_preference");
     fill_set(400, 100, 0);
     // evict two lines: an invalid way comes first
@@ -1607,6 +1624,7 @@ module bz_sf_tb;
 
   // two misses at a given spacing in a set with one invalid way
   task automatic test_spacing();
+    if (!selected("same_set_spacing")) return;
     start("same_set_spacing");
     for (int d = 1; d <= 4; d++) begin
       int set = 500 + d;
@@ -1635,6 +1653,7 @@ module bz_sf_tb;
 
   // a lookup of the line that an older miss makes its victim
   task automatic test_recall_line();
+    if (!selected("victim_line_lookup")) return;
     start("victim_line_lookup");
     for (int d = 1; d <= 5; d++) begin
       int set = 600 + d;
@@ -1656,6 +1675,7 @@ module bz_sf_tb;
   endtask
 
   task automatic test_wait_way();
+    if (!selected("wait_way_all_busy")) return;
     start("wait_way_all_busy");
     for (int w = 0; w < WAYS; w++) lookup(w, make_slice_addr(700, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
     drain();
@@ -1672,6 +1692,7 @@ module bz_sf_tb;
   endtask
 
   task automatic test_can_alloc();
+    if (!selected("can_allocate_younger_hit")) return;
     start("can_allocate_younger_hit");
     for (int w = 0; w < WAYS; w++) lookup(w, make_slice_addr(800, 10 + w), `BZ_OP_RD_SHARED, w, -1, 2);
     drain();
@@ -1695,6 +1716,7 @@ module bz_sf_tb;
     string name = dbl ? "ecc_double" : "ecc_single";
     int set = 900;
     int w;
+    if (!selected(name)) return;
     start(name);
     lookup(0, make_slice_addr(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
     drain();
@@ -1724,6 +1746,7 @@ module bz_sf_tb;
     string name = dbl ? "injection_double" : "injection_single";
     int set = 950;
     int w;
+    if (!selected(name)) return;
     start(name);
     arm_inject(dbl ? 7'b0010010 : 7'b0000100);
     lookup(0, make_slice_addr(set, 3), `BZ_OP_RD_ONCE, 3, 0, 8);
@@ -1754,6 +1777,7 @@ module bz_sf_tb;
   // a scrub correction is no injection target, the next lookup is
   task automatic test_inject_scrub();
     int set = 960;
+    if (!selected("injection_not_scrub")) return;
     start("injection_not_scrub");
     ram_flip(set, 3 * ENT_W + 11);
     error_pending = 1;
@@ -1784,6 +1808,7 @@ module bz_sf_tb;
     string name = dbl ? "scrub_double" : "scrub_single";
     int set = 1200;
     int w;
+    if (!selected(name)) return;
     start(name);
     lookup(0, make_slice_addr(set, 44), `BZ_OP_RD_UNIQUE, 3, 0, 8);
     lookup(1, make_slice_addr(set, 45), `BZ_OP_RD_UNIQUE, 7, 0, 8);
@@ -1818,6 +1843,7 @@ module bz_sf_tb;
     int iv = 1;
     int reads0;
     int set0;
+    if (!selected("scrub_pass")) return;
     start("scrub_pass");
     scrub_interval = iv;
     scrub_enable = 1;
@@ -1852,6 +1878,7 @@ module bz_sf_tb;
   task automatic test_drain();
     logic [SLICE_ADDR_W-1:0] l1 = make_slice_addr(1300, 5);
     logic [SLICE_ADDR_W-1:0] l2 = make_slice_addr(1301, 6);
+    if (!selected("drain_copy_error")) return;
     start("drain_copy_error");
     lookup(0, l1, `BZ_OP_RD_UNIQUE, 9, 0, 8);
     lookup(1, l2, `BZ_OP_RD_UNIQUE, 20, 0, 8);
@@ -1896,6 +1923,7 @@ module bz_sf_tb;
     logic [SLICE_ADDR_W-1:0] lcm = make_slice_addr(1405, 6);
     logic [SLICE_ADDR_W-1:0] ln = make_slice_addr(1406, 7);
     logic [SLICE_ADDR_W-1:0] lmiss = make_slice_addr(1407, 8);
+    if (!selected("drain_decide")) return;
     start("drain_decide");
     // agents 8 to 11 are cluster 2, the drained one
     lookup(0, lu, `BZ_OP_RD_UNIQUE, 9, 0, 4);
@@ -2016,6 +2044,7 @@ module bz_sf_tb;
   task automatic test_walk(int ready_pct);
     int cycles;
     string name = $sformatf("drain_walk_ready_%0d", ready_pct);
+    if (!selected(name)) return;
     start(name);
     // masked holders in several sets, some sets with more than one, and unmasked ones;
     // hids stay below the layout tracker count
@@ -2054,6 +2083,7 @@ module bz_sf_tb;
     int bound = (with_walk && with_scrub) ? 40 : 20;
     string name = !with_walk ? "scrub_under_load"
                 : with_scrub ? "walk_and_scrub_under_load" : "walk_under_load";
+    if (!selected(name)) return;
     start(name);
     lookup(0, make_slice_addr(3, 9), `BZ_OP_RD_UNIQUE, 9, 0, 3);
     drain();
@@ -2113,6 +2143,7 @@ module bz_sf_tb;
   // a miss with one candidate way and a younger hit of that way's line at spacing d:
   // at spacing 1 the miss counts the hit and waits, later the hit waits for the recall
   task automatic test_f0_hit();
+    if (!selected("miss_with_younger_f0_hit")) return;
     start("miss_with_younger_f0_hit");
     for (int d = 1; d <= 4; d++) begin
       int set = 820 + d;
@@ -2141,6 +2172,7 @@ module bz_sf_tb;
   task automatic test_rel_f3();
     logic [SLICE_ADDR_W-1:0] l = make_slice_addr(900, 5);
     int unsigned f3_base = dut.u_bz_sf_pipe_chk.release_f3_count;
+    if (!selected("release_in_f3")) return;
     start("release_in_f3");
     // removal after a forward, the entry keeps the requester
     lookup(0, l, `BZ_OP_RD_UNIQUE, 3, 0, 8);
@@ -2266,6 +2298,7 @@ module bz_sf_tb;
   task automatic test_rewrite_victim();
     int holds[3] = '{REL_F3, 0, 1};
     int n = 0;
+    if (!selected("victim_after_rewrite")) return;
     start("victim_after_rewrite");
     for (int kind = RW_EVICT_INVALID; kind <= RW_REMOVE_OWNER; kind++) begin
       int freed = 0;
@@ -2294,6 +2327,7 @@ module bz_sf_tb;
     int got_action[3][5];
     int got_snoops[3][5];
     logic [ROW_W-1:0] got_row[3][5];
+    if (!selected("sync_decide")) return;
     start("sync_decide");
     for (int o = 0; o < 3; o++) begin
       for (int f = 0; f < 5; f++) begin
@@ -2401,6 +2435,7 @@ module bz_sf_tb;
   // agent that the snoops reach.
   task automatic test_miscorrect_pointers();
     logic [SLICE_ADDR_W-1:0] line;
+    if (!selected("miscorrect_same_pointers")) return;
     start("miscorrect_same_pointers");
     // ReadUnique from agent 40: SnpInv to agent 8 only
     line = make_slice_addr(700, 5);
@@ -2462,6 +2497,7 @@ module bz_sf_tb;
   // state uses. Unique, SharedPtr and SharedCoarse entries carry it until a lookup rewrites them.
   task automatic test_miscorrect_unused();
     logic [SLICE_ADDR_W-1:0] line;
+    if (!selected("miscorrect_unused_bit")) return;
     start("miscorrect_unused_bit");
     // Unique 5: ReadOnce keeps the entry, ReadShared adds, ReadUnique snoops both
     line = make_slice_addr(720, 1);
@@ -2496,6 +2532,7 @@ module bz_sf_tb;
   // and a ReadShared of the line is served from the first of its ways.
   task automatic test_miscorrect_tag();
     logic [SLICE_ADDR_W-1:0] line = make_slice_addr(730, 4);
+    if (!selected("miscorrect_tag_bit")) return;
     start("miscorrect_tag_bit");
     checked_lookup(0, line, `BZ_OP_RD_SHARED, 8);
     inject_line(1, make_slice_addr(730, 5), `BZ_OP_RD_SHARED, 8, 7'h19);
@@ -2511,6 +2548,7 @@ module bz_sf_tb;
   // while the second one's write is in F4. The error is counted once and the row written back
   // corrected.
   task automatic test_ecc_behind_writes();
+    if (!selected("ecc_behind_writes")) return;
     start("ecc_behind_writes");
     for (int n = 4; n <= 6; n++) begin
       int set = 800 + 17 * n;
@@ -2547,6 +2585,7 @@ module bz_sf_tb;
     int rounds = 0;
     int round_cycle = -100;
     int n = 0;
+    if (!selected("background_wait_twenty")) return;
     start("background_wait_twenty");
     scrub_interval = 0;
     scrub_enable = 1;
@@ -2594,6 +2633,168 @@ module bz_sf_tb;
     finish("background_wait_twenty");
   endtask
 
+  // Scrub and drain walk both due with a lookup offered in every cycle. The Snoop filter section of the
+  // interface lets a due background read wait 16 cycles for a slot no lookup is offered for, then take
+  // the next slot whose bank is not being written, and when a scrub read and a walk read are both due
+  // they take turns, so each starts within 40 cycles of becoming due. The reads are seen at the ports:
+  // a scrub read starts in the cycle before scrub_set moves (SCRUB_STATUS.SET), and at INTERVAL 0 the
+  // next one is due from the cycle after it starts. The mask names no agent that any entry holds, so
+  // the walk finds nothing and is due from its start to its end, each walk read reads one set, and
+  // walk_set (DRAIN_STATUS.WALK_SET) moves once per walk read. A walk read is due as soon as the
+  // previous one has started, that is from the next cycle, as for the scrub, so the wait of either
+  // read is the number of cycles between two moves of its set less one. The first walk read is not
+  // measured, because no rule ties the first move of walk_set to the cycle of the walk's start.
+  // After each scrub read the walk goes next. Four allocating lookups of the walk's next bank are taken
+  // so that their F4 writes meet the walk's forced slot, and 21 cycles later four of the scrub's next
+  // bank meet the scrub's, so that each read finds its bank written when its slot is forced.
+  localparam int BD_ROUNDS = 24;
+  bit bd_watch = 0;
+  int bd_scrub_start[$];
+  int bd_walk_start[$];
+  int bd_idle = 0;
+  int bd_walk_ends = 0;
+  logic [SET_BITS-1:0] bd_scrub_prev = '0;
+  logic [SET_BITS-1:0] bd_walk_prev = '0;
+
+  always @(posedge clk) begin
+    if (bd_watch) begin
+      if (scrub_set != bd_scrub_prev) bd_scrub_start.push_back(cycle - 1);
+      if (walk_set != bd_walk_prev) bd_walk_start.push_back(cycle - 1);
+      if (!lookup_valid) bd_idle++;
+      if (walk_end) bd_walk_ends++;
+      if (trace) begin
+        if (!lookup_ready) $display("  [%0d] lookup_ready low", cycle);
+        if (lookup_valid && lookup_ready && int'(lookup_hid) >= 56)
+          $display("  [%0d] take hid %0d set %0d", cycle, lookup_hid, lookup_slice_addr[SET_BITS-1:0]);
+      end
+    end
+    bd_scrub_prev = scrub_set;
+    bd_walk_prev = walk_set;
+  end
+
+  // waits of the reads after the first, each from the cycle after the one before it started
+  function automatic int bd_check(string what, int starts[$], output int over);
+    int worst = -1;
+    over = 0;
+    for (int i = 1; i < starts.size(); i++) begin
+      int wait_cycles = starts[i] - starts[i-1] - 1;
+      if (wait_cycles > worst) worst = wait_cycles;
+      if (wait_cycles > 40) over++;
+      if (wait_cycles > 40)
+        fail($sformatf("%s read started in cycle %0d, %0d cycles after it became due, bound 40", what,
+                       starts[i], wait_cycles));
+    end
+    return worst;
+  endfunction
+
+  // four allocating ReadShared misses of bank b taken in cycles from .. from + 3
+  task automatic bd_block(int b, int from, int hid0, ref int k);
+    for (int j = 3; j >= 0; j--) begin
+      job_t w;
+      w.hid = hid0 + j;
+      w.slice_addr = make_slice_addr(b + (1 << BANK_BITS) * (20 + (k + j) % 64), 2000 + k + j);
+      w.op = `BZ_SFOP_LOOKUP;
+      w.req_op = `BZ_OP_RD_SHARED;
+      w.agent = 40 + j;
+      w.kind = `BZ_KIND_AGENT;
+      w.waiter = 0;
+      w.hold = 0;
+      w.not_before = from + 1;
+      w.gap = 0;
+      tracker_active[w.hid] = 1;
+      tracker_job[w.hid] = w;
+      tracker_status[w.hid] = -1;
+      q.push_front(w);
+    end
+    k += 4;
+  endtask
+
+  task automatic test_both_due_wait();
+    string name = "walk_and_scrub_wait_forty";
+    int rounds = 0;
+    int seen = 0;
+    int k = 0;
+    int i = 0;
+    int n = 0;
+    int last = 0;
+    int scrub_worst;
+    int walk_worst;
+    int scrub_over;
+    int walk_over;
+    if (!selected(name)) return;
+    start(name);
+    // agents 60 to 63, which no lookup of this test names
+    drain_mask = 16'h8000;
+    wk_hits.delete();
+    bd_scrub_start.delete();
+    bd_walk_start.delete();
+    bd_idle = 0;
+    bd_walk_ends = 0;
+    // read-once misses allocate and write nothing, so the load itself writes no bank
+    repeat (2) begin
+      while (q.size() < 24) begin
+        lookup(i % 56, make_slice_addr(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
+        i++;
+      end
+      @(negedge clk);
+    end
+    scrub_interval = 0;
+    scrub_enable = 1;
+    walk_start = 1;
+    @(negedge clk);
+    walk_start = 0;
+    bd_watch = 1;
+    while (n < 6000 && !(rounds == BD_ROUNDS && cycle > last + 60)) begin
+      while (q.size() < 24) begin
+        lookup(i % 56, make_slice_addr(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
+        i++;
+      end
+      if (bd_scrub_start.size() > seen) begin
+        int c = bd_scrub_start[$];
+        seen = bd_scrub_start.size();
+        if (trace) $display("  [%0d] scrub read started in cycle %0d, walk set %0d, scrub set %0d", cycle, c,
+                            walk_set, scrub_set);
+        if (rounds < BD_ROUNDS) begin
+          bd_block(bank_of(int'(scrub_set)), c + 34, 60, k);
+          bd_block(bank_of(int'(walk_set)), c + 13, 56, k);
+          rounds++;
+          last = cycle;
+        end
+      end
+      @(negedge clk);
+      n++;
+    end
+    bd_watch = 0;
+    q.delete();
+    scrub_enable = 0;
+    expect_eq("rounds", rounds, BD_ROUNDS);
+    if (bd_idle > 0) fail($sformatf("no lookup offered in %0d cycles", bd_idle));
+    if (wk_hits.size() != 0) fail($sformatf("walk found %0d entries, expected none", wk_hits.size()));
+    if (bd_walk_ends != 0) fail("walk ended under the load");
+    if (bd_scrub_start.size() < BD_ROUNDS || bd_walk_start.size() < BD_ROUNDS)
+      fail($sformatf("only %0d scrub and %0d walk reads", bd_scrub_start.size(), bd_walk_start.size()));
+    scrub_worst = bd_check("scrub", bd_scrub_start, scrub_over);
+    walk_worst = bd_check("walk", bd_walk_start, walk_over);
+    // below 21 neither read waited for the other's, and the test missed its case
+    if (scrub_worst <= 20 || walk_worst <= 20)
+      fail($sformatf("longest waits scrub %0d walk %0d, so the reads never waited for each other",
+                     scrub_worst, walk_worst));
+    $display("  %s: %0d scrub reads, longest wait %0d cycles, %0d over 40", name, bd_scrub_start.size(),
+             scrub_worst, scrub_over);
+    $display("  %s: %0d walk reads, longest wait %0d cycles, %0d over 40", name, bd_walk_start.size(),
+             walk_worst, walk_over);
+    // the mask stays as it is until the walk, now unloaded, has ended
+    n = 0;
+    while (!walk_end && n < 8 * SETS) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!walk_end) fail("walk never ended");
+    drain_mask = '0;
+    release_all();
+    finish(name);
+  endtask
+
   // F0 hold: counters of held and not-ready cycles and of holds that met a forced slot
   task automatic hold_count_clear();
     // lookup_ready rises a cycle after init_done
@@ -2612,6 +2813,7 @@ module bz_sf_tb;
 
   // a lookup offered four cycles after a write of its bank waits one cycle in the hold
   task automatic test_hold_bank();
+    if (!selected("hold_bank_write")) return;
     start("hold_bank_write");
     for (int same = 0; same < 2; same++) begin
       int sw = bank_set(5, 10 + same);
@@ -2634,6 +2836,7 @@ module bz_sf_tb;
   // same-set pairs taken d cycles apart, the younger held by a write of its bank at its take (the
   // gap of a job counts cycles between takes)
   task automatic test_hold_spacing();
+    if (!selected("hold_same_set_spacing")) return;
     start("hold_same_set_spacing");
     for (int d = 1; d <= 4; d++) begin
       int set = bank_set(3, 20 + d);
@@ -2666,6 +2869,7 @@ module bz_sf_tb;
 
   // writes of the bank in two and three cycles in a row keep the lookup held as long
   task automatic test_hold_repeat();
+    if (!selected("hold_repeated_writes")) return;
     start("hold_repeated_writes");
     for (int n = 2; n <= 3; n++) begin
       hold_count_clear();
@@ -2691,6 +2895,7 @@ module bz_sf_tb;
     string suffix = own_write ? "_own_bank" : "";
     string name = {"hold_meets_forced_", source, suffix};
     int bg_bank;
+    if (!selected(name)) return;
     start(name);
     hold_count_clear();
     bg_bank = walk ? 0 : bank_of(int'(scrub_set));
@@ -2747,6 +2952,7 @@ module bz_sf_tb;
 
   task automatic test_hold_reset();
     int n;
+    if (!selected("hold_reset")) return;
     start("hold_reset");
     lookup(0, make_slice_addr(bank_set(2, 5), 900), `BZ_OP_RD_SHARED, 1, 0, 8);
     lookup(1, make_slice_addr(bank_set(2, 6), 901), `BZ_OP_RD_SHARED, 2, 0, 4);
@@ -2781,6 +2987,7 @@ module bz_sf_tb;
   // a lookup offered through the init walk is taken in the first cycle lookup_ready is high, one
   // cycle after init_done
   task automatic test_first_lookup();
+    if (!selected("first_lookup_after_init")) return;
     start("first_lookup_after_init");
     @(negedge clk);
     rst_n = 1'b0;
@@ -2795,7 +3002,6 @@ module bz_sf_tb;
   endtask
 
   // random lookups against the model
-  string only = "";
   int run_seed = 1;
 
   task automatic test_random(string name, int seed, int set_count, int tag_count, int cycles, int blocks,
@@ -2803,7 +3009,7 @@ module bz_sf_tb;
     int sets[8];
     int end_cycle;
     bit line_busy[logic [SLICE_ADDR_W-1:0]];
-    if (only != "" && only != name) return;
+    if (!selected(name)) return;
     start(name);
     void'($urandom(seed + run_seed - 1));
     issued = 0;
@@ -2941,10 +3147,12 @@ module bz_sf_tb;
     test_miscorrect_tag();
     test_ecc_behind_writes();
     test_background_wait();
+    test_both_due_wait();
   endtask
 
   initial begin
     static int seed = 1;
+    static string skip_arg = "";
     void'($value$plusargs("seed=%d", seed));
     run_seed = seed;
     trace = $test$plusargs("trace");
@@ -2952,7 +3160,16 @@ module bz_sf_tb;
     empty_rec = '{default: 0};
     for (int t = 0; t < TRK_N; t++) tracker_release_at[t] = -1;
     void'($value$plusargs("test=%s", only));
-    if (!$test$plusargs("random_only") && only == "") directed_tests();
+    if ($value$plusargs("skip=%s", skip_arg)) begin
+      static int from = 0;
+      for (int i = 0; i <= skip_arg.len(); i++) begin
+        if (i == skip_arg.len() || skip_arg.getc(i) == ",") begin
+          if (i > from) skip_names[skip_arg.substr(from, i - 1)] = 1;
+          from = i + 1;
+        end
+      end
+    end
+    if (!$test$plusargs("random_only")) directed_tests();
     // the walk tests use sets of every size and also run in the layout build
     if ($test$plusargs("walk_tests")) begin
       test_walk(100);
@@ -2967,6 +3184,7 @@ module bz_sf_tb;
     test_random("random_full_set", 14, 1, 24, 20000, 5, 300);
     test_random("random_one_bank", 15, 4, 30, 20000, 5, 60, 1);
     test_random("random_scrub_drain", 16, 4, 30, 20000, 5, 40, 0, 1);
+    if (passed + failed == 0) $fatal(1, $sformatf("no test named %s", only));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit tests failed");
     $finish;

@@ -40,8 +40,39 @@ define SF_RUN
 	test $$rc -eq 0 -a $$ok -eq 0
 endef
 
+# Known issues: a test-sf line of dv/unit/known_issues.txt names one test on one seed. On SF_SEED the
+# main run leaves that test out (+skip) and it then runs alone (+test) with its own log and coverage
+# file (written only by a run that passes), where a failure, a time-out or a crash prints XFAIL and a
+# pass XPASS, and neither fails the target. A line that is neither a comment nor a make target, test, seed and reason fails it, and so
+# does a listed test that the testbench does not have.
+SF_KNOWN := dv/unit/known_issues.txt
+SF_LISTED = $(shell awk -v s=$(SF_SEED) '$$1 == "test-sf" && $$2 ~ /^[A-Za-z0-9_]+$$/ && $$3 == s { print $$2 }' $(SF_KNOWN) 2> /dev/null)
+SF_COMMA := ,
+SF_EMPTY :=
+SF_SPACE := $(SF_EMPTY) $(SF_EMPTY)
+
 test-sf: $(SF_BUILD)/obj/Vbz_sf_tb
-	$(call SF_RUN,obj,test-sf)
+	@test -f $(SF_KNOWN) || { echo "FAIL test-sf: no $(SF_KNOWN)"; exit 1; }; \
+	bad=$$(grep -Ev '^[[:space:]]*(#|$$)|^test-[a-z-]+ [A-Za-z0-9_]+ [0-9]+ +[^ ].*$$' $(SF_KNOWN) || true); \
+	test -z "$$bad" || { echo "FAIL test-sf: unparsed line in $(SF_KNOWN): $$bad"; exit 1; }
+	$(call SF_RUN,obj,test-sf,$(if $(SF_LISTED),+skip=$(subst $(SF_SPACE),$(SF_COMMA),$(strip $(SF_LISTED)))))
+	@rm -f $(SF_BUILD)/test-sf.*.dat; \
+	for t in $(SF_LISTED); do \
+	  rc=0; log=$(SF_BUILD)/test-sf.$$t.log; \
+	  timeout $(SF_TIMEOUT) $(SF_BUILD)/obj/Vbz_sf_tb +verilator+rand+reset+2 +verilator+seed+$(SF_SEED) +seed=$(SF_SEED) \
+	    +verilator+error+limit+100000 +verilator+coverage+file+$(SF_BUILD)/test-sf.$$t.dat +test=$$t > $$log 2>&1 || rc=$$?; \
+	  if grep -q "no test named $$t" $$log; then \
+	    echo "FAIL test-sf: no test $$t in the testbench, listed in $(SF_KNOWN)"; exit 1; \
+	  elif [ $$rc -eq 0 ] && grep -q "^PASS $$t$$" $$log && ! grep -q "%Error" $$log; then \
+	    echo "XPASS $$t $(SF_SEED) (listed in $(SF_KNOWN), see $$log)"; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "XFAIL $$t $(SF_SEED) (timed out after $(SF_TIMEOUT) s, see $$log)"; \
+	  elif [ $$rc -gt 128 ]; then \
+	    echo "XFAIL $$t $(SF_SEED) (crashed with status $$rc, see $$log)"; \
+	  else \
+	    echo "XFAIL $$t $(SF_SEED) (exit status $$rc, $$(grep -c "%Error" $$log) %Error lines, see $$log)"; \
+	  fi; \
+	done
 
 $(SF_BUILD)/obj/Vbz_sf_tb: $(SF_RTL) $(SF_TB) rtl/include/bz_defs.vh dv/unit/sf/sf.mk
 	mkdir -p $(SF_BUILD)
