@@ -40,11 +40,8 @@ define SF_RUN
 	test $$rc -eq 0 -a $$ok -eq 0
 endef
 
-# Known issues: a test-sf line of dv/unit/known_issues.txt names one test on one seed. On SF_SEED the
-# main run leaves that test out (+skip) and it then runs alone (+test) with its own log and coverage
-# file (written only by a run that passes), where a failure, a time-out or a crash prints XFAIL and a
-# pass XPASS, and neither fails the target. A line that is neither a comment nor a make target, test, seed and reason fails it, and so
-# does a listed test that the testbench does not have.
+# a listed test is left out of the main run and then runs alone on SF_SEED, where it prints XFAIL or
+# XPASS without failing the target; an unparsed row or a listed test the bench lacks fails it
 SF_KNOWN := dv/unit/known_issues.txt
 SF_LISTED = $(shell awk -v s=$(SF_SEED) '$$1 == "test-sf" && $$2 ~ /^[A-Za-z0-9_]+$$/ && $$3 == s { print $$2 }' $(SF_KNOWN) 2> /dev/null)
 SF_COMMA := ,
