@@ -416,7 +416,42 @@ Unit, formal and model runs
      - chain length 1 to 8, blocked head released by recall, pool empty,
        agent at 4 credits, queue empty, filled and draining, a request behind
        a stalled head, every combination of the three sources
-     - in the suite
+     - in the suite, every test on seed 7
+   * - ``make test-rb``, ``random`` on seeds 5, 11, 12, 19, 60 and 79
+     - the random test of the row above (agent, I/O and drain requests,
+       recalls, tracker latency and count, dispatch and credit back-pressure
+       at random) on six more seeds, with every checker of the request
+       buffer on, among them the three-cycle bound of Request credits for
+       each source (``a_mesh_fair``, ``a_io_fair``, ``a_drain_fair``), counted
+       from the cycle after ``init_done`` rises, when the readies do
+     - as ``random`` on seed 7. On seeds 5 and 19 all three sources wait in
+       the first cycle of ``init_done`` and are taken in the next three
+       cycles, the drain request last
+     - in the suite. Seeds 5, 11, 12 and 19 pass. Seeds 60 and 79 fail
+       ``a_io_fair`` and are listed in ``dv/unit/known_issues.txt``: an I/O
+       request offered in a cycle whose turn goes to the mesh with no mesh
+       request there waits behind a drain request and then a mesh request,
+       and is taken in its fourth cycle
+   * - ``make test-rb``, ``credit_rotation``
+     - twelve agents read eight lines each with a tracker latency of 2,000 to
+       3,000 cycles, so the pool fills with the first grants, reserved
+       credits return in Credit flits while it stays full, and grants resume
+       as pool entries free. Every grant is checked against the testbench's
+       rotation model: no agent is granted again before an agent that stayed
+       eligible since its last grant
+     - pool full, reserved credit returned while the pool is full, more
+       grants than pool entries
+     - in the suite, seed 7
+   * - ``make test-rb``, ``recall_snoop_count``
+     - recall entries whose snoop jobs go through the snoop generator, with
+       victim entries that only a miscorrected entry holds (two equal
+       pointers, the spare top bit of the sharer field set). Every snoop the
+       generator sends is counted against the holders of its victim, no
+       entry is snooped more often than it has holders, and none finishes
+       before every holder was snooped and answered
+     - a victim with equal pointers and one with the spare bit, each
+       required by the test
+     - in the suite, seed 7
    * - ``make test-mp``
      - memory port: same-line read-after-write and write-after-write,
        pending-write table full, out-of-order returns, R beats to the egress

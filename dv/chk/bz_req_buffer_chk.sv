@@ -100,6 +100,7 @@ module bz_req_buffer_chk (
   logic drain_want;
   logic io_fire;
   logic io_room;
+  logic init_done_q;
   int unsigned mesh_wait;
   int unsigned io_wait;
   int unsigned drain_wait;
@@ -113,17 +114,20 @@ module bz_req_buffer_chk (
   assign req_la     = in_flit[`BZ_REQ_LA];
   assign credit_node   = credit_flit[`BZ_RSP_NODE];
   assign io_fire    = io_valid && io_ready;
-  assign mesh_want  = init_done && in_valid;
+  // the readies rise one cycle after init_done, so no source can be taken, nor waits, before then
+  assign mesh_want  = init_done && init_done_q && in_valid;
   assign io_room    = !(&live[`BZ_RB_IO_BASE+:`BZ_RB_IO_N]);
-  assign io_want    = init_done && io_valid && io_room;
-  assign drain_want   = init_done && drain_valid && pool_open;
+  assign io_want    = init_done && init_done_q && io_valid && io_room;
+  assign drain_want   = init_done && init_done_q && drain_valid && pool_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      init_done_q <= 1'b0;
       mesh_wait <= 0;
       io_wait <= 0;
       drain_wait <= 0;
     end else begin
+      init_done_q <= init_done;
       mesh_wait <= (mesh_want && !req_fire) ? mesh_wait + 1 : 0;
       io_wait <= (io_want && !io_fire) ? io_wait + 1 : 0;
       drain_wait <= (drain_want && !drain_fire) ? drain_wait + 1 : 0;

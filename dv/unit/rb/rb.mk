@@ -12,6 +12,9 @@ RB_RECALL_TESTS := recall_unloaded recall_random recall_stall recall_beat_swap r
   recall_snoop_count
 RB_RECALL_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
   $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/recall_obj --top-module bz_recall_tb
+# rows as test:seed, all on seed 7 but the further seeds of random, and the file of the known failing rows
+RB_ROWS := $(addsuffix :7,$(RB_TESTS) $(RB_RECALL_TESTS) order_wrapper) random:5 random:11 random:12 random:19 random:60 random:79
+RB_KNOWN := dv/unit/known_issues.txt
 RB_FV_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 $(RTL_INC) -j $(JOBS) \
   --Mdir $(RB_DIR)/fv_obj --top-module bz_rb_fv_tb
 
@@ -37,37 +40,34 @@ $(RB_DIR)/recall_obj/Vbz_recall_tb: rtl/bz_recall.v rtl/bz_snoop_gen.v dv/chk/bz
 	( $(VERILATOR) $(RB_RECALL_VFLAGS) $^ && $(call VL_MAKE,$(RB_DIR)/recall_obj,Vbz_recall_tb) ) > $(RB_DIR)/recall_build.log 2>&1 \
 	  || { tail -40 $(RB_DIR)/recall_build.log; exit 1; }
 
-# a wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL
+# A wall-clock time-out or a signal prints TIMEOUT or CRASH apart from FAIL. A row listed in
+# $(RB_KNOWN) prints XFAIL where it fails, times out or crashes, and XPASS where it passes, and fails
+# neither way; only lines whose first field is test-rb are read there.
 test-rb: $(RB_DIR)/obj/Vbz_rb_tb $(RB_DIR)/fv_obj/Vbz_rb_fv_tb $(RB_DIR)/recall_obj/Vbz_recall_tb
-	@pass=0; fail=0; late=0; \
-	for t in $(RB_TESTS) $(RB_RECALL_TESTS); do \
-	  case " $(RB_RECALL_TESTS) " in *" $$t "*) bin=$(RB_DIR)/recall_obj/Vbz_recall_tb ;; *) bin=$(RB_DIR)/obj/Vbz_rb_tb ;; esac; \
-	  rc=0; \
-	  timeout $(RB_TIMEOUT) $$bin +test=$$t +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/$$t.dat \
-	    > $(RB_DIR)/$$t.log 2>&1 || rc=$$?; \
-	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t" $(RB_DIR)/$$t.log; then \
-	    echo "PASS $$t"; pass=$$((pass + 1)); \
-	  elif [ $$rc -eq 124 ]; then \
-	    echo "TIMEOUT $$t after $(RB_TIMEOUT) s (see $(RB_DIR)/$$t.log)"; late=$$((late + 1)); \
-	  elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(RB_DIR)/$$t.log; then \
-	    echo "CRASH $$t status $$rc (see $(RB_DIR)/$$t.log)"; late=$$((late + 1)); \
-	  else \
-	    echo "FAIL $$t (see $(RB_DIR)/$$t.log)"; fail=$$((fail + 1)); \
-	  fi; \
+	@known=$$(awk '$$1 == "test-rb"' $(RB_KNOWN)) || { echo "FAIL test-rb: cannot read $(RB_KNOWN)"; exit 1; }; \
+	bad=$$(grep -Ev '^test-rb [A-Za-z0-9_]+ [0-9]+ +[^ ].*$$' <<<"$$known" || true); \
+	if [ -n "$$bad" ]; then echo "FAIL test-rb: unparsed line in $(RB_KNOWN): $$bad"; exit 1; fi; \
+	pass=0; fail=0; late=0; xfail=0; xpass=0; \
+	for row in $(RB_ROWS); do \
+	  t=$${row%:*}; seed=$${row#*:}; log=$(RB_DIR)/$$t.$$seed.log; \
+	  case " $(RB_RECALL_TESTS) " in *" $$t "*) run="$(RB_DIR)/recall_obj/Vbz_recall_tb +test=$$t +verilator+rand+reset+2" ;; \
+	    *) run="$(RB_DIR)/obj/Vbz_rb_tb +test=$$t +verilator+rand+reset+2" ;; esac; \
+	  if [ $$t = order_wrapper ]; then run=$(RB_DIR)/fv_obj/Vbz_rb_fv_tb; fi; \
+	  rc=0; rm -f $(RB_DIR)/$$t.$$seed.dat; \
+	  timeout $(RB_TIMEOUT) $$run +verilator+seed+$$seed +verilator+coverage+file+$(RB_DIR)/$$t.$$seed.dat \
+	    > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t" $$log; then result=PASS; \
+	  elif [ $$rc -eq 124 ]; then result="TIMEOUT after $(RB_TIMEOUT) s"; \
+	  elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $$log; then result="CRASH status $$rc"; \
+	  else result=FAIL; fi; \
+	  if [ -n "$$(awk -v t=$$t -v s=$$seed '$$2 == t && $$3 == s' <<<"$$known")" ]; then \
+	    if [ "$$result" = PASS ]; then echo "XPASS $$t $$seed (listed in $(RB_KNOWN), see $$log)"; xpass=$$((xpass + 1)); \
+	    else echo "XFAIL $$t $$seed ($$result$$(grep -m1 -o '%Error: .*' $$log | sed 's/^/, /'), see $$log)"; xfail=$$((xfail + 1)); fi; \
+	  elif [ "$$result" = PASS ]; then echo "PASS $$t $$seed"; pass=$$((pass + 1)); \
+	  elif [ "$$result" = FAIL ]; then echo "FAIL $$t $$seed (see $$log)"; fail=$$((fail + 1)); \
+	  else echo "$${result%% *} $$t $$seed $${result#* } (see $$log)"; late=$$((late + 1)); fi; \
 	done; \
-	rc=0; \
-	timeout $(RB_TIMEOUT) $(RB_DIR)/fv_obj/Vbz_rb_fv_tb +verilator+seed+7 +verilator+coverage+file+$(RB_DIR)/order_wrapper.dat \
-	  > $(RB_DIR)/order_wrapper.log 2>&1 || rc=$$?; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS order_wrapper" $(RB_DIR)/order_wrapper.log; then \
-	  echo "PASS order_wrapper"; pass=$$((pass + 1)); \
-	elif [ $$rc -eq 124 ]; then \
-	  echo "TIMEOUT order_wrapper after $(RB_TIMEOUT) s (see $(RB_DIR)/order_wrapper.log)"; late=$$((late + 1)); \
-	elif [ $$rc -gt 128 ] && ! grep -q "^%Error" $(RB_DIR)/order_wrapper.log; then \
-	  echo "CRASH order_wrapper status $$rc (see $(RB_DIR)/order_wrapper.log)"; late=$$((late + 1)); \
-	else \
-	  echo "FAIL order_wrapper (see $(RB_DIR)/order_wrapper.log)"; fail=$$((fail + 1)); \
-	fi; \
-	echo "$$pass passed, $$fail failed, $$late timed out or crashed"; \
+	echo "$$pass passed, $$fail failed, $$late timed out or crashed, $$xfail known issues failed, $$xpass known issues passed"; \
 	test $$fail -eq 0 -a $$late -eq 0
 
 formal-rb:
