@@ -9,6 +9,14 @@ fail() {
   echo "report: $*" >&2
   exit 1
 }
+# One slack figure in ps from a timing log. A corner with no timed path reports about 1e42 ps, which
+# is taken as missing, like a figure that is absent, repeated or not a number.
+slack_value() {
+  local value
+  value=$(sed -n "s/^$1: //p" "$2")
+  [[ $value =~ ^-?[0-9]{1,9}\.[0-9]+$ ]] || fail "'$1' missing, repeated or not a time in $2"
+  echo "$value"
+}
 [[ -f $stat ]] || fail "missing $stat"
 
 # one unit of the layout flow, in one line
@@ -30,10 +38,8 @@ if [[ ${2:-} == unit ]]; then
   declare -A slack
   for name in setup hold; do
     for corner in WC BC; do
-      slack[$name$corner]=$(sed -n "s/^worst $name slack $corner: //p" "$check")
-      slack[${name}tns$corner]=$(sed -n "s/^total negative $name slack $corner: //p" "$check")
-      [[ ${slack[$name$corner]} =~ ^-?[0-9.]+$ && ${slack[${name}tns$corner]} =~ ^-?[0-9.]+$ ]] ||
-        fail "worst or total $name slack at $corner missing in $check"
+      slack[$name$corner]=$(slack_value "worst $name slack $corner" "$check")
+      slack[${name}tns$corner]=$(slack_value "total negative $name slack $corner" "$check")
     done
   done
   violations=$(grep -c "violation type" "$drc" || true)
@@ -93,6 +99,23 @@ if [[ ${2:-} != layout ]]; then
     grep -q '^  total' <<<"$rows" || fail "no table '$table' in $timing"
     echo "$rows"
   done
+  # setup and hold, worst and total, at both corners, from the timing run of the netlist
+  sta_log=$1/bz_sta.log
+  [[ -f $sta_log ]] || fail "missing $sta_log"
+  negative=()
+  for name in setup hold; do
+    for corner in WC BC; do
+      worst=$(slack_value "worst $name slack $corner" "$sta_log")
+      total=$(slack_value "total negative $name slack $corner" "$sta_log")
+      echo "$name slack $corner: worst $worst ps, total $total ps"
+      [[ $worst == -* || $total == -* ]] && negative+=("$name $corner")
+    done
+  done
+  if ((${#negative[@]} == 0)); then
+    echo "timing: no negative setup or hold slack at either corner"
+  else
+    echo "timing: negative slack in ${negative[*]}, on the netlist before placement and clock-tree synthesis"
+  fi
 fi
 
 # routed design

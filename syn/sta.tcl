@@ -1,3 +1,12 @@
+# each corner needs libraries of its own, else its figures would be those of the other corner
+foreach corner {WC BC} {
+  if {![info exists ::env(BZ_${corner}_LIBS)] || [llength $::env(BZ_${corner}_LIBS)] == 0} {
+    error "no liberty files for corner $corner (BZ_${corner}_LIBS)"
+  }
+}
+if {[lsort $::env(BZ_WC_LIBS)] eq [lsort $::env(BZ_BC_LIBS)]} {
+  error "the WC and BC corners read the same liberty files"
+}
 define_corners WC BC
 foreach corner {WC BC} {
   foreach lib $::env(BZ_${corner}_LIBS) {
@@ -77,9 +86,15 @@ foreach corner {WC BC} {
   report_checks -path_delay min -scenes $corner -group_path_count 10 -endpoint_path_count 1 \
     -digits $digits >> $::env(BZ_REPORT)
 }
+# A corner without a timed path reports a worst slack of about 1e42, which would read as a pass,
+# so the run fails instead.
 foreach {delay name} {max setup min hold} {
   foreach corner {WC BC} {
-    puts "worst $name slack $corner: [format %.1f [sta::worst_slack -scene $corner -$delay]]"
+    set worst [sta::worst_slack -scene $corner -$delay]
+    if {abs($worst) >= 1e20} {
+      error "no $name path timed at corner $corner (worst slack $worst)"
+    }
+    puts "worst $name slack $corner: [format %.1f $worst]"
     puts "total negative $name slack $corner: [format %.1f [sta::total_negative_slack -scene $corner -$delay]]"
   }
 }
