@@ -84,8 +84,9 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 Release 1.0 of Bludenz-HN had every feature listed above except the
 synchronization words. This tree adds them with their specification, model,
 tests, proofs and mutants, and the ID register reads version 1.1
-(0x425A0101). It is not stated as release 1.1, because `make synth` has not
-been run on this RTL and `make pnr` has passed only 12 of the 16 units on it
+(0x425A0101). It is not stated as release 1.1, because the full-size netlist
+of `make synth` on this RTL has negative hold slack at the fast corner before
+clock-tree synthesis and `make pnr` has passed only 12 of the 16 units on it
 (Measured results, Known issues).
 
 ## Directories
@@ -170,67 +171,93 @@ build compiles only the files that its change touches.
 | RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,858 of 1,859), branches 99.7% (2,680 of 2,688), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
 | mutants of `dv/mutants.tsv` (42 rows, 30 of release 1.0 and 12 on lines of the synchronization words) | every row killed or proved equivalent, at most two waived | 38 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
 | `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,687 s on commit 4fdca93, beside a layout run. Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 28,717 on commit 4c1c2ea, not run on this RTL | `make synth` |
-| clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +117.8 ps, total 0, on commit 4c1c2ea (fast corner not reported then), not run on this RTL | `make synth` |
-| hold at the slow and fast corners | no negative slack | fast corner -2.0 ps (total -923.6 ps) before clock-tree synthesis on commit 4c1c2ea (slow corner not reported then), not run on this RTL | `make synth` |
+| flip-flops outside macros, full size | under 30,000 | 28,782 (`make synth`, RTL of commit c134883), met | `make synth` |
+| clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +146.5 ps, fast corner +763.4 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit c134883), met | `make synth` |
+| hold at the slow and fast corners | no negative slack | slow corner +47.7 ps, total 0; fast corner -2.0 ps, total -928.8 ps over 556 register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit c134883), so not met at the fast corner (Known issues) | `make synth` |
 | units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 12 of 16 units pass on this RTL and configuration. The request buffer's detailed router was killed when the machine ran out of memory, and the trackers, the data buffer and the filter pipeline have not been run to the end (`doc/layout.rst`) | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known to edge 601, first credit at edge 257 (netlist of commit 4c1c2ea, 169,551 cells, 22,294 flip-flops), not run on this RTL | `make gate` |
-| layout-size netlist in a top-level test | the test passes | `sync_stale_word` passes on the netlist of commit 4c1c2ea, and `rs_flows` and `sync_stale_word` on that of commit 09da634, not run on this RTL | `make gate-top` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit c134883: 170,161 cells with 57 macros, 22,359 flip-flops) | `make gate` |
+| layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks, 5 deferred sync reads resumed) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit c134883) | `make gate-top` |
 | proved properties | every property proved | 73 of 73 | `make formal` |
 
 The figures of `make synth`, `make synth-layout`, `make gate` and `make
-gate-top` come from commit 4c1c2ea, whose RTL differs from this tree's in the
-filter pipeline, the trackers, the data buffer, the request buffer, the recall
-entries and the atomic unit, and whose constraints had no driving cell or
-output load. None of these targets has been run on this RTL. `make
-synth-layout` on that commit gave 169,551 cells, 22,294 flip-flops, 57 macros,
-a worst setup slack of +248.1 ps and a hold slack of -2.0 ps (total -927.9 ps)
-before clock-tree synthesis. The per-unit table below is from that commit.
+gate-top` were measured on the RTL of commit c134883 (this tree's RTL), with
+the synthesis and timing scripts of commit d3a4fb2, which differ from those of
+c134883 only in that `syn/sta.tcl` fails a corner without liberty files of its
+own or without a timed path and `syn/report.sh` reads and checks the slack
+figures. `make synth-layout` gave 170,161 cells with the 57 macros included,
+22,359 flip-flops outside macros and 57 macros, a worst setup slack of
++217.4 ps at the slow corner and +789.2 ps at the fast corner (total negative
+slack 0 at both), and a hold slack of +47.8 ps at the slow corner and -1.9 ps
+(total -931.4 ps) at the fast corner before clock-tree synthesis. `make gate`
+and `make gate-top` ran on that netlist. On this machine (2 cores, `CORES=2`,
+beside layout runs), `make synth` took 7.6 minutes with at most 1.5 GB in one
+process, `make synth-layout` 4.6 minutes and 1.0 GB, `make gate` 38 seconds and
+1.8 GB, and `make gate-top` 15 minutes and 7.0 GB, nearly all of it the
+Verilator build, after which a second test on the same build takes a second.
+
+The slowest paths of `make synth` at the slow corner run from the input
+`s_axi_arlen` into the I/O port's `s_axi_arready` register (+146.5 ps, timed
+from an input delay of 30% of the clock) and from the filter pipeline's slice
+address register into the trackers' `u_f3_entry` registers (+152.4 ps), through a
+buffer that the unbuffered netlist leaves with a fanout of 66 and a slew of
+405 ps. Every endpoint with negative hold slack at the fast corner (556 at full
+size from -0.02 to -2.02 ps, and 558 at the layout size, counted by a query of
+the same netlists outside the targets) is an input of a 128 x 64 register file,
+which holds for 50 ps, driven straight from a flip-flop whose clock-to-output
+delay is 48 ps with ideal clocks.
 
 `make synth` times the synthesized netlist before placement, without buffering
-and with ideal clocks. It prints the flip-flops and cells of every unit and the
-number of macros of the whole block, and `make synth-layout` prints the same
-at the layout size. Cells are counted by the instance names that synthesis
-keeps, and the logic of a small unit that synthesis flattens into the top level
-is counted under `bz_home`. The report's total of 262,910 cells includes the
-119 macros, which the cells column leaves out. The macro columns are read from the
+and with ideal clocks. It prints the flip-flops and cells of every unit, the
+number of macros of the whole block, and the worst and total negative setup and
+hold slack at the slow (WC) and fast (BC) corners, and `make synth-layout`
+prints the same at the layout size. A slack figure that is missing, or a corner
+that times no path, fails the target. Negative slack does not fail it: the
+last line names the checks with negative slack. Cells are counted by the
+instance names that synthesis keeps, and the logic of a small unit that
+synthesis flattens into the top level is counted under `bz_home`. The report's
+total of 263,266 cells at full size includes the 119 macros, which the cells
+columns leave out. The timing run warns that the fast-corner XOR, XNOR and
+half-adder cells carry an unconditional arc that the slow-corner cells lack.
+OpenSTA times those cells at the fast corner by their conditional arcs, which
+both libraries share (a two-corner run on one XNOR cell gave 22 ps at the fast
+corner against 47 ps at the slow one), so the warning does not change the
+figures. The macro columns are read from the
 reports of `make synth` and `make synth-layout` by unit. They give the macros that the ASAP7 RAM
 wrappers (`rtl/bz_ram_asap7_1rw.v`, `rtl/bz_ram_asap7_1r1w.v`) place for the
 RAM instances of each unit, which are 256 x 256, 256 x 128 and 256 x 64 SRAMs
 in the filter and one 128 x 64 register file per 64 bits of width elsewhere,
 except that an array of up to four rows and 64 bits is built from flip-flops.
 
-| unit | flip-flops, full size | cells, full size | macros, full size | macros, layout size |
-|---|---|---|---|---|
-| mesh ingress (`u_ingress`) | 720 | 3,400 | 8 | 8 |
-| mesh egress (`u_egress`) | 334 | 1,976 | 0 | 0 |
-| request buffer (`u_req_buffer`) | 6,114 | 39,005 | 2 | 2 |
-| filter pipeline (`u_sf_pipe`) | 4,516 | 70,051 | 64 | 4 |
-| recall entries (`u_recall`) | 753 | 5,661 | 0 | 0 |
-| trackers (`u_tracker`) | 7,332 | 80,644 | 19 | 19 |
-| snoop generator (`u_snoop_gen`) | 541 | 4,072 | 0 | 0 |
-| response collector (`u_resp_collect`) | 35 | 35 | 0 | 0 |
-| data buffer (`u_data_buf`) | 1,919 | 14,430 | 9 | 9 |
-| memory port (`u_mem_port`) | 2,268 | 14,394 | 7 | 7 |
-| I/O port (`u_io_port`) | 2,144 | 12,569 | 4 | 4 |
-| atomic unit (`u_atomic`) | 510 | 4,235 | 5 | 3 |
-| sync unit (`u_sync`) | 303 | 2,397 | 1 | 1 |
-| drain engine (`u_drain`) | 318 | 1,583 | 0 | 0 |
-| control block (`u_ctrl`) | 910 | 7,797 | 0 | 0 |
-| top level (flattened logic) (`bz_home`) | 0 | 542 | 0 | 0 |
-| total | 28,717 | 262,791 | 119 | 57 |
+| unit | flip-flops, full size | cells, full size | macros, full size | flip-flops, layout size | cells, layout size | macros, layout size |
+|---|---|---|---|---|---|---|
+| mesh ingress (`u_ingress`) | 720 | 3,400 | 8 | 720 | 3,394 | 8 |
+| mesh egress (`u_egress`) | 334 | 1,976 | 0 | 334 | 1,974 | 0 |
+| request buffer (`u_req_buffer`) | 6,114 | 39,236 | 2 | 5,818 | 38,026 | 2 |
+| filter pipeline (`u_sf_pipe`) | 4,549 | 71,481 | 64 | 3,705 | 41,401 | 4 |
+| recall entries (`u_recall`) | 753 | 5,466 | 0 | 753 | 5,424 | 0 |
+| trackers (`u_tracker`) | 7,332 | 80,140 | 19 | 2,058 | 19,135 | 19 |
+| snoop generator (`u_snoop_gen`) | 541 | 4,113 | 0 | 531 | 3,889 | 0 |
+| response collector (`u_resp_collect`) | 35 | 35 | 0 | 35 | 35 | 0 |
+| data buffer (`u_data_buf`) | 1,951 | 14,053 | 9 | 1,885 | 13,757 | 9 |
+| memory port (`u_mem_port`) | 2,268 | 14,424 | 7 | 2,076 | 13,764 | 7 |
+| I/O port (`u_io_port`) | 2,144 | 12,462 | 4 | 2,144 | 12,095 | 4 |
+| atomic unit (`u_atomic`) | 510 | 4,263 | 5 | 821 | 5,622 | 3 |
+| sync unit (`u_sync`) | 303 | 2,217 | 1 | 303 | 2,273 | 1 |
+| drain engine (`u_drain`) | 318 | 1,583 | 0 | 270 | 1,401 | 0 |
+| control block (`u_ctrl`) | 910 | 7,756 | 0 | 906 | 7,665 | 0 |
+| top level (flattened logic) (`bz_home`) | 0 | 542 | 0 | 0 | 249 | 0 |
+| total | 28,782 | 263,147 | 119 | 22,359 | 170,104 | 57 |
 
 ## Known issues
 
 Each line gives the item and its reason.
 
 - `make pnr` has not passed the request buffer, the trackers, the data buffer or the filter pipeline on this RTL and configuration. The request buffer's detailed router was killed by the kernel at 13.5 GB when the machine ran out of memory beside a CI run, the filter pipeline was run to global routing only, and the trackers and the data buffer were not run, because their detailed routers need most of the machine and the session ran out of time (`doc/layout.rst`, Results).
-- `make synth`, `make synth-layout`, `make gate` and `make gate-top` have not been run on this RTL, so the flip-flop count, the full-size timing at both corners and the gate-level results are those of commit 4c1c2ea (Measured results).
 - A deferred read on a list that the home has given up after a list error, or on the list of a word that SyncClear empties, stays in the table, and its agent's sync reads are refused, until a drain of its cluster cancels it (`doc/interface.rst`, Errors of the list).
 - The cover point of sync error cause 3 (a resume walk of 64 entries without the TAIL) is never hit, because only a list with a loop reaches it and no sequence at the ports builds one (`dv/coverage_known_miss.txt`).
 - The mesh ingress still needs 1,524 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
-- The full-size netlist shows -2.0 ps of hold slack at the fast corner (total -923.6 ps in `make synth`), because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through.
+- The requirement of no negative hold slack at the fast corner is not met by the synthesized netlists: the full size shows -2.0 ps (total -928.8 ps over 556 endpoints in `make synth`, RTL of commit c134883) and the layout size -1.9 ps (total -931.4 ps over 558 endpoints in `make synth-layout`), all at register-file inputs fed straight from flip-flops, because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through. Setup and the slow-corner hold have no negative slack.
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis, and its RAM stand-ins start with random rows, so an X read from a row that was never written is not seen.
 - I/O reads reach 0.082 lines per cycle and writes 0.255 in `io_bandwidth` (`make test-top`), with a memory read latency drawn for each read from 20 to 140 cycles (AR handshake to first R beat), because the eight I/O entries of the request buffer each complete one read per memory latency and an I/O request is taken at most every other cycle while the mesh holds the turn.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer, because a tighter bound would lower the I/O read rate in the same proportion.
