@@ -1588,9 +1588,10 @@ tracker line addresses and snoop targets, the request buffer's payload and
 second line copy, and the data buffer's lines sit in register-file macros
 behind the RAM wrappers (see RAM mapping below).
 
-The table gives the counts that ``make synth`` reports at full size on commits
-09da634 and 4c1c2ea, whose total of 28,717 is 1,283 under the limit. The same target
-counted 29,853 on commit c606dbd, before the synchronization words.
+The table gives the counts that ``make synth`` reports at full size on commit
+c134883, whose total of 28,782 is 1,218 under the limit. The same target
+counted 28,717 on commit 4c1c2ea, 33 fewer in the filter and 32 fewer in the
+data buffer, and 29,853 on commit c606dbd, before the synchronization words.
 
 Registering the lookup entry raised the counts of ``make synth`` by 231
 flip-flops in the filter (160 of them in the copies of the F2 decision and
@@ -1624,7 +1625,7 @@ select.
    * - request buffer
      - 6,114
    * - filter pipeline
-     - 4,516
+     - 4,549
    * - recall entries
      - 753
    * - trackers
@@ -1634,7 +1635,7 @@ select.
    * - response collector
      - 35
    * - data buffer
-     - 1,919
+     - 1,951
    * - memory port
      - 2,268
    * - I/O port
@@ -1648,23 +1649,22 @@ select.
    * - bz_sync
      - 303
    * - total
-     - 28,717
+     - 28,782
 
 Clock
 ~~~~~
 
-``make synth`` on commit 4c1c2ea meets the 1,876 ps clock at the slow corner
-with a worst setup slack of +117.8 ps and no negative slack on any path, timed
-on the synthesized netlist before placement and with ideal clocks. The worst
-path runs from the data buffer's input flit register into the write mask of
-its register file, where the unbuffered netlist leaves a slew of 833 ps. On
-commit 09da634, whose RTL differs only in the reset of the atomic unit's skip
-flag, the worst endpoints (+167.0 ps) were F3 copy registers of the tracker
-groups, reached from a set bit of the filter's F2 line register
-(``f2_slice_addr_reg``) through the set compares of the tracker entries. At
-the fast corner the hold slack is -2.0 ps (total -923.6 ps) before clock-tree
-synthesis, on paths into the register files. The flow repairs hold only after
-clock-tree synthesis.
+``make synth`` on commit c134883 meets the 1,876 ps clock in setup at both
+corners, timed on the synthesized netlist before placement and with ideal
+clocks. The worst setup slack is +146.5 ps at the slow corner and +763.4 ps at
+the fast corner. The worst path runs from the block input ``s_axi_arlen``,
+behind its input delay, into the I/O port's ``s_axi_arready`` register, and
+the worst path between registers (+152.4 ps) runs from the filter's line
+address into the F3 entry registers of the trackers. The hold slack is
++47.7 ps at the slow corner and -2.0 ps (total -928.8 ps) at the fast corner,
+on 556 paths from flip-flops into register-file inputs, which need 50 ps of
+hold. The flow repairs hold only after clock-tree synthesis, which the full
+size is not run through.
 
 RAM mapping
 ~~~~~~~~~~~

@@ -153,11 +153,10 @@ on commit 4fdca93.
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on commit 4c1c2ea meets the clock with a worst setup slack of
-       +117.8 ps at the slow corner, with the lookup ready a register and one
+       on commit c134883 meets the clock with a worst setup slack of
+       +146.5 ps at the slow corner, with the lookup ready a register and one
        copy of the F2 decision, F3 read-out and dispatch head per tracker group
-       (Architecture, Clock), and gave +179.3 ps on commit c606dbd. make synth
-       has not been run on the RTL of this tree.
+       (Architecture, Clock), and gave +179.3 ps on commit c606dbd.
    * - DR-10
      - Tracker occupancy of 133 cycles left 9 cycles of margin against the 142
        allowed at 0.45 lines per cycle, less than the queueing on the R and
@@ -177,12 +176,11 @@ on commit 4fdca93.
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit (outside make ci)
-     - make synth counts 28,717 flip-flops outside macros at full size on
-       commit 4c1c2ea with every unit in (limit 30,000), with queues, per-ID
+     - make synth counts 28,782 flip-flops outside macros at full size on
+       commit c134883 with every unit in (limit 30,000), with queues, per-ID
        contexts, line addresses and the data buffer's lines in register-file
        macros, and counted 29,853 on commit c606dbd, before the
-       synchronization words. make synth has not been run on the RTL of this
-       tree.
+       synchronization words.
    * - DR-12
      - Two I/O IDs write the same two lines in opposite orders. If each write
        enters the request buffer on arrival, each ID holds a line that the

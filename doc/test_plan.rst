@@ -2826,15 +2826,12 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - run outside ``make test``
 
-``make synth`` on commit 4c1c2ea counts 28,717 flip-flops outside the macros
-(limit 30,000) and meets the 1,876 ps clock at the slow corner with a worst
-setup slack of +117.8 ps. Its fast corner shows -2.0 ps of hold slack (total
--923.6 ps) before clock-tree synthesis, which the full size has not been run
-through. On commit c606dbd, before the synchronization words, it gave 29,853
-flip-flops and +179.3 ps. ``make synth`` has not been run on the RTL of this
-tree, which differs from that of commit 4c1c2ea in the filter pipeline, the
-trackers, the data buffer, the request buffer, the recall entries and the
-atomic unit. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
+``make synth`` on commit c134883 counts 28,782 flip-flops outside the macros
+(limit 30,000) and meets the 1,876 ps clock in setup at both corners, with a
+worst setup slack of +146.5 ps at the slow corner. Its fast corner shows
+-2.0 ps of hold slack (total -928.8 ps) before clock-tree synthesis, which the
+full size is not run through. On commit c606dbd, before the synchronization
+words, it gave 29,853 flip-flops and +179.3 ps. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data
 bits and 7 check bits at full size), and ``make test-sf`` checks the stored
 check bits of every entry against an independent encoder. No test compares the
 width itself with the limit of 50 bits.
