@@ -180,31 +180,18 @@ build compiles only the files that its change touches.
 | proved properties | every property proved | 73 of 73 | `make formal` |
 
 The figures of `make synth`, `make synth-layout`, `make gate` and `make
-gate-top` were measured on the RTL of commit c134883 (this tree's RTL), with
-the synthesis and timing scripts of commit d3a4fb2, which differ from those of
-c134883 only in that `syn/sta.tcl` fails a corner without liberty files of its
-own or without a timed path and `syn/report.sh` reads and checks the slack
-figures. `make synth-layout` gave 170,161 cells with the 57 macros included,
-22,359 flip-flops outside macros and 57 macros, a worst setup slack of
-+217.4 ps at the slow corner and +789.2 ps at the fast corner (total negative
-slack 0 at both), and a hold slack of +47.8 ps at the slow corner and -1.9 ps
-(total -931.4 ps) at the fast corner before clock-tree synthesis. `make gate`
-and `make gate-top` ran on that netlist. On this machine (2 cores, `CORES=2`,
-beside layout runs), `make synth` took 7.6 minutes with at most 1.5 GB in one
-process, `make synth-layout` 4.6 minutes and 1.0 GB, `make gate` 38 seconds and
-1.8 GB, and `make gate-top` 15 minutes and 7.0 GB, nearly all of it the
-Verilator build, after which a second test on the same build takes a second.
+gate-top` were measured on the RTL of commit c134883 with the scripts of this
+tree. `make synth-layout` gave 170,161 cells with the 57 macros included,
+22,359 flip-flops outside macros, a worst setup slack of +217.4 ps at the slow
+corner and +789.2 ps at the fast corner, and a hold slack of +47.8 ps at the
+slow corner and -1.9 ps (total -931.4 ps) at the fast corner before clock-tree
+synthesis. `make gate` and `make gate-top` ran on that netlist.
 
-The slowest paths of `make synth` at the slow corner run from the input
-`s_axi_arlen` into the I/O port's `s_axi_arready` register (+146.5 ps, timed
-from an input delay of 30% of the clock) and from the filter pipeline's slice
-address register into the trackers' `u_f3_entry` registers (+152.4 ps), through a
-buffer that the unbuffered netlist leaves with a fanout of 66 and a slew of
-405 ps. Every endpoint with negative hold slack at the fast corner (556 at full
-size from -0.02 to -2.02 ps, and 558 at the layout size, counted by a query of
-the same netlists outside the targets) is an input of a 128 x 64 register file,
-which holds for 50 ps, driven straight from a flip-flop whose clock-to-output
-delay is 48 ps with ideal clocks.
+The slowest path of `make synth` at the slow corner runs from the input
+`s_axi_arlen`, behind its input delay of 30% of the clock, into the I/O port's
+`s_axi_arready` register (+146.5 ps). Every endpoint with negative hold slack
+at the fast corner is an input of a 128 x 64 register file, which holds for
+50 ps, driven straight from a flip-flop with ideal clocks.
 
 `make synth` times the synthesized netlist before placement, without buffering
 and with ideal clocks. It prints the flip-flops and cells of every unit, the
@@ -216,12 +203,9 @@ last line names the checks with negative slack. Cells are counted by the
 instance names that synthesis keeps, and the logic of a small unit that
 synthesis flattens into the top level is counted under `bz_home`. The report's
 total of 263,266 cells at full size includes the 119 macros, which the cells
-columns leave out. The timing run warns that the fast-corner XOR, XNOR and
-half-adder cells carry an unconditional arc that the slow-corner cells lack.
-OpenSTA times those cells at the fast corner by their conditional arcs, which
-both libraries share (a two-corner run on one XNOR cell gave 22 ps at the fast
-corner against 47 ps at the slow one), so the warning does not change the
-figures. The macro columns are read from the
+columns leave out. The timing run warns that the fast-corner XOR, XNOR and half-adder cells
+carry an arc that the slow-corner cells lack. Those cells are timed by the
+conditional arcs that both libraries share. The macro columns are read from the
 reports of `make synth` and `make synth-layout` by unit. They give the macros that the ASAP7 RAM
 wrappers (`rtl/bz_ram_asap7_1rw.v`, `rtl/bz_ram_asap7_1r1w.v`) place for the
 RAM instances of each unit, which are 256 x 256, 256 x 128 and 256 x 64 SRAMs
