@@ -10,7 +10,9 @@ checker assertion enabled. A test that cannot run, crashes or times out fails.
 
 Every test in the tables below is in the suite and runs under its make
 target. A test that fails stays in the suite, and its row of the test list
-is listed in ``dv/tests/known_issues.txt`` with its seed and reason. The proofs
+is listed in ``dv/tests/known_issues.txt`` (top level) or
+``dv/unit/known_issues.txt`` (unit tests, with the make target) with its seed
+and reason. The proofs
 run outside ``make test``, under ``make formal``, which ``make ci`` runs beside
 it. The protocol models run under ``make model``, outside ``make ci``.
 

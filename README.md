@@ -96,7 +96,7 @@ clock-tree synthesis and `make pnr` has passed only 12 of the 16 units on it
 | `rtl/` | RTL, `bz_home.f` (full size) and `bz_home_layout.f` (layout size) |
 | `rtl/include/bz_defs.vh` | widths, encodings and flit formats for both sizes |
 | `dv/tb/`, `dv/tests/` | top-level testbench, reference model, test lists of both sizes and known issues |
-| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer, I/O port, control block and sync unit, and the recall-entry and drain-engine tests |
+| `dv/unit/` | unit testbenches of the filter, request buffer, memory port, data buffer, I/O port, control block and sync unit, the recall-entry and drain-engine tests, and the known issues of the unit tests |
 | `dv/chk/` | bound assertion checkers |
 | `dv/gate/` | gate-level reset test and RAM stand-ins for the ASAP7 macros |
 | `formal/` | SymbiYosys proofs, their wrappers and RAM stand-ins |
@@ -137,7 +137,7 @@ build compiles only the files that its change touches.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the layout build, and on both sizes of the ASAP7 build that `make synth` and `make pnr` read (the ASAP7 RAM wrappers with port stubs of the macros, `syn/asap7_macro_stubs.v`) |
-| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`, `test-sync`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the short list `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test |
+| `make test` | unit tests (`test-sf` at both sizes, `test-rb`, `test-mp`, `test-db`, `test-ctrl`, `test-io`, `test-sync`) and top-level tests at full size (`test-top`, `JOBS` tests at a time) and at the layout size (`test-top-layout`, the short list `dv/tests/top_layout.list`), with every bound checker on and warnings fatal in every testbench build, each waiver in a `.vlt` file with its reason; a failed assertion or any other `%Error` line fails its test, and a row listed as a known issue prints XFAIL or XPASS without failing the target |
 | `make test-top-layout-all` | every test of `dv/tests/top.list` on the layout-size build (outside CI) |
 | `make elab` | Yosys elaboration of both sizes, each also as the ASAP7 build with the macros as black boxes, with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit tests and a second top-level build with line coverage and its tests, then line and branch coverage of `rtl/` over every unit and top-level run, with the cover points of the top-level testbench, against 90%, and a top-level test that fails in the coverage build fails the target unless it is a known issue |
