@@ -249,8 +249,8 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
 - `sync_sweep_mix` on seeds 7302 and 7309 (`make test-top`) fails the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
-- With the scrub and the drain walk both due and a lookup offered in every cycle, each can wait 20 cycles, lose one cycle to the other's read and wait 20 more, so a background read can start 41 cycles after it is due, one more than the Snoop filter section allows. A probe of the filter unit testbench outside the suite measured it, no test in the suite reaches it, and the checkers `a_scrub_bound` and `a_walk_bound` fire where a run does.
-- The request buffer can take a waiting I/O request four cycles after it is offered, one more than the three cycles that Request credits allows, when a cycle goes to the mesh turn with no mesh request there. `make test-rb` shows it in the `random` test on seeds 11 and 12, which the suite does not run (it runs seed 7), and the checker `a_drain_fair` also fails that test on seeds 5 and 19 by counting the first cycle after initialization.
+- With the scrub and the drain walk both due and a lookup offered in every cycle, each can wait 20 cycles, lose one cycle to the other's read and wait 20 more, so a background read can start 41 cycles after it is due, one more than the Snoop filter section allows. `walk_and_scrub_wait_forty` (`make test-sf`) reaches it on every round, and the checkers `a_scrub_bound` and `a_walk_bound` fire (`dv/unit/known_issues.txt`).
+- The request buffer can take a waiting I/O request four cycles after it is offered, one more than the three cycles that Request credits allows, when it is offered in a cycle whose turn goes to the mesh with no mesh request there and then waits behind a drain request and a mesh request. The `random` test of `make test-rb` shows it on seeds 60 and 79 (`a_io_fair`, `dv/unit/known_issues.txt`).
 - When an ECC miscorrection of a tag bit duplicates a line in its set, the lookup decides on both entries but holds only the first way, so the other copy can become a victim while a transaction uses the line. Whether that can hang a transaction was not checked.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
