@@ -72,6 +72,12 @@
     else if (drain_state != DRAIN_IDLE) drain_class[id] = DRAIN_MAY_ERR;
   endfunction
 
+  // a copy request accepted before START with no output yet, which the drain may still refuse
+  function automatic bit drain_may_refuse(int id);
+    return drain_class.exists(id) && drain_class[id] == DRAIN_MAY_ERR && reqs[id].active && !reqs[id].rsp_done &&
+           !reqs[id].outputs_seen && reqs[id].kind != K_ERR;
+  endfunction
+
   function automatic bit drain_refused(int id);
     return drain_class.exists(id) && drain_class[id] == DRAIN_MUST_ERR;
   endfunction

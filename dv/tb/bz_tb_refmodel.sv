@@ -746,13 +746,15 @@ class bz_tb_ref_model;
   endfunction
 
   // The pool entry of such a request is freed just before its Comp, so a grant may count it
-  // as free. The agent still holds its own credit until the Comp arrives.
+  // as free. The agent still holds its own credit until the Comp arrives. A copy request of a
+  // masked agent accepted before a drain's START that has shown nothing yet may still end with
+  // the refusal's bare Comp, so its entry may be free as well.
   function automatic int definitely_live(int agent);
     int count;
     count = 0;
     foreach (reqs[id]) begin
       if (!reqs[id].shared || reqs[id].released || (agent >= 0 && reqs[id].agent != agent)) continue;
-      if (agent < 0 && only_comp_owed(id)) continue;
+      if (agent < 0 && (only_comp_owed(id) || drain_may_refuse(id))) continue;
       count++;
     end
     return count;
@@ -1237,9 +1239,11 @@ class bz_tb_ref_model;
     id = line_head(la);
 
     // A cancel without effect shows no output but its memory read, which went to the waiting request.
-    // A second read under that request's HID after the first has returned shows that the first was the cancel's.
-    if (id >= 0 && reqs[id].active && reqs[id].rd_seen && reqs[id].hid_valid && reqs[id].hid == id_axi &&
-        !read_of_id.exists(id_axi) && sync_cancel_unswap(la, sync_cancel_candidate(la, 0), id_axi))
+    // A second read of the line after the first has returned, under that request's HID or under
+    // another tracker's, shows that the first was the cancel's, because the request reads memory once
+    // and the line runs one transaction at a time.
+    if (id >= 0 && reqs[id].active && reqs[id].rd_seen && reqs[id].hid_valid && !read_of_id.exists(reqs[id].hid) &&
+        sync_cancel_unswap(la, sync_cancel_candidate(la, 0), reqs[id].hid))
       id = line_head(la);
     if (id < 0 || !reqs[id].active || !reqs[id].rd_owed || reqs[id].rd_seen) begin
       if (id >= 0 && reqs[id].active)
