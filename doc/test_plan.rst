@@ -170,7 +170,9 @@ announcement of dirty data, but the model lets a read issued in the same cycle
 as the last SnpResp pass. ``atomic_late_snoop_answers`` checks that case at the
 ports, with clean holders and a non-holder answering last. A shared grant may
 count a pool entry as free while its request owes only a final Comp and no
-CompAck (interface specification, Request credits), so a missing Comp is caught
+CompAck (interface specification, Request credits), and so may a copy request
+of a masked agent accepted before a drain's START that has shown no output,
+because it may still end with the refusal's bare Comp. A missing Comp is caught
 only by the check at the end of the test that every request completed. The
 model closes a victim recall only when its recall entry or its line is used
 again, so ``check_filter_rows`` after a recall that nothing has reused counts
@@ -277,8 +279,9 @@ run in which one of them went first is reported as an error. A memory read
 that a waiting request of another kind, such as a ReadShared, could also own
 goes to that request. It moves to the cancel when the cancel's value or its
 memory write of the unlinked word appears before any other output of that
-request, or when a second memory read under the request's HID follows the
-return of the first, because such a request reads memory once. The second read
+request, or when a second memory read of the line, under the request's HID or
+another tracker's, follows the return of the first, because such a request
+reads memory once and the line runs one transaction at a time. The second read
 is the only sign of a cancel without effect on a line with no holder, whose
 memory read is its only output. For the same reason a request that wrongly
 read memory twice on a line with a cancel to come would pass as that cancel
@@ -2059,7 +2062,23 @@ with effect on every seed. The eight
 seeds run as rows of their own in ``dv/tests/top.list``. On the RTL of commit
 4fdca93 six of them pass in ``make test-top`` and ``make coverage``, and only
 ``sync_sweep_mix`` seeds 7302 and 7309 still fail that requirement and are
-listed in ``dv/tests/known_issues.txt``.
+listed in ``dv/tests/known_issues.txt``. Seed 7309 passes after the model
+change of the next paragraph and has left that list.
+
+A later sweep on the RTL of commit c134883 ran the tests that draw their
+stimulus from the seed on new seeds from 20001 upwards, 400 runs in all with
+35 each of ``sync_sweep_mix`` and ``sync_sweep_mem_err``, two at a time with
+the plusargs of ``scripts/top_tests.sh``. Seven runs of the model then failed
+on two faults of the model, both shown by the interface specification and
+mended: a grant counted against the pool while a masked agent's copy request
+could still be refused (Request credits), and a cancel without effect whose
+memory read went to the next request of the line under another HID. After
+the mend every run passed except nine, which are rows of their own in
+``dv/tests/top.list`` and listed in ``dv/tests/known_issues.txt``. Seven
+seeds of the two sync sweeps fail only the requirement of a cancelled read, as
+above. ``sf_victim_random`` fails on seeds 20002 and 20003, where a miss and a
+hit of the same set one cycle behind it give a victim that no order of the two
+lookups explains (Known issues in the README).
 
 ``sync_prod_cons`` and ``sync_prod_cons_hot`` passed on seeds 7101 to 7120
 each (40 runs), with the plusargs of ``scripts/top_tests.sh``, on a binary of
