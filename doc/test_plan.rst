@@ -2068,7 +2068,7 @@ change of the next paragraph and has left that list.
 A later sweep on the RTL of commit c134883 ran the tests that draw their
 stimulus from the seed on new seeds from 20001 upwards, 400 runs in all with
 35 each of ``sync_sweep_mix`` and ``sync_sweep_mem_err``, two at a time with
-the plusargs of ``scripts/top_tests.sh``. Eight of those runs first failed
+the plusargs of ``scripts/top_tests.sh``. Six of those runs first failed
 on model errors from two faults of the model, both shown by the interface specification and
 mended: a grant counted against the pool while a masked agent's copy request
 could still be refused (Request credits), and a cancel without effect whose
