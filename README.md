@@ -248,7 +248,8 @@ Each line gives the item and its reason.
 - DRAIN_STATUS.DONE waits for every tracker that is live when the walk ends, not only for those that name a masked agent, so an unrelated transaction can delay DONE.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
-- `sync_sweep_mix` on seeds 7302 and 7309 (`make test-top`) fails the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
+- `sync_sweep_mix` on seeds 7302, 20002, 20020, 20033 and 20034 and `sync_sweep_mem_err` on seeds 20006, 20017 and 20026 (`make test-top`) fail the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, or no drain found such a read, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
+- When a lookup that misses is followed one cycle later by a hit of the same set, the miss's victim choice leaves out the hit's way without the pseudo-LRU update of that hit, so the victim matches neither order of the two lookups, against the rule of the Snoop filter section that accesses to one set are applied one at a time in lookup order. The same section's rule that busy ways are never chosen, and the F3 victim choice of `doc/architecture.rst`, allow it, so the specification does not settle which is to change. `sf_victim_random` on seeds 20002 and 20003 (`make test-top`) shows it, with no model, scoreboard or assertion error (`dv/tests/known_issues.txt`).
 - With the scrub and the drain walk both due and a lookup offered in every cycle, each can wait 20 cycles, lose one cycle to the other's read and wait 20 more, so a background read can start 41 cycles after it is due, one more than the Snoop filter section allows. `walk_and_scrub_wait_forty` (`make test-sf`) reaches it on every round, and the checkers `a_scrub_bound` and `a_walk_bound` fire (`dv/unit/known_issues.txt`).
 - The request buffer can take a waiting I/O request four cycles after it is offered, one more than the three cycles that Request credits allows, when it is offered in a cycle whose turn goes to the mesh with no mesh request there and then waits behind a drain request and a mesh request. The `random` test of `make test-rb` shows it on seeds 60 and 79 (`a_io_fair`, `dv/unit/known_issues.txt`).
 - When an ECC miscorrection of a tag bit duplicates a line in its set, the lookup decides on both entries but holds only the first way, so the other copy can become a victim while a transaction uses the line. Whether that can hang a transaction was not checked.
