@@ -386,15 +386,77 @@ files equal those of this tree.
      - 3,151 s
      - 6.8 GB
 
-The other four units have no row on this configuration. The request buffer
-(RTL of commit 2bde2ad, equal to this tree's) ran to detailed routing, where
-the kernel killed its router at 13.5 GB after 49 minutes, at the 30th
-iteration of the first pass, when the machine ran out of memory beside a CI
-run. The filter pipeline (same commit) was run to global routing only, in
-910 s. The trackers and the data buffer were not run. The rows below, from
-``Results on the earlier constraints`` on, come from the configuration before
-the driving cell and output load were added, with setup judged at the slow
-corner and hold at the fast corner only, and are void for this tree.
+   * - ``bz_tracker``
+     - pass
+     - 18,848
+     - 7,926
+     - 31%
+     - 22,230 of 22,230
+     - 0
+     - 234.3 ps
+     - 547.4 ps
+     - 71.5 ps
+     - 34.3 ps
+     - 230
+     - 2,414 s
+     - 11.0 GB
+   * - ``bz_data_buf``
+     - pass
+     - 13,751
+     - 4,671
+     - 32%
+     - 17,308 of 17,308
+     - 0
+     - 59.4 ps
+     - 672.8 ps
+     - 81.6 ps
+     - 32.2 ps
+     - 0
+     - 2,021 s
+     - 8.1 GB
+   * - ``bz_req_buffer``
+     - pass
+     - 37,769
+     - 6,090
+     - 31%
+     - 37,606 of 37,606
+     - 0
+     - 45.3 ps
+     - 648.2 ps
+     - 104.1 ps
+     - 51.5 ps
+     - 0
+     - 3,008 s
+     - 13.9 GB
+   * - ``bz_sf_pipe``
+     - pass
+     - 41,102
+     - 15,196
+     - 31%
+     - 42,802 of 42,802
+     - 0
+     - 132.0 ps
+     - 804.9 ps
+     - 89.9 ps
+     - 42.2 ps
+     - 1,031
+     - 3,024 s
+     - 17.5 GB
+
+The request buffer and the filter pipeline ran from a copy of commit 2bde2ad,
+whose RTL of those units and ``syn/`` flow files equal this tree's, each
+resumed at detailed routing from its earlier global routing with seven threads
+as the only large flow on the machine. The first resumed detailed routing of
+the filter pipeline was killed by the kernel at 16.1 GB when a testbench build
+beside it took the rest of the memory, and its row is the run after it. The
+trackers and the data buffer ran from a copy of commit c134883, to global
+routing with one thread each and then to the end with four threads each, side
+by side. The run time of these four rows is the sum of the wall times of the
+steps, and their summaries were printed by the ``syn/report.sh`` of this
+tree. The rows below, from ``Results on the earlier constraints`` on, come
+from the configuration before the driving cell and output load were added,
+with setup judged at the slow corner and hold at the fast corner only, and are
+void for this tree.
 
 Results on the earlier constraints
 ----------------------------------
