@@ -2457,6 +2457,48 @@ Errors
        corrected error logged.
      - Unique, SharedPtr and SharedCoarse entry
      - in the suite, fails on this RTL
+   * - ``ecc_miscorrect_tag_read_unique``,
+       ``ecc_miscorrect_tag_writeback``,
+       ``ecc_miscorrect_tag_writeback_same_owner``,
+       ``ecc_miscorrect_tag_atomic``,
+       ``ecc_miscorrect_tag_io_write``
+     - X and Y are lines of one set whose tags differ in tag bit t alone, t
+       from 0 to 3 drawn per round. Y is modified at agent 8, and X is
+       Unique 40, SharedPtr {40, 44}, SharedCoarse {40, 44, 52} or Unique 8,
+       either line placed first in the empty set, and 14 lines shared by two
+       agents each fill the set. ECC_INJ is armed with the mask whose
+       syndrome names d[19 + t] (0x19, 0x1A, 0x5B or 0x1C) before X's last
+       lookup, so the next read of the set corrects X's way into a second
+       entry of Y with X's state and sharers. The back door must show two
+       entries of Y and none of X, and ECC_COUNT one corrected error in X's
+       way. A ReadUnique, WriteBack, atomic or I/O full write of Y, one kind
+       per test, is then held open for 150 to 900 cycles by a slow snoop
+       answer, a late CompAck and AtomicData, or a SendData held in the
+       mesh. Two to four misses of fresh lines of the full set come from 20
+       cycles before it to 300 cycles after it, and a ReadShared, a ReadOnce,
+       an I/O read and the other kinds queue behind it on Y. Each round has a
+       set of its own, and a test runs one round for each form of X and each
+       line placed first, in an order drawn from the seed. The WriteBack
+       with X as Unique 8, where both entries of Y name the owner, runs alone
+       in ``ecc_miscorrect_tag_writeback_same_owner``. The reference model
+       is off, and the errors of the agents and the scoreboard raised during
+       the traffic of a round are printed, counted and relaxed as the loss of
+       coherence that a miscorrection allows. Every request must complete
+       within 18,000 cycles, and after every round each agent must have had
+       its reserved credit back once per reserved-credit request and have
+       used or returned every shared credit granted, every link credit must
+       be back and no memory-port access open. With ``+tagdup_control`` the
+       rounds run without the injection, with the model on (or off with
+       ``+tagdup_model_off``) and nothing relaxed, and raise no error on
+       seeds 1601 to 1603.
+     - four kinds of long request on a line held twice, four forms of the
+       second entry, either entry in the lower way, victim recalls of the
+       line while the request is open
+     - in the suite; ``ecc_miscorrect_tag_writeback_same_owner`` fails on
+       this RTL (``dv/tests/known_issues.txt``): the victim recall of the
+       second entry takes the data from the owner's write-back buffer after
+       SendData has been sent, and the WriteBack waits for WbData that never
+       comes
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach
