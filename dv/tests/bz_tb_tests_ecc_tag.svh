@@ -1,40 +1,8 @@
-// ECC miscorrection of a tag bit that gives a set a second entry of a line
-//
-// X and Y are lines of one set whose tags differ in tag bit t alone. ECC_INJ is armed with the mask
-// whose syndrome names d[19 + t] (data_bit_mask), and the last lookup of X writes X's entry with
-// those check bits. The next read of the set corrects the entry by flipping tag bit t, so X's way
-// then names Y, with X's state and sharers, beside Y's own entry. The back door must show two
-// entries of Y and none of X before the traffic starts.
-//
-// Traffic on Y then keeps Y in use for a long time while misses of the same set need victims: one
-// request of one kind (ReadUnique, WriteBack, atomic or I/O full write) held open by a slow snoop
-// answer, a late CompAck, a late AtomicData or a SendData held in the mesh, misses of fresh lines
-// of the full set some cycles before or after it, and requests of the other kinds queued behind it
-// on Y. Each round uses a set of its own.
-//
-// What is relaxed, and why:
-// - The reference model is held in reset for the whole test (model_off), because it keeps one entry
-//   per line and cannot say which of two entries a lookup decides on, which way a transaction holds
-//   or that a recall of Y may start while a transaction uses Y.
-// - The agents' and the scoreboard's errors raised during the traffic of a round, from its first
-//   request to the end of the round, are counted, printed and taken back, because the specification
-//   lets the coherence of a miscorrected line be lost (doc/interface.rst, ECC_INJ): the two entries
-//   may name different holders, so a snoop can miss a holder and data can go stale. Their messages
-//   stay in the log. Errors of the setup and of the checks below are never taken back.
-// - The scoreboard learns an I/O write's value when the memory port writes it (the model does that
-//   when it runs), so that a later read of Y is not reported only because the model is off.
-//
-// With +tagdup_control the same rounds run without the injection, with the reference model on and
-// nothing relaxed, which shows that the traffic itself raises no error. +tagdup_model_off then
-// holds the model in reset as the injected runs do, which shows that the errors those runs relax
-// come from the second entry and not from the model being off.
-//
-// What is checked, and never relaxed: every request accepted at the request port completes and
-// every I/O burst gets its response within the round's wait (a hang fails the test with the
-// watchdog or the wait), and at the end of every round each agent has got back its reserved credit
-// once for every reserved-credit request and has used or returned every shared credit it was
-// granted, every link credit is back where it was before the first round, and no AXI read or write
-// of the memory port is open.
+// a tag-bit miscorrection gives the set a second entry of a line
+
+// The reference model stays in reset, because it keeps one entry per line. Agent and scoreboard
+// errors raised during a round's traffic are printed, counted and taken back, because a miscorrected
+// line may lose its coherence. Completion, credits and open memory accesses are never relaxed.
 
 localparam int TAGDUP_SET0 = 32'h1A5;
 localparam int TAGDUP_SET_STRIDE = 37;
