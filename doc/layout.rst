@@ -192,13 +192,16 @@ Results
 
 The table below gives the units laid out on the RTL and configuration of this
 tree, with the driving cell and output load of Constraints and setup and hold
-judged at both corners. Every total negative slack was 0.0 ps. The runs used
+judged at both corners. Every unit passes, and every total negative slack was
+0.0 ps. The first twelve rows used
 ``make pnr-unit`` with three threads (two for the event decoder and the
 response collector), up to three flows at once beside the test suite, on
 copies of commits 8a4b6d2 and 39a53f2 and, for the recall entries and the
 atomic unit, of commit 80c8578 with the RTL of those two units from commit
 18cc410. In each copy the RTL of the unit and its submodules and the ``syn/``
-files equal those of this tree.
+files that the flow and ``syn/pnr_check.tcl`` read equal those of this tree.
+Since those runs ``syn/report.sh`` only rejects a slack figure of a corner
+that timed no path, which none of them printed.
 
 .. list-table::
    :header-rows: 1

@@ -84,10 +84,10 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 Release 1.0 of Bludenz-HN had every feature listed above except the
 synchronization words. This tree adds them with their specification, model,
 tests, proofs and mutants, and the ID register reads version 1.1
-(0x425A0101). It is not stated as release 1.1, because the full-size netlist
-of `make synth` on this RTL has negative hold slack at the fast corner before
-clock-tree synthesis and `make pnr` has passed only 12 of the 16 units on it
-(Measured results, Known issues).
+(0x425A0101). It is not stated as release 1.1, because a WriteBack can hang
+behind a tag-bit miscorrection of the filter, and because the synthesized
+netlists have negative hold slack at the fast corner before clock-tree
+synthesis (Measured results, Known issues).
 
 ## Directories
 
@@ -174,7 +174,7 @@ build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 28,782 (`make synth`, RTL of commit c134883), met | `make synth` |
 | clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +146.5 ps, fast corner +763.4 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit c134883), met | `make synth` |
 | hold at the slow and fast corners | no negative slack | slow corner +47.7 ps, total 0; fast corner -2.0 ps, total -928.8 ps over 556 register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit c134883), so not met at the fast corner (Known issues) | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 12 of 16 units pass on this RTL and configuration. The request buffer's detailed router was killed when the machine ran out of memory, and the trackers, the data buffer and the filter pipeline have not been run to the end (`doc/layout.rst`) | `make pnr` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 16 of 16 units pass on this RTL and configuration, with setup and hold judged at both corners. The smallest setup slack at the slow corner is +45.3 ps (request buffer) and the smallest hold slack at the fast corner +16.5 ps (I/O port) (`doc/layout.rst`, Results) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit c134883: 170,161 cells with 57 macros, 22,359 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks, 5 deferred sync reads resumed) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit c134883) | `make gate-top` |
 | proved properties | every property proved | 73 of 73 | `make formal` |
@@ -236,7 +236,6 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 
 Each line gives the item and its reason.
 
-- `make pnr` has not passed the request buffer, the trackers, the data buffer or the filter pipeline on this RTL and configuration. The request buffer's detailed router was killed by the kernel at 13.5 GB when the machine ran out of memory beside a CI run, the filter pipeline was run to global routing only, and the trackers and the data buffer were not run, because their detailed routers need most of the machine and the session ran out of time (`doc/layout.rst`, Results).
 - A deferred read on a list that the home has given up after a list error, or on the list of a word that SyncClear empties, stays in the table, and its agent's sync reads are refused, until a drain of its cluster cancels it (`doc/interface.rst`, Errors of the list).
 - The cover point of sync error cause 3 (a resume walk of 64 entries without the TAIL) is never hit, because only a list with a loop reaches it and no sequence at the ports builds one (`dv/coverage_known_miss.txt`).
 - The mesh ingress still needs 1,524 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
