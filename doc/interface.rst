@@ -963,8 +963,13 @@ Every request lookup that hits an entry or allocates one updates the tree,
 WriteBack and Evict included. The removal made for a snoop answered from a
 write-back buffer and scrub accesses leave the tree unchanged. All node bits
 are zero after initialization. Because busy ways are excluded, the chosen way
-depends on timing. A reference model predicts it exactly only when no way of
-the set is busy, and otherwise checks that the chosen way was eligible.
+depends on timing. A lookup that allocates also leaves out the way that a
+lookup of the same set one cycle behind it hits, and chooses by the tree as it
+was before that hit. No other spacing of two lookups does this. The spacing is
+that of the filter pipeline, so the two requests may reach the request port
+any number of cycles apart. A reference model predicts the chosen way exactly
+only when no way of the set is busy and no hit of the set follows the lookup
+by one cycle, and otherwise checks that the chosen way was eligible.
 
 A valid victim is handed to one of the eight recall entries. A recall starts
 only on a line that no transaction holds, other than an Evict or WriteBack
@@ -980,9 +985,10 @@ finished and then runs as if the line had never been cached.
 
 Accesses to one set are applied one at a time in the order of their lookups,
 whatever their spacing in the pipeline, so every lookup sees the effect of
-every earlier one. A lookup that misses reads memory only once a way is
-certain to be available for it, counting the ways that other accesses of the
-same set in the pipeline may take.
+every earlier one, except for that victim choice (Replacement). A lookup that
+misses reads memory only once a way is certain to be available for it,
+counting the ways that other accesses of the same set in the pipeline may
+take.
 
 Error-correcting code
 ~~~~~~~~~~~~~~~~~~~~~
