@@ -113,7 +113,11 @@ module bz_sf_update (
   // new row
   wire write_entry;
   wire [ROW_BITS-1:0] row_entries;
+  wire [ROW_BITS-1:0] row_corrected;
   wire [ROW_BITS-1:0] row_kept;
+  wire [WAYS-1:0] corrected_valid;
+  wire [WAYS*WAYS-1:0] same_line;
+  wire [WAYS-1:0] duplicate;
 
   assign write_entry = !fix && (hit || alloc);
 
@@ -121,9 +125,38 @@ module bz_sf_update (
   // the newest row still carries the error. The select sits on the data side of the entry mux, away
   // from the victim choice.
   generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_corrected
+      assign row_corrected[w*ENTRY_W+:ENTRY_W] = keep_fixed[w] ? row_fixed[w*ENTRY_W+:ENTRY_W]
+                                                               : row_in[w*ENTRY_W+:ENTRY_W];
+      assign corrected_valid[w] = (row_corrected[w*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV);
+    end
+  endgenerate
+
+  // valid entries of one tag
+  genvar o;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_same
+      assign same_line[w*WAYS+w] = 1'b0;
+      for (o = w + 1; o < WAYS; o = o + 1) begin : g_other
+        wire same;
+
+        assign same = corrected_valid[w] && corrected_valid[o]
+                   && (row_corrected[w*ENTRY_W+TAG_LSB+:TAG_W] == row_corrected[o*ENTRY_W+TAG_LSB+:TAG_W]);
+        assign same_line[w*WAYS+o] = same;
+        assign same_line[o*WAYS+w] = same;
+      end
+    end
+  endgenerate
+
+  // A correction that gives an entry the tag of another valid entry writes it Invalid, so the set
+  // keeps one entry per line. The uncorrected entry stays, and of corrected ones the lowest way.
+  generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_row
-      assign row_kept[w*ENTRY_W+:ENTRY_W] = keep_fixed[w] ? row_fixed[w*ENTRY_W+:ENTRY_W]
-                                                          : row_in[w*ENTRY_W+:ENTRY_W];
+      wire [WAYS-1:0] corrected_above;
+
+      assign corrected_above = keep_fixed & (({WAYS{1'b1}} << w) << 1);
+      assign duplicate[w] = keep_fixed[w] && (|(same_line[w*WAYS+:WAYS] & ~corrected_above));
+      assign row_kept[w*ENTRY_W+:ENTRY_W] = duplicate[w] ? {ENTRY_W{1'b0}} : row_corrected[w*ENTRY_W+:ENTRY_W];
       assign row_entries[w*ENTRY_W+:ENTRY_W] = (write_entry && (way == w)) ? new_entry
                                                                          : row_kept[w*ENTRY_W+:ENTRY_W];
     end

@@ -143,7 +143,7 @@ module bz_sf_update_prop_chk (
         if (entry_names(out_state, out_sharers, agent)) out_names = 1'b1;
       end
     end
-    out_duplicate = row_duplicate(row_out) && !row_duplicate(row_in) && !fix;
+    out_duplicate = row_duplicate(row_out);
   end
 
   // the pipeline rules the proof takes as given: the row of a set is the newest one, so the line is
@@ -162,6 +162,7 @@ module bz_sf_update_prop_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr |-> out_alone);
   a_sharers_well_formed :
   assert property (@(posedge clk) disable iff (!rst_n) wr |-> out_formed);
+  // every row written, a corrected one included, holds at most one valid entry of a tag
   a_no_duplicate_line :
   assert property (@(posedge clk) disable iff (!rst_n) wr |-> !out_duplicate);
   a_alloc_one_entry :
