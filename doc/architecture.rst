@@ -428,12 +428,17 @@ tracker or request buffer computes in a cycle returns to them in that cycle.
 
 A held lookup is older than every lookup offered after it, and no lookup is
 taken while it waits, so lookups read the macro in the order they were taken.
-A held lookup reads at the latest in the fifth cycle after it was taken. Only
-the accesses in F1 to F3 at the take can write its bank in the following three
-cycles, and a forced slot takes at most one of the cycles in which its bank is
-free, because the scrub and the drain walk share one starve count that
-restarts after every background read. The checker asserts this bound
-(``a_hold_bound``) and the order of reads (``a_take_order``).
+A held lookup reads at the latest in the fifth cycle after the cycle t in which
+it was taken. Only the accesses in F1 to F3 at the take can write its bank in
+cycles t+1 to t+3. Nothing reads the macro in cycle t, so no write comes in
+cycle t+4, and a write in cycle t+5 can only come from a background read that
+started in a forced slot in cycle t+1 and corrects an error. No slot is forced
+in the three cycles after a background read starts. A forced slot in cycle t+4
+meets no write, so it either starts its read or finds no read due, and in
+either case cycle t+5 is not forced. One of cycles t+4 and t+5 is therefore
+free for the held lookup. The checkers assert this bound (``a_hold_bound``),
+the spacing of forced slots (``a_force_spacing``) and the order of reads
+(``a_take_order``).
 
 The hold is a second cycle in F0, not a stage of its own. An access counts its
 position from the cycle in which its read is not lost, so the same-set bypass
@@ -571,15 +576,20 @@ After reset a walk writes every row as Invalid with zero check bits, all banks
 in parallel, in 256 cycles. The mesh ingress gives no link credit and the I/O
 port keeps its ready signals low until it has finished.
 
-The scrub and the drain walk share one background read slot and one starve
-count in bz_sf_walk. A background read takes an F0 slot in which no lookup is
-held or taken. When a due read has waited 16 cycles, a registered force bit
-reserves the next slot, and ``lookup_ready`` is low in that cycle because its
-register looks at the D input of the force bit. The forced read goes ahead of
-a held lookup, which then reads in a later cycle. A forced read whose own bank
-F4 writes keeps the slot reserved for one more cycle and leaves the slot of
-that cycle to the held lookup. Scrub and walk reads alternate when both are
-due.
+The scrub and the drain walk share one background read slot in bz_sf_walk,
+and each has its own starve count, which runs while its read is due and
+restarts when that read starts. A background read takes an F0 slot in which no
+lookup is held or taken. When a due read has waited 16 cycles, a registered
+force bit reserves the next slot, and ``lookup_ready`` is low in that cycle
+because its register looks at the D input of the force bit. No slot is forced
+in the three cycles after a background read starts. The forced read goes ahead
+of a held lookup, which then reads in a later cycle. A forced read whose own
+bank F4 writes keeps the slot reserved for one more cycle and leaves the slot
+of that cycle to the held lookup. A forced slot in which no read is due any
+more, because the scrub has been disabled or the walk has registered a hit, is
+not used. Scrub and walk reads alternate when both are due, so a read that
+loses a forced slot to the other keeps its count, and its own slot is forced
+four cycles after the other read starts.
 
 A background read runs through F1 to F4 like a lookup and takes the same
 bypasses, but its hit vector is cleared as it enters F2, so it never hits,

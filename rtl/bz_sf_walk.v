@@ -48,6 +48,7 @@ module bz_sf_walk #(
   localparam TAG_W = `BZ_TAG_W;
   localparam GAP_W = 16;
   localparam STARVE_W = 5;
+  localparam HISTORY_W = 2;
   localparam [SET_BITS-1:0] SET_LAST = {SET_BITS{1'b1}};
   localparam [WAY_W-1:0] WAY_LAST = {WAY_W{1'b1}};
   localparam [SET_BITS-1:0] SET_ONE = 1;
@@ -70,41 +71,69 @@ module bz_sf_walk #(
   reg                         hit_valid_reg;
   reg  [`BZ_SLICE_ADDR_W-1:0] hit_slice_addr_reg;
 
-  // slot arbitration
+  // slot arbitration, one starve count per read
   reg                         last_walk_reg;
-  reg  [        STARVE_W-1:0] starve_reg;
+  reg  [        STARVE_W-1:0] scrub_starve_reg;
+  reg  [        STARVE_W-1:0] walk_starve_reg;
+  reg  [       HISTORY_W-1:0] read_history_reg;
   reg                         force_reg;
 
   wire                        scrub_want;
   wire                        walk_want;
+  wire                        scrub_due;
+  wire                        walk_due;
   wire                        want;
   wire                        pick_walk;
+  wire                        scrub_read;
+  wire                        walk_read;
+  wire                        scrub_starved;
+  wire                        walk_starved;
+  wire                        read_recent;
 
   assign scrub_want      = scrub_enable && (scrub_gap_reg == {GAP_W{1'b0}});
   assign walk_want       = run_reg && !issue_all_reg && !hit_valid_reg;
-  assign want            = init_done && (scrub_want || walk_want);
+  assign scrub_due       = init_done && scrub_want;
+  assign walk_due        = init_done && walk_want;
+  assign want            = scrub_due || walk_due;
   assign pick_walk       = walk_want && (!scrub_want || !last_walk_reg);
 
   // the filter keeps lookup_ready low in a forced slot, so a forced read never meets a new lookup
   assign background_fire = want && (!lookup_present || force_reg) && !background_conflict;
   assign background_walk = pick_walk;
   assign background_set  = pick_walk ? issue_set_reg : scrub_set_reg;
-  assign force_next      = want && !background_fire && (starve_reg == STARVE_MAX);
   assign background_from = pick_walk ? issue_way_reg : {WAY_W{1'b0}};
+  assign scrub_read      = background_fire && !pick_walk;
+  assign walk_read       = background_fire && pick_walk;
+
+  // Each read counts its own wait, so a read that has waited keeps its count through the other
+  // read's slot. No slot is forced in the three cycles after a background read, so forced reads
+  // start at least four cycles apart, which the bound on the F0 hold needs.
+  assign scrub_starved   = scrub_due && (scrub_starve_reg == STARVE_MAX);
+  assign walk_starved    = walk_due && (walk_starve_reg == STARVE_MAX);
+  assign read_recent     = |read_history_reg;
+  assign force_next      = (scrub_starved || walk_starved) && !background_fire && !read_recent;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_walk_reg <= 1'b0;
-      starve_reg    <= {STARVE_W{1'b0}};
-      force_reg     <= 1'b0;
+      last_walk_reg    <= 1'b0;
+      scrub_starve_reg <= {STARVE_W{1'b0}};
+      walk_starve_reg  <= {STARVE_W{1'b0}};
+      read_history_reg <= {HISTORY_W{1'b0}};
+      force_reg        <= 1'b0;
     end else begin
       if (background_fire) last_walk_reg <= pick_walk;
-      if (background_fire || !want) begin
-        starve_reg <= {STARVE_W{1'b0}};
-      end else if (starve_reg != STARVE_MAX) begin
-        starve_reg <= starve_reg + {{(STARVE_W - 1) {1'b0}}, 1'b1};
+      if (scrub_read || !scrub_due) begin
+        scrub_starve_reg <= {STARVE_W{1'b0}};
+      end else if (scrub_starve_reg != STARVE_MAX) begin
+        scrub_starve_reg <= scrub_starve_reg + {{(STARVE_W - 1) {1'b0}}, 1'b1};
       end
-      force_reg <= force_next;
+      if (walk_read || !walk_due) begin
+        walk_starve_reg <= {STARVE_W{1'b0}};
+      end else if (walk_starve_reg != STARVE_MAX) begin
+        walk_starve_reg <= walk_starve_reg + {{(STARVE_W - 1) {1'b0}}, 1'b1};
+      end
+      read_history_reg <= {read_history_reg[HISTORY_W-2:0], background_fire};
+      force_reg        <= force_next;
     end
   end
 

@@ -38,6 +38,7 @@ module bz_sf_pipe_chk (
     input logic                                   force_next,
     input logic                                   background_fire,
     input logic                                   background_conflict,
+    input logic                                   background_want,
     input logic                                   f1_lookup_reg,
     input logic                                   f1_valid_reg,
     input logic                                   f1_scrub_reg,
@@ -159,8 +160,9 @@ module bz_sf_pipe_chk (
   a_one_source :
   assert property ($onehot0({lookup_take && !lookup_conflict, hold_read, background_fire}))
   else chk_fail("a_one_source");
+  // a forced slot whose read is no longer due is left unused
   a_forced_first :
-  assert property (force_slot && !background_conflict |-> background_fire)
+  assert property (force_slot && background_want && !background_conflict |-> background_fire)
   else chk_fail("a_forced_first");
   a_stage_valid :
   assert property ((f1_valid == (f1_valid_reg && !f1_scrub_reg)) && (f2_valid == (f2_valid_reg && !f2_scrub_reg)))
@@ -495,6 +497,7 @@ bind bz_sf_pipe bz_sf_pipe_chk u_bz_sf_pipe_chk (
     .force_next           (force_next),
     .background_fire      (background_fire),
     .background_conflict  (background_conflict),
+    .background_want      (u_walk.want),
     .f1_lookup_reg        (f1_lookup_reg),
     .f1_valid_reg         (f1_valid_reg),
     .f1_scrub_reg         (f1_scrub_reg),

@@ -37,22 +37,35 @@ module bz_sf_walk_chk (
   ))
   else chk_fail("a_hit_stable");
 
-  // a due background read starts within 20 cycles, so it waits at most 20
-  a_background_bound :
-  assert property (want && !background_fire [* 21] |-> 1'b0)
-  else chk_fail("a_background_bound");
+  logic scrub_read;
+  logic walk_read;
+
+  assign scrub_read = background_fire && !pick_walk;
+  assign walk_read  = background_fire && pick_walk;
+
+  // a read due while the other is not starts within 20 cycles
+  a_scrub_alone_bound :
+  assert property (want && scrub_want && !walk_want && !scrub_read [* 21] |-> 1'b0)
+  else chk_fail("a_scrub_alone_bound");
+  a_walk_alone_bound :
+  assert property (want && walk_want && !scrub_want && !walk_read [* 21] |-> 1'b0)
+  else chk_fail("a_walk_alone_bound");
 
   // with the scrub and the walk both due, each starts within 40 cycles
   a_scrub_bound :
-  assert property (want && scrub_want && !(background_fire && !pick_walk) [* 41] |-> 1'b0)
+  assert property (want && scrub_want && !scrub_read [* 41] |-> 1'b0)
   else chk_fail("a_scrub_bound");
   a_walk_bound :
-  assert property (want && walk_want && !(background_fire && pick_walk) [* 41] |-> 1'b0)
+  assert property (want && walk_want && !walk_read [* 41] |-> 1'b0)
   else chk_fail("a_walk_bound");
 
+  // force bit, and the spacing of forced slots that the F0 hold bound needs
   a_force_due :
   assert property ($past(rst_n) && force_slot |-> $past(want))
   else chk_fail("a_force_due");
+  a_force_spacing :
+  assert property (rst_n && background_fire |=> !force_slot [* 3])
+  else chk_fail("a_force_spacing");
 
   // the registered mask equals the input while the walk runs
   a_mask_held :

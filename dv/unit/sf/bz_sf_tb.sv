@@ -2599,7 +2599,7 @@ module bz_sf_tb;
     while (q.size() > 0 && n < 3000 && !(rounds == 12 && cycle > round_cycle + 60)) begin
       @(negedge clk);
       n++;
-      if (rounds < 12 && dut.u_walk.starve_reg == 11 && cycle > round_cycle + 30) begin
+      if (rounds < 12 && dut.u_walk.scrub_starve_reg == 11 && cycle > round_cycle + 30) begin
         int bank = int'(scrub_set) % (1 << BANK_BITS);
         for (int j = 3; j >= 0; j--) begin
           job_t w;
