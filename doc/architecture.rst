@@ -151,11 +151,14 @@ flip-flops, and at most one of them is high in a cycle. The turn for the next
 cycle is decided from the sources that are valid and not taken in this cycle.
 Such a source waits if it will have room in the next cycle (a free I/O entry,
 or a pool entry for a drain request), and the waiting sources take turns
-round robin after the source taken last. The mesh has the turn in every cycle
-in which no source waits, so a mesh request at an idle buffer is taken in the
-cycle it arrives. An I/O or drain request that arrives at an idle buffer waits
-for the turn and is taken in the next cycle. A source that stays valid with
-room waits at most two cycles. The readies rise one cycle after ``init_done``.
+round robin after the source that holds the turn in this cycle, whether or not
+that source had a request. The mesh has the turn in every cycle in which no
+source waits, so a mesh request at an idle buffer is taken in the cycle it
+arrives. An I/O or drain request that arrives at an idle buffer waits for the
+turn and is taken in the next cycle. A source that stays valid with room waits
+at most two cycles, because the holder goes to the back of the order and at
+most one other source comes before a waiting one. The readies rise one cycle
+after ``init_done``, and the order starts at the mesh.
 
 Because the readies are one-hot, the index, line and payload of the accepted
 request are selected by the ready registers and not by the transfers. The

@@ -47,9 +47,6 @@ module bz_req_buffer #(
   localparam IO_W = $clog2(`BZ_RB_IO_N);
   localparam [`BZ_RB_W-1:0] IO_BASE = `BZ_RB_IO_BASE;
   localparam [`BZ_RB_W-1:0] SHARED_BASE = `BZ_RB_SH_BASE;
-  localparam [1:0] SOURCE_MESH = 2'd0;
-  localparam [1:0] SOURCE_IO = 2'd1;
-  localparam [1:0] SOURCE_DRAIN = 2'd2;
 
   wire [                 `BZ_RB_N-1:0] live;
   // line addresses, chain outcome, queue level and pool state are read by the bound checker only
@@ -78,11 +75,9 @@ module bz_req_buffer #(
   wire                                 io_wait;
   wire                                 drain_wait;
   wire                                 none_wait;
-  wire [                          1:0] last_source_next;
   reg                                  mesh_turn;
   reg                                  io_turn;
   reg                                  drain_turn;
-  reg  [                          1:0] last_source_reg;
   reg                                  in_ready_reg;
   reg                                  io_ready_reg;
   reg                                  drain_ready_reg;
@@ -166,9 +161,9 @@ module bz_req_buffer #(
 
   // source turn, decided a cycle ahead so that the readies leave flip-flops
   // A source that is valid and not taken in this cycle waits, and the waiting sources take turns
-  // round robin after the source taken last. The mesh has the turn in every cycle in which no source
-  // waits. Every mesh request arrives with a credit and the dispatch queue holds every entry, so the
-  // mesh needs no room check.
+  // round robin after the source that holds the turn in this cycle. The mesh has the turn in every
+  // cycle in which no source waits. Every mesh request arrives with a credit and the dispatch queue
+  // holds every entry, so the mesh needs no room check.
   assign req_take = in_valid && in_ready_reg;
   assign io_take = io_valid && io_ready_reg;
   assign drain_take = drain_valid && drain_ready_reg;
@@ -184,39 +179,35 @@ module bz_req_buffer #(
   assign io_wait = io_valid && !io_take && (|io_idle_next);
   assign drain_wait = drain_valid && !drain_take && pool_open_next;
   assign none_wait = !mesh_wait && !io_wait && !drain_wait;
-  assign last_source_next = req_take ? SOURCE_MESH : io_take ? SOURCE_IO : drain_take ? SOURCE_DRAIN : last_source_reg;
 
+  // The holder goes to the back even when it had no request, so a mesh that holds the turn idle
+  // cannot push a waiting source to a third cycle. No ready is high before the first turn, and the
+  // order then starts at the mesh.
   always @* begin
     mesh_turn  = 1'b0;
     io_turn    = 1'b0;
     drain_turn = 1'b0;
-    case (last_source_next)
-      SOURCE_MESH: begin
-        io_turn = io_wait;
-        drain_turn = drain_wait && !io_wait;
-        mesh_turn = mesh_wait && !io_wait && !drain_wait;
-      end
-      SOURCE_IO: begin
-        drain_turn = drain_wait;
-        mesh_turn = mesh_wait && !drain_wait;
-        io_turn = io_wait && !drain_wait && !mesh_wait;
-      end
-      default: begin
-        mesh_turn = mesh_wait;
-        io_turn = io_wait && !mesh_wait;
-        drain_turn = drain_wait && !mesh_wait && !io_wait;
-      end
-    endcase
+    if (in_ready_reg) begin
+      io_turn = io_wait;
+      drain_turn = drain_wait && !io_wait;
+      mesh_turn = mesh_wait && !io_wait && !drain_wait;
+    end else if (io_ready_reg) begin
+      drain_turn = drain_wait;
+      mesh_turn = mesh_wait && !drain_wait;
+      io_turn = io_wait && !drain_wait && !mesh_wait;
+    end else begin
+      mesh_turn = mesh_wait;
+      io_turn = io_wait && !mesh_wait;
+      drain_turn = drain_wait && !mesh_wait && !io_wait;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_source_reg    <= SOURCE_DRAIN;
       in_ready_reg    <= 1'b0;
       io_ready_reg    <= 1'b0;
       drain_ready_reg <= 1'b0;
     end else begin
-      last_source_reg    <= last_source_next;
       in_ready_reg    <= init_done && (mesh_turn || none_wait);
       io_ready_reg    <= init_done && io_turn;
       drain_ready_reg <= init_done && drain_turn;

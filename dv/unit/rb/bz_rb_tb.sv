@@ -182,7 +182,7 @@ module bz_rb_tb;
   int drain_out;
   int order_log[$];
 
-  // source arbiter model: the source taken last goes to the back of mesh, i/o, drain
+  // source arbiter model: the source that held the turn goes to the back of mesh, i/o, drain
   int arbiter_last;
   bit arbiter_waited[3];
   bit arbiter_was_init;
@@ -236,8 +236,8 @@ module bz_rb_tb;
 
   // predict the source turn from the previous cycle and compare with the registered readies
   // A source that was valid and not taken in the previous cycle waits if it has room now. The
-  // waiting sources take turns after the source taken last, and the mesh has the turn when none
-  // waits.
+  // waiting sources take turns after the source that held the turn in the previous cycle, taken or
+  // not, and the mesh has the turn when none waits.
   function automatic void check_arbiter();
     bit want[3];
     bit took[3];
@@ -275,8 +275,8 @@ module bz_rb_tb;
              arbiter_last
              ));
     end
+    if (predicted >= 0) arbiter_last = predicted;
     for (int c = 0; c < 3; c++) begin
-      if (took[c]) arbiter_last = c;
       if (want[c] && !took[c]) arbiter_wait[c]++;
       else arbiter_wait[c] = 0;
       if (arbiter_wait[c] > arbiter_wait_max[c]) arbiter_wait_max[c] = arbiter_wait[c];
@@ -1249,7 +1249,6 @@ module bz_rb_tb;
         longint start;
         cycles(30);
         @(negedge clk);
-        last = arbiter_last;
         if (mask[0]) push_req((pass * 8 + mask) % A, 36'h0_0000_3000 + line++);
         if (mask[1]) io_inject = 1'b1;
         if (mask[2]) drain_inject = 1'b1;
@@ -1266,8 +1265,8 @@ module bz_rb_tb;
           if (pending[turn]) begin
             expect_take[turn] = start + t;
             pending[turn] = 1'b0;
-            last = turn;
           end
+          last = turn;
           turn = 0;
           for (int s = 1; s <= 3; s++) begin
             if (pending[(last+s)%3]) begin
@@ -1294,6 +1293,70 @@ module bz_rb_tb;
           $display("  mesh request at an idle buffer taken after %0d cycles", source_latency[0]);
       end
     end
+    drain_all(3000);
+  endtask
+
+  // a mesh request from an agent that holds its reserved credit and has nothing queued
+  task automatic push_idle_agent(logic [`BZ_SLICE_ADDR_W-1:0] slice_addr);
+    for (int s = 0; s < A; s++) begin
+      automatic int a = (send_pointer + s) % A;
+      if (reserved[a] && pending_items[a].size() == 0) begin
+        push_req(a, slice_addr);
+        return;
+      end
+    end
+    fail("no agent holds its reserved credit");
+  endtask
+
+  // Each source is offered a request, or not, in each of four cycles, in every combination, and
+  // a source taken in one cycle may come back in the next. A source that waits must be taken in
+  // the third cycle of its wait at the latest. The first case is the I/O request offered while the
+  // idle mesh holds the turn, after an I/O request was taken last, and followed by a drain request
+  // in the same cycle and a mesh request in the next.
+  task automatic test_source_waits();
+    int line = 0;
+    int worst[3] = '{0, 0, 0};
+    defaults();
+    tracker_count = 32;
+    latency_min = 1;
+    latency_max = 3;
+    do_reset(5);
+    cycles(10);
+    @(negedge clk);
+    io_inject = 1'b1;
+    cycles(10);
+    @(negedge clk);
+    if (!in_ready || in_valid || io_valid || drain_valid) fail("buffer not idle with the turn at the mesh");
+    io_inject = 1'b1;
+    drain_inject = 1'b1;
+    @(negedge clk);
+    if (!io_valid || io_ready || !drain_valid || in_valid) fail("i/o and drain requests not waiting");
+    push_idle_agent(36'h0_0000_4000);
+    cycles(10);
+    $display("  i/o request behind drain and mesh requests taken after %0d cycles, drain %0d, mesh %0d",
+             source_latency[1], source_latency[2], source_latency[0]);
+    for (int c = 0; c < 3; c++) begin
+      if (source_latency[c] > 2) fail($sformatf("source %0d taken after %0d cycles, the bound is 2", c, source_latency[c]));
+      arbiter_wait_max[c] = 0;
+    end
+    for (int code = 0; code < 4096; code++) begin
+      for (int k = 0; k < 4; k++) begin
+        automatic int mask = (code >> (3 * k)) & 7;
+        @(negedge clk);
+        if (mask[0] && (!in_valid || in_ready)) push_idle_agent(36'h0_0000_5000 + line++);
+        if (mask[1] && (!io_valid || io_ready)) io_inject = 1'b1;
+        if (mask[2] && (!drain_valid || drain_ready)) drain_inject = 1'b1;
+      end
+      cycles(8);
+      if (in_valid || io_valid || drain_valid) fail($sformatf("arrivals %04o: a request still waits", code));
+      for (int c = 0; c < 3; c++) begin
+        if (arbiter_wait_max[c] > 2)
+          fail($sformatf("arrivals %04o: source %0d waited %0d cycles, the bound is 2", code, c, arbiter_wait_max[c]));
+        if (arbiter_wait_max[c] > worst[c]) worst[c] = arbiter_wait_max[c];
+        arbiter_wait_max[c] = 0;
+      end
+    end
+    $display("  4096 arrival sequences: longest waits %0d %0d %0d", worst[0], worst[1], worst[2]);
     drain_all(3000);
   endtask
 
@@ -1369,6 +1432,7 @@ module bz_rb_tb;
       "recall_release": test_recall_release();
       "dispatch_b2b": test_dispatch_b2b();
       "sources": test_sources();
+      "source_waits": test_source_waits();
       default: fail({"unknown test ", test});
     endcase
     $display(

@@ -3,7 +3,7 @@ RB_TIMEOUT ?= 600
 RB_RAM := rtl/bz_ram_1r1w.v
 RB_RTL := rtl/bz_req_buffer.v rtl/bz_rb_chain.v rtl/bz_rb_dispatch.v rtl/bz_rb_head_copy.v rtl/bz_rb_credit.v $(RB_RAM)
 RB_TESTS := first_access credit_reserved credit_shared credit_rotation chain_one_line trackers_busy recall_block \
-  interleaved reset_mid fair random handover recall_release dispatch_b2b sources
+  interleaved reset_mid fair random handover recall_release dispatch_b2b sources source_waits
 RB_VLT := rtl/lint.vlt dv/unit/rb/bz_rb_tb.vlt
 RB_VFLAGS := $(COVERAGE_FLAGS) $(VL_GROUPS) --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
   $(RTL_INC) -j $(JOBS) --Mdir $(RB_DIR)/obj --top-module bz_rb_tb $(RB_VLT)
