@@ -1318,25 +1318,29 @@ module bz_rb_tb;
     int worst[3] = '{0, 0, 0};
     defaults();
     tracker_count = 32;
-    latency_min = 1;
-    latency_max = 3;
+    latency_min   = 1;
+    latency_max   = 3;
     do_reset(5);
     cycles(10);
     @(negedge clk);
     io_inject = 1'b1;
     cycles(10);
     @(negedge clk);
-    if (!in_ready || in_valid || io_valid || drain_valid) fail("buffer not idle with the turn at the mesh");
+    if (!in_ready || in_valid || io_valid || drain_valid)
+      fail("buffer not idle with the turn at the mesh");
     io_inject = 1'b1;
     drain_inject = 1'b1;
     @(negedge clk);
-    if (!io_valid || io_ready || !drain_valid || in_valid) fail("i/o and drain requests not waiting");
+    if (!io_valid || io_ready || !drain_valid || in_valid)
+      fail("i/o and drain requests not waiting");
     push_idle_agent(36'h0_0000_4000);
     cycles(10);
-    $display("  i/o request behind drain and mesh requests taken after %0d cycles, drain %0d, mesh %0d",
-             source_latency[1], source_latency[2], source_latency[0]);
+    $display(
+        "  i/o request behind drain and mesh requests taken after %0d cycles, drain %0d, mesh %0d",
+        source_latency[1], source_latency[2], source_latency[0]);
     for (int c = 0; c < 3; c++) begin
-      if (source_latency[c] > 2) fail($sformatf("source %0d taken after %0d cycles, the bound is 2", c, source_latency[c]));
+      if (source_latency[c] > 2)
+        fail($sformatf("source %0d taken after %0d cycles, the bound is 2", c, source_latency[c]));
       arbiter_wait_max[c] = 0;
     end
     for (int code = 0; code < 4096; code++) begin
@@ -1348,10 +1352,16 @@ module bz_rb_tb;
         if (mask[2] && (!drain_valid || drain_ready)) drain_inject = 1'b1;
       end
       cycles(8);
-      if (in_valid || io_valid || drain_valid) fail($sformatf("arrivals %04o: a request still waits", code));
+      if (in_valid || io_valid || drain_valid)
+        fail($sformatf("arrivals %04o: a request still waits", code));
       for (int c = 0; c < 3; c++) begin
         if (arbiter_wait_max[c] > 2)
-          fail($sformatf("arrivals %04o: source %0d waited %0d cycles, the bound is 2", code, c, arbiter_wait_max[c]));
+          fail($sformatf(
+               "arrivals %04o: source %0d waited %0d cycles, the bound is 2",
+               code,
+               c,
+               arbiter_wait_max[c]
+               ));
         if (arbiter_wait_max[c] > worst[c]) worst[c] = arbiter_wait_max[c];
         arbiter_wait_max[c] = 0;
       end
