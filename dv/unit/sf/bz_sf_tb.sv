@@ -2644,9 +2644,11 @@ module bz_sf_tb;
   // previous one has started, that is from the next cycle, as for the scrub, so the wait of either
   // read is the number of cycles between two moves of its set less one. The first walk read is not
   // measured, because no rule ties the first move of walk_set to the cycle of the walk's start.
-  // After each scrub read the walk goes next. Four allocating lookups of the walk's next bank are taken
-  // so that their F4 writes meet the walk's forced slot, and 21 cycles later four of the scrub's next
-  // bank meet the scrub's, so that each read finds its bank written when its slot is forced.
+  // After each scrub read the walk goes next. Allocating lookups, four at a time, are taken so that
+  // their F4 writes meet the forced slots, at two sets of places in turn, BD_ROUNDS rounds each:
+  // lookups of the walk's next bank from 14 cycles after the scrub read and of the scrub's next bank
+  // from 35 cycles after it, then lookups of the walk's next bank only, from 10 cycles after it. Each
+  // read waits 20 cycles in some round, or the test missed its case.
   localparam int BD_ROUNDS = 24;
   bit bd_watch = 0;
   int bd_scrub_start[$];
@@ -2744,7 +2746,7 @@ module bz_sf_tb;
     @(negedge clk);
     walk_start = 0;
     bd_watch = 1;
-    while (n < 6000 && !(rounds == BD_ROUNDS && cycle > last + 60)) begin
+    while (n < 6000 && !(rounds == 2 * BD_ROUNDS && cycle > last + 60)) begin
       while (q.size() < 24) begin
         lookup(i % 56, make_slice_addr(100 + (i % 50), 1000 + i), `BZ_OP_RD_ONCE, 30, -1, 0);
         i++;
@@ -2759,6 +2761,10 @@ module bz_sf_tb;
           bd_block(bank_of(int'(walk_set)), c + 13, 56, k);
           rounds++;
           last = cycle;
+        end else if (rounds < 2 * BD_ROUNDS) begin
+          bd_block(bank_of(int'(walk_set)), c + 9, 56, k);
+          rounds++;
+          last = cycle;
         end
       end
       @(negedge clk);
@@ -2767,18 +2773,17 @@ module bz_sf_tb;
     bd_watch = 0;
     q.delete();
     scrub_enable = 0;
-    expect_eq("rounds", rounds, BD_ROUNDS);
+    expect_eq("rounds", rounds, 2 * BD_ROUNDS);
     if (bd_idle > 0) fail($sformatf("no lookup offered in %0d cycles", bd_idle));
     if (wk_hits.size() != 0) fail($sformatf("walk found %0d entries, expected none", wk_hits.size()));
     if (bd_walk_ends != 0) fail("walk ended under the load");
-    if (bd_scrub_start.size() < BD_ROUNDS || bd_walk_start.size() < BD_ROUNDS)
+    if (bd_scrub_start.size() < 2 * BD_ROUNDS || bd_walk_start.size() < 2 * BD_ROUNDS)
       fail($sformatf("only %0d scrub and %0d walk reads", bd_scrub_start.size(), bd_walk_start.size()));
     scrub_worst = bd_check("scrub", bd_scrub_start, scrub_over);
     walk_worst = bd_check("walk", bd_walk_start, walk_over);
-    // below 21 neither read waited for the other's, and the test missed its case
-    if (scrub_worst <= 20 || walk_worst <= 20)
-      fail($sformatf("longest waits scrub %0d walk %0d, so the reads never waited for each other",
-                     scrub_worst, walk_worst));
+    if (scrub_worst < 20 || walk_worst < 20)
+      fail($sformatf("longest waits scrub %0d walk %0d, so a read never waited 20 cycles", scrub_worst,
+                     walk_worst));
     $display("  %s: %0d scrub reads, longest wait %0d cycles, %0d over 40", name, bd_scrub_start.size(),
              scrub_worst, scrub_over);
     $display("  %s: %0d walk reads, longest wait %0d cycles, %0d over 40", name, bd_walk_start.size(),
@@ -2791,6 +2796,58 @@ module bz_sf_tb;
     end
     if (!walk_end) fail("walk never ended");
     drain_mask = '0;
+    release_all();
+    finish(name);
+  endtask
+
+  // one cycle of read-once lookups of 50 lines in one set, 16 of which the set holds
+  task automatic hot_set_step(int set, ref int i);
+    while (q.size() < 8) begin
+      lookup(i % 56, make_slice_addr(set, 300 + i % 50), `BZ_OP_RD_ONCE, 20 + i % 40, 0, 0);
+      i++;
+    end
+    @(negedge clk);
+  endtask
+
+  // The scrub enabled at INTERVAL 0 and disabled 20 to 40 cycles later, with a lookup offered in
+  // nearly every cycle. In every other round the disable is put off until the first forced slot
+  // whose bank is not written, so that the read the slot was forced for is no longer due in it.
+  task automatic test_scrub_off_forced();
+    string name = "scrub_off_in_forced_slot";
+    int set = 37;
+    int i = 0;
+    int landed = 0;
+    int stalled = 0;
+    if (!selected(name)) return;
+    start(name);
+    fill_set(set, 300, 0);
+    issued = 0;
+    auto_retry = 1;
+    scrub_interval = 0;
+    for (int round = 0; round < 120; round++) begin
+      int n = 0;
+      int reads = scrub_reads;
+      scrub_enable = 1;
+      repeat (20 + $urandom % 21) begin
+        hot_set_step(set, i);
+        n++;
+      end
+      while (round % 2 == 1 && !(dut.u_walk.force_slot && !dut.background_conflict) && n < 80) begin
+        hot_set_step(set, i);
+        n++;
+      end
+      if (dut.u_walk.force_slot && !dut.background_conflict) landed++;
+      // a read starts within 20 cycles and moves scrub_set in the cycle after
+      if (n >= 23 && scrub_reads == reads) stalled++;
+      scrub_enable = 0;
+      repeat (1 + $urandom % 8) hot_set_step(set, i);
+    end
+    auto_retry = 0;
+    if (stalled > 0) fail($sformatf("no scrub read in %0d enables of 23 cycles or more", stalled));
+    if (landed < 60) fail($sformatf("only %0d disables in a forced slot whose bank is free", landed));
+    $display("  %s: %0d scrub reads, %0d disables in a forced slot, %0d lookups", name, scrub_reads,
+             landed, issued);
+    drain();
     release_all();
     finish(name);
   endtask
@@ -3148,6 +3205,7 @@ module bz_sf_tb;
     test_ecc_behind_writes();
     test_background_wait();
     test_both_due_wait();
+    test_scrub_off_forced();
   endtask
 
   initial begin
