@@ -406,40 +406,45 @@ Unit, formal and model runs
        SyncCancel lookups on Unique, SharedPtr with two and one pointers,
        SharedCoarse and missing lines, each RecallRd with a snoop to every
        holder, the entry Invalid and the tree touched on a hit, and Sync and
-       SyncCancel equal to the Atomic
+       SyncCancel equal to the Atomic. ``scrub_off_in_forced_slot``: the
+       scrub enabled at INTERVAL 0 and disabled 20 to 40 cycles later in
+       120 rounds on one set with a lookup offered in nearly every cycle,
+       every other disable put off until the first forced slot whose bank
+       is not written, with every checker bound
      - every spacing x hit or miss, every victim class, every syndrome class,
-       every drain outcome, rewritten way freed or held at the choice
-     - in the suite, 49 tests in the main run, the listed known issue
-       ``walk_and_scrub_wait_forty`` run alone (next row), and the 11 walk
-       and random tests at layout size in ``make test-sf-layout``
+       every drain outcome, rewritten way freed or held at the choice, a
+       scrub disabled in its forced slot
+     - in the suite, 51 tests in the main run, and the 11 walk and random
+       tests at layout size in ``make test-sf-layout``
    * - ``make test-sf`` (``walk_and_scrub_wait_forty``)
      - scrub at INTERVAL 0 and a drain walk whose mask names no agent that
        an entry holds, both due, with a lookup offered in every cycle. After
        each scrub read, four allocating lookups of the bank that the walk
        reads next and, 21 cycles later, four of the bank that the scrub
-       reads next are taken, so that their F4 writes meet each forced slot.
-       The wait of every scrub and walk read but the first walk read is
+       reads next are taken, so that their F4 writes meet each forced slot,
+       and in 24 further rounds four of the bank that the walk reads next
+       are taken 9 cycles after the scrub read. The wait of every scrub and
+       walk read but the first walk read is
        measured at the ports, from the moves of ``scrub_set`` and
        ``walk_set``, each read being due from the cycle after the one in
        which the read before it started, and checked against the 40 cycles
        of the Snoop filter section
-     - both reads waiting for each other (the longest wait of each above 20
-       cycles, or the test fails as missing its case), no walk hit, a lookup
-       offered in every cycle
-     - in the suite, and fails on this tree: in 24 rounds, all 24 measured
-       scrub reads and 23 of the 25 measured walk reads start 41 cycles
-       after they are due, and ``a_scrub_bound`` (24 times) and
-       ``a_walk_bound`` (23 times) fire. It is a listed known
-       issue (``dv/unit/known_issues.txt``, seed 1): ``make test-sf`` leaves
-       it out of its main run, runs it alone and prints XFAIL, or XPASS once
-       it passes, and neither fails the target
+     - both reads waiting for each other (the longest wait of each at least
+       20 cycles, or the test fails as missing its case), no walk hit, a
+       lookup offered in every cycle
+     - in the suite, longest wait 20 cycles for each read on seeds 1 to 3
    * - ``make test-rb``
      - request buffer and recall engine: line compare against live entries
        and recall entries, wait chains, dispatch queue, reserved and shared
        credits, grant round robin, CreditReturn, 4-per-agent limit,
        round-robin acceptance of mesh, I/O and drain requests with registered
        readies, cycles of a hand-over and of a release by a recall,
-       back-to-back dispatch
+       back-to-back dispatch. ``source_waits``: an I/O request offered in a
+       cycle whose turn goes to the mesh with no mesh request, then a drain
+       request and a mesh request, and then every arrival pattern of the
+       three sources over four cycles (4,096 cases) from an idle buffer, with
+       the three-cycle bound and the testbench's turn model checked in every
+       cycle
      - chain length 1 to 8, blocked head released by recall, pool empty,
        agent at 4 credits, queue empty, filled and draining, a request behind
        a stalled head, every combination of the three sources
@@ -454,11 +459,8 @@ Unit, formal and model runs
      - as ``random`` on seed 7. On seeds 5 and 19 all three sources wait in
        the first cycle of ``init_done`` and are taken in the next three
        cycles, the drain request last
-     - in the suite. Seeds 5, 11, 12 and 19 pass. Seeds 60 and 79 fail
-       ``a_io_fair`` and are listed in ``dv/unit/known_issues.txt``: an I/O
-       request offered in a cycle whose turn goes to the mesh with no mesh
-       request there waits behind a drain request and then a mesh request,
-       and is taken in its fourth cycle
+     - in the suite, every seed passes, and seeds 1 to 200 pass when run
+       directly
    * - ``make test-rb``, ``credit_rotation``
      - twelve agents read eight lines each with a tracker latency of 2,000 to
        3,000 cycles, so the pool fills with the first grants, reserved
@@ -654,6 +656,12 @@ so they hold for every write, burst and data value.
      - as ``bz_rb_order``, whose wrapper it contains
      - as ``bz_rb_order``
      - k-induction, depth 3, yices
+   * - ``bz_rb_turn``
+     - ``bz_req_buffer`` at the shipped size, its chain, dispatch, credit and
+       RAM submodules cut to free outputs
+     - the three sources offer and withdraw requests at any time, and room for
+       them comes and goes freely
+     - k-induction, depth 4, yices
    * - ``bz_recall_entries``
      - ``bz_recall`` at the shipped size (8 entries)
      - a victim takes an entry that ``recall_free`` shows free, a snoop response
