@@ -482,6 +482,19 @@ through the bypasses with the error still in it, would be written back, and the
 retry would count the error again. The scrub and walk write-backs go through
 the same select.
 
+A correction can give an entry the tag of another valid entry of its set (see
+ECC_INJ). The F3 update compares the tags of the row it is about to write, the
+corrected entries together with the newest entries of the other ways, and
+writes such a corrected entry as an all-zero Invalid entry. The uncorrected
+entry stays, and of corrected entries of one tag the lowest way stays. A set
+therefore never holds two valid entries of one line, and the F2 decision, which
+ORs the state and sharers of the hit ways and holds the hit way, sees at most
+one. The victim choice, the can-allocate count, the recall start and the drain
+walk rely on the same rule. The compare sits on the data side of the entry mux,
+beside the victim choice, and has no flip-flop. The update checker asserts the
+rule for every row written (``a_no_duplicate_line``) and the filter-entry
+proof proves it for any corrected entries (``fix_no_duplicate``).
+
 The set compares that F3 needs against F2 and F4 are made one cycle early and
 registered, because at F3 they would sit in front of the victim choice. Each
 flag compares the sets that the two stages will hold in the next cycle, which

@@ -2515,9 +2515,11 @@ makes a single-bit error and a mask with two bits set a double-bit error.
 
 A mask with three or more bits set is decoded by the syndrome table like any
 stored error. It can therefore be corrected into another entry, also one that
-names an agent twice, has an unused sharer bit set or has the tag of another
-entry of its set. The home keeps serving such an entry, and the coherence of
-the lines that it names can then be lost.
+names an agent twice or has an unused sharer bit set. The home keeps serving
+such an entry, and the coherence of the lines that it names can then be lost.
+A correction that gives an entry the tag of another valid entry of its set
+writes that entry Invalid, so the set keeps one entry per line, and the
+coherence of the line that the entry named before can be lost.
 
 A write with ARM = 1 arms a new injection even when the injection armed before
 it is made in the access phase of that write. The earlier injection uses the

@@ -16,7 +16,9 @@ module bz_sf_entries_fv (
     input wire [    `BZ_ECC_W-1:0] inj_mask,
     input wire [  `BZ_SF_WAYS-1:0] busy,
     input wire [     `BZ_ST_W-1:0] free_state,
-    input wire [`BZ_SHARERS_W-1:0] free_sharers
+    input wire [`BZ_SHARERS_W-1:0] free_sharers,
+    input wire [`BZ_SF_WAYS*`BZ_ENT_W-1:0] corrected_row,
+    input wire [  `BZ_SF_WAYS-1:0] corrected_ways
 );
 
   localparam WAYS = `BZ_SF_WAYS;
@@ -251,6 +253,54 @@ module bz_sf_entries_fv (
       no_duplicate_line : assert (!out_duplicate);
       alloc_one_entry : assert (!alloc || (out_count == 1 && out_at_way));
       requester_covered : assert (!copy_read || out_names);
+    end
+  end
+
+  // A correction can give its entries any value. Written back over the stored row, the corrected
+  // row still holds at most one valid entry of a tag.
+  wire [ROW_W-1:0] fix_row_out;
+  reg fix_duplicate;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bz_sf_update u_update_fix (
+      .row_in       (row_reg),
+      .row_fixed    (corrected_row),
+      .keep_fixed   (corrected_ways),
+      .fix          (1'b1),
+      .hit          (1'b0),
+      .hit_way      ({WAY_W{1'b0}}),
+      .alloc        (1'b0),
+      .touch        (1'b0),
+      .tag          (tag),
+      .tag_check    (tag_check),
+      .new_state    (new_state),
+      .new_sharers  (new_sharers),
+      .inj_mask     ({`BZ_ECC_W{1'b0}}),
+      .busy         (busy),
+      .row_out      (fix_row_out),
+      .way          (),
+      .way_found    (),
+      .evict_valid  (),
+      .victim_tag   (),
+      .evict_state  (),
+      .evict_sharers()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @* begin
+    fix_duplicate = 1'b0;
+    for (a = 0; a < WAYS; a = a + 1) begin
+      for (b = a + 1; b < WAYS; b = b + 1) begin
+        if (fix_row_out[a*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV && fix_row_out[b*ENTRY_W+STATE_LSB+:STATE_W] != `BZ_ST_INV &&
+            fix_row_out[a*ENTRY_W+TAG_LSB+:TAG_W] == fix_row_out[b*ENTRY_W+TAG_LSB+:TAG_W])
+          fix_duplicate = 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      fix_no_duplicate : assert (!fix_duplicate);
     end
   end
 
