@@ -1109,7 +1109,8 @@ module bz_sf_tb;
   endfunction
 
   // the corrected entry of the pending error: Invalid after a double error, the data bit that the
-  // syndrome names flipped after a miscorrected single error
+  // syndrome names flipped after a miscorrected single error, and Invalid when that gives it the
+  // tag of another valid entry of its set
   task automatic apply_correction();
     if (error_double) begin
       model_state[error_set][error_way] = ST_INV;
@@ -1118,6 +1119,13 @@ module bz_sf_tb;
       if (error_flip < SHARERS_W) model_sharers[error_set][error_way][error_flip] ^= 1'b1;
       else if (error_flip < SHARERS_W + 2) model_state[error_set][error_way] ^= 1 << (error_flip - SHARERS_W);
       else model_tag[error_set][error_way][error_flip - SHARERS_W - 2] ^= 1'b1;
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      if (w != error_way && model_state[error_set][w] != ST_INV && model_state[error_set][error_way] != ST_INV
+          && model_tag[error_set][w] == model_tag[error_set][error_way]) begin
+        model_state[error_set][error_way] = ST_INV;
+        model_sharers[error_set][error_way] = '0;
+      end
     end
     error_flip = -1;
   endtask
@@ -2528,8 +2536,8 @@ module bz_sf_tb;
   endtask
 
   // ECC_INJ.MASK 0x19 flips c0, c3 and c4, whose syndrome 25 names d[19], bit 0 of the tag, so a
-  // line with tag 5 reads back as a second entry of the line with tag 4. Both entries are Unique 8,
-  // and a ReadShared of the line is served from the first of its ways.
+  // line with tag 5 reads back with tag 4. The line with tag 4 is held, so the corrected entry is
+  // written Invalid, and a ReadShared of the line is served from its own entry.
   task automatic test_miscorrect_tag();
     logic [SLICE_ADDR_W-1:0] line = make_slice_addr(730, 4);
     if (!selected("miscorrect_tag_bit")) return;
@@ -2538,9 +2546,94 @@ module bz_sf_tb;
     inject_line(1, make_slice_addr(730, 5), `BZ_OP_RD_SHARED, 8, 7'h19);
     lookup_after_error(2, make_slice_addr(730, 6), `BZ_OP_RD_ONCE, 3);
     checked_lookup(3, line, `BZ_OP_RD_SHARED, 9);
-    expect_eq("line held twice, read shared act", dut_action[3], `BZ_ACT_FWD);
+    expect_eq("read shared act", dut_action[3], `BZ_ACT_FWD);
     release_all();
     finish("miscorrect_tag_bit");
+  endtask
+
+  // valid entries of a tag in the ram row of a set, and the way of the last one
+  function automatic int ram_entries(int set, logic [TAG_W-1:0] tag, output int way);
+    logic [ROW_W-1:0] row = ram_row(set);
+    int n = 0;
+    way = -1;
+    for (int w = 0; w < WAYS; w++) begin
+      logic [ENT_W-1:0] e = row[w*ENT_W+:ENT_W];
+      if (e[SHARERS_W+:2] != ST_INV && e[SHARERS_W+2+:TAG_W] == tag) begin
+        n++;
+        way = w;
+      end
+    end
+    return n;
+  endfunction
+
+  // Line Y (tag 4) is Unique 8 and line X (tag 5) Unique 41 in one set, allocated in either order.
+  // Agent 8's ReadUnique of X writes X's entry with ECC_INJ.MASK 0x19, which reads back as a second
+  // entry of Y, Unique 8. The correction writes that entry Invalid, so Y keeps exactly its own entry
+  // and X has none, and a later ReadShared of Y by agent 9 hits that one way and snoops agent 8.
+  localparam int DUP_LOOKUP = 0;
+  localparam int DUP_SCRUB = 1;
+  localparam int DUP_WALK = 2;
+
+  task automatic duplicate_case(int set, bit y_first, int path, int hid);
+    logic [SLICE_ADDR_W-1:0] y = make_slice_addr(set, 4);
+    logic [SLICE_ADDR_W-1:0] x = make_slice_addr(set, 5);
+    int y_way;
+    int x_way;
+    int way;
+    int cycles;
+    string where = $sformatf("set %0d path %0d", set, path);
+    if (y_first) begin
+      checked_lookup(hid, y, `BZ_OP_RD_UNIQUE, 8);
+      checked_lookup(hid + 1, x, `BZ_OP_RD_UNIQUE, 41);
+    end else begin
+      checked_lookup(hid + 1, x, `BZ_OP_RD_UNIQUE, 41);
+      checked_lookup(hid, y, `BZ_OP_RD_UNIQUE, 8);
+    end
+    release_all();
+    expect_eq({where, " entries of Y before"}, ram_entries(set, TAG_W'(4), y_way), 1);
+    expect_eq({where, " entries of X before"}, ram_entries(set, TAG_W'(5), x_way), 1);
+    inject_line(hid + 2, x, `BZ_OP_RD_UNIQUE, 8, 7'h19);
+    release_all();
+    case (path)
+      DUP_LOOKUP: lookup_after_error(hid + 3, make_slice_addr(set, 6), `BZ_OP_RD_ONCE, 2);
+      DUP_SCRUB: begin
+        int limit = cycle + 4 * SETS;
+        scrub_interval = 0;
+        scrub_enable = 1;
+        while (error_pending && cycle < limit) @(negedge clk);
+        scrub_enable = 0;
+        drain();
+      end
+      default: begin
+        drain_mask = 16'h0404;
+        walk_run(8 * SETS + 2000, cycles);
+        walk_compare();
+        drain_mask = '0;
+        drain();
+      end
+    endcase
+    expect_eq({where, " error found"}, error_pending, 0);
+    expect_eq({where, " entries of Y after the correction"}, ram_entries(set, TAG_W'(4), way), 1);
+    expect_eq({where, " way of Y after the correction"}, way, y_way);
+    expect_eq({where, " entries of X after the correction"}, ram_entries(set, TAG_W'(5), way), 0);
+    expect_eq({where, " corrected way state"}, int'(ram_row(set) >> (x_way * ENT_W + SHARERS_W)) & 3, ST_INV);
+    checked_lookup(hid + 4, y, `BZ_OP_RD_SHARED, 9);
+    expect_eq({where, " read shared of Y act"}, dut_action[hid+4], `BZ_ACT_FWD);
+    expect_eq({where, " read shared of Y snoops"}, dut_snoops[hid+4], 1);
+    expect_eq({where, " entries of Y after the read"}, ram_entries(set, TAG_W'(4), way), 1);
+    expect_eq({where, " way of Y after the read"}, way, y_way);
+    release_all();
+  endtask
+
+  // one test for each read that writes corrections back
+  task automatic test_miscorrect_duplicate(int path);
+    string name = path == DUP_LOOKUP ? "miscorrect_tag_duplicate_lookup"
+                : path == DUP_SCRUB ? "miscorrect_tag_duplicate_scrub" : "miscorrect_tag_duplicate_walk";
+    if (!selected(name)) return;
+    start(name);
+    duplicate_case(740, 1, path, 0);
+    duplicate_case(741, 0, path, 5);
+    finish(name);
   endtask
 
   // Eight lines of a set held in S, then lookups of n of them in consecutive cycles with an injection
@@ -3145,6 +3238,9 @@ module bz_sf_tb;
     test_miscorrect_pointers();
     test_miscorrect_unused();
     test_miscorrect_tag();
+    test_miscorrect_duplicate(DUP_LOOKUP);
+    test_miscorrect_duplicate(DUP_SCRUB);
+    test_miscorrect_duplicate(DUP_WALK);
     test_ecc_behind_writes();
     test_background_wait();
     test_both_due_wait();
