@@ -229,33 +229,8 @@ module bz_sf_pipe_chk (
   a_alloc_act :
   assert property (f2_alloc |-> f2_action != `BZ_ACT_ERR)
   else chk_fail("a_alloc_act");
-  // A miscorrected tag bit can give a row a second entry of a line, and the update checker allows
-  // that only at a correction, so a lookup hits two ways only where the written row held its line
-  // twice.
-  function automatic logic row_twice(logic [`BZ_ROW_W-1:0] row);
-    for (int a = 0; a < `BZ_SF_WAYS; a++) begin
-      for (int b = a + 1; b < `BZ_SF_WAYS; b++) begin
-        if (row[a*`BZ_ENT_W+`BZ_SHARERS_W+:`BZ_ST_W] != `BZ_ST_INV &&
-            row[b*`BZ_ENT_W+`BZ_SHARERS_W+:`BZ_ST_W] != `BZ_ST_INV &&
-            row[a*`BZ_ENT_W+`BZ_SHARERS_W+`BZ_ST_W+:`BZ_TAG_W] ==
-            row[b*`BZ_ENT_W+`BZ_SHARERS_W+`BZ_ST_W+:`BZ_TAG_W])
-          return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  bit [(1 << SET_BITS)-1:0] row_held_twice;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) row_held_twice <= '0;
-    else if (f4_wr_reg) row_held_twice[f4_set_reg] <= row_twice(f4_row_reg);
-  end
-
   a_hit_onehot :
-  assert property (f2_valid_reg && !any_err |-> $onehot0(
-      f2_hit_reg
-  ) || row_held_twice[f2_access_set])
+  assert property (f2_valid_reg && !any_err |-> $onehot0(f2_hit_reg))
   else chk_fail("a_hit_onehot");
   a_retry_on_err :
   assert property (f2_valid_reg && any_err |-> f2_status == `BZ_SFST_RETRY)
