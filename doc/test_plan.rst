@@ -406,7 +406,14 @@ Unit, formal and model runs
        SyncCancel lookups on Unique, SharedPtr with two and one pointers,
        SharedCoarse and missing lines, each RecallRd with a snoop to every
        holder, the entry Invalid and the tree touched on a hit, and Sync and
-       SyncCancel equal to the Atomic. ``scrub_off_in_forced_slot``: the
+       SyncCancel equal to the Atomic. ``miscorrect_tag_duplicate_lookup``,
+       ``_scrub`` and ``_walk``: a check-bit error whose correction gives
+       line X's entry the tag of line Y, held in another way of the set,
+       found by a lookup of another line, a scrub read or a drain walk read,
+       each with either line allocated first, after which the RAM must hold
+       one entry of Y in its own way and X's way Invalid, the walk must
+       report Y once, and a later ReadShared of Y must hit that way and snoop
+       its owner once. ``scrub_off_in_forced_slot``: the
        scrub enabled at INTERVAL 0 and disabled 20 to 40 cycles later in
        120 rounds on one set with a lookup offered in nearly every cycle,
        every other disable put off until the first forced slot whose bank
@@ -926,6 +933,10 @@ so they hold for every write, burst and data value.
    * - ``no_duplicate_line``
      - ``bz_sf_entries``
      - no line has two valid entries in a written row
+   * - ``fix_no_duplicate``
+     - ``bz_sf_entries``
+     - a corrected row written over the stored one, with any check-bit
+       error in its entries, has no line with two valid entries
    * - ``alloc_one_entry``
      - ``bz_sf_entries``
      - a miss granted a way leaves exactly one entry for its line, in that way
