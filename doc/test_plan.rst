@@ -1885,8 +1885,18 @@ Corner cases
      - 30 random rounds over three sets sharing their low bits, with random
        forms, ReadOnce and ReadShared hits, Evicts and WriteBacks between
        bursts, and bursts of up to six misses, ReadOnce hits and Evicts
-       0 to 2 cycles apart, each checked as in ``sf_victim_b2b``
-     - every victim class under random spacing
+       0 to 2 cycles apart, each checked as in ``sf_victim_b2b``. Where a
+       miss is followed in the tried order by a hit of a line of its set
+       that was valid before the burst, and the hit reached ``s_req`` 1 to 5
+       cycles after the miss, the hit may have been one cycle behind the
+       miss in the filter pipeline, because a lookup held in F0 reads at the
+       latest in the fifth cycle after it was taken. The order is then also
+       tried with the miss choosing by the tree as it was before the hit
+       among the eligible ways other than the hit's way. No other lookup
+       leaves out the way of another. The same check runs in every test of
+       this group that sends bursts.
+     - every victim class under random spacing, miss with a hit of its set
+       one cycle behind
      - in the suite, both sizes
    * - ``sf_drain_groups``
      - a drain of cluster 5 over four sets of pointer, two-pointer, coarse and
@@ -2074,11 +2084,16 @@ mended: a grant counted against the pool while a masked agent's copy request
 could still be refused (Request credits), and a cancel without effect whose
 memory read went to the next request of the line under another HID. After
 the mend every run passed except nine, which are rows of their own in
-``dv/tests/top.list`` and listed in ``dv/tests/known_issues.txt``. Seven
-seeds of the two sync sweeps fail only the requirement of a cancelled read, as
-above. ``sf_victim_random`` fails on seeds 20002 and 20003, where a miss and a
-hit of the same set one cycle behind it give a victim that no order of the two
-lookups explains (Known issues in the README).
+``dv/tests/top.list``. Seven seeds of the two sync sweeps fail only the
+requirement of a cancelled read, as above, and are listed in
+``dv/tests/known_issues.txt``. On ``sf_victim_random`` seeds 20002 and 20003
+a miss leaves out the way of a hit of its set one cycle behind it, which the
+Replacement rule allows and the test accepts (Corner cases), and both pass.
+``sf_victim_random`` also passed on seeds 20001 to 20048 and 945, and the
+other tests of its group on their list seeds, on the binary of
+``make test-top-build`` with that check, two at a time with the plusargs of
+``scripts/top_tests.sh``. In those 49 runs ten misses left out the way of a
+hit, each hit accepted one cycle after its miss.
 
 ``sync_prod_cons`` and ``sync_prod_cons_hot`` passed on seeds 7101 to 7120
 each (40 runs), with the plusargs of ``scripts/top_tests.sh``, on a binary of

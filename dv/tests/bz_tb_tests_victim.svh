@@ -28,7 +28,13 @@ int           vic_bursts = 0;
 int           vic_victims = 0;
 int           vic_reordered = 0;
 int           vic_released = 0;
+int           vic_behind = 0;
 bit           vic_failed = 0;
+longint       vic_accepted[int];
+
+// A held lookup reads at the latest in the fifth cycle after it was taken, so a hit accepted
+// at s_req up to five cycles after a miss can still look up one cycle behind it.
+localparam int VIC_BEHIND_MAX = 5;
 
 localparam int VIC_MODIFIED = 0;
 localparam int VIC_EXCLUSIVE = 1;
@@ -223,8 +229,10 @@ endfunction
 
 // The burst in one lookup order, where an Evict's way is in use only for the lookups
 // before position ends[item]. Leaves the model in the state that order gives.
-function automatic bit vic_try(vic_item_t items[$], int order[$], int ends[$], logic [39:0] seen[$], int sets[$],
-                               output logic [39:0] predicted[$]);
+// A set bit of skip makes the lookup at that place leave out the way that the next lookup
+// hits, as for a hit of its set one cycle behind it in the pipeline.
+function automatic bit vic_try(vic_item_t items[$], int order[$], int ends[$], bit skip[$], logic [39:0] seen[$],
+                               int sets[$], output logic [39:0] predicted[$]);
   logic [15:0] busy[int];
   int taken[int];
   vic_restore();
@@ -235,13 +243,20 @@ function automatic bit vic_try(vic_item_t items[$], int order[$], int ends[$], l
     int set;
     int way;
     logic [39:0] victim;
+    logic [15:0] excluded;
     bit evicts;
     foreach (items[k]) begin
       if (items[k].may_end && ends[k] == i && taken.exists(k))
         busy[plru_set(items[k].la)][taken[k]] = 1'b0;
     end
     set = plru_set(items[order[i]].la);
-    way = vic_take(items[order[i]], busy[set], victim, evicts);
+    excluded = busy[set];
+    if (skip[i]) begin
+      int hit;
+      hit = plru_find(set, items[order[i+1]].la);
+      if (hit >= 0) excluded[hit] = 1'b1;
+    end
+    way = vic_take(items[order[i]], excluded, victim, evicts);
     if (way == -2) return 0;
     if (way >= 0) begin
       busy[set][way] = 1'b1;
@@ -260,8 +275,8 @@ function automatic bit vic_try(vic_item_t items[$], int order[$], int ends[$], l
 endfunction
 
 // every place in the order at which each Evict may have finished
-function automatic bit vic_try_ended(vic_item_t items[$], int order[$], logic [39:0] seen[$], int sets[$],
-                                     output int ends[$], output logic [39:0] predicted[$]);
+function automatic bit vic_try_ended(vic_item_t items[$], int order[$], bit skip[$], logic [39:0] seen[$],
+                                     int sets[$], output int ends[$], output logic [39:0] predicted[$]);
   int position[int];
   int movable[$];
   int n;
@@ -277,7 +292,7 @@ function automatic bit vic_try_ended(vic_item_t items[$], int order[$], logic [3
   end
   forever begin
     int m;
-    if (vic_try(items, order, ends, seen, sets, predicted)) return 1;
+    if (vic_try(items, order, ends, skip, seen, sets, predicted)) return 1;
     m = 0;
     while (m < movable.size() && ends[movable[m]] == n) begin
       ends[movable[m]] = position[movable[m]] + 1;
@@ -288,15 +303,45 @@ function automatic bit vic_try_ended(vic_item_t items[$], int order[$], logic [3
   end
 endfunction
 
+// A miss followed in the order by a hit of its set that was valid before the burst, with the
+// hit accepted 1 to VIC_BEHIND_MAX cycles after the miss, may have had that hit one cycle
+// behind it in the pipeline.
+function automatic bit vic_may_skip(vic_item_t items[$], int order[$], int i);
+  vic_item_t miss;
+  vic_item_t hit;
+  longint spacing;
+  if (i + 1 >= order.size()) return 0;
+  miss = items[order[i]];
+  hit  = items[order[i+1]];
+  spacing = vic_accepted[order[i+1]] - vic_accepted[order[i]];
+  return miss.cmd inside {CMD_RD_SHARED, CMD_RD_UNIQUE, CMD_UPGRADE} && plru_set(miss.la) == plru_set(hit.la) &&
+      vic_holders.exists(hit.la) && spacing >= 1 && spacing <= VIC_BEHIND_MAX;
+endfunction
+
+// every choice of the pairs of the order whose hit was one cycle behind the miss
+function automatic bit vic_try_skipped(vic_item_t items[$], int order[$], logic [39:0] seen[$], int sets[$],
+                                       output int ends[$], output bit skip[$], output logic [39:0] predicted[$]);
+  int places[$];
+  foreach (order[i]) if (vic_may_skip(items, order, i)) places.push_back(i);
+  for (int choice = 0; choice < (1 << places.size()); choice++) begin
+    skip.delete();
+    foreach (order[i]) skip.push_back(1'b0);
+    foreach (places[p]) skip[places[p]] = choice[p];
+    if (vic_try_ended(items, order, skip, seen, sets, ends, predicted)) return 1;
+  end
+  return 0;
+endfunction
+
 // The lookup order of requests for different lines is free, so every order is tried after
 // the order of acceptance at s_req.
 function automatic bit vic_search(vic_item_t items[$], int first[$], logic [39:0] seen[$], int sets[$],
-                                  output int order[$], output int ends[$], output logic [39:0] predicted[$]);
+                                  output int order[$], output int ends[$], output bit skip[$],
+                                  output logic [39:0] predicted[$]);
   int count[$];
   int n;
   int i;
   order = first;
-  if (vic_try_ended(items, order, seen, sets, ends, predicted)) return 1;
+  if (vic_try_skipped(items, order, seen, sets, ends, skip, predicted)) return 1;
   n = order.size();
   for (int k = 0; k < n; k++) count.push_back(0);
   i = 1;
@@ -308,7 +353,7 @@ function automatic bit vic_search(vic_item_t items[$], int first[$], logic [39:0
       swap         = order[other];
       order[other] = order[i];
       order[i]     = swap;
-      if (vic_try_ended(items, order, seen, sets, ends, predicted)) return 1;
+      if (vic_try_skipped(items, order, seen, sets, ends, skip, predicted)) return 1;
       count[i]++;
       i = 1;
     end else begin
@@ -326,7 +371,9 @@ task automatic vic_burst(vic_item_t items[$], string what);
   int first[$];
   int order[$];
   int ends[$];
+  bit skip[$];
   int finished;
+  int skipped;
   longint accepted[int];
   logic [39:0] seen[$];
   logic [39:0] predicted[$];
@@ -371,6 +418,7 @@ task automatic vic_burst(vic_item_t items[$], string what);
     first.push_back(i);
   end
   first.sort() with (accepted[item]);
+  vic_accepted = accepted;
 
   // victims seen at the ports: SnpRecall from recall entries
   vic_seen_targets.delete();
@@ -388,9 +436,28 @@ task automatic vic_burst(vic_item_t items[$], string what);
     if (proto_snoops[j].hid >= `BZ_TRK_N && !vic_line_in(seen, la)) seen.push_back(la);
   end
 
-  found = vic_search(items, first, seen, sets, order, ends, predicted);
+  found = vic_search(items, first, seen, sets, order, ends, skip, predicted);
+  if (!found) begin
+    order_text = "";
+    foreach (first[i])
+      order_text = {order_text, $sformatf(" %s %h (+%0d)", cmd_name(items[first[i]].cmd), items[first[i]].la,
+                                          accepted[first[i]] - accepted[first[0]])};
+    ends.delete();
+    skip.delete();
+    foreach (items[k]) begin
+      ends.push_back(items.size());
+      skip.push_back(1'b0);
+    end
+    void'(vic_try(items, first, ends, skip, seen, sets, expected));
+    tb_error($sformatf("%s: no lookup order explains the outcome. In acceptance order%s the rule recalls%s, the ports show%s",
+                       what, order_text, vic_lines_text(expected), vic_lines_text(seen)));
+    foreach (sets[i]) plru_compare(sets[i], {what, ", ways the acceptance order gives"});
+    vic_failed = 1;
+    return;
+  end
   order_text = "";
   finished = 0;
+  skipped = 0;
   foreach (order[i]) begin
     order_text = {order_text, $sformatf(" %s %h (+%0d)", cmd_name(items[order[i]].cmd), items[order[i]].la,
                                         accepted[order[i]] - accepted[first[0]])};
@@ -398,19 +465,14 @@ task automatic vic_burst(vic_item_t items[$], string what);
       order_text = {order_text, $sformatf(" ended before lookup %0d", ends[order[i]])};
       finished++;
     end
-  end
-  if (!found) begin
-    ends.delete();
-    foreach (items[k]) ends.push_back(items.size());
-    void'(vic_try(items, first, ends, seen, sets, expected));
-    tb_error($sformatf("%s: no lookup order explains the outcome. In acceptance order%s the rule recalls%s, the ports show%s",
-                       what, order_text, vic_lines_text(expected), vic_lines_text(seen)));
-    foreach (sets[i]) plru_compare(sets[i], {what, ", ways the acceptance order gives"});
-    vic_failed = 1;
-    return;
+    if (skip[i]) begin
+      order_text = {order_text, " leaving out the way of the hit one cycle behind"};
+      skipped++;
+    end
   end
   if (!vic_same_order(order, first)) vic_reordered++;
   if (finished != 0) vic_released++;
+  if (skipped != 0) vic_behind++;
   if (!vic_same_order(order, first)) order_text = {order_text, ", not in acceptance order"};
   $display("%s: lookups%s, victims%s", what, order_text, vic_lines_text(predicted));
 
@@ -475,8 +537,9 @@ function automatic int vic_reader(logic [39:0] la, int salt);
 endfunction
 
 function automatic void vic_report(string what);
-  $display("%s: %0d bursts, %0d victims, %0d bursts looked up out of acceptance order, %0d with an Evict finished before a later lookup",
-           what, vic_bursts, vic_victims, vic_reordered, vic_released);
+  $display("%s", $sformatf({"%s: %0d bursts, %0d victims, %0d bursts looked up out of acceptance order, %0d with an Evict ",
+                             "finished before a later lookup, %0d with a miss that left out the way of a hit one cycle behind"},
+                            what, vic_bursts, vic_victims, vic_reordered, vic_released, vic_behind));
 endfunction
 
 // five victim forms in one set, misses back to back
