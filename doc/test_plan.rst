@@ -1505,6 +1505,26 @@ Features
        be read with the error.
      - scrub read delayed by lookups in every cycle
      - in the suite
+   * - ``scrub_toggle_hot_set``, ``scrub_toggle_hot_set_inject``
+     - the traffic of ``scrub_bound_hot_set`` on 50 lines of one set, while
+       SCRUB_CTRL is written with ENABLE 1 and INTERVAL 0 and 20 to 40
+       cycles later with 0, in 200 rounds with two SCRUB_STATUS reads and 0
+       to 10 idle cycles between them, so that some writes of 0 fall in the
+       cycle of a forced background slot. While ENABLE is 1 for more than 20
+       cycles SCRUB_STATUS.SET must move, by no more sets than the cycles
+       with ENABLE 1, and it must not move between the read after a write of
+       0 and the read before the next write of 1. ECC_COUNT must read zero
+       after the traffic. The variant arms a
+       single-bit injection on the next check bit every ten rounds, once the
+       previous one has been made, and ECC_COUNT must then show no
+       double-bit error and between 1 and the number of injections. Both
+       then inject one single-bit error with a ReadShared of the set and run
+       the scrub at idle over every set within the background-read bound of
+       each, and PASSES must rise by one, ECC_COUNT by one single-bit error
+       and ECC_LAST must name the set.
+     - ENABLE written 0 in a forced background slot, scrub enabled again
+     - in the suite; both fail on this RTL on the assertion
+       ``a_forced_first`` (``dv/tests/known_issues.txt``)
    * - ``credit_grant_round_robin_after_full``
      - Twelve agents each send eight ReadShared of lines of their own with a
        memory latency of 2,500 cycles and random mesh latency, so the pool
