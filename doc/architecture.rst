@@ -854,6 +854,28 @@ cause, the next-oldest waiter of the same kind is woken, so a waiter that
 moves from a way to a recall entry never strands the one behind it. Every such
 wait is inside the home and never returns a request to the buffer.
 
+A recall entry sends its snoops only once the tracker has cleared it at the
+recall fence. A WriteBack that finds its requester owner sends SendData and
+waits for WbData, and a miscorrected filter entry of the same line can be
+chosen as a victim in that time. Its SnpRecall would take the data from the
+write-back buffer, the agent would never answer the SendData, and the WriteBack
+and the agent's reserved credit would never complete. An entry that takes a
+victim owing snoops therefore sends its index to the tracker
+(``recall_fence_valid``), and the tracker checks one waiting entry per cycle.
+The entry's set is registered, compared in the next cycle with the set of every
+tracker that owes WriteBack data (``wb_owed``, from the F3 result until both
+WbData beats are in), and the match vector is registered. An entry with no
+match is cleared (``recall_fence_clear``) and goes on to its data-buffer line
+or its job. An entry with a match takes the fence slot in its turn. The slot
+keeps the matched trackers, drops each one as its data arrives and clears the
+entry when it is empty. A matched entry that finds the slot taken or whose turn
+it is not is checked again. The turn passes round the eight entries, so a
+stream of new WriteBacks in one set cannot hold an entry back for ever. Only
+the set is compared, because the tracker lines are in register files, so a
+recall of another line of the set also waits until that WbData has arrived.
+Without such a WriteBack the fence adds five cycles from the victim to
+the line request or job.
+
 Snoops and responses
 --------------------
 

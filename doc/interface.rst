@@ -1418,9 +1418,11 @@ Every later snoop before the WriteBack completes is answered as no copy. The
 home writes every SnpData to memory except the answer to SnpCopy with wbb = 0,
 whose owner keeps its modified line. After a wbb = 1 answer the home removes
 the agent from the filter where precise, so the WriteBack always finds the
-agent no longer owner and completes with Comp and no data. SendData for a
-surrendered buffer never happens, and an agent that receives one reports a
-protocol error.
+agent no longer owner and completes with Comp and no data. While a WriteBack
+that found its agent owner waits for its WbData, the home sends no recall
+snoop for its line, also when a miscorrected entry (see ECC_INJ) names the line
+again. SendData for a surrendered buffer therefore never happens, and an agent
+that receives one reports a protocol error.
 
 For a forward answered with wbb = 1 the removal leaves these entries:
 

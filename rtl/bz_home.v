@@ -198,6 +198,9 @@ module bz_home (
   wire [                  `BZ_RECALL_N-1:0] recall_free;
   wire [                  `BZ_RECALL_N-1:0] recall_valid;
   wire [ `BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr;
+  wire                                      recall_fence_valid;
+  wire [               `BZ_RECALL_BITS-1:0] recall_fence_idx;
+  wire [                  `BZ_RECALL_N-1:0] recall_fence_clear;
   wire                                      recall_done_valid;
   wire [               `BZ_RECALL_BITS-1:0] recall_done_idx;
   wire                                      victim_valid;
@@ -847,6 +850,10 @@ module bz_home (
       .release_hid               (release_hid),
       .recall_done_valid         (recall_done_valid),
       .recall_done_idx           (recall_done_idx),
+      .recall_fence_valid        (recall_fence_valid),
+      .recall_fence_idx          (recall_fence_idx),
+      .recall_slice_addr         (recall_slice_addr),
+      .recall_fence_clear        (recall_fence_clear),
       .rd_valid                  (rd_valid),
       .rd_ready                  (rd_ready),
       .rd_hid                    (rd_hid),
@@ -1230,6 +1237,9 @@ module bz_home (
       .victim_slice_addr       (victim_slice_addr),
       .victim_state            (victim_state),
       .victim_sharers          (victim_sharers),
+      .recall_fence_valid      (recall_fence_valid),
+      .recall_fence_idx        (recall_fence_idx),
+      .recall_fence_clear      (recall_fence_clear),
       .recall_job_ready        (recall_job_ready),
       .recall_rsp_valid        (recall_rsp_valid),
       .recall_rsp_idx          (recall_rsp_idx),

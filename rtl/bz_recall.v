@@ -9,6 +9,9 @@ module bz_recall (
     input  wire [             `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input  wire [                     `BZ_ST_W-1:0] victim_state,
     input  wire [                `BZ_SHARERS_W-1:0] victim_sharers,
+    output wire                                     recall_fence_valid,
+    output wire [              `BZ_RECALL_BITS-1:0] recall_fence_idx,
+    input  wire [                 `BZ_RECALL_N-1:0] recall_fence_clear,
     output wire [                 `BZ_RECALL_N-1:0] recall_free,
     output wire [                 `BZ_RECALL_N-1:0] recall_valid,
     output wire [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
@@ -85,6 +88,7 @@ module bz_recall (
   localparam [STATE_W-1:0] STATE_ACCEPT = 4'd6;
   localparam [STATE_W-1:0] STATE_RELEASE = 4'd7;
   localparam [STATE_W-1:0] STATE_DONE = 4'd8;
+  localparam [STATE_W-1:0] STATE_FENCE = 4'd9;
 
   reg  [      ENTRIES*STATE_W-1:0] state_reg;
   reg  [      ENTRIES*STATE_W-1:0] state_next;
@@ -123,6 +127,8 @@ module bz_recall (
   reg  [               LINE_W-1:0] recall_release_line_reg;
   reg                              done_valid_reg;
   reg  [              INDEX_W-1:0] done_idx_reg;
+  reg                              fence_valid_reg;
+  reg  [              INDEX_W-1:0] fence_idx_reg;
 
   wire [              ENTRIES-1:0] want_line;
   wire [              ENTRIES-1:0] want_job;
@@ -259,11 +265,17 @@ module bz_recall (
     begin
       for (k = 0; k < ENTRIES; k = k + 1) begin
         case (state_reg[k*STATE_W+:STATE_W])
-          // only a unique owner can hold dirty data, so only its victim reserves a data-buffer line
           STATE_IDLE: begin
             if (victim_hot[k]) begin
               if (victim_snoops == {ACKS_W{1'b0}}) state_next[k*STATE_W+:STATE_W] = STATE_DONE;
-              else if (victim_state == `BZ_ST_UNIQUE) state_next[k*STATE_W+:STATE_W] = STATE_LINE;
+              else state_next[k*STATE_W+:STATE_W] = STATE_FENCE;
+            end
+          end
+          // only a unique owner can hold dirty data, so only its victim reserves a data-buffer line
+          STATE_FENCE: begin
+            if (recall_fence_clear[k]) begin
+              if (victim_state_reg[k*`BZ_ST_W+:`BZ_ST_W] == `BZ_ST_UNIQUE)
+                state_next[k*STATE_W+:STATE_W] = STATE_LINE;
               else state_next[k*STATE_W+:STATE_W] = STATE_JOB;
             end
           end
@@ -376,6 +388,7 @@ module bz_recall (
       recall_write_valid_reg     <= 1'b0;
       recall_release_valid_reg   <= 1'b0;
       done_valid_reg             <= 1'b0;
+      fence_valid_reg            <= 1'b0;
       recall_db_line_pointer_reg <= {INDEX_W{1'b0}};
       job_pointer_reg            <= {INDEX_W{1'b0}};
       wr_pointer_reg             <= {INDEX_W{1'b0}};
@@ -404,6 +417,8 @@ module bz_recall (
       if (release_load) release_pointer_reg <= release_pick + 1'b1;
       done_valid_reg <= done_load;
       if (done_load) done_pointer_reg <= done_pick + 1'b1;
+      fence_valid_reg <= victim_valid && (state_reg[victim_idx*STATE_W+:STATE_W] == STATE_IDLE) &&
+          (victim_snoops != {ACKS_W{1'b0}});
     end
   end
 
@@ -424,6 +439,7 @@ module bz_recall (
     end
     if (release_load) recall_release_line_reg <= line_reg[release_pick*LINE_W+:LINE_W];
     if (done_load) done_idx_reg <= done_pick;
+    fence_idx_reg <= victim_idx;
   end
 
   // outputs
@@ -433,6 +449,8 @@ module bz_recall (
   assign recall_slice_addr        = slice_addr_reg;
   assign recall_done_valid        = done_valid_reg;
   assign recall_done_idx          = done_idx_reg;
+  assign recall_fence_valid       = fence_valid_reg;
+  assign recall_fence_idx         = fence_idx_reg;
 
   assign recall_db_line_valid     = recall_db_line_valid_reg;
   assign recall_db_line_hid       = entry_hid(recall_db_line_idx_reg);

@@ -76,6 +76,15 @@ module bz_tracker (
     input wire                       recall_done_valid,
     input wire [`BZ_RECALL_BITS-1:0] recall_done_idx,
 
+    // recall snoops held back while a WriteBack of their set owes its data
+    input  wire                                     recall_fence_valid,
+    input  wire [              `BZ_RECALL_BITS-1:0] recall_fence_idx,
+    // only the set bits of each recall line are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [                 `BZ_RECALL_N-1:0] recall_fence_clear,
+
     // memory reads and writes
     output wire                        rd_valid,
     input  wire                        rd_ready,
@@ -266,6 +275,7 @@ module bz_tracker (
   wire [              N-1:0] entry_rb_done;
   wire [              N-1:0] entry_free_credit;
   wire [              N-1:0] entry_lookup_remove;
+  wire [              N-1:0] entry_wb_owed;
   wire [              N-1:0] entry_waiter;
   wire [            N*2-1:0] entry_wait_cause;
   wire [        N*IDX_W-1:0] entry_wait_position;
@@ -1123,7 +1133,8 @@ module bz_tracker (
             .count_way            (entry_count_way[t]),
             .expect_snp           (expect_snp[t]),
             .expect_snp_last      (expect_snp_last[t]),
-            .expect_ack           (expect_ack[t])
+            .expect_ack           (expect_ack[t]),
+            .wb_owed              (entry_wb_owed[t])
         );
       end
     end
@@ -1387,6 +1398,115 @@ module bz_tracker (
   );
 
   assign trk_live = entry_vld;
+
+  // recall fence: a recall sends its snoops only once no WriteBack of its set owes SendData or
+  // WbData, so a snoop never takes a write-back buffer that such a WriteBack still waits on
+  localparam RECALLS = `BZ_RECALL_N;
+  localparam RECALL_W = `BZ_RECALL_BITS;
+  localparam [RECALLS-1:0] RECALL_ONE = {{(RECALLS - 1) {1'b0}}, 1'b1};
+
+  reg [ RECALLS-1:0] fence_wait_reg;
+  reg [RECALL_W-1:0] fence_pointer_reg;
+  reg                fence_check_valid_reg;
+  reg [RECALL_W-1:0] fence_check_idx_reg;
+  reg [   SET_W-1:0] fence_check_set_reg;
+  reg                fence_match_valid_reg;
+  reg [RECALL_W-1:0] fence_match_idx_reg;
+  reg [       N-1:0] fence_match_reg;
+  reg                fence_slot_valid_reg;
+  reg [RECALL_W-1:0] fence_slot_idx_reg;
+  reg [       N-1:0] fence_slot_reg;
+  reg [RECALL_W-1:0] fence_turn_reg;
+  reg [ RECALLS-1:0] fence_clear_reg;
+
+  function automatic [RECALL_W-1:0] fence_pick_of;
+    input [RECALLS-1:0] req;
+    input [RECALL_W-1:0] pointer;
+    integer k;
+    reg found;
+    reg [RECALL_W-1:0] candidate;
+    begin
+      fence_pick_of = {RECALL_W{1'b0}};
+      found = 1'b0;
+      for (k = 0; k < RECALLS; k = k + 1) begin
+        candidate = pointer + k[RECALL_W-1:0];
+        if (!found && req[candidate]) begin
+          fence_pick_of = candidate;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // waiting recall entries, one checked per cycle
+  wire [ RECALLS-1:0] fence_start_hot = recall_fence_valid ? (RECALL_ONE << recall_fence_idx) : {RECALLS{1'b0}};
+  wire [ RECALLS-1:0] fence_check_hot = fence_check_valid_reg ? (RECALL_ONE << fence_check_idx_reg) : {RECALLS{1'b0}};
+  wire [ RECALLS-1:0] fence_match_hot = fence_match_valid_reg ? (RECALL_ONE << fence_match_idx_reg) : {RECALLS{1'b0}};
+  wire [ RECALLS-1:0] fence_slot_hot = fence_slot_valid_reg ? (RECALL_ONE << fence_slot_idx_reg) : {RECALLS{1'b0}};
+  wire [ RECALLS-1:0] fence_candidates = fence_wait_reg & ~fence_check_hot & ~fence_match_hot & ~fence_slot_hot;
+  wire fence_pick_valid = |fence_candidates;
+  wire [RECALL_W-1:0] fence_pick = fence_pick_of(fence_candidates, fence_pointer_reg);
+  wire [N-1:0] fence_set_hit;
+
+  generate
+    for (t = 0; t < N; t = t + 1) begin : g_fence_set
+      assign fence_set_hit[t] = entry_set[t*SET_W+:SET_W] == fence_check_set_reg;
+    end
+  endgenerate
+
+  // An entry with no match goes ahead. One with a match takes the slot only in its turn and is
+  // otherwise checked again, because new WriteBacks of its set could keep a plain recheck from
+  // ever coming back empty. The slot drops each tracker as its data arrives.
+  wire fence_match_any = |fence_match_reg;
+  wire fence_match_clear = fence_match_valid_reg && !fence_match_any;
+  wire                fence_take_slot = fence_match_valid_reg && fence_match_any && !fence_slot_valid_reg &&
+                                        (fence_match_idx_reg == fence_turn_reg);
+  wire fence_slot_empty = fence_slot_valid_reg && (fence_slot_reg == {N{1'b0}});
+  wire [ RECALLS-1:0] fence_clear_next = (fence_match_clear ? fence_match_hot : {RECALLS{1'b0}}) |
+                                         (fence_slot_empty ? fence_slot_hot : {RECALLS{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_wait_reg        <= {RECALLS{1'b0}};
+      fence_pointer_reg     <= {RECALL_W{1'b0}};
+      fence_check_valid_reg <= 1'b0;
+      fence_match_valid_reg <= 1'b0;
+      fence_slot_valid_reg  <= 1'b0;
+      fence_turn_reg        <= {RECALL_W{1'b0}};
+      fence_clear_reg       <= {RECALLS{1'b0}};
+    end else begin
+      fence_wait_reg        <= (fence_wait_reg & ~fence_clear_next) | fence_start_hot;
+      fence_check_valid_reg <= fence_pick_valid;
+      if (fence_pick_valid) begin
+        fence_pointer_reg <= fence_pick + 1'b1;
+      end
+      fence_match_valid_reg <= fence_check_valid_reg;
+      if (fence_take_slot) begin
+        fence_slot_valid_reg <= 1'b1;
+      end else if (fence_slot_empty) begin
+        fence_slot_valid_reg <= 1'b0;
+      end
+      if (fence_take_slot || !fence_wait_reg[fence_turn_reg]) begin
+        fence_turn_reg <= fence_turn_reg + 1'b1;
+      end
+      fence_clear_reg <= fence_clear_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    fence_check_idx_reg <= fence_pick;
+    fence_check_set_reg <= recall_slice_addr[fence_pick*`BZ_SLICE_ADDR_W+:SET_W];
+    fence_match_idx_reg <= fence_check_idx_reg;
+    fence_match_reg     <= entry_wb_owed & fence_set_hit;
+    if (fence_take_slot) begin
+      fence_slot_idx_reg <= fence_match_idx_reg;
+      fence_slot_reg     <= fence_match_reg & entry_wb_owed;
+    end else begin
+      fence_slot_reg <= fence_slot_reg & entry_wb_owed;
+    end
+  end
+
+  assign recall_fence_clear = fence_clear_reg;
 
   // an i/o write has its tracker and its lookup result
   reg io_acquire_valid_reg;

@@ -140,7 +140,8 @@ module bz_trk_entry (
     output wire                    count_way,
     output wire                    expect_snp,
     output wire                    expect_snp_last,
-    output wire                    expect_ack
+    output wire                    expect_ack,
+    output wire                    wb_owed
 );
 
   localparam [1:0] WAIT_CAUSE_NONE = 2'd0;
@@ -626,5 +627,7 @@ module bz_trk_entry (
   assign expect_snp = expect_snp_reg;
   assign expect_snp_last = expect_snp_last_reg;
   assign expect_ack = expect_ack_reg;
+  assign wb_owed = vld_reg && (kind_reg == `BZ_KIND_AGENT) && (op_reg == `BZ_OP_WRITEBACK) && dat_wait_reg &&
+                   (dat_count_reg != DAT_FULL);
 
 endmodule

@@ -33,7 +33,14 @@ module bz_home_chk (
     input logic [`BZ_DB_W-1:0] buffer_write_line,
     input logic                atomic_write_valid,
     input logic                atomic_write_ready,
-    input logic [`BZ_DB_W-1:0] atomic_write_line
+    input logic [`BZ_DB_W-1:0] atomic_write_line,
+    input logic                        trk_line_wr,
+    input logic [    `BZ_TRK_BITS-1:0] trk_line_idx,
+    input logic [`BZ_SLICE_ADDR_W-1:0] trk_line,
+    input logic [       `BZ_TRK_N-1:0] trk_wb_owed,
+    input logic                        recall_job_valid,
+    input logic                        recall_job_ready,
+    input logic [        `BZ_LA_W-1:0] recall_job_la
 );
 
   localparam int LINES = `BZ_DB_N;
@@ -84,6 +91,27 @@ module bz_home_chk (
       (!(buffer_write_valid && buffer_write_ready) || owed[buffer_write_line] == 2'd0) &&
       (!(atomic_write_valid && atomic_write_ready) || owed[atomic_write_line] == 2'd0));
 
+  // A recall snoop never leaves for a line whose WriteBack owes SendData or WbData, because the
+  // owner could then give the data to the recall and never answer the SendData.
+  logic [`BZ_SLICE_ADDR_W-1:0] trk_lines[`BZ_TRK_N];
+  logic                        recall_meets_writeback;
+
+  always_ff @(posedge clk) begin
+    if (trk_line_wr) trk_lines[trk_line_idx] <= trk_line;
+  end
+
+  always_comb begin
+    recall_meets_writeback = 1'b0;
+    for (int t = 0; t < `BZ_TRK_N; t++) begin
+      if (trk_wb_owed[t] && trk_lines[t] == recall_job_la[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W])
+        recall_meets_writeback = 1'b1;
+    end
+  end
+
+  a_recall_after_writeback_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recall_job_valid && recall_job_ready |-> !recall_meets_writeback);
+
 endmodule
 
 bind bz_home bz_home_chk u_home_chk (
@@ -119,5 +147,12 @@ bind bz_home bz_home_chk u_home_chk (
     .buffer_write_line      (buffer_write_line),
     .atomic_write_valid     (atomic_write_valid),
     .atomic_write_ready     (atomic_write_ready),
-    .atomic_write_line      (atomic_write_line)
+    .atomic_write_line      (atomic_write_line),
+    .trk_line_wr            (u_tracker.line_wr),
+    .trk_line_idx           (u_tracker.alloc_idx_reg),
+    .trk_line               (u_tracker.dispatch_slice_addr),
+    .trk_wb_owed            (u_tracker.entry_wb_owed),
+    .recall_job_valid       (recall_job_valid),
+    .recall_job_ready       (recall_job_ready),
+    .recall_job_la          (recall_job_la)
 );

@@ -8,6 +8,9 @@ module bz_recall_prop_chk (
     input logic [             `BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input logic [                     `BZ_ST_W-1:0] victim_state,
     input logic [                `BZ_SHARERS_W-1:0] victim_sharers,
+    input logic                                     recall_fence_valid,
+    input logic [              `BZ_RECALL_BITS-1:0] recall_fence_idx,
+    input logic [                 `BZ_RECALL_N-1:0] recall_fence_clear,
     input logic [                 `BZ_RECALL_N-1:0] recall_free,
     input logic [                 `BZ_RECALL_N-1:0] recall_valid,
     input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
@@ -111,6 +114,8 @@ module bz_recall_prop_chk (
   logic [RN-1:0] g_data_home;
   logic [RN-1:0] g_written;
   logic [RN-1:0] g_accepted;
+  logic [RN-1:0] g_started;
+  logic [RN-1:0] g_fenced;
   logic [SW-1:0] g_slice_addr[RN];
   logic [`BZ_DB_W-1:0] g_line[RN];
   int g_owed[RN];
@@ -144,10 +149,14 @@ module bz_recall_prop_chk (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      g_busy <= '0;
-      g_held <= '0;
+      g_busy    <= '0;
+      g_held    <= '0;
+      g_started <= '0;
+      g_fenced  <= '0;
     end else begin
       g_held <= held_next;
+      if (recall_fence_valid) g_started[recall_fence_idx] <= 1'b1;
+      g_fenced <= g_fenced | recall_fence_clear;
       if (recall_done_valid) g_busy[recall_done_idx] <= 1'b0;
       if (recall_job_fire) granted_job[recall_job_idx] <= 1'b1;
       if (recall_db_line_fire) begin
@@ -176,6 +185,8 @@ module bz_recall_prop_chk (
         g_data_home[victim_idx]  <= 1'b0;
         g_written[victim_idx]    <= 1'b0;
         g_accepted[victim_idx]   <= 1'b0;
+        g_started[victim_idx]    <= 1'b0;
+        g_fenced[victim_idx]     <= 1'b0;
         g_slice_addr[victim_idx] <= victim_slice_addr;
         g_owed[victim_idx]       <= owed_of(victim_state, victim_sharers);
         g_acks[victim_idx]       <= 0;
@@ -201,10 +212,19 @@ module bz_recall_prop_chk (
   a_env_accept_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       acc_recall |-> (g_written[acc_idx] || (recall_write_fire && recall_write_idx == acc_idx)) && !g_accepted[acc_idx]);
+  a_env_fence_clear_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) (recall_fence_clear & ~(g_busy & g_started & ~g_fenced)) == '0);
   a_env_line_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) recall_db_line_fire |-> !recall_db_line_line_held);
 
   // properties of the recall-entry proof
+  a_fence_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recall_fence_valid |-> g_busy[recall_fence_idx] && g_owed[recall_fence_idx] != 0 && !g_started[recall_fence_idx]);
+  a_job_after_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_job_fire |-> g_fenced[recall_job_idx]);
+  a_line_after_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_db_line_fire |-> g_fenced[recall_db_line_idx]);
   a_recall_job_once :
   assert property (@(posedge clk) disable iff (!rst_n) recall_job_fire |-> is_recall(
       recall_job_hid
@@ -237,8 +257,8 @@ module bz_recall_prop_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (owed & ~recall_valid) == '0 && slice_addr_covered);
 
   // Entry progress. The recall-progress proof bounds the age of an entry by the longest stall of
-  // each port and the longest wait for an answer or an acceptance. Here those waits are measured
-  // as the run goes, and every entry's age is held to the bound they give.
+  // each port and the longest wait for the fence, an answer or an acceptance. Here those waits
+  // are measured as the run goes, and every entry's age is held to the bound they give.
   logic line_stall;
   logic job_stall;
   logic write_stall;
@@ -246,6 +266,7 @@ module bz_recall_prop_chk (
   logic [RN-1:0] arrival;
   logic [RN-1:0] accept_owed;
   logic [RN-1:0] accepted_now;
+  logic [RN-1:0] fence_owed;
   int line_run;
   int job_run;
   int write_run;
@@ -254,9 +275,11 @@ module bz_recall_prop_chk (
   int write_wait;
   int rsp_wait;
   int accept_wait;
+  int fence_wait;
   int age[RN];
   int quiet[RN];
   int accept_run[RN];
+  int fence_run[RN];
   int age_limit[RN];
 
   assign line_stall  = recall_db_line_valid && !recall_db_line_ready;
@@ -270,7 +293,8 @@ module bz_recall_prop_chk (
           (g_acks[e] < g_owed[e] || (g_data_home[e] && !(g_beat0[e] && g_beat1[e])));
       accepted_now[e] = acc_recall && acc_idx == RW'(e);
       accept_owed[e] = g_busy[e] && g_written[e] && !g_accepted[e];
-      age_limit[e] = (RN + 1) * (line_wait + job_wait + write_wait + 3) + accept_wait + RN + 2 +
+      fence_owed[e] = g_busy[e] && g_started[e] && !g_fenced[e];
+      age_limit[e] = fence_wait + 2 + (RN + 1) * (line_wait + job_wait + write_wait + 3) + accept_wait + RN + 2 +
           (rsp_wait + 1) * (g_owed[e] + 2 * g_unique[e]);
     end
   end
@@ -285,10 +309,12 @@ module bz_recall_prop_chk (
       write_wait  <= 0;
       rsp_wait    <= 0;
       accept_wait <= 0;
+      fence_wait  <= 0;
       for (int e = 0; e < RN; e++) begin
         age[e] <= 0;
         quiet[e] <= 0;
         accept_run[e] <= 0;
+        fence_run[e] <= 0;
       end
     end else begin
       line_run  <= line_stall ? line_run + 1 : 0;
@@ -305,6 +331,9 @@ module bz_recall_prop_chk (
         if (rsp_owed[e] && !arrival[e] && quiet[e] + 1 > rsp_wait) rsp_wait <= quiet[e] + 1;
         if (accept_owed[e] && !accepted_now[e] && accept_run[e] + 1 > accept_wait)
           accept_wait <= accept_run[e] + 1;
+        fence_run[e] <= (fence_owed[e] && !recall_fence_clear[e]) ? fence_run[e] + 1 : 0;
+        if (fence_owed[e] && !recall_fence_clear[e] && fence_run[e] + 1 > fence_wait)
+          fence_wait <= fence_run[e] + 1;
       end
     end
   end
@@ -325,6 +354,9 @@ bind bz_recall bz_recall_prop_chk u_prop_chk (
     .victim_slice_addr      (victim_slice_addr),
     .victim_state           (victim_state),
     .victim_sharers         (victim_sharers),
+    .recall_fence_valid     (recall_fence_valid),
+    .recall_fence_idx       (recall_fence_idx),
+    .recall_fence_clear     (recall_fence_clear),
     .recall_free            (recall_free),
     .recall_valid           (recall_valid),
     .recall_slice_addr      (recall_slice_addr),

@@ -86,7 +86,12 @@ module bz_tracker_chk (
     input logic [`BZ_SET_BITS-1:0] held_set_reg,
     input logic [`BZ_TRK_GROUPS*`BZ_SET_BITS-1:0] held_set_group,
     input logic [(`BZ_OP_W+`BZ_KIND_W+`BZ_SET_BITS+2+3*`BZ_TRK_BITS+2)*`BZ_TRK_GROUPS-1:0] f3_entry_group,
-    input logic [`BZ_OP_W+`BZ_KIND_W+`BZ_SET_BITS+2+3*`BZ_TRK_BITS+1:0] f3_entry_shared
+    input logic [`BZ_OP_W+`BZ_KIND_W+`BZ_SET_BITS+2+3*`BZ_TRK_BITS+1:0] f3_entry_shared,
+    input logic recall_fence_valid,
+    input logic [`BZ_RECALL_BITS-1:0] recall_fence_idx,
+    input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
+    input logic [`BZ_RECALL_N-1:0] recall_fence_clear,
+    input logic [`BZ_TRK_N-1:0] entry_wb_owed
 );
 
   localparam int N = `BZ_TRK_N;
@@ -436,6 +441,27 @@ module bz_tracker_chk (
     )] == f3_entry_shared);
   end
 
+  // A recall entry is let through only once every tracker that owed WriteBack data in its set
+  // when it asked has stopped owing it.
+  logic [N-1:0] fence_snapshot[`BZ_RECALL_N];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < `BZ_RECALL_N; r++) begin
+      if (recall_fence_valid && int'(recall_fence_idx) == r) begin
+        for (int t = 0; t < N; t++)
+          fence_snapshot[r][t] <= entry_wb_owed[t] &&
+              entry_set[t*SET_W+:SET_W] == recall_slice_addr[r*`BZ_SLICE_ADDR_W+:SET_W];
+      end else begin
+        fence_snapshot[r] <= fence_snapshot[r] & entry_wb_owed;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < `BZ_RECALL_N; r++) begin : g_fence
+    a_fence_after_writebacks :
+    assert property (@(posedge clk) disable iff (!rst_n) recall_fence_clear[r] |-> fence_snapshot[r] == '0);
+  end
+
   a_drain_err :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_err_valid == err_seen &&
@@ -539,5 +565,10 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
       f3_entry_count_recall_reg,
       f3_entry_lookup_remove_reg,
       f3_entry_line_busy_reg
-    })
+    }),
+    .recall_fence_valid(recall_fence_valid),
+    .recall_fence_idx(recall_fence_idx),
+    .recall_slice_addr(recall_slice_addr),
+    .recall_fence_clear(recall_fence_clear),
+    .entry_wb_owed(entry_wb_owed)
 );

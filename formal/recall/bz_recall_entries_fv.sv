@@ -8,6 +8,7 @@ module bz_recall_entries_fv (
     input wire [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input wire [        `BZ_ST_W-1:0] victim_state,
     input wire [   `BZ_SHARERS_W-1:0] victim_sharers,
+    input wire [    `BZ_RECALL_N-1:0] recall_fence_clear,
     input wire                        recall_job_ready,
     input wire                        recall_rsp_valid,
     input wire [ `BZ_RECALL_BITS-1:0] recall_rsp_idx,
@@ -45,11 +46,14 @@ module bz_recall_entries_fv (
   localparam [3:0] S_ACCEPT = 4'd6;
   localparam [3:0] S_RELEASE = 4'd7;
   localparam [3:0] S_DONE = 4'd8;
+  localparam [3:0] S_FENCE = 4'd9;
 
   // reset in the first cycle
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
+  wire recall_fence_valid;
+  wire [RW-1:0] recall_fence_idx;
   wire [RN-1:0] recall_free;
   wire [RN-1:0] recall_valid;
   wire [RN*SW-1:0] recall_slice_addr;
@@ -87,6 +91,9 @@ module bz_recall_entries_fv (
       .victim_slice_addr       (victim_slice_addr),
       .victim_state            (victim_state),
       .victim_sharers          (victim_sharers),
+      .recall_fence_valid      (recall_fence_valid),
+      .recall_fence_idx        (recall_fence_idx),
+      .recall_fence_clear      (recall_fence_clear),
       .recall_free             (recall_free),
       .recall_valid            (recall_valid),
       .recall_slice_addr       (recall_slice_addr),
@@ -183,6 +190,8 @@ module bz_recall_entries_fv (
   reg [RN-1:0] g_no_data;
   reg [RN-1:0] g_written;
   reg [RN-1:0] g_accepted;
+  reg [RN-1:0] g_started;
+  reg [RN-1:0] g_fenced;
   reg [SW-1:0] g_slice_addr[0:RN-1];
   reg [DW-1:0] g_line[0:RN-1];
   reg [CW-1:0] g_owed[0:RN-1];
@@ -208,8 +217,11 @@ module bz_recall_entries_fv (
     end
   end
 
-  // environment: the filter pipeline takes a free entry, responses and data answer the job, the
-  // data buffer hands out a line no entry holds, and the memory port accepts a write it was given
+  integer c;
+
+  // environment: the filter pipeline takes a free entry, the fence clears only an entry that asked
+  // for it, responses and data answer the job, the data buffer hands out a line no entry holds,
+  // and the memory port accepts a write it was given
   always @* begin
     if (rst_n) begin
       if (victim_valid) assume (recall_free[victim_idx]);
@@ -225,6 +237,9 @@ module bz_recall_entries_fv (
       if (acc_recall)
         assume ((g_written[acc_idx] || (recall_write_fire && recall_write_idx == acc_idx)) && !g_accepted[acc_idx]);
       if (recall_db_line_fire) assume (!recall_db_line_line_held);
+      for (c = 0; c < RN; c = c + 1) begin
+        if (recall_fence_clear[c]) assume (g_busy[c] && g_started[c] && !g_fenced[c]);
+      end
     end
   end
 
@@ -240,8 +255,10 @@ module bz_recall_entries_fv (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      g_busy <= {RN{1'b0}};
-      g_held <= {RN{1'b0}};
+      g_busy    <= {RN{1'b0}};
+      g_held    <= {RN{1'b0}};
+      g_started <= {RN{1'b0}};
+      g_fenced  <= {RN{1'b0}};
     end else begin
       if (recall_done_valid) g_busy[recall_done_idx] <= 1'b0;
       if (recall_job_fire) granted_job[recall_job_idx] <= 1'b1;
@@ -260,6 +277,8 @@ module bz_recall_entries_fv (
       end
       if (recall_write_fire) g_written[recall_write_idx] <= 1'b1;
       if (acc_recall) g_accepted[acc_idx] <= 1'b1;
+      if (recall_fence_valid) g_started[recall_fence_idx] <= 1'b1;
+      g_fenced <= g_fenced | recall_fence_clear;
       g_held <= held_next;
       if (victim_valid) begin
         g_busy[victim_idx]       <= 1'b1;
@@ -272,6 +291,8 @@ module bz_recall_entries_fv (
         g_no_data[victim_idx]    <= 1'b0;
         g_written[victim_idx]    <= 1'b0;
         g_accepted[victim_idx]   <= 1'b0;
+        g_started[victim_idx]    <= 1'b0;
+        g_fenced[victim_idx]     <= 1'b0;
         g_slice_addr[victim_idx] <= victim_slice_addr;
         g_owed[victim_idx]       <= owed_of(victim_state, victim_sharers);
         g_acks[victim_idx]       <= {CW{1'b0}};
@@ -280,6 +301,18 @@ module bz_recall_entries_fv (
   end
 
   // properties
+  // A victim that owes snoops asks for the fence exactly once, and sends its job and takes its
+  // data-buffer line only after the fence has cleared it.
+  always @* begin
+    if (rst_n) begin
+      fence_start_once :
+      assert (!recall_fence_valid || (g_busy[recall_fence_idx] && g_owed[recall_fence_idx] != 0 &&
+                                      !g_started[recall_fence_idx]));
+      job_after_fence : assert (!recall_job_fire || g_fenced[recall_job_idx]);
+      line_after_fence : assert (!recall_db_line_fire || g_fenced[recall_db_line_idx]);
+    end
+  end
+
   // A victim is back-invalidated by exactly one snoop job with every ack counted, and a dirty one
   // is drained by exactly one memory write that is accepted, before its entry reports done. The
   // entry stays busy and covers the victim line until that report, so it is never reused early.
@@ -334,6 +367,8 @@ module bz_recall_entries_fv (
   wire [DW-1:0] recall_release_l = u_recall.recall_release_line_reg;
   wire done_v = u_recall.done_valid_reg;
   wire [RW-1:0] done_i = u_recall.done_idx_reg;
+  wire recall_fence_v = u_recall.fence_valid_reg;
+  wire [RW-1:0] recall_fence_i = u_recall.fence_idx_reg;
 
   reg [3:0] st[0:RN-1];
   reg [1:0] beats[0:RN-1];
@@ -359,7 +394,7 @@ module bz_recall_entries_fv (
       if (done_v) assert (st[done_i] == S_IDLE && g_busy[done_i]);
       for (a = 0; a < RN; a = a + 1) begin
         assert (recall_valid[a] == (st[a] != S_IDLE));
-        assert (st[a] <= S_DONE);
+        assert (st[a] <= S_DONE || st[a] == S_FENCE);
         if (st[a] != S_IDLE) assert (g_busy[a]);
         if (st[a] == S_IDLE && g_busy[a]) assert (done_v && done_i == a);
         if (g_busy[a]) begin
@@ -380,6 +415,15 @@ module bz_recall_entries_fv (
           assert (!g_written[a] || (g_beat0[a] && g_beat1[a] && !g_held[a]));
           assert (!g_accepted[a] || g_written[a]);
           assert (granted_job[a] || g_acks[a] == 0);
+          assert (!g_fenced[a] || g_started[a]);
+          assert ((recall_fence_v && recall_fence_i == a) == (st[a] == S_FENCE && !g_started[a]));
+          if (st[a] == S_FENCE) begin
+            assert (g_owed[a] != 0 && !g_fenced[a] && !g_taken[a] && !g_held[a] && !granted_job[a]);
+            assert (acks_flat[a*CW+:CW] == g_owed[a] && !data_exp[a] && beats[a] == 0);
+          end else if (st[a] != S_IDLE && st[a] != S_DONE) begin
+            assert (g_fenced[a]);
+          end
+          if (st[a] == S_DONE || st[a] == S_IDLE) assert (g_started[a] == (g_owed[a] != 0) && g_fenced[a] == g_started[a]);
           if (st[a] != S_IDLE && st[a] <= S_ACK) begin
             assert (acks_flat[a*CW+:CW] == g_owed[a] - g_acks[a]);
             assert (data_exp[a] == g_data_home[a]);
@@ -393,7 +437,7 @@ module bz_recall_entries_fv (
           end
           if (st[a] == S_JOB) assert (!granted_job[a] && !(recall_job_v && recall_job_i == a));
           if (st[a] == S_ACK) assert ((recall_job_v && recall_job_i == a) == !granted_job[a]);
-          if (st[a] >= S_WRITE || st[a] == S_IDLE) begin
+          if ((st[a] >= S_WRITE && st[a] <= S_DONE) || st[a] == S_IDLE) begin
             assert (granted_job[a] == (g_owed[a] != 0) && g_acks[a] == g_owed[a]);
             assert (g_taken[a] == g_unique[a]);
           end
@@ -415,6 +459,7 @@ module bz_recall_entries_fv (
         if (!g_busy[a]) begin
           assert (st[a] == S_IDLE && !g_held[a] && !(recall_job_v && recall_job_i == a) && !(recall_db_line_v && recall_db_line_i == a));
           assert (!(recall_write_v && recall_write_i == a) && !(done_v && done_i == a));
+          assert (!(recall_fence_v && recall_fence_i == a));
         end
         for (b = 0; b < RN; b = b + 1) begin
           if (a != b && g_busy[a] && g_busy[b] && g_held[a] && g_held[b])

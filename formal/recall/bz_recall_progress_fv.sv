@@ -8,6 +8,7 @@ module bz_recall_progress_fv (
     input wire [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr,
     input wire [        `BZ_ST_W-1:0] victim_state,
     input wire [   `BZ_SHARERS_W-1:0] victim_sharers,
+    input wire [    `BZ_RECALL_N-1:0] recall_fence_clear,
     input wire                        recall_job_ready,
     input wire                        recall_rsp_valid,
     input wire [ `BZ_RECALL_BITS-1:0] recall_rsp_idx,
@@ -34,6 +35,7 @@ module bz_recall_progress_fv (
   localparam TW = 10;
 
   // environment bounds, in cycles
+  localparam FENCE_WAIT = 2;
   localparam LINE_WAIT = 2;
   localparam JOB_WAIT = 2;
   localparam RSP_WAIT = 2;
@@ -41,7 +43,8 @@ module bz_recall_progress_fv (
   localparam ACCEPT_WAIT = 2;
 
   // wait limits at the start of each step
-  localparam LINE_REQ_BASE = RN * (LINE_WAIT + 1);
+  localparam FENCE_BASE = FENCE_WAIT + 2;
+  localparam LINE_REQ_BASE = FENCE_BASE + RN * (LINE_WAIT + 1);
   localparam JOB_BASE = LINE_REQ_BASE + LINE_WAIT + 1;
   localparam ACK_BASE = JOB_BASE + RN * (JOB_WAIT + 1);
   localparam GRANTED_BASE = ACK_BASE + JOB_WAIT + 1;
@@ -58,6 +61,7 @@ module bz_recall_progress_fv (
   localparam [3:0] S_ACCEPT = 4'd6;
   localparam [3:0] S_RELEASE = 4'd7;
   localparam [3:0] S_DONE = 4'd8;
+  localparam [3:0] S_FENCE = 4'd9;
 
   // the entries proof's environment, ghost and strengthening
   bz_recall_entries_fv u_entries (
@@ -68,6 +72,7 @@ module bz_recall_progress_fv (
       .victim_slice_addr   (victim_slice_addr),
       .victim_state        (victim_state),
       .victim_sharers      (victim_sharers),
+      .recall_fence_clear  (recall_fence_clear),
       .recall_job_ready    (recall_job_ready),
       .recall_rsp_valid    (recall_rsp_valid),
       .recall_rsp_idx      (recall_rsp_idx),
@@ -99,6 +104,8 @@ module bz_recall_progress_fv (
   wire [RN-1:0] g_data_home = u_entries.g_data_home;
   wire [RN-1:0] g_written = u_entries.g_written;
   wire [RN-1:0] g_accepted = u_entries.g_accepted;
+  wire [RN-1:0] g_started = u_entries.g_started;
+  wire [RN-1:0] g_fenced = u_entries.g_fenced;
   wire done_v = u_entries.done_v;
   wire [RW-1:0] done_i = u_entries.done_i;
   wire recall_db_line_v = u_entries.recall_db_line_v;
@@ -128,6 +135,8 @@ module bz_recall_progress_fv (
   reg [TW-1:0] age[0:RN-1];
   reg [TW-1:0] quiet[0:RN-1];
   reg [TW-1:0] accept_run[0:RN-1];
+  reg [TW-1:0] fence_run[0:RN-1];
+  reg [RN-1:0] fence_owed;
   reg [RN-1:0] rsp_owed;
   reg [RN-1:0] arrival;
   reg [RN-1:0] accept_owed;
@@ -149,6 +158,7 @@ module bz_recall_progress_fv (
           (acks_n[a] != owed_n[a] || (g_data_home[a] && !(g_beat0[a] && g_beat1[a])));
       accepted_now[a] = u_entries.acc_recall && u_entries.acc_idx == a;
       accept_owed[a] = g_busy[a] && g_written[a] && !g_accepted[a];
+      fence_owed[a] = g_busy[a] && g_started[a] && !g_fenced[a];
       items[a] = acks_n[a] + g_beat0[a] + g_beat1[a];
       drain_base[a] = GRANTED_BASE + (RSP_WAIT + 1) * items[a] + 1;
       limit[a] = GRANTED_BASE + 1 + DONE_OFFSET + RN + (RSP_WAIT + 1) * (owed_n[a] + 2 * g_unique[a]);
@@ -166,6 +176,7 @@ module bz_recall_progress_fv (
       for (a = 0; a < RN; a = a + 1) begin
         if (rsp_owed[a] && !arrival[a]) assume (quiet[a] < RSP_WAIT);
         if (accept_owed[a] && !accepted_now[a]) assume (accept_run[a] < ACCEPT_WAIT);
+        if (fence_owed[a] && !recall_fence_clear[a]) assume (fence_run[a] < FENCE_WAIT);
       end
     end
   end
@@ -180,6 +191,7 @@ module bz_recall_progress_fv (
         age[q] <= {TW{1'b0}};
         quiet[q] <= {TW{1'b0}};
         accept_run[q] <= {TW{1'b0}};
+        fence_run[q] <= {TW{1'b0}};
       end
     end else begin
       line_run  <= line_stall ? line_run + 1'b1 : {TW{1'b0}};
@@ -190,6 +202,7 @@ module bz_recall_progress_fv (
         else if (g_busy[q] && age[q] != {TW{1'b1}}) age[q] <= age[q] + 1'b1;
         quiet[q] <= (rsp_owed[q] && !arrival[q]) ? quiet[q] + 1'b1 : {TW{1'b0}};
         accept_run[q] <= (accept_owed[q] && !accepted_now[q]) ? accept_run[q] + 1'b1 : {TW{1'b0}};
+        fence_run[q] <= (fence_owed[q] && !recall_fence_clear[q]) ? fence_run[q] + 1'b1 : {TW{1'b0}};
       end
     end
   end
@@ -231,11 +244,13 @@ module bz_recall_progress_fv (
         assert (quiet[b] <= RSP_WAIT && accept_run[b] <= ACCEPT_WAIT);
         assert (rsp_owed[b] || quiet[b] == 0);
         assert (accept_owed[b] || accept_run[b] == 0);
+        assert (fence_run[b] <= FENCE_WAIT && (fence_owed[b] || fence_run[b] == 0));
         if (g_busy[b]) begin
           assert (items[b] <= owed_n[b] + 2 * g_unique[b]);
           assert (g_unique[b] || !(g_beat0[b] || g_beat1[b]));
+          if (st[b] == S_FENCE) assert (g_started[b] ? age[b] <= 1 + fence_run[b] : age[b] == 0);
           if (st[b] == S_LINE)
-            assert (age[b] <= (RN - 1 - line_ahead[b]) * (LINE_WAIT + 1) + line_run);
+            assert (age[b] <= FENCE_BASE + (RN - 1 - line_ahead[b]) * (LINE_WAIT + 1) + line_run);
           if (st[b] == S_LINE_REQ) assert (age[b] <= LINE_REQ_BASE + line_run);
           if (st[b] == S_JOB)
             assert (age[b] <= JOB_BASE + (RN - 1 - job_ahead[b]) * (JOB_WAIT + 1) + job_run);

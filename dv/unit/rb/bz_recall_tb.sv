@@ -14,6 +14,9 @@ module bz_recall_tb;
   logic [`BZ_SLICE_ADDR_W-1:0] victim_slice_addr = '0;
   logic [`BZ_ST_W-1:0] victim_state = '0;
   logic [`BZ_SHARERS_W-1:0] victim_sharers = '0;
+  logic recall_fence_valid;
+  logic [RW-1:0] recall_fence_idx;
+  logic [RN-1:0] recall_fence_clear = '0;
   logic [RN-1:0] recall_free;
   logic [RN-1:0] recall_valid;
   logic [RN*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr;
@@ -76,6 +79,9 @@ module bz_recall_tb;
       .victim_slice_addr       (victim_slice_addr),
       .victim_state            (victim_state),
       .victim_sharers          (victim_sharers),
+      .recall_fence_valid      (recall_fence_valid),
+      .recall_fence_idx        (recall_fence_idx),
+      .recall_fence_clear      (recall_fence_clear),
       .recall_free             (recall_free),
       .recall_valid            (recall_valid),
       .recall_slice_addr       (recall_slice_addr),
@@ -174,6 +180,9 @@ module bz_recall_tb;
     int                          line;
     bit                          writes;
     bit                          released;
+    bit                          fence_asked;
+    bit                          fenced;
+    longint                      fence_at;
     longint                      t_start;
     longint                      rsp_at;
     longint                      beat_at[2];
@@ -222,6 +231,9 @@ module bz_recall_tb;
   bit odd_sharers;
   int n_equal_pointers;
   int n_spare_bits;
+  int fence_min;
+  int fence_max;
+  int n_fenced;
 
   function automatic void fail(string msg);
     errors++;
@@ -294,6 +306,7 @@ module bz_recall_tb;
       recall_rsp_valid <= 1'b0;
       dat_evt_valid <= 1'b0;
       wr_accept_valid <= 1'b0;
+      recall_fence_clear <= '0;
     end else begin
       // observe the cycle that ends
       if (victim_valid) begin
@@ -314,6 +327,9 @@ module bz_recall_tb;
         v[victim_idx].line = -1;
         v[victim_idx].writes = 1'b0;
         v[victim_idx].released = 1'b0;
+        v[victim_idx].fence_asked = 1'b0;
+        v[victim_idx].fenced = 1'b0;
+        v[victim_idx].fence_at = -1;
         v[victim_idx].t_start = cyc;
         v[victim_idx].rsp_at = -1;
         v[victim_idx].beat_at[0] = -1;
@@ -321,8 +337,18 @@ module bz_recall_tb;
         n_victim++;
         if (v[victim_idx].dirty) n_dirty++;
       end
+      // the fence holds an entry for a while and then clears it
+      for (int i = 0; i < RN; i++) if (recall_fence_clear[i]) v[i].fenced = 1'b1;
+      if (recall_fence_valid) begin
+        automatic int i = int'(recall_fence_idx);
+        if (!v[i].busy || v[i].fence_asked || v[i].owed == 0)
+          fail($sformatf("fence asked for entry %0d, which is idle, owes no snoop or asked before", i));
+        v[i].fence_asked = 1'b1;
+        v[i].fence_at = cyc + longint'($urandom_range(fence_min, fence_max));
+      end
       if (recall_db_line_valid && recall_db_line_ready) begin
         automatic int i = int'(recall_db_line_hid[RW-1:0]);
+        if (!v[i].fenced) fail($sformatf("line reserved for entry %0d before the fence cleared it", i));
         if (!v[i].busy || v[i].line >= 0) fail("line reserved for an idle entry or twice");
         if (v[i].st != `BZ_ST_UNIQUE)
           fail("line reserved for a victim that cannot hold dirty data");
@@ -333,6 +359,7 @@ module bz_recall_tb;
         automatic int i = int'(recall_job_hid[RW-1:0]);
         automatic int n;
         if (!v[i].busy || v[i].job) fail("snoop job for an idle entry or twice");
+        if (!v[i].fenced) fail($sformatf("snoop job of entry %0d before the fence cleared it", i));
         if (v[i].st == `BZ_ST_UNIQUE && v[i].line < 0)
           fail("job sent before a data-buffer line was held");
         if (recall_job_la[`BZ_LA_W-1:4] != v[i].slice_addr) fail("job line address");
@@ -426,6 +453,8 @@ module bz_recall_tb;
         if (through_generator && v[i].snooped != v[i].owed)
           fail($sformatf("done after %0d of %0d snoops", v[i].snooped, v[i].owed));
         if (v[i].dirty && !v[i].writes) fail("done before the dirty data was written");
+        if (v[i].owed != 0 && !v[i].fenced) fail("done without the fence");
+        if (v[i].fenced) n_fenced++;
         if (!v[i].dirty && v[i].line >= 0 && !v[i].released) fail("done with its line still held");
         if (cyc - v[i].t_start > longint'(max_lat)) max_lat = int'(cyc - v[i].t_start);
         for (int k = 0; k < evq.size(); k++)
@@ -435,6 +464,14 @@ module bz_recall_tb;
       end
 
       // drive the next cycle
+      begin
+        automatic logic [RN-1:0] clear = '0;
+        for (int i = 0; i < RN; i++) begin
+          if (v[i].busy && v[i].fence_asked && !v[i].fenced && !recall_fence_clear[i] && v[i].fence_at <= cyc)
+            clear[i] = 1'b1;
+        end
+        recall_fence_clear <= clear;
+      end
       recall_rsp_valid <= 1'b0;
       dat_evt_valid <= 1'b0;
       wr_accept_valid  <= 1'b0;
@@ -559,6 +596,9 @@ module bz_recall_tb;
     odd_sharers = 1'b0;
     n_equal_pointers = 0;
     n_spare_bits = 0;
+    fence_min = 2;
+    fence_max = 8;
+    n_fenced = 0;
     credits_owed = `BZ_LINK_CREDIT_MAX;
     rdy_pct = 100;
     victim_pct = 0;
@@ -570,7 +610,12 @@ module bz_recall_tb;
     rst_n = 1'b1;
     case (test)
       "recall_unloaded": run(2000, 100, 2);
-      "recall_random": run(30000, 60, 30);
+      "recall_random": begin
+        // some recalls wait long at the fence, as behind a WriteBack of their set
+        fence_max = 200;
+        run(30000, 60, 30);
+        if (n_fenced == 0) fail("no entry held by the fence");
+      end
       "recall_stall": begin
         // data-buffer lines nearly all taken by others
         for (int l = 1; l < DBN; l++) line_used[l] = 1'b1;
@@ -624,6 +669,8 @@ module bz_recall_tb;
         test, n_victim, n_dirty, n_snoops, n_writes, n_rel, max_lat);
     $display("  %s: lines with beat 1 first %0d, data before the response %0d, after it %0d", test,
              n_beat1_first, n_data_first, n_data_after);
+    $display("  %s: %0d victims cleared by the fence after %0d to %0d cycles", test, n_fenced, fence_min,
+             fence_max);
     if (errors == 0 && n_victim > 0) $display("PASS %s", test);
     else $display("FAIL %s (%0d errors)", test, errors);
     $finish;
