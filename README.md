@@ -84,10 +84,11 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 Release 1.0 of Bludenz-HN had every feature listed above except the
 synchronization words. This tree adds them with their specification, model,
 tests, proofs and mutants, and the ID register reads version 1.1
-(0x425A0101). It is not stated as release 1.1, because a WriteBack can hang
-behind a tag-bit miscorrection of the filter, and because the synthesized
-netlists have negative hold slack at the fast corner before clock-tree
-synthesis (Measured results, Known issues).
+(0x425A0101). It is not stated as release 1.1, because two miscorrections
+of filter entries can still hang a WriteBack, because the synthesized netlists
+have negative hold slack at the fast corner before clock-tree synthesis, and
+because `make synth`, `make synth-layout`, `make gate` and `make gate-top`
+have not been run on the RTL of this tree (Measured results, Known issues).
 
 ## Directories
 
@@ -249,10 +250,8 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
 - `sync_sweep_mix` on seeds 7302, 20002, 20020, 20033 and 20034 and `sync_sweep_mem_err` on seeds 20006, 20017 and 20026 (`make test-top`) fail the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, or no drain found such a read, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
-- When a lookup that misses is followed one cycle later by a hit of the same set, the miss's victim choice leaves out the hit's way without the pseudo-LRU update of that hit, so the victim matches neither order of the two lookups, against the rule of the Snoop filter section that accesses to one set are applied one at a time in lookup order. The same section's rule that busy ways are never chosen, and the F3 victim choice of `doc/architecture.rst`, allow it, so the specification does not settle which is to change. `sf_victim_random` on seeds 20002 and 20003 (`make test-top`) shows it, with no model, scoreboard or assertion error (`dv/tests/known_issues.txt`).
-- With the scrub and the drain walk both due and a lookup offered in every cycle, each can wait 20 cycles, lose one cycle to the other's read and wait 20 more, so a background read can start 41 cycles after it is due, one more than the Snoop filter section allows. `walk_and_scrub_wait_forty` (`make test-sf`) reaches it on every round, and the checkers `a_scrub_bound` and `a_walk_bound` fire (`dv/unit/known_issues.txt`).
-- The request buffer can take a waiting I/O request four cycles after it is offered, one more than the three cycles that Request credits allows, when it is offered in a cycle whose turn goes to the mesh with no mesh request there and then waits behind a drain request and a mesh request. The `random` test of `make test-rb` shows it on seeds 60 and 79 (`a_io_fair`, `dv/unit/known_issues.txt`).
-- When an ECC miscorrection of a tag bit gives a line a second entry in its set, the lookup decides on both entries but holds only the first way, so the other entry can become a victim while a transaction uses the line. When both entries name the owner of a modified line and a miss recalls the second entry after the home has sent SendData for the owner's WriteBack, the SnpRecall takes the data from the write-back buffer, the SendData reaches a surrendered buffer and no WbData follows, so the WriteBack, every later request of the line and the owner's reserved credit never complete, against the rule that no error may hang a transaction or lose a credit (`ecc_miscorrect_tag_writeback_same_owner`, `make test-top`, `dv/tests/known_issues.txt`). ReadUnique, atomics and I/O writes of such a line, and WriteBacks whose second entry names other agents, completed with every credit back on ten seeds each (`ecc_miscorrect_tag_*`), with the line's coherence lost.
+- Two miscorrections of check-bit errors of three or more bits can still hang a WriteBack: if a recall takes an agent's write-back buffer before its WriteBack has been looked up and a second miscorrection then makes an entry that names the agent as owner of the line again, the WriteBack is sent SendData for the surrendered buffer and waits for WbData that never comes. The recall fence holds a recall only while a WriteBack of its set owes its data, which such a WriteBack does not yet do. No test builds this case.
+- A recall that owes snoops waits at the recall fence while any WriteBack of its set owes SendData or WbData, because the fence compares sets and not lines (the trackers keep their lines in register files), so it can wait for a WriteBack of another line, and the wait is as long as that agent takes to send its data. Every recall that owes snoops takes five cycles more than before.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
