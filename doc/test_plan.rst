@@ -2605,10 +2605,10 @@ Errors
        either line placed first in the empty set, and 14 lines shared by two
        agents each fill the set. ECC_INJ is armed with the mask whose
        syndrome names d[19 + t] (0x19, 0x1A, 0x5B or 0x1C) before X's last
-       lookup, so the next read of the set corrects X's way into a second
-       entry of Y with X's state and sharers. The back door must show two
-       entries of Y and none of X, and ECC_COUNT one corrected error in X's
-       way. A ReadUnique, WriteBack, atomic or I/O full write of Y, one kind
+       lookup, so the next read of the set corrects X's entry to Y's tag,
+       which must write it Invalid. The back door must then show Y's own
+       entry unchanged and no entry of X, and ECC_COUNT one corrected error in
+       X's way. A ReadUnique, WriteBack, atomic or I/O full write of Y, one kind
        per test, is then held open for 150 to 900 cycles by a slow snoop
        answer, a late CompAck and AtomicData, or a SendData held in the
        mesh. Two to four misses of fresh lines of the full set come from 20
@@ -2616,26 +2616,83 @@ Errors
        an I/O read and the other kinds queue behind it on Y. Each round has a
        set of its own, and a test runs one round for each form of X and each
        line placed first, in an order drawn from the seed. The WriteBack
-       with X as Unique 8, where both entries of Y name the owner, runs alone
-       in ``ecc_miscorrect_tag_writeback_same_owner``. The reference model
-       is off, and the errors of the agents and the scoreboard raised during
-       the traffic of a round are printed, counted and relaxed as the loss of
-       coherence that a miscorrection allows. Every request must complete
-       within 18,000 cycles, and after every round each agent must have had
+       with X as Unique 8, the owner of Y, runs alone in
+       ``ecc_miscorrect_tag_writeback_same_owner``. The reference model is
+       off, because it keeps X's entry. The errors of the agents and the
+       scoreboard raised during the traffic of a round count in full, because
+       only X may lose its coherence, except in a round whose set holds Y
+       twice, where they are printed, counted and relaxed. Every request must
+       complete within 18,000 cycles, and after every round each agent must have had
        its reserved credit back once per reserved-credit request and have
        used or returned every shared credit granted, every link credit must
        be back and no memory-port access open. With ``+tagdup_control`` the
        rounds run without the injection, with the model on (or off with
        ``+tagdup_model_off``) and nothing relaxed, and raise no error on
        seeds 1601 to 1603.
-     - four kinds of long request on a line held twice, four forms of the
-       second entry, either entry in the lower way, victim recalls of the
-       line while the request is open
-     - in the suite; ``ecc_miscorrect_tag_writeback_same_owner`` fails on
-       this RTL (``dv/tests/known_issues.txt``): the victim recall of the
-       second entry takes the data from the owner's write-back buffer after
+     - four kinds of long request after a correction toward a line of the
+       set, four forms of the corrected entry, either entry in the lower way
+     - in the suite; all five fail on this RTL
+       (``dv/tests/known_issues.txt``), because the correction gives Y a
+       second entry with X's holders. In
+       ``ecc_miscorrect_tag_writeback_same_owner`` the victim recall of that
+       entry then takes the data from the owner's write-back buffer after
        SendData has been sent, and the WriteBack waits for WbData that never
        comes
+   * - ``ecc_miscorrect_order_writeback``,
+       ``ecc_miscorrect_order_writeback_early``,
+       ``ecc_miscorrect_order_evict``,
+       ``ecc_miscorrect_order_atomic``,
+       ``ecc_miscorrect_order_io_write``,
+       ``ecc_miscorrect_order_read_unique``,
+       ``ecc_miscorrect_order_read_shared``,
+       ``ecc_miscorrect_order_upgrade``,
+       ``ecc_miscorrect_order_drain``
+     - X and Y as in the ``ecc_miscorrect_tag`` tests, with Y held by agent
+       8 (modified, clean for the Evict, shared with agent 12 for its
+       Upgrade) and the set filled by lines shared by two agents. The
+       correction of X's entry to Y's tag is made after a transaction of Y
+       has looked Y up and while it is held open: a WriteBack or Evict whose
+       SendData or Comp is held in the mesh for 1,000 to 1,600 cycles, an
+       atomic with late AtomicData and CompAck or with a slow owner, an I/O
+       full write with a slow owner, or a ReadUnique, ReadShared or Upgrade
+       with a late CompAck or a slow owner. X is Unique 8 and takes the
+       injection from agent 1's ReadOnce, or, where agent 8 is free and Y's
+       way stays busy, is allocated by agent 8 and takes it there. After a
+       WriteBack, Evict, atomic or I/O write, whose lookup left Y Invalid,
+       the back door must show one new entry of Y, Unique 8 in X's way, and
+       no entry of X. Misses of the set, each held open by a late CompAck,
+       must then recall that entry while the transaction is open, so that its
+       SnpRecall takes the write-back buffer before SendData arrives, meets
+       the Evict in flight, or reaches agent 8 with the atomic's or I/O
+       write's own snoop still unanswered. After a ReadUnique, ReadShared or
+       Upgrade the back door must show Y's entry as its lookup wrote it alone
+       and no entry of X. In ``ecc_miscorrect_order_writeback_early`` agent
+       8's ReadUnique of X allocates the way of Y, the set's only
+       single-holder way, so that Y's recall takes the buffer of agent 8's
+       WriteBack, which is held in the mesh until after the recall or waits
+       in the request buffer behind it, and the correction gives Y the new
+       entry before the WriteBack's lookup. In
+       ``ecc_miscorrect_order_drain`` a drain of cluster 2 starts while
+       SendData is held, with no miss, so that it waits for the WriteBack and
+       its walk finds the new entry, or after misses whose recall takes the
+       buffer. DONE must set, and no entry of the set may then name agents 8
+       to 11. ECC_COUNT must show one corrected error in X's way. Each round
+       checks at the ports that it reached its ordering, and a ReadShared, a
+       ReadOnce, a ReadUnique, an atomic and an I/O read of Y follow it.
+       Completion, credits and memory accesses are checked as in the
+       ``ecc_miscorrect_tag`` tests, and agent and scoreboard errors are
+       relaxed only in rounds where Y has a new or a second entry. Tests
+       have two or four rounds, and ``+miscorder_round=N`` runs round N
+       alone with the draws of the whole test.
+     - WriteBack with SendData sent, WriteBack before its lookup in the mesh
+       and in the request buffer, Evict, atomic, I/O full write,
+       ReadUnique, ReadShared and Upgrade open during the correction, the
+       new entry recalled or drained
+     - in the suite; on this RTL (``dv/tests/known_issues.txt``) every
+       round of both WriteBack tests and the second round of
+       ``ecc_miscorrect_order_drain`` hang with the WriteBack waiting for
+       WbData, and the ReadUnique, ReadShared and Upgrade tests fail the
+       back-door check, because the correction gives Y a second entry
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach
@@ -3047,7 +3104,8 @@ they did at full size. Those in ``dv/tests/top_layout.list`` pass in
 ``atomic_reset_one_edge``, ``reset_one_edge_held``,
 ``atomic_read_err_order``, ``read_unique_beat_err``,
 ``sync_comp_held_deferred`` and ``scrub_bound_hot_set`` have not been run at
-the layout size since. ``scrub_bound_hot_set`` is left out of the layout list,
+the layout size since, and the ``ecc_miscorrect_order_*`` tests have never been
+run there. ``scrub_bound_hot_set`` is left out of the layout list,
 because on its earlier seed 1412 at the layout size the longest span of one
 SET value was 18 cycles, ECC_COUNT matched its 42 injections and the test
 passed, so it showed no fault there.

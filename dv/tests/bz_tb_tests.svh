@@ -1089,6 +1089,7 @@ end
 `include "bz_tb_tests_sync_sweep.svh"
 `include "bz_tb_tests_rsp_err.svh"
 `include "bz_tb_tests_ecc_tag.svh"
+`include "bz_tb_tests_ecc_order.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1140,6 +1141,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_sync_sweep)
 `BZ_TEST_GROUP(run_test_rsp_err)
 `BZ_TEST_GROUP(run_test_ecc_tag)
+`BZ_TEST_GROUP(run_test_ecc_order)
 
 task automatic run_test(string name);
   bit found;

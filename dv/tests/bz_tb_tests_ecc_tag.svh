@@ -1,8 +1,10 @@
-// a tag-bit miscorrection gives the set a second entry of a line
+// a tag-bit miscorrection toward a line that already has an entry in the set
 
-// The reference model stays in reset, because it keeps one entry per line. Agent and scoreboard
-// errors raised during a round's traffic are printed, counted and taken back, because a miscorrected
-// line may lose its coherence. Completion, credits and open memory accesses are never relaxed.
+// The correction must write the corrected entry Invalid, so only X loses its coherence, and the
+// traffic on Y is checked in full with the reference model in reset, because the model keeps X's
+// entry. Where the set still ends up holding Y twice, agent and scoreboard errors raised during the
+// round's traffic are printed, counted and taken back. Completion, credits and open memory accesses
+// are never relaxed.
 
 localparam int TAGDUP_SET0 = 32'h1A5;
 localparam int TAGDUP_SET_STRIDE = 37;
@@ -297,6 +299,9 @@ task automatic tagdup_round(int round, int kind, bit x_first, int form, int tag_
   int set;
   int ways_x[$];
   int ways_y[$];
+  int way_y;
+  string entry_y;
+  bit twice;
   int tb_before;
   int sb_before;
   int tb_raised;
@@ -330,28 +335,34 @@ task automatic tagdup_round(int round, int kind, bit x_first, int form, int tag_
   tagdup_inject_x(x, form);
   if (!tagdup_control) expect_reg(12'h028, {25'd0, mask}, {what, ", ECC_INJ after the injection"});
   tagdup_ways(set, x, ways_x);
-  if (ways_x.size() != 1) begin
-    tb_error($sformatf("%s: test setup: %0d entries of X in the set after the injection", what, ways_x.size()));
+  tagdup_ways(set, y, ways_y);
+  if (ways_x.size() != 1 || ways_y.size() != 1) begin
+    tb_error($sformatf("%s: test setup: %0d entries of X and %0d of Y in the set after the injection", what,
+                       ways_x.size(), ways_y.size()));
     return;
   end
+  way_y   = ways_y[0];
+  entry_y = tagdup_entry_text(set, way_y);
 
-  // the next read of the set corrects X's entry into a second entry of Y
+  // the next read of the set corrects X's entry to Y's tag, which must leave it Invalid
   op(TAGDUP_PROBE_READER, CMD_RD_ONCE, line_in_set(set, TAGDUP_PROBE_K));
   if (tagdup_control) expect_reg(12'h020, 32'h0, {what, ", ECC_COUNT without an injection"});
   else expect_one_single(x, ways_x[0], what);
   tagdup_ways(set, x, ways_x);
   tagdup_ways(set, y, ways_y);
-  if (ways_x.size() != (tagdup_control ? 1 : 0) || ways_y.size() != (tagdup_control ? 1 : 2)) begin
-    tb_error($sformatf("%s: test setup: %0d entries of X and %0d of Y after the probe read", what, ways_x.size(),
-                       ways_y.size()));
-    return;
-  end
+  twice = !tagdup_control && ways_y.size() > 1;
+  copies = "";
+  foreach (ways_y[i]) copies = {copies, " ", tagdup_entry_text(set, ways_y[i])};
+  if (ways_x.size() != (tagdup_control ? 1 : 0) || ways_y.size() != 1 || ways_y[0] != way_y ||
+      tagdup_entry_text(set, way_y) != entry_y)
+    tb_error($sformatf("%s: %0d entries of X and %0d of Y after the probe read (Y:%s), expected %0s and Y's own entry alone (%s)",
+                       what, ways_x.size(), ways_y.size(), copies, tagdup_control ? "X's entry" : "none of X",
+                       entry_y));
   if (tagdup_control)
-    $display("[%0d] round %0d: no injection, X in %s, Y in %s", cycle, round, tagdup_entry_text(set, ways_x[0]),
-             tagdup_entry_text(set, ways_y[0]));
+    $display("[%0d] round %0d: no injection, X and Y in set %h, Y in %s", cycle, round, set, entry_y);
   else
-    $display("[%0d] round %0d: Y twice in set %h: %s and %s", cycle, round, set, tagdup_entry_text(set, ways_y[0]),
-             tagdup_entry_text(set, ways_y[1]));
+    $display("[%0d] round %0d: after the correction set %h holds %0d entries of X and %0d of Y:%s", cycle, round, set,
+             ways_x.size(), ways_y.size(), copies);
 
   // the traffic, during which coherence errors are relaxed
   tb_before = tb_errors;
@@ -442,15 +453,17 @@ task automatic tagdup_round(int round, int kind, bit x_first, int form, int tag_
     if (kind == TAGDUP_KIND_WB && tagdup_main_to >= 0) tagdup_main_to += 50;
   end
 
-  // relaxed: errors of lost coherence
+  // relaxed only with Y held twice, where Y's coherence is already lost
   tb_raised = tb_errors - tb_before;
   sb_raised = int'(bz_tb_sb_pkg::sb_errors) - sb_before;
-  if (!tagdup_control) begin
+  if (twice) begin
     tb_errors = tb_before;
     bz_tb_sb_pkg::sb_errors = sb_before;
   end
-  tagdup_relaxed_tb += tb_raised;
-  tagdup_relaxed_sb += sb_raised;
+  if (twice) begin
+    tagdup_relaxed_tb += tb_raised;
+    tagdup_relaxed_sb += sb_raised;
+  end
 
   overlap = 0;
   foreach (tagdup_recall_at[i])
@@ -466,7 +479,7 @@ task automatic tagdup_round(int round, int kind, bit x_first, int form, int tag_
            cycle, round, tagdup_kind_name(kind), tagdup_main_from, tagdup_main_to, tagdup_recall_at.size(), overlap,
            ways_y.size(), copies);
   $display("[%0d] round %0d: %0d agent errors and %0d scoreboard errors raised during the traffic%s", cycle, round,
-           tb_raised, sb_raised, tagdup_control ? "" : ", relaxed as loss of coherence");
+           tb_raised, sb_raised, twice ? ", relaxed because Y was held twice" : "");
 
   // never relaxed: credits and memory accesses
   tagdup_audit(what);
@@ -512,15 +525,26 @@ int tagdup_all_forms[$] = '{TAGDUP_X_UNIQUE, TAGDUP_X_PTR, TAGDUP_X_COARSE, TAGD
 int tagdup_other_forms[$] = '{TAGDUP_X_UNIQUE, TAGDUP_X_PTR, TAGDUP_X_COARSE};
 int tagdup_owner_form[$] = '{TAGDUP_X_OWNER, TAGDUP_X_OWNER};
 
+// one call of the test task, because each call is inlined into the group's coroutine
 task automatic run_test_ecc_tag(string name, output bit found);
+  int kind;
+  int forms[$];
   found = 1;
+  forms = tagdup_all_forms;
   case (name)
-    "ecc_miscorrect_tag_read_unique": test_ecc_miscorrect_tag(TAGDUP_KIND_RU, tagdup_all_forms);
-    "ecc_miscorrect_tag_atomic": test_ecc_miscorrect_tag(TAGDUP_KIND_ATOMIC, tagdup_all_forms);
-    "ecc_miscorrect_tag_io_write": test_ecc_miscorrect_tag(TAGDUP_KIND_IO_WRITE, tagdup_all_forms);
-    // the WriteBack with both entries of Y naming its owner runs apart, because on this RTL it hangs
-    "ecc_miscorrect_tag_writeback": test_ecc_miscorrect_tag(TAGDUP_KIND_WB, tagdup_other_forms);
-    "ecc_miscorrect_tag_writeback_same_owner": test_ecc_miscorrect_tag(TAGDUP_KIND_WB, tagdup_owner_form);
+    "ecc_miscorrect_tag_read_unique": kind = TAGDUP_KIND_RU;
+    "ecc_miscorrect_tag_atomic": kind = TAGDUP_KIND_ATOMIC;
+    "ecc_miscorrect_tag_io_write": kind = TAGDUP_KIND_IO_WRITE;
+    // the WriteBack with X as Unique 8, the owner of Y, runs apart
+    "ecc_miscorrect_tag_writeback": begin
+      kind  = TAGDUP_KIND_WB;
+      forms = tagdup_other_forms;
+    end
+    "ecc_miscorrect_tag_writeback_same_owner": begin
+      kind  = TAGDUP_KIND_WB;
+      forms = tagdup_owner_form;
+    end
     default: found = 0;
   endcase
+  if (found) test_ecc_miscorrect_tag(kind, forms);
 endtask
