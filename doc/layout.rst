@@ -190,16 +190,18 @@ the flow and the peak memory of its largest step.
 Results
 -------
 
-The table below gives the units laid out on the RTL and configuration of this
+The table below gives the units laid out with the configuration of this
 tree, with the driving cell and output load of Constraints and setup and hold
-judged at both corners. Every unit passes, and every total negative slack was
-0.0 ps. The first twelve rows used
+judged at both corners. Fourteen rows come from the RTL of this tree, and the
+rows of the trackers and the recall entries from earlier RTL, as given below.
+Every unit passes, and every total negative slack was 0.0 ps. The first twelve rows used
 ``make pnr-unit`` with three threads (two for the event decoder and the
 response collector), up to three flows at once beside the test suite, on
 copies of commits 8a4b6d2 and 39a53f2 and, for the recall entries and the
 atomic unit, of commit 80c8578 with the RTL of those two units from commit
 18cc410. In each copy the RTL of the unit and its submodules and the ``syn/``
-files that the flow and ``syn/pnr_check.tcl`` read equal those of this tree.
+files that the flow and ``syn/pnr_check.tcl`` read equal those of this tree,
+except the RTL of the recall entries.
 Since those runs ``syn/report.sh`` only rejects a slack figure of a corner
 that timed no path, which none of them printed.
 
@@ -419,44 +421,47 @@ that timed no path, which none of them printed.
      - 8.1 GB
    * - ``bz_req_buffer``
      - pass
-     - 37,769
-     - 6,090
+     - 38,624
+     - 6,191
      - 31%
-     - 37,606 of 37,606
+     - 38,449 of 38,449
      - 0
-     - 45.3 ps
-     - 648.2 ps
-     - 104.1 ps
-     - 51.5 ps
+     - 71.9 ps
+     - 673.8 ps
+     - 101.8 ps
+     - 29.3 ps
      - 0
-     - 3,008 s
-     - 13.9 GB
+     - 4,373 s
+     - 14.1 GB
    * - ``bz_sf_pipe``
      - pass
-     - 41,102
-     - 15,196
+     - 46,804
+     - 15,985
      - 31%
-     - 42,802 of 42,802
+     - 47,893 of 47,893
      - 0
-     - 132.0 ps
-     - 804.9 ps
-     - 89.9 ps
-     - 42.2 ps
-     - 1,031
-     - 3,024 s
-     - 17.5 GB
+     - 7.3 ps
+     - 763.6 ps
+     - 86.9 ps
+     - 4.6 ps
+     - 901
+     - 5,777 s
+     - 19.3 GB
 
-The request buffer and the filter pipeline ran from a copy of commit 2bde2ad,
-whose RTL of those units and ``syn/`` flow files equal this tree's, each
-resumed at detailed routing from its earlier global routing with seven threads
-as the only large flow on the machine. The first resumed detailed routing of
-the filter pipeline was killed by the kernel at 16.1 GB when a testbench build
-beside it took the rest of the memory, and its row is the run after it. The
-trackers and the data buffer ran from a copy of commit c134883, to global
-routing with one thread each and then to the end with four threads each, side
-by side. The run time of these four rows is the sum of the wall times of the
-steps, and their summaries were printed by the ``syn/report.sh`` of this
-tree. The rows below, from ``Results on the earlier constraints`` on, come
+The request buffer ran from a copy of commit 4a7ca55 with ``make pnr-unit``
+and four threads, beside the testbench builds of the test suite. The filter
+pipeline ran from a copy of commit 41f4c4e with the flow's Makefile and the
+variables of ``make pnr-unit``, to clock-tree synthesis with three threads
+beside the request buffer's flow, and then to the end with four threads as
+the only large flow on the machine, followed by ``syn/pnr_check.tcl`` and
+``syn/report.sh`` as ``make pnr-unit`` runs them. Its run time is the sum of
+the wall times of the two parts. In both copies the RTL of the unit and its
+submodules and the ``syn/`` files equal this tree's. The rows of the trackers
+and the recall entries come from the RTL of commit c134883 and are void for
+this tree, whose trackers and recall entries have the recall fence, and they
+have not been laid out on its RTL. The data buffer ran from a copy of commit
+c134883, to global routing with one thread and then to the end with four
+threads, its run time the sum of the wall times of the steps. The rows below, from ``Results on the earlier constraints`` on, come
 from the configuration before the driving cell and output load were added,
 with setup judged at the slow corner and hold at the fast corner only, and are
 void for this tree.
