@@ -173,17 +173,19 @@ build compiles only the files that its change touches.
 | RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,858 of 1,859), branches 99.7% (2,680 of 2,688), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
 | mutants of `dv/mutants.tsv` (42 rows, 30 of release 1.0 and 12 on lines of the synchronization words) | every row killed or proved equivalent, at most two waived | 38 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
 | `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,260 s on commit 635c1eb, over the aim, because every top-level mutant rebuilds the top-level testbench, which the tag miscorrection tests made larger (`make mutants` 1,402 s of it). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 28,782 (`make synth`, RTL of commit c134883), met | `make synth` |
-| clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +146.5 ps, fast corner +763.4 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit c134883), met | `make synth` |
-| hold at the slow and fast corners | no negative slack | slow corner +47.7 ps, total 0; fast corner -2.0 ps, total -928.8 ps over 556 register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit c134883), so not met at the fast corner (Known issues) | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 16 of 16 units pass on this RTL and configuration, with setup and hold judged at both corners. The smallest setup slack at the slow corner is +45.3 ps (request buffer) and the smallest hold slack at the fast corner +16.5 ps (I/O port) (`doc/layout.rst`, Results) | `make pnr` |
+| flip-flops outside macros, full size | under 30,000 | 28,782 (`make synth`, RTL of commit c134883), met there; not measured on this RTL, whose recall fence adds about 178 counted from the RTL | `make synth` |
+| clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +146.5 ps, fast corner +763.4 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit c134883), met there; not run on this RTL | `make synth` |
+| hold at the slow and fast corners | no negative slack | slow corner +47.7 ps, total 0; fast corner -2.0 ps, total -928.8 ps over 556 register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit c134883), so not met at the fast corner (Known issues); not run on this RTL | `make synth` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 14 of 16 units laid out on this RTL and configuration pass, with setup and hold judged at both corners. The smallest setup slack at the slow corner is +7.3 ps and the smallest hold slack at the fast corner +4.6 ps, both in the filter pipeline. The trackers and the recall entries have not been laid out on this RTL, and their rows of commit c134883 are void (`doc/layout.rst`, Results, Known issues) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit c134883: 170,161 cells with 57 macros, 22,359 flip-flops) | `make gate` |
-| layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks, 5 deferred sync reads resumed) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit c134883) | `make gate-top` |
-| proved properties | every property proved | 73 of 73 | `make formal` |
+| layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks, 5 deferred sync reads resumed) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit c134883), not run on this RTL | `make gate-top` |
+| proved properties | every property proved | 81 of 81 (`.ci/run` of commit 0a31d1f) | `make formal` |
 
 The figures of `make synth`, `make synth-layout`, `make gate` and `make
 gate-top` were measured on the RTL of commit c134883 with the scripts of this
-tree. `make synth-layout` gave 170,161 cells with the 57 macros included,
+tree. The filter pipeline, the request buffer, the trackers and the recall
+entries have changed since, and none of the four targets has been run on the
+RTL of this tree. `make synth-layout` gave 170,161 cells with the 57 macros included,
 22,359 flip-flops outside macros, a worst setup slack of +217.4 ps at the slow
 corner and +789.2 ps at the fast corner, and a hold slack of +47.8 ps at the
 slow corner and -1.9 ps (total -931.4 ps) at the fast corner before clock-tree
@@ -242,6 +244,7 @@ Each line gives the item and its reason.
 - The cover point of sync error cause 3 (a resume walk of 64 entries without the TAIL) is never hit, because only a list with a loop reaches it and no sequence at the ports builds one (`dv/coverage_known_miss.txt`).
 - The mesh ingress still needs 1,524 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
+- `make synth`, `make synth-layout`, `make gate`, `make gate-top` and the layouts of the trackers and the recall entries have not been run on the RTL of this tree, whose filter pipeline, request buffer, trackers and recall entries changed after those runs, so its flip-flop count, full-size timing and gate-level results are not measured.
 - The requirement of no negative hold slack at the fast corner is not met by the synthesized netlists: the full size shows -2.0 ps (total -928.8 ps over 556 endpoints in `make synth`, RTL of commit c134883) and the layout size -1.9 ps (total -931.4 ps over 558 endpoints in `make synth-layout`), all at register-file inputs fed straight from flip-flops, because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through. Setup and the slow-corner hold have no negative slack.
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis, and its RAM stand-ins start with random rows, so an X read from a row that was never written is not seen.
 - I/O reads reach 0.082 lines per cycle and writes 0.255 in `io_bandwidth` (`make test-top`), with a memory read latency drawn for each read from 20 to 140 cycles (AR handshake to first R beat), because the eight I/O entries of the request buffer each complete one read per memory latency and an I/O request is taken at most every other cycle while the mesh holds the turn.
