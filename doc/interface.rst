@@ -1421,8 +1421,8 @@ the agent from the filter where precise, so the WriteBack always finds the
 agent no longer owner and completes with Comp and no data. While a WriteBack
 that found its agent owner waits for its WbData, the home sends no recall
 snoop for its line, also when a miscorrected entry (see ECC_INJ) names the line
-again. SendData for a surrendered buffer therefore never happens, and an agent
-that receives one reports a protocol error.
+again. SendData for a surrendered buffer must never happen, and an agent that
+receives one reports a protocol error.
 
 For a forward answered with wbb = 1 the removal leaves these entries:
 

@@ -2685,13 +2685,7 @@ Errors
        seeds 1601 to 1603.
      - four kinds of long request after a correction toward a line of the
        set, four forms of the corrected entry, either entry in the lower way
-     - in the suite; all five fail on this RTL
-       (``dv/tests/known_issues.txt``), because the correction gives Y a
-       second entry with X's holders. In
-       ``ecc_miscorrect_tag_writeback_same_owner`` the victim recall of that
-       entry then takes the data from the owner's write-back buffer after
-       SendData has been sent, and the WriteBack waits for WbData that never
-       comes
+     - in the suite, all five pass (``.ci/run`` of commit 0a31d1f)
    * - ``ecc_miscorrect_order_writeback``,
        ``ecc_miscorrect_order_writeback_early``,
        ``ecc_miscorrect_order_evict``,
@@ -2742,11 +2736,15 @@ Errors
        and in the request buffer, Evict, atomic, I/O full write,
        ReadUnique, ReadShared and Upgrade open during the correction, the
        new entry recalled or drained
-     - in the suite; on this RTL (``dv/tests/known_issues.txt``) every
-       round of both WriteBack tests and the second round of
-       ``ecc_miscorrect_order_drain`` hang with the WriteBack waiting for
-       WbData, and the ReadUnique, ReadShared and Upgrade tests fail the
-       back-door check, because the correction gives Y a second entry
+     - in the suite; in the ``.ci/run`` of commit 0a31d1f six pass, and
+       three are listed known issues (``dv/tests/known_issues.txt``).
+       ``ecc_miscorrect_order_writeback_early`` hangs, because the WriteBack's
+       lookup finds the new entry naming its agent owner after a recall took
+       the buffer, and sends SendData to the surrendered buffer.
+       ``ecc_miscorrect_order_writeback`` and ``ecc_miscorrect_order_drain``
+       complete every request but fail their check that the recall took the
+       buffer while SendData was in the mesh, because the recall fence holds
+       that SnpRecall until the WriteBack's data has arrived
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach

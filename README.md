@@ -84,8 +84,8 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 Release 1.0 of Bludenz-HN had every feature listed above except the
 synchronization words. This tree adds them with their specification, model,
 tests, proofs and mutants, and the ID register reads version 1.1
-(0x425A0101). It is not stated as release 1.1, because two miscorrections
-of filter entries can still hang a WriteBack, because the synthesized netlists
+(0x425A0101). It is not stated as release 1.1, because a miscorrection of a
+filter entry can still hang a WriteBack, because the synthesized netlists
 have negative hold slack at the fast corner before clock-tree synthesis, and
 because `make synth`, `make synth-layout`, `make gate` and `make gate-top`
 have not been run on the RTL of this tree (Measured results, Known issues).
@@ -163,14 +163,14 @@ build compiles only the files that its change touches.
 | 64 agents ReadUnique on one line | no request overtaken | none overtaken, longest wait 3,019 cycles | `make test-top` (`tgt_fairness`) |
 | same, line under recall | no request overtaken | none overtaken, longest wait 3,084 cycles | `make test-top` (`tgt_fairness_recall`) |
 | bits per filter entry | 50 | 50 as defined (`BZ_ENT_W` in `rtl/include/bz_defs.vh`), not measured | none (`make test-sf` checks the stored words against an independent encoder of the same fields, not their count) |
-| background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 34 | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
+| background read start with a lookup offered in every cycle | within 20 cycles, 40 with scrub and drain walk both due | scrub 17, walk 20, both 20 (the longest wait of each read) | `make test-sf` (`scrub_under_load`, `walk_under_load`, `walk_and_scrub_under_load`) |
 | drain of one cluster under the throughput stream | walk within the bound of the Drain section (87,448 cycles here) | walk 9,390 cycles, DONE after 9,702, unmasked agents 0.460 lines per cycle | `make test-top` (`drain_stream`) |
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each, memory read latency 20 to 140 cycles | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
-| unit tests of `make test` | every test passes | every row passes except three listed known issues, `walk_and_scrub_wait_forty` of `test-sf` and `random` of `test-rb` on seeds 60 and 79 (`.ci/run` of commit 635c1eb, Known issues) | `make test` |
-| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 246 of 257 full-size rows (`make test-top` in the `.ci/run` of commit 635c1eb) and 65 of 65 layout-size rows pass on their seeds, and the eleven that fail are listed known issues (Known issues) | `make test-top`, `make test-top-layout` |
-| RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,858 of 1,859), branches 99.7% (2,680 of 2,688), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
+| unit tests of `make test` | every test passes | every row passes, with no listed known issue (`.ci/run` of commit 0a31d1f) | `make test` |
+| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 260 of 271 full-size rows and 65 of 65 layout-size rows pass on their seeds, and the eleven that fail are listed known issues (`.ci/run` of commit 0a31d1f, Known issues) | `make test-top`, `make test-top-layout` |
+| RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,876 of 1,877), branches 99.7% (2,732 of 2,740), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
 | mutants of `dv/mutants.tsv` (42 rows, 30 of release 1.0 and 12 on lines of the synchronization words) | every row killed or proved equivalent, at most two waived | 38 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` |
 | `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,260 s on commit 635c1eb, over the aim, because every top-level mutant rebuilds the top-level testbench, which the tag miscorrection tests made larger (`make mutants` 1,402 s of it). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
 | flip-flops outside macros, full size | under 30,000 | 28,782 (`make synth`, RTL of commit c134883), met there; not measured on this RTL, whose recall fence adds about 178 counted from the RTL | `make synth` |
@@ -253,7 +253,8 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
 - `sync_sweep_mix` on seeds 7302, 20002, 20020, 20033 and 20034 and `sync_sweep_mem_err` on seeds 20006, 20017 and 20026 (`make test-top`) fail the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, or no drain found such a read, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
-- Two miscorrections of check-bit errors of three or more bits can still hang a WriteBack: if a recall takes an agent's write-back buffer before its WriteBack has been looked up and a second miscorrection then makes an entry that names the agent as owner of the line again, the WriteBack is sent SendData for the surrendered buffer and waits for WbData that never comes. The recall fence holds a recall only while a WriteBack of its set owes its data, which such a WriteBack does not yet do. No test builds this case.
+- A WriteBack can still hang after a miscorrection: when a recall takes the agent's write-back buffer while its WriteBack is still in the mesh or the request buffer, and a correction of a check-bit error of three or more bits then makes an entry that names the agent owner of the line again, the WriteBack's lookup sends SendData to the surrendered buffer and waits for WbData that never comes, so the WriteBack, later requests of the line and the agent's reserved credit never complete, against the rule that no error may hang a transaction or lose a credit. The recall fence does not cover it, because such a WriteBack owes no data when the recall passes, and a mend needs a record of surrendered buffers per agent and line (`ecc_miscorrect_order_writeback_early`, `make test-top`, `dv/tests/known_issues.txt`).
+- `ecc_miscorrect_order_writeback` and `ecc_miscorrect_order_drain` (`make test-top`) fail their own check that the recall of the miscorrected entry took the write-back buffer while the WriteBack's SendData was in the mesh, because the recall fence now holds that SnpRecall until the WriteBack's data has arrived, as the Write-back buffer section requires. Every request and credit completes in them, and the tests have not yet been changed to require the fenced order (`dv/tests/known_issues.txt`).
 - A recall that owes snoops waits at the recall fence while any WriteBack of its set owes SendData or WbData, because the fence compares sets and not lines (the trackers keep their lines in register files), so it can wait for a WriteBack of another line, and the wait is as long as that agent takes to send its data. Every recall that owes snoops takes five cycles more than before.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
