@@ -164,6 +164,19 @@ add_since() {
   echo "mutants: added $(($(wc -l <"$table") - 1 - rows)) rows changed since $ref to $table"
 }
 
+# runs a command while holding one of two lock files, exit code 75 meaning that the slot is taken
+run_in_slot() {
+  local slot rc
+  while :; do
+    for slot in 0 1; do
+      rc=0
+      flock -n -E 75 "$work/sf_slot$slot.lock" "$@" || rc=$?
+      [[ $rc != 75 ]] && return $rc
+    done
+    sleep 2
+  done
+}
+
 # one row: judge it, then keep only its logs, because every row's build is a full copy
 run_one() {
   judge_one "$1"
@@ -224,8 +237,11 @@ judge_one() {
   # of a unit run passed.
   # A row that changes which signals the model keeps changes its precompiled header, and then every
   # file misses the compiler cache, so each row's build gets several jobs.
-  local start=$SECONDS
-  if make -C "$dir" "$target" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-4}" "${args[@]}" >"$dir/log" 2>&1; then
+  # The largest file of the filter unit testbench takes about 5.4 GB to compile, so at most two rows
+  # of test-sf build and run at once, each holding one of two lock files.
+  local start=$SECONDS slot=()
+  [[ $target == test-sf ]] && slot=(run_in_slot)
+  if "${slot[@]}" make -C "$dir" "$target" BUILD="$dir/build" JOBS="${MUTANT_BUILD_JOBS:-4}" "${args[@]}" >"$dir/log" 2>&1; then
     if grep -q "^$id\b" dv/mutants_waived.txt 2>/dev/null; then
       echo "$id waived $unit $f:$at ($tst, $((SECONDS - start)) s)"
     else
@@ -280,7 +296,7 @@ run() {
     echo "mutants: no unit enabled" >&2
     exit 1
   fi
-  export -f run_one judge_one prove_one
+  export -f run_one judge_one prove_one run_in_slot
   export table work
   xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' <<<"$ids" | sort | tee "$work/results.txt"
   local killed survived waived equivalent errors
