@@ -2685,7 +2685,7 @@ Errors
        seeds 1601 to 1603.
      - four kinds of long request after a correction toward a line of the
        set, four forms of the corrected entry, either entry in the lower way
-     - in the suite, all five pass (``.ci/run`` of commit 0a31d1f)
+     - in the suite, all five pass (``.ci/run`` of commit 66741a1)
    * - ``ecc_miscorrect_order_writeback``,
        ``ecc_miscorrect_order_writeback_early``,
        ``ecc_miscorrect_order_evict``,
@@ -2736,7 +2736,7 @@ Errors
        and in the request buffer, Evict, atomic, I/O full write,
        ReadUnique, ReadShared and Upgrade open during the correction, the
        new entry recalled or drained
-     - in the suite; in the ``.ci/run`` of commit 0a31d1f six pass, and
+     - in the suite; in the ``.ci/run`` of commit 66741a1 six pass, and
        three are listed known issues (``dv/tests/known_issues.txt``).
        ``ecc_miscorrect_order_writeback_early`` hangs, because the WriteBack's
        lookup finds the new entry naming its agent owner after a recall took
