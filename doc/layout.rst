@@ -322,18 +322,18 @@ that timed no path, which none of them printed.
      - 3.8 GB
    * - ``bz_recall``
      - pass
-     - 5,433
-     - 766
+     - 5,344
+     - 757
      - 43%
-     - 5,746 of 5,746
+     - 5,700 of 5,700
      - 0
-     - 361.1 ps
-     - 881.0 ps
-     - 100.3 ps
-     - 49.6 ps
+     - 418.6 ps
+     - 906.5 ps
+     - 94.2 ps
+     - 49.8 ps
      - 0
-     - 1,188 s
-     - 3.6 GB
+     - 1,200 s
+     - 2.4 GB
    * - ``bz_atomic``
      - pass
      - 5,552
