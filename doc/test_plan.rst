@@ -2695,56 +2695,61 @@ Errors
        ``ecc_miscorrect_order_read_shared``,
        ``ecc_miscorrect_order_upgrade``,
        ``ecc_miscorrect_order_drain``
-     - X and Y as in the ``ecc_miscorrect_tag`` tests, with Y held by agent
-       8 (modified, clean for the Evict, shared with agent 12 for its
-       Upgrade) and the set filled by lines shared by two agents. The
-       correction of X's entry to Y's tag is made after a transaction of Y
-       has looked Y up and while it is held open: a WriteBack or Evict whose
-       SendData or Comp is held in the mesh for 1,000 to 1,600 cycles, an
-       atomic with late AtomicData and CompAck or with a slow owner, an I/O
-       full write with a slow owner, or a ReadUnique, ReadShared or Upgrade
-       with a late CompAck or a slow owner. X is Unique 8 and takes the
-       injection from agent 1's ReadOnce, or, where agent 8 is free and Y's
-       way stays busy, is allocated by agent 8 and takes it there. After a
-       WriteBack, Evict, atomic or I/O write, whose lookup left Y Invalid,
-       the back door must show one new entry of Y, Unique 8 in X's way, and
-       no entry of X. Misses of the set, each held open by a late CompAck,
-       must then recall that entry while the transaction is open, so that its
-       SnpRecall takes the write-back buffer before SendData arrives, meets
-       the Evict in flight, or reaches agent 8 with the atomic's or I/O
-       write's own snoop still unanswered. After a ReadUnique, ReadShared or
+     - X and Y as in the ``ecc_miscorrect_tag`` tests, with Y held by agent 8
+       (modified, clean for the Evict, shared with agent 12 for its Upgrade)
+       and the set filled by lines shared by two agents. The correction of X's
+       entry to Y's tag is made after a transaction of Y has looked Y up and
+       while it is held open: a WriteBack or Evict whose SendData or Comp is
+       held in the mesh for 1,000 to 1,600 cycles, an atomic with late
+       AtomicData and CompAck or with a slow owner, an I/O full write with a
+       slow owner, or a ReadUnique, ReadShared or Upgrade with a late CompAck
+       or a slow owner. X is Unique 8 and takes the injection from agent 1's
+       ReadOnce, or, where agent 8 is free and Y's way stays busy, is
+       allocated by agent 8 and takes it there. After a WriteBack, Evict,
+       atomic or I/O write, whose lookup left Y Invalid, the back door must
+       show one new entry of Y, Unique 8 in X's way, and no entry of X. Misses
+       of the set, each held open by a late CompAck, must then recall that
+       entry while the transaction is open, so that its SnpRecall meets the
+       Evict in flight or reaches agent 8 with the atomic's or I/O write's own
+       snoop still unanswered. In ``ecc_miscorrect_order_writeback`` the
+       correcting read must reach the home after SendData has left it and
+       complete before SendData reaches agent 8, and a SnpRecall from a recall
+       entry must follow. From SendData leaving the home until both WbData
+       beats are in, no snoop of Y may be sent to or reach agent 8, and no
+       snoop of Y may be answered with wbb = 1, because the SendData would
+       then meet a surrendered buffer. After a ReadUnique, ReadShared or
        Upgrade the back door must show Y's entry as its lookup wrote it alone
        and no entry of X. In ``ecc_miscorrect_order_writeback_early`` agent
        8's ReadUnique of X allocates the way of Y, the set's only
        single-holder way, so that Y's recall takes the buffer of agent 8's
-       WriteBack, which is held in the mesh until after the recall or waits
-       in the request buffer behind it, and the correction gives Y the new
-       entry before the WriteBack's lookup. In
-       ``ecc_miscorrect_order_drain`` a drain of cluster 2 starts while
-       SendData is held, with no miss, so that it waits for the WriteBack and
-       its walk finds the new entry, or after misses whose recall takes the
-       buffer. DONE must set, and no entry of the set may then name agents 8
-       to 11. ECC_COUNT must show one corrected error in X's way. Each round
-       checks at the ports that it reached its ordering, and a ReadShared, a
-       ReadOnce, a ReadUnique, an atomic and an I/O read of Y follow it.
-       Completion, credits and memory accesses are checked as in the
-       ``ecc_miscorrect_tag`` tests, and agent and scoreboard errors are
-       relaxed only in rounds where Y has a new or a second entry. Tests
-       have two or four rounds, and ``+miscorder_round=N`` runs round N
-       alone with the draws of the whole test.
+       WriteBack, which is held in the mesh until after the recall or waits in
+       the request buffer behind it, and the correction gives Y the new entry
+       before the WriteBack's lookup. In ``ecc_miscorrect_order_drain`` a
+       drain of cluster 2 starts while SendData is held, with no miss, so that
+       it waits for the WriteBack and its walk finds the new entry, or after
+       misses whose recall must follow the correction as in
+       ``ecc_miscorrect_order_writeback``. Both variants check the WbData
+       window as that test does. DONE must set, and no entry of the set may
+       then name agents 8 to 11. ECC_COUNT must show one corrected error in
+       X's way. Each round checks at the ports that it reached its ordering,
+       and a ReadShared, a ReadOnce, a ReadUnique, an atomic and an I/O read
+       of Y follow it. Completion, credits and memory accesses are checked as
+       in the ``ecc_miscorrect_tag`` tests, and agent and scoreboard errors
+       are relaxed only in rounds where Y has a new or a second entry. Tests
+       have two or four rounds, and ``+miscorder_round=N`` runs round N alone
+       with the draws of the whole test.
      - WriteBack with SendData sent, WriteBack before its lookup in the mesh
        and in the request buffer, Evict, atomic, I/O full write,
        ReadUnique, ReadShared and Upgrade open during the correction, the
        new entry recalled or drained
-     - in the suite; in the ``.ci/run`` of commit 0a31d1f six pass, and
-       three are listed known issues (``dv/tests/known_issues.txt``).
-       ``ecc_miscorrect_order_writeback_early`` hangs, because the WriteBack's
-       lookup finds the new entry naming its agent owner after a recall took
-       the buffer, and sends SendData to the surrendered buffer.
+     - in the suite; the Evict, atomic, I/O write, ReadUnique, ReadShared
+       and Upgrade tests pass in the ``.ci/run`` of commit 0a31d1f.
        ``ecc_miscorrect_order_writeback`` and ``ecc_miscorrect_order_drain``
-       complete every request but fail their check that the recall took the
-       buffer while SendData was in the mesh, because the recall fence holds
-       that SnpRecall until the WriteBack's data has arrived
+       pass on their list seeds and on seeds 2611 to 2615 and 2619 to 2623.
+       ``ecc_miscorrect_order_writeback_early`` is a listed known issue
+       (``dv/tests/known_issues.txt``) and hangs, because the WriteBack's
+       lookup finds the new entry naming its agent owner after a recall took
+       the buffer, and sends SendData to the surrendered buffer
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach

@@ -3,9 +3,10 @@
 // X and Y differ in one tag bit, as in the ecc_miscorrect_tag tests, and X's entry is corrected to
 // Y's tag after Y's transaction has looked the line up. Where that lookup left Y without a valid
 // entry, the correction gives Y a new entry naming X's holders, agent 8, and a miss of the full set
-// then recalls it while the transaction is still open. Where Y keeps its entry, the correction must
-// leave X's entry Invalid. The model stays in reset. Agent and scoreboard errors raised during a
-// round with a new entry of Y are printed, counted and taken back as the loss of coherence that the
+// then recalls it while the transaction is still open. A WriteBack that owes its data must hold
+// that recall back until its WbData is in. Where Y keeps its entry, the correction must leave X's
+// entry Invalid. The model stays in reset. Agent and scoreboard errors raised during a round with a
+// new entry of Y are printed, counted and taken back as the loss of coherence that the
 // miscorrection allows. The checks of the round's own setup and scenario, completion, credits and
 // open memory accesses are never relaxed.
 
@@ -32,6 +33,7 @@ typedef struct {
   int     op;
   int     target;
   int     hid;
+  longint delivered;
   longint answered;
   bit     wbb;
 } miscorder_snoop_t;
@@ -40,12 +42,17 @@ typedef struct {
 miscorder_snoop_t miscorder_snoops[$];
 logic [39:0]  miscorder_line = '0;
 logic [39:0]  miscorder_x = '0;
+logic [39:0]  miscorder_probe = '0;
 bit           miscorder_watch = 0;
 int           miscorder_requester = -1;
 longint       miscorder_req_at = -1;
 longint       miscorder_x_req_at = -1;
 longint       miscorder_sent_at = -1;
 int           miscorder_sent_op = -1;
+int           miscorder_sent_hid = -1;
+longint       miscorder_probe_req_at = -1;
+int           miscorder_wb_beats = 0;
+longint       miscorder_wb_data_at = -1;
 longint       miscorder_got_at = -1;
 longint       miscorder_ack_at = -1;
 
@@ -57,9 +64,18 @@ always @(posedge clk) begin
       s.op       = int'(m_snp_flit[`BZ_SNP_OP]);
       s.target   = int'(m_snp_flit[`BZ_SNP_TGT]);
       s.hid      = int'(m_snp_flit[`BZ_SNP_HID]);
+      s.delivered = -1;
       s.answered = -1;
       s.wbb      = 0;
       miscorder_snoops.push_back(s);
+    end
+    foreach (miscorder_snoops[i]) begin
+      int a;
+      a = miscorder_snoops[i].target;
+      if (miscorder_snoops[i].delivered < 0 && a < N && agent_snp_valid[a] &&
+          agent_snp_flit[a][`BZ_SNP_LA] == miscorder_line && int'(agent_snp_flit[a][`BZ_SNP_HID]) == miscorder_snoops[i].hid &&
+          int'(agent_snp_flit[a][`BZ_SNP_OP]) == miscorder_snoops[i].op)
+        miscorder_snoops[i].delivered = cycle;
     end
     if (s_rsp_valid && s_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_SNP_RESP) begin
       foreach (miscorder_snoops[i]) begin
@@ -80,10 +96,20 @@ always @(posedge clk) begin
         miscorder_req_at = cycle;
       if (s_req_flit[`BZ_REQ_LA] == miscorder_x && miscorder_x_req_at < 0) miscorder_x_req_at = cycle;
     end
+    if (s_req_valid && int'(s_req_flit[`BZ_REQ_SRC]) == TAGDUP_PROBE_READER && s_req_flit[`BZ_REQ_LA] == miscorder_probe &&
+        miscorder_probe_req_at < 0)
+      miscorder_probe_req_at = cycle;
     if (m_rsp_valid && int'(m_rsp_flit[`BZ_RSP_NODE]) == TAGDUP_OWNER && miscorder_sent_at < 0 &&
         (m_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_SEND_DATA || m_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP)) begin
       miscorder_sent_at = cycle;
       miscorder_sent_op = int'(m_rsp_flit[`BZ_RSP_OP]);
+      miscorder_sent_hid = int'(m_rsp_flit[`BZ_RSP_HID]);
+    end
+    if (s_dat_valid && s_dat_flit[`BZ_DAT_OP] == `BZ_DAT_WB_DATA && int'(s_dat_flit[`BZ_DAT_NODE]) == TAGDUP_OWNER &&
+        miscorder_sent_op == int'(`BZ_RSP_SEND_DATA) && int'(s_dat_flit[`BZ_DAT_HID]) == miscorder_sent_hid &&
+        miscorder_wb_data_at < 0) begin
+      miscorder_wb_beats++;
+      if (miscorder_wb_beats == 2) miscorder_wb_data_at = cycle;
     end
     if (agent_rsp_in_valid[TAGDUP_OWNER] && miscorder_got_at < 0 &&
         (agent_rsp_in_flit[TAGDUP_OWNER][`BZ_RSP_OP] == `BZ_RSP_SEND_DATA ||
@@ -190,10 +216,48 @@ function automatic string miscorder_snoop_text();
   string text;
   text = "";
   foreach (miscorder_snoops[i])
-    text = {text, $sformatf(" [op %0d to %0d hid %0d at %0d, answered %0d wbb %0d]", miscorder_snoops[i].op,
+    text = {text, $sformatf(" [op %0d to %0d hid %0d at %0d, delivered %0d, answered %0d wbb %0d]", miscorder_snoops[i].op,
                             miscorder_snoops[i].target, miscorder_snoops[i].hid, miscorder_snoops[i].at,
-                            miscorder_snoops[i].answered, miscorder_snoops[i].wbb)};
+                            miscorder_snoops[i].delivered, miscorder_snoops[i].answered, miscorder_snoops[i].wbb)};
   return text;
+endfunction
+
+// the correction made between the WriteBack's SendData leaving the home and reaching agent 8, and a
+// recall of the new entry after it
+function automatic bit miscorder_fence_reached(longint probe_done);
+  if (miscorder_sent_op != int'(`BZ_RSP_SEND_DATA) || miscorder_probe_req_at <= miscorder_sent_at || probe_done < 0 ||
+      miscorder_got_at < 0 || probe_done >= miscorder_got_at)
+    return 0;
+  foreach (miscorder_snoops[i])
+    if (miscorder_snoops[i].hid >= `BZ_TRK_N && miscorder_snoops[i].target == TAGDUP_OWNER &&
+        miscorder_snoops[i].op == int'(`BZ_SNP_RECALL) && miscorder_snoops[i].at > probe_done)
+      return 1;
+  return 0;
+endfunction
+
+// Once the WriteBack has been sent SendData, no snoop of Y may be sent to or reach agent 8 until its
+// WbData is in, and agent 8 may never answer one from its write-back buffer, because that SendData
+// would then find the buffer surrendered. A recall snoop in that time breaks the rule of the
+// write-back buffer, and any other snoop breaks the order of the requests of one line.
+function automatic void miscorder_fence_rule(string what);
+  longint last;
+  if (miscorder_sent_op != int'(`BZ_RSP_SEND_DATA)) return;
+  if (miscorder_wb_data_at < 0)
+    miscorder_fail($sformatf("%s: SendData with hid %0d sent %0d and delivered %0d, but no WbData arrived", what,
+                             miscorder_sent_hid, miscorder_sent_at, miscorder_got_at));
+  last = miscorder_wb_data_at < 0 ? cycle : miscorder_wb_data_at;
+  foreach (miscorder_snoops[i]) begin
+    miscorder_snoop_t s;
+    s = miscorder_snoops[i];
+    if (s.target != TAGDUP_OWNER) continue;
+    if ((s.at >= miscorder_sent_at && s.at <= last) || (s.delivered >= miscorder_sent_at && s.delivered <= last))
+      miscorder_fail($sformatf("%s: %s of Y (op %0d, hid %0d) sent %0d and delivered %0d to agent %0d while its WriteBack waited for WbData (SendData sent %0d, WbData in %0d)",
+                               what, s.hid >= `BZ_TRK_N ? "recall snoop" : "snoop", s.op, s.hid, s.at, s.delivered,
+                               TAGDUP_OWNER, miscorder_sent_at, miscorder_wb_data_at));
+    if (s.wbb)
+      miscorder_fail($sformatf("%s: snoop of Y (op %0d, hid %0d) delivered %0d answered %0d from the write-back buffer, so the SendData sent %0d and delivered %0d met a surrendered buffer",
+                               what, s.op, s.hid, s.delivered, s.answered, miscorder_sent_at, miscorder_got_at));
+  end
 endfunction
 
 // exactly one entry of Y with the given holders, in the given way unless way is negative, and none of X
@@ -373,10 +437,15 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   miscorder_snoops.delete();
   miscorder_line      = y;
   miscorder_x         = x;
+  miscorder_probe     = probe;
   miscorder_req_at    = -1;
   miscorder_x_req_at  = -1;
   miscorder_sent_at   = -1;
   miscorder_sent_op   = -1;
+  miscorder_sent_hid  = -1;
+  miscorder_probe_req_at = -1;
+  miscorder_wb_beats  = 0;
+  miscorder_wb_data_at = -1;
   miscorder_got_at    = -1;
   miscorder_ack_at    = -1;
   miscorder_requester = kind == MISCORDER_ATOMIC ? TAGDUP_ATOMIC : kind inside {MISCORDER_RU, MISCORDER_UPGRADE} ? TAGDUP_RU :
@@ -512,9 +581,8 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   reached = 0;
   case (kind)
     MISCORDER_WB: begin
-      s = miscorder_find_snoop(1, TAGDUP_OWNER, `BZ_SNP_RECALL);
-      reached = s >= 0 && miscorder_snoops[s].wbb && miscorder_sent_op == int'(`BZ_RSP_SEND_DATA) &&
-          miscorder_snoops[s].at > miscorder_sent_at && (miscorder_got_at < 0 || miscorder_snoops[s].answered < miscorder_got_at);
+      reached = miscorder_fence_reached(probe_done);
+      miscorder_fence_rule(what);
     end
     MISCORDER_WB_EARLY: begin
       s = miscorder_find_snoop(1, TAGDUP_OWNER, `BZ_SNP_RECALL);
@@ -537,13 +605,13 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
         reached = s >= 0 && t >= 0 && (miscorder_snoops[t].answered < 0 || miscorder_snoops[s].at < miscorder_snoops[t].answered);
     end
     MISCORDER_DRAIN: begin
-      s = miscorder_find_snoop(1, TAGDUP_OWNER, `BZ_SNP_RECALL);
       if (variant == 0) begin
         s = miscorder_find_snoop(0, TAGDUP_OWNER, `BZ_SNP_RECALL);
         reached = s >= 0 && miscorder_done_at >= 0 && miscorder_snoops[s].at < miscorder_done_at;
       end else begin
-        reached = s >= 0 && miscorder_snoops[s].wbb;
+        reached = miscorder_fence_reached(probe_done);
       end
+      miscorder_fence_rule(what);
       miscorder_expect_undrained(set, what);
       drain_stop(what);
     end
@@ -551,12 +619,14 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   endcase
   if (reached) miscorder_reached++;
   else
-    miscorder_fail($sformatf("%s: scenario not reached (%s sent %0d and delivered %0d, WriteBack or Evict at %0d, CompAck at %0d, correction done %0d, snoops of Y:%s)",
+    miscorder_fail($sformatf("%s: scenario not reached (%s sent %0d and delivered %0d, WbData in %0d, WriteBack or Evict at %0d, CompAck at %0d, correcting read at %0d and done %0d, snoops of Y:%s)",
                          what, miscorder_sent_op < 0 ? "no SendData or Comp" : miscorder_sent_op == int'(`BZ_RSP_COMP) ? "Comp" : "SendData",
-                         miscorder_sent_at, miscorder_got_at, miscorder_req_at, miscorder_ack_at, probe_done, miscorder_snoop_text()));
-  $display("[%0d] round %0d: owner's %s sent %0d and delivered %0d, WriteBack or Evict at %0d, requester's CompAck at %0d, correction done %0d, snoops of Y:%s",
+                         miscorder_sent_at, miscorder_got_at, miscorder_wb_data_at, miscorder_req_at, miscorder_ack_at,
+                         miscorder_probe_req_at, probe_done, miscorder_snoop_text()));
+  $display("[%0d] round %0d: owner's %s sent %0d and delivered %0d, WbData in %0d, WriteBack or Evict at %0d, requester's CompAck at %0d, correcting read at %0d and done %0d, snoops of Y:%s",
            cycle, round, miscorder_sent_op < 0 ? "response" : miscorder_sent_op == int'(`BZ_RSP_COMP) ? "Comp" : "SendData",
-           miscorder_sent_at, miscorder_got_at, miscorder_req_at, miscorder_ack_at, probe_done, miscorder_snoop_text());
+           miscorder_sent_at, miscorder_got_at, miscorder_wb_data_at, miscorder_req_at, miscorder_ack_at, miscorder_probe_req_at,
+           probe_done, miscorder_snoop_text());
 
   // relaxed with a new entry of Y or with Y held twice: errors of lost coherence
   tb_raised = tb_errors - tb_before - (miscorder_kept - kept_before);
