@@ -254,7 +254,6 @@ Each line gives the item and its reason.
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
 - `sync_sweep_mix` on seeds 7302, 20002, 20020, 20033 and 20034 and `sync_sweep_mem_err` on seeds 20006, 20017 and 20026 (`make test-top`) fail the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, or no drain found such a read, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
 - A WriteBack can still hang after a miscorrection: when a recall takes the agent's write-back buffer while its WriteBack is still in the mesh or the request buffer, and a correction of a check-bit error of three or more bits then makes an entry that names the agent owner of the line again, the WriteBack's lookup sends SendData to the surrendered buffer and waits for WbData that never comes, so the WriteBack, later requests of the line and the agent's reserved credit never complete, against the rule that no error may hang a transaction or lose a credit. The recall fence does not cover it, because such a WriteBack owes no data when the recall passes, and a mend needs a record of surrendered buffers per agent and line (`ecc_miscorrect_order_writeback_early`, `make test-top`, `dv/tests/known_issues.txt`).
-- `ecc_miscorrect_order_writeback` and `ecc_miscorrect_order_drain` (`make test-top`) fail their own check that the recall of the miscorrected entry took the write-back buffer while the WriteBack's SendData was in the mesh, because the recall fence now holds that SnpRecall until the WriteBack's data has arrived, as the Write-back buffer section requires. Every request and credit completes in them, and the tests have not yet been changed to require the fenced order (`dv/tests/known_issues.txt`).
 - A recall that owes snoops waits at the recall fence while any WriteBack of its set owes SendData or WbData, because the fence compares sets and not lines (the trackers keep their lines in register files), so it can wait for a WriteBack of another line, and the wait is as long as that agent takes to send its data. Every recall that owes snoops takes five cycles more than before.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
