@@ -192,16 +192,15 @@ Results
 
 The table below gives the units laid out with the configuration of this
 tree, with the driving cell and output load of Constraints and setup and hold
-judged at both corners. Fourteen rows come from the RTL of this tree, and the
-rows of the trackers and the recall entries from earlier RTL, as given below.
-Every unit passes, and every total negative slack was 0.0 ps. The first twelve rows used
+judged at both corners. Every row comes from the RTL of this tree, every unit
+passes, and every total negative slack was 0.0 ps. The first twelve rows used
 ``make pnr-unit`` with three threads (two for the event decoder and the
 response collector), up to three flows at once beside the test suite, on
 copies of commits 8a4b6d2 and 39a53f2 and, for the recall entries and the
 atomic unit, of commit 80c8578 with the RTL of those two units from commit
 18cc410. In each copy the RTL of the unit and its submodules and the ``syn/``
-files that the flow and ``syn/pnr_check.tcl`` read equal those of this tree,
-except the RTL of the recall entries.
+files that the flow and ``syn/pnr_check.tcl`` read equal those of this tree.
+The recall entries were run again later, as given below.
 Since those runs ``syn/report.sh`` only rejects a slack figure of a corner
 that timed no path, which none of them printed.
 
@@ -393,18 +392,18 @@ that timed no path, which none of them printed.
 
    * - ``bz_tracker``
      - pass
-     - 18,848
-     - 7,926
+     - 20,010
+     - 8,076
      - 31%
-     - 22,230 of 22,230
+     - 23,197 of 23,197
      - 0
-     - 234.3 ps
-     - 547.4 ps
-     - 71.5 ps
-     - 34.3 ps
-     - 230
-     - 2,414 s
-     - 11.0 GB
+     - 173.9 ps
+     - 523.4 ps
+     - 72.6 ps
+     - 35.1 ps
+     - 31
+     - 2,507 s
+     - 12.4 GB
    * - ``bz_data_buf``
      - pass
      - 13,751
@@ -455,11 +454,11 @@ variables of ``make pnr-unit``, to clock-tree synthesis with three threads
 beside the request buffer's flow, and then to the end with four threads as
 the only large flow on the machine, followed by ``syn/pnr_check.tcl`` and
 ``syn/report.sh`` as ``make pnr-unit`` runs them. Its run time is the sum of
-the wall times of the two parts. In both copies the RTL of the unit and its
-submodules and the ``syn/`` files equal this tree's. The rows of the trackers
-and the recall entries come from the RTL of commit c134883 and are void for
-this tree, whose trackers and recall entries have the recall fence, and they
-have not been laid out on its RTL. The data buffer ran from a copy of commit
+the wall times of the two parts. The trackers and the recall entries ran
+from a copy of commit 66741a1 with ``make pnr-unit``, side by side with four
+and two threads, beside ``make synth-layout`` and ``make gate``. In these
+copies the RTL of the unit and its submodules and the ``syn/`` files equal
+this tree's. The data buffer ran from a copy of commit
 c134883, to global routing with one thread and then to the end with four
 threads, its run time the sum of the wall times of the steps. The rows below, from ``Results on the earlier constraints`` on, come
 from the configuration before the driving cell and output load were added,

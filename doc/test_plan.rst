@@ -2747,6 +2747,12 @@ Errors
        and Upgrade tests pass in the ``.ci/run`` of commit 66741a1.
        ``ecc_miscorrect_order_writeback`` and ``ecc_miscorrect_order_drain``
        pass on their list seeds and on seeds 2611 to 2615 and 2619 to 2623.
+       In a copy of the RTL whose recall entries leave the fence state at
+       once (a deliberate test fault, not in the product), both stop on
+       ``a_line_after_fence`` of ``bz_recall_prop_chk``, and
+       ``ecc_miscorrect_order_writeback`` on seed 1611, run on with the
+       assertion limit raised, fails on its own with SendData for the
+       surrendered WriteBack and the agents not idle.
        ``ecc_miscorrect_order_writeback_early`` is a listed known issue
        (``dv/tests/known_issues.txt``) and hangs, because the WriteBack's
        lookup finds the new entry naming its agent owner after a recall took
