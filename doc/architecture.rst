@@ -1636,10 +1636,14 @@ tracker line addresses and snoop targets, the request buffer's payload and
 second line copy, and the data buffer's lines sit in register-file macros
 behind the RAM wrappers (see RAM mapping below).
 
-The table gives the counts that ``make synth`` reports at full size on commit
-c134883, whose total of 28,782 is 1,218 under the limit. The same target
-counted 28,717 on commit 4c1c2ea, 33 fewer in the filter and 32 fewer in the
-data buffer, and 29,853 on commit c606dbd, before the synchronization words.
+The table gives the counts that ``make synth`` reports at full size on the RTL
+of commit 0847e6c, whose total of 28,965 is 1,035 under the limit. The recall
+fence added 174 flip-flops to the trackers and 4 to the recall entries, the
+second starve count and the read history of the background slot 7 to the
+filter, and the request buffer lost the 2 bits of its source pointer. The same
+target counted 28,782 on commit c134883, 28,717 on commit 4c1c2ea (33 fewer
+than on commit c134883 in the filter and 32 fewer in the data buffer), and
+29,853 on commit c606dbd, before the synchronization words.
 
 Registering the lookup entry raised the counts of ``make synth`` by 231
 flip-flops in the filter (160 of them in the copies of the F2 decision and
@@ -1671,13 +1675,13 @@ select.
    * - mesh egress
      - 334
    * - request buffer
-     - 6,114
+     - 6,112
    * - filter pipeline
-     - 4,549
+     - 4,556
    * - recall entries
-     - 753
+     - 757
    * - trackers
-     - 7,332
+     - 7,506
    * - snoop generator
      - 541
    * - response collector
@@ -1697,21 +1701,21 @@ select.
    * - bz_sync
      - 303
    * - total
-     - 28,782
+     - 28,965
 
 Clock
 ~~~~~
 
-``make synth`` on commit c134883 meets the 1,876 ps clock in setup at both
-corners, timed on the synthesized netlist before placement and with ideal
-clocks. The worst setup slack is +146.5 ps at the slow corner and +763.4 ps at
-the fast corner. The worst path runs from the block input ``s_axi_arlen``,
-behind its input delay, into the I/O port's ``s_axi_arready`` register, and
-the worst path between registers (+152.4 ps) runs from the filter's line
-address into the F3 entry registers of the trackers. The hold slack is
-+47.7 ps at the slow corner and -2.0 ps (total -928.8 ps) at the fast corner,
-on 556 paths from flip-flops into register-file inputs, which need 50 ps of
-hold. The flow repairs hold only after clock-tree synthesis, which the full
+``make synth`` on the RTL of commit 0847e6c meets the 1,876 ps clock in setup
+at both corners, timed on the synthesized netlist before placement and with
+ideal clocks. The worst setup slack is +177.5 ps at the slow corner and
++770.9 ps at the fast corner. The worst path runs from the block input
+``s_axi_arlen``, behind its input delay, into the I/O port's ``s_axi_arready``
+register, and the worst path between registers (+190.6 ps) runs from the
+filter's line address into the F3 entry registers of the trackers. The hold
+slack is +47.7 ps at the slow corner and -2.0 ps (total -928.7 ps) at the fast
+corner, and the worst fast-corner hold paths run from flip-flops into
+register-file inputs, which need 50 ps of hold. The flow repairs hold only after clock-tree synthesis, which the full
 size is not run through.
 
 RAM mapping
