@@ -85,7 +85,7 @@ With the port delays taken from the ideal edge and a 5 ps hold margin, the
 hold repair after clock-tree synthesis had inserted 2,324 buffers in the mesh
 ingress, 702 in the trackers and 1,584 in the filter pipeline. With this
 configuration and its 20 ps margin, the two hold repairs together inserted
-1,558, 19 and 168 (Results).
+1,524, 31 and 901 in the runs of Results.
 
 The mesh ingress takes the block input ``s_dat_flit`` into a register before
 its data FIFO, so that the block input no longer writes the register file and
