@@ -1417,12 +1417,21 @@ is surrendered.
 Every later snoop before the WriteBack completes is answered as no copy. The
 home writes every SnpData to memory except the answer to SnpCopy with wbb = 0,
 whose owner keeps its modified line. After a wbb = 1 answer the home removes
-the agent from the filter where precise, so the WriteBack always finds the
-agent no longer owner and completes with Comp and no data. While a WriteBack
-that found its agent owner waits for its WbData, the home sends no recall
-snoop for its line, also when a miscorrected entry (see ECC_INJ) names the line
-again. SendData for a surrendered buffer must never happen, and an agent that
-receives one reports a protocol error.
+the agent from the filter where precise and records the agent and the line
+until a request of that agent for that line is looked up. A WriteBack whose
+line is recorded for its agent completes with Comp and no data, whatever the
+filter entry holds. An entry that a miscorrection (see ECC_INJ) has made name
+the agent as owner again is then written Invalid. The home keeps five such
+records per agent, one for each credit that an agent can hold (its reserved
+credit and four shared credits). A wbb = 1 answer can reach the home after the
+WriteBack has been looked up only when an ECC error has removed the agent from
+the entry and a later snoop overtakes the WriteBack's Comp. Its record stays
+until the agent's next request for the line, and a wbb = 1 answer that finds
+the five records of its agent in use is not recorded. While a WriteBack that
+found its agent owner waits for its WbData, the home sends no recall snoop for
+its line, also when a miscorrected entry names the line again. SendData for a
+surrendered buffer must never happen, and an agent that receives one reports a
+protocol error.
 
 For a forward answered with wbb = 1 the removal leaves these entries:
 

@@ -44,6 +44,9 @@
 `define BZ_RB_SH_N 24
 `define BZ_SH_MAX_PER_AGENT 4
 
+// surrendered write-back buffers recorded per agent, one for each credit it can hold
+`define BZ_SURR_N (1 + `BZ_SH_MAX_PER_AGENT)
+
 // data buffer
 `define BZ_DB_N 32
 `define BZ_DB_W 5
