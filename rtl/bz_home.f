@@ -58,3 +58,4 @@ rtl/bz_trk_popcount.v
 rtl/bz_trk_resp.v
 rtl/bz_trk_result.v
 rtl/bz_trk_rr.v
+rtl/bz_trk_surrender.v

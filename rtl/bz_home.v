@@ -156,9 +156,9 @@ module bz_home (
   wire [                    `BZ_KIND_W-1:0] lookup_kind;
   wire                                      lookup_waiter;
   wire                                      lookup_held;
-  // the f1 access is seen by the filter testbench only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                      f1_valid;
+  // the f1 home id and set are seen by the filter testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                     `BZ_HID_W-1:0] f1_hid;
   wire [                  `BZ_SET_BITS-1:0] f1_set;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -360,6 +360,7 @@ module bz_home (
   wire                                      evt_fwded;
   wire                                      evt_data_home;
   wire                                      evt_wbb;
+  wire [                   `BZ_AGENT_W-1:0] evt_node;
   wire [                     `BZ_TRK_N-1:0] expect_snp;
   wire [                     `BZ_TRK_N-1:0] expect_snp_last;
   wire [                     `BZ_TRK_N-1:0] expect_ack;
@@ -822,6 +823,7 @@ module bz_home (
       .lookup_kind               (lookup_kind),
       .lookup_waiter             (lookup_waiter),
       .lookup_held               (lookup_held),
+      .f1_valid                  (f1_valid),
       .f1_way_block              (f1_way_block),
       .f1_recall_block           (f1_recall_block),
       .f2_valid                  (f2_valid),
@@ -921,9 +923,13 @@ module bz_home (
       .evt_fwded                 (evt_fwded),
       .evt_data_home             (evt_data_home),
       .evt_wbb                   (evt_wbb),
+      .evt_node                  (evt_node),
       .expect_snp                (expect_snp),
       .expect_snp_last           (expect_snp_last),
       .expect_ack                (expect_ack),
+      .recall_rsp_valid          (recall_rsp_valid),
+      .recall_rsp_idx            (recall_rsp_idx),
+      .recall_rsp_flit           (recall_rsp_flit),
       .drain_err_valid           (drain_err_valid),
       .drain_err_agent           (drain_err_agent),
       .io_acquire_valid          (io_acquire_valid),
@@ -1018,6 +1024,7 @@ module bz_home (
       .evt_fwded          (evt_fwded),
       .evt_data_home      (evt_data_home),
       .evt_wbb            (evt_wbb),
+      .evt_node           (evt_node),
       .recall_expect      (recall_expect),
       .recall_rsp_valid   (recall_rsp_valid),
       .recall_rsp_idx     (recall_rsp_idx),

@@ -19,6 +19,7 @@ module bz_resp_collect (
     output wire                    evt_fwded,
     output wire                    evt_data_home,
     output wire                    evt_wbb,
+    output wire [ `BZ_AGENT_W-1:0] evt_node,
 
     // recall entries
     input  wire [   `BZ_RECALL_N-1:0] recall_expect,
@@ -46,6 +47,7 @@ module bz_resp_collect (
   reg evt_fwded_reg;
   reg evt_data_home_reg;
   reg evt_wbb_reg;
+  reg [`BZ_AGENT_W-1:0] evt_node_reg;
   reg recall_rsp_valid_reg;
   reg [`BZ_RECALL_BITS-1:0] recall_rsp_idx_reg;
   reg [`BZ_RSP_W-1:0] recall_rsp_flit_reg;
@@ -101,6 +103,7 @@ module bz_resp_collect (
       evt_fwded_reg           <= rsp_flit[`BZ_RSP_FWDED];
       evt_data_home_reg       <= rsp_flit[`BZ_RSP_DATA_HOME];
       evt_wbb_reg             <= rsp_flit[`BZ_RSP_WBB];
+      evt_node_reg            <= rsp_flit[`BZ_RSP_NODE];
       recall_rsp_idx_reg      <= recall;
       recall_rsp_flit_reg     <= rsp_flit;
       credit_return_agent_reg <= rsp_flit[`BZ_RSP_NODE];
@@ -117,6 +120,7 @@ module bz_resp_collect (
   assign evt_fwded           = evt_fwded_reg;
   assign evt_data_home       = evt_data_home_reg;
   assign evt_wbb             = evt_wbb_reg;
+  assign evt_node            = evt_node_reg;
   assign recall_rsp_valid    = recall_rsp_valid_reg;
   assign recall_rsp_idx      = recall_rsp_idx_reg;
   assign recall_rsp_flit     = recall_rsp_flit_reg;

@@ -40,6 +40,7 @@ module bz_tracker (
     output wire                        lookup_waiter,
     input  wire                        lookup_held,
 
+    input  wire f1_valid,
     output wire f1_way_block,
     output wire f1_recall_block,
 
@@ -79,10 +80,7 @@ module bz_tracker (
     // recall snoops held back while a WriteBack of their set owes its data
     input  wire                                     recall_fence_valid,
     input  wire [              `BZ_RECALL_BITS-1:0] recall_fence_idx,
-    // only the set bits of each recall line are compared
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [                 `BZ_RECALL_N-1:0] recall_fence_clear,
 
     // memory reads and writes
@@ -173,9 +171,17 @@ module bz_tracker (
     input  wire                    evt_fwded,
     input  wire                    evt_data_home,
     input  wire                    evt_wbb,
+    input  wire [ `BZ_AGENT_W-1:0] evt_node,
     output wire [   `BZ_TRK_N-1:0] expect_snp,
     output wire [   `BZ_TRK_N-1:0] expect_snp_last,
     output wire [   `BZ_TRK_N-1:0] expect_ack,
+
+    // recall snoop answers, of which only the node and wbb fields are read here
+    input wire                       recall_rsp_valid,
+    input wire [`BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      `BZ_RSP_W-1:0] recall_rsp_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // i/o port
     output wire                     io_acquire_valid,
@@ -654,6 +660,84 @@ module bz_tracker (
                                      {{(`BZ_SHARERS_W - 2 * `BZ_AGENT_W - 1) {1'b0}}, f3_pointer1_valid, f3_pointer1, f3_owner};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Record of surrendered write-back buffers. A wbb = 1 answer to a tracker snoop reads the
+  // tracker's line here, one to a recall snoop takes the recall entry's line, and either is noted
+  // in the next cycle. The two never meet, because one response a cycle enters the collector.
+  wire evt_surrender = evt_valid && !evt_ack && evt_wbb;
+  wire [`BZ_SLICE_ADDR_W-1:0] trk_note_line;
+  reg trk_note_valid_reg;
+  reg [`BZ_AGENT_W-1:0] trk_note_agent_reg;
+  reg recall_note_valid_reg;
+  reg [`BZ_AGENT_W-1:0] recall_note_agent_reg;
+  reg [`BZ_SLICE_ADDR_W-1:0] recall_note_line_reg;
+
+  bz_ram_1r1w #(
+      .WIDTH (`BZ_SLICE_ADDR_W),
+      .DEPTH (N),
+      .ADDR_W(IDX_W)
+  ) u_line_surrender (
+      .clk    (clk),
+      .wr_en  (line_wr),
+      .wr_addr(alloc_idx_reg),
+      .wr_data(dispatch_slice_addr),
+      .rd_en  (evt_surrender),
+      .rd_addr(evt_trk),
+      .rd_data(trk_note_line)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_note_valid_reg    <= 1'b0;
+      recall_note_valid_reg <= 1'b0;
+    end else begin
+      trk_note_valid_reg    <= evt_surrender;
+      recall_note_valid_reg <= recall_rsp_valid && recall_rsp_flit[`BZ_RSP_WBB];
+    end
+  end
+
+  always @(posedge clk) begin
+    trk_note_agent_reg    <= evt_node;
+    recall_note_agent_reg <= recall_rsp_flit[`BZ_RSP_NODE];
+    recall_note_line_reg  <= recall_slice_addr[recall_rsp_idx*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W];
+  end
+
+  wire note_valid = trk_note_valid_reg || recall_note_valid_reg;
+  wire [`BZ_AGENT_W-1:0] note_agent = trk_note_valid_reg ? trk_note_agent_reg : recall_note_agent_reg;
+  wire [`BZ_SLICE_ADDR_W-1:0] note_slice_addr = trk_note_valid_reg ? trk_note_line : recall_note_line_reg;
+
+  // own requests are compared and cleared, WriteBacks are also answered from the record
+  wire lookup_take = lookup_valid && lookup_ready;
+  wire lookup_own = (lookup_op == `BZ_SFOP_LOOKUP) && (lookup_kind == `BZ_KIND_AGENT);
+  wire lookup_writeback = lookup_req_op == `BZ_OP_WRITEBACK;
+  wire f2_surrendered;
+  wire f3_done = f3_tracker && (f3_status == `BZ_SFST_OK);
+
+  bz_trk_surrender u_surrender (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .note_valid       (note_valid),
+      .note_agent       (note_agent),
+      .note_slice_addr  (note_slice_addr),
+      .lookup_take      (lookup_take),
+      .lookup_agent     (lookup_agent),
+      .lookup_slice_addr(lookup_slice_addr),
+      .lookup_own       (lookup_own),
+      .lookup_writeback (lookup_writeback),
+      .f1_valid         (f1_valid),
+      .f2_surrendered   (f2_surrendered),
+      .f3_done          (f3_done)
+  );
+
+  // a recorded WriteBack completes with Comp whatever the filter found, in the shared copy here
+  // and in each group's copy
+  reg f3_surrendered_reg;
+
+  always @(posedge clk) begin
+    f3_surrendered_reg <= f2_surrendered;
+  end
+
+  wire [`BZ_ACT_W-1:0] f3_action_used = f3_surrendered_reg ? `BZ_ACT_COMP : f3_action;
+
   // any tracker finishing in a set wakes that set, because a younger access counted as a way
   // claim may finish without ever holding a way
   wire finish_valid;
@@ -712,7 +796,7 @@ module bz_tracker (
       .f3_tracker            (f3_tracker),
       .f3_status             (f3_status),
       .f3_recall_idx         (f3_recall_idx),
-      .f3_action             (f3_action),
+      .f3_action             (f3_action_used),
       .f3_snp_count          (f3_snp_count),
       .f3_entry_op           (f3_entry_op_reg),
       .f3_entry_kind         (f3_entry_kind_reg),
@@ -836,12 +920,13 @@ module bz_tracker (
   // own copies, decoded once per group
   localparam F3_ENTRY_W = `BZ_OP_W + `BZ_KIND_W + SET_W + 2 + 3 * IDX_W + 2;
   wire [GROUPS*F3_ENTRY_W-1:0] f3_entry_group;
+  wire [GROUPS-1:0] f3_surrendered_group;
 
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
       wire [`BZ_SFST_W-1:0] group_status = f3_status_group[g*`BZ_SFST_W+:`BZ_SFST_W];
       wire [`BZ_RECALL_BITS-1:0] group_recall_idx = f3_recall_idx_group[g*`BZ_RECALL_BITS+:`BZ_RECALL_BITS];
-      wire [`BZ_ACT_W-1:0] group_act = f3_action_group[g*`BZ_ACT_W+:`BZ_ACT_W];
+      wire [`BZ_ACT_W-1:0] group_act = f3_surrendered_group[g] ? `BZ_ACT_COMP : f3_action_group[g*`BZ_ACT_W+:`BZ_ACT_W];
       wire [`BZ_GRANT_W-1:0] group_grant = f3_grant_group[g*`BZ_GRANT_W+:`BZ_GRANT_W];
       wire [`BZ_SNPCNT_W-1:0] group_snp_count = f3_snp_count_group[g*`BZ_SNPCNT_W+:`BZ_SNPCNT_W];
       wire group_alloc = f3_alloc_group[g];
@@ -872,6 +957,15 @@ module bz_tracker (
             f3_entry_line_busy_next
           }),
           .q(f3_entry_group[g*F3_ENTRY_W+:F3_ENTRY_W])
+      );
+
+      bz_copy_reg #(
+          .WIDTH(1)
+      ) u_f3_surrendered (
+          .clk(clk),
+          .en (1'b1),
+          .d  (f2_surrendered),
+          .q  (f3_surrendered_group[g])
       );
 
       assign {
@@ -1583,7 +1677,7 @@ module bz_tracker (
     if (!rst_n) begin
       drain_err_valid_reg <= 1'b0;
     end else begin
-      drain_err_valid_reg <= f3_lookup && (f3_action == `BZ_ACT_ERR);
+      drain_err_valid_reg <= f3_lookup && (f3_action_used == `BZ_ACT_ERR);
     end
   end
 
