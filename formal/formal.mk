@@ -17,7 +17,7 @@ formal:
 	test "$$fail" -eq 0 && test "$$pass" -gt 0
 
 # the proofs of one unit
-formal-atm formal-sync: formal-%:
+formal-atm formal-sync formal-trk: formal-%:
 	@mkdir -p $(FORMAL_DIR); \
 	fail=0; \
 	for f in $(sort $(wildcard formal/$*/*.sby)); do \
