@@ -91,7 +91,28 @@ module bz_tracker_chk (
     input logic [`BZ_RECALL_BITS-1:0] recall_fence_idx,
     input logic [`BZ_RECALL_N*`BZ_SLICE_ADDR_W-1:0] recall_slice_addr,
     input logic [`BZ_RECALL_N-1:0] recall_fence_clear,
-    input logic [`BZ_TRK_N-1:0] entry_wb_owed
+    input logic [`BZ_TRK_N-1:0] entry_wb_owed,
+    input logic [`BZ_OP_W-1:0] dispatch_op,
+    input logic [`BZ_KIND_W-1:0] dispatch_kind,
+    input logic [`BZ_ACT_W-1:0] f2_act_used,
+    input logic filter_f2_valid,
+    input logic [`BZ_HID_W-1:0] filter_f2_hid,
+    input logic evt_wbb,
+    input logic [`BZ_AGENT_W-1:0] evt_node,
+    input logic recall_rsp_valid,
+    input logic [`BZ_RECALL_BITS-1:0] recall_rsp_idx,
+    input logic [`BZ_RSP_W-1:0] recall_rsp_flit,
+    input logic trk_note_valid,
+    input logic recall_note_valid,
+    input logic note_valid,
+    input logic [`BZ_AGENT_W-1:0] note_agent,
+    input logic [`BZ_SLICE_ADDR_W-1:0] note_slice_addr,
+    input logic record_f2_valid,
+    input logic [`BZ_AGENT_W-1:0] record_f2_agent,
+    input logic [`BZ_SLICE_ADDR_W-1:0] record_f2_line,
+    input logic record_f2_writeback,
+    input logic f3_surrendered,
+    input logic [`BZ_TRK_GROUPS-1:0] f3_surrendered_group
 );
 
   localparam int N = `BZ_TRK_N;
@@ -303,7 +324,7 @@ module bz_tracker_chk (
 
   always_comb begin
     f2_idx = f2_hid[IDX_W-1:0];
-    f2_err   = f2_tracker && !entry_lookup_remove[f2_idx] && f2_status == `BZ_SFST_OK && f2_act == `BZ_ACT_ERR;
+    f2_err   = f2_tracker && !entry_lookup_remove[f2_idx] && f2_status == `BZ_SFST_OK && f2_act_used == `BZ_ACT_ERR;
     rsp_fire = rsp_valid && rsp_ready;
   end
 
@@ -467,6 +488,94 @@ module bz_tracker_chk (
       drain_err_valid == err_seen &&
           (!err_seen || (drain_err_agent == err_src && drain_err_la[`BZ_LA_W-1-:`BZ_SLICE_ADDR_W] == err_line)));
 
+  // record of surrendered write-back buffers: a wbb = 1 answer is noted in the next cycle with the
+  // responder and the line of the tracker or recall entry it answered
+  logic                        note_expected;
+  logic [     `BZ_AGENT_W-1:0] note_expected_agent;
+  logic [`BZ_SLICE_ADDR_W-1:0] note_expected_line;
+  wire                         evt_note = evt_valid && !evt_ack && evt_wbb;
+  wire                         recall_note = recall_rsp_valid && recall_rsp_flit[`BZ_RSP_WBB];
+
+  always_ff @(posedge clk) begin
+    note_expected <= rst_n && (evt_note || recall_note);
+    note_expected_agent <= evt_note ? evt_node : recall_rsp_flit[`BZ_RSP_NODE];
+    note_expected_line  <= evt_note ? tracker_line[evt_trk] :
+        recall_slice_addr[recall_rsp_idx*`BZ_SLICE_ADDR_W+:`BZ_SLICE_ADDR_W];
+  end
+
+  a_note_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trk_note_valid && recall_note_valid));
+  a_note_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      note_valid == note_expected &&
+          (!note_valid || (note_agent == note_expected_agent && note_slice_addr == note_expected_line)));
+
+  // the record compares every own lookup of a tracker at f2, with its requester and line
+  logic [`BZ_OP_W-1:0] tracker_op[N];
+  logic [`BZ_KIND_W-1:0] tracker_kind[N];
+  logic [IDX_W-1:0] filter_f2_idx;
+  logic filter_f2_own;
+
+  always_ff @(posedge clk) begin
+    if (dispatch_valid && dispatch_ready) begin
+      tracker_op[alloc_idx]   <= dispatch_op;
+      tracker_kind[alloc_idx] <= dispatch_kind;
+    end
+  end
+
+  always_comb begin
+    filter_f2_idx = filter_f2_hid[IDX_W-1:0];
+    filter_f2_own = filter_f2_valid && !filter_f2_hid[`BZ_HID_W-1] && !entry_lookup_remove[filter_f2_idx] &&
+        tracker_kind[filter_f2_idx] == `BZ_KIND_AGENT;
+  end
+
+  a_record_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_f2_valid == filter_f2_own &&
+          (!filter_f2_own || (record_f2_agent == tracker_src[filter_f2_idx] && record_f2_line == tracker_line[filter_f2_idx] &&
+                              record_f2_writeback == (tracker_op[filter_f2_idx] == `BZ_OP_WRITEBACK))));
+
+  // a surrendered result is only ever that of an own WriteBack, whose filter action it turns into Comp
+  a_surrendered_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f3_surrendered |-> f2_tracker && !entry_lookup_remove[f2_idx] && tracker_kind[f2_idx] == `BZ_KIND_AGENT &&
+          tracker_op[f2_idx] == `BZ_OP_WRITEBACK && (f2_act == `BZ_ACT_SEND_DATA || f2_act == `BZ_ACT_COMP));
+  a_action_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f2_tracker |-> f2_act_used == (f3_surrendered ? `BZ_ACT_COMP : f2_act));
+
+  for (genvar g = 0; g < `BZ_TRK_GROUPS; g++) begin : g_copy_surrendered
+    a_copy_f3_surrendered :
+    assert property (@(posedge clk) disable iff (!rst_n) f3_surrendered_group[g] == f3_surrendered);
+  end
+
+  // a WriteBack completed as surrendered sends no SendData, takes no data-buffer line and owes no
+  // WbData
+  logic [N-1:0] surrendered;
+  logic         rsp_surrendered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      surrendered <= '0;
+    end else begin
+      if (f2_tracker && f2_status == `BZ_SFST_OK && f3_surrendered) surrendered[f2_idx] <= 1'b1;
+      if (dispatch_valid && dispatch_ready) surrendered[alloc_idx] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_load) rsp_surrendered <= surrendered[rsp_load_idx];
+  end
+
+  a_surrendered_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fire && rsp_surrendered |-> rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && !rsp_flit[`BZ_RSP_ERR]);
+  a_surrendered_no_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_db_line_valid && take_db_line_ready |-> !surrendered[take_db_line_hid[IDX_W-1:0]]);
+  a_surrendered_no_wb_data :
+  assert property (@(posedge clk) disable iff (!rst_n) (surrendered & entry_wb_owed) == '0);
+
 endmodule
 
 bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
@@ -570,5 +679,26 @@ bind bz_tracker bz_tracker_chk u_bz_tracker_chk (
     .recall_fence_idx(recall_fence_idx),
     .recall_slice_addr(recall_slice_addr),
     .recall_fence_clear(recall_fence_clear),
-    .entry_wb_owed(entry_wb_owed)
+    .entry_wb_owed(entry_wb_owed),
+    .dispatch_op(dispatch_payload[`BZ_PL_OP]),
+    .dispatch_kind(dispatch_payload[`BZ_PL_KIND]),
+    .f2_act_used(f3_action_used),
+    .filter_f2_valid(f2_valid),
+    .filter_f2_hid(f2_hid),
+    .evt_wbb(evt_wbb),
+    .evt_node(evt_node),
+    .recall_rsp_valid(recall_rsp_valid),
+    .recall_rsp_idx(recall_rsp_idx),
+    .recall_rsp_flit(recall_rsp_flit),
+    .trk_note_valid(trk_note_valid_reg),
+    .recall_note_valid(recall_note_valid_reg),
+    .note_valid(note_valid),
+    .note_agent(note_agent),
+    .note_slice_addr(note_slice_addr),
+    .record_f2_valid(u_surrender.f2_valid_reg),
+    .record_f2_agent(u_surrender.f2_agent_reg),
+    .record_f2_line(u_surrender.f2_line_reg),
+    .record_f2_writeback(u_surrender.f2_writeback_reg),
+    .f3_surrendered(f3_surrendered_reg),
+    .f3_surrendered_group(f3_surrendered_group)
 );

@@ -135,7 +135,7 @@ bind bz_trk_entry bz_trk_entry_prop_chk u_trk_entry_prop_chk (
     .lookup_remove(lookup_remove_reg),
     .f3_select(f3_select),
     .f3_ok(f3_ok),
-    .f3_action(bz_tracker.f3_action),
+    .f3_action(bz_tracker.f3_action_used),
     .f3_snp_count(bz_tracker.f3_snp_count),
     .kind(kind_reg),
     .op(op_reg),
