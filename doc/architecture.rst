@@ -769,7 +769,7 @@ with equal inputs even when the register carries a ``keep`` attribute.
      - 1 + one per group
      - the port logic of the tracker, or the decode of one group
    * - F3 read-out (operation, kind, set, wait cause and position, waiter
-       counts, remove flag, line-busy flag)
+       counts, remove flag, line-busy flag, surrendered flag)
      - tracker
      - 1 + one per group
      - the port logic, or the decode of one group
@@ -909,27 +909,26 @@ tracker snoop answered with wbb = 1 reads its tracker's line from one more line
 copy in the cycle of the collector's event, which carries the responder
 (``evt_node``), and a recall snoop answer (``recall_rsp_flit``) takes its recall
 entry's line. The note is written in the next cycle into the lowest free of
-the agent's five slots, one for each credit that an agent can hold (its
-reserved credit and four shared credits), because a WriteBack holds its credit
-until it completes. A note that finds no slot free is dropped. The lookup of an
-agent's own request (not a remove lookup, nor an I/O, drain or sync-cancel
-request) keeps its agent and line from the filter's handshake, reads the
-agent's row at F1 (``f1_valid``) and compares its line with the five slots at
-F2. A note of that agent written at F1 leaves the old line in the read data,
-so its slot is masked out of the F2 compare and its line compared at F1
+the agent's five slots, one for each credit that an agent can hold, because a
+WriteBack keeps its credit until it completes. A note that finds no slot free
+is dropped. The lookup of an agent's own request (not a remove lookup, I/O,
+drain or sync cancel) keeps its agent and line from the filter's handshake,
+reads the agent's row at F1 (``f1_valid``) and compares the five slots with its
+line at F2. A note of that agent written at F1 leaves the old line in the read
+data, so its slot is masked out of the F2 compare and its line compared at F1
 instead, and a note written at F2 is compared directly. A WriteBack that hits
-sets a bit in the shared F3 registers and in each group's copy, and that bit
-selects ``BZ_ACT_COMP`` in place of the filter's action in a 2-to-1 select
-before the F3 decode. The WriteBack then sends Comp, takes no data-buffer line
-and owes no WbData, and the filter entry is written as the filter decided. A
-hit of any own request clears its slots when the lookup completes at F3 with
-status OK, because an agent sends no other request for a line while its
-WriteBack of that line is outstanding. The lines are kept in a 64 x 200
-register file (one row per agent, a 40-bit field per slot, written under the
-byte enables of the slot) on four ``fakeregfile_128x64`` macros, and the line
-copy takes a fifth. The RTL holds 485 flip-flops for the record at full size
-(320 valid bits, 106 in the lookup stages, 50 note registers and nine F3
-copies) and six for ``evt_node`` in the response collector.
+sets a bit in the shared F3 registers and in each group's copy, which selects
+``BZ_ACT_COMP`` in place of the filter's action before the F3 decode. The
+WriteBack then sends Comp, takes no data-buffer line and owes no WbData, and
+the filter entry is written as the filter decided. Every slot hit by an own
+request is cleared when its lookup completes at F3 with status OK, because an
+agent sends no other request for a line while its WriteBack of that line is
+outstanding. The lines are kept in a 64 x 200 register file (one row per
+agent, a 40-bit field per slot, written under the slot's byte enables) on four
+``fakeregfile_128x64`` macros, and the line copy takes a fifth. The RTL holds
+485 flip-flops for the record at full size (320 valid bits, 106 in the lookup
+stages, 50 note registers and nine F3 copies) and six for ``evt_node`` in the
+response collector.
 
 Snoops and responses
 --------------------
