@@ -2757,6 +2757,40 @@ Errors
        (``dv/tests/known_issues.txt``) and hangs, because the WriteBack's
        lookup finds the new entry naming its agent owner after a recall took
        the buffer, and sends SendData to the surrendered buffer
+   * - ``ecc_miscorrect_order_writeback_forward``,
+       ``ecc_miscorrect_order_writeback_fwd_shared``,
+       ``ecc_miscorrect_order_writeback_fwd_once``,
+       ``ecc_miscorrect_order_writeback_io_read``,
+       ``ecc_miscorrect_order_writeback_io_write``,
+       ``ecc_miscorrect_order_writeback_atomic``
+     - X and Y as in the ``ecc_miscorrect_order`` tests, with Y modified at
+       agent 8 and X Unique 8. Agent 8's WriteBack of Y is held in the mesh
+       for 3,400 to 4,000 cycles while another request of Y sends the snoop
+       that takes its write-back buffer: agent 12's ReadUnique
+       (SnpFwdUnique), after which agent 12 writes Y back, agent 14's
+       ReadShared (SnpFwdShared), after which agent 14 evicts Y, agent 15's
+       ReadOnce (SnpFwdOnce), an I/O read (SnpCopy), an I/O full write
+       (SnpInv) or agent 13's atomic (SnpRecall). The snoop must be answered
+       with wbb = 1, and the back door must then show no entry of Y. Agent
+       42's ReadOnce of X takes the injection, and the correcting read must
+       leave one new entry of Y, Unique 8 in X's way, before the WriteBack
+       reaches the home. The WriteBack must then get Comp and no SendData at
+       the response port and complete without data at agent 8, and the back
+       door must show no entry of Y. A ReadUnique of agent 12 and a
+       ReadShared of agent 14 follow in rounds whose set holds only X and Y,
+       and the five later accesses of the ``ecc_miscorrect_order`` tests in
+       rounds whose set is filled by lines shared by two agents. Agent and
+       scoreboard errors are relaxed only from the correcting read on, and
+       completion, credits and memory accesses are checked as in the
+       ``ecc_miscorrect_tag`` tests. Each test has four rounds.
+     - WriteBack before its lookup, held in the mesh, after a SnpFwdUnique,
+       SnpFwdShared, SnpFwdOnce, SnpCopy, SnpInv or atomic SnpRecall took its
+       buffer
+     - in the suite; listed known issues (``dv/tests/known_issues.txt``).
+       On the RTL of commit 32ac578 every round of each test, run alone,
+       fails, because the WriteBack's lookup finds the new entry naming its
+       agent owner and sends SendData to the surrendered buffer, and the
+       round hangs
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach

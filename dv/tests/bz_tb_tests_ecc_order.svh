@@ -10,6 +10,11 @@
 // miscorrection allows. The checks of the round's own setup and scenario, completion, credits and
 // open memory accesses are never relaxed.
 
+// In the early kinds agent 8's WriteBack of Y is held in the mesh while the snoop of another
+// request of Y takes its write-back buffer, and X's entry is corrected into Unique 8 of Y before the
+// WriteBack reaches the home. That WriteBack must complete with Comp and no data, and the new entry
+// must then be Invalid. Only errors raised from the correcting read on are relaxed.
+
 localparam int MISCORDER_SET0 = 32'h2C3;
 localparam int MISCORDER_SET_STRIDE = 53;
 localparam int MISCORDER_EVENT_WAIT = 4000;
@@ -27,6 +32,17 @@ localparam int MISCORDER_RU = 5;
 localparam int MISCORDER_RS = 6;
 localparam int MISCORDER_UPGRADE = 7;
 localparam int MISCORDER_DRAIN = 8;
+localparam int MISCORDER_EARLY_FWD_UNIQUE = 9;
+localparam int MISCORDER_EARLY_FWD_SHARED = 10;
+localparam int MISCORDER_EARLY_FWD_ONCE = 11;
+localparam int MISCORDER_EARLY_IO_READ = 12;
+localparam int MISCORDER_EARLY_IO_WRITE = 13;
+localparam int MISCORDER_EARLY_ATOMIC = 14;
+
+// early kinds: the reader that takes the injection, and the mesh delay of the WriteBack beyond the
+// round's hold
+localparam int MISCORDER_EARLY_INJECTOR = 42;
+localparam int MISCORDER_EARLY_DELAY = 2400;
 
 typedef struct {
   longint at;
@@ -55,6 +71,9 @@ int           miscorder_wb_beats = 0;
 longint       miscorder_wb_data_at = -1;
 longint       miscorder_got_at = -1;
 longint       miscorder_ack_at = -1;
+int           miscorder_wb_txn = -1;
+longint       miscorder_wb_send_data_at = -1;
+longint       miscorder_wb_comp_at = -1;
 
 always @(posedge clk) begin
   if (rst_n && miscorder_watch) begin
@@ -95,6 +114,13 @@ always @(posedge clk) begin
           (s_req_flit[`BZ_REQ_OP] == `BZ_OP_WRITEBACK || s_req_flit[`BZ_REQ_OP] == `BZ_OP_EVICT))
         miscorder_req_at = cycle;
       if (s_req_flit[`BZ_REQ_LA] == miscorder_x && miscorder_x_req_at < 0) miscorder_x_req_at = cycle;
+      if (s_req_flit[`BZ_REQ_LA] == miscorder_line && s_req_flit[`BZ_REQ_OP] == `BZ_OP_WRITEBACK && miscorder_wb_txn < 0)
+        miscorder_wb_txn = int'(s_req_flit[`BZ_REQ_TXN]);
+    end
+    if (m_rsp_valid && int'(m_rsp_flit[`BZ_RSP_NODE]) == TAGDUP_OWNER && miscorder_wb_txn >= 0 &&
+        int'(m_rsp_flit[`BZ_RSP_TXN]) == miscorder_wb_txn) begin
+      if (m_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_SEND_DATA && miscorder_wb_send_data_at < 0) miscorder_wb_send_data_at = cycle;
+      if (m_rsp_flit[`BZ_RSP_OP] == `BZ_RSP_COMP && miscorder_wb_comp_at < 0) miscorder_wb_comp_at = cycle;
     end
     if (s_req_valid && int'(s_req_flit[`BZ_REQ_SRC]) == TAGDUP_PROBE_READER && s_req_flit[`BZ_REQ_LA] == miscorder_probe &&
         miscorder_probe_req_at < 0)
@@ -128,7 +154,40 @@ function automatic string miscorder_kind_name(int kind);
     MISCORDER_RU:       return "ReadUnique";
     MISCORDER_RS:       return "ReadShared";
     MISCORDER_UPGRADE:  return "Upgrade";
-    default:        return "WriteBack and drain";
+    MISCORDER_DRAIN:    return "WriteBack and drain";
+    MISCORDER_EARLY_FWD_UNIQUE: return "WriteBack behind a SnpFwdUnique";
+    MISCORDER_EARLY_FWD_SHARED: return "WriteBack behind a SnpFwdShared";
+    MISCORDER_EARLY_FWD_ONCE:   return "WriteBack behind a SnpFwdOnce";
+    MISCORDER_EARLY_IO_READ:    return "WriteBack behind an I/O read's SnpCopy";
+    MISCORDER_EARLY_IO_WRITE:   return "WriteBack behind an I/O write's SnpInv";
+    default:                    return "WriteBack behind an atomic's SnpRecall";
+  endcase
+endfunction
+
+function automatic bit miscorder_early(int kind);
+  return kind inside {[MISCORDER_EARLY_FWD_UNIQUE : MISCORDER_EARLY_ATOMIC]};
+endfunction
+
+// the snoop of an early kind that meets agent 8's write-back buffer
+function automatic int miscorder_early_op(int kind);
+  case (kind)
+    MISCORDER_EARLY_FWD_UNIQUE: return int'(`BZ_SNP_FWD_UNIQUE);
+    MISCORDER_EARLY_FWD_SHARED: return int'(`BZ_SNP_FWD_SHARED);
+    MISCORDER_EARLY_FWD_ONCE:   return int'(`BZ_SNP_FWD_ONCE);
+    MISCORDER_EARLY_IO_READ:    return int'(`BZ_SNP_COPY);
+    MISCORDER_EARLY_IO_WRITE:   return int'(`BZ_SNP_INV);
+    default:                    return int'(`BZ_SNP_RECALL);
+  endcase
+endfunction
+
+function automatic string miscorder_early_snoop_name(int kind);
+  case (kind)
+    MISCORDER_EARLY_FWD_UNIQUE: return "SnpFwdUnique";
+    MISCORDER_EARLY_FWD_SHARED: return "SnpFwdShared";
+    MISCORDER_EARLY_FWD_ONCE:   return "SnpFwdOnce";
+    MISCORDER_EARLY_IO_READ:    return "SnpCopy";
+    MISCORDER_EARLY_IO_WRITE:   return "SnpInv";
+    default:                    return "SnpRecall";
   endcase
 endfunction
 
@@ -366,6 +425,110 @@ task automatic miscorder_clear_delays();
   for (int j = 0; j < 4; j++) rsp_delay_extra[TAGDUP_MISS_AGENT + j] = 0;
 endtask
 
+// The request of an early kind, up to the end of its transaction and the requester's release of Y,
+// after which no entry of Y may be left. The snoop must have met agent 8's write-back buffer.
+task automatic miscorder_early_request(int kind, int set, logic [39:0] y, int round, string what, output bit ok);
+  bz_tb_io_pkg::bz_tb_io_txn t;
+  logic [511:0] value;
+  longint from;
+  int ways[$];
+  int s;
+  t = null;
+  from = cycle;
+  case (kind)
+    MISCORDER_EARLY_FWD_UNIQUE: push(TAGDUP_RU, CMD_RD_UNIQUE, y);
+    MISCORDER_EARLY_FWD_SHARED: push(TAGDUP_RS, CMD_RD_SHARED, y);
+    MISCORDER_EARLY_FWD_ONCE: push(TAGDUP_RO, CMD_RD_ONCE, y);
+    MISCORDER_EARLY_IO_READ: t = io_read(TAGDUP_IO_READ_ID, y);
+    MISCORDER_EARLY_IO_WRITE: begin
+      value = io_pattern(y, 2 * round + 1);
+      tagdup_io_value.push_back(value);
+      t = io_write(TAGDUP_IO_WRITE_ID, y, value);
+    end
+    default: push_atomic(TAGDUP_ATOMIC, y, `BZ_AOP_ADD, 1, 8, 64'h1);
+  endcase
+  if (t != null) begin
+    while (!t.done && !t.lost && cycle - from < MISCORDER_EVENT_WAIT) @(posedge clk);
+    ok = t.done;
+    if (!ok)
+      miscorder_fail($sformatf("%s: test setup: %s not finished after %0d cycles", what, t.name(), MISCORDER_EVENT_WAIT));
+  end else begin
+    miscorder_wait_result(miscorder_requester, y, from, what, ok);
+  end
+
+  // the requester writes Y back or evicts it
+  if (ok && kind inside {MISCORDER_EARLY_FWD_UNIQUE, MISCORDER_EARLY_FWD_SHARED}) begin
+    @(posedge clk);
+    from = cycle;
+    if (kind == MISCORDER_EARLY_FWD_UNIQUE) begin
+      push(TAGDUP_RU, CMD_STORE, y);
+      push(TAGDUP_RU, CMD_WRITEBACK, y);
+    end else begin
+      push(TAGDUP_RS, CMD_EVICT, y);
+    end
+    miscorder_wait_result(miscorder_requester, y, from, what, ok);
+  end
+
+  // a forwarded CompData can reach the requester before the SnpResp reaches the home
+  from = cycle;
+  s = miscorder_find_snoop(0, TAGDUP_OWNER, miscorder_early_op(kind));
+  while (ok && (s < 0 || miscorder_snoops[s].answered < 0) && cycle - from < MISCORDER_EVENT_WAIT) begin
+    @(posedge clk);
+    s = miscorder_find_snoop(0, TAGDUP_OWNER, miscorder_early_op(kind));
+  end
+  if (ok && (s < 0 || miscorder_snoops[s].answered < 0 || !miscorder_snoops[s].wbb)) begin
+    miscorder_fail($sformatf("%s: test setup: no %s of Y answered from agent %0d's write-back buffer (snoops of Y:%s)",
+                             what, miscorder_early_snoop_name(kind), TAGDUP_OWNER, miscorder_snoop_text()));
+    ok = 0;
+  end
+  if (ok) begin
+    repeat (20) @(posedge clk);
+    tagdup_ways(set, y, ways);
+    if (ways.size() != 0) begin
+      miscorder_fail($sformatf("%s: %s of Y after the %s that took the write-back buffer and the requester's release, expected no entry of Y",
+                               what, tagdup_entry_text(set, ways[0]), miscorder_early_snoop_name(kind)));
+      ok = 0;
+    end
+  end
+endtask
+
+// The WriteBack of an early kind must get Comp and no SendData, at the home's port and at agent 8,
+// and the entry that names agent 8 owner of Y must then be Invalid.
+task automatic miscorder_early_answer(int set, logic [39:0] y, string what);
+  longint from;
+  int ways[$];
+  result_t r;
+  from = cycle;
+  while (miscorder_wb_send_data_at < 0 && miscorder_wb_comp_at < 0 && cycle - from < MISCORDER_EVENT_WAIT)
+    @(posedge clk);
+  if (miscorder_wb_send_data_at >= 0) begin
+    miscorder_fail($sformatf("%s: WriteBack of Y (txn %0d) at the home at %0d, whose buffer a snoop took, got SendData at %0d, expected Comp and no data",
+                             what, miscorder_wb_txn, miscorder_req_at, miscorder_wb_send_data_at));
+    return;
+  end
+  if (miscorder_wb_comp_at < 0) begin
+    miscorder_fail($sformatf("%s: WriteBack of Y (txn %0d) at the home at %0d got neither Comp nor SendData within %0d cycles",
+                             what, miscorder_wb_txn, miscorder_req_at, MISCORDER_EVENT_WAIT));
+    return;
+  end
+  repeat (20) @(posedge clk);
+  r.op   = CMD_WAIT;
+  r.data = 0;
+  r.done = -1;
+  for (int i = result_q[TAGDUP_OWNER].size() - 1; i >= 0; i--)
+    if (result_q[TAGDUP_OWNER][i].la == y) begin
+      r = result_q[TAGDUP_OWNER][i];
+      break;
+    end
+  if (r.op != CMD_WRITEBACK || r.data || r.done < miscorder_wb_comp_at)
+    miscorder_fail($sformatf("%s: agent %0d's last request of Y is a %s completed at %0d with data %0d, expected its WriteBack completed by the Comp sent at %0d",
+                             what, TAGDUP_OWNER, cmd_name(r.op), r.done, r.data, miscorder_wb_comp_at));
+  tagdup_ways(set, y, ways);
+  if (ways.size() != 0)
+    miscorder_fail($sformatf("%s: %s of Y after the WriteBack's Comp at %0d, expected the entry naming agent %0d owner written Invalid",
+                             what, tagdup_entry_text(set, ways[0]), miscorder_wb_comp_at, TAGDUP_OWNER));
+endtask
+
 int miscorder_reached = 0;
 int miscorder_relaxed_tb = 0;
 int miscorder_relaxed_sb = 0;
@@ -375,7 +538,9 @@ int miscorder_relaxed_sb = 0;
 // the hold: in an atomic round an injection into X's placed entry with a slow requester, or into X's
 // allocation with a slow owner; in a ReadUnique, ReadShared or Upgrade round a late CompAck or a slow
 // owner; in a WriteBack round behind a recall the WriteBack held in the mesh or in the request buffer;
-// in a drain round no misses, or misses that recall the new entry before the drain starts.
+// in a drain round no misses, or misses that recall the new entry before the drain starts; in an
+// early round a set without fillers and a ReadUnique and a ReadShared of Y after the WriteBack, or a
+// filled set and the reads of miscorder_behind.
 task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int variant, int misses);
   logic [39:0] x;
   logic [39:0] y;
@@ -387,6 +552,7 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   int ways[$];
   bit allocate;
   bit new_entry;
+  bit early;
   bit twice;
   bit ok;
   bit reached;
@@ -407,6 +573,7 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   mask     = data_bit_mask(`BZ_SHARERS_W + `BZ_ST_W + tag_bit);
   allocate = kind inside {MISCORDER_WB_EARLY, MISCORDER_IO_WRITE} || (kind == MISCORDER_ATOMIC && variant == 1);
   new_entry = !(kind inside {MISCORDER_RU, MISCORDER_RS, MISCORDER_UPGRADE});
+  early    = miscorder_early(kind);
   what = $sformatf("round %0d (set %h, X %h, Y %h, tag bit %0d, mask %h, %s, variant %0d, hold %0d, %0d misses)",
                    round, set, x, y, tag_bit, mask, miscorder_kind_name(kind), variant, hold, misses);
   $display("[%0d] %s", cycle, what);
@@ -422,7 +589,7 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
     if (kind != MISCORDER_EVICT) op(TAGDUP_OWNER, CMD_STORE, y);
   end
   if (!allocate && round / 2 % 2 == 0) op(TAGDUP_OWNER, CMD_RD_UNIQUE, x);
-  miscorder_fill(set, allocate ? 15 : 14);
+  if (!(early && variant == 0)) miscorder_fill(set, allocate ? 15 : 14);
   tagdup_ways(set, y, ways);
   if (ways.size() != 1) begin
     miscorder_fail($sformatf("%s: test setup: %0d entries of Y after the fill", what, ways.size()));
@@ -448,8 +615,12 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   miscorder_wb_data_at = -1;
   miscorder_got_at    = -1;
   miscorder_ack_at    = -1;
-  miscorder_requester = kind == MISCORDER_ATOMIC ? TAGDUP_ATOMIC : kind inside {MISCORDER_RU, MISCORDER_UPGRADE} ? TAGDUP_RU :
-      kind == MISCORDER_RS ? TAGDUP_RS : -1;
+  miscorder_wb_txn    = -1;
+  miscorder_wb_send_data_at = -1;
+  miscorder_wb_comp_at = -1;
+  miscorder_requester = kind inside {MISCORDER_ATOMIC, MISCORDER_EARLY_ATOMIC} ? TAGDUP_ATOMIC :
+      kind inside {MISCORDER_RU, MISCORDER_UPGRADE, MISCORDER_EARLY_FWD_UNIQUE} ? TAGDUP_RU :
+      kind inside {MISCORDER_RS, MISCORDER_EARLY_FWD_SHARED} ? TAGDUP_RS : kind == MISCORDER_EARLY_FWD_ONCE ? TAGDUP_RO : -1;
   tagdup_line = y;
   tagdup_io_value.delete();
   miscorder_watch = 1;
@@ -474,6 +645,17 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
       while (miscorder_find_snoop(1, TAGDUP_OWNER, `BZ_SNP_RECALL) < 0 && cycle - from < MISCORDER_EVENT_WAIT)
         @(posedge clk);
       ok = miscorder_x_req_at >= 0 && miscorder_find_snoop(1, TAGDUP_OWNER, `BZ_SNP_RECALL) >= 0;
+    end
+    MISCORDER_EARLY_FWD_UNIQUE, MISCORDER_EARLY_FWD_SHARED, MISCORDER_EARLY_FWD_ONCE, MISCORDER_EARLY_IO_READ,
+    MISCORDER_EARLY_IO_WRITE, MISCORDER_EARLY_ATOMIC: begin
+      // agent 8's WriteBack held in the mesh until after the correction
+      req_delay_extra[TAGDUP_OWNER] = hold + MISCORDER_EARLY_DELAY;
+      push(TAGDUP_OWNER, CMD_WRITEBACK, y);
+      while (!bz_tb_agent_pkg::models[TAGDUP_OWNER].wbb_live.exists(y) && cycle - from < MISCORDER_EVENT_WAIT)
+        @(posedge clk);
+      ok = bz_tb_agent_pkg::models[TAGDUP_OWNER].wbb_live.exists(y);
+      repeat (3) @(posedge clk);
+      if (ok) miscorder_early_request(kind, set, y, round, what, ok);
     end
     MISCORDER_ATOMIC: begin
       if (variant == 0) begin
@@ -510,7 +692,7 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
     push(TAGDUP_OWNER, CMD_RD_UNIQUE, x);
   end else if (ok && !allocate) begin
     apb_wr(12'h028, arm_value(mask));
-    push(MISCORDER_INJECTOR, CMD_RD_ONCE, x);
+    push(early ? MISCORDER_EARLY_INJECTOR : MISCORDER_INJECTOR, CMD_RD_ONCE, x);
   end
   if (ok) miscorder_wait_disarm(what, ok);
   if (ok) begin
@@ -526,6 +708,11 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   // the correcting read, and the set it leaves
   twice = 0;
   probe_done = -1;
+  if (early) begin
+    tb_before   = tb_errors;
+    sb_before   = bz_tb_sb_pkg::sb_errors;
+    kept_before = miscorder_kept;
+  end
   if (ok) begin
     push(TAGDUP_PROBE_READER, CMD_RD_ONCE, probe);
     miscorder_wait_result(TAGDUP_PROBE_READER, probe, cycle, what, ok);
@@ -546,7 +733,7 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   // Misses of the full set recall the new entry, the only single-holder way that is not busy, once
   // the request that took the injection has ended. The first finds Y's old way Invalid after a
   // WriteBack or Evict and takes it.
-  if (ok && new_entry && !(kind == MISCORDER_WB_EARLY || kind == MISCORDER_DRAIN && variant == 0)) begin
+  if (ok && new_entry && !(early || kind == MISCORDER_WB_EARLY || kind == MISCORDER_DRAIN && variant == 0)) begin
     miscorder_wait_result(allocate ? TAGDUP_OWNER : MISCORDER_INJECTOR, x, from, what, ok);
     repeat (30) @(posedge clk);
     miscorder_misses(set, misses, 0);
@@ -560,11 +747,19 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
   end
 
   // later requests of Y, behind the WriteBack where it has not reached the home yet
-  if (kind == MISCORDER_WB_EARLY) begin
+  if (kind == MISCORDER_WB_EARLY || early) begin
     while (miscorder_req_at < 0 && cycle - from < 2 * MISCORDER_EVENT_WAIT) @(posedge clk);
     if (miscorder_req_at < 0) miscorder_fail($sformatf("%s: the WriteBack did not reach the home", what));
   end
-  miscorder_behind(kind, y, 20);
+  if (early && miscorder_req_at >= 0) miscorder_early_answer(set, y, what);
+  if (early && variant == 0) begin
+    push(TAGDUP_RU, CMD_WAIT, y, 20);
+    push(TAGDUP_RU, CMD_RD_UNIQUE, y);
+    push(TAGDUP_RS, CMD_WAIT, y, 22);
+    push(TAGDUP_RS, CMD_RD_SHARED, y);
+  end else begin
+    miscorder_behind(kind, y, 20);
+  end
 
   // every request completes and every burst is answered
   repeat (60) @(posedge clk);
@@ -615,7 +810,13 @@ task automatic miscorder_round(int kind, int round, int tag_bit, int hold, int v
       miscorder_expect_undrained(set, what);
       drain_stop(what);
     end
-    default: reached = probe_done >= 0 && (miscorder_ack_at < 0 || probe_done < miscorder_ack_at);
+    MISCORDER_RU, MISCORDER_RS, MISCORDER_UPGRADE:
+      reached = probe_done >= 0 && (miscorder_ack_at < 0 || probe_done < miscorder_ack_at);
+    default: begin
+      s = miscorder_find_snoop(0, TAGDUP_OWNER, miscorder_early_op(kind));
+      reached = s >= 0 && miscorder_snoops[s].wbb && miscorder_req_at >= 0 && probe_done >= 0 &&
+          miscorder_req_at > miscorder_snoops[s].answered && miscorder_req_at > probe_done;
+    end
   endcase
   if (reached) miscorder_reached++;
   else
@@ -709,6 +910,30 @@ task automatic run_test_ecc_order(string name, output bit found);
     "ecc_miscorrect_order_read_shared": kind = MISCORDER_RS;
     "ecc_miscorrect_order_upgrade": kind = MISCORDER_UPGRADE;
     "ecc_miscorrect_order_drain": kind = MISCORDER_DRAIN;
+    "ecc_miscorrect_order_writeback_forward": begin
+      kind   = MISCORDER_EARLY_FWD_UNIQUE;
+      rounds = 4;
+    end
+    "ecc_miscorrect_order_writeback_fwd_shared": begin
+      kind   = MISCORDER_EARLY_FWD_SHARED;
+      rounds = 4;
+    end
+    "ecc_miscorrect_order_writeback_fwd_once": begin
+      kind   = MISCORDER_EARLY_FWD_ONCE;
+      rounds = 4;
+    end
+    "ecc_miscorrect_order_writeback_io_read": begin
+      kind   = MISCORDER_EARLY_IO_READ;
+      rounds = 4;
+    end
+    "ecc_miscorrect_order_writeback_io_write": begin
+      kind   = MISCORDER_EARLY_IO_WRITE;
+      rounds = 4;
+    end
+    "ecc_miscorrect_order_writeback_atomic": begin
+      kind   = MISCORDER_EARLY_ATOMIC;
+      rounds = 4;
+    end
     default: found = 0;
   endcase
   if (found) test_ecc_miscorrect_order(kind, rounds);
