@@ -2753,10 +2753,12 @@ Errors
        ``ecc_miscorrect_order_writeback`` on seed 1611, run on with the
        assertion limit raised, fails on its own with SendData for the
        surrendered WriteBack and the agents not idle.
-       ``ecc_miscorrect_order_writeback_early`` is a listed known issue
-       (``dv/tests/known_issues.txt``) and hangs, because the WriteBack's
-       lookup finds the new entry naming its agent owner after a recall took
-       the buffer, and sends SendData to the surrendered buffer
+       On the RTL of commit 32ac578 ``ecc_miscorrect_order_writeback_early``
+       hangs, because the WriteBack's lookup finds the new entry naming its
+       agent owner after a recall took the buffer, and sends SendData to the
+       surrendered buffer. On the RTL of commit c4877b1 all nine tests pass
+       on their list seeds, with every round reaching its scenario and no
+       error relaxed
    * - ``ecc_miscorrect_order_writeback_forward``,
        ``ecc_miscorrect_order_writeback_fwd_shared``,
        ``ecc_miscorrect_order_writeback_fwd_once``,
@@ -2786,11 +2788,12 @@ Errors
      - WriteBack before its lookup, held in the mesh, after a SnpFwdUnique,
        SnpFwdShared, SnpFwdOnce, SnpCopy, SnpInv or atomic SnpRecall took its
        buffer
-     - in the suite; listed known issues (``dv/tests/known_issues.txt``).
-       On the RTL of commit 32ac578 every round of each test, run alone,
-       fails, because the WriteBack's lookup finds the new entry naming its
-       agent owner and sends SendData to the surrendered buffer, and the
-       round hangs
+     - in the suite. On the RTL of commit 32ac578 every round of each test,
+       run alone, fails, because the WriteBack's lookup finds the new entry
+       naming its agent owner and sends SendData to the surrendered buffer,
+       and the round hangs. On the RTL of commit c4877b1 all six pass on
+       their list seeds and on seeds 2620 to 2624, with every round reaching
+       its scenario and no error relaxed
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach
