@@ -54,7 +54,10 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
   WriteBack, Evict, I/O reads, I/O full and partial writes, atomics and drain
   requests, with invalidation ack counting, owner-to-requester forwarding with
   the dirty copy to home, the crossing write-back rules, and a hold on the line
-  until the requester's completion ack. Every tracker output leaves a register
+  until the requester's completion ack. A record of five lines per agent keeps
+  every write-back buffer surrendered to a snoop, so that the agent's WriteBack
+  of that line completes with Comp even when a miscorrected filter entry names
+  the agent as owner again. Every tracker output leaves a register
   or a register-file read port except the lookup port, which passes the
   dispatch head through to keep the 7-cycle latency.
 - Atomics at home (ADD, SMIN, SMAX, UMIN, UMAX, SWAP, CAS on 32 and 64 bits)
@@ -84,8 +87,7 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
 Release 1.0 of Bludenz-HN had every feature listed above except the
 synchronization words. This tree adds them with their specification, model,
 tests, proofs and mutants, and the ID register reads version 1.1
-(0x425A0101). It is not stated as release 1.1, because a miscorrection of a
-filter entry can still hang a WriteBack, and because the synthesized
+(0x425A0101). It is not stated as release 1.1, because the synthesized
 netlists have negative hold slack at the fast corner before clock-tree
 synthesis (Measured results, Known issues).
 
@@ -178,7 +180,7 @@ build compiles only the files that its change touches.
 | units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 16 of 16 units pass on this RTL and configuration, with setup and hold judged at both corners. The smallest setup slack at the slow corner is +7.3 ps and the smallest hold slack at the fast corner +4.6 ps, both in the filter pipeline (`doc/layout.rst`, Results) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit 0847e6c: 176,242 cells with 57 macros, 22,442 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit 0847e6c) | `make gate-top` |
-| proved properties | every property proved | 81 of 81 (`.ci/run` of commit 87907ef) | `make formal` |
+| proved properties | every property proved | 87 of 87 in 18 proofs (`make formal` on commit dbd95ab) | `make formal` |
 
 The figures of `make synth`, `make synth-layout`, `make gate` and `make
 gate-top` were measured on the RTL of commit 0847e6c, which is that of this
@@ -250,7 +252,7 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
 - `sync_sweep_mix` on seeds 7302, 20002, 20020, 20033 and 20034 and `sync_sweep_mem_err` on seeds 20006, 20017 and 20026 (`make test-top`) fail the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, or no drain found such a read, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
-- A WriteBack can still hang after a miscorrection: when a recall takes the agent's write-back buffer while its WriteBack is still in the mesh or the request buffer, and a correction of a check-bit error of three or more bits then makes an entry that names the agent owner of the line again, the WriteBack's lookup sends SendData to the surrendered buffer and waits for WbData that never comes, so the WriteBack, later requests of the line and the agent's reserved credit never complete, against the rule that no error may hang a transaction or lose a credit. The recall fence does not cover it, because such a WriteBack owes no data when the recall passes, and a mend needs a record of surrendered buffers per agent and line (`ecc_miscorrect_order_writeback_early`, `make test-top`, `dv/tests/known_issues.txt`).
+- A wbb = 1 answer that finds the five records of its agent in use is not recorded, because the home keeps one record for each credit that an agent can hold. The five are all in use only when stale records are among them, each left by an answer that reached the home after its WriteBack had been looked up, which needs an ECC error and a snoop that overtakes the WriteBack's Comp. A later miscorrection that names the agent owner of the unrecorded line again would then hang that agent's WriteBack of the line, whose lookup would send SendData to the surrendered buffer. No test reaches this case, and `a_note_room` of `bz_trk_surrender_chk` stops any run that does (interface specification, Write-back buffer).
 - A recall that owes snoops waits at the recall fence while any WriteBack of its set owes SendData or WbData, because the fence compares sets and not lines (the trackers keep their lines in register files), so it can wait for a WriteBack of another line, and the wait is as long as that agent takes to send its data. Every recall that owes snoops takes five cycles more than before.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
