@@ -555,10 +555,11 @@ Unit, formal and model runs
        data-buffer line accounting, I/O write and read order and the R beats
        of an I/O burst, filter entry ownership and coverage and the snoop
        count of a lookup, the tracker's acknowledgement count, completion,
-       line release, Sync Comp order and atomic result after SendData,
-       and one value per entry of the deferred-read table, listed under
-       Formal proofs (``make formal-rb`` and ``make formal-sync`` run the
-       request-buffer and sync proofs alone)
+       line release, Sync Comp order and atomic result after SendData, the
+       tracker's record of surrendered write-back buffers, and one value per
+       entry of the deferred-read table, listed under Formal proofs (``make
+       formal-rb``, ``make formal-trk`` and ``make formal-sync`` run the
+       request-buffer, tracker and sync proofs alone)
      - not applicable
      - in the suite
    * - ``make model`` (bz_msg, bz_msg_4agent)
@@ -621,12 +622,11 @@ Formal proofs
 line per property with its result, its depth and the run time of its proof,
 then the totals. A proof that ends in an error, runs past
 ``FORMAL_TIMEOUT`` (600 seconds by default) or stays undecided fails every
-property it holds, and the target fails. On the RTL of commit 09da634,
-``make formal`` proved 71 of 71 properties in 16 proofs in 110 seconds, the
-longest proof taking 23 seconds. Two properties were added after that run,
-``snoop_count_targets`` of ``bz_sf_entries`` and ``result_after_send_data``
-of ``bz_trk_acks``, so the 16 proofs now hold 73, and ``make formal`` passed
-in the ``.ci/run`` of commit 4fdca93, which holds both.
+property it holds, and the target fails. The totals count every labelled
+assertion of every wrapper, so a name that two proofs share counts twice. The
+18 proofs hold 87 properties, and on commit dbd95ab ``make formal`` proved 87
+of 87 in 173 seconds with the machine loaded, the longest proof
+(``bz_recall_entries``) taking 40 seconds.
 
 A proof wrapper (``formal/<unit>/*_fv.sv``) instantiates the unit, at a
 reduced size where the proof needs one, leaves its inputs free within the assumptions below and keeps the ghost
@@ -756,6 +756,16 @@ so they hold for every write, burst and data value.
        passes a SnpResp or CompAck only to an entry that expects one, and
        each completion report answers a request the entry has made
      - k-induction, depth 6, yices
+   * - ``bz_trk_surrender``
+     - ``bz_trk_surrender`` at the shipped size (64 agents, five slots each),
+       with the register-file stand-in for the lines, following one agent and
+       one line chosen freely at reset
+     - a lookup is taken only while no taken lookup waits for F1 or in the
+       F1 cycle of the one that waits, F1 comes only for a taken lookup, a
+       completion only for a lookup at F3, and a read of the followed agent's
+       row returns the row as it was when read. Notes and lookups, with their
+       agents, lines and kinds, are otherwise free
+     - k-induction, depth 3, bitwuzla
    * - ``bz_sync_entry``
      - ``bz_sync`` at the shipped size (64 table entries), with the
        register-file stand-in for the table
@@ -980,6 +990,27 @@ so they hold for every write, burst and data value.
      - ``bz_trk_acks``
      - an entry asks for an atomic result only once it holds an operand slot
        of the atomic unit and its SendData has been granted
+   * - ``record_exact``
+     - ``bz_trk_surrender``
+     - the followed line is in a valid slot of the followed agent exactly
+       when a one-bit reference holds it, which a note of that agent and line
+       that finds a free slot of the agent sets, and which the completion of
+       an own lookup of that agent and line that found it clears
+   * - ``note_kept``, ``record_held``
+     - ``bz_trk_surrender``
+     - such a note is in the record from the next cycle, and the record of
+       the followed agent and line changes only in the cycle after such a
+       note or such a completion
+   * - ``hit_exact``
+     - ``bz_trk_surrender``
+     - an own lookup of the followed agent and line hits a slot at F2 exactly
+       when the reference holds the line or such a note is written in the
+       same cycle
+   * - ``surrender_exact``, ``surrender_own_writeback``
+     - ``bz_trk_surrender``
+     - an own WriteBack lookup of the followed agent and line is marked
+       surrendered at F2 under the same rule, and the mark is raised only at
+       F2 of an own WriteBack lookup
    * - ``set_only_invalid``
      - ``bz_sync_entry``
      - a deferred-read table entry is set only while it is invalid
@@ -996,22 +1027,33 @@ Every property is also written as a concurrent assertion in a bound checker
 (``bz_mem_port_prop_chk``, ``bz_mp_write_chk``, ``bz_data_buf_prop_chk``,
 ``bz_io_port_prop_chk``, ``bz_io_port_rd_chk``, ``bz_sf_update_prop_chk``,
 ``bz_sf_pipe_chk`` (``a_snoop_count_targets``),
-``bz_trk_entry_prop_chk``, ``bz_trk_sync_chk``, ``bz_recall_prop_chk``,
-``bz_atomic_chk``, ``bz_sync_chk`` and ``bz_rb_progress_chk`` in
-``dv/chk``), which keeps
-its ghost state for every id and line at the shipped size. The simulation
+``bz_trk_entry_prop_chk``, ``bz_trk_sync_chk``, ``bz_trk_surrender_chk``,
+``bz_recall_prop_chk``, ``bz_atomic_chk``, ``bz_sync_chk`` and
+``bz_rb_progress_chk`` in ``dv/chk``), which keeps
+its ghost state for every id and line at the shipped size.
+``bz_trk_surrender_chk`` keeps a reference of every agent and line in place
+of the one followed pair of the record proof. ``a_f2_hit`` and
+``a_f2_surrendered`` check every own lookup at F2 against it, and
+``a_slots_recorded`` and ``a_valid_count_exact`` require the valid slots of
+each agent to hold its recorded lines, each once and no others.
+``a_note_new`` requires that no note repeats a recorded agent and line, and
+``a_note_room`` that no note finds its agent's five slots in use. The
+specification allows the latter once stale records fill them, so a test that
+reached that case would stop on the assertion. The simulation
 checkers of W order and R beats compare each beat with the data the data
 buffer returned for the read that the beat names, instead of a followed
 half-line. The assumptions of the proofs on the memory, the requesters, the
 data buffer and the ready commands are asserted there as well (the ``a_env_``
 assertions), except that the data buffer answers an I/O read in the next
-cycle, which the I/O port takes for granted and has no signal to check. The
+cycle, which the I/O port takes for granted and has no signal to check, and
+that the record's register file returns a row as written, which simulation
+takes from the shipped register-file wrapper. The
 unit tests ``make test-mp``, ``make test-db``, ``make test-io``,
 ``make test-rb``, ``make test-sf`` and ``make test-sync`` (``bz_sync_chk``,
 and ``bz_atomic_chk`` beside the atomic unit) run these checkers, and so does
 ``make test-top``. The tracker has no unit testbench, so
-``bz_trk_entry_prop_chk`` and ``bz_trk_sync_chk`` run in ``make test-top``
-only.
+``bz_trk_entry_prop_chk``, ``bz_trk_sync_chk`` and ``bz_trk_surrender_chk``
+run in ``make test-top`` only.
 ``bz_sf_update_prop_chk`` is bound in ``bz_sf_pipe`` to the ports of the update
 stage and checks at F3 every row that F4 writes. It also asserts the pipeline
 rule that the filter proof models (``a_env_newest_row``), which requires the
@@ -1070,6 +1112,27 @@ its request. The whole is asserted in ``make test-top`` by
 ``bz_tracker_line_chk`` (``a_line_held_once``), which requires that a request
 is handed to a tracker only when no request handed over earlier and not yet
 freed has its line.
+
+The record proof covers ``bz_trk_surrender`` alone. An own lookup is the
+lookup of an agent's own request (not a remove lookup, I/O, drain or sync
+cancel), and a completion is a lookup that ends at F3 with status OK, as the
+tracker drives them. The register-file stand-in returns a free value for every
+row but the followed agent's, whose read is tied to the row as it was when
+read, because the properties concern the lines held there. How the tracker feeds
+the record and uses its mark is not proved, and ``bz_tracker_chk`` asserts it
+in ``make test-top``. ``a_note_source`` requires every wbb = 1 answer to a
+tracker or recall snoop, and nothing else, to be noted in the next cycle with
+its responder and the line of the tracker or recall entry that it answered,
+and
+``a_note_exclusive`` that the two kinds never meet in one cycle.
+``a_record_lookup`` requires the record to compare every own lookup of a
+tracker at F2, and no other lookup, with the tracker's requester, line and WriteBack flag, and
+``a_surrendered_writeback`` that only an own WriteBack whose filter action is
+SendData or Comp is marked. ``a_action_used`` and ``a_copy_f3_surrendered``
+require the mark to turn the action into Comp in the shared F3 registers and
+in every group's copy. ``a_surrendered_comp``, ``a_surrendered_no_line`` and
+``a_surrendered_no_wb_data`` require a marked WriteBack to send only Comp
+without error, to take no data-buffer line and to owe no WbData.
 
 The dispatch bound after wake-up counts cycles with ``dispatch_ready`` instead
 of clock cycles, because ``dispatch_ready`` follows the free trackers, and how
