@@ -54,10 +54,10 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
   WriteBack, Evict, I/O reads, I/O full and partial writes, atomics and drain
   requests, with invalidation ack counting, owner-to-requester forwarding with
   the dirty copy to home, the crossing write-back rules, and a hold on the line
-  until the requester's completion ack. A record of five lines per agent keeps
-  every write-back buffer surrendered to a snoop, so that the agent's WriteBack
-  of that line completes with Comp even when a miscorrected filter entry names
-  the agent as owner again. Every tracker output leaves a register
+  until the requester's completion ack. The trackers record the line of every
+  write-back buffer surrendered to a snoop, in five slots per agent, so that
+  the agent's WriteBack of that line completes with Comp even when a
+  miscorrected filter entry names the agent as owner again. Every tracker output leaves a register
   or a register-file read port except the lookup port, which passes the
   dispatch head through to keep the 7-cycle latency.
 - Atomics at home (ADD, SMIN, SMAX, UMIN, UMAX, SWAP, CAS on 32 and 64 bits)
