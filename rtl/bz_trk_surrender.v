@@ -26,10 +26,7 @@ module bz_trk_surrender (
   localparam AGENT_W = `BZ_AGENT_W;
   localparam SLOTS = `BZ_SURR_N;
   localparam LINE_W = `BZ_SLICE_ADDR_W;
-  localparam SLOT_BYTES = (LINE_W + 7) / 8;
-  localparam SLOT_W = 8 * SLOT_BYTES;
-  localparam ROW_W = SLOTS * SLOT_W;
-  localparam ROW_BYTES = SLOTS * SLOT_BYTES;
+  localparam ROW_W = SLOTS * LINE_W;
 
   function automatic [SLOTS-1:0] lowest_of;
     input [SLOTS-1:0] vector;
@@ -43,32 +40,22 @@ module bz_trk_surrender (
   endfunction
 
   // one row of slot valid bits per agent
-  reg     [AGENTS*SLOTS-1:0] valid_reg;
+  reg  [AGENTS*SLOTS-1:0] valid_reg;
 
   // notes take the lowest free slot of their agent
-  wire    [       SLOTS-1:0] note_free = ~valid_reg[note_agent*SLOTS+:SLOTS];
-  wire    [       SLOTS-1:0] note_slot = lowest_of(note_free);
-  wire                       note_fire = note_valid && |note_free;
+  wire [       SLOTS-1:0] note_free = ~valid_reg[note_agent*SLOTS+:SLOTS];
+  wire [       SLOTS-1:0] note_slot = lowest_of(note_free);
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker only
-  wire                       note_drop = note_valid && !(|note_free);
+  wire                    note_fire = note_valid && |note_free;
+  wire                    note_drop = note_valid && !(|note_free);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // byte enables of the slot written
-  reg     [   ROW_BYTES-1:0] note_be;
-  integer                    b;
-
-  always @* begin
-    for (b = 0; b < ROW_BYTES; b = b + 1) begin
-      note_be[b] = note_slot[b/SLOT_BYTES];
-    end
-  end
-
   // taken lookup, still held here in its f1 cycle
-  reg [AGENT_W-1:0] shadow_agent_reg;
-  reg [ LINE_W-1:0] shadow_line_reg;
-  reg               shadow_own_reg;
-  reg               shadow_writeback_reg;
+  reg  [     AGENT_W-1:0] shadow_agent_reg;
+  reg  [      LINE_W-1:0] shadow_line_reg;
+  reg                     shadow_own_reg;
+  reg                     shadow_writeback_reg;
 
   always @(posedge clk) begin
     if (lookup_take) begin
@@ -79,26 +66,31 @@ module bz_trk_surrender (
     end
   end
 
-  // lines, one row per agent, one padded slot per record
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the pad bits of each slot are never compared
+  // lines, one register file per slot with one row per agent, so that the slot choice drives one
+  // write enable and not the write mask of a shared row
+  wire [SLOTS-1:0] note_write;
   wire [ROW_W-1:0] f2_row;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  bz_ram_1r1w_be #(
-      .WIDTH (ROW_W),
-      .DEPTH (AGENTS),
-      .ADDR_W(AGENT_W)
-  ) u_lines (
-      .clk    (clk),
-      .wr_en  (note_fire),
-      .wr_addr(note_agent),
-      .wr_data({SLOTS{{(SLOT_W - LINE_W) {1'b0}}, note_slice_addr}}),
-      .wr_be  (note_be),
-      .rd_en  (f1_valid),
-      .rd_addr(shadow_agent_reg),
-      .rd_data(f2_row)
-  );
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      assign note_write[s] = note_valid && note_slot[s];
+
+      bz_ram_1r1w #(
+          .WIDTH (LINE_W),
+          .DEPTH (AGENTS),
+          .ADDR_W(AGENT_W)
+      ) u_line (
+          .clk    (clk),
+          .wr_en  (note_write[s]),
+          .wr_addr(note_agent),
+          .wr_data(note_slice_addr),
+          .rd_en  (f1_valid),
+          .rd_addr(shadow_agent_reg),
+          .rd_data(f2_row[s*LINE_W+:LINE_W])
+      );
+    end
+  endgenerate
 
   // f1: the row is read. A note written in this cycle leaves the old line in the read data and
   // sets its valid bit, so its slot is compared here instead of at f2.
@@ -121,20 +113,19 @@ module bz_trk_surrender (
     f2_agent_reg <= shadow_agent_reg;
     f2_line_reg <= shadow_line_reg;
     f2_writeback_reg <= shadow_writeback_reg;
-    f2_bypass_mask_reg <= (note_fire && (note_agent == shadow_agent_reg)) ? note_slot : {SLOTS{1'b0}};
+    f2_bypass_mask_reg <= (note_valid && (note_agent == shadow_agent_reg)) ? note_slot : {SLOTS{1'b0}};
     f2_bypass_hit_reg <= note_slice_addr == shadow_line_reg;
   end
 
   // f2 compare, with the note of this cycle
   wire [SLOTS-1:0] f2_row_valid = valid_reg[f2_agent_reg*SLOTS+:SLOTS];
-  wire f2_note_same = note_fire && (note_agent == f2_agent_reg) && (note_slice_addr == f2_line_reg);
+  wire f2_note_same = note_valid && (note_agent == f2_agent_reg) && (note_slice_addr == f2_line_reg);
   wire [SLOTS-1:0] f2_match;
   wire [SLOTS-1:0] f2_hit;
 
-  genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_match
-      assign f2_match[s] = f2_row[s*SLOT_W+:LINE_W] == f2_line_reg;
+      assign f2_match[s] = f2_row[s*LINE_W+:LINE_W] == f2_line_reg;
     end
   endgenerate
 
@@ -164,7 +155,8 @@ module bz_trk_surrender (
 
   wire f3_clear = f3_valid_reg && f3_done;
 
-  // valid bits
+  // valid bits. Each agent picks its own lowest free slot, so that the set terms wait neither for
+  // the row select by note agent nor for a room term that fans out to every agent.
   wire [AGENTS*SLOTS-1:0] valid_clear;
   wire [AGENTS*SLOTS-1:0] valid_set;
 
@@ -174,7 +166,9 @@ module bz_trk_surrender (
       localparam [AGENT_W-1:0] AGENT = a;
 
       assign valid_clear[a*SLOTS+:SLOTS] = (f3_clear && (f3_agent_reg == AGENT)) ? f3_hit_reg : {SLOTS{1'b0}};
-      assign valid_set[a*SLOTS+:SLOTS] = (note_fire && (note_agent == AGENT)) ? note_slot : {SLOTS{1'b0}};
+      assign valid_set[a*SLOTS+:SLOTS] = (note_valid && (note_agent == AGENT)) ? lowest_of(
+          ~valid_reg[a*SLOTS+:SLOTS]
+      ) : {SLOTS{1'b0}};
     end
   endgenerate
 

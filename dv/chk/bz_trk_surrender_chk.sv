@@ -1,8 +1,6 @@
 `include "bz_defs.vh"
 
-module bz_trk_surrender_chk #(
-    parameter int SLOT_W = 8 * ((`BZ_SLICE_ADDR_W + 7) / 8)
-) (
+module bz_trk_surrender_chk (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             note_valid,
@@ -22,10 +20,9 @@ module bz_trk_surrender_chk #(
     input logic [          `BZ_AGENT_W-1:0] f3_agent,
     input logic [           `BZ_SURR_N-1:0] f3_hit,
     input logic [`BZ_AGENTS*`BZ_SURR_N-1:0] slot_valid,
-    input logic                             ram_wr_en,
+    input logic [           `BZ_SURR_N-1:0] ram_wr,
     input logic [          `BZ_AGENT_W-1:0] ram_wr_addr,
-    input logic [    `BZ_SURR_N*SLOT_W-1:0] ram_wr_data,
-    input logic [  `BZ_SURR_N*SLOT_W/8-1:0] ram_wr_be
+    input logic [     `BZ_SLICE_ADDR_W-1:0] ram_wr_data
 );
 
   localparam int AGENTS = `BZ_AGENTS;
@@ -33,7 +30,7 @@ module bz_trk_surrender_chk #(
   localparam int LINE_W = `BZ_SLICE_ADDR_W;
   localparam int SLOTS = `BZ_SURR_N;
   localparam int KEY_W = AGENT_W + LINE_W;
-  localparam int ROW_W = SLOTS * SLOT_W;
+  localparam int ROW_W = SLOTS * LINE_W;
 
   // reference record: an agent and line is set by a note and cleared when an own lookup that found
   // it completes at f3
@@ -135,10 +132,8 @@ module bz_trk_surrender_chk #(
   logic [ROW_W-1:0] rows[AGENTS];
 
   always_ff @(posedge clk) begin
-    if (ram_wr_en) begin
-      for (int b = 0; b < ROW_W / 8; b++) begin
-        if (ram_wr_be[b]) rows[ram_wr_addr][b*8+:8] <= ram_wr_data[b*8+:8];
-      end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (ram_wr[s]) rows[ram_wr_addr][s*LINE_W+:LINE_W] <= ram_wr_data;
     end
   end
 
@@ -149,7 +144,7 @@ module bz_trk_surrender_chk #(
 
   always_ff @(posedge clk) begin
     slot_valid_last  <= slot_valid;
-    row_written_last <= ram_wr_en ? (AGENTS'(1) << ram_wr_addr) : '0;
+    row_written_last <= |ram_wr ? (AGENTS'(1) << ram_wr_addr) : '0;
   end
 
   always_comb begin
@@ -161,10 +156,10 @@ module bz_trk_surrender_chk #(
     for (int a = 0; a < AGENTS; a++) begin
       if (slot_valid[a*SLOTS+:SLOTS] != slot_valid_last[a*SLOTS+:SLOTS] || row_written_last[a]) begin
         for (int s = 0; s < SLOTS; s++) begin
-          line_s = rows[a][s*SLOT_W+:LINE_W];
+          line_s = rows[a][s*LINE_W+:LINE_W];
           if (slot_valid[a*SLOTS+s] && !is_recorded({AGENT_W'(a), line_s})) slots_wrong[a] = 1'b1;
           for (int t = s + 1; t < SLOTS; t++) begin
-            line_t = rows[a][t*SLOT_W+:LINE_W];
+            line_t = rows[a][t*LINE_W+:LINE_W];
             if (slot_valid[a*SLOTS+s] && slot_valid[a*SLOTS+t] && line_s == line_t)
               slots_wrong[a] = 1'b1;
           end
@@ -215,9 +210,7 @@ module bz_trk_surrender_chk #(
 
 endmodule
 
-bind bz_trk_surrender bz_trk_surrender_chk #(
-    .SLOT_W(SLOT_W)
-) u_trk_surrender_chk (
+bind bz_trk_surrender bz_trk_surrender_chk u_trk_surrender_chk (
     .clk(clk),
     .rst_n(rst_n),
     .note_valid(note_valid),
@@ -237,8 +230,7 @@ bind bz_trk_surrender bz_trk_surrender_chk #(
     .f3_agent(f3_agent_reg),
     .f3_hit(f3_hit_reg),
     .slot_valid(valid_reg),
-    .ram_wr_en(u_lines.wr_en),
-    .ram_wr_addr(u_lines.wr_addr),
-    .ram_wr_data(u_lines.wr_data),
-    .ram_wr_be(u_lines.wr_be)
+    .ram_wr(note_write),
+    .ram_wr_addr(note_agent),
+    .ram_wr_data(note_slice_addr)
 );

@@ -23,9 +23,7 @@ module bz_trk_surrender_fv (
   localparam AGENT_W = `BZ_AGENT_W;
   localparam LINE_W = `BZ_SLICE_ADDR_W;
   localparam SLOTS = `BZ_SURR_N;
-  localparam SLOT_W = 8 * ((LINE_W + 7) / 8);
-  localparam ROW_W = SLOTS * SLOT_W;
-  localparam ROW_BYTES = ROW_W / 8;
+  localparam ROW_W = SLOTS * LINE_W;
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
@@ -64,27 +62,23 @@ module bz_trk_surrender_fv (
   wire                    note_room = ~&u_surrender.valid_reg[note_agent*SLOTS+:SLOTS];
   wire    [    SLOTS-1:0] f2_hit = u_surrender.f2_hit;
   wire    [    SLOTS-1:0] f3_hit = u_surrender.f3_hit_reg;
-  wire                    ram_wr_en = u_surrender.u_lines.wr_en;
-  wire    [  AGENT_W-1:0] ram_wr_addr = u_surrender.u_lines.wr_addr;
-  wire    [    ROW_W-1:0] ram_wr_data = u_surrender.u_lines.wr_data;
-  wire    [ROW_BYTES-1:0] ram_wr_be = u_surrender.u_lines.wr_be;
-  wire                    ram_rd_en = u_surrender.u_lines.rd_en;
-  wire    [  AGENT_W-1:0] ram_rd_addr = u_surrender.u_lines.rd_addr;
-  wire    [    ROW_W-1:0] ram_rd_data = u_surrender.u_lines.rd_data;
+  wire    [    SLOTS-1:0] ram_wr = u_surrender.note_write;
+  wire    [  AGENT_W-1:0] ram_wr_addr = u_surrender.note_agent;
+  wire    [   LINE_W-1:0] ram_wr_data = u_surrender.note_slice_addr;
+  wire                    ram_rd_en = u_surrender.f1_valid;
+  wire    [  AGENT_W-1:0] ram_rd_addr = u_surrender.shadow_agent_reg;
+  wire    [    ROW_W-1:0] ram_rd_data = u_surrender.f2_row;
 
-  // the followed agent's row as the register file holds it, and as it was at the last read
+  // the followed agent's row as the register files hold it, and as it was at the last read
   reg     [    ROW_W-1:0] row;
   reg     [    ROW_W-1:0] row_read;
   reg                     row_read_valid;
   reg     [    SLOTS-1:0] row_match;
-  integer                 b;
   integer                 s;
 
   always @(posedge clk) begin
-    if (ram_wr_en && ram_wr_addr == agent) begin
-      for (b = 0; b < ROW_BYTES; b = b + 1) begin
-        if (ram_wr_be[b]) row[b*8+:8] <= ram_wr_data[b*8+:8];
-      end
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (ram_wr[s] && ram_wr_addr == agent) row[s*LINE_W+:LINE_W] <= ram_wr_data;
     end
     row_read <= row;
     row_read_valid <= rst_n && ram_rd_en && ram_rd_addr == agent;
@@ -92,7 +86,7 @@ module bz_trk_surrender_fv (
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      row_match[s] = row[s*SLOT_W+:LINE_W] == line;
+      row_match[s] = row[s*LINE_W+:LINE_W] == line;
     end
   end
 
