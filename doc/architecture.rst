@@ -923,9 +923,11 @@ WriteBack then sends Comp, takes no data-buffer line and owes no WbData, and
 the filter entry is written as the filter decided. Every slot hit by an own
 request is cleared when its lookup completes at F3 with status OK, because an
 agent sends no other request for a line while its WriteBack of that line is
-outstanding. The lines are kept in a 64 x 200 register file (one row per
-agent, a 40-bit field per slot, written under the slot's byte enables) on four
-``fakeregfile_128x64`` macros, and the line copy takes a fifth. The RTL holds
+outstanding. Each slot keeps its lines in a register file of its own (64 x 36,
+one row per agent), so that the chosen slot drives one write enable rather than
+a write mask, and each agent's set terms take the lowest free slot from its own
+valid bits. The five register files and the line copy take one
+``fakeregfile_128x64`` macro each. The RTL holds
 485 flip-flops for the record at full size (320 valid bits, 106 in the lookup
 stages, 50 note registers and nine F3 copies) and six for ``evt_node`` in the
 response collector.

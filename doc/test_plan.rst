@@ -2857,6 +2857,47 @@ Errors
        and the round hangs. On the RTL of commit c4877b1 all six pass on
        their list seeds and on seeds 2620 to 2624, with every round reaching
        its scenario and no error relaxed
+   * - ``wbb_record_five``
+     - One agent per round holds five lines in M and sends five WriteBacks,
+       one on its reserved credit and four on shared credits, which the mesh
+       holds back. Each line is snooped once before its WriteBack reaches the
+       home (SnpFwdUnique, SnpFwdShared, SnpFwdOnce, SnpInv of an I/O full or
+       partial write, and SnpRecall of an atomic or a victim recall in
+       alternate rounds), and each snoop must be answered with wbb = 1. Every
+       WriteBack must then get Comp and no data, exactly one on the reserved
+       credit, and the surrendered data must reach the requester or memory.
+       The reference model and scoreboard stay on, nothing is relaxed, and
+       credits and memory accesses are audited. Eight rounds.
+     - five records of one agent in use at once, every snoop that takes a
+       write-back buffer
+     - in the suite, passes on its list seed
+   * - ``wbb_record_again``
+     - As ``wbb_record_five``, then the owner takes each line back by a
+       ReadUnique, or by a ReadShared, an Evict and a ReadUnique, stores a new
+       value and writes the line back. That WriteBack must get SendData, a
+       later ReadShared of another agent must return E with the new value,
+       and memory must hold it. Six rounds, every second one with the owner
+       of the round before.
+     - record cleared by the agent's next request of the line
+     - in the suite, passes on seed 1802. Seeds 1806 and 1822 are listed
+       known issues: the reference model counts a shared credit as held
+       until the Comp of its request, while the specification lets the
+       Credit that grants the entry again leave ahead of that Comp
+   * - ``wbb_record_stale``
+     - Agent A holds Y in M, and a double-bit error is injected into Y's
+       entry, so A's WriteBack finds no owner and gets Comp, which the mesh
+       holds back. Readers of A's group and of other groups make Y's entry
+       SharedCoarse with A's group bit set, and a ReadUnique sends SnpInv to
+       the group, which A answers from its write-back buffer (wbb = 1, with
+       the dropped data). Once the Comp is released, A reads Y unique, stores
+       a known value and writes it back. That WriteBack must get SendData,
+       and memory, a ReadShared of another agent and an I/O read must return
+       the value. ECC_COUNT, ECC_LAST and INT_STATUS are checked, scoreboard
+       errors are relaxed only up to A's ReadUnique, and each of the six
+       rounds must reach its scenario.
+     - wbb = 1 answer after the WriteBack's lookup, its record dropped at
+       the agent's next request
+     - in the suite, passes on its list seed
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach
