@@ -252,8 +252,9 @@ Each line gives the item and its reason.
 - The atomic unit runs one operation at a time, and its wait from the execute request is not bounded in cycles, because it includes the requester's AtomicData and the data buffer's grants (`doc/architecture.rst`, RAM mapping).
 - Events 0x0F and 0x10 count every completed tracker lookup, including the second lookup that removes an owner which answered a forward from its write-back buffer, so hits plus misses can exceed the requests looked up.
 - `sync_sweep_mix` on seeds 7302, 20002, 20020, 20033 and 20034 and `sync_sweep_mem_err` on seeds 20006, 20017 and 20026 (`make test-top`) fail the test's requirement of at least one cancelled read, because on those seeds a racing SyncWrite resumed every deferred read of a masked agent before its drain cancel, or no drain found such a read, which the specification allows. No model, scoreboard or assertion error was seen in them (`dv/tests/known_issues.txt`).
+- `wbb_record_again` on seeds 1806 and 1822 (`make test-top`) fails on the reference model's limit of four shared credits per agent, because the model counts a shared credit as held until the Comp of the request that used it, while the specification lets a request that ends with a Comp give up its entry just before that Comp, so that the Credit granting the entry again can leave the home first, as it does on those seeds. No agent, scoreboard value or assertion error is reported.
 - A wbb = 1 answer that finds the five records of its agent in use is not recorded, because the home keeps one record for each credit that an agent can hold. The five are all in use only when stale records are among them, each left by an answer that reached the home after its WriteBack had been looked up, which needs an ECC error and a snoop that overtakes the WriteBack's Comp. A later miscorrection that names the agent owner of the unrecorded line again would then hang that agent's WriteBack of the line, whose lookup would send SendData to the surrendered buffer. No test reaches this case, and `a_note_room` of `bz_trk_surrender_chk` stops any run that does (interface specification, Write-back buffer).
-- A recall that owes snoops waits at the recall fence while any WriteBack of its set owes SendData or WbData, because the fence compares sets and not lines (the trackers keep their lines in register files), so it can wait for a WriteBack of another line, and the wait is as long as that agent takes to send its data. Every recall that owes snoops takes five cycles more than before.
+- A recall that owes snoops waits at the recall fence while any WriteBack of its set owes SendData or WbData, because the fence compares sets and not lines (the trackers keep their lines in register files), so it can wait for a WriteBack of another line, and the wait is as long as that agent takes to send its data. The fence check takes five cycles from the victim to the line request or job of every recall that owes snoops.
 - A drain walk read can report an entry that a lookup started one or two cycles earlier has just removed, and event 0x20 counts the drain request that follows, so the count can exceed the entries drained.
 - An APB transfer in progress when `rst_n` falls does not complete after the reset, because PREADY is raised only after a setup phase, so the APB requester must be reset with the slice or abandon the transfer.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
