@@ -1091,6 +1091,7 @@ end
 `include "bz_tb_tests_ecc_tag.svh"
 `include "bz_tb_tests_scrub_toggle.svh"
 `include "bz_tb_tests_ecc_order.svh"
+`include "bz_tb_tests_wbb_mutant.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1144,6 +1145,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_ecc_tag)
 `BZ_TEST_GROUP(run_test_scrub_toggle)
 `BZ_TEST_GROUP(run_test_ecc_order)
+`BZ_TEST_GROUP(run_test_wbb_mutant)
 
 task automatic run_test(string name);
   bit found;
