@@ -285,8 +285,10 @@ task automatic wbbfive_round(int round);
   if (ok) wbbfive_surrender(what, ok);
   for (int k = 0; k < WBBFIVE_LINES && ok; k++)
     wbbfive_miscorrect(round % 2 == 0 ? k : WBBFIVE_LINES - 1 - k, what, ok);
-  if (ok) $display("[%0d] %s: five buffers surrendered and five sets corrected", cycle, what);
-  wbbfive_answers(what);
+  if (ok) begin
+    $display("[%0d] %s: five buffers surrendered and five sets corrected", cycle, what);
+    wbbfive_answers(what);
+  end
 
   // agent 8 evicts X, which has no entry left, and the lines written back by the snoops are in memory
   req_delay_extra[WBBFIVE_OWNER] = 0;
