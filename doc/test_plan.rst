@@ -2794,6 +2794,28 @@ Errors
        and the round hangs. On the RTL of commit c4877b1 all six pass on
        their list seeds and on seeds 2620 to 2624, with every round reaching
        its scenario and no error relaxed
+   * - ``ecc_miscorrect_wbb_five_records``
+     - Agent 8 holds five modified lines Y0 to Y4 in five sets, each with an
+       X one tag bit away that is Unique 8, and sends the five WriteBacks
+       together on its reserved credit and four shared credits. The mesh
+       adds 5,000 cycles to each, and because the testbench mesh queues four
+       requests of an agent, the fifth reaches the home one such delay after
+       the others. A ReadOnce of each line from agents 11 to 15 must be
+       answered with wbb = 1 and get the stored value, and the back door must
+       then show no entry of the line. In every set agent 42's ReadOnce of X
+       takes the injection and the correcting read must leave one entry of
+       Y, Unique 8 in X's way, with one corrected error in ECC_COUNT, before
+       the WriteBack reaches the home. Every WriteBack must then get Comp and
+       no SendData at the response port and complete without data at agent
+       8, the back door must show no entry of its line, and memory must hold
+       the stored value. Agent 8 then evicts X. Nothing is relaxed, and
+       credits and memory accesses are checked as in the
+       ``ecc_miscorrect_tag`` tests. The second of the two rounds corrects
+       the sets in the reverse order.
+     - five records of one agent in use at once, each line miscorrected into
+       its owner
+     - in the suite. Passes on its list seed and on seeds 2626 to 2630.
+       Written to kill mutant row M60
    * - ``ecc_single_error_back_to_back``
      - Eight lines of a set are held in S by two agents each. ECC_INJ is
        armed and 3 to 8 ReadShared of those lines from other agents reach
@@ -3436,8 +3458,10 @@ Mutants
 test bugs, applied only to a copy of the tree and never to the RTL that is
 shipped. Each row gives the unit, the class (control or data), the file, the
 drawn line, the old and the new text and the make target that judges it. Rows
-M01 to M46 are the 30 faults of release 1.0, and rows M47 to M58 are 12 faults
-on lines that the synchronization words changed or added.
+M01 to M46 are the 30 faults of release 1.0, rows M47 to M58 are 12 faults on
+lines that the synchronization words changed or added, and rows M59 and M60
+are two faults on lines that the record of surrendered write-back buffers
+changed or added. The table holds 44 rows.
 
 ``make mutants-draw`` (``scripts/mutants.sh draw``) drew the table once,
 before any run. It shuffles the candidate lines of ``rtl/`` with ``shuf`` on a
@@ -3464,13 +3488,20 @@ of ``bz_sync.v`` belong to the unit ``sync`` and are judged by
 ``make test-sync``, which runs the sync unit testbench alone, with a walk bound
 of four entries and beside the atomic unit.
 
+Rows M59 and M60 were drawn by ``scripts/mutants.sh add-since 10dc025 2`` in
+the same way and committed before either ran. Commit 10dc025 is the last
+before the record of surrendered write-back buffers. The draw took one control
+and one data row, and both fell in ``bz_trk_surrender.v``.
+
 A row is applied to the line that holds its old text nearest to its drawn line,
 because edits move lines. The drawn line of M26 moved to ``bz_db_lines.v``
 when the data buffer was split, and the row now applies to the nearest of the
 four equal lines left in ``bz_data_buf.v``, the reset of the valid-half, fill
 and error bits. The old and new text of every row follow its line through the
 renaming of short signal names to whole words, which changed no logic, so
-every row kept its fault.
+every row kept its fault. The record of surrendered write-back buffers moved
+the lines of M17, M47 and M49 in ``bz_tracker.v``, and their line column names
+the line that now holds their old text, which is found there exactly once.
 
 The test column names the make target that judges a row. A top-level row names
 the top-level tests that catch it after a colon. Its run builds the testbench
@@ -3553,12 +3584,41 @@ killed by a check written for it, ``a_sync_rd_err_reset`` in
 ``bz_atomic_chk``, which requires ``sync_op_rd_err`` to be low in the first
 cycle after reset.
 
+M60 leaves slot 0 out of the pick of the lowest free slot in
+``bz_trk_surrender``, so an agent gets four records instead of five and a fifth
+wbb = 1 answer is not recorded. The early WriteBack miscorrection tests and
+``dr13_wbb_surrender`` hold at most one record of an agent at a time, and all
+eight passed on the row. ``ecc_miscorrect_wbb_five_records`` was written for
+it and fills the five records of agent 8. On the row, the WriteBack of the
+line whose answer came last gets SendData, and agent 8 reports the SendData
+for a surrendered WriteBack.
+
+M59 presets the f2 valid flag of ``bz_trk_surrender`` in reset. It survived
+``dr08_reset_first_cycle``, ``dr08_reset_mid_traffic`` and
+``dr13_wbb_surrender``. Read against the RTL, no test that drives the ports of
+``bz_home`` can tell it from the RTL, but this has not been proved. The row
+differs from the RTL only in reset and in the first cycle after it. Every slot
+valid bit is cleared in reset, and the tracker's note flags are reset, so the
+f2 compare hits nothing in that cycle once reset has been held for two cycles.
+After a reset of one edge it can hit only through the note bypass, and the f3
+stage of the filter, which alone takes the surrendered flag, holds no lookup
+until the filter initialization ends. The module alone is not equivalent,
+because its note input may be high in reset, and eqy with
+``formal/eqy/mutant.eqy.in`` fails on the partition
+``bz_trk_surrender.f2_valid_reg``. Both waivers are taken, so M59 is an open
+survivor and ``make mutants`` fails on it.
+
 In the ``.ci/run`` of commit f08f46f, ``make mutants`` gave 26 killed, 2
 proved equivalent, 2 waived and none survived for rows M01 to M46. At commit
 4866402, with rows M47 to M58 added, ``make mutants`` (``MUTANT_JOBS=2``) gave 37 killed,
-2 proved equivalent, 1 survived (M54), 2 waived and no errors. The 42 rows
-have not been run together since. At commit 18cc410, single-row runs
-(``MUTANT_IDS``, ``MUTANT_JOBS=1``) killed M10, M14, M34, M43 and M54. The
+2 proved equivalent, 1 survived (M54), 2 waived and no errors. At commit
+18cc410, single-row runs (``MUTANT_IDS``, ``MUTANT_JOBS=1``) killed M10, M14,
+M34, M43 and M54. At commit 43bf27c, ``scripts/mutants.sh run`` with
+``MUTANT_IDS`` set to M17, M47, M49, M59 and M60, ``MUTANT_JOBS=1`` and
+``MUTANT_BUILD_JOBS=2`` killed M47 and M49, left M17 waived with its tests
+passing, and M59 and M60 survived. At commit 6289f10 the same run of M60 alone
+killed it with ``ecc_miscorrect_wbb_five_records``. The other 39 rows were not
+run on this RTL, and the 44 rows have not been run together. The
 table gives the line that each row is applied to in this RTL and the test that
 killed it in its last run, and a test without a make target is a top-level
 test. A sync unit row that stopped at a bound assertion names the
@@ -3617,7 +3677,7 @@ assertion.
      - killed
      - ``test-sf`` (``wait_way_all_busy``)
    * - M17
-     - ``bz_tracker.v:661``
+     - ``bz_tracker.v:755``
      - waived
      - ``dr08_reset_mid_traffic``, ``dr08_reset_first_cycle``
    * - M18
@@ -3693,7 +3753,7 @@ assertion.
      - proved equivalent
      - eqy
    * - M47
-     - ``bz_tracker.v:402``
+     - ``bz_tracker.v:418``
      - killed
      - ``dr06_wb_crossing_rs``
    * - M48
@@ -3701,7 +3761,7 @@ assertion.
      - killed
      - ``test-sync`` (``append_walk``)
    * - M49
-     - ``bz_tracker.v:401``
+     - ``bz_tracker.v:417``
      - killed
      - ``rs_flows``
    * - M50
@@ -3740,3 +3800,12 @@ assertion.
      - ``bz_sf_pipe.v:600``
      - killed
      - ``test-sf`` (``victim_after_rewrite``)
+   * - M59
+     - ``bz_trk_surrender.v:114``
+     - survived
+     - ``dr08_reset_first_cycle``, ``dr08_reset_mid_traffic``,
+       ``dr13_wbb_surrender``
+   * - M60
+     - ``bz_trk_surrender.v:39``
+     - killed
+     - ``ecc_miscorrect_wbb_five_records``
