@@ -1093,6 +1093,7 @@ end
 `include "bz_tb_tests_ecc_order.svh"
 `include "bz_tb_tests_wbb_record.svh"
 `include "bz_tb_tests_wbb_stale.svh"
+`include "bz_tb_tests_wbb_mutant.svh"
 
 // Each group of tests runs from an initial block of its own, so the simulator
 // compiles every group as a separate function. One function holding every
@@ -1148,6 +1149,7 @@ endfunction
 `BZ_TEST_GROUP(run_test_ecc_order)
 `BZ_TEST_GROUP(run_test_wbb_record)
 `BZ_TEST_GROUP(run_test_wbb_stale)
+`BZ_TEST_GROUP(run_test_wbb_mutant)
 
 task automatic run_test(string name);
   bit found;
