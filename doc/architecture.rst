@@ -1667,7 +1667,11 @@ second line copy, and the data buffer's lines sit in register-file macros
 behind the RAM wrappers (see RAM mapping below).
 
 The table gives the counts that ``make synth`` reports at full size on the RTL
-of commit 0847e6c, whose total of 28,965 is 1,035 under the limit. The recall
+of commit 3ca78a8, whose total of 29,450 is 550 under the limit. Against the
+28,965 of commit 0847e6c, the record of surrendered write-back buffers added
+485 flip-flops to the trackers. The response collector stays at 35, because
+the netlist keeps no register of its own for ``evt_node``, which loads the same
+field of the response flit as the credit-return agent. Before that, the recall
 fence added 174 flip-flops to the trackers and 4 to the recall entries, the
 second starve count and the read history of the background slot 7 to the
 filter, and the request buffer lost the 2 bits of its source pointer. The same
@@ -1711,7 +1715,7 @@ select.
    * - recall entries
      - 757
    * - trackers
-     - 7,506
+     - 7,991
    * - snoop generator
      - 541
    * - response collector
@@ -1731,21 +1735,21 @@ select.
    * - bz_sync
      - 303
    * - total
-     - 28,965
+     - 29,450
 
 Clock
 ~~~~~
 
-``make synth`` on the RTL of commit 0847e6c meets the 1,876 ps clock in setup
+``make synth`` on the RTL of commit 3ca78a8 meets the 1,876 ps clock in setup
 at both corners, timed on the synthesized netlist before placement and with
-ideal clocks. The worst setup slack is +177.5 ps at the slow corner and
-+770.9 ps at the fast corner. The worst path runs from the block input
+ideal clocks. The worst setup slack is +124.8 ps at the slow corner and
++744.9 ps at the fast corner. The worst path runs from the block input
 ``s_axi_arlen``, behind its input delay, into the I/O port's ``s_axi_arready``
-register, and the worst path between registers (+190.6 ps) runs from the
-filter's line address into the F3 entry registers of the trackers. The hold
-slack is +47.7 ps at the slow corner and -2.0 ps (total -928.7 ps) at the fast
-corner, and the worst fast-corner hold paths run from flip-flops into
-register-file inputs, which need 50 ps of hold. The flow repairs hold only after clock-tree synthesis, which the full
+register, and the worst path that starts at a register (+229.5 ps) runs from
+the data buffer's input flit register into the write mask of its line register
+file. The hold slack is +47.8 ps at the slow corner and -2.0 ps (total
+-929.1 ps) at the fast corner, and the worst fast-corner hold paths run from
+flip-flops into register-file inputs, which need 50 ps of hold. The flow repairs hold only after clock-tree synthesis, which the full
 size is not run through.
 
 RAM mapping
@@ -1801,8 +1805,13 @@ parentheses where it differs.
      - 96 x 29, 96 x 36
      - 1 register file each
    * - tracker line copies with requester and txn ID (lookup, F3, job,
-       memory read), line copy (memory write)
-     - 64 x 42, 64 x 50, 64 x 50, 64 x 46, 64 x 36 (16 rows)
+       memory read), line copies (memory write, read at the response
+       collector's event for the surrendered-buffer record)
+     - 64 x 42, 64 x 50, 64 x 50, 64 x 46, 64 x 36, 64 x 36 (16 rows)
+     - 1 register file each
+   * - surrendered-buffer record lines (bz_trk_surrender), one array per slot,
+       five slots
+     - 64 x 36 each
      - 1 register file each
    * - tracker job fields, atomic-execute fields, lookup owner
      - 64 x 35, 64 x 60, 64 x 6 (16 rows)
@@ -1840,11 +1849,11 @@ parentheses where it differs.
      - 64 x 56
      - 1 register file
 
-The full size has 119 macros: 64 in the filter, 19 in the trackers, 9 in the
+The full size has 125 macros: 64 in the filter, 25 in the trackers, 9 in the
 data buffer, 8 in the mesh ingress, 7 in the memory port, 5 in the atomic unit,
 4 in the I/O port, 2 in the request buffer and 1 in bz_sync, as ``make synth``
-on commit 09da634 reports them by unit. The layout size has 57 in
-``make synth-layout`` on the same commit, with one filter bank of 4 and 3 in
+on the RTL of commit 3ca78a8 reports them by unit. The layout size has 63 in
+``make synth-layout`` on the same RTL, with one filter bank of 4 and 3 in
 the atomic unit.
 
 Protocol models

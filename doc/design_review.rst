@@ -153,8 +153,8 @@ on commit 4fdca93.
        (limit 7) with the F2 decision registered at the filter's boundary and
        the cycle taken back in the memory port and the snoop generator, and
        still passes with the registered lookup ready. make synth at full size
-       on the RTL of commit 0847e6c meets the clock with a worst setup slack
-       of +177.5 ps at the slow corner, with the lookup ready a register and one
+       on the RTL of commit 3ca78a8 meets the clock with a worst setup slack
+       of +124.8 ps at the slow corner, with the lookup ready a register and one
        copy of the F2 decision, F3 read-out and dispatch head per tracker group
        (Architecture, Clock), and gave +179.3 ps on commit c606dbd.
    * - DR-10
@@ -176,8 +176,8 @@ on commit 4fdca93.
      - Pending-write table of 16 entries with a wait when full, budget
        restated.
      - make synth flip-flop count by unit (outside make ci)
-     - make synth counts 28,965 flip-flops outside macros at full size on
-       the RTL of commit 0847e6c with every unit in (limit 30,000), with queues, per-ID
+     - make synth counts 29,450 flip-flops outside macros at full size on
+       the RTL of commit 3ca78a8 with every unit in (limit 30,000), with queues, per-ID
        contexts, line addresses and the data buffer's lines in register-file
        macros, and counted 29,853 on commit c606dbd, before the
        synchronization words.

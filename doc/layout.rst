@@ -3,8 +3,8 @@ Bludenz-HN layout
 
 The slice is laid out with the stock OpenROAD flow on the ASAP7 platform at the
 layout size, which has 256 filter sets and 16 trackers (define
-``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 176,242 cells
-(``make synth-layout`` on the RTL of commit 0847e6c), well past the 40,000
+``BZ_SIZE_LAYOUT``). At that size ``bz_home`` synthesizes to 180,683 cells
+(``make synth-layout`` on the RTL of commit 3ca78a8), well past the 40,000
 cells that one flow is expected to take, so ``make pnr`` lays out each unit of
 ``bz_home`` as a block of its own. Every unit is run from the same configuration
 (``syn/config.mk``) and the same constraints (``syn/constraints.sdc``). The
@@ -1093,21 +1093,26 @@ tried, with no negative setup slack, so the configuration of this tree keeps
 Full-size timing
 ----------------
 
-``make synth`` on the RTL of commit 0847e6c meets the 1,876 ps clock for
+``make synth`` on the RTL of commit 3ca78a8 meets the 1,876 ps clock for
 setup at both corners, timed on the synthesized netlist before placement and
-with ideal clocks: the worst setup slack is +177.5 ps at the slow corner and
-+770.9 ps at the fast corner,
-with no negative total at either. The worst path at the slow corner runs from
-the input ``s_axi_arlen`` into the I/O port's ``s_axi_arready`` register,
-timed from an input delay of 30% of the clock, and the worst path between
-registers (+190.6 ps) from the filter pipeline's slice address register into
-the trackers' ``u_f3_entry`` registers. The hold slack is +47.7 ps at the slow
-corner and -2.0 ps (total -928.7 ps) at the fast corner before clock-tree
-synthesis, which the full size has not been run through. The ten worst
-fast-corner hold paths that the report lists end at inputs of 128 x 64
-register files, which hold for 50 ps, fed straight from flip-flops. The run
-counts 28,965 flip-flops outside the macros (limit 30,000) and 119 macros, and
-it reports 272,072 cells with the macros included. Commit c134883 gave
+with ideal clocks. The worst setup slack is +124.8 ps at the slow corner and
++744.9 ps at the fast corner, with no negative total at either. The worst
+path at the slow corner runs from the input ``s_axi_arlen`` into the I/O
+port's ``s_axi_arready`` register, timed from an input delay of 30% of the
+clock. The worst path that starts at a register (+229.5 ps) runs from the data
+buffer's input flit register (``dat_flit_reg``) into the write mask of its
+line register file. The hold slack is +47.8 ps at the slow corner and -2.0 ps
+(total -929.1 ps) at the fast corner before clock-tree synthesis, which the
+full size has not been run through. The ten worst fast-corner hold paths that
+the report lists end at inputs of 128 x 64 register files, which hold for
+50 ps, fed straight from flip-flops. The run counts 29,450 flip-flops outside
+the macros (limit 30,000) and 125 macros, and it reports 276,699 cells with
+the macros included. Commit 0847e6c, before the record of surrendered
+write-back buffers, gave +177.5 ps on the same path at the slow corner with
+28,965 flip-flops and 119 macros, although the RTL of the I/O port is the same
+on both commits. Its worst path that starts at a register (+190.6 ps) ran from
+the filter pipeline's slice address register into the trackers'
+``u_f3_entry`` registers. Commit c134883 gave
 +146.5 ps at the slow corner, -928.8 ps of total hold slack at the fast
 corner over 556 register-file inputs and 28,782 flip-flops. Commit 4c1c2ea, before the driving
 cells and output loads of the constraints and before changes to the filter
@@ -1142,15 +1147,17 @@ and ``s_apb_pslverr``. In reset cycles every one of them except
 the cycle of edge 257. The run prints one line that starts with
 ``gate: PASS`` or ``gate: FAIL``, and the target fails without a PASS line.
 
-``make synth-layout`` on the RTL of commit 0847e6c gave a netlist of 176,242
-cells with the macros included, 22,442 flip-flops outside macros and 57
-macros, with a worst setup slack of +68.0 ps at the slow corner and
-+725.5 ps at the fast corner, and a hold slack of +47.8 ps at the slow corner
-and -1.9 ps (total -932.0 ps) at the fast corner before clock-tree synthesis.
+``make synth-layout`` on the RTL of commit 3ca78a8 gave a netlist of 180,683
+cells with the macros included, 22,921 flip-flops outside macros and 63
+macros, with a worst setup slack of +138.5 ps at the slow corner and
++753.0 ps at the fast corner, and a hold slack of +47.8 ps at the slow corner
+and -1.9 ps (total -928.0 ps) at the fast corner before clock-tree synthesis.
+Its worst setup path at both corners runs from ``s_axi_arlen`` into the I/O
+port's ``s_axi_arready`` register.
 ``make gate`` on that netlist printed ``gate: PASS, 19 control outputs (17
 unknown before reset) known in every cycle from reset to edge 601, reset 1
 cycles, first credit at edge 257``. The same target passed on the netlists of
-commits c134883, 4c1c2ea and 09da634. The check was also
+commits c134883, 4c1c2ea, 09da634 and 0847e6c. The check was also
 seen to fail on an X forced onto ``s_apb_pready`` for one cycle, in a run of
 the same testbench on the RTL that is not part of the target, and on a failed
 immediate assertion planted in a scratch copy of ``bz_gate_tb.v``.
@@ -1171,11 +1178,12 @@ filter back door of the drain and protocol tests reads RAM wrappers that the
 netlist does not keep, so those tests fail in this build.
 
 ``make gate-top`` on the netlist of ``make synth-layout`` on the RTL of
-commit 0847e6c printed ``PASS gate-top rs_flows`` (4 scoreboard checks, no
+commit 3ca78a8 printed ``PASS gate-top rs_flows`` (4 scoreboard checks, no
 error), and with ``GATE_TOP_TEST=sync_stale_word`` the same build printed
 ``PASS gate-top sync_stale_word``, a test with deferred reads and their
 resumes (18 scoreboard checks, 5 sync reads deferred and 5 sync values sent).
-The build used two cores with up to 6.8 GB in one process, and each test then
-ran in about a second. The same two tests passed on the netlists of commits
-c134883 and 09da634, ``sync_stale_word`` on that of commit 4c1c2ea, and
+The Verilator run of the build used two threads and reported 7,294 MB
+allocated, and the tests then ran in 0.5 s and 1.2 s of wall time. The same
+two tests passed on the netlists of commits c134883, 09da634 and 0847e6c,
+``sync_stale_word`` on that of commit 4c1c2ea, and
 ``rs_flows`` on those of commits c606dbd, 305f140, 55d0ff8 and aaa0f94.

@@ -3173,10 +3173,10 @@ conditions it states, and print the measured value beside the limit.
      - not applicable
      - run outside ``make test``
 
-``make synth`` on the RTL of commit 0847e6c counts 28,965 flip-flops outside
+``make synth`` on the RTL of commit 3ca78a8 counts 29,450 flip-flops outside
 the macros (limit 30,000) and meets the 1,876 ps clock in setup at both
-corners, with a worst setup slack of +177.5 ps at the slow corner. Its fast
-corner shows -2.0 ps of hold slack (total -928.7 ps) before clock-tree
+corners, with a worst setup slack of +124.8 ps at the slow corner. Its fast
+corner shows -2.0 ps of hold slack (total -929.1 ps) before clock-tree
 synthesis, which the
 full size is not run through. On commit c606dbd, before the synchronization
 words, it gave 29,853 flip-flops and +179.3 ps. The entry takes its width from ``rtl/include/bz_defs.vh`` (43 data

@@ -174,26 +174,26 @@ build compiles only the files that its change touches.
 | RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,876 of 1,877), branches 99.7% (2,732 of 2,740), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
 | mutants of `dv/mutants.tsv` (44 rows, 30 of release 1.0, 12 on lines of the synchronization words and 2 on lines of the surrendered-buffer record) | every row killed or proved equivalent, at most two waived | the 42 earlier rows: 38 killed, 2 proved equivalent, 2 waived, none survived (`.ci/run` of commit 87907ef). On the RTL of commit 43bf27c only M17, M47, M49, M59 and M60 were run, one at a time with `MUTANT_IDS` (`scripts/mutants.sh run`, commits 43bf27c and 6289f10): M47, M49 and M60 killed, M17 waived, M59 survived and is open. The 44 rows have not been run together | `make mutants` |
 | `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,985 s on commit 87907ef, over the aim, because every top-level mutant rebuilds the top-level testbench (`make mutants` 1,189 s of it). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
-| flip-flops outside macros, full size | under 30,000 | 28,965 (`make synth`, RTL of commit 0847e6c), met | `make synth` |
-| clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +177.5 ps, fast corner +770.9 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit 0847e6c), met | `make synth` |
-| hold at the slow and fast corners | no negative slack | slow corner +47.7 ps, total 0; fast corner -2.0 ps, total -928.7 ps at register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit 0847e6c), so not met at the fast corner (Known issues) | `make synth` |
+| flip-flops outside macros, full size | under 30,000 | 29,450 (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
+| clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +124.8 ps, fast corner +744.9 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
+| hold at the slow and fast corners | no negative slack | slow corner +47.8 ps, total 0; fast corner -2.0 ps, total -929.1 ps at register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit 3ca78a8), so not met at the fast corner (Known issues) | `make synth` |
 | units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 16 of 16 units pass on this RTL and configuration, with setup and hold judged at both corners. The smallest setup slack at the slow corner is +7.3 ps and the smallest hold slack at the fast corner +4.6 ps, both in the filter pipeline (`doc/layout.rst`, Results) | `make pnr` |
-| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit 0847e6c: 176,242 cells with 57 macros, 22,442 flip-flops) | `make gate` |
-| layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit 0847e6c) | `make gate-top` |
+| gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit 3ca78a8: 180,683 cells with 63 macros, 22,921 flip-flops) | `make gate` |
+| layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit 3ca78a8) | `make gate-top` |
 | proved properties | every property proved | 87 of 87 in 18 proofs (`make formal` on commit dbd95ab) | `make formal` |
 
 The figures of `make synth`, `make synth-layout`, `make gate` and `make
-gate-top` were measured on the RTL of commit 0847e6c, which is that of this
-tree. `make synth-layout` gave 176,242 cells with the 57 macros included,
-22,442 flip-flops outside macros, a worst setup slack of +68.0 ps at the slow
-corner and +725.5 ps at the fast corner, and a hold slack of +47.8 ps at the
-slow corner and -1.9 ps (total -932.0 ps) at the fast corner before clock-tree
+gate-top` were measured on the RTL of commit 3ca78a8, which is that of this
+tree. `make synth-layout` gave 180,683 cells with the 63 macros included,
+22,921 flip-flops outside macros, a worst setup slack of +138.5 ps at the slow
+corner and +753.0 ps at the fast corner, and a hold slack of +47.8 ps at the
+slow corner and -1.9 ps (total -928.0 ps) at the fast corner before clock-tree
 synthesis. `make gate` and `make gate-top` ran on that netlist.
 
 The slowest path of `make synth` at the slow corner, and of `make
 synth-layout`, runs from the input `s_axi_arlen`, behind its input delay of
-30% of the clock, into the I/O port's `s_axi_arready` register (+177.5 ps at
-full size). The worst hold paths at the fast corner run into inputs of
+30% of the clock, into the I/O port's `s_axi_arready` register (+124.8 ps at
+full size and +138.5 ps at the layout size). The worst hold paths at the fast corner run into inputs of
 128 x 64 register files, which hold for 50 ps, driven straight from a
 flip-flop with ideal clocks.
 
@@ -206,7 +206,7 @@ that times no path, fails the target. Negative slack does not fail it: the
 last line names the checks with negative slack. Cells are counted by the
 instance names that synthesis keeps, and the logic of a small unit that
 synthesis flattens into the top level is counted under `bz_home`. The report's
-total of 272,072 cells at full size includes the 119 macros, which the cells
+total of 276,699 cells at full size includes the 125 macros, which the cells
 columns leave out. The timing run warns that the fast-corner XOR, XNOR and half-adder cells
 carry an arc that the slow-corner cells lack. Those cells are timed by the
 conditional arcs that both libraries share. The macro columns are read from the
@@ -218,23 +218,23 @@ except that an array of up to four rows and 64 bits is built from flip-flops.
 
 | unit | flip-flops, full size | cells, full size | macros, full size | flip-flops, layout size | cells, layout size | macros, layout size |
 |---|---|---|---|---|---|---|
-| mesh ingress (`u_ingress`) | 720 | 3,400 | 8 | 720 | 3,391 | 8 |
+| mesh ingress (`u_ingress`) | 720 | 3,400 | 8 | 720 | 3,396 | 8 |
 | mesh egress (`u_egress`) | 334 | 1,976 | 0 | 334 | 1,974 | 0 |
-| request buffer (`u_req_buffer`) | 6,112 | 39,053 | 2 | 5,816 | 37,794 | 2 |
-| filter pipeline (`u_sf_pipe`) | 4,556 | 76,679 | 64 | 3,712 | 46,814 | 4 |
-| recall entries (`u_recall`) | 757 | 5,370 | 0 | 757 | 5,572 | 0 |
-| trackers (`u_tracker`) | 7,506 | 83,642 | 19 | 2,132 | 20,005 | 19 |
+| request buffer (`u_req_buffer`) | 6,112 | 39,053 | 2 | 5,816 | 37,803 | 2 |
+| filter pipeline (`u_sf_pipe`) | 4,556 | 76,693 | 64 | 3,712 | 46,764 | 4 |
+| recall entries (`u_recall`) | 757 | 5,370 | 0 | 757 | 5,445 | 0 |
+| trackers (`u_tracker`) | 7,991 | 88,384 | 25 | 2,611 | 24,659 | 25 |
 | snoop generator (`u_snoop_gen`) | 541 | 4,113 | 0 | 531 | 3,889 | 0 |
 | response collector (`u_resp_collect`) | 35 | 35 | 0 | 35 | 35 | 0 |
-| data buffer (`u_data_buf`) | 1,951 | 13,963 | 9 | 1,885 | 13,769 | 9 |
-| memory port (`u_mem_port`) | 2,268 | 14,733 | 7 | 2,076 | 13,326 | 7 |
-| I/O port (`u_io_port`) | 2,144 | 12,610 | 4 | 2,144 | 12,406 | 4 |
-| atomic unit (`u_atomic`) | 510 | 4,263 | 5 | 821 | 5,622 | 3 |
+| data buffer (`u_data_buf`) | 1,951 | 13,959 | 9 | 1,885 | 13,782 | 9 |
+| memory port (`u_mem_port`) | 2,268 | 14,733 | 7 | 2,076 | 13,284 | 7 |
+| I/O port (`u_io_port`) | 2,144 | 12,500 | 4 | 2,144 | 12,434 | 4 |
+| atomic unit (`u_atomic`) | 510 | 4,263 | 5 | 821 | 5,565 | 3 |
 | sync unit (`u_sync`) | 303 | 2,217 | 1 | 303 | 2,273 | 1 |
 | drain engine (`u_drain`) | 318 | 1,583 | 0 | 270 | 1,401 | 0 |
-| control block (`u_ctrl`) | 910 | 7,774 | 0 | 906 | 7,665 | 0 |
-| top level (flattened logic) (`bz_home`) | 0 | 542 | 0 | 0 | 249 | 0 |
-| total | 28,965 | 271,953 | 119 | 22,442 | 176,185 | 57 |
+| control block (`u_ctrl`) | 910 | 7,756 | 0 | 906 | 7,665 | 0 |
+| top level (flattened logic) (`bz_home`) | 0 | 539 | 0 | 0 | 251 | 0 |
+| total | 29,450 | 276,574 | 125 | 22,921 | 180,620 | 63 |
 
 ## Known issues
 
@@ -244,7 +244,7 @@ Each line gives the item and its reason.
 - The cover point of sync error cause 3 (a resume walk of 64 entries without the TAIL) is never hit, because only a list with a loop reaches it and no sequence at the ports builds one (`dv/coverage_known_miss.txt`).
 - The mesh ingress still needs 1,524 hold buffers in `make pnr`, because its request and response FIFOs take block inputs straight into register files, which take the clock later than the register that the port delays are timed from and hold for 50 ps, so `syn/port_latency.tcl` keeps the buffer cap of the hold repair raised.
 - Paths between units are timed in `make pnr` only against the port delays of the shared constraints, because each unit is laid out on its own, and the event decoder, `req_err_valid` and the drain engine's `drain_walk` and `drain_done` leave no flip-flop, so only `make synth` times their paths (`doc/architecture.rst`, Unit outputs).
-- The requirement of no negative hold slack at the fast corner is not met by the synthesized netlists: the full size shows -2.0 ps (total -928.7 ps in `make synth`) and the layout size -1.9 ps (total -932.0 ps in `make synth-layout`), both on the RTL of commit 0847e6c, at register-file inputs fed straight from flip-flops, because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through. Setup and the slow-corner hold have no negative slack.
+- The requirement of no negative hold slack at the fast corner is not met by the synthesized netlists: the full size shows -2.0 ps (total -929.1 ps in `make synth`) and the layout size -1.9 ps (total -928.0 ps in `make synth-layout`), both on the RTL of commit 3ca78a8, at register-file inputs fed straight from flip-flops, because the flow repairs hold only after clock-tree synthesis, which the full size has not been run through. Setup and the slow-corner hold have no negative slack.
 - `make gate` checks only the exit from reset, with idle inputs and one CONFIG read, on the synthesized netlist rather than the netlist after placement and clock-tree synthesis, and its RAM stand-ins start with random rows, so an X read from a row that was never written is not seen.
 - I/O reads reach 0.082 lines per cycle and writes 0.255 in `io_bandwidth` (`make test-top`), with a memory read latency drawn for each read from 20 to 140 cycles (AR handshake to first R beat), because the eight I/O entries of the request buffer each complete one read per memory latency and an I/O request is taken at most every other cycle while the mesh holds the turn.
 - With RREADY held low, I/O reads can hold up to eight pool lines of the data buffer, because a tighter bound would lower the I/O read rate in the same proportion.
