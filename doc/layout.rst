@@ -194,13 +194,14 @@ The table below gives the units laid out with the configuration of this
 tree, with the driving cell and output load of Constraints and setup and hold
 judged at both corners. Every row comes from the RTL of this tree, every unit
 passes, and every total negative slack was 0.0 ps. The first twelve rows used
-``make pnr-unit`` with three threads (two for the event decoder and the
-response collector), up to three flows at once beside the test suite, on
-copies of commits 8a4b6d2 and 39a53f2 and, for the recall entries and the
+``make pnr-unit`` with three threads (two for the event decoder), up to
+three flows at once beside the test suite, on copies of commits 8a4b6d2 and
+39a53f2 and, for the recall entries and the
 atomic unit, of commit 80c8578 with the RTL of those two units from commit
 18cc410. In each copy the RTL of the unit and its submodules and the ``syn/``
 files that the flow and ``syn/pnr_check.tcl`` read equal those of this tree.
-The recall entries were run again later, as given below.
+The recall entries and the response collector were run again later, as given
+below.
 Since those runs ``syn/report.sh`` only rejects a slack figure of a corner
 that timed no path, which none of them printed.
 
@@ -237,18 +238,18 @@ that timed no path, which none of them printed.
      - 0.9 GB
    * - ``bz_resp_collect``
      - pass
-     - 283
+     - 289
      - 45
-     - 53%
-     - 485 of 485
+     - 52%
+     - 491 of 491
      - 0
-     - 872.3 ps
-     - 1116.3 ps
-     - 104.5 ps
-     - 50.5 ps
+     - 866.7 ps
+     - 1116.4 ps
+     - 103.8 ps
+     - 50.4 ps
      - 0
-     - 302 s
-     - 2.0 GB
+     - 331 s
+     - 1.6 GB
    * - ``bz_drain``
      - pass
      - 1,392
@@ -392,18 +393,18 @@ that timed no path, which none of them printed.
 
    * - ``bz_tracker``
      - pass
-     - 20,010
-     - 8,076
+     - 24,724
+     - 10,375
      - 31%
-     - 23,197 of 23,197
+     - 28,837 of 28,837
      - 0
-     - 173.9 ps
-     - 523.4 ps
-     - 72.6 ps
-     - 35.1 ps
-     - 31
-     - 2,507 s
-     - 12.4 GB
+     - 161.5 ps
+     - 439.6 ps
+     - 44.5 ps
+     - 29.2 ps
+     - 36
+     - 2,409 s
+     - 15.2 GB
    * - ``bz_data_buf``
      - pass
      - 13,751
@@ -454,12 +455,23 @@ variables of ``make pnr-unit``, to clock-tree synthesis with three threads
 beside the request buffer's flow, and then to the end with four threads as
 the only large flow on the machine, followed by ``syn/pnr_check.tcl`` and
 ``syn/report.sh`` as ``make pnr-unit`` runs them. Its run time is the sum of
-the wall times of the two parts. The trackers and the recall entries ran
-from a copy of commit 66741a1 with ``make pnr-unit``, side by side with four
-and two threads, beside ``make synth-layout`` and ``make gate``. In these
-copies the RTL of the unit and its submodules and the ``syn/`` files equal
-this tree's. The data buffer ran from a copy of commit
-c134883, to global routing with one thread and then to the end with four
+the wall times of the two parts. The recall entries ran from a copy of
+commit 66741a1 with ``make pnr-unit`` and two threads, beside another unit's
+flow, ``make synth-layout`` and ``make gate``. The response collector ran
+from a copy of commit 861dbb0 with ``make pnr-unit`` and two threads. The
+trackers ran from a copy of commit 3ca78a8 with ``make pnr-unit`` and four
+threads until the kernel stopped their detailed routing for lack of memory
+after 20 minutes, while another build was running. The flow was then taken up
+again from its global-routing database with the flow's Makefile and six
+threads, followed by ``syn/pnr_check.tcl`` and ``syn/report.sh`` as ``make
+pnr-unit`` runs them. The run time of the trackers is the 593 s of the steps
+kept from the first part plus the 1,816 s of the second, and the summary line
+of the run gives only the second. Their hold buffers were inserted after
+clock-tree synthesis in the first part, and the peak memory is that of the
+second detailed routing. In these copies the RTL of the unit and its
+submodules and the ``syn/`` files equal this tree's. The data buffer ran from
+a copy of commit c134883, to global routing with one thread and then to the
+end with four
 threads, its run time the sum of the wall times of the steps. The rows below, from ``Results on the earlier constraints`` on, come
 from the configuration before the driving cell and output load were added,
 with setup judged at the slow corner and hold at the fast corner only, and are

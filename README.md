@@ -177,7 +177,7 @@ build compiles only the files that its change touches.
 | flip-flops outside macros, full size | under 30,000 | 29,450 (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
 | clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +124.8 ps, fast corner +744.9 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
 | hold at the slow and fast corners | no negative slack | slow corner +47.8 ps, total 0; fast corner -2.0 ps, total -929.1 ps at register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit 3ca78a8), so not met at the fast corner (Known issues) | `make synth` |
-| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 16 of 16 units pass on this RTL and configuration, with setup and hold judged at both corners. The smallest setup slack at the slow corner is +7.3 ps and the smallest hold slack at the fast corner +4.6 ps, both in the filter pipeline (`doc/layout.rst`, Results) | `make pnr` |
+| units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 16 of 16 units pass on this RTL and configuration, with setup and hold judged at both corners, the trackers laid out from a copy of commit 3ca78a8. The smallest setup slack at the slow corner is +7.3 ps and the smallest hold slack at the fast corner +4.6 ps, both in the filter pipeline (`doc/layout.rst`, Results) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit 3ca78a8: 180,683 cells with 63 macros, 22,921 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit 3ca78a8) | `make gate-top` |
 | proved properties | every property proved | 87 of 87 in 18 proofs (`make formal` on commit dbd95ab) | `make formal` |
