@@ -3697,20 +3697,12 @@ it and fills the five records of agent 8. On the row, the WriteBack of the
 line whose answer came last gets SendData, and agent 8 reports the SendData
 for a surrendered WriteBack.
 
-M59 presets the f2 valid flag of ``bz_trk_surrender`` in reset. It survived
-``dr08_reset_first_cycle``, ``dr08_reset_mid_traffic`` and
-``dr13_wbb_surrender``. Read against the RTL, no test that drives the ports of
-``bz_home`` can tell it from the RTL, but this has not been proved. The row
-differs from the RTL only in reset and in the first cycle after it. Every slot
-valid bit is cleared in reset, and the tracker's note flags are reset, so the
-f2 compare hits nothing in that cycle once reset has been held for two cycles.
-After a reset of one edge it can hit only through the note bypass, and the f3
-stage of the filter, which alone takes the surrendered flag, holds no lookup
-until the filter initialization ends. The module alone is not equivalent,
-because its note input may be high in reset, and eqy with
-``formal/eqy/mutant.eqy.in`` fails on the partition
-``bz_trk_surrender.f2_valid_reg``. Both waivers are taken, so M59 is an open
-survivor and ``make mutants`` fails on it.
+M59 presets the f2 valid flag of ``bz_trk_surrender`` in reset, which differs
+from the RTL only in reset and in the first cycle after it. The ports of
+``bz_home`` do not show it, but the tracker checker does: in
+``dr08_reset_first_cycle`` the record reports an F2 lookup in a cycle in which
+the filter has none, and ``a_record_lookup`` of ``bz_tracker_chk`` fails in
+cycle 17.
 
 In the ``.ci/run`` of commit f08f46f, ``make mutants`` gave 26 killed, 2
 proved equivalent, 2 waived and none survived for rows M01 to M46. At commit
@@ -3720,8 +3712,12 @@ proved equivalent, 2 waived and none survived for rows M01 to M46. At commit
 M34, M43 and M54. At commit 43bf27c, ``scripts/mutants.sh run`` with
 ``MUTANT_IDS`` set to M17, M47, M49, M59 and M60, ``MUTANT_JOBS=1`` and
 ``MUTANT_BUILD_JOBS=2`` killed M47 and M49, left M17 waived with its tests
-passing, and M59 and M60 survived. At commit 6289f10 the same run of M60 alone
-killed it with ``ecc_miscorrect_wbb_five_records``. The other 39 rows were not
+passing, and M59 and M60 survived on a tree without the record's checkers. At
+commit 6289f10 the same run of M60 alone killed it with
+``ecc_miscorrect_wbb_five_records``. At commit 24f0746, with the checkers of
+the record bound, the same run of M59 and M60 (``MUTANT_JOBS=2``) killed M59
+with ``dr08_reset_first_cycle`` and M60 with
+``ecc_miscorrect_wbb_five_records``. The other 39 rows were not
 run on this RTL, and the 44 rows have not been run together. The
 table gives the line that each row is applied to in this RTL and the test that
 killed it in its last run, and a test without a make target is a top-level
@@ -3905,11 +3901,10 @@ assertion.
      - killed
      - ``test-sf`` (``victim_after_rewrite``)
    * - M59
-     - ``bz_trk_surrender.v:114``
-     - survived
-     - ``dr08_reset_first_cycle``, ``dr08_reset_mid_traffic``,
-       ``dr13_wbb_surrender``
+     - ``bz_trk_surrender.v:106``
+     - killed
+     - ``dr08_reset_first_cycle`` (``a_record_lookup``)
    * - M60
-     - ``bz_trk_surrender.v:39``
+     - ``bz_trk_surrender.v:36``
      - killed
      - ``ecc_miscorrect_wbb_five_records``

@@ -172,7 +172,7 @@ build compiles only the files that its change touches.
 | unit tests of `make test` | every test passes | every row passes, with no listed known issue (`.ci/run` of commit 87907ef) | `make test` |
 | top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 262 of 271 full-size rows and 65 of 65 layout-size rows pass on their seeds, and the nine that fail are listed known issues (`.ci/run` of commit 87907ef, Known issues) | `make test-top`, `make test-top-layout` |
 | RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,876 of 1,877), branches 99.7% (2,732 of 2,740), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
-| mutants of `dv/mutants.tsv` (44 rows, 30 of release 1.0, 12 on lines of the synchronization words and 2 on lines of the surrendered-buffer record) | every row killed or proved equivalent, at most two waived | the 42 earlier rows: 38 killed, 2 proved equivalent, 2 waived, none survived (`.ci/run` of commit 87907ef). On the RTL of commit 43bf27c only M17, M47, M49, M59 and M60 were run, one at a time with `MUTANT_IDS` (`scripts/mutants.sh run`, commits 43bf27c and 6289f10): M47, M49 and M60 killed, M17 waived, M59 survived and is open. The 44 rows have not been run together | `make mutants` |
+| mutants of `dv/mutants.tsv` (44 rows, 30 of release 1.0, 12 on lines of the synchronization words and 2 on lines of the surrendered-buffer record) | every row killed or proved equivalent, at most two waived | the 42 earlier rows: 38 killed, 2 proved equivalent, 2 waived, none survived (`.ci/run` of commit 87907ef). On this RTL M17, M47 and M49 were run with `MUTANT_IDS` (`scripts/mutants.sh run`, commit 43bf27c): M47 and M49 killed, M17 waived; M59 and M60 were run with the record's checkers bound (commit 24f0746): M59 killed by `dr08_reset_first_cycle` and M60 by `ecc_miscorrect_wbb_five_records`. The 44 rows have not been run together | `make mutants` |
 | `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,985 s on commit 87907ef, over the aim, because every top-level mutant rebuilds the top-level testbench (`make mutants` 1,189 s of it). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
 | flip-flops outside macros, full size | under 30,000 | 29,450 (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
 | clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +124.8 ps, fast corner +744.9 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
