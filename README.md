@@ -57,9 +57,9 @@ is Verilog-2005 and the testbench is module-based SystemVerilog.
   until the requester's completion ack. The trackers record the line of every
   write-back buffer surrendered to a snoop, in five slots per agent, so that
   the agent's WriteBack of that line completes with Comp even when a
-  miscorrected filter entry names the agent as owner again. Every tracker output leaves a register
-  or a register-file read port except the lookup port, which passes the
-  dispatch head through to keep the 7-cycle latency.
+  miscorrected filter entry names the agent as owner again. Every tracker
+  output leaves a register or a register-file read port except the lookup
+  port, which passes the dispatch head through to keep the 7-cycle latency.
 - Atomics at home (ADD, SMIN, SMAX, UMIN, UMAX, SWAP, CAS on 32 and 64 bits)
   after a recall of every copy, in an atomic unit with four operand slots that
   runs one operation at a time.
