@@ -3717,8 +3717,9 @@ commit 6289f10 the same run of M60 alone killed it with
 ``ecc_miscorrect_wbb_five_records``. At commit 24f0746, with the checkers of
 the record bound, the same run of M59 and M60 (``MUTANT_JOBS=2``) killed M59
 with ``dr08_reset_first_cycle`` and M60 with
-``ecc_miscorrect_wbb_five_records``. The other 39 rows were not
-run on this RTL, and the 44 rows have not been run together. The
+``ecc_miscorrect_wbb_five_records``. In the ``.ci/run`` of commit 02b9f07, ``make mutants`` ran the 44 rows
+together: 40 killed, 2 proved equivalent, 2 waived, none survived and no
+errors, in 1,986 s. The
 table gives the line that each row is applied to in this RTL and the test that
 killed it in its last run, and a test without a make target is a top-level
 test. A sync unit row that stopped at a bound assertion names the

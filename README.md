@@ -169,18 +169,18 @@ build compiles only the files that its change touches.
 | scrub pass under the throughput stream | within the bound of SCRUB_CTRL (86,090 cycles here) | 7,730 cycles, injected single-bit error corrected | `make test-top` (`scrub_stream`) |
 | I/O W and R beats, full-line bursts back to back | reported only | one per cycle on W and on R (16 beats in 16 cycles with the bursts waiting, 128 in 128 streamed) | `make test-io` (`io_unit_burst_rate`) |
 | I/O write and read bandwidth, 512 full lines each, memory read latency 20 to 140 cycles | reported only | writes 0.255 lines per cycle, reads 0.082 | `make test-top` (`io_bandwidth`) |
-| unit tests of `make test` | every test passes | every row passes, with no listed known issue (`.ci/run` of commit 87907ef) | `make test` |
-| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 262 of 271 full-size rows and 65 of 65 layout-size rows pass on their seeds, and the nine that fail are listed known issues (`.ci/run` of commit 87907ef, Known issues) | `make test-top`, `make test-top-layout` |
-| RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,876 of 1,877), branches 99.7% (2,732 of 2,740), 126 of 127 cover points, the missed one unreachable from the ports (Known issues) | `make coverage` |
-| mutants of `dv/mutants.tsv` (44 rows, 30 of release 1.0, 12 on lines of the synchronization words and 2 on lines of the surrendered-buffer record) | every row killed or proved equivalent, at most two waived | the 42 earlier rows: 38 killed, 2 proved equivalent, 2 waived, none survived (`.ci/run` of commit 87907ef). On this RTL M17, M47 and M49 were run with `MUTANT_IDS` (`scripts/mutants.sh run`, commit 43bf27c): M47 and M49 killed, M17 waived; M59 and M60 were run with the record's checkers bound (commit 24f0746): M59 killed by `dr08_reset_first_cycle` and M60 by `ecc_miscorrect_wbb_five_records`. The 44 rows have not been run together | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 1,985 s on commit 87907ef, over the aim, because every top-level mutant rebuilds the top-level testbench (`make mutants` 1,189 s of it). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
+| unit tests of `make test` | every test passes | every row passes, with no listed known issue (`.ci/run` of commit 02b9f07) | `make test` |
+| top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 273 of 283 full-size rows and 65 of 65 layout-size rows pass on their seeds, and the ten that fail are listed known issues (`.ci/run` of commit 02b9f07, Known issues) | `make test-top`, `make test-top-layout` |
+| RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,901 of 1,902), branches 99.7% (2,779 of 2,787), 126 of 127 cover points (`.ci/run` of commit 02b9f07), the missed one unreachable from the ports (Known issues) | `make coverage` |
+| mutants of `dv/mutants.tsv` (44 rows, 30 of release 1.0, 12 on lines of the synchronization words and 2 on lines of the surrendered-buffer record) | every row killed or proved equivalent, at most two waived | 40 killed, 2 proved equivalent, 2 waived, none survived (`.ci/run` of commit 02b9f07) | `make mutants` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,891 s on commit 02b9f07, over the aim, because every top-level mutant rebuilds the top-level testbench and runs its tests (`make mutants` 1,986 s of it, 703 s for row M60 and its test `ecc_miscorrect_wbb_five_records`). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
 | flip-flops outside macros, full size | under 30,000 | 29,450 (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
 | clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +124.8 ps, fast corner +744.9 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
 | hold at the slow and fast corners | no negative slack | slow corner +47.8 ps, total 0; fast corner -2.0 ps, total -929.1 ps at register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit 3ca78a8), so not met at the fast corner (Known issues) | `make synth` |
 | units laid out at the layout size | every net routed, no router violation, no negative setup or hold slack at either corner | 16 of 16 units pass on this RTL and configuration, with setup and hold judged at both corners, the trackers laid out from a copy of commit 3ca78a8. The smallest setup slack at the slow corner is +7.3 ps and the smallest hold slack at the fast corner +4.6 ps, both in the filter pipeline (`doc/layout.rst`, Results) | `make pnr` |
 | gate-level reset exit, layout-size netlist from X | every control output 0 or 1 in every cycle after reset | all 19 known in every cycle to edge 601, 17 of them unknown before reset, first credit at edge 257 (`make gate` on the netlist of `make synth-layout`, RTL of commit 3ca78a8: 180,683 cells with 63 macros, 22,921 flip-flops) | `make gate` |
 | layout-size netlist in a top-level test | the test passes | `rs_flows` (4 scoreboard checks) and `sync_stale_word` (18 checks) pass, no error (`make gate-top` and `make gate-top GATE_TOP_TEST=sync_stale_word` on the netlist of `make synth-layout`, RTL of commit 3ca78a8) | `make gate-top` |
-| proved properties | every property proved | 87 of 87 in 18 proofs (`make formal` on commit dbd95ab) | `make formal` |
+| proved properties | every property proved | 87 of 87 in 18 proofs (`.ci/run` of commit 02b9f07) | `make formal` |
 
 The figures of `make synth`, `make synth-layout`, `make gate` and `make
 gate-top` were measured on the RTL of commit 3ca78a8, which is that of this
@@ -260,5 +260,5 @@ Each line gives the item and its reason.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (`doc/protocol_model.rst`). The shipped size has eight.
 - The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided, and progress is proved only for the request buffer's dispatch, one recall entry and the atomic unit's start, each under wait bounds that it assumes for the units around it (`doc/test_plan.rst`, Formal proofs).
-- `.ci/run` took 1,985 s on a clean clone of commit 87907ef, over the half-hour aim of CI, because each of the top-level mutants of `make mutants` rebuilds the top-level testbench, whose test groups are compiled at -O0, and at most two rows of the filter unit testbench build at once, whose largest file takes about 5.4 GB to compile.
+- `.ci/run` took 2,891 s on a clean clone of commit 02b9f07, over the half-hour aim of CI, because each of the top-level mutants of `make mutants` rebuilds the top-level testbench and runs its tests, the longest of which (`ecc_miscorrect_wbb_five_records`, which holds five WriteBacks in the mesh for 5,000 cycles each) took 703 s, whose test groups are compiled at -O0, and at most two rows of the filter unit testbench build at once, whose largest file takes about 5.4 GB to compile.
 - The limits of the testbench and the reference model, among them the checks that no test makes, are listed in `doc/test_plan.rst` (Testbench, Limits).
