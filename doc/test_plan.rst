@@ -3818,7 +3818,7 @@ assertion.
      - killed
      - ``drain_request_count``
    * - M37
-     - ``bz_trk_entry.v:290``
+     - ``bz_trk_entry.v:291``
      - killed
      - ``rs_flows``
    * - M38
@@ -3826,7 +3826,7 @@ assertion.
      - killed
      - ``rs_flows``
    * - M40
-     - ``bz_trk_entry.v:387``
+     - ``bz_trk_entry.v:388``
      - killed
      - ``dr13_wbb_surrender``
    * - M41
@@ -3838,7 +3838,7 @@ assertion.
      - killed
      - ``test-sf`` (``hit_miss_alloc``)
    * - M43
-     - ``bz_recall.v:398``
+     - ``bz_recall.v:411``
      - killed
      - ``dr01_victim_in_flight``
    * - M44
