@@ -173,7 +173,7 @@ build compiles only the files that its change touches.
 | top-level tests of `dv/tests/top.list` and `dv/tests/top_layout.list` | every test passes | 273 of 283 full-size rows and 65 of 65 layout-size rows pass on their seeds, and the ten that fail are listed known issues (`.ci/run` of commit 02b9f07, Known issues) | `make test-top`, `make test-top-layout` |
 | RTL lines and branches covered, unit and top-level runs merged, and cover points of the top-level test plan rows | at least 90% of lines and of branches, every point hit | lines 99.9% (1,901 of 1,902), branches 99.7% (2,779 of 2,787), 126 of 127 cover points (`.ci/run` of commit 02b9f07), the missed one unreachable from the ports (Known issues) | `make coverage` |
 | mutants of `dv/mutants.tsv` (44 rows, 30 of release 1.0, 12 on lines of the synchronization words and 2 on lines of the surrendered-buffer record) | every row killed or proved equivalent, at most two waived | 40 killed, 2 proved equivalent, 2 waived, none survived (`.ci/run` of commit 02b9f07) | `make mutants` |
-| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,891 s on commit 02b9f07, over the aim, because every top-level mutant rebuilds the top-level testbench and runs its tests (`make mutants` 1,986 s of it, 703 s for row M60 and its test `ecc_miscorrect_wbb_five_records`). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
+| `.ci/run` on a clean clone, 8 cores, with an empty HOME | about half an hour | 2,891 s on commit 02b9f07, over the aim, because every top-level mutant rebuilds the top-level testbench and runs its tests (`make mutants` 1,986 s of it, of which row M60, among the last to start, took 703 s, nearly all of it in its testbench build). Lint, the unit tests, the top-level tests, elab, coverage, formal and mutants passed | `make ci` |
 | flip-flops outside macros, full size | under 30,000 | 29,450 (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
 | clock, setup at the slow and fast corners | 1.876 ns (533 MHz), no negative slack | slow corner +124.8 ps, fast corner +744.9 ps, total negative slack 0 at both, on the netlist before placement with ideal clocks (`make synth`, RTL of commit 3ca78a8), met | `make synth` |
 | hold at the slow and fast corners | no negative slack | slow corner +47.8 ps, total 0; fast corner -2.0 ps, total -929.1 ps at register-file inputs, before clock-tree synthesis (`make synth`, RTL of commit 3ca78a8), so not met at the fast corner (Known issues) | `make synth` |
@@ -260,5 +260,5 @@ Each line gives the item and its reason.
 - At layout size the filter has one bank, so every F4 write stalls the F0 read and back-to-back lookups run at about half rate.
 - The filter pipeline needs at least two recall entries, because with one the can-allocate count can leave a miss waiting for a recall entry that nothing will free (`doc/protocol_model.rst`). The shipped size has eight.
 - The proofs of `make formal` run at reduced sizes where induction at full size stayed undecided, and progress is proved only for the request buffer's dispatch, one recall entry and the atomic unit's start, each under wait bounds that it assumes for the units around it (`doc/test_plan.rst`, Formal proofs).
-- `.ci/run` took 2,891 s on a clean clone of commit 02b9f07, over the half-hour aim of CI, because each of the top-level mutants of `make mutants` rebuilds the top-level testbench and runs its tests, the longest of which (`ecc_miscorrect_wbb_five_records`, which holds five WriteBacks in the mesh for 5,000 cycles each) took 703 s, whose test groups are compiled at -O0, and at most two rows of the filter unit testbench build at once, whose largest file takes about 5.4 GB to compile.
+- `.ci/run` took 2,891 s on a clean clone of commit 02b9f07, over the half-hour aim of CI, because each of the top-level mutants of `make mutants` rebuilds the top-level testbench (the 44 rows took 1,986 s, and row M60 alone 703 s, nearly all of it in its build), whose test groups are compiled at -O0, and at most two rows of the filter unit testbench build at once, whose largest file takes about 5.4 GB to compile.
 - The limits of the testbench and the reference model, among them the checks that no test makes, are listed in `doc/test_plan.rst` (Testbench, Limits).
